@@ -1,0 +1,23 @@
+# Urbana-T2T build and test entry points
+SHELL := /bin/bash
+export TMPDIR ?= /tmp
+BUILD ?= build
+PYTHON ?= python3
+
+include tools/tools.mk
+
+UNITS := $(notdir $(wildcard dv/unit/*))
+
+.PHONY: all lint test elab model unit $(addprefix unit-,$(UNITS)) clean
+
+all: lint elab test
+
+# Unit testbench: dv/unit/NAME holds tb.f (top module tb_NAME) and an optional gen.py
+unit-%:
+	@mkdir -p $(BUILD)/unit/$*
+	@if [ -f dv/unit/$*/gen.py ]; then $(PYTHON) dv/unit/$*/gen.py --out $(BUILD)/unit/$* || exit 1; fi
+	cd $(BUILD)/unit/$* && $(SIM) -F $(CURDIR)/dv/unit/$*/tb.f --top tb_$* $(SIM_FLAGS) +outdir=$(CURDIR)/$(BUILD)/unit/$* > sim.log 2>&1; \
+	  rc=$$?; tail -n 20 sim.log; exit $$rc
+
+clean:
+	rm -rf $(BUILD)

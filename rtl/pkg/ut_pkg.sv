@@ -1,0 +1,566 @@
+// Shared parameters, protocol encodings and the records passed between units
+package ut_pkg;
+
+  // Build sizes
+  parameter int unsigned NUM_INSTRUMENTS = 1024;
+  parameter int unsigned NUM_PAIRS = 256;
+  parameter int unsigned FANOUT = 4;
+  parameter int unsigned SLOT_W = $clog2(NUM_INSTRUMENTS);
+  parameter int unsigned PAIR_W = $clog2(NUM_PAIRS);
+  parameter int unsigned LANE_W = $clog2(FANOUT);
+
+  // Port widths
+  parameter int unsigned FEED_W = 32;
+  parameter int unsigned KEEP_W = FEED_W / 8;
+  parameter int unsigned ORD_W = 512;
+  parameter int unsigned ORD_BYTES = ORD_W / 8;
+  parameter int unsigned LOG_W = 64;
+  parameter int unsigned APB_AW = 20;
+  parameter int unsigned APB_DW = 32;
+
+  // Field widths
+  parameter int unsigned SEQ_W = 64;
+  parameter int unsigned MSG_IDX_W = 16;
+  parameter int unsigned FRAME_ID_W = 16;
+  parameter int unsigned EPOCH_W = 16;
+  parameter int unsigned INST_ID_W = 32;
+  parameter int unsigned PRICE_W = 32;
+  parameter int unsigned MID_W = PRICE_W + 1;
+  parameter int unsigned QTY_W = 24;
+  parameter int unsigned POS_W = 32;
+  parameter int unsigned ORDER_ID_W = 32;
+  parameter int unsigned GEN_W = 8;
+  parameter int unsigned TS_W = 64;
+
+  typedef logic [SLOT_W-1:0] slot_t;
+  typedef logic [PAIR_W-1:0] pair_t;
+  typedef logic [LANE_W-1:0] lane_t;
+  typedef logic [SEQ_W-1:0] seq_t;
+  typedef logic [MSG_IDX_W-1:0] msg_idx_t;
+  typedef logic [FRAME_ID_W-1:0] frame_id_t;
+  typedef logic [EPOCH_W-1:0] epoch_t;
+  typedef logic [INST_ID_W-1:0] inst_id_t;
+  typedef logic signed [PRICE_W-1:0] price_t;
+  typedef logic signed [MID_W-1:0] mid_t;
+  typedef logic [QTY_W-1:0] qty_t;
+  typedef logic signed [POS_W-1:0] pos_t;
+  typedef logic [ORDER_ID_W-1:0] order_id_t;
+  typedef logic [GEN_W-1:0] gen_t;
+
+  // ---------------------------------------------------------------------------
+  // Feed protocol
+  // ---------------------------------------------------------------------------
+  parameter int unsigned ETH_HDR_BYTES = 14;
+  parameter int unsigned VLAN_TAG_BYTES = 4;
+  parameter int unsigned IPV4_MIN_HDR_BYTES = 20;
+  parameter int unsigned UDP_HDR_BYTES = 8;
+  parameter int unsigned PKT_HDR_BYTES = 16;
+  parameter int unsigned FCS_BYTES = 4;
+  parameter int unsigned MIN_FRAME_BYTES = 64;
+  parameter int unsigned MAX_FRAME_BYTES = 1522;
+  parameter int unsigned MAX_PAYLOAD_BYTES = 1472;
+  parameter logic [15:0] ETHERTYPE_IPV4 = 16'h0800;
+  parameter logic [15:0] ETHERTYPE_VLAN = 16'h8100;
+  parameter logic [7:0] IP_PROTO_UDP = 8'd17;
+
+  typedef enum logic [7:0] {
+    MSG_BBO = 8'h01,
+    MSG_TRADE = 8'h02,
+    MSG_STATUS = 8'h03,
+    MSG_HEARTBEAT = 8'h04
+  } msg_type_e;
+
+  parameter int unsigned BBO_BYTES = 32;
+  parameter int unsigned TRADE_BYTES = 24;
+  parameter int unsigned STATUS_BYTES = 16;
+  parameter int unsigned HEARTBEAT_BYTES = 8;
+
+  // A field is one 32-bit word of a message, numbered from the message start
+  parameter int unsigned FIELD_W = 3;
+  typedef logic [FIELD_W-1:0] field_t;
+
+  parameter field_t FLD_HDR = 3'd0;
+  parameter field_t FLD_INST = 3'd1;
+  parameter field_t FLD_BBO_BID_QTY = 3'd2;
+  parameter field_t FLD_BBO_ASK_QTY = 3'd3;
+  parameter field_t FLD_BBO_BID_PX = 3'd4;
+  parameter field_t FLD_BBO_ASK_PX = 3'd5;
+  parameter field_t FLD_BBO_TS_LO = 3'd6;
+  parameter field_t FLD_BBO_TS_HI = 3'd7;
+  parameter field_t FLD_TRADE_QTY = 3'd2;
+  parameter field_t FLD_TRADE_PX = 3'd3;
+  parameter field_t FLD_TRADE_TS_LO = 3'd4;
+  parameter field_t FLD_TRADE_TS_HI = 3'd5;
+  parameter field_t FLD_STATUS_STATE = 3'd2;
+  parameter field_t FLD_STATUS_RSVD = 3'd3;
+  parameter field_t FLD_HB_RSVD = 3'd1;
+
+  typedef enum logic [1:0] {
+    TRD_HALTED = 2'd0,
+    TRD_OPEN = 2'd1,
+    TRD_CLOSED = 2'd2,
+    TRD_AUCTION = 2'd3
+  } trading_state_e;
+
+  // Frame verdicts
+  typedef enum logic [3:0] {
+    VRD_GOOD = 4'd0,
+    VRD_FCS = 4'd1,
+    VRD_MAC_ERR = 4'd2,
+    VRD_RUNT = 4'd3,
+    VRD_TRUNC = 4'd4,
+    VRD_UDP_LEN = 4'd5,
+    VRD_MSG_COUNT = 4'd6,
+    VRD_MSG_FORMAT = 4'd7,
+    VRD_RESET = 4'd8
+  } verdict_e;
+
+  // Header drop reasons, counted per line
+  typedef enum logic [3:0] {
+    DROP_NONE = 4'd0,
+    DROP_NOT_MCAST = 4'd1,
+    DROP_VLAN = 4'd2,
+    DROP_ETHERTYPE = 4'd3,
+    DROP_IP_VERSION = 4'd4,
+    DROP_IP_CSUM = 4'd5,
+    DROP_IP_FRAG = 4'd6,
+    DROP_IP_PROTO = 4'd7,
+    DROP_UDP_PORT = 4'd8,
+    DROP_GROUP = 4'd9,
+    DROP_DISABLED = 4'd10,
+    DROP_INIT = 4'd11,
+    DROP_RUNT_HDR = 4'd12
+  } drop_e;
+
+  // ---------------------------------------------------------------------------
+  // Parser to arbiter, one record per line
+  // ---------------------------------------------------------------------------
+  parameter int unsigned LINE_FRAME_ID_W = 8;
+  typedef logic [LINE_FRAME_ID_W-1:0] line_frame_id_t;
+
+  typedef struct packed {
+    line_frame_id_t frame_id;
+    seq_t seq;
+    msg_idx_t count;
+  } pkt_hdr_t;
+
+  typedef struct packed {
+    line_frame_id_t frame_id;
+    msg_idx_t msg_idx;
+    msg_type_e mtype;
+    field_t field;
+    logic last;
+    logic [31:0] data;
+  } line_field_t;
+
+  typedef struct packed {
+    line_frame_id_t frame_id;
+    verdict_e verdict;
+  } line_verdict_t;
+
+  // Payload words written to the standby buffers: payload bytes after the
+  // packet header, aligned so that every message starts at word bit 0
+  typedef struct packed {
+    line_frame_id_t frame_id;
+    logic last;
+    logic [31:0] data;
+  } line_word_t;
+
+  // ---------------------------------------------------------------------------
+  // Message stream: arbiter output, one token a cycle, no backpressure
+  // ---------------------------------------------------------------------------
+  typedef enum logic [2:0] {
+    TOK_FIELD = 3'd0,
+    TOK_FRAME_START = 3'd1,
+    TOK_FRAME_END = 3'd2,
+    TOK_COMMIT = 3'd3,
+    TOK_LOSS = 3'd4
+  } tok_kind_e;
+
+  // data: FIELD holds the word in [31:0]; FRAME_START the packet sequence;
+  // FRAME_END the verdict in [3:0]; COMMIT the epoch; LOSS the lost count
+  typedef struct packed {
+    tok_kind_e kind;
+    frame_id_t frame_id;
+    msg_idx_t msg_idx;
+    msg_type_e mtype;
+    field_t field;
+    logic last;
+    logic [63:0] data;
+  } msg_tok_t;
+
+  // ---------------------------------------------------------------------------
+  // Instrument lookup
+  // ---------------------------------------------------------------------------
+  parameter int unsigned LOOKUP_LAT = 3;
+  parameter int unsigned STASH_ENTRIES = 8;
+
+  typedef struct packed {
+    logic hit;
+    slot_t slot;
+  } lk_res_t;
+
+  typedef enum logic [1:0] {
+    LKC_INSERT = 2'd0,
+    LKC_DELETE = 2'd1
+  } lk_op_e;
+
+  typedef enum logic [2:0] {
+    LKR_OK = 3'd0,
+    LKR_FULL = 3'd1,
+    LKR_DUPLICATE = 3'd2,
+    LKR_ABSENT = 3'd3,
+    LKR_SLOT_RANGE = 3'd4
+  } lk_result_e;
+
+  typedef struct packed {
+    lk_op_e op;
+    inst_id_t key;
+    slot_t slot;
+  } lk_cmd_t;
+
+  // ---------------------------------------------------------------------------
+  // Per-message trace carried down the decision path
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    seq_t seq;
+    msg_idx_t msg_idx;
+    frame_id_t frame_id;
+    lane_t lane;
+  } trace_t;
+
+  typedef struct packed {
+    logic good;
+    verdict_e verdict;
+  } frame_end_t;
+
+  // ---------------------------------------------------------------------------
+  // Pair stream: book fan-out to estimator
+  // ---------------------------------------------------------------------------
+  typedef enum logic [1:0] {
+    PK_UPD = 2'd0,
+    PK_FRAME_END = 2'd1,
+    PK_COMMIT = 2'd2
+  } pk_kind_e;
+
+  typedef struct packed {
+    slot_t slot;
+    inst_id_t inst_id;
+    price_t bid;
+    price_t ask;
+  } leg_quote_t;
+
+  typedef struct packed {
+    pk_kind_e kind;
+    pair_t pair;
+    logic leg_b;
+    leg_quote_t quote;
+    logic tradable;
+    epoch_t epoch;
+    trace_t trace;
+    frame_end_t fend;
+  } pupd_t;
+
+  // ---------------------------------------------------------------------------
+  // Comparator signal: estimator and comparators to the pair FSM
+  // ---------------------------------------------------------------------------
+  typedef enum logic [1:0] {
+    SIG_NONE = 2'd0,
+    SIG_ENTER_LONG = 2'd1,
+    SIG_ENTER_SHORT = 2'd2,
+    SIG_EXIT = 2'd3
+  } sig_e;
+
+  typedef struct packed {
+    pk_kind_e kind;
+    pair_t pair;
+    sig_e sig;
+    logic sampled;
+    logic tradable;
+    logic warm;
+    leg_quote_t [1:0] leg;
+    epoch_t epoch;
+    trace_t trace;
+    frame_end_t fend;
+  } sig_t;
+
+  // ---------------------------------------------------------------------------
+  // Decisions: pair FSM to risk to order builder
+  // ---------------------------------------------------------------------------
+  typedef enum logic [1:0] {
+    DK_DEC = 2'd0,
+    DK_FRAME_END = 2'd1,
+    DK_COMMIT = 2'd2
+  } dk_kind_e;
+
+  typedef enum logic [1:0] {
+    ACT_ENTER_LONG = 2'd0,
+    ACT_ENTER_SHORT = 2'd1,
+    ACT_EXIT = 2'd2,
+    ACT_DRAIN_EXIT = 2'd3
+  } action_e;
+
+  typedef enum logic {
+    SIDE_BUY = 1'b0,
+    SIDE_SELL = 1'b1
+  } side_e;
+
+  typedef struct packed {
+    slot_t slot;
+    inst_id_t inst_id;
+    side_e side;
+    qty_t qty;
+    price_t price;
+    mid_t mid;
+  } leg_order_t;
+
+  typedef struct packed {
+    dk_kind_e kind;
+    order_id_t order_id;
+    pair_t pair;
+    action_e action;
+    leg_order_t [1:0] leg;
+    epoch_t epoch;
+    trace_t trace;
+    frame_end_t fend;
+  } dec_t;
+
+  // Risk reject reasons, also used for builder-side rejects
+  typedef enum logic [3:0] {
+    REJ_NONE = 4'd0,
+    REJ_KILL = 4'd1,
+    REJ_BAND = 4'd2,
+    REJ_SIZE = 4'd3,
+    REJ_POSITION = 4'd4,
+    REJ_GROSS = 4'd5,
+    REJ_RATE_GLOBAL = 4'd6,
+    REJ_RATE_PAIR = 4'd7,
+    REJ_RISK_QUEUE = 4'd8,
+    REJ_BUILD_QUEUE = 4'd9
+  } reject_e;
+
+  typedef struct packed {
+    order_id_t order_id;
+    pair_t pair;
+    reject_e reason;
+  } risk_rej_t;
+
+  typedef enum logic [1:0] {
+    OUT_SENT = 2'd0,
+    OUT_ABORT_FRAME = 2'd1,
+    OUT_ABORT_KILL = 2'd2,
+    OUT_REJECT = 2'd3
+  } outcome_e;
+
+  typedef struct packed {
+    order_id_t order_id;
+    pair_t pair;
+    outcome_e outcome;
+    reject_e reason;
+  } bld_out_t;
+
+  // Position and open-quantity updates, pair FSM to risk
+  typedef struct packed {
+    slot_t slot;
+    side_e side;
+    qty_t fill_qty;
+    qty_t release_qty;
+  } pos_upd_t;
+
+  // ---------------------------------------------------------------------------
+  // Session engine reports
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic reject;
+    logic final_rpt;
+    logic leg;
+    qty_t qty;
+    order_id_t order_id;
+  } rpt_t;
+
+  parameter int unsigned RPT_W = $bits(rpt_t);
+
+  // ---------------------------------------------------------------------------
+  // Banked configuration entries, each read by one stage
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic enable;
+    slot_t slot_a;
+    slot_t slot_b;
+  } leg_cfg_t;
+
+  parameter int unsigned BETA_W = 16;
+  parameter int unsigned BETA_FRAC = 12;
+  parameter int unsigned K_W = 5;
+  parameter int unsigned THETA_W = 8;
+  parameter int unsigned THETA2_W = 16;
+  parameter int unsigned SEED_VAR_W = 32;
+  parameter int unsigned WARM_W = 16;
+  parameter int unsigned K_MIN = 2;
+  parameter int unsigned K_MAX = 16;
+
+  typedef struct packed {
+    logic signed [BETA_W-1:0] beta;
+    logic [K_W-1:0] k;
+    logic [SEED_VAR_W-1:0] seed_var;
+    logic [WARM_W-1:0] warm_len;
+    gen_t gen;
+  } est_cfg_t;
+
+  typedef struct packed {
+    logic [THETA2_W-1:0] theta_in2;
+    logic [THETA2_W-1:0] theta_out2;
+  } cmp_cfg_t;
+
+  typedef struct packed {
+    qty_t qty_a;
+    qty_t qty_b;
+    logic beta_neg;
+    qty_t hedge_tol;
+    logic [15:0] cooldown;
+  } fsm_cfg_t;
+
+  typedef struct packed {
+    logic [15:0] rate;
+    logic [15:0] burst;
+  } bucket_cfg_t;
+
+  typedef struct packed {
+    logic [PRICE_W-1:0] band;
+    qty_t max_qty;
+    logic [POS_W-1:0] gross_limit;
+    bucket_cfg_t bucket;
+  } risk_global_cfg_t;
+
+  typedef logic [POS_W-1:0] inst_limit_t;
+
+  // Global values read outside the decision path, not banked
+  typedef struct packed {
+    logic [23:0] pend_timeout;
+    logic kill_on_legged;
+  } fsm_global_cfg_t;
+
+  // Line and filter configuration, taken by a parser at each frame start
+  parameter int unsigned NUM_GROUPS = 8;
+
+  typedef enum logic [1:0] {
+    VLAN_NONE = 2'd0,
+    VLAN_REQUIRED = 2'd1,
+    VLAN_OPTIONAL = 2'd2
+  } vlan_mode_e;
+
+  typedef struct packed {
+    logic enable;
+    vlan_mode_e vlan_mode;
+    logic [11:0] vlan_id;
+    logic [15:0] udp_port;
+    logic [NUM_GROUPS-1:0] group_valid;
+    logic [NUM_GROUPS-1:0][31:0] group_addr;
+  } line_cfg_t;
+
+
+  // ---------------------------------------------------------------------------
+  // Book entry as software reads it
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    inst_id_t inst_id;
+    price_t bid;
+    price_t ask;
+    logic [31:0] bid_qty;
+    logic [31:0] ask_qty;
+    trading_state_e state;
+    logic stale;
+    seq_t seq;
+  } book_view_t;
+
+  typedef struct packed {
+    pos_t position;
+    qty_t open_buy;
+    qty_t open_sell;
+  } pos_view_t;
+
+  // ---------------------------------------------------------------------------
+  // Statistics events, one increment a bit a cycle
+  // ---------------------------------------------------------------------------
+  typedef enum int unsigned {
+    ST_A_FRAMES = 0,
+    ST_A_BAD_FRAMES,
+    ST_A_FILTERED,
+    ST_A_INIT_DROPS,
+    ST_B_FRAMES,
+    ST_B_BAD_FRAMES,
+    ST_B_FILTERED,
+    ST_B_INIT_DROPS,
+    ST_PKT_FORWARDED,
+    ST_PKT_DUPLICATE,
+    ST_PKT_BUSY_DROP,
+    ST_PKT_WITHDRAWN,
+    ST_PKT_REPLAYED,
+    ST_GAP_OPENED,
+    ST_GAP_FILLED,
+    ST_GAP_EXPIRED,
+    ST_LOOKUP_MISS,
+    ST_BOOK_INVALID,
+    ST_FANOUT_DROP,
+    ST_EST_STALL,
+    ST_DECISIONS,
+    ST_LEGGED,
+    ST_PEND_TIMEOUT,
+    ST_REJ_KILL,
+    ST_REJ_BAND,
+    ST_REJ_SIZE,
+    ST_REJ_POSITION,
+    ST_REJ_GROSS,
+    ST_REJ_RATE_GLOBAL,
+    ST_REJ_RATE_PAIR,
+    ST_REJ_RISK_QUEUE,
+    ST_REJ_BUILD_QUEUE,
+    ST_ORDERS_SENT,
+    ST_BURSTS,
+    ST_ABORT_FRAME,
+    ST_ABORT_KILL,
+    ST_COMMITS,
+    ST_COMMITS_REFUSED,
+    ST_MONITOR_TRIPS,
+    ST_COUNT
+  } stat_e;
+
+  typedef logic [ST_COUNT-1:0] stat_vec_t;
+
+  // Per-line header drop counters sit beside these, one per drop reason
+  parameter int unsigned NUM_DROP_REASONS = 16;
+
+  // Interrupt sources
+  typedef enum int unsigned {
+    IRQ_KILL = 0,
+    IRQ_GAP_LOSS,
+    IRQ_LEGGED,
+    IRQ_PEND_TIMEOUT,
+    IRQ_COMMIT_DONE,
+    IRQ_COMMIT_REFUSED,
+    IRQ_DRAINED,
+    IRQ_LOOKUP_DONE,
+    IRQ_FANOUT_DONE,
+    IRQ_MONITOR,
+    IRQ_COUNT
+  } irq_e;
+
+  typedef logic [IRQ_COUNT-1:0] irq_vec_t;
+
+  // ---------------------------------------------------------------------------
+  // Decision-path stages seen by the integrity monitor
+  // ---------------------------------------------------------------------------
+  typedef enum logic [3:0] {
+    STG_INGRESS = 4'd0,
+    STG_FIELD = 4'd1,
+    STG_LOOKUP = 4'd2,
+    STG_BOOK = 4'd3,
+    STG_ESTIMATE = 4'd4,
+    STG_COMPARE = 4'd5,
+    STG_DECIDE = 4'd6,
+    STG_RISK = 4'd7,
+    STG_ORDER = 4'd8,
+    STG_VERDICT = 4'd9
+  } stage_e;
+
+endpackage
