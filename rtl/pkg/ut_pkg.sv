@@ -158,14 +158,6 @@ package ut_pkg;
     verdict_e verdict;
   } line_verdict_t;
 
-  // Payload words written to the standby buffers: payload bytes after the
-  // packet header, aligned so that every message starts at word bit 0
-  typedef struct packed {
-    line_frame_id_t frame_id;
-    logic last;
-    logic [31:0] data;
-  } line_word_t;
-
   // ---------------------------------------------------------------------------
   // Message stream: arbiter output, one token a cycle, no backpressure
   // ---------------------------------------------------------------------------

@@ -76,8 +76,6 @@ module ut_t2t_top
   pkt_hdr_t [1:0] hdr;
   logic [1:0] field_valid;
   line_field_t [1:0] field;
-  logic [1:0] word_valid;
-  line_word_t [1:0] word;
   logic [1:0] vrd_valid;
   line_verdict_t [1:0] vrd;
   logic [1:0] drop_valid;
@@ -202,8 +200,6 @@ module ut_t2t_top
       .o_hdr         (hdr[0]),
       .o_field_valid (field_valid[0]),
       .o_field       (field[0]),
-      .o_word_valid  (word_valid[0]),
-      .o_word        (word[0]),
       .o_vrd_valid   (vrd_valid[0]),
       .o_vrd         (vrd[0]),
       .o_drop_valid  (drop_valid[0]),
@@ -226,8 +222,6 @@ module ut_t2t_top
       .o_hdr         (hdr[1]),
       .o_field_valid (field_valid[1]),
       .o_field       (field[1]),
-      .o_word_valid  (word_valid[1]),
-      .o_word        (word[1]),
       .o_vrd_valid   (vrd_valid[1]),
       .o_vrd         (vrd[1]),
       .o_drop_valid  (drop_valid[1]),
@@ -244,8 +238,6 @@ module ut_t2t_top
       .i_hdr          (hdr),
       .i_field_valid  (field_valid),
       .i_field        (field),
-      .i_word_valid   (word_valid),
-      .i_word         (word),
       .i_vrd_valid    (vrd_valid),
       .i_vrd          (vrd),
       .i_gap_window   (gap_window),
