@@ -12,12 +12,14 @@ UNITS := $(notdir $(wildcard dv/unit/*))
 
 all: lint elab test
 
-# Unit testbench: dv/unit/NAME holds tb.f (top module tb_NAME) and an optional gen.py
+# Unit testbench: dv/unit/NAME holds tb.f (top module tb_NAME), an optional
+# gen.py run before the simulation and an optional check.py run after it
 unit-%:
 	@mkdir -p $(BUILD)/unit/$*
 	@if [ -f dv/unit/$*/gen.py ]; then $(PYTHON) dv/unit/$*/gen.py --out $(BUILD)/unit/$* || exit 1; fi
-	cd $(BUILD)/unit/$* && $(SIM) -F $(CURDIR)/dv/unit/$*/tb.f --top tb_$* $(SIM_FLAGS) +outdir=$(CURDIR)/$(BUILD)/unit/$* > sim.log 2>&1; \
+	cd $(BUILD)/unit/$* && $(SIM) -F $(CURDIR)/dv/unit/$*/tb.f --top tb_$* $(SIM_FLAGS) > sim.log 2>&1; \
 	  rc=$$?; tail -n 20 sim.log; exit $$rc
+	@if [ -f dv/unit/$*/check.py ]; then $(PYTHON) dv/unit/$*/check.py --dir $(BUILD)/unit/$* || exit 1; fi
 
 clean:
 	rm -rf $(BUILD)
