@@ -8,7 +8,7 @@ include tools/tools.mk
 
 UNITS := $(notdir $(wildcard dv/unit/*))
 
-.PHONY: all lint test elab model unit $(addprefix unit-,$(UNITS)) clean
+.PHONY: all lint test elab model clean
 
 all: lint elab test
 
