@@ -5,6 +5,7 @@ BUILD ?= build
 PYTHON ?= python3
 
 include tools/tools.mk
+-include dv/tb/top.mk
 
 UNITS := $(notdir $(wildcard dv/unit/*))
 
