@@ -1,0 +1,145 @@
+Design overview
+===============
+
+The block is one pipeline on one clock. Two parsers turn the feed lines into
+tagged message fields, the arbiter merges them into one in-order message
+stream, and the stream drives the instrument lookup and the book. The book
+fans each price update out to the pairs that use the instrument, the
+estimator updates each pair's spread statistics and the comparators decide
+whether a pair should enter or exit. The pair FSM turns that into a two-leg
+decision, risk checks it, and the order builder sends it to the session
+engine. The configuration unit owns every table that a decision reads and
+everything software sees.
+
+::
+
+   feed A -> ut_rx_parser --+
+                            +-> ut_feed_arbiter -> message stream --+--> ut_inst_lookup
+   feed B -> ut_rx_parser --+                                       |          | slot
+                                                                    +--> ut_book (quotes, stale, fan-out)
+                                                                               | pair updates
+                                                                          ut_spread_est + ut_hyst_cmp
+                                                                               | signals
+                                                                          ut_pair_fsm <-- session reports
+                                                                               | decisions
+                                                                          ut_risk (kill switch)
+                                                                               | passed decisions
+                                                                          ut_order_builder --> order port
+   APB -> ut_cfg (registers, banked tables, commits, commands, counters) --> every unit
+
+Streams between the units
+-------------------------
+
+Every stream is in order and carries tokens as well as data, so that events
+that must stay ordered with the data travel with it. No stream between the
+arbiter and the FSM can be stalled except at one point: the estimator can
+hold the book's pair-update queue for a cycle when two updates of one pair
+come too close (*Estimator pipeline*).
+
+.. list-table::
+   :header-rows: 1
+
+   * - stream
+     - from, to
+     - record
+     - tokens
+   * - line fields
+     - parser to arbiter
+     - ``line_field_t``, plus a header pulse and a verdict per frame
+     - none
+   * - message stream
+     - arbiter to lookup and book
+     - ``msg_tok_t``
+     - frame start (sequence), frame end (verdict), commit (epoch), loss
+   * - lookup results
+     - lookup to book
+     - ``lk_res_t``, exactly three cycles after each instrument field
+     - none
+   * - pair updates
+     - book to estimator
+     - ``pupd_t``
+     - frame end, commit
+   * - signals
+     - estimator to FSM
+     - ``sig_t``
+     - frame end, commit
+   * - decisions
+     - FSM to risk to builder
+     - ``dec_t``
+     - frame end, commit
+   * - outcomes
+     - risk and builder to FSM
+     - ``risk_rej_t``, ``bld_out_t``
+     - none
+   * - position updates
+     - FSM to risk
+     - ``pos_upd_t``
+     - none
+
+The records are defined in ``ut_pkg``.
+
+Speculation
+-----------
+
+Only one packet is forwarded at a time, so at most one frame is ever
+speculative. Everything a frame does is undone when its verdict is bad: the
+book marks every slot the frame touched stale and restores their trading
+status, the estimator discards the frame's pair-state changes, and the
+order builder aborts the frame's burst. The FSM returns every pair that
+decided in the frame to its previous state when the builder reports the
+abort.
+
+Configuration epochs
+--------------------
+
+Software writes shadow copies of the banked tables and then writes COMMIT
+with an epoch number. The arbiter puts a commit token into the message
+stream at the next message boundary, and each table flips to its new bank
+as the token passes the one stage that reads that table. A decision
+therefore sees exactly one epoch, and it carries that epoch into its order
+record. See *Configuration unit*.
+
+Latency
+-------
+
+Cycle 0 is the port cycle that carries the decisive ask price's last byte.
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - cycles
+     - ends at
+   * - parser field assembly and arbiter register
+     - 2
+     - 2
+   * - book: mid, book write, first pair update
+     - 1
+     - 3
+   * - fan-out of the fourth pair
+     - 3
+     - 6
+   * - estimator and comparators
+     - 8
+     - 14
+   * - FSM decision
+     - 1
+     - 15
+   * - risk
+     - 2
+     - 17
+   * - builder to the registered first beat
+     - 2
+     - 19
+
+The measured figures are in the README, from ``make test-top``.
+
+Unit documents
+--------------
+
+* *Feed protocol* and *Line parser*
+* *Feed arbiter*
+* *Instrument lookup and book*
+* *Spread estimator arithmetic* and *Estimator pipeline*
+* *Decision, risk and order builder*
+* *Configuration unit* and *Register map*

@@ -1,0 +1,166 @@
+Design review
+=============
+
+Before any RTL was written, the plan was reviewed against the requirements
+by reviewers who had no part in it. They worked concrete cases through the
+plan and reported the faults they could show. A second reading of the plan
+added the cases marked R. Each row gives the failing case, its severity,
+the fix (or the reason for none) and the test or run that covers it. A row
+whose cover says "not yet run" has no passing test yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 7 30 19
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 1
+     - Both lines deliver packet N together. A's copy wins, B's is dropped,
+       then A's frame fails FCS, so N is lost although B had it intact. In a
+       second form, after one fill from the lagging line, every header of the
+       leading line arrives while the other line's packet is in flight and is
+       dropped, so the arbiter stays on the lagging line and a later loss
+       there is unrecoverable.
+     - high
+     - Each line has a standby buffer that captures a copy of the packet in
+       flight or its successor. A withdrawn packet is replayed from the
+       copy; a captured successor is forwarded after a good verdict and
+       catches up between frames.
+     - not yet run
+   * - 2
+     - Packet j is lost on both lines. When the gap window expires the
+       expected sequence jumps to the lowest sequence seen beyond the gap,
+       but those copies were dropped while the gap was open, so a new gap
+       opens and the arbiter never recovers. Reset with an expected sequence
+       of 0 does the same.
+     - high
+     - At window expiry and after reset the arbiter resynchronises on the
+       next header from either line and declares everything before it lost.
+     - not yet run
+   * - 3
+     - Two triggers in one maximum-size frame. The first group's last beat
+       waits about 360 cycles for the verdict, so the second group leaves
+       about 350 cycles after its decisive price. Even without the hold, a
+       16-beat group on a 64-bit port misses 20 cycles.
+     - high
+     - All groups of a frame form one burst and only its final beat is held;
+       a new group of the same frame releases it. The port carries a whole
+       group in few beats (see R6 for the width).
+     - not yet run
+   * - 4
+     - Pair p is the fourth fan-out lane of one BBO and the first of the next,
+       5 cycles apart against an 8-cycle read-to-write depth. The second
+       update reads an old mid, variance and warm-up count, and a one-tick
+       move leaves the mean 0.125 tick off at k = 2.
+     - high
+     - The whole pair-state record is forwarded from the youngest update in
+       flight, into the deviation before the multiplier and into both
+       variance uses. A scoreboard stalls only the distances that forwarding
+       cannot close.
+     - not yet run
+   * - 5
+     - One BBO makes several pairs on instrument X enter. Their decisions
+       reach risk on consecutive cycles and each reads X's open quantity
+       before the earlier one's write, so X exceeds its limit. One decision a
+       cycle would also need two writes a cycle.
+     - high
+     - Risk takes one decision every two cycles, with duplicated 1R1W
+       position storage written one leg a cycle, and forwards open quantity
+       by instrument between decisions in flight.
+     - not yet run
+   * - 6
+     - An entry's leg 1 fills and leg 2 is rejected. The fill moves the pair
+       to long and the reject returns it to flat, so the naked leg is never
+       exited (or an exit opens a new position).
+     - high
+     - A pair leaves pending only when both legs have a final report, and the
+       next state comes from the filled quantities. Fills outside the hedge
+       tolerance leave the pair legged, with an interrupt and an optional
+       kill.
+     - not yet run
+   * - 7
+     - A group is held for a long frame's verdict with two more queued. Kill
+       fires, the first ends aborted and the queued groups then go out in
+       full.
+     - high
+     - Kill is checked before every group's first beat; when it fires, the
+       open burst ends aborted at the next beat and every queued decision is
+       rejected.
+     - not yet run
+   * - 8
+     - Reset in mid-session with a pair long. Reset clears the kill switch and
+       positions but the estimator RAM keeps the old mean and variance, so
+       the first prices trade on stale statistics against zero positions.
+     - high
+     - Reset leaves the kill switch set and every instrument stale, and clears
+       every pair's seeded state, so pairs reseed and warm up. Software
+       reloads positions before clearing kill.
+     - not yet run
+   * - 9
+     - The four fan-out lanes of one message share one monitor tag, so the
+       compare of one lane and the decide of another arrive together and
+       ordinary traffic trips the kill switch.
+     - high
+     - The tag is extended with the fan-out lane, so each pair update is its
+       own trigger.
+     - not built: the integrity monitor is not built yet
+   * - R1
+     - A pair is disabled, both legs move, and the pair is enabled again.
+       Nothing reseeds, and the first update pairs a new price with the
+       other leg's stored old one, so the pair enters on a spread that does
+       not exist. Replacing a leg seeds the mean from the old leg's price.
+     - high
+     - Each pair keeps a valid bit per leg in its speculative state. A commit
+       that changes a pair's enable, a leg or beta changes its generation,
+       which clears both bits and the seeded bit, and no sample is taken
+       until both legs have delivered a new quote. Fan-out entries of a pair
+       are written only while it is disabled.
+     - not yet run
+   * - R2
+     - Line A's large packet N fails FCS and B's copy is replayed, which
+       takes about 360 cycles. Meanwhile about eleven small packets arrive on
+       each line; only N+1 is captured and the rest are dropped as beyond the
+       expected sequence, so the gap window expires and every instrument goes
+       stale although B delivered everything.
+     - high
+     - Each line's standby buffer is a ring that holds more than one frame,
+       with a queue of packet descriptors, so later packets are captured
+       while forwarding is behind and are forwarded in sequence.
+     - not yet run
+   * - R3
+     - A corrupted status message turns a halted instrument's ID into
+       another's and opens it. The frame fails FCS and the slot goes stale,
+       but its trading status stays open, so the next valid BBO lets its
+       pairs trade while it is halted.
+     - high
+     - Trading status is speculative like the quotes: a bad verdict restores
+       the status of every slot the frame touched.
+     - not yet run
+   * - R4
+     - The gross limit is checked against the gross position only. Ten pairs
+       on twenty instruments fire within one frame and all see a gross
+       position of zero, so the fills reach twice the limit.
+     - high
+     - The gross check adds all open quantity and both new legs; acceptance
+       reserves the quantity, it is forwarded between decisions in flight
+       and released on reject, abort or final report.
+     - not yet run
+   * - R5
+     - The builder sends the first record of a group and reset cuts the
+       burst. The session engine still holds the open burst, and the next
+       good burst after reset releases the old, unverified leg with it.
+     - high
+     - After every reset, before any group, the builder sends one beat with
+       last and abort set, which discards any partial burst.
+     - not yet run
+   * - R6
+     - Four pairs of one message fire. At four 256-bit beats a group they
+       occupy the port for 16 cycles, so the next message's order, due 20
+       cycles after its price 8 cycles later, leaves at 24 cycles.
+     - high
+     - The order port is 512 bits, one record a beat, so a group is two
+       beats and four groups take the 8 cycles of one BBO message.
+     - not yet run
