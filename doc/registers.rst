@@ -1,0 +1,586 @@
+Registers
+=========
+
+Software reaches the block through one APB4 slave with 32-bit data and a
+20-bit byte address. Every register is one aligned 32-bit word. Reserved bits
+read as zero and are ignored on write. Addresses below are byte offsets from
+the block's base.
+
+The address space holds the global registers, the line configuration, the
+drain vectors, the counters, and four windows onto the banked tables: pair
+parameters (shadow and active) and per-instrument position limits (shadow and
+active).
+
+APB behaviour
+-------------
+
+The slave takes a transfer in its setup phase and completes it with
+``pready`` in a later access cycle, so every transfer has at least one wait
+state. ``prdata`` and ``pslverr`` are valid only in the cycle that ``pready``
+is high. ``pprot`` is ignored. ``pstrb`` is ignored on reads.
+
+.. list-table:: Wait states when nothing holds the transfer
+   :header-rows: 1
+
+   * - access
+     - wait states
+   * - global, line, drain and command registers
+     - 1
+   * - counters
+     - 2
+   * - pair window read
+     - 4
+   * - pair window write
+     - 6
+   * - limit window read or write
+     - 2
+   * - global risk registers
+     - 1
+
+A transfer is held with ``pready`` low in these cases:
+
+* an access to the pair windows, the limit windows, the global risk registers
+  or a write to ``COMMIT`` or to a command register (``LK_CMD``, ``FO_CMD``,
+  ``BK_CMD``, ``POS_CMD``) waits until every unit has finished its
+  initialisation walk (``STATUS.INIT_DONE``);
+* an access to the pair windows, the limit windows or the global risk
+  registers, and a write to ``COMMIT``, waits while a commit is in flight
+  (``COMMIT_STATUS.BUSY``), that is from the accepted ``COMMIT`` write until
+  the commit has passed the risk stage.
+
+All other registers answer from the first cycle after reset, before the
+initialisation walk ends. No transfer completes while ``i_rst_n`` is low.
+
+A transfer completes with ``pslverr`` high and has no effect in these cases.
+The read data of such a transfer is zero. Errors are decided before any
+wait, so an erroneous transfer is never held.
+
+* The address is not listed in this document, or is not word aligned.
+* A write to a read-only register or to an active window.
+* A write whose ``pstrb`` is not ``4'b1111``.
+* A write of an illegal field value: a pair's ``K`` outside 2 to 16, a
+  line's ``VLAN_MODE`` of 3, or an ``LK_CMD`` operation other than 0 or 1.
+* A write to a command register while that command is busy.
+
+Access types in the tables: RW read and write, RO read only, W1C write one to
+clear, WS write-only strobes (they read as zero unless stated).
+
+Global registers
+----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 8 12 52
+
+   * - offset
+     - name
+     - access
+     - reset
+     - fields and side effects
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x55543254
+     - block identifier
+   * - 0x004
+     - ``STATUS``
+     - RO
+     - see fields
+     - [0] ``INIT_DONE``, every unit has finished its walk; [1]
+       ``COMMIT_BUSY``, same as ``COMMIT_STATUS.BUSY``; [2] ``KILL``, the
+       kill switch state
+   * - 0x010
+     - ``GAP_WINDOW``
+     - RW
+     - 1024
+     - [23:0] gap window of the feed arbiter, in cycles
+   * - 0x014
+     - ``PEND_TIMEOUT``
+     - RW
+     - 0xFFFFFF
+     - [23:0] pending-fill timeout of the pair FSM, in cycles
+   * - 0x018
+     - ``FSM_CTRL``
+     - RW
+     - 1
+     - [0] ``KILL_ON_LEGGED``, a legged pair trips the kill switch
+   * - 0x020
+     - ``KILL``
+     - WS, RO
+     - see fields
+     - write: [0] ``SET`` sends a one-cycle set to the kill switch, [1]
+       ``CLR`` sends a one-cycle clear; with both bits set only the set is
+       sent. Read: [0] the kill switch state, which is 1 after reset.
+   * - 0x024
+     - ``GROSS``
+     - RO
+     - 0
+     - [31:0] gross position held by the risk unit
+   * - 0x030
+     - ``COMMIT``
+     - RW
+     - 0
+     - [15:0] ``EPOCH``. A write requests a commit with this epoch number
+       (see Commits). Reads return the epoch of the last ``COMMIT`` write.
+   * - 0x034
+     - ``COMMIT_STATUS``
+     - RO
+     - 0
+     - [0] ``BUSY``, a commit is in flight; [1] ``REFUSED``, the last
+       ``COMMIT`` write was refused
+   * - 0x038
+     - ``EPOCH``
+     - RO
+     - 0
+     - [15:0] epoch in force, the epoch of the last commit that passed the
+       risk stage
+   * - 0x040
+     - ``IRQ_STATUS``
+     - W1C
+     - 0
+     - one bit per interrupt source (below); an event sets its bit, a write
+       of one clears it, and an event in the same cycle as the clear wins
+   * - 0x044
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - same layout; ``o_irq`` is high while any bit is set in both
+   * - 0x048
+     - ``STAT_CLEAR``
+     - WS
+     - 0
+     - [0] zeroes every counter; reads as zero
+
+.. list-table:: Interrupt sources
+   :header-rows: 1
+
+   * - bit
+     - name
+     - set when
+   * - 0
+     - ``KILL``
+     - the kill switch rises (the kill set by reset raises nothing)
+   * - 1
+     - ``GAP_LOSS``
+     - the arbiter declares a gap lost
+   * - 2
+     - ``LEGGED``
+     - a pair ends legged
+   * - 3
+     - ``PEND_TIMEOUT``
+     - a pending pair timed out
+   * - 4
+     - ``COMMIT_DONE``
+     - a commit has passed the risk stage
+   * - 5
+     - ``COMMIT_REFUSED``
+     - a ``COMMIT`` write was refused
+   * - 6
+     - ``DRAINED``
+     - some pair has both its drain request and its drained status set,
+       where it did not in the previous cycle
+   * - 7
+     - ``LOOKUP_DONE``
+     - an instrument-table command finished
+   * - 8
+     - ``FANOUT_DONE``
+     - a fan-out write finished
+   * - 9
+     - ``MONITOR``
+     - the integrity monitor tripped
+
+Global risk values
+------------------
+
+These four registers are banked like a table entry (see Banked tables). The
+shadow copy is at 0x060 and the active copy, read only, at 0x070. Reset
+clears both banks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset (shadow, active)
+     - name
+     - fields
+   * - 0x060, 0x070
+     - ``RISK_BAND``
+     - [31:0] price band around the mid, in ticks
+   * - 0x064, 0x074
+     - ``RISK_MAX_QTY``
+     - [23:0] maximum order size
+   * - 0x068, 0x078
+     - ``RISK_GROSS_LIMIT``
+     - [31:0] gross position limit
+   * - 0x06C, 0x07C
+     - ``RISK_BUCKET``
+     - [15:0] ``RATE``, [31:16] ``BURST`` of the global order-rate bucket
+
+Commands
+--------
+
+Each command has a register that starts it and a busy bit. A start while the
+command is busy gets ``pslverr``. Results are latched when the command ends
+and hold until the next one ends. Reset clears every command register,
+busy bit and result.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 8 64
+
+   * - offset
+     - name
+     - access
+     - fields and side effects
+   * - 0x080
+     - ``LK_KEY``
+     - RW
+     - [31:0] instrument ID for the next instrument-table command
+   * - 0x084
+     - ``LK_CMD``
+     - RW
+     - [1:0] ``OP`` (0 insert, 1 delete), [25:16] ``SLOT``. A write starts
+       the command with ``LK_KEY``.
+   * - 0x088
+     - ``LK_STATUS``
+     - RO
+     - [0] ``BUSY``; [6:4] ``RESULT`` of the last command (0 ok, 1 full,
+       2 duplicate, 3 absent, 4 slot out of range)
+   * - 0x090
+     - ``FO_CMD``
+     - RW
+     - [9:0] ``SLOT``, [13:12] ``LANE``, [23:16] ``PAIR``, [31] ``ENABLE``.
+       A write starts a fan-out entry write.
+   * - 0x094
+     - ``FO_STATUS``
+     - RO
+     - [0] ``BUSY``
+   * - 0x0A0
+     - ``BK_CMD``
+     - RW
+     - [9:0] ``SLOT``. A write starts a book entry read.
+   * - 0x0A4
+     - ``BK_STATUS``
+     - RO
+     - [0] ``BUSY``
+   * - 0x0A8 to 0x0C4
+     - ``BK_INST_ID``, ``BK_BID``, ``BK_ASK``, ``BK_BID_QTY``,
+       ``BK_ASK_QTY``, ``BK_STATE``, ``BK_SEQ_LO``, ``BK_SEQ_HI``
+     - RO
+     - the last book entry read; ``BK_STATE`` holds the trading state in
+       [1:0] and the stale flag in [2]
+   * - 0x0D0
+     - ``POS_CMD``
+     - RW
+     - [9:0] ``SLOT``, [31] ``WRITE``. A write starts a position read, or
+       with ``WRITE`` set a position reload with ``POS_WDATA``.
+   * - 0x0D4
+     - ``POS_WDATA``
+     - RW
+     - [31:0] signed position for a reload
+   * - 0x0D8
+     - ``POS_STATUS``
+     - RO
+     - [0] ``BUSY``
+   * - 0x0DC, 0x0E0, 0x0E4
+     - ``POS_POSITION``, ``POS_OPEN_BUY``, ``POS_OPEN_SELL``
+     - RO
+     - the last position read; the open quantities are in [23:0]
+
+Line configuration
+------------------
+
+Line A's block starts at 0x100 and line B's at 0x140. The values are not
+banked. A parser takes its line's values at each frame start, so a change
+made over several writes can be seen half applied by one frame. Disable the
+line first when that matters. Reset clears every field, which disables both
+lines.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset in block
+     - name
+     - access
+     - fields
+   * - 0x00
+     - ``LINE_CTRL``
+     - RW
+     - [0] ``ENABLE``; [2:1] ``VLAN_MODE`` (0 none, 1 required, 2
+       optional); [27:16] ``VLAN_ID``
+   * - 0x04
+     - ``LINE_UDP_PORT``
+     - RW
+     - [15:0] UDP destination port
+   * - 0x08
+     - ``LINE_GROUP_VALID``
+     - RW
+     - [7:0] one valid bit per multicast group
+   * - 0x20 to 0x3C
+     - ``LINE_GROUP0`` to ``LINE_GROUP7``
+     - RW
+     - [31:0] IPv4 multicast group address
+
+Drain
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - name
+     - access
+     - fields
+   * - 0x200 to 0x21C
+     - ``DRAIN_REQ0`` to ``DRAIN_REQ7``
+     - RW
+     - word n bit b requests a drain of pair 32n + b; reset 0
+   * - 0x220 to 0x23C
+     - ``DRAINED0`` to ``DRAINED7``
+     - RO
+     - word n bit b is the drained status of pair 32n + b
+
+Counters
+--------
+
+Every counter is 64 bits wide, counts up and wraps. The low word is at the
+counter's address and the high word at the address plus 4. A read of any
+low word also copies that counter's high word into a holding register, and a
+read of any high word returns the holding register, so a low read followed by
+a high read gives one consistent 64-bit value. The holding register is
+zero after reset. Counters are read only. A write of one to
+``STAT_CLEAR`` zeroes every counter, and events in the cycle that the clear
+takes effect are not counted. Reset zeroes every counter.
+
+.. list-table::
+   :header-rows: 1
+
+   * - address
+     - counter
+   * - 0x1000 + 8n, n from 0 to 38
+     - event n of the statistics list below
+   * - 0x1200
+     - lost packets: the arbiter's lost count is added at each loss
+   * - 0x1400 + 0x80 l + 8r
+     - header drops of line l (0 is A) with drop reason r, r from 0 to 15
+
+.. list-table:: Statistics events
+   :header-rows: 1
+
+   * - n
+     - event
+     - n
+     - event
+   * - 0
+     - line A frames
+     - 20
+     - decisions
+   * - 1
+     - line A bad frames
+     - 21
+     - pairs legged
+   * - 2
+     - line A filtered frames
+     - 22
+     - pending timeouts
+   * - 3
+     - line A frames dropped in init
+     - 23
+     - risk rejects: kill
+   * - 4
+     - line B frames
+     - 24
+     - risk rejects: band
+   * - 5
+     - line B bad frames
+     - 25
+     - risk rejects: size
+   * - 6
+     - line B filtered frames
+     - 26
+     - risk rejects: position
+   * - 7
+     - line B frames dropped in init
+     - 27
+     - risk rejects: gross
+   * - 8
+     - packets forwarded
+     - 28
+     - risk rejects: global rate
+   * - 9
+     - duplicate packets
+     - 29
+     - risk rejects: pair rate
+   * - 10
+     - packets dropped while busy
+     - 30
+     - risk rejects: risk queue full
+   * - 11
+     - packets withdrawn
+     - 31
+     - builder rejects: queue full
+   * - 12
+     - packets replayed
+     - 32
+     - orders sent
+   * - 13
+     - gaps opened
+     - 33
+     - bursts
+   * - 14
+     - gaps filled
+     - 34
+     - bursts aborted by a frame
+   * - 15
+     - gaps expired
+     - 35
+     - bursts aborted by kill
+   * - 16
+     - lookup misses
+     - 36
+     - commits done
+   * - 17
+     - invalid book updates
+     - 37
+     - commits refused
+   * - 18
+     - fan-out drops
+     - 38
+     - integrity monitor trips
+   * - 19
+     - estimator stalls
+     -
+     -
+
+Banked tables
+-------------
+
+The pair parameters, the per-instrument position limits and the global risk
+values each have an active bank, which the decision path reads, and a shadow
+bank, which software writes. Software reads either. A read of the shadow
+returns the value the entry will take at the next commit: the shadow bank if
+the entry has been written since the last commit, the active bank otherwise.
+The first write to an entry after a commit copies the whole active entry
+into the shadow before the written field is changed, so a partial change
+never brings back an older value. An entry written since the last commit is
+pending, and the next accepted commit makes its shadow active.
+
+Pair window
+~~~~~~~~~~~
+
+Pair p's shadow block is at 0x10000 + 0x40 p and its active block at
+0x14000 + 0x40 p. Active blocks are read only. Offsets 0x3C of both are
+unmapped. Reset clears every field of both banks, so every pair is disabled.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 14 8 70
+
+   * - offset
+     - name
+     - access
+     - fields
+   * - 0x00
+     - ``CTRL``
+     - RW
+     - [0] ``ENABLE``
+   * - 0x04
+     - ``LEGS``
+     - RW
+     - [9:0] ``SLOT_A``, [25:16] ``SLOT_B``; a change is structural
+   * - 0x08
+     - ``BETA``
+     - RW
+     - [15:0] hedge ratio, signed Q4.12; a change is structural
+   * - 0x0C
+     - ``K``
+     - RW
+     - [4:0] decay shift, 2 to 16; any other value gets ``pslverr``
+   * - 0x10
+     - ``THETA``
+     - RW
+     - [7:0] ``THETA_IN``, [15:8] ``THETA_OUT``, unsigned Q4.4
+   * - 0x14
+     - ``SIZE``
+     - RW
+     - [23:0] leg a order quantity
+   * - 0x18
+     - ``HEDGE_TOL``
+     - RW
+     - [23:0] fill tolerance against the hedge ratio
+   * - 0x1C
+     - ``WARM``
+     - RW
+     - [15:0] warm-up length in samples
+   * - 0x20
+     - ``COOLDOWN``
+     - RW
+     - [15:0] cooldown in cycles
+   * - 0x24
+     - ``SEED_VAR``
+     - RW
+     - [31:0] seed variance, units of 2^-8 half tick squared
+   * - 0x28
+     - ``BUCKET``
+     - RW
+     - [15:0] ``RATE``, [31:16] ``BURST`` of the pair's order-rate bucket
+   * - 0x2C
+     - ``GEN``
+     - RO
+     - [7:0] configuration generation
+   * - 0x30
+     - ``THETA2``
+     - RO
+     - [15:0] ``THETA_IN2``, [31:16] ``THETA_OUT2``, unsigned Q8.8
+   * - 0x34
+     - ``QTY_B``
+     - RO
+     - [23:0] leg b order quantity; [31] ``BETA_NEG``
+   * - 0x38
+     - ``STATE``
+     - RO
+     - [0] ``PENDING``, [1] ``STRUCT``; the same in both windows
+
+The read-only words are derived when a shadow field is written, from the
+entry as it stands after the write:
+
+* ``THETA_IN2 = THETA_IN * THETA_IN`` and ``THETA_OUT2 = THETA_OUT *
+  THETA_OUT``;
+* ``QTY_B = (SIZE * |BETA| + 2048) >> 12``, saturated to 0xFFFFFF;
+* ``BETA_NEG`` is the sign bit of ``BETA``;
+* ``GEN`` is the active entry's ``GEN`` plus one (modulo 256) when the
+  shadow's ``ENABLE``, ``SLOT_A``, ``SLOT_B`` or ``BETA`` differs from the
+  active entry's, and the active entry's ``GEN`` otherwise;
+* ``STRUCT`` is set when the shadow's ``SLOT_A``, ``SLOT_B`` or ``BETA``
+  differs from the active entry's.
+
+``PENDING`` is set by any shadow write to the pair and cleared by the next
+accepted commit, as is ``STRUCT``.
+
+Limit window
+~~~~~~~~~~~~
+
+Instrument slot s has its shadow position limit at 0x18000 + 4s and its
+active limit, read only, at 0x19000 + 4s. A write replaces the whole entry.
+Reset sets both banks to zero.
+
+Commits
+-------
+
+A write to ``COMMIT`` asks for the pending shadows to become active under the
+epoch number written. If any pair is pending with ``STRUCT`` set and is not
+drained, the commit is refused: ``COMMIT_STATUS.REFUSED`` and the
+``COMMIT_REFUSED`` interrupt are set, the refused-commit counter counts,
+and nothing changes, so the shadows and their pending bits stay as written.
+Otherwise the commit is accepted: ``COMMIT_STATUS.BUSY`` is set,
+``REFUSED`` is cleared, and a commit token enters the message stream at the
+next message boundary. Each table switches as the token passes the stage
+that reads it. When the token has passed the risk stage, ``BUSY`` clears,
+``EPOCH`` takes the new epoch, the ``COMMIT_DONE`` interrupt is set and
+the commits-done counter counts. A commit with nothing pending is accepted
+and only changes the epoch.
+
+Not built
+---------
+
+The integrity monitor is not built, so its interrupt and counter never
+change.
