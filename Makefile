@@ -3,15 +3,39 @@ SHELL := /bin/bash
 export TMPDIR ?= /tmp
 BUILD ?= build
 PYTHON ?= python3
+TOP ?= ut_t2t_top
+RTL_F ?= rtl/ut_t2t.f
 
 include tools/tools.mk
 -include dv/tb/top.mk
 
-UNITS := $(notdir $(wildcard dv/unit/*))
+# Unit testbenches that run in the test target
+UNIT_TESTS ?= common
+LINT_WAIVERS := rtl/lint/verilator.vlt
 
-.PHONY: all lint test elab model clean
+.PHONY: all lint lint-verilator lint-slang elab test units model clean
 
 all: lint elab test
+
+# Lint of the shipped build
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	verilator --lint-only -Wall --top-module $(TOP) $(LINT_WAIVERS) -f $(RTL_F)
+
+lint-slang:
+	slang --top $(TOP) -f $(RTL_F) -Weverything -Wno-unused-but-set-variable
+
+# Elaboration by synthesis: no latch, loop, undriven or multiply driven net
+elab:
+	@mkdir -p $(BUILD)/elab
+	$(SYN_LINT) --top $(TOP) -f $(RTL_F) > $(BUILD)/elab/elab.log 2>&1; \
+	  rc=$$?; tail -n 20 $(BUILD)/elab/elab.log; exit $$rc
+
+# Self-checking tests
+test: units $(TOP_TESTS)
+
+units: $(addprefix unit-,$(UNIT_TESTS))
 
 # Unit testbench: dv/unit/NAME holds tb.f (top module tb_NAME), an optional
 # gen.py run before the simulation and an optional check.py run after it;
@@ -23,6 +47,10 @@ unit-%:
 	  $$(test -f $(CURDIR)/dv/unit/$*/dut && echo $(SIM_RANDOM_MODULE_FLAG) $$(cat $(CURDIR)/dv/unit/$*/dut)) > sim.log 2>&1; \
 	  rc=$$?; tail -n 20 sim.log; exit $$rc
 	@if [ -f dv/unit/$*/check.py ]; then $(PYTHON) dv/unit/$*/check.py --dir $(BUILD)/unit/$* || exit 1; fi
+
+# Murphi models of the arbiter, outside CI
+model:
+	$(MAKE) -C model
 
 clean:
 	rm -rf $(BUILD)

@@ -1,0 +1,4 @@
+`verilator_config
+// The shared package defines encodings for every unit and for software; a
+// build that leaves a unit's constants unused is not a fault
+lint_off -rule UNUSEDPARAM -file "*/rtl/pkg/ut_pkg.sv"
