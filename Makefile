@@ -13,7 +13,7 @@ include tools/tools.mk
 UNIT_TESTS ?= common
 LINT_WAIVERS := rtl/lint/verilator.vlt
 
-.PHONY: all lint lint-verilator lint-slang elab test units model clean
+.PHONY: all lint lint-verilator lint-slang elab test units mutants model clean
 
 all: lint elab test
 
@@ -47,6 +47,10 @@ unit-%:
 	  $$(test -f $(CURDIR)/dv/unit/$*/dut && echo $(SIM_RANDOM_MODULE_FLAG) $$(cat $(CURDIR)/dv/unit/$*/dut)) > sim.log 2>&1; \
 	  rc=$$?; tail -n 20 sim.log; exit $$rc
 	@if [ -f dv/unit/$*/check.py ]; then $(PYTHON) dv/unit/$*/check.py --dir $(BUILD)/unit/$* || exit 1; fi
+
+# Planted faults, each applied to a copy and run against its test
+mutants:
+	$(PYTHON) scripts/mutants.py run
 
 # Murphi models of the arbiter, outside CI
 model:

@@ -1,0 +1,234 @@
+#!/usr/bin/env python3
+"""Draw and run planted RTL faults (mutants) for the mutation check."""
+
+import argparse
+import csv
+import os
+import random
+import re
+import shutil
+import subprocess
+import sys
+import tempfile
+from concurrent.futures import ThreadPoolExecutor
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
+FIELDS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test", "waiver"]
+
+# Fixed operator list: (name, pattern, replacement), tried in this order
+OPERATORS = [
+    ("eq-to-ne", r"==", "!="),
+    ("ne-to-eq", r"!=", "=="),
+    ("and-to-or", r"&&", "||"),
+    ("or-to-and", r"\|\|", "&&"),
+    ("lt-to-le", r"(?<![<=!])<(?![<=])", "<="),
+    ("ge-to-gt", r">=", ">"),
+    ("plus-to-minus", r"(?<=\s)\+(?=\s)", "-"),
+    ("minus-to-plus", r"(?<=\s)-(?=\s)", "+"),
+    ("one-to-zero", r"1'b1", "1'b0"),
+    ("zero-to-one", r"1'b0", "1'b1"),
+    ("drop-not", r"!(?=[A-Za-z_(])", ""),
+    ("bitand-to-bitor", r"(?<=\s)&(?=\s)", "|"),
+]
+
+CONTROL = re.compile(r"\b(if|case|else|state|valid|ready|busy|done|last|abort|kill|pending|full|empty|stall)\b|&&|\|\|")
+SKIP = re.compile(r"^\s*(//|`|import|module|endmodule|input|output|parameter|localparam|typedef|function|endfunction|assert|a_|else \$error|\$)")
+
+
+def read_table():
+    if not os.path.exists(TABLE):
+        return []
+    with open(TABLE) as handle:
+        lines = [line for line in handle if not line.startswith("#")]
+    return list(csv.DictReader(lines, delimiter="\t"))
+
+
+def write_table(rows):
+    os.makedirs(os.path.dirname(TABLE), exist_ok=True)
+    with open(TABLE, "w") as handle:
+        handle.write("# Deliberate test bugs: each row is one planted fault, applied only to a copy.\n")
+        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
+        writer.writeheader()
+        for row in rows:
+            writer.writerow(row)
+
+
+def candidate_lines(files):
+    """Lines that hold at least one operator, outside assertions and comments."""
+    found = []
+    for path in files:
+        in_assert = False
+        with open(os.path.join(ROOT, path)) as handle:
+            for number, text in enumerate(handle, 1):
+                if "ifndef SYNTHESIS" in text:
+                    in_assert = True
+                if in_assert and "`endif" in text:
+                    in_assert = False
+                    continue
+                if in_assert or SKIP.match(text) or not text.strip():
+                    continue
+                code = text.split("//")[0]
+                if any(re.search(pattern, code) for _, pattern, _ in OPERATORS):
+                    kind = "control" if CONTROL.search(code) else "data"
+                    found.append((path, number, kind, text.rstrip("\n")))
+    return found
+
+
+def shuf(items, count, seed):
+    """Draw with shuf, fed by a seeded byte stream so a draw can be repeated."""
+    source = tempfile.NamedTemporaryFile(delete=False)
+    source.write(random.Random(seed).randbytes(1 << 16))
+    source.close()
+    lines = "\n".join(str(i) for i in range(len(items))) + "\n"
+    out = subprocess.run(["shuf", "--random-source", source.name], input=lines,
+                         capture_output=True, text=True, check=True).stdout.split()
+    os.unlink(source.name)
+    return [items[int(i)] for i in out[:count]] if count else [items[int(i)] for i in out]
+
+
+def draw(args):
+    rows = read_table()
+    taken = {(row["file"], row["line"]) for row in rows}
+    lines = [c for c in candidate_lines(args.files) if (c[0], str(c[1])) not in taken]
+    control = shuf([c for c in lines if c[2] == "control"], 0, args.seed)
+    data = shuf([c for c in lines if c[2] == "data"], 0, args.seed + 1)
+    want_control = (args.count + 1) // 2
+    picked = control[:want_control] + data[:args.count - want_control]
+    if len(picked) < args.count:
+        picked += [c for c in control[want_control:] + data if c not in picked][:args.count - len(picked)]
+    next_id = max([int(row["id"]) for row in rows], default=0) + 1
+    for path, number, kind, text in picked:
+        code = text.split("//")[0]
+        for name, pattern, replacement in OPERATORS:
+            match = re.search(pattern, code)
+            if match:
+                new = code[:match.start()] + replacement + code[match.end():] + text[len(code):]
+                rows.append({"id": next_id, "unit": args.unit, "file": path, "line": number,
+                             "kind": kind, "operator": name, "old": text.strip(),
+                             "new": new.strip(), "test": args.test, "waiver": ""})
+                next_id += 1
+                break
+    write_table(rows)
+    print(f"drew {len(picked)} rows for {args.unit}")
+
+
+def apply(copy, row):
+    path = os.path.join(copy, row["file"])
+    with open(path) as handle:
+        lines = handle.readlines()
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return False
+    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    with open(path, "w") as handle:
+        handle.writelines(lines)
+    return True
+
+
+sys.path.insert(0, os.path.join(ROOT, "tools"))
+from sim_verdict import classify  # noqa: E402
+
+
+def run_one(row, work):
+    copy = os.path.join(work, f"m{row['id']}")
+    shutil.rmtree(copy, ignore_errors=True)
+    shutil.copytree(ROOT, copy, ignore=shutil.ignore_patterns("build", ".git"))
+    if not apply(copy, row):
+        return row, "line gone", ""
+    result = subprocess.run(["make", "-s", row["test"], "BUILD=build"], cwd=copy,
+                            capture_output=True, text=True, timeout=1800)
+    log = result.stdout + result.stderr
+    for name in ("sim.log",):
+        for base, _, files in os.walk(os.path.join(copy, "build")):
+            if name in files:
+                with open(os.path.join(base, name), errors="replace") as handle:
+                    log += handle.read()
+    kind = classify(log)
+    if result.returncode == 0:
+        verdict = "survived"
+    elif kind == "build":
+        verdict = "build error"
+    elif kind == "runtime":
+        verdict = "killed"
+    else:
+        # gen.py does not depend on the RTL, so a clean log with a failing
+        # make means the post-run checker caught the fault
+        verdict = "killed"
+    shutil.rmtree(copy, ignore_errors=True)
+    return row, verdict, log[-2000:]
+
+
+def run(args):
+    rows = read_table()
+    if args.unit:
+        rows = [row for row in rows if row["unit"] in args.unit]
+    work = os.path.join(ROOT, "build", "mutants")
+    os.makedirs(work, exist_ok=True)
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        results = list(pool.map(lambda row: run_one(row, work), rows))
+    failed = 0
+    waived = 0
+    report = os.path.join(work, "report.tsv")
+    with open(report, "w") as handle:
+        for row, verdict, log in results:
+            if verdict in ("build error", "line gone"):
+                verdict += ", row to be pruned"
+            elif verdict != "killed" and row.get("waiver"):
+                verdict += " (waived: " + row["waiver"] + ")"
+                waived += 1
+            elif verdict != "killed":
+                failed += 1
+            handle.write(f"{row['id']}\t{row['unit']}\t{row['file']}:{row['line']}\t{verdict}\n")
+            print(f"mutant {row['id']:>3} {row['unit']:<10} {row['file']}:{row['line']:<5} {verdict}")
+            if verdict != "killed":
+                with open(os.path.join(work, f"m{row['id']}.log"), "w") as out:
+                    out.write(log)
+    if waived > 2:
+        print(f"{waived} waivers, more than the two allowed")
+        failed += waived - 2
+    killed = sum(1 for _, verdict, _ in results if verdict == "killed")
+    print(f"{killed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+def prune(args):
+    """Drop rows whose mutant does not build or whose line is gone."""
+    gone = set()
+    report = os.path.join(ROOT, "build", "mutants", "report.tsv")
+    with open(report) as handle:
+        for line in handle:
+            ident, _, _, verdict = line.rstrip("\n").split("\t")
+            if verdict.startswith(("build error", "line gone")):
+                gone.add(ident)
+    rows = [row for row in read_table() if row["id"] not in gone]
+    write_table(rows)
+    print(f"pruned {len(gone)} rows")
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    sub = parser.add_subparsers(dest="command", required=True)
+    p_draw = sub.add_parser("draw")
+    p_draw.add_argument("--unit", required=True)
+    p_draw.add_argument("--test", required=True)
+    p_draw.add_argument("--count", type=int, required=True)
+    p_draw.add_argument("--seed", type=int, default=1)
+    p_draw.add_argument("files", nargs="+")
+    p_run = sub.add_parser("run")
+    p_run.add_argument("--unit", action="append")
+    p_run.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    sub.add_parser("prune")
+    args = parser.parse_args()
+    if args.command == "draw":
+        draw(args)
+        return 0
+    if args.command == "prune":
+        prune(args)
+        return 0
+    return run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
