@@ -1,0 +1,45 @@
+# Murphi model checks of the feed arbiter (rumur)
+BUILD ?= ../build/model
+RUMUR ?= rumur
+CC ?= gcc
+CFLAGS ?= -O2 -mcx16
+MODEL := arbiter_msg.m
+
+# name and constant overrides of each run that must pass
+PASS_RUNS := single3 single4 multi4 reset4
+single3_SED := -e 's/^  NP: .*/  NP: 3;/' -e 's/^  Q: .*/  Q: 3;/'
+single4_SED := -e 's/^  NP: .*/  NP: 4;/' -e 's/^  Q: .*/  Q: 4;/'
+multi4_SED := $(single4_SED) -e 's/^  MAXF: .*/  MAXF: 3;/' -e 's/^  EXPIRE_ANYTIME: .*/  EXPIRE_ANYTIME: true;/'
+reset4_SED := $(multi4_SED) -e 's/^  START_KNOWN: .*/  START_KNOWN: false;/'
+
+# runs whose counterexample is expected: buffers smaller than a run
+FAIL_RUNS := onebuf twobuf
+onebuf_SED := -e 's/^  NP: .*/  NP: 3;/' -e 's/^  Q: .*/  Q: 1;/'
+twobuf_SED := -e 's/^  NP: .*/  NP: 4;/' -e 's/^  Q: .*/  Q: 2;/'
+
+.PHONY: all counterexamples clean
+
+all: $(addprefix $(BUILD)/,$(addsuffix .pass,$(PASS_RUNS)))
+
+counterexamples: $(addprefix $(BUILD)/,$(addsuffix .fail,$(FAIL_RUNS)))
+
+$(BUILD)/%.bin: $(MODEL) Makefile
+	@mkdir -p $(BUILD)
+	sed $($*_SED) $(MODEL) > $(BUILD)/$*.m
+	$(RUMUR) --deadlock-detection stuck --output $(BUILD)/$*.c $(BUILD)/$*.m
+	$(CC) $(CFLAGS) -o $@ $(BUILD)/$*.c -lpthread
+
+$(BUILD)/%.pass: $(BUILD)/%.bin
+	timeout 300 $< > $(BUILD)/$*.log 2>&1 || { tail -n 40 $(BUILD)/$*.log; exit 1; }
+	grep -q "No error found" $(BUILD)/$*.log
+	@grep "states," $(BUILD)/$*.log | sed 's/^/$*: /'
+	touch $@
+
+$(BUILD)/%.fail: $(BUILD)/%.bin
+	@if timeout 300 $< > $(BUILD)/$*.log 2>&1; then echo "$*: expected a counterexample"; exit 1; fi
+	grep -q "a single fault lost a packet" $(BUILD)/$*.log
+	@echo "$*: counterexample found as expected"
+	touch $@
+
+clean:
+	rm -rf $(BUILD)
