@@ -1,0 +1,289 @@
+Instrument lookup and book
+==========================
+
+The lookup turns the 32-bit instrument ID of every message into a book slot
+(0 to 1023). The book keeps the top of book per slot, marks instruments
+stale, and fans each BBO out to up to four pairs as a stream of pair
+updates for the estimator. Both units follow the message stream token by
+token. They never stall it, and software commands only take cycles that the
+stream does not need.
+
+Instrument lookup
+-----------------
+
+Table
+~~~~~
+
+The table has two ways of 1,024 entries, each way in its own single-port
+RAM, and an 8-entry stash in flops. An entry holds a valid bit, the key and
+the slot. Way ``w`` places key ``k`` at index ``h_w(k)``, where ``h_w`` is
+an H3 hash: bit ``j`` of the index is the parity of ``k & Q_w[j]``. The two
+10 x 32 matrices ``Q_0`` and ``Q_1`` are constants in ``ut_lookup_hash_pkg``,
+which ``rtl/lookup/gen_hash_matrix.py`` generates from a fixed seed. The
+script checks that each matrix has full rank on the low ten key bits, so
+1,024 consecutive IDs aligned to 1,024 land in distinct entries of each way.
+
+Lookups
+~~~~~~~
+
+A lookup starts for every ``TOK_FIELD`` token with ``field == FLD_INST``
+whose message type is not a heartbeat. In the token's cycle both ways are
+read at their hashed index and the stash is compared. In the next cycle the
+two way entries are compared, and the result is registered. The result
+(``hit``, ``slot``) leaves on ``o_res`` exactly ``LOOKUP_LAT`` cycles after
+the token; when ``LOOKUP_LAT`` is above 2 the registered result is delayed
+by plain registers. A key found in more than one place (only possible in
+the middle of a move) returns the same slot from each.
+
+A lookup sees the table as it was at the start of the token's cycle. Every
+command step keeps each stored key in at least one place at every cycle
+boundary, so a key that is present before and after a command is never
+missed by a lookup during it. A miss (``hit = 0``) pulses ``o_stat_miss``
+with the result.
+
+Commands
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - meaning
+   * - ``i_cmd_valid``, ``i_cmd``
+     - one-cycle request while ``o_cmd_busy`` is low: ``op``, ``key``,
+       ``slot``
+   * - ``o_cmd_busy``
+     - high from the cycle after the request up to and including the cycle
+       of ``o_cmd_done``
+   * - ``o_cmd_done``, ``o_cmd_result``
+     - one-cycle pulse with the result code
+
+Results are checked in this order:
+
+.. list-table::
+   :header-rows: 1
+
+   * - result
+     - insert
+     - delete
+   * - ``LKR_SLOT_RANGE``
+     - slot at or above ``NUM_INSTRUMENTS`` (cannot occur in this build)
+     - never
+   * - ``LKR_DUPLICATE``
+     - key already in a way or the stash
+     - never
+   * - ``LKR_ABSENT``
+     - never
+     - key in neither way nor the stash
+   * - ``LKR_FULL``
+     - both of the key's way entries are occupied and all eight stash
+       entries are in use
+     - never
+   * - ``LKR_OK``
+     - the key was placed
+     - the key was removed
+
+The table does not check that slots are unique. Software must not map two
+keys to one slot.
+
+An insert reads the key's two way entries and compares the stash. If the
+way-0 entry is free the key goes there, else if the way-1 entry is free it
+goes to way 1. Otherwise, with a free stash entry, we look for a cuckoo
+path: starting at the key's way-0 entry, we follow each occupant to its
+entry in the other way until a free entry turns up, reading at most
+``MAX_PATH`` (16) entries. If that fails we try again starting from way 1,
+and if both fail the key goes to the lowest free stash entry. A path found
+is executed from its free end backwards: each occupant is written to its
+new entry before the entry it came from is overwritten by the next one,
+and the new key is written last. No key is ever taken out of the table
+before its new place holds it, so nothing is lost.
+
+A delete clears the key's entry. If the key was in a way, the lowest stash
+entry whose key hashes to the freed entry in that way is moved there
+(written first, then removed from the stash). This keeps the stash for the
+keys that really do not fit.
+
+With random IDs the table holds at least 1,161 keys before the first
+``LKR_FULL`` (a Python model of this algorithm over 20 seeds, run by hand
+when ``MAX_PATH`` was chosen), so 1,024 instruments always fit. ``make
+unit-lookup`` fills the table with random and with consecutive IDs and
+prints how many keys it took.
+
+The command engine uses the way RAMs only in cycles without a lookup
+token, so lookups never wait. A command's completion time is therefore
+free; without lookups an insert takes at most about 140 cycles.
+
+Initialisation
+~~~~~~~~~~~~~~
+
+After reset a walk clears the valid bit of every entry of both ways, one
+index a cycle (1,024 cycles). Until it is done ``o_init_done`` is low,
+every lookup misses and a command waits (``o_cmd_busy`` high). The stash is
+cleared by the reset itself.
+
+Book
+----
+
+Per-slot state
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - state
+     - storage
+     - after reset
+   * - instrument ID, bid and ask price, bid and ask quantity, last update
+       sequence
+     - single-port RAM, one 224-bit word per slot
+     - zero (initialisation walk)
+   * - stale flag
+     - flop vector
+     - set for every slot
+   * - touched flag
+     - flop vector
+     - clear
+   * - trading status, two copies, with ``current`` and ``dirty`` bits
+     - flops
+     - ``TRD_HALTED`` in both copies, ``current`` and ``dirty`` clear
+   * - fan-out table, four lanes of (valid, pair)
+     - single-port RAM, one 36-bit word per slot
+     - every lane invalid (initialisation walk)
+
+The mid of an instrument is ``bid + ask`` in half ticks. The book does not
+store it: the estimator forms it from the quote, and the book keeps its
+validity as the stale flag.
+
+The trading status seen by the book is ``copy[current ^ dirty]``. A status
+message writes ``copy[!current]`` and sets ``dirty``. A good verdict sets
+``current ^= dirty`` and a bad one leaves ``current``; both clear every
+``dirty`` bit in one cycle.
+
+Messages
+~~~~~~~~
+
+The book acts on a message only if its lookup hit. Fields are taken from
+the data word of their ``TOK_FIELD`` token (status in bits [1:0]).
+
+.. list-table::
+   :header-rows: 1
+
+   * - message
+     - effect
+   * - BBO, valid (both quantities non-zero and bid below ask, signed)
+     - when the ask price arrives: the RAM word is written (ID, prices,
+       quantities, packet sequence), stale is cleared, touched is set and
+       the pair updates are issued
+   * - BBO, empty side or crossed
+     - the RAM word is written as above, stale and touched are set,
+       ``o_stat[0]`` pulses and no pair update is issued
+   * - status
+     - once both the lookup result and the status word have arrived, the
+       status is written as above and touched is set; stale is unchanged
+   * - trade, heartbeat
+     - nothing
+   * - lookup miss
+     - nothing
+
+Frames, loss and commits
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Everything a frame does to the book counts only if its verdict is good.
+
+.. list-table::
+   :header-rows: 1
+
+   * - token
+     - effect
+   * - ``TOK_FRAME_START``
+     - packet sequence and frame ID are kept for the frame's updates and
+       RAM writes
+   * - ``TOK_FRAME_END``, ``VRD_GOOD``
+     - ``current ^= dirty``, ``dirty`` and touched cleared
+   * - ``TOK_FRAME_END``, any other verdict
+     - every touched slot is set stale, ``dirty`` and touched cleared, so
+       every touched slot gets back the status it had before the frame
+   * - ``TOK_LOSS``
+     - every slot stale
+   * - ``TOK_COMMIT``
+     - the book's epoch becomes the token's data and ``o_leg_commit``
+       pulses
+
+These take effect one cycle after the token arrives. The delay keeps them
+after the last leg-table read and tradable check of the message before
+them.
+
+The quotes of a bad frame stay in the RAM, with the slot stale. As an
+example, X is halted and a corrupted status message in a frame on line A
+opens X. Until the verdict X reads as open. The frame fails, so X is stale
+and halted again. A later valid BBO for X clears stale, and X stays halted
+until a good status message opens it.
+
+Fan-out
+-------
+
+The fan-out table lists up to four pairs per slot. At the lookup result of
+a BBO that hit, the book reads the slot's fan-out word. In the next cycles
+it reads the leg table (``o_leg_rd_en``, one valid lane a cycle, in lane
+order) and checks each lane as its leg entry returns. A lane goes forward
+only if the pair is enabled and the slot is ``slot_a`` or ``slot_b``.
+``leg_b`` is set when the slot is not ``slot_a`` but is ``slot_b``.
+
+``tradable`` is set when the updated slot is open and the pair's other leg
+is open and not stale, judged on the book after this message and before
+any later token. A pair whose two legs are the same slot is judged on that
+slot alone.
+
+Software writes one lane at a time (``i_fo_wr_valid``). The book reads the
+word, changes the lane and writes it back in cycles the main path does not
+need, then pulses ``o_fo_wr_done``. A pair's fan-out entries must be written
+while the pair is disabled. Enabling a pair clears its estimator leg state,
+so no price from before the change is used, and the leg check above keeps
+an outdated entry harmless.
+
+Pair-update stream
+------------------
+
+The lanes of a message that passed the check leave on ``o_pupd`` as
+``PK_UPD`` records, in lane order, one a cycle. The first goes in the
+cycle the ask price arrives if its leg entry is there, else in the cycle
+the entry returns. Each record carries the quote of the updated slot, the
+epoch in force when the message's lookup result came back, and the trace
+(packet sequence, message index, frame ID, lane).
+
+Every ``TOK_FRAME_END`` adds a ``PK_FRAME_END`` with ``fend = {good,
+verdict}`` and every ``TOK_COMMIT`` a ``PK_COMMIT`` with the new epoch. They
+follow the updates of the messages before them and are never dropped. If
+they arrive while a message's updates are still being issued they wait in
+a 4-entry hold queue.
+
+Updates go through an 8-entry queue into the output register, straight
+into the register when the queue is empty. An update is dropped and
+counted (``o_stat[1]``) when, in its cycle, the queue is full and does not
+pop, or when frame-end or commit records older than it are still waiting.
+At line rate (a BBO every 8 cycles, four updates each) the queue holds at
+most one record unless the estimator holds ``i_pupd_ready`` low, so nothing
+is dropped.
+
+Software book reads
+-------------------
+
+``i_bk_rd_valid`` reads the slot's RAM word in a cycle without a BBO write,
+and ``o_bk_rd_done`` pulses a cycle later with the word, the stale flag and
+the trading status as they are in that cycle.
+
+Initialisation
+--------------
+
+After reset the book clears the fan-out table and the book RAM, one slot a
+cycle (1,024 cycles). Until it is done ``o_init_done`` is low and fan-out
+writes and book reads wait.
+
+Latency
+-------
+
+With ``LOOKUP_LAT`` of 3, the first leg-table entry of a message whose ID
+arrived four cycles before its ask price comes back one cycle after the
+ask, so the first update is on ``o_pupd`` at cycle 4 and the fourth at cycle
+7. That is one cycle later than the budget. With ``LOOKUP_LAT`` of 2, which
+both units support, the updates are at cycles 3 to 6.
