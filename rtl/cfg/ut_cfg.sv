@@ -1,0 +1,930 @@
+// Configuration unit: the APB slave, the banked tables, commits and commands.
+// A transfer is captured in its setup phase, decoded in the next cycle and
+// answered with a registered pready, so every transfer has at least one wait
+// state. Table accesses hand off to the pair or limit submodule and wait for
+// its done; a COMMIT write launches a token that the stream carries past each
+// reading stage, and each stage's pulse flips the pending entries of its table.
+module ut_cfg
+  import ut_pkg::*;
+  import ut_reg_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // APB4
+    input  logic              i_psel,
+    input  logic              i_penable,
+    input  logic              i_pwrite,
+    input  logic [APB_AW-1:0] i_paddr,
+    input  logic [APB_DW-1:0] i_pwdata,
+    input  logic [       3:0] i_pstrb,
+    input  logic [       2:0] i_pprot,
+    output logic [APB_DW-1:0] o_prdata,
+    output logic              o_pready,
+    output logic              o_pslverr,
+
+    input  logic i_init_done,
+    output logic o_init_done,
+
+    // Unbanked configuration
+    output line_cfg_t        [ 1:0] o_line_cfg,
+    output logic             [23:0] o_gap_window,
+    output fsm_global_cfg_t         o_fsm_gcfg,
+    output risk_global_cfg_t        o_risk_gcfg,
+
+    // Commit token
+    output logic   o_commit_req,
+    output epoch_t o_commit_epoch,
+    input  logic   i_commit_ack,
+
+    // Table read ports and commit pulses
+    input  logic        i_leg_rd_en,
+    input  pair_t       i_leg_rd_pair,
+    output leg_cfg_t    o_leg_rd_data,
+    input  logic        i_leg_commit,
+    input  logic        i_est_rd_en,
+    input  pair_t       i_est_rd_pair,
+    output est_cfg_t    o_est_rd_data,
+    input  logic        i_est_commit,
+    input  logic        i_cmp_rd_en,
+    input  pair_t       i_cmp_rd_pair,
+    output cmp_cfg_t    o_cmp_rd_data,
+    input  logic        i_cmp_commit,
+    input  logic        i_fsm_rd_en,
+    input  pair_t       i_fsm_rd_pair,
+    output fsm_cfg_t    o_fsm_rd_data,
+    input  logic        i_fsm_commit,
+    input  logic        i_lim_rd_en,
+    input  slot_t       i_lim_rd_slot,
+    output inst_limit_t o_lim_rd_data,
+    input  logic        i_bkt_rd_en,
+    input  pair_t       i_bkt_rd_pair,
+    output bucket_cfg_t o_bkt_rd_data,
+    input  logic        i_risk_commit,
+
+    // Instrument-table command
+    output logic       o_lk_cmd_valid,
+    output lk_cmd_t    o_lk_cmd,
+    input  logic       i_lk_cmd_busy,
+    input  logic       i_lk_cmd_done,
+    input  lk_result_e i_lk_cmd_result,
+
+    // Fan-out write
+    output logic  o_fo_wr_valid,
+    output slot_t o_fo_wr_slot,
+    output lane_t o_fo_wr_lane,
+    output pair_t o_fo_wr_pair,
+    output logic  o_fo_wr_enable,
+    input  logic  i_fo_wr_done,
+
+    // Book read
+    output logic       o_bk_rd_valid,
+    output slot_t      o_bk_rd_slot,
+    input  logic       i_bk_rd_done,
+    input  book_view_t i_bk_rd_data,
+
+    // Position read and reload
+    output logic                  o_pos_rd_valid,
+    output slot_t                 o_pos_rd_slot,
+    input  logic                  i_pos_rd_done,
+    input  pos_view_t             i_pos_rd_data,
+    output logic                  o_pos_wr_valid,
+    output slot_t                 o_pos_wr_slot,
+    output pos_t                  o_pos_wr_data,
+    input  logic                  i_pos_wr_done,
+    input  logic      [POS_W-1:0] i_gross,
+
+    // Drain
+    output logic [NUM_PAIRS-1:0] o_drain_req,
+    input  logic [NUM_PAIRS-1:0] i_drained,
+
+    // Kill switch
+    output logic o_kill_set,
+    output logic o_kill_clr,
+    input  logic i_kill,
+
+    // Statistics and interrupts
+    input  stat_vec_t       i_stat,
+    input  logic            i_lost_valid,
+    input  seq_t            i_lost_count,
+    input  logic      [1:0] i_drop_valid,
+    input  drop_e     [1:0] i_drop_reason,
+    input  irq_vec_t        i_irq,
+    output logic            o_irq
+);
+
+  typedef enum logic [2:0] {
+    A_IDLE,
+    A_DECODE,
+    A_STAT,
+    A_PAIR,
+    A_LIMIT,
+    A_RESP
+  } apb_state_e;
+
+  typedef enum logic [3:0] {
+    K_NONE,
+    K_REG,
+    K_CMD,
+    K_COMMIT,
+    K_RISK,
+    K_COUNTER,
+    K_PAIR,
+    K_LIMIT
+  } kind_e;
+
+  localparam int unsigned NUM_LINES = 2;
+
+  // APB request
+  apb_state_e state_r;
+  apb_state_e state_nxt;
+  logic req_write_r;
+  addr_t req_addr_r;
+  logic [31:0] req_wdata_r;
+  logic [3:0] req_strb_r;
+  logic pready_r;
+  logic pslverr_r;
+  logic [31:0] prdata_r;
+  logic pready_nxt;
+  logic pslverr_nxt;
+  logic [31:0] prdata_nxt;
+
+  // Decode
+  kind_e kind;
+  logic read_only;
+  logic bad_value;
+  logic [31:0] reg_rdata;
+  logic [CNT_IDX_W-1:0] cnt_index;
+  logic cnt_hi;
+  logic err;
+  logic hold;
+  logic busy_err;
+  logic exec;
+  logic wr_exec;
+
+  // Registers
+  line_cfg_t [NUM_LINES-1:0] line_cfg_r;
+  logic [23:0] gap_window_r;
+  logic [23:0] pend_timeout_r;
+  logic kill_on_legged_r;
+  logic kill_set_r;
+  logic kill_clr_r;
+  logic kill_prev_r;
+  irq_vec_t irq_status_r;
+  irq_vec_t irq_enable_r;
+  irq_vec_t irq_event;
+  logic stat_clear_r;
+  logic [31:0] cnt_hold_r;
+  logic [NUM_PAIRS-1:0] drain_req_r;
+  logic [NUM_PAIRS-1:0] drain_seen_r;
+  logic [NUM_PAIRS-1:0] drain_both;
+
+  // Commit
+  epoch_t commit_epoch_r;
+  epoch_t epoch_r;
+  logic commit_req_r;
+  logic refused_r;
+  logic out_leg_r;
+  logic out_est_r;
+  logic out_cmp_r;
+  logic out_fsm_r;
+  logic out_risk_r;
+  logic commit_accept;
+  logic commit_refuse;
+  logic flip_leg;
+  logic flip_est;
+  logic flip_cmp;
+  logic flip_fsm;
+  logic flip_risk;
+  logic [NUM_PAIRS-1:0] struct_pend;
+
+  // Global risk banks
+  risk_global_cfg_t [1:0] risk_bank_r;
+  logic risk_sel_r;
+  logic risk_pend_r;
+  risk_global_cfg_t risk_shadow;
+  risk_global_cfg_t risk_merged;
+  risk_global_cfg_t risk_view;
+
+  // Commands
+  logic [INST_ID_W-1:0] lk_key_r;
+  lk_cmd_t lk_cmd_r;
+  logic lk_start_r;
+  logic lk_busy_r;
+  lk_result_e lk_result_r;
+  logic [31:0] fo_word_r;
+  logic fo_valid_r;
+  slot_t bk_slot_r;
+  logic bk_valid_r;
+  book_view_t bk_data_r;
+  logic [31:0] pos_cmd_word_r;
+  logic [31:0] pos_wdata_r;
+  pos_t pos_wr_data_r;
+  logic pos_rd_valid_r;
+  logic pos_wr_valid_r;
+  pos_view_t pos_data_r;
+  logic lk_busy;
+  logic cmd_busy;
+
+  // Submodules
+  logic pair_valid;
+  logic pair_done;
+  logic [31:0] pair_rdata;
+  logic pair_init_done;
+  logic limit_valid;
+  logic limit_done;
+  inst_limit_t limit_rdata;
+  logic limit_init_done;
+  logic [63:0] cnt_rdata;
+  stat_vec_t stat_event;
+
+  // ---------------------------------------------------------------------------
+  // Address decode
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    kind = K_NONE;
+    read_only = 1'b0;
+    cnt_index = '0;
+    cnt_hi = req_addr_r[2];
+    if (req_addr_r[1:0] == 2'b00) begin
+      if (req_addr_r >= A_PAIR_SHADOW && req_addr_r < A_LIMIT_SHADOW) begin
+        if (req_addr_r[5:2] != 4'hF) kind = K_PAIR;
+        read_only = (req_addr_r >= A_PAIR_ACTIVE) || (req_addr_r[5:2] >= PW_GEN);
+      end else if (req_addr_r >= A_LIMIT_SHADOW &&
+                   req_addr_r < A_LIMIT_ACTIVE + addr_t'(4 * NUM_INSTRUMENTS)) begin
+        kind = K_LIMIT;
+        read_only = req_addr_r >= A_LIMIT_ACTIVE;
+      end else if (req_addr_r >= A_STAT_BASE && req_addr_r < A_STAT_BASE + addr_t'(8 * ST_COUNT)) begin
+        kind = K_COUNTER;
+        read_only = 1'b1;
+        cnt_index = CNT_IDX_W'(req_addr_r[9:3]);
+      end else if (req_addr_r[19:3] == A_LOST[19:3]) begin
+        kind = K_COUNTER;
+        read_only = 1'b1;
+        cnt_index = CNT_IDX_W'(CNT_LOST);
+      end else if (req_addr_r >= A_DROP_BASE &&
+                   req_addr_r < A_DROP_BASE + addr_t'(NUM_LINES * DROP_LINE_STRIDE)) begin
+        kind = K_COUNTER;
+        read_only = 1'b1;
+        cnt_index = CNT_IDX_W'(CNT_DROP) + CNT_IDX_W'(req_addr_r[7:3]);
+      end else if (req_addr_r >= A_RISK_SHADOW && req_addr_r < A_RISK_ACTIVE + 20'h10) begin
+        kind = K_RISK;
+        read_only = req_addr_r >= A_RISK_ACTIVE;
+      end else if (req_addr_r >= A_LINE_BASE && req_addr_r < A_LINE_BASE + addr_t'(NUM_LINES * LINE_STRIDE)) begin
+        if (req_addr_r[5:0] == 6'(LINE_CTRL) || req_addr_r[5:0] == 6'(LINE_UDP_PORT) ||
+            req_addr_r[5:0] == 6'(LINE_GROUP_VALID) || req_addr_r[5:0] >= 6'(LINE_GROUP)) begin
+          kind = K_REG;
+        end
+      end else if (req_addr_r >= A_DRAIN_REQ && req_addr_r < A_DRAINED + addr_t'(4 * DRAIN_WORDS)) begin
+        kind = K_REG;
+        read_only = req_addr_r >= A_DRAINED;
+      end else begin
+        case (req_addr_r)
+          A_ID, A_STATUS, A_GROSS, A_COMMIT_STATUS, A_EPOCH, A_LK_STATUS, A_FO_STATUS,
+          A_BK_STATUS, A_BK_INST_ID, A_BK_BID, A_BK_ASK, A_BK_BID_QTY, A_BK_ASK_QTY,
+          A_BK_STATE, A_BK_SEQ_LO, A_BK_SEQ_HI, A_POS_STATUS, A_POS_POSITION,
+          A_POS_OPEN_BUY, A_POS_OPEN_SELL: begin
+            kind = K_REG;
+            read_only = 1'b1;
+          end
+          A_GAP_WINDOW, A_PEND_TIMEOUT, A_FSM_CTRL, A_KILL, A_IRQ_STATUS, A_IRQ_ENABLE,
+          A_STAT_CLEAR, A_LK_KEY, A_POS_WDATA:
+          kind = K_REG;
+          A_COMMIT: kind = K_COMMIT;
+          A_LK_CMD, A_FO_CMD, A_BK_CMD, A_POS_CMD: kind = K_CMD;
+          default: kind = K_NONE;
+        endcase
+      end
+    end
+  end
+
+  // Field values that a write may not carry
+  always_comb begin
+    bad_value = 1'b0;
+    if (kind == K_PAIR && req_addr_r[5:2] == PW_K) begin
+      bad_value = (req_wdata_r[K_W-1:0] < K_W'(K_MIN)) || (req_wdata_r[K_W-1:0] > K_W'(K_MAX));
+    end else if (kind == K_REG && req_addr_r >= A_LINE_BASE &&
+                 req_addr_r < A_LINE_BASE + addr_t'(NUM_LINES * LINE_STRIDE) &&
+                 req_addr_r[5:0] == 6'(LINE_CTRL)) begin
+      bad_value = req_wdata_r[LINE_VLAN_MODE_LSB+:2] == 2'd3;
+    end else if (kind == K_CMD && req_addr_r == A_LK_CMD) begin
+      bad_value = req_wdata_r[1:0] > 2'(LKC_DELETE);
+    end
+  end
+
+  // Commands that are still running
+  assign lk_busy = lk_busy_r || i_lk_cmd_busy;
+
+  always_comb begin
+    case (req_addr_r)
+      A_LK_CMD:  cmd_busy = lk_busy;
+      A_FO_CMD:  cmd_busy = fo_valid_r;
+      A_BK_CMD:  cmd_busy = bk_valid_r;
+      A_POS_CMD: cmd_busy = pos_rd_valid_r || pos_wr_valid_r;
+      default:   cmd_busy = 1'b0;
+    endcase
+  end
+
+  assign err = (kind == K_NONE) || (req_write_r && (read_only || bad_value || req_strb_r != 4'hF));
+
+  always_comb begin
+    hold = 1'b0;
+    case (kind)
+      K_PAIR, K_LIMIT, K_RISK: hold = !i_init_done || out_risk_r;
+      K_COMMIT: hold = req_write_r && (!i_init_done || out_risk_r);
+      K_CMD: hold = req_write_r && !i_init_done;
+      default: hold = 1'b0;
+    endcase
+  end
+
+  assign busy_err = (kind == K_CMD) && req_write_r && cmd_busy;
+  assign exec = (state_r == A_DECODE) && !err && !hold && !busy_err;
+  assign wr_exec = exec && req_write_r;
+
+  // ---------------------------------------------------------------------------
+  // Transfer sequencing
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    state_nxt   = state_r;
+    pready_nxt  = 1'b0;
+    pslverr_nxt = 1'b0;
+    prdata_nxt  = '0;
+    case (state_r)
+      A_IDLE:  if (i_psel) state_nxt = A_DECODE;
+      A_DECODE: begin
+        if (err || (!hold && busy_err)) begin
+          state_nxt   = A_RESP;
+          pready_nxt  = 1'b1;
+          pslverr_nxt = 1'b1;
+        end else if (!hold) begin
+          case (kind)
+            K_COUNTER: state_nxt = A_STAT;
+            K_PAIR: state_nxt = A_PAIR;
+            K_LIMIT: state_nxt = A_LIMIT;
+            default: begin
+              state_nxt  = A_RESP;
+              pready_nxt = 1'b1;
+              prdata_nxt = req_write_r ? '0 : reg_rdata;
+            end
+          endcase
+        end
+      end
+      A_STAT: begin
+        state_nxt  = A_RESP;
+        pready_nxt = 1'b1;
+        prdata_nxt = cnt_hi ? cnt_hold_r : cnt_rdata[31:0];
+      end
+      A_PAIR: begin
+        if (pair_done) begin
+          state_nxt  = A_RESP;
+          pready_nxt = 1'b1;
+          prdata_nxt = req_write_r ? '0 : pair_rdata;
+        end
+      end
+      A_LIMIT: begin
+        if (limit_done) begin
+          state_nxt  = A_RESP;
+          pready_nxt = 1'b1;
+          prdata_nxt = req_write_r ? '0 : limit_rdata;
+        end
+      end
+      A_RESP:  state_nxt = A_IDLE;
+      default: state_nxt = A_IDLE;
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r   <= A_IDLE;
+      pready_r  <= 1'b0;
+      pslverr_r <= 1'b0;
+      prdata_r  <= '0;
+    end else begin
+      state_r   <= state_nxt;
+      pready_r  <= pready_nxt;
+      pslverr_r <= pslverr_nxt;
+      prdata_r  <= prdata_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == A_IDLE && i_psel) begin
+      req_write_r <= i_pwrite;
+      req_addr_r  <= i_paddr;
+      req_wdata_r <= i_pwdata;
+      req_strb_r  <= i_pstrb;
+    end
+  end
+
+  assign o_pready = pready_r;
+  assign o_pslverr = pslverr_r;
+  assign o_prdata = prdata_r;
+
+  // ---------------------------------------------------------------------------
+  // Register reads
+  // ---------------------------------------------------------------------------
+  assign risk_shadow = risk_pend_r ? risk_bank_r[!risk_sel_r] : risk_bank_r[risk_sel_r];
+  assign risk_view = (req_addr_r >= A_RISK_ACTIVE) ? risk_bank_r[risk_sel_r] : risk_shadow;
+
+  always_comb begin
+    reg_rdata = '0;
+    if (kind == K_RISK) begin
+      case (req_addr_r[3:2])
+        2'(RISK_BAND): reg_rdata = risk_view.band;
+        2'(RISK_MAX_QTY): reg_rdata[QTY_W-1:0] = risk_view.max_qty;
+        2'(RISK_GROSS_LIMIT): reg_rdata = risk_view.gross_limit;
+        default: reg_rdata = {risk_view.bucket.burst, risk_view.bucket.rate};
+      endcase
+    end else if (req_addr_r >= A_LINE_BASE &&
+                 req_addr_r < A_LINE_BASE + addr_t'(NUM_LINES * LINE_STRIDE)) begin
+      case (req_addr_r[5:0])
+        6'(LINE_CTRL): begin
+          reg_rdata[0] = line_cfg_r[req_addr_r[6]].enable;
+          reg_rdata[LINE_VLAN_MODE_LSB+:2] = line_cfg_r[req_addr_r[6]].vlan_mode;
+          reg_rdata[LINE_VLAN_ID_LSB+:12] = line_cfg_r[req_addr_r[6]].vlan_id;
+        end
+        6'(LINE_UDP_PORT): reg_rdata[15:0] = line_cfg_r[req_addr_r[6]].udp_port;
+        6'(LINE_GROUP_VALID): reg_rdata[NUM_GROUPS-1:0] = line_cfg_r[req_addr_r[6]].group_valid;
+        default: reg_rdata = line_cfg_r[req_addr_r[6]].group_addr[req_addr_r[4:2]];
+      endcase
+    end else if (req_addr_r >= A_DRAIN_REQ && req_addr_r < A_DRAINED) begin
+      reg_rdata = drain_req_r[32*req_addr_r[4:2]+:32];
+    end else if (req_addr_r >= A_DRAINED && req_addr_r < A_DRAINED + addr_t'(4 * DRAIN_WORDS)) begin
+      reg_rdata = i_drained[32*req_addr_r[4:2]+:32];
+    end else begin
+      case (req_addr_r)
+        A_ID: reg_rdata = ID_VALUE;
+        A_STATUS: begin
+          reg_rdata[STATUS_INIT_DONE] = i_init_done;
+          reg_rdata[STATUS_COMMIT_BUSY] = out_risk_r;
+          reg_rdata[STATUS_KILL] = i_kill;
+        end
+        A_GAP_WINDOW: reg_rdata[23:0] = gap_window_r;
+        A_PEND_TIMEOUT: reg_rdata[23:0] = pend_timeout_r;
+        A_FSM_CTRL: reg_rdata[0] = kill_on_legged_r;
+        A_KILL: reg_rdata[0] = i_kill;
+        A_GROSS: reg_rdata = i_gross;
+        A_COMMIT: reg_rdata[EPOCH_W-1:0] = commit_epoch_r;
+        A_COMMIT_STATUS: begin
+          reg_rdata[COMMIT_ST_BUSY] = out_risk_r;
+          reg_rdata[COMMIT_ST_REFUSED] = refused_r;
+        end
+        A_EPOCH: reg_rdata[EPOCH_W-1:0] = epoch_r;
+        A_IRQ_STATUS: reg_rdata[IRQ_COUNT-1:0] = irq_status_r;
+        A_IRQ_ENABLE: reg_rdata[IRQ_COUNT-1:0] = irq_enable_r;
+        A_LK_KEY: reg_rdata = lk_key_r;
+        A_LK_CMD: begin
+          reg_rdata[1:0] = lk_cmd_r.op;
+          reg_rdata[LK_SLOT_LSB+:SLOT_W] = lk_cmd_r.slot;
+        end
+        A_LK_STATUS: begin
+          reg_rdata[0] = lk_busy;
+          reg_rdata[LK_RESULT_LSB+:3] = lk_result_r;
+        end
+        A_FO_CMD: reg_rdata = fo_word_r;
+        A_FO_STATUS: reg_rdata[0] = fo_valid_r;
+        A_BK_CMD: reg_rdata[SLOT_W-1:0] = bk_slot_r;
+        A_BK_STATUS: reg_rdata[0] = bk_valid_r;
+        A_BK_INST_ID: reg_rdata = bk_data_r.inst_id;
+        A_BK_BID: reg_rdata = bk_data_r.bid;
+        A_BK_ASK: reg_rdata = bk_data_r.ask;
+        A_BK_BID_QTY: reg_rdata = bk_data_r.bid_qty;
+        A_BK_ASK_QTY: reg_rdata = bk_data_r.ask_qty;
+        A_BK_STATE: begin
+          reg_rdata[1:0] = bk_data_r.state;
+          reg_rdata[BK_STALE] = bk_data_r.stale;
+        end
+        A_BK_SEQ_LO: reg_rdata = bk_data_r.seq[31:0];
+        A_BK_SEQ_HI: reg_rdata = bk_data_r.seq[63:32];
+        A_POS_CMD: reg_rdata = pos_cmd_word_r;
+        A_POS_WDATA: reg_rdata = pos_wdata_r;
+        A_POS_STATUS: reg_rdata[0] = pos_rd_valid_r || pos_wr_valid_r;
+        A_POS_POSITION: reg_rdata = pos_data_r.position;
+        A_POS_OPEN_BUY: reg_rdata[QTY_W-1:0] = pos_data_r.open_buy;
+        A_POS_OPEN_SELL: reg_rdata[QTY_W-1:0] = pos_data_r.open_sell;
+        default: reg_rdata = '0;
+      endcase
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Global and line registers
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      line_cfg_r <= '0;
+      gap_window_r <= GAP_WINDOW_RESET;
+      pend_timeout_r <= PEND_TIMEOUT_RESET;
+      kill_on_legged_r <= 1'b1;
+      irq_enable_r <= '0;
+      lk_key_r <= '0;
+      pos_wdata_r <= '0;
+      drain_req_r <= '0;
+    end else if (wr_exec && kind == K_REG) begin
+      if (req_addr_r >= A_LINE_BASE && req_addr_r < A_LINE_BASE + addr_t'(NUM_LINES * LINE_STRIDE)) begin
+        case (req_addr_r[5:0])
+          6'(LINE_CTRL): begin
+            line_cfg_r[req_addr_r[6]].enable <= req_wdata_r[0];
+            line_cfg_r[req_addr_r[6]].vlan_mode <= vlan_mode_e'(req_wdata_r[LINE_VLAN_MODE_LSB+:2]);
+            line_cfg_r[req_addr_r[6]].vlan_id <= req_wdata_r[LINE_VLAN_ID_LSB+:12];
+          end
+          6'(LINE_UDP_PORT): line_cfg_r[req_addr_r[6]].udp_port <= req_wdata_r[15:0];
+          6'(LINE_GROUP_VALID):
+          line_cfg_r[req_addr_r[6]].group_valid <= req_wdata_r[NUM_GROUPS-1:0];
+          default: line_cfg_r[req_addr_r[6]].group_addr[req_addr_r[4:2]] <= req_wdata_r;
+        endcase
+      end else if (req_addr_r >= A_DRAIN_REQ && req_addr_r < A_DRAINED) begin
+        drain_req_r[32*req_addr_r[4:2]+:32] <= req_wdata_r;
+      end else begin
+        case (req_addr_r)
+          A_GAP_WINDOW: gap_window_r <= req_wdata_r[23:0];
+          A_PEND_TIMEOUT: pend_timeout_r <= req_wdata_r[23:0];
+          A_FSM_CTRL: kill_on_legged_r <= req_wdata_r[0];
+          A_IRQ_ENABLE: irq_enable_r <= req_wdata_r[IRQ_COUNT-1:0];
+          A_LK_KEY: lk_key_r <= req_wdata_r;
+          A_POS_WDATA: pos_wdata_r <= req_wdata_r;
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  // Kill strobes and counter clear
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      kill_set_r   <= 1'b0;
+      kill_clr_r   <= 1'b0;
+      stat_clear_r <= 1'b0;
+    end else begin
+      kill_set_r <= wr_exec && req_addr_r == A_KILL && req_wdata_r[KILL_SET];
+      kill_clr_r   <= wr_exec && req_addr_r == A_KILL && !req_wdata_r[KILL_SET] &&
+                      req_wdata_r[KILL_CLR];
+      stat_clear_r <= wr_exec && req_addr_r == A_STAT_CLEAR && req_wdata_r[0];
+    end
+  end
+
+  // Counter high-word holding register
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cnt_hold_r <= '0;
+    end else if (state_r == A_STAT && !cnt_hi) begin
+      cnt_hold_r <= cnt_rdata[63:32];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Interrupts
+  // ---------------------------------------------------------------------------
+  assign drain_both = drain_req_r & i_drained;
+
+  always_comb begin
+    irq_event = i_irq;
+    irq_event[IRQ_KILL] = i_irq[IRQ_KILL] || (i_kill && !kill_prev_r);
+    irq_event[IRQ_COMMIT_DONE] = i_irq[IRQ_COMMIT_DONE] || flip_risk;
+    irq_event[IRQ_COMMIT_REFUSED] = i_irq[IRQ_COMMIT_REFUSED] || commit_refuse;
+    irq_event[IRQ_DRAINED] = i_irq[IRQ_DRAINED] || |(drain_both & ~drain_seen_r);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      irq_status_r <= '0;
+      kill_prev_r  <= 1'b1;
+      drain_seen_r <= '0;
+    end else begin
+      kill_prev_r  <= i_kill;
+      drain_seen_r <= drain_both;
+      if (wr_exec && req_addr_r == A_IRQ_STATUS) begin
+        irq_status_r <= (irq_status_r & ~req_wdata_r[IRQ_COUNT-1:0]) | irq_event;
+      end else begin
+        irq_status_r <= irq_status_r | irq_event;
+      end
+    end
+  end
+
+  assign o_irq = |(irq_status_r & irq_enable_r);
+
+  // ---------------------------------------------------------------------------
+  // Commit
+  // ---------------------------------------------------------------------------
+  assign commit_refuse = wr_exec && kind == K_COMMIT && |(struct_pend & ~i_drained);
+  assign commit_accept = wr_exec && kind == K_COMMIT && !(|(struct_pend & ~i_drained));
+
+  assign flip_leg = i_leg_commit && out_leg_r;
+  assign flip_est = i_est_commit && out_est_r;
+  assign flip_cmp = i_cmp_commit && out_cmp_r;
+  assign flip_fsm = i_fsm_commit && out_fsm_r;
+  assign flip_risk = i_risk_commit && out_risk_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      commit_epoch_r <= '0;
+      epoch_r <= '0;
+      commit_req_r <= 1'b0;
+      refused_r <= 1'b0;
+      out_leg_r <= 1'b0;
+      out_est_r <= 1'b0;
+      out_cmp_r <= 1'b0;
+      out_fsm_r <= 1'b0;
+      out_risk_r <= 1'b0;
+    end else begin
+      if (wr_exec && kind == K_COMMIT) begin
+        commit_epoch_r <= req_wdata_r[EPOCH_W-1:0];
+        refused_r <= commit_refuse;
+      end
+      if (commit_accept) begin
+        commit_req_r <= 1'b1;
+        out_leg_r <= 1'b1;
+        out_est_r <= 1'b1;
+        out_cmp_r <= 1'b1;
+        out_fsm_r <= 1'b1;
+        out_risk_r <= 1'b1;
+      end else begin
+        if (i_commit_ack) commit_req_r <= 1'b0;
+        if (i_leg_commit) out_leg_r <= 1'b0;
+        if (i_est_commit) out_est_r <= 1'b0;
+        if (i_cmp_commit) out_cmp_r <= 1'b0;
+        if (i_fsm_commit) out_fsm_r <= 1'b0;
+        if (i_risk_commit) out_risk_r <= 1'b0;
+      end
+      if (flip_risk) begin
+        epoch_r <= commit_epoch_r;
+      end
+    end
+  end
+
+  assign o_commit_req   = commit_req_r;
+  assign o_commit_epoch = commit_epoch_r;
+
+  // ---------------------------------------------------------------------------
+  // Global risk values, banked in flops
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    risk_merged = risk_shadow;
+    case (req_addr_r[3:2])
+      2'(RISK_BAND): risk_merged.band = req_wdata_r;
+      2'(RISK_MAX_QTY): risk_merged.max_qty = req_wdata_r[QTY_W-1:0];
+      2'(RISK_GROSS_LIMIT): risk_merged.gross_limit = req_wdata_r;
+      default: begin
+        risk_merged.bucket.rate  = req_wdata_r[15:0];
+        risk_merged.bucket.burst = req_wdata_r[BUCKET_BURST_LSB+:16];
+      end
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      risk_bank_r <= '0;
+      risk_sel_r  <= 1'b0;
+      risk_pend_r <= 1'b0;
+    end else if (flip_risk) begin
+      risk_sel_r  <= risk_sel_r ^ risk_pend_r;
+      risk_pend_r <= 1'b0;
+    end else if (wr_exec && kind == K_RISK) begin
+      risk_bank_r[!risk_sel_r] <= risk_merged;
+      risk_pend_r <= 1'b1;
+    end
+  end
+
+  assign o_risk_gcfg = risk_bank_r[risk_sel_r];
+
+  // ---------------------------------------------------------------------------
+  // Commands
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lk_cmd_r <= '0;
+      lk_start_r <= 1'b0;
+      lk_busy_r <= 1'b0;
+      lk_result_r <= LKR_OK;
+    end else begin
+      if (wr_exec && req_addr_r == A_LK_CMD) begin
+        lk_cmd_r.op <= lk_op_e'(req_wdata_r[1:0]);
+        lk_cmd_r.key <= lk_key_r;
+        lk_cmd_r.slot <= req_wdata_r[LK_SLOT_LSB+:SLOT_W];
+        lk_start_r <= 1'b1;
+        lk_busy_r <= 1'b1;
+      end else begin
+        if (o_lk_cmd_valid) lk_start_r <= 1'b0;
+        if (i_lk_cmd_done && !lk_start_r) lk_busy_r <= 1'b0;
+      end
+      if (i_lk_cmd_done) lk_result_r <= i_lk_cmd_result;
+    end
+  end
+
+  assign o_lk_cmd_valid = lk_start_r && !i_lk_cmd_busy;
+  assign o_lk_cmd = lk_cmd_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fo_word_r  <= '0;
+      fo_valid_r <= 1'b0;
+    end else if (wr_exec && req_addr_r == A_FO_CMD) begin
+      fo_word_r  <= req_wdata_r;
+      fo_valid_r <= 1'b1;
+    end else if (i_fo_wr_done) begin
+      fo_valid_r <= 1'b0;
+    end
+  end
+
+  assign o_fo_wr_valid  = fo_valid_r;
+  assign o_fo_wr_slot   = fo_word_r[SLOT_W-1:0];
+  assign o_fo_wr_lane   = fo_word_r[FO_LANE_LSB+:LANE_W];
+  assign o_fo_wr_pair   = fo_word_r[FO_PAIR_LSB+:PAIR_W];
+  assign o_fo_wr_enable = fo_word_r[FO_ENABLE];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bk_slot_r  <= '0;
+      bk_valid_r <= 1'b0;
+      bk_data_r  <= '0;
+    end else if (wr_exec && req_addr_r == A_BK_CMD) begin
+      bk_slot_r  <= req_wdata_r[SLOT_W-1:0];
+      bk_valid_r <= 1'b1;
+    end else if (i_bk_rd_done && bk_valid_r) begin
+      bk_valid_r <= 1'b0;
+      bk_data_r  <= i_bk_rd_data;
+    end
+  end
+
+  assign o_bk_rd_valid = bk_valid_r;
+  assign o_bk_rd_slot  = bk_slot_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pos_cmd_word_r <= '0;
+      pos_wr_data_r <= '0;
+      pos_rd_valid_r <= 1'b0;
+      pos_wr_valid_r <= 1'b0;
+      pos_data_r <= '0;
+    end else if (wr_exec && req_addr_r == A_POS_CMD) begin
+      pos_cmd_word_r <= req_wdata_r;
+      pos_wr_data_r  <= pos_wdata_r;
+      pos_rd_valid_r <= !req_wdata_r[POS_WRITE];
+      pos_wr_valid_r <= req_wdata_r[POS_WRITE];
+    end else begin
+      if (i_pos_rd_done && pos_rd_valid_r) begin
+        pos_rd_valid_r <= 1'b0;
+        pos_data_r <= i_pos_rd_data;
+      end
+      if (i_pos_wr_done) pos_wr_valid_r <= 1'b0;
+    end
+  end
+
+  assign o_pos_rd_valid = pos_rd_valid_r;
+  assign o_pos_rd_slot = pos_cmd_word_r[SLOT_W-1:0];
+  assign o_pos_wr_valid = pos_wr_valid_r;
+  assign o_pos_wr_slot = pos_cmd_word_r[SLOT_W-1:0];
+  assign o_pos_wr_data = pos_wr_data_r;
+
+  // ---------------------------------------------------------------------------
+  // Unbanked outputs
+  // ---------------------------------------------------------------------------
+  assign o_line_cfg = line_cfg_r;
+  assign o_gap_window = gap_window_r;
+  assign o_fsm_gcfg.pend_timeout = pend_timeout_r;
+  assign o_fsm_gcfg.kill_on_legged = kill_on_legged_r;
+  assign o_drain_req = drain_req_r;
+  assign o_kill_set = kill_set_r;
+  assign o_kill_clr = kill_clr_r;
+  assign o_init_done = pair_init_done && limit_init_done;
+
+  // ---------------------------------------------------------------------------
+  // Tables and counters
+  // ---------------------------------------------------------------------------
+  assign pair_valid = exec && kind == K_PAIR;
+  assign limit_valid = exec && kind == K_LIMIT;
+
+  ut_cfg_pair u_pair (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_leg_rd_en   (i_leg_rd_en),
+      .i_leg_rd_pair (i_leg_rd_pair),
+      .o_leg_rd_data (o_leg_rd_data),
+      .i_est_rd_en   (i_est_rd_en),
+      .i_est_rd_pair (i_est_rd_pair),
+      .o_est_rd_data (o_est_rd_data),
+      .i_cmp_rd_en   (i_cmp_rd_en),
+      .i_cmp_rd_pair (i_cmp_rd_pair),
+      .o_cmp_rd_data (o_cmp_rd_data),
+      .i_fsm_rd_en   (i_fsm_rd_en),
+      .i_fsm_rd_pair (i_fsm_rd_pair),
+      .o_fsm_rd_data (o_fsm_rd_data),
+      .i_bkt_rd_en   (i_bkt_rd_en),
+      .i_bkt_rd_pair (i_bkt_rd_pair),
+      .o_bkt_rd_data (o_bkt_rd_data),
+      .i_flip_leg    (flip_leg),
+      .i_flip_est    (flip_est),
+      .i_flip_cmp    (flip_cmp),
+      .i_flip_fsm    (flip_fsm),
+      .i_flip_bkt    (flip_risk),
+      .o_struct      (struct_pend),
+      .i_struct_clear(commit_accept),
+      .i_sw_valid    (pair_valid),
+      .i_sw_write    (req_write_r),
+      .i_sw_active   (req_addr_r >= A_PAIR_ACTIVE),
+      .i_sw_pair     (req_addr_r[6+:PAIR_W]),
+      .i_sw_word     (req_addr_r[5:2]),
+      .i_sw_wdata    (req_wdata_r),
+      .o_sw_done     (pair_done),
+      .o_sw_rdata    (pair_rdata),
+      .o_init_done   (pair_init_done)
+  );
+
+  ut_cfg_limit u_limit (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_rd_en    (i_lim_rd_en),
+      .i_rd_slot  (i_lim_rd_slot),
+      .o_rd_data  (o_lim_rd_data),
+      .i_flip     (flip_risk),
+      .i_sw_valid (limit_valid),
+      .i_sw_write (req_write_r),
+      .i_sw_active(req_addr_r >= A_LIMIT_ACTIVE),
+      .i_sw_slot  (req_addr_r[2+:SLOT_W]),
+      .i_sw_wdata (req_wdata_r),
+      .o_sw_done  (limit_done),
+      .o_sw_rdata (limit_rdata),
+      .o_init_done(limit_init_done)
+  );
+
+  always_comb begin
+    stat_event = i_stat;
+    stat_event[ST_COMMITS] = i_stat[ST_COMMITS] || flip_risk;
+    stat_event[ST_COMMITS_REFUSED] = i_stat[ST_COMMITS_REFUSED] || commit_refuse;
+  end
+
+  ut_stats u_stats (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_stat       (stat_event),
+      .i_lost_valid (i_lost_valid),
+      .i_lost_count (i_lost_count),
+      .i_drop_valid (i_drop_valid),
+      .i_drop_reason(i_drop_reason),
+      .i_clear      (stat_clear_r),
+      .i_rd_index   (cnt_index),
+      .o_rd_data    (cnt_rdata)
+  );
+
+  // pprot carries no meaning for this slave
+  logic unused_pprot;
+  assign unused_pprot = ^i_pprot;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  a_pready_in_access :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pready |-> i_psel && i_penable);
+
+  a_pslverr_with_pready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pslverr |-> o_pready);
+
+  a_commit_req_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_commit_req && !i_commit_ack |=> o_commit_req && $stable(
+      o_commit_epoch
+  ));
+
+  a_commit_ack_with_req :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_commit_ack |-> o_commit_req);
+
+  a_stage_commit_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (!i_leg_commit || out_leg_r) && (!i_est_commit || out_est_r) &&
+      (!i_cmp_commit || out_cmp_r) && (!i_fsm_commit || out_fsm_r) &&
+      (!i_risk_commit || out_risk_r));
+
+  a_lk_pulse_when_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_lk_cmd_valid |-> !i_lk_cmd_busy);
+
+  a_fo_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_fo_wr_valid && !i_fo_wr_done |=> o_fo_wr_valid && $stable(
+      fo_word_r
+  ));
+
+  a_bk_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_bk_rd_valid && !i_bk_rd_done |=> o_bk_rd_valid && $stable(
+      o_bk_rd_slot
+  ));
+
+  a_pos_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_pos_rd_valid || o_pos_wr_valid) && !i_pos_rd_done && !i_pos_wr_done |=>
+      (o_pos_rd_valid || o_pos_wr_valid) && $stable(
+      pos_cmd_word_r
+  ) && $stable(
+      o_pos_wr_data
+  ));
+
+  a_one_pos_command :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_pos_rd_valid && o_pos_wr_valid));
+
+  a_no_shadow_write_in_flight :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (pair_valid || limit_valid || (wr_exec && kind == K_RISK)) |-> !out_risk_r);
+`endif
+
+endmodule

@@ -1,0 +1,92 @@
+// Statistics counters. Every event bit, the lost-packet count and every
+// per-line drop reason has its own 64-bit counter in flops, since all of them
+// can move in one cycle. A clear zeroes everything and drops that cycle's
+// events. Reads are registered: the index in one cycle, the value in the next.
+module ut_stats
+  import ut_pkg::*;
+  import ut_reg_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input stat_vec_t       i_stat,
+    input logic            i_lost_valid,
+    input seq_t            i_lost_count,
+    input logic      [1:0] i_drop_valid,
+    input drop_e     [1:0] i_drop_reason,
+    input logic            i_clear,
+
+    input  logic [CNT_IDX_W-1:0] i_rd_index,
+    output logic [         63:0] o_rd_data
+);
+
+  localparam int unsigned NUM_LINES = 2;
+
+  logic [63:0] stat_cnt_r[ST_COUNT];
+  logic [63:0] lost_cnt_r;
+  logic [63:0] drop_cnt_r[NUM_LINES][NUM_DROP_REASONS];
+  logic [63:0] drop_sum[NUM_LINES];
+  logic [63:0] rd_data_r;
+
+  // Event counters
+  always_ff @(posedge i_clk) begin
+    for (int n = 0; n < ST_COUNT; n++) begin
+      if (!i_rst_n || i_clear) begin
+        stat_cnt_r[n] <= '0;
+      end else if (i_stat[n]) begin
+        stat_cnt_r[n] <= stat_cnt_r[n] + 64'd1;
+      end
+    end
+  end
+
+  // Lost packets
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      lost_cnt_r <= '0;
+    end else if (i_lost_valid) begin
+      lost_cnt_r <= lost_cnt_r + i_lost_count;
+    end
+  end
+
+  // Header drops, one incrementer per line
+  always_comb begin
+    for (int l = 0; l < NUM_LINES; l++) begin
+      drop_sum[l] = drop_cnt_r[l][i_drop_reason[l]] + 64'd1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int l = 0; l < NUM_LINES; l++) begin
+      for (int r = 0; r < NUM_DROP_REASONS; r++) begin
+        if (!i_rst_n || i_clear) begin
+          drop_cnt_r[l][r] <= '0;
+        end else if (i_drop_valid[l] && (i_drop_reason[l] == drop_e'(r))) begin
+          drop_cnt_r[l][r] <= drop_sum[l];
+        end
+      end
+    end
+  end
+
+  // Read port
+  always_ff @(posedge i_clk) begin
+    if (i_rd_index < CNT_IDX_W'(ST_COUNT)) begin
+      rd_data_r <= stat_cnt_r[i_rd_index[5:0]];
+    end else if (i_rd_index == CNT_IDX_W'(CNT_LOST)) begin
+      rd_data_r <= lost_cnt_r;
+    end else if (i_rd_index >= CNT_IDX_W'(CNT_DROP)) begin
+      rd_data_r <= drop_cnt_r[i_rd_index[4]][i_rd_index[3:0]];
+    end else begin
+      rd_data_r <= '0;
+    end
+  end
+
+  assign o_rd_data = rd_data_r;
+
+`ifndef SYNTHESIS
+  a_drop_reason_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_drop_valid[0] |-> !$isunknown(
+      i_drop_reason[0]
+  ));
+`endif
+
+endmodule
