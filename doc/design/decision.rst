@@ -1,0 +1,501 @@
+Decision, risk and order builder
+================================
+
+The end of the path has three units in a row. The pair FSM (``ut_pair_fsm``)
+turns comparator signals into two-leg decisions and keeps every pair's
+position from the session engine's reports. Risk (``ut_risk``) checks each
+decision against prices, sizes, positions and order rates and holds the kill
+switch. The order builder (``ut_order_builder``) writes each passed decision
+as two 64-byte records onto the 512-bit order port and groups the records
+of one frame into one burst. Decisions flow forward without backpressure.
+Outcomes flow back to the FSM: risk rejects on ``o_rej``, and the builder's
+sent, aborted and rejected groups on ``o_out``. The FSM sends fills and
+releases of open quantity to risk on ``o_pos``.
+
+Every group has an order ID, ``pair << 24 | serial``. The serial is a 24-bit
+count of the pair's decisions, zero after reset, so the first decision of
+pair 5 after reset is ``0x0500_0000`` and its second ``0x0500_0001``.
+
+Pair FSM
+--------
+
+States
+~~~~~~
+
+A pair is in one of five states.
+
+.. list-table::
+   :header-rows: 1
+
+   * - state
+     - meaning
+   * - FLAT
+     - no position, nothing outstanding
+   * - LONG
+     - holds a long spread (or what is left of one)
+   * - SHORT
+     - holds a short spread
+   * - PENDING
+     - one group is outstanding; the state before it (FLAT, LONG or SHORT)
+       is kept
+   * - COOLDOWN
+     - no position; entries are refused until the cooldown has run
+
+Beside the state, a pair keeps its held quantities ``held_a`` and
+``held_b`` (lots held on each leg, never negative), a legged flag, the
+``beta_neg`` of its last entry, and its outstanding order ID. Reset puts
+every pair in FLAT with nothing held and its serial at zero.
+
+Signals
+~~~~~~~
+
+Every ``PK_UPD`` signal is acted on in the cycle it arrives, from the
+pair's state at that cycle. Let ``ok`` be ``sampled && tradable && warm``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - pair state
+     - condition
+     - decision
+   * - FLAT
+     - ``sig`` is ``SIG_ENTER_LONG`` or ``SIG_ENTER_SHORT``, ``ok``, no drain
+       request
+     - ``ACT_ENTER_LONG`` or ``ACT_ENTER_SHORT``
+   * - LONG or SHORT
+     - drain requested, ``sampled && tradable``
+     - ``ACT_DRAIN_EXIT``
+   * - LONG or SHORT
+     - no drain request, ``sig == SIG_EXIT``, ``ok``
+     - ``ACT_EXIT``
+   * - any other
+     -
+     - none
+
+A decision puts the pair in PENDING, counts its serial up, and leaves the
+FSM as a ``DK_DEC`` on ``o_dec`` in the next cycle. ``PK_FRAME_END`` and
+``PK_COMMIT`` leave as ``DK_FRAME_END`` and ``DK_COMMIT`` in the next cycle,
+in stream order, with their ``fend``, ``epoch`` and ``trace``. The FSM reads
+the pair's ``fsm_cfg_t`` for every ``PK_UPD`` in the signal's own cycle
+(``o_fsm_rd_en``), and ``o_fsm_commit`` is high in the cycle a
+``PK_COMMIT`` is at the FSM input, so every later signal reads the new bank.
+Decisions are taken only after the FSM's initialisation walk.
+
+Decision content
+~~~~~~~~~~~~~~~~
+
+Leg 0 is leg a and leg 1 is leg b. Each leg carries the slot and instrument
+ID of ``sig.leg``, the mid ``bid + ask`` in half ticks, and a price: the
+leg's ask for a buy and its bid for a sell.
+
+.. list-table::
+   :header-rows: 1
+
+   * - action
+     - leg a
+     - leg b
+   * - ``ACT_ENTER_LONG``
+     - buy ``qty_a``
+     - sell ``qty_b``, or buy when ``beta_neg``
+   * - ``ACT_ENTER_SHORT``
+     - sell ``qty_a``
+     - buy ``qty_b``, or sell when ``beta_neg``
+   * - ``ACT_EXIT``, ``ACT_DRAIN_EXIT`` from LONG
+     - sell ``held_a``
+     - buy ``held_b``, or sell when the entry's ``beta_neg`` was set
+   * - ``ACT_EXIT``, ``ACT_DRAIN_EXIT`` from SHORT
+     - buy ``held_a``
+     - sell ``held_b``, or buy when the entry's ``beta_neg`` was set
+
+An exit can have one leg of quantity zero (a legged pair). That leg is sent
+like any other, counts as final from the start, and reports for it are
+ignored.
+
+Session reports
+~~~~~~~~~~~~~~~
+
+A report (``rpt_t``) belongs to an outstanding order when the pair named by
+``order_id[31:24]`` is PENDING, its group has been reported ``OUT_SENT``,
+``order_id`` equals the pair's outstanding order ID, and the report's leg
+has not had its final report. Any other report is ignored.
+
+For an accepted report, let ``open`` be the leg's open quantity (ordered
+quantity minus what this group has filled on the leg). The report fills
+``fill = min(qty, open)``, or nothing when ``reject`` is set. An entry adds
+``fill`` to the leg's held quantity and an exit subtracts it. The FSM sends
+one position update for the report: ``fill_qty = fill`` and, when the
+report is final (``final_rpt`` or ``reject``), ``release_qty = open - fill``.
+An update with both quantities zero is not sent.
+
+The pair leaves PENDING when both legs have had their final report. Its next
+state comes from the held quantities after the last report:
+
+* both zero: COOLDOWN, not legged;
+* otherwise LONG after ``ACT_ENTER_LONG`` or an exit from LONG, SHORT after
+  ``ACT_ENTER_SHORT`` or an exit from SHORT, legged when the legs are out of
+  tolerance.
+
+The legs are within tolerance when
+
+``|held_b * qty_a - held_a * qty_b| <= hedge_tol * qty_a``
+
+with ``qty_a``, ``qty_b`` and ``hedge_tol`` from the configuration that the
+group was decided with. This is the test ``|held_b - held_a * qty_b / qty_a|
+<= hedge_tol`` without a divide, where ``qty_b / qty_a`` stands for the
+rounded ``|beta|`` that the configuration unit used. For example, with
+``qty_a = 100``, ``qty_b = 150`` and ``hedge_tol = 10``, fills of 100 and 138
+are legged (``|13800 - 15000| = 1200 > 1000``) and 100 and 141 are not.
+
+Each time a group ends with the pair legged, ``o_irq[0]`` and ``o_stat[1]``
+pulse, and ``o_kill_req`` pulses when ``i_gcfg.kill_on_legged`` is set. A
+legged pair takes no entry (it is never FLAT) and keeps its exits, which
+close exactly the held quantities.
+
+Rejects and aborts
+~~~~~~~~~~~~~~~~~~
+
+Every decision gets exactly one outcome: a risk reject on ``i_rej``, or one
+builder outcome on ``i_out``. They name the pair's outstanding group.
+
+.. list-table::
+   :header-rows: 1
+
+   * - outcome
+     - entry
+     - exit
+   * - risk reject (any reason, including ``REJ_RISK_QUEUE``)
+     - COOLDOWN
+     - back to LONG or SHORT
+   * - ``OUT_REJECT`` (``REJ_BUILD_QUEUE`` or ``REJ_KILL``)
+     - COOLDOWN, after the release
+     - back to LONG or SHORT, after the release
+   * - ``OUT_ABORT_FRAME``, ``OUT_ABORT_KILL``
+     - FLAT, after the release
+     - back to LONG or SHORT, after the release
+   * - ``OUT_SENT``
+     - stays PENDING for the reports
+     - stays PENDING for the reports
+
+Risk reserves open quantity only for decisions it passes, so a risk reject
+needs no release and takes effect in the cycle after ``i_rej``. For a group
+that passed risk and then was rejected or aborted by the builder, the FSM
+sends one position update per leg with ``release_qty`` equal to the leg's
+quantity (legs of quantity zero send nothing), and the pair leaves PENDING
+only once both are queued. This takes a few cycles, during which signals for
+the pair are ignored.
+
+Cooldown and pending timeout
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+One scan visits every pair in turn, one a cycle, so it comes back to a pair
+every ``NUM_PAIRS`` cycles. A pair's timer starts at the first visit after
+the pair enters COOLDOWN, or after its group is reported ``OUT_SENT``.
+
+A pair in COOLDOWN becomes FLAT at the first visit at which at least
+``cooldown`` cycles have passed since its timer started, where ``cooldown``
+comes from the configuration the group was decided with. With ``cooldown``
+zero, that is the starting visit itself. The pair therefore takes no entry
+for at least ``cooldown`` cycles after the event that started the cooldown,
+and is FLAT again at most ``cooldown + 2 * NUM_PAIRS + 4`` cycles after it.
+
+A PENDING pair whose group was sent times out at the first visit at which
+at least ``i_gcfg.pend_timeout`` cycles have passed since its timer started.
+A timeout pulses ``o_irq[1]``, ``o_stat[2]`` and ``o_kill_req``, once per
+group; the pair stays PENDING and still ends on its reports. The timeout is
+detected at least ``pend_timeout`` and at most ``pend_timeout + 2 *
+NUM_PAIRS + 4`` cycles after ``OUT_SENT``. ``pend_timeout`` zero disables
+the check.
+
+Drain
+~~~~~
+
+While ``i_drain_req[p]`` is high, pair ``p`` takes no entry, and if it holds
+a position and is not PENDING it exits with ``ACT_DRAIN_EXIT`` at its next
+``PK_UPD`` with ``sampled`` and ``tradable`` set, whatever the comparator
+says. ``o_drained[p]`` is high, one cycle after the condition, while the
+drain request is high and the pair is FLAT or COOLDOWN. A drain exit that
+fills only in part leaves the pair in position, and it exits again at its
+next sampled, tradable update.
+
+Position updates and the report port
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Reports enter an 8-entry queue. ``o_rpt_ready`` is low until ``i_init_done``
+and the FSM's own walk (256 cycles after reset) are done, and otherwise low
+only while that queue is full, which happens only when risk holds off
+position updates for long. Reports are processed in order, one a cycle,
+except that a report for a pair that still has a report in process waits
+up to five cycles. Position updates leave through an 8-entry queue to risk.
+
+Outputs
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - output
+     - meaning
+   * - ``o_stat[0]``
+     - a decision was issued (with its ``DK_DEC``)
+   * - ``o_stat[1]``, ``o_irq[0]``
+     - a group ended with its pair legged
+   * - ``o_stat[2]``, ``o_irq[1]``
+     - a pending timeout
+   * - ``o_kill_req``
+     - one-cycle request to set the kill switch
+
+Risk
+----
+
+Checks
+~~~~~~
+
+Risk takes decisions and tokens in order through an 8-entry input queue and
+starts at most one decision every second cycle. A decision that arrives
+while the queue holds six or more entries, and cannot start in its own
+cycle, is rejected with ``REJ_RISK_QUEUE``. Tokens are never rejected, and
+the last two entries are kept for them.
+
+The checks below run in this order, and the first that fails gives the
+reject reason. Exits are checked for KILL, SIZE and BAND only. ``qty``,
+``price`` and ``mid`` are the leg's.
+
+.. list-table::
+   :header-rows: 1
+
+   * - reason
+     - the decision fails when
+   * - ``REJ_KILL``
+     - the kill switch is set, or the initialisation walk is not done
+   * - ``REJ_SIZE``
+     - on either leg ``qty > max_qty``, or for an entry ``qty == 0``
+   * - ``REJ_BAND``
+     - on either leg ``|2 * price - mid| > 2 * band``
+   * - ``REJ_POSITION``
+     - on either leg, for a buy ``position + open_buy + qty > limit``, for
+       a sell ``position - open_sell - qty < -limit``
+   * - ``REJ_GROSS``
+     - ``gross + open_total + qty_a + qty_b > gross_limit``
+   * - ``REJ_RATE_GLOBAL``
+     - the global bucket has no token
+   * - ``REJ_RATE_PAIR``
+     - the pair's bucket has no token
+
+``limit`` is the slot's ``inst_limit_t``, ``band``, ``max_qty`` and
+``gross_limit`` come from ``i_gcfg``, and all arithmetic is exact. When both
+legs name the same slot and side, leg b's position check also counts leg
+a's quantity. ``gross`` is the sum of ``|position|`` over all slots and
+``open_total`` the sum of ``open_buy + open_sell`` over all slots. Both
+include every decision that risk passed before this one, because a passed
+decision reserves its open quantity at once, so ten entries that reach risk
+in one frame cannot together pass a gross limit that admits five.
+
+Token buckets
+~~~~~~~~~~~~~
+
+Each bucket (one global from ``i_gcfg.bucket``, one per pair from
+``o_bkt_rd_*``) has a rate ``r`` and a burst ``b``. It gains one token every
+``r`` cycles, continuously, up to ``b`` tokens, and an entry that passes
+takes one token from each enabled bucket. ``r == 0`` disables the bucket,
+and ``b == 0`` with ``r != 0`` refuses every entry. Exits take no token.
+
+Exactly, a bucket keeps a time ``tat``, the reset cycle after reset. With
+``t`` the cycle in which risk presents a decision's result, the bucket has a
+token when ``tat - t <= (b - 1) * r``, and an entry that passes sets
+``tat = max(tat, t) + r``. For example, with ``r = 100`` and ``b = 2``, a
+pair that has been idle can pass entries at cycles 0 and 1, is refused at
+cycle 2 (``tat = 201``) and can pass again from cycle 101.
+
+Storage and ordering
+~~~~~~~~~~~~~~~~~~~~
+
+Positions and open quantities (``pos_view_t`` per slot) are held twice in
+1R1W RAM, so that a decision reads both legs in one cycle. Every write goes
+to both copies, one slot a cycle. A passed decision writes its leg a
+reservation in its result cycle and leg b in the next. Every reader watches
+the write port until its own write, so no update is lost and the next
+decision, two cycles later, already sees both reservations.
+
+.. list-table::
+   :header-rows: 1
+
+   * - update
+     - position
+     - open quantity
+   * - reservation of a passed decision (entry or exit), per leg
+     - unchanged
+     - ``+ qty`` on the leg's side
+   * - ``o_pos`` update from the FSM
+     - ``+ fill_qty`` for a buy, ``- fill_qty`` for a sell
+     - ``- (fill_qty + release_qty)`` on its side
+   * - software reload (``i_pos_wr_*``)
+     - set to the written value
+     - unchanged
+
+Open quantity never goes below zero. A position update that would take it
+below zero leaves it at zero and sets the kill switch, because it means the
+accounting has gone wrong. A software reload is meant for use while the kill
+switch is set. Position updates, software reads and reloads take the cycles
+that decisions leave free, through a 4-entry queue for position updates;
+``o_pos_ready`` is low while it is full. ``o_gross`` is ``gross``.
+
+Kill switch
+~~~~~~~~~~~
+
+``o_kill`` is set by ``i_kill_set``, ``i_kill_req`` or risk's own accounting
+check, and cleared only by ``i_kill_clr``. Set wins over clear in the same
+cycle. Reset leaves it set.
+
+Timing and initialisation
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Risk starts a decision in its arrival cycle when its queue is empty and no
+decision started in the previous cycle, and presents the result two cycles
+after the start: the decision on ``o_dec`` or the reject on ``o_rej``.
+Tokens follow in order, one a cycle. ``o_risk_commit`` is high in the cycle
+a ``DK_COMMIT`` starts, and the limit and bucket reads of every later
+decision use the new bank. Queue rejects wait in a 4-entry queue when
+``o_rej`` is busy.
+
+After reset a walk zeroes every slot's position and open quantity and every
+pair bucket (1,024 cycles), and ``o_init_done`` rises when it ends.
+
+A software read (``i_pos_rd_valid``) answers with ``o_pos_rd_done`` and
+``o_pos_rd_data``, a reload (``i_pos_wr_valid``) with ``o_pos_wr_done``.
+The requester drops its request in the cycle after the done pulse.
+
+Order builder
+-------------
+
+Bursts
+~~~~~~
+
+Passed decisions and tokens enter an 8-entry queue in order. A decision that
+arrives while the queue holds six or more entries, and cannot start in its
+own cycle, is rejected at once (``OUT_REJECT``, ``REJ_BUILD_QUEUE``).
+
+A group is two beats, leg a's record and then leg b's. The first group of a
+frame starts a burst. The second beat of the latest group is held back. When
+another group of the same frame arrives, the held beat goes out as an
+ordinary beat and the new group follows. When the frame's ``DK_FRAME_END``
+arrives, the held beat goes out with ``o_ord_last`` set and ``o_ord_abort``
+set when ``fend.good`` is clear. A ``DK_FRAME_END`` with no open burst, and
+every ``DK_COMMIT``, pass without a beat.
+
+Every beat holds its valid, data, last and abort until ``i_ord_ready``. The
+beat that is loaded when the port register frees takes priority in this
+order: the reset flush beat, a kill abort, the held beat or the next
+group's first beat, and the frame's last beat.
+
+Kill
+~~~~
+
+The kill switch is checked before every group's first beat. While it is
+set:
+
+* an open burst ends at the next beat loaded, which has ``o_ord_last`` and
+  ``o_ord_abort`` set and zero data; the held beat and the rest of the
+  current group are dropped, and every group whose first beat went out is
+  reported ``OUT_ABORT_KILL``;
+* every decision at the head of the queue is removed and reported
+  ``OUT_REJECT`` with ``REJ_KILL``, one a cycle, without waiting for the
+  port.
+
+Outcomes
+~~~~~~~~
+
+Every group that started a first beat is a member of its burst, and when
+the burst's last beat is loaded every member is reported, in order:
+``OUT_SENT`` for a good burst, ``OUT_ABORT_FRAME`` for a bad frame and
+``OUT_ABORT_KILL`` for a kill. ``o_out`` carries one outcome a cycle, queue
+rejects first, then kill rejects, then members.
+
+.. list-table::
+   :header-rows: 1
+
+   * - output
+     - pulse
+   * - ``o_stat[0]``
+     - an ``OUT_SENT`` outcome
+   * - ``o_stat[1]``
+     - a burst's last beat is loaded
+   * - ``o_stat[2]``
+     - a burst ended aborted by its frame
+   * - ``o_stat[3]``
+     - a burst ended aborted by kill
+   * - ``o_stat[4]``
+     - a ``REJ_BUILD_QUEUE`` reject
+
+Reset flush
+~~~~~~~~~~~
+
+In the first cycle after reset the port register is loaded with one beat
+that has ``o_ord_last`` and ``o_ord_abort`` set and zero data, so it is on
+the port from the second cycle. No group starts before it.
+
+Order record
+~~~~~~~~~~~~
+
+A record is 64 bytes, little-endian, byte 0 in ``o_ord_data[7:0]``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bytes
+     - field
+   * - 0-3
+     - order ID
+   * - 4
+     - leg (0 or 1)
+   * - 5
+     - side (0 buy, 1 sell)
+   * - 6
+     - action (``action_e``)
+   * - 7
+     - zero
+   * - 8-11
+     - instrument ID
+   * - 12-15
+     - quantity (unsigned 32-bit)
+   * - 16-19
+     - price (signed 32-bit ticks)
+   * - 20-21
+     - pair (unsigned 16-bit)
+   * - 22-23
+     - epoch
+   * - 24-31
+     - packet sequence
+   * - 32-33
+     - message index
+   * - 34-35
+     - frame ID
+   * - 36-37
+     - slot (unsigned 16-bit)
+   * - 38-63
+     - zero
+
+Latency
+-------
+
+Cycle 0 is the port cycle that carries the decisive ask price's last byte.
+The comparator's signal for the fourth fan-out lane is at the FSM input in
+cycle 14.
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - cycle
+   * - decision on ``o_dec`` (FSM)
+     - 15
+   * - result on ``o_dec`` (risk)
+     - 17
+   * - held beat of an open burst on the port, if any
+     - 18
+   * - first beat of the group on the port
+     - 18 without a held beat, 19 with one
+
+This holds with ``i_ord_ready`` high, risk and builder queues empty, and no
+decision started in risk in cycle 14. Further groups of the same message
+follow back to back, one every second cycle, because risk starts one
+decision every second cycle and a group is two beats.
