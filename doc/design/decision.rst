@@ -303,8 +303,8 @@ Exactly, a bucket keeps a time ``tat``, the reset cycle after reset. With
 ``t`` the cycle in which risk presents a decision's result, the bucket has a
 token when ``tat - t <= (b - 1) * r``, and an entry that passes sets
 ``tat = max(tat, t) + r``. For example, with ``r = 100`` and ``b = 2``, a
-pair that has been idle can pass entries at cycles 0 and 1, is refused at
-cycle 2 (``tat = 201``) and can pass again from cycle 101.
+pair that has been idle passes entries at cycles 0 and 10, is refused at
+cycle 20 (``tat = 200``) and can pass again from cycle 100.
 
 Storage and ordering
 ~~~~~~~~~~~~~~~~~~~~
