@@ -1,0 +1,7 @@
+../../../rtl/pkg/ut_pkg.sv
+../../../rtl/common/ut_ram_1p.sv
+../../../rtl/lookup/ut_lookup_hash_pkg.sv
+../../../rtl/lookup/ut_lookup_pkg.sv
+../../../rtl/lookup/ut_lookup_engine.sv
+../../../rtl/lookup/ut_inst_lookup.sv
+tb_lookup.sv
