@@ -1,0 +1,2 @@
+ut_crc32.sv
+ut_rx_parser.sv
