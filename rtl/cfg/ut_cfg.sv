@@ -171,6 +171,7 @@ module ut_cfg
   logic kill_clr_r;
   logic kill_prev_r;
   irq_vec_t irq_status_r;
+  irq_vec_t irq_clear_r;
   irq_vec_t irq_enable_r;
   irq_vec_t irq_event;
   logic stat_clear_r;
@@ -549,7 +550,7 @@ module ut_cfg
     end
   end
 
-  // Kill strobes and counter clear
+  // Kill strobes and counter clear act in the cycle that completes the write
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       kill_set_r   <= 1'b0;
@@ -588,16 +589,14 @@ module ut_cfg
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       irq_status_r <= '0;
+      irq_clear_r  <= '0;
       kill_prev_r  <= 1'b1;
       drain_seen_r <= '0;
     end else begin
       kill_prev_r  <= i_kill;
       drain_seen_r <= drain_both;
-      if (wr_exec && req_addr_r == A_IRQ_STATUS) begin
-        irq_status_r <= (irq_status_r & ~req_wdata_r[IRQ_COUNT-1:0]) | irq_event;
-      end else begin
-        irq_status_r <= irq_status_r | irq_event;
-      end
+      irq_clear_r  <= (wr_exec && req_addr_r == A_IRQ_STATUS) ? req_wdata_r[IRQ_COUNT-1:0] : '0;
+      irq_status_r <= (irq_status_r & ~irq_clear_r) | irq_event;
     end
   end
 

@@ -1,0 +1,1190 @@
+// Unit testbench of the configuration unit, checked against cfg_model_pkg
+module tb_cfg;
+  import ut_pkg::*;
+  import cfg_model_pkg::*;
+
+  localparam int WATCHDOG_CYCLES = 400000;
+
+  logic clk = 1'b0;
+  always #1 clk = ~clk;
+
+  logic rst_n;
+  longint cyc = 0;
+  int passed = 0;
+  int failed = 0;
+  cfg_model m;
+
+  // DUT ports
+  logic psel, penable, pwrite;
+  logic [APB_AW-1:0] paddr;
+  logic [APB_DW-1:0] pwdata, prdata;
+  logic [3:0] pstrb;
+  logic [2:0] pprot;
+  logic pready, pslverr;
+  logic init_done, dut_init_done, others_done;
+  line_cfg_t [1:0] line_cfg;
+  logic [23:0] gap_window;
+  fsm_global_cfg_t fsm_gcfg;
+  risk_global_cfg_t risk_gcfg;
+  logic commit_req, commit_ack;
+  epoch_t commit_epoch;
+  logic leg_rd_en, est_rd_en, cmp_rd_en, fsm_rd_en, lim_rd_en, bkt_rd_en;
+  pair_t leg_rd_pair, est_rd_pair, cmp_rd_pair, fsm_rd_pair, bkt_rd_pair;
+  slot_t lim_rd_slot;
+  leg_cfg_t leg_rd_data;
+  est_cfg_t est_rd_data;
+  cmp_cfg_t cmp_rd_data;
+  fsm_cfg_t fsm_rd_data;
+  inst_limit_t lim_rd_data;
+  bucket_cfg_t bkt_rd_data;
+  logic [4:0] stage_commit;
+  logic lk_cmd_valid, lk_cmd_busy, lk_cmd_done;
+  lk_cmd_t lk_cmd;
+  lk_result_e lk_cmd_result;
+  logic fo_wr_valid, fo_wr_enable, fo_wr_done;
+  slot_t fo_wr_slot;
+  lane_t fo_wr_lane;
+  pair_t fo_wr_pair;
+  logic bk_rd_valid, bk_rd_done;
+  slot_t bk_rd_slot;
+  book_view_t bk_rd_data;
+  logic pos_rd_valid, pos_rd_done, pos_wr_valid, pos_wr_done;
+  slot_t pos_rd_slot, pos_wr_slot;
+  pos_view_t pos_rd_data;
+  pos_t pos_wr_data;
+  logic [POS_W-1:0] gross;
+  logic [NUM_PAIRS-1:0] drain_req, drained;
+  logic kill_set, kill_clr, kill;
+  stat_vec_t stat;
+  logic lost_valid;
+  seq_t lost_count;
+  logic [1:0] drop_valid;
+  drop_e [1:0] drop_reason;
+  irq_vec_t irq_in;
+  logic irq;
+
+  assign init_done = dut_init_done && others_done;
+
+  ut_cfg u_dut (
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_psel         (psel),
+      .i_penable      (penable),
+      .i_pwrite       (pwrite),
+      .i_paddr        (paddr),
+      .i_pwdata       (pwdata),
+      .i_pstrb        (pstrb),
+      .i_pprot        (pprot),
+      .o_prdata       (prdata),
+      .o_pready       (pready),
+      .o_pslverr      (pslverr),
+      .i_init_done    (init_done),
+      .o_init_done    (dut_init_done),
+      .o_line_cfg     (line_cfg),
+      .o_gap_window   (gap_window),
+      .o_fsm_gcfg     (fsm_gcfg),
+      .o_risk_gcfg    (risk_gcfg),
+      .o_commit_req   (commit_req),
+      .o_commit_epoch (commit_epoch),
+      .i_commit_ack   (commit_ack),
+      .i_leg_rd_en    (leg_rd_en),
+      .i_leg_rd_pair  (leg_rd_pair),
+      .o_leg_rd_data  (leg_rd_data),
+      .i_leg_commit   (stage_commit[0]),
+      .i_est_rd_en    (est_rd_en),
+      .i_est_rd_pair  (est_rd_pair),
+      .o_est_rd_data  (est_rd_data),
+      .i_est_commit   (stage_commit[1]),
+      .i_cmp_rd_en    (cmp_rd_en),
+      .i_cmp_rd_pair  (cmp_rd_pair),
+      .o_cmp_rd_data  (cmp_rd_data),
+      .i_cmp_commit   (stage_commit[2]),
+      .i_fsm_rd_en    (fsm_rd_en),
+      .i_fsm_rd_pair  (fsm_rd_pair),
+      .o_fsm_rd_data  (fsm_rd_data),
+      .i_fsm_commit   (stage_commit[3]),
+      .i_lim_rd_en    (lim_rd_en),
+      .i_lim_rd_slot  (lim_rd_slot),
+      .o_lim_rd_data  (lim_rd_data),
+      .i_bkt_rd_en    (bkt_rd_en),
+      .i_bkt_rd_pair  (bkt_rd_pair),
+      .o_bkt_rd_data  (bkt_rd_data),
+      .i_risk_commit  (stage_commit[4]),
+      .o_lk_cmd_valid (lk_cmd_valid),
+      .o_lk_cmd       (lk_cmd),
+      .i_lk_cmd_busy  (lk_cmd_busy),
+      .i_lk_cmd_done  (lk_cmd_done),
+      .i_lk_cmd_result(lk_cmd_result),
+      .o_fo_wr_valid  (fo_wr_valid),
+      .o_fo_wr_slot   (fo_wr_slot),
+      .o_fo_wr_lane   (fo_wr_lane),
+      .o_fo_wr_pair   (fo_wr_pair),
+      .o_fo_wr_enable (fo_wr_enable),
+      .i_fo_wr_done   (fo_wr_done),
+      .o_bk_rd_valid  (bk_rd_valid),
+      .o_bk_rd_slot   (bk_rd_slot),
+      .i_bk_rd_done   (bk_rd_done),
+      .i_bk_rd_data   (bk_rd_data),
+      .o_pos_rd_valid (pos_rd_valid),
+      .o_pos_rd_slot  (pos_rd_slot),
+      .i_pos_rd_done  (pos_rd_done),
+      .i_pos_rd_data  (pos_rd_data),
+      .o_pos_wr_valid (pos_wr_valid),
+      .o_pos_wr_slot  (pos_wr_slot),
+      .o_pos_wr_data  (pos_wr_data),
+      .i_pos_wr_done  (pos_wr_done),
+      .i_gross        (gross),
+      .o_drain_req    (drain_req),
+      .i_drained      (drained),
+      .o_kill_set     (kill_set),
+      .o_kill_clr     (kill_clr),
+      .i_kill         (kill),
+      .i_stat         (stat),
+      .i_lost_valid   (lost_valid),
+      .i_lost_count   (lost_count),
+      .i_drop_valid   (drop_valid),
+      .i_drop_reason  (drop_reason),
+      .i_irq          (irq_in),
+      .o_irq          (irq)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Checking helpers
+  // ---------------------------------------------------------------------------
+  function automatic void check(bit ok, string what);
+    if (ok) passed++;
+    else begin
+      failed++;
+      $error("cycle %0d: %s", cyc, what);
+    end
+  endfunction
+
+  // Watchdog
+  always @(posedge clk) begin
+    cyc <= cyc + 1;
+    if (cyc > WATCHDOG_CYCLES) begin
+      $error("watchdog: test hung at cycle %0d", cyc);
+      $fatal(1, "%0d passed, %0d failed", passed, failed + 1);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // APB master
+  // ---------------------------------------------------------------------------
+  longint last_done_cycle;
+  bit check_waits = 1;
+
+  task automatic apb_raw(input bit wr, input bit [19:0] a, input bit [31:0] d, input bit [3:0] strb,
+                         output bit [31:0] rd, output bit err, output int waits,
+                         input bit first_cycle = 0);
+    if (!first_cycle) @(negedge clk);
+    psel = 1;
+    penable = 0;
+    pwrite = wr;
+    paddr = a;
+    pwdata = d;
+    pstrb = wr ? strb : 4'h0;
+    pprot = 3'($urandom);
+    @(negedge clk);
+    penable = 1;
+    waits   = 0;
+    while (!pready) begin
+      waits++;
+      @(negedge clk);
+    end
+    rd = prdata;
+    err = pslverr;
+    last_done_cycle = cyc;
+  endtask
+
+  task automatic apb_idle();
+    @(negedge clk);
+    psel = 0;
+    penable = 0;
+  endtask
+
+  // A checked transfer: the model gives data, pslverr and the wait states
+  task automatic apb(input bit wr, input bit [19:0] a, input bit [31:0] d = 0,
+                     input bit [3:0] strb = 4'hF, output bit [31:0] rd_out,
+                     input bit back_to_back = 0, input bit first_cycle = 0);
+    bit [31:0] rd, exp_rd;
+    bit err, exp_err, ro;
+    int waits;
+    cls_e cls, cls0;
+    bit held_init, held_commit, busy_at_end;
+    cls0 = m.classify(wr, a, ro);
+    held_init = !init_done && m.waits_init(cls0, wr);
+    held_commit = m.busy && m.waits_commit(cls0, wr);
+    apb_raw(wr, a, d, strb, rd, err, waits, first_cycle);
+    busy_at_end = m.busy;
+    m.access(wr, a, d, strb, exp_rd, exp_err, cls);
+    check(err == exp_err, $sformatf(
+          "%s 0x%05h: pslverr %0b, expected %0b", wr ? "write" : "read", a, err, exp_err));
+    if (!wr && !exp_err) begin
+      check(rd == exp_rd, $sformatf("read 0x%05h: 0x%08h, expected 0x%08h", a, rd, exp_rd));
+    end
+    if (exp_err) begin
+      check(rd == 0, $sformatf("read 0x%05h with pslverr returned 0x%08h", a, rd));
+    end
+    if (cls != C_ERR && m.waits_init(cls, wr)) begin
+      check(init_done, $sformatf("0x%05h completed before the initialisation walk ended", a));
+    end
+    if (cls != C_ERR && m.waits_commit(cls, wr)) begin
+      check(!busy_at_end, $sformatf("0x%05h completed while a commit was in flight", a));
+    end
+    if (check_waits && (cls == C_ERR || (!held_init && !held_commit))) begin
+      check(waits == m.waits_of(cls), $sformatf(
+            "0x%05h: %0d wait states, expected %0d", a, waits, m.waits_of(cls)));
+    end
+    rd_out = rd;
+    if (!back_to_back) apb_idle();
+  endtask
+
+  task automatic wr(input bit [19:0] a, input bit [31:0] d);
+    bit [31:0] rd;
+    apb(1, a, d, 4'hF, rd);
+  endtask
+
+  task automatic rd(input bit [19:0] a);
+    bit [31:0] data;
+    apb(0, a, 0, 4'hF, data);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Commit responder: the arbiter's ack and the five stage pulses
+  // ---------------------------------------------------------------------------
+  bit auto_commit = 1;
+  longint risk_pulse_cycle;
+
+  task automatic pulse_stage(int t);
+    @(negedge clk);
+    stage_commit[t] = 1;
+    @(negedge clk);
+    stage_commit[t] = 0;
+  endtask
+
+  task automatic ack_commit();
+    while (!commit_req) @(negedge clk);
+    commit_ack = 1;
+    @(negedge clk);
+    commit_ack = 0;
+  endtask
+
+  task automatic run_stages(int max_gap);
+    for (int t = 0; t < 5; t++) begin
+      repeat ($urandom_range(max_gap, 0)) @(negedge clk);
+      pulse_stage(t);
+    end
+  endtask
+
+  initial begin
+    forever begin
+      @(negedge clk);
+      if (auto_commit && rst_n && commit_req) begin
+        repeat ($urandom_range(4, 0)) @(negedge clk);
+        ack_commit();
+        run_stages(6);
+      end
+    end
+  end
+
+  task automatic wait_commit_idle();
+    while (m.busy) @(negedge clk);
+    repeat (2) @(negedge clk);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Command responders
+  // ---------------------------------------------------------------------------
+  int cmd_latency = 3;
+
+  initial begin
+    forever begin
+      @(negedge clk);
+      if (rst_n && lk_cmd_valid) begin
+        lk_cmd_t seen;
+        seen = lk_cmd;
+        @(posedge clk);
+        check(
+            seen.op == lk_op_e'(m.lk_cmd[1:0]) && seen.slot == m.lk_cmd[25:16] &&
+              seen.key == m.lk_issued_key,
+            "lookup command fields");
+        @(negedge clk);
+        lk_cmd_busy = 1;
+        repeat (cmd_latency) @(negedge clk);
+        lk_cmd_done   = 1;
+        lk_cmd_result = lk_result_e'($urandom_range(4, 0));
+        m.lk_result   = lk_cmd_result;
+        @(negedge clk);
+        lk_cmd_busy = 0;
+        lk_cmd_done = 0;
+      end
+    end
+  end
+
+  initial begin
+    forever begin
+      @(negedge clk);
+      if (rst_n && fo_wr_valid) begin
+        @(posedge clk);
+        check(
+            fo_wr_slot == m.fo_cmd[9:0] && fo_wr_lane == m.fo_cmd[13:12] &&
+              fo_wr_pair == m.fo_cmd[23:16] && fo_wr_enable == m.fo_cmd[31],
+            "fan-out fields");
+        repeat (cmd_latency) @(negedge clk);
+        fo_wr_done = 1;
+        @(negedge clk);
+        fo_wr_done = 0;
+        check(!fo_wr_valid, "fan-out valid dropped after done");
+      end
+    end
+  end
+
+  initial begin
+    forever begin
+      @(negedge clk);
+      if (rst_n && bk_rd_valid) begin
+        @(posedge clk);
+        check(bk_rd_slot == m.bk_cmd[9:0], "book read slot");
+        repeat (cmd_latency) @(negedge clk);
+        bk_rd_done = 1;
+        bk_rd_data = {
+          $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom
+        };
+        m.bk_data[0] = bk_rd_data.inst_id;
+        m.bk_data[1] = bk_rd_data.bid;
+        m.bk_data[2] = bk_rd_data.ask;
+        m.bk_data[3] = bk_rd_data.bid_qty;
+        m.bk_data[4] = bk_rd_data.ask_qty;
+        m.bk_data[5] = {29'b0, bk_rd_data.stale, bk_rd_data.state};
+        m.bk_data[6] = bk_rd_data.seq[31:0];
+        m.bk_data[7] = bk_rd_data.seq[63:32];
+        @(negedge clk);
+        bk_rd_done = 0;
+        check(!bk_rd_valid, "book valid dropped after done");
+      end
+    end
+  end
+
+  initial begin
+    forever begin
+      @(negedge clk);
+      if (rst_n && (pos_rd_valid || pos_wr_valid)) begin
+        @(posedge clk);
+        if (pos_wr_valid) begin
+          check(
+              !pos_rd_valid && pos_wr_slot == m.pos_cmd[9:0] && m.pos_cmd[31] &&
+                pos_wr_data == m.pos_issued_wdata,
+              "position reload fields");
+        end else begin
+          check(pos_rd_slot == m.pos_cmd[9:0] && !m.pos_cmd[31], "position read fields");
+        end
+        repeat (cmd_latency) @(negedge clk);
+        if (pos_wr_valid) pos_wr_done = 1;
+        else begin
+          pos_rd_done   = 1;
+          pos_rd_data   = {$urandom, $urandom, $urandom};
+          m.pos_data[0] = pos_rd_data.position;
+          m.pos_data[1] = {8'b0, pos_rd_data.open_buy};
+          m.pos_data[2] = {8'b0, pos_rd_data.open_sell};
+        end
+        @(negedge clk);
+        pos_rd_done = 0;
+        pos_wr_done = 0;
+        check(!pos_rd_valid && !pos_wr_valid, "position valid dropped after done");
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage read ports, counters, interrupts and unbanked outputs
+  // ---------------------------------------------------------------------------
+  bit stage_reads_on = 0;
+  bit stats_on = 0;
+  bit irq_events_on = 0;
+  bit [4:0] exp_valid;
+  bit exp_lim_valid;
+  pair_m exp_pair[5];
+  bit [31:0] exp_lim;
+  bit kill_prev;
+  bit [255:0] drain_seen;
+  int kill_set_seen, kill_clr_seen;
+
+  function automatic bit pair_tbl_match(int t, pair_m e);
+    case (t)
+      0:
+      return leg_rd_data.enable == e.enable && leg_rd_data.slot_a == e.slot_a &&
+          leg_rd_data.slot_b == e.slot_b;
+      1:
+      return est_rd_data.beta == e.beta && est_rd_data.k == e.k &&
+          est_rd_data.seed_var == e.seed && est_rd_data.warm_len == e.warm &&
+          est_rd_data.gen == e.gen;
+      2: return cmp_rd_data.theta_in2 == e.th_in2 && cmp_rd_data.theta_out2 == e.th_out2;
+      3:
+      return fsm_rd_data.qty_a == e.size && fsm_rd_data.qty_b == e.qty_b &&
+          fsm_rd_data.beta_neg == e.beta_neg && fsm_rd_data.hedge_tol == e.hedge &&
+          fsm_rd_data.cooldown == e.cool;
+      default: return bkt_rd_data.rate == e.rate && bkt_rd_data.burst == e.burst;
+    endcase
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      exp_valid <= 0;
+      exp_lim_valid <= 0;
+      kill_prev  = 1;
+      drain_seen = 0;
+    end else begin
+      bit [NIRQ-1:0] ev;
+      bit [255:0] both;
+      bit [4:0] issued;
+      pair_t rp[5];
+
+      // Outputs against the model
+      check(o_unbanked_ok(), "unbanked outputs");
+      check(
+          risk_gcfg.band == m.risk_tbl[0] && risk_gcfg.max_qty == m.risk_tbl[1][23:0] &&
+            risk_gcfg.gross_limit == m.risk_tbl[2] &&
+            {risk_gcfg.bucket.burst, risk_gcfg.bucket.rate} == m.risk_tbl[3],
+          "active global risk values");
+      check(irq == |(m.irq_status & m.irq_enable), "interrupt line");
+      check(commit_req == m.req, "commit request");
+      if (commit_req) check(commit_epoch == m.commit_epoch, "commit epoch");
+
+      // Stage reads issued last cycle
+      for (int t = 0; t < 5; t++) begin
+        if (exp_valid[t])
+          check(pair_tbl_match(t, exp_pair[t]), $sformatf("stage %0d read data", t));
+      end
+      if (exp_lim_valid) check(lim_rd_data == exp_lim, "limit read data");
+
+      // Stage reads issued this cycle see the bank active now
+      issued = {bkt_rd_en, fsm_rd_en, cmp_rd_en, est_rd_en, leg_rd_en};
+      rp = '{leg_rd_pair, est_rd_pair, cmp_rd_pair, fsm_rd_pair, bkt_rd_pair};
+      for (int t = 0; t < 5; t++) begin
+        exp_valid[t] <= stage_reads_on && issued[t];
+        exp_pair[t] = m.tbl[t][rp[t]];
+      end
+      exp_lim_valid <= stage_reads_on && lim_rd_en;
+      exp_lim = m.lim_tbl[lim_rd_slot];
+
+      // Commit progress
+      if (commit_ack) m.req = 0;
+      for (int t = 0; t < 5; t++) if (stage_commit[t]) m.stage_pulse(t);
+
+      // Interrupt events
+      both = drain_req & drained;
+      ev   = irq_in;
+      if (kill && !kill_prev) ev[M_IRQ_KILL] = 1;
+      if (|(both & ~drain_seen)) ev[M_IRQ_DRAINED] = 1;
+      m.irq_status = (m.irq_status & ~m.irq_clear_now) | ev;
+      m.irq_clear_now = 0;
+      kill_prev = kill;
+      drain_seen = both;
+      if (kill_set) kill_set_seen++;
+      if (kill_clr) kill_clr_seen++;
+
+      // Command completion
+      if (lk_cmd_done) m.cmd_busy[0] = 0;
+      if (fo_wr_done) m.cmd_busy[1] = 0;
+      if (bk_rd_done) m.cmd_busy[2] = 0;
+      if (pos_rd_done || pos_wr_done) m.cmd_busy[3] = 0;
+
+      // Counters
+      if (m.stat_clear_now) begin
+        foreach (m.cnt[i]) m.cnt[i] = 0;
+        m.lost = 0;
+        foreach (m.drop[l, r]) m.drop[l][r] = 0;
+        m.stat_clear_now = 0;
+      end else begin
+        for (int i = 0; i < NSTAT; i++) if (stat[i]) m.cnt[i]++;
+        if (lost_valid) m.lost += lost_count;
+        for (int l = 0; l < 2; l++) if (drop_valid[l]) m.drop[l][drop_reason[l]]++;
+      end
+    end
+  end
+
+  function automatic bit o_unbanked_ok();
+    for (int l = 0; l < 2; l++) begin
+      if (line_cfg[l].enable != m.line_ctrl[l][0]) return 0;
+      if (line_cfg[l].vlan_mode != vlan_mode_e'(m.line_ctrl[l][2:1])) return 0;
+      if (line_cfg[l].vlan_id != m.line_ctrl[l][27:16]) return 0;
+      if (line_cfg[l].udp_port != m.line_port[l][15:0]) return 0;
+      if (line_cfg[l].group_valid != m.line_gv[l][7:0]) return 0;
+      for (int g = 0; g < 8; g++) if (line_cfg[l].group_addr[g] != m.line_group[l][g]) return 0;
+    end
+    return gap_window == m.gap && fsm_gcfg.pend_timeout == m.pend_to &&
+        fsm_gcfg.kill_on_legged == m.kill_on_legged && drain_req == m.drain_req;
+  endfunction
+
+  // Stimulus at the negative edge
+  always @(negedge clk) begin
+    m.init_done = init_done;
+    m.kill = kill;
+    m.gross = gross;
+    m.drained = drained;
+    leg_rd_en = stage_reads_on && $urandom_range(1);
+    est_rd_en = stage_reads_on && $urandom_range(1);
+    cmp_rd_en = stage_reads_on && $urandom_range(1);
+    fsm_rd_en = stage_reads_on && $urandom_range(1);
+    bkt_rd_en = stage_reads_on && $urandom_range(1);
+    lim_rd_en = stage_reads_on && $urandom_range(1);
+    leg_rd_pair = pick_pair();
+    est_rd_pair = pick_pair();
+    cmp_rd_pair = pick_pair();
+    fsm_rd_pair = pick_pair();
+    bkt_rd_pair = pick_pair();
+    lim_rd_slot = $urandom_range(3) == 0 ? slot_t'($urandom) : slot_t'($urandom_range(7));
+    if (stats_on) begin
+      stat = {$urandom, $urandom} & {$urandom, $urandom};
+      stat[M_ST_COMMITS] = 0;
+      stat[M_ST_COMMITS_REFUSED] = 0;
+      lost_valid = $urandom_range(3) == 0;
+      lost_count = $urandom_range(3) == 0 ? {$urandom, $urandom} >> 8 : $urandom_range(9);
+      for (int l = 0; l < 2; l++) begin
+        drop_valid[l]  = $urandom_range(1);
+        drop_reason[l] = drop_e'($urandom_range(15));
+      end
+    end else begin
+      stat = 0;
+      lost_valid = 0;
+      drop_valid = 0;
+    end
+    irq_in = irq_events_on ? irq_vec_t'($urandom & $urandom & $urandom) : '0;
+    irq_in[M_IRQ_KILL] = 0;
+    irq_in[M_IRQ_COMMIT_DONE] = 0;
+    irq_in[M_IRQ_COMMIT_REFUSED] = 0;
+    irq_in[M_IRQ_DRAINED] = 0;
+  end
+
+  // Stage reads favour the first few pairs, which the tests write
+  function automatic pair_t pick_pair();
+    return $urandom_range(3) == 0 ? pair_t'($urandom) : pair_t'($urandom_range(7));
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Tests
+  // ---------------------------------------------------------------------------
+  task automatic do_reset(int cycles, int others_delay);
+    rst_n = 0;
+    others_done = 0;
+    psel = 0;
+    penable = 0;
+    kill = 1;
+    commit_ack = 0;
+    stage_commit = 0;
+    lk_cmd_busy = 0;
+    lk_cmd_done = 0;
+    fo_wr_done = 0;
+    bk_rd_done = 0;
+    pos_rd_done = 0;
+    pos_wr_done = 0;
+    repeat (cycles) @(negedge clk);
+    m.reset();
+    kill_set_seen = 0;
+    kill_clr_seen = 0;
+    m.kill_set_count = 0;
+    m.kill_clr_count = 0;
+    fork
+      begin
+        @(negedge clk);
+        while (!dut_init_done) @(negedge clk);
+        repeat (others_delay) @(negedge clk);
+        others_done = 1;
+      end
+    join_none
+  endtask
+
+  function automatic bit [19:0] pair_addr(int p, int w, bit active = 0);
+    return (active ? R_PAIR_ACT : R_PAIR_SHD) + 20'(p * 'h40 + w * 4);
+  endfunction
+
+  function automatic bit [31:0] rand_pair_value(int w);
+    case (w)
+      3: return $urandom_range(16, 2);
+      default: return $urandom;
+    endcase
+  endfunction
+
+  task automatic read_pair_all(int p);
+    for (int w = 0; w < 15; w++) begin
+      rd(pair_addr(p, w));
+      rd(pair_addr(p, w, 1));
+    end
+  endtask
+
+  task automatic set_drained_all(bit v);
+    @(negedge clk);
+    drained = v ? '1 : '0;
+  endtask
+
+  task automatic commit(bit [15:0] epoch);
+    wr(R_COMMIT, epoch);
+    wait_commit_idle();
+  endtask
+
+  // Reset values and the first cycle after reset
+  task automatic test_reset();
+    bit [31:0] data;
+    bit [31:0] rd_word;
+    bit err;
+    int waits;
+    longint start;
+    // A transfer offered during reset never completes
+    psel   = 1;
+    pwrite = 0;
+    paddr  = R_ID;
+    repeat (2) @(negedge clk);
+    penable = 1;
+    repeat (4) begin
+      @(negedge clk);
+      check(!pready, "pready during reset");
+    end
+    // Leave reset with a setup phase in the first cycle
+    rst_n = 1;
+    apb(0, R_ID, 0, 4'hF, data, 0, 1);
+    // A table read right away waits for every walk
+    start = cyc;
+    apb(0, pair_addr(3, 0), 0, 4'hF, data);
+    check(last_done_cycle - start > 2 * NUM_PAIRS, "pair read waited for the walk");
+    for (bit [19:0] a = 'h000; a < 'h100; a += 4) rd(a);
+    for (int l = 0; l < 2; l++) for (int off = 0; off < 'h40; off += 4) rd(R_LINE + l * 'h40 + off);
+    for (int w = 0; w < 8; w++) rd(R_DRAIN_REQ + 4 * w);
+    for (int p = 0; p < 4; p++) read_pair_all(p * 85);
+    rd(R_LIM_SHD + 4 * 1023);
+    rd(R_LIM_ACT);
+    for (int i = 0; i < NSTAT; i++) rd(R_CNT + 8 * i);
+    check(kill_set_seen == 0 && kill_clr_seen == 0, "no kill strobes out of reset");
+  endtask
+
+  task automatic test_globals();
+    bit [19:0] regs[] = '{R_GAP, R_PEND, R_FSM_CTRL, R_IRQ_ENABLE, R_LK_KEY, R_POS_WDATA};
+    for (int i = 0; i < 60; i++) begin
+      bit [19:0] a;
+      int sel = $urandom_range(2);
+      if (sel == 0) a = regs[$urandom_range(regs.size()-1)];
+      else if (sel == 1) a = R_LINE + $urandom_range(1) * 'h40 + 4 * $urandom_range(15);
+      else a = R_DRAIN_REQ + 4 * $urandom_range(7);
+      wr(a, (a == R_LINE || a == R_LINE + 'h40) ? ($urandom & ~32'h4) : $urandom);
+      rd(a);
+    end
+    @(negedge clk);
+    gross = $urandom;
+    rd(R_GROSS);
+  endtask
+
+  task automatic test_errors();
+    bit [31:0] data;
+    bit [19:0] bad[] = '{
+        'h00C,
+        'h002,
+        'h0FC,
+        'h0E8,
+        'h04C,
+        'h080 + 1,
+        'h10C,
+        'h240,
+        'h1138 + 8,
+        'h1208,
+        'h1500,
+        R_PAIR_SHD + 'h3C,
+        R_PAIR_ACT + 'h7C,
+        'h1A000,
+        'hFFFFC,
+        'h0C8,
+        'h0EC
+    };
+    foreach (bad[i]) begin
+      rd(bad[i]);
+      wr(bad[i], $urandom);
+    end
+    // Read-only registers and windows
+    wr(R_ID, 1);
+    wr(R_EPOCH, 1);
+    wr(R_GROSS, 1);
+    wr(R_DRAINED + 4, 1);
+    wr(R_CNT + 8, 1);
+    wr(R_LOST + 4, 1);
+    wr(R_RISK_ACT, 1);
+    wr(pair_addr(2, 0, 1), 1);
+    wr(pair_addr(2, 11), 1);
+    wr(pair_addr(2, 14), 1);
+    wr(R_LIM_ACT + 8, 1);
+    wr(R_BK_DATA + 4, 1);
+    // Byte strobes
+    apb(1, R_GAP, 7, 4'h3, data);
+    apb(1, pair_addr(1, 5), 7, 4'h0, data);
+    // Illegal field values
+    wr(pair_addr(1, 3), 1);
+    wr(pair_addr(1, 3), 17);
+    wr(pair_addr(1, 3), 31);
+    wr(R_LINE, 32'h6);
+    wr(R_LK_CMD, 2);
+    wr(R_LK_CMD, 3);
+    read_pair_all(1);
+    rd(R_GAP);
+  endtask
+
+  task automatic test_banking();
+    // Random shadow writes to a few pairs, reads of both windows
+    set_drained_all(1);
+    for (int i = 0; i < 80; i++) begin
+      int p = $urandom_range(7);
+      int w = $urandom_range(10);
+      wr(pair_addr(p, w), rand_pair_value(w));
+      rd(pair_addr(p, $urandom_range(14), $urandom_range(1)));
+    end
+    for (int p = 0; p < 8; p++) read_pair_all(p);
+    commit(16'h0011);
+    for (int p = 0; p < 8; p++) read_pair_all(p);
+    rd(R_EPOCH);
+    rd(R_COMMIT);
+    rd(R_COMMIT_STATUS);
+    // A partial write after a commit starts from the active entry
+    for (int r = 0; r < 3; r++) begin
+      for (int p = 0; p < 8; p++) begin
+        wr(pair_addr(p, $urandom_range(10)), rand_pair_value(3));
+        wr(pair_addr(p, 3), rand_pair_value(3));
+      end
+      commit(16'h0020 + r);
+      for (int p = 0; p < 8; p++) read_pair_all(p);
+    end
+  endtask
+
+  task automatic test_derived();
+    bit [31:0] betas[] = '{0, 1, 4096, 32'hF000, 32'h8000, 32'h7FFF, 32'hFFFF, 2048, 6144};
+    bit [31:0] sizes[] = '{0, 1, 100, 24'hFFFFFF, 24'h800000, 3};
+    set_drained_all(1);
+    foreach (betas[i]) begin
+      wr(pair_addr(6, 2), betas[i]);
+      foreach (sizes[j]) begin
+        wr(pair_addr(6, 5), sizes[j]);
+        rd(pair_addr(6, 13));
+      end
+      rd(pair_addr(6, 11));
+    end
+    foreach (betas[i]) begin
+      wr(pair_addr(7, 4), {$urandom_range(255), 8'(betas[i] * 37)});
+      rd(pair_addr(7, 12));
+    end
+    wr(pair_addr(7, 4), 16'hFFFF);
+    rd(pair_addr(7, 12));
+    // Generation: an enable or leg change and back
+    commit(16'h0030);
+    rd(pair_addr(6, 11, 1));
+    wr(pair_addr(6, 0), 1);
+    rd(pair_addr(6, 11));
+    wr(pair_addr(6, 0), 0);
+    rd(pair_addr(6, 11));
+    wr(pair_addr(6, 1), 32'h0005_0004);
+    rd(pair_addr(6, 11));
+    rd(pair_addr(6, 14));
+    commit(16'h0031);
+    rd(pair_addr(6, 11, 1));
+    // Generation wraps
+    for (int i = 0; i < 260; i++) begin
+      wr(pair_addr(5, 2), i);
+      commit(16'h0100 + i);
+    end
+    rd(pair_addr(5, 11, 1));
+  endtask
+
+  // Stage pulses driven here, in order, with reads on every port
+  task automatic test_commit_flow();
+    auto_commit = 0;
+    set_drained_all(1);
+    for (int r = 0; r < 6; r++) begin
+      for (int i = 0; i < 12; i++)
+      wr(pair_addr($urandom_range(7), $urandom_range(10)), rand_pair_value(3));
+      for (int i = 0; i < 4; i++) wr(R_LIM_SHD + 4 * $urandom_range(7), $urandom);
+      wr(R_RISK_SHD + 4 * $urandom_range(3), $urandom);
+      wr(R_COMMIT, 16'h0200 + r);
+      rd(R_COMMIT_STATUS);
+      rd(R_STATUS);
+      repeat ($urandom_range(5)) @(negedge clk);
+      ack_commit();
+      for (int t = 0; t < 5; t++) begin
+        repeat ($urandom_range(12, 1)) @(negedge clk);
+        pulse_stage(t);
+        rd(R_EPOCH);
+      end
+      rd(R_COMMIT_STATUS);
+      rd(R_IRQ_STATUS);
+      wr(R_IRQ_STATUS, 32'h3FF);
+    end
+    auto_commit = 1;
+  endtask
+
+  // Shadow writes and a second commit wait until the first has passed risk
+  task automatic test_holdoff();
+    longint risk_cycle;
+    bit [31:0] data;
+    auto_commit = 0;
+    set_drained_all(1);
+    wr(pair_addr(2, 9), 32'h1234_5678);
+    wr(R_COMMIT, 16'h0300);
+    fork
+      begin
+        repeat (3) @(negedge clk);
+        ack_commit();
+        for (int t = 0; t < 5; t++) begin
+          repeat (10) @(negedge clk);
+          pulse_stage(t);
+        end
+        risk_cycle = cyc;
+      end
+      begin
+        wr(pair_addr(2, 9), 32'h0BAD_CAFE);
+        check(last_done_cycle > risk_cycle && risk_cycle != 0, "pair write held until risk");
+        wr(R_LIM_SHD + 12, 99);
+        wr(R_RISK_SHD, 5);
+      end
+    join
+    rd(pair_addr(2, 9));
+    rd(pair_addr(2, 9, 1));
+    // A second commit written while the first is in flight
+    wr(R_COMMIT, 16'h0301);
+    risk_cycle = 0;
+    fork
+      begin
+        ack_commit();
+        for (int t = 0; t < 5; t++) begin
+          repeat (6) @(negedge clk);
+          pulse_stage(t);
+        end
+        risk_cycle = cyc;
+      end
+      begin
+        wr(R_COMMIT, 16'h0302);
+        check(last_done_cycle > risk_cycle && risk_cycle != 0, "second commit held until risk");
+        rd(R_COMMIT_STATUS);
+        ack_commit();
+        run_stages(3);
+      end
+    join
+    rd(R_EPOCH);
+    rd(pair_addr(2, 9, 1));
+    auto_commit = 1;
+  endtask
+
+  task automatic test_refused();
+    set_drained_all(0);
+    // k changes need no drain
+    wr(pair_addr(3, 3), 9);
+    commit(16'h0400);
+    rd(R_COMMIT_STATUS);
+    rd(pair_addr(3, 3, 1));
+    // A leg change on an undrained pair refuses the whole commit
+    wr(pair_addr(3, 1), 32'h0022_0011);
+    wr(pair_addr(4, 8), 77);
+    wr(R_LIM_SHD + 40, 1234);
+    rd(pair_addr(3, 14));
+    wr(R_COMMIT, 16'h0401);
+    check(!m.busy, "refused commit starts nothing");
+    rd(R_COMMIT_STATUS);
+    rd(R_EPOCH);
+    rd(R_IRQ_STATUS);
+    read_pair_all(3);
+    read_pair_all(4);
+    rd(R_LIM_SHD + 40);
+    rd(R_LIM_ACT + 40);
+    rd(R_CNT + 8 * M_ST_COMMITS_REFUSED);
+    // A beta change on another undrained pair, then drain only pair 3
+    wr(pair_addr(5, 2), 32'h1111);
+    @(negedge clk);
+    drained[3] = 1;
+    wr(R_COMMIT, 16'h0402);
+    rd(R_COMMIT_STATUS);
+    @(negedge clk);
+    drained[5] = 1;
+    commit(16'h0403);
+    rd(R_COMMIT_STATUS);
+    read_pair_all(3);
+    read_pair_all(5);
+    rd(R_LIM_ACT + 40);
+    rd(R_CNT + 8 * M_ST_COMMITS);
+    rd(R_CNT + 8 * M_ST_COMMITS_REFUSED);
+    wr(R_IRQ_STATUS, 32'h3FF);
+    rd(R_IRQ_STATUS);
+    // Reverting the legs clears the structural flag
+    wr(pair_addr(3, 1), 0);
+    rd(pair_addr(3, 14));
+    wr(pair_addr(3, 1), 32'h0022_0011);
+    rd(pair_addr(3, 14));
+    rd(pair_addr(3, 11));
+  endtask
+
+  task automatic test_drain();
+    set_drained_all(0);
+    wr(R_IRQ_STATUS, 32'h3FF);
+    wr(R_IRQ_ENABLE, 1 << M_IRQ_DRAINED);
+    wr(R_DRAIN_REQ + 4, 32'h0000_0100);
+    rd(R_DRAIN_REQ + 4);
+    rd(R_IRQ_STATUS);
+    @(negedge clk);
+    drained[40] = 1;
+    repeat (3) @(negedge clk);
+    rd(R_DRAINED + 4);
+    rd(R_IRQ_STATUS);
+    wr(R_IRQ_STATUS, 1 << M_IRQ_DRAINED);
+    rd(R_IRQ_STATUS);
+    // Drained without a request raises nothing; a request on it does
+    @(negedge clk);
+    drained[200] = 1;
+    repeat (3) @(negedge clk);
+    rd(R_IRQ_STATUS);
+    wr(R_DRAIN_REQ + 24, 32'h0000_0100);
+    repeat (2) @(negedge clk);
+    rd(R_IRQ_STATUS);
+    wr(R_DRAIN_REQ + 4, 0);
+    wr(R_DRAIN_REQ + 24, 0);
+    wr(R_IRQ_STATUS, 32'h3FF);
+    wr(R_IRQ_ENABLE, 0);
+  endtask
+
+  task automatic read_counters();
+    for (int i = 0; i < NSTAT; i++) begin
+      rd(R_CNT + 8 * i);
+      rd(R_CNT + 8 * i + 4);
+    end
+    rd(R_LOST);
+    rd(R_LOST + 4);
+    for (int l = 0; l < 2; l++)
+      for (int r = 0; r < 16; r++) begin
+        rd(R_DROP + 'h80 * l + 8 * r);
+        rd(R_DROP + 'h80 * l + 8 * r + 4);
+      end
+  endtask
+
+  task automatic test_counters();
+    stats_on = 1;
+    repeat (400) @(negedge clk);
+    stats_on = 0;
+    repeat (2) @(negedge clk);
+    read_counters();
+    // A high word read returns the last low read's snapshot
+    rd(R_CNT + 4);
+    rd(R_LOST + 4);
+    // Clear under traffic
+    stats_on = 1;
+    repeat (50) @(negedge clk);
+    wr(R_STAT_CLEAR, 1);
+    repeat (30) @(negedge clk);
+    stats_on = 0;
+    repeat (2) @(negedge clk);
+    read_counters();
+    wr(R_STAT_CLEAR, 0);
+    rd(R_STAT_CLEAR);
+    read_counters();
+  endtask
+
+  task automatic test_kill_irq();
+    wr(R_IRQ_STATUS, 32'h3FF);
+    wr(R_IRQ_ENABLE, 32'h3FF);
+    rd(R_KILL);
+    wr(R_KILL, 2);
+    @(negedge clk);
+    kill = 0;
+    rd(R_KILL);
+    rd(R_STATUS);
+    wr(R_KILL, 1);
+    @(negedge clk);
+    kill = 1;
+    repeat (2) @(negedge clk);
+    rd(R_IRQ_STATUS);
+    wr(R_KILL, 3);
+    wr(R_KILL, 0);
+    check(kill_set_seen == m.kill_set_count && kill_clr_seen == m.kill_clr_count, $sformatf(
+          "kill strobes %0d/%0d, expected %0d/%0d",
+          kill_set_seen,
+          kill_clr_seen,
+          m.kill_set_count,
+          m.kill_clr_count
+          ));
+    // Unit events, enable mask and write-one-to-clear
+    irq_events_on = 1;
+    repeat (20) @(negedge clk);
+    irq_events_on = 0;
+    repeat (2) @(negedge clk);
+    rd(R_IRQ_STATUS);
+    for (int i = 0; i < 8; i++) begin
+      wr(R_IRQ_ENABLE, $urandom);
+      wr(R_IRQ_STATUS, $urandom);
+      rd(R_IRQ_STATUS);
+    end
+    // Clear while events arrive
+    irq_events_on = 1;
+    for (int i = 0; i < 10; i++) wr(R_IRQ_STATUS, $urandom);
+    irq_events_on = 0;
+    repeat (2) @(negedge clk);
+    rd(R_IRQ_STATUS);
+    wr(R_IRQ_STATUS, 32'h3FF);
+    wr(R_IRQ_ENABLE, 0);
+  endtask
+
+  task automatic wait_cmd(int i);
+    while (m.cmd_busy[i]) @(negedge clk);
+    repeat (2) @(negedge clk);
+  endtask
+
+  task automatic test_commands();
+    for (int r = 0; r < 6; r++) begin
+      wr(R_LK_KEY, $urandom);
+      wr(R_LK_CMD, {$urandom} & 32'hFFFF_FFF1);
+      wr(R_LK_KEY, $urandom);
+      wait_cmd(0);
+      rd(R_LK_STATUS);
+      rd(R_LK_CMD);
+      wr(R_FO_CMD, $urandom);
+      wait_cmd(1);
+      rd(R_FO_STATUS);
+      rd(R_FO_CMD);
+      wr(R_BK_CMD, $urandom);
+      wait_cmd(2);
+      for (int w = 0; w < 8; w++) rd(R_BK_DATA + 4 * w);
+      wr(R_POS_WDATA, $urandom);
+      wr(R_POS_CMD, $urandom);
+      wr(R_POS_WDATA, $urandom);
+      wait_cmd(3);
+      rd(R_POS_STATUS);
+      for (int w = 0; w < 3; w++) rd(R_POS_DATA + 4 * w);
+    end
+    // A start while busy gets pslverr
+    cmd_latency = 40;
+    wr(R_LK_CMD, 1);
+    rd(R_LK_STATUS);
+    wr(R_LK_CMD, 0);
+    wr(R_FO_CMD, 5);
+    wr(R_FO_CMD, 6);
+    rd(R_FO_STATUS);
+    wr(R_BK_CMD, 7);
+    wr(R_BK_CMD, 8);
+    wr(R_POS_CMD, 32'h8000_0009);
+    wr(R_POS_CMD, 10);
+    for (int i = 0; i < 4; i++) wait_cmd(i);
+    cmd_latency = 3;
+    rd(R_LK_STATUS);
+    rd(R_FO_STATUS);
+    rd(R_BK_STATUS);
+    rd(R_POS_STATUS);
+  endtask
+
+  task automatic test_limits_risk();
+    for (int i = 0; i < 40; i++) begin
+      int s = $urandom_range(3) == 0 ? $urandom_range(1023) : $urandom_range(7);
+      wr(R_LIM_SHD + 4 * s, $urandom);
+      rd(R_LIM_SHD + 4 * $urandom_range(7));
+      rd(R_LIM_ACT + 4 * $urandom_range(7));
+      wr(R_RISK_SHD + 4 * $urandom_range(3), $urandom);
+      rd(R_RISK_SHD + 4 * $urandom_range(3));
+      rd(R_RISK_ACT + 4 * $urandom_range(3));
+      if ($urandom_range(7) == 0) commit($urandom);
+    end
+    commit(16'h0500);
+    for (int w = 0; w < 4; w++) begin
+      rd(R_RISK_SHD + 4 * w);
+      rd(R_RISK_ACT + 4 * w);
+    end
+    // A partial risk write after a commit keeps the other words
+    wr(R_RISK_SHD + 4, 32'hFFFF_FFFF);
+    for (int w = 0; w < 4; w++) rd(R_RISK_SHD + 4 * w);
+    commit(16'h0501);
+    for (int w = 0; w < 4; w++) rd(R_RISK_ACT + 4 * w);
+  endtask
+
+  // Reset in the middle of a commit, then a pair write in the first cycle
+  task automatic test_reset_mid_commit();
+    bit [31:0] data;
+    auto_commit = 0;
+    set_drained_all(1);
+    wr(pair_addr(1, 0), 1);
+    wr(R_COMMIT, 16'h0600);
+    ack_commit();
+    pulse_stage(0);
+    pulse_stage(1);
+    stage_reads_on = 0;
+    do_reset(3, 7);
+    auto_commit = 1;
+    rst_n = 1;
+    apb(1, pair_addr(1, 5), 55, 4'hF, data, 0, 1);
+    stage_reads_on = 1;
+    read_pair_all(1);
+    rd(R_EPOCH);
+    rd(R_COMMIT_STATUS);
+    rd(R_STATUS);
+    rd(R_GAP);
+    for (int i = 0; i < 4; i++) rd(R_CNT + 8 * i);
+    commit(16'h0601);
+    read_pair_all(1);
+  endtask
+
+  // Random accesses of every kind with commits in between
+  task automatic test_random(int n);
+    set_drained_all(1);
+    for (int i = 0; i < n; i++) begin
+      int kind = $urandom_range(9);
+      int p = $urandom_range(7);
+      case (kind)
+        0, 1, 2: wr(pair_addr(p, $urandom_range(10)), rand_pair_value(3));
+        3: rd(pair_addr(p, $urandom_range(14), $urandom_range(1)));
+        4: wr(R_LIM_SHD + 4 * $urandom_range(7), $urandom);
+        5: rd(R_LIM_SHD + 4 * $urandom_range(7) + ($urandom_range(1) ? 'h1000 : 0));
+        6: wr(R_RISK_SHD + 4 * $urandom_range(3), $urandom);
+        7: rd(R_RISK_SHD + 4 * $urandom_range(7));
+        8: begin
+          @(negedge clk);
+          drained[$urandom_range(7)] = $urandom_range(3) != 0;
+          wr(R_COMMIT, $urandom);
+        end
+        default: rd(R_COMMIT_STATUS);
+      endcase
+    end
+    wait_commit_idle();
+  endtask
+
+  initial begin
+    m = new();
+    rst_n = 0;
+    psel = 0;
+    penable = 0;
+    pwrite = 0;
+    paddr = 0;
+    pwdata = 0;
+    pstrb = 0;
+    pprot = 0;
+    gross = 0;
+    drained = 0;
+    kill = 1;
+    stat = 0;
+    lost_valid = 0;
+    lost_count = 0;
+    drop_valid = 0;
+    drop_reason = '{DROP_NONE, DROP_NONE};
+    irq_in = 0;
+    bk_rd_data = 0;
+    pos_rd_data = 0;
+    lk_cmd_result = LKR_OK;
+    do_reset(5, 20);
+    test_reset();
+    stage_reads_on = 1;
+    test_globals();
+    test_errors();
+    test_banking();
+    test_derived();
+    test_commit_flow();
+    test_holdoff();
+    test_refused();
+    test_drain();
+    test_counters();
+    test_kill_irq();
+    test_commands();
+    test_limits_risk();
+    test_reset_mid_commit();
+    test_random(600);
+    repeat (5) @(negedge clk);
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed > 0) $fatal(1, "tb_cfg failed");
+    $finish;
+  end
+
+endmodule
