@@ -31,11 +31,20 @@ is high. ``pprot`` is ignored. ``pstrb`` is ignored on reads.
    * - pair window read
      - 4
    * - pair window write
-     - 6
+     - 7
    * - limit window read or write
      - 2
    * - global risk registers
      - 1
+
+A write takes effect in the cycle in which its transfer completes
+(``pready`` high): from that cycle the new value drives the block's outputs,
+and strobes (``KILL``, ``STAT_CLEAR``, the ``IRQ_STATUS`` clear, command
+starts and the commit request) act in that cycle. A read returns the state of
+the first access cycle. For example, a write to ``GAP_WINDOW`` that completes
+in cycle 10 drives ``o_gap_window`` from cycle 10 on, and a write of 1 to
+``STAT_CLEAR`` that completes in cycle 10 zeroes every counter at the end of
+cycle 10.
 
 A transfer is held with ``pready`` low in these cases:
 
@@ -60,7 +69,9 @@ wait, so an erroneous transfer is never held.
 * A write whose ``pstrb`` is not ``4'b1111``.
 * A write of an illegal field value: a pair's ``K`` outside 2 to 16, a
   line's ``VLAN_MODE`` of 3, or an ``LK_CMD`` operation other than 0 or 1.
-* A write to a command register while that command is busy.
+* A write to a command register while that command is busy. Busy is
+  sampled in the first access cycle, so a start in the cycle in which the
+  previous command reports done is refused.
 
 Access types in the tables: RW read and write, RO read only, W1C write one to
 clear, WS write-only strobes (they read as zero unless stated).
@@ -347,9 +358,12 @@ counter's address and the high word at the address plus 4. A read of any
 low word also copies that counter's high word into a holding register, and a
 read of any high word returns the holding register, so a low read followed by
 a high read gives one consistent 64-bit value. The holding register is
-zero after reset. Counters are read only. A write of one to
-``STAT_CLEAR`` zeroes every counter, and events in the cycle that the clear
-takes effect are not counted. Reset zeroes every counter.
+zero after reset. A low-word read returns the count of events up to and
+including the transfer's setup cycle. Counters are read only. A write of one
+to ``STAT_CLEAR`` zeroes every counter in the cycle that completes the
+transfer, and events in that cycle are not counted. Reset zeroes every
+counter. The commit counters (events 36 and 37) count this unit's own commits
+as well as any event that the top level feeds to them.
 
 .. list-table::
    :header-rows: 1
@@ -582,5 +596,5 @@ and only changes the epoch.
 Not built
 ---------
 
-The integrity monitor is not built, so its interrupt and counter never
-change.
+The current top level feeds nothing to the integrity monitor's interrupt
+(bit 9) and counter (event 38), so they stay zero.

@@ -1,0 +1,286 @@
+Configuration unit
+==================
+
+``ut_cfg`` is the block's APB slave. It holds every configuration table that
+the decision path reads, in an active and a shadow bank, and switches them
+under an epoch-tagged commit token that travels down the message stream with
+the traffic. It also issues the table commands of the lookup, book and risk
+units, owns the drain requests, the kill strobes and the interrupts, and
+keeps the 64-bit statistics counters in ``ut_stats``. The register map is in
+the Registers section of the interface specification. This page explains how
+the unit works inside and what happens when requests meet.
+
+Banked tables
+-------------
+
+Each table that a decision reads has an active bank and a shadow bank, a
+select vector that says which bank is active per entry, and a pending vector
+that marks the entries written since the last commit. Select and pending
+vectors are flops, so a commit can switch any set of entries in one cycle.
+
+.. list-table:: Tables
+   :header-rows: 1
+
+   * - table
+     - entries
+     - read by
+     - stage storage (both banks)
+     - switches on
+   * - ``leg_cfg_t``
+     - 256 pairs
+     - book fan-out
+     - 1R1W, 512 x 21
+     - ``i_leg_commit``
+   * - ``est_cfg_t``
+     - 256 pairs
+     - estimator
+     - 1R1W, 512 x 77
+     - ``i_est_commit``
+   * - ``cmp_cfg_t``
+     - 256 pairs
+     - comparators
+     - 1R1W, 512 x 32
+     - ``i_cmp_commit``
+   * - ``fsm_cfg_t``
+     - 256 pairs
+     - pair FSM
+     - 1R1W, 512 x 89
+     - ``i_fsm_commit``
+   * - ``bucket_cfg_t``
+     - 256 pairs
+     - risk
+     - 1R1W, 512 x 32
+     - ``i_risk_commit``
+   * - ``inst_limit_t``
+     - 1,024 slots
+     - risk
+     - 1R1W, 2048 x 32
+     - ``i_risk_commit``
+   * - ``risk_global_cfg_t``
+     - 1
+     - risk
+     - flops, 2 x 120
+     - ``i_risk_commit``
+
+Every stage table is one 1R1W RAM that holds both banks, addressed as
+``{select[entry], entry}``. A stage read in cycle t uses the select bit of
+cycle t, and its data comes back in cycle t+1. The stage owns the read port
+outright, so a read is served in every cycle. The write port belongs to
+software, and software only ever writes the shadow half ``{!select[entry],
+entry}``. A stage read and a shadow write therefore never touch the same
+address, even for the same entry in the same cycle, which matters because the
+RAM returns undefined data for that case.
+
+Software needs to read the tables too, both for register reads and for the
+copy on first write, and it must not take a stage's read cycle. We keep a
+second copy for software: one single-port RAM of 512 x 267 that holds the
+whole pair record (all five pair tables plus the raw thresholds) for both
+banks, and one single-port RAM of 2048 x 32 for the limits. Every shadow
+write goes to both copies. This doubles the pair and limit storage, which we
+accept because it keeps the stage path free of arbitration.
+
+The five pair tables have their own select and pending vectors, because they
+switch at different stages. A shadow write to any field of a pair sets the
+pair's pending bit in all five, and the copy on first write copies the whole
+record, so outside a commit the five select vectors of a pair always agree.
+An assertion checks this whenever software reaches the tables.
+
+Shadow writes
+~~~~~~~~~~~~~
+
+A pair write is a read-modify-write of the whole record, run by a small
+sequencer in ``ut_cfg_pair``:
+
+1. Read the active record from the software copy.
+2. Read the shadow record. The base is the shadow if the pair is pending,
+   otherwise the active record, which is the copy on first write.
+3. Merge the written field into the base.
+4. Derive ``theta_in2``, ``theta_out2``, ``beta_neg``, ``gen`` and the
+   structural flag, and multiply ``size * |beta|``.
+5. Round and saturate ``qty_b``.
+6. Write the record to the shadow half of all five stage tables and the
+   software copy, and set the pending bits.
+
+The derived values therefore always match the rest of the shadow entry they
+sit in, and they switch with it. For example, with ``SIZE = 1000`` and
+``BETA = 0xE000`` (-2.0) the shadow gets ``qty_b = 2000`` and ``beta_neg =
+1``, and the estimator and the FSM see the new β and the new quantities from
+the same commit. A limit write replaces the whole 32-bit entry, so it needs
+no read and is written in one cycle. The global risk values are flops and are
+merged in place.
+
+A shadow read returns the value the entry will have after the next commit:
+the shadow bank if the entry is pending, the active bank otherwise. This is
+what makes a read after a partial write consistent with the copy on first
+write.
+
+Reseed generation
+~~~~~~~~~~~~~~~~~
+
+The estimator clears a pair's leg state when the pair's ``gen`` changes. The
+shadow's ``gen`` is the active ``gen`` plus one when the shadow's enable, either
+leg or β differs from the active entry, and equal to the active ``gen``
+otherwise. It is recomputed on every write, so writing a leg and then writing
+the old value back leaves ``gen`` unchanged and no reseed happens. Changes to
+k, the thresholds, the warm-up length or the seed variance keep ``gen``, so μ
+and v carry over. ``gen`` is eight bits and wraps, and since it only has to
+differ from the previous value, the wrap is harmless.
+
+Commit
+------
+
+Software writes the shadows and then writes ``COMMIT`` with an epoch number.
+In the cycle the write is decoded we check every pair for a pending
+structural change (a leg or β differs from the active entry, flagged per pair
+in a flop vector when the shadow was written) on a pair that is not drained
+(``i_drained``). If there is one, the commit is refused: status, interrupt
+and counter record it and nothing else changes. The pending shadows stay as
+written, so software can drain the pair and commit again.
+
+Otherwise the commit is accepted. ``o_commit_req`` rises with
+``o_commit_epoch`` and holds until ``i_commit_ack``. The arbiter inserts the
+token at the next message boundary (an idle stream counts as one), and the
+token then travels in order past each reading stage. Each stage pulses its
+commit input as the token passes, and in that cycle its table does ``select
+^= pending`` and clears ``pending``. Risk's pulse also switches the limits,
+the buckets and the global risk values, ends the commit, updates ``EPOCH``,
+sets ``COMMIT_DONE`` and counts it.
+
+From the accepted write until risk's pulse, every access to the pair and
+limit windows and the global risk registers, and any further ``COMMIT``
+write, waits with ``pready`` low. That is what keeps each stage's pending
+vector unchanged between the accept and that stage's pulse, so every stage
+switches exactly the entries that the commit carried. A commit pulse that
+arrives while no commit is outstanding for that stage is ignored, and an
+assertion flags it.
+
+Epoch consistency
+~~~~~~~~~~~~~~~~~
+
+A decision reads each table once, at the stage that owns it, and the token
+flips each table exactly as it passes that stage. Every message that entered
+the stream before the token therefore reads the old bank at every stage, and
+every message behind it reads the new one. The token enters only between
+messages, so a decision uses exactly one epoch: the one in force when its
+message's first field entered the stream. A commit that lands on the
+decisive message (the COMMIT write completes while the message is arriving)
+waits for the boundary behind that message, and the decision uses the old
+epoch. The next message uses the new one, so a commit is in force within two
+message boundaries of the COMMIT write.
+
+Configuration is not speculative. A token inside a frame that later fails
+(bad FCS, duplicate, lost to a gap) still takes effect, because the
+verdict only undoes the frame's market data, not the commit.
+
+Drain
+-----
+
+``DRAIN_REQ`` drives ``o_drain_req`` directly, one bit per pair, and software
+sets and clears it. The pair FSM reports ``i_drained``, which is readable in
+``DRAINED``. ``IRQ_DRAINED`` is set when any pair has both its request and
+its drained status set, where it did not in the previous cycle, so software
+gets the interrupt both when a requested pair drains and when it requests a
+pair that is already drained. A structural commit is legal once every pair
+that it changes structurally is drained.
+
+Reset
+-----
+
+Reset is synchronous and covers the whole unit. It clears every select and
+pending vector, the structural flags, the commit state (epoch 0, no request),
+the interrupt status and enable, every command and its result, the drain
+requests and the counters, and it sets the global registers to the reset
+values of the register map. The kill switch itself sits in the risk unit,
+which sets it at reset. We reset the kill edge detector to one, so this
+raises no ``IRQ_KILL``.
+
+After reset both units' walks start. ``ut_cfg_pair`` writes zeros to all 512
+rows of every pair RAM and ``ut_cfg_limit`` to all 2,048 rows of both limit
+RAMs, so both banks of every pair are disabled and every limit is zero. The
+limit walk is the longer, so ``o_init_done`` rises 2,048 cycles after reset.
+``i_init_done`` is the AND of every unit's walk. Until it is high, table
+accesses, ``COMMIT`` writes and command starts wait. Every other register
+answers from the first cycle after reset. Stage reads during the walk return
+undefined data, which is harmless because the feeds' frames are dropped
+until every walk is done.
+
+Counters
+--------
+
+``ut_stats`` keeps every counter in flops because all of them can move in
+the same cycle. Each event bit has its own 64-bit incrementer, the lost
+count has a 64-bit adder, and each line has one incrementer that serves its
+16 drop-reason counters, since a line reports at most one drop a cycle. The
+read port is registered, and ``ut_cfg`` keeps the high-word holding register
+for the low-then-high read rule.
+
+When requests meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - requests
+     - outcome
+   * - stage read and shadow write of the same entry in one cycle
+     - different RAM addresses, the read gets the active entry
+   * - stage read in the cycle of that table's commit pulse
+     - the read gets the old bank, reads from the next cycle get the new one
+   * - shadow write and a commit pulse
+     - cannot meet, shadow writes wait until risk's pulse
+   * - software read and stage read of one table
+     - separate copies, both are served
+   * - ``COMMIT`` write while a commit is in flight
+     - waits until the first commit has passed risk, then is checked
+   * - ``COMMIT`` write and a change of ``i_drained``
+     - ``i_drained`` is sampled in the cycle the write is decoded
+   * - commit token and the decisive message
+     - the token waits for the message boundary, the decision uses the old
+       epoch
+   * - commit token inside a frame that fails
+     - the commit still takes effect
+   * - interrupt event and its ``IRQ_STATUS`` clear in one cycle
+     - the event wins, the bit stays set
+   * - counter event and ``STAT_CLEAR`` in one cycle
+     - the clear wins, the event is not counted
+   * - several events in one cycle
+     - each counter counts its own, all are kept
+   * - a commit counter event from the top level and this unit's own in one
+     cycle
+     - counted once
+   * - command start and the previous command's done in one cycle
+     - the start gets ``pslverr``
+   * - ``LK_KEY`` or ``POS_WDATA`` written while its command runs
+     - the running command keeps the value captured at its start
+   * - ``KILL`` write with both set and clear
+     - only the set is sent
+   * - line configuration write and a parser's frame start
+     - the order is free, the frame takes whichever value it samples
+   * - reset while a commit is in flight
+     - the commit is lost, both banks are cleared by the walk, epoch is 0
+
+Verification
+------------
+
+``make unit-cfg`` runs the unit testbench (``dv/unit/cfg``) against a
+register model written from the register map and this page. The testbench
+drives the arbiter's ack and the five stage pulses itself and reads all six
+stage ports with random indices in every cycle, comparing each read with the
+model's bank for that table. It covers reads and writes of every register
+kind, every ``pslverr`` case, the wait states, banking with copy on first
+write, the derived values (including β = -8 and saturation of ``qty_b``),
+``gen`` wrap, commit flow, the hold-off of shadow writes and of a second
+commit, a refused structural commit, drain and its interrupt, counters with
+a clear under traffic, kill strobes, interrupts, the four commands including
+busy refusals, reset with an access in the first cycle after it, and reset
+in the middle of a commit.
+
+Known weaknesses
+----------------
+
+* The software copies double the pair and limit storage.
+* A pair write takes seven wait states, and software that rewrites many
+  pairs between commits is bounded by that, not by the stage path.
+* A stage commit pulse that is never sent leaves the commit in flight and
+  every table access waiting. The unit has no time-out for it.
