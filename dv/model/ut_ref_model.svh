@@ -1,13 +1,81 @@
-// Whole-block reference model. Every input carries the cycle it reached the
-// block's ports; run_until() handles inputs in cycle order, so add each frame
-// before run_until() passes its first word.
+// Whole-block reference model. Every input carries the cycle in which it was
+// on the block's ports, and the model handles inputs in cycle order as
+// advance() moves its time on. A frame must be given (feed_frame) no later
+// than its first word, with the word cycles it will have, or announced with
+// feed_start() at its first word and given whole at its last.
+
+// Timing the specification leaves to the design, as the model assumes it
+parameter int unsigned INIT_CYCLES = 4096;
+parameter int unsigned COMMIT_REQ_LAT = 1;
+parameter int unsigned COMMIT_DONE_LAT = 12;
+parameter int unsigned COMMIT_SLACK = 4;
+parameter int unsigned FSM_LAT = 12;
+parameter int unsigned RISK_LAT = 2;
+parameter int unsigned FEND_LAT = 14;
+parameter int unsigned SCAN_SLACK = 2 * NUM_PAIRS + 4;
+
+// Pair FSM record
+class ut_ref_pair;
+  pair_state_e state;
+  pair_state_e prior;
+  int unsigned held[2];
+  bit legged;
+  bit beta_neg;
+  int unsigned serial;
+
+  // Outstanding group
+  order_id_t order_id;
+  action_e action;
+  int unsigned qty[2];
+  int unsigned filled[2];
+  bit final_seen[2];
+  side_e side[2];
+  int unsigned slot[2];
+  bit sent;
+  int unsigned cfg_qty_a;
+  int unsigned cfg_qty_b;
+  int unsigned cfg_tol;
+  int unsigned cfg_cooldown;
+  cycle_t timer_start;
+  bit timed_out;
+
+  function new();
+    state = PST_FLAT;
+    prior = PST_FLAT;
+    held = '{0, 0};
+    legged = 1'b0;
+    beta_neg = 1'b0;
+    serial = 0;
+    sent = 1'b0;
+    timed_out = 1'b0;
+  endfunction
+endclass
+
+// Host inputs waiting for their cycle
+typedef enum int {
+  HEV_APB_WRITE,
+  HEV_REPORT,
+  HEV_INIT_DONE
+} hev_kind_e;
+
+class ut_ref_hev;
+  hev_kind_e kind;
+  cycle_t cycle;
+  logic [31:0] addr;
+  logic [31:0] data;
+  rpt_t report;
+endclass
 
 class ut_ref_model;
+
+  // Units
+  ut_ref_arb arb;
 
   // Configuration, active and shadow
   ref_pair_cfg_t pair_active[NUM_PAIRS];
   ref_pair_cfg_t pair_shadow[NUM_PAIRS];
   bit pair_pending[NUM_PAIRS];
+  bit pair_struct[NUM_PAIRS];
   longint unsigned limit_active[NUM_INSTRUMENTS];
   longint unsigned limit_shadow[NUM_INSTRUMENTS];
   bit limit_pending[NUM_INSTRUMENTS];
@@ -15,56 +83,137 @@ class ut_ref_model;
   ref_risk_cfg_t risk_shadow;
   bit risk_pending;
   line_cfg_t line_cfg[NUM_LINES];
+  int unsigned pend_timeout;
+  bit kill_on_legged;
+  bit drain_req[NUM_PAIRS];
+
+  // Registers seen by software
   epoch_t epoch;
-  int unsigned gap_window;
+  epoch_t commit_reg;
+  bit commit_busy;
+  bit commit_refused;
+  cycle_t commit_done_cycle;
+  epoch_t commit_new_epoch;
+  logic [IRQ_COUNT-1:0] irq_status;
+  logic [IRQ_COUNT-1:0] irq_enable;
+  logic [31:0] count_hold;
+  logic [31:0] lk_key;
+  logic [31:0] lk_cmd;
+  lk_result_e lk_result;
+  logic [31:0] fo_cmd;
+  logic [31:0] bk_cmd;
+  logic [31:0] bk_data[8];
+  logic [31:0] pos_cmd;
+  logic [31:0] pos_wdata;
+  logic [31:0] pos_data[3];
 
-  // Pair state
-  ref_est_state_t est[NUM_PAIRS];
-  gen_t gen[NUM_PAIRS];
-  pair_state_e fsm[NUM_PAIRS];
-  bit drain[NUM_PAIRS];
+  // Stream state
+  epoch_t stream_epoch;
+  seq_t cur_seq;
+  frame_id_t cur_frame_id;
+  bit in_frame;
+  int unsigned cur_msg;
+  logic [31:0] cur_word[8];
+  bit cur_hit;
+  int unsigned cur_slot;
+  epoch_t cur_epoch;
+  epoch_t cur_alt_epoch;
+  cycle_t last_commit_tok;
+  epoch_t epoch_before_commit;
+  bit cur_msg_started;
+  cycle_t cur_first_cycle;
+  bit waiting[int unsigned];
 
-  // Instruments
+  // Instruments and book
   int unsigned lookup[inst_id_t];
-  int pair_of_lane[NUM_INSTRUMENTS][FANOUT];
+  int fanout[NUM_INSTRUMENTS][FANOUT];
+  inst_id_t book_id[NUM_INSTRUMENTS];
+  int book_bid[NUM_INSTRUMENTS];
+  int book_ask[NUM_INSTRUMENTS];
+  int unsigned book_bid_qty[NUM_INSTRUMENTS];
+  int unsigned book_ask_qty[NUM_INSTRUMENTS];
+  seq_t book_seq[NUM_INSTRUMENTS];
+  bit stale[NUM_INSTRUMENTS];
+  trading_state_e status[NUM_INSTRUMENTS];
+  bit touched[int unsigned];
+  trading_state_e status_saved[int unsigned];
+
+  // Pair estimator state, speculative within a frame
+  ref_est_state_t est[NUM_PAIRS];
+  ref_quote_t quote[NUM_PAIRS][2];
+  int unsigned est_gen[NUM_PAIRS];
+  ref_est_state_t est_saved[int unsigned];
+  ref_quote_t quote_saved[int unsigned][2];
+  int unsigned gen_saved[int unsigned];
+
+  // Decision path
+  ut_ref_pair pair[NUM_PAIRS];
   longint position_of[NUM_INSTRUMENTS];
   longint unsigned open_buy[NUM_INSTRUMENTS];
   longint unsigned open_sell[NUM_INSTRUMENTS];
+  longint tat_global;
+  longint tat_pair[NUM_PAIRS];
+  cycle_t risk_last_start;
   bit kill_r;
+  ut_ref_burst burst;
+  ut_ref_group member_of[$];
+
+  // Time
+  cycle_t now;
+  cycle_t reset_cycle;
+  cycle_t init_cycle;
+  bit init_done_given;
+  bit line_open[NUM_LINES];
+  cycle_t line_open_cycle[NUM_LINES];
 
   // Counters
   longint unsigned stat[ST_COUNT];
+  longint unsigned lost;
   longint unsigned drops[NUM_LINES][NUM_DROP_REASONS];
-
-  // Outputs waiting for the testbench
-  ut_ref_msg msg_out[$];
-  ut_ref_group group_out[$];
-  ut_ref_burst burst_out[$];
-  ut_ref_decision decision_out[$];
+  longint unsigned arb_stat_seen[8];
+  longint unsigned arb_lost_seen;
 
   // Inputs waiting for their cycle
-  ut_ref_frame frame_in[NUM_LINES][$];
-  cycle_t now;
+  ut_ref_frame frame_q[NUM_LINES][$];
+  ut_ref_hev host_q[$];
+
+  // Results for the testbench
+  ut_ref_burst burst_out[$];
+  ut_ref_decision decision_out[$];
+  string warning_out[$];
+  epoch_t msg_epoch[longint unsigned];
+  epoch_t msg_alt_epoch[longint unsigned];
 
   function new();
+    arb = new();
+    foreach (pair[p]) pair[p] = new();
     reset(0);
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Reset
+  // Reset: the cycle in which i_rst_n is first seen high again
   // ---------------------------------------------------------------------------
 
-  // Reset state: kill set, every instrument stale, every pair unseeded
   function void reset(cycle_t cycle);
+    ut_ref_burst flush;
+
     now = cycle;
+    reset_cycle = cycle;
+    init_cycle = cycle + INIT_CYCLES;
+    init_done_given = 1'b0;
+    arb.reset(cycle);
     foreach (pair_active[p]) begin
-      pair_active[p] = '{default: 0};
-      pair_shadow[p] = '{default: 0};
+      pair_active[p] = pair_cfg_zero();
+      pair_shadow[p] = pair_cfg_zero();
       pair_pending[p] = 1'b0;
+      pair_struct[p] = 1'b0;
+      drain_req[p] = 1'b0;
       est[p] = '{default: 0};
-      gen[p] = '0;
-      fsm[p] = PST_FLAT;
-      drain[p] = 1'b0;
+      quote[p][0] = '{default: 0};
+      quote[p][1] = '{default: 0};
+      est_gen[p] = 0;
+      pair[p] = new();
+      tat_pair[p] = longint'(cycle);
     end
     foreach (limit_active[i]) begin
       limit_active[i] = 0;
@@ -73,151 +222,156 @@ class ut_ref_model;
       position_of[i] = 0;
       open_buy[i] = 0;
       open_sell[i] = 0;
-      for (int lane = 0; lane < FANOUT; lane++) pair_of_lane[i][lane] = -1;
+      book_id[i] = '0;
+      book_bid[i] = 0;
+      book_ask[i] = 0;
+      book_bid_qty[i] = 0;
+      book_ask_qty[i] = 0;
+      book_seq[i] = '0;
+      stale[i] = 1'b1;
+      status[i] = TRD_HALTED;
+      for (int lane = 0; lane < FANOUT; lane++) fanout[i][lane] = -1;
     end
     risk_active = '{default: 0};
     risk_shadow = '{default: 0};
     risk_pending = 1'b0;
-    foreach (line_cfg[l]) line_cfg[l] = '0;
+    foreach (line_cfg[l]) begin
+      line_cfg[l] = '0;
+      line_open[l] = 1'b0;
+      frame_q[l].delete();
+    end
+    pend_timeout = 24'hff_ffff;
+    kill_on_legged = 1'b1;
     epoch = '0;
-    gap_window = 0;
+    commit_reg = '0;
+    commit_busy = 1'b0;
+    commit_refused = 1'b0;
+    irq_status = '0;
+    irq_enable = '0;
+    count_hold = '0;
+    lk_key = '0;
+    lk_cmd = '0;
+    lk_result = LKR_OK;
+    fo_cmd = '0;
+    bk_cmd = '0;
+    foreach (bk_data[i]) bk_data[i] = '0;
+    pos_cmd = '0;
+    pos_wdata = '0;
+    foreach (pos_data[i]) pos_data[i] = '0;
+    stream_epoch = '0;
+    in_frame = 1'b0;
+    last_commit_tok = 0;
+    epoch_before_commit = '0;
     lookup.delete();
+    touched.delete();
+    status_saved.delete();
+    est_saved.delete();
+    quote_saved.delete();
+    gen_saved.delete();
+    tat_global = longint'(cycle);
+    risk_last_start = 0;
     kill_r = 1'b1;
+    burst = null;
+    member_of.delete();
     foreach (stat[i]) stat[i] = 0;
+    lost = 0;
     foreach (drops[l, r]) drops[l][r] = 0;
-    foreach (frame_in[l]) frame_in[l].delete();
+    foreach (arb_stat_seen[i]) arb_stat_seen[i] = 0;
+    arb_lost_seen = 0;
+    host_q.delete();
+    waiting.delete();
+    msg_epoch.delete();
+    msg_alt_epoch.delete();
+
+    flush = new();
+    flush.flush = 1'b1;
+    flush.abort = 1'b1;
+    flush.killed = 1'b0;
+    flush.verdict = VRD_RESET;
+    burst_out.push_back(flush);
+  endfunction
+
+  // The walks end at most INIT_CYCLES after reset. A testbench that watches
+  // STATUS.INIT_DONE can give the exact cycle.
+  function void init_done(cycle_t cycle);
+    init_cycle = cycle;
+    init_done_given = 1'b1;
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Configuration and commands, each stamped with the cycle of its APB write
+  // Inputs
   // ---------------------------------------------------------------------------
 
-  function void write_line(cycle_t cycle, int unsigned line, line_cfg_t cfg);
-    line_cfg[line] = cfg;
+  function void feed_start(int unsigned line, cycle_t cycle);
+    line_open[line] = 1'b1;
+    line_open_cycle[line] = cycle;
   endfunction
 
-  function void write_gap_window(cycle_t cycle, int unsigned cycles);
-    gap_window = cycles;
+  function void feed_frame(ut_ref_frame frame);
+    frame_q[frame.line].push_back(frame);
+    line_open[frame.line] = 1'b0;
   endfunction
 
-  // Shadow writes
-  function void write_pair(cycle_t cycle, int unsigned pair, ref_pair_cfg_t cfg);
-    pair_shadow[pair] = cfg;
-    pair_pending[pair] = 1'b1;
+  // Accepted APB write in its pready cycle. Returns the expected pslverr.
+  function bit apb_write(logic [31:0] addr, logic [31:0] data, cycle_t cycle,
+                         logic [3:0] strb = 4'hf);
+    ut_ref_hev host;
+    bit error = write_error(addr, data, strb);
+    if (error) return 1'b1;
+    host = new();
+    host.kind = HEV_APB_WRITE;
+    host.cycle = cycle;
+    host.addr = addr;
+    host.data = data;
+    host_q.push_back(host);
+    return 1'b0;
   endfunction
 
-  function void write_limit(cycle_t cycle, int unsigned slot, longint unsigned limit);
-    limit_shadow[slot] = limit;
-    limit_pending[slot] = 1'b1;
+  // Session report in its handshake cycle
+  function void report(rpt_t report_in, cycle_t cycle);
+    ut_ref_hev host = new();
+    host.kind = HEV_REPORT;
+    host.cycle = cycle;
+    host.report = report_in;
+    host_q.push_back(host);
   endfunction
 
-  function void write_risk(cycle_t cycle, ref_risk_cfg_t cfg);
-    risk_shadow = cfg;
-    risk_pending = 1'b1;
-  endfunction
-
-  // Commit of every pending shadow entry under a new epoch. Returns 0 when the
-  // commit is refused as a whole.
-  function bit commit(cycle_t cycle, epoch_t new_epoch);
-    return apply_commit(new_epoch);
-  endfunction
-
-  function void set_drain(cycle_t cycle, int unsigned pair, bit on);
-    drain[pair] = on;
-  endfunction
-
-  function bit drained(int unsigned pair);
-    return drain[pair] && fsm[pair] == PST_FLAT;
-  endfunction
-
-  // Table commands
-  function lk_result_e lookup_insert(cycle_t cycle, inst_id_t id, int unsigned slot);
-    if (slot >= NUM_INSTRUMENTS) return LKR_SLOT_RANGE;
-    if (lookup.exists(id)) return LKR_DUPLICATE;
-    lookup[id] = slot;
-    return LKR_OK;
-  endfunction
-
-  function lk_result_e lookup_delete(cycle_t cycle, inst_id_t id);
-    if (!lookup.exists(id)) return LKR_ABSENT;
-    lookup.delete(id);
-    return LKR_OK;
-  endfunction
-
-  // pair < 0 clears the entry
-  function void write_fanout(cycle_t cycle, int unsigned slot, int unsigned lane, int pair);
-    pair_of_lane[slot][lane] = pair;
-  endfunction
-
-  function void set_kill(cycle_t cycle, bit on);
-    kill_r = on;
-  endfunction
-
-  function void load_position(cycle_t cycle, int unsigned slot, longint position);
-    position_of[slot] = position;
-  endfunction
-
-  // ---------------------------------------------------------------------------
-  // Traffic
-  // ---------------------------------------------------------------------------
-
-  // One frame as bytes from the destination MAC through the FCS, with the
-  // port cycle of every 32-bit word
-  function void add_frame(int unsigned line, const ref byte unsigned data[$],
-                          const ref cycle_t word_cycle[$], input bit mac_err);
-    ut_ref_frame frame = new();
-    frame.line = line;
-    frame.data = data;
-    frame.word_cycle = word_cycle;
-    frame.mac_err = mac_err;
-    frame_in[line].push_back(frame);
-  endfunction
-
-  // One session report, stamped with the cycle it was accepted
-  function void add_report(cycle_t cycle, rpt_t report);
-  endfunction
-
-  // Handle every input stamped before the given cycle
-  function void run_until(cycle_t cycle);
-    now = cycle;
+  // Handle everything before the given cycle
+  function void advance(cycle_t cycle);
+    cycle_t horizon = cycle;
+    foreach (line_open[l]) if (line_open[l] && line_open_cycle[l] < horizon) horizon = line_open_cycle[l];
+    if (horizon <= now) return;
+    while (host_q.size() > 0 && host_q[0].cycle < horizon) begin
+      ut_ref_hev host = host_q.pop_front();
+      run_stream(host.cycle);
+      apply_host(host);
+    end
+    run_stream(horizon);
   endfunction
 
   // ---------------------------------------------------------------------------
   // Results
   // ---------------------------------------------------------------------------
 
-  function int unsigned num_groups();
-    return group_out.size();
+  // Bursts in port order, each once its last beat is decided
+  function bit pop_burst(output ut_ref_burst burst_item);
+    if (burst_out.size() == 0) return 1'b0;
+    burst_item = burst_out.pop_front();
+    return 1'b1;
   endfunction
 
-  function ut_ref_group pop_group();
-    return group_out.pop_front();
+  function bit pop_decision(output ut_ref_decision decision);
+    if (decision_out.size() == 0) return 1'b0;
+    decision = decision_out.pop_front();
+    return 1'b1;
   endfunction
 
-  // A burst is offered once its abort flag is decided
-  function int unsigned num_bursts();
-    return burst_out.size();
-  endfunction
-
-  function ut_ref_burst pop_burst();
-    return burst_out.pop_front();
-  endfunction
-
-  function int unsigned num_decisions();
-    return decision_out.size();
-  endfunction
-
-  function ut_ref_decision pop_decision();
-    return decision_out.pop_front();
-  endfunction
-
-  // In-order message stream with frame verdicts
-  function int unsigned num_messages();
-    return msg_out.size();
-  endfunction
-
-  function ut_ref_msg pop_message();
-    return msg_out.pop_front();
+  // Places where the specification leaves the outcome to timing that the
+  // model cannot know; a test that compares exactly must avoid them
+  function bit pop_warning(output string text);
+    if (warning_out.size() == 0) return 1'b0;
+    text = warning_out.pop_front();
+    return 1'b1;
   endfunction
 
   function pos_view_t position(int unsigned slot);
@@ -228,20 +382,38 @@ class ut_ref_model;
     return view;
   endfunction
 
+  function longint unsigned limit(int unsigned slot);
+    return limit_active[slot];
+  endfunction
+
+  function longint unsigned gross_limit();
+    return risk_active.gross_limit;
+  endfunction
+
+  function longint unsigned gross();
+    longint unsigned total = 0;
+    foreach (position_of[i]) total += position_of[i] < 0 ? -position_of[i] : position_of[i];
+    return total;
+  endfunction
+
   function longint unsigned counter(stat_e which);
     return stat[which];
+  endfunction
+
+  function longint unsigned lost_count();
+    return lost;
   endfunction
 
   function longint unsigned drop_counter(int unsigned line, drop_e reason);
     return drops[line][reason];
   endfunction
 
-  function pair_state_e pair_state(int unsigned pair);
-    return fsm[pair];
+  function pair_state_e pair_state(int unsigned pair_index);
+    return pair[pair_index].state;
   endfunction
 
-  function ref_est_state_t est_state(int unsigned pair);
-    return est[pair];
+  function ref_est_state_t est_state(int unsigned pair_index);
+    return est[pair_index];
   endfunction
 
   function bit kill();
@@ -249,18 +421,508 @@ class ut_ref_model;
   endfunction
 
   function epoch_t active_epoch();
-    return epoch;
+    return stream_epoch;
+  endfunction
+
+  // Epoch in force at a message, and the other epoch it may carry when a
+  // commit came within a few cycles of it
+  function bit message_epoch(seq_t seq, int unsigned msg_idx, output epoch_t in_force,
+                             output epoch_t alternative);
+    longint unsigned key = msg_key(seq, msg_idx);
+    if (!msg_epoch.exists(key)) return 1'b0;
+    in_force = msg_epoch[key];
+    alternative = msg_alt_epoch[key];
+    return 1'b1;
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Internals
+  // APB
   // ---------------------------------------------------------------------------
 
-  function bit apply_commit(epoch_t new_epoch);
+  function bit write_error(logic [31:0] addr, logic [31:0] data, logic [3:0] strb);
+    if (!mapped(addr)) return 1'b1;
+    if (strb != 4'hf) return 1'b1;
+    if (read_only(addr)) return 1'b1;
+    if (addr >= 32'h10000 && addr < 32'h14000 && addr[5:0] == 6'h0c &&
+        (data[4:0] < K_MIN || data[4:0] > K_MAX))
+      return 1'b1;
+    if ((addr == 32'h100 || addr == 32'h140) && data[2:1] == 2'd3) return 1'b1;
+    if (addr == 32'h084 && data[1:0] > 2'd1) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function bit mapped(logic [31:0] addr);
+    if (addr[1:0] != 2'b00 || addr >= 32'h100000) return 1'b0;
+    if (addr inside {32'h000, 32'h004, 32'h010, 32'h014, 32'h018, 32'h020, 32'h024, 32'h030,
+                     32'h034, 32'h038, 32'h040, 32'h044, 32'h048})
+      return 1'b1;
+    if (addr >= 32'h060 && addr < 32'h080) return 1'b1;
+    if (addr inside {32'h080, 32'h084, 32'h088, 32'h090, 32'h094, 32'h0A0, 32'h0A4}) return 1'b1;
+    if (addr >= 32'h0A8 && addr <= 32'h0C4) return 1'b1;
+    if (addr >= 32'h0D0 && addr <= 32'h0E4) return 1'b1;
+    if ((addr >= 32'h100 && addr < 32'h10C) || (addr >= 32'h120 && addr < 32'h140)) return 1'b1;
+    if ((addr >= 32'h140 && addr < 32'h14C) || (addr >= 32'h160 && addr < 32'h180)) return 1'b1;
+    if (addr >= 32'h200 && addr < 32'h240) return 1'b1;
+    if (addr >= 32'h1000 && addr < 32'h1000 + 8 * ST_COUNT) return 1'b1;
+    if (addr >= 32'h1200 && addr < 32'h1208) return 1'b1;
+    if (addr >= 32'h1400 && addr < 32'h1500) return 1'b1;
+    if (addr >= 32'h10000 && addr < 32'h18000 && addr[5:0] != 6'h3c) return 1'b1;
+    if (addr >= 32'h18000 && addr < 32'h1A000) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function bit read_only(logic [31:0] addr);
+    if (addr inside {32'h000, 32'h004, 32'h024, 32'h034, 32'h038, 32'h088, 32'h094, 32'h0A4,
+                     32'h0D8, 32'h0DC, 32'h0E0, 32'h0E4})
+      return 1'b1;
+    if (addr >= 32'h070 && addr < 32'h080) return 1'b1;
+    if (addr >= 32'h0A8 && addr <= 32'h0C4) return 1'b1;
+    if (addr >= 32'h220 && addr < 32'h240) return 1'b1;
+    if (addr >= 32'h1000 && addr < 32'h1500) return 1'b1;
+    if (addr >= 32'h10000 && addr < 32'h14000 && addr[5:0] >= 6'h2c) return 1'b1;
+    if (addr >= 32'h14000 && addr < 32'h18000) return 1'b1;
+    if (addr >= 32'h19000 && addr < 32'h1A000) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Expected read data in the access's pready cycle. Returns 0 when the
+  // value depends on timing the model does not know.
+  function bit apb_read(logic [31:0] addr, cycle_t cycle, output logic [31:0] data,
+                        output bit slverr);
+    bit known = 1'b1;
+    advance(cycle);
+    data = '0;
+    slverr = !mapped(addr);
+    if (slverr) return 1'b1;
+    if (addr >= 32'h10000 && addr < 32'h18000) return read_pair(addr, data);
+    if (addr >= 32'h18000 && addr < 32'h19000) begin
+      int unsigned slot = (addr - 32'h18000) >> 2;
+      data = 32'(limit_pending[slot] ? limit_shadow[slot] : limit_active[slot]);
+      return 1'b1;
+    end
+    if (addr >= 32'h19000 && addr < 32'h1A000) begin
+      data = 32'(limit_active[(addr-32'h19000)>>2]);
+      return 1'b1;
+    end
+    if (addr >= 32'h1000 && addr < 32'h1500) return read_counter(addr, data);
+    if (addr >= 32'h100 && addr < 32'h180) return read_line(addr, data);
+    if (addr >= 32'h200 && addr < 32'h220) begin
+      for (int b = 0; b < 32; b++) data[b] = drain_req[32*((addr-32'h200)>>2)+b];
+      return 1'b1;
+    end
+    if (addr >= 32'h220 && addr < 32'h240) begin
+      for (int b = 0; b < 32; b++) data[b] = drained(32 * ((addr - 32'h220) >> 2) + b);
+      return 1'b1;
+    end
+    if (addr >= 32'h060 && addr < 32'h080) begin
+      ref_risk_cfg_t cfg = (addr < 32'h070 && risk_pending) ? risk_shadow : risk_active;
+      case (addr[3:0])
+        4'h0: data = 32'(cfg.band);
+        4'h4: data = 32'(cfg.max_qty);
+        4'h8: data = 32'(cfg.gross_limit);
+        default: data = {16'(cfg.burst), 16'(cfg.rate)};
+      endcase
+      return 1'b1;
+    end
+    case (addr)
+      32'h000: data = 32'h5554_3254;
+      32'h004: begin
+        data = {29'd0, kill_r, commit_busy, now >= init_cycle};
+        known = !commit_busy && (init_done_given || now >= init_cycle || now < reset_cycle + 1024);
+      end
+      32'h010: data = arb.gap_window;
+      32'h014: data = pend_timeout;
+      32'h018: data = 32'(kill_on_legged);
+      32'h020: data = 32'(kill_r);
+      32'h024: data = 32'(gross());
+      32'h030: data = 32'(commit_reg);
+      32'h034: begin
+        data = {30'd0, commit_refused, commit_busy};
+        known = !commit_busy;
+      end
+      32'h038: begin
+        data = 32'(epoch);
+        known = !commit_busy;
+      end
+      32'h040: data = 32'(irq_status);
+      32'h044: data = 32'(irq_enable);
+      32'h080: data = lk_key;
+      32'h084: data = lk_cmd;
+      32'h088: data = {25'd0, 3'(lk_result), 4'd0};
+      32'h090: data = fo_cmd;
+      32'h0A0: data = bk_cmd;
+      32'h0D0: data = pos_cmd;
+      32'h0D4: data = pos_wdata;
+      32'h0DC: data = pos_data[0];
+      32'h0E0: data = pos_data[1];
+      32'h0E4: data = pos_data[2];
+      default: begin
+        if (addr >= 32'h0A8 && addr <= 32'h0C4) data = bk_data[(addr-32'h0A8)>>2];
+      end
+    endcase
+    return known;
+  endfunction
+
+  function bit read_pair(logic [31:0] addr, output logic [31:0] data);
+    bit active_window = addr >= 32'h14000;
+    int unsigned index = ((addr - (active_window ? 32'h14000 : 32'h10000)) >> 6);
+    ref_pair_cfg_t cfg = (!active_window && pair_pending[index]) ? pair_shadow[index] :
+                                                                     pair_active[index];
+    data = '0;
+    case (addr[5:0])
+      6'h00: data = 32'(cfg.enable);
+      6'h04: data = {6'd0, 10'(cfg.slot_b), 6'd0, 10'(cfg.slot_a)};
+      6'h08: data = {16'd0, 16'(cfg.beta)};
+      6'h0c: data = 32'(cfg.k);
+      6'h10: data = {16'd0, 8'(cfg.theta_out), 8'(cfg.theta_in)};
+      6'h14: data = 32'(cfg.size);
+      6'h18: data = 32'(cfg.hedge_tol);
+      6'h1c: data = 32'(cfg.warm_len);
+      6'h20: data = 32'(cfg.cooldown);
+      6'h24: data = 32'(cfg.seed_var);
+      6'h28: data = {16'(cfg.burst), 16'(cfg.rate)};
+      6'h2c: data = 32'(cfg.gen);
+      6'h30: data = {16'(cfg.theta_out * cfg.theta_out), 16'(cfg.theta_in * cfg.theta_in)};
+      6'h34: data = {cfg.beta_neg, 7'd0, 24'(cfg.qty_b)};
+      default: data = {30'd0, pair_struct[index], pair_pending[index]};
+    endcase
+    return 1'b1;
+  endfunction
+
+  function bit read_counter(logic [31:0] addr, output logic [31:0] data);
+    longint unsigned value;
+    if (addr >= 32'h1400) begin
+      value = drops[(addr-32'h1400)>>7][addr[6:3]];
+    end else if (addr >= 32'h1200) begin
+      value = lost;
+    end else begin
+      value = stat[(addr-32'h1000)>>3];
+    end
+    if (addr[2]) begin
+      data = count_hold;
+    end else begin
+      data = value[31:0];
+      count_hold = value[63:32];
+    end
+    return 1'b1;
+  endfunction
+
+  function bit read_line(logic [31:0] addr, output logic [31:0] data);
+    int unsigned line = addr >= 32'h140;
+    int unsigned offset = addr - (line ? 32'h140 : 32'h100);
+    line_cfg_t cfg = line_cfg[line];
+    data = '0;
+    case (offset)
+      32'h00: data = {4'd0, cfg.vlan_id, 13'd0, cfg.vlan_mode, cfg.enable};
+      32'h04: data = 32'(cfg.udp_port);
+      32'h08: data = 32'(cfg.group_valid);
+      default: data = cfg.group_addr[(offset-32'h20)>>2];
+    endcase
+    return 1'b1;
+  endfunction
+
+  function void apply_host(ut_ref_hev host);
+    now = host.cycle;
+    fire_timeouts(host.cycle);
+    case (host.kind)
+      HEV_APB_WRITE: apply_write(host.addr, host.data, host.cycle);
+      HEV_REPORT: apply_report(host.report, host.cycle);
+      default: ;
+    endcase
+  endfunction
+
+  function void apply_write(logic [31:0] addr, logic [31:0] data, cycle_t cycle);
+    if (addr >= 32'h10000 && addr < 32'h14000) begin
+      write_pair((addr - 32'h10000) >> 6, addr[5:0], data);
+      return;
+    end
+    if (addr >= 32'h18000 && addr < 32'h19000) begin
+      limit_shadow[(addr-32'h18000)>>2] = data;
+      limit_pending[(addr-32'h18000)>>2] = 1'b1;
+      return;
+    end
+    if (addr >= 32'h060 && addr < 32'h070) begin
+      if (!risk_pending) risk_shadow = risk_active;
+      risk_pending = 1'b1;
+      case (addr[3:0])
+        4'h0: risk_shadow.band = data;
+        4'h4: risk_shadow.max_qty = data[23:0];
+        4'h8: risk_shadow.gross_limit = data;
+        default: begin
+          risk_shadow.rate = data[15:0];
+          risk_shadow.burst = data[31:16];
+        end
+      endcase
+      return;
+    end
+    if (addr >= 32'h100 && addr < 32'h180) begin
+      int unsigned line = addr >= 32'h140;
+      int unsigned offset = addr - (line ? 32'h140 : 32'h100);
+      case (offset)
+        32'h00: begin
+          line_cfg[line].enable = data[0];
+          line_cfg[line].vlan_mode = vlan_mode_e'(data[2:1]);
+          line_cfg[line].vlan_id = data[27:16];
+        end
+        32'h04: line_cfg[line].udp_port = data[15:0];
+        32'h08: line_cfg[line].group_valid = data[7:0];
+        default: line_cfg[line].group_addr[(offset-32'h20)>>2] = data;
+      endcase
+      return;
+    end
+    if (addr >= 32'h200 && addr < 32'h220) begin
+      for (int b = 0; b < 32; b++) drain_req[32*((addr-32'h200)>>2)+b] = data[b];
+      return;
+    end
+    case (addr)
+      32'h010: arb.gap_window = data[23:0];
+      32'h014: pend_timeout = data[23:0];
+      32'h018: kill_on_legged = data[0];
+      32'h020: begin
+        if (data[0]) set_kill(cycle);
+        else if (data[1]) kill_r = 1'b0;
+      end
+      32'h030: write_commit(data[15:0], cycle);
+      32'h040: irq_status &= ~data[IRQ_COUNT-1:0];
+      32'h044: irq_enable = data[IRQ_COUNT-1:0];
+      32'h048: if (data[0]) clear_counters();
+      32'h080: lk_key = data;
+      32'h084: begin
+        lk_cmd = data;
+        lk_result = data[1:0] == 2'd0 ? lookup_insert(lk_key, data[25:16]) : lookup_delete(lk_key);
+        irq_status[IRQ_LOOKUP_DONE] = 1'b1;
+      end
+      32'h090: begin
+        fo_cmd = data;
+        fanout[data[9:0]][data[13:12]] = data[31] ? int'(data[23:16]) : -1;
+        irq_status[IRQ_FANOUT_DONE] = 1'b1;
+      end
+      32'h0A0: begin
+        int unsigned slot = data[9:0];
+        bk_cmd = data;
+        bk_data[0] = book_id[slot];
+        bk_data[1] = book_bid[slot];
+        bk_data[2] = book_ask[slot];
+        bk_data[3] = book_bid_qty[slot];
+        bk_data[4] = book_ask_qty[slot];
+        bk_data[5] = {29'd0, stale[slot], 2'(status[slot])};
+        bk_data[6] = book_seq[slot][31:0];
+        bk_data[7] = book_seq[slot][63:32];
+      end
+      32'h0D0: begin
+        int unsigned slot = data[9:0];
+        pos_cmd = data;
+        if (data[31]) position_of[slot] = longint'(signed'(pos_wdata));
+        pos_data[0] = 32'(position_of[slot]);
+        pos_data[1] = 32'(open_buy[slot]);
+        pos_data[2] = 32'(open_sell[slot]);
+      end
+      32'h0D4: pos_wdata = data;
+      default: ;
+    endcase
+  endfunction
+
+  function void clear_counters();
+    foreach (stat[i]) stat[i] = 0;
+    foreach (drops[l, r]) drops[l][r] = 0;
+    lost = 0;
+  endfunction
+
+  function ref_pair_cfg_t pair_cfg_zero();
+    ref_pair_cfg_t cfg;
+    cfg = '{default: 0};
+    return cfg;
+  endfunction
+
+  // Shadow write with the derived words
+  function void write_pair(int unsigned index, logic [5:0] offset, logic [31:0] data);
+    ref_pair_cfg_t cfg;
+    ref_pair_cfg_t active = pair_active[index];
+    longint unsigned qty_b;
+    bit structural;
+
+    cfg = pair_pending[index] ? pair_shadow[index] : active;
+    case (offset)
+      6'h00: cfg.enable = data[0];
+      6'h04: begin
+        cfg.slot_a = data[9:0];
+        cfg.slot_b = data[25:16];
+      end
+      6'h08: cfg.beta = int'(signed'(data[15:0]));
+      6'h0c: cfg.k = data[4:0];
+      6'h10: begin
+        cfg.theta_in = data[7:0];
+        cfg.theta_out = data[15:8];
+      end
+      6'h14: cfg.size = data[23:0];
+      6'h18: cfg.hedge_tol = data[23:0];
+      6'h1c: cfg.warm_len = data[15:0];
+      6'h20: cfg.cooldown = data[15:0];
+      6'h24: cfg.seed_var = data;
+      default: begin
+        cfg.rate = data[15:0];
+        cfg.burst = data[31:16];
+      end
+    endcase
+
+    qty_b = (longint'(cfg.size) * (cfg.beta < 0 ? -cfg.beta : cfg.beta) + 2048) >> 12;
+    cfg.qty_b = qty_b > 24'hff_ffff ? 24'hff_ffff : int'(qty_b);
+    cfg.beta_neg = cfg.beta < 0;
+    structural = cfg.slot_a != active.slot_a || cfg.slot_b != active.slot_b ||
+                 cfg.beta != active.beta;
+    cfg.gen = (structural || cfg.enable != active.enable) ? (active.gen + 1) % 256 : active.gen;
+    pair_shadow[index] = cfg;
+    pair_pending[index] = 1'b1;
+    pair_struct[index] = structural;
+  endfunction
+
+  function bit drained(int unsigned index);
+    return drain_req[index] && (pair[index].state == PST_FLAT || pair[index].state == PST_COOLDOWN);
+  endfunction
+
+  function void write_commit(epoch_t new_epoch, cycle_t cycle);
+    commit_reg = new_epoch;
+    foreach (pair_pending[p]) begin
+      if (pair_pending[p] && pair_struct[p] && !drained(p)) begin
+        commit_refused = 1'b1;
+        irq_status[IRQ_COMMIT_REFUSED] = 1'b1;
+        stat[ST_COMMITS_REFUSED]++;
+        return;
+      end
+    end
+    commit_refused = 1'b0;
+    commit_busy = 1'b1;
+    commit_new_epoch = new_epoch;
+    run_stream(cycle + COMMIT_REQ_LAT);
+    arb.commit_req = 1'b1;
+    arb.commit_epoch = new_epoch;
+  endfunction
+
+  function lk_result_e lookup_insert(inst_id_t id, int unsigned slot);
+    if (slot >= NUM_INSTRUMENTS) return LKR_SLOT_RANGE;
+    if (lookup.exists(id)) return LKR_DUPLICATE;
+    lookup[id] = slot;
+    return LKR_OK;
+  endfunction
+
+  function lk_result_e lookup_delete(inst_id_t id);
+    if (!lookup.exists(id)) return LKR_ABSENT;
+    lookup.delete(id);
+    return LKR_OK;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Kill switch
+  // ---------------------------------------------------------------------------
+
+  function void set_kill(cycle_t cycle);
+    if (!kill_r) irq_status[IRQ_KILL] = 1'b1;
+    kill_r = 1'b1;
+    if (burst != null) end_burst(cycle, 1'b1, 1'b1, VRD_GOOD);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Message stream
+  // ---------------------------------------------------------------------------
+
+  // Parse frames that start before the horizon, run the arbiter, and follow
+  // its tokens through the rest of the path
+  function void run_stream(cycle_t horizon);
+    foreach (frame_q[l]) begin
+      while (frame_q[l].size() > 0 && frame_q[l][0].word_cycle[0] < horizon) begin
+        ut_ref_frame frame = frame_q[l].pop_front();
+        take_frame(frame);
+      end
+    end
+    arb.run_until(horizon);
+    while (arb.tok_out.size() > 0) begin
+      ut_ref_tok tok = arb.tok_out.pop_front();
+      fire_timeouts(tok.cycle);
+      take_token(tok);
+    end
+    fire_timeouts(horizon);
+    collect_arb_stats();
+    if (commit_busy && !arb.commit_req && horizon >= commit_done_cycle) begin
+      commit_busy = 1'b0;
+      epoch = commit_new_epoch;
+      irq_status[IRQ_COMMIT_DONE] = 1'b1;
+      stat[ST_COMMITS]++;
+    end
+    if (horizon > now) now = horizon;
+  endfunction
+
+  function void collect_arb_stats();
+    stat_e map[8] = '{ST_PKT_FORWARDED, ST_PKT_DUPLICATE, ST_PKT_BUSY_DROP, ST_PKT_WITHDRAWN,
+                      ST_PKT_REPLAYED, ST_GAP_OPENED, ST_GAP_FILLED, ST_GAP_EXPIRED};
+    foreach (map[i]) begin
+      stat[map[i]] += arb.stat[i] - arb_stat_seen[i];
+      arb_stat_seen[i] = arb.stat[i];
+    end
+    if (arb.lost != arb_lost_seen) irq_status[IRQ_GAP_LOSS] = 1'b1;
+    lost += arb.lost - arb_lost_seen;
+    arb_lost_seen = arb.lost;
+  endfunction
+
+  function void take_frame(ut_ref_frame frame);
+    ut_ref_parsed parsed;
+    int unsigned line = frame.line;
+    stat_e frames = line == 0 ? ST_A_FRAMES : ST_B_FRAMES;
+    stat_e bad = line == 0 ? ST_A_BAD_FRAMES : ST_B_BAD_FRAMES;
+    stat_e filtered = line == 0 ? ST_A_FILTERED : ST_B_FILTERED;
+    stat_e init_drops = line == 0 ? ST_A_INIT_DROPS : ST_B_INIT_DROPS;
+
+    if (frame.word_cycle[0] < init_cycle) begin
+      if (!init_done_given && frame.word_cycle[0] + INIT_CYCLES >= init_cycle)
+        warning_out.push_back($sformatf("frame on line %0d at cycle %0d may fall in the walk",
+                                        line, frame.word_cycle[0]));
+      stat[init_drops]++;
+      drops[line][DROP_INIT]++;
+      return;
+    end
+    stat[frames]++;
+    parsed = ut_ref_parser::parse(frame, line_cfg[line]);
+    if (parsed.drop != DROP_NONE) begin
+      stat[filtered]++;
+      drops[line][parsed.drop]++;
+      return;
+    end
+    if (parsed.event_q[$].verdict != VRD_GOOD) stat[bad]++;
+    foreach (parsed.event_q[i]) arb.add_event(line, parsed.event_q[i]);
+  endfunction
+
+  function longint unsigned msg_key(seq_t seq, int unsigned msg_idx);
+    return {seq[47:0], 16'(msg_idx)};
+  endfunction
+
+  function void take_token(ut_ref_tok tok);
+    case (tok.kind)
+      TOK_FRAME_START: begin
+        in_frame = 1'b1;
+        cur_seq = tok.data;
+        cur_frame_id = tok.frame_id;
+        touched.delete();
+        status_saved.delete();
+        est_saved.delete();
+        quote_saved.delete();
+        gen_saved.delete();
+      end
+      TOK_FIELD: take_field(tok);
+      TOK_FRAME_END: take_frame_end(tok);
+      TOK_COMMIT: take_commit(tok);
+      TOK_LOSS: begin
+        foreach (stale[i]) stale[i] = 1'b1;
+      end
+      default: ;
+    endcase
+  endfunction
+
+  function void take_commit(ut_ref_tok tok);
+    epoch_before_commit = stream_epoch;
     foreach (pair_pending[p]) begin
       if (pair_pending[p]) begin
         pair_active[p] = pair_shadow[p];
         pair_pending[p] = 1'b0;
+        pair_struct[p] = 1'b0;
       end
     end
     foreach (limit_pending[i]) begin
@@ -273,8 +935,532 @@ class ut_ref_model;
       risk_active = risk_shadow;
       risk_pending = 1'b0;
     end
-    epoch = new_epoch;
-    return 1'b1;
+    stream_epoch = epoch_t'(tok.data);
+    last_commit_tok = tok.cycle;
+    commit_done_cycle = tok.cycle + COMMIT_DONE_LAT;
+
+    // A message that started just before the token may carry either epoch
+    if (cur_msg_started && tok.cycle <= cur_first_cycle + COMMIT_SLACK)
+      msg_alt_epoch[msg_key(cur_seq, cur_msg)] = stream_epoch;
+  endfunction
+
+  function void take_field(ut_ref_tok tok);
+    if (tok.field == 0) begin
+      longint unsigned key = msg_key(cur_seq, tok.msg_idx);
+      cur_msg = tok.msg_idx;
+      cur_hit = 1'b0;
+      cur_epoch = stream_epoch;
+      cur_msg_started = 1'b1;
+      cur_first_cycle = tok.cycle;
+      msg_epoch[key] = stream_epoch;
+      msg_alt_epoch[key] = stream_epoch;
+      if (last_commit_tok != 0 && tok.cycle <= last_commit_tok + COMMIT_SLACK)
+        msg_alt_epoch[key] = epoch_before_commit;
+    end
+    if (tok.field < 8) cur_word[tok.field] = tok.data[31:0];
+    if (tok.last) cur_msg_started = 1'b0;
+
+    // Lookup at the instrument field
+    if (tok.field == FLD_INST && tok.mtype != MSG_HEARTBEAT) begin
+      inst_id_t id = tok.data[31:0];
+      cur_hit = lookup.exists(id) && tok.cycle >= init_cycle;
+      if (cur_hit) cur_slot = lookup[id];
+      else stat[ST_LOOKUP_MISS]++;
+    end
+
+    if (!cur_hit) return;
+    if (tok.mtype == MSG_BBO && tok.field == FLD_BBO_ASK_PX) take_bbo(tok);
+    if (tok.mtype == MSG_STATUS && tok.field == FLD_STATUS_STATE) begin
+      if (!status_saved.exists(cur_slot)) status_saved[cur_slot] = status[cur_slot];
+      status[cur_slot] = trading_state_e'(tok.data[1:0]);
+      touched[cur_slot] = 1'b1;
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Book, fan-out and estimator
+  // ---------------------------------------------------------------------------
+
+  function void take_bbo(ut_ref_tok tok);
+    int unsigned slot = cur_slot;
+    int unsigned lane_count = 0;
+    bit valid;
+
+    book_id[slot] = cur_word[FLD_INST];
+    book_bid_qty[slot] = cur_word[FLD_BBO_BID_QTY];
+    book_ask_qty[slot] = cur_word[FLD_BBO_ASK_QTY];
+    book_bid[slot] = int'(signed'(cur_word[FLD_BBO_BID_PX]));
+    book_ask[slot] = int'(signed'(cur_word[FLD_BBO_ASK_PX]));
+    book_seq[slot] = cur_seq;
+    touched[slot] = 1'b1;
+    valid = book_bid_qty[slot] != 0 && book_ask_qty[slot] != 0 && book_bid[slot] < book_ask[slot];
+    stale[slot] = !valid;
+    if (!valid) begin
+      stat[ST_BOOK_INVALID]++;
+      return;
+    end
+
+    for (int lane = 0; lane < FANOUT; lane++) begin
+      int index = fanout[slot][lane];
+      ref_pair_cfg_t cfg;
+      bit leg_b;
+      bit tradable;
+      int unsigned other;
+      if (index < 0) continue;
+      cfg = pair_active[index];
+      if (!cfg.enable || (slot != cfg.slot_a && slot != cfg.slot_b)) continue;
+      leg_b = slot != cfg.slot_a;
+      other = leg_b ? cfg.slot_a : cfg.slot_b;
+      tradable = status[slot] == TRD_OPEN && status[other] == TRD_OPEN && !stale[other];
+      pair_update(index, leg_b, tradable, tok, lane_count);
+      lane_count++;
+    end
+  endfunction
+
+  function void save_pair(int unsigned index);
+    if (est_saved.exists(index)) return;
+    est_saved[index] = est[index];
+    quote_saved[index][0] = quote[index][0];
+    quote_saved[index][1] = quote[index][1];
+    gen_saved[index] = est_gen[index];
+  endfunction
+
+  function void pair_update(int unsigned index, bit leg_b, bit tradable, ut_ref_tok tok,
+                            int unsigned lane);
+    ref_pair_cfg_t cfg = pair_active[index];
+    ref_est_out_t out;
+    int unsigned slot = cur_slot;
+
+    save_pair(index);
+    if (est_gen[index] != cfg.gen) begin
+      ref_est_clear(est[index]);
+      est_gen[index] = cfg.gen;
+    end
+    quote[index][leg_b].slot = slot;
+    quote[index][leg_b].inst_id = book_id[slot];
+    quote[index][leg_b].bid = book_bid[slot];
+    quote[index][leg_b].ask = book_ask[slot];
+    out = ref_est_update(est[index], ref_est_cfg(cfg), leg_b,
+                         longint'(book_bid[slot]) + longint'(book_ask[slot]), tradable);
+    fsm_signal(index, out, tradable, tok, lane);
+  endfunction
+
+  function void take_frame_end(ut_ref_tok tok);
+    bit good = tok.data[3:0] == VRD_GOOD;
+    in_frame = 1'b0;
+    cur_msg_started = 1'b0;
+    if (!good) begin
+      foreach (touched[slot]) stale[slot] = 1'b1;
+      foreach (status_saved[slot]) status[slot] = status_saved[slot];
+      foreach (est_saved[index]) begin
+        est[index] = est_saved[index];
+        quote[index][0] = quote_saved[index][0];
+        quote[index][1] = quote_saved[index][1];
+        est_gen[index] = gen_saved[index];
+      end
+    end
+    touched.delete();
+    status_saved.delete();
+    est_saved.delete();
+    quote_saved.delete();
+    gen_saved.delete();
+    if (burst != null && burst.frame_id == tok.frame_id)
+      end_burst(tok.cycle + FEND_LAT, !good, 1'b0, verdict_e'(tok.data[3:0]));
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Pair FSM
+  // ---------------------------------------------------------------------------
+
+  // Cooldown ends at a scan visit, so its exact cycle is known only to
+  // within one scan
+  function void pair_time(int unsigned index, cycle_t cycle);
+    ut_ref_pair state = pair[index];
+    if (state.state != PST_COOLDOWN) return;
+    if (cycle >= state.timer_start + state.cfg_cooldown + SCAN_SLACK) begin
+      state.state = PST_FLAT;
+    end else if (cycle >= state.timer_start + state.cfg_cooldown) begin
+      warning_out.push_back($sformatf("pair %0d signal at cycle %0d within its cooldown's scan",
+                                      index, cycle));
+      state.state = PST_FLAT;
+    end
+  endfunction
+
+  function void fsm_signal(int unsigned index, ref_est_out_t out, bit tradable, ut_ref_tok tok,
+                           int unsigned lane);
+    ut_ref_pair state = pair[index];
+    ref_pair_cfg_t cfg = pair_active[index];
+    cycle_t decided = tok.port_cycle + FSM_LAT + lane;
+    bit ok = out.sampled && tradable && out.warm;
+
+    pair_time(index, decided);
+    if (decided < reset_cycle + 256) return;
+    case (state.state)
+      PST_FLAT: begin
+        if (ok && !drain_req[index] && (out.sig == SIG_ENTER_LONG || out.sig == SIG_ENTER_SHORT))
+          decide(index, out.sig == SIG_ENTER_LONG ? ACT_ENTER_LONG : ACT_ENTER_SHORT, cfg, tok,
+                 lane, decided);
+      end
+      PST_LONG, PST_SHORT: begin
+        if (drain_req[index] && out.sampled && tradable)
+          decide(index, ACT_DRAIN_EXIT, cfg, tok, lane, decided);
+        else if (!drain_req[index] && out.sig == SIG_EXIT && ok)
+          decide(index, ACT_EXIT, cfg, tok, lane, decided);
+      end
+      default: ;
+    endcase
+  endfunction
+
+  function logic [ORD_W-1:0] record(ut_ref_group group, int unsigned leg);
+    logic [ORD_W-1:0] data = '0;
+    data[0+:32] = group.order_id;
+    data[32+:8] = 8'(leg);
+    data[40+:8] = 8'(group.side[leg]);
+    data[48+:8] = 8'(group.action);
+    data[64+:32] = group.inst_id[leg];
+    data[96+:32] = 32'(group.qty[leg]);
+    data[128+:32] = 32'(group.price[leg]);
+    data[160+:16] = 16'(group.pair);
+    data[176+:16] = group.epoch;
+    data[192+:64] = group.seq;
+    data[256+:16] = 16'(group.msg_idx);
+    data[272+:16] = group.frame_id;
+    data[288+:16] = 16'(group.slot[leg]);
+    return data;
+  endfunction
+
+  function void decide(int unsigned index, action_e action, ref_pair_cfg_t cfg, ut_ref_tok tok,
+                       int unsigned lane, cycle_t decided);
+    ut_ref_pair state = pair[index];
+    ut_ref_group group = new();
+    bit exit_action = action == ACT_EXIT || action == ACT_DRAIN_EXIT;
+    bit from_long = state.state == PST_LONG;
+
+    group.order_id = order_id_t'((index << 24) | (state.serial & 24'hff_ffff));
+    group.pair = index;
+    group.action = action;
+    group.epoch = cur_epoch;
+    group.seq = cur_seq;
+    group.msg_idx = cur_msg;
+    group.frame_id = cur_frame_id;
+    group.lane = lane;
+    group.decisive_cycle = tok.port_cycle;
+
+    // Sides and quantities
+    if (!exit_action) begin
+      bit long_spread = action == ACT_ENTER_LONG;
+      group.side[0] = long_spread ? SIDE_BUY : SIDE_SELL;
+      group.side[1] = (long_spread ^ cfg.beta_neg) ? SIDE_SELL : SIDE_BUY;
+      group.qty[0] = cfg.size;
+      group.qty[1] = cfg.qty_b;
+      state.beta_neg = cfg.beta_neg;
+    end else begin
+      group.side[0] = from_long ? SIDE_SELL : SIDE_BUY;
+      group.side[1] = (from_long ^ state.beta_neg) ? SIDE_BUY : SIDE_SELL;
+      group.qty[0] = state.held[0];
+      group.qty[1] = state.held[1];
+    end
+    for (int leg = 0; leg < 2; leg++) begin
+      ref_quote_t leg_quote = quote[index][leg];
+      group.slot[leg] = leg_quote.slot;
+      group.inst_id[leg] = leg_quote.inst_id;
+      group.price[leg] = group.side[leg] == SIDE_BUY ? leg_quote.ask : leg_quote.bid;
+      group.mid[leg] = longint'(leg_quote.bid) + longint'(leg_quote.ask);
+    end
+    group.record[0] = record(group, 0);
+    group.record[1] = record(group, 1);
+
+    // The pair waits for the outcome
+    state.prior = state.state;
+    state.state = PST_PENDING;
+    state.serial++;
+    state.order_id = group.order_id;
+    state.action = action;
+    state.qty = group.qty;
+    state.filled = '{0, 0};
+    state.final_seen[0] = group.qty[0] == 0 && exit_action;
+    state.final_seen[1] = group.qty[1] == 0 && exit_action;
+    state.side = group.side;
+    state.slot = group.slot;
+    state.sent = 1'b0;
+    state.timed_out = 1'b0;
+    state.cfg_qty_a = cfg.size;
+    state.cfg_qty_b = cfg.qty_b;
+    state.cfg_tol = cfg.hedge_tol;
+    state.cfg_cooldown = cfg.cooldown;
+    stat[ST_DECISIONS]++;
+    risk_check(group, decided);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Risk
+  // ---------------------------------------------------------------------------
+
+  function bit bucket_ok(longint tat, int unsigned rate, int unsigned burst_size, cycle_t cycle);
+    if (rate == 0) return 1'b1;
+    if (burst_size == 0) return 1'b0;
+    return tat - longint'(cycle) <= longint'(burst_size - 1) * longint'(rate);
+  endfunction
+
+  function reject_e risk_reason(ut_ref_group group, cycle_t result);
+    bit entry = group.action == ACT_ENTER_LONG || group.action == ACT_ENTER_SHORT;
+    longint unsigned open_total = 0;
+    if (kill_r || result < init_cycle) return REJ_KILL;
+    for (int leg = 0; leg < 2; leg++) begin
+      if (group.qty[leg] > risk_active.max_qty || (entry && group.qty[leg] == 0)) return REJ_SIZE;
+    end
+    for (int leg = 0; leg < 2; leg++) begin
+      longint gap = 2 * longint'(group.price[leg]) - group.mid[leg];
+      if (gap < 0) gap = -gap;
+      if (gap > 2 * longint'(risk_active.band)) return REJ_BAND;
+    end
+    if (!entry) return REJ_NONE;
+    for (int leg = 0; leg < 2; leg++) begin
+      int unsigned slot = group.slot[leg];
+      longint qty = group.qty[leg];
+      longint limit_value = longint'(limit_active[slot]);
+      if (leg == 1 && group.slot[0] == slot && group.side[0] == group.side[1]) qty += group.qty[0];
+      if (group.side[leg] == SIDE_BUY && position_of[slot] + longint'(open_buy[slot]) + qty > limit_value)
+        return REJ_POSITION;
+      if (group.side[leg] == SIDE_SELL && position_of[slot] - longint'(open_sell[slot]) - qty < -limit_value)
+        return REJ_POSITION;
+    end
+    foreach (open_buy[i]) open_total += open_buy[i] + open_sell[i];
+    if (gross() + open_total + group.qty[0] + group.qty[1] > risk_active.gross_limit)
+      return REJ_GROSS;
+    if (!bucket_ok(tat_global, risk_active.rate, risk_active.burst, result)) return REJ_RATE_GLOBAL;
+    if (!bucket_ok(tat_pair[group.pair], pair_active[group.pair].rate,
+                   pair_active[group.pair].burst, result))
+      return REJ_RATE_PAIR;
+    return REJ_NONE;
+  endfunction
+
+  function void risk_check(ut_ref_group group, cycle_t decided);
+    cycle_t start = decided;
+    cycle_t result;
+    reject_e reason;
+    bit entry = group.action == ACT_ENTER_LONG || group.action == ACT_ENTER_SHORT;
+
+    if (risk_last_start != 0 && start < risk_last_start + 2) start = risk_last_start + 2;
+    risk_last_start = start;
+    result = start + RISK_LAT;
+    group.result_cycle = result;
+    reason = risk_reason(group, result);
+    if (reason != REJ_NONE) begin
+      case (reason)
+        REJ_KILL: stat[ST_REJ_KILL]++;
+        REJ_BAND: stat[ST_REJ_BAND]++;
+        REJ_SIZE: stat[ST_REJ_SIZE]++;
+        REJ_POSITION: stat[ST_REJ_POSITION]++;
+        REJ_GROSS: stat[ST_REJ_GROSS]++;
+        REJ_RATE_GLOBAL: stat[ST_REJ_RATE_GLOBAL]++;
+        default: stat[ST_REJ_RATE_PAIR]++;
+      endcase
+      log_decision(group, OUT_REJECT, reason);
+      pair_outcome_reject(group.pair, result + 1, 1'b0);
+      return;
+    end
+
+    // Reservation and tokens
+    for (int leg = 0; leg < 2; leg++) reserve(group.slot[leg], group.side[leg], group.qty[leg]);
+    if (entry) begin
+      if (risk_active.rate != 0)
+        tat_global = (tat_global > longint'(result) ? tat_global : longint'(result)) + risk_active.rate;
+      if (pair_active[group.pair].rate != 0)
+        tat_pair[group.pair] = (tat_pair[group.pair] > longint'(result) ? tat_pair[group.pair] :
+                                longint'(result)) + pair_active[group.pair].rate;
+    end
+    build(group, result + 1);
+  endfunction
+
+  function void reserve(int unsigned slot, side_e side, int unsigned qty);
+    if (side == SIDE_BUY) open_buy[slot] += qty;
+    else open_sell[slot] += qty;
+  endfunction
+
+  // Position update from the FSM: fill and release on one leg
+  function void pos_update(int unsigned slot, side_e side, longint unsigned fill,
+                           longint unsigned release_qty, cycle_t cycle);
+    if (fill == 0 && release_qty == 0) return;
+    if (side == SIDE_BUY) begin
+      position_of[slot] += longint'(fill);
+      if (open_buy[slot] < fill + release_qty) begin
+        open_buy[slot] = 0;
+        set_kill(cycle);
+      end else begin
+        open_buy[slot] -= fill + release_qty;
+      end
+    end else begin
+      position_of[slot] -= longint'(fill);
+      if (open_sell[slot] < fill + release_qty) begin
+        open_sell[slot] = 0;
+        set_kill(cycle);
+      end else begin
+        open_sell[slot] -= fill + release_qty;
+      end
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Order builder
+  // ---------------------------------------------------------------------------
+
+  function void build(ut_ref_group group, cycle_t cycle);
+    if (kill_r) begin
+      if (burst != null) end_burst(cycle, 1'b1, 1'b1, VRD_GOOD);
+      log_decision(group, OUT_REJECT, REJ_KILL);
+      pair_outcome_reject(group.pair, cycle, 1'b1);
+      return;
+    end
+    if (burst == null) begin
+      burst = new();
+      burst.seq = group.seq;
+      burst.frame_id = group.frame_id;
+      burst.abort = 1'b0;
+      burst.killed = 1'b0;
+      burst.flush = 1'b0;
+      burst.verdict = VRD_GOOD;
+    end
+    burst.group.push_back(group);
+  endfunction
+
+  function void end_burst(cycle_t cycle, bit abort, bit killed, verdict_e verdict);
+    outcome_e outcome = killed ? OUT_ABORT_KILL : (abort ? OUT_ABORT_FRAME : OUT_SENT);
+    burst.abort = abort;
+    burst.killed = killed;
+    burst.verdict = verdict;
+    burst_out.push_back(burst);
+    stat[ST_BURSTS]++;
+    if (killed) stat[ST_ABORT_KILL]++;
+    else if (abort) stat[ST_ABORT_FRAME]++;
+    foreach (burst.group[i]) begin
+      ut_ref_group group = burst.group[i];
+      log_decision(group, outcome, REJ_NONE);
+      if (outcome == OUT_SENT) begin
+        stat[ST_ORDERS_SENT]++;
+        pair_sent(group.pair, group.order_id, cycle);
+      end else begin
+        pair_outcome_abort(group.pair, group.order_id, cycle);
+      end
+    end
+    burst = null;
+  endfunction
+
+  function void log_decision(ut_ref_group group, outcome_e outcome, reject_e reason);
+    ut_ref_decision decision = new();
+    decision.order_id = group.order_id;
+    decision.pair = group.pair;
+    decision.action = group.action;
+    decision.epoch = group.epoch;
+    decision.seq = group.seq;
+    decision.msg_idx = group.msg_idx;
+    decision.outcome = outcome;
+    decision.reason = reason;
+    decision_out.push_back(decision);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Outcomes and reports back at the pair
+  // ---------------------------------------------------------------------------
+
+  function bit is_entry(action_e action);
+    return action == ACT_ENTER_LONG || action == ACT_ENTER_SHORT;
+  endfunction
+
+  function void start_cooldown(int unsigned index, cycle_t cycle);
+    pair[index].state = PST_COOLDOWN;
+    pair[index].timer_start = cycle;
+  endfunction
+
+  // Risk reject (released is clear) or builder reject (released is set)
+  function void pair_outcome_reject(int unsigned index, cycle_t cycle, bit released);
+    ut_ref_pair state = pair[index];
+    if (released) begin
+      for (int leg = 0; leg < 2; leg++) pos_update(state.slot[leg], state.side[leg], 0, state.qty[leg], cycle);
+    end
+    if (is_entry(state.action)) start_cooldown(index, cycle);
+    else state.state = state.prior;
+  endfunction
+
+  function void pair_outcome_abort(int unsigned index, order_id_t order_id, cycle_t cycle);
+    ut_ref_pair state = pair[index];
+    if (state.state != PST_PENDING || state.order_id != order_id) return;
+    for (int leg = 0; leg < 2; leg++) pos_update(state.slot[leg], state.side[leg], 0, state.qty[leg], cycle);
+    state.state = is_entry(state.action) ? PST_FLAT : state.prior;
+  endfunction
+
+  function void pair_sent(int unsigned index, order_id_t order_id, cycle_t cycle);
+    ut_ref_pair state = pair[index];
+    if (state.state != PST_PENDING || state.order_id != order_id) return;
+    state.sent = 1'b1;
+    state.timer_start = cycle;
+    waiting[index] = 1'b1;
+    if (state.final_seen[0] && state.final_seen[1]) pair_finish(index, cycle);
+  endfunction
+
+  function void apply_report(rpt_t report_in, cycle_t cycle);
+    int unsigned index = report_in.order_id[31:24];
+    ut_ref_pair state = pair[index];
+    int unsigned leg = report_in.leg;
+    longint unsigned open;
+    longint unsigned fill;
+    bit final_report = report_in.final_rpt || report_in.reject;
+
+    if (state.state != PST_PENDING || !state.sent || state.order_id != report_in.order_id ||
+        state.final_seen[leg])
+      return;
+    if (pend_timeout != 0 && cycle + SCAN_SLACK >= state.timer_start + pend_timeout &&
+        cycle <= state.timer_start + pend_timeout + SCAN_SLACK)
+      warning_out.push_back($sformatf("report for pair %0d at cycle %0d near its pending timeout",
+                                      index, cycle));
+    open = state.qty[leg] - state.filled[leg];
+    fill = report_in.reject ? 0 : (report_in.qty < open ? report_in.qty : open);
+    state.filled[leg] += fill;
+    if (is_entry(state.action)) state.held[leg] += fill;
+    else state.held[leg] -= fill;
+    pos_update(state.slot[leg], state.side[leg], fill, final_report ? open - fill : 0, cycle);
+    if (final_report) state.final_seen[leg] = 1'b1;
+    if (state.final_seen[0] && state.final_seen[1]) pair_finish(index, cycle);
+  endfunction
+
+  function void pair_finish(int unsigned index, cycle_t cycle);
+    ut_ref_pair state = pair[index];
+    longint lhs;
+    bit long_side;
+    if (state.held[0] == 0 && state.held[1] == 0) begin
+      state.legged = 1'b0;
+      start_cooldown(index, cycle);
+      return;
+    end
+    long_side = state.action == ACT_ENTER_LONG || (!is_entry(state.action) && state.prior == PST_LONG);
+    state.state = long_side ? PST_LONG : PST_SHORT;
+    lhs = longint'(state.held[1]) * state.cfg_qty_a - longint'(state.held[0]) * state.cfg_qty_b;
+    if (lhs < 0) lhs = -lhs;
+    state.legged = lhs > longint'(state.cfg_tol) * state.cfg_qty_a;
+    if (state.legged) begin
+      stat[ST_LEGGED]++;
+      irq_status[IRQ_LEGGED] = 1'b1;
+      if (kill_on_legged) set_kill(cycle);
+    end
+  endfunction
+
+  // Pending timeouts up to the given cycle
+  function void fire_timeouts(cycle_t cycle);
+    int unsigned done[$];
+    if (pend_timeout == 0) return;
+    foreach (waiting[p]) begin
+      ut_ref_pair state = pair[p];
+      if (state.state != PST_PENDING || !state.sent || state.timed_out) begin
+        done.push_back(p);
+      end else if (state.timer_start + pend_timeout <= cycle) begin
+        done.push_back(p);
+        state.timed_out = 1'b1;
+        stat[ST_PEND_TIMEOUT]++;
+        irq_status[IRQ_PEND_TIMEOUT] = 1'b1;
+        set_kill(state.timer_start + pend_timeout);
+      end
+    end
+    foreach (done[i]) waiting.delete(done[i]);
   endfunction
 
 endclass

@@ -3,8 +3,6 @@
 typedef longint unsigned cycle_t;
 
 parameter int unsigned NUM_LINES = 2;
-parameter int unsigned LINE_A = 0;
-parameter int unsigned LINE_B = 1;
 
 // Estimator field widths
 parameter int unsigned S_W = 50;
@@ -12,23 +10,21 @@ parameter int unsigned MU_W = 62;
 parameter int unsigned V_W = 54;
 parameter int unsigned E_W = 63;
 parameter int unsigned D_W = 28;
-parameter int unsigned D2_W = 54;
 parameter int unsigned RHS_W = 62;
 parameter int unsigned EST_FRAC = 12;
 parameter longint D_MAX = (64'sd1 <<< (D_W - 1)) - 1;
 parameter int unsigned W_MAX = 65535;
 
-// Pair FSM states as the model tracks them
+// Pair FSM states
 typedef enum int {
   PST_FLAT,
   PST_LONG,
   PST_SHORT,
   PST_PENDING,
-  PST_COOLDOWN,
-  PST_LEGGED
+  PST_COOLDOWN
 } pair_state_e;
 
-// Pair configuration as software writes it
+// Pair configuration as software writes it, with the derived words
 typedef struct {
   bit enable;
   int unsigned slot_a;
@@ -37,25 +33,25 @@ typedef struct {
   int unsigned k;
   int unsigned theta_in;
   int unsigned theta_out;
-  longint unsigned seed_var;
-  int unsigned warm_len;
-  int unsigned qty_a;
-  int unsigned qty_b;
+  int unsigned size;
   int unsigned hedge_tol;
+  int unsigned warm_len;
   int unsigned cooldown;
+  longint unsigned seed_var;
   int unsigned rate;
   int unsigned burst;
+  int unsigned gen;
+  int unsigned qty_b;
+  bit beta_neg;
 } ref_pair_cfg_t;
 
-// Global risk and FSM values
+// Global risk values
 typedef struct {
   longint unsigned band;
   int unsigned max_qty;
   longint unsigned gross_limit;
   int unsigned rate;
   int unsigned burst;
-  int unsigned pend_timeout;
-  bit kill_on_legged;
 } ref_risk_cfg_t;
 
 // Estimator inputs of one pair, fixed point as stored
@@ -93,20 +89,15 @@ typedef struct {
   sig_e sig;
 } ref_est_out_t;
 
-// One message of the in-order stream
-class ut_ref_msg;
-  seq_t seq;
-  int unsigned msg_idx;
-  msg_type_e mtype;
-  int unsigned line;
+// One leg quote as a pair keeps it
+typedef struct {
+  int unsigned slot;
   inst_id_t inst_id;
-  logic [31:0] word[$];
-  cycle_t field_cycle[$];
-  bit good;
-  verdict_e verdict;
-endclass
+  int bid;
+  int ask;
+} ref_quote_t;
 
-// One frame on one line, every word stamped with its port cycle
+// One frame on one line, every 32-bit word stamped with its port cycle
 class ut_ref_frame;
   int unsigned line;
   byte unsigned data[$];
@@ -122,27 +113,34 @@ class ut_ref_group;
   epoch_t epoch;
   seq_t seq;
   int unsigned msg_idx;
+  frame_id_t frame_id;
   int unsigned lane;
   int unsigned slot[2];
   inst_id_t inst_id[2];
   side_e side[2];
   int unsigned qty[2];
-  price_t price[2];
-  mid_t mid[2];
+  int price[2];
+  longint mid[2];
   logic [ORD_W-1:0] record[2];
+  // Port cycle of the decisive ask price's last byte
   cycle_t decisive_cycle;
+  // Cycle risk presented its result, as the model times it
+  cycle_t result_cycle;
 endclass
 
-// Groups triggered by one frame, ended by one last beat
+// Groups of one frame, ended by one last beat. A reset flush is a burst with
+// no groups and abort set.
 class ut_ref_burst;
   ut_ref_group group[$];
   seq_t seq;
+  frame_id_t frame_id;
   bit abort;
   bit killed;
+  bit flush;
   verdict_e verdict;
 endclass
 
-// Every decision, sent or not, as the log records it
+// Every decision with its outcome
 class ut_ref_decision;
   order_id_t order_id;
   int unsigned pair;

@@ -1,0 +1,388 @@
+// Feed arbiter, stepped one cycle at a time over the parsers' events
+
+// One parser event, presented to the arbiter in the given cycle
+typedef enum int {
+  PEV_HDR,
+  PEV_WORD,
+  PEV_VERDICT
+} pev_kind_e;
+
+class ut_ref_pev;
+  pev_kind_e kind;
+  cycle_t cycle;
+  seq_t seq;
+  int unsigned count;
+  int unsigned msg_idx;
+  msg_type_e mtype;
+  int unsigned field;
+  bit last;
+  logic [31:0] data;
+  verdict_e verdict;
+endclass
+
+// One message-stream token leaving the arbiter
+class ut_ref_tok;
+  tok_kind_e kind;
+  cycle_t cycle;
+  frame_id_t frame_id;
+  int unsigned msg_idx;
+  msg_type_e mtype;
+  int unsigned field;
+  bit last;
+  longint unsigned data;
+  // Port cycle the word's last byte was on its line, for latency
+  cycle_t port_cycle;
+endclass
+
+// A packet captured in a standby buffer
+class ut_ref_desc;
+  seq_t seq;
+  int unsigned count;
+  ut_ref_pev word[$];
+  bit verdict_known;
+  bit good;
+  verdict_e verdict;
+  bit writing;
+endclass
+
+typedef enum int {
+  FWD_IDLE,
+  FWD_LIVE,
+  FWD_REPLAY
+} fwd_e;
+
+typedef enum int {
+  LINE_IDLE,
+  LINE_LIVE,
+  LINE_CAPTURE,
+  LINE_DROP
+} line_use_e;
+
+class ut_ref_arb;
+  parameter int unsigned RING_WORDS = 1024;
+  parameter int unsigned MAX_FRAME_WORDS = 364;
+  parameter int unsigned DESC_DEPTH = 16;
+
+  // Parser events waiting for their cycle
+  ut_ref_pev pev[NUM_LINES][$];
+
+  // Arbiter state
+  seq_t expected;
+  bit expected_known;
+  bit resync;
+  fwd_e fwd;
+  int unsigned fwd_line;
+  int unsigned replay_pos;
+  bit replay_started;
+  ut_ref_desc queue[NUM_LINES][$];
+  line_use_e line_use[NUM_LINES];
+  int unsigned gap_timer;
+  bit gap_open_r;
+  frame_id_t frame_id;
+  int unsigned gap_window;
+
+  // Commit insertion
+  bit commit_req;
+  epoch_t commit_epoch;
+  bit at_boundary;
+
+  // Output
+  ut_ref_tok tok_out[$];
+  longint unsigned stat[8];
+  longint unsigned lost;
+  cycle_t now;
+
+  function new();
+    reset(0);
+  endfunction
+
+  function void reset(cycle_t cycle);
+    foreach (pev[l]) pev[l].delete();
+    foreach (queue[l]) queue[l].delete();
+    foreach (line_use[l]) line_use[l] = LINE_IDLE;
+    expected = '0;
+    expected_known = 1'b0;
+    resync = 1'b1;
+    fwd = FWD_IDLE;
+    fwd_line = 0;
+    replay_pos = 0;
+    replay_started = 1'b0;
+    gap_timer = 0;
+    gap_open_r = 1'b0;
+    frame_id = '0;
+    gap_window = 1024;
+    commit_req = 1'b0;
+    commit_epoch = '0;
+    at_boundary = 1'b1;
+    tok_out.delete();
+    foreach (stat[i]) stat[i] = 0;
+    lost = 0;
+    now = cycle;
+  endfunction
+
+  function void add_event(int unsigned line, ut_ref_pev event_in);
+    pev[line].push_back(event_in);
+  endfunction
+
+  // Nothing can change before the next parser event
+  function bit quiet();
+    return fwd == FWD_IDLE && queue[0].size() == 0 && queue[1].size() == 0 && !commit_req;
+  endfunction
+
+  function cycle_t next_event_cycle();
+    cycle_t next = '1;
+    foreach (pev[l]) if (pev[l].size() > 0 && pev[l][0].cycle < next) next = pev[l][0].cycle;
+    return next;
+  endfunction
+
+  // Step every cycle below the given one
+  function void run_until(cycle_t cycle);
+    while (now < cycle) begin
+      if (quiet()) begin
+        cycle_t next = next_event_cycle();
+        if (next > now) now = (next < cycle) ? next : cycle;
+        if (now >= cycle) break;
+      end
+      step();
+      now++;
+    end
+  endfunction
+
+  function void emit(tok_kind_e kind, longint unsigned data, ut_ref_pev word);
+    ut_ref_tok tok = new();
+    tok.kind = kind;
+    tok.cycle = now + 1;
+    tok.frame_id = frame_id;
+    tok.data = data;
+    tok.msg_idx = 0;
+    tok.mtype = MSG_BBO;
+    tok.field = 0;
+    tok.last = 1'b0;
+    tok.port_cycle = now;
+    if (word != null) begin
+      tok.msg_idx = word.msg_idx;
+      tok.mtype = word.mtype;
+      tok.field = word.field;
+      tok.last = word.last;
+      tok.data = word.data;
+      tok.port_cycle = word.cycle - 1;
+    end
+    if (kind == TOK_FIELD) at_boundary = word.last;
+    if (kind == TOK_FRAME_START) begin
+      tok.msg_idx = word == null ? 0 : word.count;
+      at_boundary = 1'b1;
+    end
+    if (kind == TOK_FRAME_END) at_boundary = 1'b1;
+    tok_out.push_back(tok);
+  endfunction
+
+  function int unsigned ring_used(int unsigned line);
+    int unsigned used = 0;
+    for (int i = 0; i < queue[line].size(); i++) used += queue[line][i].word.size();
+    return used;
+  endfunction
+
+  function bit head_good(int unsigned line);
+    return queue[line].size() > 0 && queue[line][0].verdict_known && queue[line][0].good;
+  endfunction
+
+  function void start_frame(seq_t seq, int unsigned count);
+    ut_ref_pev header = new();
+    header.count = count;
+    frame_id = frame_id + 1'b1;
+    emit(TOK_FRAME_START, seq, header);
+    stat[0]++;
+  endfunction
+
+  // One cycle of the arbiter
+  function void step();
+    ut_ref_pev here[NUM_LINES];
+    bit token_sent;
+    bit started;
+    bit gap_open;
+    bit idle_at_start;
+
+    foreach (here[l]) begin
+      here[l] = null;
+      if (pev[l].size() > 0 && pev[l][0].cycle == now) here[l] = pev[l].pop_front();
+    end
+    token_sent = 1'b0;
+    started = 1'b0;
+    idle_at_start = fwd == FWD_IDLE;
+
+    // Verdicts and words
+    for (int l = 0; l < NUM_LINES; l++) begin
+      if (here[l] == null || here[l].kind == PEV_HDR) continue;
+      case (line_use[l])
+        LINE_LIVE: begin
+          if (here[l].kind == PEV_WORD) begin
+            emit(TOK_FIELD, 0, here[l]);
+            token_sent = 1'b1;
+          end else begin
+            emit(TOK_FRAME_END, here[l].verdict, null);
+            token_sent = 1'b1;
+            if (here[l].verdict == VRD_GOOD) expected = expected + 1'b1;
+            else stat[3]++;
+            fwd = FWD_IDLE;
+            line_use[l] = LINE_IDLE;
+          end
+        end
+        LINE_CAPTURE: begin
+          ut_ref_desc tail = queue[l][$];
+          if (here[l].kind == PEV_WORD) begin
+            tail.word.push_back(here[l]);
+          end else begin
+            line_use[l] = LINE_IDLE;
+            tail.writing = 1'b0;
+            if (here[l].verdict == VRD_GOOD) begin
+              tail.verdict_known = 1'b1;
+              tail.good = 1'b1;
+              tail.verdict = VRD_GOOD;
+            end else if (fwd == FWD_REPLAY && fwd_line == l && queue[l].size() == 1) begin
+              emit(TOK_FRAME_END, here[l].verdict, null);
+              token_sent = 1'b1;
+              stat[3]++;
+              fwd = FWD_IDLE;
+              void'(queue[l].pop_back());
+            end else begin
+              void'(queue[l].pop_back());
+            end
+          end
+        end
+        default: begin
+          if (here[l].kind == PEV_VERDICT) line_use[l] = LINE_IDLE;
+        end
+      endcase
+    end
+
+    // Start of a packet
+    if (idle_at_start) begin
+      if (!resync) begin
+        for (int l = 0; l < NUM_LINES && !started; l++) begin
+          if (queue[l].size() > 0 && queue[l][0].seq == expected) begin
+            fwd = FWD_REPLAY;
+            fwd_line = l;
+            replay_pos = 0;
+            start_frame(expected, queue[l][0].count);
+            stat[4]++;
+            started = 1'b1;
+          end
+        end
+        for (int l = 0; l < NUM_LINES && !started; l++) begin
+          if (here[l] != null && here[l].kind == PEV_HDR && here[l].seq == expected) begin
+            fwd = FWD_LIVE;
+            fwd_line = l;
+            line_use[l] = LINE_LIVE;
+            start_frame(expected, here[l].count);
+            started = 1'b1;
+            here[l] = null;
+          end
+        end
+        if (started) begin
+          if (gap_open_r) stat[6]++;
+          token_sent = 1'b1;
+        end
+      end else begin
+        int low = -1;
+        for (int l = 0; l < NUM_LINES; l++) begin
+          if (queue[l].size() == 0) continue;
+          if (low < 0 || queue[l][0].seq < queue[low][0].seq) low = l;
+        end
+        // The loss token and the frame start share a cycle stamp here; the
+        // hardware sends them one cycle apart, which only shifts the replay.
+        if (low >= 0 && head_good(low)) begin
+          if (expected_known && expected < queue[low][0].seq) begin
+            emit(TOK_LOSS, queue[low][0].seq - expected, null);
+            lost += queue[low][0].seq - expected;
+          end
+          expected = queue[low][0].seq;
+          expected_known = 1'b1;
+          resync = 1'b0;
+          fwd = FWD_REPLAY;
+          fwd_line = low;
+          replay_pos = 0;
+          start_frame(expected, queue[low][0].count);
+          stat[4]++;
+          started = 1'b1;
+          token_sent = 1'b1;
+        end
+      end
+    end
+
+    // Headers that did not start a live packet
+    for (int l = 0; l < NUM_LINES; l++) begin
+      if (here[l] == null || here[l].kind != PEV_HDR) continue;
+      if (expected_known && here[l].seq < expected) begin
+        stat[1]++;
+        line_use[l] = LINE_DROP;
+      end else if (queue[l].size() > 0 && here[l].seq <= queue[l][$].seq) begin
+        stat[2]++;
+        line_use[l] = LINE_DROP;
+      end else if (queue[l].size() < DESC_DEPTH &&
+                   RING_WORDS - ring_used(l) >= MAX_FRAME_WORDS) begin
+        ut_ref_desc desc = new();
+        desc.seq = here[l].seq;
+        desc.count = here[l].count;
+        desc.verdict_known = 1'b0;
+        desc.good = 1'b0;
+        desc.writing = 1'b1;
+        queue[l].push_back(desc);
+        line_use[l] = LINE_CAPTURE;
+      end else begin
+        stat[2]++;
+        line_use[l] = LINE_DROP;
+      end
+    end
+
+    // Replay, one token a cycle from words written in earlier cycles. A
+    // waiting commit takes the first boundary cycle.
+    if (fwd == FWD_REPLAY && !started && !token_sent && !(commit_req && at_boundary)) begin
+      ut_ref_desc head = queue[fwd_line][0];
+      if (replay_pos < head.word.size() && head.word[replay_pos].cycle < now) begin
+        emit(TOK_FIELD, 0, head.word[replay_pos]);
+        replay_pos++;
+        token_sent = 1'b1;
+      end else if (replay_pos == head.word.size() && head.verdict_known && head.good) begin
+        emit(TOK_FRAME_END, VRD_GOOD, null);
+        token_sent = 1'b1;
+        expected = expected + 1'b1;
+        void'(queue[fwd_line].pop_front());
+        fwd = FWD_IDLE;
+      end
+    end
+
+    // Buffered duplicates
+    if (expected_known) begin
+      for (int l = 0; l < NUM_LINES; l++) begin
+        if (queue[l].size() == 0) continue;
+        if (fwd == FWD_REPLAY && fwd_line == l) continue;
+        if (queue[l][0].seq < expected) begin
+          stat[1]++;
+          if (queue[l][0].writing) line_use[l] = LINE_DROP;
+          void'(queue[l].pop_front());
+        end
+      end
+    end
+
+    // Gap window
+    gap_open = !resync && fwd == FWD_IDLE && !started && (head_good(0) || head_good(1));
+    if (gap_open) begin
+      if (!gap_open_r) stat[5]++;
+      if (gap_timer >= gap_window) begin
+        stat[7]++;
+        resync = 1'b1;
+      end
+      gap_timer++;
+    end else begin
+      gap_timer = 0;
+    end
+    gap_open_r = gap_open;
+
+    // Commit token in a free boundary cycle
+    if (commit_req && !token_sent && (at_boundary || fwd == FWD_IDLE)) begin
+      emit(TOK_COMMIT, commit_epoch, null);
+      commit_req = 1'b0;
+    end
+  endfunction
+
+endclass
