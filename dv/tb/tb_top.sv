@@ -1,0 +1,591 @@
+`timescale 1ns / 1ps
+
+// Top-level testbench of the tick-to-trade block
+module tb_top;
+  import ut_pkg::*;
+  import ut_tb_pkg::*;
+
+  `include "ut_tb_regs.svh"
+
+  localparam realtime HALF_PERIOD = 1.389ns;
+  localparam longint unsigned DEFAULT_MAX_CYCLES = 3_000_000;
+
+  logic clk;
+  logic rst_n;
+
+  logic a_valid;
+  logic [FEED_W-1:0] a_data;
+  logic [KEEP_W-1:0] a_keep;
+  logic a_last;
+  logic a_err;
+  logic b_valid;
+  logic [FEED_W-1:0] b_data;
+  logic [KEEP_W-1:0] b_keep;
+  logic b_last;
+  logic b_err;
+
+  logic ord_valid;
+  logic ord_ready;
+  logic [ORD_W-1:0] ord_data;
+  logic ord_last;
+  logic ord_abort;
+
+  logic rpt_valid;
+  logic rpt_ready;
+  logic [RPT_W-1:0] rpt_data;
+
+  logic psel;
+  logic penable;
+  logic pwrite;
+  logic [APB_AW-1:0] paddr;
+  logic [APB_DW-1:0] pwdata;
+  logic [3:0] pstrb;
+  logic [2:0] pprot;
+  logic [APB_DW-1:0] prdata;
+  logic pready;
+  logic pslverr;
+
+  logic log_tvalid;
+  logic log_tready;
+  logic [LOG_W-1:0] log_tdata;
+  logic log_tlast;
+
+  logic kill;
+  logic irq;
+
+  // Clock and cycle count
+  initial begin
+    clk = 1'b0;
+    forever #(HALF_PERIOD) clk = ~clk;
+  end
+
+  always @(posedge clk) now <= now + 1;
+
+  // Design
+  ut_t2t_top u_dut (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .i_a_valid(a_valid),
+      .i_a_data(a_data),
+      .i_a_keep(a_keep),
+      .i_a_last(a_last),
+      .i_a_err(a_err),
+      .i_b_valid(b_valid),
+      .i_b_data(b_data),
+      .i_b_keep(b_keep),
+      .i_b_last(b_last),
+      .i_b_err(b_err),
+      .o_ord_valid(ord_valid),
+      .i_ord_ready(ord_ready),
+      .o_ord_data(ord_data),
+      .o_ord_last(ord_last),
+      .o_ord_abort(ord_abort),
+      .i_rpt_valid(rpt_valid),
+      .o_rpt_ready(rpt_ready),
+      .i_rpt_data(rpt_data),
+      .i_psel(psel),
+      .i_penable(penable),
+      .i_pwrite(pwrite),
+      .i_paddr(paddr),
+      .i_pwdata(pwdata),
+      .i_pstrb(pstrb),
+      .i_pprot(pprot),
+      .o_prdata(prdata),
+      .o_pready(pready),
+      .o_pslverr(pslverr),
+      .o_log_tvalid(log_tvalid),
+      .i_log_tready(log_tready),
+      .o_log_tdata(log_tdata),
+      .o_log_tlast(log_tlast),
+      .o_kill(kill),
+      .o_irq(irq)
+  );
+
+  // Bus-functional models
+  ut_feed_bfm #(
+      .LINE(0)
+  ) u_feed_a (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .o_valid(a_valid),
+      .o_data(a_data),
+      .o_keep(a_keep),
+      .o_last(a_last),
+      .o_err(a_err)
+  );
+
+  ut_feed_bfm #(
+      .LINE(1)
+  ) u_feed_b (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .o_valid(b_valid),
+      .o_data(b_data),
+      .o_keep(b_keep),
+      .o_last(b_last),
+      .o_err(b_err)
+  );
+
+  ut_session_bfm u_session (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .i_ord_valid(ord_valid),
+      .o_ord_ready(ord_ready),
+      .i_ord_data(ord_data),
+      .i_ord_last(ord_last),
+      .i_ord_abort(ord_abort),
+      .o_rpt_valid(rpt_valid),
+      .i_rpt_ready(rpt_ready),
+      .o_rpt_data(rpt_data)
+  );
+
+  ut_apb_bfm u_apb (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .o_psel(psel),
+      .o_penable(penable),
+      .o_pwrite(pwrite),
+      .o_paddr(paddr),
+      .o_pwdata(pwdata),
+      .o_pstrb(pstrb),
+      .o_pprot(pprot),
+      .i_prdata(prdata),
+      .i_pready(pready),
+      .i_pslverr(pslverr)
+  );
+
+  // Checkers
+  ut_tb_invariants u_invariants (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .i_ord_valid(ord_valid),
+      .i_ord_ready(ord_ready),
+      .i_ord_last(ord_last),
+      .i_ord_abort(ord_abort),
+      .i_kill(kill)
+  );
+
+  ut_tb_scoreboard u_scoreboard (
+      .i_clk(clk),
+      .i_rst_n(rst_n)
+  );
+
+  // The decision log is not built: the stream stays idle
+  initial log_tready = 1'b1;
+  always @(posedge clk) log_tready <= 1'($urandom());
+
+  // Port protocol assertions
+  property p_ord_hold;
+    @(posedge clk) disable iff (!rst_n)
+    ord_valid && !ord_ready |=> ord_valid && $stable(ord_data) && $stable(ord_last) &&
+        $stable(ord_abort);
+  endproperty
+  a_ord_hold : assert property (p_ord_hold)
+  else fail("order beat changed while held");
+
+  a_ord_abort_last : assert property (@(posedge clk) disable iff (!rst_n)
+      ord_valid && ord_abort |-> ord_last)
+  else fail("o_ord_abort without o_ord_last");
+
+  a_log_idle : assert property (@(posedge clk) disable iff (!rst_n) !log_tvalid)
+  else fail("decision log stream is not idle");
+
+  a_rpt_ready_reset : assert property (@(posedge clk) !rst_n |-> !rpt_ready)
+  else fail("o_rpt_ready high in reset");
+
+  a_pready_reset : assert property (@(posedge clk) !rst_n && psel && penable |-> !pready)
+  else fail("APB transfer completes in reset");
+
+  a_kill_level : assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(kill))
+  else fail("o_kill unknown");
+
+  // Cycle watchdog
+  longint unsigned max_cycles;
+  initial begin
+    if (!$value$plusargs("MAX_CYCLES=%d", max_cycles)) max_cycles = DEFAULT_MAX_CYCLES;
+    wait (now >= max_cycles);
+    fail($sformatf("watchdog: test still running after %0d cycles", max_cycles));
+    report_and_finish();
+  end
+
+  // ---------------------------------------------------------------------------
+  // Test library
+  // ---------------------------------------------------------------------------
+  string test_name;
+  string case_dir;
+  tb_stim stim;
+  epoch_t next_epoch;
+  bit check_counters;
+  int unsigned unknown_reads;
+  int unsigned cover_hits[string];
+
+  function automatic void cover_hit(string name, bit hit = 1);
+    if (!cover_hits.exists(name)) cover_hits[name] = 0;
+    if (hit) cover_hits[name]++;
+  endfunction
+
+  task automatic wait_cycles(int unsigned count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  // Every access also goes to the model, in its pready cycle
+  task automatic apb_write(logic [APB_AW-1:0] addr, logic [APB_DW-1:0] data,
+                           bit expect_error = 0);
+    bit err;
+    bit want;
+    u_apb.write(addr, data, err);
+    want = model.apb_write(32'(addr), data, u_apb.last_done);
+    if (err != want)
+      fail($sformatf("APB write of 0x%08x to 0x%05x: pslverr %0d, model %0d", data, addr, err,
+                     want));
+    else if (err != expect_error)
+      fail($sformatf("APB write of 0x%08x to 0x%05x: pslverr %0d", data, addr, err));
+  endtask
+
+  task automatic apb_read(input logic [APB_AW-1:0] addr, output logic [APB_DW-1:0] data);
+    bit err;
+    bit want_err;
+    logic [31:0] want;
+    u_apb.read(addr, data, err);
+    if (model.apb_read(32'(addr), u_apb.last_done, want, want_err)) begin
+      if (err != want_err || data != want)
+        fail($sformatf("APB read of 0x%05x: 0x%08x pslverr %0d, model 0x%08x pslverr %0d", addr,
+                       data, err, want, want_err));
+    end else begin
+      unknown_reads++;
+      if (err) fail($sformatf("APB read of 0x%05x gets pslverr", addr));
+    end
+  endtask
+
+  task automatic apb_read64(input logic [APB_AW-1:0] addr, output longint unsigned value);
+    logic [APB_DW-1:0] low;
+    logic [APB_DW-1:0] high;
+    apb_read(addr, low);
+    apb_read(addr + 4, high);
+    value = {high, low};
+  endtask
+
+  task automatic poll(input logic [APB_AW-1:0] addr, input logic [APB_DW-1:0] mask,
+                      input logic [APB_DW-1:0] want, input string what,
+                      output logic [APB_DW-1:0] data);
+    for (int i = 0; i < 2000; i++) begin
+      apb_read(addr, data);
+      if ((data & mask) == want) return;
+    end
+    fail($sformatf("%s: 0x%05x stays 0x%08x", what, addr, data));
+  endtask
+
+  // Reset: the model and the session engine see it when it ends
+  task automatic reset_dut(int unsigned cycles = 16);
+    reset_epoch++;
+    rst_n <= 1'b0;
+    @(posedge clk);
+    reset_start_cycle = now + 1;
+    repeat (cycles) @(posedge clk);
+    rst_n <= 1'b1;
+    reset_end_cycle = now;
+    model.reset(now + 1);
+    u_session.block_reset();
+  endtask
+
+  // The walk's end is known to within one STATUS read
+  task automatic wait_init();
+    logic [APB_DW-1:0] data;
+    poll(REG_STATUS, 32'h1, 32'h1, "initialisation walk", data);
+    model.init_done(u_apb.last_done);
+  endtask
+
+  task automatic program_lines();
+    for (int line = 0; line < NUM_LINES; line++) begin
+      logic [APB_AW-1:0] base = REG_LINE_BASE + line * REG_LINE_STRIDE;
+      tb_line_cfg cfg = stim.line[line];
+      logic [7:0] valid = '0;
+      apb_write(base + LINE_CTRL, 32'h0);
+      apb_write(base + LINE_UDP_PORT, cfg.udp_port);
+      foreach (cfg.group[g]) begin
+        apb_write(base + LINE_GROUP0 + 4 * g, cfg.group[g]);
+        valid[g] = 1'b1;
+      end
+      apb_write(base + LINE_GROUP_VALID, valid);
+      apb_write(base + LINE_CTRL, {4'h0, 12'(cfg.vlan_id), 13'h0, 2'(cfg.vlan_mode), cfg.enable});
+    end
+  endtask
+
+  task automatic program_globals();
+    apb_write(REG_GAP_WINDOW, stim.get("gap_window", 1024));
+    apb_write(REG_PEND_TIMEOUT, stim.get("pend_timeout", 24'hFFFFFF));
+    apb_write(REG_FSM_CTRL, stim.get("kill_on_legged", 1));
+    program_risk();
+  endtask
+
+  task automatic program_risk();
+    apb_write(REG_RISK_BAND, stim.get("band"));
+    apb_write(REG_RISK_MAX_QTY, stim.get("max_qty"));
+    apb_write(REG_RISK_GROSS_LIMIT, stim.get("gross_limit"));
+    apb_write(REG_RISK_BUCKET, {16'(stim.get("burst")), 16'(stim.get("rate"))});
+    gross_limit = stim.get("gross_limit");
+  endtask
+
+  task automatic program_instruments();
+    logic [APB_DW-1:0] data;
+    foreach (stim.inst_id[i]) begin
+      apb_write(REG_LK_KEY, stim.inst_id[i]);
+      apb_write(REG_LK_CMD, {6'h0, 10'(stim.inst_slot[i]), 14'h0, 2'd0});
+      poll(REG_LK_STATUS, 32'h1, 32'h0, "instrument insert", data);
+      if (data[6:4] != 3'(LKR_OK))
+        fail($sformatf("instrument %08x insert result %0d", stim.inst_id[i], data[6:4]));
+      apb_write(REG_LIMIT_SHADOW + 4 * stim.inst_slot[i], 32'(stim.inst_limit[i]));
+      limit_of[stim.inst_id[i]] = stim.inst_limit[i];
+    end
+  endtask
+
+  task automatic program_fanout();
+    logic [APB_DW-1:0] data;
+    foreach (stim.fanout_slot[i]) begin
+      apb_write(REG_FO_CMD, {1'b1, 7'h0, 8'(stim.fanout_pair[i]), 2'h0, 2'(stim.fanout_lane[i]),
+                             2'h0, 10'(stim.fanout_slot[i])});
+      poll(REG_FO_STATUS, 32'h1, 32'h0, "fan-out write", data);
+    end
+  endtask
+
+  // Leg b size, as the configuration unit derives it
+  function automatic int unsigned qty_b_of(int unsigned size, int beta);
+    longint unsigned magnitude = beta < 0 ? -beta : beta;
+    longint unsigned value = (longint'(size) * magnitude + 2048) >> 12;
+    return value > 24'hFFFFFF ? 24'hFFFFFF : int'(value);
+  endfunction
+
+  task automatic program_pair(tb_pair_cfg cfg);
+    logic [APB_AW-1:0] base = REG_PAIR_SHADOW + cfg.pair * PAIR_STRIDE;
+    apb_write(base + PAIR_LEGS, {6'h0, 10'(cfg.slot_b), 6'h0, 10'(cfg.slot_a)});
+    apb_write(base + PAIR_BETA, 16'(cfg.beta));
+    apb_write(base + PAIR_K, cfg.k);
+    apb_write(base + PAIR_THETA, {8'(cfg.theta_out), 8'(cfg.theta_in)});
+    apb_write(base + PAIR_SIZE, cfg.qty_a);
+    apb_write(base + PAIR_HEDGE_TOL, cfg.hedge_tol);
+    apb_write(base + PAIR_WARM, cfg.warm_len);
+    apb_write(base + PAIR_COOLDOWN, cfg.cooldown);
+    apb_write(base + PAIR_SEED_VAR, 32'(cfg.seed_var));
+    apb_write(base + PAIR_BUCKET, {16'(cfg.burst), 16'(cfg.rate)});
+    apb_write(base + PAIR_CTRL, cfg.enable);
+  endtask
+
+  task automatic write_pair_field(tb_pair_cfg cfg, logic [APB_AW-1:0] offset,
+                                  logic [APB_DW-1:0] value);
+    apb_write(REG_PAIR_SHADOW + cfg.pair * PAIR_STRIDE + offset, value);
+  endtask
+
+  task automatic program_pairs();
+    foreach (stim.pair[i]) program_pair(stim.pair[i]);
+  endtask
+
+  // Sizes each pair trades under the next epoch, for the one-epoch check
+  function automatic void note_sizes(epoch_t epoch);
+    foreach (stim.pair[i]) begin
+      size_a_of[epoch][stim.pair[i].pair] = stim.pair[i].qty_a;
+      size_b_of[epoch][stim.pair[i].pair] = qty_b_of(stim.pair[i].qty_a, stim.pair[i].beta);
+    end
+  endfunction
+
+  task automatic commit(input bit wait_done = 1);
+    commit_rec_t rec;
+    logic [APB_DW-1:0] data;
+    rec.epoch = next_epoch++;
+    note_sizes(rec.epoch);
+    apb_write(REG_COMMIT, rec.epoch);
+    rec.write_cycle = now;
+    rec.done_cycle = 0;
+    rec.accepted = 1;
+    commits.push_back(rec);
+    if (wait_done) finish_commit();
+  endtask
+
+  task automatic finish_commit();
+    logic [APB_DW-1:0] data;
+    poll(REG_COMMIT_STATUS, 32'h1, 32'h0, "commit", data);
+    commits[commits.size()-1].done_cycle = now;
+    commits[commits.size()-1].accepted = !data[1];
+  endtask
+
+  task automatic kill_clear();
+    apb_write(REG_KILL, 32'h2);
+  endtask
+
+  task automatic kill_set();
+    apb_write(REG_KILL, 32'h1);
+  endtask
+
+  // Software reloads what the session engine holds after a reset
+  task automatic reload_positions();
+    logic [APB_DW-1:0] data;
+    foreach (stim.inst_id[i]) begin
+      inst_id_t id = stim.inst_id[i];
+      longint value = u_session.position.exists(id) ? u_session.position[id] : 0;
+      if (value == 0) continue;
+      apb_write(REG_POS_WDATA, 32'(value));
+      apb_write(REG_POS_CMD, {1'b1, 21'h0, 10'(stim.inst_slot[i])});
+      poll(REG_POS_STATUS, 32'h1, 32'h0, "position reload", data);
+    end
+  endtask
+
+  task automatic configure();
+    program_lines();
+    program_globals();
+    program_instruments();
+    program_fanout();
+    program_pairs();
+  endtask
+
+  // Bring the block up on the stimulus file's settings
+  task automatic bring_up(string name);
+    logic [APB_DW-1:0] data;
+    string path = {case_dir, "/", name, ".stim"};
+    stim = new();
+    if (!stim.read(path)) report_and_finish();
+    clear_run_state();
+    model = new();
+    u_scoreboard.restart();
+    u_scoreboard.running = 1;
+    u_invariants.restart();
+    u_session.clear();
+    next_epoch = 1;
+    reset_dut();
+    wait_init();
+    apb_read(REG_ID, data);
+    if (data != ID_VALUE) fail($sformatf("ID reads 0x%08x", data));
+    configure();
+    commit();
+    reload_positions();
+    kill_clear();
+  endtask
+
+  task automatic start_traffic(int unsigned lead = 20);
+    u_feed_a.load(stim.frame[0], now + lead);
+    u_feed_b.load(stim.frame[1], now + lead);
+  endtask
+
+  task automatic wait_quiet(int unsigned idle_cycles = 3000);
+    int unsigned idle = 0;
+    while (!(u_feed_a.idle() && u_feed_b.idle())) @(posedge clk);
+    while (idle < idle_cycles) begin
+      @(posedge clk);
+      if (ord_valid || !u_session.quiet()) idle = 0;
+      else idle++;
+    end
+  endtask
+
+  // Every counter against the model's
+  task automatic compare_counters();
+    longint unsigned value;
+    int unsigned unknown = unknown_reads;
+    for (int n = 0; n < NUM_STATS; n++) apb_read64(REG_STAT_BASE + 8 * n, value);
+    apb_read64(REG_LOST, value);
+    for (int line = 0; line < NUM_LINES; line++)
+      for (int reason = 0; reason < NUM_DROP_REASONS; reason++)
+        apb_read64(REG_DROP_BASE + 32'h80 * line + 8 * reason, value);
+    if (unknown_reads != unknown)
+      fail($sformatf("%0d counter reads at the end of the test had no model value",
+                     unknown_reads - unknown));
+  endtask
+
+  task automatic compare_positions();
+    logic [APB_DW-1:0] data;
+    foreach (stim.inst_slot[i]) begin
+      pos_view_t want = model.position(stim.inst_slot[i]);
+      longint held = u_session.position.exists(stim.inst_id[i]) ?
+          u_session.position[stim.inst_id[i]] : 0;
+      apb_write(REG_POS_CMD, {22'h0, 10'(stim.inst_slot[i])});
+      poll(REG_POS_STATUS, 32'h1, 32'h0, "position read", data);
+      apb_read(REG_POS_POSITION, data);
+      if (pos_t'(data) != want.position)
+        fail($sformatf("slot %0d position %0d, model %0d", stim.inst_slot[i], pos_t'(data),
+                       want.position));
+      if (longint'(pos_t'(data)) != held)
+        fail($sformatf("slot %0d position %0d, session engine holds %0d", stim.inst_slot[i],
+                       pos_t'(data), held));
+    end
+  endtask
+
+  // Latency of every group of a good burst whose decisive byte came with a
+  // good copy while the port was ready
+  function automatic void collect_latency();
+    bit seen_msg[logic [SEQ_W+MSG_IDX_W-1:0]];
+    foreach (bursts[b]) begin
+      if (bursts[b].flush || bursts[b].abort) continue;
+      for (int i = 0; i + 1 < bursts[b].beat.size(); i += 2) begin
+        tb_beat beat = bursts[b].beat[i];
+        logic [SEQ_W+MSG_IDX_W-1:0] key = msg_key(beat.rec.seq, beat.rec.msg_idx);
+        cycle_t at;
+        if (!good_decisive_cycle.exists(key)) continue;
+        at = good_decisive_cycle[key];
+        if (beat.ready_low_at >= at || beat.cycle <= at) continue;
+        if (seen_msg.exists(key)) begin
+          latency_extra.push_back(int'(beat.cycle - at));
+        end else begin
+          seen_msg[key] = 1;
+          latency_first.push_back(int'(beat.cycle - at));
+        end
+      end
+    end
+    foreach (latency_first[i]) $display("LATENCY first %0d", latency_first[i]);
+    foreach (latency_extra[i]) $display("LATENCY extra %0d", latency_extra[i]);
+  endfunction
+
+  task automatic finish_case(bit counters = 1, bit positions = 1);
+    wait_quiet();
+    u_scoreboard.final_check();
+    if (counters) compare_counters();
+    if (positions) compare_positions();
+    collect_latency();
+    $display("SUMMARY bursts %0d aborted %0d groups %0d matched %0d reports %0d",
+             u_session.bursts_seen, u_session.aborted_bursts, u_invariants.checked_groups,
+             u_scoreboard.matched, u_session.reports_done);
+  endtask
+
+  function automatic void expect_cover(string name, int unsigned at_least = 1);
+    int unsigned hits = cover_hits.exists(name) ? cover_hits[name] : 0;
+    $display("COVER %s %0d", name, hits);
+    if (hits < at_least)
+      fail($sformatf("cover point %s hit %0d times, needs %0d", name, hits, at_least));
+  endfunction
+
+  // Cover points from the bursts seen
+  function automatic void cover_bursts();
+    foreach (bursts[b]) begin
+      tb_burst burst = bursts[b];
+      if (burst.flush) continue;
+      cover_hit("burst_aborted", burst.abort);
+      cover_hit("burst_good", !burst.abort);
+      cover_hit("burst_multi_group", burst.beat.size() >= 4);
+      cover_hit("burst_kill_abort", burst.abort && burst.beat[burst.beat.size()-1].data == '0);
+      for (int i = 0; i + 1 < burst.beat.size(); i += 2) begin
+        cover_hit($sformatf("action_%0d", burst.beat[i].rec.action), !burst.abort);
+        if (i >= 2 && burst.beat[i].rec.msg_idx == burst.beat[i-2].rec.msg_idx)
+          cover_hit("message_several_groups");
+      end
+    end
+  endfunction
+
+  function automatic void report_and_finish();
+    cover_bursts();
+    if (errors == 0) $display("TEST %s PASSED", test_name);
+    else $display("TEST %s FAILED with %0d errors", test_name, errors);
+    $finish;
+  endfunction
+
+  `include "ut_tb_tests.svh"
+
+  initial begin
+    rst_n = 1'b0;
+    now = 0;
+    errors = 0;
+    reset_epoch = 0;
+    model = new();
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "main_path";
+    if (!$value$plusargs("CASES=%s", case_dir)) case_dir = "cases";
+    repeat (4) @(posedge clk);
+    run_test(test_name);
+    report_and_finish();
+  end
+
+endmodule

@@ -1,0 +1,72 @@
+# Top-level testbench: captures, the test suite, and line and branch coverage
+TB_DIR := dv/tb
+TB_BUILD := $(BUILD)/tb
+TB_CASES := $(TB_BUILD)/cases
+TB_RTL_F ?= $(RTL_F)
+TB_JOBS ?= 2
+TB_KNOWN := $(TB_DIR)/known_issues.txt
+TB_TESTS ?= main_path tie_fcs skew_loss loss_both multi_trigger fcs_after_start \
+	stale_leg four_pairs_limit reports kill_mid_burst backpressure line_rate \
+	commit_decisive commit_random reset_traffic reset_after latency
+TB_COV_BUILD := $(TB_BUILD)/cov
+TB_COV_FLAGS := --binary --timing --assert --coverage-line -Wno-fatal -Wno-lint -Wno-style \
+	--x-initial unique --x-assign unique -O2 --build-jobs $(TB_JOBS)
+
+TOP_TESTS += test-top
+
+.PHONY: test-top cov-top tb-cases tb-run-%
+
+tb-cases:
+	@mkdir -p $(TB_CASES)
+	$(PYTHON) dv/tests/cases/top_cases.py --out $(TB_CASES)
+
+# One test: its log says PASSED or FAILED, and the simulator's exit stays in rc
+tb-run-%:
+	@mkdir -p $(TB_BUILD)/$*
+	@$(SIM) -f $(TB_RTL_F) -F $(TB_DIR)/tb.f --top tb_top $(SIM_FLAGS) \
+	  $(SIM_RANDOM_MODULE_FLAG) ut_t2t_top +TEST=$* +CASES=$(CURDIR)/$(TB_CASES) \
+	  > $(TB_BUILD)/$*/sim.log 2>&1; echo $$? > $(TB_BUILD)/$*/rc
+
+# The whole suite. A failing test listed in the known issues does not fail
+# the target; an unlisted failure does.
+test-top: tb-cases
+	@rm -f $(TB_BUILD)/*/rc
+	@echo $(TB_TESTS) | tr ' ' '\n' | xargs -P $(TB_JOBS) -I{} $(MAKE) --no-print-directory tb-run-{}
+	@passed=0; failed=0; unknown=0; \
+	for t in $(TB_TESTS); do \
+	  log=$(TB_BUILD)/$$t/sim.log; rc=$$(cat $(TB_BUILD)/$$t/rc 2>/dev/null || echo 1); \
+	  if [ "$$rc" = 0 ] && grep -q "^TEST $$t PASSED" $$log; then \
+	    passed=$$((passed + 1)); echo "PASS  $$t"; \
+	  else \
+	    failed=$$((failed + 1)); \
+	    if grep -q "^$$t " $(TB_KNOWN); then echo "FAIL  $$t (known: $$(grep "^$$t " $(TB_KNOWN) | cut -d' ' -f2-))"; \
+	    else unknown=$$((unknown + 1)); echo "FAIL  $$t (not a known issue)"; grep -m 5 "ERROR\|error" $$log | sed 's/^/      /'; fi; \
+	  fi; \
+	done; \
+	echo "Latency from the decisive byte to the first order beat (cycles, target 20):"; \
+	for kind in first extra; do \
+	  cat $(TB_BUILD)/*/sim.log | awk -v k=$$kind '$$1 == "LATENCY" && $$2 == k { print $$3 }' | sort -n > $(TB_BUILD)/latency_$$kind.txt; \
+	  n=$$(wc -l < $(TB_BUILD)/latency_$$kind.txt); \
+	  if [ $$n -gt 0 ]; then \
+	    echo "  $$kind group of a message: $$n samples, max $$(tail -n 1 $(TB_BUILD)/latency_$$kind.txt), median $$(sed -n "$$(( (n + 1) / 2 ))p" $(TB_BUILD)/latency_$$kind.txt)"; \
+	  else echo "  $$kind group of a message: no samples"; fi; \
+	done; \
+	echo "$$passed passed, $$failed failed"; \
+	test $$unknown -eq 0
+
+# Line and branch coverage of the RTL under Verilator, over the same suite
+cov-top: tb-cases
+	@mkdir -p $(TB_COV_BUILD)
+	verilator $(TB_COV_FLAGS) --top-module tb_top -Mdir $(TB_COV_BUILD)/obj \
+	  -f $(TB_RTL_F) -F $(TB_DIR)/tb.f -o tb_top > $(TB_COV_BUILD)/build.log 2>&1 || \
+	  { tail -n 30 $(TB_COV_BUILD)/build.log; exit 1; }
+	@rm -f $(TB_COV_BUILD)/*.dat
+	@for t in $(TB_TESTS); do \
+	  $(TB_COV_BUILD)/obj/tb_top +TEST=$$t +CASES=$(CURDIR)/$(TB_CASES) +verilator+seed+1 \
+	    +verilator+rand+reset+2 +verilator+coverage+file+$(TB_COV_BUILD)/$$t.dat \
+	    > $(TB_COV_BUILD)/$$t.log 2>&1; \
+	  grep -h "^TEST " $(TB_COV_BUILD)/$$t.log || echo "TEST $$t did not finish"; \
+	done
+	verilator_coverage --write-info $(TB_COV_BUILD)/coverage.info $(TB_COV_BUILD)/*.dat
+	verilator_coverage --annotate $(TB_COV_BUILD)/annotated --annotate-min 1 \
+	  $(TB_COV_BUILD)/*.dat | tail -n 3

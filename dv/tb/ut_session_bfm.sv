@@ -1,0 +1,290 @@
+// Session engine model: order port sink with backpressure, fills and rejects
+module ut_session_bfm
+  import ut_pkg::*;
+  import ut_tb_pkg::*;
+(
+    input  logic             i_clk,
+    input  logic             i_rst_n,
+    input  logic             i_ord_valid,
+    output logic             o_ord_ready,
+    input  logic [ORD_W-1:0] i_ord_data,
+    input  logic             i_ord_last,
+    input  logic             i_ord_abort,
+    output logic             o_rpt_valid,
+    input  logic             i_rpt_ready,
+    output logic [RPT_W-1:0] o_rpt_data
+);
+
+  typedef enum int {
+    POL_FILL,
+    POL_FILL_B_FIRST,
+    POL_REJECT_B,
+    POL_REJECT_A_B_FIRST,
+    POL_PARTIAL,
+    POL_PARTIAL_SHORT,
+    POL_SILENT
+  } policy_e;
+
+  typedef struct {
+    cycle_t due;
+    rpt_t rpt;
+  } pending_rpt_t;
+
+  // Backpressure: 0 ready high, 1 random low with ready_low_permille, 2 held at ready_value
+  int unsigned ready_mode;
+  int unsigned ready_low_permille;
+  bit ready_value;
+  cycle_t last_ready_low;
+
+  policy_e default_policy;
+  policy_e policy_queue[$];
+  int unsigned report_latency;
+  int unsigned report_spacing;
+
+  pending_rpt_t pending[$];
+  rpt_t sent_reports[$];
+  cycle_t sent_cycles[$];
+  tb_order_leg legs[order_id_t][2];
+  longint position[inst_id_t];
+
+  tb_burst current;
+  bit expect_flush;
+  int unsigned beats_accepted;
+  int unsigned bursts_seen;
+  int unsigned aborted_bursts;
+  int unsigned reports_done;
+
+  initial begin
+    o_ord_ready = 1'b0;
+    o_rpt_valid = 1'b0;
+    o_rpt_data = '0;
+    ready_mode = 0;
+    ready_low_permille = 0;
+    ready_value = 1'b1;
+    last_ready_low = 0;
+    default_policy = POL_FILL;
+    report_latency = 40;
+    report_spacing = 3;
+    current = null;
+    expect_flush = 1;
+    beats_accepted = 0;
+    bursts_seen = 0;
+    aborted_bursts = 0;
+    reports_done = 0;
+  end
+
+  function automatic void clear();
+    pending.delete();
+    policy_queue.delete();
+    sent_reports.delete();
+    sent_cycles.delete();
+    legs.delete();
+    position.delete();
+    current = null;
+    expect_flush = 1;
+  endfunction
+
+  // The engine cancels what it holds across a reset of the block; fills
+  // already taken stay in the positions, which software reloads
+  function automatic void block_reset();
+    pending.delete();
+    legs.delete();
+    current = null;
+    expect_flush = 1;
+  endfunction
+
+  // A report for an order the block does not know, for reset tests
+  function automatic void inject(order_id_t id, int leg, int unsigned qty, bit final_rpt,
+                                 bit reject);
+    push_report(now, id, leg, qty, final_rpt, reject);
+  endfunction
+
+  function automatic bit quiet();
+    return pending.size() == 0 && !o_rpt_valid && current == null;
+  endfunction
+
+  // Ready
+  always @(posedge i_clk) begin
+    logic next;
+    case (ready_mode)
+      0: next = 1'b1;
+      1: next = ($urandom_range(999) >= ready_low_permille);
+      default: next = ready_value;
+    endcase
+    o_ord_ready <= next;
+  end
+
+  always @(posedge i_clk) if (!o_ord_ready) last_ready_low <= now;
+
+  // Beats
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      current = null;
+      expect_flush = 1;
+    end else if (i_ord_valid && o_ord_ready) begin
+      tb_beat beat = new();
+      beat.data = i_ord_data;
+      beat.rec = decode_record(i_ord_data);
+      beat.last = i_ord_last;
+      beat.abort = i_ord_abort;
+      beat.cycle = now;
+      beat.ready_low_at = last_ready_low;
+      beats_accepted++;
+      if (i_ord_abort && !i_ord_last) fail("order beat with abort but without last");
+      if (current == null) begin
+        current = new();
+        current.first_cycle = now;
+        current.reset_epoch = reset_epoch;
+      end
+      current.beat.push_back(beat);
+      if (i_ord_last) close_burst();
+    end
+  end
+
+  function automatic void close_burst();
+    tb_burst b = current;
+    current = null;
+    b.last_cycle = now;
+    b.abort = b.beat[b.beat.size()-1].abort;
+    bursts_seen++;
+    if (expect_flush) begin
+      b.flush = 1;
+      expect_flush = 0;
+      if (!(b.beat.size() == 1 && b.abort))
+        fail($sformatf("first burst after reset is not a lone flush beat (%0d beats, abort %0d)",
+                       b.beat.size(), b.abort));
+    end
+    if (b.abort) begin
+      aborted_bursts++;
+    end else begin
+      check_groups(b);
+      accept_groups(b);
+    end
+    bursts.push_back(b);
+  endfunction
+
+  function automatic void check_groups(tb_burst b);
+    if (b.beat.size() % 2 != 0)
+      fail($sformatf("completed burst of %0d beats is not whole groups", b.beat.size()));
+    for (int i = 0; i < b.beat.size(); i++) begin
+      ord_rec_t rec = b.beat[i].rec;
+      ord_rec_t first = b.beat[0].rec;
+      if (rec.leg != i % 2) fail($sformatf("beat %0d of a burst carries leg %0d", i, rec.leg));
+      if (rec.byte7 != 0 || !rec.tail_zero) fail("order record reserved bytes not zero");
+      if (rec.seq != first.seq || rec.frame_id != first.frame_id)
+        fail($sformatf("burst mixes frames: %s after %s", rec_str(rec), rec_str(first)));
+      if (i % 2 == 1) begin
+        ord_rec_t leg_a = b.beat[i-1].rec;
+        if (rec.order_id != leg_a.order_id || rec.pair != leg_a.pair ||
+            rec.msg_idx != leg_a.msg_idx || rec.epoch != leg_a.epoch ||
+            rec.action != leg_a.action)
+          fail($sformatf("group legs disagree: %s / %s", rec_str(leg_a), rec_str(rec)));
+      end
+    end
+  endfunction
+
+  // Orders are live only once their burst has ended unaborted
+  function automatic void accept_groups(tb_burst b);
+    for (int i = 0; i + 1 < b.beat.size(); i += 2) begin
+      order_id_t id = b.beat[i].rec.order_id;
+      policy_e policy = policy_queue.size() != 0 ? policy_queue.pop_front() : default_policy;
+      if (legs.exists(id)) fail($sformatf("order ID %0d reused while live", id));
+      for (int leg = 0; leg < 2; leg++) begin
+        tb_order_leg order = new();
+        ord_rec_t rec = b.beat[i+leg].rec;
+        order.order_id = id;
+        order.leg = leg;
+        order.inst_id = rec.inst_id;
+        order.side = rec.side;
+        order.qty = rec.qty;
+        legs[id][leg] = order;
+      end
+      schedule(id, policy);
+    end
+  endfunction
+
+  function automatic void push_report(cycle_t due, order_id_t id, int leg, int unsigned qty,
+                                      bit final_rpt, bit reject);
+    pending_rpt_t p;
+    p.due = due;
+    p.rpt.order_id = id;
+    p.rpt.leg = leg[0];
+    p.rpt.qty = qty_t'(qty);
+    p.rpt.final_rpt = final_rpt;
+    p.rpt.reject = reject;
+    pending.push_back(p);
+  endfunction
+
+  function automatic void schedule(order_id_t id, policy_e policy);
+    cycle_t t = now + report_latency;
+    int unsigned qa = legs[id][0].qty;
+    int unsigned qb = legs[id][1].qty;
+    case (policy)
+      POL_FILL: begin
+        push_report(t, id, 0, qa, 1, 0);
+        push_report(t + report_spacing, id, 1, qb, 1, 0);
+      end
+      POL_FILL_B_FIRST: begin
+        push_report(t, id, 1, qb, 1, 0);
+        push_report(t + report_spacing, id, 0, qa, 1, 0);
+      end
+      POL_REJECT_B: begin
+        push_report(t, id, 0, qa, 1, 0);
+        push_report(t + report_spacing, id, 1, 0, 1, 1);
+      end
+      POL_REJECT_A_B_FIRST: begin
+        push_report(t, id, 1, qb, 1, 0);
+        push_report(t + report_spacing, id, 0, 0, 1, 1);
+      end
+      POL_PARTIAL: begin
+        push_report(t, id, 0, qa / 2, 0, 0);
+        push_report(t + report_spacing, id, 1, qb / 2, 0, 0);
+        push_report(t + 2 * report_spacing, id, 1, qb - qb / 2, 1, 0);
+        push_report(t + 3 * report_spacing, id, 0, qa - qa / 2, 1, 0);
+      end
+      POL_PARTIAL_SHORT: begin
+        push_report(t, id, 0, qa / 2, 1, 0);
+        push_report(t + report_spacing, id, 1, qb / 2, 1, 0);
+      end
+      default: ;
+    endcase
+  endfunction
+
+  // Reports, one handshake at a time in due order
+  always @(posedge i_clk) begin
+    if (o_rpt_valid && i_rpt_ready && i_rst_n) begin
+      rpt_t r = rpt_t'(o_rpt_data);
+      apply_report(r);
+      sent_reports.push_back(r);
+      sent_cycles.push_back(now);
+      reports_sent.push_back(r);
+      reports_cycle.push_back(now);
+      reports_done++;
+      o_rpt_valid <= 1'b0;
+    end
+    if (!(o_rpt_valid && !(i_rpt_ready && i_rst_n))) begin
+      int pick = -1;
+      foreach (pending[i]) if (pending[i].due <= now && (pick < 0 || pending[i].due < pending[pick].due)) pick = i;
+      if (pick >= 0) begin
+        o_rpt_valid <= 1'b1;
+        o_rpt_data <= pending[pick].rpt;
+        pending.delete(pick);
+      end
+    end
+  end
+
+  function automatic void apply_report(rpt_t r);
+    tb_order_leg order;
+    if (!legs.exists(r.order_id)) return;
+    order = legs[r.order_id][r.leg];
+    if (!r.reject) begin
+      order.filled += r.qty;
+      if (!position.exists(order.inst_id)) position[order.inst_id] = 0;
+      position[order.inst_id] += (order.side == SIDE_BUY) ? longint'(r.qty) : -longint'(r.qty);
+    end
+    check_positions(position);
+    if (r.final_rpt) order.done = 1;
+    if (legs[r.order_id][0].done && legs[r.order_id][1].done) legs.delete(r.order_id);
+  endfunction
+
+endmodule

@@ -1,0 +1,174 @@
+// Invariant checkers, active in every test
+module ut_tb_invariants
+  import ut_pkg::*;
+  import ut_tb_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_ord_valid,
+    input logic i_ord_ready,
+    input logic i_ord_last,
+    input logic i_ord_abort,
+    input logic i_kill
+);
+
+  int unsigned next_burst;
+  bit order_id_seen[order_id_t];
+  bit group_done[logic [SEQ_W+MSG_IDX_W+15:0]];
+  seq_t last_seq;
+  bit last_seq_valid;
+  int unsigned checked_groups;
+  int unsigned aborted_groups;
+  int unsigned burst_epoch;
+
+  int unsigned kill_beats;
+
+  initial begin
+    next_burst = 0;
+    last_seq_valid = 0;
+    checked_groups = 0;
+    aborted_groups = 0;
+    burst_epoch = 0;
+    kill_beats = 0;
+  end
+
+  function automatic void restart();
+    next_burst = 0;
+    order_id_seen.delete();
+    group_done.delete();
+    last_seq_valid = 0;
+  endfunction
+
+  // Bursts, as the session model closes them
+  always @(posedge i_clk) begin
+    while (next_burst < bursts.size()) begin
+      check_burst(bursts[next_burst]);
+      next_burst++;
+    end
+  end
+
+  function automatic int commit_index(epoch_t epoch);
+    for (int i = commits.size() - 1; i >= 0; i--)
+      if (commits[i].accepted && commits[i].epoch == epoch) return i;
+    return -1;
+  endfunction
+
+  function automatic void check_burst(tb_burst b);
+    if (b.reset_epoch != burst_epoch) begin
+      burst_epoch = b.reset_epoch;
+      order_id_seen.delete();
+      last_seq_valid = 0;
+    end
+    if (b.flush) begin
+      if (b.beat[0].data != '0) fail("flush beat after reset carries data");
+      return;
+    end
+    for (int i = 0; i < b.beat.size(); i++) check_trace(b, i);
+    if (b.abort) begin
+      aborted_groups += b.beat.size() / 2;
+      return;
+    end
+
+    // Every order from a bad frame is aborted
+    if (!good_end_cycle.exists(b.beat[0].rec.seq) ||
+        good_end_cycle[b.beat[0].rec.seq] > b.last_cycle)
+      fail($sformatf("burst of packet %0d ended unaborted at %0d without a good copy ended before it",
+                     b.beat[0].rec.seq, b.last_cycle));
+
+    // Unique and in order
+    if (last_seq_valid && b.beat[0].rec.seq <= last_seq)
+      fail($sformatf("burst of packet %0d follows a burst of packet %0d", b.beat[0].rec.seq,
+                     last_seq));
+    last_seq = b.beat[0].rec.seq;
+    last_seq_valid = 1;
+    for (int i = 0; i + 1 < b.beat.size(); i += 2) begin
+      ord_rec_t rec = b.beat[i].rec;
+      logic [SEQ_W+MSG_IDX_W+15:0] key = {rec.seq, msg_idx_t'(rec.msg_idx), 16'(rec.pair)};
+      if (group_done.exists(key))
+        fail($sformatf("second group for one message and pair: %s", rec_str(rec)));
+      group_done[key] = 1;
+      if (i >= 2 && rec.msg_idx < b.beat[i-2].rec.msg_idx)
+        fail($sformatf("groups out of message order in a burst: %s", rec_str(rec)));
+      check_epoch(b, i);
+      checked_groups++;
+    end
+  endfunction
+
+  // Every order traces to one BBO message that had arrived before it
+  function automatic void check_trace(tb_burst b, int i);
+    ord_rec_t rec = b.beat[i].rec;
+    logic [SEQ_W+MSG_IDX_W-1:0] key = msg_key(rec.seq, rec.msg_idx);
+    if (!message_is_bbo.exists(key)) begin
+      fail($sformatf("order traces to no BBO message: %s", rec_str(rec)));
+      return;
+    end
+    if (decisive_cycle[key] >= b.beat[i].cycle)
+      fail($sformatf("order at %0d precedes its decisive byte at %0d: %s", b.beat[i].cycle,
+                     decisive_cycle[key], rec_str(rec)));
+    if (i % 2 == 0) begin
+      if (order_id_seen.exists(rec.order_id))
+        fail($sformatf("order ID used twice since reset: %s", rec_str(rec)));
+      order_id_seen[rec.order_id] = 1;
+      if (rec.order_id[31:24] != rec.pair[7:0])
+        fail($sformatf("order ID does not carry its pair: %s", rec_str(rec)));
+    end
+  endfunction
+
+  // Every decision uses one epoch, and the epochs in force around its message
+  function automatic void check_epoch(tb_burst b, int i);
+    ord_rec_t rec = b.beat[i].rec;
+    ord_rec_t leg_b = b.beat[i+1].rec;
+    logic [SEQ_W+MSG_IDX_W-1:0] key = msg_key(rec.seq, rec.msg_idx);
+    int index = commit_index(rec.epoch);
+    if (index < 0) begin
+      fail($sformatf("order carries epoch %0d that no commit made: %s", rec.epoch, rec_str(rec)));
+      return;
+    end
+    for (int j = index + 1; j < commits.size(); j++) begin
+      if (commits[j].accepted && commits[j].done_cycle != 0 && msg_first_cycle.exists(key) &&
+          commits[j].done_cycle < msg_first_cycle[key])
+        fail($sformatf("epoch %0d used though epoch %0d was in force before the message: %s",
+                       rec.epoch, commits[j].epoch, rec_str(rec)));
+    end
+    if (commits[index].write_cycle >= b.beat[i].cycle)
+      fail($sformatf("epoch %0d used before its commit was written: %s", rec.epoch,
+                     rec_str(rec)));
+    if (size_a_of.exists(rec.epoch) && size_a_of[rec.epoch].exists(rec.pair)) begin
+      if (rec.action != ACT_EXIT && rec.action != ACT_DRAIN_EXIT &&
+          (rec.qty != size_a_of[rec.epoch][rec.pair] ||
+           leg_b.qty != size_b_of[rec.epoch][rec.pair]))
+        fail($sformatf("entry sizes %0d/%0d are not those of epoch %0d (%0d/%0d): %s", rec.qty,
+                       leg_b.qty, rec.epoch, size_a_of[rec.epoch][rec.pair],
+                       size_b_of[rec.epoch][rec.pair], rec_str(rec)));
+    end
+  endfunction
+
+  // No beat after kill except the aborting one. The beat on the port in the
+  // first kill cycle was loaded before the builder saw kill, so it may still
+  // go out as it is.
+  bit kill_prev;
+  bit loaded_before_kill;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      kill_beats = 0;
+      kill_prev = 1;
+      loaded_before_kill = 0;
+    end else begin
+      if (i_kill && !kill_prev) loaded_before_kill = i_ord_valid;
+      if (i_ord_valid && i_ord_ready) begin
+        if (i_kill && !loaded_before_kill) begin
+          kill_beats++;
+          if (!(i_ord_last && i_ord_abort))
+            fail("order beat accepted while kill is set that is not an aborting last beat");
+          else if (kill_beats > 1)
+            fail("second order beat accepted while kill is set");
+        end
+        loaded_before_kill = 0;
+      end
+      if (!i_kill) kill_beats = 0;
+      kill_prev = i_kill;
+    end
+  end
+
+endmodule

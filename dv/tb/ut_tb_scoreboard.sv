@@ -1,0 +1,153 @@
+// Scoreboard: runs the reference model beside the design and matches bursts
+module ut_tb_scoreboard
+  import ut_pkg::*;
+  import ut_tb_pkg::*;
+#(
+    parameter int unsigned MATCH_WAIT = 20000
+) (
+    input logic i_clk,
+    input logic i_rst_n
+);
+
+  int unsigned next_frame;
+  int unsigned next_report;
+  int unsigned next_burst;
+  ut_ref_pkg::ut_ref_burst expected[$];
+  tb_burst seen[$];
+  cycle_t seen_since;
+  int unsigned matched;
+  int unsigned mismatched;
+  int unsigned printed;
+  int unsigned decisions;
+  bit running;
+
+  initial begin
+    running = 0;
+    restart();
+  end
+
+  function automatic void restart();
+    next_frame = 0;
+    next_report = 0;
+    next_burst = 0;
+    expected.delete();
+    seen.delete();
+    matched = 0;
+    mismatched = 0;
+    printed = 0;
+    decisions = 0;
+  endfunction
+
+  function automatic void to_model(tb_frame f);
+    ut_ref_pkg::ut_ref_frame frame = new();
+    frame.line = f.line;
+    frame.mac_err = f.err;
+    for (int unsigned i = 0; i < f.nbytes; i++) frame.data.push_back(f.word[i/4][8*(i%4)+:8]);
+    foreach (f.word_cycle[i]) frame.word_cycle.push_back(f.word_cycle[i]);
+    model.feed_frame(frame);
+  endfunction
+
+  function automatic void drain_model();
+    ut_ref_pkg::ut_ref_burst burst;
+    ut_ref_pkg::ut_ref_decision decision;
+    string text;
+    while (model.pop_burst(burst)) expected.push_back(burst);
+    while (model.pop_decision(decision)) decisions++;
+    while (model.pop_warning(text)) begin
+      warnings++;
+      $display("[%0d] model: %s", now, text);
+    end
+  endfunction
+
+  always @(posedge i_clk) begin
+    if (running) begin
+      while (next_frame < frames_scheduled.size()) begin
+        to_model(frames_scheduled[next_frame]);
+        next_frame++;
+      end
+      while (next_report < reports_sent.size()) begin
+        model.report(reports_sent[next_report], reports_cycle[next_report]);
+        next_report++;
+      end
+      model.advance(now);
+      drain_model();
+      while (next_burst < bursts.size()) begin
+        if (seen.size() == 0) seen_since = now;
+        seen.push_back(bursts[next_burst]);
+        next_burst++;
+      end
+      while (seen.size() != 0 && expected.size() != 0) begin
+        compare(seen.pop_front(), expected.pop_front());
+        seen_since = now;
+      end
+      if (seen.size() != 0 && now - seen_since > MATCH_WAIT) begin
+        mismatch($sformatf("the model predicts no burst for the design's burst of packet %0d (%s)",
+                           seen[0].beat[0].rec.seq, describe(seen[0])));
+        void'(seen.pop_front());
+        seen_since = now;
+      end
+    end
+  end
+
+  function automatic string describe(tb_burst b);
+    string text = $sformatf("%0d beats, abort %0d", b.beat.size(), b.abort);
+    for (int i = 0; i < b.beat.size() && i < 4; i++)
+      text = {text, "; ", rec_str(b.beat[i].rec)};
+    return text;
+  endfunction
+
+  function automatic void mismatch(string what);
+    mismatched++;
+    if (printed < 20) begin
+      printed++;
+      fail({"model disagrees: ", what});
+    end else begin
+      errors++;
+    end
+  endfunction
+
+  function automatic void compare(tb_burst d, ut_ref_pkg::ut_ref_burst m);
+    int unsigned want = 2 * m.group.size();
+    bit ok = 1;
+    if (d.flush || m.flush) begin
+      if (d.flush != m.flush)
+        mismatch($sformatf("flush %0d, model flush %0d (%s)", d.flush, m.flush, describe(d)));
+      else matched++;
+      return;
+    end
+    if (d.abort != m.abort) begin
+      mismatch($sformatf("burst of packet %0d: abort %0d, model %0d (%s)", m.seq, d.abort,
+                         m.abort, describe(d)));
+      ok = 0;
+    end
+    if (m.killed ? d.beat.size() > want : d.beat.size() != want) begin
+      mismatch($sformatf("burst of packet %0d: %0d beats, model %0d groups (%s)", m.seq,
+                         d.beat.size(), m.group.size(), describe(d)));
+      ok = 0;
+    end
+    for (int i = 0; i < d.beat.size() && i < want; i++) begin
+      logic [ORD_W-1:0] rec = m.group[i/2].record[i%2];
+      if (d.beat[i].data != rec) begin
+        mismatch($sformatf("burst of packet %0d beat %0d: %s, model %s", m.seq, i,
+                           rec_str(d.beat[i].rec), rec_str(decode_record(rec))));
+        ok = 0;
+        break;
+      end
+    end
+    if (ok) matched++;
+  endfunction
+
+  // Whatever either side still holds at the end is a disagreement
+  function automatic void final_check();
+    model.advance(now);
+    drain_model();
+    while (seen.size() != 0 && expected.size() != 0) compare(seen.pop_front(), expected.pop_front());
+    foreach (seen[i]) mismatch($sformatf("design burst with no model burst: %s", describe(seen[i])));
+    foreach (expected[i])
+      mismatch($sformatf("model burst of packet %0d with %0d groups never seen", expected[i].seq,
+                         expected[i].group.size()));
+    seen.delete();
+    expected.delete();
+  endfunction
+
+endmodule

@@ -1,0 +1,352 @@
+// Top-level tests, included in tb_top
+
+localparam int unsigned LATENCY_TARGET = 20;
+
+task automatic run_test(string name);
+  case (name)
+    "main_path": test_main_path();
+    "tie_fcs": test_tie_fcs();
+    "skew_loss": test_skew_loss();
+    "loss_both": test_loss_both();
+    "multi_trigger": test_multi_trigger();
+    "fcs_after_start": test_fcs_after_start();
+    "stale_leg": test_stale_leg();
+    "four_pairs_limit": test_four_pairs_limit();
+    "reports": test_reports();
+    "kill_mid_burst": test_kill_mid_burst();
+    "backpressure": test_backpressure();
+    "line_rate": test_line_rate();
+    "commit_decisive": test_commit_decisive();
+    "commit_random": test_commit_random();
+    "reset_traffic": test_reset_traffic();
+    "reset_after": test_reset_after();
+    "latency": test_latency();
+    default: fail($sformatf("no test named %s", name));
+  endcase
+endtask
+
+// Groups whose decisive byte came on one line only
+function automatic void cover_lines();
+  bit on_line[seq_t][2];
+  foreach (frames_done[i]) if (frames_done[i].good()) on_line[frames_done[i].seq][frames_done[i].line] = 1;
+  foreach (bursts[b]) begin
+    seq_t seq;
+    if (bursts[b].flush || bursts[b].abort) continue;
+    seq = bursts[b].beat[0].rec.seq;
+    if (on_line.exists(seq)) begin
+      cover_hit("order_from_line_a_only", on_line[seq][0] && !on_line[seq][1]);
+      cover_hit("order_from_line_b_only", !on_line[seq][0] && on_line[seq][1]);
+    end
+  end
+endfunction
+
+// A packet whose first burst was aborted and which later went out good
+function automatic void cover_replay();
+  bit aborted[seq_t];
+  foreach (bursts[b]) begin
+    if (bursts[b].flush) continue;
+    if (bursts[b].abort) aborted[bursts[b].beat[0].rec.seq] = 1;
+    else cover_hit("resent_after_abort", aborted.exists(bursts[b].beat[0].rec.seq));
+  end
+endfunction
+
+function automatic void check_latency_target();
+  int unsigned worst = 0;
+  foreach (latency_first[i]) if (latency_first[i] > worst) worst = latency_first[i];
+  if (latency_first.size() == 0) fail("no latency sample was taken");
+  else if (worst > LATENCY_TARGET)
+    fail($sformatf("latency target missed: first group %0d cycles after the decisive byte, target %0d",
+                   worst, LATENCY_TARGET));
+endfunction
+
+task automatic read_counter(input stat_e which, output longint unsigned value);
+  apb_read64(REG_STAT_BASE + 8 * which, value);
+endtask
+
+task automatic test_main_path();
+  bring_up("main_path");
+  start_traffic();
+  finish_case();
+  cover_bursts();
+  expect_cover("burst_good");
+  expect_cover("action_2");
+endtask
+
+task automatic test_tie_fcs();
+  bring_up("tie_fcs");
+  start_traffic();
+  finish_case();
+  cover_replay();
+  expect_cover("burst_aborted");
+  expect_cover("resent_after_abort");
+endtask
+
+task automatic test_skew_loss();
+  bring_up("skew_loss");
+  start_traffic();
+  finish_case();
+  cover_lines();
+  expect_cover("order_from_line_a_only");
+  expect_cover("order_from_line_b_only");
+endtask
+
+task automatic test_loss_both();
+  longint unsigned expired;
+  bring_up("loss_both");
+  start_traffic();
+  finish_case();
+  read_counter(ST_GAP_EXPIRED, expired);
+  cover_hit("gap_expired", expired != 0);
+  expect_cover("gap_expired");
+endtask
+
+task automatic test_multi_trigger();
+  bring_up("multi_trigger");
+  start_traffic();
+  finish_case();
+  cover_bursts();
+  expect_cover("burst_multi_group");
+  expect_cover("message_several_groups");
+  check_latency_target();
+endtask
+
+task automatic test_fcs_after_start();
+  bring_up("fcs_after_start");
+  start_traffic();
+  finish_case();
+  foreach (bursts[b]) begin
+    if (bursts[b].flush || !bursts[b].abort) continue;
+    cover_hit("abort_after_groups", bursts[b].beat.size() >= 4);
+    cover_hit("abort_long_after_start", bursts[b].last_cycle - bursts[b].first_cycle > 100);
+  end
+  expect_cover("abort_after_groups");
+  expect_cover("abort_long_after_start");
+endtask
+
+task automatic test_stale_leg();
+  bring_up("stale_leg");
+  start_traffic();
+  finish_case();
+  cover_bursts();
+  expect_cover("burst_good");
+endtask
+
+task automatic test_four_pairs_limit();
+  longint unsigned rejects;
+  bring_up("four_pairs_limit");
+  start_traffic();
+  finish_case();
+  read_counter(ST_REJ_POSITION, rejects);
+  cover_hit("position_reject", rejects != 0);
+  cover_bursts();
+  expect_cover("position_reject");
+  expect_cover("message_several_groups");
+endtask
+
+task automatic test_reports();
+  bring_up("reports");
+  // entry then exit, round by round
+  u_session.policy_queue = '{u_session.POL_REJECT_B, u_session.POL_FILL,
+                             u_session.POL_PARTIAL, u_session.POL_FILL_B_FIRST,
+                             u_session.POL_PARTIAL_SHORT, u_session.POL_PARTIAL,
+                             u_session.POL_REJECT_A_B_FIRST, u_session.POL_FILL,
+                             u_session.POL_FILL_B_FIRST, u_session.POL_REJECT_B,
+                             u_session.POL_FILL, u_session.POL_FILL};
+  start_traffic();
+  finish_case();
+  cover_hit("policies_used", u_session.policy_queue.size() <= 4);
+  expect_cover("policies_used");
+  cover_bursts();
+  expect_cover("action_2");
+endtask
+
+task automatic test_kill_mid_burst();
+  bring_up("kill_mid_burst");
+  start_traffic();
+
+  // groups queue behind a stalled port, then kill
+  wait (u_session.current != null);
+  u_session.ready_mode = 2;
+  u_session.ready_value = 0;
+  wait_cycles(60);
+  cover_hit("kill_with_groups_queued", ord_valid);
+  kill_set();
+  wait_cycles(20);
+  u_session.ready_mode = 0;
+  wait_cycles(400);
+  kill_clear();
+
+  // second burst: kill while the port runs, in the middle of a group
+  wait (u_session.current != null && u_session.current.beat.size() >= 3);
+  kill_set();
+  wait_cycles(400);
+  kill_clear();
+  finish_case();
+  cover_bursts();
+  expect_cover("kill_with_groups_queued");
+  expect_cover("burst_kill_abort", 2);
+endtask
+
+task automatic test_backpressure();
+  bring_up("backpressure");
+  u_session.ready_mode = 1;
+  u_session.ready_low_permille = 600;
+  start_traffic();
+  finish_case();
+  cover_bursts();
+  expect_cover("burst_multi_group");
+endtask
+
+// No drop at line rate: these counters must stay zero whatever the model says
+task automatic check_no_drop();
+  stat_e which[] = '{ST_PKT_BUSY_DROP, ST_FANOUT_DROP, ST_EST_STALL, ST_REJ_RISK_QUEUE,
+                     ST_REJ_BUILD_QUEUE, ST_GAP_OPENED, ST_A_BAD_FRAMES, ST_B_BAD_FRAMES};
+  longint unsigned value;
+  foreach (which[i]) begin
+    read_counter(which[i], value);
+    if (value != 0) fail($sformatf("line rate: %s counts %0d", which[i], value));
+  end
+  read_counter(ST_PKT_FORWARDED, value);
+  if (value != stim.frame[0].size())
+    fail($sformatf("line rate: %0d packets forwarded of %0d", value, stim.frame[0].size()));
+endtask
+
+task automatic test_line_rate();
+  bring_up("line_rate");
+  start_traffic();
+  finish_case();
+  check_no_drop();
+endtask
+
+// Commit written so that it completes on a trigger's decisive cycle, at
+// offsets around it
+task automatic test_commit_decisive();
+  int offsets[] = '{-8, -4, -2, -1, 0, 1, 2, 4};
+  int round_index = 0;
+  bring_up("commit_decisive");
+  start_traffic();
+  foreach (stim.frame[0][f]) begin
+    tb_frame frame = stim.frame[0][f];
+    if (frame.mark_idx.size() != 1 || frame.count < 20) continue;
+    begin
+      int unsigned mark_word = frame.mark_offset[0] / 4;
+      int unsigned first_word = (frame.mark_offset[0] - ASK_PX_LAST) / 4;
+      int pair = -1;
+      tb_pair_cfg cfg;
+      cycle_t target;
+      wait (frame.word_cycle.size() == frame.word.size());
+      for (int p = 0; p < stim.pair.size(); p++) begin
+        if (stim.inst_id[stim.pair[p].slot_a] == frame.le32_at(frame.mark_offset[0] - ASK_PX_LAST + 4))
+          pair = p;
+      end
+      target = frame.word_cycle[mark_word] + offsets[round_index % offsets.size()];
+      round_index++;
+      if (pair < 0) begin
+        fail("commit_decisive: trigger instrument is in no pair");
+        continue;
+      end
+      cfg = stim.pair[pair];
+      cfg.qty_a = 10 + next_epoch;
+      write_pair_field(cfg, PAIR_SIZE, cfg.qty_a);
+      if (now + 3 > target) continue;
+      while (now + 3 < target) @(posedge clk);
+      commit(0);
+      cover_hit("commit_on_decisive", commits[commits.size()-1].write_cycle >= frame.word_cycle[first_word] &&
+                                  commits[commits.size()-1].write_cycle <= frame.word_cycle[mark_word]);
+      finish_commit();
+    end
+  end
+  finish_case();
+  expect_cover("commit_on_decisive");
+endtask
+
+// Random commits under line-rate traffic; the count fits the run time
+task automatic test_commit_random();
+  int unsigned count = 0;
+  bring_up("commit_random");
+  start_traffic();
+  while (!(u_feed_a.idle() && u_feed_b.idle())) begin
+    int unsigned pick = $urandom_range(stim.pair.size() - 1);
+    tb_pair_cfg cfg = stim.pair[pick];
+    cfg.qty_a = $urandom_range(40, 1);
+    write_pair_field(cfg, PAIR_SIZE, cfg.qty_a);
+    if ($urandom_range(3) == 0) begin
+      cfg.theta_in = $urandom_range(96, 40);
+      write_pair_field(cfg, PAIR_THETA, {8'(cfg.theta_out), 8'(cfg.theta_in)});
+    end
+    commit();
+    count++;
+  end
+  $display("COMMITS %0d", count);
+  cover_hit("commits_under_traffic", count >= 100);
+  finish_case();
+  expect_cover("commits_under_traffic");
+endtask
+
+// Reset in the middle of traffic, then bring the block up again and go on
+task automatic test_reset_traffic();
+  bring_up("reset_traffic");
+  start_traffic();
+  wait (u_session.bursts_seen >= 3);
+  wait (u_feed_a.playing != null && u_feed_b.playing != null);
+  wait_cycles($urandom_range(40, 5));
+  reset_dut(600);
+  wait_init();
+  configure();
+  commit();
+  reload_positions();
+  kill_clear();
+  finish_case();
+  cover_hit("bursts_after_reset", u_session.bursts_seen > 4);
+  expect_cover("bursts_after_reset");
+endtask
+
+// Every port gets an access in the first cycle after reset ends
+task automatic test_reset_after();
+  logic [APB_DW-1:0] data;
+  bit err;
+  cycle_t release_at;
+  bring_up("reset_after");
+  reset_epoch++;
+  rst_n <= 1'b0;
+  @(posedge clk);
+  reset_start_cycle = now + 1;
+  release_at = now + 200;
+  u_feed_a.load(stim.frame[0], release_at);
+  u_feed_b.load(stim.frame[1], release_at);
+  while (now + 1 < release_at) @(posedge clk);
+  u_session.inject(32'h0000_0005, 0, 3, 1, 0);
+  u_session.ready_mode = 2;
+  @(posedge clk);
+  rst_n <= 1'b1;
+  reset_end_cycle = now;
+  model.reset(now + 1);
+  u_session.block_reset();
+  fork
+    u_apb.read(REG_ID, data, err);
+    repeat (16) begin
+      u_session.ready_value = ~u_session.ready_value;
+      @(posedge clk);
+    end
+  join
+  u_session.ready_mode = 0;
+  if (err || data != ID_VALUE) fail($sformatf("ID read in the first cycle after reset: 0x%08x err %0d", data, err));
+  cover_hit("apb_first_cycle", u_apb.last_done > reset_end_cycle);
+  cover_hit("frame_first_cycle", stim.frame[0][0].start_cycle == reset_end_cycle + 1 &&
+                             stim.frame[1][0].start_cycle == reset_end_cycle + 1);
+  wait_init();
+  configure();
+  commit();
+  reload_positions();
+  kill_clear();
+  finish_case();
+  expect_cover("apb_first_cycle");
+  expect_cover("frame_first_cycle");
+endtask
+
+task automatic test_latency();
+  bring_up("latency");
+  start_traffic();
+  finish_case();
+  check_latency_target();
+endtask

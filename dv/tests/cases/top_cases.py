@@ -1,0 +1,513 @@
+#!/usr/bin/env python3
+"""Feed captures and scenario settings for the top-level tests."""
+
+import argparse
+import os
+import sys
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+import ut_feed as uf  # noqa: E402
+
+BBO_PER_MAX_FRAME = (uf.MAX_PAYLOAD_BYTES - uf.PKT_HDR_BYTES) // 32
+
+
+class Case(uf.Scenario):
+    """Scenario with a running cycle cursor and quote state."""
+
+    def __init__(self, name, seed):
+        super().__init__(name, seed)
+        self.t = 200
+        self.quotes = uf.Quotes(self.rng)
+        self.layout = 0
+
+    def emit(self, msgs, a=None, b=None, skew=0, idle=40, pace=uf.PACE_FULL, seq=None,
+             **common):
+        """Send one packet on the lines given (a, b are per-line overrides or
+        False to leave that line out) and move the cursor past it."""
+        pkt = self.packet(msgs, seq)
+        a = {} if a is None else a
+        b = {} if b is None else b
+        words = self.frame_words(pkt, common.get("vlan", False), common.get("ip_opt_words", 0))
+        for line, extra in ((0, a), (1, b)):
+            if extra is False:
+                continue
+            kw = dict(common)
+            kw.update(extra)
+            self.send(line, pkt, self.t + (skew if line == 1 else 0), pace=pace, **kw)
+        if pace == uf.PACE_LINE_RATE:
+            self.t += (words + uf.IFG_WORDS_LR) * 3600 // 3125 + 2
+        else:
+            self.t += words * 1000 // (1000 - pace) + idle
+        return pkt
+
+    def next_layout(self):
+        """Cycle through VLAN and IP option layouts."""
+        layouts = [(False, 0), (True, 0), (False, 1), (True, 3), (False, 10)]
+        vlan, opts = layouts[self.layout % len(layouts)]
+        self.layout += 1
+        return dict(vlan=vlan, ip_opt_words=opts)
+
+    def open_all(self, ids, **kw):
+        msgs = [uf.status(i, uf.STATE_OPEN) for i in ids]
+        while msgs:
+            self.emit(msgs[:40], **kw)
+            msgs = msgs[40:]
+
+    def warm(self, ids, rounds, per_frame=8, **kw):
+        msgs = []
+        for _ in range(rounds):
+            for inst in ids:
+                msgs.append(self.quotes.noisy(inst))
+        while msgs:
+            self.emit(msgs[:per_frame], **dict(self.next_layout(), **kw))
+            msgs = msgs[per_frame:]
+
+
+uf.IFG_WORDS_LR = 5
+
+
+def pairs_on(case, slot_x, slots_y, first_pair, **kw):
+    for lane, slot_y in enumerate(slots_y):
+        case.add_pair(first_pair + lane, slot_x, slot_y, **kw)
+
+
+def make_ids(case, count, limit=100000):
+    return [case.add_inst(slot, limit=limit) for slot in range(count)]
+
+
+def set_mids(case, ids, base=10000, step=100):
+    for index, inst in enumerate(ids):
+        case.quotes.set(inst, base + step * index)
+
+
+def filler(case, count):
+    kinds = [lambda: uf.heartbeat(),
+             lambda: uf.trade(0x7000_0001, 5, 9999, case.rng.randrange(1 << 40)),
+             lambda: uf.status(0x7000_0002, uf.STATE_OPEN)]
+    return [kinds[case.rng.randrange(len(kinds))]() for _ in range(count)]
+
+
+# ---------------------------------------------------------------------------
+# Cases
+# ---------------------------------------------------------------------------
+
+def case_main_path():
+    c = Case("main_path", 101)
+    ids = make_ids(c, 6)
+    set_mids(c, ids)
+    pairs_on(c, 0, [1, 2], 0)
+    c.add_pair(2, 3, 4, beta=-4096)
+    c.add_pair(3, 5, 0, beta=6144, k=6)
+    c.open_all(ids, skew=20)
+    c.warm(ids, 12, skew=20, pace=100)
+    for round_index in range(6):
+        inst = ids[[0, 3, 5][round_index % 3]]
+        move = 60 if round_index % 2 == 0 else -60
+        msgs = filler(c, 2) + [c.quotes.bbo(inst, move)] + filler(c, 1)
+        c.emit(msgs, skew=20, pace=100, **c.next_layout())
+        # frames outside the filter or on another port must be dropped
+        other = c.packet([c.quotes.bbo(ids[1], 500)], seq=1_000_000 + round_index)
+        c.send(round_index % 2, other, c.t, group=uf.GROUP_OUTSIDE)
+        c.t += 60
+        other = c.packet([c.quotes.bbo(ids[2], 500)], seq=2_000_000 + round_index)
+        c.send(1 - round_index % 2, other, c.t, udp_port=uf.UDP_PORT + 1)
+        c.t += 300
+        c.warm(ids, 3, skew=20, pace=100)
+        c.emit([c.quotes.bbo(inst, -move)] + filler(c, 3), skew=20, pace=100)
+        c.t += 300
+        c.warm(ids, 6, skew=20, pace=100)
+    return c
+
+
+def case_tie_fcs():
+    c = Case("tie_fcs", 102)
+    ids = make_ids(c, 4)
+    set_mids(c, ids)
+    pairs_on(c, 0, [1, 2, 3], 0)
+    c.open_all(ids)
+    c.warm(ids, 12)
+    for round_index in range(3):
+        msgs = filler(c, 1) + [c.quotes.bbo(ids[0], 60 if round_index % 2 == 0 else -60)]
+        msgs += [c.quotes.noisy(ids[3]) for _ in range(20)]
+        c.emit(msgs, a=dict(corrupt="fcs"), b={}, skew=0)
+        c.t += 400
+        c.emit([c.quotes.bbo(ids[0], -60 if round_index % 2 == 0 else 60)])
+        c.t += 400
+        c.warm(ids, 6)
+    c.notes.append("line A's copy of every trigger packet fails FCS; B's copy arrives in the same cycle")
+    return c
+
+
+def case_skew_loss():
+    c = Case("skew_loss", 103)
+    c.settings["gap_window"] = 3000
+    ids = make_ids(c, 4)
+    set_mids(c, ids)
+    pairs_on(c, 0, [1, 2], 0)
+    c.open_all(ids, skew=150)
+    c.warm(ids, 12, skew=150, pace=50)
+    # a trigger lost on A, then one lost on B
+    c.emit([c.quotes.bbo(ids[0], 60)] + filler(c, 4), a=False, skew=150, pace=50)
+    c.warm(ids, 2, skew=150, pace=50)
+    c.t += 400
+    c.emit([c.quotes.bbo(ids[0], -60)] + filler(c, 4), b=False, skew=150, pace=50)
+    c.warm(ids, 4, skew=150, pace=50)
+    c.t += 400
+    c.emit([c.quotes.bbo(ids[0], -60)] + filler(c, 2), a=False, skew=150, pace=50)
+    c.warm(ids, 2, skew=150, pace=50)
+    c.t += 400
+    c.emit([c.quotes.bbo(ids[0], 60)] + filler(c, 2), b=False, skew=150, pace=50)
+    c.warm(ids, 6, skew=150, pace=50)
+    return c
+
+
+def case_loss_both():
+    c = Case("loss_both", 104)
+    c.settings["gap_window"] = 600
+    ids = make_ids(c, 4)
+    set_mids(c, ids)
+    pairs_on(c, 0, [1, 2], 0)
+    c.open_all(ids, skew=30)
+    c.warm(ids, 12, skew=30)
+    # packet lost on both lines, then a trigger that must wait for fresh quotes
+    c.emit([c.quotes.bbo(ids[0], 60)], a=False, b=False)
+    c.emit([c.quotes.bbo(ids[0], 0)] + filler(c, 2), skew=30)
+    c.t += 1500
+    c.emit([c.quotes.bbo(ids[0], -60)], skew=30)
+    c.warm(ids, 12, skew=30)
+    c.emit([c.quotes.bbo(ids[0], 60)], skew=30)
+    c.t += 400
+    c.emit([c.quotes.bbo(ids[0], -60)], skew=30)
+    c.warm(ids, 4, skew=30)
+    # window expiry with reordering: a later packet arrives first on both lines
+    first = c.packet([c.quotes.bbo(ids[1], 0)])
+    second = c.packet([c.quotes.bbo(ids[2], 0)])
+    c.send(0, second, c.t)
+    c.send(1, second, c.t + 10)
+    c.t += 300
+    c.send(0, first, c.t)
+    c.send(1, first, c.t + 10)
+    c.t += 1500
+    c.warm(ids, 6, skew=30)
+    return c
+
+
+def case_multi_trigger():
+    c = Case("multi_trigger", 105)
+    ids = make_ids(c, 12)
+    set_mids(c, ids)
+    for index in range(4):
+        c.add_pair(index, 2 * index, 2 * index + 1)
+    pairs_on(c, 8, [9, 10, 11, 1], 4)
+    c.open_all(ids)
+    c.warm(ids, 12)
+    for round_index in range(2):
+        move = 60 if round_index == 0 else -60
+        msgs = []
+        for index in range(BBO_PER_MAX_FRAME):
+            if index in (3, 14, 25, 36):
+                msgs.append(c.quotes.bbo(ids[2 * ((index - 3) // 11)], move))
+            elif index == 40:
+                msgs.append(c.quotes.bbo(ids[8], move))
+            else:
+                msgs.append(c.quotes.noisy(ids[1 + 2 * (index % 4)]))
+        msgs.append(uf.status(ids[0], uf.STATE_OPEN))
+        c.emit(msgs)
+        c.t += 600
+        c.emit([c.quotes.bbo(ids[i], -move) for i in (0, 2, 4, 6, 8)])
+        c.t += 600
+        c.warm(ids, 10)
+    return c
+
+
+def case_fcs_after_start():
+    c = Case("fcs_after_start", 106)
+    ids = make_ids(c, 8)
+    set_mids(c, ids)
+    for index in range(4):
+        c.add_pair(index, 2 * index, 2 * index + 1)
+    c.open_all(ids, skew=400)
+    c.warm(ids, 12, skew=400)
+    msgs = [c.quotes.bbo(ids[2 * i], 60) for i in range(4)]
+    msgs += [c.quotes.noisy(ids[1]) for _ in range(30)]
+    # A's copy fails FCS long after the groups started; B's good copy comes later
+    c.emit(msgs, a=dict(corrupt="fcs"), skew=400)
+    c.t += 800
+    c.emit([c.quotes.bbo(ids[2 * i], -60) for i in range(4)], skew=400)
+    c.t += 600
+    c.warm(ids, 10, skew=400)
+    # MAC error on A and a corrupt payload on B: the packet is lost for good
+    msgs = [c.quotes.bbo(ids[2 * i], 60) for i in range(4)] + filler(c, 20)
+    c.emit(msgs, a=dict(err=1), b=dict(corrupt="payload"), skew=400)
+    c.t += 3000
+    c.warm(ids, 10, skew=400)
+    c.settings["gap_window"] = 1500
+    return c
+
+
+def case_stale_leg():
+    c = Case("stale_leg", 107)
+    ids = make_ids(c, 4)
+    set_mids(c, ids)
+    pairs_on(c, 0, [1, 2, 3], 0)
+    c.open_all(ids)
+    c.warm(ids, 12)
+    # leg b of pair 0 loses a side, pair 1's crosses; pair 2 stays fresh
+    q1 = c.quotes.mid[ids[1]]
+    q2 = c.quotes.mid[ids[2]]
+    c.emit([uf.bbo(ids[1], 0, 100, q1 - 1, q1 + 1), uf.bbo(ids[2], 100, 100, q2 + 3, q2 - 3)])
+    c.emit([c.quotes.bbo(ids[0], 60)] + filler(c, 2))
+    c.t += 400
+    c.emit([c.quotes.bbo(ids[0], -60)])
+    c.t += 400
+    c.warm([ids[0], ids[3]], 6)
+    # fresh quotes bring both pairs back
+    c.warm(ids, 12)
+    c.emit([c.quotes.bbo(ids[0], -60)])
+    c.t += 400
+    c.emit([c.quotes.bbo(ids[0], 60)])
+    c.t += 400
+    return c
+
+
+def case_four_pairs_limit():
+    c = Case("four_pairs_limit", 108)
+    ids = make_ids(c, 5)
+    c.insts[0] = (0, ids[0], 25)
+    set_mids(c, ids)
+    pairs_on(c, 0, [1, 2, 3, 4], 0, qty_a=10)
+    c.open_all(ids)
+    c.warm(ids, 12)
+    for move in (60, -60, -60, 60):
+        c.emit([c.quotes.bbo(ids[0], move)] + filler(c, 2))
+        c.t += 500
+        c.warm(ids, 8)
+    return c
+
+
+def case_reports():
+    c = Case("reports", 109)
+    c.settings["kill_on_legged"] = 0
+    ids = make_ids(c, 2)
+    set_mids(c, ids)
+    c.add_pair(0, 0, 1, qty_a=12, hedge_tol=4)
+    c.open_all(ids)
+    c.warm(ids, 12)
+    for round_index in range(6):
+        move = 60 if round_index % 2 == 0 else -60
+        c.emit([c.quotes.bbo(ids[0], move)])
+        c.t += 500
+        c.warm(ids, 2)
+        c.emit([c.quotes.bbo(ids[0], -move)])
+        c.t += 500
+        c.warm(ids, 14)
+    return c
+
+
+def case_kill_mid_burst():
+    c = Case("kill_mid_burst", 110)
+    ids = make_ids(c, 10)
+    set_mids(c, ids)
+    for index in range(5):
+        c.add_pair(index, 2 * index, 2 * index + 1)
+    c.open_all(ids)
+    c.warm(ids, 12)
+    msgs = [c.quotes.bbo(ids[2 * i], 60) for i in range(5)] + filler(c, 40)
+    c.emit(msgs)
+    c.t += 2500
+    c.emit([c.quotes.bbo(ids[2 * i], -60) for i in range(5)])
+    c.warm(ids, 12)
+    msgs = [c.quotes.bbo(ids[2 * i], -60) for i in range(5)] + filler(c, 40)
+    c.emit(msgs)
+    c.t += 600
+    c.warm(ids, 4)
+    return c
+
+
+def case_backpressure():
+    c = Case("backpressure", 111)
+    ids = make_ids(c, 8)
+    set_mids(c, ids)
+    for index in range(4):
+        c.add_pair(index, 2 * index, 2 * index + 1)
+    pairs_on(c, 0, [3, 5, 7], 4)
+    c.open_all(ids, skew=10)
+    c.warm(ids, 12, skew=10)
+    for round_index in range(6):
+        move = 60 if round_index % 2 == 0 else -60
+        c.emit([c.quotes.bbo(ids[2 * i], move) for i in range(4)] + filler(c, 6), skew=10)
+        c.t += 300
+        c.warm(ids, 6, skew=10)
+    return c
+
+
+def line_rate_setup(c, count_inst):
+    ids = make_ids(c, count_inst)
+    set_mids(c, ids, step=10)
+    pair = 0
+    # instrument i is leg a of pairs 2i and 2i+1 and leg b of two more
+    for index in range(count_inst):
+        for offset in (1, 2):
+            c.add_pair(pair, index, (index + offset) % count_inst, theta_in=64, warm_len=16,
+                       lanes=(len([f for f in c.fanout if f[0] == index]),
+                              len([f for f in c.fanout if f[0] == (index + offset) % count_inst])))
+            pair += 1
+    return ids
+
+
+def line_rate_frames(c, ids, frames, skew=24):
+    for frame_index in range(frames):
+        msgs = []
+        for index in range(BBO_PER_MAX_FRAME):
+            inst = ids[c.rng.randrange(len(ids))]
+            move = 0
+            if c.rng.randrange(200) == 0:
+                move = c.rng.choice([-40, 40])
+            msgs.append(c.quotes.bbo(inst, move) if move else c.quotes.noisy(inst))
+        msgs.append(uf.status(ids[frame_index % len(ids)], uf.STATE_OPEN))
+        c.emit(msgs, skew=skew, pace=uf.PACE_LINE_RATE)
+
+
+def case_line_rate():
+    c = Case("line_rate", 112)
+    ids = line_rate_setup(c, 128)
+    c.open_all(ids, skew=24)
+    line_rate_frames(c, ids, 24)
+    return c
+
+
+def case_commit_decisive():
+    c = Case("commit_decisive", 113)
+    ids = make_ids(c, 8)
+    set_mids(c, ids)
+    for index in range(4):
+        c.add_pair(index, 2 * index, 2 * index + 1)
+    c.open_all(ids)
+    c.warm(ids, 12)
+    for round_index in range(8):
+        move = 60 if round_index % 2 == 0 else -60
+        pair = round_index % 4
+        msgs = filler(c, 10) + [c.quotes.bbo(ids[2 * pair], move)] + filler(c, 10)
+        c.emit(msgs)
+        c.t += 500
+        c.emit([c.quotes.bbo(ids[2 * pair], -move)])
+        c.t += 500
+        c.warm(ids, 6)
+    c.notes.append("the test times a COMMIT write onto each trigger's ask price")
+    return c
+
+
+def case_commit_random():
+    c = Case("commit_random", 114)
+    ids = line_rate_setup(c, 32)
+    c.open_all(ids)
+    line_rate_frames(c, ids, 40, skew=0)
+    return c
+
+
+def case_reset_traffic():
+    c = Case("reset_traffic", 115)
+    ids = make_ids(c, 4)
+    set_mids(c, ids)
+    pairs_on(c, 0, [1, 2, 3], 0)
+    c.open_all(ids, skew=12)
+    c.warm(ids, 12, skew=12, pace=80)
+    for round_index in range(4):
+        move = 60 if round_index % 2 == 0 else -60
+        c.emit([c.quotes.bbo(ids[0], move)] + filler(c, 30), skew=12, pace=80)
+        c.warm(ids, 8, skew=12, pace=80)
+    return c
+
+
+def case_reset_after():
+    """Traffic that starts in the first cycle after reset ends, on both lines."""
+    c = Case("reset_after", 116)
+    ids = make_ids(c, 4)
+    set_mids(c, ids)
+    pairs_on(c, 0, [1, 2, 3], 0)
+    c.t = 0
+    c.emit([c.quotes.bbo(ids[0], 0)] + filler(c, 4), idle=0)
+    c.t = 6000
+    c.open_all(ids, skew=12)
+    c.warm(ids, 14, skew=12)
+    for round_index in range(4):
+        move = 60 if round_index % 2 == 0 else -60
+        c.emit([c.quotes.bbo(ids[0], move)] + filler(c, 3), skew=12)
+        c.t += 300
+        c.warm(ids, 8, skew=12)
+    for frame in c.frames[:2]:
+        frame.ifg = 0
+    return c
+
+
+def case_latency():
+    c = Case("latency", 117)
+    ids = make_ids(c, 6)
+    set_mids(c, ids)
+    # instrument 0 is in four pairs, one lane each; the other legs decide
+    # which pair may enter, by their trading state
+    pairs_on(c, 0, [1, 2, 3, 4], 0)
+    c.open_all(ids)
+    c.warm(ids[:5], 12)
+    layouts = [(False, 0), (True, 0), (False, 1), (True, 10)]
+    sample = 0
+    for vlan, opts in layouts:
+        for lane in range(4):
+            for position in ("first", "middle", "last"):
+                states = [uf.status(ids[1 + j], uf.STATE_OPEN if j == lane else uf.STATE_HALTED)
+                          for j in range(4)]
+                c.emit(states)
+                move = 60 if sample % 2 == 0 else -60
+                sample += 1
+                trigger = c.quotes.bbo(ids[0], move)
+                if position == "first":
+                    msgs = [trigger] + filler(c, 3)
+                elif position == "middle":
+                    msgs = [c.quotes.noisy(ids[5]) for _ in range(20)] + [trigger]
+                    msgs += [c.quotes.noisy(ids[5]) for _ in range(20)]
+                else:
+                    msgs = [c.quotes.noisy(ids[5]) for _ in range(BBO_PER_MAX_FRAME - 1)]
+                    msgs += [trigger]
+                c.emit(msgs, vlan=vlan, ip_opt_words=opts)
+                c.t += 300
+                c.emit([c.quotes.bbo(ids[0], -move)], vlan=vlan, ip_opt_words=opts)
+                c.t += 300
+                c.warm(ids[:5], 8)
+    return c
+
+
+CASES = {
+    "main_path": case_main_path,
+    "tie_fcs": case_tie_fcs,
+    "skew_loss": case_skew_loss,
+    "loss_both": case_loss_both,
+    "multi_trigger": case_multi_trigger,
+    "fcs_after_start": case_fcs_after_start,
+    "stale_leg": case_stale_leg,
+    "four_pairs_limit": case_four_pairs_limit,
+    "reports": case_reports,
+    "kill_mid_burst": case_kill_mid_burst,
+    "backpressure": case_backpressure,
+    "line_rate": case_line_rate,
+    "commit_decisive": case_commit_decisive,
+    "commit_random": case_commit_random,
+    "reset_traffic": case_reset_traffic,
+    "reset_after": case_reset_after,
+    "latency": case_latency,
+}
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--out", required=True)
+    parser.add_argument("cases", nargs="*")
+    args = parser.parse_args()
+    os.makedirs(args.out, exist_ok=True)
+    for name in args.cases or sorted(CASES):
+        case = CASES[name]()
+        case.write(os.path.join(args.out, name + ".stim"))
+
+
+if __name__ == "__main__":
+    main()
