@@ -1,0 +1,840 @@
+// Feed arbiter unit testbench, driven with parser records
+`timescale 1ns / 1ps
+module tb_arbiter;
+  import ut_pkg::*;
+  import arbiter_model_pkg::*;
+
+  localparam longint WATCHDOG_CYCLES = 400_000;
+  localparam longint COMMIT_WAIT_MAX = 1_200;
+  localparam int unsigned LOSS_MARGIN = 3;
+
+  // Clock, reset and DUT
+  logic clk;
+  logic rst_n;
+
+  logic [1:0] hdr_valid;
+  pkt_hdr_t [1:0] hdr;
+  logic [1:0] field_valid;
+  line_field_t [1:0] field;
+  logic [1:0] vrd_valid;
+  line_verdict_t [1:0] vrd;
+  logic [23:0] gap_window;
+  logic commit_req;
+  epoch_t commit_epoch;
+  logic commit_ack;
+  logic tok_valid;
+  msg_tok_t tok;
+  logic lost_valid;
+  seq_t lost_count;
+  logic [7:0] stat;
+
+  ut_feed_arbiter u_dut (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_hdr_valid   (hdr_valid),
+      .i_hdr         (hdr),
+      .i_field_valid (field_valid),
+      .i_field       (field),
+      .i_vrd_valid   (vrd_valid),
+      .i_vrd         (vrd),
+      .i_gap_window  (gap_window),
+      .i_commit_req  (commit_req),
+      .i_commit_epoch(commit_epoch),
+      .o_commit_ack  (commit_ack),
+      .o_tok_valid   (tok_valid),
+      .o_tok         (tok),
+      .o_lost_valid  (lost_valid),
+      .o_lost_count  (lost_count),
+      .o_stat        (stat)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  // Stimulus schedule, one event per line and cycle
+  typedef enum {
+    EV_HDR,
+    EV_FIELD,
+    EV_VRD
+  } ev_kind_e;
+
+  typedef struct {
+    ev_kind_e kind;
+    pkt_hdr_t hdr;
+    line_field_t fld;
+    line_verdict_t vrd;
+  } ev_t;
+
+  ev_t sched[2][longint];
+  longint cycle;
+  longint line_free[2];
+  line_frame_id_t line_fid[2];
+  int unsigned gap_pct;
+  int unsigned ifg_min;
+  packet_book book;
+  ledger led;
+
+  // Test bookkeeping
+  int unsigned tests_passed;
+  int unsigned tests_failed;
+  int unsigned errors;
+  string test_name;
+
+  function automatic void fail(string msg);
+    errors++;
+    if (errors <= 10) $display("[%0d] %s: %s", cycle, test_name, msg);
+  endfunction
+
+  // Schedule one frame; the line starts it no earlier than its previous frame allows
+  function automatic longint add_frame(int line, longint earliest, seq_t real_seq, seq_t hdr_seq,
+                                       verdict_e verdict);
+    longint t;
+    line_field_t words[$];
+    ev_t e;
+    t = (earliest > line_free[line]) ? earliest : line_free[line];
+    e = '{default: '0, kind: EV_HDR};
+    e.hdr.frame_id = line_fid[line];
+    e.hdr.seq = hdr_seq;
+    e.hdr.count = msg_idx_t'(book.msg_count(real_seq));
+    sched[line][t] = e;
+    led.add(line, hdr_seq, real_seq, verdict, t);
+    t += 2;
+    book.words(real_seq, words);
+    foreach (words[i]) begin
+      if ($urandom_range(99) < gap_pct) t += $urandom_range(3, 1);
+      e = '{default: '0, kind: EV_FIELD};
+      e.fld = words[i];
+      e.fld.frame_id = line_fid[line];
+      sched[line][t] = e;
+      t++;
+    end
+    e = '{default: '0, kind: EV_VRD};
+    e.vrd.frame_id = line_fid[line];
+    e.vrd.verdict = verdict;
+    sched[line][t] = e;
+    line_fid[line]++;
+    line_free[line] = t + ifg_min + $urandom_range(2);
+    return t;
+  endfunction
+
+  // Cycles a line needs for one packet at line rate, for spacing the schedule
+  function automatic longint frame_cycles(seq_t seq);
+    line_field_t words[$];
+    book.words(seq, words);
+    return 24 + words.size() + (words.size() * gap_pct) / 50;
+  endfunction
+
+  // Drive the scheduled events between clock edges
+  always @(negedge clk) begin
+    hdr_valid <= '0;
+    field_valid <= '0;
+    vrd_valid <= '0;
+    hdr <= '0;
+    field <= '0;
+    vrd <= '0;
+    if (rst_n) begin
+      for (int l = 0; l < 2; l++) begin
+        if (sched[l].exists(cycle)) begin
+          case (sched[l][cycle].kind)
+            EV_HDR: begin
+              hdr_valid[l] <= 1'b1;
+              hdr[l] <= sched[l][cycle].hdr;
+            end
+            EV_FIELD: begin
+              field_valid[l] <= 1'b1;
+              field[l] <= sched[l][cycle].fld;
+            end
+            default: begin
+              vrd_valid[l] <= 1'b1;
+              vrd[l] <= sched[l][cycle].vrd;
+            end
+          endcase
+        end
+      end
+    end
+  end
+
+  // Commit requests
+  bit commit_en;
+  bit commit_acked;
+  longint commit_start;
+  int unsigned commits_req;
+  int unsigned commits_seen;
+  longint commit_wait_max;
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      commit_req <= 1'b0;
+    end else if (commit_req && commit_acked) begin
+      commit_req <= 1'b0;
+    end else if (!commit_req && commit_en && ($urandom_range(150) == 0)) begin
+      commit_req   <= 1'b1;
+      commit_epoch <= epoch_t'($urandom);
+      commit_acked <= 1'b0;
+      commit_start <= cycle + 1;
+      commits_req++;
+    end
+  end
+
+  // Output monitor and checker
+  bit in_pkt;
+  bit msg_open;
+  seq_t pkt_seq;
+  msg_idx_t pkt_count;
+  frame_id_t pkt_fid;
+  line_field_t pkt_words[$];
+  frame_id_t next_fid;
+  bit have_good;
+  seq_t last_good;
+  seq_t first_good;
+  longint loss_acc;
+  longint last_loss_cycle;
+  bit good_set[longint unsigned];
+  longint lost_at[longint unsigned];
+  int unsigned n_start;
+  int unsigned n_withdrawn;
+  int unsigned n_loss_tokens;
+  longint loss_total;
+  int unsigned stat_count[8];
+  int live_check_line;
+
+  function automatic void monitor_clear();
+    in_pkt   = 0;
+    msg_open = 0;
+    pkt_words.delete();
+    next_fid  = '0;
+    have_good = 0;
+    loss_acc  = 0;
+    good_set.delete();
+    lost_at.delete();
+    n_start = 0;
+    n_withdrawn = 0;
+    n_loss_tokens = 0;
+    loss_total = 0;
+    foreach (stat_count[i]) stat_count[i] = 0;
+  endfunction
+
+  function automatic void check_good_packet();
+    line_field_t want[$];
+    book.words(pkt_seq, want);
+    if (!led.delivered_good(pkt_seq) && !led.has_bad_copy(pkt_seq, VRD_GOOD))
+      fail($sformatf("packet %0d ended good but no line delivered it good", pkt_seq));
+    if (pkt_count != msg_idx_t'(book.msg_count(pkt_seq)))
+      fail($sformatf("packet %0d start carries count %0d", pkt_seq, pkt_count));
+    if (want.size() != pkt_words.size()) begin
+      fail($sformatf(
+           "packet %0d forwarded %0d words, expected %0d", pkt_seq, pkt_words.size(), want.size()));
+    end else begin
+      foreach (want[i]) begin
+        if (pkt_words[i] != want[i]) begin
+          fail($sformatf("packet %0d word %0d differs", pkt_seq, i));
+          break;
+        end
+      end
+    end
+    if (have_good) begin
+      if (pkt_seq != last_good + 1 + seq_t'(loss_acc))
+        fail($sformatf("packet %0d after %0d with %0d declared lost", pkt_seq, last_good, loss_acc
+             ));
+      for (seq_t s = last_good + 1; s < pkt_seq; s++) lost_at[s] = last_loss_cycle;
+    end else begin
+      if (loss_acc != 0) fail("loss declared before the first packet after reset");
+      first_good = pkt_seq;
+    end
+    if (good_set.exists(pkt_seq)) fail($sformatf("packet %0d forwarded good twice", pkt_seq));
+    good_set[pkt_seq] = 1;
+    have_good = 1;
+    last_good = pkt_seq;
+    loss_acc = 0;
+  endfunction
+
+  function automatic void check_withdrawn_packet(verdict_e v);
+    seq_t real_seq;
+    line_field_t want[$];
+    if (!led.copy_real_seq(pkt_seq, v, real_seq)) begin
+      fail($sformatf("packet %0d withdrawn with verdict %0d that no frame had", pkt_seq, v));
+      return;
+    end
+    book.words(real_seq, want);
+    if (pkt_words.size() > want.size()) fail("withdrawn packet longer than its frame");
+    foreach (pkt_words[i]) begin
+      if (i < want.size() && pkt_words[i] != want[i]) begin
+        fail($sformatf("withdrawn packet %0d word %0d differs", pkt_seq, i));
+        break;
+      end
+    end
+    n_withdrawn++;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      monitor_clear();
+    end else begin
+      for (int i = 0; i < 8; i++) if (stat[i]) stat_count[i]++;
+
+      if (lost_valid && !(tok_valid && tok.kind == TOK_LOSS))
+        fail("lost pulse without a loss token");
+      if (commit_ack && !(tok_valid && tok.kind == TOK_COMMIT)) fail("commit ack without a token");
+
+      // Live forwarding: every event of the checked line leaves one cycle later
+      if (live_check_line >= 0 && sched[live_check_line].exists(cycle - 1)) begin
+        case (sched[live_check_line][cycle-1].kind)
+          EV_HDR:
+          if (!(tok_valid && tok.kind == TOK_FRAME_START &&
+                tok.data == sched[live_check_line][cycle-1].hdr.seq))
+            fail("live header did not start a packet one cycle later");
+          EV_FIELD:
+          if (!(tok_valid && tok.kind == TOK_FIELD &&
+                tok.data[31:0] == sched[live_check_line][cycle-1].fld.data))
+            fail("live field did not leave one cycle later");
+          default:
+          if (!(tok_valid && tok.kind == TOK_FRAME_END))
+            fail("live verdict did not end the packet one cycle later");
+        endcase
+      end
+
+      if (tok_valid) begin
+        case (tok.kind)
+          TOK_FRAME_START: begin
+            if (in_pkt) fail("frame start inside a packet");
+            if (tok.frame_id != next_fid)
+              fail($sformatf("frame ID %0d, expected %0d", tok.frame_id, next_fid));
+            in_pkt = 1;
+            msg_open = 0;
+            pkt_seq = tok.data;
+            pkt_count = tok.msg_idx;
+            pkt_fid = tok.frame_id;
+            pkt_words.delete();
+            next_fid++;
+            n_start++;
+          end
+          TOK_FIELD: begin
+            line_field_t w;
+            if (!in_pkt) fail("field outside a packet");
+            if (tok.frame_id != pkt_fid) fail("field with another frame ID");
+            if (tok.data[63:32] != '0) fail("field with upper data bits set");
+            w = '0;
+            w.msg_idx = tok.msg_idx;
+            w.mtype = tok.mtype;
+            w.field = tok.field;
+            w.last = tok.last;
+            w.data = tok.data[31:0];
+            pkt_words.push_back(w);
+            msg_open = !tok.last;
+          end
+          TOK_FRAME_END: begin
+            if (!in_pkt) fail("frame end outside a packet");
+            if (tok.frame_id != pkt_fid) fail("frame end with another frame ID");
+            if (verdict_e'(tok.data[3:0]) == VRD_GOOD) check_good_packet();
+            else check_withdrawn_packet(verdict_e'(tok.data[3:0]));
+            in_pkt   = 0;
+            msg_open = 0;
+          end
+          TOK_LOSS: begin
+            if (in_pkt) fail("loss inside a packet");
+            if (tok.data == '0) fail("loss of zero packets");
+            if (!(lost_valid && lost_count == tok.data)) fail("loss token without its lost pulse");
+            loss_acc += longint'(tok.data);
+            loss_total += longint'(tok.data);
+            last_loss_cycle = cycle;
+            n_loss_tokens++;
+          end
+          TOK_COMMIT: begin
+            if (msg_open) fail("commit between the words of a message");
+            if (!commit_req || commit_acked) fail("commit token without a request");
+            if (tok.data != 64'(commit_epoch)) fail("commit with the wrong epoch");
+            if (!commit_ack) fail("commit token without its ack");
+            if (cycle - commit_start > commit_wait_max) commit_wait_max = cycle - commit_start;
+            commit_acked <= 1'b1;
+            commits_seen++;
+          end
+          default: fail("unknown token kind");
+        endcase
+      end
+
+      if (commit_req && !commit_acked && (cycle - commit_start > COMMIT_WAIT_MAX))
+        fail("commit waited too long");
+      if (cycle > WATCHDOG_CYCLES)
+        $fatal(1, "watchdog: %s still running at cycle %0d", test_name, cycle);
+    end
+    cycle <= cycle + 1;
+  end
+
+  // Test frame
+  function automatic void clear_stimulus();
+    sched[0].delete();
+    sched[1].delete();
+    led.clear();
+    line_free[0] = cycle + 2;
+    line_free[1] = cycle + 2;
+  endfunction
+
+  task automatic start_test(string name, int unsigned seed, int unsigned window);
+    test_name = name;
+    errors = 0;
+    void'($urandom(seed));
+    book = new();
+    gap_pct = 10;
+    ifg_min = 4;
+    live_check_line = -1;
+    commit_en = 0;
+    gap_window = 24'(window);
+    rst_n <= 1'b0;
+    repeat (3) @(posedge clk);
+    clear_stimulus();
+    line_fid[0] = line_frame_id_t'($urandom);
+    line_fid[1] = line_frame_id_t'($urandom);
+    commits_req = 0;
+    commits_seen = 0;
+    commit_wait_max = 0;
+    rst_n <= 1'b1;
+  endtask
+
+  function automatic longint last_event();
+    longint t;
+    t = cycle;
+    for (int l = 0; l < 2; l++) begin
+      longint k;
+      if (sched[l].last(k) && k > t) t = k;
+    end
+    return t;
+  endfunction
+
+  task automatic run_out(longint drain);
+    longint stop;
+    stop = last_event() + drain;
+    while (cycle < stop) @(posedge clk);
+    commit_en = 0;
+    repeat (COMMIT_WAIT_MAX + 10) begin
+      @(posedge clk);
+      if (!commit_req) break;
+    end
+  endtask
+
+  // Outcome checks. Strict: every sequence delivered good by a line in order is
+  // forwarded and every other one up to the highest is declared lost.
+  task automatic end_test(bit strict);
+    seq_t hi;
+    if (in_pkt) fail("packet still open at the end");
+    if (commit_req) fail("commit request never acknowledged");
+    if (commits_seen != commits_req) fail("commit count differs from requests");
+    if (stat_count[0] != n_start) fail("forwarded count differs from frame starts");
+    if (stat_count[3] != n_withdrawn) fail("withdrawn count differs from withdrawn packets");
+    if (stat_count[4] > n_start) fail("more replays than packets");
+    if (n_loss_tokens > stat_count[7]) fail("more losses than window expiries");
+    hi = led.highest_good();
+    if (!have_good) begin
+      if (led.copies.size() != 0) fail("nothing forwarded");
+    end else begin
+      if (last_good != hi)
+        fail($sformatf("last packet forwarded %0d, highest delivered %0d", last_good, hi));
+      for (seq_t s = first_good; s <= last_good; s++) begin
+        if (good_set.exists(s)) continue;
+        if (!lost_at.exists(s)) fail($sformatf("packet %0d neither forwarded nor lost", s));
+        else if (strict && led.delivered_good(s))
+          fail($sformatf("packet %0d delivered good but declared lost", s));
+        else if (!strict && led.first_good(s) >= 0 && led.first_good(s) + LOSS_MARGIN < lost_at[s])
+          fail($sformatf(
+               "packet %0d arrived good at %0d, declared lost at %0d",
+               s,
+               led.first_good(
+                   s
+               ),
+               lost_at[s]
+               ));
+      end
+    end
+    if (errors == 0) tests_passed++;
+    else tests_failed++;
+    $display("%-28s %s  packets %0d withdrawn %0d lost %0d commits %0d wait %0d", test_name,
+             (errors == 0) ? "pass" : "FAIL", n_start, n_withdrawn, loss_total, commits_seen,
+             commit_wait_max);
+  endtask
+
+  function automatic void expect_count(string what, longint got, longint want);
+    if (got != want) fail($sformatf("%s %0d, expected %0d", what, got, want));
+  endfunction
+
+  // Traffic helpers
+  // Both lines carry the same packets, line B behind line A by skew cycles
+  function automatic longint both_lines(seq_t first, int n, longint start, longint skew_b,
+                                        ref verdict_e bad_a[longint unsigned],
+                                        ref bit lose[2][longint unsigned]);
+    longint t;
+    t = start;
+    for (int i = 0; i < n; i++) begin
+      seq_t s;
+      s = first + seq_t'(i);
+      if (!lose[0].exists(s)) void'(add_frame(0, t, s, s, bad_a.exists(s) ? bad_a[s] : VRD_GOOD));
+      if (!lose[1].exists(s)) void'(add_frame(1, t + skew_b, s, s, VRD_GOOD));
+      t += frame_cycles(s) + $urandom_range(8);
+    end
+    return t;
+  endfunction
+
+  // Bring the arbiter out of resynchronisation with a few clean packets
+  function automatic longint warm_up(seq_t first, int n, longint skew_b);
+    verdict_e none[longint unsigned];
+    bit lose[2][longint unsigned];
+    return both_lines(first, n, cycle + 4, skew_b, none, lose);
+  endfunction
+
+  // Directed tests
+  // After reset the first packet is replayed from the buffer, so the live
+  // check starts once the warm-up packets have left
+  task automatic t_live_latency();
+    longint t;
+    start_test("live_latency", 11, 1000);
+    t = cycle + 4;
+    for (int s = 100; s < 103; s++) t = add_frame(0, t, seq_t'(s), seq_t'(s), VRD_GOOD);
+    while (cycle < t + 100) @(posedge clk);
+    live_check_line = 0;
+    t = cycle + 2;
+    for (int s = 103; s < 140; s++) t = add_frame(0, t, seq_t'(s), seq_t'(s), VRD_GOOD);
+    run_out(50);
+    live_check_line = -1;
+    end_test(1);
+  endtask
+
+  task automatic t_tie_bad_a();
+    verdict_e bad_a[longint unsigned];
+    bit lose[2][longint unsigned];
+    longint t;
+    start_test("tie_bad_fcs_a", 12, 2000);
+    t = warm_up(0, 4, 0);
+    bad_a[6] = VRD_FCS;
+    bad_a[9] = VRD_MAC_ERR;
+    t = both_lines(4, 12, t, 0, bad_a, lose);
+    run_out(300);
+    expect_count("withdrawn", n_withdrawn, 2);
+    expect_count("lost", loss_total, 0);
+    end_test(1);
+  endtask
+
+  task automatic t_skew_loss(string name, int unsigned seed, longint skew_b, seq_t lose_a,
+                             seq_t lose_b);
+    verdict_e bad_a[longint unsigned];
+    bit lose[2][longint unsigned];
+    longint t;
+    start_test(name, seed, 3000);
+    t = warm_up(0, 4, skew_b);
+    lose[0][lose_a] = 1;
+    lose[1][lose_b] = 1;
+    t = both_lines(4, 30, t, skew_b, bad_a, lose);
+    run_out(400);
+    expect_count("lost", loss_total, 0);
+    end_test(1);
+  endtask
+
+  task automatic t_loss_both();
+    verdict_e bad_a[longint unsigned];
+    bit lose[2][longint unsigned];
+    longint t;
+    start_test("loss_both_lines", 14, 200);
+    t = warm_up(0, 4, 15);
+    lose[0][10] = 1;
+    lose[1][10] = 1;
+    lose[0][20] = 1;
+    lose[1][20] = 1;
+    lose[0][21] = 1;
+    lose[1][21] = 1;
+    t = both_lines(4, 30, t, 15, bad_a, lose);
+    run_out(600);
+    expect_count("lost", loss_total, 3);
+    expect_count("loss tokens", n_loss_tokens, 2);
+    end_test(1);
+  endtask
+
+  task automatic t_window_expiry_traffic();
+    verdict_e bad_a[longint unsigned];
+    bit lose[2][longint unsigned];
+    longint t;
+    start_test("window_expiry_traffic", 15, 40);
+    gap_pct = 0;
+    book.default_msgs = 1;
+    t = warm_up(0, 4, 3);
+    for (int s = 8; s < 60; s += 7) begin
+      lose[0][s] = 1;
+      lose[1][s] = 1;
+    end
+    lose[0][31] = 1;
+    lose[1][32] = 1;
+    t = both_lines(4, 60, t, 3, bad_a, lose);
+    run_out(300);
+    expect_count("lost", loss_total, 8);
+    end_test(1);
+  endtask
+
+  task automatic t_window_zero();
+    verdict_e bad_a[longint unsigned];
+    bit lose[2][longint unsigned];
+    longint t;
+    start_test("window_zero", 16, 0);
+    t = warm_up(0, 4, 0);
+    lose[0][12] = 1;
+    lose[1][12] = 1;
+    t = both_lines(4, 20, t, 0, bad_a, lose);
+    run_out(300);
+    expect_count("lost", loss_total, 1);
+    end_test(0);
+  endtask
+
+  task automatic t_reset_mid_traffic();
+    verdict_e bad_a[longint unsigned];
+    bit lose[2][longint unsigned];
+    longint t;
+    longint reset_at;
+    start_test("reset_mid_traffic", 17, 2000);
+    t = warm_up(0, 10, 5);
+    reset_at = cycle + 150;
+    while (cycle < reset_at) @(posedge clk);
+    rst_n <= 1'b0;
+    repeat (2) @(posedge clk);
+    clear_stimulus();
+    line_free[0] = cycle + 1;
+    line_free[1] = cycle + 1;
+    // header in the first cycle after reset
+    t = both_lines(40, 20, cycle + 1, 5, bad_a, lose);
+    rst_n <= 1'b1;
+    run_out(400);
+    expect_count("lost", loss_total, 0);
+    if (!have_good || first_good != 40) fail("first packet after reset is not the first delivered");
+    end_test(1);
+  endtask
+
+  // A delivers 6 ahead of 5 and repeats 5; B delivers in order
+  task automatic t_murphi_reorder();
+    longint t;
+    start_test("murphi_reorder_one_buffer", 18, 2000);
+    t = warm_up(0, 5, 0);
+    void'(add_frame(0, t, 6, 6, VRD_GOOD));
+    t = add_frame(1, t + 10, 5, 5, VRD_GOOD);
+    t = add_frame(1, t, 6, 6, VRD_GOOD);
+    t = add_frame(1, t, 7, 7, VRD_GOOD);
+    void'(add_frame(0, t, 5, 5, VRD_GOOD));
+    void'(add_frame(0, t, 7, 7, VRD_GOOD));
+    void'(warm_up(8, 6, 0));
+    run_out(300);
+    expect_count("lost", loss_total, 0);
+    end_test(1);
+  endtask
+
+  // B's long copy of 5 fails while A delivers 5 to 8; B then delivers 6 to 8
+  task automatic t_murphi_long_bad();
+    longint t;
+    longint tb;
+    start_test("murphi_long_bad_two_buffers", 19, 3000);
+    t = warm_up(0, 5, 0);
+    book.msgs_of[5] = 40;
+    tb = add_frame(1, t, 5, 5, VRD_FCS);
+    t = add_frame(0, t + 3, 5, 5, VRD_GOOD);
+    for (int s = 6; s < 9; s++) t = add_frame(0, t, seq_t'(s), seq_t'(s), VRD_GOOD);
+    for (int s = 6; s < 9; s++) tb = add_frame(1, tb, seq_t'(s), seq_t'(s), VRD_GOOD);
+    void'(warm_up(9, 6, 0));
+    run_out(400);
+    expect_count("lost", loss_total, 0);
+    end_test(1);
+  endtask
+
+  // One bad FCS on a long frame while both lines keep delivering small ones
+  task automatic t_review_long_replay();
+    longint ta;
+    longint tb;
+    start_test("review_long_replay", 20, 2000);
+    gap_pct = 0;
+    book.all_bbo = 1;
+    book.default_msgs = 1;
+    book.msgs_of[10] = 45;
+    ta = warm_up(0, 10, 6);
+    if (line_free[0] > ta) ta = line_free[0];
+    if (line_free[1] > ta + 6) ta = line_free[1] - 6;
+    tb = add_frame(1, ta + 6, 10, 10, VRD_GOOD) + 8;
+    ta = add_frame(0, ta, 10, 10, VRD_FCS) + 8;
+    for (int s = 11; s < 40; s++) begin
+      void'(add_frame(0, ta, seq_t'(s), seq_t'(s), VRD_GOOD));
+      void'(add_frame(1, tb, seq_t'(s), seq_t'(s), VRD_GOOD));
+      ta += 33;
+      tb += 33;
+    end
+    run_out(600);
+    expect_count("withdrawn", n_withdrawn, 1);
+    expect_count("lost", loss_total, 0);
+    end_test(1);
+  endtask
+
+  // Commit behind a long live packet whose words arrive back to back
+  task automatic t_commit_long_live(string name, int unsigned words_gap_pct);
+    longint t;
+    start_test(name, 21, 2000);
+    gap_pct = words_gap_pct;
+    book.all_bbo = 1;
+    book.default_msgs = 45;
+    commit_en = 1;
+    t = cycle + 4;
+    for (int s = 0; s < 12; s++) t = add_frame(0, t, seq_t'(s), seq_t'(s), VRD_GOOD) + 8;
+    run_out(600);
+    if (commits_req == 0) fail("no commit requested");
+    end_test(1);
+  endtask
+
+  // Random traffic on fixed seeds. Single: every sequence is faulted on one line
+  // at most, so nothing may be lost. Multi: faults land on both lines.
+  typedef struct {
+    seq_t real_seq;
+    seq_t hdr_seq;
+    verdict_e verdict;
+  } entry_t;
+
+  typedef enum int {
+    F_NONE,
+    F_LOSE,
+    F_FCS,
+    F_CORRUPT,
+    F_REPEAT,
+    F_SWAP,
+    F_COUNT
+  } fault_e;
+
+  entry_t plan[2][$];
+
+  function automatic void plan_packet(int line, seq_t s, fault_e f);
+    case (f)
+      F_LOSE: ;
+      F_FCS: plan[line].push_back('{s, s, VRD_FCS});
+      F_CORRUPT: plan[line].push_back('{s, s + seq_t'($urandom_range(4)) - 2, VRD_FCS});
+      F_REPEAT: begin
+        plan[line].push_back('{s, s, VRD_GOOD});
+        plan[line].push_back('{s, s, VRD_GOOD});
+      end
+      F_COUNT: plan[line].push_back('{s, s, VRD_MSG_COUNT});
+      default: plan[line].push_back('{s, s, VRD_GOOD});
+    endcase
+  endfunction
+
+  function automatic fault_e pick_fault(int unsigned pct);
+    if ($urandom_range(99) >= pct) return F_NONE;
+    return fault_e'($urandom_range(6, 1));
+  endfunction
+
+  task automatic t_random(string name, int unsigned seed, bit multi, int n);
+    longint base;
+    longint skew[2];
+    int unsigned window;
+    longint when[longint unsigned];
+    fault_e f[2];
+
+    start_test(name, seed, 0);
+    window = multi ? (($urandom_range(3) == 0) ? 0 : $urandom_range(400, 10)) : 6000;
+    gap_window = 24'(window);
+    commit_en = 1;
+    skew[0] = $urandom_range(multi ? 60 : 250);
+    skew[1] = $urandom_range(multi ? 60 : 250);
+    if ($urandom_range(3) == 0) skew[1] = skew[0];
+
+    // Fault plan per line; a swap covers two sequences
+    plan[0].delete();
+    plan[1].delete();
+    for (int i = 0; i < n; i++) begin
+      seq_t s;
+      s = seq_t'(1000 + i);
+      if (multi) begin
+        f[0] = pick_fault(12);
+        f[1] = pick_fault(12);
+        if ($urandom_range(99) < 3) begin
+          f[0] = F_LOSE;
+          f[1] = F_LOSE;
+        end
+      end else begin
+        int l;
+        l = $urandom_range(1);
+        f[l] = pick_fault(15);
+        f[1-l] = F_NONE;
+      end
+      if (i == n - 1) begin
+        if (f[0] == F_SWAP) f[0] = F_NONE;
+        if (f[1] == F_SWAP) f[1] = F_NONE;
+      end
+      if (f[0] == F_SWAP || f[1] == F_SWAP) begin
+        for (int l = 0; l < 2; l++) begin
+          if (f[l] == F_SWAP) begin
+            plan_packet(l, s + 1, F_NONE);
+            plan_packet(l, s, F_NONE);
+          end else begin
+            plan_packet(l, s, f[l]);
+            plan_packet(l, s + 1, F_NONE);
+          end
+        end
+        i++;
+      end else begin
+        for (int l = 0; l < 2; l++) plan_packet(l, s, f[l]);
+      end
+    end
+
+    // Base times at line rate, then each line's own skew
+    base = cycle + 4;
+    for (int i = 0; i < n + 1; i++) begin
+      seq_t s;
+      s = seq_t'(1000 + i);
+      when[s] = base;
+      base += frame_cycles(s) + $urandom_range(6);
+    end
+    for (int l = 0; l < 2; l++) begin
+      foreach (plan[l][j]) begin
+        longint w;
+        w = when[plan[l][j].real_seq] + skew[l] + $urandom_range(2);
+        void'(add_frame(l, w, plan[l][j].real_seq, plan[l][j].hdr_seq, plan[l][j].verdict));
+      end
+    end
+    run_out(multi ? 1200 : 800);
+    if (!multi) expect_count("lost", loss_total, 0);
+    $display("  window %0d skew %0d/%0d", window, skew[0], skew[1]);
+    end_test(!multi);
+  endtask
+
+  initial begin
+    rst_n = 1'b0;
+    cycle = 0;
+    tests_passed = 0;
+    tests_failed = 0;
+    hdr_valid = '0;
+    field_valid = '0;
+    vrd_valid = '0;
+    hdr = '0;
+    field = '0;
+    vrd = '0;
+    commit_req = 1'b0;
+    commit_epoch = '0;
+    commit_en = 0;
+    commit_acked = 0;
+    led = new();
+    book = new();
+    gap_window = '0;
+    live_check_line = -1;
+    repeat (2) @(posedge clk);
+
+    t_live_latency();
+    t_tie_bad_a();
+    t_skew_loss("skew_loss_b_behind", 13, 90, 10, 20);
+    t_skew_loss("skew_loss_a_behind", 23, -90, 20, 10);
+    t_loss_both();
+    t_window_expiry_traffic();
+    t_window_zero();
+    t_reset_mid_traffic();
+    t_murphi_reorder();
+    t_murphi_long_bad();
+    t_review_long_replay();
+    t_commit_long_live("commit_long_live", 10);
+    t_commit_long_live("commit_long_live_full_rate", 0);
+    for (int seed = 1; seed <= 3; seed++)
+    t_random($sformatf("random_single_%0d", seed), 100 + seed, 0, 500);
+    for (int seed = 1; seed <= 3; seed++)
+    t_random($sformatf("random_multi_%0d", seed), 200 + seed, 1, 500);
+
+    $display("%0d passed, %0d failed", tests_passed, tests_failed);
+    if (tests_failed > 0) $fatal(1, "arbiter unit tests failed");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,237 @@
+// Standby buffer of one line: a ring of message words and a queue of packet
+// descriptors in sequence order. The arbiter appends a packet at its header,
+// the line's words follow it into the ring, and the verdict either marks the
+// descriptor good or removes it again. The arbiter's extractor reads the head
+// packet by offset while it may still be written, and pops it when done.
+module ut_standby_buffer
+  import ut_pkg::*;
+  import ut_arb_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Line events
+    input logic          i_capture,
+    input pkt_hdr_t      i_hdr,
+    input logic          i_field_valid,
+    input line_field_t   i_field,
+    input logic          i_vrd_valid,
+    input line_verdict_t i_vrd,
+
+    // Queue state
+    output logic                 o_empty,
+    output logic                 o_can_capture,
+    output seq_t                 o_head_seq,
+    output msg_idx_t             o_head_count,
+    output logic                 o_head_good,
+    output logic     [LEN_W-1:0] o_head_len,
+    output seq_t                 o_tail_seq,
+    output logic                 o_cap_is_head,
+    output logic                 o_vrd_bad,
+    output verdict_e             o_vrd_code,
+    input  logic                 i_pop,
+
+    // Extractor read of the head packet
+    input  logic                   i_rd_en,
+    input  logic       [LEN_W-1:0] i_rd_offset,
+    output ring_word_t             o_rd_data
+);
+
+  localparam logic [DESC_CNT_W-1:0] ONE_DESC = 1;
+  localparam int unsigned WORDS_PER_MSG = BBO_BYTES / 4;
+  localparam int unsigned RESERVE_W = MSG_IDX_W + 32'($clog2(WORDS_PER_MSG));
+
+  // Descriptors
+  seq_t desc_seq_r[DESC_DEPTH];
+  msg_idx_t desc_count_r[DESC_DEPTH];
+  logic [RING_PTR_W-1:0] desc_start_r[DESC_DEPTH];
+  logic [LEN_W-1:0] desc_len_r[DESC_DEPTH];
+  logic [DESC_DEPTH-1:0] desc_good_r;
+
+  logic [DESC_AW-1:0] head_r;
+  logic [DESC_AW-1:0] tail_r;
+  logic [DESC_CNT_W-1:0] count_r;
+  logic [RING_PTR_W-1:0] wr_ptr_r;
+
+  // Capture in progress, always the tail descriptor
+  logic cap_active_r;
+  line_frame_id_t cap_fid_r;
+  logic [DESC_AW-1:0] cap_idx_r;
+  logic [LEN_W-1:0] cap_reserve_r;
+  logic cap_overflow_r;
+
+  // Words reserved for a frame: its message count at the largest message size
+  logic [RESERVE_W-1:0] reserve_full;
+  logic [LEN_W-1:0] reserve;
+
+  logic [DESC_AW-1:0] last_idx;
+  logic [RING_PTR_W-1:0] used;
+  logic write_en;
+  logic vrd_hit;
+  logic vrd_bad;
+  logic pop_same;
+  ring_word_t wr_word;
+  logic [RING_AW-1:0] rd_ptr;
+
+  assign last_idx = tail_r - 1'b1;
+  assign used = (count_r == '0) ? '0 : wr_ptr_r - desc_start_r[head_r];
+
+  assign o_empty = (count_r == '0);
+  assign reserve_full = RESERVE_W'(i_hdr.count) * RESERVE_W'(WORDS_PER_MSG);
+  assign reserve = (32'(reserve_full) > MAX_FRAME_WORDS) ? LEN_W'(MAX_FRAME_WORDS) :
+                                                           LEN_W'(reserve_full);
+  assign o_can_capture = (32'(count_r) < DESC_DEPTH) && (32'(used) + 32'(reserve) <= RING_WORDS);
+  assign o_head_seq = desc_seq_r[head_r];
+  assign o_head_count = desc_count_r[head_r];
+  assign o_head_good = desc_good_r[head_r];
+  assign o_head_len = desc_len_r[head_r];
+  assign o_tail_seq = desc_seq_r[last_idx];
+  assign o_cap_is_head = cap_active_r && (count_r == ONE_DESC);
+
+  // Words beyond the reservation are dropped and the frame is then bad, which
+  // the parser's message count check reports anyway
+  assign write_en = cap_active_r && i_field_valid && (desc_len_r[cap_idx_r] < cap_reserve_r);
+  assign vrd_hit = cap_active_r && i_vrd_valid;
+  assign vrd_bad = vrd_hit && ((i_vrd.verdict != VRD_GOOD) || cap_overflow_r);
+  assign o_vrd_bad = vrd_bad;
+  assign o_vrd_code = (i_vrd.verdict == VRD_GOOD) ? VRD_MSG_COUNT : i_vrd.verdict;
+
+  // A pop of the head that is also the capture being removed counts once
+  assign pop_same = i_pop && vrd_bad && (count_r == ONE_DESC);
+
+  assign wr_word.msg_idx = i_field.msg_idx;
+  assign wr_word.mtype = i_field.mtype;
+  assign wr_word.field = i_field.field;
+  assign wr_word.last = i_field.last;
+  assign wr_word.data = i_field.data;
+
+  assign rd_ptr = desc_start_r[head_r][RING_AW-1:0] + RING_AW'(i_rd_offset);
+
+  // Ring
+  ut_ram_1r1w #(
+      .DEPTH(RING_WORDS),
+      .WIDTH(RING_WORD_W)
+  ) u_ring (
+      .i_clk  (i_clk),
+      .i_wen  (write_en),
+      .i_waddr(wr_ptr_r[RING_AW-1:0]),
+      .i_wdata(wr_word),
+      .i_ren  (i_rd_en),
+      .i_raddr(rd_ptr),
+      .o_rdata(o_rd_data)
+  );
+
+  // Descriptor contents
+  always_ff @(posedge i_clk) begin
+    if (i_capture) begin
+      desc_seq_r[tail_r]   <= i_hdr.seq;
+      desc_count_r[tail_r] <= i_hdr.count;
+      desc_start_r[tail_r] <= wr_ptr_r;
+      desc_len_r[tail_r]   <= '0;
+    end
+    if (write_en) begin
+      desc_len_r[cap_idx_r] <= desc_len_r[cap_idx_r] + 1'b1;
+    end
+  end
+
+  // Queue pointers and capture state
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_r <= '0;
+      tail_r <= '0;
+      count_r <= '0;
+      wr_ptr_r <= '0;
+      desc_good_r <= '0;
+      cap_active_r <= 1'b0;
+      cap_fid_r <= '0;
+      cap_idx_r <= '0;
+      cap_reserve_r <= '0;
+      cap_overflow_r <= 1'b0;
+    end else begin
+      if (cap_active_r && i_field_valid && !write_en) begin
+        cap_overflow_r <= 1'b1;
+      end
+
+      if (write_en) begin
+        wr_ptr_r <= wr_ptr_r + 1'b1;
+      end
+
+      // Head pop and tail removal
+      if (pop_same) begin
+        head_r  <= head_r + 1'b1;
+        count_r <= count_r - 1'b1;
+      end else begin
+        if (i_pop) begin
+          head_r <= head_r + 1'b1;
+        end
+        if (vrd_bad) begin
+          tail_r   <= tail_r - 1'b1;
+          wr_ptr_r <= desc_start_r[cap_idx_r];
+        end
+        count_r <= count_r - DESC_CNT_W'(i_pop) - DESC_CNT_W'(vrd_bad);
+      end
+
+      // Verdict of the capture
+      if (vrd_hit) begin
+        cap_active_r <= 1'b0;
+        desc_good_r[cap_idx_r] <= !vrd_bad;
+      end
+
+      // Popping the capture's own descriptor ends the capture
+      if (i_pop && o_cap_is_head) begin
+        cap_active_r <= 1'b0;
+      end
+
+      // New capture at the tail
+      if (i_capture) begin
+        tail_r <= tail_r + 1'b1;
+        count_r <= count_r + 1'b1 - DESC_CNT_W'(i_pop);
+        cap_active_r <= 1'b1;
+        cap_fid_r <= i_hdr.frame_id;
+        cap_idx_r <= tail_r;
+        cap_reserve_r <= reserve;
+        cap_overflow_r <= 1'b0;
+        desc_good_r[tail_r] <= 1'b0;
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_capture_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_capture |-> o_can_capture)
+  else $error("ut_standby_buffer: capture without room");
+
+  a_capture_after_verdict :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_capture |-> !cap_active_r)
+  else $error("ut_standby_buffer: header while a capture is open");
+
+  a_pop_nonempty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop |-> (count_r != '0))
+  else $error("ut_standby_buffer: pop of an empty queue");
+
+  a_field_frame :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (cap_active_r && i_field_valid) |-> (i_field.frame_id == cap_fid_r))
+  else $error("ut_standby_buffer: field of another frame during capture");
+
+  a_vrd_frame :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      vrd_hit |-> (i_vrd.frame_id == cap_fid_r))
+  else $error("ut_standby_buffer: verdict of another frame during capture");
+
+  a_frame_size :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (cap_active_r && i_field_valid) |-> (32'(desc_len_r[cap_idx_r]) < MAX_FRAME_WORDS))
+  else $error("ut_standby_buffer: frame longer than the largest frame");
+
+  a_ring_used :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(used) <= RING_WORDS)
+  else $error("ut_standby_buffer: ring overrun");
+
+  a_read_written :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rd_en |-> ((count_r != '0) && (i_rd_offset < desc_len_r[head_r])))
+  else $error("ut_standby_buffer: read beyond the words written");
+`endif
+
+endmodule
