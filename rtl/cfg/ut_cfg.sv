@@ -134,6 +134,7 @@ module ut_cfg
   } kind_e;
 
   localparam int unsigned NUM_LINES = 2;
+  localparam int unsigned PAIR_WORD_LSB = $clog2(PAIR_STRIDE);
 
   // APB request
   apb_state_e state_r;
@@ -434,7 +435,8 @@ module ut_cfg
         2'(RISK_BAND): reg_rdata = risk_view.band;
         2'(RISK_MAX_QTY): reg_rdata[QTY_W-1:0] = risk_view.max_qty;
         2'(RISK_GROSS_LIMIT): reg_rdata = risk_view.gross_limit;
-        default: reg_rdata = {risk_view.bucket.burst, risk_view.bucket.rate};
+        2'(RISK_BUCKET): reg_rdata = {risk_view.bucket.burst, risk_view.bucket.rate};
+        default: reg_rdata = '0;
       endcase
     end else if (req_addr_r >= A_LINE_BASE &&
                  req_addr_r < A_LINE_BASE + addr_t'(NUM_LINES * LINE_STRIDE)) begin
@@ -663,10 +665,11 @@ module ut_cfg
       2'(RISK_BAND): risk_merged.band = req_wdata_r;
       2'(RISK_MAX_QTY): risk_merged.max_qty = req_wdata_r[QTY_W-1:0];
       2'(RISK_GROSS_LIMIT): risk_merged.gross_limit = req_wdata_r;
-      default: begin
+      2'(RISK_BUCKET): begin
         risk_merged.bucket.rate  = req_wdata_r[15:0];
         risk_merged.bucket.burst = req_wdata_r[BUCKET_BURST_LSB+:16];
       end
+      default: ;
     endcase
   end
 
@@ -821,7 +824,7 @@ module ut_cfg
       .i_sw_valid    (pair_valid),
       .i_sw_write    (req_write_r),
       .i_sw_active   (req_addr_r >= A_PAIR_ACTIVE),
-      .i_sw_pair     (req_addr_r[6+:PAIR_W]),
+      .i_sw_pair     (req_addr_r[PAIR_WORD_LSB+:PAIR_W]),
       .i_sw_word     (req_addr_r[5:2]),
       .i_sw_wdata    (req_wdata_r),
       .o_sw_done     (pair_done),

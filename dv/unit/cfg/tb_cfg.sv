@@ -671,6 +671,21 @@ module tb_cfg;
     @(negedge clk);
     gross = $urandom;
     rd(R_GROSS);
+    // Back-to-back transfers with no idle cycle between them
+    begin
+      bit [31:0] data;
+      for (int i = 0; i < 20; i++) begin
+        case ($urandom_range(
+            3
+        ))
+          0: apb(1, R_GAP, $urandom, 4'hF, data, 1);
+          1: apb(0, R_GAP, 0, 4'hF, data, 1);
+          2: apb(0, R_CNT + 8 * $urandom_range(38), 0, 4'hF, data, 1);
+          default: apb(0, pair_addr($urandom_range(7), $urandom_range(14)), 0, 4'hF, data, 1);
+        endcase
+      end
+      apb_idle();
+    end
   endtask
 
   task automatic test_errors();
@@ -1102,7 +1117,12 @@ module tb_cfg;
     ack_commit();
     pulse_stage(0);
     pulse_stage(1);
+    stats_on = 1;
+    irq_events_on = 1;
+    repeat (20) @(negedge clk);
     stage_reads_on = 0;
+    stats_on = 0;
+    irq_events_on = 0;
     do_reset(3, 7);
     auto_commit = 1;
     rst_n = 1;
@@ -1113,7 +1133,8 @@ module tb_cfg;
     rd(R_COMMIT_STATUS);
     rd(R_STATUS);
     rd(R_GAP);
-    for (int i = 0; i < 4; i++) rd(R_CNT + 8 * i);
+    rd(R_IRQ_STATUS);
+    read_counters();
     commit(16'h0601);
     read_pair_all(1);
   endtask
