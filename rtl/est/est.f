@@ -1,0 +1,3 @@
+rtl/est/ut_est_pkg.sv
+rtl/est/ut_hyst_cmp.sv
+rtl/est/ut_spread_est.sv

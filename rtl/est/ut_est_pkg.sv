@@ -1,0 +1,67 @@
+// Estimator widths, pipeline stages and the pair-state record
+package ut_est_pkg;
+  import ut_pkg::*;
+
+  // Arithmetic widths, as the estimator arithmetic specifies them
+  parameter int unsigned S_FRAC = 12;
+  parameter int unsigned PROD_W = BETA_W + MID_W;
+  parameter int unsigned S_W = 50;
+  parameter int unsigned MU_W = 62;
+  parameter int unsigned VAR_W = 54;
+  parameter int unsigned E_W = 63;
+  parameter int unsigned D_W = 28;
+  parameter int unsigned D2_W = 54;
+  parameter int unsigned RHS_W = 62;
+  parameter int unsigned SEED_SHIFT = 16;
+  parameter int unsigned RHS_SHIFT = 8;
+  parameter int unsigned RHS_VAR_W = VAR_W - RHS_SHIFT;
+  parameter logic [WARM_W-1:0] W_MAX = '1;
+
+  // Pipeline stages, counted in cycles from the one that accepts the update
+  parameter int unsigned ST_CTL = 1;
+  parameter int unsigned ST_MID = 2;
+  parameter int unsigned ST_SPREAD = 3;
+  parameter int unsigned ST_DEV = 4;
+  parameter int unsigned ST_MEAN = 5;
+  parameter int unsigned MULT_STAGES = 2;
+  parameter int unsigned ST_VAR = ST_MEAN + MULT_STAGES;
+  parameter int unsigned ST_OUT = ST_VAR + 1;
+
+  // The state is written from the output stage, so an update up to that
+  // many cycles ahead has not reached the RAM when a younger one reads it
+  parameter int unsigned FWD_MAX = ST_OUT;
+  parameter int unsigned FWD_MIN = 3;
+  parameter int unsigned DIST_W = $clog2(FWD_MAX + 1);
+
+  // Last stage at which each forwarded field is still held
+  parameter int unsigned CTL_LAST = ST_CTL + FWD_MAX;
+  parameter int unsigned PROD_LAST = ST_SPREAD + FWD_MAX;
+  parameter int unsigned MU_LAST = ST_DEV + FWD_MAX;
+  parameter int unsigned VAR_LAST = ST_MEAN + FWD_MAX;
+
+  // Pair-state RAM: two slots a pair
+  parameter int unsigned STATE_DEPTH = 2 * NUM_PAIRS;
+  parameter int unsigned STATE_AW = $clog2(STATE_DEPTH);
+
+  typedef struct packed {
+    logic valid;
+    leg_quote_t quote;
+  } leg_state_t;
+
+  typedef struct packed {
+    leg_state_t [1:0] leg;
+    logic seeded;
+    logic [WARM_W-1:0] w;
+    gen_t gen;
+  } pair_ctl_t;
+
+  typedef struct packed {
+    pair_ctl_t ctl;
+    logic signed [PROD_W-1:0] prod_b;
+    logic signed [MU_W-1:0] mu;
+    logic [VAR_W-1:0] variance;
+  } pair_state_t;
+
+  parameter int unsigned STATE_W = $bits(pair_state_t);
+
+endpackage

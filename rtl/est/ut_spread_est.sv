@@ -1,0 +1,515 @@
+// Spread estimator. Each pair update reads the pair's state from a 1R1W RAM
+// (two slots a pair, chosen by the current and dirty vectors while a frame is
+// speculative), adds its quote, updates mean and variance and leaves through
+// the hysteresis comparators eight cycles after it was accepted. The whole
+// state record is forwarded from the youngest live update of the same pair
+// still in flight; issue is held only when that update is one or two cycles
+// ahead, because its new variance is not ready for the threshold products.
+module ut_spread_est
+  import ut_pkg::*;
+  import ut_est_pkg::*;
+(
+    input  logic     i_clk,
+    input  logic     i_rst_n,
+    input  logic     i_pupd_valid,
+    output logic     o_pupd_ready,
+    input  pupd_t    i_pupd,
+    output logic     o_est_rd_en,
+    output pair_t    o_est_rd_pair,
+    input  est_cfg_t i_est_rd_data,
+    output logic     o_est_commit,
+    output logic     o_cmp_rd_en,
+    output pair_t    o_cmp_rd_pair,
+    input  cmp_cfg_t i_cmp_rd_data,
+    output logic     o_cmp_commit,
+    output logic     o_sig_valid,
+    output sig_t     o_sig,
+    output logic     o_init_done,
+    output logic     o_stat_stall
+);
+
+  typedef logic [DIST_W-1:0] distance_t;
+  typedef logic signed [E_W-S_FRAC-1:0] err_shifted_t;
+
+  localparam err_shifted_t DevMax = err_shifted_t'((1 << (D_W - 1)) - 1);
+  localparam err_shifted_t DevMin = -DevMax;
+
+  // Issue and speculation state
+  logic run_r;
+  logic [NUM_PAIRS-1:0] current_r;
+  logic [NUM_PAIRS-1:0] dirty_r;
+  logic [NUM_PAIRS-1:0][1:0] written_r;
+  logic stall_r;
+
+  // Token pipeline
+  logic stg_valid_r[ST_CTL:ST_OUT];
+  pupd_t tok_r[ST_CTL:ST_OUT];
+  logic live_r[ST_CTL:ST_OUT];
+  logic open_r[ST_CTL:ST_OUT];
+  logic wslot_r[ST_CTL:ST_OUT];
+  distance_t distance_r[ST_CTL:ST_MEAN];
+  est_cfg_t est_cfg_r[ST_MID:ST_VAR];
+  cmp_cfg_t cmp_cfg_r[ST_MID:ST_MEAN];
+  logic sample_r[ST_MID:ST_VAR];
+  logic seeding_r[ST_MID:ST_VAR];
+  logic warm_r[ST_MID:ST_VAR];
+  logic arm_r[ST_MID:ST_MEAN];
+
+  // State fields, new values held past the write for forwarding
+  logic written_rd_r;
+  pair_ctl_t ctl_r[ST_MID:CTL_LAST];
+  logic signed [PROD_W-1:0] ram_prod_r[ST_MID:ST_SPREAD];
+  logic signed [MU_W-1:0] ram_mu_r[ST_MID:ST_DEV];
+  logic [VAR_W-1:0] ram_var_r[ST_MID:ST_MEAN];
+  logic signed [PROD_W-1:0] prod_r[ST_DEV:PROD_LAST];
+  logic signed [MU_W-1:0] mu_r[ST_MEAN+1:MU_LAST];
+  logic [VAR_W-1:0] var_r[ST_OUT:VAR_LAST];
+
+  // Arithmetic pipeline
+  logic signed [MID_W-1:0] mid_own_r;
+  logic signed [MID_W-1:0] mid_a_r;
+  logic signed [S_W-1:0] spread_r[ST_DEV:ST_MEAN];
+  logic signed [E_W-1:0] err_r;
+  logic signed [MU_W-1:0] mu_prior_r;
+  logic [VAR_W-1:0] var_prior_r[ST_MEAN+1:ST_VAR];
+  sig_t sig_r;
+  logic sig_valid_r;
+
+  // Stage 0: accept, hazard and RAM read
+  logic is_upd;
+  logic is_fend;
+  logic is_commit;
+  logic [ST_OUT:ST_CTL] match;
+  distance_t distance;
+  logic hazard;
+  logic accept;
+  logic rd_slot;
+  logic kill;
+
+  // RAM ports
+  logic ram_wen;
+  logic [STATE_AW-1:0] ram_waddr;
+  pair_state_t ram_wdata;
+  logic ram_ren;
+  logic [STATE_AW-1:0] ram_raddr;
+  pair_state_t ram_rdata;
+
+  // Stage results
+  pair_state_t ram_state;
+  pair_ctl_t src_ctl;
+  pair_ctl_t prior_ctl;
+  pair_ctl_t post_ctl;
+  logic sample;
+  logic seeding;
+  logic warm;
+  logic signed [PROD_W-1:0] beta_prod;
+  logic signed [PROD_W-1:0] src_prod;
+  logic signed [PROD_W-1:0] post_prod;
+  logic signed [S_W-1:0] spread;
+  logic signed [MU_W-1:0] src_mu;
+  logic signed [E_W-1:0] err;
+  err_shifted_t err_shifted;
+  logic signed [D_W-1:0] dev;
+  logic signed [MU_W-1:0] post_mu;
+  logic [VAR_W-1:0] src_var;
+  logic [D2_W-1:0] dev_sq;
+  sig_e cmp_sig;
+  logic [VAR_W-1:0] var_mask;
+  logic var_borrow;
+  // The new variance always fits VAR_W bits; the two extra bits only hold
+  // the borrow of the intermediate difference
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [VAR_W+1:0] var_sum;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [VAR_W-1:0] post_var;
+  sig_t sig_nxt;
+
+  assign is_upd = i_pupd.kind == PK_UPD;
+  assign is_fend = i_pupd.kind == PK_FRAME_END;
+  assign is_commit = i_pupd.kind == PK_COMMIT;
+
+  // Youngest live update of the same pair in flight
+  always_comb begin
+    for (int unsigned j = ST_CTL; j <= ST_OUT; j++) begin
+      match[j] = stg_valid_r[j] && live_r[j] && tok_r[j].kind == PK_UPD &&
+          tok_r[j].pair == i_pupd.pair;
+    end
+    distance = '0;
+    for (int unsigned j = ST_OUT; j >= ST_CTL; j--) begin
+      if (match[j]) begin
+        distance = distance_t'(j);
+      end
+    end
+  end
+
+  assign hazard = i_pupd_valid && is_upd && (distance != '0) && (distance < distance_t'(FWD_MIN));
+  assign o_pupd_ready = run_r && !hazard;
+  assign accept = i_pupd_valid && o_pupd_ready;
+  assign kill = accept && is_fend && !i_pupd.fend.good;
+
+  assign rd_slot = current_r[i_pupd.pair] ^ dirty_r[i_pupd.pair];
+  assign ram_ren = accept && is_upd;
+  assign ram_raddr = {i_pupd.pair, rd_slot};
+
+  // Both tables are read in the cycle that accepts the update, so a commit
+  // flips them together as it is accepted
+  assign o_est_rd_en = ram_ren;
+  assign o_est_rd_pair = i_pupd.pair;
+  assign o_cmp_rd_en = ram_ren;
+  assign o_cmp_rd_pair = i_pupd.pair;
+  assign o_est_commit = accept && is_commit;
+  assign o_cmp_commit = accept && is_commit;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      run_r   <= 1'b0;
+      stall_r <= 1'b0;
+    end else begin
+      run_r   <= 1'b1;
+      stall_r <= run_r && hazard;
+    end
+  end
+
+  assign o_init_done  = run_r;
+  assign o_stat_stall = stall_r;
+
+  // Current and dirty slots, written slots since reset
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      current_r <= '0;
+      dirty_r   <= '0;
+      written_r <= '0;
+    end else if (accept && is_upd) begin
+      dirty_r[i_pupd.pair] <= 1'b1;
+      written_r[i_pupd.pair][!current_r[i_pupd.pair]] <= 1'b1;
+    end else if (accept && is_fend) begin
+      if (i_pupd.fend.good) begin
+        current_r <= current_r ^ dirty_r;
+      end
+      dirty_r <= '0;
+    end
+  end
+
+  // Token pipeline
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int unsigned j = ST_CTL; j <= ST_OUT; j++) begin
+        stg_valid_r[j] <= 1'b0;
+        live_r[j] <= 1'b0;
+        open_r[j] <= 1'b0;
+      end
+    end else begin
+      stg_valid_r[ST_CTL] <= accept;
+      live_r[ST_CTL] <= 1'b1;
+      open_r[ST_CTL] <= 1'b1;
+      for (int unsigned j = ST_CTL + 1; j <= ST_OUT; j++) begin
+        stg_valid_r[j] <= stg_valid_r[j-1];
+        live_r[j] <= live_r[j-1] && !(kill && open_r[j-1]);
+        open_r[j] <= open_r[j-1] && !(accept && is_fend);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    tok_r[ST_CTL] <= i_pupd;
+    wslot_r[ST_CTL] <= !current_r[i_pupd.pair];
+    distance_r[ST_CTL] <= distance;
+    written_rd_r <= written_r[i_pupd.pair][rd_slot];
+    mid_own_r <= MID_W'($signed(i_pupd.quote.bid)) + MID_W'($signed(i_pupd.quote.ask));
+    for (int unsigned j = ST_CTL + 1; j <= ST_OUT; j++) begin
+      tok_r[j]   <= tok_r[j-1];
+      wslot_r[j] <= wslot_r[j-1];
+    end
+    for (int unsigned j = ST_CTL + 1; j <= ST_MEAN; j++) begin
+      distance_r[j] <= distance_r[j-1];
+    end
+  end
+
+  // Pair state
+  ut_ram_1r1w #(
+      .DEPTH(STATE_DEPTH),
+      .WIDTH(STATE_W)
+  ) u_state (
+      .i_clk  (i_clk),
+      .i_wen  (ram_wen),
+      .i_waddr(ram_waddr),
+      .i_wdata(ram_wdata),
+      .i_ren  (ram_ren),
+      .i_raddr(ram_raddr),
+      .o_rdata(ram_rdata)
+  );
+
+  // Stage 1: merge the record, store the leg, apply the generation
+  assign ram_state = written_rd_r ? ram_rdata : '0;
+
+  always_comb begin
+    src_ctl = ram_state.ctl;
+    for (int unsigned dd = FWD_MIN; dd <= FWD_MAX; dd++) begin
+      if (distance_r[ST_CTL] == distance_t'(dd)) begin
+        src_ctl = ctl_r[ST_CTL+dd];
+      end
+    end
+
+    prior_ctl = src_ctl;
+    if (src_ctl.gen != i_est_rd_data.gen) begin
+      prior_ctl.leg[0].valid = 1'b0;
+      prior_ctl.leg[1].valid = 1'b0;
+      prior_ctl.seeded = 1'b0;
+    end
+    prior_ctl.gen = i_est_rd_data.gen;
+
+    post_ctl = prior_ctl;
+    post_ctl.leg[tok_r[ST_CTL].leg_b] = '{valid: 1'b1, quote: tok_r[ST_CTL].quote};
+    sample = post_ctl.leg[0].valid && post_ctl.leg[1].valid;
+    seeding = sample && !prior_ctl.seeded;
+    warm = prior_ctl.seeded && (prior_ctl.w >= i_est_rd_data.warm_len);
+    post_ctl.seeded = prior_ctl.seeded || sample;
+    if (seeding) begin
+      post_ctl.w = '0;
+    end else if (sample && (prior_ctl.w != W_MAX)) begin
+      post_ctl.w = prior_ctl.w + 1'b1;
+    end
+  end
+
+  // Hedge leg product of the update's own quote
+  ut_mult #(
+      .A_W   (BETA_W),
+      .B_W   (MID_W),
+      .STAGES(MULT_STAGES)
+  ) u_beta (
+      .i_clk(i_clk),
+      .i_a  (i_est_rd_data.beta),
+      .i_b  (mid_own_r),
+      .o_p  (beta_prod)
+  );
+
+  always_ff @(posedge i_clk) begin
+    ctl_r[ST_MID] <= post_ctl;
+    sample_r[ST_MID] <= sample;
+    seeding_r[ST_MID] <= seeding;
+    warm_r[ST_MID] <= warm;
+    arm_r[ST_MID] <= sample && !seeding && warm && tok_r[ST_CTL].tradable;
+    est_cfg_r[ST_MID] <= i_est_rd_data;
+    cmp_cfg_r[ST_MID] <= i_cmp_rd_data;
+    ram_prod_r[ST_MID] <= ram_state.prod_b;
+    ram_mu_r[ST_MID] <= ram_state.mu;
+    ram_var_r[ST_MID] <= ram_state.variance;
+
+    for (int unsigned j = ST_MID + 1; j <= CTL_LAST; j++) begin
+      ctl_r[j] <= ctl_r[j-1];
+    end
+    for (int unsigned j = ST_MID + 1; j <= ST_VAR; j++) begin
+      sample_r[j] <= sample_r[j-1];
+      seeding_r[j] <= seeding_r[j-1];
+      warm_r[j] <= warm_r[j-1];
+      est_cfg_r[j] <= est_cfg_r[j-1];
+    end
+    for (int unsigned j = ST_MID + 1; j <= ST_MEAN; j++) begin
+      arm_r[j] <= arm_r[j-1];
+      cmp_cfg_r[j] <= cmp_cfg_r[j-1];
+      ram_var_r[j] <= ram_var_r[j-1];
+    end
+    for (int unsigned j = ST_MID + 1; j <= ST_DEV; j++) begin
+      ram_mu_r[j] <= ram_mu_r[j-1];
+    end
+    ram_prod_r[ST_SPREAD] <= ram_prod_r[ST_MID];
+  end
+
+  // Stage 2: mid of leg a
+  always_ff @(posedge i_clk) begin
+    mid_a_r <= MID_W'($signed(ctl_r[ST_MID].leg[0].quote.bid)) +
+        MID_W'($signed(ctl_r[ST_MID].leg[0].quote.ask));
+  end
+
+  // Stage 3: spread
+  always_comb begin
+    src_prod = ram_prod_r[ST_SPREAD];
+    for (int unsigned dd = FWD_MIN; dd <= FWD_MAX; dd++) begin
+      if (distance_r[ST_SPREAD] == distance_t'(dd)) begin
+        src_prod = prod_r[ST_SPREAD+dd];
+      end
+    end
+    post_prod = tok_r[ST_SPREAD].leg_b ? beta_prod : src_prod;
+    spread = (S_W'(mid_a_r) <<< S_FRAC) - S_W'(post_prod);
+  end
+
+  always_ff @(posedge i_clk) begin
+    prod_r[ST_DEV]   <= post_prod;
+    spread_r[ST_DEV] <= spread;
+    for (int unsigned j = ST_DEV + 1; j <= PROD_LAST; j++) begin
+      prod_r[j] <= prod_r[j-1];
+    end
+    spread_r[ST_MEAN] <= spread_r[ST_DEV];
+  end
+
+  // Stage 4: deviation from the prior mean
+  always_comb begin
+    src_mu = ram_mu_r[ST_DEV];
+    for (int unsigned dd = FWD_MIN; dd <= FWD_MAX; dd++) begin
+      if (distance_r[ST_DEV] == distance_t'(dd)) begin
+        src_mu = mu_r[ST_DEV+dd];
+      end
+    end
+    err = (E_W'(spread_r[ST_DEV]) <<< S_FRAC) - E_W'(src_mu);
+  end
+
+  always_ff @(posedge i_clk) begin
+    err_r <= err;
+    mu_prior_r <= src_mu;
+  end
+
+  // Stage 5: saturate, new mean, prior variance into the comparators
+  assign err_shifted = $signed(err_r[E_W-1:S_FRAC]);
+
+  always_comb begin
+    if (err_shifted > DevMax) begin
+      dev = D_W'(DevMax);
+    end else if (err_shifted < DevMin) begin
+      dev = D_W'(DevMin);
+    end else begin
+      dev = D_W'(err_shifted);
+    end
+
+    if (seeding_r[ST_MEAN]) begin
+      post_mu = MU_W'(spread_r[ST_MEAN]) <<< S_FRAC;
+    end else if (sample_r[ST_MEAN]) begin
+      post_mu = mu_prior_r + MU_W'(err_r >>> est_cfg_r[ST_MEAN].k);
+    end else begin
+      post_mu = mu_prior_r;
+    end
+
+    src_var = ram_var_r[ST_MEAN];
+    for (int unsigned dd = FWD_MIN; dd <= FWD_MAX; dd++) begin
+      if (distance_r[ST_MEAN] == distance_t'(dd)) begin
+        src_var = var_r[ST_MEAN+dd];
+      end
+    end
+  end
+
+  ut_hyst_cmp u_cmp (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_valid     (stg_valid_r[ST_MEAN] && tok_r[ST_MEAN].kind == PK_UPD),
+      .i_arm       (arm_r[ST_MEAN]),
+      .i_d         (dev),
+      .i_var_scaled(src_var[VAR_W-1:RHS_SHIFT]),
+      .i_theta_in2 (cmp_cfg_r[ST_MEAN].theta_in2),
+      .i_theta_out2(cmp_cfg_r[ST_MEAN].theta_out2),
+      .o_d2        (dev_sq),
+      .o_sig       (cmp_sig)
+  );
+
+  always_ff @(posedge i_clk) begin
+    mu_r[ST_MEAN+1] <= post_mu;
+    for (int unsigned j = ST_MEAN + 2; j <= MU_LAST; j++) begin
+      mu_r[j] <= mu_r[j-1];
+    end
+    var_prior_r[ST_MEAN+1] <= src_var;
+    for (int unsigned j = ST_MEAN + 2; j <= ST_VAR; j++) begin
+      var_prior_r[j] <= var_prior_r[j-1];
+    end
+  end
+
+  // Stage 7: new variance. The floor of (d2 - v) >> k is taken as the
+  // difference of the two shifted terms less a borrow from the low k bits,
+  // so the subtract, shift and add fit one cycle as a three-input sum.
+  always_comb begin
+    var_mask = ~({VAR_W{1'b1}} << est_cfg_r[ST_VAR].k);
+    var_borrow = (dev_sq & var_mask) < (var_prior_r[ST_VAR] & var_mask);
+    var_sum = (VAR_W + 2)'(var_prior_r[ST_VAR]) + (VAR_W + 2)'(dev_sq >> est_cfg_r[ST_VAR].k) -
+        (VAR_W + 2)'(var_prior_r[ST_VAR] >> est_cfg_r[ST_VAR].k) - (VAR_W + 2)'(var_borrow);
+
+    if (seeding_r[ST_VAR]) begin
+      post_var = VAR_W'(est_cfg_r[ST_VAR].seed_var) << SEED_SHIFT;
+    end else if (sample_r[ST_VAR]) begin
+      post_var = var_sum[VAR_W-1:0];
+    end else begin
+      post_var = var_prior_r[ST_VAR];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    var_r[ST_OUT] <= post_var;
+    for (int unsigned j = ST_OUT + 1; j <= VAR_LAST; j++) begin
+      var_r[j] <= var_r[j-1];
+    end
+  end
+
+  // Signal record
+  always_comb begin
+    sig_nxt = '0;
+    sig_nxt.kind = tok_r[ST_VAR].kind;
+    sig_nxt.pair = tok_r[ST_VAR].pair;
+    sig_nxt.tradable = tok_r[ST_VAR].tradable;
+    sig_nxt.epoch = tok_r[ST_VAR].epoch;
+    sig_nxt.trace = tok_r[ST_VAR].trace;
+    sig_nxt.fend = tok_r[ST_VAR].fend;
+    if (tok_r[ST_VAR].kind == PK_UPD) begin
+      sig_nxt.sig = cmp_sig;
+      sig_nxt.sampled = sample_r[ST_VAR];
+      sig_nxt.warm = warm_r[ST_VAR];
+      sig_nxt.leg[0] = ctl_r[ST_VAR].leg[0].quote;
+      sig_nxt.leg[1] = ctl_r[ST_VAR].leg[1].quote;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sig_valid_r <= 1'b0;
+    end else begin
+      sig_valid_r <= stg_valid_r[ST_VAR];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    sig_r <= sig_nxt;
+  end
+
+  assign o_sig_valid = sig_valid_r;
+  assign o_sig = sig_r;
+
+  // Stage 8: state write
+  assign ram_wen = stg_valid_r[ST_OUT] && tok_r[ST_OUT].kind == PK_UPD;
+  assign ram_waddr = {tok_r[ST_OUT].pair, wslot_r[ST_OUT]};
+  assign ram_wdata = '{
+          ctl: ctl_r[ST_OUT],
+          prod_b: prod_r[ST_OUT],
+          mu: mu_r[ST_OUT],
+          variance: var_r[ST_OUT]
+      };
+
+`ifndef SYNTHESIS
+  a_no_close_issue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      accept && is_upd |-> (distance == '0) || (distance >= distance_t'(FWD_MIN)))
+  else $error("ut_spread_est: issued inside the forwarding gap");
+
+  a_stall_only_on_hazard :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      run_r && i_pupd_valid && !o_pupd_ready |-> is_upd && (match[ST_CTL] || match[ST_MID]))
+  else $error("ut_spread_est: stall without a close update of the same pair");
+
+  // A read of the slot being written must be covered by forwarding
+  a_read_during_write_forwarded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ram_ren && ram_wen && ram_raddr == ram_waddr |-> distance != '0)
+  else $error("ut_spread_est: state read meets its own write without a forward");
+
+  a_output_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_sig_valid == stg_valid_r[ST_OUT])
+  else $error("ut_spread_est: output valid out of step with the pipeline");
+
+  a_decay_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      stg_valid_r[ST_CTL] && tok_r[ST_CTL].kind == PK_UPD |->
+      i_est_rd_data.k >= K_W'(K_MIN) && i_est_rd_data.k <= K_W'(K_MAX))
+  else $error("ut_spread_est: decay shift %0d outside its range", i_est_rd_data.k);
+
+  a_known_outputs :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+      {o_pupd_ready, o_sig_valid, o_est_commit, o_cmp_commit}
+  ))
+  else $error("ut_spread_est: control output unknown");
+`endif
+
+endmodule
