@@ -1,0 +1,1027 @@
+// Spread estimator unit testbench
+`timescale 1ns / 1ps
+
+module tb_est;
+  import ut_pkg::*;
+  import ut_est_pkg::*;
+
+  localparam int unsigned LATENCY = 8;
+  localparam int unsigned WATCHDOG_CYCLES = 2_000_000;
+  localparam int unsigned NUM_TRAJ_PAIRS = K_MAX - K_MIN + 1;
+  localparam int unsigned TRAJ_SAMPLES = 1500;
+
+  typedef logic signed [127:0] wide_t;
+
+  // Model state of one pair, kept in plain wide integers
+  typedef struct {
+    bit valid[2];
+    leg_quote_t quote[2];
+    wide_t mu;
+    wide_t v;
+    int unsigned w;
+    bit seeded;
+    gen_t gen;
+  } model_pair_t;
+
+  typedef struct {
+    est_cfg_t est[NUM_PAIRS];
+    cmp_cfg_t cmp[NUM_PAIRS];
+  } cfg_table_t;
+
+  typedef struct {
+    pupd_t tok;
+    int unsigned gap;
+  } drive_item_t;
+
+  typedef struct {
+    sig_t sig;
+    longint unsigned cycle;
+    bit has_state;
+    model_pair_t state;
+    bit traj;
+    wide_t mid_a;
+    wide_t mid_b;
+    est_cfg_t est;
+  } expect_t;
+
+  // Directed expectations, by trace sequence
+  typedef struct {
+    bit check_sampled;
+    bit sampled;
+    bit check_sig;
+    sig_e sig;
+    bit check_state;
+    wide_t mu;
+    wide_t v;
+    int unsigned w;
+  } directed_t;
+
+  logic clk;
+  logic rst_n;
+  logic pupd_valid;
+  logic pupd_ready;
+  pupd_t pupd;
+  logic est_rd_en;
+  pair_t est_rd_pair;
+  est_cfg_t est_rd_data;
+  logic est_commit;
+  logic cmp_rd_en;
+  pair_t cmp_rd_pair;
+  cmp_cfg_t cmp_rd_data;
+  logic cmp_commit;
+  logic sig_valid;
+  sig_t sig;
+  logic init_done;
+  logic stat_stall;
+
+  ut_spread_est dut (
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_pupd_valid (pupd_valid),
+      .o_pupd_ready (pupd_ready),
+      .i_pupd       (pupd),
+      .o_est_rd_en  (est_rd_en),
+      .o_est_rd_pair(est_rd_pair),
+      .i_est_rd_data(est_rd_data),
+      .o_est_commit (est_commit),
+      .o_cmp_rd_en  (cmp_rd_en),
+      .o_cmp_rd_pair(cmp_rd_pair),
+      .i_cmp_rd_data(cmp_rd_data),
+      .o_cmp_commit (cmp_commit),
+      .o_sig_valid  (sig_valid),
+      .o_sig        (sig),
+      .o_init_done  (init_done),
+      .o_stat_stall (stat_stall)
+  );
+
+  initial clk = 1'b0;
+  always #1 clk = !clk;
+
+  // Configuration tables as the configuration unit presents them
+  cfg_table_t shadow;
+  cfg_table_t active;
+  cfg_table_t model_cfg;
+  cfg_table_t snapshots[int];
+  int unsigned num_snapshots;
+  int unsigned est_commits_seen;
+  int unsigned cmp_commits_seen;
+  int unsigned model_commits;
+
+  always_ff @(posedge clk) begin
+    if (est_rd_en) est_rd_data <= active.est[est_rd_pair];
+    if (cmp_rd_en) cmp_rd_data <= active.cmp[cmp_rd_pair];
+  end
+
+  // Model and bookkeeping
+  model_pair_t committed[NUM_PAIRS];
+  model_pair_t spec[NUM_PAIRS];
+  expect_t expect_q[$];
+  drive_item_t drive_q[$];
+  directed_t directed[longint unsigned];
+  longint unsigned twin_of[longint unsigned];
+  pair_state_t written_state[longint unsigned];
+  sig_e written_sig[longint unsigned];
+  longint unsigned cycle;
+  longint unsigned next_seq;
+  int unsigned gap_left;
+  bit presenting;
+  bit reset_seen;
+  int unsigned checks;
+  int unsigned errors;
+  int unsigned stalls_seen;
+  int unsigned stall_pulses;
+  int unsigned sig_count[4];
+  int unsigned sample_count;
+  int unsigned saturated_count;
+  int traj_fd;
+  bit traj_on;
+  epoch_t epoch;
+
+  task automatic fail(input string what);
+    errors++;
+    if (errors <= 20) $error("cycle %0d: %s", cycle, what);
+  endtask
+
+  task automatic check(input bit ok, input string what);
+    checks++;
+    if (!ok) fail(what);
+  endtask
+
+  // Estimator arithmetic, written from the specification
+  function automatic wide_t mid_of(input leg_quote_t q);
+    return wide_t'($signed(q.bid)) + wide_t'($signed(q.ask));
+  endfunction
+
+  function automatic void model_reset();
+    model_pair_t zero;
+    zero.valid[0] = 1'b0;
+    zero.valid[1] = 1'b0;
+    zero.quote[0] = '0;
+    zero.quote[1] = '0;
+    zero.mu = 0;
+    zero.v = 0;
+    zero.w = 0;
+    zero.seeded = 1'b0;
+    zero.gen = '0;
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      committed[p] = zero;
+      spec[p] = zero;
+    end
+  endfunction
+
+  function automatic void model_commit(input cfg_table_t next);
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      if (next.est[p].gen != model_cfg.est[p].gen) begin
+        committed[p].valid[0] = 1'b0;
+        committed[p].valid[1] = 1'b0;
+        spec[p].valid[0] = 1'b0;
+        spec[p].valid[1] = 1'b0;
+        committed[p].seeded = 1'b0;
+        spec[p].seeded = 1'b0;
+      end
+    end
+    model_cfg = next;
+  endfunction
+
+  function automatic expect_t model_update(input pupd_t tok);
+    expect_t x;
+    model_pair_t st;
+    est_cfg_t est;
+    cmp_cfg_t cmp;
+    wide_t mid_a;
+    wide_t mid_b;
+    wide_t s;
+    wide_t e;
+    wide_t d;
+    wide_t d2;
+    wide_t rhs_in;
+    wide_t rhs_out;
+    wide_t dev_max;
+    bit sample;
+    bit warm;
+
+    st = spec[tok.pair];
+    est = model_cfg.est[tok.pair];
+    cmp = model_cfg.cmp[tok.pair];
+    x.sig = '0;
+    x.sig.kind = PK_UPD;
+    x.sig.pair = tok.pair;
+    x.sig.tradable = tok.tradable;
+    x.sig.epoch = tok.epoch;
+    x.sig.trace = tok.trace;
+    x.sig.fend = tok.fend;
+    x.sig.sig = SIG_NONE;
+    x.traj = 1'b0;
+    x.est = est;
+
+    st.gen = est.gen;
+    st.quote[tok.leg_b] = tok.quote;
+    st.valid[tok.leg_b] = 1'b1;
+    sample = st.valid[0] && st.valid[1];
+    warm = st.seeded && (st.w >= est.warm_len);
+    x.sig.warm = warm;
+    x.sig.sampled = sample;
+    mid_a = mid_of(st.quote[0]);
+    mid_b = mid_of(st.quote[1]);
+    x.mid_a = mid_a;
+    x.mid_b = mid_b;
+
+    if (sample) begin
+      sample_count++;
+      s = (mid_a <<< 12) - wide_t'($signed(est.beta)) * mid_b;
+      if (!st.seeded) begin
+        st.mu = s <<< 12;
+        st.v = wide_t'(est.seed_var) <<< 16;
+        st.w = 0;
+        st.seeded = 1'b1;
+      end else begin
+        dev_max = (wide_t'(1) <<< 27) - 1;
+        e = (s <<< 12) - st.mu;
+        d = e >>> 12;
+        if (d > dev_max) begin
+          d = dev_max;
+          saturated_count++;
+        end else if (d < -dev_max) begin
+          d = -dev_max;
+          saturated_count++;
+        end
+        d2 = d * d;
+        rhs_in = wide_t'(cmp.theta_in2) * (st.v >>> 8);
+        rhs_out = wide_t'(cmp.theta_out2) * (st.v >>> 8);
+        if (warm && tok.tradable) begin
+          if (d != 0 && d2 >= rhs_in) begin
+            x.sig.sig = (d < 0) ? SIG_ENTER_LONG : SIG_ENTER_SHORT;
+          end else if (d2 < rhs_out) begin
+            x.sig.sig = SIG_EXIT;
+          end
+        end
+        st.mu = st.mu + (e >>> est.k);
+        st.v  = st.v + ((d2 - st.v) >>> est.k);
+        if (st.w < 65535) st.w++;
+      end
+      x.traj = traj_on;
+    end
+
+    x.sig.leg[0] = st.quote[0];
+    x.sig.leg[1] = st.quote[1];
+    x.has_state = 1'b1;
+    x.state = st;
+    spec[tok.pair] = st;
+    return x;
+  endfunction
+
+  function automatic void model_frame_end(input bit good);
+    if (good) committed = spec;
+    else spec = committed;
+  endfunction
+
+  // Stimulus helpers
+  function automatic void push(input pupd_t tok, input int unsigned gap);
+    drive_item_t item;
+    tok.trace.seq = next_seq;
+    next_seq++;
+    item.tok = tok;
+    item.gap = gap;
+    drive_q.push_back(item);
+  endfunction
+
+  function automatic leg_quote_t quote_of(input int unsigned slot, input int bid, input int ask);
+    leg_quote_t q;
+    q.slot = slot_t'(slot);
+    q.inst_id = 32'h1000_0000 + slot;
+    q.bid = bid;
+    q.ask = ask;
+    return q;
+  endfunction
+
+  function automatic void push_upd(input int unsigned pair, input bit leg_b, input leg_quote_t q,
+                                   input bit tradable, input int unsigned gap);
+    pupd_t tok;
+    tok = '0;
+    tok.kind = PK_UPD;
+    tok.pair = pair_t'(pair);
+    tok.leg_b = leg_b;
+    tok.quote = q;
+    tok.tradable = tradable;
+    tok.epoch = epoch;
+    tok.trace.msg_idx = msg_idx_t'($urandom);
+    tok.trace.lane = lane_t'($urandom);
+    push(tok, gap);
+  endfunction
+
+  function automatic void push_fend(input bit good, input int unsigned gap);
+    pupd_t tok;
+    tok = '0;
+    tok.kind = PK_FRAME_END;
+    tok.fend.good = good;
+    tok.fend.verdict = good ? VRD_GOOD : VRD_FCS;
+    tok.epoch = epoch;
+    push(tok, gap);
+  endfunction
+
+  function automatic void push_commit(input int unsigned gap);
+    pupd_t tok;
+    snapshots[num_snapshots] = shadow;
+    num_snapshots++;
+    epoch++;
+    tok = '0;
+    tok.kind = PK_COMMIT;
+    tok.epoch = epoch;
+    push(tok, gap);
+  endfunction
+
+  function automatic void set_pair(input int unsigned p, input int beta, input int unsigned k,
+                                   input int unsigned seed_var, input int unsigned warm_len,
+                                   input int unsigned theta_in2, input int unsigned theta_out2,
+                                   input bit structural);
+    // The configuration unit changes the generation with every change of beta
+    if (structural || shadow.est[p].beta != BETA_W'(beta)) begin
+      shadow.est[p].gen = shadow.est[p].gen + 1'b1;
+    end
+    shadow.est[p].beta = BETA_W'(beta);
+    shadow.est[p].k = K_W'(k);
+    shadow.est[p].seed_var = SEED_VAR_W'(seed_var);
+    shadow.est[p].warm_len = WARM_W'(warm_len);
+    shadow.cmp[p].theta_in2 = THETA2_W'(theta_in2);
+    shadow.cmp[p].theta_out2 = THETA2_W'(theta_out2);
+  endfunction
+
+  function automatic directed_t directed_none();
+    directed_t d;
+    d.check_sampled = 1'b0;
+    d.sampled = 1'b0;
+    d.check_sig = 1'b0;
+    d.sig = SIG_NONE;
+    d.check_state = 1'b0;
+    d.mu = 0;
+    d.v = 0;
+    d.w = 0;
+    return d;
+  endfunction
+
+  function automatic void expect_directed(input longint unsigned seq, input directed_t d);
+    directed[seq] = d;
+  endfunction
+
+  // Driver, model feed and output checks
+  always @(posedge clk) begin
+    cycle++;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $error("watchdog: %0d cycles", cycle);
+      $display("%0d passed, %0d failed", checks, errors + 1);
+      $fatal(1, "watchdog");
+    end
+
+    // The counter pulse follows its stall cycle, which may be the last before a
+    // reset; before the first reset the design holds its random start state
+    if (stat_stall === 1'b1 && reset_seen) stall_pulses++;
+
+    if (!rst_n) begin
+      reset_seen = 1'b1;
+      expect_q.delete();
+      model_reset();
+    end else begin
+      // Accepted token
+      if (pupd_valid && pupd_ready) begin
+        expect_t x;
+        x.cycle = cycle + LATENCY;
+        x.has_state = 1'b0;
+        x.traj = 1'b0;
+        case (pupd.kind)
+          PK_UPD: x = model_update(pupd);
+          PK_FRAME_END: begin
+            model_frame_end(pupd.fend.good);
+            x.sig = '0;
+          end
+          default: begin
+            model_commit(snapshots[model_commits]);
+            model_commits++;
+            x.sig = '0;
+          end
+        endcase
+        x.cycle = cycle + LATENCY;
+        if (pupd.kind != PK_UPD) begin
+          x.sig.kind = pupd.kind;
+          x.sig.pair = pupd.pair;
+          x.sig.tradable = pupd.tradable;
+          x.sig.epoch = pupd.epoch;
+          x.sig.trace = pupd.trace;
+          x.sig.fend = pupd.fend;
+        end
+        expect_q.push_back(x);
+        void'(drive_q.pop_front());
+        presenting = 1'b0;
+      end else if (pupd_valid && init_done) begin
+        stalls_seen++;
+      end
+
+      // Commit pulses flip the tables for reads after this cycle
+      if (est_commit) begin
+        active.est = snapshots[est_commits_seen].est;
+        est_commits_seen++;
+      end
+      if (cmp_commit) begin
+        active.cmp = snapshots[cmp_commits_seen].cmp;
+        cmp_commits_seen++;
+      end
+
+      // Output and state write
+      if (sig_valid) begin
+        expect_t x;
+        if (expect_q.size() == 0) begin
+          fail("output with nothing expected");
+        end else begin
+          x = expect_q.pop_front();
+          check(cycle == x.cycle, $sformatf("latency: output at %0d, expected %0d", cycle, x.cycle
+                ));
+          check(sig.kind == x.sig.kind, "kind");
+          check(sig.trace == x.sig.trace, "trace");
+          check(sig.epoch == x.sig.epoch, "epoch");
+          if (x.sig.kind == PK_UPD) begin
+            check(sig.pair == x.sig.pair, "pair");
+            check(sig.sig == x.sig.sig, $sformatf(
+                  "seq %0d pair %0d: sig %s, expected %s",
+                  x.sig.trace.seq,
+                  x.sig.pair,
+                  sig.sig.name(),
+                  x.sig.sig.name()
+                  ));
+            check(sig.sampled == x.sig.sampled, $sformatf(
+                  "seq %0d: sampled %0b, expected %0b", x.sig.trace.seq, sig.sampled, x.sig.sampled
+                  ));
+            check(sig.tradable == x.sig.tradable, "tradable");
+            check(sig.warm == x.sig.warm, $sformatf("seq %0d: warm", x.sig.trace.seq));
+            check(sig.leg == x.sig.leg, $sformatf("seq %0d: leg quotes", x.sig.trace.seq));
+            sig_count[sig.sig]++;
+            check(dut.ram_wen === 1'b1, "no state write beside the output");
+            check(
+                dut.ram_wdata.ctl.leg[0].valid == x.state.valid[0] &&
+                      dut.ram_wdata.ctl.leg[1].valid == x.state.valid[1],
+                $sformatf("seq %0d: leg valid bits", x.sig.trace.seq));
+            check(
+                dut.ram_wdata.ctl.leg[0].quote == x.state.quote[0] &&
+                      dut.ram_wdata.ctl.leg[1].quote == x.state.quote[1],
+                "stored quotes");
+            check(dut.ram_wdata.ctl.seeded == x.state.seeded, $sformatf(
+                  "seq %0d: seeded", x.sig.trace.seq));
+            check(dut.ram_wdata.ctl.gen == x.state.gen, "generation");
+            check(dut.ram_wdata.ctl.w == WARM_W'(x.state.w), $sformatf(
+                  "seq %0d: w %0d, expected %0d", x.sig.trace.seq, dut.ram_wdata.ctl.w, x.state.w));
+            check(wide_t'($signed(dut.ram_wdata.mu)) == x.state.mu, $sformatf(
+                  "seq %0d pair %0d: mu %0d, expected %0d",
+                  x.sig.trace.seq,
+                  x.sig.pair,
+                  $signed(
+                      dut.ram_wdata.mu
+                  ),
+                  x.state.mu
+                  ));
+            check(wide_t'(dut.ram_wdata.variance) == x.state.v, $sformatf(
+                  "seq %0d pair %0d: v %0d, expected %0d",
+                  x.sig.trace.seq,
+                  x.sig.pair,
+                  dut.ram_wdata.variance,
+                  x.state.v
+                  ));
+            if (x.traj) begin
+              $fdisplay(traj_fd, "%0d %0d %0d %0d %0d %0d %0d %0d %0d", x.sig.pair, x.est.k,
+                        $signed(x.est.beta), x.mid_a, x.mid_b, x.est.seed_var, x.est.warm_len,
+                        $signed(dut.ram_wdata.mu), dut.ram_wdata.variance);
+            end
+          end else if (x.sig.kind == PK_FRAME_END) begin
+            check(sig.fend == x.sig.fend, "frame verdict");
+          end
+          if (x.sig.kind == PK_UPD && twin_of.exists(x.sig.trace.seq)) begin
+            written_state[x.sig.trace.seq] = dut.ram_wdata;
+            written_sig[x.sig.trace.seq]   = sig.sig;
+          end
+          if (directed.exists(x.sig.trace.seq)) begin
+            directed_t d;
+            d = directed[x.sig.trace.seq];
+            if (d.check_sampled) begin
+              check(sig.sampled == d.sampled, $sformatf(
+                    "directed seq %0d: sampled %0b, expected %0b",
+                    x.sig.trace.seq,
+                    sig.sampled,
+                    d.sampled
+                    ));
+            end
+            if (d.check_sig) begin
+              check(sig.sig == d.sig, $sformatf(
+                    "directed seq %0d: sig %s, expected %s",
+                    x.sig.trace.seq,
+                    sig.sig.name(),
+                    d.sig.name()
+                    ));
+            end
+            if (d.check_state) begin
+              check(wide_t'($signed(dut.ram_wdata.mu
+                    )) == d.mu && wide_t'(dut.ram_wdata.variance) == d.v &&
+                        dut.ram_wdata.ctl.w == WARM_W'(d.w),
+                    $sformatf(
+                    "directed seq %0d: state mu %0d v %0d w %0d",
+                    x.sig.trace.seq,
+                    $signed(
+                        dut.ram_wdata.mu
+                    ),
+                    dut.ram_wdata.variance,
+                    dut.ram_wdata.ctl.w
+                    ));
+            end
+          end
+        end
+      end else begin
+        check(dut.ram_wen !== 1'b1, "state write without an output");
+      end
+    end
+
+    // Present the next token after its gap
+    if (!presenting && drive_q.size() > 0) begin
+      if (gap_left == 0) gap_left = drive_q[0].gap + 1;
+      gap_left--;
+      if (gap_left == 0) presenting = 1'b1;
+    end
+    pupd_valid <= presenting;
+    if (presenting) pupd <= drive_q[0].tok;
+  end
+
+  // Phases
+  task automatic wait_idle();
+    int unsigned guard;
+    guard = 0;
+    while ((drive_q.size() > 0 || expect_q.size() > 0) && guard < 100_000) begin
+      @(posedge clk);
+      guard++;
+    end
+    repeat (4) @(posedge clk);
+    check(drive_q.size() == 0 && expect_q.size() == 0, "pipeline did not drain");
+  endtask
+
+  task automatic apply_reset(input int unsigned cycles);
+    rst_n <= 1'b0;
+    repeat (cycles) @(posedge clk);
+    rst_n <= 1'b1;
+  endtask
+
+  function automatic void default_cfg();
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      set_pair(p, 4096, 4, 400 * 256, 8, 4 * 256, 64, 1'b0);
+    end
+  endfunction
+
+  // Warm a pair on constant mids with a little noise
+  function automatic void warm_pair(input int unsigned p, input int unsigned slot_a,
+                                    input int unsigned slot_b, input int mid_a, input int mid_b,
+                                    input int unsigned samples);
+    for (int i = 0; i < samples; i++) begin
+      int noise;
+      noise = int'($urandom_range(40)) - 20;
+      push_upd(p, i % 2, quote_of(
+               (i % 2) ? slot_b : slot_a,
+               ((i % 2) ? mid_b : mid_a) + noise,
+               ((i % 2) ? mid_b : mid_a) - noise + (i % 3)
+               ), 1'b1, 0);
+    end
+  endfunction
+
+  // A re-enabled or re-legged pair must not pair a new quote with an old one
+  task automatic test_reseed();
+    directed_t d;
+    int unsigned p;
+    longint unsigned seq;
+    p = 200;
+    set_pair(p, 4096, 4, 4 * 256, 2, 4 * 256, 64, 1'b1);
+    push_commit(0);
+    for (int i = 0; i < 6; i++) begin
+      push_upd(p, 1'b0, quote_of(10, 500, 500 + (i % 2)), 1'b1, 0);
+      push_upd(p, 1'b1, quote_of(11, 500, 500), 1'b1, 0);
+    end
+    push_fend(1'b1, 0);
+
+    // Disable, prices move while no update reaches the pair, enable again
+    shadow.est[p].gen = shadow.est[p].gen + 1'b1;
+    push_commit(2);
+    shadow.est[p].gen = shadow.est[p].gen + 1'b1;
+    push_commit(2);
+
+    d = directed_none();
+    d.check_sampled = 1'b1;
+    d.sampled = 1'b0;
+    d.check_sig = 1'b1;
+    d.sig = SIG_NONE;
+    seq = next_seq;
+    push_upd(p, 1'b0, quote_of(10, 550, 550), 1'b1, 0);
+    expect_directed(seq, d);
+    seq = next_seq;
+    push_upd(p, 1'b0, quote_of(10, 550, 550), 1'b1, 5);
+    expect_directed(seq, d);
+
+    // First new quote on leg b seeds from the two new mids
+    d.sampled = 1'b1;
+    d.check_state = 1'b1;
+    d.mu = 0;
+    d.v = wide_t'(4 * 256) <<< 16;
+    d.w = 0;
+    seq = next_seq;
+    push_upd(p, 1'b1, quote_of(11, 550, 550), 1'b1, 0);
+    expect_directed(seq, d);
+    d.check_state = 1'b0;
+    seq = next_seq;
+    push_upd(p, 1'b0, quote_of(10, 550, 550), 1'b1, 0);
+    expect_directed(seq, d);
+    push_fend(1'b1, 0);
+
+    // Leg b replaced by another instrument
+    shadow.est[p].gen = shadow.est[p].gen + 1'b1;
+    push_commit(1);
+    d.sampled = 1'b0;
+    seq = next_seq;
+    push_upd(p, 1'b1, quote_of(12, 450, 450), 1'b1, 0);
+    expect_directed(seq, d);
+    d.sampled = 1'b1;
+    d.check_state = 1'b1;
+    d.mu = (wide_t'(1100 - 900) <<< 24);
+    d.w = 0;
+    seq = next_seq;
+    push_upd(p, 1'b0, quote_of(10, 550, 550), 1'b1, 0);
+    expect_directed(seq, d);
+
+    // The same change inside a bad frame is redone on the next good sample
+    push_fend(1'b0, 0);
+    d.sampled = 1'b0;
+    d.check_state = 1'b0;
+    seq = next_seq;
+    push_upd(p, 1'b1, quote_of(12, 460, 460), 1'b1, 0);
+    expect_directed(seq, d);
+    d.sampled = 1'b1;
+    d.check_state = 1'b1;
+    d.mu = (wide_t'(1100 - 920) <<< 24);
+    seq = next_seq;
+    push_upd(p, 1'b0, quote_of(10, 550, 550), 1'b1, 0);
+    expect_directed(seq, d);
+    push_fend(1'b1, 0);
+    wait_idle();
+  endtask
+
+  // Comparator and saturation boundaries: with beta 1.0, the seed at equal
+  // mids and v = 1 half tick squared, a one half-tick move gives d2 equal to
+  // 256 * (v >> 8), so theta2 of 1.0 sits exactly on the boundary
+  task automatic test_boundaries();
+    directed_t d;
+    longint unsigned seq;
+    int unsigned p;
+    struct {
+      int unsigned theta_in2;
+      int unsigned theta_out2;
+      int step;
+      sig_e expected;
+    } cases[7];
+    cases[0] = '{256, 64, 1, SIG_ENTER_SHORT};
+    cases[1] = '{256, 64, -1, SIG_ENTER_LONG};
+    cases[2] = '{257, 256, 1, SIG_NONE};
+    cases[3] = '{1024, 257, 1, SIG_EXIT};
+    cases[4] = '{0, 64, 0, SIG_EXIT};
+    cases[5] = '{0, 0, 0, SIG_NONE};
+    cases[6] = '{4, 1, 32768, SIG_ENTER_SHORT};
+    p = 210;
+    foreach (cases[i]) begin
+      set_pair(p, 4096, 5, 256, 0, cases[i].theta_in2, cases[i].theta_out2, 1'b1);
+      push_commit(0);
+      push_upd(p, 1'b1, quote_of(20, 1000, 1000), 1'b1, 0);
+      push_upd(p, 1'b0, quote_of(21, 1000, 1000), 1'b1, 0);
+      d = directed_none();
+      d.check_sampled = 1'b1;
+      d.sampled = 1'b1;
+      d.check_sig = 1'b1;
+      d.sig = cases[i].expected;
+      seq = next_seq;
+      push_upd(p, 1'b0, quote_of(21, 1000, 1000 + cases[i].step), 1'b1, 0);
+      expect_directed(seq, d);
+      push_fend(1'b1, 0);
+    end
+
+    // Deviations one step inside and exactly on the saturation limit
+    for (int step = -32768; step <= 32768; step += 65536) begin
+      for (int short_of = 0; short_of < 2; short_of++) begin
+        set_pair(p, 4096, 2, 256, 0, 512, 1, 1'b1);
+        push_commit(0);
+        push_upd(p, 1'b1, quote_of(20, 0, 0), 1'b1, 0);
+        push_upd(p, 1'b0, quote_of(21, 0, 0), 1'b1, 0);
+        push_upd(p, 1'b0, quote_of(21, 0, step + (short_of ? -step / 32768 : 0)), 1'b1, 0);
+        push_upd(p, 1'b0, quote_of(21, 0, 0), 1'b1, 0);
+        push_fend(1'b1, 0);
+      end
+    end
+    wait_idle();
+  endtask
+
+  // A bad frame leaves no trace: two pairs see the same good traffic, one of
+  // them also a bad frame of close updates, and both must then agree
+  task automatic test_bad_frame();
+    int unsigned p;
+    int unsigned q;
+    longint unsigned seq;
+    p = 220;
+    q = 221;
+    set_pair(p, 5000, 3, 100 * 256, 2, 2 * 256, 64, 1'b1);
+    set_pair(q, 5000, 3, 100 * 256, 2, 2 * 256, 64, 1'b1);
+    push_commit(0);
+    for (int round = 0; round < 6; round++) begin
+      for (int i = 0; i < 8; i++) begin
+        int noise;
+        noise = int'($urandom_range(60)) - 30;
+        seq   = next_seq;
+        push_upd(p, i % 2, quote_of(30 + i % 2, 2000 + noise, 2004 + noise), 1'b1, 0);
+        twin_of[seq]   = seq + 1;
+        twin_of[seq+1] = seq;
+        push_upd(q, i % 2, quote_of(30 + i % 2, 2000 + noise, 2004 + noise), 1'b1, 0);
+      end
+      push_fend(1'b1, 0);
+      for (int i = 0; i < 2 + round; i++) begin
+        push_upd(p, round % 2, quote_of(40, 2500 + 100 * i, 2510 + 100 * i), 1'b1, round % 3);
+      end
+      push_fend(1'b0, 0);
+    end
+    push_fend(1'b1, 0);
+    wait_idle();
+    foreach (twin_of[a]) begin
+      longint unsigned b;
+      b = twin_of[a];
+      if (a < b) begin
+        check(written_state.exists(a) && written_state.exists(b), "bad-frame twins written");
+        if (written_state.exists(a) && written_state.exists(b)) begin
+          check(
+              written_state[a].mu == written_state[b].mu &&
+                    written_state[a].variance == written_state[b].variance &&
+                    written_state[a].ctl.w == written_state[b].ctl.w &&
+                    written_state[a].ctl.leg == written_state[b].ctl.leg &&
+                    written_sig[a] == written_sig[b],
+              $sformatf("seq %0d and %0d: state differs after a bad frame", a, b));
+        end
+      end
+    end
+  endtask
+
+  // Same-pair updates at every distance through the pipeline and past it
+  task automatic test_distance();
+    int unsigned stalls_before;
+    int unsigned expected;
+    for (int k = K_MIN; k <= K_MAX; k += 7) begin
+      for (int p = 0; p < 12; p++) set_pair(p, 3072 + 512 * p, k, 100 * 256, 0, 2 * 256, 128, 1'b1);
+      push_commit(0);
+      for (int p = 0; p < 12; p++) warm_pair(p, 2 * p, 2 * p + 1, 1000 + 10 * p, 1200, 4);
+      push_fend(1'b1, 0);
+      wait_idle();
+      for (int distance = 1; distance <= LATENCY + 3; distance++) begin
+        for (int rep = 0; rep < 4; rep++) begin
+          int jump;
+          jump = (rep == 3) ? 400 : int'($urandom_range(60)) - 30;
+          stalls_before = stalls_seen;
+          push_upd(0, rep % 2, quote_of(rep % 2, 1000 + jump, 1002 + jump), 1'b1, 0);
+          for (int f = 1; f < distance; f++) begin
+            push_upd(1 + (f % 11), f % 2, quote_of(f, 900 + f, 905 + f), 1'b1, 0);
+          end
+          push_upd(0, !(rep % 2), quote_of(!(rep % 2), 1190 - jump, 1196 - jump), rep != 1, 0);
+          push_upd(0, rep % 2, quote_of(rep % 2, 1010 + jump, 1014 + jump), 1'b1, 0);
+          push_fend(rep != 2, 0);
+          wait_idle();
+          // The second update waits until it is FWD_MIN behind, the third
+          // always follows the second directly
+          expected = (distance < FWD_MIN) ? FWD_MIN - distance : 0;
+          expected += FWD_MIN - 1;
+          check(stalls_seen - stalls_before == expected, $sformatf(
+                "distance %0d: %0d stall cycles, expected %0d",
+                distance,
+                stalls_seen - stalls_before,
+                expected
+                ));
+        end
+      end
+    end
+  endtask
+
+  // Runs at every decay shift, each at least three time constants long, dumped
+  // for the float64 comparison
+  task automatic test_trajectories();
+    int mid_a[NUM_TRAJ_PAIRS];
+    int mid_b[NUM_TRAJ_PAIRS];
+    int beta[NUM_TRAJ_PAIRS];
+    int unsigned target[NUM_TRAJ_PAIRS];
+    int unsigned done[NUM_TRAJ_PAIRS];
+    int unsigned pushed;
+    bit more;
+    traj_on = 1'b1;
+    for (int i = 0; i < NUM_TRAJ_PAIRS; i++) begin
+      beta[i] = 2048 + int'($urandom_range(6144));
+      set_pair(16 + i, beta[i], K_MIN + i, 900 * 256, 16, 9 * 256, 64, 1'b1);
+      mid_b[i]  = 20000 + int'($urandom_range(20000));
+      mid_a[i]  = (beta[i] * mid_b[i]) / 4096 + 300;
+      target[i] = (TRAJ_SAMPLES > (3 << (K_MIN + i))) ? TRAJ_SAMPLES : 3 << (K_MIN + i);
+      done[i]   = 0;
+    end
+    push_commit(0);
+    for (int i = 0; i < NUM_TRAJ_PAIRS; i++) begin
+      push_upd(16 + i, 1'b1, quote_of(2 * i + 1, mid_b[i] - 3, mid_b[i] + 3), 1'b1, 0);
+    end
+    pushed = 0;
+    more   = 1'b1;
+    while (more) begin
+      more = 1'b0;
+      for (int i = 0; i < NUM_TRAJ_PAIRS; i++) begin
+        bit leg_b;
+        int half;
+        if (done[i] < target[i]) begin
+          more  = 1'b1;
+          leg_b = (done[i] == 0) ? 1'b0 : 1'($urandom_range(1));
+          if (leg_b) begin
+            mid_b[i] += int'($urandom_range(20)) - 10;
+            half = mid_b[i];
+          end else begin
+            mid_a[i] = (beta[i] * mid_b[i]) / 4096 + 300 + int'($urandom_range(120)) - 60;
+            half = mid_a[i];
+          end
+          push_upd(16 + i, leg_b, quote_of(2 * i + leg_b, half - 3, half + 3), 1'b1, 0);
+          done[i]++;
+          pushed++;
+          if (pushed % 160 == 0) push_fend(1'b1, 0);
+        end
+      end
+      // Keep the generated queue short
+      while (drive_q.size() > 1000) @(posedge clk);
+    end
+    push_fend(1'b1, 0);
+    wait_idle();
+    traj_on = 1'b0;
+  endtask
+
+  // Line-rate BBO traffic: a message every 8 cycles, four pairs per instrument
+  task automatic test_line_rate();
+    int unsigned stalls_before;
+    int unsigned slot_pairs[64][4];
+    int unsigned pair_legs[64][2];
+    int mids[64];
+    for (int p = 0; p < 64; p++) begin
+      pair_legs[p][0] = p % 32;
+      pair_legs[p][1] = (p + 1 + p / 32 * 2) % 32;
+      set_pair(64 + p, 4096, K_MIN + p % 15, 50 * 256, 4, 2 * 256, 100, 1'b1);
+    end
+    for (int s = 0; s < 32; s++) begin
+      int n;
+      n = 0;
+      mids[s] = 5000;
+      for (int p = 0; p < 64; p++) begin
+        for (int leg = 0; leg < 2; leg++) begin
+          if (pair_legs[p][leg] == s && n < 4) begin
+            slot_pairs[s][n] = p;
+            n++;
+          end
+        end
+      end
+      check(n == 4, "line-rate fan-out map");
+    end
+    push_commit(0);
+    wait_idle();
+    stalls_before = stalls_seen;
+    for (int frame = 0; frame < 12; frame++) begin
+      for (int msg = 0; msg < 40; msg++) begin
+        int s;
+        s = $urandom_range(31);
+        mids[s] += int'($urandom_range(16)) - 8;
+        for (int lane = 0; lane < 4; lane++) begin
+          int unsigned p;
+          p = slot_pairs[s][lane];
+          push_upd(64 + p, pair_legs[p][1] == s, quote_of(s, mids[s] - 2, mids[s] + 2), 1'b1,
+                   (lane == 0 && msg > 0) ? 4 : 0);
+        end
+      end
+      push_fend(frame % 4 != 3, 0);
+      if (frame % 3 == 0) push_commit(0);
+    end
+    wait_idle();
+    check(stalls_seen == stalls_before, $sformatf(
+          "line-rate traffic stalled %0d cycles", stalls_seen - stalls_before));
+  endtask
+
+  // Random traffic with frames, verdicts, commits and extreme values
+  task automatic test_random(input int unsigned tokens, input int unsigned num_pairs,
+                             input bit extreme, input int unsigned reset_at);
+    int mids[16];
+    int unsigned issued;
+    for (int i = 0; i < 16; i++) mids[i] = 10000 + 100 * i;
+    issued = 0;
+    while (issued < tokens) begin
+      int unsigned roll;
+      roll = $urandom_range(99);
+      if (roll < 4) begin
+        push_fend($urandom_range(3) != 0, $urandom_range(2));
+      end else if (roll < 6) begin
+        for (int c = 0; c < 3; c++) begin
+          int unsigned p;
+          p = $urandom_range(num_pairs - 1);
+          set_pair(p, ($urandom_range(1
+                   ) == 0) ? int'(shadow.est[p].beta) : extreme ? int'($urandom_range(65535
+                   )) - 32768 : 2048 + int'($urandom_range(4096)), $urandom_range(K_MAX, K_MIN),
+                   $urandom_range(2000) * 256, $urandom_range(6), $urandom_range(6 * 256),
+                   $urandom_range(256), $urandom_range(2) == 0);
+        end
+        push_commit($urandom_range(1));
+      end else begin
+        int unsigned p;
+        bit leg_b;
+        int s;
+        int half;
+        p = $urandom_range(num_pairs - 1);
+        leg_b = 1'($urandom_range(1));
+        s = (p + leg_b) % 16;
+        if (extreme && $urandom_range(9) == 0) begin
+          push_upd(p, leg_b, quote_of(s, $urandom, $urandom), $urandom_range(9) != 0, 0);
+        end else begin
+          if ($urandom_range(49) == 0) mids[s] += int'($urandom_range(200_000)) - 100_000;
+          else mids[s] += int'($urandom_range(40)) - 20;
+          half = mids[s];
+          push_upd(p, leg_b, quote_of(s, half - 1, half + 1), $urandom_range(9) != 0,
+                   ($urandom_range(3) == 0) ? $urandom_range(3) : 0);
+        end
+      end
+      issued++;
+      if (reset_at != 0 && issued % reset_at == 0) begin
+        repeat (drive_q.size() / 2 + 1) @(posedge clk);
+        apply_reset(3);
+      end
+    end
+    push_fend(1'b1, 0);
+    wait_idle();
+  endtask
+
+  initial begin
+    int seed;
+    seed = 32'h00e5_7001;
+    void'($urandom(seed));
+    traj_fd = $fopen("est_traj.txt", "w");
+    if (traj_fd == 0) $fatal(1, "cannot open est_traj.txt");
+    cycle = 0;
+    next_seq = 1;
+    checks = 0;
+    errors = 0;
+    epoch = '0;
+    gap_left = 0;
+    presenting = 1'b0;
+    pupd_valid <= 1'b0;
+    pupd <= '0;
+    shadow.est = '{default: '0};
+    shadow.cmp = '{default: '0};
+    default_cfg();
+    active = shadow;
+    model_cfg = shadow;
+    model_reset();
+
+    // Reset, with a token waiting in the first cycle after it
+    rst_n <= 1'b0;
+    repeat (4) @(posedge clk);
+    push_upd(3, 1'b0, quote_of(3, 10, 12), 1'b1, 0);
+    rst_n <= 1'b1;
+    @(negedge clk);
+    check(init_done === 1'b0 && pupd_ready === 1'b0, "ready in the first cycle out of reset");
+    @(negedge clk);
+    check(init_done === 1'b1 && pupd_ready === 1'b1, "ready in the second cycle out of reset");
+    push_fend(1'b1, 0);
+    wait_idle();
+
+    $display("phase reseed");
+    test_reseed();
+    $display("phase boundaries");
+    test_boundaries();
+    $display("phase bad frame");
+    test_bad_frame();
+    $display("phase distance");
+    test_distance();
+    $display("phase trajectories");
+    test_trajectories();
+    $display("phase line rate");
+    test_line_rate();
+    $display("phase random");
+    test_random(6000, 6, 1'b0, 0);
+    $display("phase random extreme");
+    test_random(3000, 16, 1'b1, 0);
+    $display("phase reset in traffic");
+    test_random(3000, 8, 1'b0, 700);
+
+    // Coverage of the signal kinds and counters
+    check(sig_count[SIG_ENTER_LONG] > 0 && sig_count[SIG_ENTER_SHORT] > 0, "entries seen");
+    check(sig_count[SIG_EXIT] > 0, "exits seen");
+    check(saturated_count > 0, "saturated deviations seen");
+    check(est_commits_seen == num_snapshots && cmp_commits_seen == num_snapshots, $sformatf(
+          "commit pulses %0d/%0d for %0d commits", est_commits_seen, cmp_commits_seen, num_snapshots
+          ));
+    check(stall_pulses == stalls_seen, $sformatf(
+          "stall counter %0d, stalled cycles %0d", stall_pulses, stalls_seen));
+    $display("samples %0d, signals none %0d long %0d short %0d exit %0d, saturated %0d, stalls %0d",
+             sample_count, sig_count[SIG_NONE], sig_count[SIG_ENTER_LONG],
+             sig_count[SIG_ENTER_SHORT], sig_count[SIG_EXIT], saturated_count, stalls_seen);
+    $fclose(traj_fd);
+    $display("%0d passed, %0d failed", checks - errors, errors);
+    if (errors > 0) $fatal(1, "estimator unit test failed");
+    $finish;
+  end
+
+endmodule
