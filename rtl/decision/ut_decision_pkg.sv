@@ -1,0 +1,75 @@
+// Types shared by the pair FSM, risk and the order builder
+package ut_decision_pkg;
+  import ut_pkg::*;
+
+  // Each unit takes only its own constants from here
+  /* verilator lint_off UNUSEDPARAM */
+  parameter int unsigned SERIAL_W = ORDER_ID_W - PAIR_W;
+  parameter int unsigned TIMER_W = 26;
+  parameter int unsigned TIME_W = 64;
+  parameter int unsigned COOLDOWN_W = 16;
+  /* verilator lint_on UNUSEDPARAM */
+
+  typedef logic [SERIAL_W-1:0] serial_t;
+
+  typedef enum logic [2:0] {
+    FS_FLAT = 3'd0,
+    FS_LONG = 3'd1,
+    FS_SHORT = 3'd2,
+    FS_PENDING = 3'd3,
+    FS_COOLDOWN = 3'd4
+  } fsm_state_e;
+
+  // Held quantities of one pair
+  typedef struct packed {
+    qty_t a;
+    qty_t b;
+  } held_t;
+
+  // What the report pipe needs of a pair's outstanding group
+  typedef struct packed {
+    serial_t serial;
+    logic entry;
+    qty_t ord_a;
+    qty_t ord_b;
+    qty_t cfg_qty_a;
+    qty_t cfg_qty_b;
+    qty_t hedge_tol;
+    slot_t slot_a;
+    slot_t slot_b;
+    side_e side_a;
+    side_e side_b;
+  } group_ref_t;
+
+  // Pair flags the report pipe reads for its item
+  typedef struct packed {
+    fsm_state_e st;
+    logic sent;
+    logic fin_a;
+    logic fin_b;
+    logic rel_due;
+  } pair_view_t;
+
+  // Report pipe result, applied to the pair flops
+  typedef struct packed {
+    pair_t pair;
+    logic  release_job;
+    logic  accepted;
+    logic  leg;
+    logic  final_leg;
+    logic  group_end;
+    logic  held_zero;
+    logic  legged;
+  } retire_t;
+
+  // Burst outcome waiting for its members to be reported
+  typedef struct packed {
+    logic [PAIR_W:0] count;
+    outcome_e outcome;
+  } burst_result_t;
+
+  function automatic side_e flip_side(side_e side);
+    return (side == SIDE_BUY) ? SIDE_SELL : SIDE_BUY;
+  endfunction
+
+endpackage

@@ -1,0 +1,337 @@
+// Report pipe of the pair FSM. Session reports and release jobs (aborted or
+// builder-rejected groups) pass one item a cycle: the item reads the pair's
+// group record and held quantities, updates the held quantities, queues its
+// position update for risk and, six cycles after it started, hands the pair
+// flops a retire record that may end the pair's pending state. Two items of
+// one pair are kept apart, so each sees the flops the previous one left.
+module ut_fsm_reports
+  import ut_pkg::*;
+  import ut_decision_pkg::*;
+#(
+    parameter int unsigned RPT_DEPTH = 8,
+    parameter int unsigned POS_DEPTH = 8
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_ready_ok,
+
+    // Session reports
+    input  logic i_rpt_valid,
+    output logic o_rpt_ready,
+    input  rpt_t i_rpt,
+
+    // Release jobs
+    input  logic  i_rel_valid,
+    input  pair_t i_rel_pair,
+    output logic  o_rel_take,
+
+    // Pair flags of the item in P1
+    output pair_t      o_view_pair,
+    input  pair_view_t i_view,
+
+    // Group records and held quantities
+    output logic       o_ref_ren,
+    output pair_t      o_ref_raddr,
+    input  group_ref_t i_ref_rdata,
+    output logic       o_held_ren,
+    output pair_t      o_held_raddr,
+    input  held_t      i_held_rdata,
+    output logic       o_held_wen,
+    output pair_t      o_held_waddr,
+    output held_t      o_held_wdata,
+
+    // Retire records
+    output logic    o_ret_valid,
+    output retire_t o_ret,
+
+    // Position updates to risk
+    output logic     o_pos_valid,
+    input  logic     i_pos_ready,
+    output pos_upd_t o_pos
+);
+
+  localparam int unsigned LAST_STAGE = 6;
+  localparam int unsigned POS_COUNT_W = $clog2(POS_DEPTH + 1);
+  localparam int unsigned PROD_W = 2 * (QTY_W + 1);
+
+  // Report queue
+  logic rq_full;
+  logic rq_empty;
+  logic rq_pop;
+  rpt_t rq_head;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [$clog2(RPT_DEPTH+1)-1:0] rq_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  ut_fifo #(
+      .DEPTH(RPT_DEPTH),
+      .WIDTH($bits(rpt_t))
+  ) u_rpt_queue (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (i_rpt_valid && o_rpt_ready),
+      .i_wdata(i_rpt),
+      .o_full (rq_full),
+      .i_pop  (rq_pop),
+      .o_rdata(rq_head),
+      .o_empty(rq_empty),
+      .o_count(rq_count)
+  );
+
+  assign o_rpt_ready = i_ready_ok && !rq_full;
+
+  // Position update queue
+  logic pq_full;
+  logic pq_empty;
+  logic pq_push;
+  pos_upd_t pq_wdata;
+  logic [POS_COUNT_W-1:0] pq_count;
+
+  ut_fifo #(
+      .DEPTH(POS_DEPTH),
+      .WIDTH($bits(pos_upd_t))
+  ) u_pos_queue (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (pq_push),
+      .i_wdata(pq_wdata),
+      .o_full (pq_full),
+      .i_pop  (o_pos_valid && i_pos_ready),
+      .o_rdata(o_pos),
+      .o_empty(pq_empty),
+      .o_count(pq_count)
+  );
+
+  assign o_pos_valid = !pq_empty;
+
+  // Pipe registers
+  logic [LAST_STAGE:1] stage_valid_r;
+  pair_t stage_pair_r[1:LAST_STAGE];
+
+  logic p1_release_r;
+  logic p1_leg_r;
+  logic p1_last_r;
+  // The leg travels in p1_leg_r, which release items set too
+  /* verilator lint_off UNUSEDSIGNAL */
+  rpt_t p1_rpt_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  logic rel_leg1_r;
+  pair_t rel_pair_r;
+
+  // Selection
+  logic hazard_rel;
+  logic hazard_rpt;
+  logic [POS_COUNT_W+1:0] pos_used;
+  logic sel_rel0;
+  logic sel_rel1;
+  logic sel_rpt;
+  pair_t sel_pair;
+  pair_t rpt_pair;
+
+  assign rpt_pair = rq_head.order_id[ORDER_ID_W-1-:PAIR_W];
+
+  always_comb begin
+    hazard_rel = 1'b0;
+    hazard_rpt = 1'b0;
+    for (int unsigned s = 1; s <= LAST_STAGE; s++) begin
+      if (stage_valid_r[s] && stage_pair_r[s] == i_rel_pair) hazard_rel = 1'b1;
+      if (stage_valid_r[s] && stage_pair_r[s] == rpt_pair) hazard_rpt = 1'b1;
+    end
+  end
+
+  assign pos_used = (POS_COUNT_W + 2)'(pq_count) + (POS_COUNT_W + 2)'(stage_valid_r[1]) +
+                    (POS_COUNT_W + 2)'(stage_valid_r[2]);
+
+  assign sel_rel1 = rel_leg1_r;
+  assign sel_rel0 = !rel_leg1_r && i_rel_valid && !hazard_rel &&
+                    (pos_used + 2 <= (POS_COUNT_W + 2)'(POS_DEPTH));
+  assign sel_rpt = !rel_leg1_r && !sel_rel0 && !rq_empty && !hazard_rpt &&
+                   (pos_used + 1 <= (POS_COUNT_W + 2)'(POS_DEPTH));
+  assign o_rel_take = sel_rel0;
+  assign rq_pop = sel_rpt;
+
+  always_comb begin
+    sel_pair = rpt_pair;
+    if (sel_rel1) sel_pair = rel_pair_r;
+    else if (sel_rel0) sel_pair = i_rel_pair;
+  end
+
+  assign o_ref_ren = sel_rel0 || sel_rel1 || sel_rpt;
+  assign o_ref_raddr = sel_pair;
+  assign o_held_ren = o_ref_ren;
+  assign o_held_raddr = sel_pair;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rel_leg1_r <= 1'b0;
+      stage_valid_r <= '0;
+    end else begin
+      rel_leg1_r <= sel_rel0;
+      stage_valid_r <= {stage_valid_r[LAST_STAGE-1:1], o_ref_ren};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (sel_rel0) rel_pair_r <= i_rel_pair;
+    stage_pair_r[1] <= sel_pair;
+    for (int unsigned s = 2; s <= LAST_STAGE; s++) begin
+      stage_pair_r[s] <= stage_pair_r[s-1];
+    end
+    p1_release_r <= !sel_rpt;
+    p1_leg_r <= sel_rel1 ? 1'b1 : (sel_rel0 ? 1'b0 : rq_head.leg);
+    p1_last_r <= sel_rel1;
+    p1_rpt_r <= rq_head;
+  end
+
+  // P1: report arithmetic
+  group_ref_t ref1;
+  held_t held1;
+  logic accept1;
+  qty_t ord1;
+  qty_t held_leg1;
+  qty_t open1;
+  qty_t fill1;
+  qty_t release1;
+  qty_t held_new1;
+  held_t held_next1;
+  logic final1;
+  logic fin_a1;
+  logic fin_b1;
+
+  assign ref1 = i_ref_rdata;
+  assign held1 = i_held_rdata;
+  assign o_view_pair = stage_pair_r[1];
+
+  always_comb begin
+    accept1 = !p1_release_r && i_view.st == FS_PENDING && i_view.sent && !i_view.rel_due &&
+              ref1.serial == p1_rpt_r.order_id[SERIAL_W-1:0] &&
+              !(p1_leg_r ? i_view.fin_b : i_view.fin_a);
+    ord1 = p1_leg_r ? ref1.ord_b : ref1.ord_a;
+    held_leg1 = p1_leg_r ? held1.b : held1.a;
+    open1 = ref1.entry ? ord1 - held_leg1 : held_leg1;
+    fill1 = (p1_rpt_r.reject || p1_release_r) ? '0 :
+            ((p1_rpt_r.qty < open1) ? p1_rpt_r.qty : open1);
+    final1 = p1_rpt_r.final_rpt || p1_rpt_r.reject;
+    release1 = p1_release_r ? ord1 : (final1 ? open1 - fill1 : '0);
+    held_new1 = ref1.entry ? held_leg1 + fill1 : held_leg1 - fill1;
+    held_next1 = held1;
+    if (p1_leg_r) held_next1.b = held_new1;
+    else held_next1.a = held_new1;
+    fin_a1 = i_view.fin_a || (accept1 && final1 && !p1_leg_r);
+    fin_b1 = i_view.fin_b || (accept1 && final1 && p1_leg_r);
+  end
+
+  assign o_held_wen   = stage_valid_r[1] && accept1;
+  assign o_held_waddr = stage_pair_r[1];
+  assign o_held_wdata = held_next1;
+
+  // P2: position update and hedge products
+  logic p2_push_r;
+  pos_upd_t p2_pos_r;
+  held_t p2_held_r;
+  qty_t p2_qty_a_r;
+  qty_t p2_qty_b_r;
+  qty_t p2_tol_r;
+  retire_t ret_r[2:LAST_STAGE];
+
+  always_ff @(posedge i_clk) begin
+    p2_push_r <= stage_valid_r[1] && (accept1 || p1_release_r) && (fill1 != '0 || release1 != '0);
+    p2_pos_r.slot <= p1_leg_r ? ref1.slot_b : ref1.slot_a;
+    p2_pos_r.side <= p1_leg_r ? ref1.side_b : ref1.side_a;
+    p2_pos_r.fill_qty <= fill1;
+    p2_pos_r.release_qty <= release1;
+    p2_held_r <= held_next1;
+    p2_qty_a_r <= ref1.cfg_qty_a;
+    p2_qty_b_r <= ref1.cfg_qty_b;
+    p2_tol_r <= ref1.hedge_tol;
+    ret_r[2].pair <= stage_pair_r[1];
+    ret_r[2].release_job <= p1_release_r;
+    ret_r[2].accepted <= accept1;
+    ret_r[2].leg <= p1_leg_r;
+    ret_r[2].final_leg <= p1_last_r || (accept1 && final1);
+    ret_r[2].group_end <= accept1 && fin_a1 && fin_b1;
+    ret_r[2].held_zero <= held_next1.a == '0 && held_next1.b == '0;
+    ret_r[2].legged <= 1'b0;
+    for (int unsigned s = 3; s <= LAST_STAGE; s++) begin
+      ret_r[s] <= ret_r[s-1];
+    end
+  end
+
+  assign pq_push  = stage_valid_r[2] && p2_push_r;
+  assign pq_wdata = p2_pos_r;
+
+  // Hedge test, |held_b * qty_a - held_a * qty_b| <= tol * qty_a
+  logic signed [PROD_W-1:0] prod_a;
+  logic signed [PROD_W-1:0] prod_b;
+  logic signed [PROD_W-1:0] prod_tol;
+  logic hedged_r;
+
+  ut_mult #(
+      .A_W   (QTY_W + 1),
+      .B_W   (QTY_W + 1),
+      .STAGES(3)
+  ) u_mult_a (
+      .i_clk(i_clk),
+      .i_a  ({1'b0, p2_held_r.a}),
+      .i_b  ({1'b0, p2_qty_b_r}),
+      .o_p  (prod_a)
+  );
+
+  ut_mult #(
+      .A_W   (QTY_W + 1),
+      .B_W   (QTY_W + 1),
+      .STAGES(3)
+  ) u_mult_b (
+      .i_clk(i_clk),
+      .i_a  ({1'b0, p2_held_r.b}),
+      .i_b  ({1'b0, p2_qty_a_r}),
+      .o_p  (prod_b)
+  );
+
+  ut_mult #(
+      .A_W   (QTY_W + 1),
+      .B_W   (QTY_W + 1),
+      .STAGES(3)
+  ) u_mult_tol (
+      .i_clk(i_clk),
+      .i_a  ({1'b0, p2_tol_r}),
+      .i_b  ({1'b0, p2_qty_a_r}),
+      .o_p  (prod_tol)
+  );
+
+  logic signed [PROD_W+1:0] margin_low;
+  logic signed [PROD_W+1:0] margin_high;
+
+  assign margin_low  = (PROD_W + 2)'(prod_b) - (PROD_W + 2)'(prod_a) + (PROD_W + 2)'(prod_tol);
+  assign margin_high = (PROD_W + 2)'(prod_a) - (PROD_W + 2)'(prod_b) + (PROD_W + 2)'(prod_tol);
+
+  always_ff @(posedge i_clk) begin
+    hedged_r <= !margin_low[PROD_W+1] && !margin_high[PROD_W+1];
+  end
+
+  always_comb begin
+    o_ret = ret_r[LAST_STAGE];
+    o_ret.legged = !hedged_r;
+  end
+
+  assign o_ret_valid = stage_valid_r[LAST_STAGE];
+
+`ifndef SYNTHESIS
+  a_pos_queue_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pq_push |-> !pq_full)
+  else $error("ut_fsm_reports: position queue overflow");
+
+  a_release_pairs :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sel_rel0 |=> sel_rel1)
+  else $error("ut_fsm_reports: release job lost its second leg");
+
+  a_rpt_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_rpt_valid && !o_rpt_ready |=> i_rpt_valid && $stable(
+      i_rpt
+  ))
+  else $error("ut_fsm_reports: report dropped or changed while held off");
+`endif
+
+endmodule

@@ -1,0 +1,407 @@
+// Order builder. Passed decisions become two 64-byte beats on the order port,
+// and the groups of one frame share one burst whose last beat waits for the
+// frame-end token. The second beat of the latest group is held back; the
+// next group of the frame sends it as an ordinary beat, and the frame end
+// sends it as the burst's last beat. Group outcomes are reported once their
+// burst has ended.
+module ut_order_builder
+  import ut_pkg::*;
+  import ut_decision_pkg::*;
+#(
+    parameter int unsigned QUEUE_DEPTH   = 8,
+    parameter int unsigned QUEUE_RESERVE = 2,
+    parameter int unsigned RESULT_DEPTH  = 4
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Passed decisions and tokens from risk
+    input logic i_dec_valid,
+    input dec_t i_dec,
+    input logic i_kill,
+
+    // Order port
+    output logic             o_ord_valid,
+    input  logic             i_ord_ready,
+    output logic [ORD_W-1:0] o_ord_data,
+    output logic             o_ord_last,
+    output logic             o_ord_abort,
+
+    // Outcomes to the FSM
+    output logic           o_out_valid,
+    output bld_out_t       o_out,
+    output logic     [4:0] o_stat
+);
+
+  localparam int unsigned QCOUNT_W = $clog2(QUEUE_DEPTH + 1);
+
+  typedef enum logic [1:0] {
+    B_IDLE = 2'd0,
+    B_HOLD = 2'd1,
+    B_RELEASE = 2'd2
+  } burst_state_e;
+
+  // One record, byte 0 in bits [7:0]; the mids and tokens fields stay behind
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [ORD_W-1:0] record(dec_t dec, logic leg);
+    logic [ORD_W-1:0] rec;
+    leg_order_t order;
+    order = dec.leg[leg];
+    rec = '0;
+    rec[0+:32] = dec.order_id;
+    rec[32+:8] = 8'(leg);
+    rec[40+:8] = 8'(order.side);
+    rec[48+:8] = 8'(dec.action);
+    rec[64+:32] = order.inst_id;
+    rec[96+:32] = 32'(order.qty);
+    rec[128+:32] = order.price;
+    rec[160+:16] = 16'(dec.pair);
+    rec[176+:16] = dec.epoch;
+    rec[192+:64] = dec.trace.seq;
+    rec[256+:16] = dec.trace.msg_idx;
+    rec[272+:16] = dec.trace.frame_id;
+    rec[288+:16] = 16'(order.slot);
+    return rec;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ---------------------------------------------------------------------------
+  // Decision queue
+  // ---------------------------------------------------------------------------
+  logic q_full;
+  logic q_empty;
+  logic q_push;
+  logic q_pop;
+  dec_t q_head;
+  logic [QCOUNT_W-1:0] q_count;
+  dec_t head;
+  logic head_valid;
+  logic take;
+  logic queue_rej;
+
+  assign head_valid = !q_empty || i_dec_valid;
+  assign head = q_empty ? i_dec : q_head;
+  assign queue_rej = i_dec_valid && i_dec.kind == DK_DEC && !q_empty &&
+                     q_count >= QCOUNT_W'(QUEUE_DEPTH - QUEUE_RESERVE);
+  assign q_push = i_dec_valid && !(q_empty && take) && !queue_rej;
+  assign q_pop = take && !q_empty;
+
+  ut_fifo #(
+      .DEPTH(QUEUE_DEPTH),
+      .WIDTH($bits(dec_t))
+  ) u_queue (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (q_push),
+      .i_wdata(i_dec),
+      .o_full (q_full),
+      .i_pop  (q_pop),
+      .o_rdata(q_head),
+      .o_empty(q_empty),
+      .o_count(q_count)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Burst control
+  // ---------------------------------------------------------------------------
+  burst_state_e state_r;
+  burst_state_e state_nxt;
+  logic flush_r;
+  logic [ORD_W-1:0] hold_r;
+  logic [PAIR_W:0] members_r;
+  logic [PAIR_W:0] members_nxt;
+
+  logic ord_valid_r;
+  logic [ORD_W-1:0] ord_data_r;
+  logic ord_last_r;
+  logic ord_abort_r;
+
+  logic port_free;
+  logic load;
+  logic [ORD_W-1:0] load_data;
+  logic load_last;
+  logic load_abort;
+  logic hold_load;
+  logic member_push;
+  logic result_push;
+  burst_result_t result_rec;
+  logic kill_rej;
+
+  assign port_free = !ord_valid_r || i_ord_ready;
+
+  always_comb begin
+    state_nxt = state_r;
+    members_nxt = members_r;
+    take = 1'b0;
+    load = 1'b0;
+    load_data = '0;
+    load_last = 1'b0;
+    load_abort = 1'b0;
+    hold_load = 1'b0;
+    member_push = 1'b0;
+    result_push = 1'b0;
+    result_rec = '{count: members_r, outcome: OUT_SENT};
+    kill_rej = 1'b0;
+
+    if (flush_r) begin
+      // Reset flush beat ahead of everything
+      if (port_free) begin
+        load = 1'b1;
+        load_last = 1'b1;
+        load_abort = 1'b1;
+      end
+    end else begin
+      case (state_r)
+        B_IDLE: begin
+          if (head_valid && head.kind != DK_DEC) begin
+            take = 1'b1;
+          end else if (head_valid && i_kill) begin
+            // Kill rejects share o_out with queue rejects, which go first
+            take = !queue_rej;
+            kill_rej = !queue_rej;
+          end else if (head_valid && port_free) begin
+            take = 1'b1;
+            load = 1'b1;
+            load_data = record(head, 1'b0);
+            hold_load = 1'b1;
+            member_push = 1'b1;
+            members_nxt = 1;
+            state_nxt = B_HOLD;
+          end
+        end
+
+        B_HOLD: begin
+          if (i_kill) begin
+            if (port_free) begin
+              load = 1'b1;
+              load_last = 1'b1;
+              load_abort = 1'b1;
+              result_push = 1'b1;
+              result_rec.outcome = OUT_ABORT_KILL;
+              state_nxt = B_IDLE;
+            end
+          end else if (head_valid && head.kind == DK_COMMIT) begin
+            take = 1'b1;
+          end else if (head_valid && port_free) begin
+            load = 1'b1;
+            load_data = hold_r;
+            if (head.kind == DK_FRAME_END) begin
+              take = 1'b1;
+              load_last = 1'b1;
+              load_abort = !head.fend.good;
+              result_push = 1'b1;
+              result_rec.outcome = head.fend.good ? OUT_SENT : OUT_ABORT_FRAME;
+              state_nxt = B_IDLE;
+            end else begin
+              state_nxt = B_RELEASE;
+            end
+          end
+        end
+
+        default: begin
+          // The held beat has gone; the group at the head starts next
+          if (i_kill) begin
+            if (port_free) begin
+              load = 1'b1;
+              load_last = 1'b1;
+              load_abort = 1'b1;
+              result_push = 1'b1;
+              result_rec.outcome = OUT_ABORT_KILL;
+              state_nxt = B_IDLE;
+            end
+          end else if (port_free) begin
+            take = 1'b1;
+            load = 1'b1;
+            load_data = record(head, 1'b0);
+            hold_load = 1'b1;
+            member_push = 1'b1;
+            members_nxt = members_r + 1'b1;
+            state_nxt = B_HOLD;
+          end
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r <= B_IDLE;
+      flush_r <= 1'b1;
+      members_r <= '0;
+      ord_valid_r <= 1'b0;
+      ord_last_r <= 1'b0;
+      ord_abort_r <= 1'b0;
+    end else begin
+      state_r   <= state_nxt;
+      members_r <= members_nxt;
+      if (load) flush_r <= 1'b0;
+      if (load) begin
+        ord_valid_r <= 1'b1;
+        ord_last_r  <= load_last;
+        ord_abort_r <= load_abort;
+      end else if (i_ord_ready) begin
+        ord_valid_r <= 1'b0;
+      end
+    end
+  end
+
+  frame_id_t burst_frame_r;
+
+  always_ff @(posedge i_clk) begin
+    if (load) ord_data_r <= load_data;
+    if (hold_load) hold_r <= record(head, 1'b1);
+    if (hold_load) burst_frame_r <= head.trace.frame_id;
+  end
+
+  assign o_ord_valid = ord_valid_r;
+  assign o_ord_data  = ord_data_r;
+  assign o_ord_last  = ord_last_r;
+  assign o_ord_abort = ord_abort_r;
+
+  // ---------------------------------------------------------------------------
+  // Outcomes
+  // ---------------------------------------------------------------------------
+  logic member_valid;
+  order_id_t member_id;
+  logic member_full;
+  logic member_pop;
+  logic res_empty;
+  logic res_full;
+  logic res_pop;
+  burst_result_t res_head;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [$clog2(RESULT_DEPTH+1)-1:0] res_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [PAIR_W:0] reported_r;
+  bld_out_t out_nxt;
+  logic out_valid_nxt;
+
+  ut_bld_id_fifo #(
+      .DEPTH(NUM_PAIRS),
+      .WIDTH(ORDER_ID_W)
+  ) u_members (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (member_push),
+      .i_wdata(head.order_id),
+      .i_pop  (member_pop),
+      .o_valid(member_valid),
+      .o_rdata(member_id),
+      .o_full (member_full)
+  );
+
+  ut_fifo #(
+      .DEPTH(RESULT_DEPTH),
+      .WIDTH($bits(burst_result_t))
+  ) u_results (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (result_push),
+      .i_wdata(result_rec),
+      .o_full (res_full),
+      .i_pop  (res_pop),
+      .o_rdata(res_head),
+      .o_empty(res_empty),
+      .o_count(res_count)
+  );
+
+  assign member_pop = !queue_rej && !kill_rej && !res_empty && member_valid;
+  assign res_pop = member_pop && reported_r + 1'b1 == res_head.count;
+
+  always_comb begin
+    out_valid_nxt = 1'b1;
+    if (queue_rej) begin
+      out_nxt = '{
+          order_id: i_dec.order_id,
+          pair: i_dec.pair,
+          outcome: OUT_REJECT,
+          reason: REJ_BUILD_QUEUE
+      };
+    end else if (kill_rej) begin
+      out_nxt = '{
+          order_id: head.order_id,
+          pair: head.pair,
+          outcome: OUT_REJECT,
+          reason: REJ_KILL
+      };
+    end else begin
+      out_valid_nxt = member_pop;
+      out_nxt = '{
+          order_id: member_id,
+          pair: member_id[ORDER_ID_W-1-:PAIR_W],
+          outcome: res_head.outcome,
+          reason: REJ_NONE
+      };
+    end
+  end
+
+  logic out_valid_r;
+  bld_out_t out_r;
+  logic [4:0] stat_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      reported_r <= '0;
+      out_valid_r <= 1'b0;
+      stat_r <= '0;
+    end else begin
+      if (res_pop) reported_r <= '0;
+      else if (member_pop) reported_r <= reported_r + 1'b1;
+      out_valid_r <= out_valid_nxt;
+      stat_r[0]   <= member_pop && res_head.outcome == OUT_SENT;
+      stat_r[1]   <= result_push;
+      stat_r[2]   <= result_push && result_rec.outcome == OUT_ABORT_FRAME;
+      stat_r[3]   <= result_push && result_rec.outcome == OUT_ABORT_KILL;
+      stat_r[4]   <= queue_rej;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    out_r <= out_nxt;
+  end
+
+  assign o_out_valid = out_valid_r;
+  assign o_out = out_r;
+  assign o_stat = stat_r;
+
+`ifndef SYNTHESIS
+  a_queue_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) q_push |-> !q_full || q_pop)
+  else $error("ut_order_builder: queue overflow");
+
+  a_member_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) member_push |-> !member_full)
+  else $error("ut_order_builder: more open groups than pairs");
+
+  a_result_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) result_push |-> !res_full)
+  else $error("ut_order_builder: burst result queue overflow");
+
+  a_port_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_ord_valid && !i_ord_ready |=> o_ord_valid && $stable(
+      o_ord_data
+  ) && $stable(
+      o_ord_last
+  ) && $stable(
+      o_ord_abort
+  ))
+  else $error("ut_order_builder: beat changed before ready");
+
+  a_release_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   state_r == B_RELEASE |-> head_valid && head.kind == DK_DEC)
+  else $error("ut_order_builder: release without a group at the head");
+
+  a_group_same_frame :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   state_r != B_IDLE && !flush_r && head_valid && head.kind != DK_COMMIT |->
+                   head.trace.frame_id == burst_frame_r)
+  else $error("ut_order_builder: another frame's group or end reached an open burst");
+
+  a_abort_only_last :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ord_abort |-> o_ord_last)
+  else $error("ut_order_builder: abort without last");
+`endif
+
+endmodule

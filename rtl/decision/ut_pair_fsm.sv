@@ -1,0 +1,657 @@
+// Pair decision FSM. A signal is decided in its own cycle from the pair's
+// flops and leaves as a two-leg decision in the next cycle, when the pair's
+// configuration, serial and held quantities arrive from their reads. Risk
+// rejects and builder outcomes update the pair flops directly; session
+// reports and releases go through the report pipe. A scan visits one pair a
+// cycle to run cooldowns and pending timeouts.
+module ut_pair_fsm
+  import ut_pkg::*;
+  import ut_decision_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_init_done,
+
+    // Comparator signals
+    input logic i_sig_valid,
+    input sig_t i_sig,
+
+    // Configuration
+    output logic            o_fsm_rd_en,
+    output pair_t           o_fsm_rd_pair,
+    input  fsm_cfg_t        i_fsm_rd_data,
+    output logic            o_fsm_commit,
+    input  fsm_global_cfg_t i_gcfg,
+
+    // Drain
+    input  logic [NUM_PAIRS-1:0] i_drain_req,
+    output logic [NUM_PAIRS-1:0] o_drained,
+
+    // Decisions to risk
+    output logic o_dec_valid,
+    output dec_t o_dec,
+
+    // Outcomes. Each names its pair's one group in flight, so the order ID
+    // and reason are not needed here.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic      i_rej_valid,
+    input risk_rej_t i_rej,
+    input logic      i_out_valid,
+    input bld_out_t  i_out,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Session reports
+    input  logic i_rpt_valid,
+    output logic o_rpt_ready,
+    input  rpt_t i_rpt,
+
+    // Position updates to risk
+    output logic     o_pos_valid,
+    input  logic     i_pos_ready,
+    output pos_upd_t o_pos,
+
+    // Status
+    output logic       o_kill_req,
+    output logic [1:0] o_irq,
+    output logic [2:0] o_stat
+);
+
+  // ---------------------------------------------------------------------------
+  // Pair flops
+  // ---------------------------------------------------------------------------
+  fsm_state_e st_r[NUM_PAIRS];
+  fsm_state_e prev_r[NUM_PAIRS];
+  action_e act_r[NUM_PAIRS];
+  logic [NUM_PAIRS-1:0] sent_r;
+  logic [NUM_PAIRS-1:0] fin_a_r;
+  logic [NUM_PAIRS-1:0] fin_b_r;
+  logic [NUM_PAIRS-1:0] rel_due_r;
+  logic [NUM_PAIRS-1:0] rel_busy_r;
+  logic [NUM_PAIRS-1:0] rel_cool_r;
+  logic [NUM_PAIRS-1:0] armed_r;
+  logic [NUM_PAIRS-1:0] timed_out_r;
+  logic [NUM_PAIRS-1:0] legged_r;
+  logic [NUM_PAIRS-1:0] beta_neg_r;
+
+  fsm_state_e st_nxt[NUM_PAIRS];
+  fsm_state_e prev_nxt[NUM_PAIRS];
+  action_e act_nxt[NUM_PAIRS];
+  logic [NUM_PAIRS-1:0] sent_nxt;
+  logic [NUM_PAIRS-1:0] fin_a_nxt;
+  logic [NUM_PAIRS-1:0] fin_b_nxt;
+  logic [NUM_PAIRS-1:0] rel_due_nxt;
+  logic [NUM_PAIRS-1:0] rel_busy_nxt;
+  logic [NUM_PAIRS-1:0] rel_cool_nxt;
+  logic [NUM_PAIRS-1:0] armed_nxt;
+  logic [NUM_PAIRS-1:0] timed_out_nxt;
+  logic [NUM_PAIRS-1:0] legged_nxt;
+  logic [NUM_PAIRS-1:0] beta_neg_nxt;
+
+  function automatic logic is_entry(action_e act);
+    return act == ACT_ENTER_LONG || act == ACT_ENTER_SHORT;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Initialisation walk and time base
+  // ---------------------------------------------------------------------------
+  logic [PAIR_W:0] walk_r;
+  logic walk_done;
+  logic [TIMER_W-1:0] now_r;
+
+  assign walk_done = walk_r[PAIR_W];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      walk_r <= '0;
+      now_r  <= '0;
+    end else begin
+      if (!walk_done) walk_r <= walk_r + 1'b1;
+      now_r <= now_r + 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // S0: decide from the pair flops
+  // ---------------------------------------------------------------------------
+  pair_t pair0;
+  logic upd0;
+  fsm_state_e st0;
+  logic drain0;
+  logic ok0;
+  logic enter0;
+  logic exit0;
+  logic dec0;
+  action_e act0;
+  dk_kind_e kind0;
+
+  assign pair0 = i_sig.pair;
+  assign upd0 = i_sig_valid && i_sig.kind == PK_UPD;
+  assign st0 = st_r[pair0];
+  assign drain0 = i_drain_req[pair0];
+  assign ok0 = i_sig.sampled && i_sig.tradable && i_sig.warm;
+
+  always_comb begin
+    enter0 = walk_done && upd0 && st0 == FS_FLAT && ok0 && !drain0 &&
+             (i_sig.sig == SIG_ENTER_LONG || i_sig.sig == SIG_ENTER_SHORT);
+    exit0 = walk_done && upd0 && (st0 == FS_LONG || st0 == FS_SHORT) &&
+            (drain0 ? (i_sig.sampled && i_sig.tradable) : (i_sig.sig == SIG_EXIT && ok0));
+    dec0 = enter0 || exit0;
+    if (enter0) act0 = (i_sig.sig == SIG_ENTER_LONG) ? ACT_ENTER_LONG : ACT_ENTER_SHORT;
+    else act0 = drain0 ? ACT_DRAIN_EXIT : ACT_EXIT;
+    case (i_sig.kind)
+      PK_FRAME_END: kind0 = DK_FRAME_END;
+      PK_COMMIT: kind0 = DK_COMMIT;
+      default: kind0 = DK_DEC;
+    endcase
+  end
+
+  assign o_fsm_rd_en   = upd0;
+  assign o_fsm_rd_pair = pair0;
+  assign o_fsm_commit  = i_sig_valid && i_sig.kind == PK_COMMIT;
+
+  // S1 registers
+  logic s1_valid_r;
+  logic s1_dec_r;
+  dk_kind_e s1_kind_r;
+  action_e s1_act_r;
+  pair_t s1_pair_r;
+  logic s1_from_short_r;
+  logic s1_beta_neg_r;
+  leg_quote_t [1:0] s1_leg_r;
+  mid_t [1:0] s1_mid_r;
+  epoch_t s1_epoch_r;
+  trace_t s1_trace_r;
+  frame_end_t s1_fend_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s1_valid_r <= 1'b0;
+      s1_dec_r   <= 1'b0;
+    end else begin
+      s1_valid_r <= dec0 || (i_sig_valid && i_sig.kind != PK_UPD);
+      s1_dec_r   <= dec0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    s1_kind_r <= kind0;
+    s1_act_r <= act0;
+    s1_pair_r <= pair0;
+    s1_from_short_r <= st0 == FS_SHORT;
+    s1_beta_neg_r <= beta_neg_r[pair0];
+    s1_leg_r <= i_sig.leg;
+    for (int unsigned l = 0; l < 2; l++) begin
+      s1_mid_r[l] <= MID_W'(i_sig.leg[l].bid) + MID_W'(i_sig.leg[l].ask);
+    end
+    s1_epoch_r <= i_sig.epoch;
+    s1_trace_r <= i_sig.trace;
+    s1_fend_r  <= i_sig.fend;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Per-pair storage
+  // ---------------------------------------------------------------------------
+  fsm_cfg_t cfg1;
+  serial_t serial_rdata;
+  logic serial_wen;
+  pair_t serial_waddr;
+  serial_t serial_wdata;
+  held_t held_dec_rdata;
+  held_t held_rpt_rdata;
+  logic held_wen;
+  pair_t held_waddr;
+  held_t held_wdata;
+  logic rpt_held_ren;
+  pair_t rpt_held_raddr;
+  logic rpt_held_wen;
+  pair_t rpt_held_waddr;
+  held_t rpt_held_wdata;
+  logic ref_ren;
+  pair_t ref_raddr;
+  group_ref_t ref_rdata;
+  group_ref_t ref_wdata;
+  logic cd_wen;
+  logic [COOLDOWN_W-1:0] cd_rdata;
+  logic [TIMER_W-1:0] timer_rdata;
+  logic timer_wen;
+  pair_t timer_waddr;
+  pair_t scan_ptr_r;
+
+  assign serial_wen = walk_done ? s1_dec_r : 1'b1;
+  assign serial_waddr = walk_done ? s1_pair_r : walk_r[PAIR_W-1:0];
+  assign held_wen = walk_done ? rpt_held_wen : 1'b1;
+  assign held_waddr = walk_done ? rpt_held_waddr : walk_r[PAIR_W-1:0];
+  assign held_wdata = walk_done ? rpt_held_wdata : '0;
+
+  ut_ram_1r1w #(
+      .DEPTH(NUM_PAIRS),
+      .WIDTH(SERIAL_W)
+  ) u_serial_ram (
+      .i_clk  (i_clk),
+      .i_wen  (serial_wen),
+      .i_waddr(serial_waddr),
+      .i_wdata(serial_wdata),
+      .i_ren  (upd0),
+      .i_raddr(pair0),
+      .o_rdata(serial_rdata)
+  );
+
+  // Two copies of the held quantities: one for decisions, one for reports
+  ut_ram_1r1w #(
+      .DEPTH(NUM_PAIRS),
+      .WIDTH($bits(held_t))
+  ) u_held_dec_ram (
+      .i_clk  (i_clk),
+      .i_wen  (held_wen),
+      .i_waddr(held_waddr),
+      .i_wdata(held_wdata),
+      .i_ren  (upd0),
+      .i_raddr(pair0),
+      .o_rdata(held_dec_rdata)
+  );
+
+  ut_ram_1r1w #(
+      .DEPTH(NUM_PAIRS),
+      .WIDTH($bits(held_t))
+  ) u_held_rpt_ram (
+      .i_clk  (i_clk),
+      .i_wen  (held_wen),
+      .i_waddr(held_waddr),
+      .i_wdata(held_wdata),
+      .i_ren  (rpt_held_ren),
+      .i_raddr(rpt_held_raddr),
+      .o_rdata(held_rpt_rdata)
+  );
+
+  ut_ram_1r1w #(
+      .DEPTH(NUM_PAIRS),
+      .WIDTH($bits(group_ref_t))
+  ) u_ref_ram (
+      .i_clk  (i_clk),
+      .i_wen  (s1_dec_r),
+      .i_waddr(s1_pair_r),
+      .i_wdata(ref_wdata),
+      .i_ren  (ref_ren),
+      .i_raddr(ref_raddr),
+      .o_rdata(ref_rdata)
+  );
+
+  ut_ram_1r1w #(
+      .DEPTH(NUM_PAIRS),
+      .WIDTH(COOLDOWN_W)
+  ) u_cooldown_ram (
+      .i_clk  (i_clk),
+      .i_wen  (cd_wen),
+      .i_waddr(s1_pair_r),
+      .i_wdata(cfg1.cooldown),
+      .i_ren  (1'b1),
+      .i_raddr(scan_ptr_r),
+      .o_rdata(cd_rdata)
+  );
+
+  ut_ram_1r1w #(
+      .DEPTH(NUM_PAIRS),
+      .WIDTH(TIMER_W)
+  ) u_timer_ram (
+      .i_clk  (i_clk),
+      .i_wen  (timer_wen),
+      .i_waddr(timer_waddr),
+      .i_wdata(now_r),
+      .i_ren  (1'b1),
+      .i_raddr(scan_ptr_r),
+      .o_rdata(timer_rdata)
+  );
+
+  assign cd_wen = s1_dec_r;
+
+  // ---------------------------------------------------------------------------
+  // S1: complete the decision from the reads
+  // ---------------------------------------------------------------------------
+  logic  entry1;
+  qty_t  qty_a1;
+  qty_t  qty_b1;
+  logic  beta_neg1;
+  side_e side_a1;
+  side_e side_b1;
+
+  assign cfg1 = i_fsm_rd_data;
+
+  always_comb begin
+    entry1 = is_entry(s1_act_r);
+    qty_a1 = entry1 ? cfg1.qty_a : held_dec_rdata.a;
+    qty_b1 = entry1 ? cfg1.qty_b : held_dec_rdata.b;
+    beta_neg1 = entry1 ? cfg1.beta_neg : s1_beta_neg_r;
+    case (s1_act_r)
+      ACT_ENTER_LONG: side_a1 = SIDE_BUY;
+      ACT_ENTER_SHORT: side_a1 = SIDE_SELL;
+      default: side_a1 = s1_from_short_r ? SIDE_BUY : SIDE_SELL;
+    endcase
+    side_b1 = beta_neg1 ? side_a1 : flip_side(side_a1);
+  end
+
+  always_comb begin
+    o_dec = '0;
+    o_dec.kind = s1_kind_r;
+    o_dec.order_id = {s1_pair_r, serial_rdata};
+    o_dec.pair = s1_pair_r;
+    o_dec.action = s1_act_r;
+    o_dec.epoch = s1_epoch_r;
+    o_dec.trace = s1_trace_r;
+    o_dec.fend = s1_fend_r;
+    for (int unsigned l = 0; l < 2; l++) begin
+      o_dec.leg[l].slot = s1_leg_r[l].slot;
+      o_dec.leg[l].inst_id = s1_leg_r[l].inst_id;
+      o_dec.leg[l].side = (l == 0) ? side_a1 : side_b1;
+      o_dec.leg[l].qty = (l == 0) ? qty_a1 : qty_b1;
+      o_dec.leg[l].price = (o_dec.leg[l].side == SIDE_BUY) ? s1_leg_r[l].ask : s1_leg_r[l].bid;
+      o_dec.leg[l].mid = s1_mid_r[l];
+    end
+  end
+
+  assign o_dec_valid  = s1_valid_r;
+  assign serial_wdata = walk_done ? serial_rdata + 1'b1 : '0;
+
+  always_comb begin
+    ref_wdata.serial = serial_rdata;
+    ref_wdata.entry = entry1;
+    ref_wdata.ord_a = qty_a1;
+    ref_wdata.ord_b = qty_b1;
+    ref_wdata.cfg_qty_a = cfg1.qty_a;
+    ref_wdata.cfg_qty_b = cfg1.qty_b;
+    ref_wdata.hedge_tol = cfg1.hedge_tol;
+    ref_wdata.slot_a = s1_leg_r[0].slot;
+    ref_wdata.slot_b = s1_leg_r[1].slot;
+    ref_wdata.side_a = side_a1;
+    ref_wdata.side_b = side_b1;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Report pipe
+  // ---------------------------------------------------------------------------
+  logic rel_valid;
+  pair_t rel_pair;
+  logic rel_take;
+  pair_t view_pair;
+  pair_view_t view;
+  logic ret_valid;
+  retire_t ret;
+
+  always_comb begin
+    rel_valid = 1'b0;
+    rel_pair  = '0;
+    for (int i = NUM_PAIRS - 1; i >= 0; i--) begin
+      if (rel_due_r[i] && !rel_busy_r[i]) begin
+        rel_valid = 1'b1;
+        rel_pair  = pair_t'(i);
+      end
+    end
+  end
+
+  assign view.st = st_r[view_pair];
+  assign view.sent = sent_r[view_pair];
+  assign view.fin_a = fin_a_r[view_pair];
+  assign view.fin_b = fin_b_r[view_pair];
+  assign view.rel_due = rel_due_r[view_pair];
+
+  ut_fsm_reports u_reports (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_ready_ok  (i_init_done && walk_done),
+      .i_rpt_valid (i_rpt_valid),
+      .o_rpt_ready (o_rpt_ready),
+      .i_rpt       (i_rpt),
+      .i_rel_valid (rel_valid),
+      .i_rel_pair  (rel_pair),
+      .o_rel_take  (rel_take),
+      .o_view_pair (view_pair),
+      .i_view      (view),
+      .o_ref_ren   (ref_ren),
+      .o_ref_raddr (ref_raddr),
+      .i_ref_rdata (ref_rdata),
+      .o_held_ren  (rpt_held_ren),
+      .o_held_raddr(rpt_held_raddr),
+      .i_held_rdata(held_rpt_rdata),
+      .o_held_wen  (rpt_held_wen),
+      .o_held_waddr(rpt_held_waddr),
+      .o_held_wdata(rpt_held_wdata),
+      .o_ret_valid (ret_valid),
+      .o_ret       (ret),
+      .o_pos_valid (o_pos_valid),
+      .i_pos_ready (i_pos_ready),
+      .o_pos       (o_pos)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Scan: cooldowns and pending timeouts
+  // ---------------------------------------------------------------------------
+  logic scan1_valid_r;
+  pair_t scan1_pair_r;
+  logic scan1_cd_fwd_r;
+  logic [COOLDOWN_W-1:0] scan1_cd_data_r;
+  logic [COOLDOWN_W-1:0] scan_cd;
+  logic [TIMER_W-1:0] elapsed;
+  logic scan_cool;
+  logic scan_pend;
+  logic scan_arm;
+  logic scan_cool_done;
+  logic scan_timeout;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      scan_ptr_r <= '0;
+      scan1_valid_r <= 1'b0;
+    end else begin
+      scan_ptr_r <= scan_ptr_r + 1'b1;
+      scan1_valid_r <= walk_done;
+    end
+  end
+
+  // A cooldown written in the cycle of the scan read is taken from the write
+  always_ff @(posedge i_clk) begin
+    scan1_pair_r <= scan_ptr_r;
+    scan1_cd_fwd_r <= cd_wen && s1_pair_r == scan_ptr_r;
+    scan1_cd_data_r <= cfg1.cooldown;
+  end
+
+  always_comb begin
+    scan_cd = scan1_cd_fwd_r ? scan1_cd_data_r : cd_rdata;
+    elapsed = now_r - timer_rdata;
+    scan_cool = st_r[scan1_pair_r] == FS_COOLDOWN;
+    scan_pend = st_r[scan1_pair_r] == FS_PENDING && sent_r[scan1_pair_r] &&
+                !timed_out_r[scan1_pair_r];
+    scan_arm = scan1_valid_r && (scan_cool || scan_pend) && !armed_r[scan1_pair_r];
+    scan_cool_done = scan1_valid_r && scan_cool &&
+                     (armed_r[scan1_pair_r] ? elapsed >= TIMER_W'(scan_cd) : scan_cd == '0);
+    scan_timeout = scan1_valid_r && scan_pend && armed_r[scan1_pair_r] &&
+                   i_gcfg.pend_timeout != '0 && elapsed >= TIMER_W'(i_gcfg.pend_timeout);
+  end
+
+  assign timer_wen   = scan_arm;
+  assign timer_waddr = scan1_pair_r;
+
+  // ---------------------------------------------------------------------------
+  // Pair flop updates, later events on top of earlier ones
+  // ---------------------------------------------------------------------------
+  logic ret_legged_event;
+
+  always_comb begin
+    st_nxt = st_r;
+    prev_nxt = prev_r;
+    act_nxt = act_r;
+    sent_nxt = sent_r;
+    fin_a_nxt = fin_a_r;
+    fin_b_nxt = fin_b_r;
+    rel_due_nxt = rel_due_r;
+    rel_busy_nxt = rel_busy_r;
+    rel_cool_nxt = rel_cool_r;
+    armed_nxt = armed_r;
+    timed_out_nxt = timed_out_r;
+    legged_nxt = legged_r;
+    beta_neg_nxt = beta_neg_r;
+    ret_legged_event = 1'b0;
+
+    // Scan
+    if (scan_arm) armed_nxt[scan1_pair_r] = 1'b1;
+    if (scan_cool_done) st_nxt[scan1_pair_r] = FS_FLAT;
+    if (scan_timeout) timed_out_nxt[scan1_pair_r] = 1'b1;
+
+    // Risk rejects
+    if (i_rej_valid) begin
+      st_nxt[i_rej.pair] = is_entry(act_r[i_rej.pair]) ? FS_COOLDOWN : prev_r[i_rej.pair];
+      armed_nxt[i_rej.pair] = 1'b0;
+    end
+
+    // Builder outcomes
+    if (i_out_valid) begin
+      case (i_out.outcome)
+        OUT_SENT: begin
+          sent_nxt[i_out.pair]  = 1'b1;
+          armed_nxt[i_out.pair] = 1'b0;
+        end
+        OUT_REJECT: begin
+          rel_due_nxt[i_out.pair]  = 1'b1;
+          rel_cool_nxt[i_out.pair] = is_entry(act_r[i_out.pair]);
+        end
+        default: begin
+          rel_due_nxt[i_out.pair]  = 1'b1;
+          rel_cool_nxt[i_out.pair] = 1'b0;
+        end
+      endcase
+    end
+
+    // Release jobs
+    if (rel_take) rel_busy_nxt[rel_pair] = 1'b1;
+
+    // Report pipe retire
+    if (ret_valid && ret.release_job && ret.final_leg) begin
+      st_nxt[ret.pair] = rel_cool_r[ret.pair] ? FS_COOLDOWN : prev_r[ret.pair];
+      rel_due_nxt[ret.pair] = 1'b0;
+      rel_busy_nxt[ret.pair] = 1'b0;
+      armed_nxt[ret.pair] = 1'b0;
+    end
+    if (ret_valid && !ret.release_job && ret.accepted) begin
+      if (ret.final_leg && !ret.leg) fin_a_nxt[ret.pair] = 1'b1;
+      if (ret.final_leg && ret.leg) fin_b_nxt[ret.pair] = 1'b1;
+      if (ret.group_end) begin
+        if (ret.held_zero) st_nxt[ret.pair] = FS_COOLDOWN;
+        else if (act_r[ret.pair] == ACT_ENTER_LONG) st_nxt[ret.pair] = FS_LONG;
+        else if (act_r[ret.pair] == ACT_ENTER_SHORT) st_nxt[ret.pair] = FS_SHORT;
+        else st_nxt[ret.pair] = prev_r[ret.pair];
+        legged_nxt[ret.pair] = !ret.held_zero && ret.legged;
+        ret_legged_event = !ret.held_zero && ret.legged;
+        sent_nxt[ret.pair] = 1'b0;
+        armed_nxt[ret.pair] = 1'b0;
+        timed_out_nxt[ret.pair] = 1'b0;
+      end
+    end
+
+    // New decision
+    if (dec0) begin
+      st_nxt[pair0] = FS_PENDING;
+      prev_nxt[pair0] = st0;
+      act_nxt[pair0] = act0;
+      sent_nxt[pair0] = 1'b0;
+      fin_a_nxt[pair0] = 1'b0;
+      fin_b_nxt[pair0] = 1'b0;
+      rel_due_nxt[pair0] = 1'b0;
+      rel_busy_nxt[pair0] = 1'b0;
+      rel_cool_nxt[pair0] = 1'b0;
+      armed_nxt[pair0] = 1'b0;
+      timed_out_nxt[pair0] = 1'b0;
+    end
+
+    // Zero-quantity legs are final from the start
+    if (s1_dec_r) begin
+      beta_neg_nxt[s1_pair_r] = beta_neg1;
+      fin_a_nxt[s1_pair_r] = qty_a1 == '0;
+      fin_b_nxt[s1_pair_r] = qty_b1 == '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int i = 0; i < NUM_PAIRS; i++) begin
+        st_r[i]   <= FS_FLAT;
+        prev_r[i] <= FS_FLAT;
+        act_r[i]  <= ACT_ENTER_LONG;
+      end
+      sent_r <= '0;
+      fin_a_r <= '0;
+      fin_b_r <= '0;
+      rel_due_r <= '0;
+      rel_busy_r <= '0;
+      rel_cool_r <= '0;
+      armed_r <= '0;
+      timed_out_r <= '0;
+      legged_r <= '0;
+      beta_neg_r <= '0;
+    end else begin
+      st_r <= st_nxt;
+      prev_r <= prev_nxt;
+      act_r <= act_nxt;
+      sent_r <= sent_nxt;
+      fin_a_r <= fin_a_nxt;
+      fin_b_r <= fin_b_nxt;
+      rel_due_r <= rel_due_nxt;
+      rel_busy_r <= rel_busy_nxt;
+      rel_cool_r <= rel_cool_nxt;
+      armed_r <= armed_nxt;
+      timed_out_r <= timed_out_nxt;
+      legged_r <= legged_nxt;
+      beta_neg_r <= beta_neg_nxt;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Outputs
+  // ---------------------------------------------------------------------------
+  logic legged_event_r;
+  logic timeout_event_r;
+  logic [NUM_PAIRS-1:0] drained_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      legged_event_r <= 1'b0;
+      timeout_event_r <= 1'b0;
+      drained_r <= '0;
+    end else begin
+      legged_event_r  <= ret_legged_event;
+      timeout_event_r <= scan_timeout;
+      for (int i = 0; i < NUM_PAIRS; i++) begin
+        drained_r[i] <= i_drain_req[i] && (st_r[i] == FS_FLAT || st_r[i] == FS_COOLDOWN);
+      end
+    end
+  end
+
+  assign o_drained = drained_r;
+  assign o_irq = {timeout_event_r, legged_event_r};
+  assign o_stat = {timeout_event_r, legged_event_r, s1_dec_r};
+  assign o_kill_req = timeout_event_r || (legged_event_r && i_gcfg.kill_on_legged);
+
+`ifndef SYNTHESIS
+  a_rej_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_rej_valid |-> st_r[i_rej.pair] == FS_PENDING && !sent_r[i_rej.pair])
+  else $error("ut_pair_fsm: risk reject for a pair with no group in flight");
+
+  a_out_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_out_valid |-> st_r[i_out.pair] == FS_PENDING && !sent_r[i_out.pair] &&
+                   !rel_due_r[i_out.pair])
+  else $error("ut_pair_fsm: builder outcome for a pair with no group in flight");
+
+  a_rej_out_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   !(i_rej_valid && i_out_valid && i_rej.pair == i_out.pair))
+  else $error("ut_pair_fsm: two outcomes for one pair in a cycle");
+
+  a_no_report_before_init :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !walk_done |-> !o_rpt_ready)
+  else $error("ut_pair_fsm: reports taken during the walk");
+
+  a_decision_after_walk :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) s1_dec_r |-> walk_done)
+  else $error("ut_pair_fsm: decision during the walk");
+`endif
+
+endmodule
