@@ -21,9 +21,9 @@ module ut_crc32
                                             input int unsigned nbytes);
     logic [31:0] c;
     c = crc;
-    for (int b = 0; b < KEEP_W; b++) begin
+    for (int unsigned b = 0; b < KEEP_W; b++) begin
       if (b < nbytes) begin
-        for (int i = 0; i < 8; i++) begin
+        for (int unsigned i = 0; i < 8; i++) begin
           c = (c >> 1) ^ ((c[0] ^ data[8*b+i]) ? POLY : 32'h0);
         end
       end
@@ -48,7 +48,7 @@ module ut_crc32
   assign crc_4  = crc_bytes(crc_in, i_data, 4);
 
   always_comb begin
-    unique casez (i_keep)
+    casez (i_keep)
       4'b1???: crc_last = crc_4;
       4'b01??: crc_last = crc_3;
       4'b001?: crc_last = crc_2;

@@ -2,7 +2,8 @@
 // as the words stream in, and the first failed check drops the frame. A frame
 // that passes gets a header pulse at its message count, then every message
 // field one cycle after the port word that completes it, then one verdict at
-// its last word. Nothing is stored, so a frame's faults show only in the verdict.
+// its last word. Nothing is buffered, so faults found at the frame end show
+// only in the verdict.
 module ut_rx_parser
   import ut_pkg::*;
 (
@@ -45,6 +46,9 @@ module ut_rx_parser
   localparam int unsigned CSUM_W = 21;
   localparam int unsigned RUNT_WORDS = MIN_FRAME_BYTES / KEEP_W;
   localparam int unsigned WORDS_W = $clog2(RUNT_WORDS + 1);
+  // The IP total length's word ends 6 bytes into the IP header and the FCS adds
+  // 4, so the bytes owed after that word are the total less 2, tag or not
+  localparam logic [LEN_W-1:0] LEN_SKEW = 2;
   localparam logic [LEN_W-1:0] MIN_UDP_LEN = LEN_W'(UDP_HDR_BYTES + PKT_HDR_BYTES);
   localparam logic [3:0] IP_VERSION = 4'd4;
   localparam logic [3:0] MIN_IHL = 4'd5;
@@ -103,7 +107,7 @@ module ut_rx_parser
   logic group_hit;
   logic csum_good;
   logic [CSUM_W-1:0] csum_sum;
-  logic [7:0] slot_type;
+  msg_type_e slot_type;
   logic [LEN_W-1:0] slot_len;
   logic [LEN_W-1:0] type_len;
   logic [LEN_W:0] udp_expect;
@@ -116,7 +120,6 @@ module ut_rx_parser
   drop_e drop_why;
   logic hdr_now;
   logic field_now;
-  field_t field_out;
   logic field_last;
   logic fmt_now;
   logic cnt_now;
@@ -130,13 +133,13 @@ module ut_rx_parser
 
   // Lanes past keep are absent on the last word only. Lane 0 is always there.
   always_comb begin
-    for (int l = 1; l < KEEP_W; l++) begin
+    for (int unsigned l = 1; l < KEEP_W; l++) begin
       lane_ok[l] = !i_last || i_keep[l];
     end
   end
 
   always_comb begin
-    unique casez (i_keep)
+    casez (i_keep)
       4'b1???: last_bytes = 3'd4;
       4'b01??: last_bytes = 3'd3;
       4'b001?: last_bytes = 3'd2;
@@ -156,7 +159,7 @@ module ut_rx_parser
 
   always_comb begin
     group_hit = 1'b0;
-    for (int g = 0; g < NUM_GROUPS; g++) begin
+    for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
       if (cfg_r.group_valid[g] && (cfg_r.group_addr[g] == dst_ip)) begin
         group_hit = 1'b1;
       end
@@ -173,11 +176,11 @@ module ut_rx_parser
   assign udp_expect = {1'b0, ip_total_r} - {11'd0, ihl_r, 2'b00};
 
   // Message slot decode
-  assign slot_type  = prev_hi_r[7:0];
+  assign slot_type  = msg_type_e'(prev_hi_r[7:0]);
   assign slot_len   = lo_half;
 
   always_comb begin
-    unique case (slot_type)
+    case (slot_type)
       MSG_BBO: type_len = LEN_W'(BBO_BYTES);
       MSG_TRADE: type_len = LEN_W'(TRADE_BYTES);
       MSG_STATUS: type_len = LEN_W'(STATUS_BYTES);
@@ -231,7 +234,6 @@ module ut_rx_parser
     drop_why = DROP_NONE;
     hdr_now = 1'b0;
     field_now = 1'b0;
-    field_out = field_r;
     field_last = 1'b0;
     fmt_now = 1'b0;
     cnt_now = 1'b0;
@@ -242,13 +244,13 @@ module ut_rx_parser
     if (i_valid) begin
       // Frame length and bytes still owed to the IP total length
       if (first) begin
-        words_nxt = WORDS_W'(1);
+        words_nxt = {{(WORDS_W - 1) {1'b0}}, 1'b1};
       end else if (words_r != WORDS_W'(RUNT_WORDS)) begin
-        words_nxt = words_r + WORDS_W'(1);
+        words_nxt = words_r + 1'b1;
       end
       need_nxt = (need_r > LEN_W'(KEEP_W)) ? need_r - LEN_W'(KEEP_W) : '0;
 
-      unique case (phase_r)
+      case (phase_r)
         PH_ETH: begin
           if (first) begin
             cfg_nxt = i_cfg;
@@ -300,8 +302,7 @@ module ut_rx_parser
         PH_IP: begin
           if (cnt_r == IP_LEN_WORD) begin
             ip_total_nxt = {i_data[7:0], i_data[15:8]};
-            // Bytes still owed after this word, the tag included either way
-            need_nxt = (ip_total_nxt > LEN_W'(2)) ? ip_total_nxt - LEN_W'(2) : '0;
+            need_nxt = (ip_total_nxt > LEN_SKEW) ? ip_total_nxt - LEN_SKEW : '0;
           end
 
           if (cnt_r == ihl_r) begin
@@ -333,7 +334,7 @@ module ut_rx_parser
 
         PH_UDP: begin
           cnt_nxt = cnt_r + 1'b1;
-          unique case (cnt_r)
+          case (cnt_r)
             UDP_PORT_WORD: begin
               udp_len_nxt = {i_data[23:16], i_data[31:24]};
               if (lane_ok[1] && ({i_data[7:0], i_data[15:8]} != cfg_r.udp_port)) begin
@@ -380,7 +381,7 @@ module ut_rx_parser
             end else begin
               field_now = !i_last;
               field_last = 1'b0;
-              mtype_nxt = msg_type_e'(slot_type);
+              mtype_nxt = slot_type;
               last_field_nxt = field_t'((type_len >> 2) - 1'b1);
               remaining_nxt = remaining_r - type_len;
               field_nxt = field_r + 1'b1;
@@ -402,6 +403,7 @@ module ut_rx_parser
           end
         end
 
+        PH_TAIL, PH_DROP: ;
         default: ;
       endcase
 
@@ -524,8 +526,8 @@ module ut_rx_parser
     if (field_now) begin
       o_field.frame_id <= frame_id_r;
       o_field.msg_idx <= msg_idx_r;
-      o_field.mtype <= (field_r == FLD_HDR) ? msg_type_e'(slot_type) : mtype_r;
-      o_field.field <= field_out;
+      o_field.mtype <= (field_r == FLD_HDR) ? slot_type : mtype_r;
+      o_field.field <= field_r;
       o_field.last <= field_last;
       o_field.data <= {lo_half, prev_hi_r};
     end
