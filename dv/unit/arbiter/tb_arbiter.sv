@@ -424,6 +424,8 @@ module tb_arbiter;
     if (stat_count[3] != n_withdrawn) fail("withdrawn count differs from withdrawn packets");
     if (stat_count[4] > n_start) fail("more replays than packets");
     if (n_loss_tokens > stat_count[7]) fail("more losses than window expiries");
+    if (stat_count[5] != stat_count[6] + stat_count[7])
+      fail("gaps opened differ from gaps filled and expired");
     hi = led.highest_good();
     if (!have_good) begin
       if (led.copies.size() != 0) fail("nothing forwarded");
@@ -460,15 +462,16 @@ module tb_arbiter;
   // Traffic helpers
   // Both lines carry the same packets, line B behind line A by skew cycles
   function automatic longint both_lines(seq_t first, int n, longint start, longint skew_b,
-                                        ref verdict_e bad_a[longint unsigned],
+                                        ref verdict_e bad[2][longint unsigned],
                                         ref bit lose[2][longint unsigned]);
     longint t;
     t = start;
     for (int i = 0; i < n; i++) begin
       seq_t s;
       s = first + seq_t'(i);
-      if (!lose[0].exists(s)) void'(add_frame(0, t, s, s, bad_a.exists(s) ? bad_a[s] : VRD_GOOD));
-      if (!lose[1].exists(s)) void'(add_frame(1, t + skew_b, s, s, VRD_GOOD));
+      if (!lose[0].exists(s)) void'(add_frame(0, t, s, s, bad[0].exists(s) ? bad[0][s] : VRD_GOOD));
+      if (!lose[1].exists(s))
+        void'(add_frame(1, t + skew_b, s, s, bad[1].exists(s) ? bad[1][s] : VRD_GOOD));
       t += frame_cycles(s) + $urandom_range(8);
     end
     return t;
@@ -476,7 +479,7 @@ module tb_arbiter;
 
   // Bring the arbiter out of resynchronisation with a few clean packets
   function automatic longint warm_up(seq_t first, int n, longint skew_b);
-    verdict_e none[longint unsigned];
+    verdict_e none[2][longint unsigned];
     bit lose[2][longint unsigned];
     return both_lines(first, n, cycle + 4, skew_b, none, lose);
   endfunction
@@ -498,38 +501,40 @@ module tb_arbiter;
     end_test(1);
   endtask
 
-  task automatic t_tie_bad_a();
-    verdict_e bad_a[longint unsigned];
+  task automatic t_tie_bad_fcs_a();
+    verdict_e bad[2][longint unsigned];
     bit lose[2][longint unsigned];
     longint t;
     start_test("tie_bad_fcs_a", 12, 2000);
     t = warm_up(0, 4, 0);
-    bad_a[6] = VRD_FCS;
-    bad_a[9] = VRD_MAC_ERR;
-    t = both_lines(4, 12, t, 0, bad_a, lose);
+    bad[0][6] = VRD_FCS;
+    bad[0][9] = VRD_MAC_ERR;
+    t = both_lines(4, 12, t, 0, bad, lose);
     run_out(300);
     expect_count("withdrawn", n_withdrawn, 2);
     expect_count("lost", loss_total, 0);
+    if (stat_count[4] < 2) fail("line B's copies were not replayed");
     end_test(1);
   endtask
 
   task automatic t_skew_loss(string name, int unsigned seed, longint skew_b, seq_t lose_a,
                              seq_t lose_b);
-    verdict_e bad_a[longint unsigned];
+    verdict_e bad[2][longint unsigned];
     bit lose[2][longint unsigned];
     longint t;
     start_test(name, seed, 3000);
     t = warm_up(0, 4, skew_b);
     lose[0][lose_a] = 1;
     lose[1][lose_b] = 1;
-    t = both_lines(4, 30, t, skew_b, bad_a, lose);
+    t = both_lines(4, 30, t, skew_b, bad, lose);
     run_out(400);
     expect_count("lost", loss_total, 0);
+    if (stat_count[6] < 1) fail("the loss on the leading line did not open and fill a gap");
     end_test(1);
   endtask
 
   task automatic t_loss_both();
-    verdict_e bad_a[longint unsigned];
+    verdict_e bad[2][longint unsigned];
     bit lose[2][longint unsigned];
     longint t;
     start_test("loss_both_lines", 14, 200);
@@ -540,7 +545,7 @@ module tb_arbiter;
     lose[1][20] = 1;
     lose[0][21] = 1;
     lose[1][21] = 1;
-    t = both_lines(4, 30, t, 15, bad_a, lose);
+    t = both_lines(4, 30, t, 15, bad, lose);
     run_out(600);
     expect_count("lost", loss_total, 3);
     expect_count("loss tokens", n_loss_tokens, 2);
@@ -548,7 +553,7 @@ module tb_arbiter;
   endtask
 
   task automatic t_window_expiry_traffic();
-    verdict_e bad_a[longint unsigned];
+    verdict_e bad[2][longint unsigned];
     bit lose[2][longint unsigned];
     longint t;
     start_test("window_expiry_traffic", 15, 40);
@@ -561,28 +566,28 @@ module tb_arbiter;
     end
     lose[0][31] = 1;
     lose[1][32] = 1;
-    t = both_lines(4, 60, t, 3, bad_a, lose);
+    t = both_lines(4, 60, t, 3, bad, lose);
     run_out(300);
     expect_count("lost", loss_total, 8);
     end_test(1);
   endtask
 
   task automatic t_window_zero();
-    verdict_e bad_a[longint unsigned];
+    verdict_e bad[2][longint unsigned];
     bit lose[2][longint unsigned];
     longint t;
     start_test("window_zero", 16, 0);
     t = warm_up(0, 4, 0);
     lose[0][12] = 1;
     lose[1][12] = 1;
-    t = both_lines(4, 20, t, 0, bad_a, lose);
+    t = both_lines(4, 20, t, 0, bad, lose);
     run_out(300);
     expect_count("lost", loss_total, 1);
     end_test(0);
   endtask
 
   task automatic t_reset_mid_traffic();
-    verdict_e bad_a[longint unsigned];
+    verdict_e bad[2][longint unsigned];
     bit lose[2][longint unsigned];
     longint t;
     longint reset_at;
@@ -596,7 +601,7 @@ module tb_arbiter;
     line_free[0] = cycle + 1;
     line_free[1] = cycle + 1;
     // header in the first cycle after reset
-    t = both_lines(40, 20, cycle + 1, 5, bad_a, lose);
+    t = both_lines(40, 20, cycle + 1, 5, bad, lose);
     rst_n <= 1'b1;
     run_out(400);
     expect_count("lost", loss_total, 0);
@@ -676,6 +681,102 @@ module tb_arbiter;
     for (int s = 0; s < 12; s++) t = add_frame(0, t, seq_t'(s), seq_t'(s), VRD_GOOD) + 8;
     run_out(600);
     if (commits_req == 0) fail("no commit requested");
+    end_test(1);
+  endtask
+
+  // Line A repeats a packet and then delivers an older one while B's long
+  // packet is live; both are refused by the line-order rule
+  task automatic t_line_order_drop();
+    longint t;
+    longint ta;
+    start_test("line_order_drop", 29, 2000);
+    t = warm_up(0, 5, 0);
+    book.msgs_of[5] = 40;
+    book.msgs_of[6] = 1;
+    while (cycle < line_free[0] + 20 || cycle < line_free[1] + 20) @(posedge clk);
+    t  = add_frame(1, cycle + 2, 5, 5, VRD_GOOD);
+    ta = add_frame(0, cycle + 12, 6, 6, VRD_GOOD);
+    ta = add_frame(0, ta, 6, 6, VRD_GOOD);
+    ta = add_frame(0, ta, 5, 5, VRD_GOOD);
+    if (led.copies[$].hdr_cycle >= t) fail("line A's frames do not fit in line B's long packet");
+    for (int s = 6; s < 10; s++) t = add_frame(1, t, seq_t'(s), seq_t'(s), VRD_GOOD);
+    run_out(300);
+    expect_count("refused frames", stat_count[2], 2);
+    expect_count("lost", loss_total, 0);
+    end_test(1);
+  endtask
+
+  // Bad frames captured and removed while a gap holds the ring's head
+  task automatic t_bad_frames_in_gap();
+    longint t;
+    start_test("bad_frames_in_gap", 24, 20000);
+    t = warm_up(0, 4, 0);
+    t = add_frame(0, t, 5, 5, VRD_FCS);
+    t = add_frame(0, t, 5, 5, VRD_GOOD);
+    // the bad frames are large, so their ring space must come back at each verdict
+    for (int s = 6; s < 46; s++) begin
+      book.msgs_of[100+s] = 20;
+      t = add_frame(0, t, seq_t'(100 + s), seq_t'(s), VRD_FCS);
+    end
+    for (int s = 6; s < 19; s++) t = add_frame(0, t, seq_t'(s), seq_t'(s), VRD_GOOD);
+    void'(add_frame(1, t + 20, 4, 4, VRD_GOOD));
+    run_out(600);
+    expect_count("lost", loss_total, 0);
+    end_test(1);
+  endtask
+
+  // After reset the first frame carries a corrupted sequence. The arbiter must
+  // wait for its verdict and then take the lowest good packet, line B's 50 or
+  // line A's 51, whichever is complete first.
+  task automatic t_resync_corrupt(string name, int unsigned seed, seq_t hdr_seq);
+    longint t;
+    longint tb;
+    start_test(name, seed, 2000);
+    t  = add_frame(0, cycle + 1, 50, hdr_seq, VRD_FCS);
+    tb = cycle + 40;
+    for (int s = 51; s < 60; s++) t = add_frame(0, t, seq_t'(s), seq_t'(s), VRD_GOOD);
+    for (int s = 50; s < 60; s++) tb = add_frame(1, tb, seq_t'(s), seq_t'(s), VRD_GOOD);
+    run_out(400);
+    expect_count("lost", loss_total, 0);
+    expect_count("withdrawn", n_withdrawn, 0);
+    if (!have_good || first_good < 50 || first_good > 51)
+      fail("first packet after reset is neither 50 nor 51");
+    end_test(1);
+  endtask
+
+  // Both copies of one packet fail; the buffered one while it is replayed
+  task automatic t_both_copies_bad();
+    verdict_e bad[2][longint unsigned];
+    bit lose[2][longint unsigned];
+    longint t;
+    start_test("both_copies_bad", 26, 300);
+    t = warm_up(0, 4, 10);
+    bad[0][6] = VRD_FCS;
+    bad[1][6] = VRD_TRUNC;
+    t = both_lines(4, 12, t, 10, bad, lose);
+    run_out(600);
+    expect_count("withdrawn", n_withdrawn, 2);
+    expect_count("lost", loss_total, 1);
+    end_test(1);
+  endtask
+
+  // A corrupted sequence above the expected one must not open a gap
+  task automatic t_false_gap();
+    verdict_e bad[2][longint unsigned];
+    bit lose[2][longint unsigned];
+    longint t;
+    start_test("false_gap_corrupt_sequence", 27, 0);
+    t = warm_up(0, 8, 20);
+    while (cycle < line_free[0] + 50) @(posedge clk);
+    t = add_frame(0, cycle + 2, 8, 11, VRD_FCS);
+    void'(add_frame(1, cycle + 22, 8, 8, VRD_GOOD));
+    lose[0][8] = 1;
+    lose[1][8] = 1;
+    t = both_lines(9, 8, t + 6, 20, bad, lose);
+    run_out(300);
+    expect_count("lost", loss_total, 0);
+    expect_count("gaps opened", stat_count[5], 0);
+    expect_count("window expiries", stat_count[7], 0);
     end_test(1);
   endtask
 
@@ -815,7 +916,7 @@ module tb_arbiter;
     repeat (2) @(posedge clk);
 
     t_live_latency();
-    t_tie_bad_a();
+    t_tie_bad_fcs_a();
     t_skew_loss("skew_loss_b_behind", 13, 90, 10, 20);
     t_skew_loss("skew_loss_a_behind", 23, -90, 20, 10);
     t_loss_both();
@@ -825,6 +926,12 @@ module tb_arbiter;
     t_murphi_reorder();
     t_murphi_long_bad();
     t_review_long_replay();
+    t_line_order_drop();
+    t_bad_frames_in_gap();
+    t_resync_corrupt("resync_corrupt_high", 25, 5000);
+    t_resync_corrupt("resync_corrupt_low", 28, 45);
+    t_both_copies_bad();
+    t_false_gap();
     t_commit_long_live("commit_long_live", 10);
     t_commit_long_live("commit_long_live_full_rate", 0);
     for (int seed = 1; seed <= 3; seed++)
