@@ -160,7 +160,9 @@ groups inside and outside the table (and entries present but not valid), every
 header drop reason, corrupted FCS, MAC errors, runts, truncation, bad UDP
 lengths, bad message counts and formats, all four message types in mixed
 layouts, extra Ethernet padding, single-bit corruptions of good frames and
-random bytes.
+random bytes. Runts, truncations and lengths are also cut within a few bytes
+of each limit. The frames as sent are written to ``frames.pcap`` in the build
+folder.
 
 ``dv/unit/parser/model.py`` is a byte-level model written from *Feed
 protocol*. It segments the port stream into frames as the parser must (by
@@ -177,9 +179,9 @@ each field's distance from the port cycle of its last byte.
    * - result (``make unit-parser``)
      - value
    * - output pulses matched
-     - 60,190 of 60,190
+     - 56,724 of 56,724
    * - fields checked
-     - 53,928
+     - 50,496
    * - field latency after the last byte's port cycle
      - 1 cycle, minimum and maximum
    * - run time

@@ -13,6 +13,7 @@ sys.path.insert(0, os.path.join(HERE, "..", "..", "tests", "cases", "parser"))
 
 import frames  # noqa: E402
 import model  # noqa: E402
+from scapy.utils import PcapWriter  # noqa: E402
 
 SEED = 20261220
 NUM_FRAMES = 2400
@@ -37,6 +38,7 @@ class Stream:
         self.rng = rng
         self.rows = []
         self.init_done = 1
+        self.capture = []
 
     def idle(self, n, rst_n=1, valid_in_reset=False):
         r = self.rng
@@ -57,6 +59,7 @@ class Stream:
     def send(self, data, err, cfg, gaps, cfg_switch, cut_at=None):
         """Send one frame. With cut_at, stop before that word and return the rest."""
         r = self.rng
+        self.capture.append(data)
         words = self.words(data)
         switch_at = r.randrange(1, len(words)) if cfg_switch and len(words) > 1 else None
         current = cfg
@@ -115,7 +118,7 @@ def build(seed, count):
         if rng.random() < 0.5:
             stream.idle(rng.randint(1, 4))
     stream.idle(8)
-    return stream.rows
+    return stream
 
 
 def main():
@@ -126,7 +129,8 @@ def main():
     args = parser.parse_args()
     os.makedirs(args.out, exist_ok=True)
 
-    rows = build(args.seed, args.frames)
+    stream = build(args.seed, args.frames)
+    rows = stream.rows
     cfgs = [model.LineCfg(enable=bool(c["enable"]), vlan_mode=c["vlan_mode"],
                           vlan_id=c["vlan_id"], udp_port=c["udp_port"], groups=c["groups"])
             for c in frames.CONFIGS]
@@ -135,6 +139,11 @@ def main():
     with open(os.path.join(args.out, "cfg.txt"), "w") as f:
         for c in frames.CONFIGS:
             f.write("%x\n" % pack_cfg(c))
+    # The frames as sent, FCS included, for a look with any capture reader
+    writer = PcapWriter(os.path.join(args.out, "frames.pcap"), linktype=1, sync=False)
+    for data in stream.capture:
+        writer.write(data)
+    writer.close()
     with open(os.path.join(args.out, "stim.txt"), "w") as f:
         for row in rows:
             f.write("%x %x %08x %x %x %x %x %x\n" % (row.rst_n, row.valid, row.data, row.keep,

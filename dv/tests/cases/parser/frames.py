@@ -218,11 +218,20 @@ class FrameMaker:
             return frame, 1, "vrd_MAC_ERR"
         if reason == "RUNT":
             body = self.frame(self.payload([]), cfg, tagged=False, options=[], pad=False)
+            if r.random() < 0.5:
+                # A longer frame cut to 53 to 63 bytes with a fresh FCS
+                frame, _, _ = self.good(cfg, nmsg=r.randint(1, 4), tagged=False, options=[])
+                body = frame[:r.randint(49, 59)]
             return body + fcs(body), 0, "vrd_RUNT"
         if reason == "TRUNC":
             frame, _, _ = self.good(cfg, nmsg=r.randint(2, 8))
             body = frame[:-4]
-            cut = r.randint(64, len(body) - 1)
+            if r.random() < 0.3:
+                # One to three bytes short of the IP total length
+                ip = 18 if body[12:14] == b"\x81\x00" else 14
+                cut = ip + struct.unpack(">H", body[ip + 2:ip + 4])[0] - r.randint(1, 3)
+            else:
+                cut = r.randint(64, len(body) - 1)
             body = body[:cut]
             return body + fcs(body), 0, "vrd_TRUNC"
         if reason == "UDP_LEN":
@@ -231,6 +240,9 @@ class FrameMaker:
             wrong = r.choice([len(pay) + 8 - 4, len(pay) + 8 + 4, r.randint(0, 23),
                               len(pay) + 8 - r.randint(1, 3)])
             body = self.frame(pay, cfg, udp_len=wrong)
+            if r.random() < 0.3:
+                # IP and UDP lengths agree on a payload too short for the packet header
+                body = self.frame(pay[:r.randint(0, 15)], cfg)
             return body + fcs(body), 0, "vrd_UDP_LEN"
         if reason == "MSG_FORMAT":
             msgs = self.messages(r.randint(1, 5))
@@ -245,7 +257,7 @@ class FrameMaker:
             else:
                 # Last message runs past the payload end
                 msgs = msgs[:at + 1]
-                msgs[at] = msgs[at][:r.randrange(2, len(msgs[at]), 2)]
+                msgs[at] = msgs[at][:r.randrange(1, len(msgs[at]))]
             body = self.frame(self.payload(msgs, count=len(msgs)), cfg)
             return body + fcs(body), 0, "vrd_MSG_FORMAT"
         if reason == "MSG_COUNT":
@@ -257,7 +269,7 @@ class FrameMaker:
                 count = r.randrange(len(msgs))
             else:
                 count = len(msgs)
-                msgs = msgs + [r.randbytes(r.choice([2, 4, 6, 12]))]
+                msgs = msgs + [r.randbytes(r.choice([1, 2, 3, 4, 5, 7, 12]))]
             body = self.frame(self.payload(msgs, count=count), cfg)
             return body + fcs(body), 0, "vrd_MSG_COUNT"
         raise ValueError(reason)
