@@ -1,0 +1,7 @@
+../../../rtl/pkg/ut_pkg.sv
+../../../rtl/common/ut_fifo.sv
+../../../rtl/common/ut_ram_1r1w.sv
+../../../rtl/decision/ut_decision_pkg.sv
+../../../rtl/decision/ut_bld_id_fifo.sv
+../../../rtl/decision/ut_order_builder.sv
+tb_builder.sv

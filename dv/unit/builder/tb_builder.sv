@@ -1,0 +1,488 @@
+// Order builder unit test: bursts, aborts, kill, backpressure and reset
+module tb_builder;
+  import ut_pkg::*;
+
+  logic clk = 1'b0;
+  always #1 clk = ~clk;
+
+  logic rst_n;
+  logic dec_valid;
+  dec_t dec;
+  logic kill;
+  logic ord_valid;
+  logic ord_ready;
+  logic [ORD_W-1:0] ord_data;
+  logic ord_last;
+  logic ord_abort;
+  logic out_valid;
+  bld_out_t out;
+  logic [4:0] stat;
+
+  ut_order_builder u_dut (
+      .i_clk      (clk),
+      .i_rst_n    (rst_n),
+      .i_dec_valid(dec_valid),
+      .i_dec      (dec),
+      .i_kill     (kill),
+      .o_ord_valid(ord_valid),
+      .i_ord_ready(ord_ready),
+      .o_ord_data (ord_data),
+      .o_ord_last (ord_last),
+      .o_ord_abort(ord_abort),
+      .o_out_valid(out_valid),
+      .o_out      (out),
+      .o_stat     (stat)
+  );
+
+  int passed = 0;
+  int failed = 0;
+  int cycle = 0;
+
+  task automatic check(bit ok, string what);
+    if (ok) passed++;
+    else begin
+      failed++;
+      $error("check failed: %s (cycle %0d)", what, cycle);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Record as the order record table lays it out
+  // ---------------------------------------------------------------------------
+  function automatic logic [ORD_W-1:0] expect_record(dec_t d, int leg);
+    byte unsigned b[64];
+    logic [ORD_W-1:0] r;
+    foreach (b[i]) b[i] = 0;
+    for (int i = 0; i < 4; i++) b[i] = d.order_id[8*i+:8];
+    b[4] = leg;
+    b[5] = d.leg[leg].side;
+    b[6] = d.action;
+    for (int i = 0; i < 4; i++) b[8+i] = d.leg[leg].inst_id[8*i+:8];
+    for (int i = 0; i < 3; i++) b[12+i] = d.leg[leg].qty[8*i+:8];
+    for (int i = 0; i < 4; i++) b[16+i] = d.leg[leg].price[8*i+:8];
+    b[20] = d.pair;
+    for (int i = 0; i < 2; i++) b[22+i] = d.epoch[8*i+:8];
+    for (int i = 0; i < 8; i++) b[24+i] = d.trace.seq[8*i+:8];
+    for (int i = 0; i < 2; i++) b[32+i] = d.trace.msg_idx[8*i+:8];
+    for (int i = 0; i < 2; i++) b[34+i] = d.trace.frame_id[8*i+:8];
+    b[36] = d.leg[leg].slot[7:0];
+    b[37] = 8'(d.leg[leg].slot >> 8);
+    foreach (b[i]) r[8*i+:8] = b[i];
+    return r;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Scoreboard
+  // ---------------------------------------------------------------------------
+  typedef enum int {
+    K_GOOD,
+    K_FRAME,
+    K_KILL
+  } burst_kind_e;
+
+  dec_t sent_dec[order_id_t];
+  int sent_cycle[order_id_t];
+  int sent_index[order_id_t];
+  int started_cycle[order_id_t];
+  outcome_e expect_out[order_id_t];
+  int burst_end_cycle[order_id_t];
+  outcome_e got_out[order_id_t];
+  reject_e got_reason[order_id_t];
+  int got_cycle[order_id_t];
+  int kill_seen_from[order_id_t];
+  frame_end_t frame_fend[frame_id_t];
+  int next_index = 0;
+  int last_started_index = -1;
+  order_id_t burst_groups[$];
+  int burst_beats = 0;
+  logic [ORD_W-1:0] pending_leg1;
+  bit pending_leg1_valid = 0;
+  bit expect_flush = 1;
+  int serial = 0;
+  int max_latency = 0;
+  int kind_count[6] = '{default: 0};
+
+  logic prev_valid = 0;
+  logic prev_ready = 0;
+  logic prev_kill = 0;
+  logic [ORD_W-1:0] prev_data;
+  logic prev_last;
+  logic prev_abort;
+
+  function automatic dec_t make_dec(int pair, int frame, action_e act);
+    dec_t d;
+    d = '0;
+    d.kind = DK_DEC;
+    d.order_id = {8'(pair), 24'(serial)};
+    serial++;
+    d.pair   = pair;
+    d.action = act;
+    for (int l = 0; l < 2; l++) begin
+      d.leg[l].slot = $urandom_range(0, NUM_INSTRUMENTS - 1);
+      d.leg[l].inst_id = $urandom;
+      d.leg[l].side = side_e'($urandom_range(0, 1));
+      d.leg[l].qty = $urandom_range(1, 1000);
+      d.leg[l].price = $urandom;
+      d.leg[l].mid = $urandom;
+    end
+    d.epoch = $urandom;
+    d.trace.seq = {$urandom, $urandom};
+    d.trace.msg_idx = $urandom;
+    d.trace.frame_id = frame;
+    d.trace.lane = $urandom;
+    return d;
+  endfunction
+
+  function automatic dec_t make_token(dk_kind_e kind, int frame, bit good);
+    dec_t d;
+    d = '0;
+    d.kind = kind;
+    d.trace.frame_id = frame;
+    d.fend.good = good;
+    d.fend.verdict = good ? VRD_GOOD : VRD_FCS;
+    d.epoch = $urandom;
+    return d;
+  endfunction
+
+  // Monitor: sample every signal in the cycle before the edge
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (!rst_n) begin
+      prev_valid <= 0;
+      prev_ready <= 0;
+      prev_kill  <= 0;
+      expect_flush = 1;
+      burst_groups.delete();
+      burst_beats = 0;
+      pending_leg1_valid = 0;
+    end else begin
+      // Held beats do not change
+      if (prev_valid && !prev_ready) begin
+        check(
+            ord_valid && ord_data == prev_data && ord_last == prev_last && ord_abort == prev_abort,
+            "beat held until ready");
+      end
+
+      // New beat: kill lets only the aborting beat through
+      if (ord_valid && (!prev_valid || prev_ready)) begin
+        if (expect_flush) begin
+          check(ord_data == '0 && ord_last && ord_abort, "flush beat first after reset");
+        end else if (prev_kill) begin
+          check(ord_data == '0 && ord_last && ord_abort, "only an aborting beat under kill");
+        end
+        if (!expect_flush && !ord_abort && ord_data[32+:8] == 0) begin
+          order_id_t oid;
+          oid = ord_data[31:0];
+          if (sent_cycle.exists(oid) && !started_cycle.exists(oid)) begin
+            started_cycle[oid] = cycle;
+          end
+        end
+      end
+
+      // Beats are scored when first shown, which is when their outcomes are due
+      if (ord_valid && (!prev_valid || prev_ready)) take_beat();
+      if (out_valid) take_out();
+
+      prev_valid <= ord_valid;
+      prev_ready <= ord_ready;
+      prev_kill  <= kill;
+      prev_data  <= ord_data;
+      prev_last  <= ord_last;
+      prev_abort <= ord_abort;
+      if (kill) begin
+        foreach (sent_cycle[oid]) begin
+          if (!kill_seen_from.exists(oid)) kill_seen_from[oid] = cycle;
+        end
+      end
+    end
+  end
+
+  task automatic end_burst(burst_kind_e kind);
+    outcome_e oc;
+    oc = (kind == K_GOOD) ? OUT_SENT : (kind == K_FRAME) ? OUT_ABORT_FRAME : OUT_ABORT_KILL;
+    foreach (burst_groups[i]) begin
+      expect_out[burst_groups[i]] = oc;
+      burst_end_cycle[burst_groups[i]] = cycle;
+    end
+    burst_groups.delete();
+    burst_beats = 0;
+    pending_leg1_valid = 0;
+  endtask
+
+  task automatic take_beat();
+    if (expect_flush) begin
+      expect_flush = 0;
+      return;
+    end
+    if (ord_last && ord_abort && ord_data == '0) begin
+      check(burst_groups.size() > 0, "kill abort ends an open burst");
+      end_burst(K_KILL);
+      return;
+    end
+    if (pending_leg1_valid) begin
+      check(ord_data == pending_leg1, "leg b follows leg a of its group");
+      pending_leg1_valid = 0;
+      if (ord_last) begin
+        frame_id_t f;
+        f = sent_dec[burst_groups[$]].trace.frame_id;
+        check(frame_fend.exists(f), "burst ends only after its frame end");
+        if (frame_fend.exists(f)) begin
+          check(ord_abort == !frame_fend[f].good, "abort follows the frame verdict");
+        end
+        end_burst(ord_abort ? K_FRAME : K_GOOD);
+      end
+      return;
+    end
+    begin
+      order_id_t oid;
+      oid = ord_data[31:0];
+      check(!ord_last, "a group's first beat never ends a burst");
+      check(sent_dec.exists(oid), "beat carries a known order ID");
+      if (!sent_dec.exists(oid)) return;
+      check(ord_data == expect_record(sent_dec[oid], 0), "leg a record content");
+      check(sent_index[oid] > last_started_index, "groups leave in decision order");
+      last_started_index = sent_index[oid];
+      if (burst_groups.size() > 0) begin
+        check(sent_dec[burst_groups[0]].trace.frame_id == sent_dec[oid].trace.frame_id,
+              "one frame per burst");
+      end
+      burst_groups.push_back(oid);
+      pending_leg1 = expect_record(sent_dec[oid], 1);
+      pending_leg1_valid = 1;
+    end
+  endtask
+
+  task automatic take_out();
+    order_id_t oid;
+    oid = out.order_id;
+    check(sent_dec.exists(oid), "outcome for a known order ID");
+    check(!got_out.exists(oid), "one outcome per decision");
+    check(out.pair == oid[31:24], "outcome pair matches its order ID");
+    got_out[oid] = out.outcome;
+    kind_count[(out.outcome==OUT_REJECT)?4+int'(out.reason==REJ_KILL) : int'(out.outcome)]++;
+    got_reason[oid] = out.reason;
+    got_cycle[oid]  = cycle;
+    if (expect_out.exists(oid)) begin
+      check(out.outcome == expect_out[oid], "outcome matches the burst end");
+      check(cycle > burst_end_cycle[oid], "outcome after the burst's last beat");
+    end else begin
+      check(out.outcome == OUT_REJECT, "a group that never started is rejected");
+      if (out.reason == REJ_BUILD_QUEUE) begin
+        check(cycle == sent_cycle[oid] + 1, "queue reject in the cycle after arrival");
+      end else begin
+        check(out.reason == REJ_KILL && kill_seen_from.exists(oid), "kill reject only under kill");
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Stimulus
+  // ---------------------------------------------------------------------------
+  task automatic idle(int n);
+    repeat (n) @(negedge clk);
+  endtask
+
+  task automatic drive(dec_t d);
+    @(negedge clk);
+    dec_valid = 1;
+    dec = d;
+    if (d.kind == DK_DEC) begin
+      sent_dec[d.order_id]   = d;
+      sent_cycle[d.order_id] = cycle;
+      sent_index[d.order_id] = next_index++;
+    end else if (d.kind == DK_FRAME_END) begin
+      frame_fend[d.trace.frame_id] = d.fend;
+    end
+    @(negedge clk);
+    dec_valid = 0;
+  endtask
+
+  task automatic drive_back_to_back(dec_t d);
+    @(negedge clk);
+    dec_valid = 1;
+    dec = d;
+    sent_dec[d.order_id] = d;
+    sent_cycle[d.order_id] = cycle;
+    sent_index[d.order_id] = next_index++;
+  endtask
+
+  task automatic settle();
+    @(negedge clk);
+    dec_valid = 0;
+    repeat (400) @(negedge clk);
+  endtask
+
+  task automatic do_reset();
+    @(negedge clk);
+    rst_n = 0;
+    dec_valid = 0;
+    repeat (3) @(negedge clk);
+    rst_n = 1;
+  endtask
+
+  task automatic final_check(string name);
+    int missing;
+    missing = 0;
+    foreach (sent_dec[oid]) if (!got_out.exists(oid)) missing++;
+    check(missing == 0, $sformatf("%s: every decision has an outcome", name));
+  endtask
+
+  int frame = 100;
+
+  initial begin
+    dec_t d;
+    int   first_cycle;
+    void'($urandom(7));
+    rst_n = 0;
+    dec_valid = 0;
+    dec = '0;
+    kill = 0;
+    ord_ready = 1;
+    repeat (4) @(negedge clk);
+    rst_n = 1;
+
+    // Several groups in one good frame, one decision every second cycle
+    idle(4);
+    for (int g = 0; g < 4; g++) begin
+      d = make_dec(g, frame, ACT_ENTER_LONG);
+      drive(d);
+    end
+    drive(make_token(DK_FRAME_END, frame++, 1));
+    settle();
+    foreach (sent_dec[oid])
+    check(got_out.exists(oid) && got_out[oid] == OUT_SENT, "good frame sent");
+    foreach (sent_dec[oid]) begin
+      int lat;
+      lat = started_cycle[oid] - sent_cycle[oid];
+      if (lat > max_latency) max_latency = lat;
+      check(lat <= 2, $sformatf("first beat within two cycles (%0d)", lat));
+    end
+    check(sent_cycle.size() == 4 && started_cycle.size() == 4, "four groups started");
+
+    // A bad frame with several groups, all aborted
+    for (int g = 0; g < 3; g++) drive(make_dec(10 + g, frame, ACT_EXIT));
+    drive(make_token(DK_COMMIT, frame, 1));
+    drive(make_token(DK_FRAME_END, frame++, 0));
+    settle();
+    foreach (sent_dec[oid]) begin
+      if (oid[31:24] >= 10 && oid[31:24] < 13) begin
+        check(got_out.exists(oid) && got_out[oid] == OUT_ABORT_FRAME, "bad frame aborted");
+      end
+    end
+
+    // Kill at every beat position of a burst with groups queued behind it
+    for (int k = 0; k < 14; k++) begin
+      fork
+        begin
+          for (int g = 0; g < 4; g++) drive(make_dec(20 + g, frame, ACT_ENTER_SHORT));
+        end
+        begin
+          idle(k);
+          kill = 1;
+        end
+        begin
+          // Slow the port so that groups queue up
+          repeat (16) begin
+            @(negedge clk);
+            ord_ready = $urandom_range(0, 2) != 0;
+          end
+          ord_ready = 1;
+        end
+      join
+      drive(make_token(DK_FRAME_END, frame++, 1));
+      idle(30);
+      kill = 0;
+      settle();
+    end
+
+    // Backpressure on every beat, random verdicts and commits
+    for (int f = 0; f < 40; f++) begin
+      int groups;
+      groups = $urandom_range(0, 4);
+      fork
+        begin
+          for (int g = 0; g < groups; g++) begin
+            drive(make_dec($urandom_range(0, 255), frame, action_e'($urandom_range(0, 3))));
+            if ($urandom_range(0, 3) == 0) idle($urandom_range(1, 6));
+          end
+          if ($urandom_range(0, 4) == 0) drive(make_token(DK_COMMIT, frame, 1));
+          drive(make_token(DK_FRAME_END, frame++, $urandom_range(0, 2) != 0));
+        end
+        begin
+          repeat (30) begin
+            @(negedge clk);
+            ord_ready = $urandom_range(0, 1);
+          end
+        end
+      join
+    end
+    ord_ready = 1;
+    settle();
+
+    // A full queue rejects with its own reason
+    ord_ready = 0;
+    begin
+      order_id_t ids[$];
+      for (int g = 0; g < 11; g++) begin
+        d = make_dec(40 + g, frame, ACT_ENTER_LONG);
+        ids.push_back(d.order_id);
+        drive(d);
+      end
+      idle(5);
+      // One group on the port, six queued, the rest refused
+      for (int g = 0; g < 11; g++) begin
+        bit rejected;
+        rejected = got_out.exists(ids[g]) && got_reason[ids[g]] == REJ_BUILD_QUEUE;
+        check(rejected == (g >= 7), $sformatf("queue reject of group %0d", g));
+      end
+    end
+    drive(make_token(DK_FRAME_END, frame++, 1));
+    ord_ready = 1;
+    settle();
+
+    // Reset in mid-burst, then a group in the first cycle after it
+    for (int g = 0; g < 2; g++) drive(make_dec(60 + g, frame, ACT_ENTER_LONG));
+    idle(1);
+    @(negedge clk);
+    rst_n = 0;
+    repeat (3) @(negedge clk);
+    rst_n = 1;
+    // Outcomes of the cut burst are lost with the reset
+    foreach (sent_dec[oid]) if (!got_out.exists(oid)) sent_dec.delete(oid);
+    frame++;
+    d = make_dec(70, frame, ACT_ENTER_LONG);
+    dec_valid = 1;
+    dec = d;
+    sent_dec[d.order_id] = d;
+    sent_cycle[d.order_id] = cycle;
+    sent_index[d.order_id] = next_index++;
+    @(negedge clk);
+    dec_valid = 0;
+    drive(make_token(DK_FRAME_END, frame++, 1));
+    settle();
+    check(got_out.exists(d.order_id) && got_out[d.order_id] == OUT_SENT,
+          "group right after reset sent after the flush beat");
+
+    final_check("all");
+    $display(
+        "builder: outcomes sent %0d, frame aborts %0d, kill aborts %0d, queue rejects %0d, kill rejects %0d",
+        kind_count[0], kind_count[1], kind_count[2], kind_count[4], kind_count[5]);
+    check(
+        kind_count[0] > 0 && kind_count[1] > 0 && kind_count[2] > 0 && kind_count[4] > 0 &&
+              kind_count[5] > 0,
+        "every outcome kind was exercised");
+    $display("builder: max first-beat latency %0d cycles", max_latency);
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed > 0) $fatal(1, "builder test failed");
+    $finish;
+  end
+
+  // Watchdog
+  initial begin
+    repeat (200000) @(posedge clk);
+    $error("watchdog: test hung");
+    $display("%0d passed, %0d failed", passed, failed + 1);
+    $fatal(1, "builder test hung");
+  end
+
+endmodule
