@@ -1,2 +1,2 @@
-ut_crc32.sv
-ut_rx_parser.sv
+rtl/ingress/ut_crc32.sv
+rtl/ingress/ut_rx_parser.sv
