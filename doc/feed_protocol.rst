@@ -215,8 +215,8 @@ the EtherType on by 4, and ``H`` is the IP header length, ``IHL * 4``.
      - 17 + H
    * - 12
      - ``DROP_RUNT_HDR``
-     - the frame ends before a later check could be made, or ends on the word
-       that holds the count field
+     - no check above failed, and the frame's last word comes at or before
+       the word that holds the count field
      - last byte of the frame
 
 The count field always ends in lane 3. A frame must go on for at least one
@@ -252,12 +252,14 @@ header, with message index 0, each message start (slot) is handled in turn.
    (fewer messages than the count).
 3. Otherwise, if the type is unknown, the length field differs from the
    type's length, or the message would run past the payload end, the walk
-   ends as a format error.
+   ends as a format error. With fewer than 4 payload bytes left this is
+   always the case, whatever the bytes after the payload hold.
 4. Otherwise the message is good and its fields are emitted, and the walk
    moves to the next slot with the next index.
 
 When the UDP length is under 24 no message is walked. Nothing of a message
-that ends the walk is emitted, and nothing after it either.
+that ends the walk is emitted, and nothing after it either. A frame that
+ends first simply stops the walk.
 
 Each field of a good message leaves one cycle after the port cycle of the
 word that carries its last byte, with:
@@ -309,8 +311,8 @@ these that applies.
      - the frame is under 64 bytes, FCS included
    * - 4
      - ``VRD_TRUNC``
-     - the frame without its FCS ends before the IP total length says (tag
-       and Ethernet header counted)
+     - the frame, FCS included, is shorter than the Ethernet header (14
+       bytes, or 18 with a tag) plus the IP total length plus 4
    * - 5
      - ``VRD_UDP_LEN``
      - the UDP length differs from the IP total length minus ``IHL * 4``, or
