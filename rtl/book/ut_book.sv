@@ -1,0 +1,521 @@
+// Book: follows the message stream, keeps the quote, stale flag and trading
+// status of every slot, and fans each valid BBO out to its pairs. At a BBO's
+// lookup result we read the slot's fan-out word and then the leg table, one
+// valid lane a cycle, so the checked lanes are ready when the ask price
+// arrives. Frame ends, loss and commits act one cycle after their token,
+// after the last leg read and tradable check of the message before them.
+module ut_book
+  import ut_pkg::*;
+  import ut_book_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Message stream and lookup results; a field's last flag is not needed
+    input logic     i_tok_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input msg_tok_t i_tok,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic     i_lk_valid,
+    input lk_res_t  i_lk,
+
+    // Leg table of the configuration unit
+    output logic     o_leg_rd_en,
+    output pair_t    o_leg_rd_pair,
+    input  leg_cfg_t i_leg_rd_data,
+    output logic     o_leg_commit,
+
+    // Fan-out writes
+    input  logic  i_fo_wr_valid,
+    input  slot_t i_fo_wr_slot,
+    input  lane_t i_fo_wr_lane,
+    input  pair_t i_fo_wr_pair,
+    input  logic  i_fo_wr_enable,
+    output logic  o_fo_wr_done,
+
+    // Software book reads
+    input  logic       i_bk_rd_valid,
+    input  slot_t      i_bk_rd_slot,
+    output logic       o_bk_rd_done,
+    output book_view_t o_bk_rd_data,
+
+    // Pair stream
+    output logic  o_pupd_valid,
+    input  logic  i_pupd_ready,
+    output pupd_t o_pupd,
+
+    output logic       o_init_done,
+    output logic [1:0] o_stat
+);
+
+  localparam int unsigned RD_OWN = 0;
+  localparam int unsigned RD_OTHER = 1;
+  localparam int unsigned RD_SOFT = 2;
+
+  // Initialisation walk
+  logic init_done_r;
+  slot_t walk_r;
+
+  // Token decode
+  logic tok_field;
+  logic tok_inst;
+  logic tok_end;
+  logic tok_commit;
+  logic tok_loss;
+  logic [31:0] tok_word;
+
+  // Frame and message context
+  seq_t frame_seq_r;
+  msg_type_e msg_type_r;
+  inst_id_t inst_id_r;
+  logic bbo_hit_r;
+  slot_t bbo_slot_r;
+  logic [31:0] bid_qty_r;
+  logic [31:0] ask_qty_r;
+  price_t bid_r;
+  logic status_slot_valid_r;
+  slot_t status_slot_r;
+  logic status_state_valid_r;
+  trading_state_e status_state_r;
+
+  // BBO at its ask price
+  logic decisive;
+  logic bbo_good;
+  price_t ask;
+
+  // Status message
+  logic status_result;
+  logic status_word;
+  logic status_apply;
+  slot_t status_slot;
+  trading_state_e status_state;
+
+  // Control tokens, acting one cycle late
+  logic ctl_valid_r;
+  tok_kind_e ctl_kind_r;
+  epoch_t ctl_data_r;
+  frame_id_t ctl_frame_id_r;
+  logic ctl_end;
+  logic ctl_good;
+  logic ctl_record;
+  ctl_rec_t ctl_rec;
+  epoch_t epoch_r;
+
+  // Fetch of fan-out and leg entries
+  logic fetch;
+  logic fetch_data_r;
+  slot_t fetch_slot_r;
+  epoch_t fetch_epoch_r;
+  fo_word_t fetch_word;
+  fo_word_t lanes_r;
+  logic [FANOUT-1:0] to_read_r;
+  logic [FANOUT-1:0] to_read;
+  logic [LANE_W:0] lanes_total;
+  logic leg_pick;
+  lane_t leg_lane;
+  logic leg_back_r;
+  lane_t leg_lane_r;
+  pair_t leg_pair_r;
+  lane_rec_t rec;
+  logic rec_on_leg;
+
+  // Flag reads
+  slot_t [2:0] rd_slot;
+  logic [2:0] rd_stale;
+  trading_state_e [2:0] rd_state;
+  slot_t other_slot;
+
+  // Book RAM
+  logic ram_en;
+  logic ram_we;
+  slot_t ram_addr;
+  book_word_t ram_wdata;
+  book_word_t ram_rdata;
+  logic soft_read;
+  logic soft_data_r;
+  slot_t soft_slot_r;
+
+  issue_ctx_t issue_ctx;
+  logic drop;
+  logic lk_pending_r;
+
+  // Walk
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      init_done_r <= 1'b0;
+      walk_r <= '0;
+    end else if (!init_done_r) begin
+      walk_r <= walk_r + 1'b1;
+      if (walk_r == slot_t'(NUM_INSTRUMENTS - 1)) begin
+        init_done_r <= 1'b1;
+      end
+    end
+  end
+
+  // Token decode
+  assign tok_field = i_tok_valid && (i_tok.kind == TOK_FIELD);
+  assign tok_inst = tok_field && (i_tok.field == FLD_INST) && (i_tok.mtype != MSG_HEARTBEAT);
+  assign tok_end = i_tok_valid && (i_tok.kind == TOK_FRAME_END);
+  assign tok_commit = i_tok_valid && (i_tok.kind == TOK_COMMIT);
+  assign tok_loss = i_tok_valid && (i_tok.kind == TOK_LOSS);
+  assign tok_word = i_tok.data[31:0];
+
+  // The sequence is reset so that records before the first frame carry zero
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      frame_seq_r <= '0;
+    end else if (i_tok_valid && (i_tok.kind == TOK_FRAME_START)) begin
+      frame_seq_r <= i_tok.data;
+    end
+  end
+
+  // Message fields
+  always_ff @(posedge i_clk) begin
+    if (tok_inst) begin
+      msg_type_r <= i_tok.mtype;
+      inst_id_r  <= tok_word;
+    end
+    if (tok_field && (i_tok.mtype == MSG_BBO)) begin
+      if (i_tok.field == FLD_BBO_BID_QTY) bid_qty_r <= tok_word;
+      if (i_tok.field == FLD_BBO_ASK_QTY) ask_qty_r <= tok_word;
+      if (i_tok.field == FLD_BBO_BID_PX) bid_r <= price_t'(tok_word);
+    end
+    if (i_lk_valid) begin
+      bbo_slot_r <= i_lk.slot;
+    end
+    if (status_result) begin
+      status_slot_r <= i_lk.slot;
+    end
+    if (status_word) begin
+      status_state_r <= trading_state_e'(tok_word[1:0]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lk_pending_r <= 1'b0;
+    end else if (tok_inst) begin
+      lk_pending_r <= 1'b1;
+    end else if (i_lk_valid) begin
+      lk_pending_r <= 1'b0;
+    end
+  end
+
+  // Lookup results belong to the last ID token; a new ID clears them
+  assign status_result = i_lk_valid && i_lk.hit && init_done_r && (msg_type_r == MSG_STATUS);
+  assign status_word = tok_field && (i_tok.mtype == MSG_STATUS) &&
+                       (i_tok.field == FLD_STATUS_STATE);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bbo_hit_r <= 1'b0;
+      status_slot_valid_r <= 1'b0;
+      status_state_valid_r <= 1'b0;
+    end else if (tok_inst) begin
+      bbo_hit_r <= 1'b0;
+      status_slot_valid_r <= 1'b0;
+      status_state_valid_r <= 1'b0;
+    end else begin
+      if (i_lk_valid) begin
+        bbo_hit_r <= i_lk.hit && init_done_r && (msg_type_r == MSG_BBO);
+      end
+      if (status_result) begin
+        status_slot_valid_r <= 1'b1;
+      end
+      if (status_word) begin
+        status_state_valid_r <= 1'b1;
+      end
+    end
+  end
+
+  // Status acts once both its slot and its word are known
+  assign status_apply = (status_result && (status_state_valid_r || status_word)) ||
+                        (status_word && status_slot_valid_r);
+  assign status_slot = status_result ? i_lk.slot : status_slot_r;
+  assign status_state = status_word ? trading_state_e'(tok_word[1:0]) : status_state_r;
+
+  // BBO at its ask price
+  assign ask = price_t'(tok_word);
+  assign decisive = tok_field && (i_tok.mtype == MSG_BBO) && (i_tok.field == FLD_BBO_ASK_PX) &&
+                    bbo_hit_r;
+  assign bbo_good = (bid_qty_r != '0) && (ask_qty_r != '0) && (bid_r < ask);
+
+  // Control tokens
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ctl_valid_r <= 1'b0;
+    end else begin
+      ctl_valid_r <= tok_end || tok_commit || tok_loss;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (tok_end || tok_commit || tok_loss) begin
+      ctl_kind_r <= i_tok.kind;
+      ctl_data_r <= epoch_t'(i_tok.data);
+      ctl_frame_id_r <= i_tok.frame_id;
+    end
+  end
+
+  assign ctl_end = ctl_valid_r && (ctl_kind_r == TOK_FRAME_END);
+  assign ctl_good = (verdict_e'(ctl_data_r[3:0]) == VRD_GOOD);
+  assign o_leg_commit = ctl_valid_r && (ctl_kind_r == TOK_COMMIT);
+  assign ctl_record = ctl_end || o_leg_commit;
+
+  always_comb begin
+    ctl_rec = '0;
+    ctl_rec.kind = ctl_end ? PK_FRAME_END : PK_COMMIT;
+    ctl_rec.fend = '{good: ctl_good, verdict: verdict_e'(ctl_data_r[3:0])};
+    ctl_rec.epoch = o_leg_commit ? ctl_data_r : epoch_r;
+    ctl_rec.seq = frame_seq_r;
+    ctl_rec.frame_id = ctl_frame_id_r;
+    if (!ctl_end) begin
+      ctl_rec.fend = '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      epoch_r <= '0;
+    end else if (o_leg_commit) begin
+      epoch_r <= ctl_data_r;
+    end
+  end
+
+  // Fan-out fetch at a BBO's lookup result
+  assign fetch = i_lk_valid && i_lk.hit && init_done_r && (msg_type_r == MSG_BBO);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fetch_data_r <= 1'b0;
+    end else begin
+      fetch_data_r <= fetch;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (fetch) begin
+      fetch_slot_r  <= i_lk.slot;
+      fetch_epoch_r <= epoch_r;
+    end
+  end
+
+  ut_book_fanout u_fanout (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_walk      (!init_done_r),
+      .i_walk_slot (walk_r),
+      .i_fetch     (fetch),
+      .i_fetch_slot(i_lk.slot),
+      .o_fetch_word(fetch_word),
+      .i_wr_valid  (i_fo_wr_valid),
+      .i_wr_slot   (i_fo_wr_slot),
+      .i_wr_lane   (i_fo_wr_lane),
+      .i_wr_pair   (i_fo_wr_pair),
+      .i_wr_enable (i_fo_wr_enable),
+      .o_wr_done   (o_fo_wr_done)
+  );
+
+  // Leg reads, one valid lane a cycle in lane order
+  always_comb begin
+    lanes_total = '0;
+    for (int unsigned l = 0; l < FANOUT; l++) begin
+      to_read[l]  = fetch_data_r ? fetch_word[l].valid : to_read_r[l];
+      lanes_total = lanes_total + (LANE_W + 1)'(fetch_word[l].valid);
+    end
+    leg_pick = |to_read;
+    leg_lane = '0;
+    for (int l = FANOUT - 1; l >= 0; l--) begin
+      if (to_read[l]) begin
+        leg_lane = lane_t'(l);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      to_read_r  <= '0;
+      leg_back_r <= 1'b0;
+    end else begin
+      to_read_r <= to_read;
+      if (leg_pick) begin
+        to_read_r[leg_lane] <= 1'b0;
+      end
+      leg_back_r <= leg_pick;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (fetch_data_r) begin
+      lanes_r <= fetch_word;
+    end
+    if (leg_pick) begin
+      leg_lane_r <= leg_lane;
+      leg_pair_r <= o_leg_rd_pair;
+    end
+  end
+
+  assign o_leg_rd_en = leg_pick;
+  assign o_leg_rd_pair = fetch_data_r ? fetch_word[leg_lane].pair : lanes_r[leg_lane].pair;
+
+  // Lane check as each leg entry returns
+  assign rec_on_leg = i_leg_rd_data.enable &&
+                      ((i_leg_rd_data.slot_a == fetch_slot_r) ||
+                       (i_leg_rd_data.slot_b == fetch_slot_r));
+  assign other_slot = (i_leg_rd_data.slot_a == fetch_slot_r) ? i_leg_rd_data.slot_b :
+      i_leg_rd_data.slot_a;
+
+  always_comb begin
+    rec.ok = rec_on_leg;
+    rec.pair = leg_pair_r;
+    rec.lane = leg_lane_r;
+    rec.leg_b = (i_leg_rd_data.slot_a != fetch_slot_r);
+    rec.tradable = (rd_state[RD_OWN] == TRD_OPEN) && (rd_state[RD_OTHER] == TRD_OPEN) &&
+                   (!rd_stale[RD_OTHER] || (other_slot == fetch_slot_r));
+  end
+
+  // Flags
+  assign rd_slot[RD_OWN]   = fetch_slot_r;
+  assign rd_slot[RD_OTHER] = other_slot;
+  assign rd_slot[RD_SOFT]  = soft_slot_r;
+
+  ut_book_state u_state (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_bbo_valid   (decisive),
+      .i_bbo_slot    (bbo_slot_r),
+      .i_bbo_good    (bbo_good),
+      .i_status_valid(status_apply),
+      .i_status_slot (status_slot),
+      .i_status_state(status_state),
+      .i_end_valid   (ctl_end),
+      .i_end_good    (ctl_good),
+      .i_loss        (ctl_valid_r && (ctl_kind_r == TOK_LOSS)),
+      .i_rd_slot     (rd_slot),
+      .o_rd_stale    (rd_stale),
+      .o_rd_state    (rd_state)
+  );
+
+  // Book RAM: walk, then the BBO write, then software reads
+  assign soft_read = i_bk_rd_valid && init_done_r && !decisive && !soft_data_r && !o_bk_rd_done;
+
+  always_comb begin
+    ram_en = 1'b0;
+    ram_we = 1'b0;
+    ram_addr = i_bk_rd_slot;
+    ram_wdata = '{
+        inst_id: inst_id_r,
+        bid: bid_r,
+        ask: ask,
+        bid_qty: bid_qty_r,
+        ask_qty: ask_qty_r,
+        seq: frame_seq_r
+    };
+    if (!init_done_r) begin
+      ram_en = 1'b1;
+      ram_we = 1'b1;
+      ram_addr = walk_r;
+      ram_wdata = '0;
+    end else if (decisive) begin
+      ram_en   = 1'b1;
+      ram_we   = 1'b1;
+      ram_addr = bbo_slot_r;
+    end else if (soft_read) begin
+      ram_en = 1'b1;
+    end
+  end
+
+  ut_ram_1p #(
+      .DEPTH(NUM_INSTRUMENTS),
+      .WIDTH(BOOK_WORD_W)
+  ) u_ram (
+      .i_clk  (i_clk),
+      .i_en   (ram_en),
+      .i_we   (ram_we),
+      .i_addr (ram_addr),
+      .i_wdata(ram_wdata),
+      .o_rdata(ram_rdata)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      soft_data_r <= 1'b0;
+    end else begin
+      soft_data_r <= soft_read;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (soft_read) begin
+      soft_slot_r <= i_bk_rd_slot;
+    end
+  end
+
+  assign o_bk_rd_done = soft_data_r;
+  assign o_bk_rd_data = '{
+          inst_id: ram_rdata.inst_id,
+          bid: ram_rdata.bid,
+          ask: ram_rdata.ask,
+          bid_qty: ram_rdata.bid_qty,
+          ask_qty: ram_rdata.ask_qty,
+          state: rd_state[RD_SOFT],
+          stale: rd_stale[RD_SOFT],
+          seq: ram_rdata.seq
+      };
+
+  // Issue
+  assign issue_ctx = '{
+          quote: '{slot: bbo_slot_r, inst_id: inst_id_r, bid: bid_r, ask: ask},
+          epoch: fetch_epoch_r,
+          seq: frame_seq_r,
+          msg_idx: i_tok.msg_idx,
+          frame_id: i_tok.frame_id
+      };
+
+  ut_book_issue u_issue (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_fetch      (fetch),
+      .i_lanes_set  (fetch_data_r),
+      .i_lanes_total(lanes_total),
+      .i_rec_valid  (leg_back_r),
+      .i_rec        (rec),
+      .i_start      (decisive && bbo_good),
+      .i_ctx        (issue_ctx),
+      .i_ctl_valid  (ctl_record),
+      .i_ctl        (ctl_rec),
+      .o_pupd_valid (o_pupd_valid),
+      .i_pupd_ready (i_pupd_ready),
+      .o_pupd       (o_pupd),
+      .o_drop       (drop)
+  );
+
+  assign o_init_done = init_done_r;
+  assign o_stat[0]   = decisive && !bbo_good;
+  assign o_stat[1]   = drop;
+
+`ifndef SYNTHESIS
+  a_fetch_slot_matches :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) decisive |-> (bbo_slot_r == fetch_slot_r))
+  else $error("ut_book: ask price of another slot than the fetched one");
+
+  a_result_before_ask :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (tok_field && (i_tok.mtype == MSG_BBO) && (i_tok.field == FLD_BBO_ASK_PX)) |-> !lk_pending_r)
+  else $error("ut_book: ask price before the lookup result");
+
+  a_leg_reads_done_before_commit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_leg_commit |-> !leg_pick)
+  else $error("ut_book: leg read in the commit cycle");
+
+  a_soft_read_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) soft_data_r |-> i_bk_rd_valid)
+  else $error("ut_book: book read request dropped before done");
+
+  a_status_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      status_apply |-> !(status_slot_valid_r && status_state_valid_r))
+  else $error("ut_book: status applied twice");
+`endif
+
+endmodule

@@ -1,0 +1,264 @@
+// Pair-update issue: the checked fan-out lanes of a BBO leave one a cycle
+// from the cycle its ask price arrives, into an 8-entry queue that the
+// output register bypasses when empty. Frame-end and commit records keep
+// their place in the stream: one that arrives while a message's lanes are
+// still being issued waits in a small hold queue until they are done.
+module ut_book_issue
+  import ut_pkg::*;
+  import ut_book_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Lane records of the message being fetched
+    input logic                 i_fetch,
+    input logic                 i_lanes_set,
+    input logic      [LANE_W:0] i_lanes_total,
+    input logic                 i_rec_valid,
+    input lane_rec_t            i_rec,
+
+    // Ask price of a valid BBO
+    input logic       i_start,
+    input issue_ctx_t i_ctx,
+
+    // Frame-end and commit records
+    input logic     i_ctl_valid,
+    input ctl_rec_t i_ctl,
+
+    // Pair stream
+    output logic  o_pupd_valid,
+    input  logic  i_pupd_ready,
+    output pupd_t o_pupd,
+
+    output logic o_drop
+);
+
+  localparam int unsigned COUNT_W = $clog2(PUPD_QUEUE_DEPTH + 1);
+  localparam int unsigned HOLD_COUNT_W = $clog2(HOLD_DEPTH + 1);
+
+  // Lane context
+  lane_rec_t [FANOUT-1:0] rec_r;
+  logic [LANE_W:0] rec_count_r;
+  logic [LANE_W:0] total_r;
+  logic [LANE_W:0] index_r;
+  logic active_r;
+  issue_ctx_t ctx_r;
+  logic [HOLD_COUNT_W-1:0] older_r;
+
+  logic [LANE_W:0] total;
+  logic active;
+  issue_ctx_t ctx;
+  logic [HOLD_COUNT_W-1:0] older;
+  logic pending;
+  logic available;
+  lane_rec_t current;
+  logic resolve;
+  logic lane_enter;
+
+  // Hold queue
+  logic hold_push;
+  logic hold_pop;
+  logic hold_full;
+  logic hold_empty;
+  ctl_rec_t hold_head;
+  logic [HOLD_COUNT_W-1:0] hold_count;
+  logic ctl_direct;
+
+  // Main queue and output register
+  logic enter;
+  pupd_t enter_data;
+  logic room;
+  logic fifo_push;
+  logic fifo_pop;
+  logic fifo_full;
+  logic fifo_empty;
+  pupd_t fifo_head;
+  logic [COUNT_W-1:0] fifo_count;
+  logic out_free;
+  logic bypass;
+  logic out_valid_r;
+  pupd_t out_r;
+
+  function automatic pupd_t ctl_to_pupd(ctl_rec_t ctl);
+    pupd_t result;
+    result = '0;
+    result.kind = ctl.kind;
+    result.epoch = ctl.epoch;
+    result.trace.seq = ctl.seq;
+    result.trace.frame_id = ctl.frame_id;
+    result.fend = ctl.fend;
+    return result;
+  endfunction
+
+  // Current lane
+  assign total = i_lanes_set ? i_lanes_total : total_r;
+  assign active = active_r || i_start;
+  assign ctx = i_start ? i_ctx : ctx_r;
+  assign older = i_start ? hold_count : older_r;
+  assign pending = active && (index_r < total);
+  assign available = (index_r < rec_count_r) || (i_rec_valid && (index_r == rec_count_r));
+  assign current = (index_r < rec_count_r) ? rec_r[index_r[LANE_W-1:0]] : i_rec;
+  assign resolve = pending && available;
+
+  // Queue input: a lane first, then the hold queue, then a new record
+  assign out_free = !out_valid_r || i_pupd_ready;
+  assign fifo_pop = !fifo_empty && out_free;
+  assign room = !fifo_full || fifo_pop;
+
+  assign lane_enter = resolve && current.ok && (older == '0) && room;
+  assign o_drop = resolve && current.ok && !lane_enter;
+  assign hold_pop = !hold_empty && room && !lane_enter && (!pending || (older != '0));
+  assign ctl_direct = i_ctl_valid && hold_empty && !pending && room;
+  assign hold_push = i_ctl_valid && !ctl_direct;
+
+  always_comb begin
+    enter = 1'b0;
+    enter_data = '0;
+    if (lane_enter) begin
+      enter = 1'b1;
+      enter_data.kind = PK_UPD;
+      enter_data.pair = current.pair;
+      enter_data.leg_b = current.leg_b;
+      enter_data.quote = ctx.quote;
+      enter_data.tradable = current.tradable;
+      enter_data.epoch = ctx.epoch;
+      enter_data.trace = '{
+          seq: ctx.seq,
+          msg_idx: ctx.msg_idx,
+          frame_id: ctx.frame_id,
+          lane: current.lane
+      };
+    end else if (hold_pop) begin
+      enter = 1'b1;
+      enter_data = ctl_to_pupd(hold_head);
+    end else if (ctl_direct) begin
+      enter = 1'b1;
+      enter_data = ctl_to_pupd(i_ctl);
+    end
+  end
+
+  assign bypass = enter && fifo_empty && out_free;
+  assign fifo_push = enter && !bypass;
+
+  // Lane context
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rec_count_r <= '0;
+      total_r <= '0;
+      index_r <= '0;
+      active_r <= 1'b0;
+      older_r <= '0;
+    end else begin
+      if (i_fetch) begin
+        rec_count_r <= '0;
+        total_r <= '0;
+        index_r <= '0;
+        active_r <= 1'b0;
+      end else begin
+        if (i_rec_valid) begin
+          rec_count_r <= rec_count_r + 1'b1;
+        end
+        if (i_lanes_set) begin
+          total_r <= i_lanes_total;
+        end
+        if (resolve) begin
+          index_r <= index_r + 1'b1;
+        end
+        if (i_start) begin
+          active_r <= 1'b1;
+        end
+      end
+      if (i_start || (hold_pop && (older_r != '0))) begin
+        older_r <= older - HOLD_COUNT_W'(hold_pop && (older != '0));
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_rec_valid && !i_fetch) begin
+      rec_r[rec_count_r[LANE_W-1:0]] <= i_rec;
+    end
+    if (i_start) begin
+      ctx_r <= i_ctx;
+    end
+  end
+
+  ut_fifo #(
+      .DEPTH(HOLD_DEPTH),
+      .WIDTH($bits(ctl_rec_t))
+  ) u_hold (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (hold_push),
+      .i_wdata(i_ctl),
+      .o_full (hold_full),
+      .i_pop  (hold_pop),
+      .o_rdata(hold_head),
+      .o_empty(hold_empty),
+      .o_count(hold_count)
+  );
+
+  ut_fifo #(
+      .DEPTH(PUPD_QUEUE_DEPTH),
+      .WIDTH($bits(pupd_t))
+  ) u_queue (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (fifo_push),
+      .i_wdata(enter_data),
+      .o_full (fifo_full),
+      .i_pop  (fifo_pop),
+      .o_rdata(fifo_head),
+      .o_empty(fifo_empty),
+      .o_count(fifo_count)
+  );
+
+  // Output register
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_valid_r <= 1'b0;
+    end else if (fifo_pop || bypass) begin
+      out_valid_r <= 1'b1;
+    end else if (i_pupd_ready) begin
+      out_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (fifo_pop) begin
+      out_r <= fifo_head;
+    end else if (bypass) begin
+      out_r <= enter_data;
+    end
+  end
+
+  assign o_pupd_valid = out_valid_r;
+  assign o_pupd = out_r;
+
+`ifndef SYNTHESIS
+  a_hold_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) hold_push |-> (!hold_full || hold_pop))
+  else $error("ut_book_issue: hold queue overflow, a frame-end or commit record is lost");
+
+  a_fetch_after_issue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fetch |-> !pending)
+  else $error("ut_book_issue: next fetch before the lanes were issued");
+
+  a_records_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rec_valid |-> (32'(rec_count_r) < FANOUT))
+  else $error("ut_book_issue: more records than lanes");
+
+  a_output_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_pupd_valid && !i_pupd_ready) |=> (o_pupd_valid && $stable(
+      o_pupd
+  )))
+  else $error("ut_book_issue: pair update changed while not taken");
+
+  a_count_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(fifo_count) <= PUPD_QUEUE_DEPTH)
+  else $error("ut_book_issue: queue count out of range");
+`endif
+
+endmodule

@@ -1,0 +1,55 @@
+// Book records shared by the book's submodules
+package ut_book_pkg;
+  import ut_pkg::*;
+
+  parameter int unsigned PUPD_QUEUE_DEPTH = 8;
+  parameter int unsigned HOLD_DEPTH = 4;
+
+  typedef struct packed {
+    logic  valid;
+    pair_t pair;
+  } fo_lane_t;
+
+  typedef fo_lane_t [FANOUT-1:0] fo_word_t;
+
+  parameter int unsigned FO_WORD_W = $bits(fo_word_t);
+
+  typedef struct packed {
+    inst_id_t inst_id;
+    price_t bid;
+    price_t ask;
+    logic [31:0] bid_qty;
+    logic [31:0] ask_qty;
+    seq_t seq;
+  } book_word_t;
+
+  parameter int unsigned BOOK_WORD_W = $bits(book_word_t);
+
+  // One fan-out lane after its leg-table check
+  typedef struct packed {
+    logic  ok;
+    pair_t pair;
+    lane_t lane;
+    logic  leg_b;
+    logic  tradable;
+  } lane_rec_t;
+
+  // What every update of one message shares
+  typedef struct packed {
+    leg_quote_t quote;
+    epoch_t epoch;
+    seq_t seq;
+    msg_idx_t msg_idx;
+    frame_id_t frame_id;
+  } issue_ctx_t;
+
+  // Frame-end and commit records on their way to the pair stream
+  typedef struct packed {
+    pk_kind_e kind;
+    frame_end_t fend;
+    epoch_t epoch;
+    seq_t seq;
+    frame_id_t frame_id;
+  } ctl_rec_t;
+
+endpackage
