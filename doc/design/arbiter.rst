@@ -3,11 +3,20 @@ Feed arbiter
 
 The feed arbiter merges the two parsed lines (A and B) into one in-order
 message stream. It forwards one packet at a time, chosen by packet sequence,
-and it keeps a standby buffer per line so that a packet delivered good by
-either line is not lost when the other line's copy turns out bad or when
-forwarding falls behind. We forward a packet cut-through, either live from
-its parser or from a standby buffer, and end it with a verdict token once
-its frame has ended.
+either live from its parser or from a standby buffer. Each line has its own
+standby buffer, a ring of message words with a queue of packet descriptors,
+so a packet delivered good by either line is not lost when the other line's
+copy turns out bad or when forwarding falls behind. A shared extractor
+replays the head packet of either buffer, and every forwarded packet ends
+with its verdict.
+
+In normal operation both lines deliver the same packets a few cycles apart.
+The first copy of the expected packet goes out live, one cycle behind its
+parser, and the later copy is captured in its own line's buffer. When the
+live copy ends good, the captured copy is discarded as a duplicate. When it
+ends bad, the packet is withdrawn and the captured copy is replayed in its
+place. Packets that arrive on either line while a packet is in flight are
+captured too, and forwarded in sequence once the forwarder gets to them.
 
 Interface
 ---------
@@ -46,7 +55,7 @@ Interface
 
 Every line obeys the parser's order: a header, the frame's words, then its
 verdict, and the next header only after that verdict. At most one of the
-three arrives per line per cycle.
+three arrives per line per cycle. Assertions in the RTL check both.
 
 Sizes
 -----
@@ -59,7 +68,7 @@ Sizes
      - meaning
    * - ``RING_WORDS``
      - 1024
-     - standby buffer words per line (one message word each)
+     - standby ring words per line, one message word each (60 bits)
    * - ``MAX_FRAME_WORDS``
      - 364
      - message words of the largest frame, (1472 - 16) / 4
@@ -67,10 +76,14 @@ Sizes
      - 16
      - packet descriptors per line
 
+A frame reserves its message count times 8 words (the BBO size), capped at
+``MAX_FRAME_WORDS``. A ring therefore always has room for two maximum frames,
+and for many more small ones.
+
 State
 -----
 
-The arbiter holds the following state. Everything is reset.
+The arbiter holds the following state, all of it reset.
 
 * ``expected``: the sequence of the next packet to forward, and a flag that
   says whether it is known. While a packet is in flight, ``expected`` is that
@@ -78,22 +91,21 @@ The arbiter holds the following state. Everything is reset.
 * ``mode``: ``RESYNC`` or ``NORMAL``. Reset enters ``RESYNC`` with
   ``expected`` unknown.
 * The forwarder: idle, forwarding live from line A or B, or replaying the
-  head packet of line A's or B's standby buffer.
-* Per line, a standby buffer: a ring of ``RING_WORDS`` message words and a
-  queue of up to ``DESC_DEPTH`` packet descriptors (sequence, message count,
-  words written, verdict pending, good or bad). The sequences in one line's
-  queue strictly increase from head to tail. Only the tail can have a
+  head packet of line A's or B's queue.
+* Per line, a ring and a queue of descriptors (sequence, message count,
+  first ring word, words written, verdict pending or good). The sequences in
+  one queue strictly increase from head to tail. Only the tail can have a
   pending verdict, because a line starts its next frame only after the
   previous verdict.
 * The gap timer and the output frame ID, a 16-bit counter that increments
-  for every ``TOK_FRAME_START``.
+  with every ``TOK_FRAME_START``.
 
 Ordering rules
 --------------
 
 The rules are evaluated every cycle on the state at the start of the cycle.
 When both lines present a header in the same cycle, line A's is taken first
-and line B's header sees its effect (a tie goes to line A).
+and line B's header sees its effect, so a tie goes to line A.
 
 Starting a packet
 ~~~~~~~~~~~~~~~~~
@@ -106,39 +118,41 @@ takes the first of these that holds:
 3. Line A presents a header with sequence ``expected``: forward it live.
 4. Line B presents a header with sequence ``expected``: forward it live.
 
-A buffered packet is replayed whether or not its verdict is known yet.
+A buffered packet is replayed whether or not its verdict is known yet, and
+the replay waits for words that have not been written.
 
 In ``RESYNC`` mode no header is forwarded live. The forwarder looks at the
-lower of the two queue heads (line A's on equal sequences). When that head's
-verdict is good, the arbiter resynchronises on it: if ``expected`` is known
-and lower than the head's sequence, ``TOK_LOSS`` is sent first with the
-difference as the lost count, then ``expected`` takes the head's sequence,
-the mode becomes ``NORMAL`` and the head is replayed. While the lowest head's
-verdict is pending the arbiter waits for it. After reset ``expected`` is
-unknown, so the first packet is taken with no loss declared.
+lower of the two queue heads (line A's on equal sequences). It waits while
+that head's sequence is below ``expected`` (it is about to be discarded) or
+its verdict is pending. When the head's verdict is good, the arbiter
+resynchronises on it. If ``expected`` is known and lower than the head's
+sequence, ``TOK_LOSS`` is sent first with the difference as the lost count.
+Then ``expected`` takes the head's sequence, the mode becomes ``NORMAL`` and
+the head is replayed. After reset ``expected`` is unknown, so the first
+packet is taken with no loss declared and nothing is promised about the
+packets before it.
 
 Headers
 ~~~~~~~
 
 A header that does not start a live packet is handled as follows, in order:
 
-1. If ``expected`` is known and the sequence is below it, the header is a
-   duplicate and its frame is dropped (``o_stat[1]``).
+1. If ``expected`` is known and the sequence is below it, the frame is a
+   duplicate and is dropped (``o_stat[1]``).
 2. If the line's queue is not empty and the sequence is not above the
-   queue's tail, the frame is dropped (``o_stat[2]``). This catches a
-   packet that the line itself delivers out of order after a later one.
-3. If the queue has a free descriptor and the ring has at least
-   ``MAX_FRAME_WORDS`` free words, the frame is captured: a descriptor is
-   appended and every word of the frame is written to the ring.
+   queue's tail, the frame is dropped (``o_stat[2]``). A line that repeats a
+   packet, or delivers one after a later one, is refused this way while the
+   later one is still queued.
+3. If the queue has a free descriptor and the ring has room for the frame's
+   reservation, the frame is captured. A descriptor is appended and every
+   word of the frame is written to the ring.
 4. Otherwise the frame is dropped because no buffer could take it
    (``o_stat[2]``).
 
-A copy of the packet in flight (sequence equal to ``expected``) and any
+A copy of the packet in flight (sequence equal to ``expected``) and every
 later packet are therefore captured on both lines while forwarding is busy
-or behind, and forwarded later in sequence.
-
-Words written in ring address order wrap at ``RING_WORDS``. The ring's used
-space runs from the head descriptor's first word to the write pointer.
+or behind, and forwarded later in sequence. The ring's used space runs from
+the head descriptor's first word to the write pointer.
 
 Verdicts
 ~~~~~~~~
@@ -146,17 +160,22 @@ Verdicts
 * Live packet: the verdict ends it with ``TOK_FRAME_END``. A good verdict
   advances ``expected``. A bad verdict withdraws the packet (``o_stat[3]``)
   and leaves ``expected`` where it was.
-* Captured packet being replayed: the verdict is stored. A bad verdict stops
-  the replay at once, sends ``TOK_FRAME_END`` with the error, withdraws the
-  packet and removes its descriptor. A good verdict lets the replay finish.
-* Captured packet not being replayed: a good verdict is stored. A bad
+* Buffered packet being replayed: a good verdict lets the replay finish. A
+  bad verdict stops the replay at once, even between two words, sends
+  ``TOK_FRAME_END`` with the error, withdraws the packet and removes its
+  descriptor. If no ``TOK_FRAME_START`` has left yet, nothing is sent.
+* Buffered packet not being replayed: a good verdict is stored. A bad
   verdict removes the descriptor (it is the line's tail) and gives its ring
-  words back. It is not counted as withdrawn because it was never
-  forwarded.
+  words back. It is not counted as withdrawn because it was never forwarded.
+* A frame with more words than its reservation keeps only the reserved
+  words and is treated as bad with ``VRD_MSG_COUNT`` if its verdict says
+  good. The parser's message count check makes this unreachable in practice.
 
-Anything a bad frame's header did is therefore undone: a live or replayed
+Anything a bad frame's header did is thereby undone. A live or replayed
 packet is withdrawn, and a captured one disappears before it can open a gap
-or become a resynchronisation target.
+or become a resynchronisation target. A corrupted sequence field is covered
+by the same rules: a frame that looks like the expected packet is withdrawn
+at its end, and one that looks like a later packet never opens a gap.
 
 Discarding buffered duplicates
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -164,23 +183,32 @@ Discarding buffered duplicates
 When ``expected`` is known, a queue head with a lower sequence that is not
 being replayed is discarded, one per line per cycle (``o_stat[1]``). If that
 frame is still being written, the rest of its words and its verdict are
-ignored. A captured copy of a packet that ended good goes this way.
+ignored. The captured copy of a packet that ended good goes this way.
 
 Gap and window
 ~~~~~~~~~~~~~~
 
 A gap is open in a cycle when the mode is ``NORMAL``, the forwarder is idle
 and starts nothing, and at least one queue head has a good verdict (its
-sequence is then above ``expected``). The gap timer counts the cycles in
-which a gap is open and clears in any cycle where it is not. The window
-expires in the cycle when a gap is open and the timer is at least
-``i_gap_window``. A window of zero expires in the first cycle of the gap.
-Expiry sets ``RESYNC`` mode, and the resynchronisation rule above then picks
-the lowest buffered packet. The lost count is the number of sequences
-skipped, so a gap of one packet sends ``TOK_LOSS`` with data 1.
+sequence is then above ``expected``). A captured packet with a pending
+verdict does not open a gap. The gap timer holds the number of consecutive
+earlier cycles in which a gap was open (saturating at 2^24 - 1), and it
+clears in any cycle without a gap. The window expires in a cycle when a gap
+is open and the timer is at least ``i_gap_window``, that is in the
+(W + 1)th cycle of a gap for a window of W. A window of zero expires in the
+first cycle of the gap.
 
-A gap is filled when, in the cycle after a gap was open, a packet starts in
-``NORMAL`` mode (``o_stat[6]``). Either line can fill it.
+Expiry sets ``RESYNC`` mode (``o_stat[7]``), and the resynchronisation rule
+then picks the lowest buffered packet. The lost count is the number of
+sequences skipped, so a gap of one packet sends ``TOK_LOSS`` with data 1.
+Because every packet above ``expected`` that arrives while a gap is open is
+captured, a packet delivered good before the window expired is never
+declared lost, unless its ring was full or the line delivered it out of
+order.
+
+A gap is filled when a packet starts in ``NORMAL`` mode in the cycle after a
+gap was open (``o_stat[6]``). Either line can fill it, live or from its
+buffer. Every gap that opens either fills or expires.
 
 Output tokens
 -------------
@@ -198,37 +226,76 @@ Output tokens
    * - ``TOK_FRAME_END``
      - ``frame_id``, verdict in ``data[3:0]``
    * - ``TOK_LOSS``
-     - ``data`` lost count, ``frame_id`` the last frame ID sent
+     - ``data`` lost count, ``frame_id`` the last frame ID sent (0 after
+       reset)
    * - ``TOK_COMMIT``
-     - ``data`` the epoch, zero extended
+     - ``data`` the epoch, zero extended, ``frame_id`` the last frame ID sent
 
-Fields that a token does not use are zero. ``o_lost_valid`` pulses with every
-``TOK_LOSS``, and ``o_lost_count`` carries its count. The lost count is the
-difference of two 64-bit sequences, so it never needs to saturate.
+Fields that a token does not use are zero. The first packet after reset has
+frame ID 0. ``o_lost_valid`` pulses with every ``TOK_LOSS`` and
+``o_lost_count`` carries its count. The lost count is the difference of two
+64-bit sequences, so it never needs to saturate.
 
-A live packet's ``TOK_FRAME_START`` leaves the cycle after its header, each
-word the cycle after the parser presents it, and ``TOK_FRAME_END`` the cycle
-after its verdict. A replayed packet sends one token a cycle from the
-buffer. A word can be replayed from the cycle after it was written, so a
-replay that has caught up with its line runs two cycles behind live.
+Output slot
+~~~~~~~~~~~
+
+One token leaves per cycle. When several want the slot, the order is:
+
+1. a token of the live packet (start, word or end),
+2. the end of a replayed packet withdrawn in this cycle,
+3. a replayed word read in the previous cycle,
+4. ``TOK_COMMIT``,
+5. ``TOK_LOSS``,
+6. the start of a replayed packet,
+7. the end of a replayed packet.
+
+Latency
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - event
+     - cycles
+   * - live header to its ``TOK_FRAME_START``
+     - 1
+   * - live word to its ``TOK_FIELD``
+     - 1
+   * - live verdict to its ``TOK_FRAME_END``
+     - 1
+   * - word of a replay that has caught up with its line
+     - 3
+   * - replay rate
+     - 1 token a cycle
+   * - buffered verdict to the start of a resynchronised packet
+     - 3, plus 1 for ``TOK_LOSS``
+
+A packet replayed after a withdrawal, or after resynchronisation, starts
+from the buffer up to one maximum frame (about 370 cycles) behind its line.
+The next packets are then replayed too, until the forwarder is idle when a
+header arrives. The forwarder gains the line's idle time on every frame (at
+least 13% of it at 10GbE, plus the gap between frames), so the lag shrinks
+by roughly 50 cycles per maximum frame. The ring needs one maximum frame for
+the packet being replayed and one for the frame being written, which is why
+it holds two.
 
 Commit insertion
 ~~~~~~~~~~~~~~~~
 
 While ``i_commit_req`` is high and no ack has been given for it, one
-``TOK_COMMIT`` is sent in the first cycle that is at a message boundary and
-free. A cycle is at a message boundary when the last ``TOK_FIELD`` sent had
-``last`` set, or no ``TOK_FIELD`` has been sent since the last
-``TOK_FRAME_START``, or no packet is in flight. A live token always takes its
-cycle, so during a live packet the commit waits for a boundary cycle in which
-the parser presents nothing. ``o_commit_ack`` pulses in the cycle the token
-leaves. While a commit waits during a replay, the replay reads every other
-cycle so that it can stop exactly at the next boundary.
+``TOK_COMMIT`` is sent in the first cycle that has the slot free at a message
+boundary. A cycle is at a message boundary when the last ``TOK_FIELD`` sent
+had ``last`` set, or no ``TOK_FIELD`` has been sent since the last
+``TOK_FRAME_START`` or ``TOK_FRAME_END``. ``o_commit_ack`` pulses in the cycle
+the token leaves, and no further commit is sent until ``i_commit_req`` has
+been low for a cycle.
 
-The worst case is a live packet whose words arrive back to back without a
-gap between messages. The commit then waits for that packet's
-``TOK_FRAME_END`` and goes out in the cycle after it (about 370 cycles after
-the request for a maximum frame at line rate).
+During a live packet the commit waits for a boundary cycle in which the
+parser presents nothing. During a replay, a waiting commit holds back the
+read that follows a message's last word, so the commit costs one slot. The
+worst case is a live maximum frame whose words arrive back to back with no
+idle cycle at a message boundary. The commit then goes out in the cycle after
+that packet's ``TOK_FRAME_END``, about 370 cycles after the request.
 
 Statistics
 ----------
@@ -243,14 +310,231 @@ Statistics
    * - 1
      - a duplicate is dropped, at its header or from a queue head
    * - 2
-     - a frame is dropped at its header because no buffer could take it
+     - a frame is refused at its header by the line-order rule or for lack
+       of room
    * - 3
      - a forwarded packet is withdrawn (bad ``TOK_FRAME_END``)
    * - 4
-     - a packet starts from a standby buffer
+     - a replayed packet starts
    * - 5
      - a gap opens (first cycle of a gap)
    * - 6
      - a gap is filled
    * - 7
      - the gap window expires
+
+Each bit is one pulse per cycle. Events of the same kind on both lines in one
+cycle (two duplicates, say) give one pulse, so bits 1 and 2 can undercount.
+
+Model checking
+--------------
+
+The ordering rules were model-checked in Murphi with rumur before the RTL
+was written (``make -C model``). The model (``model/arbiter_msg.m``) works at
+message level: each line sends headers and verdicts of packets 0 to NP - 1,
+with faults chosen by the checker (loss, a bad frame, a bad frame with any
+corrupted header sequence, a repeated packet, two packets swapped). The
+arbiter handles each header and verdict in one atomic step, and replay start,
+replay end, discards, expiry and resynchronisation are separate steps, so
+every interleaving of the two lines is explored (skew, ties, overlap). A
+verdict or header that the arbiter's state does not expect is an error, and
+a state with no enabled step is a deadlock.
+
+The model checks that a packet is never forwarded good twice, that no packet
+is forwarded good ahead of a lower one that was neither forwarded nor
+declared lost, and that a forwarded packet is never declared lost. With at
+most one fault in a run, it also checks that nothing is declared lost and
+that every packet is forwarded by the end. With the window able to expire
+at any time, only the ordering, uniqueness and deadlock checks apply. In
+single-fault runs the window expires only when both lines are done, which
+stands for a window longer than the skew.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - packets
+     - descriptors
+     - faults
+     - expiry
+     - start
+     - states
+     - result
+   * - single3
+     - 3
+     - 3
+     - 1
+     - after the lines
+     - known
+     - 3,997
+     - no error
+   * - single4
+     - 4
+     - 4
+     - 1
+     - after the lines
+     - known
+     - 16,061
+     - no error
+   * - multi4
+     - 4
+     - 4
+     - 3
+     - any time
+     - known
+     - 233,603
+     - no error
+   * - reset4
+     - 4
+     - 4
+     - 3
+     - any time
+     - after reset
+     - 260,893
+     - no error
+   * - onebuf
+     - 3
+     - 1
+     - 1
+     - after the lines
+     - known
+     - 731
+     - counterexample (expected)
+   * - twobuf
+     - 4
+     - 2
+     - 1
+     - after the lines
+     - known
+     - 3,079
+     - counterexample (expected)
+
+Every run finishes in under a second. ``make -C model counterexamples``
+reproduces the two counterexample runs.
+
+What the model leaves out
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The model has no time, words or ring. A frame is a header and a verdict, a
+replay takes any number of steps, and buffer capacity is counted in
+descriptors. It does not model commits, statistics, the extractor's read
+pipeline, frame IDs or the reservation of ring words. The window is either
+unbounded or free to expire at any moment. The arbiter reads and writes its
+state in the same cycle (the RAM read of the extractor is the only
+multi-cycle path, and it touches no ordering state), so no separate model of
+a pipeline was needed. The extractor's hazards (a bad verdict while a read is
+in flight, a commit at a message boundary) are covered by directed tests.
+
+What the models found
+~~~~~~~~~~~~~~~~~~~~~
+
+* With one descriptor per line (a one-frame buffer) a single fault loses a
+  packet that the other line delivered. In the trace, line A sends packet 1
+  ahead of 0 and line B sends 0, 1 and 2. Packet 1 then sits in both
+  buffers, both lines' copies of 2 arrive before the forwarder has replayed
+  it, and both are refused. The long replay case in the test list is the
+  same failure with real timing.
+* With two descriptors the same happens with four packets. Because replay
+  time is unbounded in the model, any finite buffer fails there, so the
+  buffer size rests on the timing argument in `Latency`_ and on the
+  simulation tests, not on the model. The passing runs use a descriptor per
+  packet.
+
+Decisions
+~~~~~~~~~
+
+* A tie goes to line A, and line B's header in the same cycle sees the
+  packet A started.
+* ``expected`` advances at a good end, not at the start, so a copy of the
+  packet in flight compares equal and is captured.
+* Queue heads come before live headers, so a packet captured earlier is
+  never overtaken by a later copy.
+* The first packet after reset or expiry is taken only once its verdict is
+  good, which keeps ``TOK_LOSS`` exact at the cost of that packet's latency.
+* Resynchronisation takes the lowest buffered packet rather than the next
+  header, so packets captured during the gap are not thrown away.
+* Only a queue head with a good verdict opens a gap. A captured frame with a
+  corrupted, higher sequence could otherwise open a gap that expires before
+  the frame's verdict shows it was bad.
+* A queue stays sorted by refusing a line's own out-of-order frames. A
+  packet that one line delivers late is then taken only live or from the
+  other line.
+
+Verification
+------------
+
+The unit testbench (``dv/unit/arbiter``, run by ``make unit-arbiter``)
+drives the arbiter with parser records and checks its output against a
+packet-level reference model of these rules. The model records every frame
+each line delivered and predicts which packets must be forwarded good and
+which must be declared lost. The checker also holds that the output is well
+framed, that frame IDs count up, that every good packet carries exactly the
+words of its sequence, that good packets are unique and in order with
+``TOK_LOSS`` accounting for every skipped sequence, that a withdrawn packet
+came from a bad frame with that header, and that every commit request gets
+one ``TOK_COMMIT`` at a message boundary. In the strict tests every packet
+that a line delivered good and in order must be forwarded. In the relaxed
+tests a packet may be declared lost only if no line delivered it good, in
+order, earlier than 3 cycles before its ``TOK_LOSS``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - case
+   * - live_latency
+     - single line, every token one cycle after its parser event
+   * - tie_bad_fcs_a
+     - both lines in the same cycles, line A's copies of two packets bad
+   * - skew_loss_b_behind, skew_loss_a_behind
+     - 90 cycles of skew, a loss on each line in turn
+   * - loss_both_lines
+     - one and then two packets lost on both lines, then traffic
+   * - window_expiry_traffic
+     - window of 40 cycles, eight losses on both lines under traffic
+   * - window_zero
+     - window of zero
+   * - reset_mid_traffic
+     - reset in the middle of frames, a header in the first cycle after it
+   * - murphi_reorder_one_buffer
+     - the one-descriptor counterexample
+   * - murphi_long_bad_two_buffers
+     - the two-descriptor counterexample, with a long bad frame on line B
+   * - review_long_replay
+     - line A's 45-BBO packet fails at its end, single-BBO packets every
+       33 cycles on both lines during the replay
+   * - line_order_drop
+     - a repeated and an older packet refused by the line-order rule
+   * - bad_frames_in_gap
+     - 40 large bad frames captured and removed while a gap holds the ring
+   * - resync_corrupt_high, resync_corrupt_low
+     - the first frame after reset has a corrupted sequence
+   * - both_copies_bad
+     - both copies bad, the second while it is replayed
+   * - false_gap_corrupt_sequence
+     - a corrupted higher sequence with a window of zero opens no gap
+   * - commit_long_live, commit_long_live_full_rate
+     - commits behind live 45-BBO packets, at line rate and at one word a
+       cycle
+   * - random_single_1 to 3
+     - 500 packets, skew up to 250 cycles, a fault on at most one line per
+       packet, strict, with commits
+   * - random_multi_1 to 3
+     - 500 packets, faults on both lines, a window drawn from 0 to 400 cycles,
+       relaxed, with commits
+
+Results from ``make unit-arbiter``: 25 passed, 0 failed. The longest commit
+wait measured there was 164 cycles, in commit_long_live.
+
+Known limitations
+~~~~~~~~~~~~~~~~~
+
+* A packet that one line delivers after a later packet of the same line is
+  refused while the later one is queued. If the other line loses that
+  packet too, it is lost even though one line delivered it.
+* Traffic above 10GbE line rate, with maximum frames back to back at one
+  word a cycle, leaves little room after a withdrawal or resynchronisation.
+  The full-rate commit test passes, but no margin has been measured.
+* The header decision compares 64-bit sequences in the cycle of the header.
+  The arbiter has not been synthesized, so its timing at 360 MHz is not
+  known.
