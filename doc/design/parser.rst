@@ -138,12 +138,12 @@ Timing and size
 ---------------
 
 The longest paths run from the port through the header checks, the field
-checks and the verdict chain into the output registers. A synthesis of the
-parser alone at the ASAP7 slow corner, run by hand with 500 ps of input and
-output delay, met the 2,778 ps clock with an estimated 300 ps to spare, at
-about 3,500 cells and 727 flops. That run is not the figure of record: the
-project's synthesis target, when it exists, gives that. The sampled
-configuration is 294 flops of the total.
+checks and the verdict chain into the output registers. Each is a compare or
+a short add on the port data followed by a priority chain, with no carry
+chain longer than 21 bits. The timing of record will come from the project's
+synthesis target, which does not cover the parser yet. A synthesis of the
+parser alone, run by hand at the slow corner, met the clock. The sampled
+configuration is close to 300 flops, the larger part of the unit's state.
 
 Verification
 ------------
