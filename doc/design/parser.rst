@@ -142,8 +142,8 @@ checks and the verdict chain into the output registers. Each is a compare or
 a short add on the port data followed by a priority chain, with no carry
 chain longer than 21 bits. The timing of record will come from the project's
 synthesis target, which does not cover the parser yet. A synthesis of the
-parser alone, run by hand at the slow corner, met the clock. The sampled
-configuration is close to 300 flops, the larger part of the unit's state.
+parser alone, run by hand at the slow corner, met the clock. The configuration
+sampled at frame start takes close to 300 flops.
 
 Verification
 ------------
