@@ -161,9 +161,312 @@ module tb_refmodel;
     expect_eq("reseed mu", state.mu, 0);
   endtask
 
+
+  // ---------------------------------------------------------------------------
+  // Frames
+  // ---------------------------------------------------------------------------
+
+  localparam logic [31:0] GROUP_ADDR = 32'hEF01_0101;
+  localparam int unsigned UDP_PORT = 5000;
+
+  function automatic void put_le(ref byte unsigned data[$], input longint unsigned value,
+                                 input int unsigned bytes);
+    for (int i = 0; i < bytes; i++) data.push_back(8'(value >> (8 * i)));
+  endfunction
+
+  function automatic void put_be(ref byte unsigned data[$], input longint unsigned value,
+                                 input int unsigned bytes);
+    for (int i = bytes - 1; i >= 0; i--) data.push_back(8'(value >> (8 * i)));
+  endfunction
+
+  function automatic void add_bbo(ref byte unsigned body[$], input int unsigned id,
+                                  input int unsigned bid_qty, input int unsigned ask_qty,
+                                  input int bid, input int ask);
+    put_le(body, {16'd32, 8'd0, 8'(MSG_BBO)}, 4);
+    put_le(body, id, 4);
+    put_le(body, bid_qty, 4);
+    put_le(body, ask_qty, 4);
+    put_le(body, 32'(bid), 4);
+    put_le(body, 32'(ask), 4);
+    put_le(body, 64'h1122_3344_5566_7788, 8);
+  endfunction
+
+  function automatic void add_status(ref byte unsigned body[$], input int unsigned id,
+                                     input int unsigned state);
+    put_le(body, {16'd16, 8'd0, 8'(MSG_STATUS)}, 4);
+    put_le(body, id, 4);
+    put_le(body, state, 4);
+    put_le(body, 0, 4);
+  endfunction
+
+  // Whole frame around a packet, words back to back from the start cycle
+  function automatic ut_ref_frame make_frame(int unsigned line, seq_t seq, int unsigned count,
+                                             byte unsigned body[$], cycle_t start,
+                                             bit bad_fcs = 1'b0);
+    ut_ref_frame frame = new();
+    byte unsigned data[$];
+    int unsigned ip_at;
+    int unsigned sum;
+    logic [31:0] crc;
+
+    put_be(data, 48'h01005E010101, 6);
+    put_be(data, 48'h020000000001, 6);
+    put_be(data, 16'h0800, 2);
+    ip_at = data.size();
+    put_be(data, 16'h4500, 2);
+    put_be(data, 20 + 8 + 16 + body.size(), 2);
+    put_be(data, 0, 4);
+    put_be(data, 16'h4011, 2);
+    put_be(data, 0, 2);
+    put_be(data, 32'h0A00_0001, 4);
+    put_be(data, GROUP_ADDR, 4);
+    sum = 0;
+    for (int i = 0; i < 10; i++) sum += (int'(data[ip_at+2*i]) << 8) | data[ip_at+2*i+1];
+    while (sum >> 16 != 0) sum = (sum & 32'hffff) + (sum >> 16);
+    data[ip_at+10] = 8'(~sum >> 8);
+    data[ip_at+11] = 8'(~sum);
+    put_be(data, 1234, 2);
+    put_be(data, UDP_PORT, 2);
+    put_be(data, 8 + 16 + body.size(), 2);
+    put_be(data, 0, 2);
+    put_le(data, seq, 8);
+    put_le(data, count, 2);
+    put_le(data, 0, 6);
+    foreach (body[i]) data.push_back(body[i]);
+    while (data.size() < 60) data.push_back(8'h00);
+    crc = ut_ref_parser::crc32(data, data.size());
+    if (bad_fcs) crc = ~crc;
+    put_le(data, crc, 4);
+
+    frame.line = line;
+    frame.data = data;
+    frame.mac_err = 1'b0;
+    for (int unsigned word = 0; word < (data.size() + 3) / 4; word++)
+      frame.word_cycle.push_back(start + word);
+    return frame;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // End-to-end cases
+  // ---------------------------------------------------------------------------
+
+  cycle_t apb_cycle;
+
+  task automatic apb(ut_ref_model model, logic [31:0] addr, logic [31:0] data);
+    bit error = model.apb_write(addr, data, apb_cycle);
+    if (error) begin
+      failed++;
+      $display("FAIL unexpected pslverr at %h", addr);
+    end
+    apb_cycle += 3;
+  endtask
+
+  // Two instruments (IDs 100 and 200 in slots 1 and 2) in pair 0, beta 1.0,
+  // k 2, thresholds 2.0 and 1.0, seed variance 1 half tick squared, size 10
+  task automatic configure(ut_ref_model model);
+    apb_cycle = 3000;
+    model.advance(apb_cycle);
+    for (int line = 0; line < 2; line++) begin
+      apb(model, 32'h104 + 32'h40 * line, UDP_PORT);
+      apb(model, 32'h108 + 32'h40 * line, 1);
+      apb(model, 32'h120 + 32'h40 * line, GROUP_ADDR);
+      apb(model, 32'h100 + 32'h40 * line, 1);
+    end
+    apb(model, 32'h010, 200);
+    apb(model, 32'h080, 100);
+    apb(model, 32'h084, 1 << 16);
+    apb(model, 32'h080, 200);
+    apb(model, 32'h084, 2 << 16);
+    apb(model, 32'h090, 32'h8000_0001);
+    apb(model, 32'h090, 32'h8000_0002);
+    apb(model, 32'h10004, (2 << 16) | 1);
+    apb(model, 32'h10008, 4096);
+    apb(model, 32'h1000C, 2);
+    apb(model, 32'h10010, (16 << 8) | 32);
+    apb(model, 32'h10014, 10);
+    apb(model, 32'h10024, 256);
+    apb(model, 32'h10000, 1);
+    apb(model, 32'h060, 1000);
+    apb(model, 32'h064, 100);
+    apb(model, 32'h068, 1000);
+    apb(model, 32'h18004, 100);
+    apb(model, 32'h18008, 100);
+    // Legs and beta are structural, so even a first setup needs the pair drained
+    apb(model, 32'h200, 1);
+    apb(model, 32'h030, 1);
+    model.advance(apb_cycle + 50);
+    apb_cycle += 50;
+    apb(model, 32'h200, 0);
+    apb(model, 32'h020, 2);
+    model.advance(apb_cycle + 100);
+  endtask
+
+  function automatic ut_ref_frame open_frame(int unsigned line, cycle_t start);
+    byte unsigned body[$];
+    add_status(body, 100, TRD_OPEN);
+    add_status(body, 200, TRD_OPEN);
+    add_bbo(body, 200, 5, 5, 99, 101);
+    add_bbo(body, 100, 5, 5, 99, 101);
+    return make_frame(line, 1000, 4, body, start);
+  endfunction
+
+  function automatic ut_ref_frame move_frame(int unsigned line, cycle_t start, bit bad_fcs = 1'b0);
+    byte unsigned body[$];
+    add_bbo(body, 100, 5, 5, 101, 103);
+    return make_frame(line, 1001, 1, body, start, bad_fcs);
+  endfunction
+
+  task automatic check_group(ut_ref_group group, order_id_t order_id, cycle_t decisive);
+    expect_eq("group order ID", group.order_id, order_id);
+    expect_eq("group action", group.action, ACT_ENTER_SHORT);
+    expect_eq("group epoch", group.epoch, 1);
+    expect_eq("group sequence", group.seq, 1001);
+    expect_eq("leg a side", group.side[0], SIDE_SELL);
+    expect_eq("leg a price", group.price[0], 101);
+    expect_eq("leg a quantity", group.qty[0], 10);
+    expect_eq("leg b side", group.side[1], SIDE_BUY);
+    expect_eq("leg b price", group.price[1], 101);
+    expect_eq("leg b quantity", group.qty[1], 10);
+    expect_eq("record leg a bytes 0-3", group.record[0][31:0], order_id);
+    expect_eq("record leg b byte 4", group.record[1][39:32], 1);
+    expect_eq("record leg a instrument", group.record[0][95:64], 100);
+    expect_eq("record leg b slot", group.record[1][303:288], 2);
+    expect_eq("decisive cycle", group.decisive_cycle, decisive);
+  endtask
+
+  // Both lines carry both packets; B lags by a few cycles. The second packet
+  // moves leg a by 4 half ticks and the pair enters short.
+  task automatic redundant_lines();
+    ut_ref_model model = new();
+    ut_ref_burst burst;
+    ut_ref_frame frame;
+    int unsigned bursts;
+
+    configure(model);
+    model.feed_frame(open_frame(0, 4000));
+    model.feed_frame(open_frame(1, 4003));
+    frame = move_frame(0, 4100);
+    model.feed_frame(frame);
+    model.feed_frame(move_frame(1, 4104));
+    model.advance(5000);
+
+    expect_eq("flush burst", model.pop_burst(burst), 1);
+    expect_eq("flush flagged", burst.flush, 1);
+    bursts = 0;
+    while (model.pop_burst(burst)) begin
+      bursts++;
+      expect_eq("one group", burst.group.size(), 1);
+      expect_eq("burst kept", burst.abort, 0);
+      // Ask price of the first BBO: bytes 78 to 81, so word 20
+      check_group(burst.group[0], 32'h0000_0000, frame.word_cycle[20]);
+    end
+    expect_eq("one burst", bursts, 1);
+    expect_eq("packets forwarded", model.counter(ST_PKT_FORWARDED), 2);
+    expect_eq("duplicates", model.counter(ST_PKT_DUPLICATE), 2);
+    expect_eq("decisions", model.counter(ST_DECISIONS), 1);
+    expect_eq("pair pending", model.pair_state(0), PST_PENDING);
+    expect_eq("open sell on slot 1", model.position(1).open_sell, 10);
+    expect_eq("open buy on slot 2", model.position(2).open_buy, 10);
+
+    // Fill both legs; the pair holds a short spread
+    model.report('{reject: 0, final_rpt: 1, leg: 0, qty: 10, order_id: 0}, 5100);
+    model.report('{reject: 0, final_rpt: 1, leg: 1, qty: 10, order_id: 0}, 5101);
+    model.advance(5200);
+    expect_eq("pair short", model.pair_state(0), PST_SHORT);
+    expect_eq("position slot 1", model.position(1).position, -10);
+    expect_eq("position slot 2", model.position(2).position, 10);
+    expect_eq("open released", model.position(1).open_sell, 0);
+  endtask
+
+  // Line A's copy of the decisive packet fails its FCS after the group has
+  // started; B's copy, captured as standby, is replayed and trades again.
+  task automatic standby_replay();
+    ut_ref_model model = new();
+    ut_ref_burst burst;
+
+    configure(model);
+    model.feed_frame(open_frame(0, 4000));
+    model.feed_frame(move_frame(0, 4100, 1'b1));
+    model.feed_frame(move_frame(1, 4102));
+    model.advance(5000);
+
+    void'(model.pop_burst(burst));
+    expect_eq("aborted burst", model.pop_burst(burst), 1);
+    expect_eq("abort set", burst.abort, 1);
+    expect_eq("aborted group order", burst.group[0].order_id, 0);
+    expect_eq("replayed burst", model.pop_burst(burst), 1);
+    expect_eq("replay kept", burst.abort, 0);
+    expect_eq("replay order ID", burst.group[0].order_id, 1);
+    expect_eq("replay frame ID", burst.group[0].frame_id, 3);
+    expect_eq("withdrawn", model.counter(ST_PKT_WITHDRAWN), 1);
+    // After reset the first packet is taken by resynchronisation, which
+    // replays it from the standby buffer
+    expect_eq("replayed", model.counter(ST_PKT_REPLAYED), 2);
+    expect_eq("bursts aborted", model.counter(ST_ABORT_FRAME), 1);
+  endtask
+
+  // A packet lost on both lines: the window expires and one packet is lost
+  task automatic gap_expiry();
+    ut_ref_model model = new();
+    byte unsigned body[$];
+
+    configure(model);
+    model.feed_frame(open_frame(0, 4000));
+    add_status(body, 100, TRD_OPEN);
+    model.feed_frame(make_frame(0, 1002, 1, body, 4100));
+    model.advance(6000);
+    expect_eq("gap opened", model.counter(ST_GAP_OPENED), 1);
+    expect_eq("gap expired", model.counter(ST_GAP_EXPIRED), 1);
+    expect_eq("lost count", model.lost_count(), 1);
+    expect_eq("forwarded", model.counter(ST_PKT_FORWARDED), 2);
+  endtask
+
+  // Examples given in the specification
+  task automatic spec_examples();
+    ut_ref_model model = new();
+    logic [31:0] data;
+    bit error;
+
+    // Token bucket, rate 100 and burst 2
+    expect_eq("bucket at 0", model.bucket_ok(0, 100, 2, 0), 1);
+    expect_eq("bucket at 10", model.bucket_ok(100, 100, 2, 10), 1);
+    expect_eq("bucket at 20", model.bucket_ok(200, 100, 2, 20), 0);
+    expect_eq("bucket at 100", model.bucket_ok(200, 100, 2, 100), 1);
+
+    // Derived quantities: SIZE 1000 with beta -2.0
+    apb_cycle = 3000;
+    model.advance(apb_cycle);
+    apb(model, 32'h10014 + 32'h40 * 7, 1000);
+    apb(model, 32'h10008 + 32'h40 * 7, 32'hE000);
+    void'(model.apb_read(32'h10034 + 32'h40 * 7, apb_cycle, data, error));
+    expect_eq("qty_b", data[23:0], 2000);
+    expect_eq("beta_neg", data[31], 1);
+    void'(model.apb_read(32'h10038 + 32'h40 * 7, apb_cycle, data, error));
+    expect_eq("pending and structural", data[1:0], 2'b11);
+    expect_eq("K of 17 refused", model.apb_write(32'h1000C, 17, apb_cycle), 1);
+    expect_eq("ID register", model.apb_read(32'h000, apb_cycle, data, error), 1);
+    expect_eq("ID value", data, 32'h5554_3254);
+
+    // Hedge tolerance: qty_a 100, qty_b 150, tolerance 10
+    model.pair[3].cfg_qty_a = 100;
+    model.pair[3].cfg_qty_b = 150;
+    model.pair[3].cfg_tol = 10;
+    model.pair[3].action = ACT_ENTER_LONG;
+    model.pair[3].held = '{100, 138};
+    model.pair_finish(3, 10000);
+    expect_eq("fills 100 and 138 legged", model.pair[3].legged, 1);
+    model.pair[3].held = '{100, 141};
+    model.pair_finish(3, 10000);
+    expect_eq("fills 100 and 141 within", model.pair[3].legged, 0);
+  endtask
+
   initial begin
     passed = 0;
     failed = 0;
+    spec_examples();
+    redundant_lines();
+    standby_replay();
+    gap_expiry();
     hand_estimator();
     replay_estimator();
     $display("%0d passed, %0d failed", passed, failed);

@@ -159,7 +159,7 @@ class ut_ref_arb;
     tok.field = 0;
     tok.last = 1'b0;
     tok.port_cycle = now;
-    if (word != null) begin
+    if (word != null && kind == TOK_FIELD) begin
       tok.msg_idx = word.msg_idx;
       tok.mtype = word.mtype;
       tok.field = word.field;

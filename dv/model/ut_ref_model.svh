@@ -5,7 +5,8 @@
 // feed_start() at its first word and given whole at its last.
 
 // Timing the specification leaves to the design, as the model assumes it
-parameter int unsigned INIT_CYCLES = 4096;
+parameter int unsigned INIT_CYCLES = 2048;
+parameter int unsigned INIT_SLACK = 16;
 parameter int unsigned COMMIT_REQ_LAT = 1;
 parameter int unsigned COMMIT_DONE_LAT = 12;
 parameter int unsigned COMMIT_SLACK = 4;
@@ -871,15 +872,19 @@ class ut_ref_model;
     stat_e filtered = line == 0 ? ST_A_FILTERED : ST_B_FILTERED;
     stat_e init_drops = line == 0 ? ST_A_INIT_DROPS : ST_B_INIT_DROPS;
 
+    if (!init_done_given && frame.word_cycle[0] >= init_cycle &&
+        frame.word_cycle[0] < init_cycle + INIT_SLACK)
+      warning_out.push_back($sformatf("frame on line %0d at cycle %0d close to the walk's end",
+                                      line, frame.word_cycle[0]));
+    stat[frames]++;
     if (frame.word_cycle[0] < init_cycle) begin
-      if (!init_done_given && frame.word_cycle[0] + INIT_CYCLES >= init_cycle)
+      if (!init_done_given && frame.word_cycle[0] + INIT_SLACK >= init_cycle)
         warning_out.push_back($sformatf("frame on line %0d at cycle %0d may fall in the walk",
                                         line, frame.word_cycle[0]));
       stat[init_drops]++;
       drops[line][DROP_INIT]++;
       return;
     end
-    stat[frames]++;
     parsed = ut_ref_parser::parse(frame, line_cfg[line]);
     if (parsed.drop != DROP_NONE) begin
       stat[filtered]++;
@@ -972,7 +977,8 @@ class ut_ref_model;
     if (tok.mtype == MSG_BBO && tok.field == FLD_BBO_ASK_PX) take_bbo(tok);
     if (tok.mtype == MSG_STATUS && tok.field == FLD_STATUS_STATE) begin
       if (!status_saved.exists(cur_slot)) status_saved[cur_slot] = status[cur_slot];
-      status[cur_slot] = trading_state_e'(tok.data[1:0]);
+      // The feed reads any state above 3 as halted
+      status[cur_slot] = tok.data[7:0] > 8'd3 ? TRD_HALTED : trading_state_e'(tok.data[1:0]);
       touched[cur_slot] = 1'b1;
     end
   endfunction
@@ -1324,15 +1330,15 @@ class ut_ref_model;
     burst.group.push_back(group);
   endfunction
 
-  function void end_burst(cycle_t cycle, bit abort, bit killed, verdict_e verdict);
-    outcome_e outcome = killed ? OUT_ABORT_KILL : (abort ? OUT_ABORT_FRAME : OUT_SENT);
-    burst.abort = abort;
+  function void end_burst(cycle_t cycle, bit aborted, bit killed, verdict_e verdict);
+    outcome_e outcome = killed ? OUT_ABORT_KILL : (aborted ? OUT_ABORT_FRAME : OUT_SENT);
+    burst.abort = aborted;
     burst.killed = killed;
     burst.verdict = verdict;
     burst_out.push_back(burst);
     stat[ST_BURSTS]++;
     if (killed) stat[ST_ABORT_KILL]++;
-    else if (abort) stat[ST_ABORT_FRAME]++;
+    else if (aborted) stat[ST_ABORT_FRAME]++;
     foreach (burst.group[i]) begin
       ut_ref_group group = burst.group[i];
       log_decision(group, outcome, REJ_NONE);

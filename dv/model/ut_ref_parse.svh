@@ -41,67 +41,71 @@ class ut_ref_parser;
     endcase
   endfunction
 
-  // Header checks in the order of the drop reasons
+  // Header checks in the order the parser makes them. A check needs every
+  // byte it reads, FCS included, so a frame that ends first is a header runt.
   static function drop_e check_headers(ut_ref_frame frame, line_cfg_t cfg, output int unsigned ip_at,
                                        output int unsigned udp_at, output int unsigned payload_at);
-    int unsigned at;
+    int unsigned size = frame.data.size();
     int unsigned ethertype;
     int unsigned ihl;
     int unsigned sum;
-    int unsigned size = frame.data.size();
+    int unsigned count_word;
     bit has_tag;
     logic [31:0] group;
     bit group_hit;
 
-    ip_at = 0;
+    ip_at = ETH_HDR_BYTES;
     udp_at = 0;
     payload_at = 0;
     if (!cfg.enable) return DROP_DISABLED;
-    if (size < ETH_HDR_BYTES) return DROP_RUNT_HDR;
     if (!frame.data[0][0]) return DROP_NOT_MCAST;
 
-    ethertype = get16_be(frame.data, 12);
-    has_tag = ethertype == ETHERTYPE_VLAN;
-    at = ETH_HDR_BYTES;
+    // Tag and EtherType
+    if (size < 14) return DROP_RUNT_HDR;
+    has_tag = get16_be(frame.data, 12) == 32'(ETHERTYPE_VLAN);
+    if (has_tag && !(cfg.vlan_mode inside {VLAN_REQUIRED, VLAN_OPTIONAL})) return DROP_VLAN;
+    if (!has_tag && cfg.vlan_mode == VLAN_REQUIRED) return DROP_VLAN;
     if (has_tag) begin
-      if (size < ETH_HDR_BYTES + VLAN_TAG_BYTES) return DROP_RUNT_HDR;
-      if (cfg.vlan_mode == VLAN_NONE) return DROP_VLAN;
-      if ((get16_be(frame.data, 14) & 12'hfff) != cfg.vlan_id) return DROP_VLAN;
-      ethertype = get16_be(frame.data, 16);
-      at += VLAN_TAG_BYTES;
-    end else if (cfg.vlan_mode == VLAN_REQUIRED) begin
-      return DROP_VLAN;
+      if (size < 16) return DROP_RUNT_HDR;
+      if ((get16_be(frame.data, 14) & 32'hfff) != 32'(cfg.vlan_id)) return DROP_VLAN;
+      ip_at = ETH_HDR_BYTES + VLAN_TAG_BYTES;
     end
-    if (ethertype != ETHERTYPE_IPV4) return DROP_ETHERTYPE;
+    if (size < ip_at) return DROP_RUNT_HDR;
+    ethertype = get16_be(frame.data, ip_at - 2);
+    if (ethertype != 32'(ETHERTYPE_IPV4)) return DROP_ETHERTYPE;
 
-    ip_at = at;
-    if (size < ip_at + IPV4_MIN_HDR_BYTES) return DROP_RUNT_HDR;
+    // IPv4
+    if (size < ip_at + 1) return DROP_RUNT_HDR;
     ihl = frame.data[ip_at] & 8'h0f;
     if ((frame.data[ip_at] >> 4) != 4 || ihl < 5) return DROP_IP_VERSION;
-    if (size < ip_at + 4 * ihl + UDP_HDR_BYTES) return DROP_RUNT_HDR;
-    sum = 0;
-    for (int unsigned i = 0; i < 2 * ihl; i++) sum += get16_be(frame.data, ip_at + 2 * i);
-    while (sum >> 16 != 0) sum = (sum & 16'hffff) + (sum >> 16);
-    if (sum != 16'hffff) return DROP_IP_CSUM;
-    if ((get16_be(frame.data, ip_at + 6) & 16'h3fff) != 0) return DROP_IP_FRAG;
+    if (size < ip_at + 8) return DROP_RUNT_HDR;
+    if ((get16_be(frame.data, ip_at + 6) & 32'h3fff) != 0) return DROP_IP_FRAG;
+    if (size < ip_at + 10) return DROP_RUNT_HDR;
     if (frame.data[ip_at+9] != IP_PROTO_UDP) return DROP_IP_PROTO;
-
-    udp_at = ip_at + 4 * ihl;
-    if (get16_be(frame.data, udp_at + 2) != cfg.udp_port) return DROP_UDP_PORT;
+    if (size < ip_at + 20) return DROP_RUNT_HDR;
     group = {frame.data[ip_at+16], frame.data[ip_at+17], frame.data[ip_at+18], frame.data[ip_at+19]};
     group_hit = 1'b0;
     for (int g = 0; g < NUM_GROUPS; g++)
       if (cfg.group_valid[g] && cfg.group_addr[g] == group) group_hit = 1'b1;
     if (!group_hit) return DROP_GROUP;
+    if (size < ip_at + 4 * ihl) return DROP_RUNT_HDR;
+    sum = 0;
+    for (int unsigned i = 0; i < 2 * ihl; i++) sum += get16_be(frame.data, ip_at + 2 * i);
+    while (sum >> 16 != 0) sum = (sum & 32'hffff) + (sum >> 16);
+    if (sum != 32'hffff) return DROP_IP_CSUM;
+
+    // UDP and the packet header's count field
+    udp_at = ip_at + 4 * ihl;
+    if (size < udp_at + 4) return DROP_RUNT_HDR;
+    if (get16_be(frame.data, udp_at + 2) != 32'(cfg.udp_port)) return DROP_UDP_PORT;
     payload_at = udp_at + UDP_HDR_BYTES;
-    if (size < payload_at + PKT_HDR_BYTES) return DROP_RUNT_HDR;
+    count_word = (payload_at + 9) / 4;
+    if (frame.word_cycle.size() <= count_word + 1) return DROP_RUNT_HDR;
     return DROP_NONE;
   endfunction
 
   static function cycle_t byte_cycle(ut_ref_frame frame, int unsigned at);
-    int unsigned word = at / 4;
-    if (word >= frame.word_cycle.size()) word = frame.word_cycle.size() - 1;
-    return frame.word_cycle[word];
+    return frame.word_cycle[at/4];
   endfunction
 
   // Parser events for one frame, or the reason it was dropped
@@ -113,68 +117,89 @@ class ut_ref_parser;
     int unsigned udp_at;
     int unsigned payload_at;
     int unsigned size = frame.data.size();
-    int unsigned body_end;
+    int unsigned last_word = frame.word_cycle.size() - 1;
+    int unsigned ip_total;
+    int unsigned udp_len;
+    int unsigned payload_end;
     int unsigned at;
     int unsigned count;
-    int unsigned found;
+    int unsigned walked;
+    bit format_error;
+    bit count_error;
     verdict_e outcome;
 
-    result.start_cycle = frame.word_cycle.size() > 0 ? frame.word_cycle[0] : 0;
+    result.start_cycle = frame.word_cycle[0];
     result.drop = check_headers(frame, cfg, ip_at, udp_at, payload_at);
     if (result.drop != DROP_NONE) return result;
 
-    // Packet header
     header = new();
     header.kind = PEV_HDR;
     header.seq = {get32_le(frame.data, payload_at + 4), get32_le(frame.data, payload_at)};
-    count = get32_le(frame.data, payload_at + 8) & 16'hffff;
+    count = get32_le(frame.data, payload_at + 8) & 32'hffff;
     header.count = count;
     header.cycle = byte_cycle(frame, payload_at + 9) + PARSE_LAT;
     result.event_q.push_back(header);
 
-    // Frame verdict, worst reason first
-    body_end = size >= FCS_BYTES ? size - FCS_BYTES : 0;
-    outcome = VRD_GOOD;
-    if (get16_be(frame.data, udp_at + 4) != get16_be(frame.data, ip_at + 2) - (udp_at - ip_at))
-      outcome = VRD_UDP_LEN;
-    if (ip_at + get16_be(frame.data, ip_at + 2) > body_end) outcome = VRD_TRUNC;
-    else if (ip_at + get16_be(frame.data, ip_at + 2) < body_end && size > MIN_FRAME_BYTES)
-      outcome = VRD_UDP_LEN;
-
-    // Messages, each word on its own
+    // Message walk over the UDP payload
+    ip_total = get16_be(frame.data, ip_at + 2);
+    udp_len = get16_be(frame.data, udp_at + 4);
+    payload_end = udp_at + udp_len;
     at = payload_at + PKT_HDR_BYTES;
-    found = 0;
-    while (at + 4 <= body_end && at + 4 <= ip_at + get16_be(frame.data, ip_at + 2)) begin
-      logic [31:0] first = get32_le(frame.data, at);
-      int unsigned length = msg_bytes(first[7:0]);
-      if (length == 0 || first[31:16] != length) begin
-        if (outcome == VRD_GOOD) outcome = VRD_MSG_FORMAT;
-        break;
+    walked = 0;
+    format_error = 1'b0;
+    count_error = 1'b0;
+    if (udp_len >= 24) begin
+      forever begin
+        logic [31:0] first;
+        int unsigned length;
+        if (walked == count) begin
+          count_error = at < payload_end;
+          break;
+        end
+        if (at >= payload_end) begin
+          count_error = 1'b1;
+          break;
+        end
+        first = get32_le(frame.data, at);
+        length = msg_bytes(first[7:0]);
+        if (length == 0 || first[31:16] != length || at + length > payload_end) begin
+          format_error = 1'b1;
+          break;
+        end
+        for (int unsigned word = 0; word < length / 4; word++) begin
+          ut_ref_pev field;
+          int unsigned last_byte = at + 4 * word + 3;
+          if (last_byte / 4 >= last_word) break;
+          field = new();
+          field.kind = PEV_WORD;
+          field.msg_idx = walked;
+          field.mtype = msg_type_e'(first[7:0]);
+          field.field = word;
+          field.last = word == length / 4 - 1;
+          field.data = get32_le(frame.data, at + 4 * word);
+          field.cycle = byte_cycle(frame, last_byte) + PARSE_LAT;
+          result.event_q.push_back(field);
+        end
+        at += length;
+        walked++;
       end
-      if (at + length > body_end) break;
-      for (int unsigned word = 0; word < length / 4; word++) begin
-        ut_ref_pev field = new();
-        field.kind = PEV_WORD;
-        field.msg_idx = found;
-        field.mtype = msg_type_e'(first[7:0]);
-        field.field = word;
-        field.last = word == length / 4 - 1;
-        field.data = get32_le(frame.data, at + 4 * word);
-        field.cycle = byte_cycle(frame, at + 4 * word + 3) + PARSE_LAT;
-        result.event_q.push_back(field);
-      end
-      at += length;
-      found++;
     end
-    if (outcome == VRD_GOOD && found != count) outcome = VRD_MSG_COUNT;
-    if (size < MIN_FRAME_BYTES) outcome = VRD_RUNT;
-    if (crc32(frame.data, body_end) != get32_le(frame.data, body_end)) outcome = VRD_FCS;
+
+    // Verdict, first rule that applies
     if (frame.mac_err) outcome = VRD_MAC_ERR;
+    else if (size < FCS_BYTES || crc32(frame.data, size - FCS_BYTES) != get32_le(frame.data, size - FCS_BYTES))
+      outcome = VRD_FCS;
+    else if (size < MIN_FRAME_BYTES) outcome = VRD_RUNT;
+    else if (size - FCS_BYTES < ip_at + ip_total) outcome = VRD_TRUNC;
+    else if (udp_len != ip_total - (udp_at - ip_at) || udp_len < 24) outcome = VRD_UDP_LEN;
+    else if (format_error) outcome = VRD_MSG_FORMAT;
+    else if (count_error) outcome = VRD_MSG_COUNT;
+    else outcome = VRD_GOOD;
 
     verdict = new();
     verdict.kind = PEV_VERDICT;
     verdict.verdict = outcome;
-    verdict.cycle = frame.word_cycle[frame.word_cycle.size()-1] + VERDICT_LAT;
+    verdict.cycle = frame.word_cycle[last_word] + VERDICT_LAT;
     result.event_q.push_back(verdict);
     return result;
   endfunction
