@@ -24,7 +24,7 @@ lint-verilator:
 	verilator --lint-only -Wall --top-module $(TOP) $(LINT_WAIVERS) -f $(RTL_F)
 
 lint-slang:
-	slang --top $(TOP) -f $(RTL_F) -Weverything -Wno-unused-but-set-variable
+	slang --top $(TOP) -f $(RTL_F) -Wextra -Werror
 
 # Elaboration by synthesis: no latch, loop, undriven or multiply driven net
 elab:

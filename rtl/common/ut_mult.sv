@@ -20,8 +20,6 @@ module ut_mult #(
 
   logic signed [A_W-1:0] a_r;
   logic signed [B_W-1:0] b_r;
-  logic signed [A_W+LO_W:0] part_lo_r;
-  logic signed [A_W+HI_W-1:0] part_hi_r;
   logic signed [P_W-1:0] sum;
   logic signed [P_W-1:0] prod_r;
 
@@ -31,16 +29,18 @@ module ut_mult #(
     b_r <= i_b;
   end
 
-  // Partial products
-  always_ff @(posedge i_clk) begin
-    part_lo_r <= a_r * $signed({1'b0, b_r[LO_W-1:0]});
-    part_hi_r <= a_r * $signed(b_r[B_W-1:LO_W]);
-  end
-
   // Sum
   if (STAGES >= 3) begin : g_split
+    logic signed [A_W+LO_W:0] part_lo_r;
+    logic signed [A_W+HI_W-1:0] part_hi_r;
     logic signed [P_W-1:0] hi_ext;
     logic signed [P_W-1:0] lo_ext;
+
+    // Partial products
+    always_ff @(posedge i_clk) begin
+      part_lo_r <= a_r * $signed({1'b0, b_r[LO_W-1:0]});
+      part_hi_r <= a_r * $signed(b_r[B_W-1:LO_W]);
+    end
 
     assign hi_ext = {{(P_W - A_W - HI_W) {part_hi_r[A_W+HI_W-1]}}, part_hi_r};
     assign lo_ext = {{(P_W - A_W - LO_W - 1) {part_lo_r[A_W+LO_W]}}, part_lo_r};
