@@ -535,6 +535,6 @@ Known limitations
 * Traffic above 10GbE line rate, with maximum frames back to back at one
   word a cycle, leaves little room after a withdrawal or resynchronisation.
   The full-rate commit test passes, but no margin has been measured.
-* The header decision compares 64-bit sequences in the cycle of the header.
-  The arbiter has not been synthesized, so its timing at 360 MHz is not
-  known.
+* The header decision and the loss count use 64-bit compares and a 64-bit
+  subtraction of a queue head chosen in the same cycle. No make target
+  synthesizes the arbiter yet, so its timing is not reported here.
