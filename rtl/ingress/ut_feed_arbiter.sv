@@ -1,8 +1,8 @@
 // A/B feed arbiter. Packets are forwarded one at a time in sequence order,
-// either live from a line's parser or from that line's standby buffer, which
-// captures copies of the packet in flight and every later packet while
+// live from a line's parser or from that line's standby buffer, which
+// captures the copy of the packet in flight and every later packet while
 // forwarding is busy. A gap waits for the window and then resynchronises on
-// the lowest buffered packet. Each forwarded packet ends with its verdict.
+// the lowest buffered packet, and each forwarded packet ends with its verdict.
 module ut_feed_arbiter
   import ut_pkg::*;
   import ut_arb_pkg::*;

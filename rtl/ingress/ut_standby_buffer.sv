@@ -39,7 +39,7 @@ module ut_standby_buffer
 
   localparam logic [DESC_CNT_W-1:0] ONE_DESC = 1;
   localparam int unsigned WORDS_PER_MSG = BBO_BYTES / 4;
-  localparam int unsigned RESERVE_W = MSG_IDX_W + 32'($clog2(WORDS_PER_MSG));
+  localparam int unsigned RESERVE_W = MSG_IDX_W + unsigned'($clog2(WORDS_PER_MSG));
 
   // Descriptors
   seq_t desc_seq_r[DESC_DEPTH];
