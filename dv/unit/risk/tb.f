@@ -1,0 +1,6 @@
+../../../rtl/pkg/ut_pkg.sv
+../../../rtl/common/ut_fifo.sv
+../../../rtl/common/ut_ram_1r1w.sv
+../../../rtl/decision/ut_decision_pkg.sv
+../../../rtl/decision/ut_risk.sv
+tb_risk.sv

@@ -1,0 +1,753 @@
+// Risk unit test: checks and their order, reservations, buckets, queue, kill
+module tb_risk;
+  import ut_pkg::*;
+
+  logic clk = 1'b0;
+  always #1 clk = ~clk;
+
+  logic rst_n;
+  logic dec_valid;
+  dec_t dec;
+  logic lim_rd_en;
+  slot_t lim_rd_slot;
+  inst_limit_t lim_rd_data;
+  logic bkt_rd_en;
+  pair_t bkt_rd_pair;
+  bucket_cfg_t bkt_rd_data;
+  risk_global_cfg_t gcfg;
+  logic risk_commit;
+  logic out_valid;
+  dec_t out_dec;
+  logic rej_valid;
+  risk_rej_t rej;
+  logic pos_valid;
+  logic pos_ready;
+  pos_upd_t pos;
+  logic kill_set;
+  logic kill_clr;
+  logic kill_req;
+  logic kill;
+  logic pos_rd_valid;
+  slot_t pos_rd_slot;
+  logic pos_rd_done;
+  pos_view_t pos_rd_data;
+  logic pos_wr_valid;
+  slot_t pos_wr_slot;
+  pos_t pos_wr_data;
+  logic pos_wr_done;
+  logic [POS_W-1:0] gross;
+  logic init_done;
+
+  ut_risk u_dut (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_dec_valid   (dec_valid),
+      .i_dec         (dec),
+      .o_lim_rd_en   (lim_rd_en),
+      .o_lim_rd_slot (lim_rd_slot),
+      .i_lim_rd_data (lim_rd_data),
+      .o_bkt_rd_en   (bkt_rd_en),
+      .o_bkt_rd_pair (bkt_rd_pair),
+      .i_bkt_rd_data (bkt_rd_data),
+      .i_gcfg        (gcfg),
+      .o_risk_commit (risk_commit),
+      .o_dec_valid   (out_valid),
+      .o_dec         (out_dec),
+      .o_rej_valid   (rej_valid),
+      .o_rej         (rej),
+      .i_pos_valid   (pos_valid),
+      .o_pos_ready   (pos_ready),
+      .i_pos         (pos),
+      .i_kill_set    (kill_set),
+      .i_kill_clr    (kill_clr),
+      .i_kill_req    (kill_req),
+      .o_kill        (kill),
+      .i_pos_rd_valid(pos_rd_valid),
+      .i_pos_rd_slot (pos_rd_slot),
+      .o_pos_rd_done (pos_rd_done),
+      .o_pos_rd_data (pos_rd_data),
+      .i_pos_wr_valid(pos_wr_valid),
+      .i_pos_wr_slot (pos_wr_slot),
+      .i_pos_wr_data (pos_wr_data),
+      .o_pos_wr_done (pos_wr_done),
+      .o_gross       (gross),
+      .o_init_done   (init_done)
+  );
+
+  int passed = 0;
+  int failed = 0;
+  int cycle = 0;
+
+  task automatic check(bit ok, string what);
+    if (ok) passed++;
+    else begin
+      failed++;
+      $error("check failed: %s (cycle %0d)", what, cycle);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Configuration tables, two banks flipped by o_risk_commit
+  // ---------------------------------------------------------------------------
+  inst_limit_t limit_bank[2][NUM_INSTRUMENTS];
+  bucket_cfg_t bucket_bank[2][NUM_PAIRS];
+  int bank = 0;
+
+  always @(posedge clk) begin
+    if (lim_rd_en) lim_rd_data <= limit_bank[bank][lim_rd_slot];
+    if (bkt_rd_en) bkt_rd_data <= bucket_bank[bank][bkt_rd_pair];
+    if (risk_commit) bank <= 1 - bank;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Reference model, from the risk rules
+  // ---------------------------------------------------------------------------
+  longint m_pos[NUM_INSTRUMENTS];
+  longint m_open_buy[NUM_INSTRUMENTS];
+  longint m_open_sell[NUM_INSTRUMENTS];
+  longint m_tat_global;
+  longint m_tat_pair[NUM_PAIRS];
+  int m_bank = 0;
+  bit m_kill = 1;
+
+  function automatic longint gross_sum();
+    longint g;
+    g = 0;
+    foreach (m_pos[i]) g += (m_pos[i] < 0) ? -m_pos[i] : m_pos[i];
+    return g;
+  endfunction
+
+  function automatic longint open_sum();
+    longint o;
+    o = 0;
+    foreach (m_pos[i]) o += m_open_buy[i] + m_open_sell[i];
+    return o;
+  endfunction
+
+  function automatic bit has_token(longint tat, longint t, bucket_cfg_t b);
+    if (b.rate == 0) return 1;
+    return tat - t <= (longint'(b.burst) - 1) * longint'(b.rate);
+  endfunction
+
+  function automatic longint take_token(longint tat, longint t, bucket_cfg_t b);
+    if (b.rate == 0) return tat;
+    return ((tat > t) ? tat : t) + longint'(b.rate);
+  endfunction
+
+  function automatic reject_e model_check(dec_t d, longint t);
+    bit entry;
+    longint lim;
+    longint exposure;
+    bucket_cfg_t pb;
+    entry = d.action == ACT_ENTER_LONG || d.action == ACT_ENTER_SHORT;
+    pb = bucket_bank[m_bank][d.pair];
+    if (m_kill) return REJ_KILL;
+    for (int l = 0; l < 2; l++) begin
+      if (d.leg[l].qty > gcfg.max_qty || (entry && d.leg[l].qty == 0)) return REJ_SIZE;
+    end
+    for (int l = 0; l < 2; l++) begin
+      longint diff;
+      diff = 2 * longint'(d.leg[l].price) - longint'(d.leg[l].mid);
+      if (diff < 0) diff = -diff;
+      if (diff > 2 * longint'(gcfg.band)) return REJ_BAND;
+    end
+    if (!entry) return REJ_NONE;
+    for (int l = 0; l < 2; l++) begin
+      slot_t  s;
+      longint extra;
+      s = d.leg[l].slot;
+      lim = limit_bank[m_bank][s];
+      extra = (l == 1 && d.leg[0].slot == s && d.leg[0].side == d.leg[1].side) ? d.leg[0].qty : 0;
+      if (d.leg[l].side == SIDE_BUY) begin
+        exposure = m_pos[s] + m_open_buy[s] + d.leg[l].qty + extra;
+        if (exposure > lim) return REJ_POSITION;
+      end else begin
+        exposure = m_pos[s] - m_open_sell[s] - d.leg[l].qty - extra;
+        if (exposure < -lim) return REJ_POSITION;
+      end
+    end
+    if (gross_sum() + open_sum() + d.leg[0].qty + d.leg[1].qty > gcfg.gross_limit) begin
+      return REJ_GROSS;
+    end
+    if (!has_token(m_tat_global, t, gcfg.bucket)) return REJ_RATE_GLOBAL;
+    if (!has_token(m_tat_pair[d.pair], t, pb)) return REJ_RATE_PAIR;
+    return REJ_NONE;
+  endfunction
+
+  function automatic void model_pass(dec_t d, longint t);
+    bit entry;
+    entry = d.action == ACT_ENTER_LONG || d.action == ACT_ENTER_SHORT;
+    for (int l = 0; l < 2; l++) begin
+      if (d.leg[l].side == SIDE_BUY) m_open_buy[d.leg[l].slot] += d.leg[l].qty;
+      else m_open_sell[d.leg[l].slot] += d.leg[l].qty;
+    end
+    if (entry) begin
+      m_tat_global = take_token(m_tat_global, t, gcfg.bucket);
+      m_tat_pair[d.pair] = take_token(m_tat_pair[d.pair], t, bucket_bank[m_bank][d.pair]);
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Input queue model: starts, queue rejects and result timing
+  // ---------------------------------------------------------------------------
+  dec_t q_model[$];
+  bit started_prev = 0;
+  dec_t expect_result[$];
+  int expect_result_cycle[$];
+  order_id_t expect_queue_rej[$];
+  int reason_count[16] = '{default: 0};
+  int n_pass = 0;
+  bit allow_acct_kill = 0;
+
+  function automatic bit is_dec(dec_t d);
+    return d.kind == DK_DEC;
+  endfunction
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (rst_n) begin
+      model_cycle_fixed(dec_valid, dec);
+
+      // Results in order
+      if (out_valid) begin
+        check(expect_result.size() > 0, "result expected");
+        if (expect_result.size() > 0) begin
+          dec_t e;
+          e = expect_result.pop_front();
+          check(cycle == expect_result_cycle.pop_front(), "result two cycles after start");
+          check(out_dec == e, "decision passes unchanged and in order");
+          if (is_dec(e)) begin
+            reject_e r;
+            r = model_check(e, cycle);
+            check(r == REJ_NONE, $sformatf(
+                  "model passes order %h (model says %s)", e.order_id, r.name()));
+            if (r == REJ_NONE) model_pass(e, cycle);
+            n_pass++;
+          end else if (e.kind == DK_COMMIT) begin
+            m_bank = 1 - m_bank;
+          end
+        end
+      end
+      if (rej_valid && rej.reason != REJ_RISK_QUEUE) begin
+        check(expect_result.size() > 0 && is_dec(expect_result[0]), "reject expected");
+        if (expect_result.size() > 0) begin
+          dec_t e;
+          reject_e r;
+          e = expect_result.pop_front();
+          check(cycle == expect_result_cycle.pop_front(), "reject two cycles after start");
+          check(rej.order_id == e.order_id && rej.pair == e.pair, "reject names its decision");
+          r = model_check(e, cycle);
+          check(rej.reason == r, $sformatf(
+                "reject reason %s, model %s for %h", rej.reason.name(), r.name(), e.order_id));
+          if (r == REJ_NONE) model_pass(e, cycle);
+          reason_count[rej.reason]++;
+        end
+      end
+      if (rej_valid && rej.reason == REJ_RISK_QUEUE) begin
+        check(expect_queue_rej.size() > 0 && expect_queue_rej[0] == rej.order_id,
+              "queue reject in order");
+        if (expect_queue_rej.size() > 0) void'(expect_queue_rej.pop_front());
+        reason_count[REJ_RISK_QUEUE]++;
+      end
+      if (kill && !m_kill && allow_acct_kill) begin
+        m_kill = 1;
+        allow_acct_kill = 0;
+      end
+      if (kill_set || kill_req) m_kill <= 1;
+      else if (kill_clr) m_kill <= 0;
+      check(kill == m_kill, "kill switch state");
+    end
+  end
+
+  // Queue model in the DUT's terms: a decision is refused when the queue is
+  // not empty and holds six or more entries
+  task automatic model_cycle_fixed(bit valid, dec_t d);
+    bit   can_start;
+    bit   start;
+    bit   bypass;
+    dec_t head;
+    bit   qrej;
+    can_start = 0;
+    bypass = q_model.size() == 0;
+    head = bypass ? d : q_model[0];
+    start = (bypass ? valid : 1) && (!is_dec(head) || !started_prev);
+    qrej = valid && is_dec(d) && !bypass && q_model.size() >= 6;
+    if (start) begin
+      if (!bypass) void'(q_model.pop_front());
+      expect_result.push_back(head);
+      expect_result_cycle.push_back(cycle + 2);
+    end
+    check(risk_commit == (start && head.kind == DK_COMMIT), "commit pulse when the token starts");
+    if (valid && !(bypass && start)) begin
+      if (qrej) expect_queue_rej.push_back(d.order_id);
+      else q_model.push_back(d);
+    end
+    started_prev = start && is_dec(head);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Stimulus helpers
+  // ---------------------------------------------------------------------------
+  int serial = 0;
+
+  function automatic dec_t make_dec(int pair, action_e act, int slot_a, side_e side_a, int qty_a,
+                                    int slot_b, side_e side_b, int qty_b);
+    dec_t d;
+    d = '0;
+    d.kind = DK_DEC;
+    d.order_id = {8'(pair), 24'(serial)};
+    serial++;
+    d.pair = pair;
+    d.action = act;
+    d.leg[0].slot = slot_a;
+    d.leg[0].side = side_a;
+    d.leg[0].qty = qty_a;
+    d.leg[1].slot = slot_b;
+    d.leg[1].side = side_b;
+    d.leg[1].qty = qty_b;
+    for (int l = 0; l < 2; l++) begin
+      d.leg[l].inst_id = 1000 + d.leg[l].slot;
+      d.leg[l].mid = 2000;
+      d.leg[l].price = (d.leg[l].side == SIDE_BUY) ? 1001 : 999;
+    end
+    d.trace.frame_id = 5;
+    return d;
+  endfunction
+
+  task automatic send(dec_t d);
+    @(negedge clk);
+    dec_valid = 1;
+    dec = d;
+    @(negedge clk);
+    dec_valid = 0;
+  endtask
+
+  task automatic send_stream(dec_t ds[$]);
+    foreach (ds[i]) begin
+      @(negedge clk);
+      dec_valid = 1;
+      dec = ds[i];
+    end
+    @(negedge clk);
+    dec_valid = 0;
+  endtask
+
+  task automatic quiet(int n);
+    repeat (n) @(negedge clk);
+  endtask
+
+  task automatic pulse_kill_clr();
+    @(negedge clk);
+    kill_clr = 1;
+    @(negedge clk);
+    kill_clr = 0;
+  endtask
+
+  task automatic update(int slot, side_e side, int fill, int release_qty);
+    @(negedge clk);
+    pos_valid = 1;
+    pos.slot = slot;
+    pos.side = side;
+    pos.fill_qty = fill;
+    pos.release_qty = release_qty;
+    while (!pos_ready) @(negedge clk);
+    @(negedge clk);
+    pos_valid = 0;
+    if (side == SIDE_BUY) begin
+      m_pos[slot] += fill;
+      m_open_buy[slot] -= fill + release_qty;
+      if (m_open_buy[slot] < 0) m_open_buy[slot] = 0;
+    end else begin
+      m_pos[slot] -= fill;
+      m_open_sell[slot] -= fill + release_qty;
+      if (m_open_sell[slot] < 0) m_open_sell[slot] = 0;
+    end
+  endtask
+
+  task automatic sw_read(int slot, output pos_view_t v);
+    @(negedge clk);
+    pos_rd_valid = 1;
+    pos_rd_slot  = slot;
+    @(posedge clk);
+    while (!pos_rd_done) @(posedge clk);
+    v = pos_rd_data;
+    @(negedge clk);
+    pos_rd_valid = 0;
+  endtask
+
+  task automatic sw_write(int slot, int value);
+    @(negedge clk);
+    pos_wr_valid = 1;
+    pos_wr_slot  = slot;
+    pos_wr_data  = value;
+    @(posedge clk);
+    while (!pos_wr_done) @(posedge clk);
+    @(negedge clk);
+    pos_wr_valid = 0;
+    m_pos[slot]  = value;
+  endtask
+
+  task automatic check_slot(int slot, string what);
+    pos_view_t v;
+    sw_read(slot, v);
+    check(
+        v.position == m_pos[slot] && v.open_buy == m_open_buy[slot] &&
+              v.open_sell == m_open_sell[slot],
+        $sformatf(
+        "%s: slot %0d holds %0d/%0d/%0d, model %0d/%0d/%0d",
+        what,
+        slot,
+        v.position,
+        v.open_buy,
+        v.open_sell,
+        m_pos[slot],
+        m_open_buy[slot],
+        m_open_sell[slot]
+        ));
+  endtask
+
+  task automatic check_gross(string what);
+    quiet(4);
+    check(gross == POS_W'(gross_sum()), $sformatf(
+          "%s: gross %0d, model %0d", what, gross, gross_sum()));
+  endtask
+
+  function automatic void reset_model();
+    foreach (m_pos[i]) begin
+      m_pos[i] = 0;
+      m_open_buy[i] = 0;
+      m_open_sell[i] = 0;
+    end
+    foreach (m_tat_pair[i]) m_tat_pair[i] = 0;
+    m_tat_global = 0;
+    m_kill = 1;
+    q_model.delete();
+    expect_result.delete();
+    expect_result_cycle.delete();
+    expect_queue_rej.delete();
+    started_prev = 0;
+  endfunction
+
+  task automatic do_reset();
+    @(negedge clk);
+    rst_n = 0;
+    dec_valid = 0;
+    repeat (3) @(negedge clk);
+    reset_model();
+    m_bank = bank;
+    rst_n  = 1;
+    @(posedge clk);
+    while (!init_done) @(posedge clk);
+    quiet(2);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Tests
+  // ---------------------------------------------------------------------------
+  initial begin
+    dec_t ds[$];
+    pos_view_t v;
+    void'($urandom(11));
+    rst_n = 0;
+    dec_valid = 0;
+    dec = '0;
+    pos_valid = 0;
+    pos = '0;
+    kill_set = 0;
+    kill_clr = 0;
+    kill_req = 0;
+    pos_rd_valid = 0;
+    pos_rd_slot = 0;
+    pos_wr_valid = 0;
+    pos_wr_slot = 0;
+    pos_wr_data = 0;
+    for (int b = 0; b < 2; b++) begin
+      foreach (limit_bank[b][i]) limit_bank[b][i] = 1000000;
+      foreach (bucket_bank[b][i]) bucket_bank[b][i] = '0;
+    end
+    gcfg = '0;
+    gcfg.band = 100;
+    gcfg.max_qty = 5000;
+    gcfg.gross_limit = 32'hffff_ffff;
+    repeat (3) @(negedge clk);
+    reset_model();
+    rst_n = 1;
+
+    // Walk, then the kill switch set by reset rejects everything
+    @(posedge clk);
+    check(!init_done, "walk running after reset");
+    while (!init_done) @(posedge clk);
+    check(kill, "kill set after reset");
+    send(make_dec(1, ACT_ENTER_LONG, 10, SIDE_BUY, 100, 11, SIDE_SELL, 100));
+    quiet(4);
+    check(reason_count[REJ_KILL] == 1, "decision under kill is rejected");
+    pulse_kill_clr();
+    quiet(2);
+
+    // Four pairs of one instrument against a limit that admits two
+    limit_bank[0][20] = 250;
+    limit_bank[1][20] = 250;
+    for (int p = 0; p < 4; p++) begin
+      ds.push_back(make_dec(p, ACT_ENTER_LONG, 20, SIDE_BUY, 100, 30 + p, SIDE_SELL, 100));
+    end
+    send_stream(ds);
+    ds.delete();
+    quiet(12);
+    check(reason_count[REJ_POSITION] == 2, "two of four crossing pairs refused on position");
+    check_slot(20, "shared instrument reserved twice");
+
+    // Fills and releases move open quantity into position
+    update(20, SIDE_BUY, 60, 0);
+    update(20, SIDE_BUY, 40, 0);
+    update(30, SIDE_SELL, 100, 0);
+    update(31, SIDE_SELL, 30, 70);
+    quiet(10);
+    check_slot(20, "after fills");
+    check_slot(31, "after fill and release");
+    check_gross("gross after fills");
+
+    // The same pairs crossing on the sell side
+    for (int p = 4; p < 8; p++) begin
+      ds.push_back(make_dec(p, ACT_ENTER_SHORT, 20, SIDE_SELL, 150, 40 + p, SIDE_BUY, 10));
+    end
+    send_stream(ds);
+    ds.delete();
+    quiet(12);
+
+    // Gross limit with open orders: ten pairs on twenty instruments
+    do_reset();
+    pulse_kill_clr();
+    gcfg.gross_limit = 1000;
+    n_pass = 0;
+    for (int p = 0; p < 10; p++) begin
+      ds.push_back(make_dec(
+                   p, ACT_ENTER_LONG, 100 + 2 * p, SIDE_BUY, 100, 101 + 2 * p, SIDE_SELL, 100));
+    end
+    send_stream(ds);
+    ds.delete();
+    quiet(30);
+    check(n_pass == 5, $sformatf("five of ten entries pass the gross limit (%0d)", n_pass));
+    check(reason_count[REJ_GROSS] == 5, "five refused on gross");
+    // Fill some, release others, and try again
+    update(100, SIDE_BUY, 100, 0);
+    update(101, SIDE_SELL, 50, 50);
+    update(102, SIDE_BUY, 0, 100);
+    update(103, SIDE_SELL, 0, 100);
+    quiet(10);
+    check_gross("gross after fills");
+    for (int p = 10; p < 14; p++) begin
+      ds.push_back(make_dec(
+                   p, ACT_ENTER_SHORT, 200 + 2 * p, SIDE_SELL, 100, 201 + 2 * p, SIDE_BUY, 100));
+    end
+    send_stream(ds);
+    ds.delete();
+    quiet(30);
+    // An exit is not held to the gross or position limits
+    send(make_dec(0, ACT_EXIT, 100, SIDE_SELL, 100, 101, SIDE_BUY, 50));
+    quiet(10);
+    gcfg.gross_limit = 32'hffff_ffff;
+
+    // Token buckets
+    do_reset();
+    pulse_kill_clr();
+    gcfg.bucket.rate = 40;
+    gcfg.bucket.burst = 3;
+    bucket_bank[bank][7].rate = 100;
+    bucket_bank[bank][7].burst = 2;
+    for (int i = 0; i < 30; i++) begin
+      int p;
+      p = ($urandom_range(0, 2) == 0) ? 7 : $urandom_range(0, 20);
+      send(make_dec(
+           p,
+           ($urandom_range(
+               0, 3
+           ) == 0) ? ACT_EXIT : ACT_ENTER_LONG,
+           $urandom_range(
+               0, 1023
+           ),
+           SIDE_BUY,
+           1,
+           $urandom_range(
+               0, 1023
+           ),
+           SIDE_SELL,
+           1
+           ));
+      quiet($urandom_range(0, 30));
+    end
+    quiet(20);
+    check(reason_count[REJ_RATE_GLOBAL] > 0 && reason_count[REJ_RATE_PAIR] > 0,
+          "both buckets refused something");
+    gcfg.bucket = '0;
+    bucket_bank[0][7] = '0;
+    bucket_bank[1][7] = '0;
+
+    // Commit between decisions: limits flip exactly at the token
+    limit_bank[1-bank][300] = 50;
+    limit_bank[bank][300] = 1000;
+    ds.push_back(make_dec(50, ACT_ENTER_LONG, 300, SIDE_BUY, 100, 301, SIDE_SELL, 1));
+    begin
+      dec_t c;
+      c = '0;
+      c.kind = DK_COMMIT;
+      c.epoch = 3;
+      ds.push_back(c);
+    end
+    ds.push_back(make_dec(51, ACT_ENTER_LONG, 300, SIDE_BUY, 100, 302, SIDE_SELL, 1));
+    send_stream(ds);
+    ds.delete();
+    quiet(10);
+
+    // Random checks against the model, with position updates in quiet gaps
+    for (int round = 0; round < 30; round++) begin
+      int n;
+      n = $urandom_range(1, 12);
+      gcfg.band = $urandom_range(0, 3) == 0 ? 0 : 50;
+      gcfg.max_qty = $urandom_range(50, 400);
+      gcfg.gross_limit = $urandom_range(500, 20000);
+      for (int i = 0; i < 16; i++) begin
+        limit_bank[bank][500+i] = $urandom_range(100, 800);
+      end
+      for (int i = 0; i < n; i++) begin
+        dec_t d;
+        d = make_dec(
+            $urandom_range(
+                0, 255
+            ),
+            action_e'($urandom_range(
+                0, 3
+            )),
+            500 + $urandom_range(
+                0, 15
+            ),
+            side_e'($urandom_range(
+                0, 1
+            )),
+            $urandom_range(
+                0, 300
+            ),
+            500 + $urandom_range(
+                0, 15
+            ),
+            side_e'($urandom_range(
+                0, 1
+            )),
+            $urandom_range(
+                0, 300)
+        );
+        if ($urandom_range(0, 3) == 0) d.leg[$urandom_range(0, 1)].price += 30;
+        ds.push_back(d);
+      end
+      if ($urandom_range(0, 1) == 0) begin
+        send_stream(ds);
+      end else begin
+        foreach (ds[i]) begin
+          send(ds[i]);
+          quiet($urandom_range(0, 3));
+        end
+      end
+      ds.delete();
+      quiet(20);
+      for (int i = 0; i < 4; i++) begin
+        int s;
+        side_e sd;
+        longint open;
+        int f;
+        s = 500 + $urandom_range(0, 15);
+        sd = side_e'($urandom_range(0, 1));
+        open = (sd == SIDE_BUY) ? m_open_buy[s] : m_open_sell[s];
+        if (open > 0) begin
+          f = $urandom_range(0, int'(open));
+          update(s, sd, f, $urandom_range(0, int'(open) - f));
+        end
+      end
+      quiet(10);
+      if (round % 5 == 0) check_gross("random round gross");
+    end
+    for (int i = 0; i < 16; i++) check_slot(500 + i, "random rounds");
+
+    // Software reload and read, and the accounting check
+    pulse_kill_clr();
+    sw_write(600, -1234);
+    check_slot(600, "reloaded position");
+    check_gross("gross after reload");
+    allow_acct_kill = 1;
+    update(600, SIDE_SELL, 0, 5);
+    quiet(6);
+    check(kill && !allow_acct_kill, "release beyond open quantity sets the kill switch");
+    pulse_kill_clr();
+    @(negedge clk);
+    kill_set = 1;
+    kill_clr = 1;
+    @(negedge clk);
+    kill_set = 0;
+    kill_clr = 0;
+    quiet(2);
+    check(kill, "set wins over clear");
+    pulse_kill_clr();
+    @(negedge clk);
+    kill_req = 1;
+    @(negedge clk);
+    kill_req = 0;
+    quiet(2);
+    check(kill, "FSM request sets the kill switch");
+    pulse_kill_clr();
+
+    // Input queue: one decision a cycle overflows the queue
+    for (int i = 0; i < 24; i++) begin
+      ds.push_back(make_dec(i, ACT_EXIT, 700 + i, SIDE_BUY, 1, 800 + i, SIDE_SELL, 1));
+    end
+    send_stream(ds);
+    ds.delete();
+    quiet(60);
+    check(reason_count[REJ_RISK_QUEUE] > 0, "queue rejects under a burst of decisions");
+    check(expect_result.size() == 0 && expect_queue_rej.size() == 0, "every decision answered");
+
+    // Reset in mid-traffic, then a decision in the first cycle after it
+    fork
+      begin
+        for (int i = 0; i < 6; i++) begin
+          ds.push_back(make_dec(i, ACT_ENTER_LONG, 900 + i, SIDE_BUY, 1, 950, SIDE_SELL, 1));
+        end
+        send_stream(ds);
+        ds.delete();
+      end
+      begin
+        quiet(4);
+        @(negedge clk);
+        rst_n = 0;
+      end
+    join
+    dec_valid = 0;
+    repeat (2) @(negedge clk);
+    reset_model();
+    m_bank = bank;
+    rst_n = 1;
+    dec_valid = 1;
+    dec = make_dec(3, ACT_ENTER_LONG, 5, SIDE_BUY, 1, 6, SIDE_SELL, 1);
+    @(negedge clk);
+    dec_valid = 0;
+    quiet(8);
+    check(reason_count[REJ_KILL] >= 2, "decision right after reset rejected on kill");
+    while (!init_done) @(posedge clk);
+    check_slot(900, "positions zero after reset");
+
+    $display(
+        "risk: passes since the gross test %0d, rejects kill %0d size %0d band %0d position %0d gross %0d rate %0d/%0d queue %0d",
+        n_pass, reason_count[REJ_KILL], reason_count[REJ_SIZE], reason_count[REJ_BAND],
+        reason_count[REJ_POSITION], reason_count[REJ_GROSS], reason_count[REJ_RATE_GLOBAL],
+        reason_count[REJ_RATE_PAIR], reason_count[REJ_RISK_QUEUE]);
+    check(reason_count[REJ_SIZE] > 0 && reason_count[REJ_BAND] > 0, "size and band exercised");
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed > 0) $fatal(1, "risk test failed");
+    $finish;
+  end
+
+  initial begin
+    repeat (100000) @(posedge clk);
+    $error("watchdog: test hung");
+    $display("%0d passed, %0d failed", passed, failed + 1);
+    $fatal(1, "risk test hung");
+  end
+
+endmodule
