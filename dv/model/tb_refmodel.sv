@@ -397,7 +397,7 @@ module tb_refmodel;
     expect_eq("replayed burst", model.pop_burst(burst), 1);
     expect_eq("replay kept", burst.abort, 0);
     expect_eq("replay order ID", burst.group[0].order_id, 1);
-    expect_eq("replay frame ID", burst.group[0].frame_id, 3);
+    expect_eq("replay frame ID", burst.group[0].frame_id, 2);
     expect_eq("withdrawn", model.counter(ST_PKT_WITHDRAWN), 1);
     // After reset the first packet is taken by resynchronisation, which
     // replays it from the standby buffer

@@ -79,6 +79,7 @@ class ut_ref_arb;
   int unsigned gap_timer;
   bit gap_open_r;
   frame_id_t frame_id;
+  frame_id_t next_frame_id;
   int unsigned gap_window;
 
   // Commit insertion
@@ -110,6 +111,7 @@ class ut_ref_arb;
     gap_timer = 0;
     gap_open_r = 1'b0;
     frame_id = '0;
+    next_frame_id = '0;
     gap_window = 1024;
     commit_req = 1'b0;
     commit_epoch = '0;
@@ -176,9 +178,14 @@ class ut_ref_arb;
     tok_out.push_back(tok);
   endfunction
 
+  // A frame reserves eight words a message, at most one maximum frame
+  function int unsigned reservation(int unsigned count);
+    return 8 * count < MAX_FRAME_WORDS ? 8 * count : MAX_FRAME_WORDS;
+  endfunction
+
   function int unsigned ring_used(int unsigned line);
     int unsigned used = 0;
-    for (int i = 0; i < queue[line].size(); i++) used += queue[line][i].word.size();
+    for (int i = 0; i < queue[line].size(); i++) used += reservation(queue[line][i].count);
     return used;
   endfunction
 
@@ -189,7 +196,8 @@ class ut_ref_arb;
   function void start_frame(seq_t seq, int unsigned count);
     ut_ref_pev header = new();
     header.count = count;
-    frame_id = frame_id + 1'b1;
+    frame_id = next_frame_id;
+    next_frame_id = next_frame_id + 1'b1;
     emit(TOK_FRAME_START, seq, header);
     stat[0]++;
   endfunction
@@ -258,7 +266,7 @@ class ut_ref_arb;
     // Start of a packet
     if (idle_at_start) begin
       if (!resync) begin
-        for (int l = 0; l < NUM_LINES && !started; l++) begin
+        for (int l = 0; l < NUM_LINES && !started && !commit_req; l++) begin
           if (queue[l].size() > 0 && queue[l][0].seq == expected) begin
             fwd = FWD_REPLAY;
             fwd_line = l;
@@ -290,7 +298,8 @@ class ut_ref_arb;
         end
         // The loss token and the frame start share a cycle stamp here; the
         // hardware sends them one cycle apart, which only shifts the replay.
-        if (low >= 0 && head_good(low)) begin
+        if (low >= 0 && head_good(low) && !commit_req &&
+            !(expected_known && queue[low][0].seq < expected)) begin
           if (expected_known && expected < queue[low][0].seq) begin
             emit(TOK_LOSS, queue[low][0].seq - expected, null);
             lost += queue[low][0].seq - expected;
@@ -319,7 +328,7 @@ class ut_ref_arb;
         stat[2]++;
         line_use[l] = LINE_DROP;
       end else if (queue[l].size() < DESC_DEPTH &&
-                   RING_WORDS - ring_used(l) >= MAX_FRAME_WORDS) begin
+                   RING_WORDS - ring_used(l) >= reservation(here[l].count)) begin
         ut_ref_desc desc = new();
         desc.seq = here[l].seq;
         desc.count = here[l].count;
