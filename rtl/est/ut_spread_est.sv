@@ -479,6 +479,14 @@ module ut_spread_est
       };
 
 `ifndef SYNTHESIS
+  // The book holds a token it could not hand over
+  a_input_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_pupd_valid && !o_pupd_ready |=> i_pupd_valid && $stable(
+      i_pupd
+  ))
+  else $error("ut_spread_est: pair token withdrawn while held");
+
   a_no_close_issue :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       accept && is_upd |-> (distance == '0) || (distance >= distance_t'(FWD_MIN)))
