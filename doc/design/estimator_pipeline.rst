@@ -276,7 +276,7 @@ dumped mean and variance trajectories to a float64 EWMA in NumPy.
    * - result (``make unit-est``)
      - value
    * - model checks
-     - 7,775,461 passed, 0 failed
+     - 9,285,927 passed, 0 failed
    * - largest mean error, any k
      - 1.85e-3 half tick at k = 16 (bound 2^-7 half tick)
    * - largest variance error after warm-up, any k

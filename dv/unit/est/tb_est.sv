@@ -44,6 +44,13 @@ module tb_est;
     est_cfg_t est;
   } expect_t;
 
+  typedef struct {
+    int unsigned theta_in2;
+    int unsigned theta_out2;
+    int step;
+    sig_e expected;
+  } boundary_case_t;
+
   // Directed expectations, by trace sequence
   typedef struct {
     bit check_sampled;
@@ -415,7 +422,27 @@ module tb_est;
         stalls_seen++;
       end
 
+      // Every read belongs to the update accepted in its cycle and finds the
+      // tables of that update's epoch
+      if (est_rd_en === 1'b1 || cmp_rd_en === 1'b1) begin
+        check(
+            pupd_valid && pupd_ready && pupd.kind == PK_UPD && est_rd_en && cmp_rd_en &&
+                  est_rd_pair == pupd.pair && cmp_rd_pair == pupd.pair,
+            "table reads without their update");
+        check(pupd.epoch == epoch_t'(est_commits_seen) && pupd.epoch == epoch_t'(cmp_commits_seen),
+              $sformatf(
+              "update of epoch %0d reads tables of epoch %0d/%0d",
+              pupd.epoch,
+              est_commits_seen,
+              cmp_commits_seen
+              ));
+      end
+
       // Commit pulses flip the tables for reads after this cycle
+      check(
+          est_commit === (pupd_valid && pupd_ready && pupd.kind == PK_COMMIT) &&
+                cmp_commit === est_commit,
+          "commit pulse without its token");
       if (est_commit) begin
         active.est = snapshots[est_commits_seen].est;
         est_commits_seen++;
@@ -485,8 +512,9 @@ module tb_est;
                   ));
             if (x.traj) begin
               $fdisplay(traj_fd, "%0d %0d %0d %0d %0d %0d %0d %0d %0d", x.sig.pair, x.est.k,
-                        $signed(x.est.beta), x.mid_a, x.mid_b, x.est.seed_var, x.est.warm_len,
-                        $signed(dut.ram_wdata.mu), dut.ram_wdata.variance);
+                        wide_t'($signed(x.est.beta)), x.mid_a, x.mid_b, x.est.seed_var,
+                        x.est.warm_len, wide_t'($signed(dut.ram_wdata.mu)),
+                        wide_t'(dut.ram_wdata.variance));
             end
           end else if (x.sig.kind == PK_FRAME_END) begin
             check(sig.fend == x.sig.fend, "frame verdict");
@@ -670,12 +698,7 @@ module tb_est;
     directed_t d;
     longint unsigned seq;
     int unsigned p;
-    struct {
-      int unsigned theta_in2;
-      int unsigned theta_out2;
-      int step;
-      sig_e expected;
-    } cases[7];
+    boundary_case_t cases[7];
     cases[0] = '{256, 64, 1, SIG_ENTER_SHORT};
     cases[1] = '{256, 64, -1, SIG_ENTER_LONG};
     cases[2] = '{257, 256, 1, SIG_NONE};
