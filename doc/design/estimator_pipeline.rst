@@ -204,8 +204,10 @@ Output record
 For an update, ``o_sig`` carries the pair, the signal, ``sampled`` (the
 update was a sample, seeding or not), ``tradable``, epoch and trace as they
 came in, and both leg quotes after the store. ``warm`` is set when the pair
-was seeded before this update and its prior ``w`` is at least ``warm_len``;
-a signal can fire only on a warm, tradable, non-seeding sample. Frame-end
+was seeded before this update and its prior ``w`` is at least ``warm_len``.
+A seeded pair always has both legs valid, so in practice ``warm`` can only
+be set on a non-seeding sample, and a signal fires only on a warm, tradable
+one. Frame-end
 and commit records carry their ``fend`` and ``epoch`` with the signal fields
 cleared.
 
