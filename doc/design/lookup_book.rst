@@ -103,11 +103,11 @@ entry whose key hashes to the freed entry in that way is moved there
 (written first, then removed from the stash). This keeps the stash for the
 keys that really do not fit.
 
-With random IDs the table holds at least 1,161 keys before the first
-``LKR_FULL`` (a Python model of this algorithm over 20 seeds, run by hand
-when ``MAX_PATH`` was chosen), so 1,024 instruments always fit. ``make
-unit-lookup`` fills the table with random and with consecutive IDs and
-prints how many keys it took.
+With random IDs the table held at least 1,161 keys before the first
+``LKR_FULL`` in a Python model of this algorithm over 20 seeds, run by hand
+when ``MAX_PATH`` was chosen, so 1,024 instruments fit. In ``make
+unit-lookup`` the random fill reaches 1,147 keys, and 1,024 consecutive IDs
+all go straight into way 0 without the stash.
 
 The command engine uses the way RAMs only in cycles without a lookup
 token, so lookups never wait. A command's completion time is therefore
@@ -145,7 +145,8 @@ Per-slot state
      - clear
    * - trading status, two copies, with ``current`` and ``dirty`` bits
      - flops
-     - ``TRD_HALTED`` in both copies, ``current`` and ``dirty`` clear
+     - ``TRD_HALTED`` in both copies, ``current`` and ``dirty`` clear, so
+       an instrument trades only after a status message opens it
    * - fan-out table, four lanes of (valid, pair)
      - single-port RAM, one 36-bit word per slot
      - every lane invalid (initialisation walk)
@@ -252,10 +253,12 @@ epoch in force when the message's lookup result came back, and the trace
 (packet sequence, message index, frame ID, lane).
 
 Every ``TOK_FRAME_END`` adds a ``PK_FRAME_END`` with ``fend = {good,
-verdict}`` and every ``TOK_COMMIT`` a ``PK_COMMIT`` with the new epoch. They
-follow the updates of the messages before them and are never dropped. If
-they arrive while a message's updates are still being issued they wait in
-a 4-entry hold queue.
+verdict}`` and the epoch in force, and every ``TOK_COMMIT`` a ``PK_COMMIT``
+with the new epoch. Their trace holds the token's frame ID and the packet
+sequence of the last ``TOK_FRAME_START`` (0 before the first one), and every
+other field is zero. They follow the updates of the messages before them
+and are never dropped. If they arrive while a message's updates are still
+being issued they wait in a 4-entry hold queue.
 
 Updates go through an 8-entry queue into the output register, straight
 into the register when the queue is empty. An update is dropped and
@@ -282,8 +285,36 @@ writes and book reads wait.
 Latency
 -------
 
-With ``LOOKUP_LAT`` of 3, the first leg-table entry of a message whose ID
-arrived four cycles before its ask price comes back one cycle after the
-ask, so the first update is on ``o_pupd`` at cycle 4 and the fourth at cycle
-7. That is one cycle later than the budget. With ``LOOKUP_LAT`` of 2, which
-both units support, the updates are at cycles 3 to 6.
+A message whose ID arrives four cycles before its ask price (cycle -2, with
+the ask at cycle 2) gets its lookup result at cycle ``LOOKUP_LAT - 2``. The
+fan-out word follows a cycle later and the first leg entry a cycle after
+that. With ``LOOKUP_LAT`` of 3 the first leg entry comes back at cycle 3, so
+the updates are on ``o_pupd`` at cycles 4 to 7, one cycle later than the
+budget (``make unit-book`` measures this and reports it as a known issue).
+The lookup itself has its result registered two cycles after the token and
+only delays it to ``LOOKUP_LAT``. Both unit testbenches also pass with
+``LOOKUP_LAT`` set to 2 in a copy of the package (run by hand), and the
+updates then leave at cycles 3 to 6 as budgeted.
+
+Verification
+------------
+
+``make unit-lookup`` checks every lookup result and its latency against an
+associative array, and every command result. It covers lookups during
+insert and delete storms at stream rate and denser, lookups in the first
+cycle after reset and during the walk, a command waiting for the walk, a
+reset in mid-traffic, twelve IDs that share both entries (two in the ways,
+eight in the stash, then ``LKR_FULL``, a refill from the stash after a
+delete, duplicates and absent keys), 1,024 consecutive IDs and a random
+fill to ``LKR_FULL``.
+
+``make unit-book`` drives the book with its own lookup and leg-table models
+and checks the pair stream, book reads and counters against a reference
+model written from this page. It covers the corrupted-status case above and
+its opposite, stale and invalid-BBO rules, loss, fan-out checks (disabled
+pair, slot not a leg, invalid lane, leg b, a pair on one slot, a commit
+between two messages of a frame), line rate with four updates a BBO with
+and without short estimator stalls (no drop allowed), heavy backpressure
+(drops must match ``o_stat[1]``), random traffic with bad frames, gaps and
+commits, and a reset in mid-frame with both software ports used in the
+first cycle after it.

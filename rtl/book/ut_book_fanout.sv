@@ -43,6 +43,7 @@ module ut_book_fanout
   slot_t ram_addr;
   fo_word_t ram_wdata;
   fo_word_t ram_rdata;
+  logic [FO_WORD_W-1:0] ram_rdata_bits;
 
   // Port: walk, then fetch, then the software write
   always_comb begin
@@ -62,7 +63,7 @@ module ut_book_fanout
       ram_addr = i_fetch_slot;
     end
 
-    unique case (wr_state_r)
+    case (wr_state_r)
       WR_IDLE: begin
         if (i_wr_valid && !i_walk) begin
           wr_state_nxt = WR_READ;
@@ -117,10 +118,11 @@ module ut_book_fanout
       .i_en   (ram_en),
       .i_we   (ram_we),
       .i_addr (ram_addr),
-      .i_wdata(ram_wdata),
-      .o_rdata(ram_rdata)
+      .i_wdata(FO_WORD_W'(ram_wdata)),
+      .o_rdata(ram_rdata_bits)
   );
 
+  assign ram_rdata = fo_word_t'(ram_rdata_bits);
   assign o_fetch_word = ram_rdata;
   assign o_wr_done = (wr_state_r == WR_DONE);
 

@@ -88,8 +88,8 @@ module ut_book_state
   // Status copies: the write goes to the copy current does not select
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      copy0_r <= {NUM_INSTRUMENTS{TRD_HALTED}};
-      copy1_r <= {NUM_INSTRUMENTS{TRD_HALTED}};
+      copy0_r <= '{default: TRD_HALTED};
+      copy1_r <= '{default: TRD_HALTED};
     end else if (i_status_valid) begin
       if (current_r[i_status_slot]) begin
         copy0_r[i_status_slot] <= i_status_state;

@@ -125,10 +125,10 @@ module ut_lookup_engine
     for (int i = STASH_ENTRIES - 1; i >= 0; i--) begin
       stash_match[i] = stash_valid_r[i] && (stash_r[i].key == cmd_r.key);
       if (stash_match[i]) begin
-        stash_match_index = STASH_W'(i);
+        stash_match_index = STASH_W'(unsigned'(i));
       end
       if (!stash_valid_r[i]) begin
-        stash_free_index = STASH_W'(i);
+        stash_free_index = STASH_W'(unsigned'(i));
       end
     end
   end
@@ -165,7 +165,7 @@ module ut_lookup_engine
     o_ram_addr = key_index;
     o_ram_wdata = '{default: '0};
 
-    unique case (state_r)
+    case (state_r)
       ST_IDLE: begin
         if (i_cmd_valid) begin
           state_nxt = ST_PROBE;
