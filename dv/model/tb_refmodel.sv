@@ -199,6 +199,11 @@ module tb_refmodel;
     put_le(body, 0, 4);
   endfunction
 
+  function automatic void add_heartbeat(ref byte unsigned body[$]);
+    put_le(body, {16'd8, 8'd0, 8'(MSG_HEARTBEAT)}, 4);
+    put_le(body, 0, 4);
+  endfunction
+
   // Whole frame around a packet, words back to back from the start cycle
   function automatic ut_ref_frame make_frame(int unsigned line, seq_t seq, int unsigned count,
                                              byte unsigned body[$], cycle_t start,
@@ -298,7 +303,8 @@ module tb_refmodel;
     apb_cycle += 50;
     apb(model, 32'h200, 0);
     apb(model, 32'h020, 2);
-    model.advance(apb_cycle + 100);
+    apb_cycle += 100;
+    model.advance(apb_cycle);
   endtask
 
   function automatic ut_ref_frame open_frame(int unsigned line, cycle_t start);
@@ -421,6 +427,144 @@ module tb_refmodel;
     expect_eq("forwarded", model.counter(ST_PKT_FORWARDED), 2);
   endtask
 
+  // The held short spread exits when the spread comes back to its mean,
+  // then cools down once both legs have filled
+  task automatic exit_and_cooldown();
+    ut_ref_model model = new();
+    ut_ref_burst burst;
+    ut_ref_decision decision;
+    byte unsigned body[$];
+
+    configure(model);
+    model.feed_frame(open_frame(0, 4000));
+    model.feed_frame(move_frame(0, 4100));
+    model.advance(4300);
+    model.report('{reject: 0, final_rpt: 1, leg: 0, qty: 10, order_id: 0}, 4400);
+    model.report('{reject: 0, final_rpt: 1, leg: 1, qty: 10, order_id: 0}, 4401);
+    add_bbo(body, 100, 5, 5, 100, 101);
+    model.feed_frame(make_frame(0, 1002, 1, body, 4500));
+    model.advance(5000);
+
+    void'(model.pop_burst(burst));
+    void'(model.pop_burst(burst));
+    expect_eq("exit burst", model.pop_burst(burst), 1);
+    expect_eq("exit action", burst.group[0].action, ACT_EXIT);
+    expect_eq("exit order ID", burst.group[0].order_id, 1);
+    expect_eq("exit leg a buys", burst.group[0].side[0], SIDE_BUY);
+    expect_eq("exit leg a price", burst.group[0].price[0], 101);
+    expect_eq("exit leg a quantity", burst.group[0].qty[0], 10);
+    expect_eq("exit leg b sells", burst.group[0].side[1], SIDE_SELL);
+    expect_eq("exit leg b price", burst.group[0].price[1], 99);
+    model.report('{reject: 0, final_rpt: 0, leg: 0, qty: 4, order_id: 1}, 5100);
+    model.report('{reject: 0, final_rpt: 1, leg: 0, qty: 6, order_id: 1}, 5101);
+    model.report('{reject: 0, final_rpt: 1, leg: 1, qty: 10, order_id: 1}, 5102);
+    model.report('{reject: 0, final_rpt: 1, leg: 1, qty: 10, order_id: 1}, 5103);
+    model.advance(5200);
+    expect_eq("cooldown", model.pair_state(0), PST_COOLDOWN);
+    expect_eq("flat slot 1", model.position(1).position, 0);
+    expect_eq("flat slot 2", model.position(2).position, 0);
+    expect_eq("decisions logged", model.num_decisions(), 2);
+    void'(model.pop_decision(decision));
+    expect_eq("entry sent", decision.outcome, OUT_SENT);
+  endtask
+
+  // Kill set over APB while the entry's burst waits for its verdict
+  task automatic kill_mid_burst();
+    ut_ref_model model = new();
+    ut_ref_burst burst;
+    ut_ref_decision decision;
+    byte unsigned body[$];
+    logic [31:0] data;
+    bit error;
+
+    configure(model);
+    model.feed_frame(open_frame(0, 4000));
+    add_bbo(body, 100, 5, 5, 101, 103);
+    for (int i = 0; i < 20; i++) add_heartbeat(body);
+    model.feed_frame(make_frame(0, 1001, 21, body, 4100));
+    model.advance(4150);
+    expect_eq("kill write", model.apb_write(32'h020, 1, 4150), 0);
+    model.advance(4400);
+
+    void'(model.pop_burst(burst));
+    expect_eq("killed burst", model.pop_burst(burst), 1);
+    expect_eq("killed abort", burst.abort, 1);
+    expect_eq("killed flag", burst.killed, 1);
+    expect_eq("no more bursts", model.pop_burst(burst), 0);
+    expect_eq("pair flat after kill", model.pair_state(0), PST_FLAT);
+    expect_eq("open released", model.position(1).open_sell, 0);
+    expect_eq("kill abort counted", model.counter(ST_ABORT_KILL), 1);
+    void'(model.pop_decision(decision));
+    expect_eq("kill outcome", decision.outcome, OUT_ABORT_KILL);
+    void'(model.apb_read(32'h040, 4400, data, error));
+    expect_eq("kill interrupt", data[IRQ_KILL], 1);
+  endtask
+
+  // A structural change to an undrained pair refuses the whole commit, and
+  // an order above the maximum size is rejected by risk
+  task automatic refusals();
+    ut_ref_model model = new();
+    ut_ref_burst burst;
+    ut_ref_decision decision;
+    logic [31:0] data;
+    bit error;
+
+    configure(model);
+    apb(model, 32'h10004, (3 << 16) | 1);
+    apb(model, 32'h064, 5);
+    apb(model, 32'h030, 2);
+    model.advance(apb_cycle + 50);
+    void'(model.apb_read(32'h034, apb_cycle + 50, data, error));
+    expect_eq("refused status", data[1:0], 2'b10);
+    expect_eq("refused counted", model.counter(ST_COMMITS_REFUSED), 1);
+    void'(model.apb_read(32'h038, apb_cycle + 50, data, error));
+    expect_eq("epoch kept", data, 1);
+
+    // Put the legs back: the pair is no longer structural and the commit passes
+    apb_cycle += 50;
+    apb(model, 32'h10004, (2 << 16) | 1);
+    apb(model, 32'h030, 2);
+    model.advance(apb_cycle + 50);
+    void'(model.apb_read(32'h038, apb_cycle + 50, data, error));
+    expect_eq("epoch moved", data, 2);
+
+    model.feed_frame(open_frame(0, 4000));
+    model.feed_frame(move_frame(0, 4100));
+    model.advance(4400);
+    void'(model.pop_burst(burst));
+    expect_eq("no burst", model.pop_burst(burst), 0);
+    expect_eq("size reject", model.counter(ST_REJ_SIZE), 1);
+    void'(model.pop_decision(decision));
+    expect_eq("reject outcome", decision.outcome, OUT_REJECT);
+    expect_eq("reject reason", decision.reason, REJ_SIZE);
+    expect_eq("reject epoch", decision.epoch, 2);
+    expect_eq("entry reject cools down", model.pair_state(0), PST_COOLDOWN);
+  endtask
+
+  // Parser timing from the feed protocol's example: the count field ends in
+  // word 12, so the header reaches the arbiter in the cycle after it, and the
+  // first message's first field (bytes 58 to 61) ends in word 15
+  task automatic parser_example();
+    ut_ref_parsed parsed;
+    ut_ref_frame frame = open_frame(0, 100);
+    line_cfg_t cfg = '0;
+    cfg.enable = 1'b1;
+    cfg.udp_port = UDP_PORT;
+    cfg.group_valid = 8'h01;
+    cfg.group_addr[0] = GROUP_ADDR;
+    parsed = ut_ref_parser::parse(frame, cfg);
+    expect_eq("header kept", parsed.drop, DROP_NONE);
+    expect_eq("header cycle", parsed.event_q[0].cycle, 113);
+    expect_eq("first field cycle", parsed.event_q[1].cycle, 116);
+    expect_eq("verdict good", parsed.event_q[$].verdict, VRD_GOOD);
+    cfg.udp_port = UDP_PORT + 1;
+    parsed = ut_ref_parser::parse(frame, cfg);
+    expect_eq("port drop", parsed.drop, DROP_UDP_PORT);
+    frame.data[20] = 8'h20;
+    parsed = ut_ref_parser::parse(frame, cfg);
+    expect_eq("fragment drop", parsed.drop, DROP_IP_FRAG);
+  endtask
+
   // Examples given in the specification
   task automatic spec_examples();
     ut_ref_model model = new();
@@ -467,6 +611,10 @@ module tb_refmodel;
     redundant_lines();
     standby_replay();
     gap_expiry();
+    exit_and_cooldown();
+    kill_mid_burst();
+    refusals();
+    parser_example();
     hand_estimator();
     replay_estimator();
     $display("%0d passed, %0d failed", passed, failed);

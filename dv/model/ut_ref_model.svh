@@ -341,7 +341,6 @@ class ut_ref_model;
   function void advance(cycle_t cycle);
     cycle_t horizon = cycle;
     foreach (line_open[l]) if (line_open[l] && line_open_cycle[l] < horizon) horizon = line_open_cycle[l];
-    if (horizon <= now) return;
     while (host_q.size() > 0 && host_q[0].cycle < horizon) begin
       ut_ref_hev host = host_q.pop_front();
       run_stream(host.cycle);
@@ -359,6 +358,10 @@ class ut_ref_model;
     if (burst_out.size() == 0) return 1'b0;
     burst_item = burst_out.pop_front();
     return 1'b1;
+  endfunction
+
+  function int unsigned num_decisions();
+    return decision_out.size();
   endfunction
 
   function bit pop_decision(output ut_ref_decision decision);
