@@ -164,7 +164,9 @@ Messages
 ~~~~~~~~
 
 The book acts on a message only if its lookup hit. Fields are taken from
-the data word of their ``TOK_FIELD`` token (status in bits [1:0]).
+the data word of their ``TOK_FIELD`` token. The trading state is byte 8 of
+a status message (bits [7:0] of field 2), and a value above 3 is read as
+``TRD_HALTED``.
 
 .. list-table::
    :header-rows: 1

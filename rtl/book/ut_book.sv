@@ -78,6 +78,8 @@ module ut_book
   logic status_state_valid_r;
   trading_state_e status_state_r;
 
+  trading_state_e word_state;
+
   // BBO at its ask price
   logic decisive;
   logic bbo_good;
@@ -187,7 +189,7 @@ module ut_book
       status_slot_r <= i_lk.slot;
     end
     if (status_word) begin
-      status_state_r <= trading_state_e'(tok_word[1:0]);
+      status_state_r <= word_state;
     end
   end
 
@@ -200,6 +202,9 @@ module ut_book
       lk_pending_r <= 1'b0;
     end
   end
+
+  // A state byte above the last code reads as halted
+  assign word_state = (tok_word[7:0] > 8'(TRD_AUCTION)) ? TRD_HALTED : trading_state_e'(tok_word[1:0]);
 
   // Lookup results belong to the last ID token; a new ID clears them
   assign status_result = i_lk_valid && i_lk.hit && init_done_r && (msg_type_r == MSG_STATUS);
@@ -232,7 +237,7 @@ module ut_book
   assign status_apply = (status_result && (status_state_valid_r || status_word)) ||
                         (status_word && status_slot_valid_r);
   assign status_slot = status_result ? i_lk.slot : status_slot_r;
-  assign status_state = status_word ? trading_state_e'(tok_word[1:0]) : status_state_r;
+  assign status_state = status_word ? word_state : status_state_r;
 
   // BBO at its ask price
   assign ask = price_t'(tok_word);

@@ -430,11 +430,13 @@ module tb_book;
     put_gap(field_tok(frame_id, msg_idx, MSG_BBO, 7, 1, $urandom()));
   endtask
 
-  task automatic status(frame_id_t frame_id, msg_idx_t msg_idx, inst_id_t id,
-                        trading_state_e state);
+  // Codes above 3 are states the feed does not define
+  task automatic status(frame_id_t frame_id, msg_idx_t msg_idx, inst_id_t id, int code);
+    trading_state_e state = (code > 3) ? TRD_HALTED : trading_state_e'(code[1:0]);
+    logic [23:0] reserved = 24'($urandom());
     put_gap(field_tok(frame_id, msg_idx, MSG_STATUS, 0, 0, 32'h0010_0103));
     put_gap(field_tok(frame_id, msg_idx, MSG_STATUS, 1, 0, id));
-    put_gap(field_tok(frame_id, msg_idx, MSG_STATUS, 2, 0, {30'h0, state}));
+    put_gap(field_tok(frame_id, msg_idx, MSG_STATUS, 2, 0, {reserved, 8'(code)}));
     if (id_slot.exists(id)) begin
       status_spec[id_slot[id]] = state;
       touched_m[id_slot[id]]   = 1'b1;
@@ -803,7 +805,9 @@ module tb_book;
           6:
           bbo(fid, msg_idx_t'(m), inst(i), $urandom_range(0, 20), $urandom_range(0, 20),
               price_t'($urandom_range(0, 40)) - 20, price_t'($urandom_range(0, 40)) - 20);
-          2: status(fid, msg_idx_t'(m), inst(i), trading_state_e'($urandom_range(0, 3)));
+          2:
+          status(fid, msg_idx_t'(m), inst(i), ($urandom_range(0, 3) == 0) ? $urandom_range(4, 255
+                 ) : $urandom_range(0, 3));
           1: trade(fid, msg_idx_t'(m), inst(i));
           1: heartbeat(fid, msg_idx_t'(m));
           1: if (m > 0) commit(fid, epoch_t'(f));
