@@ -18,7 +18,10 @@ module ut_cfg
     input  logic [APB_AW-1:0] i_paddr,
     input  logic [APB_DW-1:0] i_pwdata,
     input  logic [       3:0] i_pstrb,
+    // pprot carries no meaning for this slave
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic [       2:0] i_pprot,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic [APB_DW-1:0] o_prdata,
     output logic              o_pready,
     output logic              o_pslverr,
@@ -867,10 +870,6 @@ module ut_cfg
       .i_rd_index   (cnt_index),
       .o_rd_data    (cnt_rdata)
   );
-
-  // pprot carries no meaning for this slave
-  logic unused_pprot;
-  assign unused_pprot = ^i_pprot;
 
   // ---------------------------------------------------------------------------
   // Assertions

@@ -305,6 +305,7 @@ module tb_cfg;
         lk_cmd_t seen;
         seen = lk_cmd;
         @(posedge clk);
+        check(m.cmd_busy[0], "command 0 started by software");
         check(
             seen.op == lk_op_e'(m.lk_cmd[1:0]) && seen.slot == m.lk_cmd[25:16] &&
               seen.key == m.lk_issued_key,
@@ -327,6 +328,7 @@ module tb_cfg;
       @(negedge clk);
       if (rst_n && fo_wr_valid) begin
         @(posedge clk);
+        check(m.cmd_busy[1], "command 1 started by software");
         check(
             fo_wr_slot == m.fo_cmd[9:0] && fo_wr_lane == m.fo_cmd[13:12] &&
               fo_wr_pair == m.fo_cmd[23:16] && fo_wr_enable == m.fo_cmd[31],
@@ -345,6 +347,7 @@ module tb_cfg;
       @(negedge clk);
       if (rst_n && bk_rd_valid) begin
         @(posedge clk);
+        check(m.cmd_busy[2], "command 2 started by software");
         check(bk_rd_slot == m.bk_cmd[9:0], "book read slot");
         repeat (cmd_latency) @(negedge clk);
         bk_rd_done = 1;
@@ -371,6 +374,7 @@ module tb_cfg;
       @(negedge clk);
       if (rst_n && (pos_rd_valid || pos_wr_valid)) begin
         @(posedge clk);
+        check(m.cmd_busy[3], "command 3 started by software");
         if (pos_wr_valid) begin
           check(
               !pos_rd_valid && pos_wr_slot == m.pos_cmd[9:0] && m.pos_cmd[31] &&
@@ -707,7 +711,30 @@ module tb_cfg;
         'h1A000,
         'hFFFFC,
         'h0C8,
-        'h0EC
+        'h0EC,
+        'h1138,
+        'h113C,
+        'h0FFC,
+        'h11FC,
+        'h13FC,
+        'h0FFFC,
+        'h180,
+        'h1C0,
+        'h08C,
+        'h098,
+        'h0E8,
+        'h0CC,
+        'h05C,
+        'h09C,
+        'h00C,
+        'h01C,
+        'h02C,
+        'h03C,
+        'h04C,
+        'h0F0,
+        'h10C,
+        'h11C,
+        'h14C
     };
     foreach (bad[i]) begin
       rd(bad[i]);
@@ -725,6 +752,15 @@ module tb_cfg;
     wr(pair_addr(2, 11), 1);
     wr(pair_addr(2, 14), 1);
     wr(R_LIM_ACT + 8, 1);
+    wr(R_LIM_ACT, 1);
+    wr(R_LIM_ACT + 4 * 1023, 1);
+    wr(R_PAIR_ACT, 1);
+    wr(R_PAIR_ACT + 'h3FF8, 1);
+    wr(R_RISK_ACT + 12, 1);
+    wr(R_DRAINED, 1);
+    wr(R_DROP, 1);
+    wr(R_LOST, 1);
+    wr(R_CNT, 1);
     wr(R_BK_DATA + 4, 1);
     // Byte strobes
     apb(1, R_GAP, 7, 4'h3, data);
@@ -951,6 +987,9 @@ module tb_cfg;
     wr(R_DRAIN_REQ + 24, 32'h0000_0100);
     repeat (2) @(negedge clk);
     rd(R_IRQ_STATUS);
+    @(negedge clk);
+    drained = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
+    for (int w = 0; w < 8; w++) rd(R_DRAINED + 4 * w);
     wr(R_DRAIN_REQ + 4, 0);
     wr(R_DRAIN_REQ + 24, 0);
     wr(R_IRQ_STATUS, 32'h3FF);
@@ -980,6 +1019,13 @@ module tb_cfg;
     // A high word read returns the last low read's snapshot
     rd(R_CNT + 4);
     rd(R_LOST + 4);
+    rd(R_LOST);
+    rd(R_GAP);
+    rd(pair_addr(1, 1));
+    rd(R_CNT + 8 * 5 + 4);
+    rd(R_LOST);
+    wr(R_GAP, 77);
+    rd(R_DROP + 4);
     // Clear under traffic
     stats_on = 1;
     repeat (50) @(negedge clk);
@@ -993,22 +1039,8 @@ module tb_cfg;
     read_counters();
   endtask
 
-  task automatic test_kill_irq();
-    wr(R_IRQ_STATUS, 32'h3FF);
-    wr(R_IRQ_ENABLE, 32'h3FF);
-    rd(R_KILL);
-    wr(R_KILL, 2);
+  task automatic check_kill_strobes();
     @(negedge clk);
-    kill = 0;
-    rd(R_KILL);
-    rd(R_STATUS);
-    wr(R_KILL, 1);
-    @(negedge clk);
-    kill = 1;
-    repeat (2) @(negedge clk);
-    rd(R_IRQ_STATUS);
-    wr(R_KILL, 3);
-    wr(R_KILL, 0);
     check(kill_set_seen == m.kill_set_count && kill_clr_seen == m.kill_clr_count, $sformatf(
           "kill strobes %0d/%0d, expected %0d/%0d",
           kill_set_seen,
@@ -1016,6 +1048,32 @@ module tb_cfg;
           m.kill_set_count,
           m.kill_clr_count
           ));
+  endtask
+
+  task automatic test_kill_irq();
+    wr(R_IRQ_STATUS, 32'h3FF);
+    wr(R_IRQ_ENABLE, 32'h3FF);
+    rd(R_KILL);
+    wr(R_KILL, 2);
+    check_kill_strobes();
+    @(negedge clk);
+    kill = 0;
+    rd(R_KILL);
+    rd(R_STATUS);
+    wr(R_KILL, 1);
+    check_kill_strobes();
+    @(negedge clk);
+    kill = 1;
+    repeat (2) @(negedge clk);
+    rd(R_IRQ_STATUS);
+    wr(R_KILL, 3);
+    check_kill_strobes();
+    wr(R_KILL, 0);
+    check_kill_strobes();
+    for (int i = 0; i < 8; i++) begin
+      wr(R_KILL, $urandom);
+      check_kill_strobes();
+    end
     // Unit events, enable mask and write-one-to-clear
     irq_events_on = 1;
     repeat (20) @(negedge clk);
