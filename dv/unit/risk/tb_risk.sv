@@ -496,6 +496,19 @@ module tb_risk;
     check(reason_count[REJ_POSITION] == 2, "two of four crossing pairs refused on position");
     check_slot(20, "shared instrument reserved twice");
 
+    // The same with the shared instrument on leg b, so that each decision
+    // must see the previous one's leg b reservation written in its check cycle
+    limit_bank[0][21] = 250;
+    limit_bank[1][21] = 250;
+    for (int p = 8; p < 12; p++) begin
+      ds.push_back(make_dec(p, ACT_ENTER_LONG, 60 + p, SIDE_BUY, 100, 21, SIDE_SELL, 100));
+    end
+    send_stream(ds);
+    ds.delete();
+    quiet(12);
+    check(reason_count[REJ_POSITION] == 4, "two of four refused on the leg b instrument");
+    check_slot(21, "leg b instrument reserved twice");
+
     // Fills and releases move open quantity into position
     update(20, SIDE_BUY, 60, 0);
     update(20, SIDE_BUY, 40, 0);
@@ -665,6 +678,50 @@ module tb_risk;
       if (round % 5 == 0) check_gross("random round gross");
     end
     for (int i = 0; i < 16; i++) check_slot(500 + i, "random rounds");
+
+    // Position updates in the same cycles as decisions: exits need no
+    // position check, so the end state is known whatever the interleaving
+    gcfg.band = 100;
+    gcfg.max_qty = 5000;
+    for (int i = 0; i < 8; i++) begin
+      ds.push_back(make_dec(i, ACT_EXIT, 640 + i, SIDE_BUY, 1000, 648 + i, SIDE_SELL, 1000));
+    end
+    send_stream(ds);
+    ds.delete();
+    quiet(20);
+    fork
+      begin
+        for (int i = 0; i < 60; i++) begin
+          int k;
+          k = $urandom_range(0, 7);
+          send(make_dec(
+               k,
+               ACT_EXIT,
+               640 + k,
+               SIDE_BUY,
+               $urandom_range(
+                   1, 9
+               ),
+               648 + k,
+               SIDE_SELL,
+               $urandom_range(
+                   1, 9)
+               ));
+          quiet($urandom_range(0, 2));
+        end
+      end
+      begin
+        for (int i = 0; i < 60; i++) begin
+          int k;
+          k = $urandom_range(0, 7);
+          update(640 + k, SIDE_BUY, $urandom_range(0, 7), $urandom_range(0, 7));
+          update(648 + k, SIDE_SELL, $urandom_range(0, 7), $urandom_range(0, 7));
+        end
+      end
+    join
+    quiet(20);
+    for (int i = 0; i < 16; i++) check_slot(640 + i, "updates among decisions");
+    check_gross("gross after updates among decisions");
 
     // Software reload and read, and the accounting check
     pulse_kill_clr();

@@ -1,0 +1,863 @@
+// Pair FSM unit test: decisions, reports, outcomes, cooldown, drain, timeout
+module tb_fsm;
+  import ut_pkg::*;
+
+  localparam int SCAN_SLACK = 2 * NUM_PAIRS + 4;
+  localparam int SETTLE = 24;
+
+  logic clk = 1'b0;
+  always #1 clk = ~clk;
+
+  logic rst_n;
+  logic init_done;
+  logic sig_valid;
+  sig_t sig;
+  logic fsm_rd_en;
+  pair_t fsm_rd_pair;
+  fsm_cfg_t fsm_rd_data;
+  logic fsm_commit;
+  fsm_global_cfg_t gcfg;
+  logic [NUM_PAIRS-1:0] drain_req;
+  logic [NUM_PAIRS-1:0] drained;
+  logic dec_valid;
+  dec_t dec;
+  logic rej_valid;
+  risk_rej_t rej;
+  logic out_valid;
+  bld_out_t out;
+  logic rpt_valid;
+  logic rpt_ready;
+  rpt_t rpt;
+  logic pos_valid;
+  logic pos_ready;
+  pos_upd_t pos;
+  logic kill_req;
+  logic [1:0] irq;
+  logic [2:0] stat;
+
+  ut_pair_fsm u_dut (
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_init_done  (init_done),
+      .i_sig_valid  (sig_valid),
+      .i_sig        (sig),
+      .o_fsm_rd_en  (fsm_rd_en),
+      .o_fsm_rd_pair(fsm_rd_pair),
+      .i_fsm_rd_data(fsm_rd_data),
+      .o_fsm_commit (fsm_commit),
+      .i_gcfg       (gcfg),
+      .i_drain_req  (drain_req),
+      .o_drained    (drained),
+      .o_dec_valid  (dec_valid),
+      .o_dec        (dec),
+      .i_rej_valid  (rej_valid),
+      .i_rej        (rej),
+      .i_out_valid  (out_valid),
+      .i_out        (out),
+      .i_rpt_valid  (rpt_valid),
+      .o_rpt_ready  (rpt_ready),
+      .i_rpt        (rpt),
+      .o_pos_valid  (pos_valid),
+      .i_pos_ready  (pos_ready),
+      .o_pos        (pos),
+      .o_kill_req   (kill_req),
+      .o_irq        (irq),
+      .o_stat       (stat)
+  );
+
+  int passed = 0;
+  int failed = 0;
+  int cycle = 0;
+
+  task automatic check(bit ok, string what);
+    if (ok) passed++;
+    else begin
+      failed++;
+      $error("check failed: %s (cycle %0d)", what, cycle);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Configuration table, two banks flipped by o_fsm_commit
+  // ---------------------------------------------------------------------------
+  fsm_cfg_t cfg_bank[2][NUM_PAIRS];
+  int bank = 0;
+
+  always @(posedge clk) begin
+    if (fsm_rd_en) fsm_rd_data <= cfg_bank[bank][fsm_rd_pair];
+    if (fsm_commit) bank <= 1 - bank;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Reference model of the pairs, from the pair FSM rules
+  // ---------------------------------------------------------------------------
+  typedef enum int {
+    M_FLAT,
+    M_LONG,
+    M_SHORT,
+    M_PENDING,
+    M_COOLDOWN
+  } mstate_e;
+
+  typedef struct {
+    mstate_e st;
+    mstate_e prev;
+    action_e act;
+    bit sent;
+    int sent_at;
+    bit fin[2];
+    longint held[2];
+    bit legged;
+    bit bneg;
+    int serial;
+    longint ord[2];
+    side_e side[2];
+    int slot[2];
+    longint cqa;
+    longint cqb;
+    longint tol;
+    int cd;
+    int cool_start;
+    int settle_until;
+    bit releasing;
+  } mpair_t;
+
+  mpair_t m[NUM_PAIRS];
+  int m_bank = 0;
+  dec_t expect_dec[$];
+  pos_upd_t expect_pos[$];
+  int legged_expected = 0;
+  int legged_seen = 0;
+  int timeout_seen = 0;
+  int kill_req_seen = 0;
+  int decisions_seen = 0;
+  int stat_decisions = 0;
+  int timeout_at[$];
+
+  function automatic void model_reset();
+    foreach (m[p]) begin
+      m[p].st = M_FLAT;
+      m[p].prev = M_FLAT;
+      m[p].sent = 0;
+      m[p].fin = '{0, 0};
+      m[p].held = '{0, 0};
+      m[p].legged = 0;
+      m[p].bneg = 0;
+      m[p].serial = 0;
+      m[p].settle_until = 0;
+      m[p].releasing = 0;
+      m[p].cool_start = -1000000;
+      m[p].cd = 0;
+    end
+    expect_dec.delete();
+    expect_pos.delete();
+  endfunction
+
+  function automatic bit is_entry(action_e a);
+    return a == ACT_ENTER_LONG || a == ACT_ENTER_SHORT;
+  endfunction
+
+  // The state a signal sees; -1 while a cooldown may or may not have ended
+  function automatic int seen_state(int p, int t);
+    if (m[p].st != M_COOLDOWN) return m[p].st;
+    if (t < m[p].cool_start + m[p].cd) return M_COOLDOWN;
+    if (t > m[p].cool_start + m[p].cd + SCAN_SLACK + SETTLE) return M_FLAT;
+    return -1;
+  endfunction
+
+  function automatic bit hedged(longint a, longint b, longint qa, longint qb, longint tol);
+    longint diff;
+    diff = b * qa - a * qb;
+    if (diff < 0) diff = -diff;
+    return diff <= tol * qa;
+  endfunction
+
+  function automatic side_e flip(side_e s);
+    return (s == SIDE_BUY) ? SIDE_SELL : SIDE_BUY;
+  endfunction
+
+  // A signal at cycle t: returns 1 and the decision when the pair decides
+  function automatic bit model_signal(sig_t s, int t, output dec_t d);
+    int p;
+    int st;
+    bit ok;
+    bit drain;
+    action_e act;
+    fsm_cfg_t c;
+    p = s.pair;
+    d = '0;
+    if (s.kind == PK_COMMIT) begin
+      m_bank = 1 - m_bank;
+      d.kind = DK_COMMIT;
+    end else if (s.kind == PK_FRAME_END) begin
+      d.kind = DK_FRAME_END;
+    end
+    if (s.kind != PK_UPD) begin
+      d.epoch = s.epoch;
+      d.trace = s.trace;
+      d.fend  = s.fend;
+      return 1;
+    end
+    st = seen_state(p, t);
+    ok = s.sampled && s.tradable && s.warm;
+    drain = drain_req[p];
+    c = cfg_bank[m_bank][p];
+    if (st == M_FLAT && m[p].st == M_COOLDOWN) m[p].st = M_FLAT;
+    if (st == M_FLAT && ok && !drain && (s.sig == SIG_ENTER_LONG || s.sig == SIG_ENTER_SHORT)) begin
+      act = (s.sig == SIG_ENTER_LONG) ? ACT_ENTER_LONG : ACT_ENTER_SHORT;
+    end else if ((st == M_LONG || st == M_SHORT) &&
+                 (drain ? (s.sampled && s.tradable) : (s.sig == SIG_EXIT && ok))) begin
+      act = drain ? ACT_DRAIN_EXIT : ACT_EXIT;
+    end else begin
+      return 0;
+    end
+    d.kind = DK_DEC;
+    d.order_id = {8'(p), 24'(m[p].serial)};
+    d.pair = p;
+    d.action = act;
+    d.epoch = s.epoch;
+    d.trace = s.trace;
+    d.fend = s.fend;
+    if (is_entry(act)) begin
+      m[p].ord[0] = c.qty_a;
+      m[p].ord[1] = c.qty_b;
+      m[p].bneg = c.beta_neg;
+      m[p].side[0] = (act == ACT_ENTER_LONG) ? SIDE_BUY : SIDE_SELL;
+    end else begin
+      m[p].ord[0]  = m[p].held[0];
+      m[p].ord[1]  = m[p].held[1];
+      m[p].side[0] = (st == M_LONG) ? SIDE_SELL : SIDE_BUY;
+    end
+    m[p].side[1] = m[p].bneg ? m[p].side[0] : flip(m[p].side[0]);
+    for (int l = 0; l < 2; l++) begin
+      d.leg[l].slot = s.leg[l].slot;
+      d.leg[l].inst_id = s.leg[l].inst_id;
+      d.leg[l].side = m[p].side[l];
+      d.leg[l].qty = m[p].ord[l];
+      d.leg[l].price = (m[p].side[l] == SIDE_BUY) ? s.leg[l].ask : s.leg[l].bid;
+      d.leg[l].mid = MID_W'(s.leg[l].bid) + MID_W'(s.leg[l].ask);
+      m[p].slot[l] = s.leg[l].slot;
+      m[p].fin[l] = m[p].ord[l] == 0;
+    end
+    m[p].cqa = c.qty_a;
+    m[p].cqb = c.qty_b;
+    m[p].tol = c.hedge_tol;
+    m[p].cd = c.cooldown;
+    m[p].prev = mstate_e'(st);
+    m[p].st = M_PENDING;
+    m[p].act = act;
+    m[p].sent = 0;
+    m[p].releasing = 0;
+    m[p].serial++;
+    return 1;
+  endfunction
+
+  function automatic void start_cooldown(int p, int t);
+    m[p].st = M_COOLDOWN;
+    m[p].cool_start = t;
+    m[p].legged = 0;
+  endfunction
+
+  function automatic void model_risk_reject(int p, int t);
+    if (is_entry(m[p].act)) start_cooldown(p, t);
+    else m[p].st = m[p].prev;
+    m[p].settle_until = t + 2;
+  endfunction
+
+  function automatic void model_outcome(int p, outcome_e oc, int t);
+    if (oc == OUT_SENT) begin
+      m[p].sent = 1;
+      m[p].sent_at = t;
+      return;
+    end
+    for (int l = 0; l < 2; l++) begin
+      if (m[p].ord[l] != 0) begin
+        pos_upd_t u;
+        u.slot = m[p].slot[l];
+        u.side = m[p].side[l];
+        u.fill_qty = 0;
+        u.release_qty = m[p].ord[l];
+        expect_pos.push_back(u);
+      end
+    end
+    if (oc == OUT_REJECT && is_entry(m[p].act)) start_cooldown(p, t + SETTLE);
+    else m[p].st = m[p].prev;
+    m[p].settle_until = t + SETTLE;
+  endfunction
+
+  function automatic void model_report(rpt_t r, int t);
+    int p;
+    int l;
+    longint open;
+    longint fill;
+    longint rel;
+    bit fin;
+    p = r.order_id[31:24];
+    l = r.leg;
+    if (!(m[p].st == M_PENDING && m[p].sent && r.order_id[23:0] == 24'(m[p].serial - 1) &&
+          !m[p].fin[l])) begin
+      return;
+    end
+    open = is_entry(m[p].act) ? m[p].ord[l] - m[p].held[l] : m[p].held[l];
+    fill = r.reject ? 0 : ((r.qty < open) ? r.qty : open);
+    fin  = r.final_rpt || r.reject;
+    rel  = fin ? open - fill : 0;
+    m[p].held[l] += is_entry(m[p].act) ? fill : -fill;
+    if (fill != 0 || rel != 0) begin
+      pos_upd_t u;
+      u.slot = m[p].slot[l];
+      u.side = m[p].side[l];
+      u.fill_qty = fill;
+      u.release_qty = rel;
+      expect_pos.push_back(u);
+    end
+    if (fin) m[p].fin[l] = 1;
+    if (m[p].fin[0] && m[p].fin[1]) begin
+      if (m[p].held[0] == 0 && m[p].held[1] == 0) begin
+        start_cooldown(p, t);
+      end else begin
+        if (m[p].act == ACT_ENTER_LONG) m[p].st = M_LONG;
+        else if (m[p].act == ACT_ENTER_SHORT) m[p].st = M_SHORT;
+        else m[p].st = m[p].prev;
+        m[p].legged = !hedged(m[p].held[0], m[p].held[1], m[p].cqa, m[p].cqb, m[p].tol);
+        if (m[p].legged) legged_expected++;
+      end
+      m[p].sent = 0;
+      m[p].settle_until = t + SETTLE;
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Monitors
+  // ---------------------------------------------------------------------------
+  int apply_rej[$];
+  int apply_out_pair[$];
+  outcome_e apply_out_kind[$];
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (rst_n) begin
+      // Outcomes driven in this cycle take effect at this edge
+      while (apply_rej.size() > 0) model_risk_reject(apply_rej.pop_front(), cycle);
+      while (apply_out_pair.size() > 0) begin
+        model_outcome(apply_out_pair.pop_front(), apply_out_kind.pop_front(), cycle);
+      end
+      if (dec_valid) begin
+        check(expect_dec.size() > 0, "decision expected");
+        if (expect_dec.size() > 0) begin
+          dec_t e;
+          e = expect_dec.pop_front();
+          if (e.kind == DK_DEC) begin
+            check(dec == e, $sformatf("decision content: got %p expected %p", dec, e));
+          end else begin
+            check(
+                dec.kind == e.kind && dec.epoch == e.epoch && dec.trace == e.trace &&
+                      dec.fend == e.fend,
+                "token forwarded with its fields");
+          end
+          if (dec.kind == DK_DEC) decisions_seen++;
+        end
+      end
+      check(fsm_commit == (sig_valid && sig.kind == PK_COMMIT), "commit pulse with the token");
+      if (pos_valid && pos_ready) begin
+        int hit;
+        hit = -1;
+        foreach (expect_pos[i]) if (hit < 0 && expect_pos[i] == pos) hit = i;
+        check(hit >= 0, $sformatf("position update expected: %p", pos));
+        if (hit >= 0) expect_pos.delete(hit);
+      end
+      if (irq[0]) legged_seen++;
+      if (irq[1]) begin
+        timeout_seen++;
+        timeout_at.push_back(cycle);
+      end
+      if (kill_req) kill_req_seen++;
+      if (stat[0]) stat_decisions++;
+      check(stat[1] == irq[0] && stat[2] == irq[1], "status pulses follow the interrupts");
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Drivers
+  // ---------------------------------------------------------------------------
+  bit auto_outcome = 1;
+  int policy[NUM_PAIRS];
+  int policy_delay[NUM_PAIRS];
+  typedef struct {
+    int at;
+    int pair;
+    int kind;
+    order_id_t oid;
+  } event_t;
+  event_t events[$];
+
+  localparam int P_SENT = 0;
+  localparam int P_RISK = 1;
+  localparam int P_FRAME = 2;
+  localparam int P_KILL = 3;
+  localparam int P_BUILD = 4;
+
+  // Outcomes for every decision the DUT issues, after a short delay
+  always @(posedge clk) begin
+    if (rst_n && dec_valid && dec.kind == DK_DEC && auto_outcome) begin
+      event_t e;
+      e.at = cycle +
+          ((policy_delay[dec.pair] != 0) ? policy_delay[dec.pair] : $urandom_range(2, 8));
+      e.pair = dec.pair;
+      e.kind = policy[dec.pair];
+      e.oid = dec.order_id;
+      events.push_back(e);
+    end
+  end
+
+  // One risk reject and one builder outcome at most per cycle
+  always @(negedge clk) begin
+    bit rej_used;
+    bit out_used;
+    rej_valid = 0;
+    out_valid = 0;
+    rej_used  = 0;
+    out_used  = 0;
+    if (rst_n) begin
+      for (int i = 0; i < events.size(); i++) begin
+        if (events[i].at <= cycle) begin
+          if (events[i].kind == P_RISK && !rej_used) begin
+            rej_used = 1;
+            rej_valid = 1;
+            rej.order_id = events[i].oid;
+            rej.pair = events[i].pair;
+            rej.reason = REJ_POSITION;
+            apply_rej.push_back(events[i].pair);
+            events.delete(i);
+            i--;
+          end else if (events[i].kind != P_RISK && !out_used) begin
+            out_used = 1;
+            out_valid = 1;
+            out.order_id = events[i].oid;
+            out.pair = events[i].pair;
+            case (events[i].kind)
+              P_SENT:  out.outcome = OUT_SENT;
+              P_FRAME: out.outcome = OUT_ABORT_FRAME;
+              P_KILL:  out.outcome = OUT_ABORT_KILL;
+              default: out.outcome = OUT_REJECT;
+            endcase
+            out.reason = (events[i].kind == P_BUILD) ? REJ_BUILD_QUEUE : REJ_NONE;
+            apply_out_pair.push_back(events[i].pair);
+            apply_out_kind.push_back(out.outcome);
+            events.delete(i);
+            i--;
+          end
+        end
+      end
+    end
+  end
+
+  int sig_seq = 0;
+
+  function automatic sig_t make_sig(int p, sig_e s);
+    sig_t x;
+    x = '0;
+    x.kind = PK_UPD;
+    x.pair = p;
+    x.sig = s;
+    x.sampled = 1;
+    x.tradable = 1;
+    x.warm = 1;
+    for (int l = 0; l < 2; l++) begin
+      x.leg[l].slot = 2 * p + l;
+      x.leg[l].inst_id = 5000 + 2 * p + l;
+      x.leg[l].bid = $urandom_range(1000, 2000);
+      x.leg[l].ask = x.leg[l].bid + $urandom_range(1, 5);
+    end
+    x.epoch = $urandom;
+    x.trace.seq = sig_seq++;
+    x.trace.msg_idx = $urandom;
+    x.trace.frame_id = $urandom;
+    x.trace.lane = $urandom;
+    return x;
+  endfunction
+
+  // Drive one signal in the next cycle and tell the model
+  task automatic send_sig(sig_t s);
+    dec_t d;
+    @(negedge clk);
+    sig_valid = 1;
+    sig = s;
+    if (init_done && model_signal(s, cycle, d)) expect_dec.push_back(d);
+    @(negedge clk);
+    sig_valid = 0;
+  endtask
+
+  task automatic send_rpt(int p, int leg, int qty, bit fin, bit reject, int serial_offset = 1);
+    rpt_t r;
+    r.order_id = {8'(p), 24'(m[p].serial - serial_offset)};
+    r.leg = leg;
+    r.qty = qty;
+    r.final_rpt = fin;
+    r.reject = reject;
+    @(negedge clk);
+    rpt_valid = 1;
+    rpt = r;
+    @(posedge clk);
+    while (!rpt_ready) @(posedge clk);
+    model_report(r, cycle);
+    @(negedge clk);
+    rpt_valid = 0;
+  endtask
+
+  task automatic quiet(int n);
+    repeat (n) @(negedge clk);
+  endtask
+
+  task automatic settle();
+    quiet(SETTLE + 10);
+    check(expect_dec.size() == 0, "no decision outstanding");
+    check(expect_pos.size() == 0, $sformatf(
+          "all position updates seen (%0d left)", expect_pos.size()));
+    check(legged_seen == legged_expected, $sformatf(
+          "legged interrupts %0d, model %0d", legged_seen, legged_expected));
+  endtask
+
+  function automatic void set_cfg(int p, int qa, int qb, bit bneg, int tol, int cd);
+    for (int b = 0; b < 2; b++) begin
+      cfg_bank[b][p].qty_a = qa;
+      cfg_bank[b][p].qty_b = qb;
+      cfg_bank[b][p].beta_neg = bneg;
+      cfg_bank[b][p].hedge_tol = tol;
+      cfg_bank[b][p].cooldown = cd;
+    end
+  endfunction
+
+  task automatic wait_flat(int p);
+    while (seen_state(p, cycle) != M_FLAT) @(negedge clk);
+  endtask
+
+  task automatic wait_out(int p);
+    while (!(m[p].st == M_PENDING && m[p].sent) && m[p].st == M_PENDING) @(negedge clk);
+    quiet(2);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Tests
+  // ---------------------------------------------------------------------------
+  initial begin
+    int p;
+    void'($urandom(5));
+    rst_n = 0;
+    init_done = 0;
+    sig_valid = 0;
+    sig = '0;
+    rpt_valid = 0;
+    rpt = '0;
+    pos_ready = 1;
+    drain_req = '0;
+    gcfg = '0;
+    rej = '0;
+    out = '0;
+    foreach (policy[i]) policy[i] = P_SENT;
+    foreach (policy_delay[i]) policy_delay[i] = 0;
+    for (int i = 0; i < NUM_PAIRS; i++) set_cfg(i, 100, 150, 0, 10, 20);
+    model_reset();
+    repeat (3) @(negedge clk);
+    rst_n = 1;
+
+    // Reports wait for the walk and the initialisation of the whole block
+    quiet(2);
+    check(!rpt_ready, "report port closed during the walk");
+    quiet(400);
+    check(!rpt_ready, "report port closed until init done");
+    init_done = 1;
+    quiet(2);
+    check(rpt_ready, "report port open after init");
+
+    // Entry, full fills in both orders, exit, cooldown
+    p = 3;
+    set_cfg(p, 100, 150, 0, 10, 200);
+    send_sig(make_sig(p, SIG_ENTER_LONG));
+    wait_out(p);
+    send_rpt(p, 0, 100, 1, 0);
+    send_rpt(p, 1, 150, 1, 0);
+    settle();
+    check(m[p].st == M_LONG && !m[p].legged, "entry filled leaves the pair long");
+    send_sig(make_sig(p, SIG_ENTER_SHORT));
+    send_sig(make_sig(p, SIG_EXIT));
+    wait_out(p);
+    send_rpt(p, 1, 150, 1, 0);
+    send_rpt(p, 0, 100, 1, 0);
+    settle();
+    check(m[p].st == M_COOLDOWN, "exit filled starts the cooldown");
+    send_sig(make_sig(p, SIG_ENTER_LONG));
+    wait_flat(p);
+    send_sig(make_sig(p, SIG_ENTER_SHORT));
+    wait_out(p);
+
+    // Partial fills within tolerance, then one leg rejected on the exit
+    send_rpt(p, 1, 60, 0, 0);
+    send_rpt(p, 0, 30, 0, 0);
+    send_rpt(p, 1, 81, 1, 0);
+    send_rpt(p, 0, 70, 0, 0);
+    send_rpt(p, 0, 0, 1, 0);
+    settle();
+    check(m[p].st == M_SHORT && m[p].held[0] == 100 && m[p].held[1] == 141 && !m[p].legged,
+          "partial fills within tolerance");
+    send_sig(make_sig(p, SIG_EXIT));
+    wait_out(p);
+    send_rpt(p, 0, 100, 1, 0);
+    send_rpt(p, 1, 0, 1, 1);
+    settle();
+    check(m[p].st == M_SHORT && m[p].legged, "exit with one leg refused leaves the pair legged");
+
+    // A legged pair takes no entry and exits exactly what it holds
+    send_sig(make_sig(p, SIG_ENTER_LONG));
+    send_sig(make_sig(p, SIG_EXIT));
+    wait_out(p);
+    send_rpt(p, 0, 5, 0, 0);
+    send_rpt(p, 1, 141, 1, 0);
+    settle();
+    send_rpt(p, 0, 5, 1, 0, 1);
+    settle();
+    check(m[p].st == M_COOLDOWN, "legged pair closed");
+
+    // Entry with one leg refused, in both orders, with the kill request on
+    gcfg.kill_on_legged = 1;
+    for (int order = 0; order < 2; order++) begin
+      int k0;
+      p  = 10 + order;
+      k0 = kill_req_seen;
+      send_sig(make_sig(p, SIG_ENTER_SHORT));
+      wait_out(p);
+      if (order == 0) begin
+        send_rpt(p, 0, 100, 1, 0);
+        send_rpt(p, 1, 0, 0, 1);
+      end else begin
+        send_rpt(p, 1, 0, 0, 1);
+        send_rpt(p, 0, 100, 1, 0);
+      end
+      settle();
+      check(m[p].legged && kill_req_seen == k0 + 1, "one leg refused: legged, kill requested");
+      send_sig(make_sig(p, SIG_EXIT));
+      wait_out(p);
+      send_rpt(p, 0, 100, 1, 0);
+      settle();
+    end
+    gcfg.kill_on_legged = 0;
+
+    // Both legs refused on entry, and ignored reports
+    p = 20;
+    policy_delay[p] = 60;
+    send_sig(make_sig(p, SIG_ENTER_LONG));
+    quiet(1);
+    send_rpt(p, 0, 100, 1, 0);
+    policy_delay[p] = 0;
+    wait_out(p);
+    send_rpt(p, 0, 10, 0, 0, 2);
+    send_rpt(p, 0, 0, 1, 1);
+    send_rpt(p, 0, 100, 1, 0);
+    send_rpt(p, 1, 0, 1, 1);
+    settle();
+    check(m[p].st == M_COOLDOWN, "entry refused on both legs cools down");
+
+    // Outcomes: risk reject, frame abort, kill abort, builder reject
+    for (int k = P_RISK; k <= P_BUILD; k++) begin
+      p = 30 + k;
+      policy[p] = k;
+      send_sig(make_sig(p, SIG_ENTER_LONG));
+      settle();
+      policy[p] = P_SENT;
+      wait_flat(p);
+      send_sig(make_sig(p, SIG_ENTER_LONG));
+      wait_out(p);
+      send_rpt(p, 0, 100, 1, 0);
+      send_rpt(p, 1, 150, 1, 0);
+      settle();
+      policy[p] = k;
+      send_sig(make_sig(p, SIG_EXIT));
+      settle();
+      check(m[p].st == M_LONG, "an exit that does not go out keeps the position");
+      policy[p] = P_SENT;
+    end
+
+    // Negative hedge ratio and a commit that changes the sizes
+    p = 40;
+    set_cfg(p, 200, 50, 1, 5, 0);
+    cfg_bank[1-bank][p].qty_a = 300;
+    send_sig(make_sig(p, SIG_ENTER_SHORT));
+    wait_out(p);
+    send_rpt(p, 0, 200, 1, 0);
+    send_rpt(p, 1, 50, 1, 0);
+    settle();
+    begin
+      sig_t c;
+      c = '0;
+      c.kind = PK_COMMIT;
+      c.epoch = 9;
+      send_sig(c);
+      c.kind = PK_FRAME_END;
+      c.fend.good = 1;
+      c.trace.frame_id = 77;
+      send_sig(c);
+    end
+    send_sig(make_sig(p, SIG_EXIT));
+    wait_out(p);
+    send_rpt(p, 0, 200, 1, 0);
+    send_rpt(p, 1, 50, 1, 0);
+    settle();
+    wait_flat(p);
+    send_sig(make_sig(p, SIG_ENTER_LONG));
+    wait_out(p);
+    send_rpt(p, 0, 300, 1, 0);
+    send_rpt(p, 1, 50, 1, 0);
+    settle();
+
+    // Drain: no entries, forced exit at the next tradable update, drained
+    p = 50;
+    send_sig(make_sig(p, SIG_ENTER_LONG));
+    wait_out(p);
+    send_rpt(p, 0, 100, 1, 0);
+    send_rpt(p, 1, 150, 1, 0);
+    settle();
+    drain_req[p]   = 1;
+    drain_req[p+1] = 1;
+    quiet(3);
+    check(!drained[p] && drained[p+1], "drained only when flat");
+    begin
+      sig_t s;
+      s = make_sig(p, SIG_NONE);
+      s.tradable = 0;
+      send_sig(s);
+      s = make_sig(p, SIG_NONE);
+      s.warm = 0;
+      send_sig(s);
+    end
+    wait_out(p);
+    send_rpt(p, 0, 40, 1, 0);
+    send_rpt(p, 1, 150, 1, 0);
+    settle();
+    send_sig(make_sig(p, SIG_NONE));
+    wait_out(p);
+    send_rpt(p, 0, 60, 1, 0);
+    settle();
+    check(drained[p], "drained after the drain exit");
+    send_sig(make_sig(p + 1, SIG_ENTER_LONG));
+    drain_req[p]   = 0;
+    drain_req[p+1] = 0;
+    settle();
+
+    // Pending timeout
+    gcfg.pend_timeout = 1000;
+    p = 60;
+    begin
+      int t0;
+      int k0;
+      k0 = kill_req_seen;
+      send_sig(make_sig(p, SIG_ENTER_LONG));
+      wait_out(p);
+      t0 = m[p].sent_at;
+      quiet(1000 + SCAN_SLACK + 10);
+      check(timeout_seen == 1 && kill_req_seen == k0 + 1, "pending timeout raised once");
+      if (timeout_at.size() > 0) begin
+        check(timeout_at[0] >= t0 + 1000 && timeout_at[0] <= t0 + 1000 + SCAN_SLACK + 2, $sformatf(
+              "timeout %0d cycles after the group was sent", timeout_at[0] - t0));
+      end
+      send_rpt(p, 0, 100, 1, 0);
+      send_rpt(p, 1, 150, 1, 0);
+      settle();
+      check(m[p].st == M_LONG, "timed-out pair still ends on its reports");
+    end
+    gcfg.pend_timeout = 0;
+
+    // Random traffic over a few pairs, with outcome mix and backpressure
+    for (int i = 0; i < 16; i++)
+    set_cfg(100 + i, $urandom_range(1, 300), $urandom_range(1, 300), $urandom_range(0, 1),
+            $urandom_range(0, 20), $urandom_range(0, 300));
+    fork
+      begin
+        repeat (6000) begin
+          @(negedge clk);
+          pos_ready = $urandom_range(0, 3) != 0;
+        end
+        pos_ready = 1;
+      end
+      begin
+        for (int step = 0; step < 1500; step++) begin
+          int q;
+          int st;
+          q  = 100 + $urandom_range(0, 15);
+          st = seen_state(q, cycle + 1);
+          if (cycle < m[q].settle_until) begin
+            send_sig(make_sig(q, SIG_NONE));
+          end else if (m[q].st == M_PENDING && m[q].sent) begin
+            int l;
+            l = $urandom_range(0, 1);
+            if (m[q].fin[l]) l = 1 - l;
+            case ($urandom_range(
+                0, 4
+            ))
+              0: send_rpt(q, l, 0, 1, 1);
+              1: send_rpt(q, l, $urandom_range(0, 120), 0, 0);
+              default: send_rpt(q, l, $urandom_range(0, 320), $urandom_range(0, 1), 0);
+            endcase
+          end else if (m[q].st == M_PENDING) begin
+            send_sig(make_sig(q, sig_e'($urandom_range(0, 3))));
+          end else begin
+            if (st >= 0) begin
+              policy[q] = ($urandom_range(0, 3) != 0) ? P_SENT : $urandom_range(1, 4);
+              send_sig(make_sig(q, sig_e'($urandom_range(1, 3))));
+            end else begin
+              send_sig(make_sig(q, ($urandom_range(0, 1) != 0) ? SIG_EXIT : SIG_NONE));
+            end
+          end
+        end
+      end
+    join
+    settle();
+    check(stat_decisions == decisions_seen, "decision status counts every decision");
+
+    // Reset in mid-traffic, then a report and a signal in the first cycle after
+    p = 70;
+    send_sig(make_sig(p, SIG_ENTER_LONG));
+    @(negedge clk);
+    rst_n = 0;
+    init_done = 0;
+    repeat (3) @(negedge clk);
+    model_reset();
+    events.delete();
+    apply_rej.delete();
+    apply_out_pair.delete();
+    apply_out_kind.delete();
+    rst_n = 1;
+    rpt_valid = 1;
+    rpt = '{reject: 0, final_rpt: 1, leg: 0, qty: 5, order_id: 32'h4700_0000};
+    sig_valid = 1;
+    sig = make_sig(p, SIG_ENTER_LONG);
+    @(posedge clk);
+    check(!rpt_ready, "no report taken in the first cycle after reset");
+    @(negedge clk);
+    sig_valid = 0;
+    quiet(300);
+    init_done = 1;
+    @(posedge clk);
+    while (!rpt_ready) @(posedge clk);
+    @(negedge clk);
+    rpt_valid = 0;
+    quiet(2);
+    send_sig(make_sig(p, SIG_ENTER_LONG));
+    wait_out(p);
+    check(m[p].serial == 1, "serials restart at zero");
+    settle();
+
+    $display("fsm: decisions %0d, legged %0d, timeouts %0d, kill requests %0d", decisions_seen,
+             legged_seen, timeout_seen, kill_req_seen);
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed > 0) $fatal(1, "fsm test failed");
+    $finish;
+  end
+
+  initial begin
+    repeat (400000) @(posedge clk);
+    $error("watchdog: test hung");
+    $display("%0d passed, %0d failed", passed, failed + 1);
+    $fatal(1, "fsm test hung");
+  end
+
+endmodule
