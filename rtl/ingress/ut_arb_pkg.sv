@@ -12,6 +12,7 @@ package ut_arb_pkg;
   parameter int unsigned DESC_AW = $clog2(DESC_DEPTH);
   parameter int unsigned DESC_CNT_W = DESC_AW + 1;
   parameter int unsigned GAP_W = 24;
+  parameter int unsigned TIME_W = 32;
 
   // One message word as the ring holds it; the line frame ID is not kept
   typedef struct packed {

@@ -87,7 +87,7 @@ module ut_feed_arbiter
   logic loss_pending_r;
   seq_t loss_cnt_r;
   logic gap_prev_r;
-  logic [GAP_W-1:0] gap_cnt_r;
+  logic [TIME_W-1:0] now_r;
   logic ack_given_r;
 
   logic tok_valid_r;
@@ -104,6 +104,7 @@ module ut_feed_arbiter
   msg_idx_t [1:0] head_count;
   logic [1:0] head_good;
   logic [1:0][LEN_W-1:0] head_len;
+  logic [1:0][TIME_W-1:0] head_age;
   seq_t [1:0] tail_seq;
   logic [1:0] cap_is_head;
   logic [1:0] vrd_bad;
@@ -117,6 +118,7 @@ module ut_feed_arbiter
     ut_standby_buffer u_standby (
         .i_clk        (i_clk),
         .i_rst_n      (i_rst_n),
+        .i_now        (now_r),
         .i_capture    (capture[l]),
         .i_hdr        (i_hdr[l]),
         .i_field_valid(i_field_valid[l]),
@@ -129,6 +131,7 @@ module ut_feed_arbiter
         .o_head_count (head_count[l]),
         .o_head_good  (head_good[l]),
         .o_head_len   (head_len[l]),
+        .o_head_age   (head_age[l]),
         .o_tail_seq   (tail_seq[l]),
         .o_cap_is_head(cap_is_head[l]),
         .o_vrd_bad    (vrd_bad[l]),
@@ -148,11 +151,15 @@ module ut_feed_arbiter
   logic [1:0] hdr_below;
   logic [1:0] hdr_in_order;
 
+  // A head whose frame fails in this cycle is removed now, so it is no candidate
+  logic [1:0] head_valid;
+
   always_comb begin
     for (int l = 0; l < 2; l++) begin
-      head_eq[l] = exp_known_r && !buf_empty[l] && (head_seq[l] == exp_r);
-      head_below[l] = exp_known_r && !buf_empty[l] && (head_seq[l] < exp_r);
-      head_ready_above[l] = !buf_empty[l] && head_good[l] && !head_eq[l] && !head_below[l];
+      head_valid[l] = !buf_empty[l] && !(vrd_bad[l] && cap_is_head[l]);
+      head_eq[l] = exp_known_r && head_valid[l] && (head_seq[l] == exp_r);
+      head_below[l] = exp_known_r && head_valid[l] && (head_seq[l] < exp_r);
+      head_ready_above[l] = head_valid[l] && head_good[l] && !head_eq[l] && !head_below[l];
       hdr_eq[l] = exp_known_r && (i_hdr[l].seq == exp_r);
       hdr_below[l] = exp_known_r && (i_hdr[l].seq < exp_r);
       hdr_in_order[l] = buf_empty[l] || (i_hdr[l].seq > tail_seq[l]);
@@ -182,8 +189,8 @@ module ut_feed_arbiter
   assign start_normal = (|start_replay) || (|live);
 
   // Resynchronise on the lowest head once its verdict is good, line A on ties
-  assign resync_line = buf_empty[0] || (!buf_empty[1] && (head_seq[1] < head_seq[0]));
-  assign resync_go = idle && !normal && !buf_empty[resync_line] &&
+  assign resync_line = !head_valid[0] || (head_valid[1] && (head_seq[1] < head_seq[0]));
+  assign resync_go = idle && !normal && head_valid[resync_line] &&
                      !head_below[resync_line] && head_good[resync_line];
   assign loss_now = resync_go && exp_known_r && !head_eq[resync_line];
   assign loss_amount = head_seq[resync_line] - exp_r;
@@ -212,7 +219,17 @@ module ut_feed_arbiter
   logic expire;
 
   assign gap_now = idle && normal && !start_normal && (|head_ready_above);
-  assign expire  = gap_now && (gap_cnt_r >= i_gap_window);
+  // The window runs from the verdict of the packet beyond the gap, so a gap
+  // found late behind a backlog does not wait a second window
+  logic [1:0] head_expired;
+
+  always_comb begin
+    for (int l = 0; l < 2; l++) begin
+      head_expired[l] = head_ready_above[l] && (head_age[l] >= TIME_W'(i_gap_window));
+    end
+  end
+
+  assign expire = gap_now && (|head_expired);
 
   // Replay extractor
   logic replaying;
@@ -422,7 +439,7 @@ module ut_feed_arbiter
       cur_fid_r   <= '0;
       msg_open_r  <= 1'b0;
       gap_prev_r  <= 1'b0;
-      gap_cnt_r   <= '0;
+      now_r       <= '0;
       ack_given_r <= 1'b0;
     end else begin
       if (tok_start) begin
@@ -439,11 +456,7 @@ module ut_feed_arbiter
       end
 
       gap_prev_r <= gap_now;
-      if (!gap_now) begin
-        gap_cnt_r <= '0;
-      end else if (gap_cnt_r != '1) begin
-        gap_cnt_r <= gap_cnt_r + 1'b1;
-      end
+      now_r <= now_r + 1'b1;
 
       if (!i_commit_req) begin
         ack_given_r <= 1'b0;

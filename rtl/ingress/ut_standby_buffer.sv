@@ -9,6 +9,7 @@ module ut_standby_buffer
 (
     input logic i_clk,
     input logic i_rst_n,
+    input logic [TIME_W-1:0] i_now,
 
     // Line events
     input logic          i_capture,
@@ -19,17 +20,18 @@ module ut_standby_buffer
     input line_verdict_t i_vrd,
 
     // Queue state
-    output logic                 o_empty,
-    output logic                 o_can_capture,
-    output seq_t                 o_head_seq,
-    output msg_idx_t             o_head_count,
-    output logic                 o_head_good,
-    output logic     [LEN_W-1:0] o_head_len,
-    output seq_t                 o_tail_seq,
-    output logic                 o_cap_is_head,
-    output logic                 o_vrd_bad,
-    output verdict_e             o_vrd_code,
-    input  logic                 i_pop,
+    output logic                  o_empty,
+    output logic                  o_can_capture,
+    output seq_t                  o_head_seq,
+    output msg_idx_t              o_head_count,
+    output logic                  o_head_good,
+    output logic     [ LEN_W-1:0] o_head_len,
+    output logic     [TIME_W-1:0] o_head_age,
+    output seq_t                  o_tail_seq,
+    output logic                  o_cap_is_head,
+    output logic                  o_vrd_bad,
+    output verdict_e              o_vrd_code,
+    input  logic                  i_pop,
 
     // Extractor read of the head packet
     input  logic                   i_rd_en,
@@ -47,6 +49,7 @@ module ut_standby_buffer
   logic [RING_PTR_W-1:0] desc_start_r[DESC_DEPTH];
   logic [LEN_W-1:0] desc_len_r[DESC_DEPTH];
   logic [DESC_DEPTH-1:0] desc_good_r;
+  logic [TIME_W-1:0] desc_good_at_r[DESC_DEPTH];
 
   logic [DESC_AW-1:0] head_r;
   logic [DESC_AW-1:0] tail_r;
@@ -85,6 +88,7 @@ module ut_standby_buffer
   assign o_head_count = desc_count_r[head_r];
   assign o_head_good = desc_good_r[head_r];
   assign o_head_len = desc_len_r[head_r];
+  assign o_head_age = i_now - desc_good_at_r[head_r];
   assign o_tail_seq = desc_seq_r[last_idx];
   assign o_cap_is_head = cap_active_r && (count_r == ONE_DESC);
 
@@ -131,6 +135,9 @@ module ut_standby_buffer
     end
     if (write_en) begin
       desc_len_r[cap_idx_r] <= desc_len_r[cap_idx_r] + 1'b1;
+    end
+    if (vrd_hit) begin
+      desc_good_at_r[cap_idx_r] <= i_now;
     end
   end
 

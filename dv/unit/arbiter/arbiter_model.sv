@@ -131,16 +131,6 @@ package arbiter_model_pkg;
       return 0;
     endfunction
 
-    function bit copy_real_seq(seq_t hdr_seq, verdict_e verdict, output seq_t real_seq);
-      foreach (copies[i]) begin
-        if (copies[i].hdr_seq == hdr_seq && copies[i].verdict == verdict) begin
-          real_seq = copies[i].real_seq;
-          return 1;
-        end
-      end
-      return 0;
-    endfunction
-
     function seq_t highest_good();
       seq_t h;
       h = '0;

@@ -250,21 +250,30 @@ module tb_arbiter;
     loss_acc = 0;
   endfunction
 
+  // A withdrawn packet must be a prefix of some bad frame with its header
   function automatic void check_withdrawn_packet(verdict_e v);
-    seq_t real_seq;
     line_field_t want[$];
-    if (!led.copy_real_seq(pkt_seq, v, real_seq)) begin
-      fail($sformatf("packet %0d withdrawn with verdict %0d that no frame had", pkt_seq, v));
-      return;
-    end
-    book.words(real_seq, want);
-    if (pkt_words.size() > want.size()) fail("withdrawn packet longer than its frame");
-    foreach (pkt_words[i]) begin
-      if (i < want.size() && pkt_words[i] != want[i]) begin
-        fail($sformatf("withdrawn packet %0d word %0d differs", pkt_seq, i));
-        break;
+    bit found;
+    bit matched;
+    found   = 0;
+    matched = 0;
+    foreach (led.copies[c]) begin
+      if (led.copies[c].hdr_seq != pkt_seq || led.copies[c].verdict != v) continue;
+      found = 1;
+      book.words(led.copies[c].real_seq, want);
+      if (pkt_words.size() > want.size()) continue;
+      matched = 1;
+      foreach (pkt_words[i]) begin
+        if (pkt_words[i] != want[i]) begin
+          matched = 0;
+          break;
+        end
       end
+      if (matched) break;
     end
+    if (!found)
+      fail($sformatf("packet %0d withdrawn with verdict %0d that no frame had", pkt_seq, v));
+    else if (!matched) fail($sformatf("withdrawn packet %0d matches none of its frames", pkt_seq));
     n_withdrawn++;
   endfunction
 
@@ -684,6 +693,69 @@ module tb_arbiter;
     end_test(1);
   endtask
 
+  // Line B's captured copy of N fails in the cycles around the one in which
+  // line A's live N-1 ends and the copy would become the next replay
+  task automatic t_replay_head_fails_at_start();
+    longint t;
+    longint v;
+    start_test("replay_head_fails_at_start", 30, 2000);
+    gap_pct = 0;
+    book.all_bbo = 1;
+    book.default_msgs = 1;
+    t = warm_up(0, 4, 0);
+    for (int delta = -2; delta <= 2; delta++) begin
+      seq_t n;
+      n = seq_t'(10 * (delta + 3));
+      book.msgs_of[n-1] = 4;
+      while (cycle < line_free[0] + 30 || cycle < line_free[1] + 30) @(posedge clk);
+      for (seq_t s = n - 9; s < n - 1; s++) begin
+        void'(add_frame(0, cycle + 2, s, s, VRD_GOOD));
+        void'(add_frame(1, cycle + 2, s, s, VRD_GOOD));
+      end
+      t = line_free[0] + 40;
+      if (line_free[1] + 40 > t) t = line_free[1] + 40;
+      v = add_frame(0, t, n - 1, n - 1, VRD_GOOD);
+      void'(add_frame(1, v + 1 + delta - 2 - 8, n, n, VRD_FCS));
+      t = add_frame(0, v + 8, n, n, VRD_GOOD);
+      void'(add_frame(1, line_free[1], n - 1, n - 1, VRD_GOOD));
+      void'(add_frame(0, line_free[0], n + 1, n + 1, VRD_GOOD));
+      void'(add_frame(1, line_free[1], n + 1, n + 1, VRD_GOOD));
+      while (cycle < line_free[0] + 100) @(posedge clk);
+    end
+    run_out(300);
+    expect_count("lost", loss_total, 0);
+    end_test(1);
+  endtask
+
+  // A gap found behind a long replay expires by the age of the packet after
+  // it, so the backlog does not grow by a second window. Packets every 26
+  // cycles and a window of 380 keep each line within its 16 descriptors.
+  task automatic t_gap_behind_backlog();
+    longint ta;
+    longint tb;
+    start_test("gap_behind_backlog", 31, 380);
+    gap_pct = 0;
+    book.all_bbo = 1;
+    book.default_msgs = 1;
+    book.msgs_of[10] = 45;
+    ta = warm_up(0, 10, 6);
+    if (line_free[0] > ta) ta = line_free[0];
+    if (line_free[1] > ta + 6) ta = line_free[1] - 6;
+    tb = add_frame(1, ta + 6, 10, 10, VRD_GOOD) + 8;
+    ta = add_frame(0, ta, 10, 10, VRD_FCS) + 8;
+    for (int s = 11; s < 50; s++) begin
+      if (s != 16) begin
+        void'(add_frame(0, ta, seq_t'(s), seq_t'(s), VRD_GOOD));
+        void'(add_frame(1, tb, seq_t'(s), seq_t'(s), VRD_GOOD));
+      end
+      ta += 26;
+      tb += 26;
+    end
+    run_out(600);
+    expect_count("lost", loss_total, 1);
+    end_test(1);
+  endtask
+
   // Line A repeats a packet and then delivers an older one while B's long
   // packet is live; both are refused by the line-order rule
   task automatic t_line_order_drop();
@@ -927,6 +999,8 @@ module tb_arbiter;
     t_murphi_long_bad();
     t_review_long_replay();
     t_line_order_drop();
+    t_replay_head_fails_at_start();
+    t_gap_behind_backlog();
     t_bad_frames_in_gap();
     t_resync_corrupt("resync_corrupt_high", 25, 5000);
     t_resync_corrupt("resync_corrupt_low", 28, 45);
@@ -934,10 +1008,12 @@ module tb_arbiter;
     t_false_gap();
     t_commit_long_live("commit_long_live", 10);
     t_commit_long_live("commit_long_live_full_rate", 0);
-    for (int seed = 1; seed <= 3; seed++)
-    t_random($sformatf("random_single_%0d", seed), 100 + seed, 0, 500);
-    for (int seed = 1; seed <= 3; seed++)
-    t_random($sformatf("random_multi_%0d", seed), 200 + seed, 1, 500);
+    for (int seed = 1; seed <= 3; seed++) begin
+      t_random($sformatf("random_single_%0d", seed), 100 + seed, 0, 500);
+    end
+    for (int seed = 1; seed <= 3; seed++) begin
+      t_random($sformatf("random_multi_%0d", seed), 200 + seed, 1, 500);
+    end
 
     $display("%0d passed, %0d failed", tests_passed, tests_failed);
     if (tests_failed > 0) $fatal(1, "arbiter unit tests failed");
