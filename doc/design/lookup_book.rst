@@ -188,6 +188,12 @@ a status message (bits [7:0] of field 2), and a value above 3 is read as
    * - lookup miss
      - nothing
 
+A message whose frame ends before its last word is cut off. If it is a BBO
+that has not reached its ask price, its fan-out and leg reads stop at the
+frame end and it issues nothing. A lookup result that comes back after the
+frame end of a cut-off message is ignored, so a cut-off status message
+whose result is late changes nothing.
+
 Frames, loss and commits
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -315,7 +321,8 @@ and checks the pair stream, book reads and counters against a reference
 model written from this page. It covers the corrupted-status case above and
 its opposite, stale and invalid-BBO rules, loss, fan-out checks (disabled
 pair, slot not a leg, invalid lane, leg b, a pair on one slot, a commit
-between two messages of a frame), line rate with four updates a BBO with
+between two messages of a frame), frames cut inside a BBO and followed at
+once by a commit, a loss or the next frame, line rate with four updates a BBO with
 and without short estimator stalls (no drop allowed), heavy backpressure
 (drops must match ``o_stat[1]``), random traffic with bad frames, gaps and
 commits, and a reset in mid-frame with both software ports used in the

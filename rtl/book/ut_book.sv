@@ -11,11 +11,9 @@ module ut_book
     input logic i_clk,
     input logic i_rst_n,
 
-    // Message stream and lookup results; a field's last flag is not needed
+    // Message stream and lookup results
     input logic     i_tok_valid,
-    /* verilator lint_off UNUSEDSIGNAL */
     input msg_tok_t i_tok,
-    /* verilator lint_on UNUSEDSIGNAL */
     input logic     i_lk_valid,
     input lk_res_t  i_lk,
 
@@ -141,6 +139,14 @@ module ut_book
   logic drop;
   logic lk_pending_r;
 
+  // A message cut off by its frame's end
+  logic open_r;
+  logic truncated_r;
+  logic msg_alive;
+  logic decided_r;
+  logic dead_r;
+  logic cancel;
+
   // Walk
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -206,8 +212,45 @@ module ut_book
   // A state byte above the last code reads as halted
   assign word_state = (tok_word[7:0] > 8'(TRD_AUCTION)) ? TRD_HALTED : trading_state_e'(tok_word[1:0]);
 
+  // A truncated message's result can come after its frame's end. It is
+  // ignored, and a fetch already under way stops, so that no leg read or
+  // record of it reaches the next message or crosses a commit.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      open_r <= 1'b0;
+      truncated_r <= 1'b0;
+      decided_r <= 1'b0;
+      dead_r <= 1'b0;
+    end else begin
+      if (tok_inst) begin
+        open_r <= 1'b1;
+        truncated_r <= 1'b0;
+      end else if (tok_field && i_tok.last) begin
+        open_r <= 1'b0;
+      end else if (tok_end && open_r) begin
+        open_r <= 1'b0;
+        truncated_r <= 1'b1;
+      end
+      if (fetch) begin
+        decided_r <= 1'b0;
+        dead_r <= 1'b0;
+      end else begin
+        if (decisive) begin
+          decided_r <= 1'b1;
+        end
+        if (cancel) begin
+          dead_r <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign msg_alive = !truncated_r && !(tok_end && open_r);
+  assign cancel = tok_end && open_r && !decided_r;
+
   // Lookup results belong to the last ID token; a new ID clears them
-  assign status_result = i_lk_valid && i_lk.hit && init_done_r && (msg_type_r == MSG_STATUS);
+  assign status_result = i_lk_valid && i_lk.hit && init_done_r && msg_alive &&
+                         (msg_type_r == MSG_STATUS);
   assign status_word = tok_field && (i_tok.mtype == MSG_STATUS) &&
                        (i_tok.field == FLD_STATUS_STATE);
 
@@ -222,7 +265,7 @@ module ut_book
       status_state_valid_r <= 1'b0;
     end else begin
       if (i_lk_valid) begin
-        bbo_hit_r <= i_lk.hit && init_done_r && (msg_type_r == MSG_BBO);
+        bbo_hit_r <= fetch;
       end
       if (status_result) begin
         status_slot_valid_r <= 1'b1;
@@ -288,7 +331,7 @@ module ut_book
   end
 
   // Fan-out fetch at a BBO's lookup result
-  assign fetch = i_lk_valid && i_lk.hit && init_done_r && (msg_type_r == MSG_BBO);
+  assign fetch = i_lk_valid && i_lk.hit && init_done_r && msg_alive && (msg_type_r == MSG_BBO);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -328,7 +371,7 @@ module ut_book
       to_read[l]  = fetch_data_r ? fetch_word[l].valid : to_read_r[l];
       lanes_total = lanes_total + (LANE_W + 1)'(fetch_word[l].valid);
     end
-    leg_pick = |to_read;
+    leg_pick = |to_read && !cancel && !dead_r;
     leg_lane = '0;
     for (int l = FANOUT - 1; l >= 0; l--) begin
       if (to_read[l]) begin
@@ -345,6 +388,9 @@ module ut_book
       to_read_r <= to_read;
       if (leg_pick) begin
         to_read_r[leg_lane] <= 1'b0;
+      end
+      if (cancel || dead_r) begin
+        to_read_r <= '0;
       end
       leg_back_r <= leg_pick;
     end
@@ -483,7 +529,7 @@ module ut_book
       .i_fetch      (fetch),
       .i_lanes_set  (fetch_data_r),
       .i_lanes_total(lanes_total),
-      .i_rec_valid  (leg_back_r),
+      .i_rec_valid  (leg_back_r && !dead_r),
       .i_rec        (rec),
       .i_start      (decisive && bbo_good),
       .i_ctx        (issue_ctx),

@@ -431,6 +431,13 @@ module tb_book;
   endtask
 
   // Codes above 3 are states the feed does not define
+  // A BBO cut off after its first words by the end of its frame
+  task automatic bbo_cut(frame_id_t frame_id, msg_idx_t msg_idx, inst_id_t id, int words);
+    for (int f = 0; f < words; f++) begin
+      put(field_tok(frame_id, msg_idx, MSG_BBO, f, 0, (f == 1) ? id : 32'd5));
+    end
+  endtask
+
   task automatic status(frame_id_t frame_id, msg_idx_t msg_idx, inst_id_t id, int code);
     trading_state_e state = (code > 3) ? TRD_HALTED : trading_state_e'(code[1:0]);
     logic [23:0] reserved = 24'($urandom());
@@ -785,6 +792,32 @@ module tb_book;
     drain();
   endtask
 
+  // Frames cut inside a BBO, then a commit and the next frame at once
+  task automatic test_truncated();
+    seq_t seq = 64'd700;
+    reset_all();
+    while (!init_done) @(negedge clk);
+    standard_setup(16'd10);
+    open_all(seq++);
+    field_gap = 0;
+    for (int words = 2; words <= 5; words++) begin
+      for (int tail = 0; tail < 3; tail++) begin
+        frame_id_t fid = frame_id_t'(words * 4 + tail);
+        frame_start(seq, fid);
+        bbo(fid, 0, inst(words), 5, 5, 10, 12);
+        bbo_cut(fid, 1, inst(words + 10), words);
+        frame_end(fid, VRD_TRUNC);
+        if (tail == 1) commit(fid, epoch_t'(words * 4 + tail));
+        if (tail == 2) loss();
+        frame_start(seq++, fid + 1);
+        bbo(fid + 1, 0, inst(words + 20), 5, 5, 10, 12);
+        bbo(fid + 1, 1, inst(words + 10), 5, 5, 10, 12);
+        frame_end(fid + 1, VRD_GOOD);
+      end
+    end
+    drain();
+  endtask
+
   task automatic test_random();
     seq_t seq = 64'd5000;
     reset_all();
@@ -891,6 +924,7 @@ module tb_book;
     test_status_speculation();
     test_stale_rules();
     test_fanout_check();
+    test_truncated();
     test_line_rate();
     test_random();
     test_reset_in_traffic();
