@@ -97,8 +97,10 @@ The arbiter holds the following state, all of it reset.
   one queue strictly increase from head to tail. Only the tail can have a
   pending verdict, because a line starts its next frame only after the
   previous verdict.
-* The gap timer and the output frame ID, a 16-bit counter that increments
-  with every ``TOK_FRAME_START``.
+* A 32-bit cycle counter, and per descriptor the cycle in which its good
+  verdict arrived.
+* The output frame ID, a 16-bit counter that increments with every
+  ``TOK_FRAME_START``.
 
 Ordering rules
 --------------
@@ -119,7 +121,9 @@ takes the first of these that holds:
 4. Line B presents a header with sequence ``expected``: forward it live.
 
 A buffered packet is replayed whether or not its verdict is known yet, and
-the replay waits for words that have not been written.
+the replay waits for words that have not been written. A head whose frame
+gets a bad verdict in the same cycle is removed in that cycle, so it is not
+a candidate, neither here nor for resynchronisation.
 
 In ``RESYNC`` mode no header is forwarded live. The forwarder looks at the
 lower of the two queue heads (line A's on equal sequences). It waits while
@@ -191,20 +195,33 @@ Gap and window
 A gap is open in a cycle when the mode is ``NORMAL``, the forwarder is idle
 and starts nothing, and at least one queue head has a good verdict (its
 sequence is then above ``expected``). A captured packet with a pending
-verdict does not open a gap. The gap timer holds the number of consecutive
-earlier cycles in which a gap was open (saturating at 2^24 - 1), and it
-clears in any cycle without a gap. The window expires in a cycle when a gap
-is open and the timer is at least ``i_gap_window``, that is in the
-(W + 1)th cycle of a gap for a window of W. A window of zero expires in the
-first cycle of the gap.
+verdict does not open a gap.
+
+The window runs from the good verdict of the packet beyond the gap, not from
+the moment the forwarder reaches the gap. A head's age is the number of
+cycles since the cycle of its good verdict, so it is 1 in the cycle after
+the verdict. The window expires in a cycle when a gap is open and one of the
+heads that open it has an age of at least ``i_gap_window``. A window of zero
+or one therefore expires as soon as the gap opens. For example, with a
+window of 300 cycles, a gap that the forwarder reaches 250 cycles after the
+packet beyond it ended good expires 50 cycles later. A gap reached behind a
+backlog thus waits at most one window in total, and the backlog does not
+grow by a second window.
 
 Expiry sets ``RESYNC`` mode (``o_stat[7]``), and the resynchronisation rule
 then picks the lowest buffered packet. The lost count is the number of
 sequences skipped, so a gap of one packet sends ``TOK_LOSS`` with data 1.
 Because every packet above ``expected`` that arrives while a gap is open is
 captured, a packet delivered good before the window expired is never
-declared lost, unless its ring was full or the line delivered it out of
-order.
+declared lost, unless its line's queue or ring was full or the line
+delivered it out of order.
+
+A gap holds every later packet in the queues, so the window sets how much a
+line must buffer. Each line can hold 16 packets and 1024 words. With
+minimum-size frames (one every 24 cycles at 10GbE) a window of up to about
+380 cycles, less any backlog the forwarder already has, loses nothing. A
+longer window still works, but packets that find a full queue are dropped
+(``o_stat[2]``) and are declared lost at the next expiry.
 
 A gap is filled when a packet starts in ``NORMAL`` mode in the cycle after a
 gap was open (``o_stat[6]``). Either line can fill it, live or from its
@@ -440,6 +457,22 @@ What the models found
   simulation tests, not on the model. The passing runs use a descriptor per
   packet.
 
+What the random tests found
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Long random runs with more seeds than the suite found two faults in the
+first RTL, which the message model could not show because it takes one
+event per step.
+
+* A buffered head whose frame failed in the very cycle the forwarder picked
+  it for replay was replayed after the buffer had removed it. The forwarder
+  then sent a packet start built from a stale descriptor. The head is now
+  ignored in that cycle (test replay_head_fails_at_start).
+* The window used to count from the cycle the forwarder found the gap.
+  Behind a backlog that meant a second window of waiting, during which the
+  lines filled their queues and packets were dropped. The window now runs
+  from the verdict of the packet beyond the gap (test gap_behind_backlog).
+
 Decisions
 ~~~~~~~~~
 
@@ -505,6 +538,12 @@ order, earlier than 3 cycles before its ``TOK_LOSS``.
        33 cycles on both lines during the replay
    * - line_order_drop
      - a repeated and an older packet refused by the line-order rule
+   * - replay_head_fails_at_start
+     - line B's buffered copy fails two cycles before to two cycles after
+       the cycle in which it would be replayed
+   * - gap_behind_backlog
+     - a loss on both lines found behind a long replay, window of 380
+       cycles, packets every 26 cycles
    * - bad_frames_in_gap
      - 40 large bad frames captured and removed while a gap holds the ring
    * - resync_corrupt_high, resync_corrupt_low
@@ -523,7 +562,7 @@ order, earlier than 3 cycles before its ``TOK_LOSS``.
      - 500 packets, faults on both lines, a window drawn from 0 to 400 cycles,
        relaxed, with commits
 
-Results from ``make unit-arbiter``: 25 passed, 0 failed. The longest commit
+Results from ``make unit-arbiter``: 27 passed, 0 failed. The longest commit
 wait measured there was 164 cycles, in commit_long_live.
 
 Known limitations
@@ -532,6 +571,9 @@ Known limitations
 * A packet that one line delivers after a later packet of the same line is
   refused while the later one is queued. If the other line loses that
   packet too, it is lost even though one line delivered it.
+* A window longer than the queues can cover (see `Gap and window`_) drops
+  the packets that arrive once a line's 16 descriptors are in use, even if
+  they were delivered good.
 * Traffic above 10GbE line rate, with maximum frames back to back at one
   word a cycle, leaves little room after a withdrawal or resynchronisation.
   The full-rate commit test passes, but no margin has been measured.
