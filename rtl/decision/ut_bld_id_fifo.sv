@@ -32,10 +32,10 @@ module ut_bld_id_fifo #(
       .WIDTH(WIDTH)
   ) u_ram (
       .i_clk  (i_clk),
-      .i_wen  (i_push),
+      .i_wen  (i_push && i_rst_n),
       .i_waddr(wr_ptr_r),
       .i_wdata(i_wdata),
-      .i_ren  (fetch),
+      .i_ren  (fetch && i_rst_n),
       .i_raddr(rd_ptr_r),
       .o_rdata(ram_rdata)
   );

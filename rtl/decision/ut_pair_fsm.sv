@@ -228,7 +228,7 @@ module ut_pair_fsm
       .WIDTH(SERIAL_W)
   ) u_serial_ram (
       .i_clk  (i_clk),
-      .i_wen  (serial_wen),
+      .i_wen  (serial_wen && i_rst_n),
       .i_waddr(serial_waddr),
       .i_wdata(serial_wdata),
       .i_ren  (upd0),
@@ -242,7 +242,7 @@ module ut_pair_fsm
       .WIDTH($bits(held_t))
   ) u_held_dec_ram (
       .i_clk  (i_clk),
-      .i_wen  (held_wen),
+      .i_wen  (held_wen && i_rst_n),
       .i_waddr(held_waddr),
       .i_wdata(held_wdata),
       .i_ren  (upd0),
@@ -255,10 +255,10 @@ module ut_pair_fsm
       .WIDTH($bits(held_t))
   ) u_held_rpt_ram (
       .i_clk  (i_clk),
-      .i_wen  (held_wen),
+      .i_wen  (held_wen && i_rst_n),
       .i_waddr(held_waddr),
       .i_wdata(held_wdata),
-      .i_ren  (rpt_held_ren),
+      .i_ren  (rpt_held_ren && i_rst_n),
       .i_raddr(rpt_held_raddr),
       .o_rdata(held_rpt_rdata)
   );
@@ -268,10 +268,10 @@ module ut_pair_fsm
       .WIDTH($bits(group_ref_t))
   ) u_ref_ram (
       .i_clk  (i_clk),
-      .i_wen  (s1_dec_r),
+      .i_wen  (s1_dec_r && i_rst_n),
       .i_waddr(s1_pair_r),
       .i_wdata(ref_wdata),
-      .i_ren  (ref_ren),
+      .i_ren  (ref_ren && i_rst_n),
       .i_raddr(ref_raddr),
       .o_rdata(ref_rdata)
   );
@@ -281,10 +281,10 @@ module ut_pair_fsm
       .WIDTH(COOLDOWN_W)
   ) u_cooldown_ram (
       .i_clk  (i_clk),
-      .i_wen  (cd_wen),
+      .i_wen  (cd_wen && i_rst_n),
       .i_waddr(s1_pair_r),
       .i_wdata(cfg1.cooldown),
-      .i_ren  (1'b1),
+      .i_ren  (i_rst_n),
       .i_raddr(scan_ptr_r),
       .o_rdata(cd_rdata)
   );
@@ -294,10 +294,10 @@ module ut_pair_fsm
       .WIDTH(TIMER_W)
   ) u_timer_ram (
       .i_clk  (i_clk),
-      .i_wen  (timer_wen),
+      .i_wen  (timer_wen && i_rst_n),
       .i_waddr(timer_waddr),
       .i_wdata(now_r),
-      .i_ren  (1'b1),
+      .i_ren  (i_rst_n),
       .i_raddr(scan_ptr_r),
       .o_rdata(timer_rdata)
   );

@@ -191,10 +191,10 @@ module ut_risk
       .WIDTH($bits(pos_view_t))
   ) u_pos_ram0 (
       .i_clk  (i_clk),
-      .i_wen  (wr_en),
+      .i_wen  (wr_en && i_rst_n),
       .i_waddr(wr_slot),
       .i_wdata(wr_data),
-      .i_ren  (mem0_ren),
+      .i_ren  (mem0_ren && i_rst_n),
       .i_raddr(mem0_raddr),
       .o_rdata(mem0_rdata)
   );
@@ -204,10 +204,10 @@ module ut_risk
       .WIDTH($bits(pos_view_t))
   ) u_pos_ram1 (
       .i_clk  (i_clk),
-      .i_wen  (wr_en),
+      .i_wen  (wr_en && i_rst_n),
       .i_waddr(wr_slot),
       .i_wdata(wr_data),
-      .i_ren  (start_dec),
+      .i_ren  (start_dec && i_rst_n),
       .i_raddr(head.leg[1].slot),
       .o_rdata(mem1_rdata)
   );
@@ -223,10 +223,10 @@ module ut_risk
       .WIDTH(TIME_W)
   ) u_tat_ram (
       .i_clk  (i_clk),
-      .i_wen  (tat_wen),
+      .i_wen  (tat_wen && i_rst_n),
       .i_waddr(tat_waddr),
       .i_wdata(tat_wdata),
-      .i_ren  (start_dec),
+      .i_ren  (start_dec && i_rst_n),
       .i_raddr(head.pair),
       .o_rdata(tat_rdata)
   );

@@ -1,0 +1,11 @@
+../../../rtl/pkg/ut_pkg.sv
+../../../rtl/common/ut_fifo.sv
+../../../rtl/common/ut_mult.sv
+../../../rtl/common/ut_ram_1r1w.sv
+../../../rtl/decision/ut_decision_pkg.sv
+../../../rtl/decision/ut_fsm_reports.sv
+../../../rtl/decision/ut_pair_fsm.sv
+../../../rtl/decision/ut_risk.sv
+../../../rtl/decision/ut_bld_id_fifo.sv
+../../../rtl/decision/ut_order_builder.sv
+tb_decision.sv

@@ -1,0 +1,357 @@
+// Decision end as one chain (FSM, risk, builder): latency from the signal to
+// the first order beat, and four groups a message at the BBO message rate
+module tb_decision;
+  import ut_pkg::*;
+
+  // The fourth lane's signal leaves the estimator in cycle 14
+  localparam int SIG_CYCLE = 14;
+  localparam int TARGET = 20;
+  localparam int BUDGET = 19;
+  localparam int MSG_PERIOD = 8;
+
+  logic clk = 1'b0;
+  always #1 clk = ~clk;
+
+  logic rst_n;
+  logic sig_valid;
+  sig_t sig;
+  logic fsm_rd_en;
+  pair_t fsm_rd_pair;
+  fsm_cfg_t fsm_rd_data;
+  logic fsm_commit;
+  fsm_global_cfg_t fsm_gcfg;
+  logic [NUM_PAIRS-1:0] drain_req;
+  logic [NUM_PAIRS-1:0] drained;
+  logic fsm_dec_valid;
+  dec_t fsm_dec;
+  logic rej_valid;
+  risk_rej_t rej;
+  logic out_valid;
+  bld_out_t out;
+  logic rpt_valid;
+  logic rpt_ready;
+  rpt_t rpt;
+  logic pos_valid;
+  logic pos_ready;
+  pos_upd_t pos;
+  logic kill_req;
+  logic [1:0] fsm_irq;
+  logic [2:0] fsm_stat;
+  logic lim_rd_en;
+  slot_t lim_rd_slot;
+  inst_limit_t lim_rd_data;
+  logic bkt_rd_en;
+  pair_t bkt_rd_pair;
+  bucket_cfg_t bkt_rd_data;
+  risk_global_cfg_t risk_gcfg;
+  logic risk_commit;
+  logic risk_dec_valid;
+  dec_t risk_dec;
+  logic kill_set;
+  logic kill_clr;
+  logic kill;
+  logic pos_rd_done;
+  pos_view_t pos_rd_data;
+  logic pos_wr_done;
+  logic [POS_W-1:0] gross;
+  logic risk_init_done;
+  logic ord_valid;
+  logic ord_ready;
+  logic [ORD_W-1:0] ord_data;
+  logic ord_last;
+  logic ord_abort;
+  logic [4:0] bld_stat;
+
+  ut_pair_fsm u_fsm (
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_init_done  (risk_init_done),
+      .i_sig_valid  (sig_valid),
+      .i_sig        (sig),
+      .o_fsm_rd_en  (fsm_rd_en),
+      .o_fsm_rd_pair(fsm_rd_pair),
+      .i_fsm_rd_data(fsm_rd_data),
+      .o_fsm_commit (fsm_commit),
+      .i_gcfg       (fsm_gcfg),
+      .i_drain_req  (drain_req),
+      .o_drained    (drained),
+      .o_dec_valid  (fsm_dec_valid),
+      .o_dec        (fsm_dec),
+      .i_rej_valid  (rej_valid),
+      .i_rej        (rej),
+      .i_out_valid  (out_valid),
+      .i_out        (out),
+      .i_rpt_valid  (rpt_valid),
+      .o_rpt_ready  (rpt_ready),
+      .i_rpt        (rpt),
+      .o_pos_valid  (pos_valid),
+      .i_pos_ready  (pos_ready),
+      .o_pos        (pos),
+      .o_kill_req   (kill_req),
+      .o_irq        (fsm_irq),
+      .o_stat       (fsm_stat)
+  );
+
+  ut_risk u_risk (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_dec_valid   (fsm_dec_valid),
+      .i_dec         (fsm_dec),
+      .o_lim_rd_en   (lim_rd_en),
+      .o_lim_rd_slot (lim_rd_slot),
+      .i_lim_rd_data (lim_rd_data),
+      .o_bkt_rd_en   (bkt_rd_en),
+      .o_bkt_rd_pair (bkt_rd_pair),
+      .i_bkt_rd_data (bkt_rd_data),
+      .i_gcfg        (risk_gcfg),
+      .o_risk_commit (risk_commit),
+      .o_dec_valid   (risk_dec_valid),
+      .o_dec         (risk_dec),
+      .o_rej_valid   (rej_valid),
+      .o_rej         (rej),
+      .i_pos_valid   (pos_valid),
+      .o_pos_ready   (pos_ready),
+      .i_pos         (pos),
+      .i_kill_set    (kill_set),
+      .i_kill_clr    (kill_clr),
+      .i_kill_req    (kill_req),
+      .o_kill        (kill),
+      .i_pos_rd_valid(1'b0),
+      .i_pos_rd_slot ('0),
+      .o_pos_rd_done (pos_rd_done),
+      .o_pos_rd_data (pos_rd_data),
+      .i_pos_wr_valid(1'b0),
+      .i_pos_wr_slot ('0),
+      .i_pos_wr_data ('0),
+      .o_pos_wr_done (pos_wr_done),
+      .o_gross       (gross),
+      .o_init_done   (risk_init_done)
+  );
+
+  ut_order_builder u_builder (
+      .i_clk      (clk),
+      .i_rst_n    (rst_n),
+      .i_dec_valid(risk_dec_valid),
+      .i_dec      (risk_dec),
+      .i_kill     (kill),
+      .o_ord_valid(ord_valid),
+      .i_ord_ready(ord_ready),
+      .o_ord_data (ord_data),
+      .o_ord_last (ord_last),
+      .o_ord_abort(ord_abort),
+      .o_out_valid(out_valid),
+      .o_out      (out),
+      .o_stat     (bld_stat)
+  );
+
+  // Tables: every pair trades 10 lots a leg, limits and buckets are open
+  always @(posedge clk) begin
+    fsm_rd_data <= '{qty_a: 10, qty_b: 10, beta_neg: 0, hedge_tol: 1, cooldown: 100};
+    lim_rd_data <= 32'd1000000;
+    bkt_rd_data <= '0;
+  end
+
+  int passed = 0;
+  int failed = 0;
+  int cycle = 0;
+
+  task automatic check(bit ok, string what);
+    if (ok) passed++;
+    else begin
+      failed++;
+      $error("check failed: %s (cycle %0d)", what, cycle);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Latency bookkeeping, keyed by the trace sequence carried in the record
+  // ---------------------------------------------------------------------------
+  int zero_cycle[longint];
+  int message_of[longint];
+  int first_beat[int];
+  int group_latency[$];
+  int message_latency[$];
+  int beat_cycles[$];
+  int rejects = 0;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (rst_n && ord_valid && ord_ready && !ord_abort) begin
+      longint seq;
+      seq = ord_data[192+:64];
+      beat_cycles.push_back(cycle);
+      if (ord_data[32+:8] == 0 && zero_cycle.exists(seq)) begin
+        int lat;
+        lat = cycle - zero_cycle[seq];
+        group_latency.push_back(lat);
+        if (!first_beat.exists(message_of[seq])) begin
+          first_beat[message_of[seq]] = cycle;
+          message_latency.push_back(lat);
+        end
+      end
+    end
+    if (rst_n && (rej_valid || (out_valid && out.outcome != OUT_SENT))) rejects++;
+  end
+
+  int seq_next = 1;
+  int frame = 1;
+
+  // One message: four lanes on consecutive cycles, the lanes in `fire` enter
+  task automatic message(int message_id, int first_pair, bit [3:0] fire);
+    for (int lane = 0; lane < FANOUT; lane++) begin
+      sig_t s;
+      s = '0;
+      s.kind = PK_UPD;
+      s.pair = first_pair + lane;
+      s.sig = fire[lane] ? SIG_ENTER_LONG : SIG_NONE;
+      s.sampled = 1;
+      s.tradable = 1;
+      s.warm = 1;
+      for (int l = 0; l < 2; l++) begin
+        s.leg[l].slot = 2 * (first_pair + lane) + l;
+        s.leg[l].inst_id = 100 + 2 * (first_pair + lane) + l;
+        s.leg[l].bid = 1000;
+        s.leg[l].ask = 1001;
+      end
+      s.trace.seq = seq_next;
+      s.trace.msg_idx = message_id;
+      s.trace.frame_id = frame;
+      s.trace.lane = lane;
+      // Cycle 0 is fourteen cycles before the fourth lane's signal
+      zero_cycle[seq_next] = cycle + (FANOUT - 1 - lane) - SIG_CYCLE + 1;
+      message_of[seq_next] = message_id;
+      seq_next++;
+      @(negedge clk);
+      sig_valid = 1;
+      sig = s;
+    end
+    @(negedge clk);
+    sig_valid = 0;
+  endtask
+
+  task automatic frame_end();
+    @(negedge clk);
+    sig_valid = 1;
+    sig = '0;
+    sig.kind = PK_FRAME_END;
+    sig.fend.good = 1;
+    sig.trace.frame_id = frame++;
+    @(negedge clk);
+    sig_valid = 0;
+  endtask
+
+  function automatic int median(int q[$]);
+    int s[$];
+    s = q;
+    s.sort();
+    return (s.size() == 0) ? 0 : s[s.size()/2];
+  endfunction
+
+  function automatic int maximum(int q[$]);
+    int x;
+    x = 0;
+    foreach (q[i]) if (q[i] > x) x = q[i];
+    return x;
+  endfunction
+
+  initial begin
+    int pair;
+    int max_single;
+    int max_four;
+    int four_first;
+    rst_n = 0;
+    sig_valid = 0;
+    sig = '0;
+    fsm_gcfg = '0;
+    drain_req = '0;
+    rpt_valid = 0;
+    rpt = '0;
+    kill_set = 0;
+    kill_clr = 0;
+    ord_ready = 1;
+    risk_gcfg = '0;
+    risk_gcfg.band = 1000;
+    risk_gcfg.max_qty = 1000;
+    risk_gcfg.gross_limit = 32'hffff_ffff;
+    repeat (3) @(negedge clk);
+    rst_n = 1;
+    @(posedge clk);
+    while (!risk_init_done) @(posedge clk);
+    @(negedge clk);
+    kill_clr = 1;
+    @(negedge clk);
+    kill_clr = 0;
+    repeat (4) @(negedge clk);
+
+    // Only the fourth lane fires; frames of one to four messages, so that a
+    // held beat is open for every message after the first in a frame
+    pair = 0;
+    for (int f = 0; f < 24; f++) begin
+      for (int k = 0; k <= f % 4; k++) begin
+        message(pair, pair, 4'b1000);
+        pair += FANOUT;
+        repeat (MSG_PERIOD - FANOUT - 1) @(negedge clk);
+      end
+      frame_end();
+      repeat (20) @(negedge clk);
+    end
+    max_single = maximum(message_latency);
+    $display(
+        "decision: fourth lane alone: %0d messages, latency max %0d median %0d (cycle 0 to first beat)",
+        message_latency.size(), max_single, median(message_latency));
+    check(message_latency.size() == 60, "every message's group went out");
+    check(max_single <= BUDGET, $sformatf("first beat by cycle %0d (got %0d)", BUDGET, max_single));
+    check(max_single <= TARGET, "latency target");
+
+    // Four pairs fire on every message, at the BBO message period
+    group_latency.delete();
+    message_latency.delete();
+    beat_cycles.delete();
+    first_beat.delete();
+    @(negedge clk);
+    rst_n = 0;
+    repeat (2) @(negedge clk);
+    rst_n = 1;
+    @(posedge clk);
+    while (!risk_init_done) @(posedge clk);
+    @(negedge clk);
+    kill_clr = 1;
+    @(negedge clk);
+    kill_clr = 0;
+    repeat (4) @(negedge clk);
+    rejects = 0;
+    for (int m = 0; m < 32; m++) begin
+      message(1000 + m, 4 * m, 4'b1111);
+      repeat (MSG_PERIOD - FANOUT - 1) @(negedge clk);
+      if (m % 8 == 7) frame_end();
+    end
+    repeat (60) @(negedge clk);
+    max_four   = maximum(message_latency);
+    four_first = median(message_latency);
+    $display(
+        "decision: four lanes every message: %0d groups, message latency max %0d median %0d, group latency max %0d",
+        group_latency.size(), max_four, four_first, maximum(group_latency));
+    check(group_latency.size() == 128, "all 128 groups went out");
+    check(rejects == 0, "no queue rejects at the message rate");
+    check(max_four <= TARGET, $sformatf(
+          "first beat of every message by cycle %0d (got %0d)", TARGET, max_four));
+    // Two beats a group: 128 groups need 256 port cycles, one beat every cycle
+    begin
+      check(beat_cycles.size() >= 256, "every beat seen");
+      check(beat_cycles[$] - beat_cycles[0] <= 32 * MSG_PERIOD + 8,
+            "the port keeps up with four groups a message");
+    end
+
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed > 0) $fatal(1, "decision chain test failed");
+    $finish;
+  end
+
+  initial begin
+    repeat (100000) @(posedge clk);
+    $error("watchdog: test hung");
+    $display("%0d passed, %0d failed", passed, failed + 1);
+    $fatal(1, "decision chain test hung");
+  end
+
+endmodule
