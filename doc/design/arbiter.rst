@@ -544,6 +544,15 @@ order, earlier than 3 cycles before its ``TOK_LOSS``.
    * - gap_behind_backlog
      - a loss on both lines found behind a long replay, window of 380
        cycles, packets every 26 cycles
+   * - window_boundary_in_time, window_boundary_late
+     - the fill arrives in the expiry cycle (a live start wins, nothing
+       lost) or one cycle later (one packet lost)
+   * - count_overflow
+     - a buffered copy with more words than its message count allows is
+       replayed and withdrawn
+   * - queue_full
+     - line A fills its 16 descriptors during a gap, line B supplies the
+       packets A had to refuse
    * - bad_frames_in_gap
      - 40 large bad frames captured and removed while a gap holds the ring
    * - resync_corrupt_high, resync_corrupt_low
@@ -562,7 +571,7 @@ order, earlier than 3 cycles before its ``TOK_LOSS``.
      - 500 packets, faults on both lines, a window drawn from 0 to 400 cycles,
        relaxed, with commits
 
-Results from ``make unit-arbiter``: 27 passed, 0 failed. The longest commit
+Results from ``make unit-arbiter``: 31 passed, 0 failed. The longest commit
 wait measured there was 164 cycles, in commit_long_live.
 
 Known limitations

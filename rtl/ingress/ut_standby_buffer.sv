@@ -212,6 +212,10 @@ module ut_standby_buffer
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_capture |-> !cap_active_r)
   else $error("ut_standby_buffer: header while a capture is open");
 
+  a_count_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(count_r) <= DESC_DEPTH)
+  else $error("ut_standby_buffer: descriptor queue overrun");
+
   a_pop_nonempty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop |-> (count_r != '0))
   else $error("ut_standby_buffer: pop of an empty queue");

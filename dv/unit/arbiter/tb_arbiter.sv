@@ -89,7 +89,7 @@ module tb_arbiter;
 
   // Schedule one frame; the line starts it no earlier than its previous frame allows
   function automatic longint add_frame(int line, longint earliest, seq_t real_seq, seq_t hdr_seq,
-                                       verdict_e verdict);
+                                       verdict_e verdict, int count = -1);
     longint t;
     line_field_t words[$];
     ev_t e;
@@ -97,7 +97,7 @@ module tb_arbiter;
     e = '{default: '0, kind: EV_HDR};
     e.hdr.frame_id = line_fid[line];
     e.hdr.seq = hdr_seq;
-    e.hdr.count = msg_idx_t'(book.msg_count(real_seq));
+    e.hdr.count = msg_idx_t'((count >= 0) ? count : book.msg_count(real_seq));
     sched[line][t] = e;
     led.add(line, hdr_seq, real_seq, verdict, t);
     t += 2;
@@ -523,6 +523,7 @@ module tb_arbiter;
     expect_count("withdrawn", n_withdrawn, 2);
     expect_count("lost", loss_total, 0);
     if (stat_count[4] < 2) fail("line B's copies were not replayed");
+    if (stat_count[1] < 10) fail("line B's captured copies were not counted as duplicates");
     end_test(1);
   endtask
 
@@ -753,6 +754,68 @@ module tb_arbiter;
     end
     run_out(600);
     expect_count("lost", loss_total, 1);
+    end_test(1);
+  endtask
+
+  // Line B fills the gap on the last cycle of the window, or one cycle late.
+  // A live start in the expiry cycle wins over the expiry.
+  task automatic t_window_boundary(string name, int late);
+    longint v;
+    start_test(name, 32, 100);
+    gap_pct = 0;
+    book.all_bbo = 1;
+    book.default_msgs = 1;
+    void'(warm_up(0, 5, 0));
+    while (cycle < line_free[0] + 30 || cycle < line_free[1] + 30) @(posedge clk);
+    v = add_frame(0, cycle + 2, 6, 6, VRD_GOOD);
+    void'(add_frame(1, v + 100 + late, 5, 5, VRD_GOOD));
+    void'(add_frame(0, v + 300, 7, 7, VRD_GOOD));
+    run_out(300);
+    expect_count("lost", loss_total, late);
+    expect_count("window expiries", stat_count[7], late);
+    end_test(late == 0);
+  endtask
+
+  // A buffered frame with more words than its header's message count allows
+  // is cut at its reservation and withdrawn as bad. Line A's copy of 6 fails,
+  // line B's overflowing copy is replayed and withdrawn, and line A repeats 6.
+  task automatic t_count_overflow();
+    longint t;
+    start_test("count_overflow", 33, 2000);
+    gap_pct = 0;
+    book.all_bbo = 1;
+    book.default_msgs = 1;
+    book.msgs_of[6] = 30;
+    void'(warm_up(0, 6, 0));
+    while (cycle < line_free[0] + 30 || cycle < line_free[1] + 30) @(posedge clk);
+    t = add_frame(0, cycle + 2, 6, 6, VRD_FCS);
+    void'(add_frame(1, cycle + 7, 6, 6, VRD_GOOD, 1));
+    led.copies[$].verdict = VRD_MSG_COUNT;
+    t = add_frame(0, line_free[1] + 10, 6, 6, VRD_GOOD);
+    for (int s = 7; s < 10; s++) t = add_frame(0, t, seq_t'(s), seq_t'(s), VRD_GOOD);
+    run_out(400);
+    expect_count("lost", loss_total, 0);
+    expect_count("withdrawn", n_withdrawn, 2);
+    end_test(1);
+  endtask
+
+  // Line A fills its 16 descriptors during a gap; its next packets are
+  // refused and come from line B instead
+  task automatic t_queue_full();
+    longint t;
+    start_test("queue_full", 34, 5000);
+    gap_pct = 0;
+    book.all_bbo = 1;
+    book.default_msgs = 1;
+    void'(warm_up(0, 4, 0));
+    while (cycle < line_free[0] + 30 || cycle < line_free[1] + 30) @(posedge clk);
+    t = cycle + 2;
+    for (int s = 5; s < 25; s++) t = add_frame(0, t, seq_t'(s), seq_t'(s), VRD_GOOD);
+    t = add_frame(1, t + 20, 4, 4, VRD_GOOD);
+    for (int s = 21; s < 25; s++) t = add_frame(1, t, seq_t'(s), seq_t'(s), VRD_GOOD);
+    run_out(400);
+    expect_count("lost", loss_total, 0);
+    expect_count("refused frames", stat_count[2], 4);
     end_test(1);
   endtask
 
@@ -999,6 +1062,10 @@ module tb_arbiter;
     t_murphi_long_bad();
     t_review_long_replay();
     t_line_order_drop();
+    t_window_boundary("window_boundary_in_time", 0);
+    t_window_boundary("window_boundary_late", 1);
+    t_count_overflow();
+    t_queue_full();
     t_replay_head_fails_at_start();
     t_gap_behind_backlog();
     t_bad_frames_in_gap();
