@@ -269,6 +269,7 @@ module tb_refmodel;
   // Two instruments (IDs 100 and 200 in slots 1 and 2) in pair 0, beta 1.0,
   // k 2, thresholds 2.0 and 1.0, seed variance 1 half tick squared, size 10
   task automatic configure(ut_ref_model model);
+    model.reset(20);
     apb_cycle = 3000;
     model.advance(apb_cycle);
     for (int line = 0; line < 2; line++) begin
@@ -389,6 +390,7 @@ module tb_refmodel;
   task automatic standby_replay();
     ut_ref_model model = new();
     ut_ref_burst burst;
+    string text;
 
     configure(model);
     model.feed_frame(open_frame(0, 4000));
@@ -409,6 +411,11 @@ module tb_refmodel;
     // replays it from the standby buffer
     expect_eq("replayed", model.counter(ST_PKT_REPLAYED), 2);
     expect_eq("bursts aborted", model.counter(ST_ABORT_FRAME), 1);
+
+    // The replayed signal reaches the pair a few cycles after the abort has
+    // released it, which the specification leaves to timing
+    expect_eq("race named", model.pop_warning(text), 1);
+    $display("standby replay: model warns \"%s\"", text);
   endtask
 
   // A packet lost on both lines: the window expires and one packet is lost

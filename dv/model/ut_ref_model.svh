@@ -14,6 +14,9 @@ parameter int unsigned FSM_LAT = 12;
 parameter int unsigned RISK_LAT = 2;
 parameter int unsigned FEND_LAT = 14;
 parameter int unsigned SCAN_SLACK = 2 * NUM_PAIRS + 4;
+parameter int unsigned LOOKUP_CMD_CYCLES = 1024;
+parameter int unsigned CMD_CYCLES = 64;
+parameter int unsigned OUTCOME_SLACK = 8;
 
 // Pair FSM record
 class ut_ref_pair;
@@ -38,6 +41,7 @@ class ut_ref_pair;
   int unsigned cfg_tol;
   int unsigned cfg_cooldown;
   cycle_t timer_start;
+  cycle_t left_pending;
   bit timed_out;
 
   function new();
@@ -49,7 +53,23 @@ class ut_ref_pair;
     serial = 0;
     sent = 1'b0;
     timed_out = 1'b0;
+    left_pending = 0;
   endfunction
+endclass
+
+// Decisions and frame ends on their way through risk and the builder, with
+// the configuration that their epoch gives them
+class ut_ref_timed;
+  bit frame_end;
+  cycle_t cycle;
+  ut_ref_group group;
+  ref_risk_cfg_t risk;
+  longint unsigned limit[2];
+  int unsigned pair_rate;
+  int unsigned pair_burst;
+  frame_id_t frame_id;
+  bit good;
+  verdict_e verdict;
 endclass
 
 // Host inputs waiting for their cycle
@@ -98,6 +118,7 @@ class ut_ref_model;
   logic [IRQ_COUNT-1:0] irq_status;
   logic [IRQ_COUNT-1:0] irq_enable;
   logic [31:0] count_hold;
+  cycle_t command_cycle;
   logic [31:0] lk_key;
   logic [31:0] lk_cmd;
   lk_result_e lk_result;
@@ -177,6 +198,7 @@ class ut_ref_model;
   // Inputs waiting for their cycle
   ut_ref_frame frame_q[NUM_LINES][$];
   ut_ref_hev host_q[$];
+  ut_ref_timed timed_q[$];
 
   // Results for the testbench
   ut_ref_burst burst_out[$];
@@ -185,10 +207,13 @@ class ut_ref_model;
   epoch_t msg_epoch[longint unsigned];
   epoch_t msg_alt_epoch[longint unsigned];
 
+  // The flush burst belongs to a reset of the design, so construction
+  // queues none
   function new();
     arb = new();
     foreach (pair[p]) pair[p] = new();
     reset(0);
+    burst_out.delete();
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -250,6 +275,7 @@ class ut_ref_model;
     irq_status = '0;
     irq_enable = '0;
     count_hold = '0;
+    command_cycle = cycle;
     lk_key = '0;
     lk_cmd = '0;
     lk_result = LKR_OK;
@@ -280,6 +306,7 @@ class ut_ref_model;
     foreach (arb_stat_seen[i]) arb_stat_seen[i] = 0;
     arb_lost_seen = 0;
     host_q.delete();
+    timed_q.delete();
     waiting.delete();
     msg_epoch.delete();
     msg_alt_epoch.delete();
@@ -532,7 +559,8 @@ class ut_ref_model;
       32'h000: data = 32'h5554_3254;
       32'h004: begin
         data = {29'd0, kill_r, commit_busy, now >= init_cycle};
-        known = !commit_busy && (init_done_given || now >= init_cycle || now < reset_cycle + 1024);
+        known = !commit_busy && (init_done_given || now >= init_cycle + INIT_SLACK ||
+                                 now + INIT_SLACK < init_cycle);
       end
       32'h010: data = arb.gap_window;
       32'h014: data = pend_timeout;
@@ -552,16 +580,22 @@ class ut_ref_model;
       32'h044: data = 32'(irq_enable);
       32'h080: data = lk_key;
       32'h084: data = lk_cmd;
-      32'h088: data = {25'd0, 3'(lk_result), 4'd0};
+      32'h088: begin
+        data = {25'd0, 3'(lk_result), 4'd0};
+        known = cycle >= command_cycle + LOOKUP_CMD_CYCLES;
+      end
+      32'h094, 32'h0A4, 32'h0D8: known = cycle >= command_cycle + CMD_CYCLES;
       32'h090: data = fo_cmd;
       32'h0A0: data = bk_cmd;
       32'h0D0: data = pos_cmd;
       32'h0D4: data = pos_wdata;
-      32'h0DC: data = pos_data[0];
-      32'h0E0: data = pos_data[1];
-      32'h0E4: data = pos_data[2];
+      32'h0DC, 32'h0E0, 32'h0E4: begin
+        data = pos_data[(addr-32'h0DC)>>2];
+        known = cycle >= command_cycle + CMD_CYCLES;
+      end
       default: begin
         if (addr >= 32'h0A8 && addr <= 32'h0C4) data = bk_data[(addr-32'h0A8)>>2];
+        known = cycle >= command_cycle + CMD_CYCLES;
       end
     endcase
     return known;
@@ -692,16 +726,19 @@ class ut_ref_model;
       32'h048: if (data[0]) clear_counters();
       32'h080: lk_key = data;
       32'h084: begin
+        command_cycle = cycle;
         lk_cmd = data;
         lk_result = data[1:0] == 2'd0 ? lookup_insert(lk_key, data[25:16]) : lookup_delete(lk_key);
         irq_status[IRQ_LOOKUP_DONE] = 1'b1;
       end
       32'h090: begin
+        command_cycle = cycle;
         fo_cmd = data;
         fanout[data[9:0]][data[13:12]] = data[31] ? int'(data[23:16]) : -1;
         irq_status[IRQ_FANOUT_DONE] = 1'b1;
       end
       32'h0A0: begin
+        command_cycle = cycle;
         int unsigned slot = data[9:0];
         bk_cmd = data;
         bk_data[0] = book_id[slot];
@@ -714,6 +751,7 @@ class ut_ref_model;
         bk_data[7] = book_seq[slot][63:32];
       end
       32'h0D0: begin
+        command_cycle = cycle;
         int unsigned slot = data[9:0];
         pos_cmd = data;
         if (data[31]) position_of[slot] = longint'(signed'(pos_wdata));
@@ -844,6 +882,7 @@ class ut_ref_model;
       fire_timeouts(tok.cycle);
       take_token(tok);
     end
+    drain_timed(horizon);
     fire_timeouts(horizon);
     collect_arb_stats();
     if (commit_busy && !arb.commit_req && horizon >= commit_done_cycle) begin
@@ -853,6 +892,19 @@ class ut_ref_model;
       stat[ST_COMMITS]++;
     end
     if (horizon > now) now = horizon;
+  endfunction
+
+  function void drain_timed(cycle_t horizon);
+    while (timed_q.size() > 0 && timed_q[0].cycle < horizon) begin
+      ut_ref_timed item = timed_q.pop_front();
+      fire_timeouts(item.cycle);
+      if (item.frame_end) begin
+        if (burst != null && burst.frame_id == item.frame_id)
+          end_burst(item.cycle, !item.good, 1'b0, item.verdict);
+      end else begin
+        risk_check(item);
+      end
+    end
   endfunction
 
   function void collect_arb_stats();
@@ -1073,8 +1125,16 @@ class ut_ref_model;
     est_saved.delete();
     quote_saved.delete();
     gen_saved.delete();
-    if (burst != null && burst.frame_id == tok.frame_id)
-      end_burst(tok.cycle + FEND_LAT, !good, 1'b0, verdict_e'(tok.data[3:0]));
+    begin
+      ut_ref_timed item = new();
+      item.frame_end = 1'b1;
+      item.cycle = tok.cycle + FEND_LAT;
+      if (timed_q.size() > 0 && item.cycle <= timed_q[$].cycle) item.cycle = timed_q[$].cycle + 1;
+      item.frame_id = tok.frame_id;
+      item.good = good;
+      item.verdict = verdict_e'(tok.data[3:0]);
+      timed_q.push_back(item);
+    end
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -1099,10 +1159,25 @@ class ut_ref_model;
                            int unsigned lane);
     ut_ref_pair state = pair[index];
     ref_pair_cfg_t cfg = pair_active[index];
-    cycle_t decided = tok.port_cycle + FSM_LAT + lane;
+    cycle_t decided = tok.cycle - PARSE_LAT - 1 + FSM_LAT + lane;
     bit ok = out.sampled && tradable && out.warm;
 
+    // Outcomes that reach the pair before its signal come first. A pending
+    // pair whose group ends within a few cycles of the signal is a race.
+    drain_timed(decided);
     pair_time(index, decided);
+    if (state.state != PST_PENDING && state.left_pending != 0 &&
+        decided < state.left_pending + OUTCOME_SLACK)
+      warning_out.push_back($sformatf("pair %0d signal at cycle %0d close to its group's outcome",
+                                      index, decided));
+    if (state.state == PST_PENDING) begin
+      foreach (timed_q[i]) begin
+        if (timed_q[i].cycle >= decided + OUTCOME_SLACK) break;
+        if (timed_q[i].frame_end || timed_q[i].group.pair == index)
+          warning_out.push_back($sformatf("pair %0d signal at cycle %0d close to its group's outcome",
+                                          index, decided));
+      end
+    end
     if (decided < reset_cycle + 256) return;
     case (state.state)
       PST_FLAT: begin
@@ -1198,7 +1273,27 @@ class ut_ref_model;
     state.cfg_tol = cfg.hedge_tol;
     state.cfg_cooldown = cfg.cooldown;
     stat[ST_DECISIONS]++;
-    risk_check(group, decided);
+    queue_decision(group, decided);
+  endfunction
+
+  // Risk starts one decision every second cycle and reads its tables in
+  // stream order, so the bank is taken now and the checks run at the result
+  function void queue_decision(ut_ref_group group, cycle_t decided);
+    ut_ref_timed item = new();
+    cycle_t start = decided;
+    if (risk_last_start != 0 && start < risk_last_start + 2) start = risk_last_start + 2;
+    risk_last_start = start;
+    group.result_cycle = start + RISK_LAT;
+    item.frame_end = 1'b0;
+    item.cycle = group.result_cycle;
+    if (timed_q.size() > 0 && item.cycle < timed_q[$].cycle) item.cycle = timed_q[$].cycle;
+    item.group = group;
+    item.risk = risk_active;
+    item.limit[0] = limit_active[group.slot[0]];
+    item.limit[1] = limit_active[group.slot[1]];
+    item.pair_rate = pair_active[group.pair].rate;
+    item.pair_burst = pair_active[group.pair].burst;
+    timed_q.push_back(item);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -1211,23 +1306,25 @@ class ut_ref_model;
     return tat - longint'(cycle) <= longint'(burst_size - 1) * longint'(rate);
   endfunction
 
-  function reject_e risk_reason(ut_ref_group group, cycle_t result);
+  function reject_e risk_reason(ut_ref_timed item, cycle_t result);
+    ut_ref_group group = item.group;
+    ref_risk_cfg_t risk_cfg = item.risk;
     bit entry = group.action == ACT_ENTER_LONG || group.action == ACT_ENTER_SHORT;
     longint unsigned open_total = 0;
     if (kill_r || result < init_cycle) return REJ_KILL;
     for (int leg = 0; leg < 2; leg++) begin
-      if (group.qty[leg] > risk_active.max_qty || (entry && group.qty[leg] == 0)) return REJ_SIZE;
+      if (group.qty[leg] > risk_cfg.max_qty || (entry && group.qty[leg] == 0)) return REJ_SIZE;
     end
     for (int leg = 0; leg < 2; leg++) begin
       longint gap = 2 * longint'(group.price[leg]) - group.mid[leg];
       if (gap < 0) gap = -gap;
-      if (gap > 2 * longint'(risk_active.band)) return REJ_BAND;
+      if (gap > 2 * longint'(risk_cfg.band)) return REJ_BAND;
     end
     if (!entry) return REJ_NONE;
     for (int leg = 0; leg < 2; leg++) begin
       int unsigned slot = group.slot[leg];
       longint qty = group.qty[leg];
-      longint limit_value = longint'(limit_active[slot]);
+      longint limit_value = longint'(item.limit[leg]);
       if (leg == 1 && group.slot[0] == slot && group.side[0] == group.side[1]) qty += group.qty[0];
       if (group.side[leg] == SIDE_BUY && position_of[slot] + longint'(open_buy[slot]) + qty > limit_value)
         return REJ_POSITION;
@@ -1235,26 +1332,21 @@ class ut_ref_model;
         return REJ_POSITION;
     end
     foreach (open_buy[i]) open_total += open_buy[i] + open_sell[i];
-    if (gross() + open_total + group.qty[0] + group.qty[1] > risk_active.gross_limit)
+    if (gross() + open_total + group.qty[0] + group.qty[1] > risk_cfg.gross_limit)
       return REJ_GROSS;
-    if (!bucket_ok(tat_global, risk_active.rate, risk_active.burst, result)) return REJ_RATE_GLOBAL;
-    if (!bucket_ok(tat_pair[group.pair], pair_active[group.pair].rate,
-                   pair_active[group.pair].burst, result))
+    if (!bucket_ok(tat_global, risk_cfg.rate, risk_cfg.burst, result)) return REJ_RATE_GLOBAL;
+    if (!bucket_ok(tat_pair[group.pair], item.pair_rate, item.pair_burst, result))
       return REJ_RATE_PAIR;
     return REJ_NONE;
   endfunction
 
-  function void risk_check(ut_ref_group group, cycle_t decided);
-    cycle_t start = decided;
-    cycle_t result;
+  function void risk_check(ut_ref_timed item);
+    ut_ref_group group = item.group;
+    cycle_t result = group.result_cycle;
     reject_e reason;
     bit entry = group.action == ACT_ENTER_LONG || group.action == ACT_ENTER_SHORT;
 
-    if (risk_last_start != 0 && start < risk_last_start + 2) start = risk_last_start + 2;
-    risk_last_start = start;
-    result = start + RISK_LAT;
-    group.result_cycle = result;
-    reason = risk_reason(group, result);
+    reason = risk_reason(item, result);
     if (reason != REJ_NONE) begin
       case (reason)
         REJ_KILL: stat[ST_REJ_KILL]++;
@@ -1273,11 +1365,11 @@ class ut_ref_model;
     // Reservation and tokens
     for (int leg = 0; leg < 2; leg++) reserve(group.slot[leg], group.side[leg], group.qty[leg]);
     if (entry) begin
-      if (risk_active.rate != 0)
-        tat_global = (tat_global > longint'(result) ? tat_global : longint'(result)) + risk_active.rate;
-      if (pair_active[group.pair].rate != 0)
+      if (item.risk.rate != 0)
+        tat_global = (tat_global > longint'(result) ? tat_global : longint'(result)) + item.risk.rate;
+      if (item.pair_rate != 0)
         tat_pair[group.pair] = (tat_pair[group.pair] > longint'(result) ? tat_pair[group.pair] :
-                                longint'(result)) + pair_active[group.pair].rate;
+                                longint'(result)) + item.pair_rate;
     end
     build(group, result + 1);
   endfunction
@@ -1389,6 +1481,7 @@ class ut_ref_model;
     end
     if (is_entry(state.action)) start_cooldown(index, cycle);
     else state.state = state.prior;
+    state.left_pending = cycle;
   endfunction
 
   function void pair_outcome_abort(int unsigned index, order_id_t order_id, cycle_t cycle);
@@ -1396,6 +1489,7 @@ class ut_ref_model;
     if (state.state != PST_PENDING || state.order_id != order_id) return;
     for (int leg = 0; leg < 2; leg++) pos_update(state.slot[leg], state.side[leg], 0, state.qty[leg], cycle);
     state.state = is_entry(state.action) ? PST_FLAT : state.prior;
+    state.left_pending = cycle;
   endfunction
 
   function void pair_sent(int unsigned index, order_id_t order_id, cycle_t cycle);
@@ -1436,6 +1530,7 @@ class ut_ref_model;
     ut_ref_pair state = pair[index];
     longint lhs;
     bit long_side;
+    state.left_pending = cycle;
     if (state.held[0] == 0 && state.held[1] == 0) begin
       state.legged = 1'b0;
       start_cooldown(index, cycle);
