@@ -206,7 +206,9 @@ or one therefore expires as soon as the gap opens. For example, with a
 window of 300 cycles, a gap that the forwarder reaches 250 cycles after the
 packet beyond it ended good expires 50 cycles later. A gap reached behind a
 backlog thus waits at most one window in total, and the backlog does not
-grow by a second window.
+grow by a second window. A header that fills the gap in the
+cycle in which the window would expire starts its packet, and the window
+does not expire.
 
 Expiry sets ``RESYNC`` mode (``o_stat[7]``), and the resynchronisation rule
 then picks the lowest buffered packet. The lost count is the number of
