@@ -11,6 +11,29 @@ stream does not need.
 Instrument lookup
 -----------------
 
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - direction
+     - meaning
+   * - ``i_tok_valid``, ``i_tok``
+     - in
+     - message stream
+   * - ``o_res_valid``, ``o_res``
+     - out
+     - ``hit`` and ``slot``, ``LOOKUP_LAT`` cycles after each ID token
+   * - ``i_cmd_valid``, ``i_cmd``, ``o_cmd_busy``, ``o_cmd_done``,
+       ``o_cmd_result``
+     - in, in, out, out, out
+     - insert and delete commands (see `Commands`_)
+   * - ``o_init_done``
+     - out
+     - the initialisation walk has finished
+   * - ``o_stat_miss``
+     - out
+     - one-cycle pulse with every miss
+
 Table
 ~~~~~
 
@@ -111,7 +134,10 @@ all go straight into way 0 without the stash.
 
 The command engine uses the way RAMs only in cycles without a lookup
 token, so lookups never wait. A command's completion time is therefore
-free; without lookups an insert takes at most about 140 cycles.
+free. Without lookups an insert takes at most 110 cycles from the request
+to ``o_cmd_done`` (two failed searches of 15 reads, 15 moves of three
+cycles and the final write), and every lookup token on a cycle the engine
+needs adds one. ``make unit-lookup`` prints the longest command it saw.
 
 Initialisation
 ~~~~~~~~~~~~~~
@@ -123,6 +149,38 @@ cleared by the reset itself.
 
 Book
 ----
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - direction
+     - meaning
+   * - ``i_tok_valid``, ``i_tok``, ``i_lk_valid``, ``i_lk``
+     - in
+     - message stream and lookup results
+   * - ``o_leg_rd_en``, ``o_leg_rd_pair``, ``i_leg_rd_data``
+     - out, out, in
+     - leg-table read, data the next cycle
+   * - ``o_leg_commit``
+     - out
+     - one-cycle pulse as a commit passes the leg-table reads
+   * - ``i_fo_wr_*``, ``o_fo_wr_done``
+     - in, out
+     - fan-out lane write, held until done
+   * - ``i_bk_rd_valid``, ``i_bk_rd_slot``, ``o_bk_rd_done``,
+       ``o_bk_rd_data``
+     - in, in, out, out
+     - software book read, held until done
+   * - ``o_pupd_valid``, ``i_pupd_ready``, ``o_pupd``
+     - out, in, out
+     - pair stream to the estimator
+   * - ``o_init_done``
+     - out
+     - the initialisation walk has finished
+   * - ``o_stat[0]``, ``o_stat[1]``
+     - out
+     - one-cycle pulses: invalid BBO, dropped pair update
 
 Per-slot state
 ~~~~~~~~~~~~~~

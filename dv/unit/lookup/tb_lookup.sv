@@ -67,6 +67,8 @@ module tb_lookup;
   inst_id_t cmd_key;
   expect_t expect_q[$];
   int max_stash;
+  longint unsigned max_cmd_cycles;
+  longint unsigned max_idle_cmd_cycles;
   inst_id_t collide[COLLIDE_KEYS];
 
   initial begin
@@ -216,6 +218,7 @@ module tb_lookup;
   // ---------------------------------------------------------------------------
   task automatic run_cmd(lk_op_e op, inst_id_t key, slot_t slot, output lk_result_e result);
     longint unsigned start;
+    bit after_walk;
     @(negedge clk);
     while (cmd_busy) @(negedge clk);
     cmd_valid = 1'b1;
@@ -225,6 +228,7 @@ module tb_lookup;
     cmd_active = 1'b1;
     cmd_key = key;
     start = cycle;
+    after_walk = init_done;
     @(negedge clk);
     cmd_valid = 1'b0;
     check(cmd_busy, "busy the cycle after the command");
@@ -233,6 +237,10 @@ module tb_lookup;
       @(negedge clk);
     end
     result = cmd_result;
+    if (after_walk && cycle - start > max_cmd_cycles) max_cmd_cycles = cycle - start;
+    if (after_walk && mode == MODE_IDLE && cycle - start > max_idle_cmd_cycles) begin
+      max_idle_cmd_cycles = cycle - start;
+    end
     // Keep the key ambiguous through the done cycle
     @(posedge clk);
     cmd_active = 1'b0;
@@ -477,6 +485,8 @@ module tb_lookup;
     msg_index = '0;
     msg_type = MSG_HEARTBEAT;
     max_stash = 0;
+    max_cmd_cycles = 0;
+    max_idle_cmd_cycles = 0;
     rst_n = 1'b0;
     repeat (4) @(negedge clk);
 
@@ -489,6 +499,8 @@ module tb_lookup;
     repeat (10) @(negedge clk);
     check(expect_q.size() == 0, "every lookup answered");
     $display("lookups checked %0d, hits %0d, cycles %0d", lookups_checked, hits_checked, cycle);
+    $display("longest command %0d cycles, %0d without lookups", max_cmd_cycles,
+             max_idle_cmd_cycles);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed > 0) $fatal(1, "lookup test failed");
     $finish;
