@@ -222,10 +222,12 @@ Position updates and the report port
 
 Reports enter an 8-entry queue. ``o_rpt_ready`` is low until ``i_init_done``
 and the FSM's own walk (256 cycles after reset) are done, and otherwise low
-only while that queue is full, which happens only when risk holds off
-position updates for long. Reports are processed in order, one a cycle,
-except that a report for a pair that still has a report in process waits
-up to five cycles. Position updates leave through an 8-entry queue to risk.
+only while that queue is full. Reports are processed in order, one a cycle,
+except that a report for a pair that still has a report or release in
+process waits up to six cycles, and reports wait while the position-update
+queue to risk (8 entries) has no room. The queue fills only when risk holds
+off position updates, which it does while decisions pass at its full rate
+and leave it no free write cycle.
 
 Outputs
 ~~~~~~~
@@ -354,8 +356,8 @@ decision started in the previous cycle, and presents the result two cycles
 after the start: the decision on ``o_dec`` or the reject on ``o_rej``.
 Tokens follow in order, one a cycle. ``o_risk_commit`` is high in the cycle
 a ``DK_COMMIT`` starts, and the limit and bucket reads of every later
-decision use the new bank. Queue rejects wait in a 4-entry queue when
-``o_rej`` is busy.
+decision use the new bank. Queue rejects leave through a 4-entry queue, one
+cycle or more after the decision arrived, in cycles with no checked reject.
 
 After reset a walk zeroes every slot's position and open quantity and every
 pair bucket (1,024 cycles), and ``o_init_done`` rises when it ends.
@@ -397,9 +399,9 @@ set:
   ``o_ord_abort`` set and zero data; the held beat and the rest of the
   current group are dropped, and every group whose first beat went out is
   reported ``OUT_ABORT_KILL``;
-* every decision at the head of the queue is removed and reported
-  ``OUT_REJECT`` with ``REJ_KILL``, one a cycle, without waiting for the
-  port.
+* once no burst is open, every decision at the head of the queue is
+  removed and reported ``OUT_REJECT`` with ``REJ_KILL``, one a cycle,
+  without waiting for the port.
 
 Outcomes
 ~~~~~~~~
@@ -499,3 +501,99 @@ This holds with ``i_ord_ready`` high, risk and builder queues empty, and no
 decision started in risk in cycle 14. Further groups of the same message
 follow back to back, one every second cycle, because risk starts one
 decision every second cycle and a group is two beats.
+
+Assumptions at the boundaries
+-----------------------------
+
+The configuration tables answer a read in cycle ``t`` with the entry of the
+bank that is active in cycle ``t``, so a flip in the cycle of a commit pulse
+takes effect for reads from the next cycle. Software position requests drop
+their valid in the cycle after the done pulse. The session engine reports a
+leg only after the burst that carried it has ended without abort, and never
+before the builder's ``OUT_SENT`` has reached the FSM. A pair's two legs
+should name different instruments; when they name the same one, risk still
+counts both legs against it.
+
+Tokens leave the FSM and risk with ``kind``, ``epoch``, ``trace`` and
+``fend`` set. Their other fields carry no meaning and are not zeroed.
+
+Verification
+------------
+
+Each unit has a self-checking testbench in ``dv/unit`` with a reference
+model written from this page, and one more runs the three units as a chain.
+Every testbench starts its unit from a random state, applies reset in
+mid-traffic and uses the ports in the first cycle after it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - what it checks
+   * - ``make unit-fsm``
+     - every decision's content against the model; reports on entries and
+       exits with one leg refused, partial fills and both report orders;
+       legged pairs, their interrupt and kill request; every outcome kind
+       for entries and exits with the release updates; ignored reports;
+       negative hedge ratios and a commit; drain; the pending timeout and its
+       window; random traffic over 16 pairs with backpressure on ``o_pos``
+   * - ``make unit-risk``
+     - every result and reason against the model at the cycle it appears;
+       four pairs of one instrument crossing together (on leg a and on leg
+       b) against a limit that admits two; the gross case with ten pairs on
+       twenty instruments; both token buckets; a commit between decisions;
+       position updates among decisions; software reads and reloads; the
+       accounting check; kill set and clear; the input queue
+   * - ``make unit-builder``
+     - every record byte against its own formatter; bursts of several groups,
+       good and bad frames; kill at fourteen positions of a burst with
+       groups queued; random backpressure on every beat; the queue reject;
+       the flush beat after reset, with a group in the first cycle after
+       reset in mid-burst; no beat under kill but the aborting one
+   * - ``make unit-decision``
+     - latency from cycle 0 to the first beat through FSM, risk and builder,
+       with the fourth lane deciding alone (frames of one to four messages,
+       so most groups release a held beat), and with four pairs deciding on
+       every message at the BBO message period
+
+Results
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - target
+     - measured
+     - make target
+   * - first beat, fourth lane alone, 60 messages
+     - 20 (budget 19)
+     - max 19, median 19
+     - ``make unit-decision``
+   * - first beat of a message, four groups every message, 32 messages
+     - 20
+     - max 16, median 16
+     - ``make unit-decision``
+   * - fourth group of a message, same run
+     - reported only
+     - max 22
+     - ``make unit-decision``
+   * - queue rejects at four groups every 8 cycles
+     - none
+     - none
+     - ``make unit-decision``
+
+Known limits
+~~~~~~~~~~~~
+
+* Timing has not been checked by synthesis yet. The longest paths are
+  risk's last check cycle, where the leg b limit compare decides the
+  reservation write and the builder's 512-bit port and hold registers, and
+  the FSM's second cycle, where RAM and table read data go straight into
+  ``o_dec`` and risk's first registers.
+* Cooldowns and pending timeouts end within a window set by the scan, not at
+  an exact cycle.
+* ``OUT_SENT`` is reported once a burst's last beat is loaded on the port,
+  which can be before the session engine takes it.
+* Line and branch coverage, formal proofs and the project's mutant runs have
+  not been run on these units yet.

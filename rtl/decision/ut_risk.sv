@@ -334,6 +334,8 @@ module ut_risk
   pos_view_t s2_rec_b_r;
   logic s2_global_on_r;
   logic s2_pair_on_r;
+  logic s2_global_dry_r;
+  logic s2_pair_dry_r;
   logic signed [DIFF_W-1:0] s2_debt_global_r;
   logic signed [DIFF_W-1:0] s2_debt_pair_r;
   logic [2*RATE_W-1:0] s2_depth_global_r;
@@ -364,6 +366,8 @@ module ut_risk
     s2_rec_b_r <= rec_b1;
     s2_global_on_r <= i_gcfg.bucket.rate != '0;
     s2_pair_on_r <= bucket_pair1.rate != '0;
+    s2_global_dry_r <= i_gcfg.bucket.burst == '0;
+    s2_pair_dry_r <= bucket_pair1.burst == '0;
     s2_debt_global_r <= debt_global1;
     s2_debt_pair_r <= debt_pair1;
     s2_depth_global_r <= depth_global1;
@@ -383,9 +387,9 @@ module ut_risk
   always_comb begin
     fail_pos_b2 = s2_entry_r && over_limit(s2_exposure_b_r, s2_r.leg[1].side, i_lim_rd_data);
     fail_rate_global2 = s2_entry_r && s2_global_on_r &&
-        s2_debt_global_r > $signed(DIFF_W'(s2_depth_global_r));
+        (s2_global_dry_r || s2_debt_global_r > $signed(DIFF_W'(s2_depth_global_r)));
     fail_rate_pair2 = s2_entry_r && s2_pair_on_r &&
-        s2_debt_pair_r > $signed(DIFF_W'(s2_depth_pair_r));
+        (s2_pair_dry_r || s2_debt_pair_r > $signed(DIFF_W'(s2_depth_pair_r)));
     if (s2_fail_kill_r) reason2 = REJ_KILL;
     else if (s2_fail_size_r) reason2 = REJ_SIZE;
     else if (s2_fail_band_r) reason2 = REJ_BAND;

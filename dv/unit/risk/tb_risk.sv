@@ -126,6 +126,7 @@ module tb_risk;
 
   function automatic bit has_token(longint tat, longint t, bucket_cfg_t b);
     if (b.rate == 0) return 1;
+    if (b.burst == 0) return 0;
     return tat - t <= (longint'(b.burst) - 1) * longint'(b.rate);
   endfunction
 
@@ -567,9 +568,11 @@ module tb_risk;
     gcfg.bucket.burst = 3;
     bucket_bank[bank][7].rate = 100;
     bucket_bank[bank][7].burst = 2;
-    for (int i = 0; i < 30; i++) begin
+    bucket_bank[bank][8].rate = 5;
+    bucket_bank[bank][8].burst = 0;
+    for (int i = 0; i < 60; i++) begin
       int p;
-      p = ($urandom_range(0, 2) == 0) ? 7 : $urandom_range(0, 20);
+      p = ($urandom_range(0, 2) == 0) ? 7 + $urandom_range(0, 1) : $urandom_range(0, 20);
       send(make_dec(
            p,
            ($urandom_range(
@@ -586,7 +589,7 @@ module tb_risk;
            SIDE_SELL,
            1
            ));
-      quiet($urandom_range(0, 30));
+      quiet($urandom_range(0, 12));
     end
     quiet(20);
     check(reason_count[REJ_RATE_GLOBAL] > 0 && reason_count[REJ_RATE_PAIR] > 0,
@@ -594,6 +597,8 @@ module tb_risk;
     gcfg.bucket = '0;
     bucket_bank[0][7] = '0;
     bucket_bank[1][7] = '0;
+    bucket_bank[0][8] = '0;
+    bucket_bank[1][8] = '0;
 
     // Commit between decisions: limits flip exactly at the token
     limit_bank[1-bank][300] = 50;
