@@ -522,8 +522,8 @@ Verification
 
 Each unit has a self-checking testbench in ``dv/unit`` with a reference
 model written from this page, and one more runs the three units as a chain.
-Every testbench starts its unit from a random state, applies reset in
-mid-traffic and uses the ports in the first cycle after it.
+The three unit testbenches start their unit from a random state, apply reset
+in mid-traffic and use the ports in the first cycle after it.
 
 .. list-table::
    :header-rows: 1
