@@ -154,6 +154,15 @@ module ut_cfg
   logic [31:0] prdata_nxt;
 
   // Decode
+  logic in_pair;
+  logic in_limit;
+  logic in_stat;
+  logic in_lost;
+  logic in_drop;
+  logic in_risk;
+  logic in_line;
+  logic in_drain;
+  logic upper_half;
   kind_e kind;
   logic read_only;
   logic bad_value;
@@ -246,43 +255,59 @@ module ut_cfg
   // ---------------------------------------------------------------------------
   // Address decode
   // ---------------------------------------------------------------------------
+  // Every region is aligned to its size, so its upper address bits name it
+  assign in_pair  = req_addr_r[19:15] == A_PAIR_SHADOW[19:15];
+  assign in_limit = req_addr_r[19:13] == A_LIMIT_SHADOW[19:13];
+  assign in_stat  = req_addr_r[19:9] == A_STAT_BASE[19:9];
+  assign in_lost  = req_addr_r[19:3] == A_LOST[19:3];
+  assign in_drop  = req_addr_r[19:8] == A_DROP_BASE[19:8];
+  assign in_risk  = req_addr_r[19:5] == A_RISK_SHADOW[19:5];
+  assign in_line  = req_addr_r[19:7] == A_LINE_BASE[19:7];
+  assign in_drain = req_addr_r[19:6] == A_DRAIN_REQ[19:6];
+
+  // Active window, active risk copy or drained status
+  always_comb begin
+    if (in_pair) upper_half = req_addr_r[14];
+    else if (in_limit) upper_half = req_addr_r[12];
+    else if (in_risk) upper_half = req_addr_r[4];
+    else upper_half = req_addr_r[5];
+  end
+
   always_comb begin
     kind = K_NONE;
     read_only = 1'b0;
     cnt_index = '0;
     cnt_hi = req_addr_r[2];
     if (req_addr_r[1:0] == 2'b00) begin
-      if (req_addr_r >= A_PAIR_SHADOW && req_addr_r < A_LIMIT_SHADOW) begin
+      if (in_pair) begin
         if (req_addr_r[5:2] != 4'hF) kind = K_PAIR;
-        read_only = (req_addr_r >= A_PAIR_ACTIVE) || (req_addr_r[5:2] >= PW_GEN);
-      end else if (req_addr_r >= A_LIMIT_SHADOW &&
-                   req_addr_r < A_LIMIT_ACTIVE + addr_t'(4 * NUM_INSTRUMENTS)) begin
+        read_only = upper_half || (req_addr_r[5:2] >= PW_GEN);
+      end else if (in_limit) begin
         kind = K_LIMIT;
-        read_only = req_addr_r >= A_LIMIT_ACTIVE;
-      end else if (req_addr_r >= A_STAT_BASE && req_addr_r < A_STAT_BASE + addr_t'(8 * ST_COUNT)) begin
-        kind = K_COUNTER;
+        read_only = upper_half;
+      end else if (in_stat) begin
+        if (req_addr_r[8:3] < 6'(ST_COUNT)) kind = K_COUNTER;
         read_only = 1'b1;
-        cnt_index = CNT_IDX_W'(req_addr_r[9:3]);
-      end else if (req_addr_r[19:3] == A_LOST[19:3]) begin
+        cnt_index = CNT_IDX_W'(req_addr_r[8:3]);
+      end else if (in_lost) begin
         kind = K_COUNTER;
         read_only = 1'b1;
         cnt_index = CNT_IDX_W'(CNT_LOST);
-      end else if (req_addr_r >= A_DROP_BASE &&
-                   req_addr_r < A_DROP_BASE + addr_t'(NUM_LINES * DROP_LINE_STRIDE)) begin
+      end else if (in_drop) begin
         kind = K_COUNTER;
         read_only = 1'b1;
         cnt_index = CNT_IDX_W'(CNT_DROP) + CNT_IDX_W'(req_addr_r[7:3]);
-      end else if (req_addr_r >= A_RISK_SHADOW && req_addr_r < A_RISK_ACTIVE + 20'h10) begin
+      end else if (in_risk) begin
         kind = K_RISK;
-        read_only = req_addr_r >= A_RISK_ACTIVE;
-      end else if (req_addr_r >= A_LINE_BASE && req_addr_r < A_LINE_BASE + addr_t'(NUM_LINES * LINE_STRIDE)) begin
+        read_only = upper_half;
+      end else if (in_line) begin
         if (req_addr_r[5:0] == 6'(LINE_CTRL) || req_addr_r[5:0] == 6'(LINE_UDP_PORT) ||
-            req_addr_r[5:0] == 6'(LINE_GROUP_VALID) || req_addr_r[5:0] >= 6'(LINE_GROUP)) begin
+            req_addr_r[5:0] == 6'(LINE_GROUP_VALID) || req_addr_r[5]) begin
           kind = K_REG;
         end
-      end else if (req_addr_r >= A_DRAIN_REQ && req_addr_r < A_DRAINED + addr_t'(4 * DRAIN_WORDS)) begin
+      end else if (in_drain) begin
         kind = K_REG;
-        read_only = req_addr_r >= A_DRAINED;
+        read_only = upper_half;
       end else begin
         case (req_addr_r)
           A_ID, A_STATUS, A_GROSS, A_COMMIT_STATUS, A_EPOCH, A_LK_STATUS, A_FO_STATUS,
@@ -308,9 +333,7 @@ module ut_cfg
     bad_value = 1'b0;
     if (kind == K_PAIR && req_addr_r[5:2] == PW_K) begin
       bad_value = (req_wdata_r[K_W-1:0] < K_W'(K_MIN)) || (req_wdata_r[K_W-1:0] > K_W'(K_MAX));
-    end else if (kind == K_REG && req_addr_r >= A_LINE_BASE &&
-                 req_addr_r < A_LINE_BASE + addr_t'(NUM_LINES * LINE_STRIDE) &&
-                 req_addr_r[5:0] == 6'(LINE_CTRL)) begin
+    end else if (kind == K_REG && in_line && req_addr_r[5:0] == 6'(LINE_CTRL)) begin
       bad_value = req_wdata_r[LINE_VLAN_MODE_LSB+:2] == 2'd3;
     end else if (kind == K_CMD && req_addr_r == A_LK_CMD) begin
       bad_value = req_wdata_r[1:0] > 2'(LKC_DELETE);
@@ -338,7 +361,7 @@ module ut_cfg
       K_PAIR, K_LIMIT, K_RISK: hold = !i_init_done || out_risk_r;
       K_COMMIT: hold = req_write_r && (!i_init_done || out_risk_r);
       K_CMD: hold = req_write_r && !i_init_done;
-      default: hold = 1'b0;
+      default: ;
     endcase
   end
 
@@ -429,7 +452,7 @@ module ut_cfg
   // Register reads
   // ---------------------------------------------------------------------------
   assign risk_shadow = risk_pend_r ? risk_bank_r[!risk_sel_r] : risk_bank_r[risk_sel_r];
-  assign risk_view = (req_addr_r >= A_RISK_ACTIVE) ? risk_bank_r[risk_sel_r] : risk_shadow;
+  assign risk_view = upper_half ? risk_bank_r[risk_sel_r] : risk_shadow;
 
   always_comb begin
     reg_rdata = '0;
@@ -441,8 +464,7 @@ module ut_cfg
         2'(RISK_BUCKET): reg_rdata = {risk_view.bucket.burst, risk_view.bucket.rate};
         default: reg_rdata = '0;
       endcase
-    end else if (req_addr_r >= A_LINE_BASE &&
-                 req_addr_r < A_LINE_BASE + addr_t'(NUM_LINES * LINE_STRIDE)) begin
+    end else if (in_line) begin
       case (req_addr_r[5:0])
         6'(LINE_CTRL): begin
           reg_rdata[0] = line_cfg_r[req_addr_r[6]].enable;
@@ -453,10 +475,8 @@ module ut_cfg
         6'(LINE_GROUP_VALID): reg_rdata[NUM_GROUPS-1:0] = line_cfg_r[req_addr_r[6]].group_valid;
         default: reg_rdata = line_cfg_r[req_addr_r[6]].group_addr[req_addr_r[4:2]];
       endcase
-    end else if (req_addr_r >= A_DRAIN_REQ && req_addr_r < A_DRAINED) begin
-      reg_rdata = drain_req_r[32*req_addr_r[4:2]+:32];
-    end else if (req_addr_r >= A_DRAINED && req_addr_r < A_DRAINED + addr_t'(4 * DRAIN_WORDS)) begin
-      reg_rdata = i_drained[32*req_addr_r[4:2]+:32];
+    end else if (in_drain) begin
+      reg_rdata = upper_half ? i_drained[32*req_addr_r[4:2]+:32] : drain_req_r[32*req_addr_r[4:2]+:32];
     end else begin
       case (req_addr_r)
         A_ID: reg_rdata = ID_VALUE;
@@ -527,7 +547,7 @@ module ut_cfg
       pos_wdata_r <= '0;
       drain_req_r <= '0;
     end else if (wr_exec && kind == K_REG) begin
-      if (req_addr_r >= A_LINE_BASE && req_addr_r < A_LINE_BASE + addr_t'(NUM_LINES * LINE_STRIDE)) begin
+      if (in_line) begin
         case (req_addr_r[5:0])
           6'(LINE_CTRL): begin
             line_cfg_r[req_addr_r[6]].enable <= req_wdata_r[0];
@@ -539,7 +559,7 @@ module ut_cfg
           line_cfg_r[req_addr_r[6]].group_valid <= req_wdata_r[NUM_GROUPS-1:0];
           default: line_cfg_r[req_addr_r[6]].group_addr[req_addr_r[4:2]] <= req_wdata_r;
         endcase
-      end else if (req_addr_r >= A_DRAIN_REQ && req_addr_r < A_DRAINED) begin
+      end else if (in_drain) begin
         drain_req_r[32*req_addr_r[4:2]+:32] <= req_wdata_r;
       end else begin
         case (req_addr_r)
@@ -826,7 +846,7 @@ module ut_cfg
       .i_struct_clear(commit_accept),
       .i_sw_valid    (pair_valid),
       .i_sw_write    (req_write_r),
-      .i_sw_active   (req_addr_r >= A_PAIR_ACTIVE),
+      .i_sw_active   (upper_half),
       .i_sw_pair     (req_addr_r[PAIR_WORD_LSB+:PAIR_W]),
       .i_sw_word     (req_addr_r[5:2]),
       .i_sw_wdata    (req_wdata_r),
@@ -844,7 +864,7 @@ module ut_cfg
       .i_flip     (flip_risk),
       .i_sw_valid (limit_valid),
       .i_sw_write (req_write_r),
-      .i_sw_active(req_addr_r >= A_LIMIT_ACTIVE),
+      .i_sw_active(upper_half),
       .i_sw_slot  (req_addr_r[2+:SLOT_W]),
       .i_sw_wdata (req_wdata_r),
       .o_sw_done  (limit_done),

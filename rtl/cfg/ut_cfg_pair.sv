@@ -301,7 +301,7 @@ module ut_cfg_pair
   assign table_we = !init_done_r || (state_r == S_WR);
 
   always_ff @(posedge i_clk) begin
-    for (int t = 0; t < NUM_TABLES; t++) begin
+    foreach (sel_r[t]) begin
       if (!i_rst_n) begin
         sel_r[t]  <= '0;
         pend_r[t] <= '0;
@@ -324,7 +324,7 @@ module ut_cfg_pair
 
   // Stage tables
   always_comb begin
-    for (int t = 0; t < NUM_TABLES; t++) begin
+    foreach (sel_r[t]) begin
       table_waddr[t] = init_done_r ? {!sel_r[t][req_pair_r], req_pair_r} : walk_r;
     end
   end

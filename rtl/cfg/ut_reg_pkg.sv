@@ -2,6 +2,10 @@
 package ut_reg_pkg;
   import ut_pkg::*;
 
+  // The map lists every address, though the decoder names some regions by
+  // their upper bits alone and leaves a few constants unread
+  /* verilator lint_off UNUSEDPARAM */
+
   typedef logic [APB_AW-1:0] addr_t;
 
   parameter logic [31:0] ID_VALUE = 32'h5554_3254;
@@ -146,5 +150,7 @@ package ut_reg_pkg;
     logic [THETA_W-1:0] theta_in;
     logic [THETA_W-1:0] theta_out;
   } pair_rec_t;
+
+  /* verilator lint_on UNUSEDPARAM */
 
 endpackage

@@ -30,7 +30,7 @@ module ut_stats
 
   // Event counters
   always_ff @(posedge i_clk) begin
-    for (int n = 0; n < ST_COUNT; n++) begin
+    foreach (stat_cnt_r[n]) begin
       if (!i_rst_n || i_clear) begin
         stat_cnt_r[n] <= '0;
       end else if (i_stat[n]) begin
@@ -50,33 +50,29 @@ module ut_stats
 
   // Header drops, one incrementer per line
   always_comb begin
-    for (int l = 0; l < NUM_LINES; l++) begin
+    foreach (drop_sum[l]) begin
       drop_sum[l] = drop_cnt_r[l][i_drop_reason[l]] + 64'd1;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    for (int l = 0; l < NUM_LINES; l++) begin
-      for (int r = 0; r < NUM_DROP_REASONS; r++) begin
-        if (!i_rst_n || i_clear) begin
-          drop_cnt_r[l][r] <= '0;
-        end else if (i_drop_valid[l] && (i_drop_reason[l] == drop_e'(r))) begin
-          drop_cnt_r[l][r] <= drop_sum[l];
-        end
+    foreach (drop_cnt_r[l, r]) begin
+      if (!i_rst_n || i_clear) begin
+        drop_cnt_r[l][r] <= '0;
+      end else if (i_drop_valid[l] && (i_drop_reason[l] == drop_e'(r))) begin
+        drop_cnt_r[l][r] <= drop_sum[l];
       end
     end
   end
 
   // Read port
   always_ff @(posedge i_clk) begin
-    if (i_rd_index < CNT_IDX_W'(ST_COUNT)) begin
-      rd_data_r <= stat_cnt_r[i_rd_index[5:0]];
+    if (i_rd_index[6]) begin
+      rd_data_r <= drop_cnt_r[i_rd_index[4]][i_rd_index[3:0]];
     end else if (i_rd_index == CNT_IDX_W'(CNT_LOST)) begin
       rd_data_r <= lost_cnt_r;
-    end else if (i_rd_index >= CNT_IDX_W'(CNT_DROP)) begin
-      rd_data_r <= drop_cnt_r[i_rd_index[4]][i_rd_index[3:0]];
     end else begin
-      rd_data_r <= '0;
+      rd_data_r <= stat_cnt_r[i_rd_index[5:0]];
     end
   end
 

@@ -1193,8 +1193,37 @@ module tb_cfg;
     rd(R_GAP);
     rd(R_IRQ_STATUS);
     read_counters();
+    test_stray_pulses();
     commit(16'h0601);
     read_pair_all(1);
+  endtask
+
+  // Pulses with no commit outstanding for their stage are ignored
+  task automatic test_stray_pulses();
+    auto_commit = 0;
+    set_drained_all(1);
+    $assertoff(0, tb_cfg.u_dut.a_stage_commit_expected);
+    for (int p = 0; p < 8; p++) wr(pair_addr(p, 9), $urandom);
+    wr(R_LIM_SHD + 4, $urandom);
+    wr(R_RISK_SHD, $urandom);
+    for (int t = 0; t < 5; t++) pulse_stage(t);
+    rd(R_EPOCH);
+    for (int p = 0; p < 8; p++) rd(pair_addr(p, 9, 1));
+    wr(R_COMMIT, 16'h0700);
+    ack_commit();
+    for (int t = 0; t < 5; t++) begin
+      pulse_stage(t);
+      if (t < 4) pulse_stage(t);
+      repeat (3) @(negedge clk);
+    end
+    for (int t = 0; t < 5; t++) pulse_stage(t);
+    $asserton(0, tb_cfg.u_dut.a_stage_commit_expected);
+    for (int p = 0; p < 8; p++) wr(pair_addr(p, 9), $urandom);
+    wr(R_COMMIT, 16'h0701);
+    ack_commit();
+    run_stages(4);
+    for (int p = 0; p < 8; p++) rd(pair_addr(p, 9, 1));
+    auto_commit = 1;
   endtask
 
   // Random accesses of every kind with commits in between
