@@ -535,7 +535,7 @@ order, earlier than 3 cycles before its ``TOK_LOSS``.
      - the one-descriptor counterexample
    * - murphi_long_bad_two_buffers
      - the two-descriptor counterexample, with a long bad frame on line B
-   * - review_long_replay
+   * - long_replay_small_packets
      - line A's 45-BBO packet fails at its end, single-BBO packets every
        33 cycles on both lines during the replay
    * - line_order_drop

@@ -654,10 +654,10 @@ module tb_arbiter;
   endtask
 
   // One bad FCS on a long frame while both lines keep delivering small ones
-  task automatic t_review_long_replay();
+  task automatic t_long_replay_small_packets();
     longint ta;
     longint tb;
-    start_test("review_long_replay", 20, 2000);
+    start_test("long_replay_small_packets", 20, 2000);
     gap_pct = 0;
     book.all_bbo = 1;
     book.default_msgs = 1;
@@ -1060,7 +1060,7 @@ module tb_arbiter;
     t_reset_mid_traffic();
     t_murphi_reorder();
     t_murphi_long_bad();
-    t_review_long_replay();
+    t_long_replay_small_packets();
     t_line_order_drop();
     t_window_boundary("window_boundary_in_time", 0);
     t_window_boundary("window_boundary_late", 1);
