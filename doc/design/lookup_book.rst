@@ -240,7 +240,8 @@ a status message (bits [7:0] of field 2), and a value above 3 is read as
        ``o_stat[0]`` pulses and no pair update is issued
    * - status
      - once both the lookup result and the status word have arrived, the
-       status is written as above and touched is set; stale is unchanged
+       status is written as above and touched is set, and stale is left as
+       it is
    * - trade, heartbeat
      - nothing
    * - lookup miss
@@ -296,8 +297,8 @@ order) and checks each lane as its leg entry returns. A lane goes forward
 only if the pair is enabled and the slot is ``slot_a`` or ``slot_b``.
 ``leg_b`` is set when the slot is not ``slot_a`` but is ``slot_b``.
 
-``tradable`` is set when the updated slot is open and the pair's other leg
-is open and not stale, judged on the book after this message and before
+``tradable`` is set when the updated slot is open (``TRD_OPEN``) and the
+pair's other leg is open and not stale, judged on the book after this message and before
 any later token. A pair whose two legs are the same slot is judged on that
 slot alone.
 
@@ -376,12 +377,13 @@ fill to ``LKR_FULL``.
 
 ``make unit-book`` drives the book with its own lookup and leg-table models
 and checks the pair stream, book reads and counters against a reference
-model written from this page. It covers the corrupted-status case above and
-its opposite, stale and invalid-BBO rules, loss, fan-out checks (disabled
-pair, slot not a leg, invalid lane, leg b, a pair on one slot, a commit
-between two messages of a frame), frames cut inside a BBO and followed at
-once by a commit, a loss or the next frame, line rate with four updates a BBO with
-and without short estimator stalls (no drop allowed), heavy backpressure
-(drops must match ``o_stat[1]``), random traffic with bad frames, gaps and
-commits, and a reset in mid-frame with both software ports used in the
-first cycle after it.
+model in the testbench, written from the rules on this page. It covers the
+corrupted-status case above and its opposite, stale and invalid-BBO rules,
+loss, fan-out checks (disabled pair, slot not a leg, invalid lane, leg b, a
+pair on one slot, a commit between two messages of a frame), frames cut
+inside a BBO and followed at once by a commit, a loss or the next frame,
+line rate with four updates a BBO with and without short estimator stalls
+(no drop allowed), heavy backpressure (drops must match ``o_stat[1]``),
+random traffic with bad frames, gaps, undefined status codes and commits,
+and a reset in mid-frame with both software ports used in the first cycle
+after it.
