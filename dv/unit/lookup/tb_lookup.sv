@@ -7,6 +7,7 @@ module tb_lookup;
   localparam longint unsigned WATCHDOG_CYCLES = 3_000_000;
   localparam int unsigned COLLIDE_KEYS = 12;
   localparam int unsigned WAY_ENTRIES = 1024;
+  localparam int unsigned ENTRY_VALID_BIT = INST_ID_W + SLOT_W;
 
   typedef enum int {
     MODE_IDLE,
@@ -322,8 +323,16 @@ module tb_lookup;
     rst_n = 1'b1;
   endtask
 
+  // The walk's result is only visible as RAM contents: no entry left valid
   task automatic wait_init();
+    int stale_entries;
     while (!init_done) @(negedge clk);
+    stale_entries = 0;
+    for (int i = 0; i < WAY_ENTRIES; i++) begin
+      if (dut.g_way[0].u_ram.g_array.mem_r[i][ENTRY_VALID_BIT]) stale_entries++;
+      if (dut.g_way[1].u_ram.g_array.mem_r[i][ENTRY_VALID_BIT]) stale_entries++;
+    end
+    check(stale_entries == 0, $sformatf("%0d entries valid after the walk", stale_entries));
   endtask
 
   // ---------------------------------------------------------------------------
@@ -341,7 +350,10 @@ module tb_lookup;
     end
     check(!init_done, "walk still running");
     // A command issued during the walk waits for it
-    run_cmd(LKC_INSERT, 32'hCAFE_0001, 10'd5, result);
+    fork
+      run_cmd(LKC_INSERT, 32'hCAFE_0001, 10'd5, result);
+      wait_init();
+    join
     check(init_done, "command finished after the walk");
     check(result == LKR_OK, "first insert after reset");
     model_insert(32'hCAFE_0001, 10'd5);
