@@ -519,6 +519,18 @@ module tb_book;
     return ID_BASE + i * 7;
   endfunction
 
+  // The walks' result is only visible as RAM contents: every word zero
+  task automatic wait_init();
+    int dirty_words;
+    while (!init_done) @(negedge clk);
+    dirty_words = 0;
+    for (int s = 0; s < NUM_INSTRUMENTS; s++) begin
+      if (dut.u_ram.g_array.mem_r[s] != '0) dirty_words++;
+      if (dut.u_fanout.u_ram.g_array.mem_r[s] != '0) dirty_words++;
+    end
+    check(dirty_words == 0, $sformatf("%0d RAM words not cleared by the walk", dirty_words));
+  endtask
+
   task automatic reset_all();
     rst_n = 1'b0;
     tok_valid = 1'b0;
@@ -579,6 +591,7 @@ module tb_book;
       begin
         @(negedge clk);
         check(!init_done, "walk running after reset");
+        wait_init();
       end
     join
     check(init_done, "fan-out write finished after the walk");
@@ -589,7 +602,7 @@ module tb_book;
   task automatic test_line_rate();
     seq_t seq = 64'd1000;
     reset_all();
-    while (!init_done) @(negedge clk);
+    wait_init();
     standard_setup(16'd1);
     open_all(seq++);
     // Prime every instrument, then full frames of back-to-back BBOs
@@ -647,7 +660,7 @@ module tb_book;
     slot_t x;
     slot_t z;
     reset_all();
-    while (!init_done) @(negedge clk);
+    wait_init();
     standard_setup(16'd2);
     open_all(64'd50);
     x = id_slot[inst(3)];
@@ -705,7 +718,7 @@ module tb_book;
     slot_t s;
     int invalid_before;
     reset_all();
-    while (!init_done) @(negedge clk);
+    wait_init();
     standard_setup(16'd3);
     open_all(64'd80);
     s = id_slot[inst(12)];
@@ -752,7 +765,7 @@ module tb_book;
   task automatic test_fanout_check();
     slot_t s;
     reset_all();
-    while (!init_done) @(negedge clk);
+    wait_init();
     standard_setup(16'd4);
     open_all(64'd90);
     s = id_slot[inst(20)];
@@ -796,7 +809,7 @@ module tb_book;
   task automatic test_truncated();
     seq_t seq = 64'd700;
     reset_all();
-    while (!init_done) @(negedge clk);
+    wait_init();
     standard_setup(16'd10);
     open_all(seq++);
     field_gap = 0;
@@ -821,7 +834,7 @@ module tb_book;
   task automatic test_random();
     seq_t seq = 64'd5000;
     reset_all();
-    while (!init_done) @(negedge clk);
+    wait_init();
     standard_setup(16'd7);
     open_all(seq++);
     for (int f = 0; f < 150; f++) begin
@@ -863,7 +876,7 @@ module tb_book;
 
   task automatic test_reset_in_traffic();
     reset_all();
-    while (!init_done) @(negedge clk);
+    wait_init();
     standard_setup(16'd8);
     open_all(64'd300);
     field_gap = 0;
