@@ -316,8 +316,8 @@ The lanes of a message that passed the check leave on ``o_pupd`` as
 ``PK_UPD`` records, in lane order, one a cycle. The first goes in the
 cycle the ask price arrives if its leg entry is there, else in the cycle
 the entry returns. Each record carries the quote of the updated slot, the
-epoch in force when the message's lookup result came back, and the trace
-(packet sequence, message index, frame ID, lane).
+book's epoch at the message (commits only come between messages), and the
+trace (packet sequence, message index, frame ID, lane).
 
 Every ``TOK_FRAME_END`` adds a ``PK_FRAME_END`` with ``fend = {good,
 verdict}`` and the epoch in force, and every ``TOK_COMMIT`` a ``PK_COMMIT``

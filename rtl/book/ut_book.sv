@@ -105,7 +105,6 @@ module ut_book
   logic fetch;
   logic fetch_data_r;
   slot_t fetch_slot_r;
-  epoch_t fetch_epoch_r;
   fo_word_t fetch_word;
   fo_word_t lanes_r;
   logic [FANOUT-1:0] to_read_r;
@@ -343,8 +342,7 @@ module ut_book
 
   always_ff @(posedge i_clk) begin
     if (fetch) begin
-      fetch_slot_r  <= i_lk.slot;
-      fetch_epoch_r <= epoch_r;
+      fetch_slot_r <= i_lk.slot;
     end
   end
 
@@ -517,7 +515,7 @@ module ut_book
   // Issue
   assign issue_ctx = '{
           quote: '{slot: bbo_slot_r, inst_id: inst_id_r, bid: bid_r, ask: ask},
-          epoch: fetch_epoch_r,
+          epoch: epoch_r,
           seq: frame_seq_r,
           msg_idx: i_tok.msg_idx,
           frame_id: i_tok.frame_id

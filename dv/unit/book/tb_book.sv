@@ -831,6 +831,56 @@ module tb_book;
     drain();
   endtask
 
+  // Book reads and fan-out writes on quiet slots while other slots trade
+  task automatic test_ports_under_traffic();
+    seq_t seq = 64'd900;
+    localparam int unsigned QUIET = 40;
+    reset_all();
+    wait_init();
+    standard_setup(16'd11);
+    open_all(seq++);
+    field_gap = 0;
+    frame_start(seq++, 16'd1);
+    for (int i = QUIET; i < NUM_INST_USED; i++) begin
+      bbo(16'd1, msg_idx_t'(i), inst(i), 3, 4, price_t'(i), price_t'(i + 2));
+    end
+    frame_end(16'd1, VRD_GOOD);
+    drain();
+    fork
+      begin
+        for (int f = 0; f < 6; f++) begin
+          frame_id_t fid = frame_id_t'(f + 2);
+          frame_start(seq++, fid);
+          for (int m = 0; m < 45; m++) begin
+            bbo(fid, msg_idx_t'(m), inst((f * 45 + m) % QUIET), 5, 5, price_t'(m), price_t'(m + 3));
+          end
+          frame_end(fid, VRD_GOOD);
+        end
+      end
+      begin
+        for (int k = 0; k < 60; k++) begin
+          int i = QUIET + (k % (NUM_INST_USED - QUIET));
+          if (k % 2 == 0) begin
+            book_check(id_slot[inst(i)], "book read under traffic");
+          end else begin
+            // New lanes go to pairs that stay disabled until the commit below
+            fo_write(id_slot[inst(i)], lane_t'(k % FANOUT), pair_t'(128 + k), 1'b1);
+            set_pair(pair_t'(128 + k), 1'b1, id_slot[inst(i)], id_slot[inst(0)]);
+          end
+          idle($urandom_range(0, 5));
+        end
+      end
+    join
+    drain();
+    commit(16'd0, 16'd12);
+    frame_start(seq++, 16'd9);
+    for (int i = QUIET; i < NUM_INST_USED; i++) begin
+      bbo(16'd9, msg_idx_t'(i), inst(i), 3, 4, price_t'(i), price_t'(i + 2));
+    end
+    frame_end(16'd9, VRD_GOOD);
+    drain();
+  endtask
+
   task automatic test_random();
     seq_t seq = 64'd5000;
     reset_all();
@@ -938,6 +988,7 @@ module tb_book;
     test_stale_rules();
     test_fanout_check();
     test_truncated();
+    test_ports_under_traffic();
     test_line_rate();
     test_random();
     test_reset_in_traffic();
