@@ -385,5 +385,7 @@ inside a BBO and followed at once by a commit, a loss or the next frame,
 line rate with four updates a BBO with and without short estimator stalls
 (no drop allowed), heavy backpressure (drops must match ``o_stat[1]``),
 random traffic with bad frames, gaps, undefined status codes and commits,
-and a reset in mid-frame with both software ports used in the first cycle
-after it.
+book reads and fan-out writes on quiet slots during line-rate traffic, and
+a reset in mid-frame with both software ports used in the first cycle after
+it. Both testbenches also check, through the RAM models, that the walks
+leave no valid lookup entry and no non-zero book or fan-out word.
