@@ -273,7 +273,8 @@ write, the derived values (including β = -8 and saturation of ``qty_b``),
 ``gen`` wrap, commit flow, the hold-off of shadow writes and of a second
 commit, a refused structural commit, drain and its interrupt, counters with
 a clear under traffic, kill strobes, interrupts, the four commands including
-busy refusals, back-to-back transfers, reset with an access in the first
+busy refusals, back-to-back transfers, stray stage pulses (with the
+assertion that flags them switched off), reset with an access in the first
 cycle after it, and reset in the middle of a commit with counter and
 interrupt events running. The unit starts from a random two-state state, and
 the test runs in about a second.
