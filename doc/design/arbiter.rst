@@ -80,6 +80,11 @@ A frame reserves its message count times 8 words (the BBO size), capped at
 ``MAX_FRAME_WORDS``. A ring therefore always has room for two maximum frames,
 and for many more small ones.
 
+The sizes are parameters of ``ut_feed_arbiter``, as is the width of its
+cycle counter (``TIME_W``, 32). The values above are the defaults, and
+smaller ones are used only by the formal proofs. ``RING_WORDS`` and
+``DESC_DEPTH`` must be powers of two.
+
 State
 -----
 

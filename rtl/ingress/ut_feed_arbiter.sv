@@ -6,7 +6,12 @@
 module ut_feed_arbiter
   import ut_pkg::*;
   import ut_arb_pkg::*;
-(
+#(
+    parameter int unsigned RING_WORDS = 1024,
+    parameter int unsigned MAX_FRAME_WORDS = (MAX_PAYLOAD_BYTES - PKT_HDR_BYTES) / 4,
+    parameter int unsigned DESC_DEPTH = 16,
+    parameter int unsigned TIME_W = 32
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -60,6 +65,8 @@ module ut_feed_arbiter
     SEL_REPLAY_START,
     SEL_REPLAY_END
   } sel_e;
+
+  localparam int unsigned LEN_W = $clog2(MAX_FRAME_WORDS + 1);
 
   // Statistics bits
   localparam int unsigned STAT_FORWARDED = 0;
@@ -115,7 +122,12 @@ module ut_feed_arbiter
   logic [1:0] capture;
 
   for (genvar l = 0; l < 2; l++) begin : g_line
-    ut_standby_buffer u_standby (
+    ut_standby_buffer #(
+        .RING_WORDS     (RING_WORDS),
+        .MAX_FRAME_WORDS(MAX_FRAME_WORDS),
+        .DESC_DEPTH     (DESC_DEPTH),
+        .TIME_W         (TIME_W)
+    ) u_standby (
         .i_clk        (i_clk),
         .i_rst_n      (i_rst_n),
         .i_now        (now_r),

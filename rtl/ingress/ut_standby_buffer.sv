@@ -6,7 +6,13 @@
 module ut_standby_buffer
   import ut_pkg::*;
   import ut_arb_pkg::*;
-(
+#(
+    parameter int unsigned RING_WORDS = 1024,
+    parameter int unsigned MAX_FRAME_WORDS = (MAX_PAYLOAD_BYTES - PKT_HDR_BYTES) / 4,
+    parameter int unsigned DESC_DEPTH = 16,
+    parameter int unsigned TIME_W = 32,
+    localparam int unsigned LEN_W = $clog2(MAX_FRAME_WORDS + 1)
+) (
     input logic i_clk,
     input logic i_rst_n,
     input logic [TIME_W-1:0] i_now,
@@ -39,9 +45,18 @@ module ut_standby_buffer
     output ring_word_t             o_rd_data
 );
 
+  localparam int unsigned RING_AW = $clog2(RING_WORDS);
+  localparam int unsigned RING_PTR_W = RING_AW + 1;
+  localparam int unsigned DESC_AW = $clog2(DESC_DEPTH);
+  localparam int unsigned DESC_CNT_W = DESC_AW + 1;
   localparam logic [DESC_CNT_W-1:0] ONE_DESC = 1;
   localparam int unsigned WORDS_PER_MSG = BBO_BYTES / 4;
   localparam int unsigned RESERVE_W = MSG_IDX_W + unsigned'($clog2(WORDS_PER_MSG));
+
+  // Pointers wrap at the array size, so both sizes must be powers of two
+  if ((RING_WORDS != 2 ** RING_AW) || (DESC_DEPTH < 2) || (DESC_DEPTH != 2 ** DESC_AW)) begin : g_size_check
+    $error("ut_standby_buffer: ring and queue sizes must be powers of two");
+  end
 
   // Descriptors
   seq_t desc_seq_r[DESC_DEPTH];
