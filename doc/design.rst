@@ -53,7 +53,7 @@ come too close (*Estimator pipeline*).
      - frame start (sequence), frame end (verdict), commit (epoch), loss
    * - lookup results
      - lookup to book
-     - ``lk_res_t``, exactly three cycles after each instrument field
+     - ``lk_res_t``, exactly ``LOOKUP_LAT`` (two) cycles after each instrument field
      - none
    * - pair updates
      - book to estimator

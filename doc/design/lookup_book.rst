@@ -353,15 +353,11 @@ Latency
 -------
 
 A message whose ID arrives four cycles before its ask price (cycle -2, with
-the ask at cycle 2) gets its lookup result at cycle ``LOOKUP_LAT - 2``. The
-fan-out word follows a cycle later and the first leg entry a cycle after
-that. With ``LOOKUP_LAT`` of 3 the first leg entry comes back at cycle 3, so
-the updates are on ``o_pupd`` at cycles 4 to 7, one cycle later than the
-budget (``make unit-book`` measures this and reports it as a known issue).
-The lookup itself has its result registered two cycles after the token and
-only delays it to ``LOOKUP_LAT``. Both unit testbenches also pass with
-``LOOKUP_LAT`` set to 2 in a copy of the package (run by hand), and the
-updates then leave at cycles 3 to 6 as budgeted.
+the ask at cycle 2) gets its lookup result at cycle ``LOOKUP_LAT - 2``, which
+is cycle 0 with ``LOOKUP_LAT`` of 2. The fan-out word follows a cycle later
+and the first leg entry a cycle after that, so the updates are on
+``o_pupd`` at cycles 3 to 6 as budgeted. ``make unit-book`` measures the
+latency of every update against that figure.
 
 Verification
 ------------

@@ -184,7 +184,7 @@ package ut_pkg;
   // ---------------------------------------------------------------------------
   // Instrument lookup
   // ---------------------------------------------------------------------------
-  parameter int unsigned LOOKUP_LAT = 3;
+  parameter int unsigned LOOKUP_LAT = 2;
   parameter int unsigned STASH_ENTRIES = 8;
 
   typedef struct packed {
