@@ -359,7 +359,7 @@ low word also copies that counter's high word into a holding register, and a
 read of any high word returns the holding register, so a low read followed by
 a high read gives one consistent 64-bit value. The holding register is
 zero after reset. A low-word read returns the count of events up to and
-including the transfer's setup cycle. Counters are read only. A write of one
+including the cycle before the transfer's setup cycle. Counters are read only. A write of one
 to ``STAT_CLEAR`` zeroes every counter in the cycle that completes the
 transfer, and events in that cycle are not counted. Reset zeroes every
 counter. The commit counters (events 36 and 37) count this unit's own commits

@@ -208,7 +208,10 @@ Counters
 --------
 
 ``ut_stats`` keeps every counter in flops because all of them can move in
-the same cycle. Each event bit has its own 64-bit incrementer, the lost
+the same cycle. Events and the clear strobe pass one register stage first,
+which keeps the 64-bit adders off the other units' event logic, and since
+both are delayed alike the clear still drops exactly the events of its own
+cycle. Each event bit has its own 64-bit incrementer, the lost
 count has a 64-bit adder, and each line has one incrementer that serves its
 16 drop-reason counters, since a line reports at most one drop a cycle. The
 read port is registered, and ``ut_cfg`` keeps the high-word holding register

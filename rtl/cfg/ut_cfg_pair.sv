@@ -56,6 +56,7 @@ module ut_cfg_pair
   localparam int unsigned ADDR_W = PAIR_W + 1;
   localparam int unsigned REC_W = $bits(pair_rec_t);
   localparam int unsigned PROD_W = QTY_W + BETA_W;
+  localparam int unsigned BYTE_W = BETA_W / 2;
   localparam int unsigned NUM_TABLES = 5;
 
   typedef enum logic [2:0] {
@@ -93,7 +94,9 @@ module ut_cfg_pair
   logic [31:0] req_wdata_r;
   pair_rec_t act_r;
   pair_rec_t rec_r;
-  logic [PROD_W-1:0] prod_r;
+  logic [BETA_W-1:0] beta_abs_r;
+  logic [PROD_W-BYTE_W-1:0] prod_lo_r;
+  logic [PROD_W-BYTE_W-1:0] prod_hi_r;
   logic struct_new_r;
   logic done_r;
   logic [31:0] rdata_r;
@@ -101,7 +104,7 @@ module ut_cfg_pair
   pair_rec_t soft_rdata;
   pair_rec_t base;
   pair_rec_t merged;
-  logic [BETA_W-1:0] beta_abs;
+  logic [PROD_W-1:0] prod;
   logic [PROD_W-BETA_FRAC-1:0] qty_b_round;
   logic legs_differ;
   logic gen_differ;
@@ -226,20 +229,27 @@ module ut_cfg_pair
                        (rec_r.leg.slot_b != act_r.leg.slot_b) ||
                        (rec_r.est.beta != act_r.est.beta);
   assign gen_differ = legs_differ || (rec_r.leg.enable != act_r.leg.enable);
-  assign beta_abs = rec_r.est.beta[BETA_W-1] ? BETA_W'(-rec_r.est.beta) : rec_r.est.beta;
-  // The product stays below 2^39, so the rounding add cannot carry out
-  assign qty_b_round = (PROD_W - BETA_FRAC)'((prod_r + PROD_W'(1 << (BETA_FRAC - 1))) >> BETA_FRAC);
+
+  // size * |beta| is split into two byte products so that the multiply and
+  // the rounding add each fit a cycle. The product stays below 2^39, so the
+  // rounding add cannot carry out.
+  assign prod = PROD_W'(prod_lo_r) + (PROD_W'(prod_hi_r) << BYTE_W);
+  assign qty_b_round = (PROD_W - BETA_FRAC)'((prod + PROD_W'(1 << (BETA_FRAC - 1))) >> BETA_FRAC);
 
   always_ff @(posedge i_clk) begin
     case (state_r)
-      S_SHD:   rec_r <= merged;
+      S_SHD: begin
+        rec_r <= merged;
+        beta_abs_r <= merged.est.beta[BETA_W-1] ? BETA_W'(-merged.est.beta) : merged.est.beta;
+      end
       S_MUL: begin
         rec_r.cmp.theta_in2 <= THETA2_W'(rec_r.theta_in) * THETA2_W'(rec_r.theta_in);
         rec_r.cmp.theta_out2 <= THETA2_W'(rec_r.theta_out) * THETA2_W'(rec_r.theta_out);
         rec_r.fsm.beta_neg <= rec_r.est.beta[BETA_W-1];
         rec_r.est.gen <= gen_differ ? act_r.est.gen + 1'b1 : act_r.est.gen;
         struct_new_r <= legs_differ;
-        prod_r <= PROD_W'(rec_r.fsm.qty_a) * PROD_W'(beta_abs);
+        prod_lo_r <= (PROD_W - BYTE_W)'(rec_r.fsm.qty_a) * (PROD_W - BYTE_W)'(beta_abs_r[BYTE_W-1:0]);
+        prod_hi_r <= (PROD_W - BYTE_W)'(rec_r.fsm.qty_a) * (PROD_W - BYTE_W)'(beta_abs_r[BETA_W-1:BYTE_W]);
       end
       S_RND: begin
         if (qty_b_round > (PROD_W - BETA_FRAC)'({QTY_W{1'b1}})) begin

@@ -1,7 +1,8 @@
 // Statistics counters. Every event bit, the lost-packet count and every
 // per-line drop reason has its own 64-bit counter in flops, since all of them
-// can move in one cycle. A clear zeroes everything and drops that cycle's
-// events. Reads are registered: the index in one cycle, the value in the next.
+// can move in one cycle. Events and the clear pass one register stage before
+// the counters, so a clear still drops exactly the events of its own cycle.
+// Reads are registered: the index in one cycle, the value in the next.
 module ut_stats
   import ut_pkg::*;
   import ut_reg_pkg::*;
@@ -28,12 +29,39 @@ module ut_stats
   logic [63:0] drop_sum[NUM_LINES];
   logic [63:0] rd_data_r;
 
+  stat_vec_t stat_r;
+  logic lost_valid_r;
+  seq_t lost_count_r;
+  logic [NUM_LINES-1:0] drop_valid_r;
+  drop_e [NUM_LINES-1:0] drop_reason_r;
+  logic clear_r;
+
+  // Input stage, which keeps the wide adders off the units' event logic
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stat_r <= '0;
+      lost_valid_r <= 1'b0;
+      drop_valid_r <= '0;
+      clear_r <= 1'b0;
+    end else begin
+      stat_r <= i_stat;
+      lost_valid_r <= i_lost_valid;
+      drop_valid_r <= i_drop_valid;
+      clear_r <= i_clear;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    lost_count_r  <= i_lost_count;
+    drop_reason_r <= i_drop_reason;
+  end
+
   // Event counters
   always_ff @(posedge i_clk) begin
     foreach (stat_cnt_r[n]) begin
-      if (!i_rst_n || i_clear) begin
+      if (!i_rst_n || clear_r) begin
         stat_cnt_r[n] <= '0;
-      end else if (i_stat[n]) begin
+      end else if (stat_r[n]) begin
         stat_cnt_r[n] <= stat_cnt_r[n] + 64'd1;
       end
     end
@@ -41,25 +69,25 @@ module ut_stats
 
   // Lost packets
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_clear) begin
+    if (!i_rst_n || clear_r) begin
       lost_cnt_r <= '0;
-    end else if (i_lost_valid) begin
-      lost_cnt_r <= lost_cnt_r + i_lost_count;
+    end else if (lost_valid_r) begin
+      lost_cnt_r <= lost_cnt_r + lost_count_r;
     end
   end
 
   // Header drops, one incrementer per line
   always_comb begin
     foreach (drop_sum[l]) begin
-      drop_sum[l] = drop_cnt_r[l][i_drop_reason[l]] + 64'd1;
+      drop_sum[l] = drop_cnt_r[l][drop_reason_r[l]] + 64'd1;
     end
   end
 
   always_ff @(posedge i_clk) begin
     foreach (drop_cnt_r[l, r]) begin
-      if (!i_rst_n || i_clear) begin
+      if (!i_rst_n || clear_r) begin
         drop_cnt_r[l][r] <= '0;
-      end else if (i_drop_valid[l] && (i_drop_reason[l] == drop_e'(r))) begin
+      end else if (drop_valid_r[l] && (drop_reason_r[l] == drop_e'(r))) begin
         drop_cnt_r[l][r] <= drop_sum[l];
       end
     end
