@@ -224,7 +224,7 @@ Reports enter an 8-entry queue. ``o_rpt_ready`` is low until ``i_init_done``
 and the FSM's own walk (256 cycles after reset) are done, and otherwise low
 only while that queue is full. Reports are processed in order, one a cycle,
 except that a report for a pair that still has a report or release in
-process waits up to six cycles, and reports wait while the position-update
+process waits up to eight cycles, and reports wait while the position-update
 queue to risk (8 entries) has no room. The queue fills only when risk holds
 off position updates, which it does while decisions pass at its full rate
 and leave it no free write cycle.
@@ -586,11 +586,14 @@ Results
 Known limits
 ~~~~~~~~~~~~
 
-* Timing has not been checked by synthesis yet. The longest paths are
-  risk's last check cycle, where the leg b limit compare decides the
-  reservation write and the builder's 512-bit port and hold registers, and
-  the FSM's second cycle, where RAM and table read data go straight into
-  ``o_dec`` and risk's first registers.
+* Timing is not checked by any make target yet. A trial synthesis of the
+  three units together, with the platform's register-file macros, at the
+  slow corner, left the clock just out of reach. The paths closest to the
+  period were the report pipe's hedge difference, risk's leg a position
+  check from the RAM read, and the pair bucket's depth product from the
+  table read. Risk's last check cycle, where the leg b limit compare
+  decides the reservation write and the builder's 512-bit port and hold
+  registers, met with margin in that run.
 * Cooldowns and pending timeouts end within a window set by the scan, not at
   an exact cycle.
 * ``OUT_SENT`` is reported once a burst's last beat is loaded on the port,

@@ -1,7 +1,7 @@
 // Report pipe of the pair FSM. Session reports and release jobs (aborted or
 // builder-rejected groups) pass one item a cycle: the item reads the pair's
 // group record and held quantities, updates the held quantities, queues its
-// position update for risk and, six cycles after it started, hands the pair
+// position update for risk and, eight cycles after it started, hands the pair
 // flops a retire record that may end the pair's pending state. Two items of
 // one pair are kept apart, so each sees the flops the previous one left.
 module ut_fsm_reports
@@ -50,7 +50,7 @@ module ut_fsm_reports
     output pos_upd_t o_pos
 );
 
-  localparam int unsigned LAST_STAGE = 6;
+  localparam int unsigned LAST_STAGE = 8;
   localparam int unsigned POS_COUNT_W = $clog2(POS_DEPTH + 1);
   localparam int unsigned PROD_W = 2 * (QTY_W + 1);
 
@@ -111,10 +111,7 @@ module ut_fsm_reports
   logic p1_release_r;
   logic p1_leg_r;
   logic p1_last_r;
-  // The leg travels in p1_leg_r, which release items set too
-  /* verilator lint_off UNUSEDSIGNAL */
   rpt_t p1_rpt_r;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   logic rel_leg1_r;
   pair_t rel_pair_r;
@@ -141,7 +138,7 @@ module ut_fsm_reports
   end
 
   assign pos_used = (POS_COUNT_W + 2)'(pq_count) + (POS_COUNT_W + 2)'(stage_valid_r[1]) +
-                    (POS_COUNT_W + 2)'(stage_valid_r[2]);
+                    (POS_COUNT_W + 2)'(stage_valid_r[2]) + (POS_COUNT_W + 2)'(stage_valid_r[3]);
 
   assign sel_rel1 = rel_leg1_r;
   assign sel_rel0 = !rel_leg1_r && i_rel_valid && !hazard_rel &&
@@ -184,7 +181,27 @@ module ut_fsm_reports
     p1_rpt_r <= rq_head;
   end
 
-  // P1: report arithmetic
+  // P1: the read data is registered before any arithmetic
+  group_ref_t ref_r;
+  held_t held_r;
+  logic p2_release_r;
+  logic p2_leg_r;
+  logic p2_last_r;
+  // The leg travels in p2_leg_r, which release items set too
+  /* verilator lint_off UNUSEDSIGNAL */
+  rpt_t p2_rpt_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_ff @(posedge i_clk) begin
+    ref_r <= i_ref_rdata;
+    held_r <= i_held_rdata;
+    p2_release_r <= p1_release_r;
+    p2_leg_r <= p1_leg_r;
+    p2_last_r <= p1_last_r;
+    p2_rpt_r <= p1_rpt_r;
+  end
+
+  // P2: report arithmetic
   group_ref_t ref1;
   held_t held1;
   logic accept1;
@@ -199,67 +216,67 @@ module ut_fsm_reports
   logic fin_a1;
   logic fin_b1;
 
-  assign ref1 = i_ref_rdata;
-  assign held1 = i_held_rdata;
-  assign o_view_pair = stage_pair_r[1];
+  assign ref1 = ref_r;
+  assign held1 = held_r;
+  assign o_view_pair = stage_pair_r[2];
 
   always_comb begin
-    accept1 = !p1_release_r && i_view.st == FS_PENDING && i_view.sent && !i_view.rel_due &&
-              ref1.serial == p1_rpt_r.order_id[SERIAL_W-1:0] &&
-              !(p1_leg_r ? i_view.fin_b : i_view.fin_a);
-    ord1 = p1_leg_r ? ref1.ord_b : ref1.ord_a;
-    held_leg1 = p1_leg_r ? held1.b : held1.a;
+    accept1 = !p2_release_r && i_view.st == FS_PENDING && i_view.sent && !i_view.rel_due &&
+              ref1.serial == p2_rpt_r.order_id[SERIAL_W-1:0] &&
+              !(p2_leg_r ? i_view.fin_b : i_view.fin_a);
+    ord1 = p2_leg_r ? ref1.ord_b : ref1.ord_a;
+    held_leg1 = p2_leg_r ? held1.b : held1.a;
     open1 = ref1.entry ? ord1 - held_leg1 : held_leg1;
-    fill1 = (p1_rpt_r.reject || p1_release_r) ? '0 :
-            ((p1_rpt_r.qty < open1) ? p1_rpt_r.qty : open1);
-    final1 = p1_rpt_r.final_rpt || p1_rpt_r.reject;
-    release1 = p1_release_r ? ord1 : (final1 ? open1 - fill1 : '0);
+    fill1 = (p2_rpt_r.reject || p2_release_r) ? '0 :
+            ((p2_rpt_r.qty < open1) ? p2_rpt_r.qty : open1);
+    final1 = p2_rpt_r.final_rpt || p2_rpt_r.reject;
+    release1 = p2_release_r ? ord1 : (final1 ? open1 - fill1 : '0);
     held_new1 = ref1.entry ? held_leg1 + fill1 : held_leg1 - fill1;
     held_next1 = held1;
-    if (p1_leg_r) held_next1.b = held_new1;
+    if (p2_leg_r) held_next1.b = held_new1;
     else held_next1.a = held_new1;
-    fin_a1 = i_view.fin_a || (accept1 && final1 && !p1_leg_r);
-    fin_b1 = i_view.fin_b || (accept1 && final1 && p1_leg_r);
+    fin_a1 = i_view.fin_a || (accept1 && final1 && !p2_leg_r);
+    fin_b1 = i_view.fin_b || (accept1 && final1 && p2_leg_r);
   end
 
-  assign o_held_wen   = stage_valid_r[1] && accept1;
-  assign o_held_waddr = stage_pair_r[1];
+  assign o_held_wen   = stage_valid_r[2] && accept1;
+  assign o_held_waddr = stage_pair_r[2];
   assign o_held_wdata = held_next1;
 
-  // P2: position update and hedge products
-  logic p2_push_r;
-  pos_upd_t p2_pos_r;
-  held_t p2_held_r;
-  qty_t p2_qty_a_r;
-  qty_t p2_qty_b_r;
-  qty_t p2_tol_r;
-  retire_t ret_r[2:LAST_STAGE];
+  // P3: position update and hedge products
+  logic p3_push_r;
+  pos_upd_t p3_pos_r;
+  held_t p3_held_r;
+  qty_t p3_qty_a_r;
+  qty_t p3_qty_b_r;
+  qty_t p3_tol_r;
+  retire_t ret_r[3:LAST_STAGE];
 
   always_ff @(posedge i_clk) begin
-    p2_push_r <= stage_valid_r[1] && (accept1 || p1_release_r) && (fill1 != '0 || release1 != '0);
-    p2_pos_r.slot <= p1_leg_r ? ref1.slot_b : ref1.slot_a;
-    p2_pos_r.side <= p1_leg_r ? ref1.side_b : ref1.side_a;
-    p2_pos_r.fill_qty <= fill1;
-    p2_pos_r.release_qty <= release1;
-    p2_held_r <= held_next1;
-    p2_qty_a_r <= ref1.cfg_qty_a;
-    p2_qty_b_r <= ref1.cfg_qty_b;
-    p2_tol_r <= ref1.hedge_tol;
-    ret_r[2].pair <= stage_pair_r[1];
-    ret_r[2].release_job <= p1_release_r;
-    ret_r[2].accepted <= accept1;
-    ret_r[2].leg <= p1_leg_r;
-    ret_r[2].final_leg <= p1_last_r || (accept1 && final1);
-    ret_r[2].group_end <= accept1 && fin_a1 && fin_b1;
-    ret_r[2].held_zero <= held_next1.a == '0 && held_next1.b == '0;
-    ret_r[2].legged <= 1'b0;
-    for (int unsigned s = 3; s <= LAST_STAGE; s++) begin
+    p3_push_r <= stage_valid_r[2] && (accept1 || p2_release_r) && (fill1 != '0 || release1 != '0);
+    p3_pos_r.slot <= p2_leg_r ? ref1.slot_b : ref1.slot_a;
+    p3_pos_r.side <= p2_leg_r ? ref1.side_b : ref1.side_a;
+    p3_pos_r.fill_qty <= fill1;
+    p3_pos_r.release_qty <= release1;
+    p3_held_r <= held_next1;
+    p3_qty_a_r <= ref1.cfg_qty_a;
+    p3_qty_b_r <= ref1.cfg_qty_b;
+    p3_tol_r <= ref1.hedge_tol;
+    ret_r[3].pair <= stage_pair_r[2];
+    ret_r[3].release_job <= p2_release_r;
+    ret_r[3].accepted <= accept1;
+    ret_r[3].leg <= p2_leg_r;
+    ret_r[3].final_leg <= p2_last_r || (accept1 && final1);
+    ret_r[3].group_end <= accept1 && fin_a1 && fin_b1;
+    ret_r[3].held_zero <= held_next1.a == '0 && held_next1.b == '0;
+    ret_r[3].legged <= 1'b0;
+    for (int unsigned s = 4; s <= LAST_STAGE; s++) begin
       ret_r[s] <= ret_r[s-1];
     end
   end
 
-  assign pq_push  = stage_valid_r[2] && p2_push_r;
-  assign pq_wdata = p2_pos_r;
+  assign pq_push  = stage_valid_r[3] && p3_push_r;
+  assign pq_wdata = p3_pos_r;
 
   // Hedge test, |held_b * qty_a - held_a * qty_b| <= tol * qty_a
   logic signed [PROD_W-1:0] prod_a;
@@ -273,8 +290,8 @@ module ut_fsm_reports
       .STAGES(3)
   ) u_mult_a (
       .i_clk(i_clk),
-      .i_a  ({1'b0, p2_held_r.a}),
-      .i_b  ({1'b0, p2_qty_b_r}),
+      .i_a  ({1'b0, p3_held_r.a}),
+      .i_b  ({1'b0, p3_qty_b_r}),
       .o_p  (prod_a)
   );
 
@@ -284,8 +301,8 @@ module ut_fsm_reports
       .STAGES(3)
   ) u_mult_b (
       .i_clk(i_clk),
-      .i_a  ({1'b0, p2_held_r.b}),
-      .i_b  ({1'b0, p2_qty_a_r}),
+      .i_a  ({1'b0, p3_held_r.b}),
+      .i_b  ({1'b0, p3_qty_a_r}),
       .o_p  (prod_b)
   );
 
@@ -295,19 +312,19 @@ module ut_fsm_reports
       .STAGES(3)
   ) u_mult_tol (
       .i_clk(i_clk),
-      .i_a  ({1'b0, p2_tol_r}),
-      .i_b  ({1'b0, p2_qty_a_r}),
+      .i_a  ({1'b0, p3_tol_r}),
+      .i_b  ({1'b0, p3_qty_a_r}),
       .o_p  (prod_tol)
   );
 
-  logic signed [PROD_W+1:0] margin_low;
-  logic signed [PROD_W+1:0] margin_high;
-
-  assign margin_low  = (PROD_W + 2)'(prod_b) - (PROD_W + 2)'(prod_a) + (PROD_W + 2)'(prod_tol);
-  assign margin_high = (PROD_W + 2)'(prod_a) - (PROD_W + 2)'(prod_b) + (PROD_W + 2)'(prod_tol);
+  // The difference and the bound are registered before the compare
+  logic signed [PROD_W:0] diff_r;
+  logic signed [PROD_W:0] bound_r;
 
   always_ff @(posedge i_clk) begin
-    hedged_r <= !margin_low[PROD_W+1] && !margin_high[PROD_W+1];
+    diff_r   <= (PROD_W + 1)'(prod_b) - (PROD_W + 1)'(prod_a);
+    bound_r  <= (PROD_W + 1)'(prod_tol);
+    hedged_r <= diff_r <= bound_r && diff_r >= -bound_r;
   end
 
   always_comb begin

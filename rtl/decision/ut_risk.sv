@@ -269,6 +269,9 @@ module ut_risk
 
   pos_view_t rec_a1;
   pos_view_t rec_b1;
+  logic s1_wr_en;
+  slot_t s1_wr_slot;
+  pos_view_t s1_wr_data;
   logic entry1;
   logic same_slot1;
   logic fail_kill1;
@@ -289,8 +292,8 @@ module ut_risk
   always_comb begin
     rec_a1 = s1_snoop_a_r ? s1_snoop_data_a_r : mem0_rdata;
     rec_b1 = s1_snoop_b_r ? s1_snoop_data_b_r : mem1_rdata;
-    if (wr_en && wr_slot == s1_r.leg[0].slot) rec_a1 = wr_data;
-    if (wr_en && wr_slot == s1_r.leg[1].slot) rec_b1 = wr_data;
+    if (s1_wr_en && s1_wr_slot == s1_r.leg[0].slot) rec_a1 = s1_wr_data;
+    if (s1_wr_en && s1_wr_slot == s1_r.leg[1].slot) rec_b1 = s1_wr_data;
 
     entry1 = is_entry(s1_r.action);
     same_slot1 = s1_r.leg[0].slot == s1_r.leg[1].slot && s1_r.leg[0].side == s1_r.leg[1].side;
@@ -591,6 +594,19 @@ module ut_risk
     end
   end
 
+  // While a decision is in S1 no decision is in S2, so the write port can
+  // only carry a leg b reservation or an engine write. Snooping this narrower
+  // view keeps the leg b limit compare out of the S1 paths.
+  always_comb begin
+    s1_wr_en   = !init_done || s3_resv_r || (e1_valid_r && e1_op_r != OP_READ);
+    s1_wr_slot = s3_resv_r ? s3_slot_r : e1_slot_r;
+    s1_wr_data = s3_resv_r ? reserve(s3_rec_r, s3_side_r, s3_qty_r) : e1_next;
+    if (!init_done) begin
+      s1_wr_slot = walk_r[SLOT_W-1:0];
+      s1_wr_data = '0;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       e1_valid_r <= 1'b0;
@@ -709,6 +725,12 @@ module ut_risk
   a_one_writer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(s3_resv_r && pass2))
   else $error("ut_risk: two reservations in one cycle");
+
+  a_s1_snoop_view :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   s1_dec_r |-> !pass2 && s1_wr_en == wr_en &&
+                   (!wr_en || (s1_wr_slot == wr_slot && s1_wr_data == wr_data)))
+  else $error("ut_risk: S1 write view differs from the write port");
 
   a_pass_after_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pass2 |-> init_done)

@@ -3,7 +3,7 @@ module tb_fsm;
   import ut_pkg::*;
 
   localparam int SCAN_SLACK = 2 * NUM_PAIRS + 4;
-  localparam int SETTLE = 24;
+  localparam int SETTLE = 80;
 
   logic clk = 1'b0;
   always #1 clk = ~clk;
@@ -125,6 +125,7 @@ module tb_fsm;
   mpair_t m[NUM_PAIRS];
   int m_bank = 0;
   dec_t expect_dec[$];
+  int expect_dec_due[$];
   pos_upd_t expect_pos[$];
   int legged_expected = 0;
   int legged_seen = 0;
@@ -150,6 +151,7 @@ module tb_fsm;
       m[p].cd = 0;
     end
     expect_dec.delete();
+    expect_dec_due.delete();
     expect_pos.delete();
   endfunction
 
@@ -343,10 +345,18 @@ module tb_fsm;
         model_outcome(apply_out_pair.pop_front(), apply_out_kind.pop_front(), cycle);
       end
       if (dec_valid) begin
-        check(expect_dec.size() > 0, "decision expected");
+        check(expect_dec.size() > 0, $sformatf(
+              "decision expected: pair %0d action %s model state %s cool %0d cd %0d",
+              dec.pair,
+              dec.action.name(),
+              m[dec.pair].st.name(),
+              m[dec.pair].cool_start,
+              m[dec.pair].cd
+              ));
         if (expect_dec.size() > 0) begin
           dec_t e;
           e = expect_dec.pop_front();
+          check(expect_dec_due.pop_front() == cycle, "decision in the cycle after its signal");
           if (e.kind == DK_DEC) begin
             check(dec == e, $sformatf("decision content: got %p expected %p", dec, e));
           end else begin
@@ -359,6 +369,18 @@ module tb_fsm;
         end
       end
       check(fsm_commit == (sig_valid && sig.kind == PK_COMMIT), "commit pulse with the token");
+      if (!dec_valid && expect_dec_due.size() > 0) begin
+        check(expect_dec_due[0] > cycle, $sformatf(
+              "expected decision missing: pair %0d action %s, pair state %0d",
+              expect_dec[0].pair,
+              expect_dec[0].action.name(),
+              u_dut.st_r[expect_dec[0].pair]
+              ));
+        if (expect_dec_due[0] <= cycle) begin
+          void'(expect_dec.pop_front());
+          void'(expect_dec_due.pop_front());
+        end
+      end
       if (pos_valid && pos_ready) begin
         int hit;
         hit = -1;
@@ -481,9 +503,18 @@ module tb_fsm;
   task automatic send_sig(sig_t s);
     dec_t d;
     @(negedge clk);
+    // Where the model cannot tell the pair's state, send a signal that no
+    // state acts on
+    if (s.kind == PK_UPD && (seen_state(s.pair, cycle) < 0 || cycle < m[s.pair].settle_until)) begin
+      s.sig = SIG_NONE;
+      s.sampled = 0;
+    end
     sig_valid = 1;
     sig = s;
-    if (init_done && model_signal(s, cycle, d)) expect_dec.push_back(d);
+    if (init_done && model_signal(s, cycle, d)) begin
+      expect_dec.push_back(d);
+      expect_dec_due.push_back(cycle + 1);
+    end
     @(negedge clk);
     sig_valid = 0;
   endtask
