@@ -586,14 +586,13 @@ Results
 Known limits
 ~~~~~~~~~~~~
 
-* Timing is not checked by any make target yet. A trial synthesis of the
-  three units together, with the platform's register-file macros, at the
-  slow corner, left the clock just out of reach. The paths closest to the
-  period were the report pipe's hedge difference, risk's leg a position
-  check from the RAM read, and the pair bucket's depth product from the
-  table read. Risk's last check cycle, where the leg b limit compare
-  decides the reservation write and the builder's 512-bit port and hold
-  registers, met with margin in that run.
+* Timing is not checked by any make target yet. In trial runs of
+  synthesis at the slow corner, with the platform's register-file macros,
+  each unit alone met the clock with little to spare, and the three units
+  together missed it by a few tens of picoseconds. The latest paths were
+  the report pipe's hedge difference, the gross update after an engine
+  write, the bucket arithmetic from the table reads, and the builder's
+  member count from the risk result.
 * Cooldowns and pending timeouts end within a window set by the scan, not at
   an exact cycle.
 * ``OUT_SENT`` is reported once a burst's last beat is loaded on the port,
