@@ -224,7 +224,6 @@ module ut_cfg
   logic [INST_ID_W-1:0] lk_key_r;
   lk_cmd_t lk_cmd_r;
   logic lk_start_r;
-  logic lk_busy_r;
   lk_result_e lk_result_r;
   logic [31:0] fo_word_r;
   logic fo_valid_r;
@@ -341,7 +340,9 @@ module ut_cfg
   end
 
   // Commands that are still running
-  assign lk_busy = lk_busy_r || i_lk_cmd_busy;
+  // The lookup raises its busy the cycle after the start pulse, so the two
+  // together cover a command from its write to its done
+  assign lk_busy = lk_start_r || i_lk_cmd_busy;
 
   always_comb begin
     case (req_addr_r)
@@ -719,7 +720,6 @@ module ut_cfg
     if (!i_rst_n) begin
       lk_cmd_r <= '0;
       lk_start_r <= 1'b0;
-      lk_busy_r <= 1'b0;
       lk_result_r <= LKR_OK;
     end else begin
       if (wr_exec && req_addr_r == A_LK_CMD) begin
@@ -727,10 +727,8 @@ module ut_cfg
         lk_cmd_r.key <= lk_key_r;
         lk_cmd_r.slot <= req_wdata_r[LK_SLOT_LSB+:SLOT_W];
         lk_start_r <= 1'b1;
-        lk_busy_r <= 1'b1;
-      end else begin
-        if (o_lk_cmd_valid) lk_start_r <= 1'b0;
-        if (i_lk_cmd_done && !lk_start_r) lk_busy_r <= 1'b0;
+      end else if (o_lk_cmd_valid) begin
+        lk_start_r <= 1'b0;
       end
       if (i_lk_cmd_done) lk_result_r <= i_lk_cmd_result;
     end
@@ -918,6 +916,9 @@ module ut_cfg
 
   a_lk_pulse_when_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_lk_cmd_valid |-> !i_lk_cmd_busy);
+
+  a_lk_busy_follows_pulse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_lk_cmd_valid |=> i_lk_cmd_busy);
 
   a_fo_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
