@@ -40,8 +40,9 @@ is high. ``pprot`` is ignored. ``pstrb`` is ignored on reads.
 A write takes effect in the cycle in which its transfer completes
 (``pready`` high): from that cycle the new value drives the block's outputs,
 and strobes (``KILL``, ``STAT_CLEAR``, the ``IRQ_STATUS`` clear, command
-starts and the commit request) act in that cycle. A read returns the state of
-the first access cycle. For example, a write to ``GAP_WINDOW`` that completes
+starts and the commit request) act in that cycle. A register read returns
+the state of the first access cycle (counters are described below). For
+example, a write to ``GAP_WINDOW`` that completes
 in cycle 10 drives ``o_gap_window`` from cycle 10 on, and a write of 1 to
 ``STAT_CLEAR`` that completes in cycle 10 zeroes every counter at the end of
 cycle 10.
@@ -61,8 +62,9 @@ All other registers answer from the first cycle after reset, before the
 initialisation walk ends. No transfer completes while ``i_rst_n`` is low.
 
 A transfer completes with ``pslverr`` high and has no effect in these cases.
-The read data of such a transfer is zero. Errors are decided before any
-wait, so an erroneous transfer is never held.
+The read data of such a transfer is zero. A command start checks busy after
+its wait for the initialisation walk, and every other error is decided
+before any wait.
 
 * The address is not listed in this document, or is not word aligned.
 * A write to a read-only register or to an active window.
@@ -592,6 +594,19 @@ that reads it. When the token has passed the risk stage, ``BUSY`` clears,
 ``EPOCH`` takes the new epoch, the ``COMMIT_DONE`` interrupt is set and
 the commits-done counter counts. A commit with nothing pending is accepted
 and only changes the epoch.
+
+Reset
+-----
+
+Reset sets every register to the value in its table, clears both banks of
+every pair, limit and global risk entry (so every pair is disabled), clears
+every pending and structural flag, sets ``EPOCH`` and ``COMMIT`` to 0,
+clears the interrupt status and enable, every command, busy bit and result,
+the drain requests and every counter. The kill switch is held by the risk
+unit, which sets it at reset, so ``KILL`` reads 1 afterwards without raising
+the ``KILL`` interrupt. After reset the unit walks its table RAMs to write
+the cleared banks, which takes about 2,048 cycles, and ``STATUS.INIT_DONE``
+rises once every unit has finished its walk.
 
 Not built
 ---------

@@ -7,8 +7,7 @@ under an epoch-tagged commit token that travels down the message stream with
 the traffic. It also issues the table commands of the lookup, book and risk
 units, owns the drain requests, the kill strobes and the interrupts, and
 keeps the 64-bit statistics counters in ``ut_stats``. The register map is in
-the Registers section of the interface specification. This page explains how
-the unit works inside and what happens when requests meet.
+the Registers section of the interface specification.
 
 Banked tables
 -------------
@@ -93,12 +92,12 @@ sequencer in ``ut_cfg_pair``:
 
 1. Read the active record from the software copy.
 2. Read the shadow record. The base is the shadow if the pair is pending,
-   otherwise the active record, which is the copy on first write.
-3. Merge the written field into the base.
-4. Derive ``theta_in2``, ``theta_out2``, ``beta_neg``, ``gen`` and the
-   structural flag, and multiply ``size * |beta|``.
-5. Round and saturate ``qty_b``.
-6. Write the record to the shadow half of all five stage tables and the
+   otherwise the active record, which is the copy on first write. Merge the
+   written field into the base and take ``|beta|``.
+3. Derive ``theta_in2``, ``theta_out2``, ``beta_neg``, ``gen`` and the
+   structural flag, and form ``size`` times each byte of ``|beta|``.
+4. Add the two products, round and saturate ``qty_b``.
+5. Write the record to the shadow half of all five stage tables and the
    software copy, and set the pending bits.
 
 The derived values therefore always match the rest of the shadow entry they
@@ -249,8 +248,8 @@ When requests meet
      - the clear wins, the event is not counted
    * - several events in one cycle
      - each counter counts its own, all are kept
-   * - a commit counter event from the top level and this unit's own in one
-     cycle
+   * - a commit counter event from the top level and this unit's own, in one
+       cycle
      - counted once
    * - command start and the previous command's done in one cycle
      - the start gets ``pslverr``
