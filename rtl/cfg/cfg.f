@@ -2,4 +2,5 @@ rtl/cfg/ut_reg_pkg.sv
 rtl/cfg/ut_stats.sv
 rtl/cfg/ut_cfg_limit.sv
 rtl/cfg/ut_cfg_pair.sv
+rtl/cfg/ut_cfg_cmd.sv
 rtl/cfg/ut_cfg.sv

@@ -222,21 +222,15 @@ module ut_cfg
 
   // Commands
   logic [INST_ID_W-1:0] lk_key_r;
-  lk_cmd_t lk_cmd_r;
-  logic lk_start_r;
-  lk_result_e lk_result_r;
-  logic [31:0] fo_word_r;
-  logic fo_valid_r;
-  slot_t bk_slot_r;
-  logic bk_valid_r;
-  book_view_t bk_data_r;
-  logic [31:0] pos_cmd_word_r;
   logic [31:0] pos_wdata_r;
-  pos_t pos_wr_data_r;
-  logic pos_rd_valid_r;
-  logic pos_wr_valid_r;
-  pos_view_t pos_data_r;
-  logic lk_busy;
+  logic [NUM_CMDS-1:0] cmd_busy_vec;
+  logic [31:0] lk_word;
+  lk_result_e lk_result;
+  logic [31:0] fo_word;
+  logic [31:0] bk_word;
+  book_view_t bk_data;
+  logic [31:0] pos_word;
+  pos_view_t pos_data;
   logic cmd_busy;
 
   // Submodules
@@ -340,16 +334,12 @@ module ut_cfg
   end
 
   // Commands that are still running
-  // The lookup raises its busy the cycle after the start pulse, so the two
-  // together cover a command from its write to its done
-  assign lk_busy = lk_start_r || i_lk_cmd_busy;
-
   always_comb begin
     case (req_addr_r)
-      A_LK_CMD:  cmd_busy = lk_busy;
-      A_FO_CMD:  cmd_busy = fo_valid_r;
-      A_BK_CMD:  cmd_busy = bk_valid_r;
-      A_POS_CMD: cmd_busy = pos_rd_valid_r || pos_wr_valid_r;
+      A_LK_CMD:  cmd_busy = cmd_busy_vec[CMD_LOOKUP];
+      A_FO_CMD:  cmd_busy = cmd_busy_vec[CMD_FANOUT];
+      A_BK_CMD:  cmd_busy = cmd_busy_vec[CMD_BOOK];
+      A_POS_CMD: cmd_busy = cmd_busy_vec[CMD_POSITION];
       default:   cmd_busy = 1'b0;
     endcase
   end
@@ -500,35 +490,32 @@ module ut_cfg
         A_IRQ_STATUS: reg_rdata[IRQ_COUNT-1:0] = irq_status_r;
         A_IRQ_ENABLE: reg_rdata[IRQ_COUNT-1:0] = irq_enable_r;
         A_LK_KEY: reg_rdata = lk_key_r;
-        A_LK_CMD: begin
-          reg_rdata[1:0] = lk_cmd_r.op;
-          reg_rdata[LK_SLOT_LSB+:SLOT_W] = lk_cmd_r.slot;
-        end
+        A_LK_CMD: reg_rdata = lk_word;
         A_LK_STATUS: begin
-          reg_rdata[0] = lk_busy;
-          reg_rdata[LK_RESULT_LSB+:3] = lk_result_r;
+          reg_rdata[0] = cmd_busy_vec[CMD_LOOKUP];
+          reg_rdata[LK_RESULT_LSB+:3] = lk_result;
         end
-        A_FO_CMD: reg_rdata = fo_word_r;
-        A_FO_STATUS: reg_rdata[0] = fo_valid_r;
-        A_BK_CMD: reg_rdata[SLOT_W-1:0] = bk_slot_r;
-        A_BK_STATUS: reg_rdata[0] = bk_valid_r;
-        A_BK_INST_ID: reg_rdata = bk_data_r.inst_id;
-        A_BK_BID: reg_rdata = bk_data_r.bid;
-        A_BK_ASK: reg_rdata = bk_data_r.ask;
-        A_BK_BID_QTY: reg_rdata = bk_data_r.bid_qty;
-        A_BK_ASK_QTY: reg_rdata = bk_data_r.ask_qty;
+        A_FO_CMD: reg_rdata = fo_word;
+        A_FO_STATUS: reg_rdata[0] = cmd_busy_vec[CMD_FANOUT];
+        A_BK_CMD: reg_rdata = bk_word;
+        A_BK_STATUS: reg_rdata[0] = cmd_busy_vec[CMD_BOOK];
+        A_BK_INST_ID: reg_rdata = bk_data.inst_id;
+        A_BK_BID: reg_rdata = bk_data.bid;
+        A_BK_ASK: reg_rdata = bk_data.ask;
+        A_BK_BID_QTY: reg_rdata = bk_data.bid_qty;
+        A_BK_ASK_QTY: reg_rdata = bk_data.ask_qty;
         A_BK_STATE: begin
-          reg_rdata[1:0] = bk_data_r.state;
-          reg_rdata[BK_STALE] = bk_data_r.stale;
+          reg_rdata[1:0] = bk_data.state;
+          reg_rdata[BK_STALE] = bk_data.stale;
         end
-        A_BK_SEQ_LO: reg_rdata = bk_data_r.seq[31:0];
-        A_BK_SEQ_HI: reg_rdata = bk_data_r.seq[63:32];
-        A_POS_CMD: reg_rdata = pos_cmd_word_r;
+        A_BK_SEQ_LO: reg_rdata = bk_data.seq[31:0];
+        A_BK_SEQ_HI: reg_rdata = bk_data.seq[63:32];
+        A_POS_CMD: reg_rdata = pos_word;
         A_POS_WDATA: reg_rdata = pos_wdata_r;
-        A_POS_STATUS: reg_rdata[0] = pos_rd_valid_r || pos_wr_valid_r;
-        A_POS_POSITION: reg_rdata = pos_data_r.position;
-        A_POS_OPEN_BUY: reg_rdata[QTY_W-1:0] = pos_data_r.open_buy;
-        A_POS_OPEN_SELL: reg_rdata[QTY_W-1:0] = pos_data_r.open_sell;
+        A_POS_STATUS: reg_rdata[0] = cmd_busy_vec[CMD_POSITION];
+        A_POS_POSITION: reg_rdata = pos_data.position;
+        A_POS_OPEN_BUY: reg_rdata[QTY_W-1:0] = pos_data.open_buy;
+        A_POS_OPEN_SELL: reg_rdata[QTY_W-1:0] = pos_data.open_sell;
         default: reg_rdata = '0;
       endcase
     end
@@ -716,88 +703,48 @@ module ut_cfg
   // ---------------------------------------------------------------------------
   // Commands
   // ---------------------------------------------------------------------------
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      lk_cmd_r <= '0;
-      lk_start_r <= 1'b0;
-      lk_result_r <= LKR_OK;
-    end else begin
-      if (wr_exec && req_addr_r == A_LK_CMD) begin
-        lk_cmd_r.op <= lk_op_e'(req_wdata_r[1:0]);
-        lk_cmd_r.key <= lk_key_r;
-        lk_cmd_r.slot <= req_wdata_r[LK_SLOT_LSB+:SLOT_W];
-        lk_start_r <= 1'b1;
-      end else if (o_lk_cmd_valid) begin
-        lk_start_r <= 1'b0;
-      end
-      if (i_lk_cmd_done) lk_result_r <= i_lk_cmd_result;
-    end
-  end
-
-  assign o_lk_cmd_valid = lk_start_r && !i_lk_cmd_busy;
-  assign o_lk_cmd = lk_cmd_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      fo_word_r  <= '0;
-      fo_valid_r <= 1'b0;
-    end else if (wr_exec && req_addr_r == A_FO_CMD) begin
-      fo_word_r  <= req_wdata_r;
-      fo_valid_r <= 1'b1;
-    end else if (i_fo_wr_done) begin
-      fo_valid_r <= 1'b0;
-    end
-  end
-
-  assign o_fo_wr_valid  = fo_valid_r;
-  assign o_fo_wr_slot   = fo_word_r[SLOT_W-1:0];
-  assign o_fo_wr_lane   = fo_word_r[FO_LANE_LSB+:LANE_W];
-  assign o_fo_wr_pair   = fo_word_r[FO_PAIR_LSB+:PAIR_W];
-  assign o_fo_wr_enable = fo_word_r[FO_ENABLE];
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      bk_slot_r  <= '0;
-      bk_valid_r <= 1'b0;
-      bk_data_r  <= '0;
-    end else if (wr_exec && req_addr_r == A_BK_CMD) begin
-      bk_slot_r  <= req_wdata_r[SLOT_W-1:0];
-      bk_valid_r <= 1'b1;
-    end else if (i_bk_rd_done && bk_valid_r) begin
-      bk_valid_r <= 1'b0;
-      bk_data_r  <= i_bk_rd_data;
-    end
-  end
-
-  assign o_bk_rd_valid = bk_valid_r;
-  assign o_bk_rd_slot  = bk_slot_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      pos_cmd_word_r <= '0;
-      pos_wr_data_r <= '0;
-      pos_rd_valid_r <= 1'b0;
-      pos_wr_valid_r <= 1'b0;
-      pos_data_r <= '0;
-    end else if (wr_exec && req_addr_r == A_POS_CMD) begin
-      pos_cmd_word_r <= req_wdata_r;
-      pos_wr_data_r  <= pos_wdata_r;
-      pos_rd_valid_r <= !req_wdata_r[POS_WRITE];
-      pos_wr_valid_r <= req_wdata_r[POS_WRITE];
-    end else begin
-      if (i_pos_rd_done && pos_rd_valid_r) begin
-        pos_rd_valid_r <= 1'b0;
-        pos_data_r <= i_pos_rd_data;
-      end
-      if (i_pos_wr_done) pos_wr_valid_r <= 1'b0;
-    end
-  end
-
-  assign o_pos_rd_valid = pos_rd_valid_r;
-  assign o_pos_rd_slot = pos_cmd_word_r[SLOT_W-1:0];
-  assign o_pos_wr_valid = pos_wr_valid_r;
-  assign o_pos_wr_slot = pos_cmd_word_r[SLOT_W-1:0];
-  assign o_pos_wr_data = pos_wr_data_r;
+  ut_cfg_cmd u_cmd (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_lk_start     (wr_exec && req_addr_r == A_LK_CMD),
+      .i_fo_start     (wr_exec && req_addr_r == A_FO_CMD),
+      .i_bk_start     (wr_exec && req_addr_r == A_BK_CMD),
+      .i_pos_start    (wr_exec && req_addr_r == A_POS_CMD),
+      .i_wdata        (req_wdata_r),
+      .i_lk_key       (lk_key_r),
+      .i_pos_wdata    (pos_wdata_r),
+      .o_busy         (cmd_busy_vec),
+      .o_lk_word      (lk_word),
+      .o_lk_result    (lk_result),
+      .o_fo_word      (fo_word),
+      .o_bk_word      (bk_word),
+      .o_bk_data      (bk_data),
+      .o_pos_word     (pos_word),
+      .o_pos_data     (pos_data),
+      .o_lk_cmd_valid (o_lk_cmd_valid),
+      .o_lk_cmd       (o_lk_cmd),
+      .i_lk_cmd_busy  (i_lk_cmd_busy),
+      .i_lk_cmd_done  (i_lk_cmd_done),
+      .i_lk_cmd_result(i_lk_cmd_result),
+      .o_fo_wr_valid  (o_fo_wr_valid),
+      .o_fo_wr_slot   (o_fo_wr_slot),
+      .o_fo_wr_lane   (o_fo_wr_lane),
+      .o_fo_wr_pair   (o_fo_wr_pair),
+      .o_fo_wr_enable (o_fo_wr_enable),
+      .i_fo_wr_done   (i_fo_wr_done),
+      .o_bk_rd_valid  (o_bk_rd_valid),
+      .o_bk_rd_slot   (o_bk_rd_slot),
+      .i_bk_rd_done   (i_bk_rd_done),
+      .i_bk_rd_data   (i_bk_rd_data),
+      .o_pos_rd_valid (o_pos_rd_valid),
+      .o_pos_rd_slot  (o_pos_rd_slot),
+      .i_pos_rd_done  (i_pos_rd_done),
+      .i_pos_rd_data  (i_pos_rd_data),
+      .o_pos_wr_valid (o_pos_wr_valid),
+      .o_pos_wr_slot  (o_pos_wr_slot),
+      .o_pos_wr_data  (o_pos_wr_data),
+      .i_pos_wr_done  (i_pos_wr_done)
+  );
 
   // ---------------------------------------------------------------------------
   // Unbanked outputs
@@ -913,36 +860,6 @@ module ut_cfg
       (!i_leg_commit || out_leg_r) && (!i_est_commit || out_est_r) &&
       (!i_cmp_commit || out_cmp_r) && (!i_fsm_commit || out_fsm_r) &&
       (!i_risk_commit || out_risk_r));
-
-  a_lk_pulse_when_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_lk_cmd_valid |-> !i_lk_cmd_busy);
-
-  a_lk_busy_follows_pulse :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_lk_cmd_valid |=> i_lk_cmd_busy);
-
-  a_fo_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_fo_wr_valid && !i_fo_wr_done |=> o_fo_wr_valid && $stable(
-      fo_word_r
-  ));
-
-  a_bk_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_bk_rd_valid && !i_bk_rd_done |=> o_bk_rd_valid && $stable(
-      o_bk_rd_slot
-  ));
-
-  a_pos_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_pos_rd_valid || o_pos_wr_valid) && !i_pos_rd_done && !i_pos_wr_done |=>
-      (o_pos_rd_valid || o_pos_wr_valid) && $stable(
-      pos_cmd_word_r
-  ) && $stable(
-      o_pos_wr_data
-  ));
-
-  a_one_pos_command :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_pos_rd_valid && o_pos_wr_valid));
 
   a_no_shadow_write_in_flight :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

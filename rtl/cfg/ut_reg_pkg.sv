@@ -136,6 +136,13 @@ package ut_reg_pkg;
   parameter int unsigned STATE_PENDING = 0;
   parameter int unsigned STATE_STRUCT = 1;
 
+  // Command index for busy status
+  parameter int unsigned NUM_CMDS = 4;
+  parameter int unsigned CMD_LOOKUP = 0;
+  parameter int unsigned CMD_FANOUT = 1;
+  parameter int unsigned CMD_BOOK = 2;
+  parameter int unsigned CMD_POSITION = 3;
+
   // Default values out of reset
   parameter logic [23:0] GAP_WINDOW_RESET = 24'd1024;
   parameter logic [23:0] PEND_TIMEOUT_RESET = 24'hFF_FFFF;

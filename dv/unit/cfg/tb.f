@@ -5,6 +5,7 @@
 ../../../rtl/cfg/ut_stats.sv
 ../../../rtl/cfg/ut_cfg_limit.sv
 ../../../rtl/cfg/ut_cfg_pair.sv
+../../../rtl/cfg/ut_cfg_cmd.sv
 ../../../rtl/cfg/ut_cfg.sv
 cfg_model.sv
 tb_cfg.sv
