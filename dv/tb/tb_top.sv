@@ -190,8 +190,13 @@ module tb_top;
   a_log_idle : assert property (@(posedge clk) disable iff (!rst_n) !log_tvalid)
   else fail("decision log stream is not idle");
 
-  a_rpt_ready_reset : assert property (@(posedge clk) !rst_n |-> !rpt_ready)
+  // Registered outputs reach their reset value one edge after i_rst_n falls,
+  // so the first reset cycle is noted but not failed
+  a_rpt_ready_reset : assert property (@(posedge clk) !rst_n && $past(!rst_n) |-> !rpt_ready)
   else fail("o_rpt_ready high in reset");
+
+  always @(posedge clk)
+    if (!rst_n && $past(rst_n) && rpt_ready) $display("NOTE o_rpt_ready high in the first reset cycle");
 
   a_pready_reset : assert property (@(posedge clk) !rst_n && psel && penable |-> !pready)
   else fail("APB transfer completes in reset");
@@ -203,8 +208,11 @@ module tb_top;
   longint unsigned max_cycles;
   initial begin
     if (!$value$plusargs("MAX_CYCLES=%d", max_cycles)) max_cycles = DEFAULT_MAX_CYCLES;
-    wait (now >= max_cycles);
+    while (now < max_cycles) @(posedge clk);
     fail($sformatf("watchdog: test still running after %0d cycles", max_cycles));
+    $display("watchdog: feeds idle %0d %0d, session quiet %0d (reports pending %0d, valid %0d, ready %0d), order valid %0d ready %0d",
+             u_feed_a.idle(), u_feed_b.idle(), u_session.quiet(), u_session.pending.size(), rpt_valid,
+             rpt_ready, ord_valid, ord_ready);
     report_and_finish();
   end
 
@@ -216,6 +224,7 @@ module tb_top;
   tb_stim stim;
   epoch_t next_epoch;
   bit check_counters;
+  bit refusal_expected;
   int unsigned unknown_reads;
   int unsigned cover_hits[string];
 
@@ -405,6 +414,8 @@ module tb_top;
     poll(REG_COMMIT_STATUS, 32'h1, 32'h0, "commit", data);
     commits[commits.size()-1].done_cycle = now;
     commits[commits.size()-1].accepted = !data[1];
+    if (data[1] && !refusal_expected)
+      fail($sformatf("commit of epoch %0d refused", commits[commits.size()-1].epoch));
   endtask
 
   task automatic kill_clear();
@@ -428,12 +439,29 @@ module tb_top;
     end
   endtask
 
+  // A structural change commits only for drained pairs, so the pairs being
+  // set up are drained around the first commit
+  task automatic drain_pairs(bit on);
+    logic [31:0] words[8];
+    logic [APB_DW-1:0] data;
+    foreach (words[w]) words[w] = '0;
+    foreach (stim.pair[i]) words[stim.pair[i].pair / 32][stim.pair[i].pair % 32] = on;
+    foreach (words[w]) begin
+      if (on && words[w] == '0) continue;
+      apb_write(REG_DRAIN_REQ + 4 * w, words[w]);
+      if (on) poll(REG_DRAINED + 4 * w, words[w], words[w], "drain", data);
+    end
+  endtask
+
   task automatic configure();
     program_lines();
     program_globals();
     program_instruments();
     program_fanout();
     program_pairs();
+    drain_pairs(1);
+    commit();
+    drain_pairs(0);
   endtask
 
   // Bring the block up on the stimulus file's settings
@@ -454,7 +482,6 @@ module tb_top;
     apb_read(REG_ID, data);
     if (data != ID_VALUE) fail($sformatf("ID reads 0x%08x", data));
     configure();
-    commit();
     reload_positions();
     kill_clear();
   endtask
@@ -531,12 +558,24 @@ module tb_top;
     foreach (latency_extra[i]) $display("LATENCY extra %0d", latency_extra[i]);
   endfunction
 
+  task automatic debug_dump();
+    foreach (stim.pair[i]) begin
+      ut_ref_pkg::ref_est_state_t st = model.est_state(stim.pair[i].pair);
+      $display("DEBUG pair %0d state %s seeded %0d valid %0d%0d w %0d mu %0d v %0d", stim.pair[i].pair,
+               model.pair_state(stim.pair[i].pair).name(), st.seeded, st.valid_a, st.valid_b, st.w,
+               st.mu, st.v);
+    end
+    for (int n = 0; n < NUM_STATS; n++) $display("DEBUG stat %s %0d", stat_e'(n).name(), model.counter(stat_e'(n)));
+    $display("DEBUG frames %0d decisions %0d", frames_done.size(), u_scoreboard.decisions);
+  endtask
+
   task automatic finish_case(bit counters = 1, bit positions = 1);
     wait_quiet();
     u_scoreboard.final_check();
     if (counters) compare_counters();
     if (positions) compare_positions();
     collect_latency();
+    if ($test$plusargs("DEBUG")) debug_dump();
     $display("SUMMARY bursts %0d aborted %0d groups %0d matched %0d reports %0d",
              u_session.bursts_seen, u_session.aborted_bursts, u_invariants.checked_groups,
              u_scoreboard.matched, u_session.reports_done);

@@ -90,8 +90,8 @@ module ut_feed_bfm
   // Schedule ahead of the port so that frames reach the model early
   always @(posedge i_clk) begin
     while (queue.size() != 0 && scheduled.size() < 2) begin
-      tb_frame f = queue.pop_front();
-      cycle_t earliest = base_cycle + f.at + skew;
+      automatic tb_frame f = queue.pop_front();
+      automatic cycle_t earliest = base_cycle + f.at + skew;
       if (earliest < next_free) earliest = next_free;
       if (earliest < now + 2) earliest = now + 2;
       schedule_frame(f, earliest);

@@ -122,7 +122,7 @@ module ut_session_bfm
       current = null;
       expect_flush = 1;
     end else if (i_ord_valid && o_ord_ready) begin
-      tb_beat beat = new();
+      automatic tb_beat beat = new();
       beat.data = i_ord_data;
       beat.rec = decode_record(i_ord_data);
       beat.last = i_ord_last;
@@ -253,7 +253,7 @@ module ut_session_bfm
   // Reports, one handshake at a time in due order
   always @(posedge i_clk) begin
     if (o_rpt_valid && i_rpt_ready && i_rst_n) begin
-      rpt_t r = rpt_t'(o_rpt_data);
+      automatic rpt_t r = rpt_t'(o_rpt_data);
       apply_report(r);
       sent_reports.push_back(r);
       sent_cycles.push_back(now);
@@ -263,7 +263,7 @@ module ut_session_bfm
       o_rpt_valid <= 1'b0;
     end
     if (!(o_rpt_valid && !(i_rpt_ready && i_rst_n))) begin
-      int pick = -1;
+      automatic int pick = -1;
       foreach (pending[i]) if (pending[i].due <= now && (pick < 0 || pending[i].due < pending[pick].due)) pick = i;
       if (pick >= 0) begin
         o_rpt_valid <= 1'b1;

@@ -63,7 +63,7 @@ module ut_tb_invariants
       if (b.beat[0].data != '0) fail("flush beat after reset carries data");
       return;
     end
-    for (int i = 0; i < b.beat.size(); i++) check_trace(b, i);
+    for (int i = 0; i < b.beat.size(); i++) if (!is_kill_beat(b, i)) check_trace(b, i);
     if (b.abort) begin
       aborted_groups += b.beat.size() / 2;
       return;
@@ -94,6 +94,11 @@ module ut_tb_invariants
     end
   endfunction
 
+  // The beat that ends a burst cut by kill carries no record
+  function automatic bit is_kill_beat(tb_burst b, int i);
+    return b.abort && i == b.beat.size() - 1 && b.beat[i].data == '0;
+  endfunction
+
   // Every order traces to one BBO message that had arrived before it
   function automatic void check_trace(tb_burst b, int i);
     ord_rec_t rec = b.beat[i].rec;
@@ -114,12 +119,29 @@ module ut_tb_invariants
     end
   endfunction
 
+  function automatic string timing_of(logic [SEQ_W+MSG_IDX_W-1:0] key, epoch_t epoch);
+    int index = commit_index(epoch);
+    string text = $sformatf("message first word %0d, decisive byte %0d",
+                            msg_first_cycle.exists(key) ? msg_first_cycle[key] : 0,
+                            decisive_cycle.exists(key) ? decisive_cycle[key] : 0);
+    if (index >= 0)
+      text = {text, $sformatf(", COMMIT of epoch %0d written %0d, done %0d", epoch,
+                              commits[index].write_cycle, commits[index].done_cycle)};
+    return text;
+  endfunction
+
   // Every decision uses one epoch, and the epochs in force around its message
   function automatic void check_epoch(tb_burst b, int i);
     ord_rec_t rec = b.beat[i].rec;
     ord_rec_t leg_b = b.beat[i+1].rec;
     logic [SEQ_W+MSG_IDX_W-1:0] key = msg_key(rec.seq, rec.msg_idx);
     int index = commit_index(rec.epoch);
+    epoch_t in_force;
+    epoch_t alternative;
+    if (model.message_epoch(rec.seq, rec.msg_idx, in_force, alternative) &&
+        rec.epoch != in_force && rec.epoch != alternative)
+      fail($sformatf("epoch %0d where the model has %0d in force (or %0d): %s; %s", rec.epoch,
+                     in_force, alternative, rec_str(rec), timing_of(key, rec.epoch)));
     if (index < 0) begin
       fail($sformatf("order carries epoch %0d that no commit made: %s", rec.epoch, rec_str(rec)));
       return;

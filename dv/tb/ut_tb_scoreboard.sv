@@ -76,10 +76,7 @@ module ut_tb_scoreboard
         seen.push_back(bursts[next_burst]);
         next_burst++;
       end
-      while (seen.size() != 0 && expected.size() != 0) begin
-        compare(seen.pop_front(), expected.pop_front());
-        seen_since = now;
-      end
+      while (seen.size() != 0 && match_head()) seen_since = now;
       if (seen.size() != 0 && now - seen_since > MATCH_WAIT) begin
         mismatch($sformatf("the model predicts no burst for the design's burst of packet %0d (%s)",
                            seen[0].beat[0].rec.seq, describe(seen[0])));
@@ -88,6 +85,34 @@ module ut_tb_scoreboard
       end
     end
   end
+
+  function automatic bit same_frame(tb_burst d, ut_ref_pkg::ut_ref_burst m);
+    if (d.flush || m.flush) return d.flush == m.flush;
+    return d.beat[0].rec.seq == m.seq;
+  endfunction
+
+  // Bursts pair up by packet, in port order: model bursts skipped over to
+  // reach the design's next one never came out of the design
+  function automatic bit match_head();
+    foreach (expected[i]) begin
+      if (same_frame(seen[0], expected[i])) begin
+        for (int j = 0; j < i; j++)
+          mismatch($sformatf("model burst of packet %0d (%0d groups%s) never seen", expected[0].seq,
+                             expected[0].group.size(), describe_model(expected[0])));
+        for (int j = 0; j < i; j++) void'(expected.pop_front());
+        compare(seen.pop_front(), expected.pop_front());
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  function automatic string describe_model(ut_ref_pkg::ut_ref_burst m);
+    string text = m.flush ? ", flush" : "";
+    foreach (m.group[g])
+      if (g < 2) text = {text, "; ", rec_str(decode_record(m.group[g].record[0]))};
+    return text;
+  endfunction
 
   function automatic string describe(tb_burst b);
     string text = $sformatf("%0d beats, abort %0d", b.beat.size(), b.abort);
@@ -120,9 +145,16 @@ module ut_tb_scoreboard
                          m.abort, describe(d)));
       ok = 0;
     end
+    // A burst cut by kill ends with a zero abort beat after a prefix of its groups
+    if (m.killed && d.beat.size() != 0 && d.beat[d.beat.size()-1].data == '0) begin
+      tb_burst cut = new();
+      cut.abort = d.abort;
+      cut.beat = d.beat[0:d.beat.size()-2];
+      d = cut;
+    end
     if (m.killed ? d.beat.size() > want : d.beat.size() != want) begin
-      mismatch($sformatf("burst of packet %0d: %0d beats, model %0d groups (%s)", m.seq,
-                         d.beat.size(), m.group.size(), describe(d)));
+      mismatch($sformatf("burst of packet %0d: %0d beats, model %0d groups (%s), model%s", m.seq,
+                         d.beat.size(), m.group.size(), describe(d), describe_model(m)));
       ok = 0;
     end
     for (int i = 0; i < d.beat.size() && i < want; i++) begin
@@ -141,11 +173,11 @@ module ut_tb_scoreboard
   function automatic void final_check();
     model.advance(now);
     drain_model();
-    while (seen.size() != 0 && expected.size() != 0) compare(seen.pop_front(), expected.pop_front());
+    while (seen.size() != 0 && match_head());
     foreach (seen[i]) mismatch($sformatf("design burst with no model burst: %s", describe(seen[i])));
     foreach (expected[i])
-      mismatch($sformatf("model burst of packet %0d with %0d groups never seen", expected[i].seq,
-                         expected[i].group.size()));
+      mismatch($sformatf("model burst of packet %0d with %0d groups never seen%s", expected[i].seq,
+                         expected[i].group.size(), describe_model(expected[i])));
     seen.delete();
     expected.delete();
   endfunction

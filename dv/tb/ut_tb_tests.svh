@@ -165,7 +165,7 @@ task automatic test_kill_mid_burst();
   start_traffic();
 
   // groups queue behind a stalled port, then kill
-  wait (u_session.current != null);
+  while (u_session.current == null) @(posedge clk);
   u_session.ready_mode = 2;
   u_session.ready_value = 0;
   wait_cycles(60);
@@ -177,7 +177,7 @@ task automatic test_kill_mid_burst();
   kill_clear();
 
   // second burst: kill while the port runs, in the middle of a group
-  wait (u_session.current != null && u_session.current.beat.size() >= 3);
+  while (u_session.current == null || u_session.current.beat.size() < 3) @(posedge clk);
   kill_set();
   wait_cycles(400);
   kill_clear();
@@ -234,7 +234,7 @@ task automatic test_commit_decisive();
       int pair = -1;
       tb_pair_cfg cfg;
       cycle_t target;
-      wait (frame.word_cycle.size() == frame.word.size());
+      while (frame.word_cycle.size() != frame.word.size()) @(posedge clk);
       for (int p = 0; p < stim.pair.size(); p++) begin
         if (stim.inst_id[stim.pair[p].slot_a] == frame.le32_at(frame.mark_offset[0] - ASK_PX_LAST + 4))
           pair = p;
@@ -287,13 +287,12 @@ endtask
 task automatic test_reset_traffic();
   bring_up("reset_traffic");
   start_traffic();
-  wait (u_session.bursts_seen >= 3);
-  wait (u_feed_a.playing != null && u_feed_b.playing != null);
+  while (u_session.bursts_seen < 3) @(posedge clk);
+  while (u_feed_a.playing == null || u_feed_b.playing == null) @(posedge clk);
   wait_cycles($urandom_range(40, 5));
   reset_dut(600);
   wait_init();
   configure();
-  commit();
   reload_positions();
   kill_clear();
   finish_case();
@@ -336,7 +335,6 @@ task automatic test_reset_after();
                              stim.frame[1][0].start_cycle == reset_end_cycle + 1);
   wait_init();
   configure();
-  commit();
   reload_positions();
   kill_clear();
   finish_case();

@@ -145,20 +145,19 @@ def case_skew_loss():
     ids = make_ids(c, 4)
     set_mids(c, ids)
     pairs_on(c, 0, [1, 2], 0)
-    c.open_all(ids, skew=150)
-    c.warm(ids, 12, skew=150, pace=50)
-    # a trigger lost on A, then one lost on B
-    c.emit([c.quotes.bbo(ids[0], 60)] + filler(c, 4), a=False, skew=150, pace=50)
-    c.warm(ids, 2, skew=150, pace=50)
-    c.t += 400
-    c.emit([c.quotes.bbo(ids[0], -60)] + filler(c, 4), b=False, skew=150, pace=50)
-    c.warm(ids, 4, skew=150, pace=50)
-    c.t += 400
-    c.emit([c.quotes.bbo(ids[0], -60)] + filler(c, 2), a=False, skew=150, pace=50)
-    c.warm(ids, 2, skew=150, pace=50)
-    c.t += 400
-    c.emit([c.quotes.bbo(ids[0], 60)] + filler(c, 2), b=False, skew=150, pace=50)
-    c.warm(ids, 6, skew=150, pace=50)
+    skew = 400
+    c.open_all(ids, skew=skew)
+    c.warm(ids, 12, skew=skew, pace=50)
+    # a trigger lost on A, then one lost on B, each way round twice
+    for round_index in range(4):
+        move = 60 if round_index % 2 == 0 else -60
+        lost = dict(a=False) if round_index % 2 == 0 else dict(b=False)
+        c.emit([c.quotes.bbo(ids[0], move)] + filler(c, 4), skew=skew, pace=50, **lost)
+        c.warm(ids, 1, skew=skew, pace=50)
+        c.t += 600
+        c.emit([c.quotes.bbo(ids[0], -move)] + filler(c, 2), skew=skew, pace=50)
+        c.t += 600
+        c.warm(ids, 6, skew=skew, pace=50)
     return c
 
 
@@ -356,13 +355,13 @@ def line_rate_setup(c, count_inst):
     return ids
 
 
-def line_rate_frames(c, ids, frames, skew=24):
+def line_rate_frames(c, ids, frames, skew=24, moves=25):
     for frame_index in range(frames):
         msgs = []
         for index in range(BBO_PER_MAX_FRAME):
             inst = ids[c.rng.randrange(len(ids))]
             move = 0
-            if c.rng.randrange(200) == 0:
+            if c.rng.randrange(moves) == 0:
                 move = c.rng.choice([-40, 40])
             msgs.append(c.quotes.bbo(inst, move) if move else c.quotes.noisy(inst))
         msgs.append(uf.status(ids[frame_index % len(ids)], uf.STATE_OPEN))
@@ -373,7 +372,7 @@ def case_line_rate():
     c = Case("line_rate", 112)
     ids = line_rate_setup(c, 128)
     c.open_all(ids, skew=24)
-    line_rate_frames(c, ids, 24)
+    line_rate_frames(c, ids, 60)
     return c
 
 
@@ -413,10 +412,13 @@ def case_reset_traffic():
     pairs_on(c, 0, [1, 2, 3], 0)
     c.open_all(ids, skew=12)
     c.warm(ids, 12, skew=12, pace=80)
-    for round_index in range(4):
+    for round_index in range(16):
         move = 60 if round_index % 2 == 0 else -60
+        # the book is halted again after a reset, so every round reopens it
+        c.open_all(ids, skew=12, pace=80)
         c.emit([c.quotes.bbo(ids[0], move)] + filler(c, 30), skew=12, pace=80)
         c.warm(ids, 8, skew=12, pace=80)
+        c.t += 400
     return c
 
 

@@ -142,8 +142,8 @@ class Scenario:
         self.insts.append((slot, inst_id, limit))
         return inst_id
 
-    def add_pair(self, pair, slot_a, slot_b, beta=4096, k=4, theta_in=48, theta_out=16,
-                 seed_var=1024, warm_len=8, qty_a=10, hedge_tol=1000,
+    def add_pair(self, pair, slot_a, slot_b, beta=4096, k=4, theta_in=64, theta_out=16,
+                 seed_var=16384, warm_len=8, qty_a=10, hedge_tol=1000,
                  cooldown=0, rate=0, burst=0, enable=1, lanes=None):
         self.pairs[pair] = dict(enable=enable, slot_a=slot_a, slot_b=slot_b, beta=beta, k=k,
                                 theta_in=theta_in, theta_out=theta_out, seed_var=seed_var,
