@@ -171,6 +171,19 @@ Configuration is not speculative. A token inside a frame that later fails
 (bad FCS, duplicate, lost to a gap) still takes effect, because the
 verdict only undoes the frame's market data, not the commit.
 
+Commands
+--------
+
+``ut_cfg_cmd`` runs the four table commands. A start captures the command's
+operands (``LK_KEY`` for a lookup command, ``POS_WDATA`` for a reload) so
+that software can rewrite those registers while the command runs. The
+lookup start is a one-cycle ``o_lk_cmd_valid`` pulse, sent only while
+``i_lk_cmd_busy`` is low, and the lookup raises its busy in the next cycle,
+so ``LK_STATUS.BUSY`` is the pending start or the lookup's busy. The
+fan-out, book and position commands hold their valid and operands until
+their done pulse and drop valid in the next cycle. Results are latched at
+done.
+
 Drain
 -----
 
