@@ -554,7 +554,9 @@ in mid-traffic and use the ports in the first cycle after it.
      - latency from cycle 0 to the first beat through FSM, risk and builder,
        with the fourth lane deciding alone (frames of one to four messages,
        so most groups release a held beat), and with four pairs deciding on
-       every message at the BBO message period
+       every message at the BBO message period; a round trip in which a
+       session model fills every leg of sixteen entries and then of their
+       exits, with the gross position checked after each
 
 Results
 ~~~~~~~

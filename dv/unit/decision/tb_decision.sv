@@ -193,17 +193,52 @@ module tb_decision;
     if (rst_n && (rej_valid || (out_valid && out.outcome != OUT_SENT))) rejects++;
   end
 
+  // Session engine: every leg of a good burst fills in full
+  bit session_on = 0;
+  rpt_t rpt_queue[$];
+  rpt_t burst_legs[$];
+
+  always @(posedge clk) begin
+    if (rst_n && session_on && ord_valid && ord_ready) begin
+      if (ord_last && ord_abort && ord_data == '0) begin
+        burst_legs.delete();
+      end else begin
+        rpt_t r;
+        r = '0;
+        r.order_id = ord_data[31:0];
+        r.leg = ord_data[32];
+        r.qty = ord_data[96+:QTY_W];
+        r.final_rpt = 1;
+        burst_legs.push_back(r);
+        if (ord_last) begin
+          if (!ord_abort) foreach (burst_legs[i]) rpt_queue.push_back(burst_legs[i]);
+          burst_legs.delete();
+        end
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    if (rpt_valid && rpt_ready_seen) void'(rpt_queue.pop_front());
+    rpt_valid = session_on && rpt_queue.size() > 0;
+    if (rpt_valid) rpt = rpt_queue[0];
+  end
+
+  logic rpt_ready_seen;
+  always @(posedge clk) rpt_ready_seen <= rpt_valid && rpt_ready;
+
   int seq_next = 1;
   int frame = 1;
 
   // One message: four lanes on consecutive cycles, the lanes in `fire` enter
-  task automatic message(int message_id, int first_pair, bit [3:0] fire);
+  task automatic message(int message_id, int first_pair, bit [3:0] fire,
+                         sig_e kind = SIG_ENTER_LONG);
     for (int lane = 0; lane < FANOUT; lane++) begin
       sig_t s;
       s = '0;
       s.kind = PK_UPD;
       s.pair = first_pair + lane;
-      s.sig = fire[lane] ? SIG_ENTER_LONG : SIG_NONE;
+      s.sig = fire[lane] ? kind : SIG_NONE;
       s.sampled = 1;
       s.tradable = 1;
       s.warm = 1;
@@ -341,6 +376,37 @@ module tb_decision;
       check(beat_cycles[$] - beat_cycles[0] <= 32 * MSG_PERIOD + 8,
             "the port keeps up with four groups a message");
     end
+
+    // Round trip: entries fill, positions reach risk, exits flatten them
+    @(negedge clk);
+    rst_n = 0;
+    repeat (2) @(negedge clk);
+    rst_n = 1;
+    @(posedge clk);
+    while (!risk_init_done) @(posedge clk);
+    @(negedge clk);
+    kill_clr = 1;
+    @(negedge clk);
+    kill_clr = 0;
+    repeat (4) @(negedge clk);
+    rejects = 0;
+    session_on = 1;
+    for (int m = 0; m < 4; m++) begin
+      message(2000 + m, 4 * m, 4'b1111);
+      repeat (MSG_PERIOD - FANOUT - 1) @(negedge clk);
+    end
+    frame_end();
+    repeat (200) @(negedge clk);
+    check(gross == 16 * 20, $sformatf("gross after sixteen filled entries: %0d", gross));
+    for (int m = 0; m < 4; m++) begin
+      message(3000 + m, 4 * m, 4'b1111, SIG_EXIT);
+      repeat (MSG_PERIOD - FANOUT - 1) @(negedge clk);
+    end
+    frame_end();
+    repeat (200) @(negedge clk);
+    check(gross == 0, $sformatf("gross after the exits filled: %0d", gross));
+    check(rejects == 0, "no rejects in the round trip");
+    session_on = 0;
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed > 0) $fatal(1, "decision chain test failed");
