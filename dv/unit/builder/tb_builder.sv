@@ -98,6 +98,7 @@ module tb_builder;
   logic [ORD_W-1:0] pending_leg1;
   bit pending_leg1_valid = 0;
   bit expect_flush = 1;
+  bit flush_shown = 0;
   int serial = 0;
   int max_latency = 0;
   int kind_count[6] = '{default: 0};
@@ -166,6 +167,7 @@ module tb_builder;
       // New beat: kill lets only the aborting beat through
       if (ord_valid && (!prev_valid || prev_ready)) begin
         if (expect_flush) begin
+          flush_shown = 1;
           check(ord_data == '0 && ord_last && ord_abort, "flush beat first after reset");
         end else if (prev_kill) begin
           check(ord_data == '0 && ord_last && ord_abort, "only an aborting beat under kill");
@@ -182,6 +184,19 @@ module tb_builder;
       // Beats are scored when first shown, which is when their outcomes are due
       if (ord_valid && (!prev_valid || prev_ready)) take_beat();
       if (out_valid) take_out();
+
+      // Status pulses line up with the beats and outcomes they count
+      begin
+        bit new_last;
+        new_last = ord_valid && (!prev_valid || prev_ready) && ord_last && !flush_shown;
+        check(stat[0] == (out_valid && out.outcome == OUT_SENT), "status: group sent");
+        check(stat[1] == new_last, "status: burst ended");
+        check(stat[2] == (new_last && ord_abort && ord_data != '0), "status: frame abort");
+        check(stat[3] == (new_last && ord_abort && ord_data == '0), "status: kill abort");
+        check(stat[4] == (out_valid && out.outcome == OUT_REJECT && out.reason == REJ_BUILD_QUEUE),
+              "status: queue reject");
+      end
+      flush_shown = 0;
 
       prev_valid <= ord_valid;
       prev_ready <= ord_ready;
@@ -418,6 +433,12 @@ module tb_builder;
     end
     ord_ready = 1;
     settle();
+
+    // One burst with a group from every pair
+    for (int g = 0; g < NUM_PAIRS; g++) drive(make_dec(g, frame, ACT_ENTER_LONG));
+    drive(make_token(DK_FRAME_END, frame++, 1));
+    settle();
+    check(kind_count[0] >= NUM_PAIRS, "a burst of one group per pair is sent");
 
     // A full queue rejects with its own reason
     ord_ready = 0;
