@@ -774,6 +774,36 @@ module tb_fsm;
     drain_req[p+1] = 0;
     settle();
 
+    // A cooldown longer than two scan rounds holds entries off until it ends
+    p = 80;
+    set_cfg(p, 100, 150, 0, 10, 700);
+    send_sig(make_sig(p, SIG_ENTER_LONG));
+    wait_out(p);
+    send_rpt(p, 0, 100, 1, 0);
+    send_rpt(p, 1, 150, 1, 0);
+    settle();
+    send_sig(make_sig(p, SIG_EXIT));
+    wait_out(p);
+    send_rpt(p, 0, 100, 1, 0);
+    send_rpt(p, 1, 150, 1, 0);
+    begin
+      int t0;
+      t0 = cycle;
+      while (m[p].st != M_PENDING && cycle < t0 + 2000) begin
+        send_sig(make_sig(p + 1, SIG_ENTER_SHORT));
+        quiet(10);
+        send_sig(make_sig(p, SIG_ENTER_LONG));
+        quiet(27);
+      end
+      check(m[p].st == M_PENDING && cycle >= t0 + 700, "entry again only after the cooldown");
+      for (int q = p; q <= p + 1; q++) begin
+        wait_out(q);
+        send_rpt(q, 0, 0, 1, 1);
+        send_rpt(q, 1, 0, 1, 1);
+      end
+      settle();
+    end
+
     // Pending timeout
     gcfg.pend_timeout = 1000;
     p = 60;

@@ -728,6 +728,25 @@ module tb_risk;
     for (int i = 0; i < 16; i++) check_slot(640 + i, "updates among decisions");
     check_gross("gross after updates among decisions");
 
+    // Band edges: |2 * price - mid| against 2 * band, odd and even mids
+    gcfg.band = 10;
+    begin
+      int prices[4] = '{1010, 1011, 991, 990};
+      for (int m = 2000; m <= 2001; m++) begin
+        foreach (prices[i]) begin
+          dec_t d;
+          d = make_dec(90 + i, ACT_EXIT, 660 + i, SIDE_BUY, 1, 670 + i, SIDE_SELL, 1);
+          d.leg[i%2].price = prices[i];
+          d.leg[i%2].mid = m;
+          d.leg[1-i%2].price = 1000;
+          d.leg[1-i%2].mid = 2000;
+          send(d);
+        end
+      end
+    end
+    quiet(10);
+    gcfg.band = 100;
+
     // Software reload and read, and the accounting check
     pulse_kill_clr();
     sw_write(600, -1234);
