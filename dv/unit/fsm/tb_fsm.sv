@@ -824,6 +824,14 @@ module tb_fsm;
       send_rpt(p, 1, 150, 1, 0);
       settle();
       check(m[p].st == M_LONG, "timed-out pair still ends on its reports");
+      // A later group of the same pair can time out again
+      send_sig(make_sig(p, SIG_EXIT));
+      wait_out(p);
+      quiet(1000 + SCAN_SLACK + 10);
+      check(timeout_seen == 2 && kill_req_seen == k0 + 2, "second group times out too");
+      send_rpt(p, 0, 100, 1, 0);
+      send_rpt(p, 1, 150, 1, 0);
+      settle();
     end
     gcfg.pend_timeout = 0;
 

@@ -486,8 +486,8 @@ module tb_risk;
     quiet(2);
 
     // Four pairs of one instrument against a limit that admits two
-    limit_bank[0][20] = 250;
-    limit_bank[1][20] = 250;
+    limit_bank[0][20] = 200;
+    limit_bank[1][20] = 200;
     for (int p = 0; p < 4; p++) begin
       ds.push_back(make_dec(p, ACT_ENTER_LONG, 20, SIDE_BUY, 100, 30 + p, SIDE_SELL, 100));
     end
@@ -499,8 +499,8 @@ module tb_risk;
 
     // The same with the shared instrument on leg b, so that each decision
     // must see the previous one's leg b reservation written in its check cycle
-    limit_bank[0][21] = 250;
-    limit_bank[1][21] = 250;
+    limit_bank[0][21] = 200;
+    limit_bank[1][21] = 200;
     for (int p = 8; p < 12; p++) begin
       ds.push_back(make_dec(p, ACT_ENTER_LONG, 60 + p, SIDE_BUY, 100, 21, SIDE_SELL, 100));
     end
@@ -732,12 +732,13 @@ module tb_risk;
     gcfg.band = 10;
     begin
       int prices[4] = '{1010, 1011, 991, 990};
-      for (int m = 2000; m <= 2001; m++) begin
+      for (int m = 2000; m <= 2003; m++) begin
         foreach (prices[i]) begin
           dec_t d;
           d = make_dec(90 + i, ACT_EXIT, 660 + i, SIDE_BUY, 1, 670 + i, SIDE_SELL, 1);
-          d.leg[i%2].price = prices[i];
-          d.leg[i%2].mid = m;
+          // The last two rounds move the whole quote near a billion ticks
+          d.leg[i%2].price = prices[i] + ((m >= 2002) ? 1_000_000_000 : 0);
+          d.leg[i%2].mid = m - ((m >= 2002) ? 2 : 0) + ((m >= 2002) ? 2_000_000_000 : 0);
           d.leg[1-i%2].price = 1000;
           d.leg[1-i%2].mid = 2000;
           send(d);
