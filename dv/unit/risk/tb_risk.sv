@@ -745,6 +745,14 @@ module tb_risk;
         end
       end
     end
+    // A price half a billion ticks off its mid
+    begin
+      dec_t d;
+      d = make_dec(95, ACT_EXIT, 665, SIDE_BUY, 1, 675, SIDE_SELL, 1);
+      d.leg[0].price = 1000 + (1 << 28);
+      d.leg[0].mid = 2000;
+      send(d);
+    end
     quiet(10);
     gcfg.band = 100;
 
