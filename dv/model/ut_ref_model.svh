@@ -200,6 +200,9 @@ class ut_ref_model;
   ut_ref_hev host_q[$];
   ut_ref_timed timed_q[$];
 
+  // Set to print every decision, outcome and burst as the model makes it
+  bit verbose;
+
   // Results for the testbench
   ut_ref_burst burst_out[$];
   ut_ref_decision decision_out[$];
@@ -358,6 +361,10 @@ class ut_ref_model;
   // Session report in its handshake cycle
   function void report(rpt_t report_in, cycle_t cycle);
     ut_ref_hev host = new();
+    if ($isunknown(report_in)) begin
+      warning_out.push_back($sformatf("report at cycle %0d has unknown bits and is ignored", cycle));
+      return;
+    end
     host.kind = HEV_REPORT;
     host.cycle = cycle;
     host.report = report_in;
@@ -1431,6 +1438,9 @@ class ut_ref_model;
     burst.killed = killed;
     burst.verdict = verdict;
     burst_out.push_back(burst);
+    if (verbose)
+      $display("model: burst of packet %0d frame %0d at cycle %0d, %0d groups, abort %0d kill %0d",
+               burst.seq, burst.frame_id, cycle, burst.group.size(), aborted, killed);
     stat[ST_BURSTS]++;
     if (killed) stat[ST_ABORT_KILL]++;
     else if (aborted) stat[ST_ABORT_FRAME]++;
@@ -1458,6 +1468,10 @@ class ut_ref_model;
     decision.outcome = outcome;
     decision.reason = reason;
     decision_out.push_back(decision);
+    if (verbose)
+      $display("model: pair %0d order %08h %s epoch %0d packet %0d message %0d: %s %s", group.pair,
+               group.order_id, group.action.name(), group.epoch, group.seq, group.msg_idx,
+               outcome.name(), reason.name());
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -1509,6 +1523,10 @@ class ut_ref_model;
     longint unsigned fill;
     bit final_report = report_in.final_rpt || report_in.reject;
 
+    if (verbose)
+      $display("model: report at cycle %0d order %08h leg %0d qty %0d final %0d reject %0d (pair %s)",
+               cycle, report_in.order_id, leg, report_in.qty, report_in.final_rpt,
+               report_in.reject, state.state.name());
     if (state.state != PST_PENDING || !state.sent || state.order_id != report_in.order_id ||
         state.final_seen[leg])
       return;
