@@ -835,6 +835,31 @@ module tb_fsm;
     end
     gcfg.pend_timeout = 0;
 
+    // Large quantities, and risk holding off position updates for long
+    pos_ready = 0;
+    for (int i = 0; i < 6; i++) begin
+      p = 90 + i;
+      set_cfg(p, 10_000_000 + i, 15_000_000, i % 2, 1000, 0);
+      send_sig(make_sig(p, SIG_ENTER_LONG));
+    end
+    fork
+      for (int i = 0; i < 6; i++) begin
+        wait_out(90 + i);
+        send_rpt(90 + i, 0, 4_000_000, 0, 0);
+        send_rpt(90 + i, 0, 6_000_000 + i, 1, 0);
+        send_rpt(90 + i, 1, 15_000_000 - 1500 * (i % 3), 1, 0);
+      end
+      begin
+        quiet(300);
+        check(!rpt_ready, "reports held off while position updates are refused");
+        pos_ready = 1;
+      end
+    join
+    settle();
+    for (int i = 0; i < 6; i++) begin
+      check(m[90+i].legged == (i % 3 != 0), "hedge test on large quantities");
+    end
+
     // Random traffic over a few pairs, with outcome mix and backpressure
     for (int i = 0; i < 16; i++)
     set_cfg(100 + i, $urandom_range(1, 300), $urandom_range(1, 300), $urandom_range(0, 1),

@@ -199,6 +199,7 @@ module tb_risk;
   int reason_count[16] = '{default: 0};
   int n_pass = 0;
   bit allow_acct_kill = 0;
+  int gross_before;
 
   function automatic bit is_dec(dec_t d);
     return d.kind == DK_DEC;
@@ -559,6 +560,23 @@ module tb_risk;
     // An exit is not held to the gross or position limits
     send(make_dec(0, ACT_EXIT, 100, SIDE_SELL, 100, 101, SIDE_BUY, 50));
     quiet(10);
+
+    // The same with open quantities past sixteen bits
+    do_reset();
+    pulse_kill_clr();
+    gcfg.max_qty = 200000;
+    gcfg.gross_limit = 400000;
+    gross_before = reason_count[REJ_GROSS];
+    for (int p = 0; p < 4; p++) begin
+      ds.push_back(make_dec(
+                   p, ACT_ENTER_LONG, 400 + 2 * p, SIDE_BUY, 100000, 401 + 2 * p, SIDE_SELL, 100000
+                   ));
+    end
+    send_stream(ds);
+    ds.delete();
+    quiet(20);
+    check(reason_count[REJ_GROSS] == gross_before + 2, "large entries refused on gross after two");
+    gcfg.max_qty = 5000;
     gcfg.gross_limit = 32'hffff_ffff;
 
     // Token buckets
