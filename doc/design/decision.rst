@@ -535,19 +535,24 @@ in mid-traffic and use the ports in the first cycle after it.
        exits with one leg refused, partial fills and both report orders;
        legged pairs, their interrupt and kill request; every outcome kind
        for entries and exits with the release updates; ignored reports;
-       negative hedge ratios and a commit; drain; the pending timeout and its
-       window; random traffic over 16 pairs with backpressure on ``o_pos``
+       negative hedge ratios and a commit; drain; a cooldown longer than two
+       scan rounds; the pending timeout, its window and a second timeout;
+       quantities near 2^24; ``o_pos`` held off until reports back up; random
+       traffic over 16 pairs with backpressure on ``o_pos``
    * - ``make unit-risk``
      - every result and reason against the model at the cycle it appears;
        four pairs of one instrument crossing together (on leg a and on leg
-       b) against a limit that admits two; the gross case with ten pairs on
-       twenty instruments; both token buckets; a commit between decisions;
+       b) against a limit that one more lot would break; the gross case with
+       ten pairs on twenty instruments, and again with quantities past
+       sixteen bits; band edges with odd and even mids and on prices near a
+       billion ticks; both token buckets; a commit between decisions;
        position updates among decisions; software reads and reloads; the
        accounting check; kill set and clear; the input queue
    * - ``make unit-builder``
      - every record byte against its own formatter; bursts of several groups,
-       good and bad frames; kill at fourteen positions of a burst with
-       groups queued; random backpressure on every beat; the queue reject;
+       good and bad frames; a burst with a group from every pair; kill at
+       fourteen positions of a burst with groups queued; random backpressure
+       on every beat; the queue reject; every status pulse;
        the flush beat after reset, with a group in the first cycle after
        reset in mid-burst; no beat under kill but the aborting one
    * - ``make unit-decision``
