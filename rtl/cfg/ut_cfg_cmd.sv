@@ -102,7 +102,7 @@ module ut_cfg_cmd
       fo_word_r  <= '0;
       fo_valid_r <= 1'b0;
     end else if (i_fo_start) begin
-      fo_word_r  <= i_wdata;
+      fo_word_r  <= i_wdata & FO_CMD_MASK;
       fo_valid_r <= 1'b1;
     end else if (i_fo_wr_done) begin
       fo_valid_r <= 1'b0;
@@ -142,7 +142,7 @@ module ut_cfg_cmd
       pos_wr_valid_r <= 1'b0;
       pos_data_r <= '0;
     end else if (i_pos_start) begin
-      pos_word_r <= i_wdata;
+      pos_word_r <= i_wdata & POS_CMD_MASK;
       pos_wr_data_r <= i_pos_wdata;
       pos_rd_valid_r <= !i_wdata[POS_WRITE];
       pos_wr_valid_r <= i_wdata[POS_WRITE];

@@ -136,6 +136,10 @@ package ut_reg_pkg;
   parameter int unsigned STATE_PENDING = 0;
   parameter int unsigned STATE_STRUCT = 1;
 
+  // Defined bits of the command words
+  parameter logic [31:0] FO_CMD_MASK = 32'h80FF_33FF;
+  parameter logic [31:0] POS_CMD_MASK = 32'h8000_03FF;
+
   // Command index for busy status
   parameter int unsigned NUM_CMDS = 4;
   parameter int unsigned CMD_LOOKUP = 0;

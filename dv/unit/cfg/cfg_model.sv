@@ -498,10 +498,10 @@ package cfg_model_pkg;
                 lk_cmd = d & 32'h03FF_0003;
                 lk_issued_key = lk_key;
               end
-              1: fo_cmd = d;
+              1: fo_cmd = d & 32'h80FF_33FF;
               2: bk_cmd = d;
               default: begin
-                pos_cmd = d;
+                pos_cmd = d & 32'h8000_03FF;
                 pos_issued_wdata = pos_wdata;
               end
             endcase
