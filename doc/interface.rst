@@ -265,12 +265,13 @@ APB
 ---
 
 The APB4 slave has a 20-bit byte address and 32-bit data. Accesses are
-32-bit; ``i_pstrb`` must be all ones on a write, and ``i_pprot`` is
-ignored. ``o_pready`` can be held low for wait states, for example while a
-table is read from RAM, while a command port is busy, while shadow writes are
-held during a commit, and during reset and the initialisation walk, when no
-access completes. The register map, every register's reset value and the
-``o_pslverr`` rules are in *Register map*.
+32-bit, so ``i_pstrb`` must be all ones on a write, and ``i_pprot`` is
+ignored. Every transfer has at least one wait state. Accesses to the
+configuration tables and the command registers also wait until the
+initialisation walk after reset has finished, and accesses to the banked
+tables wait while a commit is in flight. No transfer completes while
+``i_rst_n`` is low. The register map, every register's reset value, the wait
+rules and the ``o_pslverr`` rules are in *Register map*.
 
 Status outputs
 --------------
@@ -303,7 +304,7 @@ There is one clock domain, so a reset always covers the whole block. Reset:
   fan-out table and the positions and open quantities.
 
 Until the walks are done, feed frames are dropped and counted, APB accesses
-wait and ``o_rpt_ready`` stays low. Software then reloads positions and
+to the tables and commands wait and ``o_rpt_ready`` stays low. Software then reloads positions and
 clears the kill switch. The walks take at most 4,096 cycles.
 
 Where requests meet
@@ -340,6 +341,8 @@ Where requests meet
    * - software table commands and lookups or fan-out reads
      - commands use only cycles the main path does not need, so the main
        path never waits; a command's completion time is free
+   * - a command start while that command is busy
+     - the start completes with ``o_pslverr`` and has no effect
    * - two APB accesses
      - APB is one transfer at a time; there is no ordering question
 
