@@ -860,6 +860,43 @@ module tb_fsm;
       check(m[90+i].legged == (i % 3 != 0), "hedge test on large quantities");
     end
 
+    // A tolerance past 2^23
+    for (int i = 0; i < 2; i++) begin
+      p = 96 + i;
+      set_cfg(p, 10_000_000, 15_000_000, 0, 9_000_000, 0);
+      send_sig(make_sig(p, SIG_ENTER_SHORT));
+      wait_out(p);
+      send_rpt(p, 0, 10_000_000, 1, 0);
+      send_rpt(p, 1, (i == 0) ? 5_000_000 : 7_000_000, 1, 0);
+    end
+    settle();
+    check(m[96].legged && !m[97].legged, "hedge test with a large tolerance");
+
+    // Every combination of sampled, tradable and warm, on entries and exits
+    p = 98;
+    for (int flags = 0; flags < 8; flags++) begin
+      sig_t x;
+      x = make_sig(p, SIG_ENTER_LONG);
+      {x.sampled, x.tradable, x.warm} = 3'(flags);
+      send_sig(x);
+      if (m[p].st == M_PENDING) begin
+        wait_out(p);
+        send_rpt(p, 0, 100, 1, 0);
+        send_rpt(p, 1, 150, 1, 0);
+        settle();
+        for (int exit_flags = 0; exit_flags < 8; exit_flags++) begin
+          x = make_sig(p, SIG_EXIT);
+          {x.sampled, x.tradable, x.warm} = 3'(exit_flags);
+          send_sig(x);
+        end
+        wait_out(p);
+        send_rpt(p, 0, 100, 1, 0);
+        send_rpt(p, 1, 150, 1, 0);
+        settle();
+        wait_flat(p);
+      end
+    end
+
     // Random traffic over a few pairs, with outcome mix and backpressure
     for (int i = 0; i < 16; i++)
     set_cfg(100 + i, $urandom_range(1, 300), $urandom_range(1, 300), $urandom_range(0, 1),
