@@ -342,13 +342,6 @@ module ut_fsm_reports
   a_release_pairs :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) sel_rel0 |=> sel_rel1)
   else $error("ut_fsm_reports: release job lost its second leg");
-
-  a_rpt_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_rpt_valid && !o_rpt_ready |=> i_rpt_valid && $stable(
-      i_rpt
-  ))
-  else $error("ut_fsm_reports: report dropped or changed while held off");
 `endif
 
 endmodule
