@@ -10,7 +10,7 @@ include tools/tools.mk
 -include dv/tb/top.mk
 
 # Unit testbenches that run in the test target
-UNIT_TESTS ?= common parser arbiter lookup book est cfg
+UNIT_TESTS ?= common parser arbiter lookup book est fsm risk builder decision cfg
 LINT_WAIVERS := rtl/lint/verilator.vlt
 
 .PHONY: all lint lint-verilator lint-slang elab test units mutants model clean

@@ -231,8 +231,10 @@ Session reports
 
 The session engine reports on every leg that it received in a burst that
 ended without abort. A report is taken when ``i_rpt_valid`` and
-``o_rpt_ready`` are both high. ``o_rpt_ready`` is low during reset and the
-initialisation walk and high otherwise, so one report a cycle can be taken.
+``o_rpt_ready`` are both high, at most one a cycle. ``o_rpt_ready`` is low
+during reset and the initialisation walk, and it drops while the pair FSM's
+report queue is full (for example while risk has no free cycle to apply
+position updates). The session engine holds a report until it is taken.
 
 .. list-table::
    :header-rows: 1
