@@ -5,8 +5,8 @@ Before any RTL was written, the plan was reviewed against the requirements
 by reviewers who had no part in it. They worked concrete cases through the
 plan and reported the faults they could show. A second reading of the plan
 added the cases marked R. Each row gives the failing case, its severity,
-the fix (or the reason for none) and the test or run that covers it. A row
-whose cover says "not yet run" has no passing test yet.
+the fix (or the reason for none) and the test or run that covers it. Top-level runs of the
+same cases are listed in the test plan.
 
 .. list-table::
    :header-rows: 1
@@ -29,7 +29,7 @@ whose cover says "not yet run" has no passing test yet.
        flight or its successor. A withdrawn packet is replayed from the
        copy; a captured successor is forwarded after a good verdict and
        catches up between frames.
-     - not yet run
+     - ``make unit-arbiter`` (tie_bad_fcs_a, skew_loss_a_behind, skew_loss_b_behind, random_single runs); ``make model``
    * - 2
      - Packet j is lost on both lines. When the gap window expires the
        expected sequence jumps to the lowest sequence seen beyond the gap,
@@ -39,7 +39,7 @@ whose cover says "not yet run" has no passing test yet.
      - high
      - At window expiry and after reset the arbiter resynchronises on the
        next header from either line and declares everything before it lost.
-     - not yet run
+     - ``make unit-arbiter`` (loss_both_lines, window_expiry_traffic, reset_mid_traffic); ``make model``
    * - 3
      - Two triggers in one maximum-size frame. The first group's last beat
        waits about 360 cycles for the verdict, so the second group leaves
@@ -49,7 +49,7 @@ whose cover says "not yet run" has no passing test yet.
      - All groups of a frame form one burst and only its final beat is held;
        a new group of the same frame releases it. The port carries a whole
        group in few beats (see R6 for the width).
-     - not yet run
+     - ``make unit-decision`` (latency with held beats), ``make unit-builder`` (bad frame with several groups)
    * - 4
      - Pair p is the fourth fan-out lane of one BBO and the first of the next,
        5 cycles apart against an 8-cycle read-to-write depth. The second
@@ -60,7 +60,7 @@ whose cover says "not yet run" has no passing test yet.
        flight, into the deviation before the multiplier and into both
        variance uses. A scoreboard stalls only the distances that forwarding
        cannot close.
-     - not yet run
+     - ``make unit-est`` (distance phase, 1 to 11 at k = 2, 9, 16; line-rate phase)
    * - 5
      - One BBO makes several pairs on instrument X enter. Their decisions
        reach risk on consecutive cycles and each reads X's open quantity
@@ -70,7 +70,7 @@ whose cover says "not yet run" has no passing test yet.
      - Risk takes one decision every two cycles, with duplicated 1R1W
        position storage written one leg a cycle, and forwards open quantity
        by instrument between decisions in flight.
-     - not yet run
+     - ``make unit-risk`` (four pairs of one instrument against a limit admitting two)
    * - 6
      - An entry's leg 1 fills and leg 2 is rejected. The fill moves the pair
        to long and the reject returns it to flat, so the naked leg is never
@@ -80,7 +80,7 @@ whose cover says "not yet run" has no passing test yet.
        next state comes from the filled quantities. Fills outside the hedge
        tolerance leave the pair legged, with an interrupt and an optional
        kill.
-     - not yet run
+     - ``make unit-fsm`` (one leg rejected, partial fills, both report orders, entry and exit)
    * - 7
      - A group is held for a long frame's verdict with two more queued. Kill
        fires, the first ends aborted and the queued groups then go out in
@@ -89,7 +89,7 @@ whose cover says "not yet run" has no passing test yet.
      - Kill is checked before every group's first beat; when it fires, the
        open burst ends aborted at the next beat and every queued decision is
        rejected.
-     - not yet run
+     - ``make unit-builder`` (kill at 14 beat positions with groups queued)
    * - 8
      - Reset in mid-session with a pair long. Reset clears the kill switch and
        positions but the estimator RAM keeps the old mean and variance, so
@@ -98,7 +98,7 @@ whose cover says "not yet run" has no passing test yet.
      - Reset leaves the kill switch set and every instrument stale, and clears
        every pair's seeded state, so pairs reseed and warm up. Software
        reloads positions before clearing kill.
-     - not yet run
+     - ``make unit-est`` (reset in traffic: every pair reseeds), ``make unit-risk`` (kill set by reset rejects the first decisions)
    * - 9
      - The four fan-out lanes of one message share one monitor tag, so the
        compare of one lane and the decide of another arrive together and
@@ -118,7 +118,7 @@ whose cover says "not yet run" has no passing test yet.
        which clears both bits and the seeded bit, and no sample is taken
        until both legs have delivered a new quote. Fan-out entries of a pair
        are written only while it is disabled.
-     - not yet run
+     - ``make unit-est`` (reseed phase)
    * - R2
      - Line A's large packet N fails FCS and B's copy is replayed, which
        takes about 360 cycles. Meanwhile about eleven small packets arrive on
@@ -129,7 +129,7 @@ whose cover says "not yet run" has no passing test yet.
      - Each line's standby buffer is a ring that holds more than one frame,
        with a queue of packet descriptors, so later packets are captured
        while forwarding is behind and are forwarded in sequence.
-     - not yet run
+     - ``make unit-arbiter`` (long_replay_small_packets); ``make model``
    * - R3
      - A corrupted status message turns a halted instrument's ID into
        another's and opens it. The frame fails FCS and the slot goes stale,
@@ -138,7 +138,7 @@ whose cover says "not yet run" has no passing test yet.
      - high
      - Trading status is speculative like the quotes: a bad verdict restores
        the status of every slot the frame touched.
-     - not yet run
+     - ``make unit-book`` (status speculation, both directions)
    * - R4
      - The gross limit is checked against the gross position only. Ten pairs
        on twenty instruments fire within one frame and all see a gross
@@ -147,7 +147,7 @@ whose cover says "not yet run" has no passing test yet.
      - The gross check adds all open quantity and both new legs; acceptance
        reserves the quantity, it is forwarded between decisions in flight
        and released on reject, abort or final report.
-     - not yet run
+     - ``make unit-risk`` (ten-pair gross case)
    * - R5
      - The builder sends the first record of a group and reset cuts the
        burst. The session engine still holds the open burst, and the next
@@ -155,7 +155,7 @@ whose cover says "not yet run" has no passing test yet.
      - high
      - After every reset, before any group, the builder sends one beat with
        last and abort set, which discards any partial burst.
-     - not yet run
+     - ``make unit-builder`` (flush beat, reset mid-burst)
    * - R6
      - Four pairs of one message fire. At four 256-bit beats a group they
        occupy the port for 16 cycles, so the next message's order, due 20
@@ -163,4 +163,4 @@ whose cover says "not yet run" has no passing test yet.
      - high
      - The order port is 512 bits, one record a beat, so a group is two
        beats and four groups take the 8 cycles of one BBO message.
-     - not yet run
+     - ``make unit-decision`` (four pairs deciding on every message, no queue reject)
