@@ -213,6 +213,8 @@ module tb_top;
     $display("watchdog: feeds idle %0d %0d, session quiet %0d (reports pending %0d, valid %0d, ready %0d), order valid %0d ready %0d",
              u_feed_a.idle(), u_feed_b.idle(), u_session.quiet(), u_session.pending.size(), rpt_valid,
              rpt_ready, ord_valid, ord_ready);
+    $display("watchdog: APB psel %0d penable %0d pwrite %0d paddr 0x%05x pready %0d", psel, penable,
+             pwrite, paddr, pready);
     report_and_finish();
   end
 
@@ -546,6 +548,12 @@ module tb_top;
         if (!good_decisive_cycle.exists(key)) continue;
         at = good_decisive_cycle[key];
         if (beat.ready_low_at >= at || beat.cycle <= at) continue;
+        // an earlier or simultaneous bad copy means the order came from a
+        // replay after that copy was withdrawn
+        if (bad_decisive_cycle.exists(key) && bad_decisive_cycle[key] <= at) begin
+          latency_replay.push_back(int'(beat.cycle - at));
+          continue;
+        end
         if (seen_msg.exists(key)) begin
           latency_extra.push_back(int'(beat.cycle - at));
         end else begin
@@ -556,6 +564,7 @@ module tb_top;
     end
     foreach (latency_first[i]) $display("LATENCY first %0d", latency_first[i]);
     foreach (latency_extra[i]) $display("LATENCY extra %0d", latency_extra[i]);
+    foreach (latency_replay[i]) $display("LATENCY replay %0d", latency_replay[i]);
   endfunction
 
   task automatic debug_dump();
@@ -565,7 +574,10 @@ module tb_top;
                model.pair_state(stim.pair[i].pair).name(), st.seeded, st.valid_a, st.valid_b, st.w,
                st.mu, st.v);
     end
-    for (int n = 0; n < NUM_STATS; n++) $display("DEBUG stat %s %0d", stat_e'(n).name(), model.counter(stat_e'(n)));
+    for (int n = 0; n < NUM_STATS; n++) begin
+      stat_e which = stat_e'(n);
+      $display("DEBUG stat %s %0d", which.name(), model.counter(which));
+    end
     $display("DEBUG frames %0d decisions %0d", frames_done.size(), u_scoreboard.decisions);
   endtask
 

@@ -43,13 +43,15 @@ test-top: tb-cases
 	    else unknown=$$((unknown + 1)); echo "FAIL  $$t (not a known issue)"; grep -m 5 "ERROR\|error" $$log | sed 's/^/      /'; fi; \
 	  fi; \
 	done; \
-	echo "Latency from the decisive byte to the first order beat (cycles, target 20):"; \
-	for kind in first extra; do \
+	echo "Latency in cycles from the decisive byte to the group's first beat, i_ord_ready high (target 20 for first):"; \
+	echo "  first = first group of a message, extra = later groups of the same message,"; \
+	echo "  replay = orders from a standby copy replayed after the first copy failed"; \
+	for kind in first extra replay; do \
 	  cat $(TB_BUILD)/*/sim.log | awk -v k=$$kind '$$1 == "LATENCY" && $$2 == k { print $$3 }' | sort -n > $(TB_BUILD)/latency_$$kind.txt; \
 	  n=$$(wc -l < $(TB_BUILD)/latency_$$kind.txt); \
 	  if [ $$n -gt 0 ]; then \
-	    echo "  $$kind group of a message: $$n samples, max $$(tail -n 1 $(TB_BUILD)/latency_$$kind.txt), median $$(sed -n "$$(( (n + 1) / 2 ))p" $(TB_BUILD)/latency_$$kind.txt)"; \
-	  else echo "  $$kind group of a message: no samples"; fi; \
+	    echo "  $$kind: $$n samples, max $$(tail -n 1 $(TB_BUILD)/latency_$$kind.txt), median $$(sed -n "$$(( (n + 1) / 2 ))p" $(TB_BUILD)/latency_$$kind.txt)"; \
+	  else echo "  $$kind: no samples"; fi; \
 	done; \
 	echo "$$passed passed, $$failed failed"; \
 	test $$unknown -eq 0

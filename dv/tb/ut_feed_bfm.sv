@@ -146,6 +146,14 @@ module ut_feed_bfm
     sent_frames++;
     if (f.end_cycle >= reset_start_cycle && f.start_cycle <= reset_end_cycle) f.cut_by_reset = 1;
     packet_seen[f.seq] = 1;
+    if (!f.good()) begin
+      foreach (f.mark_idx[i]) begin
+        logic [SEQ_W+MSG_IDX_W-1:0] key = msg_key(f.seq, f.mark_idx[i]);
+        cycle_t at = f.word_cycle[f.mark_offset[i] / 4];
+        if (!bad_decisive_cycle.exists(key) || bad_decisive_cycle[key] > at)
+          bad_decisive_cycle[key] = at;
+      end
+    end
     if (f.good()) begin
       if (!good_end_cycle.exists(f.seq) || good_end_cycle[f.seq] > f.end_cycle)
         good_end_cycle[f.seq] = f.end_cycle;

@@ -345,6 +345,7 @@ package ut_tb_pkg;
   // Earliest port cycle of each message's first word, and of a good copy's decisive byte
   cycle_t msg_first_cycle[logic [SEQ_W+MSG_IDX_W-1:0]];
   cycle_t good_decisive_cycle[logic [SEQ_W+MSG_IDX_W-1:0]];
+  cycle_t bad_decisive_cycle[logic [SEQ_W+MSG_IDX_W-1:0]];
 
   // Commits the test made: epoch, cycle of the COMMIT write, cycle BUSY was seen clear
   typedef struct {
@@ -366,6 +367,7 @@ package ut_tb_pkg;
   // Latency samples: first group of a message, and later groups of the same message
   int unsigned latency_first[$];
   int unsigned latency_extra[$];
+  int unsigned latency_replay[$];
 
   function automatic logic [SEQ_W+MSG_IDX_W-1:0] msg_key(seq_t seq, int unsigned msg_idx);
     return {seq, msg_idx_t'(msg_idx)};
@@ -399,6 +401,7 @@ package ut_tb_pkg;
     message_is_bbo.delete();
     msg_first_cycle.delete();
     good_decisive_cycle.delete();
+    bad_decisive_cycle.delete();
     frames_scheduled.delete();
     commits.delete();
     size_a_of.delete();
@@ -408,6 +411,7 @@ package ut_tb_pkg;
     reports_cycle.delete();
     latency_first.delete();
     latency_extra.delete();
+    latency_replay.delete();
   endfunction
 
 endpackage

@@ -76,6 +76,7 @@ task automatic test_tie_fcs();
   bring_up("tie_fcs");
   start_traffic();
   finish_case();
+  cover_bursts();
   cover_replay();
   expect_cover("burst_aborted");
   expect_cover("resent_after_abort");
@@ -239,7 +240,7 @@ task automatic test_commit_decisive();
         if (stim.inst_id[stim.pair[p].slot_a] == frame.le32_at(frame.mark_offset[0] - ASK_PX_LAST + 4))
           pair = p;
       end
-      target = frame.word_cycle[mark_word] + offsets[round_index % offsets.size()];
+      target = frame.word_cycle[mark_word] + longint'(offsets[round_index % offsets.size()]);
       round_index++;
       if (pair < 0) begin
         fail("commit_decisive: trigger instrument is in no pair");
@@ -260,12 +261,14 @@ task automatic test_commit_decisive();
   expect_cover("commit_on_decisive");
 endtask
 
-// Random commits under line-rate traffic; the count fits the run time
+// Random commits under line-rate traffic, as many as the requirement asks
+localparam int unsigned RANDOM_COMMITS = 10000;
+
 task automatic test_commit_random();
   int unsigned count = 0;
   bring_up("commit_random");
   start_traffic();
-  while (!(u_feed_a.idle() && u_feed_b.idle())) begin
+  while (!(u_feed_a.idle() && u_feed_b.idle()) && count < RANDOM_COMMITS) begin
     int unsigned pick = $urandom_range(stim.pair.size() - 1);
     tb_pair_cfg cfg = stim.pair[pick];
     cfg.qty_a = $urandom_range(40, 1);
@@ -278,10 +281,25 @@ task automatic test_commit_random();
     count++;
   end
   $display("COMMITS %0d", count);
-  cover_hit("commits_under_traffic", count >= 100);
+  cover_hit("commits_under_traffic", count >= RANDOM_COMMITS);
   finish_case();
   expect_cover("commits_under_traffic");
 endtask
+
+// Frames that started while i_rst_n was low, and after it up to the walk's end
+cycle_t init_seen_cycle;
+
+function automatic void report_reset_frames();
+  int unsigned in_reset[2];
+  int unsigned in_walk[2];
+  foreach (frames_done[i]) begin
+    tb_frame f = frames_done[i];
+    if (f.start_cycle >= reset_start_cycle && f.start_cycle <= reset_end_cycle) in_reset[f.line]++;
+    else if (f.start_cycle > reset_end_cycle && f.start_cycle <= init_seen_cycle) in_walk[f.line]++;
+  end
+  $display("INFO frames started in reset: A %0d B %0d; after reset before INIT_DONE was read: A %0d B %0d",
+           in_reset[0], in_reset[1], in_walk[0], in_walk[1]);
+endfunction
 
 // Reset in the middle of traffic, then bring the block up again and go on
 task automatic test_reset_traffic();
@@ -292,10 +310,12 @@ task automatic test_reset_traffic();
   wait_cycles($urandom_range(40, 5));
   reset_dut(600);
   wait_init();
+  init_seen_cycle = now;
   configure();
   reload_positions();
   kill_clear();
   finish_case();
+  report_reset_frames();
   cover_hit("bursts_after_reset", u_session.bursts_seen > 4);
   expect_cover("bursts_after_reset");
 endtask

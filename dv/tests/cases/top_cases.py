@@ -127,9 +127,11 @@ def case_tie_fcs():
     pairs_on(c, 0, [1, 2, 3], 0)
     c.open_all(ids)
     c.warm(ids, 12)
+    # the trigger sits after 20 messages, so that the pairs have left the
+    # aborted entry before B's replayed copy reaches it
     for round_index in range(3):
-        msgs = filler(c, 1) + [c.quotes.bbo(ids[0], 60 if round_index % 2 == 0 else -60)]
-        msgs += [c.quotes.noisy(ids[3]) for _ in range(20)]
+        msgs = [c.quotes.noisy(ids[3]) for _ in range(20)]
+        msgs += [c.quotes.bbo(ids[0], 60 if round_index % 2 == 0 else -60)] + filler(c, 2)
         c.emit(msgs, a=dict(corrupt="fcs"), b={}, skew=0)
         c.t += 400
         c.emit([c.quotes.bbo(ids[0], -60 if round_index % 2 == 0 else 60)])
@@ -401,7 +403,7 @@ def case_commit_random():
     c = Case("commit_random", 114)
     ids = line_rate_setup(c, 32)
     c.open_all(ids)
-    line_rate_frames(c, ids, 40, skew=0)
+    line_rate_frames(c, ids, 1330, skew=0)
     return c
 
 
