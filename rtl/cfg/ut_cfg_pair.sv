@@ -240,7 +240,7 @@ module ut_cfg_pair
     case (state_r)
       S_SHD: begin
         rec_r <= merged;
-        beta_abs_r <= merged.est.beta[BETA_W-1] ? BETA_W'(-merged.est.beta) : merged.est.beta;
+        beta_abs_r <= merged.est.beta[BETA_W-1] ? -merged.est.beta : merged.est.beta;
       end
       S_MUL: begin
         rec_r.cmp.theta_in2 <= THETA2_W'(rec_r.theta_in) * THETA2_W'(rec_r.theta_in);

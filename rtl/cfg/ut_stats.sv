@@ -99,8 +99,10 @@ module ut_stats
       rd_data_r <= drop_cnt_r[i_rd_index[4]][i_rd_index[3:0]];
     end else if (i_rd_index == CNT_IDX_W'(CNT_LOST)) begin
       rd_data_r <= lost_cnt_r;
-    end else begin
+    end else if (32'(i_rd_index[5:0]) < ST_COUNT) begin
       rd_data_r <= stat_cnt_r[i_rd_index[5:0]];
+    end else begin
+      rd_data_r <= '0;
     end
   end
 
