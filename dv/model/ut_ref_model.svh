@@ -17,6 +17,7 @@ parameter int unsigned SCAN_SLACK = 2 * NUM_PAIRS + 4;
 parameter int unsigned LOOKUP_CMD_CYCLES = 1024;
 parameter int unsigned CMD_CYCLES = 64;
 parameter int unsigned OUTCOME_SLACK = 8;
+parameter int unsigned COMMIT_READ_SLACK = 32;
 
 // Pair FSM record
 class ut_ref_pair;
@@ -275,6 +276,7 @@ class ut_ref_model;
     commit_reg = '0;
     commit_busy = 1'b0;
     commit_refused = 1'b0;
+    commit_done_cycle = 0;
     irq_status = '0;
     irq_enable = '0;
     count_hold = '0;
@@ -566,7 +568,7 @@ class ut_ref_model;
       32'h000: data = 32'h5554_3254;
       32'h004: begin
         data = {29'd0, kill_r, commit_busy, now >= init_cycle};
-        known = !commit_busy && (init_done_given || now >= init_cycle + INIT_SLACK ||
+        known = commit_settled(cycle) && (init_done_given || now >= init_cycle + INIT_SLACK ||
                                  now + INIT_SLACK < init_cycle);
       end
       32'h010: data = arb.gap_window;
@@ -577,11 +579,11 @@ class ut_ref_model;
       32'h030: data = 32'(commit_reg);
       32'h034: begin
         data = {30'd0, commit_refused, commit_busy};
-        known = !commit_busy;
+        known = commit_settled(cycle);
       end
       32'h038: begin
         data = 32'(epoch);
-        known = !commit_busy;
+        known = commit_settled(cycle);
       end
       32'h040: data = 32'(irq_status);
       32'h044: data = 32'(irq_enable);
@@ -606,6 +608,13 @@ class ut_ref_model;
       end
     endcase
     return known;
+  endfunction
+
+  // How long a commit takes to pass risk depends on the traffic in front of
+  // its token, so its status is left open for a while around the model's
+  // own estimate
+  function bit commit_settled(cycle_t cycle);
+    return !commit_busy && (commit_done_cycle == 0 || cycle >= commit_done_cycle + COMMIT_READ_SLACK);
   endfunction
 
   function bit read_pair(logic [31:0] addr, output logic [31:0] data);
@@ -1469,9 +1478,9 @@ class ut_ref_model;
     decision.reason = reason;
     decision_out.push_back(decision);
     if (verbose)
-      $display("model: pair %0d order %08h %s epoch %0d packet %0d message %0d: %s %s", group.pair,
-               group.order_id, group.action.name(), group.epoch, group.seq, group.msg_idx,
-               outcome.name(), reason.name());
+      $display("model: pair %0d order %08h %s epoch %0d packet %0d message %0d port cycle %0d: %s %s",
+               group.pair, group.order_id, group.action.name(), group.epoch, group.seq,
+               group.msg_idx, group.decisive_cycle, outcome.name(), reason.name());
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -1523,7 +1532,7 @@ class ut_ref_model;
     longint unsigned fill;
     bit final_report = report_in.final_rpt || report_in.reject;
 
-    if (verbose)
+    if (verbose && !$isunknown(report_in))
       $display("model: report at cycle %0d order %08h leg %0d qty %0d final %0d reject %0d (pair %s)",
                cycle, report_in.order_id, leg, report_in.qty, report_in.final_rpt,
                report_in.reject, state.state.name());
