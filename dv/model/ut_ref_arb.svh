@@ -87,9 +87,11 @@ class ut_ref_arb;
   epoch_t commit_epoch;
   bit at_boundary;
 
-  // Output
+  // Output. Each statistics bit pulses at most once a cycle, so events of one
+  // kind on both lines in one cycle count once.
   ut_ref_tok tok_out[$];
   longint unsigned stat[8];
+  bit [7:0] pulse;
   longint unsigned lost;
   cycle_t now;
 
@@ -199,7 +201,7 @@ class ut_ref_arb;
     frame_id = next_frame_id;
     next_frame_id = next_frame_id + 1'b1;
     emit(TOK_FRAME_START, seq, header);
-    stat[0]++;
+    pulse[0] = 1'b1;
   endfunction
 
   // One cycle of the arbiter
@@ -217,6 +219,7 @@ class ut_ref_arb;
     token_sent = 1'b0;
     started = 1'b0;
     idle_at_start = fwd == FWD_IDLE;
+    pulse = '0;
 
     // Verdicts and words
     for (int l = 0; l < NUM_LINES; l++) begin
@@ -230,7 +233,7 @@ class ut_ref_arb;
             emit(TOK_FRAME_END, here[l].verdict, null);
             token_sent = 1'b1;
             if (here[l].verdict == VRD_GOOD) expected = expected + 1'b1;
-            else stat[3]++;
+            else pulse[3] = 1'b1;
             fwd = FWD_IDLE;
             line_use[l] = LINE_IDLE;
           end
@@ -249,7 +252,7 @@ class ut_ref_arb;
             end else if (fwd == FWD_REPLAY && fwd_line == l && queue[l].size() == 1) begin
               emit(TOK_FRAME_END, here[l].verdict, null);
               token_sent = 1'b1;
-              stat[3]++;
+              pulse[3] = 1'b1;
               fwd = FWD_IDLE;
               void'(queue[l].pop_back());
             end else begin
@@ -272,7 +275,7 @@ class ut_ref_arb;
             fwd_line = l;
             replay_pos = 0;
             start_frame(expected, queue[l][0].count);
-            stat[4]++;
+            pulse[4] = 1'b1;
             started = 1'b1;
           end
         end
@@ -287,7 +290,7 @@ class ut_ref_arb;
           end
         end
         if (started) begin
-          if (gap_open_r) stat[6]++;
+          if (gap_open_r) pulse[6] = 1'b1;
           token_sent = 1'b1;
         end
       end else begin
@@ -311,7 +314,7 @@ class ut_ref_arb;
           fwd_line = low;
           replay_pos = 0;
           start_frame(expected, queue[low][0].count);
-          stat[4]++;
+          pulse[4] = 1'b1;
           started = 1'b1;
           token_sent = 1'b1;
         end
@@ -322,10 +325,10 @@ class ut_ref_arb;
     for (int l = 0; l < NUM_LINES; l++) begin
       if (here[l] == null || here[l].kind != PEV_HDR) continue;
       if (expected_known && here[l].seq < expected) begin
-        stat[1]++;
+        pulse[1] = 1'b1;
         line_use[l] = LINE_DROP;
       end else if (queue[l].size() > 0 && here[l].seq <= queue[l][$].seq) begin
-        stat[2]++;
+        pulse[2] = 1'b1;
         line_use[l] = LINE_DROP;
       end else if (queue[l].size() < DESC_DEPTH &&
                    RING_WORDS - ring_used(l) >= reservation(here[l].count)) begin
@@ -338,7 +341,7 @@ class ut_ref_arb;
         queue[l].push_back(desc);
         line_use[l] = LINE_CAPTURE;
       end else begin
-        stat[2]++;
+        pulse[2] = 1'b1;
         line_use[l] = LINE_DROP;
       end
     end
@@ -366,7 +369,7 @@ class ut_ref_arb;
         if (queue[l].size() == 0) continue;
         if (fwd == FWD_REPLAY && fwd_line == l) continue;
         if (queue[l][0].seq < expected) begin
-          stat[1]++;
+          pulse[1] = 1'b1;
           if (queue[l][0].writing) line_use[l] = LINE_DROP;
           void'(queue[l].pop_front());
         end
@@ -376,9 +379,9 @@ class ut_ref_arb;
     // Gap window
     gap_open = !resync && fwd == FWD_IDLE && !started && (head_good(0) || head_good(1));
     if (gap_open) begin
-      if (!gap_open_r) stat[5]++;
+      if (!gap_open_r) pulse[5] = 1'b1;
       if (gap_timer >= gap_window) begin
-        stat[7]++;
+        pulse[7] = 1'b1;
         resync = 1'b1;
       end
       gap_timer++;
@@ -386,6 +389,8 @@ class ut_ref_arb;
       gap_timer = 0;
     end
     gap_open_r = gap_open;
+
+    foreach (pulse[i]) stat[i] += pulse[i];
 
     // Commit token in a free boundary cycle
     if (commit_req && !token_sent && (at_boundary || fwd == FWD_IDLE)) begin
