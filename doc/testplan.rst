@@ -102,9 +102,11 @@ For every group of an unaborted burst, the testbench takes the cycles from
 the port cycle that carried its message's decisive ask price byte (on a good
 copy of the packet) to the group's first beat, when ``i_ord_ready`` was high
 throughout. The first group of a message and the later groups of the same
-message are counted apart. ``make test-top`` prints the maximum and the
-median of each over every test. The target of 20 cycles is checked in
-``latency`` and ``multi_trigger``.
+message are counted apart, and so are orders from a standby copy that was
+replayed after an earlier or simultaneous copy failed, because those wait
+for the failed frame's end. ``make test-top`` prints the maximum and the
+median of each over every test. The target of 20 cycles for the first group
+is checked in ``latency`` and ``multi_trigger``.
 
 Tests
 -----
@@ -149,7 +151,7 @@ Tests
    * - ``stale_leg``
      - an update on an instrument in three pairs, where one other leg has
        lost a side and one is crossed
-     - a good burst
+     - a message on which only the pair with the fresh leg trades
    * - ``four_pairs_limit``
      - one instrument in four pairs crosses them all at once, with a limit
        of 25 lots against 10-lot legs
@@ -177,9 +179,10 @@ Tests
        each trigger's decisive byte, changing the pair's size
      - a commit inside the decisive message
    * - ``commit_random``
-     - commits of random sizes and thresholds, back to back, under 40
-       maximum-size frames at line rate
-     - at least 100 commits
+     - 10,000 commits of random sizes and thresholds, back to back, under
+       1,330 maximum-size frames at line rate on both lines, 32 instruments
+       each in four pairs
+     - all 10,000 commits made while traffic runs
    * - ``reset_traffic``
      - reset for 600 cycles in the middle of frames on both lines, then a
        new bring-up while traffic goes on
@@ -195,9 +198,8 @@ Tests
        words) with the trigger first, in the middle and last in the frame.
      - latency target
 
-The requirement asks for 10,000 random commits under line-rate traffic.
-``commit_random`` runs as many as fit in its 40 frames, a few hundred, to
-keep the suite within a few minutes; the count is printed in its log.
+The requirement's 10,000 random commits under line-rate traffic run in
+``commit_random`` in about 15 seconds; the count is printed in its log.
 
 Known issues
 ------------

@@ -286,17 +286,18 @@ module tb_top;
     fail($sformatf("%s: 0x%05x stays 0x%08x", what, addr, data));
   endtask
 
-  // Reset: the model and the session engine see it when it ends
+  // Reset: the model learns its end cycle when it starts, so that frames
+  // scheduled during the reset reach the model after its reset
   task automatic reset_dut(int unsigned cycles = 16);
     reset_epoch++;
     rst_n <= 1'b0;
-    @(posedge clk);
     reset_start_cycle = now + 1;
+    reset_end_cycle = now + cycles;
+    model.reset(reset_end_cycle + 1);
+    u_scoreboard.after_reset();
+    u_session.block_reset();
     repeat (cycles) @(posedge clk);
     rst_n <= 1'b1;
-    reset_end_cycle = now;
-    model.reset(now + 1);
-    u_session.block_reset();
   endtask
 
   // The walk's end is known to within one STATUS read

@@ -38,13 +38,27 @@ module ut_tb_scoreboard
     decisions = 0;
   endfunction
 
+  // The port sees only what arrives after reset: a frame that straddles the
+  // release goes to the model as its tail, and one wholly in reset not at all
   function automatic void to_model(tb_frame f);
     ut_ref_pkg::ut_ref_frame frame = new();
+    cycle_t release_cycle = reset_end_cycle + 1;
+    int unsigned first = 0;
+    if (f.end_cycle < release_cycle && f.end_cycle >= reset_start_cycle) return;
+    while (f.word_cycle[first] < release_cycle && f.start_cycle <= reset_end_cycle &&
+           f.end_cycle >= reset_start_cycle)
+      first++;
     frame.line = f.line;
     frame.mac_err = f.err;
-    for (int unsigned i = 0; i < f.nbytes; i++) frame.data.push_back(f.word[i/4][8*(i%4)+:8]);
-    foreach (f.word_cycle[i]) frame.word_cycle.push_back(f.word_cycle[i]);
+    for (int unsigned i = 4 * first; i < f.nbytes; i++) frame.data.push_back(f.word[i/4][8*(i%4)+:8]);
+    for (int unsigned i = first; i < f.word_cycle.size(); i++) frame.word_cycle.push_back(f.word_cycle[i]);
     model.feed_frame(frame);
+  endfunction
+
+  // Frames already given that run past the release come again as tails
+  function automatic void after_reset();
+    for (int unsigned i = 0; i < next_frame; i++)
+      if (frames_scheduled[i].end_cycle > reset_end_cycle) to_model(frames_scheduled[i]);
   endfunction
 
   function automatic void drain_model();

@@ -124,12 +124,21 @@ task automatic test_fcs_after_start();
   expect_cover("abort_long_after_start");
 endtask
 
+// Pair 2 trades on a message that also reaches pairs 0 and 1, whose other
+// legs are stale at that point
 task automatic test_stale_leg();
+  bit traded[logic [SEQ_W+MSG_IDX_W-1:0]][int unsigned];
   bring_up("stale_leg");
   start_traffic();
   finish_case();
-  cover_bursts();
-  expect_cover("burst_good");
+  foreach (bursts[b]) begin
+    if (bursts[b].flush || bursts[b].abort) continue;
+    for (int i = 0; i + 1 < bursts[b].beat.size(); i += 2)
+      traded[msg_key(bursts[b].beat[i].rec.seq, bursts[b].beat[i].rec.msg_idx)][bursts[b].beat[i].rec.pair] = 1;
+  end
+  foreach (traded[key])
+    cover_hit("stale_pairs_held", traded[key].exists(2) && !traded[key].exists(0) && !traded[key].exists(1));
+  expect_cover("stale_pairs_held");
 endtask
 
 task automatic test_four_pairs_limit();
@@ -328,9 +337,12 @@ task automatic test_reset_after();
   bring_up("reset_after");
   reset_epoch++;
   rst_n <= 1'b0;
-  @(posedge clk);
   reset_start_cycle = now + 1;
   release_at = now + 200;
+  reset_end_cycle = release_at;
+  model.reset(release_at + 1);
+  u_scoreboard.after_reset();
+  u_session.block_reset();
   u_feed_a.load(stim.frame[0], release_at);
   u_feed_b.load(stim.frame[1], release_at);
   while (now + 1 < release_at) @(posedge clk);
@@ -338,9 +350,6 @@ task automatic test_reset_after();
   u_session.ready_mode = 2;
   @(posedge clk);
   rst_n <= 1'b1;
-  reset_end_cycle = now;
-  model.reset(now + 1);
-  u_session.block_reset();
   fork
     u_apb.read(REG_ID, data, err);
     repeat (16) begin
