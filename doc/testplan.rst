@@ -205,14 +205,64 @@ Known issues
 ------------
 
 Failing tests stay in the suite. ``dv/tb/known_issues.txt`` lists each one
-by name, and ``make test-top`` passes only when every failing test is in
-it.
+with a pattern, and ``make test-top`` passes a failing test as known only
+when every error line of its log matches that pattern. Any other failure
+fails the target. The last column names the unit that the specification's
+division of work points to, or the reference model where the design's
+result agrees with the specification and the model's does not.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 28 28 28
+   :widths: 14 30 18 18 20
 
    * - test
      - stimulus
-     - expected
-     - seen
+     - expected (model)
+     - seen (design)
+     - suspect
+   * - ``tie_fcs``
+     - both lines deliver a trigger packet in the same cycle and A's copy
+       fails FCS, three times
+     - gaps opened 3, filled 3
+     - 0 and 0
+     - model: B's captured copy has the expected sequence and replays at
+       once, so no gap is open (*Feed arbiter*, Gap and window)
+   * - ``skew_loss``
+     - B 400 cycles behind A, trigger packets lost twice on A and twice on B
+     - gaps opened 4, filled 4
+     - 2 and 2
+     - model: a packet lost on the lagging line B opens no gap, because A
+       has already delivered it
+   * - ``loss_both``
+     - one packet lost on both lines (the window expires), later a packet
+       that arrives before its predecessor on both lines
+     - gaps opened 3, filled 2
+     - 2 and 1
+     - model: one gap expires and one is filled
+   * - ``fcs_after_start``
+     - A's copy fails FCS and B's good copy arrives 400 cycles later, before
+       A's next frame; later a packet bad on both lines
+     - gaps opened 10, filled 9
+     - 1 and 0
+     - model: only the packet bad on both lines leaves a gap, which expires
+   * - ``kill_mid_burst``
+     - KILL set over APB while the decisions of one frame reach risk about
+       8 cycles apart
+     - risk kill rejects 2
+     - 3
+     - open: the register map does not give the cycle in which a KILL write
+       reaches risk, so a one-cycle difference moves a decision across it
+   * - ``commit_decisive``
+     - COMMIT written under traffic; COMMIT_STATUS read 3 cycles after the
+       write
+     - BUSY 0
+     - BUSY 1
+     - model: a commit cannot pass the risk stage within 3 cycles
+       (*Register map*, Commits)
+   * - ``commit_random``
+     - 10,000 commits under line-rate traffic; as above, and for example a
+       COMMIT written at cycle 15,688 and finished (BUSY clear) by 15,703,
+       then a message whose first word arrives at 15,723
+     - BUSY 0; the message decided under the previous epoch (111)
+     - BUSY 1; the new epoch (112)
+     - model: the commit was in force before the message arrived

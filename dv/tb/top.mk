@@ -39,8 +39,15 @@ test-top: tb-cases
 	    passed=$$((passed + 1)); echo "PASS  $$t"; \
 	  else \
 	    failed=$$((failed + 1)); \
-	    if grep -q "^$$t " $(TB_KNOWN); then echo "FAIL  $$t (known: $$(grep "^$$t " $(TB_KNOWN) | cut -d' ' -f2-))"; \
-	    else unknown=$$((unknown + 1)); echo "FAIL  $$t (not a known issue)"; grep -m 5 "ERROR\|error" $$log | sed 's/^/      /'; fi; \
+	    pattern=$$(awk -F ' [|] ' -v t=$$t '$$1 == t { print $$2 }' $(TB_KNOWN)); \
+	    reason=$$(awk -F ' [|] ' -v t=$$t '$$1 == t { print $$3 }' $(TB_KNOWN)); \
+	    other=$$(grep "ERROR" $$log | grep -Ev "$${pattern:-^$$}" | head -n 5); \
+	    if [ -n "$$pattern" ] && [ "$$rc" != 0 ] && grep -q "^TEST $$t FAILED" $$log && [ -z "$$other" ]; then \
+	      echo "FAIL  $$t (known: $$reason)"; \
+	    else \
+	      unknown=$$((unknown + 1)); echo "FAIL  $$t (not a known issue)"; \
+	      { [ -n "$$other" ] && echo "$$other" || tail -n 5 $$log; } | cut -c1-300 | sed 's/^/      /'; \
+	    fi; \
 	  fi; \
 	done; \
 	echo "Latency in cycles from the decisive byte to the group's first beat, i_ord_ready high (target 20 for first):"; \
