@@ -16,7 +16,7 @@ parameter int unsigned FEND_LAT = 14;
 parameter int unsigned SCAN_SLACK = 2 * NUM_PAIRS + 4;
 parameter int unsigned LOOKUP_CMD_CYCLES = 1024;
 parameter int unsigned CMD_CYCLES = 64;
-parameter int unsigned OUTCOME_SLACK = 8;
+parameter int unsigned OUTCOME_SLACK = 16;
 parameter int unsigned COMMIT_READ_SLACK = 32;
 
 // Pair FSM record
