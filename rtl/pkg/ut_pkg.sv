@@ -188,7 +188,7 @@ package ut_pkg;
   parameter int unsigned STASH_ENTRIES = 8;
 
   typedef struct packed {
-    logic hit;
+    logic  hit;
     slot_t slot;
   } lk_res_t;
 
@@ -293,7 +293,7 @@ package ut_pkg;
   } action_e;
 
   typedef enum logic {
-    SIDE_BUY = 1'b0,
+    SIDE_BUY  = 1'b0,
     SIDE_SELL = 1'b1
   } side_e;
 
@@ -355,8 +355,8 @@ package ut_pkg;
   typedef struct packed {
     slot_t slot;
     side_e side;
-    qty_t fill_qty;
-    qty_t release_qty;
+    qty_t  fill_qty;
+    qty_t  release_qty;
   } pos_upd_t;
 
   // ---------------------------------------------------------------------------
@@ -376,7 +376,7 @@ package ut_pkg;
   // Banked configuration entries, each read by one stage
   // ---------------------------------------------------------------------------
   typedef struct packed {
-    logic enable;
+    logic  enable;
     slot_t slot_a;
     slot_t slot_b;
   } leg_cfg_t;
