@@ -13,18 +13,23 @@ include tools/tools.mk
 UNIT_TESTS ?= common parser arbiter lookup book est fsm risk builder decision cfg
 LINT_WAIVERS := rtl/lint/verilator.vlt
 
-.PHONY: all lint lint-verilator lint-slang elab test units mutants model clean
+.PHONY: all lint lint-verilator lint-slang lint-format elab test units mutants model clean
 
 all: lint elab test
 
 # Lint of the shipped build
-lint: lint-verilator lint-slang
+lint: lint-verilator lint-slang lint-format
 
 lint-verilator:
 	verilator --lint-only -Wall --top-module $(TOP) $(LINT_WAIVERS) -f $(RTL_F)
 
 lint-slang:
 	slang --top $(TOP) -f $(RTL_F) -Wextra -Werror
+
+lint-format:
+	@bad=0; for f in $$(git ls-files 'rtl/*.sv'); do \
+	  verible-verilog-format --verify $$f > /dev/null 2>&1 || { echo "not formatted: $$f"; bad=1; }; \
+	done; exit $$bad
 
 # Elaboration by synthesis: no latch, loop, undriven or multiply driven net
 elab:
