@@ -85,7 +85,9 @@ Invariants
        that had finished before the message's first word may be newer than
        it, and it must be the model's epoch for that message. Entries must
        carry the leg sizes of their own epoch, which tests change with every
-       commit.
+       commit. In ``commit_random`` a group's epoch must also not be older
+       than a commit written two or more message starts before its message
+       (four cycles allowed for the pipeline).
    * - no beat after kill except the aborting one
      - while ``o_kill`` is high, the only beat accepted is one aborting
        last beat, except for a beat already on the port when kill rose
@@ -266,3 +268,13 @@ result agrees with the specification and the model's does not.
      - BUSY 0; the message decided under the previous epoch (111)
      - BUSY 1; the new epoch (112)
      - model: the commit was in force before the message arrived
+   * - ``commit_random``
+     - 10,000 commits under line-rate traffic, with back-to-back 32-byte BBO
+       messages
+     - every commit in force within two message boundaries of its COMMIT
+       write (the requirement)
+     - in 564 of 3,649 groups the message started three to five messages
+       after a newer COMMIT write and still used the older epoch
+     - feed arbiter: a commit token waits for a message boundary in which
+       the parser presents nothing (*Feed arbiter*, Commit insertion), which
+       at line rate can take several messages

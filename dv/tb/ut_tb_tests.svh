@@ -292,8 +292,50 @@ task automatic test_commit_random();
   $display("COMMITS %0d", count);
   cover_hit("commits_under_traffic", count >= RANDOM_COMMITS);
   finish_case();
+  check_commit_lag();
   expect_cover("commits_under_traffic");
 endtask
+
+// Each commit must be in force within two message boundaries. For every
+// group, count the messages that started on the port after a newer COMMIT
+// write (plus the pipeline's few cycles) and before the group's message:
+// two or more mean the newer commit should have been in force.
+localparam int unsigned COMMIT_SLACK_CYCLES = 4;
+
+function automatic void check_commit_lag();
+  cycle_t starts[$];
+  int unsigned worst = 0;
+  int unsigned late = 0;
+  foreach (msg_first_cycle[key]) starts.push_back(msg_first_cycle[key]);
+  starts.sort();
+  foreach (bursts[b]) begin
+    if (bursts[b].flush || bursts[b].abort) continue;
+    for (int i = 0; i + 1 < bursts[b].beat.size(); i += 2) begin
+      ord_rec_t rec = bursts[b].beat[i].rec;
+      logic [SEQ_W+MSG_IDX_W-1:0] key = msg_key(rec.seq, rec.msg_idx);
+      int index = u_invariants.commit_index(rec.epoch);
+      cycle_t first;
+      if (index < 0 || !msg_first_cycle.exists(key)) continue;
+      first = msg_first_cycle[key];
+      for (int j = commits.size() - 1; j > index; j--) begin
+        int unsigned between = 0;
+        if (!commits[j].accepted || commits[j].write_cycle + COMMIT_SLACK_CYCLES >= first) continue;
+        foreach (starts[s])
+          if (starts[s] > commits[j].write_cycle + COMMIT_SLACK_CYCLES && starts[s] < first) between++;
+        if (between > worst) worst = between;
+        if (between >= 2) begin
+          late++;
+          if (late <= 5)
+            fail($sformatf("epoch %0d written at %0d not in force %0d messages later: %s",
+                           commits[j].epoch, commits[j].write_cycle, between, rec_str(rec)));
+        end
+        break;
+      end
+    end
+  end
+  $display("COMMIT_LAG most messages started before a written commit took effect: %0d (%0d groups over two)",
+           worst, late);
+endfunction
 
 // Frames that started while i_rst_n was low, and after it up to the walk's end
 cycle_t init_seen_cycle;
