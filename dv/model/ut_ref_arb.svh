@@ -211,6 +211,7 @@ class ut_ref_arb;
     bit started;
     bit gap_open;
     bit idle_at_start;
+    bit gap_candidate;
 
     foreach (here[l]) begin
       here[l] = null;
@@ -220,6 +221,12 @@ class ut_ref_arb;
     started = 1'b0;
     idle_at_start = fwd == FWD_IDLE;
     pulse = '0;
+
+    // A gap is judged on the state at the start of the cycle
+    gap_candidate = 1'b0;
+    if (!resync && idle_at_start)
+      for (int l = 0; l < NUM_LINES; l++)
+        if (head_good(l) && queue[l][0].seq > expected) gap_candidate = 1'b1;
 
     // Verdicts and words
     for (int l = 0; l < NUM_LINES; l++) begin
@@ -377,7 +384,7 @@ class ut_ref_arb;
     end
 
     // Gap window
-    gap_open = !resync && fwd == FWD_IDLE && !started && (head_good(0) || head_good(1));
+    gap_open = gap_candidate && !started;
     if (gap_open) begin
       if (!gap_open_r) pulse[5] = 1'b1;
       if (gap_timer >= gap_window) begin

@@ -1186,6 +1186,7 @@ class ut_ref_model;
         decided < state.left_pending + OUTCOME_SLACK)
       warning_out.push_back($sformatf("pair %0d signal at cycle %0d close to its group's outcome",
                                       index, decided));
+    if (state.left_pending > decided) return;
     if (state.state == PST_PENDING) begin
       foreach (timed_q[i]) begin
         if (timed_q[i].cycle >= decided + OUTCOME_SLACK) break;
@@ -1453,14 +1454,16 @@ class ut_ref_model;
     stat[ST_BURSTS]++;
     if (killed) stat[ST_ABORT_KILL]++;
     else if (aborted) stat[ST_ABORT_FRAME]++;
+    // Members are reported one a cycle, and an aborted member's pair waits
+    // for its two releases to be queued
     foreach (burst.group[i]) begin
       ut_ref_group group = burst.group[i];
       log_decision(group, outcome, REJ_NONE);
       if (outcome == OUT_SENT) begin
         stat[ST_ORDERS_SENT]++;
-        pair_sent(group.pair, group.order_id, cycle);
+        pair_sent(group.pair, group.order_id, cycle + i + 1);
       end else begin
-        pair_outcome_abort(group.pair, group.order_id, cycle);
+        pair_outcome_abort(group.pair, group.order_id, cycle + i + 3);
       end
     end
     burst = null;
