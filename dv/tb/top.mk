@@ -9,8 +9,12 @@ TB_TESTS ?= main_path tie_fcs skew_loss loss_both multi_trigger fcs_after_start 
 	stale_leg four_pairs_limit reports kill_mid_burst backpressure line_rate \
 	commit_decisive commit_random reset_traffic reset_after latency
 TB_COV_BUILD := $(TB_BUILD)/cov
+# The test tasks become one large coroutine, which the C++ compiler takes
+# hours to optimise, so the coverage build compiles without optimisation
 TB_COV_FLAGS := --binary --timing --assert --coverage-line -Wno-fatal -Wno-lint -Wno-style \
-	--x-initial unique --x-assign unique -O2 --build-jobs $(TB_JOBS)
+	--x-initial unique --x-assign unique --build-jobs $(TB_JOBS) \
+	-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+TB_COV_MIN ?= 90
 
 TOP_TESTS += test-top
 
@@ -70,12 +74,22 @@ cov-top: tb-cases
 	  -f $(TB_RTL_F) -F $(TB_DIR)/tb.f -o tb_top > $(TB_COV_BUILD)/build.log 2>&1 || \
 	  { tail -n 30 $(TB_COV_BUILD)/build.log; exit 1; }
 	@rm -f $(TB_COV_BUILD)/*.dat
-	@for t in $(TB_TESTS); do \
+	@rm -f $(TB_COV_BUILD)/unfinished; for t in $(TB_TESTS); do \
 	  $(TB_COV_BUILD)/obj/tb_top +TEST=$$t +CASES=$(CURDIR)/$(TB_CASES) +verilator+seed+1 \
-	    +verilator+rand+reset+2 +verilator+coverage+file+$(TB_COV_BUILD)/$$t.dat \
+	    +verilator+rand+reset+2 +verilator+error+limit+1000000 \
+	    +verilator+coverage+file+$(TB_COV_BUILD)/$$t.dat \
 	    > $(TB_COV_BUILD)/$$t.log 2>&1; \
-	  grep -h "^TEST " $(TB_COV_BUILD)/$$t.log || echo "TEST $$t did not finish"; \
+	  grep -h "^TEST " $(TB_COV_BUILD)/$$t.log || { echo "TEST $$t did not finish"; echo $$t >> $(TB_COV_BUILD)/unfinished; }; \
 	done
 	verilator_coverage --write-info $(TB_COV_BUILD)/coverage.info $(TB_COV_BUILD)/*.dat
-	verilator_coverage --annotate $(TB_COV_BUILD)/annotated --annotate-min 1 \
-	  $(TB_COV_BUILD)/*.dat | tail -n 3
+	@awk -v min=$(TB_COV_MIN) ' \
+	  /^SF:/ { rtl = ($$0 ~ /^SF:(.*\/)?rtl\//) } \
+	  rtl && /^DA:/ { split(substr($$0, 4), f, ","); lines++; if (f[2] > 0) lines_hit++ } \
+	  rtl && /^BRDA:/ { split(substr($$0, 6), f, ","); branches++; if (f[4] != "-" && f[4] > 0) branches_hit++ } \
+	  END { \
+	    if (lines == 0) { print "no RTL coverage recorded"; exit 1 } \
+	    lp = 100 * lines_hit / lines; bp = branches ? 100 * branches_hit / branches : 0; \
+	    printf "RTL line coverage %.1f%% (%d of %d), branch coverage %.1f%% (%d of %d), target %d%%\n", \
+	      lp, lines_hit, lines, bp, branches_hit, branches, min; \
+	    exit (lp < min || bp < min) }' $(TB_COV_BUILD)/coverage.info
+	@test ! -f $(TB_COV_BUILD)/unfinished
