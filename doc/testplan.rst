@@ -222,31 +222,6 @@ result agrees with the specification and the model's does not.
      - expected (model)
      - seen (design)
      - suspect
-   * - ``tie_fcs``
-     - both lines deliver a trigger packet in the same cycle and A's copy
-       fails FCS, three times
-     - gaps opened 3, filled 3
-     - 0 and 0
-     - model: B's captured copy has the expected sequence and replays at
-       once, so no gap is open (*Feed arbiter*, Gap and window)
-   * - ``skew_loss``
-     - B 400 cycles behind A, trigger packets lost twice on A and twice on B
-     - gaps opened 4, filled 4
-     - 2 and 2
-     - model: a packet lost on the lagging line B opens no gap, because A
-       has already delivered it
-   * - ``loss_both``
-     - one packet lost on both lines (the window expires), later a packet
-       that arrives before its predecessor on both lines
-     - gaps opened 3, filled 2
-     - 2 and 1
-     - model: one gap expires and one is filled
-   * - ``fcs_after_start``
-     - A's copy fails FCS and B's good copy arrives 400 cycles later, before
-       A's next frame; later a packet bad on both lines
-     - gaps opened 10, filled 9
-     - 1 and 0
-     - model: only the packet bad on both lines leaves a gap, which expires
    * - ``kill_mid_burst``
      - KILL set over APB while the decisions of one frame reach risk about
        8 cycles apart
