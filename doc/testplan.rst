@@ -165,9 +165,9 @@ Tests
      - every policy used, an exit
    * - ``kill_mid_burst``
      - five entries in one frame: the port stalls after the first beat and
-       kill is set with groups queued; later, kill is set in the middle of a
-       running burst
-     - kill while a beat waits, two kill aborts
+       kill is set with groups queued; later, with the port running, kill is
+       set while the last group's leg b is held for the frame's end
+     - kill while a beat waits, two kill aborts, a burst cut inside a group
    * - ``backpressure``
      - ``i_ord_ready`` low 60% of cycles at random, several groups a frame
      - a burst of several groups
@@ -222,13 +222,6 @@ result agrees with the specification and the model's does not.
      - expected (model)
      - seen (design)
      - suspect
-   * - ``kill_mid_burst``
-     - KILL set over APB while the decisions of one frame reach risk about
-       8 cycles apart
-     - risk kill rejects 2
-     - 3
-     - open: the register map does not give the cycle in which a KILL write
-       reaches risk, so a one-cycle difference moves a decision across it
    * - ``commit_decisive``
      - COMMIT written under traffic; COMMIT_STATUS read 3 cycles after the
        write

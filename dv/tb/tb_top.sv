@@ -610,6 +610,8 @@ module tb_top;
       cover_hit("burst_good", !burst.abort);
       cover_hit("burst_multi_group", burst.beat.size() >= 4);
       cover_hit("burst_kill_abort", burst.abort && burst.beat[burst.beat.size()-1].data == '0);
+      cover_hit("kill_inside_group", burst.abort && burst.beat[burst.beat.size()-1].data == '0 &&
+                                     burst.beat.size() % 2 == 0);
       for (int i = 0; i + 1 < burst.beat.size(); i += 2) begin
         cover_hit($sformatf("action_%0d", burst.beat[i].rec.action), !burst.abort);
         if (i >= 2 && burst.beat[i].rec.msg_idx == burst.beat[i-2].rec.msg_idx)

@@ -186,8 +186,11 @@ task automatic test_kill_mid_burst();
   wait_cycles(400);
   kill_clear();
 
-  // second burst: kill while the port runs, in the middle of a group
-  while (u_session.current == null || u_session.current.beat.size() < 3) @(posedge clk);
+  // second burst: kill while the port runs and the last group's leg b is
+  // held for the frame's end, so the burst ends inside a group. All five
+  // decisions have passed risk by then, which keeps kill clear of them.
+  while (u_session.current == null || u_session.current.beat.size() < 9) @(posedge clk);
+  wait_cycles(20);
   kill_set();
   wait_cycles(400);
   kill_clear();
@@ -195,6 +198,7 @@ task automatic test_kill_mid_burst();
   cover_bursts();
   expect_cover("kill_with_groups_queued");
   expect_cover("burst_kill_abort", 2);
+  expect_cover("kill_inside_group");
 endtask
 
 task automatic test_backpressure();
