@@ -162,7 +162,8 @@ Tests
      - one pair entering and exiting six times while the session engine
        answers with a rejected leg, partial fills, short fills and either leg
        first
-     - every policy used, an exit
+     - every policy used, an exit, an exit of a legged pair with one leg
+       empty
    * - ``kill_mid_burst``
      - five entries in one frame: the port stalls after the first beat and
        kill is set with groups queued; later, with the port running, kill is
@@ -242,7 +243,8 @@ result agrees with the specification and the model's does not.
      - every commit in force within two message boundaries of its COMMIT
        write (the requirement)
      - in 564 of 3,649 groups the message started three to five messages
-       after a newer COMMIT write and still used the older epoch
+       after a newer COMMIT write and still used the older epoch (``make
+       test-top``)
      - feed arbiter: a commit token waits for a message boundary in which
        the parser presents nothing (*Feed arbiter*, Commit insertion), which
        at line rate can take several messages

@@ -166,6 +166,13 @@ task automatic test_reports();
   finish_case();
   cover_hit("policies_used", u_session.policy_queue.size() <= 4);
   expect_cover("policies_used");
+  foreach (bursts[b]) begin
+    if (bursts[b].flush || bursts[b].abort) continue;
+    for (int i = 0; i + 1 < bursts[b].beat.size(); i += 2)
+      cover_hit("exit_with_empty_leg", bursts[b].beat[i].rec.action == ACT_EXIT &&
+                                       (bursts[b].beat[i].rec.qty == 0 || bursts[b].beat[i+1].rec.qty == 0));
+  end
+  expect_cover("exit_with_empty_leg");
   cover_bursts();
   expect_cover("action_2");
 endtask
