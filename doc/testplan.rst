@@ -38,12 +38,16 @@ Testbench
        ``pwdata`` and ``pstrb``
    * - scoreboard (``ut_tb_scoreboard``)
      - runs the reference model beside the design. Every frame, every APB
-       access and every report goes to the model with its port cycle. Every
-       burst the design sends, the reset flush included, must equal the
-       model's next burst beat for beat, with the same abort flag. A burst
-       the model marks as cut by the kill switch is compared as a prefix.
-       Every APB read whose value the model knows is compared too, counters
-       included.
+       access and every report goes to the model with its port cycle. A
+       frame cut by a reset reaches the model as the words that arrive after
+       the reset, as the ports see them. Every burst the design sends, the
+       reset flush included, must equal the model's burst for the same
+       packet beat for beat, with the same abort flag, and bursts pair up in
+       port order. A burst the model marks as cut by the kill switch is
+       compared as a prefix. Every APB read whose value the model knows is
+       compared too. At the end of each test every counter is read, and the
+       position of every configured slot must equal both the model's and the
+       session engine's.
    * - invariants (``ut_tb_invariants``)
      - the checks listed below, in every test
    * - captures (``dv/tests/cases/top_cases.py``)
