@@ -952,6 +952,57 @@ module tb_book;
     drain();
   endtask
 
+  // A commit waits in the hold queue behind a full queue, and the estimator
+  // takes again in the cycle the next BBO's ask price arrives. The commit
+  // leaves in that cycle while lane 0 fails its check, so lane 3 of the same
+  // BBO has nothing older waiting and must not be dropped.
+  task automatic test_hold_release();
+    seq_t seq = 64'd1200;
+    int drops_before = drop_count;
+    slot_t s;
+    reset_all();
+    wait_init();
+    standard_setup(16'd13);
+    open_all(seq++);
+    field_gap = 0;
+    s = id_slot[inst(30)];
+
+    // Nine records fill the output register and the queue
+    ready_percent = 0;
+    frame_start(seq++, 16'd1);
+    bbo(16'd1, 0, inst(5), 5, 5, 10, 12);
+    bbo(16'd1, 1, inst(10), 5, 5, 10, 12);
+    frame_end(16'd1, VRD_GOOD);
+
+    // The commit disables the pairs of lanes 0 to 2 and goes to the hold queue
+    for (int l = 0; l < FANOUT - 1; l++) begin
+      pair_t p = fo_model[s][l][PAIR_W-1:0];
+      set_pair(p, 1'b0, legs_shadow[p].slot_a, legs_shadow[p].slot_b);
+    end
+    commit(16'd1, 16'd14);
+    check(expect_q.size() == 10, $sformatf("%0d records queued before the release", expect_q.size()));
+
+    // The estimator takes again from the ask price on
+    frame_start(seq++, 16'd2);
+    put(field_tok(16'd2, 0, MSG_BBO, 0, 0, 32'h0020_0101));
+    put(field_tok(16'd2, 0, MSG_BBO, 1, 0, inst(30)));
+    put(field_tok(16'd2, 0, MSG_BBO, 2, 0, 32'd6));
+    put(field_tok(16'd2, 0, MSG_BBO, 3, 0, 32'd7));
+    put(field_tok(16'd2, 0, MSG_BBO, 4, 0, 32'd20));
+    ready_percent = 100;
+    put(field_tok(16'd2, 0, MSG_BBO, 5, 0, 32'd22));
+    book_q[s] = '{inst_id: inst(30), bid: 20, ask: 22, bid_qty: 6, ask_qty: 7, seq: frame_seq_m};
+    stale_m[s] = 1'b0;
+    touched_m[s] = 1'b1;
+    model_fanout(s, 0, 16'd2, last_put_cycle);
+    check(expect_q[$].rec.trace.lane == 2'd3, "only lane 3 of the released BBO passes");
+    put(field_tok(16'd2, 0, MSG_BBO, 6, 0, $urandom()));
+    put(field_tok(16'd2, 0, MSG_BBO, 7, 1, $urandom()));
+    frame_end(16'd2, VRD_GOOD);
+    drain();
+    check(drop_count == drops_before, "no drop after the held commit left");
+  endtask
+
   initial begin
     cycle = 0;
     passed = 0;
@@ -992,6 +1043,7 @@ module tb_book;
     test_line_rate();
     test_random();
     test_reset_in_traffic();
+    test_hold_release();
 
     $display("updates checked %0d, invalid BBOs %0d, drops %0d, latency max %0d", updates_seen,
              invalid_count, drop_count, lat_max);
