@@ -98,8 +98,10 @@ Invariants
    * - port protocol
      - a held order beat does not change, abort comes only with last, the
        first burst after every reset is a lone flush beat with zero data,
-       ``o_rpt_ready`` is low and no APB transfer completes in reset, and
-       the log stream stays idle
+       ``o_rpt_ready`` is low, no order beat is offered and no APB transfer
+       completes in reset (a registered output may still show its old value
+       in the first reset cycle, which is noted in the log), and the log
+       stream stays idle
 
 Latency
 -------
@@ -191,9 +193,10 @@ Tests
        each in four pairs
      - all 10,000 commits made while traffic runs
    * - ``reset_traffic``
-     - reset for 600 cycles in the middle of frames on both lines, then a
-       new bring-up while traffic goes on
-     - bursts after the reset
+     - reset for 600 cycles in the middle of frames on both lines while a
+       burst is open at the session engine, then a new bring-up while
+       traffic goes on
+     - the flush beat ends the open burst, bursts after the reset
    * - ``reset_after``
      - in the first cycle after reset ends a frame starts on each line, an
        APB read starts, a report is presented and ``i_ord_ready`` toggles
@@ -227,7 +230,7 @@ result agrees with the specification and the model's does not.
      - expected (model)
      - seen (design)
      - suspect
-   * - ``commit_decisive``
+   * - ``commit_decisive``, ``reset_traffic``
      - COMMIT written under traffic; COMMIT_STATUS read 3 cycles after the
        write
      - BUSY 0

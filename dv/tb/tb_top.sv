@@ -198,6 +198,9 @@ module tb_top;
   always @(posedge clk)
     if (!rst_n && $past(rst_n) && rpt_ready) $display("NOTE o_rpt_ready high in the first reset cycle");
 
+  a_ord_reset : assert property (@(posedge clk) !rst_n && $past(!rst_n) |-> !ord_valid)
+  else fail("order beat offered in reset");
+
   a_pready_reset : assert property (@(posedge clk) !rst_n && psel && penable |-> !pready)
   else fail("APB transfer completes in reset");
 

@@ -3,6 +3,7 @@ TB_DIR := dv/tb
 TB_BUILD := $(BUILD)/tb
 TB_CASES := $(TB_BUILD)/cases
 TB_RTL_F ?= $(RTL_F)
+TB_F ?= $(TB_DIR)/tb.f
 TB_JOBS ?= 2
 TB_KNOWN := $(TB_DIR)/known_issues.txt
 TB_TESTS ?= main_path tie_fcs skew_loss loss_both multi_trigger fcs_after_start \
@@ -27,7 +28,7 @@ tb-cases:
 # One test: its log says PASSED or FAILED, and the simulator's exit stays in rc
 tb-run-%:
 	@mkdir -p $(TB_BUILD)/$*
-	@$(SIM) -f $(TB_RTL_F) -F $(TB_DIR)/tb.f --top tb_top $(SIM_FLAGS) \
+	@$(SIM) -f $(TB_RTL_F) -F $(TB_F) --top tb_top $(SIM_FLAGS) \
 	  $(SIM_RANDOM_MODULE_FLAG) ut_t2t_top +TEST=$* +CASES=$(CURDIR)/$(TB_CASES) \
 	  > $(TB_BUILD)/$*/sim.log 2>&1; echo $$? > $(TB_BUILD)/$*/rc
 
@@ -71,7 +72,7 @@ test-top: tb-cases
 cov-top: tb-cases
 	@mkdir -p $(TB_COV_BUILD)
 	verilator $(TB_COV_FLAGS) --top-module tb_top -Mdir $(TB_COV_BUILD)/obj \
-	  -f $(TB_RTL_F) -F $(TB_DIR)/tb.f -o tb_top > $(TB_COV_BUILD)/build.log 2>&1 || \
+	  -f $(TB_RTL_F) -F $(TB_F) -o tb_top > $(TB_COV_BUILD)/build.log 2>&1 || \
 	  { tail -n 30 $(TB_COV_BUILD)/build.log; exit 1; }
 	@rm -f $(TB_COV_BUILD)/*.dat
 	@rm -f $(TB_COV_BUILD)/unfinished; for t in $(TB_TESTS); do \

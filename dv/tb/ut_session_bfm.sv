@@ -53,6 +53,7 @@ module ut_session_bfm
   int unsigned bursts_seen;
   int unsigned aborted_bursts;
   int unsigned reports_done;
+  int unsigned flushed_open;
 
   initial begin
     o_ord_ready = 1'b0;
@@ -71,6 +72,7 @@ module ut_session_bfm
     bursts_seen = 0;
     aborted_bursts = 0;
     reports_done = 0;
+    flushed_open = 0;
   end
 
   function automatic void clear();
@@ -84,12 +86,12 @@ module ut_session_bfm
     expect_flush = 1;
   endfunction
 
-  // The engine cancels what it holds across a reset of the block; fills
-  // already taken stay in the positions, which software reloads
+  // The engine cancels the orders it holds across a reset of the block, and
+  // fills already taken stay in the positions, which software reloads. A
+  // burst left open stays open until the flush beat ends it.
   function automatic void block_reset();
     pending.delete();
     legs.delete();
-    current = null;
     expect_flush = 1;
   endfunction
 
@@ -118,10 +120,7 @@ module ut_session_bfm
 
   // Beats
   always @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      current = null;
-      expect_flush = 1;
-    end else if (i_ord_valid && o_ord_ready) begin
+    if (i_rst_n && i_ord_valid && o_ord_ready) begin
       automatic tb_beat beat = new();
       beat.data = i_ord_data;
       beat.rec = decode_record(i_ord_data);
@@ -148,11 +147,15 @@ module ut_session_bfm
     b.abort = b.beat[b.beat.size()-1].abort;
     bursts_seen++;
     if (expect_flush) begin
+      tb_beat flush_beat = b.beat[b.beat.size()-1];
       b.flush = 1;
       expect_flush = 0;
-      if (!(b.beat.size() == 1 && b.abort))
-        fail($sformatf("first burst after reset is not a lone flush beat (%0d beats, abort %0d)",
+      if (!(b.abort && flush_beat.data == '0))
+        fail($sformatf("first burst end after reset is not the flush beat (%0d beats, abort %0d)",
                        b.beat.size(), b.abort));
+      for (int i = 0; i + 1 < b.beat.size(); i++)
+        if (b.beat[i].cycle > reset_end_cycle) fail("order beat after reset before the flush beat");
+      if (b.beat.size() > 1) flushed_open++;
     end
     if (b.abort) begin
       aborted_bursts++;

@@ -60,7 +60,7 @@ module ut_tb_invariants
       last_seq_valid = 0;
     end
     if (b.flush) begin
-      if (b.beat[0].data != '0) fail("flush beat after reset carries data");
+      if (b.beat[b.beat.size()-1].data != '0) fail("flush beat after reset carries data");
       return;
     end
     for (int i = 0; i < b.beat.size(); i++) if (!is_kill_beat(b, i)) check_trace(b, i);

@@ -367,9 +367,10 @@ endfunction
 task automatic test_reset_traffic();
   bring_up("reset_traffic");
   start_traffic();
-  while (u_session.bursts_seen < 3) @(posedge clk);
-  while (u_feed_a.playing == null || u_feed_b.playing == null) @(posedge clk);
-  wait_cycles($urandom_range(40, 5));
+  while (u_session.bursts_seen < 2) @(posedge clk);
+  while (u_session.current == null || u_feed_a.playing == null || u_feed_b.playing == null)
+    @(posedge clk);
+  wait_cycles($urandom_range(20, 5));
   reset_dut(600);
   wait_init();
   init_seen_cycle = now;
@@ -379,7 +380,9 @@ task automatic test_reset_traffic();
   finish_case();
   report_reset_frames();
   cover_hit("bursts_after_reset", u_session.bursts_seen > 4);
+  cover_hit("flush_ends_open_burst", u_session.flushed_open != 0);
   expect_cover("bursts_after_reset");
+  expect_cover("flush_ends_open_burst");
 endtask
 
 // Every port gets an access in the first cycle after reset ends
