@@ -507,6 +507,51 @@ module tb_refmodel;
     expect_eq("kill interrupt", data[IRQ_KILL], 1);
   endtask
 
+  // The port is stalled when one message makes two pairs enter. The first
+  // group's first beat is loaded and joins the burst; the second waits in
+  // the queue. Kill then ends the burst and rejects the waiting group.
+  task automatic kill_stalled_port();
+    ut_ref_model model = new();
+    ut_ref_burst burst;
+    ut_ref_decision decision;
+
+    configure(model);
+    apb(model, 32'h200, 2);
+    apb(model, 32'h10044, (1 << 16) | 2);
+    apb(model, 32'h10048, 4096);
+    apb(model, 32'h1004C, 2);
+    apb(model, 32'h10050, (16 << 8) | 32);
+    apb(model, 32'h10054, 10);
+    apb(model, 32'h10064, 256);
+    apb(model, 32'h10040, 1);
+    apb(model, 32'h090, 32'h8001_1001);
+    apb(model, 32'h090, 32'h8001_1002);
+    apb(model, 32'h030, 2);
+    apb_cycle += 50;
+    apb(model, 32'h200, 0);
+    model.advance(apb_cycle);
+    model.ord_ready(3900, 1'b0);
+    model.feed_frame(open_frame(0, 4000));
+    model.feed_frame(move_frame(0, 4100));
+    for (cycle_t cycle = 4000; cycle < 4170; cycle++) model.advance(cycle);
+    expect_eq("kill write", model.apb_write(32'h020, 1, 4170), 0);
+    for (cycle_t cycle = 4170; cycle < 4400; cycle++) model.advance(cycle);
+
+    void'(model.pop_burst(burst));
+    expect_eq("killed burst", model.pop_burst(burst), 1);
+    expect_eq("killed flag", burst.killed, 1);
+    expect_eq("one member", burst.group.size(), 1);
+    expect_eq("member pair", burst.group[0].pair, 0);
+    void'(model.pop_decision(decision));
+    expect_eq("queued group rejected", decision.outcome, OUT_REJECT);
+    expect_eq("queued group pair", decision.pair, 1);
+    expect_eq("queued reject reason", decision.reason, REJ_KILL);
+    void'(model.pop_decision(decision));
+    expect_eq("member aborted", decision.outcome, OUT_ABORT_KILL);
+    expect_eq("member pair flat", model.pair_state(0), PST_FLAT);
+    expect_eq("rejected pair cools down", model.pair_state(1), PST_COOLDOWN);
+  endtask
+
   // A structural change to an undrained pair refuses the whole commit, and
   // an order above the maximum size is rejected by risk
   task automatic refusals();
@@ -620,6 +665,7 @@ module tb_refmodel;
     gap_expiry();
     exit_and_cooldown();
     kill_mid_burst();
+    kill_stalled_port();
     refusals();
     parser_example();
     hand_estimator();

@@ -16,8 +16,9 @@ parameter int unsigned FEND_LAT = 14;
 parameter int unsigned SCAN_SLACK = 2 * NUM_PAIRS + 4;
 parameter int unsigned LOOKUP_CMD_CYCLES = 1024;
 parameter int unsigned CMD_CYCLES = 64;
-parameter int unsigned OUTCOME_SLACK = 16;
+parameter int unsigned OUTCOME_SLACK = 24;
 parameter int unsigned COMMIT_READ_SLACK = 32;
+parameter int unsigned BUILD_QUEUE_LIMIT = 6;
 
 // Pair FSM record
 class ut_ref_pair;
@@ -179,7 +180,18 @@ class ut_ref_model;
   cycle_t risk_last_start;
   bit kill_r;
   ut_ref_burst burst;
-  ut_ref_group member_of[$];
+
+  // Builder queue and order port. Each entry is a passed group or a frame
+  // end, in stream order; ready changes come from the testbench.
+  ut_ref_timed build_q[$];
+  cycle_t port_free;
+  bit port_waiting;
+  cycle_t port_load;
+  bit held;
+  bit ready_given;
+  cycle_t ready_change_cycle[$];
+  bit ready_change_value[$];
+  bit ready_before;
 
   // Time
   cycle_t now;
@@ -304,7 +316,15 @@ class ut_ref_model;
     risk_last_start = 0;
     kill_r = 1'b1;
     burst = null;
-    member_of.delete();
+    build_q.delete();
+    port_free = cycle + 2;
+    port_waiting = 1'b0;
+    port_load = 0;
+    held = 1'b0;
+    ready_given = 1'b0;
+    ready_change_cycle.delete();
+    ready_change_value.delete();
+    ready_before = 1'b1;
     foreach (stat[i]) stat[i] = 0;
     lost = 0;
     foreach (drops[l, r]) drops[l][r] = 0;
@@ -371,6 +391,16 @@ class ut_ref_model;
     host.cycle = cycle;
     host.report = report_in;
     host_q.push_back(host);
+  endfunction
+
+  // i_ord_ready from the given cycle on. Without any call the port is taken
+  // as always ready. Changes must come in cycle order.
+  function void ord_ready(cycle_t cycle, bit ready);
+    ready_given = 1'b1;
+    if (ready_change_value.size() > 0 && ready_change_value[$] == ready) return;
+    if (ready_change_value.size() == 0 && ready == ready_before) return;
+    ready_change_cycle.push_back(cycle);
+    ready_change_value.push_back(ready);
   endfunction
 
   // Handle everything before the given cycle
@@ -734,7 +764,7 @@ class ut_ref_model;
       32'h018: kill_on_legged = data[0];
       32'h020: begin
         if (data[0]) set_kill(cycle);
-        else if (data[1]) kill_r = 1'b0;
+        else if (data[1]) clear_kill(cycle);
       end
       32'h030: write_commit(data[15:0], cycle);
       32'h040: irq_status &= ~data[IRQ_COUNT-1:0];
@@ -873,10 +903,41 @@ class ut_ref_model;
   // Kill switch
   // ---------------------------------------------------------------------------
 
+  // An open burst ends with the next beat loaded, and every group still
+  // queued is rejected
   function void set_kill(cycle_t cycle);
+    if (verbose) $display("model: kill set at cycle %0d", cycle);
+    build_step(cycle);
     if (!kill_r) irq_status[IRQ_KILL] = 1'b1;
     kill_r = 1'b1;
-    if (burst != null) end_burst(cycle, 1'b1, 1'b1, VRD_GOOD);
+    // Kill rejects are reported ahead of the burst's members
+    flush_build_queue(cycle);
+    if (burst != null) begin
+      cycle_t load = cycle;
+      if (port_settled() && port_free > cycle) load = port_free;
+      if (port_waiting) load = port_load + 1;
+      held = 1'b0;
+      end_burst(load, 1'b1, 1'b1, VRD_GOOD);
+      if (!port_waiting) load_beat(load);
+    end
+  endfunction
+
+  function void flush_build_queue(cycle_t cycle);
+    ut_ref_timed keep[$];
+    foreach (build_q[i]) begin
+      if (build_q[i].frame_end) begin
+        keep.push_back(build_q[i]);
+      end else begin
+        log_decision(build_q[i].group, OUT_REJECT, REJ_KILL);
+        pair_outcome_reject(build_q[i].group.pair, cycle + i, 1'b1);
+      end
+    end
+    build_q = keep;
+  endfunction
+
+  function void clear_kill(cycle_t cycle);
+    build_step(cycle);
+    kill_r = 1'b0;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -899,6 +960,7 @@ class ut_ref_model;
       take_token(tok);
     end
     drain_timed(horizon);
+    build_step(horizon);
     fire_timeouts(horizon);
     collect_arb_stats();
     if (commit_busy && !arb.commit_req && horizon >= commit_done_cycle) begin
@@ -915,8 +977,9 @@ class ut_ref_model;
       ut_ref_timed item = timed_q.pop_front();
       fire_timeouts(item.cycle);
       if (item.frame_end) begin
-        if (burst != null && burst.frame_id == item.frame_id)
-          end_burst(item.cycle, !item.good, 1'b0, item.verdict);
+        build_step(item.cycle);
+        build_q.push_back(item);
+        build_step(item.cycle + 1);
       end else begin
         risk_check(item);
       end
@@ -1424,22 +1487,109 @@ class ut_ref_model;
   // ---------------------------------------------------------------------------
 
   function void build(ut_ref_group group, cycle_t cycle);
+    ut_ref_timed item;
+    build_step(cycle);
     if (kill_r) begin
-      if (burst != null) end_burst(cycle, 1'b1, 1'b1, VRD_GOOD);
       log_decision(group, OUT_REJECT, REJ_KILL);
       pair_outcome_reject(group.pair, cycle, 1'b1);
       return;
     end
-    if (burst == null) begin
-      burst = new();
-      burst.seq = group.seq;
-      burst.frame_id = group.frame_id;
-      burst.abort = 1'b0;
-      burst.killed = 1'b0;
-      burst.flush = 1'b0;
-      burst.verdict = VRD_GOOD;
+    if (build_q.size() >= BUILD_QUEUE_LIMIT) begin
+      stat[ST_REJ_BUILD_QUEUE]++;
+      log_decision(group, OUT_REJECT, REJ_BUILD_QUEUE);
+      pair_outcome_reject(group.pair, cycle, 1'b1);
+      return;
     end
-    burst.group.push_back(group);
+    item = new();
+    item.frame_end = 1'b0;
+    item.cycle = cycle;
+    item.group = group;
+    build_q.push_back(item);
+    build_step(cycle + 1);
+  endfunction
+
+  // Value of i_ord_ready in a cycle
+  function bit ready_at(cycle_t cycle);
+    bit value = ready_before;
+    foreach (ready_change_cycle[i]) begin
+      if (ready_change_cycle[i] > cycle) break;
+      value = ready_change_value[i];
+    end
+    return value;
+  endfunction
+
+  // Cycle in which a beat loaded in the given cycle is taken, or 0 while
+  // the testbench has not yet told the model enough of i_ord_ready
+  function cycle_t accept_cycle(cycle_t load);
+    cycle_t at = load;
+    if (!ready_given) return load;
+    while (at < now) begin
+      if (ready_at(at)) return at;
+      at++;
+    end
+    return 0;
+  endfunction
+
+  // Settle the beat waiting on the port. Returns 0 while its acceptance
+  // is not yet known.
+  function bit port_settled();
+    cycle_t taken;
+    if (!port_waiting) return 1'b1;
+    taken = accept_cycle(port_load);
+    if (taken == 0) return 1'b0;
+    port_waiting = 1'b0;
+    port_free = taken + 1;
+    return 1'b1;
+  endfunction
+
+  function void load_beat(cycle_t load);
+    port_waiting = 1'b1;
+    port_load = load;
+  endfunction
+
+  // Start queued groups and end bursts in port order up to the horizon. A
+  // group joins its burst when its first beat is loaded, taken or not.
+  function void build_step(cycle_t horizon);
+    while (ready_change_cycle.size() >= 2 && ready_change_cycle[1] <= port_free) begin
+      ready_before = ready_change_value.pop_front();
+      void'(ready_change_cycle.pop_front());
+    end
+    while (build_q.size() > 0 && port_settled()) begin
+      ut_ref_timed item = build_q[0];
+      cycle_t load = item.cycle > port_free ? item.cycle : port_free;
+      if (load >= horizon) break;
+
+      // Frame end: the held beat goes out last
+      if (item.frame_end) begin
+        if (burst != null && burst.frame_id == item.frame_id) begin
+          held = 1'b0;
+          load_beat(load);
+          end_burst(load, !item.good, 1'b0, item.verdict);
+        end
+        void'(build_q.pop_front());
+        continue;
+      end
+
+      // A new group of the open burst first releases the held beat
+      if (held) begin
+        held = 1'b0;
+        load_beat(load);
+        continue;
+      end
+      void'(build_q.pop_front());
+      load_beat(load);
+      held = 1'b1;
+      if (burst == null) begin
+        burst = new();
+        burst.seq = item.group.seq;
+        burst.frame_id = item.group.frame_id;
+        burst.abort = 1'b0;
+        burst.killed = 1'b0;
+        burst.flush = 1'b0;
+        burst.verdict = VRD_GOOD;
+      end
+      burst.group.push_back(item.group);
+    end
   endfunction
 
   function void end_burst(cycle_t cycle, bit aborted, bit killed, verdict_e verdict);
