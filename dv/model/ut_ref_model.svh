@@ -784,8 +784,8 @@ class ut_ref_model;
         irq_status[IRQ_FANOUT_DONE] = 1'b1;
       end
       32'h0A0: begin
-        command_cycle = cycle;
         int unsigned slot = data[9:0];
+        command_cycle = cycle;
         bk_cmd = data;
         bk_data[0] = book_id[slot];
         bk_data[1] = book_bid[slot];
@@ -797,8 +797,8 @@ class ut_ref_model;
         bk_data[7] = book_seq[slot][63:32];
       end
       32'h0D0: begin
-        command_cycle = cycle;
         int unsigned slot = data[9:0];
+        command_cycle = cycle;
         pos_cmd = data;
         if (data[31]) position_of[slot] = longint'(signed'(pos_wdata));
         pos_data[0] = 32'(position_of[slot]);
