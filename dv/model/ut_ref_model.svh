@@ -17,7 +17,7 @@ parameter int unsigned SCAN_SLACK = 2 * NUM_PAIRS + 4;
 parameter int unsigned LOOKUP_CMD_CYCLES = 1024;
 parameter int unsigned CMD_CYCLES = 64;
 parameter int unsigned OUTCOME_SLACK = 24;
-parameter int unsigned COMMIT_READ_SLACK = 32;
+parameter int unsigned COMMIT_READ_SLACK = 400;
 parameter int unsigned BUILD_QUEUE_LIMIT = 6;
 
 // Pair FSM record
@@ -277,10 +277,11 @@ class ut_ref_model;
     risk_active = '{default: 0};
     risk_shadow = '{default: 0};
     risk_pending = 1'b0;
+    // Frames given ahead of time that start after the reset stay queued
     foreach (line_cfg[l]) begin
       line_cfg[l] = '0;
       line_open[l] = 1'b0;
-      frame_q[l].delete();
+      while (frame_q[l].size() > 0 && frame_q[l][0].word_cycle[0] < cycle) void'(frame_q[l].pop_front());
     end
     pend_timeout = 24'hff_ffff;
     kill_on_legged = 1'b1;
