@@ -109,6 +109,8 @@ class ut_ref_model;
   int unsigned pend_timeout;
   bit kill_on_legged;
   bit drain_req[NUM_PAIRS];
+  bit drained_seen[NUM_PAIRS];
+  bit drain_any;
 
   // Registers seen by software
   epoch_t epoch;
@@ -250,6 +252,7 @@ class ut_ref_model;
       pair_pending[p] = 1'b0;
       pair_struct[p] = 1'b0;
       drain_req[p] = 1'b0;
+      drained_seen[p] = 1'b0;
       est[p] = '{default: 0};
       quote[p][0] = '{default: 0};
       quote[p][1] = '{default: 0};
@@ -283,6 +286,7 @@ class ut_ref_model;
       line_open[l] = 1'b0;
       while (frame_q[l].size() > 0 && frame_q[l][0].word_cycle[0] < cycle) void'(frame_q[l].pop_front());
     end
+    drain_any = 1'b0;
     pend_timeout = 24'hff_ffff;
     kill_on_legged = 1'b1;
     epoch = '0;
@@ -714,6 +718,18 @@ class ut_ref_model;
       HEV_REPORT: apply_report(host.report, host.cycle);
       default: ;
     endcase
+    check_drained();
+  endfunction
+
+  // IRQ_DRAINED rises when some pair newly has its request and its drained
+  // status both set
+  function void check_drained();
+    if (!drain_any) return;
+    foreach (drained_seen[p]) begin
+      bit both = drained(p);
+      if (both && !drained_seen[p]) irq_status[IRQ_DRAINED] = 1'b1;
+      drained_seen[p] = both;
+    end
   endfunction
 
   function void apply_write(logic [31:0] addr, logic [31:0] data, cycle_t cycle);
@@ -757,6 +773,9 @@ class ut_ref_model;
     end
     if (addr >= 32'h200 && addr < 32'h220) begin
       for (int b = 0; b < 32; b++) drain_req[32*((addr-32'h200)>>2)+b] = data[b];
+      drain_any = 1'b0;
+      foreach (drain_req[p]) if (drain_req[p] || drained_seen[p]) drain_any = 1'b1;
+      if (!drain_any) foreach (drained_seen[p]) drained_seen[p] = 1'b0;
       return;
     end
     case (addr)
@@ -963,6 +982,7 @@ class ut_ref_model;
     drain_timed(horizon);
     build_step(horizon);
     fire_timeouts(horizon);
+    check_drained();
     collect_arb_stats();
     if (commit_busy && !arb.commit_req && horizon >= commit_done_cycle) begin
       commit_busy = 1'b0;
