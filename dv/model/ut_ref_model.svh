@@ -725,10 +725,12 @@ class ut_ref_model;
   // status both set
   function void check_drained();
     if (!drain_any) return;
+    drain_any = 1'b0;
     foreach (drained_seen[p]) begin
       bit both = drained(p);
       if (both && !drained_seen[p]) irq_status[IRQ_DRAINED] = 1'b1;
       drained_seen[p] = both;
+      if (drain_req[p]) drain_any = 1'b1;
     end
   endfunction
 
@@ -773,9 +775,7 @@ class ut_ref_model;
     end
     if (addr >= 32'h200 && addr < 32'h220) begin
       for (int b = 0; b < 32; b++) drain_req[32*((addr-32'h200)>>2)+b] = data[b];
-      drain_any = 1'b0;
-      foreach (drain_req[p]) if (drain_req[p] || drained_seen[p]) drain_any = 1'b1;
-      if (!drain_any) foreach (drained_seen[p]) drained_seen[p] = 1'b0;
+      drain_any = 1'b1;
       return;
     end
     case (addr)
