@@ -64,8 +64,12 @@ module ut_apb_bfm
     if (!i_rst_n) fail($sformatf("APB access to 0x%05x completed in reset", addr));
     last_done = now;
     transfers++;
+
+    // One idle cycle between transfers, so that the end of one transfer and
+    // the setup of the next never drive psel in the same time step
     o_psel <= 1'b0;
     o_penable <= 1'b0;
+    @(posedge i_clk);
     busy = 0;
   endtask
 
