@@ -59,7 +59,7 @@ test-top: tb-cases
 	echo "  first = first group of a message, extra = later groups of the same message,"; \
 	echo "  replay = orders from a standby copy replayed after the first copy failed"; \
 	for kind in first extra replay; do \
-	  cat $(TB_BUILD)/*/sim.log | awk -v k=$$kind '$$1 == "LATENCY" && $$2 == k { print $$3 }' | sort -n > $(TB_BUILD)/latency_$$kind.txt; \
+	  for t in $(TB_TESTS); do cat $(TB_BUILD)/$$t/sim.log; done | awk -v k=$$kind '$$1 == "LATENCY" && $$2 == k { print $$3 }' | sort -n > $(TB_BUILD)/latency_$$kind.txt; \
 	  n=$$(wc -l < $(TB_BUILD)/latency_$$kind.txt); \
 	  if [ $$n -gt 0 ]; then \
 	    echo "  $$kind: $$n samples, max $$(tail -n 1 $(TB_BUILD)/latency_$$kind.txt), median $$(sed -n "$$(( (n + 1) / 2 ))p" $(TB_BUILD)/latency_$$kind.txt)"; \
