@@ -1,0 +1,47 @@
+// Property and lemma modules bound into every arbiter and standby buffer
+
+bind ut_feed_arbiter ut_arbiter_lemmas #(
+    .LEN_W(LEN_W)
+) u_lemmas (
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_normal       (normal),
+    .i_exp_known    (exp_known_r),
+    .i_exp          (exp_r),
+    .i_fwd          (fwd_r),
+    .i_fwd_line     (fwd_line_r),
+    .i_replay_body  (rp_phase_r == RP_BODY),
+    .i_replay_offset(rp_off_r),
+    .i_read_inflight(rd_inflight_r),
+    .i_loss_pending (loss_pending_r),
+    .i_head_empty   (buf_empty[fwd_line_r]),
+    .i_head_seq     (head_seq[fwd_line_r]),
+    .i_head_len     (head_len[fwd_line_r])
+);
+
+bind ut_standby_buffer ut_standby_props #(
+    .RING_WORDS     (RING_WORDS),
+    .MAX_FRAME_WORDS(MAX_FRAME_WORDS),
+    .DESC_DEPTH     (DESC_DEPTH)
+) u_standby_props (
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_used       (used),
+    .i_count      (count_r),
+    .i_pop        (i_pop),
+    .i_write_en   (write_en),
+    .i_wr_addr    (wr_ptr_r[RING_AW-1:0]),
+    .i_rd_en      (i_rd_en),
+    .i_rd_addr    (rd_ptr),
+    .i_rd_offset  (i_rd_offset),
+    .i_head       (head_r),
+    .i_tail       (tail_r),
+    .i_wr_ptr     (wr_ptr_r),
+    .i_cap_active (cap_active_r),
+    .i_cap_idx    (cap_idx_r),
+    .i_cap_reserve(cap_reserve_r),
+    .i_seq        (desc_seq_r),
+    .i_start      (desc_start_r),
+    .i_len        (desc_len_r),
+    .i_good       (desc_good_r)
+);
