@@ -1,0 +1,166 @@
+#!/usr/bin/env python3
+"""Run the SymbiYosys proofs and the planted-bug checks, and count the results."""
+
+import argparse
+import os
+import re
+import shutil
+import subprocess
+import sys
+import time
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent
+FORMAL = ROOT / "formal"
+
+# Proofs: sby file and task. Each must end in PASS.
+PROOFS = [
+    ("arbiter/arbiter.sby", "cover"),
+    ("arbiter/arbiter.sby", "prove_medium"),
+    ("arbiter/arbiter.sby", "prove_small"),
+]
+
+# Larger sizes, outside CI: a few minutes each
+PROOFS_LARGE = [
+    ("arbiter/arbiter.sby", "prove_large"),
+]
+
+# Deliberate test bugs. Each is applied to a copy of one RTL file, and the
+# named task must then fail with a counterexample.
+MUTANTS = [
+    {
+        "name": "live_end_keeps_expected",
+        "file": "rtl/ingress/ut_feed_arbiter.sv",
+        "old": "            if (live_end_good) begin\n              exp_r <= exp_r + 1'b1;",
+        "new": "            if (live_end_good) begin\n              exp_r <= exp_r;",
+        "task": "bmc",
+    },
+    {
+        "name": "commit_ignores_boundary",
+        "file": "rtl/ingress/ut_feed_arbiter.sv",
+        "old": "end else if (commit_pending && !msg_open_r && !rd_inflight_r) begin",
+        "new": "end else if (commit_pending && !rd_inflight_r) begin",
+        "task": "bmc",
+    },
+    {
+        "name": "read_past_written",
+        "file": "rtl/ingress/ut_feed_arbiter.sv",
+        "old": "assign rd_avail = rp_off_r < head_len[fwd_line_r];",
+        "new": "assign rd_avail = rp_off_r <= head_len[fwd_line_r];",
+        "task": "bmc",
+    },
+]
+
+
+def sby_status(workdir: Path, returncode: int) -> str:
+    """Read the final status word from sby's log; a missing one is an error."""
+    log = workdir / "logfile.txt"
+    if log.exists():
+        found = re.findall(r"DONE \((\w+), rc=\d+\)", log.read_text(errors="replace"))
+        if found:
+            return found[-1]
+    return f"ERROR(rc={returncode})"
+
+
+def failed_asserts(workdir: Path) -> list[str]:
+    log = workdir / "logfile.txt"
+    if not log.exists():
+        return []
+    names = re.findall(r"failed assertion \S*?\\?([\w.\[\]]+) at", log.read_text(errors="replace"))
+    return sorted({name.split(".")[-1] for name in names})
+
+
+def run_sby(sby: Path, task: str, workdir: Path, timeout: int) -> tuple[str, float]:
+    env = dict(os.environ, TMPDIR="/tmp")
+    start = time.monotonic()
+    try:
+        proc = subprocess.run(
+            ["sby", "-f", "-d", str(workdir), str(sby), task],
+            cwd=sby.parent,
+            env=env,
+            stdout=subprocess.DEVNULL,
+            stderr=subprocess.STDOUT,
+            timeout=timeout,
+        )
+        status = sby_status(workdir, proc.returncode)
+    except subprocess.TimeoutExpired:
+        status = "TIMEOUT"
+    return status, time.monotonic() - start
+
+
+def mutant_sby(mutant: dict, build: Path) -> Path:
+    """Copy the sby file with the mutated RTL file in place of the original."""
+    base = FORMAL / "arbiter" / "arbiter.sby"
+    where = build / "mutants" / mutant["name"]
+    if where.exists():
+        shutil.rmtree(where)
+    where.mkdir(parents=True)
+    source = (ROOT / mutant["file"]).read_text()
+    if source.count(mutant["old"]) != 1:
+        raise RuntimeError(f"{mutant['name']}: line not found once in {mutant['file']}")
+    copy = where / Path(mutant["file"]).name
+    copy.write_text(source.replace(mutant["old"], mutant["new"]))
+    original = os.path.relpath(ROOT / mutant["file"], base.parent)
+    text = base.read_text()
+    if text.count(original) != 1:
+        raise RuntimeError(f"{mutant['name']}: {original} not listed once in {base}")
+    sby = where / "arbiter.sby"
+    text = text.replace(original, str(copy))
+    text = re.sub(r"^(\.\./\S+|ut_\S+)$", lambda m: str((base.parent / m.group(1)).resolve()),
+                  text, flags=re.M)
+    sby.write_text(text)
+    return sby
+
+
+def main() -> int:
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--build", default=str(ROOT / "build" / "formal"))
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--timeout", type=int, default=240, help="seconds per run")
+    parser.add_argument("--large", action="store_true", help="run the larger proofs only")
+    args = parser.parse_args()
+
+    build = Path(args.build).resolve()
+    build.mkdir(parents=True, exist_ok=True)
+
+    runs = []
+    for sby, task in PROOFS_LARGE if args.large else PROOFS:
+        name = f"{Path(sby).stem}_{task}"
+        runs.append((name, FORMAL / sby, task, build / name, "PASS"))
+    for mutant in [] if args.large else MUTANTS:
+        name = f"mutant_{mutant['name']}"
+        try:
+            sby = mutant_sby(mutant, build)
+        except RuntimeError as err:
+            print(f"{name:40s} ERROR    {err}")
+            runs.append((name, None, None, None, "FAIL"))
+            continue
+        runs.append((name, sby, mutant["task"], sby.parent / "run", "FAIL"))
+
+    def one(run):
+        name, sby, task, workdir, want = run
+        if sby is None:
+            return name, "ERROR", 0.0, want, []
+        status, seconds = run_sby(sby, task, workdir, args.timeout)
+        return name, status, seconds, want, failed_asserts(workdir)
+
+    passed = 0
+    failed = 0
+    start = time.monotonic()
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for name, status, seconds, want, asserts in pool.map(one, runs):
+            ok = status == want
+            passed += ok
+            failed += not ok
+            note = "" if want == "PASS" else " planted bug, must fail"
+            if asserts:
+                note += " on " + ", ".join(asserts)
+            print(f"{name:40s} {status:8s} {seconds:6.1f} s{note}", flush=True)
+    print(f"total {time.monotonic() - start:.1f} s")
+    print(f"{passed} passed, {failed} failed")
+    return 0 if failed == 0 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
