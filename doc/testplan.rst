@@ -201,6 +201,15 @@ Tests
      - in the first cycle after reset ends a frame starts on each line, an
        APB read starts, a report is presented and ``i_ord_ready`` toggles
      - the accesses in that cycle
+   * - ``drain_commit``
+     - a hedge-ratio change of a pair that holds a position is committed
+       before and after the pair is drained
+     - the refused commit, the drain exit, the accepted commit
+   * - ``apb_errors``
+     - writes to unmapped, misaligned, read-only and active-bank addresses,
+       illegal K, VLAN mode and lookup operation, a write without every
+       strobe, and a read of an unmapped address, then traffic
+     - every response compared with the model's
    * - ``latency``
      - one instrument in four pairs. Status messages leave one pair
        tradable at a time, so the deciding pair takes each fan-out lane in
@@ -255,3 +264,10 @@ result agrees with the specification and the model's does not.
      - feed arbiter: a commit token waits for a message boundary in which
        the parser presents nothing (*Feed arbiter*, Commit insertion), which
        at line rate can take several messages
+   * - ``drain_commit``
+     - a pair holds a filled entry; DRAIN_REQ0 bit 0 is written and DRAINED0
+       read 4 cycles later
+     - DRAINED 1
+     - DRAINED 0
+     - model: the pair stays LONG or SHORT until its drain exit fills
+       (*Decision, risk and order builder*, Drain)

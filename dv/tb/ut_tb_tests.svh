@@ -21,6 +21,8 @@ task automatic run_test(string name);
     "reset_traffic": test_reset_traffic();
     "reset_after": test_reset_after();
     "latency": test_latency();
+    "drain_commit": test_drain_commit();
+    "apb_errors": test_apb_errors();
     default: fail($sformatf("no test named %s", name));
   endcase
 endtask
@@ -432,4 +434,77 @@ task automatic test_latency();
   start_traffic();
   finish_case();
   check_latency_target();
+endtask
+
+// A structural change of a pair that holds a position: refused until the pair
+// is drained, which exits the position, then accepted
+task automatic test_drain_commit();
+  logic [APB_DW-1:0] data;
+  tb_pair_cfg cfg;
+  inst_id_t leg_a;
+  bring_up("drain_commit");
+  start_traffic();
+  cfg = stim.pair[0];
+  leg_a = stim.inst_id[cfg.slot_a];
+  while (!u_session.position.exists(leg_a) || u_session.position[leg_a] == 0) @(posedge clk);
+  wait_cycles(100);
+
+  // refused: pair 0 is not drained
+  cfg.beta = 6144;
+  write_pair_field(cfg, PAIR_BETA, 16'(cfg.beta));
+  refusal_expected = 1;
+  commit();
+  refusal_expected = 0;
+  cover_hit("commit_refused", !commits[commits.size()-1].accepted);
+  apb_read(REG_COMMIT_STATUS, data);
+
+  // drained: the pair exits and then the same shadow commits
+  apb_write(REG_DRAIN_REQ, 32'h1);
+  poll(REG_DRAINED, 32'h1, 32'h1, "drain of pair 0", data);
+  commit();
+  cover_hit("commit_after_drain", commits[commits.size()-1].accepted);
+  apb_write(REG_DRAIN_REQ, 32'h0);
+  finish_case();
+  cover_bursts();
+  expect_cover("commit_refused");
+  expect_cover("commit_after_drain");
+  expect_cover("action_3");
+endtask
+
+// Transfers that get pslverr change nothing; the model gives each expected
+// response and the reads after them
+task automatic test_apb_errors();
+  logic [APB_DW-1:0] data;
+  logic [APB_DW-1:0] unused;
+  bit err;
+  bit want;
+  bring_up("main_path");
+  apb_write(20'h0000C, 32'h1, 1);
+  apb_write(20'h00012, 32'h1, 1);
+  apb_write(REG_ID, 32'h0, 1);
+  apb_write(REG_EPOCH, 32'h7, 1);
+  apb_write(REG_PAIR_ACTIVE + PAIR_K, 32'h4, 1);
+  apb_write(REG_PAIR_SHADOW + PAIR_K, 32'h1, 1);
+  apb_write(REG_PAIR_SHADOW + PAIR_K, 32'd17, 1);
+  apb_write(REG_LINE_BASE + LINE_CTRL, 32'h7, 1);
+  apb_write(REG_LK_CMD, 32'h2, 1);
+  apb_write(REG_LIMIT_ACTIVE, 32'h5, 1);
+
+  // a write without every strobe
+  u_apb.transfer(1, REG_GAP_WINDOW, 32'h55, 4'h7, unused, err);
+  want = model.apb_write(32'(REG_GAP_WINDOW), 32'h55, u_apb.last_done, 4'h7);
+  if (!err || err != want) fail($sformatf("GAP_WINDOW write with pstrb 0x7: pslverr %0d", err));
+
+  // reads of what the refused writes named
+  apb_read(REG_GAP_WINDOW, data);
+  apb_read(REG_PAIR_SHADOW + PAIR_K, data);
+  apb_read(REG_LINE_BASE + LINE_CTRL, data);
+  apb_read(REG_ID, data);
+  u_apb.read(20'h0000C, data, err);
+  if (!err || data != '0) fail($sformatf("read of an unmapped address: 0x%08x pslverr %0d", data, err));
+  void'(model.apb_read(32'h0000C, u_apb.last_done, unused, want));
+  cover_hit("errors_checked", u_apb.transfers > 20);
+  start_traffic();
+  finish_case();
+  expect_cover("errors_checked");
 endtask

@@ -481,6 +481,28 @@ def case_latency():
     return c
 
 
+def case_drain_commit():
+    c = Case("drain_commit", 118)
+    ids = make_ids(c, 4)
+    set_mids(c, ids)
+    c.add_pair(0, 0, 1)
+    c.add_pair(1, 2, 3)
+    c.open_all(ids)
+    c.warm(ids, 12)
+    c.emit([c.quotes.bbo(ids[0], 60)] + filler(c, 2))
+    c.t += 600
+    # steady quotes while the test refuses, drains and commits
+    for _ in range(30):
+        c.warm(ids, 2)
+        c.t += 200
+    for move in (60, -60, -60, 60):
+        c.emit([c.quotes.bbo(ids[0], move)] + filler(c, 2))
+        c.t += 500
+        c.warm(ids, 6)
+    c.notes.append("the test changes pair 0's hedge ratio while it holds a position")
+    return c
+
+
 CASES = {
     "main_path": case_main_path,
     "tie_fcs": case_tie_fcs,
@@ -499,6 +521,7 @@ CASES = {
     "reset_traffic": case_reset_traffic,
     "reset_after": case_reset_after,
     "latency": case_latency,
+    "drain_commit": case_drain_commit,
 }
 
 
