@@ -24,7 +24,11 @@ module ut_stats
   localparam int unsigned NUM_LINES = 2;
 
   logic [63:0] stat_cnt_r[ST_COUNT];
-  logic [63:0] lost_cnt_r;
+  logic [31:0] lost_low_r;
+  logic [31:0] lost_low_seen_r;
+  logic [31:0] lost_high_r;
+  logic [31:0] lost_high_add_r;
+  logic lost_carry_r;
   logic [63:0] drop_cnt_r[NUM_LINES][NUM_DROP_REASONS];
   logic [63:0] drop_sum[NUM_LINES];
   logic [63:0] rd_data_r;
@@ -67,12 +71,26 @@ module ut_stats
     end
   end
 
-  // Lost packets
+  // Lost packets, summed as two 32-bit halves. The upper half takes the
+  // carry a cycle later, so reads see a copy of the lower half delayed to
+  // match and the two halves always count the same events.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || clear_r) begin
-      lost_cnt_r <= '0;
-    end else if (lost_valid_r) begin
-      lost_cnt_r <= lost_cnt_r + lost_count_r;
+      lost_low_r <= '0;
+      lost_low_seen_r <= '0;
+      lost_high_r <= '0;
+      lost_high_add_r <= '0;
+      lost_carry_r <= 1'b0;
+    end else begin
+      if (lost_valid_r) begin
+        {lost_carry_r, lost_low_r} <= 33'(lost_low_r) + 33'(lost_count_r[31:0]);
+        lost_high_add_r <= lost_count_r[63:32];
+      end else begin
+        lost_carry_r <= 1'b0;
+        lost_high_add_r <= '0;
+      end
+      lost_low_seen_r <= lost_low_r;
+      lost_high_r <= lost_high_r + lost_high_add_r + 32'(lost_carry_r);
     end
   end
 
@@ -98,7 +116,7 @@ module ut_stats
     if (i_rd_index[6]) begin
       rd_data_r <= drop_cnt_r[i_rd_index[4]][i_rd_index[3:0]];
     end else if (i_rd_index == CNT_IDX_W'(CNT_LOST)) begin
-      rd_data_r <= lost_cnt_r;
+      rd_data_r <= {lost_high_r, lost_low_seen_r};
     end else if (32'(i_rd_index[5:0]) < ST_COUNT) begin
       rd_data_r <= stat_cnt_r[i_rd_index[5:0]];
     end else begin
