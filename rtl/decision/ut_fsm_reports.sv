@@ -53,6 +53,7 @@ module ut_fsm_reports
   localparam int unsigned LAST_STAGE = 8;
   localparam int unsigned POS_COUNT_W = $clog2(POS_DEPTH + 1);
   localparam int unsigned PROD_W = 2 * (QTY_W + 1);
+  localparam logic signed [QTY_W+1:0] OPEN_WRAP = (QTY_W + 2)'(1) <<< QTY_W;
 
   // Report queue
   logic rq_full;
@@ -220,18 +221,55 @@ module ut_fsm_reports
   assign held1 = held_r;
   assign o_view_pair = stage_pair_r[2];
 
+  // The fill is min(qty, open) with open = ord - held on entries and held on
+  // exits. Every sum below starts from flops and only the compare picks
+  // among them, so no carry chain waits for another.
+  qty_t qty1;
+  logic zero_fill1;
+  logic ord_short1;
+  logic signed [QTY_W+1:0] entry_left1;
+  logic below1;
+  qty_t held_add1;
+  qty_t held_sub1;
+
   always_comb begin
     accept1 = !p2_release_r && i_view.st == FS_PENDING && i_view.sent && !i_view.rel_due &&
               ref1.serial == p2_rpt_r.order_id[SERIAL_W-1:0] &&
               !(p2_leg_r ? i_view.fin_b : i_view.fin_a);
     ord1 = p2_leg_r ? ref1.ord_b : ref1.ord_a;
     held_leg1 = p2_leg_r ? held1.b : held1.a;
-    open1 = ref1.entry ? ord1 - held_leg1 : held_leg1;
-    fill1 = (p2_rpt_r.reject || p2_release_r) ? '0 :
-            ((p2_rpt_r.qty < open1) ? p2_rpt_r.qty : open1);
+    qty1 = p2_rpt_r.qty;
+    zero_fill1 = p2_rpt_r.reject || p2_release_r;
     final1 = p2_rpt_r.final_rpt || p2_rpt_r.reject;
-    release1 = p2_release_r ? ord1 : (final1 ? open1 - fill1 : '0);
-    held_new1 = ref1.entry ? held_leg1 + fill1 : held_leg1 - fill1;
+
+    // Open quantity and qty < open, with open wrapping as a qty_t does
+    open1 = ref1.entry ? ord1 - held_leg1 : held_leg1;
+    ord_short1 = ord1 < held_leg1;
+    entry_left1 = (QTY_W + 2)'(ord1) - (QTY_W + 2)'(held_leg1) - (QTY_W + 2)'(qty1);
+    if (ref1.entry) begin
+      below1 = ord_short1 ? (entry_left1 > -OPEN_WRAP) : (entry_left1 > 0);
+    end else begin
+      below1 = qty1 < held_leg1;
+    end
+    held_add1 = held_leg1 + qty1;
+    held_sub1 = held_leg1 - qty1;
+
+    // Fill, release and the new held quantity
+    if (zero_fill1) fill1 = '0;
+    else if (below1) fill1 = qty1;
+    else fill1 = open1;
+
+    if (p2_release_r) release1 = ord1;
+    else if (!final1) release1 = '0;
+    else if (zero_fill1) release1 = open1;
+    else if (!below1) release1 = '0;
+    else if (ref1.entry) release1 = entry_left1[QTY_W-1:0];
+    else release1 = held_sub1;
+
+    if (zero_fill1) held_new1 = held_leg1;
+    else if (ref1.entry) held_new1 = below1 ? held_add1 : ord1;
+    else held_new1 = below1 ? held_sub1 : '0;
+
     held_next1 = held1;
     if (p2_leg_r) held_next1.b = held_new1;
     else held_next1.a = held_new1;
