@@ -232,7 +232,7 @@ module ut_risk
   );
 
   // ---------------------------------------------------------------------------
-  // S1: leg a position, size, band, gross and the bucket arithmetic
+  // S1: leg exposures, size, band, gross and the bucket arithmetic
   // ---------------------------------------------------------------------------
   logic s1_valid_r;
   dec_t s1_r;
@@ -243,6 +243,12 @@ module ut_risk
   logic [GROSS_W-1:0] gross_r;
   logic [OPEN_W-1:0] open_total_r;
   logic [TIME_W-1:0] tat_global_r;
+  logic signed [DIFF_W-1:0] gap_global_r;
+  logic s3_resv_r;
+  logic [OPEN_W-1:0] s3_qty_sum_r;
+  logic s3_global_take_r;
+  logic [TIME_W-1:0] s3_tat_global_r;
+  logic signed [DIFF_W-1:0] s3_gap_taken_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -277,7 +283,7 @@ module ut_risk
   logic fail_kill1;
   logic fail_size1;
   logic fail_band1;
-  logic fail_pos_a1;
+  logic signed [CHK_W-1:0] exposure_a1;
   logic fail_gross1;
   logic signed [CHK_W-1:0] exposure_b1;
   logic [GROSS_W+2:0] gross_sum1;
@@ -287,6 +293,8 @@ module ut_risk
   logic [2*RATE_W-1:0] depth_pair1;
   logic [TIME_W-1:0] tat_global_next1;
   logic [TIME_W-1:0] tat_pair_next1;
+  logic [TIME_W-1:0] tat_global1;
+  logic signed [DIFF_W-1:0] gap_global1;
   bucket_cfg_t bucket_pair1;
 
   always_comb begin
@@ -302,26 +310,27 @@ module ut_risk
                  (entry1 && (s1_r.leg[0].qty == '0 || s1_r.leg[1].qty == '0));
     fail_band1 = out_of_band(s1_r.leg[0].price, s1_r.leg[0].mid, i_gcfg.band) ||
         out_of_band(s1_r.leg[1].price, s1_r.leg[1].mid, i_gcfg.band);
-    fail_pos_a1 = entry1 && over_limit(exposure(rec_a1, s1_r.leg[0].side, s1_r.leg[0].qty, '0),
-                                       s1_r.leg[0].side, i_lim_rd_data);
+    exposure_a1 = exposure(rec_a1, s1_r.leg[0].side, s1_r.leg[0].qty, '0);
     exposure_b1 =
         exposure(rec_b1, s1_r.leg[1].side, s1_r.leg[1].qty, same_slot1 ? s1_r.leg[0].qty : '0);
     gross_sum1 = (GROSS_W + 3)'(gross_r) + (GROSS_W + 3)'(open_total_r) +
+                 (GROSS_W + 3)'(s3_resv_r ? s3_qty_sum_r : '0) +
                  (GROSS_W + 3)'(s1_r.leg[0].qty) + (GROSS_W + 3)'(s1_r.leg[1].qty);
     fail_gross1 = entry1 && gross_sum1 > (GROSS_W + 3)'(i_gcfg.gross_limit);
 
     bucket_pair1 = i_bkt_rd_data;
-    debt_global1 = DIFF_W'(tat_global_r) - DIFF_W'(now_r) + DIFF_W'(i_gcfg.bucket.rate);
+    tat_global1 = s3_global_take_r ? s3_tat_global_r : tat_global_r;
+    gap_global1 = s3_global_take_r ? s3_gap_taken_r : gap_global_r;
+    debt_global1 = gap_global1 + DIFF_W'(i_gcfg.bucket.rate);
     debt_pair1 = DIFF_W'(tat_rdata) - DIFF_W'(now_r) + DIFF_W'(bucket_pair1.rate);
     depth_global1 = i_gcfg.bucket.burst * i_gcfg.bucket.rate;
     depth_pair1 = bucket_pair1.burst * bucket_pair1.rate;
-    tat_global_next1 = ((tat_global_r > now_r) ? tat_global_r : now_r) +
-                       TIME_W'(i_gcfg.bucket.rate);
+    tat_global_next1 = ((gap_global1 > 0) ? tat_global1 : now_r) + TIME_W'(i_gcfg.bucket.rate);
     tat_pair_next1 = ((tat_rdata > now_r) ? tat_rdata : now_r) + TIME_W'(bucket_pair1.rate);
   end
 
   // ---------------------------------------------------------------------------
-  // S2: leg b position, buckets, result
+  // S2: position limits, buckets, result
   // ---------------------------------------------------------------------------
   logic s2_valid_r;
   logic s2_dec_r;
@@ -330,7 +339,9 @@ module ut_risk
   logic s2_fail_kill_r;
   logic s2_fail_size_r;
   logic s2_fail_band_r;
-  logic s2_fail_pos_a_r;
+  logic signed [CHK_W-1:0] s2_exposure_a_r;
+  inst_limit_t s2_limit_a_r;
+  logic [OPEN_W-1:0] s2_qty_sum_r;
   logic s2_fail_gross_r;
   logic signed [CHK_W-1:0] s2_exposure_b_r;
   pos_view_t s2_rec_a_r;
@@ -362,7 +373,9 @@ module ut_risk
     s2_fail_kill_r <= fail_kill1;
     s2_fail_size_r <= fail_size1;
     s2_fail_band_r <= fail_band1;
-    s2_fail_pos_a_r <= fail_pos_a1;
+    s2_exposure_a_r <= exposure_a1;
+    s2_limit_a_r <= i_lim_rd_data;
+    s2_qty_sum_r <= OPEN_W'(s1_r.leg[0].qty) + OPEN_W'(s1_r.leg[1].qty);
     s2_fail_gross_r <= fail_gross1;
     s2_exposure_b_r <= exposure_b1;
     s2_rec_a_r <= rec_a1;
@@ -380,6 +393,7 @@ module ut_risk
   end
 
   // A bucket has a token when tat - t <= (b - 1) * r, that is tat - t + r <= b * r
+  logic fail_pos_a2;
   logic fail_pos_b2;
   logic fail_rate_global2;
   logic fail_rate_pair2;
@@ -388,6 +402,7 @@ module ut_risk
   logic reject2;
 
   always_comb begin
+    fail_pos_a2 = s2_entry_r && over_limit(s2_exposure_a_r, s2_r.leg[0].side, s2_limit_a_r);
     fail_pos_b2 = s2_entry_r && over_limit(s2_exposure_b_r, s2_r.leg[1].side, i_lim_rd_data);
     fail_rate_global2 = s2_entry_r && s2_global_on_r &&
         (s2_global_dry_r || s2_debt_global_r > $signed(DIFF_W'(s2_depth_global_r)));
@@ -396,7 +411,7 @@ module ut_risk
     if (s2_fail_kill_r) reason2 = REJ_KILL;
     else if (s2_fail_size_r) reason2 = REJ_SIZE;
     else if (s2_fail_band_r) reason2 = REJ_BAND;
-    else if (s2_fail_pos_a_r || fail_pos_b2) reason2 = REJ_POSITION;
+    else if (fail_pos_a2 || fail_pos_b2) reason2 = REJ_POSITION;
     else if (s2_fail_gross_r) reason2 = REJ_GROSS;
     else if (fail_rate_global2) reason2 = REJ_RATE_GLOBAL;
     else if (fail_rate_pair2) reason2 = REJ_RATE_PAIR;
@@ -440,13 +455,29 @@ module ut_risk
       '{order_id: s2_r.order_id, pair: s2_r.pair, reason: reason2}
       : rq_head;
 
-  // Bucket updates of a passed entry
+  // Bucket updates of a passed entry. The global bucket time and its gap to
+  // the clock take a pass from S3, a cycle later, to keep the late pass out
+  // of their sums, and S1 reads the S3 values in that cycle. The gap steps
+  // down with the clock and jumps when the clock wraps.
+  logic [TIME_W-1:0] now_next;
+
+  assign now_next = now_r + 1'b1;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      s3_global_take_r <= 1'b0;
       tat_global_r <= '0;
-    end else if (pass2 && s2_entry_r && s2_global_on_r) begin
-      tat_global_r <= s2_tat_global_next_r;
+      gap_global_r <= '0;
+    end else begin
+      s3_global_take_r <= pass2 && s2_entry_r && s2_global_on_r;
+      tat_global_r <= tat_global1;
+      gap_global_r <= gap_global1 + ((&now_r) ? DIFF_W'({TIME_W{1'b1}}) : '1);
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    s3_tat_global_r <= s2_tat_global_next_r;
+    s3_gap_taken_r  <= DIFF_W'(s2_tat_global_next_r) - DIFF_W'(now_next);
   end
 
   assign tat_wen   = init_done ? (pass2 && s2_entry_r && s2_pair_on_r) : !walk_r[PAIR_W];
@@ -454,7 +485,6 @@ module ut_risk
   assign tat_wdata = init_done ? s2_tat_pair_next_r : '0;
 
   // Leg b reservation in the cycle after the result
-  logic s3_resv_r;
   slot_t s3_slot_r;
   side_e s3_side_r;
   qty_t s3_qty_r;
@@ -471,8 +501,9 @@ module ut_risk
   always_ff @(posedge i_clk) begin
     s3_slot_r <= s2_r.leg[1].slot;
     s3_side_r <= s2_r.leg[1].side;
-    s3_qty_r  <= s2_r.leg[1].qty;
-    s3_rec_r  <= (wr_en && wr_slot == s2_r.leg[1].slot) ? wr_data : s2_rec_b_r;
+    s3_qty_r <= s2_r.leg[1].qty;
+    s3_rec_r <= (wr_en && wr_slot == s2_r.leg[1].slot) ? wr_data : s2_rec_b_r;
+    s3_qty_sum_r <= s2_qty_sum_r;
   end
 
   // ---------------------------------------------------------------------------
@@ -695,14 +726,16 @@ module ut_risk
   assign abs_new   = delta_new_r[POS_W-1] ? POS_W'(-delta_new_r) : POS_W'(delta_new_r);
   assign gross_nxt = gross_r + GROSS_W'(abs_new) - GROSS_W'(abs_old);
 
+  // A passed decision joins the open total from S3, a cycle after the pass,
+  // which keeps the late pass out of this sum. S1 adds the S3 quantities
+  // itself, so the gross check still sees them in that cycle.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !init_done) begin
       gross_r <= '0;
       open_total_r <= '0;
     end else begin
       if (delta_valid_r) gross_r <= gross_nxt;
-      open_total_r <= open_total_r +
-          (pass2 ? OPEN_W'(s2_r.leg[0].qty) + OPEN_W'(s2_r.leg[1].qty) : '0) -
+      open_total_r <= open_total_r + (s3_resv_r ? s3_qty_sum_r : '0) -
           (delta_valid_r ? OPEN_W'(delta_removed_r) : '0);
     end
   end
