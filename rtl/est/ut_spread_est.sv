@@ -47,7 +47,8 @@ module ut_spread_est
   logic live_r[ST_CTL:ST_OUT];
   logic open_r[ST_CTL:ST_OUT];
   logic wslot_r[ST_CTL:ST_OUT];
-  distance_t distance_r[ST_CTL:ST_MEAN];
+  distance_t distance_r[ST_CTL:ST_MID];
+  logic [FWD_MAX:FWD_MIN] fwd_sel_r[ST_SPREAD:ST_MEAN];
   est_cfg_t est_cfg_r[ST_MID:ST_VAR];
   cmp_cfg_t cmp_cfg_r[ST_MID:ST_MEAN];
   logic sample_r[ST_MID:ST_VAR];
@@ -114,7 +115,9 @@ module ut_spread_est
   logic [VAR_W-1:0] src_var;
   logic [D2_W-1:0] dev_sq;
   sig_e cmp_sig;
-  logic [VAR_W-1:0] var_mask;
+  logic [VAR_W-1:0] var_mask_r;
+  logic [VAR_W-1:0] var_prior_low_r;
+  logic [VAR_W-1:0] var_prior_shifted_r;
   logic var_borrow;
   // The new variance always fits VAR_W bits; the two extra bits only hold
   // the borrow of the intermediate difference
@@ -220,8 +223,14 @@ module ut_spread_est
       tok_r[j]   <= tok_r[j-1];
       wslot_r[j] <= wslot_r[j-1];
     end
-    for (int unsigned j = ST_CTL + 1; j <= ST_MEAN; j++) begin
-      distance_r[j] <= distance_r[j-1];
+
+    // Forwarding selects, decoded a stage ahead of their first use
+    distance_r[ST_MID] <= distance_r[ST_CTL];
+    for (int unsigned dd = FWD_MIN; dd <= FWD_MAX; dd++) begin
+      fwd_sel_r[ST_SPREAD][dd] <= distance_r[ST_MID] == distance_t'(dd);
+    end
+    for (int unsigned j = ST_SPREAD + 1; j <= ST_MEAN; j++) begin
+      fwd_sel_r[j] <= fwd_sel_r[j-1];
     end
   end
 
@@ -323,11 +332,9 @@ module ut_spread_est
 
   // Stage 3: spread
   always_comb begin
-    src_prod = ram_prod_r[ST_SPREAD];
+    src_prod = (fwd_sel_r[ST_SPREAD] == '0) ? ram_prod_r[ST_SPREAD] : '0;
     for (int unsigned dd = FWD_MIN; dd <= FWD_MAX; dd++) begin
-      if (distance_r[ST_SPREAD] == distance_t'(dd)) begin
-        src_prod = prod_r[ST_SPREAD+dd];
-      end
+      src_prod = src_prod | (fwd_sel_r[ST_SPREAD][dd] ? prod_r[ST_SPREAD+dd] : '0);
     end
     post_prod = tok_r[ST_SPREAD].leg_b ? beta_prod : src_prod;
     spread = (S_W'(mid_a_r) <<< S_FRAC) - S_W'(post_prod);
@@ -344,11 +351,9 @@ module ut_spread_est
 
   // Stage 4: deviation from the prior mean
   always_comb begin
-    src_mu = ram_mu_r[ST_DEV];
+    src_mu = (fwd_sel_r[ST_DEV] == '0) ? ram_mu_r[ST_DEV] : '0;
     for (int unsigned dd = FWD_MIN; dd <= FWD_MAX; dd++) begin
-      if (distance_r[ST_DEV] == distance_t'(dd)) begin
-        src_mu = mu_r[ST_DEV+dd];
-      end
+      src_mu = src_mu | (fwd_sel_r[ST_DEV][dd] ? mu_r[ST_DEV+dd] : '0);
     end
     err = (E_W'(spread_r[ST_DEV]) <<< S_FRAC) - E_W'(src_mu);
   end
@@ -378,11 +383,9 @@ module ut_spread_est
       post_mu = mu_prior_r;
     end
 
-    src_var = ram_var_r[ST_MEAN];
+    src_var = (fwd_sel_r[ST_MEAN] == '0) ? ram_var_r[ST_MEAN] : '0;
     for (int unsigned dd = FWD_MIN; dd <= FWD_MAX; dd++) begin
-      if (distance_r[ST_MEAN] == distance_t'(dd)) begin
-        src_var = var_r[ST_MEAN+dd];
-      end
+      src_var = src_var | (fwd_sel_r[ST_MEAN][dd] ? var_r[ST_MEAN+dd] : '0);
     end
   end
 
@@ -410,14 +413,21 @@ module ut_spread_est
     end
   end
 
+  // The prior's terms of the new variance only need the prior and k, so
+  // they are shifted and masked a stage ahead
+  always_ff @(posedge i_clk) begin
+    var_mask_r <= ~({VAR_W{1'b1}} << est_cfg_r[ST_VAR-1].k);
+    var_prior_low_r <= var_prior_r[ST_VAR-1] & ~({VAR_W{1'b1}} << est_cfg_r[ST_VAR-1].k);
+    var_prior_shifted_r <= var_prior_r[ST_VAR-1] >> est_cfg_r[ST_VAR-1].k;
+  end
+
   // Stage 7: new variance. The floor of (d2 - v) >> k is taken as the
   // difference of the two shifted terms less a borrow from the low k bits,
   // so the subtract, shift and add fit one cycle as a three-input sum.
   always_comb begin
-    var_mask = ~({VAR_W{1'b1}} << est_cfg_r[ST_VAR].k);
-    var_borrow = (dev_sq & var_mask) < (var_prior_r[ST_VAR] & var_mask);
+    var_borrow = (dev_sq & var_mask_r) < var_prior_low_r;
     var_sum = (VAR_W + 2)'(var_prior_r[ST_VAR]) + (VAR_W + 2)'(dev_sq >> est_cfg_r[ST_VAR].k) -
-        (VAR_W + 2)'(var_prior_r[ST_VAR] >> est_cfg_r[ST_VAR].k) - (VAR_W + 2)'(var_borrow);
+        (VAR_W + 2)'(var_prior_shifted_r) - (VAR_W + 2)'(var_borrow);
 
     if (seeding_r[ST_VAR]) begin
       post_var = VAR_W'(est_cfg_r[ST_VAR].seed_var) << SEED_SHIFT;
