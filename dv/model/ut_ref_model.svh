@@ -149,6 +149,7 @@ class ut_ref_model;
   bit cur_msg_started;
   cycle_t cur_first_cycle;
   bit waiting[int unsigned];
+  cycle_t stream_horizon;
 
   // Instruments and book
   int unsigned lookup[inst_id_t];
@@ -967,6 +968,7 @@ class ut_ref_model;
   // Parse frames that start before the horizon, run the arbiter, and follow
   // its tokens through the rest of the path
   function void run_stream(cycle_t horizon);
+    stream_horizon = horizon;
     foreach (frame_q[l]) begin
       while (frame_q[l].size() > 0 && frame_q[l][0].word_cycle[0] < horizon) begin
         ut_ref_frame frame = frame_q[l].pop_front();
@@ -1264,7 +1266,9 @@ class ut_ref_model;
 
     // Outcomes that reach the pair before its signal come first. A pending
     // pair whose group ends within a few cycles of the signal is a race.
-    drain_timed(decided);
+    // Host inputs up to the stream horizon are already applied, so outcomes
+    // are taken only up to there
+    drain_timed(decided < stream_horizon ? decided : stream_horizon);
     pair_time(index, decided);
     if (state.state != PST_PENDING && state.left_pending != 0 &&
         decided < state.left_pending + OUTCOME_SLACK)
