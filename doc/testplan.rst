@@ -220,6 +220,20 @@ Tests
 The requirement's 10,000 random commits under line-rate traffic run in
 ``commit_random`` in about 15 seconds; the count is printed in its log.
 
+Coverage
+--------
+
+``make cov-top`` builds the same testbench and design under Verilator with
+line coverage, which counts every branch of an ``if`` or ``case`` as its
+own point, runs the suite, and prints the RTL's line and branch figures
+from the merged data against the 90% target. The build compiles the
+generated C++ without optimisation, because the test tasks become one very
+large coroutine, and takes about four minutes; the runs take about six.
+A run of the 17 tests before ``drain_commit`` and ``apb_errors`` were added
+measured 92.1% of lines (2,590 of 2,812 points) and 91.0% of branches
+(1,249 of 1,373). The cover points above are checked by the tests
+themselves in both simulators.
+
 Known issues
 ------------
 
