@@ -63,6 +63,7 @@ endclass
 // the configuration that their epoch gives them
 class ut_ref_timed;
   bit frame_end;
+  bit signal;
   cycle_t cycle;
   ut_ref_group group;
   ref_risk_cfg_t risk;
@@ -72,6 +73,18 @@ class ut_ref_timed;
   frame_id_t frame_id;
   bit good;
   verdict_e verdict;
+
+  // A comparator signal on its way to the FSM, with its message's context
+  int unsigned pair;
+  ref_est_out_t out;
+  bit tradable;
+  int unsigned lane;
+  cycle_t port_cycle;
+  epoch_t epoch;
+  seq_t seq;
+  int unsigned msg_idx;
+  ref_quote_t quote[2];
+  ref_pair_cfg_t cfg;
 endclass
 
 // Host inputs waiting for their cycle
@@ -149,7 +162,6 @@ class ut_ref_model;
   bit cur_msg_started;
   cycle_t cur_first_cycle;
   bit waiting[int unsigned];
-  cycle_t stream_horizon;
 
   // Instruments and book
   int unsigned lookup[inst_id_t];
@@ -968,7 +980,6 @@ class ut_ref_model;
   // Parse frames that start before the horizon, run the arbiter, and follow
   // its tokens through the rest of the path
   function void run_stream(cycle_t horizon);
-    stream_horizon = horizon;
     foreach (frame_q[l]) begin
       while (frame_q[l].size() > 0 && frame_q[l][0].word_cycle[0] < horizon) begin
         ut_ref_frame frame = frame_q[l].pop_front();
@@ -1003,6 +1014,8 @@ class ut_ref_model;
         build_step(item.cycle);
         build_q.push_back(item);
         build_step(item.cycle + 1);
+      end else if (item.signal) begin
+        fsm_signal(item);
       end else begin
         risk_check(item);
       end
@@ -1205,7 +1218,40 @@ class ut_ref_model;
     quote[index][leg_b].ask = book_ask[slot];
     out = ref_est_update(est[index], ref_est_cfg(cfg), leg_b,
                          longint'(book_bid[slot]) + longint'(book_ask[slot]), tradable);
-    fsm_signal(index, out, tradable, tok, lane);
+    if (!out.sampled) return;
+
+    // The FSM acts at the signal's own cycle, on the banks of its message
+    begin
+      ut_ref_timed item = new();
+      item.frame_end = 1'b0;
+      item.signal = 1'b1;
+      item.cycle = tok.cycle - PARSE_LAT - 1 + FSM_LAT + lane;
+      item.pair = index;
+      item.out = out;
+      item.tradable = tradable;
+      item.lane = lane;
+      item.port_cycle = tok.port_cycle;
+      item.epoch = cur_epoch;
+      item.seq = cur_seq;
+      item.msg_idx = cur_msg;
+      item.frame_id = cur_frame_id;
+      item.quote[0] = quote[index][0];
+      item.quote[1] = quote[index][1];
+      item.cfg = cfg;
+      item.risk = risk_active;
+      item.limit[0] = limit_active[quote[index][0].slot];
+      item.limit[1] = limit_active[quote[index][1].slot];
+      item.pair_rate = cfg.rate;
+      item.pair_burst = cfg.burst;
+      insert_timed(item);
+    end
+  endfunction
+
+  // Timed items stay in cycle order, ties in arrival order
+  function void insert_timed(ut_ref_timed item);
+    int index = timed_q.size();
+    while (index > 0 && timed_q[index-1].cycle > item.cycle) index--;
+    timed_q.insert(index, item);
   endfunction
 
   function void take_frame_end(ut_ref_tok tok);
@@ -1230,12 +1276,15 @@ class ut_ref_model;
     begin
       ut_ref_timed item = new();
       item.frame_end = 1'b1;
+      item.signal = 1'b0;
       item.cycle = tok.cycle + FEND_LAT;
-      if (timed_q.size() > 0 && item.cycle <= timed_q[$].cycle) item.cycle = timed_q[$].cycle + 1;
+      foreach (timed_q[i])
+        if (!timed_q[i].frame_end && timed_q[i].frame_id == tok.frame_id && timed_q[i].cycle >= item.cycle)
+          item.cycle = timed_q[i].cycle + 1;
       item.frame_id = tok.frame_id;
       item.good = good;
       item.verdict = verdict_e'(tok.data[3:0]);
-      timed_q.push_back(item);
+      insert_timed(item);
     end
   endfunction
 
@@ -1257,18 +1306,15 @@ class ut_ref_model;
     end
   endfunction
 
-  function void fsm_signal(int unsigned index, ref_est_out_t out, bit tradable, ut_ref_tok tok,
-                           int unsigned lane);
+  function void fsm_signal(ut_ref_timed item);
+    int unsigned index = item.pair;
     ut_ref_pair state = pair[index];
-    ref_pair_cfg_t cfg = pair_active[index];
-    cycle_t decided = tok.cycle - PARSE_LAT - 1 + FSM_LAT + lane;
-    bit ok = out.sampled && tradable && out.warm;
+    cycle_t decided = item.cycle;
+    ref_est_out_t out = item.out;
+    bit ok = out.sampled && item.tradable && out.warm;
 
-    // Outcomes that reach the pair before its signal come first. A pending
-    // pair whose group ends within a few cycles of the signal is a race.
-    // Host inputs up to the stream horizon are already applied, so outcomes
-    // are taken only up to there
-    drain_timed(decided < stream_horizon ? decided : stream_horizon);
+    // A pair whose group ended a few cycles before its signal, or ends a
+    // few cycles after it, is a race the specification leaves to timing
     pair_time(index, decided);
     if (state.state != PST_PENDING && state.left_pending != 0 &&
         decided < state.left_pending + OUTCOME_SLACK)
@@ -1278,7 +1324,7 @@ class ut_ref_model;
     if (state.state == PST_PENDING) begin
       foreach (timed_q[i]) begin
         if (timed_q[i].cycle >= decided + OUTCOME_SLACK) break;
-        if (timed_q[i].frame_end || timed_q[i].group.pair == index)
+        if (timed_q[i].frame_end || (!timed_q[i].signal && timed_q[i].group.pair == index))
           warning_out.push_back($sformatf("pair %0d signal at cycle %0d close to its group's outcome",
                                           index, decided));
       end
@@ -1287,14 +1333,11 @@ class ut_ref_model;
     case (state.state)
       PST_FLAT: begin
         if (ok && !drain_req[index] && (out.sig == SIG_ENTER_LONG || out.sig == SIG_ENTER_SHORT))
-          decide(index, out.sig == SIG_ENTER_LONG ? ACT_ENTER_LONG : ACT_ENTER_SHORT, cfg, tok,
-                 lane, decided);
+          decide(item, out.sig == SIG_ENTER_LONG ? ACT_ENTER_LONG : ACT_ENTER_SHORT);
       end
       PST_LONG, PST_SHORT: begin
-        if (drain_req[index] && out.sampled && tradable)
-          decide(index, ACT_DRAIN_EXIT, cfg, tok, lane, decided);
-        else if (!drain_req[index] && out.sig == SIG_EXIT && ok)
-          decide(index, ACT_EXIT, cfg, tok, lane, decided);
+        if (drain_req[index] && out.sampled && item.tradable) decide(item, ACT_DRAIN_EXIT);
+        else if (!drain_req[index] && out.sig == SIG_EXIT && ok) decide(item, ACT_EXIT);
       end
       default: ;
     endcase
@@ -1318,8 +1361,9 @@ class ut_ref_model;
     return data;
   endfunction
 
-  function void decide(int unsigned index, action_e action, ref_pair_cfg_t cfg, ut_ref_tok tok,
-                       int unsigned lane, cycle_t decided);
+  function void decide(ut_ref_timed item, action_e action);
+    int unsigned index = item.pair;
+    ref_pair_cfg_t cfg = item.cfg;
     ut_ref_pair state = pair[index];
     ut_ref_group group = new();
     bit exit_action = action == ACT_EXIT || action == ACT_DRAIN_EXIT;
@@ -1328,12 +1372,12 @@ class ut_ref_model;
     group.order_id = order_id_t'((index << 24) | (state.serial & 24'hff_ffff));
     group.pair = index;
     group.action = action;
-    group.epoch = cur_epoch;
-    group.seq = cur_seq;
-    group.msg_idx = cur_msg;
-    group.frame_id = cur_frame_id;
-    group.lane = lane;
-    group.decisive_cycle = tok.port_cycle;
+    group.epoch = item.epoch;
+    group.seq = item.seq;
+    group.msg_idx = item.msg_idx;
+    group.frame_id = item.frame_id;
+    group.lane = item.lane;
+    group.decisive_cycle = item.port_cycle;
 
     // Sides and quantities
     if (!exit_action) begin
@@ -1350,7 +1394,7 @@ class ut_ref_model;
       group.qty[1] = state.held[1];
     end
     for (int leg = 0; leg < 2; leg++) begin
-      ref_quote_t leg_quote = quote[index][leg];
+      ref_quote_t leg_quote = item.quote[leg];
       group.slot[leg] = leg_quote.slot;
       group.inst_id[leg] = leg_quote.inst_id;
       group.price[leg] = group.side[leg] == SIDE_BUY ? leg_quote.ask : leg_quote.bid;
@@ -1378,27 +1422,41 @@ class ut_ref_model;
     state.cfg_tol = cfg.hedge_tol;
     state.cfg_cooldown = cfg.cooldown;
     stat[ST_DECISIONS]++;
-    queue_decision(group, decided);
+    queue_decision(group, item);
   endfunction
 
   // Risk starts one decision every second cycle and reads its tables in
   // stream order, so the bank is taken now and the checks run at the result
-  function void queue_decision(ut_ref_group group, cycle_t decided);
+  function void queue_decision(ut_ref_group group, ut_ref_timed signal_item);
     ut_ref_timed item = new();
-    cycle_t start = decided;
+    cycle_t start = signal_item.cycle;
+    ut_ref_timed moved[$];
     if (risk_last_start != 0 && start < risk_last_start + 2) start = risk_last_start + 2;
     risk_last_start = start;
     group.result_cycle = start + RISK_LAT;
     item.frame_end = 1'b0;
+    item.signal = 1'b0;
     item.cycle = group.result_cycle;
-    if (timed_q.size() > 0 && item.cycle < timed_q[$].cycle) item.cycle = timed_q[$].cycle;
     item.group = group;
-    item.risk = risk_active;
-    item.limit[0] = limit_active[group.slot[0]];
-    item.limit[1] = limit_active[group.slot[1]];
-    item.pair_rate = pair_active[group.pair].rate;
-    item.pair_burst = pair_active[group.pair].burst;
-    timed_q.push_back(item);
+    item.frame_id = group.frame_id;
+    item.risk = signal_item.risk;
+    item.limit = signal_item.limit;
+    item.pair_rate = signal_item.pair_rate;
+    item.pair_burst = signal_item.pair_burst;
+    insert_timed(item);
+
+    // The frame's end follows its decisions through risk
+    for (int i = timed_q.size() - 1; i >= 0; i--) begin
+      if (timed_q[i].frame_end && timed_q[i].frame_id == group.frame_id &&
+          timed_q[i].cycle <= item.cycle) begin
+        moved.push_back(timed_q[i]);
+        timed_q.delete(i);
+      end
+    end
+    foreach (moved[i]) begin
+      moved[i].cycle = item.cycle + 1;
+      insert_timed(moved[i]);
+    end
   endfunction
 
   // ---------------------------------------------------------------------------
