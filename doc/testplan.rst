@@ -228,7 +228,8 @@ line coverage, which counts every branch of an ``if`` or ``case`` as its
 own point, runs the suite, and prints the RTL's line and branch figures
 from the merged data against the 90% target. The build compiles the
 generated C++ without optimisation, because the test tasks become one very
-large coroutine, and takes about four minutes; the runs take about six.
+large coroutine, and takes about three minutes with four build jobs
+(``TB_JOBS=4``); the runs take about six.
 A run of the 17 tests before ``drain_commit`` and ``apb_errors`` were added
 measured 92.1% of lines (2,590 of 2,812 points) and 91.0% of branches
 (1,249 of 1,373). The cover points above are checked by the tests
@@ -253,31 +254,23 @@ result agrees with the specification and the model's does not.
      - expected (model)
      - seen (design)
      - suspect
-   * - ``commit_decisive``, ``reset_traffic``
-     - COMMIT written under traffic; COMMIT_STATUS read 3 cycles after the
-       write
-     - BUSY 0
-     - BUSY 1
-     - model: a commit cannot pass the risk stage within 3 cycles
-       (*Register map*, Commits)
+   * - ``commit_decisive``
+     - a COMMIT that completes one cycle before a trigger's first word
+       (cycle 4,759 against 4,760), and one that completes three cycles
+       after it (6,712 against 6,709)
+     - the previous epoch for both, with no alternative
+     - the new epoch for both, each entry with the new epoch's size
+     - model for the first: the token can enter at the boundary before the
+       message. The second is a race that the specification leaves to
+       timing (*Interface specification*, Where requests meet), so the
+       model should allow either epoch.
    * - ``commit_random``
-     - 10,000 commits under line-rate traffic; as above, and for example a
-       COMMIT written at cycle 15,688 and finished (BUSY clear) by 15,703,
-       then a message whose first word arrives at 15,723
-     - BUSY 0; the message decided under the previous epoch (111)
-     - BUSY 1; the new epoch (112)
-     - model: the commit was in force before the message arrived
-   * - ``commit_random``
-     - 10,000 commits under line-rate traffic, with back-to-back 32-byte BBO
-       messages
-     - every commit in force within two message boundaries of its COMMIT
-       write (the requirement)
-     - in 564 of 3,649 groups the message started three to five messages
-       after a newer COMMIT write and still used the older epoch (``make
-       test-top``)
-     - feed arbiter: a commit token waits for a message boundary in which
-       the parser presents nothing (*Feed arbiter*, Commit insertion), which
-       at line rate can take several messages
+     - 10,000 commits under line-rate traffic
+     - commits done 7,260 (counter 36); messages that start 10 to 30
+       cycles after a COMMIT write decided under the previous epoch
+     - commits done 10,001 (bring-up included); the new epoch
+     - model: every one of the 10,000 commits completed, and each was in
+       force before those messages arrived
    * - ``drain_commit``
      - a pair holds a filled entry; DRAIN_REQ0 bit 0 is written and DRAINED0
        read 4 cycles later
