@@ -19,7 +19,8 @@ Testbench
      - what it does
    * - feed driver (``ut_feed_bfm``, one per line)
      - plays the frames of a capture. Each frame has an earliest start cycle,
-       so a test sets the A/B skew per frame. Frames go out back to back,
+       so a capture sets the A/B skew per frame, and a test can add a skew
+       to a whole line. Frames go out back to back,
        with random valid gaps at a set rate, or paced at exactly the 10GbE
        line rate (3,125 words per 3,600 cycles, 20 bytes between frames).
        The word cycles are fixed when the frame is scheduled, two frames
@@ -176,7 +177,8 @@ Tests
        set while the last group's leg b is held for the frame's end
      - kill while a beat waits, two kill aborts, a burst cut inside a group
    * - ``backpressure``
-     - ``i_ord_ready`` low 60% of cycles at random, several groups a frame
+     - ``i_ord_ready`` low 60% of cycles at random, several groups a frame,
+       line B held 37 cycles behind A by its driver
      - a burst of several groups
    * - ``line_rate``
      - 24 maximum-size frames of back-to-back BBO messages at line rate on

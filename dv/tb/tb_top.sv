@@ -228,7 +228,6 @@ module tb_top;
   string case_dir;
   tb_stim stim;
   epoch_t next_epoch;
-  bit check_counters;
   bit refusal_expected;
   int unsigned unknown_reads;
   int unsigned cover_hits[string];

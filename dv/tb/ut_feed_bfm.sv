@@ -95,7 +95,6 @@ module ut_feed_bfm
       if (earliest < next_free) earliest = next_free;
       if (earliest < now + 2) earliest = now + 2;
       schedule_frame(f, earliest);
-      f.reset_epoch = reset_epoch;
       scheduled.push_back(f);
       frames_scheduled.push_back(f);
     end
@@ -145,7 +144,6 @@ module ut_feed_bfm
   function automatic void finish_frame(tb_frame f);
     sent_frames++;
     if (f.end_cycle >= reset_start_cycle && f.start_cycle <= reset_end_cycle) f.cut_by_reset = 1;
-    packet_seen[f.seq] = 1;
     if (!f.good()) begin
       foreach (f.mark_idx[i]) begin
         logic [SEQ_W+MSG_IDX_W-1:0] key = msg_key(f.seq, f.mark_idx[i]);

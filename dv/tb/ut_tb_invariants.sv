@@ -18,7 +18,6 @@ module ut_tb_invariants
   seq_t last_seq;
   bit last_seq_valid;
   int unsigned checked_groups;
-  int unsigned aborted_groups;
   int unsigned burst_epoch;
 
   int unsigned kill_beats;
@@ -27,7 +26,6 @@ module ut_tb_invariants
     next_burst = 0;
     last_seq_valid = 0;
     checked_groups = 0;
-    aborted_groups = 0;
     burst_epoch = 0;
     kill_beats = 0;
   end
@@ -64,10 +62,7 @@ module ut_tb_invariants
       return;
     end
     for (int i = 0; i < b.beat.size(); i++) if (!is_kill_beat(b, i)) check_trace(b, i);
-    if (b.abort) begin
-      aborted_groups += b.beat.size() / 2;
-      return;
-    end
+    if (b.abort) return;
 
     // Every order from a bad frame is aborted
     if (!good_end_cycle.exists(b.beat[0].rec.seq) ||

@@ -90,7 +90,6 @@ package ut_tb_pkg;
     cycle_t start_cycle;
     cycle_t end_cycle;
     bit cut_by_reset;
-    int unsigned reset_epoch;
 
     function bit good();
       return kind == "good" && !cut_by_reset;
@@ -278,16 +277,6 @@ package ut_tb_pkg;
     function longint unsigned get(string name, longint unsigned fallback = 0);
       return settings.exists(name) ? settings[name] : fallback;
     endfunction
-
-    function int find_pair(int unsigned pair_id);
-      foreach (pair[i]) if (pair[i].pair == pair_id) return i;
-      return -1;
-    endfunction
-
-    function longint unsigned limit_of_id(inst_id_t id);
-      foreach (inst_id[i]) if (inst_id[i] == id) return inst_limit[i];
-      return 0;
-    endfunction
   endclass
 
   // ---------------------------------------------------------------------------
@@ -340,7 +329,6 @@ package ut_tb_pkg;
   cycle_t decisive_cycle[logic [SEQ_W+MSG_IDX_W-1:0]];
   // Latest end of a good copy of each packet
   cycle_t good_end_cycle[seq_t];
-  bit packet_seen[seq_t];
   bit message_is_bbo[logic [SEQ_W+MSG_IDX_W-1:0]];
   // Earliest port cycle of each message's first word, and of a good copy's decisive byte
   cycle_t msg_first_cycle[logic [SEQ_W+MSG_IDX_W-1:0]];
@@ -397,7 +385,6 @@ package ut_tb_pkg;
     bursts.delete();
     decisive_cycle.delete();
     good_end_cycle.delete();
-    packet_seen.delete();
     message_is_bbo.delete();
     msg_first_cycle.delete();
     good_decisive_cycle.delete();

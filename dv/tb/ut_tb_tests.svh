@@ -212,6 +212,7 @@ endtask
 
 task automatic test_backpressure();
   bring_up("backpressure");
+  u_feed_b.skew = 37;
   u_session.ready_mode = 1;
   u_session.ready_low_permille = 600;
   start_traffic();
