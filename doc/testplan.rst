@@ -178,7 +178,8 @@ Tests
      - kill while a beat waits, two kill aborts, a burst cut inside a group
    * - ``backpressure``
      - ``i_ord_ready`` low 60% of cycles at random, several groups a frame,
-       line B held 37 cycles behind A by its driver
+       line B held 37 cycles behind A by its driver, reports after 40 to
+       100 cycles
      - a burst of several groups
    * - ``line_rate``
      - 24 maximum-size frames of back-to-back BBO messages at line rate on
@@ -212,6 +213,11 @@ Tests
        illegal K, VLAN mode and lookup operation, a write without every
        strobe, and a read of an unmapped address, then traffic
      - every response compared with the model's
+   * - ``status_irq``
+     - KILL set and cleared over APB, a commit, with the KILL and
+       COMMIT_DONE interrupts enabled and cleared in turn, then traffic
+     - ``o_irq`` high and low, each time equal to the enabled status bits;
+       ``o_kill`` following the writes
    * - ``latency``
      - one instrument in four pairs. Status messages leave one pair
        tradable at a time, so the deciding pair takes each fan-out lane in

@@ -39,6 +39,7 @@ module ut_session_bfm
   policy_e default_policy;
   policy_e policy_queue[$];
   int unsigned report_latency;
+  int unsigned report_jitter;
   int unsigned report_spacing;
 
   pending_rpt_t pending[$];
@@ -65,6 +66,7 @@ module ut_session_bfm
     last_ready_low = 0;
     default_policy = POL_FILL;
     report_latency = 40;
+    report_jitter = 0;
     report_spacing = 3;
     current = null;
     expect_flush = 1;
@@ -219,7 +221,7 @@ module ut_session_bfm
   endfunction
 
   function automatic void schedule(order_id_t id, policy_e policy);
-    cycle_t t = now + report_latency;
+    cycle_t t = now + report_latency + $urandom_range(report_jitter);
     int unsigned qa = legs[id][0].qty;
     int unsigned qb = legs[id][1].qty;
     case (policy)

@@ -23,6 +23,7 @@ task automatic run_test(string name);
     "latency": test_latency();
     "drain_commit": test_drain_commit();
     "apb_errors": test_apb_errors();
+    "status_irq": test_status_irq();
     default: fail($sformatf("no test named %s", name));
   endcase
 endtask
@@ -213,6 +214,7 @@ endtask
 task automatic test_backpressure();
   bring_up("backpressure");
   u_feed_b.skew = 37;
+  u_session.report_jitter = 60;
   u_session.ready_mode = 1;
   u_session.ready_low_permille = 600;
   start_traffic();
@@ -508,4 +510,47 @@ task automatic test_apb_errors();
   start_traffic();
   finish_case();
   expect_cover("errors_checked");
+endtask
+
+// o_kill follows the kill switch, and o_irq is high while an enabled status
+// bit is set
+task automatic check_irq_level(string when);
+  logic [APB_DW-1:0] status;
+  logic [APB_DW-1:0] enable;
+  apb_read(REG_IRQ_STATUS, status);
+  apb_read(REG_IRQ_ENABLE, enable);
+  wait_cycles(2);
+  if (irq != ((status & enable) != 0))
+    fail($sformatf("%s: o_irq %0d with IRQ_STATUS 0x%03x and IRQ_ENABLE 0x%03x", when, irq, status,
+                   enable));
+  cover_hit("irq_high", irq);
+  cover_hit("irq_low", !irq);
+endtask
+
+task automatic test_status_irq();
+  logic [APB_DW-1:0] data;
+  bring_up("main_path");
+  check_irq_level("after bring-up");
+  apb_write(REG_IRQ_ENABLE, 32'h11);
+
+  kill_set();
+  wait_cycles(3);
+  if (!kill) fail("o_kill low after a KILL set write");
+  apb_read(REG_STATUS, data);
+  check_irq_level("after kill set");
+  apb_write(REG_IRQ_STATUS, 32'h1);
+  check_irq_level("after the kill bit is cleared");
+  kill_clear();
+  wait_cycles(3);
+  if (kill) fail("o_kill high after a KILL clear write");
+
+  commit();
+  check_irq_level("after a commit");
+  apb_write(REG_IRQ_STATUS, 32'h10);
+  check_irq_level("after the commit bit is cleared");
+  apb_read(REG_EPOCH, data);
+  start_traffic();
+  finish_case();
+  expect_cover("irq_high");
+  expect_cover("irq_low");
 endtask
