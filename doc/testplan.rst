@@ -98,7 +98,8 @@ Invariants
        last beat, except for a beat already on the port when kill rose
    * - port protocol
      - a held order beat does not change, abort comes only with last, the
-       first burst after every reset is a lone flush beat with zero data,
+       first burst to end after every reset ends with the flush beat (zero
+       data, last and abort) and holds no beat from after the reset,
        ``o_rpt_ready`` is low, no order beat is offered and no APB transfer
        completes in reset (a registered output may still show its old value
        in the first reset cycle, which is noted in the log), and the log
