@@ -2,7 +2,8 @@
 // live from a line's parser or from that line's standby buffer, which
 // captures the copy of the packet in flight and every later packet while
 // forwarding is busy. A gap waits for the window and then resynchronises on
-// the lowest buffered packet, and each forwarded packet ends with its verdict.
+// the lowest buffered packet. A commit takes the first message boundary of
+// the stream, and the token it displaces waits a cycle in a one-entry skid.
 module ut_feed_arbiter
   import ut_pkg::*;
   import ut_arb_pkg::*;
@@ -60,7 +61,6 @@ module ut_feed_arbiter
     SEL_LIVE,
     SEL_WITHDRAW,
     SEL_REPLAY_FIELD,
-    SEL_COMMIT,
     SEL_LOSS,
     SEL_REPLAY_START,
     SEL_REPLAY_END
@@ -96,6 +96,8 @@ module ut_feed_arbiter
   logic gap_prev_r;
   logic [TIME_W-1:0] now_r;
   logic ack_given_r;
+  logic skid_valid_r;
+  msg_tok_t skid_tok_r;
 
   logic tok_valid_r;
   msg_tok_t tok_r;
@@ -248,16 +250,24 @@ module ut_feed_arbiter
   logic rp_bad_now;
   logic rd_avail;
   logic rp_end_ready;
-  logic commit_pending;
 
   assign replaying = (fwd_r == FWD_REPLAY);
-  assign commit_pending = i_commit_req && !ack_given_r;
   assign rp_bad_now = replaying && vrd_bad[fwd_line_r] && cap_is_head[fwd_line_r];
   assign rd_avail = rp_off_r < head_len[fwd_line_r];
   assign rp_end_ready = replaying && (rp_phase_r == RP_BODY) && !rd_avail &&
                         !rd_inflight_r && head_good[fwd_line_r];
 
-  // Output slot, live tokens first
+  // Commit insertion. At a boundary with the skid empty the commit takes the
+  // output slot, and a token that cannot wait goes into the skid instead.
+  logic commit_pending;
+  logic commit_go;
+  logic slot_taken;
+
+  assign commit_pending = i_commit_req && !ack_given_r;
+  assign commit_go = commit_pending && !skid_valid_r && !msg_open_r;
+  assign slot_taken = skid_valid_r || commit_go;
+
+  // Stream source, live tokens first
   logic live_tok;
   sel_e sel;
 
@@ -271,8 +281,8 @@ module ut_feed_arbiter
       sel = SEL_WITHDRAW;
     end else if (rd_inflight_r && !rp_bad_now) begin
       sel = SEL_REPLAY_FIELD;
-    end else if (commit_pending && !msg_open_r && !rd_inflight_r) begin
-      sel = SEL_COMMIT;
+    end else if (slot_taken) begin
+      sel = SEL_NONE;
     end else if (loss_pending_r) begin
       sel = SEL_LOSS;
     end else if (replaying && (rp_phase_r == RP_START) && !rp_bad_now) begin
@@ -284,13 +294,14 @@ module ut_feed_arbiter
     end
   end
 
-  // Read issue, one word a cycle. A waiting commit holds the read after a
-  // message's last word so that it takes the next slot.
+  // Read issue, one word a cycle. The read is held while a replayed word
+  // goes into the skid, so that the skid empties in the next cycle.
+  logic skid_load;
   logic rd_issue;
 
+  assign skid_load = slot_taken && (sel != SEL_NONE);
   assign rd_issue = replaying && !rp_bad_now && rd_avail &&
-                    ((rp_phase_r == RP_BODY) || (sel == SEL_REPLAY_START)) &&
-                    !(commit_pending && rd_inflight_r && rd_data[fwd_line_r].last);
+                    ((rp_phase_r == RP_BODY) || (sel == SEL_REPLAY_START)) && !skid_load;
 
   always_comb begin
     buf_rd_en = '0;
@@ -305,14 +316,12 @@ module ut_feed_arbiter
   msg_tok_t tok;
   logic live_end_good;
   logic tok_start;
-  logic tok_withdrawn;
 
   always_comb begin
     tok = '0;
     tok.frame_id = cur_fid_r;
     live_end_good = 1'b0;
     tok_start = 1'b0;
-    tok_withdrawn = 1'b0;
     unique case (sel)
       SEL_LIVE: begin
         if (|live) begin
@@ -325,7 +334,6 @@ module ut_feed_arbiter
           tok.kind = TOK_FRAME_END;
           tok.data[3:0] = i_vrd[fwd_line_r].verdict;
           live_end_good = (i_vrd[fwd_line_r].verdict == VRD_GOOD);
-          tok_withdrawn = !live_end_good;
         end else begin
           tok.kind = TOK_FIELD;
           tok.msg_idx = i_field[fwd_line_r].msg_idx;
@@ -338,7 +346,6 @@ module ut_feed_arbiter
       SEL_WITHDRAW: begin
         tok.kind = TOK_FRAME_END;
         tok.data[3:0] = vrd_code[fwd_line_r];
-        tok_withdrawn = 1'b1;
       end
       SEL_REPLAY_FIELD: begin
         tok.kind = TOK_FIELD;
@@ -347,10 +354,6 @@ module ut_feed_arbiter
         tok.field = rd_data[fwd_line_r].field;
         tok.last = rd_data[fwd_line_r].last;
         tok.data[31:0] = rd_data[fwd_line_r].data;
-      end
-      SEL_COMMIT: begin
-        tok.kind = TOK_COMMIT;
-        tok.data = 64'(i_commit_epoch);
       end
       SEL_LOSS: begin
         tok.kind = TOK_LOSS;
@@ -370,6 +373,25 @@ module ut_feed_arbiter
       SEL_NONE: begin
       end
     endcase
+  end
+
+  // Output slot: the skid first, then a commit, then the stream source
+  logic out_valid;
+  msg_tok_t out_tok;
+
+  always_comb begin
+    out_valid = (sel != SEL_NONE);
+    out_tok   = tok;
+    if (skid_valid_r) begin
+      out_valid = 1'b1;
+      out_tok   = skid_tok_r;
+    end else if (commit_go) begin
+      out_valid = 1'b1;
+      out_tok = '0;
+      out_tok.kind = TOK_COMMIT;
+      out_tok.frame_id = cur_fid_r;
+      out_tok.data = 64'(i_commit_epoch);
+    end
   end
 
   // Forwarder state
@@ -459,10 +481,10 @@ module ut_feed_arbiter
         cur_fid_r <= fid_cnt_r;
       end
 
-      if (sel != SEL_NONE) begin
-        if (tok.kind == TOK_FIELD) begin
-          msg_open_r <= !tok.last;
-        end else if ((tok.kind == TOK_FRAME_START) || (tok.kind == TOK_FRAME_END)) begin
+      if (out_valid) begin
+        if (out_tok.kind == TOK_FIELD) begin
+          msg_open_r <= !out_tok.last;
+        end else if ((out_tok.kind == TOK_FRAME_START) || (out_tok.kind == TOK_FRAME_END)) begin
           msg_open_r <= 1'b0;
         end
       end
@@ -472,9 +494,24 @@ module ut_feed_arbiter
 
       if (!i_commit_req) begin
         ack_given_r <= 1'b0;
-      end else if (sel == SEL_COMMIT) begin
+      end else if (commit_go) begin
         ack_given_r <= 1'b1;
       end
+    end
+  end
+
+  // Skid
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      skid_valid_r <= 1'b0;
+    end else begin
+      skid_valid_r <= skid_load;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (skid_load) begin
+      skid_tok_r <= tok;
     end
   end
 
@@ -487,16 +524,17 @@ module ut_feed_arbiter
       lost_count_r <= '0;
       stat_r <= '0;
     end else begin
-      tok_valid_r  <= (sel != SEL_NONE);
-      commit_ack_r <= (sel == SEL_COMMIT);
+      tok_valid_r  <= out_valid;
+      commit_ack_r <= commit_go;
       lost_valid_r <= (sel == SEL_LOSS);
       if (sel == SEL_LOSS) begin
         lost_count_r <= loss_cnt_r;
       end
-      stat_r[STAT_FORWARDED] <= tok_start;
+      stat_r[STAT_FORWARDED] <= out_valid && (out_tok.kind == TOK_FRAME_START);
       stat_r[STAT_DUPLICATE] <= (|drop_dup) || (|discard);
       stat_r[STAT_BUSY_DROP] <= |drop_busy;
-      stat_r[STAT_WITHDRAWN] <= tok_withdrawn;
+      stat_r[STAT_WITHDRAWN] <= out_valid && (out_tok.kind == TOK_FRAME_END) &&
+          (verdict_e'(out_tok.data[3:0]) != VRD_GOOD);
       stat_r[STAT_REPLAYED] <= (sel == SEL_REPLAY_START);
       stat_r[STAT_GAP_OPENED] <= gap_now && !gap_prev_r;
       stat_r[STAT_GAP_FILLED] <= gap_prev_r && start_normal;
@@ -505,7 +543,7 @@ module ut_feed_arbiter
   end
 
   always_ff @(posedge i_clk) begin
-    tok_r <= tok;
+    tok_r <= out_tok;
   end
 
   assign o_tok_valid = tok_valid_r;
@@ -518,6 +556,7 @@ module ut_feed_arbiter
 `ifndef SYNTHESIS
   // Token framing seen at the output
   logic in_pkt_r;
+  logic in_msg_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -526,6 +565,28 @@ module ut_feed_arbiter
       in_pkt_r <= 1'b1;
     end else if (tok_valid_r && (tok_r.kind == TOK_FRAME_END)) begin
       in_pkt_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      in_msg_r <= 1'b0;
+    end else if (tok_valid_r && (tok_r.kind == TOK_FIELD)) begin
+      in_msg_r <= !tok_r.last;
+    end else if (tok_valid_r && ((tok_r.kind == TOK_FRAME_START) || (tok_r.kind == TOK_FRAME_END))) begin
+      in_msg_r <= 1'b0;
+    end
+  end
+
+  // Message state once the token now on the output is counted
+  logic out_msg_open;
+
+  always_comb begin
+    out_msg_open = in_msg_r;
+    if (tok_valid_r && (tok_r.kind == TOK_FIELD)) begin
+      out_msg_open = !tok_r.last;
+    end else if (tok_valid_r && ((tok_r.kind == TOK_FRAME_START) || (tok_r.kind == TOK_FRAME_END))) begin
+      out_msg_open = 1'b0;
     end
   end
 
@@ -569,8 +630,13 @@ module ut_feed_arbiter
 
   a_commit_boundary :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (sel == SEL_COMMIT) |-> (!msg_open_r && i_commit_req))
+      (tok_valid_r && (tok_r.kind == TOK_COMMIT)) |-> !in_msg_r)
   else $error("ut_feed_arbiter: commit inside a message");
+
+  a_commit_first_boundary :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (commit_pending && !skid_valid_r && !out_msg_open) |=> o_commit_ack)
+  else $error("ut_feed_arbiter: commit missed a message boundary");
 
   a_ack_with_commit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -585,6 +651,23 @@ module ut_feed_arbiter
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (rd_inflight_r && !rp_bad_now) |-> (sel == SEL_REPLAY_FIELD))
   else $error("ut_feed_arbiter: replayed word lost its output slot");
+
+  // Only a token that cannot wait goes into the skid, and the skid empties
+  // in the first cycle that brings no such token
+  a_skid_due_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      skid_load |-> ((sel == SEL_LIVE) || (sel == SEL_WITHDRAW) || (sel == SEL_REPLAY_FIELD)))
+  else $error("ut_feed_arbiter: a token that can wait went into the skid");
+
+  a_skid_drains :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (skid_valid_r && !live_tok && !rd_inflight_r && !rp_bad_now) |=> !skid_valid_r)
+  else $error("ut_feed_arbiter: skid kept a token in an idle cycle");
+
+  a_skid_replay_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (skid_valid_r && replaying) |-> !rd_inflight_r)
+  else $error("ut_feed_arbiter: replayed word read while the skid was full");
 `endif
 
 endmodule
