@@ -8,6 +8,11 @@ module tb_arbiter;
   localparam longint COMMIT_WAIT_MAX = 1_200;
   localparam int unsigned LOSS_MARGIN = 3;
 
+  // 10 Gb/s over 32-bit words at 360 MHz: a word costs 3600 credits and
+  // every cycle earns 3125
+  localparam int unsigned LINE_CREDIT = 3125;
+  localparam int unsigned WORD_COST = 3600;
+
   // Clock, reset and DUT
   logic clk;
   logic rst_n;
@@ -73,6 +78,8 @@ module tb_arbiter;
   line_frame_id_t line_fid[2];
   int unsigned gap_pct;
   int unsigned ifg_min;
+  bit line_rate;
+  int unsigned credit[2];
   packet_book book;
   ledger led;
 
@@ -103,7 +110,16 @@ module tb_arbiter;
     t += 2;
     book.words(real_seq, words);
     foreach (words[i]) begin
-      if ($urandom_range(99) < gap_pct) t += $urandom_range(3, 1);
+      if (line_rate) begin
+        credit[line] += LINE_CREDIT;
+        while (credit[line] < WORD_COST) begin
+          credit[line] += LINE_CREDIT;
+          t++;
+        end
+        credit[line] -= WORD_COST;
+      end else if ($urandom_range(99) < gap_pct) begin
+        t += $urandom_range(3, 1);
+      end
       e = '{default: '0, kind: EV_FIELD};
       e.fld = words[i];
       e.fld.frame_id = line_fid[line];
@@ -156,20 +172,30 @@ module tb_arbiter;
     end
   end
 
-  // Commit requests
+  // Commit requests, random or at planned cycles. A request raised here is
+  // seen by the arbiter together with the line events of the same cycle.
   bit commit_en;
+  longint commit_plan[$];
   bit commit_acked;
   longint commit_start;
   int unsigned commits_req;
   int unsigned commits_seen;
   longint commit_wait_max;
 
+  function automatic bit planned_commit_due();
+    if (commit_plan.size() == 0 || cycle < commit_plan[0]) return 0;
+    void'(commit_plan.pop_front());
+    return 1;
+  endfunction
+
   always @(negedge clk) begin
     if (!rst_n) begin
       commit_req <= 1'b0;
     end else if (commit_req && commit_acked) begin
       commit_req <= 1'b0;
-    end else if (!commit_req && commit_en && ($urandom_range(150) == 0)) begin
+    end else if (!commit_req && (planned_commit_due() || (commit_en && ($urandom_range(
+            150
+        ) == 0)))) begin
       commit_req   <= 1'b1;
       commit_epoch <= epoch_t'($urandom);
       commit_acked <= 1'b0;
@@ -200,6 +226,23 @@ module tb_arbiter;
   int unsigned stat_count[8];
   int live_check_line;
 
+  // Commit placement checks of the directed commit tests
+  bit commit_first_check;
+  bit replay_gap_check;
+  bit pkt_replayed;
+  int unsigned pkt_idle;
+  int unsigned replays_checked;
+
+  // The skid as the rules describe it: a commit that takes the slot of a due
+  // live event puts that event into the skid, the skid leaves first, and a
+  // cycle without an event of the line empties it
+  bit skid_full;
+  ev_t skid_ev;
+  int unsigned skid_loads;
+  int unsigned skid_cycles;
+  int unsigned skid_run;
+  int unsigned skid_run_max;
+
   function automatic void monitor_clear();
     in_pkt   = 0;
     msg_open = 0;
@@ -214,6 +257,63 @@ module tb_arbiter;
     n_loss_tokens = 0;
     loss_total = 0;
     foreach (stat_count[i]) stat_count[i] = 0;
+    pkt_replayed = 0;
+    pkt_idle = 0;
+    replays_checked = 0;
+    skid_full = 0;
+    skid_loads = 0;
+    skid_cycles = 0;
+    skid_run = 0;
+    skid_run_max = 0;
+  endfunction
+
+  function automatic bit tok_carries(ev_t e);
+    if (!tok_valid) return 0;
+    case (e.kind)
+      EV_HDR: return tok.kind == TOK_FRAME_START && tok.data == e.hdr.seq;
+      EV_FIELD:
+      return tok.kind == TOK_FIELD && tok.data[31:0] == e.fld.data && tok.msg_idx == e.fld.msg_idx &&
+          tok.field == e.fld.field && tok.last == e.fld.last;
+      default: return tok.kind == TOK_FRAME_END && tok.data[3:0] == e.vrd.verdict;
+    endcase
+  endfunction
+
+  function automatic string ev_name(ev_t e);
+    case (e.kind)
+      EV_HDR:   return "live header";
+      EV_FIELD: return "live field";
+      default:  return "live verdict";
+    endcase
+  endfunction
+
+  // Live forwarding: every event of the checked line leaves one cycle later,
+  // or two while the skid holds an earlier one
+  function automatic void check_live(int line);
+    bit  due;
+    ev_t e;
+    due = sched[line].exists(cycle - 1);
+    if (due) e = sched[line][cycle-1];
+    if (skid_full) begin
+      if (!tok_carries(skid_ev))
+        fail($sformatf("%s did not leave the skid in order", ev_name(skid_ev)));
+      skid_full = due;
+      skid_ev   = e;
+    end else if (tok_valid && tok.kind == TOK_COMMIT) begin
+      if (due) begin
+        skid_full = 1;
+        skid_ev   = e;
+        skid_loads++;
+      end
+    end else if (due && !tok_carries(e)) begin
+      fail($sformatf("%s did not leave one cycle later", ev_name(e)));
+    end
+    if (skid_full) begin
+      skid_cycles++;
+      skid_run++;
+      if (skid_run > skid_run_max) skid_run_max = skid_run;
+    end else begin
+      skid_run = 0;
+    end
   endfunction
 
   function automatic void check_good_packet();
@@ -287,22 +387,15 @@ module tb_arbiter;
         fail("lost pulse without a loss token");
       if (commit_ack && !(tok_valid && tok.kind == TOK_COMMIT)) fail("commit ack without a token");
 
-      // Live forwarding: every event of the checked line leaves one cycle later
-      if (live_check_line >= 0 && sched[live_check_line].exists(cycle - 1)) begin
-        case (sched[live_check_line][cycle-1].kind)
-          EV_HDR:
-          if (!(tok_valid && tok.kind == TOK_FRAME_START &&
-                tok.data == sched[live_check_line][cycle-1].hdr.seq))
-            fail("live header did not start a packet one cycle later");
-          EV_FIELD:
-          if (!(tok_valid && tok.kind == TOK_FIELD &&
-                tok.data[31:0] == sched[live_check_line][cycle-1].fld.data))
-            fail("live field did not leave one cycle later");
-          default:
-          if (!(tok_valid && tok.kind == TOK_FRAME_END))
-            fail("live verdict did not end the packet one cycle later");
-        endcase
-      end
+      if (live_check_line >= 0) check_live(live_check_line);
+
+      // A waiting commit takes the first slot at a message boundary
+      if (commit_first_check && commit_req && !commit_acked && cycle >= commit_start && !msg_open &&
+          !(tok_valid && tok.kind == TOK_COMMIT))
+        fail($sformatf("commit requested at %0d missed the boundary at %0d", commit_start, cycle));
+
+      // A replay whose words are all buffered leaves without an idle cycle
+      if (in_pkt && !tok_valid) pkt_idle++;
 
       if (tok_valid) begin
         case (tok.kind)
@@ -316,6 +409,8 @@ module tb_arbiter;
             pkt_count = tok.msg_idx;
             pkt_fid = tok.frame_id;
             pkt_words.delete();
+            pkt_replayed = stat[4];
+            pkt_idle = 0;
             next_fid++;
             n_start++;
           end
@@ -338,6 +433,11 @@ module tb_arbiter;
             if (tok.frame_id != pkt_fid) fail("frame end with another frame ID");
             if (verdict_e'(tok.data[3:0]) == VRD_GOOD) check_good_packet();
             else check_withdrawn_packet(verdict_e'(tok.data[3:0]));
+            if (replay_gap_check && pkt_replayed && verdict_e'(tok.data[3:0]) == VRD_GOOD) begin
+              if (pkt_idle != 0)
+                fail($sformatf("replay of packet %0d had %0d idle cycles", pkt_seq, pkt_idle));
+              replays_checked++;
+            end
             in_pkt   = 0;
             msg_open = 0;
           end
@@ -387,8 +487,13 @@ module tb_arbiter;
     book = new();
     gap_pct = 10;
     ifg_min = 4;
+    line_rate = 0;
+    credit = '{0, 0};
     live_check_line = -1;
     commit_en = 0;
+    commit_plan.delete();
+    commit_first_check = 0;
+    replay_gap_check = 0;
     gap_window = 24'(window);
     rst_n <= 1'b0;
     repeat (3) @(posedge clk);
@@ -691,6 +796,94 @@ module tb_arbiter;
     for (int s = 0; s < 12; s++) t = add_frame(0, t, seq_t'(s), seq_t'(s), VRD_GOOD) + 8;
     run_out(600);
     if (commits_req == 0) fail("no commit requested");
+    end_test(1);
+  endtask
+
+  // Commits during live 45-BBO packets on line A. The first packets after
+  // reset are replayed, so the checks start once the warm-up has left. Back
+  // to back, each packet gets one request: on eight consecutive words of its
+  // third and fourth messages, on its header, in the idle cycle after the
+  // header, in the gap before the packet and in its last message. At line
+  // rate the requests come every 45 to 52 cycles.
+  task automatic t_commit_live(string name, int unsigned seed, bit at_line_rate);
+    longint t;
+    longint hdr_at;
+    longint v;
+    int unsigned loads_want;
+    start_test(name, seed, 2000);
+    gap_pct = 0;
+    book.all_bbo = 1;
+    book.default_msgs = 1;
+    t = cycle + 4;
+    for (int s = 0; s < 3; s++) t = add_frame(0, t, seq_t'(s), seq_t'(s), VRD_GOOD);
+    while (cycle < t + 100) @(posedge clk);
+    live_check_line = 0;
+    commit_first_check = 1;
+    line_rate = at_line_rate;
+    book.default_msgs = 45;
+    loads_want = 0;
+    t = cycle + 10;
+    for (int i = 0; i < 12; i++) begin
+      hdr_at = (t > line_free[0]) ? t : line_free[0];
+      v = add_frame(0, t, seq_t'(3 + i), seq_t'(3 + i), VRD_GOOD);
+      if (at_line_rate) begin
+        for (longint c = hdr_at + 10 + i; c < v; c += 45 + (c % 8)) commit_plan.push_back(c);
+      end else begin
+        case (i)
+          8: commit_plan.push_back(hdr_at);
+          9: commit_plan.push_back(hdr_at - 2);
+          10: commit_plan.push_back(hdr_at + 1);
+          11: commit_plan.push_back(v - 3);
+          default: commit_plan.push_back(hdr_at + 22 + i);
+        endcase
+        // Every request but those in the gap and after the header finds a
+        // word or the verdict due at its boundary
+        if (i != 9 && i != 10) loads_want++;
+      end
+      t = v + 8;
+    end
+    run_out(100);
+    live_check_line = -1;
+    $display("  skid loads %0d, cycles %0d, longest run %0d", skid_loads, skid_cycles,
+             skid_run_max);
+    if (commits_req < 12) fail("fewer commits than planned");
+    if (at_line_rate) begin
+      // At this rate at most seven words come back to back
+      if (skid_loads == 0) fail("no commit went out ahead of a live word");
+      if (skid_run_max > 7) fail("the skid stayed full across an idle cycle");
+    end else begin
+      expect_count("skid loads", skid_loads, loads_want);
+    end
+    end_test(1);
+  endtask
+
+  // Commits during replays. Line A's copy of each long packet fails at its
+  // end, and line B's copy, six cycles behind, is replayed from its buffer.
+  // The requests fall on eight consecutive cycles of the replays, so every
+  // word position of a BBO is hit once, the last word's read included.
+  task automatic t_commit_replay();
+    longint base;
+    longint v;
+    start_test("commit_replay", 42, 2000);
+    gap_pct = 0;
+    book.all_bbo = 1;
+    book.default_msgs = 1;
+    base = warm_up(0, 4, 6) + 100;
+    commit_first_check = 1;
+    replay_gap_check = 1;
+    for (int i = 0; i < 8; i++) begin
+      book.msgs_of[4+i] = 45;
+      v = add_frame(0, base, seq_t'(4 + i), seq_t'(4 + i), VRD_FCS);
+      void'(add_frame(1, base + 6, seq_t'(4 + i), seq_t'(4 + i), VRD_GOOD));
+      commit_plan.push_back(v + 40 + i);
+      base += 500;
+    end
+    run_out(600);
+    expect_count("withdrawn", n_withdrawn, 8);
+    expect_count("lost", loss_total, 0);
+    expect_count("commits", commits_seen, 8);
+    // The first packet after reset is replayed as well
+    expect_count("replays checked", replays_checked, 9);
     end_test(1);
   endtask
 
@@ -1075,6 +1268,9 @@ module tb_arbiter;
     t_false_gap();
     t_commit_long_live("commit_long_live", 10);
     t_commit_long_live("commit_long_live_full_rate", 0);
+    t_commit_live("commit_live_back_to_back", 40, 0);
+    t_commit_live("commit_live_line_rate", 41, 1);
+    t_commit_replay();
     for (int seed = 1; seed <= 3; seed++) begin
       t_random($sformatf("random_single_%0d", seed), 100 + seed, 0, 500);
     end
