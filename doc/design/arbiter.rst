@@ -263,15 +263,19 @@ frame ID 0. ``o_lost_valid`` pulses with every ``TOK_LOSS`` and
 Output slot
 ~~~~~~~~~~~
 
-One token leaves per cycle. When several want the slot, the order is:
+One token leaves per cycle. A token held in the skid (see `Commit
+insertion`_) always has the slot. Otherwise a waiting ``TOK_COMMIT`` at a
+message boundary takes it, and after that the order is:
 
 1. a token of the live packet (start, word or end),
 2. the end of a replayed packet withdrawn in this cycle,
 3. a replayed word read in the previous cycle,
-4. ``TOK_COMMIT``,
-5. ``TOK_LOSS``,
-6. the start of a replayed packet,
-7. the end of a replayed packet.
+4. ``TOK_LOSS``,
+5. the start of a replayed packet,
+6. the end of a replayed packet.
+
+The first three cannot wait. When the skid or a commit has the slot, such a
+token goes into the skid, and the last three wait for a free slot.
 
 Latency
 ~~~~~~~
@@ -287,6 +291,8 @@ Latency
      - 1
    * - live verdict to its ``TOK_FRAME_END``
      - 1
+   * - any of these three while the skid is full
+     - 2
    * - word of a replay that has caught up with its line
      - 3
    * - replay rate
@@ -307,19 +313,42 @@ Commit insertion
 ~~~~~~~~~~~~~~~~
 
 While ``i_commit_req`` is high and no ack has been given for it, one
-``TOK_COMMIT`` is sent in the first cycle that has the slot free at a message
-boundary. A cycle is at a message boundary when the last ``TOK_FIELD`` sent
-had ``last`` set, or no ``TOK_FIELD`` has been sent since the last
-``TOK_FRAME_START`` or ``TOK_FRAME_END``. ``o_commit_ack`` pulses in the cycle
-the token leaves, and no further commit is sent until ``i_commit_req`` has
-been low for a cycle.
+``TOK_COMMIT`` is placed in the output slot of the first cycle, from the one
+in which the request is first seen, that is at a message boundary with the
+skid empty. A cycle is at a message boundary when the last ``TOK_FIELD`` sent
+before it had ``last`` set, or no ``TOK_FIELD`` has been sent since the last
+``TOK_FRAME_START`` or ``TOK_FRAME_END``. The commit takes that slot whatever
+else is due, so it goes out at the first message boundary of the forwarded
+stream, live or replayed, however the words are spaced. The token is on
+``o_tok`` in the next cycle, ``o_commit_ack`` pulses with it, and no further
+commit is sent until ``i_commit_req`` has been low for a cycle.
 
-During a live packet the commit waits for a boundary cycle in which the
-parser presents nothing. During a replay, a waiting commit holds back the
-read that follows a message's last word, so the commit costs one slot. The
-worst case is a live maximum frame whose words arrive back to back with no
-idle cycle at a message boundary. The commit then goes out in the cycle after
-that packet's ``TOK_FRAME_END``, about 370 cycles after the request.
+A token that cannot wait (a live start, word or end, a replayed word, or the
+end of a withdrawn replay) goes into a one-entry skid when the commit takes
+its slot, and leaves one cycle later than it would have. While the skid is
+full, every such token passes through it, so the stream runs exactly one
+cycle late until a cycle in which none is due empties the skid. No token is
+ever delayed by more than one cycle. During a live packet that cycle is the
+parser's next idle cycle, and the frame's end always gives one, because the
+verdict is followed by the gap between frames. During a replay the read
+after the held word waits a cycle, so the skid empties at once and the commit
+costs the replay one slot.
+
+For example, take a live packet of BBO messages whose words arrive back to
+back, and a request that is first seen while word 3 of a message is
+presented. Words 3 to 7 leave as usual, one cycle after the parser presents
+them. In the cycle in which the next message's first word is presented,
+``TOK_COMMIT`` takes the slot, and that word and every later one leave two
+cycles after the parser presents them, until the parser's next idle cycle.
+At 10GbE line rate at most seven words come back to back, so the delay lasts
+at most seven words. With words back to back for a whole frame it lasts until
+the frame's end.
+
+A request that arrives while the skid is still full waits until the skid
+empties and then takes the next boundary. That needs two commits within one
+run of back-to-back words. The configuration unit raises its next request
+only after the previous token has passed risk, which takes longer than any
+such run at line rate, so there every commit goes out at the first boundary.
 
 Statistics
 ----------
@@ -349,6 +378,8 @@ Statistics
 
 Each bit is one pulse per cycle. Events of the same kind on both lines in one
 cycle (two duplicates, say) give one pulse, so bits 1 and 2 can undercount.
+Bits 0 and 3 pulse in the cycle their token is on ``o_tok``, a cycle later
+when the token passed through the skid.
 
 Model checking
 --------------
@@ -512,7 +543,12 @@ framed, that frame IDs count up, that every good packet carries exactly the
 words of its sequence, that good packets are unique and in order with
 ``TOK_LOSS`` accounting for every skipped sequence, that a withdrawn packet
 came from a bad frame with that header, and that every commit request gets
-one ``TOK_COMMIT`` at a message boundary. In the strict tests every packet
+one ``TOK_COMMIT`` at a message boundary. In the directed commit tests the
+commit must take the first boundary after its request, and the live line's
+tokens are followed through the skid as `Commit insertion`_ describes: a
+commit that takes the slot of a due token delays it and every later one by
+exactly one cycle, up to the first cycle with none. A replay whose words are
+all buffered must leave without an idle cycle there. In the strict tests every packet
 that a line delivered good and in order must be forwarded. In the relaxed
 tests a packet may be declared lost only if no line delivered it good, in
 order, earlier than 3 cycles before its ``TOK_LOSS``.
@@ -569,8 +605,19 @@ order, earlier than 3 cycles before its ``TOK_LOSS``.
    * - false_gap_corrupt_sequence
      - a corrupted higher sequence with a window of zero opens no gap
    * - commit_long_live, commit_long_live_full_rate
-     - commits behind live 45-BBO packets, at line rate and at one word a
-       cycle
+     - random commits during 45-BBO packets, with 10% of the words late by
+       one to three cycles and at one word a cycle
+   * - commit_live_back_to_back
+     - one commit in each of twelve live 45-BBO packets whose words come
+       back to back: on eight consecutive words of a message, on the
+       header, in the idle cycle after it, in the gap before the packet and
+       in its last message
+   * - commit_live_line_rate
+     - commits every 45 to 52 cycles during live 45-BBO packets paced at
+       10GbE line rate
+   * - commit_replay
+     - one commit in each of eight replayed 45-BBO packets, on eight
+       consecutive word positions
    * - random_single_1 to 3
      - 500 packets, skew up to 250 cycles, a fault on at most one line per
        packet, strict, with commits
@@ -578,8 +625,13 @@ order, earlier than 3 cycles before its ``TOK_LOSS``.
      - 500 packets, faults on both lines, a window drawn from 0 to 400 cycles,
        relaxed, with commits
 
-Results from ``make unit-arbiter``: 31 passed, 0 failed. The longest commit
-wait measured there was 164 cycles, in commit_long_live.
+Results from ``make unit-arbiter``: 34 passed, 0 failed. In the directed
+commit tests every commit took the first boundary after its request, at most
+9 cycles after it. At line rate the skid stayed full for at most 7 cycles in
+a row, and with words back to back it stayed full up to the packet's end
+(337 cycles). The longest wait from a request to its commit was 45 cycles, in
+commit_long_live, where the request came while the skid was still full from
+the previous commit.
 
 Known limitations
 ~~~~~~~~~~~~~~~~~
@@ -593,6 +645,11 @@ Known limitations
 * Traffic above 10GbE line rate, with maximum frames back to back at one
   word a cycle, leaves little room after a withdrawal or resynchronisation.
   The full-rate commit test passes, but no margin has been measured.
+* A request that arrives while the skid is full waits for it to empty. With
+  words back to back for a whole frame, which is above 10GbE line rate, that
+  can be the frame's end, about 370 cycles later, and such a commit can then
+  miss the two-boundary figure. At line rate the configuration unit cannot
+  issue commits that close together.
 * The header decision and the loss count use 64-bit compares and a 64-bit
   subtraction of a queue head chosen in the same cycle. No make target
   synthesizes the arbiter yet, so its timing is not reported here.

@@ -55,10 +55,13 @@ module ut_tb_scoreboard
     model.feed_frame(frame);
   endfunction
 
-  // Frames already given that run past the release come again as tails
+  // Frames already given that straddle the release come again as tails; the
+  // model keeps those given ahead that start after it
   function automatic void after_reset();
     for (int unsigned i = 0; i < next_frame; i++)
-      if (frames_scheduled[i].end_cycle > reset_end_cycle) to_model(frames_scheduled[i]);
+      if (frames_scheduled[i].start_cycle <= reset_end_cycle &&
+          frames_scheduled[i].end_cycle > reset_end_cycle)
+        to_model(frames_scheduled[i]);
   endfunction
 
   function automatic void drain_model();
