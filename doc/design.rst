@@ -132,7 +132,10 @@ Cycle 0 is the port cycle that carries the decisive ask price's last byte.
      - 2
      - 19
 
-The measured figures are in the README, from ``make test-top``.
+A commit can hold the message stream one cycle in the arbiter's skid (see
+*Feed arbiter*, Commit insertion), which adds one cycle to the first step and
+uses the budget's spare cycle, so the worst case becomes 20. The measured
+figures are in the README, from ``make test-top``.
 
 Unit documents
 --------------

@@ -326,13 +326,14 @@ commit is sent until ``i_commit_req`` has been low for a cycle.
 A token that cannot wait (a live start, word or end, a replayed word, or the
 end of a withdrawn replay) goes into a one-entry skid when the commit takes
 its slot, and leaves one cycle later than it would have. While the skid is
-full, every such token passes through it, so the stream runs exactly one
-cycle late until a cycle in which none is due empties the skid. No token is
-ever delayed by more than one cycle. During a live packet that cycle is the
-parser's next idle cycle, and the frame's end always gives one, because the
-verdict is followed by the gap between frames. During a replay the read
-after the held word waits a cycle, so the skid empties at once and the commit
-costs the replay one slot.
+full, every such token passes through it, so the stream runs one cycle late
+until a cycle in which none is due empties the skid. No token is ever delayed
+by more than one cycle. In a live packet that cycle is the next one in which
+the forwarded line presents nothing. The gap after a verdict gives one, unless
+the other line's packet starts live in the very next cycle, and then the
+delay carries on into that packet. In a replay the read after the held word
+waits a cycle, so the skid empties at once and the commit costs the replay
+one slot.
 
 For example, take a live packet of BBO messages whose words arrive back to
 back, and a request that is first seen while word 3 of a message is
@@ -547,11 +548,11 @@ one ``TOK_COMMIT`` at a message boundary. In the directed commit tests the
 commit must take the first boundary after its request, and the live line's
 tokens are followed through the skid as `Commit insertion`_ describes: a
 commit that takes the slot of a due token delays it and every later one by
-exactly one cycle, up to the first cycle with none. A replay whose words are
-all buffered must leave without an idle cycle there. In the strict tests every packet
-that a line delivered good and in order must be forwarded. In the relaxed
-tests a packet may be declared lost only if no line delivered it good, in
-order, earlier than 3 cycles before its ``TOK_LOSS``.
+one cycle, up to the first cycle with none. A replay whose words are all
+buffered must leave without an idle cycle there. In the strict tests every
+packet that a line delivered good and in order must be forwarded. In the
+relaxed tests a packet may be declared lost only if no line delivered it
+good, in order, earlier than 3 cycles before its ``TOK_LOSS``.
 
 .. list-table::
    :header-rows: 1
