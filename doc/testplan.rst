@@ -9,8 +9,8 @@ block up over APB, plays a capture on the two feed lines and then drains.
 ``make test-top`` runs every test in its own simulator run and ``make
 cov-top`` runs the same suite under Verilator for line and branch coverage.
 One test runs with ``make tb-cases tb-run-NAME``, and its log is
-``build/tb/NAME/sim.log``; ``+DEBUG`` on the simulator's command line adds
-the model's pair states and counters at the end.
+``build/tb/NAME/sim.log``; ``TB_PLUSARGS=+DEBUG`` adds the model's pair
+states and counters at the end.
 
 Testbench
 ---------

@@ -5,6 +5,7 @@ TB_CASES := $(TB_BUILD)/cases
 TB_RTL_F ?= $(RTL_F)
 TB_F ?= $(TB_DIR)/tb.f
 TB_JOBS ?= 2
+TB_PLUSARGS ?=
 TB_KNOWN := $(TB_DIR)/known_issues.txt
 TB_TESTS ?= main_path tie_fcs skew_loss loss_both multi_trigger fcs_after_start \
 	stale_leg four_pairs_limit reports kill_mid_burst backpressure line_rate \
@@ -30,7 +31,7 @@ tb-cases:
 tb-run-%:
 	@mkdir -p $(TB_BUILD)/$*
 	@$(SIM) -f $(TB_RTL_F) -F $(TB_F) --top tb_top $(SIM_FLAGS) \
-	  $(SIM_RANDOM_MODULE_FLAG) ut_t2t_top +TEST=$* +CASES=$(CURDIR)/$(TB_CASES) \
+	  $(SIM_RANDOM_MODULE_FLAG) ut_t2t_top +TEST=$* +CASES=$(CURDIR)/$(TB_CASES) $(TB_PLUSARGS) \
 	  > $(TB_BUILD)/$*/sim.log 2>&1; echo $$? > $(TB_BUILD)/$*/rc
 
 # The whole suite. A failing test listed in the known issues does not fail
