@@ -59,8 +59,10 @@ module ut_spread_est
   // State fields, new values held past the write for forwarding
   logic written_rd_r;
   pair_ctl_t ctl_r[ST_MID:CTL_LAST];
-  logic signed [PROD_W-1:0] ram_prod_r[ST_MID:ST_SPREAD];
-  logic signed [MU_W-1:0] ram_mu_r[ST_MID:ST_DEV];
+  logic signed [PROD_W-1:0] ram_prod_r;
+  logic signed [MU_W-1:0] ram_mu_r[ST_MID:ST_SPREAD];
+  logic signed [PROD_W-1:0] src_prod_r;
+  logic signed [MU_W-1:0] src_mu_r;
   logic [VAR_W-1:0] ram_var_r[ST_MID:ST_MEAN];
   logic signed [PROD_W-1:0] prod_r[ST_DEV:PROD_LAST];
   logic signed [MU_W-1:0] mu_r[ST_MEAN+1:MU_LAST];
@@ -104,6 +106,9 @@ module ut_spread_est
   logic seeding;
   logic warm;
   logic signed [PROD_W-1:0] beta_prod;
+  logic [FWD_MAX:FWD_MIN] fwd_sel_mid;
+  logic signed [PROD_W-1:0] src_prod_mid;
+  logic signed [MU_W-1:0] src_mu_spread;
   logic signed [PROD_W-1:0] src_prod;
   logic signed [PROD_W-1:0] post_prod;
   logic signed [S_W-1:0] spread;
@@ -225,10 +230,8 @@ module ut_spread_est
     end
 
     // Forwarding selects, decoded a stage ahead of their first use
-    distance_r[ST_MID] <= distance_r[ST_CTL];
-    for (int unsigned dd = FWD_MIN; dd <= FWD_MAX; dd++) begin
-      fwd_sel_r[ST_SPREAD][dd] <= distance_r[ST_MID] == distance_t'(dd);
-    end
+    distance_r[ST_MID]   <= distance_r[ST_CTL];
+    fwd_sel_r[ST_SPREAD] <= fwd_sel_mid;
     for (int unsigned j = ST_SPREAD + 1; j <= ST_MEAN; j++) begin
       fwd_sel_r[j] <= fwd_sel_r[j-1];
     end
@@ -300,7 +303,7 @@ module ut_spread_est
     arm_r[ST_MID] <= sample && !seeding && warm && tok_r[ST_CTL].tradable;
     est_cfg_r[ST_MID] <= i_est_rd_data;
     cmp_cfg_r[ST_MID] <= i_cmp_rd_data;
-    ram_prod_r[ST_MID] <= ram_state.prod_b;
+    ram_prod_r <= ram_state.prod_b;
     ram_mu_r[ST_MID] <= ram_state.mu;
     ram_var_r[ST_MID] <= ram_state.variance;
 
@@ -318,10 +321,7 @@ module ut_spread_est
       cmp_cfg_r[j] <= cmp_cfg_r[j-1];
       ram_var_r[j] <= ram_var_r[j-1];
     end
-    for (int unsigned j = ST_MID + 1; j <= ST_DEV; j++) begin
-      ram_mu_r[j] <= ram_mu_r[j-1];
-    end
-    ram_prod_r[ST_SPREAD] <= ram_prod_r[ST_MID];
+    ram_mu_r[ST_SPREAD] <= ram_mu_r[ST_MID];
   end
 
   // Stage 2: mid of leg a
@@ -330,12 +330,29 @@ module ut_spread_est
         MID_W'($signed(ctl_r[ST_MID].leg[0].quote.ask));
   end
 
+  // The prior hedge product and mean are chosen from the RAM or from a
+  // younger update a stage before their use, where that update's value is
+  // already final one register further down its pipe
+  always_comb begin
+    for (int unsigned dd = FWD_MIN; dd <= FWD_MAX; dd++) begin
+      fwd_sel_mid[dd] = distance_r[ST_MID] == distance_t'(dd);
+    end
+    src_prod_mid  = (fwd_sel_mid == '0) ? ram_prod_r : '0;
+    src_mu_spread = (fwd_sel_r[ST_SPREAD] == '0) ? ram_mu_r[ST_SPREAD] : '0;
+    for (int unsigned dd = FWD_MIN; dd <= FWD_MAX; dd++) begin
+      src_prod_mid  = src_prod_mid | (fwd_sel_mid[dd] ? prod_r[ST_MID+dd] : '0);
+      src_mu_spread = src_mu_spread | (fwd_sel_r[ST_SPREAD][dd] ? mu_r[ST_SPREAD+dd] : '0);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    src_prod_r <= src_prod_mid;
+    src_mu_r   <= src_mu_spread;
+  end
+
   // Stage 3: spread
   always_comb begin
-    src_prod = (fwd_sel_r[ST_SPREAD] == '0) ? ram_prod_r[ST_SPREAD] : '0;
-    for (int unsigned dd = FWD_MIN; dd <= FWD_MAX; dd++) begin
-      src_prod = src_prod | (fwd_sel_r[ST_SPREAD][dd] ? prod_r[ST_SPREAD+dd] : '0);
-    end
+    src_prod = src_prod_r;
     post_prod = tok_r[ST_SPREAD].leg_b ? beta_prod : src_prod;
     spread = (S_W'(mid_a_r) <<< S_FRAC) - S_W'(post_prod);
   end
@@ -351,10 +368,7 @@ module ut_spread_est
 
   // Stage 4: deviation from the prior mean
   always_comb begin
-    src_mu = (fwd_sel_r[ST_DEV] == '0) ? ram_mu_r[ST_DEV] : '0;
-    for (int unsigned dd = FWD_MIN; dd <= FWD_MAX; dd++) begin
-      src_mu = src_mu | (fwd_sel_r[ST_DEV][dd] ? mu_r[ST_DEV+dd] : '0);
-    end
+    src_mu = src_mu_r;
     err = (E_W'(spread_r[ST_DEV]) <<< S_FRAC) - E_W'(src_mu);
   end
 
