@@ -7,6 +7,7 @@ TOP ?= ut_t2t_top
 RTL_F ?= rtl/ut_t2t.f
 
 include tools/tools.mk
+-include tools/synth.mk
 -include dv/tb/top.mk
 
 # Unit testbenches that run in the test target
