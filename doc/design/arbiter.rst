@@ -652,5 +652,7 @@ Known limitations
   miss the two-boundary figure. At line rate the configuration unit cannot
   issue commits that close together.
 * The header decision and the loss count use 64-bit compares and a 64-bit
-  subtraction of a queue head chosen in the same cycle. No make target
-  synthesizes the arbiter yet, so its timing is not reported here.
+  subtraction of a queue head chosen in the same cycle. They meet the clock
+  in ``make synth`` with some 17 ps to spare (see *Synthesis*). At the
+  default synthesis effort they are built as ripple chains and missed it by
+  up to 119 ps.

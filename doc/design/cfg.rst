@@ -223,9 +223,13 @@ Counters
 the same cycle. Events and the clear strobe pass one register stage first,
 which keeps the 64-bit adders off the other units' event logic, and since
 both are delayed alike the clear still drops exactly the events of its own
-cycle. Each event bit has its own 64-bit incrementer, the lost
-count has a 64-bit adder, and each line has one incrementer that serves its
-16 drop-reason counters, since a line reports at most one drop a cycle. The
+cycle. Each event bit has its own 64-bit incrementer, and each line has one
+incrementer that serves its 16 drop-reason counters, since a line reports at
+most one drop a cycle. The lost count is added in two 32-bit halves, the
+upper half a cycle after the lower with its carry, to keep a 64-bit carry
+chain out of one cycle. A read takes the lower half from a copy delayed by
+that cycle, so both halves always hold the same losses and the count shows
+a loss one cycle later than the other counters would. The
 read port is registered, and ``ut_cfg`` keeps the high-word holding register
 for the low-then-high read rule.
 

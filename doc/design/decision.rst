@@ -593,13 +593,9 @@ Results
 Known limits
 ~~~~~~~~~~~~
 
-* Timing is not checked by any make target yet. In trial runs of
-  synthesis at the slow corner, with the platform's register-file macros,
-  each unit alone met the clock with little to spare, and the three units
-  together missed it by a few tens of picoseconds. The latest paths were
-  the report pipe's hedge difference, the gross update after an engine
-  write, the bucket arithmetic from the table reads, and the builder's
-  member count from the risk result.
+* Timing is measured on the whole block by ``make synth`` (see
+  *Synthesis*). Risk's exposure sums behind the position read are among the
+  latest paths of the block there, with some 13 ps to spare.
 * Cooldowns and pending timeouts end within a window set by the scan, not at
   an exact cycle.
 * ``OUT_SENT`` is reported once a burst's last beat is loaded on the port,

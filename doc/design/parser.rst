@@ -140,10 +140,10 @@ Timing and size
 The longest paths run from the port through the header checks, the field
 checks and the verdict chain into the output registers. Each is a compare or
 a short add on the port data followed by a priority chain, with no carry
-chain longer than 21 bits. The timing of record will come from the project's
-synthesis target, which does not cover the parser yet. A synthesis of the
-parser alone, run by hand at the slow corner, met the clock. The configuration
-sampled at frame start takes close to 300 flops.
+chain longer than 21 bits. The timing of record is that of ``make synth``
+on the whole block (see *Synthesis*), where the latest path from the port
+data, into the parser, has some 460 ps to spare. The configuration sampled
+at frame start takes close to 300 flops.
 
 Verification
 ------------

@@ -55,7 +55,13 @@ their versions are listed in tools/README.rst.
 
 ## Measured results
 
-Not measured yet.
+| figure | target | measured | command |
+| --- | --- | --- | --- |
+| worst setup slack, slow corner, estimate before layout | 0 ps or more at 2,778 ps | 8.2 ps | `make synth` |
+| cells, registers, area after synthesis | none | 272,036, 59,971, 110,809 um2 | `make synth` |
+
+The synthesis document says how these were obtained and what is left close
+to the clock.
 
 ## Known issues
 
