@@ -1,12 +1,5 @@
 #!/usr/bin/env python3
-"""Estimator samples for the model's self-test, and the checks on its output.
-
-gen writes est_in.txt (pair updates, fixed seed). check reads the model's
-est_out.txt, replays the same updates through an independent integer
-implementation of the spread estimator arithmetic, requires bit equality, and
-holds the model's mean and variance against a float64 EWMA after warm-up for
-every k from 2 to 16.
-"""
+"""Estimator samples for the model's self-test, and checks of its output."""
 import argparse
 import os
 import sys
