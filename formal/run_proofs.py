@@ -17,6 +17,8 @@ FORMAL = ROOT / "formal"
 # Proofs: sby file and task. Each must end in PASS.
 PROOFS = [
     ("arbiter/arbiter.sby", "cover"),
+    ("cfg/cfg.sby", "prove"),
+    ("cfg/cfg.sby", "cover"),
     ("arbiter/arbiter.sby", "prove_medium"),
     ("arbiter/arbiter.sby", "prove_small"),
 ]
@@ -31,6 +33,7 @@ PROOFS_LARGE = [
 MUTANTS = [
     {
         "name": "live_end_keeps_expected",
+        "sby": "arbiter/arbiter.sby",
         "file": "rtl/ingress/ut_feed_arbiter.sv",
         "old": "            if (live_end_good) begin\n              exp_r <= exp_r + 1'b1;",
         "new": "            if (live_end_good) begin\n              exp_r <= exp_r;",
@@ -38,16 +41,34 @@ MUTANTS = [
     },
     {
         "name": "commit_ignores_boundary",
+        "sby": "arbiter/arbiter.sby",
         "file": "rtl/ingress/ut_feed_arbiter.sv",
-        "old": "end else if (commit_pending && !msg_open_r && !rd_inflight_r) begin",
-        "new": "end else if (commit_pending && !rd_inflight_r) begin",
+        "old": "assign commit_go = commit_pending && !skid_valid_r && !msg_open_r;",
+        "new": "assign commit_go = commit_pending && !skid_valid_r;",
         "task": "bmc",
     },
     {
         "name": "read_past_written",
+        "sby": "arbiter/arbiter.sby",
         "file": "rtl/ingress/ut_feed_arbiter.sv",
         "old": "assign rd_avail = rp_off_r < head_len[fwd_line_r];",
         "new": "assign rd_avail = rp_off_r <= head_len[fwd_line_r];",
+        "task": "bmc",
+    },
+    {
+        "name": "shadow_write_to_active_bank",
+        "sby": "cfg/cfg.sby",
+        "file": "rtl/cfg/ut_cfg_pair.sv",
+        "old": "table_waddr[t] = init_done_r ? {!sel_r[t][req_pair_r], req_pair_r} : walk_r;",
+        "new": "table_waddr[t] = init_done_r ? {sel_r[t][req_pair_r], req_pair_r} : walk_r;",
+        "task": "bmc",
+    },
+    {
+        "name": "select_flips_on_struct_clear",
+        "sby": "cfg/cfg.sby",
+        "file": "rtl/cfg/ut_cfg_pair.sv",
+        "old": "end else if (flip[t]) begin",
+        "new": "end else if (flip[t] || i_struct_clear) begin",
         "task": "bmc",
     },
 ]
@@ -91,7 +112,7 @@ def run_sby(sby: Path, task: str, workdir: Path, timeout: int) -> tuple[str, flo
 
 def mutant_sby(mutant: dict, build: Path) -> Path:
     """Copy the sby file with the mutated RTL file in place of the original."""
-    base = FORMAL / "arbiter" / "arbiter.sby"
+    base = FORMAL / mutant["sby"]
     where = build / "mutants" / mutant["name"]
     if where.exists():
         shutil.rmtree(where)
@@ -105,7 +126,7 @@ def mutant_sby(mutant: dict, build: Path) -> Path:
     text = base.read_text()
     if text.count(original) != 1:
         raise RuntimeError(f"{mutant['name']}: {original} not listed once in {base}")
-    sby = where / "arbiter.sby"
+    sby = where / base.name
     text = text.replace(original, str(copy))
     text = re.sub(r"^(\.\./\S+|ut_\S+)$", lambda m: str((base.parent / m.group(1)).resolve()),
                   text, flags=re.M)

@@ -152,7 +152,9 @@ module ut_arbiter_formal
       .i_frame_current(u_dut.cur_fid_r),
       .i_msg_open(u_dut.msg_open_r),
       .i_ack_given(u_dut.ack_given_r),
-      .i_good_replay((u_dut.fwd_r == 2'd2) && u_dut.head_good[u_dut.fwd_line_r])
+      .i_good_replay((u_dut.fwd_r == 2'd2) && u_dut.head_good[u_dut.fwd_line_r]),
+      .i_skid_valid(u_dut.skid_valid_r),
+      .i_skid_tok(u_dut.skid_tok_r)
   );
 
   // Lemmas on the environment: frames open and close with the parser's order

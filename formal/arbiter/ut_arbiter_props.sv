@@ -35,7 +35,11 @@ module ut_arbiter_props
     input frame_id_t i_frame_current,
     input logic i_msg_open,
     input logic i_ack_given,
-    input logic i_good_replay
+    input logic i_good_replay,
+
+    // Token held back by a commit, leaving in the next cycle
+    input logic     i_skid_valid,
+    input msg_tok_t i_skid_tok
 );
 
   localparam int unsigned SEQ_INDEX_W = $clog2(SEQ_SPACE);
@@ -150,6 +154,29 @@ module ut_arbiter_props
   assign now_msg_open = tok_field ? !i_tok.last : (!(tok_start || tok_end) && msg_open_r);
   assign now_given = req_seen_r && (tok_commit || commit_given_r);
 
+  // The same once the token in the skid has left too
+  logic skid_start;
+  logic skid_end;
+  logic skid_good_end;
+  logic ahead_in_pkt;
+  seq_t ahead_pkt_seq;
+  logic ahead_have_good;
+  seq_t ahead_last_good;
+  seq_t ahead_lost;
+  logic ahead_started;
+  frame_id_t ahead_last_fid;
+
+  assign skid_start = i_skid_valid && (i_skid_tok.kind == TOK_FRAME_START);
+  assign skid_end = i_skid_valid && (i_skid_tok.kind == TOK_FRAME_END);
+  assign skid_good_end = skid_end && (i_skid_tok.data[3:0] == VRD_GOOD);
+  assign ahead_in_pkt = skid_start || (now_in_pkt && !skid_end);
+  assign ahead_pkt_seq = skid_start ? i_skid_tok.data : now_pkt_seq;
+  assign ahead_have_good = skid_good_end || now_have_good;
+  assign ahead_last_good = skid_good_end ? now_pkt_seq : now_last_good;
+  assign ahead_lost = skid_good_end ? '0 : now_lost;
+  assign ahead_started = skid_start || now_started;
+  assign ahead_last_fid = skid_start ? i_skid_tok.frame_id : now_last_fid;
+
 `ifdef FORMAL
   // One-expression forms for the proof
   a_one_source :
@@ -207,23 +234,27 @@ module ut_arbiter_props
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_commit_ack == tok_commit));
   // Lemmas
   h_open_matches :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (now_in_pkt == i_pkt_open));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (ahead_in_pkt == i_pkt_open));
 
   h_open_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !(now_in_pkt && (!i_exp_known || (now_pkt_seq != i_exp) || (now_pkt_seq >= SEQ_SPACE))));
+      !(ahead_in_pkt && (!i_exp_known || (ahead_pkt_seq != i_exp) || (ahead_pkt_seq >= SEQ_SPACE))));
 
   h_expected_accounted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !(now_have_good && (!i_exp_known ||
-        (i_exp != now_last_good + 1'b1 + now_lost + now_pending))));
+      !(ahead_have_good && (!i_exp_known ||
+        (i_exp != ahead_last_good + 1'b1 + ahead_lost + now_pending))));
 
   h_expected_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_exp_known && (i_exp > SEQ_SPACE)));
 
+  h_skid_kind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(i_skid_valid && (i_skid_tok.kind != TOK_FIELD) && !skid_start && !skid_end));
+
   h_first_packet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !(i_exp_known && !now_have_good && (!i_good_replay || i_loss_pending)));
+      !(i_exp_known && !ahead_have_good && (!i_good_replay || i_loss_pending)));
 
   h_commit_state :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -232,13 +263,13 @@ module ut_arbiter_props
 
   h_frame_ids :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      now_started ? ((i_frame_count == frame_id_t'(now_last_fid + 1'b1)) &&
-                     (i_frame_current == now_last_fid)) :
-                    ((i_frame_count == '0) && (i_frame_current == '0) && !now_in_pkt));
+      ahead_started ? ((i_frame_count == frame_id_t'(ahead_last_fid + 1'b1)) &&
+                     (i_frame_current == ahead_last_fid)) :
+                    ((i_frame_count == '0) && (i_frame_current == '0) && !ahead_in_pkt));
 
   h_loss_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !(i_loss_pending && (!now_have_good || (i_loss_count == '0) || (i_loss_count >= SEQ_SPACE))));
+      !(i_loss_pending && (!ahead_have_good || (i_loss_count == '0) || (i_loss_count >= SEQ_SPACE))));
 
   h_forwarded_below :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -383,7 +414,7 @@ module ut_arbiter_props
   end
   // Lemmas
   h_open_matches :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) now_in_pkt == i_pkt_open)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ahead_in_pkt == i_pkt_open)
   else begin
     errors++;
     $error("ut_arbiter_props: packet framing differs from the forwarder");
@@ -391,7 +422,7 @@ module ut_arbiter_props
 
   h_open_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      now_in_pkt |-> (i_exp_known && (now_pkt_seq == i_exp) && (now_pkt_seq < SEQ_SPACE)))
+      ahead_in_pkt |-> (i_exp_known && (ahead_pkt_seq == i_exp) && (ahead_pkt_seq < SEQ_SPACE)))
   else begin
     errors++;
     $error("ut_arbiter_props: open packet is not the expected sequence");
@@ -399,7 +430,7 @@ module ut_arbiter_props
 
   h_expected_accounted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      now_have_good |-> (i_exp_known && (i_exp == now_last_good + 1'b1 + now_lost + now_pending)))
+      ahead_have_good |-> (i_exp_known && (i_exp == ahead_last_good + 1'b1 + ahead_lost + now_pending)))
   else begin
     errors++;
     $error("ut_arbiter_props: expected sequence not accounted for");
@@ -407,9 +438,9 @@ module ut_arbiter_props
 
   h_frame_ids :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      now_started ? ((i_frame_count == frame_id_t'(now_last_fid + 1'b1)) &&
-                     (i_frame_current == now_last_fid)) :
-                    ((i_frame_count == '0) && (i_frame_current == '0) && !now_in_pkt))
+      ahead_started ? ((i_frame_count == frame_id_t'(ahead_last_fid + 1'b1)) &&
+                     (i_frame_current == ahead_last_fid)) :
+                    ((i_frame_count == '0) && (i_frame_current == '0) && !ahead_in_pkt))
   else begin
     errors++;
     $error("ut_arbiter_props: frame ID counter out of step with the stream");
@@ -424,9 +455,17 @@ module ut_arbiter_props
     $error("ut_arbiter_props: message boundary or commit handshake out of step");
   end
 
+  h_skid_kind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_skid_valid |-> ((i_skid_tok.kind == TOK_FIELD) || skid_start || skid_end))
+  else begin
+    errors++;
+    $error("ut_arbiter_props: a token that can wait is in the skid");
+  end
+
   h_first_packet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_exp_known && !now_have_good) |-> (i_good_replay && !i_loss_pending))
+      (i_exp_known && !ahead_have_good) |-> (i_good_replay && !i_loss_pending))
   else begin
     errors++;
     $error("ut_arbiter_props: expected sequence known before the first packet");
@@ -441,7 +480,7 @@ module ut_arbiter_props
 
   h_loss_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_loss_pending |-> (now_have_good && (i_loss_count != '0) && (i_loss_count < SEQ_SPACE)))
+      i_loss_pending |-> (ahead_have_good && (i_loss_count != '0) && (i_loss_count < SEQ_SPACE)))
   else begin
     errors++;
     $error("ut_arbiter_props: pending loss out of range");

@@ -112,7 +112,9 @@ module tb_arbiter_props;
       .i_frame_current(u_small.cur_fid_r),
       .i_msg_open(u_small.msg_open_r),
       .i_ack_given(u_small.ack_given_r),
-      .i_good_replay((u_small.fwd_r == 2'd2) && u_small.head_good[u_small.fwd_line_r])
+      .i_good_replay((u_small.fwd_r == 2'd2) && u_small.head_good[u_small.fwd_line_r]),
+      .i_skid_valid(u_small.skid_valid_r),
+      .i_skid_tok(u_small.skid_tok_r)
   );
 
   ut_arbiter_props #(
@@ -138,7 +140,9 @@ module tb_arbiter_props;
       .i_frame_current(u_full.cur_fid_r),
       .i_msg_open(u_full.msg_open_r),
       .i_ack_given(u_full.ack_given_r),
-      .i_good_replay((u_full.fwd_r == 2'd2) && u_full.head_good[u_full.fwd_line_r])
+      .i_good_replay((u_full.fwd_r == 2'd2) && u_full.head_good[u_full.fwd_line_r]),
+      .i_skid_valid(u_full.skid_valid_r),
+      .i_skid_tok(u_full.skid_tok_r)
   );
 
 
