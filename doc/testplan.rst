@@ -242,9 +242,9 @@ from the merged data against the 90% target. The build compiles the
 generated C++ without optimisation, because the test tasks become one very
 large coroutine, and takes about three minutes with four build jobs
 (``TB_JOBS=4``); the runs take about six.
-A run of the 17 tests before ``drain_commit`` and ``apb_errors`` were added
-measured 92.1% of lines (2,590 of 2,812 points) and 91.0% of branches
-(1,249 of 1,373). The cover points above are checked by the tests
+A run of all 20 tests measured 92.5% of lines (2,627 of 2,839 points) and
+91.2% of branches (1,261 of 1,383), in about nine and a half minutes in all.
+The cover points above are checked by the tests
 themselves in both simulators.
 
 Known issues
@@ -276,6 +276,13 @@ result agrees with the specification and the model's does not.
        message. The second is a race that the specification leaves to
        timing (*Interface specification*, Where requests meet), so the
        model should allow either epoch.
+   * - ``commit_decisive``
+     - COMMIT_STATUS read in the pready cycle 3 cycles after a COMMIT write,
+       with traffic running
+     - BUSY 0
+     - BUSY 1
+     - model: a commit cannot pass the risk stage within 3 cycles
+       (*Register map*, Commits)
    * - ``commit_random``
      - 10,000 commits under line-rate traffic
      - commits done 7,260 (counter 36); messages that start 10 to 30
