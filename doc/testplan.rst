@@ -121,6 +121,26 @@ for the failed frame's end. ``make test-top`` prints the maximum and the
 median of each over every test. The target of 20 cycles for the first group
 is checked in ``latency`` and ``multi_trigger``.
 
+.. list-table:: Latency measured by ``make test-top`` (cycles)
+   :header-rows: 1
+
+   * - groups
+     - samples
+     - maximum
+     - median
+   * - first group of a message
+     - 2,984
+     - 20
+     - 17
+   * - later groups of the same message
+     - 1,074
+     - 22
+     - 19
+   * - orders from a replayed standby copy
+     - 12
+     - 201
+     - 196
+
 Tests
 -----
 
