@@ -593,6 +593,46 @@ module tb_refmodel;
     expect_eq("entry reject cools down", model.pair_state(0), PST_COOLDOWN);
   endtask
 
+  // Leg b fills only half, out of a zero tolerance: the pair is legged and,
+  // with KILL_ON_LEGGED at its reset value, the kill switch trips. A second
+  // entry then sees no report at all and times out.
+  task automatic legged_and_timeout();
+    ut_ref_model model = new();
+    logic [31:0] data;
+    bit error;
+
+    configure(model);
+    model.feed_frame(open_frame(0, 4000));
+    model.feed_frame(move_frame(0, 4100));
+    model.advance(4300);
+    model.report('{reject: 0, final_rpt: 1, leg: 0, qty: 10, order_id: 0}, 4400);
+    model.report('{reject: 0, final_rpt: 1, leg: 1, qty: 5, order_id: 0}, 4401);
+    model.advance(4500);
+    expect_eq("legged pair holds short", model.pair_state(0), PST_SHORT);
+    expect_eq("legged flag", model.pair[0].legged, 1);
+    expect_eq("legged counted", model.counter(ST_LEGGED), 1);
+    expect_eq("legged kills", model.kill(), 1);
+    expect_eq("open buy released", model.position(2).open_buy, 0);
+    expect_eq("leg b position", model.position(2).position, 5);
+    void'(model.apb_read(32'h040, 4500, data, error));
+    expect_eq("legged interrupt", data[IRQ_LEGGED], 1);
+
+    // Pending timeout: a fresh model, 100 cycles, no reports
+    model = new();
+    configure(model);
+    apb(model, 32'h014, 100);
+    model.advance(apb_cycle);
+    model.feed_frame(open_frame(0, 4000));
+    model.feed_frame(move_frame(0, 4100));
+    model.advance(4200);
+    expect_eq("no timeout yet", model.counter(ST_PEND_TIMEOUT), 0);
+    expect_eq("kill clear before", model.kill(), 0);
+    model.advance(4400);
+    expect_eq("timeout counted", model.counter(ST_PEND_TIMEOUT), 1);
+    expect_eq("timeout kills", model.kill(), 1);
+    expect_eq("still pending", model.pair_state(0), PST_PENDING);
+  endtask
+
   // Parser timing from the feed protocol's example: the count field ends in
   // word 12, so the header reaches the arbiter in the cycle after it, and the
   // first message's first field (bytes 58 to 61) ends in word 15
@@ -666,6 +706,7 @@ module tb_refmodel;
     exit_and_cooldown();
     kill_mid_burst();
     kill_stalled_port();
+    legged_and_timeout();
     refusals();
     parser_example();
     hand_estimator();
