@@ -307,7 +307,8 @@ result agrees with the specification and the model's does not.
      - 10,000 commits under line-rate traffic
      - commits done 7,260 (counter 36); messages that start 10 to 30
        cycles after a COMMIT write decided under the previous epoch
-     - commits done 10,001 (bring-up included); the new epoch
+     - commits done 10,001 (bring-up included); the new epoch, and the
+       decision, order and burst counts that follow from it
      - model: every one of the 10,000 commits completed, and each was in
        force before those messages arrived
    * - ``drain_commit``
