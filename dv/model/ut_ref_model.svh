@@ -19,6 +19,7 @@ parameter int unsigned CMD_CYCLES = 64;
 parameter int unsigned OUTCOME_SLACK = 24;
 parameter int unsigned COMMIT_READ_SLACK = 400;
 parameter int unsigned BUILD_QUEUE_LIMIT = 6;
+parameter int unsigned RISK_QUEUE_LIMIT = 6;
 
 // Pair FSM record
 class ut_ref_pair;
@@ -193,6 +194,7 @@ class ut_ref_model;
   longint tat_global;
   longint tat_pair[NUM_PAIRS];
   cycle_t risk_last_start;
+  cycle_t risk_starts[$];
   bit kill_r;
   ut_ref_burst burst;
 
@@ -332,6 +334,7 @@ class ut_ref_model;
     gen_saved.delete();
     tat_global = longint'(cycle);
     risk_last_start = 0;
+    risk_starts.delete();
     kill_r = 1'b1;
     burst = null;
     build_q.delete();
@@ -1431,7 +1434,20 @@ class ut_ref_model;
     ut_ref_timed item = new();
     cycle_t start = signal_item.cycle;
     ut_ref_timed moved[$];
+    int unsigned waiting_count = 0;
     if (risk_last_start != 0 && start < risk_last_start + 2) start = risk_last_start + 2;
+
+    // Risk's input queue: decisions that have not started by this one's
+    // arrival. Tokens in the queue are not counted here.
+    while (risk_starts.size() > 0 && risk_starts[0] <= signal_item.cycle) void'(risk_starts.pop_front());
+    waiting_count = risk_starts.size();
+    if (waiting_count >= RISK_QUEUE_LIMIT && start > signal_item.cycle) begin
+      stat[ST_REJ_RISK_QUEUE]++;
+      log_decision(group, OUT_REJECT, REJ_RISK_QUEUE);
+      pair_outcome_reject(group.pair, signal_item.cycle + 1, 1'b0);
+      return;
+    end
+    risk_starts.push_back(start);
     risk_last_start = start;
     group.result_cycle = start + RISK_LAT;
     item.frame_end = 1'b0;
