@@ -28,7 +28,7 @@ task automatic run_test(string name);
   endcase
 endtask
 
-// Groups whose decisive byte came on one line only
+// Orders from packets that only one line delivered good
 function automatic void cover_lines();
   bit on_line[seq_t][2];
   foreach (frames_done[i]) if (frames_done[i].good()) on_line[frames_done[i].seq][frames_done[i].line] = 1;
