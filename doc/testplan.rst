@@ -154,9 +154,10 @@ Tests
    * - ``main_path``
      - six instruments in four pairs (one with a negative and one with a
        1.5 hedge ratio), both lines 20 cycles apart with random gaps, tagged
-       and untagged frames, IP options, trades, status and heartbeats, frames
-       for a group outside the filter and for another UDP port, entries and
-       exits filled in full
+       and untagged frames, IP options, both filter groups, trades, status
+       and heartbeats, frames for a group outside the filter and for another
+       UDP port, an old packet delivered again on one line, entries and exits
+       filled in full
      - a good burst, an exit
    * - ``tie_fcs``
      - both lines deliver every trigger packet in the same cycle, A's copy

@@ -45,8 +45,9 @@ class Case(uf.Scenario):
         """Cycle through VLAN and IP option layouts."""
         layouts = [(False, 0), (True, 0), (False, 1), (True, 3), (False, 10)]
         vlan, opts = layouts[self.layout % len(layouts)]
+        group = uf.GROUPS[(self.layout // len(layouts)) % len(uf.GROUPS)]
         self.layout += 1
-        return dict(vlan=vlan, ip_opt_words=opts)
+        return dict(vlan=vlan, ip_opt_words=opts, group=group)
 
     def open_all(self, ids, **kw):
         msgs = [uf.status(i, uf.STATE_OPEN) for i in ids]
@@ -114,9 +115,12 @@ def case_main_path():
         c.send(1 - round_index % 2, other, c.t, udp_port=uf.UDP_PORT + 1)
         c.t += 300
         c.warm(ids, 3, skew=20, pace=100)
-        c.emit([c.quotes.bbo(inst, -move)] + filler(c, 3), skew=20, pace=100)
+        exit_packet = c.emit([c.quotes.bbo(inst, -move)] + filler(c, 3), skew=20, pace=100)
         c.t += 300
         c.warm(ids, 6, skew=20, pace=100)
+        # the same line delivers an old packet again, which must be dropped
+        c.send(round_index % 2, exit_packet, c.t)
+        c.t += 200
     return c
 
 
