@@ -341,9 +341,10 @@ presented. Words 3 to 7 leave as usual, one cycle after the parser presents
 them. In the cycle in which the next message's first word is presented,
 ``TOK_COMMIT`` takes the slot, and that word and every later one leave two
 cycles after the parser presents them, until the parser's next idle cycle.
-At 10GbE line rate at most seven words come back to back, so the delay lasts
-at most seven words. With words back to back for a whole frame it lasts until
-the frame's end.
+When the port is paced evenly at 10GbE line rate, as the testbenches pace
+it, at most seven words come back to back, so the delay lasts at most seven
+words. With words back to back for a whole frame it lasts until the frame's
+end.
 
 A request that arrives while the skid is still full waits until the skid
 empties and then takes the next boundary. That needs two commits within one
