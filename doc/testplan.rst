@@ -243,6 +243,11 @@ Tests
        COMMIT_DONE interrupts enabled and cleared in turn, then traffic
      - ``o_irq`` high and low, each time equal to the enabled status bits;
        ``o_kill`` following the writes
+   * - ``table_updates``
+     - under traffic, an instrument that is no longer quoted is deleted, and
+       two new instruments, their fan-out entries, limits and a pair on them
+       are added and committed; later quotes of the deleted instrument miss
+     - the delete, both inserts, orders from the new pair
    * - ``latency``
      - one instrument in four pairs. Status messages leave one pair
        tradable at a time, so the deciding pair takes each fan-out lane in
@@ -263,7 +268,7 @@ from the merged data against the 90% target. The build compiles the
 generated C++ without optimisation, because the test tasks become one very
 large coroutine, and takes about three minutes with four build jobs
 (``TB_JOBS=4``); the runs take about six.
-A run of all 20 tests measured 92.5% of lines (2,627 of 2,839 points) and
+A run of the first 20 tests (all but ``table_updates``) measured 92.5% of lines (2,627 of 2,839 points) and
 91.2% of branches (1,261 of 1,383), in about nine and a half minutes in all.
 The cover points above are checked by the tests
 themselves in both simulators.

@@ -469,12 +469,48 @@ module tb_top;
     drain_pairs(0);
   endtask
 
+  // With bring_up_held set, the last pair, the instruments of its legs and
+  // their fan-out entries are held back for the test to add under traffic
+  bit bring_up_held;
+  tb_pair_cfg held_pair;
+  int unsigned held_inst_slot[$];
+  inst_id_t held_inst_id[$];
+  longint unsigned held_inst_limit[$];
+  int unsigned held_fanout_slot[$];
+  int unsigned held_fanout_lane[$];
+  int unsigned held_fanout_pair[$];
+
+  function automatic void hold_back();
+    held_pair = stim.pair.pop_back();
+    for (int i = stim.inst_slot.size() - 1; i >= 0; i--) begin
+      if (stim.inst_slot[i] == held_pair.slot_a || stim.inst_slot[i] == held_pair.slot_b) begin
+        held_inst_slot.push_front(stim.inst_slot[i]);
+        held_inst_id.push_front(stim.inst_id[i]);
+        held_inst_limit.push_front(stim.inst_limit[i]);
+        stim.inst_slot.delete(i);
+        stim.inst_id.delete(i);
+        stim.inst_limit.delete(i);
+      end
+    end
+    for (int i = stim.fanout_pair.size() - 1; i >= 0; i--) begin
+      if (stim.fanout_pair[i] == held_pair.pair) begin
+        held_fanout_slot.push_front(stim.fanout_slot[i]);
+        held_fanout_lane.push_front(stim.fanout_lane[i]);
+        held_fanout_pair.push_front(stim.fanout_pair[i]);
+        stim.fanout_slot.delete(i);
+        stim.fanout_lane.delete(i);
+        stim.fanout_pair.delete(i);
+      end
+    end
+  endfunction
+
   // Bring the block up on the stimulus file's settings
   task automatic bring_up(string name);
     logic [APB_DW-1:0] data;
     string path = {case_dir, "/", name, ".stim"};
     stim = new();
     if (!stim.read(path)) report_and_finish();
+    if (bring_up_held) hold_back();
     clear_run_state();
     model = new();
     u_scoreboard.restart();

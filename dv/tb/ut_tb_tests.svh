@@ -24,6 +24,7 @@ task automatic run_test(string name);
     "drain_commit": test_drain_commit();
     "apb_errors": test_apb_errors();
     "status_irq": test_status_irq();
+    "table_updates": test_table_updates();
     default: fail($sformatf("no test named %s", name));
   endcase
 endtask
@@ -553,4 +554,60 @@ task automatic test_status_irq();
   finish_case();
   expect_cover("irq_high");
   expect_cover("irq_low");
+endtask
+
+// Instrument-table and fan-out commands while traffic runs: two instruments
+// and a pair are added, and an instrument that is no longer quoted is deleted
+localparam cycle_t TABLE_PHASE_TWO = 20000;
+
+task automatic test_table_updates();
+  logic [APB_DW-1:0] data;
+  tb_pair_cfg late_pair;
+  cycle_t base;
+
+  // hold back instruments 6 and 7, pair 2 and their fan-out from bring-up
+  bring_up_held = 1;
+  bring_up("table_updates");
+  bring_up_held = 0;
+  late_pair = held_pair;
+  base = now;
+  start_traffic();
+  while (now < base + TABLE_PHASE_TWO) @(posedge clk);
+
+  // delete instrument 5, then add 6 and 7 with their fan-out and pair 2
+  apb_write(REG_LK_KEY, stim.inst_id[5]);
+  apb_write(REG_LK_CMD, {6'h0, 10'(stim.inst_slot[5]), 14'h0, 2'd1});
+  poll(REG_LK_STATUS, 32'h1, 32'h0, "instrument delete", data);
+  cover_hit("instrument_deleted", data[6:4] == 3'(LKR_OK));
+  foreach (held_inst_id[i]) begin
+    apb_write(REG_LK_KEY, held_inst_id[i]);
+    apb_write(REG_LK_CMD, {6'h0, 10'(held_inst_slot[i]), 14'h0, 2'd0});
+    poll(REG_LK_STATUS, 32'h1, 32'h0, "instrument insert", data);
+    cover_hit("instrument_inserted", data[6:4] == 3'(LKR_OK));
+    apb_write(REG_LIMIT_SHADOW + 4 * held_inst_slot[i], 32'(held_inst_limit[i]));
+    limit_of[held_inst_id[i]] = held_inst_limit[i];
+    stim.inst_slot.push_back(held_inst_slot[i]);
+    stim.inst_id.push_back(held_inst_id[i]);
+    stim.inst_limit.push_back(held_inst_limit[i]);
+  end
+  foreach (held_fanout_slot[i]) begin
+    apb_write(REG_FO_CMD, {1'b1, 7'h0, 8'(held_fanout_pair[i]), 2'h0, 2'(held_fanout_lane[i]),
+                           2'h0, 10'(held_fanout_slot[i])});
+    poll(REG_FO_STATUS, 32'h1, 32'h0, "fan-out write", data);
+  end
+  program_pair(late_pair);
+  stim.pair.push_back(late_pair);
+  apb_write(REG_DRAIN_REQ, 32'h1 << late_pair.pair);
+  poll(REG_DRAINED, 32'h1 << late_pair.pair, 32'h1 << late_pair.pair, "drain of the new pair", data);
+  commit();
+  apb_write(REG_DRAIN_REQ, 32'h0);
+  finish_case();
+  foreach (bursts[b]) begin
+    if (bursts[b].flush || bursts[b].abort) continue;
+    for (int i = 0; i + 1 < bursts[b].beat.size(); i += 2)
+      cover_hit("new_pair_traded", bursts[b].beat[i].rec.pair == late_pair.pair);
+  end
+  expect_cover("instrument_deleted");
+  expect_cover("instrument_inserted", 2);
+  expect_cover("new_pair_traded");
 endtask

@@ -507,6 +507,33 @@ def case_drain_commit():
     return c
 
 
+def case_table_updates():
+    """Instruments 6 and 7 and pair 2 are set up by the test under traffic,
+    and instrument 5 is deleted; they come last in the file."""
+    c = Case("table_updates", 119)
+    ids = make_ids(c, 8)
+    set_mids(c, ids)
+    c.add_pair(0, 0, 1)
+    c.add_pair(1, 2, 3)
+    c.add_pair(2, 6, 7)
+    c.open_all(ids[:6])
+    c.warm(ids[:6], 12)
+    # phase two: 5 is no longer quoted, and the test deletes it
+    for move in (60, -60):
+        c.emit([c.quotes.bbo(ids[0], move)] + filler(c, 2))
+        c.t += 500
+        c.warm(ids[:5], 6)
+    c.t = max(c.t, 30000)
+    # phase three: the new instruments trade, and 5 reappears unknown
+    c.open_all(ids[6:])
+    c.warm(ids[:5] + ids[6:], 12)
+    for move in (60, -60):
+        c.emit([c.quotes.bbo(ids[6], move), c.quotes.bbo(ids[5], move)] + filler(c, 2))
+        c.t += 500
+        c.warm(ids[:5] + ids[6:], 6)
+    return c
+
+
 CASES = {
     "main_path": case_main_path,
     "tie_fcs": case_tie_fcs,
@@ -526,6 +553,7 @@ CASES = {
     "reset_after": case_reset_after,
     "latency": case_latency,
     "drain_commit": case_drain_commit,
+    "table_updates": case_table_updates,
 }
 
 
