@@ -1,7 +1,8 @@
 // Ordering, framing and commit properties of the arbiter's message stream,
-// bound into ut_feed_arbiter. The formal build (FORMAL defined) states each
-// property as one clocked expression over the monitors below, and the
-// simulator runs the same properties as concurrent SVA.
+// wired to ut_feed_arbiter's ports and to a few of its internal signals.
+// The formal build (FORMAL defined) states each property as one clocked
+// expression over the monitors below, and the simulator runs the same
+// properties as concurrent SVA.
 module ut_arbiter_props
   import ut_pkg::*;
 #(
