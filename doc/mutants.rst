@@ -1,0 +1,370 @@
+Planted faults
+==============
+
+The planted faults (mutants) measure whether the unit testbenches catch real
+RTL bugs. Each row of ``dv/mutants/mutants.tsv`` is a deliberate test bug: a
+one-line change to one RTL file, named by file, line, old text and new text,
+together with the unit test that must catch it. A fault is only ever applied
+to a copy of the repository. The RTL itself never holds a fault, and no
+define or parameter switches one on.
+
+The table
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - column
+     - meaning
+   * - ``id``
+     - row number, never reused
+   * - ``unit``
+     - unit whose files the row was drawn from
+   * - ``file``, ``line``
+     - the changed line
+   * - ``kind``
+     - ``control`` or ``data`` (see below)
+   * - ``operator``
+     - the change, for example ``eq-to-ne`` or ``zero-to-one``
+   * - ``old``, ``new``
+     - the line before and after the change, without its indent
+   * - ``test``
+     - make target that must fail with the fault in place
+   * - ``waiver``
+     - empty, or a one-sentence reason why the row may survive
+
+Drawing rows
+------------
+
+Rows are drawn by ``scripts/mutants.py draw`` from a list of RTL files. The
+script collects every line that holds one of its operators (``==``, ``!=``,
+``&&``, ``||``, ``<``, ``>=``, a spaced ``+`` or ``-``, ``1'b1``, ``1'b0``,
+a logical ``!`` and a spaced ``&``), leaving out comments, declarations,
+preprocessor lines and assertion blocks. A line is a control line when it
+holds ``if``, ``case``, ``else``, a handshake or state word (``valid``,
+``ready``, ``busy``, ``full`` and the like) or a logical ``&&`` or ``||``,
+and a data line otherwise.
+
+Control and data lines are shuffled separately with ``shuf``, which reads
+its randomness from a byte stream seeded by ``--seed`` (the seed plus one
+for data lines), so a draw can be repeated exactly. Half of the rows,
+rounded up, come from control lines. On each drawn line the first operator
+of the script's fixed list is changed. As an example::
+
+   python3 scripts/mutants.py draw --unit book --test unit-book --count 4 \
+       rtl/book/ut_book.sv rtl/book/ut_book_issue.sv
+
+The table is committed before any run. A row leaves it only if its fault
+does not build or its line is gone (``scripts/mutants.py prune`` removes
+the rows that the last report marks so), and later draws only add rows with
+new IDs. Old and new texts are never edited.
+
+Running
+-------
+
+``make mutants`` runs ``scripts/mutants.py run`` over the whole table, one
+row per job. For each row the repository is copied to
+``build/mutants/m<ID>`` (without ``build`` and ``.git``), the line is
+checked against ``old`` and replaced, and the row's test runs in the copy.
+One unit can be run alone, for example::
+
+   python3 scripts/mutants.py run --unit book --jobs 4
+
+.. list-table::
+   :header-rows: 1
+
+   * - verdict
+     - meaning
+   * - killed
+     - the test failed: a simulator error or fatal, a failed check, the
+       testbench's cycle watchdog, or a failing post-run checker
+   * - survived
+     - the test passed with the fault in place
+   * - build error, row to be pruned
+     - the copy did not compile, which is never a kill
+   * - line gone, row to be pruned
+     - the line no longer holds ``old``, usually because the RTL changed
+
+A test that runs past the script's wall-clock limit (30 minutes a row)
+stops the run with an error and is never a kill. The report goes to ``build/mutants/report.tsv``, and the
+log of every row that was not killed to ``build/mutants/m<ID>.log``.
+
+A survivor must get a new test that kills it, or be proved equivalent to
+the original, which means that the fault changes nothing the unit's ports
+show under their protocols, only power or a state that reset or the
+protocol makes unreachable. At most two rows of the whole table may be waived, each with
+its reason in the ``waiver`` column.
+
+Equivalence proofs
+------------------
+
+A proof compares the original module (gold) with a copy that has the row
+applied (gate) using eqy. ``formal/mutants/prove.py`` takes the row from the
+table, writes the mutated copy under ``build/eqy/m<ID>``, fills in the
+row's configuration ``formal/mutants/m<ID>.eqy`` and runs eqy::
+
+   python3 formal/mutants/prove.py 24
+
+The script exits non-zero unless eqy passes every partition, so a failed,
+unknown, timed-out or crashed partition is no proof. Both designs are read
+with ``read_slang`` and ``SYNTHESIS`` defined, so the assertions and the
+simulation-only X of a RAM read that collides with a write are outside the
+proof.
+
+eqy pairs the nets of the two designs by name and proves each pair equal,
+assuming that the state paired by name starts equal in both. The register
+that a fault changes, and the logic between it and the output where its
+effect is masked, are left unpaired. That part is proved sequentially with
+the ``sby`` strategy and ``abc pdr``, from any start value in the gate and
+an undefined one in the gold. We do not use eqy's ``sat`` strategy,
+because on the row 12 control below it reported a pass for a partition
+that ``abc pdr`` shows to differ.
+
+Each proof wraps the module in a small harness under ``formal/mutants``
+that states the protocol the fault hides behind. All other ports are
+compared unchanged.
+
+.. list-table::
+   :header-rows: 1
+
+   * - row
+     - harness
+     - what it restricts
+   * - 12
+     - ``book_protocol.sv``
+     - drops a BBO ask price that no ID token has preceded since reset
+   * - 13
+     - ``book_read_view.sv``
+     - shows ``o_bk_rd_data`` only in the cycle of ``o_bk_rd_done``,
+       from the first reset on
+   * - 24
+     - ``id_fifo_view.sv``
+     - shows ``o_rdata`` only while ``o_valid`` is set, from the first
+       reset on, at the order builder's size (256 entries of 32 bits)
+
+In the book proofs ``ut_book_state``, ``ut_book_fanout`` and
+``ut_book_issue`` are black boxes in both designs. They are the same files
+on both sides, and eqy proves their inputs equal, so only ``ut_book``'s own
+logic and RAM are compared. The book RAM itself stays paired, so eqy checks
+that both designs write it identically.
+
+Each harness was also run against a version that must fail, and failed
+(run by hand, not kept as a target): row 24 with a second fault that keeps
+a fetch from marking the head fresh, row 13 without the read mask, and row
+12 without the stream filter.
+
+The surviving rows
+------------------
+
+Row 10 (``ut_book_issue.sv`` line 172, ``older != '0`` to ``older == '0``)
+stops the count of held frame-end and commit records older than the
+current BBO from going down, so every later lane of that BBO is dropped
+once such a record has left. It is visible at the ports whenever a record
+waits in the hold queue as a BBO starts. ``test_hold_release`` in
+``tb_book.sv`` fills the output register and the queue with nine records
+while the estimator is stalled, sends a commit that waits in the hold queue
+and disables the pairs of lanes 0 to 2 of the next BBO, and resumes the
+estimator at that BBO's ask price. The commit leaves while lane 0 fails its
+leg check, so the book's rules admit lane 3 with no drop. With the fault
+lane 3 is dropped and counted, and the test fails.
+
+Row 12 (``ut_book.sv`` line 258) resets ``bbo_hit_r`` to one. The flag is
+cleared by every ID token and rewritten by every lookup result, so the
+fault only acts on an ask price that arrives after reset before any ID
+token. The parser and the book share the block's one reset, and a BBO's ID
+token always comes before its ask price, so such a token never reaches the
+book.
+
+Row 13 (``ut_book.sv`` line 452) turns the book RAM's enable on by default,
+so the RAM reads the slot on ``i_bk_rd_slot`` in every cycle without a
+write. Writes and the read of a software request are unchanged. Only the
+RAM's power and ``o_bk_rd_data`` outside the ``o_bk_rd_done`` pulse change,
+and the data is defined only with the pulse.
+
+Row 24 (``ut_bld_id_fifo.sv`` line 49) resets ``head_fresh_r`` to one, so
+during and just after reset the FIFO shows the RAM's read register on
+``o_rdata`` and copies it into ``head_r``. Both happen while ``o_valid`` is low,
+and the first fetch sets ``head_fresh_r`` in both designs. In the order
+builder this reaches only ``o_out.order_id`` and ``o_out.pair`` while
+``o_out_valid`` is low.
+
+Results
+-------
+
+The table below is the report of ``make mutants`` over the whole table at
+commit ``8a274b4``, with the equivalence proofs added. The run took 16
+seconds on eight jobs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - row
+     - unit
+     - line
+     - verdict
+   * - 1
+     - common
+     - ``rtl/common/ut_mult.sv:33``
+     - killed by ``unit-common``
+   * - 2
+     - parser
+     - ``rtl/ingress/ut_rx_parser.sv:284``
+     - killed by ``unit-parser``
+   * - 3
+     - parser
+     - ``rtl/ingress/ut_rx_parser.sv:375``
+     - killed by ``unit-parser``
+   * - 4
+     - arbiter
+     - ``rtl/ingress/ut_standby_buffer.sv:112``
+     - killed by ``unit-arbiter``
+   * - 5
+     - arbiter
+     - ``rtl/ingress/ut_feed_arbiter.sv:288``
+     - killed by ``unit-arbiter``
+   * - 6
+     - arbiter
+     - ``rtl/ingress/ut_standby_buffer.sv:167``
+     - killed by ``unit-arbiter``
+   * - 7
+     - lookup
+     - ``rtl/lookup/ut_lookup_engine.sv:243``
+     - killed by ``unit-lookup``
+   * - 8
+     - lookup
+     - ``rtl/lookup/ut_lookup_engine.sv:95``
+     - killed by ``unit-lookup``
+   * - 9
+     - lookup
+     - ``rtl/lookup/ut_lookup_engine.sv:220``
+     - killed by ``unit-lookup``
+   * - 10
+     - book
+     - ``rtl/book/ut_book_issue.sv:172``
+     - killed by ``unit-book`` (``test_hold_release``)
+   * - 11
+     - book
+     - ``rtl/book/ut_book_issue.sv:111``
+     - killed by ``unit-book``
+   * - 12
+     - book
+     - ``rtl/book/ut_book.sv:258``
+     - survived ``unit-book``, proved equivalent by ``formal/mutants/m12.eqy``
+   * - 13
+     - book
+     - ``rtl/book/ut_book.sv:452``
+     - survived ``unit-book``, proved equivalent by ``formal/mutants/m13.eqy``
+   * - 14
+     - est
+     - ``rtl/est/ut_spread_est.sv:256``
+     - not run, line gone after an RTL change (row to be pruned)
+   * - 15
+     - est
+     - ``rtl/est/ut_spread_est.sv:270``
+     - not run, line gone after an RTL change (row to be pruned)
+   * - 16
+     - fsm
+     - ``rtl/decision/ut_fsm_reports.sv:230``
+     - not run, line gone after an RTL change (row to be pruned)
+   * - 17
+     - fsm
+     - ``rtl/decision/ut_pair_fsm.sv:494``
+     - killed by ``unit-fsm``
+   * - 18
+     - fsm
+     - ``rtl/decision/ut_pair_fsm.sv:557``
+     - killed by ``unit-fsm``
+   * - 19
+     - fsm
+     - ``rtl/decision/ut_fsm_reports.sv:147``
+     - not run, line gone after an RTL change (row to be pruned)
+   * - 20
+     - risk
+     - ``rtl/decision/ut_risk.sv:301``
+     - not run, line gone after an RTL change (row to be pruned)
+   * - 21
+     - risk
+     - ``rtl/decision/ut_risk.sv:295``
+     - not run, line gone after an RTL change (row to be pruned)
+   * - 22
+     - risk
+     - ``rtl/decision/ut_risk.sv:614``
+     - not run, line gone after an RTL change (row to be pruned)
+   * - 23
+     - builder
+     - ``rtl/decision/ut_order_builder.sv:87``
+     - killed by ``unit-builder``
+   * - 24
+     - builder
+     - ``rtl/decision/ut_bld_id_fifo.sv:49``
+     - survived ``unit-builder``, proved equivalent by ``formal/mutants/m24.eqy``
+   * - 25
+     - cfg
+     - ``rtl/cfg/ut_stats.sv:62``
+     - not run, line gone after an RTL change (row to be pruned)
+   * - 26
+     - cfg
+     - ``rtl/cfg/ut_cfg.sv:276``
+     - killed by ``unit-cfg``
+   * - 27
+     - cfg
+     - ``rtl/cfg/ut_cfg.sv:297``
+     - killed by ``unit-cfg``
+   * - 28
+     - cfg
+     - ``rtl/cfg/ut_cfg.sv:259``
+     - killed by ``unit-cfg``
+   * - 29
+     - cfg
+     - ``rtl/cfg/ut_cfg.sv:606``
+     - killed by ``unit-cfg``
+   * - 30
+     - cfg
+     - ``rtl/cfg/ut_cfg_pair.sv:171``
+     - killed by ``unit-cfg``
+
+Of the 30 rows, 19 were killed, 3 survived and are proved equivalent, and 8
+were not run because timing changes to the estimator, the FSM's report
+pipe, risk and the counters moved or rewrote their lines after the table
+was drawn. No row is waived. The script knows nothing of proofs, so ``make
+mutants`` prints ``19 passed, 3 failed`` and exits non-zero for the three
+proved rows.
+
+Every proof ended with eqy's ``DONE (PASS, rc=0)``, on the same commit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - row
+     - command
+     - partitions
+     - time
+   * - 12
+     - ``python3 formal/mutants/prove.py 12``
+     - 2,059
+     - 11 minutes on three jobs
+   * - 13
+     - ``python3 formal/mutants/prove.py 13``
+     - 1,155
+     - 8 minutes on three jobs
+   * - 24
+     - ``python3 formal/mutants/prove.py 24``
+     - 160
+     - 1 minute on three jobs
+
+Known limits
+------------
+
+* The rows whose lines are gone have not been checked against the current
+  RTL. They are to be removed with ``scripts/mutants.py prune``, and a
+  later draw can add rows for the changed files.
+* The proofs cover the RTL as synthesis reads it. Assertions and the
+  simulation-only X of a colliding RAM read are outside them.
+* Each proof holds only under its harness. The row 12 fault is visible to a
+  stream that sends an ask price with no ID token after reset, which the
+  control run shows, and the proof rests on the parser never doing so.
+* In the book proofs the unchanged submodules are black boxes, so their
+  own logic is not part of the comparison.
+* The faults of rows 13 and 24 still change what the ports show while
+  their done or valid is low. A consumer that samples those outputs out of
+  protocol would see the difference.
