@@ -346,11 +346,11 @@ Every proof ended with eqy's ``DONE (PASS, rc=0)``, on the same commit.
    * - 13
      - ``python3 formal/mutants/prove.py 13``
      - 1,155
-     - 8 minutes on three jobs
+     - 3 minutes on four jobs
    * - 24
      - ``python3 formal/mutants/prove.py 24``
      - 160
-     - 1 minute on three jobs
+     - 35 seconds on three jobs
 
 Known limits
 ------------
