@@ -14,7 +14,7 @@ from concurrent.futures import ThreadPoolExecutor
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
-FIELDS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test", "waiver"]
+FIELDS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test", "waiver", "proof"]
 
 # Fixed operator list: (name, pattern, replacement), tried in this order
 OPERATORS = [
@@ -106,7 +106,7 @@ def draw(args):
                 new = code[:match.start()] + replacement + code[match.end():] + text[len(code):]
                 rows.append({"id": next_id, "unit": args.unit, "file": path, "line": number,
                              "kind": kind, "operator": name, "old": text.strip(),
-                             "new": new.strip(), "test": args.test, "waiver": ""})
+                             "new": new.strip(), "test": args.test, "waiver": "", "proof": ""})
                 next_id += 1
                 break
     write_table(rows)
@@ -175,6 +175,8 @@ def run(args):
         for row, verdict, log in results:
             if verdict in ("build error", "line gone"):
                 verdict += ", row to be pruned"
+            elif verdict != "killed" and row.get("proof"):
+                verdict += " (proved equivalent: " + row["proof"] + ")"
             elif verdict != "killed" and row.get("waiver"):
                 verdict += " (waived: " + row["waiver"] + ")"
                 waived += 1
