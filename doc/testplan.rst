@@ -268,8 +268,8 @@ from the merged data against the 90% target. The build compiles the
 generated C++ without optimisation, because the test tasks become one very
 large coroutine, and takes about three minutes with four build jobs
 (``TB_JOBS=4``); the runs take about six.
-A run of the first 20 tests (all but ``table_updates``) measured 92.5% of lines (2,627 of 2,839 points) and
-91.2% of branches (1,261 of 1,383), in about nine and a half minutes in all.
+A run of all 21 tests measured 93.1% of lines (2,646 of 2,843 points) and
+91.4% of branches (1,260 of 1,379), in about nine and a half minutes in all.
 The cover points above are checked by the tests
 themselves in both simulators.
 
