@@ -129,11 +129,11 @@ is checked in ``latency`` and ``multi_trigger``.
      - maximum
      - median
    * - first group of a message
-     - 2,984
+     - 2,973
      - 20
      - 17
    * - later groups of the same message
-     - 1,074
+     - 1,104
      - 22
      - 19
    * - orders from a replayed standby copy
