@@ -20,6 +20,8 @@ parameter int unsigned OUTCOME_SLACK = 24;
 parameter int unsigned COMMIT_READ_SLACK = 400;
 parameter int unsigned BUILD_QUEUE_LIMIT = 6;
 parameter int unsigned RISK_QUEUE_LIMIT = 6;
+parameter int unsigned HOST_LAG = 4;
+parameter int unsigned KILL_SLACK = 4;
 
 // Pair FSM record
 class ut_ref_pair;
@@ -132,6 +134,7 @@ class ut_ref_model;
   bit commit_busy;
   bit commit_refused;
   cycle_t commit_done_cycle;
+  cycle_t commit_req_cycle;
   epoch_t commit_new_epoch;
   logic [IRQ_COUNT-1:0] irq_status;
   logic [IRQ_COUNT-1:0] irq_enable;
@@ -194,6 +197,8 @@ class ut_ref_model;
   longint tat_global;
   longint tat_pair[NUM_PAIRS];
   cycle_t risk_last_start;
+  cycle_t kill_change_cycle;
+  cycle_t last_result_cycle;
   cycle_t risk_starts[$];
   bit kill_r;
   ut_ref_burst burst;
@@ -334,6 +339,8 @@ class ut_ref_model;
     gen_saved.delete();
     tat_global = longint'(cycle);
     risk_last_start = 0;
+    kill_change_cycle = 0;
+    last_result_cycle = 0;
     risk_starts.delete();
     kill_r = 1'b1;
     burst = null;
@@ -424,8 +431,14 @@ class ut_ref_model;
     ready_change_value.push_back(ready);
   endfunction
 
-  // Handle everything before the given cycle
+  // Handle everything a few cycles before the given one. The lag lets a
+  // testbench pass an APB access in its pready cycle after its own
+  // per-cycle advance() has already gone past that cycle.
   function void advance(cycle_t cycle);
+    advance_to(cycle > HOST_LAG ? cycle - HOST_LAG : 0);
+  endfunction
+
+  function void advance_to(cycle_t cycle);
     cycle_t horizon = cycle;
     foreach (line_open[l]) if (line_open[l] && line_open_cycle[l] < horizon) horizon = line_open_cycle[l];
     while (host_q.size() > 0 && host_q[0].cycle < horizon) begin
@@ -581,7 +594,7 @@ class ut_ref_model;
   function bit apb_read(logic [31:0] addr, cycle_t cycle, output logic [31:0] data,
                         output bit slverr);
     bit known = 1'b1;
-    advance(cycle);
+    advance_to(cycle);
     data = '0;
     slverr = !mapped(addr);
     if (slverr) return 1'b1;
@@ -665,7 +678,8 @@ class ut_ref_model;
   // its token, so its status is left open for a while around the model's
   // own estimate
   function bit commit_settled(cycle_t cycle);
-    return !commit_busy && (commit_done_cycle == 0 || cycle >= commit_done_cycle + COMMIT_READ_SLACK);
+    if (commit_busy) return 1'b0;
+    return commit_done_cycle == 0 || cycle >= commit_done_cycle + COMMIT_READ_SLACK;
   endfunction
 
   function bit read_pair(logic [31:0] addr, output logic [31:0] data);
@@ -917,9 +931,11 @@ class ut_ref_model;
     commit_refused = 1'b0;
     commit_busy = 1'b1;
     commit_new_epoch = new_epoch;
+    commit_done_cycle = '1;
     run_stream(cycle + COMMIT_REQ_LAT);
     arb.commit_req = 1'b1;
     arb.commit_epoch = new_epoch;
+    commit_req_cycle = cycle + COMMIT_REQ_LAT;
   endfunction
 
   function lk_result_e lookup_insert(inst_id_t id, int unsigned slot);
@@ -944,6 +960,7 @@ class ut_ref_model;
   function void set_kill(cycle_t cycle);
     if (verbose) $display("model: kill set at cycle %0d", cycle);
     build_step(cycle);
+    kill_race(cycle);
     if (!kill_r) irq_status[IRQ_KILL] = 1'b1;
     kill_r = 1'b1;
     // Kill rejects are reported ahead of the burst's members
@@ -973,7 +990,16 @@ class ut_ref_model;
 
   function void clear_kill(cycle_t cycle);
     build_step(cycle);
+    kill_race(cycle);
     kill_r = 1'b0;
+  endfunction
+
+  // The cycle a kill change reaches risk is not stated to the cycle
+  function void kill_race(cycle_t cycle);
+    kill_change_cycle = cycle;
+    if (last_result_cycle != 0 && cycle < last_result_cycle + KILL_SLACK)
+      warning_out.push_back($sformatf("kill change at cycle %0d close to a risk result at %0d",
+                                      cycle, last_result_cycle));
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -1134,6 +1160,11 @@ class ut_ref_model;
       msg_alt_epoch[key] = stream_epoch;
       if (last_commit_tok != 0 && tok.cycle <= last_commit_tok + COMMIT_SLACK)
         msg_alt_epoch[key] = epoch_before_commit;
+
+      // A commit requested just after this message began may be in force
+      // for it, as the request's exact arrival is not specified
+      if (arb.commit_req && commit_req_cycle <= tok.cycle + COMMIT_SLACK)
+        msg_alt_epoch[key] = arb.commit_epoch;
     end
     if (tok.field < 8) cur_word[tok.field] = tok.data[31:0];
     if (tok.last) cur_msg_started = 1'b0;
@@ -1526,6 +1557,10 @@ class ut_ref_model;
     bit entry = group.action == ACT_ENTER_LONG || group.action == ACT_ENTER_SHORT;
 
     reason = risk_reason(item, result);
+    last_result_cycle = result;
+    if (kill_change_cycle != 0 && result < kill_change_cycle + KILL_SLACK)
+      warning_out.push_back($sformatf("risk result at cycle %0d close to a kill change at %0d",
+                                      result, kill_change_cycle));
     if (reason != REJ_NONE) begin
       case (reason)
         REJ_KILL: stat[ST_REJ_KILL]++;
