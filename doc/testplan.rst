@@ -230,9 +230,11 @@ Tests
        APB read starts, a report is presented and ``i_ord_ready`` toggles
      - the accesses in that cycle
    * - ``drain_commit``
-     - a hedge-ratio change of a pair that holds a position is committed
-       before and after the pair is drained
-     - the refused commit, the drain exit, the accepted commit
+     - a hedge-ratio change of a pair that holds a position (its exit
+       threshold is zero, so it never exits on its own) is committed before
+       and after the pair is drained
+     - the refused commit, DRAINED clear while the entry is held, the drain
+       exit, DRAINED set after it, the accepted commit
    * - ``apb_errors``
      - writes to unmapped, misaligned, read-only and active-bank addresses,
        illegal K, VLAN mode and lookup operation, a write without every
@@ -302,28 +304,16 @@ result agrees with the specification and the model's does not.
        message. The second is a race that the specification leaves to
        timing (*Interface specification*, Where requests meet), so the
        model should allow either epoch.
-   * - ``commit_decisive``
-     - COMMIT_STATUS read in the pready cycle 3 cycles after a COMMIT write,
-       with traffic running
-     - BUSY 0
-     - BUSY 1
-     - model: a commit cannot pass the risk stage within 3 cycles
-       (*Register map*, Commits)
    * - ``commit_random``
-     - 10,000 commits under line-rate traffic
-     - commits done 7,260 (counter 36); messages that start 10 to 30
-       cycles after a COMMIT write decided under the previous epoch
+     - 10,000 commits under line-rate traffic, each polled until BUSY
+       clears; for example a COMMIT completing at cycle 15,857 and a message
+       whose first word reached the port at 15,854
+     - commits done 4,486 (counter 36); that message decided under the
+       previous epoch, with no alternative
      - commits done 10,001 (bring-up included); the new epoch, and the
        decision, order and burst counts that follow from it
-     - model: every one of the 10,000 commits completed, and each was in
-       force before those messages arrived
-   * - ``drain_commit``
-     - a pair holds a filled entry; DRAIN_REQ0 bit 0 is written and DRAINED0
-       read 4 cycles later
-     - DRAINED 1
-     - DRAINED 0
-     - model: the pair stays LONG or SHORT until its drain exit fills
-       (*Decision, risk and order builder*, Drain)
+     - model: every commit completed. The message is within the race that
+       the specification leaves to timing, as in ``commit_decisive``.
 
 One difference is noted in the log without failing a test. ``o_rpt_ready``
 is still high in the first cycle in which ``i_rst_n`` is low, where the

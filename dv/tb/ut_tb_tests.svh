@@ -462,15 +462,26 @@ task automatic test_drain_commit();
   cover_hit("commit_refused", !commits[commits.size()-1].accepted);
   apb_read(REG_COMMIT_STATUS, data);
 
-  // drained: the pair exits and then the same shadow commits
+  // drained: the pair exits and then the same shadow commits. DRAINED is
+  // read while the pair still holds its entry, and again once the drain
+  // exit's reports are done, away from the cycles in which a report ends
+  // the pending state.
   apb_write(REG_DRAIN_REQ, 32'h1);
-  poll(REG_DRAINED, 32'h1, 32'h1, "drain of pair 0", data);
+  apb_read(REG_DRAINED, data);
+  cover_hit("held_not_drained", data[0] == 1'b0);
+  while (u_session.position[leg_a] != 0) @(posedge clk);
+  while (!u_session.quiet()) @(posedge clk);
+  wait_cycles(100);
+  apb_read(REG_DRAINED, data);
+  cover_hit("drained_after_exit", data[0] == 1'b1);
   commit();
   cover_hit("commit_after_drain", commits[commits.size()-1].accepted);
   apb_write(REG_DRAIN_REQ, 32'h0);
   finish_case();
   cover_bursts();
   expect_cover("commit_refused");
+  expect_cover("held_not_drained");
+  expect_cover("drained_after_exit");
   expect_cover("commit_after_drain");
   expect_cover("action_3");
 endtask

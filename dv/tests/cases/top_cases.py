@@ -489,7 +489,8 @@ def case_drain_commit():
     c = Case("drain_commit", 118)
     ids = make_ids(c, 4)
     set_mids(c, ids)
-    c.add_pair(0, 0, 1)
+    # pair 0 never exits on its own, so it holds its entry until drained
+    c.add_pair(0, 0, 1, theta_out=0)
     c.add_pair(1, 2, 3)
     c.open_all(ids)
     c.warm(ids, 12)
