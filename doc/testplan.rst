@@ -306,8 +306,8 @@ result agrees with the specification and the model's does not.
        model should allow either epoch.
    * - ``commit_random``
      - 10,000 commits under line-rate traffic, each polled until BUSY
-       clears; for example a COMMIT completing at cycle 15,857 and a message
-       whose first word reached the port at 15,854
+       clears; 90 groups whose message's first word reached the port 3 or 4
+       cycles before a COMMIT completed (for example 15,854 against 15,857)
      - commits done 4,486 (counter 36); that message decided under the
        previous epoch, with no alternative
      - commits done 10,001 (bring-up included); the new epoch, and the
