@@ -83,8 +83,12 @@ class ut_ref_arb;
   int unsigned gap_window;
 
   // Commit insertion
+  // Commit requests in order. The design holds a second COMMIT off while
+  // one is in flight; the model keeps a queue so that none is lost when its
+  // own timing runs behind.
   bit commit_req;
   epoch_t commit_epoch;
+  epoch_t commit_q[$];
   bit at_boundary;
 
   // Output. Each statistics bit pulses at most once a cycle, so events of one
@@ -117,11 +121,18 @@ class ut_ref_arb;
     gap_window = 1024;
     commit_req = 1'b0;
     commit_epoch = '0;
+    commit_q.delete();
     at_boundary = 1'b1;
     tok_out.delete();
     foreach (stat[i]) stat[i] = 0;
     lost = 0;
     now = cycle;
+  endfunction
+
+  function void request_commit(epoch_t epoch);
+    commit_q.push_back(epoch);
+    commit_req = 1'b1;
+    commit_epoch = commit_q[0];
   endfunction
 
   function void add_event(int unsigned line, ut_ref_pev event_in);
@@ -401,8 +412,9 @@ class ut_ref_arb;
 
     // Commit token in a free boundary cycle
     if (commit_req && !token_sent && (at_boundary || fwd == FWD_IDLE)) begin
-      emit(TOK_COMMIT, commit_epoch, null);
-      commit_req = 1'b0;
+      emit(TOK_COMMIT, commit_q.pop_front(), null);
+      commit_req = commit_q.size() > 0;
+      if (commit_req) commit_epoch = commit_q[0];
     end
   endfunction
 

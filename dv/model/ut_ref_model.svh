@@ -135,6 +135,7 @@ class ut_ref_model;
   bit commit_refused;
   cycle_t commit_done_cycle;
   cycle_t commit_req_cycle;
+  longint unsigned last_msg_key;
   epoch_t commit_new_epoch;
   logic [IRQ_COUNT-1:0] irq_status;
   logic [IRQ_COUNT-1:0] irq_enable;
@@ -933,9 +934,16 @@ class ut_ref_model;
     commit_new_epoch = new_epoch;
     commit_done_cycle = '1;
     run_stream(cycle + COMMIT_REQ_LAT);
-    arb.commit_req = 1'b1;
-    arb.commit_epoch = new_epoch;
+    if (arb.commit_req)
+      warning_out.push_back($sformatf("COMMIT at cycle %0d while the model's previous token waits",
+                                      cycle));
+    arb.request_commit(new_epoch);
     commit_req_cycle = cycle + COMMIT_REQ_LAT;
+
+    // A message whose first field came just before the request may carry
+    // either epoch
+    if (msg_alt_epoch.exists(last_msg_key) && cur_first_cycle + COMMIT_SLACK >= commit_req_cycle)
+      msg_alt_epoch[last_msg_key] = new_epoch;
   endfunction
 
   function lk_result_e lookup_insert(inst_id_t id, int unsigned slot);
@@ -1156,6 +1164,7 @@ class ut_ref_model;
       cur_epoch = stream_epoch;
       cur_msg_started = 1'b1;
       cur_first_cycle = tok.cycle;
+      last_msg_key = key;
       msg_epoch[key] = stream_epoch;
       msg_alt_epoch[key] = stream_epoch;
       if (last_commit_tok != 0 && tok.cycle <= last_commit_tok + COMMIT_SLACK)
