@@ -135,7 +135,6 @@ class ut_ref_model;
   bit commit_refused;
   cycle_t commit_done_cycle;
   cycle_t commit_req_cycle;
-  longint unsigned last_msg_key;
   epoch_t commit_new_epoch;
   logic [IRQ_COUNT-1:0] irq_status;
   logic [IRQ_COUNT-1:0] irq_enable;
@@ -940,10 +939,6 @@ class ut_ref_model;
     arb.request_commit(new_epoch);
     commit_req_cycle = cycle + COMMIT_REQ_LAT;
 
-    // A message whose first field came just before the request may carry
-    // either epoch
-    if (msg_alt_epoch.exists(last_msg_key) && cur_first_cycle + COMMIT_SLACK >= commit_req_cycle)
-      msg_alt_epoch[last_msg_key] = new_epoch;
   endfunction
 
   function lk_result_e lookup_insert(inst_id_t id, int unsigned slot);
@@ -1164,7 +1159,6 @@ class ut_ref_model;
       cur_epoch = stream_epoch;
       cur_msg_started = 1'b1;
       cur_first_cycle = tok.cycle;
-      last_msg_key = key;
       msg_epoch[key] = stream_epoch;
       msg_alt_epoch[key] = stream_epoch;
       if (last_commit_tok != 0 && tok.cycle <= last_commit_tok + COMMIT_SLACK)
