@@ -615,8 +615,15 @@ class ut_ref_model;
       return 1'b1;
     end
     if (addr >= 32'h220 && addr < 32'h240) begin
-      for (int b = 0; b < 32; b++) data[b] = drained(32 * ((addr - 32'h220) >> 2) + b);
-      return 1'b1;
+      for (int b = 0; b < 32; b++) begin
+        int unsigned index = 32 * ((addr - 32'h220) >> 2) + b;
+        data[b] = drained(index);
+        // Report handling latency is not stated, so a pair that left
+        // PENDING just now is not yet known to be drained
+        if (pair[index].left_pending != 0 && cycle < pair[index].left_pending + OUTCOME_SLACK)
+          known = 1'b0;
+      end
+      return known;
     end
     if (addr >= 32'h060 && addr < 32'h080) begin
       ref_risk_cfg_t cfg = (addr < 32'h070 && risk_pending) ? risk_shadow : risk_active;
