@@ -295,25 +295,40 @@ result agrees with the specification and the model's does not.
      - seen (design)
      - suspect
    * - ``commit_decisive``
+     - a COMMIT that completes at cycle 6,712 while a trigger arrives (first
+       word 6,709, decisive byte 6,715)
+     - the previous epoch
+     - the new epoch, with the new epoch's size
+     - design: a commit that lands on the decisive message waits for the
+       boundary behind it (*Configuration unit*, Epoch consistency). The
+       configuration unit or the arbiter's commit insertion lets the token
+       in ahead of the message.
+   * - ``commit_decisive``
      - a COMMIT that completes one cycle before a trigger's first word
-       (cycle 4,759 against 4,760), and one that completes three cycles
-       after it (6,712 against 6,709)
-     - the previous epoch for both, with no alternative
-     - the new epoch for both, each entry with the new epoch's size
-     - model for the first: the token can enter at the boundary before the
-       message. The second is a race that the specification leaves to
-       timing (*Interface specification*, Where requests meet), so the
-       model should allow either epoch.
+       (4,759 against 4,760)
+     - either epoch (the model gives the new one as the alternative), but
+       the predicted burst carries the previous one
+     - the new epoch
+     - model: it cannot predict a burst for each allowed epoch, so the
+       scoreboard reports the difference
    * - ``commit_random``
      - 10,000 commits under line-rate traffic, each polled until BUSY
-       clears; 90 groups whose message's first word reached the port 3 or 4
-       cycles before a COMMIT completed (for example 15,854 against 15,857)
-     - commits done 4,486 (counter 36); that message decided under the
-       previous epoch, with no alternative
-     - commits done 10,001 (bring-up included); the new epoch, and the
-       decision, order and burst counts that follow from it
-     - model: every commit completed. The message is within the race that
-       the specification leaves to timing, as in ``commit_decisive``.
+       clears
+     - commits done 1,499 (counter 36), and epochs several commits behind
+       the design's for messages that arrive after BUSY had cleared
+     - commits done 10,001 (bring-up included)
+     - model: it follows the arbiter's insertion rule (a token waits for a
+       boundary in which the parser presents nothing, which at line rate can
+       take many messages), while the configuration unit's document and the
+       requirement put every commit in force within two message boundaries.
+       The two documents disagree, and the design meets the second (the
+       commit-lag check above finds no late group).
+   * - ``commit_random``
+     - 105 groups whose message's first word reached the port 3 or 4 cycles
+       before their COMMIT completed
+     - the previous epoch
+     - the new epoch
+     - design: as in ``commit_decisive``
 
 One difference is noted in the log without failing a test. ``o_rpt_ready``
 is still high in the first cycle in which ``i_rst_n`` is low, where the
