@@ -317,12 +317,12 @@ result agrees with the specification and the model's does not.
      - commits done 1,499 (counter 36), and epochs several commits behind
        the design's for messages that arrive after BUSY had cleared
      - commits done 10,001 (bring-up included)
-     - model: it follows the arbiter's insertion rule (a token waits for a
-       boundary in which the parser presents nothing, which at line rate can
-       take many messages), while the configuration unit's document and the
-       requirement put every commit in force within two message boundaries.
-       The two documents disagree, and the design meets the second (the
-       commit-lag check above finds no late group).
+     - model: it follows *Feed arbiter*, Commit insertion (a token waits
+       for a boundary in which the parser presents nothing, which at line
+       rate can take many messages), while *Configuration unit*, Epoch
+       consistency, and the requirement put every commit in force within two
+       message boundaries. The two documents disagree, and the design meets
+       the second (the commit-lag check above finds no late group).
    * - ``commit_random``
      - 105 groups whose message's first word reached the port 3 or 4 cycles
        before their COMMIT completed
