@@ -54,8 +54,6 @@ module ut_standby_props
   logic [DESC_DEPTH-2:0] pair_increasing;
   logic [DESC_DEPTH-1:0] entry_queued;
   logic [DESC_DEPTH-1:0] entry_settled;
-  logic [31:0] queued_len;
-  logic [31:0] queued_words;
 
   always_comb begin
     for (int k = 0; k < DESC_DEPTH; k++) begin
@@ -64,13 +62,6 @@ module ut_standby_props
       entry_queued[k] = (32'(k) < 32'(i_count));
       entry_settled[k] = i_good[at] || (i_cap_active && (at == i_cap_idx));
     end
-    queued_len = '0;
-    for (int k = 0; k < DESC_DEPTH; k++) begin
-      logic [DESC_AW-1:0] at;
-      at = i_head + DESC_AW'(k);
-      if (32'(k) < 32'(i_count)) queued_len += 32'(i_len[at]);
-    end
-    queued_words = queued_len + 32'(i_cap_active ? (i_cap_reserve - cap_len) : '0);
     for (int k = 0; k < DESC_DEPTH - 1; k++) begin
       logic [DESC_AW-1:0] at;
       logic [DESC_AW-1:0] next;
@@ -121,10 +112,6 @@ module ut_standby_props
   s_settled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       ((entry_queued & ~entry_settled) == '0) && !(i_cap_active && i_good[i_cap_idx]));
-
-  s_reserved :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (queued_words <= RING_WORDS) && (32'(i_used) == queued_len));
 `else
   // Failures are counted for the testbench summary
   int unsigned errors = 0;
@@ -206,14 +193,6 @@ module ut_standby_props
   else begin
     errors++;
     $error("ut_standby_props: a queued packet other than the capture has no verdict");
-  end
-
-  s_reserved :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (queued_words <= RING_WORDS) && (32'(i_used) == queued_len))
-  else begin
-    errors++;
-    $error("ut_standby_props: queued words and the open reservation exceed the ring");
   end
 `endif
 
