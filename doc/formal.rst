@@ -268,41 +268,41 @@ Results
      - small
      - 4
      - proved, unbounded
-     - 6.8
+     - 5.4
    * - ``arbiter_prove_medium``
      - smtbmc bitwuzla, k-induction
      - medium
      - 4
      - proved, unbounded
-     - 24.1
+     - 17.4
    * - ``arbiter_cover``
      - smtbmc bitwuzla, cover
      - small
      - 14
      - every cover reached
-     - 63.9
+     - 42.2
    * - ``cfg_prove``
      - smtbmc bitwuzla, k-induction
      - 256 pairs
      - 4
      - proved, unbounded
-     - 31.4
+     - 19.7
    * - ``cfg_cover``
      - smtbmc bitwuzla, cover
      - 256 pairs
      - 16
      - every cover reached
-     - 46.4
+     - 24.6
    * - planted bugs
      - smtbmc bitwuzla, bounded
      - small, 256 pairs
      - 14, 12
      - all five caught
-     - 4.5 to 36.8 each
+     - 2.9 to 22.5 each
 
-The whole target took 149 seconds with two runs at a time, on a machine
-that was running other jobs too. ``make formal-large`` proves the
-arbiter at the large sizes in 144 seconds.
+The whole target took 91 seconds with two runs at a time (149 seconds in an
+earlier run while the machine was busy with other jobs). ``make formal-large`` proves the
+arbiter at the large sizes in 109 seconds.
 
 Simulation runs
 ---------------
@@ -366,18 +366,23 @@ The simulator runs the same property modules, in their concurrent SVA form.
 What is not proved
 ------------------
 
-* The arbiter is not proved at the production sizes. At 1,024 ring words,
-  364-word frames and 16 descriptors the induction step fails on
-  ``b_ring_room``, because the lemmas bound the ring's use only through
-  neighbouring descriptors, and 16 of them can wrap the pointer arithmetic.
-  The production sizes run in the simulator only.
+* The arbiter is not proved at the production sizes. With 1,024 ring words,
+  364-word frames, 16 descriptors, a 32-bit timer and ``SEQ_SPACE`` of 64,
+  the induction step failed on ``b_ring_room`` in a run made before the
+  commit skid was added, because the lemmas bound the ring's use only
+  through neighbouring descriptors, and 16 of them can wrap the pointer
+  arithmetic. A lemma on the sum of the queued words left that
+  induction step unfinished after 25 minutes and stalled the large proof,
+  so it is not kept. The production sizes run in the simulator only.
 * Sequences stay below ``SEQ_SPACE``, so neither a wrap of the 64-bit
   sequence nor a loss count of more than ``SEQ_SPACE`` is covered.
 * No progress property is proved: not that a packet delivered good by either
   line is forwarded, not that a loss is declared only when needed, and not
   that a commit leaves within a bound. The unit test and the Murphi model
   cover the first two, and the commit wait is bounded only by the frame
-  length.
+  length. The arbiter's own assertions that a waiting commit takes the first
+  boundary and that the skid drains (``a_commit_first_boundary``,
+  ``a_skid_drains``) run in the simulator only.
 * The content of a forwarded packet (its words, in order) is not proved.
   ``make unit-arbiter`` checks it against the reference model.
 * ``a_one_source`` and the lemmas read the arbiter's internal signals and
