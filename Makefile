@@ -7,11 +7,12 @@ TOP ?= ut_t2t_top
 RTL_F ?= rtl/ut_t2t.f
 
 include tools/tools.mk
--include tools/synth.mk
--include dv/tb/top.mk
+include tools/synth.mk
+include dv/tb/top.mk
+include formal/formal.mk
 
 # Unit testbenches that run in the test target
-UNIT_TESTS ?= common parser arbiter lookup book est fsm risk builder decision cfg
+UNIT_TESTS ?= common parser arbiter arbiter_props lookup book est fsm risk builder decision cfg cfg_props
 LINT_WAIVERS := rtl/lint/verilator.vlt
 
 .PHONY: all lint lint-verilator lint-slang lint-format elab test units mutants model clean
