@@ -321,9 +321,13 @@ Where requests meet
      - line A's copy is forwarded; line B's copy is captured as standby
        (*Feed arbiter*)
    * - a commit and a message
-     - the commit token enters the stream only between messages; a decision
-       uses the epoch in force when its message's first field entered the
-       stream
+     - the commit token enters the stream only between messages, and a
+       decision uses the epoch of the last commit token that left the
+       arbiter before its message's first field. For a live message with
+       the arbiter's skid empty, that is the new epoch when the ``COMMIT``
+       write completes no later than the cycle after the port cycle carrying
+       the first field's last byte, and the old epoch otherwise
+       (*Configuration unit*, Epoch consistency)
    * - a commit inside a frame that later fails
      - the commit still takes effect; configuration is not speculative
    * - a second COMMIT while one is in flight

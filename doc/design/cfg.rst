@@ -160,12 +160,33 @@ A decision reads each table once, at the stage that owns it, and the token
 flips each table exactly as it passes that stage. Every message that entered
 the stream before the token therefore reads the old bank at every stage, and
 every message behind it reads the new one. The token enters only between
-messages, so a decision uses exactly one epoch: the one in force when its
-message's first field entered the stream. A commit that lands on the
-decisive message (the COMMIT write completes while the message is arriving)
-waits for the boundary behind that message, and the decision uses the old
-epoch. The next message uses the new one, so a commit is in force within two
-message boundaries of the COMMIT write.
+messages, so a decision uses exactly one epoch, that of the last
+``TOK_COMMIT`` that left the arbiter before its message's first field.
+
+Which side of a message the token falls on is decided to the cycle.
+``o_commit_req`` rises in the cycle in which the ``COMMIT`` write completes
+(``pready`` high), and the arbiter sees it in that cycle. The arbiter places
+the token in the output slot of the first cycle from then on that is at a
+message boundary with its skid empty (see *Feed arbiter*, Commit insertion).
+The cycle in which a message's first field is due for the slot is such a
+boundary. If the request is seen by then, the token takes that slot and the
+field goes into the skid and leaves one cycle later, behind the token. For a
+live message that cycle is the one after the port cycle carrying the first
+field's last byte, because the parser presents a field one cycle after it
+completes. With the skid empty, a decision therefore uses the new epoch when
+the ``COMMIT`` write completes in or before that cycle, and the old epoch
+when it completes later. In the second case the token waits for the
+boundary behind the message, and the next message uses the new epoch, so a
+commit is in force within two message boundaries of the ``COMMIT`` write.
+
+For example, take a live BBO message whose first field (``FLD_HDR``) has its
+last byte on the port in cycle 100, so the arbiter is presented the field in
+cycle 101. A ``COMMIT`` write completing in cycle 101 puts the token on
+``o_tok`` in cycle 102 and the field in cycle 103, and the decision uses the
+new epoch. A write completing in cycle 102 finds the field already on
+``o_tok``, and the decision uses the old epoch. A request that finds the
+skid full waits for it to empty, as the arbiter's document describes, and is
+then placed by the same rule.
 
 Configuration is not speculative. A token inside a frame that later fails
 (bad FCS, duplicate, lost to a gap) still takes effect, because the
@@ -254,9 +275,10 @@ When requests meet
      - waits until the first commit has passed risk, then is checked
    * - ``COMMIT`` write and a change of ``i_drained``
      - ``i_drained`` is sampled in the cycle the write is decoded
-   * - commit token and the decisive message
-     - the token waits for the message boundary, the decision uses the old
-       epoch
+   * - ``COMMIT`` write and the decisive message's first field
+     - the decision uses the new epoch if the write completes no later than
+       the cycle in which the arbiter is presented the first field (skid
+       empty), and the old epoch otherwise (see `Epoch consistency`_)
    * - commit token inside a frame that fails
      - the commit still takes effect
    * - interrupt event and its ``IRQ_STATUS`` clear in one cycle
