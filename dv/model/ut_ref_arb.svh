@@ -84,12 +84,18 @@ class ut_ref_arb;
 
   // Commit insertion
   // Commit requests in order. The design holds a second COMMIT off while
-  // one is in flight; the model keeps a queue so that none is lost when its
-  // own timing runs behind.
+  // one is in flight; the model keeps a queue so that none is lost if a
+  // testbench writes faster than that.
   bit commit_req;
   epoch_t commit_epoch;
   epoch_t commit_q[$];
   bit at_boundary;
+
+  // Output slot and skid. A token that cannot wait goes out one cycle late
+  // while the slot is taken by a commit or by the skid's own token.
+  bit skid_full;
+  bit slot_taken;
+  bit due;
 
   // Output. Each statistics bit pulses at most once a cycle, so events of one
   // kind on both lines in one cycle count once.
@@ -123,6 +129,9 @@ class ut_ref_arb;
     commit_epoch = '0;
     commit_q.delete();
     at_boundary = 1'b1;
+    skid_full = 1'b0;
+    slot_taken = 1'b0;
+    due = 1'b0;
     tok_out.delete();
     foreach (stat[i]) stat[i] = 0;
     lost = 0;
@@ -141,7 +150,8 @@ class ut_ref_arb;
 
   // Nothing can change before the next parser event
   function bit quiet();
-    return fwd == FWD_IDLE && queue[0].size() == 0 && queue[1].size() == 0 && !commit_req;
+    return fwd == FWD_IDLE && queue[0].size() == 0 && queue[1].size() == 0 && !commit_req &&
+           !skid_full;
   endfunction
 
   function cycle_t next_event_cycle();
@@ -163,10 +173,16 @@ class ut_ref_arb;
     end
   endfunction
 
-  function void emit(tok_kind_e kind, longint unsigned data, ut_ref_pev word);
+  // A token that cannot wait (live start, word or end, end of a withdrawn
+  // replay) passes through the skid when the slot is taken
+  function void emit(tok_kind_e kind, longint unsigned data, ut_ref_pev word, bit urgent = 1'b0);
     ut_ref_tok tok = new();
     tok.kind = kind;
     tok.cycle = now + 1;
+    if (urgent) begin
+      tok.cycle = now + 1 + slot_taken;
+      due = 1'b1;
+    end
     tok.frame_id = frame_id;
     tok.data = data;
     tok.msg_idx = 0;
@@ -206,12 +222,12 @@ class ut_ref_arb;
     return queue[line].size() > 0 && queue[line][0].verdict_known && queue[line][0].good;
   endfunction
 
-  function void start_frame(seq_t seq, int unsigned count);
+  function void start_frame(seq_t seq, int unsigned count, bit live);
     ut_ref_pev header = new();
     header.count = count;
     frame_id = next_frame_id;
     next_frame_id = next_frame_id + 1'b1;
-    emit(TOK_FRAME_START, seq, header);
+    emit(TOK_FRAME_START, seq, header, live);
     pulse[0] = 1'b1;
   endfunction
 
@@ -233,6 +249,16 @@ class ut_ref_arb;
     idle_at_start = fwd == FWD_IDLE;
     pulse = '0;
 
+    // Commit at a boundary, judged on the tokens of earlier cycles
+    due = 1'b0;
+    slot_taken = skid_full;
+    if (commit_req && at_boundary && !skid_full) begin
+      emit(TOK_COMMIT, commit_q.pop_front(), null);
+      commit_req = commit_q.size() > 0;
+      if (commit_req) commit_epoch = commit_q[0];
+      slot_taken = 1'b1;
+    end
+
     // A gap is judged on the state at the start of the cycle
     gap_candidate = 1'b0;
     if (!resync && idle_at_start)
@@ -245,10 +271,10 @@ class ut_ref_arb;
       case (line_use[l])
         LINE_LIVE: begin
           if (here[l].kind == PEV_WORD) begin
-            emit(TOK_FIELD, 0, here[l]);
+            emit(TOK_FIELD, 0, here[l], 1'b1);
             token_sent = 1'b1;
           end else begin
-            emit(TOK_FRAME_END, here[l].verdict, null);
+            emit(TOK_FRAME_END, here[l].verdict, null, 1'b1);
             token_sent = 1'b1;
             if (here[l].verdict == VRD_GOOD) expected = expected + 1'b1;
             else pulse[3] = 1'b1;
@@ -268,7 +294,7 @@ class ut_ref_arb;
               tail.good = 1'b1;
               tail.verdict = VRD_GOOD;
             end else if (fwd == FWD_REPLAY && fwd_line == l && queue[l].size() == 1) begin
-              emit(TOK_FRAME_END, here[l].verdict, null);
+              emit(TOK_FRAME_END, here[l].verdict, null, 1'b1);
               token_sent = 1'b1;
               pulse[3] = 1'b1;
               fwd = FWD_IDLE;
@@ -287,12 +313,12 @@ class ut_ref_arb;
     // Start of a packet
     if (idle_at_start) begin
       if (!resync) begin
-        for (int l = 0; l < NUM_LINES && !started && !commit_req; l++) begin
+        for (int l = 0; l < NUM_LINES && !started && !slot_taken; l++) begin
           if (queue[l].size() > 0 && queue[l][0].seq == expected) begin
             fwd = FWD_REPLAY;
             fwd_line = l;
             replay_pos = 0;
-            start_frame(expected, queue[l][0].count);
+            start_frame(expected, queue[l][0].count, 1'b0);
             pulse[4] = 1'b1;
             started = 1'b1;
           end
@@ -302,7 +328,7 @@ class ut_ref_arb;
             fwd = FWD_LIVE;
             fwd_line = l;
             line_use[l] = LINE_LIVE;
-            start_frame(expected, here[l].count);
+            start_frame(expected, here[l].count, 1'b1);
             started = 1'b1;
             here[l] = null;
           end
@@ -319,7 +345,7 @@ class ut_ref_arb;
         end
         // The loss token and the frame start share a cycle stamp here; the
         // hardware sends them one cycle apart, which only shifts the replay.
-        if (low >= 0 && head_good(low) && !commit_req &&
+        if (low >= 0 && head_good(low) && !slot_taken &&
             !(expected_known && queue[low][0].seq < expected)) begin
           if (expected_known && expected < queue[low][0].seq) begin
             emit(TOK_LOSS, queue[low][0].seq - expected, null);
@@ -331,7 +357,7 @@ class ut_ref_arb;
           fwd = FWD_REPLAY;
           fwd_line = low;
           replay_pos = 0;
-          start_frame(expected, queue[low][0].count);
+          start_frame(expected, queue[low][0].count, 1'b0);
           pulse[4] = 1'b1;
           started = 1'b1;
           token_sent = 1'b1;
@@ -364,9 +390,10 @@ class ut_ref_arb;
       end
     end
 
-    // Replay, one token a cycle from words written in earlier cycles. A
-    // waiting commit takes the first boundary cycle.
-    if (fwd == FWD_REPLAY && !started && !token_sent && !(commit_req && at_boundary)) begin
+    // Replay, one token a cycle from words written in earlier cycles. When a
+    // commit takes the slot, the design holds the next read a cycle, so the
+    // replay simply loses that slot and its skid empties at once.
+    if (fwd == FWD_REPLAY && !started && !token_sent && !slot_taken) begin
       ut_ref_desc head = queue[fwd_line][0];
       if (replay_pos < head.word.size() && head.word[replay_pos].cycle < now) begin
         emit(TOK_FIELD, 0, head.word[replay_pos]);
@@ -410,12 +437,8 @@ class ut_ref_arb;
 
     foreach (pulse[i]) stat[i] += pulse[i];
 
-    // Commit token in a free boundary cycle
-    if (commit_req && !token_sent && (at_boundary || fwd == FWD_IDLE)) begin
-      emit(TOK_COMMIT, commit_q.pop_front(), null);
-      commit_req = commit_q.size() > 0;
-      if (commit_req) commit_epoch = commit_q[0];
-    end
+    // Skid stays full only while a token that cannot wait keeps coming
+    skid_full = slot_taken && due;
   endfunction
 
 endclass

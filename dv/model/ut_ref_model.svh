@@ -7,9 +7,7 @@
 // Timing the specification leaves to the design, as the model assumes it
 parameter int unsigned INIT_CYCLES = 2048;
 parameter int unsigned INIT_SLACK = 16;
-parameter int unsigned COMMIT_REQ_LAT = 1;
 parameter int unsigned COMMIT_DONE_LAT = 12;
-parameter int unsigned COMMIT_SLACK = 4;
 parameter int unsigned FSM_LAT = 12;
 parameter int unsigned RISK_LAT = 2;
 parameter int unsigned FEND_LAT = 14;
@@ -134,7 +132,6 @@ class ut_ref_model;
   bit commit_busy;
   bit commit_refused;
   cycle_t commit_done_cycle;
-  cycle_t commit_req_cycle;
   epoch_t commit_new_epoch;
   logic [IRQ_COUNT-1:0] irq_status;
   logic [IRQ_COUNT-1:0] irq_enable;
@@ -160,11 +157,6 @@ class ut_ref_model;
   bit cur_hit;
   int unsigned cur_slot;
   epoch_t cur_epoch;
-  epoch_t cur_alt_epoch;
-  cycle_t last_commit_tok;
-  epoch_t epoch_before_commit;
-  bit cur_msg_started;
-  cycle_t cur_first_cycle;
   bit waiting[int unsigned];
 
   // Instruments and book
@@ -243,7 +235,6 @@ class ut_ref_model;
   ut_ref_decision decision_out[$];
   string warning_out[$];
   epoch_t msg_epoch[longint unsigned];
-  epoch_t msg_alt_epoch[longint unsigned];
 
   // The flush burst belongs to a reset of the design, so construction
   // queues none
@@ -329,8 +320,6 @@ class ut_ref_model;
     foreach (pos_data[i]) pos_data[i] = '0;
     stream_epoch = '0;
     in_frame = 1'b0;
-    last_commit_tok = 0;
-    epoch_before_commit = '0;
     lookup.delete();
     touched.delete();
     status_saved.delete();
@@ -362,7 +351,6 @@ class ut_ref_model;
     timed_q.delete();
     waiting.delete();
     msg_epoch.delete();
-    msg_alt_epoch.delete();
 
     flush = new();
     flush.flush = 1'b1;
@@ -528,14 +516,15 @@ class ut_ref_model;
     return stream_epoch;
   endfunction
 
-  // Epoch in force at a message, and the other epoch it may carry when a
-  // commit came within a few cycles of it
+  // Epoch in force at a message. The commit token's place in the stream
+  // decides it to the cycle, so the alternative is always the same epoch
+  // and is kept only for the callers that pass it.
   function bit message_epoch(seq_t seq, int unsigned msg_idx, output epoch_t in_force,
                              output epoch_t alternative);
     longint unsigned key = msg_key(seq, msg_idx);
     if (!msg_epoch.exists(key)) return 1'b0;
     in_force = msg_epoch[key];
-    alternative = msg_alt_epoch[key];
+    alternative = in_force;
     return 1'b1;
   endfunction
 
@@ -939,12 +928,17 @@ class ut_ref_model;
     commit_busy = 1'b1;
     commit_new_epoch = new_epoch;
     commit_done_cycle = '1;
-    run_stream(cycle + COMMIT_REQ_LAT);
+
+    // The request rises in the cycle the write completes, and the arbiter
+    // acts on it from that cycle
+    run_stream(cycle);
+    if (arb.now > cycle)
+      warning_out.push_back($sformatf("COMMIT at cycle %0d given after the model reached %0d",
+                                      cycle, arb.now));
     if (arb.commit_req)
       warning_out.push_back($sformatf("COMMIT at cycle %0d while the model's previous token waits",
                                       cycle));
     arb.request_commit(new_epoch);
-    commit_req_cycle = cycle + COMMIT_REQ_LAT;
 
   endfunction
 
@@ -1131,7 +1125,6 @@ class ut_ref_model;
   endfunction
 
   function void take_commit(ut_ref_tok tok);
-    epoch_before_commit = stream_epoch;
     foreach (pair_pending[p]) begin
       if (pair_pending[p]) begin
         pair_active[p] = pair_shadow[p];
@@ -1150,12 +1143,7 @@ class ut_ref_model;
       risk_pending = 1'b0;
     end
     stream_epoch = epoch_t'(tok.data);
-    last_commit_tok = tok.cycle;
     commit_done_cycle = tok.cycle + COMMIT_DONE_LAT;
-
-    // A message that started just before the token may carry either epoch
-    if (cur_msg_started && tok.cycle <= cur_first_cycle + COMMIT_SLACK)
-      msg_alt_epoch[msg_key(cur_seq, cur_msg)] = stream_epoch;
   endfunction
 
   function void take_field(ut_ref_tok tok);
@@ -1164,20 +1152,9 @@ class ut_ref_model;
       cur_msg = tok.msg_idx;
       cur_hit = 1'b0;
       cur_epoch = stream_epoch;
-      cur_msg_started = 1'b1;
-      cur_first_cycle = tok.cycle;
       msg_epoch[key] = stream_epoch;
-      msg_alt_epoch[key] = stream_epoch;
-      if (last_commit_tok != 0 && tok.cycle <= last_commit_tok + COMMIT_SLACK)
-        msg_alt_epoch[key] = epoch_before_commit;
-
-      // A commit requested just after this message began may be in force
-      // for it, as the request's exact arrival is not specified
-      if (arb.commit_req && commit_req_cycle <= tok.cycle + COMMIT_SLACK)
-        msg_alt_epoch[key] = arb.commit_epoch;
     end
     if (tok.field < 8) cur_word[tok.field] = tok.data[31:0];
-    if (tok.last) cur_msg_started = 1'b0;
 
     // Lookup at the instrument field
     if (tok.field == FLD_INST && tok.mtype != MSG_HEARTBEAT) begin
@@ -1301,7 +1278,6 @@ class ut_ref_model;
   function void take_frame_end(ut_ref_tok tok);
     bit good = tok.data[3:0] == VRD_GOOD;
     in_frame = 1'b0;
-    cur_msg_started = 1'b0;
     if (!good) begin
       foreach (touched[slot]) stale[slot] = 1'b1;
       foreach (status_saved[slot]) status[slot] = status_saved[slot];
