@@ -294,41 +294,16 @@ result agrees with the specification and the model's does not.
      - expected (model)
      - seen (design)
      - suspect
-   * - ``commit_decisive``
-     - a COMMIT that completes at cycle 6,712 while a trigger arrives (first
-       word 6,709, decisive byte 6,715)
-     - the previous epoch
-     - the new epoch, with the new epoch's size
-     - design: a commit that lands on the decisive message waits for the
-       boundary behind it (*Configuration unit*, Epoch consistency). The
-       configuration unit or the arbiter's commit insertion lets the token
-       in ahead of the message.
-   * - ``commit_decisive``
-     - a COMMIT that completes one cycle before a trigger's first word
-       (4,759 against 4,760)
-     - either epoch (the model gives the new one as the alternative), but
-       the predicted burst carries the previous one
-     - the new epoch
-     - model: it cannot predict a burst for each allowed epoch, so the
-       scoreboard reports the difference
    * - ``commit_random``
-     - 10,000 commits under line-rate traffic, each polled until BUSY
-       clears
-     - commits done 1,499 (counter 36), and epochs several commits behind
-       the design's for messages that arrive after BUSY had cleared
-     - commits done 10,001 (bring-up included)
-     - model: it follows *Feed arbiter*, Commit insertion (a token waits
-       for a boundary in which the parser presents nothing, which at line
-       rate can take many messages), while *Configuration unit*, Epoch
-       consistency, and the requirement put every commit in force within two
-       message boundaries. The two documents disagree, and the design meets
-       the second (the commit-lag check above finds no late group).
-   * - ``commit_random``
-     - 105 groups whose message's first word reached the port 3 or 4 cycles
-       before their COMMIT completed
-     - the previous epoch
-     - the new epoch
-     - design: as in ``commit_decisive``
+     - 10,000 commits of random sizes and thresholds under line-rate
+       traffic; for example packet 217, message 2, decided under epoch
+       2,583 by both
+     - groups for pairs 15 and 25, and five groups in the burst
+     - groups for pairs 15 and 28, and four groups in the burst; 18 of
+       about 1,150 bursts differ in this way
+     - open: not analysed yet. The epochs agree, so the difference lies in
+       what a pair decides (estimator, comparators or pair FSM) or in the
+       model.
 
 One difference is noted in the log without failing a test. ``o_rpt_ready``
 is still high in the first cycle in which ``i_rst_n`` is low, where the
