@@ -129,12 +129,12 @@ is checked in ``latency`` and ``multi_trigger``.
      - maximum
      - median
    * - first group of a message
-     - 2,973
+     - 3,013
      - 20
      - 17
    * - later groups of the same message
-     - 1,104
-     - 22
+     - 1,083
+     - 23
      - 19
    * - orders from a replayed standby copy
      - 12
