@@ -396,7 +396,7 @@ module ut_pair_fsm
   ut_fsm_reports u_reports (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_ready_ok  (i_init_done && walk_done),
+      .i_ready_ok  (i_rst_n && i_init_done && walk_done),
       .i_rpt_valid (i_rpt_valid),
       .o_rpt_ready (o_rpt_ready),
       .i_rpt       (i_rpt),
@@ -648,6 +648,10 @@ module ut_pair_fsm
   a_no_report_before_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !walk_done |-> !o_rpt_ready)
   else $error("ut_pair_fsm: reports taken during the walk");
+
+  a_no_report_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_rpt_ready)
+  else $error("ut_pair_fsm: reports taken during reset");
 
   a_decision_after_walk :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) s1_dec_r |-> walk_done)
