@@ -305,10 +305,8 @@ result agrees with the specification and the model's does not.
        what a pair decides (estimator, comparators or pair FSM) or in the
        model.
 
-One difference is noted in the log without failing a test. ``o_rpt_ready``
-is still high in the first cycle in which ``i_rst_n`` is low, where the
-interface specification says it is low during reset. It is a registered
-output of the pair FSM's report port, so it reaches its reset value at the
-first edge of the reset. A report taken in that cycle is lost with the rest
-of the block's state, so no test fails on it, but either the specification
-should allow the cycle or the port should gate ready with the reset.
+``o_rpt_ready`` used to stay high in the first cycle in which ``i_rst_n`` is
+low, where the interface specification says it is low during reset. The
+pair FSM now gates ready with the reset, and an assertion in the FSM
+(``a_no_report_in_reset``) checks it in every test. The testbench's own note
+on it is kept.

@@ -4,7 +4,7 @@ A cut-through statistical-arbitrage tick-to-trade path for 10GbE market data,
 written in SystemVerilog. It sits between the exchange-facing MAC and the
 order session engine, takes two redundant 32-bit feed lines on one 360 MHz
 clock, and sends two-leg orders while the frame that triggered them is still
-arriving.
+arriving. A frame that turns out bad aborts its orders on the last beat.
 
 ```
  feed A -> ut_rx_parser --+                                   +-> ut_inst_lookup
@@ -22,21 +22,52 @@ arriving.
 
 ## Features
 
-Features are listed in doc/ with the tests that cover them; the state of each
-is in the known-issues table below.
+- Ethernet, one 802.1Q tag, IPv4 with options and UDP parsed at 32 bits a
+  cycle, with a multicast group filter, CRC-32 and per-reason drop counters.
+  Every message field leaves one cycle after its last byte.
+- A/B arbitration by packet sequence: first copy wins, ties go to line A,
+  per-line standby rings replay a withdrawn packet or forward a captured
+  successor, a configurable gap window, and resynchronisation after loss.
+- Two-way hashed instrument table with an 8-entry stash, updated by APB
+  commands without disturbing lookups.
+- Book of 1,024 instruments with stale flags, speculative quotes and trading
+  status that a bad frame undoes, and fan-out to four pairs.
+- EWMA mean and variance of the spread for 256 pairs, bit-exact to the
+  specified fixed-point formats, with same-pair forwarding at one update a
+  cycle and speculative state per frame.
+- Hysteresis entry and exit without square root or divide, a per-pair FSM
+  that waits for both legs' final reports, risk checks on both legs (band,
+  size, per-instrument and gross limits with open quantity, two token
+  buckets, kill switch) and a 512-bit order port with per-frame bursts.
+- Epoch-tagged configuration: banked tables that flip as a commit token
+  passes the stage that reads them, drain and refused structural commits.
+
+The specification is in doc/: interface.rst (ports, order record, reports,
+reset), feed_protocol.rst, registers.rst, estimator.rst, design.rst and the
+unit documents in doc/design/. The design review and its coverage are in
+doc/design_review.rst, the test plan in doc/testplan.rst.
 
 ## Running
 
-The test command is
+The test command, which `.ci/run` calls after installing what it uses
+(make and git from Debian, scapy and NumPy from PyPI), is
 
 ```
-make lint elab test
+make lint elab test mutants formal
 ```
 
-`.ci/run` installs what the checks use (scapy from PyPI, make and git from
-Debian) and runs that command. `make model` runs the Murphi models of the
-arbiter (Debian package rumur) outside CI. The tools behind each step and
-their versions are listed in tools/README.rst.
+| target | what it does |
+| --- | --- |
+| `lint` | Verilator `-Wall` and slang on the shipped build (rtl/ut_t2t.f), and a Verible format check; waivers with reasons in rtl/lint/verilator.vlt |
+| `elab` | synthesis reads the whole design and refuses latches, loops, undriven and multiply driven nets |
+| `test` | every unit testbench (`make unit-NAME`) and the top-level suite (`make test-top`) |
+| `mutants` | 30 planted one-line faults, each applied to a copy and run against its unit test |
+| `formal` | SymbiYosys proofs of the arbiter's ordering and dedup at small sizes and of the pair tables' epoch flips |
+| `cov-top` | line and branch coverage of the top-level suite under Verilator (outside CI) |
+| `synth` | full-size synthesis at the slow corner (outside CI) |
+| `model` | the Murphi models of the arbiter (Debian package rumur, outside CI) |
+
+The tools behind each step and their versions are listed in tools/README.rst.
 
 ## Layout
 
@@ -44,11 +75,14 @@ their versions are listed in tools/README.rst.
 | --- | --- |
 | rtl/ | the design, one folder a unit, with `.f` file lists; rtl/ut_t2t.f is the shipped build |
 | dv/unit/ | unit testbenches |
-| dv/tb/ | the top-level testbench |
+| dv/tb/ | the top-level testbench, bus-functional models and invariant checkers |
 | dv/model/ | the transaction-level reference model |
-| dv/tests/cases/ | scapy generators for the test captures |
+| dv/tests/cases/ | scapy generators for the test captures (run at test time) |
+| dv/mutants/ | the planted-fault table |
 | doc/ | specification and design documents (reStructuredText) |
 | sw/ | the C register header |
+| syn/ | timing constraints |
+| formal/ | proofs and equivalence checks of surviving faults |
 | model/ | Murphi models of the arbiter |
 | scripts/ | the mutant script |
 | tools/ | tool bindings |
@@ -57,12 +91,43 @@ their versions are listed in tools/README.rst.
 
 | figure | target | measured | command |
 | --- | --- | --- | --- |
-| worst setup slack, slow corner, estimate before layout | 0 ps or more at 2,778 ps | 8.2 ps | `make synth` |
+| decisive byte to first order beat, first group of a message | at most 20 cycles | max 20, median 17 (3,013 samples) | `make test-top` |
+| later groups of the same message (reported separately) | none | max 23, median 19 | `make test-top` |
+| BBO every 8 cycles, every instrument in four pairs | no drop | no drop, no estimator stall | `make test-top` (line_rate), `make unit-est` |
+| mean error against float64 after warm-up, k = 2 to 16 | 2^-8 tick | worst 1.85e-3 half tick (k = 16) | `make unit-est` |
+| variance error against float64 after warm-up, k = 2 to 16 | 1% | worst 8.4e-6 relative | `make unit-est` |
+| decisions from mixed epochs, 10,000 random commits at line rate | zero | zero epoch errors; 18 of about 1,150 bursts differ from the model (known issue 1) | `make test-top` (commit_random) |
+| RTL line and branch coverage, top-level suite | 90% | lines 93.1%, branches 91.4% | `make cov-top` |
+| planted faults | 30, at most two waived | 27 killed, 3 proved equivalent, none waived | `make mutants` |
+| worst setup slack, slow corner, before layout | 0 ps or more at 2,778 ps | +8.2 ps | `make synth` |
 | cells, registers, area after synthesis | none | 272,036, 59,971, 110,809 um2 | `make synth` |
-
-The synthesis document says how these were obtained and what is left close
-to the clock.
 
 ## Known issues
 
-Not filled in yet.
+1. In `commit_random` 18 of about 1,150 bursts differ from the reference
+   model in which pairs decide on a message, with the same epoch on both
+   sides. Not analysed yet; the difference lies in the estimator,
+   comparators or pair FSM, or in the model. The test stays in the suite as
+   a listed known issue.
+2. The integrity monitor and the decision log (audit ring and counters of
+   monitor trips) are not built. `o_log_tvalid` stays low, and design review
+   finding 9 has no design yet.
+3. Place and route, equivalence of routed netlists, hold timing and
+   gate-level simulation have not been run (`make pnr` is not written).
+4. The first-group latency reaches the 20-cycle target exactly: the commit
+   skid in the arbiter uses the last spare cycle.
+5. The +8.2 ps synthesis slack holds only at the synthesis tool's high
+   effort; at its default effort the FSM report pipe's hedge difference
+   misses by 15 to 32 ps (doc/synthesis.rst).
+6. Each line's standby ring holds 16 packets, so a gap window longer than
+   about 380 cycles with minimum-size frames can refuse packets that were
+   delivered good. The first packet after reset or a resynchronisation is
+   forwarded only after its frame ends.
+7. When line A's copy of a triggering packet fails FCS early in the frame,
+   the decision from line B's replayed copy is lost while the pair is still
+   releasing its aborted entry.
+8. The arbiter is proved at small sizes only; the production-size proof did
+   not close (doc/formal.rst).
+9. The parser does not refuse frames longer than the Ethernet maximum.
+10. Cooldowns and pending timeouts end within a scan window of up to about
+    516 cycles rather than at an exact cycle.
