@@ -385,6 +385,33 @@ module tb_refmodel;
     expect_eq("open released", model.position(1).open_sell, 0);
   endtask
 
+  // Commit against a live message's first field. The field's last byte
+  // (byte 61) is in word 15 and reaches the arbiter one cycle later, so a
+  // COMMIT completing in that cycle or earlier is in force for the message.
+  task automatic commit_on_first_field();
+    for (int offset = 14; offset <= 17; offset++) begin
+      ut_ref_model model = new();
+      ut_ref_frame frame;
+      epoch_t in_force;
+      epoch_t alternative;
+      cycle_t done;
+
+      configure(model);
+      model.feed_frame(open_frame(0, 4000));
+      frame = move_frame(0, 4100);
+      model.feed_frame(frame);
+      done = frame.word_cycle[15] + offset - 15;
+      model.advance(done);
+      expect_eq("commit accepted", model.apb_write(32'h030, 2, done), 0);
+      model.advance(4300);
+      expect_eq("message known", model.message_epoch(1001, 0, in_force, alternative), 1);
+      expect_eq($sformatf("epoch with COMMIT at word 15 + %0d", offset - 15), in_force,
+                offset <= 16 ? 2 : 1);
+      expect_eq("no alternative", alternative, in_force);
+      expect_eq("commit in force after the packet", model.active_epoch(), 2);
+    end
+  endtask
+
   // Line A's copy of the decisive packet fails its FCS after the group has
   // started; B's copy, captured as standby, is replayed and trades again.
   task automatic standby_replay();
@@ -708,6 +735,7 @@ module tb_refmodel;
     kill_stalled_port();
     legged_and_timeout();
     refusals();
+    commit_on_first_field();
     parser_example();
     hand_estimator();
     replay_estimator();
