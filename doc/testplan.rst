@@ -299,11 +299,13 @@ result agrees with the specification and the model's does not.
        traffic; for example packet 217, message 2, decided under epoch
        2,583 by both
      - groups for pairs 15 and 25, and five groups in the burst
-     - groups for pairs 15 and 28, and four groups in the burst; 18 of
-       about 1,150 bursts differ in this way
-     - open: not analysed yet. The epochs agree, so the difference lies in
-       what a pair decides (estimator, comparators or pair FSM) or in the
-       model.
+     - groups for pairs 15 and 28, and four groups in the burst; 20 bursts
+       over 14 packets differ in this way, and the burst counter reads one
+       less than the model's
+     - open: not root-caused. The epochs agree, and the set of differing
+       packets moves when the model's timing moves, so the pair FSM's
+       report handling and cooldown scan, whose latencies the decision
+       document leaves open, are suspected, or the model.
 
 ``o_rpt_ready`` used to stay high in the first cycle in which ``i_rst_n`` is
 low, where the interface specification says it is low during reset. The

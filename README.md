@@ -96,7 +96,7 @@ The tools behind each step and their versions are listed in tools/README.rst.
 | BBO every 8 cycles, every instrument in four pairs | no drop | no drop, no estimator stall | `make test-top` (line_rate), `make unit-est` |
 | mean error against float64 after warm-up, k = 2 to 16 | 2^-8 tick | worst 1.85e-3 half tick (k = 16) | `make unit-est` |
 | variance error against float64 after warm-up, k = 2 to 16 | 1% | worst 8.4e-6 relative | `make unit-est` |
-| decisions from mixed epochs, 10,000 random commits at line rate | zero | zero epoch errors; 18 of about 1,150 bursts differ from the model (known issue 1) | `make test-top` (commit_random) |
+| decisions from mixed epochs, 10,000 random commits at line rate | zero | zero epoch errors; 20 bursts differ from the model in which pair decides (known issue 1) | `make test-top` (commit_random) |
 | RTL line and branch coverage, top-level suite | 90% | lines 93.1%, branches 91.4% | `make cov-top` |
 | planted faults | 30, at most two waived | 27 killed, 3 proved equivalent, none waived | `make mutants` |
 | worst setup slack, slow corner, before layout | 0 ps or more at 2,778 ps | +8.2 ps | `make synth` |
@@ -104,11 +104,12 @@ The tools behind each step and their versions are listed in tools/README.rst.
 
 ## Known issues
 
-1. In `commit_random` 18 of about 1,150 bursts differ from the reference
-   model in which pairs decide on a message, with the same epoch on both
-   sides. Not analysed yet; the difference lies in the estimator,
-   comparators or pair FSM, or in the model. The test stays in the suite as
-   a listed known issue.
+1. In `commit_random` 20 bursts over 14 packets differ from the reference
+   model in which pair decides on a message, with the same epoch on both
+   sides. The differing set moves with the model's timing; the pair FSM's
+   report and cooldown-scan timing, which the decision document leaves
+   open, is suspected, or the model. Not root-caused. The test stays in the
+   suite as a listed known issue.
 2. The integrity monitor and the decision log (audit ring and counters of
    monitor trips) are not built. `o_log_tvalid` stays low, and design review
    finding 9 has no design yet.
