@@ -53,7 +53,7 @@ The test command, which `.ci/run` calls after installing what it uses
 (make and git from Debian, scapy and NumPy from PyPI), is
 
 ```
-make lint elab test mutants formal
+make lint elab test mutants formal cov-top
 ```
 
 | target | what it does |
@@ -63,7 +63,7 @@ make lint elab test mutants formal
 | `test` | every unit testbench (`make unit-NAME`) and the top-level suite (`make test-top`) |
 | `mutants` | 30 planted one-line faults, each applied to a copy and run against its unit test |
 | `formal` | SymbiYosys proofs of the arbiter's ordering and dedup at small sizes and of the pair tables' epoch flips |
-| `cov-top` | line and branch coverage of the top-level suite under Verilator (outside CI) |
+| `cov-top` | line and branch coverage of the top-level suite under Verilator, against a 90% target |
 | `synth` | full-size synthesis at the slow corner (outside CI) |
 | `model` | the Murphi models of the arbiter (Debian package rumur, outside CI) |
 
