@@ -281,31 +281,23 @@ Known issues
 Failing tests stay in the suite. ``dv/tb/known_issues.txt`` lists each one
 with a pattern, and ``make test-top`` passes a failing test as known only
 when every error line of its log matches that pattern. Any other failure
-fails the target. The last column names the unit that the specification's
-division of work points to, or the reference model where the design's
-result agrees with the specification and the model's does not.
+fails the target. Each listed test also gets a row in a table here with its
+stimulus, the model's and the design's results, and the suspect, which is
+the unit that the specification's division of work points to, or the
+reference model where the design's result agrees with the specification
+and the model's does not. No test fails at present, so the list and the
+table are empty.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 14 30 18 18 20
-
-   * - test
-     - stimulus
-     - expected (model)
-     - seen (design)
-     - suspect
-   * - ``commit_random``
-     - 10,000 commits of random sizes and thresholds under line-rate
-       traffic; for example packet 217, message 2, decided under epoch
-       2,583 by both
-     - groups for pairs 15 and 25, and five groups in the burst
-     - groups for pairs 15 and 28, and four groups in the burst; 20 bursts
-       over 14 packets differ in this way, and the burst counter reads one
-       less than the model's
-     - open: not root-caused. The epochs agree, and the set of differing
-       packets moves when the model's timing moves, so the pair FSM's
-       report handling and cooldown scan, whose latencies the decision
-       document leaves open, are suspected, or the model.
+``commit_random`` used to differ from the reference model in 20 bursts over
+14 packets, in which pair decides. In packet 217, message 2, the model
+decided an entry for pair 25 in the cycle in which the pair's last exit
+report was on the port, and the design decided none. The model ended the
+group and a zero cooldown in that same cycle, where *Decision, risk and
+order builder* (Pair FSM, Cooldown and pending timeout) returns a pair to
+FLAT only at a scan visit after it entered COOLDOWN, and the report
+itself still had to pass the report queue. That document now gives the
+scan's phase and the report latency as the design has them, the model
+follows both, and all bursts agree.
 
 ``o_rpt_ready`` used to stay high in the first cycle in which ``i_rst_n`` is
 low, where the interface specification says it is low during reset. The

@@ -188,8 +188,12 @@ Cooldown and pending timeout
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 One scan visits every pair in turn, one a cycle, so it comes back to a pair
-every ``NUM_PAIRS`` cycles. A pair's timer starts at the first visit after
-the pair enters COOLDOWN, or after its group is reported ``OUT_SENT``.
+every ``NUM_PAIRS`` cycles. We count cycles from the first cycle after reset
+with ``i_rst_n`` high, which is cycle 0. Pair ``p`` is visited in the cycles
+``t`` with ``t mod NUM_PAIRS == (p + 1) mod NUM_PAIRS``, and what a visit
+changes is seen by signals from the next cycle on. A pair's timer starts at
+the first visit that finds the pair in COOLDOWN, or at the first visit after
+its group is reported ``OUT_SENT``.
 
 A pair in COOLDOWN becomes FLAT at the first visit at which at least
 ``cooldown`` cycles have passed since its timer started, where ``cooldown``
@@ -197,6 +201,10 @@ comes from the configuration the group was decided with. With ``cooldown``
 zero, that is the starting visit itself. The pair therefore takes no entry
 for at least ``cooldown`` cycles after the event that started the cooldown,
 and is FLAT again at most ``cooldown + 2 * NUM_PAIRS + 4`` cycles after it.
+For example, with 256 pairs, pair 5 is visited in cycles 6, 262, 518 and so
+on. If it is in COOLDOWN from cycle 300, its timer starts at the visit in
+cycle 518. With ``cooldown`` zero it takes entries again from cycle 519, and
+with ``cooldown = 100`` from cycle 775, after the visit in cycle 774.
 
 A PENDING pair whose group was sent times out at the first visit at which
 at least ``i_gcfg.pend_timeout`` cycles have passed since its timer started.
@@ -227,7 +235,18 @@ except that a report for a pair that still has a report or release in
 process waits up to eight cycles, and reports wait while the position-update
 queue to risk (8 entries) has no room. The queue fills only when risk holds
 off position updates, which it does while decisions pass at its full rate
-and leave it no free write cycle.
+and leave it no free write cycle. A release takes precedence over a waiting
+report and is processed in two consecutive cycles, one per leg.
+
+A report taken on the port in cycle ``t`` is processed in cycle ``t + 1`` at
+the earliest. An item (a report or a release leg) processed in cycle ``s``
+holds back the next item of its pair until cycle ``s + 9``, and signals see
+its effect on the pair's state from cycle ``s + 10`` on. Until then the pair
+is still PENDING. For example, when the two final reports of a group are on
+the port in cycles 100 and 103 and nothing else waits, they are processed in
+cycles 101 and 110, and the pair leaves PENDING for signals from cycle 120.
+A pair that goes to COOLDOWN this way starts its timer at the first visit in
+cycle 120 or later.
 
 Outputs
 ~~~~~~~

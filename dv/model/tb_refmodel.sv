@@ -716,10 +716,10 @@ module tb_refmodel;
     model.pair[3].cfg_tol = 10;
     model.pair[3].action = ACT_ENTER_LONG;
     model.pair[3].held = '{100, 138};
-    model.pair_finish(3, 10000);
+    model.pair_finish(3, 10000, 10000);
     expect_eq("fills 100 and 138 legged", model.pair[3].legged, 1);
     model.pair[3].held = '{100, 141};
-    model.pair_finish(3, 10000);
+    model.pair_finish(3, 10000, 10000);
     expect_eq("fills 100 and 141 within", model.pair[3].legged, 0);
   endtask
 

@@ -12,6 +12,12 @@ parameter int unsigned FSM_LAT = 12;
 parameter int unsigned RISK_LAT = 2;
 parameter int unsigned FEND_LAT = 14;
 parameter int unsigned SCAN_SLACK = 2 * NUM_PAIRS + 4;
+// The scan visits pair p in cycle p + 1 modulo NUM_PAIRS, counted from the
+// first cycle with i_rst_n high (reset_cycle + 1 here), and the visit takes
+// effect a cycle later
+parameter int unsigned SCAN_PHASE = 3;
+parameter int unsigned REPORT_LAT = 11;
+parameter int unsigned REPORT_SPACING = 9;
 parameter int unsigned LOOKUP_CMD_CYCLES = 1024;
 parameter int unsigned CMD_CYCLES = 64;
 parameter int unsigned OUTCOME_SLACK = 24;
@@ -45,6 +51,7 @@ class ut_ref_pair;
   int unsigned cfg_cooldown;
   cycle_t timer_start;
   cycle_t left_pending;
+  cycle_t report_start;
   bit timed_out;
 
   function new();
@@ -57,6 +64,7 @@ class ut_ref_pair;
     sent = 1'b0;
     timed_out = 1'b0;
     left_pending = 0;
+    report_start = 0;
   endfunction
 endclass
 
@@ -189,6 +197,7 @@ class ut_ref_model;
   longint tat_global;
   longint tat_pair[NUM_PAIRS];
   cycle_t risk_last_start;
+  cycle_t report_last_start;
   cycle_t kill_change_cycle;
   cycle_t last_result_cycle;
   cycle_t risk_starts[$];
@@ -328,6 +337,7 @@ class ut_ref_model;
     gen_saved.delete();
     tat_global = longint'(cycle);
     risk_last_start = 0;
+    report_last_start = 0;
     kill_change_cycle = 0;
     last_result_cycle = 0;
     risk_starts.delete();
@@ -1312,18 +1322,23 @@ class ut_ref_model;
   // Pair FSM
   // ---------------------------------------------------------------------------
 
-  // Cooldown ends at a scan visit, so its exact cycle is known only to
-  // within one scan
+  // First cycle from the given one in which a signal sees the result of a
+  // scan visit to the pair
+  function cycle_t scan_visit(int unsigned index, cycle_t from);
+    cycle_t phase = (from - reset_cycle) % NUM_PAIRS;
+    cycle_t want = (index + SCAN_PHASE) % NUM_PAIRS;
+    return from + (want + NUM_PAIRS - phase) % NUM_PAIRS;
+  endfunction
+
+  // The timer starts at the first visit that finds the pair in COOLDOWN, and
+  // later visits come back every NUM_PAIRS cycles
   function void pair_time(int unsigned index, cycle_t cycle);
     ut_ref_pair state = pair[index];
+    cycle_t flat;
     if (state.state != PST_COOLDOWN) return;
-    if (cycle >= state.timer_start + state.cfg_cooldown + SCAN_SLACK) begin
-      state.state = PST_FLAT;
-    end else if (cycle >= state.timer_start + state.cfg_cooldown) begin
-      warning_out.push_back($sformatf("pair %0d signal at cycle %0d within its cooldown's scan",
-                                      index, cycle));
-      state.state = PST_FLAT;
-    end
+    flat = scan_visit(index, state.timer_start + 1);
+    flat += NUM_PAIRS * ((state.cfg_cooldown + NUM_PAIRS - 1) / NUM_PAIRS);
+    if (cycle >= flat) state.state = PST_FLAT;
   endfunction
 
   function void fsm_signal(ut_ref_timed item);
@@ -1794,7 +1809,7 @@ class ut_ref_model;
     state.sent = 1'b1;
     state.timer_start = cycle;
     waiting[index] = 1'b1;
-    if (state.final_seen[0] && state.final_seen[1]) pair_finish(index, cycle);
+    if (state.final_seen[0] && state.final_seen[1]) pair_finish(index, cycle, cycle);
   endfunction
 
   function void apply_report(rpt_t report_in, cycle_t cycle);
@@ -1804,6 +1819,16 @@ class ut_ref_model;
     longint unsigned open;
     longint unsigned fill;
     bit final_report = report_in.final_rpt || report_in.reject;
+    cycle_t start = cycle + 1;
+    cycle_t settled;
+
+    // Report pipe: one report a cycle in order, a pair's reports kept apart
+    if (start <= report_last_start) start = report_last_start + 1;
+    if (state.report_start != 0 && start < state.report_start + REPORT_SPACING)
+      start = state.report_start + REPORT_SPACING;
+    report_last_start = start;
+    state.report_start = start;
+    settled = start + REPORT_LAT - 1;
 
     if (verbose && !$isunknown(report_in))
       $display("model: report at cycle %0d order %08h leg %0d qty %0d final %0d reject %0d (pair %s)",
@@ -1823,17 +1848,19 @@ class ut_ref_model;
     else state.held[leg] -= fill;
     pos_update(state.slot[leg], state.side[leg], fill, final_report ? open - fill : 0, cycle);
     if (final_report) state.final_seen[leg] = 1'b1;
-    if (state.final_seen[0] && state.final_seen[1]) pair_finish(index, cycle);
+    if (state.final_seen[0] && state.final_seen[1]) pair_finish(index, cycle, settled);
   endfunction
 
-  function void pair_finish(int unsigned index, cycle_t cycle);
+  // The group ends with the report in the given cycle, and signals see the
+  // pair's new state from the settled cycle on
+  function void pair_finish(int unsigned index, cycle_t cycle, cycle_t settled);
     ut_ref_pair state = pair[index];
     longint lhs;
     bit long_side;
-    state.left_pending = cycle;
+    state.left_pending = settled;
     if (state.held[0] == 0 && state.held[1] == 0) begin
       state.legged = 1'b0;
-      start_cooldown(index, cycle);
+      start_cooldown(index, settled);
       return;
     end
     long_side = state.action == ACT_ENTER_LONG || (!is_entry(state.action) && state.prior == PST_LONG);

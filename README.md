@@ -96,7 +96,7 @@ The tools behind each step and their versions are listed in tools/README.rst.
 | BBO every 8 cycles, every instrument in four pairs | no drop | no drop, no estimator stall | `make test-top` (line_rate), `make unit-est` |
 | mean error against float64 after warm-up, k = 2 to 16 | 2^-8 tick | worst 1.85e-3 half tick (k = 16) | `make unit-est` |
 | variance error against float64 after warm-up, k = 2 to 16 | 1% | worst 8.4e-6 relative | `make unit-est` |
-| decisions from mixed epochs, 10,000 random commits at line rate | zero | zero epoch errors; 20 bursts differ from the model in which pair decides (known issue 1) | `make test-top` (commit_random) |
+| decisions from mixed epochs, 10,000 random commits at line rate | zero | zero epoch errors, every burst agrees with the model | `make test-top` (commit_random) |
 | RTL line and branch coverage, top-level suite | 90% | lines 93.1%, branches 91.4% | `make cov-top` |
 | planted faults | 30, at most two waived | 27 killed, 3 proved equivalent, none waived | `make mutants` |
 | worst setup slack, slow corner, before layout | 0 ps or more at 2,778 ps | +8.2 ps | `make synth` |
@@ -104,31 +104,25 @@ The tools behind each step and their versions are listed in tools/README.rst.
 
 ## Known issues
 
-1. In `commit_random` 20 bursts over 14 packets differ from the reference
-   model in which pair decides on a message, with the same epoch on both
-   sides. The differing set moves with the model's timing; the pair FSM's
-   report and cooldown-scan timing, which the decision document leaves
-   open, is suspected, or the model. Not root-caused. The test stays in the
-   suite as a listed known issue.
-2. The integrity monitor and the decision log (audit ring and counters of
+1. The integrity monitor and the decision log (audit ring and counters of
    monitor trips) are not built. `o_log_tvalid` stays low, and design review
    finding 9 has no design yet.
-3. Place and route, equivalence of routed netlists, hold timing and
+2. Place and route, equivalence of routed netlists, hold timing and
    gate-level simulation have not been run (`make pnr` is not written).
-4. The first-group latency reaches the 20-cycle target exactly: the commit
+3. The first-group latency reaches the 20-cycle target exactly: the commit
    skid in the arbiter uses the last spare cycle.
-5. The +8.2 ps synthesis slack holds only at the synthesis tool's high
+4. The +8.2 ps synthesis slack holds only at the synthesis tool's high
    effort; at its default effort the FSM report pipe's hedge difference
    misses by 15 to 32 ps (doc/synthesis.rst).
-6. Each line's standby ring holds 16 packets, so a gap window longer than
+5. Each line's standby ring holds 16 packets, so a gap window longer than
    about 380 cycles with minimum-size frames can refuse packets that were
    delivered good. The first packet after reset or a resynchronisation is
    forwarded only after its frame ends.
-7. When line A's copy of a triggering packet fails FCS early in the frame,
+6. When line A's copy of a triggering packet fails FCS early in the frame,
    the decision from line B's replayed copy is lost while the pair is still
    releasing its aborted entry.
-8. The arbiter is proved at small sizes only; the production-size proof did
+7. The arbiter is proved at small sizes only; the production-size proof did
    not close (doc/formal.rst).
-9. The parser does not refuse frames longer than the Ethernet maximum.
-10. Cooldowns and pending timeouts end within a scan window of up to about
+8. The parser does not refuse frames longer than the Ethernet maximum.
+9. Cooldowns and pending timeouts end within a scan window of up to about
     516 cycles rather than at an exact cycle.
