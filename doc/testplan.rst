@@ -256,6 +256,28 @@ Tests
        turn, in four frame layouts (untagged, tagged, one and ten option
        words) with the trigger first, in the middle and last in the frame.
      - latency target
+   * - ``commit_bad_frame``
+     - the ``fcs_after_start`` capture with every pair's size changed and
+       committed by a ``COMMIT`` write that completes halfway through the
+       frame whose A copy fails FCS. The commit must take effect, and every
+       group from B's replayed copy must carry the new epoch.
+     - the commit done inside the bad frame, the A copy's burst aborted,
+       groups from the replayed copy
+   * - ``drain_pending``
+     - the ``drain_commit`` capture with every report held back by the
+       session engine. Pair 0's drain is requested after its entry group is
+       sent, and the reports are then let through. Every DRAINED read that
+       shows the pair drained must find it FLAT or in COOLDOWN in the model
+       with no live order at the session engine. A hedge-ratio change is
+       committed once it drains.
+     - DRAINED clear ten times while the reports are held and again while
+       the drain exit is open, DRAINED set afterwards, the structural commit
+       accepted, a drain exit
+   * - ``k_beta_change``
+     - the ``main_path`` capture with pair 2's k raised by two after the
+       first burst, and its hedge ratio lowered by 0.5 once it has decided
+       twice under the new k and drained, which reseeds it
+     - decisions of pair 2 under the k epoch and under the hedge-ratio epoch
 
 The requirement's 10,000 random commits under line-rate traffic run in
 ``commit_random`` in about 15 seconds; the count is printed in its log.

@@ -25,6 +25,9 @@ task automatic run_test(string name);
     "apb_errors": test_apb_errors();
     "status_irq": test_status_irq();
     "table_updates": test_table_updates();
+    "commit_bad_frame": test_commit_bad_frame();
+    "drain_pending": test_drain_pending();
+    "k_beta_change": test_k_beta_change();
     default: fail($sformatf("no test named %s", name));
   endcase
 endtask
@@ -621,4 +624,183 @@ task automatic test_table_updates();
   expect_cover("instrument_deleted");
   expect_cover("instrument_inserted", 2);
   expect_cover("new_pair_traded");
+endtask
+
+// Groups a pair sent that the session engine still holds open
+function automatic bit pair_has_live_order(int unsigned pair);
+  foreach (bursts[b]) begin
+    if (bursts[b].flush || bursts[b].abort) continue;
+    for (int i = 0; i + 1 < bursts[b].beat.size(); i += 2)
+      if (bursts[b].beat[i].rec.pair == pair && u_session.legs.exists(bursts[b].beat[i].rec.order_id))
+        return 1;
+  end
+  return 0;
+endfunction
+
+function automatic int unsigned pair_decisions(int unsigned pair, epoch_t epoch);
+  int unsigned count = 0;
+  foreach (bursts[b]) begin
+    if (bursts[b].flush || bursts[b].abort) continue;
+    for (int i = 0; i + 1 < bursts[b].beat.size(); i += 2)
+      if (bursts[b].beat[i].rec.pair == pair && bursts[b].beat[i].rec.epoch == epoch) count++;
+  end
+  return count;
+endfunction
+
+// Line A's copy of a trigger packet fails FCS long after its groups started,
+// and B's copy comes 400 cycles later. The COMMIT write completes halfway
+// through A's copy, so its token enters the stream inside the bad frame.
+task automatic test_commit_bad_frame();
+  tb_frame bad = null;
+  epoch_t epoch;
+  int unsigned replayed = 0;
+  bring_up("fcs_after_start");
+  start_traffic();
+  foreach (stim.frame[0][f])
+    if (bad == null && !stim.frame[0][f].good() && !stim.frame[0][f].err) bad = stim.frame[0][f];
+  if (bad == null) begin
+    fail("commit_bad_frame: the case has no frame that fails FCS on line A");
+    return;
+  end
+
+  // new sizes, so that the group sizes show the epoch as well
+  foreach (stim.pair[i]) begin
+    stim.pair[i].qty_a = stim.pair[i].qty_a + 5;
+    write_pair_field(stim.pair[i], PAIR_SIZE, stim.pair[i].qty_a);
+  end
+  while (bad.word_cycle.size() != bad.word.size()) @(posedge clk);
+  while (now + 3 < bad.word_cycle[bad.word.size() / 2]) @(posedge clk);
+  epoch = next_epoch;
+  commit();
+  cover_hit("commit_inside_bad_frame", commits[commits.size()-1].write_cycle > bad.start_cycle &&
+                                       commits[commits.size()-1].done_cycle < bad.end_cycle);
+  finish_case();
+
+  // every order from the replayed copy carries the new epoch
+  foreach (bursts[b]) begin
+    if (bursts[b].flush || bursts[b].beat[0].rec.seq != bad.seq) continue;
+    cover_hit("bad_copy_aborted", bursts[b].abort);
+    if (bursts[b].abort) begin
+      $display("INFO aborted burst of the bad copy: %0d beats, first under epoch %0d",
+               bursts[b].beat.size(), bursts[b].beat[0].rec.epoch);
+      continue;
+    end
+    for (int i = 0; i + 1 < bursts[b].beat.size(); i += 2) begin
+      replayed++;
+      if (bursts[b].beat[i].rec.epoch != epoch)
+        fail($sformatf("replayed copy decided under epoch %0d, the commit inside the bad frame set %0d: %s",
+                       bursts[b].beat[i].rec.epoch, epoch, rec_str(bursts[b].beat[i].rec)));
+    end
+  end
+  $display("INFO %0d groups from the replayed copy", replayed);
+  cover_hit("replay_decided", replayed != 0);
+  expect_cover("commit_inside_bad_frame");
+  expect_cover("bad_copy_aborted");
+  expect_cover("replay_decided");
+endtask
+
+// Pair 0 enters and never exits on its own. Its entry's reports are held
+// back, and the drain is requested while the pair is pending.
+localparam int unsigned HELD_REPORT_CYCLES = 100_000_000;
+
+task automatic check_drained_read(int unsigned pair, string when, output bit drained);
+  logic [APB_DW-1:0] data;
+  apb_read(REG_DRAINED + 4 * (pair / 32), data);
+  drained = data[pair % 32];
+  if (drained && (pair_has_live_order(pair) ||
+                  !(model.pair_state(pair) inside {ut_ref_pkg::PST_FLAT, ut_ref_pkg::PST_COOLDOWN})))
+    fail($sformatf("%s: DRAINED set for pair %0d with state %s and live orders %0d", when, pair,
+                   model.pair_state(pair).name(), pair_has_live_order(pair)));
+endtask
+
+task automatic test_drain_pending();
+  tb_pair_cfg cfg;
+  bit drained;
+  bit entered = 0;
+  int unsigned reads = 0;
+  bring_up("drain_commit");
+  cfg = stim.pair[0];
+  u_session.report_latency = HELD_REPORT_CYCLES;
+  start_traffic();
+  while (!entered && !(u_feed_a.idle() && u_feed_b.idle())) begin
+    @(posedge clk);
+    foreach (bursts[b])
+      if (!bursts[b].flush && !bursts[b].abort && bursts[b].beat[0].rec.pair == cfg.pair) entered = 1;
+  end
+  wait_cycles(50);
+
+  // pending: the group is out and no report has come back
+  apb_write(REG_DRAIN_REQ + 4 * (cfg.pair / 32), 32'h1 << (cfg.pair % 32));
+  repeat (10) begin
+    check_drained_read(cfg.pair, "reports held", drained);
+    cover_hit("pending_not_drained", !drained && pair_has_live_order(cfg.pair));
+    if (drained) fail("DRAINED set while the entry's reports are held back");
+    wait_cycles(100);
+  end
+
+  // the reports arrive, the pair takes its position and drains it
+  u_session.report_latency = 40;
+  foreach (u_session.pending[i]) u_session.pending[i].due = now;
+  drained = 0;
+  while (!drained && reads < 4000) begin
+    check_drained_read(cfg.pair, "after the reports", drained);
+    cover_hit("exit_pending_not_drained", !drained && pair_has_live_order(cfg.pair) &&
+                                         pair_decisions(cfg.pair, next_epoch - 1) >= 2);
+    reads++;
+  end
+  if (!drained) fail($sformatf("pair %0d did not drain after its reports", cfg.pair));
+  cover_hit("drained_when_flat", drained);
+
+  // a structural change is accepted once the pair is drained
+  cfg.beta = 6144;
+  write_pair_field(cfg, PAIR_BETA, 16'(cfg.beta));
+  commit();
+  cover_hit("struct_commit_accepted", commits[commits.size()-1].accepted);
+  apb_write(REG_DRAIN_REQ + 4 * (cfg.pair / 32), 32'h0);
+  finish_case();
+  cover_bursts();
+  expect_cover("pending_not_drained", 10);
+  expect_cover("exit_pending_not_drained");
+  expect_cover("drained_when_flat");
+  expect_cover("struct_commit_accepted");
+  expect_cover("action_3");
+endtask
+
+// Pair 2 of main_path trades in rounds 1 and 4. Its k changes before round
+// 1, and its beta after round 1 once it is drained, which reseeds it.
+task automatic test_k_beta_change();
+  tb_pair_cfg cfg;
+  logic [APB_DW-1:0] data;
+  epoch_t k_epoch;
+  epoch_t beta_epoch;
+  bring_up("main_path");
+  cfg = stim.pair[2];
+  start_traffic();
+  while (u_session.bursts_seen < 2) @(posedge clk);
+
+  // k: mean and variance carry over
+  cfg.k = cfg.k + 2;
+  write_pair_field(cfg, PAIR_K, cfg.k);
+  k_epoch = next_epoch;
+  commit();
+  while (pair_decisions(cfg.pair, k_epoch) < 2 && !(u_feed_a.idle() && u_feed_b.idle()))
+    @(posedge clk);
+  while (!u_session.quiet()) @(posedge clk);
+
+  // beta: drained first, then the pair warms up again
+  apb_write(REG_DRAIN_REQ + 4 * (cfg.pair / 32), 32'h1 << (cfg.pair % 32));
+  poll(REG_DRAINED + 4 * (cfg.pair / 32), 32'h1 << (cfg.pair % 32), 32'h1 << (cfg.pair % 32),
+       "drain before the beta change", data);
+  cfg.beta = cfg.beta - 2048;
+  write_pair_field(cfg, PAIR_BETA, 16'(cfg.beta));
+  beta_epoch = next_epoch;
+  commit();
+  apb_write(REG_DRAIN_REQ + 4 * (cfg.pair / 32), 32'h0);
+  finish_case();
+  $display("INFO pair %0d decisions under the k epoch %0d, under the beta epoch %0d", cfg.pair,
+           pair_decisions(cfg.pair, k_epoch), pair_decisions(cfg.pair, beta_epoch));
+  cover_hit("decision_after_k", pair_decisions(cfg.pair, k_epoch) != 0);
+  cover_hit("decision_after_beta", pair_decisions(cfg.pair, beta_epoch) != 0);
+  expect_cover("decision_after_k");
+  expect_cover("decision_after_beta");
 endtask
