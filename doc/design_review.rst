@@ -29,7 +29,7 @@ same cases are listed in the test plan.
        flight or its successor. A withdrawn packet is replayed from the
        copy; a captured successor is forwarded after a good verdict and
        catches up between frames.
-     - ``make unit-arbiter`` (tie_bad_fcs_a, skew_loss_a_behind, skew_loss_b_behind, random_single runs); ``make model``
+     - ``make unit-arbiter`` (tie_bad_fcs_a, skew_loss_a_behind, skew_loss_b_behind, random_single runs); ``make model``; ``make test-top`` (tie_fcs, skew_loss); ``make formal``
    * - 2
      - Packet j is lost on both lines. When the gap window expires the
        expected sequence jumps to the lowest sequence seen beyond the gap,
@@ -39,7 +39,7 @@ same cases are listed in the test plan.
      - high
      - At window expiry and after reset the arbiter resynchronises on the
        next header from either line and declares everything before it lost.
-     - ``make unit-arbiter`` (loss_both_lines, window_expiry_traffic, reset_mid_traffic); ``make model``
+     - ``make unit-arbiter`` (loss_both_lines, window_expiry_traffic, reset_mid_traffic); ``make model``; ``make test-top`` (loss_both, reset_traffic)
    * - 3
      - Two triggers in one maximum-size frame. The first group's last beat
        waits about 360 cycles for the verdict, so the second group leaves
@@ -49,7 +49,7 @@ same cases are listed in the test plan.
      - All groups of a frame form one burst and only its final beat is held;
        a new group of the same frame releases it. The port carries a whole
        group in few beats (see R6 for the width).
-     - ``make unit-decision`` (latency with held beats), ``make unit-builder`` (bad frame with several groups)
+     - ``make unit-decision`` (latency with held beats), ``make unit-builder`` (bad frame with several groups); ``make test-top`` (multi_trigger, fcs_after_start, latency)
    * - 4
      - Pair p is the fourth fan-out lane of one BBO and the first of the next,
        5 cycles apart against an 8-cycle read-to-write depth. The second
@@ -60,7 +60,7 @@ same cases are listed in the test plan.
        flight, into the deviation before the multiplier and into both
        variance uses. A scoreboard stalls only the distances that forwarding
        cannot close.
-     - ``make unit-est`` (distance phase, 1 to 11 at k = 2, 9, 16; line-rate phase)
+     - ``make unit-est`` (distance phase, 1 to 11 at k = 2, 9, 16; line-rate phase); ``make test-top`` (line_rate)
    * - 5
      - One BBO makes several pairs on instrument X enter. Their decisions
        reach risk on consecutive cycles and each reads X's open quantity
@@ -70,7 +70,7 @@ same cases are listed in the test plan.
      - Risk takes one decision every two cycles, with duplicated 1R1W
        position storage written one leg a cycle, and forwards open quantity
        by instrument between decisions in flight.
-     - ``make unit-risk`` (four pairs of one instrument against a limit admitting two)
+     - ``make unit-risk`` (four pairs of one instrument against a limit admitting two); ``make test-top`` (four_pairs_limit, position invariant in every test)
    * - 6
      - An entry's leg 1 fills and leg 2 is rejected. The fill moves the pair
        to long and the reject returns it to flat, so the naked leg is never
@@ -80,7 +80,7 @@ same cases are listed in the test plan.
        next state comes from the filled quantities. Fills outside the hedge
        tolerance leave the pair legged, with an interrupt and an optional
        kill.
-     - ``make unit-fsm`` (one leg rejected, partial fills, both report orders, entry and exit)
+     - ``make unit-fsm`` (one leg rejected, partial fills, both report orders, entry and exit); ``make test-top`` (reports)
    * - 7
      - A group is held for a long frame's verdict with two more queued. Kill
        fires, the first ends aborted and the queued groups then go out in
@@ -89,7 +89,7 @@ same cases are listed in the test plan.
      - Kill is checked before every group's first beat; when it fires, the
        open burst ends aborted at the next beat and every queued decision is
        rejected.
-     - ``make unit-builder`` (kill at 14 beat positions with groups queued)
+     - ``make unit-builder`` (kill at 14 beat positions with groups queued); ``make test-top`` (kill_mid_burst, kill invariant in every test)
    * - 8
      - Reset in mid-session with a pair long. Reset clears the kill switch and
        positions but the estimator RAM keeps the old mean and variance, so
@@ -98,7 +98,7 @@ same cases are listed in the test plan.
      - Reset leaves the kill switch set and every instrument stale, and clears
        every pair's seeded state, so pairs reseed and warm up. Software
        reloads positions before clearing kill.
-     - ``make unit-est`` (reset in traffic: every pair reseeds), ``make unit-risk`` (kill set by reset rejects the first decisions)
+     - ``make unit-est`` (reset in traffic: every pair reseeds), ``make unit-risk`` (kill set by reset rejects the first decisions); ``make test-top`` (reset_traffic, reset_after)
    * - 9
      - The four fan-out lanes of one message share one monitor tag, so the
        compare of one lane and the decide of another arrive together and
@@ -118,7 +118,7 @@ same cases are listed in the test plan.
        which clears both bits and the seeded bit, and no sample is taken
        until both legs have delivered a new quote. Fan-out entries of a pair
        are written only while it is disabled.
-     - ``make unit-est`` (reseed phase)
+     - ``make unit-est`` (reseed phase); ``make test-top`` (k_beta_change)
    * - R2
      - Line A's large packet N fails FCS and B's copy is replayed, which
        takes about 360 cycles. Meanwhile about eleven small packets arrive on
@@ -155,7 +155,7 @@ same cases are listed in the test plan.
      - high
      - After every reset, before any group, the builder sends one beat with
        last and abort set, which discards any partial burst.
-     - ``make unit-builder`` (flush beat, reset mid-burst)
+     - ``make unit-builder`` (flush beat, reset mid-burst); ``make test-top`` (reset_traffic: the flush ends a burst open at the session engine)
    * - R6
      - Four pairs of one message fire. At four 256-bit beats a group they
        occupy the port for 16 cycles, so the next message's order, due 20
@@ -163,4 +163,4 @@ same cases are listed in the test plan.
      - high
      - The order port is 512 bits, one record a beat, so a group is two
        beats and four groups take the 8 cycles of one BBO message.
-     - ``make unit-decision`` (four pairs deciding on every message, no queue reject)
+     - ``make unit-decision`` (four pairs deciding on every message, no queue reject); ``make test-top`` (latency, line_rate)

@@ -129,15 +129,15 @@ is checked in ``latency`` and ``multi_trigger``.
      - maximum
      - median
    * - first group of a message
-     - 3,013
+     - 2,993
      - 20
      - 17
    * - later groups of the same message
-     - 1,083
+     - 1,097
      - 23
      - 19
    * - orders from a replayed standby copy
-     - 12
+     - 15
      - 201
      - 196
 
@@ -292,7 +292,7 @@ from the merged data against the 90% target. The build compiles the
 generated C++ without optimisation, because the test tasks become one very
 large coroutine, and takes about three minutes with four build jobs
 (``TB_JOBS=4``); the runs take about six.
-A run of all 21 tests measured 93.1% of lines (2,646 of 2,843 points) and
+A run of all 24 tests measured 93.1% of lines (2,646 of 2,843 points) and
 91.4% of branches (1,260 of 1,379), in about nine and a half minutes in all.
 The cover points above are checked by the tests
 themselves in both simulators.

@@ -91,7 +91,7 @@ The tools behind each step and their versions are listed in tools/README.rst.
 
 | figure | target | measured | command |
 | --- | --- | --- | --- |
-| decisive byte to first order beat, first group of a message | at most 20 cycles | max 20, median 17 (3,013 samples) | `make test-top` |
+| decisive byte to first order beat, first group of a message | at most 20 cycles | max 20, median 17 (2,993 samples) | `make test-top` |
 | later groups of the same message (reported separately) | none | max 23, median 19 | `make test-top` |
 | BBO every 8 cycles, every instrument in four pairs | no drop | no drop, no estimator stall | `make test-top` (line_rate), `make unit-est` |
 | mean error against float64 after warm-up, k = 2 to 16 | 2^-8 tick | worst 1.85e-3 half tick (k = 16) | `make unit-est` |
