@@ -49,6 +49,11 @@ and wide selects, for example), so its worst slack (over a nanosecond
 negative) is recorded in ``summary.txt`` for
 reference only and does not decide the result.
 
+The last run, after the macro choice in ``ut_ram_tile_pkg`` was folded
+into one function (same macros, same registers), printed 5.9 ps of slack,
+271,886 cells and an area of 110,790.7 um2. Runs of nearly identical RTL
+differ by a few picoseconds, as noted under Known limits.
+
 Constraints
 -----------
 

@@ -48,16 +48,28 @@ package ut_ram_tile_pkg;
     return (a + b - 1) / b;
   endfunction
 
+  function automatic int unsigned macro_depth(bit regfile, int unsigned index);
+    return regfile ? RF_DEPTH[index] : SP_DEPTH[index];
+  endfunction
+
+  function automatic int unsigned macro_width(bit regfile, int unsigned index);
+    return regfile ? RF_WIDTH[index] : SP_WIDTH[index];
+  endfunction
+
   // Smallest total macro area that covers DEPTH x WIDTH
-  function automatic int unsigned pick_sp(int unsigned depth, int unsigned width);
+  function automatic int unsigned pick(bit regfile, int unsigned depth, int unsigned width);
     int unsigned best = 0;
     longint unsigned best_bits = '1;
-    for (int unsigned i = 0; i < NUM_SP; i++) begin
+    for (int unsigned i = 0; i < (regfile ? NUM_RF : NUM_SP); i++) begin
       longint unsigned bits = longint'(ceil_div(
-          depth, SP_DEPTH[i]
+          depth, macro_depth(regfile, i)
       )) * ceil_div(
-          width, SP_WIDTH[i]
-      ) * SP_DEPTH[i] * SP_WIDTH[i];
+          width, macro_width(regfile, i)
+      ) * macro_depth(
+          regfile, i
+      ) * macro_width(
+          regfile, i
+      );
       if (bits < best_bits) begin
         best_bits = bits;
         best = i;
@@ -66,21 +78,12 @@ package ut_ram_tile_pkg;
     return best;
   endfunction
 
+  function automatic int unsigned pick_sp(int unsigned depth, int unsigned width);
+    return pick(1'b0, depth, width);
+  endfunction
+
   function automatic int unsigned pick_rf(int unsigned depth, int unsigned width);
-    int unsigned best = 0;
-    longint unsigned best_bits = '1;
-    for (int unsigned i = 0; i < NUM_RF; i++) begin
-      longint unsigned bits = longint'(ceil_div(
-          depth, RF_DEPTH[i]
-      )) * ceil_div(
-          width, RF_WIDTH[i]
-      ) * RF_DEPTH[i] * RF_WIDTH[i];
-      if (bits < best_bits) begin
-        best_bits = bits;
-        best = i;
-      end
-    end
-    return best;
+    return pick(1'b1, depth, width);
   endfunction
 
 endpackage

@@ -99,8 +99,8 @@ The tools behind each step and their versions are listed in tools/README.rst.
 | decisions from mixed epochs, 10,000 random commits at line rate | zero | zero epoch errors, every burst agrees with the model | `make test-top` (commit_random) |
 | RTL line and branch coverage, top-level suite | 90% | lines 93.1%, branches 91.4% | `make cov-top` |
 | planted faults | 30, at most two waived | 27 killed, 3 proved equivalent, none waived | `make mutants` |
-| worst setup slack, slow corner, before layout | 0 ps or more at 2,778 ps | +8.2 ps | `make synth` |
-| cells, registers, area after synthesis | none | 272,036, 59,971, 110,809 um2 | `make synth` |
+| worst setup slack, slow corner, before layout | 0 ps or more at 2,778 ps | +5.9 ps (last run; +8.2 ps on the run in doc/synthesis.rst) | `make synth` |
+| cells, registers, area after synthesis | none | 271,886, 59,971, 110,791 um2 (last run) | `make synth` |
 
 ## Known issues
 
@@ -111,7 +111,7 @@ The tools behind each step and their versions are listed in tools/README.rst.
    gate-level simulation have not been run (`make pnr` is not written).
 3. The first-group latency reaches the 20-cycle target exactly: the commit
    skid in the arbiter uses the last spare cycle.
-4. The +8.2 ps synthesis slack holds only at the synthesis tool's high
+4. The positive synthesis slack (+5.9 to +8.2 ps between runs) holds only at the synthesis tool's high
    effort; at its default effort the FSM report pipe's hedge difference
    misses by 15 to 32 ps (doc/synthesis.rst).
 5. Each line's standby ring holds 16 packets, so a gap window longer than
