@@ -126,6 +126,7 @@ module ut_book_issue
           seq: ctx.seq,
           msg_idx: ctx.msg_idx,
           frame_id: ctx.frame_id,
+          tag: '0,
           lane: current.lane
       };
     end else if (hold_pop) begin

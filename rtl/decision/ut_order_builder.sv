@@ -315,14 +315,16 @@ module ut_order_builder
           order_id: i_dec.order_id,
           pair: i_dec.pair,
           outcome: OUT_REJECT,
-          reason: REJ_BUILD_QUEUE
+          reason: REJ_BUILD_QUEUE,
+          info: '{trace: i_dec.trace, epoch: i_dec.epoch, action: i_dec.action}
       };
     end else if (kill_rej) begin
       out_nxt = '{
           order_id: head.order_id,
           pair: head.pair,
           outcome: OUT_REJECT,
-          reason: REJ_KILL
+          reason: REJ_KILL,
+          info: '{trace: head.trace, epoch: head.epoch, action: head.action}
       };
     end else begin
       out_valid_nxt = member_pop;
@@ -330,7 +332,8 @@ module ut_order_builder
           order_id: member_id,
           pair: member_id[ORDER_ID_W-1-:PAIR_W],
           outcome: res_head.outcome,
-          reason: REJ_NONE
+          reason: REJ_NONE,
+          info: '0
       };
     end
   end

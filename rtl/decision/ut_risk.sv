@@ -433,7 +433,12 @@ module ut_risk
   /* verilator lint_on UNUSEDSIGNAL */
   risk_rej_t queue_rej_rec;
 
-  assign queue_rej_rec = '{order_id: i_dec.order_id, pair: i_dec.pair, reason: REJ_RISK_QUEUE};
+  assign queue_rej_rec = '{
+          order_id: i_dec.order_id,
+          pair: i_dec.pair,
+          reason: REJ_RISK_QUEUE,
+          info: '{trace: i_dec.trace, epoch: i_dec.epoch, action: i_dec.action}
+      };
 
   ut_fifo #(
       .DEPTH(REJ_DEPTH),
@@ -452,7 +457,12 @@ module ut_risk
 
   assign o_rej_valid = reject2 || !rq_empty;
   assign o_rej = reject2 ?
-      '{order_id: s2_r.order_id, pair: s2_r.pair, reason: reason2}
+      '{
+          order_id: s2_r.order_id,
+          pair: s2_r.pair,
+          reason: reason2,
+          info: '{trace: s2_r.trace, epoch: s2_r.epoch, action: s2_r.action}
+      }
       : rq_head;
 
   // Bucket updates of a passed entry. The global bucket time and its gap to

@@ -112,7 +112,8 @@ package ut_pkg;
     VRD_UDP_LEN = 4'd5,
     VRD_MSG_COUNT = 4'd6,
     VRD_MSG_FORMAT = 4'd7,
-    VRD_RESET = 4'd8
+    VRD_RESET = 4'd8,
+    VRD_LONG = 4'd9
   } verdict_e;
 
   // Header drop reasons, counted per line
@@ -214,10 +215,18 @@ package ut_pkg;
   // ---------------------------------------------------------------------------
   // Per-message trace carried down the decision path
   // ---------------------------------------------------------------------------
+  // Every BBO message gets a monitor tag at ingress; with the fan-out lane it
+  // names one trigger
+  parameter int unsigned MSG_TAG_W = 7;
+  parameter int unsigned NUM_MSG_TAGS = 2 ** MSG_TAG_W;
+  parameter int unsigned NUM_TRIGGERS = NUM_MSG_TAGS * FANOUT;
+  typedef logic [MSG_TAG_W-1:0] msg_tag_t;
+
   typedef struct packed {
     seq_t seq;
     msg_idx_t msg_idx;
     frame_id_t frame_id;
+    msg_tag_t tag;
     lane_t lane;
   } trace_t;
 
@@ -331,10 +340,18 @@ package ut_pkg;
     REJ_BUILD_QUEUE = 4'd9
   } reject_e;
 
+  // What the decision log needs of a decision, carried with its outcome
+  typedef struct packed {
+    trace_t trace;
+    epoch_t epoch;
+    action_e action;
+  } dec_info_t;
+
   typedef struct packed {
     order_id_t order_id;
     pair_t pair;
     reject_e reason;
+    dec_info_t info;
   } risk_rej_t;
 
   typedef enum logic [1:0] {
@@ -349,6 +366,7 @@ package ut_pkg;
     pair_t pair;
     outcome_e outcome;
     reject_e reason;
+    dec_info_t info;
   } bld_out_t;
 
   // Position and open-quantity updates, pair FSM to risk
@@ -514,6 +532,10 @@ package ut_pkg;
     ST_COMMITS,
     ST_COMMITS_REFUSED,
     ST_MONITOR_TRIPS,
+    ST_A_LONG_FRAMES,
+    ST_B_LONG_FRAMES,
+    ST_LOG_RECORDS,
+    ST_LOG_OVERFLOW,
     ST_COUNT
   } stat_e;
 
@@ -534,6 +556,7 @@ package ut_pkg;
     IRQ_LOOKUP_DONE,
     IRQ_FANOUT_DONE,
     IRQ_MONITOR,
+    IRQ_LOG_LEVEL,
     IRQ_COUNT
   } irq_e;
 
@@ -542,17 +565,134 @@ package ut_pkg;
   // ---------------------------------------------------------------------------
   // Decision-path stages seen by the integrity monitor
   // ---------------------------------------------------------------------------
+  // Stages below STG_FANOUT are recorded once per message, the rest per lane
   typedef enum logic [3:0] {
     STG_INGRESS = 4'd0,
-    STG_FIELD = 4'd1,
-    STG_LOOKUP = 4'd2,
+    STG_LOOKUP = 4'd1,
+    STG_FIELD = 4'd2,
     STG_BOOK = 4'd3,
-    STG_ESTIMATE = 4'd4,
-    STG_COMPARE = 4'd5,
-    STG_DECIDE = 4'd6,
-    STG_RISK = 4'd7,
-    STG_ORDER = 4'd8,
-    STG_VERDICT = 4'd9
+    STG_FANOUT = 4'd4,
+    STG_ESTIMATE = 4'd5,
+    STG_COMPARE = 4'd6,
+    STG_DECIDE = 4'd7,
+    STG_RISK = 4'd8,
+    STG_ORDER = 4'd9,
+    STG_BEAT = 4'd10,
+    STG_VERDICT = 4'd11
   } stage_e;
+
+  parameter int unsigned NUM_STAGES = 12;
+  parameter int unsigned NUM_MSG_STAGES = 4;
+
+  // One stage event from a unit; last marks the end of the message's or the
+  // lane's path
+  typedef struct packed {
+    logic valid;
+    msg_tag_t tag;
+    lane_t lane;
+    logic last;
+  } stage_ev_t;
+
+  // An event after its check, with the timestamp attached at push
+  typedef struct packed {
+    logic valid;
+    msg_tag_t tag;
+    lane_t lane;
+    logic last;
+    logic [TS_W-1:0] ts;
+  } stage_chk_t;
+
+  // Transition map row of a stage: the stages allowed just before it, and
+  // whether a path may end with it
+  typedef struct packed {
+    logic end_ok;
+    logic [NUM_STAGES-1:0] prev_ok;
+  } mon_map_t;
+
+  parameter int unsigned MON_WIN_W = 16;
+
+  typedef struct packed {
+    logic [MON_WIN_W-1:0] max;
+    logic [MON_WIN_W-1:0] min;
+  } mon_win_t;
+
+  typedef struct packed {
+    logic enable;
+    mon_map_t [NUM_STAGES-1:0] map;
+    mon_win_t [NUM_STAGES-1:0] win;
+  } mon_cfg_t;
+
+  typedef enum logic [2:0] {
+    VIO_NONE = 3'd0,
+    VIO_MAP = 3'd1,
+    VIO_EARLY = 3'd2,
+    VIO_LATE = 3'd3,
+    VIO_DEADLINE = 3'd4,
+    VIO_FIFO_FULL = 3'd5,
+    VIO_TAG_REUSE = 3'd6
+  } vio_e;
+
+  // First violation since software last cleared it
+  typedef struct packed {
+    logic valid;
+    vio_e kind;
+    stage_e stage;
+    msg_tag_t tag;
+    lane_t lane;
+    logic [TS_W-1:0] ts_prev;
+    logic [TS_W-1:0] ts_event;
+  } mon_cause_t;
+
+  // ---------------------------------------------------------------------------
+  // Decision log
+  // ---------------------------------------------------------------------------
+  parameter int unsigned LOG_BEATS = 8;
+  parameter int unsigned LOG_DEPTH = 256;
+  parameter int unsigned LOG_FILL_W = $clog2(LOG_DEPTH + 1);
+  parameter int unsigned LOG_DELTA_W = 16;
+
+  typedef struct packed {
+    logic enable;
+    logic [LOG_FILL_W-1:0] irq_level;
+  } log_cfg_t;
+
+  // One record, beat 0 in the low 64 bits. Deltas count cycles from the
+  // ingress timestamp; all ones marks a stage the trigger did not reach
+  typedef struct packed {
+    // beat 7
+    logic [63:0] serial;
+    // beat 6
+    logic [31:0] rsvd6;
+    logic [LOG_DELTA_W-1:0] d_verdict;
+    logic [LOG_DELTA_W-1:0] d_beat;
+    // beat 5
+    logic [LOG_DELTA_W-1:0] d_order;
+    logic [LOG_DELTA_W-1:0] d_risk;
+    logic [LOG_DELTA_W-1:0] d_decide;
+    logic [LOG_DELTA_W-1:0] d_compare;
+    // beat 4
+    logic [LOG_DELTA_W-1:0] d_estimate;
+    logic [LOG_DELTA_W-1:0] d_fanout;
+    logic [LOG_DELTA_W-1:0] d_book;
+    logic [LOG_DELTA_W-1:0] d_field;
+    // beat 3
+    logic [LOG_DELTA_W-1:0] d_lookup;
+    frame_id_t frame_id;
+    order_id_t order_id;
+    // beat 2
+    logic [6:0] rsvd2;
+    logic [6:0] tag;
+    logic [1:0] lane;
+    reject_e reason;
+    outcome_e outcome;
+    action_e action;
+    epoch_t epoch;
+    logic [7:0] pair;
+    msg_idx_t msg_idx;
+    // beat 1
+    logic [TS_W-1:0] ts_base;
+    // beat 0
+    seq_t seq;
+  } log_rec_t;
 
 endpackage
