@@ -342,8 +342,8 @@ package ut_pkg;
 
   // What the decision log needs of a decision, carried with its outcome
   typedef struct packed {
-    trace_t trace;
-    epoch_t epoch;
+    trace_t  trace;
+    epoch_t  epoch;
     action_e action;
   } dec_info_t;
 
