@@ -7,9 +7,9 @@ read as zero and are ignored on write. Addresses below are byte offsets from
 the block's base.
 
 The address space holds the global registers, the line configuration, the
-drain vectors, the counters, and four windows onto the banked tables: pair
-parameters (shadow and active) and per-instrument position limits (shadow and
-active).
+drain vectors, the integrity monitor and decision log registers, the
+counters, and four windows onto the banked tables: pair parameters (shadow
+and active) and per-instrument position limits (shadow and active).
 
 APB behaviour
 -------------
@@ -26,6 +26,8 @@ is high. ``pprot`` is ignored. ``pstrb`` is ignored on reads.
      - wait states
    * - global, line, drain and command registers
      - 1
+   * - monitor and decision log registers
+     - 1
    * - counters
      - 2
    * - pair window read
@@ -39,8 +41,9 @@ is high. ``pprot`` is ignored. ``pstrb`` is ignored on reads.
 
 A write takes effect in the cycle in which its transfer completes
 (``pready`` high): from that cycle the new value drives the block's outputs,
-and strobes (``KILL``, ``STAT_CLEAR``, the ``IRQ_STATUS`` clear, command
-starts and the commit request) act in that cycle. A register read returns
+and strobes (``KILL``, ``STAT_CLEAR``, the ``IRQ_STATUS`` clear,
+``MON_CTRL.CAUSE_CLR``, command starts and the commit request) act in that
+cycle. A register read returns
 the state of the first access cycle (counters are described below). For
 example, a write to ``GAP_WINDOW`` that completes
 in cycle 10 drives ``o_gap_window`` from cycle 10 on, and a write of 1 to
@@ -200,7 +203,11 @@ Global registers
      - a fan-out write finished
    * - 9
      - ``MONITOR``
-     - the integrity monitor tripped
+     - the integrity monitor found at least one new violation in a cycle
+   * - 10
+     - ``LOG_LEVEL``
+     - the decision log's fill level reached ``LOG_LEVEL`` (the exact rule
+       is in *Decision log*)
 
 Global risk values
 ------------------
@@ -352,6 +359,168 @@ Drain
      - RO
      - word n bit b is the drained status of pair 32n + b
 
+Integrity monitor
+-----------------
+
+These registers program the integrity monitor and show the first violation
+it has found. What the monitor checks, and the reset values of the map rows
+and windows, are given in *Integrity monitor*. The map and windows are not
+banked, and a write drives the monitor from the cycle in which the transfer
+completes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 18 8 10 52
+
+   * - offset
+     - name
+     - access
+     - reset
+     - fields and side effects
+   * - 0x300
+     - ``MON_CTRL``
+     - RW, WS
+     - 1
+     - [0] ``ENABLE``, the monitor raises violations. Write: [1]
+       ``CAUSE_CLR`` sends a one-cycle clear of the latched cause, and
+       reads as zero.
+   * - 0x304
+     - ``MON_CAUSE``
+     - RO
+     - 0
+     - [0] ``VALID``; [3:1] ``KIND``; [7:4] ``STAGE``; [14:8] ``TAG``,
+       the message tag; [17:16] ``LANE``
+   * - 0x308, 0x30C
+     - ``MON_TS_PREV_LO``, ``MON_TS_PREV_HI``
+     - RO
+     - 0
+     - timestamp of the trigger's previous stage in the latched cause
+   * - 0x310, 0x314
+     - ``MON_TS_EVENT_LO``, ``MON_TS_EVENT_HI``
+     - RO
+     - 0
+     - timestamp of the event in the latched cause
+   * - 0x318, 0x31C
+     - ``MON_NOW_LO``, ``MON_NOW_HI``
+     - RO
+     - 0
+     - the monitor's free-running timestamp
+   * - 0x340 + 4s, s from 0 to 11
+     - ``MON_MAP0`` to ``MON_MAP11``
+     - RW
+     - see *Integrity monitor*
+     - transition map row of stage s: [11:0] ``PREV_OK``, bit r set when
+       stage r may come just before stage s; [16] ``END_OK``, a path may
+       end with stage s
+   * - 0x380 + 4s, s from 0 to 11
+     - ``MON_WIN0`` to ``MON_WIN11``
+     - RW
+     - see *Integrity monitor*
+     - latency window of stage s in cycles: [15:0] ``MIN``, [31:16]
+       ``MAX``
+
+.. list-table:: Stage numbers and violation kinds
+   :header-rows: 1
+
+   * - ``STAGE``
+     - stage
+     - ``STAGE``
+     - stage
+     - ``KIND``
+     - violation
+   * - 0
+     - ingress
+     - 6
+     - compare
+     - 1
+     - transition not in the map
+   * - 1
+     - lookup
+     - 7
+     - decide
+     - 2
+     - early, below the stage's ``MIN``
+   * - 2
+     - decisive field
+     - 8
+     - risk
+     - 3
+     - late, above the stage's ``MAX``
+   * - 3
+     - book
+     - 9
+     - order
+     - 4
+     - deadline expired
+   * - 4
+     - fan-out
+     - 10
+     - first beat
+     - 5
+     - monitor FIFO full
+   * - 5
+     - estimate
+     - 11
+     - verdict
+     - 6
+     - tag reused while live
+
+``MON_CAUSE`` and the two cause timestamps show the cause that the monitor
+holds in the transfer's first access cycle. The monitor latches the first
+violation after reset or after a clear, and later violations leave it
+unchanged. After reset and after a clear every field reads zero. A
+``CAUSE_CLR`` write that completes in the same cycle as a new violation
+leaves that violation latched, because the clear applies to the cause held
+before that cycle.
+
+The three timestamps are 64 bits wide and follow the counters' read rule
+(see Counters): a read of ``MON_TS_PREV_LO``, ``MON_TS_EVENT_LO`` or
+``MON_NOW_LO`` copies the high word of the same value into the holding
+register that the counters use, and a read of any of their high words
+returns that register. ``MON_NOW_LO`` returns the timestamp of the first
+access cycle. The timestamp is zero in the first cycle after reset and
+counts every cycle, so a ``MON_NOW_LO`` read whose first access cycle is the
+100th cycle after reset returns 99 and leaves 0 in the holding register.
+
+A write to ``ENABLE``, a map row or a window that completes in cycle t is
+seen by the monitor from cycle t on. Which events it applies to follows
+from the cycle in which the monitor checks an event (see *Integrity
+monitor*). A violation found in cycle t sets ``IRQ_STATUS.MONITOR`` and
+counts once in event 38, whatever the number of violations in that cycle.
+
+Decision log
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 18 8 10 52
+
+   * - offset
+     - name
+     - access
+     - reset
+     - fields and side effects
+   * - 0x3C0
+     - ``LOG_CTRL``
+     - RW
+     - 1
+     - [0] ``ENABLE``, the log writes a record for every decision outcome
+   * - 0x3C4
+     - ``LOG_LEVEL``
+     - RW
+     - 128
+     - [8:0] fill level at which ``IRQ_LOG_LEVEL`` is raised
+   * - 0x3C8
+     - ``LOG_FILL``
+     - RO
+     - 0
+     - [8:0] records in the ring that have not started on the log port,
+       0 to 256, as in the transfer's first access cycle
+
+What a record holds, when one is written and how the ring overflows are
+given in *Decision log*. Events 41 and 42 count the records written and
+the records overwritten before they were read.
+
 Counters
 --------
 
@@ -359,20 +528,21 @@ Every counter is 64 bits wide, counts up and wraps. The low word is at the
 counter's address and the high word at the address plus 4. A read of any
 low word also copies that counter's high word into a holding register, and a
 read of any high word returns the holding register, so a low read followed by
-a high read gives one consistent 64-bit value. The holding register is
-zero after reset. A low-word read returns the count of events up to and
-including the cycle before the transfer's setup cycle. Counters are read only. A write of one
-to ``STAT_CLEAR`` zeroes every counter in the cycle that completes the
-transfer, and events in that cycle are not counted. Reset zeroes every
-counter. The commit counters (events 36 and 37) count this unit's own commits
-as well as any event that the top level feeds to them.
+a high read gives one consistent 64-bit value. The monitor's timestamps share
+this holding register. It is zero after reset. A low-word read returns the
+count of events up to and including the cycle before the transfer's setup
+cycle. Counters are read only. A write of one to ``STAT_CLEAR`` zeroes every
+counter in the cycle that completes the transfer, and events in that cycle
+are not counted. Reset zeroes every counter. The commit counters (events 36
+and 37) count this unit's own commits as well as any event that the top
+level feeds to them.
 
 .. list-table::
    :header-rows: 1
 
    * - address
      - counter
-   * - 0x1000 + 8n, n from 0 to 38
+   * - 0x1000 + 8n, n from 0 to 42
      - event n of the statistics list below
    * - 0x1200
      - lost packets: the arbiter's lost count is added at each loss
@@ -388,82 +558,90 @@ as well as any event that the top level feeds to them.
      - event
    * - 0
      - line A frames
-     - 20
-     - decisions
-   * - 1
-     - line A bad frames
-     - 21
-     - pairs legged
-   * - 2
-     - line A filtered frames
      - 22
      - pending timeouts
-   * - 3
-     - line A frames dropped in init
+   * - 1
+     - line A bad frames
      - 23
      - risk rejects: kill
-   * - 4
-     - line B frames
+   * - 2
+     - line A filtered frames
      - 24
      - risk rejects: band
-   * - 5
-     - line B bad frames
+   * - 3
+     - line A frames dropped in init
      - 25
      - risk rejects: size
-   * - 6
-     - line B filtered frames
+   * - 4
+     - line B frames
      - 26
      - risk rejects: position
-   * - 7
-     - line B frames dropped in init
+   * - 5
+     - line B bad frames
      - 27
      - risk rejects: gross
-   * - 8
-     - packets forwarded
+   * - 6
+     - line B filtered frames
      - 28
      - risk rejects: global rate
-   * - 9
-     - duplicate packets
+   * - 7
+     - line B frames dropped in init
      - 29
      - risk rejects: pair rate
-   * - 10
-     - packets dropped while busy
+   * - 8
+     - packets forwarded
      - 30
      - risk rejects: risk queue full
-   * - 11
-     - packets withdrawn
+   * - 9
+     - duplicate packets
      - 31
      - builder rejects: queue full
-   * - 12
-     - packets replayed
+   * - 10
+     - packets dropped while busy
      - 32
      - orders sent
-   * - 13
-     - gaps opened
+   * - 11
+     - packets withdrawn
      - 33
      - bursts
-   * - 14
-     - gaps filled
+   * - 12
+     - packets replayed
      - 34
      - bursts aborted by a frame
-   * - 15
-     - gaps expired
+   * - 13
+     - gaps opened
      - 35
      - bursts aborted by kill
-   * - 16
-     - lookup misses
+   * - 14
+     - gaps filled
      - 36
      - commits done
-   * - 17
-     - invalid book updates
+   * - 15
+     - gaps expired
      - 37
      - commits refused
+   * - 16
+     - lookup misses
+     - 38
+     - integrity monitor trips (cycles with a new violation)
+   * - 17
+     - invalid book updates
+     - 39
+     - line A frames longer than the Ethernet maximum
    * - 18
      - fan-out drops
-     - 38
-     - integrity monitor trips
+     - 40
+     - line B frames longer than the Ethernet maximum
    * - 19
      - estimator stalls
+     - 41
+     - decision log records written
+   * - 20
+     - decisions
+     - 42
+     - decision log records overwritten before they were read
+   * - 21
+     - pairs legged
      -
      -
 
@@ -602,14 +780,10 @@ Reset sets every register to the value in its table, clears both banks of
 every pair, limit and global risk entry (so every pair is disabled), clears
 every pending and structural flag, sets ``EPOCH`` and ``COMMIT`` to 0,
 clears the interrupt status and enable, every command, busy bit and result,
-the drain requests and every counter. The kill switch is held by the risk
-unit, which sets it at reset, so ``KILL`` reads 1 afterwards without raising
-the ``KILL`` interrupt. After reset the unit walks its table RAMs to write
-the cleared banks, which takes about 2,048 cycles, and ``STATUS.INIT_DONE``
-rises once every unit has finished its walk.
-
-Not built
----------
-
-The current top level feeds nothing to the integrity monitor's interrupt
-(bit 9) and counter (event 38), so they stay zero.
+the drain requests and every counter. It enables the integrity monitor and
+the decision log, and sets the map rows and windows to the values in
+*Integrity monitor* and ``LOG_LEVEL`` to 128. The kill switch is held by the
+risk unit, which sets it at reset, so ``KILL`` reads 1 afterwards without
+raising the ``KILL`` interrupt. After reset the unit walks its table RAMs to
+write the cleared banks, which takes about 2,048 cycles, and
+``STATUS.INIT_DONE`` rises once every unit has finished its walk.

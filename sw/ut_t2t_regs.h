@@ -36,6 +36,7 @@
 #define UT_IRQ_LOOKUP_DONE      (1u << 7)
 #define UT_IRQ_FANOUT_DONE      (1u << 8)
 #define UT_IRQ_MONITOR          (1u << 9)
+#define UT_IRQ_LOG_LEVEL        (1u << 10)
 
 /* Global risk values, word w of 0..3 */
 #define UT_RISK_SHADOW(w)       (0x00060u + 4u * (w))
@@ -96,6 +97,54 @@
 #define UT_DRAIN_REQ(w)         (0x00200u + 4u * (w))
 #define UT_DRAINED(w)           (0x00220u + 4u * (w))
 
+/* Integrity monitor: 64-bit timestamps read low word first */
+#define UT_MON_CTRL             0x00300u
+#define UT_MON_CTRL_ENABLE      (1u << 0)
+#define UT_MON_CTRL_CAUSE_CLR   (1u << 1)
+#define UT_MON_CAUSE            0x00304u
+#define UT_MON_CAUSE_VALID      (1u << 0)
+#define UT_MON_CAUSE_KIND(v)    (((v) >> 1) & 0x7u)
+#define UT_MON_CAUSE_STAGE(v)   (((v) >> 4) & 0xFu)
+#define UT_MON_CAUSE_TAG(v)     (((v) >> 8) & 0x7Fu)
+#define UT_MON_CAUSE_LANE(v)    (((v) >> 16) & 0x3u)
+#define UT_MON_TS_PREV_LO       0x00308u
+#define UT_MON_TS_PREV_HI       0x0030Cu
+#define UT_MON_TS_EVENT_LO      0x00310u
+#define UT_MON_TS_EVENT_HI      0x00314u
+#define UT_MON_NOW_LO           0x00318u
+#define UT_MON_NOW_HI           0x0031Cu
+#define UT_MON_MAP(s)           (0x00340u + 4u * (s))
+#define UT_MON_MAP_END_OK       (1u << 16)
+#define UT_MON_WIN(s)           (0x00380u + 4u * (s))
+#define UT_MON_WIN_WORD(min, max) (((unsigned)(min) & 0xFFFFu) | (((unsigned)(max) & 0xFFFFu) << 16))
+#define UT_NUM_STAGES           12u
+
+/* Monitor stages and violation kinds */
+#define UT_STG_INGRESS          0u
+#define UT_STG_LOOKUP           1u
+#define UT_STG_FIELD            2u
+#define UT_STG_BOOK             3u
+#define UT_STG_FANOUT           4u
+#define UT_STG_ESTIMATE         5u
+#define UT_STG_COMPARE          6u
+#define UT_STG_DECIDE           7u
+#define UT_STG_RISK             8u
+#define UT_STG_ORDER            9u
+#define UT_STG_BEAT             10u
+#define UT_STG_VERDICT          11u
+#define UT_VIO_MAP              1u
+#define UT_VIO_EARLY            2u
+#define UT_VIO_LATE             3u
+#define UT_VIO_DEADLINE         4u
+#define UT_VIO_FIFO_FULL        5u
+#define UT_VIO_TAG_REUSE        6u
+
+/* Decision log */
+#define UT_LOG_CTRL             0x003C0u
+#define UT_LOG_CTRL_ENABLE      (1u << 0)
+#define UT_LOG_LEVEL            0x003C4u
+#define UT_LOG_FILL             0x003C8u
+
 /* Counters: read the low word first, then the high word */
 #define UT_STAT_LO(n)           (0x01000u + 8u * (n))
 #define UT_STAT_HI(n)           (UT_STAT_LO(n) + 4u)
@@ -103,7 +152,12 @@
 #define UT_LOST_HI              0x01204u
 #define UT_DROP_LO(l, r)        (0x01400u + 0x80u * (l) + 8u * (r))
 #define UT_DROP_HI(l, r)        (UT_DROP_LO(l, r) + 4u)
-#define UT_NUM_STATS            39u
+#define UT_NUM_STATS            43u
+#define UT_STAT_MONITOR_TRIPS   38u
+#define UT_STAT_A_LONG_FRAMES   39u
+#define UT_STAT_B_LONG_FRAMES   40u
+#define UT_STAT_LOG_RECORDS     41u
+#define UT_STAT_LOG_OVERFLOW    42u
 
 /* Pair windows, word offsets inside a pair's block */
 #define UT_PAIR_SHADOW(p)       (0x10000u + 0x40u * (p))

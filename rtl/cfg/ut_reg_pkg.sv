@@ -75,6 +75,22 @@ package ut_reg_pkg;
   parameter addr_t A_DRAINED = 20'h00220;
   parameter int unsigned DRAIN_WORDS = NUM_PAIRS / 32;
 
+  // Integrity monitor and decision log
+  parameter addr_t A_MON_BASE = 20'h00300;
+  parameter addr_t A_MON_CTRL = 20'h00300;
+  parameter addr_t A_MON_CAUSE = 20'h00304;
+  parameter addr_t A_MON_TS_PREV_LO = 20'h00308;
+  parameter addr_t A_MON_TS_PREV_HI = 20'h0030C;
+  parameter addr_t A_MON_TS_EVENT_LO = 20'h00310;
+  parameter addr_t A_MON_TS_EVENT_HI = 20'h00314;
+  parameter addr_t A_MON_NOW_LO = 20'h00318;
+  parameter addr_t A_MON_NOW_HI = 20'h0031C;
+  parameter addr_t A_MON_MAP = 20'h00340;
+  parameter addr_t A_MON_WIN = 20'h00380;
+  parameter addr_t A_LOG_CTRL = 20'h003C0;
+  parameter addr_t A_LOG_LEVEL = 20'h003C4;
+  parameter addr_t A_LOG_FILL = 20'h003C8;
+
   // Counters: low word at +0, high word at +4
   parameter addr_t A_STAT_BASE = 20'h01000;
   parameter addr_t A_LOST = 20'h01200;
@@ -135,6 +151,15 @@ package ut_reg_pkg;
   parameter int unsigned QTY_B_BETA_NEG = 31;
   parameter int unsigned STATE_PENDING = 0;
   parameter int unsigned STATE_STRUCT = 1;
+  parameter int unsigned MON_CTRL_ENABLE = 0;
+  parameter int unsigned MON_CTRL_CAUSE_CLR = 1;
+  parameter int unsigned MON_MAP_END_OK = 16;
+  parameter int unsigned MON_WIN_MAX_LSB = 16;
+  parameter int unsigned MON_CAUSE_KIND_LSB = 1;
+  parameter int unsigned MON_CAUSE_STAGE_LSB = 4;
+  parameter int unsigned MON_CAUSE_TAG_LSB = 8;
+  parameter int unsigned MON_CAUSE_LANE_LSB = 16;
+  parameter int unsigned LOG_CTRL_ENABLE = 0;
 
   // Defined bits of the command words
   parameter logic [31:0] FO_CMD_MASK = 32'h80FF_33FF;
@@ -150,6 +175,7 @@ package ut_reg_pkg;
   // Default values out of reset
   parameter logic [23:0] GAP_WINDOW_RESET = 24'd1024;
   parameter logic [23:0] PEND_TIMEOUT_RESET = 24'hFF_FFFF;
+  parameter logic [LOG_FILL_W-1:0] LOG_LEVEL_RESET = LOG_FILL_W'(LOG_DEPTH / 2);
 
   // Everything software keeps for one pair in one bank
   typedef struct packed {
