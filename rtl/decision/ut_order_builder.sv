@@ -3,7 +3,7 @@
 // frame-end token. The second beat of the latest group is held back; the
 // next group of the frame sends it as an ordinary beat, and the frame end
 // sends it as the burst's last beat. Group outcomes are reported once their
-// burst has ended.
+// burst has ended, and a good burst ends when the port takes its last beat.
 module ut_order_builder
   import ut_pkg::*;
   import ut_decision_pkg::*;
@@ -30,10 +30,27 @@ module ut_order_builder
     // Outcomes to the FSM
     output logic           o_out_valid,
     output bld_out_t       o_out,
-    output logic     [4:0] o_stat
+    output logic     [4:0] o_stat,
+
+    // Stage events
+    output stage_ev_t o_ev_order,
+    output stage_ev_t o_ev_beat,
+    output stage_ev_t o_ev_verdict
 );
 
   localparam int unsigned QCOUNT_W = $clog2(QUEUE_DEPTH + 1);
+
+  // What an open burst keeps of each member until its outcome
+  typedef struct packed {
+    order_id_t order_id;
+    dec_info_t info;
+  } member_t;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic dec_info_t info_of(dec_t dec);
+    return '{trace: dec.trace, epoch: dec.epoch, action: dec.action};
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   typedef enum logic [1:0] {
     B_IDLE = 2'd0,
@@ -125,6 +142,7 @@ module ut_order_builder
   logic member_push;
   logic result_push;
   burst_result_t result_rec;
+  logic sent_load;
   logic kill_rej;
 
   assign port_free = !ord_valid_r || i_ord_ready;
@@ -141,6 +159,7 @@ module ut_order_builder
     member_push = 1'b0;
     result_push = 1'b0;
     result_rec = '{count: members_r, outcome: OUT_SENT};
+    sent_load = 1'b0;
     kill_rej = 1'b0;
 
     if (flush_r) begin
@@ -186,11 +205,13 @@ module ut_order_builder
             load = 1'b1;
             load_data = hold_r;
             if (head.kind == DK_FRAME_END) begin
+              // A good burst's result waits until the port takes the beat
               take = 1'b1;
               load_last = 1'b1;
               load_abort = !head.fend.good;
-              result_push = 1'b1;
-              result_rec.outcome = head.fend.good ? OUT_SENT : OUT_ABORT_FRAME;
+              result_push = !head.fend.good;
+              result_rec.outcome = OUT_ABORT_FRAME;
+              sent_load = head.fend.good;
               state_nxt = B_IDLE;
             end else begin
               state_nxt = B_RELEASE;
@@ -253,6 +274,31 @@ module ut_order_builder
     if (hold_load) burst_frame_r <= head.trace.frame_id;
   end
 
+  // Good burst end, counted when the session engine takes the last beat
+  logic sent_wait_r;
+  logic [PAIR_W:0] sent_count_r;
+  logic sent_push;
+  logic res_push;
+  burst_result_t res_wdata;
+
+  assign sent_push = sent_wait_r && ord_valid_r && i_ord_ready;
+  assign res_push  = result_push || sent_push;
+  assign res_wdata = sent_push ? '{count: sent_count_r, outcome: OUT_SENT} : result_rec;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sent_wait_r <= 1'b0;
+    end else if (sent_load) begin
+      sent_wait_r <= 1'b1;
+    end else if (sent_push) begin
+      sent_wait_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (sent_load) sent_count_r <= members_r;
+  end
+
   assign o_ord_valid = ord_valid_r;
   assign o_ord_data  = ord_data_r;
   assign o_ord_last  = ord_last_r;
@@ -262,7 +308,8 @@ module ut_order_builder
   // Outcomes
   // ---------------------------------------------------------------------------
   logic member_valid;
-  order_id_t member_id;
+  member_t member_in;
+  member_t member;
   logic member_full;
   logic member_pop;
   logic res_empty;
@@ -276,17 +323,19 @@ module ut_order_builder
   bld_out_t out_nxt;
   logic out_valid_nxt;
 
+  assign member_in = '{order_id: head.order_id, info: info_of(head)};
+
   ut_bld_id_fifo #(
       .DEPTH(NUM_PAIRS),
-      .WIDTH(ORDER_ID_W)
+      .WIDTH($bits(member_t))
   ) u_members (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_push (member_push),
-      .i_wdata(head.order_id),
+      .i_wdata(member_in),
       .i_pop  (member_pop),
       .o_valid(member_valid),
-      .o_rdata(member_id),
+      .o_rdata(member),
       .o_full (member_full)
   );
 
@@ -296,8 +345,8 @@ module ut_order_builder
   ) u_results (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_push (result_push),
-      .i_wdata(result_rec),
+      .i_push (res_push),
+      .i_wdata(res_wdata),
       .o_full (res_full),
       .i_pop  (res_pop),
       .o_rdata(res_head),
@@ -316,7 +365,7 @@ module ut_order_builder
           pair: i_dec.pair,
           outcome: OUT_REJECT,
           reason: REJ_BUILD_QUEUE,
-          info: '{trace: i_dec.trace, epoch: i_dec.epoch, action: i_dec.action}
+          info: info_of(i_dec)
       };
     end else if (kill_rej) begin
       out_nxt = '{
@@ -324,16 +373,16 @@ module ut_order_builder
           pair: head.pair,
           outcome: OUT_REJECT,
           reason: REJ_KILL,
-          info: '{trace: head.trace, epoch: head.epoch, action: head.action}
+          info: info_of(head)
       };
     end else begin
       out_valid_nxt = member_pop;
       out_nxt = '{
-          order_id: member_id,
-          pair: member_id[ORDER_ID_W-1-:PAIR_W],
+          order_id: member.order_id,
+          pair: member.order_id[ORDER_ID_W-1-:PAIR_W],
           outcome: res_head.outcome,
           reason: REJ_NONE,
-          info: '0
+          info: member.info
       };
     end
   end
@@ -352,7 +401,7 @@ module ut_order_builder
       else if (member_pop) reported_r <= reported_r + 1'b1;
       out_valid_r <= out_valid_nxt;
       stat_r[0]   <= member_pop && res_head.outcome == OUT_SENT;
-      stat_r[1]   <= result_push;
+      stat_r[1]   <= result_push || sent_load;
       stat_r[2]   <= result_push && result_rec.outcome == OUT_ABORT_FRAME;
       stat_r[3]   <= result_push && result_rec.outcome == OUT_ABORT_KILL;
       stat_r[4]   <= queue_rej;
@@ -366,6 +415,64 @@ module ut_order_builder
   assign o_out_valid = out_valid_r;
   assign o_out = out_r;
   assign o_stat = stat_r;
+
+  // ---------------------------------------------------------------------------
+  // Stage events
+  // ---------------------------------------------------------------------------
+  // The port register keeps the trigger of a group's first beat until the
+  // beat is taken
+  logic ord_first_r;
+  msg_tag_t ord_tag_r;
+  lane_t ord_lane_r;
+  stage_ev_t ev_order_r;
+  stage_ev_t ev_beat_r;
+  stage_ev_t ev_verdict_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ord_first_r <= 1'b0;
+    end else if (load) begin
+      ord_first_r <= hold_load;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (hold_load) begin
+      ord_tag_r  <= head.trace.tag;
+      ord_lane_r <= head.trace.lane;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ev_order_r   <= '0;
+      ev_beat_r    <= '0;
+      ev_verdict_r <= '0;
+    end else begin
+      ev_order_r <= '{
+          valid: take && head.kind == DK_DEC,
+          tag: head.trace.tag,
+          lane: head.trace.lane,
+          last: 1'b0
+      };
+      ev_beat_r <= '{
+          valid: ord_valid_r && i_ord_ready && ord_first_r,
+          tag: ord_tag_r,
+          lane: ord_lane_r,
+          last: 1'b0
+      };
+      ev_verdict_r <= '{
+          valid: out_valid_nxt,
+          tag: out_nxt.info.trace.tag,
+          lane: out_nxt.info.trace.lane,
+          last: 1'b1
+      };
+    end
+  end
+
+  assign o_ev_order   = ev_order_r;
+  assign o_ev_beat    = ev_beat_r;
+  assign o_ev_verdict = ev_verdict_r;
 
 `ifndef SYNTHESIS
   a_queue_room :
@@ -401,6 +508,15 @@ module ut_order_builder
                    state_r != B_IDLE && !flush_r && head_valid && head.kind != DK_COMMIT |->
                    head.trace.frame_id == burst_frame_r)
   else $error("ut_order_builder: another frame's group or end reached an open burst");
+
+  a_one_result :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(result_push && sent_push))
+  else $error("ut_order_builder: two burst results in one cycle");
+
+  a_sent_is_last :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   sent_wait_r |-> ord_valid_r && ord_last_r && !ord_abort_r)
+  else $error("ut_order_builder: good burst end lost its last beat");
 
   a_abort_only_last :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ord_abort |-> o_ord_last)

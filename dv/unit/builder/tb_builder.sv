@@ -17,6 +17,9 @@ module tb_builder;
   logic out_valid;
   bld_out_t out;
   logic [4:0] stat;
+  stage_ev_t ev_order;
+  stage_ev_t ev_beat;
+  stage_ev_t ev_verdict;
 
   ut_order_builder u_dut (
       .i_clk      (clk),
@@ -31,7 +34,10 @@ module tb_builder;
       .o_ord_abort(ord_abort),
       .o_out_valid(out_valid),
       .o_out      (out),
-      .o_stat     (stat)
+      .o_stat     (stat),
+      .o_ev_order (ev_order),
+      .o_ev_beat  (ev_beat),
+      .o_ev_verdict(ev_verdict)
   );
 
   int passed = 0;
@@ -86,6 +92,10 @@ module tb_builder;
   int started_cycle[order_id_t];
   outcome_e expect_out[order_id_t];
   int burst_end_cycle[order_id_t];
+  int last_taken_cycle[order_id_t];
+  order_id_t awaiting_take[$];
+  bit beat_event_due = 0;
+  order_id_t beat_event_oid;
   outcome_e got_out[order_id_t];
   reject_e got_reason[order_id_t];
   int got_cycle[order_id_t];
@@ -130,7 +140,9 @@ module tb_builder;
     d.trace.seq = {$urandom, $urandom};
     d.trace.msg_idx = $urandom;
     d.trace.frame_id = frame;
-    d.trace.lane = $urandom;
+    // Tag and lane name the decision among the last 512
+    d.trace.tag = d.order_id[MSG_TAG_W-1:0];
+    d.trace.lane = d.order_id[MSG_TAG_W+:LANE_W];
     return d;
   endfunction
 
@@ -153,6 +165,8 @@ module tb_builder;
       prev_ready <= 0;
       prev_kill  <= 0;
       expect_flush = 1;
+      awaiting_take.delete();
+      beat_event_due = 0;
       burst_groups.delete();
       burst_beats = 0;
       pending_leg1_valid = 0;
@@ -181,9 +195,16 @@ module tb_builder;
         end
       end
 
-      // Beats are scored when first shown, which is when their outcomes are due
+      // Beats are scored when first shown
       if (ord_valid && (!prev_valid || prev_ready)) take_beat();
       if (out_valid) take_out();
+      check_events();
+
+      // A good burst is sent when the port takes its last beat
+      if (ord_valid && ord_ready && ord_last && !ord_abort) begin
+        foreach (awaiting_take[i]) last_taken_cycle[awaiting_take[i]] = cycle;
+        awaiting_take.delete();
+      end
 
       // Status pulses line up with the beats and outcomes they count
       begin
@@ -218,6 +239,7 @@ module tb_builder;
     foreach (burst_groups[i]) begin
       expect_out[burst_groups[i]] = oc;
       burst_end_cycle[burst_groups[i]] = cycle;
+      if (kind == K_GOOD) awaiting_take.push_back(burst_groups[i]);
     end
     burst_groups.delete();
     burst_beats = 0;
@@ -277,9 +299,17 @@ module tb_builder;
     kind_count[(out.outcome==OUT_REJECT)?4+int'(out.reason==REJ_KILL) : int'(out.outcome)]++;
     got_reason[oid] = out.reason;
     got_cycle[oid]  = cycle;
+    if (sent_dec.exists(oid)) begin
+      check(out.info.trace == sent_dec[oid].trace && out.info.epoch == sent_dec[oid].epoch &&
+                out.info.action == sent_dec[oid].action, "outcome carries its decision's info");
+    end
     if (expect_out.exists(oid)) begin
       check(out.outcome == expect_out[oid], "outcome matches the burst end");
       check(cycle > burst_end_cycle[oid], "outcome after the burst's last beat");
+      if (out.outcome == OUT_SENT) begin
+        check(last_taken_cycle.exists(oid) && cycle >= last_taken_cycle[oid] + 2,
+              "sent only after the port took the last beat");
+      end
     end else begin
       check(out.outcome == OUT_REJECT, "a group that never started is rejected");
       if (out.reason == REJ_BUILD_QUEUE) begin
@@ -287,6 +317,50 @@ module tb_builder;
       end else begin
         check(out.reason == REJ_KILL && kill_seen_from.exists(oid), "kill reject only under kill");
       end
+    end
+  endtask
+
+  // Stage events: ORDER when a group's first beat is shown or the group is
+  // removed under kill, BEAT the cycle after the first beat is taken, VERDICT
+  // with every outcome
+  function automatic bit ev_names(stage_ev_t ev, order_id_t oid, bit last);
+    if (!sent_dec.exists(oid)) return 0;
+    return ev.tag == sent_dec[oid].trace.tag && ev.lane == sent_dec[oid].trace.lane &&
+        ev.last == last;
+  endfunction
+
+  task automatic check_events();
+    bit order_due;
+    order_id_t order_oid;
+    order_due = 0;
+    if (ord_valid && (!prev_valid || prev_ready) && !expect_flush && !ord_abort &&
+        ord_data[32+:8] == 0 && started_cycle.exists(ord_data[31:0]) &&
+        started_cycle[ord_data[31:0]] == cycle) begin
+      order_due = 1;
+      order_oid = ord_data[31:0];
+    end
+    if (out_valid && out.outcome == OUT_REJECT && out.reason == REJ_KILL) begin
+      check(!order_due, "one group leaves the queue a cycle");
+      order_due = 1;
+      order_oid = out.order_id;
+    end
+    check(ev_order.valid == order_due, "ORDER event when a group leaves the queue");
+    if (order_due && ev_order.valid) check(ev_names(ev_order, order_oid, 0), "ORDER names its group");
+
+    check(ev_beat.valid == beat_event_due, "BEAT event the cycle after a first beat is taken");
+    if (beat_event_due && ev_beat.valid) begin
+      check(ev_names(ev_beat, beat_event_oid, 0), "BEAT names its group");
+    end
+    beat_event_due = 0;
+    if (ord_valid && ord_ready && !ord_abort && ord_data[32+:8] == 0 &&
+        sent_dec.exists(ord_data[31:0])) begin
+      beat_event_due = 1;
+      beat_event_oid = ord_data[31:0];
+    end
+
+    check(ev_verdict.valid == out_valid, "VERDICT event with every outcome");
+    if (out_valid && ev_verdict.valid) begin
+      check(ev_names(ev_verdict, out.order_id, 1), "VERDICT names its decision and ends it");
     end
   endtask
 
