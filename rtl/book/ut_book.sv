@@ -42,6 +42,13 @@ module ut_book
     input  logic  i_pupd_ready,
     output pupd_t o_pupd,
 
+    // Stage events of BBO messages
+    output stage_ev_t o_ev_ingress,
+    output stage_ev_t o_ev_lookup,
+    output stage_ev_t o_ev_field,
+    output stage_ev_t o_ev_book,
+    output stage_ev_t o_ev_fanout,
+
     output logic       o_init_done,
     output logic [1:0] o_stat
 );
@@ -145,6 +152,23 @@ module ut_book
   logic decided_r;
   logic dead_r;
   logic cancel;
+
+  // Message tags and stage events
+  msg_tag_t tag_next_r;
+  msg_tag_t tag_r;
+  logic path_live_r;
+  logic tok_bbo_hdr;
+  logic lk_event;
+  logic lk_last;
+  logic path_cut;
+  logic lane_enter;
+  logic issue_pending;
+  logic entered_r;
+  book_ev_t book_ev_r[1:BOOK_EV_DELAY-1];
+  stage_ev_t ev_ingress_r;
+  stage_ev_t ev_lookup_r;
+  stage_ev_t ev_field_r;
+  stage_ev_t ev_book_r;
 
   // Walk
   always_ff @(posedge i_clk) begin
@@ -518,7 +542,8 @@ module ut_book
           epoch: epoch_r,
           seq: frame_seq_r,
           msg_idx: i_tok.msg_idx,
-          frame_id: i_tok.frame_id
+          frame_id: i_tok.frame_id,
+          tag: tag_r
       };
 
   ut_book_issue u_issue (
@@ -536,8 +561,81 @@ module ut_book
       .o_pupd_valid (o_pupd_valid),
       .i_pupd_ready (i_pupd_ready),
       .o_pupd       (o_pupd),
+      .o_lane_enter (lane_enter),
+      .o_pending    (issue_pending),
+      .o_ev_fanout  (o_ev_fanout),
       .o_drop       (drop)
   );
+
+  // Message tags. A BBO's header takes the next tag, and its message-level
+  // path stays live until a miss, its book write or the cut of its frame.
+  assign tok_bbo_hdr = tok_field && (i_tok.field == FLD_HDR) && (i_tok.mtype == MSG_BBO);
+  assign lk_event = i_lk_valid && path_live_r && msg_alive;
+  assign lk_last = !(i_lk.hit && init_done_r);
+  assign path_cut = tok_end && path_live_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tag_next_r  <= '0;
+      tag_r       <= '0;
+      path_live_r <= 1'b0;
+    end else begin
+      if (tok_bbo_hdr) begin
+        tag_next_r  <= tag_next_r + 1'b1;
+        tag_r       <= tag_next_r;
+        path_live_r <= 1'b1;
+      end else if ((lk_event && lk_last) || decisive || path_cut) begin
+        path_live_r <= 1'b0;
+      end
+    end
+  end
+
+  // Message-level events one cycle after their token or result
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ev_ingress_r <= '0;
+      ev_lookup_r  <= '0;
+      ev_field_r   <= '0;
+    end else begin
+      ev_ingress_r <= '{valid: tok_bbo_hdr, tag: tag_next_r, lane: '0, last: 1'b0};
+      ev_lookup_r  <= '{valid: lk_event, tag: tag_r, lane: '0, last: lk_last};
+      ev_field_r   <= '{valid: decisive, tag: tag_r, lane: '0, last: 1'b0};
+    end
+  end
+
+  // BOOK waits until every lane of the message has resolved, so that it
+  // can say whether any lane entered the pair stream. A cut ends the path
+  // through the same delay.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      entered_r <= 1'b0;
+      for (int unsigned d = 1; d < BOOK_EV_DELAY; d++) begin
+        book_ev_r[d] <= '0;
+      end
+      ev_book_r <= '0;
+    end else begin
+      if (decisive) begin
+        entered_r <= lane_enter;
+      end else if (lane_enter) begin
+        entered_r <= 1'b1;
+      end
+      book_ev_r[1] <= '{valid: decisive || path_cut, tag: tag_r, cut: path_cut};
+      for (int unsigned d = 2; d < BOOK_EV_DELAY; d++) begin
+        book_ev_r[d] <= book_ev_r[d-1];
+      end
+      ev_book_r <= '{
+          valid: book_ev_r[BOOK_EV_DELAY-1].valid,
+          tag: book_ev_r[BOOK_EV_DELAY-1].tag,
+          lane: '0,
+          last: book_ev_r[BOOK_EV_DELAY-1].cut || !(entered_r || lane_enter)
+      };
+    end
+  end
+
+  assign o_ev_ingress = ev_ingress_r;
+  assign o_ev_lookup  = ev_lookup_r;
+  assign o_ev_field   = ev_field_r;
+  assign o_ev_book    = ev_book_r;
 
   assign o_init_done = init_done_r;
   assign o_stat[0]   = decisive && !bbo_good;
@@ -560,6 +658,14 @@ module ut_book
   a_soft_read_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) soft_data_r |-> i_bk_rd_valid)
   else $error("ut_book: book read request dropped before done");
+
+  a_path_ended_before_next_bbo :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) tok_bbo_hdr |-> !path_live_r)
+  else $error("ut_book: BBO header while the previous BBO's path is live");
+
+  a_lanes_resolved_at_book_event :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ev_book.valid |-> !issue_pending)
+  else $error("ut_book: BOOK event before every lane resolved");
 
   a_status_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

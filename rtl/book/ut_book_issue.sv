@@ -30,6 +30,11 @@ module ut_book_issue
     input  logic  i_pupd_ready,
     output pupd_t o_pupd,
 
+    // Lane activity and the FANOUT event
+    output logic      o_lane_enter,
+    output logic      o_pending,
+    output stage_ev_t o_ev_fanout,
+
     output logic o_drop
 );
 
@@ -78,6 +83,8 @@ module ut_book_issue
   logic bypass;
   logic out_valid_r;
   pupd_t out_r;
+  logic out_new_r;
+  stage_ev_t ev_fanout_r;
 
   function automatic pupd_t ctl_to_pupd(ctl_rec_t ctl);
     pupd_t result;
@@ -126,7 +133,7 @@ module ut_book_issue
           seq: ctx.seq,
           msg_idx: ctx.msg_idx,
           frame_id: ctx.frame_id,
-          tag: '0,
+          tag: ctx.tag,
           lane: current.lane
       };
     end else if (hold_pop) begin
@@ -235,6 +242,26 @@ module ut_book_issue
 
   assign o_pupd_valid = out_valid_r;
   assign o_pupd = out_r;
+
+  // FANOUT event, one cycle after an update first shows on the pair stream
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_new_r   <= 1'b0;
+      ev_fanout_r <= '0;
+    end else begin
+      out_new_r <= fifo_pop || bypass;
+      ev_fanout_r <= '{
+          valid: out_new_r && (out_r.kind == PK_UPD),
+          tag: out_r.trace.tag,
+          lane: out_r.trace.lane,
+          last: 1'b0
+      };
+    end
+  end
+
+  assign o_lane_enter = lane_enter;
+  assign o_pending = pending;
+  assign o_ev_fanout = ev_fanout_r;
 
 `ifndef SYNTHESIS
   a_hold_room :

@@ -5,6 +5,10 @@ package ut_book_pkg;
   parameter int unsigned PUPD_QUEUE_DEPTH = 8;
   parameter int unsigned HOLD_DEPTH = 4;
 
+  // Cycles from a book write or a cut to its BOOK event, enough for the
+  // last of four lanes to resolve
+  parameter int unsigned BOOK_EV_DELAY = 4;
+
   typedef struct packed {
     logic  valid;
     pair_t pair;
@@ -41,6 +45,7 @@ package ut_book_pkg;
     seq_t seq;
     msg_idx_t msg_idx;
     frame_id_t frame_id;
+    msg_tag_t tag;
   } issue_ctx_t;
 
   // Frame-end and commit records on their way to the pair stream
@@ -51,5 +56,12 @@ package ut_book_pkg;
     seq_t seq;
     frame_id_t frame_id;
   } ctl_rec_t;
+
+  // A BOOK event on its way through the delay
+  typedef struct packed {
+    logic valid;
+    msg_tag_t tag;
+    logic cut;
+  } book_ev_t;
 
 endpackage

@@ -9,23 +9,25 @@ module ut_spread_est
   import ut_pkg::*;
   import ut_est_pkg::*;
 (
-    input  logic     i_clk,
-    input  logic     i_rst_n,
-    input  logic     i_pupd_valid,
-    output logic     o_pupd_ready,
-    input  pupd_t    i_pupd,
-    output logic     o_est_rd_en,
-    output pair_t    o_est_rd_pair,
-    input  est_cfg_t i_est_rd_data,
-    output logic     o_est_commit,
-    output logic     o_cmp_rd_en,
-    output pair_t    o_cmp_rd_pair,
-    input  cmp_cfg_t i_cmp_rd_data,
-    output logic     o_cmp_commit,
-    output logic     o_sig_valid,
-    output sig_t     o_sig,
-    output logic     o_init_done,
-    output logic     o_stat_stall
+    input  logic      i_clk,
+    input  logic      i_rst_n,
+    input  logic      i_pupd_valid,
+    output logic      o_pupd_ready,
+    input  pupd_t     i_pupd,
+    output logic      o_est_rd_en,
+    output pair_t     o_est_rd_pair,
+    input  est_cfg_t  i_est_rd_data,
+    output logic      o_est_commit,
+    output logic      o_cmp_rd_en,
+    output pair_t     o_cmp_rd_pair,
+    input  cmp_cfg_t  i_cmp_rd_data,
+    output logic      o_cmp_commit,
+    output logic      o_sig_valid,
+    output sig_t      o_sig,
+    output stage_ev_t o_ev_estimate,
+    output stage_ev_t o_ev_compare,
+    output logic      o_init_done,
+    output logic      o_stat_stall
 );
 
   typedef logic [DIST_W-1:0] distance_t;
@@ -77,6 +79,10 @@ module ut_spread_est
   logic [VAR_W-1:0] var_prior_r[ST_MEAN+1:ST_VAR];
   sig_t sig_r;
   logic sig_valid_r;
+
+  // Stage events
+  stage_ev_t ev_estimate_r;
+  stage_ev_t ev_compare_r;
 
   // Stage 0: accept, hazard and RAM read
   logic is_upd;
@@ -491,6 +497,30 @@ module ut_spread_est
 
   assign o_sig_valid = sig_valid_r;
   assign o_sig = sig_r;
+
+  // Events one cycle after the update is accepted and after its signal
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ev_estimate_r <= '0;
+      ev_compare_r  <= '0;
+    end else begin
+      ev_estimate_r <= '{
+          valid: accept && is_upd,
+          tag: i_pupd.trace.tag,
+          lane: i_pupd.trace.lane,
+          last: 1'b0
+      };
+      ev_compare_r <= '{
+          valid: sig_valid_r && (sig_r.kind == PK_UPD),
+          tag: sig_r.trace.tag,
+          lane: sig_r.trace.lane,
+          last: 1'b0
+      };
+    end
+  end
+
+  assign o_ev_estimate = ev_estimate_r;
+  assign o_ev_compare = ev_compare_r;
 
   // Stage 8: state write
   assign ram_wen = stg_valid_r[ST_OUT] && tok_r[ST_OUT].kind == PK_UPD;

@@ -14,6 +14,20 @@ module tb_book;
     int order;
   } expect_t;
 
+  // An expected stage event and the cycle it must show in
+  typedef struct {
+    longint unsigned cycle;
+    msg_tag_t tag;
+    lane_t lane;
+    bit last;
+    int lanes;
+  } ev_expect_t;
+
+  localparam int unsigned NUM_BOOK_STAGES = 4;
+  localparam int unsigned TAP_MSG = 1;
+  localparam int unsigned TAP_BOOK = 4;
+  localparam int unsigned TAP_FANOUT = 1;
+
   typedef struct {
     inst_id_t inst_id;
     price_t bid;
@@ -51,6 +65,11 @@ module tb_book;
   pupd_t pupd;
   logic init_done;
   logic [1:0] stat;
+  stage_ev_t ev_ingress;
+  stage_ev_t ev_lookup;
+  stage_ev_t ev_field;
+  stage_ev_t ev_book;
+  stage_ev_t ev_fanout;
 
   ut_book dut (
       .i_clk         (clk),
@@ -76,6 +95,11 @@ module tb_book;
       .o_pupd_valid  (pupd_valid),
       .i_pupd_ready  (pupd_ready),
       .o_pupd        (pupd),
+      .o_ev_ingress  (ev_ingress),
+      .o_ev_lookup   (ev_lookup),
+      .o_ev_field    (ev_field),
+      .o_ev_book     (ev_book),
+      .o_ev_fanout   (ev_fanout),
       .o_init_done   (init_done),
       .o_stat        (stat)
   );
@@ -131,6 +155,26 @@ module tb_book;
   seq_t frame_seq_m;
   expect_t expect_q[$];
 
+  // Stage events: expected message-level events per stage (index stage_e),
+  // and FANOUT events seen and expected in stream order
+  ev_expect_t ev_q[NUM_BOOK_STAGES][$];
+  ev_expect_t fanout_seen_q[$];
+  ev_expect_t fanout_want_q[$];
+  longint unsigned drop_cycles[$];
+  int events_checked;
+
+  // Message path of the model: tags count BBO headers from reset
+  msg_tag_t tag_next_m;
+  msg_tag_t tag_m;
+  bit path_live_m;
+  bit path_inst_m;
+  bit path_hit_m;
+  inst_id_t path_key_m;
+  longint unsigned path_result_m;
+  logic [31:0] msg_bid_qty_m;
+  logic [31:0] msg_ask_qty_m;
+  price_t msg_bid_m;
+
   function automatic trading_state_e status_now(slot_t s);
     return status_spec.exists(s) ? status_spec[s] : status_m[s];
   endfunction
@@ -147,6 +191,14 @@ module tb_book;
     epoch_m = '0;
     frame_seq_m = '0;
     expect_q.delete();
+    for (int st = 0; st < NUM_BOOK_STAGES; st++) ev_q[st].delete();
+    fanout_seen_q.delete();
+    fanout_want_q.delete();
+    drop_cycles.delete();
+    tag_next_m = '0;
+    tag_m = '0;
+    path_live_m = 1'b0;
+    path_inst_m = 1'b0;
     for (int p = 0; p < NUM_PAIRS; p++) begin
       legs_active[p] = '0;
       legs_shadow[p] = '0;
@@ -185,6 +237,7 @@ module tb_book;
               seq: frame_seq_m,
               msg_idx: msg_idx,
               frame_id: frame_id,
+              tag: tag_m,
               lane: lane_t'(l)
           };
           e.ask_cycle = ask_cycle;
@@ -192,6 +245,74 @@ module tb_book;
           expect_q.push_back(e);
         end
       end
+    end
+  endfunction
+
+  // Lanes of a valid BBO on slot s that pass the leg check
+  function automatic int model_lanes(slot_t s);
+    int lanes = 0;
+    for (int l = 0; l < FANOUT; l++) begin
+      if (fo_model[s][l][PAIR_W]) begin
+        leg_cfg_t leg = legs_active[fo_model[s][l][PAIR_W-1:0]];
+        if (leg.enable && (leg.slot_a == s || leg.slot_b == s)) lanes++;
+      end
+    end
+    return lanes;
+  endfunction
+
+  function automatic void expect_event(stage_e stage, longint unsigned at, bit last, int lanes);
+    ev_expect_t e;
+    e.cycle = at;
+    e.tag = tag_m;
+    e.lane = '0;
+    e.last = last;
+    e.lanes = lanes;
+    ev_q[stage].push_back(e);
+  endfunction
+
+  // Message-level events of one token in cycle now, from the rules of the
+  // book's stage events
+  function automatic void model_events(msg_tok_t t, longint unsigned now, bit hit);
+    if (t.kind == TOK_FIELD && t.mtype == MSG_BBO) begin
+      case (t.field)
+        FLD_HDR: begin
+          tag_m = tag_next_m;
+          tag_next_m++;
+          path_live_m = 1'b1;
+          path_inst_m = 1'b0;
+          expect_event(STG_INGRESS, now + TAP_MSG, 1'b0, 0);
+        end
+        FLD_INST: begin
+          path_inst_m = 1'b1;
+          path_hit_m = hit;
+          path_result_m = now + LOOKUP_LAT;
+          expect_event(STG_LOOKUP, path_result_m + TAP_MSG, !hit, 0);
+        end
+        FLD_BBO_BID_QTY: msg_bid_qty_m = t.data[31:0];
+        FLD_BBO_ASK_QTY: msg_ask_qty_m = t.data[31:0];
+        FLD_BBO_BID_PX: msg_bid_m = price_t'(t.data[31:0]);
+        FLD_BBO_ASK_PX: begin
+          if (path_live_m && path_hit_m) begin
+            bit good = (msg_bid_qty_m != 0) && (msg_ask_qty_m != 0) &&
+                (msg_bid_m < price_t'(t.data[31:0]));
+            int lanes = good ? model_lanes(id_slot[inst_id_t'(path_key_m)]) : 0;
+            expect_event(STG_FIELD, now + TAP_MSG, 1'b0, 0);
+            expect_event(STG_BOOK, now + TAP_BOOK, lanes == 0, lanes);
+            path_live_m = 1'b0;
+          end
+        end
+        default: ;
+      endcase
+    end
+    if (t.kind == TOK_FRAME_END && path_live_m) begin
+      // A result due in or after the frame-end cycle is ignored
+      if (path_inst_m && path_result_m >= now) begin
+        void'(ev_q[STG_LOOKUP].pop_back());
+        expect_event(STG_BOOK, now + TAP_BOOK, 1'b1, 0);
+      end else if (!path_inst_m || path_hit_m) begin
+        expect_event(STG_BOOK, now + TAP_BOOK, 1'b1, 0);
+      end
+      path_live_m = 1'b0;
     end
   endfunction
 
@@ -244,6 +365,67 @@ module tb_book;
   bit seen_current;
   longint unsigned first_seen;
 
+  function automatic string stage_name(int stage);
+    stage_e st = stage_e'(stage);
+    return st.name();
+  endfunction
+
+  function automatic stage_ev_t message_event(int stage);
+    case (stage)
+      STG_INGRESS: return ev_ingress;
+      STG_LOOKUP: return ev_lookup;
+      STG_FIELD: return ev_field;
+      default: return ev_book;
+    endcase
+  endfunction
+
+  // Message-level events against the model, in the cycle they are due
+  task automatic check_message_events();
+    for (int st = 0; st < NUM_BOOK_STAGES; st++) begin
+      stage_ev_t ev = message_event(st);
+      if (ev.valid) begin
+        if (ev_q[st].size() == 0) begin
+          check(1'b0, $sformatf("unexpected %s event tag %0d", stage_name(st), ev.tag));
+        end else begin
+          ev_expect_t e = ev_q[st].pop_front();
+          bit want_last = e.last;
+          // Under heavy backpressure the lanes dropped at the queue count as
+          // lanes that did not enter
+          if (st == STG_BOOK && allow_drops && e.lanes > 0) begin
+            int drops = 0;
+            foreach (drop_cycles[i]) begin
+              if (drop_cycles[i] + TAP_BOOK >= e.cycle && drop_cycles[i] < e.cycle) drops++;
+            end
+            want_last = (drops >= e.lanes);
+          end
+          events_checked++;
+          check(e.cycle == cycle && ev.tag == e.tag && ev.lane == '0 && ev.last == want_last,
+                $sformatf("%s event\n  got  cycle %0d %p\n  want cycle %0d tag %0d last %0d",
+                          stage_name(st), cycle, ev, e.cycle, e.tag, want_last));
+        end
+      end
+      while (ev_q[st].size() > 0 && ev_q[st][0].cycle < cycle) begin
+        ev_expect_t e = ev_q[st].pop_front();
+        check(1'b0, $sformatf("missing %s event, tag %0d due in cycle %0d", stage_name(st), e.tag,
+                              e.cycle));
+      end
+    end
+    if (ev_fanout.valid) begin
+      ev_expect_t e;
+      e.cycle = cycle;
+      e.tag = ev_fanout.tag;
+      e.lane = ev_fanout.lane;
+      e.last = ev_fanout.last;
+      fanout_seen_q.push_back(e);
+    end
+    while (fanout_seen_q.size() > 0 && fanout_want_q.size() > 0) begin
+      ev_expect_t got = fanout_seen_q.pop_front();
+      ev_expect_t want = fanout_want_q.pop_front();
+      events_checked++;
+      check(got == want, $sformatf("FANOUT event\n  got  %p\n  want %p", got, want));
+    end
+  endtask
+
   always @(posedge clk) begin : monitor
     expect_t e;
     int latency;
@@ -264,6 +446,8 @@ module tb_book;
     if (rst_n) begin
       if (stat[0]) invalid_count++;
       if (stat[1]) begin
+        drop_cycles.push_back(cycle);
+        if (drop_cycles.size() > 16) void'(drop_cycles.pop_front());
         drop_count++;
         check(allow_drops, "pair update dropped");
       end
@@ -285,6 +469,13 @@ module tb_book;
           e = expect_q.pop_front();
           check(pupd == e.rec, $sformatf("pair record\n  got  %p\n  want %p", pupd, e.rec));
           if (e.rec.kind == PK_UPD) begin
+            ev_expect_t want;
+            want.cycle = first_seen + TAP_FANOUT;
+            want.tag = e.rec.trace.tag;
+            want.lane = e.rec.trace.lane;
+            want.last = 1'b0;
+            want.lanes = 0;
+            fanout_want_q.push_back(want);
             latency = int'(first_seen - e.ask_cycle);
             updates_seen++;
             if (check_latency) begin
@@ -298,6 +489,7 @@ module tb_book;
           end
         end
       end
+      check_message_events();
     end
   end
 
@@ -322,7 +514,9 @@ module tb_book;
       item.res.hit = id_slot.exists(key);
       item.res.slot = item.res.hit ? id_slot[key] : slot_t'($urandom());
       lk_q.push_back(item);
+      if (t.mtype == MSG_BBO) path_key_m = key;
     end
+    model_events(t, cycle + 1, id_slot.exists(t.data[31:0]) && init_done);
     @(posedge clk);
     #0.1;
     tok_valid = 1'b0;
@@ -513,6 +707,15 @@ module tb_book;
     while (pupd_valid) idle(1);
     check(expect_q.size() == 0, $sformatf("%0d pair records missing", expect_q.size()));
     expect_q.delete();
+    for (int st = 0; st < NUM_BOOK_STAGES; st++) begin
+      check(ev_q[st].size() == 0, $sformatf("%0d %s events missing", ev_q[st].size(), stage_name(st)));
+      ev_q[st].delete();
+    end
+    check(fanout_seen_q.size() == 0 && fanout_want_q.size() == 0, $sformatf(
+          "FANOUT events: %0d unmatched seen, %0d unmatched expected", fanout_seen_q.size(),
+          fanout_want_q.size()));
+    fanout_seen_q.delete();
+    fanout_want_q.delete();
   endtask
 
   function automatic inst_id_t inst(int i);
@@ -813,7 +1016,7 @@ module tb_book;
     standard_setup(16'd10);
     open_all(seq++);
     field_gap = 0;
-    for (int words = 2; words <= 5; words++) begin
+    for (int words = 1; words <= 5; words++) begin
       for (int tail = 0; tail < 3; tail++) begin
         frame_id_t fid = frame_id_t'(words * 4 + tail);
         frame_start(seq, fid);
@@ -827,6 +1030,12 @@ module tb_book;
         bbo(fid + 1, 1, inst(words + 10), 5, 5, 10, 12);
         frame_end(fid + 1, VRD_GOOD);
       end
+    end
+    // A BBO that misses and is then cut ends at its LOOKUP event only
+    for (int words = 2; words <= 5; words++) begin
+      frame_start(seq, 16'd90);
+      bbo_cut(16'd90, 0, 32'hFFFF_0000 + words, words);
+      frame_end(16'd90, VRD_TRUNC);
     end
     drain();
   endtask
@@ -1012,6 +1221,7 @@ module tb_book;
     drop_count = 0;
     skipped = 0;
     updates_seen = 0;
+    events_checked = 0;
     lat_max = 0;
     budget_misses = 0;
     check_latency = 1'b0;
@@ -1047,6 +1257,7 @@ module tb_book;
 
     $display("updates checked %0d, invalid BBOs %0d, drops %0d, latency max %0d", updates_seen,
              invalid_count, drop_count, lat_max);
+    $display("stage events checked %0d", events_checked);
     for (int i = 0; i < 8; i++) begin
       if (lat_hist[i] > 0) $display("  latency %0d: %0d updates", i, lat_hist[i]);
     end

@@ -51,6 +51,13 @@ module tb_est;
     sig_e expected;
   } boundary_case_t;
 
+  // A stage event and the cycle it is due in
+  typedef struct {
+    longint unsigned cycle;
+    msg_tag_t tag;
+    lane_t lane;
+  } ev_expect_t;
+
   // Directed expectations, by trace sequence
   typedef struct {
     bit check_sampled;
@@ -80,6 +87,8 @@ module tb_est;
   sig_t sig;
   logic init_done;
   logic stat_stall;
+  stage_ev_t ev_estimate;
+  stage_ev_t ev_compare;
 
   ut_spread_est dut (
       .i_clk        (clk),
@@ -97,6 +106,8 @@ module tb_est;
       .o_cmp_commit (cmp_commit),
       .o_sig_valid  (sig_valid),
       .o_sig        (sig),
+      .o_ev_estimate(ev_estimate),
+      .o_ev_compare (ev_compare),
       .o_init_done  (init_done),
       .o_stat_stall (stat_stall)
   );
@@ -124,6 +135,9 @@ module tb_est;
   model_pair_t spec[NUM_PAIRS];
   expect_t expect_q[$];
   drive_item_t drive_q[$];
+  ev_expect_t estimate_q[$];
+  ev_expect_t compare_q[$];
+  int unsigned events_checked;
   directed_t directed[longint unsigned];
   longint unsigned twin_of[longint unsigned];
   pair_state_t written_state[longint unsigned];
@@ -312,6 +326,7 @@ module tb_est;
     tok.tradable = tradable;
     tok.epoch = epoch;
     tok.trace.msg_idx = msg_idx_t'($urandom);
+    tok.trace.tag = msg_tag_t'($urandom);
     tok.trace.lane = lane_t'($urandom);
     push(tok, gap);
   endfunction
@@ -370,6 +385,25 @@ module tb_est;
     directed[seq] = d;
   endfunction
 
+  // A stage event against the head of its expected queue
+  task automatic check_event(input string name, input stage_ev_t ev, ref ev_expect_t want_q[$]);
+    if (ev.valid) begin
+      if (want_q.size() == 0) begin
+        fail($sformatf("%s event tag %0d with nothing expected", name, ev.tag));
+      end else begin
+        ev_expect_t want = want_q.pop_front();
+        events_checked++;
+        check(cycle == want.cycle && ev.tag == want.tag && ev.lane == want.lane && !ev.last,
+              $sformatf("%s event at %0d tag %0d lane %0d last %0b, expected at %0d tag %0d lane %0d",
+                        name, cycle, ev.tag, ev.lane, ev.last, want.cycle, want.tag, want.lane));
+      end
+    end
+    while (want_q.size() > 0 && want_q[0].cycle < cycle) begin
+      ev_expect_t want = want_q.pop_front();
+      fail($sformatf("%s event due at %0d missing", name, want.cycle));
+    end
+  endtask
+
   // Driver, model feed and output checks
   always @(posedge clk) begin
     cycle++;
@@ -386,8 +420,13 @@ module tb_est;
     if (!rst_n) begin
       reset_seen = 1'b1;
       expect_q.delete();
+      estimate_q.delete();
+      compare_q.delete();
       model_reset();
     end else begin
+      check_event("ESTIMATE", ev_estimate, estimate_q);
+      check_event("COMPARE", ev_compare, compare_q);
+
       // Accepted token
       if (pupd_valid && pupd_ready) begin
         expect_t x;
@@ -416,6 +455,9 @@ module tb_est;
           x.sig.fend = pupd.fend;
         end
         expect_q.push_back(x);
+        if (pupd.kind == PK_UPD) begin
+          estimate_q.push_back('{cycle: cycle + 1, tag: pupd.trace.tag, lane: pupd.trace.lane});
+        end
         void'(drive_q.pop_front());
         presenting = 1'b0;
       end else if (pupd_valid && init_done) begin
@@ -461,6 +503,9 @@ module tb_est;
           x = expect_q.pop_front();
           check(cycle == x.cycle, $sformatf("latency: output at %0d, expected %0d", cycle, x.cycle
                 ));
+          if (x.sig.kind == PK_UPD) begin
+            compare_q.push_back('{cycle: x.cycle + 1, tag: x.sig.trace.tag, lane: x.sig.trace.lane});
+          end
           check(sig.kind == x.sig.kind, "kind");
           check(sig.trace == x.sig.trace, "trace");
           check(sig.epoch == x.sig.epoch, "epoch");
@@ -583,6 +628,7 @@ module tb_est;
     end
     repeat (4) @(posedge clk);
     check(drive_q.size() == 0 && expect_q.size() == 0, "pipeline did not drain");
+    check(estimate_q.size() == 0 && compare_q.size() == 0, "stage events missing after drain");
   endtask
 
   task automatic apply_reset(input int unsigned cycles);
@@ -1042,6 +1088,8 @@ module tb_est;
              sample_count, sig_count[SIG_NONE], sig_count[SIG_ENTER_LONG],
              sig_count[SIG_ENTER_SHORT], sig_count[SIG_EXIT], saturated_count, stalls_seen);
     $fclose(traj_fd);
+    check(events_checked > 0, "no stage event checked");
+    $display("stage events checked %0d", events_checked);
     $display("%0d passed, %0d failed", checks - errors, errors);
     if (errors > 0) $fatal(1, "estimator unit test failed");
     $finish;
