@@ -39,6 +39,9 @@ Ports
    * - ``o_sig_valid``, ``o_sig``
      - out
      - one record per accepted token, in order, no backpressure
+   * - ``o_ev_estimate``, ``o_ev_compare``
+     - out
+     - stage events of pair updates (see `Stage events`_)
    * - ``o_init_done``
      - out
      - high from the second cycle after reset
@@ -211,6 +214,34 @@ one. Frame-end
 and commit records carry their ``fend`` and ``epoch`` with the signal fields
 cleared.
 
+Stage events
+------------
+
+The estimator raises two stage events for every ``PK_UPD`` token, each a
+registered ``stage_ev_t`` valid for one cycle, with the tag and lane of the
+token's trace. Frame-end and commit tokens raise none, and neither event is
+ever ``last``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - output
+     - reference cycle
+     - tap delay
+   * - ``o_ev_estimate``
+     - the cycle the update is accepted (``i_pupd_valid`` and
+       ``o_pupd_ready``)
+     - 1
+   * - ``o_ev_compare``
+     - the cycle of the update's ``o_sig_valid``
+     - 1
+
+So ``COMPARE`` is valid eight cycles after ``ESTIMATE``. An update that the
+scoreboard holds raises ``ESTIMATE`` only when it is accepted, so the hold
+shows as time between the book's ``FANOUT`` and ``ESTIMATE``. An update of a
+bad frame that is still in flight at its frame end raises both events like
+any other.
+
 Storage
 -------
 
@@ -234,7 +265,9 @@ banked tables that flip on the commit pulses, and compares every output
 record and every state write (the RAM write port of ``u_state``) with a
 model written from *Spread estimator arithmetic*. It also checks the
 eight-cycle latency of every token and that ``o_stat_stall`` pulses once per
-held cycle.
+held cycle. Every ``ESTIMATE`` and ``COMPARE`` event is checked for its cycle,
+tag and lane against the accepted token and the model's output record, with
+random tags on every update.
 
 Verification
 ------------

@@ -175,6 +175,10 @@ Book
    * - ``o_pupd_valid``, ``i_pupd_ready``, ``o_pupd``
      - out, in, out
      - pair stream to the estimator
+   * - ``o_ev_ingress``, ``o_ev_lookup``, ``o_ev_field``, ``o_ev_book``,
+       ``o_ev_fanout``
+     - out
+     - stage events of BBO messages (see `Stage events`_)
    * - ``o_init_done``
      - out
      - the initialisation walk has finished
@@ -317,7 +321,7 @@ The lanes of a message that passed the check leave on ``o_pupd`` as
 cycle the ask price arrives if its leg entry is there, else in the cycle
 the entry returns. Each record carries the quote of the updated slot, the
 book's epoch at the message (commits only come between messages), and the
-trace (packet sequence, message index, frame ID, lane).
+trace (packet sequence, message index, frame ID, message tag, lane).
 
 Every ``TOK_FRAME_END`` adds a ``PK_FRAME_END`` with ``fend = {good,
 verdict}`` and the epoch in force, and every ``TOK_COMMIT`` a ``PK_COMMIT``
@@ -334,6 +338,104 @@ pop, or when frame-end or commit records older than it are still waiting.
 At line rate (a BBO every 8 cycles, four updates each) the queue holds at
 most one record unless the estimator holds ``i_pupd_ready`` low, so nothing
 is dropped.
+
+Stage events
+------------
+
+Every BBO message gets a message tag when its header field arrives from the
+arbiter. The tags count BBO headers from reset modulo 128 (the first BBO
+after reset gets tag 0), and no other message type gets a tag or raises an
+event. The tag goes into ``trace.tag`` of each of the message's pair updates,
+so a trigger is named by ``(trace.tag, trace.lane)`` from the book onwards.
+
+Each event output is a registered ``stage_ev_t`` that is valid for one
+cycle. The tap delay is the number of cycles from the stage's reference
+cycle to the cycle in which the event is valid. The message-level events
+carry lane 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - output
+     - raised for
+     - reference cycle
+     - tap delay
+     - ``last``
+   * - ``o_ev_ingress``
+     - the header field (``FLD_HDR``) of every BBO
+     - the header token's cycle
+     - 1
+     - never
+   * - ``o_ev_lookup``
+     - the lookup result of a BBO whose path is still live
+     - the result cycle (``i_lk_valid``)
+     - 1
+     - on a miss, or while the book's initialisation walk runs
+   * - ``o_ev_field``
+     - the ask price of a BBO whose lookup hit
+     - the ask price token's cycle
+     - 1
+     - never
+   * - ``o_ev_book``
+     - the book write of a BBO whose lookup hit, or the cut of a BBO
+       (below)
+     - the ask price token's cycle, or the cutting ``TOK_FRAME_END``
+       token's cycle
+     - 4
+     - when no lane of the message entered the pair stream, and always
+       for a cut
+   * - ``o_ev_fanout``
+     - every ``PK_UPD`` record
+     - the first cycle the record is on ``o_pupd`` (``o_pupd_valid``)
+     - 1
+     - never
+
+``o_ev_fanout`` carries the record's tag and lane. The book's token input is
+the arbiter's output, so a token's cycle at the book is the cycle it leaves
+the arbiter.
+
+A message's path is live from its header until it ends. It ends at a
+``last`` event, and it passes on to its lanes at a ``BOOK`` event without
+``last``. These are the paths a BBO can take:
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - events
+   * - lanes enter the pair stream
+     - ``INGRESS``, ``LOOKUP``, ``FIELD``, ``BOOK``, then ``FANOUT`` for each
+       lane that entered
+   * - invalid quote, no valid or enabled lane, or every lane dropped at the
+       full queue
+     - ``INGRESS``, ``LOOKUP``, ``FIELD``, ``BOOK`` with ``last``
+   * - lookup miss
+     - ``INGRESS``, ``LOOKUP`` with ``last``
+   * - frame ends before the lookup result (or before the instrument field)
+     - ``INGRESS``, ``BOOK`` with ``last``
+   * - frame ends after a hit and before the ask price
+     - ``INGRESS``, ``LOOKUP``, ``BOOK`` with ``last``
+
+A frame that is withdrawn or dropped by the arbiter after it started reaches
+the book as a ``TOK_FRAME_END`` with a bad verdict, so its cut message ends in
+the same way. A lookup result in or after the cycle of the cutting frame end
+raises no event. The verdict of a frame does not end any path: a bad frame's
+lanes go on down the pair stream and end further on.
+
+``BOOK`` waits four cycles because the lanes of a message resolve one a cycle
+from the ask price, the fourth three cycles after it, and ``last`` must say
+whether any lane entered. As a result, ``FIELD`` and ``BOOK`` of a message
+share a reference cycle, and the ``BOOK`` event of a message can be valid
+after the ``FANOUT`` event of its first lane, whose reference cycle is at
+least one cycle later. The events are taps on registers of the main path and
+copies of it, so they add no cycle and no logic to the path to the pair
+stream.
+
+As an example, a BBO's header arrives at cycle 10, its instrument ID at 11,
+the hit at 13 and its ask price at 15, and it has two enabled lanes. Its
+events are ``INGRESS`` at 11, ``LOOKUP`` at 14, ``FIELD`` at 16, ``FANOUT``
+of the first lane at 17 and of the second at 18, and ``BOOK`` at 19 without
+``last``.
 
 Software book reads
 -------------------
@@ -383,5 +485,10 @@ line rate with four updates a BBO with and without short estimator stalls
 random traffic with bad frames, gaps, undefined status codes and commits,
 book reads and fan-out writes on quiet slots during line-rate traffic, and
 a reset in mid-frame with both software ports used in the first cycle after
-it. Both testbenches also check, through the RAM models, that the walks
+it. The testbench's model also predicts every stage event from the token
+stream and the rules in `Stage events`_, with its cycle, tag and ``last``,
+including BBOs cut after one to five words with and without a hit. Under
+heavy backpressure, where the model cannot tell which lanes the queue drops,
+``BOOK`` must be ``last`` exactly when the dropped-update pulses in the
+message's four resolve cycles account for all of its lanes. Both testbenches also check, through the RAM models, that the walks
 leave no valid lookup entry and no non-zero book or fan-out word.
