@@ -1,9 +1,8 @@
-// Configuration unit: the APB slave, the banked tables, commits and commands.
-// A transfer is captured in its setup phase, decoded in the next cycle and
-// answered with a registered pready, so every transfer has at least one wait
-// state. Table accesses hand off to the pair or limit submodule and wait for
-// its done; a COMMIT write launches a token that the stream carries past each
-// reading stage, and each stage's pulse flips the pending entries of its table.
+// Configuration unit: the APB slave and its transfer sequencer. A transfer is
+// captured in its setup phase, decoded in the next cycle and answered with a
+// registered pready, so every transfer has at least one wait state. Plain
+// registers sit in ut_cfg_regs and the commit in ut_cfg_commit, and table
+// accesses hand off to the pair or limit submodule and wait for its done.
 module ut_cfg
   import ut_pkg::*;
   import ut_reg_pkg::*;
@@ -136,7 +135,6 @@ module ut_cfg
     K_LIMIT
   } kind_e;
 
-  localparam int unsigned NUM_LINES = 2;
   localparam int unsigned PAIR_WORD_LSB = $clog2(PAIR_STRIDE);
 
   // APB request
@@ -175,34 +173,17 @@ module ut_cfg
   logic exec;
   logic wr_exec;
 
-  // Registers
-  line_cfg_t [NUM_LINES-1:0] line_cfg_r;
-  logic [23:0] gap_window_r;
-  logic [23:0] pend_timeout_r;
-  logic kill_on_legged_r;
+  // Strobes and the high-word holding register
   logic kill_set_r;
   logic kill_clr_r;
-  logic kill_prev_r;
-  irq_vec_t irq_status_r;
-  irq_vec_t irq_clear_r;
-  irq_vec_t irq_enable_r;
-  irq_vec_t irq_event;
   logic stat_clear_r;
   logic [31:0] cnt_hold_r;
-  logic [NUM_PAIRS-1:0] drain_req_r;
-  logic [NUM_PAIRS-1:0] drain_seen_r;
-  logic [NUM_PAIRS-1:0] drain_both;
 
   // Commit
-  epoch_t commit_epoch_r;
-  epoch_t epoch_r;
-  logic commit_req_r;
-  logic refused_r;
-  logic out_leg_r;
-  logic out_est_r;
-  logic out_cmp_r;
-  logic out_fsm_r;
-  logic out_risk_r;
+  logic commit_busy;
+  logic commit_refused;
+  epoch_t written_epoch;
+  epoch_t epoch;
   logic commit_accept;
   logic commit_refuse;
   logic flip_leg;
@@ -211,18 +192,11 @@ module ut_cfg
   logic flip_fsm;
   logic flip_risk;
   logic [NUM_PAIRS-1:0] struct_pend;
-
-  // Global risk banks
-  risk_global_cfg_t [1:0] risk_bank_r;
-  logic risk_sel_r;
-  logic risk_pend_r;
-  risk_global_cfg_t risk_shadow;
-  risk_global_cfg_t risk_merged;
-  risk_global_cfg_t risk_view;
+  logic [31:0] risk_rdata;
 
   // Commands
-  logic [INST_ID_W-1:0] lk_key_r;
-  logic [31:0] pos_wdata_r;
+  logic [INST_ID_W-1:0] lk_key;
+  logic [31:0] pos_wdata;
   logic [NUM_CMDS-1:0] cmd_busy_vec;
   logic [31:0] lk_word;
   lk_result_e lk_result;
@@ -349,8 +323,8 @@ module ut_cfg
   always_comb begin
     hold = 1'b0;
     case (kind)
-      K_PAIR, K_LIMIT, K_RISK: hold = !i_init_done || out_risk_r;
-      K_COMMIT: hold = req_write_r && (!i_init_done || out_risk_r);
+      K_PAIR, K_LIMIT, K_RISK: hold = !i_init_done || commit_busy;
+      K_COMMIT: hold = req_write_r && (!i_init_done || commit_busy);
       K_CMD: hold = req_write_r && !i_init_done;
       default: ;
     endcase
@@ -383,7 +357,7 @@ module ut_cfg
             default: begin
               state_nxt  = A_RESP;
               pready_nxt = 1'b1;
-              prdata_nxt = req_write_r ? '0 : reg_rdata;
+              prdata_nxt = req_write_r ? '0 : (kind == K_RISK) ? risk_rdata : reg_rdata;
             end
           endcase
         end
@@ -435,133 +409,9 @@ module ut_cfg
     end
   end
 
-  assign o_pready = pready_r;
+  assign o_pready  = pready_r;
   assign o_pslverr = pslverr_r;
-  assign o_prdata = prdata_r;
-
-  // ---------------------------------------------------------------------------
-  // Register reads
-  // ---------------------------------------------------------------------------
-  assign risk_shadow = risk_pend_r ? risk_bank_r[!risk_sel_r] : risk_bank_r[risk_sel_r];
-  assign risk_view = upper_half ? risk_bank_r[risk_sel_r] : risk_shadow;
-
-  always_comb begin
-    reg_rdata = '0;
-    if (kind == K_RISK) begin
-      case (req_addr_r[3:2])
-        2'(RISK_BAND): reg_rdata = risk_view.band;
-        2'(RISK_MAX_QTY): reg_rdata[QTY_W-1:0] = risk_view.max_qty;
-        2'(RISK_GROSS_LIMIT): reg_rdata = risk_view.gross_limit;
-        2'(RISK_BUCKET): reg_rdata = {risk_view.bucket.burst, risk_view.bucket.rate};
-        default: reg_rdata = '0;
-      endcase
-    end else if (in_line) begin
-      case (req_addr_r[5:0])
-        6'(LINE_CTRL): begin
-          reg_rdata[0] = line_cfg_r[req_addr_r[6]].enable;
-          reg_rdata[LINE_VLAN_MODE_LSB+:2] = line_cfg_r[req_addr_r[6]].vlan_mode;
-          reg_rdata[LINE_VLAN_ID_LSB+:12] = line_cfg_r[req_addr_r[6]].vlan_id;
-        end
-        6'(LINE_UDP_PORT): reg_rdata[15:0] = line_cfg_r[req_addr_r[6]].udp_port;
-        6'(LINE_GROUP_VALID): reg_rdata[NUM_GROUPS-1:0] = line_cfg_r[req_addr_r[6]].group_valid;
-        default: reg_rdata = line_cfg_r[req_addr_r[6]].group_addr[req_addr_r[4:2]];
-      endcase
-    end else if (in_drain) begin
-      reg_rdata = upper_half ? i_drained[32*req_addr_r[4:2]+:32] : drain_req_r[32*req_addr_r[4:2]+:32];
-    end else begin
-      case (req_addr_r)
-        A_ID: reg_rdata = ID_VALUE;
-        A_STATUS: begin
-          reg_rdata[STATUS_INIT_DONE] = i_init_done;
-          reg_rdata[STATUS_COMMIT_BUSY] = out_risk_r;
-          reg_rdata[STATUS_KILL] = i_kill;
-        end
-        A_GAP_WINDOW: reg_rdata[23:0] = gap_window_r;
-        A_PEND_TIMEOUT: reg_rdata[23:0] = pend_timeout_r;
-        A_FSM_CTRL: reg_rdata[0] = kill_on_legged_r;
-        A_KILL: reg_rdata[0] = i_kill;
-        A_GROSS: reg_rdata = i_gross;
-        A_COMMIT: reg_rdata[EPOCH_W-1:0] = commit_epoch_r;
-        A_COMMIT_STATUS: begin
-          reg_rdata[COMMIT_ST_BUSY] = out_risk_r;
-          reg_rdata[COMMIT_ST_REFUSED] = refused_r;
-        end
-        A_EPOCH: reg_rdata[EPOCH_W-1:0] = epoch_r;
-        A_IRQ_STATUS: reg_rdata[IRQ_COUNT-1:0] = irq_status_r;
-        A_IRQ_ENABLE: reg_rdata[IRQ_COUNT-1:0] = irq_enable_r;
-        A_LK_KEY: reg_rdata = lk_key_r;
-        A_LK_CMD: reg_rdata = lk_word;
-        A_LK_STATUS: begin
-          reg_rdata[0] = cmd_busy_vec[CMD_LOOKUP];
-          reg_rdata[LK_RESULT_LSB+:3] = lk_result;
-        end
-        A_FO_CMD: reg_rdata = fo_word;
-        A_FO_STATUS: reg_rdata[0] = cmd_busy_vec[CMD_FANOUT];
-        A_BK_CMD: reg_rdata = bk_word;
-        A_BK_STATUS: reg_rdata[0] = cmd_busy_vec[CMD_BOOK];
-        A_BK_INST_ID: reg_rdata = bk_data.inst_id;
-        A_BK_BID: reg_rdata = bk_data.bid;
-        A_BK_ASK: reg_rdata = bk_data.ask;
-        A_BK_BID_QTY: reg_rdata = bk_data.bid_qty;
-        A_BK_ASK_QTY: reg_rdata = bk_data.ask_qty;
-        A_BK_STATE: begin
-          reg_rdata[1:0] = bk_data.state;
-          reg_rdata[BK_STALE] = bk_data.stale;
-        end
-        A_BK_SEQ_LO: reg_rdata = bk_data.seq[31:0];
-        A_BK_SEQ_HI: reg_rdata = bk_data.seq[63:32];
-        A_POS_CMD: reg_rdata = pos_word;
-        A_POS_WDATA: reg_rdata = pos_wdata_r;
-        A_POS_STATUS: reg_rdata[0] = cmd_busy_vec[CMD_POSITION];
-        A_POS_POSITION: reg_rdata = pos_data.position;
-        A_POS_OPEN_BUY: reg_rdata[QTY_W-1:0] = pos_data.open_buy;
-        A_POS_OPEN_SELL: reg_rdata[QTY_W-1:0] = pos_data.open_sell;
-        default: reg_rdata = '0;
-      endcase
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Global and line registers
-  // ---------------------------------------------------------------------------
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      line_cfg_r <= '0;
-      gap_window_r <= GAP_WINDOW_RESET;
-      pend_timeout_r <= PEND_TIMEOUT_RESET;
-      kill_on_legged_r <= 1'b1;
-      irq_enable_r <= '0;
-      lk_key_r <= '0;
-      pos_wdata_r <= '0;
-      drain_req_r <= '0;
-    end else if (wr_exec && kind == K_REG) begin
-      if (in_line) begin
-        case (req_addr_r[5:0])
-          6'(LINE_CTRL): begin
-            line_cfg_r[req_addr_r[6]].enable <= req_wdata_r[0];
-            line_cfg_r[req_addr_r[6]].vlan_mode <= vlan_mode_e'(req_wdata_r[LINE_VLAN_MODE_LSB+:2]);
-            line_cfg_r[req_addr_r[6]].vlan_id <= req_wdata_r[LINE_VLAN_ID_LSB+:12];
-          end
-          6'(LINE_UDP_PORT): line_cfg_r[req_addr_r[6]].udp_port <= req_wdata_r[15:0];
-          6'(LINE_GROUP_VALID):
-          line_cfg_r[req_addr_r[6]].group_valid <= req_wdata_r[NUM_GROUPS-1:0];
-          default: line_cfg_r[req_addr_r[6]].group_addr[req_addr_r[4:2]] <= req_wdata_r;
-        endcase
-      end else if (in_drain) begin
-        drain_req_r[32*req_addr_r[4:2]+:32] <= req_wdata_r;
-      end else begin
-        case (req_addr_r)
-          A_GAP_WINDOW: gap_window_r <= req_wdata_r[23:0];
-          A_PEND_TIMEOUT: pend_timeout_r <= req_wdata_r[23:0];
-          A_FSM_CTRL: kill_on_legged_r <= req_wdata_r[0];
-          A_IRQ_ENABLE: irq_enable_r <= req_wdata_r[IRQ_COUNT-1:0];
-          A_LK_KEY: lk_key_r <= req_wdata_r;
-          A_POS_WDATA: pos_wdata_r <= req_wdata_r;
-          default: ;
-        endcase
-      end
-    end
-  end
+  assign o_prdata  = prdata_r;
 
   // Kill strobes and counter clear act in the cycle that completes the write
   always_ff @(posedge i_clk) begin
@@ -587,118 +437,78 @@ module ut_cfg
   end
 
   // ---------------------------------------------------------------------------
-  // Interrupts
+  // Plain registers and interrupts
   // ---------------------------------------------------------------------------
-  assign drain_both = drain_req_r & i_drained;
-
-  always_comb begin
-    irq_event = i_irq;
-    irq_event[IRQ_KILL] = i_irq[IRQ_KILL] || (i_kill && !kill_prev_r);
-    irq_event[IRQ_COMMIT_DONE] = i_irq[IRQ_COMMIT_DONE] || flip_risk;
-    irq_event[IRQ_COMMIT_REFUSED] = i_irq[IRQ_COMMIT_REFUSED] || commit_refuse;
-    irq_event[IRQ_DRAINED] = i_irq[IRQ_DRAINED] || |(drain_both & ~drain_seen_r);
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      irq_status_r <= '0;
-      irq_clear_r  <= '0;
-      kill_prev_r  <= 1'b1;
-      drain_seen_r <= '0;
-    end else begin
-      kill_prev_r  <= i_kill;
-      drain_seen_r <= drain_both;
-      irq_clear_r  <= (wr_exec && req_addr_r == A_IRQ_STATUS) ? req_wdata_r[IRQ_COUNT-1:0] : '0;
-      irq_status_r <= (irq_status_r & ~irq_clear_r) | irq_event;
-    end
-  end
-
-  assign o_irq = |(irq_status_r & irq_enable_r);
-
-  // ---------------------------------------------------------------------------
-  // Commit
-  // ---------------------------------------------------------------------------
-  assign commit_refuse = wr_exec && kind == K_COMMIT && |(struct_pend & ~i_drained);
-  assign commit_accept = wr_exec && kind == K_COMMIT && !(|(struct_pend & ~i_drained));
-
-  assign flip_leg = i_leg_commit && out_leg_r;
-  assign flip_est = i_est_commit && out_est_r;
-  assign flip_cmp = i_cmp_commit && out_cmp_r;
-  assign flip_fsm = i_fsm_commit && out_fsm_r;
-  assign flip_risk = i_risk_commit && out_risk_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      commit_epoch_r <= '0;
-      epoch_r <= '0;
-      commit_req_r <= 1'b0;
-      refused_r <= 1'b0;
-      out_leg_r <= 1'b0;
-      out_est_r <= 1'b0;
-      out_cmp_r <= 1'b0;
-      out_fsm_r <= 1'b0;
-      out_risk_r <= 1'b0;
-    end else begin
-      if (wr_exec && kind == K_COMMIT) begin
-        commit_epoch_r <= req_wdata_r[EPOCH_W-1:0];
-        refused_r <= commit_refuse;
-      end
-      if (commit_accept) begin
-        commit_req_r <= 1'b1;
-        out_leg_r <= 1'b1;
-        out_est_r <= 1'b1;
-        out_cmp_r <= 1'b1;
-        out_fsm_r <= 1'b1;
-        out_risk_r <= 1'b1;
-      end else begin
-        if (i_commit_ack) commit_req_r <= 1'b0;
-        if (i_leg_commit) out_leg_r <= 1'b0;
-        if (i_est_commit) out_est_r <= 1'b0;
-        if (i_cmp_commit) out_cmp_r <= 1'b0;
-        if (i_fsm_commit) out_fsm_r <= 1'b0;
-        if (i_risk_commit) out_risk_r <= 1'b0;
-      end
-      if (flip_risk) begin
-        epoch_r <= commit_epoch_r;
-      end
-    end
-  end
-
-  assign o_commit_req   = commit_req_r;
-  assign o_commit_epoch = commit_epoch_r;
+  ut_cfg_regs u_regs (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_write         (wr_exec && kind == K_REG),
+      .i_addr          (req_addr_r),
+      .i_wdata         (req_wdata_r),
+      .o_rdata         (reg_rdata),
+      .i_init_done     (i_init_done),
+      .i_kill          (i_kill),
+      .i_gross         (i_gross),
+      .i_commit_busy   (commit_busy),
+      .i_commit_refused(commit_refused),
+      .i_commit_epoch  (written_epoch),
+      .i_epoch         (epoch),
+      .i_cmd_busy      (cmd_busy_vec),
+      .i_lk_word       (lk_word),
+      .i_lk_result     (lk_result),
+      .i_fo_word       (fo_word),
+      .i_bk_word       (bk_word),
+      .i_bk_data       (bk_data),
+      .i_pos_word      (pos_word),
+      .i_pos_data      (pos_data),
+      .o_line_cfg      (o_line_cfg),
+      .o_gap_window    (o_gap_window),
+      .o_fsm_gcfg      (o_fsm_gcfg),
+      .o_lk_key        (lk_key),
+      .o_pos_wdata     (pos_wdata),
+      .o_drain_req     (o_drain_req),
+      .i_drained       (i_drained),
+      .i_irq           (i_irq),
+      .i_commit_done   (flip_risk),
+      .i_commit_refuse (commit_refuse),
+      .o_irq           (o_irq)
+  );
 
   // ---------------------------------------------------------------------------
-  // Global risk values, banked in flops
+  // Commit and global risk values
   // ---------------------------------------------------------------------------
-  always_comb begin
-    risk_merged = risk_shadow;
-    case (req_addr_r[3:2])
-      2'(RISK_BAND): risk_merged.band = req_wdata_r;
-      2'(RISK_MAX_QTY): risk_merged.max_qty = req_wdata_r[QTY_W-1:0];
-      2'(RISK_GROSS_LIMIT): risk_merged.gross_limit = req_wdata_r;
-      2'(RISK_BUCKET): begin
-        risk_merged.bucket.rate  = req_wdata_r[15:0];
-        risk_merged.bucket.burst = req_wdata_r[BUCKET_BURST_LSB+:16];
-      end
-      default: ;
-    endcase
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      risk_bank_r <= '0;
-      risk_sel_r  <= 1'b0;
-      risk_pend_r <= 1'b0;
-    end else if (flip_risk) begin
-      risk_sel_r  <= risk_sel_r ^ risk_pend_r;
-      risk_pend_r <= 1'b0;
-    end else if (wr_exec && kind == K_RISK) begin
-      risk_bank_r[!risk_sel_r] <= risk_merged;
-      risk_pend_r <= 1'b1;
-    end
-  end
-
-  assign o_risk_gcfg = risk_bank_r[risk_sel_r];
+  ut_cfg_commit u_commit (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_commit_write (wr_exec && kind == K_COMMIT),
+      .i_risk_write   (wr_exec && kind == K_RISK),
+      .i_risk_word    (req_addr_r[3:2]),
+      .i_risk_active  (upper_half),
+      .i_wdata        (req_wdata_r),
+      .i_struct_pend  (struct_pend),
+      .i_drained      (i_drained),
+      .o_accept       (commit_accept),
+      .o_refuse       (commit_refuse),
+      .o_busy         (commit_busy),
+      .o_refused      (commit_refused),
+      .o_written_epoch(written_epoch),
+      .o_epoch        (epoch),
+      .o_risk_rdata   (risk_rdata),
+      .o_risk_gcfg    (o_risk_gcfg),
+      .o_commit_req   (o_commit_req),
+      .o_commit_epoch (o_commit_epoch),
+      .i_commit_ack   (i_commit_ack),
+      .i_leg_commit   (i_leg_commit),
+      .i_est_commit   (i_est_commit),
+      .i_cmp_commit   (i_cmp_commit),
+      .i_fsm_commit   (i_fsm_commit),
+      .i_risk_commit  (i_risk_commit),
+      .o_flip_leg     (flip_leg),
+      .o_flip_est     (flip_est),
+      .o_flip_cmp     (flip_cmp),
+      .o_flip_fsm     (flip_fsm),
+      .o_flip_risk    (flip_risk)
+  );
 
   // ---------------------------------------------------------------------------
   // Commands
@@ -711,8 +521,8 @@ module ut_cfg
       .i_bk_start     (wr_exec && req_addr_r == A_BK_CMD),
       .i_pos_start    (wr_exec && req_addr_r == A_POS_CMD),
       .i_wdata        (req_wdata_r),
-      .i_lk_key       (lk_key_r),
-      .i_pos_wdata    (pos_wdata_r),
+      .i_lk_key       (lk_key),
+      .i_pos_wdata    (pos_wdata),
       .o_busy         (cmd_busy_vec),
       .o_lk_word      (lk_word),
       .o_lk_result    (lk_result),
@@ -749,19 +559,14 @@ module ut_cfg
   // ---------------------------------------------------------------------------
   // Unbanked outputs
   // ---------------------------------------------------------------------------
-  assign o_line_cfg = line_cfg_r;
-  assign o_gap_window = gap_window_r;
-  assign o_fsm_gcfg.pend_timeout = pend_timeout_r;
-  assign o_fsm_gcfg.kill_on_legged = kill_on_legged_r;
-  assign o_drain_req = drain_req_r;
-  assign o_kill_set = kill_set_r;
-  assign o_kill_clr = kill_clr_r;
+  assign o_kill_set  = kill_set_r;
+  assign o_kill_clr  = kill_clr_r;
   assign o_init_done = pair_init_done && limit_init_done;
 
   // ---------------------------------------------------------------------------
   // Tables and counters
   // ---------------------------------------------------------------------------
-  assign pair_valid = exec && kind == K_PAIR;
+  assign pair_valid  = exec && kind == K_PAIR;
   assign limit_valid = exec && kind == K_LIMIT;
 
   ut_cfg_pair u_pair (
@@ -846,24 +651,9 @@ module ut_cfg
   a_pslverr_with_pready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pslverr |-> o_pready);
 
-  a_commit_req_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_commit_req && !i_commit_ack |=> o_commit_req && $stable(
-      o_commit_epoch
-  ));
-
-  a_commit_ack_with_req :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_commit_ack |-> o_commit_req);
-
-  a_stage_commit_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (!i_leg_commit || out_leg_r) && (!i_est_commit || out_est_r) &&
-      (!i_cmp_commit || out_cmp_r) && (!i_fsm_commit || out_fsm_r) &&
-      (!i_risk_commit || out_risk_r));
-
   a_no_shadow_write_in_flight :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (pair_valid || limit_valid || (wr_exec && kind == K_RISK)) |-> !out_risk_r);
+      (pair_valid || limit_valid || (wr_exec && kind == K_RISK)) |-> !commit_busy);
 `endif
 
 endmodule

@@ -42,8 +42,8 @@ package cfg_model_pkg;
 
   localparam int NPAIR = 256;
   localparam int NSLOT = 1024;
-  localparam int NSTAT = 39;
-  localparam int NIRQ = 10;
+  localparam int NSTAT = 43;
+  localparam int NIRQ = 11;
   localparam int M_IRQ_KILL = 0, M_IRQ_COMMIT_DONE = 4, M_IRQ_COMMIT_REFUSED = 5, M_IRQ_DRAINED = 6;
   localparam int M_ST_COMMITS = 36, M_ST_COMMITS_REFUSED = 37;
 

@@ -6,6 +6,8 @@
 ../../../rtl/cfg/ut_cfg_limit.sv
 ../../../rtl/cfg/ut_cfg_pair.sv
 ../../../rtl/cfg/ut_cfg_cmd.sv
+../../../rtl/cfg/ut_cfg_regs.sv
+../../../rtl/cfg/ut_cfg_commit.sv
 ../../../rtl/cfg/ut_cfg.sv
 cfg_model.sv
 tb_cfg.sv

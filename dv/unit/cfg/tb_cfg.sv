@@ -703,7 +703,7 @@ module tb_cfg;
         'h080 + 1,
         'h10C,
         'h240,
-        'h1138 + 8,
+        'h1158 + 8,
         'h1208,
         'h1500,
         R_PAIR_SHD + 'h3C,
@@ -712,8 +712,8 @@ module tb_cfg;
         'hFFFFC,
         'h0C8,
         'h0EC,
-        'h1138,
-        'h113C,
+        'h1158,
+        'h115C,
         'h0FFC,
         'h11FC,
         'h13FC,
@@ -861,7 +861,7 @@ module tb_cfg;
       end
       rd(R_COMMIT_STATUS);
       rd(R_IRQ_STATUS);
-      wr(R_IRQ_STATUS, 32'h3FF);
+      wr(R_IRQ_STATUS, 32'h7FF);
     end
     auto_commit = 1;
   endtask
@@ -955,7 +955,7 @@ module tb_cfg;
     rd(R_LIM_ACT + 40);
     rd(R_CNT + 8 * M_ST_COMMITS);
     rd(R_CNT + 8 * M_ST_COMMITS_REFUSED);
-    wr(R_IRQ_STATUS, 32'h3FF);
+    wr(R_IRQ_STATUS, 32'h7FF);
     rd(R_IRQ_STATUS);
     // Reverting the legs clears the structural flag
     wr(pair_addr(3, 1), 0);
@@ -967,7 +967,7 @@ module tb_cfg;
 
   task automatic test_drain();
     set_drained_all(0);
-    wr(R_IRQ_STATUS, 32'h3FF);
+    wr(R_IRQ_STATUS, 32'h7FF);
     wr(R_IRQ_ENABLE, 1 << M_IRQ_DRAINED);
     wr(R_DRAIN_REQ + 4, 32'h0000_0100);
     rd(R_DRAIN_REQ + 4);
@@ -992,7 +992,7 @@ module tb_cfg;
     for (int w = 0; w < 8; w++) rd(R_DRAINED + 4 * w);
     wr(R_DRAIN_REQ + 4, 0);
     wr(R_DRAIN_REQ + 24, 0);
-    wr(R_IRQ_STATUS, 32'h3FF);
+    wr(R_IRQ_STATUS, 32'h7FF);
     wr(R_IRQ_ENABLE, 0);
   endtask
 
@@ -1051,8 +1051,8 @@ module tb_cfg;
   endtask
 
   task automatic test_kill_irq();
-    wr(R_IRQ_STATUS, 32'h3FF);
-    wr(R_IRQ_ENABLE, 32'h3FF);
+    wr(R_IRQ_STATUS, 32'h7FF);
+    wr(R_IRQ_ENABLE, 32'h7FF);
     rd(R_KILL);
     wr(R_KILL, 2);
     check_kill_strobes();
@@ -1091,7 +1091,7 @@ module tb_cfg;
     irq_events_on = 0;
     repeat (2) @(negedge clk);
     rd(R_IRQ_STATUS);
-    wr(R_IRQ_STATUS, 32'h3FF);
+    wr(R_IRQ_STATUS, 32'h7FF);
     wr(R_IRQ_ENABLE, 0);
   endtask
 
@@ -1206,7 +1206,7 @@ module tb_cfg;
   task automatic test_stray_pulses();
     auto_commit = 0;
     set_drained_all(1);
-    $assertoff(0, tb_cfg.u_dut.a_stage_commit_expected);
+    $assertoff(0, tb_cfg.u_dut.u_commit.a_stage_commit_expected);
     for (int p = 0; p < 8; p++) wr(pair_addr(p, 9), $urandom);
     wr(R_LIM_SHD + 4, $urandom);
     wr(R_RISK_SHD, $urandom);
@@ -1221,20 +1221,20 @@ module tb_cfg;
       repeat (3) @(negedge clk);
     end
     for (int t = 0; t < 5; t++) pulse_stage(t);
-    $asserton(0, tb_cfg.u_dut.a_stage_commit_expected);
+    $asserton(0, tb_cfg.u_dut.u_commit.a_stage_commit_expected);
     for (int p = 0; p < 8; p++) wr(pair_addr(p, 9), $urandom);
     wr(R_COMMIT, 16'h0701);
     ack_commit();
     run_stages(4);
     for (int p = 0; p < 8; p++) rd(pair_addr(p, 9, 1));
     // Stray pulses after a commit, with new shadows pending
-    $assertoff(0, tb_cfg.u_dut.a_stage_commit_expected);
+    $assertoff(0, tb_cfg.u_dut.u_commit.a_stage_commit_expected);
     for (int p = 0; p < 8; p++) wr(pair_addr(p, 9), $urandom);
     wr(R_LIM_SHD + 4, $urandom);
     wr(R_RISK_SHD, $urandom);
     for (int t = 0; t < 5; t++) pulse_stage(t);
     repeat (20) @(negedge clk);
-    $asserton(0, tb_cfg.u_dut.a_stage_commit_expected);
+    $asserton(0, tb_cfg.u_dut.u_commit.a_stage_commit_expected);
     for (int p = 0; p < 8; p++) rd(pair_addr(p, 9, 1));
     rd(R_LIM_ACT + 4);
     rd(R_RISK_ACT);

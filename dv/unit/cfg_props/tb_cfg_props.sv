@@ -8,7 +8,13 @@ module tb_cfg_props;
   bind ut_cfg ut_cfg_pair_props u_pair_props (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_out      ({out_risk_r, out_fsm_r, out_cmp_r, out_est_r, out_leg_r}),
+      .i_out      ({
+        u_commit.out_risk_r,
+        u_commit.out_fsm_r,
+        u_commit.out_cmp_r,
+        u_commit.out_est_r,
+        u_commit.out_leg_r
+      }),
       .i_flip     ({flip_risk, flip_fsm, flip_cmp, flip_est, flip_leg}),
       .i_sel      (u_pair.sel_r),
       .i_pend     (u_pair.pend_r),
