@@ -41,13 +41,23 @@ package ut_decision_pkg;
     side_e side_b;
   } group_ref_t;
 
+  // What a release needs of a group, kept apart from the group record so
+  // that the pair's next decision cannot overwrite it
+  typedef struct packed {
+    qty_t  ord_a;
+    qty_t  ord_b;
+    slot_t slot_a;
+    slot_t slot_b;
+    side_e side_a;
+    side_e side_b;
+  } rel_ref_t;
+
   // Pair flags the report pipe reads for its item
   typedef struct packed {
     fsm_state_e st;
     logic sent;
     logic fin_a;
     logic fin_b;
-    logic rel_due;
   } pair_view_t;
 
   // Report pipe result, applied to the pair flops

@@ -1,9 +1,11 @@
 // Report pipe of the pair FSM. Session reports and release jobs (aborted or
-// builder-rejected groups) pass one item a cycle: the item reads the pair's
+// builder-rejected groups) pass one item a cycle: a report reads the pair's
 // group record and held quantities, updates the held quantities, queues its
 // position update for risk and, eight cycles after it started, hands the pair
-// flops a retire record that may end the pair's pending state. Two items of
-// one pair are kept apart, so each sees the flops the previous one left.
+// flops a retire record that may end the pair's pending state. A release job
+// reads its group from the release record and only queues position updates.
+// Two items of one pair are kept apart, so each sees the flops the previous
+// one left.
 module ut_fsm_reports
   import ut_pkg::*;
   import ut_decision_pkg::*;
@@ -23,7 +25,13 @@ module ut_fsm_reports
     // Release jobs
     input  logic  i_rel_valid,
     input  pair_t i_rel_pair,
+    input  logic  i_rel_par,
     output logic  o_rel_take,
+
+    // Release records, addressed by parity and pair
+    output logic                o_rel_ren,
+    output logic     [PAIR_W:0] o_rel_raddr,
+    input  rel_ref_t            i_rel_rdata,
 
     // Pair flags of the item in P1
     output pair_t      o_view_pair,
@@ -116,6 +124,7 @@ module ut_fsm_reports
 
   logic rel_leg1_r;
   pair_t rel_pair_r;
+  logic rel_par_r;
 
   // Selection
   logic hazard_rel;
@@ -155,10 +164,12 @@ module ut_fsm_reports
     else if (sel_rel0) sel_pair = i_rel_pair;
   end
 
-  assign o_ref_ren = sel_rel0 || sel_rel1 || sel_rpt;
+  assign o_ref_ren = sel_rpt;
   assign o_ref_raddr = sel_pair;
-  assign o_held_ren = o_ref_ren;
+  assign o_held_ren = sel_rel0 || sel_rel1 || sel_rpt;
   assign o_held_raddr = sel_pair;
+  assign o_rel_ren = sel_rel0 || sel_rel1;
+  assign o_rel_raddr = sel_rel1 ? {rel_par_r, rel_pair_r} : {i_rel_par, i_rel_pair};
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -166,12 +177,15 @@ module ut_fsm_reports
       stage_valid_r <= '0;
     end else begin
       rel_leg1_r <= sel_rel0;
-      stage_valid_r <= {stage_valid_r[LAST_STAGE-1:1], o_ref_ren};
+      stage_valid_r <= {stage_valid_r[LAST_STAGE-1:1], o_held_ren};
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (sel_rel0) rel_pair_r <= i_rel_pair;
+    if (sel_rel0) begin
+      rel_pair_r <= i_rel_pair;
+      rel_par_r  <= i_rel_par;
+    end
     stage_pair_r[1] <= sel_pair;
     for (int unsigned s = 2; s <= LAST_STAGE; s++) begin
       stage_pair_r[s] <= stage_pair_r[s-1];
@@ -182,7 +196,9 @@ module ut_fsm_reports
     p1_rpt_r <= rq_head;
   end
 
-  // P1: the read data is registered before any arithmetic
+  // P1: the read data is registered before any arithmetic. A release takes
+  // its quantities, slots and sides from the release record.
+  group_ref_t ref_in;
   group_ref_t ref_r;
   held_t held_r;
   logic p2_release_r;
@@ -193,8 +209,20 @@ module ut_fsm_reports
   rpt_t p2_rpt_r;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  always_comb begin
+    ref_in = i_ref_rdata;
+    if (p1_release_r) begin
+      ref_in.ord_a  = i_rel_rdata.ord_a;
+      ref_in.ord_b  = i_rel_rdata.ord_b;
+      ref_in.slot_a = i_rel_rdata.slot_a;
+      ref_in.slot_b = i_rel_rdata.slot_b;
+      ref_in.side_a = i_rel_rdata.side_a;
+      ref_in.side_b = i_rel_rdata.side_b;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
-    ref_r <= i_ref_rdata;
+    ref_r <= ref_in;
     held_r <= i_held_rdata;
     p2_release_r <= p1_release_r;
     p2_leg_r <= p1_leg_r;
@@ -233,7 +261,7 @@ module ut_fsm_reports
   qty_t held_sub1;
 
   always_comb begin
-    accept1 = !p2_release_r && i_view.st == FS_PENDING && i_view.sent && !i_view.rel_due &&
+    accept1 = !p2_release_r && i_view.st == FS_PENDING && i_view.sent &&
               ref1.serial == p2_rpt_r.order_id[SERIAL_W-1:0] &&
               !(p2_leg_r ? i_view.fin_b : i_view.fin_a);
     ord1 = p2_leg_r ? ref1.ord_b : ref1.ord_a;
@@ -281,13 +309,9 @@ module ut_fsm_reports
   assign o_held_waddr = stage_pair_r[2];
   assign o_held_wdata = held_next1;
 
-  // P3: position update and hedge products
+  // P3: position update
   logic p3_push_r;
   pos_upd_t p3_pos_r;
-  held_t p3_held_r;
-  qty_t p3_qty_a_r;
-  qty_t p3_qty_b_r;
-  qty_t p3_tol_r;
   retire_t ret_r[3:LAST_STAGE];
 
   always_ff @(posedge i_clk) begin
@@ -296,10 +320,6 @@ module ut_fsm_reports
     p3_pos_r.side <= p2_leg_r ? ref1.side_b : ref1.side_a;
     p3_pos_r.fill_qty <= fill1;
     p3_pos_r.release_qty <= release1;
-    p3_held_r <= held_next1;
-    p3_qty_a_r <= ref1.cfg_qty_a;
-    p3_qty_b_r <= ref1.cfg_qty_b;
-    p3_tol_r <= ref1.hedge_tol;
     ret_r[3].pair <= stage_pair_r[2];
     ret_r[3].release_job <= p2_release_r;
     ret_r[3].accepted <= accept1;
@@ -316,11 +336,12 @@ module ut_fsm_reports
   assign pq_push  = stage_valid_r[3] && p3_push_r;
   assign pq_wdata = p3_pos_r;
 
-  // Hedge test, |held_b * qty_a - held_a * qty_b| <= tol * qty_a
+  // Hedge test, |held_b * qty_a - held_a * qty_b| <= tol * qty_a. The
+  // multipliers register their inputs straight from P2, so the products are
+  // ready in P5 and the two bounds get two stages of half-width sums.
   logic signed [PROD_W-1:0] prod_a;
   logic signed [PROD_W-1:0] prod_b;
   logic signed [PROD_W-1:0] prod_tol;
-  logic hedged_r;
 
   ut_mult #(
       .A_W   (QTY_W + 1),
@@ -328,8 +349,8 @@ module ut_fsm_reports
       .STAGES(3)
   ) u_mult_a (
       .i_clk(i_clk),
-      .i_a  ({1'b0, p3_held_r.a}),
-      .i_b  ({1'b0, p3_qty_b_r}),
+      .i_a  ({1'b0, held_next1.a}),
+      .i_b  ({1'b0, ref1.cfg_qty_b}),
       .o_p  (prod_a)
   );
 
@@ -339,8 +360,8 @@ module ut_fsm_reports
       .STAGES(3)
   ) u_mult_b (
       .i_clk(i_clk),
-      .i_a  ({1'b0, p3_held_r.b}),
-      .i_b  ({1'b0, p3_qty_a_r}),
+      .i_a  ({1'b0, held_next1.b}),
+      .i_b  ({1'b0, ref1.cfg_qty_a}),
       .o_p  (prod_b)
   );
 
@@ -350,19 +371,71 @@ module ut_fsm_reports
       .STAGES(3)
   ) u_mult_tol (
       .i_clk(i_clk),
-      .i_a  ({1'b0, p3_tol_r}),
-      .i_b  ({1'b0, p3_qty_a_r}),
+      .i_a  ({1'b0, ref1.hedge_tol}),
+      .i_b  ({1'b0, ref1.cfg_qty_a}),
       .o_p  (prod_tol)
   );
 
-  // The difference and the bound are registered before the compare
-  logic signed [PROD_W:0] diff_r;
-  logic signed [PROD_W:0] bound_r;
+  // With d = prod_b - prod_a and t = prod_tol, the pair is hedged when
+  // d - t <= 0 and -d - t <= 0, that is when d - t - 1 and -d - t - 1 are
+  // negative. Each is one sum of three words and a one: x + ~y + ~t + 1.
+  localparam int unsigned SUM_W = PROD_W + 2;
+  localparam int unsigned LO_W = SUM_W / 2;
+  localparam int unsigned HI_W = SUM_W - LO_W;
+
+  logic [SUM_W-1:0] word_a;
+  logic [SUM_W-1:0] word_b;
+  logic [SUM_W-1:0] word_not_a;
+  logic [SUM_W-1:0] word_not_b;
+  logic [SUM_W-1:0] word_tol;
+  // Only the carries of the low halves are kept
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [LO_W+1:0] upper_lo;
+  logic [LO_W+1:0] lower_lo;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [1:0] upper_carry_r;
+  logic [1:0] lower_carry_r;
+  logic [HI_W-1:0] a_hi_r;
+  logic [HI_W-1:0] b_hi_r;
+  logic [HI_W-1:0] not_a_hi_r;
+  logic [HI_W-1:0] not_b_hi_r;
+  logic [HI_W-1:0] tol_hi_r;
+  logic [HI_W-1:0] upper_hi;
+  logic [HI_W-1:0] lower_hi;
+  logic upper_neg_r;
+  logic lower_neg_r;
+  logic hedged_r;
+
+  assign word_a = SUM_W'(prod_a);
+  assign word_b = SUM_W'(prod_b);
+  assign word_not_a = ~word_a;
+  assign word_not_b = ~word_b;
+  assign word_tol = ~SUM_W'(prod_tol);
+
+  // P5: low halves
+  assign upper_lo = (LO_W + 2)'(word_b[LO_W-1:0]) + (LO_W + 2)'(word_not_a[LO_W-1:0]) +
+                    (LO_W + 2)'(word_tol[LO_W-1:0]) + (LO_W + 2)'(1);
+  assign lower_lo = (LO_W + 2)'(word_a[LO_W-1:0]) + (LO_W + 2)'(word_not_b[LO_W-1:0]) +
+                    (LO_W + 2)'(word_tol[LO_W-1:0]) + (LO_W + 2)'(1);
 
   always_ff @(posedge i_clk) begin
-    diff_r   <= (PROD_W + 1)'(prod_b) - (PROD_W + 1)'(prod_a);
-    bound_r  <= (PROD_W + 1)'(prod_tol);
-    hedged_r <= diff_r <= bound_r && diff_r >= -bound_r;
+    upper_carry_r <= upper_lo[LO_W+:2];
+    lower_carry_r <= lower_lo[LO_W+:2];
+    a_hi_r <= word_a[LO_W+:HI_W];
+    b_hi_r <= word_b[LO_W+:HI_W];
+    not_a_hi_r <= word_not_a[LO_W+:HI_W];
+    not_b_hi_r <= word_not_b[LO_W+:HI_W];
+    tol_hi_r <= word_tol[LO_W+:HI_W];
+  end
+
+  // P6: high halves and their signs
+  assign upper_hi = b_hi_r + not_a_hi_r + tol_hi_r + HI_W'(upper_carry_r);
+  assign lower_hi = a_hi_r + not_b_hi_r + tol_hi_r + HI_W'(lower_carry_r);
+
+  always_ff @(posedge i_clk) begin
+    upper_neg_r <= upper_hi[HI_W-1];
+    lower_neg_r <= lower_hi[HI_W-1];
+    hedged_r <= upper_neg_r && lower_neg_r;
   end
 
   always_comb begin

@@ -3,7 +3,8 @@
 // configuration, serial and held quantities arrive from their reads. Risk
 // rejects and builder outcomes update the pair flops directly; session
 // reports and releases go through the report pipe. A scan visits one pair a
-// cycle to run cooldowns and pending timeouts.
+// cycle to run cooldowns and pending timeouts. A group that the builder
+// rejects or aborts frees its pair at once, and its release runs behind.
 module ut_pair_fsm
   import ut_pkg::*;
   import ut_decision_pkg::*;
@@ -53,7 +54,10 @@ module ut_pair_fsm
     // Status
     output logic       o_kill_req,
     output logic [1:0] o_irq,
-    output logic [2:0] o_stat
+    output logic [2:0] o_stat,
+
+    // Stage event
+    output stage_ev_t o_ev_decide
 );
 
   // ---------------------------------------------------------------------------
@@ -65,8 +69,9 @@ module ut_pair_fsm
   logic [NUM_PAIRS-1:0] sent_r;
   logic [NUM_PAIRS-1:0] fin_a_r;
   logic [NUM_PAIRS-1:0] fin_b_r;
-  logic [NUM_PAIRS-1:0] rel_due_r;
-  logic [NUM_PAIRS-1:0] rel_busy_r;
+  logic [NUM_PAIRS-1:0] par_r;
+  logic [NUM_PAIRS-1:0] rel_due_r[2];
+  logic [NUM_PAIRS-1:0] rel_wait_r;
   logic [NUM_PAIRS-1:0] rel_cool_r;
   logic [NUM_PAIRS-1:0] armed_r;
   logic [NUM_PAIRS-1:0] timed_out_r;
@@ -79,8 +84,9 @@ module ut_pair_fsm
   logic [NUM_PAIRS-1:0] sent_nxt;
   logic [NUM_PAIRS-1:0] fin_a_nxt;
   logic [NUM_PAIRS-1:0] fin_b_nxt;
-  logic [NUM_PAIRS-1:0] rel_due_nxt;
-  logic [NUM_PAIRS-1:0] rel_busy_nxt;
+  logic [NUM_PAIRS-1:0] par_nxt;
+  logic [NUM_PAIRS-1:0] rel_due_nxt[2];
+  logic [NUM_PAIRS-1:0] rel_wait_nxt;
   logic [NUM_PAIRS-1:0] rel_cool_nxt;
   logic [NUM_PAIRS-1:0] armed_nxt;
   logic [NUM_PAIRS-1:0] timed_out_nxt;
@@ -157,6 +163,7 @@ module ut_pair_fsm
   pair_t s1_pair_r;
   logic s1_from_short_r;
   logic s1_beta_neg_r;
+  logic s1_par_r;
   leg_quote_t [1:0] s1_leg_r;
   mid_t [1:0] s1_mid_r;
   epoch_t s1_epoch_r;
@@ -179,6 +186,7 @@ module ut_pair_fsm
     s1_pair_r <= pair0;
     s1_from_short_r <= st0 == FS_SHORT;
     s1_beta_neg_r <= beta_neg_r[pair0];
+    s1_par_r <= par_r[pair0];
     s1_leg_r <= i_sig.leg;
     for (int unsigned l = 0; l < 2; l++) begin
       s1_mid_r[l] <= MID_W'(i_sig.leg[l].bid) + MID_W'(i_sig.leg[l].ask);
@@ -210,6 +218,10 @@ module ut_pair_fsm
   pair_t ref_raddr;
   group_ref_t ref_rdata;
   group_ref_t ref_wdata;
+  logic rel_ren;
+  logic [PAIR_W:0] rel_raddr;
+  rel_ref_t rel_rdata;
+  rel_ref_t rel_wdata;
   logic cd_wen;
   logic [COOLDOWN_W-1:0] cd_rdata;
   logic [TIMER_W-1:0] timer_rdata;
@@ -274,6 +286,20 @@ module ut_pair_fsm
       .i_ren  (ref_ren && i_rst_n),
       .i_raddr(ref_raddr),
       .o_rdata(ref_rdata)
+  );
+
+  // Release records, two a pair, addressed by the parity of the serial
+  ut_ram_1r1w #(
+      .DEPTH(2 * NUM_PAIRS),
+      .WIDTH($bits(rel_ref_t))
+  ) u_rel_ram (
+      .i_clk  (i_clk),
+      .i_wen  (s1_dec_r && i_rst_n),
+      .i_waddr({s1_par_r, s1_pair_r}),
+      .i_wdata(rel_wdata),
+      .i_ren  (rel_ren && i_rst_n),
+      .i_raddr(rel_raddr),
+      .o_rdata(rel_rdata)
   );
 
   ut_ram_1r1w #(
@@ -365,11 +391,21 @@ module ut_pair_fsm
     ref_wdata.side_b = side_b1;
   end
 
+  assign rel_wdata = '{
+          ord_a: qty_a1,
+          ord_b: qty_b1,
+          slot_a: s1_leg_r[0].slot,
+          slot_b: s1_leg_r[1].slot,
+          side_a: side_a1,
+          side_b: side_b1
+      };
+
   // ---------------------------------------------------------------------------
   // Report pipe
   // ---------------------------------------------------------------------------
   logic rel_valid;
   pair_t rel_pair;
+  logic rel_par;
   logic rel_take;
   pair_t view_pair;
   pair_view_t view;
@@ -379,10 +415,12 @@ module ut_pair_fsm
   always_comb begin
     rel_valid = 1'b0;
     rel_pair  = '0;
+    rel_par   = 1'b0;
     for (int i = NUM_PAIRS - 1; i >= 0; i--) begin
-      if (rel_due_r[i] && !rel_busy_r[i]) begin
+      if (rel_due_r[0][i] || rel_due_r[1][i]) begin
         rel_valid = 1'b1;
         rel_pair  = pair_t'(i);
+        rel_par   = !rel_due_r[0][i];
       end
     end
   end
@@ -391,7 +429,6 @@ module ut_pair_fsm
   assign view.sent = sent_r[view_pair];
   assign view.fin_a = fin_a_r[view_pair];
   assign view.fin_b = fin_b_r[view_pair];
-  assign view.rel_due = rel_due_r[view_pair];
 
   ut_fsm_reports u_reports (
       .i_clk       (i_clk),
@@ -402,7 +439,11 @@ module ut_pair_fsm
       .i_rpt       (i_rpt),
       .i_rel_valid (rel_valid),
       .i_rel_pair  (rel_pair),
+      .i_rel_par   (rel_par),
       .o_rel_take  (rel_take),
+      .o_rel_ren   (rel_ren),
+      .o_rel_raddr (rel_raddr),
+      .i_rel_rdata (rel_rdata),
       .o_view_pair (view_pair),
       .i_view      (view),
       .o_ref_ren   (ref_ren),
@@ -473,6 +514,19 @@ module ut_pair_fsm
   // Pair flop updates, later events on top of earlier ones
   // ---------------------------------------------------------------------------
   logic ret_legged_event;
+  pair_t out_pair;
+  logic out_slot_free;
+  fsm_state_e out_next;
+
+  // A builder reject or abort frees the pair now unless the release record
+  // its next decision would write still holds a release not yet taken
+  always_comb begin
+    out_pair = i_out.pair;
+    out_slot_free = !rel_due_r[par_r[out_pair]][out_pair] ||
+        (rel_take && rel_pair == out_pair && rel_par == par_r[out_pair]);
+    if (i_out.outcome == OUT_REJECT && is_entry(act_r[out_pair])) out_next = FS_COOLDOWN;
+    else out_next = prev_r[out_pair];
+  end
 
   always_comb begin
     st_nxt = st_r;
@@ -481,8 +535,9 @@ module ut_pair_fsm
     sent_nxt = sent_r;
     fin_a_nxt = fin_a_r;
     fin_b_nxt = fin_b_r;
+    par_nxt = par_r;
     rel_due_nxt = rel_due_r;
-    rel_busy_nxt = rel_busy_r;
+    rel_wait_nxt = rel_wait_r;
     rel_cool_nxt = rel_cool_r;
     armed_nxt = armed_r;
     timed_out_nxt = timed_out_r;
@@ -501,34 +556,34 @@ module ut_pair_fsm
       armed_nxt[i_rej.pair] = 1'b0;
     end
 
+    // Release jobs; a waiting pair goes on once its older release is taken
+    if (rel_take) begin
+      rel_due_nxt[rel_par][rel_pair] = 1'b0;
+      if (rel_wait_r[rel_pair] && rel_par == par_r[rel_pair]) begin
+        st_nxt[rel_pair] = rel_cool_r[rel_pair] ? FS_COOLDOWN : prev_r[rel_pair];
+        rel_wait_nxt[rel_pair] = 1'b0;
+        armed_nxt[rel_pair] = 1'b0;
+      end
+    end
+
     // Builder outcomes
     if (i_out_valid) begin
-      case (i_out.outcome)
-        OUT_SENT: begin
-          sent_nxt[i_out.pair]  = 1'b1;
-          armed_nxt[i_out.pair] = 1'b0;
+      if (i_out.outcome == OUT_SENT) begin
+        sent_nxt[out_pair]  = 1'b1;
+        armed_nxt[out_pair] = 1'b0;
+      end else begin
+        rel_due_nxt[!par_r[out_pair]][out_pair] = 1'b1;
+        rel_cool_nxt[out_pair] = out_next == FS_COOLDOWN;
+        if (out_slot_free) begin
+          st_nxt[out_pair] = out_next;
+          armed_nxt[out_pair] = 1'b0;
+        end else begin
+          rel_wait_nxt[out_pair] = 1'b1;
         end
-        OUT_REJECT: begin
-          rel_due_nxt[i_out.pair]  = 1'b1;
-          rel_cool_nxt[i_out.pair] = is_entry(act_r[i_out.pair]);
-        end
-        default: begin
-          rel_due_nxt[i_out.pair]  = 1'b1;
-          rel_cool_nxt[i_out.pair] = 1'b0;
-        end
-      endcase
+      end
     end
-
-    // Release jobs
-    if (rel_take) rel_busy_nxt[rel_pair] = 1'b1;
 
     // Report pipe retire
-    if (ret_valid && ret.release_job && ret.final_leg) begin
-      st_nxt[ret.pair] = rel_cool_r[ret.pair] ? FS_COOLDOWN : prev_r[ret.pair];
-      rel_due_nxt[ret.pair] = 1'b0;
-      rel_busy_nxt[ret.pair] = 1'b0;
-      armed_nxt[ret.pair] = 1'b0;
-    end
     if (ret_valid && !ret.release_job && ret.accepted) begin
       if (ret.final_leg && !ret.leg) fin_a_nxt[ret.pair] = 1'b1;
       if (ret.final_leg && ret.leg) fin_b_nxt[ret.pair] = 1'b1;
@@ -553,9 +608,7 @@ module ut_pair_fsm
       sent_nxt[pair0] = 1'b0;
       fin_a_nxt[pair0] = 1'b0;
       fin_b_nxt[pair0] = 1'b0;
-      rel_due_nxt[pair0] = 1'b0;
-      rel_busy_nxt[pair0] = 1'b0;
-      rel_cool_nxt[pair0] = 1'b0;
+      par_nxt[pair0] = !par_r[pair0];
       armed_nxt[pair0] = 1'b0;
       timed_out_nxt[pair0] = 1'b0;
     end
@@ -578,8 +631,10 @@ module ut_pair_fsm
       sent_r <= '0;
       fin_a_r <= '0;
       fin_b_r <= '0;
-      rel_due_r <= '0;
-      rel_busy_r <= '0;
+      par_r <= '0;
+      rel_due_r[0] <= '0;
+      rel_due_r[1] <= '0;
+      rel_wait_r <= '0;
       rel_cool_r <= '0;
       armed_r <= '0;
       timed_out_r <= '0;
@@ -592,8 +647,9 @@ module ut_pair_fsm
       sent_r <= sent_nxt;
       fin_a_r <= fin_a_nxt;
       fin_b_r <= fin_b_nxt;
+      par_r <= par_nxt;
       rel_due_r <= rel_due_nxt;
-      rel_busy_r <= rel_busy_nxt;
+      rel_wait_r <= rel_wait_nxt;
       rel_cool_r <= rel_cool_nxt;
       armed_r <= armed_nxt;
       timed_out_r <= timed_out_nxt;
@@ -628,6 +684,20 @@ module ut_pair_fsm
   assign o_stat = {timeout_event_r, legged_event_r, s1_dec_r};
   assign o_kill_req = timeout_event_r || (legged_event_r && i_gcfg.kill_on_legged);
 
+  // Every pair update raises DECIDE in the decision's output cycle; it ends
+  // the trigger's path unless a decision goes on to risk
+  stage_ev_t ev_decide_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ev_decide_r <= '0;
+    end else begin
+      ev_decide_r <= '{valid: upd0, tag: i_sig.trace.tag, lane: i_sig.trace.lane, last: !dec0};
+    end
+  end
+
+  assign o_ev_decide = ev_decide_r;
+
 `ifndef SYNTHESIS
   a_rej_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -637,8 +707,19 @@ module ut_pair_fsm
   a_out_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_out_valid |-> st_r[i_out.pair] == FS_PENDING && !sent_r[i_out.pair] &&
-                   !rel_due_r[i_out.pair])
+                   !rel_wait_r[i_out.pair])
   else $error("ut_pair_fsm: builder outcome for a pair with no group in flight");
+
+  a_release_slot_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_out_valid && i_out.outcome != OUT_SENT |->
+                   !rel_due_r[!par_r[i_out.pair]][i_out.pair])
+  else $error("ut_pair_fsm: release record overwritten before its release was taken");
+
+  a_wait_only_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   rel_wait_r[pair0] |-> st_r[pair0] == FS_PENDING)
+  else $error("ut_pair_fsm: a waiting pair left its pending state");
 
   a_rej_out_apart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

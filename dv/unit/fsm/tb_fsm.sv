@@ -34,6 +34,7 @@ module tb_fsm;
   logic kill_req;
   logic [1:0] irq;
   logic [2:0] stat;
+  stage_ev_t ev_decide;
 
   ut_pair_fsm u_dut (
       .i_clk        (clk),
@@ -62,7 +63,8 @@ module tb_fsm;
       .o_pos        (pos),
       .o_kill_req   (kill_req),
       .o_irq        (irq),
-      .o_stat       (stat)
+      .o_stat       (stat),
+      .o_ev_decide  (ev_decide)
   );
 
   int passed = 0;
@@ -134,6 +136,17 @@ module tb_fsm;
   int decisions_seen = 0;
   int stat_decisions = 0;
   int timeout_at[$];
+  int releases_waited = 0;
+
+  // DECIDE events due: one for every pair update, a cycle after it
+  typedef struct {
+    int at;
+    msg_tag_t tag;
+    lane_t lane;
+    bit last;
+  } ev_due_t;
+  ev_due_t expect_ev[$];
+  int decide_events = 0;
 
   function automatic void model_reset();
     foreach (m[p]) begin
@@ -266,11 +279,23 @@ module tb_fsm;
     m[p].settle_until = t + 2;
   endfunction
 
+  // A builder reject or abort frees the pair in the cycle after the outcome,
+  // unless a release of the pair's group before last is still waiting; the
+  // model cannot see when that one is taken, so it leaves the pair alone
+  // for a while
   function automatic void model_outcome(int p, outcome_e oc, int t);
+    bit older;
     if (oc == OUT_SENT) begin
       m[p].sent = 1;
       m[p].sent_at = t;
       return;
+    end
+    older = 0;
+    foreach (expect_pos[i]) begin
+      if (expect_pos[i].fill_qty == 0 && (expect_pos[i].slot == m[p].slot[0] ||
+                                          expect_pos[i].slot == m[p].slot[1])) begin
+        older = 1;
+      end
     end
     for (int l = 0; l < 2; l++) begin
       if (m[p].ord[l] != 0) begin
@@ -282,9 +307,10 @@ module tb_fsm;
         expect_pos.push_back(u);
       end
     end
-    if (oc == OUT_REJECT && is_entry(m[p].act)) start_cooldown(p, t + SETTLE);
+    if (oc == OUT_REJECT && is_entry(m[p].act)) start_cooldown(p, older ? t + SETTLE : t);
     else m[p].st = m[p].prev;
-    m[p].settle_until = t + SETTLE;
+    m[p].settle_until = older ? t + SETTLE : t + 1;
+    if (older) releases_waited++;
   endfunction
 
   function automatic void model_report(rpt_t r, int t);
@@ -394,6 +420,19 @@ module tb_fsm;
         timeout_at.push_back(cycle);
       end
       if (kill_req) kill_req_seen++;
+      begin
+        bit due;
+        due = expect_ev.size() > 0 && expect_ev[0].at == cycle;
+        check(ev_decide.valid == due, "DECIDE event for every pair update");
+        if (due) begin
+          ev_due_t e;
+          e = expect_ev.pop_front();
+          decide_events++;
+          check(ev_decide.tag == e.tag && ev_decide.lane == e.lane && ev_decide.last == e.last,
+                $sformatf("DECIDE event names its trigger, last %0d expected %0d", ev_decide.last,
+                          e.last));
+        end
+      end
       if (stat[0]) stat_decisions++;
       check(stat[1] == irq[0] && stat[2] == irq[1], "status pulses follow the interrupts");
     end
@@ -495,14 +534,16 @@ module tb_fsm;
     x.trace.seq = sig_seq++;
     x.trace.msg_idx = $urandom;
     x.trace.frame_id = $urandom;
+    x.trace.tag = $urandom;
     x.trace.lane = $urandom;
     return x;
   endfunction
 
   // Drive one signal in the next cycle and tell the model
-  task automatic send_sig(sig_t s);
+  task automatic send_sig(sig_t s, bit now = 0);
     dec_t d;
-    @(negedge clk);
+    bit decided;
+    if (!now) @(negedge clk);
     // Where the model cannot tell the pair's state, send a signal that no
     // state acts on
     if (s.kind == PK_UPD && (seen_state(s.pair, cycle) < 0 || cycle < m[s.pair].settle_until)) begin
@@ -511,10 +552,13 @@ module tb_fsm;
     end
     sig_valid = 1;
     sig = s;
+    decided = 0;
     if (init_done && model_signal(s, cycle, d)) begin
       expect_dec.push_back(d);
       expect_dec_due.push_back(cycle + 1);
+      decided = s.kind == PK_UPD;
     end
+    if (s.kind == PK_UPD) expect_ev.push_back('{cycle + 1, s.trace.tag, s.trace.lane, !decided});
     @(negedge clk);
     sig_valid = 0;
   endtask
@@ -897,6 +941,72 @@ module tb_fsm;
       end
     end
 
+    // A replayed trigger: a signal in the first cycle after the builder
+    // rejects or aborts the pair's group decides as if the group had never
+    // been, on entries (frame and kill aborts) and on exits (all three)
+    for (int k = P_FRAME; k <= P_BUILD; k++) begin
+      p = 120 + k;
+      set_cfg(p, 100, 150, 0, 10, 0);
+      if (k != P_BUILD) begin
+        policy[p] = k;
+        policy_delay[p] = 4;
+        send_sig(make_sig(p, SIG_ENTER_LONG));
+        while (m[p].st == M_PENDING) @(negedge clk);
+        policy[p] = P_SENT;
+        policy_delay[p] = 0;
+        send_sig(make_sig(p, SIG_ENTER_LONG), 1);
+        check(m[p].st == M_PENDING, "entry replayed in the cycle after the abort");
+        wait_out(p);
+      end else begin
+        send_sig(make_sig(p, SIG_ENTER_LONG));
+        wait_out(p);
+      end
+      send_rpt(p, 0, 100, 1, 0);
+      send_rpt(p, 1, 150, 1, 0);
+      settle();
+      policy[p] = k;
+      policy_delay[p] = 4;
+      send_sig(make_sig(p, SIG_EXIT));
+      while (m[p].st == M_PENDING) @(negedge clk);
+      policy[p] = P_SENT;
+      policy_delay[p] = 0;
+      send_sig(make_sig(p, SIG_EXIT), 1);
+      check(m[p].st == M_PENDING, "exit replayed in the cycle after the outcome");
+      wait_out(p);
+      send_rpt(p, 0, 100, 1, 0);
+      send_rpt(p, 1, 150, 1, 0);
+      settle();
+      check(m[p].st == M_COOLDOWN, "replayed exit closed the position");
+    end
+
+    // Two aborts of one pair while risk refuses position updates: the first
+    // release cannot be taken, so the second abort keeps the pair pending
+    // until it is
+    pos_ready = 0;
+    for (int i = 0; i < 5; i++) begin
+      p = 130 + i;
+      set_cfg(p, 100, 150, 0, 10, 0);
+      policy[p] = P_FRAME;
+      policy_delay[p] = 4;
+      send_sig(make_sig(p, SIG_ENTER_LONG));
+      while (m[p].st == M_PENDING) @(negedge clk);
+    end
+    send_sig(make_sig(p, SIG_ENTER_SHORT), 1);
+    check(m[p].st == M_PENDING, "a second entry while the first release waits");
+    while (m[p].st == M_PENDING) @(negedge clk);
+    quiet(20);
+    check(u_dut.st_r[p] == ut_decision_pkg::FS_PENDING && u_dut.rel_wait_r[p],
+          "pair held pending behind its waiting release");
+    pos_ready = 1;
+    settle();
+    for (int i = 0; i < 5; i++) policy[130+i] = P_SENT;
+    send_sig(make_sig(p, SIG_ENTER_LONG));
+    check(m[p].st == M_PENDING, "entry once the release was taken");
+    wait_out(p);
+    send_rpt(p, 0, 0, 1, 1);
+    send_rpt(p, 1, 0, 1, 1);
+    settle();
+
     // Random traffic over a few pairs, with outcome mix and backpressure
     for (int i = 0; i < 16; i++)
     set_cfg(100 + i, $urandom_range(1, 300), $urandom_range(1, 300), $urandom_range(0, 1),
@@ -961,6 +1071,8 @@ module tb_fsm;
     rpt = '{reject: 0, final_rpt: 1, leg: 0, qty: 5, order_id: 32'h4700_0000};
     sig_valid = 1;
     sig = make_sig(p, SIG_ENTER_LONG);
+    expect_ev.delete();
+    expect_ev.push_back('{cycle + 1, sig.trace.tag, sig.trace.lane, 1});
     @(posedge clk);
     check(!rpt_ready, "no report taken in the first cycle after reset");
     @(negedge clk);
@@ -979,6 +1091,9 @@ module tb_fsm;
 
     $display("fsm: decisions %0d, legged %0d, timeouts %0d, kill requests %0d", decisions_seen,
              legged_seen, timeout_seen, kill_req_seen);
+    $display("fsm: DECIDE events %0d, outcomes behind a waiting release %0d", decide_events,
+             releases_waited);
+    check(expect_ev.size() == 0, "every DECIDE event seen");
     $display("%0d passed, %0d failed", passed, failed);
     if (failed > 0) $fatal(1, "fsm test failed");
     $finish;
