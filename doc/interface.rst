@@ -288,8 +288,373 @@ every decision is rejected.
 Decision log
 ------------
 
-The decision log stream is not built yet. ``o_log_tvalid`` stays low and
-``i_log_tready`` is ignored.
+The decision log writes one record for every decision that reached risk,
+once the decision's outcome is known, and sends the records to session
+software as an AXI4-Stream master. A record is eight 64-bit beats, beat 0
+first, with ``o_log_tlast`` high on beat 7 and on no other beat. The port has
+no other sideband signals. A record holds the decision's message, pair,
+epoch, action, outcome and reason, and the timestamps of the stages its
+trigger passed, taken from the integrity monitor as a 64-bit base and
+16-bit deltas. The unit is ``ut_audit`` (see *Decision log* in the design
+documents).
+
+Records and their order
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Every decision that the pair FSM sends to risk gets exactly one outcome
+(*Decision, risk and order builder*, Rejects and aborts), and each outcome
+writes one record:
+
+* a risk reject, with outcome 3 and risk's reason, including
+  ``REJ_RISK_QUEUE``;
+* a builder outcome, which is sent (0), aborted by its frame (1), aborted by
+  the kill switch (2) or rejected by the builder (3, with ``REJ_BUILD_QUEUE``
+  or ``REJ_KILL``).
+
+A group counts as sent once the session engine has taken the last beat of
+its burst (``o_ord_valid``, ``i_ord_ready`` and ``o_ord_last`` high,
+``o_ord_abort`` low).
+
+Records leave in the order of their outcome cycles, which are the cycles in
+which risk presents the reject and the builder presents the outcome. When a
+risk reject and a builder outcome fall in the same cycle, the reject's record
+comes first. Builder outcomes keep the builder's order. ``serial`` numbers
+the records written since reset, from 0 and without gaps, so a gap in the
+serials read from the port shows records lost to overflow.
+
+``LOG_CTRL.ENABLE`` (reset 1) is sampled in the outcome cycle. An outcome
+in a cycle with ``ENABLE`` clear writes no record and takes no serial.
+Records already in the ring still leave on the port.
+
+Record layout
+~~~~~~~~~~~~~
+
+The record is ``log_rec_t`` in ``ut_pkg``. Beat n is bits ``64n+63:64n`` of
+the packed record and leaves as ``o_log_tdata[63:0]``. Reserved bits are
+zero.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 10 16 66
+
+   * - beat
+     - bits
+     - field
+     - content
+   * - 0
+     - 63:0
+     - ``seq``
+     - packet sequence of the decisive message
+   * - 1
+     - 63:0
+     - ``ts_base``
+     - timestamp of the message's ingress stage
+   * - 2
+     - 15:0
+     - ``msg_idx``
+     - index of the decisive message in its packet
+   * - 2
+     - 23:16
+     - ``pair``
+     - pair number
+   * - 2
+     - 39:24
+     - ``epoch``
+     - configuration epoch of the decision
+   * - 2
+     - 41:40
+     - ``action``
+     - 0 enter long spread, 1 enter short spread, 2 exit, 3 drain exit
+   * - 2
+     - 43:42
+     - ``outcome``
+     - 0 sent, 1 aborted by frame, 2 aborted by kill, 3 rejected
+   * - 2
+     - 47:44
+     - ``reason``
+     - reject reason (``reject_e``): 1 kill, 2 band, 3 size, 4 position,
+       5 gross, 6 global rate, 7 pair rate, 8 risk queue, 9 builder queue;
+       0 for outcomes 0 to 2
+   * - 2
+     - 49:48
+     - ``lane``
+     - fan-out lane of the trigger
+   * - 2
+     - 56:50
+     - ``tag``
+     - monitor tag of the message
+   * - 2
+     - 63:57
+     - reserved
+     -
+   * - 3
+     - 31:0
+     - ``order_id``
+     - the group's order ID, as in the order record
+   * - 3
+     - 47:32
+     - ``frame_id``
+     - forwarded-frame number of the packet
+   * - 3
+     - 63:48
+     - ``d_lookup``
+     - delta of the lookup stage
+   * - 4
+     - 15:0, 31:16, 47:32, 63:48
+     - ``d_field``, ``d_book``, ``d_fanout``, ``d_estimate``
+     - deltas of the decisive field, book, fan-out and estimate stages
+   * - 5
+     - 15:0, 31:16, 47:32, 63:48
+     - ``d_compare``, ``d_decide``, ``d_risk``, ``d_order``
+     - deltas of the compare, decide, risk and order stages
+   * - 6
+     - 15:0, 31:16
+     - ``d_beat``, ``d_verdict``
+     - deltas of the first-beat and verdict stages
+   * - 6
+     - 63:32
+     - reserved
+     -
+   * - 7
+     - 63:0
+     - ``serial``
+     - record number since reset
+
+``seq``, ``msg_idx``, ``frame_id``, ``tag`` and ``lane`` come from the
+decision's trace, ``epoch`` and ``action`` from the decision, and
+``order_id`` and ``pair`` from the outcome.
+
+Timestamps
+~~~~~~~~~~
+
+Timestamps count ``i_clk`` cycles. Cycle 0 is the first cycle after reset
+with ``i_rst_n`` high, the same count that ``MON_NOW`` reads. A stage's
+timestamp is the cycle of its reference event below, which the units place
+with their tap delays (see *Integrity monitor*). The message stages are
+found by the record's tag, the lane stages by tag and lane.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 10 76
+
+   * - stage
+     - kind
+     - reference cycle
+   * - ingress
+     - message
+     - the message's header field leaves the arbiter (``o_tok_valid``)
+   * - lookup
+     - message
+     - the lookup result of its instrument field
+   * - field
+     - message
+     - the ask price field leaves the arbiter
+   * - book
+     - message
+     - the book write of the message
+   * - fan-out
+     - lane
+     - the lane's pair update first enters the pair stream
+   * - estimate
+     - lane
+     - the estimator takes the pair update
+   * - compare
+     - lane
+     - the comparator signal leaves the estimator (``o_sig_valid``)
+   * - decide
+     - lane
+     - the FSM's output cycle of the decision
+   * - risk
+     - lane
+     - risk's pass or reject (``o_dec_valid`` or ``o_rej_valid``)
+   * - order
+     - lane
+     - the group leaves the builder's queue
+   * - first beat
+     - lane
+     - the group's first beat is taken (``o_ord_valid`` and ``i_ord_ready``)
+   * - verdict
+     - lane
+     - the builder presents the outcome (``o_out_valid``)
+
+``ts_base`` is the ingress timestamp. Each delta is the stage's timestamp
+minus ``ts_base``, or 0xFFFE when that is 0xFFFE or more. A delta is 0xFFFF
+when the trigger did not reach the stage. A stage counts as reached when
+the log holds an event of that stage for the record's tag (and lane) with a
+timestamp from ``ts_base`` to the outcome cycle, both included. The log keeps
+the latest event of each stage for each tag and lane. The verdict stage is
+the outcome cycle itself for a builder outcome, and is never reached by a
+risk reject.
+
+.. list-table:: Stages reached by each outcome
+   :header-rows: 1
+   :widths: 40 60
+
+   * - outcome
+     - deltas that are 0xFFFF
+   * - risk reject
+     - ``d_order``, ``d_beat``, ``d_verdict``
+   * - builder reject, ``REJ_BUILD_QUEUE``
+     - ``d_order``, ``d_beat``
+   * - builder reject, ``REJ_KILL``
+     - ``d_beat``, and ``d_order`` unless the builder raises the order
+       stage when it removes the group (*Decision, risk and order builder*)
+   * - sent, aborted by frame, aborted by kill
+     - none
+   * - any, when the monitor lost an event of the trigger
+     - the stage of the lost event
+
+The monitor tag of a message is reused 128 BBO messages later. The
+timestamps of a record are only defined when the next message with the
+same tag reaches the arbiter's output after the record has been written.
+The integrity monitor reports a tag that comes back while one of its
+triggers is still open.
+
+Timestamps against the ports
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Three stages can be placed from what a testbench sees at the ports. Let
+``P_h`` be the port cycle that carries the last byte of the message's header
+word, ``P_f`` the port cycle that carries the last byte of its ask price, and
+``B`` the cycle in which the group's first beat is taken.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - value
+     - equals
+   * - ``ts_base + d_beat``
+     - ``B``, for every record that reached the first-beat stage
+   * - ``ts_base``
+     - ``P_h + 2`` for a live packet with the arbiter's skid empty, and
+       ``P_h + 3`` with the skid full
+   * - ``ts_base + d_field``
+     - ``P_f + 2`` and ``P_f + 3`` in the same cases
+   * - ``d_field``
+     - ``P_f - P_h`` when both words leave with the skid in the same state
+       (5 for a message whose words arrive back to back)
+   * - ``d_beat - d_field``
+     - ``B - P_f - 2`` with the skid empty, so the measured latency from
+       the decisive byte to the first beat is ``d_beat - d_field + 2`` when
+       the beat is taken in the cycle it is first presented
+
+The two cycles are the parser's field assembly and the arbiter's output
+register (*Line parser* and *Feed arbiter*, Latency). A replayed packet
+leaves the arbiter later than its port cycles, so for it only the first row
+holds. The other stages are internal, and their units' documents give their
+distance from the ports.
+
+Example
+~~~~~~~
+
+A group of pair 0x2A, decided on the fourth message (index 3) of packet 452
+in forwarded frame 17, entered long in epoch 5 on lane 2 of tag 0x25 and was
+sent. Its message left the arbiter at cycle 8,000, and the record is the
+tenth written since reset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 22 70
+
+   * - beat
+     - ``o_log_tdata``
+     - fields
+   * - 0
+     - ``0x0000_0000_0000_01C4``
+     - ``seq`` 452
+   * - 1
+     - ``0x0000_0000_0000_1F40``
+     - ``ts_base`` 8,000
+   * - 2
+     - ``0x0096_0000_052A_0003``
+     - ``msg_idx`` 3, ``pair`` 0x2A, ``epoch`` 5, ``action`` 0,
+       ``outcome`` 0, ``reason`` 0, ``lane`` 2, ``tag`` 0x25
+   * - 3
+     - ``0x0002_0011_2A00_0007``
+     - ``order_id`` 0x2A00_0007, ``frame_id`` 17, ``d_lookup`` 2
+   * - 4
+     - ``0x0009_0008_0006_0005``
+     - ``d_field`` 5, ``d_book`` 6, ``d_fanout`` 8, ``d_estimate`` 9
+   * - 5
+     - ``0x0014_0013_0011_0010``
+     - ``d_compare`` 16, ``d_decide`` 17, ``d_risk`` 19, ``d_order`` 20
+   * - 6
+     - ``0x0000_0000_008C_0016``
+     - ``d_beat`` 22, ``d_verdict`` 140
+   * - 7
+     - ``0x0000_0000_0000_0009``
+     - ``serial`` 9
+
+The first beat was taken at cycle 8,022, 17 cycles after the ask price left
+the arbiter. With the skid empty the ask price's last byte was on the feed
+port at cycle 8,003, so the measured latency is 19. The verdict came at
+cycle 8,140, when the frame had ended good and its burst's last beat had been
+taken.
+
+Flow control
+~~~~~~~~~~~~
+
+A beat is taken in a cycle with ``o_log_tvalid`` and ``i_log_tready`` high.
+``o_log_tdata`` and ``o_log_tlast`` hold while ``o_log_tvalid`` is high and
+``i_log_tready`` is low, and the reader may hold ``i_log_tready`` low for any
+time. Once beat 0 of a record is on the port, ``o_log_tvalid`` stays high
+until beat 7 has been taken, and nothing that the log writes later changes
+or discards that record. The next record can follow in the cycle after beat
+7 is taken. When the reader takes every beat the port carries one record
+every 8 cycles.
+
+Ring, fill and overflow
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Written records wait in a ring of 256 (``LOG_DEPTH``) until they start on the
+port. A record starts in the first cycle in which its beat 0 is on the port.
+The fill (``LOG_FILL``) is the number of records written and not started. A
+record counts from the cycle after it is written and stops counting in the
+cycle in which it starts, so the record on the port is never part of the
+fill.
+
+When a record is written while the fill is 256 and no record starts in that
+cycle, the oldest record that has not started is discarded, the fill stays at
+256, and the overflow counter (``ST_LOG_OVERFLOW``) counts one. The record
+on the port is never discarded. Every record written counts in
+``ST_LOG_RECORDS``, including those later discarded, so the serials on the
+port, the two counters and the fill always agree.
+
+Outcomes wait for the monitor in a queue of 16 for each source (risk, and
+the builder) until their stages have been checked. An outcome that finds
+its queue full is lost before it takes a serial. It counts in
+``ST_LOG_OVERFLOW`` all the same, at most a few cycles later when several
+are lost together.
+
+The fill is above the level in a cycle when ``LOG_LEVEL`` (reset 128) is not
+0 and the fill is at least ``LOG_LEVEL``. The log raises ``IRQ_LOG_LEVEL`` in
+the cycle after each cycle in which the fill is above the level and was not
+in the cycle before, so lowering ``LOG_LEVEL`` under the fill raises it too.
+``LOG_LEVEL`` 0 never raises it. *Register map* gives the cycles between a
+register access and the values the log sees.
+
+The ring holds back a burst of records that the port cannot yet carry. With
+a BBO message every 8 cycles and four decisions on every message, records
+are written four times as fast as a reader taking every beat removes them,
+so the fill grows by three every 8 cycles and an empty ring overflows after
+85 such messages (680 cycles), about two maximum-size frames of BBO
+messages. Sustained, the port carries one decision a message.
+
+Log port in reset
+~~~~~~~~~~~~~~~~~
+
+``o_log_tvalid`` is low in every cycle in which ``i_rst_n`` is low and in the
+first cycle after reset, and ``i_log_tready`` is ignored then. Reset
+discards every record in the ring, the record on the port even when some of
+its beats have been taken, and every outcome waiting for the monitor, and
+sets the serial to 0. A reader that saw part of a record before a reset
+must drop that part, because the next beat is beat 0 of a new record.
+
+After reset the log clears its timestamp history for 512 cycles. No message
+can reach the arbiter's output in that time, because the feeds are dropped
+until the initialisation walks end and risk's walk alone takes 1,024
+cycles.
 
 Reset
 -----

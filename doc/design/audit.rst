@@ -1,0 +1,244 @@
+Decision log
+============
+
+``ut_audit`` turns every decision outcome into one 512-bit record and sends
+the records out on the log port. It listens to the integrity monitor's
+checked events and keeps, for every tag and lane, the latest timestamp of
+each stage. An outcome waits in a small queue until the monitor has passed
+every event up to the outcome's cycle, then a five-stage pipeline reads the
+history, works out the deltas and writes the record into a RAM ring. The
+read side copies the oldest record out of the ring into a port register and
+sends it as eight beats. The port's behaviour, the record layout and the
+overflow rule are specified in the interface specification (*Decision
+log*).
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 70
+
+   * - port
+     - dir
+     - description
+   * - ``i_cfg``
+     - in
+     - ``log_cfg_t``: ``enable`` and ``irq_level``, from ``LOG_CTRL`` and
+       ``LOG_LEVEL``
+   * - ``i_rej_valid``, ``i_rej``
+     - in
+     - risk's ``o_rej_valid`` and ``o_rej``, connected straight
+   * - ``i_out_valid``, ``i_out``
+     - in
+     - the builder's ``o_out_valid`` and ``o_out``, connected straight
+   * - ``i_chk``
+     - in
+     - the monitor's checked events, one per stage a cycle, index ``stage_e``
+   * - ``i_chk_through``
+     - in
+     - every event with a timestamp up to this value has been on ``i_chk``
+   * - ``i_now``
+     - in
+     - the monitor's free-running timestamp
+   * - ``o_log_tvalid``, ``i_log_tready``, ``o_log_tdata``, ``o_log_tlast``
+     - out, in
+     - the log port
+   * - ``o_fill``
+     - out
+     - records in the ring not yet started, 0 to 256, to ``LOG_FILL``
+   * - ``o_stat_record``, ``o_stat_overflow``
+     - out
+     - counter pulses for ``ST_LOG_RECORDS`` and ``ST_LOG_OVERFLOW``
+   * - ``o_irq_ev``
+     - out
+     - pulse that sets ``IRQ_LOG_LEVEL``
+
+The outcome ports must come straight from risk and the builder, with no
+register between, because the log takes the outcome's cycle from ``i_now``
+in the cycle the outcome is on its port. That value is the verdict stage's
+timestamp for a builder outcome, and it orders the records.
+
+Stage history
+-------------
+
+Each stage from ingress to first beat has a table of full 64-bit timestamps,
+written by every event of that stage on ``i_chk`` (registered once) at the
+event's tag, or at ``{tag, lane}`` for the lane stages. The verdict stage
+needs no table, because its timestamp is the outcome's cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stages
+     - tables
+     - shape each
+     - RAM
+   * - ingress, lookup, field, book
+     - 4
+     - 128 x 64, by tag
+     - ``ut_ram_1r1w``, one 128x64 register-file macro
+   * - fan-out, estimate, compare, decide, risk, order, first beat
+     - 7
+     - 512 x 64, by tag and lane
+     - ``ut_ram_1r1w``, four 128x64 register-file macros
+
+That is 32 register-file macros and 256 Kbit. We store whole timestamps
+because the register-file macro is 64 bits wide, so a narrower entry saves
+no macro, and because whole timestamps let the pipeline tell a stage of this
+decision from a stale entry. Every event of a stage comes from one unit, so
+each table sees at most one write a cycle, and the build pipeline uses the
+read port at most once a cycle.
+
+A table entry is never cleared. An entry belongs to the decision being
+logged when its timestamp lies from the ingress timestamp to the outcome's
+cycle. Entries left by the previous message with the same tag are older
+than the new ingress, and entries of a lane that had no decision are never
+read. So we need no valid bits and no clearing when a tag comes back.
+
+After reset the tables hold whatever the RAM held, which could fall inside
+a window. For 512 cycles after reset a walk writes all ones into every entry
+(the message tables take the first 128 addresses), and a timestamp of all
+ones is never inside a window. The walk owns the write ports, so an event in
+those cycles would be lost. None can come, because the feeds are dropped
+until the initialisation walks end (risk's takes 1,024 cycles), and an
+assertion checks it.
+
+Outcome queues
+--------------
+
+A risk reject and a builder outcome can arrive in the same cycle, so each
+source has its own 16-entry queue (``ut_fifo``, 16 x 234 bits of flops,
+under the 4,096-bit limit for flop arrays). An entry holds the outcome, the
+decision's ``dec_info_t``, the order ID and pair, a risk flag, and the value
+of ``i_now`` in the outcome's cycle. Outcomes are queued only when
+``i_cfg.enable`` is set in their cycle.
+
+One entry leaves a cycle. The queue head with the smaller timestamp goes
+first, the risk queue's on a tie, which gives the record order of the
+specification. A head may leave in cycle c only when its timestamp is at
+most ``i_chk_through`` of cycle c-1 and less than ``i_now`` of cycle c-1.
+The first condition means every event up to the outcome's cycle has been
+written to the tables. The second means every outcome from that cycle or
+earlier is already in its queue, whatever the monitor reports. The compares
+are full 64-bit compares on registered copies of the two inputs.
+
+An outcome that finds its queue full, with no entry leaving that cycle, is
+lost and counted as an overflow. A small counter collects ring overflows and
+lost outcomes, up to three in a cycle, and ``o_stat_overflow`` pulses once a
+cycle while it is not zero.
+
+Build pipeline
+--------------
+
+The pipeline never stalls. Cycle c is the cycle in which the entry leaves
+its queue.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - cycle
+     - work
+   * - c
+     - select and pop the head, register the entry
+   * - c+1
+     - read the eleven tables at the entry's tag and ``{tag, lane}``
+   * - c+2
+     - register the eleven timestamps from the RAM outputs
+   * - c+3
+     - for each stage, subtract the ingress timestamp and compare with the
+       outcome's cycle; register whether the stage was reached, whether the
+       difference is 0xFFFE or more, and its low 16 bits
+   * - c+4
+     - form the deltas, pack ``log_rec_t`` and number it with the serial
+   * - c+5
+     - write the record into the ring
+
+The verdict delta uses the outcome's cycle in place of a table entry, and is
+0xFFFF for a risk reject. The 64-bit subtract and compare of c+3 are the
+longest paths of the unit, and they have the register of c+2 in front of
+them so the macro's access time is not in series with them.
+
+Ring and read side
+------------------
+
+The ring is one ``ut_ram_1p`` of 256 x 512, two 256x256 single-port macros.
+A write pointer, a read pointer and the fill count describe it. The read
+pointer names the oldest record that has not started.
+
+Writes come from the pipeline and have the port. Reads are needed only once
+a record, so a read waits for a cycle with no write. A read loads the RAM's
+output register with the record at the read pointer, and a staged flag says
+that the output register holds it. When the port register is empty, or
+beat 7 is taken in this cycle, a staged record starts: it is copied into
+the 512-bit port register, the read pointer advances, the fill drops and
+the next read can go out. The port register is sent beat by beat from a
+3-bit counter, so the record on the port is a copy that no later write can
+reach.
+
+When a write finds the fill at 256 and no record starts in that cycle, the
+write goes to the slot under the read pointer, which is the oldest waiting
+record, and both pointers advance. The staged flag is cleared, because the
+output register now holds a record that is gone. A record that starts in the
+cycle of a write leaves room for that write, so nothing is discarded.
+
+``o_log_tvalid`` is the port register's valid flag gated with ``i_rst_n``,
+so the port is idle in every reset cycle, including the first, before the
+synchronous reset has cleared the flag.
+
+Timing of a record
+------------------
+
+Let k be the first cycle in which ``i_chk_through`` is at least the outcome's
+cycle. With no other outcome waiting, the record is written into the ring in
+cycle k+6 and counts in the fill from k+7. When the port is idle, the read
+goes out in k+7 and beat 0 is on the port in k+9. The monitor's lag from an
+event to ``o_chk_through`` is given in *Integrity monitor*.
+
+Each queue absorbs 16 outcomes while the monitor lags. Outcomes arrive at
+most one a cycle from each source and leave at one a cycle, so a queue fills
+only when the monitor falls behind by about 16 cycles' worth of outcomes, or
+when a burst's member outcomes (one a cycle) overlap risk rejects for more
+than about 32 cycles.
+
+The ring's depth is ``LOG_DEPTH``, 256 records. The port carries one record
+every 8 cycles, and four decisions a message at one BBO message every 8
+cycles write four, so the ring grows by three records every 8 cycles and an
+empty ring lasts 85 such messages (680 cycles). That covers two maximum-size
+frames of BBO messages (45 each) and the first part of a third, but no
+sustained rate above one decision a message. A ring that covered a longer
+run would need more macros (each further 256 records is two more), and only
+a wider port would cover a sustained four.
+
+Interrupt and counters
+----------------------
+
+``o_irq_ev`` is registered. It is high in the cycle after the fill first
+reaches ``i_cfg.irq_level`` (not 0), or after the level is lowered to the
+fill or under it. ``o_stat_record`` is high in the cycle of each ring write.
+
+Assertions
+----------
+
+Each module ends with its assertions. ``ut_audit`` checks the port: data
+and ``o_log_tlast`` hold while ``o_log_tvalid`` is high and
+``i_log_tready`` low, ``o_log_tvalid`` is low in reset, and a record stays on
+the port until beat 7 is taken. The queue checks that records leave in
+timestamp order and only once the monitor has passed them. The ring checks
+the fill against the pointers, that reads and writes never share a cycle,
+and that the port register is loaded only when it is free. The history
+checks that no event comes during its walk.
+
+Known limits
+------------
+
+* The ring covers bursts of decisions, not a sustained rate above one
+  decision a message (see above).
+* The timestamps rely on the tag coming back only after the record is
+  written. An outcome more than 127 BBO messages after its own message can
+  read another message's timestamps.
+* Outcomes beyond 16 per source waiting for the monitor are lost, and
+  counted as overflows.
+* The unit has been linted and run in a smoke testbench of its own only.
+  Its behaviour at the top level is checked by the top-level tests.
