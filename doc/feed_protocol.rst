@@ -307,29 +307,41 @@ these that applies.
      - ``VRD_FCS``
      - the last 4 bytes are not the CRC-32 of the bytes before them
    * - 3
+     - ``VRD_LONG``
+     - the frame is over 1,518 bytes, or over 1,522 bytes with an 802.1Q
+       tag, FCS included
+   * - 4
      - ``VRD_RUNT``
      - the frame is under 64 bytes, FCS included
-   * - 4
+   * - 5
      - ``VRD_TRUNC``
      - the frame, FCS included, is shorter than the Ethernet header (14
        bytes, or 18 with a tag) plus the IP total length plus 4
-   * - 5
+   * - 6
      - ``VRD_UDP_LEN``
      - the UDP length differs from the IP total length minus ``IHL * 4``, or
        is under 24
-   * - 6
+   * - 7
      - ``VRD_MSG_FORMAT``
      - the walk ended as a format error
-   * - 7
+   * - 8
      - ``VRD_MSG_COUNT``
      - the walk ended as a count error
-   * - 8
+   * - 9
      - ``VRD_GOOD``
      - none of the above
 
 When the frame is whole and both lengths agree, the walk always ends inside
 the frame, so the last two rules are always decided. Padding after the UDP
 payload is ignored. The parser never reports ``VRD_RESET``.
+
+A long frame is refused at its last word, like every other bad frame, and
+not at the word that passes the limit. Until then its fields are emitted as
+usual, also past the limit when its IP length is larger. The verdict is
+kept at the frame end because every unit behind the parser already undoes
+a frame at its verdict, and a verdict in mid-frame would need a second way
+to end a frame. Orders that a long frame's messages set off are therefore
+aborted at its last word, as for a bad FCS.
 
 Line outputs
 ------------
@@ -356,6 +368,9 @@ Every output is registered, so an event decided by the port word of cycle
    * - ``o_frame_bad``
      - the last word of a frame with a header and a verdict other than
        ``VRD_GOOD``
+   * - ``o_frame_long``
+     - the last word of a frame with a header and verdict ``VRD_LONG``
+       (always with ``o_frame_bad``)
 
 A dropped frame shows only its drop and ``o_frame_done``. ``o_hdr``,
 ``o_vrd`` and ``o_drop_reason`` hold their values between pulses.

@@ -43,6 +43,10 @@ Interface
    * - ``o_frame_done``, ``o_frame_bad``
      - out
      - end of every frame, and end of a frame with a header and a bad verdict
+   * - ``o_frame_long``
+     - out
+     - with ``o_frame_bad`` when the verdict is ``VRD_LONG``, for the
+       long-frame counter
 
 Word positions
 --------------
@@ -113,6 +117,13 @@ which may straddle two words.
 The length checks are prepared before ``last``:
 
 * ``words_r`` counts words up to 16, so a runt is found from it and ``keep``.
+* ``frame_words_r`` counts words up to 1,023 and saturates. With each count
+  two flags are registered, saying whether the count equals or exceeds the
+  whole words that fit before the last word of a longest frame (379
+  untagged, 380 tagged, with the tag as seen so far). On the last word the
+  frame is long when the second flag is set, or the first is and ``keep``
+  shows more than 2 bytes. The compare is thus off the path from ``last`` to
+  the verdict.
 * ``need_r`` is loaded with the IP total length less 2 on the word that
   carries it. That is the number of bytes still owed after that word, FCS
   included, whether the frame is tagged or not. It counts down by 4 a word,
@@ -158,7 +169,10 @@ tail of the cut frame sometimes goes on and a new frame always starts in the
 first cycle after reset. The frames cover VLAN tags and modes, IP options,
 groups inside and outside the table (and entries present but not valid), every
 header drop reason, corrupted FCS, MAC errors, runts, truncation, bad UDP
-lengths, bad message counts and formats, all four message types in mixed
+lengths, bad message counts and formats, frames around the length limit
+(tagged and untagged, one byte under it, at it, one to five bytes and one
+word over, 64 bytes over, and about 2,600 and 9,000 bytes with BBOs all the
+way, plus a long frame with a bad FCS and one with a MAC error), all four message types in mixed
 layouts, extra Ethernet padding, single-bit corruptions of good frames and
 random bytes. Runts, truncations and lengths are also cut within a few bytes
 of each limit. The frames as sent are written to ``frames.pcap`` in the build
@@ -179,9 +193,11 @@ each field's distance from the port cycle of its last byte.
    * - result (``make unit-parser``)
      - value
    * - output pulses matched
-     - 56,724 of 56,724
+     - 70,252 of 70,252
    * - fields checked
-     - 50,496
+     - 63,952
+   * - ``VRD_LONG`` verdicts
+     - 16
    * - field latency after the last byte's port cycle
      - 1 cycle, minimum and maximum
    * - run time
@@ -189,13 +205,15 @@ each field's distance from the port cycle of its last byte.
 
 The parser's assertions cover the legal ``keep`` patterns, header, field and
 verdict order within a frame, frame IDs and message indices against the
-current header, ``o_frame_bad`` against the verdict, and the walk running
-only after a header.
+current header, ``o_frame_bad`` and ``o_frame_long`` against the verdict,
+and the walk running only after a header.
 
 Limits
 ------
 
 * The UDP checksum is not checked.
-* There is no check for frames longer than the Ethernet maximum. Length
-  counters are 16 bits, and the runt counter saturates.
+* A long frame is refused only at its last word. Its messages, including
+  those past the maximum, are forwarded as they arrive, and whatever they
+  set off is undone or aborted by the bad verdict. The IP and UDP length
+  counters are 16 bits, and the runt and frame-length counters saturate.
 * ``VRD_RESET`` is never produced by the parser.

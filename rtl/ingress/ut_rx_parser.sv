@@ -25,7 +25,8 @@ module ut_rx_parser
     output logic                       o_drop_valid,
     output drop_e                      o_drop_reason,
     output logic                       o_frame_done,
-    output logic                       o_frame_bad
+    output logic                       o_frame_bad,
+    output logic                       o_frame_long
 );
 
   // Word positions. Ethernet words count from the frame start and stop on the
@@ -50,6 +51,13 @@ module ut_rx_parser
   // 4, so the bytes owed after that word are the total less 2, tag or not
   localparam logic [LEN_W-1:0] LEN_SKEW = 2;
   localparam logic [LEN_W-1:0] MIN_UDP_LEN = LEN_W'(UDP_HDR_BYTES + PKT_HDR_BYTES);
+  // Longest frame, FCS included, in whole words before its last word and
+  // bytes on the last word (1518 bytes untagged, 1522 with a tag)
+  localparam int unsigned FRAME_WORDS_W = 10;
+  localparam int unsigned LONG_LIMIT_BYTES = MAX_FRAME_BYTES - VLAN_TAG_BYTES;
+  localparam logic [FRAME_WORDS_W-1:0] LONG_WORDS = FRAME_WORDS_W'(LONG_LIMIT_BYTES / KEEP_W);
+  localparam logic [FRAME_WORDS_W-1:0] LONG_WORDS_TAGGED = FRAME_WORDS_W'(MAX_FRAME_BYTES / KEEP_W);
+  localparam logic [2:0] LONG_LAST_BYTES = 3'(LONG_LIMIT_BYTES % KEEP_W);
   localparam logic [3:0] IP_VERSION = 4'd4;
   localparam logic [3:0] MIN_IHL = 4'd5;
 
@@ -68,6 +76,9 @@ module ut_rx_parser
   logic tagged_r, tagged_nxt;
   logic hdr_done_r, hdr_done_nxt;
   logic [WORDS_W-1:0] words_r, words_nxt;
+  logic [FRAME_WORDS_W-1:0] frame_words_r, frame_words_nxt;
+  logic at_limit_r, at_limit_nxt;
+  logic over_limit_r, over_limit_nxt;
   logic [15:0] prev_hi_r;
   line_cfg_t cfg_r, cfg_nxt;
   line_frame_id_t frame_id_r, frame_id_nxt;
@@ -114,6 +125,8 @@ module ut_rx_parser
   logic crc_good;
   logic runt;
   logic trunc;
+  logic too_long;
+  logic [FRAME_WORDS_W-1:0] limit_words;
 
   // Word results
   logic drop_now;
@@ -205,12 +218,19 @@ module ut_rx_parser
                 ((words_r == WORDS_W'(RUNT_WORDS - 1)) && (last_bytes != 3'(KEEP_W)));
   assign trunc = need_r > LEN_W'(last_bytes);
 
+  // Words before the last against the limit, registered with the count
+  assign limit_words = tagged_nxt ? LONG_WORDS_TAGGED : LONG_WORDS;
+  assign too_long = !first && (over_limit_r || (at_limit_r && (last_bytes > LONG_LAST_BYTES)));
+
   always_comb begin
     phase_nxt = phase_r;
     cnt_nxt = cnt_r;
     tagged_nxt = tagged_r;
     hdr_done_nxt = hdr_done_r;
     words_nxt = words_r;
+    frame_words_nxt = frame_words_r;
+    at_limit_nxt = at_limit_r;
+    over_limit_nxt = over_limit_r;
     cfg_nxt = cfg_r;
     frame_id_nxt = frame_id_r;
     ihl_nxt = ihl_r;
@@ -249,6 +269,11 @@ module ut_rx_parser
         words_nxt = words_r + 1'b1;
       end
       need_nxt = (need_r > LEN_W'(KEEP_W)) ? need_r - LEN_W'(KEEP_W) : '0;
+      if (first) begin
+        frame_words_nxt = {{(FRAME_WORDS_W - 1) {1'b0}}, 1'b1};
+      end else if (frame_words_r != '1) begin
+        frame_words_nxt = frame_words_r + 1'b1;
+      end
 
       case (phase_r)
         PH_ETH: begin
@@ -419,6 +444,8 @@ module ut_rx_parser
             vrd_why = VRD_MAC_ERR;
           end else if (!crc_good) begin
             vrd_why = VRD_FCS;
+          end else if (too_long) begin
+            vrd_why = VRD_LONG;
           end else if (runt) begin
             vrd_why = VRD_RUNT;
           end else if (trunc) begin
@@ -441,6 +468,12 @@ module ut_rx_parser
         hdr_done_nxt = 1'b0;
       end
     end
+
+    // Limit flags for the next word, judged with the tag as it now stands
+    if (i_valid) begin
+      at_limit_nxt   = (frame_words_nxt == limit_words);
+      over_limit_nxt = (frame_words_nxt > limit_words);
+    end
   end
 
   // Control state
@@ -451,6 +484,9 @@ module ut_rx_parser
       tagged_r <= 1'b0;
       hdr_done_r <= 1'b0;
       words_r <= '0;
+      frame_words_r <= '0;
+      at_limit_r <= 1'b0;
+      over_limit_r <= 1'b0;
       // The first header after reset carries frame ID 0
       frame_id_r <= '1;
       ihl_r <= '0;
@@ -469,6 +505,9 @@ module ut_rx_parser
       tagged_r <= tagged_nxt;
       hdr_done_r <= hdr_done_nxt;
       words_r <= words_nxt;
+      frame_words_r <= frame_words_nxt;
+      at_limit_r <= at_limit_nxt;
+      over_limit_r <= over_limit_nxt;
       frame_id_r <= frame_id_nxt;
       ihl_r <= ihl_nxt;
       need_r <= need_nxt;
@@ -506,6 +545,7 @@ module ut_rx_parser
       o_drop_valid  <= 1'b0;
       o_frame_done  <= 1'b0;
       o_frame_bad   <= 1'b0;
+      o_frame_long  <= 1'b0;
     end else begin
       o_hdr_valid   <= hdr_now;
       o_field_valid <= field_now;
@@ -513,6 +553,7 @@ module ut_rx_parser
       o_drop_valid  <= drop_now;
       o_frame_done  <= i_valid && i_last;
       o_frame_bad   <= vrd_now && (vrd_why != VRD_GOOD);
+      o_frame_long  <= vrd_now && (vrd_why == VRD_LONG);
     end
   end
 
@@ -575,6 +616,10 @@ module ut_rx_parser
   a_bad_is_verdict :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    o_frame_bad == (o_vrd_valid && (o_vrd.verdict != VRD_GOOD)));
+
+  a_long_is_bad :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_frame_long == (o_frame_bad && (o_vrd.verdict == VRD_LONG)));
 
   a_drop_reason :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -85,6 +85,32 @@ class Stream:
                                        init_done=self.init_done, cfg=0))
 
 
+def long_frames(seed):
+    """Frames around the Ethernet maximum, tagged and untagged, as (bytes, MAC error).
+
+    Each is a good frame of BBOs padded to its length, so only the length can
+    fail it. The far longer ones carry messages past the maximum."""
+    maker = frames.FrameMaker(seed)
+    cfg = frames.CONFIGS[0]
+    out = []
+    for tagged in (False, True):
+        limit = model.MAX_FRAME_TAGGED if tagged else model.MAX_FRAME
+        overhead = (18 if tagged else 14) + 20 + 8 + 16 + 4
+        for size in (limit - 1, limit, limit + 1, limit + 2, limit + 3, limit + 4, limit + 5,
+                     limit + 64, 2622, 9022):
+            nmsg = (size - overhead) // 32
+            msgs = [maker.message(frames.BBO) for _ in range(nmsg)]
+            body = maker.frame(maker.payload(msgs), cfg, tagged=tagged, options=[], pad=False)
+            body += maker.rng.randbytes(size - 4 - len(body))
+            out.append((body + frames.fcs(body), 0))
+        # The FCS and a MAC error still come first
+        body = maker.frame(maker.payload([maker.message(frames.BBO) for _ in range(60)]), cfg,
+                           tagged=tagged, options=[], pad=False)
+        out.append((body + bytes(4), 0))
+        out.append((body + frames.fcs(body), 1))
+    return out
+
+
 def build(seed, count):
     rng = random.Random(seed)
     stream = Stream(rng)
@@ -117,6 +143,11 @@ def build(seed, count):
             stream.send(data, err, ci, gaps, switch)
         if rng.random() < 0.5:
             stream.idle(rng.randint(1, 4))
+
+    # At the length limit, one byte and one word over, and far over
+    for data, err in long_frames(seed + 1):
+        stream.send(data, err, 0, rng.random() < 0.5, False)
+        stream.idle(rng.randint(0, 3))
     stream.idle(8)
     return stream
 

@@ -27,6 +27,11 @@ VRD_TRUNC = 4
 VRD_UDP_LEN = 5
 VRD_MSG_COUNT = 6
 VRD_MSG_FORMAT = 7
+VRD_LONG = 9
+
+# Longest frame, FCS included
+MAX_FRAME = 1518
+MAX_FRAME_TAGGED = 1522
 
 VLAN_NONE = 0
 VLAN_REQUIRED = 1
@@ -40,7 +45,7 @@ DROP_NAMES = {
     11: "INIT", 12: "RUNT_HDR"}
 VRD_NAMES = {
     0: "GOOD", 1: "FCS", 2: "MAC_ERR", 3: "RUNT", 4: "TRUNC", 5: "UDP_LEN",
-    6: "MSG_COUNT", 7: "MSG_FORMAT"}
+    6: "MSG_COUNT", 7: "MSG_FORMAT", 9: "LONG"}
 
 
 @dataclass
@@ -200,6 +205,8 @@ def parse(data, complete, err, cfg, init_done):
         out.verdict = VRD_MAC_ERR
     elif not fcs_ok:
         out.verdict = VRD_FCS
+    elif size > (MAX_FRAME_TAGGED if tagged else MAX_FRAME):
+        out.verdict = VRD_LONG
     elif size < 64:
         out.verdict = VRD_RUNT
     elif size - 4 < ip + ip_total:
@@ -260,7 +267,8 @@ def expected_events(rows, cfgs):
             frame_id = (frame_id + 1) % 256
         if complete:
             bad = out.header is not None and out.verdict != VRD_GOOD
-            events.append(("E", words[-1] + 1, int(bad)))
+            long = out.header is not None and out.verdict == VRD_LONG
+            events.append(("E", words[-1] + 1, int(bad), int(long)))
         words.clear()
 
     for c, row in enumerate(rows):

@@ -56,6 +56,7 @@ module tb_parser;
   drop_e drop_reason;
   logic frame_done;
   logic frame_bad;
+  logic frame_long;
 
   line_cfg_t cfgs[MAX_CFGS];
   row_t rows[$];
@@ -90,7 +91,8 @@ module tb_parser;
       .o_drop_valid (drop_valid),
       .o_drop_reason(drop_reason),
       .o_frame_done (frame_done),
-      .o_frame_bad  (frame_bad)
+      .o_frame_bad  (frame_bad),
+      .o_frame_long (frame_long)
   );
 
   // Clock and cycle watchdog
@@ -183,7 +185,7 @@ module tb_parser;
         EV_FIELD:
         same = (got.a == want.a) && (got.b == want.b) && (got.c == want.c) &&
                (got.d == want.d) && (got.e == want.e) && (got.f == want.f);
-        EV_VRD: same = (got.a == want.a) && (got.b == want.b);
+        EV_VRD, EV_DONE: same = (got.a == want.a) && (got.b == want.b);
         default: same = (got.a == want.a);
       endcase
       if (same) begin
@@ -258,8 +260,10 @@ module tb_parser;
 
     got   = '0;
     got.a = 64'(frame_bad);
+    got.b = 64'(frame_long);
     check(EV_DONE, frame_done, got, at);
     if (frame_bad && !frame_done) fail("frame_bad without frame_done");
+    if (frame_long && !frame_done) fail("frame_long without frame_done");
   endtask
 
   // Stimulus and checks, one row a cycle
@@ -314,10 +318,10 @@ module tb_parser;
     end
 
     $display(
-        "verdicts seen: GOOD %0d FCS %0d MAC_ERR %0d RUNT %0d TRUNC %0d UDP_LEN %0d MSG_COUNT %0d MSG_FORMAT %0d",
+        "verdicts seen: GOOD %0d FCS %0d MAC_ERR %0d RUNT %0d TRUNC %0d UDP_LEN %0d MSG_COUNT %0d MSG_FORMAT %0d LONG %0d",
         verdict_seen[VRD_GOOD], verdict_seen[VRD_FCS], verdict_seen[VRD_MAC_ERR],
         verdict_seen[VRD_RUNT], verdict_seen[VRD_TRUNC], verdict_seen[VRD_UDP_LEN],
-        verdict_seen[VRD_MSG_COUNT], verdict_seen[VRD_MSG_FORMAT]);
+        verdict_seen[VRD_MSG_COUNT], verdict_seen[VRD_MSG_FORMAT], verdict_seen[VRD_LONG]);
     $display("drops seen: %0d", drop_seen.sum());
     for (int i = 1; i < 16; i++) begin
       if (drop_seen[i] != 0) $display("  reason %0d: %0d", i, drop_seen[i]);
