@@ -343,10 +343,15 @@ Stage events
 ------------
 
 Every BBO message gets a message tag when its header field arrives from the
-arbiter. The tags count BBO headers from reset modulo 128 (the first BBO
-after reset gets tag 0), and no other message type gets a tag or raises an
-event. The tag goes into ``trace.tag`` of each of the message's pair updates,
-so a trigger is named by ``(trace.tag, trace.lane)`` from the book onwards.
+arbiter. The tags count BBO header tokens from reset modulo 128, so the
+first BBO after reset gets tag 0. Every BBO header token takes one, also in a
+frame that later turns out bad, a BBO whose lookup misses, a BBO cut short
+and a copy replayed from a standby ring (a new token for the book). No other
+message type gets a tag or raises an event. The tag goes into ``trace.tag``
+of each of the message's pair updates, so a trigger is named by
+``(trace.tag, trace.lane)`` from the book onwards. ``trace.lane`` is the
+lane's index in the slot's fan-out word (0 to 3), so the lanes of one
+message can have gaps where a lane is invalid or fails its leg check.
 
 Each event output is a registered ``stage_ev_t`` that is valid for one
 cycle. The tap delay is the number of cycles from the stage's reference
