@@ -1,9 +1,17 @@
 // Shared parameters, protocol encodings and the records passed between units
 package ut_pkg;
 
-  // Build sizes
+  // Build sizes. Only the reduced layout build overrides them by define.
+`ifdef UT_NUM_INSTRUMENTS
+  parameter int unsigned NUM_INSTRUMENTS = `UT_NUM_INSTRUMENTS;
+`else
   parameter int unsigned NUM_INSTRUMENTS = 1024;
+`endif
+`ifdef UT_NUM_PAIRS
+  parameter int unsigned NUM_PAIRS = `UT_NUM_PAIRS;
+`else
   parameter int unsigned NUM_PAIRS = 256;
+`endif
   parameter int unsigned FANOUT = 4;
   parameter int unsigned SLOT_W = $clog2(NUM_INSTRUMENTS);
   parameter int unsigned PAIR_W = $clog2(NUM_PAIRS);
