@@ -206,8 +206,9 @@ Global registers
      - the integrity monitor found at least one new violation in a cycle
    * - 10
      - ``LOG_LEVEL``
-     - the decision log's fill level reached ``LOG_LEVEL`` (the exact rule
-       is in *Decision log*)
+     - the decision log's fill reached ``LOG_LEVEL``, or ``LOG_LEVEL`` was
+       lowered to the fill or under it (Decision log, Ring, fill and
+       overflow)
 
 Global risk values
 ------------------
@@ -359,8 +360,8 @@ Drain
      - RO
      - word n bit b is the drained status of pair 32n + b
 
-Integrity monitor
------------------
+Integrity monitor registers
+---------------------------
 
 These registers program the integrity monitor and show the first violation
 it has found. What the monitor checks, and the reset values of the map rows
@@ -488,8 +489,8 @@ from the cycle in which the monitor checks an event (see *Integrity
 monitor*). A violation found in cycle t sets ``IRQ_STATUS.MONITOR`` and
 counts once in event 38, whatever the number of violations in that cycle.
 
-Decision log
-------------
+Decision log registers
+----------------------
 
 .. list-table::
    :header-rows: 1
@@ -517,9 +518,11 @@ Decision log
      - [8:0] records in the ring that have not started on the log port,
        0 to 256, as in the transfer's first access cycle
 
-What a record holds, when one is written and how the ring overflows are
-given in *Decision log*. Events 41 and 42 count the records written and
-the records overwritten before they were read.
+A write to ``LOG_CTRL`` or ``LOG_LEVEL`` that completes in cycle t is seen
+by the log from cycle t on, so an outcome in cycle t already uses the new
+``ENABLE``. What a record holds, when one is written and how the ring
+overflows are given in Decision log. Events 41 and 42 count the records
+written and the records lost to overflow, as that section defines them.
 
 Counters
 --------
@@ -639,7 +642,7 @@ level feeds to them.
    * - 20
      - decisions
      - 42
-     - decision log records overwritten before they were read
+     - decision log records lost to overflow
    * - 21
      - pairs legged
      -
