@@ -3,7 +3,8 @@
 // leg a cycle, and leaves two cycles later as a pass on o_dec or a reject on
 // o_rej. Every position-store write goes through one write port that all
 // readers watch, so a passed decision's reservations, fills, releases and
-// software reloads never overwrite one another.
+// software reloads never overwrite one another. The token buckets are in
+// ut_risk_buckets.
 module ut_risk
   import ut_pkg::*;
   import ut_decision_pkg::*;
@@ -59,7 +60,10 @@ module ut_risk
     input  pos_t                  i_pos_wr_data,
     output logic                  o_pos_wr_done,
     output logic      [POS_W-1:0] o_gross,
-    output logic                  o_init_done
+    output logic                  o_init_done,
+
+    // Stage event
+    output stage_ev_t o_ev_risk
 );
 
   localparam int unsigned QCOUNT_W = $clog2(QUEUE_DEPTH + 1);
@@ -67,8 +71,6 @@ module ut_risk
   localparam int unsigned GROSS_W = POS_W + SLOT_W;
   localparam int unsigned OPEN_W = QTY_W + SLOT_W + 2;
   localparam int unsigned BAND_W = PRICE_W + 3;
-  localparam int unsigned RATE_W = 16;
-  localparam int unsigned DIFF_W = TIME_W + 2;
 
   function automatic logic is_entry(action_e act);
     return act == ACT_ENTER_LONG || act == ACT_ENTER_SHORT;
@@ -212,27 +214,8 @@ module ut_risk
       .o_rdata(mem1_rdata)
   );
 
-  // Pair bucket times
-  logic tat_wen;
-  pair_t tat_waddr;
-  logic [TIME_W-1:0] tat_wdata;
-  logic [TIME_W-1:0] tat_rdata;
-
-  ut_ram_1r1w #(
-      .DEPTH(NUM_PAIRS),
-      .WIDTH(TIME_W)
-  ) u_tat_ram (
-      .i_clk  (i_clk),
-      .i_wen  (tat_wen && i_rst_n),
-      .i_waddr(tat_waddr),
-      .i_wdata(tat_wdata),
-      .i_ren  (start_dec && i_rst_n),
-      .i_raddr(head.pair),
-      .o_rdata(tat_rdata)
-  );
-
   // ---------------------------------------------------------------------------
-  // S1: leg exposures, size, band, gross and the bucket arithmetic
+  // S1: leg exposures, size, band and gross
   // ---------------------------------------------------------------------------
   logic s1_valid_r;
   dec_t s1_r;
@@ -242,13 +225,8 @@ module ut_risk
   pos_view_t s1_snoop_data_b_r;
   logic [GROSS_W-1:0] gross_r;
   logic [OPEN_W-1:0] open_total_r;
-  logic [TIME_W-1:0] tat_global_r;
-  logic signed [DIFF_W-1:0] gap_global_r;
   logic s3_resv_r;
   logic [OPEN_W-1:0] s3_qty_sum_r;
-  logic s3_global_take_r;
-  logic [TIME_W-1:0] s3_tat_global_r;
-  logic signed [DIFF_W-1:0] s3_gap_taken_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -287,15 +265,6 @@ module ut_risk
   logic fail_gross1;
   logic signed [CHK_W-1:0] exposure_b1;
   logic [GROSS_W+2:0] gross_sum1;
-  logic signed [DIFF_W-1:0] debt_global1;
-  logic signed [DIFF_W-1:0] debt_pair1;
-  logic [2*RATE_W-1:0] depth_global1;
-  logic [2*RATE_W-1:0] depth_pair1;
-  logic [TIME_W-1:0] tat_global_next1;
-  logic [TIME_W-1:0] tat_pair_next1;
-  logic [TIME_W-1:0] tat_global1;
-  logic signed [DIFF_W-1:0] gap_global1;
-  bucket_cfg_t bucket_pair1;
 
   always_comb begin
     rec_a1 = s1_snoop_a_r ? s1_snoop_data_a_r : mem0_rdata;
@@ -317,16 +286,6 @@ module ut_risk
                  (GROSS_W + 3)'(s3_resv_r ? s3_qty_sum_r : '0) +
                  (GROSS_W + 3)'(s1_r.leg[0].qty) + (GROSS_W + 3)'(s1_r.leg[1].qty);
     fail_gross1 = entry1 && gross_sum1 > (GROSS_W + 3)'(i_gcfg.gross_limit);
-
-    bucket_pair1 = i_bkt_rd_data;
-    tat_global1 = s3_global_take_r ? s3_tat_global_r : tat_global_r;
-    gap_global1 = s3_global_take_r ? s3_gap_taken_r : gap_global_r;
-    debt_global1 = gap_global1 + DIFF_W'(i_gcfg.bucket.rate);
-    debt_pair1 = DIFF_W'(tat_rdata) - DIFF_W'(now_r) + DIFF_W'(bucket_pair1.rate);
-    depth_global1 = i_gcfg.bucket.burst * i_gcfg.bucket.rate;
-    depth_pair1 = bucket_pair1.burst * bucket_pair1.rate;
-    tat_global_next1 = ((gap_global1 > 0) ? tat_global1 : now_r) + TIME_W'(i_gcfg.bucket.rate);
-    tat_pair_next1 = ((tat_rdata > now_r) ? tat_rdata : now_r) + TIME_W'(bucket_pair1.rate);
   end
 
   // ---------------------------------------------------------------------------
@@ -346,16 +305,6 @@ module ut_risk
   logic signed [CHK_W-1:0] s2_exposure_b_r;
   pos_view_t s2_rec_a_r;
   pos_view_t s2_rec_b_r;
-  logic s2_global_on_r;
-  logic s2_pair_on_r;
-  logic s2_global_dry_r;
-  logic s2_pair_dry_r;
-  logic signed [DIFF_W-1:0] s2_debt_global_r;
-  logic signed [DIFF_W-1:0] s2_debt_pair_r;
-  logic [2*RATE_W-1:0] s2_depth_global_r;
-  logic [2*RATE_W-1:0] s2_depth_pair_r;
-  logic [TIME_W-1:0] s2_tat_global_next_r;
-  logic [TIME_W-1:0] s2_tat_pair_next_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -380,19 +329,12 @@ module ut_risk
     s2_exposure_b_r <= exposure_b1;
     s2_rec_a_r <= rec_a1;
     s2_rec_b_r <= rec_b1;
-    s2_global_on_r <= i_gcfg.bucket.rate != '0;
-    s2_pair_on_r <= bucket_pair1.rate != '0;
-    s2_global_dry_r <= i_gcfg.bucket.burst == '0;
-    s2_pair_dry_r <= bucket_pair1.burst == '0;
-    s2_debt_global_r <= debt_global1;
-    s2_debt_pair_r <= debt_pair1;
-    s2_depth_global_r <= depth_global1;
-    s2_depth_pair_r <= depth_pair1;
-    s2_tat_global_next_r <= tat_global_next1;
-    s2_tat_pair_next_r <= tat_pair_next1;
   end
 
-  // A bucket has a token when tat - t <= (b - 1) * r, that is tat - t + r <= b * r
+  // Token buckets, compared in S2
+  logic bucket_fail_global;
+  logic bucket_fail_pair;
+
   logic fail_pos_a2;
   logic fail_pos_b2;
   logic fail_rate_global2;
@@ -404,10 +346,8 @@ module ut_risk
   always_comb begin
     fail_pos_a2 = s2_entry_r && over_limit(s2_exposure_a_r, s2_r.leg[0].side, s2_limit_a_r);
     fail_pos_b2 = s2_entry_r && over_limit(s2_exposure_b_r, s2_r.leg[1].side, i_lim_rd_data);
-    fail_rate_global2 = s2_entry_r && s2_global_on_r &&
-        (s2_global_dry_r || s2_debt_global_r > $signed(DIFF_W'(s2_depth_global_r)));
-    fail_rate_pair2 = s2_entry_r && s2_pair_on_r &&
-        (s2_pair_dry_r || s2_debt_pair_r > $signed(DIFF_W'(s2_depth_pair_r)));
+    fail_rate_global2 = s2_entry_r && bucket_fail_global;
+    fail_rate_pair2 = s2_entry_r && bucket_fail_pair;
     if (s2_fail_kill_r) reason2 = REJ_KILL;
     else if (s2_fail_size_r) reason2 = REJ_SIZE;
     else if (s2_fail_band_r) reason2 = REJ_BAND;
@@ -419,6 +359,22 @@ module ut_risk
     pass2   = s2_dec_r && reason2 == REJ_NONE;
     reject2 = s2_dec_r && reason2 != REJ_NONE;
   end
+
+  ut_risk_buckets u_buckets (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_init_done  (init_done),
+      .i_walk       (walk_r[PAIR_W:0]),
+      .i_now        (now_r),
+      .i_start      (start_dec),
+      .i_start_pair (head.pair),
+      .i_global     (i_gcfg.bucket),
+      .i_pair       (i_bkt_rd_data),
+      .i_take       (pass2 && s2_entry_r),
+      .i_take_pair  (s2_r.pair),
+      .o_fail_global(bucket_fail_global),
+      .o_fail_pair  (bucket_fail_pair)
+  );
 
   assign o_dec_valid = s2_valid_r && (!s2_dec_r || pass2);
   assign o_dec = s2_r;
@@ -432,6 +388,7 @@ module ut_risk
   logic [$clog2(POS_DEPTH+1)-1:0] pq_count;
   /* verilator lint_on UNUSEDSIGNAL */
   risk_rej_t queue_rej_rec;
+  logic rq_pop;
 
   assign queue_rej_rec = '{
           order_id: i_dec.order_id,
@@ -449,13 +406,16 @@ module ut_risk
       .i_push (queue_rej),
       .i_wdata(queue_rej_rec),
       .o_full (rq_full),
-      .i_pop  (!reject2 && !rq_empty),
+      .i_pop  (rq_pop),
       .o_rdata(rq_head),
       .o_empty(rq_empty),
       .o_count(rq_count)
   );
 
-  assign o_rej_valid = reject2 || !rq_empty;
+  // Queue rejects leave in cycles with no checked result, so that risk
+  // raises at most one event a cycle
+  assign rq_pop = !s2_dec_r && !rq_empty;
+  assign o_rej_valid = reject2 || rq_pop;
   assign o_rej = reject2 ?
       '{
           order_id: s2_r.order_id,
@@ -465,34 +425,23 @@ module ut_risk
       }
       : rq_head;
 
-  // Bucket updates of a passed entry. The global bucket time and its gap to
-  // the clock take a pass from S3, a cycle later, to keep the late pass out
-  // of their sums, and S1 reads the S3 values in that cycle. The gap steps
-  // down with the clock and jumps when the clock wraps.
-  logic [TIME_W-1:0] now_next;
-
-  assign now_next = now_r + 1'b1;
+  // Every result raises RISK a cycle later; a reject ends the trigger's path
+  stage_ev_t ev_risk_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      s3_global_take_r <= 1'b0;
-      tat_global_r <= '0;
-      gap_global_r <= '0;
+      ev_risk_r <= '0;
     end else begin
-      s3_global_take_r <= pass2 && s2_entry_r && s2_global_on_r;
-      tat_global_r <= tat_global1;
-      gap_global_r <= gap_global1 + ((&now_r) ? DIFF_W'({TIME_W{1'b1}}) : '1);
+      ev_risk_r <= '{
+          valid: s2_dec_r || rq_pop,
+          tag: s2_dec_r ? s2_r.trace.tag : rq_head.info.trace.tag,
+          lane: s2_dec_r ? s2_r.trace.lane : rq_head.info.trace.lane,
+          last: !pass2
+      };
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    s3_tat_global_r <= s2_tat_global_next_r;
-    s3_gap_taken_r  <= DIFF_W'(s2_tat_global_next_r) - DIFF_W'(now_next);
-  end
-
-  assign tat_wen   = init_done ? (pass2 && s2_entry_r && s2_pair_on_r) : !walk_r[PAIR_W];
-  assign tat_waddr = init_done ? s2_r.pair : walk_r[PAIR_W-1:0];
-  assign tat_wdata = init_done ? s2_tat_pair_next_r : '0;
+  assign o_ev_risk = ev_risk_r;
 
   // Leg b reservation in the cycle after the result
   slot_t s3_slot_r;

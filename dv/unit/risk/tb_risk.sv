@@ -37,6 +37,7 @@ module tb_risk;
   logic pos_wr_done;
   logic [POS_W-1:0] gross;
   logic init_done;
+  stage_ev_t ev_risk;
 
   ut_risk u_dut (
       .i_clk         (clk),
@@ -71,7 +72,8 @@ module tb_risk;
       .i_pos_wr_data (pos_wr_data),
       .o_pos_wr_done (pos_wr_done),
       .o_gross       (gross),
-      .o_init_done   (init_done)
+      .o_init_done   (init_done),
+      .o_ev_risk     (ev_risk)
   );
 
   int passed = 0;
@@ -196,6 +198,14 @@ module tb_risk;
   dec_t expect_result[$];
   int expect_result_cycle[$];
   order_id_t expect_queue_rej[$];
+  dec_t expect_queue_dec[$];
+  bit ev_due = 0;
+  stage_ev_t ev_expect;
+  int risk_events = 0;
+
+  function automatic dec_info_t info_of(dec_t d);
+    return '{trace: d.trace, epoch: d.epoch, action: d.action};
+  endfunction
   int reason_count[16] = '{default: 0};
   int n_pass = 0;
   bit allow_acct_kill = 0;
@@ -238,6 +248,7 @@ module tb_risk;
           e = expect_result.pop_front();
           check(cycle == expect_result_cycle.pop_front(), "reject two cycles after start");
           check(rej.order_id == e.order_id && rej.pair == e.pair, "reject names its decision");
+          check(rej.info == info_of(e), "reject carries its decision's info");
           r = model_check(e, cycle);
           check(rej.reason == r, $sformatf(
                 "reject reason %s, model %s for %h", rej.reason.name(), r.name(), e.order_id));
@@ -249,7 +260,29 @@ module tb_risk;
         check(expect_queue_rej.size() > 0 && expect_queue_rej[0] == rej.order_id,
               "queue reject in order");
         if (expect_queue_rej.size() > 0) void'(expect_queue_rej.pop_front());
+        if (expect_queue_dec.size() > 0) begin
+          check(rej.info == info_of(expect_queue_dec.pop_front()),
+                "queue reject carries its decision's info");
+        end
         reason_count[REJ_RISK_QUEUE]++;
+      end
+
+      // RISK a cycle after every pass or reject, last on a reject
+      check(ev_risk.valid == ev_due, "RISK event a cycle after every result");
+      if (ev_due && ev_risk.valid) begin
+        risk_events++;
+        check(ev_risk.tag == ev_expect.tag && ev_risk.lane == ev_expect.lane &&
+                  ev_risk.last == ev_expect.last, "RISK event names its decision");
+      end
+      ev_due = 0;
+      if (out_valid && is_dec(out_dec)) begin
+        ev_due = 1;
+        ev_expect = '{valid: 1, tag: out_dec.trace.tag, lane: out_dec.trace.lane, last: 0};
+      end
+      if (rej_valid) begin
+        check(!ev_due, "one result a cycle");
+        ev_due = 1;
+        ev_expect = '{valid: 1, tag: rej.info.trace.tag, lane: rej.info.trace.lane, last: 1};
       end
       if (kill && !m_kill && allow_acct_kill) begin
         m_kill = 1;
@@ -281,7 +314,10 @@ module tb_risk;
     end
     check(risk_commit == (start && head.kind == DK_COMMIT), "commit pulse when the token starts");
     if (valid && !(bypass && start)) begin
-      if (qrej) expect_queue_rej.push_back(d.order_id);
+      if (qrej) begin
+        expect_queue_rej.push_back(d.order_id);
+        expect_queue_dec.push_back(d);
+      end
       else q_model.push_back(d);
     end
     started_prev = start && is_dec(head);
@@ -313,6 +349,9 @@ module tb_risk;
       d.leg[l].price = (d.leg[l].side == SIDE_BUY) ? 1001 : 999;
     end
     d.trace.frame_id = 5;
+    d.trace.tag = d.order_id[MSG_TAG_W-1:0];
+    d.trace.lane = d.order_id[MSG_TAG_W+:LANE_W];
+    d.epoch = d.order_id[15:0] ^ 16'h5a5a;
     return d;
   endfunction
 
@@ -427,6 +466,8 @@ module tb_risk;
     expect_result.delete();
     expect_result_cycle.delete();
     expect_queue_rej.delete();
+    expect_queue_dec.delete();
+    ev_due = 0;
     started_prev = 0;
   endfunction
 
@@ -845,6 +886,7 @@ module tb_risk;
         n_pass, reason_count[REJ_KILL], reason_count[REJ_SIZE], reason_count[REJ_BAND],
         reason_count[REJ_POSITION], reason_count[REJ_GROSS], reason_count[REJ_RATE_GLOBAL],
         reason_count[REJ_RATE_PAIR], reason_count[REJ_RISK_QUEUE]);
+    $display("risk: RISK events %0d", risk_events);
     check(reason_count[REJ_SIZE] > 0 && reason_count[REJ_BAND] > 0, "size and band exercised");
     $display("%0d passed, %0d failed", passed, failed);
     if (failed > 0) $fatal(1, "risk test failed");
