@@ -354,16 +354,16 @@ lane's index in the slot's fan-out word (0 to 3), so the lanes of one
 message can have gaps where a lane is invalid or fails its leg check.
 
 Each event output is a registered ``stage_ev_t`` that is valid for one
-cycle. The tap delay is the number of cycles from the stage's reference
-cycle to the cycle in which the event is valid. The message-level events
-carry lane 0.
+cycle. The table gives the cycle a stage's event refers to at the book and
+the tap delay, the number of cycles from that cycle to the one in which the
+event is valid. The message-level events carry lane 0.
 
 .. list-table::
    :header-rows: 1
 
    * - output
      - raised for
-     - reference cycle
+     - counted from
      - tap delay
      - ``last``
    * - ``o_ev_ingress``
@@ -397,7 +397,13 @@ carry lane 0.
 
 ``o_ev_fanout`` carries the record's tag and lane. The book's token input is
 the arbiter's output, so a token's cycle at the book is the cycle it leaves
-the arbiter.
+the arbiter. The timestamps of ``INGRESS`` and ``FIELD`` refer to the port
+cycle that carried the word's last byte, which is two cycles before the
+token leaves the arbiter when the packet is forwarded cut-through with the
+arbiter's skid empty. Counted from that port cycle, both events are valid
+three cycles later (four with the skid full). For a copy replayed from a
+standby ring the port cycle is taken as the token's cycle less two. Every
+other book event refers to the cycle in the table.
 
 A message's path is live from its header until it ends. It ends at a
 ``last`` event, and it passes on to its lanes at a ``BOOK`` event without
@@ -429,18 +435,18 @@ lanes go on down the pair stream and end further on.
 
 ``BOOK`` waits four cycles because the lanes of a message resolve one a cycle
 from the ask price, the fourth three cycles after it, and ``last`` must say
-whether any lane entered. As a result, ``FIELD`` and ``BOOK`` of a message
-share a reference cycle, and the ``BOOK`` event of a message can be valid
-after the ``FANOUT`` event of its first lane, whose reference cycle is at
-least one cycle later. The events are taps on registers of the main path and
+whether any lane entered. As a result, the ``BOOK`` event of a message can
+be valid after the ``FANOUT`` event of its first lane, whose reference cycle
+is at least one cycle later. ``BOOK`` refers to the ask price's cycle at the
+book, so its timestamp is two cycles after that of ``FIELD``. The events are taps on registers of the main path and
 copies of it, so they add no cycle and no logic to the path to the pair
 stream.
 
 As an example, a BBO's header arrives at cycle 10, its instrument ID at 11,
 the hit at 13 and its ask price at 15, and it has two enabled lanes. Its
-events are ``INGRESS`` at 11, ``LOOKUP`` at 14, ``FIELD`` at 16, ``FANOUT``
-of the first lane at 17 and of the second at 18, and ``BOOK`` at 19 without
-``last``.
+events are valid with ``INGRESS`` at 11, ``LOOKUP`` at 14, ``FIELD`` at 16,
+``FANOUT`` of the first lane at 17 and of the second at 18, and ``BOOK`` at
+19 without ``last``. Their timestamps are 8, 13, 13, 16, 17 and 15.
 
 Software book reads
 -------------------
