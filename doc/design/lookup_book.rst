@@ -438,7 +438,10 @@ from the ask price, the fourth three cycles after it, and ``last`` must say
 whether any lane entered. As a result, the ``BOOK`` event of a message can
 be valid after the ``FANOUT`` event of its first lane, whose reference cycle
 is at least one cycle later. ``BOOK`` refers to the ask price's cycle at the
-book, so its timestamp is two cycles after that of ``FIELD``. The events are taps on registers of the main path and
+book, so its timestamp is two cycles after that of ``FIELD``. The ask price
+leaves the arbiter at least two cycles after the lookup result, so the
+timestamp of ``FIELD`` is never below that of ``LOOKUP`` but can equal it,
+as in the example below. The events are taps on registers of the main path and
 copies of it, so they add no cycle and no logic to the path to the pair
 stream.
 
