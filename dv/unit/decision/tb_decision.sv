@@ -61,6 +61,11 @@ module tb_decision;
   logic ord_last;
   logic ord_abort;
   logic [4:0] bld_stat;
+  stage_ev_t ev_decide;
+  stage_ev_t ev_risk;
+  stage_ev_t ev_order;
+  stage_ev_t ev_beat;
+  stage_ev_t ev_verdict;
 
   ut_pair_fsm u_fsm (
       .i_clk        (clk),
@@ -89,7 +94,8 @@ module tb_decision;
       .o_pos        (pos),
       .o_kill_req   (kill_req),
       .o_irq        (fsm_irq),
-      .o_stat       (fsm_stat)
+      .o_stat       (fsm_stat),
+      .o_ev_decide  (ev_decide)
   );
 
   ut_risk u_risk (
@@ -125,7 +131,8 @@ module tb_decision;
       .i_pos_wr_data ('0),
       .o_pos_wr_done (pos_wr_done),
       .o_gross       (gross),
-      .o_init_done   (risk_init_done)
+      .o_init_done   (risk_init_done),
+      .o_ev_risk     (ev_risk)
   );
 
   ut_order_builder u_builder (
@@ -141,7 +148,10 @@ module tb_decision;
       .o_ord_abort(ord_abort),
       .o_out_valid(out_valid),
       .o_out      (out),
-      .o_stat     (bld_stat)
+      .o_stat     (bld_stat),
+      .o_ev_order (ev_order),
+      .o_ev_beat  (ev_beat),
+      .o_ev_verdict(ev_verdict)
   );
 
   // Tables: every pair trades 10 lots a leg, limits and buckets are open
@@ -192,6 +202,87 @@ module tb_decision;
     end
     if (rst_n && (rej_valid || (out_valid && out.outcome != OUT_SENT))) rejects++;
   end
+
+  // ---------------------------------------------------------------------------
+  // Stage events of each trigger, at their reference cycles (event cycle less
+  // the tap delay of *Decision, risk and order builder*, Stage events)
+  // ---------------------------------------------------------------------------
+  localparam int NUM_EV = 5;
+  localparam int TAP[NUM_EV] = '{0, 1, 1, 1, 0};
+  localparam string EV_NAME[NUM_EV] = '{"DECIDE", "RISK", "ORDER", "BEAT", "VERDICT"};
+
+  typedef struct {
+    bit seen[NUM_EV];
+    bit last[NUM_EV];
+    int at[NUM_EV];
+  } trig_t;
+
+  trig_t trig[int];
+  int beat_taken[int];
+  int signal_at[int];
+  int paths_checked = 0;
+  int tag_next = 0;
+  int key_of_seq[longint];
+
+  function automatic int trig_key(msg_tag_t tag, lane_t lane);
+    return int'(tag) * FANOUT + int'(lane);
+  endfunction
+
+  task automatic record(int stage, stage_ev_t ev);
+    int key;
+    trig_t t;
+    if (!ev.valid) return;
+    key = trig_key(ev.tag, ev.lane);
+    if (trig.exists(key)) t = trig[key];
+    else t = '{seen: '{default: 0}, last: '{default: 0}, at: '{default: 0}};
+    check(!t.seen[stage], $sformatf("one %s event per trigger", EV_NAME[stage]));
+    t.seen[stage] = 1;
+    t.last[stage] = ev.last;
+    t.at[stage] = cycle - TAP[stage];
+    trig[key] = t;
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      record(0, ev_decide);
+      record(1, ev_risk);
+      record(2, ev_order);
+      record(3, ev_beat);
+      record(4, ev_verdict);
+      if (ord_valid && ord_ready && !ord_abort && ord_data[32+:8] == 0) begin
+        if (key_of_seq.exists(ord_data[192+:64])) beat_taken[key_of_seq[ord_data[192+:64]]] = cycle;
+      end
+    end
+  end
+
+  // Every update decides or ends at DECIDE; every decision here passes risk
+  // and reaches the port, so its path is the full one, in order
+  task automatic check_paths();
+    foreach (signal_at[key]) begin
+      trig_t t;
+      check(trig.exists(key), "every pair update raised DECIDE");
+      if (!trig.exists(key)) continue;
+      t = trig[key];
+      check(t.seen[0] && t.at[0] == signal_at[key] + 1, "DECIDE in the cycle after the signal");
+      if (t.last[0]) begin
+        check(!t.seen[1] && !t.seen[2] && !t.seen[3] && !t.seen[4], "nothing after a last DECIDE");
+        continue;
+      end
+      paths_checked++;
+      check(t.seen[1] && t.seen[2] && t.seen[3] && t.seen[4], "a passed decision raises every stage");
+      check(!t.last[1] && !t.last[2] && !t.last[3] && t.last[4], "only VERDICT ends a sent path");
+      check(t.at[0] < t.at[1] && t.at[1] <= t.at[2] && t.at[2] < t.at[3] && t.at[3] < t.at[4],
+            $sformatf("stages in order: %0d %0d %0d %0d %0d", t.at[0], t.at[1], t.at[2], t.at[3],
+                      t.at[4]));
+      check(beat_taken.exists(key) && beat_taken[key] == t.at[3],
+            "BEAT refers to the cycle the first beat was taken");
+    end
+    trig.delete();
+    beat_taken.delete();
+    signal_at.delete();
+    key_of_seq.delete();
+    tag_next = 0;
+  endtask
 
   // Session engine: every leg of a good burst fills in full
   bit session_on = 0;
@@ -251,6 +342,7 @@ module tb_decision;
       s.trace.seq = seq_next;
       s.trace.msg_idx = message_id;
       s.trace.frame_id = frame;
+      s.trace.tag = MSG_TAG_W'(tag_next);
       s.trace.lane = lane;
       // Cycle 0 is fourteen cycles before the fourth lane's signal
       zero_cycle[seq_next] = cycle + (FANOUT - 1 - lane) - SIG_CYCLE + 1;
@@ -259,7 +351,10 @@ module tb_decision;
       @(negedge clk);
       sig_valid = 1;
       sig = s;
+      signal_at[trig_key(s.trace.tag, s.trace.lane)] = cycle;
+      key_of_seq[s.trace.seq] = trig_key(s.trace.tag, s.trace.lane);
     end
+    tag_next++;
     @(negedge clk);
     sig_valid = 0;
   endtask
@@ -338,6 +433,8 @@ module tb_decision;
     check(max_single <= BUDGET, $sformatf("first beat by cycle %0d (got %0d)", BUDGET, max_single));
     check(max_single <= TARGET, "latency target");
 
+    check_paths();
+
     // Four pairs fire on every message, at the BBO message period
     group_latency.delete();
     message_latency.delete();
@@ -377,6 +474,8 @@ module tb_decision;
             "the port keeps up with four groups a message");
     end
 
+    check_paths();
+
     // Round trip: entries fill, positions reach risk, exits flatten them
     @(negedge clk);
     rst_n = 0;
@@ -398,6 +497,7 @@ module tb_decision;
     frame_end();
     repeat (200) @(negedge clk);
     check(gross == 16 * 20, $sformatf("gross after sixteen filled entries: %0d", gross));
+    check_paths();
     for (int m = 0; m < 4; m++) begin
       message(3000 + m, 4 * m, 4'b1111, SIG_EXIT);
       repeat (MSG_PERIOD - FANOUT - 1) @(negedge clk);
@@ -407,6 +507,9 @@ module tb_decision;
     check(gross == 0, $sformatf("gross after the exits filled: %0d", gross));
     check(rejects == 0, "no rejects in the round trip");
     session_on = 0;
+    check_paths();
+    $display("decision: %0d trigger paths checked through all five stage events", paths_checked);
+    check(paths_checked == 60 + 128 + 32, "every decision's path checked");
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed > 0) $fatal(1, "decision chain test failed");
