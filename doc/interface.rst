@@ -442,13 +442,15 @@ found by the record's tag, the lane stages by tag and lane.
      - reference cycle
    * - ingress
      - message
-     - the message's header field leaves the arbiter (``o_tok_valid``)
+     - the port cycle that carried the last byte of the message's header
+       word, taken as the cycle its token leaves the arbiter minus 2
    * - lookup
      - message
      - the lookup result of its instrument field
    * - field
      - message
-     - the ask price field leaves the arbiter
+     - the port cycle that carried the last byte of the ask price word,
+       taken in the same way
    * - book
      - message
      - the book write of the message
@@ -527,21 +529,23 @@ word, ``P_f`` the port cycle that carries the last byte of its ask price, and
    * - ``ts_base + d_beat``
      - ``B``, for every record that reached the first-beat stage
    * - ``ts_base``
-     - ``P_h + 2`` for a live packet with the arbiter's skid empty, and
-       ``P_h + 3`` with the skid full
+     - ``P_h`` for a packet forwarded live with the arbiter's skid empty,
+       and ``P_h + 1`` with the skid full
    * - ``ts_base + d_field``
-     - ``P_f + 2`` and ``P_f + 3`` in the same cases
+     - ``P_f`` and ``P_f + 1`` in the same cases
    * - ``d_field``
      - ``P_f - P_h`` when both words leave with the skid in the same state
        (5 for a message whose words arrive back to back)
    * - ``d_beat - d_field``
-     - ``B - P_f - 2`` with the skid empty, so the measured latency from
-       the decisive byte to the first beat is ``d_beat - d_field + 2`` when
-       the beat is taken in the cycle it is first presented
+     - ``B - P_f`` with the skid empty, which is the measured latency from
+       the decisive byte to the first beat when the beat is taken in the
+       cycle it is first presented, and one less with the skid full
 
-The two cycles are the parser's field assembly and the arbiter's output
-register (*Line parser* and *Feed arbiter*, Latency). A replayed packet
-leaves the arbiter later than its port cycles, so for it only the first row
+The ingress and field stages are stamped two cycles before their tokens
+leave the arbiter, which are the parser's field assembly and the arbiter's
+output register (*Line parser* and *Feed arbiter*, Latency). A replayed
+packet leaves the arbiter later than its port cycles, and its two stamps
+are still the arbiter output cycle minus 2, so for it only the first row
 holds. The other stages are internal, and their units' documents give their
 distance from the ports.
 
@@ -550,8 +554,8 @@ Example
 
 A group of pair 0x2A, decided on the fourth message (index 3) of packet 452
 in forwarded frame 17, entered long in epoch 5 on lane 2 of tag 0x25 and was
-sent. Its message left the arbiter at cycle 8,000, and the record is the
-tenth written since reset.
+sent. The last byte of its message's header word was on the feed port at
+cycle 8,000, and the record is the tenth written since reset.
 
 .. list-table::
    :header-rows: 1
@@ -586,11 +590,10 @@ tenth written since reset.
      - ``0x0000_0000_0000_0009``
      - ``serial`` 9
 
-The first beat was taken at cycle 8,022, 17 cycles after the ask price left
-the arbiter. With the skid empty the ask price's last byte was on the feed
-port at cycle 8,003, so the measured latency is 19. The verdict came at
-cycle 8,140, when the frame had ended good and its burst's last beat had been
-taken.
+The first beat was taken at cycle 8,022, and the ask price's last byte was on
+the feed port at cycle 8,005, so the measured latency is 17 cycles, the
+difference of ``d_beat`` and ``d_field``. The verdict came at cycle 8,140,
+when the frame had ended good and its burst's last beat had been taken.
 
 Flow control
 ~~~~~~~~~~~~
@@ -631,8 +634,8 @@ The fill is above the level in a cycle when ``LOG_LEVEL`` (reset 128) is not
 0 and the fill is at least ``LOG_LEVEL``. The log raises ``IRQ_LOG_LEVEL`` in
 the cycle after each cycle in which the fill is above the level and was not
 in the cycle before, so lowering ``LOG_LEVEL`` under the fill raises it too.
-``LOG_LEVEL`` 0 never raises it. *Register map* gives the cycles between a
-register access and the values the log sees.
+``LOG_LEVEL`` 0 never raises it. *Registers* gives the cycles between a register
+access and the values the log sees.
 
 The ring holds back a burst of records that the port cannot yet carry. With
 a BBO message every 8 cycles and four decisions on every message, records

@@ -1,0 +1,190 @@
+// Outcome queues of the decision log. Risk rejects and builder outcomes wait
+// in a queue each until the monitor has passed every event up to their own
+// cycle, and leave one a cycle, the older head first and risk first on a tie.
+module ut_audit_queue
+  import ut_pkg::*;
+  import ut_audit_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input logic      i_enable,
+    input logic      i_rej_valid,
+    input risk_rej_t i_rej,
+    input logic      i_out_valid,
+    input bld_out_t  i_out,
+    input ts_t       i_chk_through,
+    input ts_t       i_now,
+
+    output logic     o_valid,
+    output aud_out_t o_entry,
+    output logic     o_lost_rej,
+    output logic     o_lost_out
+);
+
+  localparam int unsigned ENTRY_W = $bits(aud_out_t);
+  localparam int unsigned COUNT_W = $clog2(AUD_QUEUE_DEPTH + 1);
+
+  aud_out_t rej_entry;
+  aud_out_t out_entry;
+  aud_out_t rej_head;
+  aud_out_t out_head;
+  logic rej_push;
+  logic out_push;
+  logic rej_full;
+  logic out_full;
+  logic rej_empty;
+  logic out_empty;
+  logic rej_pop;
+  logic out_pop;
+  logic rej_ok;
+  logic out_ok;
+  logic rej_first;
+  logic [COUNT_W-1:0] rej_count;
+  logic [COUNT_W-1:0] out_count;
+
+  ts_t through_r;
+  ts_t now_r;
+  logic valid_r;
+  aud_out_t entry_r;
+
+  // Queue entries
+  always_comb begin
+    rej_entry.meta = '{
+        risk: 1'b1,
+        order_id: i_rej.order_id,
+        pair: i_rej.pair,
+        outcome: OUT_REJECT,
+        reason: i_rej.reason,
+        info: i_rej.info
+    };
+    rej_entry.ts = i_now;
+    out_entry.meta = '{
+        risk: 1'b0,
+        order_id: i_out.order_id,
+        pair: i_out.pair,
+        outcome: i_out.outcome,
+        reason: i_out.reason,
+        info: i_out.info
+    };
+    out_entry.ts = i_now;
+  end
+
+  // A full queue takes a push only in a cycle that pops it
+  assign rej_push   = i_enable && i_rej_valid && (!rej_full || rej_pop);
+  assign out_push   = i_enable && i_out_valid && (!out_full || out_pop);
+  assign o_lost_rej = i_enable && i_rej_valid && rej_full && !rej_pop;
+  assign o_lost_out = i_enable && i_out_valid && out_full && !out_pop;
+
+  ut_fifo #(
+      .DEPTH(AUD_QUEUE_DEPTH),
+      .WIDTH(ENTRY_W)
+  ) u_rej_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (rej_push),
+      .i_wdata(rej_entry),
+      .o_full (rej_full),
+      .i_pop  (rej_pop),
+      .o_rdata(rej_head),
+      .o_empty(rej_empty),
+      .o_count(rej_count)
+  );
+
+  ut_fifo #(
+      .DEPTH(AUD_QUEUE_DEPTH),
+      .WIDTH(ENTRY_W)
+  ) u_out_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (out_push),
+      .i_wdata(out_entry),
+      .o_full (out_full),
+      .i_pop  (out_pop),
+      .o_rdata(out_head),
+      .o_empty(out_empty),
+      .o_count(out_count)
+  );
+
+  // Monitor progress, one cycle old
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      through_r <= '0;
+      now_r <= '0;
+    end else begin
+      through_r <= i_chk_through;
+      now_r <= i_now;
+    end
+  end
+
+  // Head selection
+  always_comb begin
+    rej_ok = !rej_empty && (rej_head.ts <= through_r) && (rej_head.ts < now_r);
+    out_ok = !out_empty && (out_head.ts <= through_r) && (out_head.ts < now_r);
+    rej_first = !rej_empty && (out_empty || (rej_head.ts <= out_head.ts));
+    rej_pop = rej_ok && rej_first;
+    out_pop = out_ok && !rej_first;
+  end
+
+  // Entry to the build pipeline
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r <= 1'b0;
+    end else begin
+      valid_r <= rej_pop || out_pop;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (rej_pop) begin
+      entry_r <= rej_head;
+    end else if (out_pop) begin
+      entry_r <= out_head;
+    end
+  end
+
+  assign o_valid = valid_r;
+  assign o_entry = entry_r;
+
+`ifndef SYNTHESIS
+  ts_t  last_ts_r;
+  logic seen_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      seen_r <= 1'b0;
+      last_ts_r <= '0;
+    end else if (valid_r) begin
+      seen_r <= 1'b1;
+      last_ts_r <= entry_r.ts;
+    end
+  end
+
+  a_one_pop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(rej_pop && out_pop))
+  else $error("ut_audit_queue: both queues popped in one cycle");
+
+  a_pop_passed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r |-> entry_r.ts <= $past(
+      through_r
+  ) && entry_r.ts < $past(
+      now_r
+  ))
+  else $error("ut_audit_queue: outcome left before the monitor passed it");
+
+  a_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   valid_r && seen_r |-> last_ts_r <= entry_r.ts)
+  else $error("ut_audit_queue: outcomes left out of order");
+
+  a_counts :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   32'(rej_count) <= AUD_QUEUE_DEPTH && 32'(out_count) <= AUD_QUEUE_DEPTH)
+  else $error("ut_audit_queue: queue count out of range");
+
+  a_now_steps :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(i_rst_n) |-> i_now == now_r + 1'b1)
+  else $error("ut_audit_queue: timestamp did not advance by one");
+`endif
+
+endmodule
