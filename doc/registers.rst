@@ -364,10 +364,10 @@ Integrity monitor registers
 ---------------------------
 
 These registers program the integrity monitor and show the first violation
-it has found. What the monitor checks, and the reset values of the map rows
-and windows, are given in *Integrity monitor*. The map and windows are not
-banked, and a write drives the monitor from the cycle in which the transfer
-completes.
+it has found. What the monitor checks is given in *Integrity monitor*,
+Checks and Deadline, and the reset values of the map rows and windows in its
+Reset values. The map and windows are not banked, and a write drives the
+monitor from the cycle in which the transfer completes.
 
 .. list-table::
    :header-rows: 1
@@ -409,14 +409,14 @@ completes.
    * - 0x340 + 4s, s from 0 to 11
      - ``MON_MAP0`` to ``MON_MAP11``
      - RW
-     - see *Integrity monitor*
+     - *Integrity monitor*, Reset values
      - transition map row of stage s: [11:0] ``PREV_OK``, bit r set when
        stage r may come just before stage s; [16] ``END_OK``, a path may
        end with stage s
    * - 0x380 + 4s, s from 0 to 11
      - ``MON_WIN0`` to ``MON_WIN11``
      - RW
-     - see *Integrity monitor*
+     - *Integrity monitor*, Reset values
      - latency window of stage s in cycles: [15:0] ``MIN``, [31:16]
        ``MAX``
 
@@ -485,8 +485,9 @@ counts every cycle, so a ``MON_NOW_LO`` read whose first access cycle is the
 
 A write to ``ENABLE``, a map row or a window that completes in cycle t is
 seen by the monitor from cycle t on. Which events it applies to follows
-from the cycle in which the monitor checks an event (see *Integrity
-monitor*). A violation found in cycle t sets ``IRQ_STATUS.MONITOR`` and
+from the cycle in which the monitor checks an event (*Integrity monitor*,
+Enable and configuration), and the latch and clear rules are in its
+Violations, cause and kill. A violation found in cycle t sets ``IRQ_STATUS.MONITOR`` and
 counts once in event 38, whatever the number of violations in that cycle.
 
 Decision log registers
@@ -536,9 +537,10 @@ this holding register. It is zero after reset. A low-word read returns the
 count of events up to and including the cycle before the transfer's setup
 cycle. Counters are read only. A write of one to ``STAT_CLEAR`` zeroes every
 counter in the cycle that completes the transfer, and events in that cycle
-are not counted. Reset zeroes every counter. The commit counters (events 36
-and 37) count this unit's own commits as well as any event that the top
-level feeds to them.
+are not counted. Reset zeroes every counter. The lost-packet counter lags
+by one more cycle: a read includes the losses up to two cycles before its
+setup cycle. The commit counters (events 36 and 37) count this unit's own
+commits as well as any event that the top level feeds to them.
 
 .. list-table::
    :header-rows: 1
