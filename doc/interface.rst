@@ -617,9 +617,10 @@ record counts from the cycle after it is written and stops counting in the
 cycle in which it starts, so the record on the port is never part of the
 fill.
 
-When a record is written while the fill is 256 and no record starts in that
-cycle, the oldest record that has not started is discarded, the fill stays at
-256, and the overflow counter (``ST_LOG_OVERFLOW``) counts one. The record
+When a record is written in cycle t while the fill is 256, and no record
+starts in cycle t+1, the oldest record that has not started is discarded, the
+fill stays at 256, and the overflow counter (``ST_LOG_OVERFLOW``) counts one.
+A record that starts in cycle t+1 leaves room for the new one. The record
 on the port is never discarded. Every record written counts in
 ``ST_LOG_RECORDS``, including those later discarded, so the serials on the
 port, the two counters and the fill always agree.

@@ -177,11 +177,12 @@ the next read can go out. The port register is sent beat by beat from a
 3-bit counter, so the record on the port is a copy that no later write can
 reach.
 
-When a write finds the fill at 256 and no record starts in that cycle, the
-write goes to the slot under the read pointer, which is the oldest waiting
-record, and both pointers advance. The staged flag is cleared, because the
-output register now holds a record that is gone. A record that starts in the
-cycle of a write leaves room for that write, so nothing is discarded.
+A start is decided in the cycle before the record's beat 0 is on the port.
+When a write finds the fill at 256 and no start in the same cycle, the write
+goes to the slot under the read pointer, which is the oldest waiting record,
+and both pointers advance. The staged flag is cleared, because the output
+register now holds a record that is gone. A start in the cycle of a write
+leaves room for that write, so nothing is discarded.
 
 ``o_log_tvalid`` is the port register's valid flag gated with ``i_rst_n``,
 so the port is idle in every reset cycle, including the first, before the
@@ -240,5 +241,5 @@ Known limits
   read another message's timestamps.
 * Outcomes beyond 16 per source waiting for the monitor are lost, and
   counted as overflows.
-* The unit has been linted and run in a smoke testbench of its own only.
-  Its behaviour at the top level is checked by the top-level tests.
+* The unit has no testbench of its own in the repository. The top-level
+  tests check its records against the reference model.
