@@ -1,5 +1,6 @@
 rtl/decision/ut_decision_pkg.sv
 rtl/decision/ut_fsm_reports.sv
+rtl/decision/ut_fsm_scan.sv
 rtl/decision/ut_pair_fsm.sv
 rtl/decision/ut_risk_buckets.sv
 rtl/decision/ut_risk.sv

@@ -2,8 +2,8 @@
 // flops and leaves as a two-leg decision in the next cycle, when the pair's
 // configuration, serial and held quantities arrive from their reads. Risk
 // rejects and builder outcomes update the pair flops directly; session
-// reports and releases go through the report pipe. A scan visits one pair a
-// cycle to run cooldowns and pending timeouts. A group that the builder
+// reports and releases go through the report pipe. A scan (ut_fsm_scan)
+// visits one pair a cycle to run cooldowns and pending timeouts. A group that the builder
 // rejects or aborts frees its pair at once, and its release runs behind.
 module ut_pair_fsm
   import ut_pkg::*;
@@ -98,21 +98,18 @@ module ut_pair_fsm
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Initialisation walk and time base
+  // Initialisation walk
   // ---------------------------------------------------------------------------
   logic [PAIR_W:0] walk_r;
   logic walk_done;
-  logic [TIMER_W-1:0] now_r;
 
   assign walk_done = walk_r[PAIR_W];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       walk_r <= '0;
-      now_r  <= '0;
-    end else begin
-      if (!walk_done) walk_r <= walk_r + 1'b1;
-      now_r <= now_r + 1'b1;
+    end else if (!walk_done) begin
+      walk_r <= walk_r + 1'b1;
     end
   end
 
@@ -222,12 +219,6 @@ module ut_pair_fsm
   logic [PAIR_W:0] rel_raddr;
   rel_ref_t rel_rdata;
   rel_ref_t rel_wdata;
-  logic cd_wen;
-  logic [COOLDOWN_W-1:0] cd_rdata;
-  logic [TIMER_W-1:0] timer_rdata;
-  logic timer_wen;
-  pair_t timer_waddr;
-  pair_t scan_ptr_r;
 
   assign serial_wen = walk_done ? s1_dec_r : 1'b1;
   assign serial_waddr = walk_done ? s1_pair_r : walk_r[PAIR_W-1:0];
@@ -301,34 +292,6 @@ module ut_pair_fsm
       .i_raddr(rel_raddr),
       .o_rdata(rel_rdata)
   );
-
-  ut_ram_1r1w #(
-      .DEPTH(NUM_PAIRS),
-      .WIDTH(COOLDOWN_W)
-  ) u_cooldown_ram (
-      .i_clk  (i_clk),
-      .i_wen  (cd_wen && i_rst_n),
-      .i_waddr(s1_pair_r),
-      .i_wdata(cfg1.cooldown),
-      .i_ren  (i_rst_n),
-      .i_raddr(scan_ptr_r),
-      .o_rdata(cd_rdata)
-  );
-
-  ut_ram_1r1w #(
-      .DEPTH(NUM_PAIRS),
-      .WIDTH(TIMER_W)
-  ) u_timer_ram (
-      .i_clk  (i_clk),
-      .i_wen  (timer_wen && i_rst_n),
-      .i_waddr(timer_waddr),
-      .i_wdata(now_r),
-      .i_ren  (i_rst_n),
-      .i_raddr(scan_ptr_r),
-      .o_rdata(timer_rdata)
-  );
-
-  assign cd_wen = s1_dec_r;
 
   // ---------------------------------------------------------------------------
   // S1: complete the decision from the reads
@@ -412,18 +375,38 @@ module ut_pair_fsm
   logic ret_valid;
   retire_t ret;
 
+  // Lowest pair with a release due, found by a tree of two-way picks so
+  // that the depth grows with the log of the pair count
+  logic [NUM_PAIRS-1:0] pick_valid[PAIR_W+1];
+  logic [NUM_PAIRS-1:0] pick_par[PAIR_W+1];
+  pair_t pick_pair[PAIR_W+1][NUM_PAIRS];
+
   always_comb begin
-    rel_valid = 1'b0;
-    rel_pair  = '0;
-    rel_par   = 1'b0;
-    for (int i = NUM_PAIRS - 1; i >= 0; i--) begin
-      if (rel_due_r[0][i] || rel_due_r[1][i]) begin
-        rel_valid = 1'b1;
-        rel_pair  = pair_t'(i);
-        rel_par   = !rel_due_r[0][i];
+    pick_valid = '{default: '0};
+    pick_par   = '{default: '0};
+    pick_pair  = '{default: '{default: '0}};
+    for (int i = 0; i < NUM_PAIRS; i++) begin
+      pick_valid[0][i] = rel_due_r[0][i] || rel_due_r[1][i];
+      pick_par[0][i]   = !rel_due_r[0][i];
+    end
+    for (int level = 1; level <= PAIR_W; level++) begin
+      for (int i = 0; i < (NUM_PAIRS >> level); i++) begin
+        pick_valid[level][i] = pick_valid[level-1][2*i] || pick_valid[level-1][2*i+1];
+        if (pick_valid[level-1][2*i]) begin
+          pick_par[level][i]  = pick_par[level-1][2*i];
+          pick_pair[level][i] = pick_pair[level-1][2*i];
+        end else begin
+          pick_par[level][i] = pick_par[level-1][2*i+1];
+          pick_pair[level][i] = pick_pair[level-1][2*i+1];
+          pick_pair[level][i][level-1] = 1'b1;
+        end
       end
     end
   end
+
+  assign rel_valid = pick_valid[PAIR_W][0];
+  assign rel_pair = pick_pair[PAIR_W][0];
+  assign rel_par = pick_par[PAIR_W][0];
 
   assign view.st = st_r[view_pair];
   assign view.sent = sent_r[view_pair];
@@ -465,50 +448,28 @@ module ut_pair_fsm
   // ---------------------------------------------------------------------------
   // Scan: cooldowns and pending timeouts
   // ---------------------------------------------------------------------------
-  logic scan1_valid_r;
-  pair_t scan1_pair_r;
-  logic scan1_cd_fwd_r;
-  logic [COOLDOWN_W-1:0] scan1_cd_data_r;
-  logic [COOLDOWN_W-1:0] scan_cd;
-  logic [TIMER_W-1:0] elapsed;
-  logic scan_cool;
-  logic scan_pend;
-  logic scan_arm;
-  logic scan_cool_done;
-  logic scan_timeout;
+  pair_t scan_pair;
+  logic  scan_arm;
+  logic  scan_cool_done;
+  logic  scan_timeout;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      scan_ptr_r <= '0;
-      scan1_valid_r <= 1'b0;
-    end else begin
-      scan_ptr_r <= scan_ptr_r + 1'b1;
-      scan1_valid_r <= walk_done;
-    end
-  end
-
-  // A cooldown written in the cycle of the scan read is taken from the write
-  always_ff @(posedge i_clk) begin
-    scan1_pair_r <= scan_ptr_r;
-    scan1_cd_fwd_r <= cd_wen && s1_pair_r == scan_ptr_r;
-    scan1_cd_data_r <= cfg1.cooldown;
-  end
-
-  always_comb begin
-    scan_cd = scan1_cd_fwd_r ? scan1_cd_data_r : cd_rdata;
-    elapsed = now_r - timer_rdata;
-    scan_cool = st_r[scan1_pair_r] == FS_COOLDOWN;
-    scan_pend = st_r[scan1_pair_r] == FS_PENDING && sent_r[scan1_pair_r] &&
-                !timed_out_r[scan1_pair_r];
-    scan_arm = scan1_valid_r && (scan_cool || scan_pend) && !armed_r[scan1_pair_r];
-    scan_cool_done = scan1_valid_r && scan_cool &&
-                     (armed_r[scan1_pair_r] ? elapsed >= TIMER_W'(scan_cd) : scan_cd == '0);
-    scan_timeout = scan1_valid_r && scan_pend && armed_r[scan1_pair_r] &&
-                   i_gcfg.pend_timeout != '0 && elapsed >= TIMER_W'(i_gcfg.pend_timeout);
-  end
-
-  assign timer_wen   = scan_arm;
-  assign timer_waddr = scan1_pair_r;
+  ut_fsm_scan u_scan (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_walk_done   (walk_done),
+      .i_cd_wen      (s1_dec_r),
+      .i_cd_pair     (s1_pair_r),
+      .i_cd          (cfg1.cooldown),
+      .i_pend_timeout(i_gcfg.pend_timeout),
+      .o_pair        (scan_pair),
+      .i_st          (st_r[scan_pair]),
+      .i_sent        (sent_r[scan_pair]),
+      .i_timed_out   (timed_out_r[scan_pair]),
+      .i_armed       (armed_r[scan_pair]),
+      .o_arm         (scan_arm),
+      .o_cool_done   (scan_cool_done),
+      .o_timeout     (scan_timeout)
+  );
 
   // ---------------------------------------------------------------------------
   // Pair flop updates, later events on top of earlier ones
@@ -546,9 +507,9 @@ module ut_pair_fsm
     ret_legged_event = 1'b0;
 
     // Scan
-    if (scan_arm) armed_nxt[scan1_pair_r] = 1'b1;
-    if (scan_cool_done) st_nxt[scan1_pair_r] = FS_FLAT;
-    if (scan_timeout) timed_out_nxt[scan1_pair_r] = 1'b1;
+    if (scan_arm) armed_nxt[scan_pair] = 1'b1;
+    if (scan_cool_done) st_nxt[scan_pair] = FS_FLAT;
+    if (scan_timeout) timed_out_nxt[scan_pair] = 1'b1;
 
     // Risk rejects
     if (i_rej_valid) begin

@@ -114,10 +114,13 @@ module ut_risk_buckets
   // Updates of a passed entry. The global bucket time and its gap to the
   // clock take a pass from S3, a cycle later, to keep the late pass out of
   // their sums, and S1 reads the S3 values in that cycle. The gap steps down
-  // with the clock and jumps when the clock wraps.
-  logic [TIME_W-1:0] now_next;
+  // with the clock and jumps when the clock wraps. The gap to the next
+  // cycle's clock, tat - (now + 1), is formed as tat + ~now in one sum.
+  logic [DIFF_W-1:0] now_wide;
+  logic [DIFF_W-1:0] now_wide_not;
 
-  assign now_next = i_now + 1'b1;
+  assign now_wide = DIFF_W'(i_now);
+  assign now_wide_not = ~now_wide;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -133,7 +136,7 @@ module ut_risk_buckets
 
   always_ff @(posedge i_clk) begin
     s3_tat_global_r <= s2_tat_global_next_r;
-    s3_gap_taken_r  <= DIFF_W'(s2_tat_global_next_r) - DIFF_W'(now_next);
+    s3_gap_taken_r  <= DIFF_W'(s2_tat_global_next_r) + now_wide_not;
   end
 
   assign tat_wen   = i_init_done ? (i_take && s2_pair_on_r) : !i_walk[PAIR_W];

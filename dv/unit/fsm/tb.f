@@ -4,5 +4,6 @@
 ../../../rtl/common/ut_ram_1r1w.sv
 ../../../rtl/decision/ut_decision_pkg.sv
 ../../../rtl/decision/ut_fsm_reports.sv
+../../../rtl/decision/ut_fsm_scan.sv
 ../../../rtl/decision/ut_pair_fsm.sv
 tb_fsm.sv
