@@ -4,7 +4,7 @@
 // o_rej. Every position-store write goes through one write port that all
 // readers watch, so a passed decision's reservations, fills, releases and
 // software reloads never overwrite one another. The token buckets are in
-// ut_risk_buckets.
+// ut_risk_buckets and the running totals in ut_risk_totals.
 module ut_risk
   import ut_pkg::*;
   import ut_decision_pkg::*;
@@ -656,48 +656,26 @@ module ut_risk
   // ---------------------------------------------------------------------------
   // Gross position and total open quantity
   // ---------------------------------------------------------------------------
-  // Engine writes count one cycle late, which only overstates the sum
-  logic delta_valid_r;
-  pos_t delta_old_r;
-  pos_t delta_new_r;
-  qty_t delta_removed_r;
-  logic [POS_W-1:0] abs_old;
-  logic [POS_W-1:0] abs_new;
-  logic [GROSS_W-1:0] gross_nxt;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      delta_valid_r <= 1'b0;
-      acct_err_r <= 1'b0;
-    end else begin
-      delta_valid_r <= e1_write;
-      acct_err_r <= e1_write && e1_short;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    delta_old_r <= e1_rec.position;
-    delta_new_r <= e1_next.position;
-    delta_removed_r <= (e1_op_r != OP_UPDATE) ? '0 : (e1_short ? e1_open : e1_amount);
-  end
-
-  assign abs_old   = delta_old_r[POS_W-1] ? POS_W'(-delta_old_r) : POS_W'(delta_old_r);
-  assign abs_new   = delta_new_r[POS_W-1] ? POS_W'(-delta_new_r) : POS_W'(delta_new_r);
-  assign gross_nxt = gross_r + GROSS_W'(abs_new) - GROSS_W'(abs_old);
-
-  // A passed decision joins the open total from S3, a cycle after the pass,
-  // which keeps the late pass out of this sum. S1 adds the S3 quantities
-  // itself, so the gross check still sees them in that cycle.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !init_done) begin
-      gross_r <= '0;
-      open_total_r <= '0;
-    end else begin
-      if (delta_valid_r) gross_r <= gross_nxt;
-      open_total_r <= open_total_r + (s3_resv_r ? s3_qty_sum_r : '0) -
-          (delta_valid_r ? OPEN_W'(delta_removed_r) : '0);
-    end
-  end
+  ut_risk_totals #(
+      .GROSS_W(GROSS_W),
+      .OPEN_W (OPEN_W)
+  ) u_totals (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_init_done (init_done),
+      .i_write     (e1_write),
+      .i_update    (e1_op_r == OP_UPDATE),
+      .i_short     (e1_short),
+      .i_old_pos   (e1_rec.position),
+      .i_new_pos   (e1_next.position),
+      .i_amount    (e1_amount),
+      .i_open      (e1_open),
+      .i_resv      (s3_resv_r),
+      .i_resv_qty  (s3_qty_sum_r),
+      .o_gross     (gross_r),
+      .o_open_total(open_total_r),
+      .o_acct_err  (acct_err_r)
+  );
 
   assign o_gross = (gross_r > GROSS_W'({POS_W{1'b1}})) ? '1 : gross_r[POS_W-1:0];
 
