@@ -167,33 +167,58 @@ builder outcome on ``i_out``. They name the pair's outstanding group.
      - COOLDOWN
      - back to LONG or SHORT
    * - ``OUT_REJECT`` (``REJ_BUILD_QUEUE`` or ``REJ_KILL``)
-     - COOLDOWN, after the release
-     - back to LONG or SHORT, after the release
+     - COOLDOWN, release behind
+     - back to LONG or SHORT, release behind
    * - ``OUT_ABORT_FRAME``, ``OUT_ABORT_KILL``
-     - FLAT, after the release
-     - back to LONG or SHORT, after the release
+     - FLAT, release behind
+     - back to LONG or SHORT, release behind
    * - ``OUT_SENT``
      - stays PENDING for the reports
      - stays PENDING for the reports
 
-Risk reserves open quantity only for decisions it passes, so a risk reject
-needs no release and takes effect in the cycle after ``i_rej``. For a group
-that passed risk and then was rejected or aborted by the builder, the FSM
-sends one position update per leg with ``release_qty`` equal to the leg's
-quantity (legs of quantity zero send nothing), and the pair leaves PENDING
-only once both are queued. This takes a few cycles, during which signals for
-the pair are ignored.
+Every outcome but ``OUT_SENT`` frees the pair in the cycle after it is on
+the FSM's input (``i_rej`` or ``i_out`` in cycle ``t``, the new state for
+signals from ``t + 1``). A risk reject needs nothing more, because risk
+reserves open quantity only for decisions it passes. For a group that
+passed risk and was then rejected or aborted by the builder, the FSM also
+releases the group's open quantity: one position update per leg with
+``release_qty`` equal to the leg's quantity (legs of quantity zero send
+nothing). The release runs behind, through the report pipe (see `Position
+updates and the report port`_), and does not hold the pair.
+
+This matters when a frame's first copy fails and the other line's copy is
+replayed. Line A's bad copy aborts its group (``OUT_ABORT_FRAME``), and line
+B's copy of the same message reaches the FSM a few cycles later. The pair
+is already back in its earlier state, so B's signal decides exactly as it
+would have if A's copy had never arrived. For example, with the outcome on
+``i_out`` in cycle 100, a ``SIG_ENTER_LONG`` for the pair in cycle 101 is a
+decision on ``o_dec`` in cycle 102.
+
+The release reads what it needs (quantities, slots and sides) from a
+release record that the decision wrote. Each pair has two, used in turn by
+the serial's lowest bit, so the pair's next decision cannot overwrite a
+release that has not been taken yet. The one case where a pair waits: when
+the builder rejects or aborts a group while the release of the pair's
+previous group still waits to enter the report pipe, the pair stays PENDING
+until that older release is taken, and is freed in the cycle after. This
+needs two builder rejects or aborts of one pair within the release backlog,
+which builds up only while risk holds off position updates or many groups
+are released at once.
 
 Cooldown and pending timeout
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-One scan visits every pair in turn, one a cycle, so it comes back to a pair
+The scan sits in a module of its own (``ut_fsm_scan``). One scan visits
+every pair in turn, one a cycle, so it comes back to a pair
 every ``NUM_PAIRS`` cycles. We count cycles from the first cycle after reset
 with ``i_rst_n`` high, which is cycle 0. Pair ``p`` is visited in the cycles
 ``t`` with ``t mod NUM_PAIRS == (p + 1) mod NUM_PAIRS``, and what a visit
 changes is seen by signals from the next cycle on. A pair's timer starts at
 the first visit that finds the pair in COOLDOWN, or at the first visit after
-its group is reported ``OUT_SENT``.
+its group is reported ``OUT_SENT``. The builder reports ``OUT_SENT`` only
+after the session engine has taken the burst's last beat, so a pending
+timeout never counts cycles in which the burst was still waiting on the
+port.
 
 A pair in COOLDOWN becomes FLAT at the first visit at which at least
 ``cooldown`` cycles have passed since its timer started, where ``cooldown``
@@ -236,13 +261,15 @@ process waits up to eight cycles, and reports wait while the position-update
 queue to risk (8 entries) has no room. The queue fills only when risk holds
 off position updates, which it does while decisions pass at its full rate
 and leave it no free write cycle. A release takes precedence over a waiting
-report and is processed in two consecutive cycles, one per leg.
+report and is processed in two consecutive cycles, one per leg. When several
+releases wait, the lowest pair goes first. A release only sends position
+updates; it changes no pair state.
 
 A report taken on the port in cycle ``t`` is processed in cycle ``t + 1`` at
 the earliest. An item (a report or a release leg) processed in cycle ``s``
-holds back the next item of its pair until cycle ``s + 9``, and signals see
-its effect on the pair's state from cycle ``s + 10`` on. Until then the pair
-is still PENDING. For example, when the two final reports of a group are on
+holds back the next item of its pair until cycle ``s + 9``. Signals see a
+report's effect on the pair's state from cycle ``s + 10`` on, and until then
+the pair is still PENDING. For example, when the two final reports of a group are on
 the port in cycles 100 and 103 and nothing else waits, they are processed in
 cycles 101 and 110, and the pair leaves PENDING for signals from cycle 120.
 A pair that goes to COOLDOWN this way starts its timer at the first visit in
@@ -267,6 +294,11 @@ Outputs
 
 Risk
 ----
+
+Risk is split into three modules: ``ut_risk`` holds the input queue, the
+checks, the position store with its update engine and the kill switch,
+``ut_risk_buckets`` the token buckets, and ``ut_risk_totals`` the gross
+position and open-quantity totals.
 
 Checks
 ~~~~~~
@@ -376,7 +408,9 @@ after the start: the decision on ``o_dec`` or the reject on ``o_rej``.
 Tokens follow in order, one a cycle. ``o_risk_commit`` is high in the cycle
 a ``DK_COMMIT`` starts, and the limit and bucket reads of every later
 decision use the new bank. Queue rejects leave through a 4-entry queue, one
-cycle or more after the decision arrived, in cycles with no checked reject.
+cycle or more after the decision arrived, in cycles with no checked result
+(no pass and no checked reject), so risk answers at most one decision a
+cycle.
 
 After reset a walk zeroes every slot's position and open quantity and every
 pair bucket (1,024 cycles), and ``o_init_done`` rises when it ends.
@@ -425,11 +459,22 @@ set:
 Outcomes
 ~~~~~~~~
 
-Every group that started a first beat is a member of its burst, and when
-the burst's last beat is loaded every member is reported, in order:
-``OUT_SENT`` for a good burst, ``OUT_ABORT_FRAME`` for a bad frame and
-``OUT_ABORT_KILL`` for a kill. ``o_out`` carries one outcome a cycle, queue
-rejects first, then kill rejects, then members.
+Every group that started a first beat is a member of its burst, and every
+member is reported once the burst has ended, in order. A good burst ends
+when the session engine takes its last beat (``o_ord_valid``,
+``i_ord_ready`` and ``o_ord_last`` high, ``o_ord_abort`` low), and its
+members are reported ``OUT_SENT``. A burst aborted by its frame
+(``OUT_ABORT_FRAME``) or by kill (``OUT_ABORT_KILL``) ends when its aborting
+last beat is loaded into the port register, whether or not the port has
+taken it. ``o_out`` carries one outcome a cycle, queue rejects first, then
+kill rejects, then members. With a burst ended in cycle ``T`` and nothing
+else on ``o_out``, its first member is on ``o_out`` in cycle ``T + 2`` and
+the others follow one a cycle. Each reject on ``o_out`` in between delays
+the members that remain by a cycle.
+
+Every outcome carries the decision's trace, epoch and action in ``info``,
+taken from the decision itself for rejects and kept with each member for
+the others.
 
 .. list-table::
    :header-rows: 1
@@ -439,7 +484,7 @@ rejects first, then kill rejects, then members.
    * - ``o_stat[0]``
      - an ``OUT_SENT`` outcome
    * - ``o_stat[1]``
-     - a burst's last beat is loaded
+     - a burst's last beat is loaded (good or aborted)
    * - ``o_stat[2]``
      - a burst ended aborted by its frame
    * - ``o_stat[3]``
@@ -495,6 +540,72 @@ A record is 64 bytes, little-endian, byte 0 in ``o_ord_data[7:0]``.
    * - 38-63
      - zero
 
+Stage events
+------------
+
+The three units tell the integrity monitor when a trigger passes each of
+their stages. A trigger is one pair update, named by ``trace.tag`` and
+``trace.lane``, and every event carries those two fields. Each event output
+is a register (``stage_ev_t``), valid for one cycle, with at most one event
+per output a cycle. The events are copies of flops the units already have,
+so they add no cycle and no logic to the path from the signal to the order
+port.
+
+The tap delay is the number of cycles from the stage's reference cycle to
+the cycle in which the event is valid.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage, output
+     - raised for
+     - reference cycle
+     - tap delay
+     - ``last``
+   * - DECIDE, ``ut_pair_fsm.o_ev_decide``
+     - every ``PK_UPD`` at the FSM input, decided or not
+     - the cycle after the signal, when a decision is on ``o_dec``
+     - 0
+     - set unless the update became a decision
+   * - RISK, ``ut_risk.o_ev_risk``
+     - every decision risk answers: a pass, a checked reject or a queue
+       reject
+     - the cycle of ``o_dec_valid`` or ``o_rej_valid``
+     - 1
+     - set on a reject
+   * - ORDER, ``ut_order_builder.o_ev_order``
+     - every decision that leaves the builder's queue: its first beat is
+       loaded into the port register, or it is removed as a kill reject
+     - the cycle it leaves the queue
+     - 1
+     - never
+   * - BEAT, ``ut_order_builder.o_ev_beat``
+     - every group whose first beat the port takes
+     - the cycle with ``o_ord_valid`` and ``i_ord_ready`` on that beat
+     - 1
+     - never
+   * - VERDICT, ``ut_order_builder.o_ev_verdict``
+     - every outcome on ``o_out``
+     - the cycle of ``o_out_valid``
+     - 0
+     - always
+
+So a trigger's path through these units is one of the following:
+
+* DECIDE with ``last``, when the update decides nothing;
+* DECIDE, RISK with ``last``, for a risk reject (checked or queue);
+* DECIDE, RISK, VERDICT, for a builder queue reject (``REJ_BUILD_QUEUE``);
+* DECIDE, RISK, ORDER, VERDICT, for a kill reject in the builder;
+* DECIDE, RISK, ORDER, BEAT, VERDICT, for a group that reached the port
+  (sent, or aborted by its frame or by kill).
+
+With the latency of the next section, the fourth lane's signal at the FSM
+in cycle 14 gives DECIDE in cycle 15, RISK in cycle 18 (result in 17), ORDER
+in cycle 18 (the group leaves the queue in 17), and, with the first beat
+taken in cycle 18, BEAT in cycle 19. A single-group burst closed by its
+frame end and taken at once then gives VERDICT two cycles after the last
+beat is taken.
+
 Latency
 -------
 
@@ -529,7 +640,12 @@ bank that is active in cycle ``t``, so a flip in the cycle of a commit pulse
 takes effect for reads from the next cycle. Software position requests drop
 their valid in the cycle after the done pulse. The session engine reports a
 leg only after the burst that carried it has ended without abort, and never
-before the builder's ``OUT_SENT`` has reached the FSM. A pair's two legs
+before the builder's ``OUT_SENT`` for that group has reached the FSM. An
+``OUT_SENT`` on ``o_out`` in cycle ``u`` is seen by reports from ``u + 1``,
+and a report taken in cycle ``t`` is checked against the pair in cycle
+``t + 3`` at the earliest, so any report taken from cycle ``u - 2`` on is
+safe. A report for a group that the FSM does not yet know as sent is
+ignored. A pair's two legs
 should name different instruments; when they name the same one, risk still
 counts both legs against it.
 
@@ -557,7 +673,11 @@ in mid-traffic and use the ports in the first cycle after it.
        negative hedge ratios and a commit; drain; a cooldown longer than two
        scan rounds; the pending timeout, its window and a second timeout;
        quantities near 2^24; ``o_pos`` held off until reports back up; random
-       traffic over 16 pairs with backpressure on ``o_pos``
+       traffic over 16 pairs with backpressure on ``o_pos``; a signal in the
+       first cycle after a frame abort, a kill abort and a builder reject,
+       on entries and exits; a second abort of one pair while risk holds off
+       position updates, which keeps the pair pending until its first
+       release is taken; a DECIDE event for every update, against the model
    * - ``make unit-risk``
      - every result and reason against the model at the cycle it appears;
        four pairs of one instrument crossing together (on leg a and on leg
@@ -566,21 +686,27 @@ in mid-traffic and use the ports in the first cycle after it.
        sixteen bits; band edges with odd and even mids and on prices near a
        billion ticks; both token buckets; a commit between decisions;
        position updates among decisions; software reads and reloads; the
-       accounting check; kill set and clear; the input queue
+       accounting check; kill set and clear; the input queue; the ``info`` of
+       every reject; a RISK event a cycle after every result, and never two
+       results in a cycle
    * - ``make unit-builder``
      - every record byte against its own formatter; bursts of several groups,
        good and bad frames; a burst with a group from every pair; kill at
        fourteen positions of a burst with groups queued; random backpressure
        on every beat; the queue reject; every status pulse;
        the flush beat after reset, with a group in the first cycle after
-       reset in mid-burst; no beat under kill but the aborting one
+       reset in mid-burst; no beat under kill but the aborting one;
+       ``OUT_SENT`` only two or more cycles after the port took the last
+       beat; the ``info`` of every outcome; ORDER, BEAT and VERDICT events at
+       their cycles
    * - ``make unit-decision``
      - latency from cycle 0 to the first beat through FSM, risk and builder,
        with the fourth lane deciding alone (frames of one to four messages,
        so most groups release a held beat), and with four pairs deciding on
        every message at the BBO message period; a round trip in which a
        session model fills every leg of sixteen entries and then of their
-       exits, with the gross position checked after each
+       exits, with the gross position checked after each; every trigger's
+       five stage events, in order, each at its reference cycle
 
 Results
 ~~~~~~~
@@ -614,10 +740,30 @@ Known limits
 
 * Timing is measured on the whole block by ``make synth`` (see
   *Synthesis*). Risk's exposure sums behind the position read are among the
-  latest paths of the block there, with some 13 ps to spare.
+  latest paths of the block there.
 * Cooldowns and pending timeouts end within a window set by the scan, not at
   an exact cycle.
-* ``OUT_SENT`` is reported once a burst's last beat is loaded on the port,
-  which can be before the session engine takes it.
-* Line and branch coverage, formal proofs and the project's mutant runs have
-  not been run on these units yet.
+* A release reaches risk a few cycles after the builder's outcome (report
+  pipe, position-update queue, and a free write cycle in risk). A decision
+  of the same pair that risk checks before then, such as the one from a
+  replayed copy, still sees the aborted group's open quantity. Near a
+  position or gross limit it can then be rejected where a first good copy
+  would have passed. It is never passed where the first copy would have
+  been rejected.
+* A pair whose previous group's release has not yet been taken stays
+  PENDING after a second builder reject or abort (see `Rejects and
+  aborts`_), and signals in that time are ignored.
+* The FSM ignores a report that arrives before its group's ``OUT_SENT``,
+  which the boundary assumptions exclude. With ``OUT_SENT`` now waiting for
+  the port, a burst of many groups reports its last member some cycles
+  after the take.
+* ``make mutants`` runs nine planted faults in these units (rows 17 to 24
+  and 31 of the fault table). In the last run seven were killed by their
+  unit tests, row 24 (the ID FIFO's ``head_fresh_r``) survived and is
+  proved equivalent by its check in ``formal/mutants``, and row 18 no longer
+  applies because its statement is gone from the FSM.
+* ``make formal`` proves no property of these units; the only formal check
+  that reaches them is the equivalence proof of fault row 24.
+* ``make cov-top`` counts line and branch coverage over the whole RTL under
+  the top-level suite and reports the block total only; no figure for these
+  units alone is given here.
