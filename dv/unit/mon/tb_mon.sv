@@ -1,0 +1,784 @@
+// Integrity monitor unit testbench
+`timescale 1ns / 1ps
+
+module tb_mon;
+  import ut_pkg::*;
+  import ut_mon_pkg::STAGE_TAP;
+  import ut_mon_pkg::MON_CFG_RESET;
+  import mon_model_pkg::*;
+
+  localparam longint WATCHDOG_CYCLES = 2_000_000;
+  localparam int unsigned MSG_PERIOD = 8;
+
+  logic clk;
+  logic rst_n;
+  stage_ev_t [NUM_STAGES-1:0] ev;
+  logic ord_stall;
+  mon_cfg_t cfg;
+  logic cause_clr;
+  mon_cause_t cause;
+  logic kill_req;
+  logic vio;
+  logic [TS_W-1:0] now;
+  stage_chk_t [NUM_STAGES-1:0] chk;
+  logic [TS_W-1:0] chk_through;
+
+  ut_integrity_mon u_dut (
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_ev         (ev),
+      .i_ord_stall  (ord_stall),
+      .i_cfg        (cfg),
+      .i_cause_clr  (cause_clr),
+      .o_cause      (cause),
+      .o_kill_req   (kill_req),
+      .o_vio        (vio),
+      .o_now        (now),
+      .o_chk        (chk),
+      .o_chk_through(chk_through)
+  );
+
+  initial clk = 1'b0;
+  always #1 clk = !clk;
+
+  // Bookkeeping
+  longint cycle;
+  longint now_base;
+  bit reset_seen;
+  string test_name;
+  int unsigned errors;
+  int unsigned checks;
+  int unsigned tests_passed;
+  int unsigned tests_failed;
+  mon_model model;
+  int unsigned planned_events;
+  int unsigned planned_paths;
+  longint plan_end;
+
+  function automatic void fail(input string what);
+    errors++;
+    if (errors <= 20) $display("[%0d] %s: %s", cycle, test_name, what);
+  endfunction
+
+  function automatic void check(input bit ok, input string what);
+    checks++;
+    if (!ok) fail(what);
+  endfunction
+
+  // Stimulus schedule by absolute cycle
+  stage_ev_t [NUM_STAGES-1:0] sched[longint];
+  bit stall_at[longint];
+  bit clr_at[longint];
+  mon_cfg_t cfg_at[longint];
+
+  function automatic void clear_stimulus();
+    sched.delete();
+    stall_at.delete();
+    clr_at.delete();
+    cfg_at.delete();
+  endfunction
+
+  always @(negedge clk) begin
+    ev <= '0;
+    ord_stall <= 1'b0;
+    cause_clr <= 1'b0;
+    if (sched.exists(cycle)) ev <= sched[cycle];
+    if (stall_at.exists(cycle)) ord_stall <= 1'b1;
+    if (clr_at.exists(cycle)) cause_clr <= 1'b1;
+    if (cfg_at.exists(cycle)) cfg <= cfg_at[cycle];
+  end
+
+  // Stage taps and the cycle an event with timestamp ts is driven
+  int unsigned tap[NUM_STAGES];
+
+  function automatic longint drive_cycle(stage_e stage, longint ts);
+    return now_base + ts + longint'(tap[stage]);
+  endfunction
+
+  function automatic bit slot_free(stage_e stage, longint ts);
+    longint c;
+    c = drive_cycle(stage, ts);
+    if (!sched.exists(c)) return 1;
+    return !sched[c][stage].valid;
+  endfunction
+
+  function automatic void put_event(stage_e stage, msg_tag_t tag, lane_t lane, bit last, longint ts);
+    longint c;
+    stage_ev_t e;
+    c = drive_cycle(stage, ts);
+    if (!sched.exists(c)) sched[c] = '0;
+    if (sched[c][stage].valid) $fatal(1, "two events of stage %s in cycle %0d", stage.name(), c);
+    e.valid = 1'b1;
+    e.tag = tag;
+    e.lane = lane;
+    e.last = last;
+    sched[c][stage] = e;
+  endfunction
+
+  // Random legal paths over the map and windows in force
+  int dist_end[NUM_STAGES];
+  int unsigned delay_cap;
+  int unsigned stall_pct;
+
+  function automatic void plan_distances();
+    bit changed;
+    for (int s = 0; s < NUM_STAGES; s++) dist_end[s] = cfg.map[s].end_ok ? 0 : 1000;
+    do begin
+      changed = 0;
+      for (int s = 0; s < NUM_STAGES; s++) begin
+        for (int n = 1; n < NUM_STAGES; n++) begin
+          if (n == s || !cfg.map[n].prev_ok[s]) continue;
+          if (is_msg_stage(stage_e'(s)) != is_msg_stage(stage_e'(n)) && s != int'(STG_BOOK)) continue;
+          if (dist_end[n] + 1 < dist_end[s]) begin
+            dist_end[s] = dist_end[n] + 1;
+            changed = 1;
+          end
+        end
+      end
+    end while (changed);
+  endfunction
+
+  function automatic int unsigned pick_delay(mon_win_t win);
+    int unsigned lo;
+    int unsigned hi;
+    lo = win.min;
+    hi = win.max;
+    if (hi > lo + delay_cap) hi = lo + delay_cap;
+    case ($urandom_range(9))
+      0: return lo;
+      1: return hi;
+      default: return $urandom_range(hi, lo);
+    endcase
+  endfunction
+
+  // Last stall cycle at or before ts, or -1
+  function automatic longint stall_before(longint ts);
+    for (longint t = ts; t >= 0 && t + 256 > ts; t--) begin
+      if (stall_at.exists(now_base + t)) return t;
+    end
+    return -1;
+  endfunction
+
+  // The event's elapsed time lies in its window, and under the order port
+  // rule no earlier cycle lets the waiting trigger expire
+  function automatic bit port_window_ok(stage_e stage, longint prev_ts, longint ts, mon_win_t win);
+    longint base;
+    longint s;
+    base = prev_ts;
+    if (is_port_stage(stage)) begin
+      s = stall_before(ts);
+      if (s > base) base = s;
+    end
+    if (ts - base < longint'(win.min) || ts - base > longint'(win.max)) return 0;
+    if (!is_port_stage(stage)) return 1;
+    for (longint t = prev_ts; t < ts; t++) begin
+      base = prev_ts;
+      s = stall_before(t);
+      if (s > base) base = s;
+      if (t - base > longint'(win.max)) return 0;
+    end
+    return 1;
+  endfunction
+
+  // Earliest free timestamp for stage inside its window, or -1
+  function automatic longint place(stage_e stage, longint prev_ts);
+    mon_win_t win;
+    longint ts;
+    longint base;
+    win = cfg.win[stage];
+    ts = prev_ts + longint'(pick_delay(win));
+    for (int tries = 0; tries < 64; tries++, ts++) begin
+      if (ts > prev_ts + longint'(win.max)) return -1;
+      if (!slot_free(stage, ts)) continue;
+      if (!port_window_ok(stage, prev_ts, ts, win)) continue;
+      return ts;
+    end
+    return -1;
+  endfunction
+
+  function automatic stage_e pick_next(stage_e cur, bit lane_level, int steps_left);
+    stage_e options[$];
+    int best;
+    best = 1000;
+    for (int n = 1; n < NUM_STAGES; n++) begin
+      if (!cfg.map[n].prev_ok[cur] || is_msg_stage(stage_e'(n)) == lane_level) continue;
+      if (dist_end[n] >= 1000) continue;
+      if (dist_end[n] < best) best = dist_end[n];
+      options.push_back(stage_e'(n));
+    end
+    if (options.size() == 0) return STG_INGRESS;
+    if (steps_left <= 0) begin
+      foreach (options[i]) if (dist_end[options[i]] == best) return options[i];
+    end
+    return options[$urandom_range(options.size() - 1)];
+  endfunction
+
+  // A fixed path: stages GAP cycles apart, lanes one cycle apart, with
+  // per-event overrides of the gap and a per-lane last stage
+  localparam int unsigned GAP = 4;
+  int shift[string];
+  bit skip[string];
+  stage_e lane_end[FANOUT];
+  bit end_last[FANOUT];
+  bit book_open;
+
+  function automatic string key(msg_tag_t tag, int lane, stage_e stage);
+    return $sformatf("%0d/%0d/%0d", tag, lane, stage);
+  endfunction
+
+  function automatic void chain_reset();
+    shift.delete();
+    skip.delete();
+    for (int l = 0; l < FANOUT; l++) begin
+      lane_end[l] = STG_VERDICT;
+      end_last[l] = 1'b1;
+    end
+    book_open = 0;
+  endfunction
+
+  function automatic longint chain_put(msg_tag_t tag, int lane, stage_e stage, bit last, longint ts);
+    string k;
+    k = key(tag, lane, stage);
+    if (shift.exists(k)) ts += shift[k];
+    if (!skip.exists(k)) begin
+      put_event(stage, tag, lane_t'(lane), last, ts);
+      planned_events++;
+    end
+    return ts;
+  endfunction
+
+  function automatic longint plan_chain(msg_tag_t tag, longint ts0, int unsigned lanes);
+    longint ts;
+    longint lane_ts;
+    longint end_ts;
+    ts = chain_put(tag, 0, STG_INGRESS, 1'b0, ts0);
+    ts = chain_put(tag, 0, STG_LOOKUP, 1'b0, ts + GAP);
+    ts = chain_put(tag, 0, STG_FIELD, 1'b0, ts + GAP);
+    ts = chain_put(tag, 0, STG_BOOK, lanes == 0 && !book_open, ts + GAP);
+    end_ts = ts;
+    for (int l = 0; l < int'(lanes); l++) begin
+      lane_ts = ts + l;
+      for (int s = int'(STG_FANOUT); s <= int'(lane_end[l]); s++) begin
+        lane_ts = chain_put(tag, l, stage_e'(s), s == int'(lane_end[l]) && end_last[l], lane_ts + GAP);
+      end
+      if (lane_ts > end_ts) end_ts = lane_ts;
+    end
+    return end_ts;
+  endfunction
+
+  // One lane's path after its message's last message-level stage
+  function automatic bit plan_lane(msg_tag_t tag, lane_t lane, stage_e from, longint from_ts);
+    stage_e cur;
+    stage_e nxt;
+    longint ts;
+    longint t;
+    bit last;
+    int steps;
+    cur = from;
+    ts = from_ts;
+    steps = 0;
+    forever begin
+      nxt = pick_next(cur, 1, 6 - steps);
+      if (nxt == STG_INGRESS) return 0;
+      t = place(nxt, ts);
+      if (t < 0) return 0;
+      last = cfg.map[nxt].end_ok && (dist_end[nxt] == 0) &&
+          (steps >= 6 || $urandom_range(3) == 0 || pick_next(nxt, 1, 0) == STG_INGRESS);
+      put_event(nxt, tag, lane, last, t);
+      planned_events++;
+      steps++;
+      cur = nxt;
+      ts = t;
+      if (t > plan_end) plan_end = t;
+      if (last) return 1;
+      if (steps > 10) return 0;
+    end
+  endfunction
+
+  // One message: its message-level path, then up to four lanes
+  function automatic bit plan_message(msg_tag_t tag, longint ts0, int unsigned lanes);
+    stage_e cur;
+    stage_e nxt;
+    longint ts;
+    longint t;
+    bit last;
+    if (!slot_free(STG_INGRESS, ts0)) return 0;
+    put_event(STG_INGRESS, tag, '0, 1'b0, ts0);
+    planned_events++;
+    planned_paths++;
+    cur = STG_INGRESS;
+    ts = ts0;
+    forever begin
+      nxt = pick_next(cur, 0, 0);
+      if (nxt == STG_INGRESS) break;
+      t = place(nxt, ts);
+      if (t < 0) return 0;
+      last = (lanes == 0 && cfg.map[nxt].end_ok && dist_end[nxt] == 0) ||
+          (nxt == STG_LOOKUP && cfg.map[nxt].end_ok && $urandom_range(15) == 0);
+      put_event(nxt, tag, '0, last, t);
+      planned_events++;
+      cur = nxt;
+      ts = t;
+      if (t > plan_end) plan_end = t;
+      if (last) return 1;
+      if (nxt == STG_BOOK) break;
+    end
+    for (int l = 0; l < int'(lanes); l++) begin
+      planned_paths++;
+      if (!plan_lane(tag, lane_t'(l), cur, ts)) return 0;
+    end
+    return 1;
+  endfunction
+
+  // Configurations
+  function automatic mon_cfg_t cfg_chain();
+    mon_cfg_t c;
+    c = '0;
+    c.enable = 1'b1;
+    c.map[STG_LOOKUP].prev_ok[STG_INGRESS] = 1'b1;
+    c.map[STG_FIELD].prev_ok[STG_LOOKUP] = 1'b1;
+    c.map[STG_BOOK].prev_ok[STG_FIELD] = 1'b1;
+    c.map[STG_FANOUT].prev_ok[STG_BOOK] = 1'b1;
+    c.map[STG_ESTIMATE].prev_ok[STG_FANOUT] = 1'b1;
+    c.map[STG_COMPARE].prev_ok[STG_ESTIMATE] = 1'b1;
+    c.map[STG_DECIDE].prev_ok[STG_COMPARE] = 1'b1;
+    c.map[STG_RISK].prev_ok[STG_DECIDE] = 1'b1;
+    c.map[STG_ORDER].prev_ok[STG_RISK] = 1'b1;
+    c.map[STG_BEAT].prev_ok[STG_ORDER] = 1'b1;
+    c.map[STG_VERDICT].prev_ok[STG_BEAT] = 1'b1;
+    c.map[STG_VERDICT].prev_ok[STG_ORDER] = 1'b1;
+    c.map[STG_LOOKUP].end_ok = 1'b1;
+    c.map[STG_BOOK].end_ok = 1'b1;
+    c.map[STG_COMPARE].end_ok = 1'b1;
+    c.map[STG_DECIDE].end_ok = 1'b1;
+    c.map[STG_RISK].end_ok = 1'b1;
+    c.map[STG_VERDICT].end_ok = 1'b1;
+    for (int s = 1; s < NUM_STAGES; s++) begin
+      c.win[s].min = 16'd1;
+      c.win[s].max = 16'd40;
+    end
+    return c;
+  endfunction
+
+  function automatic mon_cfg_t cfg_random_windows(mon_cfg_t base);
+    mon_cfg_t c;
+    int unsigned lo;
+    c = base;
+    for (int s = 1; s < NUM_STAGES; s++) begin
+      lo = $urandom_range(3);
+      c.win[s].min = 16'(lo);
+      c.win[s].max = 16'(lo + $urandom_range(24, 4));
+    end
+    return c;
+  endfunction
+
+  // Model stepping and output checks, one call per cycle
+  int unsigned vio_seen;
+  int unsigned kill_seen;
+  int unsigned chk_seen[NUM_STAGES];
+  int unsigned cross_cycles;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $display("%0d passed, %0d failed", tests_passed, tests_failed + 1);
+      $fatal(1, "watchdog at cycle %0d", cycle);
+    end
+
+    if (!rst_n) begin
+      model.reset();
+      now_base = cycle + 1;
+    end else if (reset_seen) begin
+      compare_outputs();
+      if (ev[STG_COMPARE].valid && ev[STG_DECIDE].valid && ev[STG_COMPARE].tag == ev[STG_DECIDE].tag &&
+          ev[STG_COMPARE].lane != ev[STG_DECIDE].lane)
+        cross_cycles++;
+      model.step(ev, ord_stall, cfg, cause_clr);
+    end
+  end
+
+  function automatic void compare_outputs();
+    if (cycle == now_base) begin
+      check(now == '0 && !vio && !kill_req && !cause.valid && chk == '0,
+            "first cycle after reset: timestamp not zero or something raised");
+    end
+    check(now == TS_W'(model.now), $sformatf("o_now %0d, model %0d", now, model.now));
+    check(vio == model.out_vio, $sformatf("o_vio %b, model %b", vio, model.out_vio));
+    check(kill_req == model.out_kill, $sformatf("o_kill_req %b, model %b", kill_req, model.out_kill));
+    check(cause == model.out_cause, $sformatf(
+          "o_cause %s, model %s", cause_text(cause), cause_text(model.out_cause)));
+    for (int s = 0; s < NUM_STAGES; s++) begin
+      check(chk[s].valid == model.out_chk[s].valid && (!chk[s].valid || chk[s] == model.out_chk[s]), $sformatf(
+            "o_chk[%s] %s, model %s", stage_e'(s).name(), chk_text(chk[s]), chk_text(model.out_chk[s])));
+      if (chk[s].valid) chk_seen[s]++;
+    end
+    check(chk_through == model.out_through, $sformatf(
+          "o_chk_through %0d, model %0d", chk_through, model.out_through));
+    if (vio) vio_seen++;
+    if (kill_req) kill_seen++;
+  endfunction
+
+  function automatic string cause_text(mon_cause_t c);
+    if (!c.valid) return "none";
+    return $sformatf("%s at %s tag %0d lane %0d ts %0d/%0d", c.kind.name(), c.stage.name(), c.tag,
+                     c.lane, c.ts_prev, c.ts_event);
+  endfunction
+
+  function automatic string chk_text(stage_chk_t c);
+    if (!c.valid) return "idle";
+    return $sformatf("tag %0d lane %0d last %b ts %0d", c.tag, c.lane, c.last, c.ts);
+  endfunction
+
+  // Random stall bursts on the order port
+  function automatic void plan_stalls(longint from, longint to, int unsigned pct);
+    longint t;
+    t = from;
+    while (t < to) begin
+      if ($urandom_range(99) < pct) begin
+        int unsigned run;
+        run = $urandom_range(24, 1);
+        for (int unsigned i = 0; i < run; i++) stall_at[now_base + t + i] = 1'b1;
+        t += run + 1;
+      end else begin
+        t++;
+      end
+    end
+  endfunction
+
+  // Run until the schedule is done and the monitor has drained
+  task automatic run_out(int unsigned extra);
+    longint last;
+    last = cycle;
+    foreach (sched[c]) if (c > last) last = c;
+    foreach (stall_at[c]) if (c > last) last = c;
+    foreach (clr_at[c]) if (c > last) last = c;
+    while (cycle < last + extra) @(posedge clk);
+  endtask
+
+  task automatic start_test(string name, int unsigned seed);
+    test_name = name;
+    errors = 0;
+    checks = 0;
+    void'($urandom(seed));
+    clear_stimulus();
+    rst_n <= 1'b0;
+    repeat (3) @(posedge clk);
+    vio_seen = 0;
+    kill_seen = 0;
+    cross_cycles = 0;
+    planned_events = 0;
+    planned_paths = 0;
+    plan_end = 0;
+    stall_pct = 0;
+    chk_seen = '{default: 0};
+    cfg = cfg_chain();
+    rst_n <= 1'b1;
+    now_base = cycle + 1;
+    reset_seen = 1;
+  endtask
+
+  task automatic end_test();
+    $display("  %0d events on %0d paths, %0d violations in %0d cycles, %0d drops, %0d expiries",
+             planned_events, planned_paths, model.found.size(), model.vio_count, model.drops,
+             model.expiries);
+    $display("  deepest bank queue %0d, %0d compare/decide crossings", model.max_queue, cross_cycles);
+    for (int i = 0; i < model.found.size() && i < 5; i++)
+      $display("  model: %s at %s tag %0d lane %0d ts %0d/%0d", model.found[i].kind.name(),
+               model.found[i].stage.name(), model.found[i].tag, model.found[i].lane,
+               model.found[i].ts_prev, model.found[i].ts_event);
+    if (checks == 0) fail("no check ran");
+    if (errors == 0) begin
+      tests_passed++;
+      $display("PASSED %s (%0d checks)", test_name, checks);
+    end else begin
+      tests_failed++;
+      $display("FAILED %s (%0d errors)", test_name, errors);
+    end
+  endtask
+
+  // Random legal traffic at full rate: a message every 8 cycles, mostly four lanes
+  task automatic t_random_legal(string name, int unsigned seed, int unsigned messages,
+                                int unsigned stalls, bit random_windows);
+    start_test(name, seed);
+    cfg = random_windows ? cfg_random_windows(cfg_chain()) : cfg_chain();
+    plan_distances();
+    delay_cap = 12;
+    plan_stalls(0, messages * MSG_PERIOD + 400, stalls);
+    for (int unsigned m = 0; m < messages; m++) begin
+      int unsigned lanes;
+      lanes = ($urandom_range(7) == 0) ? $urandom_range(3) : FANOUT;
+      if (!plan_message(msg_tag_t'(m), 20 + m * MSG_PERIOD, lanes))
+        $fatal(1, "%s: no legal timing for message %0d", name, m);
+    end
+    run_out(400);
+    check(model.vio_count == 0, $sformatf("model found %0d violations in legal traffic", model.vio_count));
+    check(vio_seen == 0, "o_vio in legal traffic");
+    check(kill_seen == 0, "o_kill_req in legal traffic");
+    check_drained();
+    end_test();
+  endtask
+
+  function automatic void check_drained();
+    int unsigned total;
+    total = 0;
+    for (int s = 0; s < NUM_STAGES; s++) total += chk_seen[s];
+    check(total == planned_events, $sformatf("%0d events on o_chk, %0d driven", total, planned_events));
+  endfunction
+
+  // Expect exactly the model's violations of one kind, and a kill for them
+  function automatic void expect_found(vio_e kind, int unsigned count);
+    int unsigned n;
+    n = 0;
+    foreach (model.found[i]) if (model.found[i].kind == kind) n++;
+    check(n == count && model.found.size() == count, $sformatf(
+          "stimulus gave the model %0d violations, %0d of %s; %0d wanted", model.found.size(), n,
+          kind.name(), count));
+    check(kill_seen > 0, "no kill request");
+    check(vio_seen == model.vio_count, $sformatf(
+          "%0d cycles with o_vio, model %0d", vio_seen, model.vio_count));
+  endfunction
+
+  // One violation of each kind, alone in otherwise legal traffic
+  task automatic t_map_skip();
+    start_test("vio_map_skipped_stage", 31);
+    chain_reset();
+    skip[key(7, 2, STG_ESTIMATE)] = 1;
+    void'(plan_chain(7, 20, FANOUT));
+    run_out(200);
+    expect_found(VIO_MAP, 1);
+    end_test();
+  endtask
+
+  task automatic t_map_end();
+    start_test("vio_map_bad_end", 32);
+    chain_reset();
+    lane_end[1] = STG_ESTIMATE;
+    void'(plan_chain(9, 20, FANOUT));
+    run_out(200);
+    expect_found(VIO_MAP, 1);
+    end_test();
+  endtask
+
+  task automatic t_early();
+    start_test("vio_early", 33);
+    chain_reset();
+    shift[key(3, 1, STG_DECIDE)] = -int'(GAP);
+    void'(plan_chain(3, 20, FANOUT));
+    run_out(200);
+    expect_found(VIO_EARLY, 1);
+    end_test();
+  endtask
+
+  task automatic t_late();
+    start_test("vio_late", 34);
+    chain_reset();
+    shift[key(5, 3, STG_RISK)] = int'(cfg.win[STG_RISK].max) - int'(GAP) + 1;
+    void'(plan_chain(5, 20, FANOUT));
+    run_out(200);
+    expect_found(VIO_LATE, 1);
+    end_test();
+  endtask
+
+  // Lane 0 of the first message stops after compare without ending, and the
+  // tag comes back before that lane's deadline
+  task automatic t_tag_reuse();
+    start_test("vio_tag_reuse", 35);
+    chain_reset();
+    lane_end[0] = STG_COMPARE;
+    end_last[0] = 1'b0;
+    void'(plan_chain(12, 20, FANOUT));
+    chain_reset();
+    void'(plan_chain(12, 70, FANOUT));
+    run_out(200);
+    expect_found(VIO_TAG_REUSE, 1);
+    end_test();
+  endtask
+
+  // Several violations: two of one timestamp in two banks share a merge, a
+  // later one arrives with a clear in its merge cycle, then a clear alone and
+  // one more
+  task automatic t_several();
+    mon_cfg_t c;
+    start_test("vio_several", 36);
+    c = cfg_chain();
+    c.win[STG_ESTIMATE].min = 16'd2;
+    cfg = c;
+    chain_reset();
+    skip[key(4, 1, STG_ESTIMATE)] = 1;
+    shift[key(4, 3, STG_ORDER)] = int'(c.win[STG_ORDER].max) - int'(GAP) + 1;
+    void'(plan_chain(4, 20, FANOUT));
+    chain_reset();
+    shift[key(5, 0, STG_ESTIMATE)] = -3;
+    void'(plan_chain(5, 28, FANOUT));
+
+    // Merge cycle of the late order (timestamp 96) in an idle bank
+    clr_at[now_base + 96 + 9] = 1'b1;
+
+    // Two lone lane events of one timestamp in two idle banks
+    put_event(STG_FANOUT, 60, 0, 1'b1, 150);
+    put_event(STG_ESTIMATE, 61, 2, 1'b1, 150);
+    planned_events += 2;
+    clr_at[now_base + 200] = 1'b1;
+    chain_reset();
+    lane_end[2] = STG_FANOUT;
+    void'(plan_chain(5, 300, FANOUT));
+    run_out(300);
+    check(model.found.size() == 6, $sformatf("model found %0d violations, 6 wanted", model.found.size()));
+    check(model.vio_count == 5, $sformatf("model raised %0d cycles, 5 wanted", model.vio_count));
+    check(vio_seen == model.vio_count, $sformatf(
+          "%0d cycles with o_vio, model %0d", vio_seen, model.vio_count));
+    end_test();
+  endtask
+
+  // Design review finding 9: the four lanes of a message cross each other at
+  // every stage, in every order, and compare and decide of different lanes
+  // meet in one cycle
+  task automatic t_lanes_cross();
+    int perm[24][FANOUT];
+    int n;
+    longint lane_ts[FANOUT];
+    longint base;
+    longint t;
+    n = 0;
+    for (int a = 0; a < 4; a++)
+      for (int b = 0; b < 4; b++)
+        for (int c = 0; c < 4; c++)
+          for (int d = 0; d < 4; d++)
+            if (a != b && a != c && a != d && b != c && b != d && c != d) begin
+              perm[n] = '{a, b, c, d};
+              n++;
+            end
+    start_test("lanes_cross_every_order", 41);
+    chain_reset();
+    book_open = 1;
+    for (int m = 0; m < 48; m++) begin
+      longint book_ts;
+      book_ts = plan_chain(msg_tag_t'(m), 20 + m * MSG_PERIOD, 0);
+      base = book_ts;
+      foreach (lane_ts[l]) lane_ts[l] = book_ts;
+      for (int s = int'(STG_FANOUT); s <= int'(STG_VERDICT); s++) begin
+        int p;
+        p = (m + s) % 24;
+        base += (s == int'(STG_DECIDE)) ? $urandom_range(4, 1) : $urandom_range(5, 3);
+        for (int i = 0; i < FANOUT; i++) begin
+          int l;
+          l = perm[p][i];
+          t = base + i;
+          if (t < lane_ts[l] + 1) t = lane_ts[l] + 1;
+          while (!slot_free(stage_e'(s), t)) t++;
+          if (t - lane_ts[l] > longint'(cfg.win[s].max)) $fatal(1, "crossing plan left the window");
+          put_event(stage_e'(s), msg_tag_t'(m), lane_t'(l), s == int'(STG_VERDICT), t);
+          planned_events++;
+          lane_ts[l] = t;
+        end
+      end
+    end
+    run_out(300);
+    check(model.vio_count == 0, $sformatf("model found %0d violations", model.vio_count));
+    check(vio_seen == 0 && kill_seen == 0, "violation raised on crossing lanes");
+    check(cross_cycles > 0, "no cycle with compare and decide of two lanes");
+    check_drained();
+    end_test();
+  endtask
+
+  // Enable low: violations are found but not raised, and events still pass
+  task automatic t_enable();
+    mon_cfg_t c;
+    start_test("enable_off_then_on", 42);
+    c = cfg_chain();
+    c.enable = 1'b0;
+    cfg = c;
+    chain_reset();
+    skip[key(20, 2, STG_ESTIMATE)] = 1;
+    void'(plan_chain(20, 20, FANOUT));
+    c.enable = 1'b1;
+    cfg_at[now_base + 150] = c;
+    chain_reset();
+    skip[key(21, 3, STG_COMPARE)] = 1;
+    void'(plan_chain(21, 200, FANOUT));
+    run_out(200);
+    check(model.vio_count == 1, $sformatf("model raised %0d violations, 1 wanted", model.vio_count));
+    check(vio_seen == 1, $sformatf("%0d cycles with o_vio, 1 wanted", vio_seen));
+    check_drained();
+    end_test();
+  endtask
+
+  // Order port stalls: beat and verdict time from the last stall
+  task automatic t_stall_window();
+    longint order_ts;
+    start_test("stall_window", 43);
+    chain_reset();
+    shift[key(30, 0, STG_BEAT)] = int'(cfg.win[STG_BEAT].max) + 10;
+    void'(plan_chain(30, 20, 1));
+    order_ts = 20 + 3 * GAP + 6 * GAP;
+    for (longint t = order_ts + 1; t < order_ts + GAP + cfg.win[STG_BEAT].max + 10 - 2; t++)
+      stall_at[now_base + t] = 1'b1;
+    chain_reset();
+    shift[key(31, 0, STG_BEAT)] = int'(cfg.win[STG_BEAT].max) - int'(GAP) + 1;
+    void'(plan_chain(31, 300, 1));
+    run_out(200);
+    check(model.vio_count == 1, $sformatf("model raised %0d violations, 1 wanted", model.vio_count));
+    check(model.found.size() == 1 && model.found[0].tag == 31 && model.found[0].kind == VIO_LATE,
+          "the unstalled late beat is not the one violation");
+    check(vio_seen == 1, $sformatf("%0d cycles with o_vio, 1 wanted", vio_seen));
+    end_test();
+  endtask
+
+  // Reset in the middle of traffic, then a message from the first cycle after it
+  task automatic t_reset_mid_traffic();
+    start_test("reset_mid_traffic", 44);
+    plan_distances();
+    delay_cap = 12;
+    for (int unsigned m = 0; m < 40; m++)
+      if (!plan_message(msg_tag_t'(m), 20 + m * MSG_PERIOD, FANOUT)) $fatal(1, "no legal timing");
+    repeat (150) @(posedge clk);
+    rst_n <= 1'b0;
+    clear_stimulus();
+    repeat (2) @(posedge clk);
+    rst_n <= 1'b1;
+    @(negedge clk);
+    chain_reset();
+    planned_events = 0;
+    chk_seen = '{default: 0};
+    void'(plan_chain(0, 0, FANOUT));
+    for (int unsigned m = 1; m < 20; m++)
+      if (!plan_message(msg_tag_t'(m), 20 + m * MSG_PERIOD, FANOUT)) $fatal(1, "no legal timing");
+    run_out(300);
+    check(model.vio_count == 0 && vio_seen == 0 && kill_seen == 0, "violation raised around reset");
+    check_drained();
+    end_test();
+  endtask
+
+  initial begin
+    rst_n = 1'b0;
+    cycle = 0;
+    now_base = 0;
+    tests_passed = 0;
+    tests_failed = 0;
+    reset_seen = 0;
+    ev = '0;
+    ord_stall = 1'b0;
+    cause_clr = 1'b0;
+    cfg = '0;
+    foreach (tap[s]) tap[s] = STAGE_TAP[s];
+    model = new(tap);
+    repeat (2) @(posedge clk);
+
+    t_random_legal("random_legal_1", 11, 300, 0, 0);
+    t_map_skip();
+    t_map_end();
+    t_early();
+    t_late();
+    t_tag_reuse();
+    t_several();
+    t_lanes_cross();
+    t_enable();
+    t_stall_window();
+    t_reset_mid_traffic();
+
+    $display("%0d passed, %0d failed", tests_passed, tests_failed);
+    if (tests_failed > 0) $fatal(1, "monitor unit tests failed");
+    $finish;
+  end
+
+endmodule
