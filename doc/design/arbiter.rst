@@ -73,12 +73,22 @@ Sizes
      - 364
      - message words of the largest frame, (1472 - 16) / 4
    * - ``DESC_DEPTH``
-     - 16
+     - 128
      - packet descriptors per line
 
 A frame reserves its message count times 8 words (the BBO size), capped at
 ``MAX_FRAME_WORDS``. A ring therefore always has room for two maximum frames,
-and for many more small ones.
+and for many more small ones. The queue has one descriptor for every 8 ring
+words, so the ring's words run out first for every frame that carries a
+message, and the queue binds only for packets without messages (a 64-byte
+frame has no room for one).
+
+The buffer keeps the head descriptor, the tail's sequence and the capture's
+length and first word in registers of their own, beside the descriptor
+array. Every decision of the arbiter reads these copies, so the queue's size
+adds no multiplexer to the header decision and the loss count. A pop loads
+the next descriptor into the head copy, with any write of the same cycle
+applied to it.
 
 The sizes are parameters of ``ut_feed_arbiter``, as is the width of its
 cycle counter (``TIME_W``, 32). The values above are the defaults, and
@@ -224,11 +234,63 @@ declared lost, unless its line's queue or ring was full or the line
 delivered it out of order.
 
 A gap holds every later packet in the queues, so the window sets how much a
-line must buffer. Each line can hold 16 packets and 1024 words. With
-minimum-size frames (one every 24 cycles at 10GbE) a window of up to about
-380 cycles, less any backlog the forwarder already has, loses nothing. A
-longer window still works, but packets that find a full queue are dropped
-(``o_stat[2]``) and are declared lost at the next expiry.
+line must buffer. Each line can hold 128 packets and 1,024 words. A line
+refuses a packet once its buffer holds ``N`` packets that arrived during the
+gap, where ``N`` is 128 or what the ring's words allow. The window must
+therefore expire, and the first replayed packet leave its queue, before the
+next header. With a frame every ``P`` cycles, ``d`` cycles from a frame's
+header to its verdict, and no backlog in the forwarder, no packet is refused
+when the window is at most
+
+    ``W = N * P - d - r``
+
+cycles, where ``r`` runs from the expiry to the pop of the first replayed
+packet, 6 cycles for a packet without messages and its word count more for
+others. Minimum-size frames (64 bytes, no message) arrive at 10GbE line rate
+every 24.2 cycles, taken as 24, and the parser's header comes 3 cycles
+before the verdict, so the longest window for them is 3,063 cycles. ``make unit-arbiter`` drives
+these frames with the header 2 cycles before the verdict, so its limit is
+3,064 cycles (``window_min_frames``). With 3,065 cycles line B refuses the
+129th packet, which line A still captures and forwards, and with 3,066 cycles
+both lines refuse it in the same cycle and it is declared lost. Any backlog
+the forwarder already has when the gap opens comes off the window.
+
+Larger frames fill the ring's words before the queue, and their windows are
+shorter, down to about 150 cycles for the largest frames. The figures below
+follow from the rule above at 10GbE line rate, untagged. Only the
+minimum-size row was run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - frame
+     - packets a line can hold
+     - frame period (cycles)
+     - longest window (cycles, about)
+   * - 64 bytes, no message
+     - 128 (queue)
+     - 24.2, taken as 24
+     - 3,063
+   * - one BBO (94 bytes)
+     - 128 (ring and queue)
+     - 32.8
+     - 4,180
+   * - two BBOs (126 bytes)
+     - 64 (ring)
+     - 42.0
+     - 2,650
+   * - eight BBOs (318 bytes)
+     - 16 (ring)
+     - 97.3
+     - 1,420
+   * - 45 BBOs (1,502 bytes)
+     - 2 (ring)
+     - 438
+     - 150
+
+A longer window still works, but packets that find a full buffer are dropped
+(``o_stat[2]``, one pulse a cycle even when both lines refuse) and are
+declared lost at the next expiry.
 
 A gap is filled when a packet starts in ``NORMAL`` mode in the cycle after a
 gap was open (``o_stat[6]``). Either line can fill it, live or from its
@@ -596,8 +658,17 @@ good, in order, earlier than 3 cycles before its ``TOK_LOSS``.
      - a buffered copy with more words than its message count allows is
        replayed and withdrawn
    * - queue_full
-     - line A fills its 16 descriptors during a gap, line B supplies the
-       packets A had to refuse
+     - line A fills its 128 descriptors with packets without messages
+       during a gap, line B supplies the packets A had to refuse
+   * - ring_full
+     - the same with packets of two BBOs, where the ring binds at 64
+       packets
+   * - window_min_frames, window_min_frames_plus_1,
+       window_min_frames_plus_2
+     - a gap on both lines with minimum-size frames every 24 cycles and
+       windows of 3,064, 3,065 and 3,066 cycles: nothing refused, one refusal
+       on line B with nothing lost, and one packet refused on both lines and
+       lost
    * - bad_frames_in_gap
      - 40 large bad frames captured and removed while a gap holds the ring
    * - resync_corrupt_high, resync_corrupt_low
@@ -627,7 +698,7 @@ good, in order, earlier than 3 cycles before its ``TOK_LOSS``.
      - 500 packets, faults on both lines, a window drawn from 0 to 400 cycles,
        relaxed, with commits
 
-Results from ``make unit-arbiter``: 34 passed, 0 failed. In the directed
+Results from ``make unit-arbiter``: 38 passed, 0 failed. In the directed
 commit tests every commit took the first boundary after its request, at most
 9 cycles after it. At line rate the skid stayed full for at most 7 cycles in
 a row, and with words back to back it stayed full up to the packet's end
@@ -641,9 +712,14 @@ Known limitations
 * A packet that one line delivers after a later packet of the same line is
   refused while the later one is queued. If the other line loses that
   packet too, it is lost even though one line delivered it.
-* A window longer than the queues can cover (see `Gap and window`_) drops
-  the packets that arrive once a line's 16 descriptors are in use, even if
-  they were delivered good.
+* A window longer than the buffers can cover (see `Gap and window`_) drops
+  the packets that arrive once a line's ring or queue is full, even if they
+  were delivered good. For frames of 45 BBOs that is any window above about
+  150 cycles, because a line holds only two of them. Only the minimum-size
+  case has been run.
+* The 128 descriptors of each line are flops (about 17,000 a line with a
+  32-bit timer), where 16 took about 2,100. They could go into a RAM behind
+  the RAM wrappers with a prefetched head, which has not been done.
 * Traffic above 10GbE line rate, with maximum frames back to back at one
   word a cycle, leaves little room after a withdrawal or resynchronisation.
   The full-rate commit test passes, but no margin has been measured.

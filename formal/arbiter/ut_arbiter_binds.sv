@@ -43,5 +43,14 @@ bind ut_standby_buffer ut_standby_props #(
     .i_seq        (desc_seq_r),
     .i_start      (desc_start_r),
     .i_len        (desc_len_r),
-    .i_good       (desc_good_r)
+    .i_good       (desc_good_r),
+    .i_copies_ok  (
+        ((count_r == '0) ||
+         ((hd_seq_r == desc_seq_r[head_r]) && (hd_count_r == desc_count_r[head_r]) &&
+          (hd_start_r == desc_start_r[head_r]) && (hd_len_r == desc_len_r[head_r]) &&
+          (hd_good_r == desc_good_r[head_r]) && (hd_good_at_r == desc_good_at_r[head_r]) &&
+          (tail_seq_r == desc_seq_r[last_idx]))) &&
+        (!cap_active_r ||
+         ((cap_len_r == desc_len_r[cap_idx_r]) && (cap_start_r == desc_start_r[cap_idx_r]) &&
+          ((count_r < 2) || (prev_tail_seq_r == desc_seq_r[last_idx - 1'b1])))))
 );

@@ -37,7 +37,10 @@ module ut_standby_props
     input seq_t                  i_seq        [DESC_DEPTH],
     input logic [RING_PTR_W-1:0] i_start      [DESC_DEPTH],
     input logic [     LEN_W-1:0] i_len        [DESC_DEPTH],
-    input logic [DESC_DEPTH-1:0] i_good
+    input logic [DESC_DEPTH-1:0] i_good,
+
+    // Register copies of the head, tail and capture descriptors agree
+    input logic i_copies_ok
 );
 
   logic [DESC_AW-1:0] last;
@@ -112,6 +115,9 @@ module ut_standby_props
   s_settled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       ((entry_queued & ~entry_settled) == '0) && !(i_cap_active && i_good[i_cap_idx]));
+
+  s_copies :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_copies_ok);
 `else
   // Failures are counted for the testbench summary
   int unsigned errors = 0;
@@ -193,6 +199,13 @@ module ut_standby_props
   else begin
     errors++;
     $error("ut_standby_props: a queued packet other than the capture has no verdict");
+  end
+
+  s_copies :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_copies_ok)
+  else begin
+    errors++;
+    $error("ut_standby_props: a register copy differs from its descriptor");
   end
 `endif
 

@@ -10,7 +10,7 @@ module ut_feed_arbiter
 #(
     parameter int unsigned RING_WORDS = 1024,
     parameter int unsigned MAX_FRAME_WORDS = (MAX_PAYLOAD_BYTES - PKT_HDR_BYTES) / 4,
-    parameter int unsigned DESC_DEPTH = 16,
+    parameter int unsigned DESC_DEPTH = 128,
     parameter int unsigned TIME_W = 32
 ) (
     input logic i_clk,

@@ -3,13 +3,15 @@
 // the line's words follow it into the ring, and the verdict either marks the
 // descriptor good or removes it again. The arbiter's extractor reads the head
 // packet by offset while it may still be written, and pops it when done.
+// The head descriptor and the tail sequence are kept in registers of their
+// own, so that the arbiter's decisions never wait on a read of the queue.
 module ut_standby_buffer
   import ut_pkg::*;
   import ut_arb_pkg::*;
 #(
     parameter int unsigned RING_WORDS = 1024,
     parameter int unsigned MAX_FRAME_WORDS = (MAX_PAYLOAD_BYTES - PKT_HDR_BYTES) / 4,
-    parameter int unsigned DESC_DEPTH = 16,
+    parameter int unsigned DESC_DEPTH = 128,
     parameter int unsigned TIME_W = 32,
     localparam int unsigned LEN_W = $clog2(MAX_FRAME_WORDS + 1)
 ) (
@@ -76,7 +78,32 @@ module ut_standby_buffer
   line_frame_id_t cap_fid_r;
   logic [DESC_AW-1:0] cap_idx_r;
   logic [LEN_W-1:0] cap_reserve_r;
+  logic [LEN_W-1:0] cap_len_r;
+  logic [RING_PTR_W-1:0] cap_start_r;
   logic cap_overflow_r;
+
+  // Copies of the head descriptor and of the last two tail sequences
+  seq_t hd_seq_r;
+  msg_idx_t hd_count_r;
+  logic [RING_PTR_W-1:0] hd_start_r;
+  logic [LEN_W-1:0] hd_len_r;
+  logic hd_good_r;
+  logic [TIME_W-1:0] hd_good_at_r;
+  seq_t tail_seq_r;
+  seq_t prev_tail_seq_r;
+
+  // Head descriptor after this cycle's pop and writes
+  logic [DESC_AW-1:0] head_next;
+  logic [DESC_AW-1:0] head_plus;
+  logic cap_to_head;
+  logic len_to_head;
+  logic vrd_to_head;
+  seq_t hd_seq_nxt;
+  msg_idx_t hd_count_nxt;
+  logic [RING_PTR_W-1:0] hd_start_nxt;
+  logic [LEN_W-1:0] hd_len_nxt;
+  logic hd_good_nxt;
+  logic [TIME_W-1:0] hd_good_at_nxt;
 
   // Words reserved for a frame: its message count at the largest message size
   logic [RESERVE_W-1:0] reserve_full;
@@ -92,24 +119,24 @@ module ut_standby_buffer
   logic [RING_AW-1:0] rd_ptr;
 
   assign last_idx = tail_r - 1'b1;
-  assign used = (count_r == '0) ? '0 : wr_ptr_r - desc_start_r[head_r];
+  assign used = (count_r == '0) ? '0 : wr_ptr_r - hd_start_r;
 
   assign o_empty = (count_r == '0);
   assign reserve_full = RESERVE_W'(i_hdr.count) * RESERVE_W'(WORDS_PER_MSG);
   assign reserve = (32'(reserve_full) > MAX_FRAME_WORDS) ? LEN_W'(MAX_FRAME_WORDS) :
                                                            LEN_W'(reserve_full);
   assign o_can_capture = (32'(count_r) < DESC_DEPTH) && (32'(used) + 32'(reserve) <= RING_WORDS);
-  assign o_head_seq = desc_seq_r[head_r];
-  assign o_head_count = desc_count_r[head_r];
-  assign o_head_good = desc_good_r[head_r];
-  assign o_head_len = desc_len_r[head_r];
-  assign o_head_age = i_now - desc_good_at_r[head_r];
-  assign o_tail_seq = desc_seq_r[last_idx];
+  assign o_head_seq = hd_seq_r;
+  assign o_head_count = hd_count_r;
+  assign o_head_good = hd_good_r;
+  assign o_head_len = hd_len_r;
+  assign o_head_age = i_now - hd_good_at_r;
+  assign o_tail_seq = tail_seq_r;
   assign o_cap_is_head = cap_active_r && (count_r == ONE_DESC);
 
   // Words beyond the reservation are dropped and the frame is then bad, which
   // the parser's message count check reports anyway
-  assign write_en = cap_active_r && i_field_valid && (desc_len_r[cap_idx_r] < cap_reserve_r);
+  assign write_en = cap_active_r && i_field_valid && (cap_len_r < cap_reserve_r);
   assign vrd_hit = cap_active_r && i_vrd_valid;
   assign vrd_bad = vrd_hit && ((i_vrd.verdict != VRD_GOOD) || cap_overflow_r);
   assign o_vrd_bad = vrd_bad;
@@ -124,7 +151,7 @@ module ut_standby_buffer
   assign wr_word.last = i_field.last;
   assign wr_word.data = i_field.data;
 
-  assign rd_ptr = desc_start_r[head_r][RING_AW-1:0] + RING_AW'(i_rd_offset);
+  assign rd_ptr = hd_start_r[RING_AW-1:0] + RING_AW'(i_rd_offset);
 
   // Ring
   ut_ram_1r1w #(
@@ -140,19 +167,91 @@ module ut_standby_buffer
       .o_rdata(o_rd_data)
   );
 
-  // Descriptor contents
+  // Descriptor contents. The verdict time is also written at capture, only
+  // so that the head copy always equals its descriptor.
   always_ff @(posedge i_clk) begin
     if (i_capture) begin
-      desc_seq_r[tail_r]   <= i_hdr.seq;
+      desc_seq_r[tail_r] <= i_hdr.seq;
       desc_count_r[tail_r] <= i_hdr.count;
       desc_start_r[tail_r] <= wr_ptr_r;
-      desc_len_r[tail_r]   <= '0;
+      desc_len_r[tail_r] <= '0;
+      desc_good_at_r[tail_r] <= i_now;
     end
     if (write_en) begin
-      desc_len_r[cap_idx_r] <= desc_len_r[cap_idx_r] + 1'b1;
+      desc_len_r[cap_idx_r] <= cap_len_r + 1'b1;
     end
     if (vrd_hit) begin
       desc_good_at_r[cap_idx_r] <= i_now;
+    end
+  end
+
+  // Head copy: the next head descriptor with this cycle's writes applied.
+  // A capture becomes the head when the queue is empty after the pop.
+  assign head_plus   = head_r + 1'b1;
+  assign head_next   = i_pop ? head_plus : head_r;
+  assign cap_to_head = i_capture && (count_r == DESC_CNT_W'(i_pop));
+  assign len_to_head = write_en && (cap_idx_r == head_next);
+  assign vrd_to_head = vrd_hit && (cap_idx_r == head_next);
+
+  always_comb begin
+    if (i_pop) begin
+      hd_seq_nxt = desc_seq_r[head_plus];
+      hd_count_nxt = desc_count_r[head_plus];
+      hd_start_nxt = desc_start_r[head_plus];
+      hd_len_nxt = desc_len_r[head_plus];
+      hd_good_nxt = desc_good_r[head_plus];
+      hd_good_at_nxt = desc_good_at_r[head_plus];
+    end else begin
+      hd_seq_nxt = hd_seq_r;
+      hd_count_nxt = hd_count_r;
+      hd_start_nxt = hd_start_r;
+      hd_len_nxt = hd_len_r;
+      hd_good_nxt = hd_good_r;
+      hd_good_at_nxt = hd_good_at_r;
+    end
+    if (cap_to_head) begin
+      hd_seq_nxt = i_hdr.seq;
+      hd_count_nxt = i_hdr.count;
+      hd_start_nxt = wr_ptr_r;
+      hd_len_nxt = '0;
+      hd_good_nxt = 1'b0;
+      hd_good_at_nxt = i_now;
+    end
+    if (len_to_head) begin
+      hd_len_nxt = cap_len_r + 1'b1;
+    end
+    if (vrd_to_head) begin
+      hd_good_nxt = !vrd_bad;
+      hd_good_at_nxt = i_now;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hd_seq_r <= '0;
+      hd_count_r <= '0;
+      hd_start_r <= '0;
+      hd_len_r <= '0;
+      hd_good_r <= 1'b0;
+      hd_good_at_r <= '0;
+      tail_seq_r <= '0;
+      prev_tail_seq_r <= '0;
+    end else begin
+      hd_seq_r <= hd_seq_nxt;
+      hd_count_r <= hd_count_nxt;
+      hd_start_r <= hd_start_nxt;
+      hd_len_r <= hd_len_nxt;
+      hd_good_r <= hd_good_nxt;
+      hd_good_at_r <= hd_good_at_nxt;
+
+      // Only the capture can be removed, and the next removal needs a new
+      // capture first, so one earlier tail sequence is enough
+      if (i_capture) begin
+        tail_seq_r <= i_hdr.seq;
+        prev_tail_seq_r <= tail_seq_r;
+      end else if (vrd_bad) begin
+        tail_seq_r <= prev_tail_seq_r;
+      end
     end
   end
 
@@ -168,6 +267,8 @@ module ut_standby_buffer
       cap_fid_r <= '0;
       cap_idx_r <= '0;
       cap_reserve_r <= '0;
+      cap_len_r <= '0;
+      cap_start_r <= '0;
       cap_overflow_r <= 1'b0;
     end else begin
       if (cap_active_r && i_field_valid && !write_en) begin
@@ -175,7 +276,8 @@ module ut_standby_buffer
       end
 
       if (write_en) begin
-        wr_ptr_r <= wr_ptr_r + 1'b1;
+        wr_ptr_r  <= wr_ptr_r + 1'b1;
+        cap_len_r <= cap_len_r + 1'b1;
       end
 
       // Head pop and tail removal
@@ -188,7 +290,7 @@ module ut_standby_buffer
         end
         if (vrd_bad) begin
           tail_r   <= tail_r - 1'b1;
-          wr_ptr_r <= desc_start_r[cap_idx_r];
+          wr_ptr_r <= cap_start_r;
         end
         count_r <= count_r - DESC_CNT_W'(i_pop) - DESC_CNT_W'(vrd_bad);
       end
@@ -212,6 +314,8 @@ module ut_standby_buffer
         cap_fid_r <= i_hdr.frame_id;
         cap_idx_r <= tail_r;
         cap_reserve_r <= reserve;
+        cap_len_r <= '0;
+        cap_start_r <= wr_ptr_r;
         cap_overflow_r <= 1'b0;
         desc_good_r[tail_r] <= 1'b0;
       end
@@ -247,7 +351,7 @@ module ut_standby_buffer
 
   a_frame_size :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (cap_active_r && i_field_valid) |-> (32'(desc_len_r[cap_idx_r]) < MAX_FRAME_WORDS))
+      (cap_active_r && i_field_valid) |-> (32'(cap_len_r) < MAX_FRAME_WORDS))
   else $error("ut_standby_buffer: frame longer than the largest frame");
 
   a_ring_used :
@@ -256,8 +360,26 @@ module ut_standby_buffer
 
   a_read_written :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rd_en |-> ((count_r != '0) && (i_rd_offset < desc_len_r[head_r])))
+      i_rd_en |-> ((count_r != '0) && (i_rd_offset < hd_len_r)))
   else $error("ut_standby_buffer: read beyond the words written");
+
+  a_head_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (count_r != '0) |-> (hd_seq_r == desc_seq_r[head_r]) && (hd_count_r == desc_count_r[head_r]) &&
+      (hd_start_r == desc_start_r[head_r]) && (hd_len_r == desc_len_r[head_r]) &&
+      (hd_good_r == desc_good_r[head_r]) && (hd_good_at_r == desc_good_at_r[head_r]))
+  else $error("ut_standby_buffer: head copy differs from the head descriptor");
+
+  a_tail_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (count_r != '0) |-> (tail_seq_r == desc_seq_r[last_idx]))
+  else $error("ut_standby_buffer: tail sequence copy differs from the tail descriptor");
+
+  a_capture_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      cap_active_r |-> (cap_len_r == desc_len_r[cap_idx_r]) &&
+      (cap_start_r == desc_start_r[cap_idx_r]))
+  else $error("ut_standby_buffer: capture copies differ from the capture descriptor");
 `endif
 
 endmodule

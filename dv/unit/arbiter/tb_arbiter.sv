@@ -11,6 +11,10 @@ module tb_arbiter;
   // 10 Gb/s over 32-bit words at 360 MHz: a word costs 3600 credits and
   // every cycle earns 3125
   localparam int unsigned LINE_CREDIT = 3125;
+  // A 64-byte frame with preamble and gap is 84 bytes, 24.2 cycles at 10GbE
+  localparam int unsigned MIN_FRAME_CYCLES = 24;
+  // Longest window for these frames, from the arbiter's specification
+  localparam int unsigned LONGEST_WINDOW = 3064;
   localparam int unsigned WORD_COST = 3600;
 
   // Clock, reset and DUT
@@ -73,6 +77,8 @@ module tb_arbiter;
   } ev_t;
 
   ev_t sched[2][longint];
+  // Packets a test expects both lines to refuse, and so to be lost
+  bit refused_ok[longint unsigned];
   longint cycle;
   longint line_free[2];
   line_frame_id_t line_fid[2];
@@ -495,6 +501,7 @@ module tb_arbiter;
     commit_first_check = 0;
     replay_gap_check = 0;
     gap_window = 24'(window);
+    refused_ok.delete();
     rst_n <= 1'b0;
     repeat (3) @(posedge clk);
     clear_stimulus();
@@ -547,7 +554,7 @@ module tb_arbiter;
       if (last_good != hi)
         fail($sformatf("last packet forwarded %0d, highest delivered %0d", last_good, hi));
       for (seq_t s = first_good; s <= last_good; s++) begin
-        if (good_set.exists(s)) continue;
+        if (good_set.exists(s) || refused_ok.exists(s)) continue;
         if (!lost_at.exists(s)) fail($sformatf("packet %0d neither forwarded nor lost", s));
         else if (strict && led.delivered_good(s))
           fail($sformatf("packet %0d delivered good but declared lost", s));
@@ -992,24 +999,62 @@ module tb_arbiter;
     end_test(1);
   endtask
 
-  // Line A fills its 16 descriptors during a gap; its next packets are
-  // refused and come from line B instead
-  task automatic t_queue_full();
+  // Line A fills its buffer during a gap; its next packets are refused and
+  // come from line B instead. Packets without messages use descriptors only,
+  // so the queue's 128 descriptors bind. Packets of two BBOs reserve 16
+  // words each, so the ring binds at 64 packets, before the queue.
+  task automatic t_buffer_full(string name, int unsigned msgs, int unsigned fit);
     longint t;
-    start_test("queue_full", 34, 5000);
+    seq_t last;
+    start_test(name, 34, 20000);
+    gap_pct = 0;
+    book.all_bbo = 1;
+    book.default_msgs = 1;
+    void'(warm_up(0, 4, 0));
+    while (cycle < line_free[0] + 30 || cycle < line_free[1] + 30) @(posedge clk);
+    last = seq_t'(5 + fit + 4);
+    for (seq_t s = 4; s < last; s++) book.msgs_of[s] = msgs;
+    t = cycle + 2;
+    for (seq_t s = 5; s < last; s++) t = add_frame(0, t, s, s, VRD_GOOD);
+    t = add_frame(1, t + 20, 4, 4, VRD_GOOD);
+    for (seq_t s = last - 4; s < last; s++) t = add_frame(1, t, s, s, VRD_GOOD);
+    run_out(longint'(fit) * longint'(msgs) * 20 + 400);
+    expect_count("lost", loss_total, 0);
+    expect_count("refused frames", stat_count[2], 4);
+    end_test(1);
+  endtask
+
+  // A gap on both lines at 10GbE line rate with minimum-size frames (64
+  // bytes, no message, one every 24 cycles). With the longest window that
+  // the specification gives, both queues hold every packet until the
+  // window expires and only the missing packet is lost. One cycle more and
+  // line B refuses a packet that line A still forwards; two cycles more and
+  // both lines refuse it in the same cycle (one pulse), so it is lost too.
+  task automatic t_window_min_frames(string name, int unsigned window, int unsigned refused,
+                                     int unsigned lost);
+    longint t;
+    start_test(name, 35, window);
     gap_pct = 0;
     book.all_bbo = 1;
     book.default_msgs = 1;
     void'(warm_up(0, 4, 0));
     while (cycle < line_free[0] + 30 || cycle < line_free[1] + 30) @(posedge clk);
     t = cycle + 2;
-    for (int s = 5; s < 25; s++) t = add_frame(0, t, seq_t'(s), seq_t'(s), VRD_GOOD);
-    t = add_frame(1, t + 20, 4, 4, VRD_GOOD);
-    for (int s = 21; s < 25; s++) t = add_frame(1, t, seq_t'(s), seq_t'(s), VRD_GOOD);
-    run_out(400);
-    expect_count("lost", loss_total, 0);
-    expect_count("refused frames", stat_count[2], 4);
-    end_test(1);
+    // Packets 11 to 138 fill the queues behind the gap at 10
+    if (lost > 0) refused_ok[10+128+1] = 1;
+    for (seq_t s = 4; s < 4 + 200; s++) begin
+      book.msgs_of[s] = 0;
+      if (s != 10) begin
+        void'(add_frame(0, t, s, s, VRD_GOOD));
+        void'(add_frame(1, t, s, s, VRD_GOOD));
+      end
+      t += MIN_FRAME_CYCLES;
+    end
+    run_out(longint'(window) + 400);
+    expect_count("refusal pulses", stat_count[2], refused);
+    expect_count("lost", loss_total, 1 + lost);
+    expect_count("window expiries", stat_count[7], 1 + lost);
+    end_test(lost == 0);
   endtask
 
   // Line A repeats a packet and then delivers an older one while B's long
@@ -1258,7 +1303,11 @@ module tb_arbiter;
     t_window_boundary("window_boundary_in_time", 0);
     t_window_boundary("window_boundary_late", 1);
     t_count_overflow();
-    t_queue_full();
+    t_buffer_full("queue_full", 0, 128);
+    t_buffer_full("ring_full", 2, 64);
+    t_window_min_frames("window_min_frames", LONGEST_WINDOW, 0, 0);
+    t_window_min_frames("window_min_frames_plus_1", LONGEST_WINDOW + 1, 1, 0);
+    t_window_min_frames("window_min_frames_plus_2", LONGEST_WINDOW + 2, 1, 1);
     t_replay_head_fails_at_start();
     t_gap_behind_backlog();
     t_bad_frames_in_gap();
