@@ -625,11 +625,12 @@ on the port is never discarded. Every record written counts in
 ``ST_LOG_RECORDS``, including those later discarded, so the serials on the
 port, the two counters and the fill always agree.
 
-Outcomes wait for the monitor in a queue of 16 for each source (risk, and
+Outcomes wait for the monitor in a queue of 128 for each source (risk, and
 the builder) until their stages have been checked. An outcome that finds
 its queue full is lost before it takes a serial. It counts in
 ``ST_LOG_OVERFLOW`` all the same, at most a few cycles later when several
-are lost together.
+are lost together. No outcome is lost while the integrity monitor passes
+every event within 40 cycles of its timestamp.
 
 The fill is above the level in a cycle when ``LOG_LEVEL`` (reset 128) is not
 0 and the fill is at least ``LOG_LEVEL``. The log raises ``IRQ_LOG_LEVEL`` in

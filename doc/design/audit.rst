@@ -83,7 +83,8 @@ needs no table, because its timestamp is the outcome's cycle.
      - 512 x 64, by tag and lane
      - ``ut_ram_1r1w``, four 128x64 register-file macros
 
-That is 32 register-file macros and 256 Kbit. We store whole timestamps
+That is 32 register-file macros and 256 Kbit. The two outcome queues
+below add eight more. We store whole timestamps
 because the register-file macro is 64 bits wide, so a narrower entry saves
 no macro, and because whole timestamps let the pipeline tell a stage of this
 decision from a stale entry. Every event of a stage comes from one unit, so
@@ -108,23 +109,30 @@ Outcome queues
 --------------
 
 A risk reject and a builder outcome can arrive in the same cycle, so each
-source has its own 16-entry queue (``ut_fifo``, 16 x 234 bits of flops,
-under the 4,096-bit limit for flop arrays). An entry holds the outcome, the
-decision's ``dec_info_t``, the order ID and pair, a risk flag, and the value
-of ``i_now`` in the outcome's cycle. Outcomes are queued only when
-``i_cfg.enable`` is set in their cycle.
+source has its own queue of 128 entries (``ut_audit_fifo``). An entry holds
+the outcome, the decision's ``dec_info_t``, the order ID and pair, a risk
+flag, and the value of ``i_now`` in the outcome's cycle, 234 bits in all.
+Outcomes are queued only when ``i_cfg.enable`` is set in their cycle.
+
+Each queue is a 128 x 234 ``ut_ram_1r1w`` (four 128x64 register-file macros)
+behind a head buffer of three entries. A RAM read goes out whenever the
+buffer and the read in flight leave room, so the head can leave every cycle
+and an entry reaches the head three cycles after its push. The RAM counts as
+full at 128 entries even when a read leaves in that cycle, so a write never
+meets a read of the same address.
 
 One entry leaves a cycle. The queue head with the smaller timestamp goes
 first, the risk queue's on a tie, which gives the record order of the
-specification. A head may leave in cycle c only when its timestamp is at
+specification. A queue that holds entries but shows no head yet blocks the
+other queue, because its oldest entry could be the older of the two. A head may leave in cycle c only when its timestamp is at
 most ``i_chk_through`` of cycle c-1 and less than ``i_now`` of cycle c-1.
 The first condition means every event up to the outcome's cycle has been
 written to the tables. The second means every outcome from that cycle or
 earlier is already in its queue, whatever the monitor reports. The compares
 are full 64-bit compares on registered copies of the two inputs.
 
-An outcome that finds its queue full, with no entry leaving that cycle, is
-lost and counted as an overflow. A small counter collects ring overflows and
+An outcome that finds its queue's RAM full is lost and counted as an
+overflow. A small counter collects ring overflows and
 lost outcomes, up to three in a cycle, and ``o_stat_overflow`` pulses once a
 cycle while it is not zero.
 
@@ -197,11 +205,15 @@ cycle k+6 and counts in the fill from k+7. When the port is idle, the read
 goes out in k+7 and beat 0 is on the port in k+9. The monitor's lag from an
 event to ``o_chk_through`` is given in *Integrity monitor*.
 
-Each queue absorbs 16 outcomes while the monitor lags. Outcomes arrive at
-most one a cycle from each source and leave at one a cycle, so a queue fills
-only when the monitor falls behind by about 16 cycles' worth of outcomes, or
-when a burst's member outcomes (one a cycle) overlap risk rejects for more
-than about 32 cycles.
+The queues are sized for the worst the decision units can send. Builder
+outcomes come at most one a cycle, and a burst has at most 256 members
+because a pair has one group open at a time. Risk rejects come at most one
+every two cycles over any long stretch. When a burst's 256 members meet
+rejects at that rate, the pipeline takes one a cycle in timestamp order, so
+after t cycles the builder queue holds the last t/3 cycles of its outcomes
+and the risk queue half as many: at most 86 and 43, plus what arrives while
+the monitor lags (L cycles adds L and L/2). The queues therefore lose
+nothing while ``i_chk_through`` stays within 40 cycles of ``i_now``.
 
 The ring's depth is ``LOG_DEPTH``, 256 records. The port carries one record
 every 8 cycles, and four decisions a message at one BBO message every 8
@@ -225,11 +237,16 @@ Assertions
 Each module ends with its assertions. ``ut_audit`` checks the port: data
 and ``o_log_tlast`` hold while ``o_log_tvalid`` is high and
 ``i_log_tready`` low, ``o_log_tvalid`` is low in reset, and a record stays on
-the port until beat 7 is taken. The queue checks that records leave in
-timestamp order and only once the monitor has passed them. The ring checks
-the fill against the pointers, that reads and writes never share a cycle,
-and that the port register is loaded only when it is free. The history
-checks that no event comes during its walk.
+the port until beat 7 is taken. The queue checks that one entry leaves a
+cycle, in timestamp order, and only once the monitor has passed it, and
+that ``i_now`` steps by one. Each outcome FIFO checks its count against its
+pointers, its head buffer's room, and push and pop against full and empty.
+The history checks that no event and no read comes during its walk. The
+builder checks that serials step by one from zero, that a risk reject has
+no verdict delta, and that no reached stage lies after the verdict. The
+ring checks the fill against its pointers and its depth, that a staged
+record is still the oldest, and that the beat count rests at zero between
+records.
 
 Known limits
 ------------
@@ -239,7 +256,8 @@ Known limits
 * The timestamps rely on the tag coming back only after the record is
   written. An outcome more than 127 BBO messages after its own message can
   read another message's timestamps.
-* Outcomes beyond 16 per source waiting for the monitor are lost, and
-  counted as overflows.
+* Outcomes beyond 128 per source waiting for the monitor are lost, and
+  counted as overflows. That needs the monitor more than 40 cycles behind
+  in the worst traffic (see Timing of a record).
 * The unit has no testbench of its own in the repository. The top-level
   tests check its records against the reference model.

@@ -1,4 +1,5 @@
 rtl/audit/ut_audit_pkg.sv
+rtl/audit/ut_audit_fifo.sv
 rtl/audit/ut_audit_queue.sv
 rtl/audit/ut_audit_history.sv
 rtl/audit/ut_audit_build.sv

@@ -3,7 +3,7 @@ package ut_audit_pkg;
   import ut_pkg::*;
 
   // Outcomes wait for the monitor in one queue per source
-  parameter int unsigned AUD_QUEUE_DEPTH = 16;
+  parameter int unsigned AUD_QUEUE_DEPTH = 128;
 
   // Stages kept in the history tables, ingress to first beat
   parameter int unsigned AUD_HIST_STAGES = NUM_STAGES - 1;

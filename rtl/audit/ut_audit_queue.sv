@@ -23,7 +23,6 @@ module ut_audit_queue
 );
 
   localparam int unsigned ENTRY_W = $bits(aud_out_t);
-  localparam int unsigned COUNT_W = $clog2(AUD_QUEUE_DEPTH + 1);
 
   aud_out_t rej_entry;
   aud_out_t out_entry;
@@ -35,13 +34,14 @@ module ut_audit_queue
   logic out_full;
   logic rej_empty;
   logic out_empty;
+  logic rej_head_valid;
+  logic out_head_valid;
   logic rej_pop;
   logic out_pop;
   logic rej_ok;
   logic out_ok;
-  logic rej_first;
-  logic [COUNT_W-1:0] rej_count;
-  logic [COUNT_W-1:0] out_count;
+  logic rej_next;
+  logic out_next;
 
   ts_t through_r;
   ts_t now_r;
@@ -70,40 +70,39 @@ module ut_audit_queue
     out_entry.ts = i_now;
   end
 
-  // A full queue takes a push only in a cycle that pops it
-  assign rej_push   = i_enable && i_rej_valid && (!rej_full || rej_pop);
-  assign out_push   = i_enable && i_out_valid && (!out_full || out_pop);
-  assign o_lost_rej = i_enable && i_rej_valid && rej_full && !rej_pop;
-  assign o_lost_out = i_enable && i_out_valid && out_full && !out_pop;
+  assign rej_push   = i_enable && i_rej_valid && !rej_full;
+  assign out_push   = i_enable && i_out_valid && !out_full;
+  assign o_lost_rej = i_enable && i_rej_valid && rej_full;
+  assign o_lost_out = i_enable && i_out_valid && out_full;
 
-  ut_fifo #(
+  ut_audit_fifo #(
       .DEPTH(AUD_QUEUE_DEPTH),
       .WIDTH(ENTRY_W)
   ) u_rej_fifo (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push (rej_push),
-      .i_wdata(rej_entry),
-      .o_full (rej_full),
-      .i_pop  (rej_pop),
-      .o_rdata(rej_head),
-      .o_empty(rej_empty),
-      .o_count(rej_count)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push      (rej_push),
+      .i_wdata     (rej_entry),
+      .o_full      (rej_full),
+      .i_pop       (rej_pop),
+      .o_head_valid(rej_head_valid),
+      .o_head      (rej_head),
+      .o_empty     (rej_empty)
   );
 
-  ut_fifo #(
+  ut_audit_fifo #(
       .DEPTH(AUD_QUEUE_DEPTH),
       .WIDTH(ENTRY_W)
   ) u_out_fifo (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push (out_push),
-      .i_wdata(out_entry),
-      .o_full (out_full),
-      .i_pop  (out_pop),
-      .o_rdata(out_head),
-      .o_empty(out_empty),
-      .o_count(out_count)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push      (out_push),
+      .i_wdata     (out_entry),
+      .o_full      (out_full),
+      .i_pop       (out_pop),
+      .o_head_valid(out_head_valid),
+      .o_head      (out_head),
+      .o_empty     (out_empty)
   );
 
   // Monitor progress, one cycle old
@@ -117,13 +116,24 @@ module ut_audit_queue
     end
   end
 
-  // Head selection
+  // Head selection. An entry still on its way from the RAM to the head
+  // could be the older one, so a queue that holds entries but shows no head
+  // blocks the other.
   always_comb begin
-    rej_ok = !rej_empty && (rej_head.ts <= through_r) && (rej_head.ts < now_r);
-    out_ok = !out_empty && (out_head.ts <= through_r) && (out_head.ts < now_r);
-    rej_first = !rej_empty && (out_empty || (rej_head.ts <= out_head.ts));
-    rej_pop = rej_ok && rej_first;
-    out_pop = out_ok && !rej_first;
+    rej_ok   = (rej_head.ts <= through_r) && (rej_head.ts < now_r);
+    out_ok   = (out_head.ts <= through_r) && (out_head.ts < now_r);
+    rej_next = 1'b0;
+    out_next = 1'b0;
+    if (rej_head_valid && out_head_valid) begin
+      rej_next = (rej_head.ts <= out_head.ts);
+      out_next = !rej_next;
+    end else if (rej_head_valid) begin
+      rej_next = out_empty;
+    end else if (out_head_valid) begin
+      out_next = rej_empty;
+    end
+    rej_pop = rej_next && rej_ok;
+    out_pop = out_next && out_ok;
   end
 
   // Entry to the build pipeline
@@ -176,11 +186,6 @@ module ut_audit_queue
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    valid_r && seen_r |-> last_ts_r <= entry_r.ts)
   else $error("ut_audit_queue: outcomes left out of order");
-
-  a_counts :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   32'(rej_count) <= AUD_QUEUE_DEPTH && 32'(out_count) <= AUD_QUEUE_DEPTH)
-  else $error("ut_audit_queue: queue count out of range");
 
   a_now_steps :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(i_rst_n) |-> i_now == now_r + 1'b1)
