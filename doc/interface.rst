@@ -320,7 +320,7 @@ which risk presents the reject and the builder presents the outcome. When a
 risk reject and a builder outcome fall in the same cycle, the reject's record
 comes first. Builder outcomes keep the builder's order. ``serial`` numbers
 the records written since reset, from 0 and without gaps, so a gap in the
-serials read from the port shows records lost to overflow.
+serials read from the port shows records that a full ring discarded.
 
 ``LOG_CTRL.ENABLE`` (reset 1) is sampled in the outcome cycle. An outcome
 in a cycle with ``ENABLE`` clear writes no record and takes no serial.
