@@ -310,9 +310,14 @@ dumped mean and variance trajectories to a float64 EWMA in NumPy.
 
    * - result (``make unit-est``)
      - value
-   * - model checks
-     - 9,285,927 passed, 0 failed
+   * - model checks, stage events included
+     - 10,120,122 passed, 0 failed
    * - largest mean error, any k
      - 1.85e-3 half tick at k = 16 (bound 2^-7 half tick)
    * - largest variance error after warm-up, any k
      - 8.4e-6 relative, at k = 16 (bound 1%)
+   * - stage events checked
+     - 833,507
+
+The stage events were checked in the unit testbench only. They were not in
+the top-level suite or the mutant table when this page was written.

@@ -504,5 +504,32 @@ stream and the rules in `Stage events`_, with its cycle, tag and ``last``,
 including BBOs cut after one to five words with and without a hit. Under
 heavy backpressure, where the model cannot tell which lanes the queue drops,
 ``BOOK`` must be ``last`` exactly when the dropped-update pulses in the
-message's four resolve cycles account for all of its lanes. Both testbenches also check, through the RAM models, that the walks
-leave no valid lookup entry and no non-zero book or fan-out word.
+message's four resolve cycles account for all of its lanes. Both
+testbenches also check, through the RAM models, that the walks leave no
+valid lookup entry and no non-zero book or fan-out word.
+
+.. list-table::
+   :header-rows: 1
+
+   * - result (``make unit-book``)
+     - value
+   * - checks passed
+     - 18,770, none failed
+   * - stage events checked
+     - 11,673
+
+Limits
+------
+
+* ``BOOK`` is raised four cycles after the ask price because the fourth
+  lane resolves three cycles after it. That holds because the lookup result
+  comes at least two cycles before the ask price, which an assertion checks.
+  A larger ``LOOKUP_LAT`` with the same message layout would break it.
+* Tags wrap after 128 BBOs, which is 1,024 cycles at line rate. A trigger
+  still live when its tag comes round again is for the monitor's tag-reuse
+  check to catch. The book does not hold a tag back.
+* Under heavy backpressure the testbench checks ``last`` of ``BOOK`` only
+  against the drop pulses of the message's resolve cycles, not against a
+  model of the queue.
+* The stage events were checked in the unit testbenches only. They were not
+  in the top-level suite or the mutant table when this page was written.
