@@ -622,8 +622,9 @@ starts in cycle t+1, the oldest record that has not started is discarded, the
 fill stays at 256, and the overflow counter (``ST_LOG_OVERFLOW``) counts one.
 A record that starts in cycle t+1 leaves room for the new one. The record
 on the port is never discarded. Every record written counts in
-``ST_LOG_RECORDS``, including those later discarded, so the serials on the
-port, the two counters and the fill always agree.
+``ST_LOG_RECORDS``, including those later discarded, so the records written
+are those read from the port, those discarded, and those still in the ring
+or on the port.
 
 Outcomes wait for the monitor in a queue of 128 for each source (risk, and
 the builder) until their stages have been checked. An outcome that finds
