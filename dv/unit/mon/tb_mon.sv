@@ -180,19 +180,20 @@ module tb_mon;
     return 1;
   endfunction
 
-  // Earliest free timestamp for stage inside its window, or -1
+  // A free timestamp for stage inside its window, or -1: a random pick first,
+  // then the earliest that fits
   function automatic longint place(stage_e stage, longint prev_ts);
     mon_win_t win;
     longint ts;
-    longint base;
+    longint limit;
     win = cfg.win[stage];
     ts = prev_ts + longint'(pick_delay(win));
-    for (int tries = 0; tries < 64; tries++, ts++) begin
-      if (ts > prev_ts + longint'(win.max)) return -1;
-      if (!slot_free(stage, ts)) continue;
-      if (!port_window_ok(stage, prev_ts, ts, win)) continue;
-      return ts;
+    if (slot_free(stage, ts) && port_window_ok(stage, prev_ts, ts, win)) return ts;
+    limit = prev_ts + longint'(win.max) + (is_port_stage(stage) ? 128 : 0);
+    for (ts = prev_ts + longint'(win.min); ts <= limit; ts++) begin
+      if (slot_free(stage, ts) && port_window_ok(stage, prev_ts, ts, win)) return ts;
     end
+    $display("no slot for %s after %0d", stage.name(), prev_ts);
     return -1;
   endfunction
 
@@ -367,7 +368,7 @@ module tb_mon;
     for (int s = 1; s < NUM_STAGES; s++) begin
       lo = $urandom_range(3);
       c.win[s].min = 16'(lo);
-      c.win[s].max = 16'(lo + $urandom_range(24, 4));
+      c.win[s].max = 16'(lo + $urandom_range(40, 16));
     end
     return c;
   endfunction
@@ -749,6 +750,169 @@ module tb_mon;
     end_test();
   endtask
 
+  // A lane stops at decide without ending: the scan expires it, and its late
+  // risk event then finds no previous stage
+  task automatic t_deadline_lane();
+    longint decide_ts;
+    start_test("vio_deadline_lane", 51);
+    chain_reset();
+    lane_end[2] = STG_DECIDE;
+    end_last[2] = 1'b0;
+    void'(plan_chain(17, 20, FANOUT));
+    decide_ts = 20 + 3 * GAP + 2 + 4 * GAP;
+    put_event(STG_RISK, 17, 2, 1'b1, decide_ts + 120);
+    planned_events++;
+    run_out(200);
+    check(model.found.size() == 2 && model.found[0].kind == VIO_DEADLINE &&
+              model.found[1].kind == VIO_MAP, "deadline then map not predicted");
+    check(vio_seen == 2, $sformatf("%0d cycles with o_vio, 2 wanted", vio_seen));
+    end_test();
+  endtask
+
+  task automatic t_deadline_message();
+    start_test("vio_deadline_message", 52);
+    chain_reset();
+    skip[key(18, 0, STG_BOOK)] = 1;
+    void'(plan_chain(18, 20, 0));
+    run_out(200);
+    expect_found(VIO_DEADLINE, 1);
+    end_test();
+  endtask
+
+  // A lane left live at verdict waits at a stage that no map row follows, so
+  // the first scan visit expires it
+  task automatic t_deadline_no_successor();
+    start_test("vio_deadline_no_successor", 53);
+    chain_reset();
+    end_last[3] = 1'b0;
+    void'(plan_chain(19, 20, FANOUT));
+    run_out(200);
+    expect_found(VIO_DEADLINE, 1);
+    end_test();
+  endtask
+
+  // Sixteen messages of bank 0 with their message stages one cycle apart: four
+  // events a timestamp fill the bank's queue
+  task automatic t_fifo_full();
+    start_test("vio_fifo_full", 54);
+    for (int i = 0; i < 16; i++) begin
+      put_event(STG_INGRESS, msg_tag_t'(8 * i), 0, 1'b0, 10 + i);
+      put_event(STG_LOOKUP, msg_tag_t'(8 * i), 0, 1'b0, 11 + i);
+      put_event(STG_FIELD, msg_tag_t'(8 * i), 0, 1'b0, 12 + i);
+      put_event(STG_BOOK, msg_tag_t'(8 * i), 0, 1'b1, 13 + i);
+      planned_events += 4;
+    end
+    run_out(300);
+    check(model.found.size() > 0 && model.found[0].kind == VIO_FIFO_FULL, "no full queue predicted first");
+    check(model.drops > 0, "nothing dropped");
+    check(vio_seen == model.vio_count, $sformatf(
+          "%0d cycles with o_vio, model %0d", vio_seen, model.vio_count));
+    end_test();
+  endtask
+
+  // The first event the specification allows after reset: a lane event in the
+  // second cycle, timestamp 0, with no previous stage
+  task automatic t_first_event();
+    start_test("first_event_after_reset", 55);
+    put_event(STG_FANOUT, 99, 1, 1'b1, 0);
+    planned_events++;
+    chain_reset();
+    void'(plan_chain(0, 0, FANOUT));
+    run_out(200);
+    expect_found(VIO_MAP, 1);
+    check(model.found[0].ts_event == 0 && model.found[0].tag == 99, "map violation not at timestamp 0");
+    end_test();
+  endtask
+
+  // A stall in the beat's own cycle gives E = 0, early against MIN 1; an order
+  // held behind a stall passes
+  task automatic t_stall_own_cycle();
+    longint order_ts;
+    start_test("stall_own_cycle", 56);
+    chain_reset();
+    shift[key(40, 0, STG_ORDER)] = int'(cfg.win[STG_ORDER].max) + 20;
+    void'(plan_chain(40, 20, 1));
+    order_ts = 20 + 3 * GAP + 6 * GAP + int'(cfg.win[STG_ORDER].max) + 20;
+    for (longint t = order_ts - 30; t < order_ts - 2; t++) stall_at[now_base + t] = 1'b1;
+    chain_reset();
+    void'(plan_chain(41, 300, 1));
+    stall_at[now_base + 300 + 3 * GAP + 7 * GAP] = 1'b1;
+    run_out(200);
+    expect_found(VIO_EARLY, 1);
+    check(model.found[0].stage == STG_BEAT && model.found[0].tag == 41, "early beat not predicted");
+    end_test();
+  endtask
+
+  // Legal traffic with random faults, clears, and map, window and enable changes
+  task automatic t_random_faults(string name, int unsigned seed, int unsigned messages);
+    longint keys[$];
+    longint c;
+    longint to;
+    int s;
+    int kinds[vio_e];
+    mon_cfg_t c2;
+    start_test(name, seed);
+    cfg = cfg_random_windows(cfg_chain());
+    plan_distances();
+    delay_cap = 12;
+    plan_stalls(0, messages * MSG_PERIOD + 400, 2);
+    for (int unsigned m = 0; m < messages; m++) begin
+      if (!plan_message(msg_tag_t'(m), 20 + m * MSG_PERIOD, FANOUT))
+        $fatal(1, "%s: no legal timing for message %0d", name, m);
+    end
+    foreach (sched[k]) keys.push_back(k);
+    for (int i = 0; i < int'(messages) / 6; i++) begin
+      c = keys[$urandom_range(keys.size() - 1)];
+      s = $urandom_range(NUM_STAGES - 1);
+      if (!sched[c][s].valid) continue;
+      case ($urandom_range(5))
+        0: begin
+          sched[c][s].valid = 1'b0;
+          planned_events--;
+        end
+        1: begin
+          to = c + longint'($urandom_range(90)) - 3;
+          if (!sched.exists(to)) sched[to] = '0;
+          if (sched[to][s].valid) continue;
+          sched[to][s] = sched[c][s];
+          sched[c][s].valid = 1'b0;
+        end
+        2: sched[c][s].last = !sched[c][s].last;
+        3: sched[c][s].lane = lane_t'($urandom);
+        4: sched[c][s].tag = msg_tag_t'($urandom);
+        default: begin
+          if (sched[c][STG_INGRESS].valid) continue;
+          sched[c][STG_INGRESS] = '{valid: 1'b1, tag: msg_tag_t'($urandom), lane: '0, last: 1'b0};
+          planned_events++;
+        end
+      endcase
+    end
+    for (int i = 0; i < int'(messages) / 20; i++)
+      clr_at[now_base + longint'($urandom_range(messages * MSG_PERIOD + 200, 20))] = 1'b1;
+    c2 = cfg;
+    for (int i = 0; i < 6; i++) begin
+      int unsigned st;
+      st = $urandom_range(NUM_STAGES - 1, 1);
+      case ($urandom_range(3))
+        0: c2.enable = !c2.enable;
+        1: c2.win[st].min = c2.win[st].min + 16'd1;
+        2: c2.win[st].max = c2.win[st].max - 16'($urandom_range(4));
+        default: c2.map[st].prev_ok = c2.map[st].prev_ok ^ (1 << $urandom_range(NUM_STAGES - 1));
+      endcase
+      cfg_at[now_base + longint'($urandom_range(messages * MSG_PERIOD, 20))] = c2;
+    end
+    c2.enable = 1'b1;
+    cfg_at[now_base + messages * MSG_PERIOD + 1] = c2;
+    run_out(600);
+    foreach (model.found[i]) kinds[model.found[i].kind]++;
+    foreach (kinds[k]) $display("  %s %0d", k.name(), kinds[k]);
+    check(model.found.size() > 0, "no violation predicted");
+    check(vio_seen == model.vio_count, $sformatf(
+          "%0d cycles with o_vio, model %0d", vio_seen, model.vio_count));
+    check_drained();
+    end_test();
+  endtask
+
   initial begin
     rst_n = 1'b0;
     cycle = 0;
@@ -764,7 +928,9 @@ module tb_mon;
     model = new(tap);
     repeat (2) @(posedge clk);
 
-    t_random_legal("random_legal_1", 11, 300, 0, 0);
+    t_random_legal("random_legal_chain", 11, 300, 0, 0);
+    t_random_legal("random_legal_windows_stalls", 12, 600, 3, 1);
+    t_random_legal("random_legal_stalls", 13, 400, 6, 0);
     t_map_skip();
     t_map_end();
     t_early();
@@ -775,6 +941,13 @@ module tb_mon;
     t_enable();
     t_stall_window();
     t_reset_mid_traffic();
+    t_deadline_lane();
+    t_deadline_message();
+    t_deadline_no_successor();
+    t_fifo_full();
+    t_first_event();
+    t_stall_own_cycle();
+    for (int seed = 1; seed <= 4; seed++) t_random_faults($sformatf("random_faults_%0d", seed), 60 + seed, 400);
 
     $display("%0d passed, %0d failed", tests_passed, tests_failed);
     if (tests_failed > 0) $fatal(1, "monitor unit tests failed");
