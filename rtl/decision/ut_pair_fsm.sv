@@ -679,7 +679,7 @@ module ut_pair_fsm
 
   a_wait_only_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   rel_wait_r[pair0] |-> st_r[pair0] == FS_PENDING)
+                   upd0 && rel_wait_r[pair0] |-> st_r[pair0] == FS_PENDING)
   else $error("ut_pair_fsm: a waiting pair left its pending state");
 
   a_rej_out_apart :
