@@ -384,7 +384,7 @@ module ut_pair_fsm
   always_comb begin
     pick_valid = '{default: '0};
     pick_par   = '{default: '0};
-    pick_pair  = '{default: '{default: '0}};
+    pick_pair  = '{default: '0};
     for (int i = 0; i < NUM_PAIRS; i++) begin
       pick_valid[0][i] = rel_due_r[0][i] || rel_due_r[1][i];
       pick_par[0][i]   = !rel_due_r[0][i];
