@@ -607,6 +607,11 @@ or discards that record. The next record can follow in the cycle after beat
 7 is taken. When the reader takes every beat the port carries one record
 every 8 cycles.
 
+The record of an outcome in cycle t is written into the ring in cycle t+11,
+or in the cycle after the previous record's write when that is later. When
+the ring is empty and the port idle, its beat 0 is on the port 3 cycles after
+the write.
+
 Ring, fill and overflow
 ~~~~~~~~~~~~~~~~~~~~~~~
 

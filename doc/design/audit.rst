@@ -123,13 +123,14 @@ meets a read of the same address.
 
 One entry leaves a cycle. The queue head with the smaller timestamp goes
 first, the risk queue's on a tie, which gives the record order of the
-specification. A queue that holds entries but shows no head yet blocks the
-other queue, because its oldest entry could be the older of the two. A head may leave in cycle c only when its timestamp is at
-most ``i_chk_through`` of cycle c-1 and less than ``i_now`` of cycle c-1.
+specification. A head may leave in cycle c only when its timestamp is at
+most ``i_chk_through`` of cycle c-1 and less than ``i_now`` of cycle c-2.
 The first condition means every event up to the outcome's cycle has been
-written to the tables. The second means every outcome from that cycle or
-earlier is already in its queue, whatever the monitor reports. The compares
-are full 64-bit compares on registered copies of the two inputs.
+written to the tables. The second means the outcome is at least three cycles
+old, so every outcome from its cycle or earlier has reached the head buffer
+of its queue, whatever the monitor reports, and comparing the two heads is
+enough.
+The compares are full 64-bit compares on registered copies of the inputs.
 
 An outcome that finds its queue's RAM full is lost and counted as an
 overflow. A small counter collects ring overflows and
@@ -202,8 +203,11 @@ Timing of a record
 Let k be the first cycle in which ``i_chk_through`` is at least the outcome's
 cycle. With no other outcome waiting, the record is written into the ring in
 cycle k+6 and counts in the fill from k+7. When the port is idle, the read
-goes out in k+7 and beat 0 is on the port in k+9. The monitor's lag from an
-event to ``o_chk_through`` is given in *Integrity monitor*.
+goes out in k+7 and beat 0 is on the port in k+9. The monitor's
+``o_chk_through`` trails ``o_now`` by ``CHK_DELAY`` (5) cycles (*Integrity
+monitor*, Timestamps), so k is the outcome's cycle plus 5, the record is
+written 11 cycles after its outcome and reaches an idle port 3 cycles
+later.
 
 The queues are sized for the worst the decision units can send. Builder
 outcomes come at most one a cycle, and a burst has at most 256 members

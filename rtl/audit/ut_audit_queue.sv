@@ -45,6 +45,7 @@ module ut_audit_queue
 
   ts_t through_r;
   ts_t now_r;
+  ts_t now_old_r;
   logic valid_r;
   aud_out_t entry_r;
 
@@ -105,35 +106,29 @@ module ut_audit_queue
       .o_empty     (out_empty)
   );
 
-  // Monitor progress, one cycle old
+  // Monitor progress, and the timestamp two cycles old
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       through_r <= '0;
       now_r <= '0;
+      now_old_r <= '0;
     end else begin
       through_r <= i_chk_through;
       now_r <= i_now;
+      now_old_r <= now_r;
     end
   end
 
-  // Head selection. An entry still on its way from the RAM to the head
-  // could be the older one, so a queue that holds entries but shows no head
-  // blocks the other.
+  // Head selection. An entry reaches its queue's head three cycles after
+  // its push, so a head may leave only once its cycle is three cycles old:
+  // every outcome that could precede it is then at a head as well.
   always_comb begin
-    rej_ok   = (rej_head.ts <= through_r) && (rej_head.ts < now_r);
-    out_ok   = (out_head.ts <= through_r) && (out_head.ts < now_r);
-    rej_next = 1'b0;
-    out_next = 1'b0;
-    if (rej_head_valid && out_head_valid) begin
-      rej_next = (rej_head.ts <= out_head.ts);
-      out_next = !rej_next;
-    end else if (rej_head_valid) begin
-      rej_next = out_empty;
-    end else if (out_head_valid) begin
-      out_next = rej_empty;
-    end
-    rej_pop = rej_next && rej_ok;
-    out_pop = out_next && out_ok;
+    rej_ok   = (rej_head.ts <= through_r) && (rej_head.ts < now_old_r);
+    out_ok   = (out_head.ts <= through_r) && (out_head.ts < now_old_r);
+    rej_next = rej_head_valid && (!out_head_valid || (rej_head.ts <= out_head.ts));
+    out_next = out_head_valid && !rej_next;
+    rej_pop  = rej_next && rej_ok;
+    out_pop  = out_next && out_ok;
   end
 
   // Entry to the build pipeline
@@ -186,6 +181,14 @@ module ut_audit_queue
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    valid_r && seen_r |-> last_ts_r <= entry_r.ts)
   else $error("ut_audit_queue: outcomes left out of order");
+
+  a_rej_head_arrives :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !rej_empty |-> ##[0:2] rej_head_valid)
+  else $error("ut_audit_queue: queued reject slow to reach its head");
+
+  a_out_head_arrives :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !out_empty |-> ##[0:2] out_head_valid)
+  else $error("ut_audit_queue: queued outcome slow to reach its head");
 
   a_now_steps :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(i_rst_n) |-> i_now == now_r + 1'b1)
