@@ -378,6 +378,7 @@ module tb_mon;
   int unsigned kill_seen;
   int unsigned chk_seen[NUM_STAGES];
   int unsigned cross_cycles;
+  longint first_kill;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -416,7 +417,10 @@ module tb_mon;
     check(chk_through == model.out_through, $sformatf(
           "o_chk_through %0d, model %0d", chk_through, model.out_through));
     if (vio) vio_seen++;
-    if (kill_req) kill_seen++;
+    if (kill_req) begin
+      if (kill_seen == 0) first_kill = cycle - now_base;
+      kill_seen++;
+    end
   endfunction
 
   function automatic string cause_text(mon_cause_t c);
@@ -467,6 +471,8 @@ module tb_mon;
     vio_seen = 0;
     kill_seen = 0;
     cross_cycles = 0;
+    first_kill = -1;
+    delay_cap = 12;
     planned_events = 0;
     planned_paths = 0;
     plan_end = 0;
@@ -499,9 +505,10 @@ module tb_mon;
 
   // Random legal traffic at full rate: a message every 8 cycles, mostly four lanes
   task automatic t_random_legal(string name, int unsigned seed, int unsigned messages,
-                                int unsigned stalls, bit random_windows);
+                                int unsigned stalls, bit random_windows, bit reset_cfg = 0);
     start_test(name, seed);
     cfg = random_windows ? cfg_random_windows(cfg_chain()) : cfg_chain();
+    if (reset_cfg) cfg = MON_CFG_RESET;
     plan_distances();
     delay_cap = 12;
     plan_stalls(0, messages * MSG_PERIOD + 400, stalls);
@@ -539,6 +546,14 @@ module tb_mon;
           "%0d cycles with o_vio, model %0d", vio_seen, model.vio_count));
   endfunction
 
+  // The first kill request lies in the cycles the specification states,
+  // counted from a timestamp
+  function automatic void expect_kill(longint from, int unsigned lo, int unsigned hi);
+    check(first_kill >= from + lo && first_kill <= from + hi, $sformatf(
+          "first kill request at %0d, stated %0d to %0d", first_kill, from + lo, from + hi));
+    $display("  kill request %0d cycles after %0d", first_kill - from, from);
+  endfunction
+
   // One violation of each kind, alone in otherwise legal traffic
   task automatic t_map_skip();
     start_test("vio_map_skipped_stage", 31);
@@ -547,6 +562,7 @@ module tb_mon;
     void'(plan_chain(7, 20, FANOUT));
     run_out(200);
     expect_found(VIO_MAP, 1);
+    expect_kill(model.found[0].ts_event, 10, 10 + 95);
     end_test();
   endtask
 
@@ -567,6 +583,7 @@ module tb_mon;
     void'(plan_chain(3, 20, FANOUT));
     run_out(200);
     expect_found(VIO_EARLY, 1);
+    expect_kill(model.found[0].ts_event, 10, 10 + 95);
     end_test();
   endtask
 
@@ -577,6 +594,7 @@ module tb_mon;
     void'(plan_chain(5, 20, FANOUT));
     run_out(200);
     expect_found(VIO_LATE, 1);
+    expect_kill(model.found[0].ts_event, 10, 10 + 95);
     end_test();
   endtask
 
@@ -592,6 +610,7 @@ module tb_mon;
     void'(plan_chain(12, 70, FANOUT));
     run_out(200);
     expect_found(VIO_TAG_REUSE, 1);
+    expect_kill(70, 10, 10);
     end_test();
   endtask
 
@@ -732,20 +751,32 @@ module tb_mon;
     delay_cap = 12;
     for (int unsigned m = 0; m < 40; m++)
       if (!plan_message(msg_tag_t'(m), 20 + m * MSG_PERIOD, FANOUT)) $fatal(1, "no legal timing");
+    put_event(STG_DECIDE, 127, 3, 1'b1, 50);
     repeat (150) @(posedge clk);
+    check(model.out_cause.valid, "no cause latched before the reset");
     rst_n <= 1'b0;
     clear_stimulus();
+
+    // Events, a stall and a clear while reset is low are not taken
+    for (longint c = cycle + 1; c <= cycle + 2; c++) begin
+      sched[c] = '0;
+      for (int s = 0; s < NUM_STAGES; s++) sched[c][s] = '{valid: 1'b1, tag: msg_tag_t'(s), lane: '0, last: 1'b0};
+      stall_at[c] = 1'b1;
+      clr_at[c] = 1'b1;
+    end
     repeat (2) @(posedge clk);
     rst_n <= 1'b1;
     @(negedge clk);
     chain_reset();
     planned_events = 0;
+    vio_seen = 0;
+    kill_seen = 0;
     chk_seen = '{default: 0};
     void'(plan_chain(0, 0, FANOUT));
     for (int unsigned m = 1; m < 20; m++)
       if (!plan_message(msg_tag_t'(m), 20 + m * MSG_PERIOD, FANOUT)) $fatal(1, "no legal timing");
     run_out(300);
-    check(model.vio_count == 0 && vio_seen == 0 && kill_seen == 0, "violation raised around reset");
+    check(model.vio_count == 0 && vio_seen == 0 && kill_seen == 0, "violation raised after the reset");
     check_drained();
     end_test();
   endtask
@@ -766,6 +797,7 @@ module tb_mon;
     check(model.found.size() == 2 && model.found[0].kind == VIO_DEADLINE &&
               model.found[1].kind == VIO_MAP, "deadline then map not predicted");
     check(vio_seen == 2, $sformatf("%0d cycles with o_vio, 2 wanted", vio_seen));
+    expect_kill(decide_ts + cfg.win[STG_RISK].max + 1, 8, 23);
     end_test();
   endtask
 
@@ -776,6 +808,7 @@ module tb_mon;
     void'(plan_chain(18, 20, 0));
     run_out(200);
     expect_found(VIO_DEADLINE, 1);
+    expect_kill(20 + 2 * GAP + cfg.win[STG_BOOK].max + 1, 8, 23);
     end_test();
   endtask
 
@@ -788,6 +821,7 @@ module tb_mon;
     void'(plan_chain(19, 20, FANOUT));
     run_out(200);
     expect_found(VIO_DEADLINE, 1);
+    expect_kill(20 + 3 * GAP + 3 + 8 * GAP, 8, 8 + 15 + 2 + 8);
     end_test();
   endtask
 
@@ -804,6 +838,7 @@ module tb_mon;
     end
     run_out(300);
     check(model.found.size() > 0 && model.found[0].kind == VIO_FIFO_FULL, "no full queue predicted first");
+    if (model.found.size() > 0) expect_kill(model.found[0].ts_event, 7, 7);
     check(model.drops > 0, "nothing dropped");
     check(vio_seen == model.vio_count, $sformatf(
           "%0d cycles with o_vio, model %0d", vio_seen, model.vio_count));
@@ -821,6 +856,7 @@ module tb_mon;
     run_out(200);
     expect_found(VIO_MAP, 1);
     check(model.found[0].ts_event == 0 && model.found[0].tag == 99, "map violation not at timestamp 0");
+    expect_kill(0, 10, 10);
     end_test();
   endtask
 
@@ -913,6 +949,107 @@ module tb_mon;
     end_test();
   endtask
 
+  // A map or window change lands in an event's check cycle (applies) or one
+  // cycle later (does not), and enable low in a merge cycle hides only it
+  task automatic t_cfg_timing();
+    mon_cfg_t loose;
+    mon_cfg_t tight;
+    mon_cfg_t off;
+    start_test("cfg_change_timing", 57);
+    loose = cfg_chain();
+    tight = loose;
+    tight.win[STG_DECIDE].max = 16'd3;
+    off = loose;
+    off.enable = 1'b0;
+    cfg = loose;
+    chain_reset();
+    void'(plan_chain(50, 20, 1));
+    cfg_at[now_base + 48 + 8] = tight;
+    cfg_at[now_base + 48 + 9] = loose;
+    void'(plan_chain(51, 200, 1));
+    cfg_at[now_base + 228 + 9] = tight;
+    cfg_at[now_base + 228 + 10] = loose;
+    skip[key(52, 0, STG_ESTIMATE)] = 1;
+    void'(plan_chain(52, 400, 1));
+    cfg_at[now_base + 424 + 9] = off;
+    cfg_at[now_base + 424 + 10] = loose;
+    chain_reset();
+    skip[key(53, 0, STG_ESTIMATE)] = 1;
+    void'(plan_chain(53, 600, 1));
+    cfg_at[now_base + 624 + 10] = off;
+    cfg_at[now_base + 624 + 11] = loose;
+    run_out(200);
+    check(model.found.size() == 2 && model.found[0].kind == VIO_LATE && model.found[0].tag == 50 &&
+              model.found[1].kind == VIO_MAP && model.found[1].tag == 53,
+          "model did not apply the changes at the stated cycles");
+    check(vio_seen == 2, $sformatf("%0d cycles with o_vio, 2 wanted", vio_seen));
+    end_test();
+  endtask
+
+  // MAX at its top value: E = 65,535 passes and E = 65,536 is late
+  task automatic t_window_max();
+    mon_cfg_t c;
+    start_test("window_max", 58);
+    c = cfg_chain();
+    c.win[STG_RISK].max = 16'hFFFF;
+    cfg = c;
+    chain_reset();
+    shift[key(60, 0, STG_RISK)] = 65535 - int'(GAP);
+    shift[key(60, 1, STG_RISK)] = 65536 - int'(GAP);
+    void'(plan_chain(60, 20, 2));
+    run_out(200);
+    expect_found(VIO_LATE, 1);
+    check(model.found[0].lane == 1, "late risk not on lane 1");
+    end_test();
+  endtask
+
+  // Traffic across the 2**17 wrap of the monitor's narrow timestamps, and a
+  // cause with its full timestamps after it
+  task automatic t_long_run();
+    start_test("timestamps_past_wrap", 59);
+    chain_reset();
+    void'(plan_chain(70, 131050, FANOUT));
+    void'(plan_chain(71, 131058, FANOUT));
+    chain_reset();
+    shift[key(72, 2, STG_COMPARE)] = -int'(GAP);
+    void'(plan_chain(72, 131200, FANOUT));
+    run_out(200);
+    expect_found(VIO_EARLY, 1);
+    check(model.found[0].ts_event > 131072, "violation not past the wrap");
+    end_test();
+  endtask
+
+  // A lane waiting at risk for its order is held by a long stall, and
+  // expires one window after the stall ends
+  task automatic t_deadline_stall();
+    start_test("deadline_after_stall", 60);
+    chain_reset();
+    lane_end[0] = STG_RISK;
+    end_last[0] = 1'b0;
+    void'(plan_chain(73, 20, 1));
+    for (longint t = 53; t <= 252; t++) stall_at[now_base + t] = 1'b1;
+    run_out(300);
+    expect_found(VIO_DEADLINE, 1);
+    expect_kill(252 + cfg.win[STG_ORDER].max + 1, 8, 23);
+    end_test();
+  endtask
+
+  // INGRESS with last: a map violation while END_OK is clear, nothing once set
+  task automatic t_ingress_last();
+    mon_cfg_t c;
+    start_test("vio_map_ingress_last", 61);
+    put_event(STG_INGRESS, 80, 0, 1'b1, 20);
+    c = cfg_chain();
+    c.map[STG_INGRESS].end_ok = 1'b1;
+    cfg_at[now_base + 100] = c;
+    put_event(STG_INGRESS, 81, 0, 1'b1, 150);
+    planned_events += 2;
+    run_out(200);
+    expect_found(VIO_MAP, 1);
+    check(model.found[0].tag == 80 && model.found[0].stage == STG_INGRESS, "ingress end not predicted");
+    end_test();
+  endtask
+
   initial begin
     rst_n = 1'b0;
     cycle = 0;
@@ -931,6 +1068,7 @@ module tb_mon;
     t_random_legal("random_legal_chain", 11, 300, 0, 0);
     t_random_legal("random_legal_windows_stalls", 12, 600, 3, 1);
     t_random_legal("random_legal_stalls", 13, 400, 6, 0);
+    t_random_legal("random_legal_reset_config", 14, 600, 4, 0, 1);
     t_map_skip();
     t_map_end();
     t_early();
@@ -947,6 +1085,11 @@ module tb_mon;
     t_fifo_full();
     t_first_event();
     t_stall_own_cycle();
+    t_cfg_timing();
+    t_window_max();
+    t_long_run();
+    t_deadline_stall();
+    t_ingress_last();
     for (int seed = 1; seed <= 4; seed++) t_random_faults($sformatf("random_faults_%0d", seed), 60 + seed, 400);
 
     $display("%0d passed, %0d failed", tests_passed, tests_failed);
