@@ -575,11 +575,11 @@ cycle 8,000, and the record is the tenth written since reset.
      - ``msg_idx`` 3, ``pair`` 0x2A, ``epoch`` 5, ``action`` 0,
        ``outcome`` 0, ``reason`` 0, ``lane`` 2, ``tag`` 0x25
    * - 3
-     - ``0x0002_0011_2A00_0007``
-     - ``order_id`` 0x2A00_0007, ``frame_id`` 17, ``d_lookup`` 2
+     - ``0x0005_0011_2A00_0007``
+     - ``order_id`` 0x2A00_0007, ``frame_id`` 17, ``d_lookup`` 5
    * - 4
-     - ``0x0009_0008_0006_0005``
-     - ``d_field`` 5, ``d_book`` 6, ``d_fanout`` 8, ``d_estimate`` 9
+     - ``0x0009_0008_0007_0005``
+     - ``d_field`` 5, ``d_book`` 7, ``d_fanout`` 8, ``d_estimate`` 9
    * - 5
      - ``0x0014_0013_0011_0010``
      - ``d_compare`` 16, ``d_decide`` 17, ``d_risk`` 19, ``d_order`` 20
