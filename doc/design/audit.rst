@@ -4,7 +4,7 @@ Decision log
 ``ut_audit`` turns every decision outcome into one 512-bit record and sends
 the records out on the log port. It listens to the integrity monitor's
 checked events and keeps, for every tag and lane, the latest timestamp of
-each stage. An outcome waits in a small queue until the monitor has passed
+each stage. An outcome waits in a queue until the monitor has passed
 every event up to the outcome's cycle, then a five-stage pipeline reads the
 history, works out the deltas and writes the record into a RAM ring. The
 read side copies the oldest record out of the ring into a port register and
@@ -83,11 +83,11 @@ needs no table, because its timestamp is the outcome's cycle.
      - 512 x 64, by tag and lane
      - ``ut_ram_1r1w``, four 128x64 register-file macros
 
-That is 32 register-file macros and 256 Kbit. The two outcome queues
-below add eight more. We store whole timestamps
-because the register-file macro is 64 bits wide, so a narrower entry saves
-no macro, and because whole timestamps let the pipeline tell a stage of this
-decision from a stale entry. Every event of a stage comes from one unit, so
+That is 32 register-file macros and 256 Kbit, and the two outcome queues
+below add eight more. We store whole timestamps because the register-file
+macro is 64 bits wide, so a narrower entry would not take fewer macros, and
+because whole timestamps let the pipeline tell a stage of this decision
+from a stale entry. Every event of a stage comes from one unit, so
 each table sees at most one write a cycle, and the build pipeline uses the
 read port at most once a cycle.
 
