@@ -740,7 +740,12 @@ Known limits
 
 * Timing is measured on the whole block by ``make synth`` (see
   *Synthesis*). Risk's exposure sums behind the position read are among the
-  latest paths of the block there.
+  latest paths of the block there; they are on the path from the signal to
+  the order port. Off that path, the report pipe's hedge bounds are summed
+  in half-width parts over two stages and the global bucket's gap is one
+  sum, and each of the three units synthesized alone at the default effort
+  with the clock shortened by a tenth met it. That unit-alone run has no make target, so its figures are
+  not given here.
 * Cooldowns and pending timeouts end within a window set by the scan, not at
   an exact cycle.
 * A release reaches risk a few cycles after the builder's outcome (report
@@ -754,16 +759,20 @@ Known limits
   PENDING after a second builder reject or abort (see `Rejects and
   aborts`_), and signals in that time are ignored.
 * The FSM ignores a report that arrives before its group's ``OUT_SENT``,
-  which the boundary assumptions exclude. With ``OUT_SENT`` now waiting for
-  the port, a burst of many groups reports its last member some cycles
-  after the take.
-* ``make mutants`` runs nine planted faults in these units (rows 17 to 24
-  and 31 of the fault table). In the last run seven were killed by their
-  unit tests, row 24 (the ID FIFO's ``head_fresh_r``) survived and is
-  proved equivalent by its check in ``formal/mutants``, and row 18 no longer
-  applies because its statement is gone from the FSM.
-* ``make formal`` proves no property of these units; the only formal check
-  that reaches them is the equivalence proof of fault row 24.
+  which the boundary assumptions exclude. Because ``OUT_SENT`` waits for the
+  port to take the last beat and members leave one a cycle, the last member
+  of a burst of many groups is reported that many cycles after the take,
+  and the session engine must not report its legs before then.
+* The fault table has nine rows in these units (17 to 24 and 31). In the
+  last run of ``scripts/mutants.py run`` on them, rows 19 to 23 and 31 were
+  killed by their unit tests, and row 24 (the ID FIFO's ``head_fresh_r``)
+  survived and was proved equivalent by ``formal/mutants/prove.py 24``,
+  which neither ``make mutants`` nor ``make formal`` runs. Rows 17 and 18 did
+  not apply: row 17 names the scan's pair by the register name it had
+  before the scan moved to ``ut_fsm_scan`` (applied by hand to the new text,
+  the fault was caught by the testbench's cycle watchdog), and row 18 names
+  a release-busy flag that the FSM no longer has.
+* ``make formal`` proves no property of these units.
 * ``make cov-top`` counts line and branch coverage over the whole RTL under
   the top-level suite and reports the block total only; no figure for these
   units alone is given here.
