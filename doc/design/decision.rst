@@ -197,7 +197,7 @@ decision on ``o_dec`` in cycle 102.
 The release reads what it needs (quantities, slots and sides) from a
 release record that the decision wrote. Each pair has two, used in turn by
 the serial's lowest bit, so the pair's next decision cannot overwrite a
-release that has not been taken yet. The one case where a pair waits: when
+release that has not been taken yet. A pair waits in one case only. When
 the builder rejects or aborts a group while the release of the pair's
 previous group still waits to enter the report pipe, the pair stays PENDING
 until that older release is taken, and is freed in the cycle after. This
