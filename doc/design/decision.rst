@@ -547,9 +547,9 @@ The three units tell the integrity monitor when a trigger passes each of
 their stages. A trigger is one pair update, named by ``trace.tag`` and
 ``trace.lane``, and every event carries those two fields. Each event output
 is a register (``stage_ev_t``), valid for one cycle, with at most one event
-per output a cycle. The events are copies of flops the units already have,
-so they add no cycle and no logic to the path from the signal to the order
-port.
+per output a cycle. Each event register is loaded from signals the unit
+already forms, so the events add no cycle and no logic depth to the path
+from the signal to the order port.
 
 The tap delay is the number of cycles from the stage's reference cycle to
 the cycle in which the event is valid.
