@@ -109,6 +109,9 @@ package mon_model_pkg;
     int unsigned vio_count;
     int unsigned drops;
     int unsigned expiries;
+    int unsigned lagged_expiries;
+    int unsigned skipped_records;
+    int unsigned retires_lost;
     int unsigned max_queue;
 
     function new(int unsigned taps[NUM_STAGES]);
@@ -142,6 +145,9 @@ package mon_model_pkg;
       vio_count = 0;
       drops = 0;
       expiries = 0;
+      lagged_expiries = 0;
+      skipped_records = 0;
+      retires_lost = 0;
       max_queue = 0;
     endfunction
 
@@ -351,11 +357,15 @@ package mon_model_pkg;
         next_scan[b] = scan(b, bank_time, cfg_prev, retire);
         tag = msg_tag_t'((now % SCAN_ROWS) * BANKS + b);
         if (next_scan[b].valid) expiries++;
+        if (next_scan[b].valid && bank_time < now - 6) lagged_expiries++;
+        if (msg[tag].state == REC_LIVE && msg[tag].ts == bank_time + 1) skipped_records++;
+        for (int l = 0; l < FANOUT; l++) if (lane[tag][l].live && lane[tag][l].ts == bank_time + 1) skipped_records++;
 
         // Apply the event picked last cycle; it wins over a retire of its record
         next_applied[b].valid = 0;
         if (pick_valid[b]) begin
           next_applied[b] = apply(pick_ev[b]);
+          if (pick_ev[b].tag == tag && next_scan[b].valid) retires_lost++;
           if (pick_ev[b].tag == tag) begin
             if (is_msg_stage(pick_ev[b].stage)) retire[0] = 0;
             else retire[pick_ev[b].lane+1] = 0;

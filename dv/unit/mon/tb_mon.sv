@@ -489,6 +489,8 @@ module tb_mon;
              planned_events, planned_paths, model.found.size(), model.vio_count, model.drops,
              model.expiries);
     $display("  deepest bank queue %0d, %0d compare/decide crossings", model.max_queue, cross_cycles);
+    $display("  scan: %0d expiries behind a busy bank, %0d records skipped, %0d retires lost to an event",
+             model.lagged_expiries, model.skipped_records, model.retires_lost);
     for (int i = 0; i < model.found.size() && i < 5; i++)
       $display("  model: %s at %s tag %0d lane %0d ts %0d/%0d", model.found[i].kind.name(),
                model.found[i].stage.name(), model.found[i].tag, model.found[i].lane,
@@ -1050,6 +1052,47 @@ module tb_mon;
     end_test();
   endtask
 
+  // Scan corners: a record just written by an event of timestamp B + 1 is
+  // skipped and found one visit later, and an event applied in the visit
+  // cycle keeps its record live while the deadline stands
+  task automatic t_scan_corners();
+    mon_cfg_t c;
+    start_test("deadline_scan_corners", 62);
+    c = cfg_chain();
+    c.map[STG_RISK].prev_ok[STG_DECIDE] = 1'b0;
+    cfg = c;
+    chain_reset();
+
+    // Tag 65 (bank 1, row 8) waits at decide (timestamp 48), which nothing
+    // may follow; tag 73 shares its entry. Visit of row 8 in cycle 56 skips
+    // it, the one in cycle 72 finds it at B = 66.
+    lane_end[0] = STG_DECIDE;
+    end_last[0] = 1'b0;
+    void'(plan_chain(65, 20, 1));
+    put_event(STG_VERDICT, 73, 0, 1'b1, 48);
+    planned_events++;
+
+    // Tag 66 (bank 2, row 8) waits at estimate (330) under a compare window
+    // of 40, expires at 371, and its late compare (385) is applied in cycle
+    // 392, a visit of row 8
+    chain_reset();
+    lane_end[0] = STG_DECIDE;
+    shift[key(66, 0, STG_COMPARE)] = 385 - 334;
+    void'(plan_chain(66, 310, 1));
+    run_out(300);
+    check(model.found.size() == 4, $sformatf("model found %0d violations, 4 wanted", model.found.size()));
+    if (model.found.size() == 4) begin
+      check(model.found[0].kind == VIO_MAP && model.found[0].tag == 73, "map of tag 73 not first");
+      check(model.found[1].kind == VIO_DEADLINE && model.found[1].tag == 65 && model.found[1].ts_event == 66,
+            "skipped record not found at B = 66");
+      check(model.found[2].kind == VIO_DEADLINE && model.found[2].tag == 66 && model.found[2].ts_event == 384,
+            "deadline of tag 66 not at B = 384");
+      check(model.found[3].kind == VIO_LATE && model.found[3].tag == 66, "late compare of tag 66 missing");
+    end
+    check(model.skipped_records > 0 && model.retires_lost > 0, "scan corners not reached");
+    end_test();
+  endtask
+
   initial begin
     rst_n = 1'b0;
     cycle = 0;
@@ -1090,6 +1133,7 @@ module tb_mon;
     t_long_run();
     t_deadline_stall();
     t_ingress_last();
+    t_scan_corners();
     for (int seed = 1; seed <= 4; seed++) t_random_faults($sformatf("random_faults_%0d", seed), 60 + seed, 400);
 
     $display("%0d passed, %0d failed", tests_passed, tests_failed);
