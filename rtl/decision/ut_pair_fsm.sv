@@ -1,10 +1,10 @@
 // Pair decision FSM. A signal is decided in its own cycle from the pair's
 // flops and leaves as a two-leg decision in the next cycle, when the pair's
-// configuration, serial and held quantities arrive from their reads. Risk
-// rejects and builder outcomes update the pair flops directly; session
-// reports and releases go through the report pipe. A scan (ut_fsm_scan)
-// visits one pair a cycle to run cooldowns and pending timeouts. A group that the builder
-// rejects or aborts frees its pair at once, and its release runs behind.
+// configuration, serial and held quantities arrive from their reads. Outcomes
+// update the pair flops directly, and a builder reject or abort frees the
+// pair at once while its release runs behind, with the session reports,
+// through the report pipe. The scan in ut_fsm_scan runs cooldowns and pending
+// timeouts.
 module ut_pair_fsm
   import ut_pkg::*;
   import ut_decision_pkg::*;

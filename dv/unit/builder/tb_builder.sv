@@ -345,7 +345,9 @@ module tb_builder;
       order_oid = out.order_id;
     end
     check(ev_order.valid == order_due, "ORDER event when a group leaves the queue");
-    if (order_due && ev_order.valid) check(ev_names(ev_order, order_oid, 0), "ORDER names its group");
+    if (order_due && ev_order.valid) begin
+      check(ev_names(ev_order, order_oid, 0), "ORDER names its group");
+    end
 
     check(ev_beat.valid == beat_event_due, "BEAT event the cycle after a first beat is taken");
     if (beat_event_due && ev_beat.valid) begin

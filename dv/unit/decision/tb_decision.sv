@@ -269,7 +269,8 @@ module tb_decision;
         continue;
       end
       paths_checked++;
-      check(t.seen[1] && t.seen[2] && t.seen[3] && t.seen[4], "a passed decision raises every stage");
+      check(t.seen[1] && t.seen[2] && t.seen[3] && t.seen[4],
+            "a passed decision raises every stage");
       check(!t.last[1] && !t.last[2] && !t.last[3] && t.last[4], "only VERDICT ends a sent path");
       check(t.at[0] < t.at[1] && t.at[1] <= t.at[2] && t.at[2] < t.at[3] && t.at[3] < t.at[4],
             $sformatf("stages in order: %0d %0d %0d %0d %0d", t.at[0], t.at[1], t.at[2], t.at[3],
