@@ -31,11 +31,11 @@ is high. ``pprot`` is ignored. ``pstrb`` is ignored on reads.
    * - counters
      - 2
    * - pair window read
-     - 4
+     - 5
    * - pair window write
-     - 7
+     - 8
    * - limit window read or write
-     - 2
+     - 3
    * - global risk registers
      - 1
 

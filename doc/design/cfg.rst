@@ -5,9 +5,36 @@ Configuration unit
 the decision path reads, in an active and a shadow bank, and switches them
 under an epoch-tagged commit token that travels down the message stream with
 the traffic. It also issues the table commands of the lookup, book and risk
-units, owns the drain requests, the kill strobes and the interrupts, and
-keeps the 64-bit statistics counters in ``ut_stats``. The register map is in
-the Registers section of the interface specification.
+units, owns the drain requests, the kill strobes and the interrupts,
+programs the integrity monitor and the decision log, and keeps the 64-bit
+statistics counters. The register map is in the Registers section of the
+interface specification.
+
+``ut_cfg`` itself captures each transfer, decodes its address, decides
+errors and holds, and sequences the response. The state sits in submodules,
+each of which serves one group of registers and is written only through a
+decoded strobe from ``ut_cfg``.
+
+.. list-table:: Submodules
+   :header-rows: 1
+
+   * - module
+     - holds
+   * - ``ut_cfg_regs``
+     - global, line and drain registers, interrupt status and enable, and the
+       read multiplexer of every plain register
+   * - ``ut_cfg_commit``
+     - the commit sequencer, ``EPOCH``, ``COMMIT_STATUS`` and the banked
+       global risk values
+   * - ``ut_cfg_mon``
+     - the integrity monitor's enable, map rows and windows, the cause clear
+       strobe, and the decision log's enable and level
+   * - ``ut_cfg_pair``, ``ut_cfg_limit``
+     - the pair and limit tables (below)
+   * - ``ut_cfg_cmd``
+     - the four table commands
+   * - ``ut_stats``
+     - the counters
 
 Banked tables
 -------------
@@ -242,17 +269,25 @@ Counters
 
 ``ut_stats`` keeps every counter in flops because all of them can move in
 the same cycle. Events and the clear strobe pass one register stage first,
-which keeps the 64-bit adders off the other units' event logic, and since
-both are delayed alike the clear still drops exactly the events of its own
-cycle. Each event bit has its own 64-bit incrementer, and each line has one
-incrementer that serves its 16 drop-reason counters, since a line reports at
-most one drop a cycle. The lost count is added in two 32-bit halves, the
-upper half a cycle after the lower with its carry, to keep a 64-bit carry
-chain out of one cycle. A read takes the lower half from a copy delayed by
-that cycle, so both halves always hold the same losses and the count shows
-a loss one cycle later than the other counters would. The
-read port is registered, and ``ut_cfg`` keeps the high-word holding register
-for the low-then-high read rule.
+which keeps the counters off the other units' event logic, and since both
+are delayed alike the clear still drops exactly the events of its own cycle.
+
+Each event counter and each drop-reason counter has its own incrementer and
+counts in two 32-bit halves. A flag beside the lower half is set when the
+lower half becomes all ones (it is computed from the value 0xFFFFFFFE, so it
+needs no compare after the adder), and the next event steps the upper half
+in the same cycle as the lower half wraps. Both halves therefore always hold
+the same count, and no path carries through 64 bits. At the synthesis tool's
+default effort a single 64-bit incrementer took most of the clock, and one
+shared by a line's 16 drop counters, behind their select, missed the margin
+we keep on paths off the trigger path (a tenth of the period).
+
+The lost count is added in two 32-bit halves, the upper half a cycle after
+the lower with its carry, because it adds a 64-bit value rather than one. A
+read takes the lower half from a copy delayed by that cycle, so both halves
+always hold the same losses and the count shows a loss one cycle later than
+the other counters. The read port is registered, and ``ut_cfg`` keeps the
+high-word holding register for the low-then-high read rule.
 
 When requests meet
 ------------------
@@ -300,6 +335,35 @@ When requests meet
      - the order is free, the frame takes whichever value it samples
    * - reset while a commit is in flight
      - the commit is lost, both banks are cleared by the walk, epoch is 0
+   * - ``CAUSE_CLR`` write and a new monitor violation in one cycle
+     - the new violation stays latched
+   * - map row, window or ``MON_CTRL.ENABLE`` write and a monitor check
+     - the monitor sees the new value from the completion cycle
+   * - ``LOG_CTRL`` write and a decision outcome in one cycle
+     - the outcome uses the new ``ENABLE``
+   * - timestamp low read, another 64-bit low read, then the timestamp's
+       high read
+     - the high read returns the second value's high word, because all
+       64-bit reads share one holding register
+
+Monitor and log registers
+-------------------------
+
+``ut_cfg_mon`` keeps the monitor's configuration (``mon_cfg_t``) and the
+log's (``log_cfg_t``) in flops and drives them straight to ``o_mon_cfg``
+and ``o_log_cfg``. They are not banked, because the monitor and the log
+only observe the decision path. Reset loads ``MON_CFG_RESET`` from the
+monitor's package, so the reset values live in one place, and sets the log's
+enable and a level of 128. A write with ``CAUSE_CLR`` set sends a one-cycle
+``o_mon_cause_clr`` in the completion cycle, as the kill strobes do. The
+cause, the timestamp and the log's fill are inputs, read in the first access
+cycle like every other status.
+
+The three 64-bit timestamps use the counters' holding register, which now
+lives beside the transfer sequencer. A low-word read of a timestamp loads
+the holding register with the high word of the same value, and a high-word
+read returns it. Sharing one register keeps a single rule for software: read
+low, then high, with no other 64-bit read in between.
 
 Verification
 ------------
@@ -324,7 +388,7 @@ Known weaknesses
 ----------------
 
 * The software copies double the pair and limit storage.
-* A pair write takes seven wait states, and software that rewrites many
+* A pair write takes eight wait states, and software that rewrites many
   pairs between commits is bounded by that, not by the stage path.
 * A stage commit pulse that is never sent leaves the commit in flight and
   every table access waiting. The unit has no time-out for it.

@@ -5,4 +5,5 @@ rtl/cfg/ut_cfg_pair.sv
 rtl/cfg/ut_cfg_cmd.sv
 rtl/cfg/ut_cfg_regs.sv
 rtl/cfg/ut_cfg_commit.sv
+rtl/cfg/ut_cfg_mon.sv
 rtl/cfg/ut_cfg.sv

@@ -112,7 +112,15 @@ module ut_cfg
     input  logic      [1:0] i_drop_valid,
     input  drop_e     [1:0] i_drop_reason,
     input  irq_vec_t        i_irq,
-    output logic            o_irq
+    output logic            o_irq,
+
+    // Integrity monitor and decision log
+    output mon_cfg_t                    o_mon_cfg,
+    output logic                        o_mon_cause_clr,
+    input  mon_cause_t                  i_mon_cause,
+    input  logic       [      TS_W-1:0] i_mon_now,
+    output log_cfg_t                    o_log_cfg,
+    input  logic       [LOG_FILL_W-1:0] i_log_fill
 );
 
   typedef enum logic [2:0] {
@@ -132,7 +140,8 @@ module ut_cfg
     K_RISK,
     K_COUNTER,
     K_PAIR,
-    K_LIMIT
+    K_LIMIT,
+    K_MON
   } kind_e;
 
   localparam int unsigned PAIR_WORD_LSB = $clog2(PAIR_STRIDE);
@@ -160,11 +169,15 @@ module ut_cfg
   logic in_risk;
   logic in_line;
   logic in_drain;
+  logic in_mon;
   logic upper_half;
   kind_e kind;
   logic read_only;
   logic bad_value;
   logic [31:0] reg_rdata;
+  logic [63:0] mon_rdata;
+  logic mon_read_low;
+  logic mon_read_high;
   logic [CNT_IDX_W-1:0] cnt_index;
   logic cnt_hi;
   logic err;
@@ -177,7 +190,7 @@ module ut_cfg
   logic kill_set_r;
   logic kill_clr_r;
   logic stat_clear_r;
-  logic [31:0] cnt_hold_r;
+  logic [31:0] high_hold_r;
 
   // Commit
   logic commit_busy;
@@ -208,11 +221,12 @@ module ut_cfg
   logic cmd_busy;
 
   // Submodules
-  logic pair_valid;
+  logic pair_valid_r;
+  logic struct_clear_r;
   logic pair_done;
   logic [31:0] pair_rdata;
   logic pair_init_done;
-  logic limit_valid;
+  logic limit_valid_r;
   logic limit_done;
   inst_limit_t limit_rdata;
   logic limit_init_done;
@@ -231,6 +245,7 @@ module ut_cfg
   assign in_risk  = req_addr_r[19:5] == A_RISK_SHADOW[19:5];
   assign in_line  = req_addr_r[19:7] == A_LINE_BASE[19:7];
   assign in_drain = req_addr_r[19:6] == A_DRAIN_REQ[19:6];
+  assign in_mon   = req_addr_r[19:8] == A_MON_BASE[19:8];
 
   // Active window, active risk copy or drained status
   always_comb begin
@@ -275,6 +290,19 @@ module ut_cfg
       end else if (in_drain) begin
         kind = K_REG;
         read_only = upper_half;
+      end else if (in_mon) begin
+        // Control and cause words, map rows, windows, then the log's three words
+        case (req_addr_r[7:6])
+          2'd0: begin
+            if (!req_addr_r[5]) kind = K_MON;
+            read_only = req_addr_r[4:2] != 3'd0;
+          end
+          2'd1, 2'd2: if (32'(req_addr_r[5:2]) < NUM_STAGES) kind = K_MON;
+          default: begin
+            if (req_addr_r[5:2] <= 4'd2) kind = K_MON;
+            read_only = req_addr_r[5:2] == 4'd2;
+          end
+        endcase
       end else begin
         case (req_addr_r)
           A_ID, A_STATUS, A_GROSS, A_COMMIT_STATUS, A_EPOCH, A_LK_STATUS, A_FO_STATUS,
@@ -357,7 +385,10 @@ module ut_cfg
             default: begin
               state_nxt  = A_RESP;
               pready_nxt = 1'b1;
-              prdata_nxt = req_write_r ? '0 : (kind == K_RISK) ? risk_rdata : reg_rdata;
+              if (req_write_r) prdata_nxt = '0;
+              else if (kind == K_RISK) prdata_nxt = risk_rdata;
+              else if (kind == K_MON) prdata_nxt = mon_read_high ? high_hold_r : mon_rdata[31:0];
+              else prdata_nxt = reg_rdata;
             end
           endcase
         end
@@ -365,7 +396,7 @@ module ut_cfg
       A_STAT: begin
         state_nxt  = A_RESP;
         pready_nxt = 1'b1;
-        prdata_nxt = cnt_hi ? cnt_hold_r : cnt_rdata[31:0];
+        prdata_nxt = cnt_hi ? high_hold_r : cnt_rdata[31:0];
       end
       A_PAIR: begin
         if (pair_done) begin
@@ -427,12 +458,14 @@ module ut_cfg
     end
   end
 
-  // Counter high-word holding register
+  // High-word holding register of the counters and the monitor's timestamps
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      cnt_hold_r <= '0;
+      high_hold_r <= '0;
     end else if (state_r == A_STAT && !cnt_hi) begin
-      cnt_hold_r <= cnt_rdata[63:32];
+      high_hold_r <= cnt_rdata[63:32];
+    end else if (exec && !req_write_r && kind == K_MON && mon_read_low) begin
+      high_hold_r <= mon_rdata[63:32];
     end
   end
 
@@ -472,6 +505,26 @@ module ut_cfg
       .i_commit_done   (flip_risk),
       .i_commit_refuse (commit_refuse),
       .o_irq           (o_irq)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Integrity monitor and decision log registers
+  // ---------------------------------------------------------------------------
+  ut_cfg_mon u_mon (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_write        (wr_exec && kind == K_MON),
+      .i_addr         (req_addr_r),
+      .i_wdata        (req_wdata_r),
+      .o_rdata        (mon_rdata),
+      .o_read_low     (mon_read_low),
+      .o_read_high    (mon_read_high),
+      .o_mon_cfg      (o_mon_cfg),
+      .o_mon_cause_clr(o_mon_cause_clr),
+      .i_mon_cause    (i_mon_cause),
+      .i_mon_now      (i_mon_now),
+      .o_log_cfg      (o_log_cfg),
+      .i_log_fill     (i_log_fill)
   );
 
   // ---------------------------------------------------------------------------
@@ -566,8 +619,21 @@ module ut_cfg
   // ---------------------------------------------------------------------------
   // Tables and counters
   // ---------------------------------------------------------------------------
-  assign pair_valid  = exec && kind == K_PAIR;
-  assign limit_valid = exec && kind == K_LIMIT;
+  // Table requests leave a cycle after the decode, which keeps the address
+  // decode and its error checks off the RAM pins. The structural flags of an
+  // accepted commit clear a cycle late for the same reason, which nothing
+  // sees, because no table access can run until the commit has passed risk.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pair_valid_r   <= 1'b0;
+      limit_valid_r  <= 1'b0;
+      struct_clear_r <= 1'b0;
+    end else begin
+      pair_valid_r   <= exec && kind == K_PAIR;
+      limit_valid_r  <= exec && kind == K_LIMIT;
+      struct_clear_r <= commit_accept;
+    end
+  end
 
   ut_cfg_pair u_pair (
       .i_clk         (i_clk),
@@ -593,8 +659,8 @@ module ut_cfg
       .i_flip_fsm    (flip_fsm),
       .i_flip_bkt    (flip_risk),
       .o_struct      (struct_pend),
-      .i_struct_clear(commit_accept),
-      .i_sw_valid    (pair_valid),
+      .i_struct_clear(struct_clear_r),
+      .i_sw_valid    (pair_valid_r),
       .i_sw_write    (req_write_r),
       .i_sw_active   (upper_half),
       .i_sw_pair     (req_addr_r[PAIR_WORD_LSB+:PAIR_W]),
@@ -612,7 +678,7 @@ module ut_cfg
       .i_rd_slot  (i_lim_rd_slot),
       .o_rd_data  (o_lim_rd_data),
       .i_flip     (flip_risk),
-      .i_sw_valid (limit_valid),
+      .i_sw_valid (limit_valid_r),
       .i_sw_write (req_write_r),
       .i_sw_active(upper_half),
       .i_sw_slot  (req_addr_r[2+:SLOT_W]),
@@ -651,9 +717,12 @@ module ut_cfg
   a_pslverr_with_pready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pslverr |-> o_pready);
 
+  a_struct_clear_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) struct_clear_r |-> !pair_valid_r);
+
   a_no_shadow_write_in_flight :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (pair_valid || limit_valid || (wr_exec && kind == K_RISK)) |-> !commit_busy);
+      (pair_valid_r || limit_valid_r || (wr_exec && kind == K_RISK)) |-> !commit_busy);
 `endif
 
 endmodule

@@ -2,7 +2,10 @@
 // per-line drop reason has its own 64-bit counter in flops, since all of them
 // can move in one cycle. Events and the clear pass one register stage before
 // the counters, so a clear still drops exactly the events of its own cycle.
-// Reads are registered: the index in one cycle, the value in the next.
+// Each counter counts in two 32-bit halves, and a flag registered a count
+// earlier says that the lower half is all ones, so the upper half steps in the
+// same cycle without a 64-bit carry chain. Reads are registered: the index in
+// one cycle, the value in the next.
 module ut_stats
   import ut_pkg::*;
   import ut_reg_pkg::*;
@@ -23,14 +26,17 @@ module ut_stats
 
   localparam int unsigned NUM_LINES = 2;
 
-  logic [63:0] stat_cnt_r[ST_COUNT];
+  logic [31:0] stat_low_r[ST_COUNT];
+  logic [31:0] stat_high_r[ST_COUNT];
+  logic stat_ones_r[ST_COUNT];
   logic [31:0] lost_low_r;
   logic [31:0] lost_low_seen_r;
   logic [31:0] lost_high_r;
   logic [31:0] lost_high_add_r;
   logic lost_carry_r;
-  logic [63:0] drop_cnt_r[NUM_LINES][NUM_DROP_REASONS];
-  logic [63:0] drop_sum[NUM_LINES];
+  logic [31:0] drop_low_r[NUM_LINES][NUM_DROP_REASONS];
+  logic [31:0] drop_high_r[NUM_LINES][NUM_DROP_REASONS];
+  logic drop_ones_r[NUM_LINES][NUM_DROP_REASONS];
   logic [63:0] rd_data_r;
 
   stat_vec_t stat_r;
@@ -62,11 +68,15 @@ module ut_stats
 
   // Event counters
   always_ff @(posedge i_clk) begin
-    foreach (stat_cnt_r[n]) begin
+    foreach (stat_low_r[n]) begin
       if (!i_rst_n || clear_r) begin
-        stat_cnt_r[n] <= '0;
+        stat_low_r[n]  <= '0;
+        stat_high_r[n] <= '0;
+        stat_ones_r[n] <= 1'b0;
       end else if (stat_r[n]) begin
-        stat_cnt_r[n] <= stat_cnt_r[n] + 64'd1;
+        stat_low_r[n]  <= stat_low_r[n] + 32'd1;
+        stat_high_r[n] <= stat_high_r[n] + 32'(stat_ones_r[n]);
+        stat_ones_r[n] <= stat_low_r[n] == 32'hFFFF_FFFE;
       end
     end
   end
@@ -94,19 +104,17 @@ module ut_stats
     end
   end
 
-  // Header drops, one incrementer per line
-  always_comb begin
-    foreach (drop_sum[l]) begin
-      drop_sum[l] = drop_cnt_r[l][drop_reason_r[l]] + 64'd1;
-    end
-  end
-
+  // Header drops, built like the event counters
   always_ff @(posedge i_clk) begin
-    foreach (drop_cnt_r[l, r]) begin
+    foreach (drop_low_r[l, r]) begin
       if (!i_rst_n || clear_r) begin
-        drop_cnt_r[l][r] <= '0;
+        drop_low_r[l][r]  <= '0;
+        drop_high_r[l][r] <= '0;
+        drop_ones_r[l][r] <= 1'b0;
       end else if (drop_valid_r[l] && (drop_reason_r[l] == drop_e'(r))) begin
-        drop_cnt_r[l][r] <= drop_sum[l];
+        drop_low_r[l][r]  <= drop_low_r[l][r] + 32'd1;
+        drop_high_r[l][r] <= drop_high_r[l][r] + 32'(drop_ones_r[l][r]);
+        drop_ones_r[l][r] <= drop_low_r[l][r] == 32'hFFFF_FFFE;
       end
     end
   end
@@ -114,11 +122,13 @@ module ut_stats
   // Read port
   always_ff @(posedge i_clk) begin
     if (i_rd_index[6]) begin
-      rd_data_r <= drop_cnt_r[i_rd_index[4]][i_rd_index[3:0]];
+      rd_data_r <= {
+        drop_high_r[i_rd_index[4]][i_rd_index[3:0]], drop_low_r[i_rd_index[4]][i_rd_index[3:0]]
+      };
     end else if (i_rd_index == CNT_IDX_W'(CNT_LOST)) begin
       rd_data_r <= {lost_high_r, lost_low_seen_r};
     end else if (32'(i_rd_index[5:0]) < ST_COUNT) begin
-      rd_data_r <= stat_cnt_r[i_rd_index[5:0]];
+      rd_data_r <= {stat_high_r[i_rd_index[5:0]], stat_low_r[i_rd_index[5:0]]};
     end else begin
       rd_data_r <= '0;
     end
@@ -127,6 +137,10 @@ module ut_stats
   assign o_rd_data = rd_data_r;
 
 `ifndef SYNTHESIS
+  a_ones_flag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      stat_ones_r[ST_DECISIONS] == (stat_low_r[ST_DECISIONS] == 32'hFFFF_FFFF));
+
   a_drop_reason_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_drop_valid[0] |-> !$isunknown(
       i_drop_reason[0]

@@ -32,6 +32,16 @@ package cfg_model_pkg;
   localparam bit [19:0] R_LINE = 'h100;
   localparam bit [19:0] R_DRAIN_REQ = 'h200;
   localparam bit [19:0] R_DRAINED = 'h220;
+  localparam bit [19:0] R_MON_CTRL = 'h300;
+  localparam bit [19:0] R_MON_CAUSE = 'h304;
+  localparam bit [19:0] R_MON_TS_PREV = 'h308;
+  localparam bit [19:0] R_MON_TS_EVENT = 'h310;
+  localparam bit [19:0] R_MON_NOW = 'h318;
+  localparam bit [19:0] R_MON_MAP = 'h340;
+  localparam bit [19:0] R_MON_WIN = 'h380;
+  localparam bit [19:0] R_LOG_CTRL = 'h3C0;
+  localparam bit [19:0] R_LOG_LEVEL = 'h3C4;
+  localparam bit [19:0] R_LOG_FILL = 'h3C8;
   localparam bit [19:0] R_CNT = 'h1000;
   localparam bit [19:0] R_LOST = 'h1200;
   localparam bit [19:0] R_DROP = 'h1400;
@@ -44,6 +54,8 @@ package cfg_model_pkg;
   localparam int NSLOT = 1024;
   localparam int NSTAT = 43;
   localparam int NIRQ = 11;
+  localparam int NSTAGE = 12;
+  localparam int LOG_LEVEL_RESET = 128;
   localparam int M_IRQ_KILL = 0, M_IRQ_COMMIT_DONE = 4, M_IRQ_COMMIT_REFUSED = 5, M_IRQ_DRAINED = 6;
   localparam int M_ST_COMMITS = 36, M_ST_COMMITS_REFUSED = 37;
 
@@ -146,10 +158,34 @@ package cfg_model_pkg;
     bit [3:0] cmd_busy;  // lookup, fan-out, book, position
     int cmd_starts[4];
 
+    // Monitor and log registers, as register words
+    bit mon_enable;
+    bit [31:0] mon_map[NSTAGE];
+    bit [31:0] mon_win[NSTAGE];
+    bit log_enable;
+    bit [8:0] log_level;
+    int cause_clr_count;
+
+    // Monitor and log inputs as they were in the transfer's first access cycle
+    bit cause_valid;
+    bit [2:0] cause_kind;
+    bit [3:0] cause_stage;
+    bit [6:0] cause_tag;
+    bit [1:0] cause_lane;
+    bit [63:0] cause_ts_prev;
+    bit [63:0] cause_ts_event;
+    bit [63:0] mon_now;
+    bit [8:0] log_fill;
+
     // Counters
     longint unsigned cnt[NSTAT];
     longint unsigned lost;
     longint unsigned drop[2][16];
+
+    // Counts as a read samples them, taken by the testbench in the setup cycle
+    longint unsigned cnt_snap[NSTAT];
+    longint unsigned lost_snap;
+    longint unsigned drop_snap[2][16];
 
     // Inputs the testbench mirrors
     bit init_done;
@@ -213,9 +249,27 @@ package cfg_model_pkg;
       pos_wdata = 0;
       pos_data = '{default: 0};
       cmd_busy = 0;
+      mon_enable = 1;
+      foreach (mon_map[st]) begin
+        mon_map[st] = {
+          15'b0,
+          ut_mon_pkg::MON_CFG_RESET.map[st].end_ok,
+          4'b0,
+          ut_mon_pkg::MON_CFG_RESET.map[st].prev_ok
+        };
+        mon_win[st] = {
+          ut_mon_pkg::MON_CFG_RESET.win[st][31:16], ut_mon_pkg::MON_CFG_RESET.win[st][15:0]
+        };
+      end
+      log_enable = 1;
+      log_level = 9'(LOG_LEVEL_RESET);
+      cause_clr_count = 0;
       foreach (cnt[i]) cnt[i] = 0;
       lost = 0;
       foreach (drop[l, r]) drop[l][r] = 0;
+      cnt_snap = cnt;
+      lost_snap = 0;
+      drop_snap = drop;
     endfunction
 
     // Derived values from the register document
@@ -334,6 +388,20 @@ package cfg_model_pkg;
         if (off == 0 || off == 4 || off == 8 || off >= 'h20) return C_REG;
         return C_ERR;
       end
+      if (a >= R_MON_CTRL && a < R_MON_CTRL + 'h100) begin
+        if (a < R_MON_CTRL + 'h20) begin
+          ro = a != R_MON_CTRL;
+          return C_REG;
+        end
+        if (a >= R_MON_MAP && a < R_MON_MAP + 4 * NSTAGE) return C_REG;
+        if (a >= R_MON_WIN && a < R_MON_WIN + 4 * NSTAGE) return C_REG;
+        if (a == R_LOG_CTRL || a == R_LOG_LEVEL) return C_REG;
+        if (a == R_LOG_FILL) begin
+          ro = 1;
+          return C_REG;
+        end
+        return C_ERR;
+      end
       if (a >= R_DRAIN_REQ && a < R_DRAIN_REQ + 32) return C_REG;
       if (a >= R_DRAINED && a < R_DRAINED + 32) begin
         ro = 1;
@@ -376,9 +444,9 @@ package cfg_model_pkg;
     function int waits_of(cls_e c);
       case (c)
         C_CNT: return 2;
-        C_PAIR_RD: return 4;
-        C_PAIR_WR: return 7;
-        C_LIM: return 2;
+        C_PAIR_RD: return 5;
+        C_PAIR_WR: return 8;
+        C_LIM: return 3;
         default: return 1;
       endcase
     endfunction
@@ -444,9 +512,9 @@ package cfg_model_pkg;
         end
         C_CNT: begin
           longint unsigned v;
-          if (a >= R_DROP) v = drop[(a-R_DROP)>>7][((a-R_DROP)>>3)&15];
-          else if (a >= R_LOST) v = lost;
-          else v = cnt[(a-R_CNT)>>3];
+          if (a >= R_DROP) v = drop_snap[(a-R_DROP)>>7][((a-R_DROP)>>3)&15];
+          else if (a >= R_LOST) v = lost_snap;
+          else v = cnt_snap[(a-R_CNT)>>3];
           if (a[2]) rd = cnt_hold;
           else begin
             rd = v[31:0];
@@ -511,7 +579,49 @@ package cfg_model_pkg;
       endcase
     endfunction
 
+    // Monitor and log block; 64-bit values share the counters' holding word
+    function bit [31:0] wide_read(bit [63:0] v, bit high);
+      if (high) return cnt_hold;
+      cnt_hold = v[63:32];
+      return v[31:0];
+    endfunction
+
+    function bit [31:0] mon_access(bit wr, bit [19:0] a, bit [31:0] d);
+      if (a >= R_MON_MAP && a < R_MON_MAP + 4 * NSTAGE) begin
+        if (!wr) return mon_map[(a-R_MON_MAP)>>2];
+        mon_map[(a-R_MON_MAP)>>2] = d & 32'h0001_0FFF;
+        return 0;
+      end
+      if (a >= R_MON_WIN && a < R_MON_WIN + 4 * NSTAGE) begin
+        if (!wr) return mon_win[(a-R_MON_WIN)>>2];
+        mon_win[(a-R_MON_WIN)>>2] = d;
+        return 0;
+      end
+      case (a)
+        R_MON_CTRL:
+        if (wr) begin
+          mon_enable = d[0];
+          if (d[1]) cause_clr_count++;
+        end else return {31'b0, mon_enable};
+        R_MON_CAUSE:
+        return {14'b0, cause_lane, 1'b0, cause_tag, cause_stage, cause_kind, cause_valid};
+        R_MON_TS_PREV, R_MON_TS_PREV + 4: return wide_read(cause_ts_prev, a[2]);
+        R_MON_TS_EVENT, R_MON_TS_EVENT + 4: return wide_read(cause_ts_event, a[2]);
+        R_MON_NOW, R_MON_NOW + 4: return wide_read(mon_now, a[2]);
+        R_LOG_CTRL:
+        if (wr) log_enable = d[0];
+        else return {31'b0, log_enable};
+        R_LOG_LEVEL:
+        if (wr) log_level = d[8:0];
+        else return {23'b0, log_level};
+        R_LOG_FILL: return {23'b0, log_fill};
+        default: ;
+      endcase
+      return 0;
+    endfunction
+
     function bit [31:0] reg_access(bit wr, bit [19:0] a, bit [31:0] d);
+      if (a >= R_MON_CTRL && a < R_MON_CTRL + 'h100) return mon_access(wr, a, d);
       if (a >= R_LINE && a < R_LINE + 'h80) begin
         int l = (a - R_LINE) >> 6;
         int off = a & 'h3F;

@@ -62,6 +62,12 @@ module tb_cfg;
   drop_e [1:0] drop_reason;
   irq_vec_t irq_in;
   logic irq;
+  mon_cfg_t mon_cfg;
+  logic mon_cause_clr;
+  mon_cause_t mon_cause;
+  logic [TS_W-1:0] mon_now;
+  log_cfg_t log_cfg;
+  logic [LOG_FILL_W-1:0] log_fill;
 
   assign init_done = dut_init_done && others_done;
 
@@ -145,7 +151,13 @@ module tb_cfg;
       .i_drop_valid   (drop_valid),
       .i_drop_reason  (drop_reason),
       .i_irq          (irq_in),
-      .o_irq          (irq)
+      .o_irq          (irq),
+      .o_mon_cfg      (mon_cfg),
+      .o_mon_cause_clr(mon_cause_clr),
+      .i_mon_cause    (mon_cause),
+      .i_mon_now      (mon_now),
+      .o_log_cfg      (log_cfg),
+      .i_log_fill     (log_fill)
   );
 
   // ---------------------------------------------------------------------------
@@ -203,6 +215,35 @@ module tb_cfg;
     penable = 0;
   endtask
 
+  // The monitor and log inputs as the DUT sees them in a transfer's first
+  // access cycle, which is the cycle its read data comes from
+  bit setup_seen;
+  mon_cause_t acc_cause;
+  logic [TS_W-1:0] acc_now;
+  logic [LOG_FILL_W-1:0] acc_fill;
+
+  always @(posedge clk) begin
+    if (psel && !penable) setup_seen <= 1;
+    if (psel && penable && setup_seen) begin
+      setup_seen <= 0;
+      acc_cause <= mon_cause;
+      acc_now <= mon_now;
+      acc_fill <= log_fill;
+    end
+  end
+
+  task automatic model_inputs();
+    m.cause_valid = acc_cause.valid;
+    m.cause_kind = acc_cause.kind;
+    m.cause_stage = acc_cause.stage;
+    m.cause_tag = acc_cause.tag;
+    m.cause_lane = acc_cause.lane;
+    m.cause_ts_prev = acc_cause.ts_prev;
+    m.cause_ts_event = acc_cause.ts_event;
+    m.mon_now = acc_now;
+    m.log_fill = acc_fill;
+  endtask
+
   // A checked transfer: the model gives data, pslverr and the wait states
   task automatic apb(input bit wr, input bit [19:0] a, input bit [31:0] d = 0,
                      input bit [3:0] strb = 4'hF, output bit [31:0] rd_out,
@@ -217,6 +258,7 @@ module tb_cfg;
     held_commit = m.busy && m.waits_commit(cls0, wr);
     apb_raw(wr, a, d, strb, rd, err, waits, first_cycle);
     busy_at_end = m.busy;
+    model_inputs();
     m.access(wr, a, d, strb, exp_rd, exp_err, cls);
     check(err == exp_err, $sformatf(
           "%s 0x%05h: pslverr %0b, expected %0b", wr ? "write" : "read", a, err, exp_err));
@@ -413,6 +455,10 @@ module tb_cfg;
   bit kill_prev;
   bit [255:0] drain_seen;
   int kill_set_seen, kill_clr_seen;
+  bit stats_new_only = 0;
+  longint unsigned lost_prev;
+  int cause_clr_seen;
+  longint cause_clr_cycle;
 
   function automatic bit pair_tbl_match(int t, pair_m e);
     case (t)
@@ -452,6 +498,13 @@ module tb_cfg;
             {risk_gcfg.bucket.burst, risk_gcfg.bucket.rate} == m.risk_tbl[3],
           "active global risk values");
       check(irq == |(m.irq_status & m.irq_enable), "interrupt line");
+      check(mon_cfg_ok(), "monitor configuration");
+      check(log_cfg.enable == m.log_enable && log_cfg.irq_level == m.log_level,
+            "decision log configuration");
+      if (mon_cause_clr) begin
+        cause_clr_seen++;
+        cause_clr_cycle = cyc;
+      end
       check(commit_req == m.req, "commit request");
       if (commit_req) check(commit_epoch == m.commit_epoch, "commit epoch");
 
@@ -494,13 +547,21 @@ module tb_cfg;
       if (bk_rd_done) m.cmd_busy[2] = 0;
       if (pos_rd_done || pos_wr_done) m.cmd_busy[3] = 0;
 
-      // Counters
+      // Counters. A read takes the counts of the cycle before its setup cycle,
+      // and the lost count of the cycle before that.
+      if (psel && !penable) begin
+        m.cnt_snap  = m.cnt;
+        m.drop_snap = m.drop;
+        m.lost_snap = lost_prev;
+      end
       if (m.stat_clear_now) begin
         foreach (m.cnt[i]) m.cnt[i] = 0;
         m.lost = 0;
+        lost_prev = 0;
         foreach (m.drop[l, r]) m.drop[l][r] = 0;
         m.stat_clear_now = 0;
       end else begin
+        lost_prev = m.lost;
         for (int i = 0; i < NSTAT; i++) if (stat[i]) m.cnt[i]++;
         if (lost_valid) m.lost += lost_count;
         for (int l = 0; l < 2; l++) if (drop_valid[l]) m.drop[l][drop_reason[l]]++;
@@ -521,8 +582,30 @@ module tb_cfg;
         fsm_gcfg.kill_on_legged == m.kill_on_legged && drain_req == m.drain_req;
   endfunction
 
+  function automatic bit mon_cfg_ok();
+    if (mon_cfg.enable != m.mon_enable) return 0;
+    for (int st = 0; st < NSTAGE; st++) begin
+      if (mon_cfg.map[st].prev_ok != m.mon_map[st][11:0]) return 0;
+      if (mon_cfg.map[st].end_ok != m.mon_map[st][16]) return 0;
+      if (mon_cfg.win[st].min != m.mon_win[st][15:0]) return 0;
+      if (mon_cfg.win[st].max != m.mon_win[st][31:16]) return 0;
+    end
+    return 1;
+  endfunction
+
+  // The monitor's timestamp, stepped so that its high word moves every few
+  // cycles
+  always @(posedge clk) begin
+    if (!rst_n) mon_now <= 0;
+    else mon_now <= mon_now + 64'h0000_0000_4000_0001;
+  end
+
   // Stimulus at the negative edge
   always @(negedge clk) begin
+    if ($urandom_range(15) == 0) begin
+      mon_cause = {$urandom, $urandom, $urandom, $urandom, $urandom};
+    end
+    if ($urandom_range(3) == 0) log_fill = LOG_FILL_W'($urandom_range(LOG_DEPTH));
     m.init_done = init_done;
     m.kill = kill;
     m.gross = gross;
@@ -543,6 +626,7 @@ module tb_cfg;
       stat = {$urandom, $urandom} & {$urandom, $urandom};
       stat[M_ST_COMMITS] = 0;
       stat[M_ST_COMMITS_REFUSED] = 0;
+      if (stats_new_only) stat &= stat_vec_t'(4'hF) << 39;
       lost_valid = $urandom_range(3) == 0;
       lost_count = $urandom_range(3) == 0 ? {$urandom, $urandom} >> 8 : $urandom_range(9);
       for (int l = 0; l < 2; l++) begin
@@ -587,6 +671,7 @@ module tb_cfg;
     m.reset();
     kill_set_seen = 0;
     kill_clr_seen = 0;
+    cause_clr_seen = 0;
     m.kill_set_count = 0;
     m.kill_clr_count = 0;
     fork
@@ -652,6 +737,7 @@ module tb_cfg;
     apb(0, pair_addr(3, 0), 0, 4'hF, data);
     check(last_done_cycle - start > 2 * NUM_PAIRS, "pair read waited for the walk");
     for (bit [19:0] a = 'h000; a < 'h100; a += 4) rd(a);
+    for (bit [19:0] a = R_MON_CTRL; a < R_MON_CTRL + 'h100; a += 4) rd(a);
     for (int l = 0; l < 2; l++) for (int off = 0; off < 'h40; off += 4) rd(R_LINE + l * 'h40 + off);
     for (int w = 0; w < 8; w++) rd(R_DRAIN_REQ + 4 * w);
     for (int p = 0; p < 4; p++) read_pair_all(p * 85);
@@ -1174,6 +1260,13 @@ module tb_cfg;
     auto_commit = 0;
     set_drained_all(1);
     wr(pair_addr(1, 0), 1);
+    for (int st = 0; st < NSTAGE; st++) begin
+      wr(R_MON_MAP + 4 * st, $urandom);
+      wr(R_MON_WIN + 4 * st, $urandom);
+    end
+    wr(R_MON_CTRL, 0);
+    wr(R_LOG_CTRL, 0);
+    wr(R_LOG_LEVEL, 3);
     wr(R_COMMIT, 16'h0600);
     ack_commit();
     pulse_stage(0);
@@ -1196,6 +1289,7 @@ module tb_cfg;
     rd(R_STATUS);
     rd(R_GAP);
     rd(R_IRQ_STATUS);
+    for (bit [19:0] a = R_MON_CTRL; a < R_MON_CTRL + 'h100; a += 4) rd(a);
     read_counters();
     test_stray_pulses();
     commit(16'h0601);
@@ -1241,6 +1335,148 @@ module tb_cfg;
     auto_commit = 1;
   endtask
 
+  // Monitor and log registers, the shared 64-bit read rule and the clear strobe
+  task automatic test_monitor_regs();
+    bit [31:0] data;
+    bit [19:0] lows[] = '{R_MON_TS_PREV, R_MON_TS_EVENT, R_MON_NOW, R_CNT + 8 * 39, R_LOST};
+    for (int i = 0; i < 300; i++) begin
+      case ($urandom_range(7))
+        0: wr(R_MON_CTRL, $urandom);
+        1: wr(R_MON_MAP + 4 * $urandom_range(NSTAGE - 1), $urandom);
+        2: wr(R_MON_WIN + 4 * $urandom_range(NSTAGE - 1), $urandom);
+        3: wr(R_LOG_CTRL, $urandom);
+        4: wr(R_LOG_LEVEL, $urandom);
+        default: rd(R_MON_CTRL + 4 * $urandom_range(63));
+      endcase
+    end
+    // A low read latches the high word of the same cycle, and any high read
+    // returns it, however late and whichever 64-bit register it names
+    for (int i = 0; i < 60; i++) begin
+      rd(lows[$urandom_range(lows.size() - 1)]);
+      repeat ($urandom_range(9)) @(negedge clk);
+      if ($urandom_range(1)) rd(R_MON_CAUSE);
+      rd(lows[$urandom_range(lows.size() - 1)] + 4);
+    end
+    for (int i = 0; i < 20; i++) begin
+      apb(0, R_MON_NOW, 0, 4'hF, data, 1);
+      apb(0, R_MON_NOW + 4, 0, 4'hF, data, $urandom_range(1));
+    end
+    apb_idle();
+    // The cause clear leaves in the cycle that completes its write
+    for (int i = 0; i < 8; i++) begin
+      wr(R_MON_CTRL, 32'h2 | $urandom_range(1));
+      check(cause_clr_cycle == last_done_cycle, "cause clear in the completion cycle");
+      repeat ($urandom_range(3)) @(negedge clk);
+    end
+    @(negedge clk);
+    check(cause_clr_seen == m.cause_clr_count, $sformatf(
+          "cause clears %0d, expected %0d", cause_clr_seen, m.cause_clr_count));
+    // Read-only words, byte strobes and holes
+    wr(R_MON_CAUSE, 1);
+    wr(R_MON_TS_PREV + 4, 1);
+    wr(R_MON_TS_EVENT, 1);
+    wr(R_MON_NOW, 1);
+    wr(R_MON_NOW + 4, 1);
+    wr(R_LOG_FILL, 1);
+    apb(1, R_MON_WIN, 32'h0010_0001, 4'h7, data);
+    apb(1, R_LOG_LEVEL, 5, 4'h1, data);
+    foreach (lows[i]) rd(lows[i] + 2);
+    for (int i = 0; i < 40; i++) rd(R_MON_CTRL + 4 * $urandom_range(63));
+    check(cause_clr_seen == m.cause_clr_count, "no cause clear from refused writes");
+  endtask
+
+  // Counts across the carry from the lower to the upper half. The testbench
+  // loads a few counters just below the carry (and their model counts)
+  // through forced values, with no event in flight, then reads them while
+  // events arrive.
+  bit [31:0] preload_high, preload_low;
+  bit preload_ones;
+
+  task automatic preload_counters();
+    @(negedge clk);
+    force u_dut.u_stats.stat_low_r[0] = preload_low;
+    force u_dut.u_stats.stat_ones_r[0] = preload_ones;
+    force u_dut.u_stats.stat_high_r[0] = preload_high;
+    force u_dut.u_stats.stat_low_r[21] = preload_low;
+    force u_dut.u_stats.stat_ones_r[21] = preload_ones;
+    force u_dut.u_stats.stat_high_r[21] = preload_high;
+    force u_dut.u_stats.stat_low_r[42] = preload_low;
+    force u_dut.u_stats.stat_ones_r[42] = preload_ones;
+    force u_dut.u_stats.stat_high_r[42] = preload_high;
+    force u_dut.u_stats.drop_low_r[0][3] = preload_low;
+    force u_dut.u_stats.drop_ones_r[0][3] = preload_ones;
+    force u_dut.u_stats.drop_high_r[0][3] = preload_high;
+    force u_dut.u_stats.drop_low_r[1][15] = preload_low;
+    force u_dut.u_stats.drop_ones_r[1][15] = preload_ones;
+    force u_dut.u_stats.drop_high_r[1][15] = preload_high;
+    @(negedge clk);
+    release u_dut.u_stats.stat_low_r[0];
+    release u_dut.u_stats.stat_ones_r[0];
+    release u_dut.u_stats.stat_high_r[0];
+    release u_dut.u_stats.stat_low_r[21];
+    release u_dut.u_stats.stat_ones_r[21];
+    release u_dut.u_stats.stat_high_r[21];
+    release u_dut.u_stats.stat_low_r[42];
+    release u_dut.u_stats.stat_ones_r[42];
+    release u_dut.u_stats.stat_high_r[42];
+    release u_dut.u_stats.drop_low_r[0][3];
+    release u_dut.u_stats.drop_ones_r[0][3];
+    release u_dut.u_stats.drop_high_r[0][3];
+    release u_dut.u_stats.drop_low_r[1][15];
+    release u_dut.u_stats.drop_ones_r[1][15];
+    release u_dut.u_stats.drop_high_r[1][15];
+    m.cnt[0] = {preload_high, preload_low};
+    m.cnt[21] = {preload_high, preload_low};
+    m.cnt[42] = {preload_high, preload_low};
+    m.drop[0][3] = {preload_high, preload_low};
+    m.drop[1][15] = {preload_high, preload_low};
+  endtask
+
+  task automatic test_counter_carry();
+    bit [19:0] addrs[] = '{R_CNT, R_CNT + 8 * 21, R_CNT + 8 * 42, R_DROP + 8 * 3, R_DROP + 'h80 + 8 * 15};
+    int crossed[5] = '{default: 0};
+    for (int r = 0; r < 30; r++) begin
+      preload_high = r % 3 == 0 ? 32'hFFFF_FFFF : $urandom;
+      preload_low  = 32'hFFFF_FFFF - $urandom_range(2);
+      preload_ones = preload_low == 32'hFFFF_FFFF;
+      preload_counters();
+      stats_on = 1;
+      for (int i = 0; i < 8; i++) begin
+        bit [19:0] a = addrs[$urandom_range(addrs.size() - 1)];
+        rd(a);
+        rd(a + 4);
+      end
+      stats_on = 0;
+      repeat (2) @(negedge clk);
+      foreach (addrs[i]) begin
+        rd(addrs[i]);
+        rd(addrs[i] + 4);
+      end
+      if (m.cnt[0][31:0] < preload_low) crossed[0]++;
+      if (m.cnt[21][31:0] < preload_low) crossed[1]++;
+      if (m.cnt[42][31:0] < preload_low) crossed[2]++;
+      if (m.drop[0][3][31:0] < preload_low) crossed[3]++;
+      if (m.drop[1][15][31:0] < preload_low) crossed[4]++;
+    end
+    foreach (crossed[i]) check(crossed[i] > 0, $sformatf("counter 0x%05h crossed its carry", addrs[i]));
+  endtask
+
+  // Events 39 to 42 alone, then every counter
+  task automatic test_new_counters();
+    stats_new_only = 1;
+    stats_on = 1;
+    repeat (300) @(negedge clk);
+    stats_on = 0;
+    stats_new_only = 0;
+    repeat (2) @(negedge clk);
+    for (int i = 39; i < NSTAT; i++) begin
+      check(m.cnt[i] > 0, $sformatf("event %0d was driven", i));
+      rd(R_CNT + 8 * i);
+      rd(R_CNT + 8 * i + 4);
+    end
+    read_counters();
+  endtask
+
   // Random accesses of every kind with commits in between
   task automatic test_random(int n);
     set_drained_all(1);
@@ -1284,6 +1520,8 @@ module tb_cfg;
     drop_valid = 0;
     drop_reason = '{DROP_NONE, DROP_NONE};
     irq_in = 0;
+    mon_cause = 0;
+    log_fill = 0;
     bk_rd_data = 0;
     pos_rd_data = 0;
     lk_cmd_result = LKR_OK;
@@ -1299,6 +1537,9 @@ module tb_cfg;
     test_refused();
     test_drain();
     test_counters();
+    test_new_counters();
+    test_counter_carry();
+    test_monitor_regs();
     test_kill_irq();
     test_commands();
     test_limits_risk();

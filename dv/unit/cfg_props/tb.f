@@ -1,4 +1,5 @@
 ../../../rtl/pkg/ut_pkg.sv
+../../../rtl/mon/ut_mon_pkg.sv
 ../../../rtl/common/ut_ram_1p.sv
 ../../../rtl/common/ut_ram_1r1w.sv
 ../../../rtl/cfg/ut_reg_pkg.sv
@@ -8,6 +9,7 @@
 ../../../rtl/cfg/ut_cfg_cmd.sv
 ../../../rtl/cfg/ut_cfg_regs.sv
 ../../../rtl/cfg/ut_cfg_commit.sv
+../../../rtl/cfg/ut_cfg_mon.sv
 ../../../rtl/cfg/ut_cfg.sv
 ../../../formal/cfg/ut_cfg_pair_props.sv
 ../cfg/cfg_model.sv
