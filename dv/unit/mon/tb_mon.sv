@@ -407,7 +407,7 @@ module tb_mon;
     check(now == TS_W'(model.now), $sformatf("o_now %0d, model %0d", now, model.now));
     check(vio == model.out_vio, $sformatf("o_vio %b, model %b", vio, model.out_vio));
     check(kill_req == model.out_kill, $sformatf("o_kill_req %b, model %b", kill_req, model.out_kill));
-    check(cause == model.out_cause, $sformatf(
+    check(cause_match(cause, model.out_cause), $sformatf(
           "o_cause %s, model %s", cause_text(cause), cause_text(model.out_cause)));
     for (int s = 0; s < NUM_STAGES; s++) begin
       check(chk[s].valid == model.out_chk[s].valid && (!chk[s].valid || chk[s] == model.out_chk[s]), $sformatf(
@@ -421,6 +421,15 @@ module tb_mon;
       if (kill_seen == 0) first_kill = cycle - now_base;
       kill_seen++;
     end
+  endfunction
+
+  // The cause's previous timestamp need not be exact more than 131,071
+  // cycles before the event's
+  function automatic bit cause_match(mon_cause_t dut_cause, mon_cause_t want);
+    mon_cause_t a;
+    a = dut_cause;
+    if (want.valid && want.ts_event - want.ts_prev > 131071) a.ts_prev = want.ts_prev;
+    return a == want;
   endfunction
 
   function automatic string cause_text(mon_cause_t c);
@@ -1093,6 +1102,36 @@ module tb_mon;
     end_test();
   endtask
 
+  // A fanned message record that waits past the 2**17 wrap before its last
+  // lane starts: the lane's elapsed time is large, not the wrapped remainder
+  task automatic t_fanned_old();
+    mon_cfg_t c;
+    start_test("fanned_record_past_wrap", 63);
+    c = cfg_chain();
+    c.win[STG_FANOUT].max = 16'hFFFF;
+    cfg = c;
+    chain_reset();
+    void'(plan_chain(90, 20, 3));
+    put_event(STG_FANOUT, 90, 3, 1'b1, 32 + 131072 + 30);
+    planned_events++;
+    run_out(200);
+    expect_found(VIO_LATE, 1);
+    end_test();
+  endtask
+
+  // A stall older than 2**17 cycles must not count as the last stall of a
+  // later order
+  task automatic t_stall_old();
+    start_test("stall_past_wrap", 64);
+    stall_at[now_base + 10] = 1'b1;
+    chain_reset();
+    shift[key(91, 0, STG_ORDER)] = int'(cfg.win[STG_ORDER].max) - int'(GAP) + 5;
+    void'(plan_chain(91, 131040, 1));
+    run_out(200);
+    expect_found(VIO_LATE, 1);
+    end_test();
+  endtask
+
   initial begin
     rst_n = 1'b0;
     cycle = 0;
@@ -1134,6 +1173,8 @@ module tb_mon;
     t_deadline_stall();
     t_ingress_last();
     t_scan_corners();
+    t_fanned_old();
+    t_stall_old();
     for (int seed = 1; seed <= 4; seed++) t_random_faults($sformatf("random_faults_%0d", seed), 60 + seed, 400);
 
     $display("%0d passed, %0d failed", tests_passed, tests_failed);
