@@ -365,6 +365,41 @@ the holding register with the high word of the same value, and a high-word
 read returns it. Sharing one register keeps a single rule for software: read
 low, then high, with no other 64-bit read in between.
 
+Timing
+------
+
+Nothing in this unit is on the trigger path, so we keep at least a tenth of
+the period (278 ps) on every path at the synthesis tool's default effort,
+where the trigger path may use the whole cycle. Three register stages exist
+for that reason alone:
+
+* the counters count in 32-bit halves stepped together (see Counters);
+* a pair or limit window access reaches its table one cycle after the
+  decode, which adds one wait state to those accesses;
+* the structural flags of an accepted commit clear one cycle after the
+  accept, which no access can see.
+
+.. list-table:: Unit synthesis at the default effort, slow corner
+   :header-rows: 1
+
+   * - paths
+     - worst slack (ps)
+   * - register to register
+     - 315.9
+   * - from ``i_rst_n`` (700 ps input delay) to the limit unit's pending
+       flags
+     - 192.9
+   * - every path
+     - 192.9
+
+The figures come from ``make synth TOP=ut_cfg RTL_F=rtl/cfg/cfg_unit.f
+SYNTH_EFFORT=medium``, which synthesizes this unit alone with the block's
+constraints, so only ``i_clk`` and ``i_rst_n`` get their port delays. The
+reset path is the reset distribution: the synchronous reset reaches some
+14,000 flops of this unit through a buffer tree that starts 700 ps into the
+cycle, and no register stage inside the unit shortens it. The block-level
+run (``make synth``, *Synthesis*) decides.
+
 Verification
 ------------
 
@@ -381,8 +416,26 @@ a clear under traffic, kill strobes, interrupts, the four commands including
 busy refusals, back-to-back transfers, stray stage pulses (with the
 assertion that flags them switched off), reset with an access in the first
 cycle after it, and reset in the middle of a commit with counter and
-interrupt events running. The unit starts from a random two-state state, and
-the test runs in about a second.
+interrupt events running. The unit starts from a random two-state state.
+
+For the monitor and log registers the testbench drives the cause, the
+timestamp and the fill as free stimulus that changes while transfers run,
+and the model takes them as they were in each transfer's first access cycle.
+It checks ``o_mon_cfg`` and ``o_log_cfg`` against the model in every cycle,
+the reset values of the whole 0x300 block (also after a reset in the middle
+of a commit), random writes and reads of every word in the block including
+the holes, the shared low-then-high rule across timestamps and counters,
+the cause clear strobe in the completion cycle of its write, and the
+``pslverr`` cases. Events 39 to 42 are driven alone and then with all
+others. The model samples every counter in the transfer's setup cycle (the
+lost count a cycle earlier), so counters are also read while events arrive.
+To count across the carry between the halves, the testbench forces five
+counters (events 0, 21 and 42, and two drop counters) to just below it, with
+the model's counts to match, and reads them under traffic 30 times.
+
+``make unit-cfg_props`` runs the same tests with the pair tables' bank
+select properties bound in, and ``make formal`` proves them (*Formal
+proofs*).
 
 Known weaknesses
 ----------------
@@ -392,3 +445,15 @@ Known weaknesses
   pairs between commits is bounded by that, not by the stage path.
 * A stage commit pulse that is never sent leaves the commit in flight and
   every table access waiting. The unit has no time-out for it.
+* The model takes the reset values of the map rows and windows from
+  ``ut_mon_pkg::MON_CFG_RESET``, which is what the register document
+  specifies, rather than from the table in *Integrity monitor*. A package
+  that disagrees with that table is not caught here.
+* The unit testbench only checks that the cause, the timestamp and the fill
+  are passed on as sampled. What the monitor does with a clear that meets a
+  new violation, and when it uses a changed map row, is the monitor's own
+  behaviour and is not tested here.
+* The carry between counter halves is exercised on five counters only. The
+  others are built by the same loop.
+* The lost-packet counter shows a loss one cycle later than the others.
+* The reset paths miss the margin in the unit synthesis (see Timing).

@@ -37,12 +37,26 @@ module ut_cfg_mon
 
   region_e region;
   logic [STAGE_W-1:0] stage;
+  logic stage_ok;
+  mon_map_t [2**STAGE_W-1:0] map_view;
+  mon_win_t [2**STAGE_W-1:0] win_view;
   mon_cfg_t mon_cfg_r;
   log_cfg_t log_cfg_r;
   logic cause_clr_r;
 
   assign region = region_e'(i_addr[7:6]);
-  assign stage  = i_addr[2+:STAGE_W];
+  assign stage = i_addr[2+:STAGE_W];
+
+  // The decoder refuses rows 12 to 15. Reads go through views padded to 16
+  // rows so that no index can pass the end of the arrays.
+  assign stage_ok = 32'(stage) < NUM_STAGES;
+
+  always_comb begin
+    map_view = '0;
+    win_view = '0;
+    map_view[NUM_STAGES-1:0] = mon_cfg_r.map;
+    win_view[NUM_STAGES-1:0] = mon_cfg_r.win;
+  end
 
   // ---------------------------------------------------------------------------
   // Reads
@@ -67,11 +81,11 @@ module ut_cfg_mon
         endcase
       end
       R_MAP: begin
-        o_rdata[NUM_STAGES-1:0] = mon_cfg_r.map[stage].prev_ok;
-        o_rdata[MON_MAP_END_OK] = mon_cfg_r.map[stage].end_ok;
+        o_rdata[NUM_STAGES-1:0] = map_view[stage].prev_ok;
+        o_rdata[MON_MAP_END_OK] = map_view[stage].end_ok;
       end
       // The window record is packed as the register, maximum over minimum
-      R_WIN: o_rdata[$bits(mon_win_t)-1:0] = mon_cfg_r.win[stage];
+      R_WIN: o_rdata[$bits(mon_win_t)-1:0] = win_view[stage];
       default: begin
         case (i_addr)
           A_LOG_CTRL: o_rdata[LOG_CTRL_ENABLE] = log_cfg_r.enable;
@@ -102,10 +116,12 @@ module ut_cfg_mon
           if (i_addr == A_MON_CTRL) mon_cfg_r.enable <= i_wdata[MON_CTRL_ENABLE];
         end
         R_MAP: begin
-          mon_cfg_r.map[stage].prev_ok <= i_wdata[NUM_STAGES-1:0];
-          mon_cfg_r.map[stage].end_ok  <= i_wdata[MON_MAP_END_OK];
+          if (stage_ok) begin
+            mon_cfg_r.map[stage].prev_ok <= i_wdata[NUM_STAGES-1:0];
+            mon_cfg_r.map[stage].end_ok  <= i_wdata[MON_MAP_END_OK];
+          end
         end
-        R_WIN: mon_cfg_r.win[stage] <= i_wdata[$bits(mon_win_t)-1:0];
+        R_WIN: if (stage_ok) mon_cfg_r.win[stage] <= i_wdata[$bits(mon_win_t)-1:0];
         default: begin
           if (i_addr == A_LOG_CTRL) log_cfg_r.enable <= i_wdata[LOG_CTRL_ENABLE];
           if (i_addr == A_LOG_LEVEL) log_cfg_r.irq_level <= i_wdata[LOG_FILL_W-1:0];
@@ -134,7 +150,7 @@ module ut_cfg_mon
 `ifndef SYNTHESIS
   a_stage_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_write && (region == R_MAP || region == R_WIN) |-> 32'(stage) < NUM_STAGES);
+      i_write && (region == R_MAP || region == R_WIN) |-> stage_ok);
 
   if (MON_WIN_MAX_LSB != MON_WIN_W || $bits(mon_win_t) != 32) begin : g_window_layout
     $error("MON_WIN layout no longer matches mon_win_t");
