@@ -6,5 +6,7 @@ rtl/pkg/ut_pkg.sv
 -f rtl/book/book.f
 -f rtl/est/est.f
 -f rtl/decision/decision.f
+-f rtl/mon/mon.f
+-f rtl/audit/audit.f
 -f rtl/cfg/cfg.f
 rtl/top/ut_t2t_top.sv

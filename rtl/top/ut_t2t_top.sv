@@ -2,6 +2,8 @@
 // in-order message stream, which updates the book and the pair estimators;
 // pair decisions pass risk and leave as order bursts on the session port.
 // Configuration, commands and counters sit behind APB in the configuration unit.
+// The integrity monitor checks the stage events of every trigger and can trip
+// the kill switch, and the decision log streams one record per decision.
 module ut_t2t_top
   import ut_pkg::*;
 (
@@ -181,6 +183,23 @@ module ut_t2t_top
   logic out_valid;
   bld_out_t out;
   logic [4:0] bld_stat;
+  logic [1:0] frame_long;
+
+  // Stage events, integrity monitor and decision log
+  stage_ev_t [NUM_STAGES-1:0] stage_ev;
+  stage_chk_t [NUM_STAGES-1:0] stage_chk;
+  logic [TS_W-1:0] chk_through;
+  logic [TS_W-1:0] mon_now;
+  mon_cfg_t mon_cfg;
+  logic mon_cause_clr;
+  mon_cause_t mon_cause;
+  logic mon_kill_req;
+  logic mon_vio;
+  log_cfg_t log_cfg;
+  logic [LOG_FILL_W-1:0] log_fill;
+  logic log_stat_record;
+  logic log_stat_overflow;
+  logic log_irq;
 
   assign init_done = cfg_init_done & lookup_init_done & book_init_done &
                      est_init_done & risk_init_done;
@@ -205,7 +224,8 @@ module ut_t2t_top
       .o_drop_valid (drop_valid[0]),
       .o_drop_reason(drop_reason[0]),
       .o_frame_done (frame_done[0]),
-      .o_frame_bad  (frame_bad[0])
+      .o_frame_bad  (frame_bad[0]),
+      .o_frame_long (frame_long[0])
   );
 
   ut_rx_parser u_parser_b (
@@ -227,7 +247,8 @@ module ut_t2t_top
       .o_drop_valid (drop_valid[1]),
       .o_drop_reason(drop_reason[1]),
       .o_frame_done (frame_done[1]),
-      .o_frame_bad  (frame_bad[1])
+      .o_frame_bad  (frame_bad[1]),
+      .o_frame_long (frame_long[1])
   );
 
   // Feed arbiter
@@ -294,7 +315,12 @@ module ut_t2t_top
       .i_pupd_ready  (pupd_ready),
       .o_pupd        (pupd),
       .o_init_done   (book_init_done),
-      .o_stat        (book_stat)
+      .o_stat        (book_stat),
+      .o_ev_ingress  (stage_ev[STG_INGRESS]),
+      .o_ev_lookup   (stage_ev[STG_LOOKUP]),
+      .o_ev_field    (stage_ev[STG_FIELD]),
+      .o_ev_book     (stage_ev[STG_BOOK]),
+      .o_ev_fanout   (stage_ev[STG_FANOUT])
   );
 
   // Spread estimator and hysteresis comparators
@@ -315,7 +341,9 @@ module ut_t2t_top
       .o_sig_valid  (sig_valid),
       .o_sig        (sig),
       .o_init_done  (est_init_done),
-      .o_stat_stall (est_stat_stall)
+      .o_stat_stall (est_stat_stall),
+      .o_ev_estimate(stage_ev[STG_ESTIMATE]),
+      .o_ev_compare (stage_ev[STG_COMPARE])
   );
 
   // Pair decision FSM
@@ -346,7 +374,8 @@ module ut_t2t_top
       .o_pos        (pos_upd),
       .o_kill_req   (fsm_kill_req),
       .o_irq        (fsm_irq),
-      .o_stat       (fsm_stat)
+      .o_stat       (fsm_stat),
+      .o_ev_decide  (stage_ev[STG_DECIDE])
   );
 
   // Pre-trade risk and kill switch
@@ -372,7 +401,7 @@ module ut_t2t_top
       .i_pos         (pos_upd),
       .i_kill_set    (kill_set),
       .i_kill_clr    (kill_clr),
-      .i_kill_req    (fsm_kill_req),
+      .i_kill_req    (fsm_kill_req | mon_kill_req),
       .o_kill        (kill),
       .i_pos_rd_valid(pos_rd_valid),
       .i_pos_rd_slot (pos_rd_slot),
@@ -383,24 +412,66 @@ module ut_t2t_top
       .i_pos_wr_data (pos_wr_data),
       .o_pos_wr_done (pos_wr_done),
       .o_gross       (gross),
-      .o_init_done   (risk_init_done)
+      .o_init_done   (risk_init_done),
+      .o_ev_risk     (stage_ev[STG_RISK])
   );
 
   // Order builder
   ut_order_builder u_builder (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_dec_valid(risk_dec_valid),
-      .i_dec      (risk_dec),
-      .i_kill     (kill),
-      .o_ord_valid(o_ord_valid),
-      .i_ord_ready(i_ord_ready),
-      .o_ord_data (o_ord_data),
-      .o_ord_last (o_ord_last),
-      .o_ord_abort(o_ord_abort),
-      .o_out_valid(out_valid),
-      .o_out      (out),
-      .o_stat     (bld_stat)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_dec_valid (risk_dec_valid),
+      .i_dec       (risk_dec),
+      .i_kill      (kill),
+      .o_ord_valid (o_ord_valid),
+      .i_ord_ready (i_ord_ready),
+      .o_ord_data  (o_ord_data),
+      .o_ord_last  (o_ord_last),
+      .o_ord_abort (o_ord_abort),
+      .o_out_valid (out_valid),
+      .o_out       (out),
+      .o_stat      (bld_stat),
+      .o_ev_order  (stage_ev[STG_ORDER]),
+      .o_ev_beat   (stage_ev[STG_BEAT]),
+      .o_ev_verdict(stage_ev[STG_VERDICT])
+  );
+
+  // Stage-integrity monitor
+  ut_integrity_mon u_mon (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_ev         (stage_ev),
+      .i_ord_stall  (o_ord_valid & ~i_ord_ready),
+      .i_cfg        (mon_cfg),
+      .i_cause_clr  (mon_cause_clr),
+      .o_cause      (mon_cause),
+      .o_kill_req   (mon_kill_req),
+      .o_vio        (mon_vio),
+      .o_now        (mon_now),
+      .o_chk        (stage_chk),
+      .o_chk_through(chk_through)
+  );
+
+  // Decision log
+  ut_audit u_audit (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_cfg          (log_cfg),
+      .i_rej_valid    (rej_valid),
+      .i_rej          (rej),
+      .i_out_valid    (out_valid),
+      .i_out          (out),
+      .i_chk          (stage_chk),
+      .i_chk_through  (chk_through),
+      .i_now          (mon_now),
+      .o_log_tvalid   (o_log_tvalid),
+      .i_log_tready   (i_log_tready),
+      .o_log_tdata    (o_log_tdata),
+      .o_log_tlast    (o_log_tlast),
+      .o_fill         (log_fill),
+      .o_stat_record  (log_stat_record),
+      .o_stat_overflow(log_stat_overflow),
+      .o_irq_ev       (log_irq)
   );
 
   // Statistics events
@@ -442,6 +513,11 @@ module ut_t2t_top
     stat_ev[ST_BURSTS] = bld_stat[1];
     stat_ev[ST_ABORT_FRAME] = bld_stat[2];
     stat_ev[ST_ABORT_KILL] = bld_stat[3];
+    stat_ev[ST_MONITOR_TRIPS] = mon_vio;
+    stat_ev[ST_A_LONG_FRAMES] = frame_long[0];
+    stat_ev[ST_B_LONG_FRAMES] = frame_long[1];
+    stat_ev[ST_LOG_RECORDS] = log_stat_record;
+    stat_ev[ST_LOG_OVERFLOW] = log_stat_overflow;
   end
 
   always_comb begin
@@ -451,6 +527,8 @@ module ut_t2t_top
     irq_ev[IRQ_PEND_TIMEOUT] = fsm_irq[1];
     irq_ev[IRQ_LOOKUP_DONE] = lk_cmd_done;
     irq_ev[IRQ_FANOUT_DONE] = fo_wr_done;
+    irq_ev[IRQ_MONITOR] = mon_vio;
+    irq_ev[IRQ_LOG_LEVEL] = log_irq;
   end
 
   // Configuration unit
@@ -534,14 +612,15 @@ module ut_t2t_top
       .i_drop_valid   (drop_valid),
       .i_drop_reason  (drop_reason),
       .i_irq          (irq_ev),
-      .o_irq          (o_irq)
+      .o_irq          (o_irq),
+      .o_mon_cfg      (mon_cfg),
+      .o_mon_cause_clr(mon_cause_clr),
+      .i_mon_cause    (mon_cause),
+      .i_mon_now      (mon_now),
+      .o_log_cfg      (log_cfg),
+      .i_log_fill     (log_fill)
   );
 
   assign o_kill = kill;
-
-  // The decision log is not built yet, so the stream stays idle
-  assign o_log_tvalid = 1'b0;
-  assign o_log_tdata = '0;
-  assign o_log_tlast = 1'b0;
 
 endmodule
