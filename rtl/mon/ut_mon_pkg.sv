@@ -31,7 +31,6 @@ package ut_mon_pkg;
   // Timestamps inside the monitor keep their low bits only
   parameter int unsigned MTS_W = 17;
   parameter logic [MTS_W-1:0] MTS_SAT = '1;
-  parameter logic [MTS_W-1:0] MTS_OLD = MTS_W'(1) << MON_WIN_W;
 
   parameter int unsigned LANE_STAGES = NUM_STAGES - NUM_MSG_STAGES;
   parameter int unsigned LSTAGE_W = $clog2(LANE_STAGES);
@@ -82,6 +81,15 @@ package ut_mon_pkg;
     logic [NUM_STAGES-1:0] mask;
     qev_t [NUM_STAGES-1:0] ev;
   } qentry_t;
+
+  // Deadline limits of a waiting stage: the largest MAX among the stages that
+  // may follow it, apart for those under the order port rule
+  typedef struct packed {
+    logic has_n;
+    logic [MON_WIN_W-1:0] max_n;
+    logic has_p;
+    logic [MON_WIN_W-1:0] max_p;
+  } dl_t;
 
   // A violation on its way to the cause latch
   typedef struct packed {
