@@ -21,8 +21,9 @@ decoded strobe from ``ut_cfg``.
    * - module
      - holds
    * - ``ut_cfg_regs``
-     - global, line and drain registers, interrupt status and enable, and the
-       read multiplexer of every plain register
+     - global, line and drain registers, interrupt status and enable, the
+       command registers with ``ut_cfg_cmd`` inside, and the read
+       multiplexer of every plain register
    * - ``ut_cfg_commit``
      - the commit sequencer, ``EPOCH``, ``COMMIT_STATUS`` and the banked
        global risk values
@@ -32,7 +33,7 @@ decoded strobe from ``ut_cfg``.
    * - ``ut_cfg_pair``, ``ut_cfg_limit``
      - the pair and limit tables (below)
    * - ``ut_cfg_cmd``
-     - the four table commands
+     - the four table commands, below ``ut_cfg_regs``
    * - ``ut_stats``
      - the counters
 

@@ -208,16 +208,7 @@ module ut_cfg
   logic [31:0] risk_rdata;
 
   // Commands
-  logic [INST_ID_W-1:0] lk_key;
-  logic [31:0] pos_wdata;
   logic [NUM_CMDS-1:0] cmd_busy_vec;
-  logic [31:0] lk_word;
-  lk_result_e lk_result;
-  logic [31:0] fo_word;
-  logic [31:0] bk_word;
-  book_view_t bk_data;
-  logic [31:0] pos_word;
-  pos_view_t pos_data;
   logic cmd_busy;
 
   // Submodules
@@ -470,7 +461,7 @@ module ut_cfg
   end
 
   // ---------------------------------------------------------------------------
-  // Plain registers and interrupts
+  // Plain registers, commands and interrupts
   // ---------------------------------------------------------------------------
   ut_cfg_regs u_regs (
       .i_clk           (i_clk),
@@ -486,19 +477,34 @@ module ut_cfg
       .i_commit_refused(commit_refused),
       .i_commit_epoch  (written_epoch),
       .i_epoch         (epoch),
-      .i_cmd_busy      (cmd_busy_vec),
-      .i_lk_word       (lk_word),
-      .i_lk_result     (lk_result),
-      .i_fo_word       (fo_word),
-      .i_bk_word       (bk_word),
-      .i_bk_data       (bk_data),
-      .i_pos_word      (pos_word),
-      .i_pos_data      (pos_data),
       .o_line_cfg      (o_line_cfg),
       .o_gap_window    (o_gap_window),
       .o_fsm_gcfg      (o_fsm_gcfg),
-      .o_lk_key        (lk_key),
-      .o_pos_wdata     (pos_wdata),
+      .i_cmd_write     (wr_exec && kind == K_CMD),
+      .o_cmd_busy      (cmd_busy_vec),
+      .o_lk_cmd_valid  (o_lk_cmd_valid),
+      .o_lk_cmd        (o_lk_cmd),
+      .i_lk_cmd_busy   (i_lk_cmd_busy),
+      .i_lk_cmd_done   (i_lk_cmd_done),
+      .i_lk_cmd_result (i_lk_cmd_result),
+      .o_fo_wr_valid   (o_fo_wr_valid),
+      .o_fo_wr_slot    (o_fo_wr_slot),
+      .o_fo_wr_lane    (o_fo_wr_lane),
+      .o_fo_wr_pair    (o_fo_wr_pair),
+      .o_fo_wr_enable  (o_fo_wr_enable),
+      .i_fo_wr_done    (i_fo_wr_done),
+      .o_bk_rd_valid   (o_bk_rd_valid),
+      .o_bk_rd_slot    (o_bk_rd_slot),
+      .i_bk_rd_done    (i_bk_rd_done),
+      .i_bk_rd_data    (i_bk_rd_data),
+      .o_pos_rd_valid  (o_pos_rd_valid),
+      .o_pos_rd_slot   (o_pos_rd_slot),
+      .i_pos_rd_done   (i_pos_rd_done),
+      .i_pos_rd_data   (i_pos_rd_data),
+      .o_pos_wr_valid  (o_pos_wr_valid),
+      .o_pos_wr_slot   (o_pos_wr_slot),
+      .o_pos_wr_data   (o_pos_wr_data),
+      .i_pos_wr_done   (i_pos_wr_done),
       .o_drain_req     (o_drain_req),
       .i_drained       (i_drained),
       .i_irq           (i_irq),
@@ -561,52 +567,6 @@ module ut_cfg
       .o_flip_cmp     (flip_cmp),
       .o_flip_fsm     (flip_fsm),
       .o_flip_risk    (flip_risk)
-  );
-
-  // ---------------------------------------------------------------------------
-  // Commands
-  // ---------------------------------------------------------------------------
-  ut_cfg_cmd u_cmd (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_lk_start     (wr_exec && req_addr_r == A_LK_CMD),
-      .i_fo_start     (wr_exec && req_addr_r == A_FO_CMD),
-      .i_bk_start     (wr_exec && req_addr_r == A_BK_CMD),
-      .i_pos_start    (wr_exec && req_addr_r == A_POS_CMD),
-      .i_wdata        (req_wdata_r),
-      .i_lk_key       (lk_key),
-      .i_pos_wdata    (pos_wdata),
-      .o_busy         (cmd_busy_vec),
-      .o_lk_word      (lk_word),
-      .o_lk_result    (lk_result),
-      .o_fo_word      (fo_word),
-      .o_bk_word      (bk_word),
-      .o_bk_data      (bk_data),
-      .o_pos_word     (pos_word),
-      .o_pos_data     (pos_data),
-      .o_lk_cmd_valid (o_lk_cmd_valid),
-      .o_lk_cmd       (o_lk_cmd),
-      .i_lk_cmd_busy  (i_lk_cmd_busy),
-      .i_lk_cmd_done  (i_lk_cmd_done),
-      .i_lk_cmd_result(i_lk_cmd_result),
-      .o_fo_wr_valid  (o_fo_wr_valid),
-      .o_fo_wr_slot   (o_fo_wr_slot),
-      .o_fo_wr_lane   (o_fo_wr_lane),
-      .o_fo_wr_pair   (o_fo_wr_pair),
-      .o_fo_wr_enable (o_fo_wr_enable),
-      .i_fo_wr_done   (i_fo_wr_done),
-      .o_bk_rd_valid  (o_bk_rd_valid),
-      .o_bk_rd_slot   (o_bk_rd_slot),
-      .i_bk_rd_done   (i_bk_rd_done),
-      .i_bk_rd_data   (i_bk_rd_data),
-      .o_pos_rd_valid (o_pos_rd_valid),
-      .o_pos_rd_slot  (o_pos_rd_slot),
-      .i_pos_rd_done  (i_pos_rd_done),
-      .i_pos_rd_data  (i_pos_rd_data),
-      .o_pos_wr_valid (o_pos_wr_valid),
-      .o_pos_wr_slot  (o_pos_wr_slot),
-      .o_pos_wr_data  (o_pos_wr_data),
-      .i_pos_wr_done  (i_pos_wr_done)
   );
 
   // ---------------------------------------------------------------------------

@@ -1,7 +1,7 @@
-// Unbanked register file: the global and line registers, the drain requests,
-// the interrupt status and the read multiplexer of every plain register. The
-// transfer sequencer in ut_cfg has already decoded the access and checked its
-// errors, so a write here always lands.
+// Unbanked register file: the global and line registers, the table commands,
+// the drain requests, the interrupt status and the read multiplexer of every
+// plain register. The transfer sequencer in ut_cfg has already decoded the
+// access and checked its errors, so a write here always lands.
 module ut_cfg_regs
   import ut_pkg::*;
   import ut_reg_pkg::*;
@@ -16,30 +16,47 @@ module ut_cfg_regs
     output logic  [31:0] o_rdata,
 
     // State read through this file
-    input logic                      i_init_done,
-    input logic                      i_kill,
-    input logic       [   POS_W-1:0] i_gross,
-    input logic                      i_commit_busy,
-    input logic                      i_commit_refused,
-    input epoch_t                    i_commit_epoch,
-    input epoch_t                    i_epoch,
-    input logic       [NUM_CMDS-1:0] i_cmd_busy,
-    input logic       [        31:0] i_lk_word,
-    input lk_result_e                i_lk_result,
-    input logic       [        31:0] i_fo_word,
-    input logic       [        31:0] i_bk_word,
-    input book_view_t                i_bk_data,
-    input logic       [        31:0] i_pos_word,
-    input pos_view_t                 i_pos_data,
+    input logic               i_init_done,
+    input logic               i_kill,
+    input logic   [POS_W-1:0] i_gross,
+    input logic               i_commit_busy,
+    input logic               i_commit_refused,
+    input epoch_t             i_commit_epoch,
+    input epoch_t             i_epoch,
 
     // Register values
     output line_cfg_t       [          1:0] o_line_cfg,
     output logic            [         23:0] o_gap_window,
     output fsm_global_cfg_t                 o_fsm_gcfg,
-    output logic            [INST_ID_W-1:0] o_lk_key,
-    output logic            [         31:0] o_pos_wdata,
     output logic            [NUM_PAIRS-1:0] o_drain_req,
     input  logic            [NUM_PAIRS-1:0] i_drained,
+
+    // Commands
+    input  logic                      i_cmd_write,
+    output logic       [NUM_CMDS-1:0] o_cmd_busy,
+    output logic                      o_lk_cmd_valid,
+    output lk_cmd_t                   o_lk_cmd,
+    input  logic                      i_lk_cmd_busy,
+    input  logic                      i_lk_cmd_done,
+    input  lk_result_e                i_lk_cmd_result,
+    output logic                      o_fo_wr_valid,
+    output slot_t                     o_fo_wr_slot,
+    output lane_t                     o_fo_wr_lane,
+    output pair_t                     o_fo_wr_pair,
+    output logic                      o_fo_wr_enable,
+    input  logic                      i_fo_wr_done,
+    output logic                      o_bk_rd_valid,
+    output slot_t                     o_bk_rd_slot,
+    input  logic                      i_bk_rd_done,
+    input  book_view_t                i_bk_rd_data,
+    output logic                      o_pos_rd_valid,
+    output slot_t                     o_pos_rd_slot,
+    input  logic                      i_pos_rd_done,
+    input  pos_view_t                 i_pos_rd_data,
+    output logic                      o_pos_wr_valid,
+    output slot_t                     o_pos_wr_slot,
+    output pos_t                      o_pos_wr_data,
+    input  logic                      i_pos_wr_done,
 
     // Interrupts
     input  irq_vec_t i_irq,
@@ -69,6 +86,14 @@ module ut_cfg_regs
   irq_vec_t irq_clear_r;
   irq_vec_t irq_enable_r;
   irq_vec_t irq_event;
+  logic [NUM_CMDS-1:0] cmd_busy;
+  logic [31:0] lk_word;
+  lk_result_e lk_result;
+  logic [31:0] fo_word;
+  logic [31:0] bk_word;
+  book_view_t bk_data;
+  logic [31:0] pos_word;
+  pos_view_t pos_data;
 
   assign in_line = i_addr[19:7] == A_LINE_BASE[19:7];
   assign in_drain = i_addr[19:6] == A_DRAIN_REQ[19:6];
@@ -115,32 +140,32 @@ module ut_cfg_regs
         A_IRQ_STATUS: o_rdata[IRQ_COUNT-1:0] = irq_status_r;
         A_IRQ_ENABLE: o_rdata[IRQ_COUNT-1:0] = irq_enable_r;
         A_LK_KEY: o_rdata = lk_key_r;
-        A_LK_CMD: o_rdata = i_lk_word;
+        A_LK_CMD: o_rdata = lk_word;
         A_LK_STATUS: begin
-          o_rdata[0] = i_cmd_busy[CMD_LOOKUP];
-          o_rdata[LK_RESULT_LSB+:3] = i_lk_result;
+          o_rdata[0] = cmd_busy[CMD_LOOKUP];
+          o_rdata[LK_RESULT_LSB+:3] = lk_result;
         end
-        A_FO_CMD: o_rdata = i_fo_word;
-        A_FO_STATUS: o_rdata[0] = i_cmd_busy[CMD_FANOUT];
-        A_BK_CMD: o_rdata = i_bk_word;
-        A_BK_STATUS: o_rdata[0] = i_cmd_busy[CMD_BOOK];
-        A_BK_INST_ID: o_rdata = i_bk_data.inst_id;
-        A_BK_BID: o_rdata = i_bk_data.bid;
-        A_BK_ASK: o_rdata = i_bk_data.ask;
-        A_BK_BID_QTY: o_rdata = i_bk_data.bid_qty;
-        A_BK_ASK_QTY: o_rdata = i_bk_data.ask_qty;
+        A_FO_CMD: o_rdata = fo_word;
+        A_FO_STATUS: o_rdata[0] = cmd_busy[CMD_FANOUT];
+        A_BK_CMD: o_rdata = bk_word;
+        A_BK_STATUS: o_rdata[0] = cmd_busy[CMD_BOOK];
+        A_BK_INST_ID: o_rdata = bk_data.inst_id;
+        A_BK_BID: o_rdata = bk_data.bid;
+        A_BK_ASK: o_rdata = bk_data.ask;
+        A_BK_BID_QTY: o_rdata = bk_data.bid_qty;
+        A_BK_ASK_QTY: o_rdata = bk_data.ask_qty;
         A_BK_STATE: begin
-          o_rdata[1:0] = i_bk_data.state;
-          o_rdata[BK_STALE] = i_bk_data.stale;
+          o_rdata[1:0] = bk_data.state;
+          o_rdata[BK_STALE] = bk_data.stale;
         end
-        A_BK_SEQ_LO: o_rdata = i_bk_data.seq[31:0];
-        A_BK_SEQ_HI: o_rdata = i_bk_data.seq[63:32];
-        A_POS_CMD: o_rdata = i_pos_word;
+        A_BK_SEQ_LO: o_rdata = bk_data.seq[31:0];
+        A_BK_SEQ_HI: o_rdata = bk_data.seq[63:32];
+        A_POS_CMD: o_rdata = pos_word;
         A_POS_WDATA: o_rdata = pos_wdata_r;
-        A_POS_STATUS: o_rdata[0] = i_cmd_busy[CMD_POSITION];
-        A_POS_POSITION: o_rdata = i_pos_data.position;
-        A_POS_OPEN_BUY: o_rdata[QTY_W-1:0] = i_pos_data.open_buy;
-        A_POS_OPEN_SELL: o_rdata[QTY_W-1:0] = i_pos_data.open_sell;
+        A_POS_STATUS: o_rdata[0] = cmd_busy[CMD_POSITION];
+        A_POS_POSITION: o_rdata = pos_data.position;
+        A_POS_OPEN_BUY: o_rdata[QTY_W-1:0] = pos_data.open_buy;
+        A_POS_OPEN_SELL: o_rdata[QTY_W-1:0] = pos_data.open_sell;
         default: o_rdata = '0;
       endcase
     end
@@ -191,9 +216,55 @@ module ut_cfg_regs
   assign o_gap_window = gap_window_r;
   assign o_fsm_gcfg.pend_timeout = pend_timeout_r;
   assign o_fsm_gcfg.kill_on_legged = kill_on_legged_r;
-  assign o_lk_key = lk_key_r;
-  assign o_pos_wdata = pos_wdata_r;
   assign o_drain_req = drain_req_r;
+
+  // ---------------------------------------------------------------------------
+  // Commands
+  // ---------------------------------------------------------------------------
+  ut_cfg_cmd u_cmd (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_lk_start     (i_cmd_write && i_addr == A_LK_CMD),
+      .i_fo_start     (i_cmd_write && i_addr == A_FO_CMD),
+      .i_bk_start     (i_cmd_write && i_addr == A_BK_CMD),
+      .i_pos_start    (i_cmd_write && i_addr == A_POS_CMD),
+      .i_wdata        (i_wdata),
+      .i_lk_key       (lk_key_r),
+      .i_pos_wdata    (pos_wdata_r),
+      .o_busy         (cmd_busy),
+      .o_lk_word      (lk_word),
+      .o_lk_result    (lk_result),
+      .o_fo_word      (fo_word),
+      .o_bk_word      (bk_word),
+      .o_bk_data      (bk_data),
+      .o_pos_word     (pos_word),
+      .o_pos_data     (pos_data),
+      .o_lk_cmd_valid (o_lk_cmd_valid),
+      .o_lk_cmd       (o_lk_cmd),
+      .i_lk_cmd_busy  (i_lk_cmd_busy),
+      .i_lk_cmd_done  (i_lk_cmd_done),
+      .i_lk_cmd_result(i_lk_cmd_result),
+      .o_fo_wr_valid  (o_fo_wr_valid),
+      .o_fo_wr_slot   (o_fo_wr_slot),
+      .o_fo_wr_lane   (o_fo_wr_lane),
+      .o_fo_wr_pair   (o_fo_wr_pair),
+      .o_fo_wr_enable (o_fo_wr_enable),
+      .i_fo_wr_done   (i_fo_wr_done),
+      .o_bk_rd_valid  (o_bk_rd_valid),
+      .o_bk_rd_slot   (o_bk_rd_slot),
+      .i_bk_rd_done   (i_bk_rd_done),
+      .i_bk_rd_data   (i_bk_rd_data),
+      .o_pos_rd_valid (o_pos_rd_valid),
+      .o_pos_rd_slot  (o_pos_rd_slot),
+      .i_pos_rd_done  (i_pos_rd_done),
+      .i_pos_rd_data  (i_pos_rd_data),
+      .o_pos_wr_valid (o_pos_wr_valid),
+      .o_pos_wr_slot  (o_pos_wr_slot),
+      .o_pos_wr_data  (o_pos_wr_data),
+      .i_pos_wr_done  (i_pos_wr_done)
+  );
+
+  assign o_cmd_busy = cmd_busy;
 
   // ---------------------------------------------------------------------------
   // Interrupts
