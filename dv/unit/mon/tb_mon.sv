@@ -57,7 +57,7 @@ module tb_mon;
 
   function automatic void fail(input string what);
     errors++;
-    if (errors <= 20) $display("[%0d] %s: %s", cycle, test_name, what);
+    if (errors <= 20) $display("[%0d, now %0d] %s: %s", cycle, cycle - now_base, test_name, what);
   endfunction
 
   function automatic void check(input bit ok, input string what);
@@ -1132,6 +1132,23 @@ module tb_mon;
     end_test();
   endtask
 
+  // Four lanes of tag 100 (bank 4, row 12) stop at compare and all expire
+  // between two visits of their row: one violation, for lane 0
+  task automatic t_deadline_four_lanes();
+    start_test("deadline_four_lanes_one_visit", 65);
+    chain_reset();
+    for (int l = 0; l < FANOUT; l++) begin
+      lane_end[l] = STG_COMPARE;
+      end_last[l] = 1'b0;
+    end
+    void'(plan_chain(100, 22, FANOUT));
+    run_out(200);
+    expect_found(VIO_DEADLINE, 1);
+    check(model.found[0].lane == 0 && model.found[0].ts_event == 102, "expiry not lane 0 at B = 102");
+    check(model.expiries == 1, "lanes expired in more than one visit");
+    end_test();
+  endtask
+
   initial begin
     rst_n = 1'b0;
     cycle = 0;
@@ -1174,6 +1191,7 @@ module tb_mon;
     t_ingress_last();
     t_scan_corners();
     t_fanned_old();
+    t_deadline_four_lanes();
     t_stall_old();
     for (int seed = 1; seed <= 4; seed++) t_random_faults($sformatf("random_faults_%0d", seed), 60 + seed, 400);
 
