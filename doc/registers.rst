@@ -487,8 +487,9 @@ A write to ``ENABLE``, a map row or a window that completes in cycle t is
 seen by the monitor from cycle t on. Which events it applies to follows
 from the cycle in which the monitor checks an event (*Integrity monitor*,
 Enable and configuration), and the latch and clear rules are in its
-Violations, cause and kill. A violation found in cycle t sets ``IRQ_STATUS.MONITOR`` and
-counts once in event 38, whatever the number of violations in that cycle.
+Violations, cause and kill. Every cycle in which the monitor reports new
+violations sets ``IRQ_STATUS.MONITOR`` and counts once in event 38, however
+many violations it reports in that cycle.
 
 Decision log registers
 ----------------------
