@@ -251,9 +251,11 @@ Reset is synchronous and covers the whole unit. It clears every select and
 pending vector, the structural flags, the commit state (epoch 0, no request),
 the interrupt status and enable, every command and its result, the drain
 requests and the counters, and it sets the global registers to the reset
-values of the register map. The kill switch itself sits in the risk unit,
-which sets it at reset. We reset the kill edge detector to one, so this
-raises no ``IRQ_KILL``.
+values of the register map. The monitor's map rows and windows take
+``MON_CFG_RESET``, and the monitor and the log come out of reset enabled, so
+they run in the first cycle after reset. The kill switch itself sits in the
+risk unit, which sets it at reset. We reset the kill edge detector to one,
+so this raises no ``IRQ_KILL``.
 
 After reset both units' walks start. ``ut_cfg_pair`` writes zeros to all 512
 rows of every pair RAM and ``ut_cfg_limit`` to all 2,048 rows of both limit
