@@ -105,15 +105,16 @@ lane, and the last eight stages are recorded per trigger.
      - 1
    * - DECIDE
      - lane
-     - the FSM has evaluated the signal
-     - 1
+     - the FSM's output cycle for the signal
+     - 0
    * - RISK
      - lane
      - risk's pass or reject
      - 1
    * - ORDER
      - lane
-     - the group leaves the builder's queue
+     - the decision leaves the builder's queue (first beat loaded, or
+       removed as a kill reject)
      - 1
    * - BEAT
      - lane
@@ -122,7 +123,7 @@ lane, and the last eight stages are recorded per trigger.
    * - VERDICT
      - lane
      - the builder reports the outcome
-     - 1
+     - 0
 
 The units define their events and reference cycles in *Instrument lookup and
 book*, Stage events, *Estimator pipeline*, Stage events, and *Decision, risk
@@ -133,8 +134,10 @@ output, because those two stages are stamped at the port. The taps are the
 constant ``STAGE_TAP`` in ``ut_mon_pkg``, and ``MAX_TAP`` is the largest of
 them (4).
 
-An event carries ``last`` when the path ends with it. The monitor ignores the
-lane of a message-level event and reports lane 0 for it.
+An event carries ``last`` when the path ends with it. The units drive lane 0
+on message-level events. The checks ignore the lane of a message-level event
+and report lane 0 for it, while ``o_chk`` passes every event on as it was
+pushed, lane included.
 
 Timestamps
 ----------
@@ -241,8 +244,9 @@ The scan visits every tag once every 16 cycles. In cycle c every bank (see
 below) visits row c mod 16, that is the message record and four lanes of the
 tag with tag[6:3] = c mod 16 and tag[2:0] = the bank. It judges them at the
 bank's time B, which is one less than the timestamp of the oldest event of
-the bank not yet applied, or c - 6 when the bank has none queued or in
-flight. B never passes an event the bank has not applied, so a trigger whose
+the bank not yet applied, or c - 6 when the bank has none. The events not yet
+applied in cycle c are those in the bank's queue at the start of c and those
+picked in c - 1, which are applied in c. B never passes an event the bank has not applied, so a trigger whose
 next event is already waiting in the bank is never reported. A record that an
 event of timestamp B + 1 has already updated is skipped.
 
@@ -268,19 +272,26 @@ Checking a trigger needs its own record, and the stages of one trigger must
 be applied in timestamp order. A table read and written by twelve checkers in
 one cycle would need twelve ports, so the records are split by tag instead:
 tag[2:0] selects one of eight banks, tag[6:3] the row in it. A bank holds the
-message records and lane records of its 16 tags, applies one event a cycle in
+message records and lane records of its 16 tags, applies its events in
 timestamp order, and runs its part of the scan. At line rate a bank sees a
-new message every 64 cycles, with at most 36 events, so it is busy a little
-over half the time.
+new message every 64 cycles with at most 36 events, but they come in bursts:
+with every lane deciding, the compare, decide, risk, order and beat events of
+one message bring about 20 events in 12 cycles. Two checkers per bank absorb
+that.
 
 In its aligned cycle, the events of timestamp T that belong to bank b go into
-b's queue as one entry. The queue holds 8 entries. Each cycle the bank picks
-one event, the lowest stage still pending in its oldest entry. So events of
-one timestamp are applied in stage order (INGRESS first, VERDICT last), and
-an entry leaves the queue with its last event.
+b's queue as one entry. The queue holds 8 entries. The pending events of a
+bank are ordered by timestamp and then by stage (INGRESS first, VERDICT
+last). Each cycle the bank picks the first pending event, and also the second
+one if the two touch different records: their tags differ, or both are lane
+events of one tag on different lanes. The second may come from the same entry
+or from the next one. An entry leaves the queue with its last event. Two
+events picked together are applied in the same cycle, each against the
+records as they were before it, which gives the same result as one after the
+other because they share no record.
 
 For an event of timestamp T picked in cycle c\ :sub:`0` (c\ :sub:`0` >=
-T + 6):
+T + 6), alone or as one of a pair:
 
 .. list-table::
    :header-rows: 1
@@ -301,9 +312,9 @@ T + 6):
 With nothing older pending in its bank, c\ :sub:`0` = T + 6, so
 ``o_kill_req`` follows a violating event 10 cycles after its timestamp, which
 is ``10 - STAGE_TAP[s]`` cycles after its push (6 for BOOK, 7 for INGRESS and
-FIELD, 9 for the others). Each earlier event still pending in the bank adds
-one cycle. The worst case is a full queue of entries with every stage, 95
-events ahead.
+FIELD, 10 for DECIDE and VERDICT, 9 for the others). Each earlier event still
+pending in the bank adds at most one cycle. The worst case is a full queue of
+entries with every stage, 95 events ahead.
 
 If the queue already holds 8 entries at the start of the aligned cycle, the
 entry is dropped and raises ``VIO_FIFO_FULL`` with the stage, tag and lane of
@@ -323,8 +334,8 @@ violations in one merge count as one cycle of ``o_vio``, and the trip counter
 counts such cycles.
 
 When several arrive in one merge, the first in this order is latched: bank 0
-to 7, and within a bank the dropped entry, then the event check, then the
-scan. The cause is latched only if none is held, or if ``i_cause_clr`` is
+to 7, and within a bank the dropped entry, then the first and the second
+picked event's check, then the scan. The cause is latched only if none is held, or if ``i_cause_clr`` is
 high in the merge cycle. A clear without a new violation sets ``o_cause`` to
 all zeros in the next cycle. Later violations are counted but leave the cause
 alone until software clears it.
@@ -426,10 +437,10 @@ trigger stuck anywhere is found within about 16,400 cycles.
      - 1
      - 16,383
 
-VERDICT after RISK covers a decision rejected or flushed from the builder's
-queue, and VERDICT after ORDER a group popped and then aborted or rejected
-before its first beat. VERDICT after BEAT waits for the frame's verdict,
-which can come a whole maximum-size frame later, hence the large ``MAX``.
+VERDICT after RISK is a decision that the builder's full queue refused, and
+VERDICT after ORDER a queued decision flushed as a kill reject. VERDICT after
+BEAT waits for the frame's verdict, which can come a whole maximum-size frame
+later, hence the large ``MAX``.
 
 Reset
 -----
@@ -485,8 +496,10 @@ the reset configuration. The table lists the timestamps of its events.
 In cycle 117 two lanes of one tag pass two different stages. Each lane checks
 against its own record, so COMPARE finds ESTIMATE and DECIDE finds COMPARE,
 and nothing is raised in whichever order the two arrive. The events of T =
-117 go into bank 5's queue in their aligned cycle 122 as one entry. With the
-entry of T = 116 picked in 122, COMPARE is picked in 123 and DECIDE in 124.
+117 go into bank 5's queue in their aligned cycle 122 as one entry. The entry
+of T = 116 is picked in 122, and COMPARE lane 1 and DECIDE lane 0 are picked
+together in 123 because they are on different lanes. The FANOUT and ESTIMATE
+of one lane at T = 108 share a record, so they are picked in two cycles.
 If lane 3's RISK never comes, its record at DECIDE expires at timestamp
 120 + 1,023 + 1 = 1,144 (RISK's ``MAX`` is the only one that follows
 DECIDE), and the scan finds it in the first cycle from 1,150 on with
@@ -508,6 +521,8 @@ Sizes
      - 16 x 22 + 64 x 23 = 1,824 bits, flops
    * - queue of one bank
      - 8 entries of 131 bits
+   * - checkers
+     - two per bank
    * - timestamping FIFOs
      - 1 to 4 registers a stage
    * - kill request after a violating event

@@ -83,6 +83,48 @@ module ut_mon_bank
     return stage_e'(32'(index));
   endfunction
 
+  // Stage-indexed reads as full muxes: a 4-bit stage could otherwise read
+  // past the end of a 12-entry array
+  function automatic qev_t event_of(qev_t [NUM_STAGES-1:0] events, stage_e stage);
+    qev_t result = '0;
+    for (int s = 0; s < NUM_STAGES; s++) begin
+      if (stage == stage_e'(s)) result = events[s];
+    end
+    return result;
+  endfunction
+
+  function automatic mon_map_t map_of(mon_map_t [NUM_STAGES-1:0] rows, stage_e stage);
+    mon_map_t result = '0;
+    for (int s = 0; s < NUM_STAGES; s++) begin
+      if (stage == stage_e'(s)) result = rows[s];
+    end
+    return result;
+  endfunction
+
+  function automatic mon_win_t win_of(mon_win_t [NUM_STAGES-1:0] windows, stage_e stage);
+    mon_win_t result = '0;
+    for (int s = 0; s < NUM_STAGES; s++) begin
+      if (stage == stage_e'(s)) result = windows[s];
+    end
+    return result;
+  endfunction
+
+  function automatic dl_t dl_of(dl_t [NUM_STAGES-1:0] limits, stage_e stage);
+    dl_t result = '0;
+    for (int s = 0; s < NUM_STAGES; s++) begin
+      if (stage == stage_e'(s)) result = limits[s];
+    end
+    return result;
+  endfunction
+
+  function automatic logic allowed(logic [NUM_STAGES-1:0] prev_ok, stage_e stage);
+    logic result = 1'b0;
+    for (int s = 0; s < NUM_STAGES; s++) begin
+      if (stage == stage_e'(s)) result = prev_ok[s];
+    end
+    return result;
+  endfunction
+
   function automatic logic expired(dl_t limit, mts_t wait_time, mts_t wait_port);
     return (!limit.has_n || wait_time > MTS_W'(limit.max_n)) &&
         (!limit.has_p || wait_port > MTS_W'(limit.max_p));
@@ -172,6 +214,7 @@ module ut_mon_bank
   // Pick the first pending event, and the next one if it is disjoint
   logic pick_a;
   stage_e stage_a;
+  qev_t ev_a;
   logic [NUM_STAGES-1:0] rest_a;
   logic cand_b;
   logic b_in_head;
@@ -186,13 +229,14 @@ module ut_mon_bank
   always_comb begin
     pick_a = (count_r != '0);
     stage_a = lowest_stage(head.mask);
+    ev_a    = event_of(head.ev, stage_a);
     rest_a = head.mask & ~stage_bit(stage_a);
 
     b_in_head = (rest_a != '0);
     cand_b = pick_a && (b_in_head || (32'(count_r) >= 2));
     stage_b = b_in_head ? lowest_stage(rest_a) : lowest_stage(second.mask);
-    ev_b = b_in_head ? head.ev[stage_b] : second.ev[stage_b];
-    pick_b = cand_b && disjoint(stage_a, head.ev[stage_a].row, head.ev[stage_a].lane, stage_b,
+    ev_b = b_in_head ? event_of(head.ev, stage_b) : event_of(second.ev, stage_b);
+    pick_b = cand_b && disjoint(stage_a, ev_a.row, ev_a.lane, stage_b,
                                 ev_b.row, ev_b.lane);
 
     rest_head = rest_a;
@@ -235,9 +279,22 @@ module ut_mon_bank
 
   // A full queue drops the whole entry
   stage_e drop_stage;
+  row_t drop_row;
+  lane_t drop_lane;
   bank_vio_t fifo_vio_r;
 
   assign drop_stage = lowest_stage(i_entry.mask);
+
+  always_comb begin
+    drop_row  = '0;
+    drop_lane = '0;
+    for (int s = 0; s < NUM_STAGES; s++) begin
+      if (drop_stage == stage_e'(s)) begin
+        drop_row  = i_entry.ev[s].row;
+        drop_lane = i_entry.ev[s].lane;
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -247,8 +304,8 @@ module ut_mon_bank
       fifo_vio_r.valid    <= i_push && queue_full;
       fifo_vio_r.kind     <= VIO_FIFO_FULL;
       fifo_vio_r.stage    <= drop_stage;
-      fifo_vio_r.row      <= i_entry.ev[drop_stage].row;
-      fifo_vio_r.lane     <= i_entry.ev[drop_stage].lane;
+      fifo_vio_r.row      <= drop_row;
+      fifo_vio_r.lane     <= drop_lane;
       fifo_vio_r.no_prev  <= 1'b1;
       fifo_vio_r.ts_event <= i_entry.ts;
     end
@@ -270,7 +327,7 @@ module ut_mon_bank
 
   always_ff @(posedge i_clk) begin
     pk_a_r.stage          <= stage_a;
-    pk_a_r.ev             <= head.ev[stage_a];
+    pk_a_r.ev             <= ev_a;
     pk_a_r.ts             <= head.ts;
     pk_a_r.stall_age_prev <= head.stall_age_prev;
     pk_a_r.stall          <= head.stall;
@@ -344,7 +401,7 @@ module ut_mon_bank
     wait_time = s_msg.old ? MTS_SAT : scan_time - s_msg.ts;
     wait_port = (scan_stall_age < wait_time) ? scan_stall_age : wait_time;
     s_msg_expired = (s_msg.state == MSG_LIVE) && !fresh &&
-        expired(i_dl[msg_stage(s_msg.stage)], wait_time, wait_port);
+        expired(dl_of(i_dl, msg_stage(s_msg.stage)), wait_time, wait_port);
     s_msg_old = (s_msg.state != MSG_IDLE) && !fresh && !s_msg_expired && !s_msg.old &&
         wait_time[MON_WIN_W];
 
@@ -353,7 +410,7 @@ module ut_mon_bank
       wait_time = s_lanes[l].old ? MTS_SAT : scan_time - s_lanes[l].ts;
       wait_port = (scan_stall_age < wait_time) ? scan_stall_age : wait_time;
       s_lane_expired[l] = s_lanes[l].live && !fresh &&
-          expired(i_dl[lane_stage(s_lanes[l].stage)], wait_time, wait_port);
+          expired(dl_of(i_dl, lane_stage(s_lanes[l].stage)), wait_time, wait_port);
       s_lane_old[l] = s_lanes[l].live && !fresh && !s_lane_expired[l] && !s_lanes[l].old &&
           wait_time[MON_WIN_W];
     end
@@ -504,7 +561,7 @@ module ut_mon_bank
     end else if (!ck.found.prev_valid) begin
       result.valid   = 1'b1;
       result.no_prev = 1'b1;
-    end else if (!map_row.prev_ok[ck.found.prev_stage]) begin
+    end else if (!allowed(map_row.prev_ok, ck.found.prev_stage)) begin
       result.valid = 1'b1;
     end else if (elapsed < MTS_W'(window.min)) begin
       result.valid = 1'b1;
@@ -528,8 +585,8 @@ module ut_mon_bank
       chk_vio_a_r <= '0;
       chk_vio_b_r <= '0;
     end else begin
-      chk_vio_a_r <= check(ck_a_r, i_map[ck_a_r.stage], i_win[ck_a_r.stage]);
-      chk_vio_b_r <= check(ck_b_r, i_map[ck_b_r.stage], i_win[ck_b_r.stage]);
+      chk_vio_a_r <= check(ck_a_r, map_of(i_map, ck_a_r.stage), win_of(i_win, ck_a_r.stage));
+      chk_vio_b_r <= check(ck_b_r, map_of(i_map, ck_b_r.stage), win_of(i_win, ck_b_r.stage));
     end
   end
 

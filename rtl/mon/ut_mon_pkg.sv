@@ -5,7 +5,7 @@ package ut_mon_pkg;
   // Tap delay of each stage's event, in stage_e order. INGRESS and FIELD are
   // stamped at the port cycle of the word, two cycles before the token leaves
   // the arbiter, so their taps include those two cycles.
-  parameter int unsigned STAGE_TAP[NUM_STAGES] = '{3, 1, 3, 4, 1, 1, 1, 1, 1, 1, 1, 1};
+  parameter int unsigned STAGE_TAP[NUM_STAGES] = '{3, 1, 3, 4, 1, 1, 1, 0, 1, 1, 1, 0};
 
   function automatic int unsigned max_tap();
     int unsigned result = 0;
