@@ -516,7 +516,7 @@ module ut_cfg
   // ---------------------------------------------------------------------------
   // Integrity monitor and decision log registers
   // ---------------------------------------------------------------------------
-  ut_cfg_mon u_mon (
+  ut_cfg_mon u_mon_regs (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_write        (wr_exec && kind == K_MON),
