@@ -70,6 +70,8 @@ module ut_pair_fsm
   logic [NUM_PAIRS-1:0] fin_a_r;
   logic [NUM_PAIRS-1:0] fin_b_r;
   logic [NUM_PAIRS-1:0] par_r;
+  logic [NUM_PAIRS-1:0] cur_r;
+  logic [NUM_PAIRS-1:0] early_r[2];
   logic [NUM_PAIRS-1:0] rel_due_r[2];
   logic [NUM_PAIRS-1:0] rel_wait_r;
   logic [NUM_PAIRS-1:0] rel_cool_r;
@@ -85,6 +87,8 @@ module ut_pair_fsm
   logic [NUM_PAIRS-1:0] fin_a_nxt;
   logic [NUM_PAIRS-1:0] fin_b_nxt;
   logic [NUM_PAIRS-1:0] par_nxt;
+  logic [NUM_PAIRS-1:0] cur_nxt;
+  logic [NUM_PAIRS-1:0] early_nxt[2];
   logic [NUM_PAIRS-1:0] rel_due_nxt[2];
   logic [NUM_PAIRS-1:0] rel_wait_nxt;
   logic [NUM_PAIRS-1:0] rel_cool_nxt;
@@ -375,38 +379,13 @@ module ut_pair_fsm
   logic ret_valid;
   retire_t ret;
 
-  // Lowest pair with a release due, found by a tree of two-way picks so
-  // that the depth grows with the log of the pair count
-  logic [NUM_PAIRS-1:0] pick_valid[PAIR_W+1];
-  logic [NUM_PAIRS-1:0] pick_par[PAIR_W+1];
-  pair_t pick_pair[PAIR_W+1][NUM_PAIRS];
-
-  always_comb begin
-    pick_valid = '{default: '0};
-    pick_par   = '{default: '0};
-    pick_pair  = '{default: '0};
-    for (int i = 0; i < NUM_PAIRS; i++) begin
-      pick_valid[0][i] = rel_due_r[0][i] || rel_due_r[1][i];
-      pick_par[0][i]   = !rel_due_r[0][i];
-    end
-    for (int level = 1; level <= PAIR_W; level++) begin
-      for (int i = 0; i < (NUM_PAIRS >> level); i++) begin
-        pick_valid[level][i] = pick_valid[level-1][2*i] || pick_valid[level-1][2*i+1];
-        if (pick_valid[level-1][2*i]) begin
-          pick_par[level][i]  = pick_par[level-1][2*i];
-          pick_pair[level][i] = pick_pair[level-1][2*i];
-        end else begin
-          pick_par[level][i] = pick_par[level-1][2*i+1];
-          pick_pair[level][i] = pick_pair[level-1][2*i+1];
-          pick_pair[level][i][level-1] = 1'b1;
-        end
-      end
-    end
-  end
-
-  assign rel_valid = pick_valid[PAIR_W][0];
-  assign rel_pair = pick_pair[PAIR_W][0];
-  assign rel_par = pick_par[PAIR_W][0];
+  ut_fsm_release_pick u_release_pick (
+      .i_due0 (rel_due_r[0]),
+      .i_due1 (rel_due_r[1]),
+      .o_valid(rel_valid),
+      .o_pair (rel_pair),
+      .o_par  (rel_par)
+  );
 
   assign view.st = st_r[view_pair];
   assign view.sent = sent_r[view_pair];
@@ -475,18 +454,29 @@ module ut_pair_fsm
   // Pair flop updates, later events on top of earlier ones
   // ---------------------------------------------------------------------------
   logic ret_legged_event;
+  pair_t rej_pair;
+  logic rej_par;
+  logic rej_stale;
+  fsm_state_e rej_next;
   pair_t out_pair;
-  logic out_slot_free;
+  logic out_par;
+  logic out_stale;
   fsm_state_e out_next;
+  logic bad_end;
 
-  // A builder reject or abort frees the pair now unless the release record
-  // its next decision would write still holds a release not yet taken
+  // An outcome names its group's serial parity. An outcome for a group that
+  // its frame's bad end has already freed only clears that group's record.
   always_comb begin
-    out_pair = i_out.pair;
-    out_slot_free = !rel_due_r[par_r[out_pair]][out_pair] ||
-        (rel_take && rel_pair == out_pair && rel_par == par_r[out_pair]);
+    rej_pair  = i_rej.pair;
+    rej_par   = i_rej.order_id[0];
+    rej_stale = early_r[rej_par][rej_pair];
+    rej_next  = is_entry(act_r[rej_pair]) ? FS_COOLDOWN : prev_r[rej_pair];
+    out_pair  = i_out.pair;
+    out_par   = i_out.order_id[0];
+    out_stale = early_r[out_par][out_pair];
     if (i_out.outcome == OUT_REJECT && is_entry(act_r[out_pair])) out_next = FS_COOLDOWN;
     else out_next = prev_r[out_pair];
+    bad_end = i_sig_valid && i_sig.kind == PK_FRAME_END && !i_sig.fend.good;
   end
 
   always_comb begin
@@ -497,6 +487,8 @@ module ut_pair_fsm
     fin_a_nxt = fin_a_r;
     fin_b_nxt = fin_b_r;
     par_nxt = par_r;
+    cur_nxt = cur_r;
+    early_nxt = early_r;
     rel_due_nxt = rel_due_r;
     rel_wait_nxt = rel_wait_r;
     rel_cool_nxt = rel_cool_r;
@@ -511,36 +503,61 @@ module ut_pair_fsm
     if (scan_cool_done) st_nxt[scan_pair] = FS_FLAT;
     if (scan_timeout) timed_out_nxt[scan_pair] = 1'b1;
 
-    // Risk rejects
-    if (i_rej_valid) begin
-      st_nxt[i_rej.pair] = is_entry(act_r[i_rej.pair]) ? FS_COOLDOWN : prev_r[i_rej.pair];
-      armed_nxt[i_rej.pair] = 1'b0;
+    // A bad frame end frees every pair whose group was decided in that
+    // frame, because no such group can be sent. A pair whose other release
+    // record is still in use, or that has an outcome in this cycle, waits
+    // for its outcome instead.
+    if (i_sig_valid && i_sig.kind == PK_FRAME_END) cur_nxt = '0;
+    if (bad_end) begin
+      for (int p = 0; p < NUM_PAIRS; p++) begin
+        if (cur_r[p] && !rel_due_r[par_r[p]][p] && !early_r[par_r[p]][p] &&
+            !(i_rej_valid && rej_pair == pair_t'(p)) &&
+            !(i_out_valid && out_pair == pair_t'(p))) begin
+          st_nxt[p] = prev_r[p];
+          early_nxt[!par_r[p]][p] = 1'b1;
+          armed_nxt[p] = 1'b0;
+        end
+      end
     end
 
-    // Release jobs; a waiting pair goes on once its older release is taken
-    if (rel_take) begin
-      rel_due_nxt[rel_par][rel_pair] = 1'b0;
-      if (rel_wait_r[rel_pair] && rel_par == par_r[rel_pair]) begin
-        st_nxt[rel_pair] = rel_cool_r[rel_pair] ? FS_COOLDOWN : prev_r[rel_pair];
-        rel_wait_nxt[rel_pair] = 1'b0;
-        armed_nxt[rel_pair] = 1'b0;
+    // Risk rejects
+    if (i_rej_valid) begin
+      if (rej_stale) begin
+        early_nxt[rej_par][rej_pair] = 1'b0;
+      end else begin
+        cur_nxt[rej_pair] = 1'b0;
+        rel_cool_nxt[rej_pair] = rej_next == FS_COOLDOWN;
+        rel_wait_nxt[rej_pair] = 1'b1;
       end
     end
 
     // Builder outcomes
     if (i_out_valid) begin
-      if (i_out.outcome == OUT_SENT) begin
+      if (out_stale) begin
+        early_nxt[out_par][out_pair]   = 1'b0;
+        rel_due_nxt[out_par][out_pair] = 1'b1;
+      end else if (i_out.outcome == OUT_SENT) begin
         sent_nxt[out_pair]  = 1'b1;
         armed_nxt[out_pair] = 1'b0;
+        cur_nxt[out_pair]   = 1'b0;
       end else begin
-        rel_due_nxt[!par_r[out_pair]][out_pair] = 1'b1;
+        rel_due_nxt[out_par][out_pair] = 1'b1;
+        cur_nxt[out_pair] = 1'b0;
         rel_cool_nxt[out_pair] = out_next == FS_COOLDOWN;
-        if (out_slot_free) begin
-          st_nxt[out_pair] = out_next;
-          armed_nxt[out_pair] = 1'b0;
-        end else begin
-          rel_wait_nxt[out_pair] = 1'b1;
-        end
+        rel_wait_nxt[out_pair] = 1'b1;
+      end
+    end
+
+    // Release jobs
+    if (rel_take) rel_due_nxt[rel_par][rel_pair] = 1'b0;
+
+    // A pair whose group has its outcome goes on once the release record
+    // that its next decision will write is free, which is mostly at once
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      if (rel_wait_nxt[p] && !rel_due_nxt[par_r[p]][p] && !early_nxt[par_r[p]][p]) begin
+        st_nxt[p] = rel_cool_nxt[p] ? FS_COOLDOWN : prev_r[p];
+        rel_wait_nxt[p] = 1'b0;
+        armed_nxt[p] = 1'b0;
       end
     end
 
@@ -570,6 +587,7 @@ module ut_pair_fsm
       fin_a_nxt[pair0] = 1'b0;
       fin_b_nxt[pair0] = 1'b0;
       par_nxt[pair0] = !par_r[pair0];
+      cur_nxt[pair0] = 1'b1;
       armed_nxt[pair0] = 1'b0;
       timed_out_nxt[pair0] = 1'b0;
     end
@@ -593,6 +611,9 @@ module ut_pair_fsm
       fin_a_r <= '0;
       fin_b_r <= '0;
       par_r <= '0;
+      cur_r <= '0;
+      early_r[0] <= '0;
+      early_r[1] <= '0;
       rel_due_r[0] <= '0;
       rel_due_r[1] <= '0;
       rel_wait_r <= '0;
@@ -609,6 +630,8 @@ module ut_pair_fsm
       fin_a_r <= fin_a_nxt;
       fin_b_r <= fin_b_nxt;
       par_r <= par_nxt;
+      cur_r <= cur_nxt;
+      early_r <= early_nxt;
       rel_due_r <= rel_due_nxt;
       rel_wait_r <= rel_wait_nxt;
       rel_cool_r <= rel_cool_nxt;
@@ -662,30 +685,40 @@ module ut_pair_fsm
 `ifndef SYNTHESIS
   a_rej_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_rej_valid |-> st_r[i_rej.pair] == FS_PENDING && !sent_r[i_rej.pair])
+                   i_rej_valid && !rej_stale |-> st_r[rej_pair] == FS_PENDING &&
+                   !sent_r[rej_pair] && !rel_wait_r[rej_pair] && rej_par == !par_r[rej_pair])
   else $error("ut_pair_fsm: risk reject for a pair with no group in flight");
 
   a_out_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_out_valid |-> st_r[i_out.pair] == FS_PENDING && !sent_r[i_out.pair] &&
-                   !rel_wait_r[i_out.pair])
+                   i_out_valid && !out_stale |-> st_r[out_pair] == FS_PENDING &&
+                   !sent_r[out_pair] && !rel_wait_r[out_pair] && out_par == !par_r[out_pair])
   else $error("ut_pair_fsm: builder outcome for a pair with no group in flight");
+
+  a_freed_never_sent :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_out_valid && out_stale |-> i_out.outcome != OUT_SENT)
+  else $error("ut_pair_fsm: a group of a bad frame was sent");
+
+  a_one_live_outcome :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_rej_valid && i_out_valid && rej_pair == out_pair |-> rej_stale || out_stale)
+  else $error("ut_pair_fsm: two outcomes for one group");
 
   a_release_slot_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_out_valid && i_out.outcome != OUT_SENT |->
-                   !rel_due_r[!par_r[i_out.pair]][i_out.pair])
+                   i_out_valid && i_out.outcome != OUT_SENT |-> !rel_due_r[out_par][out_pair])
   else $error("ut_pair_fsm: release record overwritten before its release was taken");
+
+  a_record_free_at_decision :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   dec0 |-> !rel_due_r[par_r[pair0]][pair0] && !early_r[par_r[pair0]][pair0])
+  else $error("ut_pair_fsm: decision while its release record is in use");
 
   a_wait_only_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    upd0 && rel_wait_r[pair0] |-> st_r[pair0] == FS_PENDING)
   else $error("ut_pair_fsm: a waiting pair left its pending state");
-
-  a_rej_out_apart :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   !(i_rej_valid && i_out_valid && i_rej.pair == i_out.pair))
-  else $error("ut_pair_fsm: two outcomes for one pair in a cycle");
 
   a_no_report_before_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !walk_done |-> !o_rpt_ready)

@@ -183,6 +183,7 @@ module tb_decision;
   int message_latency[$];
   int beat_cycles[$];
   int rejects = 0;
+  outcome_e outcome_of[order_id_t];
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -201,6 +202,7 @@ module tb_decision;
       end
     end
     if (rst_n && (rej_valid || (out_valid && out.outcome != OUT_SENT))) rejects++;
+    if (rst_n && out_valid) outcome_of[out.order_id] = out.outcome;
   end
 
   // ---------------------------------------------------------------------------
@@ -360,12 +362,13 @@ module tb_decision;
     sig_valid = 0;
   endtask
 
-  task automatic frame_end();
+  task automatic frame_end(bit good = 1);
     @(negedge clk);
     sig_valid = 1;
     sig = '0;
     sig.kind = PK_FRAME_END;
-    sig.fend.good = 1;
+    sig.fend.good = good;
+    sig.fend.verdict = good ? VRD_GOOD : VRD_FCS;
     sig.trace.frame_id = frame++;
     @(negedge clk);
     sig_valid = 0;
@@ -511,6 +514,28 @@ module tb_decision;
     check_paths();
     $display("decision: %0d trigger paths checked through all five stage events", paths_checked);
     check(paths_checked == 60 + 128 + 32, "every decision's path checked");
+
+    // Replay: line A's copy of a frame decides and then fails its check;
+    // line B's copy follows at once and must decide again, also while the
+    // port holds off the aborting beat
+    outcome_of.delete();
+    for (int r = 0; r < 4; r++) begin
+      int pair_b;
+      pair_b = 100 + 4 * r + 3;
+      ord_ready = (r % 2 == 0);
+      message(4000 + r, 100 + 4 * r, 4'b1000);
+      frame_end(0);
+      message(4000 + r, 100 + 4 * r, 4'b1000);
+      frame_end(1);
+      repeat (12) @(negedge clk);
+      ord_ready = 1;
+      repeat (40) @(negedge clk);
+      check(outcome_of.exists({8'(pair_b), 24'd0}) && outcome_of[{8'(pair_b), 24'd0}] ==
+                OUT_ABORT_FRAME, "A's group aborted with its frame");
+      check(outcome_of.exists({8'(pair_b), 24'd1}) && outcome_of[{8'(pair_b), 24'd1}] ==
+                OUT_SENT, $sformatf("B's replayed group sent (port held: %0d)", r % 2));
+    end
+    check_paths();
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed > 0) $fatal(1, "decision chain test failed");

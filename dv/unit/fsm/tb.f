@@ -5,5 +5,6 @@
 ../../../rtl/decision/ut_decision_pkg.sv
 ../../../rtl/decision/ut_fsm_reports.sv
 ../../../rtl/decision/ut_fsm_scan.sv
+../../../rtl/decision/ut_fsm_release_pick.sv
 ../../../rtl/decision/ut_pair_fsm.sv
 tb_fsm.sv

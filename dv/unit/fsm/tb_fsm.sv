@@ -122,6 +122,11 @@ module tb_fsm;
     int cool_start;
     int settle_until;
     bit releasing;
+    bit cur;
+    bit early[2];
+    longint rec_ord[2][2];
+    side_e rec_side[2][2];
+    int rec_slot[2][2];
   } mpair_t;
 
   mpair_t m[NUM_PAIRS];
@@ -137,6 +142,9 @@ module tb_fsm;
   int stat_decisions = 0;
   int timeout_at[$];
   int releases_waited = 0;
+  int early_freed = 0;
+  int early_uncertain = 0;
+  int stale_outcomes = 0;
 
   // DECIDE events due: one for every pair update, a cycle after it
   typedef struct {
@@ -160,6 +168,8 @@ module tb_fsm;
       m[p].serial = 0;
       m[p].settle_until = 0;
       m[p].releasing = 0;
+      m[p].cur = 0;
+      m[p].early = '{0, 0};
       m[p].cool_start = -1000000;
       m[p].cd = 0;
     end
@@ -211,6 +221,7 @@ module tb_fsm;
       d.epoch = s.epoch;
       d.trace = s.trace;
       d.fend  = s.fend;
+      if (s.kind == PK_FRAME_END) model_frame_end(s.fend.good, t);
       return 1;
     end
     st = seen_state(p, t);
@@ -253,7 +264,11 @@ module tb_fsm;
       d.leg[l].mid = MID_W'(s.leg[l].bid) + MID_W'(s.leg[l].ask);
       m[p].slot[l] = s.leg[l].slot;
       m[p].fin[l] = m[p].ord[l] == 0;
+      m[p].rec_ord[m[p].serial%2][l] = m[p].ord[l];
+      m[p].rec_side[m[p].serial%2][l] = m[p].side[l];
+      m[p].rec_slot[m[p].serial%2][l] = s.leg[l].slot;
     end
+    m[p].cur = 1;
     m[p].cqa = c.qty_a;
     m[p].cqb = c.qty_b;
     m[p].tol = c.hedge_tol;
@@ -273,30 +288,85 @@ module tb_fsm;
     m[p].legged = 0;
   endfunction
 
-  function automatic void model_risk_reject(int p, int t);
-    if (is_entry(m[p].act)) start_cooldown(p, t);
+  // The model cannot see when the report pipe takes a release, so where an
+  // older release of the pair may still be waiting it leaves the pair alone
+  // for a while
+  function automatic bit older_release(int p);
+    if (m[p].early[m[p].serial%2]) return 1;
+    foreach (expect_pos[i]) begin
+      if (expect_pos[i].fill_qty == 0 && (expect_pos[i].slot == 2 * p ||
+                                          expect_pos[i].slot == 2 * p + 1)) begin
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  // A bad frame end frees every pair whose group was decided in that frame
+  function automatic void model_frame_end(bit good, int t);
+    foreach (m[p]) begin
+      if (!good && m[p].cur && m[p].st == M_PENDING) begin
+        if (older_release(p)) begin
+          m[p].settle_until = t + SETTLE;
+          early_uncertain++;
+        end else begin
+          m[p].settle_until = t + 1;
+        end
+        m[p].early[(m[p].serial-1)%2] = 1;
+        m[p].st = m[p].prev;
+        early_freed++;
+      end
+      m[p].cur = 0;
+    end
+  endfunction
+
+  // Outcome of a group that a bad frame end has already freed: its release
+  // only, from its own record
+  function automatic bit model_stale(int p, order_id_t oid, bit with_release);
+    int q;
+    q = oid[0];
+    if (!m[p].early[q]) return 0;
+    m[p].early[q] = 0;
+    if (with_release) begin
+      for (int l = 0; l < 2; l++) begin
+        if (m[p].rec_ord[q][l] != 0) begin
+          pos_upd_t u;
+          u.slot = m[p].rec_slot[q][l];
+          u.side = m[p].rec_side[q][l];
+          u.fill_qty = 0;
+          u.release_qty = m[p].rec_ord[q][l];
+          expect_pos.push_back(u);
+        end
+      end
+    end
+    stale_outcomes++;
+    return 1;
+  endfunction
+
+  function automatic void model_risk_reject(int p, int t, order_id_t oid);
+    bit older;
+    if (model_stale(p, oid, 0)) return;
+    older = older_release(p);
+    m[p].cur = 0;
+    if (is_entry(m[p].act)) start_cooldown(p, older ? t + SETTLE : t);
     else m[p].st = m[p].prev;
-    m[p].settle_until = t + 2;
+    m[p].settle_until = older ? t + SETTLE : t + 2;
   endfunction
 
   // A builder reject or abort frees the pair in the cycle after the outcome,
   // unless a release of the pair's group before last is still waiting; the
   // model cannot see when that one is taken, so it leaves the pair alone
   // for a while
-  function automatic void model_outcome(int p, outcome_e oc, int t);
+  function automatic void model_outcome(int p, outcome_e oc, int t, order_id_t oid);
     bit older;
+    if (model_stale(p, oid, 1)) return;
+    m[p].cur = 0;
     if (oc == OUT_SENT) begin
       m[p].sent = 1;
       m[p].sent_at = t;
       return;
     end
-    older = 0;
-    foreach (expect_pos[i]) begin
-      if (expect_pos[i].fill_qty == 0 && (expect_pos[i].slot == m[p].slot[0] ||
-                                          expect_pos[i].slot == m[p].slot[1])) begin
-        older = 1;
-      end
-    end
+    older = older_release(p);
     for (int l = 0; l < 2; l++) begin
       if (m[p].ord[l] != 0) begin
         pos_upd_t u;
@@ -359,16 +429,21 @@ module tb_fsm;
   // Monitors
   // ---------------------------------------------------------------------------
   int apply_rej[$];
+  order_id_t apply_rej_oid[$];
   int apply_out_pair[$];
   outcome_e apply_out_kind[$];
+  order_id_t apply_out_oid[$];
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (rst_n) begin
       // Outcomes driven in this cycle take effect at this edge
-      while (apply_rej.size() > 0) model_risk_reject(apply_rej.pop_front(), cycle);
+      while (apply_rej.size() > 0) begin
+        model_risk_reject(apply_rej.pop_front(), cycle, apply_rej_oid.pop_front());
+      end
       while (apply_out_pair.size() > 0) begin
-        model_outcome(apply_out_pair.pop_front(), apply_out_kind.pop_front(), cycle);
+        model_outcome(apply_out_pair.pop_front(), apply_out_kind.pop_front(), cycle,
+                      apply_out_oid.pop_front());
       end
       if (dec_valid) begin
         check(expect_dec.size() > 0, $sformatf(
@@ -489,6 +564,7 @@ module tb_fsm;
             rej.pair = events[i].pair;
             rej.reason = REJ_POSITION;
             apply_rej.push_back(events[i].pair);
+            apply_rej_oid.push_back(events[i].oid);
             events.delete(i);
             i--;
           end else if (events[i].kind != P_RISK && !out_used) begin
@@ -505,6 +581,7 @@ module tb_fsm;
             out.reason = (events[i].kind == P_BUILD) ? REJ_BUILD_QUEUE : REJ_NONE;
             apply_out_pair.push_back(events[i].pair);
             apply_out_kind.push_back(out.outcome);
+            apply_out_oid.push_back(events[i].oid);
             events.delete(i);
             i--;
           end
@@ -1007,6 +1084,64 @@ module tb_fsm;
     send_rpt(p, 1, 0, 1, 1);
     settle();
 
+    // A bad frame end frees its frame's pairs at once, before their
+    // outcomes: entries and exits, with the late outcome a frame abort or a
+    // risk reject. A good frame end in between keeps the pair pending.
+    for (int k = 0; k < 4; k++) begin
+      sig_t fe;
+      p = 140 + k;
+      set_cfg(p, 100, 150, 0, 10, 0);
+      fe = '0;
+      fe.kind = PK_FRAME_END;
+      fe.fend.good = 0;
+      fe.fend.verdict = VRD_FCS;
+      if (k >= 2) begin
+        send_sig(make_sig(p, SIG_ENTER_SHORT));
+        wait_out(p);
+        send_rpt(p, 0, 100, 1, 0);
+        send_rpt(p, 1, 150, 1, 0);
+        settle();
+      end
+      policy[p] = (k % 2 == 0) ? P_FRAME : P_RISK;
+      policy_delay[p] = 30;
+      send_sig(make_sig(p, (k < 2) ? SIG_ENTER_LONG : SIG_EXIT));
+      quiet(2);
+      policy[p] = P_SENT;
+      policy_delay[p] = 0;
+      send_sig(fe);
+      send_sig(make_sig(p, (k < 2) ? SIG_ENTER_LONG : SIG_EXIT), 1);
+      check(m[p].st == M_PENDING && m[p].serial == ((k < 2) ? 2 : 3),
+            "decision in the cycle after a bad frame end, ahead of the outcome");
+      wait_out(p);
+      quiet(40);
+      send_rpt(p, 0, 100, 1, 0);
+      send_rpt(p, 1, 150, 1, 0);
+      settle();
+      check(m[p].st == ((k < 2) ? M_LONG : M_COOLDOWN) && m[p].early[0] == 0 &&
+            m[p].early[1] == 0, "the late outcome left the new group alone");
+    end
+    begin
+      sig_t fe;
+      p = 144;
+      fe = '0;
+      fe.kind = PK_FRAME_END;
+      policy[p] = P_FRAME;
+      policy_delay[p] = 30;
+      send_sig(make_sig(p, SIG_ENTER_LONG));
+      quiet(2);
+      fe.fend.good = 1;
+      send_sig(fe);
+      fe.fend.good = 0;
+      send_sig(fe);
+      send_sig(make_sig(p, SIG_ENTER_LONG), 1);
+      check(m[p].st == M_PENDING && m[p].serial == 1,
+            "a bad frame end frees no group of an earlier frame");
+      quiet(40);
+      policy[p] = P_SENT;
+      policy_delay[p] = 0;
+      settle();
+    end
+
     // Random traffic over a few pairs, with outcome mix and backpressure
     for (int i = 0; i < 16; i++)
     set_cfg(100 + i, $urandom_range(1, 300), $urandom_range(1, 300), $urandom_range(0, 1),
@@ -1064,8 +1199,10 @@ module tb_fsm;
     model_reset();
     events.delete();
     apply_rej.delete();
+    apply_rej_oid.delete();
     apply_out_pair.delete();
     apply_out_kind.delete();
+    apply_out_oid.delete();
     rst_n = 1;
     rpt_valid = 1;
     rpt = '{reject: 0, final_rpt: 1, leg: 0, qty: 5, order_id: 32'h4700_0000};
@@ -1093,6 +1230,8 @@ module tb_fsm;
              legged_seen, timeout_seen, kill_req_seen);
     $display("fsm: DECIDE events %0d, outcomes behind a waiting release %0d", decide_events,
              releases_waited);
+    $display("fsm: pairs freed by a bad frame end %0d (%0d not certain), late outcomes %0d",
+             early_freed, early_uncertain, stale_outcomes);
     check(expect_ev.size() == 0, "every DECIDE event seen");
     $display("%0d passed, %0d failed", passed, failed);
     if (failed > 0) $fatal(1, "fsm test failed");
