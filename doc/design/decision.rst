@@ -186,24 +186,41 @@ releases the group's open quantity: one position update per leg with
 nothing). The release runs behind, through the report pipe (see `Position
 updates and the report port`_), and does not hold the pair.
 
-This matters when a frame's first copy fails and the other line's copy is
-replayed. Line A's bad copy aborts its group (``OUT_ABORT_FRAME``), and line
-B's copy of the same message reaches the FSM a few cycles later. The pair
-is already back in its earlier state, so B's signal decides exactly as it
-would have if A's copy had never arrived. For example, with the outcome on
-``i_out`` in cycle 100, a ``SIG_ENTER_LONG`` for the pair in cycle 101 is a
-decision on ``o_dec`` in cycle 102.
+A frame that ends bad frees its pairs sooner. No group decided in a frame
+can be sent once the frame's ``PK_FRAME_END`` has ``fend.good`` clear,
+because the builder aborts its burst. So in the cycle of that
+``PK_FRAME_END``, every pair whose group was decided since the previous
+``PK_FRAME_END``, and has had no outcome yet (nor has one on ``i_rej`` or
+``i_out`` in that cycle), goes back to the state it was in before the
+decision (FLAT after an entry, LONG or SHORT after an
+exit), for signals from the next cycle on. The group's own outcome arrives
+later. The FSM tells it from an outcome of the pair's current group by the
+lowest bit of its serial (``order_id[0]``), changes nothing of the pair's
+state for it, and releases the group's open quantity when the outcome is a
+builder one. Such a group does not start a cooldown, even when risk rejects
+it.
 
-The release reads what it needs (quantities, slots and sides) from a
-release record that the decision wrote. Each pair has two, used in turn by
-the serial's lowest bit, so the pair's next decision cannot overwrite a
-release that has not been taken yet. A pair waits in one case only. When
-the builder rejects or aborts a group while the release of the pair's
-previous group still waits to enter the report pipe, the pair stays PENDING
-until that older release is taken, and is freed in the cycle after. This
-needs two builder rejects or aborts of one pair within the release backlog,
-which builds up only while risk holds off position updates or many groups
-are released at once.
+This is the case that redundant feeds exist for. Line A's copy of a packet
+decides and then fails its check, and line B's copy of the same message is
+replayed right behind A's frame end. The pair is already back in its
+earlier state when B's signal arrives, however long A's abort takes to
+come back from the order port, so B's signal decides exactly as it would
+have if A's copy had never arrived. For example, with A's bad
+``PK_FRAME_END`` at the FSM in cycle 100, a ``SIG_ENTER_LONG`` for the pair
+in cycle 101 is a decision on ``o_dec`` in cycle 102.
+
+A release reads what it needs (quantities, slots and sides) from a release
+record that the decision wrote. Each pair has two, used in turn by the
+serial's lowest bit, so the pair's next decision cannot overwrite a record
+that a release still needs. A pair waits in one case only. When a group's
+outcome arrives (or its frame ends bad) while the record that the pair's
+next decision would write still belongs to the previous group, whose
+outcome or release has not come through yet, the pair stays PENDING until
+that record is free and is freed in the cycle after. In that case a bad
+frame end frees nothing, and the pair waits for its group's outcome. This needs two
+groups of one pair within the release backlog, which builds up only while
+risk holds off position updates, many groups are released at once, or a
+group of a bad frame waits long for its outcome.
 
 Cooldown and pending timeout
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -755,9 +772,11 @@ Known limits
   position or gross limit it can then be rejected where a first good copy
   would have passed. It is never passed where the first copy would have
   been rejected.
-* A pair whose previous group's release has not yet been taken stays
-  PENDING after a second builder reject or abort (see `Rejects and
-  aborts`_), and signals in that time are ignored.
+* A pair whose previous group's release record is still in use stays
+  PENDING after its next group's outcome or bad frame end (see `Rejects
+  and aborts`_), and signals in that time are ignored.
+* A group of a bad frame that risk rejects does not start a cooldown,
+  because its pair was freed at the frame end, before the reject.
 * The FSM ignores a report that arrives before its group's ``OUT_SENT``,
   which the boundary assumptions exclude. Because ``OUT_SENT`` waits for the
   port to take the last beat and members leave one a cycle, the last member
