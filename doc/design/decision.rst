@@ -176,9 +176,11 @@ builder outcome on ``i_out``. They name the pair's outstanding group.
      - stays PENDING for the reports
      - stays PENDING for the reports
 
-Every outcome but ``OUT_SENT`` frees the pair in the cycle after it is on
-the FSM's input (``i_rej`` or ``i_out`` in cycle ``t``, the new state for
-signals from ``t + 1``). A risk reject needs nothing more, because risk
+Every outcome but ``OUT_SENT`` frees the pair. A builder outcome on
+``i_out`` in cycle ``t`` gives the new state to signals from ``t + 1``. A
+risk reject on ``i_rej`` in cycle ``t`` gives it from ``t + 2``, because
+the FSM registers risk rejects before it applies them (risk forms them late
+in its result cycle). A risk reject needs nothing more, because risk
 reserves open quantity only for decisions it passes. For a group that
 passed risk and was then rejected or aborted by the builder, the FSM also
 releases the group's open quantity: one position update per leg with
@@ -190,10 +192,12 @@ A frame that ends bad frees its pairs sooner. No group decided in a frame
 can be sent once the frame's ``PK_FRAME_END`` has ``fend.good`` clear,
 because the builder aborts its burst. So in the cycle of that
 ``PK_FRAME_END``, every pair whose group was decided since the previous
-``PK_FRAME_END``, and has had no outcome yet (nor has one on ``i_rej`` or
-``i_out`` in that cycle), goes back to the state it was in before the
-decision (FLAT after an entry, LONG or SHORT after an
-exit), for signals from the next cycle on. The group's own outcome arrives
+``PK_FRAME_END``, and has had no outcome applied yet, goes back to the
+state it was in before the decision (FLAT after an entry, LONG or SHORT
+after an exit), for signals from the next cycle on. An outcome is applied
+in its cycle on ``i_out``, or in the cycle after its cycle on ``i_rej``,
+and a pair with an outcome applied in the cycle of the frame end itself is
+left to that outcome. The group's own outcome arrives
 later. The FSM tells it from an outcome of the pair's current group by the
 lowest bit of its serial (``order_id[0]``), changes nothing of the pair's
 state for it, and releases the group's open quantity when the outcome is a

@@ -454,8 +454,9 @@ module ut_pair_fsm
   // Pair flop updates, later events on top of earlier ones
   // ---------------------------------------------------------------------------
   logic ret_legged_event;
-  pair_t rej_pair;
-  logic rej_par;
+  logic rej_valid_r;
+  pair_t rej_pair_r;
+  logic rej_par_r;
   logic rej_stale;
   fsm_state_e rej_next;
   pair_t out_pair;
@@ -464,13 +465,27 @@ module ut_pair_fsm
   fsm_state_e out_next;
   logic bad_end;
 
+  // Risk rejects take effect a cycle late. They come from risk's compare
+  // logic late in the cycle, and the pair state can wait for them, so the
+  // register keeps that path short.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rej_valid_r <= 1'b0;
+    end else begin
+      rej_valid_r <= i_rej_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    rej_pair_r <= i_rej.pair;
+    rej_par_r  <= i_rej.order_id[0];
+  end
+
   // An outcome names its group's serial parity. An outcome for a group that
   // its frame's bad end has already freed only clears that group's record.
   always_comb begin
-    rej_pair  = i_rej.pair;
-    rej_par   = i_rej.order_id[0];
-    rej_stale = early_r[rej_par][rej_pair];
-    rej_next  = is_entry(act_r[rej_pair]) ? FS_COOLDOWN : prev_r[rej_pair];
+    rej_stale = early_r[rej_par_r][rej_pair_r];
+    rej_next  = is_entry(act_r[rej_pair_r]) ? FS_COOLDOWN : prev_r[rej_pair_r];
     out_pair  = i_out.pair;
     out_par   = i_out.order_id[0];
     out_stale = early_r[out_par][out_pair];
@@ -511,7 +526,7 @@ module ut_pair_fsm
     if (bad_end) begin
       for (int p = 0; p < NUM_PAIRS; p++) begin
         if (cur_r[p] && !rel_due_r[par_r[p]][p] && !early_r[par_r[p]][p] &&
-            !(i_rej_valid && rej_pair == pair_t'(p)) &&
+            !(rej_valid_r && rej_pair_r == pair_t'(p)) &&
             !(i_out_valid && out_pair == pair_t'(p))) begin
           st_nxt[p] = prev_r[p];
           early_nxt[!par_r[p]][p] = 1'b1;
@@ -521,13 +536,13 @@ module ut_pair_fsm
     end
 
     // Risk rejects
-    if (i_rej_valid) begin
+    if (rej_valid_r) begin
       if (rej_stale) begin
-        early_nxt[rej_par][rej_pair] = 1'b0;
+        early_nxt[rej_par_r][rej_pair_r] = 1'b0;
       end else begin
-        cur_nxt[rej_pair] = 1'b0;
-        rel_cool_nxt[rej_pair] = rej_next == FS_COOLDOWN;
-        rel_wait_nxt[rej_pair] = 1'b1;
+        cur_nxt[rej_pair_r] = 1'b0;
+        rel_cool_nxt[rej_pair_r] = rej_next == FS_COOLDOWN;
+        rel_wait_nxt[rej_pair_r] = 1'b1;
       end
     end
 
@@ -685,8 +700,8 @@ module ut_pair_fsm
 `ifndef SYNTHESIS
   a_rej_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_rej_valid && !rej_stale |-> st_r[rej_pair] == FS_PENDING &&
-                   !sent_r[rej_pair] && !rel_wait_r[rej_pair] && rej_par == !par_r[rej_pair])
+                   rej_valid_r && !rej_stale |-> st_r[rej_pair_r] == FS_PENDING &&
+                   !sent_r[rej_pair_r] && !rel_wait_r[rej_pair_r] && rej_par_r == !par_r[rej_pair_r])
   else $error("ut_pair_fsm: risk reject for a pair with no group in flight");
 
   a_out_pending :
@@ -702,7 +717,7 @@ module ut_pair_fsm
 
   a_one_live_outcome :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_rej_valid && i_out_valid && rej_pair == out_pair |-> rej_stale || out_stale)
+                   rej_valid_r && i_out_valid && rej_pair_r == out_pair |-> rej_stale || out_stale)
   else $error("ut_pair_fsm: two outcomes for one group");
 
   a_release_slot_free :
