@@ -87,24 +87,44 @@ module ut_integrity_mon
     end
   end
 
-  // Deadline limits from the map and windows, one cycle behind them
+  // Deadline limits from the map and windows, one cycle behind them. The
+  // largest MAX is taken as a tree, because a chain of eleven compares would
+  // not fit the cycle.
+  localparam int unsigned TREE_N = 16;
+
+  function automatic logic [MON_WIN_W-1:0] tree_max(logic [TREE_N-1:0][MON_WIN_W-1:0] values);
+    logic [TREE_N-1:0][MON_WIN_W-1:0] level = values;
+    for (int width = TREE_N / 2; width >= 1; width = width / 2) begin
+      for (int i = 0; i < width; i++) begin
+        level[i] = (level[2*i] > level[2*i+1]) ? level[2*i] : level[2*i+1];
+      end
+    end
+    return level[0];
+  endfunction
+
   dl_t [NUM_STAGES-1:0] dl_next;
   dl_t [NUM_STAGES-1:0] dl_r;
 
   always_comb begin
     for (int p = 0; p < NUM_STAGES; p++) begin
+      logic [TREE_N-1:0][MON_WIN_W-1:0] port_max;
+      logic [TREE_N-1:0][MON_WIN_W-1:0] other_max;
+      port_max   = '0;
+      other_max  = '0;
       dl_next[p] = '0;
       for (int q = 1; q < NUM_STAGES; q++) begin
         if (i_cfg.map[q].prev_ok[p]) begin
           if (port_stage(stage_e'(q))) begin
             dl_next[p].has_p = 1'b1;
-            if (i_cfg.win[q].max > dl_next[p].max_p) dl_next[p].max_p = i_cfg.win[q].max;
+            port_max[q] = i_cfg.win[q].max;
           end else begin
             dl_next[p].has_n = 1'b1;
-            if (i_cfg.win[q].max > dl_next[p].max_n) dl_next[p].max_n = i_cfg.win[q].max;
+            other_max[q] = i_cfg.win[q].max;
           end
         end
       end
+      dl_next[p].max_p = tree_max(port_max);
+      dl_next[p].max_n = tree_max(other_max);
     end
   end
 
