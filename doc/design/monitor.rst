@@ -215,17 +215,16 @@ INGRESS with ``last`` at a stage whose ``END_OK`` is clear gives ``VIO_MAP``.
 Order port
 ~~~~~~~~~~
 
-ORDER, BEAT and VERDICT can be held up by the session engine, because the
-builder pops a group and sends its beats only as the port takes them. For
-these three stages E counts from the later of the previous stage's timestamp
-and the last cycle at or before the event's timestamp in which
-``i_ord_stall`` was high. A stall in the event's own cycle gives E = 0. A
-window on these stages therefore measures only the time since the port last
-held the group up, and it never trips because ``i_ord_ready`` was low. The
-same rule applies to the deadline of a trigger waiting for one of these
-stages (below). The integration rule named BEAT and VERDICT only, and ORDER is
-added because a group waiting in the builder's queue behind a stalled burst
-is held up in the same way.
+ORDER, BEAT and VERDICT can be held up by the session engine. A first beat
+waits for ``i_ord_ready``, a sent group's outcome waits for its last beat to
+be taken, and a group waiting in the builder's queue behind a stalled burst
+leaves the queue late for the same reason. For these three stages E counts
+from the later of the previous stage's timestamp and the last cycle at or
+before the event's timestamp in which ``i_ord_stall`` was high. A stall in
+the event's own cycle gives E = 0. A window on these stages therefore
+measures only the time since the port last held the group up, and it never
+trips because ``i_ord_ready`` was low. The same rule applies to the deadline
+of a trigger waiting for one of these stages (below).
 
 Elapsed times of 65,536 cycles and more compare as larger than every
 ``MAX``.
