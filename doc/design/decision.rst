@@ -192,17 +192,16 @@ A frame that ends bad frees its pairs sooner. No group decided in a frame
 can be sent once the frame's ``PK_FRAME_END`` has ``fend.good`` clear,
 because the builder aborts its burst. So in the cycle of that
 ``PK_FRAME_END``, every pair whose group was decided since the previous
-``PK_FRAME_END``, and has had no outcome applied yet, goes back to the
-state it was in before the decision (FLAT after an entry, LONG or SHORT
-after an exit), for signals from the next cycle on. An outcome is applied
-in its cycle on ``i_out``, or in the cycle after its cycle on ``i_rej``,
-and a pair with an outcome applied in the cycle of the frame end itself is
-left to that outcome. The group's own outcome arrives
-later. The FSM tells it from an outcome of the pair's current group by the
-lowest bit of its serial (``order_id[0]``), changes nothing of the pair's
-state for it, and releases the group's open quantity when the outcome is a
-builder one. Such a group does not start a cooldown, even when risk rejects
-it.
+``PK_FRAME_END``, and has had no outcome applied yet, goes back to the state
+it was in before the decision (FLAT after an entry, LONG or SHORT after an
+exit), for signals from the next cycle on. An outcome is applied in its
+cycle on ``i_out``, or in the cycle after its cycle on ``i_rej``, and a pair
+with an outcome applied in the cycle of the frame end itself is left to that
+outcome. The group's own outcome arrives later. The FSM tells it from an
+outcome of the pair's current group by the lowest bit of its serial
+(``order_id[0]``), changes nothing of the pair's state for it, and releases
+the group's open quantity when the outcome is a builder one. Such a group
+does not start a cooldown, even when risk rejects it.
 
 This is the case that redundant feeds exist for. Line A's copy of a packet
 decides and then fails its check, and line B's copy of the same message is
@@ -218,10 +217,10 @@ record that the decision wrote. Each pair has two, used in turn by the
 serial's lowest bit, so the pair's next decision cannot overwrite a record
 that a release still needs. A pair waits in one case only. When a group's
 outcome arrives (or its frame ends bad) while the record that the pair's
-next decision would write still belongs to the previous group, whose
-outcome or release has not come through yet, the pair stays PENDING until
-that record is free and is freed in the cycle after. In that case a bad
-frame end frees nothing, and the pair waits for its group's outcome. This needs two
+next decision would write still belongs to the previous group, whose outcome
+or release has not come through yet, the pair stays PENDING until that
+record is free and is freed in the cycle after. In that case a bad frame end
+frees nothing, and the pair waits for its group's outcome. This needs two
 groups of one pair within the release backlog, which builds up only while
 risk holds off position updates, many groups are released at once, or a
 group of a bad frame waits long for its outcome.
@@ -230,9 +229,9 @@ Cooldown and pending timeout
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The scan sits in a module of its own (``ut_fsm_scan``). One scan visits
-every pair in turn, one a cycle, so it comes back to a pair
-every ``NUM_PAIRS`` cycles. We count cycles from the first cycle after reset
-with ``i_rst_n`` high, which is cycle 0. Pair ``p`` is visited in the cycles
+every pair in turn, one a cycle, so it comes back to a pair every
+``NUM_PAIRS`` cycles. We count cycles from the first cycle after reset with
+``i_rst_n`` high, which is cycle 0. Pair ``p`` is visited in the cycles
 ``t`` with ``t mod NUM_PAIRS == (p + 1) mod NUM_PAIRS``, and what a visit
 changes is seen by signals from the next cycle on. A pair's timer starts at
 the first visit that finds the pair in COOLDOWN, or at the first visit after
@@ -284,17 +283,17 @@ off position updates, which it does while decisions pass at its full rate
 and leave it no free write cycle. A release takes precedence over a waiting
 report and is processed in two consecutive cycles, one per leg. When several
 releases wait, the lowest pair goes first. A release only sends position
-updates; it changes no pair state.
+updates and changes no pair state.
 
 A report taken on the port in cycle ``t`` is processed in cycle ``t + 1`` at
 the earliest. An item (a report or a release leg) processed in cycle ``s``
 holds back the next item of its pair until cycle ``s + 9``. Signals see a
 report's effect on the pair's state from cycle ``s + 10`` on, and until then
-the pair is still PENDING. For example, when the two final reports of a group are on
-the port in cycles 100 and 103 and nothing else waits, they are processed in
-cycles 101 and 110, and the pair leaves PENDING for signals from cycle 120.
-A pair that goes to COOLDOWN this way starts its timer at the first visit in
-cycle 120 or later.
+the pair is still PENDING. For example, when the two final reports of a
+group are on the port in cycles 100 and 103 and nothing else waits, they are
+processed in cycles 101 and 110, and the pair leaves PENDING for signals
+from cycle 120. A pair that goes to COOLDOWN this way starts its timer at
+the first visit in cycle 120 or later.
 
 Outputs
 ~~~~~~~
