@@ -83,12 +83,17 @@ words, so the ring's words run out first for every frame that carries a
 message, and the queue binds only for packets without messages (a 64-byte
 frame has no room for one).
 
-The buffer keeps the head descriptor, the tail's sequence and the capture's
-length and first word in registers of their own, beside the descriptor
-array. Every decision of the arbiter reads these copies, so the queue's size
-adds no multiplexer to the header decision and the loss count. A pop loads
-the next descriptor into the head copy, with any write of the same cycle
-applied to it.
+The descriptors' sequences (64 bits each, 8,192 bits a line) sit in a
+one-read one-write RAM behind the RAM wrapper, and the other fields in
+flops. The buffer keeps the head descriptor, the next head's sequence, the
+tail's sequence and the capture's length and first word in registers of
+their own. Every decision of the arbiter reads these copies, so the queue's
+size adds no multiplexer and no RAM read to the header decision and the
+loss count. A pop loads the next descriptor into the head copy, with any
+write of the same cycle applied to it. The RAM is read in every cycle two
+entries past the next head, so the sequence after the next one is ready for
+a pop in the following cycle, and a capture written in the cycle of that
+read is forwarded from a register.
 
 The sizes are parameters of ``ut_feed_arbiter``, as is the width of its
 cycle counter (``TIME_W``, 32). The values above are the defaults, and
@@ -717,9 +722,10 @@ Known limitations
   were delivered good. For frames of 45 BBOs that is any window above about
   150 cycles, because a line holds only two of them. Only the minimum-size
   case has been run.
-* The 128 descriptors of each line are flops (about 17,000 a line with a
-  32-bit timer), where 16 took about 2,100. They could go into a RAM behind
-  the RAM wrappers with a prefetched head, which has not been done.
+* Apart from the sequences, the 128 descriptors of each line are flops
+  (about 8,800 a line with a 32-bit timer), where 16 descriptors took about
+  2,100. Synthesis of the arbiter alone at the tool's medium effort gave
+  19,234 registers.
 * Traffic above 10GbE line rate, with maximum frames back to back at one
   word a cycle, leaves little room after a withdrawal or resynchronisation.
   The full-rate commit test passes, but no margin has been measured.

@@ -40,17 +40,19 @@ bind ut_standby_buffer ut_standby_props #(
     .i_cap_active (cap_active_r),
     .i_cap_idx    (cap_idx_r),
     .i_cap_reserve(cap_reserve_r),
-    .i_seq        (desc_seq_r),
+    .i_seq        (u_seq.g_array.mem_r),
     .i_start      (desc_start_r),
     .i_len        (desc_len_r),
     .i_good       (desc_good_r),
     .i_copies_ok  (
         ((count_r == '0) ||
-         ((hd_seq_r == desc_seq_r[head_r]) && (hd_count_r == desc_count_r[head_r]) &&
+         ((hd_seq_r == u_seq.g_array.mem_r[head_r]) && (hd_count_r == desc_count_r[head_r]) &&
           (hd_start_r == desc_start_r[head_r]) && (hd_len_r == desc_len_r[head_r]) &&
           (hd_good_r == desc_good_r[head_r]) && (hd_good_at_r == desc_good_at_r[head_r]) &&
-          (tail_seq_r == desc_seq_r[last_idx]))) &&
+          (tail_seq_r == u_seq.g_array.mem_r[last_idx]))) &&
+        ((count_r < 2) || (next_seq_r == u_seq.g_array.mem_r[head_plus])) &&
+        ((count_r < 3) || (third_seq == u_seq.g_array.mem_r[head_plus + 1'b1])) &&
         (!cap_active_r ||
          ((cap_len_r == desc_len_r[cap_idx_r]) && (cap_start_r == desc_start_r[cap_idx_r]) &&
-          ((count_r < 2) || (prev_tail_seq_r == desc_seq_r[last_idx - 1'b1])))))
+          ((count_r < 2) || (prev_tail_seq_r == u_seq.g_array.mem_r[last_idx - 1'b1])))))
 );

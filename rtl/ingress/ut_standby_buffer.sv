@@ -5,6 +5,8 @@
 // packet by offset while it may still be written, and pops it when done.
 // The head descriptor and the tail sequence are kept in registers of their
 // own, so that the arbiter's decisions never wait on a read of the queue.
+// The sequences sit in a RAM, so the next head's sequence is kept in a
+// register too, and the one after it is read ahead every cycle.
 module ut_standby_buffer
   import ut_pkg::*;
   import ut_arb_pkg::*;
@@ -60,8 +62,7 @@ module ut_standby_buffer
     $error("ut_standby_buffer: ring and queue sizes must be powers of two");
   end
 
-  // Descriptors
-  seq_t desc_seq_r[DESC_DEPTH];
+  // Descriptors, the sequences in a RAM
   msg_idx_t desc_count_r[DESC_DEPTH];
   logic [RING_PTR_W-1:0] desc_start_r[DESC_DEPTH];
   logic [LEN_W-1:0] desc_len_r[DESC_DEPTH];
@@ -91,6 +92,17 @@ module ut_standby_buffer
   logic [TIME_W-1:0] hd_good_at_r;
   seq_t tail_seq_r;
   seq_t prev_tail_seq_r;
+
+  // Sequences of the next head and of the one after it
+  seq_t next_seq_r;
+  logic seq_wr_last_r;
+  logic [DESC_AW-1:0] seq_waddr_last_r;
+  seq_t seq_wdata_last_r;
+  logic [DESC_AW-1:0] seq_raddr;
+  seq_t seq_rdata;
+  seq_t third_seq;
+  logic cap_to_next;
+  seq_t next_seq_nxt;
 
   // Head descriptor after this cycle's pop and writes
   logic [DESC_AW-1:0] head_next;
@@ -171,7 +183,6 @@ module ut_standby_buffer
   // so that the head copy always equals its descriptor.
   always_ff @(posedge i_clk) begin
     if (i_capture) begin
-      desc_seq_r[tail_r] <= i_hdr.seq;
       desc_count_r[tail_r] <= i_hdr.count;
       desc_start_r[tail_r] <= wr_ptr_r;
       desc_len_r[tail_r] <= '0;
@@ -195,7 +206,7 @@ module ut_standby_buffer
 
   always_comb begin
     if (i_pop) begin
-      hd_seq_nxt = desc_seq_r[head_plus];
+      hd_seq_nxt = next_seq_r;
       hd_count_nxt = desc_count_r[head_plus];
       hd_start_nxt = desc_start_r[head_plus];
       hd_len_nxt = desc_len_r[head_plus];
@@ -223,6 +234,51 @@ module ut_standby_buffer
     if (vrd_to_head) begin
       hd_good_nxt = !vrd_bad;
       hd_good_at_nxt = i_now;
+    end
+  end
+
+  // Sequence RAM, read two entries past the next head in every cycle. The
+  // read of the entry written in the same cycle is forwarded a cycle later.
+  assign seq_raddr = head_next + DESC_AW'(2);
+
+  ut_ram_1r1w #(
+      .DEPTH(DESC_DEPTH),
+      .WIDTH(SEQ_W)
+  ) u_seq (
+      .i_clk  (i_clk),
+      .i_wen  (i_capture),
+      .i_waddr(tail_r),
+      .i_wdata(i_hdr.seq),
+      .i_ren  (1'b1),
+      .i_raddr(seq_raddr),
+      .o_rdata(seq_rdata)
+  );
+
+  assign third_seq = (seq_wr_last_r && (seq_waddr_last_r == head_r + DESC_AW'(2))) ?
+      seq_wdata_last_r : seq_rdata;
+  assign cap_to_next = i_capture && (count_r == DESC_CNT_W'(1) + DESC_CNT_W'(i_pop));
+
+  always_comb begin
+    if (cap_to_next) begin
+      next_seq_nxt = i_hdr.seq;
+    end else if (i_pop) begin
+      next_seq_nxt = third_seq;
+    end else begin
+      next_seq_nxt = next_seq_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      next_seq_r <= '0;
+      seq_wr_last_r <= 1'b0;
+      seq_waddr_last_r <= '0;
+      seq_wdata_last_r <= '0;
+    end else begin
+      next_seq_r <= next_seq_nxt;
+      seq_wr_last_r <= i_capture;
+      seq_waddr_last_r <= tail_r;
+      seq_wdata_last_r <= i_hdr.seq;
     end
   end
 
@@ -365,15 +421,15 @@ module ut_standby_buffer
 
   a_head_copy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (count_r != '0) |-> (hd_seq_r == desc_seq_r[head_r]) && (hd_count_r == desc_count_r[head_r]) &&
+      (count_r != '0) |-> (hd_count_r == desc_count_r[head_r]) &&
       (hd_start_r == desc_start_r[head_r]) && (hd_len_r == desc_len_r[head_r]) &&
       (hd_good_r == desc_good_r[head_r]) && (hd_good_at_r == desc_good_at_r[head_r]))
   else $error("ut_standby_buffer: head copy differs from the head descriptor");
 
-  a_tail_copy :
+  a_tail_above_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (count_r != '0) |-> (tail_seq_r == desc_seq_r[last_idx]))
-  else $error("ut_standby_buffer: tail sequence copy differs from the tail descriptor");
+      (count_r > DESC_CNT_W'(1)) |-> (tail_seq_r > hd_seq_r) && (next_seq_r > hd_seq_r))
+  else $error("ut_standby_buffer: sequence copies out of order");
 
   a_capture_copy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
