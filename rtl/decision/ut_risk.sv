@@ -77,12 +77,12 @@ module ut_risk
   endfunction
 
   // Leg exposure against its limit: buys count up, sells count down
-  function automatic logic signed [CHK_W-1:0] exposure(pos_view_t rec, side_e side, qty_t qty,
-                                                       qty_t extra);
+  function automatic logic signed [CHK_W-1:0] exposure(pos_view_t rec, side_e side,
+                                                       logic [QTY_W:0] need);
     if (side == SIDE_BUY) begin
-      return CHK_W'(rec.position) + CHK_W'(rec.open_buy) + CHK_W'(qty) + CHK_W'(extra);
+      return CHK_W'(rec.position) + CHK_W'(rec.open_buy) + CHK_W'(need);
     end
-    return CHK_W'(rec.position) - CHK_W'(rec.open_sell) - CHK_W'(qty) - CHK_W'(extra);
+    return CHK_W'(rec.position) - CHK_W'(rec.open_sell) - CHK_W'(need);
   endfunction
 
   function automatic logic over_limit(logic signed [CHK_W-1:0] sum, side_e side,
@@ -238,8 +238,17 @@ module ut_risk
     end
   end
 
+  // The quantities each check adds are summed in the start cycle, so that
+  // S1 adds only the position and open quantity read from the store
+  logic [QTY_W:0] s1_need_b_r;
+  logic [OPEN_W-1:0] s1_qty_sum_r;
+
   always_ff @(posedge i_clk) begin
     s1_r <= head;
+    s1_need_b_r <= (QTY_W + 1)'(head.leg[1].qty) +
+        ((head.leg[0].slot == head.leg[1].slot && head.leg[0].side == head.leg[1].side) ?
+         (QTY_W + 1)'(head.leg[0].qty) : '0);
+    s1_qty_sum_r <= OPEN_W'(head.leg[0].qty) + OPEN_W'(head.leg[1].qty);
     s1_snoop_a_r <= wr_en && wr_slot == head.leg[0].slot;
     s1_snoop_b_r <= wr_en && wr_slot == head.leg[1].slot;
     s1_snoop_data_a_r <= wr_data;
@@ -257,7 +266,6 @@ module ut_risk
   slot_t s1_wr_slot;
   pos_view_t s1_wr_data;
   logic entry1;
-  logic same_slot1;
   logic fail_kill1;
   logic fail_size1;
   logic fail_band1;
@@ -273,18 +281,15 @@ module ut_risk
     if (s1_wr_en && s1_wr_slot == s1_r.leg[1].slot) rec_b1 = s1_wr_data;
 
     entry1 = is_entry(s1_r.action);
-    same_slot1 = s1_r.leg[0].slot == s1_r.leg[1].slot && s1_r.leg[0].side == s1_r.leg[1].side;
     fail_kill1 = kill_r || !init_done;
     fail_size1 = s1_r.leg[0].qty > i_gcfg.max_qty || s1_r.leg[1].qty > i_gcfg.max_qty ||
                  (entry1 && (s1_r.leg[0].qty == '0 || s1_r.leg[1].qty == '0));
     fail_band1 = out_of_band(s1_r.leg[0].price, s1_r.leg[0].mid, i_gcfg.band) ||
         out_of_band(s1_r.leg[1].price, s1_r.leg[1].mid, i_gcfg.band);
-    exposure_a1 = exposure(rec_a1, s1_r.leg[0].side, s1_r.leg[0].qty, '0);
-    exposure_b1 =
-        exposure(rec_b1, s1_r.leg[1].side, s1_r.leg[1].qty, same_slot1 ? s1_r.leg[0].qty : '0);
+    exposure_a1 = exposure(rec_a1, s1_r.leg[0].side, (QTY_W + 1)'(s1_r.leg[0].qty));
+    exposure_b1 = exposure(rec_b1, s1_r.leg[1].side, s1_need_b_r);
     gross_sum1 = (GROSS_W + 3)'(gross_r) + (GROSS_W + 3)'(open_total_r) +
-                 (GROSS_W + 3)'(s3_resv_r ? s3_qty_sum_r : '0) +
-                 (GROSS_W + 3)'(s1_r.leg[0].qty) + (GROSS_W + 3)'(s1_r.leg[1].qty);
+                 (GROSS_W + 3)'(s3_resv_r ? s3_qty_sum_r : '0) + (GROSS_W + 3)'(s1_qty_sum_r);
     fail_gross1 = entry1 && gross_sum1 > (GROSS_W + 3)'(i_gcfg.gross_limit);
   end
 
@@ -324,7 +329,7 @@ module ut_risk
     s2_fail_band_r <= fail_band1;
     s2_exposure_a_r <= exposure_a1;
     s2_limit_a_r <= i_lim_rd_data;
-    s2_qty_sum_r <= OPEN_W'(s1_r.leg[0].qty) + OPEN_W'(s1_r.leg[1].qty);
+    s2_qty_sum_r <= s1_qty_sum_r;
     s2_fail_gross_r <= fail_gross1;
     s2_exposure_b_r <= exposure_b1;
     s2_rec_a_r <= rec_a1;

@@ -552,6 +552,18 @@ module tb_risk;
     check(reason_count[REJ_POSITION] == 4, "two of four refused on the leg b instrument");
     check_slot(21, "leg b instrument reserved twice");
 
+    // Both legs on one instrument and side count together: each leg alone
+    // fits the limit, both do not, and on opposite sides they pass
+    limit_bank[0][25] = 150;
+    limit_bank[1][25] = 150;
+    send(make_dec(12, ACT_ENTER_LONG, 25, SIDE_BUY, 100, 25, SIDE_BUY, 100));
+    quiet(6);
+    check(reason_count[REJ_POSITION] == 5, "both legs on one instrument and side refused");
+    send(make_dec(13, ACT_ENTER_LONG, 25, SIDE_BUY, 100, 25, SIDE_SELL, 100));
+    quiet(6);
+    check(reason_count[REJ_POSITION] == 5, "both legs on one instrument, opposite sides, pass");
+    check_slot(25, "one instrument reserved on both sides");
+
     // Fills and releases move open quantity into position
     update(20, SIDE_BUY, 60, 0);
     update(20, SIDE_BUY, 40, 0);
