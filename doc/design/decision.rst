@@ -697,11 +697,15 @@ in mid-traffic and use the ports in the first cycle after it.
        first cycle after a frame abort, a kill abort and a builder reject,
        on entries and exits; a second abort of one pair while risk holds off
        position updates, which keeps the pair pending until its first
-       release is taken; a DECIDE event for every update, against the model
+       release is taken; a signal in the cycle after a bad frame end, on
+       entries and exits, with the late outcome a frame abort or a risk
+       reject, and a good frame end in between that keeps the pair pending;
+       a DECIDE event for every update, against the model
    * - ``make unit-risk``
      - every result and reason against the model at the cycle it appears;
        four pairs of one instrument crossing together (on leg a and on leg
-       b) against a limit that one more lot would break; the gross case with
+       b) against a limit that one more lot would break; both legs on one
+       instrument, on one side and on opposite sides; the gross case with
        ten pairs on twenty instruments, and again with quantities past
        sixteen bits; band edges with odd and even mids and on prices near a
        billion ticks; both token buckets; a commit between decisions;
@@ -726,7 +730,10 @@ in mid-traffic and use the ports in the first cycle after it.
        every message at the BBO message period; a round trip in which a
        session model fills every leg of sixteen entries and then of their
        exits, with the gross position checked after each; every trigger's
-       five stage events, in order, each at its reference cycle
+       five stage events, in order, each at its reference cycle; a frame
+       whose first copy decides and ends bad, followed at once by its
+       replayed copy, which must be sent, with the port free and with the
+       port holding off the aborting beat
 
 Results
 ~~~~~~~
