@@ -88,6 +88,8 @@ class ut_ref_timed;
   ref_est_out_t out;
   bit tradable;
   int unsigned lane;
+  int unsigned fanout_lane;
+  msg_tag_t tag;
   cycle_t port_cycle;
   epoch_t epoch;
   seq_t seq;
@@ -100,7 +102,8 @@ endclass
 typedef enum int {
   HEV_APB_WRITE,
   HEV_REPORT,
-  HEV_INIT_DONE
+  HEV_INIT_DONE,
+  HEV_MON_TRIP
 } hev_kind_e;
 
 class ut_ref_hev;
@@ -165,6 +168,8 @@ class ut_ref_model;
   bit cur_hit;
   int unsigned cur_slot;
   epoch_t cur_epoch;
+  msg_tag_t cur_tag;
+  msg_tag_t next_tag;
   bit waiting[int unsigned];
 
   // Instruments and book
@@ -242,6 +247,28 @@ class ut_ref_model;
   // Results for the testbench
   ut_ref_burst burst_out[$];
   ut_ref_decision decision_out[$];
+
+  // Decision log: records since the last reset, in the order the model made
+  // them, and the counts the testbench settles for the ring
+  ut_ref_decision log_out[$];
+  longint unsigned log_made;
+  bit log_enable;
+  logic [LOG_FILL_W-1:0] log_level;
+
+  // Integrity monitor registers. The model keeps no stage timing, so it
+  // knows the latched cause only while none is expected; a test that trips
+  // the monitor states the cause it expects and checks it itself.
+  bit mon_enable;
+  logic [31:0] mon_map[NUM_STAGES];
+  logic [31:0] mon_win[NUM_STAGES];
+  bit mon_map_known[NUM_STAGES];
+  bit mon_win_known[NUM_STAGES];
+  bit mon_trip_expected;
+
+  // Tag and forwarded fan-out lanes of every BBO message, by message key
+  msg_tag_t msg_tag[longint unsigned];
+  int unsigned msg_lanes[longint unsigned];
+  int unsigned msg_first_lane[longint unsigned];
   string warning_out[$];
   epoch_t msg_epoch[longint unsigned];
 
@@ -329,6 +356,17 @@ class ut_ref_model;
     foreach (pos_data[i]) pos_data[i] = '0;
     stream_epoch = '0;
     in_frame = 1'b0;
+    cur_tag = '0;
+    next_tag = '0;
+    log_out.delete();
+    log_enable = 1'b1;
+    log_level = LOG_FILL_W'(128);
+    mon_enable = 1'b1;
+    mon_trip_expected = 1'b0;
+    mon_reset_cfg();
+    msg_tag.delete();
+    msg_lanes.delete();
+    msg_first_lane.delete();
     lookup.delete();
     touched.delete();
     status_saved.delete();
@@ -462,6 +500,69 @@ class ut_ref_model;
     return decision_out.size();
   endfunction
 
+  // Map rows and windows after reset, as *Integrity monitor*, Reset values
+  // lists them: every MIN is 0
+  function void mon_reset_cfg();
+    int unsigned prev[NUM_STAGES] = '{0, 1 << STG_INGRESS, 1 << STG_LOOKUP,
+        (1 << STG_INGRESS) | (1 << STG_LOOKUP) | (1 << STG_FIELD), 1 << STG_BOOK,
+        1 << STG_FANOUT, 1 << STG_ESTIMATE, 1 << STG_COMPARE, 1 << STG_DECIDE, 1 << STG_RISK,
+        1 << STG_ORDER, (1 << STG_RISK) | (1 << STG_ORDER) | (1 << STG_BEAT)};
+    bit end_ok[NUM_STAGES] = '{0, 1, 0, 1, 0, 0, 0, 1, 1, 0, 0, 1};
+    int unsigned max[NUM_STAGES] = '{0, 1023, 1023, 1023, 1023, 1023, 255, 255, 1023, 4095, 4095,
+                                     16383};
+    foreach (mon_map[s]) begin
+      mon_map[s] = {15'd0, end_ok[s], 4'd0, 12'(prev[s])};
+      mon_win[s] = {16'(max[s]), 16'd0};
+      mon_map_known[s] = 1'b1;
+      mon_win_known[s] = 1'b1;
+    end
+  endfunction
+
+  // A monitor trip the testbench provoked and saw as o_kill rising: the
+  // kill switch acts from that cycle, and the trips and interrupt count
+  function void mon_trip(cycle_t cycle, int unsigned trips);
+    ut_ref_hev host = new();
+    int index = host_q.size();
+    host.kind = HEV_MON_TRIP;
+    host.cycle = cycle;
+    host.data = trips;
+    while (index > 0 && host_q[index-1].cycle > cycle) index--;
+    host_q.insert(index, host);
+  endfunction
+
+  function void monitor_trip(cycle_t cycle, longint unsigned trips);
+    mon_trip_expected = 1'b1;
+    stat[ST_MONITOR_TRIPS] += trips;
+    if (mon_enable) irq_status[IRQ_MONITOR] = 1'b1;
+    set_kill(cycle);
+  endfunction
+
+  function void monitor_cause_cleared();
+    mon_trip_expected = 1'b0;
+  endfunction
+
+  function bit message_tag(seq_t seq, int unsigned msg_idx, output msg_tag_t tag,
+                           output int unsigned lanes, output int unsigned first_lane);
+    longint unsigned key = msg_key(seq, msg_idx);
+    if (!msg_tag.exists(key)) return 1'b0;
+    tag = msg_tag[key];
+    lanes = msg_lanes[key];
+    first_lane = msg_first_lane.exists(key) ? msg_first_lane[key] : 0;
+    return 1'b1;
+  endfunction
+
+  // Decision-log records made since the last reset, taken out
+  function void take_log(output ut_ref_decision records[$]);
+    records = log_out;
+    log_out.delete();
+  endfunction
+
+  // Counters the testbench settles: ring overwrites depend on i_log_tready,
+  // and monitor trips on the stage timing the model does not keep
+  function void set_counter(stat_e which, longint unsigned value);
+    stat[which] = value;
+  endfunction
+
   function bit pop_decision(output ut_ref_decision decision);
     if (decision_out.size() == 0) return 1'b0;
     decision = decision_out.pop_front();
@@ -566,6 +667,10 @@ class ut_ref_model;
     if ((addr >= 32'h100 && addr < 32'h10C) || (addr >= 32'h120 && addr < 32'h140)) return 1'b1;
     if ((addr >= 32'h140 && addr < 32'h14C) || (addr >= 32'h160 && addr < 32'h180)) return 1'b1;
     if (addr >= 32'h200 && addr < 32'h240) return 1'b1;
+    if (addr >= 32'h300 && addr < 32'h320) return 1'b1;
+    if (addr >= 32'h340 && addr < 32'h340 + 4 * NUM_STAGES) return 1'b1;
+    if (addr >= 32'h380 && addr < 32'h380 + 4 * NUM_STAGES) return 1'b1;
+    if (addr inside {32'h3C0, 32'h3C4, 32'h3C8}) return 1'b1;
     if (addr >= 32'h1000 && addr < 32'h1000 + 8 * ST_COUNT) return 1'b1;
     if (addr >= 32'h1200 && addr < 32'h1208) return 1'b1;
     if (addr >= 32'h1400 && addr < 32'h1500) return 1'b1;
@@ -581,6 +686,8 @@ class ut_ref_model;
     if (addr >= 32'h070 && addr < 32'h080) return 1'b1;
     if (addr >= 32'h0A8 && addr <= 32'h0C4) return 1'b1;
     if (addr >= 32'h220 && addr < 32'h240) return 1'b1;
+    if (addr >= 32'h304 && addr < 32'h320) return 1'b1;
+    if (addr == 32'h3C8) return 1'b1;
     if (addr >= 32'h1000 && addr < 32'h1500) return 1'b1;
     if (addr >= 32'h10000 && addr < 32'h14000 && addr[5:0] >= 6'h2c) return 1'b1;
     if (addr >= 32'h14000 && addr < 32'h18000) return 1'b1;
@@ -608,6 +715,7 @@ class ut_ref_model;
       return 1'b1;
     end
     if (addr >= 32'h1000 && addr < 32'h1500) return read_counter(addr, data);
+    if (addr >= 32'h300 && addr < 32'h3D0) return read_monitor_log(addr, data);
     if (addr >= 32'h100 && addr < 32'h180) return read_line(addr, data);
     if (addr >= 32'h200 && addr < 32'h220) begin
       for (int b = 0; b < 32; b++) data[b] = drain_req[32*((addr-32'h200)>>2)+b];
@@ -732,6 +840,36 @@ class ut_ref_model;
     return 1'b1;
   endfunction
 
+  // Monitor and log registers. The cause and its timestamps are zero while no
+  // trip is expected; the free-running timestamp, the fill level and the
+  // reset values of the map and windows are left to the testbench.
+  function bit read_monitor_log(logic [31:0] addr, output logic [31:0] data);
+    data = '0;
+    if (addr >= 32'h340 && addr < 32'h340 + 4 * NUM_STAGES) begin
+      data = mon_map[(addr-32'h340)>>2];
+      return mon_map_known[(addr-32'h340)>>2];
+    end
+    if (addr >= 32'h380 && addr < 32'h380 + 4 * NUM_STAGES) begin
+      data = mon_win[(addr-32'h380)>>2];
+      return mon_win_known[(addr-32'h380)>>2];
+    end
+    case (addr)
+      32'h300: data = 32'(mon_enable);
+      32'h304, 32'h308, 32'h310: begin
+        if (addr[2] == 1'b0) count_hold = '0;
+        return !mon_trip_expected;
+      end
+      32'h30C, 32'h314: begin
+        data = count_hold;
+        return !mon_trip_expected;
+      end
+      32'h3C0: data = 32'(log_enable);
+      32'h3C4: data = 32'(log_level);
+      default: return 1'b0;
+    endcase
+    return 1'b1;
+  endfunction
+
   function bit read_line(logic [31:0] addr, output logic [31:0] data);
     int unsigned line = addr >= 32'h140;
     int unsigned offset = addr - (line ? 32'h140 : 32'h100);
@@ -752,6 +890,7 @@ class ut_ref_model;
     case (host.kind)
       HEV_APB_WRITE: apply_write(host.addr, host.data, host.cycle);
       HEV_REPORT: apply_report(host.report, host.cycle);
+      HEV_MON_TRIP: monitor_trip(host.cycle, host.data);
       default: ;
     endcase
     check_drained();
@@ -809,6 +948,16 @@ class ut_ref_model;
       endcase
       return;
     end
+    if (addr >= 32'h340 && addr < 32'h340 + 4 * NUM_STAGES) begin
+      mon_map[(addr-32'h340)>>2] = data & 32'h0001_0FFF;
+      mon_map_known[(addr-32'h340)>>2] = 1'b1;
+      return;
+    end
+    if (addr >= 32'h380 && addr < 32'h380 + 4 * NUM_STAGES) begin
+      mon_win[(addr-32'h380)>>2] = data;
+      mon_win_known[(addr-32'h380)>>2] = 1'b1;
+      return;
+    end
     if (addr >= 32'h200 && addr < 32'h220) begin
       for (int b = 0; b < 32; b++) drain_req[32*((addr-32'h200)>>2)+b] = data[b];
       drain_any = 1'b1;
@@ -862,6 +1011,12 @@ class ut_ref_model;
         pos_data[2] = 32'(open_sell[slot]);
       end
       32'h0D4: pos_wdata = data;
+      32'h300: begin
+        mon_enable = data[0];
+        if (data[1]) mon_trip_expected = 1'b0;
+      end
+      32'h3C0: log_enable = data[0];
+      32'h3C4: log_level = data[LOG_FILL_W-1:0];
       default: ;
     endcase
   endfunction
@@ -995,7 +1150,7 @@ class ut_ref_model;
       if (build_q[i].frame_end) begin
         keep.push_back(build_q[i]);
       end else begin
-        log_decision(build_q[i].group, OUT_REJECT, REJ_KILL);
+        log_decision(build_q[i].group, OUT_REJECT, REJ_KILL, cycle + i, 1'b0, 0);
         pair_outcome_reject(build_q[i].group.pair, cycle + i, 1'b1);
       end
     end
@@ -1105,6 +1260,7 @@ class ut_ref_model;
       return;
     end
     if (parsed.event_q[$].verdict != VRD_GOOD) stat[bad]++;
+    if (parsed.event_q[$].verdict == VRD_LONG) stat[line == 0 ? ST_A_LONG_FRAMES : ST_B_LONG_FRAMES]++;
     foreach (parsed.event_q[i]) arb.add_event(line, parsed.event_q[i]);
   endfunction
 
@@ -1163,6 +1319,12 @@ class ut_ref_model;
       cur_hit = 1'b0;
       cur_epoch = stream_epoch;
       msg_epoch[key] = stream_epoch;
+      if (tok.mtype == MSG_BBO) begin
+        cur_tag = next_tag;
+        next_tag++;
+        msg_tag[key] = cur_tag;
+        msg_lanes[key] = 0;
+      end
     end
     if (tok.field < 8) cur_word[tok.field] = tok.data[31:0];
 
@@ -1219,8 +1381,10 @@ class ut_ref_model;
       leg_b = slot != cfg.slot_a;
       other = leg_b ? cfg.slot_a : cfg.slot_b;
       tradable = status[slot] == TRD_OPEN && status[other] == TRD_OPEN && !stale[other];
-      pair_update(index, leg_b, tradable, tok, lane_count);
+      if (lane_count == 0) msg_first_lane[msg_key(cur_seq, cur_msg)] = lane;
+      pair_update(index, leg_b, tradable, tok, lane_count, lane);
       lane_count++;
+      msg_lanes[msg_key(cur_seq, cur_msg)] = lane_count;
     end
   endfunction
 
@@ -1233,7 +1397,7 @@ class ut_ref_model;
   endfunction
 
   function void pair_update(int unsigned index, bit leg_b, bit tradable, ut_ref_tok tok,
-                            int unsigned lane);
+                            int unsigned lane, int unsigned fanout_lane);
     ref_pair_cfg_t cfg = pair_active[index];
     ref_est_out_t out;
     int unsigned slot = cur_slot;
@@ -1261,6 +1425,8 @@ class ut_ref_model;
       item.out = out;
       item.tradable = tradable;
       item.lane = lane;
+      item.fanout_lane = fanout_lane;
+      item.tag = cur_tag;
       item.port_cycle = tok.port_cycle;
       item.epoch = cur_epoch;
       item.seq = cur_seq;
@@ -1412,6 +1578,8 @@ class ut_ref_model;
     group.msg_idx = item.msg_idx;
     group.frame_id = item.frame_id;
     group.lane = item.lane;
+    group.fanout_lane = item.fanout_lane;
+    group.tag = item.tag;
     group.decisive_cycle = item.port_cycle;
 
     // Sides and quantities
@@ -1475,7 +1643,7 @@ class ut_ref_model;
     waiting_count = risk_starts.size();
     if (waiting_count >= RISK_QUEUE_LIMIT && start > signal_item.cycle) begin
       stat[ST_REJ_RISK_QUEUE]++;
-      log_decision(group, OUT_REJECT, REJ_RISK_QUEUE);
+      log_decision(group, OUT_REJECT, REJ_RISK_QUEUE, signal_item.cycle + 1, 1'b1, 0);
       pair_outcome_reject(group.pair, signal_item.cycle + 1, 1'b0);
       return;
     end
@@ -1572,7 +1740,7 @@ class ut_ref_model;
         REJ_RATE_GLOBAL: stat[ST_REJ_RATE_GLOBAL]++;
         default: stat[ST_REJ_RATE_PAIR]++;
       endcase
-      log_decision(group, OUT_REJECT, reason);
+      log_decision(group, OUT_REJECT, reason, result, 1'b1, 0);
       pair_outcome_reject(group.pair, result + 1, 1'b0);
       return;
     end
@@ -1625,13 +1793,13 @@ class ut_ref_model;
     ut_ref_timed item;
     build_step(cycle);
     if (kill_r) begin
-      log_decision(group, OUT_REJECT, REJ_KILL);
+      log_decision(group, OUT_REJECT, REJ_KILL, cycle, 1'b0, 0);
       pair_outcome_reject(group.pair, cycle, 1'b1);
       return;
     end
     if (build_q.size() >= BUILD_QUEUE_LIMIT) begin
       stat[ST_REJ_BUILD_QUEUE]++;
-      log_decision(group, OUT_REJECT, REJ_BUILD_QUEUE);
+      log_decision(group, OUT_REJECT, REJ_BUILD_QUEUE, cycle, 1'b0, 0);
       pair_outcome_reject(group.pair, cycle, 1'b1);
       return;
     end
@@ -1743,7 +1911,7 @@ class ut_ref_model;
     // for its two releases to be queued
     foreach (burst.group[i]) begin
       ut_ref_group group = burst.group[i];
-      log_decision(group, outcome, REJ_NONE);
+      log_decision(group, outcome, REJ_NONE, cycle + i + 2, 1'b0, i);
       if (outcome == OUT_SENT) begin
         stat[ST_ORDERS_SENT]++;
         pair_sent(group.pair, group.order_id, cycle + i + 1);
@@ -1754,7 +1922,8 @@ class ut_ref_model;
     burst = null;
   endfunction
 
-  function void log_decision(ut_ref_group group, outcome_e outcome, reject_e reason);
+  function void log_decision(ut_ref_group group, outcome_e outcome, reject_e reason,
+                            cycle_t cycle, bit from_risk, int unsigned member);
     ut_ref_decision decision = new();
     decision.order_id = group.order_id;
     decision.pair = group.pair;
@@ -1762,9 +1931,20 @@ class ut_ref_model;
     decision.epoch = group.epoch;
     decision.seq = group.seq;
     decision.msg_idx = group.msg_idx;
+    decision.frame_id = group.frame_id;
+    decision.lane = group.fanout_lane;
+    decision.tag = group.tag;
     decision.outcome = outcome;
     decision.reason = reason;
+    decision.from_risk = from_risk;
+    decision.member = member;
+    decision.cycle = cycle;
+    decision.index = log_made++;
     decision_out.push_back(decision);
+    if (log_enable) begin
+      log_out.push_back(decision);
+      stat[ST_LOG_RECORDS]++;
+    end
     if (verbose)
       $display("model: pair %0d order %08h %s epoch %0d packet %0d message %0d port cycle %0d: %s %s",
                group.pair, group.order_id, group.action.name(), group.epoch, group.seq,

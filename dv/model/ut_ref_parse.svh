@@ -2,6 +2,8 @@
 
 parameter int unsigned PARSE_LAT = 1;
 parameter int unsigned VERDICT_LAT = 1;
+parameter int unsigned ETH_MAX_BYTES = 1518;
+parameter int unsigned VLAN_TAG_BYTES = 4;
 
 class ut_ref_parsed;
   drop_e drop;
@@ -108,6 +110,12 @@ class ut_ref_parser;
     return frame.word_cycle[at/4];
   endfunction
 
+  // Longest frame with its FCS, four bytes more with a VLAN tag
+  static function int unsigned max_frame_bytes(ut_ref_frame frame);
+    bit has_tag = frame.data.size() >= 14 && get16_be(frame.data, 12) == 32'h8100;
+    return has_tag ? ETH_MAX_BYTES + VLAN_TAG_BYTES : ETH_MAX_BYTES;
+  endfunction
+
   // Parser events for one frame, or the reason it was dropped
   static function ut_ref_parsed parse(ut_ref_frame frame, line_cfg_t cfg);
     ut_ref_parsed result = new();
@@ -189,6 +197,7 @@ class ut_ref_parser;
     if (frame.mac_err) outcome = VRD_MAC_ERR;
     else if (size < FCS_BYTES || crc32(frame.data, size - FCS_BYTES) != get32_le(frame.data, size - FCS_BYTES))
       outcome = VRD_FCS;
+    else if (size > max_frame_bytes(frame)) outcome = VRD_LONG;
     else if (size < MIN_FRAME_BYTES) outcome = VRD_RUNT;
     else if (size - FCS_BYTES < ip_at + ip_total) outcome = VRD_TRUNC;
     else if (udp_len != ip_total - (udp_at - ip_at) || udp_len < 24) outcome = VRD_UDP_LEN;

@@ -115,6 +115,8 @@ class ut_ref_group;
   int unsigned msg_idx;
   frame_id_t frame_id;
   int unsigned lane;
+  int unsigned fanout_lane;
+  msg_tag_t tag;
   int unsigned slot[2];
   inst_id_t inst_id[2];
   side_e side[2];
@@ -140,7 +142,9 @@ class ut_ref_burst;
   verdict_e verdict;
 endclass
 
-// Every decision with its outcome
+// Every decision with its outcome, which is also its decision-log record.
+// The cycle is that of the outcome as the model times it, and index keeps
+// outcomes of one cycle in the order the model made them.
 class ut_ref_decision;
   order_id_t order_id;
   int unsigned pair;
@@ -148,6 +152,13 @@ class ut_ref_decision;
   epoch_t epoch;
   seq_t seq;
   int unsigned msg_idx;
+  frame_id_t frame_id;
+  int unsigned lane;
+  msg_tag_t tag;
   outcome_e outcome;
   reject_e reason;
+  bit from_risk;
+  int unsigned member;
+  cycle_t cycle;
+  longint unsigned index;
 endclass

@@ -7,4 +7,5 @@ ut_session_bfm.sv
 ut_apb_bfm.sv
 ut_tb_invariants.sv
 ut_tb_scoreboard.sv
+ut_tb_log.sv
 tb_top.sv

@@ -170,9 +170,30 @@ module tb_top;
       .i_rst_n(rst_n)
   );
 
-  // The decision log is not built: the stream stays idle
-  initial log_tready = 1'b1;
-  always @(posedge clk) log_tready <= 1'($urandom());
+  ut_tb_log u_log (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .i_tvalid(log_tvalid),
+      .o_tready(log_tready),
+      .i_tdata(log_tdata),
+      .i_tlast(log_tlast)
+  );
+
+  // The model places beats and kill rejects by the port's ready
+  always @(posedge clk) if (rst_n && u_scoreboard.running) model.ord_ready(now, ord_ready);
+
+  // Kill switch rises, for the monitor tests
+  logic kill_before;
+  cycle_t kill_rise_cycle;
+  int unsigned kill_rises;
+  initial kill_rises = 0;
+  always @(posedge clk) begin
+    kill_before <= kill;
+    if (rst_n && kill && !kill_before) begin
+      kill_rise_cycle <= now;
+      kill_rises <= kill_rises + 1;
+    end
+  end
 
   // Port protocol assertions
   property p_ord_hold;
@@ -186,9 +207,6 @@ module tb_top;
   a_ord_abort_last : assert property (@(posedge clk) disable iff (!rst_n)
       ord_valid && ord_abort |-> ord_last)
   else fail("o_ord_abort without o_ord_last");
-
-  a_log_idle : assert property (@(posedge clk) disable iff (!rst_n) !log_tvalid)
-  else fail("decision log stream is not idle");
 
   // Registered outputs reach their reset value one edge after i_rst_n falls,
   // so the first reset cycle is noted but not failed
@@ -229,6 +247,8 @@ module tb_top;
   tb_stim stim;
   epoch_t next_epoch;
   bit refusal_expected;
+  bit log_checked;
+  longint unsigned log_loss_expected;
   int unsigned unknown_reads;
   int unsigned cover_hits[string];
 
@@ -291,6 +311,10 @@ module tb_top;
   // Reset: the model learns its end cycle when it starts, so that frames
   // scheduled during the reset reach the model after its reset
   task automatic reset_dut(int unsigned cycles = 16);
+    ut_ref_pkg::ut_ref_decision records[$];
+    int unsigned epoch_before = reset_epoch;
+    cycle_t release_before = reset_end_cycle + 1;
+    model.take_log(records);
     reset_epoch++;
     rst_n <= 1'b0;
     reset_start_cycle = now + 1;
@@ -299,6 +323,9 @@ module tb_top;
     u_scoreboard.after_reset();
     u_session.block_reset();
     repeat (cycles) @(posedge clk);
+
+    // Records read before the reset are a prefix of the model's
+    if (log_checked) void'(u_log.compare(records, 1, commits.size(), epoch_before, release_before));
     rst_n <= 1'b1;
   endtask
 
@@ -513,9 +540,11 @@ module tb_top;
     if (bring_up_held) hold_back();
     clear_run_state();
     model = new();
+    model.verbose = $test$plusargs("MODEL_VERBOSE");
     u_scoreboard.restart();
     u_scoreboard.running = 1;
     u_invariants.restart();
+    u_log.restart();
     u_session.clear();
     next_epoch = 1;
     reset_dut();
@@ -542,11 +571,17 @@ module tb_top;
     end
   endtask
 
-  // Every counter against the model's
+  // Every counter against the model's, and the monitor's latched cause
   task automatic compare_counters();
     longint unsigned value;
+    logic [APB_DW-1:0] data;
     int unsigned unknown = unknown_reads;
-    for (int n = 0; n < NUM_STATS; n++) apb_read64(REG_STAT_BASE + 8 * n, value);
+    if (!model.mon_trip_expected) begin
+      apb_read(REG_MON_CAUSE, data);
+      apb_read64(REG_MON_TS_PREV, value);
+      apb_read64(REG_MON_TS_EVENT, value);
+    end
+    for (int n = 0; n < ST_COUNT; n++) apb_read64(REG_STAT_BASE + 8 * n, value);
     apb_read64(REG_LOST, value);
     for (int line = 0; line < NUM_LINES; line++)
       for (int reason = 0; reason < NUM_DROP_REASONS; reason++)
@@ -613,16 +648,38 @@ module tb_top;
                model.pair_state(stim.pair[i].pair).name(), st.seeded, st.valid_a, st.valid_b, st.w,
                st.mu, st.v);
     end
-    for (int n = 0; n < NUM_STATS; n++) begin
+    for (int n = 0; n < ST_COUNT; n++) begin
       stat_e which = stat_e'(n);
       $display("DEBUG stat %s %0d", which.name(), model.counter(which));
     end
     $display("DEBUG frames %0d decisions %0d", frames_done.size(), u_scoreboard.decisions);
   endtask
 
+  // Every record written is read, and the read ones are the model's in order
+  task automatic check_log();
+    ut_ref_pkg::ut_ref_decision records[$];
+    longint unsigned lost;
+    int unsigned idle = 0;
+    cycle_t limit = now + 200_000;
+    while (idle < 200 && now < limit) begin
+      @(posedge clk);
+      if (u_log.idle()) idle++;
+      else idle = 0;
+    end
+    if (idle < 200) fail("decision log still sending 200000 cycles after the traffic");
+    model.take_log(records);
+    lost = u_log.compare(records, 0, commits.size() > 0 ? commits.size() - 1 : 0, reset_epoch,
+                         reset_end_cycle + 1);
+    if (lost != log_loss_expected)
+      fail($sformatf("decision log: %0d records lost, %0d expected", lost, log_loss_expected));
+    model.set_counter(ST_LOG_OVERFLOW, log_loss_expected);
+    cover_hit("log_records_read", u_log.records_total != 0);
+  endtask
+
   task automatic finish_case(bit counters = 1, bit positions = 1);
     wait_quiet();
     u_scoreboard.final_check();
+    if (log_checked) check_log();
     if (counters) compare_counters();
     if (positions) compare_positions();
     collect_latency();
@@ -673,6 +730,8 @@ module tb_top;
     errors = 0;
     reset_epoch = 0;
     model = new();
+    log_checked = 1;
+    log_loss_expected = 0;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "main_path";
     if (!$value$plusargs("CASES=%s", case_dir)) case_dir = "cases";
     repeat (4) @(posedge clk);

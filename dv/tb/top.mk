@@ -10,7 +10,8 @@ TB_KNOWN := $(TB_DIR)/known_issues.txt
 TB_TESTS ?= main_path tie_fcs skew_loss loss_both multi_trigger fcs_after_start \
 	stale_leg four_pairs_limit reports kill_mid_burst backpressure line_rate \
 	commit_decisive commit_random reset_traffic reset_after latency drain_commit apb_errors \
-	status_irq table_updates commit_bad_frame drain_pending k_beta_change
+	status_irq table_updates commit_bad_frame drain_pending k_beta_change tie_fcs_early \
+	long_frames abort_causes log_overflow log_reset mon_late mon_early mon_map mon_beat_start
 TB_COV_BUILD := $(TB_BUILD)/cov
 # The test tasks become one large coroutine, which the C++ compiler takes
 # hours to optimise, so the coverage build compiles without optimisation
@@ -35,7 +36,9 @@ tb-run-%:
 	  > $(TB_BUILD)/$*/sim.log 2>&1; echo $$? > $(TB_BUILD)/$*/rc
 
 # The whole suite. A failing test listed in the known issues does not fail
-# the target; an unlisted failure does.
+# the target when it ran to its end and every error line matches the listed
+# pattern; an unlisted failure does. A design assertion fails a test whose
+# own checks passed, so such a test counts as failing too.
 test-top: tb-cases
 	@rm -f $(TB_BUILD)/*/rc
 	@echo $(TB_TESTS) | tr ' ' '\n' | xargs -P $(TB_JOBS) -I{} $(MAKE) --no-print-directory tb-run-{}
@@ -49,7 +52,7 @@ test-top: tb-cases
 	    pattern=$$(awk -F ' [|] ' -v t=$$t '$$1 == t { print $$2 }' $(TB_KNOWN)); \
 	    reason=$$(awk -F ' [|] ' -v t=$$t '$$1 == t { print $$3 }' $(TB_KNOWN)); \
 	    other=$$(grep "ERROR" $$log | grep -Ev "$${pattern:-^$$}" | head -n 5); \
-	    if [ -n "$$pattern" ] && [ "$$rc" != 0 ] && grep -q "^TEST $$t FAILED" $$log && [ -z "$$other" ]; then \
+	    if [ -n "$$pattern" ] && grep -q "^TEST $$t " $$log && [ -z "$$other" ]; then \
 	      echo "FAIL  $$t (known: $$reason)"; \
 	    else \
 	      unknown=$$((unknown + 1)); echo "FAIL  $$t (not a known issue)"; \

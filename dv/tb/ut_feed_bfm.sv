@@ -158,8 +158,10 @@ module ut_feed_bfm
       foreach (f.mark_idx[i]) begin
         logic [SEQ_W+MSG_IDX_W-1:0] key = msg_key(f.seq, f.mark_idx[i]);
         cycle_t at = f.word_cycle[f.mark_offset[i] / 4];
-        if (!good_decisive_cycle.exists(key) || good_decisive_cycle[key] > at)
+        if (!good_decisive_cycle.exists(key) || good_decisive_cycle[key] > at) begin
           good_decisive_cycle[key] = at;
+          good_header_cycle[key] = f.word_cycle[(f.mark_offset[i] - ASK_PX_LAST + 3) / 4];
+        end
       end
     end
     frames_done.push_back(f);

@@ -120,6 +120,14 @@ module ut_session_bfm
 
   always @(posedge i_clk) if (!o_ord_ready) last_ready_low <= now;
 
+  // First cycle the beat on the port was offered
+  logic held_before;
+  cycle_t offered_since;
+  always @(posedge i_clk) begin
+    if (i_ord_valid && !held_before) offered_since = now;
+    held_before <= i_rst_n && i_ord_valid && !o_ord_ready;
+  end
+
   // Beats
   always @(posedge i_clk) begin
     if (i_rst_n && i_ord_valid && o_ord_ready) begin
@@ -129,6 +137,7 @@ module ut_session_bfm
       beat.last = i_ord_last;
       beat.abort = i_ord_abort;
       beat.cycle = now;
+      beat.offered_cycle = offered_since;
       beat.ready_low_at = last_ready_low;
       beats_accepted++;
       if (i_ord_abort && !i_ord_last) fail("order beat with abort but without last");

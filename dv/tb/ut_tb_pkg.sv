@@ -288,6 +288,7 @@ package ut_tb_pkg;
     bit last;
     bit abort;
     cycle_t cycle;
+    cycle_t offered_cycle;
     cycle_t ready_low_at;
   endclass
 
@@ -333,6 +334,8 @@ package ut_tb_pkg;
   // Earliest port cycle of each message's first word, and of a good copy's decisive byte
   cycle_t msg_first_cycle[logic [SEQ_W+MSG_IDX_W-1:0]];
   cycle_t good_decisive_cycle[logic [SEQ_W+MSG_IDX_W-1:0]];
+  // Port cycle of the last byte of the message's header word, on that copy
+  cycle_t good_header_cycle[logic [SEQ_W+MSG_IDX_W-1:0]];
   cycle_t bad_decisive_cycle[logic [SEQ_W+MSG_IDX_W-1:0]];
 
   // Commits the test made: epoch, cycle of the COMMIT write, cycle BUSY was seen clear
@@ -388,6 +391,7 @@ package ut_tb_pkg;
     message_is_bbo.delete();
     msg_first_cycle.delete();
     good_decisive_cycle.delete();
+    good_header_cycle.delete();
     bad_decisive_cycle.delete();
     frames_scheduled.delete();
     commits.delete();

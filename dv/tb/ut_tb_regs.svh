@@ -68,4 +68,14 @@ localparam logic [APB_AW-1:0] REG_LIMIT_SHADOW = 20'h18000;
 localparam logic [APB_AW-1:0] REG_LIMIT_ACTIVE = 20'h19000;
 
 localparam int unsigned ID_VALUE = 32'h55543254;
-localparam int unsigned NUM_STATS = 39;
+
+localparam logic [APB_AW-1:0] REG_MON_CTRL = 20'h00300;
+localparam logic [APB_AW-1:0] REG_MON_CAUSE = 20'h00304;
+localparam logic [APB_AW-1:0] REG_MON_TS_PREV = 20'h00308;
+localparam logic [APB_AW-1:0] REG_MON_TS_EVENT = 20'h00310;
+localparam logic [APB_AW-1:0] REG_MON_NOW = 20'h00318;
+localparam logic [APB_AW-1:0] REG_MON_MAP = 20'h00340;
+localparam logic [APB_AW-1:0] REG_MON_WIN = 20'h00380;
+localparam logic [APB_AW-1:0] REG_LOG_CTRL = 20'h003C0;
+localparam logic [APB_AW-1:0] REG_LOG_LEVEL = 20'h003C4;
+localparam logic [APB_AW-1:0] REG_LOG_FILL = 20'h003C8;

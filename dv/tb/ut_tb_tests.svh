@@ -28,6 +28,15 @@ task automatic run_test(string name);
     "commit_bad_frame": test_commit_bad_frame();
     "drain_pending": test_drain_pending();
     "k_beta_change": test_k_beta_change();
+    "tie_fcs_early": test_tie_fcs_early();
+    "long_frames": test_long_frames();
+    "abort_causes": test_abort_causes();
+    "log_overflow": test_log_overflow();
+    "log_reset": test_log_reset();
+    "mon_late": test_mon_window("mon_late", STG_COMPARE, 0, {16'd8, 16'd0}, {16'd7, 16'd0}, VIO_LATE);
+    "mon_early": test_mon_window("mon_early", STG_COMPARE, 0, {16'd255, 16'd8}, {16'd255, 16'd9}, VIO_EARLY);
+    "mon_map": test_mon_window("mon_map", STG_ORDER, 1, 32'(1 << STG_RISK), 32'h0, VIO_MAP);
+    "mon_beat_start": test_mon_window("mon_beat_start", STG_BEAT, 0, {16'd1, 16'd0}, {16'd0, 16'd0}, VIO_LATE);
     default: fail($sformatf("no test named %s", name));
   endcase
 endtask
@@ -399,7 +408,13 @@ task automatic test_reset_after();
   logic [APB_DW-1:0] data;
   bit err;
   cycle_t release_at;
+  ut_ref_pkg::ut_ref_decision records[$];
+  int unsigned epoch_before;
+  cycle_t release_before;
   bring_up("reset_after");
+  epoch_before = reset_epoch;
+  release_before = reset_end_cycle + 1;
+  model.take_log(records);
   reset_epoch++;
   rst_n <= 1'b0;
   reset_start_cycle = now + 1;
@@ -411,6 +426,7 @@ task automatic test_reset_after();
   u_feed_a.load(stim.frame[0], release_at);
   u_feed_b.load(stim.frame[1], release_at);
   while (now + 1 < release_at) @(posedge clk);
+  void'(u_log.compare(records, 1, commits.size(), epoch_before, release_before));
   u_session.inject(32'h0000_0005, 0, 3, 1, 0);
   u_session.ready_mode = 2;
   @(posedge clk);
@@ -803,4 +819,287 @@ task automatic test_k_beta_change();
   cover_hit("decision_after_beta", pair_decisions(cfg.pair, beta_epoch) != 0);
   expect_cover("decision_after_k");
   expect_cover("decision_after_beta");
+endtask
+
+// Line A's copy fails FCS with the trigger as its first message, and B's
+// copy, replayed, must decide as a first good copy would have
+task automatic test_tie_fcs_early();
+  int unsigned bad_packets = 0;
+  bring_up("tie_fcs_early");
+  start_traffic();
+  finish_case();
+  foreach (stim.frame[0][f]) if (stim.frame[0][f].kind == "fcs") bad_packets++;
+  cover_bursts();
+  cover_replay();
+  expect_cover("burst_aborted", bad_packets);
+  expect_cover("resent_after_abort", bad_packets);
+endtask
+
+// Bursts of each packet, as the session engine closed them
+function automatic void bursts_of(seq_t seq, output int unsigned good, output int unsigned aborted);
+  good = 0;
+  aborted = 0;
+  foreach (bursts[b]) begin
+    if (bursts[b].flush || bursts[b].beat[0].rec.seq != seq) continue;
+    if (bursts[b].abort) aborted++;
+    else good++;
+  end
+endfunction
+
+// A frame over the Ethernet maximum turns bad at its end, so the orders its
+// trigger started are aborted; one at the maximum trades
+task automatic test_long_frames();
+  bring_up("long_frames");
+  start_traffic();
+  finish_case();
+  foreach (stim.frame[0][f]) begin
+    tb_frame frame = stim.frame[0][f];
+    int unsigned good;
+    int unsigned aborted;
+    if (frame.count < 40) continue;
+    bursts_of(frame.seq, good, aborted);
+    if (frame.kind == "long") begin
+      cover_hit("long_frame_aborted", aborted != 0);
+      if (good != 0) fail($sformatf("packet %0d in a %0d-byte frame traded", frame.seq, frame.nbytes));
+    end else begin
+      cover_hit("max_frame_traded", good != 0);
+      if (aborted != 0)
+        fail($sformatf("packet %0d in a %0d-byte frame aborted", frame.seq, frame.nbytes));
+    end
+  end
+  expect_cover("long_frame_aborted", 4);
+  expect_cover("max_frame_traded", 2);
+endtask
+
+// Each frame kind that turns bad after its trigger aborts the burst
+task automatic test_abort_causes();
+  bring_up("abort_causes");
+  start_traffic();
+  finish_case();
+  foreach (stim.frame[0][f]) begin
+    tb_frame frame = stim.frame[0][f];
+    int unsigned good;
+    int unsigned aborted;
+    if (frame.good() || frame.count < 20) continue;
+    bursts_of(frame.seq, good, aborted);
+    cover_hit({"abort_", frame.kind}, aborted != 0);
+    // line B's copy is still arriving when A's fails, so it is replayed and
+    // then withdrawn in turn
+    cover_hit("abort_withdrawn_replay", aborted >= 2);
+    if (good != 0) fail($sformatf("packet %0d traded although both copies were bad", frame.seq));
+  end
+  expect_cover("abort_trunc");
+  expect_cover("abort_udp_len");
+  expect_cover("abort_count");
+  expect_cover("abort_mac_err");
+  expect_cover("abort_fcs");
+  expect_cover("abort_withdrawn_replay", 5);
+endtask
+
+// The reader holds i_log_tready low through the whole run. The first record
+// starts on the port as soon as it is written and is never overwritten, and
+// the ring keeps the last LOG_DEPTH of the others.
+localparam int unsigned LOG_HELD_STARTED = 1;
+
+task automatic test_log_overflow();
+  int unsigned made;
+  bring_up("log_overflow");
+  u_log.ready_mode = 1;
+  u_log.ready_value = 0;
+  start_traffic();
+  while (!(u_feed_a.idle() && u_feed_b.idle())) @(posedge clk);
+  wait_cycles(3000);
+  made = model.log_out.size();
+  cover_hit("log_ring_overflowed", made > LOG_DEPTH + LOG_HELD_STARTED);
+  log_loss_expected = made > LOG_DEPTH + LOG_HELD_STARTED ? made - LOG_DEPTH - LOG_HELD_STARTED : 0;
+  $display("INFO %0d records made with the log port held, %0d expected overwritten", made,
+           log_loss_expected);
+  u_log.ready_mode = 0;
+  finish_case(1, 0);
+  expect_cover("log_ring_overflowed");
+endtask
+
+// Reset with a record half read, then every port is used in the first cycle
+// after it, the log reader included
+task automatic test_log_reset();
+  cycle_t release_cycle;
+  cycle_t limit;
+  bring_up("reset_traffic");
+  u_log.ready_mode = 1;
+  u_log.ready_value = 0;
+  start_traffic();
+  while (u_session.bursts_seen < 2) @(posedge clk);
+  limit = now + 20000;
+  while (!log_tvalid && now < limit) @(posedge clk);
+
+  // three beats of a record, then the reset
+  u_log.ready_value = 1;
+  repeat (3) begin
+    @(posedge clk);
+    while (!(log_tvalid && log_tready) && now < limit) @(posedge clk);
+  end
+  u_log.ready_value = 0;
+  wait_cycles(2);
+  cover_hit("log_reset_mid_record", u_log.beats.size() != 0);
+  u_log.ready_value = 1;
+  reset_dut(600);
+
+  // the reader is ready from the first cycle after reset, and no record
+  // can exist yet
+  release_cycle = reset_end_cycle + 1;
+  while (now <= release_cycle + 16) begin
+    @(posedge clk);
+    if (now == release_cycle) cover_hit("log_ready_first_cycle", log_tready);
+    if (log_tvalid) fail("o_log_tvalid high in the first cycles after reset");
+  end
+  cover_hit("log_cut_by_reset", u_log.cut_by_reset != 0);
+  u_log.ready_mode = 0;
+  wait_init();
+  configure();
+  reload_positions();
+  kill_clear();
+  finish_case();
+  expect_cover("log_reset_mid_record");
+  expect_cover("log_cut_by_reset");
+  expect_cover("log_ready_first_cycle");
+endtask
+
+// Integrity monitor trips. The monitor case sends one trigger a round with
+// quiet time around it. In the first round the stage's window or map row
+// holds a value just inside what the spec gives for the stage (COMPARE
+// eight cycles after ESTIMATE, BEAT one after ORDER), which must pass. In the
+// second round a value just outside it must trip on the trigger's first
+// event at the stage, kill the burst, and latch the expected cause. The
+// reset value is then restored and the remaining rounds run clean.
+localparam int unsigned MON_TRIGGER_COUNT = 23;
+localparam int unsigned MON_KILL_LAT = 10;
+localparam int unsigned MON_KILL_SLACK = 8;
+
+function automatic logic [APB_AW-1:0] mon_reg(stage_e stage, bit map_row);
+  return (map_row ? REG_MON_MAP : REG_MON_WIN) + 4 * stage;
+endfunction
+
+task automatic wait_until(cycle_t cycle);
+  while (now < cycle) @(posedge clk);
+endtask
+
+// Fan-out lane of a pair on its leg a slot, from the stimulus
+function automatic int unsigned lane_of_pair(int unsigned pair);
+  foreach (stim.pair[p])
+    if (stim.pair[p].pair == pair)
+      foreach (stim.fanout_pair[i])
+        if (stim.fanout_pair[i] == pair && stim.fanout_slot[i] == stim.pair[p].slot_a)
+          return stim.fanout_lane[i];
+  return 0;
+endfunction
+
+task automatic test_mon_window(string name, stage_e stage, bit map_row, logic [31:0] pass_value,
+                               logic [31:0] trip_value, vio_e kind);
+  tb_frame triggers[$];
+  tb_frame trigger;
+  cycle_t base;
+  int unsigned rises;
+  logic [APB_DW-1:0] data;
+  logic [APB_DW-1:0] reset_value;
+  longint unsigned ts_prev;
+  longint unsigned ts_event;
+  cycle_t release_cycle;
+  msg_tag_t tag;
+  int unsigned lanes;
+  int unsigned first_lane;
+  int unsigned trips;
+  tb_burst cut = null;
+  int unsigned groups = 0;
+
+  bring_up("monitor");
+  base = now + 20;
+  release_cycle = reset_end_cycle + 1;
+  foreach (stim.frame[0][f]) if (stim.frame[0][f].count == MON_TRIGGER_COUNT) triggers.push_back(stim.frame[0][f]);
+  if (triggers.size() < 3) begin
+    fail($sformatf("%s: the monitor case has %0d trigger rounds", name, triggers.size()));
+    return;
+  end
+  reset_value = map_row ? model.mon_map[stage] : model.mon_win[stage];
+  start_traffic();
+
+  // round 0: just inside
+  wait_until(base + triggers[0].at - 3000);
+  apb_write(mon_reg(stage, map_row), pass_value);
+  rises = kill_rises;
+  wait_until(base + triggers[1].at - 3000);
+  cover_hit("mon_inside_no_trip", kill_rises == rises && !kill);
+  if (kill_rises != rises) fail($sformatf("%s: the monitor tripped at 0x%08x", name, pass_value));
+  apb_read(REG_MON_CAUSE, data);
+
+  // round 1: just outside
+  apb_write(mon_reg(stage, map_row), trip_value);
+  trigger = triggers[1];
+  while (trigger.word_cycle.size() == 0) @(posedge clk);
+  while (kill_rises == rises && now < trigger.start_cycle + 3000) @(posedge clk);
+  apb_write(mon_reg(stage, map_row), reset_value);
+  if (kill_rises == rises) begin
+    fail($sformatf("%s: no trip at 0x%08x", name, trip_value));
+    finish_case();
+    return;
+  end
+  model.mon_trip(kill_rise_cycle, 0);
+
+  // the cause, against the trigger's tag and the spec's stage timing
+  if (!model.message_tag(trigger.seq, trigger.mark_idx[0], tag, lanes, first_lane))
+    fail($sformatf("%s: the model saw no tag for packet %0d message %0d", name, trigger.seq,
+                   trigger.mark_idx[0]));
+  apb_read(REG_MON_CAUSE, data);
+  apb_read64(REG_MON_TS_PREV, ts_prev);
+  apb_read64(REG_MON_TS_EVENT, ts_event);
+  $display("INFO %s: cause 0x%05x, ts_prev %0d ts_event %0d, kill seen %0d cycles after ts_event",
+           name, data, ts_prev, ts_event, kill_rise_cycle - release_cycle - ts_event);
+  cover_hit("mon_tripped");
+  if (stage == STG_COMPARE) begin
+    trips = lanes;
+    if (data[17:16] != 2'(first_lane))
+      fail($sformatf("%s: cause lane %0d, the message's first lane is %0d", name, data[17:16], first_lane));
+    if (ts_event - ts_prev != 8)
+      fail($sformatf("%s: COMPARE %0d cycles after ESTIMATE in the cause", name, ts_event - ts_prev));
+  end
+  if (data[0] != 1'b1 || data[3:1] != 3'(kind) || data[7:4] != 4'(stage) || data[14:8] != 7'(tag))
+    fail($sformatf("%s: cause valid %0d kind %0d stage %0d tag %0d, expected kind %0d stage %0d tag %0d",
+                   name, data[0], data[3:1], data[7:4], data[14:8], kind, stage, tag));
+  if (kill_rise_cycle < release_cycle + ts_event + MON_KILL_LAT ||
+      kill_rise_cycle > release_cycle + ts_event + MON_KILL_LAT + MON_KILL_SLACK)
+    fail($sformatf("%s: o_kill rose %0d cycles after the violating event, the monitor requests it after %0d",
+                   name, kill_rise_cycle - release_cycle - ts_event, MON_KILL_LAT));
+
+  // clear the cause and the kill switch, then the rest runs clean
+  apb_write(REG_MON_CTRL, 32'h3);
+  apb_read(REG_MON_CAUSE, data);
+  kill_clear();
+  finish_case(0, 1);
+
+  // the trigger's burst, cut by the kill switch
+  foreach (bursts[b]) if (!bursts[b].flush && bursts[b].beat[0].rec.seq == trigger.seq) cut = bursts[b];
+  if (cut == null) begin
+    fail($sformatf("%s: no burst for the trigger packet %0d", name, trigger.seq));
+  end else begin
+    tb_beat first = cut.beat[0];
+    for (int i = 0; i + 1 < cut.beat.size(); i += 2) if (cut.beat[i].data != '0) groups++;
+    cover_hit("mon_kill_cut_burst", cut.abort && cut.beat[cut.beat.size()-1].data == '0);
+    if (stage != STG_COMPARE) begin
+      trips = groups;
+      if (data[17:16] != 2'(lane_of_pair(first.rec.pair)))
+        fail($sformatf("%s: cause lane %0d, the first group is pair %0d on lane %0d", name,
+                       data[17:16], first.rec.pair, lane_of_pair(first.rec.pair)));
+      // the first beat is taken a cycle after the group leaves the queue
+      if (stage == STG_BEAT && ts_event != first.cycle - release_cycle)
+        fail($sformatf("%s: cause at %0d, first beat taken at %0d", name, ts_event,
+                       first.cycle - release_cycle));
+      if (stage == STG_ORDER && ts_event + 1 != first.cycle - release_cycle)
+        fail($sformatf("%s: cause at %0d, first beat taken at %0d", name, ts_event,
+                       first.cycle - release_cycle));
+    end
+  end
+  model.set_counter(ST_MONITOR_TRIPS, trips);
+  compare_counters();
+  expect_cover("mon_inside_no_trip");
+  expect_cover("mon_tripped");
+  expect_cover("mon_kill_cut_burst");
 endtask

@@ -403,6 +403,15 @@ def case_commit_decisive():
     return c
 
 
+def case_log_overflow():
+    """Line rate on 32 instruments, for more decisions than the log ring holds."""
+    c = Case("log_overflow", 124)
+    ids = line_rate_setup(c, 32)
+    c.open_all(ids)
+    line_rate_frames(c, ids, 200, skew=0)
+    return c
+
+
 def case_commit_random():
     c = Case("commit_random", 114)
     ids = line_rate_setup(c, 32)
@@ -475,7 +484,9 @@ def case_latency():
                     msgs = [c.quotes.noisy(ids[5]) for _ in range(20)] + [trigger]
                     msgs += [c.quotes.noisy(ids[5]) for _ in range(20)]
                 else:
-                    msgs = [c.quotes.noisy(ids[5]) for _ in range(BBO_PER_MAX_FRAME - 1)]
+                    # as many messages as fit the Ethernet maximum with this layout
+                    room = (uf.MAX_PAYLOAD_BYTES - 4 * opts - uf.PKT_HDR_BYTES) // 32
+                    msgs = [c.quotes.noisy(ids[5]) for _ in range(room - 1)]
                     msgs += [trigger]
                 c.emit(msgs, vlan=vlan, ip_opt_words=opts)
                 c.t += 300
@@ -535,6 +546,118 @@ def case_table_updates():
     return c
 
 
+def case_tie_fcs_early():
+    c = Case("tie_fcs_early", 120)
+    ids = make_ids(c, 4)
+    set_mids(c, ids)
+    pairs_on(c, 0, [1, 2, 3], 0)
+    c.open_all(ids)
+    c.warm(ids, 12)
+    # the trigger is the frame's first message, so B's replayed copy reaches
+    # it while the pairs still release what A's copy started
+    for round_index in range(3):
+        move = 60 if round_index % 2 == 0 else -60
+        msgs = [c.quotes.bbo(ids[0], move)] + [c.quotes.noisy(ids[3]) for _ in range(20)]
+        c.emit(msgs, a=dict(corrupt="fcs"), b={}, skew=0)
+        c.t += 400
+        c.emit([c.quotes.bbo(ids[0], -move)])
+        c.t += 400
+        c.warm(ids, 6)
+    c.notes.append("line A's copy of every trigger packet fails FCS; the trigger is its first message")
+    return c
+
+
+# Frame sizes around the Ethernet maximum: 62 bytes of headers, packet header
+# and FCS, 4 per VLAN tag or IP option word, and 32 per BBO message
+LONG_LAYOUTS = [
+    ("max", False, 4, 45),
+    ("max", True, 4, 45),
+    ("over", False, 5, 45),
+    ("over", True, 5, 45),
+    ("far", False, 0, 60),
+    ("far", True, 2, 70),
+]
+
+
+def case_long_frames():
+    c = Case("long_frames", 121)
+    c.settings["gap_window"] = 600
+    ids = make_ids(c, 2 * len(LONG_LAYOUTS) + 1)
+    set_mids(c, ids)
+    # one fresh pair per round, so that every round's trigger finds its pair flat
+    for index in range(len(LONG_LAYOUTS)):
+        c.add_pair(index, 2 * index, 2 * index + 1)
+    filler_inst = ids[-1]
+    c.open_all(ids, skew=30)
+    c.warm(ids, 12, skew=30)
+    for round_index, (size, vlan, opts, count) in enumerate(LONG_LAYOUTS):
+        msgs = [c.quotes.noisy(filler_inst) for _ in range(2)]
+        msgs += [c.quotes.bbo(ids[2 * round_index], 60)]
+        msgs += [c.quotes.noisy(filler_inst) for _ in range(count - 3)]
+        c.emit(msgs, skew=30, vlan=vlan, ip_opt_words=opts)
+        c.t += 1500
+        c.warm(ids, 12, skew=30)
+    c.notes.append("trigger frames at the Ethernet maximum, one word over and far over, with and without a VLAN tag")
+    return c
+
+
+# Damage that turns a frame bad after its trigger has decided, one kind a round
+ABORT_ROUNDS = [
+    dict(a=dict(corrupt="trunc"), b=dict(corrupt="trunc"), skew=30),
+    dict(a=dict(corrupt="udp_len"), b=dict(corrupt="udp_len"), skew=30),
+    dict(a=dict(corrupt="count"), b=dict(corrupt="count"), skew=30),
+    dict(a=dict(err=1), b=dict(corrupt="fcs"), skew=30),
+    # B's copy is still arriving when A's fails, so it is replayed and then
+    # withdrawn in turn
+    dict(a=dict(corrupt="fcs"), b=dict(corrupt="tail"), skew=60),
+]
+
+
+def case_abort_causes():
+    c = Case("abort_causes", 122)
+    c.settings["gap_window"] = 600
+    ids = make_ids(c, 2 * len(ABORT_ROUNDS) + 1)
+    set_mids(c, ids)
+    for index in range(len(ABORT_ROUNDS)):
+        c.add_pair(index, 2 * index, 2 * index + 1)
+    filler_inst = ids[-1]
+    c.open_all(ids, skew=30)
+    c.warm(ids, 12, skew=30)
+    for round_index, damage in enumerate(ABORT_ROUNDS):
+        msgs = [c.quotes.bbo(ids[2 * round_index], 60)]
+        msgs += [c.quotes.noisy(filler_inst) for _ in range(30)]
+        c.emit(msgs, **damage)
+        c.t += 1500
+        c.warm(ids, 12, skew=30)
+    c.notes.append("every trigger frame turns bad after its trigger: truncation, UDP length, message count, MAC error and FCS, withdrawn replay")
+    return c
+
+
+MONITOR_ROUNDS = 6
+
+
+def case_monitor():
+    """One trigger a round with quiet time around it, so that the test can
+    program the monitor between rounds. Each round's trigger instrument is
+    leg a of two pairs of its own (lanes 0 and 1), so it finds them flat."""
+    c = Case("monitor", 123)
+    ids = make_ids(c, 3 * MONITOR_ROUNDS + 1)
+    set_mids(c, ids)
+    for index in range(MONITOR_ROUNDS):
+        pairs_on(c, 3 * index, [3 * index + 1, 3 * index + 2], 2 * index)
+    filler_inst = ids[-1]
+    c.open_all(ids, skew=20)
+    c.warm(ids, 12, skew=20)
+    for round_index in range(MONITOR_ROUNDS):
+        c.t += 6000
+        msgs = filler(c, 2) + [c.quotes.bbo(ids[3 * round_index], 60)] + filler(c, 20)
+        c.emit(msgs, skew=20)
+        c.t += 600
+        c.warm([filler_inst], 2, skew=20)
+    c.notes.append("rounds 6000 cycles apart; the test programs the monitor in the quiet time")
+    return c
+
+
 CASES = {
     "main_path": case_main_path,
     "tie_fcs": case_tie_fcs,
@@ -555,6 +678,11 @@ CASES = {
     "latency": case_latency,
     "drain_commit": case_drain_commit,
     "table_updates": case_table_updates,
+    "tie_fcs_early": case_tie_fcs_early,
+    "long_frames": case_long_frames,
+    "abort_causes": case_abort_causes,
+    "monitor": case_monitor,
+    "log_overflow": case_log_overflow,
 }
 
 

@@ -27,6 +27,8 @@ SOURCE_MAC = "02:00:5e:10:00:01"
 SOURCE_IP = "10.1.1.1"
 
 MAX_FRAME_BYTES = 1518
+ETH_MAX_BYTES = 1518
+VLAN_TAG_BYTES = 4
 MAX_PAYLOAD_BYTES = 1472
 PKT_HDR_BYTES = 16
 ASK_PX_LAST = 23
@@ -185,14 +187,36 @@ class Scenario:
             pkt = eth / ip / udp / Raw(body)
         data = bytes(pkt)
         msg_offset = len(data) - len(body) + PKT_HDR_BYTES
+        udp_at = msg_offset - PKT_HDR_BYTES - 8
+        kind = "good"
+        # header damage that the FCS still covers
+        if corrupt == "trunc":
+            data = data[:len(data) - 8]
+            kind = "trunc"
+        elif corrupt == "udp_len":
+            field = bytearray(data)
+            struct.pack_into(">H", field, udp_at + 4, struct.unpack_from(">H", field, udp_at + 4)[0] + 4)
+            data = bytes(field)
+            kind = "udp_len"
+        elif corrupt == "count":
+            field = bytearray(data)
+            struct.pack_into("<H", field, udp_at + 16, len(packet.msgs) + 1)
+            data = bytes(field)
+            kind = "count"
         if len(data) < 60:
             data = data + bytes(60 - len(data))
         fcs = zlib.crc32(data) & 0xFFFFFFFF
         data = data + struct.pack("<I", fcs)
-        kind = "good"
+        if len(data) > ETH_MAX_BYTES + (VLAN_TAG_BYTES if vlan else 0):
+            kind = "long"
         if corrupt == "fcs":
             tail = bytearray(data)
             tail[-1] ^= 0x40
+            data = bytes(tail)
+            kind = "fcs"
+        elif corrupt == "tail":
+            tail = bytearray(data)
+            tail[-5] ^= 0x01
             data = bytes(tail)
             kind = "fcs"
         elif corrupt == "payload":
