@@ -84,11 +84,12 @@ package mon_model_pkg;
     // Events by timestamp until their aligned cycle, and the bank pipeline
     mon_ev_t pending[longint][$];
     mon_entry_t queue[BANKS][$];
-    bit pick_valid[BANKS];
-    mon_ev_t pick_ev[BANKS];
-    mon_applied_t applied[BANKS];
+    // Two checkers a bank: events picked, applied and checked in pairs
+    int unsigned picks[BANKS];
+    mon_ev_t pick_ev[BANKS][2];
+    mon_applied_t applied[BANKS][2];
     mon_vio_t drop_vio[BANKS];
-    mon_vio_t check_vio[BANKS];
+    mon_vio_t check_vio[BANKS][2];
     mon_vio_t scan_vio[BANKS];
 
     // Stall cycles in rising order
@@ -127,10 +128,12 @@ package mon_model_pkg;
       pending.delete();
       for (int b = 0; b < BANKS; b++) begin
         queue[b].delete();
-        pick_valid[b] = 0;
-        applied[b].valid = 0;
+        picks[b] = 0;
+        applied[b][0].valid = 0;
+        applied[b][1].valid = 0;
         drop_vio[b].valid = 0;
-        check_vio[b].valid = 0;
+        check_vio[b][0].valid = 0;
+        check_vio[b][1].valid = 0;
         scan_vio[b].valid = 0;
       end
       stalls.delete();
@@ -301,24 +304,30 @@ package mon_model_pkg;
       return v;
     endfunction
 
+    function bit disjoint(mon_ev_t a, mon_ev_t b);
+      if (a.tag != b.tag) return 1;
+      return !is_msg_stage(a.stage) && !is_msg_stage(b.stage) && a.lane != b.lane;
+    endfunction
+
     // One clock edge: the inputs of cycle now in, the outputs of cycle now + 1 out
     function void step(stage_ev_t [NUM_STAGES-1:0] ev, bit stall, mon_cfg_t cfg, bit cause_clr);
       mon_vio_t first;
       bit any;
-      mon_vio_t next_check[BANKS];
+      mon_vio_t next_check[BANKS][2];
       mon_vio_t next_scan[BANKS];
       mon_vio_t next_drop[BANKS];
-      mon_applied_t next_applied[BANKS];
+      mon_applied_t next_applied[BANKS][2];
       int unsigned start_size[BANKS];
 
       // Merge
       any = 0;
       first.valid = 0;
       for (int b = 0; b < BANKS; b++) begin
-        mon_vio_t cand[3];
+        mon_vio_t cand[4];
         cand[0] = drop_vio[b];
-        cand[1] = check_vio[b];
-        cand[2] = scan_vio[b];
+        cand[1] = check_vio[b][0];
+        cand[2] = check_vio[b][1];
+        cand[3] = scan_vio[b];
         foreach (cand[i]) begin
           if (!cand[i].valid) continue;
           if (cfg.enable) found.push_back(cand[i]);
@@ -346,14 +355,17 @@ package mon_model_pkg;
         longint bank_time;
         msg_tag_t tag;
 
-        // Check of the event applied last cycle
-        next_check[b].valid = 0;
-        if (applied[b].valid) next_check[b] = check(applied[b], cfg);
+        // Checks of the events applied last cycle
+        for (int k = 0; k < 2; k++) begin
+          next_check[b][k].valid = 0;
+          if (applied[b][k].valid) next_check[b][k] = check(applied[b][k], cfg);
+        end
 
         // Scan visit on the records before this cycle's apply
         bank_time = now - 6;
         foreach (queue[b][i]) if (queue[b][i].ev[0].ts - 1 < bank_time) bank_time = queue[b][i].ev[0].ts - 1;
-        if (pick_valid[b] && pick_ev[b].ts - 1 < bank_time) bank_time = pick_ev[b].ts - 1;
+        for (int k = 0; k < int'(picks[b]); k++)
+          if (pick_ev[b][k].ts - 1 < bank_time) bank_time = pick_ev[b][k].ts - 1;
         next_scan[b] = scan(b, bank_time, cfg_prev, retire);
         tag = msg_tag_t'((now % SCAN_ROWS) * BANKS + b);
         if (next_scan[b].valid) expiries++;
@@ -361,28 +373,39 @@ package mon_model_pkg;
         if (msg[tag].state == REC_LIVE && msg[tag].ts == bank_time + 1) skipped_records++;
         for (int l = 0; l < FANOUT; l++) if (lane[tag][l].live && lane[tag][l].ts == bank_time + 1) skipped_records++;
 
-        // Apply the event picked last cycle; it wins over a retire of its record
-        next_applied[b].valid = 0;
-        if (pick_valid[b]) begin
-          next_applied[b] = apply(pick_ev[b]);
-          if (pick_ev[b].tag == tag && next_scan[b].valid) retires_lost++;
-          if (pick_ev[b].tag == tag) begin
-            if (is_msg_stage(pick_ev[b].stage)) retire[0] = 0;
-            else retire[pick_ev[b].lane+1] = 0;
+        // Apply the events picked last cycle; they share no record, so one
+        // after the other is the same as together. An event wins over a
+        // retire of its record.
+        for (int k = 0; k < 2; k++) begin
+          mon_ev_t e;
+          next_applied[b][k].valid = 0;
+          if (k >= int'(picks[b])) continue;
+          e = pick_ev[b][k];
+          next_applied[b][k] = apply(e);
+          if (e.tag == tag && next_scan[b].valid) retires_lost++;
+          if (e.tag == tag) begin
+            if (is_msg_stage(e.stage)) retire[0] = 0;
+            else retire[e.lane+1] = 0;
             // INGRESS rewrites every lane of its tag
-            if (pick_ev[b].stage == STG_INGRESS) foreach (retire[i]) retire[i] = 0;
+            if (e.stage == STG_INGRESS) foreach (retire[i]) retire[i] = 0;
           end
         end
         if (retire[0]) msg[tag].state = REC_IDLE;
         for (int l = 0; l < FANOUT; l++) if (retire[l+1]) lane[tag][l].live = 0;
 
-        // Pick
+        // Pick the first pending event, and the next one too when the two
+        // touch different records
         start_size[b] = queue[b].size();
-        pick_valid[b] = 0;
+        picks[b] = 0;
         if (queue[b].size() > 0) begin
-          pick_valid[b] = 1;
-          pick_ev[b] = queue[b][0].ev.pop_front();
+          pick_ev[b][0] = queue[b][0].ev.pop_front();
+          picks[b] = 1;
           if (queue[b][0].ev.size() == 0) void'(queue[b].pop_front());
+          if (queue[b].size() > 0 && disjoint(pick_ev[b][0], queue[b][0].ev[0])) begin
+            pick_ev[b][1] = queue[b][0].ev.pop_front();
+            picks[b] = 2;
+            if (queue[b][0].ev.size() == 0) void'(queue[b].pop_front());
+          end
         end
       end
 

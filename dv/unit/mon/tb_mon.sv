@@ -655,7 +655,7 @@ module tb_mon;
     void'(plan_chain(5, 300, FANOUT));
     run_out(300);
     check(model.found.size() == 6, $sformatf("model found %0d violations, 6 wanted", model.found.size()));
-    check(model.vio_count == 5, $sformatf("model raised %0d cycles, 5 wanted", model.vio_count));
+    check(model.vio_count == 4, $sformatf("model raised %0d cycles, 4 wanted", model.vio_count));
     check(vio_seen == model.vio_count, $sformatf(
           "%0d cycles with o_vio, model %0d", vio_seen, model.vio_count));
     end_test();
@@ -1073,13 +1073,15 @@ module tb_mon;
     chain_reset();
 
     // Tag 65 (bank 1, row 8) waits at decide (timestamp 48), which nothing
-    // may follow; tag 73 shares its entry. Visit of row 8 in cycle 56 skips
-    // it, the one in cycle 72 finds it at B = 66.
+    // may follow. Tags 73 and 81 share its entry, so the bank picks decide
+    // and risk in cycle 54 and verdict in 55. Visit of row 8 in cycle 56
+    // skips tag 65, the one in cycle 72 finds it at B = 66.
     lane_end[0] = STG_DECIDE;
     end_last[0] = 1'b0;
     void'(plan_chain(65, 20, 1));
-    put_event(STG_VERDICT, 73, 0, 1'b1, 48);
-    planned_events++;
+    put_event(STG_RISK, 73, 0, 1'b1, 48);
+    put_event(STG_VERDICT, 81, 0, 1'b1, 48);
+    planned_events += 2;
 
     // Tag 66 (bank 2, row 8) waits at estimate (330) under a compare window
     // of 40, expires at 371, and its late compare (385) is applied in cycle
@@ -1089,14 +1091,15 @@ module tb_mon;
     shift[key(66, 0, STG_COMPARE)] = 385 - 334;
     void'(plan_chain(66, 310, 1));
     run_out(300);
-    check(model.found.size() == 4, $sformatf("model found %0d violations, 4 wanted", model.found.size()));
-    if (model.found.size() == 4) begin
+    check(model.found.size() == 5, $sformatf("model found %0d violations, 5 wanted", model.found.size()));
+    if (model.found.size() == 5) begin
       check(model.found[0].kind == VIO_MAP && model.found[0].tag == 73, "map of tag 73 not first");
-      check(model.found[1].kind == VIO_DEADLINE && model.found[1].tag == 65 && model.found[1].ts_event == 66,
+      check(model.found[1].kind == VIO_MAP && model.found[1].tag == 81, "map of tag 81 not second");
+      check(model.found[2].kind == VIO_DEADLINE && model.found[2].tag == 65 && model.found[2].ts_event == 66,
             "skipped record not found at B = 66");
-      check(model.found[2].kind == VIO_DEADLINE && model.found[2].tag == 66 && model.found[2].ts_event == 384,
+      check(model.found[3].kind == VIO_DEADLINE && model.found[3].tag == 66 && model.found[3].ts_event == 384,
             "deadline of tag 66 not at B = 384");
-      check(model.found[3].kind == VIO_LATE && model.found[3].tag == 66, "late compare of tag 66 missing");
+      check(model.found[4].kind == VIO_LATE && model.found[4].tag == 66, "late compare of tag 66 missing");
     end
     check(model.skipped_records > 0 && model.retires_lost > 0, "scan corners not reached");
     end_test();
