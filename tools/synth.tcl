@@ -46,6 +46,7 @@ set top [need SYNTH_TOP]
 set out_dir [need SYNTH_OUT]
 set sdc_file [need SYNTH_SDC]
 set threads [need SYNTH_THREADS]
+set effort [need SYNTH_EFFORT]
 file mkdir $out_dir
 
 # Libraries, standard cells first for the units
@@ -64,13 +65,16 @@ foreach define [need SYNTH_DEFINES] {
 set_reset_inputs i_rst_n
 read_rtl -top $top {*}$read_options {*}$sources
 
-set_design_rules -same_polarity
+# Registers keep the source's polarity, and macros whose outputs nothing reads
+# stay, so that eqcheck finds a partner for every register and macro of the RTL
+set_design_rules -same_polarity -keep_macros
 set_thread_count $threads
 read_sdc $sdc_file
 
-# High effort: the default effort builds the wide sums as ripple chains that
-# its own layout estimate then finds late
-synthesize -effort high
+# make synth runs at high effort unless told otherwise, because the medium
+# (default) effort builds some wide sums as ripple chains that its own
+# layout estimate then finds late
+synthesize -effort $effort -stages [need SYNTH_STAGES]
 
 # Reports
 report_results > $out_dir/results.txt
