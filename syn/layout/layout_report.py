@@ -1,0 +1,109 @@
+#!/usr/bin/env python3
+"""Sign-off verdict of one layout run: routing, router DRC, timing at each corner, equivalence."""
+import argparse
+import pathlib
+import re
+import sys
+
+problems = []
+
+
+def fail(message):
+    problems.append(message)
+
+
+def read(path):
+    if not path.is_file():
+        fail(f"{path} is missing")
+        return None
+    return path.read_text(errors="replace")
+
+
+def number(pattern, text, name):
+    found = re.findall(pattern, text, re.MULTILINE)
+    if not found:
+        fail(f"no {name}")
+        return None
+    return float(found[-1])
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--dir", required=True)
+    parser.add_argument("--period", type=float, required=True)
+    parser.add_argument("--corners", nargs="+", required=True)
+    args = parser.parse_args()
+    run = pathlib.Path(args.dir)
+    flow = run / "flow"
+    reports = flow / "reports/asap7/ut_t2t/base"
+    logs = flow / "logs/asap7/ut_t2t/base"
+    figures = {}
+
+    # Synthesis that fed the layout
+    summary = read(run / "synth/summary.txt")
+    if summary is not None:
+        figures["synthesis_cells"] = number(r"^cells (\d+)$", summary, "cell count in synth/summary.txt")
+        figures["synthesis_estimate_slack_ps"] = number(r"^worst_setup_slack_ps (-?[\d.]+)$", summary,
+                                                        "estimated slack in synth/summary.txt")
+
+    # Routing and timing at each corner
+    signoff = read(reports / "6_signoff.rpt")
+    if signoff is not None:
+        figures["signal_nets"] = number(r"^signal_nets (\d+)$", signoff, "signal net count")
+        figures["unrouted_nets"] = number(r"^unrouted_nets (\d+)$", signoff, "unrouted net count")
+        for corner in args.corners:
+            for check in ("setup", "hold"):
+                figures[f"{corner}_{check}_worst_slack_ps"] = number(
+                    rf"^corner {corner} {check}_worst_slack_ps (-?[\d.]+)$", signoff,
+                    f"{check} slack at corner {corner}")
+        for line in signoff.splitlines():
+            if not re.match(r"^(signal_nets|unrouted_nets) \d+$|^corner \S+ (setup|hold)_worst_slack_ps -?[\d.]+$",
+                            line):
+                fail(f"unparsed line in 6_signoff.rpt: {line!r}")
+
+    # Router DRC: the detailed router's last count and its report
+    route_log = read(logs / "5_2_route.log")
+    if route_log is not None:
+        figures["router_drc_violations"] = number(r"Number of violations = (\d+)", route_log,
+                                                  "violation count in 5_2_route.log")
+    drc = read(reports / "5_route_drc.rpt")
+    if drc is not None:
+        listed = len(re.findall(r"^\s*violation type:", drc, re.MULTILINE))
+        figures["router_drc_listed"] = listed
+
+    # Equivalence of the routed netlist
+    rc = read(run / "eqv/rc")
+    if rc is not None:
+        if not re.fullmatch(r"\d+\s*", rc):
+            fail(f"unparsed equivalence exit code {rc!r}")
+        else:
+            figures["equivalence_exit"] = int(rc)
+
+    for name, value in figures.items():
+        shown = "missing" if value is None else f"{value:g}"
+        print(f"{name} {shown}")
+
+    checks = [
+        ("unrouted_nets", lambda v: v == 0, "nets left unrouted"),
+        ("router_drc_violations", lambda v: v == 0, "router DRC violations"),
+        ("router_drc_listed", lambda v: v == 0, "violations listed in 5_route_drc.rpt"),
+        ("equivalence_exit", lambda v: v == 0, "equivalence not proved"),
+    ]
+    for corner in args.corners:
+        for check in ("setup", "hold"):
+            checks.append((f"{corner}_{check}_worst_slack_ps", lambda v: v >= 0,
+                           f"negative {check} slack at corner {corner}"))
+    for name, good, message in checks:
+        value = figures.get(name)
+        if value is not None and not good(value):
+            fail(f"{message} ({name} {value:g})")
+
+    for message in problems:
+        print(f"pnr: FAIL: {message}")
+    if not problems:
+        print(f"pnr: PASS at {args.period:g} ps, corners {' '.join(args.corners)}")
+    sys.exit(1 if problems else 0)
+
+
+if __name__ == "__main__":
+    main()
