@@ -23,8 +23,6 @@ module ut_mon_bank
     output bank_vio_t                  o_scan_vio
 );
 
-  localparam int unsigned COUNT_W = QUEUE_PTR_W + 1;
-
   // An event on its way through pick, apply and check
   typedef struct packed {
     logic   valid;
@@ -195,20 +193,19 @@ module ut_mon_bank
     return result;
   endfunction
 
-  // Queue
+  // Queue, kept as a shift register so that the first two entries come
+  // straight from flops; occ_r is its occupancy as a thermometer code
   qentry_t queue_r[QUEUE_DEPTH];
-  logic [QUEUE_PTR_W-1:0] rd_ptr_r;
-  logic [QUEUE_PTR_W-1:0] wr_ptr_r;
-  logic [COUNT_W-1:0] count_r;
+  logic [QUEUE_DEPTH-1:0] occ_r;
 
   qentry_t head;
   qentry_t second;
   logic queue_full;
   logic push_ok;
 
-  assign head       = queue_r[rd_ptr_r];
-  assign second     = queue_r[rd_ptr_r+1'b1];
-  assign queue_full = (32'(count_r) == QUEUE_DEPTH);
+  assign head       = queue_r[0];
+  assign second     = queue_r[1];
+  assign queue_full = occ_r[QUEUE_DEPTH-1];
   assign push_ok    = i_push && !queue_full;
 
   // Pick the first pending event, and the next one if it is disjoint
@@ -227,13 +224,13 @@ module ut_mon_bank
   logic pop_second;
 
   always_comb begin
-    pick_a = (count_r != '0);
+    pick_a = occ_r[0];
     stage_a = lowest_stage(head.mask);
     ev_a    = event_of(head.ev, stage_a);
     rest_a = head.mask & ~stage_bit(stage_a);
 
     b_in_head = (rest_a != '0);
-    cand_b = pick_a && (b_in_head || (32'(count_r) >= 2));
+    cand_b = pick_a && (b_in_head || occ_r[1]);
     stage_b = b_in_head ? lowest_stage(rest_a) : lowest_stage(second.mask);
     ev_b = b_in_head ? event_of(head.ev, stage_b) : event_of(second.ev, stage_b);
     pick_b = cand_b && disjoint(stage_a, ev_a.row, ev_a.lane, stage_b,
@@ -251,29 +248,39 @@ module ut_mon_bank
     pop_second = pick_b && !b_in_head && (rest_second == '0);
   end
 
+  // Shift out popped entries, then append the pushed one
+  logic [QUEUE_DEPTH-1:0] occ_kept;
+  logic [QUEUE_DEPTH-1:0] insert;
+
+  always_comb begin
+    occ_kept = occ_r;
+    if (pop_second) occ_kept = occ_r >> 2;
+    else if (pop_head) occ_kept = occ_r >> 1;
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      insert[i] = push_ok && !occ_kept[i] && ((i == 0) || occ_kept[i-1]);
+    end
+  end
+
   always_ff @(posedge i_clk) begin
-    if (push_ok) begin
-      queue_r[wr_ptr_r] <= i_entry;
-    end
-    if (pick_a && !pop_head) begin
-      queue_r[rd_ptr_r].mask <= rest_head;
-    end
-    if (pick_b && !b_in_head && !pop_second) begin
-      queue_r[rd_ptr_r+1'b1].mask <= rest_second;
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      if (insert[i]) begin
+        queue_r[i] <= i_entry;
+      end else if (pop_second) begin
+        if (i + 2 < QUEUE_DEPTH) queue_r[i] <= queue_r[i+2];
+      end else if (pop_head) begin
+        if (i + 1 < QUEUE_DEPTH) queue_r[i] <= queue_r[i+1];
+        if (i == 0 && pick_b && !b_in_head) queue_r[0].mask <= rest_second;
+      end else if (i == 0 && pick_a) begin
+        queue_r[0].mask <= rest_head;
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      rd_ptr_r <= '0;
-      wr_ptr_r <= '0;
-      count_r  <= '0;
+      occ_r <= '0;
     end else begin
-      if (push_ok) begin
-        wr_ptr_r <= wr_ptr_r + 1'b1;
-      end
-      rd_ptr_r <= rd_ptr_r + QUEUE_PTR_W'(pop_head) + QUEUE_PTR_W'(pop_second);
-      count_r  <= count_r + COUNT_W'(push_ok) - COUNT_W'(pop_head) - COUNT_W'(pop_second);
+      occ_r <= occ_kept | insert;
     end
   end
 
@@ -596,9 +603,9 @@ module ut_mon_bank
   assign o_scan_vio  = scan_vio_r;
 
 `ifndef SYNTHESIS
-  a_count_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(count_r) <= QUEUE_DEPTH)
-  else $error("ut_mon_bank: queue count out of range");
+  a_occupancy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ((occ_r + 1'b1) & occ_r) == '0)
+  else $error("ut_mon_bank: queue occupancy is not a thermometer code");
 
   a_head_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pick_a |-> head.mask != '0)

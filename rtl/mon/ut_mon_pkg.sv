@@ -26,7 +26,6 @@ package ut_mon_pkg;
   parameter int unsigned BANK_TAGS = NUM_MSG_TAGS / NUM_BANKS;
   parameter int unsigned ROW_W = $clog2(BANK_TAGS);
   parameter int unsigned QUEUE_DEPTH = 8;
-  parameter int unsigned QUEUE_PTR_W = $clog2(QUEUE_DEPTH);
 
   // Timestamps inside the monitor keep their low bits only
   parameter int unsigned MTS_W = 17;
