@@ -523,7 +523,7 @@ Sizes
    * - checkers
      - two per bank
    * - timestamping FIFOs
-     - 1 to 4 registers a stage
+     - 1 to 5 registers a stage
    * - kill request after a violating event
      - T + 10 with an idle bank
    * - deadline found
