@@ -399,9 +399,8 @@ SYNTH_EFFORT=medium``, which synthesizes this unit alone with the block's
 constraints, so only ``i_clk`` and ``i_rst_n`` get their port delays. Runs
 of nearly the same RTL differ by some tens of picoseconds on the reset
 paths: an earlier run put the worst reset path (to the limit unit's pending
-flags) at 192.9 ps. After placement the router builds the reset tree, and
-the reset paths no longer bind there. The block-level run (``make synth``,
-*Synthesis*) decides.
+flags) at 192.9 ps. The reset tree is built by the router, so these paths
+are decided by the block's layout, not by this estimate.
 
 Verification
 ------------
