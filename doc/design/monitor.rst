@@ -261,8 +261,17 @@ Let X be the first timestamp at which a trigger is expired (for a trigger
 outside the order port rule, its timestamp plus the largest ``MAX`` plus 1).
 With an idle bank the scan finds it in a cycle from X + 6 to X + 21, and
 ``o_vio`` follows two cycles later. A busy bank adds the time it lags. The
-scan reads the map and windows of the previous cycle. It uses no loop: each bank
-compares five records a cycle with narrow timestamps.
+scan uses no loop: each bank compares five records a cycle with narrow
+timestamps.
+
+The scan does not read the map and windows directly. Its limits (for each
+stage p, the largest ``MAX`` among the stages that may follow p, kept apart
+for the order port stages) are rebuilt by a sweep of 16 cycles. In a cycle c
+with c mod 16 = q, for q from 1 to 11, the sweep reads ``PREV_OK`` and
+``MAX`` of stage q. At the end of each cycle with c mod 16 = 15 the rebuilt
+limits replace the old ones, so the scan uses them from the next cycle on.
+Until cycle 16 after reset it uses the limits of ``MON_CFG_RESET``. A change
+of the map or of a window therefore reaches the scan within 32 cycles.
 
 Banks and timing
 ----------------
@@ -367,9 +376,9 @@ latches nothing, and everything else runs as before: records follow events,
 the scan retires expired triggers, and events appear on ``o_chk``. Setting it
 again does not report what happened meanwhile.
 
-Map rows and windows are read from ``i_cfg`` in the check cycle of each event
-and, for the scan, one cycle before the visit. A configuration change
-therefore applies to events picked from two cycles before it on.
+Map rows and windows are read from ``i_cfg`` in the check cycle of each
+event, so a configuration change applies to events picked from two cycles
+before it on. The scan follows the sweep described under *Deadline*.
 
 Reset values
 ------------

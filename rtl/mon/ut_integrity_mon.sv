@@ -87,52 +87,55 @@ module ut_integrity_mon
     end
   end
 
-  // Deadline limits from the map and windows, one cycle behind them. The
-  // largest MAX is taken as a tree, because a chain of eleven compares would
-  // not fit the cycle.
-  localparam int unsigned TREE_N = 16;
+  // Deadline limits, rebuilt from the map and windows in a sweep of 16
+  // cycles that takes one following stage a cycle. Configuration changes
+  // rarely, and one compare a cycle keeps the path short where a max tree
+  // over eleven windows did not fit. Reset starts from the limits of the
+  // reset configuration, which the configuration unit drives after reset.
+  localparam int unsigned SWEEP_W = 4;
 
-  function automatic logic [MON_WIN_W-1:0] tree_max(logic [TREE_N-1:0][MON_WIN_W-1:0] values);
-    logic [TREE_N-1:0][MON_WIN_W-1:0] level = values;
-    for (int width = TREE_N / 2; width >= 1; width = width / 2) begin
-      for (int i = 0; i < width; i++) begin
-        level[i] = (level[2*i] > level[2*i+1]) ? level[2*i] : level[2*i+1];
-      end
-    end
-    return level[0];
-  endfunction
+  logic [SWEEP_W-1:0] sweep;
+  stage_e sweep_stage;
+  logic [NUM_STAGES-1:0] sweep_prev_ok;
+  logic [MON_WIN_W-1:0] sweep_max;
+  dl_table_t dl_acc_r;
+  dl_table_t dl_r;
 
-  dl_t [NUM_STAGES-1:0] dl_next;
-  dl_t [NUM_STAGES-1:0] dl_r;
+  assign sweep = now_r[SWEEP_W-1:0];
+  assign sweep_stage = stage_e'(sweep);
 
   always_comb begin
-    for (int p = 0; p < NUM_STAGES; p++) begin
-      logic [TREE_N-1:0][MON_WIN_W-1:0] port_max;
-      logic [TREE_N-1:0][MON_WIN_W-1:0] other_max;
-      port_max   = '0;
-      other_max  = '0;
-      dl_next[p] = '0;
-      for (int q = 1; q < NUM_STAGES; q++) begin
-        if (i_cfg.map[q].prev_ok[p]) begin
-          if (port_stage(stage_e'(q))) begin
-            dl_next[p].has_p = 1'b1;
-            port_max[q] = i_cfg.win[q].max;
-          end else begin
-            dl_next[p].has_n = 1'b1;
-            other_max[q] = i_cfg.win[q].max;
-          end
-        end
+    sweep_prev_ok = '0;
+    sweep_max = '0;
+    for (int q = 1; q < NUM_STAGES; q++) begin
+      if (sweep == SWEEP_W'(q)) begin
+        sweep_prev_ok = i_cfg.map[q].prev_ok;
+        sweep_max = i_cfg.win[q].max;
       end
-      dl_next[p].max_p = tree_max(port_max);
-      dl_next[p].max_n = tree_max(other_max);
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      dl_r <= '0;
+      dl_acc_r <= '0;
+      dl_r     <= DL_RESET;
     end else begin
-      dl_r <= dl_next;
+      for (int p = 0; p < NUM_STAGES; p++) begin
+        if (sweep == '0) begin
+          dl_acc_r[p] <= '0;
+        end else if (sweep_prev_ok[p]) begin
+          if (port_stage(sweep_stage)) begin
+            dl_acc_r[p].has_p <= 1'b1;
+            if (sweep_max > dl_acc_r[p].max_p) dl_acc_r[p].max_p <= sweep_max;
+          end else begin
+            dl_acc_r[p].has_n <= 1'b1;
+            if (sweep_max > dl_acc_r[p].max_n) dl_acc_r[p].max_n <= sweep_max;
+          end
+        end
+      end
+      if (sweep == '1) begin
+        dl_r <= dl_acc_r;
+      end
     end
   end
 

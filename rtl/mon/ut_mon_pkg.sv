@@ -146,4 +146,28 @@ package ut_mon_pkg;
 
   parameter mon_cfg_t MON_CFG_RESET = cfg_reset();
 
+  // Deadline limits of a configuration, as the monitor's sweep builds them
+  typedef dl_t [NUM_STAGES-1:0] dl_table_t;
+
+  function automatic dl_table_t deadline_limits(mon_map_t [NUM_STAGES-1:0] map,
+                                                mon_win_t [NUM_STAGES-1:0] win);
+    dl_table_t result = '0;
+    for (int p = 0; p < NUM_STAGES; p++) begin
+      for (int q = 1; q < NUM_STAGES; q++) begin
+        if (map[q].prev_ok[p]) begin
+          if (port_stage(stage_e'(q))) begin
+            result[p].has_p = 1'b1;
+            if (win[q].max > result[p].max_p) result[p].max_p = win[q].max;
+          end else begin
+            result[p].has_n = 1'b1;
+            if (win[q].max > result[p].max_n) result[p].max_n = win[q].max;
+          end
+        end
+      end
+    end
+    return result;
+  endfunction
+
+  parameter dl_table_t DL_RESET = deadline_limits(MON_CFG_RESET.map, MON_CFG_RESET.win);
+
 endpackage
