@@ -52,6 +52,10 @@ Testbench
        compared too. At the end of each test every counter is read, and the
        position of every configured slot must equal both the model's and the
        session engine's.
+   * - decision-log reader (``ut_tb_log``)
+     - takes the log stream with ``i_log_tready`` low half the time at
+       random (or held, in the log tests), rebuilds each record from its
+       eight beats and checks it against the model's (see `Decision log`_)
    * - invariants (``ut_tb_invariants``)
      - the checks listed below, in every test
    * - captures (``dv/tests/cases/top_cases.py``)
@@ -105,8 +109,63 @@ Invariants
        data, last and abort) and holds no beat from after the reset,
        ``o_rpt_ready`` is low, no order beat is offered and no APB transfer
        completes in reset (a registered output may still show its old value
-       in the first reset cycle, which is noted in the log), and the log
-       stream stays idle
+       in the first reset cycle, which is noted in the log). A held log beat
+       does not change, ``o_log_tlast`` comes on beat 7 of each record and
+       on no other, and ``o_log_tvalid`` is low in reset
+
+Decision log
+------------
+
+The model writes one record for every outcome it predicts: a risk reject
+at its result cycle, and each builder outcome, with the message tag it
+counted for the message (one per BBO header token since reset) and the
+trigger's fan-out lane. Records are expected in the order of their outcome
+cycles, a risk reject first in a tie. The model does not see the order
+port's timing finely enough for the builder's outcomes, so the testbench
+places them from what it saw: the members of a sent burst two cycles after
+the port took the burst's last beat and one a cycle, and those of an
+aborted burst a cycle after the port first offered the aborting beat.
+Where a record read from the port is not the next expected one, but is
+found up to four places further on with an outcome cycle at most four
+cycles later, it is taken out of order and counted. Every test prints the
+count, and in the runs recorded below it was zero.
+
+At the end of every test the reader waits for the stream to go quiet and
+then compares every record read with the model's, field by field (serial,
+packet, message, pair, epoch, action, outcome, reason, tag, lane, order ID,
+frame ID and the reserved bits). The records read must be the model's with
+at most one run of records missing, the ones a full ring discarded, and
+that count must be what the test expects (zero except in ``log_overflow``)
+and what ``ST_LOG_OVERFLOW`` reads. A reset ends a run of records early, so
+the records read before it must only be a prefix of the model's.
+
+The timestamps of each record are checked against the ports as *Interface
+specification*, Decision log, Timestamps against the ports, gives them:
+
+* every stage up to risk is reached, the stages from the field on come in
+  time order, a risk reject reaches no builder stage, a builder outcome
+  reaches the verdict, a builder queue reject reaches neither order nor
+  first beat, and a group that reached the port reaches both;
+* the first-beat stage is reached exactly when the testbench saw the
+  group's first beat taken, and ``ts_base + d_beat`` is that cycle counted
+  from the first cycle after reset;
+* for a group on a live copy with the port ready, ``d_beat - d_field`` is
+  the latency the testbench measured, and ``ts_base`` is the port cycle of
+  the last byte of the message's header word. After a commit under traffic
+  the arbiter's skid may hold both a cycle later, which is counted.
+
+Integrity monitor and counters
+------------------------------
+
+Every test runs with the monitor at its reset values, which the model takes
+from *Integrity monitor*, Reset values, and compares with every read of a
+map row or window. At the end of every test the testbench reads
+``MON_CAUSE``, both cause timestamps and every counter from 0 to 42, the
+lost-packet counter and every per-line drop counter, and compares each with
+the model's value. The cause must be zero and so must the trip counter,
+except in the monitor tests, where the expected trips are stated below.
+Long frames count per line from the model's parser, log records from the
+model's outcomes, and log overflow as above.
 
 Latency
 -------
@@ -129,17 +188,17 @@ is checked in ``latency`` and ``multi_trigger``.
      - maximum
      - median
    * - first group of a message
-     - 2,993
+     - 3,381
      - 20
      - 17
    * - later groups of the same message
-     - 1,097
-     - 23
+     - 1,265
+     - 22
      - 19
    * - orders from a replayed standby copy
-     - 15
+     - 21
      - 201
-     - 196
+     - 189
 
 Tests
 -----
@@ -278,9 +337,121 @@ Tests
        first burst, and its hedge ratio lowered by 0.5 once it has decided
        twice under the new k and drained, which reseeds it
      - decisions of pair 2 under the k epoch and under the hedge-ratio epoch
+   * - ``tie_fcs_early``
+     - as ``tie_fcs``, with the trigger as the first message of a 21-message
+       frame, so that B's replayed copy reaches the pairs just after A's
+       copy ended bad. B's copy must decide as a first good copy would.
+     - every trigger packet aborted once and then sent from the replay
+   * - ``long_frames``
+     - six trigger frames on both lines, each on a pair of its own: at the
+       Ethernet maximum (1,518 bytes untagged, 1,522 tagged), one word over
+       each, and far over (1,982 untagged, 2,314 tagged), with the trigger
+       as the third message
+     - every over-long frame's burst aborted, both maximum-size frames sent
+   * - ``abort_causes``
+     - five trigger frames on both lines, the trigger first, each turning
+       bad after it: truncated (FCS still good), UDP length one word too
+       long, message count one too high, a MAC error on A with a bad FCS on
+       B, and a bad FCS on both. B's copy is still arriving when A's ends,
+       so it is replayed and then withdrawn in turn.
+     - an abort for each kind, and a second abort from the withdrawn
+       replay of every packet
+   * - ``log_overflow``
+     - 200 maximum-size frames at line rate on 32 instruments with
+       ``i_log_tready`` held low until the traffic is over, then read at
+       random. The first record starts on the port at once and stays, the
+       ring keeps the newest 256 of the rest, and the others are discarded.
+     - the ring overflowed (512 records, 255 discarded)
+   * - ``log_reset``
+     - the ``reset_traffic`` capture with the log held until a record is
+       waiting, three of its beats taken, and reset for 600 cycles. The
+       reader is ready in the first cycle after reset, and no record may
+       appear for 16 cycles.
+     - a record cut by the reset, the reader ready in the first cycle
+   * - ``mon_late``, ``mon_early``, ``mon_map``, ``mon_beat_start``
+     - the ``monitor`` capture: six rounds 6,000 cycles apart, each one
+       trigger on an instrument that is leg a of two pairs of its own. In
+       round 1 the stage is programmed just inside what the unit documents
+       give, and must not trip: COMPARE's ``MAX`` at 8 (``mon_late``) and
+       its ``MIN`` at 8 (``mon_early``), since COMPARE comes eight cycles
+       after ESTIMATE, and BEAT's ``MAX`` at 1 (``mon_beat_start``), since
+       the first beat is taken a cycle after the group leaves the queue. In
+       round 2 it is just outside (7, 9 and 0), or ORDER's map row loses
+       RISK (``mon_map``). The monitor must trip on the trigger's first
+       event at the stage: the latched kind, stage, tag and lane are the
+       ones the spec and the model give, the two timestamps are eight cycles
+       apart for COMPARE, the BEAT cause carries the cycle the testbench saw
+       the first beat taken and the ORDER cause the cycle before, ``o_kill``
+       rises 10 to 18 cycles after the event, and the burst ends with the
+       kill's abort beat. The reset value is restored, the cause and kill
+       cleared, and the rest runs clean. The trip counter must equal the
+       trigger's lanes for COMPARE and its groups on the port for ORDER and
+       BEAT.
+     - no trip inside the window, the trip, the burst cut by kill
 
 The requirement's 10,000 random commits under line-rate traffic run in
 ``commit_random`` in about 15 seconds; the count is printed in its log.
+
+Aborts
+------
+
+*Interface specification*, Order port, lists the causes that abort a burst.
+Each has a top-level test that reaches it with orders already on the port.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cause
+     - test and cover point
+   * - bad FCS
+     - ``tie_fcs``, ``tie_fcs_early``, ``fcs_after_start`` (an abort after
+       several groups and more than 100 cycles), ``abort_causes``
+       (``abort_fcs``)
+   * - MAC error
+     - ``abort_causes`` (``abort_mac_err``), ``fcs_after_start``
+   * - runt
+     - none, see below
+   * - truncation
+     - ``abort_causes`` (``abort_trunc``)
+   * - length mismatch
+     - ``abort_causes`` (``abort_udp_len``)
+   * - count mismatch
+     - ``abort_causes`` (``abort_count``)
+   * - frame over the Ethernet maximum
+     - ``long_frames`` (``long_frame_aborted``)
+   * - withdrawn packet
+     - ``abort_causes`` (``abort_withdrawn_replay``: a replayed copy whose
+       own verdict is bad), and every live copy above, which the arbiter
+       withdraws at its bad verdict
+   * - kill switch mid-order
+     - ``kill_mid_burst`` (``kill_inside_group``, ``burst_kill_abort``) and
+       the four monitor tests (``mon_kill_cut_burst``)
+
+A runt cannot carry an order. The smallest frame that holds a whole BBO
+message is 94 bytes, so every frame that reaches a decisive field is over
+the 64-byte minimum, and the runt verdict is left to the parser's own
+testbench.
+
+The requirements name three reasons for an abort: a frame that fails FCS,
+one that turns out to be a duplicate, and one that loses its packet to a
+gap. In this design they map as follows.
+
+* A frame that fails FCS ends with a bad verdict, and so do the other
+  damaged frames in the table. The arbiter withdraws the packet and the
+  burst is aborted. The tests are those of the first rows.
+* A duplicate is never forwarded. The arbiter drops a copy whose sequence
+  is below the expected one at its header, and a second copy of the packet
+  in flight is captured and then discarded once the first ends good, so a
+  duplicate never reaches a decision and there is no order to abort.
+  ``main_path`` sends an old packet again on one line and ``tie_fcs`` both
+  copies in the same cycle, and the scoreboard finds no order from either.
+* A packet lost to a gap is never forwarded either. The gap window holds
+  the stream until the packet comes on the other line or the window
+  expires, and expiry marks every instrument stale, so the next decision
+  waits for fresh quotes. Orders are never built from a packet that a gap
+  later takes away. ``loss_both`` (``gap_expired``) and ``skew_loss``
+  reach both outcomes of a gap, and a bad copy replaced by a withdrawn
+  replay is covered by ``abort_causes``.
 
 Coverage
 --------
@@ -292,8 +463,10 @@ from the merged data against the 90% target. The build compiles the
 generated C++ without optimisation, because the test tasks become one very
 large coroutine, and takes about three minutes with four build jobs
 (``TB_JOBS=4``); the runs take about six.
-A run of all 24 tests measured 93.1% of lines (2,646 of 2,843 points) and
-91.4% of branches (1,260 of 1,379), in about nine and a half minutes in all.
+A run of the first 24 tests, before the integrity monitor and the decision
+log were built, measured 93.1% of lines (2,646 of 2,843 points) and 91.4% of
+branches (1,260 of 1,379), in about nine and a half minutes in all. The
+coverage target has not been run on the present suite.
 The cover points above are checked by the tests
 themselves in both simulators.
 
@@ -302,13 +475,29 @@ Known issues
 
 Failing tests stay in the suite. ``dv/tb/known_issues.txt`` lists each one
 with a pattern, and ``make test-top`` passes a failing test as known only
-when every error line of its log matches that pattern. Any other failure
-fails the target. Each listed test also gets a row in a table here with its
-stimulus, the model's and the design's results, and the suspect, which is
-the unit that the specification's division of work points to, or the
-reference model where the design's result agrees with the specification
-and the model's does not. No test fails at present, so the list and the
-table are empty.
+when it ran to its end and every error line of its log matches that
+pattern. A design assertion fails a test even when the testbench's own
+checks pass. Any other failure fails the target. Each listed test also gets
+a row here with its stimulus, the model's and the design's results, and the
+suspect, which is the unit that the specification's division of work
+points to, or the reference model where the design's result agrees with the
+specification and the model's does not.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 36 30 20
+
+   * - test
+     - stimulus
+     - results
+     - suspect
+   * - ``long_frames``
+     - frames of 1,982 and 2,314 bytes on both lines
+     - every burst and log record agrees with the model, but the standby
+       buffer's frame-size assertion (``a_frame_size``) fires on line B's
+       captured copies
+     - feed arbiter (standby buffer), which must take any frame a line
+       carries
 
 ``commit_random`` used to differ from the reference model in 20 bursts over
 14 packets, in which pair decides. In packet 217, message 2, the model

@@ -11,6 +11,11 @@ parameter int unsigned COMMIT_DONE_LAT = 12;
 parameter int unsigned FSM_LAT = 12;
 parameter int unsigned RISK_LAT = 2;
 parameter int unsigned FEND_LAT = 14;
+// A frame end reaches the FSM behind its frame's updates, as a pair update
+// of the same arbiter cycle would
+parameter int unsigned FEND_FSM_LAT = FSM_LAT - PARSE_LAT - 1;
+// A risk reject frees its pair two cycles after it leaves risk
+parameter int unsigned REJ_FREE_LAT = 2;
 parameter int unsigned SCAN_SLACK = 2 * NUM_PAIRS + 4;
 // The scan visits pair p in cycle p + 1 modulo NUM_PAIRS, counted from the
 // first cycle with i_rst_n high (reset_cycle + 1 here), and the visit takes
@@ -38,6 +43,7 @@ class ut_ref_pair;
 
   // Outstanding group
   order_id_t order_id;
+  frame_id_t frame_id;
   action_e action;
   int unsigned qty[2];
   int unsigned filled[2];
@@ -68,11 +74,19 @@ class ut_ref_pair;
   endfunction
 endclass
 
+// Open quantity of a group whose pair a bad frame end has already freed
+class ut_ref_early;
+  int unsigned slot[2];
+  side_e side[2];
+  int unsigned qty[2];
+endclass
+
 // Decisions and frame ends on their way through risk and the builder, with
 // the configuration that their epoch gives them
 class ut_ref_timed;
   bit frame_end;
   bit signal;
+  bit fsm_release;
   cycle_t cycle;
   ut_ref_group group;
   ref_risk_cfg_t risk;
@@ -196,6 +210,7 @@ class ut_ref_model;
 
   // Decision path
   ut_ref_pair pair[NUM_PAIRS];
+  ut_ref_early early_release[order_id_t];
   longint position_of[NUM_INSTRUMENTS];
   longint unsigned open_buy[NUM_INSTRUMENTS];
   longint unsigned open_sell[NUM_INSTRUMENTS];
@@ -399,6 +414,7 @@ class ut_ref_model;
     timed_q.delete();
     waiting.delete();
     msg_epoch.delete();
+    early_release.delete();
 
     flush = new();
     flush.flush = 1'b1;
@@ -1151,7 +1167,7 @@ class ut_ref_model;
         keep.push_back(build_q[i]);
       end else begin
         log_decision(build_q[i].group, OUT_REJECT, REJ_KILL, cycle + i, 1'b0, 0);
-        pair_outcome_reject(build_q[i].group.pair, cycle + i, 1'b1);
+        pair_outcome_reject(build_q[i].group.pair, build_q[i].group.order_id, cycle + i, 1'b1);
       end
     end
     build_q = keep;
@@ -1212,6 +1228,8 @@ class ut_ref_model;
         build_step(item.cycle);
         build_q.push_back(item);
         build_step(item.cycle + 1);
+      end else if (item.fsm_release) begin
+        fsm_frame_end(item.frame_id, item.cycle);
       end else if (item.signal) begin
         fsm_signal(item);
       end else begin
@@ -1455,6 +1473,15 @@ class ut_ref_model;
     bit good = tok.data[3:0] == VRD_GOOD;
     in_frame = 1'b0;
     if (!good) begin
+      ut_ref_timed release_item = new();
+      release_item.frame_end = 1'b0;
+      release_item.signal = 1'b0;
+      release_item.fsm_release = 1'b1;
+      release_item.cycle = tok.cycle + FEND_FSM_LAT;
+      release_item.frame_id = tok.frame_id;
+      insert_timed(release_item);
+    end
+    if (!good) begin
       foreach (touched[slot]) stale[slot] = 1'b1;
       foreach (status_saved[slot]) status[slot] = status_saved[slot];
       foreach (est_saved[index]) begin
@@ -1525,7 +1552,8 @@ class ut_ref_model;
     if (state.state == PST_PENDING) begin
       foreach (timed_q[i]) begin
         if (timed_q[i].cycle >= decided + OUTCOME_SLACK) break;
-        if (timed_q[i].frame_end || (!timed_q[i].signal && timed_q[i].group.pair == index))
+        if (timed_q[i].frame_end || timed_q[i].fsm_release ||
+            (!timed_q[i].signal && timed_q[i].group.pair == index))
           warning_out.push_back($sformatf("pair %0d signal at cycle %0d close to its group's outcome",
                                           index, decided));
       end
@@ -1611,6 +1639,7 @@ class ut_ref_model;
     state.state = PST_PENDING;
     state.serial++;
     state.order_id = group.order_id;
+    state.frame_id = group.frame_id;
     state.action = action;
     state.qty = group.qty;
     state.filled = '{0, 0};
@@ -1644,7 +1673,7 @@ class ut_ref_model;
     if (waiting_count >= RISK_QUEUE_LIMIT && start > signal_item.cycle) begin
       stat[ST_REJ_RISK_QUEUE]++;
       log_decision(group, OUT_REJECT, REJ_RISK_QUEUE, signal_item.cycle + 1, 1'b1, 0);
-      pair_outcome_reject(group.pair, signal_item.cycle + 1, 1'b0);
+      pair_outcome_reject(group.pair, group.order_id, signal_item.cycle + 1 + REJ_FREE_LAT, 1'b0);
       return;
     end
     risk_starts.push_back(start);
@@ -1741,7 +1770,7 @@ class ut_ref_model;
         default: stat[ST_REJ_RATE_PAIR]++;
       endcase
       log_decision(group, OUT_REJECT, reason, result, 1'b1, 0);
-      pair_outcome_reject(group.pair, result + 1, 1'b0);
+      pair_outcome_reject(group.pair, group.order_id, result + REJ_FREE_LAT, 1'b0);
       return;
     end
 
@@ -1794,13 +1823,13 @@ class ut_ref_model;
     build_step(cycle);
     if (kill_r) begin
       log_decision(group, OUT_REJECT, REJ_KILL, cycle, 1'b0, 0);
-      pair_outcome_reject(group.pair, cycle, 1'b1);
+      pair_outcome_reject(group.pair, group.order_id, cycle, 1'b1);
       return;
     end
     if (build_q.size() >= BUILD_QUEUE_LIMIT) begin
       stat[ST_REJ_BUILD_QUEUE]++;
       log_decision(group, OUT_REJECT, REJ_BUILD_QUEUE, cycle, 1'b0, 0);
-      pair_outcome_reject(group.pair, cycle, 1'b1);
+      pair_outcome_reject(group.pair, group.order_id, cycle, 1'b1);
       return;
     end
     item = new();
@@ -1964,9 +1993,43 @@ class ut_ref_model;
     pair[index].timer_start = cycle;
   endfunction
 
+  // A bad frame end at the FSM input returns every pair whose group of that
+  // frame has no outcome yet to its state before the decision, for signals
+  // from the next cycle, with no cooldown. The group's own outcome then
+  // changes no pair state, and a builder outcome still releases its open
+  // quantity.
+  function void fsm_frame_end(frame_id_t frame_id, cycle_t cycle);
+    foreach (pair[p]) begin
+      ut_ref_pair state = pair[p];
+      ut_ref_early early;
+      if (state.state != PST_PENDING || state.sent || state.frame_id != frame_id) continue;
+      early = new();
+      early.slot = state.slot;
+      early.side = state.side;
+      early.qty = state.qty;
+      early_release[state.order_id] = early;
+      state.state = is_entry(state.action) ? PST_FLAT : state.prior;
+      state.left_pending = cycle + 1;
+      if (verbose)
+        $display("model: pair %0d freed at cycle %0d by the bad end of frame %0d", p, cycle, frame_id);
+    end
+  endfunction
+
+  function bit late_outcome(order_id_t order_id, bit released, cycle_t cycle);
+    ut_ref_early early;
+    if (!early_release.exists(order_id)) return 1'b0;
+    early = early_release[order_id];
+    early_release.delete(order_id);
+    if (released)
+      for (int leg = 0; leg < 2; leg++) pos_update(early.slot[leg], early.side[leg], 0, early.qty[leg], cycle);
+    return 1'b1;
+  endfunction
+
   // Risk reject (released is clear) or builder reject (released is set)
-  function void pair_outcome_reject(int unsigned index, cycle_t cycle, bit released);
+  function void pair_outcome_reject(int unsigned index, order_id_t order_id, cycle_t cycle,
+                                    bit released);
     ut_ref_pair state = pair[index];
+    if (late_outcome(order_id, released, cycle)) return;
     if (released) begin
       for (int leg = 0; leg < 2; leg++) pos_update(state.slot[leg], state.side[leg], 0, state.qty[leg], cycle);
     end
@@ -1977,6 +2040,7 @@ class ut_ref_model;
 
   function void pair_outcome_abort(int unsigned index, order_id_t order_id, cycle_t cycle);
     ut_ref_pair state = pair[index];
+    if (late_outcome(order_id, 1'b1, cycle)) return;
     if (state.state != PST_PENDING || state.order_id != order_id) return;
     for (int leg = 0; leg < 2; leg++) pos_update(state.slot[leg], state.side[leg], 0, state.qty[leg], cycle);
     state.state = is_entry(state.action) ? PST_FLAT : state.prior;
