@@ -553,6 +553,12 @@ class ut_ref_model;
     set_kill(cycle);
   endfunction
 
+  // The log's fill reached LOG_LEVEL, which the testbench sees because it
+  // holds the reader
+  function void log_level_reached();
+    if (log_level != 0) irq_status[IRQ_LOG_LEVEL] = 1'b1;
+  endfunction
+
   function void monitor_cause_cleared();
     mon_trip_expected = 1'b0;
   endfunction

@@ -901,22 +901,42 @@ endtask
 // the ring keeps the last LOG_DEPTH of the others.
 localparam int unsigned LOG_HELD_STARTED = 1;
 
+localparam int unsigned LOG_LEVEL_RESET = 128;
+
 task automatic test_log_overflow();
   int unsigned made;
+  bit level_seen = 0;
+  logic [APB_DW-1:0] data;
   bring_up("log_overflow");
   u_log.ready_mode = 1;
   u_log.ready_value = 0;
   start_traffic();
-  while (!(u_feed_a.idle() && u_feed_b.idle())) @(posedge clk);
+  while (!(u_feed_a.idle() && u_feed_b.idle())) begin
+    @(posedge clk);
+    if (!level_seen && model.log_out.size() > LOG_HELD_STARTED + LOG_LEVEL_RESET) begin
+      level_seen = 1;
+      model.log_level_reached();
+    end
+  end
   wait_cycles(3000);
   made = model.log_out.size();
+
+  // a full ring with the port held, and the fill interrupt
+  apb_read(REG_LOG_FILL, data);
+  cover_hit("log_fill_full", data == LOG_DEPTH);
+  if (made > LOG_DEPTH + LOG_HELD_STARTED && data != LOG_DEPTH)
+    fail($sformatf("LOG_FILL reads %0d with %0d records made and one on the port", data, made));
+  apb_read(REG_IRQ_STATUS, data);
+  cover_hit("log_level_irq", data[IRQ_LOG_LEVEL]);
   cover_hit("log_ring_overflowed", made > LOG_DEPTH + LOG_HELD_STARTED);
   log_loss_expected = made > LOG_DEPTH + LOG_HELD_STARTED ? made - LOG_DEPTH - LOG_HELD_STARTED : 0;
   $display("INFO %0d records made with the log port held, %0d expected overwritten", made,
            log_loss_expected);
   u_log.ready_mode = 0;
-  finish_case(1, 0);
+  finish_case();
   expect_cover("log_ring_overflowed");
+  expect_cover("log_fill_full");
+  expect_cover("log_level_irq");
 endtask
 
 // Reset with a record half read, then every port is used in the first cycle
