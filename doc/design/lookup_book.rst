@@ -205,6 +205,9 @@ Per-slot state
    * - touched flag
      - flop vector
      - clear
+   * - usable flag (status open and not stale)
+     - flop vector
+     - clear
    * - trading status, two copies, with ``current`` and ``dirty`` bits
      - flops
      - ``TRD_HALTED`` in both copies, ``current`` and ``dirty`` clear, so
@@ -304,7 +307,11 @@ only if the pair is enabled and the slot is ``slot_a`` or ``slot_b``.
 ``tradable`` is set when the updated slot is open (``TRD_OPEN``) and the
 pair's other leg is open and not stale, judged on the book after this message and before
 any later token. A pair whose two legs are the same slot is judged on that
-slot alone.
+slot alone. The other leg is judged from its usable flag, which the book
+keeps equal to "open and not stale" for every slot. Both legs' flags are
+read straight from the leg entry while the compares pick which one is the
+other, because the leg entry comes from a RAM read late in the cycle and the
+check feeds the pair stream's output register in the same cycle.
 
 Software writes one lane at a time (``i_fo_wr_valid``). The book reads the
 word, changes the lane and writes it back in cycles the main path does not

@@ -54,8 +54,7 @@ module ut_book
 );
 
   localparam int unsigned RD_OWN = 0;
-  localparam int unsigned RD_OTHER = 1;
-  localparam int unsigned RD_SOFT = 2;
+  localparam int unsigned RD_SOFT = 1;
 
   // Initialisation walk
   logic init_done_r;
@@ -126,10 +125,13 @@ module ut_book
   logic rec_on_leg;
 
   // Flag reads
-  slot_t [2:0] rd_slot;
-  logic [2:0] rd_stale;
-  trading_state_e [2:0] rd_state;
-  slot_t other_slot;
+  slot_t [1:0] rd_slot;
+  logic [1:0] rd_stale;
+  trading_state_e [1:0] rd_state;
+  slot_t [1:0] usable_slot;
+  logic [1:0] usable;
+  logic leg_is_a;
+  logic other_is_own;
 
   // Book RAM
   logic ram_en;
@@ -435,22 +437,26 @@ module ut_book
   assign rec_on_leg = i_leg_rd_data.enable &&
                       ((i_leg_rd_data.slot_a == fetch_slot_r) ||
                        (i_leg_rd_data.slot_b == fetch_slot_r));
-  assign other_slot = (i_leg_rd_data.slot_a == fetch_slot_r) ? i_leg_rd_data.slot_b :
-      i_leg_rd_data.slot_a;
+
+  // The leg entry arrives late in the cycle, so both legs' usable bits are
+  // read straight from it while the compares decide which one is the other
+  assign leg_is_a = (i_leg_rd_data.slot_a == fetch_slot_r);
+  assign other_is_own = leg_is_a && (i_leg_rd_data.slot_b == fetch_slot_r);
+  assign usable_slot[0] = i_leg_rd_data.slot_a;
+  assign usable_slot[1] = i_leg_rd_data.slot_b;
 
   always_comb begin
     rec.ok = rec_on_leg;
     rec.pair = leg_pair_r;
     rec.lane = leg_lane_r;
-    rec.leg_b = (i_leg_rd_data.slot_a != fetch_slot_r);
-    rec.tradable = (rd_state[RD_OWN] == TRD_OPEN) && (rd_state[RD_OTHER] == TRD_OPEN) &&
-                   (!rd_stale[RD_OTHER] || (other_slot == fetch_slot_r));
+    rec.leg_b = !leg_is_a;
+    rec.tradable = (rd_state[RD_OWN] == TRD_OPEN) &&
+                   (other_is_own || (leg_is_a ? usable[1] : usable[0]));
   end
 
   // Flags
-  assign rd_slot[RD_OWN]   = fetch_slot_r;
-  assign rd_slot[RD_OTHER] = other_slot;
-  assign rd_slot[RD_SOFT]  = soft_slot_r;
+  assign rd_slot[RD_OWN]  = fetch_slot_r;
+  assign rd_slot[RD_SOFT] = soft_slot_r;
 
   ut_book_state u_state (
       .i_clk         (i_clk),
@@ -466,7 +472,9 @@ module ut_book
       .i_loss        (ctl_valid_r && (ctl_kind_r == TOK_LOSS)),
       .i_rd_slot     (rd_slot),
       .o_rd_stale    (rd_stale),
-      .o_rd_state    (rd_state)
+      .o_rd_state    (rd_state),
+      .i_usable_slot (usable_slot),
+      .o_usable      (usable)
   );
 
   // Book RAM: walk, then the BBO write, then software reads

@@ -2,6 +2,8 @@
 // the trading status with their current and dirty bits. A status written in
 // a frame goes to the copy that current does not select, and the frame's
 // verdict either flips current or drops the write, for every slot at once.
+// A usable bit per slot (open and not stale) is kept beside them, so that a
+// pair's legs can be judged from one bit each.
 module ut_book_state
   import ut_pkg::*;
 (
@@ -24,9 +26,11 @@ module ut_book_state
     input logic i_loss,
 
     // Read ports
-    input  slot_t          [2:0] i_rd_slot,
-    output logic           [2:0] o_rd_stale,
-    output trading_state_e [2:0] o_rd_state
+    input  slot_t          [1:0] i_rd_slot,
+    output logic           [1:0] o_rd_stale,
+    output trading_state_e [1:0] o_rd_state,
+    input  slot_t          [1:0] i_usable_slot,
+    output logic           [1:0] o_usable
 );
 
   logic [NUM_INSTRUMENTS-1:0] stale_r;
@@ -40,6 +44,10 @@ module ut_book_state
   logic [NUM_INSTRUMENTS-1:0] touched_nxt;
   logic [NUM_INSTRUMENTS-1:0] current_nxt;
   logic [NUM_INSTRUMENTS-1:0] dirty_nxt;
+  trading_state_e [NUM_INSTRUMENTS-1:0] copy0_nxt;
+  trading_state_e [NUM_INSTRUMENTS-1:0] copy1_nxt;
+  logic [NUM_INSTRUMENTS-1:0] usable_r;
+  logic [NUM_INSTRUMENTS-1:0] usable_nxt;
 
   // Message effects first, then the verdict or loss of a later token
   always_comb begin
@@ -86,25 +94,47 @@ module ut_book_state
   end
 
   // Status copies: the write goes to the copy current does not select
+  always_comb begin
+    copy0_nxt = copy0_r;
+    copy1_nxt = copy1_r;
+    if (i_status_valid) begin
+      if (current_r[i_status_slot]) begin
+        copy0_nxt[i_status_slot] = i_status_state;
+      end else begin
+        copy1_nxt[i_status_slot] = i_status_state;
+      end
+    end
+  end
+
+  // Usable: the status as reads see it is open and the slot is not stale
+  always_comb begin
+    for (int unsigned s = 0; s < NUM_INSTRUMENTS; s++) begin
+      usable_nxt[s] = !stale_nxt[s] &&
+          (((current_nxt[s] ^ dirty_nxt[s]) ? copy1_nxt[s] : copy0_nxt[s]) == TRD_OPEN);
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      copy0_r <= '{default: TRD_HALTED};
-      copy1_r <= '{default: TRD_HALTED};
-    end else if (i_status_valid) begin
-      if (current_r[i_status_slot]) begin
-        copy0_r[i_status_slot] <= i_status_state;
-      end else begin
-        copy1_r[i_status_slot] <= i_status_state;
-      end
+      copy0_r  <= '{default: TRD_HALTED};
+      copy1_r  <= '{default: TRD_HALTED};
+      usable_r <= '0;
+    end else begin
+      copy0_r  <= copy0_nxt;
+      copy1_r  <= copy1_nxt;
+      usable_r <= usable_nxt;
     end
   end
 
   // Reads see the speculative copy while dirty
   always_comb begin
-    for (int unsigned p = 0; p < 3; p++) begin
+    for (int unsigned p = 0; p < 2; p++) begin
       o_rd_stale[p] = stale_r[i_rd_slot[p]];
       o_rd_state[p] = (current_r[i_rd_slot[p]] ^ dirty_r[i_rd_slot[p]]) ? copy1_r[i_rd_slot[p]] :
           copy0_r[i_rd_slot[p]];
+    end
+    for (int unsigned p = 0; p < 2; p++) begin
+      o_usable[p] = usable_r[i_usable_slot[p]];
     end
   end
 
@@ -117,6 +147,20 @@ module ut_book_state
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_end_valid || i_loss) |-> !(i_bbo_valid || i_status_valid))
   else $error("ut_book_state: verdict or loss together with a message effect");
+
+  a_usable_matches :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_usable[0] == (!stale_r[i_usable_slot[0]] &&
+      (((current_r[i_usable_slot[0]] ^ dirty_r[i_usable_slot[0]]) ? copy1_r[i_usable_slot[0]] :
+      copy0_r[i_usable_slot[0]]) == TRD_OPEN)))
+  else $error("ut_book_state: usable bit differs from the flags");
+
+  a_usable_matches_b :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_usable[1] == (!stale_r[i_usable_slot[1]] &&
+      (((current_r[i_usable_slot[1]] ^ dirty_r[i_usable_slot[1]]) ? copy1_r[i_usable_slot[1]] :
+      copy0_r[i_usable_slot[1]]) == TRD_OPEN)))
+  else $error("ut_book_state: usable bit differs from the flags");
 
   a_dirty_touched :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (dirty_r & ~touched_r) == '0)
