@@ -944,6 +944,10 @@ endtask
 task automatic test_log_reset();
   cycle_t release_cycle;
   cycle_t limit;
+  longint unsigned now_value;
+  logic [APB_DW-1:0] now_low;
+  logic [APB_DW-1:0] now_high;
+  cycle_t now_done;
   bring_up("reset_traffic");
   u_log.ready_mode = 1;
   u_log.ready_value = 0;
@@ -973,6 +977,16 @@ task automatic test_log_reset();
     if (log_tvalid) fail("o_log_tvalid high in the first cycles after reset");
   end
   cover_hit("log_cut_by_reset", u_log.cut_by_reset != 0);
+
+  // the monitor's time counts from the first cycle after reset, and a read
+  // returns it as of its first access cycle, one wait state before pready
+  apb_read(REG_MON_NOW, now_low);
+  now_done = u_apb.last_done;
+  apb_read(REG_MON_NOW + 4, now_high);
+  now_value = {now_high, now_low};
+  if (now_value != now_done - 1 - release_cycle)
+    fail($sformatf("MON_NOW reads %0d, first access cycle %0d after reset", now_value,
+                   now_done - 1 - release_cycle));
   u_log.ready_mode = 0;
   wait_init();
   configure();
