@@ -27,14 +27,21 @@ module ut_integrity_mon
   // Timestamp and aligned time
   logic [TS_W-1:0] now_r;
   logic [TS_W-1:0] aligned_r;
+  logic aligned_on_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      now_r     <= '0;
-      aligned_r <= '0;
+      now_r        <= '0;
+      aligned_r    <= '0;
+      aligned_on_r <= 1'b0;
     end else begin
-      now_r     <= now_r + 1'b1;
-      aligned_r <= (now_r >= TS_W'(CHK_DELAY)) ? aligned_r + 1'b1 : '0;
+      now_r <= now_r + 1'b1;
+      if (now_r == TS_W'(CHK_DELAY - 1)) begin
+        aligned_on_r <= 1'b1;
+      end
+      if (aligned_on_r) begin
+        aligned_r <= aligned_r + 1'b1;
+      end
     end
   end
 
