@@ -137,9 +137,19 @@ module ut_stats
   assign o_rd_data = rd_data_r;
 
 `ifndef SYNTHESIS
-  a_ones_flag :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      stat_ones_r[ST_DECISIONS] == (stat_low_r[ST_DECISIONS] == 32'hFFFF_FFFF));
+  for (genvar n = 0; n < ST_COUNT; n++) begin : g_stat_flag
+    a_ones_flag :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        stat_ones_r[n] == (stat_low_r[n] == 32'hFFFF_FFFF));
+  end
+
+  for (genvar l = 0; l < NUM_LINES; l++) begin : g_drop_line
+    for (genvar r = 0; r < NUM_DROP_REASONS; r++) begin : g_drop_flag
+      a_ones_flag :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          drop_ones_r[l][r] == (drop_low_r[l][r] == 32'hFFFF_FFFF));
+    end
+  end
 
   a_drop_reason_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_drop_valid[0] |-> !$isunknown(
