@@ -280,7 +280,8 @@ counts in two 32-bit halves. A flag beside the lower half is set when the
 lower half becomes all ones (it is computed from the value 0xFFFFFFFE, so it
 needs no compare after the adder), and the next event steps the upper half
 in the same cycle as the lower half wraps. Both halves therefore always hold
-the same count, and no path carries through 64 bits. At the synthesis tool's
+the same count, and no path carries through 64 bits. An assertion checks
+every flag against its lower half. At the synthesis tool's
 default effort a single 64-bit incrementer took most of the clock, and one
 shared by a line's 16 drop counters, behind their select, missed the margin
 we keep on paths off the trigger path (a tenth of the period).
