@@ -555,3 +555,15 @@ Limits
 * The deadline is found within a bound, not at an exact cycle, and an event
   that arrives after its trigger's expiry but before the scan finds it is
   reported as ``VIO_LATE`` instead of ``VIO_DEADLINE`` and ``VIO_MAP``.
+* The records and queues hold about 23,000 bits in flops. They stay below the
+  RAM threshold one bank at a time, but together they make the monitor one of
+  the larger units.
+* A reset forgets every trigger in flight, as described under *Reset*.
+
+Verification
+------------
+
+``make unit-mon`` runs the monitor's own testbench, which was written from
+this document with a model of its own and compares every output in every
+cycle. ``make test-top`` runs every top-level test with the monitor enabled
+at its reset values and reads the latched cause at the end.
