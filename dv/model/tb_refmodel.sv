@@ -417,6 +417,7 @@ module tb_refmodel;
   task automatic standby_replay();
     ut_ref_model model = new();
     ut_ref_burst burst;
+    ut_ref_decision records[$];
     string text;
 
     configure(model);
@@ -443,6 +444,47 @@ module tb_refmodel;
     // released it, which the specification leaves to timing
     expect_eq("race named", model.pop_warning(text), 1);
     $display("standby replay: model warns \"%s\"", text);
+
+    // One log record per outcome, and B's replayed copy is a new BBO
+    // header token, so it takes the tag after A's copy
+    model.take_log(records);
+    expect_eq("log records", records.size(), 2);
+    expect_eq("first record aborted", records[0].outcome, OUT_ABORT_FRAME);
+    expect_eq("second record sent", records[1].outcome, OUT_SENT);
+    expect_eq("replay takes the next tag", records[1].tag, records[0].tag + 1);
+    expect_eq("records counted", model.counter(ST_LOG_RECORDS), 2);
+    expect_eq("lane of pair 0 on slot 1", records[0].lane, 0);
+  endtask
+
+  // A frame one BBO over the Ethernet maximum ends with VRD_LONG and counts
+  // as long and as bad on its line
+  task automatic long_frame();
+    ut_ref_parsed parsed;
+    ut_ref_model model = new();
+    byte unsigned body[$];
+    ut_ref_frame frame;
+    line_cfg_t cfg = '0;
+    cfg.enable = 1'b1;
+    cfg.udp_port = UDP_PORT;
+    cfg.group_valid = 8'h01;
+    cfg.group_addr[0] = GROUP_ADDR;
+    for (int i = 0; i < 45; i++) add_bbo(body, 300, 5, 5, 99, 101);
+    frame = make_frame(0, 7, 45, body, 100);
+    expect_eq("1502 bytes", frame.data.size(), 1502);
+    parsed = ut_ref_parser::parse(frame, cfg);
+    expect_eq("45 BBOs fit", parsed.event_q[$].verdict, VRD_GOOD);
+    body.delete();
+    for (int i = 0; i < 46; i++) add_bbo(body, 300, 5, 5, 99, 101);
+    frame = make_frame(0, 7, 46, body, 100);
+    expect_eq("1534 bytes", frame.data.size(), 1534);
+    parsed = ut_ref_parser::parse(frame, cfg);
+    expect_eq("46 BBOs are too long", parsed.event_q[$].verdict, VRD_LONG);
+
+    configure(model);
+    model.feed_frame(make_frame(0, 1000, 46, body, 4000));
+    model.advance(6000);
+    expect_eq("long frame counted", model.counter(ST_A_LONG_FRAMES), 1);
+    expect_eq("and bad", model.counter(ST_A_BAD_FRAMES), 1);
   endtask
 
   // A packet lost on both lines: the window expires and one packet is lost
@@ -737,6 +779,7 @@ module tb_refmodel;
     refusals();
     commit_on_first_field();
     parser_example();
+    long_frame();
     hand_estimator();
     replay_estimator();
     $display("%0d passed, %0d failed", passed, failed);
