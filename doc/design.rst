@@ -9,7 +9,10 @@ estimator updates each pair's spread statistics and the comparators decide
 whether a pair should enter or exit. The pair FSM turns that into a two-leg
 decision, risk checks it, and the order builder sends it to the session
 engine. The configuration unit owns every table that a decision reads and
-everything software sees.
+everything software sees. Beside the path, the integrity monitor watches a
+timestamped event from every stage of it and trips the kill switch when a
+trigger takes a path or a time it should not, and the decision log writes
+one record per decision with the timestamps of its stages.
 
 ::
 
@@ -26,6 +29,10 @@ everything software sees.
                                                                                | passed decisions
                                                                           ut_order_builder --> order port
    APB -> ut_cfg (registers, banked tables, commits, commands, counters) --> every unit
+
+   stage events of every unit --> ut_integrity_mon --> kill request to ut_risk
+                                        | checked events with timestamps
+   risk rejects, builder outcomes --> ut_audit (decision log ring) --> AXI4-Stream log port
 
 Streams between the units
 -------------------------
@@ -75,6 +82,18 @@ come too close (*Estimator pipeline*).
      - FSM to risk
      - ``pos_upd_t``
      - none
+   * - stage events
+     - every unit on the path to the monitor
+     - ``stage_ev_t``, one per stage a cycle
+     - none
+   * - checked events
+     - monitor to decision log
+     - ``stage_chk_t`` with its timestamp, one per stage a cycle
+     - none
+   * - decision outcomes
+     - risk and builder to the decision log
+     - ``risk_rej_t``, ``bld_out_t`` with the decision's ``dec_info_t``
+     - none
 
 The records are defined in ``ut_pkg``.
 
@@ -98,6 +117,20 @@ stream at the next message boundary, and each table flips to its new bank
 as the token passes the one stage that reads that table. A decision
 therefore sees exactly one epoch, and it carries that epoch into its order
 record. See *Configuration unit*.
+
+Monitoring and the decision log
+-------------------------------
+
+Every BBO message gets a monitor tag when it reaches the book, and the tag
+travels in ``trace_t`` with the message's pair updates, signals and
+decisions. The fan-out lane extends it, so one pair update is one trigger,
+and the four lanes of a message are checked apart. Each unit raises a
+registered stage event as a trigger passes one of its stages. The monitor
+timestamps the events, checks each transition against a programmable map
+and each stage's time against a window, and asks risk to set the kill
+switch on any violation. It only observes, so it adds no cycle to the path.
+The decision log takes the checked events and every decision's outcome and
+writes one record per decision. See *Integrity monitor* and *Decision log*.
 
 Latency
 -------
@@ -146,3 +179,5 @@ Unit documents
 * *Spread estimator arithmetic* and *Estimator pipeline*
 * *Decision, risk and order builder*
 * *Configuration unit* and *Register map*
+* *Integrity monitor*
+* *Decision log*
