@@ -42,7 +42,10 @@ Testbench
        ``pwdata`` and ``pstrb``
    * - scoreboard (``ut_tb_scoreboard``)
      - runs the reference model beside the design. Every frame, every APB
-       access and every report goes to the model with its port cycle. A
+       access, every report and ``i_ord_ready`` in every cycle go to the
+       model with their port cycles, so the model knows which groups a kill
+       finds queued behind a stalled port and when each sent burst's last
+       beat is taken. A
        frame cut by a reset reaches the model as the words that arrive after
        the reset, as the ports see them. Every burst the design sends, the
        reset flush included, must equal the model's burst for the same
@@ -120,11 +123,11 @@ The model writes one record for every outcome it predicts: a risk reject
 at its result cycle, and each builder outcome, with the message tag it
 counted for the message (one per BBO header token since reset) and the
 trigger's fan-out lane. Records are expected in the order of their outcome
-cycles, a risk reject first in a tie. The model does not see the order
-port's timing finely enough for the builder's outcomes, so the testbench
-places them from what it saw: the members of a sent burst two cycles after
-the port took the burst's last beat and one a cycle, and those of an
-aborted burst a cycle after the port first offered the aborting beat.
+cycles, a risk reject first in a tie. The model times a burst's end by
+when its last beat is loaded, so the testbench places the builder's
+outcomes from what it saw at the port: the members of a sent burst two
+cycles after the port took the burst's last beat and one a cycle, and those
+of an aborted burst a cycle after the port first offered the aborting beat.
 Where a record read from the port is not the next expected one, but is
 found up to four places further on with an outcome cycle at most four
 cycles later, it is taken out of order and counted. Every test prints the

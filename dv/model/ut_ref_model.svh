@@ -235,6 +235,8 @@ class ut_ref_model;
   cycle_t ready_change_cycle[$];
   bit ready_change_value[$];
   bit ready_before;
+  ut_ref_burst sent_wait[$];
+  cycle_t sent_load[$];
 
   // Time
   cycle_t now;
@@ -405,6 +407,8 @@ class ut_ref_model;
     ready_change_cycle.delete();
     ready_change_value.delete();
     ready_before = 1'b1;
+    sent_wait.delete();
+    sent_load.delete();
     foreach (stat[i]) stat[i] = 0;
     lost = 0;
     foreach (drops[l, r]) drops[l][r] = 0;
@@ -1200,6 +1204,7 @@ class ut_ref_model;
   // Parse frames that start before the horizon, run the arbiter, and follow
   // its tokens through the rest of the path
   function void run_stream(cycle_t horizon);
+    settle_sent(horizon);
     foreach (frame_q[l]) begin
       while (frame_q[l].size() > 0 && frame_q[l][0].word_cycle[0] < horizon) begin
         ut_ref_frame frame = frame_q[l].pop_front();
@@ -1214,6 +1219,7 @@ class ut_ref_model;
     end
     drain_timed(horizon);
     build_step(horizon);
+    settle_sent(horizon);
     fire_timeouts(horizon);
     check_drained();
     collect_arb_stats();
@@ -1949,12 +1955,31 @@ class ut_ref_model;
       log_decision(group, outcome, REJ_NONE, cycle + i + 2, 1'b0, i);
       if (outcome == OUT_SENT) begin
         stat[ST_ORDERS_SENT]++;
-        pair_sent(group.pair, group.order_id, cycle + i + 1);
+        if (!ready_given) pair_sent(group.pair, group.order_id, cycle + i + 1);
       end else begin
         pair_outcome_abort(group.pair, group.order_id, cycle + i + 3);
       end
     end
+    if (outcome == OUT_SENT && ready_given) begin
+      sent_wait.push_back(burst);
+      sent_load.push_back(cycle);
+    end
     burst = null;
+  endfunction
+
+  // A sent burst's members reach the pairs from two cycles after the port
+  // takes its last beat, one a cycle, once the testbench has told the model
+  // enough of i_ord_ready
+  function void settle_sent(cycle_t horizon);
+    while (sent_wait.size() > 0) begin
+      cycle_t at = sent_load[0];
+      while (at < horizon && !ready_at(at)) at++;
+      if (at >= horizon) break;
+      foreach (sent_wait[0].group[i])
+        pair_sent(sent_wait[0].group[i].pair, sent_wait[0].group[i].order_id, at + 2 + i);
+      void'(sent_wait.pop_front());
+      void'(sent_load.pop_front());
+    end
   endfunction
 
   function void log_decision(ut_ref_group group, outcome_e outcome, reject_e reason,
