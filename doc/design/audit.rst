@@ -256,12 +256,19 @@ Known limits
 ------------
 
 * The ring covers bursts of decisions, not a sustained rate above one
-  decision a message (see above).
+  decision a message (see Timing of a record).
 * The timestamps rely on the tag coming back only after the record is
   written. An outcome more than 127 BBO messages after its own message can
-  read another message's timestamps.
+  read another message's timestamps, and in simulation a table read that
+  meets a write to the same entry in that case returns X.
 * Outcomes beyond 128 per source waiting for the monitor are lost, and
   counted as overflows. That needs the monitor more than 40 cycles behind
   in the worst traffic (see Timing of a record).
+* The history walk relies on the feeds being dropped for at least 512
+  cycles after reset. An event in that time is not recorded, and the
+  assertion in ``ut_audit_history`` reports it.
+* The history and the queues take 40 register-file macros and the ring two
+  single-port macros, which is most of the unit's area.
 * The unit has no testbench of its own in the repository. The top-level
-  tests check its records against the reference model.
+  suite (``make test-top``) checks every record against the reference
+  model.
