@@ -17,7 +17,7 @@ gl-main: tb-cases
 	@test -f $(GL_NETLIST) || { echo "gl-main: no netlist at $(GL_NETLIST), run make synth"; exit 2; }
 	@mkdir -p $(GL_DIR)/main_path
 	$(SIM) $(addprefix $(CURDIR)/,$(filter-out /%,$(GL_SOURCES))) $(filter /%,$(GL_SOURCES)) \
-	  -F $(TB_F) --top tb_top $(GL_SIM_FLAGS) +TEST=main_path +CASES=$(CURDIR)/$(TB_CASES) \
+	  -F $(TB_F) --top tb_top $(GL_SIM_FLAGS) +TEST=main_path +CASES=$(abspath $(TB_CASES)) \
 	  > $(GL_DIR)/main_path/sim.log 2>&1; rc=$$?; tail -n 5 $(GL_DIR)/main_path/sim.log; \
 	  test $$rc -eq 0 && grep -q "^TEST main_path PASSED" $(GL_DIR)/main_path/sim.log
 
