@@ -10,15 +10,20 @@ libraries of the platform's WC corner (SS, 0.63 V, 100 C), and the macros
 come from their own Liberty files in the platform's NLDM folder. Cells that
 the platform bars from use are barred here too.
 
-The run writes its netlist and reports into ``build/synth`` and prints one
-line, for example::
+The run writes its netlist and reports into ``$(BUILD)/synth`` and prints
+one line, for example::
 
-   synth: PASS: worst setup slack 8.2 ps at 2778 ps, 272036 cells, 59971 registers, area 110808.9 um2
+   synth: PASS: worst setup slack 25.5 ps at 2778 ps, 516979 cells, 111155 registers, area 167464.7 um2
 
 The target fails when the worst slack is negative, when a figure is missing
-from the reports, or when the reports were timed at another period. The whole
-run takes about two and a half minutes on eight threads. The synthesis tool
-and its settings are listed in *Tools*.
+from the reports, or when the reports were timed at another period.
+``SYNTH_EFFORT`` picks the synthesis effort: ``high`` is the default, and
+``medium`` is the tool's own default effort. A run of the whole block takes
+about six minutes at medium and twelve at high on eight threads. Unread RAM
+macros are kept, and the inner stages of the run are written to ``stages``,
+so that the layout's equivalence check can pair every macro and register
+with the RTL (see *Layout*). The synthesis tool and its settings are listed
+in *Tools*.
 
 Reports
 -------
@@ -101,53 +106,48 @@ Synthesis times setup only, so the minimum delays matter from layout on.
 Results
 -------
 
-All runs below use the same constraints and libraries. The first two rows
-are the design before the timing fixes below, the last two after them.
-``make synth`` runs at the synthesis tool's high effort, because at the
-default effort it built the wide sums of the design as ripple chains that
-its own layout estimate then found late.
+The whole block with the integrity monitor and the decision log, at commit
+9bc53ff, with the constraints and libraries above:
 
 .. list-table::
    :header-rows: 1
 
-   * - RTL
-     - effort
+   * - make call
      - worst setup slack (ps)
      - cells
      - registers
      - area (um2)
-   * - before the fixes
-     - default
-     - -156.0
-     - 280,529
-     - 59,677
-     - 110,942.1
-   * - before the fixes
-     - high
-     - 10.6
-     - 271,649
-     - 59,441
-     - 110,628.5
-   * - after the fixes
-     - default
-     - -32.1
-     - 280,197
-     - 60,207
-     - 111,070.9
-   * - after the fixes (``make synth``)
-     - high
-     - 8.2
-     - 272,036
-     - 59,971
-     - 110,808.9
+     - latest path
+   * - ``make synth SYNTH_EFFORT=medium``
+     - 40.3
+     - 529,191
+     - 111,155
+     - 167,775.9
+     - decision log record builder, timestamp to stage delta
+   * - ``make synth``
+     - 25.5
+     - 516,979
+     - 111,155
+     - 167,464.7
+     - the same path (u_audit.u_build.ts_r to delta_r)
 
-The latest paths of the ``make synth`` run are the comparators' deviation
-square (8.2 ps to spare), risk's leg a exposure after a position read
-(13.1 ps) and the arbiter's loss count (16.9 ps). Small changes of the text
-move these figures by some picoseconds either way. Two builds of text that
-differed only in statement order and comments gave 14.5 and 13.6 ps at high
-effort, and three builds of nearly the final text gave -15.1, -28.8 and
--32.1 ps at the default effort.
+The monitor and the log doubled the block, from about 275,000 cells to
+over 500,000. High effort came out 15 ps behind the medium effort here,
+although it also builds at medium and keeps the better result. It judges by
+period and area together, so a small loss of slack for less area is
+expected. Both figures lie within the few picoseconds by which runs of
+nearly identical text differ (see Known limits).
+
+The synthesis estimate names only four paths. The complete list of paths
+with less than a tenth of the period (278 ps) to spare comes from the
+placement stage of the layout: ``make pnr-flow LAYOUT_STAGE=place`` followed
+by ``make pnr-near`` times every endpoint at both corners with placement
+wires and ideal clocks. ``syn/layout/near_summary.py`` groups the result by
+register. On the RTL before the monitor and the log, the medium-effort
+netlist gave 398 such endpoints at the slow corner and none at the fast
+one. The worst was the book's issue stage behind the configuration leg
+read, at -113.1 ps, which the synthesis estimate had not shown. Those lists
+went to the units' designers.
 
 Timing fixes
 ------------
@@ -199,17 +199,14 @@ overview*, Latency) is unchanged.
 Known limits
 ------------
 
-* At the default effort the fixed design still misses the clock, by 32.1 ps
-  in the last run, on the report pipe's hedge difference (one 49-bit
-  subtraction between two registers). It was not restructured, because the
-  subtraction is already alone in its stage.
-* The comparators' deviation square (a 28 x 28 product in one stage) and
-  risk's exposure sums behind the position read are within 15 ps of the
-  clock. Splitting the square would add an operand to the variance update,
-  which is as close, so neither was changed.
-* The slack of ``make synth`` is small. The synthesis estimate and a layout
-  can part by about 3% of the period, and layout has not been run on this
-  netlist, so the clock is not yet shown to be met after layout.
-* The timing rests on the layout estimate with ideal clocks, and hold is not
-  timed before layout.
+* The synthesis estimate can miss what placement finds. On the RTL before
+  the monitor and the log, the high-effort netlist showed 7.8 ps to spare by
+  the estimate and -295.3 ps on the book's issue path after placement. The
+  estimate is therefore a first check only, and the layout's figures are
+  the ones that count (see *Layout*).
+* The slack of both efforts is small (25.5 and 40.3 ps), and runs of nearly
+  identical text differ by some picoseconds either way.
+* Because unread macros are kept, synthesis no longer shows a RAM whose
+  outputs nothing reads. Such a RAM costs its full area in the netlist.
+* Hold is not timed before layout.
 * ``make synth`` is not part of the CI targets.
