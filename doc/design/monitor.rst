@@ -511,7 +511,8 @@ of one lane at T = 108 share a record, so they are picked in two cycles.
 If lane 3's RISK never comes, its record at DECIDE expires at timestamp
 120 + 1,023 + 1 = 1,144 (RISK's ``MAX`` is the only one that follows
 DECIDE), and the scan finds it in the first cycle from 1,150 on with
-c mod 16 = 2, which is 1,154.
+c mod 16 = 2, which is 1,154. ``o_vio`` follows in 1,156 with stage DECIDE,
+lane 3, ``ts_prev`` 120 and ``ts_event`` 1,148 (B in the visit cycle).
 
 Sizes
 -----
