@@ -3,7 +3,7 @@ Synthesis
 
 ``make synth`` synthesizes the full-size block (top ``ut_t2t_top``, file list
 ``rtl/ut_t2t.f``) at the slow corner of ASAP7 and times it at the 360 MHz
-clock. ``UT_RAM_MACROS`` is defined, so every array of 4,096 bits or more is
+clock. ``UT_RAM_MACROS`` is defined, so every array of more than 4,096 bits is
 built from the platform's fakeram and fakeregfile macros, and the macro file
 list ``rtl/common/macros.f`` is read too. The standard cells are the RVT
 libraries of the platform's WC corner (SS, 0.63 V, 100 C), and the macros
@@ -18,8 +18,8 @@ one line, for example::
 The target fails when the worst slack is negative, when a figure is missing
 from the reports, or when the reports were timed at another period.
 ``SYNTH_EFFORT`` picks the synthesis effort: ``high`` is the default, and
-``medium`` is the tool's own default effort. A run of the whole block takes
-about six minutes at medium and twelve at high on eight threads. Unread RAM
+``medium`` is the tool's own default effort. A run of the whole block took 343 s of CPU time at medium and 711 s at
+high, in 3.7 and 6.1 GB. Unread RAM
 macros are kept, and the inner stages of the run are written to ``stages``,
 so that the layout's equivalence check can pair every macro and register
 with the RTL (see *Layout*). The synthesis tool and its settings are listed
