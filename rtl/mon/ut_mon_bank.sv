@@ -194,7 +194,7 @@ module ut_mon_bank
   endfunction
 
   // Queue, kept as a shift register so that the first two entries come
-  // straight from flops; occ_r is its occupancy as a thermometer code
+  // straight from flops. occ_r is its occupancy as a thermometer code.
   qentry_t queue_r[QUEUE_DEPTH];
   logic [QUEUE_DEPTH-1:0] occ_r;
 
@@ -318,7 +318,7 @@ module ut_mon_bank
     end
   end
 
-  // Picked events; slot a is never younger than slot b
+  // Picked events, slot a never younger than slot b
   slot_t pk_a_r;
   slot_t pk_b_r;
 
@@ -423,7 +423,7 @@ module ut_mon_bank
     end
   end
 
-  // Record writes; an event applied in the visit cycle wins over the scan
+  // Record writes. An event applied in the visit cycle wins over the scan.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int r = 0; r < BANK_TAGS; r++) begin

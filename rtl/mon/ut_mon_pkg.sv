@@ -20,7 +20,7 @@ package ut_mon_pkg;
   // An event of reference cycle T is on o_chk in cycle T + CHK_DELAY
   parameter int unsigned CHK_DELAY = MAX_TAP + 1;
 
-  // Banks by tag[2:0], each with its own queue, table and checker
+  // Banks by tag[2:0], each with its own queue, records and two checkers
   parameter int unsigned NUM_BANKS = 8;
   parameter int unsigned BANK_W = $clog2(NUM_BANKS);
   parameter int unsigned BANK_TAGS = NUM_MSG_TAGS / NUM_BANKS;
@@ -82,7 +82,7 @@ package ut_mon_pkg;
   } qentry_t;
 
   // Deadline limits of a waiting stage: the largest MAX among the stages that
-  // may follow it, apart for those under the order port rule
+  // may follow it, apart from those under the order port rule
   typedef struct packed {
     logic has_n;
     logic [MON_WIN_W-1:0] max_n;
