@@ -802,6 +802,11 @@ Known limits
   the fault was caught by the testbench's cycle watchdog), and row 18 names
   a release-busy flag that the FSM no longer has.
 * ``make formal`` proves no property of these units.
-* ``make cov-top`` counts line and branch coverage over the whole RTL under
-  the top-level suite and reports the block total only; no figure for these
-  units alone is given here.
+* ``make cov-top`` prints the block's total only. Read per file from its
+  coverage data, one run with these units' RTL covered 867 of 878 line
+  points and 360 of 370 branch points in ``rtl/decision``. Among the points
+  the top-level suite leaves are the builder's queue reject, risk's gross
+  and global-rate rejects, and a report that ends an exit leg with a
+  partial fill. The unit testbenches check the first three. The top-level
+  suite of that run did not yet have the replay test with the trigger early
+  in the frame.
