@@ -410,8 +410,10 @@ module tb_mon;
     check(cause_match(cause, model.out_cause), $sformatf(
           "o_cause %s, model %s", cause_text(cause), cause_text(model.out_cause)));
     for (int s = 0; s < NUM_STAGES; s++) begin
+      stage_e st;
+      st = stage_e'(s);
       check(chk[s].valid == model.out_chk[s].valid && (!chk[s].valid || chk[s] == model.out_chk[s]), $sformatf(
-            "o_chk[%s] %s, model %s", stage_e'(s).name(), chk_text(chk[s]), chk_text(model.out_chk[s])));
+            "o_chk[%s] %s, model %s", st.name(), chk_text(chk[s]), chk_text(model.out_chk[s])));
       if (chk[s].valid) chk_seen[s]++;
     end
     check(chk_through == model.out_through, $sformatf(
