@@ -172,26 +172,29 @@ them so the macro's access time is not in series with them.
 Ring and read side
 ------------------
 
-The ring is one ``ut_ram_1p`` of 256 x 512, two 256x256 single-port macros.
-A write pointer, a read pointer and the fill count describe it. The read
+The ring is one ``ut_ram_1r1w`` of 256 x 512, sixteen 128x64 register-file
+macros. That is less area than two 256x256 single-port macros, and it lets
+the read side work while a burst of records is written in every cycle. A
+write pointer, a read pointer and the fill count describe the ring. The read
 pointer names the oldest record that has not started.
 
-Writes come from the pipeline and have the port. Reads are needed only once
-a record, so a read waits for a cycle with no write. A read loads the RAM's
-output register with the record at the read pointer, and a staged flag says
-that the output register holds it. When the port register is empty, or
-beat 7 is taken in this cycle, a staged record starts: it is copied into
-the 512-bit port register, the read pointer advances, the fill drops and
-the next read can go out. The port register is sent beat by beat from a
-3-bit counter, so the record on the port is a copy that no later write can
-reach.
+A read loads the RAM's output register with the record at the read pointer,
+and a staged flag says that the output register holds it. A read goes out
+whenever the ring holds a record and nothing is staged. When the port
+register is empty, or beat 7 is taken in this cycle, a staged record starts:
+it is copied into the 512-bit port register, the read pointer advances, the
+fill drops and the next read goes out in the following cycle. The port
+register is sent beat by beat from a 3-bit counter, so the record on the
+port is a copy that no later write can reach.
 
 A start is decided in the cycle before the record's beat 0 is on the port.
 When a write finds the fill at 256 and no start in the same cycle, the write
 goes to the slot under the read pointer, which is the oldest waiting record,
-and both pointers advance. The staged flag is cleared, because the output
-register now holds a record that is gone. A start in the cycle of a write
-leaves room for that write, so nothing is discarded.
+and both pointers advance. The staged record is gone with it, so the same
+cycle reads the next oldest, one slot past the write, and the flag stays
+set. The port therefore never waits on a discard, and a read and a write
+never meet at one address. A start in the cycle of a write leaves room for
+that write, so nothing is discarded.
 
 ``o_log_tvalid`` is the port register's valid flag gated with ``i_rst_n``,
 so the port is idle in every reset cycle, including the first, before the
@@ -225,7 +228,7 @@ cycles write four, so the ring grows by three records every 8 cycles and an
 empty ring lasts 85 such messages (680 cycles). That covers two maximum-size
 frames of BBO messages (45 each) and the first part of a third, but no
 sustained rate above one decision a message. A ring that covered a longer
-run would need more macros (each further 256 records is two more), and only
+run would need more macros (each further 256 records is sixteen more), and only
 a wider port would cover a sustained four.
 
 Interrupt and counters
@@ -248,9 +251,9 @@ pointers, its head buffer's room, and push and pop against full and empty.
 The history checks that no event and no read comes during its walk. The
 builder checks that serials step by one from zero, that a risk reject has
 no verdict delta, and that no reached stage lies after the verdict. The
-ring checks the fill against its pointers and its depth, that a staged
-record is still the oldest, and that the beat count rests at zero between
-records.
+ring checks the fill against its pointers and its depth, that a read never
+meets the write's slot, that a staged record is still the oldest, and that
+the beat count rests at zero between records.
 
 Known limits
 ------------
@@ -267,8 +270,8 @@ Known limits
 * The history walk relies on the feeds being dropped for at least 512
   cycles after reset. An event in that time is not recorded, and the
   assertion in ``ut_audit_history`` reports it.
-* The history and the queues take 40 register-file macros and the ring two
-  single-port macros, which is most of the unit's area.
+* The history, the queues and the ring take 56 register-file macros, which
+  is most of the unit's area.
 * The unit has no testbench of its own in the repository. The top-level
   suite (``make test-top``) checks every record against the reference
   model.

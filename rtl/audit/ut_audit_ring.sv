@@ -1,8 +1,8 @@
-// Record ring and log port. Records are written into a single-port RAM ring,
-// and the oldest is read ahead into the RAM's output register in a cycle
-// without a write. It starts by moving into the port register, which sends
-// it as eight beats, so a record on the port is never touched by a later
-// write. A write into a full ring replaces the oldest record not started.
+// Record ring and log port. Records are written into a RAM ring, and the
+// oldest is read ahead into the RAM's output register. It starts by moving
+// into the port register, which sends it as eight beats, so a record on the
+// port is never touched by a later write. A write into a full ring replaces
+// the oldest record not started.
 module ut_audit_ring
   import ut_pkg::*;
   import ut_audit_pkg::*;
@@ -44,8 +44,7 @@ module ut_audit_ring
   logic overflow;
   logic rd_issue;
   logic above;
-  logic ram_en;
-  ring_ptr_t ram_addr;
+  ring_ptr_t rd_addr;
   logic [REC_W-1:0] ram_rdata;
 
   // Port side
@@ -56,21 +55,22 @@ module ut_audit_ring
   // Ring side
   assign full = (32'(count_r) == LOG_DEPTH);
   assign overflow = i_wr_valid && full && !start;
-  assign rd_issue = !staged_r && (count_r != '0) && !i_wr_valid;
+  // A write that discards the oldest record reads the next one at once, so
+  // the port never waits on a discard, and that read never meets the
+  // write's address
+  assign rd_issue = (count_r != '0) && (!staged_r || overflow);
+  assign rd_addr = overflow ? rd_ptr_r + 1'b1 : rd_ptr_r;
 
-  // Writes take the RAM; a read waits for a free cycle
-  assign ram_en = i_wr_valid || rd_issue;
-  assign ram_addr = i_wr_valid ? wr_ptr_r : rd_ptr_r;
-
-  ut_ram_1p #(
+  ut_ram_1r1w #(
       .DEPTH(LOG_DEPTH),
       .WIDTH(REC_W)
   ) u_ring (
       .i_clk  (i_clk),
-      .i_en   (ram_en),
-      .i_we   (i_wr_valid),
-      .i_addr (ram_addr),
+      .i_wen  (i_wr_valid),
+      .i_waddr(wr_ptr_r),
       .i_wdata(i_wr_rec),
+      .i_ren  (rd_issue),
+      .i_raddr(rd_addr),
       .o_rdata(ram_rdata)
   );
 
@@ -91,7 +91,7 @@ module ut_audit_ring
       count_r <= count_r + LOG_FILL_W'(i_wr_valid && !overflow) - LOG_FILL_W'(start);
       if (rd_issue) begin
         staged_r <= 1'b1;
-      end else if (start || overflow) begin
+      end else if (start) begin
         staged_r <= 1'b0;
       end
     end
@@ -150,13 +150,18 @@ module ut_audit_ring
                    full ? wr_ptr_r == rd_ptr_r : (wr_ptr_r - rd_ptr_r) == ring_ptr_t'(count_r))
   else $error("ut_audit_ring: fill does not match the pointers");
 
+  a_no_same_address :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   rd_issue && i_wr_valid |-> rd_addr != wr_ptr_r)
+  else $error("ut_audit_ring: read and write of one slot in a cycle");
+
   a_staged_waiting :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) staged_r |-> count_r != '0)
   else $error("ut_audit_ring: staged record with an empty ring");
 
   a_staged_current :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) staged_r && $past(
-      staged_r
+      staged_r && !overflow && !rd_issue
   ) && $past(
       i_rst_n
   ) |-> rd_ptr_r == $past(
