@@ -373,7 +373,8 @@ Tests
      - a record cut by the reset, the reader ready in the first cycle
    * - ``mon_late``, ``mon_early``, ``mon_map``, ``mon_beat_start``
      - the ``monitor`` capture: six rounds 6,000 cycles apart, each one
-       trigger on an instrument that is leg a of two pairs of its own. In
+       trigger on an instrument that is leg a of two pairs of its own, on
+       fan-out lanes 1 and 2, so that the cause's lane is not zero. In
        round 1 the stage is programmed just inside what the unit documents
        give, and must not trip: COMPARE's ``MAX`` at 8 (``mon_late``) and
        its ``MIN`` at 8 (``mon_early``), since COMPARE comes eight cycles
@@ -385,8 +386,8 @@ Tests
        ones the spec and the model give, the two timestamps are eight cycles
        apart for COMPARE, the BEAT cause carries the cycle the testbench saw
        the first beat taken and the ORDER cause the cycle before, ``o_kill``
-       rises 10 to 18 cycles after the event, and the burst ends with the
-       kill's abort beat. The reset value is restored, the cause and kill
+       rises 10 to 18 cycles after the event, ``IRQ_STATUS.MONITOR`` is set,
+       and the burst ends with the kill's abort beat. The reset value is restored, the cause and kill
        cleared, and the rest runs clean. The trip counter must equal the
        trigger's lanes for COMPARE and its groups on the port for ORDER and
        BEAT.

@@ -1034,6 +1034,7 @@ task automatic test_mon_window(string name, stage_e stage, bit map_row, logic [3
   cycle_t base;
   int unsigned rises;
   logic [APB_DW-1:0] data;
+  logic [APB_DW-1:0] cause;
   logic [APB_DW-1:0] reset_value;
   longint unsigned ts_prev;
   longint unsigned ts_event;
@@ -1082,26 +1083,30 @@ task automatic test_mon_window(string name, stage_e stage, bit map_row, logic [3
   if (!model.message_tag(trigger.seq, trigger.mark_idx[0], tag, lanes, first_lane))
     fail($sformatf("%s: the model saw no tag for packet %0d message %0d", name, trigger.seq,
                    trigger.mark_idx[0]));
-  apb_read(REG_MON_CAUSE, data);
+  apb_read(REG_MON_CAUSE, cause);
   apb_read64(REG_MON_TS_PREV, ts_prev);
   apb_read64(REG_MON_TS_EVENT, ts_event);
   $display("INFO %s: cause 0x%05x, ts_prev %0d ts_event %0d, kill seen %0d cycles after ts_event",
-           name, data, ts_prev, ts_event, kill_rise_cycle - release_cycle - ts_event);
+           name, cause, ts_prev, ts_event, kill_rise_cycle - release_cycle - ts_event);
   cover_hit("mon_tripped");
   if (stage == STG_COMPARE) begin
     trips = lanes;
-    if (data[17:16] != 2'(first_lane))
-      fail($sformatf("%s: cause lane %0d, the message's first lane is %0d", name, data[17:16], first_lane));
+    if (cause[17:16] != 2'(first_lane))
+      fail($sformatf("%s: cause lane %0d, the message's first lane is %0d", name, cause[17:16], first_lane));
     if (ts_event - ts_prev != 8)
       fail($sformatf("%s: COMPARE %0d cycles after ESTIMATE in the cause", name, ts_event - ts_prev));
   end
-  if (data[0] != 1'b1 || data[3:1] != 3'(kind) || data[7:4] != 4'(stage) || data[14:8] != 7'(tag))
+  if (cause[0] != 1'b1 || cause[3:1] != 3'(kind) || cause[7:4] != 4'(stage) || cause[14:8] != 7'(tag))
     fail($sformatf("%s: cause valid %0d kind %0d stage %0d tag %0d, expected kind %0d stage %0d tag %0d",
-                   name, data[0], data[3:1], data[7:4], data[14:8], kind, stage, tag));
+                   name, cause[0], cause[3:1], cause[7:4], cause[14:8], kind, stage, tag));
   if (kill_rise_cycle < release_cycle + ts_event + MON_KILL_LAT ||
       kill_rise_cycle > release_cycle + ts_event + MON_KILL_LAT + MON_KILL_SLACK)
     fail($sformatf("%s: o_kill rose %0d cycles after the violating event, the monitor requests it after %0d",
                    name, kill_rise_cycle - release_cycle - ts_event, MON_KILL_LAT));
+
+  // the monitor and kill interrupts, against the model's
+  apb_read(REG_IRQ_STATUS, data);
+  cover_hit("mon_irq", data[IRQ_MONITOR]);
 
   // clear the cause and the kill switch, then the rest runs clean
   apb_write(REG_MON_CTRL, 32'h3);
@@ -1119,9 +1124,9 @@ task automatic test_mon_window(string name, stage_e stage, bit map_row, logic [3
     cover_hit("mon_kill_cut_burst", cut.abort && cut.beat[cut.beat.size()-1].data == '0);
     if (stage != STG_COMPARE) begin
       trips = groups;
-      if (data[17:16] != 2'(lane_of_pair(first.rec.pair)))
+      if (cause[17:16] != 2'(lane_of_pair(first.rec.pair)))
         fail($sformatf("%s: cause lane %0d, the first group is pair %0d on lane %0d", name,
-                       data[17:16], first.rec.pair, lane_of_pair(first.rec.pair)));
+                       cause[17:16], first.rec.pair, lane_of_pair(first.rec.pair)));
       // the first beat is taken a cycle after the group leaves the queue
       if (stage == STG_BEAT && ts_event != first.cycle - release_cycle)
         fail($sformatf("%s: cause at %0d, first beat taken at %0d", name, ts_event,
@@ -1136,4 +1141,5 @@ task automatic test_mon_window(string name, stage_e stage, bit map_row, logic [3
   expect_cover("mon_inside_no_trip");
   expect_cover("mon_tripped");
   expect_cover("mon_kill_cut_burst");
+  expect_cover("mon_irq");
 endtask

@@ -639,12 +639,14 @@ MONITOR_ROUNDS = 6
 def case_monitor():
     """One trigger a round with quiet time around it, so that the test can
     program the monitor between rounds. Each round's trigger instrument is
-    leg a of two pairs of its own (lanes 0 and 1), so it finds them flat."""
+    leg a of two pairs of its own (lanes 1 and 2), so it finds them flat."""
     c = Case("monitor", 123)
     ids = make_ids(c, 3 * MONITOR_ROUNDS + 1)
     set_mids(c, ids)
+    # the trigger's lane 0 stays empty, so that the lane in a cause is not 0
     for index in range(MONITOR_ROUNDS):
-        pairs_on(c, 3 * index, [3 * index + 1, 3 * index + 2], 2 * index)
+        for lane in (1, 2):
+            c.add_pair(2 * index + lane - 1, 3 * index, 3 * index + lane, lanes=(lane, 0))
     filler_inst = ids[-1]
     c.open_all(ids, skew=20)
     c.warm(ids, 12, skew=20)
