@@ -291,6 +291,8 @@ module ut_integrity_mon
 
   a_cause_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && $past(
       cause_r.valid
   ) && !$past(
       i_cause_clr
@@ -300,7 +302,9 @@ module ut_integrity_mon
   else $error("ut_integrity_mon: latched cause overwritten without a clear");
 
   a_cause_with_vio :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) cause_r.valid && !$past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && cause_r.valid && !$past(
       cause_r.valid
   ) |-> o_vio)
   else $error("ut_integrity_mon: cause latched without a violation");
