@@ -139,8 +139,9 @@ packet, message, pair, epoch, action, outcome, reason, tag, lane, order ID,
 frame ID and the reserved bits). The records read must be the model's with
 at most one run of records missing, the ones a full ring discarded, and
 that count must be what the test expects (zero except in ``log_overflow``)
-and what ``ST_LOG_OVERFLOW`` reads. A reset ends a run of records early, so
-the records read before it must only be a prefix of the model's.
+and what ``ST_LOG_OVERFLOW`` reads. ``LOG_FILL`` must then read zero. A
+reset ends a run of records early, so the records read before it must only
+be a prefix of the model's.
 
 The timestamps of each record are checked against the ports as *Interface
 specification*, Decision log, Timestamps against the ports, gives them:
@@ -371,6 +372,12 @@ Tests
        reader is ready in the first cycle after reset, and no record may
        appear for 16 cycles.
      - a record cut by the reset, the reader ready in the first cycle
+   * - ``log_disable``
+     - the ``main_path`` capture with ``LOG_CTRL.ENABLE`` cleared after the
+       third burst and set again after the sixth. Outcomes in that time
+       write no record and take no serial, so the serials read stay
+       without gaps and four of the ten decisions have no record.
+     - decisions made while the log was disabled
    * - ``mon_late``, ``mon_early``, ``mon_map``, ``mon_beat_start``
      - the ``monitor`` capture: six rounds 6,000 cycles apart, each one
        trigger on an instrument that is leg a of two pairs of its own, on

@@ -659,6 +659,7 @@ module tb_top;
   task automatic check_log();
     ut_ref_pkg::ut_ref_decision records[$];
     longint unsigned lost;
+    logic [APB_DW-1:0] fill;
     int unsigned idle = 0;
     cycle_t limit = now + 200_000;
     while (idle < 200 && now < limit) begin
@@ -674,6 +675,10 @@ module tb_top;
       fail($sformatf("decision log: %0d records lost, %0d expected", lost, log_loss_expected));
     model.set_counter(ST_LOG_OVERFLOW, log_loss_expected);
     cover_hit("log_records_read", u_log.records_total != 0);
+
+    // a drained ring holds nothing
+    apb_read(REG_LOG_FILL, fill);
+    if (fill != 0) fail($sformatf("LOG_FILL reads %0d with the log drained", fill));
   endtask
 
   task automatic finish_case(bit counters = 1, bit positions = 1);

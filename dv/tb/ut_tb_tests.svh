@@ -33,6 +33,7 @@ task automatic run_test(string name);
     "abort_causes": test_abort_causes();
     "log_overflow": test_log_overflow();
     "log_reset": test_log_reset();
+    "log_disable": test_log_disable();
     "mon_late": test_mon_window("mon_late", STG_COMPARE, 0, {16'd8, 16'd0}, {16'd7, 16'd0}, VIO_LATE);
     "mon_early": test_mon_window("mon_early", STG_COMPARE, 0, {16'd255, 16'd8}, {16'd255, 16'd9}, VIO_EARLY);
     "mon_map": test_mon_window("mon_map", STG_ORDER, 1, 32'(1 << STG_RISK), 32'h0, VIO_MAP);
@@ -1142,4 +1143,26 @@ task automatic test_mon_window(string name, stage_e stage, bit map_row, logic [3
   expect_cover("mon_tripped");
   expect_cover("mon_kill_cut_burst");
   expect_cover("mon_irq");
+endtask
+
+// The log is disabled for the middle rounds of main_path: outcomes in that
+// time write no record and take no serial, and the records already written
+// still leave
+task automatic test_log_disable();
+  longint unsigned made_before;
+  longint unsigned decided_before;
+  bring_up("main_path");
+  start_traffic();
+  while (u_session.bursts_seen < 3) @(posedge clk);
+  wait_cycles(200);
+  apb_write(REG_LOG_CTRL, 32'h0);
+  made_before = model.stat[ST_LOG_RECORDS];
+  decided_before = model.stat[ST_DECISIONS];
+  while (u_session.bursts_seen < 6) @(posedge clk);
+  wait_cycles(200);
+  cover_hit("log_disabled_outcomes", model.stat[ST_DECISIONS] > decided_before &&
+                                     model.stat[ST_LOG_RECORDS] == made_before);
+  apb_write(REG_LOG_CTRL, 32'h1);
+  finish_case();
+  expect_cover("log_disabled_outcomes");
 endtask
