@@ -328,9 +328,9 @@ If the queue already holds 8 entries at the start of the aligned cycle, the
 entry is dropped and raises ``VIO_FIFO_FULL`` with the stage, tag and lane of
 its lowest stage and its timestamp. Its events still appear on ``o_chk`` but
 never reach the records, so the triggers involved usually raise a map
-violation later too. ``o_vio`` follows in cycle T + 7. A bank that receives
-more than one event a cycle on average for a while fills its queue, and
-ordinary traffic does not.
+violation later too. ``o_vio`` follows in cycle T + 7. A bank fills its
+queue only when it receives more events than it can pick for a while, for
+example many events of one record in a row, and ordinary traffic does not.
 
 Violations, cause and kill
 --------------------------
@@ -343,8 +343,8 @@ counts such cycles.
 
 When several arrive in one merge, the first in this order is latched: bank 0
 to 7, and within a bank the dropped entry, then the first and the second
-picked event's check, then the scan. The cause is latched only if none is held, or if ``i_cause_clr`` is
-high in the merge cycle. A clear without a new violation sets ``o_cause`` to
+picked event's check, then the scan. The cause is latched only if none is
+held, or if ``i_cause_clr`` is high in the merge cycle. A clear without a new violation sets ``o_cause`` to
 all zeros in the next cycle. Later violations are counted but leave the cause
 alone until software clears it.
 
