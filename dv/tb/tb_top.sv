@@ -536,7 +536,10 @@ module tb_top;
     logic [APB_DW-1:0] data;
     string path = {case_dir, "/", name, ".stim"};
     stim = new();
-    if (!stim.read(path)) report_and_finish();
+    if (!stim.read(path)) begin
+      fail($sformatf("no stimulus from %s", path));
+      report_and_finish();
+    end
     if (bring_up_held) hold_back();
     clear_run_state();
     model = new();
