@@ -9,6 +9,7 @@ module tb_mon;
 
   localparam longint WATCHDOG_CYCLES = 2_000_000;
   localparam int unsigned MSG_PERIOD = 8;
+  localparam int LANE_STAGES = NUM_STAGES - NUM_MSG_STAGES;
 
   logic clk;
   logic rst_n;
@@ -107,7 +108,7 @@ module tb_mon;
     stage_ev_t e;
     c = drive_cycle(stage, ts);
     if (!sched.exists(c)) sched[c] = '0;
-    if (sched[c][stage].valid) $fatal(1, "two events of stage %s in cycle %0d", stage.name(), c);
+    if (sched[c][stage].valid) $fatal(1, "%s: two events of stage %s in cycle %0d", test_name, stage.name(), c);
     e.valid = 1'b1;
     e.tag = tag;
     e.lane = lane;
@@ -118,7 +119,6 @@ module tb_mon;
   // Random legal paths over the map and windows in force
   int dist_end[NUM_STAGES];
   int unsigned delay_cap;
-  int unsigned stall_pct;
 
   function automatic void plan_distances();
     bit changed;
@@ -279,12 +279,12 @@ module tb_mon;
     ts = from_ts;
     steps = 0;
     forever begin
-      nxt = pick_next(cur, 1, 6 - steps);
+      nxt = pick_next(cur, 1, LANE_STAGES - 1 - steps);
       if (nxt == STG_INGRESS) return 0;
       t = place(nxt, ts);
       if (t < 0) return 0;
       last = cfg.map[nxt].end_ok && (dist_end[nxt] == 0) &&
-          (steps >= 6 || $urandom_range(3) == 0 || pick_next(nxt, 1, 0) == STG_INGRESS);
+          (steps >= LANE_STAGES - 1 || $urandom_range(3) == 0 || pick_next(nxt, 1, 0) == STG_INGRESS);
       put_event(nxt, tag, lane, last, t);
       planned_events++;
       steps++;
@@ -292,7 +292,7 @@ module tb_mon;
       ts = t;
       if (t > plan_end) plan_end = t;
       if (last) return 1;
-      if (steps > 10) return 0;
+      if (steps > LANE_STAGES) return 0;
     end
   endfunction
 
@@ -310,7 +310,7 @@ module tb_mon;
     cur = STG_INGRESS;
     ts = ts0;
     forever begin
-      nxt = pick_next(cur, 0, 0);
+      nxt = pick_next(cur, 0, 6);
       if (nxt == STG_INGRESS) break;
       t = place(nxt, ts);
       if (t < 0) return 0;
@@ -487,7 +487,6 @@ module tb_mon;
     planned_events = 0;
     planned_paths = 0;
     plan_end = 0;
-    stall_pct = 0;
     chk_seen = '{default: 0};
     cfg = cfg_chain();
     rst_n <= 1'b1;
@@ -502,6 +501,9 @@ module tb_mon;
     $display("  deepest bank queue %0d, %0d compare/decide crossings", model.max_queue, cross_cycles);
     $display("  scan: %0d expiries behind a busy bank, %0d records skipped, %0d retires lost to an event",
              model.lagged_expiries, model.skipped_records, model.retires_lost);
+    $write("  events by stage:");
+    foreach (chk_seen[s]) $write(" %0d", chk_seen[s]);
+    $display("");
     for (int i = 0; i < model.found.size() && i < 5; i++)
       $display("  model: %s at %s tag %0d lane %0d ts %0d/%0d", model.found[i].kind.name(),
                model.found[i].stage.name(), model.found[i].tag, model.found[i].lane,
@@ -762,9 +764,9 @@ module tb_mon;
     start_test("reset_mid_traffic", 44);
     plan_distances();
     delay_cap = 12;
+    put_event(STG_DECIDE, 127, 3, 1'b1, 50);
     for (int unsigned m = 0; m < 40; m++)
       if (!plan_message(msg_tag_t'(m), 20 + m * MSG_PERIOD, FANOUT)) $fatal(1, "no legal timing");
-    put_event(STG_DECIDE, 127, 3, 1'b1, 50);
     repeat (150) @(posedge clk);
     check(model.out_cause.valid, "no cause latched before the reset");
     rst_n <= 1'b0;
