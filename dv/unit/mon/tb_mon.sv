@@ -760,14 +760,14 @@ module tb_mon;
   endtask
 
   // Reset in the middle of traffic, then a message from the first cycle after it
-  task automatic t_reset_mid_traffic();
-    start_test("reset_mid_traffic", 44);
+  task automatic t_reset_mid_traffic(string name, int unsigned seed, int unsigned hold);
+    start_test(name, seed);
     plan_distances();
     delay_cap = 12;
     put_event(STG_DECIDE, 127, 3, 1'b1, 50);
     for (int unsigned m = 0; m < 40; m++)
       if (!plan_message(msg_tag_t'(m), 20 + m * MSG_PERIOD, FANOUT)) $fatal(1, "no legal timing");
-    repeat (150) @(posedge clk);
+    repeat (hold) @(posedge clk);
     check(model.out_cause.valid, "no cause latched before the reset");
     rst_n <= 1'b0;
     clear_stimulus();
@@ -1184,7 +1184,9 @@ module tb_mon;
     t_lanes_cross();
     t_enable();
     t_stall_window();
-    t_reset_mid_traffic();
+    t_reset_mid_traffic("reset_mid_traffic", 44, 150);
+    for (int seed = 1; seed <= 3; seed++)
+      t_reset_mid_traffic($sformatf("reset_mid_traffic_%0d", seed), 70 + seed, $urandom_range(300, 70));
     t_deadline_lane();
     t_deadline_message();
     t_deadline_no_successor();
