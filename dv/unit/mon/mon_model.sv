@@ -1,6 +1,7 @@
 // Cycle model of the integrity monitor, from its specification
 package mon_model_pkg;
   import ut_pkg::*;
+  import ut_mon_pkg::MON_CFG_RESET;
 
   // Sizes the specification gives
   parameter int unsigned BANKS = 8;
@@ -95,7 +96,9 @@ package mon_model_pkg;
     // Stall cycles in rising order
     longint stalls[$];
 
-    mon_cfg_t cfg_prev;
+    // The scan's map rows and maxima, rebuilt by a 16-cycle sweep
+    mon_cfg_t scan_cfg;
+    mon_cfg_t sweep_cfg;
     longint now;
 
     // Outputs in the current cycle
@@ -137,7 +140,8 @@ package mon_model_pkg;
         scan_vio[b].valid = 0;
       end
       stalls.delete();
-      cfg_prev = '0;
+      scan_cfg = MON_CFG_RESET;
+      sweep_cfg = MON_CFG_RESET;
       now = 0;
       out_vio = 0;
       out_kill = 0;
@@ -366,7 +370,7 @@ package mon_model_pkg;
         foreach (queue[b][i]) if (queue[b][i].ev[0].ts - 1 < bank_time) bank_time = queue[b][i].ev[0].ts - 1;
         for (int k = 0; k < int'(picks[b]); k++)
           if (pick_ev[b][k].ts - 1 < bank_time) bank_time = pick_ev[b][k].ts - 1;
-        next_scan[b] = scan(b, bank_time, cfg_prev, retire);
+        next_scan[b] = scan(b, bank_time, scan_cfg, retire);
         tag = msg_tag_t'((now % SCAN_ROWS) * BANKS + b);
         if (next_scan[b].valid) expiries++;
         if (next_scan[b].valid && bank_time < now - 6) lagged_expiries++;
@@ -456,7 +460,11 @@ package mon_model_pkg;
         pending[e.ts].push_back(e);
       end
       if (stall) stalls.push_back(now);
-      cfg_prev = cfg;
+      if (now % 16 >= 1 && now % 16 < NUM_STAGES) begin
+        sweep_cfg.map[now%16].prev_ok = cfg.map[now%16].prev_ok;
+        sweep_cfg.win[now%16].max = cfg.win[now%16].max;
+      end
+      if (now % 16 == 15) scan_cfg = sweep_cfg;
 
       // Outputs of the next cycle
       now++;

@@ -1156,6 +1156,35 @@ module tb_mon;
     end_test();
   endtask
 
+  // The scan takes a new window only through its 16-cycle sweep. Tag 110
+  // (row 13) waits at decide from 48 and expires at 89 under RISK's MAX of 40;
+  // a looser MAX set in cycle 95 is read in 104 and used from 112, too late
+  // for the visit in 109. The same change in cycle 583 for tag 111 is read in
+  // 584 and used from 592, in time for the visit in 605.
+  task automatic t_scan_sweep();
+    mon_cfg_t loose;
+    mon_cfg_t tight;
+    start_test("deadline_window_sweep", 66);
+    tight = cfg_chain();
+    loose = tight;
+    loose.win[STG_RISK].max = 16'd2000;
+    cfg = tight;
+    chain_reset();
+    lane_end[0] = STG_DECIDE;
+    end_last[0] = 1'b0;
+    void'(plan_chain(110, 20, 1));
+    void'(plan_chain(111, 520, 1));
+    put_event(STG_RISK, 111, 0, 1'b1, 548 + 100);
+    planned_events++;
+    cfg_at[now_base + 95] = loose;
+    cfg_at[now_base + 300] = tight;
+    cfg_at[now_base + 583] = loose;
+    run_out(200);
+    expect_found(VIO_DEADLINE, 1);
+    check(model.found[0].tag == 110 && model.found[0].ts_event == 103, "deadline of tag 110 not at B = 103");
+    end_test();
+  endtask
+
   initial begin
     rst_n = 1'b0;
     cycle = 0;
@@ -1201,6 +1230,7 @@ module tb_mon;
     t_scan_corners();
     t_fanned_old();
     t_deadline_four_lanes();
+    t_scan_sweep();
     t_stall_old();
     for (int seed = 1; seed <= 4; seed++) t_random_faults($sformatf("random_faults_%0d", seed), 60 + seed, 400);
 
