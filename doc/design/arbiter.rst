@@ -548,6 +548,11 @@ state in the same cycle (the RAM read of the extractor is the only
 multi-cycle path, and it touches no ordering state), so no separate model of
 a pipeline was needed. The extractor's hazards (a bad verdict while a read is
 in flight, a commit at a message boundary) are covered by directed tests.
+The model's buffers hold three descriptors, so the queue's size of 128 and
+the register copies of the head are outside it. The copies are checked
+against the descriptors by a lemma of the formal proofs (``s_copies``) and
+by assertions in simulation. The model was not rerun after the queue
+change, since rumur was not installed at the time.
 
 What the models found
 ~~~~~~~~~~~~~~~~~~~~~
@@ -662,6 +667,10 @@ good, in order, earlier than 3 cycles before its ``TOK_LOSS``.
    * - count_overflow
      - a buffered copy with more words than its message count allows is
        replayed and withdrawn
+   * - long_frame_copies
+     - both copies of a packet over the Ethernet maximum with 400 words:
+       the live one is withdrawn, the captured one keeps its 364 reserved
+       words and is replayed and withdrawn, and a later good copy goes out
    * - queue_full
      - line A fills its 128 descriptors with packets without messages
        during a gap, line B supplies the packets A had to refuse
@@ -703,7 +712,7 @@ good, in order, earlier than 3 cycles before its ``TOK_LOSS``.
      - 500 packets, faults on both lines, a window drawn from 0 to 400 cycles,
        relaxed, with commits
 
-Results from ``make unit-arbiter``: 38 passed, 0 failed. In the directed
+Results from ``make unit-arbiter``: 39 passed, 0 failed. In the directed
 commit tests every commit took the first boundary after its request, at most
 9 cycles after it. At line rate the skid stayed full for at most 7 cycles in
 a row, and with words back to back it stayed full up to the packet's end
@@ -734,8 +743,18 @@ Known limitations
   can be the frame's end, about 370 cycles later, and such a commit can then
   miss the two-boundary figure. At line rate the configuration unit cannot
   issue commits that close together.
-* The header decision and the loss count use 64-bit compares and a 64-bit
-  subtraction of a queue head chosen in the same cycle. They meet the clock
-  in ``make synth`` with some 17 ps to spare (see *Synthesis*). At the
-  default synthesis effort they are built as ripple chains and missed it by
-  up to 119 ps.
+* The header decision uses 64-bit compares of the queue heads and of the
+  expected sequence, and the expected sequence's increment is a 64-bit
+  carry chain. The lost count is subtracted from registers while its token
+  waits (expected holds the new head, and a base register keeps the value
+  it replaced), in two halves with the upper one formed for both borrows,
+  and a head's age is subtracted the same way. Synthesis of the arbiter
+  alone (``make synth TOP=ut_feed_arbiter SYNTH_EFFORT=medium`` with a file
+  list of the shared package, ``rtl/common/files.f`` and
+  ``rtl/ingress/arbiter.f``), with the block's constraints, left
+  89.5 ps of slack by its layout estimate, on the lost count into the token
+  register. By ideal-clock timing the lost count, the expected sequence's
+  increment and the header decision into the standby queue keep less than
+  a tenth of the period (down to -25 ps), so these paths still need a
+  register stage or a faster form. The paths were not taken through
+  placement.

@@ -49,10 +49,10 @@ bind ut_standby_buffer ut_standby_props #(
          ((hd_seq_r == u_seq.g_array.mem_r[head_r]) && (hd_count_r == desc_count_r[head_r]) &&
           (hd_start_r == desc_start_r[head_r]) && (hd_len_r == desc_len_r[head_r]) &&
           (hd_good_r == desc_good_r[head_r]) && (hd_good_at_r == desc_good_at_r[head_r]) &&
-          (tail_seq_r == u_seq.g_array.mem_r[last_idx]))) &&
+          (tail_seq_r == u_seq.g_array.mem_r[tail_r - 1'b1]))) &&
         ((count_r < 2) || (next_seq_r == u_seq.g_array.mem_r[head_plus])) &&
         ((count_r < 3) || (third_seq == u_seq.g_array.mem_r[head_plus + 1'b1])) &&
         (!cap_active_r ||
          ((cap_len_r == desc_len_r[cap_idx_r]) && (cap_start_r == desc_start_r[cap_idx_r]) &&
-          ((count_r < 2) || (prev_tail_seq_r == u_seq.g_array.mem_r[last_idx - 1'b1])))))
+          ((count_r < 2) || (prev_tail_seq_r == u_seq.g_array.mem_r[DESC_AW'(tail_r - 2'd2)])))))
 );

@@ -146,7 +146,7 @@ module ut_arbiter_formal
       .i_exp_known(u_dut.exp_known_r),
       .i_exp(u_dut.exp_r),
       .i_loss_pending(u_dut.loss_pending_r),
-      .i_loss_count(u_dut.loss_cnt_r),
+      .i_loss_count(u_dut.loss_count),
       .i_pkt_open((u_dut.fwd_r == 2'd1) || ((u_dut.fwd_r == 2'd2) && (u_dut.rp_phase_r == 1'b1))),
       .i_frame_count(u_dut.fid_cnt_r),
       .i_frame_current(u_dut.cur_fid_r),

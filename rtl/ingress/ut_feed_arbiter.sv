@@ -92,7 +92,8 @@ module ut_feed_arbiter
   frame_id_t cur_fid_r;
   logic msg_open_r;
   logic loss_pending_r;
-  seq_t loss_cnt_r;
+  seq_t loss_base_r;
+  seq_t loss_count;
   logic gap_prev_r;
   logic [TIME_W-1:0] now_r;
   logic ack_given_r;
@@ -189,7 +190,6 @@ module ut_feed_arbiter
   logic resync_line;
   logic resync_go;
   logic loss_now;
-  seq_t loss_amount;
   logic start_any_replay;
   logic start_line;
 
@@ -207,7 +207,11 @@ module ut_feed_arbiter
   assign resync_go = idle && !normal && head_valid[resync_line] &&
                      !head_below[resync_line] && head_good[resync_line];
   assign loss_now = resync_go && exp_known_r && !head_eq[resync_line];
-  assign loss_amount = head_seq[resync_line] - exp_r;
+  // The lost count is formed from registers while it waits: expected holds
+  // the resynchronised head until its loss token has left, and the base
+  // keeps the expected sequence it replaced. This keeps the 64-bit
+  // subtraction out of the cycle that picks the head.
+  assign loss_count = seq_minus(exp_r, loss_base_r);
 
   assign start_any_replay = (|start_replay) || resync_go;
   assign start_line = resync_go ? resync_line : start_replay[1];
@@ -357,7 +361,7 @@ module ut_feed_arbiter
       end
       SEL_LOSS: begin
         tok.kind = TOK_LOSS;
-        tok.data = loss_cnt_r;
+        tok.data = loss_count;
       end
       SEL_REPLAY_START: begin
         tok.kind = TOK_FRAME_START;
@@ -407,7 +411,7 @@ module ut_feed_arbiter
       rp_off_r <= '0;
       rd_inflight_r <= 1'b0;
       loss_pending_r <= 1'b0;
-      loss_cnt_r <= '0;
+      loss_base_r <= '0;
     end else begin
       rd_inflight_r <= rd_issue;
       if (rd_issue) begin
@@ -431,7 +435,7 @@ module ut_feed_arbiter
             exp_known_r <= 1'b1;
             exp_r <= head_seq[resync_line];
             loss_pending_r <= loss_now;
-            loss_cnt_r <= loss_amount;
+            loss_base_r <= exp_r;
           end else if (expire) begin
             mode_r <= MODE_RESYNC;
           end
@@ -528,7 +532,7 @@ module ut_feed_arbiter
       commit_ack_r <= commit_go;
       lost_valid_r <= (sel == SEL_LOSS);
       if (sel == SEL_LOSS) begin
-        lost_count_r <= loss_cnt_r;
+        lost_count_r <= loss_count;
       end
       stat_r[STAT_FORWARDED] <= out_valid && (out_tok.kind == TOK_FRAME_START);
       stat_r[STAT_DUPLICATE] <= (|drop_dup) || (|discard);
@@ -668,6 +672,10 @@ module ut_feed_arbiter
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (skid_valid_r && replaying) |-> !rd_inflight_r)
   else $error("ut_feed_arbiter: replayed word read while the skid was full");
+
+  a_loss_expected_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) loss_pending_r |=> $stable(exp_r))
+  else $error("ut_feed_arbiter: expected moved while a loss token waited");
 `endif
 
 endmodule

@@ -56,6 +56,7 @@ module ut_standby_buffer
   localparam logic [DESC_CNT_W-1:0] ONE_DESC = 1;
   localparam int unsigned WORDS_PER_MSG = BBO_BYTES / 4;
   localparam int unsigned RESERVE_W = MSG_IDX_W + unsigned'($clog2(WORDS_PER_MSG));
+  localparam int unsigned TIME_HALF = TIME_W / 2;
 
   // Pointers wrap at the array size, so both sizes must be powers of two
   if ((RING_WORDS != 2 ** RING_AW) || (DESC_DEPTH < 2) || (DESC_DEPTH != 2 ** DESC_AW)) begin : g_size_check
@@ -121,7 +122,11 @@ module ut_standby_buffer
   logic [RESERVE_W-1:0] reserve_full;
   logic [LEN_W-1:0] reserve;
 
-  logic [DESC_AW-1:0] last_idx;
+  // Head age, the upper half formed for both borrows
+  logic [TIME_HALF:0] age_low;
+  logic [TIME_W-TIME_HALF-1:0] age_high;
+  logic [TIME_W-TIME_HALF-1:0] age_high_borrow;
+
   logic [RING_PTR_W-1:0] used;
   logic write_en;
   logic vrd_hit;
@@ -130,7 +135,6 @@ module ut_standby_buffer
   ring_word_t wr_word;
   logic [RING_AW-1:0] rd_ptr;
 
-  assign last_idx = tail_r - 1'b1;
   assign used = (count_r == '0) ? '0 : wr_ptr_r - hd_start_r;
 
   assign o_empty = (count_r == '0);
@@ -142,7 +146,10 @@ module ut_standby_buffer
   assign o_head_count = hd_count_r;
   assign o_head_good = hd_good_r;
   assign o_head_len = hd_len_r;
-  assign o_head_age = i_now - hd_good_at_r;
+  assign age_low = {1'b0, i_now[TIME_HALF-1:0]} - {1'b0, hd_good_at_r[TIME_HALF-1:0]};
+  assign age_high = i_now[TIME_W-1:TIME_HALF] - hd_good_at_r[TIME_W-1:TIME_HALF];
+  assign age_high_borrow = i_now[TIME_W-1:TIME_HALF] - hd_good_at_r[TIME_W-1:TIME_HALF] - 1'b1;
+  assign o_head_age = {age_low[TIME_HALF] ? age_high_borrow : age_high, age_low[TIME_HALF-1:0]};
   assign o_tail_seq = tail_seq_r;
   assign o_cap_is_head = cap_active_r && (count_r == ONE_DESC);
 
@@ -405,10 +412,12 @@ module ut_standby_buffer
       vrd_hit |-> (i_vrd.frame_id == cap_fid_r))
   else $error("ut_standby_buffer: verdict of another frame during capture");
 
+  // A frame over the Ethernet maximum may bring more words; only those
+  // within the reservation are written
   a_frame_size :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (cap_active_r && i_field_valid) |-> (32'(cap_len_r) < MAX_FRAME_WORDS))
-  else $error("ut_standby_buffer: frame longer than the largest frame");
+      write_en |-> (32'(cap_len_r) < MAX_FRAME_WORDS))
+  else $error("ut_standby_buffer: ring write past the largest frame");
 
   a_ring_used :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(used) <= RING_WORDS)

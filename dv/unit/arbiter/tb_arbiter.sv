@@ -1057,6 +1057,32 @@ module tb_arbiter;
     end_test(lost == 0);
   endtask
 
+  // Both copies of packet 6 are over the Ethernet maximum and carry 400
+  // words, more than the largest frame's 364: line A's live copy is
+  // withdrawn, line B's captured copy keeps only its reservation, is
+  // replayed and withdrawn at its verdict, and a later good copy on line A
+  // is forwarded
+  task automatic t_long_frame_copies();
+    longint t;
+    start_test("long_frame_copies", 36, 2000);
+    gap_pct = 0;
+    book.all_bbo = 1;
+    book.default_msgs = 1;
+    void'(warm_up(0, 6, 0));
+    while (cycle < line_free[0] + 30 || cycle < line_free[1] + 30) @(posedge clk);
+    book.msgs_of[6] = 50;
+    t = add_frame(0, cycle + 2, 6, 6, VRD_LONG);
+    void'(add_frame(1, cycle + 7, 6, 6, VRD_LONG));
+    run_out(100);
+    book.msgs_of[6] = 1;
+    t = add_frame(0, cycle + 2, 6, 6, VRD_GOOD);
+    for (int s = 7; s < 10; s++) t = add_frame(0, t, seq_t'(s), seq_t'(s), VRD_GOOD);
+    run_out(400);
+    expect_count("lost", loss_total, 0);
+    expect_count("withdrawn", n_withdrawn, 2);
+    end_test(1);
+  endtask
+
   // Line A repeats a packet and then delivers an older one while B's long
   // packet is live; both are refused by the line-order rule
   task automatic t_line_order_drop();
@@ -1303,6 +1329,7 @@ module tb_arbiter;
     t_window_boundary("window_boundary_in_time", 0);
     t_window_boundary("window_boundary_late", 1);
     t_count_overflow();
+    t_long_frame_copies();
     t_buffer_full("queue_full", 0, 128);
     t_buffer_full("ring_full", 2, 64);
     t_window_min_frames("window_min_frames", LONGEST_WINDOW, 0, 0);
