@@ -192,11 +192,11 @@ is checked in ``latency`` and ``multi_trigger``.
      - maximum
      - median
    * - first group of a message
-     - 3,381
+     - 3,388
      - 20
      - 17
    * - later groups of the same message
-     - 1,265
+     - 1,268
      - 22
      - 19
    * - orders from a replayed standby copy

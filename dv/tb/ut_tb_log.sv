@@ -1,5 +1,4 @@
-// Decision-log port: reader with backpressure, record capture and the
-// comparison with the reference model's records
+// Decision-log reader and its comparison with the model's records
 module ut_tb_log
   import ut_pkg::*;
   import ut_tb_pkg::*;
