@@ -164,7 +164,8 @@ Integrity monitor and counters
 Every test runs with the monitor at its reset values, which the model takes
 from *Integrity monitor*, Reset values, and compares with every read of a
 map row or window. At the end of every test the testbench reads
-``MON_CAUSE``, both cause timestamps and every counter from 0 to 42, the
+``MON_CAUSE``, both cause timestamps, ``MON_CTRL``, every map row and
+window, ``LOG_CTRL``, ``LOG_LEVEL``, every counter from 0 to 42, the
 lost-packet counter and every per-line drop counter, and compares each with
 the model's value. The cause must be zero and so must the trip counter,
 except in the monitor tests, where the expected trips are stated below.

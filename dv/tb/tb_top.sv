@@ -584,6 +584,15 @@ module tb_top;
       apb_read64(REG_MON_TS_PREV, value);
       apb_read64(REG_MON_TS_EVENT, value);
     end
+
+    // monitor and log settings, at their reset values unless a test set them
+    apb_read(REG_MON_CTRL, data);
+    for (int stage = 0; stage < NUM_STAGES; stage++) begin
+      apb_read(REG_MON_MAP + 4 * stage, data);
+      apb_read(REG_MON_WIN + 4 * stage, data);
+    end
+    apb_read(REG_LOG_CTRL, data);
+    apb_read(REG_LOG_LEVEL, data);
     for (int n = 0; n < ST_COUNT; n++) apb_read64(REG_STAT_BASE + 8 * n, value);
     apb_read64(REG_LOST, value);
     for (int line = 0; line < NUM_LINES; line++)
