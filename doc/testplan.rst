@@ -400,6 +400,12 @@ Tests
        trigger's lanes for COMPARE and its groups on the port for ORDER and
        BEAT.
      - no trip inside the window, the trip, the burst cut by kill
+   * - ``mon_disabled``
+     - the ``monitor`` capture with ``MON_CTRL.ENABLE`` cleared and
+       COMPARE's ``MAX`` at 7 throughout. Nothing may trip, the cause and
+       trip counter stay zero, and every log record still carries its
+       stages.
+     - records read with no trip
 
 The requirement's 10,000 random commits under line-rate traffic run in
 ``commit_random`` in about 15 seconds; the count is printed in its log.

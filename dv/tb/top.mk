@@ -11,7 +11,7 @@ TB_TESTS ?= main_path tie_fcs skew_loss loss_both multi_trigger fcs_after_start 
 	stale_leg four_pairs_limit reports kill_mid_burst backpressure line_rate \
 	commit_decisive commit_random reset_traffic reset_after latency drain_commit apb_errors \
 	status_irq table_updates commit_bad_frame drain_pending k_beta_change tie_fcs_early \
-	long_frames abort_causes log_overflow log_reset log_disable mon_late mon_early mon_map mon_beat_start
+	long_frames abort_causes log_overflow log_reset log_disable mon_disabled mon_late mon_early mon_map mon_beat_start
 TB_COV_BUILD := $(TB_BUILD)/cov
 # The test tasks become one large coroutine, which the C++ compiler takes
 # hours to optimise, so the coverage build compiles without optimisation

@@ -34,6 +34,7 @@ task automatic run_test(string name);
     "log_overflow": test_log_overflow();
     "log_reset": test_log_reset();
     "log_disable": test_log_disable();
+    "mon_disabled": test_mon_disabled();
     "mon_late": test_mon_window("mon_late", STG_COMPARE, 0, {16'd8, 16'd0}, {16'd7, 16'd0}, VIO_LATE);
     "mon_early": test_mon_window("mon_early", STG_COMPARE, 0, {16'd255, 16'd8}, {16'd255, 16'd9}, VIO_EARLY);
     "mon_map": test_mon_window("mon_map", STG_ORDER, 1, 32'(1 << STG_RISK), 32'h0, VIO_MAP);
@@ -1165,4 +1166,19 @@ task automatic test_log_disable();
   apb_write(REG_LOG_CTRL, 32'h1);
   finish_case();
   expect_cover("log_disabled_outcomes");
+endtask
+
+// With ENABLE clear the monitor raises nothing, even with a COMPARE window
+// that every trigger breaks, and the log still gets every stage
+task automatic test_mon_disabled();
+  int unsigned rises;
+  bring_up("monitor");
+  apb_write(REG_MON_CTRL, 32'h0);
+  apb_write(mon_reg(STG_COMPARE, 0), {16'd7, 16'd0});
+  rises = kill_rises;
+  start_traffic();
+  finish_case();
+  cover_hit("mon_disabled_no_trip", kill_rises == rises && u_log.records_total != 0);
+  if (kill_rises != rises) fail("the monitor tripped with ENABLE clear");
+  expect_cover("mon_disabled_no_trip");
 endtask
