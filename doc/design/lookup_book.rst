@@ -448,9 +448,9 @@ is at least one cycle later. ``BOOK`` refers to the ask price's cycle at the
 book, so its timestamp is two cycles after that of ``FIELD``. The ask price
 leaves the arbiter at least two cycles after the lookup result, so the
 timestamp of ``FIELD`` is never below that of ``LOOKUP`` but can equal it,
-as in the example below. The events are taps on registers of the main path and
-copies of it, so they add no cycle and no logic to the path to the pair
-stream.
+as in the example below. The event registers load from signals that the
+main path already forms, so they add no cycle and no logic depth to the path
+to the pair stream, only a register load on some of its nets.
 
 As an example, a BBO's header arrives at cycle 10, its instrument ID at 11,
 the hit at 13 and its ask price at 15, and it has two enabled lanes. Its
