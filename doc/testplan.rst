@@ -352,7 +352,9 @@ Tests
        Ethernet maximum (1,518 bytes untagged, 1,522 tagged), one word over
        each, and far over (1,982 untagged, 2,314 tagged), with the trigger
        as the third message
-     - every over-long frame's burst aborted, both maximum-size frames sent
+     - every over-long frame's burst aborted, both maximum-size frames
+       sent, each line's long-frame counter equal to the frames the capture
+       marks as long
    * - ``abort_causes``
      - five trigger frames on both lines, the trigger first, each turning
        bad after it: truncated (FCS still good), UDP length one word too

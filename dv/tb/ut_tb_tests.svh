@@ -869,8 +869,19 @@ task automatic test_long_frames();
         fail($sformatf("packet %0d in a %0d-byte frame aborted", frame.seq, frame.nbytes));
     end
   end
+  // each line counts its own long frames, as the capture marks them
+  for (int line = 0; line < NUM_LINES; line++) begin
+    longint unsigned counted;
+    int unsigned sent = 0;
+    foreach (stim.frame[line][f]) if (stim.frame[line][f].kind == "long") sent++;
+    read_counter(line == 0 ? ST_A_LONG_FRAMES : ST_B_LONG_FRAMES, counted);
+    cover_hit("long_frames_counted", counted == sent && sent != 0);
+    if (counted != sent)
+      fail($sformatf("line %0d: %0d long frames counted of %0d sent", line, counted, sent));
+  end
   expect_cover("long_frame_aborted", 4);
   expect_cover("max_frame_traded", 2);
+  expect_cover("long_frames_counted", 2);
 endtask
 
 // Each frame kind that turns bad after its trigger aborts the burst
