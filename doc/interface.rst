@@ -608,9 +608,10 @@ or discards that record. The next record can follow in the cycle after beat
 every 8 cycles.
 
 The record of an outcome in cycle t is written into the ring in cycle t+11,
-or in the cycle after the previous record's write when that is later. When
-the ring is empty and the port idle, its beat 0 is on the port 3 cycles after
-the write.
+or in the cycle after the previous record's write when that is later. The
+11 cycles are the integrity monitor's ``CHK_DELAY`` of 5 (*Integrity
+monitor*, Timestamps) and 6 of the log's own. When the ring is empty and the
+port idle, the record's beat 0 is on the port 3 cycles after the write.
 
 Ring, fill and overflow
 ~~~~~~~~~~~~~~~~~~~~~~~
