@@ -63,10 +63,15 @@ Constraints
 -----------
 
 ``syn/ut_t2t.sdc`` creates one clock on ``i_clk`` with a period of 2,778 ps
-and sets separate minimum and maximum delays on every other port. It uses
-OpenROAD's SDC commands only, so the router can read it as it is. OpenSTA
-read it on the block's ports and found both delays on every port bit but
-the clock. No clock uncertainty is set before layout.
+and sets separate minimum and maximum delays on every other port. The port
+delays refer to a virtual clock of the same period (``core_vclk``), which
+the layout gives the latency of the clock tree, because the neighbours'
+flops sit on the chip's tree too. Against the real clock's source every
+input missed hold by the whole insertion delay in the first layout (up to
+678 ps at the end of clock tree synthesis). The SDC uses OpenROAD's commands
+only, so the router reads it as it is, and the router's ``check_setup``
+found no unclocked or unconstrained point with it on the netlist of 9bc53ff.
+No clock uncertainty is set.
 
 .. list-table::
    :header-rows: 1
