@@ -213,5 +213,8 @@ Known limits
   identical text differ by some picoseconds either way.
 * Because unread macros are kept, synthesis no longer shows a RAM whose
   outputs nothing reads. Such a RAM costs its full area in the netlist.
+* The figures under Results were taken before the port delays moved to the
+  virtual clock, with the same delay values on ``core_clk`` itself. Both
+  efforts have not been run again since.
 * Hold is not timed before layout.
 * ``make synth`` is not part of the CI targets.
