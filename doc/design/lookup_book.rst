@@ -523,7 +523,7 @@ valid lookup entry and no non-zero book or fan-out word.
    * - checks passed
      - 18,770, none failed
    * - stage events checked
-     - 11,673
+     - 11,675
 
 Limits
 ------
