@@ -359,7 +359,9 @@ alone until software clears it.
      - the event's stage, the stage of a dropped entry's first event, or the
        stage at which an expired trigger waits
    * - ``tag``, ``lane``
-     - the trigger (lane 0 for the message level)
+     - the trigger (lane 0 for the message level). For tag reuse, the lane
+       of the live record that gives ``ts_prev`` (0 if it is the message
+       record).
    * - ``ts_prev``
      - the previous stage's timestamp. For tag reuse the live record's
        (message record first, then the lowest live lane). For a deadline the
