@@ -340,9 +340,9 @@ module ut_tb_log
       if (want < total && same_fields(seen[i].rec, expected_rec(list[want], want)))
         check_stamps(seen[i].rec, list[want].from_risk, commits_after_start);
     end
-    $display("LOG records read %0d of %0d made, %0d overwritten, %0d taken out of the model's order, stamps checked %0d, latency checked %0d",
+    $display("LOG records read %0d of %0d made, %0d overwritten, %0d taken out of the model's order, stamps checked %0d, latency checked %0d (%0d with the skid full)",
              seen.size(), total, prefix ? 0 : total - seen.size(), reordered, ts_checked,
-             latency_checked);
+             latency_checked, skid_lag_seen);
     seen.delete();
     if (prefix || mismatches != 0) return 0;
     lost_total += tail_from - head;
