@@ -134,7 +134,10 @@ sit in, and they switch with it. For example, with ``SIZE = 1000`` and
 1``, and the estimator and the FSM see the new β and the new quantities from
 the same commit. A limit write replaces the whole 32-bit entry, so it needs
 no read and is written in one cycle. The global risk values are flops and are
-merged in place.
+merged in place. They are kept as an active copy and a shadow copy rather
+than two banks and a select: a commit copies the shadow over the active
+copy, so the shadow always holds what the next commit makes active and needs
+no pending flag, and risk reads the active copy straight from its flops.
 
 A shadow read returns the value the entry will have after the next commit:
 the shadow bank if the entry is pending, the active bank otherwise. This is
@@ -382,6 +385,9 @@ for that reason alone:
   decode, which adds one wait state to those accesses;
 * the structural flags of an accepted commit clear one cycle after the
   accept, which no access can see.
+
+The global risk values leave as a plain register (see Shadow writes), which
+takes a bank select off risk's gross check without a cycle.
 
 .. list-table:: Unit synthesis at the default effort, slow corner
    :header-rows: 1

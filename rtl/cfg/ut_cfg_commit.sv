@@ -58,10 +58,8 @@ module ut_cfg_commit
   logic commit_refuse;
   logic flip_risk;
 
-  risk_global_cfg_t [1:0] risk_bank_r;
-  logic risk_sel_r;
-  logic risk_pend_r;
-  risk_global_cfg_t risk_shadow;
+  risk_global_cfg_t risk_active_r;
+  risk_global_cfg_t risk_shadow_r;
   risk_global_cfg_t risk_merged;
   risk_global_cfg_t risk_view;
 
@@ -127,11 +125,16 @@ module ut_cfg_commit
   // ---------------------------------------------------------------------------
   // Global risk values, banked in flops
   // ---------------------------------------------------------------------------
-  assign risk_shadow = risk_pend_r ? risk_bank_r[!risk_sel_r] : risk_bank_r[risk_sel_r];
-  assign risk_view = i_risk_active ? risk_bank_r[risk_sel_r] : risk_shadow;
+  // The active values sit in their own flops and a commit copies the shadow
+  // over them, rather than a select choosing between two banks, because risk
+  // reads them in its gross check on the trigger path and a bank select there
+  // fanned out to every bit in the same cycle. The shadow therefore always
+  // holds what the next commit makes active, and equals the active values
+  // until it is written, so it needs no pending flag.
+  assign risk_view = i_risk_active ? risk_active_r : risk_shadow_r;
 
   always_comb begin
-    risk_merged = risk_shadow;
+    risk_merged = risk_shadow_r;
     case (i_risk_word)
       2'(RISK_BAND): risk_merged.band = i_wdata;
       2'(RISK_MAX_QTY): risk_merged.max_qty = i_wdata[QTY_W-1:0];
@@ -146,15 +149,12 @@ module ut_cfg_commit
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      risk_bank_r <= '0;
-      risk_sel_r  <= 1'b0;
-      risk_pend_r <= 1'b0;
+      risk_active_r <= '0;
+      risk_shadow_r <= '0;
     end else if (flip_risk) begin
-      risk_sel_r  <= risk_sel_r ^ risk_pend_r;
-      risk_pend_r <= 1'b0;
+      risk_active_r <= risk_shadow_r;
     end else if (i_risk_write) begin
-      risk_bank_r[!risk_sel_r] <= risk_merged;
-      risk_pend_r <= 1'b1;
+      risk_shadow_r <= risk_merged;
     end
   end
 
@@ -169,7 +169,7 @@ module ut_cfg_commit
     endcase
   end
 
-  assign o_risk_gcfg = risk_bank_r[risk_sel_r];
+  assign o_risk_gcfg = risk_active_r;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -189,6 +189,11 @@ module ut_cfg_commit
       (!i_leg_commit || out_leg_r) && (!i_est_commit || out_est_r) &&
       (!i_cmp_commit || out_cmp_r) && (!i_fsm_commit || out_fsm_r) &&
       (!i_risk_commit || out_risk_r));
+
+  a_risk_shadow_settled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !out_risk_r && $past(
+      flip_risk
+  ) |-> risk_shadow_r == risk_active_r);
 
   a_no_risk_write_in_flight :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_risk_write |-> !out_risk_r);
