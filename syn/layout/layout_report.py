@@ -36,6 +36,7 @@ def main():
     run = pathlib.Path(args.dir)
     flow = run / "flow"
     reports = flow / "reports/asap7/ut_t2t/base"
+    results = flow / "results/asap7/ut_t2t/base"
     logs = flow / "logs/asap7/ut_t2t/base"
     figures = {}
 
@@ -61,15 +62,22 @@ def main():
                             line):
                 fail(f"unparsed line in 6_signoff.rpt: {line!r}")
 
-    # Router DRC: the detailed router's last count and its report
-    route_log = read(logs / "5_2_route.log")
-    if route_log is not None:
-        figures["router_drc_violations"] = number(r"Number of violations = (\d+)", route_log,
-                                                  "violation count in 5_2_route.log")
-    drc = read(reports / "5_route_drc.rpt")
-    if drc is not None:
-        listed = len(re.findall(r"^\s*violation type:", drc, re.MULTILINE))
-        figures["router_drc_listed"] = listed
+    # Router DRC: the report of what the detailed router left must be empty,
+    # and anything in it that is not a violation entry fails as unparsed
+    if not (results / "5_route.odb").is_file():
+        fail(f"{results / '5_route.odb'} is missing")
+    else:
+        drc = read(reports / "5_route_drc.rpt")
+        if drc is not None:
+            entries = len(re.findall(r"^\s*violation type:", drc, re.MULTILINE))
+            figures["router_drc_violations"] = entries
+            if drc.strip() and not entries:
+                fail("5_route_drc.rpt is not empty and lists no violation that can be read")
+    route_log = (logs / "5_2_route.log")
+    if route_log.is_file():
+        counts = re.findall(r"Number of violations = (\d+)", route_log.read_text(errors="replace"))
+        if counts:
+            figures["router_last_count"] = int(counts[-1])
 
     # Equivalence of the routed netlist
     rc = read(run / "eqv/rc")
@@ -86,7 +94,7 @@ def main():
     checks = [
         ("unrouted_nets", lambda v: v == 0, "nets left unrouted"),
         ("router_drc_violations", lambda v: v == 0, "router DRC violations"),
-        ("router_drc_listed", lambda v: v == 0, "violations listed in 5_route_drc.rpt"),
+        ("router_last_count", lambda v: v == 0, "violations in the router's last count"),
         ("equivalence_exit", lambda v: v == 0, "equivalence not proved"),
     ]
     for corner in args.corners:

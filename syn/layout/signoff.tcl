@@ -25,7 +25,7 @@ puts $handle "unrouted_nets $unrouted"
 # Worst setup and hold slack at each corner
 foreach corner $::env(CORNERS) {
   foreach {check delay} {setup max hold min} {
-    set slack [sta::worst_slack_corner [sta::find_corner $corner] $delay]
+    set slack [worst_slack -$delay -corner $corner]
     puts $handle [format "corner %s %s_worst_slack_ps %.1f" $corner $check $slack]
   }
 }
