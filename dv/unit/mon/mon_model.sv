@@ -60,6 +60,7 @@ package mon_model_pkg;
     longint prev_ts;
     bit reuse;
     longint reuse_ts;
+    lane_t reuse_lane;
   } mon_applied_t;
 
   function automatic bit is_msg_stage(stage_e stage);
@@ -202,6 +203,7 @@ package mon_model_pkg;
       a.prev_ts = 0;
       a.reuse = 0;
       a.reuse_ts = 0;
+      a.reuse_lane = '0;
       if (is_msg_stage(ev.stage)) a.ev.lane = '0;
 
       if (ev.stage == STG_INGRESS) begin
@@ -210,7 +212,12 @@ package mon_model_pkg;
           if (msg[ev.tag].state == REC_LIVE) begin
             a.reuse_ts = msg[ev.tag].ts;
           end else begin
-            for (int l = FANOUT - 1; l >= 0; l--) if (lane[ev.tag][l].live) a.reuse_ts = lane[ev.tag][l].ts;
+            for (int l = FANOUT - 1; l >= 0; l--) begin
+              if (lane[ev.tag][l].live) begin
+                a.reuse_ts = lane[ev.tag][l].ts;
+                a.reuse_lane = lane_t'(l);
+              end
+            end
           end
         end
         for (int l = 0; l < FANOUT; l++) lane[ev.tag][l] = '{live: 0, used: 0, stage: STG_INGRESS, ts: 0};
@@ -259,6 +266,7 @@ package mon_model_pkg;
         if (a.reuse) begin
           v.kind = VIO_TAG_REUSE;
           v.ts_prev = a.reuse_ts;
+          v.lane = a.reuse_lane;
         end else if (a.ev.last && !cfg.map[STG_INGRESS].end_ok) begin
           v.kind = VIO_MAP;
         end else begin

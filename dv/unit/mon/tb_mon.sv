@@ -495,6 +495,7 @@ module tb_mon;
   endtask
 
   task automatic end_test();
+    @(negedge clk);
     $display("  %0d events on %0d paths, %0d violations in %0d cycles, %0d drops, %0d expiries",
              planned_events, planned_paths, model.found.size(), model.vio_count, model.drops,
              model.expiries);
@@ -1185,6 +1186,102 @@ module tb_mon;
     end_test();
   endtask
 
+  function automatic void ev_at(stage_e stage, msg_tag_t tag, int lane, bit last, longint ts);
+    put_event(stage, tag, lane_t'(lane), last, ts);
+    planned_events++;
+  endfunction
+
+  // Pair rule corners in bank 5. A FANOUT and ESTIMATE of one lane share an
+  // entry and go one a cycle, so the INGRESS of the next entry is picked as
+  // the second of a pair (tag 13, and tag 37 while its lane 1 is live, a
+  // reuse). BOOK and FANOUT of tag 21 share an entry and are never paired.
+  task automatic t_pair_rules();
+    mon_cfg_t c;
+    start_test("pair_rules", 67);
+    c = cfg_chain();
+    c.win[STG_FANOUT].min = 16'd0;
+    c.win[STG_ESTIMATE].min = 16'd0;
+    cfg = c;
+
+    ev_at(STG_INGRESS, 5, 0, 0, 20);
+    ev_at(STG_LOOKUP, 5, 0, 0, 24);
+    ev_at(STG_FIELD, 5, 0, 0, 28);
+    ev_at(STG_BOOK, 5, 0, 0, 32);
+    ev_at(STG_FANOUT, 5, 0, 0, 40);
+    ev_at(STG_ESTIMATE, 5, 0, 0, 40);
+    ev_at(STG_COMPARE, 5, 0, 0, 44);
+    ev_at(STG_DECIDE, 5, 0, 1, 48);
+    ev_at(STG_INGRESS, 13, 0, 0, 41);
+    ev_at(STG_LOOKUP, 13, 0, 0, 45);
+    ev_at(STG_FIELD, 13, 0, 0, 49);
+    ev_at(STG_BOOK, 13, 0, 1, 53);
+
+    ev_at(STG_INGRESS, 21, 0, 0, 60);
+    ev_at(STG_LOOKUP, 21, 0, 0, 64);
+    ev_at(STG_FIELD, 21, 0, 0, 68);
+    ev_at(STG_BOOK, 21, 0, 0, 72);
+    ev_at(STG_FANOUT, 21, 0, 0, 72);
+    ev_at(STG_ESTIMATE, 21, 0, 0, 76);
+    ev_at(STG_COMPARE, 21, 0, 0, 80);
+    ev_at(STG_DECIDE, 21, 0, 1, 84);
+
+    ev_at(STG_INGRESS, 37, 0, 0, 80);
+    ev_at(STG_LOOKUP, 37, 0, 0, 84);
+    ev_at(STG_FIELD, 37, 0, 0, 88);
+    ev_at(STG_BOOK, 37, 0, 0, 92);
+    ev_at(STG_FANOUT, 37, 1, 0, 96);
+    ev_at(STG_ESTIMATE, 37, 1, 0, 100);
+    ev_at(STG_COMPARE, 37, 1, 0, 104);
+
+    ev_at(STG_INGRESS, 29, 0, 0, 100);
+    ev_at(STG_LOOKUP, 29, 0, 0, 104);
+    ev_at(STG_FIELD, 29, 0, 0, 108);
+    ev_at(STG_BOOK, 29, 0, 0, 112);
+    ev_at(STG_FANOUT, 29, 0, 0, 120);
+    ev_at(STG_ESTIMATE, 29, 0, 0, 120);
+    ev_at(STG_COMPARE, 29, 0, 0, 124);
+    ev_at(STG_DECIDE, 29, 0, 1, 128);
+
+    ev_at(STG_INGRESS, 37, 0, 0, 121);
+    ev_at(STG_LOOKUP, 37, 0, 0, 125);
+    ev_at(STG_FIELD, 37, 0, 0, 129);
+    ev_at(STG_BOOK, 37, 0, 0, 133);
+    ev_at(STG_FANOUT, 37, 1, 0, 137);
+    ev_at(STG_ESTIMATE, 37, 1, 0, 141);
+    ev_at(STG_COMPARE, 37, 1, 0, 145);
+    ev_at(STG_DECIDE, 37, 1, 1, 149);
+    run_out(200);
+    expect_found(VIO_TAG_REUSE, 1);
+    check(model.found[0].tag == 37 && model.found[0].lane == 1 && model.found[0].ts_prev == 104 &&
+              model.found[0].ts_event == 121, "reuse of tag 37 not predicted against lane 1 at 104");
+    end_test();
+  endtask
+
+  // Two lanes wait at risk, whose followers are all order port stages, while
+  // stalls come every 30 cycles for more than 2**16 cycles. Lane 0 then
+  // orders within its window of the last stall; lane 1 expires one window
+  // after the stalls end, its previous timestamp 70,000 cycles back.
+  task automatic t_old_lane();
+    longint stall_end;
+    start_test("stalled_lane_past_window_width", 68);
+    chain_reset();
+    lane_end[0] = STG_RISK;
+    end_last[0] = 1'b0;
+    lane_end[1] = STG_RISK;
+    end_last[1] = 1'b0;
+    void'(plan_chain(120, 20, 2));
+    stall_end = 70100;
+    for (longint t = 60; t <= stall_end; t += 30) stall_at[now_base + t] = 1'b1;
+    ev_at(STG_ORDER, 120, 0, 0, stall_end + 10);
+    ev_at(STG_BEAT, 120, 0, 0, stall_end + 14);
+    ev_at(STG_VERDICT, 120, 0, 1, stall_end + 18);
+    run_out(300);
+    expect_found(VIO_DEADLINE, 1);
+    check(model.found[0].lane == 1 && model.found[0].ts_event - model.found[0].ts_prev > 65536,
+          "lane 1 not expired after the stalls");
+    end_test();
+  endtask
+
   initial begin
     rst_n = 1'b0;
     cycle = 0;
@@ -1231,6 +1328,8 @@ module tb_mon;
     t_fanned_old();
     t_deadline_four_lanes();
     t_scan_sweep();
+    t_pair_rules();
+    t_old_lane();
     t_stall_old();
     for (int seed = 1; seed <= 4; seed++) t_random_faults($sformatf("random_faults_%0d", seed), 60 + seed, 400);
 
