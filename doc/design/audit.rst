@@ -112,21 +112,24 @@ A risk reject and a builder outcome can arrive in the same cycle, so each
 source has its own queue of 128 entries (``ut_audit_fifo``). An entry holds
 the outcome, the decision's ``dec_info_t``, the order ID and pair, a risk
 flag, and the value of ``i_now`` in the outcome's cycle, 234 bits in all.
-Outcomes are queued only when ``i_cfg.enable`` is set in their cycle.
+Outcomes are queued only when ``i_cfg.enable`` is set in their cycle. The
+entry is registered once before its queue, because risk's reject settles
+late in its cycle (it comes through a configuration RAM read).
 
 Each queue is a 128 x 234 ``ut_ram_1r1w`` (four 128x64 register-file macros)
 behind a head buffer of three entries. A RAM read goes out whenever the
 buffer and the read in flight leave room, so the head can leave every cycle
-and an entry reaches the head three cycles after its push. The RAM counts as
+and an entry reaches the head three cycles after its push, four after its
+outcome. The RAM counts as
 full at 128 entries even when a read leaves in that cycle, so a write never
 meets a read of the same address.
 
 One entry leaves a cycle. The queue head with the smaller timestamp goes
 first, the risk queue's on a tie, which gives the record order of the
 specification. A head may leave in cycle c only when its timestamp is at
-most ``i_chk_through`` of cycle c-1 and less than ``i_now`` of cycle c-2.
+most ``i_chk_through`` of cycle c-1 and less than ``i_now`` of cycle c-3.
 The first condition means every event up to the outcome's cycle has been
-written to the tables. The second means the outcome is at least three cycles
+written to the tables. The second means the outcome is at least four cycles
 old, so every outcome from its cycle or earlier has reached the head buffer
 of its queue, whatever the monitor reports, and comparing the two heads is
 enough.

@@ -26,6 +26,10 @@ module ut_audit_queue
 
   aud_out_t rej_entry;
   aud_out_t out_entry;
+  logic rej_in_valid_r;
+  logic out_in_valid_r;
+  aud_out_t rej_in_r;
+  aud_out_t out_in_r;
   aud_out_t rej_head;
   aud_out_t out_head;
   logic rej_push;
@@ -46,6 +50,7 @@ module ut_audit_queue
   ts_t through_r;
   ts_t now_r;
   ts_t now_old_r;
+  ts_t now_older_r;
   logic valid_r;
   aud_out_t entry_r;
 
@@ -71,10 +76,27 @@ module ut_audit_queue
     out_entry.ts = i_now;
   end
 
-  assign rej_push   = i_enable && i_rej_valid && !rej_full;
-  assign out_push   = i_enable && i_out_valid && !out_full;
-  assign o_lost_rej = i_enable && i_rej_valid && rej_full;
-  assign o_lost_out = i_enable && i_out_valid && out_full;
+  // Outcomes are registered with their cycle before the queues, because
+  // risk's reject settles late in its cycle
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rej_in_valid_r <= 1'b0;
+      out_in_valid_r <= 1'b0;
+    end else begin
+      rej_in_valid_r <= i_enable && i_rej_valid;
+      out_in_valid_r <= i_enable && i_out_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    rej_in_r <= rej_entry;
+    out_in_r <= out_entry;
+  end
+
+  assign rej_push   = rej_in_valid_r && !rej_full;
+  assign out_push   = out_in_valid_r && !out_full;
+  assign o_lost_rej = rej_in_valid_r && rej_full;
+  assign o_lost_out = out_in_valid_r && out_full;
 
   ut_audit_fifo #(
       .DEPTH(AUD_QUEUE_DEPTH),
@@ -83,7 +105,7 @@ module ut_audit_queue
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_push      (rej_push),
-      .i_wdata     (rej_entry),
+      .i_wdata     (rej_in_r),
       .o_full      (rej_full),
       .i_pop       (rej_pop),
       .o_head_valid(rej_head_valid),
@@ -98,7 +120,7 @@ module ut_audit_queue
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_push      (out_push),
-      .i_wdata     (out_entry),
+      .i_wdata     (out_in_r),
       .o_full      (out_full),
       .i_pop       (out_pop),
       .o_head_valid(out_head_valid),
@@ -106,25 +128,27 @@ module ut_audit_queue
       .o_empty     (out_empty)
   );
 
-  // Monitor progress, and the timestamp two cycles old
+  // Monitor progress, and the timestamp three cycles old
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       through_r <= '0;
       now_r <= '0;
       now_old_r <= '0;
+      now_older_r <= '0;
     end else begin
       through_r <= i_chk_through;
       now_r <= i_now;
       now_old_r <= now_r;
+      now_older_r <= now_old_r;
     end
   end
 
-  // Head selection. An entry reaches its queue's head three cycles after
-  // its push, so a head may leave only once its cycle is three cycles old:
-  // every outcome that could precede it is then at a head as well.
+  // Head selection. An outcome reaches its queue's head four cycles after
+  // its own cycle, so a head may leave only once its cycle is four cycles
+  // old: every outcome that could precede it is then at a head as well.
   always_comb begin
-    rej_ok   = (rej_head.ts <= through_r) && (rej_head.ts < now_old_r);
-    out_ok   = (out_head.ts <= through_r) && (out_head.ts < now_old_r);
+    rej_ok   = (rej_head.ts <= through_r) && (rej_head.ts < now_older_r);
+    out_ok   = (out_head.ts <= through_r) && (out_head.ts < now_older_r);
     rej_next = rej_head_valid && (!out_head_valid || (rej_head.ts <= out_head.ts));
     out_next = out_head_valid && !rej_next;
     rej_pop  = rej_next && rej_ok;
@@ -173,7 +197,7 @@ module ut_audit_queue
   assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r |-> entry_r.ts <= $past(
       through_r
   ) && entry_r.ts < $past(
-      now_r
+      now_older_r
   ))
   else $error("ut_audit_queue: outcome left before the monitor passed it");
 
