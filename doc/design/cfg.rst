@@ -375,9 +375,11 @@ low, then high, with no other 64-bit read in between.
 Timing
 ------
 
-Nothing in this unit is on the trigger path, so we keep at least a tenth of
-the period (278 ps) on every path at the synthesis tool's default effort,
-where the trigger path may use the whole cycle. Three register stages exist
+The unit's own paths are off the trigger path, so we keep at least a tenth
+of the period (278 ps) on each of them at the synthesis tool's default
+effort, where the trigger path may use the whole cycle. (The stage reads
+are on it, but their data leave the RAM wrappers straight for the reading
+units.) Three register stages exist
 for that reason alone:
 
 * the counters count in 32-bit halves stepped together (see Counters);
@@ -392,22 +394,31 @@ takes a bank select off risk's gross check without a cycle.
 .. list-table:: Unit synthesis at the default effort, slow corner
    :header-rows: 1
 
-   * - paths
+   * - clock
      - worst slack (ps)
-   * - register to register (address decode to the monitor's map rows)
-     - 295.0
-   * - from ``i_rst_n`` (700 ps input delay) to the counters
-     - 316.8
-   * - every path
-     - 295.0
+     - worst path
+   * - 2,778 ps
+     - 173.4
+     - pair sequencer, ``|beta|`` byte to its product
+   * - 2,500 ps
+     - 63.0
+     - the same
 
-The figures come from ``make synth TOP=ut_cfg RTL_F=rtl/cfg/cfg_unit.f
+The synthesis tool spends the time a path does not need on area, so at
+2,778 ps the slack of a path says little about how fast it can be built. The
+same monitor register path showed 295.0 ps in one run and 188.4 ps in the
+next, after a change elsewhere in the unit. We therefore also synthesize the unit at 2,500 ps,
+the period less a tenth, where every path meets. That run is what shows the
+margin.
+
+Both come from ``make synth TOP=ut_cfg RTL_F=rtl/cfg/cfg_unit.f
 SYNTH_EFFORT=medium``, which synthesizes this unit alone with the block's
-constraints, so only ``i_clk`` and ``i_rst_n`` get their port delays. Runs
-of nearly the same RTL differ by some tens of picoseconds on the reset
-paths: an earlier run put the worst reset path (to the limit unit's pending
-flags) at 192.9 ps. The reset tree is built by the router, so these paths
-are decided by the block's layout, not by this estimate.
+constraints (``SYNTH_SDC`` pointing at a copy of them with
+``clock_period`` set to 2500 for the second row). The target's summary step
+refuses a period other than 2,778 ps, so the second figure is read from
+``estimate.txt``. Only ``i_clk`` and ``i_rst_n`` get port delays in these
+runs, and the reset paths, which the router's reset tree decides, met in
+both. The block-level run (``make synth``, *Synthesis*) decides.
 
 Verification
 ------------
