@@ -22,7 +22,7 @@ TB_COV_MIN ?= 90
 
 TOP_TESTS += test-top
 
-.PHONY: test-top cov-top tb-cases tb-run-%
+.PHONY: test-top cov-top tb-cases tb-run-% tb-cov-run-%
 
 tb-cases:
 	@mkdir -p $(TB_CASES)
@@ -73,6 +73,14 @@ test-top: tb-cases
 	echo "$$passed passed, $$failed failed"; \
 	test $$unknown -eq 0
 
+# One coverage run, with its own data file and log
+tb-cov-run-%:
+	@$(TB_COV_BUILD)/obj/tb_top +TEST=$* +CASES=$(CURDIR)/$(TB_CASES) +verilator+seed+1 \
+	  +verilator+rand+reset+2 +verilator+error+limit+1000000 \
+	  +verilator+coverage+file+$(TB_COV_BUILD)/$*.dat \
+	  > $(TB_COV_BUILD)/$*.log 2>&1; \
+	grep -h "^TEST " $(TB_COV_BUILD)/$*.log || { echo "TEST $* did not finish"; echo $* >> $(TB_COV_BUILD)/unfinished; }
+
 # Line and branch coverage of the RTL under Verilator, over the same suite
 cov-top: tb-cases
 	@mkdir -p $(TB_COV_BUILD)
@@ -80,13 +88,8 @@ cov-top: tb-cases
 	  -f $(TB_RTL_F) -F $(TB_F) -o tb_top > $(TB_COV_BUILD)/build.log 2>&1 || \
 	  { tail -n 30 $(TB_COV_BUILD)/build.log; exit 1; }
 	@rm -f $(TB_COV_BUILD)/*.dat
-	@rm -f $(TB_COV_BUILD)/unfinished; for t in $(TB_TESTS); do \
-	  $(TB_COV_BUILD)/obj/tb_top +TEST=$$t +CASES=$(CURDIR)/$(TB_CASES) +verilator+seed+1 \
-	    +verilator+rand+reset+2 +verilator+error+limit+1000000 \
-	    +verilator+coverage+file+$(TB_COV_BUILD)/$$t.dat \
-	    > $(TB_COV_BUILD)/$$t.log 2>&1; \
-	  grep -h "^TEST " $(TB_COV_BUILD)/$$t.log || { echo "TEST $$t did not finish"; echo $$t >> $(TB_COV_BUILD)/unfinished; }; \
-	done
+	@rm -f $(TB_COV_BUILD)/unfinished
+	@echo $(TB_TESTS) | tr ' ' '\n' | xargs -P $(TB_JOBS) -I{} $(MAKE) --no-print-directory tb-cov-run-{}
 	verilator_coverage --write-info $(TB_COV_BUILD)/coverage.info $(TB_COV_BUILD)/*.dat
 	@awk -v min=$(TB_COV_MIN) ' \
 	  /^SF:/ { rtl = ($$0 ~ /^SF:(.*\/)?rtl\//) } \
