@@ -15,7 +15,8 @@ LAYOUT_MACROS = fakeram7_256x32 fakeram7_256x34 fakeram_64x20 fakeram_64x22 \
 export ADDITIONAL_LEFS = $(foreach macro,$(LAYOUT_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(LAYOUT_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 
-# The platform has one Liberty view of each macro, so both corners read the same one
+# The platform has one nominal Liberty view of each macro, so both corners
+# read the same one
 export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
