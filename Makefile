@@ -15,7 +15,7 @@ include formal/formal.mk
 UNIT_TESTS ?= common parser arbiter arbiter_props lookup book est fsm risk builder decision cfg cfg_props mon refmodel
 LINT_WAIVERS := rtl/lint/verilator.vlt
 
-.PHONY: all lint lint-verilator lint-slang lint-format elab test units mutants model clean
+.PHONY: all lint lint-verilator lint-slang lint-format elab test units test-log mutants model clean
 
 all: lint elab test
 
@@ -54,6 +54,11 @@ unit-%:
 	  $$(test -f $(CURDIR)/dv/unit/$*/dut && echo $(SIM_RANDOM_MODULE_FLAG) $$(cat $(CURDIR)/dv/unit/$*/dut)) > sim.log 2>&1; \
 	  rc=$$?; tail -n 20 sim.log; exit $$rc
 	@if [ -f dv/unit/$*/check.py ]; then $(PYTHON) dv/unit/$*/check.py --dir $(BUILD)/unit/$* || exit 1; fi
+
+# Top-level tests that read the decision log closely, run against the log's
+# planted faults
+test-log:
+	$(MAKE) test-top TB_TESTS="main_path kill_mid_burst log_overflow log_reset"
 
 # Planted faults, each applied to a copy and run against its test
 mutants:
