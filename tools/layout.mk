@@ -22,9 +22,10 @@ endif
 # The flow on laypnr. The netlist and SDC are placed as the flow's synthesis
 # results, and -o keeps the flow from running its own synthesis over them.
 # The virtual clock of the port delays follows the clock tree's latency
-# (align_virtual_clocks -follow).
+# (layout_hooks.tcl).
 LAYOUT_FLOW_VARS = DESIGN_CONFIG=$(abspath $(LAYOUT_CONFIG)) WORK_HOME=$(LAYOUT_FLOW) \
-  OPENROAD_EXE=$(shell command -v laypnr) NUM_CORES=$(LAYOUT_JOBS) PNR_ALIGN_VIRTUAL_CLOCKS=1 \
+  OPENROAD_EXE=$(shell command -v laypnr) NUM_CORES=$(LAYOUT_JOBS) \
+  POST_FLOORPLAN_TCL=$(abspath tools/layout_hooks.tcl) \
   LAYOUT_NETLIST=$(abspath $(LAYOUT_DIR))/synth/$(TOP).v LAYOUT_SDC=$(abspath $(SYNTH_SDC))
 LAYOUT_FLOW_MAKE = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile $(LAYOUT_FLOW_VARS) \
   -o $(LAYOUT_RESULTS)/1_2_yosys.v -o $(LAYOUT_RESULTS)/1_2_yosys.sdc
