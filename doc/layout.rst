@@ -150,6 +150,9 @@ Results
        synthesis and repair, propagated clocks, 64 and 16
      - setup 8.7 ps, hold 13.2 ps, no failing endpoint
      - ``pnr-flow`` (``4_cts_final.rpt``, ``4_1_cts.json``)
+   * - the same stage with the virtual clock aligned to the tree afterwards
+     - WC setup -483.7 ps, BC hold -156.7 ps
+     - the router on ``4_cts.odb``, by hand
    * - setup paths under 278 ps at WC after placement, full size, medium
        effort, 9bc53ff
      - 1,779 endpoints, worst -82.1 ps (configuration risk bank select into
@@ -216,6 +219,13 @@ spoils the whole array.
 Known limits
 ------------
 
+* In the 64 and 16 run the port delays' virtual clock was not aligned with
+  the clock tree, so the ports were timed against a clock some 480 ps
+  earlier than the registers' and hold repair padded every input path by
+  that much. Its figures describe those constraints, not the intended ones.
+  Aligning the clock on the saved clock-tree stage gave -483.7 ps of setup
+  at WC and -156.7 ps of hold at BC, because the padding was already in.
+  The next run aligns it right after the floorplan, before any repair.
 * No layout of the current RTL has been routed, so ``make pnr`` has not
   passed at any size. The best figures are those of clock tree synthesis
   above (8.7 ps setup, 13.2 ps hold, both corners, 64 and 16).
