@@ -478,11 +478,13 @@ Coverage
 
 ``make cov-top`` builds the same testbench and design under Verilator with
 line coverage, which counts every branch of an ``if`` or ``case`` as its
-own point, runs the suite, and prints the RTL's line and branch figures
-from the merged data against the 90% target. The build compiles the
-generated C++ without optimisation, because the test tasks become one very
-large coroutine, and takes about three minutes with four build jobs
-(``TB_JOBS=4``); the runs take about six.
+own point, runs the suite with ``TB_JOBS`` tests at a time, and prints the
+RTL's line and branch figures from the merged data against the 90% target.
+The build compiles the generated C++ without optimisation, because the test
+tasks become one very large coroutine. That coroutine grew with the log and
+monitor tests: Verilator alone takes about a minute and writes a 124 MB C++
+file for it, whose compilation did not finish within 25 minutes on a
+loaded machine, so the build time of the present suite is not known.
 A run of the first 24 tests, before the integrity monitor and the decision
 log were built, measured 93.1% of lines (2,646 of 2,843 points) and 91.4% of
 branches (1,260 of 1,379), in about nine and a half minutes in all. The
