@@ -481,10 +481,17 @@ line coverage, which counts every branch of an ``if`` or ``case`` as its
 own point, runs the suite with ``TB_JOBS`` tests at a time, and prints the
 RTL's line and branch figures from the merged data against the 90% target.
 The build compiles the generated C++ without optimisation, because the test
-tasks become one very large coroutine. That coroutine grew with the log and
-monitor tests: Verilator alone takes about a minute and writes a 124 MB C++
-file for it, whose compilation did not finish within 25 minutes on a
-loaded machine, so the build time of the present suite is not known.
+tasks become one very large coroutine. With the log and monitor tests that
+coroutine grew past what one build can compile in reasonable time and
+memory (Verilator wrote a 124 MB C++ file for it, and its compilation did
+not finish within 25 minutes on a loaded machine). So ``run_test`` puts its
+tests in two groups that a define leaves out (``TB_SKIP_A``, ``TB_SKIP_B``),
+and the coverage target builds twice, each build with one group, verilating
+first and compiling the C++ once Verilator has exited. The group lists
+(``TB_COV_TESTS_A`` and ``TB_COV_TESTS_B``) must together name exactly the
+tests of the suite, which the target checks, and a test asked of a build
+that left it out fails. The simulator builds both groups. The build time of
+the present suite has not been measured.
 A run of the first 24 tests, before the integrity monitor and the decision
 log were built, measured 93.1% of lines (2,646 of 2,843 points) and 91.4% of
 branches (1,260 of 1,379), in about nine and a half minutes in all. The

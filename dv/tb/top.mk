@@ -13,16 +13,26 @@ TB_TESTS ?= main_path tie_fcs skew_loss loss_both multi_trigger fcs_after_start 
 	status_irq table_updates commit_bad_frame drain_pending k_beta_change tie_fcs_early \
 	long_frames abort_causes log_overflow log_reset log_disable mon_disabled mon_late mon_early mon_map mon_beat_start
 TB_COV_BUILD := $(TB_BUILD)/cov
-# The test tasks become one large coroutine, which the C++ compiler takes
-# hours to optimise, so the coverage build compiles without optimisation
-TB_COV_FLAGS := --binary --timing --assert --coverage-line -Wno-fatal -Wno-lint -Wno-style \
-	--x-initial unique --x-assign unique --build-jobs $(TB_JOBS) \
-	-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+# The coverage build inlines every test into one coroutine, which the C++
+# compiler takes hours to optimise and which needs more memory than a CI
+# machine has in one piece. So it is built twice, each time with half of the
+# tests (run_test's two groups), verilated first and then compiled without
+# optimisation once the verilator process has exited.
+TB_COV_TESTS_A ?= main_path tie_fcs skew_loss loss_both multi_trigger fcs_after_start stale_leg \
+	four_pairs_limit reports kill_mid_burst backpressure line_rate commit_decisive commit_random \
+	reset_traffic reset_after latency
+TB_COV_TESTS_B ?= drain_commit apb_errors status_irq table_updates commit_bad_frame drain_pending \
+	k_beta_change tie_fcs_early long_frames abort_causes log_overflow log_reset log_disable \
+	mon_disabled mon_late mon_early mon_map mon_beat_start
+TB_COV_FLAGS := --cc --exe --main --timing --assert --coverage-line -Wno-fatal -Wno-lint -Wno-style \
+	--x-initial unique --x-assign unique
+TB_COV_CFLAGS := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
+TB_COV_OBJ ?= obj_a
 TB_COV_MIN ?= 90
 
 TOP_TESTS += test-top
 
-.PHONY: test-top cov-top tb-cases tb-run-% tb-cov-run-%
+.PHONY: test-top cov-top tb-cases tb-run-% tb-cov-run-% tb-cov-build-%
 
 tb-cases:
 	@mkdir -p $(TB_CASES)
@@ -75,21 +85,31 @@ test-top: tb-cases
 
 # One coverage run, with its own data file and log
 tb-cov-run-%:
-	@$(TB_COV_BUILD)/obj/tb_top +TEST=$* +CASES=$(CURDIR)/$(TB_CASES) +verilator+seed+1 \
+	@$(TB_COV_BUILD)/$(TB_COV_OBJ)/tb_top +TEST=$* +CASES=$(CURDIR)/$(TB_CASES) +verilator+seed+1 \
 	  +verilator+rand+reset+2 +verilator+error+limit+1000000 \
 	  +verilator+coverage+file+$(TB_COV_BUILD)/$*.dat \
 	  > $(TB_COV_BUILD)/$*.log 2>&1; \
 	grep -h "^TEST " $(TB_COV_BUILD)/$*.log || { echo "TEST $* did not finish"; echo $* >> $(TB_COV_BUILD)/unfinished; }
 
+# One of the two coverage builds: tb-cov-build-a leaves group B out
+tb-cov-build-%:
+	@mkdir -p $(TB_COV_BUILD)
+	verilator $(TB_COV_FLAGS) +define+TB_SKIP_$(if $(filter a,$*),B,A) --top-module tb_top \
+	  -Mdir $(TB_COV_BUILD)/obj_$* -f $(TB_RTL_F) -F $(TB_F) -o tb_top > $(TB_COV_BUILD)/build_$*.log 2>&1 || \
+	  { tail -n 30 $(TB_COV_BUILD)/build_$*.log; exit 1; }
+	$(MAKE) -C $(TB_COV_BUILD)/obj_$* -f Vtb_top.mk -j $(TB_JOBS) $(TB_COV_CFLAGS) >> $(TB_COV_BUILD)/build_$*.log 2>&1 || \
+	  { tail -n 30 $(TB_COV_BUILD)/build_$*.log; exit 1; }
+
 # Line and branch coverage of the RTL under Verilator, over the same suite
 cov-top: tb-cases
-	@mkdir -p $(TB_COV_BUILD)
-	verilator $(TB_COV_FLAGS) --top-module tb_top -Mdir $(TB_COV_BUILD)/obj \
-	  -f $(TB_RTL_F) -F $(TB_F) -o tb_top > $(TB_COV_BUILD)/build.log 2>&1 || \
-	  { tail -n 30 $(TB_COV_BUILD)/build.log; exit 1; }
+	@test "$(sort $(TB_TESTS))" = "$(sort $(TB_COV_TESTS_A) $(TB_COV_TESTS_B))" || \
+	  { echo "the coverage groups do not list exactly the tests of TB_TESTS"; exit 1; }
+	@$(MAKE) --no-print-directory tb-cov-build-a
+	@$(MAKE) --no-print-directory tb-cov-build-b
 	@rm -f $(TB_COV_BUILD)/*.dat
 	@rm -f $(TB_COV_BUILD)/unfinished
-	@echo $(TB_TESTS) | tr ' ' '\n' | xargs -P $(TB_JOBS) -I{} $(MAKE) --no-print-directory tb-cov-run-{}
+	@echo $(TB_COV_TESTS_A) | tr ' ' '\n' | xargs -P $(TB_JOBS) -I{} $(MAKE) --no-print-directory tb-cov-run-{} TB_COV_OBJ=obj_a
+	@echo $(TB_COV_TESTS_B) | tr ' ' '\n' | xargs -P $(TB_JOBS) -I{} $(MAKE) --no-print-directory tb-cov-run-{} TB_COV_OBJ=obj_b
 	verilator_coverage --write-info $(TB_COV_BUILD)/coverage.info $(TB_COV_BUILD)/*.dat
 	@awk -v min=$(TB_COV_MIN) ' \
 	  /^SF:/ { rtl = ($$0 ~ /^SF:(.*\/)?rtl\//) } \

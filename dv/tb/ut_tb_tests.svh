@@ -3,7 +3,10 @@
 localparam int unsigned LATENCY_TARGET = 20;
 
 task automatic run_test(string name);
+  // The coverage build compiles the tests in two groups, because Verilator
+  // inlines every test into this task; a test left out fails below
   case (name)
+`ifndef TB_SKIP_A
     "main_path": test_main_path();
     "tie_fcs": test_tie_fcs();
     "skew_loss": test_skew_loss();
@@ -21,6 +24,8 @@ task automatic run_test(string name);
     "reset_traffic": test_reset_traffic();
     "reset_after": test_reset_after();
     "latency": test_latency();
+`endif
+`ifndef TB_SKIP_B
     "drain_commit": test_drain_commit();
     "apb_errors": test_apb_errors();
     "status_irq": test_status_irq();
@@ -39,7 +44,8 @@ task automatic run_test(string name);
     "mon_early": test_mon_window("mon_early", STG_COMPARE, 0, {16'd255, 16'd8}, {16'd255, 16'd9}, VIO_EARLY);
     "mon_map": test_mon_window("mon_map", STG_ORDER, 1, 32'(1 << STG_RISK), 32'h0, VIO_MAP);
     "mon_beat_start": test_mon_window("mon_beat_start", STG_BEAT, 0, {16'd1, 16'd0}, {16'd0, 16'd0}, VIO_LATE);
-    default: fail($sformatf("no test named %s", name));
+`endif
+    default: fail($sformatf("no test named %s in this build", name));
   endcase
 endtask
 
