@@ -130,9 +130,9 @@ LAYOUT_PAIRS=16``).
        so that its result would no longer describe the design
    * - 64, 16
      - 9bc53ff
-     - 488,379 cells, high effort
-     - see Results
-     - see Results
+     - 488,379 cells, 187 macros, high effort
+     - detailed routing
+     - failed: 8,989 router DRC violations left (see Results)
 
 Results
 -------
@@ -163,12 +163,37 @@ Results
      - ``pnr-near``
 
 The 64-instrument, 16-pair run of 9bc53ff (``make pnr LAYOUT_INSTRUMENTS=64
-LAYOUT_PAIRS=16``) took about 25 minutes to reach global routing on a
-machine shared with other runs. It had not finished routing when this was
-written, so there is no routed figure, no router DRC count and no sign-off
-verdict for it yet. ``make pnr-report`` on that folder fails for the
-missing route and equivalence results, as it should.
+LAYOUT_PAIRS=16``) reached the end of detailed routing in about 40 minutes
+of wall time on a machine shared with other runs (placement 12, clock tree
+15, global routing 3, detailed routing 7). Global routing closed with no
+edge short of tracks, but the detailed router stopped with 8,989
+violations, because the count no longer fell (DRT-9910, DRT-9984). Most lie
+on M4, the layer of the macro pins and of the PDN straps beside them:
 
+.. list-table::
+   :header-rows: 1
+
+   * - violation
+     - count
+   * - metal spacing
+     - 3,688
+   * - end-of-line keep-out
+     - 1,684
+   * - end-of-line spacing
+     - 1,571
+   * - short
+     - 985
+   * - corner spacing
+     - 608
+   * - cut spacing
+     - 431
+   * - cut short
+     - 22
+
+The flow's final report then stopped at parasitic extraction, which refuses
+a layout with faults (RCX-0577), so the sign-off hook did not run and there
+are no routed timing figures. ``make pnr-report`` fails this run for the
+DRC count and for the missing ``6_signoff.rpt``.
 
 Equivalence
 -----------
@@ -226,11 +251,17 @@ Known limits
   Aligning the clock on the saved clock-tree stage gave -483.7 ps of setup
   at WC and -156.7 ps of hold at BC, because the padding was already in.
   The next run aligns it right after the floorplan, before any repair.
-* No layout of the current RTL has been routed, so ``make pnr`` has not
-  passed at any size. The best figures are those of clock tree synthesis
-  above (8.7 ps setup, 13.2 ps hold, both corners, 64 and 16).
+* ``make pnr`` has not passed at any size. Routing was tried twice: at
+  full size on the earlier netlist (global routing failed) and at 64 and 16
+  on 9bc53ff (detailed routing left 8,989 violations). The best timing
+  figures are those of clock tree synthesis above (8.7 ps setup, 13.2 ps
+  hold, both corners, 64 and 16, with the unaligned port clock). The next
+  things to try are a wider macro halo than 2 um, which gives the M4 pins
+  room from the straps, and a lower density around the macros.
 * The full-size block (over 500,000 cells and 774 macros) was not laid out
-  after the monitor and the log came in. The one full-size run, on the
+  after the monitor and the log came in, although the reduced run of
+  similar size shows that one would reach the end of routing here in under
+  an hour. The one full-size run, on the
   earlier 275,000-cell netlist, failed global routing at 40 % utilization.
   The config now asks for 30 %, which no full-size run has tried to the end.
 * Reduced sizes do not make the block small (488,379 cells at 64 and 16),
