@@ -118,7 +118,7 @@ LAYOUT_PAIRS=16``).
      - 275,171 cells, 674 macros, high effort
      - global routing
      - failed: 40 % core utilization left 2 % of the die over the routing
-       capacity (GRT-0116), beside a column of macros at the die edge. After
+       capacity, beside a column of macros at the die edge. After
        clock tree synthesis setup met with 30.1 ps to spare, and every input
        missed hold by the clock insertion delay (worst -677.9 ps), which the
        virtual clock in the SDC has fixed since.
@@ -167,7 +167,7 @@ LAYOUT_PAIRS=16``) reached the end of detailed routing in about 40 minutes
 of wall time on a machine shared with other runs (placement 12, clock tree
 15, global routing 3, detailed routing 7). Global routing closed with no
 edge short of tracks, but the detailed router stopped with 8,989
-violations, because the count no longer fell (DRT-9910, DRT-9984). Most lie
+violations, because the count no longer fell. Most lie
 on M4, the layer of the macro pins and of the PDN straps beside them:
 
 .. list-table::
@@ -191,7 +191,7 @@ on M4, the layer of the macro pins and of the PDN straps beside them:
      - 22
 
 The flow's final report then stopped at parasitic extraction, which refuses
-a layout with faults (RCX-0577), so the sign-off hook did not run and there
+a layout with faults, so the sign-off hook did not run and there
 are no routed timing figures. ``make pnr-report`` fails this run for the
 DRC count and for the missing ``6_signoff.rpt``.
 
@@ -204,8 +204,8 @@ pins and the synthesis stages as hints. Only exit 0 passes. A routed
 netlist has not been proved yet, because no run of the current RTL has
 reached the end of routing. To try the check on a whole block, the
 medium-effort synthesis netlist of 9bc53ff (529,191 cells) was run against
-its RTL with the same job: eqcheck gave no answer within its 2,400 s wall
-budget (exit 2), which counts as a failure. A block of this size has to be
+its RTL with the same job. The check gave no answer within its 2,400 s
+wall budget (exit 2), which counts as a failure. A block of this size has to be
 proved unit by unit, which is not set up yet.
 
 Gate level
