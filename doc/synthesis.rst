@@ -46,6 +46,9 @@ Reports
      - the gate netlist
    * - ``synth.log``
      - the run's messages
+   * - ``stages``
+     - the design at the inner stages of the run, hints for the equivalence
+       check
 
 The worst slack is the one of the layout estimate: wire loads from a rough
 placement, a clock tree and buffers at the ports and on large nets. The
