@@ -4,9 +4,11 @@ Design review
 Before any RTL was written, the plan was reviewed against the requirements
 by reviewers who had no part in it. They worked concrete cases through the
 plan and reported the faults they could show. A second reading of the plan
-added the cases marked R. Each row gives the failing case, its severity,
-the fix (or the reason for none) and the test or run that covers it. Top-level runs of the
-same cases are listed in the test plan.
+added the cases R1 to R6. A reading of the landed units and of the designs
+of the integrity monitor and the decision log added R7 to R11. Each row
+gives the failing case, its severity, the fix (or the reason for none) and
+the test or run that covers it. Top-level runs of the same cases are listed
+in the test plan.
 
 .. list-table::
    :header-rows: 1
@@ -105,8 +107,12 @@ same cases are listed in the test plan.
        ordinary traffic trips the kill switch.
      - high
      - The tag is extended with the fan-out lane, so each pair update is its
-       own trigger.
-     - not built: the integrity monitor is not built yet
+       own trigger. Stages before the fan-out are recorded once per
+       message, and each lane's later stages against its own record.
+     - ``make unit-mon`` (lanes_cross_every_order: the four lanes of one
+       message cross at every stage in every order and raise nothing);
+       ``make test-top`` (every test ends with the trip counter and the
+       cause at zero; mon_early, mon_late and mon_map trip on one lane)
    * - R1
      - A pair is disabled, both legs move, and the pair is enabled again.
        Nothing reseeds, and the first update pairs a new price with the
@@ -164,3 +170,61 @@ same cases are listed in the test plan.
      - The order port is 512 bits, one record a beat, so a group is two
        beats and four groups take the 8 cycles of one BBO message.
      - ``make unit-decision`` (four pairs deciding on every message, no queue reject); ``make test-top`` (latency, line_rate)
+   * - R7
+     - Line A's copy of a triggering packet fails FCS early in its frame and
+       line B's copy is replayed a few cycles later. The replayed trigger
+       finds the pair still releasing the entry that A's bad copy made, so
+       the signal is ignored and no order goes out, which is the case
+       redundant feeds exist for.
+     - high
+     - A bad frame end frees every pair that decided in that frame at once,
+       and the late outcome of such a group only releases its open
+       quantity. Each pair keeps two release records.
+     - ``make unit-fsm`` (signal in the first cycle after each kind of
+       outcome); ``make unit-decision`` (replay through the whole chain,
+       port free and held); ``make test-top`` (tie_fcs_early)
+   * - R8
+     - Minimum-size frames arrive on both lines while a long frame is
+       replayed. Each line's 16-entry packet queue fills long before the
+       ring's 1,024 words, so packets that both lines delivered good are
+       refused and a gap opens.
+     - medium
+     - The queue holds 128 packets, one for every 8 ring words, so the ring
+       binds for every frame that carries a message. The longest window
+       with no refusal at line rate with 64-byte frames is stated in the
+       arbiter document.
+     - ``make unit-arbiter`` (window_min_frames at, one and two cycles past
+       the stated window)
+   * - R9
+     - A group's last beat waits for the frame's verdict and the session
+       engine then holds ``i_ord_ready`` low. At line rate the group's
+       message tag comes round again after 128 BBO messages, about 1,024
+       cycles, while the trigger is still open.
+     - medium
+     - None in this release. The monitor reports the reuse, which trips the
+       kill switch, rather than mixing two triggers' records. The order
+       port's stall rule keeps the windows from tripping on the stall
+       itself. A wider tag costs flops in every monitor bank.
+     - ``make unit-mon`` (vio_tag_reuse); listed under known issues
+   * - R10
+     - Every BBO of a line-rate stream makes four pairs decide. The log
+       writes four eight-beat records every eight cycles and the 64-bit
+       port drains one, so the ring overflows.
+     - medium
+     - The 256-record ring absorbs 85 such messages (two maximum-size
+       frames). A sustained rate is not carried, because the port width is
+       fixed by the interface; the overflow is counted and the serials show
+       the gap.
+     - ``make test-top`` (log_overflow: the oldest records are gone, the rest
+       match, the overflow count equals the model's); listed under known
+       issues
+   * - R11
+     - A risk reject leaves risk in the cycle after its risk stage event.
+       The log builds the record at once and reads the stage history before
+       the monitor has handled the risk event, so the record shows a stage
+       as not reached.
+     - medium
+     - The log holds each outcome until the monitor reports that every
+       event up to the outcome's cycle has been handled (``o_chk_through``).
+     - ``make test-top`` (every record's deltas are checked against the
+       model and the ports in every test)
