@@ -109,7 +109,7 @@ Ports
    * - ``o_log_tvalid``, ``i_log_tready``, ``o_log_tdata`` (64), ``o_log_tlast``
      - out, in
      - 
-     - decision log, AXI4-Stream master (not built yet, held idle)
+     - decision log, AXI4-Stream master (see `Decision log`_)
    * - ``o_kill``
      - out
      - 1
