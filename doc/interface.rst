@@ -278,9 +278,10 @@ rules and the ``o_pslverr`` rules are in *Register map*.
 Status outputs
 --------------
 
-``o_kill`` is the kill switch. Software sets and clears it, and the risk unit
-and the pair FSM set it (a pending timeout, or a legged pair when configured).
-Reset leaves it set. While it is set no group starts on the order port and
+``o_kill`` is the kill switch. Software sets and clears it, and the risk unit,
+the pair FSM (a pending timeout, or a legged pair when configured) and the
+integrity monitor (any violation, see *Integrity monitor*) set it. Reset
+leaves it set. While it is set no group starts on the order port and
 every decision is rejected.
 
 ``o_irq`` is a level, the OR of the enabled interrupt status bits.
