@@ -143,6 +143,10 @@ compared unchanged.
      - ``id_fifo_view.sv``
      - shows ``o_rdata`` only while ``o_valid`` is set, from the first
        reset on, at the order builder's size (256 entries of 32 bits)
+   * - 36
+     - none
+     - nothing: ``ut_mon_bank`` and ``ut_mon_ts_fifo`` are black boxes in
+       both designs, and the monitor's own ports are compared unchanged
 
 In the book proofs ``ut_book_state``, ``ut_book_fanout`` and
 ``ut_book_issue`` are black boxes in both designs. They are the same files
