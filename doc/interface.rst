@@ -259,9 +259,17 @@ position updates). The session engine holds a report until it is taken.
      - the leg was refused (final)
 
 A leg can get any number of fill reports, and exactly one final report. A
-report for an order ID that is not outstanding is ignored. What the reports
-do to the pair's state, positions and open quantities is specified in
-*Decision, risk and order builder*.
+report for an order ID that is not outstanding is ignored. A group becomes
+outstanding when the builder reports it sent, which follows the take of its
+burst's last beat: the burst's groups are reported one a cycle in burst
+order from two cycles after the take, and every builder reject reported in
+between delays the rest by a cycle (*Decision, risk and order builder*,
+Outcomes). The session engine must therefore not report on the n-th group
+of a burst earlier than n + 1 cycles after it took the last beat, plus one
+cycle for each decision that the builder rejects meanwhile. An exchange's
+round trip is far longer, so only an engine that refuses a leg on its own
+can come close. What the reports do to the pair's state, positions and open
+quantities is specified in *Decision, risk and order builder*.
 
 APB
 ---
