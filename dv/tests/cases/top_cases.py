@@ -579,17 +579,22 @@ LONG_LAYOUTS = [
 ]
 
 
-def case_long_frames():
-    c = Case("long_frames", 121)
+def start_rounds(c, rounds):
+    """One fresh pair per round, so that every round's trigger finds its pair
+    flat, and one filler instrument; returns the IDs and the filler."""
     c.settings["gap_window"] = 600
-    ids = make_ids(c, 2 * len(LONG_LAYOUTS) + 1)
+    ids = make_ids(c, 2 * rounds + 1)
     set_mids(c, ids)
-    # one fresh pair per round, so that every round's trigger finds its pair flat
-    for index in range(len(LONG_LAYOUTS)):
+    for index in range(rounds):
         c.add_pair(index, 2 * index, 2 * index + 1)
-    filler_inst = ids[-1]
     c.open_all(ids, skew=30)
     c.warm(ids, 12, skew=30)
+    return ids, ids[-1]
+
+
+def case_long_frames():
+    c = Case("long_frames", 121)
+    ids, filler_inst = start_rounds(c, len(LONG_LAYOUTS))
     for round_index, (size, vlan, opts, count) in enumerate(LONG_LAYOUTS):
         msgs = [c.quotes.noisy(filler_inst) for _ in range(2)]
         msgs += [c.quotes.bbo(ids[2 * round_index], 60)]
@@ -615,14 +620,7 @@ ABORT_ROUNDS = [
 
 def case_abort_causes():
     c = Case("abort_causes", 122)
-    c.settings["gap_window"] = 600
-    ids = make_ids(c, 2 * len(ABORT_ROUNDS) + 1)
-    set_mids(c, ids)
-    for index in range(len(ABORT_ROUNDS)):
-        c.add_pair(index, 2 * index, 2 * index + 1)
-    filler_inst = ids[-1]
-    c.open_all(ids, skew=30)
-    c.warm(ids, 12, skew=30)
+    ids, filler_inst = start_rounds(c, len(ABORT_ROUNDS))
     for round_index, damage in enumerate(ABORT_ROUNDS):
         msgs = [c.quotes.bbo(ids[2 * round_index], 60)]
         msgs += [c.quotes.noisy(filler_inst) for _ in range(30)]
