@@ -197,13 +197,17 @@ builder this reaches only ``o_out.order_id`` and ``o_out.pair`` while
 Results
 -------
 
-The table below is the report of ``make mutants`` over the whole table after
-the timing changes to the RTL. Six rows whose lines had moved were given
-their new line numbers, and rows 16 and 25, whose lines were gone, were
-replaced by rows 31 and 32 from a later draw. The run took about 20
-seconds on eight jobs. The equivalence proofs were run by hand with
+The table below is the report of ``make mutants`` over the whole table on
+the final RTL, in a fresh clone. Rows whose lines had moved were given
+their new line numbers. Rows 16 and 25, and later rows 4, 17 and 18, whose
+lines were gone, left the table, and row 38, whose fault does not build,
+left it too. Rows 31, 32, 39, 40 and 45 were drawn to replace them, rows 33
+to 37 are the integrity monitor's share and rows 41 to 44 the decision
+log's, which run against ``test-log`` (four top-level tests that read the
+log closely). The equivalence proofs were run by hand with
 ``formal/mutants/prove.py``; ``make mutants`` reads the ``proof`` column and
-does not run them again.
+does not run them again. Rows 12, 13 and 36 were proved again on the final
+RTL, row 24 on the final ID FIFO, which has not changed since its proof.
 
 .. list-table::
    :header-rows: 1
@@ -218,23 +222,19 @@ does not run them again.
      - killed by ``unit-common``
    * - 2
      - parser
-     - ``rtl/ingress/ut_rx_parser.sv:284``
+     - ``rtl/ingress/ut_rx_parser.sv:309``
      - killed by ``unit-parser``
    * - 3
      - parser
-     - ``rtl/ingress/ut_rx_parser.sv:375``
+     - ``rtl/ingress/ut_rx_parser.sv:400``
      - killed by ``unit-parser``
-   * - 4
-     - arbiter
-     - ``rtl/ingress/ut_standby_buffer.sv:112``
-     - killed by ``unit-arbiter``
    * - 5
      - arbiter
-     - ``rtl/ingress/ut_feed_arbiter.sv:288``
+     - ``rtl/ingress/ut_feed_arbiter.sv:292``
      - killed by ``unit-arbiter``
    * - 6
      - arbiter
-     - ``rtl/ingress/ut_standby_buffer.sv:167``
+     - ``rtl/ingress/ut_standby_buffer.sv:329``
      - killed by ``unit-arbiter``
    * - 7
      - lookup
@@ -250,55 +250,47 @@ does not run them again.
      - killed by ``unit-lookup``
    * - 10
      - book
-     - ``rtl/book/ut_book_issue.sv:172``
+     - ``rtl/book/ut_book_issue.sv:180``
      - killed by ``unit-book``
    * - 11
      - book
-     - ``rtl/book/ut_book_issue.sv:111``
+     - ``rtl/book/ut_book_issue.sv:118``
      - killed by ``unit-book``
    * - 12
      - book
-     - ``rtl/book/ut_book.sv:258``
+     - ``rtl/book/ut_book.sv:284``
      - survived ``unit-book``, proved equivalent by ``formal/mutants/m12.eqy``
    * - 13
      - book
-     - ``rtl/book/ut_book.sv:452``
+     - ``rtl/book/ut_book.sv:484``
      - survived ``unit-book``, proved equivalent by ``formal/mutants/m13.eqy``
    * - 14
      - est
-     - ``rtl/est/ut_spread_est.sv:268``
+     - ``rtl/est/ut_spread_est.sv:274``
      - killed by ``unit-est``
    * - 15
      - est
-     - ``rtl/est/ut_spread_est.sv:282``
+     - ``rtl/est/ut_spread_est.sv:288``
      - killed by ``unit-est``
-   * - 17
-     - fsm
-     - ``rtl/decision/ut_pair_fsm.sv:494``
-     - killed by ``unit-fsm``
-   * - 18
-     - fsm
-     - ``rtl/decision/ut_pair_fsm.sv:557``
-     - killed by ``unit-fsm``
    * - 19
      - fsm
-     - ``rtl/decision/ut_fsm_reports.sv:148``
+     - ``rtl/decision/ut_fsm_reports.sv:157``
      - killed by ``unit-fsm``
    * - 20
      - risk
-     - ``rtl/decision/ut_risk.sv:309``
+     - ``rtl/decision/ut_risk.sv:285``
      - killed by ``unit-risk``
    * - 21
      - risk
-     - ``rtl/decision/ut_risk.sv:303``
+     - ``rtl/decision/ut_risk.sv:280``
      - killed by ``unit-risk``
    * - 22
      - risk
-     - ``rtl/decision/ut_risk.sv:645``
+     - ``rtl/decision/ut_risk.sv:609``
      - killed by ``unit-risk``
    * - 23
      - builder
-     - ``rtl/decision/ut_order_builder.sv:87``
+     - ``rtl/decision/ut_order_builder.sv:104``
      - killed by ``unit-builder``
    * - 24
      - builder
@@ -306,19 +298,19 @@ does not run them again.
      - survived ``unit-builder``, proved equivalent by ``formal/mutants/m24.eqy``
    * - 26
      - cfg
-     - ``rtl/cfg/ut_cfg.sv:276``
+     - ``rtl/cfg/ut_cfg.sv:256``
      - killed by ``unit-cfg``
    * - 27
      - cfg
-     - ``rtl/cfg/ut_cfg.sv:297``
+     - ``rtl/cfg/ut_cfg.sv:277``
      - killed by ``unit-cfg``
    * - 28
      - cfg
-     - ``rtl/cfg/ut_cfg.sv:259``
+     - ``rtl/cfg/ut_cfg.sv:238``
      - killed by ``unit-cfg``
    * - 29
      - cfg
-     - ``rtl/cfg/ut_cfg.sv:606``
+     - ``rtl/cfg/ut_cfg_regs.sv:286``
      - killed by ``unit-cfg``
    * - 30
      - cfg
@@ -326,11 +318,59 @@ does not run them again.
      - killed by ``unit-cfg``
    * - 31
      - fsm
-     - ``rtl/decision/ut_fsm_reports.sv:243``
+     - ``rtl/decision/ut_fsm_reports.sv:271``
      - killed by ``unit-fsm``
    * - 32
      - cfg
-     - ``rtl/cfg/ut_cfg.sv:576``
+     - ``rtl/cfg/ut_cfg.sv:448``
      - killed by ``unit-cfg``
+   * - 33
+     - mon
+     - ``rtl/mon/ut_mon_bank.sv:460``
+     - killed by ``unit-mon``
+   * - 34
+     - mon
+     - ``rtl/mon/ut_mon_bank.sv:583``
+     - killed by ``unit-mon``
+   * - 35
+     - mon
+     - ``rtl/mon/ut_mon_bank.sv:248``
+     - killed by ``unit-mon``
+   * - 36
+     - mon
+     - ``rtl/mon/ut_integrity_mon.sv:154``
+     - survived ``unit-mon``, proved equivalent by ``formal/mutants/m36.eqy``
+   * - 37
+     - mon
+     - ``rtl/mon/ut_integrity_mon.sv:183``
+     - killed by ``unit-mon``
+   * - 39
+     - fsm
+     - ``rtl/decision/ut_fsm_reports.sv:171``
+     - killed by ``unit-fsm``
+   * - 40
+     - fsm
+     - ``rtl/decision/ut_fsm_reports.sv:142``
+     - killed by ``unit-fsm``
+   * - 41
+     - audit
+     - ``rtl/audit/ut_audit_fifo.sv:78``
+     - killed by ``test-log``
+   * - 42
+     - audit
+     - ``rtl/audit/ut_audit_ring.sv:51``
+     - killed by ``test-log``
+   * - 43
+     - audit
+     - ``rtl/audit/ut_audit_build.sv:49``
+     - killed by ``test-log``
+   * - 44
+     - audit
+     - ``rtl/audit/ut_audit_ring.sv:86``
+     - killed by ``test-log``
+   * - 45
+     - arbiter
+     - ``rtl/ingress/ut_feed_arbiter.sv:537``
+     - killed by ``unit-arbiter``
 
-27 rows are killed and 3 are proved equivalent. No row is waived.
+35 rows are killed and 4 are proved equivalent. No row is waived.
