@@ -490,12 +490,14 @@ and the coverage target builds twice, each build with one group, verilating
 first and compiling the C++ once Verilator has exited. The group lists
 (``TB_COV_TESTS_A`` and ``TB_COV_TESTS_B``) must together name exactly the
 tests of the suite, which the target checks, and a test asked of a build
-that left it out fails. The simulator builds both groups. The build time of
-the present suite has not been measured.
-A run of the first 24 tests, before the integrity monitor and the decision
-log were built, measured 93.1% of lines (2,646 of 2,843 points) and 91.4% of
-branches (1,260 of 1,379), in about nine and a half minutes in all. The
-coverage target has not been run on the present suite.
+that left it out fails. The simulator builds both groups.
+
+A run of ``.ci/run`` on a fresh clone of the final RTL (8 cores) measured
+95.0% of lines (3,725 of 3,920 points) and 92.0% of branches (1,748 of
+1,900) over all 35 tests. The whole CI run took 39 minutes and at most
+8.8 GB, most of it in the two coverage builds and the coverage run of
+``commit_random``. On a machine with two cores the coverage target will
+take several times longer.
 The cover points above are checked by the tests
 themselves in both simulators.
 
