@@ -124,25 +124,36 @@ def case_main_path():
     return c
 
 
-def case_tie_fcs():
-    c = Case("tie_fcs", 102)
+def tie_fcs_rounds(name, seed, trigger_first, note):
+    """Three rounds in which line A's copy of the trigger packet fails FCS and
+    line B's copy arrives in the same cycle and is replayed."""
+    c = Case(name, seed)
     ids = make_ids(c, 4)
     set_mids(c, ids)
     pairs_on(c, 0, [1, 2, 3], 0)
     c.open_all(ids)
     c.warm(ids, 12)
-    # the trigger sits after 20 messages, so that the pairs have left the
-    # aborted entry before B's replayed copy reaches it
     for round_index in range(3):
-        msgs = [c.quotes.noisy(ids[3]) for _ in range(20)]
-        msgs += [c.quotes.bbo(ids[0], 60 if round_index % 2 == 0 else -60)] + filler(c, 2)
+        move = 60 if round_index % 2 == 0 else -60
+        if trigger_first:
+            msgs = [c.quotes.bbo(ids[0], move)] + [c.quotes.noisy(ids[3]) for _ in range(20)]
+        else:
+            msgs = [c.quotes.noisy(ids[3]) for _ in range(20)]
+            msgs += [c.quotes.bbo(ids[0], move)] + filler(c, 2)
         c.emit(msgs, a=dict(corrupt="fcs"), b={}, skew=0)
         c.t += 400
-        c.emit([c.quotes.bbo(ids[0], -60 if round_index % 2 == 0 else 60)])
+        c.emit([c.quotes.bbo(ids[0], -move)])
         c.t += 400
         c.warm(ids, 6)
-    c.notes.append("line A's copy of every trigger packet fails FCS; B's copy arrives in the same cycle")
+    c.notes.append(note)
     return c
+
+
+def case_tie_fcs():
+    # the trigger sits after 20 messages, so that the pairs have left the
+    # aborted entry before B's replayed copy reaches it
+    return tie_fcs_rounds("tie_fcs", 102, False,
+                          "line A's copy of every trigger packet fails FCS; B's copy arrives in the same cycle")
 
 
 def case_skew_loss():
@@ -547,24 +558,10 @@ def case_table_updates():
 
 
 def case_tie_fcs_early():
-    c = Case("tie_fcs_early", 120)
-    ids = make_ids(c, 4)
-    set_mids(c, ids)
-    pairs_on(c, 0, [1, 2, 3], 0)
-    c.open_all(ids)
-    c.warm(ids, 12)
     # the trigger is the frame's first message, so B's replayed copy reaches
     # it while the pairs still release what A's copy started
-    for round_index in range(3):
-        move = 60 if round_index % 2 == 0 else -60
-        msgs = [c.quotes.bbo(ids[0], move)] + [c.quotes.noisy(ids[3]) for _ in range(20)]
-        c.emit(msgs, a=dict(corrupt="fcs"), b={}, skew=0)
-        c.t += 400
-        c.emit([c.quotes.bbo(ids[0], -move)])
-        c.t += 400
-        c.warm(ids, 6)
-    c.notes.append("line A's copy of every trigger packet fails FCS; the trigger is its first message")
-    return c
+    return tie_fcs_rounds("tie_fcs_early", 120, True,
+                          "line A's copy of every trigger packet fails FCS; the trigger is its first message")
 
 
 # Frame sizes around the Ethernet maximum: 62 bytes of headers, packet header
