@@ -548,7 +548,7 @@ commits as well as any event that the top level feeds to them.
 
    * - address
      - counter
-   * - 0x1000 + 8n, n from 0 to 42
+   * - 0x1000 + 8n, n from 0 to 43
      - event n of the statistics list below
    * - 0x1200
      - lost packets: the arbiter's lost count is added at each loss
@@ -648,8 +648,8 @@ commits as well as any event that the top level feeds to them.
      - decision log records lost to overflow
    * - 21
      - pairs legged
-     -
-     -
+     - 43
+     - session reports for an order ID that is not outstanding
 
 Banked tables
 -------------

@@ -152,12 +152,13 @@
 #define UT_LOST_HI              0x01204u
 #define UT_DROP_LO(l, r)        (0x01400u + 0x80u * (l) + 8u * (r))
 #define UT_DROP_HI(l, r)        (UT_DROP_LO(l, r) + 4u)
-#define UT_NUM_STATS            43u
+#define UT_NUM_STATS            44u
 #define UT_STAT_MONITOR_TRIPS   38u
 #define UT_STAT_A_LONG_FRAMES   39u
 #define UT_STAT_B_LONG_FRAMES   40u
 #define UT_STAT_LOG_RECORDS     41u
 #define UT_STAT_LOG_OVERFLOW    42u
+#define UT_STAT_RPT_UNMATCHED   43u
 
 /* Pair windows, word offsets inside a pair's block */
 #define UT_PAIR_SHADOW(p)       (0x10000u + 0x40u * (p))

@@ -230,6 +230,9 @@ package ut_pkg;
   parameter int unsigned NUM_TRIGGERS = NUM_MSG_TAGS * FANOUT;
   typedef logic [MSG_TAG_W-1:0] msg_tag_t;
 
+  // One bit a message tag
+  typedef logic [NUM_MSG_TAGS-1:0] msg_tag_vec_t;
+
   typedef struct packed {
     seq_t seq;
     msg_idx_t msg_idx;
@@ -544,6 +547,7 @@ package ut_pkg;
     ST_B_LONG_FRAMES,
     ST_LOG_RECORDS,
     ST_LOG_OVERFLOW,
+    ST_RPT_UNMATCHED,
     ST_COUNT
   } stat_e;
 
