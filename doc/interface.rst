@@ -258,18 +258,32 @@ position updates). The session engine holds a report until it is taken.
      - reject
      - the leg was refused (final)
 
-A leg can get any number of fill reports, and exactly one final report. A
-report for an order ID that is not outstanding is ignored. A group becomes
-outstanding when the builder reports it sent, which follows the take of its
-burst's last beat: the burst's groups are reported one a cycle in burst
-order from two cycles after the take, and every builder reject reported in
-between delays the rest by a cycle (*Decision, risk and order builder*,
-Outcomes). The session engine must therefore not report on the n-th group
-of a burst earlier than n + 1 cycles after it took the last beat, plus one
-cycle for each decision that the builder rejects meanwhile. An exchange's
-round trip is far longer, so only an engine that refuses a leg on its own
-can come close. What the reports do to the pair's state, positions and open
-quantities is specified in *Decision, risk and order builder*.
+A leg can get any number of fill reports, and exactly one final report.
+
+Every group of a burst that ended without abort becomes outstanding when the
+session engine takes the burst's last beat (``o_ord_valid``,
+``i_ord_ready`` and ``o_ord_last`` high, ``o_ord_abort`` low), and the
+session engine may report on it from the next cycle on. The group stays
+outstanding until both its legs have had their final report taken. A report
+on an outstanding group is never lost. The block either takes it and applies
+it, or holds ``o_rpt_ready`` low until it can, however many groups the burst
+had and whatever else the block reports meanwhile. An exchange's round trip
+is far longer than the burst's outcomes take inside the block, so only an
+engine that refuses a leg on its own comes near this bound.
+
+A report is dropped, and counts once in ``ST_RPT_UNMATCHED`` (statistics
+event 43), when in the cycle it is taken its order ID names no outstanding
+group, or names one whose leg has already had its final report taken. So
+are a report taken in the same cycle as its burst's last beat, a report on
+an aborted or rejected group and a report on a leg of quantity zero, which
+is final from the start. A dropped report changes nothing else. What an
+applied report does to the pair's state, positions and open quantities is
+specified in *Decision, risk and order builder*.
+
+For example, a burst of three groups whose last beat is taken in cycle 500
+has all three groups outstanding from cycle 501. A reject on leg b of the
+third group taken in cycle 501 is applied, and the same report taken in
+cycle 500 is dropped and counted.
 
 APB
 ---
@@ -726,6 +740,15 @@ Where requests meet
        the same pair in the same cycle
      - the order is free: the signal sees the pair before or after the
        report, and tests keep the two apart
+   * - a decision from a standby copy replayed after its first copy's
+       frame ended bad, and the groups of that bad frame
+     - the decision is taken as the first good copy's would have been.
+       Risk checks every decision that follows a bad frame end without the
+       open quantity of the groups decided in that frame, whether their
+       aborts have come back from the order port or not, so a replayed
+       decision near a position or gross limit passes exactly when the
+       first good copy's would have (*Decision, risk and order builder*,
+       Risk)
    * - kill and a group about to start
      - kill wins: the group is rejected and never starts
    * - kill set and clear in the same cycle
