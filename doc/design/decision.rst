@@ -8,8 +8,9 @@ decision against prices, sizes, positions and order rates and holds the kill
 switch. The order builder (``ut_order_builder``) writes each passed decision
 as two 64-byte records onto the 512-bit order port and groups the records
 of one frame into one burst. Decisions flow forward without backpressure.
-Outcomes flow back to the FSM: risk rejects on ``o_rej``, and the builder's
-sent, aborted and rejected groups on ``o_out``. The FSM sends fills and
+Outcomes flow back to the FSM: risk rejects on ``o_rej``, the builder's
+sent, aborted and rejected groups on ``o_out``, and the pairs of a good
+burst on ``o_sent_pairs`` when its last beat is taken. The FSM sends fills and
 releases of open quantity to risk on ``o_pos``.
 
 Every group has an order ID, ``pair << 24 | serial``. The serial is a 24-bit
@@ -114,10 +115,18 @@ ignored.
 Session reports
 ~~~~~~~~~~~~~~~
 
-A report (``rpt_t``) belongs to an outstanding order when the pair named by
-``order_id[31:24]`` is PENDING, its group has been reported ``OUT_SENT``,
-``order_id`` equals the pair's outstanding order ID, and the report's leg
-has not had its final report. Any other report is ignored.
+A group is outstanding from the take of its burst's last beat. In that
+cycle the builder names the pairs of every member of the burst on
+``o_sent_pairs`` with ``o_sent_valid``, and the FSM marks each of those pairs
+sent for the cycles that follow. A report (``rpt_t``) taken in cycle ``t``
+belongs to an outstanding group when, in cycle ``t``, the pair named by
+``order_id[31:24]`` is marked sent and the lowest bit of ``order_id`` is that
+of the pair's outstanding group, and when, as the report pipe processes it,
+the pair is still PENDING, ``order_id`` equals the pair's outstanding order
+ID and the report's leg has not had its final report. Reports are processed
+in the order they were taken, so the second part sees exactly the reports
+taken before this one. Any other report is dropped and pulses ``o_stat[3]``
+(``ST_RPT_UNMATCHED``) when the pipe processes it.
 
 For an accepted report, let ``open`` be the leg's open quantity (ordered
 quantity minus what this group has filled on the leg). The report fills
@@ -173,10 +182,13 @@ builder outcome on ``i_out``. They name the pair's outstanding group.
      - FLAT, release behind
      - back to LONG or SHORT, release behind
    * - ``OUT_SENT``
-     - stays PENDING for the reports
-     - stays PENDING for the reports
+     - no effect
+     - no effect
 
-Every outcome but ``OUT_SENT`` frees the pair. A builder outcome on
+Every outcome but ``OUT_SENT`` frees the pair. The pair was marked sent at
+the take, and its ``OUT_SENT`` outcome can come after the reports have
+already ended the group and the pair has moved on, so the FSM leaves it to
+the log. A builder outcome on
 ``i_out`` in cycle ``t`` gives the new state to signals from ``t + 1``. A
 risk reject on ``i_rej`` in cycle ``t`` gives it from ``t + 2``, because
 the FSM registers risk rejects before it applies them (risk forms them late
@@ -235,10 +247,8 @@ every pair in turn, one a cycle, so it comes back to a pair every
 ``t`` with ``t mod NUM_PAIRS == (p + 1) mod NUM_PAIRS``, and what a visit
 changes is seen by signals from the next cycle on. A pair's timer starts at
 the first visit that finds the pair in COOLDOWN, or at the first visit after
-its group is reported ``OUT_SENT``. The builder reports ``OUT_SENT`` only
-after the session engine has taken the burst's last beat, so a pending
-timeout never counts cycles in which the burst was still waiting on the
-port.
+the take of its burst's last beat marked it sent, so a pending timeout never
+counts cycles in which the burst was still waiting on the port.
 
 A pair in COOLDOWN becomes FLAT at the first visit at which at least
 ``cooldown`` cycles have passed since its timer started, where ``cooldown``
@@ -256,7 +266,7 @@ at least ``i_gcfg.pend_timeout`` cycles have passed since its timer started.
 A timeout pulses ``o_irq[1]``, ``o_stat[2]`` and ``o_kill_req``, once per
 group; the pair stays PENDING and still ends on its reports. The timeout is
 detected at least ``pend_timeout`` and at most ``pend_timeout + 2 *
-NUM_PAIRS + 4`` cycles after ``OUT_SENT``. ``pend_timeout`` zero disables
+NUM_PAIRS + 4`` cycles after the take. ``pend_timeout`` zero disables
 the check.
 
 Drain
@@ -309,6 +319,9 @@ Outputs
      - a group ended with its pair legged
    * - ``o_stat[2]``, ``o_irq[1]``
      - a pending timeout
+   * - ``o_stat[3]``
+     - a report was dropped (``ST_RPT_UNMATCHED``), a cycle after the pipe
+       processed it
    * - ``o_kill_req``
      - one-cycle request to set the kill switch
 
@@ -492,6 +505,14 @@ else on ``o_out``, its first member is on ``o_out`` in cycle ``T + 2`` and
 the others follow one a cycle. Each reject on ``o_out`` in between delays
 the members that remain by a cycle.
 
+The FSM cannot wait for these outcomes before it takes reports, because the
+last member of a long burst is reported many cycles after the take. So in
+the cycle of the take the builder also raises ``o_sent_valid`` with
+``o_sent_pairs``, one bit for the pair of every member of the burst. A pair
+has at most one group in a burst, because it stays PENDING until its group
+has had an outcome. The builder keeps the pairs of the open burst and, from
+its frame end to the take, those of the good burst waiting on the port.
+
 Every outcome carries the decision's trace, epoch and action in ``info``,
 taken from the decision itself for rejects and kept with each member for
 the others.
@@ -658,15 +679,8 @@ Assumptions at the boundaries
 The configuration tables answer a read in cycle ``t`` with the entry of the
 bank that is active in cycle ``t``, so a flip in the cycle of a commit pulse
 takes effect for reads from the next cycle. Software position requests drop
-their valid in the cycle after the done pulse. The session engine reports a
-leg only after the burst that carried it has ended without abort, and never
-before the builder's ``OUT_SENT`` for that group has reached the FSM. An
-``OUT_SENT`` on ``o_out`` in cycle ``u`` is seen by reports from ``u + 1``,
-and a report taken in cycle ``t`` is checked against the pair in cycle
-``t + 3`` at the earliest, so any report taken from cycle ``u - 2`` on is
-safe. A report for a group that the FSM does not yet know as sent is
-ignored. A pair's two legs
-should name different instruments; when they name the same one, risk still
+their valid in the cycle after the done pulse. A pair's two legs should
+name different instruments; when they name the same one, risk still
 counts both legs against it.
 
 Tokens leave the FSM and risk with ``kind``, ``epoch``, ``trace`` and
@@ -787,11 +801,6 @@ Known limits
   and aborts`_), and signals in that time are ignored.
 * A group of a bad frame that risk rejects does not start a cooldown,
   because its pair was freed at the frame end, before the reject.
-* The FSM ignores a report that arrives before its group's ``OUT_SENT``,
-  which the boundary assumptions exclude. Because ``OUT_SENT`` waits for the
-  port to take the last beat and members leave one a cycle, the last member
-  of a burst of many groups is reported that many cycles after the take,
-  and the session engine must not report its legs before then.
 * The fault table has nine rows in these units (17 to 24 and 31). In the
   last run of ``scripts/mutants.py run`` on them, rows 19 to 23 and 31 were
   killed by their unit tests, and row 24 (the ID FIFO's ``head_fresh_r``)

@@ -21,6 +21,8 @@ module ut_fsm_reports
     input  logic i_rpt_valid,
     output logic o_rpt_ready,
     input  rpt_t i_rpt,
+    input  logic i_rpt_live,
+    output logic o_unmatched,
 
     // Release jobs
     input  logic  i_rel_valid,
@@ -68,21 +70,22 @@ module ut_fsm_reports
   logic rq_empty;
   logic rq_pop;
   rpt_t rq_head;
+  logic rq_head_live;
   /* verilator lint_off UNUSEDSIGNAL */
   logic [$clog2(RPT_DEPTH+1)-1:0] rq_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   ut_fifo #(
       .DEPTH(RPT_DEPTH),
-      .WIDTH($bits(rpt_t))
+      .WIDTH($bits(rpt_t) + 1)
   ) u_rpt_queue (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_push (i_rpt_valid && o_rpt_ready),
-      .i_wdata(i_rpt),
+      .i_wdata({i_rpt_live, i_rpt}),
       .o_full (rq_full),
       .i_pop  (rq_pop),
-      .o_rdata(rq_head),
+      .o_rdata({rq_head_live, rq_head}),
       .o_empty(rq_empty),
       .o_count(rq_count)
   );
@@ -120,6 +123,7 @@ module ut_fsm_reports
   logic p1_release_r;
   logic p1_leg_r;
   logic p1_last_r;
+  logic p1_live_r;
   rpt_t p1_rpt_r;
 
   logic rel_leg1_r;
@@ -193,6 +197,7 @@ module ut_fsm_reports
     p1_release_r <= !sel_rpt;
     p1_leg_r <= sel_rel1 ? 1'b1 : (sel_rel0 ? 1'b0 : rq_head.leg);
     p1_last_r <= sel_rel1;
+    p1_live_r <= rq_head_live;
     p1_rpt_r <= rq_head;
   end
 
@@ -204,6 +209,7 @@ module ut_fsm_reports
   logic p2_release_r;
   logic p2_leg_r;
   logic p2_last_r;
+  logic p2_live_r;
   // The leg travels in p2_leg_r, which release items set too
   /* verilator lint_off UNUSEDSIGNAL */
   rpt_t p2_rpt_r;
@@ -227,6 +233,7 @@ module ut_fsm_reports
     p2_release_r <= p1_release_r;
     p2_leg_r <= p1_leg_r;
     p2_last_r <= p1_last_r;
+    p2_live_r <= p1_live_r;
     p2_rpt_r <= p1_rpt_r;
   end
 
@@ -261,7 +268,7 @@ module ut_fsm_reports
   qty_t held_sub1;
 
   always_comb begin
-    accept1 = !p2_release_r && i_view.st == FS_PENDING && i_view.sent &&
+    accept1 = !p2_release_r && p2_live_r && i_view.st == FS_PENDING && i_view.sent &&
               ref1.serial == p2_rpt_r.order_id[SERIAL_W-1:0] &&
               !(p2_leg_r ? i_view.fin_b : i_view.fin_a);
     ord1 = p2_leg_r ? ref1.ord_b : ref1.ord_a;
@@ -306,6 +313,7 @@ module ut_fsm_reports
   end
 
   assign o_held_wen   = stage_valid_r[2] && accept1;
+  assign o_unmatched  = stage_valid_r[2] && !p2_release_r && !accept1;
   assign o_held_waddr = stage_pair_r[2];
   assign o_held_wdata = held_next1;
 

@@ -28,9 +28,11 @@ module ut_order_builder
     output logic             o_ord_abort,
 
     // Outcomes to the FSM
-    output logic           o_out_valid,
-    output bld_out_t       o_out,
-    output logic     [4:0] o_stat,
+    output logic                     o_out_valid,
+    output bld_out_t                 o_out,
+    output logic                     o_sent_valid,
+    output logic     [NUM_PAIRS-1:0] o_sent_pairs,
+    output logic     [          4:0] o_stat,
 
     // Stage events
     output stage_ev_t o_ev_order,
@@ -299,10 +301,33 @@ module ut_order_builder
     if (sent_load) sent_count_r <= members_r;
   end
 
-  assign o_ord_valid = ord_valid_r;
-  assign o_ord_data  = ord_data_r;
-  assign o_ord_last  = ord_last_r;
-  assign o_ord_abort = ord_abort_r;
+  // Pairs of the open burst and of the good burst waiting for its take. The
+  // FSM marks them sent at the take itself, because the one-a-cycle outcomes
+  // can reach a pair long after the session engine may report on it.
+  logic [NUM_PAIRS-1:0] open_pairs_r;
+  logic [NUM_PAIRS-1:0] sent_pairs_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      open_pairs_r <= '0;
+      sent_pairs_r <= '0;
+    end else begin
+      if (sent_load) sent_pairs_r <= open_pairs_r;
+      if (result_push || sent_load) begin
+        open_pairs_r <= '0;
+      end else if (member_push) begin
+        open_pairs_r[head.pair] <= 1'b1;
+      end
+    end
+  end
+
+  assign o_sent_valid = sent_push;
+  assign o_sent_pairs = sent_pairs_r;
+
+  assign o_ord_valid  = ord_valid_r;
+  assign o_ord_data   = ord_data_r;
+  assign o_ord_last   = ord_last_r;
+  assign o_ord_abort  = ord_abort_r;
 
   // ---------------------------------------------------------------------------
   // Outcomes
@@ -517,6 +542,15 @@ module ut_order_builder
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    sent_wait_r |-> ord_valid_r && ord_last_r && !ord_abort_r)
   else $error("ut_order_builder: good burst end lost its last beat");
+
+  a_sent_pairs_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sent_load |-> !sent_wait_r)
+  else $error("ut_order_builder: a good burst ended while another waited for its take");
+
+  a_one_group_a_pair :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   member_push && state_r != B_IDLE |-> !open_pairs_r[head.pair])
+  else $error("ut_order_builder: two groups of one pair in a burst");
 
   a_abort_only_last :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ord_abort |-> o_ord_last)

@@ -41,6 +41,10 @@ module ut_pair_fsm
     input bld_out_t  i_out,
     /* verilator lint_on UNUSEDSIGNAL */
 
+    // Pairs whose groups became outstanding at the take of a burst's last beat
+    input logic                 i_sent_valid,
+    input logic [NUM_PAIRS-1:0] i_sent_pairs,
+
     // Session reports
     input  logic i_rpt_valid,
     output logic o_rpt_ready,
@@ -54,7 +58,7 @@ module ut_pair_fsm
     // Status
     output logic       o_kill_req,
     output logic [1:0] o_irq,
-    output logic [2:0] o_stat,
+    output logic [3:0] o_stat,
 
     // Stage event
     output stage_ev_t o_ev_decide
@@ -378,6 +382,14 @@ module ut_pair_fsm
   pair_view_t view;
   logic ret_valid;
   retire_t ret;
+  pair_t rpt_pair;
+  logic rpt_live;
+  logic rpt_unmatched;
+
+  // Whether the report's group is outstanding is decided in the cycle the
+  // report is taken, and the pipe applies that verdict later
+  assign rpt_pair = i_rpt.order_id[ORDER_ID_W-1-:PAIR_W];
+  assign rpt_live = sent_r[rpt_pair] && i_rpt.order_id[0] == !par_r[rpt_pair];
 
   ut_fsm_release_pick u_release_pick (
       .i_due0 (rel_due_r[0]),
@@ -399,6 +411,8 @@ module ut_pair_fsm
       .i_rpt_valid (i_rpt_valid),
       .o_rpt_ready (o_rpt_ready),
       .i_rpt       (i_rpt),
+      .i_rpt_live  (rpt_live),
+      .o_unmatched (rpt_unmatched),
       .i_rel_valid (rel_valid),
       .i_rel_pair  (rel_pair),
       .i_rel_par   (rel_par),
@@ -459,6 +473,7 @@ module ut_pair_fsm
   logic rej_par_r;
   logic rej_stale;
   fsm_state_e rej_next;
+  logic out_act;
   pair_t out_pair;
   logic out_par;
   logic out_stale;
@@ -486,6 +501,7 @@ module ut_pair_fsm
   always_comb begin
     rej_stale = early_r[rej_par_r][rej_pair_r];
     rej_next  = is_entry(act_r[rej_pair_r]) ? FS_COOLDOWN : prev_r[rej_pair_r];
+    out_act   = i_out_valid && i_out.outcome != OUT_SENT;
     out_pair  = i_out.pair;
     out_par   = i_out.order_id[0];
     out_stale = early_r[out_par][out_pair];
@@ -527,7 +543,7 @@ module ut_pair_fsm
       for (int p = 0; p < NUM_PAIRS; p++) begin
         if (cur_r[p] && !rel_due_r[par_r[p]][p] && !early_r[par_r[p]][p] &&
             !(rej_valid_r && rej_pair_r == pair_t'(p)) &&
-            !(i_out_valid && out_pair == pair_t'(p))) begin
+            !(out_act && out_pair == pair_t'(p))) begin
           st_nxt[p] = prev_r[p];
           early_nxt[!par_r[p]][p] = 1'b1;
           armed_nxt[p] = 1'b0;
@@ -546,20 +562,28 @@ module ut_pair_fsm
       end
     end
 
-    // Builder outcomes
-    if (i_out_valid) begin
+    // Builder outcomes. OUT_SENT can name a group whose reports have long
+    // ended it, so only the other outcomes act here.
+    if (out_act) begin
       if (out_stale) begin
         early_nxt[out_par][out_pair]   = 1'b0;
         rel_due_nxt[out_par][out_pair] = 1'b1;
-      end else if (i_out.outcome == OUT_SENT) begin
-        sent_nxt[out_pair]  = 1'b1;
-        armed_nxt[out_pair] = 1'b0;
-        cur_nxt[out_pair]   = 1'b0;
       end else begin
         rel_due_nxt[out_par][out_pair] = 1'b1;
         cur_nxt[out_pair] = 1'b0;
         rel_cool_nxt[out_pair] = out_next == FS_COOLDOWN;
         rel_wait_nxt[out_pair] = 1'b1;
+      end
+    end
+
+    // Groups sent at the take, whose OUT_SENT outcomes follow for the log only
+    if (i_sent_valid) begin
+      for (int p = 0; p < NUM_PAIRS; p++) begin
+        if (i_sent_pairs[p]) begin
+          sent_nxt[p]  = 1'b1;
+          armed_nxt[p] = 1'b0;
+          cur_nxt[p]   = 1'b0;
+        end
       end
     end
 
@@ -662,16 +686,19 @@ module ut_pair_fsm
   // ---------------------------------------------------------------------------
   logic legged_event_r;
   logic timeout_event_r;
+  logic unmatched_event_r;
   logic [NUM_PAIRS-1:0] drained_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       legged_event_r <= 1'b0;
       timeout_event_r <= 1'b0;
+      unmatched_event_r <= 1'b0;
       drained_r <= '0;
     end else begin
-      legged_event_r  <= ret_legged_event;
+      legged_event_r <= ret_legged_event;
       timeout_event_r <= scan_timeout;
+      unmatched_event_r <= rpt_unmatched;
       for (int i = 0; i < NUM_PAIRS; i++) begin
         drained_r[i] <= i_drain_req[i] && (st_r[i] == FS_FLAT || st_r[i] == FS_COOLDOWN);
       end
@@ -680,7 +707,7 @@ module ut_pair_fsm
 
   assign o_drained = drained_r;
   assign o_irq = {timeout_event_r, legged_event_r};
-  assign o_stat = {timeout_event_r, legged_event_r, s1_dec_r};
+  assign o_stat = {unmatched_event_r, timeout_event_r, legged_event_r, s1_dec_r};
   assign o_kill_req = timeout_event_r || (legged_event_r && i_gcfg.kill_on_legged);
 
   // Every pair update raises DECIDE in the decision's output cycle; it ends
@@ -706,23 +733,31 @@ module ut_pair_fsm
 
   a_out_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_out_valid && !out_stale |-> st_r[out_pair] == FS_PENDING &&
+                   out_act && !out_stale |-> st_r[out_pair] == FS_PENDING &&
                    !sent_r[out_pair] && !rel_wait_r[out_pair] && out_par == !par_r[out_pair])
   else $error("ut_pair_fsm: builder outcome for a pair with no group in flight");
 
-  a_freed_never_sent :
+  logic [NUM_PAIRS-1:0] waiting_for_take;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      waiting_for_take[p] = st_r[p] == FS_PENDING && !sent_r[p] && !rel_wait_r[p];
+    end
+  end
+
+  a_sent_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_out_valid && out_stale |-> i_out.outcome != OUT_SENT)
-  else $error("ut_pair_fsm: a group of a bad frame was sent");
+                   i_sent_valid |-> (i_sent_pairs & ~waiting_for_take) == '0)
+  else $error("ut_pair_fsm: a group sent for a pair with no group waiting for its take");
 
   a_one_live_outcome :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   rej_valid_r && i_out_valid && rej_pair_r == out_pair |-> rej_stale || out_stale)
+                   rej_valid_r && out_act && rej_pair_r == out_pair |-> rej_stale || out_stale)
   else $error("ut_pair_fsm: two outcomes for one group");
 
   a_release_slot_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_out_valid && i_out.outcome != OUT_SENT |-> !rel_due_r[out_par][out_pair])
+                   out_act |-> !rel_due_r[out_par][out_pair])
   else $error("ut_pair_fsm: release record overwritten before its release was taken");
 
   a_record_free_at_decision :

@@ -151,7 +151,7 @@ module ut_t2t_top
   logic pos_upd_ready;
   pos_upd_t pos_upd;
   logic fsm_kill_req;
-  logic [2:0] fsm_stat;
+  logic [3:0] fsm_stat;
   logic [1:0] fsm_irq;
 
   // Risk
@@ -182,6 +182,8 @@ module ut_t2t_top
   // Order builder
   logic out_valid;
   bld_out_t out;
+  logic sent_valid;
+  logic [NUM_PAIRS-1:0] sent_pairs;
   logic [4:0] bld_stat;
   logic [1:0] frame_long;
 
@@ -366,6 +368,8 @@ module ut_t2t_top
       .i_rej        (rej),
       .i_out_valid  (out_valid),
       .i_out        (out),
+      .i_sent_valid (sent_valid),
+      .i_sent_pairs (sent_pairs),
       .i_rpt_valid  (i_rpt_valid),
       .o_rpt_ready  (o_rpt_ready),
       .i_rpt        (rpt_t'(i_rpt_data)),
@@ -430,6 +434,8 @@ module ut_t2t_top
       .o_ord_abort (o_ord_abort),
       .o_out_valid (out_valid),
       .o_out       (out),
+      .o_sent_valid(sent_valid),
+      .o_sent_pairs(sent_pairs),
       .o_stat      (bld_stat),
       .o_ev_order  (stage_ev[STG_ORDER]),
       .o_ev_beat   (stage_ev[STG_BEAT]),
@@ -518,6 +524,7 @@ module ut_t2t_top
     stat_ev[ST_B_LONG_FRAMES] = frame_long[1];
     stat_ev[ST_LOG_RECORDS] = log_stat_record;
     stat_ev[ST_LOG_OVERFLOW] = log_stat_overflow;
+    stat_ev[ST_RPT_UNMATCHED] = fsm_stat[3];
   end
 
   always_comb begin

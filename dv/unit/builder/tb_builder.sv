@@ -17,6 +17,8 @@ module tb_builder;
   logic out_valid;
   bld_out_t out;
   logic [4:0] stat;
+  logic sent_valid;
+  logic [NUM_PAIRS-1:0] sent_pairs;
   stage_ev_t ev_order;
   stage_ev_t ev_beat;
   stage_ev_t ev_verdict;
@@ -34,6 +36,8 @@ module tb_builder;
       .o_ord_abort(ord_abort),
       .o_out_valid(out_valid),
       .o_out      (out),
+      .o_sent_valid(sent_valid),
+      .o_sent_pairs(sent_pairs),
       .o_stat     (stat),
       .o_ev_order (ev_order),
       .o_ev_beat  (ev_beat),
@@ -93,6 +97,7 @@ module tb_builder;
   outcome_e expect_out[order_id_t];
   int burst_end_cycle[order_id_t];
   int last_taken_cycle[order_id_t];
+  int sent_takes = 0;
   order_id_t awaiting_take[$];
   bit beat_event_due = 0;
   order_id_t beat_event_oid;
@@ -200,10 +205,20 @@ module tb_builder;
       if (out_valid) take_out();
       check_events();
 
-      // A good burst is sent when the port takes its last beat
+      // A good burst is sent when the port takes its last beat, and its
+      // members' pairs are named in that cycle
       if (ord_valid && ord_ready && ord_last && !ord_abort) begin
-        foreach (awaiting_take[i]) last_taken_cycle[awaiting_take[i]] = cycle;
+        logic [NUM_PAIRS-1:0] pairs;
+        pairs = '0;
+        foreach (awaiting_take[i]) begin
+          last_taken_cycle[awaiting_take[i]] = cycle;
+          pairs[awaiting_take[i][31:24]] = 1'b1;
+        end
+        check(sent_valid && sent_pairs == pairs, "sent pairs named at the take of the last beat");
+        sent_takes++;
         awaiting_take.delete();
+      end else begin
+        check(!sent_valid, "sent pairs only at the take of a good last beat");
       end
 
       // Status pulses line up with the beats and outcomes they count
@@ -568,7 +583,9 @@ module tb_builder;
         kind_count[0] > 0 && kind_count[1] > 0 && kind_count[2] > 0 && kind_count[4] > 0 &&
               kind_count[5] > 0,
         "every outcome kind was exercised");
-    $display("builder: max first-beat latency %0d cycles", max_latency);
+    $display("builder: max first-beat latency %0d cycles, good bursts taken %0d", max_latency,
+             sent_takes);
+    check(sent_takes > 0, "sent pairs checked at some take");
     $display("%0d passed, %0d failed", passed, failed);
     if (failed > 0) $fatal(1, "builder test failed");
     $finish;

@@ -2,6 +2,7 @@
 // the first order beat, and four groups a message at the BBO message rate
 module tb_decision;
   import ut_pkg::*;
+  import ut_decision_pkg::*;
 
   // The fourth lane's signal leaves the estimator in cycle 14
   localparam int SIG_CYCLE = 14;
@@ -36,7 +37,9 @@ module tb_decision;
   pos_upd_t pos;
   logic kill_req;
   logic [1:0] fsm_irq;
-  logic [2:0] fsm_stat;
+  logic [3:0] fsm_stat;
+  logic sent_valid;
+  logic [NUM_PAIRS-1:0] sent_pairs;
   logic lim_rd_en;
   slot_t lim_rd_slot;
   inst_limit_t lim_rd_data;
@@ -86,6 +89,8 @@ module tb_decision;
       .i_rej        (rej),
       .i_out_valid  (out_valid),
       .i_out        (out),
+      .i_sent_valid (sent_valid),
+      .i_sent_pairs (sent_pairs),
       .i_rpt_valid  (rpt_valid),
       .o_rpt_ready  (rpt_ready),
       .i_rpt        (rpt),
@@ -148,6 +153,8 @@ module tb_decision;
       .o_ord_abort(ord_abort),
       .o_out_valid(out_valid),
       .o_out      (out),
+      .o_sent_valid(sent_valid),
+      .o_sent_pairs(sent_pairs),
       .o_stat     (bld_stat),
       .o_ev_order (ev_order),
       .o_ev_beat  (ev_beat),
@@ -157,10 +164,11 @@ module tb_decision;
   // Tables: every pair trades 10 lots a leg, limits and buckets are open
   always @(posedge clk) begin
     fsm_rd_data <= '{qty_a: 10, qty_b: 10, beta_neg: 0, hedge_tol: 1, cooldown: 100};
-    lim_rd_data <= 32'd1000000;
+    lim_rd_data <= limit;
     bkt_rd_data <= '0;
   end
 
+  inst_limit_t limit = 32'd1000000;
   int passed = 0;
   int failed = 0;
   int cycle = 0;
@@ -312,9 +320,46 @@ module tb_decision;
     end
   end
 
+  // Early session engine: every leg of a good burst is refused, one report a
+  // cycle from the cycle after the take of the burst's last beat, the last
+  // group first and every leg a before the legs b
+  bit early_on = 0;
+  int unmatched = 0;
+  int last_take = 0;
+  int early_first = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && early_on && ord_valid && ord_ready) begin
+      if (ord_last && ord_abort && ord_data == '0) begin
+        burst_legs.delete();
+      end else begin
+        rpt_t r;
+        r = '0;
+        r.order_id = ord_data[31:0];
+        r.leg = ord_data[32];
+        r.reject = 1;
+        r.final_rpt = 1;
+        burst_legs.push_back(r);
+        if (ord_last) begin
+          if (!ord_abort) begin
+            for (int leg = 0; leg < 2; leg++) begin
+              for (int i = burst_legs.size() - 1; i >= 0; i--) begin
+                if (burst_legs[i].leg == leg) rpt_queue.push_back(burst_legs[i]);
+              end
+            end
+          end
+          burst_legs.delete();
+          last_take = cycle;
+        end
+      end
+    end
+    if (rst_n && early_on && rpt_valid && rpt_ready && early_first == 0) early_first = cycle;
+    if (rst_n && fsm_stat[3]) unmatched++;
+  end
+
   always @(negedge clk) begin
     if (rpt_valid && rpt_ready_seen) void'(rpt_queue.pop_front());
-    rpt_valid = session_on && rpt_queue.size() > 0;
+    rpt_valid = (session_on || early_on) && rpt_queue.size() > 0;
     if (rpt_valid) rpt = rpt_queue[0];
   end
 
@@ -387,6 +432,21 @@ module tb_decision;
     foreach (q[i]) if (q[i] > x) x = q[i];
     return x;
   endfunction
+
+  task automatic restart();
+    @(negedge clk);
+    rst_n = 0;
+    repeat (2) @(negedge clk);
+    rst_n = 1;
+    @(posedge clk);
+    while (!risk_init_done) @(posedge clk);
+    @(negedge clk);
+    kill_clr = 1;
+    @(negedge clk);
+    kill_clr = 0;
+    repeat (4) @(negedge clk);
+    rejects = 0;
+  endtask
 
   initial begin
     int pair;
@@ -535,6 +595,29 @@ module tb_decision;
       check(outcome_of.exists({8'(pair_b), 24'd1}) && outcome_of[{8'(pair_b), 24'd1}] ==
                 OUT_SENT, $sformatf("B's replayed group sent (port held: %0d)", r % 2));
     end
+    check_paths();
+
+    // Early reports: a session engine refuses every leg of an eight-group
+    // burst, starting in the cycle after the take of its last beat. Every
+    // refusal must count, so every pair ends its group in a cooldown.
+    restart();
+    early_on = 1;
+    message(5000, 200, 4'b1111);
+    repeat (MSG_PERIOD - FANOUT - 1) @(negedge clk);
+    message(5001, 204, 4'b1111);
+    frame_end();
+    repeat (200) @(negedge clk);
+    early_on = 0;
+    check(early_first == last_take + 1, $sformatf(
+          "first report taken in the cycle after the take (take %0d, report %0d)", last_take,
+          early_first));
+    check(rpt_queue.size() == 0, "every early report taken");
+    check(unmatched == 0, $sformatf("no early report counted as unmatched (%0d)", unmatched));
+    for (int p = 200; p < 208; p++) begin
+      check(u_fsm.st_r[p] == FS_COOLDOWN, $sformatf(
+            "pair %0d ended its refused group in cooldown (state %0d)", p, u_fsm.st_r[p]));
+    end
+    check(!kill, "no accounting error after the early refusals");
     check_paths();
 
     $display("%0d passed, %0d failed", passed, failed);

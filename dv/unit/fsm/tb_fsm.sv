@@ -33,7 +33,9 @@ module tb_fsm;
   pos_upd_t pos;
   logic kill_req;
   logic [1:0] irq;
-  logic [2:0] stat;
+  logic [3:0] stat;
+  logic sent_valid;
+  logic [NUM_PAIRS-1:0] sent_pairs;
   stage_ev_t ev_decide;
 
   ut_pair_fsm u_dut (
@@ -55,6 +57,8 @@ module tb_fsm;
       .i_rej        (rej),
       .i_out_valid  (out_valid),
       .i_out        (out),
+      .i_sent_valid (sent_valid),
+      .i_sent_pairs (sent_pairs),
       .i_rpt_valid  (rpt_valid),
       .o_rpt_ready  (rpt_ready),
       .i_rpt        (rpt),
@@ -135,6 +139,8 @@ module tb_fsm;
   int expect_dec_due[$];
   pos_upd_t expect_pos[$];
   int legged_expected = 0;
+  int unmatched_expected = 0;
+  int unmatched_seen = 0;
   int legged_seen = 0;
   int timeout_seen = 0;
   int kill_req_seen = 0;
@@ -394,6 +400,7 @@ module tb_fsm;
     l = r.leg;
     if (!(m[p].st == M_PENDING && m[p].sent && r.order_id[23:0] == 24'(m[p].serial - 1) &&
           !m[p].fin[l])) begin
+      unmatched_expected++;
       return;
     end
     open = is_entry(m[p].act) ? m[p].ord[l] - m[p].held[l] : m[p].held[l];
@@ -509,6 +516,7 @@ module tb_fsm;
         end
       end
       if (stat[0]) stat_decisions++;
+      if (stat[3]) unmatched_seen++;
       check(stat[1] == irq[0] && stat[2] == irq[1], "status pulses follow the interrupts");
     end
   end
@@ -532,6 +540,7 @@ module tb_fsm;
   localparam int P_FRAME = 2;
   localparam int P_KILL = 3;
   localparam int P_BUILD = 4;
+  localparam int P_LATE_SENT = 5;
 
   // Outcomes for every decision the DUT issues, after a short delay
   always @(posedge clk) begin
@@ -552,6 +561,8 @@ module tb_fsm;
     bit out_used;
     rej_valid = 0;
     out_valid = 0;
+    sent_valid = 0;
+    sent_pairs = '0;
     rej_used  = 0;
     out_used  = 0;
     if (rst_n) begin
@@ -567,13 +578,36 @@ module tb_fsm;
             apply_rej_oid.push_back(events[i].oid);
             events.delete(i);
             i--;
+          end else if (events[i].kind == P_SENT) begin
+            // Sent at the take; the OUT_SENT outcome follows later and the
+            // FSM must not act on it
+            event_t late;
+            sent_valid = 1;
+            sent_pairs[events[i].pair] = 1'b1;
+            apply_out_pair.push_back(events[i].pair);
+            apply_out_kind.push_back(OUT_SENT);
+            apply_out_oid.push_back(events[i].oid);
+            late = events[i];
+            late.kind = P_LATE_SENT;
+            late.at = cycle + $urandom_range(1, 40);
+            events.delete(i);
+            i--;
+            events.push_back(late);
+          end else if (events[i].kind == P_LATE_SENT && !out_used) begin
+            out_used = 1;
+            out_valid = 1;
+            out.order_id = events[i].oid;
+            out.pair = events[i].pair;
+            out.outcome = OUT_SENT;
+            out.reason = REJ_NONE;
+            events.delete(i);
+            i--;
           end else if (events[i].kind != P_RISK && !out_used) begin
             out_used = 1;
             out_valid = 1;
             out.order_id = events[i].oid;
             out.pair = events[i].pair;
             case (events[i].kind)
-              P_SENT:  out.outcome = OUT_SENT;
               P_FRAME: out.outcome = OUT_ABORT_FRAME;
               P_KILL:  out.outcome = OUT_ABORT_KILL;
               default: out.outcome = OUT_REJECT;
@@ -668,6 +702,8 @@ module tb_fsm;
           "all position updates seen (%0d left)", expect_pos.size()));
     check(legged_seen == legged_expected, $sformatf(
           "legged interrupts %0d, model %0d", legged_seen, legged_expected));
+    check(unmatched_seen == unmatched_expected, $sformatf(
+          "unmatched reports %0d, model %0d", unmatched_seen, unmatched_expected));
   endtask
 
   function automatic void set_cfg(int p, int qa, int qb, bit bneg, int tol, int cd);
@@ -808,6 +844,41 @@ module tb_fsm;
     send_rpt(p, 1, 0, 1, 1);
     settle();
     check(m[p].st == M_COOLDOWN, "entry refused on both legs cools down");
+
+    // A report taken in the cycle of the take of its burst's last beat is
+    // dropped and counted, and the same report a cycle later is applied
+    p = 21;
+    policy_delay[p] = 30;
+    send_sig(make_sig(p, SIG_ENTER_LONG));
+    policy_delay[p] = 0;
+    do begin
+      @(negedge clk);
+      #0.5;
+    end while (!(sent_valid && sent_pairs[p]));
+    begin
+      rpt_t r;
+      int u0;
+      u0 = unmatched_expected;
+      r = '0;
+      r.order_id = {8'(p), 24'(m[p].serial - 1)};
+      r.leg = 0;
+      r.final_rpt = 1;
+      r.reject = 1;
+      rpt_valid = 1;
+      rpt = r;
+      @(posedge clk);
+      check(rpt_ready, "report taken in the take cycle");
+      unmatched_expected++;
+      @(posedge clk);
+      check(rpt_ready, "report taken in the cycle after the take");
+      model_report(r, cycle);
+      check(unmatched_expected == u0 + 1, "the later report matches in the model");
+      @(negedge clk);
+      rpt_valid = 0;
+    end
+    send_rpt(p, 1, 0, 1, 1);
+    settle();
+    check(m[p].st == M_COOLDOWN, "the refusals from the cycle after the take count");
 
     // Outcomes: risk reject, frame abort, kill abort, builder reject
     for (int k = P_RISK; k <= P_BUILD; k++) begin
@@ -1218,6 +1289,7 @@ module tb_fsm;
     init_done = 1;
     @(posedge clk);
     while (!rpt_ready) @(posedge clk);
+    unmatched_expected++;
     @(negedge clk);
     rpt_valid = 0;
     quiet(2);
