@@ -5,6 +5,7 @@ rtl/decision/ut_fsm_release_pick.sv
 rtl/decision/ut_pair_fsm.sv
 rtl/decision/ut_risk_buckets.sv
 rtl/decision/ut_risk_totals.sv
+rtl/decision/ut_risk_undo.sv
 rtl/decision/ut_risk.sv
 rtl/decision/ut_bld_id_fifo.sv
 rtl/decision/ut_order_builder.sv

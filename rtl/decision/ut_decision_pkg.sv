@@ -72,6 +72,18 @@ package ut_decision_pkg;
     logic  legged;
   } retire_t;
 
+  // One leg's reservation, as risk logs it until its frame ends
+  typedef struct packed {
+    slot_t slot;
+    side_e side;
+    qty_t  qty;
+  } resv_leg_t;
+
+  typedef struct packed {
+    resv_leg_t a;
+    resv_leg_t b;
+  } resv_t;
+
   // Burst outcome waiting for its members to be reported
   typedef struct packed {
     logic [PAIR_W:0] count;

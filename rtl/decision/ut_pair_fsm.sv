@@ -77,6 +77,7 @@ module ut_pair_fsm
   logic [NUM_PAIRS-1:0] cur_r;
   logic [NUM_PAIRS-1:0] early_r[2];
   logic [NUM_PAIRS-1:0] rel_due_r[2];
+  logic [NUM_PAIRS-1:0] rel_hold_r[2];
   logic [NUM_PAIRS-1:0] rel_wait_r;
   logic [NUM_PAIRS-1:0] rel_cool_r;
   logic [NUM_PAIRS-1:0] armed_r;
@@ -94,6 +95,7 @@ module ut_pair_fsm
   logic [NUM_PAIRS-1:0] cur_nxt;
   logic [NUM_PAIRS-1:0] early_nxt[2];
   logic [NUM_PAIRS-1:0] rel_due_nxt[2];
+  logic [NUM_PAIRS-1:0] rel_hold_nxt[2];
   logic [NUM_PAIRS-1:0] rel_wait_nxt;
   logic [NUM_PAIRS-1:0] rel_cool_nxt;
   logic [NUM_PAIRS-1:0] armed_nxt;
@@ -521,6 +523,7 @@ module ut_pair_fsm
     cur_nxt = cur_r;
     early_nxt = early_r;
     rel_due_nxt = rel_due_r;
+    rel_hold_nxt = rel_hold_r;
     rel_wait_nxt = rel_wait_r;
     rel_cool_nxt = rel_cool_r;
     armed_nxt = armed_r;
@@ -535,18 +538,17 @@ module ut_pair_fsm
     if (scan_timeout) timed_out_nxt[scan_pair] = 1'b1;
 
     // A bad frame end frees every pair whose group was decided in that
-    // frame, because no such group can be sent. A pair whose other release
-    // record is still in use, or that has an outcome in this cycle, waits
-    // for its outcome instead.
+    // frame, because no such group can be sent, and risk takes back its
+    // reservation, so that group is never released here. A pair that has an
+    // outcome in this cycle is left to it.
     if (i_sig_valid && i_sig.kind == PK_FRAME_END) cur_nxt = '0;
     if (bad_end) begin
       for (int p = 0; p < NUM_PAIRS; p++) begin
-        if (cur_r[p] && !rel_due_r[par_r[p]][p] && !early_r[par_r[p]][p] &&
-            !(rej_valid_r && rej_pair_r == pair_t'(p)) &&
+        if (cur_r[p] && !(rej_valid_r && rej_pair_r == pair_t'(p)) &&
             !(out_act && out_pair == pair_t'(p))) begin
-          st_nxt[p] = prev_r[p];
           early_nxt[!par_r[p]][p] = 1'b1;
-          armed_nxt[p] = 1'b0;
+          rel_cool_nxt[p] = 1'b0;
+          rel_wait_nxt[p] = 1'b1;
         end
       end
     end
@@ -564,12 +566,14 @@ module ut_pair_fsm
 
     // Builder outcomes. OUT_SENT can name a group whose reports have long
     // ended it, so only the other outcomes act here.
+    // A group whose frame has not ended yet keeps its release until the frame
+    // end tells whether risk takes the reservation back.
     if (out_act) begin
       if (out_stale) begin
-        early_nxt[out_par][out_pair]   = 1'b0;
-        rel_due_nxt[out_par][out_pair] = 1'b1;
+        early_nxt[out_par][out_pair] = 1'b0;
       end else begin
-        rel_due_nxt[out_par][out_pair] = 1'b1;
+        if (cur_r[out_pair]) rel_hold_nxt[out_par][out_pair] = 1'b1;
+        else rel_due_nxt[out_par][out_pair] = 1'b1;
         cur_nxt[out_pair] = 1'b0;
         rel_cool_nxt[out_pair] = out_next == FS_COOLDOWN;
         rel_wait_nxt[out_pair] = 1'b1;
@@ -587,13 +591,23 @@ module ut_pair_fsm
       end
     end
 
+    // Held releases go ahead after a good frame end and are dropped after a
+    // bad one
+    if (i_sig_valid && i_sig.kind == PK_FRAME_END) begin
+      for (int x = 0; x < 2; x++) begin
+        if (i_sig.fend.good) rel_due_nxt[x] = rel_due_nxt[x] | rel_hold_nxt[x];
+        rel_hold_nxt[x] = '0;
+      end
+    end
+
     // Release jobs
     if (rel_take) rel_due_nxt[rel_par][rel_pair] = 1'b0;
 
     // A pair whose group has its outcome goes on once the release record
     // that its next decision will write is free, which is mostly at once
     for (int p = 0; p < NUM_PAIRS; p++) begin
-      if (rel_wait_nxt[p] && !rel_due_nxt[par_r[p]][p] && !early_nxt[par_r[p]][p]) begin
+      if (rel_wait_nxt[p] && !rel_due_nxt[par_r[p]][p] && !rel_hold_nxt[par_r[p]][p] &&
+          !early_nxt[par_r[p]][p]) begin
         st_nxt[p] = rel_cool_nxt[p] ? FS_COOLDOWN : prev_r[p];
         rel_wait_nxt[p] = 1'b0;
         armed_nxt[p] = 1'b0;
@@ -655,6 +669,8 @@ module ut_pair_fsm
       early_r[1] <= '0;
       rel_due_r[0] <= '0;
       rel_due_r[1] <= '0;
+      rel_hold_r[0] <= '0;
+      rel_hold_r[1] <= '0;
       rel_wait_r <= '0;
       rel_cool_r <= '0;
       armed_r <= '0;
@@ -672,6 +688,7 @@ module ut_pair_fsm
       cur_r <= cur_nxt;
       early_r <= early_nxt;
       rel_due_r <= rel_due_nxt;
+      rel_hold_r <= rel_hold_nxt;
       rel_wait_r <= rel_wait_nxt;
       rel_cool_r <= rel_cool_nxt;
       armed_r <= armed_nxt;
@@ -757,12 +774,13 @@ module ut_pair_fsm
 
   a_release_slot_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   out_act |-> !rel_due_r[out_par][out_pair])
+                   out_act |-> !rel_due_r[out_par][out_pair] && !rel_hold_r[out_par][out_pair])
   else $error("ut_pair_fsm: release record overwritten before its release was taken");
 
   a_record_free_at_decision :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   dec0 |-> !rel_due_r[par_r[pair0]][pair0] && !early_r[par_r[pair0]][pair0])
+                   dec0 |-> !rel_due_r[par_r[pair0]][pair0] && !rel_hold_r[par_r[pair0]][pair0] &&
+                   !early_r[par_r[pair0]][pair0])
   else $error("ut_pair_fsm: decision while its release record is in use");
 
   a_wait_only_pending :

@@ -150,11 +150,12 @@ module ut_risk
   logic start_tok;
   logic queue_rej;
   logic s1_dec_r;
+  logic undo_block;
 
   assign head_valid = !q_empty || i_dec_valid;
   assign head = q_empty ? i_dec : q_head;
-  assign start_dec = head_valid && head.kind == DK_DEC && !s1_dec_r;
-  assign start_tok = head_valid && head.kind != DK_DEC;
+  assign start_dec = head_valid && head.kind == DK_DEC && !s1_dec_r && !undo_block;
+  assign start_tok = head_valid && head.kind != DK_DEC && !undo_block;
   assign q_pop = !q_empty && (start_dec || start_tok);
   assign queue_rej = i_dec_valid && i_dec.kind == DK_DEC && !q_empty &&
                      q_count >= QCOUNT_W'(QUEUE_DEPTH - QUEUE_RESERVE);
@@ -483,6 +484,8 @@ module ut_risk
   logic pq_full;
   logic pq_pop;
   pos_upd_t pq_head;
+  logic undo_go;
+  pos_upd_t undo_upd;
 
   ut_fifo #(
       .DEPTH(POS_DEPTH),
@@ -518,9 +521,12 @@ module ut_risk
   slot_t eng_slot;
 
   always_comb begin
-    eng_start = init_done && !e1_valid_r && !start_dec &&
-                ((i_pos_wr_valid && !wr_busy_r) || (i_pos_rd_valid && !rd_busy_r) || !pq_empty);
-    if (i_pos_wr_valid && !wr_busy_r) begin
+    eng_start = init_done && !e1_valid_r && !start_dec && (undo_go || (!undo_block &&
+        ((i_pos_wr_valid && !wr_busy_r) || (i_pos_rd_valid && !rd_busy_r) || !pq_empty)));
+    if (undo_go) begin
+      eng_op   = OP_UPDATE;
+      eng_slot = undo_upd.slot;
+    end else if (i_pos_wr_valid && !wr_busy_r) begin
       eng_op   = OP_WRITE;
       eng_slot = i_pos_wr_slot;
     end else if (i_pos_rd_valid && !rd_busy_r) begin
@@ -532,7 +538,7 @@ module ut_risk
     end
   end
 
-  assign pq_pop = eng_start && eng_op == OP_UPDATE;
+  assign pq_pop = eng_start && eng_op == OP_UPDATE && !undo_go;
   assign mem0_ren = start_dec || eng_start;
   assign mem0_raddr = start_dec ? head.leg[0].slot : eng_slot;
 
@@ -615,12 +621,13 @@ module ut_risk
   // The record read for the engine is replaced by every later write to its slot
   always_ff @(posedge i_clk) begin
     if (eng_start) begin
-      e1_op_r <= eng_op;
+      e1_op_r   <= eng_op;
       e1_slot_r <= eng_slot;
-      e1_upd_r <= (eng_op == OP_UPDATE) ? pq_head : '0;
+      if (undo_go) e1_upd_r <= undo_upd;
+      else e1_upd_r <= (eng_op == OP_UPDATE) ? pq_head : '0;
       e1_value_r <= i_pos_wr_data;
-      e1_have_r <= wr_en && wr_slot == eng_slot;
-      e1_rec_r <= wr_data;
+      e1_have_r  <= wr_en && wr_slot == eng_slot;
+      e1_rec_r   <= wr_data;
     end else if (e1_valid_r) begin
       e1_have_r <= 1'b1;
       e1_rec_r  <= (wr_en && !e1_write && wr_slot == e1_slot_r) ? wr_data : e1_rec;
@@ -657,6 +664,42 @@ module ut_risk
   assign o_pos_rd_done = rd_done_r;
   assign o_pos_rd_data = rd_data_r;
   assign o_pos_wr_done = wr_done_r;
+
+  // ---------------------------------------------------------------------------
+  // Reservations of a frame that ends bad
+  // ---------------------------------------------------------------------------
+  logic  good_end2;
+  logic  bad_start;
+  resv_t pass_resv;
+
+  always_comb begin
+    pass_resv.a.slot = s2_r.leg[0].slot;
+    pass_resv.a.side = s2_r.leg[0].side;
+    pass_resv.a.qty  = s2_r.leg[0].qty;
+    pass_resv.b.slot = s2_r.leg[1].slot;
+    pass_resv.b.side = s2_r.leg[1].side;
+    pass_resv.b.qty  = s2_r.leg[1].qty;
+  end
+
+  assign good_end2 = s2_valid_r && !s2_dec_r && s2_r.kind == DK_FRAME_END && s2_r.fend.good;
+  assign bad_start = start_tok && head.kind == DK_FRAME_END && !head.fend.good;
+
+  ut_risk_undo u_undo (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_pass(pass2),
+      .i_pass_resv   (pass_resv),
+      .i_good_end(good_end2),
+      .i_bad_start(bad_start),
+      .i_dec_busy(s1_dec_r || s2_dec_r),
+      .i_pipe_busy(s1_valid_r || s2_valid_r || s3_resv_r),
+      .i_engine_idle(!e1_valid_r),
+      .i_engine_wrote(e1_write),
+      .o_go(undo_go),
+      .o_upd(undo_upd),
+      .i_take(eng_start && undo_go),
+      .o_block(undo_block)
+  );
 
   // ---------------------------------------------------------------------------
   // Gross position and total open quantity

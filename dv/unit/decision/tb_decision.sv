@@ -162,13 +162,15 @@ module tb_decision;
   );
 
   // Tables: every pair trades 10 lots a leg, limits and buckets are open
+  // unless a test sets a limit
+  inst_limit_t limit = 32'd1000000;
+
   always @(posedge clk) begin
     fsm_rd_data <= '{qty_a: 10, qty_b: 10, beta_neg: 0, hedge_tol: 1, cooldown: 100};
     lim_rd_data <= limit;
     bkt_rd_data <= '0;
   end
 
-  inst_limit_t limit = 32'd1000000;
   int passed = 0;
   int failed = 0;
   int cycle = 0;
@@ -618,6 +620,42 @@ module tb_decision;
             "pair %0d ended its refused group in cooldown (state %0d)", p, u_fsm.st_r[p]));
     end
     check(!kill, "no accounting error after the early refusals");
+    check_paths();
+
+    // Replay at a limit: line A's copy passes right at the position limit
+    // (one group) and at the gross limit (two groups), and ends bad. Line B's
+    // copy must pass as the first good copy would have, whether the port
+    // has let the abort out yet or not.
+    for (int r = 0; r < 4; r++) begin
+      int first;
+      restart();
+      outcome_of.delete();
+      first = (r < 2) ? 3 : 2;
+      limit = (r < 2) ? 32'd10 : 32'd1000000;
+      risk_gcfg.gross_limit = (r < 2) ? 32'hffff_ffff : 32'd40;
+      ord_ready = (r % 2 == 0);
+      message(6000 + r, 120, (r < 2) ? 4'b1000 : 4'b1100);
+      frame_end(0);
+      message(6000 + r, 120, (r < 2) ? 4'b1000 : 4'b1100);
+      frame_end(1);
+      repeat (12) @(negedge clk);
+      ord_ready = 1;
+      repeat (60) @(negedge clk);
+      for (int lane = first; lane < FANOUT; lane++) begin
+        order_id_t id_a;
+        order_id_t id_b;
+        id_a = {8'(120 + lane), 24'd0};
+        id_b = {8'(120 + lane), 24'd1};
+        check(outcome_of.exists(id_a) && outcome_of[id_a] == OUT_ABORT_FRAME, $sformatf(
+              "A's group of pair %0d aborted with its frame (case %0d)", 120 + lane, r));
+        check(outcome_of.exists(id_b) && outcome_of[id_b] == OUT_SENT, $sformatf(
+              "B's replayed group of pair %0d sent at the %s limit (port held: %0d)",
+              120 + lane, (r < 2) ? "position" : "gross", r % 2));
+      end
+      check(!kill, "no accounting error after the replay");
+    end
+    limit = 32'd1000000;
+    risk_gcfg.gross_limit = 32'hffff_ffff;
     check_paths();
 
     $display("%0d passed, %0d failed", passed, failed);

@@ -128,6 +128,7 @@ module tb_fsm;
     bit releasing;
     bit cur;
     bit early[2];
+    bit hold[2];
     longint rec_ord[2][2];
     side_e rec_side[2][2];
     int rec_slot[2][2];
@@ -176,6 +177,7 @@ module tb_fsm;
       m[p].releasing = 0;
       m[p].cur = 0;
       m[p].early = '{0, 0};
+      m[p].hold = '{0, 0};
       m[p].cool_start = -1000000;
       m[p].cd = 0;
     end
@@ -298,7 +300,7 @@ module tb_fsm;
   // older release of the pair may still be waiting it leaves the pair alone
   // for a while
   function automatic bit older_release(int p);
-    if (m[p].early[m[p].serial%2]) return 1;
+    if (m[p].early[m[p].serial%2] || m[p].hold[m[p].serial%2]) return 1;
     foreach (expect_pos[i]) begin
       if (expect_pos[i].fill_qty == 0 && (expect_pos[i].slot == 2 * p ||
                                           expect_pos[i].slot == 2 * p + 1)) begin
@@ -308,9 +310,15 @@ module tb_fsm;
     return 0;
   endfunction
 
-  // A bad frame end frees every pair whose group was decided in that frame
+  // A bad frame end frees every pair whose group was decided in that frame.
+  // Releases held for the frame go ahead after a good end, and risk takes
+  // the reservations back after a bad one.
   function automatic void model_frame_end(bit good, int t);
     foreach (m[p]) begin
+      for (int q = 0; q < 2; q++) begin
+        if (m[p].hold[q] && good) release_record(p, q);
+        m[p].hold[q] = 0;
+      end
       if (!good && m[p].cur && m[p].st == M_PENDING) begin
         if (older_release(p)) begin
           m[p].settle_until = t + SETTLE;
@@ -326,32 +334,33 @@ module tb_fsm;
     end
   endfunction
 
-  // Outcome of a group that a bad frame end has already freed: its release
-  // only, from its own record
-  function automatic bit model_stale(int p, order_id_t oid, bit with_release);
+  function automatic void release_record(int p, int q);
+    for (int l = 0; l < 2; l++) begin
+      if (m[p].rec_ord[q][l] != 0) begin
+        pos_upd_t u;
+        u.slot = m[p].rec_slot[q][l];
+        u.side = m[p].rec_side[q][l];
+        u.fill_qty = 0;
+        u.release_qty = m[p].rec_ord[q][l];
+        expect_pos.push_back(u);
+      end
+    end
+  endfunction
+
+  // Outcome of a group that a bad frame end has already freed: nothing, as
+  // risk has taken its reservation back
+  function automatic bit model_stale(int p, order_id_t oid);
     int q;
     q = oid[0];
     if (!m[p].early[q]) return 0;
     m[p].early[q] = 0;
-    if (with_release) begin
-      for (int l = 0; l < 2; l++) begin
-        if (m[p].rec_ord[q][l] != 0) begin
-          pos_upd_t u;
-          u.slot = m[p].rec_slot[q][l];
-          u.side = m[p].rec_side[q][l];
-          u.fill_qty = 0;
-          u.release_qty = m[p].rec_ord[q][l];
-          expect_pos.push_back(u);
-        end
-      end
-    end
     stale_outcomes++;
     return 1;
   endfunction
 
   function automatic void model_risk_reject(int p, int t, order_id_t oid);
     bit older;
-    if (model_stale(p, oid, 0)) return;
+    if (model_stale(p, oid)) return;
     older = older_release(p);
     m[p].cur = 0;
     if (is_entry(m[p].act)) start_cooldown(p, older ? t + SETTLE : t);
@@ -365,7 +374,9 @@ module tb_fsm;
   // for a while
   function automatic void model_outcome(int p, outcome_e oc, int t, order_id_t oid);
     bit older;
-    if (model_stale(p, oid, 1)) return;
+    bit in_frame;
+    if (model_stale(p, oid)) return;
+    in_frame = m[p].cur;
     m[p].cur = 0;
     if (oc == OUT_SENT) begin
       m[p].sent = 1;
@@ -373,14 +384,19 @@ module tb_fsm;
       return;
     end
     older = older_release(p);
-    for (int l = 0; l < 2; l++) begin
-      if (m[p].ord[l] != 0) begin
-        pos_upd_t u;
-        u.slot = m[p].slot[l];
-        u.side = m[p].side[l];
-        u.fill_qty = 0;
-        u.release_qty = m[p].ord[l];
-        expect_pos.push_back(u);
+    if (in_frame) begin
+      // Held until the group's frame ends
+      m[p].hold[oid[0]] = 1;
+    end else begin
+      for (int l = 0; l < 2; l++) begin
+        if (m[p].ord[l] != 0) begin
+          pos_upd_t u;
+          u.slot = m[p].slot[l];
+          u.side = m[p].side[l];
+          u.fill_qty = 0;
+          u.release_qty = m[p].ord[l];
+          expect_pos.push_back(u);
+        end
       end
     end
     if (oc == OUT_REJECT && is_entry(m[p].act)) start_cooldown(p, older ? t + SETTLE : t);
@@ -650,6 +666,10 @@ module tb_fsm;
     return x;
   endfunction
 
+  // Every decision's frame ends good in the next cycle unless a test ends
+  // its frames itself, so that outcomes normally come after the frame end
+  bit auto_end = 1;
+
   // Drive one signal in the next cycle and tell the model
   task automatic send_sig(sig_t s, bit now = 0);
     dec_t d;
@@ -670,6 +690,17 @@ module tb_fsm;
       decided = s.kind == PK_UPD;
     end
     if (s.kind == PK_UPD) expect_ev.push_back('{cycle + 1, s.trace.tag, s.trace.lane, !decided});
+    if (decided && auto_end) begin
+      sig_t fe;
+      fe = '0;
+      fe.kind = PK_FRAME_END;
+      fe.fend.good = 1;
+      fe.fend.verdict = VRD_GOOD;
+      fe.trace.frame_id = s.trace.frame_id;
+      @(negedge clk);
+      send_sig(fe, 1);
+      return;
+    end
     @(negedge clk);
     sig_valid = 0;
   endtask
@@ -1158,6 +1189,7 @@ module tb_fsm;
     // A bad frame end frees its frame's pairs at once, before their
     // outcomes: entries and exits, with the late outcome a frame abort or a
     // risk reject. A good frame end in between keeps the pair pending.
+    auto_end = 0;
     for (int k = 0; k < 4; k++) begin
       sig_t fe;
       p = 140 + k;
@@ -1212,6 +1244,35 @@ module tb_fsm;
       policy_delay[p] = 0;
       settle();
     end
+
+    // A builder reject or kill abort that comes before its frame ends holds
+    // the release until the frame end: released after a good end, dropped
+    // after a bad one because risk takes the reservation back
+    for (int k = 0; k < 4; k++) begin
+      sig_t fe;
+      int n0;
+      p = 150 + k;
+      set_cfg(p, 100, 150, 0, 10, 0);
+      policy[p] = (k < 2) ? P_BUILD : P_KILL;
+      policy_delay[p] = 3;
+      send_sig(make_sig(p, SIG_ENTER_LONG));
+      quiet(12);
+      check(u_dut.rel_hold_r[0][p], "release held while the frame is open");
+      check(expect_pos.size() == 0, "no release expected before the frame end");
+      fe = '0;
+      fe.kind = PK_FRAME_END;
+      fe.fend.good = k % 2 == 0;
+      fe.fend.verdict = (k % 2 == 0) ? VRD_GOOD : VRD_FCS;
+      n0 = (k % 2 == 0) ? 2 : 0;
+      send_sig(fe);
+      check(expect_pos.size() == n0, $sformatf(
+            "release after a %s frame end: %0d updates", (k % 2 == 0) ? "good" : "bad", n0));
+      policy[p] = P_SENT;
+      policy_delay[p] = 0;
+      settle();
+      wait_flat(p);
+    end
+    auto_end = 1;
 
     // Random traffic over a few pairs, with outcome mix and backpressure
     for (int i = 0; i < 16; i++)

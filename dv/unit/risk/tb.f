@@ -4,5 +4,6 @@
 ../../../rtl/decision/ut_decision_pkg.sv
 ../../../rtl/decision/ut_risk_buckets.sv
 ../../../rtl/decision/ut_risk_totals.sv
+../../../rtl/decision/ut_risk_undo.sv
 ../../../rtl/decision/ut_risk.sv
 tb_risk.sv

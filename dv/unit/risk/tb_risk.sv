@@ -177,8 +177,28 @@ module tb_risk;
     return REJ_NONE;
   endfunction
 
+  // Decisions passed since the last frame end, taken back if the frame ends bad
+  dec_t m_frame[$];
+  int undo_bound = 0;
+  int block_run = 0;
+  int block_runs = 0;
+
+  function automatic void model_frame_end(bit good);
+    if (!good) begin
+      foreach (m_frame[i]) begin
+        for (int l = 0; l < 2; l++) begin
+          if (m_frame[i].leg[l].side == SIDE_BUY) m_open_buy[m_frame[i].leg[l].slot] -= m_frame[i].leg[l].qty;
+          else m_open_sell[m_frame[i].leg[l].slot] -= m_frame[i].leg[l].qty;
+        end
+      end
+      undo_bound = 5 * m_frame.size() + 8;
+    end
+    m_frame.delete();
+  endfunction
+
   function automatic void model_pass(dec_t d, longint t);
     bit entry;
+    m_frame.push_back(d);
     entry = d.action == ACT_ENTER_LONG || d.action == ACT_ENTER_SHORT;
     for (int l = 0; l < 2; l++) begin
       if (d.leg[l].side == SIDE_BUY) m_open_buy[d.leg[l].slot] += d.leg[l].qty;
@@ -237,6 +257,8 @@ module tb_risk;
             n_pass++;
           end else if (e.kind == DK_COMMIT) begin
             m_bank = 1 - m_bank;
+          end else if (e.kind == DK_FRAME_END) begin
+            model_frame_end(e.fend.good);
           end
         end
       end
@@ -291,6 +313,14 @@ module tb_risk;
       if (kill_set || kill_req) m_kill <= 1;
       else if (kill_clr) m_kill <= 0;
       check(kill == m_kill, "kill switch state");
+      if (u_dut.undo_block) begin
+        block_run++;
+      end else if (block_run > 0) begin
+        check(block_run <= undo_bound, $sformatf(
+              "starts held %0d cycles for a bad frame end, bound %0d", block_run, undo_bound));
+        block_runs++;
+        block_run = 0;
+      end
     end
   end
 
@@ -305,7 +335,9 @@ module tb_risk;
     can_start = 0;
     bypass = q_model.size() == 0;
     head = bypass ? d : q_model[0];
-    start = (bypass ? valid : 1) && (!is_dec(head) || !started_prev);
+    // Starts wait while a bad frame's reservations are taken back; how long
+    // that takes is checked against its bound below
+    start = (bypass ? valid : 1) && (!is_dec(head) || !started_prev) && !u_dut.undo_block;
     qrej = valid && is_dec(d) && !bypass && q_model.size() >= 6;
     if (start) begin
       if (!bypass) void'(q_model.pop_front());
@@ -352,6 +384,15 @@ module tb_risk;
     d.trace.tag = d.order_id[MSG_TAG_W-1:0];
     d.trace.lane = d.order_id[MSG_TAG_W+:LANE_W];
     d.epoch = d.order_id[15:0] ^ 16'h5a5a;
+    return d;
+  endfunction
+
+  function automatic dec_t good_end();
+    dec_t d;
+    d = '0;
+    d.kind = DK_FRAME_END;
+    d.fend.good = 1;
+    d.fend.verdict = VRD_GOOD;
     return d;
   endfunction
 
@@ -463,6 +504,7 @@ module tb_risk;
     m_tat_global = 0;
     m_kill = 1;
     q_model.delete();
+    m_frame.delete();
     expect_result.delete();
     expect_result_cycle.delete();
     expect_queue_rej.delete();
@@ -687,9 +729,69 @@ module tb_risk;
     ds.delete();
     quiet(10);
 
+    // A frame that ends bad: risk takes its reservations back before it
+    // checks the next decision, so a replayed copy at a position or gross
+    // limit passes as the first good copy would have. A good frame end keeps
+    // them.
+    for (int b = 0; b < 2; b++) begin
+      for (int i = 700; i < 708; i++) limit_bank[b][i] = 10;
+    end
+    if (m_kill) pulse_kill_clr();
+    send(good_end());
+    for (int round = 0; round < 3; round++) begin
+      dec_t fe;
+      int position_rejects;
+      int gross_rejects;
+      int passes;
+      int base;
+      // Position limits bind in the first two rounds, the gross limit in the
+      // third
+      base = (round == 2) ? 710 : 700;
+      position_rejects = reason_count[REJ_POSITION];
+      gross_rejects = reason_count[REJ_GROSS];
+      passes = n_pass;
+      fe = '0;
+      fe.kind = DK_FRAME_END;
+      fe.fend.good = 0;
+      fe.fend.verdict = VRD_FCS;
+      gcfg.gross_limit = (round == 2) ? gross_sum() + open_sum() + 40 : 32'hffff_ffff;
+      // First copy, right at the limits, then its bad end and the replay
+      for (int copy = 0; copy < 2; copy++) begin
+        ds.push_back(make_dec(60, ACT_ENTER_LONG, base, SIDE_BUY, 10, base + 1, SIDE_SELL, 10));
+        if (round > 0) begin
+          ds.push_back(make_dec(61, ACT_ENTER_SHORT, base + 2, SIDE_SELL, 10, base + 3, SIDE_BUY,
+                                10));
+        end
+        if (copy == 0) ds.push_back(fe);
+      end
+      fe.fend.good = 1;
+      fe.fend.verdict = VRD_GOOD;
+      ds.push_back(fe);
+      // The replay's reservations stand, so a third copy is refused
+      ds.push_back(make_dec(62, ACT_ENTER_LONG, base, SIDE_BUY, 10, base + 4, SIDE_SELL, 1));
+      send_stream(ds);
+      ds.delete();
+      quiet(40);
+      check(reason_count[REJ_POSITION] == position_rejects + ((round < 2) ? 1 : 0) &&
+                reason_count[REJ_GROSS] == gross_rejects + ((round == 2) ? 1 : 0),
+            $sformatf("only the third copy refused, round %0d", round));
+      check(n_pass == passes + ((round == 0) ? 2 : 4), "both copies passed");
+      for (int i = base; i < base + 5; i++) check_slot(i, "after a bad frame end and its replay");
+      for (int l = 0; l < 4; l++) begin
+        if (l < 2 || round > 0) begin
+          update(base + l, (l == 0 || l == 3) ? SIDE_BUY : SIDE_SELL, 0, 10);
+        end
+      end
+      quiet(10);
+      for (int i = base; i < base + 5; i++) check_slot(i, "released");
+    end
+    gcfg.gross_limit = 32'hffff_ffff;
+    check(block_runs >= 3, $sformatf("starts held for %0d bad frame ends", block_runs));
+
     // Random checks against the model, with position updates in quiet gaps
     for (int round = 0; round < 30; round++) begin
       int n;
+      send(good_end());
       n = $urandom_range(1, 12);
       gcfg.band = $urandom_range(0, 3) == 0 ? 0 : 50;
       gcfg.max_qty = $urandom_range(50, 400);
