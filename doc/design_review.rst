@@ -228,3 +228,36 @@ in the test plan.
        event up to the outcome's cycle has been handled (``o_chk_through``).
      - ``make test-top`` (every record's deltas are checked against the
        model and the ports in every test)
+   * - R12
+     - The session engine refuses a leg of the last group of an eight-group
+       burst in the cycle after it takes the burst's last beat. The builder
+       reports its groups sent one a cycle, so that group is not yet known as
+       sent when the report is checked. The refusal is ignored, and the
+       pair's position, open quantity and state stay wrong.
+     - high
+     - A group is outstanding from the take of its burst's last beat. The
+       builder names the pairs of the whole burst in that cycle, and the FSM
+       marks them sent at once and decides whether a report matches from
+       the cycle it was taken. A report that does not match is dropped and
+       counted in ``ST_RPT_UNMATCHED``.
+     - ``make unit-decision`` (eight-group burst refused from the cycle after
+       the take); ``make unit-fsm`` (report in the take cycle and the cycle
+       after, every dropped report counted); ``make unit-builder`` (the
+       pairs at every take)
+   * - R13
+     - Line A's copy of a frame passes a group at a position or gross limit
+       and ends bad, and line B's copy is replayed right behind it. The
+       aborted group's open quantity is released only after its abort comes
+       back from the order port, so risk rejects B's decision, which the
+       first good copy would have passed.
+     - high
+     - Risk logs the reservations of every decision it passes until the
+       frame ends, and takes them back when a bad frame end passes it,
+       before it starts the next decision. The FSM holds the release of a
+       group that the builder rejects before its frame ends until the frame
+       end, and releases no group of a bad frame, so each reservation is
+       given back once. This replaces the late release of R7.
+     - ``make unit-decision`` (replay at a position limit and at the gross
+       limit, port free and held); ``make unit-risk`` (bad frame end, replay
+       and third copy against the model); ``make unit-fsm`` (releases held
+       to the frame end)

@@ -274,23 +274,23 @@ RTL, row 24 on the final ID FIFO, which has not changed since its proof.
      - killed by ``unit-est``
    * - 19
      - fsm
-     - ``rtl/decision/ut_fsm_reports.sv:157``
+     - ``rtl/decision/ut_fsm_reports.sv:161``
      - killed by ``unit-fsm``
    * - 20
      - risk
-     - ``rtl/decision/ut_risk.sv:285``
+     - ``rtl/decision/ut_risk.sv:286``
      - killed by ``unit-risk``
    * - 21
      - risk
-     - ``rtl/decision/ut_risk.sv:280``
+     - ``rtl/decision/ut_risk.sv:281``
      - killed by ``unit-risk``
    * - 22
      - risk
-     - ``rtl/decision/ut_risk.sv:609``
+     - ``rtl/decision/ut_risk.sv:615``
      - killed by ``unit-risk``
    * - 23
      - builder
-     - ``rtl/decision/ut_order_builder.sv:104``
+     - ``rtl/decision/ut_order_builder.sv:106``
      - killed by ``unit-builder``
    * - 24
      - builder
@@ -318,7 +318,7 @@ RTL, row 24 on the final ID FIFO, which has not changed since its proof.
      - killed by ``unit-cfg``
    * - 31
      - fsm
-     - ``rtl/decision/ut_fsm_reports.sv:271``
+     - ``rtl/decision/ut_fsm_reports.sv:278``
      - killed by ``unit-fsm``
    * - 32
      - cfg
@@ -346,11 +346,11 @@ RTL, row 24 on the final ID FIFO, which has not changed since its proof.
      - killed by ``unit-mon``
    * - 39
      - fsm
-     - ``rtl/decision/ut_fsm_reports.sv:171``
+     - ``rtl/decision/ut_fsm_reports.sv:175``
      - killed by ``unit-fsm``
    * - 40
      - fsm
-     - ``rtl/decision/ut_fsm_reports.sv:142``
+     - ``rtl/decision/ut_fsm_reports.sv:146``
      - killed by ``unit-fsm``
    * - 41
      - audit

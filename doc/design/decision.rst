@@ -195,10 +195,16 @@ the FSM registers risk rejects before it applies them (risk forms them late
 in its result cycle). A risk reject needs nothing more, because risk
 reserves open quantity only for decisions it passes. For a group that
 passed risk and was then rejected or aborted by the builder, the FSM also
-releases the group's open quantity: one position update per leg with
-``release_qty`` equal to the leg's quantity (legs of quantity zero send
-nothing). The release runs behind, through the report pipe (see `Position
-updates and the report port`_), and does not hold the pair.
+releases the group's open quantity when the group's frame ended good: one
+position update per leg with ``release_qty`` equal to the leg's quantity
+(legs of quantity zero send nothing). The release runs behind, through the
+report pipe (see `Position updates and the report port`_), and does not hold
+the pair. When the frame has not ended yet (a builder reject or a kill abort
+can come back before it does), the release is held until the frame's
+``PK_FRAME_END``. It goes ahead after a good end and is dropped after a bad
+one, because risk takes back every reservation of a frame that ends bad (see
+`Frames that end bad`_). Each group's reservation is therefore given back
+exactly once, by the FSM for a good frame and by risk for a bad one.
 
 A frame that ends bad frees its pairs sooner. No group decided in a frame
 can be sent once the frame's ``PK_FRAME_END`` has ``fend.good`` clear,
@@ -211,31 +217,35 @@ cycle on ``i_out``, or in the cycle after its cycle on ``i_rej``, and a pair
 with an outcome applied in the cycle of the frame end itself is left to that
 outcome. The group's own outcome arrives later. The FSM tells it from an
 outcome of the pair's current group by the lowest bit of its serial
-(``order_id[0]``), changes nothing of the pair's state for it, and releases
-the group's open quantity when the outcome is a builder one. Such a group
-does not start a cooldown, even when risk rejects it.
+(``order_id[0]``) and changes nothing for it, neither the pair's state nor
+open quantity. Such a group does not start a cooldown, even when risk
+rejects it.
 
 This is the case that redundant feeds exist for. Line A's copy of a packet
 decides and then fails its check, and line B's copy of the same message is
 replayed right behind A's frame end. The pair is already back in its
 earlier state when B's signal arrives, however long A's abort takes to
 come back from the order port, so B's signal decides exactly as it would
-have if A's copy had never arrived. For example, with A's bad
+have if A's copy had never arrived. Risk then checks B's decision without
+the open quantity of A's groups, since it takes their reservations back when
+A's frame end passes it, before it starts B's decision. For example, with A's bad
 ``PK_FRAME_END`` at the FSM in cycle 100, a ``SIG_ENTER_LONG`` for the pair
 in cycle 101 is a decision on ``o_dec`` in cycle 102.
 
 A release reads what it needs (quantities, slots and sides) from a release
 record that the decision wrote. Each pair has two, used in turn by the
 serial's lowest bit, so the pair's next decision cannot overwrite a record
-that a release still needs. A pair waits in one case only. When a group's
+that a release still needs. A record stays in use while its release waits
+or is held for the frame end, and while a group freed by a bad frame end
+waits for its outcome. A pair waits in one case only. When a group's
 outcome arrives (or its frame ends bad) while the record that the pair's
-next decision would write still belongs to the previous group, whose outcome
-or release has not come through yet, the pair stays PENDING until that
-record is free and is freed in the cycle after. In that case a bad frame end
-frees nothing, and the pair waits for its group's outcome. This needs two
-groups of one pair within the release backlog, which builds up only while
-risk holds off position updates, many groups are released at once, or a
-group of a bad frame waits long for its outcome.
+next decision would write still belongs to the previous group, the pair
+stays PENDING until that record is free and is freed in the cycle after.
+This needs two groups of one pair within the release backlog, which builds
+up only while risk holds off position updates or many groups are released
+at once, two groups of one pair that the builder rejects or the kill switch
+aborts within one open frame (the pair then waits for the frame end), or a
+group of a bad frame that waits long for its outcome.
 
 Cooldown and pending timeout
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -414,6 +424,9 @@ decision, two cycles later, already sees both reservations.
    * - ``o_pos`` update from the FSM
      - ``+ fill_qty`` for a buy, ``- fill_qty`` for a sell
      - ``- (fill_qty + release_qty)`` on its side
+   * - take-back at a bad frame end, per leg of each logged decision
+     - unchanged
+     - ``- qty`` on the leg's side
    * - software reload (``i_pos_wr_*``)
      - set to the written value
      - unchanged
@@ -425,6 +438,43 @@ switch is set. Position updates, software reads and reloads take the cycles
 that decisions leave free, through a 4-entry queue for position updates;
 ``o_pos_ready`` is low while it is full. ``o_gross`` is ``gross``.
 
+Frames that end bad
+~~~~~~~~~~~~~~~~~~~
+
+A decision from a standby copy replayed after a bad first copy must be
+taken as the first good copy's would have been. The first copy's groups
+reserved open quantity when they passed, and their aborts come back from
+the order port only after the burst's aborting beat, so the replay's check
+would otherwise still count them. Risk therefore takes those reservations
+back itself, in stream order, before it checks anything that follows the
+bad frame end.
+
+Risk logs both legs (slot, side and quantity) of every decision it passes
+in ``ut_risk_undo``, a RAM of ``2 * NUM_PAIRS`` entries. A ``DK_FRAME_END``
+empties the log when it reaches S2 with ``fend.good`` set. When a
+``DK_FRAME_END`` with ``fend.good`` clear starts while the log holds an
+entry or a decision is in S1 or S2, risk starts nothing more, neither
+decisions nor tokens, until it has walked the log back. The walk waits for
+the decisions ahead of the token to leave S1, S2 and the leg b reservation,
+then reads one entry a cycle, and each leg goes through the update engine as
+a release of its quantity. Starts resume once the last release has reached
+the open total, at most ``5 * n + 8`` cycles after the token started for a
+frame with ``n`` passed decisions. The engine takes no position update,
+software read or reload meanwhile. A frame end with nothing to take back,
+and no decision in S1 or S2, costs no cycle.
+
+For example, with one group of 10 lots a leg passed in the first copy and a
+position limit of 10 on leg a, the replayed decision arrives behind the bad
+frame end, waits about a dozen cycles while both legs are taken back, and
+passes, where it would have failed ``REJ_POSITION`` against the aborted
+group's 10 lots.
+
+The log cannot overflow. A pair has at most two groups that pass in one
+frame, because its third decision needs the release record of its first,
+which is held until the frame end, so ``2 * NUM_PAIRS`` entries cover every
+frame. The FSM never releases a group of a frame that ended bad (see
+`Rejects and aborts`_), so each reservation is given back once.
+
 Kill switch
 ~~~~~~~~~~~
 
@@ -435,8 +485,8 @@ cycle. Reset leaves it set.
 Timing and initialisation
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Risk starts a decision in its arrival cycle when its queue is empty and no
-decision started in the previous cycle, and presents the result two cycles
+Risk starts a decision in its arrival cycle when its queue is empty, no
+decision started in the previous cycle and no bad frame is being taken back, and presents the result two cycles
 after the start: the decision on ``o_dec`` or the reject on ``o_rej``.
 Tokens follow in order, one a cycle. ``o_risk_commit`` is high in the cycle
 a ``DK_COMMIT`` starts, and the limit and bucket reads of every later
@@ -714,7 +764,13 @@ in mid-traffic and use the ports in the first cycle after it.
        release is taken; a signal in the cycle after a bad frame end, on
        entries and exits, with the late outcome a frame abort or a risk
        reject, and a good frame end in between that keeps the pair pending;
-       a DECIDE event for every update, against the model
+       builder rejects and kill aborts before their frame end, whose
+       releases wait for a good end and are dropped after a bad one; a
+       report taken in the cycle of the take, dropped and counted, and the
+       same report a cycle later, applied; OUT_SENT outcomes up to 40 cycles
+       after the take, which change nothing; every dropped report counted on
+       ``o_stat[3]`` against the model; a DECIDE event for every update,
+       against the model
    * - ``make unit-risk``
      - every result and reason against the model at the cycle it appears;
        four pairs of one instrument crossing together (on leg a and on leg
@@ -725,8 +781,11 @@ in mid-traffic and use the ports in the first cycle after it.
        billion ticks; both token buckets; a commit between decisions;
        position updates among decisions; software reads and reloads; the
        accounting check; kill set and clear; the input queue; the ``info`` of
-       every reject; a RISK event a cycle after every result, and never two
-       results in a cycle
+       every reject; a first copy at a position limit and at the gross limit
+       that ends bad, its replay passing behind it and a third copy refused,
+       with every slot against the model and the starts held within their
+       bound; a RISK event a cycle after every result, and never two results
+       in a cycle
    * - ``make unit-builder``
      - every record byte against its own formatter; bursts of several groups,
        good and bad frames; a burst with a group from every pair; kill at
@@ -735,8 +794,9 @@ in mid-traffic and use the ports in the first cycle after it.
        the flush beat after reset, with a group in the first cycle after
        reset in mid-burst; no beat under kill but the aborting one;
        ``OUT_SENT`` only two or more cycles after the port took the last
-       beat; the ``info`` of every outcome; ORDER, BEAT and VERDICT events at
-       their cycles
+       beat; ``o_sent_pairs`` at every take of a good last beat, and
+       ``o_sent_valid`` at no other time; the ``info`` of every outcome;
+       ORDER, BEAT and VERDICT events at their cycles
    * - ``make unit-decision``
      - latency from cycle 0 to the first beat through FSM, risk and builder,
        with the fourth lane deciding alone (frames of one to four messages,
@@ -747,7 +807,10 @@ in mid-traffic and use the ports in the first cycle after it.
        five stage events, in order, each at its reference cycle; a frame
        whose first copy decides and ends bad, followed at once by its
        replayed copy, which must be sent, with the port free and with the
-       port holding off the aborting beat
+       port holding off the aborting beat; the same at a position limit with
+       one group and at the gross limit with two; an eight-group burst whose
+       every leg is refused from the cycle after the take, last group first,
+       with every pair ending in cooldown and no report counted as unmatched
 
 Results
 ~~~~~~~
@@ -789,16 +852,17 @@ Known limits
   not given here.
 * Cooldowns and pending timeouts end within a window set by the scan, not at
   an exact cycle.
-* A release reaches risk a few cycles after the builder's outcome (report
-  pipe, position-update queue, and a free write cycle in risk). A decision
-  of the same pair that risk checks before then, such as the one from a
-  replayed copy, still sees the aborted group's open quantity. Near a
-  position or gross limit it can then be rejected where a first good copy
-  would have passed. It is never passed where the first copy would have
-  been rejected.
+* A bad frame end that has decisions to take back holds risk's starts for
+  up to ``5 * n + 8`` cycles. A long bad frame with many passed groups can
+  so delay the next frame's decisions past the latency budget and fill the
+  input queue, whose later decisions are then rejected with
+  ``REJ_RISK_QUEUE``. Only replayed copies and frames right behind a bad
+  frame are affected.
 * A pair whose previous group's release record is still in use stays
   PENDING after its next group's outcome or bad frame end (see `Rejects
-  and aborts`_), and signals in that time are ignored.
+  and aborts`_), and signals in that time are ignored. That includes a
+  pair whose two groups of one open frame were rejected by the builder or
+  aborted by kill, which waits for the frame end.
 * A group of a bad frame that risk rejects does not start a cooldown,
   because its pair was freed at the frame end, before the reject.
 * The fault table has nine rows in these units (17 to 24 and 31). In the
