@@ -2110,8 +2110,10 @@ class ut_ref_model;
                cycle, report_in.order_id, leg, report_in.qty, report_in.final_rpt,
                report_in.reject, state.state.name());
     if (state.state != PST_PENDING || !state.sent || state.order_id != report_in.order_id ||
-        state.final_seen[leg])
+        state.final_seen[leg]) begin
+      stat[ST_RPT_UNMATCHED]++;
       return;
+    end
     if (pend_timeout != 0 && cycle + SCAN_SLACK >= state.timer_start + pend_timeout &&
         cycle <= state.timer_start + pend_timeout + SCAN_SLACK)
       warning_out.push_back($sformatf("report for pair %0d at cycle %0d near its pending timeout",

@@ -565,9 +565,9 @@ module ut_pair_fsm
     end
 
     // Builder outcomes. OUT_SENT can name a group whose reports have long
-    // ended it, so only the other outcomes act here.
-    // A group whose frame has not ended yet keeps its release until the frame
-    // end tells whether risk takes the reservation back.
+    // ended it, so only the other outcomes act here. A group whose frame has
+    // not ended keeps its release until the frame end tells whether risk
+    // takes the reservation back.
     if (out_act) begin
       if (out_stale) begin
         early_nxt[out_par][out_pair] = 1'b0;
