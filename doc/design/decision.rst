@@ -865,15 +865,13 @@ Known limits
   aborted by kill, which waits for the frame end.
 * A group of a bad frame that risk rejects does not start a cooldown,
   because its pair was freed at the frame end, before the reject.
-* The fault table has nine rows in these units (17 to 24 and 31). In the
-  last run of ``scripts/mutants.py run`` on them, rows 19 to 23 and 31 were
-  killed by their unit tests, and row 24 (the ID FIFO's ``head_fresh_r``)
-  survived and was proved equivalent by ``formal/mutants/prove.py 24``,
-  which neither ``make mutants`` nor ``make formal`` runs. Rows 17 and 18 did
-  not apply: row 17 names the scan's pair by the register name it had
-  before the scan moved to ``ut_fsm_scan`` (applied by hand to the new text,
-  the fault was caught by the testbench's cycle watchdog), and row 18 names
-  a release-busy flag that the FSM no longer has.
+* The fault table has nine rows in these units (19 to 24, 31, 39 and 40).
+  In the last run of ``scripts/mutants.py run --unit fsm --unit risk --unit
+  builder``, every row but 24 was killed by its unit test. Row 24 (the ID
+  FIFO's ``head_fresh_r``) survived, as before, and its table entry names
+  the proof ``formal/mutants/m24.eqy``, which that run did not repeat and
+  which neither ``make mutants`` nor ``make formal`` runs. The new module
+  ``ut_risk_undo`` and the new lines of the FSM and builder have no row.
 * ``make formal`` proves no property of these units.
 * ``make cov-top`` prints the block's total only. Read per file from its
   coverage data, one run with these units' RTL covered 867 of 878 line
