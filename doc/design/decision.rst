@@ -110,7 +110,7 @@ leg's ask for a buy and its bid for a sell.
 
 An exit can have one leg of quantity zero (a legged pair). That leg is sent
 like any other, counts as final from the start, and reports for it are
-ignored.
+dropped and counted as unmatched.
 
 Session reports
 ~~~~~~~~~~~~~~~
@@ -176,11 +176,11 @@ builder outcome on ``i_out``. They name the pair's outstanding group.
      - COOLDOWN
      - back to LONG or SHORT
    * - ``OUT_REJECT`` (``REJ_BUILD_QUEUE`` or ``REJ_KILL``)
-     - COOLDOWN, release behind
-     - back to LONG or SHORT, release behind
+     - COOLDOWN, release as below
+     - back to LONG or SHORT, release as below
    * - ``OUT_ABORT_FRAME``, ``OUT_ABORT_KILL``
-     - FLAT, release behind
-     - back to LONG or SHORT, release behind
+     - FLAT, release as below
+     - back to LONG or SHORT, release as below
    * - ``OUT_SENT``
      - no effect
      - no effect
@@ -188,9 +188,8 @@ builder outcome on ``i_out``. They name the pair's outstanding group.
 Every outcome but ``OUT_SENT`` frees the pair. The pair was marked sent at
 the take, and its ``OUT_SENT`` outcome can come after the reports have
 already ended the group and the pair has moved on, so the FSM leaves it to
-the log. A builder outcome on
-``i_out`` in cycle ``t`` gives the new state to signals from ``t + 1``. A
-risk reject on ``i_rej`` in cycle ``t`` gives it from ``t + 2``, because
+the log. A builder outcome on ``i_out`` in cycle ``t`` gives the new state
+to signals from ``t + 1``. A risk reject on ``i_rej`` in cycle ``t`` gives it from ``t + 2``, because
 the FSM registers risk rejects before it applies them (risk forms them late
 in its result cycle). A risk reject needs nothing more, because risk
 reserves open quantity only for decisions it passes. For a group that
