@@ -261,3 +261,16 @@ in the test plan.
        limit, port free and held); ``make unit-risk`` (bad frame end, replay
        and third copy against the model); ``make unit-fsm`` (releases held
        to the frame end)
+   * - R14
+     - The session engine holds ``i_ord_ready`` low for thousands of cycles
+       at line rate. Every frame that passes meanwhile sends its frame end,
+       and commits their tokens, into the builder's 8-entry queue, which
+       never rejects a token, so the queue overflows and the builder loses
+       its place in the stream.
+     - high
+     - The builder drops on arrival every commit and every frame end of a
+       frame none of whose decisions got in, because they need no beat. A
+       held port then leaves at most the open burst's end, six groups and
+       one more frame end in the queue.
+     - ``make unit-builder`` (port held across 24 frames behind an open
+       burst, and the queue's bound asserted in every test)

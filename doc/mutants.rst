@@ -290,7 +290,7 @@ RTL, row 24 on the final ID FIFO, which has not changed since its proof.
      - killed by ``unit-risk``
    * - 23
      - builder
-     - ``rtl/decision/ut_order_builder.sv:106``
+     - ``rtl/decision/ut_order_builder.sv:124``
      - killed by ``unit-builder``
    * - 24
      - builder

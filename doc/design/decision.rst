@@ -507,17 +507,25 @@ Order builder
 Bursts
 ~~~~~~
 
-Passed decisions and tokens enter an 8-entry queue in order. A decision that
-arrives while the queue holds six or more entries, and cannot start in its
-own cycle, is rejected at once (``OUT_REJECT``, ``REJ_BUILD_QUEUE``).
+Passed decisions and frame ends enter an 8-entry queue in order. A decision
+that arrives while the queue holds six or more entries (frame ends
+included), and cannot start in its own cycle, is rejected at once
+(``OUT_REJECT``, ``REJ_BUILD_QUEUE``). A ``DK_COMMIT``, and a
+``DK_FRAME_END`` whose frame has no decision that got into the builder
+(every one since the previous frame end was rejected, or there was none),
+need no beat and are dropped on arrival. So while the session engine holds
+``i_ord_ready`` low, the queue holds at most the open burst's frame end, six
+groups and one more frame end, however many frames pass, and no frame end
+is ever rejected.
 
 A group is two beats, leg a's record and then leg b's. The first group of a
 frame starts a burst. The second beat of the latest group is held back. When
 another group of the same frame arrives, the held beat goes out as an
 ordinary beat and the new group follows. When the frame's ``DK_FRAME_END``
 arrives, the held beat goes out with ``o_ord_last`` set and ``o_ord_abort``
-set when ``fend.good`` is clear. A ``DK_FRAME_END`` with no open burst, and
-every ``DK_COMMIT``, pass without a beat.
+set when ``fend.good`` is clear. A queued ``DK_FRAME_END`` with no open
+burst (its frame's groups were all rejected for kill) passes without a
+beat.
 
 Every beat holds its valid, data, last and abort until ``i_ord_ready``. The
 beat that is loaded when the port register frees takes priority in this
@@ -794,7 +802,9 @@ in mid-traffic and use the ports in the first cycle after it.
        reset in mid-burst; no beat under kill but the aborting one;
        ``OUT_SENT`` only two or more cycles after the port took the last
        beat; ``o_sent_pairs`` at every take of a good last beat, and
-       ``o_sent_valid`` at no other time; the ``info`` of every outcome;
+       ``o_sent_valid`` at no other time; the port held across 24 frames
+       with groups, commits and frame ends behind an open burst; the
+       ``info`` of every outcome;
        ORDER, BEAT and VERDICT events at their cycles
    * - ``make unit-decision``
      - latency from cycle 0 to the first beat through FSM, risk and builder,

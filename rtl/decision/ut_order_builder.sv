@@ -97,12 +97,30 @@ module ut_order_builder
   logic head_valid;
   logic take;
   logic queue_rej;
+  logic frame_group_r;
+  logic in_valid;
 
-  assign head_valid = !q_empty || i_dec_valid;
+  // Commits, and the end of a frame none of whose decisions got in, need no
+  // beat and are dropped on arrival. A held port then leaves at most the
+  // open burst's end, six groups and one more frame end in the queue.
+  assign in_valid = i_dec_valid && i_dec.kind != DK_COMMIT &&
+                    !(i_dec.kind == DK_FRAME_END && !frame_group_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      frame_group_r <= 1'b0;
+    end else if (i_dec_valid && i_dec.kind == DK_FRAME_END) begin
+      frame_group_r <= 1'b0;
+    end else if (i_dec_valid && i_dec.kind == DK_DEC && !queue_rej) begin
+      frame_group_r <= 1'b1;
+    end
+  end
+
+  assign head_valid = !q_empty || in_valid;
   assign head = q_empty ? i_dec : q_head;
   assign queue_rej = i_dec_valid && i_dec.kind == DK_DEC && !q_empty &&
                      q_count >= QCOUNT_W'(QUEUE_DEPTH - QUEUE_RESERVE);
-  assign q_push = i_dec_valid && !(q_empty && take) && !queue_rej;
+  assign q_push = in_valid && !(q_empty && take) && !queue_rej;
   assign q_pop = take && !q_empty;
 
   ut_fifo #(
@@ -201,8 +219,6 @@ module ut_order_builder
               result_rec.outcome = OUT_ABORT_KILL;
               state_nxt = B_IDLE;
             end
-          end else if (head_valid && head.kind == DK_COMMIT) begin
-            take = 1'b1;
           end else if (head_valid && port_free) begin
             load = 1'b1;
             load_data = hold_r;
@@ -504,6 +520,10 @@ module ut_order_builder
   assert property (@(posedge i_clk) disable iff (!i_rst_n) q_push |-> !q_full || q_pop)
   else $error("ut_order_builder: queue overflow");
 
+  a_queue_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !q_full)
+  else $error("ut_order_builder: queue reached its last entry");
+
   a_member_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) member_push |-> !member_full)
   else $error("ut_order_builder: more open groups than pairs");
@@ -530,7 +550,7 @@ module ut_order_builder
 
   a_group_same_frame :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   state_r != B_IDLE && !flush_r && head_valid && head.kind != DK_COMMIT |->
+                   state_r != B_IDLE && !flush_r && head_valid |->
                    head.trace.frame_id == burst_frame_r)
   else $error("ut_order_builder: another frame's group or end reached an open burst");
 

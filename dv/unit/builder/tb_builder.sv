@@ -552,6 +552,22 @@ module tb_builder;
     ord_ready = 1;
     settle();
 
+    // The port held while many frames pass behind an open burst: frame ends
+    // of frames with no group in the builder, and commits, never fill the
+    // queue
+    ord_ready = 0;
+    drive(make_dec(80, frame, ACT_ENTER_LONG));
+    drive(make_token(DK_FRAME_END, frame++, 1));
+    for (int f = 0; f < 24; f++) begin
+      if (f % 4 == 1) drive(make_dec(81 + f, frame, ACT_ENTER_LONG));
+      drive(make_token(DK_COMMIT, frame, 1));
+      drive(make_token(DK_FRAME_END, frame++, f % 3 != 0));
+    end
+    idle(20);
+    ord_ready = 1;
+    settle();
+    final_check("port held across frames");
+
     // Reset in mid-burst, then a group in the first cycle after it
     for (int g = 0; g < 2; g++) drive(make_dec(60 + g, frame, ACT_ENTER_LONG));
     idle(1);
