@@ -264,7 +264,8 @@ Every group of a burst that ended without abort becomes outstanding when the
 session engine takes the burst's last beat (``o_ord_valid``,
 ``i_ord_ready`` and ``o_ord_last`` high, ``o_ord_abort`` low), and the
 session engine may report on it from the next cycle on. The group stays
-outstanding until both its legs have had their final report taken. A report
+outstanding until both its legs have had their final report taken, even
+while the block is still processing that last final report. A report
 on an outstanding group is never lost. The block either takes it and applies
 it, or holds ``o_rpt_ready`` low until it can, however many groups the burst
 had and whatever else the block reports meanwhile. An exchange's round trip

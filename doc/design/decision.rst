@@ -479,7 +479,11 @@ Kill switch
 
 ``o_kill`` is set by ``i_kill_set``, ``i_kill_req`` or risk's own accounting
 check, and cleared only by ``i_kill_clr``. Set wins over clear in the same
-cycle. Reset leaves it set.
+cycle. Reset leaves it set. ``o_kill`` is a register, so it changes in the
+cycle after the request. Risk's checks read it in S1, so a decision is
+rejected with ``REJ_KILL`` exactly when ``o_kill`` is high in the cycle
+before its result. The builder reads ``o_kill`` in the same cycle as risk
+does.
 
 Timing and initialisation
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -489,10 +493,10 @@ decision started in the previous cycle and no bad frame is being taken back, and
 after the start: the decision on ``o_dec`` or the reject on ``o_rej``.
 Tokens follow in order, one a cycle. ``o_risk_commit`` is high in the cycle
 a ``DK_COMMIT`` starts, and the limit and bucket reads of every later
-decision use the new bank. Queue rejects leave through a 4-entry queue, one
-cycle or more after the decision arrived, in cycles with no checked result
-(no pass and no checked reject), so risk answers at most one decision a
-cycle.
+decision use the new bank. Queue rejects leave through a 4-entry queue in
+arrival order, one in each cycle with no checked result (no pass and no
+checked reject), the first of them in the first such cycle after its
+decision arrived. Risk so answers at most one decision a cycle.
 
 After reset a walk zeroes every slot's position and open quantity and every
 pair bucket (1,024 cycles), and ``o_init_done`` rises when it ends.
@@ -544,7 +548,9 @@ set:
   reported ``OUT_ABORT_KILL``;
 * once no burst is open, every decision at the head of the queue is
   removed and reported ``OUT_REJECT`` with ``REJ_KILL``, one a cycle,
-  without waiting for the port.
+  without waiting for the port. A decision removed in cycle ``u`` is on
+  ``o_out`` in cycle ``u + 1``. A queue reject arriving in cycle ``u`` takes
+  that slot, and the removal waits a cycle.
 
 Outcomes
 ~~~~~~~~
