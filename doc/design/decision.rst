@@ -481,7 +481,7 @@ Kill switch
 check, and cleared only by ``i_kill_clr``. Set wins over clear in the same
 cycle. Reset leaves it set. ``o_kill`` is a register, so it changes in the
 cycle after the request. Risk's checks read it in S1, so a decision is
-rejected with ``REJ_KILL`` exactly when ``o_kill`` is high in the cycle
+rejected with ``REJ_KILL`` when ``o_kill`` is high in the cycle
 before its result. The builder reads ``o_kill`` in the same cycle as risk
 does.
 
