@@ -228,3 +228,49 @@ in the test plan.
        event up to the outcome's cycle has been handled (``o_chk_through``).
      - ``make test-top`` (every record's deltas are checked against the
        model and the ports in every test)
+   * - R12
+     - The session engine refuses a leg of the last group of an eight-group
+       burst in the cycle after it takes the burst's last beat. The builder
+       reports its groups sent one a cycle, so that group is not yet known as
+       sent when the report is checked. The refusal is ignored, and the
+       pair's position, open quantity and state stay wrong.
+     - high
+     - A group is outstanding from the take of its burst's last beat. The
+       builder names the pairs of the whole burst in that cycle, and the FSM
+       marks them sent at once and decides whether a report matches from
+       the cycle it was taken. A report that does not match is dropped and
+       counted in ``ST_RPT_UNMATCHED``.
+     - ``make unit-decision`` (eight-group burst refused from the cycle after
+       the take); ``make unit-fsm`` (report in the take cycle and the cycle
+       after, every dropped report counted); ``make unit-builder`` (the
+       pairs at every take)
+   * - R13
+     - Line A's copy of a frame passes a group at a position or gross limit
+       and ends bad, and line B's copy is replayed right behind it. The
+       aborted group's open quantity is released only after its abort comes
+       back from the order port, so risk rejects B's decision, which the
+       first good copy would have passed.
+     - high
+     - Risk logs the reservations of every decision it passes until the
+       frame ends, and takes them back when a bad frame end passes it,
+       before it starts the next decision. The FSM holds the release of a
+       group that the builder rejects before its frame ends until the frame
+       end, and releases no group of a bad frame, so each reservation is
+       given back once. This replaces the late release of R7.
+     - ``make unit-decision`` (replay at a position limit and at the gross
+       limit, port free and held); ``make unit-risk`` (bad frame end, replay
+       and third copy against the model); ``make unit-fsm`` (releases held
+       to the frame end)
+   * - R14
+     - The session engine holds ``i_ord_ready`` low for thousands of cycles
+       at line rate. Every frame that passes meanwhile sends its frame end,
+       and commits their tokens, into the builder's 8-entry queue, which
+       never rejects a token, so the queue overflows and the builder loses
+       its place in the stream.
+     - high
+     - The builder drops on arrival every commit and every frame end of a
+       frame none of whose decisions got in, because they need no beat. A
+       held port then leaves at most the open burst's end, six groups and
+       one more frame end in the queue.
+     - ``make unit-builder`` (port held across 24 frames behind an open
+       burst, and the queue's bound asserted in every test)

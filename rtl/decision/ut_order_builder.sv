@@ -28,9 +28,11 @@ module ut_order_builder
     output logic             o_ord_abort,
 
     // Outcomes to the FSM
-    output logic           o_out_valid,
-    output bld_out_t       o_out,
-    output logic     [4:0] o_stat,
+    output logic                     o_out_valid,
+    output bld_out_t                 o_out,
+    output logic                     o_sent_valid,
+    output logic     [NUM_PAIRS-1:0] o_sent_pairs,
+    output logic     [          4:0] o_stat,
 
     // Stage events
     output stage_ev_t o_ev_order,
@@ -95,12 +97,30 @@ module ut_order_builder
   logic head_valid;
   logic take;
   logic queue_rej;
+  logic frame_group_r;
+  logic in_valid;
 
-  assign head_valid = !q_empty || i_dec_valid;
+  // Commits, and the end of a frame none of whose decisions got in, need no
+  // beat and are dropped on arrival. A held port then leaves at most the
+  // open burst's end, six groups and one more frame end in the queue.
+  assign in_valid = i_dec_valid && i_dec.kind != DK_COMMIT &&
+                    !(i_dec.kind == DK_FRAME_END && !frame_group_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      frame_group_r <= 1'b0;
+    end else if (i_dec_valid && i_dec.kind == DK_FRAME_END) begin
+      frame_group_r <= 1'b0;
+    end else if (i_dec_valid && i_dec.kind == DK_DEC && !queue_rej) begin
+      frame_group_r <= 1'b1;
+    end
+  end
+
+  assign head_valid = !q_empty || in_valid;
   assign head = q_empty ? i_dec : q_head;
   assign queue_rej = i_dec_valid && i_dec.kind == DK_DEC && !q_empty &&
                      q_count >= QCOUNT_W'(QUEUE_DEPTH - QUEUE_RESERVE);
-  assign q_push = i_dec_valid && !(q_empty && take) && !queue_rej;
+  assign q_push = in_valid && !(q_empty && take) && !queue_rej;
   assign q_pop = take && !q_empty;
 
   ut_fifo #(
@@ -199,8 +219,6 @@ module ut_order_builder
               result_rec.outcome = OUT_ABORT_KILL;
               state_nxt = B_IDLE;
             end
-          end else if (head_valid && head.kind == DK_COMMIT) begin
-            take = 1'b1;
           end else if (head_valid && port_free) begin
             load = 1'b1;
             load_data = hold_r;
@@ -299,10 +317,33 @@ module ut_order_builder
     if (sent_load) sent_count_r <= members_r;
   end
 
-  assign o_ord_valid = ord_valid_r;
-  assign o_ord_data  = ord_data_r;
-  assign o_ord_last  = ord_last_r;
-  assign o_ord_abort = ord_abort_r;
+  // Pairs of the open burst and of the good burst waiting for its take. The
+  // FSM marks them sent at the take itself, because the one-a-cycle outcomes
+  // can reach a pair long after the session engine may report on it.
+  logic [NUM_PAIRS-1:0] open_pairs_r;
+  logic [NUM_PAIRS-1:0] sent_pairs_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      open_pairs_r <= '0;
+      sent_pairs_r <= '0;
+    end else begin
+      if (sent_load) sent_pairs_r <= open_pairs_r;
+      if (result_push || sent_load) begin
+        open_pairs_r <= '0;
+      end else if (member_push) begin
+        open_pairs_r[head.pair] <= 1'b1;
+      end
+    end
+  end
+
+  assign o_sent_valid = sent_push;
+  assign o_sent_pairs = sent_pairs_r;
+
+  assign o_ord_valid  = ord_valid_r;
+  assign o_ord_data   = ord_data_r;
+  assign o_ord_last   = ord_last_r;
+  assign o_ord_abort  = ord_abort_r;
 
   // ---------------------------------------------------------------------------
   // Outcomes
@@ -479,6 +520,10 @@ module ut_order_builder
   assert property (@(posedge i_clk) disable iff (!i_rst_n) q_push |-> !q_full || q_pop)
   else $error("ut_order_builder: queue overflow");
 
+  a_queue_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !q_full)
+  else $error("ut_order_builder: queue reached its last entry");
+
   a_member_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) member_push |-> !member_full)
   else $error("ut_order_builder: more open groups than pairs");
@@ -505,7 +550,7 @@ module ut_order_builder
 
   a_group_same_frame :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   state_r != B_IDLE && !flush_r && head_valid && head.kind != DK_COMMIT |->
+                   state_r != B_IDLE && !flush_r && head_valid |->
                    head.trace.frame_id == burst_frame_r)
   else $error("ut_order_builder: another frame's group or end reached an open burst");
 
@@ -517,6 +562,15 @@ module ut_order_builder
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    sent_wait_r |-> ord_valid_r && ord_last_r && !ord_abort_r)
   else $error("ut_order_builder: good burst end lost its last beat");
+
+  a_sent_pairs_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sent_load |-> !sent_wait_r)
+  else $error("ut_order_builder: a good burst ended while another waited for its take");
+
+  a_one_group_a_pair :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   member_push && state_r != B_IDLE |-> !open_pairs_r[head.pair])
+  else $error("ut_order_builder: two groups of one pair in a burst");
 
   a_abort_only_last :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ord_abort |-> o_ord_last)
