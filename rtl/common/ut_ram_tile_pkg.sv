@@ -4,45 +4,97 @@ package ut_ram_tile_pkg;
   parameter int unsigned NUM_SP = 15;
   parameter int unsigned NUM_RF = 3;
 
-  // Single-port macros: depth, width
+  // Single-port macros: words, bits, and the outline of their LEF in nm
   parameter int unsigned SP_DEPTH[NUM_SP] = '{
-      2048,
-      256,
-      256,
-      256,
-      256,
-      256,
-      128,
-      64,
-      64,
-      64,
-      64,
-      64,
-      64,
-      32,
-      512
+      2048,  // fakeram7_2048x39
+      256,  // fakeram7_256x256
+      256,  // fakeram_256x128
+      256,  // fakeram_256x64
+      256,  // fakeram7_256x34
+      256,  // fakeram7_256x32
+      128,  // fakeram7_128x64
+      64,  // fakeram7_64x256
+      64,  // fakeram7_64x28
+      64,  // fakeram7_64x25
+      64,  // fakeram_64x22
+      64,  // fakeram7_64x21
+      64,  // fakeram_64x20
+      32,  // fakeram_32x46
+      512  // fakeram_512x8
   };
   parameter int unsigned SP_WIDTH[NUM_SP] = '{
-      39,
-      256,
-      128,
-      64,
-      34,
-      32,
-      64,
-      256,
-      28,
-      25,
-      22,
-      21,
-      20,
-      46,
-      8
+      39,  // fakeram7_2048x39
+      256,  // fakeram7_256x256
+      128,  // fakeram_256x128
+      64,  // fakeram_256x64
+      34,  // fakeram7_256x34
+      32,  // fakeram7_256x32
+      64,  // fakeram7_128x64
+      256,  // fakeram7_64x256
+      28,  // fakeram7_64x28
+      25,  // fakeram7_64x25
+      22,  // fakeram_64x22
+      21,  // fakeram7_64x21
+      20,  // fakeram_64x20
+      46,  // fakeram_32x46
+      8  // fakeram_512x8
+  };
+  parameter int unsigned SP_X_NM[NUM_SP] = '{
+      20330,  // fakeram7_2048x39
+      33250,  // fakeram7_256x256
+      16720,  // fakeram_256x128
+      16720,  // fakeram_256x64
+      8930,  // fakeram7_256x34
+      8360,  // fakeram7_256x32
+      16720,  // fakeram7_128x64
+      33250,  // fakeram7_64x256
+      14630,  // fakeram7_64x28
+      13110,  // fakeram7_64x25
+      5890,  // fakeram_64x22
+      5510,  // fakeram7_64x21
+      5320,  // fakeram_64x20
+      6080,  // fakeram_32x46
+      4180  // fakeram_512x8
+  };
+  parameter int unsigned SP_Y_NM[NUM_SP] = '{
+      166600,  // fakeram7_2048x39
+      84000,  // fakeram7_256x256
+      84000,  // fakeram_256x128
+      42000,  // fakeram_256x64
+      42000,  // fakeram7_256x34
+      42000,  // fakeram7_256x32
+      21600,  // fakeram7_128x64
+      46800,  // fakeram7_64x256
+      6000,  // fakeram7_64x28
+      6000,  // fakeram7_64x25
+      11200,  // fakeram_64x22
+      11200,  // fakeram7_64x21
+      11200,  // fakeram_64x20
+      11200,  // fakeram_32x46
+      42000  // fakeram_512x8
   };
 
   // Register-file macros, one read and one write port
-  parameter int unsigned RF_DEPTH[NUM_RF] = '{128, 64, 32};
-  parameter int unsigned RF_WIDTH[NUM_RF] = '{64, 64, 46};
+  parameter int unsigned RF_DEPTH[NUM_RF] = '{
+      128,  // fakeregfile_128x64
+      64,  // fakeregfile_64x64
+      32  // fakeregfile_32x46
+  };
+  parameter int unsigned RF_WIDTH[NUM_RF] = '{
+      64,  // fakeregfile_128x64
+      64,  // fakeregfile_64x64
+      46  // fakeregfile_32x46
+  };
+  parameter int unsigned RF_X_NM[NUM_RF] = '{
+      8360,  // fakeregfile_128x64
+      8360,  // fakeregfile_64x64
+      6080  // fakeregfile_32x46
+  };
+  parameter int unsigned RF_Y_NM[NUM_RF] = '{
+      33600,  // fakeregfile_128x64
+      28000,  // fakeregfile_64x64
+      16800  // fakeregfile_32x46
+  };
 
   function automatic int unsigned ceil_div(int unsigned a, int unsigned b);
     return (a + b - 1) / b;
@@ -56,23 +108,30 @@ package ut_ram_tile_pkg;
     return regfile ? RF_WIDTH[index] : SP_WIDTH[index];
   endfunction
 
-  // Smallest total macro area that covers DEPTH x WIDTH
+  function automatic longint unsigned macro_area(bit regfile, int unsigned index);
+    return regfile ? longint'(RF_X_NM[index]) * RF_Y_NM[index] :
+        longint'(SP_X_NM[index]) * SP_Y_NM[index];
+  endfunction
+
+  function automatic int unsigned tile_count(bit regfile, int unsigned index, int unsigned depth,
+                                             int unsigned width);
+    return ceil_div(depth, macro_depth(regfile, index)) *
+        ceil_div(width, macro_width(regfile, index));
+  endfunction
+
+  // Macro that covers DEPTH x WIDTH in the least outline area, then in the
+  // fewest macros. Unused words and bits cost their share of the outline.
   function automatic int unsigned pick(bit regfile, int unsigned depth, int unsigned width);
     int unsigned best = 0;
-    longint unsigned best_bits = '1;
+    int unsigned best_count = '1;
+    longint unsigned best_area = '1;
     for (int unsigned i = 0; i < (regfile ? NUM_RF : NUM_SP); i++) begin
-      longint unsigned bits = longint'(ceil_div(
-          depth, macro_depth(regfile, i)
-      )) * ceil_div(
-          width, macro_width(regfile, i)
-      ) * macro_depth(
-          regfile, i
-      ) * macro_width(
-          regfile, i
-      );
-      if (bits < best_bits) begin
-        best_bits = bits;
+      int unsigned count = tile_count(regfile, i, depth, width);
+      longint unsigned area = longint'(count) * macro_area(regfile, i);
+      if (area < best_area || (area == best_area && count < best_count)) begin
         best = i;
+        best_count = count;
+        best_area = area;
       end
     end
     return best;
