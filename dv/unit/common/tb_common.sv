@@ -87,7 +87,69 @@ module tb_common;
       .o_rdata(rdata2)
   );
   logic [39:0] ref_mem[1024];
+  // tiled rams on the macro models, one of each new tile shape
+  localparam int NUM_TILED = 5;
+  logic tiles_start;
+  logic [NUM_TILED-1:0] tiles_done;
+  int tiles_checks[NUM_TILED];
+  int tiles_errors[NUM_TILED];
+  tb_ram_tiles #(
+      .DEPTH  (1024),
+      .WIDTH  (36),
+      .REGFILE(1'b0)
+  ) t_sp_1024x36 (
+      .clk   (clk),
+      .start (tiles_start),
+      .done  (tiles_done[0]),
+      .checks(tiles_checks[0]),
+      .errors(tiles_errors[0])
+  );
+  tb_ram_tiles #(
+      .DEPTH  (1024),
+      .WIDTH  (224),
+      .REGFILE(1'b0)
+  ) t_sp_1024x224 (
+      .clk   (clk),
+      .start (tiles_start),
+      .done  (tiles_done[1]),
+      .checks(tiles_checks[1]),
+      .errors(tiles_errors[1])
+  );
+  tb_ram_tiles #(
+      .DEPTH  (512),
+      .WIDTH  (267),
+      .REGFILE(1'b0)
+  ) t_sp_512x267 (
+      .clk   (clk),
+      .start (tiles_start),
+      .done  (tiles_done[2]),
+      .checks(tiles_checks[2]),
+      .errors(tiles_errors[2])
+  );
+  tb_ram_tiles #(
+      .DEPTH  (512),
+      .WIDTH  (404),
+      .REGFILE(1'b1)
+  ) t_rf_512x404 (
+      .clk   (clk),
+      .start (tiles_start),
+      .done  (tiles_done[3]),
+      .checks(tiles_checks[3]),
+      .errors(tiles_errors[3])
+  );
+  tb_ram_tiles #(
+      .DEPTH  (1024),
+      .WIDTH  (60),
+      .REGFILE(1'b1)
+  ) t_rf_1024x60 (
+      .clk   (clk),
+      .start (tiles_start),
+      .done  (tiles_done[4]),
+      .checks(tiles_checks[4]),
+      .errors(tiles_errors[4])
+  );
   initial begin
+    tiles_start = 0;
     rst_n = 0;
     push = 0;
     pop = 0;
@@ -193,6 +255,12 @@ module tb_common;
           if (rdata !== exp1) errors++;
         end
       end
+    end
+    tiles_start = 1;
+    wait (&tiles_done);
+    for (int t = 0; t < NUM_TILED; t++) begin
+      checks += tiles_checks[t];
+      errors += tiles_errors[t];
     end
     $display("%0d passed, %0d failed", checks - errors, errors);
     if (errors) $fatal(1, "fail");
