@@ -15,7 +15,8 @@ include formal/formal.mk
 UNIT_TESTS ?= common parser arbiter arbiter_props lookup book est fsm risk builder decision cfg cfg_props mon refmodel
 LINT_WAIVERS := rtl/lint/verilator.vlt
 
-.PHONY: all lint lint-verilator lint-slang lint-format elab test units test-log mutants model clean
+.PHONY: all lint lint-verilator lint-slang lint-format elab test units test-log mutants model \
+  macro-table clean
 
 all: lint elab test
 
@@ -63,6 +64,12 @@ test-log:
 # Planted faults, each applied to a copy and run against its test
 mutants:
 	$(PYTHON) scripts/mutants.py run
+
+# RAM macros of synthesized netlists by wrapper instance, as LABEL=NETLIST
+# pairs (MACRO_TABLE_FLAGS=--rst gives a list-table)
+MACRO_RUNS ?= netlist=$(SYNTH_DIR)/$(TOP).v
+macro-table:
+	$(PYTHON) syn/macro_table.py $(MACRO_RUNS) --lef-dir $(PLATFORM_DIR)/lef $(MACRO_TABLE_FLAGS)
 
 # Murphi models of the arbiter, outside CI
 model:

@@ -92,6 +92,7 @@ make lint elab test mutants formal cov-top
 | `formal` | SymbiYosys proofs of the arbiter's ordering and dedup at small sizes and of the pair tables' epoch flips |
 | `cov-top` | line and branch coverage of the top-level suite under Verilator, against a 90% target |
 | `synth` | full-size synthesis at the slow corner (outside CI), `SYNTH_EFFORT=medium` for the tool's default effort |
+| `macro-table` | the RAM macros of the synthesized netlist by wrapper instance, with their outline area from the platform's LEF (outside CI) |
 | `pnr` | layout at both corners, routed-netlist equivalence and the report check (outside CI, doc/layout.rst) |
 | `gl-main`, `gl-reset` | the synthesized netlist in the simulator: the main top-level test, and every control output known after reset from X (outside CI) |
 | `model` | the Murphi models of the arbiter (Debian package rumur, outside CI) |
