@@ -295,6 +295,12 @@ processed in cycles 101 and 110, and the pair leaves PENDING for signals
 from cycle 120. A pair that goes to COOLDOWN this way starts its timer at
 the first visit in cycle 120 or later.
 
+The held quantities are stored twice, in two 1R1W RAMs of 256 x 48 that
+take every write together. An exit reads the pair's quantities in the
+cycle its signal arrives, and the report pipe can read any pair's in the
+same cycle to apply a fill. A 1R1W RAM has one read port, so with a single
+copy one of the two would have to wait a cycle.
+
 Outputs
 ~~~~~~~
 
