@@ -85,6 +85,15 @@ def lef_area(lef_dir, macro, cache):
     return cache[macro]
 
 
+def rst_cell(cell, literal):
+    """A list-table cell: names as literals, an empty cell as a bare dash."""
+    if not cell:
+        return ""
+    if literal and not re.match(r"^[\d.]", cell):
+        return f" ``{cell}``"
+    return f" {cell}"
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("netlists", nargs="+", metavar="LABEL=NETLIST")
@@ -138,10 +147,11 @@ def main():
 
     if args.rst:
         print(".. list-table::\n   :header-rows: 1\n")
-        for line in [header] + lines:
-            print(f"   * - {line[0]}")
-            for cell in line[1:]:
-                print(f"     - {cell}")
+        for index, line in enumerate([header] + lines):
+            cells = [rst_cell(cell, index > 0 and cell not in ("total", "-")) for cell in line]
+            print(f"   * -{cells[0]}")
+            for cell in cells[1:]:
+                print(f"     -{cell}")
     else:
         widths = [max(len(line[i]) for line in [header] + lines) for i in range(len(header))]
         for line in [header] + lines:
