@@ -13,7 +13,7 @@ the platform bars from use are barred here too.
 The run writes its netlist and reports into ``$(BUILD)/synth`` and prints
 one line, for example::
 
-   synth: PASS: worst setup slack 25.5 ps at 2778 ps, 516979 cells, 111155 registers, area 167464.7 um2
+   synth: PASS: worst setup slack 14.2 ps at 2778 ps, 502886 cells, 112655 registers, area 154839.5 um2
 
 The target fails when the worst slack is negative, when a figure is missing
 from the reports, or when the reports were timed at another period.
@@ -57,10 +57,339 @@ and wide selects, for example), so its worst slack (over a nanosecond
 negative) is recorded in ``summary.txt`` for
 reference only and does not decide the result.
 
-The last run, after the macro choice in ``ut_ram_tile_pkg`` was folded
-into one function (same macros, same registers), printed 5.9 ps of slack,
-271,886 cells and an area of 110,790.7 um2. Runs of nearly identical RTL
-differ by a few picoseconds, as noted under Known limits.
+RAM macros
+----------
+
+``ut_ram_1p`` and ``ut_ram_1r1w`` keep an array of up to 4,096 bits in
+flops. With ``UT_RAM_MACROS`` defined, a larger one is built as a grid of
+one platform macro: single-port arrays on the fakeram macros and 1R1W
+arrays on the fakeregfile macros. The grid has a row for every macro depth
+and a column for every macro width that the array needs. A register after
+the macros selects the row that was read and holds the word, so a tiled
+wrapper reads in one cycle, as the behavioural array does.
+
+``ut_ram_tile_pkg`` lists every macro of both families with its depth, its
+width and its outline from the platform's LEF. ``pick`` takes the macro
+whose grid covers the array in the least outline area and, among equals,
+in the fewest macros. Unused words and bits cost their share of the
+outline. For example, the estimator's pair state has 512 words of 404
+bits. A grid of 16 x 9 register files of 32 x 46 wastes the fewest bits but
+takes 14,709 um2, while 4 x 7 register files of 128 x 64 take 7,865 um2.
+The earlier choice counted bits only and put most arrays of 33 to 46 bits
+on stacks of 32 x 46 register files, which cost about twice the outline
+per bit of a 128 x 64 one, and each macro brings its own pin row, halo and
+power straps.
+
+The table gives the macros of every wrapper before the change
+(``make synth SYNTH_EFFORT=medium`` on commit 33f1125) and after it
+(``make synth``). Tiles are rows x columns of one array, and ``[*]`` merges
+the copies of a generate loop that are tiled alike. The area is the LEF
+outline without halo.
+
+.. list-table::
+   :header-rows: 1
+
+   * - instance
+     - before macro
+     - before tiles
+     - before count
+     - before um2
+     - after macro
+     - after tiles
+     - after count
+     - after um2
+   * - ``u_arbiter.g_line[*].u_standby.u_ring``
+     - ``fakeregfile_128x64``
+     - 8 x 1, 2 arrays
+     - 16
+     - 4494.3
+     - ``fakeregfile_128x64``
+     - 8 x 1, 2 arrays
+     - 16
+     - 4494.3
+   * - ``u_arbiter.g_line[*].u_standby.u_seq``
+     - ``fakeregfile_128x64``
+     - 1 x 1, 2 arrays
+     - 2
+     - 561.8
+     - ``fakeregfile_128x64``
+     - 1 x 1, 2 arrays
+     - 2
+     - 561.8
+   * - ``u_audit.u_history.g_lane[*].u_table``
+     - ``fakeregfile_128x64``
+     - 4 x 1, 7 arrays
+     - 28
+     - 7865.1
+     - ``fakeregfile_128x64``
+     - 4 x 1, 7 arrays
+     - 28
+     - 7865.1
+   * - ``u_audit.u_history.g_msg[*].u_table``
+     - ``fakeregfile_128x64``
+     - 1 x 1, 4 arrays
+     - 4
+     - 1123.6
+     - ``fakeregfile_128x64``
+     - 1 x 1, 4 arrays
+     - 4
+     - 1123.6
+   * - ``u_audit.u_queue.u_out_fifo.u_ram``
+     - ``fakeregfile_128x64``
+     - 1 x 4
+     - 4
+     - 1123.6
+     - ``fakeregfile_128x64``
+     - 1 x 4
+     - 4
+     - 1123.6
+   * - ``u_audit.u_queue.u_rej_fifo.u_ram``
+     - ``fakeregfile_128x64``
+     - 1 x 4
+     - 4
+     - 1123.6
+     - ``fakeregfile_128x64``
+     - 1 x 4
+     - 4
+     - 1123.6
+   * - ``u_audit.u_ring.u_ring``
+     - ``fakeregfile_128x64``
+     - 2 x 8
+     - 16
+     - 4494.3
+     - ``fakeregfile_128x64``
+     - 2 x 8
+     - 16
+     - 4494.3
+   * - ``u_book.u_fanout.u_ram``
+     - ``fakeram_64x20``
+     - 16 x 2
+     - 32
+     - 1906.7
+     - ``fakeram_512x8``
+     - 2 x 5
+     - 10
+     - 1755.6
+   * - ``u_book.u_ram``
+     - ``fakeram7_256x32``
+     - 4 x 7
+     - 28
+     - 9831.4
+     - ``fakeram7_256x32``
+     - 4 x 7
+     - 28
+     - 9831.4
+   * - ``u_builder.u_members.u_ram``
+     - ``fakeregfile_32x46``
+     - 8 x 4
+     - 32
+     - 3268.6
+     - ``fakeregfile_128x64``
+     - 2 x 3
+     - 6
+     - 1685.4
+   * - ``u_cfg.u_limit.u_soft_ram``
+     - ``fakeram7_256x32``
+     - 8 x 1
+     - 8
+     - 2809.0
+     - ``fakeram7_256x32``
+     - 8 x 1
+     - 8
+     - 2809.0
+   * - ``u_cfg.u_limit.u_stage_ram``
+     - ``fakeregfile_32x46``
+     - 64 x 1
+     - 64
+     - 6537.2
+     - ``fakeregfile_128x64``
+     - 16 x 1
+     - 16
+     - 4494.3
+   * - ``u_cfg.u_pair.u_bkt_ram``
+     - ``fakeregfile_32x46``
+     - 16 x 1
+     - 16
+     - 1634.3
+     - ``fakeregfile_128x64``
+     - 4 x 1
+     - 4
+     - 1123.6
+   * - ``u_cfg.u_pair.u_cmp_ram``
+     - ``fakeregfile_32x46``
+     - 16 x 1
+     - 16
+     - 1634.3
+     - ``fakeregfile_128x64``
+     - 4 x 1
+     - 4
+     - 1123.6
+   * - ``u_cfg.u_pair.u_est_ram``
+     - ``fakeregfile_32x46``
+     - 16 x 2
+     - 32
+     - 3268.6
+     - ``fakeregfile_128x64``
+     - 4 x 2
+     - 8
+     - 2247.2
+   * - ``u_cfg.u_pair.u_fsm_ram``
+     - ``fakeregfile_32x46``
+     - 16 x 2
+     - 32
+     - 3268.6
+     - ``fakeregfile_128x64``
+     - 4 x 2
+     - 8
+     - 2247.2
+   * - ``u_cfg.u_pair.u_leg_ram``
+     - ``fakeregfile_32x46``
+     - 16 x 1
+     - 16
+     - 1634.3
+     - ``fakeregfile_128x64``
+     - 4 x 1
+     - 4
+     - 1123.6
+   * - ``u_cfg.u_pair.u_soft_ram``
+     - ``fakeram7_256x34``
+     - 2 x 8
+     - 16
+     - 6001.0
+     - ``fakeram_512x8``
+     - 1 x 34
+     - 34
+     - 5969.0
+   * - ``u_est.u_state``
+     - ``fakeregfile_32x46``
+     - 16 x 9
+     - 144
+     - 14708.7
+     - ``fakeregfile_128x64``
+     - 4 x 7
+     - 28
+     - 7865.1
+   * - ``u_fsm.u_held_dec_ram``
+     - ``fakeregfile_128x64``
+     - 2 x 1
+     - 2
+     - 561.8
+     - ``fakeregfile_128x64``
+     - 2 x 1
+     - 2
+     - 561.8
+   * - ``u_fsm.u_held_rpt_ram``
+     - ``fakeregfile_128x64``
+     - 2 x 1
+     - 2
+     - 561.8
+     - ``fakeregfile_128x64``
+     - 2 x 1
+     - 2
+     - 561.8
+   * - ``u_fsm.u_ref_ram``
+     - ``fakeregfile_32x46``
+     - 8 x 4
+     - 32
+     - 3268.6
+     - ``fakeregfile_128x64``
+     - 2 x 3
+     - 6
+     - 1685.4
+   * - ``u_fsm.u_rel_ram``
+     - ``fakeregfile_32x46``
+     - 16 x 2
+     - 32
+     - 3268.6
+     - ``fakeregfile_128x64``
+     - 4 x 2
+     - 8
+     - 2247.2
+   * - ``u_fsm.u_scan.u_timer_ram``
+     - ``fakeregfile_32x46``
+     - 8 x 1
+     - 8
+     - 817.2
+     - ``fakeregfile_128x64``
+     - 2 x 1
+     - 2
+     - 561.8
+   * - ``u_fsm.u_serial_ram``
+     - ``fakeregfile_32x46``
+     - 8 x 1
+     - 8
+     - 817.2
+     - ``fakeregfile_128x64``
+     - 2 x 1
+     - 2
+     - 561.8
+   * - ``u_lookup.g_way[*].u_ram``
+     - ``fakeram_64x22``
+     - 16 x 2, 2 arrays
+     - 64
+     - 4222.0
+     - ``fakeram_512x8``
+     - 2 x 6, 2 arrays
+     - 24
+     - 4213.4
+   * - ``u_risk.u_buckets.u_tat_ram``
+     - ``fakeregfile_128x64``
+     - 2 x 1
+     - 2
+     - 561.8
+     - ``fakeregfile_128x64``
+     - 2 x 1
+     - 2
+     - 561.8
+   * - ``u_risk.u_pos_ram0``
+     - ``fakeregfile_32x46``
+     - 32 x 2
+     - 64
+     - 6537.2
+     - ``fakeregfile_128x64``
+     - 8 x 2
+     - 16
+     - 4494.3
+   * - ``u_risk.u_pos_ram1``
+     - ``fakeregfile_32x46``
+     - 32 x 2
+     - 64
+     - 6537.2
+     - ``fakeregfile_128x64``
+     - 8 x 2
+     - 16
+     - 4494.3
+   * - total
+     -
+     -
+     - 788
+     - 104442.2
+     -
+     -
+     - 312
+     - 83004.8
+
+``make macro-table`` prints this table from the netlists, for example::
+
+   make macro-table MACRO_RUNS="before=OLD/ut_t2t_top.v after=NEW/ut_t2t_top.v" MACRO_TABLE_FLAGS=--rst
+
+The block went from 788 macros to 312, and their outline from
+104,442 um2 to 83,005 um2. Every 1R1W array now sits on register files of
+128 x 64. The book's fan-out table (1,024 x 36) and the lookup ways
+(1,024 x 43) moved from 64 x 20 and 64 x 22 macros to 512 x 8 ones. The pair
+table's software copy (512 x 267) moved the other way, from 16 macros of
+256 x 34 to 34 of 512 x 8, which take 32 um2 less. The medium-effort
+netlist has the same macros as the high-effort one.
+
+Unit and top-level simulations build the wrappers as behavioural arrays,
+so ``make unit-common`` checks the tiles on their own. It drives five tiled
+wrappers on the gate-level macro models of ``syn/gl`` beside behavioural
+wrappers of the same shape, with random reads, writes and idle cycles, and
+compares the read data after every cycle. The shapes are single-port
+1,024 x 36 (2 x 5 of 512 x 8), 1,024 x 224 (4 x 7 of 256 x 32) and 512 x 267
+(1 x 34 of 512 x 8), and 1R1W 512 x 404 (4 x 7 of 128 x 64) and 1,024 x 60
+(8 x 1 of 128 x 64). The gate-level runs below use the tiles of the whole
+block.
 
 Constraints
 -----------
@@ -114,37 +443,81 @@ Synthesis times setup only, so the minimum delays matter from layout on.
 Results
 -------
 
-The whole block with the integrity monitor and the decision log, at commit
-9bc53ff, with the constraints and libraries above:
+The whole block was synthesized with the constraints and libraries above
+and ``SYNTH_THREADS=4``. The row marked "bits" is main at commit 33f1125
+with the earlier macro choice, and the rows marked "area" carry the choice
+by outline area described under RAM macros. The area is
+the synthesis figure, standard cells plus the macros' Liberty areas.
 
 .. list-table::
    :header-rows: 1
 
    * - make call
+     - macro choice
      - worst setup slack (ps)
      - cells
      - registers
+     - macros
      - area (um2)
      - latest path
    * - ``make synth SYNTH_EFFORT=medium``
+     - bits
+     - 90.9
+     - 528,946
+     - 112,680
+     - 788
+     - 167,351.4
+     - monitor timestamp to a risk bucket gap (``u_mon.now_r`` to
+       ``u_risk.u_buckets.s3_gap_taken_r``)
+   * - ``make synth SYNTH_EFFORT=medium``
+     - area
      - 40.3
-     - 529,191
-     - 111,155
-     - 167,775.9
+     - 516,494
+     - 112,655
+     - 312
+     - 155,228.0
      - decision log record builder, timestamp to stage delta
+       (``u_audit.u_build.ts_r`` to ``delta_r``)
    * - ``make synth``
-     - 25.5
-     - 516,979
-     - 111,155
-     - 167,464.7
-     - the same path (u_audit.u_build.ts_r to delta_r)
+     - area
+     - 14.2
+     - 502,886
+     - 112,655
+     - 312
+     - 154,839.5
+     - risk position update to leg b exposure (``u_risk.e1_upd_r`` to
+       ``s2_exposure_b_r``)
 
-The monitor and the log doubled the block, from about 275,000 cells to
-over 500,000. High effort came out 15 ps behind the medium effort here,
-although it also builds at medium and keeps the better result. It judges by
-period and area together, so a small loss of slack for less area is
-expected. Both figures lie within the few picoseconds by which runs of
-nearly identical text differ (see Known limits).
+At medium effort the new choice saves 12,452 cells and 12,123 um2 (7%).
+The cells were not traced. The likely source is the row selects, which
+shrink from up to 64 rows to at most 16. The tiles' RTL holds 37 fewer
+row-number bits for them, against 25 registers fewer in the netlist. None of
+the three latest paths passes through a RAM, and every macro of the
+platform has the same clock-to-output delay in its Liberty view (218 ps).
+The log builder's path has the same RTL in both medium runs and came out
+at 93.2 ps before and 40.3 ps after, which shows how far the estimate moves
+between runs of a changed netlist.
+
+At commit 9bc53ff, before the last timing fixes, the block gave 40.3 ps, 529,191 cells, 111,155 registers and 167,775.9 um2
+at medium effort, and 25.5 ps, 516,979 cells and 167,464.7 um2 at high
+effort, with 774 macros. The monitor and the log doubled the block, from
+about 275,000 cells to over 500,000. High effort can come out behind
+medium in slack, although it also builds at medium and keeps the better
+result. It judges by period and area together, so a small loss of slack
+for less area is expected.
+
+The gate-level runs took the high-effort netlist of the area choice:
+
+.. list-table::
+   :header-rows: 1
+
+   * - make call
+     - result
+   * - ``make gl-reset``
+     - passed, every control output known in the 6,000 cycles after reset
+   * - ``make gl-main``
+     - passed with no error, first-group latencies 15 to 17 cycles and
+       later groups 18 to 20, the same as the RTL's ``main_path`` run
 
 The synthesis estimate names only four paths. The complete list of paths
 with less than a tenth of the period (278 ps) to spare comes from the
@@ -212,12 +585,25 @@ Known limits
   the estimate and -295.3 ps on the book's issue path after placement. The
   estimate is therefore a first check only, and the layout's figures are
   the ones that count (see *Layout*).
-* The slack of both efforts is small (25.5 and 40.3 ps), and runs of nearly
-  identical text differ by some picoseconds either way.
+* The slack of both efforts is small (14.2 and 40.3 ps), and runs of
+  nearly identical text differ by some picoseconds either way, by tens of
+  picoseconds on a path far from the change.
 * Because unread macros are kept, synthesis no longer shows a RAM whose
   outputs nothing reads. Such a RAM costs its full area in the netlist.
-* The figures under Results were taken before the port delays moved to the
-  virtual clock, with the same delay values on ``core_clk`` itself. Both
-  efforts have not been run again since.
+* The figures of 9bc53ff were taken before the port delays moved to the
+  virtual clock, with the same delay values on ``core_clk`` itself. The
+  runs of 33f1125 and of the area choice use the virtual clock.
+* The tile choice counts the LEF outline only. The layout's 2 um halo, the
+  pin rows and the power straps of each macro are not counted, so a grid
+  of narrow macros can still win by a little. The pair table's software
+  copy takes 34 macros of 512 x 8 where 16 of 256 x 34 would take 32 um2
+  more. With the halo counted, that copy would take the 16, each lookup way
+  4 of 256 x 64, the book 4 of 256 x 256 and the limit table's software
+  copy one of 2048 x 39, fewer macros for more outline.
+* A grid of one row (the pair table's software copy, the log's queues and
+  message-stage tables, and the standby sequence tables) makes synthesis
+  warn that the row select can index past the grid. The select register
+  only ever holds 0, and until the first read loads it the output comes
+  from the hold register.
 * Hold is not timed before layout.
 * ``make synth`` is not part of the CI targets.
