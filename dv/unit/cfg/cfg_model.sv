@@ -52,7 +52,7 @@ package cfg_model_pkg;
 
   localparam int NPAIR = 256;
   localparam int NSLOT = 1024;
-  localparam int NSTAT = 43;
+  localparam int NSTAT = 44;
   localparam int NIRQ = 11;
   localparam int NSTAGE = 12;
   localparam int LOG_LEVEL_RESET = 128;
