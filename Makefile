@@ -12,7 +12,7 @@ include dv/tb/top.mk
 include formal/formal.mk
 
 # Unit testbenches that run in the test target
-UNIT_TESTS ?= common parser arbiter arbiter_props lookup book est fsm risk builder decision cfg cfg_props mon refmodel
+UNIT_TESTS ?= common parser arbiter arbiter_props lookup book est fsm risk builder decision cfg cfg_props mon refmodel ring_props
 LINT_WAIVERS := rtl/lint/verilator.vlt
 
 .PHONY: all lint lint-verilator lint-slang lint-format elab test units test-log mutants model clean
@@ -66,7 +66,7 @@ mutants:
 
 # Murphi models of the arbiter, outside CI
 model:
-	$(MAKE) -C model
+	$(MAKE) -C model BUILD=$(abspath $(BUILD))/model
 
 clean:
 	rm -rf $(BUILD)

@@ -21,6 +21,10 @@ PROOFS = [
     ("cfg/cfg.sby", "cover"),
     ("arbiter/arbiter.sby", "prove_medium"),
     ("arbiter/arbiter.sby", "prove_small"),
+    ("log/ring.sby", "prove"),
+    ("log/ring.sby", "cover"),
+    ("builder/burst.sby", "prove"),
+    ("builder/burst.sby", "cover"),
 ]
 
 # Larger sizes, outside CI: a few minutes each
@@ -69,6 +73,118 @@ MUTANTS = [
         "file": "rtl/cfg/ut_cfg_pair.sv",
         "old": "end else if (flip[t]) begin",
         "new": "end else if (flip[t] || i_struct_clear) begin",
+        "task": "bmc",
+    },
+    {
+        "name": "ring_last_early",
+        "sby": "log/ring.sby",
+        "file": "rtl/audit/ut_audit_ring.sv",
+        "old": "assign o_tlast = (beat_r == beat_t'(LOG_BEATS - 1));",
+        "new": "assign o_tlast = (beat_r == beat_t'(LOG_BEATS - 2));",
+        "task": "bmc",
+    },
+    {
+        "name": "ring_record_cut_short",
+        "sby": "log/ring.sby",
+        "file": "rtl/audit/ut_audit_ring.sv",
+        "old": "assign last_take = take && (beat_r == beat_t'(LOG_BEATS - 1));",
+        "new": "assign last_take = take && (beat_r == beat_t'(LOG_BEATS - 2));",
+        "task": "bmc",
+    },
+    {
+        "name": "ring_beat_without_ready",
+        "sby": "log/ring.sby",
+        "file": "rtl/audit/ut_audit_ring.sv",
+        "old": "end else if (take) begin\n      beat_r <= beat_r + 1'b1;",
+        "new": "end else if (out_valid_r) begin\n      beat_r <= beat_r + 1'b1;",
+        "task": "bmc",
+    },
+    {
+        "name": "ring_discard_keeps_staged",
+        "sby": "log/ring.sby",
+        "file": "rtl/audit/ut_audit_ring.sv",
+        "old": "assign rd_addr = overflow ? rd_ptr_r + 1'b1 : rd_ptr_r;",
+        "new": "assign rd_addr = rd_ptr_r;",
+        "task": "bmc",
+    },
+    {
+        "name": "ring_fill_counts_discard",
+        "sby": "log/ring.sby",
+        "file": "rtl/audit/ut_audit_ring.sv",
+        "old": "count_r <= count_r + LOG_FILL_W'(i_wr_valid && !overflow) - LOG_FILL_W'(start);",
+        "new": "count_r <= count_r + LOG_FILL_W'(i_wr_valid) - LOG_FILL_W'(start);",
+        "task": "bmc",
+    },
+    {
+        "name": "ring_full_early",
+        "sby": "log/ring.sby",
+        "file": "rtl/audit/ut_audit_ring.sv",
+        "old": "assign full = (32'(count_r) == LOG_DEPTH);",
+        "new": "assign full = (32'(count_r) == LOG_DEPTH - 1);",
+        "task": "bmc",
+    },
+    {
+        "name": "flush_without_abort",
+        "sby": "builder/burst.sby",
+        "file": "rtl/decision/ut_order_builder.sv",
+        "old": "        load = 1'b1;\n        load_last = 1'b1;\n        load_abort = 1'b1;",
+        "new": "        load = 1'b1;\n        load_last = 1'b1;\n        load_abort = 1'b0;",
+        "task": "bmc",
+    },
+    {
+        "name": "abort_drops_last",
+        "sby": "builder/burst.sby",
+        "file": "rtl/decision/ut_order_builder.sv",
+        "old": "ord_last_r  <= load_last;",
+        "new": "ord_last_r  <= load_last && !load_abort;",
+        "task": "bmc",
+    },
+    {
+        "name": "idle_kill_sends_abort",
+        "sby": "builder/burst.sby",
+        "file": "rtl/decision/ut_order_builder.sv",
+        "old": "kill_rej = !queue_rej;",
+        "new": "kill_rej = !queue_rej; load = port_free; load_last = 1'b1; load_abort = 1'b1;",
+        "task": "bmc",
+    },
+    {
+        "name": "held_beat_is_leg_a",
+        "sby": "builder/burst.sby",
+        "file": "rtl/decision/ut_order_builder.sv",
+        "old": "if (hold_load) hold_r <= record(head, 1'b1);",
+        "new": "if (hold_load) hold_r <= record(head, 1'b0);",
+        "task": "bmc",
+    },
+    {
+        "name": "good_end_without_last",
+        "sby": "builder/burst.sby",
+        "file": "rtl/decision/ut_order_builder.sv",
+        "old": "take = 1'b1;\n              load_last = 1'b1;",
+        "new": "take = 1'b1;\n              load_last = !head.fend.good;",
+        "task": "bmc",
+    },
+    {
+        "name": "good_end_continues_burst",
+        "sby": "builder/burst.sby",
+        "file": "rtl/decision/ut_order_builder.sv",
+        "old": "if (head.kind == DK_FRAME_END) begin",
+        "new": "if ((head.kind == DK_FRAME_END) && !head.fend.good) begin",
+        "task": "bmc",
+    },
+    {
+        "name": "port_ignores_ready",
+        "sby": "builder/burst.sby",
+        "file": "rtl/decision/ut_order_builder.sv",
+        "old": "assign port_free = !ord_valid_r || i_ord_ready;",
+        "new": "assign port_free = 1'b1;",
+        "task": "bmc",
+    },
+    {
+        "name": "kill_in_hold_sends_nothing",
+        "sby": "builder/burst.sby",
+        "file": "rtl/decision/ut_order_builder.sv",
+        "old": "B_HOLD: begin\n          if (i_kill) begin\n            if (port_free) begin\n              load = 1'b1;",
+        "new": "B_HOLD: begin\n          if (i_kill) begin\n            if (port_free) begin\n              load = 1'b0;",
         "task": "bmc",
     },
 ]
@@ -140,6 +256,7 @@ def main() -> int:
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--timeout", type=int, default=240, help="seconds per run")
     parser.add_argument("--large", action="store_true", help="run the larger proofs only")
+    parser.add_argument("--only", default="", help="run only the runs whose name contains this")
     args = parser.parse_args()
 
     build = Path(args.build).resolve()
@@ -158,6 +275,8 @@ def main() -> int:
             runs.append((name, None, None, None, "FAIL"))
             continue
         runs.append((name, sby, mutant["task"], sby.parent / "run", "FAIL"))
+
+    runs = [run for run in runs if args.only in run[0]]
 
     def one(run):
         name, sby, task, workdir, want = run

@@ -4,4 +4,6 @@
 ../../../rtl/decision/ut_decision_pkg.sv
 ../../../rtl/decision/ut_bld_id_fifo.sv
 ../../../rtl/decision/ut_order_builder.sv
+../../../formal/builder/ut_burst_props.sv
+../../../formal/builder/ut_burst_binds.sv
 tb_builder.sv

@@ -1,0 +1,15 @@
+// Burst properties bound into every order builder in simulation
+
+bind ut_order_builder ut_burst_props u_burst_props (
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_ord_valid  (o_ord_valid),
+    .i_ord_ready  (i_ord_ready),
+    .i_ord_data   (o_ord_data),
+    .i_ord_last   (o_ord_last),
+    .i_ord_abort  (o_ord_abort),
+    .i_state      (state_r),
+    .i_flush      (flush_r),
+    .i_hold       (hold_r),
+    .i_burst_frame(burst_frame_r)
+);

@@ -1,0 +1,171 @@
+// Formal harness of the order builder at a small queue: free decisions and
+// tokens in frame order, free kill and port ready, resets in any cycle
+module ut_burst_formal
+  import ut_pkg::*;
+#(
+    parameter int unsigned QUEUE_DEPTH   = 4,
+    parameter int unsigned QUEUE_RESERVE = 1,
+    parameter int unsigned RESULT_DEPTH  = 2
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input logic i_dec_valid,
+    input dec_t i_dec,
+    input logic i_kill,
+    input logic i_ord_ready
+);
+
+  localparam int unsigned PTR_W = $clog2(QUEUE_DEPTH);
+
+  // Reset in the first cycle
+  logic first_r = 1'b1;
+
+  always_ff @(posedge i_clk) begin
+    first_r <= 1'b0;
+  end
+
+  // Frame of the decisions now arriving. It is not reset, so frames after a
+  // reset go on from any value.
+  frame_id_t frame_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_rst_n && i_dec_valid && (i_dec.kind == DK_FRAME_END)) begin
+      frame_r <= frame_r + 1'b1;
+    end
+  end
+
+  // Builder
+  logic ord_valid;
+  logic [ORD_W-1:0] ord_data;
+  logic ord_last;
+  logic ord_abort;
+  logic out_valid;
+  bld_out_t out;
+  logic [4:0] stat;
+  stage_ev_t ev_order;
+  stage_ev_t ev_beat;
+  stage_ev_t ev_verdict;
+
+  ut_order_builder #(
+      .QUEUE_DEPTH  (QUEUE_DEPTH),
+      .QUEUE_RESERVE(QUEUE_RESERVE),
+      .RESULT_DEPTH (RESULT_DEPTH)
+  ) u_dut (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_dec_valid (i_dec_valid),
+      .i_dec       (i_dec),
+      .i_kill      (i_kill),
+      .o_ord_valid (ord_valid),
+      .i_ord_ready (i_ord_ready),
+      .o_ord_data  (ord_data),
+      .o_ord_last  (ord_last),
+      .o_ord_abort (ord_abort),
+      .o_out_valid (out_valid),
+      .o_out       (out),
+      .o_stat      (stat),
+      .o_ev_order  (ev_order),
+      .o_ev_beat   (ev_beat),
+      .o_ev_verdict(ev_verdict)
+  );
+
+  ut_burst_props u_props (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_ord_valid  (ord_valid),
+      .i_ord_ready  (i_ord_ready),
+      .i_ord_data   (ord_data),
+      .i_ord_last   (ord_last),
+      .i_ord_abort  (ord_abort),
+      .i_state      (u_dut.state_r),
+      .i_flush      (u_dut.flush_r),
+      .i_hold       (u_dut.hold_r),
+      .i_burst_frame(u_dut.burst_frame_r)
+  );
+
+  // Queued entries, oldest first, and the frame ends at or behind each
+  dec_t entry[QUEUE_DEPTH];
+  logic [QUEUE_DEPTH-1:0] entry_valid;
+  frame_id_t ends_behind[QUEUE_DEPTH+1];
+
+  always_comb begin
+    ends_behind[QUEUE_DEPTH] = '0;
+    for (int i = QUEUE_DEPTH - 1; i >= 0; i--) begin
+      entry[i] = u_dut.u_queue.mem_r[PTR_W'(u_dut.u_queue.rd_ptr_r+PTR_W'(i))];
+      entry_valid[i] = (i < int'(u_dut.u_queue.count_r));
+      ends_behind[i] = ends_behind[i+1] +
+          frame_id_t'(entry_valid[i] && (entry[i].kind == DK_FRAME_END));
+    end
+  end
+
+  // Lemmas on the environment: queued decisions and frame ends are in frame
+  // order, an open burst's frame end has not left the queue, and a released
+  // beat leaves the next group at the head
+  logic queue_ok;
+
+  always_comb begin
+    queue_ok = ((u_dut.state_r == 2'd0) || (u_dut.burst_frame_r == frame_r - ends_behind[0])) &&
+        ((u_dut.state_r != 2'd2) || (entry_valid[0] && (entry[0].kind == DK_DEC))) &&
+        (32'(u_dut.u_queue.count_r) <= QUEUE_DEPTH) &&
+        (u_dut.u_queue.wr_ptr_r == PTR_W'(u_dut.u_queue.rd_ptr_r + u_dut.u_queue.count_r));
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      if (entry_valid[i] && (entry[i].kind != DK_COMMIT) &&
+          ((entry[i].kind == DK_COMMIT + 2'd1) ||
+           (entry[i].trace.frame_id != frame_r - ends_behind[i]))) begin
+        queue_ok = 1'b0;
+      end
+    end
+  end
+
+  e_queue_frames :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) queue_ok);
+
+  // Assumptions: the decision stream of risk
+  always_comb begin
+`ifdef START_ANY
+    if (first_r) begin
+      assume (i_rst_n && u_props.state_ok && queue_ok);
+    end
+`else
+    if (first_r) begin
+      assume (!i_rst_n);
+    end
+`endif
+    if (!i_rst_n) begin
+      assume (!i_dec_valid);
+    end
+    if (i_dec_valid) begin
+      assume (i_dec.kind != DK_COMMIT + 2'd1);
+      if (i_dec.kind != DK_COMMIT) begin
+        assume (i_dec.trace.frame_id == frame_r);
+      end
+    end
+    // Risk never fills the queue: the reserve keeps room for its tokens
+    assume (!(u_dut.q_push && u_dut.q_full && !u_dut.q_pop));
+  end
+
+`ifdef COVER
+  // Reachability of the events the properties are about
+  c_good_burst_two_groups :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      ord_valid && i_ord_ready && ord_last && !ord_abort && u_props.open_r &&
+      (u_dut.members_r == 2));
+
+  c_frame_abort :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      ord_valid && i_ord_ready && ord_last && ord_abort && (ord_data != '0));
+
+  c_kill_cut_after_second :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      ord_valid && i_ord_ready && u_props.cut && u_props.open_r && !u_props.expect_b_r);
+
+  c_kill_cut_after_first :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      ord_valid && i_ord_ready && u_props.cut && u_props.expect_b_r);
+
+  c_queue_reject :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) stat[4]);
+`endif
+
+endmodule

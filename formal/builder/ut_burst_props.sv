@@ -1,0 +1,278 @@
+// Burst properties of the order builder, on its order port and burst state
+module ut_burst_props
+  import ut_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Order port
+    input logic             i_ord_valid,
+    input logic             i_ord_ready,
+    input logic [ORD_W-1:0] i_ord_data,
+    input logic             i_ord_last,
+    input logic             i_ord_abort,
+
+    // Burst state (B_IDLE 0, B_HOLD 1, B_RELEASE 2), reset flush, held beat
+    // and the frame of the open burst
+    input logic      [      1:0] i_state,
+    input logic                  i_flush,
+    input logic      [ORD_W-1:0] i_hold,
+    input frame_id_t             i_burst_frame
+);
+
+  // Record fields of the beat on the port and of the held beat
+  order_id_t beat_order;
+  logic [7:0] beat_leg;
+  frame_id_t beat_frame;
+  order_id_t hold_order;
+  logic [7:0] hold_leg;
+  frame_id_t hold_frame;
+
+  assign beat_order = i_ord_data[0+:ORDER_ID_W];
+  assign beat_leg   = i_ord_data[32+:8];
+  assign beat_frame = i_ord_data[272+:FRAME_ID_W];
+  assign hold_order = i_hold[0+:ORDER_ID_W];
+  assign hold_leg   = i_hold[32+:8];
+  assign hold_frame = i_hold[272+:FRAME_ID_W];
+
+  // Beat decode
+  logic take;
+  logic leg_a;
+  logic leg_b;
+  logic cut;
+
+  assign take  = i_ord_valid && i_ord_ready;
+  assign leg_a = (beat_leg == 8'd0);
+  assign leg_b = (beat_leg == 8'd1);
+  assign cut   = i_ord_last && i_ord_abort && (i_ord_data == '0);
+
+  // Port monitors, updated by every beat taken
+  logic flush_due_r;
+  logic open_r;
+  logic expect_b_r;
+  order_id_t group_r;
+  frame_id_t frame_r;
+  logic stall_r;
+  logic [ORD_W-1:0] stall_data_r;
+  logic stall_last_r;
+  logic stall_abort_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      flush_due_r <= 1'b1;
+      open_r <= 1'b0;
+      expect_b_r <= 1'b0;
+      group_r <= '0;
+      frame_r <= '0;
+      stall_r <= 1'b0;
+    end else begin
+      if (take) begin
+        flush_due_r <= 1'b0;
+        open_r <= !i_ord_last;
+        expect_b_r <= leg_a && !i_ord_last;
+        if (leg_a && !i_ord_last) begin
+          group_r <= beat_order;
+        end
+        if (!open_r) begin
+          frame_r <= beat_frame;
+        end
+      end
+      stall_r <= i_ord_valid && !i_ord_ready;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    stall_data_r  <= i_ord_data;
+    stall_last_r  <= i_ord_last;
+    stall_abort_r <= i_ord_abort;
+  end
+
+  // Beat shapes and burst states
+  logic first_of_group;
+  logic second_of_group;
+  logic in_burst_frame;
+  logic port_changed;
+  logic idle_state;
+  logic hold_state;
+  logic release_state;
+
+  assign first_of_group = leg_a && !i_ord_last;
+  assign second_of_group = leg_b && (beat_order == group_r);
+  assign in_burst_frame = (beat_frame == frame_r);
+  assign port_changed = !i_ord_valid || (i_ord_data != stall_data_r) ||
+      (i_ord_last != stall_last_r) || (i_ord_abort != stall_abort_r);
+  assign idle_state = (i_state == 2'd0);
+  assign hold_state = (i_state == 2'd1);
+  assign release_state = (i_state == 2'd2);
+
+  // What each burst state leaves on the port. In B_HOLD the group's first
+  // beat is on the port or taken, and the held beat is its second. In
+  // B_RELEASE the held beat is on the port or taken. In B_IDLE the port holds
+  // a burst's last beat or nothing of an open burst.
+  logic hold_fixed;
+  logic hold_first_waits;
+  logic hold_first_taken;
+  logic release_waits;
+  logic idle_last_waits;
+
+  assign hold_fixed = !i_flush && !flush_due_r && (hold_leg == 8'd1) &&
+      (hold_frame == i_burst_frame) && (!open_r || (frame_r == i_burst_frame));
+  assign hold_first_waits = first_of_group && !i_ord_abort && (beat_order == hold_order) &&
+      (beat_frame == i_burst_frame) && !expect_b_r;
+  assign hold_first_taken = expect_b_r && open_r && (group_r == hold_order);
+  assign release_waits = second_of_group && !i_ord_last && !i_ord_abort && expect_b_r &&
+      (beat_frame == i_burst_frame);
+  assign idle_last_waits = i_ord_last &&
+      (cut ? open_r : (expect_b_r && open_r && second_of_group && in_burst_frame));
+
+`ifdef FORMAL
+  // One-expression forms for the proof, shared with the first-cycle
+  // assumption of the bounded runs
+  logic ok_flush_first;
+  logic ok_abort_last;
+  logic ok_abort_open;
+  logic ok_group_order;
+  logic ok_one_frame;
+  logic ok_port_hold;
+  logic ok_idle_closed;
+  logic ok_state;
+  logic ok_flushing;
+  logic ok_flushed;
+  logic ok_hold;
+  logic ok_release;
+  logic ok_idle;
+  logic state_ok;
+
+  assign ok_flush_first = !(take && flush_due_r && !cut);
+  assign ok_abort_last = !(i_ord_valid && i_ord_abort && !i_ord_last);
+  assign ok_abort_open = !(take && i_ord_abort && !open_r && !flush_due_r);
+  assign ok_group_order = !(take && !cut && (expect_b_r ? !second_of_group : !first_of_group));
+  assign ok_one_frame = !(take && open_r && !cut && !in_burst_frame);
+  assign ok_port_hold = !(stall_r && port_changed);
+  assign ok_idle_closed = !(idle_state && !i_flush && open_r && !(i_ord_valid && i_ord_last));
+
+  assign ok_state = (i_state != 2'd3);
+  assign ok_flushing = !(i_flush &&
+      (i_ord_valid || !flush_due_r || !idle_state || open_r || expect_b_r));
+  assign ok_flushed = !(!i_flush && flush_due_r &&
+      !(i_ord_valid && cut && idle_state && !open_r && !expect_b_r));
+  assign ok_hold = !hold_state ||
+      (hold_fixed && (i_ord_valid ? hold_first_waits : hold_first_taken));
+  assign ok_release = !release_state || (!i_flush && !flush_due_r && open_r &&
+      (frame_r == i_burst_frame) && (i_ord_valid ? release_waits : !expect_b_r));
+  assign ok_idle = !(idle_state && !i_flush && !flush_due_r) ||
+      (i_ord_valid ? idle_last_waits : (!open_r && !expect_b_r));
+
+  assign state_ok = ok_flush_first && ok_abort_last && ok_abort_open && ok_group_order &&
+      ok_one_frame && ok_port_hold && ok_idle_closed && ok_state && ok_flushing && ok_flushed &&
+      ok_hold && ok_release && ok_idle;
+
+  b_flush_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ok_flush_first);
+
+  b_abort_last :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ok_abort_last);
+
+  b_abort_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ok_abort_open);
+
+  b_group_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ok_group_order);
+
+  b_one_frame :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ok_one_frame);
+
+  b_port_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ok_port_hold);
+
+  b_idle_closed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ok_idle_closed);
+
+  // Lemmas
+  g_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ok_state);
+
+  g_flushing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ok_flushing);
+
+  g_flushed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ok_flushed);
+
+  g_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ok_hold);
+
+  g_release :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ok_release);
+
+  g_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ok_idle);
+`else
+  // Concurrent forms for the simulator
+  b_flush_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (take && flush_due_r) |-> cut)
+  else $error("ut_burst_props: first beat after reset is not the flush beat");
+
+  b_abort_last :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_ord_valid && i_ord_abort) |-> i_ord_last)
+  else $error("ut_burst_props: abort without last");
+
+  b_abort_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (take && i_ord_abort && !flush_due_r) |-> open_r)
+  else $error("ut_burst_props: abort after the burst's last beat was taken");
+
+  b_group_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (take && !cut) |-> (expect_b_r ? second_of_group : first_of_group))
+  else
+    $error("ut_burst_props: beat out of group order (leg %0d, order ID %h)", beat_leg, beat_order);
+
+  b_one_frame :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (take && open_r && !cut) |-> in_burst_frame)
+  else $error("ut_burst_props: frame %0d in the burst of frame %0d", beat_frame, frame_r);
+
+  b_port_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_ord_valid && !i_ord_ready) |=> !port_changed)
+  else $error("ut_burst_props: beat changed before it was taken");
+
+  b_idle_closed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (idle_state && !i_flush && open_r) |-> (i_ord_valid && i_ord_last))
+  else $error("ut_burst_props: builder idle with the port's burst still open");
+
+  // Lemmas
+  g_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_state != 2'd3)
+  else $error("ut_burst_props: burst state out of range");
+
+  g_flushing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_flush |-> (!i_ord_valid && flush_due_r && idle_state && !open_r && !expect_b_r))
+  else $error("ut_burst_props: reset flush out of step with the port");
+
+  g_flushed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (!i_flush && flush_due_r) |-> (i_ord_valid && cut && idle_state && !open_r && !expect_b_r))
+  else $error("ut_burst_props: flush beat out of step with the port");
+
+  g_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      hold_state |-> (hold_fixed && (i_ord_valid ? hold_first_waits : hold_first_taken)))
+  else $error("ut_burst_props: held beat out of step with the port");
+
+  g_release :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      release_state |-> (!i_flush && !flush_due_r && open_r && (frame_r == i_burst_frame) &&
+      (i_ord_valid ? release_waits : !expect_b_r)))
+  else $error("ut_burst_props: released beat out of step with the port");
+
+  g_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (idle_state && !i_flush && !flush_due_r) |->
+      (i_ord_valid ? idle_last_waits : (!open_r && !expect_b_r)))
+  else $error("ut_burst_props: idle builder out of step with the port");
+`endif
+
+endmodule
