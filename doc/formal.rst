@@ -1,26 +1,33 @@
 Formal proofs
 =============
 
-We prove two things with SymbiYosys: that the feed arbiter's message stream
-is well framed, in order and free of duplicates, and that the pair tables in
-the configuration unit switch banks only at their own stage's commit pulse.
-Both are the kind of property that simulation misses most easily, because
-the failing case needs an unlikely alignment of two lines, a bad verdict and
-a commit. The arbiter is proved at reduced sizes, the pair tables at the
-production size. ``make formal`` runs every proof, the cover runs and the
-planted-bug runs, and prints ``N passed, M failed``. It exits non-zero if any
-run does not end as expected, and a run that times out, errors or leaves the
-proof undecided counts as failed.
+We prove four things with SymbiYosys: that the feed arbiter's message stream
+is well framed, in order and free of duplicates, that the pair tables in the
+configuration unit switch banks only at their own stage's commit pulse, that
+the decision log ring sends every record whole and in order and loses one
+only by a counted overwrite of the oldest waiting record, and that the order
+builder keeps the beats of each group in order and ends every burst with a
+last beat. These are the kind of property that simulation misses most
+easily, because the failing case needs an unlikely alignment of two lines, a
+bad verdict, a commit, a full ring or a kill in one particular cycle. The
+arbiter and the builder are proved at reduced sizes, the pair tables and the
+ring at the production size. ``make formal`` runs every proof, the cover
+runs and the planted-bug runs, and prints ``N passed, M failed``. It exits
+non-zero if any run does not end as expected, and a run that times out,
+errors or leaves the proof undecided counts as failed.
+
+The Murphi model of the arbiter's ordering rules runs outside CI (``make
+model``) and is described at the end.
 
 How the proofs are built
 ------------------------
 
-Each unit has a formal harness (``formal/arbiter/ut_arbiter_formal.sv``,
-``formal/cfg/ut_cfg_pair_formal.sv``) whose inputs are free, apart from the
-assumptions listed below. The properties sit in a separate module
-(``ut_arbiter_props``, ``ut_standby_props``, ``ut_cfg_pair_props``) with small
-monitors, such as the sequence of the open packet or a bitmap of the
-sequences forwarded good. Yosys reads SystemVerilog through ``read_slang``,
+Each unit has a formal harness (``ut_arbiter_formal``, ``ut_cfg_pair_formal``,
+``ut_ring_formal``, ``ut_burst_formal`` in ``formal/``) whose inputs are free,
+apart from the assumptions listed below. The properties sit in a separate
+module (``ut_arbiter_props``, ``ut_standby_props``, ``ut_cfg_pair_props``,
+``ut_ring_props``, ``ut_burst_props``) with small monitors, such as the
+sequence of the open packet or a bitmap of the sequences forwarded good. Yosys reads SystemVerilog through ``read_slang``,
 which takes a clocked ``assert property`` of one expression but no
 implication, so with ``FORMAL`` defined each property is one expression over
 the monitors. Without ``FORMAL`` the same module states the same properties
@@ -221,13 +228,167 @@ cleared). The proof itself starts from reset. The cover run (depth 16)
 reaches a completed shadow write, a stage read between two pulses of one
 commit, and a select switched by risk's pulse.
 
+Decision log ring
+-----------------
+
+``ut_audit_ring`` takes its sizes from ``ut_pkg`` (``LOG_DEPTH``, 256 records
+of 512 bits) and has no parameters of its own, so we prove it at the
+production size. The harness writes free records in any cycle, drives a free
+``i_tready`` and interrupt level, and can reset the ring in any cycle after
+the first. The properties look only at the write port, the log port,
+``o_fill`` and ``o_overflow``.
+
+We name each record by its index among the writes since reset. The monitor
+keeps the number of records written, the index of the oldest record that has
+neither started nor been discarded, and the index of the record on the port,
+which it takes from the oldest in the first cycle the record's beat 0 is on
+the port. Every ``o_overflow`` pulse moves the oldest index on by one. To
+check data without a copy of the ring, the proof picks one record index at
+reset, free (the watched record), and keeps what was written at that index.
+Because the index is free, the proof for the watched record holds for every
+record. The simulator keeps every waiting record instead and checks all of
+them.
+
+.. list-table:: Assumptions on the ring's inputs
+   :header-rows: 1
+
+   * - assumption
+     - reason
+   * - reset in the first cycle
+     - one reset domain
+   * - fewer than 2^64 - 1 writes since reset
+     - keeps the 64-bit record indices of the monitor from wrapping (that
+       many writes take 1,600 years at 360 MHz)
+
+.. list-table:: Ring properties
+   :header-rows: 1
+
+   * - property
+     - statement
+   * - ``r_in_order``
+     - while the watched record is the one due on the port, every beat on the
+       port is that record's beat at the monitor's beat count. So records
+       leave in the order they were written and whole, and a record is
+       skipped only when an ``o_overflow`` pulse has counted it while it was
+       the oldest not started
+   * - ``r_fill_exact``
+     - ``o_fill`` equals the records written less those started and those
+       discarded
+   * - ``r_overflow_full``
+     - ``o_overflow`` comes only with a write into a ring whose fill is 256
+   * - ``r_last_at_seven``
+     - ``o_tlast`` is set on the eighth beat of a record and on no other
+   * - ``r_record_whole``
+     - a record stays on the port until its last beat is taken, and a new
+       record starts at beat 0
+   * - ``r_beat_held``
+     - data and ``o_tlast`` hold while ``o_tvalid`` is high and ``i_tready``
+       low
+
+``r_fill_exact`` also fixes the start timing of the interface specification
+(*Decision log*): the fill drops in the cycle the record's beat 0 is first
+on the port. The lemmas (``q_*``) tie the write and read pointers, the fill,
+the staged record in the RAM's output register, the watched record's slot in
+the RAM and the port register to the monitor.
+
+An overflow needs 256 writes from reset, more than a bounded run can afford.
+The cover run (depth 12) and the ring's planted-bug runs (depth 5) therefore
+start from any state in which every property and lemma holds, taken as an
+assumption in the first cycle, with the reset free after it. The cover run
+reaches an overflow, an overflow while a record is staged and another is on
+the port, a last beat taken in the cycle a staged record starts, and the
+watched record leaving. Every cover is reached in the first step.
+
+Order builder bursts
+--------------------
+
+``ut_order_builder`` is proved with a 4-entry decision queue
+(``QUEUE_DEPTH`` 4, ``QUEUE_RESERVE`` 1, ``RESULT_DEPTH`` 2) and four pairs
+(``UT_NUM_PAIRS``). The harness sends free decisions, frame ends and commit
+tokens, a free kill and a free ``i_ord_ready``, and can reset the builder in
+any cycle after the first. The properties read the order port and the burst
+state (``state_r``, ``flush_r``, the held beat ``hold_r`` and
+``burst_frame_r``), and the harness reads the decision queue. Neither reads
+the outcome path.
+
+At the port, a burst is the run of beats taken from one beat after a last
+beat up to the next last beat. The monitor keeps whether a burst is open,
+whether the last beat taken was a group's leg a and its order ID, the frame
+ID of the burst's first beat, and whether the reset flush beat is still due.
+A zero-data beat with last and abort is the kill's cut (or the flush).
+
+.. list-table:: Assumptions on the builder's inputs
+   :header-rows: 1
+
+   * - assumption
+     - reason
+   * - reset in the first cycle, no decision or token while in reset
+     - risk shares the reset
+   * - decisions and frame ends carry the frame ID of a harness counter,
+       which each frame end moves on by one
+     - risk passes a frame's decisions and then its frame end
+   * - decision kind is never 3
+     - the encoding
+   * - no push into a full queue
+     - risk's tokens fit in the reserve (the builder's own
+       ``a_queue_room`` assertion)
+
+.. list-table:: Burst properties
+   :header-rows: 1
+
+   * - property
+     - statement
+   * - ``b_group_order``
+     - after a group's leg-a beat the next beat taken is leg b with the same
+       order ID, or the kill's cut. Any other beat is leg a without last, or
+       the cut. So a good burst ends on a group's leg b
+   * - ``b_one_frame``
+     - every beat of an open burst but the cut carries the frame ID of the
+       burst's first beat
+   * - ``b_idle_closed``
+     - while the builder is in ``B_IDLE`` after the flush, the port's burst
+       is closed or its last beat is on the port
+   * - ``b_flush_first``
+     - the first beat taken after reset is the flush beat (zero data, last
+       and abort)
+   * - ``b_abort_open``
+     - an abort beat is taken only inside an open burst, or as the flush, so
+       an abort never follows a burst whose last beat was taken
+   * - ``b_abort_last``
+     - ``o_ord_abort`` is set only with ``o_ord_last``
+   * - ``b_port_hold``
+     - data, last and abort hold while ``o_ord_valid`` is high and
+       ``i_ord_ready`` low
+
+The first three say together that every burst ends with a last beat: a
+burst cannot run into another frame's groups, the builder never drops a
+burst without its last beat, and the flush beat closes whatever a reset cut.
+
+The lemmas (``g_*``) state what each burst state leaves on the port. In
+``B_HOLD`` the group's leg a is on the port or taken and the held beat is its
+leg b, in ``B_RELEASE`` the held beat is on the port or taken, and in
+``B_IDLE`` the port holds a burst's last beat or nothing of an open burst.
+``e_queue_frames`` in the harness holds the queue's count and pointers, the
+frame order of the queued entries, that an open burst's frame end has not
+left the queue, and that in ``B_RELEASE`` the queue's head is a decision.
+The harness compares the burst state by its encoding (``B_IDLE`` 0,
+``B_HOLD`` 1, ``B_RELEASE`` 2).
+
+The cover run (depth 16, from reset) reaches a good burst of two groups, a
+burst aborted by its frame, a kill cut after leg a and after leg b, and a
+queue reject. The builder's planted-bug runs start from reset at depth 10.
+
 Planted bugs
 ------------
 
 These are deliberate test bugs. ``formal/run_proofs.py`` applies each one to
-a copy of its file in the build folder and runs a bounded check (depth 14
-for the arbiter, 12 for the pair tables) on the properties alone, without
-the lemmas. The run passes when the check fails with a counterexample.
+a copy of its file in the build folder and runs a bounded check on the
+properties alone, without the lemmas: depth 14 for the arbiter, 12 for the
+pair tables, 10 for the builder and 5 for the ring (from the states described
+in `Decision log ring`_). The run passes when the check fails with a
+counterexample. The target prints the properties that failed, and the last
+column below is what the latest run printed. A bounded check stops at the
+first failing step, so a bug that breaks two properties may show either.
 
 .. list-table::
    :header-rows: 1
@@ -250,6 +411,50 @@ the lemmas. The run passes when the check fails with a counterexample.
    * - ``select_flips_on_struct_clear``
      - the select vectors also flip on ``i_struct_clear``
      - ``c_select_at_pulse``
+   * - ``ring_discard_keeps_staged``
+     - an overflow reads the slot just overwritten (``rd_addr`` is always
+       ``rd_ptr_r``)
+     - ``r_in_order``
+   * - ``ring_fill_counts_discard``
+     - the fill also grows on an overwriting write
+     - ``r_fill_exact``
+   * - ``ring_full_early``
+     - the ring counts as full at 255
+     - ``r_overflow_full``
+   * - ``ring_last_early``
+     - ``o_tlast`` on the seventh beat
+     - ``r_last_at_seven``
+   * - ``ring_record_cut_short``
+     - the port register empties after the seventh beat
+     - ``r_record_whole``
+   * - ``ring_beat_without_ready``
+     - the beat count advances without ``i_tready``
+     - ``r_beat_held``
+   * - ``held_beat_is_leg_a``
+     - the held beat is built from leg a
+     - ``b_group_order``
+   * - ``good_end_continues_burst``
+     - a good frame end does not end the burst, so the end token is sent
+       as a group and the next frame's groups join the burst
+     - ``b_one_frame``
+   * - ``good_end_without_last``
+     - a good frame end sends the held beat without last
+     - ``b_idle_closed``
+   * - ``kill_in_hold_sends_nothing``
+     - a kill after a group's leg a sends no cut
+     - ``b_idle_closed``
+   * - ``flush_without_abort``
+     - the reset flush beat has last but no abort
+     - ``b_flush_first``, ``b_group_order``
+   * - ``idle_kill_sends_abort``
+     - a kill reject with no burst open also sends a cut
+     - ``b_abort_open``
+   * - ``abort_drops_last``
+     - an aborting beat goes out without last
+     - ``b_abort_last``, ``b_flush_first``
+   * - ``port_ignores_ready``
+     - the port register loads whether or not the beat was taken
+     - ``b_port_hold``
 
 Results
 -------
@@ -322,6 +527,19 @@ The simulator runs the same property modules, in their concurrent SVA form.
   flags and stage pulses. Here ``c_select_agree``, ``h_banks`` and
   ``h_idle_in_commit`` check the ordering and the access hold that the proof
   takes as assumptions. It also fails if no commit switches an entry.
+* ``make unit-ring_props`` drives two rings: one alone with random records,
+  and the one inside ``ut_audit`` with random risk rejects and builder
+  outcomes (from 600 cycles after each reset, once the history walk is done)
+  and a monitor that has passed every cycle. It runs 40 episodes of 6,000
+  cycles, each with its own write rate and ready rate and long port stalls,
+  and a reset in mid-traffic in about a quarter of them. ``ut_ring_props`` is
+  bound into every ``ut_audit_ring`` and checks every record on the port
+  against a copy of what was written, and every lemma. The run also fails if
+  either ring sends no record or never overflows.
+* ``make unit-builder`` runs the builder's own tests with ``ut_burst_props``
+  bound into ``ut_order_builder``, so every property and lemma is checked on
+  its bursts, frame aborts, kills at fourteen positions, backpressure and
+  resets.
 
 .. list-table:: ``make unit-arbiter_props`` events and ``make unit-cfg_props``
    :header-rows: 1
@@ -363,6 +581,98 @@ The simulator runs the same property modules, in their concurrent SVA form.
      -
      - 0
 
+.. list-table:: ``make unit-ring_props`` and ``make unit-builder``
+   :header-rows: 1
+
+   * - run
+     - events
+     - failures
+   * - ring alone
+     - 10,979 records sent, 114,674 overflows, 175,412 stalled cycles
+     - 0
+   * - ring in the log unit
+     - 9,817 records sent, 140,429 overflows, 154,631 stalled cycles
+     - 0
+   * - builder unit tests
+     - 326 groups sent, 26 frame aborts, 29 kill aborts, 27 kill rejects
+     - 0
+
+Murphi model of the arbiter
+---------------------------
+
+The arbiter's ordering rules also have a message-level Murphi model
+(``model/arbiter_msg.m``), which the design document describes (*Feed
+arbiter*, Model checking): two lines send the headers and verdicts of packets
+0 to NP - 1 with faults chosen by the checker, and the model checks that no
+packet is forwarded good twice or ahead of a lower one that was neither
+forwarded nor declared lost, that no forwarded packet is declared lost, and
+that nothing deadlocks. With one fault in a run it also checks that every
+packet is forwarded and none is declared lost. ``make model`` runs it with
+rumur (the Debian package), compiled with ``-O2 -mcx16`` on two threads, and
+fails if a run finds an error or takes more than five minutes. It is not
+part of CI.
+
+The standby queues have the RTL's 128 descriptors. The packet counts are cut
+down to what finishes in a few minutes: on an idle machine six packets with
+three faults took 185 seconds (expiry at any time) and 272 seconds (start
+after reset), close to the five-minute limit, so the target runs five.
+
+.. list-table:: ``make model``
+   :header-rows: 1
+
+   * - run
+     - packets
+     - descriptors
+     - faults
+     - expiry
+     - start
+     - states
+     - seconds
+     - result
+   * - ``single8``
+     - 8
+     - 128
+     - 1
+     - after the lines
+     - known
+     - 1,590,351
+     - 87
+     - no error
+   * - ``multi5``
+     - 5
+     - 128
+     - 3
+     - any time
+     - known
+     - 978,709
+     - 45
+     - no error
+   * - ``reset5``
+     - 5
+     - 128
+     - 3
+     - any time
+     - after reset
+     - 1,073,661
+     - 47
+     - no error
+
+The whole target took 3 minutes 24 seconds on a busy machine. ``make -C
+model counterexamples`` still finds the two known counterexamples with one
+and two descriptors (575 and 1,988 states), and the runs at today's sizes
+found no new one.
+
+A queue of 128 descriptors never fills in these runs. A line's queue is
+sorted and holds each sequence once, so it never holds more than NP + 1
+descriptors, and the runs with 128 descriptors reach exactly the states of
+runs with NP + 1 (four packets gave 16,061, 233,603 and 260,893 states with
+either). The model therefore says nothing about what happens when a queue or
+the ring of 1,024 words is full. The counterexamples show that with replay
+time unbounded any finite queue can lose a packet, so the queue's size rests
+on the timing argument of the design document (*Feed arbiter*, Latency) and
+on the simulation tests. The model has no time, words, commits, statistics or
+frame IDs either (*Feed arbiter*, What the model leaves out).
+
 What is not proved
 ------------------
 
@@ -400,3 +710,28 @@ What is not proved
   itself compared across reads.
 * The cover and planted-bug runs of the pair tables start after the walk, so
   a fault that needs the walk itself shows only in the proof.
+* The ring is proved alone. The queues, the build pipeline and the counter
+  that turns ring overflows into ``ST_LOG_OVERFLOW`` pulses are not, and
+  neither is the fill interrupt. In the simulator the properties also run
+  on the ring inside ``ut_audit``.
+* The ring's cover and planted-bug runs start from states in which the
+  properties and lemmas hold, not from reset, because an overflow needs 256
+  writes. Such a state need not be reachable, so a counterexample there
+  could in principle be spurious, and the covers only show that the events
+  are consistent with the invariants. The proof itself starts from reset.
+* The builder is proved with a 4-entry queue and four pairs, not the
+  production 8 entries and 256 pairs. The outcome path (member and result
+  FIFOs, ``o_out``, stage events) is not covered at all.
+* No progress property is proved for the builder: not that a burst's last
+  beat goes out once its frame end reaches the head of the queue, nor that
+  groups leave in decision order. The group order covers the leg and order
+  ID of each beat only. The record bytes, the decision order and the beats
+  under kill are checked by ``make unit-builder``.
+* The builder's environment is assumed: risk sends a frame's decisions
+  before its frame end, and never pushes into a full queue. The simulator
+  checks only what the unit tests send.
+* The builder's properties read ``state_r``, ``flush_r``, ``hold_r`` and
+  ``burst_frame_r``, and the harness the queue's ``mem_r``, pointers and
+  count and ``q_push``, ``q_full`` and ``q_pop``. A change to those names or to
+  the burst state's encoding needs the harness, the bind file and the
+  planted bugs updated.

@@ -1,16 +1,20 @@
 # Murphi model checks of the feed arbiter (rumur)
 BUILD ?= ../build/model
 RUMUR ?= rumur
+THREADS ?= 2
 CC ?= gcc
 CFLAGS ?= -O2 -mcx16
 MODEL := arbiter_msg.m
 
-# name and constant overrides of each run that must pass
-PASS_RUNS := single3 single4 multi4 reset4
-single3_SED := -e 's/^  NP: .*/  NP: 3;/' -e 's/^  Q: .*/  Q: 3;/'
-single4_SED := -e 's/^  NP: .*/  NP: 4;/' -e 's/^  Q: .*/  Q: 4;/'
-multi4_SED := $(single4_SED) -e 's/^  MAXF: .*/  MAXF: 3;/' -e 's/^  EXPIRE_ANYTIME: .*/  EXPIRE_ANYTIME: true;/'
-reset4_SED := $(multi4_SED) -e 's/^  START_KNOWN: .*/  START_KNOWN: false;/'
+# Name and constant overrides of each run that must pass. The queues have
+# the RTL's 128 descriptors, and the packet counts are the largest that
+# finish well inside five minutes on two threads.
+PASS_RUNS := single8 multi5 reset5
+QUEUE_SED := -e 's/^  Q: .*/  Q: 128;/'
+single8_SED := $(QUEUE_SED) -e 's/^  NP: .*/  NP: 8;/'
+multi5_SED := $(QUEUE_SED) -e 's/^  NP: .*/  NP: 5;/' -e 's/^  MAXF: .*/  MAXF: 3;/' \
+	-e 's/^  EXPIRE_ANYTIME: .*/  EXPIRE_ANYTIME: true;/'
+reset5_SED := $(multi5_SED) -e 's/^  START_KNOWN: .*/  START_KNOWN: false;/'
 
 # runs whose counterexample is expected: buffers smaller than a run
 FAIL_RUNS := onebuf twobuf
@@ -26,7 +30,7 @@ counterexamples: $(addprefix $(BUILD)/,$(addsuffix .fail,$(FAIL_RUNS)))
 $(BUILD)/%.bin: $(MODEL) Makefile
 	@mkdir -p $(BUILD)
 	sed $($*_SED) $(MODEL) > $(BUILD)/$*.m
-	$(RUMUR) --deadlock-detection stuck --output $(BUILD)/$*.c $(BUILD)/$*.m
+	$(RUMUR) --threads $(THREADS) --deadlock-detection stuck --output $(BUILD)/$*.c $(BUILD)/$*.m
 	$(CC) $(CFLAGS) -o $@ $(BUILD)/$*.c -lpthread
 
 $(BUILD)/%.pass: $(BUILD)/%.bin

@@ -484,37 +484,29 @@ stands for a window longer than the skew.
      - start
      - states
      - result
-   * - single3
-     - 3
-     - 3
+   * - single8
+     - 8
+     - 128
      - 1
      - after the lines
      - known
-     - 3,997
+     - 1,590,351
      - no error
-   * - single4
-     - 4
-     - 4
-     - 1
-     - after the lines
-     - known
-     - 16,061
-     - no error
-   * - multi4
-     - 4
-     - 4
+   * - multi5
+     - 5
+     - 128
      - 3
      - any time
      - known
-     - 233,603
+     - 978,709
      - no error
-   * - reset4
-     - 4
-     - 4
+   * - reset5
+     - 5
+     - 128
      - 3
      - any time
      - after reset
-     - 260,893
+     - 1,073,661
      - no error
    * - onebuf
      - 3
@@ -522,7 +514,7 @@ stands for a window longer than the skew.
      - 1
      - after the lines
      - known
-     - 731
+     - 575
      - counterexample (expected)
    * - twobuf
      - 4
@@ -530,11 +522,12 @@ stands for a window longer than the skew.
      - 1
      - after the lines
      - known
-     - 3,079
+     - 1,988
      - counterexample (expected)
 
-Every run finishes in under a second. ``make -C model counterexamples``
-reproduces the two counterexample runs.
+The runs with 128 descriptors take up to a minute and a half each, and their
+times are in *Formal proofs* (Murphi model of the arbiter). ``make -C model
+counterexamples`` reproduces the two counterexample runs.
 
 What the model leaves out
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -548,11 +541,11 @@ state in the same cycle (the RAM read of the extractor is the only
 multi-cycle path, and it touches no ordering state), so no separate model of
 a pipeline was needed. The extractor's hazards (a bad verdict while a read is
 in flight, a commit at a message boundary) are covered by directed tests.
-The model's buffers hold three descriptors, so the queue's size of 128 and
+The model's buffers have the queue's 128 descriptors, but a sorted queue of
+unique sequences never holds more than NP + 1 of them, so a full queue and
 the register copies of the head are outside it. The copies are checked
 against the descriptors by a lemma of the formal proofs (``s_copies``) and
-by assertions in simulation. The model was not rerun after the queue
-change, since rumur was not installed at the time.
+by assertions in simulation.
 
 What the models found
 ~~~~~~~~~~~~~~~~~~~~~
@@ -566,8 +559,8 @@ What the models found
 * With two descriptors the same happens with four packets. Because replay
   time is unbounded in the model, any finite buffer fails there, so the
   buffer size rests on the timing argument in `Latency`_ and on the
-  simulation tests, not on the model. The passing runs use a descriptor per
-  packet.
+  simulation tests, not on the model. The passing runs have more
+  descriptors than packets.
 
 What the random tests found
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~

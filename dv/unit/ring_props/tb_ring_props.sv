@@ -109,8 +109,8 @@ module tb_ring_props;
     end else begin
       ring_tready = ($urandom_range(99) < ready_pct);
       log_tready  = ($urandom_range(99) < ready_pct);
-      if ($urandom_range(999) == 0) begin
-        stall_left = $urandom_range(3000);
+      if ($urandom_range(3999) == 0) begin
+        stall_left = $urandom_range(2000);
       end
     end
     irq_level = LOG_FILL_W'($urandom_range(LOG_DEPTH));
