@@ -17,7 +17,7 @@ non-zero if any run does not end as expected, and a run that times out,
 errors or leaves the proof undecided counts as failed.
 
 The Murphi model of the arbiter's ordering rules runs outside CI (``make
-model``) and is described at the end.
+model``) and has its own section below.
 
 How the proofs are built
 ------------------------
@@ -286,8 +286,8 @@ them.
        low
 
 ``r_fill_exact`` also fixes the start timing of the interface specification
-(*Decision log*): the fill drops in the cycle the record's beat 0 is first
-on the port. The lemmas (``q_*``) tie the write and read pointers, the fill,
+(*Decision log*), because the fill must drop in the cycle the record's beat 0
+is first on the port. The lemmas (``q_*``) tie the write and read pointers, the fill,
 the staged record in the RAM's output register, the watched record's slot in
 the RAM and the port register to the monitor.
 
@@ -360,7 +360,7 @@ A zero-data beat with last and abort is the kill's cut (or the flush).
      - data, last and abort hold while ``o_ord_valid`` is high and
        ``i_ord_ready`` low
 
-The first three say together that every burst ends with a last beat: a
+The first three say together that every burst ends with a last beat. A
 burst cannot run into another frame's groups, the builder never drops a
 burst without its last beat, and the flush beat closes whatever a reset cut.
 
@@ -383,9 +383,9 @@ Planted bugs
 
 These are deliberate test bugs. ``formal/run_proofs.py`` applies each one to
 a copy of its file in the build folder and runs a bounded check on the
-properties alone, without the lemmas: depth 14 for the arbiter, 12 for the
-pair tables, 10 for the builder and 5 for the ring (from the states described
-in `Decision log ring`_). The run passes when the check fails with a
+properties alone, without the lemmas. The depth is 14 for the arbiter, 12 for
+the pair tables, 10 for the builder and 5 for the ring (from the states
+described in `Decision log ring`_). The run passes when the check fails with a
 counterexample. The target prints the properties that failed, and the last
 column below is what the latest run printed. A bounded check stops at the
 first failing step, so a bug that breaks two properties may show either.
@@ -473,41 +473,81 @@ Results
      - small
      - 4
      - proved, unbounded
-     - 5.4
+     - 30.0
    * - ``arbiter_prove_medium``
      - smtbmc bitwuzla, k-induction
      - medium
      - 4
      - proved, unbounded
-     - 17.4
+     - 81.7
    * - ``arbiter_cover``
      - smtbmc bitwuzla, cover
      - small
      - 14
      - every cover reached
-     - 42.2
+     - 183.8
    * - ``cfg_prove``
      - smtbmc bitwuzla, k-induction
      - 256 pairs
      - 4
      - proved, unbounded
-     - 19.7
+     - 89.2
    * - ``cfg_cover``
      - smtbmc bitwuzla, cover
      - 256 pairs
      - 16
      - every cover reached
-     - 24.6
-   * - planted bugs
+     - 89.2
+   * - ``ring_prove``
+     - smtbmc bitwuzla, k-induction
+     - 256 records
+     - 4
+     - proved, unbounded
+     - 23.6
+   * - ``ring_cover``
+     - smtbmc bitwuzla, cover
+     - 256 records
+     - 12
+     - every cover reached
+     - 4.0
+   * - ``burst_prove``
+     - smtbmc bitwuzla, k-induction
+     - queue 4, 4 pairs
+     - 4
+     - proved, unbounded
+     - 21.8
+   * - ``burst_cover``
+     - smtbmc bitwuzla, cover
+     - queue 4, 4 pairs
+     - 16
+     - every cover reached
+     - 20.7
+   * - planted bugs, arbiter and pair tables
      - smtbmc bitwuzla, bounded
      - small, 256 pairs
      - 14, 12
      - all five caught
-     - 2.9 to 22.5 each
+     - 10.1 to 94.6 each
+   * - planted bugs, ring
+     - smtbmc bitwuzla, bounded
+     - 256 records
+     - 5
+     - all six caught
+     - 4.1 to 9.7 each
+   * - planted bugs, builder
+     - smtbmc bitwuzla, bounded
+     - queue 4, 4 pairs
+     - 10
+     - all eight caught
+     - 7.2 to 27.0 each
 
-The whole target took 91 seconds with two runs at a time (149 seconds in an
-earlier run while the machine was busy with other jobs). ``make formal-large`` proves the
-arbiter at the large sizes in 109 seconds.
+These times are from one run of the whole target while the machine was
+shared with other jobs (a load average of about 40 on eight cores), and it
+took 484 seconds. An earlier run of the arbiter and pair-table proofs alone
+on a quiet machine took 91 seconds, with 5.4 to 42.2 seconds a proof, so the
+figures above are three to six times what each proof needs. ``make
+formal-large`` proves the arbiter at the large sizes in 109 seconds (quiet
+machine).
 
 Simulation runs
 ---------------
@@ -527,7 +567,7 @@ The simulator runs the same property modules, in their concurrent SVA form.
   flags and stage pulses. Here ``c_select_agree``, ``h_banks`` and
   ``h_idle_in_commit`` check the ordering and the access hold that the proof
   takes as assumptions. It also fails if no commit switches an entry.
-* ``make unit-ring_props`` drives two rings: one alone with random records,
+* ``make unit-ring_props`` drives two rings, one alone with random records
   and the one inside ``ut_audit`` with random risk rejects and builder
   outcomes (from 600 cycles after each reset, once the history walk is done)
   and a monitor that has passed every cycle. It runs 40 episodes of 6,000
@@ -602,7 +642,7 @@ Murphi model of the arbiter
 
 The arbiter's ordering rules also have a message-level Murphi model
 (``model/arbiter_msg.m``), which the design document describes (*Feed
-arbiter*, Model checking): two lines send the headers and verdicts of packets
+arbiter*, Model checking). Two lines send the headers and verdicts of packets
 0 to NP - 1 with faults chosen by the checker, and the model checks that no
 packet is forwarded good twice or ahead of a lower one that was neither
 forwarded nor declared lost, that no forwarded packet is declared lost, and
@@ -613,7 +653,7 @@ fails if a run finds an error or takes more than five minutes. It is not
 part of CI.
 
 The standby queues have the RTL's 128 descriptors. The packet counts are cut
-down to what finishes in a few minutes: on an idle machine six packets with
+down to what finishes in a few minutes. On an idle machine six packets with
 three faults took 185 seconds (expiry at any time) and 272 seconds (start
 after reset), close to the five-minute limit, so the target runs five.
 
@@ -722,13 +762,13 @@ What is not proved
 * The builder is proved with a 4-entry queue and four pairs, not the
   production 8 entries and 256 pairs. The outcome path (member and result
   FIFOs, ``o_out``, stage events) is not covered at all.
-* No progress property is proved for the builder: not that a burst's last
+* No progress property is proved for the builder, neither that a burst's last
   beat goes out once its frame end reaches the head of the queue, nor that
   groups leave in decision order. The group order covers the leg and order
   ID of each beat only. The record bytes, the decision order and the beats
   under kill are checked by ``make unit-builder``.
-* The builder's environment is assumed: risk sends a frame's decisions
-  before its frame end, and never pushes into a full queue. The simulator
+* The builder's environment is assumed. Risk sends a frame's decisions
+  before its frame end and never pushes into a full queue. The simulator
   checks only what the unit tests send.
 * The builder's properties read ``state_r``, ``flush_r``, ``hold_r`` and
   ``burst_frame_r``, and the harness the queue's ``mem_r``, pointers and

@@ -1,5 +1,4 @@
-// Formal harness of the order builder at a small queue: free decisions and
-// tokens in frame order, free kill and port ready, resets in any cycle
+// Formal harness of the order builder with a small queue
 module ut_burst_formal
   import ut_pkg::*;
 #(

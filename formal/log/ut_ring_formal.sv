@@ -1,5 +1,4 @@
-// Formal harness of the decision log ring: free records, free port ready and
-// resets in any cycle
+// Formal harness of the decision log ring at its production size
 module ut_ring_formal
   import ut_pkg::*;
   import ut_audit_pkg::*;

@@ -1,5 +1,4 @@
-// Random traffic into the decision log ring, alone and inside the log unit,
-// with the proved ring properties running as concurrent SVA
+// Random traffic into the decision log ring, alone and inside the log unit
 `timescale 1ns / 1ps
 module tb_ring_props;
   import ut_pkg::*;
