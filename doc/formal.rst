@@ -297,7 +297,10 @@ start from any state in which every property and lemma holds, taken as an
 assumption in the first cycle, with the reset free after it. The cover run
 reaches an overflow, an overflow while a record is staged and another is on
 the port, a last beat taken in the cycle a staged record starts, and the
-watched record leaving. Every cover is reached in the first step.
+watched record leaving. Every cover is reached in the first step. A second
+cover run from reset (``ring_cover_reset``, depth 24) sends record 1 whole as
+the watched record (step 20) and starts record 0's successor in the cycle its
+last beat is taken (step 12).
 
 Order builder bursts
 --------------------
@@ -510,6 +513,12 @@ Results
      - 12
      - every cover reached
      - 4.0
+   * - ``ring_cover_reset``
+     - smtbmc bitwuzla, cover
+     - 256 records
+     - 24
+     - every cover reached
+     - 4.8 (a later run)
    * - ``burst_prove``
      - smtbmc bitwuzla, k-induction
      - queue 4, 4 pairs

@@ -23,6 +23,7 @@ PROOFS = [
     ("arbiter/arbiter.sby", "prove_small"),
     ("log/ring.sby", "prove"),
     ("log/ring.sby", "cover"),
+    ("log/ring.sby", "cover_reset"),
     ("builder/burst.sby", "prove"),
     ("builder/burst.sby", "cover"),
 ]

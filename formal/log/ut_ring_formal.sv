@@ -105,4 +105,15 @@ module ut_ring_formal
       tvalid && i_tready && tlast && (u_props.port_idx == u_props.watch) && (u_props.watch != '0));
 `endif
 
+`ifdef COVER_RESET
+  // Port events from reset, without the first-cycle assumption
+  c_second_record_whole :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      tvalid && i_tready && tlast && (u_props.port_idx == 64'd1) && (u_props.watch == 64'd1));
+
+  c_start_at_last_beat :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      tvalid && i_tready && tlast && u_dut.staged_r && (u_props.port_idx == 64'd0));
+`endif
+
 endmodule
