@@ -476,87 +476,87 @@ Results
      - small
      - 4
      - proved, unbounded
-     - 30.0
+     - 22.8
    * - ``arbiter_prove_medium``
      - smtbmc bitwuzla, k-induction
      - medium
      - 4
      - proved, unbounded
-     - 81.7
+     - 81.0
    * - ``arbiter_cover``
      - smtbmc bitwuzla, cover
      - small
      - 14
      - every cover reached
-     - 183.8
+     - 138.5
    * - ``cfg_prove``
      - smtbmc bitwuzla, k-induction
      - 256 pairs
      - 4
      - proved, unbounded
-     - 89.2
+     - 74.6
    * - ``cfg_cover``
      - smtbmc bitwuzla, cover
      - 256 pairs
      - 16
      - every cover reached
-     - 89.2
+     - 66.3
    * - ``ring_prove``
      - smtbmc bitwuzla, k-induction
      - 256 records
      - 4
      - proved, unbounded
-     - 23.6
+     - 21.0
    * - ``ring_cover``
      - smtbmc bitwuzla, cover
      - 256 records
      - 12
      - every cover reached
-     - 4.0
+     - 3.5
    * - ``ring_cover_reset``
      - smtbmc bitwuzla, cover
      - 256 records
      - 24
      - every cover reached
-     - 4.8 (a later run)
+     - 5.4
    * - ``burst_prove``
      - smtbmc bitwuzla, k-induction
      - queue 4, 4 pairs
      - 4
      - proved, unbounded
-     - 21.8
+     - 23.5
    * - ``burst_cover``
      - smtbmc bitwuzla, cover
      - queue 4, 4 pairs
      - 16
      - every cover reached
-     - 20.7
+     - 19.7
    * - planted bugs, arbiter and pair tables
      - smtbmc bitwuzla, bounded
      - small, 256 pairs
      - 14, 12
      - all five caught
-     - 10.1 to 94.6 each
+     - 10.3 to 99.7 each
    * - planted bugs, ring
      - smtbmc bitwuzla, bounded
      - 256 records
      - 5
      - all six caught
-     - 4.1 to 9.7 each
+     - 3.5 to 12.1 each
    * - planted bugs, builder
      - smtbmc bitwuzla, bounded
      - queue 4, 4 pairs
      - 10
      - all eight caught
-     - 7.2 to 27.0 each
+     - 4.9 to 27.7 each
 
-These times are from one run of the whole target while the machine was
-shared with other jobs (a load average of about 40 on eight cores), and it
-took 484 seconds. An earlier run of the arbiter and pair-table proofs alone
-on a quiet machine took 91 seconds, with 5.4 to 42.2 seconds a proof, so the
-figures above are three to six times what each proof needs. ``make
-formal-large`` proves the arbiter at the large sizes in 109 seconds (quiet
-machine).
+These times are from one run of the whole target (29 passed, none failed)
+while the machine was shared with other jobs, at a load average of about 45
+on eight cores. It took 433 seconds. An earlier run of the arbiter and
+pair-table proofs alone on a quiet machine took 91 seconds, with 5.4 to 42.2
+seconds a proof, so the figures above are about three to five times what
+each proof needs. ``make formal-large`` proves the arbiter at the large
+sizes in 109 seconds (quiet machine).
 
 Simulation runs
 ---------------
