@@ -515,11 +515,56 @@ risk reject.
    * - any, when the monitor lost an event of the trigger
      - the stage of the lost event
 
-The monitor tag of a message is reused 128 BBO messages later. The
-timestamps of a record are only defined when the next message with the
-same tag reaches the arbiter's output after the record has been written.
-The integrity monitor reports a tag that comes back while one of its
-triggers is still open.
+Message tags
+~~~~~~~~~~~~
+
+Every BBO message gets a 7-bit tag when its header reaches the book, and the
+monitor and the log find the message's stages by it. The first BBO after
+reset takes tag 0. Every later BBO takes the first tag after the previous
+BBO's tag, counting modulo 128, that is not held. Each decision holds the
+tag of its message as the table gives, with both ends included. ``t_risk``
+is the risk stage's timestamp, ``t_out`` the outcome cycle and ``t_log``
+the cycle in which the log takes the outcome out of its queue.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - decision
+     - holds its tag
+   * - passed by risk, ``ENABLE`` set at ``t_out``
+     - from ``t_risk + 1`` to ``t_log``
+   * - passed by risk, ``ENABLE`` clear at ``t_out``
+     - from ``t_risk + 1`` to ``t_out``
+   * - rejected by risk, ``ENABLE`` set at ``t_out``
+     - from ``t_out + 1`` to ``t_log``
+   * - rejected by risk, ``ENABLE`` clear at ``t_out``
+     - never
+
+``t_log`` is 5 cycles before the record is written into the ring (see
+`Flow control`_), which is ``t_out + 6`` when no earlier record waits. An
+outcome lost to a full queue (see `Ring, fill and overflow`_) holds its tag
+only to ``t_out + 1``.
+
+The book judges the holds as they were in cycle ``T - 2``, where ``T`` is
+the ingress timestamp of the message that takes the new tag. A tag that is
+held in that cycle is skipped. If every tag but the previous BBO's is held,
+the next one in order is taken anyway, and the monitor reports the reuse.
+That needs decisions of more than 126 messages waiting at once, far more
+than the builder's queue of 8, one frame's burst (at most 45 BBO messages)
+and the log's queues hold in any traffic that keeps the monitor within 40
+cycles.
+
+As a result, a group that waits at the order port keeps its tag for as long
+as the port holds it up, and no later message takes the tag until the
+group's record has read its timestamps. Backpressure alone therefore never
+makes the monitor report a tag reuse, and a record's timestamps always
+belong to its own message. When every outcome comes within about 1,000
+cycles of its message, as in traffic without long backpressure, no tag is
+held when its turn comes at line rate, and the tags count BBO messages
+modulo 128. Under long backpressure the tags of the waiting groups are
+skipped, once or several times, and the tags of later messages step past
+them.
 
 Timestamps against the ports
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -61,9 +61,14 @@ Ports
 Stages and triggers
 -------------------
 
-A BBO message gets a 7-bit tag when its header reaches the book. The tag
-counts BBO messages modulo 128, so a tag comes back after 128 messages, and
-at line rate that is 1,024 cycles later. The first four stages concern the
+A BBO message gets a 7-bit tag when its header reaches the book. The book
+hands tags out in order modulo 128 and skips every tag that a decision of an
+earlier message still holds, from risk's pass until the log has read the
+decision's timestamps. The interface specification gives the exact rule
+(*Decision log*, Message tags). In ordinary traffic a tag therefore comes
+back after 128 messages, 1,024 cycles at line rate, and a group that waits
+at the order port keeps its tag for as long as it waits. The first four
+stages concern the
 whole message and are recorded once per message. At fan-out each pair update
 of the message becomes a trigger of its own, named by the tag and the fan-out
 lane, and the last eight stages are recorded per trigger.
@@ -552,9 +557,11 @@ and scanned five at a time.
 Limits
 ------
 
-* A trigger still live when its tag comes back raises ``VIO_TAG_REUSE``. At
-  line rate that happens to a group held at the order port for about 1,024
-  cycles.
+* A trigger still live when its tag comes back raises ``VIO_TAG_REUSE``.
+  Because the book skips the tags of decisions waiting in the builder or
+  the log, backpressure at the order port never causes it. It still catches
+  a trigger stuck upstream of risk for a whole round of tags, and the case
+  in which the book finds no free tag.
 * The deadline is found within a bound, not at an exact cycle, and an event
   that arrives after its trigger's expiry but before the scan finds it is
   reported as ``VIO_LATE`` instead of ``VIO_DEADLINE`` and ``VIO_MAP``.
