@@ -68,6 +68,7 @@ module book_read_view
       .o_pupd_valid  (o_pupd_valid),
       .i_pupd_ready  (i_pupd_ready),
       .o_pupd        (o_pupd),
+      .i_tag_held    ('0),
       .o_init_done   (o_init_done),
       .o_stat        (o_stat)
   );

@@ -32,7 +32,10 @@ module ut_audit
     output logic [LOG_FILL_W-1:0] o_fill,
     output logic                  o_stat_record,
     output logic                  o_stat_overflow,
-    output logic                  o_irq_ev
+    output logic                  o_irq_ev,
+
+    // Tags of the outcomes not yet built into records
+    output msg_tag_vec_t o_tag_held
 );
 
   localparam int unsigned PEND_W = 16;
@@ -64,7 +67,8 @@ module ut_audit
       .o_valid      (entry_valid),
       .o_entry      (entry),
       .o_lost_rej   (lost_rej),
-      .o_lost_out   (lost_out)
+      .o_lost_out   (lost_out),
+      .o_tag_held   (o_tag_held)
   );
 
   ut_audit_history u_history (

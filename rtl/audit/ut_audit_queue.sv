@@ -19,7 +19,10 @@ module ut_audit_queue
     output logic     o_valid,
     output aud_out_t o_entry,
     output logic     o_lost_rej,
-    output logic     o_lost_out
+    output logic     o_lost_out,
+
+    // Tags of the outcomes waiting here
+    output msg_tag_vec_t o_tag_held
 );
 
   localparam int unsigned ENTRY_W = $bits(aud_out_t);
@@ -174,6 +177,29 @@ module ut_audit_queue
 
   assign o_valid = valid_r;
   assign o_entry = entry_r;
+
+  // Held tags. An outcome holds its tag from its own cycle, before the input
+  // register, so that the hold follows the builder's without a gap, until
+  // it leaves for the build pipeline or is lost.
+  ut_tag_hold #(
+      .TAG_W     (MSG_TAG_W),
+      .NUM_ADD   (2),
+      .NUM_REMOVE(4),
+      .COUNT_W   (3)
+  ) u_tag_hold (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_add({i_enable && i_out_valid, i_enable && i_rej_valid}),
+      .i_add_tag({i_out.info.trace.tag, i_rej.info.trace.tag}),
+      .i_remove({o_lost_out, o_lost_rej, out_pop, rej_pop}),
+      .i_remove_tag({
+        out_in_r.meta.info.trace.tag,
+        rej_in_r.meta.info.trace.tag,
+        out_head.meta.info.trace.tag,
+        rej_head.meta.info.trace.tag
+      }),
+      .o_held(o_tag_held)
+  );
 
 `ifndef SYNTHESIS
   ts_t  last_ts_r;

@@ -49,6 +49,9 @@ module ut_book
     output stage_ev_t o_ev_book,
     output stage_ev_t o_ev_fanout,
 
+    // Tags still held by decisions in the builder and the log
+    input msg_tag_vec_t i_tag_held,
+
     output logic       o_init_done,
     output logic [1:0] o_stat
 );
@@ -156,7 +159,7 @@ module ut_book
   logic cancel;
 
   // Message tags and stage events
-  msg_tag_t tag_next_r;
+  msg_tag_t tag_next;
   msg_tag_t tag_r;
   logic path_live_r;
   logic tok_bbo_hdr;
@@ -575,22 +578,29 @@ module ut_book
       .o_drop       (drop)
   );
 
-  // Message tags. A BBO's header takes the next tag, and its message-level
-  // path stays live until a miss, its book write or the cut of its frame.
+  // Message tags. A BBO's header takes the next free tag, and its
+  // message-level path stays live until a miss, its book write or the cut of
+  // its frame.
   assign tok_bbo_hdr = tok_field && (i_tok.field == FLD_HDR) && (i_tok.mtype == MSG_BBO);
   assign lk_event = i_lk_valid && path_live_r && msg_alive;
   assign lk_last = !(i_lk.hit && init_done_r);
   assign path_cut = tok_end && path_live_r;
 
+  ut_book_tags u_tags (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_held (i_tag_held),
+      .i_take (tok_bbo_hdr),
+      .o_next (tag_next)
+  );
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      tag_next_r  <= '0;
       tag_r       <= '0;
       path_live_r <= 1'b0;
     end else begin
       if (tok_bbo_hdr) begin
-        tag_next_r  <= tag_next_r + 1'b1;
-        tag_r       <= tag_next_r;
+        tag_r       <= tag_next;
         path_live_r <= 1'b1;
       end else if ((lk_event && lk_last) || decisive || path_cut) begin
         path_live_r <= 1'b0;
@@ -605,7 +615,7 @@ module ut_book
       ev_lookup_r  <= '0;
       ev_field_r   <= '0;
     end else begin
-      ev_ingress_r <= '{valid: tok_bbo_hdr, tag: tag_next_r, lane: '0, last: 1'b0};
+      ev_ingress_r <= '{valid: tok_bbo_hdr, tag: tag_next, lane: '0, last: 1'b0};
       ev_lookup_r  <= '{valid: lk_event, tag: tag_r, lane: '0, last: lk_last};
       ev_field_r   <= '{valid: decisive, tag: tag_r, lane: '0, last: 1'b0};
     end

@@ -35,7 +35,10 @@ module ut_order_builder
     // Stage events
     output stage_ev_t o_ev_order,
     output stage_ev_t o_ev_beat,
-    output stage_ev_t o_ev_verdict
+    output stage_ev_t o_ev_verdict,
+
+    // Tags of the decisions between risk's pass and their outcome
+    output msg_tag_vec_t o_tag_held
 );
 
   localparam int unsigned QCOUNT_W = $clog2(QUEUE_DEPTH + 1);
@@ -473,6 +476,27 @@ module ut_order_builder
   assign o_ev_order   = ev_order_r;
   assign o_ev_beat    = ev_beat_r;
   assign o_ev_verdict = ev_verdict_r;
+
+  // ---------------------------------------------------------------------------
+  // Held message tags
+  // ---------------------------------------------------------------------------
+  // Every decision that arrives gets exactly one outcome, so counting
+  // arrivals against outcomes covers the queue, open bursts and results
+  // waiting for the port, whatever the session engine does.
+  ut_tag_hold #(
+      .TAG_W     (MSG_TAG_W),
+      .NUM_ADD   (1),
+      .NUM_REMOVE(1),
+      .COUNT_W   (3)
+  ) u_tag_hold (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_add       (i_dec_valid && i_dec.kind == DK_DEC),
+      .i_add_tag   (i_dec.trace.tag),
+      .i_remove    (out_valid_r),
+      .i_remove_tag(out_r.info.trace.tag),
+      .o_held      (o_tag_held)
+  );
 
 `ifndef SYNTHESIS
   a_queue_room :

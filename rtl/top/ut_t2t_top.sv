@@ -185,6 +185,11 @@ module ut_t2t_top
   logic [4:0] bld_stat;
   logic [1:0] frame_long;
 
+  // Message tags held by the builder and the log
+  msg_tag_vec_t bld_tag_held;
+  msg_tag_vec_t log_tag_held;
+  msg_tag_vec_t tag_held;
+
   // Stage events, integrity monitor and decision log
   stage_ev_t [NUM_STAGES-1:0] stage_ev;
   stage_chk_t [NUM_STAGES-1:0] stage_chk;
@@ -320,8 +325,11 @@ module ut_t2t_top
       .o_ev_lookup   (stage_ev[STG_LOOKUP]),
       .o_ev_field    (stage_ev[STG_FIELD]),
       .o_ev_book     (stage_ev[STG_BOOK]),
-      .o_ev_fanout   (stage_ev[STG_FANOUT])
+      .o_ev_fanout   (stage_ev[STG_FANOUT]),
+      .i_tag_held    (tag_held)
   );
+
+  assign tag_held = bld_tag_held | log_tag_held;
 
   // Spread estimator and hysteresis comparators
   ut_spread_est u_est (
@@ -433,7 +441,8 @@ module ut_t2t_top
       .o_stat      (bld_stat),
       .o_ev_order  (stage_ev[STG_ORDER]),
       .o_ev_beat   (stage_ev[STG_BEAT]),
-      .o_ev_verdict(stage_ev[STG_VERDICT])
+      .o_ev_verdict(stage_ev[STG_VERDICT]),
+      .o_tag_held  (bld_tag_held)
   );
 
   // Stage-integrity monitor
@@ -471,7 +480,8 @@ module ut_t2t_top
       .o_fill         (log_fill),
       .o_stat_record  (log_stat_record),
       .o_stat_overflow(log_stat_overflow),
-      .o_irq_ev       (log_irq)
+      .o_irq_ev       (log_irq),
+      .o_tag_held     (log_tag_held)
   );
 
   // Statistics events

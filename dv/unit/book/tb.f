@@ -5,5 +5,6 @@
 ../../../rtl/book/ut_book_state.sv
 ../../../rtl/book/ut_book_fanout.sv
 ../../../rtl/book/ut_book_issue.sv
+../../../rtl/book/ut_book_tags.sv
 ../../../rtl/book/ut_book.sv
 tb_book.sv

@@ -70,6 +70,7 @@ module tb_book;
   stage_ev_t ev_field;
   stage_ev_t ev_book;
   stage_ev_t ev_fanout;
+  msg_tag_vec_t tag_held;
 
   ut_book dut (
       .i_clk         (clk),
@@ -100,6 +101,7 @@ module tb_book;
       .o_ev_field    (ev_field),
       .o_ev_book     (ev_book),
       .o_ev_fanout   (ev_fanout),
+      .i_tag_held    (tag_held),
       .o_init_done   (init_done),
       .o_stat        (stat)
   );
@@ -163,9 +165,13 @@ module tb_book;
   longint unsigned drop_cycles[$];
   int events_checked;
 
-  // Message path of the model: tags count BBO headers from reset
-  msg_tag_t tag_next_m;
+  // Message path of the model. A header takes the first tag after the
+  // previous one that was not held TAG_HELD_LAG cycles before it.
+  localparam int unsigned TAG_HELD_LAG = 3;
+  msg_tag_t tag_last_m;
   msg_tag_t tag_m;
+  int tag_skips;
+  msg_tag_vec_t held_log[longint unsigned];
   bit path_live_m;
   bit path_inst_m;
   bit path_hit_m;
@@ -195,8 +201,9 @@ module tb_book;
     fanout_seen_q.delete();
     fanout_want_q.delete();
     drop_cycles.delete();
-    tag_next_m = '0;
+    tag_last_m = '1;
     tag_m = '0;
+    held_log.delete();
     path_live_m = 1'b0;
     path_inst_m = 1'b0;
     for (int p = 0; p < NUM_PAIRS; p++) begin
@@ -260,6 +267,16 @@ module tb_book;
     return lanes;
   endfunction
 
+  function automatic msg_tag_t model_next_tag(longint unsigned now);
+    msg_tag_vec_t held = '0;
+    if (held_log.exists(now - TAG_HELD_LAG)) held = held_log[now-TAG_HELD_LAG];
+    for (int i = 1; i < NUM_MSG_TAGS; i++) begin
+      msg_tag_t t = tag_last_m + msg_tag_t'(i);
+      if (!held[t]) return t;
+    end
+    return tag_last_m + 1'b1;
+  endfunction
+
   function automatic void expect_event(stage_e stage, longint unsigned at, bit last, int lanes);
     ev_expect_t e;
     e.cycle = at;
@@ -276,8 +293,9 @@ module tb_book;
     if (t.kind == TOK_FIELD && t.mtype == MSG_BBO) begin
       case (t.field)
         FLD_HDR: begin
-          tag_m = tag_next_m;
-          tag_next_m++;
+          tag_m = model_next_tag(now);
+          if (tag_m != tag_last_m + 1'b1) tag_skips++;
+          tag_last_m = tag_m;
           path_live_m = 1'b1;
           path_inst_m = 1'b0;
           expect_event(STG_INGRESS, now + TAP_MSG, 1'b0, 0);
@@ -340,6 +358,52 @@ module tb_book;
   lk_item_t lk_q[$];
   logic leg_pending;
   leg_cfg_t leg_next;
+
+  // Tags held as the builder and the log would hold them: a hold starts
+  // some cycles after a header and lasts up to a few thousand cycles
+  typedef struct {
+    msg_tag_t tag;
+    longint unsigned first;
+    longint unsigned last;
+  } hold_t;
+
+  hold_t holds[$];
+  bit hold_traffic;
+  int holds_started;
+  int holds_wrapped;
+
+  always @(negedge clk) begin : hold_driver
+    msg_tag_vec_t held;
+    held = '0;
+    if (ev_ingress.valid) begin
+      // The header was in the cycle before, and its holds are judged
+      // TAG_HELD_LAG cycles before that
+      foreach (holds[i]) begin
+        if (holds[i].tag == ev_ingress.tag && holds[i].first + TAG_HELD_LAG <= cycle &&
+            holds[i].last + TAG_HELD_LAG >= cycle) begin
+          check(1'b0, $sformatf("tag %0d handed out while held since cycle %0d", ev_ingress.tag,
+                                holds[i].first));
+        end
+      end
+    end
+    if (hold_traffic && ev_ingress.valid && $urandom_range(0, 4) == 0 && holds.size() < 40) begin
+      hold_t h;
+      h.tag = ev_ingress.tag;
+      h.first = cycle + 1 + $urandom_range(15, 40);
+      h.last = h.first + $urandom_range(200, 3000);
+      holds.push_back(h);
+      holds_started++;
+      if (h.last > h.first + 1100) holds_wrapped++;
+    end
+    for (int i = holds.size() - 1; i >= 0; i--) begin
+      if (holds[i].last < cycle + 1) holds.delete(i);
+    end
+    foreach (holds[i]) begin
+      if (holds[i].first <= cycle + 1) held[holds[i].tag] = 1'b1;
+    end
+    tag_held = held;
+    if (held != '0) held_log[cycle+1] = held;
+  end
 
   always @(negedge clk) begin : port_models
     lk_item_t item;
@@ -1212,8 +1276,41 @@ module tb_book;
     check(drop_count == drops_before, "no drop after the held commit left");
   endtask
 
+  // Groups held at the order port for longer than a round of tags: their
+  // tags must be skipped, never handed to a later message
+  task automatic test_tag_hold();
+    seq_t seq = 64'd1400;
+    reset_all();
+    wait_init();
+    standard_setup(16'd21);
+    open_all(seq++);
+    field_gap = 0;
+    tag_skips = 0;
+    holds_started = 0;
+    holds_wrapped = 0;
+    hold_traffic = 1'b1;
+    for (int f = 0; f < 16; f++) begin
+      frame_id_t fid = frame_id_t'(f + 1);
+      frame_start(seq++, fid);
+      for (int m = 0; m < 45; m++) begin
+        int i = (f * 45 + m) % NUM_INST_USED;
+        bbo(fid, msg_idx_t'(m), inst(i), 32'd10 + m, 32'd20, price_t'(500 + m),
+            price_t'(503 + m));
+      end
+      frame_end(fid, VRD_GOOD);
+    end
+    hold_traffic = 1'b0;
+    drain();
+    holds.delete();
+    $display("tag holds: %0d started, %0d past a round of tags, %0d tags skipped", holds_started,
+             holds_wrapped, tag_skips);
+    check(holds_wrapped > 0 && tag_skips > 0, "held tags came round and were skipped");
+  endtask
+
   initial begin
     cycle = 0;
+    tag_held = '0;
+    hold_traffic = 1'b0;
     passed = 0;
     failed = 0;
     known_issues = 0;
@@ -1254,6 +1351,7 @@ module tb_book;
     test_random();
     test_reset_in_traffic();
     test_hold_release();
+    test_tag_hold();
 
     $display("updates checked %0d, invalid BBOs %0d, drops %0d, latency max %0d", updates_seen,
              invalid_count, drop_count, lat_max);

@@ -1,5 +1,6 @@
 ../../../rtl/pkg/ut_pkg.sv
 ../../../rtl/common/ut_fifo.sv
+../../../rtl/common/ut_tag_hold.sv
 ../../../rtl/common/ut_ram_1r1w.sv
 ../../../rtl/decision/ut_decision_pkg.sv
 ../../../rtl/decision/ut_bld_id_fifo.sv

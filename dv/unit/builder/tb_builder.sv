@@ -20,6 +20,7 @@ module tb_builder;
   stage_ev_t ev_order;
   stage_ev_t ev_beat;
   stage_ev_t ev_verdict;
+  msg_tag_vec_t tag_held;
 
   ut_order_builder u_dut (
       .i_clk      (clk),
@@ -37,7 +38,8 @@ module tb_builder;
       .o_stat     (stat),
       .o_ev_order (ev_order),
       .o_ev_beat  (ev_beat),
-      .o_ev_verdict(ev_verdict)
+      .o_ev_verdict(ev_verdict),
+      .o_tag_held (tag_held)
   );
 
   int passed = 0;
@@ -113,6 +115,12 @@ module tb_builder;
   int max_latency = 0;
   int kind_count[6] = '{default: 0};
 
+  // Held tags: a decision holds its tag from the cycle after it arrives to
+  // the cycle of its outcome
+  int held_count[NUM_MSG_TAGS] = '{default: 0};
+  msg_tag_vec_t held_want = '0;
+  int held_checks = 0;
+
   logic prev_valid = 0;
   logic prev_ready = 0;
   logic prev_kill = 0;
@@ -160,6 +168,17 @@ module tb_builder;
   // Monitor: sample every signal in the cycle before the edge
   always @(posedge clk) begin
     cycle <= cycle + 1;
+    if (rst_n) begin
+      check(tag_held == held_want, $sformatf(
+            "held tags\n  got  %h\n  want %h", tag_held, held_want));
+      held_checks++;
+      if (dec_valid && dec.kind == DK_DEC) held_count[dec.trace.tag]++;
+      if (out_valid) held_count[out.info.trace.tag]--;
+    end else begin
+      held_count = '{default: 0};
+    end
+    foreach (held_count[t]) held_want[t] = held_count[t] != 0;
+
     if (!rst_n) begin
       prev_valid <= 0;
       prev_ready <= 0;
@@ -516,6 +535,38 @@ module tb_builder;
     settle();
     check(kind_count[0] >= NUM_PAIRS, "a burst of one group per pair is sent");
 
+    // The port held far longer than a round of tags at line rate: every
+    // waiting group keeps its tag until its outcome
+    ord_ready = 0;
+    begin
+      order_id_t ids[$];
+      for (int g = 0; g < 3; g++) begin
+        d = make_dec(80 + g, frame, ACT_ENTER_LONG);
+        ids.push_back(d.order_id);
+        drive(d);
+      end
+      drive(make_token(DK_FRAME_END, frame++, 1));
+      for (int g = 0; g < 2; g++) begin
+        d = make_dec(90 + g, frame, ACT_ENTER_SHORT);
+        ids.push_back(d.order_id);
+        drive(d);
+      end
+      drive(make_token(DK_FRAME_END, frame++, 1));
+      for (int n = 0; n < 12; n++) begin
+        idle(1000);
+        foreach (ids[i]) begin
+          check(tag_held[sent_dec[ids[i]].trace.tag] && !got_out.exists(ids[i]),
+                $sformatf("group %0d waits with its tag held after %0d cycles", i, 1000 * n));
+        end
+      end
+      ord_ready = 1;
+      settle();
+      foreach (ids[i]) begin
+        check(got_out.exists(ids[i]) && got_out[ids[i]] == OUT_SENT, "held group sent");
+      end
+      check(tag_held == '0, "no tag held once every outcome is out");
+    end
+
     // A full queue rejects with its own reason
     ord_ready = 0;
     begin
@@ -569,6 +620,7 @@ module tb_builder;
               kind_count[5] > 0,
         "every outcome kind was exercised");
     $display("builder: max first-beat latency %0d cycles", max_latency);
+    $display("builder: held tags checked in %0d cycles", held_checks);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed > 0) $fatal(1, "builder test failed");
     $finish;
