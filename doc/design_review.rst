@@ -5,10 +5,10 @@ Before any RTL was written, the plan was reviewed against the requirements
 by reviewers who had no part in it. They worked concrete cases through the
 plan and reported the faults they could show. A second reading of the plan
 added the cases R1 to R6. A reading of the landed units and of the designs
-of the integrity monitor and the decision log added R7 to R11. Each row
-gives the failing case, its severity, the fix (or the reason for none) and
-the test or run that covers it. Top-level runs of the same cases are listed
-in the test plan.
+of the integrity monitor and the decision log added R7 to R11, and a case of
+long order-port backpressure added R12. Each row gives the failing case, its
+severity, the fix (or the reason for none) and the test or run that covers
+it. Top-level runs of the same cases are listed in the test plan.
 
 .. list-table::
    :header-rows: 1
@@ -201,11 +201,10 @@ in the test plan.
        message tag comes round again after 128 BBO messages, about 1,024
        cycles, while the trigger is still open.
      - medium
-     - None in this release. The monitor reports the reuse, which trips the
-       kill switch, rather than mixing two triggers' records. The order
-       port's stall rule keeps the windows from tripping on the stall
-       itself. A wider tag costs flops in every monitor bank.
-     - ``make unit-mon`` (vio_tag_reuse); listed under known issues
+     - See R12. The monitor still reports a reuse rather than mixing two
+       triggers' records, and the order port's stall rule keeps the windows
+       from tripping on the stall itself.
+     - ``make unit-mon`` (vio_tag_reuse); R12
    * - R10
      - Every BBO of a line-rate stream makes four pairs decide. The log
        writes four eight-beat records every eight cycles and the 64-bit
@@ -228,3 +227,20 @@ in the test plan.
        event up to the outcome's cycle has been handled (``o_chk_through``).
      - ``make test-top`` (every record's deltas are checked against the
        model and the ports in every test)
+   * - R12
+     - The session engine holds ``i_ord_ready`` low for 1,024 cycles or more
+       at line rate, which the interface allows. A group waiting at the
+       port keeps its tag live while the tags come round, the next message
+       with that tag raises ``VIO_TAG_REUSE`` and the kill switch is set for
+       no fault. The same wrap lets a later message overwrite the log's
+       stage history before a waiting outcome's record reads it, so the
+       record would carry another message's timestamps.
+     - high
+     - The builder and the log count the decisions and outcomes they hold
+       per tag and send the set of held tags to the book, which skips them
+       when it hands out the next tag. The search runs in two registered
+       steps between BBO headers. The monitor's checks are unchanged.
+     - ``make unit-book`` (test_tag_hold, which found 117 held tags handed
+       out before the fix), ``make unit-builder`` (held tags in every cycle,
+       a 12,000-cycle port stall). The top-level test hold_long is written
+       separately, from the interface specification.

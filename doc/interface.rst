@@ -546,7 +546,7 @@ the cycle in which the log takes the outcome out of its queue.
 outcome lost to a full queue (see `Ring, fill and overflow`_) holds its tag
 only to ``t_out + 1``.
 
-The book judges the holds as they were in cycle ``T - 2``, where ``T`` is
+The book judges the holds as they were in cycle ``T - 1``, where ``T`` is
 the ingress timestamp of the message that takes the new tag. A tag that is
 held in that cycle is skipped. If every tag but the previous BBO's is held,
 the next one in order is taken anyway, and the monitor reports the reuse.

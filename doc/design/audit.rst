@@ -53,6 +53,10 @@ Ports
    * - ``o_irq_ev``
      - out
      - pulse that sets ``IRQ_LOG_LEVEL``
+   * - ``o_tag_held``
+     - out
+     - ``msg_tag_vec_t``, the tags of outcomes waiting in the queues, to the
+       book
 
 The outcome ports must come straight from risk and the builder, with no
 register between, because the log takes the outcome's cycle from ``i_now``
@@ -95,7 +99,11 @@ A table entry is never cleared. An entry belongs to the decision being
 logged when its timestamp lies from the ingress timestamp to the outcome's
 cycle. Entries left by the previous message with the same tag are older
 than the new ingress, and entries of a lane that had no decision are never
-read. So we need no valid bits and no clearing when a tag comes back.
+read. So we need no valid bits and no clearing when a tag comes back. The
+one hazard is a tag that comes back before the record has read its entries:
+the new message's ingress would overwrite the old one. The queue therefore
+reports the tags of its waiting outcomes on ``o_tag_held``, and the book
+skips them (see Outcome queues).
 
 After reset the tables hold whatever the RAM held, which could fall inside
 a window. For 512 cycles after reset a walk writes all ones into every entry
@@ -134,6 +142,19 @@ old, so every outcome from its cycle or earlier has reached the head buffer
 of its queue, whatever the monitor reports, and comparing the two heads is
 enough.
 The compares are full 64-bit compares on registered copies of the inputs.
+
+The queue keeps a count per tag of its outcomes (``ut_tag_hold``) and
+shows the tags with a count above zero on ``o_tag_held``. An outcome counts
+from the cycle after its outcome cycle, before the input register, so the
+hold follows the builder's own without a gap (the builder clears its bit in
+the same cycle). It stops counting in the cycle after it leaves its queue
+for the build pipeline, which reads the history in the next cycle, or after
+it is lost to a full queue. The book judges the holds three cycles before
+a header, and the new message's ingress reaches the history seven cycles
+after its own timestamp, so the next message with the tag is written into
+the history at least seven cycles after the read, and the record always
+reads its own message's timestamps. Outcomes in a cycle with ``i_cfg.enable`` clear are
+not counted, because they write no record.
 
 An outcome that finds its queue's RAM full is lost and counted as an
 overflow. A small counter collects ring overflows and
@@ -263,10 +284,10 @@ Known limits
 
 * The ring covers bursts of decisions, not a sustained rate above one
   decision a message (see Timing of a record).
-* The timestamps rely on the tag coming back only after the record is
-  written. An outcome more than 127 BBO messages after its own message can
-  read another message's timestamps, and in simulation a table read that
-  meets a write to the same entry in that case returns X.
+* The timestamps rely on the book skipping the tags on ``o_tag_held``. A
+  book that took a held tag anyway (only when every tag is held, which the
+  book's assertion reports) would give the waiting record the new
+  message's timestamps.
 * Outcomes beyond 128 per source waiting for the monitor are lost, and
   counted as overflows. That needs the monitor more than 40 cycles behind
   in the worst traffic (see Timing of a record).

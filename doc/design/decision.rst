@@ -519,6 +519,26 @@ In the first cycle after reset the port register is loaded with one beat
 that has ``o_ord_last`` and ``o_ord_abort`` set and zero data, so it is on
 the port from the second cycle. No group starts before it.
 
+Held tags
+~~~~~~~~~
+
+``o_tag_held`` (``msg_tag_vec_t``) has one bit per message tag, set while a
+decision of that message is in the builder. The builder counts, for every
+tag, the decisions that have arrived (``i_dec_valid`` with ``DK_DEC``)
+against the outcomes it has presented on ``o_out``. Every decision gets
+exactly one outcome, so the count covers the queue, the members of open
+bursts and the members whose burst waits for the port or for its report,
+whatever the session engine does. A decision that arrives in cycle ``t``
+sets its bit from ``t + 1``, and its outcome in cycle ``u`` clears the bit
+from ``u + 1`` if no other decision of the message is left. The book skips
+the tags set here (*Instrument lookup and book*, Message tags).
+
+A tag has at most four decisions, one per fan-out lane, and each count is
+three bits. An assertion in ``ut_tag_hold`` checks that no count leaves its
+range. ``make unit-builder`` compares ``o_tag_held`` in every cycle with a
+count that the testbench keeps from the same ports, and holds two frames'
+groups at a stalled port for 12,000 cycles with their tags held throughout.
+
 Order record
 ~~~~~~~~~~~~
 

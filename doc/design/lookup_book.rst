@@ -179,6 +179,10 @@ Book
        ``o_ev_fanout``
      - out
      - stage events of BBO messages (see `Stage events`_)
+   * - ``i_tag_held`` (``msg_tag_vec_t``)
+     - in
+     - message tags held by the builder and the log, one bit a tag (see
+       `Message tags`_)
    * - ``o_init_done``
      - out
      - the initialisation walk has finished
@@ -350,11 +354,10 @@ Stage events
 ------------
 
 Every BBO message gets a message tag when its header field arrives from the
-arbiter. The tags count BBO header tokens from reset modulo 128, so the
-first BBO after reset gets tag 0. Every BBO header token takes one, also in a
-frame that later turns out bad, a BBO whose lookup misses, a BBO cut short
-and a copy replayed from a standby ring (a new token for the book). No other
-message type gets a tag or raises an event. The tag goes into ``trace.tag``
+arbiter (see `Message tags`_ for which one). Every BBO header token takes
+one, also in a frame that later turns out bad, a BBO whose lookup misses, a
+BBO cut short and a copy replayed from a standby ring (a new token for the
+book). No other message type gets a tag or raises an event. The tag goes into ``trace.tag``
 of each of the message's pair updates, so a trigger is named by
 ``(trace.tag, trace.lane)`` from the book onwards. ``trace.lane`` is the
 lane's index in the slot's fan-out word (0 to 3), so the lanes of one
@@ -458,6 +461,57 @@ events are valid with ``INGRESS`` at 11, ``LOOKUP`` at 14, ``FIELD`` at 16,
 ``FANOUT`` of the first lane at 17 and of the second at 18, and ``BOOK`` at
 19 without ``last``. Their timestamps are 8, 13, 13, 16, 17 and 15.
 
+Message tags
+------------
+
+``ut_book_tags`` hands out the tags. The first BBO after reset takes tag 0,
+and every later one takes the first tag after the previous BBO's tag, modulo
+128, whose bit in ``i_tag_held`` is clear. The order builder sets a tag's
+bit while a decision of that message waits in its queue, rides in a burst or
+waits for its outcome, and the log sets it while an outcome waits for its
+record. The interface specification gives the exact hold of each decision
+(*Decision log*, Message tags). A group held at the order port for any time
+therefore keeps its tag, and the monitor and the log never see two messages
+under one tag at once.
+
+The search for the next tag runs between headers. Inside a packet two BBO
+headers are at least 8 tokens apart, because a BBO is 8 fields. A BBO cut
+right after its header can be followed by the next frame's first BBO three
+tokens later (frame end, frame start, header), so the search must be done
+within three cycles. It takes two registered steps after the header:
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
+     - step
+   * - H
+     - header token, takes the prepared tag, ``i_tag_held`` registered
+   * - H + 1
+     - the free tags (the inverted held vector) are rotated so that bit 0 is
+       the tag after the new one, the new tag itself is masked, and each
+       group of 16 finds its first free bit
+   * - H + 2
+     - the first group with a free bit gives the offset, and the next tag is
+       the new tag plus 1 plus the offset
+   * - H + 3
+     - the next tag is ready for a header
+
+The steps run in every cycle, so the prepared tag follows ``i_tag_held`` as
+it was three cycles before the next header's token, which is the cycle
+``T - 1`` for a message whose ``INGRESS`` timestamp is ``T``. Results found
+from the old tag in the header's cycle and the one after it are discarded.
+Each step is a shifter or a 16- or 8-input priority encoder followed by a
+7-bit add, far inside the 2,778 ps period. The tag path to the stage events
+and the pair stream is unchanged: the header still loads a register with a
+tag that was ready before it arrived.
+
+If every tag but the current one is held, the search finds none and the tag
+after the current one is taken, and an assertion in ``ut_book_tags`` reports
+it. The builder's queue holds 8 decisions and one frame's burst at most 45
+BBO messages, so this needs the log's queues to hold decisions of about 70
+further messages at once, which ordinary traffic does not come near.
+
 Software book reads
 -------------------
 
@@ -511,7 +565,14 @@ stream and the rules in `Stage events`_, with its cycle, tag and ``last``,
 including BBOs cut after one to five words with and without a hit. Under
 heavy backpressure, where the model cannot tell which lanes the queue drops,
 ``BOOK`` must be ``last`` exactly when the dropped-update pulses in the
-message's four resolve cycles account for all of its lanes. Both
+message's four resolve cycles account for all of its lanes. The model
+gives each header its tag by the rule in `Message tags`_, from the held
+tags the testbench drove three cycles before it. In ``test_tag_hold`` the
+testbench holds the tag of one message in five, from 15 to 40 cycles after
+its header, for 200 to 3,000 cycles, over 720 BBOs at line rate, and checks
+that no held tag is handed out. Against the book before the skip was added
+this test found 117 held tags handed out again (run by hand with the port
+added and not used). Both
 testbenches also check, through the RAM models, that the walks leave no
 valid lookup entry and no non-zero book or fan-out word.
 
@@ -521,9 +582,11 @@ valid lookup entry and no non-zero book or fan-out word.
    * - result (``make unit-book``)
      - value
    * - checks passed
-     - 18,770, none failed
+     - 27,787, none failed
    * - stage events checked
-     - 11,675
+     - 17,678
+   * - tags skipped in ``test_tag_hold``
+     - 125, of 129 holds (89 longer than a round of tags)
 
 Limits
 ------
@@ -532,9 +595,11 @@ Limits
   lane resolves three cycles after it. That holds because the lookup result
   comes at least two cycles before the ask price, which an assertion checks.
   A larger ``LOOKUP_LAT`` with the same message layout would break it.
-* Tags wrap after 128 BBOs, which is 1,024 cycles at line rate. A trigger
-  still live when its tag comes round again is for the monitor's tag-reuse
-  check to catch. The book does not hold a tag back.
+* The book skips only the tags that the builder and the log report as
+  held. A trigger that stays live elsewhere for a whole round of tags (1,024
+  cycles at line rate) is for the monitor's tag-reuse check to catch, and
+  so is the case of no free tag. The book test does not drive that case,
+  because the assertion would stop it.
 * Under heavy backpressure the testbench checks ``last`` of ``BOOK`` only
   against the drop pulses of the message's resolve cycles, not against a
   model of the queue.

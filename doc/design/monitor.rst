@@ -68,10 +68,10 @@ decision's timestamps. The interface specification gives the exact rule
 (*Decision log*, Message tags). In ordinary traffic a tag therefore comes
 back after 128 messages, 1,024 cycles at line rate, and a group that waits
 at the order port keeps its tag for as long as it waits. The first four
-stages concern the
-whole message and are recorded once per message. At fan-out each pair update
-of the message becomes a trigger of its own, named by the tag and the fan-out
-lane, and the last eight stages are recorded per trigger.
+stages concern the whole message and are recorded once per message. At
+fan-out each pair update of the message becomes a trigger of its own, named
+by the tag and the fan-out lane, and the last eight stages are recorded per
+trigger.
 
 .. list-table::
    :header-rows: 1
