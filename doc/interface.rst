@@ -537,14 +537,14 @@ the cycle in which the log takes the outcome out of its queue.
    * - passed by risk, ``ENABLE`` clear at ``t_out``
      - from ``t_risk + 1`` to ``t_out``
    * - rejected by risk, ``ENABLE`` set at ``t_out``
-     - from ``t_out + 1`` to ``t_log``
+     - from ``t_out + 2`` to ``t_log``
    * - rejected by risk, ``ENABLE`` clear at ``t_out``
      - never
 
 ``t_log`` is 5 cycles before the record is written into the ring (see
-`Flow control`_), which is ``t_out + 6`` when no earlier record waits. An
-outcome lost to a full queue (see `Ring, fill and overflow`_) holds its tag
-only to ``t_out + 1``.
+`Flow control`_), which is ``t_out + 6`` when no earlier record waits. A
+builder outcome lost to a full queue (see `Ring, fill and overflow`_) holds
+its tag only to ``t_out + 1``, and a lost risk reject does not hold it.
 
 The book judges the holds as they were in cycle ``T - 1``, where ``T`` is
 the ingress timestamp of the message that takes the new tag. A tag that is

@@ -178,9 +178,10 @@ module ut_audit_queue
   assign o_valid = valid_r;
   assign o_entry = entry_r;
 
-  // Held tags. An outcome holds its tag from its own cycle, before the input
-  // register, so that the hold follows the builder's without a gap, until
-  // it leaves for the build pipeline or is lost.
+  // Held tags. A builder outcome counts from its own cycle, before the input
+  // register, so that the hold follows the builder's without a gap. A risk
+  // reject counts a cycle later, after the register, because it settles late.
+  // Both count until they leave for the build pipeline or are lost.
   ut_tag_hold #(
       .TAG_W     (MSG_TAG_W),
       .NUM_ADD   (2),
@@ -189,8 +190,8 @@ module ut_audit_queue
   ) u_tag_hold (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
-      .i_add({i_enable && i_out_valid, i_enable && i_rej_valid}),
-      .i_add_tag({i_out.info.trace.tag, i_rej.info.trace.tag}),
+      .i_add({i_enable && i_out_valid, rej_in_valid_r}),
+      .i_add_tag({i_out.info.trace.tag, rej_in_r.meta.info.trace.tag}),
       .i_remove({o_lost_out, o_lost_rej, out_pop, rej_pop}),
       .i_remove_tag({
         out_in_r.meta.info.trace.tag,
