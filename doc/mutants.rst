@@ -148,8 +148,8 @@ compared unchanged.
      - nothing: ``ut_mon_bank`` and ``ut_mon_ts_fifo`` are black boxes in
        both designs, and the monitor's own ports are compared unchanged
 
-In the book proofs ``ut_book_state``, ``ut_book_fanout`` and
-``ut_book_issue`` are black boxes in both designs. They are the same files
+In the book proofs ``ut_book_state``, ``ut_book_fanout``, ``ut_book_issue``
+and ``ut_book_tags`` are black boxes in both designs. They are the same files
 on both sides, and eqy proves their inputs equal, so only ``ut_book``'s own
 logic and RAM are compared. The book RAM itself stays paired, so eqy checks
 that both designs write it identically.
@@ -258,11 +258,11 @@ RTL, row 24 on the final ID FIFO, which has not changed since its proof.
      - killed by ``unit-book``
    * - 12
      - book
-     - ``rtl/book/ut_book.sv:284``
+     - ``rtl/book/ut_book.sv:287``
      - survived ``unit-book``, proved equivalent by ``formal/mutants/m12.eqy``
    * - 13
      - book
-     - ``rtl/book/ut_book.sv:484``
+     - ``rtl/book/ut_book.sv:487``
      - survived ``unit-book``, proved equivalent by ``formal/mutants/m13.eqy``
    * - 14
      - est
@@ -290,7 +290,7 @@ RTL, row 24 on the final ID FIFO, which has not changed since its proof.
      - killed by ``unit-risk``
    * - 23
      - builder
-     - ``rtl/decision/ut_order_builder.sv:104``
+     - ``rtl/decision/ut_order_builder.sv:107``
      - killed by ``unit-builder``
    * - 24
      - builder
