@@ -501,8 +501,10 @@ The steps run in every cycle, so the prepared tag follows ``i_tag_held`` as
 it was three cycles before the next header's token, which is the cycle
 ``T - 1`` for a message whose ``INGRESS`` timestamp is ``T``. Results found
 from the old tag in the header's cycle and the one after it are discarded.
-Each step is a shifter or a 16- or 8-input priority encoder followed by a
-7-bit add, far inside the 2,778 ps period. The tag path to the stage events
+Step 1 is a seven-level shifter followed by 16-input priority encoders, and
+step 2 an 8-input priority encoder, a multiplexer and a 7-bit add. Both are
+short next to the 2,778 ps period, although synthesis has not been run on
+them yet. The tag path to the stage events
 and the pair stream is unchanged: the header still loads a register with a
 tag that was ready before it arrived.
 
