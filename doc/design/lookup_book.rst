@@ -502,9 +502,13 @@ it was three cycles before the next header's token, which is the cycle
 ``T - 1`` for a message whose ``INGRESS`` timestamp is ``T``. Results found
 from the old tag in the header's cycle and the one after it are discarded.
 Step 1 is a seven-level shifter followed by 16-input priority encoders, and
-step 2 an 8-input priority encoder, a multiplexer and a 7-bit add. Both are
-short next to the 2,778 ps period, although synthesis has not been run on
-them yet. The tag path to the stage events
+step 2 an 8-input priority encoder, a multiplexer and a 7-bit add. Synthesis
+of ``ut_book_tags`` on its own at the slow corner (``make synth
+TOP=ut_book_tags`` with a file list of ``ut_pkg`` and the module, run by
+hand, the block's constraints giving its ports their default budgets) met
+the 2,778 ps period with 251 ps to spare in 1,467 cells and 183 registers,
+the latest path running from the current tag into step 1. The whole block
+has not been synthesized with it. The tag path to the stage events
 and the pair stream is unchanged: the header still loads a register with a
 tag that was ready before it arrived.
 
