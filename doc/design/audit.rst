@@ -143,20 +143,20 @@ of its queue, whatever the monitor reports, and comparing the two heads is
 enough.
 The compares are full 64-bit compares on registered copies of the inputs.
 
-The queue keeps a count per tag of its outcomes (``ut_tag_hold``) and
-shows the tags with a count above zero on ``o_tag_held``. A builder outcome
-counts from the cycle after its outcome cycle, before the input register, so
-the hold follows the builder's own without a gap (the builder clears its bit
-in the same cycle). A risk reject counts from the input register, a cycle
+The queue keeps a count per tag of its outcomes (``ut_tag_hold``) and shows
+the tags with a count above zero on ``o_tag_held``. A builder outcome counts
+from the cycle after its outcome cycle, before the input register, so the
+hold follows the builder's own without a gap (the builder clears its bit in
+the same cycle). A risk reject counts from the input register, a cycle
 later, to keep the late reject off the count's adders, and no other unit
-holds its tag before it. An outcome stops counting in the cycle after it leaves its queue
-for the build pipeline, which reads the history in the next cycle, or after
-it is lost to a full queue. The book judges the holds three cycles before
-a header, and the new message's ingress reaches the history seven cycles
-after its own timestamp, so the next message with the tag is written into
-the history at least seven cycles after the read, and the record always
-reads its own message's timestamps. Outcomes in a cycle with ``i_cfg.enable`` clear are
-not counted, because they write no record.
+holds its tag before it. An outcome stops counting in the cycle after it
+leaves its queue for the build pipeline, which reads the history in the next
+cycle, or after it is lost to a full queue. The book judges the holds three
+cycles before a header, and the new message's ingress reaches the history
+seven cycles after its own timestamp, so the next message with the tag is
+written into the history at least seven cycles after the read, and the
+record always reads its own message's timestamps. Outcomes in a cycle with
+``i_cfg.enable`` clear are not counted, because they write no record.
 
 An outcome that finds its queue's RAM full is lost and counted as an
 overflow. A small counter collects ring overflows and

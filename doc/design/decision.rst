@@ -537,10 +537,11 @@ A tag has at most four decisions, one per fan-out lane, and each count is
 three bits, so the counts and the held set take 512 registers. Synthesis of
 ``ut_tag_hold`` on its own with one add and one remove port (``make synth
 TOP=ut_tag_hold``, run by hand) gave 2,865 cells and met the period with
-1,164 ps to spare. An assertion in ``ut_tag_hold`` checks that no count leaves its
-range. ``make unit-builder`` compares ``o_tag_held`` in every cycle with a
-count that the testbench keeps from the same ports, and holds two frames'
-groups at a stalled port for 12,000 cycles with their tags held throughout.
+1,164 ps to spare. An assertion in ``ut_tag_hold`` checks that no count
+leaves its range. ``make unit-builder`` compares ``o_tag_held`` in every
+cycle with a count that the testbench keeps from the same ports, and holds
+two frames' groups at a stalled port for 12,000 cycles with their tags held
+throughout.
 
 Order record
 ~~~~~~~~~~~~

@@ -357,10 +357,10 @@ Every BBO message gets a message tag when its header field arrives from the
 arbiter (see `Message tags`_ for which one). Every BBO header token takes
 one, also in a frame that later turns out bad, a BBO whose lookup misses, a
 BBO cut short and a copy replayed from a standby ring (a new token for the
-book). No other message type gets a tag or raises an event. The tag goes into ``trace.tag``
-of each of the message's pair updates, so a trigger is named by
-``(trace.tag, trace.lane)`` from the book onwards. ``trace.lane`` is the
-lane's index in the slot's fan-out word (0 to 3), so the lanes of one
+book). No other message type gets a tag or raises an event. The tag goes
+into ``trace.tag`` of each of the message's pair updates, so a trigger is
+named by ``(trace.tag, trace.lane)`` from the book onwards. ``trace.lane``
+is the lane's index in the slot's fan-out word (0 to 3), so the lanes of one
 message can have gaps where a lane is invalid or fails its leg check.
 
 Each event output is a registered ``stage_ev_t`` that is valid for one
@@ -571,16 +571,15 @@ stream and the rules in `Stage events`_, with its cycle, tag and ``last``,
 including BBOs cut after one to five words with and without a hit. Under
 heavy backpressure, where the model cannot tell which lanes the queue drops,
 ``BOOK`` must be ``last`` exactly when the dropped-update pulses in the
-message's four resolve cycles account for all of its lanes. The model
-gives each header its tag by the rule in `Message tags`_, from the held
-tags the testbench drove three cycles before it. In ``test_tag_hold`` the
-testbench holds the tag of one message in five, from 15 to 40 cycles after
-its header, for 200 to 3,000 cycles, over 720 BBOs at line rate, and checks
-that no held tag is handed out. Against the book before the skip was added
-this test found 117 held tags handed out again (run by hand with the port
-added and not used). Both
-testbenches also check, through the RAM models, that the walks leave no
-valid lookup entry and no non-zero book or fan-out word.
+message's four resolve cycles account for all of its lanes. The model gives
+each header its tag by the rule in `Message tags`_, from the held tags the
+testbench drove three cycles before it. In ``test_tag_hold`` the testbench
+holds the tag of one message in five, from 15 to 40 cycles after its header,
+for 200 to 3,000 cycles, over 720 BBOs at line rate, and checks that no held
+tag is handed out. Against the book before the skip was added this test
+found 117 held tags handed out again (run by hand with the port added and
+not used). Both testbenches also check, through the RAM models, that the
+walks leave no valid lookup entry and no non-zero book or fan-out word.
 
 .. list-table::
    :header-rows: 1
