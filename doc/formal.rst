@@ -312,7 +312,8 @@ tokens, a free kill and a free ``i_ord_ready``, and can reset the builder in
 any cycle after the first. The properties read the order port and the burst
 state (``state_r``, ``flush_r``, the held beat ``hold_r`` and
 ``burst_frame_r``), and the harness reads the decision queue. Neither reads
-the outcome path.
+the outcome path. The harness also reads the builder's flag of a frame with
+an accepted decision (``frame_group_r``) for the queue lemma below.
 
 At the port, a burst is the run of beats taken from one beat after a last
 beat up to the next last beat. The monitor keeps whether a burst is open,
@@ -371,9 +372,18 @@ The lemmas (``g_*``) state what each burst state leaves on the port. In
 ``B_HOLD`` the group's leg a is on the port or taken and the held beat is its
 leg b, in ``B_RELEASE`` the held beat is on the port or taken, and in
 ``B_IDLE`` the port holds a burst's last beat or nothing of an open burst.
-``e_queue_frames`` in the harness holds the queue's count and pointers, the
-frame order of the queued entries, that an open burst's frame end has not
-left the queue, and that in ``B_RELEASE`` the queue's head is a decision.
+``e_queue_frames`` in the harness holds the queue's count and pointers, that
+only decisions and frame ends are queued, that a queued decision is followed
+by an entry of its own frame (or, as the newest entry, by the frame still
+arriving, with the builder's ``frame_group_r`` set), that an open burst's
+frame is at the head (or still arriving when the queue is empty), and that
+in ``B_RELEASE`` the head is a decision. Because the builder drops commits
+and the end of a frame none of whose decisions got in, the queued frame IDs
+can skip frames, so the lemma ties each entry to its neighbour rather than
+to a count of frame ends. An earlier form that counted frame ends failed a
+bounded run from reset at step 5: a decision and its frame end wait behind
+a held port, the decision is killed, and the next, empty frame's end is
+dropped.
 The harness compares the burst state by its encoding (``B_IDLE`` 0,
 ``B_HOLD`` 1, ``B_RELEASE`` 2).
 
@@ -770,7 +780,9 @@ What is not proved
   are consistent with the invariants. The proof itself starts from reset.
 * The builder is proved with a 4-entry queue and four pairs, not the
   production 8 entries and 256 pairs. The outcome path (member and result
-  FIFOs, ``o_out``, stage events) is not covered at all.
+  FIFOs, ``o_out``, stage events), the pairs of a good burst
+  (``o_sent_valid``, ``o_sent_pairs``) and the held tag set (``o_tag_held``)
+  are not covered at all. The harness leaves those outputs open.
 * No progress property is proved for the builder, neither that a burst's last
   beat goes out once its frame end reaches the head of the queue, nor that
   groups leave in decision order. The group order covers the leg and order
@@ -781,6 +793,6 @@ What is not proved
   checks only what the unit tests send.
 * The builder's properties read ``state_r``, ``flush_r``, ``hold_r`` and
   ``burst_frame_r``, and the harness the queue's ``mem_r``, pointers and
-  count and ``q_push``, ``q_full`` and ``q_pop``. A change to those names or to
+  count, ``q_push``, ``q_full``, ``q_pop`` and ``frame_group_r``. A change to those names or to
   the burst state's encoding needs the harness, the bind file and the
   planted bugs updated.

@@ -41,10 +41,13 @@ module ut_burst_formal
   logic ord_abort;
   logic out_valid;
   bld_out_t out;
+  logic sent_valid;
+  logic [NUM_PAIRS-1:0] sent_pairs;
   logic [4:0] stat;
   stage_ev_t ev_order;
   stage_ev_t ev_beat;
   stage_ev_t ev_verdict;
+  msg_tag_vec_t tag_held;
 
   ut_order_builder #(
       .QUEUE_DEPTH  (QUEUE_DEPTH),
@@ -63,10 +66,13 @@ module ut_burst_formal
       .o_ord_abort (ord_abort),
       .o_out_valid (out_valid),
       .o_out       (out),
+      .o_sent_valid(sent_valid),
+      .o_sent_pairs(sent_pairs),
       .o_stat      (stat),
       .o_ev_order  (ev_order),
       .o_ev_beat   (ev_beat),
-      .o_ev_verdict(ev_verdict)
+      .o_ev_verdict(ev_verdict),
+      .o_tag_held  (tag_held)
   );
 
   ut_burst_props u_props (
@@ -83,36 +89,46 @@ module ut_burst_formal
       .i_burst_frame(u_dut.burst_frame_r)
   );
 
-  // Queued entries, oldest first, and the frame ends at or behind each
+  // Queued entries, oldest first
   dec_t entry[QUEUE_DEPTH];
   logic [QUEUE_DEPTH-1:0] entry_valid;
-  frame_id_t ends_behind[QUEUE_DEPTH+1];
 
   always_comb begin
-    ends_behind[QUEUE_DEPTH] = '0;
-    for (int i = QUEUE_DEPTH - 1; i >= 0; i--) begin
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
       entry[i] = u_dut.u_queue.mem_r[PTR_W'(u_dut.u_queue.rd_ptr_r+PTR_W'(i))];
       entry_valid[i] = (i < int'(u_dut.u_queue.count_r));
-      ends_behind[i] = ends_behind[i+1] +
-          frame_id_t'(entry_valid[i] && (entry[i].kind == DK_FRAME_END));
     end
   end
 
-  // Lemmas on the environment: queued decisions and frame ends are in frame
-  // order, an open burst's frame end has not left the queue, and a released
-  // beat leaves the next group at the head
+  // Lemmas on the queue. Only decisions and frame ends are queued, and a
+  // decision is followed by its own frame's next entry, or by nothing while
+  // its frame is still arriving. An open burst's frame is at the head, and in
+  // B_RELEASE the head is a decision. We chain neighbours instead of counting
+  // frame ends behind each entry, because the end of a frame with no accepted
+  // decision is dropped on arrival and leaves a gap in the queued frame IDs.
   logic queue_ok;
 
   always_comb begin
-    queue_ok = ((u_dut.state_r == 2'd0) || (u_dut.burst_frame_r == frame_r - ends_behind[0])) &&
-        ((u_dut.state_r != 2'd2) || (entry_valid[0] && (entry[0].kind == DK_DEC))) &&
-        (32'(u_dut.u_queue.count_r) <= QUEUE_DEPTH) &&
-        (u_dut.u_queue.wr_ptr_r == PTR_W'(u_dut.u_queue.rd_ptr_r + u_dut.u_queue.count_r));
+    queue_ok = (32'(u_dut.u_queue.count_r) <= QUEUE_DEPTH) &&
+        (u_dut.u_queue.wr_ptr_r == PTR_W'(u_dut.u_queue.rd_ptr_r + u_dut.u_queue.count_r)) &&
+        ((u_dut.state_r != 2'd2) || (entry_valid[0] && (entry[0].kind == DK_DEC)));
+    if (u_dut.state_r != 2'd0) begin
+      if (entry_valid[0]) begin
+        queue_ok &= (entry[0].trace.frame_id == u_dut.burst_frame_r);
+      end else begin
+        queue_ok &= (frame_r == u_dut.burst_frame_r) && u_dut.frame_group_r;
+      end
+    end
     for (int i = 0; i < QUEUE_DEPTH; i++) begin
-      if (entry_valid[i] && (entry[i].kind != DK_COMMIT) &&
-          ((entry[i].kind == DK_COMMIT + 2'd1) ||
-           (entry[i].trace.frame_id != frame_r - ends_behind[i]))) begin
+      if (entry_valid[i] && (entry[i].kind != DK_DEC) && (entry[i].kind != DK_FRAME_END)) begin
         queue_ok = 1'b0;
+      end
+      if (entry_valid[i] && (entry[i].kind == DK_DEC)) begin
+        if ((i + 1 < QUEUE_DEPTH) && entry_valid[(i+1)%QUEUE_DEPTH]) begin
+          queue_ok &= (entry[(i+1)%QUEUE_DEPTH].trace.frame_id == entry[i].trace.frame_id);
+        end else begin
+          queue_ok &= (frame_r == entry[i].trace.frame_id) && u_dut.frame_group_r;
+        end
       end
     end
   end
