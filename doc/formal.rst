@@ -417,7 +417,7 @@ first failing step, so a bug that breaks two properties may show either.
      - ``a_commit_boundary``
    * - ``read_past_written``
      - ``rd_avail`` uses ``<=``
-     - ``b_read_written``
+     - ``b_no_collision``, ``b_read_written``
    * - ``shadow_write_to_active_bank``
      - table writes address ``sel`` instead of ``!sel``
      - ``c_read_write_apart``
@@ -486,83 +486,83 @@ Results
      - small
      - 4
      - proved, unbounded
-     - 22.8
+     - 29.1
    * - ``arbiter_prove_medium``
      - smtbmc bitwuzla, k-induction
      - medium
      - 4
      - proved, unbounded
-     - 81.0
+     - 80.2
    * - ``arbiter_cover``
      - smtbmc bitwuzla, cover
      - small
      - 14
      - every cover reached
-     - 138.5
+     - 210.4
    * - ``cfg_prove``
      - smtbmc bitwuzla, k-induction
      - 256 pairs
      - 4
      - proved, unbounded
-     - 74.6
+     - 95.1
    * - ``cfg_cover``
      - smtbmc bitwuzla, cover
      - 256 pairs
      - 16
      - every cover reached
-     - 66.3
+     - 105.2
    * - ``ring_prove``
      - smtbmc bitwuzla, k-induction
      - 256 records
      - 4
      - proved, unbounded
-     - 21.0
+     - 21.2
    * - ``ring_cover``
      - smtbmc bitwuzla, cover
      - 256 records
      - 12
      - every cover reached
-     - 3.5
+     - 3.4
    * - ``ring_cover_reset``
      - smtbmc bitwuzla, cover
      - 256 records
      - 24
      - every cover reached
-     - 5.4
+     - 4.6
    * - ``burst_prove``
      - smtbmc bitwuzla, k-induction
      - queue 4, 4 pairs
      - 4
      - proved, unbounded
-     - 23.5
+     - 19.2
    * - ``burst_cover``
      - smtbmc bitwuzla, cover
      - queue 4, 4 pairs
      - 16
      - every cover reached
-     - 19.7
+     - 21.9
    * - planted bugs, arbiter and pair tables
      - smtbmc bitwuzla, bounded
      - small, 256 pairs
      - 14, 12
      - all five caught
-     - 10.3 to 99.7 each
+     - 7.0 to 92.3 each
    * - planted bugs, ring
      - smtbmc bitwuzla, bounded
      - 256 records
      - 5
      - all six caught
-     - 3.5 to 12.1 each
+     - 2.1 to 5.0 each
    * - planted bugs, builder
      - smtbmc bitwuzla, bounded
      - queue 4, 4 pairs
      - 10
      - all eight caught
-     - 4.9 to 27.7 each
+     - 5.8 to 24.2 each
 
 These times are from one run of the whole target (29 passed, none failed)
-while the machine was shared with other jobs, at a load average of about 45
-on eight cores. It took 433 seconds. An earlier run of the arbiter and
+while the machine was shared with other jobs, at a load average of about 55
+on eight cores. It took 455 seconds. An earlier run of the arbiter and
 pair-table proofs alone on a quiet machine took 91 seconds, with 5.4 to 42.2
 seconds a proof, so the figures above are about three to five times what
 each proof needs. ``make formal-large`` proves the arbiter at the large
