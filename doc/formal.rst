@@ -312,7 +312,8 @@ tokens, a free kill and a free ``i_ord_ready``, and can reset the builder in
 any cycle after the first. The properties read the order port and the burst
 state (``state_r``, ``flush_r``, the held beat ``hold_r`` and
 ``burst_frame_r``), and the harness reads the decision queue. Neither reads
-the outcome path.
+the outcome path. The harness also reads the builder's flag of a frame with
+an accepted decision (``frame_group_r``) for the queue lemma below.
 
 At the port, a burst is the run of beats taken from one beat after a last
 beat up to the next last beat. The monitor keeps whether a burst is open,
@@ -371,9 +372,18 @@ The lemmas (``g_*``) state what each burst state leaves on the port. In
 ``B_HOLD`` the group's leg a is on the port or taken and the held beat is its
 leg b, in ``B_RELEASE`` the held beat is on the port or taken, and in
 ``B_IDLE`` the port holds a burst's last beat or nothing of an open burst.
-``e_queue_frames`` in the harness holds the queue's count and pointers, the
-frame order of the queued entries, that an open burst's frame end has not
-left the queue, and that in ``B_RELEASE`` the queue's head is a decision.
+``e_queue_frames`` in the harness holds the queue's count and pointers, that
+only decisions and frame ends are queued, that a queued decision is followed
+by an entry of its own frame (or, as the newest entry, by the frame still
+arriving, with the builder's ``frame_group_r`` set), that an open burst's
+frame is at the head (or still arriving when the queue is empty), and that
+in ``B_RELEASE`` the head is a decision. Because the builder drops commits
+and the end of a frame none of whose decisions got in, the queued frame IDs
+can skip frames, so the lemma ties each entry to its neighbour rather than
+to a count of frame ends. An earlier form that counted frame ends failed a
+bounded run from reset at step 5: a decision and its frame end wait behind
+a held port, the decision is killed, and the next, empty frame's end is
+dropped.
 The harness compares the burst state by its encoding (``B_IDLE`` 0,
 ``B_HOLD`` 1, ``B_RELEASE`` 2).
 
@@ -407,7 +417,7 @@ first failing step, so a bug that breaks two properties may show either.
      - ``a_commit_boundary``
    * - ``read_past_written``
      - ``rd_avail`` uses ``<=``
-     - ``b_read_written``
+     - ``b_no_collision``, ``b_read_written``
    * - ``shadow_write_to_active_bank``
      - table writes address ``sel`` instead of ``!sel``
      - ``c_read_write_apart``
@@ -476,83 +486,83 @@ Results
      - small
      - 4
      - proved, unbounded
-     - 22.8
+     - 29.1
    * - ``arbiter_prove_medium``
      - smtbmc bitwuzla, k-induction
      - medium
      - 4
      - proved, unbounded
-     - 81.0
+     - 80.2
    * - ``arbiter_cover``
      - smtbmc bitwuzla, cover
      - small
      - 14
      - every cover reached
-     - 138.5
+     - 210.4
    * - ``cfg_prove``
      - smtbmc bitwuzla, k-induction
      - 256 pairs
      - 4
      - proved, unbounded
-     - 74.6
+     - 95.1
    * - ``cfg_cover``
      - smtbmc bitwuzla, cover
      - 256 pairs
      - 16
      - every cover reached
-     - 66.3
+     - 105.2
    * - ``ring_prove``
      - smtbmc bitwuzla, k-induction
      - 256 records
      - 4
      - proved, unbounded
-     - 21.0
+     - 21.2
    * - ``ring_cover``
      - smtbmc bitwuzla, cover
      - 256 records
      - 12
      - every cover reached
-     - 3.5
+     - 3.4
    * - ``ring_cover_reset``
      - smtbmc bitwuzla, cover
      - 256 records
      - 24
      - every cover reached
-     - 5.4
+     - 4.6
    * - ``burst_prove``
      - smtbmc bitwuzla, k-induction
      - queue 4, 4 pairs
      - 4
      - proved, unbounded
-     - 23.5
+     - 19.2
    * - ``burst_cover``
      - smtbmc bitwuzla, cover
      - queue 4, 4 pairs
      - 16
      - every cover reached
-     - 19.7
+     - 21.9
    * - planted bugs, arbiter and pair tables
      - smtbmc bitwuzla, bounded
      - small, 256 pairs
      - 14, 12
      - all five caught
-     - 10.3 to 99.7 each
+     - 7.0 to 92.3 each
    * - planted bugs, ring
      - smtbmc bitwuzla, bounded
      - 256 records
      - 5
      - all six caught
-     - 3.5 to 12.1 each
+     - 2.1 to 5.0 each
    * - planted bugs, builder
      - smtbmc bitwuzla, bounded
      - queue 4, 4 pairs
      - 10
      - all eight caught
-     - 4.9 to 27.7 each
+     - 5.8 to 24.2 each
 
 These times are from one run of the whole target (29 passed, none failed)
-while the machine was shared with other jobs, at a load average of about 45
-on eight cores. It took 433 seconds. An earlier run of the arbiter and
+while the machine was shared with other jobs, at a load average of about 55
+on eight cores. It took 455 seconds. An earlier run of the arbiter and
 pair-table proofs alone on a quiet machine took 91 seconds, with 5.4 to 42.2
 seconds a proof, so the figures above are about three to five times what
 each proof needs. ``make formal-large`` proves the arbiter at the large
@@ -770,7 +780,9 @@ What is not proved
   are consistent with the invariants. The proof itself starts from reset.
 * The builder is proved with a 4-entry queue and four pairs, not the
   production 8 entries and 256 pairs. The outcome path (member and result
-  FIFOs, ``o_out``, stage events) is not covered at all.
+  FIFOs, ``o_out``, stage events), the pairs of a good burst
+  (``o_sent_valid``, ``o_sent_pairs``) and the held tag set (``o_tag_held``)
+  are not covered at all. The harness leaves those outputs open.
 * No progress property is proved for the builder, neither that a burst's last
   beat goes out once its frame end reaches the head of the queue, nor that
   groups leave in decision order. The group order covers the leg and order
@@ -781,6 +793,6 @@ What is not proved
   checks only what the unit tests send.
 * The builder's properties read ``state_r``, ``flush_r``, ``hold_r`` and
   ``burst_frame_r``, and the harness the queue's ``mem_r``, pointers and
-  count and ``q_push``, ``q_full`` and ``q_pop``. A change to those names or to
+  count, ``q_push``, ``q_full``, ``q_pop`` and ``frame_group_r``. A change to those names or to
   the burst state's encoding needs the harness, the bind file and the
   planted bugs updated.
