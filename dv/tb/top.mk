@@ -42,7 +42,7 @@ tb-cases:
 tb-run-%:
 	@mkdir -p $(TB_BUILD)/$*
 	@$(SIM) -f $(TB_RTL_F) -F $(TB_F) --top tb_top $(SIM_FLAGS) \
-	  $(SIM_RANDOM_MODULE_FLAG) ut_t2t_top +TEST=$* +CASES=$(CURDIR)/$(TB_CASES) $(TB_PLUSARGS) \
+	  $(SIM_RANDOM_MODULE_FLAG) ut_t2t_top +TEST=$* +CASES=$(abspath $(TB_CASES)) $(TB_PLUSARGS) \
 	  > $(TB_BUILD)/$*/sim.log 2>&1; echo $$? > $(TB_BUILD)/$*/rc
 
 # The whole suite. A failing test listed in the known issues does not fail
@@ -85,7 +85,7 @@ test-top: tb-cases
 
 # One coverage run, with its own data file and log
 tb-cov-run-%:
-	@$(TB_COV_BUILD)/$(TB_COV_OBJ)/tb_top +TEST=$* +CASES=$(CURDIR)/$(TB_CASES) +verilator+seed+1 \
+	@$(TB_COV_BUILD)/$(TB_COV_OBJ)/tb_top +TEST=$* +CASES=$(abspath $(TB_CASES)) +verilator+seed+1 \
 	  +verilator+rand+reset+2 +verilator+error+limit+1000000 \
 	  +verilator+coverage+file+$(TB_COV_BUILD)/$*.dat \
 	  > $(TB_COV_BUILD)/$*.log 2>&1; \
