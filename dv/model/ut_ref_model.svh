@@ -31,6 +31,10 @@ parameter int unsigned BUILD_QUEUE_LIMIT = 6;
 parameter int unsigned RISK_QUEUE_LIMIT = 6;
 parameter int unsigned HOST_LAG = 4;
 parameter int unsigned KILL_SLACK = 4;
+// A released group's record is free once both release legs have passed the
+// report pipe, counted from the cycle its outcome reaches the pair
+parameter int unsigned RECORD_FREE_LAT = 2;
+parameter cycle_t RECORD_HELD = '1;
 
 // Pair FSM record
 class ut_ref_pair;
@@ -59,6 +63,14 @@ class ut_ref_pair;
   cycle_t left_pending;
   cycle_t report_start;
   bit timed_out;
+  bit reserved;
+
+  // Release records, by the serial's lowest bit: the cycle each is free
+  // again, RECORD_HELD while its group's outcome is still to come
+  cycle_t record_free[2];
+  // An outcome that found the other record held, and the state it gives
+  bit deferred;
+  pair_state_e deferred_state;
 
   function new();
     state = PST_FLAT;
@@ -71,14 +83,20 @@ class ut_ref_pair;
     timed_out = 1'b0;
     left_pending = 0;
     report_start = 0;
+    reserved = 1'b0;
+    record_free = '{0, 0};
+    deferred = 1'b0;
+    deferred_state = PST_FLAT;
   endfunction
 endclass
 
-// Open quantity of a group whose pair a bad frame end has already freed
+// Open quantity of a group whose pair a bad frame end has already freed.
+// Risk checks later decisions as if a reserved one were already released.
 class ut_ref_early;
   int unsigned slot[2];
   side_e side[2];
   int unsigned qty[2];
+  bit reserved;
 endclass
 
 // Decisions and frame ends on their way through risk and the builder, with
@@ -260,6 +278,9 @@ class ut_ref_model;
 
   // Set to print every decision, outcome and burst as the model makes it
   bit verbose;
+
+  // Pairs kept pending for their previous group's release record
+  int unsigned record_waits;
 
   // Results for the testbench
   ut_ref_burst burst_out[$];
@@ -1646,9 +1667,12 @@ class ut_ref_model;
     group.record[0] = record(group, 0);
     group.record[1] = record(group, 1);
 
-    // The pair waits for the outcome
+    // The pair waits for the outcome, and its group takes a release record
     state.prior = state.state;
     state.state = PST_PENDING;
+    state.record_free[state.serial & 1] = RECORD_HELD;
+    state.reserved = 1'b0;
+    state.deferred = 1'b0;
     state.serial++;
     state.order_id = group.order_id;
     state.frame_id = group.frame_id;
@@ -1746,12 +1770,16 @@ class ut_ref_model;
       longint qty = group.qty[leg];
       longint limit_value = longint'(item.limit[leg]);
       if (leg == 1 && group.slot[0] == slot && group.side[0] == group.side[1]) qty += group.qty[0];
-      if (group.side[leg] == SIDE_BUY && position_of[slot] + longint'(open_buy[slot]) + qty > limit_value)
+      if (group.side[leg] == SIDE_BUY &&
+          position_of[slot] + longint'(open_live(slot, SIDE_BUY)) + qty > limit_value)
         return REJ_POSITION;
-      if (group.side[leg] == SIDE_SELL && position_of[slot] - longint'(open_sell[slot]) - qty < -limit_value)
+      if (group.side[leg] == SIDE_SELL &&
+          position_of[slot] - longint'(open_live(slot, SIDE_SELL)) - qty < -limit_value)
         return REJ_POSITION;
     end
     foreach (open_buy[i]) open_total += open_buy[i] + open_sell[i];
+    foreach (early_release[id])
+      if (early_release[id].reserved) open_total -= early_release[id].qty[0] + early_release[id].qty[1];
     if (gross() + open_total + group.qty[0] + group.qty[1] > risk_cfg.gross_limit)
       return REJ_GROSS;
     if (!bucket_ok(tat_global, risk_cfg.rate, risk_cfg.burst, result)) return REJ_RATE_GLOBAL;
@@ -1788,6 +1816,8 @@ class ut_ref_model;
 
     // Reservation and tokens
     for (int leg = 0; leg < 2; leg++) reserve(group.slot[leg], group.side[leg], group.qty[leg]);
+    if (early_release.exists(group.order_id)) early_release[group.order_id].reserved = 1'b1;
+    else if (pair[group.pair].order_id == group.order_id) pair[group.pair].reserved = 1'b1;
     if (entry) begin
       if (item.risk.rate != 0)
         tat_global = (tat_global > longint'(result) ? tat_global : longint'(result)) + item.risk.rate;
@@ -1796,6 +1826,20 @@ class ut_ref_model;
                                 longint'(result)) + item.pair_rate;
     end
     build(group, result + 1);
+  endfunction
+
+  // Open quantity as risk counts it for a new decision: a group that a bad
+  // frame end has freed no longer counts, so that a replayed copy decides as
+  // the first good copy would have
+  function longint unsigned open_live(int unsigned slot, side_e side);
+    longint unsigned open = side == SIDE_BUY ? open_buy[slot] : open_sell[slot];
+    foreach (early_release[id]) begin
+      ut_ref_early early = early_release[id];
+      if (!early.reserved) continue;
+      for (int leg = 0; leg < 2; leg++)
+        if (early.slot[leg] == slot && early.side[leg] == side) open -= early.qty[leg];
+    end
+    return open;
   endfunction
 
   function void reserve(int unsigned slot, side_e side, int unsigned qty);
@@ -2028,16 +2072,27 @@ class ut_ref_model;
   // frame has no outcome yet to its state before the decision, for signals
   // from the next cycle, with no cooldown. The group's own outcome then
   // changes no pair state, and a builder outcome still releases its open
-  // quantity.
+  // quantity. A pair whose next decision would need a release record that
+  // the previous group still holds is not freed, and waits for its group's
+  // own outcome.
   function void fsm_frame_end(frame_id_t frame_id, cycle_t cycle);
     foreach (pair[p]) begin
       ut_ref_pair state = pair[p];
       ut_ref_early early;
-      if (state.state != PST_PENDING || state.sent || state.frame_id != frame_id) continue;
+      if (state.state != PST_PENDING || state.sent || state.deferred || state.frame_id != frame_id)
+        continue;
+      if (state.record_free[!state.order_id[0]] > cycle) begin
+        record_waits++;
+        if (verbose)
+          $display("model: pair %0d kept pending at cycle %0d by the release record of its previous group",
+                   p, cycle);
+        continue;
+      end
       early = new();
       early.slot = state.slot;
       early.side = state.side;
       early.qty = state.qty;
+      early.reserved = state.reserved;
       early_release[state.order_id] = early;
       state.state = is_entry(state.action) ? PST_FLAT : state.prior;
       state.left_pending = cycle + 1;
@@ -2053,7 +2108,46 @@ class ut_ref_model;
     early_release.delete(order_id);
     if (released)
       for (int leg = 0; leg < 2; leg++) pos_update(early.slot[leg], early.side[leg], 0, early.qty[leg], cycle);
+    record_done(order_id[31:24], order_id, released ? cycle + RECORD_FREE_LAT : cycle);
     return 1'b1;
+  endfunction
+
+  // A group's release record is free from the given cycle. A pair whose
+  // outcome waited for it is freed in the cycle after.
+  function void record_done(int unsigned index, order_id_t order_id, cycle_t free);
+    ut_ref_pair state = pair[index];
+    state.record_free[order_id[0]] = free;
+    if (state.deferred && order_id[0] != state.order_id[0]) begin
+      state.deferred = 1'b0;
+      leave_pending(index, state.deferred_state, free + 1);
+    end
+  endfunction
+
+  function void leave_pending(int unsigned index, pair_state_e next, cycle_t cycle);
+    if (next == PST_COOLDOWN) start_cooldown(index, cycle);
+    else pair[index].state = next;
+    pair[index].left_pending = cycle;
+    if (verbose) $display("model: pair %0d %s from cycle %0d", index, next.name(), cycle);
+  endfunction
+
+  // An outcome frees the pair unless the record its next decision would
+  // write still belongs to the previous group; then the pair stays pending
+  // until that record is free
+  function void pair_free(int unsigned index, pair_state_e next, cycle_t cycle);
+    ut_ref_pair state = pair[index];
+    cycle_t other = state.record_free[!state.order_id[0]];
+    if (other == RECORD_HELD) begin
+      record_waits++;
+      state.deferred = 1'b1;
+      state.deferred_state = next;
+      if (verbose) $display("model: pair %0d waits at cycle %0d for its previous release record", index, cycle);
+      return;
+    end
+    if (other > cycle) begin
+      record_waits++;
+      cycle = other + 1;
+    end
+    leave_pending(index, next, cycle);
   endfunction
 
   // Risk reject (released is clear) or builder reject (released is set)
@@ -2064,9 +2158,8 @@ class ut_ref_model;
     if (released) begin
       for (int leg = 0; leg < 2; leg++) pos_update(state.slot[leg], state.side[leg], 0, state.qty[leg], cycle);
     end
-    if (is_entry(state.action)) start_cooldown(index, cycle);
-    else state.state = state.prior;
-    state.left_pending = cycle;
+    record_done(index, order_id, released ? cycle + RECORD_FREE_LAT : cycle);
+    pair_free(index, is_entry(state.action) ? PST_COOLDOWN : state.prior, cycle);
   endfunction
 
   function void pair_outcome_abort(int unsigned index, order_id_t order_id, cycle_t cycle);
@@ -2074,13 +2167,14 @@ class ut_ref_model;
     if (late_outcome(order_id, 1'b1, cycle)) return;
     if (state.state != PST_PENDING || state.order_id != order_id) return;
     for (int leg = 0; leg < 2; leg++) pos_update(state.slot[leg], state.side[leg], 0, state.qty[leg], cycle);
-    state.state = is_entry(state.action) ? PST_FLAT : state.prior;
-    state.left_pending = cycle;
+    record_done(index, order_id, cycle + RECORD_FREE_LAT);
+    pair_free(index, is_entry(state.action) ? PST_FLAT : state.prior, cycle);
   endfunction
 
   function void pair_sent(int unsigned index, order_id_t order_id, cycle_t cycle);
     ut_ref_pair state = pair[index];
     if (state.state != PST_PENDING || state.order_id != order_id) return;
+    record_done(index, order_id, cycle);
     state.sent = 1'b1;
     state.timer_start = cycle;
     waiting[index] = 1'b1;
@@ -2109,9 +2203,13 @@ class ut_ref_model;
       $display("model: report at cycle %0d order %08h leg %0d qty %0d final %0d reject %0d (pair %s)",
                cycle, report_in.order_id, leg, report_in.qty, report_in.final_rpt,
                report_in.reject, state.state.name());
-    if (state.state != PST_PENDING || !state.sent || state.order_id != report_in.order_id ||
-        state.final_seen[leg])
+    // A group is outstanding from the take of its burst's last beat, which
+    // settle_sent has already applied for every take before this cycle
+    if (state.state != PST_PENDING || !state.sent || state.order_id != report_in.order_id) begin
+      stat[ST_RPT_UNMATCHED]++;
       return;
+    end
+    if (state.final_seen[leg]) return;
     if (pend_timeout != 0 && cycle + SCAN_SLACK >= state.timer_start + pend_timeout &&
         cycle <= state.timer_start + pend_timeout + SCAN_SLACK)
       warning_out.push_back($sformatf("report for pair %0d at cycle %0d near its pending timeout",
