@@ -71,6 +71,7 @@ class ut_ref_pair;
   // An outcome that found the other record held, and the state it gives
   bit deferred;
   pair_state_e deferred_state;
+  bit record_wait;
 
   function new();
     state = PST_FLAT;
@@ -87,6 +88,7 @@ class ut_ref_pair;
     record_free = '{0, 0};
     deferred = 1'b0;
     deferred_state = PST_FLAT;
+    record_wait = 1'b0;
   endfunction
 endclass
 
@@ -279,8 +281,10 @@ class ut_ref_model;
   // Set to print every decision, outcome and burst as the model makes it
   bit verbose;
 
-  // Pairs kept pending for their previous group's release record
+  // Pairs kept pending for their previous group's release record, and the
+  // entries such a pair refused
   int unsigned record_waits;
+  int unsigned entries_refused_waiting;
 
   // Results for the testbench
   ut_ref_burst burst_out[$];
@@ -1592,6 +1596,13 @@ class ut_ref_model;
       end
     end
     if (decided < reset_cycle + 256) return;
+    if (verbose && out.sig != SIG_NONE)
+      $display("model: pair %0d signal %s at cycle %0d, sampled %0d tradable %0d warm %0d, pair %s",
+               index, out.sig.name(), decided, out.sampled, item.tradable, out.warm,
+               state.state.name());
+    if (state.state == PST_PENDING && state.record_wait && ok &&
+        (out.sig == SIG_ENTER_LONG || out.sig == SIG_ENTER_SHORT))
+      entries_refused_waiting++;
     case (state.state)
       PST_FLAT: begin
         if (ok && !drain_req[index] && (out.sig == SIG_ENTER_LONG || out.sig == SIG_ENTER_SHORT))
@@ -2083,6 +2094,7 @@ class ut_ref_model;
         continue;
       if (state.record_free[!state.order_id[0]] > cycle) begin
         record_waits++;
+        state.record_wait = 1'b1;
         if (verbose)
           $display("model: pair %0d kept pending at cycle %0d by the release record of its previous group",
                    p, cycle);
@@ -2127,6 +2139,7 @@ class ut_ref_model;
     if (next == PST_COOLDOWN) start_cooldown(index, cycle);
     else pair[index].state = next;
     pair[index].left_pending = cycle;
+    pair[index].record_wait = 1'b0;
     if (verbose) $display("model: pair %0d %s from cycle %0d", index, next.name(), cycle);
   endfunction
 
@@ -2138,6 +2151,7 @@ class ut_ref_model;
     cycle_t other = state.record_free[!state.order_id[0]];
     if (other == RECORD_HELD) begin
       record_waits++;
+      state.record_wait = 1'b1;
       state.deferred = 1'b1;
       state.deferred_state = next;
       if (verbose) $display("model: pair %0d waits at cycle %0d for its previous release record", index, cycle);

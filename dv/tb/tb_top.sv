@@ -618,6 +618,14 @@ module tb_top;
       if (longint'(pos_t'(data)) != held)
         fail($sformatf("slot %0d position %0d, session engine holds %0d", stim.inst_slot[i],
                        pos_t'(data), held));
+      apb_read(REG_POS_OPEN_BUY, data);
+      if (qty_t'(data) != want.open_buy)
+        fail($sformatf("slot %0d open buy quantity %0d, model %0d", stim.inst_slot[i], data,
+                       want.open_buy));
+      apb_read(REG_POS_OPEN_SELL, data);
+      if (qty_t'(data) != want.open_sell)
+        fail($sformatf("slot %0d open sell quantity %0d, model %0d", stim.inst_slot[i], data,
+                       want.open_sell));
     end
   endtask
 

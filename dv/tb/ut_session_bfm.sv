@@ -22,6 +22,7 @@ module ut_session_bfm
     POL_REJECT_A_B_FIRST,
     POL_PARTIAL,
     POL_PARTIAL_SHORT,
+    POL_REJECT_BOTH,
     POL_SILENT
   } policy_e;
 
@@ -41,6 +42,15 @@ module ut_session_bfm
   int unsigned report_latency;
   int unsigned report_jitter;
   int unsigned report_spacing;
+
+  // Early mode: every group of a burst is filled or refused from the cycle
+  // after the take of the burst's last beat, groups in random order, and
+  // each burst is followed by reports that match no outstanding order
+  bit early;
+  int unsigned early_groups;
+  int unsigned unmatched_sent;
+  localparam order_id_t NEVER_ISSUED = 32'hC8AB_CDEF;
+  localparam int unsigned UNMATCHED_DELAY = 400;
 
   pending_rpt_t pending[$];
   rpt_t sent_reports[$];
@@ -68,6 +78,9 @@ module ut_session_bfm
     report_latency = 40;
     report_jitter = 0;
     report_spacing = 3;
+    early = 0;
+    early_groups = 0;
+    unmatched_sent = 0;
     current = null;
     expect_flush = 1;
     beats_accepted = 0;
@@ -128,7 +141,8 @@ module ut_session_bfm
     held_before <= i_rst_n && i_ord_valid && !o_ord_ready;
   end
 
-  // Beats
+  // Beats, then reports, in one block: a report scheduled at a burst's last
+  // beat can be presented from the next cycle
   always @(posedge i_clk) begin
     if (i_rst_n && i_ord_valid && o_ord_ready) begin
       automatic tb_beat beat = new();
@@ -148,6 +162,27 @@ module ut_session_bfm
       end
       current.beat.push_back(beat);
       if (i_ord_last) close_burst();
+    end
+
+    // one report handshake at a time, in due order
+    if (o_rpt_valid && i_rpt_ready && i_rst_n) begin
+      automatic rpt_t r = rpt_t'(o_rpt_data);
+      apply_report(r);
+      sent_reports.push_back(r);
+      sent_cycles.push_back(now);
+      reports_sent.push_back(r);
+      reports_cycle.push_back(now);
+      reports_done++;
+      o_rpt_valid <= 1'b0;
+    end
+    if (!(o_rpt_valid && !(i_rpt_ready && i_rst_n))) begin
+      automatic int pick = -1;
+      foreach (pending[i]) if (pending[i].due <= now && (pick < 0 || pending[i].due < pending[pick].due)) pick = i;
+      if (pick >= 0) begin
+        o_rpt_valid <= 1'b1;
+        o_rpt_data <= pending[pick].rpt;
+        pending.delete(pick);
+      end
     end
   end
 
@@ -199,6 +234,7 @@ module ut_session_bfm
 
   // Orders are live only once their burst has ended unaborted
   function automatic void accept_groups(tb_burst b);
+    order_id_t ids[$];
     for (int i = 0; i + 1 < b.beat.size(); i += 2) begin
       order_id_t id = b.beat[i].rec.order_id;
       policy_e policy = policy_queue.size() != 0 ? policy_queue.pop_front() : default_policy;
@@ -213,8 +249,26 @@ module ut_session_bfm
         order.qty = rec.qty;
         legs[id][leg] = order;
       end
-      schedule(id, policy);
+      if (early) ids.push_back(id);
+      else schedule(id, policy);
     end
+    if (early && ids.size() != 0) schedule_early(ids);
+  endfunction
+
+  // Reports due from the take's own cycle are presented in the next one
+  function automatic void schedule_early(order_id_t ids[$]);
+    policy_e choice[] = '{POL_FILL, POL_FILL_B_FIRST, POL_REJECT_B, POL_REJECT_A_B_FIRST,
+                          POL_REJECT_BOTH};
+    order_id_t done;
+    ids.shuffle();
+    foreach (ids[i]) begin
+      schedule_at(now + 2 * i, ids[i], choice[$urandom_range(choice.size() - 1)], 1);
+      early_groups++;
+    end
+    done = ids[$urandom_range(ids.size() - 1)];
+    push_report(now + UNMATCHED_DELAY, done, 0, 1, 1, 0);
+    push_report(now + UNMATCHED_DELAY + 1, NEVER_ISSUED, 1, 0, 1, 1);
+    unmatched_sent += 2;
   endfunction
 
   function automatic void push_report(cycle_t due, order_id_t id, int leg, int unsigned qty,
@@ -230,62 +284,47 @@ module ut_session_bfm
   endfunction
 
   function automatic void schedule(order_id_t id, policy_e policy);
-    cycle_t t = now + report_latency + $urandom_range(report_jitter);
+    schedule_at(now + report_latency + $urandom_range(report_jitter), id, policy, report_spacing);
+  endfunction
+
+  function automatic void schedule_at(cycle_t t, order_id_t id, policy_e policy,
+                                      int unsigned spacing);
     int unsigned qa = legs[id][0].qty;
     int unsigned qb = legs[id][1].qty;
     case (policy)
       POL_FILL: begin
         push_report(t, id, 0, qa, 1, 0);
-        push_report(t + report_spacing, id, 1, qb, 1, 0);
+        push_report(t + spacing, id, 1, qb, 1, 0);
       end
       POL_FILL_B_FIRST: begin
         push_report(t, id, 1, qb, 1, 0);
-        push_report(t + report_spacing, id, 0, qa, 1, 0);
+        push_report(t + spacing, id, 0, qa, 1, 0);
       end
       POL_REJECT_B: begin
         push_report(t, id, 0, qa, 1, 0);
-        push_report(t + report_spacing, id, 1, 0, 1, 1);
+        push_report(t + spacing, id, 1, 0, 1, 1);
       end
       POL_REJECT_A_B_FIRST: begin
         push_report(t, id, 1, qb, 1, 0);
-        push_report(t + report_spacing, id, 0, 0, 1, 1);
+        push_report(t + spacing, id, 0, 0, 1, 1);
       end
       POL_PARTIAL: begin
         push_report(t, id, 0, qa / 2, 0, 0);
-        push_report(t + report_spacing, id, 1, qb / 2, 0, 0);
-        push_report(t + 2 * report_spacing, id, 1, qb - qb / 2, 1, 0);
-        push_report(t + 3 * report_spacing, id, 0, qa - qa / 2, 1, 0);
+        push_report(t + spacing, id, 1, qb / 2, 0, 0);
+        push_report(t + 2 * spacing, id, 1, qb - qb / 2, 1, 0);
+        push_report(t + 3 * spacing, id, 0, qa - qa / 2, 1, 0);
       end
       POL_PARTIAL_SHORT: begin
         push_report(t, id, 0, qa / 2, 1, 0);
-        push_report(t + report_spacing, id, 1, qb / 2, 1, 0);
+        push_report(t + spacing, id, 1, qb / 2, 1, 0);
+      end
+      POL_REJECT_BOTH: begin
+        push_report(t, id, 0, 0, 1, 1);
+        push_report(t + spacing, id, 1, 0, 1, 1);
       end
       default: ;
     endcase
   endfunction
-
-  // Reports, one handshake at a time in due order
-  always @(posedge i_clk) begin
-    if (o_rpt_valid && i_rpt_ready && i_rst_n) begin
-      automatic rpt_t r = rpt_t'(o_rpt_data);
-      apply_report(r);
-      sent_reports.push_back(r);
-      sent_cycles.push_back(now);
-      reports_sent.push_back(r);
-      reports_cycle.push_back(now);
-      reports_done++;
-      o_rpt_valid <= 1'b0;
-    end
-    if (!(o_rpt_valid && !(i_rpt_ready && i_rst_n))) begin
-      automatic int pick = -1;
-      foreach (pending[i]) if (pending[i].due <= now && (pick < 0 || pending[i].due < pending[pick].due)) pick = i;
-      if (pick >= 0) begin
-        o_rpt_valid <= 1'b1;
-        o_rpt_data <= pending[pick].rpt;
-        pending.delete(pick);
-      end
-    end
-  end
 
   function automatic void apply_report(rpt_t r);
     tb_order_leg order;

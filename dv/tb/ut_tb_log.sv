@@ -62,6 +62,7 @@ module ut_tb_log
     latency_checked = 0;
     skid_lag_seen = 0;
     reordered = 0;
+    unexplained = 0;
     started_first_cycle = 0;
     lost_total = 0;
   endfunction
@@ -162,12 +163,21 @@ module ut_tb_log
     return same_fields(got, rec);
   endfunction
 
-  // The model times aborts, kill rejects and risk results to within a few
-  // cycles only, so a record found up to ORDER_WINDOW places later whose
-  // outcome cycle is at most ORDER_SLACK cycles away is taken as the next one.
-  // Every such move is counted and reported.
+  // The specification leaves the cycle of a risk queue reject and the cycle
+  // in which a kill change reaches risk and the builder to the design, so the
+  // model cannot order those outcomes against their neighbours exactly. A
+  // record found up to ORDER_WINDOW places later, with an outcome cycle at
+  // most ORDER_SLACK cycles away, is taken as the next one. Every move is
+  // printed with both places, and a move that involves none of those outcomes
+  // is unexplained and fails the test.
   localparam int unsigned ORDER_WINDOW = 4;
   localparam int unsigned ORDER_SLACK = 4;
+
+  int unsigned unexplained;
+
+  function automatic bit loose_timing(ut_ref_pkg::ut_ref_decision d);
+    return d.reason == REJ_KILL || d.reason == REJ_RISK_QUEUE || d.outcome == OUT_ABORT_KILL;
+  endfunction
 
   function automatic void align_close(ref ut_ref_pkg::ut_ref_decision list[$]);
     for (int unsigned i = 0; i < seen.size() && i < list.size(); i++) begin
@@ -175,6 +185,16 @@ module ut_tb_log
       for (int unsigned j = i + 1; j < list.size() && j <= i + ORDER_WINDOW; j++) begin
         if (same_decision(seen[i].rec, list[j]) && list[j].cycle <= list[i].cycle + ORDER_SLACK) begin
           ut_ref_pkg::ut_ref_decision moved = list[j];
+          bit explained = loose_timing(moved);
+          for (int unsigned k = i; k < j; k++) explained |= loose_timing(list[k]);
+          $display("LOG record %0d read at the model's place %0d (outcome cycle %0d, %0d at place %0d)%s: %s",
+                   i, j, moved.cycle, list[i].cycle, i,
+                   explained ? "" : ", unexplained", rec_text(seen[i].rec));
+          if (!explained) begin
+            unexplained++;
+            fail($sformatf("decision log: record %0d is the model's record %0d, and no outcome of loose timing lies between",
+                           i, j));
+          end
           list.delete(j);
           list.insert(i, moved);
           reordered++;
@@ -340,9 +360,9 @@ module ut_tb_log
       if (want < total && same_fields(seen[i].rec, expected_rec(list[want], want)))
         check_stamps(seen[i].rec, list[want].from_risk, commits_after_start);
     end
-    $display("LOG records read %0d of %0d made, %0d overwritten, %0d taken out of the model's order, stamps checked %0d, latency checked %0d (%0d with the skid full)",
-             seen.size(), total, prefix ? 0 : total - seen.size(), reordered, ts_checked,
-             latency_checked, skid_lag_seen);
+    $display("LOG records read %0d of %0d made, %0d overwritten, %0d taken out of the model's order (%0d unexplained), stamps checked %0d, latency checked %0d (%0d with the skid full)",
+             seen.size(), total, prefix ? 0 : total - seen.size(), reordered, unexplained,
+             ts_checked, latency_checked, skid_lag_seen);
     seen.delete();
     if (prefix || mismatches != 0) return 0;
     lost_total += tail_from - head;

@@ -24,6 +24,8 @@ task automatic run_test(string name);
     "reset_traffic": test_reset_traffic();
     "reset_after": test_reset_after();
     "latency": test_latency();
+    "hold_long": test_hold_long();
+    "reports_early": test_reports_early();
 `endif
 `ifndef TB_SKIP_B
     "drain_commit": test_drain_commit();
@@ -44,6 +46,8 @@ task automatic run_test(string name);
     "mon_early": test_mon_window("mon_early", STG_COMPARE, 0, {16'd255, 16'd8}, {16'd255, 16'd9}, VIO_EARLY);
     "mon_map": test_mon_window("mon_map", STG_ORDER, 1, 32'(1 << STG_RISK), 32'h0, VIO_MAP);
     "mon_beat_start": test_mon_window("mon_beat_start", STG_BEAT, 0, {16'd1, 16'd0}, {16'd0, 16'd0}, VIO_LATE);
+    "replay_at_limit": test_replay_at_limit();
+    "release_wait": test_release_wait();
 `endif
     default: fail($sformatf("no test named %s in this build", name));
   endcase
@@ -1198,4 +1202,154 @@ task automatic test_mon_disabled();
   cover_hit("mon_disabled_no_trip", kill_rises == rises && u_log.records_total != 0);
   if (kill_rises != rises) fail("the monitor tripped with ENABLE clear");
   expect_cover("mon_disabled_no_trip");
+endtask
+
+// Line-rate traffic with the order port held three times for longer than
+// the monitor's tags take to come round; nothing may trip
+localparam int unsigned HOLD_CYCLES = 8300;
+localparam int unsigned HOLD_COUNT = 3;
+localparam int unsigned HOLD_GAP = 1500;
+
+task automatic test_hold_long();
+  int unsigned rises;
+  longint unsigned decided;
+  bring_up("hold_long");
+  rises = kill_rises;
+  start_traffic();
+  while (u_session.bursts_seen < 3) @(posedge clk);
+  repeat (HOLD_COUNT) begin
+    wait_cycles(HOLD_GAP);
+    decided = model.stat[ST_DECISIONS];
+    u_session.ready_mode = 2;
+    u_session.ready_value = 0;
+    wait_cycles(HOLD_CYCLES);
+    cover_hit("hold_with_beat_waiting", ord_valid);
+    cover_hit("decisions_during_hold", model.stat[ST_DECISIONS] > decided);
+    if (u_feed_a.idle() || u_feed_b.idle()) fail("hold_long: the traffic ended inside a hold");
+    u_session.ready_mode = 0;
+  end
+  finish_case();
+  cover_hit("no_kill_after_holds", kill_rises == rises && !kill);
+  if (kill_rises != rises) fail($sformatf("hold_long: o_kill rose %0d times", kill_rises - rises));
+  expect_cover("hold_with_beat_waiting", HOLD_COUNT);
+  expect_cover("decisions_during_hold", HOLD_COUNT);
+  expect_cover("no_kill_after_holds");
+endtask
+
+// Pair states as DRAINED shows them with every configured pair's drain
+// requested, against the model, with no traffic left to act on the request
+task automatic check_pair_states();
+  logic [31:0] words[8];
+  logic [APB_DW-1:0] data;
+  int unsigned unknown = unknown_reads;
+  foreach (words[w]) words[w] = '0;
+  foreach (stim.pair[i]) words[stim.pair[i].pair / 32][stim.pair[i].pair % 32] = 1'b1;
+  foreach (words[w]) if (words[w] != '0) apb_write(REG_DRAIN_REQ + 4 * w, words[w]);
+  wait_cycles(10);
+  foreach (words[w]) begin
+    if (words[w] == '0) continue;
+    apb_read(REG_DRAINED + 4 * w, data);
+    cover_hit("pair_flat_at_end", (data & words[w]) != '0);
+    cover_hit("pair_in_position_at_end", (data & words[w]) != words[w]);
+    apb_write(REG_DRAIN_REQ + 4 * w, 32'h0);
+  end
+  if (unknown_reads != unknown) fail("DRAINED read at the end of the test had no model value");
+endtask
+
+// The session engine reports on every group of a burst from the cycle after
+// the take of its last beat, refusing or filling each, and sends reports for
+// orders that are not outstanding
+task automatic test_reports_early();
+  bring_up("reports_early");
+  u_session.early = 1;
+  start_traffic();
+  finish_case();
+  check_pair_states();
+  foreach (bursts[b]) begin
+    if (bursts[b].flush || bursts[b].abort || bursts[b].beat.size() < 6) continue;
+    foreach (reports_cycle[r]) begin
+      if (reports_cycle[r] != bursts[b].last_cycle + 1) continue;
+      for (int i = 4; i + 1 < bursts[b].beat.size(); i += 2)
+        cover_hit("report_on_late_member_next_cycle",
+                  reports_sent[r].order_id == bursts[b].beat[i].rec.order_id);
+    end
+  end
+  cover_hit("unmatched_reports", model.counter(ST_RPT_UNMATCHED) == u_session.unmatched_sent &&
+                                 u_session.unmatched_sent != 0);
+  if (model.counter(ST_RPT_UNMATCHED) != u_session.unmatched_sent)
+    fail($sformatf("reports_early: %0d reports sent for orders not outstanding, the model counts %0d",
+                   u_session.unmatched_sent, model.counter(ST_RPT_UNMATCHED)));
+  cover_bursts();
+  expect_cover("report_on_late_member_next_cycle");
+  expect_cover("unmatched_reports");
+  expect_cover("pair_flat_at_end");
+  expect_cover("pair_in_position_at_end");
+  expect_cover("action_2");
+endtask
+
+// Every entry takes its legs exactly to their limit, and the copy that
+// decides it first fails FCS: the standby copy's replay must go out
+task automatic test_replay_at_limit();
+  int unsigned bad_packets = 0;
+  bring_up("replay_at_limit");
+  start_traffic();
+  finish_case();
+  foreach (stim.frame[0][f]) begin
+    tb_frame frame = stim.frame[0][f];
+    int unsigned good;
+    int unsigned aborted;
+    if (frame.kind != "fcs") continue;
+    bad_packets++;
+    bursts_of(frame.seq, good, aborted);
+    foreach (bursts[b]) begin
+      tb_beat beat;
+      if (bursts[b].flush || bursts[b].abort || bursts[b].beat[0].rec.seq != frame.seq) continue;
+      beat = bursts[b].beat[0];
+      cover_hit("replay_sent_at_limit", aborted != 0 && limit_of.exists(beat.rec.inst_id) &&
+                                        beat.rec.qty == limit_of[beat.rec.inst_id]);
+    end
+    if (good == 0) fail($sformatf("replay_at_limit: no order from the replay of packet %0d", frame.seq));
+  end
+  expect_cover("replay_sent_at_limit", bad_packets);
+endtask
+
+// The port is held from before each packet whose two copies both turn bad
+// until after the next trigger, so the pair's second group ends bad while
+// the first still waits for its outcome, and the pair must refuse the next
+// entry until the first group's release record is free
+localparam int unsigned WAIT_LEAD = 100;
+localparam int unsigned WAIT_AFTER = 300;
+
+task automatic test_release_wait();
+  cycle_t base;
+  seq_t ignored[$];
+  int unsigned refused;
+  bring_up("release_wait");
+  base = now + 20;
+  start_traffic();
+  foreach (stim.frame[0][f]) begin
+    tb_frame next;
+    if (stim.frame[0][f].kind != "fcs" || f + 1 >= stim.frame[0].size()) continue;
+    next = stim.frame[0][f+1];
+    wait_until(base + stim.frame[0][f].at - WAIT_LEAD);
+    u_session.ready_mode = 2;
+    u_session.ready_value = 0;
+    while (next.word_cycle.size() != next.word.size()) @(posedge clk);
+    wait_until(next.end_cycle + WAIT_AFTER);
+    cover_hit("bad_group_held", ord_valid);
+    u_session.ready_mode = 0;
+    ignored.push_back(next.seq);
+  end
+  refused = model.entries_refused_waiting;
+  finish_case();
+  foreach (ignored[i]) begin
+    int unsigned good;
+    int unsigned aborted;
+    bursts_of(ignored[i], good, aborted);
+    if (good + aborted != 0) fail($sformatf("release_wait: packet %0d traded while the pair waited", ignored[i]));
+  end
+  cover_hit("entry_refused_waiting", refused >= ignored.size());
+  $display("INFO release record waits %0d, entries refused while waiting %0d", model.record_waits, refused);
+  expect_cover("bad_group_held", 2);
+  expect_cover("entry_refused_waiting");
 endtask

@@ -628,6 +628,89 @@ def case_abort_causes():
     return c
 
 
+def case_replay_at_limit():
+    """Each entry takes both legs exactly to their limit. Line A's copy of
+    the trigger fails FCS and B's copy, captured in the same cycle, is
+    replayed at once."""
+    c = Case("replay_at_limit", 125)
+    ids = make_ids(c, 3, limit=10)
+    c.insts[2] = (2, ids[2], 100000)
+    set_mids(c, ids)
+    c.add_pair(0, 0, 1, qty_a=10)
+    c.open_all(ids)
+    c.warm(ids, 12)
+    for round_index in range(3):
+        move = 60 if round_index % 2 == 0 else -60
+        msgs = [c.quotes.bbo(ids[0], move)] + [c.quotes.noisy(ids[2]) for _ in range(20)]
+        c.emit(msgs, a=dict(corrupt="fcs"), b={}, skew=0)
+        c.t += 400
+        c.emit([c.quotes.bbo(ids[0], -move)])
+        c.t += 400
+        c.warm(ids, 6)
+    c.notes.append("entries of 10 lots against limits of 10; line A's copy of every entry trigger fails FCS")
+    return c
+
+
+def case_release_wait():
+    """Both copies of a trigger packet turn bad while the test holds the
+    order port, so the pair's second group ends bad while the first still
+    waits for its outcome. A later trigger comes while the port is held."""
+    c = Case("release_wait", 126)
+    # both copies of the bad packet are lost, so a short window lets the
+    # next packet through soon; its expiry leaves every instrument stale
+    c.settings["gap_window"] = 64
+    ids = make_ids(c, 2)
+    set_mids(c, ids)
+    c.add_pair(0, 0, 1)
+    c.open_all(ids, skew=30)
+    c.warm(ids, 12, skew=30)
+    for round_index in range(2):
+        move = 60 if round_index % 2 == 0 else -60
+        c.t += 1000
+        # B's copy is still arriving when A's fails, so it is replayed and
+        # then withdrawn in turn. The filler is heartbeats, which spare tags
+        # and lookups.
+        c.emit([c.quotes.bbo(ids[0], move)] + [uf.heartbeat() for _ in range(30)],
+               a=dict(corrupt="fcs"), b=dict(corrupt="tail"), skew=60)
+        c.t += 600
+        c.emit([c.quotes.bbo(ids[1], 0), c.quotes.bbo(ids[0], 0)] + [uf.heartbeat()], skew=30)
+        c.t += 2500
+        # the variance that the trigger raised decays before the next round
+        c.warm(ids, 40, skew=30)
+    c.notes.append("the test holds the order port from before each bad trigger packet until after the next trigger")
+    return c
+
+
+def case_reports_early():
+    """Five entries a frame, each on a pair of its own, and their exits."""
+    c = Case("reports_early", 127)
+    ids = make_ids(c, 10)
+    set_mids(c, ids)
+    for index in range(5):
+        c.add_pair(index, 2 * index, 2 * index + 1)
+    c.open_all(ids)
+    c.warm(ids, 12)
+    for round_index in range(4):
+        move = 60 if round_index % 2 == 0 else -60
+        c.emit([c.quotes.bbo(ids[2 * i], move) for i in range(5)] + filler(c, 4))
+        c.t += 800
+        c.emit([c.quotes.bbo(ids[2 * i], -move) for i in range(5)] + filler(c, 4))
+        c.t += 800
+        c.warm(ids, 8)
+    c.notes.append("the session engine reports on random groups of each burst from the cycle after its last beat")
+    return c
+
+
+def case_hold_long():
+    """Line rate on 16 instruments in four pairs each, long enough for three
+    holds of the order port of 8,192 cycles and more."""
+    c = Case("hold_long", 128)
+    ids = line_rate_setup(c, 16)
+    c.open_all(ids, skew=24)
+    line_rate_frames(c, ids, 80, moves=40)
+    return c
+
+
 MONITOR_ROUNDS = 6
 
 
@@ -680,6 +763,10 @@ CASES = {
     "abort_causes": case_abort_causes,
     "monitor": case_monitor,
     "log_overflow": case_log_overflow,
+    "replay_at_limit": case_replay_at_limit,
+    "release_wait": case_release_wait,
+    "reports_early": case_reports_early,
+    "hold_long": case_hold_long,
 }
 
 
