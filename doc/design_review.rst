@@ -228,3 +228,22 @@ in the test plan.
        event up to the outcome's cycle has been handled (``o_chk_through``).
      - ``make test-top`` (every record's deltas are checked against the
        model and the ports in every test)
+   * - R12
+     - The reference model freed a pair at its next outcome or bad frame
+       end even when the pair's previous group still held the release
+       record that the next decision would write, so a test that reached
+       that wait would have been judged against the wrong pair state. No
+       top-level test reached it. Separately, the decision-log comparison
+       took a record up to four places out of the model's order without
+       saying which outcome made the order uncertain.
+     - medium
+     - The model keeps both release records of every pair, frees each once
+       its group's outcome and release have come through, and keeps the pair
+       pending as *Decision, risk and order builder*, Rejects and aborts,
+       describes. The log allowance is now stated in the test plan as the
+       model's abstraction: only a move across a risk queue reject, a kill
+       reject or a kill abort, whose cycles the documents leave open, is
+       accepted, every move is printed with both places, and any other move
+       fails the test.
+     - ``make test-top`` (release_wait, and the moved-record count of every
+       test)

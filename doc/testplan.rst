@@ -36,7 +36,11 @@ Testbench
        beat, and an aborted burst is dropped whole. Each live group gets
        reports after a set latency by a policy: full fills in either leg
        order, a rejected leg, partial fills, or short final fills. It keeps
-       the positions that its fills produce.
+       the positions that its fills produce. In its early mode it fills or
+       refuses every group of a burst from the cycle after the take of the
+       burst's last beat, groups in random order and one report a cycle, and
+       400 cycles later sends two reports whose order IDs are not
+       outstanding.
    * - APB master (``ut_apb_bfm``)
      - one transfer at a time, with random ``pprot`` and, on reads, random
        ``pwdata`` and ``pstrb``
@@ -52,9 +56,9 @@ Testbench
        packet beat for beat, with the same abort flag, and bursts pair up in
        port order. A burst the model marks as cut by the kill switch is
        compared as a prefix. Every APB read whose value the model knows is
-       compared too. At the end of each test every counter is read, and the
+       compared too. At the end of each test every counter is read, the
        position of every configured slot must equal both the model's and the
-       session engine's.
+       session engine's, and its open buy and sell quantities the model's.
    * - decision-log reader (``ut_tb_log``)
      - takes the log stream with ``i_log_tready`` low half the time at
        random (or held, in the log tests), rebuilds each record from its
@@ -67,6 +71,66 @@ Testbench
        configuration (lines, groups, instruments, limits, pairs and fan-out)
        and the frames of both lines, and a pcap of each line is written
        beside it.
+
+Reference model
+---------------
+
+The model (``ut_ref_model`` in ``ut_ref_pkg``) takes every input with the
+port cycle in which it was seen and handles inputs in cycle order. The
+scoreboard drives it as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - call
+     - when and what
+   * - ``reset(cycle)``
+     - when reset starts, with the first cycle of ``i_rst_n`` high. Frames
+       already given that start after it stay queued, and the flush burst is
+       queued. A frame cut by the reset is given again as its tail, from the
+       first valid word after the reset.
+   * - ``init_done(cycle)``
+     - with the cycle of the ``STATUS`` read that first saw ``INIT_DONE``.
+       Without it the walks are taken as done 2,048 cycles after reset.
+   * - ``feed_frame(frame)``
+     - no later than the frame's first word, with the word cycles it will
+       have. A driver that knows a frame only at its end calls
+       ``feed_start(line, cycle)`` at the first word instead.
+   * - ``apb_write``, ``apb_read``
+     - in the access's ``pready`` cycle. A write returns the expected
+       ``pslverr``, a read returns 1 when the value is known.
+   * - ``report(rpt, cycle)``, ``ord_ready(cycle, ready)``
+     - each report in its handshake cycle, and ``i_ord_ready`` in every
+       cycle out of reset
+   * - ``advance(cycle)``
+     - every cycle. It handles the inputs stamped four cycles before the
+       given one, so that an access given in its ``pready`` cycle after the
+       scoreboard's own call is still handled in order.
+   * - ``pop_burst``, ``pop_decision``, ``pop_warning``
+     - every cycle: bursts in port order, every decision with its outcome,
+       and the inputs whose outcome depends on timing the specification
+       leaves open (a signal within 24 cycles of its pair's outcome, a kill
+       change within four cycles of a risk result, a frame near the walk's
+       end)
+   * - ``take_log``, ``message_tag``, ``message_epoch``
+     - the records made since reset with their outcome cycles, and each
+       message's tag, lanes and epoch
+   * - ``set_counter``, ``mon_trip``, ``log_level_reached``
+     - what the model cannot count itself: ``ST_LOG_OVERFLOW`` from the
+       reader the test holds, ``ST_MONITOR_TRIPS`` and the kill from a trip a
+       test provokes, and ``IRQ_LOG_LEVEL``
+
+The model predicts the kill switch itself. A burst open when kill rises
+ends killed and aborted and keeps the groups decided before, so the
+scoreboard compares the design's beats before the kill's zero beat as a
+prefix. Reads the model cannot know are left unknown: ``MON_NOW``,
+``LOG_FILL``, ``COMMIT_STATUS``, ``EPOCH`` and ``STATUS`` for 400 cycles
+after a commit, command results for a while after each command, and
+``DRAINED`` for 24 cycles after a pair leaves ``PENDING``. It does not
+model outcomes lost to a full monitor queue. The timing it assumes where
+the documents give none is in the parameters at the top of
+``ut_ref_model.svh``.
 
 Every run starts the design from a random state (the simulator's two-state
 random start on ``ut_t2t_top``) with assertions on and a fixed seed. A cycle
@@ -126,12 +190,27 @@ trigger's fan-out lane. Records are expected in the order of their outcome
 cycles, a risk reject first in a tie. The model times a burst's end by
 when its last beat is loaded, so the testbench places the builder's
 outcomes from what it saw at the port: the members of a sent burst two
-cycles after the port took the burst's last beat and one a cycle, and those
-of an aborted burst a cycle after the port first offered the aborting beat.
-Where a record read from the port is not the next expected one, but is
-found up to four places further on with an outcome cycle at most four
-cycles later, it is taken out of order and counted. Every test prints the
-count, and in the runs recorded below it was zero.
+cycles after the port took the burst's last beat and one a cycle, in their
+order in the design's burst, and those of an aborted burst a cycle after the
+port first offered the aborting beat.
+
+The order is exact except where the specification leaves an outcome's
+cycle open. A risk queue reject leaves "one cycle or more" after its
+decision arrived, and the cycle in which a kill change reaches risk and the
+builder is not stated, so the model cannot place queue rejects, kill
+rejects and kill aborts against their neighbours to the cycle. This is the
+model's abstraction, and the testbench allows for it: where a record read
+from the port is not the next expected one, but is found up to four places
+further on with an outcome cycle at most four cycles later, it is taken out
+of order. Every such record is printed (``LOG record N read at the model's
+place M``) with both places and both outcome cycles. A move is explained
+only when the moved record or one of the records it passes is a risk queue
+reject, a kill reject or a kill abort, and any other move fails the test.
+The order rule that would remove the allowance has been put to the
+designers: a queue reject leaves in the first cycle after its arrival with
+no checked result, and a kill change is seen by risk and the builder from
+the cycle after the write completes. Every test prints the count of moved
+and of unexplained records.
 
 At the end of every test the reader waits for the stream to go quiet and
 then compares every record read with the model's, field by field (serial,
@@ -165,7 +244,7 @@ Every test runs with the monitor at its reset values, which the model takes
 from *Integrity monitor*, Reset values, and compares with every read of a
 map row or window. At the end of every test the testbench reads
 ``MON_CAUSE``, both cause timestamps, ``MON_CTRL``, every map row and
-window, ``LOG_CTRL``, ``LOG_LEVEL``, every counter from 0 to 42, the
+window, ``LOG_CTRL``, ``LOG_LEVEL``, every counter from 0 to 43, the
 lost-packet counter and every per-line drop counter, and compares each with
 the model's value. The cause must be zero and so must the trip counter,
 except in the monitor tests, where the expected trips are stated below.
@@ -408,6 +487,42 @@ Tests
        trip counter stay zero, and every log record still carries its
        stages.
      - records read with no trip
+   * - ``hold_long``
+     - 80 maximum-size frames at line rate on both lines, 16 instruments each
+       in four pairs, about one moving quote in 40 messages. After three
+       bursts the session engine holds ``i_ord_ready`` low for 8,300 cycles,
+       three times, 1,500 cycles apart, so held groups outlive a turn of the
+       monitor's 128 tags. The monitor runs at its reset values. No kill may
+       rise, the cause and the trip counter stay zero, and every burst and
+       record must be the model's.
+     - a beat waiting at the end of each hold (``hold_with_beat_waiting``),
+       decisions made during each hold, no kill
+   * - ``reports_early``
+     - five pairs, each entering on one message of a frame and exiting on a
+       later one, four rounds, with the session engine in its early mode:
+       every group is filled or refused from the cycle after the take of
+       its burst's last beat. Positions, open quantities, ``DRAINED`` with
+       every pair's drain requested at the end, and counter 43 must be the
+       model's.
+     - a report on the third or a later group of a burst taken in the cycle
+       after the take, reports for orders not outstanding counted, pairs
+       in position and flat at the end, exits
+   * - ``replay_at_limit``
+     - one pair whose entries take both legs exactly to their limits of 10
+       lots, three rounds. Line A's copy of each entry trigger fails FCS and
+       B's copy, captured in the same cycle, is replayed at once. The
+       replayed entry must be sent as a first good copy's would be.
+     - every replayed entry sent at the limit (``replay_sent_at_limit``)
+   * - ``release_wait``
+     - one pair, two rounds. The port is held from before a trigger packet
+       whose copies both turn bad (A by FCS, B's replay withdrawn) until
+       after the next trigger. The first group waits on the port for its
+       outcome while the replay's group ends bad, so the pair's next
+       decision would need the first group's release record, and the pair
+       must stay pending (*Decision, risk and order builder*, Rejects and
+       aborts). The next trigger must decide nothing.
+     - a group held on the port each round, an entry refused while the pair
+       waits (``entry_refused_waiting``)
 
 The requirement's 10,000 random commits under line-rate traffic run in
 ``commit_random`` in about 15 seconds; the count is printed in its log.
@@ -512,8 +627,43 @@ checks pass. Any other failure fails the target. Each listed test also gets
 a row here with its stimulus, the model's and the design's results, and the
 suspect, which is the unit that the specification's division of work
 points to, or the reference model where the design's result agrees with the
-specification and the model's does not. No test fails at present, so the
-list and the table are empty.
+specification and the model's does not. The tests below fail against the
+RTL of this release, which predates the fixes they were written for.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 30 40 16
+
+   * - test
+     - stimulus
+     - model and design
+     - suspect
+   * - ``hold_long``
+     - the port held three times for 8,300 cycles at line rate
+     - The model expects no violation. The design latches a tag reuse at
+       INGRESS during the first hold and sets the kill switch, and the
+       builder's own assertions report its queue overflowing with frame
+       ends.
+     - tag allocator (book), order builder
+   * - ``reports_early``
+     - every group reported from the cycle after the take
+     - The model applies every report on an outstanding group and counts
+       the reports for orders not outstanding (event 43). The design
+       ignores the reports on later groups that come before their
+       ``OUT_SENT``, so the next exit burst lacks a pair, and reads 0 for
+       event 43.
+     - pair FSM
+   * - ``replay_at_limit``
+     - entries at the limit, first copy bad by FCS, standby copy replayed
+     - The model sends every replayed entry. The design rejects all three
+       with ``REJ_POSITION`` (event 26 reads 3).
+     - risk
+   * - ``reports``, ``reset_after``
+     - a report for a leg of quantity zero after its group ended, and a
+       report presented in the first cycle after reset
+     - The model counts one report for an order not outstanding (event 43).
+       The design reads 0.
+     - pair FSM (the counter's event)
 
 ``long_frames`` used to fail on the standby buffer's frame-size assertion
 (``a_frame_size``), which fired on line B's captured copies of the 1,982-

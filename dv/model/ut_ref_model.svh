@@ -2220,6 +2220,8 @@ class ut_ref_model;
     // A group is outstanding from the take of its burst's last beat, which
     // settle_sent has already applied for every take before this cycle
     if (state.state != PST_PENDING || !state.sent || state.order_id != report_in.order_id) begin
+      if (verbose) $display("model: report at cycle %0d for order %08h not outstanding", cycle,
+                            report_in.order_id);
       stat[ST_RPT_UNMATCHED]++;
       return;
     end

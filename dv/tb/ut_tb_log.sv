@@ -32,6 +32,7 @@ module ut_tb_log
   int unsigned cmp_epoch;
   cycle_t cmp_release;
   int unsigned reordered;
+  int unsigned unexplained;
   cycle_t record_first;
   seen_rec_t seen[$];
   int unsigned records_total;
@@ -145,15 +146,28 @@ module ut_tb_log
   // last beat by two cycles and one a cycle, and an aborted burst's follow
   // the cycle its aborting beat was loaded, a cycle before the port first
   // offered it. Only the testbench knows these cycles.
+  // Place of a group in the design's burst, counted in groups
+  function automatic int unsigned member_of(tb_burst burst, order_id_t order_id);
+    int unsigned member = 0;
+    foreach (burst.beat[i]) begin
+      if (burst.beat[i].data == '0 || burst.beat[i].rec.leg != 0) continue;
+      if (burst.beat[i].rec.order_id == order_id) return member;
+      member++;
+    end
+    return member;
+  endfunction
+
   function automatic void order_expected(ref ut_ref_pkg::ut_ref_decision list[$]);
     foreach (list[i]) begin
       tb_burst burst;
       tb_beat beat;
+      int unsigned member;
       if (list[i].outcome == OUT_REJECT) continue;
       beat = first_beat(list[i].order_id, burst);
       if (burst == null) continue;
-      if (list[i].outcome == OUT_SENT) list[i].cycle = burst.last_cycle + 2 + list[i].member;
-      else list[i].cycle = burst.beat[burst.beat.size()-1].offered_cycle + 1 + list[i].member;
+      member = member_of(burst, list[i].order_id);
+      if (list[i].outcome == OUT_SENT) list[i].cycle = burst.last_cycle + 2 + member;
+      else list[i].cycle = burst.beat[burst.beat.size()-1].offered_cycle + 1 + member;
     end
     list.sort() with ({item.cycle, !item.from_risk, item.index});
   endfunction
@@ -172,8 +186,6 @@ module ut_tb_log
   // is unexplained and fails the test.
   localparam int unsigned ORDER_WINDOW = 4;
   localparam int unsigned ORDER_SLACK = 4;
-
-  int unsigned unexplained;
 
   function automatic bit loose_timing(ut_ref_pkg::ut_ref_decision d);
     return d.reason == REJ_KILL || d.reason == REJ_RISK_QUEUE || d.outcome == OUT_ABORT_KILL;
