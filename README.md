@@ -182,7 +182,8 @@ from the final RTL.
     run again after the standby queue grew to 128 packets (it models three).
     The first packet after reset or a resynchronisation is forwarded only
     after its frame ends.
-11. The reference model does not cover a pair that waits for its previous
-    group's release record, and the testbench places builder outcomes in the
-    log order from what it saw at the port, accepting a record up to four
-    places later (the count is printed and was zero in every run).
+11. The testbench places builder outcomes in the log order from what it saw
+    at the port, and accepts a record up to four places later only across a
+    risk queue reject, a kill reject or a kill abort, whose cycles the
+    specification leaves open. Every moved record is printed, and any other
+    move fails the test (*Top-level test plan*, Decision log).
