@@ -185,8 +185,14 @@ Decision log
 
 The model writes one record for every outcome it predicts: a risk reject
 at its result cycle, and each builder outcome, with the message tag it
-counted for the message (one per BBO header token since reset) and the
-trigger's fan-out lane. Records are expected in the order of their outcome
+counted for the message and the trigger's fan-out lane. The model gives
+each BBO header token the next tag that no group in the builder holds, a
+group holding its tag from its entry into the builder's queue until its
+outcome. Outside a long hold of the port no tag is held when it comes
+round, so this is one tag per BBO message since reset. The rule is the
+model's reading of the tag allocator fix until *Integrity monitor* states
+it, and a tag given within four cycles of an outcome that freed it raises
+a warning. Records are expected in the order of their outcome
 cycles, a risk reject first in a tie. The model times a burst's end by
 when its last beat is loaded, so the testbench places the builder's
 outcomes from what it saw at the port: the members of a sent burst two

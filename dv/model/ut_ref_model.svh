@@ -204,6 +204,12 @@ class ut_ref_model;
   epoch_t cur_epoch;
   msg_tag_t cur_tag;
   msg_tag_t next_tag;
+
+  // Tags held in the builder: groups queued or on the port whose outcome
+  // is still to come, and the last cycle an outcome freed each tag
+  int unsigned tag_groups[NUM_MSG_TAGS];
+  cycle_t tag_free_at[NUM_MSG_TAGS];
+  int unsigned tags_skipped;
   bit waiting[int unsigned];
 
   // Instruments and book
@@ -400,6 +406,10 @@ class ut_ref_model;
     in_frame = 1'b0;
     cur_tag = '0;
     next_tag = '0;
+    foreach (tag_groups[t]) begin
+      tag_groups[t] = 0;
+      tag_free_at[t] = 0;
+    end
     log_out.delete();
     log_enable = 1'b1;
     log_level = LOG_FILL_W'(128);
@@ -1202,6 +1212,7 @@ class ut_ref_model;
         keep.push_back(build_q[i]);
       end else begin
         log_decision(build_q[i].group, OUT_REJECT, REJ_KILL, cycle + i, 1'b0, 0);
+        tag_release(build_q[i].group.tag, cycle + i);
         pair_outcome_reject(build_q[i].group.pair, build_q[i].group.order_id, cycle + i, 1'b1);
       end
     end
@@ -1345,6 +1356,31 @@ class ut_ref_model;
     endcase
   endfunction
 
+  // The book gives each BBO message the next tag that no group in the
+  // builder still holds, so that a group held at the port never sees its
+  // tag come round
+  function msg_tag_t allocate_tag(cycle_t cycle);
+    msg_tag_t tag = next_tag;
+    for (int i = 0; i < NUM_MSG_TAGS; i++) begin
+      if (tag_free_at[tag] != 0 && tag_free_at[tag] + KILL_SLACK > cycle && tag_free_at[tag] <= cycle)
+        warning_out.push_back($sformatf("tag %0d given at cycle %0d, freed by an outcome at %0d",
+                                        tag, cycle, tag_free_at[tag]));
+      if (tag_groups[tag] == 0 && tag_free_at[tag] <= cycle) break;
+      tags_skipped++;
+      tag++;
+    end
+    return tag;
+  endfunction
+
+  function void tag_hold(msg_tag_t tag);
+    tag_groups[tag]++;
+  endfunction
+
+  function void tag_release(msg_tag_t tag, cycle_t cycle);
+    if (tag_groups[tag] != 0) tag_groups[tag]--;
+    if (cycle > tag_free_at[tag]) tag_free_at[tag] = cycle;
+  endfunction
+
   function void take_commit(ut_ref_tok tok);
     foreach (pair_pending[p]) begin
       if (pair_pending[p]) begin
@@ -1375,8 +1411,8 @@ class ut_ref_model;
       cur_epoch = stream_epoch;
       msg_epoch[key] = stream_epoch;
       if (tok.mtype == MSG_BBO) begin
-        cur_tag = next_tag;
-        next_tag++;
+        cur_tag = allocate_tag(tok.cycle);
+        next_tag = cur_tag + 1'b1;
         msg_tag[key] = cur_tag;
         msg_lanes[key] = 0;
       end
@@ -1904,6 +1940,7 @@ class ut_ref_model;
     item.cycle = cycle;
     item.group = group;
     build_q.push_back(item);
+    tag_hold(group.tag);
     build_step(cycle + 1);
   endfunction
 
@@ -2010,8 +2047,12 @@ class ut_ref_model;
       log_decision(group, outcome, REJ_NONE, cycle + i + 2, 1'b0, i);
       if (outcome == OUT_SENT) begin
         stat[ST_ORDERS_SENT]++;
-        if (!ready_given) pair_sent(group.pair, group.order_id, cycle + i + 1);
+        if (!ready_given) begin
+          tag_release(group.tag, cycle + i + 2);
+          pair_sent(group.pair, group.order_id, cycle + i + 1);
+        end
       end else begin
+        tag_release(group.tag, cycle + i + 2);
         pair_outcome_abort(group.pair, group.order_id, cycle + i + 3);
       end
     end
@@ -2030,8 +2071,10 @@ class ut_ref_model;
       cycle_t at = sent_load[0];
       while (at < horizon && !ready_at(at)) at++;
       if (at >= horizon) break;
-      foreach (sent_wait[0].group[i])
+      foreach (sent_wait[0].group[i]) begin
+        tag_release(sent_wait[0].group[i].tag, at + 2 + i);
         pair_sent(sent_wait[0].group[i].pair, sent_wait[0].group[i].order_id, at + 2 + i);
+      end
       void'(sent_wait.pop_front());
       void'(sent_load.pop_front());
     end

@@ -1229,6 +1229,7 @@ task automatic test_hold_long();
     u_session.ready_mode = 0;
   end
   finish_case();
+  $display("INFO tags the model skipped because the builder held them: %0d", model.tags_skipped);
   cover_hit("no_kill_after_holds", kill_rises == rises && !kill);
   if (kill_rises != rises) fail($sformatf("hold_long: o_kill rose %0d times", kill_rises - rises));
   expect_cover("hold_with_beat_waiting", HOLD_COUNT);
