@@ -235,6 +235,7 @@ module ut_session_bfm
   // Orders are live only once their burst has ended unaborted
   function automatic void accept_groups(tb_burst b);
     order_id_t ids[$];
+    bit exits[order_id_t];
     for (int i = 0; i + 1 < b.beat.size(); i += 2) begin
       order_id_t id = b.beat[i].rec.order_id;
       policy_e policy = policy_queue.size() != 0 ? policy_queue.pop_front() : default_policy;
@@ -249,20 +250,31 @@ module ut_session_bfm
         order.qty = rec.qty;
         legs[id][leg] = order;
       end
-      if (early) ids.push_back(id);
-      else schedule(id, policy);
+      if (early) begin
+        ids.push_back(id);
+        if (b.beat[i].rec.action inside {ACT_EXIT, ACT_DRAIN_EXIT}) exits[id] = 1'b1;
+      end else begin
+        schedule(id, policy);
+      end
     end
-    if (early && ids.size() != 0) schedule_early(ids);
+    if (early && ids.size() != 0) schedule_early(ids, exits);
   endfunction
 
-  // Reports due from the take's own cycle are presented in the next one
-  function automatic void schedule_early(order_id_t ids[$]);
+  // Reports due from the take's own cycle are presented in the next one.
+  // Entries are filled or refused at random, and exits filled, so that the
+  // pairs that refused nothing end flat.
+  function automatic void schedule_early(order_id_t ids[$], bit exits[order_id_t]);
     policy_e choice[] = '{POL_FILL, POL_FILL_B_FIRST, POL_REJECT_B, POL_REJECT_A_B_FIRST,
                           POL_REJECT_BOTH};
     order_id_t done;
     ids.shuffle();
     foreach (ids[i]) begin
-      schedule_at(now + 2 * i, ids[i], choice[$urandom_range(choice.size() - 1)], 1);
+      policy_e policy = choice[$urandom_range(exits.exists(ids[i]) ? 1 : choice.size() - 1)];
+      // An empty leg is final from the start, so its report goes first,
+      // while the group is still outstanding
+      if (legs[ids[i]][1].qty == 0) policy = POL_FILL_B_FIRST;
+      else if (legs[ids[i]][0].qty == 0) policy = POL_FILL;
+      schedule_at(now + 2 * i, ids[i], policy, 1);
       early_groups++;
     end
     done = ids[$urandom_range(ids.size() - 1)];

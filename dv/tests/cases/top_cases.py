@@ -697,6 +697,11 @@ def case_reports_early():
         c.emit([c.quotes.bbo(ids[2 * i], -move) for i in range(5)] + filler(c, 4))
         c.t += 800
         c.warm(ids, 8)
+    # a last round of entries on three pairs only, so that some pairs end in
+    # position and the others flat
+    c.emit([c.quotes.bbo(ids[2 * i], 60) for i in range(3)] + filler(c, 4))
+    c.t += 800
+    c.warm(ids, 4)
     c.notes.append("the session engine reports on random groups of each burst from the cycle after its last beat")
     return c
 
