@@ -36,10 +36,11 @@ Testbench
        beat, and an aborted burst is dropped whole. Each live group gets
        reports after a set latency by a policy: full fills in either leg
        order, a rejected leg, partial fills, or short final fills. It keeps
-       the positions that its fills produce. In its early mode it fills or
-       refuses every group of a burst from the cycle after the take of the
-       burst's last beat, groups in random order and one report a cycle, and
-       400 cycles later sends two reports whose order IDs are not
+       the positions that its fills produce. In its early mode it reports
+       on every group of a burst from the cycle after the take of the
+       burst's last beat, groups in random order and one report a cycle. It
+       fills or refuses entries at random and fills exits, an empty leg
+       first, and 400 cycles later sends two reports whose order IDs are not
        outstanding.
    * - APB master (``ut_apb_bfm``)
      - one transfer at a time, with random ``pprot`` and, on reads, random
