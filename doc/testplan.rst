@@ -616,7 +616,10 @@ that left it out fails. The simulator builds both groups.
 
 A run of ``.ci/run`` on a fresh clone of the final RTL (8 cores) measured
 95.0% of lines (3,725 of 3,920 points) and 92.0% of branches (1,748 of
-1,900) over all 35 tests. The whole CI run took 39 minutes and at most
+1,900) over all 35 tests of that time. ``cov-top`` has not been run since
+``hold_long``, ``reports_early``, ``replay_at_limit`` and ``release_wait``
+joined the suite; both of its builds were checked only by Verilator's
+lint pass, which accepted them. The whole CI run took 39 minutes and at most
 8.8 GB, most of it in the two coverage builds and the coverage run of
 ``commit_random``. On a machine with two cores the coverage target will
 take several times longer.

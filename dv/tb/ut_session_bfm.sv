@@ -43,9 +43,9 @@ module ut_session_bfm
   int unsigned report_jitter;
   int unsigned report_spacing;
 
-  // Early mode: every group of a burst is filled or refused from the cycle
-  // after the take of the burst's last beat, groups in random order, and
-  // each burst is followed by reports that match no outstanding order
+  // Early mode: every group of a burst is reported on from the cycle after
+  // the take of the burst's last beat, groups in random order, and each
+  // burst is followed by reports that match no outstanding order
   bit early;
   int unsigned early_groups;
   int unsigned unmatched_sent;
