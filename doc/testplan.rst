@@ -39,9 +39,9 @@ Testbench
        the positions that its fills produce. In its early mode it reports
        on every group of a burst from the cycle after the take of the
        burst's last beat, groups in random order and one report a cycle. It
-       fills or refuses entries at random and fills exits, an empty leg
-       first, and 400 cycles later sends two reports whose order IDs are not
-       outstanding.
+       fills or refuses entries at random and fills exits, leaves an empty
+       leg unreported, and 400 cycles later sends two reports whose order IDs
+       are not outstanding.
    * - APB master (``ut_apb_bfm``)
      - one transfer at a time, with random ``pprot`` and, on reads, random
        ``pwdata`` and ``pstrb``

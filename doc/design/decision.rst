@@ -8,8 +8,9 @@ decision against prices, sizes, positions and order rates and holds the kill
 switch. The order builder (``ut_order_builder``) writes each passed decision
 as two 64-byte records onto the 512-bit order port and groups the records
 of one frame into one burst. Decisions flow forward without backpressure.
-Outcomes flow back to the FSM: risk rejects on ``o_rej``, and the builder's
-sent, aborted and rejected groups on ``o_out``. The FSM sends fills and
+Outcomes flow back to the FSM: risk rejects on ``o_rej``, the builder's
+sent, aborted and rejected groups on ``o_out``, and the pairs of a good
+burst on ``o_sent_pairs`` when its last beat is taken. The FSM sends fills and
 releases of open quantity to risk on ``o_pos``.
 
 Every group has an order ID, ``pair << 24 | serial``. The serial is a 24-bit
@@ -109,15 +110,23 @@ leg's ask for a buy and its bid for a sell.
 
 An exit can have one leg of quantity zero (a legged pair). That leg is sent
 like any other, counts as final from the start, and reports for it are
-ignored.
+dropped and counted as unmatched.
 
 Session reports
 ~~~~~~~~~~~~~~~
 
-A report (``rpt_t``) belongs to an outstanding order when the pair named by
-``order_id[31:24]`` is PENDING, its group has been reported ``OUT_SENT``,
-``order_id`` equals the pair's outstanding order ID, and the report's leg
-has not had its final report. Any other report is ignored.
+A group is outstanding from the take of its burst's last beat. In that
+cycle the builder names the pairs of every member of the burst on
+``o_sent_pairs`` with ``o_sent_valid``, and the FSM marks each of those pairs
+sent for the cycles that follow. A report (``rpt_t``) taken in cycle ``t``
+belongs to an outstanding group when, in cycle ``t``, the pair named by
+``order_id[31:24]`` is marked sent and the lowest bit of ``order_id`` is that
+of the pair's outstanding group, and when, as the report pipe processes it,
+the pair is still PENDING, ``order_id`` equals the pair's outstanding order
+ID and the report's leg has not had its final report. Reports are processed
+in the order they were taken, so the second part sees exactly the reports
+taken before this one. Any other report is dropped and pulses ``o_stat[3]``
+(``ST_RPT_UNMATCHED``) when the pipe processes it.
 
 For an accepted report, let ``open`` be the leg's open quantity (ordered
 quantity minus what this group has filled on the leg). The report fills
@@ -167,26 +176,34 @@ builder outcome on ``i_out``. They name the pair's outstanding group.
      - COOLDOWN
      - back to LONG or SHORT
    * - ``OUT_REJECT`` (``REJ_BUILD_QUEUE`` or ``REJ_KILL``)
-     - COOLDOWN, release behind
-     - back to LONG or SHORT, release behind
+     - COOLDOWN, release as below
+     - back to LONG or SHORT, release as below
    * - ``OUT_ABORT_FRAME``, ``OUT_ABORT_KILL``
-     - FLAT, release behind
-     - back to LONG or SHORT, release behind
+     - FLAT, release as below
+     - back to LONG or SHORT, release as below
    * - ``OUT_SENT``
-     - stays PENDING for the reports
-     - stays PENDING for the reports
+     - no effect
+     - no effect
 
-Every outcome but ``OUT_SENT`` frees the pair. A builder outcome on
-``i_out`` in cycle ``t`` gives the new state to signals from ``t + 1``. A
-risk reject on ``i_rej`` in cycle ``t`` gives it from ``t + 2``, because
+Every outcome but ``OUT_SENT`` frees the pair. The pair was marked sent at
+the take, and its ``OUT_SENT`` outcome can come after the reports have
+already ended the group and the pair has moved on, so the FSM leaves it to
+the log. A builder outcome on ``i_out`` in cycle ``t`` gives the new state
+to signals from ``t + 1``. A risk reject on ``i_rej`` in cycle ``t`` gives it from ``t + 2``, because
 the FSM registers risk rejects before it applies them (risk forms them late
 in its result cycle). A risk reject needs nothing more, because risk
 reserves open quantity only for decisions it passes. For a group that
 passed risk and was then rejected or aborted by the builder, the FSM also
-releases the group's open quantity: one position update per leg with
-``release_qty`` equal to the leg's quantity (legs of quantity zero send
-nothing). The release runs behind, through the report pipe (see `Position
-updates and the report port`_), and does not hold the pair.
+releases the group's open quantity when the group's frame ended good: one
+position update per leg with ``release_qty`` equal to the leg's quantity
+(legs of quantity zero send nothing). The release runs behind, through the
+report pipe (see `Position updates and the report port`_), and does not hold
+the pair. When the frame has not ended yet (a builder reject or a kill abort
+can come back before it does), the release is held until the frame's
+``PK_FRAME_END``. It goes ahead after a good end and is dropped after a bad
+one, because risk takes back every reservation of a frame that ends bad (see
+`Frames that end bad`_). Each group's reservation is therefore given back
+exactly once, by the FSM for a good frame and by risk for a bad one.
 
 A frame that ends bad frees its pairs sooner. No group decided in a frame
 can be sent once the frame's ``PK_FRAME_END`` has ``fend.good`` clear,
@@ -199,31 +216,35 @@ cycle on ``i_out``, or in the cycle after its cycle on ``i_rej``, and a pair
 with an outcome applied in the cycle of the frame end itself is left to that
 outcome. The group's own outcome arrives later. The FSM tells it from an
 outcome of the pair's current group by the lowest bit of its serial
-(``order_id[0]``), changes nothing of the pair's state for it, and releases
-the group's open quantity when the outcome is a builder one. Such a group
-does not start a cooldown, even when risk rejects it.
+(``order_id[0]``) and changes nothing for it, neither the pair's state nor
+open quantity. Such a group does not start a cooldown, even when risk
+rejects it.
 
 This is the case that redundant feeds exist for. Line A's copy of a packet
 decides and then fails its check, and line B's copy of the same message is
 replayed right behind A's frame end. The pair is already back in its
 earlier state when B's signal arrives, however long A's abort takes to
 come back from the order port, so B's signal decides exactly as it would
-have if A's copy had never arrived. For example, with A's bad
+have if A's copy had never arrived. Risk then checks B's decision without
+the open quantity of A's groups, since it takes their reservations back when
+A's frame end passes it, before it starts B's decision. For example, with A's bad
 ``PK_FRAME_END`` at the FSM in cycle 100, a ``SIG_ENTER_LONG`` for the pair
 in cycle 101 is a decision on ``o_dec`` in cycle 102.
 
 A release reads what it needs (quantities, slots and sides) from a release
 record that the decision wrote. Each pair has two, used in turn by the
 serial's lowest bit, so the pair's next decision cannot overwrite a record
-that a release still needs. A pair waits in one case only. When a group's
+that a release still needs. A record stays in use while its release waits
+or is held for the frame end, and while a group freed by a bad frame end
+waits for its outcome. A pair waits in one case only. When a group's
 outcome arrives (or its frame ends bad) while the record that the pair's
-next decision would write still belongs to the previous group, whose outcome
-or release has not come through yet, the pair stays PENDING until that
-record is free and is freed in the cycle after. In that case a bad frame end
-frees nothing, and the pair waits for its group's outcome. This needs two
-groups of one pair within the release backlog, which builds up only while
-risk holds off position updates, many groups are released at once, or a
-group of a bad frame waits long for its outcome.
+next decision would write still belongs to the previous group, the pair
+stays PENDING until that record is free and is freed in the cycle after.
+This needs two groups of one pair within the release backlog, which builds
+up only while risk holds off position updates or many groups are released
+at once, two groups of one pair that the builder rejects or the kill switch
+aborts within one open frame (the pair then waits for the frame end), or a
+group of a bad frame that waits long for its outcome.
 
 Cooldown and pending timeout
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -235,10 +256,8 @@ every pair in turn, one a cycle, so it comes back to a pair every
 ``t`` with ``t mod NUM_PAIRS == (p + 1) mod NUM_PAIRS``, and what a visit
 changes is seen by signals from the next cycle on. A pair's timer starts at
 the first visit that finds the pair in COOLDOWN, or at the first visit after
-its group is reported ``OUT_SENT``. The builder reports ``OUT_SENT`` only
-after the session engine has taken the burst's last beat, so a pending
-timeout never counts cycles in which the burst was still waiting on the
-port.
+the take of its burst's last beat marked it sent, so a pending timeout never
+counts cycles in which the burst was still waiting on the port.
 
 A pair in COOLDOWN becomes FLAT at the first visit at which at least
 ``cooldown`` cycles have passed since its timer started, where ``cooldown``
@@ -256,7 +275,7 @@ at least ``i_gcfg.pend_timeout`` cycles have passed since its timer started.
 A timeout pulses ``o_irq[1]``, ``o_stat[2]`` and ``o_kill_req``, once per
 group; the pair stays PENDING and still ends on its reports. The timeout is
 detected at least ``pend_timeout`` and at most ``pend_timeout + 2 *
-NUM_PAIRS + 4`` cycles after ``OUT_SENT``. ``pend_timeout`` zero disables
+NUM_PAIRS + 4`` cycles after the take. ``pend_timeout`` zero disables
 the check.
 
 Drain
@@ -309,6 +328,9 @@ Outputs
      - a group ended with its pair legged
    * - ``o_stat[2]``, ``o_irq[1]``
      - a pending timeout
+   * - ``o_stat[3]``
+     - a report was dropped (``ST_RPT_UNMATCHED``), a cycle after the pipe
+       processed it
    * - ``o_kill_req``
      - one-cycle request to set the kill switch
 
@@ -401,6 +423,9 @@ decision, two cycles later, already sees both reservations.
    * - ``o_pos`` update from the FSM
      - ``+ fill_qty`` for a buy, ``- fill_qty`` for a sell
      - ``- (fill_qty + release_qty)`` on its side
+   * - take-back at a bad frame end, per leg of each logged decision
+     - unchanged
+     - ``- qty`` on the leg's side
    * - software reload (``i_pos_wr_*``)
      - set to the written value
      - unchanged
@@ -412,25 +437,66 @@ switch is set. Position updates, software reads and reloads take the cycles
 that decisions leave free, through a 4-entry queue for position updates;
 ``o_pos_ready`` is low while it is full. ``o_gross`` is ``gross``.
 
+Frames that end bad
+~~~~~~~~~~~~~~~~~~~
+
+A decision from a standby copy replayed after a bad first copy must be
+taken as the first good copy's would have been. The first copy's groups
+reserved open quantity when they passed, and their aborts come back from
+the order port only after the burst's aborting beat, so the replay's check
+would otherwise still count them. Risk therefore takes those reservations
+back itself, in stream order, before it checks anything that follows the
+bad frame end.
+
+Risk logs both legs (slot, side and quantity) of every decision it passes
+in ``ut_risk_undo``, a RAM of ``2 * NUM_PAIRS`` entries. A ``DK_FRAME_END``
+empties the log when it reaches S2 with ``fend.good`` set. When a
+``DK_FRAME_END`` with ``fend.good`` clear starts while the log holds an
+entry or a decision is in S1 or S2, risk starts nothing more, neither
+decisions nor tokens, until it has walked the log back. The walk waits for
+the decisions ahead of the token to leave S1, S2 and the leg b reservation,
+then reads one entry a cycle, and each leg goes through the update engine as
+a release of its quantity. Starts resume once the last release has reached
+the open total, at most ``5 * n + 8`` cycles after the token started for a
+frame with ``n`` passed decisions. The engine takes no position update,
+software read or reload meanwhile. A frame end with nothing to take back,
+and no decision in S1 or S2, costs no cycle.
+
+For example, with one group of 10 lots a leg passed in the first copy and a
+position limit of 10 on leg a, the replayed decision arrives behind the bad
+frame end, waits about a dozen cycles while both legs are taken back, and
+passes, where it would have failed ``REJ_POSITION`` against the aborted
+group's 10 lots.
+
+The log cannot overflow. A pair has at most two groups that pass in one
+frame, because its third decision needs the release record of its first,
+which is held until the frame end, so ``2 * NUM_PAIRS`` entries cover every
+frame. The FSM never releases a group of a frame that ended bad (see
+`Rejects and aborts`_), so each reservation is given back once.
+
 Kill switch
 ~~~~~~~~~~~
 
 ``o_kill`` is set by ``i_kill_set``, ``i_kill_req`` or risk's own accounting
 check, and cleared only by ``i_kill_clr``. Set wins over clear in the same
-cycle. Reset leaves it set.
+cycle. Reset leaves it set. ``o_kill`` is a register, so it changes in the
+cycle after the request. Risk's checks read it in S1, so a decision is
+rejected with ``REJ_KILL`` when ``o_kill`` is high in the cycle
+before its result. The builder reads ``o_kill`` in the same cycle as risk
+does.
 
 Timing and initialisation
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Risk starts a decision in its arrival cycle when its queue is empty and no
-decision started in the previous cycle, and presents the result two cycles
+Risk starts a decision in its arrival cycle when its queue is empty, no
+decision started in the previous cycle and no bad frame is being taken back, and presents the result two cycles
 after the start: the decision on ``o_dec`` or the reject on ``o_rej``.
 Tokens follow in order, one a cycle. ``o_risk_commit`` is high in the cycle
 a ``DK_COMMIT`` starts, and the limit and bucket reads of every later
-decision use the new bank. Queue rejects leave through a 4-entry queue, one
-cycle or more after the decision arrived, in cycles with no checked result
-(no pass and no checked reject), so risk answers at most one decision a
-cycle.
+decision use the new bank. Queue rejects leave through a 4-entry queue in
+arrival order, one in each cycle with no checked result (no pass and no
+checked reject), the first of them in the first such cycle after its
+decision arrived. Risk so answers at most one decision a cycle.
 
 After reset a walk zeroes every slot's position and open quantity and every
 pair bucket (1,024 cycles), and ``o_init_done`` rises when it ends.
@@ -445,17 +511,25 @@ Order builder
 Bursts
 ~~~~~~
 
-Passed decisions and tokens enter an 8-entry queue in order. A decision that
-arrives while the queue holds six or more entries, and cannot start in its
-own cycle, is rejected at once (``OUT_REJECT``, ``REJ_BUILD_QUEUE``).
+Passed decisions and frame ends enter an 8-entry queue in order. A decision
+that arrives while the queue holds six or more entries (frame ends
+included), and cannot start in its own cycle, is rejected at once
+(``OUT_REJECT``, ``REJ_BUILD_QUEUE``). A ``DK_COMMIT``, and a
+``DK_FRAME_END`` whose frame has no decision that got into the builder
+(every one since the previous frame end was rejected, or there was none),
+need no beat and are dropped on arrival. So while the session engine holds
+``i_ord_ready`` low, the queue holds at most the open burst's frame end, six
+groups and one more frame end, however many frames pass, and no frame end
+is ever rejected.
 
 A group is two beats, leg a's record and then leg b's. The first group of a
 frame starts a burst. The second beat of the latest group is held back. When
 another group of the same frame arrives, the held beat goes out as an
 ordinary beat and the new group follows. When the frame's ``DK_FRAME_END``
 arrives, the held beat goes out with ``o_ord_last`` set and ``o_ord_abort``
-set when ``fend.good`` is clear. A ``DK_FRAME_END`` with no open burst, and
-every ``DK_COMMIT``, pass without a beat.
+set when ``fend.good`` is clear. A queued ``DK_FRAME_END`` with no open
+burst (its frame's groups were all rejected for kill) passes without a
+beat.
 
 Every beat holds its valid, data, last and abort until ``i_ord_ready``. The
 beat that is loaded when the port register frees takes priority in this
@@ -474,7 +548,9 @@ set:
   reported ``OUT_ABORT_KILL``;
 * once no burst is open, every decision at the head of the queue is
   removed and reported ``OUT_REJECT`` with ``REJ_KILL``, one a cycle,
-  without waiting for the port.
+  without waiting for the port. A decision removed in cycle ``u`` is on
+  ``o_out`` in cycle ``u + 1``. A queue reject arriving in cycle ``u`` takes
+  that slot, and the removal waits a cycle.
 
 Outcomes
 ~~~~~~~~
@@ -491,6 +567,14 @@ kill rejects, then members. With a burst ended in cycle ``T`` and nothing
 else on ``o_out``, its first member is on ``o_out`` in cycle ``T + 2`` and
 the others follow one a cycle. Each reject on ``o_out`` in between delays
 the members that remain by a cycle.
+
+The FSM cannot wait for these outcomes before it takes reports, because the
+last member of a long burst is reported many cycles after the take. So in
+the cycle of the take the builder also raises ``o_sent_valid`` with
+``o_sent_pairs``, one bit for the pair of every member of the burst. A pair
+has at most one group in a burst, because it stays PENDING until its group
+has had an outcome. The builder keeps the pairs of the open burst and, from
+its frame end to the take, those of the good burst waiting on the port.
 
 Every outcome carries the decision's trace, epoch and action in ``info``,
 taken from the decision itself for rejects and kept with each member for
@@ -658,15 +742,8 @@ Assumptions at the boundaries
 The configuration tables answer a read in cycle ``t`` with the entry of the
 bank that is active in cycle ``t``, so a flip in the cycle of a commit pulse
 takes effect for reads from the next cycle. Software position requests drop
-their valid in the cycle after the done pulse. The session engine reports a
-leg only after the burst that carried it has ended without abort, and never
-before the builder's ``OUT_SENT`` for that group has reached the FSM. An
-``OUT_SENT`` on ``o_out`` in cycle ``u`` is seen by reports from ``u + 1``,
-and a report taken in cycle ``t`` is checked against the pair in cycle
-``t + 3`` at the earliest, so any report taken from cycle ``u - 2`` on is
-safe. A report for a group that the FSM does not yet know as sent is
-ignored. A pair's two legs
-should name different instruments; when they name the same one, risk still
+their valid in the cycle after the done pulse. A pair's two legs should
+name different instruments; when they name the same one, risk still
 counts both legs against it.
 
 Tokens leave the FSM and risk with ``kind``, ``epoch``, ``trace`` and
@@ -700,7 +777,13 @@ in mid-traffic and use the ports in the first cycle after it.
        release is taken; a signal in the cycle after a bad frame end, on
        entries and exits, with the late outcome a frame abort or a risk
        reject, and a good frame end in between that keeps the pair pending;
-       a DECIDE event for every update, against the model
+       builder rejects and kill aborts before their frame end, whose
+       releases wait for a good end and are dropped after a bad one; a
+       report taken in the cycle of the take, dropped and counted, and the
+       same report a cycle later, applied; OUT_SENT outcomes up to 40 cycles
+       after the take, which change nothing; every dropped report counted on
+       ``o_stat[3]`` against the model; a DECIDE event for every update,
+       against the model
    * - ``make unit-risk``
      - every result and reason against the model at the cycle it appears;
        four pairs of one instrument crossing together (on leg a and on leg
@@ -711,8 +794,11 @@ in mid-traffic and use the ports in the first cycle after it.
        billion ticks; both token buckets; a commit between decisions;
        position updates among decisions; software reads and reloads; the
        accounting check; kill set and clear; the input queue; the ``info`` of
-       every reject; a RISK event a cycle after every result, and never two
-       results in a cycle
+       every reject; a first copy at a position limit and at the gross limit
+       that ends bad, its replay passing behind it and a third copy refused,
+       with every slot against the model and the starts held within their
+       bound; a RISK event a cycle after every result, and never two results
+       in a cycle
    * - ``make unit-builder``
      - every record byte against its own formatter; bursts of several groups,
        good and bad frames; a burst with a group from every pair; kill at
@@ -721,8 +807,11 @@ in mid-traffic and use the ports in the first cycle after it.
        the flush beat after reset, with a group in the first cycle after
        reset in mid-burst; no beat under kill but the aborting one;
        ``OUT_SENT`` only two or more cycles after the port took the last
-       beat; the ``info`` of every outcome; ORDER, BEAT and VERDICT events at
-       their cycles
+       beat; ``o_sent_pairs`` at every take of a good last beat, and
+       ``o_sent_valid`` at no other time; the port held across 24 frames
+       with groups, commits and frame ends behind an open burst; the
+       ``info`` of every outcome;
+       ORDER, BEAT and VERDICT events at their cycles
    * - ``make unit-decision``
      - latency from cycle 0 to the first beat through FSM, risk and builder,
        with the fourth lane deciding alone (frames of one to four messages,
@@ -733,7 +822,10 @@ in mid-traffic and use the ports in the first cycle after it.
        five stage events, in order, each at its reference cycle; a frame
        whose first copy decides and ends bad, followed at once by its
        replayed copy, which must be sent, with the port free and with the
-       port holding off the aborting beat
+       port holding off the aborting beat; the same at a position limit with
+       one group and at the gross limit with two; an eight-group burst whose
+       every leg is refused from the cycle after the take, last group first,
+       with every pair ending in cooldown and no report counted as unmatched
 
 Results
 ~~~~~~~
@@ -775,32 +867,26 @@ Known limits
   not given here.
 * Cooldowns and pending timeouts end within a window set by the scan, not at
   an exact cycle.
-* A release reaches risk a few cycles after the builder's outcome (report
-  pipe, position-update queue, and a free write cycle in risk). A decision
-  of the same pair that risk checks before then, such as the one from a
-  replayed copy, still sees the aborted group's open quantity. Near a
-  position or gross limit it can then be rejected where a first good copy
-  would have passed. It is never passed where the first copy would have
-  been rejected.
+* A bad frame end that has decisions to take back holds risk's starts for
+  up to ``5 * n + 8`` cycles. A long bad frame with many passed groups can
+  so delay the next frame's decisions past the latency budget and fill the
+  input queue, whose later decisions are then rejected with
+  ``REJ_RISK_QUEUE``. Only replayed copies and frames right behind a bad
+  frame are affected.
 * A pair whose previous group's release record is still in use stays
   PENDING after its next group's outcome or bad frame end (see `Rejects
-  and aborts`_), and signals in that time are ignored.
+  and aborts`_), and signals in that time are ignored. That includes a
+  pair whose two groups of one open frame were rejected by the builder or
+  aborted by kill, which waits for the frame end.
 * A group of a bad frame that risk rejects does not start a cooldown,
   because its pair was freed at the frame end, before the reject.
-* The FSM ignores a report that arrives before its group's ``OUT_SENT``,
-  which the boundary assumptions exclude. Because ``OUT_SENT`` waits for the
-  port to take the last beat and members leave one a cycle, the last member
-  of a burst of many groups is reported that many cycles after the take,
-  and the session engine must not report its legs before then.
-* The fault table has nine rows in these units (17 to 24 and 31). In the
-  last run of ``scripts/mutants.py run`` on them, rows 19 to 23 and 31 were
-  killed by their unit tests, and row 24 (the ID FIFO's ``head_fresh_r``)
-  survived and was proved equivalent by ``formal/mutants/prove.py 24``,
-  which neither ``make mutants`` nor ``make formal`` runs. Rows 17 and 18 did
-  not apply: row 17 names the scan's pair by the register name it had
-  before the scan moved to ``ut_fsm_scan`` (applied by hand to the new text,
-  the fault was caught by the testbench's cycle watchdog), and row 18 names
-  a release-busy flag that the FSM no longer has.
+* The fault table has nine rows in these units (19 to 24, 31, 39 and 40).
+  In the last run of ``scripts/mutants.py run --unit fsm --unit risk --unit
+  builder``, every row but 24 was killed by its unit test. Row 24 (the ID
+  FIFO's ``head_fresh_r``) survived, as before, and its table entry names
+  the proof ``formal/mutants/m24.eqy``, which that run did not repeat and
+  which neither ``make mutants`` nor ``make formal`` runs. The new module
+  ``ut_risk_undo`` and the new lines of the FSM and builder have no row.
 * ``make formal`` proves no property of these units.
 * ``make cov-top`` prints the block's total only. Read per file from its
   coverage data, one run with these units' RTL covered 867 of 878 line

@@ -63,7 +63,6 @@ class ut_ref_pair;
   cycle_t left_pending;
   cycle_t report_start;
   bit timed_out;
-  bit reserved;
 
   // Release records, by the serial's lowest bit: the cycle each is free
   // again, RECORD_HELD while its group's outcome is still to come
@@ -84,7 +83,6 @@ class ut_ref_pair;
     timed_out = 1'b0;
     left_pending = 0;
     report_start = 0;
-    reserved = 1'b0;
     record_free = '{0, 0};
     deferred = 1'b0;
     deferred_state = PST_FLAT;
@@ -92,13 +90,12 @@ class ut_ref_pair;
   endfunction
 endclass
 
-// Open quantity of a group whose pair a bad frame end has already freed.
-// Risk checks later decisions as if a reserved one were already released.
+// Legs of a group whose pair a bad frame end has already freed, or whose
+// release waits for its frame's end
 class ut_ref_early;
   int unsigned slot[2];
   side_e side[2];
   int unsigned qty[2];
-  bit reserved;
 endclass
 
 // Decisions and frame ends on their way through risk and the builder, with
@@ -237,6 +234,15 @@ class ut_ref_model;
   // Decision path
   ut_ref_pair pair[NUM_PAIRS];
   ut_ref_early early_release[order_id_t];
+
+  // Frames as the FSM and risk see their ends: the groups each frame passed
+  // at risk, which a bad end takes back, the releases the FSM holds until a
+  // frame ends, and how frames ended (1 good, 2 bad)
+  ut_ref_group frame_passed[frame_id_t][$];
+  ut_ref_early frame_held[frame_id_t][$];
+  order_id_t frame_held_id[frame_id_t][$];
+  int unsigned frame_ended[frame_id_t];
+  bit frame_in_builder[frame_id_t];
   longint position_of[NUM_INSTRUMENTS];
   longint unsigned open_buy[NUM_INSTRUMENTS];
   longint unsigned open_sell[NUM_INSTRUMENTS];
@@ -454,6 +460,11 @@ class ut_ref_model;
     waiting.delete();
     msg_epoch.delete();
     early_release.delete();
+    frame_passed.delete();
+    frame_held.delete();
+    frame_held_id.delete();
+    frame_ended.delete();
+    frame_in_builder.delete();
 
     flush = new();
     flush.flush = 1'b1;
@@ -1273,11 +1284,17 @@ class ut_ref_model;
       ut_ref_timed item = timed_q.pop_front();
       fire_timeouts(item.cycle);
       if (item.frame_end) begin
+        // A frame none of whose decisions got into the builder needs no
+        // beat, and its end is dropped on arrival
         build_step(item.cycle);
-        build_q.push_back(item);
+        if (frame_in_builder.exists(item.frame_id)) begin
+          frame_in_builder.delete(item.frame_id);
+          build_q.push_back(item);
+        end
         build_step(item.cycle + 1);
       end else if (item.fsm_release) begin
-        fsm_frame_end(item.frame_id, item.cycle);
+        frame_done(item.frame_id, item.good, item.cycle);
+        if (!item.good) fsm_frame_end(item.frame_id, item.cycle);
       end else if (item.signal) begin
         fsm_signal(item);
       end else begin
@@ -1545,13 +1562,14 @@ class ut_ref_model;
   function void take_frame_end(ut_ref_tok tok);
     bit good = tok.data[3:0] == VRD_GOOD;
     in_frame = 1'b0;
-    if (!good) begin
+    begin
       ut_ref_timed release_item = new();
       release_item.frame_end = 1'b0;
       release_item.signal = 1'b0;
       release_item.fsm_release = 1'b1;
       release_item.cycle = tok.cycle + FEND_FSM_LAT;
       release_item.frame_id = tok.frame_id;
+      release_item.good = good;
       insert_timed(release_item);
     end
     if (!good) begin
@@ -1625,7 +1643,7 @@ class ut_ref_model;
     if (state.state == PST_PENDING) begin
       foreach (timed_q[i]) begin
         if (timed_q[i].cycle >= decided + OUTCOME_SLACK) break;
-        if (timed_q[i].frame_end || timed_q[i].fsm_release ||
+        if (timed_q[i].frame_end || (timed_q[i].fsm_release && !timed_q[i].good) ||
             (!timed_q[i].signal && timed_q[i].group.pair == index))
           warning_out.push_back($sformatf("pair %0d signal at cycle %0d close to its group's outcome",
                                           index, decided));
@@ -1718,7 +1736,6 @@ class ut_ref_model;
     state.prior = state.state;
     state.state = PST_PENDING;
     state.record_free[state.serial & 1] = RECORD_HELD;
-    state.reserved = 1'b0;
     state.deferred = 1'b0;
     state.serial++;
     state.order_id = group.order_id;
@@ -1817,16 +1834,12 @@ class ut_ref_model;
       longint qty = group.qty[leg];
       longint limit_value = longint'(item.limit[leg]);
       if (leg == 1 && group.slot[0] == slot && group.side[0] == group.side[1]) qty += group.qty[0];
-      if (group.side[leg] == SIDE_BUY &&
-          position_of[slot] + longint'(open_live(slot, SIDE_BUY)) + qty > limit_value)
+      if (group.side[leg] == SIDE_BUY && position_of[slot] + longint'(open_buy[slot]) + qty > limit_value)
         return REJ_POSITION;
-      if (group.side[leg] == SIDE_SELL &&
-          position_of[slot] - longint'(open_live(slot, SIDE_SELL)) - qty < -limit_value)
+      if (group.side[leg] == SIDE_SELL && position_of[slot] - longint'(open_sell[slot]) - qty < -limit_value)
         return REJ_POSITION;
     end
     foreach (open_buy[i]) open_total += open_buy[i] + open_sell[i];
-    foreach (early_release[id])
-      if (early_release[id].reserved) open_total -= early_release[id].qty[0] + early_release[id].qty[1];
     if (gross() + open_total + group.qty[0] + group.qty[1] > risk_cfg.gross_limit)
       return REJ_GROSS;
     if (!bucket_ok(tat_global, risk_cfg.rate, risk_cfg.burst, result)) return REJ_RATE_GLOBAL;
@@ -1861,10 +1874,16 @@ class ut_ref_model;
       return;
     end
 
-    // Reservation and tokens
-    for (int leg = 0; leg < 2; leg++) reserve(group.slot[leg], group.side[leg], group.qty[leg]);
-    if (early_release.exists(group.order_id)) early_release[group.order_id].reserved = 1'b1;
-    else if (pair[group.pair].order_id == group.order_id) pair[group.pair].reserved = 1'b1;
+    // Reservation and tokens. A decision of a frame whose bad end has
+    // already passed the model's FSM is taken back with the rest of its
+    // frame, so it reserves nothing.
+    if (frame_ended.exists(group.frame_id) && frame_ended[group.frame_id] == 2) begin
+      if (verbose) $display("model: order %08h of bad frame %0d taken back at once", group.order_id,
+                            group.frame_id);
+    end else begin
+      for (int leg = 0; leg < 2; leg++) reserve(group.slot[leg], group.side[leg], group.qty[leg]);
+      frame_passed[group.frame_id].push_back(group);
+    end
     if (entry) begin
       if (item.risk.rate != 0)
         tat_global = (tat_global > longint'(result) ? tat_global : longint'(result)) + item.risk.rate;
@@ -1873,20 +1892,6 @@ class ut_ref_model;
                                 longint'(result)) + item.pair_rate;
     end
     build(group, result + 1);
-  endfunction
-
-  // Open quantity as risk counts it for a new decision: a group that a bad
-  // frame end has freed no longer counts, so that a replayed copy decides as
-  // the first good copy would have
-  function longint unsigned open_live(int unsigned slot, side_e side);
-    longint unsigned open = side == SIDE_BUY ? open_buy[slot] : open_sell[slot];
-    foreach (early_release[id]) begin
-      ut_ref_early early = early_release[id];
-      if (!early.reserved) continue;
-      for (int leg = 0; leg < 2; leg++)
-        if (early.slot[leg] == slot && early.side[leg] == side) open -= early.qty[leg];
-    end
-    return open;
   endfunction
 
   function void reserve(int unsigned slot, side_e side, int unsigned qty);
@@ -1940,6 +1945,7 @@ class ut_ref_model;
     item.cycle = cycle;
     item.group = group;
     build_q.push_back(item);
+    frame_in_builder[group.frame_id] = 1'b1;
     tag_hold(group.tag);
     build_step(cycle + 1);
   endfunction
@@ -2063,17 +2069,18 @@ class ut_ref_model;
     burst = null;
   endfunction
 
-  // A sent burst's members reach the pairs from two cycles after the port
-  // takes its last beat, one a cycle, once the testbench has told the model
-  // enough of i_ord_ready
+  // A sent burst's groups are outstanding from the take of its last beat,
+  // once the testbench has told the model enough of i_ord_ready
   function void settle_sent(cycle_t horizon);
     while (sent_wait.size() > 0) begin
       cycle_t at = sent_load[0];
       while (at < horizon && !ready_at(at)) at++;
       if (at >= horizon) break;
+      // The take marks every member's pair sent at once, and the members'
+      // outcomes follow on o_out one a cycle
       foreach (sent_wait[0].group[i]) begin
         tag_release(sent_wait[0].group[i].tag, at + 2 + i);
-        pair_sent(sent_wait[0].group[i].pair, sent_wait[0].group[i].order_id, at + 2 + i);
+        pair_sent(sent_wait[0].group[i].pair, sent_wait[0].group[i].order_id, at + 1);
       end
       void'(sent_wait.pop_front());
       void'(sent_load.pop_front());
@@ -2147,7 +2154,6 @@ class ut_ref_model;
       early.slot = state.slot;
       early.side = state.side;
       early.qty = state.qty;
-      early.reserved = state.reserved;
       early_release[state.order_id] = early;
       state.state = is_entry(state.action) ? PST_FLAT : state.prior;
       state.left_pending = cycle + 1;
@@ -2156,15 +2162,62 @@ class ut_ref_model;
     end
   endfunction
 
-  function bit late_outcome(order_id_t order_id, bit released, cycle_t cycle);
-    ut_ref_early early;
+  // The outcome of a group that a bad frame end freed changes nothing: risk
+  // has taken its reservation back
+  function bit late_outcome(order_id_t order_id, cycle_t cycle);
     if (!early_release.exists(order_id)) return 1'b0;
-    early = early_release[order_id];
     early_release.delete(order_id);
-    if (released)
-      for (int leg = 0; leg < 2; leg++) pos_update(early.slot[leg], early.side[leg], 0, early.qty[leg], cycle);
-    record_done(order_id[31:24], order_id, released ? cycle + RECORD_FREE_LAT : cycle);
+    record_done(order_id[31:24], order_id, cycle);
     return 1'b1;
+  endfunction
+
+  // A builder reject or abort gives its open quantity back once its frame
+  // has ended good, and never after a bad end, whose reservations risk takes
+  // back. The group's release record is in use until then.
+  function void give_back(int unsigned index, order_id_t order_id, frame_id_t frame_id,
+                          cycle_t cycle);
+    ut_ref_pair state = pair[index];
+    ut_ref_early legs = new();
+    legs.slot = state.slot;
+    legs.side = state.side;
+    legs.qty = state.qty;
+    if (!frame_ended.exists(frame_id)) begin
+      frame_held[frame_id].push_back(legs);
+      frame_held_id[frame_id].push_back(order_id);
+      record_done(index, order_id, RECORD_HELD);
+      return;
+    end
+    if (frame_ended[frame_id] == 1) begin
+      for (int leg = 0; leg < 2; leg++) pos_update(legs.slot[leg], legs.side[leg], 0, legs.qty[leg], cycle);
+      record_done(index, order_id, cycle + RECORD_FREE_LAT);
+    end else begin
+      record_done(index, order_id, cycle);
+    end
+  endfunction
+
+  // A frame's end at the FSM: a bad one takes back every reservation its
+  // groups made at risk, and the releases held for the frame go ahead after
+  // a good end and are dropped after a bad one
+  function void frame_done(frame_id_t frame_id, bit good, cycle_t cycle);
+    frame_ended[frame_id] = good ? 1 : 2;
+    if (!good && frame_passed.exists(frame_id)) begin
+      foreach (frame_passed[frame_id][i]) begin
+        ut_ref_group group = frame_passed[frame_id][i];
+        for (int leg = 0; leg < 2; leg++) pos_update(group.slot[leg], group.side[leg], 0, group.qty[leg], cycle);
+      end
+    end
+    frame_passed.delete(frame_id);
+    if (frame_held.exists(frame_id)) begin
+      foreach (frame_held[frame_id][i]) begin
+        ut_ref_early legs = frame_held[frame_id][i];
+        order_id_t order_id = frame_held_id[frame_id][i];
+        if (good)
+          for (int leg = 0; leg < 2; leg++) pos_update(legs.slot[leg], legs.side[leg], 0, legs.qty[leg], cycle);
+        record_done(order_id[31:24], order_id, good ? cycle + RECORD_FREE_LAT : cycle);
+      end
+      frame_held.delete(frame_id);
+      frame_held_id.delete(frame_id);
+    end
   endfunction
 
   // A group's release record is free from the given cycle. A pair whose
@@ -2172,6 +2225,7 @@ class ut_ref_model;
   function void record_done(int unsigned index, order_id_t order_id, cycle_t free);
     ut_ref_pair state = pair[index];
     state.record_free[order_id[0]] = free;
+    if (free == RECORD_HELD) return;
     if (state.deferred && order_id[0] != state.order_id[0]) begin
       state.deferred = 1'b0;
       leave_pending(index, state.deferred_state, free + 1);
@@ -2211,20 +2265,17 @@ class ut_ref_model;
   function void pair_outcome_reject(int unsigned index, order_id_t order_id, cycle_t cycle,
                                     bit released);
     ut_ref_pair state = pair[index];
-    if (late_outcome(order_id, released, cycle)) return;
-    if (released) begin
-      for (int leg = 0; leg < 2; leg++) pos_update(state.slot[leg], state.side[leg], 0, state.qty[leg], cycle);
-    end
-    record_done(index, order_id, released ? cycle + RECORD_FREE_LAT : cycle);
+    if (late_outcome(order_id, cycle)) return;
+    if (released) give_back(index, order_id, state.frame_id, cycle);
+    else record_done(index, order_id, cycle);
     pair_free(index, is_entry(state.action) ? PST_COOLDOWN : state.prior, cycle);
   endfunction
 
   function void pair_outcome_abort(int unsigned index, order_id_t order_id, cycle_t cycle);
     ut_ref_pair state = pair[index];
-    if (late_outcome(order_id, 1'b1, cycle)) return;
+    if (late_outcome(order_id, cycle)) return;
     if (state.state != PST_PENDING || state.order_id != order_id) return;
-    for (int leg = 0; leg < 2; leg++) pos_update(state.slot[leg], state.side[leg], 0, state.qty[leg], cycle);
-    record_done(index, order_id, cycle + RECORD_FREE_LAT);
+    give_back(index, order_id, state.frame_id, cycle);
     pair_free(index, is_entry(state.action) ? PST_FLAT : state.prior, cycle);
   endfunction
 
@@ -2261,14 +2312,16 @@ class ut_ref_model;
                cycle, report_in.order_id, leg, report_in.qty, report_in.final_rpt,
                report_in.reject, state.state.name());
     // A group is outstanding from the take of its burst's last beat, which
-    // settle_sent has already applied for every take before this cycle
-    if (state.state != PST_PENDING || !state.sent || state.order_id != report_in.order_id) begin
-      if (verbose) $display("model: report at cycle %0d for order %08h not outstanding", cycle,
+    // settle_sent has already applied for every take before this cycle. A
+    // report on a leg that has had its final report, a leg of quantity zero
+    // included, is dropped and counted too.
+    if (state.state != PST_PENDING || !state.sent || state.order_id != report_in.order_id ||
+        state.final_seen[leg]) begin
+      if (verbose) $display("model: report at cycle %0d for order %08h dropped", cycle,
                             report_in.order_id);
       stat[ST_RPT_UNMATCHED]++;
       return;
     end
-    if (state.final_seen[leg]) return;
     if (pend_timeout != 0 && cycle + SCAN_SLACK >= state.timer_start + pend_timeout &&
         cycle <= state.timer_start + pend_timeout + SCAN_SLACK)
       warning_out.push_back($sformatf("report for pair %0d at cycle %0d near its pending timeout",

@@ -270,11 +270,11 @@ module ut_session_bfm
     ids.shuffle();
     foreach (ids[i]) begin
       policy_e policy = choice[$urandom_range(exits.exists(ids[i]) ? 1 : choice.size() - 1)];
-      // An empty leg is final from the start, so its report goes first,
-      // while the group is still outstanding
-      if (legs[ids[i]][1].qty == 0) policy = POL_FILL_B_FIRST;
-      else if (legs[ids[i]][0].qty == 0) policy = POL_FILL;
-      schedule_at(now + 2 * i, ids[i], policy, 1);
+      // An empty leg is final from the start, and a report on it would be
+      // dropped and counted, so only the other leg is reported
+      if (legs[ids[i]][1].qty == 0) push_report(now + 2 * i, ids[i], 0, legs[ids[i]][0].qty, 1, 0);
+      else if (legs[ids[i]][0].qty == 0) push_report(now + 2 * i, ids[i], 1, legs[ids[i]][1].qty, 1, 0);
+      else schedule_at(now + 2 * i, ids[i], policy, 1);
       early_groups++;
     end
     done = ids[$urandom_range(ids.size() - 1)];

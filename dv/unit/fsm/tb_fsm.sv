@@ -33,7 +33,9 @@ module tb_fsm;
   pos_upd_t pos;
   logic kill_req;
   logic [1:0] irq;
-  logic [2:0] stat;
+  logic [3:0] stat;
+  logic sent_valid;
+  logic [NUM_PAIRS-1:0] sent_pairs;
   stage_ev_t ev_decide;
 
   ut_pair_fsm u_dut (
@@ -55,6 +57,8 @@ module tb_fsm;
       .i_rej        (rej),
       .i_out_valid  (out_valid),
       .i_out        (out),
+      .i_sent_valid (sent_valid),
+      .i_sent_pairs (sent_pairs),
       .i_rpt_valid  (rpt_valid),
       .o_rpt_ready  (rpt_ready),
       .i_rpt        (rpt),
@@ -124,6 +128,7 @@ module tb_fsm;
     bit releasing;
     bit cur;
     bit early[2];
+    bit hold[2];
     longint rec_ord[2][2];
     side_e rec_side[2][2];
     int rec_slot[2][2];
@@ -135,6 +140,8 @@ module tb_fsm;
   int expect_dec_due[$];
   pos_upd_t expect_pos[$];
   int legged_expected = 0;
+  int unmatched_expected = 0;
+  int unmatched_seen = 0;
   int legged_seen = 0;
   int timeout_seen = 0;
   int kill_req_seen = 0;
@@ -170,6 +177,7 @@ module tb_fsm;
       m[p].releasing = 0;
       m[p].cur = 0;
       m[p].early = '{0, 0};
+      m[p].hold = '{0, 0};
       m[p].cool_start = -1000000;
       m[p].cd = 0;
     end
@@ -292,7 +300,7 @@ module tb_fsm;
   // older release of the pair may still be waiting it leaves the pair alone
   // for a while
   function automatic bit older_release(int p);
-    if (m[p].early[m[p].serial%2]) return 1;
+    if (m[p].early[m[p].serial%2] || m[p].hold[m[p].serial%2]) return 1;
     foreach (expect_pos[i]) begin
       if (expect_pos[i].fill_qty == 0 && (expect_pos[i].slot == 2 * p ||
                                           expect_pos[i].slot == 2 * p + 1)) begin
@@ -302,9 +310,15 @@ module tb_fsm;
     return 0;
   endfunction
 
-  // A bad frame end frees every pair whose group was decided in that frame
+  // A bad frame end frees every pair whose group was decided in that frame.
+  // Releases held for the frame go ahead after a good end, and risk takes
+  // the reservations back after a bad one.
   function automatic void model_frame_end(bit good, int t);
     foreach (m[p]) begin
+      for (int q = 0; q < 2; q++) begin
+        if (m[p].hold[q] && good) release_record(p, q);
+        m[p].hold[q] = 0;
+      end
       if (!good && m[p].cur && m[p].st == M_PENDING) begin
         if (older_release(p)) begin
           m[p].settle_until = t + SETTLE;
@@ -320,32 +334,33 @@ module tb_fsm;
     end
   endfunction
 
-  // Outcome of a group that a bad frame end has already freed: its release
-  // only, from its own record
-  function automatic bit model_stale(int p, order_id_t oid, bit with_release);
+  function automatic void release_record(int p, int q);
+    for (int l = 0; l < 2; l++) begin
+      if (m[p].rec_ord[q][l] != 0) begin
+        pos_upd_t u;
+        u.slot = m[p].rec_slot[q][l];
+        u.side = m[p].rec_side[q][l];
+        u.fill_qty = 0;
+        u.release_qty = m[p].rec_ord[q][l];
+        expect_pos.push_back(u);
+      end
+    end
+  endfunction
+
+  // Outcome of a group that a bad frame end has already freed: nothing, as
+  // risk has taken its reservation back
+  function automatic bit model_stale(int p, order_id_t oid);
     int q;
     q = oid[0];
     if (!m[p].early[q]) return 0;
     m[p].early[q] = 0;
-    if (with_release) begin
-      for (int l = 0; l < 2; l++) begin
-        if (m[p].rec_ord[q][l] != 0) begin
-          pos_upd_t u;
-          u.slot = m[p].rec_slot[q][l];
-          u.side = m[p].rec_side[q][l];
-          u.fill_qty = 0;
-          u.release_qty = m[p].rec_ord[q][l];
-          expect_pos.push_back(u);
-        end
-      end
-    end
     stale_outcomes++;
     return 1;
   endfunction
 
   function automatic void model_risk_reject(int p, int t, order_id_t oid);
     bit older;
-    if (model_stale(p, oid, 0)) return;
+    if (model_stale(p, oid)) return;
     older = older_release(p);
     m[p].cur = 0;
     if (is_entry(m[p].act)) start_cooldown(p, older ? t + SETTLE : t);
@@ -359,7 +374,9 @@ module tb_fsm;
   // for a while
   function automatic void model_outcome(int p, outcome_e oc, int t, order_id_t oid);
     bit older;
-    if (model_stale(p, oid, 1)) return;
+    bit in_frame;
+    if (model_stale(p, oid)) return;
+    in_frame = m[p].cur;
     m[p].cur = 0;
     if (oc == OUT_SENT) begin
       m[p].sent = 1;
@@ -367,14 +384,19 @@ module tb_fsm;
       return;
     end
     older = older_release(p);
-    for (int l = 0; l < 2; l++) begin
-      if (m[p].ord[l] != 0) begin
-        pos_upd_t u;
-        u.slot = m[p].slot[l];
-        u.side = m[p].side[l];
-        u.fill_qty = 0;
-        u.release_qty = m[p].ord[l];
-        expect_pos.push_back(u);
+    if (in_frame) begin
+      // Held until the group's frame ends
+      m[p].hold[oid[0]] = 1;
+    end else begin
+      for (int l = 0; l < 2; l++) begin
+        if (m[p].ord[l] != 0) begin
+          pos_upd_t u;
+          u.slot = m[p].slot[l];
+          u.side = m[p].side[l];
+          u.fill_qty = 0;
+          u.release_qty = m[p].ord[l];
+          expect_pos.push_back(u);
+        end
       end
     end
     if (oc == OUT_REJECT && is_entry(m[p].act)) start_cooldown(p, older ? t + SETTLE : t);
@@ -394,6 +416,7 @@ module tb_fsm;
     l = r.leg;
     if (!(m[p].st == M_PENDING && m[p].sent && r.order_id[23:0] == 24'(m[p].serial - 1) &&
           !m[p].fin[l])) begin
+      unmatched_expected++;
       return;
     end
     open = is_entry(m[p].act) ? m[p].ord[l] - m[p].held[l] : m[p].held[l];
@@ -509,6 +532,7 @@ module tb_fsm;
         end
       end
       if (stat[0]) stat_decisions++;
+      if (stat[3]) unmatched_seen++;
       check(stat[1] == irq[0] && stat[2] == irq[1], "status pulses follow the interrupts");
     end
   end
@@ -532,6 +556,7 @@ module tb_fsm;
   localparam int P_FRAME = 2;
   localparam int P_KILL = 3;
   localparam int P_BUILD = 4;
+  localparam int P_LATE_SENT = 5;
 
   // Outcomes for every decision the DUT issues, after a short delay
   always @(posedge clk) begin
@@ -552,6 +577,8 @@ module tb_fsm;
     bit out_used;
     rej_valid = 0;
     out_valid = 0;
+    sent_valid = 0;
+    sent_pairs = '0;
     rej_used  = 0;
     out_used  = 0;
     if (rst_n) begin
@@ -567,13 +594,36 @@ module tb_fsm;
             apply_rej_oid.push_back(events[i].oid);
             events.delete(i);
             i--;
+          end else if (events[i].kind == P_SENT) begin
+            // Sent at the take; the OUT_SENT outcome follows later and the
+            // FSM must not act on it
+            event_t late;
+            sent_valid = 1;
+            sent_pairs[events[i].pair] = 1'b1;
+            apply_out_pair.push_back(events[i].pair);
+            apply_out_kind.push_back(OUT_SENT);
+            apply_out_oid.push_back(events[i].oid);
+            late = events[i];
+            late.kind = P_LATE_SENT;
+            late.at = cycle + $urandom_range(1, 40);
+            events.delete(i);
+            i--;
+            events.push_back(late);
+          end else if (events[i].kind == P_LATE_SENT && !out_used) begin
+            out_used = 1;
+            out_valid = 1;
+            out.order_id = events[i].oid;
+            out.pair = events[i].pair;
+            out.outcome = OUT_SENT;
+            out.reason = REJ_NONE;
+            events.delete(i);
+            i--;
           end else if (events[i].kind != P_RISK && !out_used) begin
             out_used = 1;
             out_valid = 1;
             out.order_id = events[i].oid;
             out.pair = events[i].pair;
             case (events[i].kind)
-              P_SENT:  out.outcome = OUT_SENT;
               P_FRAME: out.outcome = OUT_ABORT_FRAME;
               P_KILL:  out.outcome = OUT_ABORT_KILL;
               default: out.outcome = OUT_REJECT;
@@ -616,6 +666,10 @@ module tb_fsm;
     return x;
   endfunction
 
+  // Every decision's frame ends good in the next cycle unless a test ends
+  // its frames itself, so that outcomes normally come after the frame end
+  bit auto_end = 1;
+
   // Drive one signal in the next cycle and tell the model
   task automatic send_sig(sig_t s, bit now = 0);
     dec_t d;
@@ -636,6 +690,17 @@ module tb_fsm;
       decided = s.kind == PK_UPD;
     end
     if (s.kind == PK_UPD) expect_ev.push_back('{cycle + 1, s.trace.tag, s.trace.lane, !decided});
+    if (decided && auto_end) begin
+      sig_t fe;
+      fe = '0;
+      fe.kind = PK_FRAME_END;
+      fe.fend.good = 1;
+      fe.fend.verdict = VRD_GOOD;
+      fe.trace.frame_id = s.trace.frame_id;
+      @(negedge clk);
+      send_sig(fe, 1);
+      return;
+    end
     @(negedge clk);
     sig_valid = 0;
   endtask
@@ -668,6 +733,8 @@ module tb_fsm;
           "all position updates seen (%0d left)", expect_pos.size()));
     check(legged_seen == legged_expected, $sformatf(
           "legged interrupts %0d, model %0d", legged_seen, legged_expected));
+    check(unmatched_seen == unmatched_expected, $sformatf(
+          "unmatched reports %0d, model %0d", unmatched_seen, unmatched_expected));
   endtask
 
   function automatic void set_cfg(int p, int qa, int qb, bit bneg, int tol, int cd);
@@ -808,6 +875,41 @@ module tb_fsm;
     send_rpt(p, 1, 0, 1, 1);
     settle();
     check(m[p].st == M_COOLDOWN, "entry refused on both legs cools down");
+
+    // A report taken in the cycle of the take of its burst's last beat is
+    // dropped and counted, and the same report a cycle later is applied
+    p = 21;
+    policy_delay[p] = 30;
+    send_sig(make_sig(p, SIG_ENTER_LONG));
+    policy_delay[p] = 0;
+    do begin
+      @(negedge clk);
+      #0.5;
+    end while (!(sent_valid && sent_pairs[p]));
+    begin
+      rpt_t r;
+      int u0;
+      u0 = unmatched_expected;
+      r = '0;
+      r.order_id = {8'(p), 24'(m[p].serial - 1)};
+      r.leg = 0;
+      r.final_rpt = 1;
+      r.reject = 1;
+      rpt_valid = 1;
+      rpt = r;
+      @(posedge clk);
+      check(rpt_ready, "report taken in the take cycle");
+      unmatched_expected++;
+      @(posedge clk);
+      check(rpt_ready, "report taken in the cycle after the take");
+      model_report(r, cycle);
+      check(unmatched_expected == u0 + 1, "the later report matches in the model");
+      @(negedge clk);
+      rpt_valid = 0;
+    end
+    send_rpt(p, 1, 0, 1, 1);
+    settle();
+    check(m[p].st == M_COOLDOWN, "the refusals from the cycle after the take count");
 
     // Outcomes: risk reject, frame abort, kill abort, builder reject
     for (int k = P_RISK; k <= P_BUILD; k++) begin
@@ -1087,6 +1189,7 @@ module tb_fsm;
     // A bad frame end frees its frame's pairs at once, before their
     // outcomes: entries and exits, with the late outcome a frame abort or a
     // risk reject. A good frame end in between keeps the pair pending.
+    auto_end = 0;
     for (int k = 0; k < 4; k++) begin
       sig_t fe;
       p = 140 + k;
@@ -1141,6 +1244,35 @@ module tb_fsm;
       policy_delay[p] = 0;
       settle();
     end
+
+    // A builder reject or kill abort that comes before its frame ends holds
+    // the release until the frame end: released after a good end, dropped
+    // after a bad one because risk takes the reservation back
+    for (int k = 0; k < 4; k++) begin
+      sig_t fe;
+      int n0;
+      p = 150 + k;
+      set_cfg(p, 100, 150, 0, 10, 0);
+      policy[p] = (k < 2) ? P_BUILD : P_KILL;
+      policy_delay[p] = 3;
+      send_sig(make_sig(p, SIG_ENTER_LONG));
+      quiet(12);
+      check(u_dut.rel_hold_r[0][p], "release held while the frame is open");
+      check(expect_pos.size() == 0, "no release expected before the frame end");
+      fe = '0;
+      fe.kind = PK_FRAME_END;
+      fe.fend.good = k % 2 == 0;
+      fe.fend.verdict = (k % 2 == 0) ? VRD_GOOD : VRD_FCS;
+      n0 = (k % 2 == 0) ? 2 : 0;
+      send_sig(fe);
+      check(expect_pos.size() == n0, $sformatf(
+            "release after a %s frame end: %0d updates", (k % 2 == 0) ? "good" : "bad", n0));
+      policy[p] = P_SENT;
+      policy_delay[p] = 0;
+      settle();
+      wait_flat(p);
+    end
+    auto_end = 1;
 
     // Random traffic over a few pairs, with outcome mix and backpressure
     for (int i = 0; i < 16; i++)
@@ -1218,6 +1350,7 @@ module tb_fsm;
     init_done = 1;
     @(posedge clk);
     while (!rpt_ready) @(posedge clk);
+    unmatched_expected++;
     @(negedge clk);
     rpt_valid = 0;
     quiet(2);
