@@ -1644,7 +1644,7 @@ class ut_ref_model;
       foreach (timed_q[i]) begin
         if (timed_q[i].cycle >= decided + OUTCOME_SLACK) break;
         if (timed_q[i].frame_end || (timed_q[i].fsm_release && !timed_q[i].good) ||
-            (!timed_q[i].signal && timed_q[i].group.pair == index))
+            (!timed_q[i].signal && !timed_q[i].fsm_release && timed_q[i].group.pair == index))
           warning_out.push_back($sformatf("pair %0d signal at cycle %0d close to its group's outcome",
                                           index, decided));
       end
