@@ -288,8 +288,8 @@ in the test plan.
        pending as *Decision, risk and order builder*, Rejects and aborts,
        describes. The log allowance is now stated in the test plan as the
        model's abstraction: only a move across a risk queue reject, a kill
-       reject or a kill abort, whose cycles the documents leave open, is
-       accepted, every move is printed with both places, and any other move
-       fails the test.
+       reject or a kill abort, which the model places to within a few
+       cycles, is accepted, every move is printed with both places, and any
+       other move fails the test.
      - ``make test-top`` (release_wait, and the moved-record count of every
        test)

@@ -201,23 +201,23 @@ cycles after the port took the burst's last beat and one a cycle, in their
 order in the design's burst, and those of an aborted burst a cycle after the
 port first offered the aborting beat.
 
-The order is exact except where the specification leaves an outcome's
-cycle open. A risk queue reject leaves "one cycle or more" after its
-decision arrived, and the cycle in which a kill change reaches risk and the
-builder is not stated, so the model cannot place queue rejects, kill
-rejects and kill aborts against their neighbours to the cycle. This is the
-model's abstraction, and the testbench allows for it: where a record read
+The order is exact except for outcomes whose cycle the model does not
+follow to the cycle. These are risk queue rejects, which leave in the first
+cycle after their arrival with no checked result, and kill rejects and kill
+aborts, which depend on the cycle in which ``o_kill`` reaches risk and the
+builder (*Decision, risk and order builder*, Kill switch and Timing and
+initialisation). The model places each of them only to within a few
+cycles. This is the model's abstraction, and the testbench allows for it:
+where a record read
 from the port is not the next expected one, but is found up to four places
 further on with an outcome cycle at most four cycles later, it is taken out
 of order. Every such record is printed (``LOG record N read at the model's
 place M``) with both places and both outcome cycles. A move is explained
 only when the moved record or one of the records it passes is a risk queue
 reject, a kill reject or a kill abort, and any other move fails the test.
-The order rule that would remove the allowance has been put to the
-designers: a queue reject leaves in the first cycle after its arrival with
-no checked result, and a kill change is seen by risk and the builder from
-the cycle after the write completes. Every test prints the count of moved
-and of unexplained records.
+Now that the decision document states both timings, a model that follows
+them would let the log be compared in order with no allowance. Every test
+prints the count of moved and of unexplained records.
 
 At the end of every test the reader waits for the stream to go quiet and
 then compares every record read with the model's, field by field (serial,
@@ -637,8 +637,7 @@ checks pass. Any other failure fails the target. Each listed test also gets
 a row here with its stimulus, the model's and the design's results, and the
 suspect, which is the unit that the specification's division of work
 points to, or the reference model where the design's result agrees with the
-specification and the model's does not. The tests below fail against the
-RTL of this release, which predates the fixes they were written for.
+specification and the model's does not.
 
 .. list-table::
    :header-rows: 1
@@ -650,30 +649,17 @@ RTL of this release, which predates the fixes they were written for.
      - suspect
    * - ``hold_long``
      - the port held three times for 8,300 cycles at line rate
-     - The model expects no violation. The design latches a tag reuse at
-       INGRESS during the first hold and sets the kill switch, and the
-       builder's own assertions report its queue overflowing with frame
-       ends.
-     - tag allocator (book), order builder
-   * - ``reports_early``
-     - every group reported from the cycle after the take
-     - The model applies every report on an outstanding group and counts
-       the reports for orders not outstanding (event 43). The design
-       ignores the reports on later groups that come before their
-       ``OUT_SENT``, so the next exit burst lacks a pair, and reads 0 for
-       event 43.
-     - pair FSM
-   * - ``replay_at_limit``
-     - entries at the limit, first copy bad by FCS, standby copy replayed
-     - The model sends every replayed entry. The design rejects all three
-       with ``REJ_POSITION`` (event 26 reads 3).
-     - risk
-   * - ``reports``, ``reset_after``
-     - a report for a leg of quantity zero after its group ended, and a
-       report presented in the first cycle after reset
-     - The model counts one report for an order not outstanding (event 43).
-       The design reads 0.
-     - pair FSM (the counter's event)
+     - The model gives each BBO message the next tag that no group in the
+       builder holds and expects no violation. The design latches a tag
+       reuse at INGRESS (``MON_CAUSE`` 0x1D0D) during the first hold and
+       sets the kill switch, and every burst and record after it differs.
+     - tag allocator (book)
+
+``reports_early`` and ``replay_at_limit``, and ``reports`` and
+``reset_after`` on event 43, failed against the RTL before the decision
+units' fixes for early session reports, replayed decisions and a held order
+port, and pass with them. ``hold_long`` then also tripped the builder's own queue
+assertions, which it no longer does.
 
 ``long_frames`` used to fail on the standby buffer's frame-size assertion
 (``a_frame_size``), which fired on line B's captured copies of the 1,982-

@@ -248,6 +248,8 @@ module ut_session_bfm
         order.inst_id = rec.inst_id;
         order.side = rec.side;
         order.qty = rec.qty;
+        // an empty leg is final from the start
+        order.done = rec.qty == 0;
         legs[id][leg] = order;
       end
       if (early) begin

@@ -185,5 +185,6 @@ from the final RTL.
 11. The testbench places builder outcomes in the log order from what it saw
     at the port, and accepts a record up to four places later only across a
     risk queue reject, a kill reject or a kill abort, whose cycles the
-    specification leaves open. Every moved record is printed, and any other
-    move fails the test (*Top-level test plan*, Decision log).
+    reference model places only to within a few cycles. Every moved record
+    is printed, and any other move fails the test (*Top-level test plan*,
+    Decision log).
