@@ -1258,8 +1258,8 @@ task automatic check_pair_states();
 endtask
 
 // The session engine reports on every group of a burst from the cycle after
-// the take of its last beat, refusing or filling each, and sends reports for
-// orders that are not outstanding
+// the take of its last beat, filling or refusing entries and filling exits,
+// and sends reports for orders that are not outstanding
 task automatic test_reports_early();
   bring_up("reports_early");
   u_session.early = 1;
