@@ -166,10 +166,47 @@ module ut_tb_log
       beat = first_beat(list[i].order_id, burst);
       if (burst == null) continue;
       member = member_of(burst, list[i].order_id);
+      list[i].member = member;
       if (list[i].outcome == OUT_SENT) list[i].cycle = burst.last_cycle + 2 + member;
       else list[i].cycle = burst.beat[burst.beat.size()-1].offered_cycle + 1 + member;
     end
+    share_outcome_port(list);
     list.sort() with ({item.cycle, !item.from_risk, item.index});
+  endfunction
+
+  // The builder's outcome port carries one outcome a cycle: queue rejects
+  // first, then kill rejects, then burst members in order, so a reject in a
+  // member's cycle moves the members that remain on by a cycle
+  function automatic void share_outcome_port(ref ut_ref_pkg::ut_ref_decision list[$]);
+    ut_ref_pkg::ut_ref_decision queue_rejects[$];
+    ut_ref_pkg::ut_ref_decision kill_rejects[$];
+    ut_ref_pkg::ut_ref_decision members[$];
+    bit taken[cycle_t];
+    cycle_t next_member = 0;
+    foreach (list[i]) begin
+      if (list[i].from_risk) continue;
+      if (list[i].reason == REJ_BUILD_QUEUE) queue_rejects.push_back(list[i]);
+      else if (list[i].outcome == OUT_REJECT) kill_rejects.push_back(list[i]);
+      else members.push_back(list[i]);
+    end
+    queue_rejects.sort() with ({item.cycle, item.index});
+    kill_rejects.sort() with ({item.cycle, item.index});
+    // members in burst order: by their burst's take, then their place in it
+    members.sort() with ({item.cycle - item.member, item.member, item.index});
+    foreach (queue_rejects[i]) begin
+      while (taken.exists(queue_rejects[i].cycle)) queue_rejects[i].cycle++;
+      taken[queue_rejects[i].cycle] = 1'b1;
+    end
+    foreach (kill_rejects[i]) begin
+      while (taken.exists(kill_rejects[i].cycle)) kill_rejects[i].cycle++;
+      taken[kill_rejects[i].cycle] = 1'b1;
+    end
+    foreach (members[i]) begin
+      if (members[i].cycle < next_member) members[i].cycle = next_member;
+      while (taken.exists(members[i].cycle)) members[i].cycle++;
+      taken[members[i].cycle] = 1'b1;
+      next_member = members[i].cycle + 1;
+    end
   endfunction
 
   function automatic bit same_decision(log_rec_t got, ut_ref_pkg::ut_ref_decision want);
