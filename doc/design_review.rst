@@ -286,10 +286,13 @@ in the test plan.
      - The model keeps both release records of every pair, frees each once
        its group's outcome and release have come through, and keeps the pair
        pending as *Decision, risk and order builder*, Rejects and aborts,
-       describes. The log allowance is now stated in the test plan as the
-       model's abstraction: only a move across a risk queue reject, a kill
-       reject or a kill abort, which the model places to within a few
-       cycles, is accepted, every move is printed with both places, and any
-       other move fails the test.
+       describes. It frees a record a fixed two cycles after its release
+       goes ahead and does not yet follow a backlog of releases through the
+       report pipe, which ``hold_long`` reaches. The log allowance is now
+       stated in the test plan as the model's abstraction: only a move
+       across a risk queue reject, a kill reject or a kill abort, which the
+       model places to within a few cycles, is accepted, every move is
+       printed with both places, and any other move fails the test. Builder
+       outcomes share the outcome port as the builder's document gives it.
      - ``make test-top`` (release_wait, and the moved-record count of every
        test)

@@ -199,7 +199,9 @@ when its last beat is loaded, so the testbench places the builder's
 outcomes from what it saw at the port: the members of a sent burst two
 cycles after the port took the burst's last beat and one a cycle, in their
 order in the design's burst, and those of an aborted burst a cycle after the
-port first offered the aborting beat.
+port first offered the aborting beat. The builder reports one outcome a
+cycle, queue rejects first, then kill rejects, then members, so a reject in
+a member's cycle moves the members that remain on by a cycle.
 
 The order is exact except for outcomes whose cycle the model does not
 follow to the cycle. These are risk queue rejects, which leave in the first
@@ -653,7 +655,17 @@ specification and the model's does not.
        builder holds and expects no violation. The design latches a tag
        reuse at INGRESS (``MON_CAUSE`` 0x1D0D) during the first hold and
        sets the kill switch, and every burst and record after it differs.
-     - tag allocator (book)
+       Run with the monitor disabled and the model's tag skipping off,
+       every burst, counter and position agreed, but pair 31 decided on
+       packet 19 message 0 in the model and on message 15 in the design.
+       The pair's two exits in frame 18 were rejected by the builder, so
+       its next decision waited for their held releases. The model frees a
+       release record two cycles after its release goes ahead at the frame
+       end, and does not follow the backlog of releases in the report pipe,
+       which builds up here because risk, passing decisions at its full
+       rate, holds off position updates.
+     - tag allocator (book), and the reference model for the release
+       backlog
 
 ``reports_early`` and ``replay_at_limit``, and ``reports`` and
 ``reset_after`` on event 43, failed against the RTL before the decision
