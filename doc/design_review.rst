@@ -8,7 +8,7 @@ added the cases R1 to R6. A reading of the landed units and of the designs
 of the integrity monitor and the decision log added R7 to R11. A reading of
 the decision path, the monitor and the log for what a user meets in service
 (early session reports, a replay at a limit, long order-port backpressure)
-added R12 to R15. Each row gives the failing case, its severity, the fix (or the reason for none) and the test or run that covers
+added R12 to R15, and R16 concerns the reference model. Each row gives the failing case, its severity, the fix (or the reason for none) and the test or run that covers
 it. Top-level runs of the same cases are listed in the test plan.
 
 .. list-table::

@@ -186,14 +186,12 @@ Decision log
 
 The model writes one record for every outcome it predicts: a risk reject
 at its result cycle, and each builder outcome, with the message tag it
-counted for the message and the trigger's fan-out lane. The model gives
-each BBO header token the next tag that no group in the builder holds, a
-group holding its tag from its entry into the builder's queue until its
-outcome. Outside a long hold of the port no tag is held when it comes
-round, so this is one tag per BBO message since reset. The rule is the
-model's reading of the tag allocator fix until *Integrity monitor* states
-it, and a tag given within four cycles of an outcome that freed it raises
-a warning. Records are expected in the order of their outcome
+counted for the message and the trigger's fan-out lane. The model hands
+out tags as *Interface specification*, Decision log, Message tags, gives
+them, skipping a tag that a decision holds from risk's pass until the log
+takes its outcome. Its holds end within a few cycles of the design's, so a
+tag given within four cycles of the end of its last hold raises a warning.
+Records are expected in the order of their outcome
 cycles, a risk reject first in a tie. The model times a burst's end by
 when its last beat is loaded, so the testbench places the builder's
 outcomes from what it saw at the port: the members of a sent burst two
@@ -651,27 +649,26 @@ specification and the model's does not.
      - suspect
    * - ``hold_long``
      - the port held three times for 8,300 cycles at line rate
-     - The model gives each BBO message the next tag that no group in the
-       builder holds and expects no violation. The design latches a tag
-       reuse at INGRESS (``MON_CAUSE`` 0x1D0D) during the first hold and
-       sets the kill switch, and every burst and record after it differs.
-       Run with the monitor disabled and the model's tag skipping off,
-       every burst, counter and position agreed, but pair 31 decided on
-       packet 19 message 0 in the model and on message 15 in the design.
-       The pair's two exits in frame 18 were rejected by the builder, so
-       its next decision waited for their held releases. The model frees a
-       release record two cycles after its release goes ahead at the frame
-       end, and does not follow the backlog of releases in the report pipe,
-       which builds up here because risk, passing decisions at its full
-       rate, holds off position updates.
-     - tag allocator (book), and the reference model for the release
-       backlog
+     - No kill, no monitor violation, and every burst, counter and
+       position agrees. Six log records differ in order or message: pair
+       31 decides on packet 19 message 0 in the model and on message 15 in
+       the design, and packet 22 shows the same, each decision rejected by
+       the full builder queue. The pair's exit in frame 18
+       was rejected by the builder, so its next decision waited for the
+       held release of its previous group. The model frees a release record
+       two cycles after its release goes ahead at the frame end and does
+       not follow the backlog of releases in the report pipe, which builds
+       up here because risk, passing decisions at its full rate, holds off
+       position updates.
+     - reference model (release backlog)
 
 ``reports_early`` and ``replay_at_limit``, and ``reports`` and
 ``reset_after`` on event 43, failed against the RTL before the decision
 units' fixes for early session reports, replayed decisions and a held order
-port, and pass with them. ``hold_long`` then also tripped the builder's own queue
-assertions, which it no longer does.
+port, and pass with them. ``hold_long`` tripped the builder's own queue
+assertions before those fixes, and the monitor's tag reuse (``MON_CAUSE``
+0x1D0D, then the kill switch) before the tag allocator that skips held
+tags.
 
 ``long_frames`` used to fail on the standby buffer's frame-size assertion
 (``a_frame_size``), which fired on line B's captured copies of the 1,982-

@@ -34,6 +34,11 @@ parameter int unsigned KILL_SLACK = 4;
 // A released group's record is free once both release legs have passed the
 // report pipe, counted from the cycle its outcome reaches the pair
 parameter int unsigned RECORD_FREE_LAT = 2;
+// The book judges tag holds in the cycle before a message's ingress stamp,
+// which is its header token's arbiter cycle less two; the log takes an
+// outcome from its queue CHK_DELAY + 1 cycles after it
+parameter int unsigned TAG_JUDGE_LAG = 3;
+parameter int unsigned LOG_TAKE_LAT = 6;
 parameter cycle_t RECORD_HELD = '1;
 
 // Pair FSM record
@@ -202,10 +207,11 @@ class ut_ref_model;
   msg_tag_t cur_tag;
   msg_tag_t next_tag;
 
-  // Tags held in the builder: groups queued or on the port whose outcome
-  // is still to come, and the last cycle an outcome freed each tag
+  // Held tags: decisions that passed risk and have no outcome yet, and the
+  // first cycle in which each tag is free of the holds that have ended
   int unsigned tag_groups[NUM_MSG_TAGS];
   cycle_t tag_free_at[NUM_MSG_TAGS];
+  cycle_t log_take_last;
   int unsigned tags_skipped;
   bit waiting[int unsigned];
 
@@ -416,6 +422,7 @@ class ut_ref_model;
       tag_groups[t] = 0;
       tag_free_at[t] = 0;
     end
+    log_take_last = 0;
     log_out.delete();
     log_enable = 1'b1;
     log_level = LOG_FILL_W'(128);
@@ -1373,29 +1380,53 @@ class ut_ref_model;
     endcase
   endfunction
 
-  // The book gives each BBO message the next tag that no group in the
-  // builder still holds, so that a group held at the port never sees its
-  // tag come round
+  // The book gives each BBO message the first tag after the previous one
+  // that no decision holds in the cycle before the message's ingress stamp
+  // (*Interface specification*, Decision log, Message tags). When every
+  // other tag is held, the next one is taken anyway.
   function msg_tag_t allocate_tag(cycle_t cycle);
     msg_tag_t tag = next_tag;
-    for (int i = 0; i < NUM_MSG_TAGS; i++) begin
+    for (int i = 0; i + 1 < NUM_MSG_TAGS; i++) begin
       if (tag_free_at[tag] != 0 && tag_free_at[tag] + KILL_SLACK > cycle && tag_free_at[tag] <= cycle)
-        warning_out.push_back($sformatf("tag %0d given at cycle %0d, freed by an outcome at %0d",
+        warning_out.push_back($sformatf("tag %0d given at cycle %0d, free of its holds from %0d",
                                         tag, cycle, tag_free_at[tag]));
-      if (tag_groups[tag] == 0 && tag_free_at[tag] <= cycle) break;
+      if (tag_groups[tag] == 0 && tag_free_at[tag] <= cycle) return tag;
       tags_skipped++;
       tag++;
     end
-    return tag;
+    return next_tag;
   endfunction
 
+  // A decision that passes risk holds its tag from the cycle after its
+  // result
   function void tag_hold(msg_tag_t tag);
     tag_groups[tag]++;
   endfunction
 
-  function void tag_release(msg_tag_t tag, cycle_t cycle);
+  // Cycle in which the log takes an outcome of the given cycle out of its
+  // queue: CHK_DELAY and one more, and one outcome a cycle
+  function cycle_t log_take(cycle_t outcome);
+    cycle_t take = outcome + LOG_TAKE_LAT;
+    if (take <= log_take_last) take = log_take_last + 1;
+    log_take_last = take;
+    return take;
+  endfunction
+
+  // A held tag is free from the cycle after the log has taken the outcome,
+  // or after the outcome itself when the log is disabled
+  function void tag_release(msg_tag_t tag, cycle_t outcome);
+    cycle_t free = (log_enable ? log_take(outcome) : outcome) + 1;
     if (tag_groups[tag] != 0) tag_groups[tag]--;
-    if (cycle > tag_free_at[tag]) tag_free_at[tag] = cycle;
+    if (free > tag_free_at[tag]) tag_free_at[tag] = free;
+  endfunction
+
+  // A risk reject holds its tag from two cycles after its outcome until the
+  // log takes it, and a builder reject at once holds it from risk's pass
+  function void tag_until_logged(msg_tag_t tag, cycle_t outcome);
+    cycle_t free;
+    if (!log_enable) return;
+    free = log_take(outcome) + 1;
+    if (free > tag_free_at[tag]) tag_free_at[tag] = free;
   endfunction
 
   function void take_commit(ut_ref_tok tok);
@@ -1428,7 +1459,7 @@ class ut_ref_model;
       cur_epoch = stream_epoch;
       msg_epoch[key] = stream_epoch;
       if (tok.mtype == MSG_BBO) begin
-        cur_tag = allocate_tag(tok.cycle);
+        cur_tag = allocate_tag(tok.cycle - TAG_JUDGE_LAG);
         next_tag = cur_tag + 1'b1;
         msg_tag[key] = cur_tag;
         msg_lanes[key] = 0;
@@ -1773,6 +1804,7 @@ class ut_ref_model;
     if (waiting_count >= RISK_QUEUE_LIMIT && start > signal_item.cycle) begin
       stat[ST_REJ_RISK_QUEUE]++;
       log_decision(group, OUT_REJECT, REJ_RISK_QUEUE, signal_item.cycle + 1, 1'b1, 0);
+      tag_until_logged(group.tag, signal_item.cycle + 1);
       pair_outcome_reject(group.pair, group.order_id, signal_item.cycle + 1 + REJ_FREE_LAT, 1'b0);
       return;
     end
@@ -1870,6 +1902,7 @@ class ut_ref_model;
         default: stat[ST_REJ_RATE_PAIR]++;
       endcase
       log_decision(group, OUT_REJECT, reason, result, 1'b1, 0);
+      tag_until_logged(group.tag, result);
       pair_outcome_reject(group.pair, group.order_id, result + REJ_FREE_LAT, 1'b0);
       return;
     end
@@ -1931,12 +1964,14 @@ class ut_ref_model;
     build_step(cycle);
     if (kill_r) begin
       log_decision(group, OUT_REJECT, REJ_KILL, cycle, 1'b0, 0);
+      tag_until_logged(group.tag, cycle);
       pair_outcome_reject(group.pair, group.order_id, cycle, 1'b1);
       return;
     end
     if (build_q.size() >= BUILD_QUEUE_LIMIT) begin
       stat[ST_REJ_BUILD_QUEUE]++;
       log_decision(group, OUT_REJECT, REJ_BUILD_QUEUE, cycle, 1'b0, 0);
+      tag_until_logged(group.tag, cycle);
       pair_outcome_reject(group.pair, group.order_id, cycle, 1'b1);
       return;
     end
