@@ -8,7 +8,7 @@ added the cases R1 to R6. A reading of the landed units and of the designs
 of the integrity monitor and the decision log added R7 to R11. A reading of
 the decision path, the monitor and the log for what a user meets in service
 (early session reports, a replay at a limit, long order-port backpressure)
-added R12 to R15. Each row gives the failing case, its severity, the fix (or the reason for none) and the test or run that covers
+added R12 to R15, and R16 concerns the reference model. Each row gives the failing case, its severity, the fix (or the reason for none) and the test or run that covers
 it. Top-level runs of the same cases are listed in the test plan.
 
 .. list-table::
@@ -291,3 +291,25 @@ it. Top-level runs of the same cases are listed in the test plan.
        out before the fix), ``make unit-builder`` (held tags in every cycle,
        a 12,000-cycle port stall). The top-level test hold_long is written
        separately, from the interface specification.
+   * - R16
+     - The reference model freed a pair at its next outcome or bad frame
+       end even when the pair's previous group still held the release
+       record that the next decision would write, so a test that reached
+       that wait would have been judged against the wrong pair state. No
+       top-level test reached it. Separately, the decision-log comparison
+       took a record up to four places out of the model's order without
+       saying which outcome made the order uncertain.
+     - medium
+     - The model keeps both release records of every pair, frees each once
+       its group's outcome and release have come through, and keeps the pair
+       pending as *Decision, risk and order builder*, Rejects and aborts,
+       describes. It frees a record a fixed two cycles after its release
+       goes ahead and does not yet follow a backlog of releases through the
+       report pipe, which ``hold_long`` reaches. The log allowance is now
+       stated in the test plan as the model's abstraction: only a move
+       across a risk queue reject, a kill reject or a kill abort, which the
+       model places to within a few cycles, is accepted, every move is
+       printed with both places, and any other move fails the test. Builder
+       outcomes share the outcome port as the builder's document gives it.
+     - ``make test-top`` (release_wait, and the moved-record count of every
+       test)

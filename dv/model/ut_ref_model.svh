@@ -31,6 +31,15 @@ parameter int unsigned BUILD_QUEUE_LIMIT = 6;
 parameter int unsigned RISK_QUEUE_LIMIT = 6;
 parameter int unsigned HOST_LAG = 4;
 parameter int unsigned KILL_SLACK = 4;
+// A released group's record is free once both release legs have passed the
+// report pipe, counted from the cycle its outcome reaches the pair
+parameter int unsigned RECORD_FREE_LAT = 2;
+// The book judges tag holds in the cycle before a message's ingress stamp,
+// which is its header token's arbiter cycle less two; the log takes an
+// outcome from its queue CHK_DELAY + 1 cycles after it
+parameter int unsigned TAG_JUDGE_LAG = 3;
+parameter int unsigned LOG_TAKE_LAT = 6;
+parameter cycle_t RECORD_HELD = '1;
 
 // Pair FSM record
 class ut_ref_pair;
@@ -60,6 +69,14 @@ class ut_ref_pair;
   cycle_t report_start;
   bit timed_out;
 
+  // Release records, by the serial's lowest bit: the cycle each is free
+  // again, RECORD_HELD while its group's outcome is still to come
+  cycle_t record_free[2];
+  // An outcome that found the other record held, and the state it gives
+  bit deferred;
+  pair_state_e deferred_state;
+  bit record_wait;
+
   function new();
     state = PST_FLAT;
     prior = PST_FLAT;
@@ -71,10 +88,15 @@ class ut_ref_pair;
     timed_out = 1'b0;
     left_pending = 0;
     report_start = 0;
+    record_free = '{0, 0};
+    deferred = 1'b0;
+    deferred_state = PST_FLAT;
+    record_wait = 1'b0;
   endfunction
 endclass
 
-// Open quantity of a group whose pair a bad frame end has already freed
+// Legs of a group whose pair a bad frame end has already freed, or whose
+// release waits for its frame's end
 class ut_ref_early;
   int unsigned slot[2];
   side_e side[2];
@@ -184,6 +206,13 @@ class ut_ref_model;
   epoch_t cur_epoch;
   msg_tag_t cur_tag;
   msg_tag_t next_tag;
+
+  // Held tags: decisions that passed risk and have no outcome yet, and the
+  // first cycle in which each tag is free of the holds that have ended
+  int unsigned tag_groups[NUM_MSG_TAGS];
+  cycle_t tag_free_at[NUM_MSG_TAGS];
+  cycle_t log_take_last;
+  int unsigned tags_skipped;
   bit waiting[int unsigned];
 
   // Instruments and book
@@ -211,6 +240,15 @@ class ut_ref_model;
   // Decision path
   ut_ref_pair pair[NUM_PAIRS];
   ut_ref_early early_release[order_id_t];
+
+  // Frames as the FSM and risk see their ends: the groups each frame passed
+  // at risk, which a bad end takes back, the releases the FSM holds until a
+  // frame ends, and how frames ended (1 good, 2 bad)
+  ut_ref_group frame_passed[frame_id_t][$];
+  ut_ref_early frame_held[frame_id_t][$];
+  order_id_t frame_held_id[frame_id_t][$];
+  int unsigned frame_ended[frame_id_t];
+  bit frame_in_builder[frame_id_t];
   longint position_of[NUM_INSTRUMENTS];
   longint unsigned open_buy[NUM_INSTRUMENTS];
   longint unsigned open_sell[NUM_INSTRUMENTS];
@@ -260,6 +298,11 @@ class ut_ref_model;
 
   // Set to print every decision, outcome and burst as the model makes it
   bit verbose;
+
+  // Pairs kept pending for their previous group's release record, and the
+  // entries such a pair refused
+  int unsigned record_waits;
+  int unsigned entries_refused_waiting;
 
   // Results for the testbench
   ut_ref_burst burst_out[$];
@@ -375,6 +418,11 @@ class ut_ref_model;
     in_frame = 1'b0;
     cur_tag = '0;
     next_tag = '0;
+    foreach (tag_groups[t]) begin
+      tag_groups[t] = 0;
+      tag_free_at[t] = 0;
+    end
+    log_take_last = 0;
     log_out.delete();
     log_enable = 1'b1;
     log_level = LOG_FILL_W'(128);
@@ -419,6 +467,11 @@ class ut_ref_model;
     waiting.delete();
     msg_epoch.delete();
     early_release.delete();
+    frame_passed.delete();
+    frame_held.delete();
+    frame_held_id.delete();
+    frame_ended.delete();
+    frame_in_builder.delete();
 
     flush = new();
     flush.flush = 1'b1;
@@ -1177,6 +1230,7 @@ class ut_ref_model;
         keep.push_back(build_q[i]);
       end else begin
         log_decision(build_q[i].group, OUT_REJECT, REJ_KILL, cycle + i, 1'b0, 0);
+        tag_release(build_q[i].group.tag, cycle + i);
         pair_outcome_reject(build_q[i].group.pair, build_q[i].group.order_id, cycle + i, 1'b1);
       end
     end
@@ -1237,11 +1291,17 @@ class ut_ref_model;
       ut_ref_timed item = timed_q.pop_front();
       fire_timeouts(item.cycle);
       if (item.frame_end) begin
+        // A frame none of whose decisions got into the builder needs no
+        // beat, and its end is dropped on arrival
         build_step(item.cycle);
-        build_q.push_back(item);
+        if (frame_in_builder.exists(item.frame_id)) begin
+          frame_in_builder.delete(item.frame_id);
+          build_q.push_back(item);
+        end
         build_step(item.cycle + 1);
       end else if (item.fsm_release) begin
-        fsm_frame_end(item.frame_id, item.cycle);
+        frame_done(item.frame_id, item.good, item.cycle);
+        if (!item.good) fsm_frame_end(item.frame_id, item.cycle);
       end else if (item.signal) begin
         fsm_signal(item);
       end else begin
@@ -1320,6 +1380,55 @@ class ut_ref_model;
     endcase
   endfunction
 
+  // The book gives each BBO message the first tag after the previous one
+  // that no decision holds in the cycle before the message's ingress stamp
+  // (*Interface specification*, Decision log, Message tags). When every
+  // other tag is held, the next one is taken anyway.
+  function msg_tag_t allocate_tag(cycle_t cycle);
+    msg_tag_t tag = next_tag;
+    for (int i = 0; i + 1 < NUM_MSG_TAGS; i++) begin
+      if (tag_free_at[tag] != 0 && tag_free_at[tag] + KILL_SLACK > cycle && tag_free_at[tag] <= cycle)
+        warning_out.push_back($sformatf("tag %0d given at cycle %0d, free of its holds from %0d",
+                                        tag, cycle, tag_free_at[tag]));
+      if (tag_groups[tag] == 0 && tag_free_at[tag] <= cycle) return tag;
+      tags_skipped++;
+      tag++;
+    end
+    return next_tag;
+  endfunction
+
+  // A decision that passes risk holds its tag from the cycle after its
+  // result
+  function void tag_hold(msg_tag_t tag);
+    tag_groups[tag]++;
+  endfunction
+
+  // Cycle in which the log takes an outcome of the given cycle out of its
+  // queue: CHK_DELAY and one more, and one outcome a cycle
+  function cycle_t log_take(cycle_t outcome);
+    cycle_t take = outcome + LOG_TAKE_LAT;
+    if (take <= log_take_last) take = log_take_last + 1;
+    log_take_last = take;
+    return take;
+  endfunction
+
+  // A held tag is free from the cycle after the log has taken the outcome,
+  // or after the outcome itself when the log is disabled
+  function void tag_release(msg_tag_t tag, cycle_t outcome);
+    cycle_t free = (log_enable ? log_take(outcome) : outcome) + 1;
+    if (tag_groups[tag] != 0) tag_groups[tag]--;
+    if (free > tag_free_at[tag]) tag_free_at[tag] = free;
+  endfunction
+
+  // A risk reject holds its tag from two cycles after its outcome until the
+  // log takes it, and a builder reject at once holds it from risk's pass
+  function void tag_until_logged(msg_tag_t tag, cycle_t outcome);
+    cycle_t free;
+    if (!log_enable) return;
+    free = log_take(outcome) + 1;
+    if (free > tag_free_at[tag]) tag_free_at[tag] = free;
+  endfunction
+
   function void take_commit(ut_ref_tok tok);
     foreach (pair_pending[p]) begin
       if (pair_pending[p]) begin
@@ -1350,8 +1459,8 @@ class ut_ref_model;
       cur_epoch = stream_epoch;
       msg_epoch[key] = stream_epoch;
       if (tok.mtype == MSG_BBO) begin
-        cur_tag = next_tag;
-        next_tag++;
+        cur_tag = allocate_tag(tok.cycle - TAG_JUDGE_LAG);
+        next_tag = cur_tag + 1'b1;
         msg_tag[key] = cur_tag;
         msg_lanes[key] = 0;
       end
@@ -1484,13 +1593,14 @@ class ut_ref_model;
   function void take_frame_end(ut_ref_tok tok);
     bit good = tok.data[3:0] == VRD_GOOD;
     in_frame = 1'b0;
-    if (!good) begin
+    begin
       ut_ref_timed release_item = new();
       release_item.frame_end = 1'b0;
       release_item.signal = 1'b0;
       release_item.fsm_release = 1'b1;
       release_item.cycle = tok.cycle + FEND_FSM_LAT;
       release_item.frame_id = tok.frame_id;
+      release_item.good = good;
       insert_timed(release_item);
     end
     if (!good) begin
@@ -1564,13 +1674,20 @@ class ut_ref_model;
     if (state.state == PST_PENDING) begin
       foreach (timed_q[i]) begin
         if (timed_q[i].cycle >= decided + OUTCOME_SLACK) break;
-        if (timed_q[i].frame_end || timed_q[i].fsm_release ||
-            (!timed_q[i].signal && timed_q[i].group.pair == index))
+        if (timed_q[i].frame_end || (timed_q[i].fsm_release && !timed_q[i].good) ||
+            (!timed_q[i].signal && !timed_q[i].fsm_release && timed_q[i].group.pair == index))
           warning_out.push_back($sformatf("pair %0d signal at cycle %0d close to its group's outcome",
                                           index, decided));
       end
     end
     if (decided < reset_cycle + 256) return;
+    if (verbose && out.sig != SIG_NONE)
+      $display("model: pair %0d signal %s at cycle %0d, sampled %0d tradable %0d warm %0d, pair %s",
+               index, out.sig.name(), decided, out.sampled, item.tradable, out.warm,
+               state.state.name());
+    if (state.state == PST_PENDING && state.record_wait && ok &&
+        (out.sig == SIG_ENTER_LONG || out.sig == SIG_ENTER_SHORT))
+      entries_refused_waiting++;
     case (state.state)
       PST_FLAT: begin
         if (ok && !drain_req[index] && (out.sig == SIG_ENTER_LONG || out.sig == SIG_ENTER_SHORT))
@@ -1646,9 +1763,11 @@ class ut_ref_model;
     group.record[0] = record(group, 0);
     group.record[1] = record(group, 1);
 
-    // The pair waits for the outcome
+    // The pair waits for the outcome, and its group takes a release record
     state.prior = state.state;
     state.state = PST_PENDING;
+    state.record_free[state.serial & 1] = RECORD_HELD;
+    state.deferred = 1'b0;
     state.serial++;
     state.order_id = group.order_id;
     state.frame_id = group.frame_id;
@@ -1685,6 +1804,7 @@ class ut_ref_model;
     if (waiting_count >= RISK_QUEUE_LIMIT && start > signal_item.cycle) begin
       stat[ST_REJ_RISK_QUEUE]++;
       log_decision(group, OUT_REJECT, REJ_RISK_QUEUE, signal_item.cycle + 1, 1'b1, 0);
+      tag_until_logged(group.tag, signal_item.cycle + 1);
       pair_outcome_reject(group.pair, group.order_id, signal_item.cycle + 1 + REJ_FREE_LAT, 1'b0);
       return;
     end
@@ -1782,12 +1902,21 @@ class ut_ref_model;
         default: stat[ST_REJ_RATE_PAIR]++;
       endcase
       log_decision(group, OUT_REJECT, reason, result, 1'b1, 0);
+      tag_until_logged(group.tag, result);
       pair_outcome_reject(group.pair, group.order_id, result + REJ_FREE_LAT, 1'b0);
       return;
     end
 
-    // Reservation and tokens
-    for (int leg = 0; leg < 2; leg++) reserve(group.slot[leg], group.side[leg], group.qty[leg]);
+    // Reservation and tokens. A decision of a frame whose bad end has
+    // already passed the model's FSM is taken back with the rest of its
+    // frame, so it reserves nothing.
+    if (frame_ended.exists(group.frame_id) && frame_ended[group.frame_id] == 2) begin
+      if (verbose) $display("model: order %08h of bad frame %0d taken back at once", group.order_id,
+                            group.frame_id);
+    end else begin
+      for (int leg = 0; leg < 2; leg++) reserve(group.slot[leg], group.side[leg], group.qty[leg]);
+      frame_passed[group.frame_id].push_back(group);
+    end
     if (entry) begin
       if (item.risk.rate != 0)
         tat_global = (tat_global > longint'(result) ? tat_global : longint'(result)) + item.risk.rate;
@@ -1835,12 +1964,14 @@ class ut_ref_model;
     build_step(cycle);
     if (kill_r) begin
       log_decision(group, OUT_REJECT, REJ_KILL, cycle, 1'b0, 0);
+      tag_until_logged(group.tag, cycle);
       pair_outcome_reject(group.pair, group.order_id, cycle, 1'b1);
       return;
     end
     if (build_q.size() >= BUILD_QUEUE_LIMIT) begin
       stat[ST_REJ_BUILD_QUEUE]++;
       log_decision(group, OUT_REJECT, REJ_BUILD_QUEUE, cycle, 1'b0, 0);
+      tag_until_logged(group.tag, cycle);
       pair_outcome_reject(group.pair, group.order_id, cycle, 1'b1);
       return;
     end
@@ -1849,6 +1980,8 @@ class ut_ref_model;
     item.cycle = cycle;
     item.group = group;
     build_q.push_back(item);
+    frame_in_builder[group.frame_id] = 1'b1;
+    tag_hold(group.tag);
     build_step(cycle + 1);
   endfunction
 
@@ -1955,8 +2088,12 @@ class ut_ref_model;
       log_decision(group, outcome, REJ_NONE, cycle + i + 2, 1'b0, i);
       if (outcome == OUT_SENT) begin
         stat[ST_ORDERS_SENT]++;
-        if (!ready_given) pair_sent(group.pair, group.order_id, cycle + i + 1);
+        if (!ready_given) begin
+          tag_release(group.tag, cycle + i + 2);
+          pair_sent(group.pair, group.order_id, cycle + i + 1);
+        end
       end else begin
+        tag_release(group.tag, cycle + i + 2);
         pair_outcome_abort(group.pair, group.order_id, cycle + i + 3);
       end
     end
@@ -1967,16 +2104,19 @@ class ut_ref_model;
     burst = null;
   endfunction
 
-  // A sent burst's members reach the pairs from two cycles after the port
-  // takes its last beat, one a cycle, once the testbench has told the model
-  // enough of i_ord_ready
+  // A sent burst's groups are outstanding from the take of its last beat,
+  // once the testbench has told the model enough of i_ord_ready
   function void settle_sent(cycle_t horizon);
     while (sent_wait.size() > 0) begin
       cycle_t at = sent_load[0];
       while (at < horizon && !ready_at(at)) at++;
       if (at >= horizon) break;
-      foreach (sent_wait[0].group[i])
-        pair_sent(sent_wait[0].group[i].pair, sent_wait[0].group[i].order_id, at + 2 + i);
+      // The take marks every member's pair sent at once, and the members'
+      // outcomes follow on o_out one a cycle
+      foreach (sent_wait[0].group[i]) begin
+        tag_release(sent_wait[0].group[i].tag, at + 2 + i);
+        pair_sent(sent_wait[0].group[i].pair, sent_wait[0].group[i].order_id, at + 1);
+      end
       void'(sent_wait.pop_front());
       void'(sent_load.pop_front());
     end
@@ -2028,12 +2168,23 @@ class ut_ref_model;
   // frame has no outcome yet to its state before the decision, for signals
   // from the next cycle, with no cooldown. The group's own outcome then
   // changes no pair state, and a builder outcome still releases its open
-  // quantity.
+  // quantity. A pair whose next decision would need a release record that
+  // the previous group still holds is not freed, and waits for its group's
+  // own outcome.
   function void fsm_frame_end(frame_id_t frame_id, cycle_t cycle);
     foreach (pair[p]) begin
       ut_ref_pair state = pair[p];
       ut_ref_early early;
-      if (state.state != PST_PENDING || state.sent || state.frame_id != frame_id) continue;
+      if (state.state != PST_PENDING || state.sent || state.deferred || state.frame_id != frame_id)
+        continue;
+      if (state.record_free[!state.order_id[0]] > cycle) begin
+        record_waits++;
+        state.record_wait = 1'b1;
+        if (verbose)
+          $display("model: pair %0d kept pending at cycle %0d by the release record of its previous group",
+                   p, cycle);
+        continue;
+      end
       early = new();
       early.slot = state.slot;
       early.side = state.side;
@@ -2046,41 +2197,127 @@ class ut_ref_model;
     end
   endfunction
 
-  function bit late_outcome(order_id_t order_id, bit released, cycle_t cycle);
-    ut_ref_early early;
+  // The outcome of a group that a bad frame end freed changes nothing: risk
+  // has taken its reservation back
+  function bit late_outcome(order_id_t order_id, cycle_t cycle);
     if (!early_release.exists(order_id)) return 1'b0;
-    early = early_release[order_id];
     early_release.delete(order_id);
-    if (released)
-      for (int leg = 0; leg < 2; leg++) pos_update(early.slot[leg], early.side[leg], 0, early.qty[leg], cycle);
+    record_done(order_id[31:24], order_id, cycle);
     return 1'b1;
+  endfunction
+
+  // A builder reject or abort gives its open quantity back once its frame
+  // has ended good, and never after a bad end, whose reservations risk takes
+  // back. The group's release record is in use until then.
+  function void give_back(int unsigned index, order_id_t order_id, frame_id_t frame_id,
+                          cycle_t cycle);
+    ut_ref_pair state = pair[index];
+    ut_ref_early legs = new();
+    legs.slot = state.slot;
+    legs.side = state.side;
+    legs.qty = state.qty;
+    if (!frame_ended.exists(frame_id)) begin
+      frame_held[frame_id].push_back(legs);
+      frame_held_id[frame_id].push_back(order_id);
+      record_done(index, order_id, RECORD_HELD);
+      return;
+    end
+    if (frame_ended[frame_id] == 1) begin
+      for (int leg = 0; leg < 2; leg++) pos_update(legs.slot[leg], legs.side[leg], 0, legs.qty[leg], cycle);
+      record_done(index, order_id, cycle + RECORD_FREE_LAT);
+    end else begin
+      record_done(index, order_id, cycle);
+    end
+  endfunction
+
+  // A frame's end at the FSM: a bad one takes back every reservation its
+  // groups made at risk, and the releases held for the frame go ahead after
+  // a good end and are dropped after a bad one
+  function void frame_done(frame_id_t frame_id, bit good, cycle_t cycle);
+    frame_ended[frame_id] = good ? 1 : 2;
+    if (!good && frame_passed.exists(frame_id)) begin
+      foreach (frame_passed[frame_id][i]) begin
+        ut_ref_group group = frame_passed[frame_id][i];
+        for (int leg = 0; leg < 2; leg++) pos_update(group.slot[leg], group.side[leg], 0, group.qty[leg], cycle);
+      end
+    end
+    frame_passed.delete(frame_id);
+    if (frame_held.exists(frame_id)) begin
+      foreach (frame_held[frame_id][i]) begin
+        ut_ref_early legs = frame_held[frame_id][i];
+        order_id_t order_id = frame_held_id[frame_id][i];
+        if (good)
+          for (int leg = 0; leg < 2; leg++) pos_update(legs.slot[leg], legs.side[leg], 0, legs.qty[leg], cycle);
+        record_done(order_id[31:24], order_id, good ? cycle + RECORD_FREE_LAT : cycle);
+      end
+      frame_held.delete(frame_id);
+      frame_held_id.delete(frame_id);
+    end
+  endfunction
+
+  // A group's release record is free from the given cycle. A pair whose
+  // outcome waited for it is freed in the cycle after.
+  function void record_done(int unsigned index, order_id_t order_id, cycle_t free);
+    ut_ref_pair state = pair[index];
+    state.record_free[order_id[0]] = free;
+    if (free == RECORD_HELD) return;
+    if (state.deferred && order_id[0] != state.order_id[0]) begin
+      state.deferred = 1'b0;
+      leave_pending(index, state.deferred_state, free + 1);
+    end
+  endfunction
+
+  function void leave_pending(int unsigned index, pair_state_e next, cycle_t cycle);
+    if (next == PST_COOLDOWN) start_cooldown(index, cycle);
+    else pair[index].state = next;
+    pair[index].left_pending = cycle;
+    pair[index].record_wait = 1'b0;
+    if (verbose) $display("model: pair %0d %s from cycle %0d", index, next.name(), cycle);
+  endfunction
+
+  // An outcome frees the pair unless the record its next decision would
+  // write still belongs to the previous group; then the pair stays pending
+  // until that record is free
+  function void pair_free(int unsigned index, pair_state_e next, cycle_t cycle);
+    ut_ref_pair state = pair[index];
+    cycle_t other = state.record_free[!state.order_id[0]];
+    if (other == RECORD_HELD) begin
+      record_waits++;
+      state.record_wait = 1'b1;
+      state.deferred = 1'b1;
+      state.deferred_state = next;
+      if (verbose) $display("model: pair %0d waits at cycle %0d for its previous release record", index, cycle);
+      return;
+    end
+    if (other > cycle) begin
+      record_waits++;
+      cycle = other + 1;
+    end
+    leave_pending(index, next, cycle);
   endfunction
 
   // Risk reject (released is clear) or builder reject (released is set)
   function void pair_outcome_reject(int unsigned index, order_id_t order_id, cycle_t cycle,
                                     bit released);
     ut_ref_pair state = pair[index];
-    if (late_outcome(order_id, released, cycle)) return;
-    if (released) begin
-      for (int leg = 0; leg < 2; leg++) pos_update(state.slot[leg], state.side[leg], 0, state.qty[leg], cycle);
-    end
-    if (is_entry(state.action)) start_cooldown(index, cycle);
-    else state.state = state.prior;
-    state.left_pending = cycle;
+    if (late_outcome(order_id, cycle)) return;
+    if (released) give_back(index, order_id, state.frame_id, cycle);
+    else record_done(index, order_id, cycle);
+    pair_free(index, is_entry(state.action) ? PST_COOLDOWN : state.prior, cycle);
   endfunction
 
   function void pair_outcome_abort(int unsigned index, order_id_t order_id, cycle_t cycle);
     ut_ref_pair state = pair[index];
-    if (late_outcome(order_id, 1'b1, cycle)) return;
+    if (late_outcome(order_id, cycle)) return;
     if (state.state != PST_PENDING || state.order_id != order_id) return;
-    for (int leg = 0; leg < 2; leg++) pos_update(state.slot[leg], state.side[leg], 0, state.qty[leg], cycle);
-    state.state = is_entry(state.action) ? PST_FLAT : state.prior;
-    state.left_pending = cycle;
+    give_back(index, order_id, state.frame_id, cycle);
+    pair_free(index, is_entry(state.action) ? PST_FLAT : state.prior, cycle);
   endfunction
 
   function void pair_sent(int unsigned index, order_id_t order_id, cycle_t cycle);
     ut_ref_pair state = pair[index];
     if (state.state != PST_PENDING || state.order_id != order_id) return;
+    record_done(index, order_id, cycle);
     state.sent = 1'b1;
     state.timer_start = cycle;
     waiting[index] = 1'b1;
@@ -2109,8 +2346,14 @@ class ut_ref_model;
       $display("model: report at cycle %0d order %08h leg %0d qty %0d final %0d reject %0d (pair %s)",
                cycle, report_in.order_id, leg, report_in.qty, report_in.final_rpt,
                report_in.reject, state.state.name());
+    // A group is outstanding from the take of its burst's last beat, which
+    // settle_sent has already applied for every take before this cycle. A
+    // report on a leg that has had its final report, a leg of quantity zero
+    // included, is dropped and counted too.
     if (state.state != PST_PENDING || !state.sent || state.order_id != report_in.order_id ||
         state.final_seen[leg]) begin
+      if (verbose) $display("model: report at cycle %0d for order %08h dropped", cycle,
+                            report_in.order_id);
       stat[ST_RPT_UNMATCHED]++;
       return;
     end

@@ -11,7 +11,8 @@ TB_TESTS ?= main_path tie_fcs skew_loss loss_both multi_trigger fcs_after_start 
 	stale_leg four_pairs_limit reports kill_mid_burst backpressure line_rate \
 	commit_decisive commit_random reset_traffic reset_after latency drain_commit apb_errors \
 	status_irq table_updates commit_bad_frame drain_pending k_beta_change tie_fcs_early \
-	long_frames abort_causes log_overflow log_reset log_disable mon_disabled mon_late mon_early mon_map mon_beat_start
+	long_frames abort_causes log_overflow log_reset log_disable mon_disabled mon_late mon_early mon_map mon_beat_start \
+	hold_long reports_early replay_at_limit release_wait
 TB_COV_BUILD := $(TB_BUILD)/cov
 # The coverage build inlines every test into one coroutine, which the C++
 # compiler takes hours to optimise and which needs more memory than a CI
@@ -20,10 +21,10 @@ TB_COV_BUILD := $(TB_BUILD)/cov
 # optimisation once the verilator process has exited.
 TB_COV_TESTS_A ?= main_path tie_fcs skew_loss loss_both multi_trigger fcs_after_start stale_leg \
 	four_pairs_limit reports kill_mid_burst backpressure line_rate commit_decisive commit_random \
-	reset_traffic reset_after latency
+	reset_traffic reset_after latency hold_long reports_early
 TB_COV_TESTS_B ?= drain_commit apb_errors status_irq table_updates commit_bad_frame drain_pending \
 	k_beta_change tie_fcs_early long_frames abort_causes log_overflow log_reset log_disable \
-	mon_disabled mon_late mon_early mon_map mon_beat_start
+	mon_disabled mon_late mon_early mon_map mon_beat_start replay_at_limit release_wait
 TB_COV_FLAGS := --cc --exe --main --timing --assert --coverage-line -Wno-fatal -Wno-lint -Wno-style \
 	--x-initial unique --x-assign unique
 TB_COV_CFLAGS := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
@@ -42,7 +43,7 @@ tb-cases:
 tb-run-%:
 	@mkdir -p $(TB_BUILD)/$*
 	@$(SIM) -f $(TB_RTL_F) -F $(TB_F) --top tb_top $(SIM_FLAGS) \
-	  $(SIM_RANDOM_MODULE_FLAG) ut_t2t_top +TEST=$* +CASES=$(CURDIR)/$(TB_CASES) $(TB_PLUSARGS) \
+	  $(SIM_RANDOM_MODULE_FLAG) ut_t2t_top +TEST=$* +CASES=$(abspath $(TB_CASES)) $(TB_PLUSARGS) \
 	  > $(TB_BUILD)/$*/sim.log 2>&1; echo $$? > $(TB_BUILD)/$*/rc
 
 # The whole suite. A failing test listed in the known issues does not fail
@@ -85,7 +86,7 @@ test-top: tb-cases
 
 # One coverage run, with its own data file and log
 tb-cov-run-%:
-	@$(TB_COV_BUILD)/$(TB_COV_OBJ)/tb_top +TEST=$* +CASES=$(CURDIR)/$(TB_CASES) +verilator+seed+1 \
+	@$(TB_COV_BUILD)/$(TB_COV_OBJ)/tb_top +TEST=$* +CASES=$(abspath $(TB_CASES)) +verilator+seed+1 \
 	  +verilator+rand+reset+2 +verilator+error+limit+1000000 \
 	  +verilator+coverage+file+$(TB_COV_BUILD)/$*.dat \
 	  > $(TB_COV_BUILD)/$*.log 2>&1; \
