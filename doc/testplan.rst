@@ -530,6 +530,11 @@ Tests
        aborts). The next trigger must decide nothing.
      - a group held on the port each round, an entry refused while the pair
        waits (``entry_refused_waiting``)
+   * - ``release_wait_filler``
+     - ``release_wait`` with trades and status messages instead of
+       heartbeats behind each trigger, so the withdrawn replay also carries
+       lookups and status changes that must leave no trace
+     - as ``release_wait``
 
 The requirement's 10,000 random commits under line-rate traffic run in
 ``commit_random`` in about 15 seconds; the count is printed in its log.

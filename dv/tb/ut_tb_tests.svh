@@ -47,7 +47,8 @@ task automatic run_test(string name);
     "mon_map": test_mon_window("mon_map", STG_ORDER, 1, 32'(1 << STG_RISK), 32'h0, VIO_MAP);
     "mon_beat_start": test_mon_window("mon_beat_start", STG_BEAT, 0, {16'd1, 16'd0}, {16'd0, 16'd0}, VIO_LATE);
     "replay_at_limit": test_replay_at_limit();
-    "release_wait": test_release_wait();
+    "release_wait": test_release_wait("release_wait");
+    "release_wait_filler": test_release_wait("release_wait_filler");
 `endif
     default: fail($sformatf("no test named %s in this build", name));
   endcase
@@ -1321,11 +1322,11 @@ endtask
 localparam int unsigned WAIT_LEAD = 100;
 localparam int unsigned WAIT_AFTER = 300;
 
-task automatic test_release_wait();
+task automatic test_release_wait(string name);
   cycle_t base;
   seq_t ignored[$];
   int unsigned refused;
-  bring_up("release_wait");
+  bring_up(name);
   base = now + 20;
   start_traffic();
   foreach (stim.frame[0][f]) begin
@@ -1347,7 +1348,7 @@ task automatic test_release_wait();
     int unsigned good;
     int unsigned aborted;
     bursts_of(ignored[i], good, aborted);
-    if (good + aborted != 0) fail($sformatf("release_wait: packet %0d traded while the pair waited", ignored[i]));
+    if (good + aborted != 0) fail($sformatf("%s: packet %0d traded while the pair waited", name, ignored[i]));
   end
   cover_hit("entry_refused_waiting", refused >= ignored.size());
   $display("INFO release record waits %0d, entries refused while waiting %0d", model.record_waits, refused);

@@ -651,11 +651,11 @@ def case_replay_at_limit():
     return c
 
 
-def case_release_wait():
+def case_release_wait(name="release_wait", seed=126, trade_filler=False):
     """Both copies of a trigger packet turn bad while the test holds the
     order port, so the pair's second group ends bad while the first still
     waits for its outcome. A later trigger comes while the port is held."""
-    c = Case("release_wait", 126)
+    c = Case(name, seed)
     # both copies of the bad packet are lost, so a short window lets the
     # next packet through soon; its expiry leaves every instrument stale
     c.settings["gap_window"] = 64
@@ -669,8 +669,9 @@ def case_release_wait():
         c.t += 1000
         # B's copy is still arriving when A's fails, so it is replayed and
         # then withdrawn in turn. The filler is heartbeats, which spare tags
-        # and lookups.
-        c.emit([c.quotes.bbo(ids[0], move)] + [uf.heartbeat() for _ in range(30)],
+        # and lookups, or a mix with trades and status messages.
+        fill = filler(c, 30) if trade_filler else [uf.heartbeat() for _ in range(30)]
+        c.emit([c.quotes.bbo(ids[0], move)] + fill,
                a=dict(corrupt="fcs"), b=dict(corrupt="tail"), skew=60)
         c.t += 600
         c.emit([c.quotes.bbo(ids[1], 0), c.quotes.bbo(ids[0], 0)] + [uf.heartbeat()], skew=30)
@@ -679,6 +680,11 @@ def case_release_wait():
         c.warm(ids, 40, skew=30)
     c.notes.append("the test holds the order port from before each bad trigger packet until after the next trigger")
     return c
+
+
+def case_release_wait_filler():
+    """The release wait with trades and status messages as the filler."""
+    return case_release_wait("release_wait_filler", 126, trade_filler=True)
 
 
 def case_reports_early():
@@ -770,6 +776,7 @@ CASES = {
     "log_overflow": case_log_overflow,
     "replay_at_limit": case_replay_at_limit,
     "release_wait": case_release_wait,
+    "release_wait_filler": case_release_wait_filler,
     "reports_early": case_reports_early,
     "hold_long": case_hold_long,
 }
