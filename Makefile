@@ -6,6 +6,11 @@ PYTHON ?= python3
 TOP ?= ut_t2t_top
 RTL_F ?= rtl/ut_t2t.f
 
+# Sub-makes whose jobs run side by side draw on the caller's make -j pool;
+# without one, $(call pool,N) gives them N jobs of their own
+JOBS ?= $(shell nproc)
+pool = $(if $(findstring jobserver,$(MAKEFLAGS)),,-j $(1))
+
 include tools/tools.mk
 include tools/synth.mk
 include dv/tb/top.mk
@@ -42,7 +47,16 @@ elab:
 # Self-checking tests
 test: units $(TOP_TESTS)
 
-units: $(addprefix unit-,$(UNIT_TESTS))
+# Every unit testbench runs, and the count of those that passed is kept for
+# the CI summary
+units:
+	@mkdir -p $(BUILD)/totals
+	@rm -f $(foreach u,$(UNIT_TESTS),$(BUILD)/unit/$(u)/passed)
+	@$(MAKE) -k --no-print-directory -Otarget $(call pool,$(JOBS)) $(addprefix unit-,$(UNIT_TESTS)); \
+	  rc=$$?; passed=0; \
+	  for u in $(UNIT_TESTS); do test -f $(BUILD)/unit/$$u/passed && passed=$$((passed + 1)); done; \
+	  echo "$$passed passed, $$(($(words $(UNIT_TESTS)) - passed)) failed" | tee $(BUILD)/totals/units.txt; \
+	  exit $$rc
 
 # Unit testbench: dv/unit/NAME holds tb.f (top module tb_NAME), an optional
 # gen.py run before the simulation and an optional check.py run after it;
@@ -54,15 +68,19 @@ unit-%:
 	  $$(test -f $(CURDIR)/dv/unit/$*/dut && echo $(SIM_RANDOM_MODULE_FLAG) $$(cat $(CURDIR)/dv/unit/$*/dut)) > sim.log 2>&1; \
 	  rc=$$?; tail -n 20 sim.log; exit $$rc
 	@if [ -f dv/unit/$*/check.py ]; then $(PYTHON) dv/unit/$*/check.py --dir $(BUILD)/unit/$* || exit 1; fi
+	@touch $(BUILD)/unit/$*/passed
 
 # Top-level tests that read the decision log closely, run against the log's
 # planted faults
 test-log:
 	$(MAKE) test-top TB_TESTS="main_path kill_mid_burst log_overflow log_reset"
 
-# Planted faults, each applied to a copy and run against its test
-mutants:
-	$(PYTHON) scripts/mutants.py run
+# Planted faults, each applied to a copy and run against its test. The
+# runner takes its jobs from the make -j pool, so the line starts with +.
+mutants: tb-cases
+	@mkdir -p $(BUILD)/totals
+	+$(PYTHON) scripts/mutants.py run --work $(BUILD)/mutants --cases $(abspath $(TB_CASES)) --jobs $(JOBS) \
+	  --total $(BUILD)/totals/mutants.txt
 
 # Murphi models of the arbiter, outside CI
 model:

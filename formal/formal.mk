@@ -1,5 +1,7 @@
 # SymbiYosys proofs at small sizes, with planted-bug checks
-FORMAL_JOBS ?= 2
+# Two proofs at a time beside the other targets of a make -j run, every core
+# when run alone
+FORMAL_JOBS ?= $(if $(findstring jobserver,$(MAKEFLAGS)),2,$(JOBS))
 
 .PHONY: formal
 

@@ -10,6 +10,7 @@ import shutil
 import subprocess
 import sys
 import tempfile
+import threading
 from concurrent.futures import ThreadPoolExecutor
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
@@ -131,13 +132,60 @@ sys.path.insert(0, os.path.join(ROOT, "tools"))
 from sim_verdict import classify  # noqa: E402
 
 
-def run_one(row, work):
+# Tests that run longest, started first so that they do not finish last.
+# Top-level targets come before every unit.
+LONG_UNITS = ["unit-est", "unit-arbiter", "unit-lookup", "unit-builder", "unit-decision", "unit-mon"]
+
+
+def cost(row):
+    test = row["test"]
+    if not test.startswith("unit-"):
+        return 0
+    return 1 + LONG_UNITS.index(test) if test in LONG_UNITS else 1 + len(LONG_UNITS)
+
+
+class Slots:
+    """Job slots: make's job pool when run under make -j, else the runner's own."""
+
+    def __init__(self):
+        self.fifo = None
+        for word in os.environ.get("MAKEFLAGS", "").split():
+            if word.startswith("--jobserver-auth=fifo:"):
+                self.fifo = os.open(word.split(":", 1)[1], os.O_RDWR)
+        # make gave this recipe one slot of its own
+        self.own = threading.Lock()
+
+    def take(self):
+        if self.fifo is None or self.own.acquire(blocking=False):
+            return None
+        return os.read(self.fifo, 1)
+
+    def give(self, token):
+        if token is None:
+            if self.fifo is not None:
+                self.own.release()
+        else:
+            os.write(self.fifo, token)
+
+
+def run_one(row, work, cases, slots):
+    token = slots.take()
+    try:
+        return run_copy(row, work, cases)
+    finally:
+        slots.give(token)
+
+
+def run_copy(row, work, cases):
     copy = os.path.join(work, f"m{row['id']}")
     shutil.rmtree(copy, ignore_errors=True)
-    shutil.copytree(ROOT, copy, ignore=shutil.ignore_patterns("build", ".git"))
+    skip = shutil.ignore_patterns("build", ".git")
+    shutil.copytree(ROOT, copy, ignore=lambda folder, names: set(skip(folder, names)) |
+                    {name for name in names if os.path.join(folder, name) == work})
     if not apply(copy, row):
         return row, "line gone", ""
-    result = subprocess.run(["make", "-s", row["test"], "BUILD=build"], cwd=copy,
+    # The captures do not depend on the RTL, so every copy reads one set
+    result = subprocess.run(["make", "-s", row["test"], "BUILD=build", f"TB_CASES={cases}"], cwd=copy,
                             capture_output=True, text=True, timeout=1800)
     log = result.stdout + result.stderr
     for name in ("sim.log",):
@@ -164,10 +212,17 @@ def run(args):
     rows = read_table()
     if args.unit:
         rows = [row for row in rows if row["unit"] in args.unit]
-    work = os.path.join(ROOT, "build", "mutants")
+    work = os.path.abspath(args.work)
     os.makedirs(work, exist_ok=True)
+    cases = os.path.abspath(args.cases) if args.cases else os.path.join(work, "cases")
+    if any(not row["test"].startswith("unit-") for row in rows):
+        subprocess.run(["make", "-s", "tb-cases", f"BUILD={work}", f"TB_CASES={cases}"], cwd=ROOT, check=True)
+    slots = Slots()
+    order = sorted(rows, key=cost)
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        results = list(pool.map(lambda row: run_one(row, work), rows))
+        done = {row["id"]: result for row, result in
+                zip(order, pool.map(lambda row: run_one(row, work, cases, slots), order))}
+    results = [done[row["id"]] for row in rows]
     failed = 0
     waived = 0
     report = os.path.join(work, "report.tsv")
@@ -192,13 +247,16 @@ def run(args):
         failed += waived - 2
     killed = sum(1 for _, verdict, _ in results if verdict == "killed")
     print(f"{killed} passed, {failed} failed")
+    if args.total:
+        with open(args.total, "w") as handle:
+            handle.write(f"{killed} passed, {failed} failed\n")
     return 1 if failed else 0
 
 
 def prune(args):
     """Drop rows whose mutant does not build or whose line is gone."""
     gone = set()
-    report = os.path.join(ROOT, "build", "mutants", "report.tsv")
+    report = os.path.join(os.path.abspath(args.work), "report.tsv")
     with open(report) as handle:
         for line in handle:
             ident, _, _, verdict = line.rstrip("\n").split("\t")
@@ -221,7 +279,11 @@ def main():
     p_run = sub.add_parser("run")
     p_run.add_argument("--unit", action="append")
     p_run.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
-    sub.add_parser("prune")
+    p_run.add_argument("--work", default=os.path.join(ROOT, "build", "mutants"))
+    p_run.add_argument("--total", help="file for the closing pass and fail count")
+    p_run.add_argument("--cases", help="captures of the top-level tests, made here when missing")
+    p_prune = sub.add_parser("prune")
+    p_prune.add_argument("--work", default=os.path.join(ROOT, "build", "mutants"))
     args = parser.parse_args()
     if args.command == "draw":
         draw(args)

@@ -4,7 +4,7 @@ TB_BUILD := $(BUILD)/tb
 TB_CASES := $(TB_BUILD)/cases
 TB_RTL_F ?= $(RTL_F)
 TB_F ?= $(TB_DIR)/tb.f
-TB_JOBS ?= $(shell nproc)
+TB_JOBS ?= $(JOBS)
 TB_PLUSARGS ?=
 TB_KNOWN := $(TB_DIR)/known_issues.txt
 TB_TESTS ?= main_path tie_fcs skew_loss loss_both multi_trigger fcs_after_start \
@@ -27,31 +27,42 @@ TB_COV_TESTS_B ?= drain_commit apb_errors status_irq table_updates commit_bad_fr
 TB_COV_FLAGS := --cc --exe --main --timing --assert --coverage-line -Wno-fatal -Wno-lint -Wno-style \
 	--x-initial unique --x-assign unique
 TB_COV_CFLAGS := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
-TB_COV_OBJ ?= obj_a
 TB_COV_MIN ?= 90
+
+# Tests that run longest, started first so that they do not finish last
+TB_LONG ?= commit_random line_rate
+TB_ORDER = $(filter $(TB_TESTS),$(TB_LONG)) $(filter-out $(TB_LONG),$(TB_TESTS))
 
 TOP_TESTS += test-top
 
-.PHONY: test-top cov-top tb-cases tb-run-% tb-cov-run-% tb-cov-build-%
+.PHONY: test-top cov-top tb-cases tb-run-% tb-cov-run-% tb-cov-build-% tb-cov-groups
 
-tb-cases:
+# The captures do not depend on the RTL, so they are made once a build folder
+tb-cases: $(TB_CASES)/done
+
+$(TB_CASES)/done: $(wildcard dv/tests/cases/*.py dv/tests/cases/*/*.py)
+	@rm -rf $(TB_CASES)
 	@mkdir -p $(TB_CASES)
 	$(PYTHON) dv/tests/cases/top_cases.py --out $(TB_CASES)
+	@touch $@
 
 # One test: its log says PASSED or FAILED, and the simulator's exit stays in rc
-tb-run-%:
+tb-run-%: tb-cases
 	@mkdir -p $(TB_BUILD)/$*
+	@rm -f $(TB_BUILD)/$*/rc
 	@$(SIM) -f $(TB_RTL_F) -F $(TB_F) --top tb_top $(SIM_FLAGS) \
-	  $(SIM_RANDOM_MODULE_FLAG) ut_t2t_top +TEST=$* +CASES=$(CURDIR)/$(TB_CASES) $(TB_PLUSARGS) \
+	  $(SIM_RANDOM_MODULE_FLAG) ut_t2t_top +TEST=$* +CASES=$(abspath $(TB_CASES)) $(TB_PLUSARGS) \
 	  > $(TB_BUILD)/$*/sim.log 2>&1; echo $$? > $(TB_BUILD)/$*/rc
 
-# The whole suite. A failing test listed in the known issues does not fail
-# the target when it ran to its end and every error line matches the listed
-# pattern; an unlisted failure does. A design assertion fails a test whose
-# own checks passed, so such a test counts as failing too.
+# The whole suite, each test a job of the caller's make -j pool (TB_JOBS
+# at a time otherwise), longest first. A failing test listed in the known
+# issues does not fail the target when it ran to its end and every error
+# line matches the listed pattern; an unlisted failure does. A design
+# assertion fails a test whose own checks passed, so such a test counts as
+# failing too.
 test-top: tb-cases
-	@rm -f $(TB_BUILD)/*/rc
-	@echo $(TB_TESTS) | tr ' ' '\n' | xargs -P $(TB_JOBS) -I{} $(MAKE) --no-print-directory tb-run-{}
+	@$(MAKE) --no-print-directory -Otarget $(call pool,$(TB_JOBS)) \
+	  $(addprefix tb-run-,$(TB_ORDER))
 	@passed=0; failed=0; unknown=0; \
 	for t in $(TB_TESTS); do \
 	  log=$(TB_BUILD)/$$t/sim.log; rc=$$(cat $(TB_BUILD)/$$t/rc 2>/dev/null || echo 1); \
@@ -80,36 +91,40 @@ test-top: tb-cases
 	    echo "  $$kind: $$n samples, max $$(tail -n 1 $(TB_BUILD)/latency_$$kind.txt), median $$(sed -n "$$(( (n + 1) / 2 ))p" $(TB_BUILD)/latency_$$kind.txt)"; \
 	  else echo "  $$kind: no samples"; fi; \
 	done; \
-	echo "$$passed passed, $$failed failed"; \
+	mkdir -p $(BUILD)/totals; echo "$$passed passed, $$failed failed" | tee $(BUILD)/totals/test-top.txt; \
 	test $$unknown -eq 0
 
-# One coverage run, with its own data file and log
+# One coverage run, with its own data file and log, from the build of its group
 tb-cov-run-%:
-	@$(TB_COV_BUILD)/$(TB_COV_OBJ)/tb_top +TEST=$* +CASES=$(CURDIR)/$(TB_CASES) +verilator+seed+1 \
-	  +verilator+rand+reset+2 +verilator+error+limit+1000000 \
+	@$(TB_COV_BUILD)/$(if $(filter $*,$(TB_COV_TESTS_A)),obj_a,obj_b)/tb_top +TEST=$* \
+	  +CASES=$(abspath $(TB_CASES)) +verilator+seed+1 +verilator+rand+reset+2 +verilator+error+limit+1000000 \
 	  +verilator+coverage+file+$(TB_COV_BUILD)/$*.dat \
 	  > $(TB_COV_BUILD)/$*.log 2>&1; \
 	grep -h "^TEST " $(TB_COV_BUILD)/$*.log || { echo "TEST $* did not finish"; echo $* >> $(TB_COV_BUILD)/unfinished; }
 
-# One of the two coverage builds: tb-cov-build-a leaves group B out
-tb-cov-build-%:
+tb-cov-groups:
+	@test "$(sort $(TB_TESTS))" = "$(sort $(TB_COV_TESTS_A) $(TB_COV_TESTS_B))" || \
+	  { echo "the coverage groups do not list exactly the tests of TB_TESTS"; exit 1; }
+
+# One of the two coverage builds: tb-cov-build-a leaves group B out. Under
+# make -j the C++ compile takes its jobs from the caller's pool, otherwise
+# it runs TB_JOBS at a time.
+tb-cov-build-%: tb-cov-groups
 	@mkdir -p $(TB_COV_BUILD)
 	verilator $(TB_COV_FLAGS) +define+TB_SKIP_$(if $(filter a,$*),B,A) --top-module tb_top \
 	  -Mdir $(TB_COV_BUILD)/obj_$* -f $(TB_RTL_F) -F $(TB_F) -o tb_top > $(TB_COV_BUILD)/build_$*.log 2>&1 || \
 	  { tail -n 30 $(TB_COV_BUILD)/build_$*.log; exit 1; }
-	$(MAKE) -C $(TB_COV_BUILD)/obj_$* -f Vtb_top.mk -j $(TB_JOBS) $(TB_COV_CFLAGS) >> $(TB_COV_BUILD)/build_$*.log 2>&1 || \
+	$(MAKE) -C $(TB_COV_BUILD)/obj_$* -f Vtb_top.mk $(call pool,$(TB_JOBS)) \
+	  $(TB_COV_CFLAGS) >> $(TB_COV_BUILD)/build_$*.log 2>&1 || \
 	  { tail -n 30 $(TB_COV_BUILD)/build_$*.log; exit 1; }
 
-# Line and branch coverage of the RTL under Verilator, over the same suite
-cov-top: tb-cases
-	@test "$(sort $(TB_TESTS))" = "$(sort $(TB_COV_TESTS_A) $(TB_COV_TESTS_B))" || \
-	  { echo "the coverage groups do not list exactly the tests of TB_TESTS"; exit 1; }
-	@$(MAKE) --no-print-directory tb-cov-build-a
-	@$(MAKE) --no-print-directory tb-cov-build-b
+# Line and branch coverage of the RTL under Verilator, over the same suite.
+# Under make -j the two builds run at once, and the runs go longest first.
+cov-top: tb-cases tb-cov-build-a tb-cov-build-b
 	@rm -f $(TB_COV_BUILD)/*.dat
 	@rm -f $(TB_COV_BUILD)/unfinished
-	@echo $(TB_COV_TESTS_A) | tr ' ' '\n' | xargs -P $(TB_JOBS) -I{} $(MAKE) --no-print-directory tb-cov-run-{} TB_COV_OBJ=obj_a
-	@echo $(TB_COV_TESTS_B) | tr ' ' '\n' | xargs -P $(TB_JOBS) -I{} $(MAKE) --no-print-directory tb-cov-run-{} TB_COV_OBJ=obj_b
+	@$(MAKE) --no-print-directory -Otarget $(call pool,$(TB_JOBS)) \
+	  $(addprefix tb-cov-run-,$(TB_ORDER))
 	verilator_coverage --write-info $(TB_COV_BUILD)/coverage.info $(TB_COV_BUILD)/*.dat
 	@awk -v min=$(TB_COV_MIN) ' \
 	  /^SF:/ { rtl = ($$0 ~ /^SF:(.*\/)?rtl\//) } \
