@@ -35,7 +35,7 @@ TB_ORDER = $(filter $(TB_TESTS),$(TB_LONG)) $(filter-out $(TB_LONG),$(TB_TESTS))
 
 TOP_TESTS += test-top
 
-.PHONY: test-top cov-top tb-cases tb-run-% tb-cov-run-% tb-cov-build-% tb-cov-groups
+.PHONY: test-top cov-top tb-cases tb-cov-groups tb-cov-clean $(foreach g,a b,tb-cov-verilate-$(g) tb-cov-build-$(g) tb-cov-runs-$(g))
 
 # The captures do not depend on the RTL, so they are made once a build folder
 tb-cases: $(TB_CASES)/done
@@ -106,25 +106,36 @@ tb-cov-groups:
 	@test "$(sort $(TB_TESTS))" = "$(sort $(TB_COV_TESTS_A) $(TB_COV_TESTS_B))" || \
 	  { echo "the coverage groups do not list exactly the tests of TB_TESTS"; exit 1; }
 
-# One of the two coverage builds: tb-cov-build-a leaves group B out. Under
-# make -j the C++ compile takes its jobs from the caller's pool, otherwise
-# it runs TB_JOBS at a time.
-tb-cov-build-%: tb-cov-groups
+tb-cov-clean:
+	@mkdir -p $(TB_COV_BUILD)
+	@rm -f $(TB_COV_BUILD)/*.dat $(TB_COV_BUILD)/unfinished
+
+# The C++ of one group: tb-cov-verilate-a leaves group B out
+$(addprefix tb-cov-verilate-,a b): tb-cov-verilate-%: tb-cov-groups
 	@mkdir -p $(TB_COV_BUILD)
 	verilator $(TB_COV_FLAGS) +define+TB_SKIP_$(if $(filter a,$*),B,A) --top-module tb_top \
 	  -Mdir $(TB_COV_BUILD)/obj_$* -f $(TB_RTL_F) -F $(TB_F) -o tb_top > $(TB_COV_BUILD)/build_$*.log 2>&1 || \
 	  { tail -n 30 $(TB_COV_BUILD)/build_$*.log; exit 1; }
+
+# The compile of one group. Under make -j it takes its jobs from the
+# caller's pool, otherwise it runs TB_JOBS at a time. Group B's compile
+# waits for group A's, because the coroutine file of each takes close to
+# 9 GB to compile and two at once would not leave room for the other jobs.
+$(addprefix tb-cov-build-,a b): tb-cov-build-%: tb-cov-verilate-%
 	$(MAKE) -C $(TB_COV_BUILD)/obj_$* -f Vtb_top.mk $(call pool,$(TB_JOBS)) \
 	  $(TB_COV_CFLAGS) >> $(TB_COV_BUILD)/build_$*.log 2>&1 || \
 	  { tail -n 30 $(TB_COV_BUILD)/build_$*.log; exit 1; }
 
-# Line and branch coverage of the RTL under Verilator, over the same suite.
-# Under make -j the two builds run at once, and the runs go longest first.
-cov-top: tb-cases tb-cov-build-a tb-cov-build-b
-	@rm -f $(TB_COV_BUILD)/*.dat
-	@rm -f $(TB_COV_BUILD)/unfinished
+tb-cov-build-b: tb-cov-build-a
+
+# The runs of one group, longest first, as soon as its build is ready
+$(addprefix tb-cov-runs-,a b): tb-cov-runs-%: tb-cov-build-% tb-cov-clean tb-cases
 	@$(MAKE) --no-print-directory -Otarget $(call pool,$(TB_JOBS)) \
-	  $(addprefix tb-cov-run-,$(TB_ORDER))
+	  $(addprefix tb-cov-run-,$(filter $(if $(filter a,$*),$(TB_COV_TESTS_A),$(TB_COV_TESTS_B)),$(TB_ORDER)))
+
+# Line and branch coverage of the RTL under Verilator, over the same suite.
+# Group A's runs go on while group B compiles.
+cov-top: tb-cov-runs-a tb-cov-runs-b
 	verilator_coverage --write-info $(TB_COV_BUILD)/coverage.info $(TB_COV_BUILD)/*.dat
 	@awk -v min=$(TB_COV_MIN) ' \
 	  /^SF:/ { rtl = ($$0 ~ /^SF:(.*\/)?rtl\//) } \
