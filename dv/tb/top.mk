@@ -118,12 +118,15 @@ $(addprefix tb-cov-verilate-,a b): tb-cov-verilate-%: tb-cov-groups
 	  { tail -n 30 $(TB_COV_BUILD)/build_$*.log; exit 1; }
 
 # The compile of one group. Under make -j it takes its jobs from the
-# caller's pool, otherwise it runs TB_JOBS at a time. Group B's compile
-# waits for group A's, because the coroutine file of each takes close to
-# 9 GB to compile and two at once would not leave room for the other jobs.
+# caller's pool, otherwise it runs TB_JOBS at a time. The largest file, the
+# coroutine of the tests, is named first so that it starts first: it takes
+# most of the compile time. Group B's compile waits for group A's, because
+# that file takes close to 9 GB to compile and two at once would not leave
+# room for the other jobs.
 $(addprefix tb-cov-build-,a b): tb-cov-build-%: tb-cov-verilate-%
-	$(MAKE) -C $(TB_COV_BUILD)/obj_$* -f Vtb_top.mk $(call pool,$(TB_JOBS)) \
-	  $(TB_COV_CFLAGS) >> $(TB_COV_BUILD)/build_$*.log 2>&1 || \
+	$(MAKE) -C $(TB_COV_BUILD)/obj_$* -f Vtb_top.mk $(call pool,$(TB_JOBS)) $(TB_COV_CFLAGS) \
+	  $$(basename $$(ls -S $(TB_COV_BUILD)/obj_$*/*.cpp | head -n 1) .cpp).o default \
+	  >> $(TB_COV_BUILD)/build_$*.log 2>&1 || \
 	  { tail -n 30 $(TB_COV_BUILD)/build_$*.log; exit 1; }
 
 tb-cov-build-b: tb-cov-build-a
