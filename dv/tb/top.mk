@@ -117,27 +117,24 @@ $(addprefix tb-cov-verilate-,a b): tb-cov-verilate-%: tb-cov-groups
 	  -Mdir $(TB_COV_BUILD)/obj_$* -f $(TB_RTL_F) -F $(TB_F) -o tb_top > $(TB_COV_BUILD)/build_$*.log 2>&1 || \
 	  { tail -n 30 $(TB_COV_BUILD)/build_$*.log; exit 1; }
 
-# The compile of one group. Under make -j it takes its jobs from the
-# caller's pool, otherwise it runs TB_JOBS at a time. The largest file, the
-# coroutine of the tests, is named first so that it starts first: it takes
-# most of the compile time. Group B's compile waits for group A's, because
-# that file takes close to 9 GB to compile and two at once would not leave
-# room for the other jobs.
+# The compile of one group. It runs TB_JOBS jobs of its own rather than
+# drawing on the caller's make -j pool, and it names the largest file first:
+# that file, the coroutine of the tests, takes most of the compile time, and
+# in a busy pool it was left waiting behind the small ones. Both groups
+# compile at once, so that file's peak (close to 9 GB) is reached twice
+# over.
 $(addprefix tb-cov-build-,a b): tb-cov-build-%: tb-cov-verilate-%
-	$(MAKE) -C $(TB_COV_BUILD)/obj_$* -f Vtb_top.mk $(call pool,$(TB_JOBS)) $(TB_COV_CFLAGS) \
+	$(MAKE) -C $(TB_COV_BUILD)/obj_$* -f Vtb_top.mk -j $(TB_JOBS) $(TB_COV_CFLAGS) \
 	  $$(basename $$(ls -S $(TB_COV_BUILD)/obj_$*/*.cpp | head -n 1) .cpp).o default \
 	  >> $(TB_COV_BUILD)/build_$*.log 2>&1 || \
 	  { tail -n 30 $(TB_COV_BUILD)/build_$*.log; exit 1; }
-
-tb-cov-build-b: tb-cov-build-a
 
 # The runs of one group, longest first, as soon as its build is ready
 $(addprefix tb-cov-runs-,a b): tb-cov-runs-%: tb-cov-build-% tb-cov-clean tb-cases
 	@$(MAKE) --no-print-directory -Otarget $(call pool,$(TB_JOBS)) \
 	  $(addprefix tb-cov-run-,$(filter $(if $(filter a,$*),$(TB_COV_TESTS_A),$(TB_COV_TESTS_B)),$(TB_ORDER)))
 
-# Line and branch coverage of the RTL under Verilator, over the same suite.
-# Group A's runs go on while group B compiles.
+# Line and branch coverage of the RTL under Verilator, over the same suite
 cov-top: tb-cov-runs-a tb-cov-runs-b
 	verilator_coverage --write-info $(TB_COV_BUILD)/coverage.info $(TB_COV_BUILD)/*.dat
 	@awk -v min=$(TB_COV_MIN) ' \
