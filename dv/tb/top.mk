@@ -118,12 +118,16 @@ $(addprefix tb-cov-verilate-,a b): tb-cov-verilate-%: tb-cov-groups
 	  { tail -n 30 $(TB_COV_BUILD)/build_$*.log; exit 1; }
 
 # The compile of one group. It runs TB_JOBS jobs of its own rather than
-# drawing on the caller's make -j pool, and it names the largest file first:
-# that file, the coroutine of the tests, takes most of the compile time, and
-# in a busy pool it was left waiting behind the small ones. Both groups
-# compile at once, so that file's peak (close to 9 GB) is reached twice
-# over.
+# drawing on the caller's make -j pool, and the largest file, the coroutine
+# of the tests, starts before the others: it takes most of the compile time.
+# Its precompiled header is made alone first, because make starts waiting
+# jobs in the order they were queued and the small files would otherwise
+# fill every slot while the header is made. Both groups compile at once, so
+# that file's peak (close to 9 GB) is reached twice over.
 $(addprefix tb-cov-build-,a b): tb-cov-build-%: tb-cov-verilate-%
+	$(MAKE) -C $(TB_COV_BUILD)/obj_$* -f Vtb_top.mk $(TB_COV_CFLAGS) Vtb_top__pch.h.fast.gch \
+	  >> $(TB_COV_BUILD)/build_$*.log 2>&1 || \
+	  { tail -n 30 $(TB_COV_BUILD)/build_$*.log; exit 1; }
 	$(MAKE) -C $(TB_COV_BUILD)/obj_$* -f Vtb_top.mk -j $(TB_JOBS) $(TB_COV_CFLAGS) \
 	  $$(basename $$(ls -S $(TB_COV_BUILD)/obj_$*/*.cpp | head -n 1) .cpp).o default \
 	  >> $(TB_COV_BUILD)/build_$*.log 2>&1 || \
