@@ -117,18 +117,18 @@ $(addprefix tb-cov-verilate-,a b): tb-cov-verilate-%: tb-cov-groups
 	  -Mdir $(TB_COV_BUILD)/obj_$* -f $(TB_RTL_F) -F $(TB_F) -o tb_top > $(TB_COV_BUILD)/build_$*.log 2>&1 || \
 	  { tail -n 30 $(TB_COV_BUILD)/build_$*.log; exit 1; }
 
-# The compile of one group. It runs TB_JOBS jobs of its own rather than
-# drawing on the caller's make -j pool, and the largest file, the coroutine
-# of the tests, starts before the others: it takes most of the compile time.
-# Its precompiled header is made alone first, because make starts waiting
-# jobs in the order they were queued and the small files would otherwise
-# fill every slot while the header is made. Both groups compile at once, so
-# that file's peak (close to 9 GB) is reached twice over.
+# The compile of one group. Under make -j it takes its jobs from the
+# caller's pool, otherwise it runs TB_JOBS at a time. Its precompiled header
+# is made alone first, so that the largest file, the coroutine of the tests,
+# is then the first job and takes the slot that make holds for this recipe:
+# it takes most of the compile time, and in a busy pool it was otherwise
+# left waiting behind the small files. Both groups compile at once, so that
+# file's peak (close to 9 GB) is reached twice over.
 $(addprefix tb-cov-build-,a b): tb-cov-build-%: tb-cov-verilate-%
 	$(MAKE) -C $(TB_COV_BUILD)/obj_$* -f Vtb_top.mk $(TB_COV_CFLAGS) Vtb_top__pch.h.fast.gch \
 	  >> $(TB_COV_BUILD)/build_$*.log 2>&1 || \
 	  { tail -n 30 $(TB_COV_BUILD)/build_$*.log; exit 1; }
-	$(MAKE) -C $(TB_COV_BUILD)/obj_$* -f Vtb_top.mk -j $(TB_JOBS) $(TB_COV_CFLAGS) \
+	$(MAKE) -C $(TB_COV_BUILD)/obj_$* -f Vtb_top.mk $(call pool,$(TB_JOBS)) $(TB_COV_CFLAGS) \
 	  $$(basename $$(ls -S $(TB_COV_BUILD)/obj_$*/*.cpp | head -n 1) .cpp).o default \
 	  >> $(TB_COV_BUILD)/build_$*.log 2>&1 || \
 	  { tail -n 30 $(TB_COV_BUILD)/build_$*.log; exit 1; }
