@@ -1,7 +1,8 @@
 # SymbiYosys proofs at small sizes, with planted-bug checks
-# Two proofs at a time beside the other targets of a make -j run, every core
-# when run alone
-FORMAL_JOBS ?= $(if $(findstring jobserver,$(MAKEFLAGS)),2,$(JOBS))
+# One proof at a time in a make -j run, on the one job that make gives this
+# target, and every core when run alone. A proof's time limit is wall time,
+# so proofs must not run beside more jobs than there are cores.
+FORMAL_JOBS ?= $(if $(findstring jobserver,$(MAKEFLAGS)),1,$(JOBS))
 
 .PHONY: formal
 
