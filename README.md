@@ -76,12 +76,15 @@ doc/synthesis.rst and doc/layout.rst.
 
 ## Running
 
-The test command, which `.ci/run` calls after installing what it uses
-(make and git from Debian, scapy and NumPy from PyPI), is
+The test command is
 
 ```
 make lint elab test mutants formal cov-top
 ```
+
+and `.ci/run` gives the same targets to one `make -k -j` call (see Run time
+below) after installing what it uses (make and git from Debian, scapy and
+NumPy from PyPI).
 
 | target | what it does |
 | --- | --- |
@@ -97,6 +100,60 @@ make lint elab test mutants formal cov-top
 | `model` | the Murphi models of the arbiter (Debian package rumur, outside CI) |
 
 The tools behind each step and their versions are listed in tools/README.rst.
+
+### Run time
+
+`.ci/run` gives the six targets to one `make -k -j$(nproc) -Otarget` call,
+with `cov-top` named first. Unit testbenches, top-level tests, coverage
+compiles and runs, and planted faults are all jobs of that one make pool, so
+a machine with two cores runs two at a time and one with eight runs eight.
+Each list starts with its longest tests (`TB_LONG` in dv/tb/top.mk,
+`LONG_UNITS` in scripts/mutants.py). The proofs run one at a time on the one
+job that make gives them (`FORMAL_JOBS`), because each has a time limit in
+wall time. The two coverage builds compile at once, each starting
+with the coroutine file of its tests, which takes most of its time and close
+to 9 GB. The captures of the top-level tests are made once a build folder and
+read by the tests, the coverage runs and the planted faults. With `-k` a
+failing target does not stop the others, and the run ends with each runner's
+counts and their sum. Any target still runs alone as before, with `JOBS`
+(every core by default) jobs of its own. The simulator can run many tests from
+one compile, but that compile takes 1.7 s CPU a test and its batch mode keeps
+jobs of its own outside the make pool, so each top-level test stays one
+simulator run.
+
+The figures below were taken on 8 cores of a machine that other work loaded
+heavily (load average 10 to 60), so wall times are long and the CPU times
+are the ones to compare. Before, each target ran alone under
+`/usr/bin/time -v`, in the order the old `.ci/run` ran them.
+
+| step | before | after |
+| --- | --- | --- |
+| `make lint` | 9 s wall, 9.0 s CPU, 0.1 GB | unchanged |
+| `make elab` | 1 s wall, 1.1 s CPU, 0.06 GB | unchanged |
+| `make formal` | 3 min 18 s wall, 6 min 18 s CPU, 0.2 GB | unchanged work, one proof at a time |
+| `make cov-top`, verilating one group | 31 s CPU, 0.5 GB | both groups at once |
+| `make cov-top`, compiling group A's coroutine file | about 9.5 min CPU, 17 min wall, 7 GB or more | both groups at once, 7.6 and 10.4 min CPU or more (A, B), 8.8 GB at most |
+| `make cov-top`, coverage run of `commit_random` | not measured | 10.3 min CPU or more, 12.7 min wall, right after group A's compile |
+| captures (`make tb-cases`) | 35 s CPU, made six times a run (`test-top`, `cov-top` and four planted faults) | made once |
+| top-level testbench compile | 1.7 s CPU a test | unchanged |
+| whole `.ci/run` | 33 to 39 minutes (earlier runs, 8 cores) | 28 min 35 s wall, 67 min CPU, 8.8 GB in one process, 16.0 GB used on the machine at most |
+
+`make test` (unit testbenches and `test-top`) and `make mutants` were not
+timed alone before the change, and `cov-top`'s second build and its runs
+were stopped unfinished to leave the machine to the run after it, so those
+rows have no before figure. The after figures come from one run of `.ci/run`
+on a clean clone of the branch on 8 cores, with CI=true and an empty HOME,
+while other work kept the load average between 10 and 29. That run had only
+2.3 cores on average, and its longest chain was group A's compile followed
+by the coverage run of `commit_random` (about 20 minutes of CPU between
+them). It did not pass: `unit-cfg` and `unit-cfg_props` fail from commit 33f1125
+on, which maps a new counter at 0x1158 where the configuration testbench
+expects an unmapped address, and `arbiter_cover`
+reached its 240 s wall-time limit (it takes 97 s alone). Proofs now run one
+at a time in such a run for that reason, a change made after the run. Every
+other count matched the suite: 35 of 35 top-level tests, 39 planted faults
+(35 killed, 4 proved equivalent) and the same coverage, 95.0% of lines and
+92.0% of branches.
 
 ## Layout
 
