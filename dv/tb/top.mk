@@ -32,7 +32,7 @@ TB_COV_CFLAGS := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
 TB_COV_MIN ?= 90
 
 # Tests that run longest, started first so that they do not finish last
-TB_LONG ?= commit_random line_rate
+TB_LONG ?= commit_random log_overflow main_path line_rate
 TB_ORDER = $(filter $(TB_TESTS),$(TB_LONG)) $(filter-out $(TB_LONG),$(TB_TESTS))
 
 TOP_TESTS += test-top
