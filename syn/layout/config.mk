@@ -1,17 +1,18 @@
-# Layout of the tick-to-trade block on ASAP7
+# Layout of one unit of the tick-to-trade block on ASAP7 (UNIT names its module)
+ifeq ($(UNIT),)
+$(error UNIT must name the module to lay out)
+endif
+
 export PLATFORM = asap7
-export DESIGN_NAME = ut_t2t_top
-export DESIGN_NICKNAME = ut_t2t
+export DESIGN_NAME = $(UNIT)
+export DESIGN_NICKNAME = $(UNIT)
 
 # Netlist and constraints come from synthesis (LAYOUT_NETLIST, LAYOUT_SDC)
 export SYNTH_NETLIST_FILES = $(LAYOUT_NETLIST)
 export SDC_FILE = $(LAYOUT_SDC)
 
-# RAM macros
-LAYOUT_MACROS = fakeram7_256x32 fakeram7_256x34 fakeram_64x20 fakeram_64x22 \
-  fakeram7_2048x39 fakeram7_256x256 fakeram_256x128 fakeram_256x64 fakeram7_128x64 \
-  fakeram7_64x256 fakeram7_64x28 fakeram7_64x25 fakeram7_64x21 fakeram_32x46 fakeram_512x8 \
-  fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+# RAM macros, every one the wrappers can choose
+LAYOUT_MACROS = $(basename $(notdir $(wildcard $(PLATFORM_DIR)/lef/fakeram*.lef $(PLATFORM_DIR)/lef/fakeregfile*.lef)))
 export ADDITIONAL_LEFS = $(foreach macro,$(LAYOUT_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(LAYOUT_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 
@@ -30,7 +31,17 @@ export CORE_UTILIZATION ?= 30
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
-export MACRO_PLACE_HALO = 2 2
+
+# Macros. Their pins sit on M4 along one edge at every track, so they get room
+# to climb to M5 before the first strap, rows and cells are kept back from
+# them, and the cells nearest them are spread out.
+export MACRO_PLACE_HALO = 6 4
+export MACRO_ROWS_HALO_X = 4
+export MACRO_ROWS_HALO_Y = 2
+export PDN_TCL = $(dir $(DESIGN_CONFIG))pdn.tcl
+export MACRO_DENSITY_RING = 6
+export MACRO_DENSITY_MAX = 40
+export POST_MACRO_PLACE_TCL = $(dir $(DESIGN_CONFIG))macro_density.tcl
 
 # Timing repair
 export HOLD_SLACK_MARGIN ?= 10

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Sign-off verdict of one layout run: routing, router DRC, timing at each corner, equivalence."""
+"""Sign-off verdict of one unit's layout: routing, router DRC, timing at each corner, equivalence."""
 import argparse
 import pathlib
 import re
@@ -30,14 +30,15 @@ def number(pattern, text, name):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--dir", required=True)
+    parser.add_argument("--unit", required=True)
     parser.add_argument("--period", type=float, required=True)
     parser.add_argument("--corners", nargs="+", required=True)
     args = parser.parse_args()
     run = pathlib.Path(args.dir)
     flow = run / "flow"
-    reports = flow / "reports/asap7/ut_t2t/base"
-    results = flow / "results/asap7/ut_t2t/base"
-    logs = flow / "logs/asap7/ut_t2t/base"
+    reports = flow / f"reports/asap7/{args.unit}/base"
+    results = flow / f"results/asap7/{args.unit}/base"
+    logs = flow / f"logs/asap7/{args.unit}/base"
     figures = {}
 
     # Synthesis that fed the layout
@@ -50,6 +51,8 @@ def main():
     # Routing and timing at each corner
     signoff = read(reports / "6_signoff.rpt")
     if signoff is not None:
+        for name in ("cells", "macros", "core_area_um2", "utilization_pct"):
+            figures[name] = number(rf"^{name} ([\d.]+)$", signoff, f"{name} in 6_signoff.rpt")
         figures["signal_nets"] = number(r"^signal_nets (\d+)$", signoff, "signal net count")
         figures["unrouted_nets"] = number(r"^unrouted_nets (\d+)$", signoff, "unrouted net count")
         for corner in args.corners:
@@ -58,8 +61,8 @@ def main():
                     rf"^corner {corner} {check}_worst_slack_ps (-?[\d.]+)$", signoff,
                     f"{check} slack at corner {corner}")
         for line in signoff.splitlines():
-            if not re.match(r"^(signal_nets|unrouted_nets) \d+$|^corner \S+ (setup|hold)_worst_slack_ps -?[\d.]+$",
-                            line):
+            if not re.match(r"^(cells|macros|signal_nets|unrouted_nets) \d+$|^(core_area_um2|utilization_pct) [\d.]+$"
+                            r"|^corner \S+ (setup|hold)_worst_slack_ps -?[\d.]+$", line):
                 fail(f"unparsed line in 6_signoff.rpt: {line!r}")
 
     # Router DRC: the report of what the detailed router left must be empty,
@@ -107,9 +110,11 @@ def main():
             fail(f"{message} ({name} {value:g})")
 
     for message in problems:
-        print(f"pnr: FAIL: {message}")
-    if not problems:
-        print(f"pnr: PASS at {args.period:g} ps, corners {' '.join(args.corners)}")
+        print(f"pnr: {args.unit}: {message}")
+    shown = " ".join(f"{name}={'-' if figures.get(name) is None else format(figures[name], 'g')}" for name in (
+        "cells", "macros", *(f"{corner}_{check}_worst_slack_ps" for corner in args.corners for check in ("setup", "hold")),
+        "router_drc_violations", "unrouted_nets", "equivalence_exit"))
+    print(f"pnr: {args.unit} {'FAIL' if problems else 'PASS'} at {args.period:g} ps: {shown}")
     sys.exit(1 if problems else 0)
 
 

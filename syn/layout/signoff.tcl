@@ -1,10 +1,33 @@
-# Sign-off figures of the routed block, run after the flow's final report
+# Sign-off figures of the routed unit, run after the flow's final report
 
 set report_file $::env(REPORTS_DIR)/6_signoff.rpt
 set handle [open $report_file w]
 
-# Unrouted signal nets
+# Cells, macros and area; fill, taps and other physical cells are not counted
 set block [ord::get_db_block]
+set cells 0
+set macros 0
+set cell_area 0.0
+set macro_area 0.0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  set area [expr {[ord::dbu_to_microns [$master getWidth]] * [ord::dbu_to_microns [$master getHeight]]}]
+  if {[$master isBlock]} {
+    incr macros
+    set macro_area [expr {$macro_area + $area}]
+  } elseif {![$master isFiller] && [$master getType] ni {CORE_WELLTAP CORE_SPACER ENDCAP ENDCAP_PRE ENDCAP_POST}} {
+    incr cells
+    set cell_area [expr {$cell_area + $area}]
+  }
+}
+set core [$block getCoreArea]
+set core_area [expr {[ord::dbu_to_microns [$core dx]] * [ord::dbu_to_microns [$core dy]]}]
+puts $handle "cells $cells"
+puts $handle "macros $macros"
+puts $handle [format "core_area_um2 %.1f" $core_area]
+puts $handle [format "utilization_pct %.1f" [expr {100.0 * ($cell_area + $macro_area) / $core_area}]]
+
+# Unrouted signal nets
 set signal_nets 0
 set unrouted 0
 foreach net [$block getNets] {
@@ -31,10 +54,8 @@ foreach corner $::env(CORNERS) {
 }
 close $handle
 
-# Endpoints with less than a tenth of the period to spare at each corner
+# The worst paths at each corner
 foreach corner $::env(CORNERS) {
-  report_checks -path_delay max -corner $corner -group_path_count 1000 -endpoint_path_count 1 \
-    -slack_max 278 -format end > $::env(REPORTS_DIR)/6_near_setup_$corner.rpt
   report_checks -path_delay max -corner $corner -group_path_count 20 -endpoint_path_count 1 \
     -fields {fanout} > $::env(REPORTS_DIR)/6_paths_setup_$corner.rpt
   report_checks -path_delay min -corner $corner -group_path_count 20 -endpoint_path_count 1 \
