@@ -24,7 +24,7 @@ LAYOUT_FLOW_VARS = DESIGN_CONFIG=$(abspath $(LAYOUT_CONFIG)) UNIT=$(UNIT) WORK_H
 LAYOUT_FLOW_MAKE = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile $(LAYOUT_FLOW_VARS) \
   -o $(LAYOUT_RESULTS)/1_2_yosys.v -o $(LAYOUT_RESULTS)/1_2_yosys.sdc
 
-.PHONY: pnr pnr-unit pnr-synth pnr-flow pnr-eqv pnr-report
+.PHONY: pnr pnr-synth pnr-flow pnr-eqv pnr-report pnr-near
 
 # Without UNIT every unit runs, one after the other, and the verdict lines of
 # all of them close the run
@@ -83,3 +83,10 @@ pnr-report:
 	  tail -n 1 $(LAYOUT_DIR)/report.txt > $(LAYOUT_DIR)/verdict.txt; \
 	  echo "$$(date -u +%FT%TZ) $$(git rev-parse --short HEAD) $$(cat $(LAYOUT_DIR)/verdict.txt)" >> $(LAYOUT_ROOT)/results.log; \
 	  exit $$rc
+
+# Setup paths under a tenth of the period after placement, at each corner
+pnr-near:
+	@mkdir -p $(LAYOUT_DIR)/near
+	cd $(LAYOUT_DIR) && NEAR_ODB=3_place.odb NEAR_SDC=3_place.sdc NEAR_OUT=$(abspath $(LAYOUT_DIR))/near/place \
+	  $(LAYOUT_FLOW_MAKE) run RUN_SCRIPT=$(abspath syn/layout/near_paths.tcl) RUN_LOG_NAME_STEM=near > near/near.log 2>&1; \
+	  rc=$$?; tail -n 3 near/near.log; exit $$rc
