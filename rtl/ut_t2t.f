@@ -9,4 +9,5 @@ rtl/pkg/ut_pkg.sv
 -f rtl/mon/mon.f
 -f rtl/audit/audit.f
 -f rtl/cfg/cfg.f
+rtl/top/ut_event_map.sv
 rtl/top/ut_t2t_top.sv

@@ -200,9 +200,8 @@ module ut_t2t_top
   logic log_stat_record;
   logic log_stat_overflow;
   logic log_irq;
-
-  assign init_done = cfg_init_done & lookup_init_done & book_init_done &
-                     est_init_done & risk_init_done;
+  logic kill_req;
+  logic ord_stall;
 
   // Line parsers
   ut_rx_parser u_parser_a (
@@ -401,7 +400,7 @@ module ut_t2t_top
       .i_pos         (pos_upd),
       .i_kill_set    (kill_set),
       .i_kill_clr    (kill_clr),
-      .i_kill_req    (fsm_kill_req | mon_kill_req),
+      .i_kill_req    (kill_req),
       .o_kill        (kill),
       .i_pos_rd_valid(pos_rd_valid),
       .i_pos_rd_slot (pos_rd_slot),
@@ -441,7 +440,7 @@ module ut_t2t_top
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_ev         (stage_ev),
-      .i_ord_stall  (o_ord_valid & ~i_ord_ready),
+      .i_ord_stall  (ord_stall),
       .i_cfg        (mon_cfg),
       .i_cause_clr  (mon_cause_clr),
       .o_cause      (mon_cause),
@@ -474,62 +473,47 @@ module ut_t2t_top
       .o_irq_ev       (log_irq)
   );
 
-  // Statistics events
-  always_comb begin
-    stat_ev = '0;
-    stat_ev[ST_A_FRAMES] = frame_done[0];
-    stat_ev[ST_A_BAD_FRAMES] = frame_bad[0];
-    stat_ev[ST_A_FILTERED] = drop_valid[0] && (drop_reason[0] != DROP_INIT);
-    stat_ev[ST_A_INIT_DROPS] = drop_valid[0] && (drop_reason[0] == DROP_INIT);
-    stat_ev[ST_B_FRAMES] = frame_done[1];
-    stat_ev[ST_B_BAD_FRAMES] = frame_bad[1];
-    stat_ev[ST_B_FILTERED] = drop_valid[1] && (drop_reason[1] != DROP_INIT);
-    stat_ev[ST_B_INIT_DROPS] = drop_valid[1] && (drop_reason[1] == DROP_INIT);
-    stat_ev[ST_PKT_FORWARDED] = arb_stat[0];
-    stat_ev[ST_PKT_DUPLICATE] = arb_stat[1];
-    stat_ev[ST_PKT_BUSY_DROP] = arb_stat[2];
-    stat_ev[ST_PKT_WITHDRAWN] = arb_stat[3];
-    stat_ev[ST_PKT_REPLAYED] = arb_stat[4];
-    stat_ev[ST_GAP_OPENED] = arb_stat[5];
-    stat_ev[ST_GAP_FILLED] = arb_stat[6];
-    stat_ev[ST_GAP_EXPIRED] = arb_stat[7];
-    stat_ev[ST_LOOKUP_MISS] = lk_stat_miss;
-    stat_ev[ST_BOOK_INVALID] = book_stat[0];
-    stat_ev[ST_FANOUT_DROP] = book_stat[1];
-    stat_ev[ST_EST_STALL] = est_stat_stall;
-    stat_ev[ST_DECISIONS] = fsm_stat[0];
-    stat_ev[ST_LEGGED] = fsm_stat[1];
-    stat_ev[ST_PEND_TIMEOUT] = fsm_stat[2];
-    stat_ev[ST_REJ_KILL] = rej_valid && (rej.reason == REJ_KILL);
-    stat_ev[ST_REJ_BAND] = rej_valid && (rej.reason == REJ_BAND);
-    stat_ev[ST_REJ_SIZE] = rej_valid && (rej.reason == REJ_SIZE);
-    stat_ev[ST_REJ_POSITION] = rej_valid && (rej.reason == REJ_POSITION);
-    stat_ev[ST_REJ_GROSS] = rej_valid && (rej.reason == REJ_GROSS);
-    stat_ev[ST_REJ_RATE_GLOBAL] = rej_valid && (rej.reason == REJ_RATE_GLOBAL);
-    stat_ev[ST_REJ_RATE_PAIR] = rej_valid && (rej.reason == REJ_RATE_PAIR);
-    stat_ev[ST_REJ_RISK_QUEUE] = rej_valid && (rej.reason == REJ_RISK_QUEUE);
-    stat_ev[ST_REJ_BUILD_QUEUE] = bld_stat[4];
-    stat_ev[ST_ORDERS_SENT] = bld_stat[0];
-    stat_ev[ST_BURSTS] = bld_stat[1];
-    stat_ev[ST_ABORT_FRAME] = bld_stat[2];
-    stat_ev[ST_ABORT_KILL] = bld_stat[3];
-    stat_ev[ST_MONITOR_TRIPS] = mon_vio;
-    stat_ev[ST_A_LONG_FRAMES] = frame_long[0];
-    stat_ev[ST_B_LONG_FRAMES] = frame_long[1];
-    stat_ev[ST_LOG_RECORDS] = log_stat_record;
-    stat_ev[ST_LOG_OVERFLOW] = log_stat_overflow;
-  end
-
-  always_comb begin
-    irq_ev = '0;
-    irq_ev[IRQ_GAP_LOSS] = arb_stat[7];
-    irq_ev[IRQ_LEGGED] = fsm_irq[0];
-    irq_ev[IRQ_PEND_TIMEOUT] = fsm_irq[1];
-    irq_ev[IRQ_LOOKUP_DONE] = lk_cmd_done;
-    irq_ev[IRQ_FANOUT_DONE] = fo_wr_done;
-    irq_ev[IRQ_MONITOR] = mon_vio;
-    irq_ev[IRQ_LOG_LEVEL] = log_irq;
-  end
+  // Statistics, interrupts, initialisation and kill requests
+  ut_event_map u_events (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_cfg_init_done    (cfg_init_done),
+      .i_lookup_init_done (lookup_init_done),
+      .i_book_init_done   (book_init_done),
+      .i_est_init_done    (est_init_done),
+      .i_risk_init_done   (risk_init_done),
+      .o_init_done        (init_done),
+      .i_frame_done       (frame_done),
+      .i_frame_bad        (frame_bad),
+      .i_frame_long       (frame_long),
+      .i_drop_valid       (drop_valid),
+      .i_drop_reason      (drop_reason),
+      .i_arb_stat         (arb_stat),
+      .i_lk_stat_miss     (lk_stat_miss),
+      .i_lk_cmd_done      (lk_cmd_done),
+      .i_book_stat        (book_stat),
+      .i_fo_wr_done       (fo_wr_done),
+      .i_est_stat_stall   (est_stat_stall),
+      .i_fsm_stat         (fsm_stat),
+      .i_fsm_irq          (fsm_irq),
+      .i_rej_valid        (rej_valid),
+      .i_rej_reason       (rej.reason),
+      .i_bld_stat         (bld_stat),
+      .i_mon_vio          (mon_vio),
+      .i_log_stat_record  (log_stat_record),
+      .i_log_stat_overflow(log_stat_overflow),
+      .i_log_irq          (log_irq),
+      .i_fsm_kill_req     (fsm_kill_req),
+      .i_mon_kill_req     (mon_kill_req),
+      .o_kill_req         (kill_req),
+      .i_kill             (kill),
+      .o_kill             (o_kill),
+      .i_ord_valid        (o_ord_valid),
+      .i_ord_ready        (i_ord_ready),
+      .o_ord_stall        (ord_stall),
+      .o_stat_ev          (stat_ev),
+      .o_irq_ev           (irq_ev)
+  );
 
   // Configuration unit
   ut_cfg u_cfg (
@@ -620,7 +604,5 @@ module ut_t2t_top
       .o_log_cfg      (log_cfg),
       .i_log_fill     (log_fill)
   );
-
-  assign o_kill = kill;
 
 endmodule
