@@ -1,6 +1,6 @@
 # Layout unit by unit with the stock OpenROAD-flow-scripts run on laypnr, and
 # equivalence of each routed unit with eqcheck (make pnr, outside CI)
-LAYOUT_UNITS ?= ut_rx_parser ut_feed_arbiter ut_integrity_mon ut_top_events ut_inst_lookup ut_spread_est \
+LAYOUT_UNITS ?= ut_rx_parser ut_feed_arbiter ut_integrity_mon ut_event_map ut_inst_lookup ut_spread_est \
   ut_pair_fsm ut_risk ut_order_builder ut_audit ut_book ut_cfg
 UNIT ?=
 LAYOUT_ROOT ?= $(BUILD)/pnr
