@@ -41,7 +41,12 @@ export MACRO_ROWS_HALO_Y = 2
 export PDN_TCL = $(dir $(DESIGN_CONFIG))pdn.tcl
 export MACRO_DENSITY_RING = 6
 export MACRO_DENSITY_MAX = 40
-export POST_MACRO_PLACE_TCL = $(dir $(DESIGN_CONFIG))macro_density.tcl
+export POST_MACRO_PLACE_TCL = $(dir $(DESIGN_CONFIG))macro_hook.tcl
+
+# Routing. The detailed router stops after 20 iterations, so that a unit
+# whose violations no longer fall ends in minutes rather than an hour; the
+# units that close do so within a few.
+export DETAILED_ROUTE_END_ITERATION = 20
 
 # Timing repair
 export HOLD_SLACK_MARGIN ?= 10
