@@ -5,6 +5,7 @@ set tech [[ord::get_db] getTech]
 set core [$block getCoreArea]
 set ring [ord::microns_to_dbu $::env(MACRO_DENSITY_RING)]
 set pin_inset [ord::microns_to_dbu 0.012]
+set pin_strip [ord::microns_to_dbu 0.1]
 
 # Pin column on an M5 track. The macro pins are M4 squares on one edge, no
 # wider than the wire, so a via can only land on one where an M5 track
@@ -54,4 +55,24 @@ foreach inst [$block getInsts] {
   set blockage [odb::dbBlockage_create $block $x1 $y1 $x2 $y2]
   $blockage setSoft
   $blockage setMaxDensity $::env(MACRO_DENSITY_MAX)
+}
+
+# No M4-M5 via inside the strip of a macro that holds its pins. Some macros
+# leave this strip free on M4, and the router dropped vias of passing nets
+# there, 0.013 um from the ends of the macro's M4 power rails. With the
+# strip barred, the pins are reached by an M4 stub from outside.
+set via_layer [$tech findLayer V4]
+foreach inst [$block getInsts] {
+  if {![[$inst getMaster] isBlock]} {
+    continue
+  }
+  set box [$inst getBBox]
+  if {[$inst getOrient] in {R0 MX}} {
+    set x1 [$box xMin]
+    set x2 [expr {[$box xMin] + $pin_strip}]
+  } else {
+    set x1 [expr {[$box xMax] - $pin_strip}]
+    set x2 [$box xMax]
+  }
+  odb::dbObstruction_create $block $via_layer $x1 [$box yMin] $x2 [$box yMax]
 }
