@@ -93,7 +93,10 @@ module ut_cfg_cmd
     end
   end
 
-  assign o_lk_cmd_valid = lk_start_r && !i_lk_cmd_busy;
+  // A start is refused while the lookup is busy, and the lookup only turns
+  // busy after our valid, so the pending start alone is the valid. Gating it
+  // with the lookup's busy put an input-to-output path through this unit.
+  assign o_lk_cmd_valid = lk_start_r;
   assign o_lk_cmd = lk_cmd_r;
 
   // Fan-out
