@@ -1,13 +1,57 @@
 Layout
 ======
 
-The block is laid out with the stock OpenROAD flow on the ASAP7 platform,
-starting from our own synthesis netlist rather than the flow's synthesis.
-``make pnr`` synthesizes the block at the layout size, runs the flow through
-placement, clock tree, routing and the final report at both corners, proves
-the routed netlist equal to the RTL, and then reads the flow's reports to
-decide pass or fail. It runs outside CI. The tools behind each step are
-listed in *Tools*.
+The block is laid out unit by unit with the stock OpenROAD flow on the ASAP7
+platform, starting from our own synthesis of each unit rather than the
+flow's synthesis. The whole block is about 525,000 cells and 776 macros,
+far more than the requirements allow in one layout (40,000 cells), and no
+reduced size makes it small, because the monitor, the decision log and the
+arbiter do not scale with the number of instruments and pairs. So every
+module that the top level instantiates is laid out on its own, at full
+size, from one config (``syn/layout/config.mk``) and one SDC
+(``syn/ut_unit.sdc``). The top level itself holds instances and wires only.
+Its little logic (statistics and interrupt event mapping, the joined
+initialisation flag, the merged kill request, the order stall and the kill
+output) sits in the status unit ``ut_event_map``, which is laid out too.
+
+For each unit ``make pnr`` synthesizes the unit with the unit SDC, runs the
+flow through placement, clock tree, routing and the final report at both
+corners, proves the routed netlist equal to the unit's RTL, and reads the
+flow's reports to decide pass or fail. It runs outside CI. The tools behind
+each step are listed in *Tools*.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - contains
+   * - ``ut_rx_parser``
+     - one line's parser with its CRC (the top has two, laid out once)
+   * - ``ut_feed_arbiter``
+     - the arbiter with both standby buffers
+   * - ``ut_inst_lookup``
+     - the hashed instrument table and its command engine
+   * - ``ut_book``
+     - quotes, stale flags, speculative state and the fan-out
+   * - ``ut_spread_est``
+     - the estimator and the hysteresis comparators
+   * - ``ut_pair_fsm``
+     - the pair FSM, its report handling and scans
+   * - ``ut_risk``
+     - risk checks, totals, token buckets and the kill switch
+   * - ``ut_order_builder``
+     - the order builder
+   * - ``ut_cfg``
+     - registers, banked tables, commits, commands and the statistics
+   * - ``ut_integrity_mon``
+     - the stage-integrity monitor
+   * - ``ut_audit``
+     - the decision log
+   * - ``ut_event_map``
+     - the status unit described above, with no registers
 
 Running it
 ----------
@@ -18,33 +62,91 @@ Running it
    * - target
      - what it does
    * - ``pnr``
-     - all the steps below, then the report; fails unless every check passes
-   * - ``pnr-synth``
-     - synthesis with the layout's size defines, into
-       ``$(BUILD)/pnr/iN_pM/synth``
-   * - ``pnr-flow``
-     - the flow up to ``LAYOUT_STAGE`` (``finish`` by default)
-   * - ``pnr-eqv``
-     - equivalence of the routed netlist ``6_final.v`` with the RTL
-   * - ``pnr-report``
-     - ``syn/layout/layout_report.py`` on the run's folder
-   * - ``pnr-near``
-     - every setup path under a tenth of the period (278 ps) after
-       placement, at each corner, with ideal clocks
+     - every unit in turn, one verdict line per unit at the end; fails
+       unless every unit passes
+   * - ``pnr UNIT=name``
+     - the steps below for one unit, then its report
+   * - ``pnr-synth UNIT=name``
+     - synthesis of the unit with the unit SDC, into
+       ``$(BUILD)/pnr/name/synth``
+   * - ``pnr-flow UNIT=name``
+     - the flow up to ``LAYOUT_STAGE`` (``finish`` by default), with
+       ``LAYOUT_JOBS`` cores (6 by default)
+   * - ``pnr-eqv UNIT=name``
+     - equivalence of the routed netlist ``6_final.v`` with the unit's RTL
+   * - ``pnr-report UNIT=name``
+     - ``syn/layout/layout_report.py`` on the unit's folder
+   * - ``pnr-near UNIT=name``
+     - every setup path under a tenth of the period after placement, at
+       each corner, with ideal clocks
 
-``LAYOUT_INSTRUMENTS`` and ``LAYOUT_PAIRS`` pick the size (1,024 and 256 by
-default). Any other size reaches ``ut_pkg`` through the defines
-``UT_NUM_INSTRUMENTS`` and ``UT_NUM_PAIRS``, so every size is built from the
-same config and SDC. For example::
+Each report adds its verdict line, with the time and the commit, to
+``$(BUILD)/pnr/results.log``, so the log keeps every run. For example::
 
-   make pnr BUILD=build/me LAYOUT_INSTRUMENTS=64 LAYOUT_PAIRS=16
+   make pnr BUILD=build/me UNIT=ut_rx_parser
+
+Constraints
+-----------
+
+The unit SDC has the 2,778 ps clock on ``i_clk`` and separate minimum and
+maximum delays on every other port. The delays come from a budget of the
+path between two neighbouring units, from a register in one to a register
+in the other:
+
+.. list-table::
+   :header-rows: 1
+
+   * - part of the path
+     - share of the period
+     - time (ps)
+   * - sending unit, register to output port
+     - 45 %
+     - 1,250
+   * - route between the units
+     - 10 %
+     - 278
+   * - receiving unit, input port to register
+     - 45 %
+     - 1,250
+
+So every input gets a maximum delay of 1,528 ps (the sending share and the
+route), and every output a maximum delay of 1,528 ps (the route and the
+receiving share). The two unit shares are equal because the units drive
+their outputs from logic as well as from registers (read muxes, gated
+valids) and take their inputs into logic, and neither side is lighter as a
+rule. The route gets a tenth, which is what a buffered wire across a few
+hundred microns of the full block takes at the slow corner.
+
+The hold budget is 30 ps: an output must not change until 30 ps after the
+clock edge (output minimum delay -30 ps), so every input can be taken as
+stable until then (input minimum delay 30 ps).
+
+The status unit has no registers. It is glue between units and lies within
+the route's share, so its inputs arrive at 1,250 ps and its outputs are due
+at 1,528 ps, which leaves it 278 ps. The SDC picks this case when the unit
+has no registers.
+
+The port delays refer to a virtual clock of the same period, which
+follows the latency of the unit's clock tree from the floorplan on (see
+*Tools*), because the neighbouring units sit on the same tree. There are no
+timing exceptions, and no clock uncertainty is set. The block's own SDC
+(``syn/ut_t2t.sdc``) is unchanged and still serves ``make synth`` and
+runs of the whole block.
+
+A path that enters a unit and leaves it in the same cycle without a
+register (a ready that depends on the incoming valid, a read address passed
+on to the table that answers it) gets less than nothing from this budget:
+1,528 ps at the input and 1,528 ps at the output are more than the period.
+No budget can fit both such paths and the register-to-register paths
+between units, so these paths fail here and are listed under Results. They
+need a register on one side of the boundary.
 
 Settings
 --------
 
-``syn/layout/config.mk`` holds the flow's settings and
-``syn/ut_t2t.sdc`` the constraints, which are those of synthesis (see
-*Synthesis*, Constraints).
+``syn/layout/config.mk`` holds the flow's settings. ``UNIT`` names the
+module, which becomes the flow's design name, so every unit runs from the
+same file.
 
 .. list-table::
    :header-rows: 1
@@ -60,27 +162,72 @@ Settings
      - every fakeram and fakeregfile of the platform, LEF and Liberty
      - the RAM wrappers choose among them; the platform has one nominal
        Liberty view of each macro, so both corners time the macros alike
-   * - ``MACRO_PLACE_HALO``
-     - 2 um each way
-     - the platform's usual halo
    * - ``GDS_ALLOW_EMPTY``
      - ``fake.*``
      - the macros are abstracts with no layout
    * - ``CORE_UTILIZATION``
      - 30 %
-     - the first full-size run at 40 % failed global routing
+     - the first full-size run at 40 % failed global routing beside a
+       column of macros
+   * - ``PLACE_DENSITY``
+     - 0.60
+     - the platform's value
+   * - ``MACRO_PLACE_HALO``
+     - 6 um across, 4 um up and down
+     - the macro pins sit on M4 along one side, one on every track, and
+       each wire that leaves them needs room to climb to M5 before it meets
+       other wires; 2 um left the detailed router with thousands of M4
+       spacing and end-of-line violations at the pins
+   * - ``MACRO_ROWS_HALO_X``, ``MACRO_ROWS_HALO_Y``
+     - 4 um, 2 um
+     - no rows, and so no cells or rails, within this distance of a macro;
+       wider across, where the pins are
+   * - ``PDN_TCL``
+     - ``syn/layout/pdn.tcl``
+     - the platform's grid (rails on M1 and M2, straps on M5 and M6) with a
+       macro grid whose halo is the rows' halo: the rails and their via
+       stacks from M2 to M5 stop that far from each macro, so no M3 or M4
+       pad of a stack lands among the pin wires, which caused the shorts
+       and spacing faults at the straps; the M5 straps over a macro reach
+       its own M4 power pins
+   * - ``POST_MACRO_PLACE_TCL``
+     - ``syn/layout/macro_hook.tcl``
+     - three changes after macro placement, below
+   * - pin column on an M5 track
+     - each macro moves by less than 0.048 um
+     - the pins are M4 squares no wider than a wire, so a via lands on one
+       only where an M5 track crosses its middle; the placer aligns them
+       to the M4 tracks only
+   * - no M4-M5 via in a macro's pin strip
+     - a V4 obstruction over the 0.1 um strip inside the pin edge
+     - the register-file macros leave this strip free on M4, and the
+       router dropped vias of passing nets there, 0.013 um from the ends of
+       the macro's M4 power rails (3,727 of the 5,207 violations left after
+       five iterations in the estimator's first run); the pins are then
+       reached by an M4 stub from outside
+   * - ``MACRO_DENSITY_RING``, ``MACRO_DENSITY_MAX``
+     - 6 um, 40 %
+     - a soft placement blockage in a ring around each macro keeps the
+       cells there sparse, so their own pins leave tracks free for the
+       macro's wires; a hard one failed the placement check, because the
+       taps beside the macros lie in it
+   * - ``DETAILED_ROUTE_END_ITERATION``
+     - 20
+     - a unit whose violations no longer fall ends in minutes rather than
+       an hour; the units that closed did so within a few iterations
    * - ``HOLD_SLACK_MARGIN``
      - 10 ps
      - hold repair leaves a little room at the fast corner
    * - ``POST_FINAL_REPORT_TCL``
      - ``syn/layout/signoff.tcl``
-     - writes the worst setup and hold slack of each corner and the count
-       of unrouted signal nets into ``6_signoff.rpt``
+     - writes cells, macros, core area, utilization, the worst setup and
+       hold slack of each corner and the count of unrouted signal nets
+       into ``6_signoff.rpt``
 
 Pass criteria
 -------------
 
-``layout_report.py`` passes a run only when all of these hold, and fails it
+``layout_report.py`` passes a unit only when all of these hold, and fails it
 when a report, a figure or a line it expects is missing or cannot be read:
 
 * no signal net is left unrouted;
@@ -90,123 +237,118 @@ when a report, a figure or a line it expects is missing or cannot be read:
   propagated clocks and extracted parasitics;
 * the equivalence check exits with 0.
 
-Timing exceptions: none. The SDC has one clock and port delays only.
-
-Sizes laid out
---------------
-
-The requirements allow a block of more than 40,000 cells to be laid out at
-reduced sizes or unit by unit. Ours is far past that at any size, because
-the monitor, the decision log and the arbiter do not scale with the number
-of instruments and pairs, and because arrays that shrink below 4,097 bits
-leave their macros and become flops. For example, the full block at commit
-9bc53ff synthesizes to 516,979 cells with 111,155 registers and 774 macros
-(``make synth``), and the 64-instrument, 16-pair build to 488,379 cells with 117,487
-registers and 187 macros (``make pnr-synth LAYOUT_INSTRUMENTS=64
-LAYOUT_PAIRS=16``).
-
-.. list-table::
-   :header-rows: 1
-
-   * - size (instruments, pairs)
-     - RTL
-     - netlist
-     - furthest step
-     - result
-   * - 1,024, 256
-     - before the monitor and the log
-     - 275,171 cells, 674 macros, high effort
-     - global routing
-     - failed: 40 % core utilization left 2 % of the die over the routing
-       capacity, beside a column of macros at the die edge. After
-       clock tree synthesis setup met with 30.1 ps to spare, and every input
-       missed hold by the clock insertion delay (worst -677.9 ps), which the
-       virtual clock in the SDC has fixed since.
-   * - 1,024, 256
-     - the same, at 30 % utilization
-     - the same
-     - clock tree synthesis
-     - stopped by hand once the monitor and the log had doubled the block,
-       so that its result would no longer describe the design
-   * - 64, 16
-     - 9bc53ff
-     - 488,379 cells, 187 macros, high effort
-     - detailed routing
-     - failed: 8,989 router DRC violations left (see Results)
-
 Results
 -------
 
-.. list-table::
-   :header-rows: 1
-
-   * - figure
-     - value
-     - make target
-   * - worst setup slack after placement, ideal clocks, 64 and 16
-     - 207.6 ps
-     - ``pnr-flow`` (``3_detailed_place.rpt``)
-   * - worst setup and hold slack over both corners after clock tree
-       synthesis and repair, propagated clocks, 64 and 16
-     - setup 8.7 ps, hold 13.2 ps, no failing endpoint
-     - ``pnr-flow`` (``4_cts_final.rpt``, ``4_1_cts.json``)
-   * - the same stage with the virtual clock aligned to the tree afterwards
-     - WC setup -483.7 ps, BC hold -156.7 ps
-     - the router on ``4_cts.odb``, by hand
-   * - setup paths under 278 ps at WC after placement, full size, medium
-       effort, 9bc53ff
-     - 1,779 endpoints, worst -82.1 ps (configuration risk bank select into
-       risk's gross check, fixed since in the configuration unit)
-     - ``pnr-near``
-   * - the same at BC
-     - none
-     - ``pnr-near``
-
-The 64-instrument, 16-pair run of 9bc53ff (``make pnr LAYOUT_INSTRUMENTS=64
-LAYOUT_PAIRS=16``) reached the end of detailed routing in about 40 minutes
-of wall time on a machine shared with other runs (placement 12, clock tree
-15, global routing 3, detailed routing 7). Global routing closed with no
-edge short of tracks, but the detailed router stopped with 8,989
-violations, because the count no longer fell. Most lie
-on M4, the layer of the macro pins and of the PDN straps beside them:
+Each row comes from the steps of ``make pnr UNIT=name`` (``pnr-synth``,
+``pnr-flow``, ``pnr-eqv``, ``pnr-report``), run one unit at a time with 6
+cores on a machine shared with other work. Cells and macros are those of
+the routed unit without fill and taps, utilization counts cells and macros
+against the core area, and slack is the worst at each corner, setup before
+hold, with propagated clocks after extraction. A dash is a figure that the
+run did not reach.
 
 .. list-table::
    :header-rows: 1
 
-   * - violation
-     - count
-   * - metal spacing
-     - 3,688
-   * - end-of-line keep-out
-     - 1,684
-   * - end-of-line spacing
-     - 1,571
-   * - short
-     - 985
-   * - corner spacing
-     - 608
-   * - cut spacing
-     - 431
-   * - cut short
+   * - unit
+     - cells
+     - macros
+     - core (um2)
+     - util. (%)
+     - WC setup / hold (ps)
+     - BC setup / hold (ps)
+     - router DRC
+     - equivalence
+     - verdict
+   * - ``ut_rx_parser``
+     - 4,497
+     - 0
+     - 1,632
+     - 35.9
+     - 120.7 / 11.6
+     - 666.7 / 13.6
+     - 0
+     - exit 0
+     - pass
+   * - ``ut_event_map``
+     - 111
+     - 0
+     - 17
+     - 54.0
+     - 120.9 / 26.3
+     - 202.7 / 14.0
+     - 0
+     - exit 0
+     - pass
+   * - ``ut_inst_lookup``
+     - 5,690
+     - 24
+     - 16,213
+     - 30.7
+     - 479.3 / 45.9
+     - 762.4 / 25.4
+     - 0
+     - exit 0
+     - pass
+   * - ``ut_pair_fsm``
+     - 82,965
      - 22
+     - 49,305
+     - 33.6
+     - -718.5 / 0.5
+     - -561.9 / -65.9
+     - 0
+     - exit 0
+     - fail
 
-The flow's final report then stopped at parasitic extraction, which refuses
-a layout with faults, so the sign-off hook did not run and there
-are no routed timing figures. ``make pnr-report`` fails this run for the
-DRC count and for the missing ``6_signoff.rpt``.
+Failing units
+~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - attempts
+     - what fails
+   * - ``ut_pair_fsm``
+     - one
+     - only paths from an input to an output: the pair table's read data to
+       the decision (``i_fsm_rd_data`` to ``o_dec``, -718.5 ps at WC), the
+       incoming signal to the table read address (``i_sig`` to
+       ``o_fsm_rd_pair``, -717.4 ps) and reset and ``i_init_done`` to
+       ``o_rpt_ready`` (-65.9 ps hold at BC); every path that ends at a
+       register meets
+   * - ``ut_spread_est``
+     - one, stopped by hand in detailed routing
+     - 5,207 router violations after five iterations, before the macro
+       pin strip was barred to vias; in synthesis, the incoming update to
+       the ready and to the table read request (``i_pupd`` to
+       ``o_pupd_ready`` and ``o_est_rd_en``, -178.7 ps estimated)
+   * - ``ut_feed_arbiter``
+     - one, stopped by hand in detailed routing
+     - 1,842 router violations after five iterations, 1,635 of them at the
+       register-file macro pins, before the pin column and the via bar
 
 Equivalence
 -----------
 
-``pnr-eqv`` writes a flat reference of the RTL with the same defines and
-proves the routed netlist against it, with the macros compared at their
-pins and the synthesis stages as hints. Only exit 0 passes. A routed
-netlist has not been proved yet, because no run of the current RTL has
-reached the end of routing. To try the check on a whole block, the
-medium-effort synthesis netlist of 9bc53ff (529,191 cells) was run against
-its RTL with the same job. The check gave no answer within its 2,400 s
-wall budget (exit 2), which counts as a failure. A block of this size has to be
-proved unit by unit, which is not set up yet.
+``pnr-eqv`` writes a flat reference of the unit's RTL and proves the routed
+netlist against it, with the macros compared at their pins and the
+synthesis stages as hints. Only exit 0 passes. A unit is small enough for
+the check to finish, where the whole synthesized block gave no answer
+within 2,400 s.
+
+Earlier attempts
+----------------
+
+Before this flow the block was tried whole. The full-size netlist before
+the monitor and the log (275,000 cells) failed global routing at 40 %
+utilization, and a build at 64 instruments and 16 pairs (488,379 cells,
+because arrays that shrink below 4,097 bits become flops) ended detailed
+routing with 8,989 violations, most of them M4 spacing, end-of-line and
+shorts at the macro pins and the straps beside them. The macro settings
+above answer those.
 
 Gate level
 ----------
@@ -244,32 +386,18 @@ spoils the whole array.
 Known limits
 ------------
 
-* In the 64 and 16 run the port delays' virtual clock was not aligned with
-  the clock tree, so the ports were timed against a clock some 480 ps
-  earlier than the registers' and hold repair padded every input path by
-  that much. Its figures describe those constraints, not the intended ones.
-  Aligning the clock on the saved clock-tree stage gave -483.7 ps of setup
-  at WC and -156.7 ps of hold at BC, because the padding was already in.
-  The next run aligns it right after the floorplan, before any repair.
-* ``make pnr`` has not passed at any size. Routing was tried twice: at
-  full size on the earlier netlist (global routing failed) and at 64 and 16
-  on 9bc53ff (detailed routing left 8,989 violations). The best timing
-  figures are those of clock tree synthesis above (8.7 ps setup, 13.2 ps
-  hold, both corners, 64 and 16, with the unaligned port clock). The next
-  things to try are a wider macro halo than 2 um, which gives the M4 pins
-  room from the straps, and a lower density around the macros.
-* The full-size block (over 500,000 cells and 774 macros) was not laid out
-  after the monitor and the log came in, although the reduced run of
-  similar size shows that one would reach the end of routing here in under
-  an hour. The one full-size run, on the
-  earlier 275,000-cell netlist, failed global routing at 40 % utilization.
-  The config now asks for 30 %, which no full-size run has tried to the end.
-* Reduced sizes do not make the block small (488,379 cells at 64 and 16),
-  because many arrays turn into flops below the macro size. Laying out
-  unit by unit from this config and SDC would need a port-level SDC for each
-  unit and is not done.
-* The routed-netlist equivalence check has not run, and on the whole
-  synthesized block it ran out of time (exit 2).
+* The unit budget cannot be met by a path that runs from an input to an
+  output of a unit without a register, and several units have such paths
+  on their handshakes and table reads (see Results). A register on one
+  side of each boundary would fix them, but on the trigger path each one
+  adds a cycle to the decisive-byte-to-order latency, whose target of 20
+  cycles is already reached, so the trigger path needs retiming rather than
+  a plain pipeline stage.
+* A unit is timed against the budget alone. The block as a whole, with the
+  units side by side and the real wires between them, has not been laid
+  out or timed, and no top-level assembly of the unit layouts exists.
+* The detailed router stops after 20 iterations. A unit that would have
+  closed later is reported as failing.
 * Both corners time the macros with their one Liberty view, which is
   nominal (0.7 V, 25 C). Paths into and out of the macros are therefore
   timed optimistically at the slow corner and pessimistically at the fast

@@ -1,6 +1,7 @@
 # Urbana-T2T
 
-Release 1.0.
+Not released as 1.0: the layout does not pass for every unit yet (known
+issue 1).
 
 A cut-through statistical-arbitrage tick-to-trade path for 10GbE market data,
 written in SystemVerilog. It sits between the exchange-facing MAC and the
@@ -93,7 +94,7 @@ make lint elab test mutants formal cov-top
 | `cov-top` | line and branch coverage of the top-level suite under Verilator, against a 90% target |
 | `synth` | full-size synthesis at the slow corner (outside CI), `SYNTH_EFFORT=medium` for the tool's default effort |
 | `macro-table` | the RAM macros of the synthesized netlist by wrapper instance, with their outline area from the platform's LEF (outside CI) |
-| `pnr` | layout at both corners, routed-netlist equivalence and the report check (outside CI, doc/layout.rst) |
+| `pnr` | layout unit by unit at both corners, equivalence of each routed unit and the report check (outside CI, doc/layout.rst); `pnr UNIT=name` runs one unit |
 | `gl-main`, `gl-reset` | the synthesized netlist in the simulator: the main top-level test, and every control output known after reset from X (outside CI) |
 | `model` | the Murphi models of the arbiter (Debian package rumur, outside CI) |
 
