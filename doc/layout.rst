@@ -291,6 +291,26 @@ run did not reach.
      - 0
      - exit 0
      - pass
+   * - ``ut_order_builder``
+     - 20,288
+     - 6
+     - 12,762
+     - 33.5
+     - 417.7 / 28.0
+     - 768.2 / 16.3
+     - 0
+     - exit 0
+     - pass
+   * - ``ut_feed_arbiter``
+     - 84,639
+     - 18
+     - 52,484
+     - 32.2
+     - 166.7 / 19.3
+     - 594.8 / 23.0
+     - 0
+     - exit 0
+     - pass
    * - ``ut_pair_fsm``
      - 82,965
      - 22
@@ -301,6 +321,11 @@ run did not reach.
      - 0
      - exit 0
      - fail
+
+The arbiter's first run, before the pin column and the via bar, was
+stopped in detailed routing with 1,842 violations after five iterations,
+1,635 of them at the register-file macro pins. The second run, with both,
+is the one in the table.
 
 Failing units
 ~~~~~~~~~~~~~
@@ -325,10 +350,6 @@ Failing units
        pin strip was barred to vias; in synthesis, the incoming update to
        the ready and to the table read request (``i_pupd`` to
        ``o_pupd_ready`` and ``o_est_rd_en``, -178.7 ps estimated)
-   * - ``ut_feed_arbiter``
-     - one, stopped by hand in detailed routing
-     - 1,842 router violations after five iterations, 1,635 of them at the
-       register-file macro pins, before the pin column and the via bar
 
 Equivalence
 -----------
