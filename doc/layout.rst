@@ -311,6 +311,16 @@ run did not reach.
      - 0
      - exit 0
      - pass
+   * - ``ut_cfg``
+     - 100,479
+     - 86
+     - 101,025
+     - 33.2
+     - 117.5 / 1.2
+     - 555.1 / 3.5
+     - 0
+     - exit 0
+     - pass
    * - ``ut_pair_fsm``
      - 82,965
      - 22
@@ -341,7 +351,7 @@ Failing units
      - only paths from an input to an output: the pair table's read data to
        the decision (``i_fsm_rd_data`` to ``o_dec``, -718.5 ps at WC), the
        incoming signal to the table read address (``i_sig`` to
-       ``o_fsm_rd_pair``, -717.4 ps) and reset and ``i_init_done`` to
+       ``o_fsm_rd_pair``, -717.4 ps) and ``i_init_done`` to
        ``o_rpt_ready`` (-65.9 ps hold at BC); every path that ends at a
        register meets
    * - ``ut_spread_est``
@@ -350,6 +360,28 @@ Failing units
        pin strip was barred to vias; in synthesis, the incoming update to
        the ready and to the table read request (``i_pupd`` to
        ``o_pupd_ready`` and ``o_est_rd_en``, -178.7 ps estimated)
+   * - ``ut_risk``
+     - not laid out
+     - in synthesis, the limit table's read data to the reject and the
+       passed decision (``i_lim_rd_data`` to ``o_rej`` and
+       ``o_dec_valid``, -396.8 ps estimated)
+   * - ``ut_book``
+     - not laid out
+     - in synthesis, the incoming token to the statistics events and the
+       leg table read request (``i_tok`` to ``o_stat`` and
+       ``o_leg_rd_en``, -279.3 ps estimated)
+   * - ``ut_audit``
+     - not laid out
+     - in synthesis, reset to the log's valid (``i_rst_n`` to
+       ``o_log_tvalid``, -22.0 ps estimated)
+
+The synthesis estimates are those of ``make pnr-synth UNIT=name``. Each
+failing path is an input-to-output path of the kind described under
+Constraints. The configuration unit had one as well (the lookup's busy to
+the command valid, -33.7 ps estimated), which was taken out in the RTL: a
+start is refused while the lookup is busy and the lookup only turns busy
+after the valid, so the pending start alone is the valid. Its layout above
+is of that RTL.
 
 Equivalence
 -----------
