@@ -3,7 +3,8 @@ Layout
 
 The block is laid out unit by unit with the stock OpenROAD flow on the ASAP7
 platform, starting from our own synthesis of each unit rather than the
-flow's synthesis. The whole block is about 525,000 cells and 776 macros,
+flow's synthesis. The units' syntheses add up to 518,264 cells and 312
+macros (``make pnr-synth UNIT=name`` for each, the parser counted twice),
 far more than the requirements allow in one layout (40,000 cells), and no
 reduced size makes it small, because the monitor, the decision log and the
 arbiter do not scale with the number of instruments and pairs. So every
@@ -318,6 +319,16 @@ run did not reach.
      - 33.2
      - 117.5 / 1.2
      - 555.1 / 3.5
+     - 0
+     - exit 0
+     - pass
+   * - ``ut_integrity_mon``
+     - 158,416
+     - 0
+     - 68,620
+     - 32.6
+     - 380.3 / 45.5
+     - 667.7 / 20.1
      - 0
      - exit 0
      - pass
