@@ -342,6 +342,16 @@ run did not reach.
      - 0
      - exit 0
      - fail
+   * - ``ut_audit``
+     - 43,843
+     - 56
+     - 65,460
+     - 32.3
+     - -476.3 / -69.9
+     - -440.1 / -98.2
+     - 0
+     - exit 0
+     - fail
 
 The arbiter's first run, before the pin column and the via bar, was
 stopped in detailed routing with 1,842 violations after five iterations,
@@ -382,9 +392,10 @@ Failing units
        leg table read request (``i_tok`` to ``o_stat`` and
        ``o_leg_rd_en``, -279.3 ps estimated)
    * - ``ut_audit``
-     - not laid out
-     - in synthesis, reset to the log's valid (``i_rst_n`` to
-       ``o_log_tvalid``, -22.0 ps estimated)
+     - one
+     - one path only, reset to the log's valid (``i_rst_n`` to
+       ``o_log_tvalid``): -476.3 ps setup at WC and -98.2 ps hold at BC;
+       every other path meets at both corners
 
 The synthesis estimates are those of ``make pnr-synth UNIT=name``. Each
 failing path is an input-to-output path of the kind described under
