@@ -150,7 +150,9 @@ The synthesis estimate names only four paths. The complete list of paths
 with less than a tenth of the period (278 ps) to spare comes from the
 placement stage of the layout: ``make pnr-flow LAYOUT_STAGE=place`` followed
 by ``make pnr-near`` times every endpoint at both corners with placement
-wires and ideal clocks. ``syn/layout/near_summary.py`` groups the result by
+wires and ideal clocks. Both now take ``UNIT=name``, since the layout runs
+unit by unit, and the figures below come from the earlier whole-block
+flow. ``syn/layout/near_summary.py`` groups the result by
 register. On the RTL before the monitor and the log, the medium-effort
 netlist gave 398 such endpoints at the slow corner and none at the fast
 one. The worst was the book's issue stage behind the configuration leg
