@@ -352,6 +352,16 @@ run did not reach.
      - 0
      - exit 0
      - fail
+   * - ``ut_spread_est``
+     - 35,688
+     - 28
+     - 39,554
+     - 32.1
+     - -668.7 / 48.1
+     - -532.8 / -17.0
+     - 0
+     - exit 0
+     - fail
 
 The arbiter's first run, before the pin column and the via bar, was
 stopped in detailed routing with 1,842 violations after five iterations,
@@ -376,11 +386,14 @@ Failing units
        ``o_rpt_ready`` (-65.9 ps hold at BC); every path that ends at a
        register meets
    * - ``ut_spread_est``
-     - one, stopped by hand in detailed routing
-     - 5,207 router violations after five iterations, before the macro
-       pin strip was barred to vias; in synthesis, the incoming update to
-       the ready and to the table read request (``i_pupd`` to
-       ``o_pupd_ready`` and ``o_est_rd_en``, -178.7 ps estimated)
+     - two
+     - the first run was stopped by hand in detailed routing with 5,207
+       violations after five iterations, before the pin strip was barred
+       to vias; the second routed clean, and only paths from an input to
+       an output fail: the incoming update to the ready, the table read
+       address and request and the commits (``i_pupd`` to
+       ``o_pupd_ready``, ``o_cmp_rd_pair``, ``o_est_rd_en``), -668.7 ps
+       at WC, -17.0 ps hold at BC; every path that ends at a register meets
    * - ``ut_risk``
      - not laid out
      - in synthesis, the limit table's read data to the reject and the
