@@ -362,6 +362,16 @@ run did not reach.
      - 0
      - exit 0
      - fail
+   * - ``ut_risk``
+     - 48,492
+     - 34
+     - 45,866
+     - 33.7
+     - -851.9 / 37.4
+     - -636.9 / -41.5
+     - 0
+     - exit 0
+     - fail
 
 The arbiter's first run, before the pin column and the via bar, was
 stopped in detailed routing with 1,842 violations after five iterations,
@@ -395,10 +405,11 @@ Failing units
        ``o_pupd_ready``, ``o_cmp_rd_pair``, ``o_est_rd_en``), -668.7 ps
        at WC, -17.0 ps hold at BC; every path that ends at a register meets
    * - ``ut_risk``
-     - not laid out
-     - in synthesis, the limit table's read data to the reject and the
-       passed decision (``i_lim_rd_data`` to ``o_rej`` and
-       ``o_dec_valid``, -396.8 ps estimated)
+     - one
+     - only paths from an input to an output: the limit table's read data
+       to the reject and the passed decision (``i_lim_rd_data`` to
+       ``o_rej`` and ``o_dec_valid``), -851.9 ps at WC, -41.5 ps hold at
+       BC; every path that ends at a register meets
    * - ``ut_book``
      - not laid out
      - in synthesis, the incoming token to the statistics events and the
