@@ -434,9 +434,11 @@ Equivalence
 
 ``pnr-eqv`` writes a flat reference of the unit's RTL and proves the routed
 netlist against it, with the macros compared at their pins and the
-synthesis stages as hints. Only exit 0 passes. A unit is small enough for
-the check to finish, where the whole synthesized block gave no answer
-within 2,400 s.
+synthesis stages as hints. Only exit 0 passes. Every unit that reached
+the end of routing was proved equal (exit 0), in 6 s for the status unit
+to 6.5 minutes for the pair FSM, where the whole synthesized block had
+given no answer within 2,400 s. The flow itself took 3.7 to 19.5 minutes of
+wall time a unit.
 
 Earlier attempts
 ----------------
