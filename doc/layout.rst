@@ -115,8 +115,9 @@ route), and every output a maximum delay of 1,528 ps (the route and the
 receiving share). The two unit shares are equal because the units drive
 their outputs from logic as well as from registers (read muxes, gated
 valids) and take their inputs into logic, and neither side is lighter as a
-rule. The route gets a tenth, which is what a buffered wire across a few
-hundred microns of the full block takes at the slow corner.
+rule. The route gets a tenth (278 ps), meant for a buffered wire of a few
+hundred microns between neighbouring units. That share is an allowance,
+not a figure measured on an assembled block.
 
 The hold budget is 30 ps: an output must not change until 30 ps after the
 clock edge (output minimum delay -30 ps), so every input can be taken as
@@ -497,6 +498,10 @@ Known limits
 * A unit is timed against the budget alone. The block as a whole, with the
   units side by side and the real wires between them, has not been laid
   out or timed, and no top-level assembly of the unit layouts exists.
+* Hold repair padded input paths with buffers, up to 11 on one input of
+  the pair FSM, because the virtual clock launches the inputs with an
+  early arrival of the unit's tree. The padding costs those paths setup
+  time at WC.
 * The detailed router stops after 20 iterations. A unit that would have
   closed later is reported as failing.
 * Both corners time the macros with their one Liberty view, which is
