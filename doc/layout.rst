@@ -373,6 +373,16 @@ run did not reach.
      - 0
      - exit 0
      - fail
+   * - ``ut_book``
+     - 83,414
+     - 38
+     - 70,959
+     - 31.9
+     - -801.1 / 38.3
+     - -602.8 / -38.4
+     - 0
+     - exit 0
+     - fail
 
 The arbiter's first run, before the pin column and the via bar, was
 stopped in detailed routing with 1,842 violations after five iterations,
@@ -412,19 +422,22 @@ Failing units
        ``o_rej`` and ``o_dec_valid``), -851.9 ps at WC, -41.5 ps hold at
        BC; every path that ends at a register meets
    * - ``ut_book``
-     - not laid out
-     - in synthesis, the incoming token to the statistics events and the
-       leg table read request (``i_tok`` to ``o_stat`` and
-       ``o_leg_rd_en``, -279.3 ps estimated)
+     - one
+     - only paths from an input to an output: the incoming token to the
+       statistics events and the leg table read request (``i_tok`` to
+       ``o_stat`` and ``o_leg_rd_en``), -801.1 ps at WC, and the leg
+       table's read data to the statistics events, -38.4 ps hold at BC;
+       every path that ends at a register meets
    * - ``ut_audit``
      - one
      - one path only, reset to the log's valid (``i_rst_n`` to
        ``o_log_tvalid``): -476.3 ps setup at WC and -98.2 ps hold at BC;
        every other path meets at both corners
 
-The synthesis estimates are those of ``make pnr-synth UNIT=name``. Each
-failing path is an input-to-output path of the kind described under
-Constraints. The configuration unit had one as well (the lookup's busy to
+Each failing path is an input-to-output path of the kind described under
+Constraints. The units with one run were not run again, because their
+failing paths lie in the RTL, which a second run with the same RTL and
+settings cannot change. The configuration unit had one as well (the lookup's busy to
 the command valid, -33.7 ps estimated), which was taken out in the RTL: a
 start is refused while the lookup is busy and the lookup only turns busy
 after the valid, so the pending start alone is the valid. Its layout above

@@ -136,26 +136,37 @@ The tools behind each step and their versions are listed in tools/README.rst.
 | worst setup slack, slow corner, before layout | 0 ps or more at 2,778 ps | +25.5 ps at high effort, +40.3 ps at medium (the tool's default) | `make synth`, `make synth SYNTH_EFFORT=medium` |
 | cells, registers, area after synthesis (high effort) | none | 516,979, 111,155, 167,465 um2 | `make synth` |
 | synthesized netlist, main top-level test and reset from X | pass | both pass | `make gl-main`, `make gl-reset` |
-| layout at both corners | routed, no DRC violation, no negative slack | not met: see known issue 1 | `make pnr` |
+| layout at both corners, every unit | routed, no DRC violation, no negative slack, routed netlist equivalent | 7 of 12 units pass; 5 fail on input-to-output paths (known issue 1) | `make pnr UNIT=name` |
 
-The synthesis, gate-level and layout figures are from the RTL of commit
-9bc53ff, before the last timing fixes in the configuration unit, the book
-and the decision log (doc/synthesis.rst, doc/layout.rst). Everything else is
-from the final RTL.
+The synthesis and gate-level figures are from the RTL of commit 9bc53ff,
+before the last timing fixes in the configuration unit, the book and the
+decision log (doc/synthesis.rst). The layout figures are from the final
+RTL, unit by unit (doc/layout.rst). Everything else is from the final RTL.
+
+The block is laid out unit by unit because it is far past what one layout
+may hold: the units' syntheses add up to about 518,000 cells and 312
+macros, against the 40,000 cells of the requirements. Each module that the
+top level instantiates is laid out from one config and one SDC, whose port
+delays come from a stated budget of the path between two units.
 
 ## Known issues
 
-1. `make pnr` has not passed at any size, after two attempts. The full
-   block (over 500,000 cells and 774 macros) was not laid out after the
-   monitor and the log came in. The earlier 275,000-cell netlist failed
-   global routing at full size, and a build at 64 instruments and 16 pairs
-   (488,379 cells, because small arrays become flops) left 8,989 DRC
-   violations after detailed routing. Its best timing, after clock tree
-   synthesis, was +8.7 ps setup and +13.2 ps hold over both corners. The
-   sizes and the reasons are in doc/layout.rst.
-2. No routed netlist exists, so routed-netlist equivalence has not run.
-   Equivalence of the whole synthesized block gave no answer within 2,400 s,
-   which counts as a failure. A unit-by-unit check is not set up.
+1. `make pnr` does not pass for every unit. The block is laid out unit by
+   unit (doc/layout.rst). Seven of the twelve units pass: the parser, the
+   arbiter, the lookup, the builder, the configuration unit, the monitor
+   and the status unit. The pair FSM, the estimator, risk, the book and
+   the decision log fail. All twelve routed with no DRC violation and were
+   proved equal to their RTL. The five that fail do so only on paths that
+   run from an input to an output without a register, such as table read
+   data to the decision or the reject, the incoming update to its ready,
+   the token to the statistics events and reset to the log's valid. Every
+   path that ends at a register meets. No budget of the boundary can fit
+   those paths and the register-to-register paths between units at once.
+   They need a register on one side, which on the trigger path costs a
+   cycle of latency.
+2. The routed netlist of each unit that reached the end of routing was
+   proved equal to the unit's RTL (exit 0). The block as a whole, with the
+   units side by side, has been neither laid out nor proved.
 3. Timing margin: a placement survey of the full block at the default
    effort found 1,779 endpoints with less than a tenth of the period
    (278 ps) at the slow corner, most on the trigger path. Off the trigger
