@@ -247,8 +247,11 @@ Each row comes from the steps of ``make pnr UNIT=name`` (``pnr-synth``,
 cores on a machine shared with other work. Cells and macros are those of
 the routed unit without fill and taps, utilization counts cells and macros
 against the core area, and slack is the worst at each corner, setup before
-hold, with propagated clocks after extraction. A dash is a figure that the
-run did not reach.
+hold, with propagated clocks after extraction. Every row ran with the
+settings below, except the status unit, whose run came before the macro
+pin column, the via bar and the bound on router iterations. It has no
+macros and routed clean, so these do not apply to it. The per-run verdict
+lines are kept in ``$(BUILD)/pnr/results.log``.
 
 .. list-table::
    :header-rows: 1
@@ -437,11 +440,14 @@ Failing units
 Each failing path is an input-to-output path of the kind described under
 Constraints. The units with one run were not run again, because their
 failing paths lie in the RTL, which a second run with the same RTL and
-settings cannot change. The configuration unit had one as well (the lookup's busy to
-the command valid, -33.7 ps estimated), which was taken out in the RTL: a
-start is refused while the lookup is busy and the lookup only turns busy
-after the valid, so the pending start alone is the valid. Its layout above
-is of that RTL.
+settings cannot change. The configuration unit had one as well (the
+lookup's busy to the command valid, -33.7 ps in its synthesis estimate),
+which was taken out in the RTL. A start is refused while the lookup is
+busy and the lookup only turns busy after the valid, so the pending start
+alone is the valid. Its layout above is of that RTL. The unit test
+``make unit-cfg`` gives the same four errors with and without this change,
+on two counter addresses that the new unmatched-report counter now
+answers and the test still expects to be refused.
 
 Equivalence
 -----------
