@@ -248,10 +248,8 @@ cores on a machine shared with other work. Cells and macros are those of
 the routed unit without fill and taps, utilization counts cells and macros
 against the core area, and slack is the worst at each corner, setup before
 hold, with propagated clocks after extraction. Every row ran with the
-settings below, except the status unit, whose run came before the macro
-pin column, the via bar and the bound on router iterations. It has no
-macros and routed clean, so these do not apply to it. The per-run verdict
-lines are kept in ``$(BUILD)/pnr/results.log``.
+settings above, and the per-run verdict lines are kept in
+``$(BUILD)/pnr/results.log``.
 
 .. list-table::
    :header-rows: 1
@@ -287,12 +285,12 @@ lines are kept in ``$(BUILD)/pnr/results.log``.
      - exit 0
      - pass
    * - ``ut_inst_lookup``
-     - 5,690
+     - 5,791
      - 24
      - 16,213
      - 30.7
-     - 479.3 / 45.9
-     - 762.4 / 25.4
+     - 463.1 / 58.3
+     - 768.0 / 17.1
      - 0
      - exit 0
      - pass
