@@ -41,3 +41,37 @@ set_input_delay -max $input_max -clock core_vclk $data_inputs
 set_input_delay -min $hold_share -clock core_vclk $data_inputs
 set_output_delay -max $output_max -clock core_vclk $data_outputs
 set_output_delay -min [expr {-$hold_share}] -clock core_vclk $data_outputs
+
+# Ports of the block. A unit port that is also a port of the block faces the
+# MAC, the session engine, the log reader or the host rather than another
+# unit, so it keeps the budget that the block's own constraints give that port
+# (see *Synthesis*, Constraints), and not the split between two units.
+proc block_ports {names} {
+  set ports {}
+  foreach name $names {
+    set ports [concat $ports [get_ports -quiet $name]]
+  }
+  return $ports
+}
+
+set block_inputs [block_ports {i_rst_n i_ord_ready i_rpt i_rpt_* i_log_tready}]
+set block_apb_inputs [block_ports {i_psel i_penable i_pwrite i_paddr* i_pwdata* i_pstrb* i_pprot*}]
+set block_outputs [block_ports {o_ord_valid o_ord_data* o_ord_last o_ord_abort o_rpt_ready o_log_* o_kill o_irq}]
+set block_apb_outputs [block_ports {o_prdata* o_pready o_pslverr}]
+
+if {[llength $block_inputs] > 0} {
+  set_input_delay -max 700 -clock core_vclk $block_inputs
+  set_input_delay -min 40 -clock core_vclk $block_inputs
+}
+if {[llength $block_apb_inputs] > 0} {
+  set_input_delay -max 1000 -clock core_vclk $block_apb_inputs
+  set_input_delay -min 40 -clock core_vclk $block_apb_inputs
+}
+if {[llength $block_outputs] > 0} {
+  set_output_delay -max 700 -clock core_vclk $block_outputs
+  set_output_delay -min -20 -clock core_vclk $block_outputs
+}
+if {[llength $block_apb_outputs] > 0} {
+  set_output_delay -max 1000 -clock core_vclk $block_apb_outputs
+  set_output_delay -min -20 -clock core_vclk $block_apb_outputs
+}
