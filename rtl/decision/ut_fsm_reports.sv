@@ -312,6 +312,21 @@ module ut_fsm_reports
     fin_b1 = i_view.fin_b || (accept1 && final1 && p2_leg_r);
   end
 
+  // Whether the update carries a quantity, from the compares rather than the
+  // sums. A partial final fill always releases the rest, which is not zero.
+  logic open_some1;
+  logic fill_some1;
+  logic release_some1;
+
+  always_comb begin
+    open_some1 = ref1.entry ? ord1 != held_leg1 : held_leg1 != '0;
+    fill_some1 = !zero_fill1 && (below1 ? qty1 != '0 : open_some1);
+    if (p2_release_r) release_some1 = ord1 != '0;
+    else if (!final1) release_some1 = 1'b0;
+    else if (zero_fill1) release_some1 = open_some1;
+    else release_some1 = below1;
+  end
+
   assign o_held_wen   = stage_valid_r[2] && accept1;
   assign o_unmatched  = stage_valid_r[2] && !p2_release_r && !accept1;
   assign o_held_waddr = stage_pair_r[2];
@@ -323,7 +338,7 @@ module ut_fsm_reports
   retire_t ret_r[3:LAST_STAGE];
 
   always_ff @(posedge i_clk) begin
-    p3_push_r <= stage_valid_r[2] && (accept1 || p2_release_r) && (fill1 != '0 || release1 != '0);
+    p3_push_r <= stage_valid_r[2] && (accept1 || p2_release_r) && (fill_some1 || release_some1);
     p3_pos_r.slot <= p2_leg_r ? ref1.slot_b : ref1.slot_a;
     p3_pos_r.side <= p2_leg_r ? ref1.side_b : ref1.side_a;
     p3_pos_r.fill_qty <= fill1;
@@ -457,6 +472,11 @@ module ut_fsm_reports
   a_pos_queue_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pq_push |-> !pq_full)
   else $error("ut_fsm_reports: position queue overflow");
+
+  a_push_some :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   stage_valid_r[2] |-> (fill_some1 || release_some1) == (fill1 != '0 || release1 != '0))
+  else $error("ut_fsm_reports: quantity test differs from the update");
 
   a_release_pairs :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) sel_rel0 |=> sel_rel1)

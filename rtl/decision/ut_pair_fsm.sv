@@ -130,6 +130,7 @@ module ut_pair_fsm
   logic upd0;
   fsm_state_e st0;
   logic drain0;
+  logic live0;
   logic ok0;
   logic enter0;
   logic exit0;
@@ -141,16 +142,29 @@ module ut_pair_fsm
   assign upd0 = i_sig_valid && i_sig.kind == PK_UPD;
   assign st0 = st_r[pair0];
   assign drain0 = i_drain_req[pair0];
-  assign ok0 = i_sig.sampled && i_sig.tradable && i_sig.warm;
+  assign live0 = i_sig.sampled && i_sig.tradable;
+  assign ok0 = live0 && i_sig.warm;
+
+  // A drain exit needs a sampled, tradable update (live), the others also a
+  // warm one (ok)
+  function automatic logic enters(fsm_state_e st, logic drain, sig_e sig, logic ok);
+    return st == FS_FLAT && ok && !drain && (sig == SIG_ENTER_LONG || sig == SIG_ENTER_SHORT);
+  endfunction
+
+  function automatic logic exits(fsm_state_e st, logic drain, sig_e sig, logic live, logic ok);
+    return (st == FS_LONG || st == FS_SHORT) && (drain ? live : (sig == SIG_EXIT && ok));
+  endfunction
+
+  function automatic action_e action_of(logic enter, logic drain, sig_e sig);
+    if (enter) return (sig == SIG_ENTER_LONG) ? ACT_ENTER_LONG : ACT_ENTER_SHORT;
+    return drain ? ACT_DRAIN_EXIT : ACT_EXIT;
+  endfunction
 
   always_comb begin
-    enter0 = walk_done && upd0 && st0 == FS_FLAT && ok0 && !drain0 &&
-             (i_sig.sig == SIG_ENTER_LONG || i_sig.sig == SIG_ENTER_SHORT);
-    exit0 = walk_done && upd0 && (st0 == FS_LONG || st0 == FS_SHORT) &&
-            (drain0 ? (i_sig.sampled && i_sig.tradable) : (i_sig.sig == SIG_EXIT && ok0));
-    dec0 = enter0 || exit0;
-    if (enter0) act0 = (i_sig.sig == SIG_ENTER_LONG) ? ACT_ENTER_LONG : ACT_ENTER_SHORT;
-    else act0 = drain0 ? ACT_DRAIN_EXIT : ACT_EXIT;
+    enter0 = walk_done && upd0 && enters(st0, drain0, i_sig.sig, ok0);
+    exit0  = walk_done && upd0 && exits(st0, drain0, i_sig.sig, live0, ok0);
+    dec0   = enter0 || exit0;
+    act0   = action_of(enter0, drain0, i_sig.sig);
     case (i_sig.kind)
       PK_FRAME_END: kind0 = DK_FRAME_END;
       PK_COMMIT: kind0 = DK_COMMIT;
@@ -479,7 +493,9 @@ module ut_pair_fsm
   pair_t out_pair;
   logic out_par;
   logic out_stale;
-  fsm_state_e out_next;
+  logic [NUM_PAIRS-1:0] out_hit;
+  logic [NUM_PAIRS-1:0] dec_hit;
+  action_e act_hit[NUM_PAIRS];
   logic bad_end;
 
   // Risk rejects take effect a cycle late. They come from risk's compare
@@ -507,9 +523,21 @@ module ut_pair_fsm
     out_pair  = i_out.pair;
     out_par   = i_out.order_id[0];
     out_stale = early_r[out_par][out_pair];
-    if (i_out.outcome == OUT_REJECT && is_entry(act_r[out_pair])) out_next = FS_COOLDOWN;
-    else out_next = prev_r[out_pair];
-    bad_end = i_sig_valid && i_sig.kind == PK_FRAME_END && !i_sig.fend.good;
+    bad_end   = i_sig_valid && i_sig.kind == PK_FRAME_END && !i_sig.fend.good;
+  end
+
+  // Decisions and builder outcomes reach the pair flops through a decode of
+  // their pair, and each pair decides from its own flops, so no 256-to-1 read
+  // lies on the paths from the inputs to the flops
+  always_comb begin
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      logic enter;
+      out_hit[p] = out_act && out_pair == pair_t'(p);
+      enter = enters(st_r[p], i_drain_req[p], i_sig.sig, ok0);
+      dec_hit[p] = walk_done && upd0 && pair0 == pair_t'(p) &&
+          (enter || exits(st_r[p], i_drain_req[p], i_sig.sig, live0, ok0));
+      act_hit[p] = action_of(enter, i_drain_req[p], i_sig.sig);
+    end
   end
 
   always_comb begin
@@ -544,8 +572,7 @@ module ut_pair_fsm
     if (i_sig_valid && i_sig.kind == PK_FRAME_END) cur_nxt = '0;
     if (bad_end) begin
       for (int p = 0; p < NUM_PAIRS; p++) begin
-        if (cur_r[p] && !(rej_valid_r && rej_pair_r == pair_t'(p)) &&
-            !(out_act && out_pair == pair_t'(p))) begin
+        if (cur_r[p] && !(rej_valid_r && rej_pair_r == pair_t'(p)) && !out_hit[p]) begin
           early_nxt[!par_r[p]][p] = 1'b1;
           rel_cool_nxt[p] = 1'b0;
           rel_wait_nxt[p] = 1'b1;
@@ -568,15 +595,17 @@ module ut_pair_fsm
     // ended it, so only the other outcomes act here. A group whose frame has
     // not ended keeps its release until the frame end tells whether risk
     // takes the reservation back.
-    if (out_act) begin
-      if (out_stale) begin
-        early_nxt[out_par][out_pair] = 1'b0;
-      end else begin
-        if (cur_r[out_pair]) rel_hold_nxt[out_par][out_pair] = 1'b1;
-        else rel_due_nxt[out_par][out_pair] = 1'b1;
-        cur_nxt[out_pair] = 1'b0;
-        rel_cool_nxt[out_pair] = out_next == FS_COOLDOWN;
-        rel_wait_nxt[out_pair] = 1'b1;
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      if (out_hit[p]) begin
+        if (out_par ? early_r[1][p] : early_r[0][p]) begin
+          early_nxt[out_par][p] = 1'b0;
+        end else begin
+          if (cur_r[p]) rel_hold_nxt[out_par][p] = 1'b1;
+          else rel_due_nxt[out_par][p] = 1'b1;
+          cur_nxt[p] = 1'b0;
+          rel_cool_nxt[p] = i_out.outcome == OUT_REJECT && is_entry(act_r[p]);
+          rel_wait_nxt[p] = 1'b1;
+        end
       end
     end
 
@@ -606,8 +635,10 @@ module ut_pair_fsm
     // A pair whose group has its outcome goes on once the release record
     // that its next decision will write is free, which is mostly at once
     for (int p = 0; p < NUM_PAIRS; p++) begin
-      if (rel_wait_nxt[p] && !rel_due_nxt[par_r[p]][p] && !rel_hold_nxt[par_r[p]][p] &&
-          !early_nxt[par_r[p]][p]) begin
+      logic next_busy;
+      next_busy = par_r[p] ? (rel_due_nxt[1][p] || rel_hold_nxt[1][p] || early_nxt[1][p]) :
+          (rel_due_nxt[0][p] || rel_hold_nxt[0][p] || early_nxt[0][p]);
+      if (rel_wait_nxt[p] && !next_busy) begin
         st_nxt[p] = rel_cool_nxt[p] ? FS_COOLDOWN : prev_r[p];
         rel_wait_nxt[p] = 1'b0;
         armed_nxt[p] = 1'b0;
@@ -632,17 +663,19 @@ module ut_pair_fsm
     end
 
     // New decision
-    if (dec0) begin
-      st_nxt[pair0] = FS_PENDING;
-      prev_nxt[pair0] = st0;
-      act_nxt[pair0] = act0;
-      sent_nxt[pair0] = 1'b0;
-      fin_a_nxt[pair0] = 1'b0;
-      fin_b_nxt[pair0] = 1'b0;
-      par_nxt[pair0] = !par_r[pair0];
-      cur_nxt[pair0] = 1'b1;
-      armed_nxt[pair0] = 1'b0;
-      timed_out_nxt[pair0] = 1'b0;
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      if (dec_hit[p]) begin
+        st_nxt[p] = FS_PENDING;
+        prev_nxt[p] = st_r[p];
+        act_nxt[p] = act_hit[p];
+        sent_nxt[p] = 1'b0;
+        fin_a_nxt[p] = 1'b0;
+        fin_b_nxt[p] = 1'b0;
+        par_nxt[p] = !par_r[p];
+        cur_nxt[p] = 1'b1;
+        armed_nxt[p] = 1'b0;
+        timed_out_nxt[p] = 1'b0;
+      end
     end
 
     // Zero-quantity legs are final from the start
@@ -795,6 +828,12 @@ module ut_pair_fsm
   a_no_report_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_rpt_ready)
   else $error("ut_pair_fsm: reports taken during reset");
+
+  a_decision_decode :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   dec_hit == (dec0 ? (NUM_PAIRS)'(1) << pair0 : '0) &&
+                   (!dec0 || act_hit[pair0] == act0))
+  else $error("ut_pair_fsm: per-pair decision differs from the signal's pair");
 
   a_decision_after_walk :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) s1_dec_r |-> walk_done)
