@@ -337,7 +337,19 @@ module ut_order_builder
     end
   end
 
-  assign o_sent_valid = sent_push;
+  // The sent pulse leaves from a register, a cycle after the take, while
+  // sent_pairs_r still holds the burst's pairs
+  logic sent_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sent_valid_r <= 1'b0;
+    end else begin
+      sent_valid_r <= sent_push;
+    end
+  end
+
+  assign o_sent_valid = sent_valid_r;
   assign o_sent_pairs = sent_pairs_r;
 
   assign o_ord_valid  = ord_valid_r;

@@ -41,7 +41,8 @@ module ut_pair_fsm
     input bld_out_t  i_out,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    // Pairs whose groups became outstanding at the take of a burst's last beat
+    // Pairs whose groups became outstanding at the take of a burst's last
+    // beat, named in the cycle after the take
     input logic                 i_sent_valid,
     input logic [NUM_PAIRS-1:0] i_sent_pairs,
 
@@ -403,9 +404,11 @@ module ut_pair_fsm
   logic rpt_unmatched;
 
   // Whether the report's group is outstanding is decided in the cycle the
-  // report is taken, and the pipe applies that verdict later
+  // report is taken, and the pipe applies that verdict later. The sent pulse
+  // comes a cycle after the take, so a report in its cycle reads it directly.
   assign rpt_pair = i_rpt.order_id[ORDER_ID_W-1-:PAIR_W];
-  assign rpt_live = sent_r[rpt_pair] && i_rpt.order_id[0] == !par_r[rpt_pair];
+  assign rpt_live = (sent_r[rpt_pair] || (i_sent_valid && i_sent_pairs[rpt_pair])) &&
+      i_rpt.order_id[0] == !par_r[rpt_pair];
 
   ut_fsm_release_pick u_release_pick (
       .i_due0 (rel_due_r[0]),

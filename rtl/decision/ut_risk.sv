@@ -542,7 +542,9 @@ module ut_risk
   assign mem0_ren = start_dec || eng_start;
   assign mem0_raddr = start_dec ? head.leg[0].slot : eng_slot;
 
-  // The engine writes only in cycles that no reservation needs
+  // The engine writes only in cycles that no reservation needs. It also
+  // skips the result cycle of a rejected decision, because testing for a pass
+  // there would put the limit compare in front of the write port.
   pos_view_t e1_rec;
   pos_view_t e1_next;
   logic e1_port_free;
@@ -554,7 +556,7 @@ module ut_risk
 
   always_comb begin
     e1_rec = e1_have_r ? e1_rec_r : mem0_rdata;
-    e1_port_free = !s3_resv_r && !pass2;
+    e1_port_free = !s3_resv_r && !s2_dec_r;
     e1_next = e1_rec;
     e1_amount = e1_upd_r.fill_qty + e1_upd_r.release_qty;
     e1_open = (e1_upd_r.side == SIDE_BUY) ? e1_rec.open_buy : e1_rec.open_sell;

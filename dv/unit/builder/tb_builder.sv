@@ -98,6 +98,8 @@ module tb_builder;
   int burst_end_cycle[order_id_t];
   int last_taken_cycle[order_id_t];
   int sent_takes = 0;
+  bit sent_due = 0;
+  logic [NUM_PAIRS-1:0] sent_due_pairs;
   order_id_t awaiting_take[$];
   bit beat_event_due = 0;
   order_id_t beat_event_oid;
@@ -166,6 +168,7 @@ module tb_builder;
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (!rst_n) begin
+      sent_due = 0;
       prev_valid <= 0;
       prev_ready <= 0;
       prev_kill  <= 0;
@@ -206,19 +209,23 @@ module tb_builder;
       check_events();
 
       // A good burst is sent when the port takes its last beat, and its
-      // members' pairs are named in that cycle
+      // members' pairs are named in the next cycle
+      if (sent_due) begin
+        check(sent_valid && sent_pairs == sent_due_pairs,
+              "sent pairs named in the cycle after the take of the last beat");
+        sent_takes++;
+      end else begin
+        check(!sent_valid, "sent pairs only after the take of a good last beat");
+      end
+      sent_due = 0;
       if (ord_valid && ord_ready && ord_last && !ord_abort) begin
-        logic [NUM_PAIRS-1:0] pairs;
-        pairs = '0;
+        sent_due = 1;
+        sent_due_pairs = '0;
         foreach (awaiting_take[i]) begin
           last_taken_cycle[awaiting_take[i]] = cycle;
-          pairs[awaiting_take[i][31:24]] = 1'b1;
+          sent_due_pairs[awaiting_take[i][31:24]] = 1'b1;
         end
-        check(sent_valid && sent_pairs == pairs, "sent pairs named at the take of the last beat");
-        sent_takes++;
         awaiting_take.delete();
-      end else begin
-        check(!sent_valid, "sent pairs only at the take of a good last beat");
       end
 
       // Status pulses line up with the beats and outcomes they count

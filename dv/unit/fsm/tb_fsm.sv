@@ -34,9 +34,17 @@ module tb_fsm;
   logic kill_req;
   logic [1:0] irq;
   logic [3:0] stat;
-  logic sent_valid;
-  logic [NUM_PAIRS-1:0] sent_pairs;
+  logic take_valid;
+  logic [NUM_PAIRS-1:0] take_pairs;
+  logic sent_valid = 1'b0;
+  logic [NUM_PAIRS-1:0] sent_pairs = '0;
   stage_ev_t ev_decide;
+
+  // The builder names a take's pairs in the cycle after it
+  always @(posedge clk) begin
+    sent_valid <= take_valid;
+    sent_pairs <= take_pairs;
+  end
 
   ut_pair_fsm u_dut (
       .i_clk        (clk),
@@ -577,8 +585,8 @@ module tb_fsm;
     bit out_used;
     rej_valid = 0;
     out_valid = 0;
-    sent_valid = 0;
-    sent_pairs = '0;
+    take_valid = 0;
+    take_pairs = '0;
     rej_used  = 0;
     out_used  = 0;
     if (rst_n) begin
@@ -598,8 +606,8 @@ module tb_fsm;
             // Sent at the take; the OUT_SENT outcome follows later and the
             // FSM must not act on it
             event_t late;
-            sent_valid = 1;
-            sent_pairs[events[i].pair] = 1'b1;
+            take_valid = 1;
+            take_pairs[events[i].pair] = 1'b1;
             apply_out_pair.push_back(events[i].pair);
             apply_out_kind.push_back(OUT_SENT);
             apply_out_oid.push_back(events[i].oid);
@@ -885,7 +893,7 @@ module tb_fsm;
     do begin
       @(negedge clk);
       #0.5;
-    end while (!(sent_valid && sent_pairs[p]));
+    end while (!(take_valid && take_pairs[p]));
     begin
       rpt_t r;
       int u0;
