@@ -485,6 +485,7 @@ module ut_risk
   logic pq_pop;
   pos_upd_t pq_head;
   logic undo_go;
+  logic undo_walk;
   pos_upd_t undo_upd;
 
   ut_fifo #(
@@ -520,9 +521,12 @@ module ut_risk
   op_e eng_op;
   slot_t eng_slot;
 
+  // While a bad frame's reservations are taken back the pipe is empty and
+  // the write port free, so the engine starts a release in every cycle
   always_comb begin
-    eng_start = init_done && !e1_valid_r && !start_dec && (undo_go || (!undo_block &&
-        ((i_pos_wr_valid && !wr_busy_r) || (i_pos_rd_valid && !rd_busy_r) || !pq_empty)));
+    eng_start = init_done && !start_dec && (undo_go ? (!e1_valid_r || undo_walk) :
+        (!e1_valid_r && !undo_block &&
+         ((i_pos_wr_valid && !wr_busy_r) || (i_pos_rd_valid && !rd_busy_r) || !pq_empty)));
     if (undo_go) begin
       eng_op   = OP_UPDATE;
       eng_slot = undo_upd.slot;
@@ -700,7 +704,8 @@ module ut_risk
       .o_go(undo_go),
       .o_upd(undo_upd),
       .i_take(eng_start && undo_go),
-      .o_block(undo_block)
+      .o_block(undo_block),
+      .o_walk(undo_walk)
   );
 
   // ---------------------------------------------------------------------------
@@ -751,6 +756,10 @@ module ut_risk
                    s1_dec_r |-> !pass2 && s1_wr_en == wr_en &&
                    (!wr_en || (s1_wr_slot == wr_slot && s1_wr_data == wr_data)))
   else $error("ut_risk: S1 write view differs from the write port");
+
+  a_engine_back_to_back :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) eng_start && e1_valid_r |-> e1_done && undo_go)
+  else $error("ut_risk: engine restarted before its write");
 
   a_pass_after_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pass2 |-> init_done)

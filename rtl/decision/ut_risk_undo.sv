@@ -28,7 +28,9 @@ module ut_risk_undo
     output pos_upd_t o_upd,
     input  logic     i_take,
 
-    output logic o_block
+    // Starts held, and the walk under way with the pipe empty
+    output logic o_block,
+    output logic o_walk
 );
 
   localparam int unsigned COUNT_W = $clog2(RESV_DEPTH + 1);
@@ -37,10 +39,7 @@ module ut_risk_undo
   logic [COUNT_W-1:0] count_r;
   logic block_r;
   logic read_r;
-  logic have_r;
-  logic leg_r;
   logic wrote_r;
-  resv_t entry_r;
   resv_t log_rdata;
   logic walk;
   logic ren;
@@ -60,21 +59,44 @@ module ut_risk_undo
       .o_rdata(log_rdata)
   );
 
-  // Walk once the decisions ahead of the bad end have left the pipe
+  // Two entries read ahead, so that the engine gets a leg every cycle. Each
+  // entry keeps the legs it still has to release, and a leg that reserved
+  // nothing is never released.
+  resv_t entry_r[2];
+  logic [1:0] left_a_r;
+  logic [1:0] left_b_r;
+  logic [1:0] fill_r;
+  logic [1:0] fill_nxt;
+  logic head_last;
+  logic pop;
+  logic push;
+  logic slot_in;
+
+  assign head_last = !(left_a_r[0] && left_b_r[0]);
+  assign pop = i_take && head_last;
+  assign push = read_r && (log_rdata.a.qty != '0 || log_rdata.b.qty != '0);
+
+  // The read goes ahead while fewer than two entries are held or on the way
   assign walk = block_r && !i_pipe_busy;
-  assign ren  = walk && !read_r && !have_r && count_r != '0;
+  assign ren = walk && count_r != '0 && (2'(fill_r[0]) + 2'(fill_r[1]) + 2'(read_r)) < 2'd2;
 
   // The last release must reach the open total before the next gross check
-  assign done = walk && count_r == '0 && !read_r && !have_r && i_engine_idle && !wrote_r;
+  assign done = walk && count_r == '0 && !read_r && fill_r == '0 && i_engine_idle && !wrote_r;
+
+  always_comb begin
+    fill_nxt = fill_r;
+    if (pop) fill_nxt = {1'b0, fill_r[1]};
+    slot_in = pop ? fill_r[1] : fill_r[0];
+    if (push) fill_nxt[slot_in] = 1'b1;
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       count_r <= '0;
       block_r <= 1'b0;
       read_r  <= 1'b0;
-      have_r  <= 1'b0;
-      leg_r   <= 1'b0;
       wrote_r <= 1'b0;
+      fill_r  <= '0;
     end else begin
       if (i_good_end) count_r <= '0;
       else if (i_pass) count_r <= count_r + 1'b1;
@@ -85,23 +107,29 @@ module ut_risk_undo
 
       read_r  <= ren;
       wrote_r <= i_engine_wrote;
-      if (read_r) begin
-        have_r <= 1'b1;
-        leg_r  <= 1'b0;
-      end else if (i_take) begin
-        if (leg_r) have_r <= 1'b0;
-        leg_r <= !leg_r;
-      end
+      fill_r  <= fill_nxt;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (read_r) entry_r <= log_rdata;
+    if (pop) begin
+      entry_r[0]  <= entry_r[1];
+      left_a_r[0] <= left_a_r[1];
+      left_b_r[0] <= left_b_r[1];
+    end else if (i_take) begin
+      if (left_a_r[0]) left_a_r[0] <= 1'b0;
+      else left_b_r[0] <= 1'b0;
+    end
+    if (push) begin
+      entry_r[slot_in]  <= log_rdata;
+      left_a_r[slot_in] <= log_rdata.a.qty != '0;
+      left_b_r[slot_in] <= log_rdata.b.qty != '0;
+    end
   end
 
   resv_leg_t leg;
 
-  assign leg = leg_r ? entry_r.b : entry_r.a;
+  assign leg = left_a_r[0] ? entry_r[0].a : entry_r[0].b;
 
   always_comb begin
     o_upd.slot = leg.slot;
@@ -110,7 +138,8 @@ module ut_risk_undo
     o_upd.release_qty = leg.qty;
   end
 
-  assign o_go = have_r;
+  assign o_go = fill_r[0];
+  assign o_walk = walk;
   assign o_block = block_r;
 
 `ifndef SYNTHESIS
@@ -123,8 +152,16 @@ module ut_risk_undo
   else $error("ut_risk_undo: a decision passed while the log was walked");
 
   a_take_when_go :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_take |-> have_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_take |-> fill_r[0])
   else $error("ut_risk_undo: release taken with no log entry");
+
+  a_head_has_leg :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fill_r[0] |-> left_a_r[0] || left_b_r[0])
+  else $error("ut_risk_undo: an entry with no leg left at the head");
+
+  a_fill_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fill_r[1] |-> fill_r[0])
+  else $error("ut_risk_undo: read-ahead entry without a head");
 `endif
 
 endmodule

@@ -182,6 +182,7 @@ module tb_risk;
   int undo_bound = 0;
   int block_run = 0;
   int block_runs = 0;
+  int last_block_run = 0;
 
   function automatic void model_frame_end(bit good);
     if (!good) begin
@@ -191,7 +192,7 @@ module tb_risk;
           else m_open_sell[m_frame[i].leg[l].slot] -= m_frame[i].leg[l].qty;
         end
       end
-      undo_bound = 5 * m_frame.size() + 8;
+      undo_bound = 2 * m_frame.size() + 8;
     end
     m_frame.delete();
   endfunction
@@ -319,6 +320,7 @@ module tb_risk;
         check(block_run <= undo_bound, $sformatf(
               "starts held %0d cycles for a bad frame end, bound %0d", block_run, undo_bound));
         block_runs++;
+        last_block_run = block_run;
         block_run = 0;
       end
     end
@@ -787,6 +789,49 @@ module tb_risk;
     end
     gcfg.gross_limit = 32'hffff_ffff;
     check(block_runs >= 3, $sformatf("starts held for %0d bad frame ends", block_runs));
+
+    // A long bad frame: twelve entries and twelve exits with one leg of zero,
+    // taken back at a leg a cycle. The hold is measured against its bound.
+    begin
+      dec_t fe;
+      int runs;
+      int passes;
+      for (int b = 0; b < 2; b++) begin
+        for (int i = 720; i < 760; i++) limit_bank[b][i] = 1000;
+      end
+      if (m_kill) pulse_kill_clr();
+      send(good_end());
+      quiet(4);
+      runs = block_runs;
+      passes = n_pass;
+      for (int i = 0; i < 12; i++) begin
+        ds.push_back(make_dec(70 + i, ACT_ENTER_LONG, 720 + 2 * i, SIDE_BUY, 5 + i, 721 + 2 * i,
+                              SIDE_SELL, 7));
+        ds.push_back(make_dec(90 + i, ACT_EXIT, 744 + i % 8, (i % 2) ? SIDE_BUY : SIDE_SELL,
+                              (i % 3) ? 3 : 0, 752 + i % 8, SIDE_BUY, (i % 3) ? 0 : 4));
+      end
+      fe = '0;
+      fe.kind = DK_FRAME_END;
+      fe.fend.good = 0;
+      fe.fend.verdict = VRD_FCS;
+      ds.push_back(fe);
+      ds.push_back(make_dec(110, ACT_ENTER_LONG, 720, SIDE_BUY, 1, 721, SIDE_SELL, 1));
+      // One every second cycle, risk's own rate, so that none is refused
+      // for a full queue
+      foreach (ds[i]) send(ds[i]);
+      ds.delete();
+      quiet(120);
+      check(n_pass == passes + 25, $sformatf("long bad frame: %0d of 25 passed", n_pass - passes));
+      check(block_runs == runs + 1, "long bad frame: starts held once");
+      check(last_block_run <= 2 * 24 + 8, $sformatf(
+            "long bad frame: starts held %0d cycles, bound %0d", last_block_run, 2 * 24 + 8));
+      $display("risk: a bad frame end after 24 passed decisions held starts for %0d cycles",
+               last_block_run);
+      for (int i = 720; i < 760; i++) check_slot(i, "after a long bad frame");
+      update(720, SIDE_BUY, 0, 1);
+      update(721, SIDE_SELL, 0, 1);
+      quiet(10);
+    end
 
     // Random checks against the model, with position updates in quiet gaps
     for (int round = 0; round < 30; round++) begin
