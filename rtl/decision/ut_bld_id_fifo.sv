@@ -18,6 +18,8 @@ module ut_bld_id_fifo #(
   logic [PTR_W-1:0] wr_ptr_r;
   logic [PTR_W-1:0] rd_ptr_r;
   logic [COUNT_W-1:0] stored_r;
+  logic [COUNT_W-1:0] stored_up;
+  logic [COUNT_W-1:0] stored_down;
   logic head_valid_r;
   logic head_fresh_r;
   logic [WIDTH-1:0] head_r;
@@ -50,7 +52,8 @@ module ut_bld_id_fifo #(
     end else begin
       if (i_push) wr_ptr_r <= wr_ptr_r + 1'b1;
       if (fetch) rd_ptr_r <= rd_ptr_r + 1'b1;
-      stored_r <= stored_r + COUNT_W'(i_push) - COUNT_W'(fetch);
+      if (i_push && !fetch) stored_r <= stored_up;
+      else if (!i_push && fetch) stored_r <= stored_down;
       if (fetch) begin
         head_valid_r <= 1'b1;
         head_fresh_r <= 1'b1;
@@ -60,6 +63,10 @@ module ut_bld_id_fifo #(
       end
     end
   end
+
+  // The count's sums start from the flops alone, so a late push only selects
+  assign stored_up   = stored_r + 1'b1;
+  assign stored_down = stored_r - 1'b1;
 
   // Read data is only good in the cycle after the fetch, so keep a copy
   always_ff @(posedge i_clk) begin
