@@ -187,7 +187,7 @@ write. Writes and the read of a software request are unchanged. Only the
 RAM's power and ``o_bk_rd_data`` outside the ``o_bk_rd_done`` pulse change,
 and the data is defined only with the pulse.
 
-Row 24 (``ut_bld_id_fifo.sv`` line 49) resets ``head_fresh_r`` to one, so
+Row 24 (``ut_bld_id_fifo.sv`` line 51) resets ``head_fresh_r`` to one, so
 during and just after reset the FIFO shows the RAM's read register on
 ``o_rdata`` and copies it into ``head_r``. Both happen while ``o_valid`` is low,
 and the first fetch sets ``head_fresh_r`` in both designs. In the order
@@ -286,7 +286,7 @@ RTL, row 24 on the final ID FIFO, which has not changed since its proof.
      - killed by ``unit-risk``
    * - 22
      - risk
-     - ``rtl/decision/ut_risk.sv:615``
+     - ``rtl/decision/ut_risk.sv:621``
      - killed by ``unit-risk``
    * - 23
      - builder
@@ -294,7 +294,7 @@ RTL, row 24 on the final ID FIFO, which has not changed since its proof.
      - killed by ``unit-builder``
    * - 24
      - builder
-     - ``rtl/decision/ut_bld_id_fifo.sv:49``
+     - ``rtl/decision/ut_bld_id_fifo.sv:51``
      - survived ``unit-builder``, proved equivalent by ``formal/mutants/m24.eqy``
    * - 26
      - cfg

@@ -10,7 +10,7 @@ as two 64-byte records onto the 512-bit order port and groups the records
 of one frame into one burst. Decisions flow forward without backpressure.
 Outcomes flow back to the FSM: risk rejects on ``o_rej``, the builder's
 sent, aborted and rejected groups on ``o_out``, and the pairs of a good
-burst on ``o_sent_pairs`` when its last beat is taken. The FSM sends fills and
+burst on ``o_sent_pairs`` after its last beat is taken. The FSM sends fills and
 releases of open quantity to risk on ``o_pos``.
 
 Every group has an order ID, ``pair << 24 | serial``. The serial is a 24-bit
@@ -115,12 +115,13 @@ dropped and counted as unmatched.
 Session reports
 ~~~~~~~~~~~~~~~
 
-A group is outstanding from the take of its burst's last beat. In that
-cycle the builder names the pairs of every member of the burst on
-``o_sent_pairs`` with ``o_sent_valid``, and the FSM marks each of those pairs
-sent for the cycles that follow. A report (``rpt_t``) taken in cycle ``t``
-belongs to an outstanding group when, in cycle ``t``, the pair named by
-``order_id[31:24]`` is marked sent and the lowest bit of ``order_id`` is that
+A group is outstanding from the take of its burst's last beat. In the
+cycle after the take the builder names the pairs of every member of the
+burst on ``o_sent_pairs`` with ``o_sent_valid`` (both from registers), and
+the FSM counts each of those pairs as sent from that cycle on. A report
+(``rpt_t``) taken in cycle ``t`` belongs to an outstanding group when, in
+cycle ``t``, the pair named by ``order_id[31:24]`` is sent (marked, or named
+by ``o_sent_valid`` in that cycle) and the lowest bit of ``order_id`` is that
 of the pair's outstanding group, and when, as the report pipe processes it,
 the pair is still PENDING, ``order_id`` equals the pair's outstanding order
 ID and the report's leg has not had its final report. Reports are processed
@@ -440,7 +441,9 @@ Open quantity never goes below zero. A position update that would take it
 below zero leaves it at zero and sets the kill switch, because it means the
 accounting has gone wrong. A software reload is meant for use while the kill
 switch is set. Position updates, software reads and reloads take the cycles
-that decisions leave free, through a 4-entry queue for position updates;
+that decisions leave free (the result cycle of a rejected decision is not
+used either, to keep the limit compare off the write port), through a
+4-entry queue for position updates;
 ``o_pos_ready`` is low while it is full. ``o_gross`` is ``gross``.
 
 Frames that end bad
@@ -461,12 +464,15 @@ empties the log when it reaches S2 with ``fend.good`` set. When a
 entry or a decision is in S1 or S2, risk starts nothing more, neither
 decisions nor tokens, until it has walked the log back. The walk waits for
 the decisions ahead of the token to leave S1, S2 and the leg b reservation,
-then reads one entry a cycle, and each leg goes through the update engine as
-a release of its quantity. Starts resume once the last release has reached
-the open total, at most ``5 * n + 8`` cycles after the token started for a
-frame with ``n`` passed decisions. The engine takes no position update,
-software read or reload meanwhile. A frame end with nothing to take back,
-and no decision in S1 or S2, costs no cycle.
+then reads the log two entries ahead of the engine, and each leg goes
+through the update engine as a release of its quantity. With the pipe empty
+the write port is free in every cycle, so the engine starts a release in
+every cycle, and a leg that reserved nothing (the zero leg of a legged
+exit) is skipped. Starts resume once the last release has reached the open
+total, at most ``2 * n + 8`` cycles after the token started for a frame with
+``n`` passed decisions. The engine takes no position update, software read
+or reload meanwhile. A frame end with nothing to take back, and no decision
+in S1 or S2, costs no cycle.
 
 For example, with one group of 10 lots a leg passed in the first copy and a
 position limit of 10 on leg a, the replayed decision arrives behind the bad
@@ -576,7 +582,7 @@ the members that remain by a cycle.
 
 The FSM cannot wait for these outcomes before it takes reports, because the
 last member of a long burst is reported many cycles after the take. So in
-the cycle of the take the builder also raises ``o_sent_valid`` with
+the cycle after the take the builder also raises ``o_sent_valid`` with
 ``o_sent_pairs``, one bit for the pair of every member of the burst. A pair
 has at most one group in a burst, because it stays PENDING until its group
 has had an outcome. The builder keeps the pairs of the open burst and, from
@@ -803,8 +809,9 @@ in mid-traffic and use the ports in the first cycle after it.
        every reject; a first copy at a position limit and at the gross limit
        that ends bad, its replay passing behind it and a third copy refused,
        with every slot against the model and the starts held within their
-       bound; a RISK event a cycle after every result, and never two results
-       in a cycle
+       bound; a bad frame of 24 passed decisions (twelve of them exits with a
+       zero leg), whose hold is measured against ``2 * n + 8``; a RISK event
+       a cycle after every result, and never two results in a cycle
    * - ``make unit-builder``
      - every record byte against its own formatter; bursts of several groups,
        good and bad frames; a burst with a group from every pair; kill at
@@ -813,8 +820,8 @@ in mid-traffic and use the ports in the first cycle after it.
        the flush beat after reset, with a group in the first cycle after
        reset in mid-burst; no beat under kill but the aborting one;
        ``OUT_SENT`` only two or more cycles after the port took the last
-       beat; ``o_sent_pairs`` at every take of a good last beat, and
-       ``o_sent_valid`` at no other time; the port held across 24 frames
+       beat; ``o_sent_pairs`` in the cycle after every take of a good last
+       beat, and ``o_sent_valid`` at no other time; the port held across 24 frames
        with groups, commits and frame ends behind an open burst; the
        ``info`` of every outcome;
        ORDER, BEAT and VERDICT events at their cycles
@@ -859,6 +866,11 @@ Results
      - none
      - none
      - ``make unit-decision``
+   * - starts held by a bad frame end after 24 passed decisions (36 legs
+       with a quantity)
+     - ``2 * n + 8`` (56)
+     - 54 cycles
+     - ``make unit-risk``
 
 Known limits
 ~~~~~~~~~~~~
@@ -874,11 +886,12 @@ Known limits
 * Cooldowns and pending timeouts end within a window set by the scan, not at
   an exact cycle.
 * A bad frame end that has decisions to take back holds risk's starts for
-  up to ``5 * n + 8`` cycles. A long bad frame with many passed groups can
-  so delay the next frame's decisions past the latency budget and fill the
-  input queue, whose later decisions are then rejected with
-  ``REJ_RISK_QUEUE``. Only replayed copies and frames right behind a bad
-  frame are affected.
+  up to ``2 * n + 8`` cycles, because every leg needs its own write and the
+  position store has one write port. A bad frame with more than five or six
+  passed groups can so delay the next frame's decisions past the latency
+  budget, and with many it fills the input queue, whose later decisions are
+  then rejected with ``REJ_RISK_QUEUE``. Only replayed copies and frames
+  right behind a bad frame are affected.
 * A pair whose previous group's release record is still in use stays
   PENDING after its next group's outcome or bad frame end (see `Rejects
   and aborts`_), and signals in that time are ignored. That includes a
