@@ -887,11 +887,11 @@ Known limits
   an exact cycle.
 * A bad frame end that has decisions to take back holds risk's starts for
   up to ``2 * n + 8`` cycles, because every leg needs its own write and the
-  position store has one write port. A bad frame with more than five or six
-  passed groups can so delay the next frame's decisions past the latency
-  budget, and with many it fills the input queue, whose later decisions are
-  then rejected with ``REJ_RISK_QUEUE``. Only replayed copies and frames
-  right behind a bad frame are affected.
+  position store has one write port. A decision that arrives right behind
+  such a frame end starts that much later, which takes it past the latency
+  budget even for one passed group, and with many passed groups the input
+  queue fills and its later decisions are rejected with ``REJ_RISK_QUEUE``.
+  Only replayed copies and frames right behind a bad frame are affected.
 * A pair whose previous group's release record is still in use stays
   PENDING after its next group's outcome or bad frame end (see `Rejects
   and aborts`_), and signals in that time are ignored. That includes a
