@@ -803,7 +803,8 @@ in mid-traffic and use the ports in the first cycle after it.
        instrument, on one side and on opposite sides; the gross case with
        ten pairs on twenty instruments, and again with quantities past
        sixteen bits; band edges with odd and even mids and on prices near a
-       billion ticks; both token buckets; a commit between decisions;
+       billion ticks; both token buckets, also with rates past eight bits; a
+       commit between decisions;
        position updates among decisions; software reads and reloads; the
        accounting check; kill set and clear; the input queue; the ``info`` of
        every reject; a first copy at a position limit and at the gross limit

@@ -31,6 +31,8 @@ module ut_risk_buckets
 );
 
   localparam int unsigned RATE_W = 16;
+  localparam int unsigned HALF_W = RATE_W / 2;
+  localparam int unsigned PART_W = RATE_W + HALF_W;
   localparam int unsigned DIFF_W = TIME_W + 2;
 
   // Pair bucket times
@@ -62,8 +64,10 @@ module ut_risk_buckets
   logic signed [DIFF_W-1:0] gap_global1;
   logic signed [DIFF_W-1:0] debt_global1;
   logic signed [DIFF_W-1:0] debt_pair1;
-  logic [2*RATE_W-1:0] depth_global1;
-  logic [2*RATE_W-1:0] depth_pair1;
+  logic [PART_W-1:0] depth_global_lo1;
+  logic [PART_W-1:0] depth_global_hi1;
+  logic [PART_W-1:0] depth_pair_lo1;
+  logic [PART_W-1:0] depth_pair_hi1;
   logic [TIME_W-1:0] tat_global_next1;
   logic [TIME_W-1:0] tat_pair_next1;
 
@@ -72,22 +76,29 @@ module ut_risk_buckets
     gap_global1 = s3_global_take_r ? s3_gap_taken_r : gap_global_r;
     debt_global1 = gap_global1 + DIFF_W'(i_global.rate);
     debt_pair1 = DIFF_W'(tat_rdata) - DIFF_W'(i_now) + DIFF_W'(i_pair.rate);
-    depth_global1 = i_global.burst * i_global.rate;
-    depth_pair1 = i_pair.burst * i_pair.rate;
+    depth_global_lo1 = PART_W'(i_global.burst) * PART_W'(i_global.rate[HALF_W-1:0]);
+    depth_global_hi1 = PART_W'(i_global.burst) * PART_W'(i_global.rate[RATE_W-1:HALF_W]);
+    depth_pair_lo1 = PART_W'(i_pair.burst) * PART_W'(i_pair.rate[HALF_W-1:0]);
+    depth_pair_hi1 = PART_W'(i_pair.burst) * PART_W'(i_pair.rate[RATE_W-1:HALF_W]);
     tat_global_next1 = ((gap_global1 > 0) ? tat_global1 : i_now) + TIME_W'(i_global.rate);
     tat_pair_next1 = ((tat_rdata > i_now) ? tat_rdata : i_now) + TIME_W'(i_pair.rate);
   end
 
   // S2: a bucket has a token when tat - t <= (b - 1) * r, that is
-  // tat - t + r <= b * r
+  // tat - t + r <= b * r. The depth b * r comes from the bucket settings, an
+  // input late in S1, so S1 forms it as two half products and S2 adds them.
   logic s2_global_on_r;
   logic s2_pair_on_r;
   logic s2_global_dry_r;
   logic s2_pair_dry_r;
   logic signed [DIFF_W-1:0] s2_debt_global_r;
   logic signed [DIFF_W-1:0] s2_debt_pair_r;
-  logic [2*RATE_W-1:0] s2_depth_global_r;
-  logic [2*RATE_W-1:0] s2_depth_pair_r;
+  logic [PART_W-1:0] s2_depth_global_lo_r;
+  logic [PART_W-1:0] s2_depth_global_hi_r;
+  logic [PART_W-1:0] s2_depth_pair_lo_r;
+  logic [PART_W-1:0] s2_depth_pair_hi_r;
+  logic [2*RATE_W-1:0] depth_global2;
+  logic [2*RATE_W-1:0] depth_pair2;
   logic [TIME_W-1:0] s2_tat_global_next_r;
   logic [TIME_W-1:0] s2_tat_pair_next_r;
 
@@ -98,17 +109,23 @@ module ut_risk_buckets
     s2_pair_dry_r <= i_pair.burst == '0;
     s2_debt_global_r <= debt_global1;
     s2_debt_pair_r <= debt_pair1;
-    s2_depth_global_r <= depth_global1;
-    s2_depth_pair_r <= depth_pair1;
+    s2_depth_global_lo_r <= depth_global_lo1;
+    s2_depth_global_hi_r <= depth_global_hi1;
+    s2_depth_pair_lo_r <= depth_pair_lo1;
+    s2_depth_pair_hi_r <= depth_pair_hi1;
     s2_tat_global_next_r <= tat_global_next1;
     s2_tat_pair_next_r <= tat_pair_next1;
   end
 
+  assign depth_global2 = (2 * RATE_W)'(s2_depth_global_lo_r) +
+      ((2 * RATE_W)'(s2_depth_global_hi_r) << HALF_W);
+  assign depth_pair2 = (2 * RATE_W)'(s2_depth_pair_lo_r) + ((2 * RATE_W)'(s2_depth_pair_hi_r) << HALF_W);
+
   assign o_fail_global = s2_global_on_r && (s2_global_dry_r || s2_debt_global_r > $signed(
-      DIFF_W'(s2_depth_global_r)
+      DIFF_W'(depth_global2)
   ));
   assign o_fail_pair = s2_pair_on_r && (s2_pair_dry_r || s2_debt_pair_r > $signed(
-      DIFF_W'(s2_depth_pair_r)
+      DIFF_W'(depth_pair2)
   ));
 
   // Updates of a passed entry. The global bucket time and its gap to the

@@ -709,6 +709,30 @@ module tb_risk;
     quiet(20);
     check(reason_count[REJ_RATE_GLOBAL] > 0 && reason_count[REJ_RATE_PAIR] > 0,
           "both buckets refused something");
+
+    // Rates past eight bits, so that both halves of each depth count
+    begin
+      int global_rejects;
+      int pair_rejects;
+      global_rejects = reason_count[REJ_RATE_GLOBAL];
+      pair_rejects = reason_count[REJ_RATE_PAIR];
+      gcfg.bucket.rate = 16'h0301;
+      gcfg.bucket.burst = 40;
+      bucket_bank[bank][7].rate = 16'h0a40;
+      bucket_bank[bank][7].burst = 2;
+      bucket_bank[bank][8].rate = 16'h0000;
+      for (int i = 0; i < 80; i++) begin
+        send(make_dec(($urandom_range(0, 1) == 0) ? 7 : $urandom_range(9, 20), ACT_ENTER_LONG,
+                      $urandom_range(0, 1023), SIDE_BUY, 1, $urandom_range(0, 1023), SIDE_SELL, 1));
+        quiet($urandom_range(0, 120));
+      end
+      quiet(20);
+      check(reason_count[REJ_RATE_GLOBAL] > global_rejects &&
+                reason_count[REJ_RATE_PAIR] > pair_rejects,
+            $sformatf("both buckets with wide rates refused something (%0d global, %0d pair)",
+                      reason_count[REJ_RATE_GLOBAL] - global_rejects,
+                      reason_count[REJ_RATE_PAIR] - pair_rejects));
+    end
     gcfg.bucket = '0;
     bucket_bank[0][7] = '0;
     bucket_bank[1][7] = '0;
