@@ -314,9 +314,13 @@ module ut_fsm_reports
 
   // Whether the update carries a quantity, from the compares rather than the
   // sums. A partial final fill always releases the rest, which is not zero.
+  // Whether the held quantities end at zero is picked the same way, from
+  // zero tests of each candidate sum.
   logic open_some1;
   logic fill_some1;
   logic release_some1;
+  logic held_new_zero1;
+  logic held_zero1;
 
   always_comb begin
     open_some1 = ref1.entry ? ord1 != held_leg1 : held_leg1 != '0;
@@ -325,6 +329,11 @@ module ut_fsm_reports
     else if (!final1) release_some1 = 1'b0;
     else if (zero_fill1) release_some1 = open_some1;
     else release_some1 = below1;
+
+    if (zero_fill1) held_new_zero1 = held_leg1 == '0;
+    else if (ref1.entry) held_new_zero1 = below1 ? held_add1 == '0 : ord1 == '0;
+    else held_new_zero1 = below1 ? held_sub1 == '0 : 1'b1;
+    held_zero1 = held_new_zero1 && ((p2_leg_r ? held1.a : held1.b) == '0);
   end
 
   assign o_held_wen   = stage_valid_r[2] && accept1;
@@ -349,7 +358,7 @@ module ut_fsm_reports
     ret_r[3].leg <= p2_leg_r;
     ret_r[3].final_leg <= p2_last_r || (accept1 && final1);
     ret_r[3].group_end <= accept1 && fin_a1 && fin_b1;
-    ret_r[3].held_zero <= held_next1.a == '0 && held_next1.b == '0;
+    ret_r[3].held_zero <= held_zero1;
     ret_r[3].legged <= 1'b0;
     for (int unsigned s = 4; s <= LAST_STAGE; s++) begin
       ret_r[s] <= ret_r[s-1];
@@ -477,6 +486,11 @@ module ut_fsm_reports
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    stage_valid_r[2] |-> (fill_some1 || release_some1) == (fill1 != '0 || release1 != '0))
   else $error("ut_fsm_reports: quantity test differs from the update");
+
+  a_held_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   stage_valid_r[2] |-> held_zero1 == (held_next1.a == '0 && held_next1.b == '0))
+  else $error("ut_fsm_reports: zero test differs from the held quantities");
 
   a_release_pairs :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) sel_rel0 |=> sel_rel1)

@@ -689,8 +689,18 @@ module ut_pair_fsm
     end
   end
 
+  // The pair flops take their reset from a register, a cycle late, to keep
+  // the reset input off the paths into some five thousand flops. Nothing
+  // can change them in the first cycle after reset, because no outcome,
+  // report or decision is possible before the walk.
+  logic pairs_rst_n_r;
+
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    pairs_rst_n_r <= i_rst_n;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!pairs_rst_n_r) begin
       for (int i = 0; i < NUM_PAIRS; i++) begin
         st_r[i]   <= FS_FLAT;
         prev_r[i] <= FS_FLAT;
@@ -837,6 +847,13 @@ module ut_pair_fsm
                    dec_hit == (dec0 ? (NUM_PAIRS)'(1) << pair0 : '0) &&
                    (!dec0 || act_hit[pair0] == act0))
   else $error("ut_pair_fsm: per-pair decision differs from the signal's pair");
+
+  a_pairs_quiet_after_reset :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   !pairs_rst_n_r |-> !out_act && !rej_valid_r && !i_sent_valid && !dec0 &&
+                   !s1_dec_r && !ret_valid && !rel_take && !scan_arm && !scan_cool_done &&
+                   !scan_timeout)
+  else $error("ut_pair_fsm: a pair flop changes in the first cycle after reset");
 
   a_decision_after_walk :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) s1_dec_r |-> walk_done)
