@@ -873,17 +873,78 @@ Results
      - 54 cycles
      - ``make unit-risk``
 
+Timing of the units alone
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each unit is synthesized and laid out alone with the unit constraints of
+the layout (see *Layout*). They give every input 55 % of the period as
+arrival time and ask every output to leave 55 % to the next unit, so a path
+straight from an input to an output misses them however short it is. Our
+units have such paths wherever the chain crosses a unit boundary inside one
+cycle:
+
+* FSM: the configuration read data (quantities and ``beta_neg``) to
+  ``o_dec``, the signal's pair and kind to the configuration read request,
+  and ``i_rst_n`` and ``i_init_done`` to ``o_rpt_ready``;
+* risk: the head decision's slots and pair to the limit and bucket read
+  requests in its start cycle, and leg b's limit, read in S1 and compared
+  in S2, to ``o_dec_valid`` and ``o_rej``.
+
+A register on each of them would add a cycle at each crossing, three of
+them between the signal and the order port, and the latency budget has no
+cycle to spare, so they stay as they are. Synthesis trades all slack for
+area once the clock is out of reach, so in these two units every other path
+comes out about as late as the boundary paths, and their synthesis figures
+say little about the rest. Synthesized by hand with the same constraints
+less the input-to-output paths, the FSM and risk of 38ff033 met the clock
+with 12.6 ps and 4.5 ps to spare (estimate), and after global routing the
+register-to-register paths of risk meet the clock. The builder's one such path, the sent pulse
+from ``i_ord_ready``, now leaves from a register.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit, commit
+     - figure
+     - value
+     - make target
+   * - builder, b780ef0
+     - worst setup slack, synthesis estimate
+     - +5.8 ps (``i_dec`` into the ID FIFO's count, since taken off that
+       path and not synthesized again)
+     - ``make pnr-synth UNIT=ut_order_builder``
+   * - builder, b780ef0
+     - worst setup slack after global routing, register to register at WC
+     - +401.2 ps and +1,412.2 ps, no hold violation
+     - ``make pnr UNIT=ut_order_builder`` (``5_global_route.rpt``)
+   * - FSM, ce15b70
+     - worst setup slack, synthesis estimate
+     - -173.8 ps (``i_fsm_rd_data`` to ``o_dec``), then -13.2 ps
+       (``i_rst_n`` into the pair flops, since taken off that path)
+     - ``make pnr-synth UNIT=ut_pair_fsm``
+   * - risk, ce15b70
+     - worst setup slack, synthesis estimate
+     - -393.1 ps, with ``i_lim_rd_data`` to ``o_rej`` at -392.7 ps
+     - ``make pnr-synth UNIT=ut_risk``
+   * - risk, ce15b70
+     - worst setup slack at WC after global routing, all paths and
+       register to register
+     - -962.5 ps (``i_lim_rd_data`` to ``o_rej``, 190 failing endpoints),
+       +258.4 ps
+     - ``make pnr UNIT=ut_risk`` (``5_global_route.rpt``)
+
 Known limits
 ~~~~~~~~~~~~
 
-* Timing is measured on the whole block by ``make synth`` (see
-  *Synthesis*). Risk's exposure sums behind the position read are among the
-  latest paths of the block there; they are on the path from the signal to
-  the order port. Off that path, the report pipe's hedge bounds are summed
-  in half-width parts over two stages and the global bucket's gap is one
-  sum, and each of the three units synthesized alone at the default effort
-  with the clock shortened by a tenth met it. That unit-alone run has no make target, so its figures are
-  not given here.
+* The boundary paths above fail the unit constraints, and no unit of the
+  three has passed ``make pnr``. The builder (b780ef0) and risk (ce15b70)
+  ended detailed routing with 2,423 and 13,009 violations left, 97 % of
+  them on M4 and most of them between signal nets and the supply straps,
+  so neither run reached the sign-off report. Both routed netlists were
+  proved equal to the RTL.
+* The whole block is timed by ``make synth`` (see *Synthesis*). Risk's
+  exposure sums behind the position read are among the latest paths of the
+  block there; they are on the path from the signal to the order port.
 * Cooldowns and pending timeouts end within a window set by the scan, not at
   an exact cycle.
 * A bad frame end that has decisions to take back holds risk's starts for
