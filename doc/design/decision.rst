@@ -895,10 +895,12 @@ them between the signal and the order port, and the latency budget has no
 cycle to spare, so they stay as they are. Synthesis trades all slack for
 area once the clock is out of reach, so in these two units every other path
 comes out about as late as the boundary paths, and their synthesis figures
-say little about the rest. Synthesized by hand with the same constraints
-less the input-to-output paths, the FSM and risk of 38ff033 met the clock
-with 12.6 ps and 4.5 ps to spare (estimate), and after global routing the
-register-to-register paths of risk meet the clock. The builder's one such path, the sent pulse
+say little about the rest. Synthesized with the input-to-output paths
+left out (``make pnr-synth`` with ``LAYOUT_SDC`` naming a copy of
+``syn/ut_unit.sdc`` that adds ``set_false_path -from [all_inputs
+-no_clocks] -to [all_outputs]``), the FSM and risk of 38ff033 met the clock
+with 12.6 ps and 4.5 ps to spare (estimate). After global routing the
+register-to-register paths of risk meet the clock too. The builder's one such path, the sent pulse
 from ``i_ord_ready``, now leaves from a register.
 
 .. list-table::
