@@ -965,11 +965,12 @@ Known limits
   because its pair was freed at the frame end, before the reject.
 * The fault table has nine rows in these units (19 to 24, 31, 39 and 40).
   In the last run of ``scripts/mutants.py run --unit fsm --unit risk --unit
-  builder``, every row but 24 was killed by its unit test. Row 24 (the ID
-  FIFO's ``head_fresh_r``) survived, as before, and its table entry names
-  the proof ``formal/mutants/m24.eqy``, which that run did not repeat and
-  which neither ``make mutants`` nor ``make formal`` runs. The new module
-  ``ut_risk_undo`` and the new lines of the FSM and builder have no row.
+  builder`` on 38ff033, every row but 24 was killed by its unit test. Row
+  24 (the ID FIFO's ``head_fresh_r``) survived, as before, and
+  ``formal/mutants/prove.py 24`` proved it equivalent again after the FIFO's
+  count changed. Neither ``make mutants`` nor ``make formal`` runs that
+  proof. The module ``ut_risk_undo`` and the new lines of the FSM, risk and
+  builder have no row.
 * ``make formal`` proves no property of these units.
 * ``make cov-top`` prints the block's total only. Read per file from its
   coverage data, one run with these units' RTL covered 867 of 878 line
