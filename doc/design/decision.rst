@@ -900,8 +900,9 @@ left out (``make pnr-synth`` with ``LAYOUT_SDC`` naming a copy of
 ``syn/ut_unit.sdc`` that adds ``set_false_path -from [all_inputs
 -no_clocks] -to [all_outputs]``), the FSM and risk of 38ff033 met the clock
 with 12.6 ps and 4.5 ps to spare (estimate). After global routing the
-register-to-register paths of risk meet the clock too. The builder's one such path, the sent pulse
-from ``i_ord_ready``, now leaves from a register.
+register-to-register paths of risk meet the clock too. The builder's one
+such path, the sent pulse from ``i_ord_ready``, now leaves from a
+register.
 
 .. list-table::
    :header-rows: 1
@@ -922,7 +923,8 @@ from ``i_ord_ready``, now leaves from a register.
    * - FSM, ce15b70
      - worst setup slack, synthesis estimate
      - -173.8 ps (``i_fsm_rd_data`` to ``o_dec``), then -13.2 ps
-       (``i_rst_n`` into the pair flops, since taken off that path)
+       (``i_rst_n`` into the pair flops) and -1.4 ps (the report pipe's
+       held-zero flag), both since taken off those paths
      - ``make pnr-synth UNIT=ut_pair_fsm``
    * - risk, ce15b70
      - worst setup slack, synthesis estimate
