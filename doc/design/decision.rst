@@ -926,6 +926,18 @@ register.
        (``i_rst_n`` into the pair flops) and -1.4 ps (the report pipe's
        held-zero flag), both since taken off those paths
      - ``make pnr-synth UNIT=ut_pair_fsm``
+   * - FSM, 38ff033
+     - worst setup slack, synthesis estimate
+     - -165.2 ps (``i_fsm_rd_data`` to ``o_dec``), then -37.0 ps
+       (``i_out`` into the pair states, +12.7 ps without the boundary
+       paths)
+     - ``make pnr-synth UNIT=ut_pair_fsm``
+   * - FSM, 38ff033
+     - worst setup slack at WC after global routing, all paths and
+       register to register
+     - -680.6 ps (``i_fsm_rd_data`` to ``o_dec``, 93 failing endpoints),
+       +343.1 ps
+     - ``make pnr UNIT=ut_pair_fsm`` (``5_global_route.rpt``)
    * - risk, ce15b70
      - worst setup slack, synthesis estimate
      - -393.1 ps, with ``i_lim_rd_data`` to ``o_rej`` at -392.7 ps
@@ -941,11 +953,11 @@ Known limits
 ~~~~~~~~~~~~
 
 * The boundary paths above fail the unit constraints, and no unit of the
-  three has passed ``make pnr``. The builder (b780ef0) and risk (ce15b70)
-  ended detailed routing with 2,423 and 13,009 violations left, 97 % of
-  them on M4 and most of them between signal nets and the supply straps,
-  so neither run reached the sign-off report. Both routed netlists were
-  proved equal to the RTL.
+  three has passed ``make pnr``. The builder (b780ef0), the FSM (38ff033)
+  and risk (ce15b70) ended detailed routing with 2,423, 7,623 and 13,009
+  violations left, about 96 % of them on M4 and two thirds of them against
+  a supply net, so no run reached the sign-off report. All three routed
+  netlists were proved equal to the RTL.
 * The whole block is timed by ``make synth`` (see *Synthesis*). Risk's
   exposure sums behind the position read are among the latest paths of the
   block there; they are on the path from the signal to the order port.
