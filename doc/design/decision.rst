@@ -890,9 +890,10 @@ cycle:
   requests in its start cycle, and leg b's limit, read in S1 and compared
   in S2, to ``o_dec_valid`` and ``o_rej``.
 
-A register on each of them would add a cycle at each crossing, three of
-them between the signal and the order port, and the latency budget has no
-cycle to spare, so they stay as they are. Synthesis trades all slack for
+They miss the hold budget as well, at BC (the FSM's worst, -72.3 ps after
+global routing). A register on each of them would add a cycle at each
+crossing, three of them between the signal and the order port, and the
+latency budget has no cycle to spare, so they stay as they are. Synthesis trades all slack for
 area once the clock is out of reach, so in these two units every other path
 comes out about as late as the boundary paths, and their synthesis figures
 say little about the rest. Synthesized with the input-to-output paths
