@@ -915,11 +915,15 @@ register.
    * - builder, b780ef0
      - worst setup slack, synthesis estimate
      - +5.8 ps (``i_dec`` into the ID FIFO's count, since taken off that
-       path and not synthesized again)
+       path)
      - ``make pnr-synth UNIT=ut_order_builder``
-   * - builder, b780ef0
-     - worst setup slack after global routing, register to register at WC
-     - +401.2 ps and +1,412.2 ps, no hold violation
+   * - builder, 30ef45a
+     - worst setup slack, synthesis estimate
+     - +11.6 ps (``i_dec`` into the input queue's write pointer)
+     - ``make pnr-synth UNIT=ut_order_builder``
+   * - builder, 30ef45a
+     - worst setup slack after global routing
+     - +333.4 ps, no setup or hold violation
      - ``make pnr UNIT=ut_order_builder`` (``5_global_route.rpt``)
    * - FSM, ce15b70
      - worst setup slack, synthesis estimate
@@ -954,8 +958,8 @@ Known limits
 ~~~~~~~~~~~~
 
 * The boundary paths above fail the unit constraints, and no unit of the
-  three has passed ``make pnr``. The builder (b780ef0), the FSM (38ff033)
-  and risk (ce15b70) ended detailed routing with 2,423, 7,623 and 13,009
+  three has passed ``make pnr``. The builder (30ef45a), the FSM (38ff033)
+  and risk (ce15b70) ended detailed routing with 2,214, 7,623 and 13,009
   violations left, about 96 % of them on M4 and two thirds of them against
   a supply net, so no run reached the sign-off report. All three routed
   netlists were proved equal to the RTL.
