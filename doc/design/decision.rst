@@ -10,7 +10,7 @@ as two 64-byte records onto the 512-bit order port and groups the records
 of one frame into one burst. Decisions flow forward without backpressure.
 Outcomes flow back to the FSM: risk rejects on ``o_rej``, the builder's
 sent, aborted and rejected groups on ``o_out``, and the pairs of a good
-burst on ``o_sent_pairs`` when its last beat is taken. The FSM sends fills and
+burst on ``o_sent_pairs`` after its last beat is taken. The FSM sends fills and
 releases of open quantity to risk on ``o_pos``.
 
 Every group has an order ID, ``pair << 24 | serial``. The serial is a 24-bit
@@ -115,12 +115,13 @@ dropped and counted as unmatched.
 Session reports
 ~~~~~~~~~~~~~~~
 
-A group is outstanding from the take of its burst's last beat. In that
-cycle the builder names the pairs of every member of the burst on
-``o_sent_pairs`` with ``o_sent_valid``, and the FSM marks each of those pairs
-sent for the cycles that follow. A report (``rpt_t``) taken in cycle ``t``
-belongs to an outstanding group when, in cycle ``t``, the pair named by
-``order_id[31:24]`` is marked sent and the lowest bit of ``order_id`` is that
+A group is outstanding from the take of its burst's last beat. In the
+cycle after the take the builder names the pairs of every member of the
+burst on ``o_sent_pairs`` with ``o_sent_valid`` (both from registers), and
+the FSM counts each of those pairs as sent from that cycle on. A report
+(``rpt_t``) taken in cycle ``t`` belongs to an outstanding group when, in
+cycle ``t``, the pair named by ``order_id[31:24]`` is sent (marked, or named
+by ``o_sent_valid`` in that cycle) and the lowest bit of ``order_id`` is that
 of the pair's outstanding group, and when, as the report pipe processes it,
 the pair is still PENDING, ``order_id`` equals the pair's outstanding order
 ID and the report's leg has not had its final report. Reports are processed
@@ -440,7 +441,9 @@ Open quantity never goes below zero. A position update that would take it
 below zero leaves it at zero and sets the kill switch, because it means the
 accounting has gone wrong. A software reload is meant for use while the kill
 switch is set. Position updates, software reads and reloads take the cycles
-that decisions leave free, through a 4-entry queue for position updates;
+that decisions leave free (the result cycle of a rejected decision is not
+used either, to keep the limit compare off the write port), through a
+4-entry queue for position updates;
 ``o_pos_ready`` is low while it is full. ``o_gross`` is ``gross``.
 
 Frames that end bad
@@ -461,12 +464,15 @@ empties the log when it reaches S2 with ``fend.good`` set. When a
 entry or a decision is in S1 or S2, risk starts nothing more, neither
 decisions nor tokens, until it has walked the log back. The walk waits for
 the decisions ahead of the token to leave S1, S2 and the leg b reservation,
-then reads one entry a cycle, and each leg goes through the update engine as
-a release of its quantity. Starts resume once the last release has reached
-the open total, at most ``5 * n + 8`` cycles after the token started for a
-frame with ``n`` passed decisions. The engine takes no position update,
-software read or reload meanwhile. A frame end with nothing to take back,
-and no decision in S1 or S2, costs no cycle.
+then reads the log two entries ahead of the engine, and each leg goes
+through the update engine as a release of its quantity. With the pipe empty
+the write port is free in every cycle, so the engine starts a release in
+every cycle, and a leg that reserved nothing (the zero leg of a legged
+exit) is skipped. Starts resume once the last release has reached the open
+total, at most ``2 * n + 8`` cycles after the token started for a frame with
+``n`` passed decisions. The engine takes no position update, software read
+or reload meanwhile. A frame end with nothing to take back, and no decision
+in S1 or S2, costs no cycle.
 
 For example, with one group of 10 lots a leg passed in the first copy and a
 position limit of 10 on leg a, the replayed decision arrives behind the bad
@@ -576,7 +582,7 @@ the members that remain by a cycle.
 
 The FSM cannot wait for these outcomes before it takes reports, because the
 last member of a long burst is reported many cycles after the take. So in
-the cycle of the take the builder also raises ``o_sent_valid`` with
+the cycle after the take the builder also raises ``o_sent_valid`` with
 ``o_sent_pairs``, one bit for the pair of every member of the burst. A pair
 has at most one group in a burst, because it stays PENDING until its group
 has had an outcome. The builder keeps the pairs of the open burst and, from
@@ -821,14 +827,16 @@ in mid-traffic and use the ports in the first cycle after it.
        instrument, on one side and on opposite sides; the gross case with
        ten pairs on twenty instruments, and again with quantities past
        sixteen bits; band edges with odd and even mids and on prices near a
-       billion ticks; both token buckets; a commit between decisions;
+       billion ticks; both token buckets, also with rates past eight bits; a
+       commit between decisions;
        position updates among decisions; software reads and reloads; the
        accounting check; kill set and clear; the input queue; the ``info`` of
        every reject; a first copy at a position limit and at the gross limit
        that ends bad, its replay passing behind it and a third copy refused,
        with every slot against the model and the starts held within their
-       bound; a RISK event a cycle after every result, and never two results
-       in a cycle
+       bound; a bad frame of 24 passed decisions (twelve of them exits with a
+       zero leg), whose hold is measured against ``2 * n + 8``; a RISK event
+       a cycle after every result, and never two results in a cycle
    * - ``make unit-builder``
      - every record byte against its own formatter; bursts of several groups,
        good and bad frames; a burst with a group from every pair; kill at
@@ -837,8 +845,8 @@ in mid-traffic and use the ports in the first cycle after it.
        the flush beat after reset, with a group in the first cycle after
        reset in mid-burst; no beat under kill but the aborting one;
        ``OUT_SENT`` only two or more cycles after the port took the last
-       beat; ``o_sent_pairs`` at every take of a good last beat, and
-       ``o_sent_valid`` at no other time; the port held across 24 frames
+       beat; ``o_sent_pairs`` in the cycle after every take of a good last
+       beat, and ``o_sent_valid`` at no other time; the port held across 24 frames
        with groups, commits and frame ends behind an open burst; the
        ``info`` of every outcome;
        ORDER, BEAT and VERDICT events at their cycles
@@ -883,26 +891,114 @@ Results
      - none
      - none
      - ``make unit-decision``
+   * - starts held by a bad frame end after 24 passed decisions (36 legs
+       with a quantity)
+     - ``2 * n + 8`` (56)
+     - 54 cycles
+     - ``make unit-risk``
+
+Timing of the units alone
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each unit is synthesized and laid out alone with the unit constraints of
+the layout (see *Layout*). They give every input 55 % of the period as
+arrival time and ask every output to leave 55 % to the next unit, so a path
+straight from an input to an output misses them however short it is. Our
+units have such paths wherever the chain crosses a unit boundary inside one
+cycle:
+
+* FSM: the configuration read data (quantities and ``beta_neg``) to
+  ``o_dec``, the signal's pair and kind to the configuration read request,
+  and ``i_rst_n`` and ``i_init_done`` to ``o_rpt_ready``;
+* risk: the head decision's slots and pair to the limit and bucket read
+  requests in its start cycle, and leg b's limit, read in S1 and compared
+  in S2, to ``o_dec_valid`` and ``o_rej``.
+
+They miss the hold budget as well, at BC (the FSM's worst, -72.3 ps after
+global routing). A register on each of them would add a cycle at each
+crossing, three of them between the signal and the order port, and the
+latency budget has no cycle to spare, so they stay as they are. Synthesis trades all slack for
+area once the clock is out of reach, so in these two units every other path
+comes out about as late as the boundary paths, and their synthesis figures
+say little about the rest. Synthesized with the input-to-output paths
+left out (``make pnr-synth`` with ``LAYOUT_SDC`` naming a copy of
+``syn/ut_unit.sdc`` that adds ``set_false_path -from [all_inputs
+-no_clocks] -to [all_outputs]``), the FSM and risk of 38ff033 met the clock
+with 12.6 ps and 4.5 ps to spare (estimate). After global routing the
+register-to-register paths of risk meet the clock too. The builder's one
+such path, the sent pulse from ``i_ord_ready``, now leaves from a
+register.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit, commit
+     - figure
+     - value
+     - make target
+   * - builder, b780ef0
+     - worst setup slack, synthesis estimate
+     - +5.8 ps (``i_dec`` into the ID FIFO's count, since taken off that
+       path)
+     - ``make pnr-synth UNIT=ut_order_builder``
+   * - builder, 30ef45a
+     - worst setup slack, synthesis estimate
+     - +11.6 ps (``i_dec`` into the input queue's write pointer)
+     - ``make pnr-synth UNIT=ut_order_builder``
+   * - builder, 30ef45a
+     - worst setup slack after global routing
+     - +333.4 ps, no setup or hold violation
+     - ``make pnr UNIT=ut_order_builder`` (``5_global_route.rpt``)
+   * - FSM, ce15b70
+     - worst setup slack, synthesis estimate
+     - -173.8 ps (``i_fsm_rd_data`` to ``o_dec``), then -13.2 ps
+       (``i_rst_n`` into the pair flops) and -1.4 ps (the report pipe's
+       held-zero flag), both since taken off those paths
+     - ``make pnr-synth UNIT=ut_pair_fsm``
+   * - FSM, 38ff033
+     - worst setup slack, synthesis estimate
+     - -165.2 ps (``i_fsm_rd_data`` to ``o_dec``), then -37.0 ps
+       (``i_out`` into the pair states, +12.7 ps without the boundary
+       paths)
+     - ``make pnr-synth UNIT=ut_pair_fsm``
+   * - FSM, 38ff033
+     - worst setup slack at WC after global routing, all paths and
+       register to register
+     - -680.6 ps (``i_fsm_rd_data`` to ``o_dec``, 93 failing endpoints),
+       +343.1 ps
+     - ``make pnr UNIT=ut_pair_fsm`` (``5_global_route.rpt``)
+   * - risk, ce15b70
+     - worst setup slack, synthesis estimate
+     - -393.1 ps, with ``i_lim_rd_data`` to ``o_rej`` at -392.7 ps
+     - ``make pnr-synth UNIT=ut_risk``
+   * - risk, ce15b70
+     - worst setup slack at WC after global routing, all paths and
+       register to register
+     - -962.5 ps (``i_lim_rd_data`` to ``o_rej``, 190 failing endpoints),
+       +258.4 ps
+     - ``make pnr UNIT=ut_risk`` (``5_global_route.rpt``)
 
 Known limits
 ~~~~~~~~~~~~
 
-* Timing is measured on the whole block by ``make synth`` (see
-  *Synthesis*). Risk's exposure sums behind the position read are among the
-  latest paths of the block there; they are on the path from the signal to
-  the order port. Off that path, the report pipe's hedge bounds are summed
-  in half-width parts over two stages and the global bucket's gap is one
-  sum, and each of the three units synthesized alone at the default effort
-  with the clock shortened by a tenth met it. That unit-alone run has no make target, so its figures are
-  not given here.
+* The boundary paths above fail the unit constraints, and no unit of the
+  three has passed ``make pnr``. The builder (30ef45a), the FSM (38ff033)
+  and risk (ce15b70) ended detailed routing with 2,214, 7,623 and 13,009
+  violations left, about 96 % of them on M4 and two thirds of them against
+  a supply net, so no run reached the sign-off report. All three routed
+  netlists were proved equal to the RTL.
+* The whole block is timed by ``make synth`` (see *Synthesis*). Risk's
+  exposure sums behind the position read are among the latest paths of the
+  block there; they are on the path from the signal to the order port.
 * Cooldowns and pending timeouts end within a window set by the scan, not at
   an exact cycle.
 * A bad frame end that has decisions to take back holds risk's starts for
-  up to ``5 * n + 8`` cycles. A long bad frame with many passed groups can
-  so delay the next frame's decisions past the latency budget and fill the
-  input queue, whose later decisions are then rejected with
-  ``REJ_RISK_QUEUE``. Only replayed copies and frames right behind a bad
-  frame are affected.
+  up to ``2 * n + 8`` cycles, because every leg needs its own write and the
+  position store has one write port. A decision that arrives right behind
+  such a frame end starts that much later, which takes it past the latency
+  budget even for one passed group, and with many passed groups the input
+  queue fills and its later decisions are rejected with ``REJ_RISK_QUEUE``.
+  Only replayed copies and frames right behind a bad frame are affected.
 * A pair whose previous group's release record is still in use stays
   PENDING after its next group's outcome or bad frame end (see `Rejects
   and aborts`_), and signals in that time are ignored. That includes a
@@ -912,11 +1008,12 @@ Known limits
   because its pair was freed at the frame end, before the reject.
 * The fault table has nine rows in these units (19 to 24, 31, 39 and 40).
   In the last run of ``scripts/mutants.py run --unit fsm --unit risk --unit
-  builder``, every row but 24 was killed by its unit test. Row 24 (the ID
-  FIFO's ``head_fresh_r``) survived, as before, and its table entry names
-  the proof ``formal/mutants/m24.eqy``, which that run did not repeat and
-  which neither ``make mutants`` nor ``make formal`` runs. The new module
-  ``ut_risk_undo`` and the new lines of the FSM and builder have no row.
+  builder`` on 38ff033, every row but 24 was killed by its unit test. Row
+  24 (the ID FIFO's ``head_fresh_r``) survived, as before, and
+  ``formal/mutants/prove.py 24`` proved it equivalent again after the FIFO's
+  count changed. Neither ``make mutants`` nor ``make formal`` runs that
+  proof. The module ``ut_risk_undo`` and the new lines of the FSM, risk and
+  builder have no row.
 * ``make formal`` proves no property of these units.
 * ``make cov-top`` prints the block's total only. Read per file from its
   coverage data, one run with these units' RTL covered 867 of 878 line
