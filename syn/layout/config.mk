@@ -28,6 +28,12 @@ export GDS_ALLOW_EMPTY = fake.*
 
 # Floorplan and placement
 export CORE_UTILIZATION ?= 30
+
+# The status unit is a few hundred gates with over 500 ports, so its die is
+# sized by the pins around its edge rather than by its cells
+ifeq ($(UNIT),ut_event_map)
+export CORE_UTILIZATION = 10
+endif
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
