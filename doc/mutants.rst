@@ -206,8 +206,10 @@ to 37 are the integrity monitor's share and rows 41 to 44 the decision
 log's, which run against ``test-log`` (four top-level tests that read the
 log closely). The equivalence proofs were run by hand with
 ``formal/mutants/prove.py``; ``make mutants`` reads the ``proof`` column and
-does not run them again. Rows 12, 13 and 36 were proved again on the final
-RTL, row 24 on the final ID FIFO, which has not changed since its proof.
+does not run them again. Rows 12 and 13 were proved again after the book
+gained its tag allocator (``prove.py 12`` in 20 minutes, ``prove.py 13`` in
+14), row 24 after the ID FIFO's count change, and row 36 on the monitor,
+which has not changed since its proof.
 
 .. list-table::
    :header-rows: 1
