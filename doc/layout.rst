@@ -135,6 +135,15 @@ timing exceptions, and no clock uncertainty is set. The block's own SDC
 (``syn/ut_t2t.sdc``) is unchanged and still serves ``make synth`` and
 runs of the whole block.
 
+A unit port that is also a port of the block (reset, the order port, the
+session reports, the log port, APB, ``o_kill`` and ``o_irq``) faces the
+MAC, the session engine, the log reader or the host, not another unit. It
+keeps the budget that the block's own SDC gives that port (700 ps for reset,
+the session inputs and every output, 1,000 ps for APB, 40 ps and -20 ps
+minimum), and not the split between two units. This matters for a path
+that the interface specifies as combinational, such as reset to
+``o_log_tvalid`` (*Interface specification*, Log port in reset).
+
 A path that enters a unit and leaves it in the same cycle without a
 register (a ready that depends on the incoming valid, a read address passed
 on to the table that answers it) gets less than nothing from this budget:
@@ -243,13 +252,22 @@ Results
 -------
 
 Each row comes from the steps of ``make pnr UNIT=name`` (``pnr-synth``,
-``pnr-flow``, ``pnr-eqv``, ``pnr-report``), run one unit at a time with 6
-cores on a machine shared with other work. Cells and macros are those of
-the routed unit without fill and taps, utilization counts cells and macros
-against the core area, and slack is the worst at each corner, setup before
-hold, with propagated clocks after extraction. Every row ran with the
-settings above, and the per-run verdict lines are kept in
+``pnr-flow``, ``pnr-eqv``, ``pnr-report``) on a machine shared with other
+work. Cells and macros are those of the routed unit without fill and taps,
+utilization counts cells and macros against the core area, and slack is the
+worst at each corner, setup before hold, with propagated clocks after
+extraction. The per-run verdict lines are kept in
 ``$(BUILD)/pnr/results.log``.
+
+The builder, the FSM, risk, the book, the log and the status unit were run
+on the final RTL (commits b295d32 and d6fc5b0, which differ only outside
+these units) with the block-port budget, three units at a time with 3 cores
+each. The parser, the arbiter, the lookup, the estimator, the
+configuration unit and the monitor were run earlier, one at a time with 6
+cores, on the same RTL of those units but before the block-port budget was
+added. That budget only loosens port constraints (inputs arrive earlier,
+outputs are due later and the hold margins are smaller), so they were not
+run again.
 
 .. list-table::
    :header-rows: 1
@@ -275,12 +293,12 @@ settings above, and the per-run verdict lines are kept in
      - exit 0
      - pass
    * - ``ut_event_map``
-     - 111
+     - 626
      - 0
-     - 17
-     - 54.0
-     - 120.9 / 26.3
-     - 202.7 / 14.0
+     - 162
+     - 29.9
+     - 113.7 / 10.0
+     - 196.5 / 10.0
      - 0
      - exit 0
      - pass
@@ -295,12 +313,12 @@ settings above, and the per-run verdict lines are kept in
      - exit 0
      - pass
    * - ``ut_order_builder``
-     - 20,288
+     - 27,184
      - 6
-     - 12,762
-     - 33.5
-     - 417.7 / 28.0
-     - 768.2 / 16.3
+     - 14,736
+     - 34.5
+     - 412.9 / 29.3
+     - 756.7 / 16.8
      - 0
      - exit 0
      - pass
@@ -335,25 +353,25 @@ settings above, and the per-run verdict lines are kept in
      - exit 0
      - pass
    * - ``ut_pair_fsm``
-     - 82,965
+     - 87,248
      - 22
-     - 49,305
-     - 33.6
-     - -718.5 / 0.5
-     - -561.9 / -65.9
+     - 51,353
+     - 33.2
+     - -607.6 / -6.4
+     - -511.6 / -64.9
      - 0
      - exit 0
      - fail
    * - ``ut_audit``
-     - 43,843
+     - 49,831
      - 56
-     - 65,460
-     - 32.3
-     - -476.3 / -69.9
-     - -440.1 / -98.2
+     - 66,989
+     - 32.6
+     - 187.4 / 52.0
+     - 726.3 / 10.2
      - 0
      - exit 0
-     - fail
+     - pass
    * - ``ut_spread_est``
      - 35,688
      - 28
@@ -365,22 +383,22 @@ settings above, and the per-run verdict lines are kept in
      - exit 0
      - fail
    * - ``ut_risk``
-     - 48,492
-     - 34
-     - 45,866
-     - 33.7
-     - -851.9 / 37.4
-     - -636.9 / -41.5
+     - 47,984
+     - 42
+     - 53,842
+     - 32.8
+     - -824.1 / 15.0
+     - -620.5 / -21.0
      - 0
      - exit 0
      - fail
    * - ``ut_book``
-     - 83,414
+     - 87,323
      - 38
-     - 70,959
-     - 31.9
-     - -801.1 / 38.3
-     - -602.8 / -38.4
+     - 72,202
+     - 32.1
+     - -740.2 / 44.7
+     - -572.7 / -55.5
      - 0
      - exit 0
      - fail
@@ -400,13 +418,33 @@ Failing units
      - attempts
      - what fails
    * - ``ut_pair_fsm``
-     - one
-     - only paths from an input to an output: the pair table's read data to
-       the decision (``i_fsm_rd_data`` to ``o_dec``, -718.5 ps at WC), the
-       incoming signal to the table read address (``i_sig`` to
-       ``o_fsm_rd_pair``, -717.4 ps) and ``i_init_done`` to
-       ``o_rpt_ready`` (-65.9 ps hold at BC); every path that ends at a
-       register meets
+     - two
+     - only paths from an input to an output. The first run (RTL before
+       the decision units' last changes) gave -718.5 ps at WC on the pair
+       table's read data to the decision (``i_fsm_rd_data`` to ``o_dec``),
+       the incoming signal to the table read address (``i_sig`` to
+       ``o_fsm_rd_pair``) and reset to ``o_rpt_ready``, and -65.9 ps hold
+       at BC on ``i_init_done`` to ``o_rpt_ready``. The second, on the
+       final RTL with the block-port budget, gave -607.6 ps at WC and
+       -64.9 ps hold at BC. Its worst paths into registers have +42.6 ps of
+       setup at WC and +15.6 ps of hold at BC.
+   * - ``ut_risk``
+     - two
+     - only paths from an input to an output: the limit table's read data
+       to the reject and the passed decision (``i_lim_rd_data`` to
+       ``o_rej`` and ``o_dec_valid``) and the decision to the table read
+       slot. -851.9 ps at WC in the first run, -824.1 ps at WC and -21.0 ps
+       hold at BC in the second. Its worst paths into registers have
+       +212.7 ps of setup at WC and +14.5 ps of hold at BC.
+   * - ``ut_book``
+     - two
+     - only paths from an input to an output: the incoming token to the
+       statistics events and the leg table read request (``i_tok`` to
+       ``o_stat`` and ``o_leg_rd_en``) and the leg table's read data to the
+       statistics events. -801.1 ps at WC in the first run (RTL before the
+       tag allocator), -740.2 ps at WC and -55.5 ps hold at BC in the
+       second. Its worst paths into registers have +62.7 ps of setup at WC
+       and +26.9 ps of hold at BC.
    * - ``ut_spread_est``
      - two
      - the first run was stopped by hand in detailed routing with 5,207
@@ -416,36 +454,25 @@ Failing units
        address and request and the commits (``i_pupd`` to
        ``o_pupd_ready``, ``o_cmp_rd_pair``, ``o_est_rd_en``), -668.7 ps
        at WC, -17.0 ps hold at BC; every path that ends at a register meets
-   * - ``ut_risk``
-     - one
-     - only paths from an input to an output: the limit table's read data
-       to the reject and the passed decision (``i_lim_rd_data`` to
-       ``o_rej`` and ``o_dec_valid``), -851.9 ps at WC, -41.5 ps hold at
-       BC; every path that ends at a register meets
-   * - ``ut_book``
-     - one
-     - only paths from an input to an output: the incoming token to the
-       statistics events and the leg table read request (``i_tok`` to
-       ``o_stat`` and ``o_leg_rd_en``), -801.1 ps at WC, and the leg
-       table's read data to the statistics events, -38.4 ps hold at BC;
-       every path that ends at a register meets
-   * - ``ut_audit``
-     - one
-     - one path only, reset to the log's valid (``i_rst_n`` to
-       ``o_log_tvalid``): -476.3 ps setup at WC and -98.2 ps hold at BC;
-       every other path meets at both corners
 
-Each failing path is an input-to-output path of the kind described under
-Constraints. The units with one run were not run again, because their
-failing paths lie in the RTL, which a second run with the same RTL and
-settings cannot change. The configuration unit had one as well (the
-lookup's busy to the command valid, -33.7 ps in its synthesis estimate),
-which was taken out in the RTL. A start is refused while the lookup is
-busy and the lookup only turns busy after the valid, so the pending start
-alone is the valid. Its layout above is of that RTL. The unit test
-``make unit-cfg`` gives the same four errors with and without this change,
-on two counter addresses that the new unmatched-report counter now
-answers and the test still expects to be refused.
+The log unit failed its first run on one path, reset to the log's valid
+(``i_rst_n`` to ``o_log_tvalid``, -476.3 ps at WC and -98.2 ps hold at BC),
+which the interface specifies as combinational. With the block-port budget
+it passes. The configuration unit had a failing path as well (the lookup's
+busy to the command valid, -33.7 ps in its synthesis estimate), which was
+taken out in the RTL. A start is refused while the lookup is busy and the
+lookup only turns busy after the valid, so the pending start alone is the
+valid. Its layout above is of that RTL.
+
+Each remaining failing path is an input-to-output path of the kind
+described under Constraints. Registering them would cost a cycle per
+crossing, three between the signal and the order port, and the first group
+of a message is already at the 20-cycle limit, so they are left as misses
+after two attempts. A budget per interface, taken from the assembled
+block's own timing, is the next step. Taking those paths out of the unit
+constraints (a false path from every input to every output) made the FSM
+and risk meet in synthesis (+12.6 ps and +4.5 ps), which shows that nothing
+else in them misses.
 
 Equivalence
 -----------
@@ -489,17 +516,18 @@ spoils the whole array.
 .. list-table::
    :header-rows: 1
 
-   * - run on 9bc53ff
+   * - run
      - netlist
      - result
    * - ``make gl-main``
-     - ``make synth`` (high effort)
-     - passed, no error, first-group latencies 15 to 17 cycles
+     - ``make synth`` (high effort) of d6fc5b0, the final RTL
+     - passed, no error, first-group latencies 15 to 17 cycles and later
+       groups 18 to 20
    * - ``make gl-reset``
-     - ``make synth`` (high effort)
+     - the same netlist
      - passed
    * - ``make gl-reset``
-     - ``make synth SYNTH_EFFORT=medium``
+     - ``make synth SYNTH_EFFORT=medium`` of 9bc53ff
      - passed
 
 Known limits

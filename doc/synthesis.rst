@@ -488,6 +488,41 @@ the synthesis figure, standard cells plus the macros' Liberty areas.
      - risk position update to leg b exposure (``u_risk.e1_upd_r`` to
        ``s2_exposure_b_r``)
 
+On the final RTL (commit d6fc5b0: the tag allocator and its counters,
+the early-report and take-back changes in the decision units, and the
+status unit) the same two calls gave these figures, and the gate-level runs
+below were made again on its high-effort netlist.
+
+.. list-table::
+   :header-rows: 1
+
+   * - make call
+     - worst setup slack (ps)
+     - cells
+     - registers
+     - macros
+     - area (um2)
+     - latest path
+   * - ``make synth SYNTH_EFFORT=medium``
+     - 34.9
+     - 531,774
+     - 115,246
+     - 320
+     - 159,309.2
+     - decision log record builder, timestamp to stage delta
+       (``u_audit.u_build.ts_r`` to ``delta_r``)
+   * - ``make synth``
+     - 10.0
+     - 522,811
+     - 116,539
+     - 320
+     - 159,429.9
+     - a standby buffer's head to the arbiter's age compare
+       (``hd_good_at_r`` to ``o_head_age``)
+
+The eight macros more than before are the 512-deep log of reservations in
+risk's take-back.
+
 At medium effort the new choice saves 12,452 cells and 12,123 um2 (7%).
 The cells were not traced. The likely source is the row selects, which
 shrink from up to 64 rows to at most 16. The tiles' RTL holds 37 fewer
@@ -506,7 +541,8 @@ medium in slack, although it also builds at medium and keeps the better
 result. It judges by period and area together, so a small loss of slack
 for less area is expected.
 
-The gate-level runs took the high-effort netlist of the area choice:
+The gate-level runs took the high-effort netlist of the area choice, and
+again the high-effort netlist of the final RTL, with the same results:
 
 .. list-table::
    :header-rows: 1

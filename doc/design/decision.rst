@@ -1014,7 +1014,9 @@ Known limits
   count changed. Neither ``make mutants`` nor ``make formal`` runs that
   proof. The module ``ut_risk_undo`` and the new lines of the FSM, risk and
   builder have no row.
-* ``make formal`` proves no property of these units.
+* ``make formal`` proves the order builder's bursts at a queue of four
+  entries and four pairs (see *Formal proofs*), but not its sent pairs, its
+  held tags or any property of the FSM and risk.
 * ``make cov-top`` prints the block's total only. Read per file from its
   coverage data, one run with these units' RTL covered 867 of 878 line
   points and 360 of 370 branch points in ``rtl/decision``. Among the points

@@ -208,53 +208,64 @@ delays come from a stated budget of the path between two units.
 
 ## Known issues
 
-1. `make pnr` does not pass for every unit. The block is laid out unit by
-   unit (doc/layout.rst). Seven of the twelve units pass: the parser, the
-   arbiter, the lookup, the builder, the configuration unit, the monitor
-   and the status unit. The pair FSM, the estimator, risk, the book and
-   the decision log fail. All twelve routed with no DRC violation and were
-   proved equal to their RTL. The five that fail do so only on paths that
-   run from an input to an output without a register, such as table read
-   data to the decision or the reject, the incoming update to its ready,
-   the token to the statistics events and reset to the log's valid. Every
-   path that ends at a register meets. No budget of the boundary can fit
-   those paths and the register-to-register paths between units at once.
-   They need a register on one side, which on the trigger path costs a
-   cycle of latency.
-2. The routed netlist of each unit that reached the end of routing was
-   proved equal to the unit's RTL (exit 0). The block as a whole, with the
-   units side by side, has been neither laid out nor proved.
-3. Timing margin: a placement survey of the full block at the default
-   effort found 1,779 endpoints with less than a tenth of the period
-   (278 ps) at the slow corner, most on the trigger path. Off the trigger
-   path the arbiter's lost count and expected-sequence increment keep less
-   than that margin. The survey predates the last fixes.
-4. A group held at the order port for about 1,024 cycles at line rate keeps
-   its message tag live until the tag comes round again, and the monitor
-   then reports a tag reuse, which sets the kill switch.
+1. `make pnr` does not pass for every unit. Eight of the twelve units pass
+   (routed, no router DRC violation, no negative slack at WC or BC, routed
+   netlist equivalent). `ut_pair_fsm`, `ut_risk`, `ut_book` and
+   `ut_spread_est` route with no DRC violation and are proved equivalent,
+   but miss setup (and hold at BC) on paths that enter the unit and leave it
+   in the same cycle: table read data to the decision or the reject, an
+   incoming token or update to a table read request or a ready. Every path
+   that ends at a register meets. The unit constraints split the period
+   between the two units of a boundary, which such a path cannot meet, and
+   registering the crossings would add cycles to a trigger path whose first
+   group is already at its 20-cycle limit. Each of the four had two
+   attempts; the figures are in doc/layout.rst.
+2. The units were never put back together. Each is timed against its
+   budget only, so nothing has timed the assembled block after layout, and
+   the whole synthesized block's equivalence gave no answer within 2,400 s
+   in an earlier attempt (each routed unit is proved on its own).
+3. `hold_long` fails as a listed known issue because of the reference
+   model: it frees a pair's release record without the backlog of releases
+   that builds up while risk, passing decisions at full rate, holds off
+   position updates, so six log records of one pair differ. The design
+   shows no monitor violation and no kill under the long holds, and every
+   burst, counter, position and tag agrees with the model.
+4. A bad frame end that has decisions to take back holds risk's starts for
+   up to 2n + 8 cycles for n passed groups (one position write port). A
+   decision right behind it misses the latency budget, and with many passed
+   groups later decisions are rejected with `REJ_RISK_QUEUE`. Only replayed
+   copies and frames right behind a bad frame are affected.
 5. The log port carries one 8-beat record every 8 cycles. Four decisions a
    message at line rate fill the 256-record ring after 85 messages; the
    overflow is counted and the serials show the gap.
-6. When risk checks the decision of a standby copy replayed after a bad
-   first copy, it can still count the aborted group's open quantity, so near
-   a position or gross limit the replayed decision can be rejected where a
-   first good copy would have passed. It is never passed where the first
-   copy would have been rejected.
-7. A session report on a group that arrives before the builder has reported
-   the group sent is ignored. The interface specification gives the bound
-   (Session reports).
-8. The integrity monitor is large: about 138,000 cells and 27,900 registers
-   alone, a fifth of the block's area, because its per-bank records are flops.
-9. The deadline check finds a stuck trigger within a bound (6 to 21 cycles
-   after expiry with its bank idle), and cooldowns and pending timeouts end
-   within the FSM's scan window, not at an exact cycle.
-10. The arbiter is proved at small sizes only, and the Murphi model was not
-    run again after the standby queue grew to 128 packets (it models three).
-    The first packet after reset or a resynchronisation is forwarded only
-    after its frame ends.
-11. The testbench places builder outcomes in the log order from what it saw
-    at the port, and accepts a record up to four places later only across a
-    risk queue reject, a kill reject or a kill abort, whose cycles the
-    reference model places only to within a few cycles. Every moved record
-    is printed, and any other move fails the test (*Top-level test plan*,
-    Decision log).
+6. The testbench places builder outcomes in the log order from what it saw
+   at the port, and accepts a record up to four places later only across a
+   risk queue reject, a kill reject or a kill abort. The interface
+   specification now states those cycles, but the reference model does not
+   follow them to the cycle yet. Every moved record is printed, and any
+   other move fails the test (*Top-level test plan*, Decision log).
+7. A lookup-miss counter that read one less than the model (0x39 against
+   0x3a) was seen once, in a version of `release_wait` with trades and
+   status messages behind the trigger that was not kept. The kept variant,
+   `release_wait_filler`, passes, and the case was not analysed.
+8. If every message tag but the current one is held, the book hands out
+   the next tag anyway and an assertion reports it. That real traffic
+   cannot hold that many is argued in the monitor document, not proved.
+9. The integrity monitor is large: 158,416 cells in its own layout, because
+   its per-bank records are flops.
+10. The deadline check finds a stuck trigger within a bound (6 to 21 cycles
+    after expiry with its bank idle), and cooldowns and pending timeouts end
+    within the FSM's scan window, not at an exact cycle. The pending-timeout
+    bound was not derived again after the builder's sent pairs moved a
+    cycle later.
+11. Proofs are at small sizes. The builder is proved at a queue of four and
+    four pairs, without its sent pairs and held tags, and the log at its
+    ring only. The Murphi model's 128-descriptor queues never fill, so it
+    says nothing of a full queue. The first packet after reset or a
+    resynchronisation is forwarded only after its frame ends.
+12. The RAM tiles are chosen by the macros' outline area, without halo, pin
+    rows or straps, so narrow macros can still win (the pair table's
+    software copy takes 34 macros where 16 wider ones would do).
+13. The newest logic has no planted-fault row: the take-back of bad frames'
+    reservations in risk, the tag allocator and the held-tag counters, and
+    the new lines of the FSM, risk and the builder.
