@@ -1,6 +1,7 @@
 ../../../rtl/pkg/ut_pkg.sv
 ../../../rtl/common/ut_fifo.sv
 ../../../rtl/common/ut_ram_1r1w.sv
+../../../rtl/common/ut_tag_hold.sv
 ../../../rtl/audit/ut_audit_pkg.sv
 ../../../rtl/audit/ut_audit_fifo.sv
 ../../../rtl/audit/ut_audit_queue.sv

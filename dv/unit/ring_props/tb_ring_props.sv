@@ -94,6 +94,7 @@ module tb_ring_props;
   int unsigned ready_pct;
   int unsigned stall_left;
   int unsigned since_reset;
+  int unsigned outcome_serial;
   logic outcomes_on;
 
   always @(negedge clk) begin
@@ -118,6 +119,14 @@ module tb_ring_props;
     rej_valid = outcomes_on && ($urandom_range(99) < write_pct / 2);
     out = bld_out_t'({$urandom(), $urandom(), $urandom(), $urandom()});
     rej = risk_rej_t'({$urandom(), $urandom(), $urandom(), $urandom()});
+
+    // Message tags as the book hands them out: one a message, each message
+    // with at most four decisions, so a tag comes back only after 512
+    // outcomes and the log never holds more than four outcomes of one tag
+    out.info.trace.tag = msg_tag_t'(outcome_serial / FANOUT);
+    if (out_valid) outcome_serial++;
+    rej.info.trace.tag = msg_tag_t'(outcome_serial / FANOUT);
+    if (rej_valid) outcome_serial++;
     since_reset = rst_n ? since_reset + 1 : 0;
   end
 
@@ -130,6 +139,7 @@ module tb_ring_props;
     ready_pct = 50;
     stall_left = 0;
     since_reset = 0;
+    outcome_serial = 0;
     for (int e = 0; e < EPISODES; e++) begin
       rst_n = 1'b0;
       repeat (2 + $urandom_range(3)) @(posedge clk);

@@ -1,7 +1,8 @@
 # Urbana-T2T
 
-Not released as 1.0: the layout does not pass for every unit yet (known
-issue 1).
+Version 0.9, not released as 1.0: `make pnr` passes for eight of the twelve
+units, and the pair FSM, risk, the book and the estimator miss timing on
+paths that cross them without a register (known issue 1).
 
 A cut-through statistical-arbitrage tick-to-trade path for 10GbE market data,
 written in SystemVerilog. It sits between the exchange-facing MAC and the
@@ -190,21 +191,20 @@ other count matched the suite: 35 of 35 top-level tests, 39 planted faults
 | kill request after a monitor violation | a stated number of cycles | 10 cycles after the event's timestamp with its bank idle | `make unit-mon` |
 | RTL line and branch coverage, top-level suite | 90% | lines 95.0%, branches 92.0% | `make cov-top` |
 | planted faults | every row killed or proved equivalent, at most two waived | 39 rows: 35 killed, 4 proved equivalent, none waived | `make mutants` |
-| worst setup slack, slow corner, before layout | 0 ps or more at 2,778 ps | +25.5 ps at high effort, +40.3 ps at medium (the tool's default) | `make synth`, `make synth SYNTH_EFFORT=medium` |
-| cells, registers, area after synthesis (high effort) | none | 516,979, 111,155, 167,465 um2 | `make synth` |
+| worst setup slack, slow corner, before layout | 0 ps or more at 2,778 ps | +10.0 ps at high effort, +34.9 ps at medium (the tool's default) | `make synth`, `make synth SYNTH_EFFORT=medium` |
+| cells, registers, RAM macros, area after synthesis (high effort) | none | 522,811, 116,539, 320, 159,430 um2 | `make synth` |
 | synthesized netlist, main top-level test and reset from X | pass | both pass | `make gl-main`, `make gl-reset` |
-| layout at both corners, every unit | routed, no DRC violation, no negative slack, routed netlist equivalent | 7 of 12 units pass; 5 fail on input-to-output paths (known issue 1) | `make pnr UNIT=name` |
+| layout at both corners, every unit | routed, no DRC violation, no negative slack, routed netlist equivalent | 8 of 12 units pass; all 12 route clean and are equivalent; 4 miss timing on input-to-output paths (known issue 1) | `make pnr UNIT=name` |
 
-The synthesis and gate-level figures are from the RTL of commit 9bc53ff,
-before the last timing fixes in the configuration unit, the book and the
-decision log (doc/synthesis.rst). The layout figures are from the final
-RTL, unit by unit (doc/layout.rst). Everything else is from the final RTL.
+The synthesis, gate-level and layout figures are from the final RTL
+(doc/synthesis.rst, doc/layout.rst); five of the passing units were laid out
+before the last change to the unit constraints, which only loosens them.
 
-The block is laid out unit by unit because it is far past what one layout
-may hold: the units' syntheses add up to about 518,000 cells and 312
-macros, against the 40,000 cells of the requirements. Each module that the
-top level instantiates is laid out from one config and one SDC, whose port
-delays come from a stated budget of the path between two units.
+The block is laid out unit by unit because it synthesizes to over 520,000
+cells and 320 macros, far past the 40,000 cells beyond which the
+requirements allow it. Each module that the top level instantiates is laid
+out from one config and one SDC, whose port delays come from a stated
+budget of the path between two units.
 
 ## Known issues
 
