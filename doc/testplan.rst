@@ -279,17 +279,17 @@ is checked in ``latency`` and ``multi_trigger``.
      - maximum
      - median
    * - first group of a message
-     - 3,394
+     - 3,446
      - 20
      - 17
    * - later groups of the same message
-     - 1,274
-     - 22
+     - 1,258
+     - 23
      - 19
    * - orders from a replayed standby copy
-     - 21
+     - 24
      - 201
-     - 189
+     - 193
 
 Tests
 -----
@@ -620,14 +620,10 @@ tests of the suite, which the target checks, and a test asked of a build
 that left it out fails. The simulator builds both groups.
 
 A run of ``.ci/run`` on a fresh clone of the final RTL (8 cores) measured
-95.0% of lines (3,725 of 3,920 points) and 92.0% of branches (1,748 of
-1,900) over all 35 tests of that time. ``cov-top`` has not been run since
-``hold_long``, ``reports_early``, ``replay_at_limit`` and ``release_wait``
-joined the suite; both of its builds were checked only by Verilator's
-lint pass, which accepted them. The whole CI run took 39 minutes and at most
-8.8 GB, most of it in the two coverage builds and the coverage run of
-``commit_random``. On a machine with two cores the coverage target will
-take several times longer.
+95.4% of lines (3,916 of 4,103 points) and 92.5% of branches (1,907 of
+2,061) over all 40 tests of the suite. The whole run took 26 minutes, and
+its largest process was a coverage compile at 10.7 GB. On a machine with two
+cores the coverage target will take several times longer.
 The cover points above are checked by the tests
 themselves in both simulators.
 

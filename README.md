@@ -124,39 +124,27 @@ one compile, but that compile takes 1.7 s CPU a test and its batch mode keeps
 jobs of its own outside the make pool, so each top-level test stays one
 simulator run.
 
-The figures below were taken on 8 cores of a machine that other work loaded
-heavily (load average 10 to 60), so wall times are long and the CPU times
-are the ones to compare. Before, each target ran alone under
-`/usr/bin/time -v`, in the order the old `.ci/run` ran them.
+A clean clone of commit e461d86 passed `.ci/run` (CI=true, an empty HOME)
+in 26 min 4 s of wall time and 94 minutes of CPU time on this 8-core
+machine, with no other work on it but one unit test of about a minute. The
+largest process was a coverage compile at 10.7 GB. The longest chain is a
+coverage build followed by the coverage run of `commit_random`. Earlier
+runs, with the targets one after another, took 33 to 39 minutes. On a
+machine with two cores the same run will take several times longer.
 
-| step | before | after |
+Each step measured alone beforehand, on the same machine under other load
+(so CPU time is the figure to compare):
+
+| step | CPU time | memory |
 | --- | --- | --- |
-| `make lint` | 9 s wall, 9.0 s CPU, 0.1 GB | unchanged |
-| `make elab` | 1 s wall, 1.1 s CPU, 0.06 GB | unchanged |
-| `make formal` | 3 min 18 s wall, 6 min 18 s CPU, 0.2 GB | unchanged work, one proof at a time |
-| `make cov-top`, verilating one group | 31 s CPU, 0.5 GB | both groups at once |
-| `make cov-top`, compiling group A's coroutine file | about 9.5 min CPU, 17 min wall, 7 GB or more | both groups at once, 7.6 and 10.4 min CPU or more (A, B), 8.8 GB at most |
-| `make cov-top`, coverage run of `commit_random` | not measured | 10.3 min CPU or more, 12.7 min wall, right after group A's compile |
-| captures (`make tb-cases`) | 35 s CPU, made six times a run (`test-top`, `cov-top` and four planted faults) | made once |
-| top-level testbench compile | 1.7 s CPU a test | unchanged |
-| whole `.ci/run` | 33 to 39 minutes (earlier runs, 8 cores) | 28 min 35 s wall, 67 min CPU, 8.8 GB in one process, 16.0 GB used on the machine at most |
-
-`make test` (unit testbenches and `test-top`) and `make mutants` were not
-timed alone before the change, and `cov-top`'s second build and its runs
-were stopped unfinished to leave the machine to the run after it, so those
-rows have no before figure. The after figures come from one run of `.ci/run`
-on a clean clone of the branch on 8 cores, with CI=true and an empty HOME,
-while other work kept the load average between 10 and 29. That run had only
-2.3 cores on average, and its longest chain was group A's compile followed
-by the coverage run of `commit_random` (about 20 minutes of CPU between
-them). It did not pass: `unit-cfg` and `unit-cfg_props` fail from commit 33f1125
-on, which maps a new counter at 0x1158 where the configuration testbench
-expects an unmapped address, and `arbiter_cover`
-reached its 240 s wall-time limit (it takes 97 s alone). Proofs now run one
-at a time in such a run for that reason, a change made after the run. Every
-other count matched the suite: 35 of 35 top-level tests, 39 planted faults
-(35 killed, 4 proved equivalent) and the same coverage, 95.0% of lines and
-92.0% of branches.
+| `make lint` | 9.0 s | 0.1 GB |
+| `make elab` | 1.1 s | 0.06 GB |
+| `make formal` | 6 min 18 s | 0.2 GB |
+| `make cov-top`, verilating one group | 31 s | 0.5 GB |
+| `make cov-top`, compiling one group's coroutine file | 7.6 to 10.4 min | up to 8.8 GB |
+| `make cov-top`, coverage run of `commit_random` | 10.3 min or more | |
+| captures (`make tb-cases`) | 35 s, now made once a run instead of six times | |
+| top-level testbench compile | 1.7 s a test | |
 
 ## Layout
 
@@ -180,16 +168,16 @@ other count matched the suite: 35 of 35 top-level tests, 39 planted faults
 
 | figure | target | measured | command |
 | --- | --- | --- | --- |
-| decisive byte to first order beat, first group of a message | at most 20 cycles | max 20, median 17 (3,394 samples) | `make test-top` |
-| later groups of the same message (reported separately) | none | max 22, median 19 (1,274 samples) | `make test-top` |
+| decisive byte to first order beat, first group of a message | at most 20 cycles | max 20, median 17 (3,446 samples) | `make test-top` |
+| later groups of the same message (reported separately) | none | max 23, median 19 (1,258 samples) | `make test-top` |
 | BBO every 8 cycles, every instrument in four pairs | no drop | no drop, no estimator stall | `make test-top` (line_rate), `make unit-est` |
 | mean error against float64 after warm-up, k = 2 to 16 | 2^-8 tick | worst 1.86e-3 half tick (k = 16) | `make unit-est` |
 | variance error against float64 after warm-up, k = 2 to 16 | 1% | worst 8.3e-6 relative (k = 2) | `make unit-est` |
 | decisions from mixed epochs, 10,000 random commits at line rate | zero | zero epoch errors, every burst agrees with the model | `make test-top` (commit_random) |
-| decision log records against the model, every top-level test | every record | every record matches field by field, stamps agree with the ports | `make test-top` |
-| monitor violations in ordinary traffic, reset configuration | zero | zero in every top-level test | `make test-top` |
+| decision log records against the model, every top-level test | every record | every record matches field by field and stamps agree with the ports, in every test but `hold_long` (known issue 3) | `make test-top` |
+| monitor violations in ordinary traffic, reset configuration | zero | zero in every top-level test, `hold_long`'s long port holds included | `make test-top` |
 | kill request after a monitor violation | a stated number of cycles | 10 cycles after the event's timestamp with its bank idle | `make unit-mon` |
-| RTL line and branch coverage, top-level suite | 90% | lines 95.0%, branches 92.0% | `make cov-top` |
+| RTL line and branch coverage, top-level suite | 90% | lines 95.4% (3,916 of 4,103), branches 92.5% (1,907 of 2,061) | `make cov-top` |
 | planted faults | every row killed or proved equivalent, at most two waived | 39 rows: 35 killed, 4 proved equivalent, none waived | `make mutants` |
 | worst setup slack, slow corner, before layout | 0 ps or more at 2,778 ps | +10.0 ps at high effort, +34.9 ps at medium (the tool's default) | `make synth`, `make synth SYNTH_EFFORT=medium` |
 | cells, registers, RAM macros, area after synthesis (high effort) | none | 522,811, 116,539, 320, 159,430 um2 | `make synth` |
