@@ -532,18 +532,7 @@ module tb_decision;
     check_paths();
 
     // Round trip: entries fill, positions reach risk, exits flatten them
-    @(negedge clk);
-    rst_n = 0;
-    repeat (2) @(negedge clk);
-    rst_n = 1;
-    @(posedge clk);
-    while (!risk_init_done) @(posedge clk);
-    @(negedge clk);
-    kill_clr = 1;
-    @(negedge clk);
-    kill_clr = 0;
-    repeat (4) @(negedge clk);
-    rejects = 0;
+    restart();
     session_on = 1;
     for (int m = 0; m < 4; m++) begin
       message(2000 + m, 4 * m, 4'b1111);
