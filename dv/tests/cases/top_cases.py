@@ -82,6 +82,16 @@ def set_mids(case, ids, base=10000, step=100):
         case.quotes.set(inst, base + step * index)
 
 
+def paired_ids(case, pairs, extra=0):
+    """Instruments in slots 0 up, priced apart, with pair p on slots 2p and
+    2p + 1; extra instruments follow the pairs' legs."""
+    ids = make_ids(case, 2 * pairs + extra)
+    set_mids(case, ids)
+    for index in range(pairs):
+        case.add_pair(index, 2 * index, 2 * index + 1)
+    return ids
+
+
 def filler(case, count):
     kinds = [lambda: uf.heartbeat(),
              lambda: uf.trade(0x7000_0001, 5, 9999, case.rng.randrange(1 << 40)),
@@ -211,10 +221,7 @@ def case_loss_both():
 
 def case_multi_trigger():
     c = Case("multi_trigger", 105)
-    ids = make_ids(c, 12)
-    set_mids(c, ids)
-    for index in range(4):
-        c.add_pair(index, 2 * index, 2 * index + 1)
+    ids = paired_ids(c, 4, extra=4)
     pairs_on(c, 8, [9, 10, 11, 1], 4)
     c.open_all(ids)
     c.warm(ids, 12)
@@ -239,10 +246,7 @@ def case_multi_trigger():
 
 def case_fcs_after_start():
     c = Case("fcs_after_start", 106)
-    ids = make_ids(c, 8)
-    set_mids(c, ids)
-    for index in range(4):
-        c.add_pair(index, 2 * index, 2 * index + 1)
+    ids = paired_ids(c, 4)
     c.open_all(ids, skew=400)
     c.warm(ids, 12, skew=400)
     msgs = [c.quotes.bbo(ids[2 * i], 60) for i in range(4)]
@@ -323,10 +327,7 @@ def case_reports():
 
 def case_kill_mid_burst():
     c = Case("kill_mid_burst", 110)
-    ids = make_ids(c, 10)
-    set_mids(c, ids)
-    for index in range(5):
-        c.add_pair(index, 2 * index, 2 * index + 1)
+    ids = paired_ids(c, 5)
     c.open_all(ids)
     c.warm(ids, 12)
     msgs = [c.quotes.bbo(ids[2 * i], 60) for i in range(5)] + filler(c, 40)
@@ -343,10 +344,7 @@ def case_kill_mid_burst():
 
 def case_backpressure():
     c = Case("backpressure", 111)
-    ids = make_ids(c, 8)
-    set_mids(c, ids)
-    for index in range(4):
-        c.add_pair(index, 2 * index, 2 * index + 1)
+    ids = paired_ids(c, 4)
     pairs_on(c, 0, [3, 5, 7], 4)
     c.open_all(ids, skew=10)
     c.warm(ids, 12, skew=10)
@@ -395,10 +393,7 @@ def case_line_rate():
 
 def case_commit_decisive():
     c = Case("commit_decisive", 113)
-    ids = make_ids(c, 8)
-    set_mids(c, ids)
-    for index in range(4):
-        c.add_pair(index, 2 * index, 2 * index + 1)
+    ids = paired_ids(c, 4)
     c.open_all(ids)
     c.warm(ids, 12)
     for round_index in range(8):
@@ -580,10 +575,7 @@ def start_rounds(c, rounds):
     """One fresh pair per round, so that every round's trigger finds its pair
     flat, and one filler instrument; returns the IDs and the filler."""
     c.settings["gap_window"] = 600
-    ids = make_ids(c, 2 * rounds + 1)
-    set_mids(c, ids)
-    for index in range(rounds):
-        c.add_pair(index, 2 * index, 2 * index + 1)
+    ids = paired_ids(c, rounds, extra=1)
     c.open_all(ids, skew=30)
     c.warm(ids, 12, skew=30)
     return ids, ids[-1]
@@ -690,10 +682,7 @@ def case_release_wait_filler():
 def case_reports_early():
     """Five entries a frame, each on a pair of its own, and their exits."""
     c = Case("reports_early", 127)
-    ids = make_ids(c, 10)
-    set_mids(c, ids)
-    for index in range(5):
-        c.add_pair(index, 2 * index, 2 * index + 1)
+    ids = paired_ids(c, 5)
     c.open_all(ids)
     c.warm(ids, 12)
     for round_index in range(4):
