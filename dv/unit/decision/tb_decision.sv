@@ -469,15 +469,7 @@ module tb_decision;
     risk_gcfg.band = 1000;
     risk_gcfg.max_qty = 1000;
     risk_gcfg.gross_limit = 32'hffff_ffff;
-    repeat (3) @(negedge clk);
-    rst_n = 1;
-    @(posedge clk);
-    while (!risk_init_done) @(posedge clk);
-    @(negedge clk);
-    kill_clr = 1;
-    @(negedge clk);
-    kill_clr = 0;
-    repeat (4) @(negedge clk);
+    restart();
 
     // Only the fourth lane fires; frames of one to four messages, so that a
     // held beat is open for every message after the first in a frame
