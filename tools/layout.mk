@@ -53,6 +53,8 @@ pnr-synth: SYNTH_THREADS = $(LAYOUT_JOBS)
 pnr-synth:
 	$(call synth_run,$(abspath $(LAYOUT_DIR))/synth,$(LAYOUT_DEFINES))
 	-$(PYTHON) tools/synth_summary.py --dir $(LAYOUT_DIR)/synth --period 2778
+	@echo "Worst input-to-output path:"; head -n 60 $(LAYOUT_DIR)/synth/inout_path.txt
+	$(PYTHON) tools/inout_check.py --dir $(LAYOUT_DIR)/synth --unit $(UNIT) --top rtl/top/ut_t2t_top.sv
 
 pnr-flow:
 	@rm -rf $(LAYOUT_FLOW) && mkdir -p $(LAYOUT_RESULTS)

@@ -81,6 +81,9 @@ report_results > $out_dir/results.txt
 report_estimate -path_count 4 > $out_dir/estimate.txt
 report_checks -path_count 30 -format end > $out_dir/endpoints.txt
 report_checks -path_count 5 > $out_dir/paths.txt
+report_checks -from [all_inputs -no_clocks] -to [all_outputs] -path_count 100000 -format end \
+  > $out_dir/inout.txt
+report_checks -from [all_inputs -no_clocks] -to [all_outputs] > $out_dir/inout_path.txt
 report_cell_usage > $out_dir/cells.txt
 report_design_area > $out_dir/area.txt
 
