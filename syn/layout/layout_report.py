@@ -90,6 +90,11 @@ def main():
         else:
             figures["equivalence_exit"] = int(rc)
 
+    # Registered unit boundary, from the check that follows the unit's synthesis
+    boundary = read(run / "synth/inout_verdict.txt")
+    if boundary is not None and not boundary.startswith("inout: PASS"):
+        fail(f"unit boundary not registered ({boundary.strip()})")
+
     for name, value in figures.items():
         shown = "missing" if value is None else f"{value:g}"
         print(f"{name} {shown}")
