@@ -97,6 +97,59 @@ come too close (*Estimator pipeline*).
 
 The records are defined in ``ut_pkg``.
 
+Unit boundaries
+---------------
+
+Every unit boundary is registered. No output of a unit that goes to another
+unit depends on an input of that unit in the same cycle: each such output is
+driven from registers or RAM macro outputs through logic that reads no input
+port. A path between two units therefore starts at a register in one and ends
+at a register in the other, and the route between them is the only wire the
+two share in that cycle. Ports of the block (the feeds, the order port, the
+session reports, APB, the log port, ``o_kill`` and ``o_irq``) keep the
+budgets of the block's own constraints, and the status unit, which has no
+registers, stays the glue between units that it is. ``make pnr-synth
+UNIT=name`` reports the worst input-to-output path of a unit from the timing
+report of synthesis and fails if one ends at an output that goes to another
+unit.
+
+We keep the latency by doing work earlier, not by adding stages. A table that
+a stage reads is addressed from a register of the unit that already holds the
+key, one cycle ahead of the stage, and its data lands in the unit that uses
+it together with the record it belongs to. Flow control uses credits, so no
+ready travels back through a unit in the cycle it is asked for.
+
+.. list-table::
+   :header-rows: 1
+
+   * - boundary
+     - driven from registers of
+     - timing
+   * - pair updates, book to estimator
+     - the book
+     - the book sends an update only while it holds a credit. It starts with
+       ``PUPD_CREDITS`` (two) and gets one back for every ``o_pupd_credit``
+       pulse, which the estimator raises from a register when an update
+       leaves its skid buffer. An update on ``o_pupd`` is always taken.
+   * - estimator and comparator tables
+     - the book
+     - read and commit strobes leave with the pair update that needs them;
+       the data reach the estimator one cycle later
+   * - pair, limit and bucket tables
+     - the estimator
+     - read one cycle before the signal leaves, from the estimator's own
+       pipeline register of the pair and both legs' slots (``pupd_t``
+       carries them from the book's leg read). The data reach the FSM with
+       the signal, and the FSM hands the limits and the bucket values to
+       risk inside the decision (``risk_cfg_t``). The limit table has two
+       read ports, one for each leg. ``o_fsm_commit`` and ``o_lim_commit``
+       flip the pair table and the limit and bucket tables as the commit
+       token passes the same stage.
+   * - decisions, FSM to risk and risk to the builder
+     - the FSM, risk
+     - from their output registers. Risk flips the global risk values with
+       ``o_risk_commit`` from a register, as the token leaves it.
+
 Speculation
 -----------
 

@@ -17,6 +17,9 @@ package ut_pkg;
   parameter int unsigned PAIR_W = $clog2(NUM_PAIRS);
   parameter int unsigned LANE_W = $clog2(FANOUT);
 
+  // Pair updates the book may send ahead of the estimator's credit returns
+  parameter int unsigned PUPD_CREDITS = 2;
+
   // Port widths
   parameter int unsigned FEED_W = 32;
   parameter int unsigned KEEP_W = FEED_W / 8;
@@ -266,6 +269,7 @@ package ut_pkg;
     pk_kind_e kind;
     pair_t pair;
     logic leg_b;
+    slot_t [1:0] slot;
     leg_quote_t quote;
     logic tradable;
     epoch_t epoch;
@@ -327,11 +331,25 @@ package ut_pkg;
   } leg_order_t;
 
   typedef struct packed {
+    logic [15:0] rate;
+    logic [15:0] burst;
+  } bucket_cfg_t;
+
+  typedef logic [POS_W-1:0] inst_limit_t;
+
+  // Risk tables of a decision, read ahead of its signal
+  typedef struct packed {
+    inst_limit_t [1:0] limit;
+    bucket_cfg_t bucket;
+  } risk_cfg_t;
+
+  typedef struct packed {
     dk_kind_e kind;
     order_id_t order_id;
     pair_t pair;
     action_e action;
     leg_order_t [1:0] leg;
+    risk_cfg_t rcfg;
     epoch_t epoch;
     trace_t trace;
     frame_end_t fend;
@@ -442,18 +460,11 @@ package ut_pkg;
   } fsm_cfg_t;
 
   typedef struct packed {
-    logic [15:0] rate;
-    logic [15:0] burst;
-  } bucket_cfg_t;
-
-  typedef struct packed {
     logic [PRICE_W-1:0] band;
     qty_t max_qty;
     logic [POS_W-1:0] gross_limit;
     bucket_cfg_t bucket;
   } risk_global_cfg_t;
-
-  typedef logic [POS_W-1:0] inst_limit_t;
 
   // Global values read outside the decision path, not banked
   typedef struct packed {

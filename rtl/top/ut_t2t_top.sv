@@ -121,7 +121,7 @@ module ut_t2t_top
   logic bk_rd_done;
   book_view_t bk_rd_data;
   logic pupd_valid;
-  logic pupd_ready;
+  logic pupd_credit;
   pupd_t pupd;
   logic [1:0] book_stat;
 
@@ -156,8 +156,9 @@ module ut_t2t_top
 
   // Risk
   logic lim_rd_en;
-  slot_t lim_rd_slot;
-  inst_limit_t lim_rd_data;
+  slot_t [1:0] lim_rd_slot;
+  inst_limit_t [1:0] lim_rd_data;
+  logic lim_commit;
   logic bkt_rd_en;
   pair_t bkt_rd_pair;
   bucket_cfg_t bkt_rd_data;
@@ -307,6 +308,12 @@ module ut_t2t_top
       .o_leg_rd_pair (leg_rd_pair),
       .i_leg_rd_data (leg_rd_data),
       .o_leg_commit  (leg_commit),
+      .o_est_rd_en   (est_rd_en),
+      .o_est_rd_pair (est_rd_pair),
+      .o_est_commit  (est_commit),
+      .o_cmp_rd_en   (cmp_rd_en),
+      .o_cmp_rd_pair (cmp_rd_pair),
+      .o_cmp_commit  (cmp_commit),
       .i_fo_wr_valid (fo_wr_valid),
       .i_fo_wr_slot  (fo_wr_slot),
       .i_fo_wr_lane  (fo_wr_lane),
@@ -318,7 +325,7 @@ module ut_t2t_top
       .o_bk_rd_done  (bk_rd_done),
       .o_bk_rd_data  (bk_rd_data),
       .o_pupd_valid  (pupd_valid),
-      .i_pupd_ready  (pupd_ready),
+      .i_pupd_credit (pupd_credit),
       .o_pupd        (pupd),
       .o_init_done   (book_init_done),
       .o_stat        (book_stat),
@@ -335,16 +342,18 @@ module ut_t2t_top
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_pupd_valid (pupd_valid),
-      .o_pupd_ready (pupd_ready),
+      .o_pupd_credit(pupd_credit),
       .i_pupd       (pupd),
-      .o_est_rd_en  (est_rd_en),
-      .o_est_rd_pair(est_rd_pair),
       .i_est_rd_data(est_rd_data),
-      .o_est_commit (est_commit),
-      .o_cmp_rd_en  (cmp_rd_en),
-      .o_cmp_rd_pair(cmp_rd_pair),
       .i_cmp_rd_data(cmp_rd_data),
-      .o_cmp_commit (cmp_commit),
+      .o_fsm_rd_en  (fsm_rd_en),
+      .o_fsm_rd_pair(fsm_rd_pair),
+      .o_fsm_commit (fsm_commit),
+      .o_lim_rd_en  (lim_rd_en),
+      .o_lim_rd_slot(lim_rd_slot),
+      .o_bkt_rd_en  (bkt_rd_en),
+      .o_bkt_rd_pair(bkt_rd_pair),
+      .o_lim_commit (lim_commit),
       .o_sig_valid  (sig_valid),
       .o_sig        (sig),
       .o_init_done  (est_init_done),
@@ -360,10 +369,9 @@ module ut_t2t_top
       .i_init_done  (init_done),
       .i_sig_valid  (sig_valid),
       .i_sig        (sig),
-      .o_fsm_rd_en  (fsm_rd_en),
-      .o_fsm_rd_pair(fsm_rd_pair),
       .i_fsm_rd_data(fsm_rd_data),
-      .o_fsm_commit (fsm_commit),
+      .i_lim_rd_data(lim_rd_data),
+      .i_bkt_rd_data(bkt_rd_data),
       .i_gcfg       (fsm_gcfg),
       .i_drain_req  (drain_req),
       .o_drained    (drained),
@@ -393,12 +401,6 @@ module ut_t2t_top
       .i_rst_n       (i_rst_n),
       .i_dec_valid   (fsm_dec_valid),
       .i_dec         (fsm_dec),
-      .o_lim_rd_en   (lim_rd_en),
-      .o_lim_rd_slot (lim_rd_slot),
-      .i_lim_rd_data (lim_rd_data),
-      .o_bkt_rd_en   (bkt_rd_en),
-      .o_bkt_rd_pair (bkt_rd_pair),
-      .i_bkt_rd_data (bkt_rd_data),
       .i_gcfg        (risk_gcfg),
       .o_risk_commit (risk_commit),
       .o_dec_valid   (risk_dec_valid),
@@ -577,6 +579,7 @@ module ut_t2t_top
       .i_bkt_rd_en    (bkt_rd_en),
       .i_bkt_rd_pair  (bkt_rd_pair),
       .o_bkt_rd_data  (bkt_rd_data),
+      .i_lim_commit   (lim_commit),
       .i_risk_commit  (risk_commit),
       .o_lk_cmd_valid (lk_cmd_valid),
       .o_lk_cmd       (lk_cmd),
