@@ -56,6 +56,10 @@ of the script's fixed list is changed. As an example::
    python3 scripts/mutants.py draw --unit book --test unit-book --count 4 \
        rtl/book/ut_book.sv rtl/book/ut_book_issue.sv
 
+With ``--since COMMIT`` only lines that were added after that commit (by
+``git diff``) are candidates, so a later draw covers the logic that came in
+since the last one.
+
 The table is committed before any run. A row leaves it only if its fault
 does not build or its line is gone (``scripts/mutants.py prune`` removes
 the rows that the last report marks so), and later draws only add rows with

@@ -88,10 +88,24 @@ def shuf(items, count, seed):
     return [items[int(i)] for i in out[:count]] if count else [items[int(i)] for i in out]
 
 
+def added_lines(path, since):
+    """Line numbers of the file's current text that commit `since` did not have."""
+    diff = subprocess.run(["git", "-C", ROOT, "diff", "-U0", since, "--", path],
+                          capture_output=True, text=True, check=True).stdout
+    added = set()
+    for start, count in re.findall(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.MULTILINE):
+        first = int(start)
+        added.update(range(first, first + (1 if count == "" else int(count))))
+    return added
+
+
 def draw(args):
     rows = read_table()
     taken = {(row["file"], row["line"]) for row in rows}
     lines = [c for c in candidate_lines(args.files) if (c[0], str(c[1])) not in taken]
+    if args.since:
+        fresh = {path: added_lines(path, args.since) for path in args.files}
+        lines = [c for c in lines if c[1] in fresh[c[0]]]
     control = shuf([c for c in lines if c[2] == "control"], 0, args.seed)
     data = shuf([c for c in lines if c[2] == "data"], 0, args.seed + 1)
     want_control = (args.count + 1) // 2
@@ -275,6 +289,7 @@ def main():
     p_draw.add_argument("--test", required=True)
     p_draw.add_argument("--count", type=int, required=True)
     p_draw.add_argument("--seed", type=int, default=1)
+    p_draw.add_argument("--since", help="draw only from lines added since this commit")
     p_draw.add_argument("files", nargs="+")
     p_run = sub.add_parser("run")
     p_run.add_argument("--unit", action="append")
