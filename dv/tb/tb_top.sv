@@ -642,9 +642,7 @@ module tb_top;
         if (!good_decisive_cycle.exists(key)) continue;
         at = good_decisive_cycle[key];
         if (beat.ready_low_at >= at || beat.cycle <= at) continue;
-        // an earlier or simultaneous bad copy means the order came from a
-        // replay after that copy was withdrawn
-        if (bad_decisive_cycle.exists(key) && bad_decisive_cycle[key] <= at) begin
+        if (replayed_copy(key)) begin
           latency_replay.push_back(int'(beat.cycle - at));
           continue;
         end

@@ -150,6 +150,8 @@ module ut_feed_bfm
         cycle_t at = f.word_cycle[f.mark_offset[i] / 4];
         if (!bad_decisive_cycle.exists(key) || bad_decisive_cycle[key] > at)
           bad_decisive_cycle[key] = at;
+        if (!bad_end_cycle.exists(key) || bad_end_cycle[key] < f.end_cycle)
+          bad_end_cycle[key] = f.end_cycle;
       end
     end
     if (f.good()) begin
@@ -160,6 +162,7 @@ module ut_feed_bfm
         cycle_t at = f.word_cycle[f.mark_offset[i] / 4];
         if (!good_decisive_cycle.exists(key) || good_decisive_cycle[key] > at) begin
           good_decisive_cycle[key] = at;
+          good_start_cycle[key] = f.start_cycle;
           good_header_cycle[key] = f.word_cycle[(f.mark_offset[i] - ASK_PX_LAST + 3) / 4];
         end
       end

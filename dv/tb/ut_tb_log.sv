@@ -349,7 +349,7 @@ module ut_tb_log
       if (!good_decisive_cycle.exists(key)) return;
       at = good_decisive_cycle[key];
       if (beat.ready_low_at >= at || beat.cycle <= at) return;
-      if (bad_decisive_cycle.exists(key) && bad_decisive_cycle[key] <= at) return;
+      if (replayed_copy(key)) return;
       lag = int'(beat.cycle - at) - int'(rec.d_beat - rec.d_field);
       latency_checked++;
       if (lag == FIELD_LAG_SKID && commits_after_start != 0) skid_lag_seen++;

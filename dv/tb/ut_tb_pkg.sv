@@ -337,6 +337,9 @@ package ut_tb_pkg;
   // Port cycle of the last byte of the message's header word, on that copy
   cycle_t good_header_cycle[logic [SEQ_W+MSG_IDX_W-1:0]];
   cycle_t bad_decisive_cycle[logic [SEQ_W+MSG_IDX_W-1:0]];
+  // Latest end of a bad copy, and the first word of the good copy above
+  cycle_t bad_end_cycle[logic [SEQ_W+MSG_IDX_W-1:0]];
+  cycle_t good_start_cycle[logic [SEQ_W+MSG_IDX_W-1:0]];
 
   // Commits the test made: epoch, cycle of the COMMIT write, cycle BUSY was seen clear
   typedef struct {
@@ -362,6 +365,16 @@ package ut_tb_pkg;
 
   function automatic logic [SEQ_W+MSG_IDX_W-1:0] msg_key(seq_t seq, int unsigned msg_idx);
     return {seq, msg_idx_t'(msg_idx)};
+  endfunction
+
+  // A good copy that began while a bad copy of its packet was still
+  // arriving waited in standby and was replayed after the bad one failed.
+  // One that began after every bad copy had ended was forwarded live, as
+  // the frame right behind a bad frame is.
+  function automatic bit replayed_copy(logic [SEQ_W+MSG_IDX_W-1:0] key);
+    if (!bad_decisive_cycle.exists(key) || !good_decisive_cycle.exists(key)) return 0;
+    return bad_decisive_cycle[key] <= good_decisive_cycle[key] &&
+        bad_end_cycle[key] >= good_start_cycle[key];
   endfunction
 
   function automatic void fail(string what);
@@ -393,6 +406,8 @@ package ut_tb_pkg;
     good_decisive_cycle.delete();
     good_header_cycle.delete();
     bad_decisive_cycle.delete();
+    bad_end_cycle.delete();
+    good_start_cycle.delete();
     frames_scheduled.delete();
     commits.delete();
     size_a_of.delete();
