@@ -1,6 +1,8 @@
 // Top-level tests, included in tb_top
 
 localparam int unsigned LATENCY_TARGET = 20;
+// 45 BBO messages in a frame at the Ethernet maximum, each in four pairs
+localparam int unsigned BEHIND_BAD_MAX = 180;
 
 task automatic run_test(string name);
   // The coverage build compiles the tests in two groups, because Verilator
@@ -26,6 +28,9 @@ task automatic run_test(string name);
     "latency": test_latency();
     "hold_long": test_hold_long();
     "reports_early": test_reports_early();
+    "behind_bad_1": test_behind_bad("behind_bad_1", 1);
+    "behind_bad_8": test_behind_bad("behind_bad_8", 8);
+    "behind_bad_max": test_behind_bad("behind_bad_max", BEHIND_BAD_MAX);
 `endif
 `ifndef TB_SKIP_B
     "drain_commit": test_drain_commit();
@@ -1354,4 +1359,73 @@ task automatic test_release_wait(string name);
   $display("INFO release record waits %0d, entries refused while waiting %0d", model.record_waits, refused);
   expect_cover("bad_group_held", 2);
   expect_cover("entry_refused_waiting");
+endtask
+
+// Each bad frame on line A is followed at the minimum gap by a good frame of
+// the same sequence on the same line. The bad frame must have passed the
+// stated number of groups, and the first group of the next frame's first
+// message must leave within the target although risk is taking the bad
+// frame's reservations back.
+function automatic void check_behind_bad(string name, int unsigned groups);
+  foreach (stim.frame[0][f]) begin
+    tb_frame bad = stim.frame[0][f];
+    tb_frame next;
+    logic [SEQ_W+MSG_IDX_W-1:0] key;
+    tb_beat first = null;
+    int unsigned passed = 0;
+    if (bad.kind != "fcs" || f + 1 >= stim.frame[0].size()) continue;
+    next = stim.frame[0][f+1];
+    if (next.seq != bad.seq || !next.good())
+      fail($sformatf("%s: the frame behind the bad frame of packet %0d is not its good copy", name,
+                     bad.seq));
+    if (next.start_cycle != bad.end_cycle + IFG_WORDS + 1)
+      fail($sformatf("%s: %0d idle cycles behind the bad frame of packet %0d, the gap is %0d", name,
+                     next.start_cycle - bad.end_cycle - 1, bad.seq, IFG_WORDS));
+
+    foreach (bursts[b]) begin
+      if (bursts[b].flush || bursts[b].beat[0].rec.seq != bad.seq) continue;
+      if (bursts[b].abort) begin
+        passed += bursts[b].beat.size() / 2;
+        continue;
+      end
+      for (int i = 0; i + 1 < bursts[b].beat.size() && first == null; i += 2)
+        if (bursts[b].beat[i].rec.msg_idx == 0) first = bursts[b].beat[i];
+    end
+    cover_hit("bad_frame_passed_groups", passed == groups);
+    if (passed != groups)
+      fail($sformatf("%s: the bad frame of packet %0d passed %0d groups, the test needs %0d", name,
+                     bad.seq, passed, groups));
+
+    key = msg_key(bad.seq, 0);
+    if (replayed_copy(key))
+      fail($sformatf("%s: packet %0d behind its bad frame is taken as a replay", name, bad.seq));
+    if (first == null) begin
+      fail($sformatf("%s: no group from the first message behind the bad frame of packet %0d", name,
+                     bad.seq));
+      continue;
+    end
+    if (first.ready_low_at >= good_decisive_cycle[key])
+      fail($sformatf("%s: the port was not ready behind the bad frame of packet %0d", name, bad.seq));
+    $display("INFO %s: bad frame of packet %0d (%0d groups) ends at %0d, the next decisive byte at %0d, its first group at %0d (%0d cycles)",
+             name, bad.seq, passed, bad.end_cycle, good_decisive_cycle[key], first.cycle,
+             first.cycle - good_decisive_cycle[key]);
+    cover_hit("group_behind_bad_frame");
+    if (first.cycle - good_decisive_cycle[key] > LATENCY_TARGET)
+      fail($sformatf("%s: first group behind the bad frame of packet %0d left %0d cycles after its decisive byte, target %0d",
+                     name, bad.seq, first.cycle - good_decisive_cycle[key], LATENCY_TARGET));
+  end
+endfunction
+
+task automatic test_behind_bad(string name, int unsigned groups);
+  longint unsigned queue_rejects;
+  bring_up(name);
+  start_traffic();
+  finish_case();
+  check_behind_bad(name, groups);
+  read_counter(ST_REJ_RISK_QUEUE, queue_rejects);
+  if (queue_rejects != 0)
+    fail($sformatf("%s: %0d decisions rejected with REJ_RISK_QUEUE", name, queue_rejects));
+  check_latency_target();
+  expect_cover("bad_frame_passed_groups", 4);
+  expect_cover("group_behind_bad_frame", 4);
 endtask

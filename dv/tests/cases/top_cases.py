@@ -738,6 +738,79 @@ def case_monitor():
     return c
 
 
+# Frame layouts of the rounds behind a bad frame: VLAN tag and IP option
+# words, each of which still holds 45 BBO messages within the Ethernet maximum
+BEHIND_BAD_LAYOUTS = [(False, 0), (True, 0), (False, 1), (True, 4)]
+
+
+def case_behind_bad(name, seed, triggers, lanes, repeat):
+    """Line A's copy of a packet decides on its last messages and fails FCS.
+    The next frame on line A, at the minimum gap, carries the sequence that
+    the arbiter still expects, which is the same one, and starts with the
+    first trigger messages again, so the pairs that the bad frame end freed
+    decide at once behind the take-back of the bad frame's reservations.
+    Line B has no copy of the bad frame and its copy of the next one comes
+    30 cycles after A's."""
+    c = Case(name, seed)
+    count = max(lanes, triggers)
+    ids = make_ids(c, triggers + count + 1)
+    set_mids(c, ids)
+    trig = ids[:triggers]
+    filler_inst = ids[-1]
+    # trigger i is leg a of its pairs, with partners spread so that no
+    # instrument is in more than four pairs
+    pair = 0
+    for index in range(triggers):
+        for lane in range(lanes):
+            c.add_pair(pair, index, triggers + (index + lane) % count)
+            pair += 1
+    c.open_all(ids, skew=30)
+    c.warm(ids, 12, per_frame=40, skew=30)
+    for round_index, (vlan, opts) in enumerate(BEHIND_BAD_LAYOUTS):
+        move = 60 if round_index % 2 == 0 else -60
+        layout = dict(vlan=vlan, ip_opt_words=opts)
+        room = (uf.MAX_PAYLOAD_BYTES - 4 * opts - uf.PKT_HDR_BYTES) // 32
+        # the book undoes the bad frame's quotes, so the cursor's mids do too
+        mids = dict(c.quotes.mid)
+        msgs = [c.quotes.noisy(filler_inst) for _ in range(room - triggers)]
+        msgs += [c.quotes.bbo(inst, move) for inst in trig]
+        c.quotes.mid = mids
+        bad = c.packet(msgs, seq=c.next_seq)
+        good = c.packet([c.quotes.bbo(inst, move) for inst in trig[:repeat]] +
+                        [uf.heartbeat() for _ in range(4)])
+        bad_words = c.frame_words(bad, vlan, opts)
+        good_words = c.frame_words(good, vlan, opts)
+        # the good frame's start cycle has passed when the bad frame ends,
+        # so the driver starts it exactly IFG_WORDS_LR idle words later
+        c.send(0, bad, c.t, corrupt="fcs", **layout)
+        c.send(0, good, c.t, ifg=uf.IFG_WORDS_LR, **layout)
+        c.send(1, good, c.t + bad_words + uf.IFG_WORDS_LR + 30, **layout)
+        c.t += bad_words + good_words + 600
+        # exits of the pairs that entered, then fresh quotes for the
+        # instruments that the bad frame left stale
+        c.emit([c.quotes.bbo(inst, -move) for inst in trig[:repeat]], skew=30)
+        c.t += 600
+        # the variance that the moves raised decays before the next round
+        c.warm(ids, 24, per_frame=40, skew=30)
+        c.t += 1200
+    c.notes.append("a bad frame that passes %d groups, and the same sequence again on line A at the minimum gap"
+                   % (triggers * lanes))
+    return c
+
+
+def case_behind_bad_1():
+    return case_behind_bad("behind_bad_1", 129, 1, 1, 1)
+
+
+def case_behind_bad_8():
+    return case_behind_bad("behind_bad_8", 130, 2, 4, 2)
+
+
+def case_behind_bad_max():
+    # 45 BBO messages fill a frame at the Ethernet maximum, each in four pairs
+    return case_behind_bad("behind_bad_max", 131, BBO_PER_MAX_FRAME, 4, 8)
+
+
 CASES = {
     "main_path": case_main_path,
     "tie_fcs": case_tie_fcs,
@@ -768,6 +841,9 @@ CASES = {
     "release_wait_filler": case_release_wait_filler,
     "reports_early": case_reports_early,
     "hold_long": case_hold_long,
+    "behind_bad_1": case_behind_bad_1,
+    "behind_bad_8": case_behind_bad_8,
+    "behind_bad_max": case_behind_bad_max,
 }
 
 
