@@ -265,11 +265,40 @@ For every group of an unaborted burst, the testbench takes the cycles from
 the port cycle that carried its message's decisive ask price byte (on a good
 copy of the packet) to the group's first beat, when ``i_ord_ready`` was high
 throughout. The first group of a message and the later groups of the same
-message are counted apart, and so are orders from a standby copy that was
-replayed after an earlier or simultaneous copy failed, because those wait
-for the failed frame's end. ``make test-top`` prints the maximum and the
-median of each over every test. The target of 20 cycles for the first group
-is checked in ``latency`` and ``multi_trigger``.
+message are counted apart, and so are orders from a replayed standby copy,
+because those wait for the failed frame's end. A good copy counts as
+replayed when its first word came before a bad copy of the packet had
+ended, so that it was captured while the bad copy was forwarded. A good copy
+that starts after every bad copy has ended is forwarded live and counts
+with the others, as the frame right behind a bad frame does. ``make
+test-top`` prints the maximum and the median of each over every test. The
+target of 20 cycles for the first group is checked in ``latency``,
+``multi_trigger`` and the three ``behind_bad`` tests.
+
+The samples come from these frame layouts. ``latency`` has untagged and
+tagged frames with none, one or ten IP option words, and the trigger first,
+in the middle or last in its frame, on each fan-out lane. ``multi_trigger``
+has five triggers in one maximum-size frame. The ``behind_bad`` tests put a
+good frame on line A 5 idle words after a frame that failed FCS on the same
+line. That is 20 bytes, the Ethernet minimum of a 12-byte gap and an 8-byte
+preamble, and no capture uses a shorter gap between frames. Both frames are
+untagged, tagged, untagged with one IP option word, or tagged with four, one
+layout a round, so the next decisive byte comes 26, 27, 27 and 31 cycles
+after the bad frame's last word. The bad frame's passed groups come from its
+last messages, so that its decisions are still in risk when its end arrives.
+The other tests add the layouts of their own captures.
+
+The largest number of groups that one frame can pass is 180. A frame at the
+Ethernet maximum (1,518 bytes, 1,522 tagged) loses 62 bytes to the
+Ethernet, IPv4 and UDP headers, the packet header and the FCS (66 tagged),
+which leaves 1,456 bytes, or 45 BBO messages of 32 bytes. Up to four IP
+option words still leave room for all 45. Each BBO message updates at most
+four pairs, so a frame makes at most 180 decisions. They arrive four every
+8 cycles, which is exactly risk's rate of one start every second cycle, and
+with the port ready the builder sends one group every second cycle, so
+neither queue fills and all 180 can pass. A builder queue reject, with the
+port held, frees its pair before the frame ends, but a new decision still
+needs a pair update of its own, so the bound stays at 180.
 
 .. list-table:: Latency measured by ``make test-top`` (cycles)
    :header-rows: 1
@@ -290,6 +319,36 @@ is checked in ``latency`` and ``multi_trigger``.
      - 24
      - 201
      - 193
+
+These figures were taken before the ``behind_bad`` tests were added and
+before the copies forwarded live behind a bad copy were counted apart from
+replays. In ``fcs_after_start`` and ``commit_bad_frame`` line B's copy
+starts after A's bad copy has ended, so its three groups in each test now
+count with the others (15, 16 and 16 cycles) and no longer as replays. With
+the ``behind_bad`` tests in the suite, the first-group maximum is
+``behind_bad_max``'s, a known issue (see below). Their own figures, from
+``make tb-run-behind_bad_1``, ``make tb-run-behind_bad_8`` and ``make
+tb-run-behind_bad_max``, are these.
+
+.. list-table:: First group of the message right behind a bad frame (cycles)
+   :header-rows: 1
+
+   * - test
+     - groups the bad frame passed
+     - first group of the next frame
+     - decisions rejected with ``REJ_RISK_QUEUE``
+   * - ``behind_bad_1``
+     - 1
+     - 15 in every round
+     - none
+   * - ``behind_bad_8``
+     - 8
+     - 17, 16, 16 and 15
+     - none
+   * - ``behind_bad_max``
+     - 180
+     - 361, 360, 360 and 356
+     - 26 of 32 in every round
 
 Tests
 -----
@@ -535,6 +594,22 @@ Tests
        heartbeats behind each trigger, so the withdrawn replay also carries
        lookups and status changes that must leave no trace
      - as ``release_wait``
+   * - ``behind_bad_1``, ``behind_bad_8``, ``behind_bad_max``
+     - four rounds, one layout each. Line A carries a maximum-size frame
+       whose last messages decide on 1, 8 and 180 pairs (one pair, two
+       instruments in four pairs each, 45 instruments in four pairs each)
+       and whose FCS is bad. The arbiter withdraws it and still expects its
+       sequence, so the good frame 5 idle words behind it on line A carries
+       that sequence and is forwarded live. Any other sequence would be
+       captured and wait for a gap window. The good frame repeats the first
+       trigger messages (one, two and eight of them), so the pairs that the
+       bad frame end freed decide again at once. Line B has no copy of the
+       bad frame, and its copy of the good one comes 30 cycles after A's.
+       The bad frame must have passed the stated number of groups, the
+       first group of the good frame's first message must leave within 20
+       cycles, and no decision may be rejected with ``REJ_RISK_QUEUE``.
+     - the bad frame's groups passed, a group from the first message behind
+       it (``bad_frame_passed_groups``, ``group_behind_bad_frame``)
 
 The requirement's 10,000 random commits under line-rate traffic run in
 ``commit_random`` in about 15 seconds; the count is printed in its log.
@@ -662,6 +737,29 @@ specification and the model's does not.
        up here because risk, passing decisions at its full rate, holds off
        position updates.
      - reference model (release backlog)
+   * - ``behind_bad_max``
+     - four rounds of a bad frame that passed 180 groups, then a good frame
+       of the same sequence 5 idle words behind it on line A, whose first
+       eight messages decide on 32 pairs
+     - The model passes all 32 decisions of every good frame. The design
+       holds risk's starts while it takes back the bad frame's 180 groups,
+       for up to ``2 * n + 8`` (368) cycles. Its first group leaves 356 to
+       361 cycles after the decisive byte, against the target of 20, and 26
+       of the 32 decisions of each round are rejected with
+       ``REJ_RISK_QUEUE`` (104 in all). Those pairs go to cooldown in the
+       design, while the model waits for reports on groups that were never
+       sent, so the later bad frames' bursts, the log, four counters
+       (decisions, risk queue rejects, orders sent, log records) and the
+       open quantities differ as well. A trial run of the same capture with
+       the good frame 600 idle words behind the bad one, which was not kept,
+       agreed with the model in every burst, record and counter.
+     - risk (take-back of a bad frame's reservations)
+
+``behind_bad_1`` and ``behind_bad_8`` pass. After eight groups the hold
+delays the first group behind the bad frame by at most two cycles (17
+cycles). Trial runs of the ``behind_bad_8`` capture with 12, 16 and 24
+groups, which were not kept, gave 25, 33 and 49 cycles, about two more a
+group, with ``REJ_RISK_QUEUE`` rejects from 12 groups on.
 
 ``reports_early`` and ``replay_at_limit``, and ``reports`` and
 ``reset_after`` on event 43, failed against the RTL before the decision

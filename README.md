@@ -170,6 +170,7 @@ Each step measured alone beforehand, on the same machine under other load
 | --- | --- | --- | --- |
 | decisive byte to first order beat, first group of a message | at most 20 cycles | max 20, median 17 (3,446 samples) | `make test-top` |
 | later groups of the same message (reported separately) | none | max 23, median 19 (1,258 samples) | `make test-top` |
+| first group right behind a bad frame, minimum gap, 1, 8 and 180 passed groups | at most 20 cycles | 15, 17 and 361 (known issue 4); the two rows above predate these tests | `make tb-run-behind_bad_1`, `_8`, `_max` |
 | BBO every 8 cycles, every instrument in four pairs | no drop | no drop, no estimator stall | `make test-top` (line_rate), `make unit-est` |
 | mean error against float64 after warm-up, k = 2 to 16 | 2^-8 tick | worst 1.86e-3 half tick (k = 16) | `make unit-est` |
 | variance error against float64 after warm-up, k = 2 to 16 | 1% | worst 8.3e-6 relative (k = 2) | `make unit-est` |
@@ -220,9 +221,13 @@ budget of the path between two units.
    burst, counter, position and tag agrees with the model.
 4. A bad frame end that has decisions to take back holds risk's starts for
    up to 2n + 8 cycles for n passed groups (one position write port). A
-   decision right behind it misses the latency budget, and with many passed
+   decision right behind it can miss the latency budget, and with many passed
    groups later decisions are rejected with `REJ_RISK_QUEUE`. Only replayed
-   copies and frames right behind a bad frame are affected.
+   copies and frames right behind a bad frame are affected. At the minimum
+   gap between frames, 8 passed groups still leave the next frame's first
+   group at 17 cycles, and `behind_bad_max` (180 groups) fails as a listed
+   known issue at 356 to 361 cycles, with 26 of 32 decisions a round
+   rejected.
 5. The log port carries one 8-beat record every 8 cycles. Four decisions a
    message at line rate fill the 256-record ring after 85 messages; the
    overflow is counted and the serials show the gap.
