@@ -302,8 +302,13 @@ queue to risk (8 entries) has no room. The queue fills only when risk holds
 off position updates, which it does while decisions pass at its full rate
 and leave it no free write cycle. A release takes precedence over a waiting
 report and is processed in two consecutive cycles, one per leg. When several
-releases wait, the lowest pair goes first. A release only sends position
-updates and changes no pair state.
+releases wait, the lowest pair goes first, and of one pair's two releases
+the one in record 0 (the group with the even serial). The release chosen
+this way goes first even while its pair still holds back its next item (see
+below). It then waits for that hold, and no other report or release is
+processed meanwhile. A release only sends position updates and changes no
+pair state. Its record is free from the cycle in which its second leg is
+processed.
 
 A report taken on the port in cycle ``t`` is processed in cycle ``t + 1`` at
 the earliest. An item (a report or a release leg) processed in cycle ``s``
@@ -314,6 +319,15 @@ group are on the port in cycles 100 and 103 and nothing else waits, they are
 processed in cycles 101 and 110, and the pair leaves PENDING for signals
 from cycle 120. A pair that goes to COOLDOWN this way starts its timer at
 the first visit in cycle 120 or later.
+
+The second leg of a release is not held back by its first, and the hold
+counts from the second. For example, when releases of pair 1 wait in both
+records and one of pair 31 in record 0, all from cycle 200 and with nothing
+else in process, pair 1's record 0 release is processed in cycles 200 and
+201. Its record 1 release waits for the hold and goes in cycles 210 and 211,
+and pair 31's follows in cycles 212 and 213. Pair 31's record is free from
+cycle 213, so a pair 31 kept PENDING for it takes signals again from cycle
+214.
 
 The held quantities are stored twice, in two 1R1W RAMs of 256 x 48 that
 take every write together. An exit reads the pair's quantities in the
