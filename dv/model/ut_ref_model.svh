@@ -23,6 +23,15 @@ parameter int unsigned SCAN_SLACK = 2 * NUM_PAIRS + 4;
 parameter int unsigned SCAN_PHASE = 3;
 parameter int unsigned REPORT_LAT = 11;
 parameter int unsigned REPORT_SPACING = 9;
+// Position updates wait in the FSM's queue to risk and in risk's own queue,
+// and risk writes one in each cycle that no decision's result uses. An
+// update the pipe makes in cycle s is on o_pos from s + 1 and written from
+// s + 2 at the earliest.
+parameter int unsigned POS_QUEUE_DEPTH = 8;
+parameter int unsigned RISK_POS_DEPTH = 4;
+// A bad frame end holds risk's write port while it takes back the frame's
+// reservations, one leg a cycle and a few cycles of pipe around them
+parameter int unsigned TAKE_BACK_SLACK = 8;
 parameter int unsigned LOOKUP_CMD_CYCLES = 1024;
 parameter int unsigned CMD_CYCLES = 64;
 parameter int unsigned OUTCOME_SLACK = 24;
@@ -31,9 +40,6 @@ parameter int unsigned BUILD_QUEUE_LIMIT = 6;
 parameter int unsigned RISK_QUEUE_LIMIT = 6;
 parameter int unsigned HOST_LAG = 4;
 parameter int unsigned KILL_SLACK = 4;
-// A released group's record is free once both release legs have passed the
-// report pipe, counted from the cycle its outcome reaches the pair
-parameter int unsigned RECORD_FREE_LAT = 2;
 // The book judges tag holds in the cycle before a message's ingress stamp,
 // which is its header token's arbiter cycle less two; the log takes an
 // outcome from its queue CHK_DELAY + 1 cycles after it
@@ -66,7 +72,6 @@ class ut_ref_pair;
   int unsigned cfg_cooldown;
   cycle_t timer_start;
   cycle_t left_pending;
-  cycle_t report_start;
   bit timed_out;
 
   // Release records, by the serial's lowest bit: the cycle each is free
@@ -87,7 +92,6 @@ class ut_ref_pair;
     sent = 1'b0;
     timed_out = 1'b0;
     left_pending = 0;
-    report_start = 0;
     record_free = '{0, 0};
     deferred = 1'b0;
     deferred_state = PST_FLAT;
@@ -101,6 +105,28 @@ class ut_ref_early;
   int unsigned slot[2];
   side_e side[2];
   int unsigned qty[2];
+endclass
+
+// A report or a release waiting for the FSM's report pipe. A report keeps
+// what its take cycle decided of it.
+class ut_ref_pipe_item;
+  cycle_t ready;
+  int unsigned pair;
+  rpt_t report;
+  bit taken_ok;
+  order_id_t order_id;
+  int unsigned slot[2];
+  side_e side[2];
+  int unsigned qty[2];
+endclass
+
+// Position update on its way from the report pipe to risk's write port
+class ut_ref_pos_upd;
+  int unsigned slot;
+  side_e side;
+  longint unsigned fill;
+  longint unsigned release_qty;
+  cycle_t cycle;
 endclass
 
 // Decisions and frame ends on their way through risk and the builder, with
@@ -255,12 +281,26 @@ class ut_ref_model;
   longint tat_global;
   longint tat_pair[NUM_PAIRS];
   cycle_t risk_last_start;
-  cycle_t report_last_start;
   cycle_t kill_change_cycle;
   cycle_t last_result_cycle;
   cycle_t risk_starts[$];
   bit kill_r;
   ut_ref_burst burst;
+
+  // Report pipe and position updates: reports in take order, releases
+  // waiting for the pipe, the release whose leg b comes next, the last cycle
+  // the pipe has run, the first cycle each pair's next item may go, the
+  // updates queued in the FSM and in risk, and risk's write cycles that
+  // decisions use
+  ut_ref_pipe_item pipe_reports[$];
+  ut_ref_pipe_item pipe_releases[$];
+  ut_ref_pipe_item pipe_leg_b;
+  cycle_t pipe_time;
+  cycle_t pipe_pair_next[NUM_PAIRS];
+  ut_ref_pos_upd pos_fsm_q[$];
+  ut_ref_pos_upd pos_risk_q[$];
+  bit risk_write_busy[cycle_t];
+  cycle_t release_wait_max;
 
   // Builder queue and order port. Each entry is a passed group or a frame
   // end, in stream order; ready changes come from the testbench.
@@ -440,7 +480,15 @@ class ut_ref_model;
     gen_saved.delete();
     tat_global = longint'(cycle);
     risk_last_start = 0;
-    report_last_start = 0;
+    pipe_reports.delete();
+    pipe_releases.delete();
+    pipe_leg_b = null;
+    pipe_time = cycle;
+    foreach (pipe_pair_next[p]) pipe_pair_next[p] = 0;
+    pos_fsm_q.delete();
+    pos_risk_q.delete();
+    risk_write_busy.delete();
+    release_wait_max = 0;
     kill_change_cycle = 0;
     last_result_cycle = 0;
     risk_starts.delete();
@@ -1272,6 +1320,7 @@ class ut_ref_model;
       take_token(tok);
     end
     drain_timed(horizon);
+    pipe_run_before(horizon);
     build_step(horizon);
     settle_sent(horizon);
     fire_timeouts(horizon);
@@ -1289,6 +1338,7 @@ class ut_ref_model;
   function void drain_timed(cycle_t horizon);
     while (timed_q.size() > 0 && timed_q[0].cycle < horizon) begin
       ut_ref_timed item = timed_q.pop_front();
+      pipe_run_before(item.cycle);
       fire_timeouts(item.cycle);
       if (item.frame_end) begin
         // A frame none of whose decisions got into the builder needs no
@@ -1901,11 +1951,17 @@ class ut_ref_model;
         REJ_RATE_GLOBAL: stat[ST_REJ_RATE_GLOBAL]++;
         default: stat[ST_REJ_RATE_PAIR]++;
       endcase
+      risk_write_busy[result] = 1'b1;
       log_decision(group, OUT_REJECT, reason, result, 1'b1, 0);
       tag_until_logged(group.tag, result);
       pair_outcome_reject(group.pair, group.order_id, result + REJ_FREE_LAT, 1'b0);
       return;
     end
+
+    // Leg a's reservation takes the write port in the result cycle and leg
+    // b's in the next
+    risk_write_busy[result] = 1'b1;
+    risk_write_busy[result + 1] = 1'b1;
 
     // Reservation and tokens. A decision of a frame whose bad end has
     // already passed the model's FSM is taken back with the rest of its
@@ -2208,7 +2264,8 @@ class ut_ref_model;
 
   // A builder reject or abort gives its open quantity back once its frame
   // has ended good, and never after a bad end, whose reservations risk takes
-  // back. The group's release record is in use until then.
+  // back. The group's release record is in use until the report pipe has
+  // taken both legs of the release.
   function void give_back(int unsigned index, order_id_t order_id, frame_id_t frame_id,
                           cycle_t cycle);
     ut_ref_pair state = pair[index];
@@ -2223,8 +2280,8 @@ class ut_ref_model;
       return;
     end
     if (frame_ended[frame_id] == 1) begin
-      for (int leg = 0; leg < 2; leg++) pos_update(legs.slot[leg], legs.side[leg], 0, legs.qty[leg], cycle);
-      record_done(index, order_id, cycle + RECORD_FREE_LAT);
+      record_done(index, order_id, RECORD_HELD);
+      queue_release(index, order_id, legs, cycle + 1);
     end else begin
       record_done(index, order_id, cycle);
     end
@@ -2236,19 +2293,23 @@ class ut_ref_model;
   function void frame_done(frame_id_t frame_id, bit good, cycle_t cycle);
     frame_ended[frame_id] = good ? 1 : 2;
     if (!good && frame_passed.exists(frame_id)) begin
+      int unsigned legs_back = 0;
       foreach (frame_passed[frame_id][i]) begin
         ut_ref_group group = frame_passed[frame_id][i];
-        for (int leg = 0; leg < 2; leg++) pos_update(group.slot[leg], group.side[leg], 0, group.qty[leg], cycle);
+        for (int leg = 0; leg < 2; leg++) begin
+          pos_update(group.slot[leg], group.side[leg], 0, group.qty[leg], cycle);
+          if (group.qty[leg] != 0) legs_back++;
+        end
       end
+      for (int unsigned i = 1; i <= legs_back + TAKE_BACK_SLACK; i++) risk_write_busy[cycle + i] = 1'b1;
     end
     frame_passed.delete(frame_id);
     if (frame_held.exists(frame_id)) begin
       foreach (frame_held[frame_id][i]) begin
         ut_ref_early legs = frame_held[frame_id][i];
         order_id_t order_id = frame_held_id[frame_id][i];
-        if (good)
-          for (int leg = 0; leg < 2; leg++) pos_update(legs.slot[leg], legs.side[leg], 0, legs.qty[leg], cycle);
-        record_done(order_id[31:24], order_id, good ? cycle + RECORD_FREE_LAT : cycle);
+        if (good) queue_release(order_id[31:24], order_id, legs, cycle + 1);
+        else record_done(order_id[31:24], order_id, cycle);
       end
       frame_held.delete(frame_id);
       frame_held_id.delete(frame_id);
@@ -2324,51 +2385,178 @@ class ut_ref_model;
     if (state.final_seen[0] && state.final_seen[1]) pair_finish(index, cycle, cycle);
   endfunction
 
+  // A report taken in cycle t belongs to an outstanding group only if the
+  // pair is marked sent in cycle t with the group's serial parity, which
+  // settle_sent has already applied for every take before this cycle. The
+  // rest of the match is the pipe's, when it processes the report.
   function void apply_report(rpt_t report_in, cycle_t cycle);
     int unsigned index = report_in.order_id[31:24];
+    ut_ref_pair state = pair[index];
+    ut_ref_pipe_item item = new();
+
+    if (verbose && !$isunknown(report_in))
+      $display("model: report at cycle %0d order %08h leg %0d qty %0d final %0d reject %0d (pair %s)",
+               cycle, report_in.order_id, report_in.leg, report_in.qty, report_in.final_rpt,
+               report_in.reject, state.state.name());
+    item.ready = cycle + 1;
+    item.pair = index;
+    item.report = report_in;
+    item.taken_ok = state.sent && state.order_id[0] == report_in.order_id[0];
+    if (item.taken_ok && state.state == PST_PENDING && pend_timeout != 0 &&
+        cycle + SCAN_SLACK >= state.timer_start + pend_timeout &&
+        cycle <= state.timer_start + pend_timeout + SCAN_SLACK)
+      warning_out.push_back($sformatf("report for pair %0d at cycle %0d near its pending timeout",
+                                      index, cycle));
+    pipe_reports.push_back(item);
+  endfunction
+
+  // A release of a group's open quantity waits for the pipe from the given
+  // cycle on
+  function void queue_release(int unsigned index, order_id_t order_id, ut_ref_early legs,
+                              cycle_t ready);
+    ut_ref_pipe_item item = new();
+    item.ready = ready;
+    item.pair = index;
+    item.order_id = order_id;
+    item.slot = legs.slot;
+    item.side = legs.side;
+    item.qty = legs.qty;
+    pipe_releases.push_back(item);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Report pipe and position updates
+  // ---------------------------------------------------------------------------
+
+  // The pipe processes one item a cycle: a release ahead of a report, a
+  // release's two legs in consecutive cycles, and reports in take order. An
+  // item holds back the next item of its pair for REPORT_SPACING cycles, and
+  // nothing goes while the queue to risk has no room. The lowest release
+  // goes first even while its pair is held back, and nothing passes it.
+  // Risk takes the queued updates in the write cycles that its decisions
+  // leave free.
+  function void pipe_run_before(cycle_t cycle);
+    if (cycle > 0) pipe_run(cycle - 1);
+  endfunction
+
+  function void pipe_run(cycle_t to);
+    while (pipe_time < to) begin
+      if (pipe_reports.size() == 0 && pipe_releases.size() == 0 && pipe_leg_b == null &&
+          pos_fsm_q.size() == 0 && pos_risk_q.size() == 0) begin
+        cycle_t busy;
+        while (risk_write_busy.first(busy) && busy <= to) risk_write_busy.delete(busy);
+        pipe_time = to;
+        break;
+      end
+      pipe_time++;
+      pipe_step(pipe_time);
+    end
+  endfunction
+
+  function void pipe_step(cycle_t cycle);
+    int pick = -1;
+
+    // Risk's write port
+    if (risk_write_busy.exists(cycle)) begin
+      risk_write_busy.delete(cycle);
+    end else if (pos_risk_q.size() > 0 && pos_risk_q[0].cycle < cycle) begin
+      ut_ref_pos_upd update = pos_risk_q.pop_front();
+      pos_update(update.slot, update.side, update.fill, update.release_qty, cycle);
+    end
+
+    // o_pos into risk's queue
+    if (pos_fsm_q.size() > 0 && pos_fsm_q[0].cycle < cycle && pos_risk_q.size() < RISK_POS_DEPTH) begin
+      ut_ref_pos_upd update = pos_fsm_q.pop_front();
+      update.cycle = cycle;
+      pos_risk_q.push_back(update);
+    end
+
+    // One item of the pipe
+    if (pipe_leg_b != null) begin
+      pipe_release_leg(pipe_leg_b, 1, cycle);
+      pipe_leg_b = null;
+      return;
+    end
+    foreach (pipe_releases[i]) begin
+      ut_ref_pipe_item item = pipe_releases[i];
+      if (item.ready > cycle) continue;
+      if (pick < 0 || release_key(item) < release_key(pipe_releases[pick])) pick = i;
+    end
+    if (pick >= 0) begin
+      // The lowest release waits for its pair and for room for both its
+      // legs, and holds back every other item meanwhile
+      if (pipe_pair_next[pipe_releases[pick].pair] > cycle || pos_fsm_q.size() + 2 > POS_QUEUE_DEPTH)
+        return;
+      pipe_leg_b = pipe_releases[pick];
+      pipe_releases.delete(pick);
+      if (cycle - pipe_leg_b.ready > release_wait_max) release_wait_max = cycle - pipe_leg_b.ready;
+      pipe_release_leg(pipe_leg_b, 0, cycle);
+      return;
+    end
+    if (pipe_reports.size() == 0 || pos_fsm_q.size() >= POS_QUEUE_DEPTH) return;
+    if (pipe_reports[0].ready > cycle || pipe_pair_next[pipe_reports[0].pair] > cycle) return;
+    pipe_report(pipe_reports.pop_front(), cycle);
+  endfunction
+
+  // Releases go by pair, and of one pair's two the one in record 0 first
+  function longint unsigned release_key(ut_ref_pipe_item item);
+    return 2 * item.pair + item.order_id[0];
+  endfunction
+
+  function void queue_pos(int unsigned slot, side_e side, longint unsigned fill,
+                          longint unsigned release_qty, cycle_t cycle);
+    ut_ref_pos_upd update;
+    if (fill == 0 && release_qty == 0) return;
+    update = new();
+    update.slot = slot;
+    update.side = side;
+    update.fill = fill;
+    update.release_qty = release_qty;
+    update.cycle = cycle;
+    pos_fsm_q.push_back(update);
+  endfunction
+
+  // A release's record is free once the pipe has taken its second leg
+  function void pipe_release_leg(ut_ref_pipe_item item, int unsigned leg, cycle_t cycle);
+    pipe_pair_next[item.pair] = cycle + REPORT_SPACING;
+    queue_pos(item.slot[leg], item.side[leg], 0, item.qty[leg], cycle);
+    if (leg == 1) begin
+      if (verbose)
+        $display("model: release of order %08h done at cycle %0d, waiting since %0d", item.order_id,
+                 cycle, item.ready);
+      record_done(item.pair, item.order_id, cycle);
+    end
+  endfunction
+
+  // A report on a leg that has had its final report, a leg of quantity zero
+  // included, is dropped and counted too
+  function void pipe_report(ut_ref_pipe_item item, cycle_t cycle);
+    rpt_t report_in = item.report;
+    int unsigned index = item.pair;
     ut_ref_pair state = pair[index];
     int unsigned leg = report_in.leg;
     longint unsigned open;
     longint unsigned fill;
     bit final_report = report_in.final_rpt || report_in.reject;
-    cycle_t start = cycle + 1;
-    cycle_t settled;
 
-    // Report pipe: one report a cycle in order, a pair's reports kept apart
-    if (start <= report_last_start) start = report_last_start + 1;
-    if (state.report_start != 0 && start < state.report_start + REPORT_SPACING)
-      start = state.report_start + REPORT_SPACING;
-    report_last_start = start;
-    state.report_start = start;
-    settled = start + REPORT_LAT - 1;
-
-    if (verbose && !$isunknown(report_in))
-      $display("model: report at cycle %0d order %08h leg %0d qty %0d final %0d reject %0d (pair %s)",
-               cycle, report_in.order_id, leg, report_in.qty, report_in.final_rpt,
-               report_in.reject, state.state.name());
-    // A group is outstanding from the take of its burst's last beat, which
-    // settle_sent has already applied for every take before this cycle. A
-    // report on a leg that has had its final report, a leg of quantity zero
-    // included, is dropped and counted too.
-    if (state.state != PST_PENDING || !state.sent || state.order_id != report_in.order_id ||
+    pipe_pair_next[index] = cycle + REPORT_SPACING;
+    if (!item.taken_ok || state.state != PST_PENDING || state.order_id != report_in.order_id ||
         state.final_seen[leg]) begin
-      if (verbose) $display("model: report at cycle %0d for order %08h dropped", cycle,
-                            report_in.order_id);
+      if (verbose) $display("model: report for order %08h dropped at cycle %0d", report_in.order_id,
+                            cycle);
       stat[ST_RPT_UNMATCHED]++;
       return;
     end
-    if (pend_timeout != 0 && cycle + SCAN_SLACK >= state.timer_start + pend_timeout &&
-        cycle <= state.timer_start + pend_timeout + SCAN_SLACK)
-      warning_out.push_back($sformatf("report for pair %0d at cycle %0d near its pending timeout",
-                                      index, cycle));
+    if (verbose) $display("model: report for order %08h leg %0d taken by the pipe at cycle %0d",
+                          report_in.order_id, leg, cycle);
     open = state.qty[leg] - state.filled[leg];
     fill = report_in.reject ? 0 : (report_in.qty < open ? report_in.qty : open);
     state.filled[leg] += fill;
     if (is_entry(state.action)) state.held[leg] += fill;
     else state.held[leg] -= fill;
-    pos_update(state.slot[leg], state.side[leg], fill, final_report ? open - fill : 0, cycle);
+    queue_pos(state.slot[leg], state.side[leg], fill, final_report ? open - fill : 0, cycle);
     if (final_report) state.final_seen[leg] = 1'b1;
-    if (state.final_seen[0] && state.final_seen[1]) pair_finish(index, cycle, settled);
+    if (state.final_seen[0] && state.final_seen[1]) pair_finish(index, cycle, cycle + REPORT_LAT - 1);
   endfunction
 
   // The group ends with the report in the given cycle, and signals see the
