@@ -501,9 +501,12 @@ Tests
        three times, 1,500 cycles apart, so held groups outlive a turn of the
        monitor's 128 tags. The monitor runs at its reset values. No kill may
        rise, the cause and the trip counter stay zero, and every burst and
-       record must be the model's.
+       record must be the model's. The builder rejects the decisions made
+       during a hold, and their releases queue up in the report pipe at the
+       frame ends.
      - a beat waiting at the end of each hold (``hold_with_beat_waiting``),
-       decisions made during each hold, no kill
+       decisions made during each hold, a release that waits for the pipe
+       longer than one pair's hold (``release_backlog``), no kill
    * - ``reports_early``
      - five pairs, each entering on one message of a frame and exiting on a
        later one, four rounds, with the session engine in its early mode:
@@ -640,28 +643,7 @@ suspect, which is the unit that the specification's division of work
 points to, or the reference model where the design's result agrees with the
 specification and the model's does not.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 14 30 40 16
-
-   * - test
-     - stimulus
-     - model and design
-     - suspect
-   * - ``hold_long``
-     - the port held three times for 8,300 cycles at line rate
-     - No kill, no monitor violation, and every burst, counter and
-       position agrees. Six log records differ in order or message: pair
-       31 decides on packet 19 message 0 in the model and on message 15 in
-       the design, and packet 22 shows the same, each decision rejected by
-       the full builder queue. The pair's exit in frame 18
-       was rejected by the builder, so its next decision waited for the
-       held release of its previous group. The model frees a release record
-       two cycles after its release goes ahead at the frame end and does
-       not follow the backlog of releases in the report pipe, which builds
-       up here because risk, passing decisions at its full rate, holds off
-       position updates.
-     - reference model (release backlog)
+No top-level test fails at present.
 
 ``reports_early`` and ``replay_at_limit``, and ``reports`` and
 ``reset_after`` on event 43, failed against the RTL before the decision
@@ -670,6 +652,22 @@ port, and pass with them. ``hold_long`` tripped the builder's own queue
 assertions before those fixes, and the monitor's tag reuse (``MON_CAUSE``
 0x1D0D, then the kill switch) before the tag allocator that skips held
 tags.
+
+``hold_long`` then failed against the model in six log records. Pair 31
+decided on packet 19 message 0 in the model and on message 15 in the
+design, and packet 22 showed the same. Its exits during the hold were
+rejected by the full builder queue two to a frame, so at each frame end
+pairs 1, 2 and 31 had releases waiting in both records. The model freed a
+release record two cycles after the frame end. *Decision, risk and order
+builder* (Position updates and the report port) now states the order in
+which waiting releases go (by pair, then record 0 first, and the chosen
+release waits for its pair's hold with nothing passing it) and the cycle
+from which a record is free. The model follows the report pipe cycle by
+cycle, with the queue to risk and risk's free write cycles, and the test
+passes. In this traffic the backlog comes from the release order and the
+pair's hold alone. The queue to risk never held more than one update in
+this test, so it does not check how the model lets a release wait for room
+in that queue.
 
 ``long_frames`` used to fail on the standby buffer's frame-size assertion
 (``a_frame_size``), which fired on line B's captured copies of the 1,982-

@@ -1231,10 +1231,14 @@ task automatic test_hold_long();
   end
   finish_case();
   $display("INFO tags the model skipped because the builder held them: %0d", model.tags_skipped);
+  $display("INFO longest wait of a release for the report pipe in the model: %0d cycles",
+           model.release_wait_max);
+  cover_hit("release_backlog", model.release_wait_max > ut_ref_pkg::REPORT_SPACING);
   cover_hit("no_kill_after_holds", kill_rises == rises && !kill);
   if (kill_rises != rises) fail($sformatf("hold_long: o_kill rose %0d times", kill_rises - rises));
   expect_cover("hold_with_beat_waiting", HOLD_COUNT);
   expect_cover("decisions_during_hold", HOLD_COUNT);
+  expect_cover("release_backlog");
   expect_cover("no_kill_after_holds");
 endtask
 

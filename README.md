@@ -174,7 +174,7 @@ Each step measured alone beforehand, on the same machine under other load
 | mean error against float64 after warm-up, k = 2 to 16 | 2^-8 tick | worst 1.86e-3 half tick (k = 16) | `make unit-est` |
 | variance error against float64 after warm-up, k = 2 to 16 | 1% | worst 8.3e-6 relative (k = 2) | `make unit-est` |
 | decisions from mixed epochs, 10,000 random commits at line rate | zero | zero epoch errors, every burst agrees with the model | `make test-top` (commit_random) |
-| decision log records against the model, every top-level test | every record | every record matches field by field and stamps agree with the ports, in every test but `hold_long` (known issue 3) | `make test-top` |
+| decision log records against the model, every top-level test | every record | every record matches field by field and stamps agree with the ports, in every test | `make test-top` |
 | monitor violations in ordinary traffic, reset configuration | zero | zero in every top-level test, `hold_long`'s long port holds included | `make test-top` |
 | kill request after a monitor violation | a stated number of cycles | 10 cycles after the event's timestamp with its bank idle | `make unit-mon` |
 | RTL line and branch coverage, top-level suite | 90% | lines 95.4% (3,916 of 4,103), branches 92.5% (1,907 of 2,061) | `make cov-top` |
@@ -212,48 +212,42 @@ budget of the path between two units.
    budget only, so nothing has timed the assembled block after layout, and
    the whole synthesized block's equivalence gave no answer within 2,400 s
    in an earlier attempt (each routed unit is proved on its own).
-3. `hold_long` fails as a listed known issue because of the reference
-   model: it frees a pair's release record without the backlog of releases
-   that builds up while risk, passing decisions at full rate, holds off
-   position updates, so six log records of one pair differ. The design
-   shows no monitor violation and no kill under the long holds, and every
-   burst, counter, position and tag agrees with the model.
-4. A bad frame end that has decisions to take back holds risk's starts for
+3. A bad frame end that has decisions to take back holds risk's starts for
    up to 2n + 8 cycles for n passed groups (one position write port). A
    decision right behind it misses the latency budget, and with many passed
    groups later decisions are rejected with `REJ_RISK_QUEUE`. Only replayed
    copies and frames right behind a bad frame are affected.
-5. The log port carries one 8-beat record every 8 cycles. Four decisions a
+4. The log port carries one 8-beat record every 8 cycles. Four decisions a
    message at line rate fill the 256-record ring after 85 messages; the
    overflow is counted and the serials show the gap.
-6. The testbench places builder outcomes in the log order from what it saw
+5. The testbench places builder outcomes in the log order from what it saw
    at the port, and accepts a record up to four places later only across a
    risk queue reject, a kill reject or a kill abort. The interface
    specification now states those cycles, but the reference model does not
    follow them to the cycle yet. Every moved record is printed, and any
    other move fails the test (*Top-level test plan*, Decision log).
-7. A lookup-miss counter that read one less than the model (0x39 against
+6. A lookup-miss counter that read one less than the model (0x39 against
    0x3a) was seen once, in a version of `release_wait` with trades and
    status messages behind the trigger that was not kept. The kept variant,
    `release_wait_filler`, passes, and the case was not analysed.
-8. If every message tag but the current one is held, the book hands out
+7. If every message tag but the current one is held, the book hands out
    the next tag anyway and an assertion reports it. That real traffic
    cannot hold that many is argued in the monitor document, not proved.
-9. The integrity monitor is large: 158,416 cells in its own layout, because
+8. The integrity monitor is large: 158,416 cells in its own layout, because
    its per-bank records are flops.
-10. The deadline check finds a stuck trigger within a bound (6 to 21 cycles
-    after expiry with its bank idle), and cooldowns and pending timeouts end
-    within the FSM's scan window, not at an exact cycle. The pending-timeout
-    bound was not derived again after the builder's sent pairs moved a
-    cycle later.
-11. Proofs are at small sizes. The builder is proved at a queue of four and
+9. The deadline check finds a stuck trigger within a bound (6 to 21 cycles
+   after expiry with its bank idle), and cooldowns and pending timeouts end
+   within the FSM's scan window, not at an exact cycle. The pending-timeout
+   bound was not derived again after the builder's sent pairs moved a
+   cycle later.
+10. Proofs are at small sizes. The builder is proved at a queue of four and
     four pairs, without its sent pairs and held tags, and the log at its
     ring only. The Murphi model's 128-descriptor queues never fill, so it
     says nothing of a full queue. The first packet after reset or a
     resynchronisation is forwarded only after its frame ends.
-12. The RAM tiles are chosen by the macros' outline area, without halo, pin
+11. The RAM tiles are chosen by the macros' outline area, without halo, pin
     rows or straps, so narrow macros can still win (the pair table's
     software copy takes 34 macros where 16 wider ones would do).
-13. The newest logic has no planted-fault row: the take-back of bad frames'
+12. The newest logic has no planted-fault row: the take-back of bad frames'
     reservations in risk, the tag allocator and the held-tag counters, and
     the new lines of the FSM, risk and the builder.
