@@ -279,12 +279,12 @@ is checked in ``latency`` and ``multi_trigger``.
      - maximum
      - median
    * - first group of a message
-     - 3,446
+     - 3,554
      - 20
      - 17
    * - later groups of the same message
-     - 1,258
-     - 23
+     - 1,344
+     - 22
      - 19
    * - orders from a replayed standby copy
      - 24
@@ -538,6 +538,12 @@ Tests
        heartbeats behind each trigger, so the withdrawn replay also carries
        lookups and status changes that must leave no trace
      - as ``release_wait``
+   * - ``release_wait_trades_1`` to ``release_wait_trades_4``
+     - ``release_wait_filler`` with trades and status messages behind the
+       next trigger as well, from seeds 301 to 304. Each seed gives its own
+       mix, so the withdrawn replay is cut at a different message kind, and
+       the lookup-miss counter must still be the model's.
+     - as ``release_wait``
 
 The requirement's 10,000 random commits under line-rate traffic run in
 ``commit_random`` in about 15 seconds; the count is printed in its log.
@@ -624,9 +630,11 @@ that left it out fails. The simulator builds both groups.
 
 A run of ``.ci/run`` on a fresh clone of the final RTL (8 cores) measured
 95.4% of lines (3,916 of 4,103 points) and 92.5% of branches (1,907 of
-2,061) over all 40 tests of the suite. The whole run took 26 minutes, and
-its largest process was a coverage compile at 10.7 GB. On a machine with two
-cores the coverage target will take several times longer.
+2,061) over all 40 tests that the suite had then. The whole run took 26
+minutes, and its largest process was a coverage compile at 10.7 GB. On a
+machine with two cores the coverage target will take several times longer.
+The four ``release_wait_trades`` tests came later, and ``make cov-top`` has
+not been run with them.
 The cover points above are checked by the tests
 themselves in both simulators.
 
@@ -643,7 +651,41 @@ suspect, which is the unit that the specification's division of work
 points to, or the reference model where the design's result agrees with the
 specification and the model's does not.
 
-No top-level test fails at present.
+.. list-table::
+   :header-rows: 1
+   :widths: 14 30 40 16
+
+   * - test
+     - stimulus
+     - model and design
+     - suspect
+   * - ``release_wait_trades_2``, ``release_wait_trades_3``
+     - both copies of a trigger packet bad, B's replayed and then withdrawn
+       by its own bad FCS, two rounds. In every round the model's last
+       replayed token before the withdrawal is the instrument field of a
+       trade (or, in the second round of ``release_wait_trades_3``, a status
+       message) for an ID outside the table.
+     - Every burst and log record agrees. The lookup-miss counter (event
+       16) reads 0x46 against the model's 0x48, and 0x4a against 0x4c, one
+       less in each round. A probe (not kept) that read the counter every
+       five cycles in ``release_wait_trades_2`` found the first round's
+       difference appear at the replay's withdrawal. The ``ts_base`` of
+       the replayed triggers compared by hand (packets 5 and 17 here,
+       packet 8 of ``tie_fcs_early`` and packet 7 of ``replay_at_limit``)
+       is a cycle later than the model's header token less two, while
+       their live copies agree. So the design's replay runs a cycle
+       behind, and its withdrawn replay forwards one token fewer.
+       With the live copy's bad verdict in cycle ``v`` and its
+       ``TOK_FRAME_END`` on ``o_tok`` in ``v + 1``, the forwarder is idle at
+       the start of ``v + 1``, and the replay's ``TOK_FRAME_START`` belongs
+       in that cycle's slot, on ``o_tok`` in ``v + 2`` (*Feed arbiter*,
+       Ordering rules, Starting a packet and Output slot), with the first
+       word a cycle later. The design's first replayed word leaves in
+       ``v + 4``. Whether its start token or its first word is late cannot
+       be told from the ports.
+       ``release_wait_trades_1`` and ``_4`` cut at a field without a lookup
+       and pass.
+     - ``ut_feed_arbiter``
 
 ``reports_early`` and ``replay_at_limit``, and ``reports`` and
 ``reset_after`` on event 43, failed against the RTL before the decision
@@ -668,6 +710,11 @@ passes. In this traffic the backlog comes from the release order and the
 pair's hold alone. The queue to risk never held more than one update in
 this test, so it does not check how the model lets a release wait for room
 in that queue.
+
+The lookup-miss counter that once read 0x39 against the model's 0x3a came
+from a version of ``release_wait`` with trades and status messages that was
+not kept. The four ``release_wait_trades`` seeds were added to find it
+again, and two of them show it (see the table above).
 
 ``long_frames`` used to fail on the standby buffer's frame-size assertion
 (``a_frame_size``), which fired on line B's captured copies of the 1,982-

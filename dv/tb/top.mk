@@ -12,7 +12,8 @@ TB_TESTS ?= main_path tie_fcs skew_loss loss_both multi_trigger fcs_after_start 
 	commit_decisive commit_random reset_traffic reset_after latency drain_commit apb_errors \
 	status_irq table_updates commit_bad_frame drain_pending k_beta_change tie_fcs_early \
 	long_frames abort_causes log_overflow log_reset log_disable mon_disabled mon_late mon_early mon_map mon_beat_start \
-	hold_long reports_early replay_at_limit release_wait release_wait_filler
+	hold_long reports_early replay_at_limit release_wait release_wait_filler \
+	release_wait_trades_1 release_wait_trades_2 release_wait_trades_3 release_wait_trades_4
 TB_COV_BUILD := $(TB_BUILD)/cov
 # The coverage build inlines every test into one coroutine, which the C++
 # compiler takes hours to optimise and which needs more memory than a CI
@@ -25,7 +26,8 @@ TB_COV_TESTS_A ?= main_path tie_fcs skew_loss loss_both multi_trigger fcs_after_
 TB_COV_TESTS_B ?= drain_commit apb_errors status_irq table_updates commit_bad_frame drain_pending \
 	k_beta_change tie_fcs_early long_frames abort_causes log_overflow log_reset log_disable \
 	mon_disabled mon_late mon_early mon_map mon_beat_start replay_at_limit release_wait \
-	release_wait_filler
+	release_wait_filler release_wait_trades_1 release_wait_trades_2 release_wait_trades_3 \
+	release_wait_trades_4
 TB_COV_FLAGS := --cc --exe --main --timing --assert --coverage-line -Wno-fatal -Wno-lint -Wno-style \
 	--x-initial unique --x-assign unique
 TB_COV_CFLAGS := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0

@@ -49,6 +49,10 @@ task automatic run_test(string name);
     "replay_at_limit": test_replay_at_limit();
     "release_wait": test_release_wait("release_wait");
     "release_wait_filler": test_release_wait("release_wait_filler");
+    "release_wait_trades_1": test_release_wait("release_wait_trades_1");
+    "release_wait_trades_2": test_release_wait("release_wait_trades_2");
+    "release_wait_trades_3": test_release_wait("release_wait_trades_3");
+    "release_wait_trades_4": test_release_wait("release_wait_trades_4");
 `endif
     default: fail($sformatf("no test named %s in this build", name));
   endcase

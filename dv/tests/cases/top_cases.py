@@ -2,6 +2,7 @@
 """Feed captures and scenario settings for the top-level tests."""
 
 import argparse
+import functools
 import os
 import sys
 
@@ -643,7 +644,7 @@ def case_replay_at_limit():
     return c
 
 
-def case_release_wait(name="release_wait", seed=126, trade_filler=False):
+def case_release_wait(name="release_wait", seed=126, trade_filler=False, trades_after=False):
     """Both copies of a trigger packet turn bad while the test holds the
     order port, so the pair's second group ends bad while the first still
     waits for its outcome. A later trigger comes while the port is held."""
@@ -666,7 +667,8 @@ def case_release_wait(name="release_wait", seed=126, trade_filler=False):
         c.emit([c.quotes.bbo(ids[0], move)] + fill,
                a=dict(corrupt="fcs"), b=dict(corrupt="tail"), skew=60)
         c.t += 600
-        c.emit([c.quotes.bbo(ids[1], 0), c.quotes.bbo(ids[0], 0)] + [uf.heartbeat()], skew=30)
+        after = filler(c, 8) if trades_after else [uf.heartbeat()]
+        c.emit([c.quotes.bbo(ids[1], 0), c.quotes.bbo(ids[0], 0)] + after, skew=30)
         c.t += 2500
         # the variance that the trigger raised decays before the next round
         c.warm(ids, 40, skew=30)
@@ -677,6 +679,20 @@ def case_release_wait(name="release_wait", seed=126, trade_filler=False):
 def case_release_wait_filler():
     """The release wait with trades and status messages as the filler."""
     return case_release_wait("release_wait_filler", 126, trade_filler=True)
+
+
+# Seeds of the release wait with trades and status messages behind both
+# triggers; each seed gives its own mix, so the withdrawn replay is cut at a
+# different message kind
+RELEASE_WAIT_TRADE_SEEDS = {"release_wait_trades_1": 301, "release_wait_trades_2": 302,
+                            "release_wait_trades_3": 303, "release_wait_trades_4": 304}
+
+
+def case_release_wait_trades(name):
+    """The release wait with trades and status messages behind the bad
+    trigger and behind the next one, from the seed of its name."""
+    return case_release_wait(name, RELEASE_WAIT_TRADE_SEEDS[name], trade_filler=True,
+                             trades_after=True)
 
 
 def case_reports_early():
@@ -769,6 +785,10 @@ CASES = {
     "reports_early": case_reports_early,
     "hold_long": case_hold_long,
 }
+
+
+CASES.update({name: functools.partial(case_release_wait_trades, name)
+              for name in RELEASE_WAIT_TRADE_SEEDS})
 
 
 def main():

@@ -168,8 +168,8 @@ Each step measured alone beforehand, on the same machine under other load
 
 | figure | target | measured | command |
 | --- | --- | --- | --- |
-| decisive byte to first order beat, first group of a message | at most 20 cycles | max 20, median 17 (3,446 samples) | `make test-top` |
-| later groups of the same message (reported separately) | none | max 23, median 19 (1,258 samples) | `make test-top` |
+| decisive byte to first order beat, first group of a message | at most 20 cycles | max 20, median 17 (3,554 samples) | `make test-top` |
+| later groups of the same message (reported separately) | none | max 22, median 19 (1,344 samples) | `make test-top` |
 | BBO every 8 cycles, every instrument in four pairs | no drop | no drop, no estimator stall | `make test-top` (line_rate), `make unit-est` |
 | mean error against float64 after warm-up, k = 2 to 16 | 2^-8 tick | worst 1.86e-3 half tick (k = 16) | `make unit-est` |
 | variance error against float64 after warm-up, k = 2 to 16 | 1% | worst 8.3e-6 relative (k = 2) | `make unit-est` |
@@ -226,10 +226,14 @@ budget of the path between two units.
    specification now states those cycles, but the reference model does not
    follow them to the cycle yet. Every moved record is printed, and any
    other move fails the test (*Top-level test plan*, Decision log).
-6. A lookup-miss counter that read one less than the model (0x39 against
-   0x3a) was seen once, in a version of `release_wait` with trades and
-   status messages behind the trigger that was not kept. The kept variant,
-   `release_wait_filler`, passes, and the case was not analysed.
+6. After its live copy is withdrawn, the arbiter replays the captured copy
+   a cycle later than its ordering rules give. A replay that is withdrawn in
+   turn then forwards one token fewer than the model. `release_wait_trades_2`
+   and `release_wait_trades_3` fail as listed known issues because that token
+   is the instrument field of a trade or status message in both their
+   rounds, so the lookup-miss counter reads two less than the model (0x46
+   against 0x48, 0x4a against 0x4c). The replayed messages' `ts_base` is a
+   cycle later than the model's too, which no check compares.
 7. If every message tag but the current one is held, the book hands out
    the next tag anyway and an assertion reports it. That real traffic
    cannot hold that many is argued in the monitor document, not proved.
