@@ -54,6 +54,10 @@ task automatic run_test(string name);
     "replay_at_limit": test_replay_at_limit();
     "release_wait": test_release_wait("release_wait");
     "release_wait_filler": test_release_wait("release_wait_filler");
+    "release_wait_trades_1": test_release_wait("release_wait_trades_1");
+    "release_wait_trades_2": test_release_wait("release_wait_trades_2");
+    "release_wait_trades_3": test_release_wait("release_wait_trades_3");
+    "release_wait_trades_4": test_release_wait("release_wait_trades_4");
 `endif
     default: fail($sformatf("no test named %s in this build", name));
   endcase
@@ -1236,10 +1240,14 @@ task automatic test_hold_long();
   end
   finish_case();
   $display("INFO tags the model skipped because the builder held them: %0d", model.tags_skipped);
+  $display("INFO longest wait of a release for the report pipe in the model: %0d cycles",
+           model.release_wait_max);
+  cover_hit("release_backlog", model.release_wait_max > ut_ref_pkg::REPORT_SPACING);
   cover_hit("no_kill_after_holds", kill_rises == rises && !kill);
   if (kill_rises != rises) fail($sformatf("hold_long: o_kill rose %0d times", kill_rises - rises));
   expect_cover("hold_with_beat_waiting", HOLD_COUNT);
   expect_cover("decisions_during_hold", HOLD_COUNT);
+  expect_cover("release_backlog");
   expect_cover("no_kill_after_holds");
 endtask
 
