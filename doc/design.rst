@@ -127,10 +127,15 @@ ready travels back through a unit in the cycle it is asked for.
      - timing
    * - pair updates, book to estimator
      - the book
-     - the book sends an update only while it holds a credit. It starts with
-       ``PUPD_CREDITS`` (two) and gets one back for every ``o_pupd_credit``
-       pulse, which the estimator raises from a register when an update
-       leaves its skid buffer. An update on ``o_pupd`` is always taken.
+     - the book sends a record (a pair update, a frame end or a commit
+       token) only while it holds a credit. It starts with
+       ``PUPD_CREDITS`` (three) and gets one back for every
+       ``o_pupd_credit`` pulse, which the estimator raises from a register
+       when a record leaves its skid buffer of the same depth, and it may
+       spend a credit in the cycle its pulse arrives. A record on
+       ``o_pupd`` is always taken, and one that finds the skid empty and no
+       hazard issues in the cycle it arrives, so the stream keeps one
+       record a cycle.
    * - estimator and comparator tables
      - the book
      - read and commit strobes leave with the pair update that needs them;
@@ -141,14 +146,18 @@ ready travels back through a unit in the cycle it is asked for.
        pipeline register of the pair and both legs' slots (``pupd_t``
        carries them from the book's leg read). The data reach the FSM with
        the signal, and the FSM hands the limits and the bucket values to
-       risk inside the decision (``risk_cfg_t``). The limit table has two
-       read ports, one for each leg. ``o_fsm_commit`` and ``o_lim_commit``
-       flip the pair table and the limit and bucket tables as the commit
-       token passes the same stage.
+       risk inside the decision (``risk_cfg_t``), together with the global
+       risk values that it samples in the same cycle. The limit table has
+       two read ports, one for each leg. ``o_fsm_commit`` and
+       ``o_lim_commit`` flip the pair table, and the limit, bucket and
+       global risk values, as the commit token passes the same stage.
    * - decisions, FSM to risk and risk to the builder
      - the FSM, risk
-     - from their output registers. Risk flips the global risk values with
-       ``o_risk_commit`` from a register, as the token leaves it.
+     - from their output registers. Risk reads no table and no global
+       value of its own, so a decision right behind a commit token is
+       checked against the epoch that its own values came from.
+       ``o_risk_commit``, from a register as the token leaves risk, puts
+       the commit in force.
 
 Speculation
 -----------

@@ -18,7 +18,7 @@ package ut_pkg;
   parameter int unsigned LANE_W = $clog2(FANOUT);
 
   // Pair updates the book may send ahead of the estimator's credit returns
-  parameter int unsigned PUPD_CREDITS = 2;
+  parameter int unsigned PUPD_CREDITS = 3;
 
   // Port widths
   parameter int unsigned FEED_W = 32;
@@ -337,10 +337,18 @@ package ut_pkg;
 
   typedef logic [POS_W-1:0] inst_limit_t;
 
-  // Risk tables of a decision, read ahead of its signal
+  typedef struct packed {
+    logic [PRICE_W-1:0] band;
+    qty_t max_qty;
+    logic [POS_W-1:0] gross_limit;
+    bucket_cfg_t bucket;
+  } risk_global_cfg_t;
+
+  // Risk values of a decision, read ahead of its signal
   typedef struct packed {
     inst_limit_t [1:0] limit;
     bucket_cfg_t bucket;
+    risk_global_cfg_t global_cfg;
   } risk_cfg_t;
 
   typedef struct packed {
@@ -458,13 +466,6 @@ package ut_pkg;
     qty_t hedge_tol;
     logic [15:0] cooldown;
   } fsm_cfg_t;
-
-  typedef struct packed {
-    logic [PRICE_W-1:0] band;
-    qty_t max_qty;
-    logic [POS_W-1:0] gross_limit;
-    bucket_cfg_t bucket;
-  } risk_global_cfg_t;
 
   // Global values read outside the decision path, not banked
   typedef struct packed {
