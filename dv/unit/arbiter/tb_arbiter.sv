@@ -239,6 +239,22 @@ module tb_arbiter;
   int unsigned pkt_idle;
   int unsigned replays_checked;
 
+  // Output cycles of every packet, for the directed timing checks
+  typedef struct {
+    seq_t seq;
+    bit replayed;
+    longint start_at;
+    longint first_word_at;
+    longint end_at;
+    int unsigned words;
+    int unsigned idle;
+    verdict_e verdict;
+  } pkt_rec_t;
+
+  pkt_rec_t pkt_log[$];
+  longint pkt_start_at;
+  longint pkt_first_word_at;
+
   // The skid as the rules describe it: a commit that takes the slot of a due
   // live event puts that event into the skid, the skid leaves first, and a
   // cycle without an event of the line empties it
@@ -265,6 +281,7 @@ module tb_arbiter;
     foreach (stat_count[i]) stat_count[i] = 0;
     pkt_replayed = 0;
     pkt_idle = 0;
+    pkt_log.delete();
     replays_checked = 0;
     skid_full = 0;
     skid_loads = 0;
@@ -417,6 +434,8 @@ module tb_arbiter;
             pkt_words.delete();
             pkt_replayed = stat[4];
             pkt_idle = 0;
+            pkt_start_at = cycle;
+            pkt_first_word_at = -1;
             next_fid++;
             n_start++;
           end
@@ -431,6 +450,7 @@ module tb_arbiter;
             w.field = tok.field;
             w.last = tok.last;
             w.data = tok.data[31:0];
+            if (pkt_words.size() == 0) pkt_first_word_at = cycle;
             pkt_words.push_back(w);
             msg_open = !tok.last;
           end
@@ -444,6 +464,8 @@ module tb_arbiter;
                 fail($sformatf("replay of packet %0d had %0d idle cycles", pkt_seq, pkt_idle));
               replays_checked++;
             end
+            pkt_log.push_back('{pkt_seq, pkt_replayed, pkt_start_at, pkt_first_word_at, cycle,
+                              pkt_words.size(), pkt_idle, verdict_e'(tok.data[3:0])});
             in_pkt   = 0;
             msg_open = 0;
           end
@@ -894,6 +916,80 @@ module tb_arbiter;
     end_test(1);
   endtask
 
+  // Line A's copy of a 12-BBO packet fails at its end in cycle v, and line
+  // B's copy, 60 cycles behind, is replayed. The forwarder is idle from v + 1
+  // on, so the replay's start must be on the output in v + 2, its first word
+  // in v + 3, and one token a cycle follows. In the first two rounds line B's
+  // copy fails too, in cycle vb, while the replay still lags its line: every
+  // word read up to vb - 1 has left by vb, and the withdrawal is on the
+  // output in vb + 1. Line A then repeats the packet, good.
+  task automatic t_replay_start_after_withdrawal();
+    longint base;
+    longint va;
+    longint vb;
+    int unsigned rounds;
+    start_test("replay_start_after_withdrawal", 43, 2000);
+    gap_pct = 0;
+    book.all_bbo = 1;
+    book.default_msgs = 1;
+    void'(warm_up(0, 4, 0));
+    rounds = 0;
+    for (int i = 0; i < 3; i++) begin
+      seq_t s;
+      line_field_t words[$];
+      int live_at;
+      s = seq_t'(4 + i);
+      book.msgs_of[s] = 12;
+      book.words(s, words);
+      while (cycle < line_free[0] + 30 || cycle < line_free[1] + 30) @(posedge clk);
+      base = cycle + 2;
+      live_at = pkt_log.size();
+      va = add_frame(0, base, s, s, VRD_FCS);
+      vb = add_frame(1, base + 60, s, s, (i < 2) ? VRD_FCS : VRD_GOOD);
+      if (i < 2) void'(add_frame(0, vb + 20, s, s, VRD_GOOD));
+      while (cycle < line_free[0] + 10 || cycle < line_free[1] + 10 ||
+             cycle < va + words.size() + 20)
+      @(posedge clk);
+      if (pkt_log.size() < live_at + 2) begin
+        fail($sformatf("round %0d: %0d packets on the output", i, pkt_log.size() - live_at));
+        continue;
+      end
+      if (pkt_log[live_at].seq != s || pkt_log[live_at].replayed ||
+          pkt_log[live_at].verdict != VRD_FCS || pkt_log[live_at].end_at != va + 1)
+        fail($sformatf("round %0d: live copy not withdrawn in v + 1", i));
+      begin
+        pkt_rec_t r;
+        r = pkt_log[live_at+1];
+        if (r.seq != s || !r.replayed) begin
+          fail($sformatf("round %0d: packet after the withdrawal is not line B's replay", i));
+          continue;
+        end
+        if (r.start_at != va + 2)
+          fail($sformatf("round %0d: replay start in v + %0d, expected v + 2", i, r.start_at - va));
+        if (r.first_word_at != va + 3)
+          fail($sformatf(
+               "round %0d: first replayed word in v + %0d, expected v + 3", i, r.first_word_at - va
+               ));
+        if (r.idle != 0) fail($sformatf("round %0d: replay had %0d idle cycles", i, r.idle));
+        if (i < 2) begin
+          if (r.verdict != VRD_FCS || r.end_at != vb + 1)
+            fail($sformatf(
+                 "round %0d: replay withdrawn in vb + %0d, expected vb + 1", i, r.end_at - vb));
+          expect_count("words of the withdrawn replay", r.words, vb - va - 2);
+        end else begin
+          if (r.verdict != VRD_GOOD) fail($sformatf("round %0d: replay did not end good", i));
+          expect_count("words of the good replay", r.words, words.size());
+        end
+      end
+      rounds++;
+    end
+    run_out(300);
+    expect_count("rounds checked", rounds, 3);
+    expect_count("withdrawn", n_withdrawn, 5);
+    expect_count("lost", loss_total, 0);
+    end_test(1);
+  endtask
+
   // Line B's captured copy of N fails in the cycles around the one in which
   // line A's live N-1 ends and the copy would become the next replay
   task automatic t_replay_head_fails_at_start();
@@ -1336,6 +1432,7 @@ module tb_arbiter;
     t_window_min_frames("window_min_frames_plus_1", LONGEST_WINDOW + 1, 1, 0);
     t_window_min_frames("window_min_frames_plus_2", LONGEST_WINDOW + 2, 1, 1);
     t_replay_head_fails_at_start();
+    t_replay_start_after_withdrawal();
     t_gap_behind_backlog();
     t_bad_frames_in_gap();
     t_resync_corrupt("resync_corrupt_high", 25, 5000);
