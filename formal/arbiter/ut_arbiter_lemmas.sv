@@ -54,6 +54,9 @@ module ut_arbiter_lemmas
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !(i_read_inflight && (!replay || (i_replay_offset == '0))));
 
+  l_idle_offset :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(!replay && (i_replay_offset != '0)));
+
   l_loss_before_start :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !(i_loss_pending && (!replay || i_replay_body)));
@@ -105,6 +108,13 @@ module ut_arbiter_lemmas
   else begin
     errors++;
     $error("ut_arbiter_lemmas: read in flight outside a replay");
+  end
+
+  l_idle_offset :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !replay |-> (i_replay_offset == '0))
+  else begin
+    errors++;
+    $error("ut_arbiter_lemmas: replay offset left over outside a replay");
   end
 
   l_loss_before_start :

@@ -253,11 +253,13 @@ module ut_feed_arbiter
   logic replaying;
   logic rp_bad_now;
   logic rd_avail;
+  logic rd_line;
   logic rp_end_ready;
 
   assign replaying = (fwd_r == FWD_REPLAY);
   assign rp_bad_now = replaying && vrd_bad[fwd_line_r] && cap_is_head[fwd_line_r];
   assign rd_avail = rp_off_r < head_len[fwd_line_r];
+  assign rd_line = replaying ? fwd_line_r : start_replay[1];
   assign rp_end_ready = replaying && (rp_phase_r == RP_BODY) && !rd_avail &&
                         !rd_inflight_r && head_good[fwd_line_r];
 
@@ -289,6 +291,8 @@ module ut_feed_arbiter
       sel = SEL_NONE;
     end else if (loss_pending_r) begin
       sel = SEL_LOSS;
+    end else if (|start_replay) begin
+      sel = SEL_REPLAY_START;
     end else if (replaying && (rp_phase_r == RP_START) && !rp_bad_now) begin
       sel = SEL_REPLAY_START;
     end else if (rp_end_ready) begin
@@ -299,17 +303,21 @@ module ut_feed_arbiter
   end
 
   // Read issue, one word a cycle. The read is held while a replayed word
-  // goes into the skid, so that the skid empties in the next cycle.
+  // goes into the skid, so that the skid empties in the next cycle. A replay
+  // that starts from idle reads its first word in its start cycle, at offset
+  // zero, before fwd_line_r names its line.
   logic skid_load;
+  logic rd_first;
   logic rd_issue;
 
   assign skid_load = slot_taken && (sel != SEL_NONE);
-  assign rd_issue = replaying && !rp_bad_now && rd_avail &&
-                    ((rp_phase_r == RP_BODY) || (sel == SEL_REPLAY_START)) && !skid_load;
+  assign rd_first = !replaying && (sel == SEL_REPLAY_START) && (head_len[rd_line] != '0);
+  assign rd_issue = rd_first || (replaying && !rp_bad_now && rd_avail &&
+                    ((rp_phase_r == RP_BODY) || (sel == SEL_REPLAY_START)) && !skid_load);
 
   always_comb begin
     buf_rd_en = '0;
-    buf_rd_en[fwd_line_r] = rd_issue;
+    buf_rd_en[rd_line] = rd_issue;
     buf_pop = discard;
     if (sel == SEL_REPLAY_END) begin
       buf_pop[fwd_line_r] = 1'b1;
@@ -363,11 +371,12 @@ module ut_feed_arbiter
         tok.kind = TOK_LOSS;
         tok.data = loss_count;
       end
+      // The head being started always holds the expected sequence
       SEL_REPLAY_START: begin
         tok.kind = TOK_FRAME_START;
         tok.frame_id = fid_cnt_r;
-        tok.msg_idx = head_count[fwd_line_r];
-        tok.data = head_seq[fwd_line_r];
+        tok.msg_idx = head_count[rd_line];
+        tok.data = exp_r;
         tok_start = 1'b1;
       end
       SEL_REPLAY_END: begin
@@ -427,8 +436,7 @@ module ut_feed_arbiter
           end else if (start_any_replay) begin
             fwd_r <= FWD_REPLAY;
             fwd_line_r <= start_line;
-            rp_phase_r <= RP_START;
-            rp_off_r <= '0;
+            rp_phase_r <= (sel == SEL_REPLAY_START) ? RP_BODY : RP_START;
           end
           if (resync_go) begin
             mode_r <= MODE_NORMAL;
@@ -452,11 +460,13 @@ module ut_feed_arbiter
           if (rp_bad_now) begin
             fwd_r <= FWD_IDLE;
             rd_inflight_r <= 1'b0;
+            rp_off_r <= '0;
           end else if (sel == SEL_REPLAY_START) begin
             rp_phase_r <= RP_BODY;
           end else if (sel == SEL_REPLAY_END) begin
             fwd_r <= FWD_IDLE;
             exp_r <= exp_r + 1'b1;
+            rp_off_r <= '0;
           end
         end
         default: begin
@@ -650,6 +660,15 @@ module ut_feed_arbiter
   a_replay_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) replaying |-> !buf_empty[fwd_line_r])
   else $error("ut_feed_arbiter: replay without a buffered packet");
+
+  a_offset_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !replaying |-> (rp_off_r == '0))
+  else $error("ut_feed_arbiter: replay offset left over outside a replay");
+
+  a_start_sequence :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (sel == SEL_REPLAY_START) |-> (!buf_empty[rd_line] && (head_seq[rd_line] == exp_r)))
+  else $error("ut_feed_arbiter: replay start of a head that is not the expected packet");
 
   a_replay_data_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
