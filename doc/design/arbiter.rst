@@ -360,12 +360,30 @@ Latency
      - 1
    * - any of these three while the skid is full
      - 2
+   * - bad live verdict to the ``TOK_FRAME_START`` of the replayed copy
+     - 2
+   * - bad live verdict to the first word of the replayed copy
+     - 3
    * - word of a replay that has caught up with its line
      - 3
    * - replay rate
      - 1 token a cycle
    * - buffered verdict to the start of a resynchronised packet
      - 3, plus 1 for ``TOK_LOSS``
+
+A replay that starts in normal mode sends its ``TOK_FRAME_START`` in the
+cycle in which the idle forwarder picks it, and reads its first word in the
+same cycle. So when line A's live copy ends bad in cycle v and line B has
+captured the packet, the withdrawal is on ``o_tok`` in v + 1, the forwarder
+is idle and picks line B's head in v + 1, the replay's start is on ``o_tok``
+in v + 2, and its first word is there in v + 3 if line B presented that word
+in cycle v or earlier. If line B's copy then fails in cycle w while the
+replay still lags the line, its words are on ``o_tok`` from v + 3 to w and
+its withdrawal in w + 1, so it carries w - v - 2 words. A start that finds
+the slot taken by the skid or a commit waits for the next free slot. After
+resynchronisation the start leaves a cycle after the head is picked, behind
+its ``TOK_LOSS`` if there is one, because the lost count is formed from
+registers.
 
 A packet replayed after a withdrawal, or after resynchronisation, starts
 from the buffer up to one maximum frame (about 370 cycles) behind its line.
@@ -578,6 +596,17 @@ event per step.
   lines filled their queues and packets were dropped. The window now runs
   from the verdict of the packet beyond the gap (test gap_behind_backlog).
 
+What the top-level tests found
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* A replay picked by the idle forwarder in normal mode used to send its
+  ``TOK_FRAME_START`` only in the next cycle, so every replay after a
+  withdrawal ran a cycle behind these rules, and one withdrawn while it
+  lagged its line carried a word fewer. The top-level tests of a trigger
+  packet that fails on both lines found it by the lookup misses they count.
+  The start now leaves in the cycle it is picked, with the first read
+  (test replay_start_after_withdrawal).
+
 Decisions
 ~~~~~~~~~
 
@@ -651,6 +680,11 @@ good, in order, earlier than 3 cycles before its ``TOK_LOSS``.
    * - replay_head_fails_at_start
      - line B's buffered copy fails two cycles before to two cycles after
        the cycle in which it would be replayed
+   * - replay_start_after_withdrawal
+     - line A's copy of a 12-BBO packet fails and line B's copy, 60 cycles
+       behind, is replayed: start and first word in v + 2 and v + 3, one
+       token a cycle, and in two of three rounds line B's copy fails too and
+       its withdrawal leaves in w + 1 after w - v - 2 words
    * - gap_behind_backlog
      - a loss on both lines found behind a long replay, window of 380
        cycles, packets every 26 cycles
@@ -705,7 +739,7 @@ good, in order, earlier than 3 cycles before its ``TOK_LOSS``.
      - 500 packets, faults on both lines, a window drawn from 0 to 400 cycles,
        relaxed, with commits
 
-Results from ``make unit-arbiter``: 39 passed, 0 failed. In the directed
+Results from ``make unit-arbiter``: 40 passed, 0 failed. In the directed
 commit tests every commit took the first boundary after its request, at most
 9 cycles after it. At line rate the skid stayed full for at most 7 cycles in
 a row, and with words back to back it stayed full up to the packet's end
