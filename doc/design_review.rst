@@ -8,7 +8,7 @@ added the cases R1 to R6. A reading of the landed units and of the designs
 of the integrity monitor and the decision log added R7 to R11. A reading of
 the decision path, the monitor and the log for what a user meets in service
 (early session reports, a replay at a limit, long order-port backpressure)
-added R12 to R15, and R16 concerns the reference model. Each row gives the failing case, its severity, the fix (or the reason for none) and the test or run that covers
+added R12 to R15, and R16 concerns the reference model. The plan to register every unit boundary (*Design overview*, Unit boundaries) was read the same way before its RTL was written and added R17 to R20. Each row gives the failing case, its severity, the fix (or the reason for none) and the test or run that covers
 it. Top-level runs of the same cases are listed in the test plan.
 
 .. list-table::
@@ -313,3 +313,55 @@ it. Top-level runs of the same cases are listed in the test plan.
        outcomes share the outcome port as the builder's document gives it.
      - ``make test-top`` (release_wait, and the moved-record count of every
        test)
+   * - R17
+     - A commit lowers the maximum order size, and the commit token sits
+       right ahead of a decision on the decisive message. The decision reads
+       the new limit and bucket tables at the estimator's last stage, but
+       risk flips its global values only as the token leaves risk, a cycle
+       after the decision has started its checks. The decision passes a size
+       that its own epoch forbids, so its values come from two epochs.
+     - high
+     - Risk reads no global value of its own. The FSM copies the global risk
+       values into the decision together with the limits and the bucket,
+       and the configuration unit flips them on the same pulse as the limit
+       and bucket tables. Risk's own commit pulse only puts the commit in
+       force.
+     - ``make unit-risk`` (a decision right behind a commit token whose
+       outcome differs by bank), ``make unit-fsm`` (global values of the
+       signal's cycle), ``make test-top`` (commit_random,
+       commit_decisive)
+   * - R18
+     - With two credits and a book that adds a returned credit to its count
+       before spending it, a commit token followed by four fan-out lanes
+       reaches the estimator at cycles 3, 4, 6, 7 and 9, so the fourth lane's
+       first beat leaves at cycle 22. An estimator that registers every
+       update in its skid before issuing it costs a cycle on every update.
+     - medium
+     - Three credits. The book may spend a credit in the cycle its pulse
+       arrives, and an update that finds the skid empty and no hazard issues
+       in its arrival cycle, so the stream keeps one record a cycle.
+     - ``make unit-book`` and ``make unit-est`` (four lanes on consecutive
+       cycles behind a commit token), ``make test-top`` (latency,
+       commit_decisive)
+   * - R19
+     - If tokens took no credit, three updates of one pair a cycle apart,
+       followed by a frame end and a commit token, would hold three or four
+       records in a two-entry skid. A lost commit token leaves the commit
+       busy for ever, and a lost frame end leaves the frame speculative.
+     - medium
+     - Every record takes a credit, the skid has as many entries as there
+       are credits, and assertions check the skid's fill in the estimator
+       and the credit count in the book.
+     - ``make unit-est`` (three updates of one pair then a frame end and a
+       commit token), ``make unit-book`` (credit count assertion)
+   * - R20
+     - The estimator's document defined acceptance, the estimate event and
+       its 8-cycle check by the old ready. An update held two cycles in the
+       skid would then leave 10 cycles after its arrival and fail the
+       monitor window.
+     - low
+     - Stage 0, the estimate event and the stall count are defined by the
+       issue from the skid, and the table reads are placed at the book and
+       at the estimator's last stage.
+     - ``make unit-est`` (event and latency checks at issue), ``make
+       test-top`` (every test's monitor check)
