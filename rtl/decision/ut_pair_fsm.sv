@@ -1,6 +1,8 @@
 // Pair decision FSM. A signal is decided in its own cycle from the pair's
-// flops and leaves as a two-leg decision in the next cycle, when the pair's
-// configuration, serial and held quantities arrive from their reads. Outcomes
+// flops and leaves as a two-leg decision in the next cycle, from the signal's
+// registers and the reads of the pair's serial and held quantities. The pair,
+// limit and bucket entries arrive with the signal and are registered with it,
+// and the limits and buckets ride on to risk inside the decision. Outcomes
 // update the pair flops directly, and a builder reject or abort frees the
 // pair at once while its release runs behind, with the session reports,
 // through the report pipe. The scan in ut_fsm_scan runs cooldowns and pending
@@ -17,12 +19,11 @@ module ut_pair_fsm
     input logic i_sig_valid,
     input sig_t i_sig,
 
-    // Configuration
-    output logic            o_fsm_rd_en,
-    output pair_t           o_fsm_rd_pair,
-    input  fsm_cfg_t        i_fsm_rd_data,
-    output logic            o_fsm_commit,
-    input  fsm_global_cfg_t i_gcfg,
+    // Table entries of the signal's pair and legs, with the signal
+    input fsm_cfg_t              i_fsm_rd_data,
+    input inst_limit_t     [1:0] i_lim_rd_data,
+    input bucket_cfg_t           i_bkt_rd_data,
+    input fsm_global_cfg_t       i_gcfg,
 
     // Drain
     input  logic [NUM_PAIRS-1:0] i_drain_req,
@@ -138,6 +139,8 @@ module ut_pair_fsm
   logic dec0;
   action_e act0;
   dk_kind_e kind0;
+  logic beta_neg0;
+  side_e [1:0] side0;
 
   assign pair0 = i_sig.pair;
   assign upd0 = i_sig_valid && i_sig.kind == PK_UPD;
@@ -173,9 +176,14 @@ module ut_pair_fsm
     endcase
   end
 
-  assign o_fsm_rd_en   = upd0;
-  assign o_fsm_rd_pair = pair0;
-  assign o_fsm_commit  = i_sig_valid && i_sig.kind == PK_COMMIT;
+  // Sides. An entry takes beta_neg from the signal's pair entry, an exit the
+  // one its entry was decided with.
+  always_comb begin
+    beta_neg0 = enter0 ? i_fsm_rd_data.beta_neg : beta_neg_r[pair0];
+    if (enter0) side0[0] = (i_sig.sig == SIG_ENTER_LONG) ? SIDE_BUY : SIDE_SELL;
+    else side0[0] = (st0 == FS_SHORT) ? SIDE_BUY : SIDE_SELL;
+    side0[1] = beta_neg0 ? side0[0] : flip_side(side0[0]);
+  end
 
   // S1 registers
   logic s1_valid_r;
@@ -183,14 +191,20 @@ module ut_pair_fsm
   dk_kind_e s1_kind_r;
   action_e s1_act_r;
   pair_t s1_pair_r;
-  logic s1_from_short_r;
+  logic s1_entry_r;
   logic s1_beta_neg_r;
   logic s1_par_r;
+  side_e [1:0] s1_side_r;
   leg_quote_t [1:0] s1_leg_r;
   mid_t [1:0] s1_mid_r;
   epoch_t s1_epoch_r;
   trace_t s1_trace_r;
   frame_end_t s1_fend_r;
+  qty_t s1_cfg_qty_a_r;
+  qty_t s1_cfg_qty_b_r;
+  qty_t s1_hedge_tol_r;
+  logic [COOLDOWN_W-1:0] s1_cooldown_r;
+  risk_cfg_t s1_rcfg_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -206,22 +220,28 @@ module ut_pair_fsm
     s1_kind_r <= kind0;
     s1_act_r <= act0;
     s1_pair_r <= pair0;
-    s1_from_short_r <= st0 == FS_SHORT;
-    s1_beta_neg_r <= beta_neg_r[pair0];
+    s1_entry_r <= enter0;
+    s1_beta_neg_r <= beta_neg0;
     s1_par_r <= par_r[pair0];
+    s1_side_r <= side0;
     s1_leg_r <= i_sig.leg;
     for (int unsigned l = 0; l < 2; l++) begin
       s1_mid_r[l] <= MID_W'(i_sig.leg[l].bid) + MID_W'(i_sig.leg[l].ask);
     end
     s1_epoch_r <= i_sig.epoch;
     s1_trace_r <= i_sig.trace;
-    s1_fend_r  <= i_sig.fend;
+    s1_fend_r <= i_sig.fend;
+    s1_cfg_qty_a_r <= i_fsm_rd_data.qty_a;
+    s1_cfg_qty_b_r <= i_fsm_rd_data.qty_b;
+    s1_hedge_tol_r <= i_fsm_rd_data.hedge_tol;
+    s1_cooldown_r <= i_fsm_rd_data.cooldown;
+    s1_rcfg_r.limit <= i_lim_rd_data;
+    s1_rcfg_r.bucket <= i_bkt_rd_data;
   end
 
   // ---------------------------------------------------------------------------
   // Per-pair storage
   // ---------------------------------------------------------------------------
-  fsm_cfg_t cfg1;
   serial_t serial_rdata;
   logic serial_wen;
   pair_t serial_waddr;
@@ -319,29 +339,14 @@ module ut_pair_fsm
   );
 
   // ---------------------------------------------------------------------------
-  // S1: complete the decision from the reads
+  // S1: complete the decision from the registers and the RAM reads
   // ---------------------------------------------------------------------------
-  logic  entry1;
-  qty_t  qty_a1;
-  qty_t  qty_b1;
-  logic  beta_neg1;
-  side_e side_a1;
-  side_e side_b1;
+  qty_t qty_a1;
+  qty_t qty_b1;
 
-  assign cfg1 = i_fsm_rd_data;
-
-  always_comb begin
-    entry1 = is_entry(s1_act_r);
-    qty_a1 = entry1 ? cfg1.qty_a : held_dec_rdata.a;
-    qty_b1 = entry1 ? cfg1.qty_b : held_dec_rdata.b;
-    beta_neg1 = entry1 ? cfg1.beta_neg : s1_beta_neg_r;
-    case (s1_act_r)
-      ACT_ENTER_LONG: side_a1 = SIDE_BUY;
-      ACT_ENTER_SHORT: side_a1 = SIDE_SELL;
-      default: side_a1 = s1_from_short_r ? SIDE_BUY : SIDE_SELL;
-    endcase
-    side_b1 = beta_neg1 ? side_a1 : flip_side(side_a1);
-  end
+  // An exit closes what the pair holds
+  assign qty_a1 = s1_entry_r ? s1_cfg_qty_a_r : held_dec_rdata.a;
+  assign qty_b1 = s1_entry_r ? s1_cfg_qty_b_r : held_dec_rdata.b;
 
   always_comb begin
     o_dec = '0;
@@ -352,12 +357,13 @@ module ut_pair_fsm
     o_dec.epoch = s1_epoch_r;
     o_dec.trace = s1_trace_r;
     o_dec.fend = s1_fend_r;
+    o_dec.rcfg = s1_rcfg_r;
     for (int unsigned l = 0; l < 2; l++) begin
       o_dec.leg[l].slot = s1_leg_r[l].slot;
       o_dec.leg[l].inst_id = s1_leg_r[l].inst_id;
-      o_dec.leg[l].side = (l == 0) ? side_a1 : side_b1;
+      o_dec.leg[l].side = s1_side_r[l];
       o_dec.leg[l].qty = (l == 0) ? qty_a1 : qty_b1;
-      o_dec.leg[l].price = (o_dec.leg[l].side == SIDE_BUY) ? s1_leg_r[l].ask : s1_leg_r[l].bid;
+      o_dec.leg[l].price = (s1_side_r[l] == SIDE_BUY) ? s1_leg_r[l].ask : s1_leg_r[l].bid;
       o_dec.leg[l].mid = s1_mid_r[l];
     end
   end
@@ -367,16 +373,16 @@ module ut_pair_fsm
 
   always_comb begin
     ref_wdata.serial = serial_rdata;
-    ref_wdata.entry = entry1;
+    ref_wdata.entry = s1_entry_r;
     ref_wdata.ord_a = qty_a1;
     ref_wdata.ord_b = qty_b1;
-    ref_wdata.cfg_qty_a = cfg1.qty_a;
-    ref_wdata.cfg_qty_b = cfg1.qty_b;
-    ref_wdata.hedge_tol = cfg1.hedge_tol;
+    ref_wdata.cfg_qty_a = s1_cfg_qty_a_r;
+    ref_wdata.cfg_qty_b = s1_cfg_qty_b_r;
+    ref_wdata.hedge_tol = s1_hedge_tol_r;
     ref_wdata.slot_a = s1_leg_r[0].slot;
     ref_wdata.slot_b = s1_leg_r[1].slot;
-    ref_wdata.side_a = side_a1;
-    ref_wdata.side_b = side_b1;
+    ref_wdata.side_a = s1_side_r[0];
+    ref_wdata.side_b = s1_side_r[1];
   end
 
   assign rel_wdata = '{
@@ -384,8 +390,8 @@ module ut_pair_fsm
           ord_b: qty_b1,
           slot_a: s1_leg_r[0].slot,
           slot_b: s1_leg_r[1].slot,
-          side_a: side_a1,
-          side_b: side_b1
+          side_a: s1_side_r[0],
+          side_b: s1_side_r[1]
       };
 
   // ---------------------------------------------------------------------------
@@ -461,9 +467,20 @@ module ut_pair_fsm
   // Scan: cooldowns and pending timeouts
   // ---------------------------------------------------------------------------
   pair_t scan_pair;
-  logic  scan_arm;
-  logic  scan_cool_done;
-  logic  scan_timeout;
+  logic scan_arm;
+  logic scan_cool_done;
+  logic scan_timeout;
+  logic [23:0] pend_timeout_r;
+
+  // The limit is a register setting, so a cycle's delay keeps the input off
+  // the scan's compare
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pend_timeout_r <= '0;
+    end else begin
+      pend_timeout_r <= i_gcfg.pend_timeout;
+    end
+  end
 
   ut_fsm_scan u_scan (
       .i_clk         (i_clk),
@@ -471,8 +488,8 @@ module ut_pair_fsm
       .i_walk_done   (walk_done),
       .i_cd_wen      (s1_dec_r),
       .i_cd_pair     (s1_pair_r),
-      .i_cd          (cfg1.cooldown),
-      .i_pend_timeout(i_gcfg.pend_timeout),
+      .i_cd          (s1_cooldown_r),
+      .i_pend_timeout(pend_timeout_r),
       .o_pair        (scan_pair),
       .i_st          (st_r[scan_pair]),
       .i_sent        (sent_r[scan_pair]),
@@ -683,7 +700,7 @@ module ut_pair_fsm
 
     // Zero-quantity legs are final from the start
     if (s1_dec_r) begin
-      beta_neg_nxt[s1_pair_r] = beta_neg1;
+      beta_neg_nxt[s1_pair_r] = s1_beta_neg_r;
       fin_a_nxt[s1_pair_r] = qty_a1 == '0;
       fin_b_nxt[s1_pair_r] = qty_b1 == '0;
     end
@@ -750,6 +767,7 @@ module ut_pair_fsm
   logic legged_event_r;
   logic timeout_event_r;
   logic unmatched_event_r;
+  logic kill_req_r;
   logic [NUM_PAIRS-1:0] drained_r;
 
   always_ff @(posedge i_clk) begin
@@ -757,11 +775,13 @@ module ut_pair_fsm
       legged_event_r <= 1'b0;
       timeout_event_r <= 1'b0;
       unmatched_event_r <= 1'b0;
+      kill_req_r <= 1'b0;
       drained_r <= '0;
     end else begin
       legged_event_r <= ret_legged_event;
       timeout_event_r <= scan_timeout;
       unmatched_event_r <= rpt_unmatched;
+      kill_req_r <= scan_timeout || (ret_legged_event && i_gcfg.kill_on_legged);
       for (int i = 0; i < NUM_PAIRS; i++) begin
         drained_r[i] <= i_drain_req[i] && (st_r[i] == FS_FLAT || st_r[i] == FS_COOLDOWN);
       end
@@ -771,7 +791,7 @@ module ut_pair_fsm
   assign o_drained = drained_r;
   assign o_irq = {timeout_event_r, legged_event_r};
   assign o_stat = {unmatched_event_r, timeout_event_r, legged_event_r, s1_dec_r};
-  assign o_kill_req = timeout_event_r || (legged_event_r && i_gcfg.kill_on_legged);
+  assign o_kill_req = kill_req_r;
 
   // Every pair update raises DECIDE in the decision's output cycle; it ends
   // the trigger's path unless a decision goes on to risk

@@ -12,10 +12,9 @@ module tb_fsm;
   logic init_done;
   logic sig_valid;
   sig_t sig;
-  logic fsm_rd_en;
-  pair_t fsm_rd_pair;
   fsm_cfg_t fsm_rd_data;
-  logic fsm_commit;
+  inst_limit_t [1:0] lim_rd_data;
+  bucket_cfg_t bkt_rd_data;
   fsm_global_cfg_t gcfg;
   logic [NUM_PAIRS-1:0] drain_req;
   logic [NUM_PAIRS-1:0] drained;
@@ -52,10 +51,9 @@ module tb_fsm;
       .i_init_done  (init_done),
       .i_sig_valid  (sig_valid),
       .i_sig        (sig),
-      .o_fsm_rd_en  (fsm_rd_en),
-      .o_fsm_rd_pair(fsm_rd_pair),
       .i_fsm_rd_data(fsm_rd_data),
-      .o_fsm_commit (fsm_commit),
+      .i_lim_rd_data(lim_rd_data),
+      .i_bkt_rd_data(bkt_rd_data),
       .i_gcfg       (gcfg),
       .i_drain_req  (drain_req),
       .o_drained    (drained),
@@ -92,15 +90,19 @@ module tb_fsm;
   endtask
 
   // ---------------------------------------------------------------------------
-  // Configuration table, two banks flipped by o_fsm_commit
+  // Configuration table, two banks. The estimator reads it a cycle ahead, so
+  // the entry of the signal's pair comes with the signal, from the bank that
+  // the model has switched at each commit token.
   // ---------------------------------------------------------------------------
   fsm_cfg_t cfg_bank[2][NUM_PAIRS];
-  int bank = 0;
 
-  always @(posedge clk) begin
-    if (fsm_rd_en) fsm_rd_data <= cfg_bank[bank][fsm_rd_pair];
-    if (fsm_commit) bank <= 1 - bank;
-  end
+  // Table inputs outside a signal's cycle carry noise, so that a decision
+  // that takes them a cycle late is caught
+  task automatic scramble_tables();
+    fsm_rd_data = {$urandom, $urandom, $urandom};
+    lim_rd_data = {$urandom, $urandom};
+    bkt_rd_data = $urandom;
+  endtask
 
   // ---------------------------------------------------------------------------
   // Reference model of the pairs, from the pair FSM rules
@@ -148,6 +150,7 @@ module tb_fsm;
   int expect_dec_due[$];
   pos_upd_t expect_pos[$];
   int legged_expected = 0;
+  int legged_kills_expected = 0;
   int unmatched_expected = 0;
   int unmatched_seen = 0;
   int legged_seen = 0;
@@ -450,6 +453,7 @@ module tb_fsm;
         else m[p].st = m[p].prev;
         m[p].legged = !hedged(m[p].held[0], m[p].held[1], m[p].cqa, m[p].cqb, m[p].tol);
         if (m[p].legged) legged_expected++;
+        if (m[p].legged && gcfg.kill_on_legged) legged_kills_expected++;
       end
       m[p].sent = 0;
       m[p].settle_until = t + SETTLE;
@@ -500,7 +504,6 @@ module tb_fsm;
           if (dec.kind == DK_DEC) decisions_seen++;
         end
       end
-      check(fsm_commit == (sig_valid && sig.kind == PK_COMMIT), "commit pulse with the token");
       if (!dec_valid && expect_dec_due.size() > 0) begin
         check(expect_dec_due[0] > cycle, $sformatf(
               "expected decision missing: pair %0d action %s, pair state %0d",
@@ -526,6 +529,7 @@ module tb_fsm;
         timeout_at.push_back(cycle);
       end
       if (kill_req) kill_req_seen++;
+      check(!kill_req || irq != '0, "kill request only with a timeout or a legged group");
       begin
         bit due;
         due = expect_ev.size() > 0 && expect_ev[0].at == cycle;
@@ -565,10 +569,11 @@ module tb_fsm;
   localparam int P_KILL = 3;
   localparam int P_BUILD = 4;
   localparam int P_LATE_SENT = 5;
+  localparam int P_MANUAL = 6;
 
   // Outcomes for every decision the DUT issues, after a short delay
   always @(posedge clk) begin
-    if (rst_n && dec_valid && dec.kind == DK_DEC && auto_outcome) begin
+    if (rst_n && dec_valid && dec.kind == DK_DEC && auto_outcome && policy[dec.pair] != P_MANUAL) begin
       event_t e;
       e.at = cycle +
           ((policy_delay[dec.pair] != 0) ? policy_delay[dec.pair] : $urandom_range(2, 8));
@@ -691,8 +696,14 @@ module tb_fsm;
     end
     sig_valid = 1;
     sig = s;
+    scramble_tables();
+    if (s.kind == PK_UPD) fsm_rd_data = cfg_bank[m_bank][s.pair];
     decided = 0;
     if (init_done && model_signal(s, cycle, d)) begin
+      if (s.kind == PK_UPD) begin
+        d.rcfg.limit = lim_rd_data;
+        d.rcfg.bucket = bkt_rd_data;
+      end
       expect_dec.push_back(d);
       expect_dec_due.push_back(cycle + 1);
       decided = s.kind == PK_UPD;
@@ -711,6 +722,7 @@ module tb_fsm;
     end
     @(negedge clk);
     sig_valid = 0;
+    scramble_tables();
   endtask
 
   task automatic send_rpt(int p, int leg, int qty, bit fin, bit reject, int serial_offset = 1);
@@ -743,6 +755,9 @@ module tb_fsm;
           "legged interrupts %0d, model %0d", legged_seen, legged_expected));
     check(unmatched_seen == unmatched_expected, $sformatf(
           "unmatched reports %0d, model %0d", unmatched_seen, unmatched_expected));
+    check(kill_req_seen == timeout_seen + legged_kills_expected, $sformatf(
+          "kill requests %0d, timeouts %0d and legged groups with kill %0d", kill_req_seen,
+          timeout_seen, legged_kills_expected));
   endtask
 
   function automatic void set_cfg(int p, int qa, int qb, bit bneg, int tol, int cd);
@@ -765,6 +780,69 @@ module tb_fsm;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Pending timeout timing, from the scan rules of the pair FSM
+  // ---------------------------------------------------------------------------
+  // First cycle with reset released; the scan judges pair p in the cycles t
+  // with (t - rst_cycle) mod NUM_PAIRS == (p + 1) mod NUM_PAIRS
+  int rst_cycle = 0;
+
+  function automatic bit visit_of(int p, int t);
+    return (t - rst_cycle) % NUM_PAIRS == (p + 1) % NUM_PAIRS;
+  endfunction
+
+  // Cycle of the timeout pulse for a group of pair p taken in cycle take:
+  // the timer starts at the first visit that sees the sent flag, which the
+  // builder's pulse in take + 1 sets from take + 2, and the pulse follows the
+  // first visit at least limit cycles after the start
+  function automatic int timeout_due(int p, int take, int limit);
+    int start;
+    int judge;
+    start = take + 2;
+    while (!visit_of(p, start)) start++;
+    judge = start;
+    while (judge - start < limit) judge += NUM_PAIRS;
+    return judge + 1;
+  endfunction
+
+  // First cycle from `from` on whose take puts pair p's first visit after
+  // the take `offset` cycles behind it (1: just before the flag is set)
+  function automatic int take_with_offset(int p, int from, int offset);
+    int take;
+    take = from;
+    while (!visit_of(p, take + offset)) take++;
+    return take;
+  endfunction
+
+  // Take of a pair's burst in exactly cycle `at`
+  function automatic void take_at(int p, int at);
+    event_t e;
+    e.at = at;
+    e.pair = p;
+    e.kind = P_SENT;
+    e.oid = {8'(p), 24'(m[p].serial - 1)};
+    events.push_back(e);
+  endfunction
+
+  // Report taken in exactly cycle `at`, with the port open
+  task automatic rpt_at(int at, int p, int leg, int qty, bit fin);
+    rpt_t r;
+    r.order_id = {8'(p), 24'(m[p].serial - 1)};
+    r.leg = leg;
+    r.qty = qty;
+    r.final_rpt = fin;
+    r.reject = 0;
+    while (cycle < at) @(negedge clk);
+    check(cycle == at, $sformatf("report driven in cycle %0d, due %0d", cycle, at));
+    rpt_valid = 1;
+    rpt = r;
+    @(posedge clk);
+    check(rpt_ready, "report taken in its cycle");
+    model_report(r, cycle);
+    @(negedge clk);
+    rpt_valid = 0;
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Tests
   // ---------------------------------------------------------------------------
   initial begin
@@ -781,12 +859,14 @@ module tb_fsm;
     gcfg = '0;
     rej = '0;
     out = '0;
+    scramble_tables();
     foreach (policy[i]) policy[i] = P_SENT;
     foreach (policy_delay[i]) policy_delay[i] = 0;
     for (int i = 0; i < NUM_PAIRS; i++) set_cfg(i, 100, 150, 0, 10, 20);
     model_reset();
     repeat (3) @(negedge clk);
     rst_n = 1;
+    rst_cycle = cycle;
 
     // Reports wait for the walk and the initialisation of the whole block
     quiet(2);
@@ -942,7 +1022,7 @@ module tb_fsm;
     // Negative hedge ratio and a commit that changes the sizes
     p = 40;
     set_cfg(p, 200, 50, 1, 5, 0);
-    cfg_bank[1-bank][p].qty_a = 300;
+    cfg_bank[1-m_bank][p].qty_a = 300;
     send_sig(make_sig(p, SIG_ENTER_SHORT));
     wait_out(p);
     send_rpt(p, 0, 200, 1, 0);
@@ -1048,8 +1128,11 @@ module tb_fsm;
       quiet(1000 + SCAN_SLACK + 10);
       check(timeout_seen == 1 && kill_req_seen == k0 + 1, "pending timeout raised once");
       if (timeout_at.size() > 0) begin
-        check(timeout_at[0] >= t0 + 1000 && timeout_at[0] <= t0 + 1000 + SCAN_SLACK + 2, $sformatf(
-              "timeout %0d cycles after the group was sent", timeout_at[0] - t0));
+        check(timeout_at[0] == timeout_due(p, t0, 1000), $sformatf(
+              "timeout %0d cycles after the take, due %0d", timeout_at[0] - t0,
+              timeout_due(p, t0, 1000) - t0));
+        check(timeout_at[0] >= t0 + 1000 + 3 && timeout_at[0] <= t0 + 1000 + 2 * NUM_PAIRS + 1,
+              "timeout within its bound");
       end
       send_rpt(p, 0, 100, 1, 0);
       send_rpt(p, 1, 150, 1, 0);
@@ -1063,6 +1146,71 @@ module tb_fsm;
       send_rpt(p, 0, 100, 1, 0);
       send_rpt(p, 1, 150, 1, 0);
       settle();
+    end
+    gcfg.pend_timeout = 0;
+
+    // Both ends of the timeout bound. Pair 160 is taken in the cycle before
+    // its visit, with a limit one past a whole scan round, so it times out
+    // at the latest, pend_timeout + 2 * NUM_PAIRS + 1 cycles after the take.
+    // Pairs 161 and 162 are taken two cycles before their visits with a
+    // limit of one round, the earliest case, pend_timeout + 3. On 161 the
+    // last report ends the group a cycle after the judging visit, so the
+    // timeout comes at exactly that bound; on 162 it ends the group in the
+    // cycle of that visit, a cycle before the earliest timeout, and no
+    // timeout comes. A report taken in cycle r reaches the pair in r + 10.
+    for (int k = 0; k < 3; k++) begin
+      int limit;
+      int take;
+      int due;
+      int n0;
+      int k0;
+      p = 160 + k;
+      limit = (k == 0) ? NUM_PAIRS + 1 : NUM_PAIRS;
+      gcfg.pend_timeout = limit;
+      policy[p] = P_MANUAL;
+      n0 = timeout_at.size();
+      k0 = kill_req_seen;
+      send_sig(make_sig(p, SIG_ENTER_LONG));
+      check(m[p].st == M_PENDING, "bound test entry decided");
+      take = take_with_offset(p, cycle + 4, (k == 0) ? 1 : 2);
+      take_at(p, take);
+      due = timeout_due(p, take, limit);
+      if (k == 0) begin
+        check(due == take + limit + 2 * NUM_PAIRS + 1, "latest case set up");
+      end else begin
+        check(due == take + limit + 3, "earliest case set up");
+      end
+      rpt_at(take + 6, p, 0, 100, 1);
+      if (k == 0) begin
+        while (cycle < due + 20) @(negedge clk);
+        check(timeout_at.size() == n0 + 1 && kill_req_seen == k0 + 1,
+              "one timeout at the latest position");
+        if (timeout_at.size() > n0) begin
+          check(timeout_at[n0] == take + limit + 2 * NUM_PAIRS + 1, $sformatf(
+                "latest timeout %0d cycles after the take, bound %0d", timeout_at[n0] - take,
+                limit + 2 * NUM_PAIRS + 1));
+        end
+        send_rpt(p, 1, 150, 1, 0);
+      end else begin
+        // Judging visit in due - 1; the group reaches the pair in r + 10
+        rpt_at(due - 1 - 10 + (k == 1 ? 1 : 0), p, 1, 150, 1);
+        while (cycle < take + limit + 2 * NUM_PAIRS + 20) @(negedge clk);
+        if (k == 1) begin
+          check(timeout_at.size() == n0 + 1 && kill_req_seen == k0 + 1,
+                "a group that ends after the judging visit times out");
+          if (timeout_at.size() > n0) begin
+            check(timeout_at[n0] == take + limit + 3, $sformatf(
+                  "earliest timeout %0d cycles after the take, bound %0d", timeout_at[n0] - take,
+                  limit + 3));
+          end
+        end else begin
+          check(timeout_at.size() == n0 && kill_req_seen == k0,
+                "no timeout for a group that ends a cycle before the earliest timeout");
+        end
+      end
+      settle();
+      check(m[p].st == M_LONG, "bound test group ended on its reports");
+      policy[p] = P_SENT;
     end
     gcfg.pend_timeout = 0;
 
@@ -1344,6 +1492,7 @@ module tb_fsm;
     apply_out_kind.delete();
     apply_out_oid.delete();
     rst_n = 1;
+    rst_cycle = cycle;
     rpt_valid = 1;
     rpt = '{reject: 0, final_rpt: 1, leg: 0, qty: 5, order_id: 32'h4700_0000};
     sig_valid = 1;
