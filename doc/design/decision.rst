@@ -76,11 +76,41 @@ pair's state at that cycle. Let ``ok`` be ``sampled && tradable && warm``.
 A decision puts the pair in PENDING, counts its serial up, and leaves the
 FSM as a ``DK_DEC`` on ``o_dec`` in the next cycle. ``PK_FRAME_END`` and
 ``PK_COMMIT`` leave as ``DK_FRAME_END`` and ``DK_COMMIT`` in the next cycle,
-in stream order, with their ``fend``, ``epoch`` and ``trace``. The FSM reads
-the pair's ``fsm_cfg_t`` for every ``PK_UPD`` in the signal's own cycle
-(``o_fsm_rd_en``), and ``o_fsm_commit`` is high in the cycle a
-``PK_COMMIT`` is at the FSM input, so every later signal reads the new bank.
-Decisions are taken only after the FSM's initialisation walk.
+in stream order, with their ``fend``, ``epoch`` and ``trace``. Decisions are
+taken only after the FSM's initialisation walk.
+
+The FSM has no table read port. The estimator reads the pair's
+``fsm_cfg_t``, the limits of both legs' slots and the pair's bucket a cycle
+ahead, and the entries arrive with the signal.
+
+.. list-table::
+   :header-rows: 1
+
+   * - input
+     - valid with
+     - used for
+   * - ``i_fsm_rd_data``
+     - every ``PK_UPD``
+     - the entry's quantities and ``beta_neg``; ``qty_a``, ``qty_b``,
+       ``hedge_tol`` and ``cooldown`` are kept with the group
+   * - ``i_lim_rd_data[0]``, ``i_lim_rd_data[1]``
+     - every ``PK_UPD``
+     - ``rcfg.limit`` of the decision, leg a's slot and leg b's
+   * - ``i_bkt_rd_data``
+     - every ``PK_UPD``
+     - ``rcfg.bucket`` of the decision
+
+The FSM registers all three with the signal, so ``o_dec`` comes from
+registers and from its own serial and held-quantity RAMs, never from an
+input in the same cycle. Risk checks the limits and the bucket that ride in
+``rcfg``. The estimator flips the pair, limit and bucket tables as the
+commit token passes its read stage, so every signal behind a ``PK_COMMIT``
+brings entries of the new bank and every signal ahead of it entries of the
+old one. The report pipe and the scan need no read of their own, because
+the group keeps the quantities, the tolerance and the cooldown it was
+decided with (see `Session reports`_ and `Cooldown and pending timeout`_).
+Outside a ``PK_UPD`` the three inputs carry no meaning, and in a token's
+decision ``rcfg`` carries none either.
 
 Decision content
 ~~~~~~~~~~~~~~~~
@@ -157,9 +187,9 @@ rounded ``|beta|`` that the configuration unit used. For example, with
 are legged (``|13800 - 15000| = 1200 > 1000``) and 100 and 141 are not.
 
 Each time a group ends with the pair legged, ``o_irq[0]`` and ``o_stat[1]``
-pulse, and ``o_kill_req`` pulses when ``i_gcfg.kill_on_legged`` is set. A
-legged pair takes no entry (it is never FLAT) and keeps its exits, which
-close exactly the held quantities.
+pulse, and ``o_kill_req`` pulses with them when ``i_gcfg.kill_on_legged``
+was set in the cycle before. A legged pair takes no entry (it is never FLAT)
+and keeps its exits, which close exactly the held quantities.
 
 Rejects and aborts
 ~~~~~~~~~~~~~~~~~~
@@ -273,11 +303,33 @@ with ``cooldown = 100`` from cycle 775, after the visit in cycle 774.
 
 A PENDING pair whose group was sent times out at the first visit at which
 at least ``i_gcfg.pend_timeout`` cycles have passed since its timer started.
-A timeout pulses ``o_irq[1]``, ``o_stat[2]`` and ``o_kill_req``, once per
-group; the pair stays PENDING and still ends on its reports. The timeout is
-detected at least ``pend_timeout`` and at most ``pend_timeout + 2 *
-NUM_PAIRS + 4`` cycles after the take. ``pend_timeout`` zero disables
-the check.
+The timeout pulses ``o_irq[1]``, ``o_stat[2]`` and ``o_kill_req`` in the
+cycle after that visit, once per group; the pair stays PENDING and still
+ends on its reports. ``pend_timeout`` zero disables the check.
+
+The bound on the timeout follows from the scan. Let ``T`` be the cycle in
+which the port takes the burst's last beat, ``D`` the timeout and ``N`` the
+number of pairs. The builder names the pair on ``i_sent_valid`` in ``T +
+1``, so its sent flag is set from ``T + 2``, and the timer starts at the
+first visit from ``T + 2`` on. That visit falls in one of the ``N`` cycles
+``T + 2`` to ``T + N + 1``. The judging visit is the first one at least
+``D`` cycles after the start, which is ``ceil(D / N) * N`` cycles after it,
+between ``D`` and ``D + N - 1``. The pulse comes a cycle after the judging
+visit, so a timeout pulses at least ``D + 3`` and at most ``D + 2 * N + 1``
+cycles after the take. Both ends are reached. The earliest needs ``D`` a
+multiple of ``N`` and the pair's visit in ``T + 2``. The latest needs ``D
+mod N == 1`` and the pair's visit in ``T + 1``, a cycle before its flag is
+set. For example, with 256 pairs and ``D = 257``, pair 5 taken in cycle 5 is
+passed over by the visit in cycle 6, starts its timer in cycle 262, is
+judged in cycle 774 and pulses in cycle 775, 770 cycles after the take.
+
+A group is not timed out when the pair has left PENDING by its judging
+visit. With the report pipe's latency below, a last report taken in cycle
+``r`` with nothing ahead of it ends the group from ``r + 10``. So a last
+report taken ten cycles before the judging visit still avoids the timeout,
+and in the earliest case its group ends a cycle before the pulse would have
+come. A report taken a cycle later is too late. ``make unit-fsm`` runs both
+of these and the latest case, each to the cycle.
 
 Drain
 ~~~~~
@@ -307,13 +359,13 @@ updates and changes no pair state.
 
 A report taken on the port in cycle ``t`` is processed in cycle ``t + 1`` at
 the earliest. An item (a report or a release leg) processed in cycle ``s``
-holds back the next item of its pair until cycle ``s + 9``. Signals see a
-report's effect on the pair's state from cycle ``s + 10`` on, and until then
-the pair is still PENDING. For example, when the two final reports of a
-group are on the port in cycles 100 and 103 and nothing else waits, they are
-processed in cycles 101 and 110, and the pair leaves PENDING for signals
-from cycle 120. A pair that goes to COOLDOWN this way starts its timer at
-the first visit in cycle 120 or later.
+holds back the next item of its pair until cycle ``s + 9``. Signals and the
+scan see a report's effect on the pair's state from cycle ``s + 9`` on, and
+until then the pair is still PENDING. For example, when the two final
+reports of a group are on the port in cycles 100 and 103 and nothing else
+waits, they are processed in cycles 101 and 110, and the pair leaves
+PENDING for signals from cycle 119. A pair that goes to COOLDOWN this way
+starts its timer at the first visit in cycle 119 or later.
 
 The held quantities are stored twice, in two 1R1W RAMs of 256 x 48 that
 take every write together. An exit reads the pair's quantities in the
@@ -339,7 +391,7 @@ Outputs
      - a report was dropped (``ST_RPT_UNMATCHED``), a cycle after the pipe
        processed it
    * - ``o_kill_req``
-     - one-cycle request to set the kill switch
+     - one-cycle request to set the kill switch, from a register
 
 Risk
 ----
@@ -775,12 +827,12 @@ decision every second cycle and a group is two beats.
 Assumptions at the boundaries
 -----------------------------
 
-The configuration tables answer a read in cycle ``t`` with the entry of the
-bank that is active in cycle ``t``, so a flip in the cycle of a commit pulse
-takes effect for reads from the next cycle. Software position requests drop
-their valid in the cycle after the done pulse. A pair's two legs should
-name different instruments; when they name the same one, risk still
-counts both legs against it.
+The estimator presents the pair, limit and bucket entries of every
+``PK_UPD`` together with the signal, read from the bank in force for that
+signal, and risk takes the limits and the bucket from the decision.
+Software position requests drop their valid in the cycle after the done
+pulse. A pair's two legs should name different instruments; when they name
+the same one, risk still counts both legs against it.
 
 Tokens leave the FSM and risk with ``kind``, ``epoch``, ``trace`` and
 ``fend`` set. Their other fields carry no meaning and are not zeroed.
@@ -803,8 +855,14 @@ in mid-traffic and use the ports in the first cycle after it.
        exits with one leg refused, partial fills and both report orders;
        legged pairs, their interrupt and kill request; every outcome kind
        for entries and exits with the release updates; ignored reports;
-       negative hedge ratios and a commit; drain; a cooldown longer than two
-       scan rounds; the pending timeout, its window and a second timeout;
+       negative hedge ratios and a commit; table entries that are valid only
+       in the signal's cycle (noise in every other cycle) and the limits and
+       bucket in ``rcfg``; drain; a cooldown longer than two scan rounds;
+       the pending timeout at the cycle the scan rules give and within its
+       bound, and a second timeout; both ends of the bound to the cycle (the
+       latest case, the earliest case, and a group that ends a cycle before
+       the earliest timeout and gets none); every kill request against the
+       timeouts and the legged groups with ``kill_on_legged``;
        quantities near 2^24; ``o_pos`` held off until reports back up; random
        traffic over 16 pairs with backpressure on ``o_pos``; a signal in the
        first cycle after a frame abort, a kill abort and a builder reject,
@@ -907,9 +965,10 @@ straight from an input to an output misses them however short it is. Our
 units have such paths wherever the chain crosses a unit boundary inside one
 cycle:
 
-* FSM: the configuration read data (quantities and ``beta_neg``) to
-  ``o_dec``, the signal's pair and kind to the configuration read request,
-  and ``i_rst_n`` and ``i_init_done`` to ``o_rpt_ready``;
+* FSM, up to 38ff033: the configuration read data (quantities and
+  ``beta_neg``) to ``o_dec``, the signal's pair and kind to the
+  configuration read request, ``i_gcfg`` to ``o_kill_req``, and ``i_rst_n``
+  and ``i_init_done`` to ``o_rpt_ready``;
 * risk: the head decision's slots and pair to the limit and bucket read
   requests in its start cycle, and leg b's limit, read in S1 and compared
   in S2, to ``o_dec_valid`` and ``o_rej``.
@@ -961,6 +1020,11 @@ register.
        (``i_out`` into the pair states, +12.7 ps without the boundary
        paths)
      - ``make pnr-synth UNIT=ut_pair_fsm``
+   * - FSM, 4d182b0
+     - worst setup slack, synthesis estimate, and input-to-output check
+     - +17.3 ps (``i_sig`` into the DECIDE event register), ``o_dec`` from
+       the held-quantity RAM at +452.1 ps; ``inout: PASS``
+     - ``make pnr-synth UNIT=ut_pair_fsm``
    * - FSM, 38ff033
      - worst setup slack at WC after global routing, all paths and
        register to register
@@ -978,11 +1042,19 @@ register.
        +258.4 ps
      - ``make pnr UNIT=ut_risk`` (``5_global_route.rpt``)
 
+The FSM's boundary is registered since 4d182b0. The table entries arrive
+with the signal and are registered with it, the FSM has no read request
+left, and ``o_kill_req`` leaves from a register. The one input-to-output
+path that remains, ``i_init_done`` to ``o_rpt_ready``, ends at a port of
+the block and keeps the block's budget for it, so ``make pnr-synth
+UNIT=ut_pair_fsm`` prints ``inout: PASS``. Its figures are in the table
+above. Neither ``make pnr`` nor the equivalence step has been run on it.
+
 Known limits
 ~~~~~~~~~~~~
 
-* The boundary paths above fail the unit constraints, and no unit of the
-  three has passed ``make pnr``. The builder (30ef45a), the FSM (38ff033)
+* The boundary paths above fail the unit constraints (the FSM's up to
+  38ff033), and no unit of the three has passed ``make pnr``. The builder (30ef45a), the FSM (38ff033)
   and risk (ce15b70) ended detailed routing with 2,214, 7,623 and 13,009
   violations left, about 96 % of them on M4 and two thirds of them against
   a supply net, so no run reached the sign-off report. All three routed
