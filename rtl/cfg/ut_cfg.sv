@@ -40,29 +40,30 @@ module ut_cfg
     input  logic   i_commit_ack,
 
     // Table read ports and commit pulses
-    input  logic        i_leg_rd_en,
-    input  pair_t       i_leg_rd_pair,
-    output leg_cfg_t    o_leg_rd_data,
-    input  logic        i_leg_commit,
-    input  logic        i_est_rd_en,
-    input  pair_t       i_est_rd_pair,
-    output est_cfg_t    o_est_rd_data,
-    input  logic        i_est_commit,
-    input  logic        i_cmp_rd_en,
-    input  pair_t       i_cmp_rd_pair,
-    output cmp_cfg_t    o_cmp_rd_data,
-    input  logic        i_cmp_commit,
-    input  logic        i_fsm_rd_en,
-    input  pair_t       i_fsm_rd_pair,
-    output fsm_cfg_t    o_fsm_rd_data,
-    input  logic        i_fsm_commit,
-    input  logic        i_lim_rd_en,
-    input  slot_t       i_lim_rd_slot,
-    output inst_limit_t o_lim_rd_data,
-    input  logic        i_bkt_rd_en,
-    input  pair_t       i_bkt_rd_pair,
-    output bucket_cfg_t o_bkt_rd_data,
-    input  logic        i_risk_commit,
+    input  logic              i_leg_rd_en,
+    input  pair_t             i_leg_rd_pair,
+    output leg_cfg_t          o_leg_rd_data,
+    input  logic              i_leg_commit,
+    input  logic              i_est_rd_en,
+    input  pair_t             i_est_rd_pair,
+    output est_cfg_t          o_est_rd_data,
+    input  logic              i_est_commit,
+    input  logic              i_cmp_rd_en,
+    input  pair_t             i_cmp_rd_pair,
+    output cmp_cfg_t          o_cmp_rd_data,
+    input  logic              i_cmp_commit,
+    input  logic              i_fsm_rd_en,
+    input  pair_t             i_fsm_rd_pair,
+    output fsm_cfg_t          o_fsm_rd_data,
+    input  logic              i_fsm_commit,
+    input  logic              i_lim_rd_en,
+    input  slot_t       [1:0] i_lim_rd_slot,
+    output inst_limit_t [1:0] o_lim_rd_data,
+    input  logic              i_bkt_rd_en,
+    input  pair_t             i_bkt_rd_pair,
+    output bucket_cfg_t       o_bkt_rd_data,
+    input  logic              i_lim_commit,
+    input  logic              i_risk_commit,
 
     // Instrument-table command
     output logic       o_lk_cmd_valid,
@@ -199,11 +200,12 @@ module ut_cfg
   epoch_t epoch;
   logic commit_accept;
   logic commit_refuse;
+  logic commit_done;
   logic flip_leg;
   logic flip_est;
   logic flip_cmp;
   logic flip_fsm;
-  logic flip_risk;
+  logic flip_lim;
   logic [NUM_PAIRS-1:0] struct_pend;
   logic [31:0] risk_rdata;
 
@@ -508,7 +510,7 @@ module ut_cfg
       .o_drain_req     (o_drain_req),
       .i_drained       (i_drained),
       .i_irq           (i_irq),
-      .i_commit_done   (flip_risk),
+      .i_commit_done   (commit_done),
       .i_commit_refuse (commit_refuse),
       .o_irq           (o_irq)
   );
@@ -549,6 +551,7 @@ module ut_cfg
       .o_accept       (commit_accept),
       .o_refuse       (commit_refuse),
       .o_busy         (commit_busy),
+      .o_done         (commit_done),
       .o_refused      (commit_refused),
       .o_written_epoch(written_epoch),
       .o_epoch        (epoch),
@@ -561,12 +564,13 @@ module ut_cfg
       .i_est_commit   (i_est_commit),
       .i_cmp_commit   (i_cmp_commit),
       .i_fsm_commit   (i_fsm_commit),
+      .i_lim_commit   (i_lim_commit),
       .i_risk_commit  (i_risk_commit),
       .o_flip_leg     (flip_leg),
       .o_flip_est     (flip_est),
       .o_flip_cmp     (flip_cmp),
       .o_flip_fsm     (flip_fsm),
-      .o_flip_risk    (flip_risk)
+      .o_flip_lim     (flip_lim)
   );
 
   // ---------------------------------------------------------------------------
@@ -617,7 +621,7 @@ module ut_cfg
       .i_flip_est    (flip_est),
       .i_flip_cmp    (flip_cmp),
       .i_flip_fsm    (flip_fsm),
-      .i_flip_bkt    (flip_risk),
+      .i_flip_bkt    (flip_lim),
       .o_struct      (struct_pend),
       .i_struct_clear(struct_clear_r),
       .i_sw_valid    (pair_valid_r),
@@ -637,7 +641,7 @@ module ut_cfg
       .i_rd_en    (i_lim_rd_en),
       .i_rd_slot  (i_lim_rd_slot),
       .o_rd_data  (o_lim_rd_data),
-      .i_flip     (flip_risk),
+      .i_flip     (flip_lim),
       .i_sw_valid (limit_valid_r),
       .i_sw_write (req_write_r),
       .i_sw_active(upper_half),
@@ -650,7 +654,7 @@ module ut_cfg
 
   always_comb begin
     stat_event = i_stat;
-    stat_event[ST_COMMITS] = i_stat[ST_COMMITS] || flip_risk;
+    stat_event[ST_COMMITS] = i_stat[ST_COMMITS] || commit_done;
     stat_event[ST_COMMITS_REFUSED] = i_stat[ST_COMMITS_REFUSED] || commit_refuse;
   end
 

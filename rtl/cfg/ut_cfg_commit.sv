@@ -1,6 +1,7 @@
 // Commit sequencer and the banked global risk values. An accepted COMMIT
-// write raises the token request and marks every reading stage outstanding;
-// each stage's pulse then flips its table, and risk's pulse ends the commit.
+// write raises the token request and marks every stage pulse outstanding;
+// each pulse then flips its tables, risk's pulse also switches the global
+// risk values and the epoch, and the commit ends once every pulse has come.
 // A commit is refused whole when a pending structural change sits on a pair
 // that is not drained.
 module ut_cfg_commit
@@ -21,6 +22,7 @@ module ut_cfg_commit
     output logic                             o_accept,
     output logic                             o_refuse,
     output logic                             o_busy,
+    output logic                             o_done,
     output logic                             o_refused,
     output epoch_t                           o_written_epoch,
     output epoch_t                           o_epoch,
@@ -37,12 +39,13 @@ module ut_cfg_commit
     input  logic i_est_commit,
     input  logic i_cmp_commit,
     input  logic i_fsm_commit,
+    input  logic i_lim_commit,
     input  logic i_risk_commit,
     output logic o_flip_leg,
     output logic o_flip_est,
     output logic o_flip_cmp,
     output logic o_flip_fsm,
-    output logic o_flip_risk
+    output logic o_flip_lim
 );
 
   epoch_t commit_epoch_r;
@@ -53,9 +56,13 @@ module ut_cfg_commit
   logic out_est_r;
   logic out_cmp_r;
   logic out_fsm_r;
+  logic out_lim_r;
   logic out_risk_r;
+  logic [5:0] outstanding;
+  logic [5:0] pulses;
   logic commit_accept;
   logic commit_refuse;
+  logic commit_done;
   logic flip_risk;
 
   risk_global_cfg_t risk_active_r;
@@ -73,7 +80,15 @@ module ut_cfg_commit
   assign o_flip_est = i_est_commit && out_est_r;
   assign o_flip_cmp = i_cmp_commit && out_cmp_r;
   assign o_flip_fsm = i_fsm_commit && out_fsm_r;
+  assign o_flip_lim = i_lim_commit && out_lim_r;
   assign flip_risk = i_risk_commit && out_risk_r;
+
+  // The commit ends with the last outstanding pulse, whatever its stage
+  assign outstanding = {out_risk_r, out_lim_r, out_fsm_r, out_cmp_r, out_est_r, out_leg_r};
+  assign pulses = {
+    i_risk_commit, i_lim_commit, i_fsm_commit, i_cmp_commit, i_est_commit, i_leg_commit
+  };
+  assign commit_done = (outstanding != '0) && ((outstanding & ~pulses) == '0);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -85,6 +100,7 @@ module ut_cfg_commit
       out_est_r <= 1'b0;
       out_cmp_r <= 1'b0;
       out_fsm_r <= 1'b0;
+      out_lim_r <= 1'b0;
       out_risk_r <= 1'b0;
     end else begin
       if (i_commit_write) begin
@@ -97,6 +113,7 @@ module ut_cfg_commit
         out_est_r <= 1'b1;
         out_cmp_r <= 1'b1;
         out_fsm_r <= 1'b1;
+        out_lim_r <= 1'b1;
         out_risk_r <= 1'b1;
       end else begin
         if (i_commit_ack) commit_req_r <= 1'b0;
@@ -104,6 +121,7 @@ module ut_cfg_commit
         if (i_est_commit) out_est_r <= 1'b0;
         if (i_cmp_commit) out_cmp_r <= 1'b0;
         if (i_fsm_commit) out_fsm_r <= 1'b0;
+        if (i_lim_commit) out_lim_r <= 1'b0;
         if (i_risk_commit) out_risk_r <= 1'b0;
       end
       if (flip_risk) begin
@@ -114,11 +132,11 @@ module ut_cfg_commit
 
   assign o_accept = commit_accept;
   assign o_refuse = commit_refuse;
-  assign o_busy = out_risk_r;
+  assign o_busy = outstanding != '0;
+  assign o_done = commit_done;
   assign o_refused = refused_r;
   assign o_written_epoch = commit_epoch_r;
   assign o_epoch = epoch_r;
-  assign o_flip_risk = flip_risk;
   assign o_commit_req = commit_req_r;
   assign o_commit_epoch = commit_epoch_r;
 
@@ -188,7 +206,11 @@ module ut_cfg_commit
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (!i_leg_commit || out_leg_r) && (!i_est_commit || out_est_r) &&
       (!i_cmp_commit || out_cmp_r) && (!i_fsm_commit || out_fsm_r) &&
-      (!i_risk_commit || out_risk_r));
+      (!i_lim_commit || out_lim_r) && (!i_risk_commit || out_risk_r));
+
+  a_epoch_before_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      commit_done |-> flip_risk || !out_risk_r);
 
   a_risk_shadow_settled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !out_risk_r && $past(

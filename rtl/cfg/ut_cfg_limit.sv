@@ -1,18 +1,19 @@
-// Banked per-instrument position limits. The risk stage reads the active bank
-// of a 1R1W copy that holds both banks; software reads a single-port copy of
-// the same contents, so it never takes the risk stage's read cycle. A shadow
-// write always replaces a whole entry, so no copy of the active entry is needed.
+// Banked per-instrument position limits. The stage reads both legs of a pair
+// in one cycle, from two 1R1W copies that each hold both banks; software reads
+// a single-port copy of the same contents, so it never takes a stage read
+// cycle. A shadow write always replaces a whole entry, so no copy of the
+// active entry is needed.
 module ut_cfg_limit
   import ut_pkg::*;
 (
     input logic i_clk,
     input logic i_rst_n,
 
-    // Risk read port
-    input  logic        i_rd_en,
-    input  slot_t       i_rd_slot,
-    output inst_limit_t o_rd_data,
-    input  logic        i_flip,
+    // Stage read ports, one per leg
+    input  logic              i_rd_en,
+    input  slot_t       [1:0] i_rd_slot,
+    output inst_limit_t [1:0] o_rd_data,
+    input  logic              i_flip,
 
     // Software access
     input  logic        i_sw_valid,
@@ -87,18 +88,21 @@ module ut_cfg_limit
     end
   end
 
-  ut_ram_1r1w #(
-      .DEPTH(DEPTH),
-      .WIDTH(POS_W)
-  ) u_stage_ram (
-      .i_clk  (i_clk),
-      .i_wen  (wr_en),
-      .i_waddr(wr_addr),
-      .i_wdata(wr_data),
-      .i_ren  (i_rd_en),
-      .i_raddr({sel_r[i_rd_slot], i_rd_slot}),
-      .o_rdata(o_rd_data)
-  );
+  // One stage copy per leg, written together
+  for (genvar l = 0; l < 2; l++) begin : g_stage
+    ut_ram_1r1w #(
+        .DEPTH(DEPTH),
+        .WIDTH(POS_W)
+    ) u_stage_ram (
+        .i_clk  (i_clk),
+        .i_wen  (wr_en),
+        .i_waddr(wr_addr),
+        .i_wdata(wr_data),
+        .i_ren  (i_rd_en),
+        .i_raddr({sel_r[i_rd_slot[l]], i_rd_slot[l]}),
+        .o_rdata(o_rd_data[l])
+    );
+  end
 
   ut_ram_1p #(
       .DEPTH(DEPTH),

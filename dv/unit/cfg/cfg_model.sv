@@ -124,7 +124,7 @@ package cfg_model_pkg;
     bit [15:0] commit_epoch;
     bit [15:0] epoch;
     bit refused;
-    bit [4:0] stage_done;
+    bit [5:0] stage_done;
 
     // Unbanked registers
     bit [31:0] line_ctrl[2];
@@ -685,14 +685,23 @@ package cfg_model_pkg;
       return 0;
     endfunction
 
-    // A stage pulse: t is 0 leg, 1 est, 2 cmp, 3 fsm, 4 risk
+    // A stage pulse: t is 0 leg, 1 est, 2 cmp, 3 fsm, 4 limits and buckets,
+    // 5 risk. Each flips its own tables, risk's also the global values and
+    // the epoch, and the commit ends with the last of the six, in any order.
     function void stage_pulse(int t);
       if (!busy || stage_done[t]) return;
       stage_done[t] = 1;
-      for (int p = 0; p < NPAIR; p++) if (staged_set[p]) tbl[t][p] = staged[p];
+      if (t < 5) begin
+        for (int p = 0; p < NPAIR; p++) if (staged_set[p]) tbl[t][p] = staged[p];
+      end
       if (t == 4) begin
         for (int s = 0; s < NSLOT; s++) if (lim_staged_set[s]) lim_tbl[s] = lim_staged[s];
+      end
+      if (t == 5) begin
         if (risk_staged_set) risk_tbl = risk_staged;
+        epoch = commit_epoch;
+      end
+      if (stage_done == '1) begin
         for (int p = 0; p < NPAIR; p++)
         if (staged_set[p]) begin
           act[p]  = staged[p];
@@ -708,7 +717,6 @@ package cfg_model_pkg;
           risk_pend = 0;
         end
         busy = 0;
-        epoch = commit_epoch;
         irq_status[M_IRQ_COMMIT_DONE] = 1;
         cnt[M_ST_COMMITS]++;
       end

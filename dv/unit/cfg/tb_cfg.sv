@@ -30,14 +30,14 @@ module tb_cfg;
   epoch_t commit_epoch;
   logic leg_rd_en, est_rd_en, cmp_rd_en, fsm_rd_en, lim_rd_en, bkt_rd_en;
   pair_t leg_rd_pair, est_rd_pair, cmp_rd_pair, fsm_rd_pair, bkt_rd_pair;
-  slot_t lim_rd_slot;
+  slot_t [1:0] lim_rd_slot;
   leg_cfg_t leg_rd_data;
   est_cfg_t est_rd_data;
   cmp_cfg_t cmp_rd_data;
   fsm_cfg_t fsm_rd_data;
-  inst_limit_t lim_rd_data;
+  inst_limit_t [1:0] lim_rd_data;
   bucket_cfg_t bkt_rd_data;
-  logic [4:0] stage_commit;
+  logic [5:0] stage_commit;
   logic lk_cmd_valid, lk_cmd_busy, lk_cmd_done;
   lk_cmd_t lk_cmd;
   lk_result_e lk_cmd_result;
@@ -115,7 +115,8 @@ module tb_cfg;
       .i_bkt_rd_en    (bkt_rd_en),
       .i_bkt_rd_pair  (bkt_rd_pair),
       .o_bkt_rd_data  (bkt_rd_data),
-      .i_risk_commit  (stage_commit[4]),
+      .i_lim_commit   (stage_commit[4]),
+      .i_risk_commit  (stage_commit[5]),
       .o_lk_cmd_valid (lk_cmd_valid),
       .o_lk_cmd       (lk_cmd),
       .i_lk_cmd_busy  (lk_cmd_busy),
@@ -293,7 +294,7 @@ module tb_cfg;
   endtask
 
   // ---------------------------------------------------------------------------
-  // Commit responder: the arbiter's ack and the five stage pulses
+  // Commit responder: the arbiter's ack and the six stage pulses
   // ---------------------------------------------------------------------------
   bit auto_commit = 1;
   longint risk_pulse_cycle;
@@ -305,6 +306,13 @@ module tb_cfg;
     stage_commit[t] = 0;
   endtask
 
+  task automatic pulse_mask(bit [5:0] mask);
+    @(negedge clk);
+    stage_commit = mask;
+    @(negedge clk);
+    stage_commit = 0;
+  endtask
+
   task automatic ack_commit();
     while (!commit_req) @(negedge clk);
     commit_ack = 1;
@@ -313,7 +321,7 @@ module tb_cfg;
   endtask
 
   task automatic run_stages(int max_gap);
-    for (int t = 0; t < 5; t++) begin
+    for (int t = 0; t < 6; t++) begin
       repeat ($urandom_range(max_gap, 0)) @(negedge clk);
       pulse_stage(t);
     end
@@ -451,7 +459,7 @@ module tb_cfg;
   bit [4:0] exp_valid;
   bit exp_lim_valid;
   pair_m exp_pair[5];
-  bit [31:0] exp_lim;
+  bit [31:0] exp_lim[2];
   bit kill_prev;
   bit [255:0] drain_seen;
   int kill_set_seen, kill_clr_seen;
@@ -513,7 +521,10 @@ module tb_cfg;
         if (exp_valid[t])
           check(pair_tbl_match(t, exp_pair[t]), $sformatf("stage %0d read data", t));
       end
-      if (exp_lim_valid) check(lim_rd_data == exp_lim, "limit read data");
+      if (exp_lim_valid) begin
+        check(lim_rd_data[0] == exp_lim[0], "limit read data, leg a");
+        check(lim_rd_data[1] == exp_lim[1], "limit read data, leg b");
+      end
 
       // Stage reads issued this cycle see the bank active now
       issued = {bkt_rd_en, fsm_rd_en, cmp_rd_en, est_rd_en, leg_rd_en};
@@ -523,11 +534,11 @@ module tb_cfg;
         exp_pair[t] = m.tbl[t][rp[t]];
       end
       exp_lim_valid <= stage_reads_on && lim_rd_en;
-      exp_lim = m.lim_tbl[lim_rd_slot];
+      for (int l = 0; l < 2; l++) exp_lim[l] = m.lim_tbl[lim_rd_slot[l]];
 
       // Commit progress
       if (commit_ack) m.req = 0;
-      for (int t = 0; t < 5; t++) if (stage_commit[t]) m.stage_pulse(t);
+      for (int t = 0; t < 6; t++) if (stage_commit[t]) m.stage_pulse(t);
 
       // Interrupt events
       both = drain_req & drained;
@@ -621,7 +632,9 @@ module tb_cfg;
     cmp_rd_pair = pick_pair();
     fsm_rd_pair = pick_pair();
     bkt_rd_pair = pick_pair();
-    lim_rd_slot = $urandom_range(3) == 0 ? slot_t'($urandom) : slot_t'($urandom_range(7));
+    for (int l = 0; l < 2; l++) begin
+      lim_rd_slot[l] = $urandom_range(3) == 0 ? slot_t'($urandom) : slot_t'($urandom_range(7));
+    end
     if (stats_on) begin
       stat = {$urandom, $urandom} & {$urandom, $urandom};
       stat[M_ST_COMMITS] = 0;
@@ -940,7 +953,7 @@ module tb_cfg;
       rd(R_STATUS);
       repeat ($urandom_range(5)) @(negedge clk);
       ack_commit();
-      for (int t = 0; t < 5; t++) begin
+      for (int t = 0; t < 6; t++) begin
         repeat ($urandom_range(12, 1)) @(negedge clk);
         pulse_stage(t);
         rd(R_EPOCH);
@@ -949,6 +962,66 @@ module tb_cfg;
       rd(R_IRQ_STATUS);
       wr(R_IRQ_STATUS, 32'h7FF);
     end
+    auto_commit = 1;
+  endtask
+
+  // The commit ends with its last pulse, and two pulses may come in one
+  // cycle, as the estimator's pair and limit pulses do. The five table
+  // pulses keep their stage order and risk's comes in every position among
+  // them, so in rounds 0 to 4 the limit pulse ends the commit. Rounds 0 to 5
+  // read the status between pulses; rounds 6 to 8 hold a pair write and a
+  // limit write until the last pulse.
+  task automatic test_commit_any_order();
+    longint last_cycle;
+    auto_commit = 0;
+    set_drained_all(1);
+    for (int r = 0; r < 9; r++) begin
+      int order[$];
+      bit [5:0] masks[$];
+      for (int t = 0; t < 5; t++) order.push_back(t);
+      order.insert(r % 6, 5);
+      while (order.size() > 0) begin
+        bit [5:0] mask;
+        mask = 0;
+        mask[order.pop_front()] = 1;
+        if (order.size() > 1 && $urandom_range(2) == 0) mask[order.pop_front()] = 1;
+        masks.push_back(mask);
+      end
+      wr(pair_addr($urandom_range(7), 9), $urandom);
+      wr(R_LIM_SHD + 4 * $urandom_range(7), $urandom);
+      wr(R_RISK_SHD + 4 * $urandom_range(3), $urandom);
+      wr(R_COMMIT, 16'h0800 + r);
+      ack_commit();
+      if (r < 6) begin
+        foreach (masks[i]) begin
+          repeat ($urandom_range(4, 1)) @(negedge clk);
+          pulse_mask(masks[i]);
+          rd(R_COMMIT_STATUS);
+          rd(R_EPOCH);
+          rd(R_IRQ_STATUS);
+        end
+        wr(R_IRQ_STATUS, 32'h7FF);
+      end else begin
+        last_cycle = 0;
+        fork
+          begin
+            foreach (masks[i]) begin
+              repeat ($urandom_range(8, 2)) @(negedge clk);
+              pulse_mask(masks[i]);
+            end
+            last_cycle = cyc;
+          end
+          begin
+            wr(pair_addr($urandom_range(7), 9), $urandom);
+            check(last_done_cycle > last_cycle && last_cycle != 0, "pair write held until the last pulse");
+            wr(R_LIM_SHD + 4 * $urandom_range(7), $urandom);
+          end
+        join
+      end
+    end
+    for (int p = 0; p < 8; p++) rd(pair_addr(p, 9, 1));
+    for (int l = 0; l < 8; l++) rd(R_LIM_ACT + 4 * l);
+    rd(R_RISK_ACT);
     auto_commit = 1;
   endtask
 
@@ -964,7 +1037,7 @@ module tb_cfg;
       begin
         repeat (3) @(negedge clk);
         ack_commit();
-        for (int t = 0; t < 5; t++) begin
+        for (int t = 0; t < 6; t++) begin
           repeat (10) @(negedge clk);
           pulse_stage(t);
         end
@@ -985,7 +1058,7 @@ module tb_cfg;
     fork
       begin
         ack_commit();
-        for (int t = 0; t < 5; t++) begin
+        for (int t = 0; t < 6; t++) begin
           repeat (6) @(negedge clk);
           pulse_stage(t);
         end
@@ -1304,17 +1377,17 @@ module tb_cfg;
     for (int p = 0; p < 8; p++) wr(pair_addr(p, 9), $urandom);
     wr(R_LIM_SHD + 4, $urandom);
     wr(R_RISK_SHD, $urandom);
-    for (int t = 0; t < 5; t++) pulse_stage(t);
+    for (int t = 0; t < 6; t++) pulse_stage(t);
     rd(R_EPOCH);
     for (int p = 0; p < 8; p++) rd(pair_addr(p, 9, 1));
     wr(R_COMMIT, 16'h0700);
     ack_commit();
-    for (int t = 0; t < 5; t++) begin
+    for (int t = 0; t < 6; t++) begin
       pulse_stage(t);
-      if (t < 4) pulse_stage(t);
+      if (t < 5) pulse_stage(t);
       repeat (3) @(negedge clk);
     end
-    for (int t = 0; t < 5; t++) pulse_stage(t);
+    for (int t = 0; t < 6; t++) pulse_stage(t);
     $asserton(0, tb_cfg.u_dut.u_commit.a_stage_commit_expected);
     for (int p = 0; p < 8; p++) wr(pair_addr(p, 9), $urandom);
     wr(R_COMMIT, 16'h0701);
@@ -1326,7 +1399,7 @@ module tb_cfg;
     for (int p = 0; p < 8; p++) wr(pair_addr(p, 9), $urandom);
     wr(R_LIM_SHD + 4, $urandom);
     wr(R_RISK_SHD, $urandom);
-    for (int t = 0; t < 5; t++) pulse_stage(t);
+    for (int t = 0; t < 6; t++) pulse_stage(t);
     repeat (20) @(negedge clk);
     $asserton(0, tb_cfg.u_dut.u_commit.a_stage_commit_expected);
     for (int p = 0; p < 8; p++) rd(pair_addr(p, 9, 1));
@@ -1533,6 +1606,7 @@ module tb_cfg;
     test_banking();
     test_derived();
     test_commit_flow();
+    test_commit_any_order();
     test_holdoff();
     test_refused();
     test_drain();

@@ -9,13 +9,13 @@ module tb_cfg_props;
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_out      ({
-        u_commit.out_risk_r,
+        u_commit.out_lim_r,
         u_commit.out_fsm_r,
         u_commit.out_cmp_r,
         u_commit.out_est_r,
         u_commit.out_leg_r
       }),
-      .i_flip     ({flip_risk, flip_fsm, flip_cmp, flip_est, flip_leg}),
+      .i_flip     ({flip_lim, flip_fsm, flip_cmp, flip_est, flip_leg}),
       .i_sel      (u_pair.sel_r),
       .i_pend     (u_pair.pend_r),
       .i_idle     (u_pair.state_r == u_pair.S_IDLE),
