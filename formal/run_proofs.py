@@ -77,6 +77,14 @@ MUTANTS = [
         "task": "bmc",
     },
     {
+        "name": "commit_ends_at_risk",
+        "sby": "cfg/cfg.sby",
+        "file": "rtl/cfg/ut_cfg_commit.sv",
+        "old": "assign o_busy = outstanding != '0;",
+        "new": "assign o_busy = out_risk_r;",
+        "task": "bmc",
+    },
+    {
         "name": "ring_last_early",
         "sby": "log/ring.sby",
         "file": "rtl/audit/ut_audit_ring.sv",

@@ -1,7 +1,9 @@
-// Formal harness of the banked pair tables at production size. The
-// environment issues commits and accesses as ut_cfg does: a commit opens
-// when no access is in flight, each stage's pulse flips its table once and
-// in pipeline order, and software waits until risk's pulse has closed it.
+// Formal harness of the banked pair tables at production size, flipped by
+// the commit sequencer itself. The environment issues COMMIT writes and
+// table accesses as ut_cfg does: a COMMIT write comes only while no access
+// is in flight and no commit is busy, and an access only while no commit is
+// busy. The pair tables' pulses come in pipeline order, where two may come
+// in one cycle, and risk's pulse comes at any time.
 module ut_cfg_pair_formal
   import ut_pkg::*;
   import ut_reg_pkg::*;
@@ -13,10 +15,14 @@ module ut_cfg_pair_formal
     input logic  [4:0] i_rd_en,
     input pair_t [4:0] i_rd_pair,
 
-    // Free commit and stage pulses
-    input logic       i_accept,
-    input logic [4:0] i_pulse,
-    input logic       i_struct_clear,
+    // Free COMMIT writes, drain flags and stage pulses (fan-out, estimator,
+    // comparators, pair FSM, limits and buckets, risk)
+    input logic                 i_commit_write,
+    input logic [         31:0] i_commit_wdata,
+    input logic [NUM_PAIRS-1:0] i_drained,
+    input logic                 i_commit_ack,
+    input logic [          5:0] i_pulse,
+    input logic                 i_struct_clear,
 
     // Free software accesses
     input logic              i_sw_valid,
@@ -28,6 +34,7 @@ module ut_cfg_pair_formal
 );
 
   localparam int unsigned TABLES = 5;
+  localparam int unsigned PULSES = 6;
 
   // Reset in the first cycle
   logic first_r = 1'b1;
@@ -36,25 +43,73 @@ module ut_cfg_pair_formal
     first_r <= 1'b0;
   end
 
-  // Commit outstanding per stage, and software access in flight
+  // Commit sequencer, whose pulses flip the tables and whose busy holds
+  // software off
   logic [TABLES-1:0] out_r;
-  logic busy_r;
   logic [TABLES-1:0] flip;
+  logic commit_busy;
+  logic commit_done;
+  logic [NUM_PAIRS-1:0] structural;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic commit_accept;
+  logic commit_refuse;
+  logic commit_refused;
+  epoch_t written_epoch;
+  epoch_t epoch;
+  logic [31:0] risk_rdata;
+  risk_global_cfg_t risk_gcfg;
+  logic commit_req;
+  epoch_t commit_epoch;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  ut_cfg_commit u_commit (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_commit_write (i_commit_write),
+      .i_risk_write   (1'b0),
+      .i_risk_word    (2'd0),
+      .i_risk_active  (1'b0),
+      .i_wdata        (i_commit_wdata),
+      .i_struct_pend  (structural),
+      .i_drained      (i_drained),
+      .o_accept       (commit_accept),
+      .o_refuse       (commit_refuse),
+      .o_busy         (commit_busy),
+      .o_done         (commit_done),
+      .o_refused      (commit_refused),
+      .o_written_epoch(written_epoch),
+      .o_epoch        (epoch),
+      .o_risk_rdata   (risk_rdata),
+      .o_risk_gcfg    (risk_gcfg),
+      .o_commit_req   (commit_req),
+      .o_commit_epoch (commit_epoch),
+      .i_commit_ack   (i_commit_ack),
+      .i_leg_commit   (i_pulse[0]),
+      .i_est_commit   (i_pulse[1]),
+      .i_cmp_commit   (i_pulse[2]),
+      .i_fsm_commit   (i_pulse[3]),
+      .i_lim_commit   (i_pulse[4]),
+      .i_risk_commit  (i_pulse[5]),
+      .o_flip_leg     (flip[0]),
+      .o_flip_est     (flip[1]),
+      .o_flip_cmp     (flip[2]),
+      .o_flip_fsm     (flip[3]),
+      .o_flip_lim     (flip[4])
+  );
+
+  assign out_r = {
+    u_commit.out_lim_r, u_commit.out_fsm_r, u_commit.out_cmp_r, u_commit.out_est_r, u_commit.out_leg_r
+  };
+
+  // Software access in flight
+  logic busy_r;
   logic sw_done;
   logic init_done;
 
-  assign flip = i_pulse & out_r;
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      out_r  <= '0;
       busy_r <= 1'b0;
     end else begin
-      if (i_accept) begin
-        out_r <= '1;
-      end else begin
-        out_r <= out_r & ~i_pulse;
-      end
       if (i_sw_valid) begin
         busy_r <= 1'b1;
       end else if (sw_done) begin
@@ -63,12 +118,12 @@ module ut_cfg_pair_formal
     end
   end
 
-  // Each stage's pulse comes after the earlier stages' pulses
+  // Each table's pulse comes no earlier than the earlier tables' pulses
   logic [TABLES-1:0] pulse_early;
 
   always_comb begin
     for (int t = 0; t < TABLES; t++) begin
-      pulse_early[t] = flip[t] && ((out_r & ((TABLES'(1) << t) - 1'b1)) != '0);
+      pulse_early[t] = flip[t] && ((out_r & ~i_pulse[TABLES-1:0] & ((TABLES'(1) << t) - 1'b1)) != '0);
     end
   end
 
@@ -79,7 +134,7 @@ module ut_cfg_pair_formal
     if (first_r) begin
       assume (i_rst_n && u_dut.init_done_r && (u_dut.state_r == 3'd0) && !u_dut.done_r);
       assume ((u_dut.sel_r == '0) && (u_dut.pend_r == '0) && (u_dut.struct_r == '0));
-      assume ((out_r == '0) && !busy_r && !u_props.running_r);
+      assume (!commit_busy && !u_commit.commit_req_r && !busy_r && !u_props.running_r);
     end
 `else
     if (first_r) begin
@@ -87,11 +142,11 @@ module ut_cfg_pair_formal
     end
 `endif
     if (!i_rst_n) begin
-      assume (!i_sw_valid && !i_accept && (i_rd_en == '0));
+      assume (!i_sw_valid && !i_commit_write && (i_rd_en == '0));
     end
     assume (pulse_early == '0);
-    assume (!(i_accept && ((out_r != '0) || (busy_r && !sw_done) || i_sw_valid)));
-    assume (!(i_sw_valid && ((busy_r && !sw_done) || !init_done || (out_r != '0))));
+    assume (!(i_commit_write && (commit_busy || (busy_r && !sw_done) || i_sw_valid || !init_done)));
+    assume (!(i_sw_valid && ((busy_r && !sw_done) || !init_done || commit_busy)));
     assume (!((i_rd_en != '0) && !init_done));
   end
 
@@ -101,7 +156,6 @@ module ut_cfg_pair_formal
   cmp_cfg_t cmp_data;
   fsm_cfg_t fsm_data;
   bucket_cfg_t bkt_data;
-  logic [NUM_PAIRS-1:0] structural;
   logic [31:0] sw_rdata;
 
   ut_cfg_pair u_dut (
@@ -177,7 +231,7 @@ module ut_cfg_pair_formal
   // reads in between
   c_written :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      sw_done && (u_dut.pend_r[0] != '0) && (out_r == '0));
+      sw_done && (u_dut.pend_r[0] != '0) && !commit_busy);
 
   c_switched :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -186,6 +240,12 @@ module ut_cfg_pair_formal
   c_read_between :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_rd_en[4] && !out_r[0] && out_r[4] && (u_dut.pend_r[4] != '0)));
+
+  // A commit that risk's pulse does not end, because the limit pulse is
+  // still to come
+  c_risk_first :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      commit_done && !i_pulse[5] && (u_dut.pend_r[4] != '0));
 `endif
 
 endmodule

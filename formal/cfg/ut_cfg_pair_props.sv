@@ -7,8 +7,8 @@ module ut_cfg_pair_props
     input logic i_clk,
     input logic i_rst_n,
 
-    // Commit outstanding per stage and the pulses that flip the tables,
-    // in stage order (fan-out, estimator, comparators, pair FSM, risk)
+    // Commit outstanding per table and the pulses that flip the tables, in
+    // stage order (fan-out, estimator, comparators, pair FSM, buckets)
     input logic [4:0] i_out,
     input logic [4:0] i_flip,
 
