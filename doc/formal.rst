@@ -172,10 +172,13 @@ Pair tables
 
 ``ut_cfg_pair`` is sized by ``NUM_PAIRS`` in ``ut_pkg`` and has no size
 parameters of its own, so we prove it at the production size of 256 pairs.
-The harness plays the part of ``ut_cfg``: it accepts a commit only when no
-software access is in flight, passes each stage's pulse to the table only
-while that stage's commit is outstanding, and holds software accesses until
-every stage has pulsed.
+The tables are flipped by the commit sequencer itself, ``ut_cfg_commit``,
+with its six pulses (fan-out, estimator, comparators, pair FSM, limits and
+buckets, risk). The sequencer passes each pulse to its table only while
+that pulse is outstanding, and its busy flag, which holds software off,
+stays up until all six have come. The harness plays the rest of
+``ut_cfg``: it writes ``COMMIT`` only when no software access is in flight
+and no commit is busy, and starts an access only while none is busy.
 
 .. list-table:: Assumptions on the pair tables' inputs
    :header-rows: 1
@@ -185,14 +188,16 @@ every stage has pulsed.
    * - reset in the first cycle, no access or stage read in reset
      - one reset domain
    * - a software access starts only when none is in flight, after the
-       initialisation walk and while no commit is outstanding
-     - ``ut_cfg`` holds pair accesses with ``pready`` from the accepted
-       commit until risk's pulse
-   * - a commit is accepted only when none is outstanding and no access is in
-       flight
+       initialisation walk and while the sequencer is not busy
+     - ``ut_cfg`` holds pair accesses with ``pready`` while the commit is
+       busy
+   * - ``COMMIT`` is written only when the sequencer is not busy and no
+       access is in flight
      - APB takes one transfer at a time, and ``COMMIT`` writes wait too
-   * - a stage pulses only after every earlier stage has pulsed
-     - the commit token passes the stages in order
+   * - a table's pulse comes no earlier than every earlier table's pulse, and
+       two may come in one cycle; risk's pulse may come at any time
+     - the commit token passes the stages in order, and the book and the
+       estimator each send two pulses at once
    * - no stage read before the initialisation walk ends
      - frames are dropped until then
 
@@ -224,9 +229,10 @@ waiting) and ``h_idle_in_commit``, plus ``e_access`` on the harness.
 The initialisation walk takes 512 cycles, more than a bounded run can
 afford, so the cover run and the planted-bug runs start from the state that
 the walk leaves (walk done, sequencer idle, select and pending vectors
-cleared). The proof itself starts from reset. The cover run (depth 16)
-reaches a completed shadow write, a stage read between two pulses of one
-commit, and a select switched by risk's pulse.
+cleared, no commit busy). The proof itself starts from reset. The cover run
+(depth 16) reaches a completed shadow write, a stage read between two pulses
+of one commit, a bucket select switched by the limit pulse, and a commit
+that the limit pulse ends after risk's has come.
 
 Decision log ring
 -----------------
@@ -424,6 +430,9 @@ first failing step, so a bug that breaks two properties may show either.
    * - ``select_flips_on_struct_clear``
      - the select vectors also flip on ``i_struct_clear``
      - ``c_select_at_pulse``
+   * - ``commit_ends_at_risk``
+     - the sequencer's busy flag follows risk's pulse alone
+     - ``c_pending_held``
    * - ``ring_discard_keeps_staged``
      - an overflow reads the slot just overwritten (``rd_addr`` is always
        ``rd_ptr_r``)
@@ -545,7 +554,7 @@ Results
      - smtbmc bitwuzla, bounded
      - small, 256 pairs
      - 14, 12
-     - all five caught
+     - all six caught
      - 7.0 to 92.3 each
    * - planted bugs, ring
      - smtbmc bitwuzla, bounded
@@ -760,9 +769,10 @@ What is not proved
   harness, the testbench and the planted bugs updated, and a planted bug
   whose line is gone fails the target.
 * For the pair tables, the harness assumes what ``ut_cfg`` provides (the
-  access hold, pulses in stage order). The proof does not cover ``ut_cfg``
-  itself, the limit table, the global risk values, or the stages that raise
-  the pulses as the token passes. The simulator checks the ordering and the
+  access hold while the sequencer is busy, table pulses in stage order). The
+  proof covers the commit sequencer's pulses and busy flag, but not the rest
+  of ``ut_cfg``, the limit table, the global risk values, or the stages that
+  raise the pulses as the token passes. The simulator checks the ordering and the
   hold on the unit tests' traffic only.
 * The select rule and the write address together keep a stage's data for an
   entry fixed between its pulses. The data read back from the RAM is not

@@ -70,27 +70,36 @@ vectors are flops, so a commit can switch any set of entries in one cycle.
      - ``i_cmp_commit``
    * - ``fsm_cfg_t``
      - 256 pairs
-     - pair FSM
+     - estimator, for the pair FSM
      - 1R1W, 512 x 89
      - ``i_fsm_commit``
    * - ``bucket_cfg_t``
      - 256 pairs
-     - risk
+     - estimator, for risk
      - 1R1W, 512 x 32
-     - ``i_risk_commit``
+     - ``i_lim_commit``
    * - ``inst_limit_t``
      - 1,024 slots
-     - risk
-     - 1R1W, 2048 x 32
-     - ``i_risk_commit``
+     - estimator, for risk, both legs at once
+     - two 1R1W, 2048 x 32 each
+     - ``i_lim_commit``
    * - ``risk_global_cfg_t``
      - 1
      - risk
      - flops, 2 x 120
      - ``i_risk_commit``
 
+The estimator reads the pair, limit and bucket entries of a pair update one
+cycle before its signal leaves, from the slots and the pair it holds in its
+pipeline, and the data travel on with the signal (the FSM's entry) and
+inside the decision (the limits and the bucket). So it also sends the
+commit pulses of those tables, ``i_fsm_commit`` and ``i_lim_commit``, in
+the same cycle as the token passes that read stage.
+
 Every stage table is one 1R1W RAM that holds both banks, addressed as
-``{select[entry], entry}``. A stage read in cycle t uses the select bit of
+``{select[entry], entry}``. The limit table has two, written together and
+read with one select vector, one for each leg of a pair (``i_lim_rd_slot[0]``
+is leg a's slot and ``o_lim_rd_data[0]`` its limit). A stage read in cycle t uses the select bit of
 cycle t, and its data comes back in cycle t+1. The stage owns the read port
 outright, so a read is served in every cycle. The write port belongs to
 software, and software only ever writes the shadow half ``{!select[entry],
@@ -103,8 +112,9 @@ copy on first write, and it must not take a stage's read cycle. We keep a
 second copy for software: one single-port RAM of 512 x 267 that holds the
 whole pair record (all five pair tables plus the raw thresholds) for both
 banks, and one single-port RAM of 2048 x 32 for the limits. Every shadow
-write goes to both copies. This doubles the pair and limit storage, which we
-accept because it keeps the stage path free of arbitration.
+write goes to every copy. This doubles the pair storage and triples the
+limit storage, which we accept because it keeps the stage path free of
+arbitration.
 
 The five pair tables have their own select and pending vectors, because they
 switch at different stages. A shadow write to any field of a pair sets the
@@ -171,12 +181,35 @@ Otherwise the commit is accepted. ``o_commit_req`` rises with
 ``o_commit_epoch`` and holds until ``i_commit_ack``. The arbiter inserts the
 token at the next message boundary (an idle stream counts as one), and the
 token then travels in order past each reading stage. Each stage pulses its
-commit input as the token passes, and in that cycle its table does ``select
-^= pending`` and clears ``pending``. Risk's pulse also switches the limits,
-the buckets and the global risk values, ends the commit, updates ``EPOCH``,
-sets ``COMMIT_DONE`` and counts it.
+commit input as the token passes, and in that cycle its tables do ``select
+^= pending`` and clear ``pending``. There are six pulses.
 
-From the accepted write until risk's pulse, every access to the pair and
+.. list-table:: Commit pulses
+   :header-rows: 1
+
+   * - pulse
+     - sent by
+     - switches
+   * - ``i_leg_commit``
+     - book, at the leg read
+     - ``leg_cfg_t``
+   * - ``i_est_commit``, ``i_cmp_commit``
+     - book, with the token on its pair-update output
+     - ``est_cfg_t``, ``cmp_cfg_t``
+   * - ``i_fsm_commit``, ``i_lim_commit``
+     - estimator, a cycle before the token leaves on its signal output
+     - ``fsm_cfg_t``; ``inst_limit_t`` and ``bucket_cfg_t``
+   * - ``i_risk_commit``
+     - risk, as the token leaves it
+     - the global risk values, and ``EPOCH`` takes the new epoch
+
+The commit ends in the cycle its last outstanding pulse arrives, which in
+stream order is risk's. Then ``COMMIT_STATUS.BUSY`` clears,
+``COMMIT_DONE`` is set and the commit is counted. A unit testbench can send
+the pulses in another order, and the commit still ends only when all six
+have come, while each pulse switches its own tables at once.
+
+From the accepted write until the commit ends, every access to the pair and
 limit windows and the global risk registers, and any further ``COMMIT``
 write, waits with ``pready`` low. That is what keeps each stage's pending
 vector unchanged between the accept and that stage's pulse, so every stage
@@ -187,8 +220,10 @@ assertion flags it.
 Epoch consistency
 ~~~~~~~~~~~~~~~~~
 
-A decision reads each table once, at the stage that owns it, and the token
-flips each table exactly as it passes that stage. Every message that entered
+A decision reads each table once, at the stage that reads it, and the token
+flips each table exactly as it passes that stage. The pair FSM's entry, the
+limits and the bucket are read at the same estimator stage and flip in the
+same cycle, and what the FSM and risk use of them is what that stage read. Every message that entered
 the stream before the token therefore reads the old bank at every stage, and
 every message behind it reads the new one. The token enters only between
 messages, so a decision uses exactly one epoch, that of the last
@@ -261,8 +296,8 @@ risk unit, which sets it at reset. We reset the kill edge detector to one,
 so this raises no ``IRQ_KILL``.
 
 After reset both units' walks start. ``ut_cfg_pair`` writes zeros to all 512
-rows of every pair RAM and ``ut_cfg_limit`` to all 2,048 rows of both limit
-RAMs, so both banks of every pair are disabled and every limit is zero. The
+rows of every pair RAM and ``ut_cfg_limit`` to all 2,048 rows of all three
+limit RAMs, so both banks of every pair are disabled and every limit is zero. The
 limit walk is the longer, so ``o_init_done`` rises 2,048 cycles after reset.
 ``i_init_done`` is the AND of every unit's walk. Until it is high, table
 accesses, ``COMMIT`` writes and command starts wait. Every other register
@@ -310,11 +345,14 @@ When requests meet
    * - stage read in the cycle of that table's commit pulse
      - the read gets the old bank, reads from the next cycle get the new one
    * - shadow write and a commit pulse
-     - cannot meet, shadow writes wait until risk's pulse
+     - cannot meet, shadow writes wait until the commit has ended
+   * - risk's pulse while another pulse is outstanding
+     - risk's switches the global values and ``EPOCH`` at once, and the
+       commit ends with the last pulse
    * - software read and stage read of one table
      - separate copies, both are served
    * - ``COMMIT`` write while a commit is in flight
-     - waits until the first commit has passed risk, then is checked
+     - waits until the first commit has ended, then is checked
    * - ``COMMIT`` write and a change of ``i_drained``
      - ``i_drained`` is sampled in the cycle the write is decoded
    * - ``COMMIT`` write and the decisive message's first field
@@ -391,18 +429,18 @@ for that reason alone:
 The global risk values leave as a plain register (see Shadow writes), which
 takes a bank select off risk's gross check without a cycle.
 
-.. list-table:: Unit synthesis at the default effort, slow corner
+.. list-table:: Unit synthesis at the default effort, slow corner, 23f1615
    :header-rows: 1
 
    * - clock
      - worst slack (ps)
      - worst path
    * - 2,778 ps
-     - 173.4
-     - pair sequencer, ``|beta|`` byte to its product
+     - 205.4
+     - request address register to the position reload word
    * - 2,500 ps
-     - 63.0
-     - the same
+     - 2.8
+     - pair sequencer, ``|beta|`` byte to its product
 
 The synthesis tool spends the time a path does not need on area, so at
 2,778 ps the slack of a path says little about how fast it can be built. The
@@ -420,18 +458,26 @@ refuses a period other than 2,778 ps, so the second figure is read from
 runs, and the reset paths, which the router's reset tree decides, met in
 both. The block-level run (``make synth``, *Synthesis*) decides.
 
+With the unit constraints of the layout, which give every input from
+another unit 55 % of the period, ``make pnr-synth UNIT=ut_cfg`` on 23f1615
+met the clock with 4.1 ps to spare (estimate, the same ``|beta|`` product
+path), with the limit reads from ``i_lim_rd_slot`` at +153.7 ps, and printed
+``inout: PASS``, because no output depends on an input in the same cycle.
+
 Verification
 ------------
 
 ``make unit-cfg`` runs the unit testbench (``dv/unit/cfg``) against a
 register model written from the register map and this page. The testbench
-drives the arbiter's ack and the five stage pulses itself and reads all six
-stage ports with random indices in every cycle, comparing each read with the
-model's bank for that table. It covers reads and writes of every register
+drives the arbiter's ack and the six stage pulses itself and reads all seven
+stage read ports (both limit ports among them) with random indices in every
+cycle, comparing each read with the model's bank for that table. It covers reads and writes of every register
 kind, every ``pslverr`` case, the wait states, banking with copy on first
 write, the derived values (including β = -8 and saturation of ``qty_b``),
-``gen`` wrap, commit flow, the hold-off of shadow writes and of a second
-commit, a refused structural commit, drain and its interrupt, counters with
+``gen`` wrap, commit flow, a commit whose pulses come two in a cycle and
+with risk's in each position among the others (status, ``EPOCH`` and the
+interrupt read between pulses, and a pair and a limit write held until the
+last pulse), the hold-off of shadow writes and of a second commit, a refused structural commit, drain and its interrupt, counters with
 a clear under traffic, kill strobes, interrupts, the four commands including
 busy refusals, back-to-back transfers, stray stage pulses (with the
 assertion that flags them switched off), reset with an access in the first
@@ -454,13 +500,14 @@ counters (events 0, 21 and 42, and two drop counters) to just below it, with
 the model's counts to match, and reads them under traffic 30 times.
 
 ``make unit-cfg_props`` runs the same tests with the pair tables' bank
-select properties bound in, and ``make formal`` proves them (*Formal
-proofs*).
+select properties bound in, and ``make formal`` proves them with the commit
+sequencer driving the tables (*Formal proofs*).
 
 Known weaknesses
 ----------------
 
-* The software copies double the pair and limit storage.
+* The software copies double the pair storage, and with the second stage
+  copy the limit storage is three times the table.
 * A pair write takes eight wait states, and software that rewrites many
   pairs between commits is bounded by that, not by the stage path.
 * A stage commit pulse that is never sent leaves the commit in flight and
@@ -476,7 +523,8 @@ Known weaknesses
 * The carry between counter halves is exercised on five counters only. The
   others are built by the same loop.
 * The lost-packet counter shows a loss one cycle later than the others.
-* The timing figures are from this unit synthesized alone. Paths that
-  leave the unit (stage table reads into the book, the estimator, the FSM
-  and risk) are timed only in the block-level run, and the stage reads are
-  on the trigger path, where a register stage would add a cycle.
+* The stage reads (by the book and the estimator) are on the trigger path,
+  where a register stage would add a cycle, so their address takes 55 % of
+  the period in the reading unit and reaches the RAM through the select
+  vector's read in this one. Only ``make pnr-synth`` has timed them against
+  the unit constraints; ``make pnr`` has not been run on this version.
