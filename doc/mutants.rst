@@ -300,15 +300,15 @@ which has not changed since its proof.
      - survived ``unit-builder``, proved equivalent by ``formal/mutants/m24.eqy``
    * - 26
      - cfg
-     - ``rtl/cfg/ut_cfg.sv:256``
+     - ``rtl/cfg/ut_cfg.sv:258``
      - killed by ``unit-cfg``
    * - 27
      - cfg
-     - ``rtl/cfg/ut_cfg.sv:277``
+     - ``rtl/cfg/ut_cfg.sv:279``
      - killed by ``unit-cfg``
    * - 28
      - cfg
-     - ``rtl/cfg/ut_cfg.sv:238``
+     - ``rtl/cfg/ut_cfg.sv:240``
      - killed by ``unit-cfg``
    * - 29
      - cfg
@@ -324,7 +324,7 @@ which has not changed since its proof.
      - killed by ``unit-fsm``
    * - 32
      - cfg
-     - ``rtl/cfg/ut_cfg.sv:448``
+     - ``rtl/cfg/ut_cfg.sv:450``
      - killed by ``unit-cfg``
    * - 33
      - mon
