@@ -2,11 +2,11 @@
 // flops and leaves as a two-leg decision in the next cycle, from the signal's
 // registers and the reads of the pair's serial and held quantities. The pair,
 // limit and bucket entries arrive with the signal and are registered with it,
-// and the limits and buckets ride on to risk inside the decision. Outcomes
-// update the pair flops directly, and a builder reject or abort frees the
-// pair at once while its release runs behind, with the session reports,
-// through the report pipe. The scan in ut_fsm_scan runs cooldowns and pending
-// timeouts.
+// together with the global risk values of that cycle, and all risk values
+// ride on to risk inside the decision. Outcomes update the pair flops
+// directly, and a builder reject or abort frees the pair at once while its
+// release runs behind, with the session reports, through the report pipe.
+// The scan in ut_fsm_scan runs cooldowns and pending timeouts.
 module ut_pair_fsm
   import ut_pkg::*;
   import ut_decision_pkg::*;
@@ -20,10 +20,11 @@ module ut_pair_fsm
     input sig_t i_sig,
 
     // Table entries of the signal's pair and legs, with the signal
-    input fsm_cfg_t              i_fsm_rd_data,
-    input inst_limit_t     [1:0] i_lim_rd_data,
-    input bucket_cfg_t           i_bkt_rd_data,
-    input fsm_global_cfg_t       i_gcfg,
+    input fsm_cfg_t               i_fsm_rd_data,
+    input inst_limit_t      [1:0] i_lim_rd_data,
+    input bucket_cfg_t            i_bkt_rd_data,
+    input risk_global_cfg_t       i_risk_gcfg,
+    input fsm_global_cfg_t        i_gcfg,
 
     // Drain
     input  logic [NUM_PAIRS-1:0] i_drain_req,
@@ -237,6 +238,7 @@ module ut_pair_fsm
     s1_cooldown_r <= i_fsm_rd_data.cooldown;
     s1_rcfg_r.limit <= i_lim_rd_data;
     s1_rcfg_r.bucket <= i_bkt_rd_data;
+    s1_rcfg_r.global_cfg <= i_risk_gcfg;
   end
 
   // ---------------------------------------------------------------------------

@@ -15,6 +15,7 @@ module tb_fsm;
   fsm_cfg_t fsm_rd_data;
   inst_limit_t [1:0] lim_rd_data;
   bucket_cfg_t bkt_rd_data;
+  risk_global_cfg_t risk_gcfg;
   fsm_global_cfg_t gcfg;
   logic [NUM_PAIRS-1:0] drain_req;
   logic [NUM_PAIRS-1:0] drained;
@@ -54,6 +55,7 @@ module tb_fsm;
       .i_fsm_rd_data(fsm_rd_data),
       .i_lim_rd_data(lim_rd_data),
       .i_bkt_rd_data(bkt_rd_data),
+      .i_risk_gcfg  (risk_gcfg),
       .i_gcfg       (gcfg),
       .i_drain_req  (drain_req),
       .o_drained    (drained),
@@ -96,12 +98,27 @@ module tb_fsm;
   // ---------------------------------------------------------------------------
   fsm_cfg_t cfg_bank[2][NUM_PAIRS];
 
+  // Global risk values, two banks. Cfg switches them with the limit pulse,
+  // a cycle ahead of the commit token, so they too come from the bank that
+  // the model has switched at each token.
+  risk_global_cfg_t risk_bank[2];
+
+  function automatic risk_global_cfg_t random_gcfg();
+    risk_global_cfg_t g;
+    g.band = $urandom;
+    g.max_qty = $urandom;
+    g.gross_limit = $urandom;
+    g.bucket = $urandom;
+    return g;
+  endfunction
+
   // Table inputs outside a signal's cycle carry noise, so that a decision
   // that takes them a cycle late is caught
   task automatic scramble_tables();
     fsm_rd_data = {$urandom, $urandom, $urandom};
     lim_rd_data = {$urandom, $urandom};
     bkt_rd_data = $urandom;
+    risk_gcfg = random_gcfg();
   endtask
 
   // ---------------------------------------------------------------------------
@@ -147,6 +164,7 @@ module tb_fsm;
   mpair_t m[NUM_PAIRS];
   int m_bank = 0;
   dec_t expect_dec[$];
+  risk_global_cfg_t seen_gcfg[NUM_PAIRS];
   int expect_dec_due[$];
   pos_upd_t expect_pos[$];
   int legged_expected = 0;
@@ -501,7 +519,10 @@ module tb_fsm;
                       dec.fend == e.fend,
                 "token forwarded with its fields");
           end
-          if (dec.kind == DK_DEC) decisions_seen++;
+          if (dec.kind == DK_DEC) begin
+            decisions_seen++;
+            seen_gcfg[dec.pair] = dec.rcfg.global_cfg;
+          end
         end
       end
       if (!dec_valid && expect_dec_due.size() > 0) begin
@@ -697,12 +718,16 @@ module tb_fsm;
     sig_valid = 1;
     sig = s;
     scramble_tables();
-    if (s.kind == PK_UPD) fsm_rd_data = cfg_bank[m_bank][s.pair];
+    if (s.kind == PK_UPD) begin
+      fsm_rd_data = cfg_bank[m_bank][s.pair];
+      risk_gcfg   = risk_bank[m_bank];
+    end
     decided = 0;
     if (init_done && model_signal(s, cycle, d)) begin
       if (s.kind == PK_UPD) begin
         d.rcfg.limit = lim_rd_data;
         d.rcfg.bucket = bkt_rd_data;
+        d.rcfg.global_cfg = risk_gcfg;
       end
       expect_dec.push_back(d);
       expect_dec_due.push_back(cycle + 1);
@@ -859,6 +884,8 @@ module tb_fsm;
     gcfg = '0;
     rej = '0;
     out = '0;
+    risk_bank[0] = random_gcfg();
+    risk_bank[1] = risk_bank[0];
     scramble_tables();
     foreach (policy[i]) policy[i] = P_SENT;
     foreach (policy_delay[i]) policy_delay[i] = 0;
@@ -1050,6 +1077,50 @@ module tb_fsm;
     send_rpt(p, 0, 300, 1, 0);
     send_rpt(p, 1, 50, 1, 0);
     settle();
+
+    // Global risk values that change across a commit token. A decision in
+    // the cycle before the token carries the old values and one in the
+    // cycle after it the new ones, sampled in each signal's cycle.
+    begin
+      sig_t c;
+      sig_t fe;
+      risk_global_cfg_t old_gcfg;
+      risk_global_cfg_t new_gcfg;
+      p = 180;
+      set_cfg(p, 100, 150, 0, 10, 0);
+      set_cfg(p + 1, 120, 80, 0, 10, 0);
+      old_gcfg = risk_bank[m_bank];
+      new_gcfg = ~old_gcfg;
+      risk_bank[1-m_bank] = new_gcfg;
+      seen_gcfg[p] = 'x;
+      seen_gcfg[p+1] = 'x;
+      c = '0;
+      c.kind = PK_COMMIT;
+      c.epoch = 10;
+      fe = '0;
+      fe.kind = PK_FRAME_END;
+      fe.fend.good = 1;
+      fe.fend.verdict = VRD_GOOD;
+      auto_end = 0;
+      send_sig(make_sig(p, SIG_ENTER_LONG));
+      send_sig(c, 1);
+      send_sig(make_sig(p + 1, SIG_ENTER_SHORT), 1);
+      send_sig(fe, 1);
+      auto_end = 1;
+      risk_bank[1-m_bank] = new_gcfg;
+      quiet(2);
+      check(seen_gcfg[p] === old_gcfg,
+            "decision ahead of the token carries the old global risk values");
+      check(seen_gcfg[p+1] === new_gcfg,
+            "decision behind the token carries the new global risk values");
+      wait_out(p);
+      wait_out(p + 1);
+      send_rpt(p, 0, 100, 1, 0);
+      send_rpt(p, 1, 150, 1, 0);
+      send_rpt(p + 1, 0, 120, 1, 0);
+      send_rpt(p + 1, 1, 80, 1, 0);
+      settle();
+    end
 
     // Drain: no entries, forced exit at the next tradable update, drained
     p = 50;
