@@ -1,9 +1,10 @@
 // Commit sequencer and the banked global risk values. An accepted COMMIT
-// write raises the token request and marks every stage pulse outstanding;
-// each pulse then flips its tables, risk's pulse also switches the global
-// risk values and the epoch, and the commit ends once every pulse has come.
-// A commit is refused whole when a pending structural change sits on a pair
-// that is not drained.
+// write raises the token request and marks every stage pulse outstanding.
+// Each pulse then flips its tables, and the limit pulse also switches the
+// global risk values, because the pair FSM samples them with the limits.
+// Risk's pulse puts the epoch in force, and the commit ends once every pulse
+// has come. A commit is refused whole when a pending structural change sits
+// on a pair that is not drained.
 module ut_cfg_commit
   import ut_pkg::*;
   import ut_reg_pkg::*;
@@ -64,6 +65,7 @@ module ut_cfg_commit
   logic commit_refuse;
   logic commit_done;
   logic flip_risk;
+  logic flip_lim;
 
   risk_global_cfg_t risk_active_r;
   risk_global_cfg_t risk_shadow_r;
@@ -80,8 +82,9 @@ module ut_cfg_commit
   assign o_flip_est = i_est_commit && out_est_r;
   assign o_flip_cmp = i_cmp_commit && out_cmp_r;
   assign o_flip_fsm = i_fsm_commit && out_fsm_r;
-  assign o_flip_lim = i_lim_commit && out_lim_r;
+  assign flip_lim = i_lim_commit && out_lim_r;
   assign flip_risk = i_risk_commit && out_risk_r;
+  assign o_flip_lim = flip_lim;
 
   // The commit ends with the last outstanding pulse, whatever its stage
   assign outstanding = {out_risk_r, out_lim_r, out_fsm_r, out_cmp_r, out_est_r, out_leg_r};
@@ -144,11 +147,12 @@ module ut_cfg_commit
   // Global risk values, banked in flops
   // ---------------------------------------------------------------------------
   // The active values sit in their own flops and a commit copies the shadow
-  // over them, rather than a select choosing between two banks, because risk
-  // reads them in its gross check on the trigger path and a bank select there
-  // fanned out to every bit in the same cycle. The shadow therefore always
-  // holds what the next commit makes active, and equals the active values
-  // until it is written, so it needs no pending flag.
+  // over them, so o_risk_gcfg comes straight from flops into the pair FSM's
+  // decision register with no bank select in front. The shadow therefore
+  // always holds what the next commit makes active, and equals the active
+  // values until it is written, so it needs no pending flag. They switch on
+  // the limit pulse, with the limit and bucket tables, so a decision carries
+  // all its risk values from one epoch.
   assign risk_view = i_risk_active ? risk_active_r : risk_shadow_r;
 
   always_comb begin
@@ -169,7 +173,7 @@ module ut_cfg_commit
     if (!i_rst_n) begin
       risk_active_r <= '0;
       risk_shadow_r <= '0;
-    end else if (flip_risk) begin
+    end else if (flip_lim) begin
       risk_active_r <= risk_shadow_r;
     end else if (i_risk_write) begin
       risk_shadow_r <= risk_merged;
@@ -213,12 +217,12 @@ module ut_cfg_commit
       commit_done |-> flip_risk || !out_risk_r);
 
   a_risk_shadow_settled :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !out_risk_r && $past(
-      flip_risk
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      flip_lim
   ) |-> risk_shadow_r == risk_active_r);
 
   a_no_risk_write_in_flight :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_risk_write |-> !out_risk_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_risk_write |-> !o_busy);
 
   a_write_one_kind :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_commit_write && i_risk_write));

@@ -685,9 +685,10 @@ package cfg_model_pkg;
       return 0;
     endfunction
 
-    // A stage pulse: t is 0 leg, 1 est, 2 cmp, 3 fsm, 4 limits and buckets,
-    // 5 risk. Each flips its own tables, risk's also the global values and
-    // the epoch, and the commit ends with the last of the six, in any order.
+    // A stage pulse: t is 0 leg, 1 est, 2 cmp, 3 fsm, 4 limits, buckets and
+    // global risk values, 5 risk. Each flips its own tables, risk's puts the
+    // epoch in force, and the commit ends with the last of the six, in any
+    // order.
     function void stage_pulse(int t);
       if (!busy || stage_done[t]) return;
       stage_done[t] = 1;
@@ -696,11 +697,9 @@ package cfg_model_pkg;
       end
       if (t == 4) begin
         for (int s = 0; s < NSLOT; s++) if (lim_staged_set[s]) lim_tbl[s] = lim_staged[s];
-      end
-      if (t == 5) begin
         if (risk_staged_set) risk_tbl = risk_staged;
-        epoch = commit_epoch;
       end
+      if (t == 5) epoch = commit_epoch;
       if (stage_done == '1) begin
         for (int p = 0; p < NPAIR; p++)
         if (staged_set[p]) begin

@@ -1025,6 +1025,44 @@ module tb_cfg;
     auto_commit = 1;
   endtask
 
+  // The global risk values switch with the limit pulse, together with the
+  // limit and bucket tables, and risk's pulse only puts the epoch in force.
+  // Round 0 sends risk's pulse ahead of the limit pulse, round 1 behind it.
+  task automatic test_global_flip();
+    auto_commit = 0;
+    set_drained_all(1);
+    for (int r = 0; r < 2; r++) begin
+      bit [31:0] band_old;
+      bit [31:0] band_new;
+      epoch_t epoch_old;
+      band_old = risk_gcfg.band;
+      band_new = ~band_old;
+      epoch_old = u_dut.epoch;
+      wr(R_RISK_SHD, band_new);
+      wr(R_COMMIT, 16'h0900 + r);
+      ack_commit();
+      for (int t = 0; t < 4; t++) pulse_stage(t);
+      check(risk_gcfg.band == band_old, "global values held until the limit pulse");
+      if (r == 0) begin
+        pulse_stage(5);
+        check(risk_gcfg.band == band_old, "global values held at risk's pulse");
+        check(u_dut.epoch == 16'h0900, "epoch in force at risk's pulse");
+        pulse_stage(4);
+        check(risk_gcfg.band == band_new, "global values switched at the limit pulse");
+      end else begin
+        pulse_stage(4);
+        check(risk_gcfg.band == band_new, "global values switched at the limit pulse");
+        check(u_dut.epoch == epoch_old, "epoch held until risk's pulse");
+        pulse_stage(5);
+        check(u_dut.epoch == 16'h0901, "epoch in force at risk's pulse");
+      end
+      rd(R_EPOCH);
+      rd(R_RISK_ACT);
+      rd(R_COMMIT_STATUS);
+    end
+    auto_commit = 1;
+  endtask
+
   // Shadow writes and a second commit wait until the first has passed risk
   task automatic test_holdoff();
     longint risk_cycle;
@@ -1607,6 +1645,7 @@ module tb_cfg;
     test_derived();
     test_commit_flow();
     test_commit_any_order();
+    test_global_flip();
     test_holdoff();
     test_refused();
     test_drain();
