@@ -85,6 +85,14 @@ MUTANTS = [
         "task": "bmc",
     },
     {
+        "name": "globals_switch_at_risk",
+        "sby": "cfg/cfg.sby",
+        "file": "rtl/cfg/ut_cfg_commit.sv",
+        "old": "end else if (flip_lim) begin\n      risk_active_r <= risk_shadow_r;",
+        "new": "end else if (flip_risk) begin\n      risk_active_r <= risk_shadow_r;",
+        "task": "bmc",
+    },
+    {
         "name": "ring_last_early",
         "sby": "log/ring.sby",
         "file": "rtl/audit/ut_audit_ring.sv",

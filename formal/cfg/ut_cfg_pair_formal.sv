@@ -3,7 +3,8 @@
 // table accesses as ut_cfg does: a COMMIT write comes only while no access
 // is in flight and no commit is busy, and an access only while no commit is
 // busy. The pair tables' pulses come in pipeline order, where two may come
-// in one cycle, and risk's pulse comes at any time.
+// in one cycle, and risk's pulse comes at any time. Global risk value
+// writes come as software accesses do.
 module ut_cfg_pair_formal
   import ut_pkg::*;
   import ut_reg_pkg::*;
@@ -23,6 +24,10 @@ module ut_cfg_pair_formal
     input logic                 i_commit_ack,
     input logic [          5:0] i_pulse,
     input logic                 i_struct_clear,
+
+    // Free global risk value writes
+    input logic       i_risk_write,
+    input logic [1:0] i_risk_word,
 
     // Free software accesses
     input logic              i_sw_valid,
@@ -66,8 +71,8 @@ module ut_cfg_pair_formal
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_commit_write (i_commit_write),
-      .i_risk_write   (1'b0),
-      .i_risk_word    (2'd0),
+      .i_risk_write   (i_risk_write),
+      .i_risk_word    (i_risk_word),
       .i_risk_active  (1'b0),
       .i_wdata        (i_commit_wdata),
       .i_struct_pend  (structural),
@@ -142,8 +147,9 @@ module ut_cfg_pair_formal
     end
 `endif
     if (!i_rst_n) begin
-      assume (!i_sw_valid && !i_commit_write && (i_rd_en == '0));
+      assume (!i_sw_valid && !i_commit_write && !i_risk_write && (i_rd_en == '0));
     end
+    assume (!(i_risk_write && (commit_busy || i_commit_write)));
     assume (pulse_early == '0);
     assume (!(i_commit_write && (commit_busy || (busy_r && !sw_done) || i_sw_valid || !init_done)));
     assume (!(i_sw_valid && ((busy_r && !sw_done) || !init_done || commit_busy)));
@@ -210,15 +216,17 @@ module ut_cfg_pair_formal
 
   // Properties (S_IDLE is 0)
   ut_cfg_pair_props u_props (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_out      (out_r),
-      .i_flip     (flip),
-      .i_sel      (u_dut.sel_r),
-      .i_pend     (u_dut.pend_r),
-      .i_idle     (u_dut.state_r == 3'd0),
-      .i_init_done(init_done),
-      .i_collide  (collide)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_out        (out_r),
+      .i_flip       (flip),
+      .i_sel        (u_dut.sel_r),
+      .i_pend       (u_dut.pend_r),
+      .i_idle       (u_dut.state_r == 3'd0),
+      .i_init_done  (init_done),
+      .i_collide    (collide),
+      .i_gcfg       (risk_gcfg),
+      .i_gcfg_shadow(u_commit.risk_shadow_r)
   );
 
   // Lemma on the environment: an access in flight keeps the sequencer busy
@@ -240,6 +248,11 @@ module ut_cfg_pair_formal
   c_read_between :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_rd_en[4] && !out_r[0] && out_r[4] && (u_dut.pend_r[4] != '0)));
+
+  // The global risk values switched by a commit
+  c_global_switched :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      u_props.running_r && u_props.flip_q_r[4] && (risk_gcfg != u_props.gcfg_q_r));
 
   // A commit that risk's pulse does not end, because the limit pulse is
   // still to come
