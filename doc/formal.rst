@@ -176,9 +176,11 @@ The tables are flipped by the commit sequencer itself, ``ut_cfg_commit``,
 with its six pulses (fan-out, estimator, comparators, pair FSM, limits and
 buckets, risk). The sequencer passes each pulse to its table only while
 that pulse is outstanding, and its busy flag, which holds software off,
-stays up until all six have come. The harness plays the rest of
-``ut_cfg``: it writes ``COMMIT`` only when no software access is in flight
-and no commit is busy, and starts an access only while none is busy.
+stays up until all six have come. The sequencer also holds the global risk
+values, which the limit pulse switches together with the bucket table. The
+harness plays the rest of ``ut_cfg``: it writes ``COMMIT`` only when no
+software access is in flight and no commit is busy, and starts an access,
+or a write of a global risk value, only while none is busy.
 
 .. list-table:: Assumptions on the pair tables' inputs
    :header-rows: 1
@@ -194,6 +196,9 @@ and no commit is busy, and starts an access only while none is busy.
    * - ``COMMIT`` is written only when the sequencer is not busy and no
        access is in flight
      - APB takes one transfer at a time, and ``COMMIT`` writes wait too
+   * - a global risk value is written only while the sequencer is not busy,
+       and never in the cycle of a ``COMMIT`` write
+     - ``ut_cfg`` holds those writes like pair accesses
    * - a table's pulse comes no earlier than every earlier table's pulse, and
        two may come in one cycle; risk's pulse may come at any time
      - the commit token passes the stages in order, and the book and the
@@ -219,10 +224,15 @@ and no commit is busy, and starts an access only while none is busy.
    * - ``c_read_write_apart``
      - after the walk, no stage read and table write meet at one RAM
        address in one cycle
+   * - ``c_global_at_limit_pulse``
+     - the global risk values change only in the cycle after the limit
+       pulse, the bucket table's own, and then take what the shadow held
 
 Together these give the epoch rule of the configuration unit at the tables:
 a stage that reads an entry between two of its pulses reads the same bank,
-and software only ever writes the other one. The lemmas are ``h_banks`` (a
+and software only ever writes the other one. The global risk values, which
+the pair FSM samples a cycle after the limit and bucket reads, switch in
+step with the bucket table. The lemmas are ``h_banks`` (a
 table whose pulse has passed holds the switched selects of one still
 waiting) and ``h_idle_in_commit``, plus ``e_access`` on the harness.
 
@@ -231,8 +241,9 @@ afford, so the cover run and the planted-bug runs start from the state that
 the walk leaves (walk done, sequencer idle, select and pending vectors
 cleared, no commit busy). The proof itself starts from reset. The cover run
 (depth 16) reaches a completed shadow write, a stage read between two pulses
-of one commit, a bucket select switched by the limit pulse, and a commit
-that the limit pulse ends after risk's has come.
+of one commit, a bucket select switched by the limit pulse, global risk
+values switched by it, and a commit that the limit pulse ends after risk's
+has come.
 
 Decision log ring
 -----------------
@@ -433,6 +444,10 @@ first failing step, so a bug that breaks two properties may show either.
    * - ``commit_ends_at_risk``
      - the sequencer's busy flag follows risk's pulse alone
      - ``c_pending_held``
+   * - ``globals_switch_at_risk``
+     - the global risk values switch on risk's pulse instead of the limit
+       pulse
+     - ``c_global_at_limit_pulse``
    * - ``ring_discard_keeps_staged``
      - an overflow reads the slot just overwritten (``rd_addr`` is always
        ``rd_ptr_r``)
@@ -592,9 +607,10 @@ The simulator runs the same property modules, in their concurrent SVA form.
   commits, replays, expires a window or refuses a frame.
 * ``make unit-cfg_props`` runs the configuration unit's own tests with
   ``ut_cfg_pair_props`` bound into ``ut_cfg``, using its outstanding-commit
-  flags and stage pulses. Here ``c_select_agree``, ``h_banks`` and
-  ``h_idle_in_commit`` check the ordering and the access hold that the proof
-  takes as assumptions. It also fails if no commit switches an entry.
+  flags and stage pulses, and its global risk values and their shadow. Here
+  ``c_select_agree``, ``h_banks`` and ``h_idle_in_commit`` check the
+  ordering and the access hold that the proof takes as assumptions. It also
+  fails if no commit switches an entry or the global risk values.
 * ``make unit-ring_props`` drives two rings, one alone with random records
   and the one inside ``ut_audit`` with random risk rejects and builder
   outcomes (from 600 cycles after each reset, once the history walk is done)
@@ -643,7 +659,7 @@ The simulator runs the same property modules, in their concurrent SVA form.
      -
      -
      -
-     - 303 switching
+     - 316 switching an entry, 40 switching the global risk values
      -
      -
      -
@@ -770,9 +786,10 @@ What is not proved
   whose line is gone fails the target.
 * For the pair tables, the harness assumes what ``ut_cfg`` provides (the
   access hold while the sequencer is busy, table pulses in stage order). The
-  proof covers the commit sequencer's pulses and busy flag, but not the rest
-  of ``ut_cfg``, the limit table, the global risk values, or the stages that
-  raise the pulses as the token passes. The simulator checks the ordering and the
+  proof covers the commit sequencer's pulses and busy flag and when the
+  global risk values switch, but not the rest of ``ut_cfg``, the limit
+  table, the read-back of the global risk values, or the stages that raise
+  the pulses as the token passes. The simulator checks the ordering and the
   hold on the unit tests' traffic only.
 * The select rule and the write address together keep a stage's data for an
   entry fixed between its pulses. The data read back from the RAM is not

@@ -85,16 +85,21 @@ vectors are flops, so a commit can switch any set of entries in one cycle.
      - ``i_lim_commit``
    * - ``risk_global_cfg_t``
      - 1
-     - risk
+     - pair FSM, for risk
      - flops, 2 x 120
-     - ``i_risk_commit``
+     - ``i_lim_commit``
 
 The estimator reads the pair, limit and bucket entries of a pair update one
 cycle before its signal leaves, from the slots and the pair it holds in its
 pipeline, and the data travel on with the signal (the FSM's entry) and
 inside the decision (the limits and the bucket). So it also sends the
 commit pulses of those tables, ``i_fsm_commit`` and ``i_lim_commit``, in
-the same cycle as the token passes that read stage.
+the same cycle as the token passes that read stage. The global risk values
+(band, ``max_qty``, ``gross_limit`` and the global bucket) are not read at
+that stage. The FSM samples ``o_risk_gcfg`` in the signal's cycle, one
+cycle after the read, and puts the values into the decision beside the
+limits. They switch on ``i_lim_commit`` as well, so the decision's limits,
+bucket and global values always come from one epoch.
 
 Every stage table is one 1R1W RAM that holds both banks, addressed as
 ``{select[entry], entry}``. The limit table has two, written together and
@@ -145,9 +150,10 @@ sit in, and they switch with it. For example, with ``SIZE = 1000`` and
 the same commit. A limit write replaces the whole 32-bit entry, so it needs
 no read and is written in one cycle. The global risk values are flops and are
 merged in place. They are kept as an active copy and a shadow copy rather
-than two banks and a select: a commit copies the shadow over the active
-copy, so the shadow always holds what the next commit makes active and needs
-no pending flag, and risk reads the active copy straight from its flops.
+than two banks and a select. The limit pulse copies the shadow over the
+active copy, so the shadow always holds what the next commit makes active
+and needs no pending flag, and ``o_risk_gcfg`` comes straight from the
+active flops.
 
 A shadow read returns the value the entry will have after the next commit:
 the shadow bank if the entry is pending, the active bank otherwise. This is
@@ -198,16 +204,18 @@ commit input as the token passes, and in that cycle its tables do ``select
      - ``est_cfg_t``, ``cmp_cfg_t``
    * - ``i_fsm_commit``, ``i_lim_commit``
      - estimator, a cycle before the token leaves on its signal output
-     - ``fsm_cfg_t``; ``inst_limit_t`` and ``bucket_cfg_t``
+     - ``fsm_cfg_t``; ``inst_limit_t``, ``bucket_cfg_t`` and the global
+       risk values
    * - ``i_risk_commit``
      - risk, as the token leaves it
-     - the global risk values, and ``EPOCH`` takes the new epoch
+     - no table, ``EPOCH`` takes the new epoch
 
 The commit ends in the cycle its last outstanding pulse arrives, which in
-stream order is risk's. Then ``COMMIT_STATUS.BUSY`` clears,
-``COMMIT_DONE`` is set and the commit is counted. A unit testbench can send
-the pulses in another order, and the commit still ends only when all six
-have come, while each pulse switches its own tables at once.
+stream order is risk's, and ``EPOCH`` shows it in force from the same pulse.
+Then ``COMMIT_STATUS.BUSY`` clears, ``COMMIT_DONE`` is set and the commit is
+counted. A unit testbench can send the pulses in another order, and the
+commit still ends only when all six have come, while each pulse switches its
+own tables at once.
 
 From the accepted write until the commit ends, every access to the pair and
 limit windows and the global risk registers, and any further ``COMMIT``
@@ -223,11 +231,18 @@ Epoch consistency
 A decision reads each table once, at the stage that reads it, and the token
 flips each table exactly as it passes that stage. The pair FSM's entry, the
 limits and the bucket are read at the same estimator stage and flip in the
-same cycle, and what the FSM and risk use of them is what that stage read. Every message that entered
-the stream before the token therefore reads the old bank at every stage, and
-every message behind it reads the new one. The token enters only between
-messages, so a decision uses exactly one epoch, that of the last
-``TOK_COMMIT`` that left the arbiter before its message's first field.
+same cycle, and what the FSM and risk use of them is what that stage read.
+The global risk values switch with the limit pulse at the end of the cycle
+in which the token is at that stage. The FSM samples them a cycle after the
+read, so a signal that left the stage ahead of the token still sees the old
+values and one behind it the new values. Risk takes all of them from the
+decision, so a decision right behind the token is checked wholly against the
+new epoch even while risk still works on decisions ahead of it. Every
+message that entered the stream before the token therefore reads the old
+bank at every stage, and every message behind it reads the new one. The
+token enters only between messages, so a decision uses exactly one epoch,
+that of the last ``TOK_COMMIT`` that left the arbiter before its message's
+first field.
 
 Which side of a message the token falls on is decided to the cycle.
 ``o_commit_req`` rises in the cycle in which the ``COMMIT`` write completes
@@ -347,8 +362,11 @@ When requests meet
    * - shadow write and a commit pulse
      - cannot meet, shadow writes wait until the commit has ended
    * - risk's pulse while another pulse is outstanding
-     - risk's switches the global values and ``EPOCH`` at once, and the
-       commit ends with the last pulse
+     - ``EPOCH`` takes the new epoch at once, and the commit ends with the
+       last pulse
+   * - the FSM sampling the global risk values in the cycle of the limit
+       pulse
+     - it gets the old values, from the next cycle on the new ones
    * - software read and stage read of one table
      - separate copies, both are served
    * - ``COMMIT`` write while a commit is in flight
@@ -426,8 +444,8 @@ for that reason alone:
 * the structural flags of an accepted commit clear one cycle after the
   accept, which no access can see.
 
-The global risk values leave as a plain register (see Shadow writes), which
-takes a bank select off risk's gross check without a cycle.
+The global risk values leave as a plain register (see Shadow writes), so
+the FSM takes them into its decision register with no select in front.
 
 .. list-table:: Unit synthesis at the default effort, slow corner, 23f1615
    :header-rows: 1
@@ -463,6 +481,10 @@ another unit 55 % of the period, ``make pnr-synth UNIT=ut_cfg`` on 23f1615
 met the clock with 4.1 ps to spare (estimate, the same ``|beta|`` product
 path), with the limit reads from ``i_lim_rd_slot`` at +153.7 ps, and printed
 ``inout: PASS``, because no output depends on an input in the same cycle.
+On c5fea1a, where ``i_lim_commit`` also switches the global risk values, the
+same run met the clock with 59.6 ps to spare (estimate, the ``|beta|``
+product path again), with ``i_lim_commit`` into the limit table's pending
+flags at +70.8 ps, and printed ``inout: PASS``.
 
 Verification
 ------------
@@ -471,18 +493,22 @@ Verification
 register model written from the register map and this page. The testbench
 drives the arbiter's ack and the six stage pulses itself and reads all seven
 stage read ports (both limit ports among them) with random indices in every
-cycle, comparing each read with the model's bank for that table. It covers reads and writes of every register
-kind, every ``pslverr`` case, the wait states, banking with copy on first
-write, the derived values (including β = -8 and saturation of ``qty_b``),
-``gen`` wrap, commit flow, a commit whose pulses come two in a cycle and
-with risk's in each position among the others (status, ``EPOCH`` and the
-interrupt read between pulses, and a pair and a limit write held until the
-last pulse), the hold-off of shadow writes and of a second commit, a refused structural commit, drain and its interrupt, counters with
-a clear under traffic, kill strobes, interrupts, the four commands including
-busy refusals, back-to-back transfers, stray stage pulses (with the
-assertion that flags them switched off), reset with an access in the first
-cycle after it, and reset in the middle of a commit with counter and
-interrupt events running. The unit starts from a random two-state state.
+cycle, comparing each read with the model's bank for that table. It covers
+reads and writes of every register kind, every ``pslverr`` case, the wait
+states, banking with copy on first write, the derived values (including β =
+-8 and saturation of ``qty_b``), ``gen`` wrap, commit flow, a commit whose
+pulses come two in a cycle and with risk's in each position among the others
+(status, ``EPOCH`` and the interrupt read between pulses, and a pair and a
+limit write held until the last pulse), the global risk values switching at
+the limit pulse and not at risk's (with risk's pulse ahead of the limit
+pulse and behind it, checked against the written value as well as the
+model), the hold-off of shadow writes and of a second commit, a refused
+structural commit, drain and its interrupt, counters with a clear under
+traffic, kill strobes, interrupts, the four commands including busy
+refusals, back-to-back transfers, stray stage pulses (with the assertion
+that flags them switched off), reset with an access in the first cycle after
+it, and reset in the middle of a commit with counter and interrupt events
+running. The unit starts from a random two-state state.
 
 For the monitor and log registers the testbench drives the cause, the
 timestamp and the fill as free stimulus that changes while transfers run,
@@ -500,8 +526,10 @@ counters (events 0, 21 and 42, and two drop counters) to just below it, with
 the model's counts to match, and reads them under traffic 30 times.
 
 ``make unit-cfg_props`` runs the same tests with the pair tables' bank
-select properties bound in, and ``make formal`` proves them with the commit
-sequencer driving the tables (*Formal proofs*).
+select properties bound in, among them that the global risk values change
+only at the limit pulse and then to what the shadow held, and ``make
+formal`` proves them with the commit sequencer driving the tables
+(*Formal proofs*).
 
 Known weaknesses
 ----------------

@@ -81,7 +81,9 @@ taken only after the FSM's initialisation walk.
 
 The FSM has no table read port. The estimator reads the pair's
 ``fsm_cfg_t``, the limits of both legs' slots and the pair's bucket a cycle
-ahead, and the entries arrive with the signal.
+ahead, and the entries arrive with the signal. The global risk values
+(``risk_global_cfg_t``) come straight from cfg's active flops on
+``i_risk_gcfg``, and the FSM samples them in the signal's cycle.
 
 .. list-table::
    :header-rows: 1
@@ -99,18 +101,28 @@ ahead, and the entries arrive with the signal.
    * - ``i_bkt_rd_data``
      - every ``PK_UPD``
      - ``rcfg.bucket`` of the decision
+   * - ``i_risk_gcfg``
+     - every cycle
+     - ``rcfg.global_cfg`` of the decision (band, ``max_qty``,
+       ``gross_limit`` and the global bucket)
 
-The FSM registers all three with the signal, so ``o_dec`` comes from
+The FSM registers all four with the signal, so ``o_dec`` comes from
 registers and from its own serial and held-quantity RAMs, never from an
-input in the same cycle. Risk checks the limits and the bucket that ride in
-``rcfg``. The estimator flips the pair, limit and bucket tables as the
-commit token passes its read stage, so every signal behind a ``PK_COMMIT``
-brings entries of the new bank and every signal ahead of it entries of the
-old one. The report pipe and the scan need no read of their own, because
+input in the same cycle. Risk checks everything in ``rcfg`` and reads no
+value of its own. The estimator's limit pulse flips the limit and bucket
+tables and switches the global values in cfg as the commit token passes its
+read stage, a cycle before the token reaches the FSM. So every signal behind
+a ``PK_COMMIT`` brings entries of the new bank and sees the new global
+values, and every signal ahead of it the old ones. For example, when two
+signals reach the FSM in cycles 100 and 102 with the token between them in
+cycle 101, the limit pulse comes in cycle 100, and cfg's active global
+values change from cycle 101 on. The first decision carries the old values
+and the second the new ones, even when risk takes the second right behind
+the token. The report pipe and the scan need no read of their own, because
 the group keeps the quantities, the tolerance and the cooldown it was
 decided with (see `Session reports`_ and `Cooldown and pending timeout`_).
-Outside a ``PK_UPD`` the three inputs carry no meaning, and in a token's
-decision ``rcfg`` carries none either.
+Outside a ``PK_UPD`` the four inputs carry no meaning for the decision, and
+in a token's decision ``rcfg`` carries none either.
 
 Decision content
 ~~~~~~~~~~~~~~~~
@@ -843,10 +855,12 @@ Assumptions at the boundaries
 
 The estimator presents the pair, limit and bucket entries of every
 ``PK_UPD`` together with the signal, read from the bank in force for that
-signal, and risk takes the limits and the bucket from the decision.
-Software position requests drop their valid in the cycle after the done
-pulse. A pair's two legs should name different instruments; when they name
-the same one, risk still counts both legs against it.
+signal. Cfg switches the global risk values on the estimator's limit pulse,
+so the values on ``i_risk_gcfg`` in a signal's cycle are those of the
+signal's epoch. Risk takes the limits, the bucket and the global values from
+the decision. Software position requests drop their valid in the cycle after
+the done pulse. A pair's two legs should name different instruments; when
+they name the same one, risk still counts both legs against it.
 
 Tokens leave the FSM and risk with ``kind``, ``epoch``, ``trace`` and
 ``fend`` set. Their other fields carry no meaning and are not zeroed.
@@ -870,28 +884,30 @@ in mid-traffic and use the ports in the first cycle after it.
        legged pairs, their interrupt and kill request; every outcome kind
        for entries and exits with the release updates; ignored reports;
        negative hedge ratios and a commit; table entries that are valid only
-       in the signal's cycle (noise in every other cycle) and the limits and
-       bucket in ``rcfg``; drain; a cooldown longer than two scan rounds;
-       the pending timeout at the cycle the scan rules give and within its
-       bound, and a second timeout; both ends of the bound to the cycle (the
-       latest case, the earliest case, and a group that ends a cycle before
-       the earliest timeout and gets none); every kill request against the
-       timeouts and the legged groups with ``kill_on_legged``;
-       quantities near 2^24; ``o_pos`` held off until reports back up; random
-       traffic over 16 pairs with backpressure on ``o_pos``; a signal in the
-       first cycle after a frame abort, a kill abort and a builder reject,
-       on entries and exits; a second abort of one pair while risk holds off
-       position updates, which keeps the pair pending until its first
-       release is taken; a signal in the cycle after a bad frame end, on
-       entries and exits, with the late outcome a frame abort or a risk
-       reject, and a good frame end in between that keeps the pair pending;
-       builder rejects and kill aborts before their frame end, whose
-       releases wait for a good end and are dropped after a bad one; a
-       report taken in the cycle of the take, dropped and counted, and the
-       same report a cycle later, applied; OUT_SENT outcomes up to 40 cycles
-       after the take, which change nothing; every dropped report counted on
-       ``o_stat[3]`` against the model; a DECIDE event for every update,
-       against the model
+       in the signal's cycle (noise in every other cycle) and the limits,
+       bucket and global risk values in ``rcfg``; a decision in the cycle
+       before a commit token and one in the cycle after it, with the global
+       values switched at the token, each carrying its own; drain; a
+       cooldown longer than two scan rounds; the pending timeout at the
+       cycle the scan rules give and within its bound, and a second timeout;
+       both ends of the bound to the cycle (the latest case, the earliest
+       case, and a group that ends a cycle before the earliest timeout and
+       gets none); every kill request against the timeouts and the legged
+       groups with ``kill_on_legged``; quantities near 2^24; ``o_pos`` held
+       off until reports back up; random traffic over 16 pairs with
+       backpressure on ``o_pos``; a signal in the first cycle after a frame
+       abort, a kill abort and a builder reject, on entries and exits; a
+       second abort of one pair while risk holds off position updates, which
+       keeps the pair pending until its first release is taken; a signal in
+       the cycle after a bad frame end, on entries and exits, with the late
+       outcome a frame abort or a risk reject, and a good frame end in
+       between that keeps the pair pending; builder rejects and kill aborts
+       before their frame end, whose releases wait for a good end and are
+       dropped after a bad one; a report taken in the cycle of the take,
+       dropped and counted, and the same report a cycle later, applied;
+       OUT_SENT outcomes up to 40 cycles after the take, which change
+       nothing; every dropped report counted on ``o_stat[3]`` against the
+       model; a DECIDE event for every update, against the model
    * - ``make unit-risk``
      - every result and reason against the model at the cycle it appears;
        four pairs of one instrument crossing together (on leg a and on leg
@@ -1039,6 +1055,10 @@ register.
      - +17.3 ps (``i_sig`` into the DECIDE event register), ``o_dec`` from
        the held-quantity RAM at +452.1 ps; ``inout: PASS``
      - ``make pnr-synth UNIT=ut_pair_fsm``
+   * - FSM, 178443b
+     - worst setup slack, synthesis estimate, and input-to-output check
+     - +12.6 ps (``i_out`` into the pair states); ``inout: PASS``
+     - ``make pnr-synth UNIT=ut_pair_fsm``
    * - FSM, 38ff033
      - worst setup slack at WC after global routing, all paths and
        register to register
@@ -1057,12 +1077,13 @@ register.
      - ``make pnr UNIT=ut_risk`` (``5_global_route.rpt``)
 
 The FSM's boundary is registered since 4d182b0. The table entries arrive
-with the signal and are registered with it, the FSM has no read request
-left, and ``o_kill_req`` leaves from a register. The one input-to-output
-path that remains, ``i_init_done`` to ``o_rpt_ready``, ends at a port of
-the block and keeps the block's budget for it, so ``make pnr-synth
-UNIT=ut_pair_fsm`` prints ``inout: PASS``. Its figures are in the table
-above. Neither ``make pnr`` nor the equivalence step has been run on it.
+with the signal and are registered with it, with the global risk values
+since 178443b, the FSM has no read request left, and ``o_kill_req`` leaves
+from a register. The one input-to-output path that remains, ``i_init_done``
+to ``o_rpt_ready``, ends at a port of the block and keeps the block's budget
+for it, so ``make pnr-synth UNIT=ut_pair_fsm`` prints ``inout: PASS``. Its
+figures are in the table above. Neither ``make pnr`` nor the equivalence
+step has been run on it.
 
 Known limits
 ~~~~~~~~~~~~
