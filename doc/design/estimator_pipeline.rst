@@ -3,13 +3,14 @@ Estimator pipeline
 
 ``ut_spread_est`` takes one pair update a cycle from the book, keeps each
 pair's spread mean and variance, and passes every token on to the pair FSM
-with the comparator signal exactly eight cycles after it was accepted. The
+with the comparator signal exactly eight cycles after it issued. An update
+that arrives while nothing waits issues in the cycle it arrives. The
 arithmetic is the one in *Spread estimator arithmetic*, bit for bit. The
 comparators (``ut_hyst_cmp``) sit inside the estimator and are not seen at
 the top level.
 
 A pair's whole state lives in one record in a 1R1W RAM. An update reads the
-record in the cycle it is accepted, adds its quote, and writes the new record
+record in the cycle it issues, adds its quote, and writes the new record
 back seven cycles later. Updates of the same pair can follow each other more
 closely than that, so every stage that needs a state field takes it from the
 youngest older update of the same pair that is still in flight, and falls
@@ -18,27 +19,44 @@ back to the RAM only when there is none.
 Ports
 -----
 
+Every output is driven from a register, so no path enters the unit and
+leaves it in the same cycle. ``make pnr-synth UNIT=ut_spread_est`` finds no
+input-to-output path, and its synthesis estimate meets the unit constraints
+with +41.2 ps of setup slack, on a path inside the ``d * d`` multiplier. The
+worst path from an input, the incoming pair through the scoreboard to the
+skid pointer, has +88.8 ps.
+
 .. list-table::
    :header-rows: 1
 
    * - port
      - direction
      - meaning
-   * - ``i_pupd_valid``, ``o_pupd_ready``, ``i_pupd``
-     - in, out, in
-     - pair stream from the book (updates, frame ends, commits)
-   * - ``o_est_rd_en``, ``o_est_rd_pair``, ``i_est_rd_data``
-     - out, out, in
-     - estimator parameters of the active bank, data one cycle after the read
-   * - ``o_cmp_rd_en``, ``o_cmp_rd_pair``, ``i_cmp_rd_data``
-     - out, out, in
-     - squared thresholds of the active bank, data one cycle after the read
-   * - ``o_est_commit``, ``o_cmp_commit``
+   * - ``i_pupd_valid``, ``i_pupd``
+     - in
+     - pair stream from the book (updates, frame ends, commits), always taken
+   * - ``o_pupd_credit``
      - out
-     - one-cycle pulse in the cycle a commit token is accepted
+     - one credit back to the book, the cycle after a token issues
+   * - ``i_est_rd_data``, ``i_cmp_rd_data``
+     - in
+     - estimator parameters and squared thresholds of the pair, read by the
+       book with the update and valid one cycle after it arrives
+   * - ``o_fsm_rd_en``, ``o_fsm_rd_pair``
+     - out
+     - pair-table read for the FSM, one cycle before the update's signal
+   * - ``o_lim_rd_en``, ``o_lim_rd_slot[1:0]``
+     - out
+     - limit reads of leg a and leg b (``pupd.slot``), in the same cycle
+   * - ``o_bkt_rd_en``, ``o_bkt_rd_pair``
+     - out
+     - bucket read of the pair, in the same cycle
+   * - ``o_fsm_commit``, ``o_lim_commit``
+     - out
+     - one-cycle pulses one cycle before a commit token leaves on ``o_sig``
    * - ``o_sig_valid``, ``o_sig``
      - out
-     - one record per accepted token, in order, no backpressure
+     - one record per token, in order, no backpressure
    * - ``o_ev_estimate``, ``o_ev_compare``
      - out
      - stage events of pair updates (see `Stage events`_)
@@ -49,12 +67,45 @@ Ports
      - out
      - one pulse per cycle in which the scoreboard held an update
 
+Credits and the skid buffer
+---------------------------
+
+The book sends a token only while it holds a credit. It has ``PUPD_CREDITS``
+(two) after reset, and every token takes one, frame ends and commits as
+well as updates, because they queue behind a held update in the same order.
+The estimator takes every token that arrives. The oldest waiting token, or
+the arriving one when none waits, is the head, and the head issues unless
+the scoreboard holds it. A token that does not issue in its arrival cycle is
+written to a skid buffer with one entry per credit. ``o_pupd_credit`` is
+registered, one cycle after the token issues.
+
+The book may use a returned credit at once, so a token issued in cycle t
+frees a credit that the book can send with in cycle t + 2. Two credits
+therefore carry one token a cycle with nothing held, and the skid never
+overflows.
+
+For example, suppose an update of pair 5 arrives in cycle t while another
+update of pair 5 is one stage ahead. It waits in the skid in cycles t and
+t + 1, and the book's second credit brings the next token in cycle t + 1,
+which waits behind it. The update issues in cycle t + 2 and the next token
+in t + 3. The credit of the first comes back in t + 3, so the book's next
+token can arrive in t + 4 and issue at once.
+
+The book reads the estimator and comparator tables with each update, so the
+data arrive in the cycle after the update. An update that issued on arrival
+takes them straight from the port at stage 1. For an update that waits, they
+are written into its skid entry in that cycle, and stage 1 reads the entry
+one cycle after the update left it. The entry is not written again before
+then, because a token goes into an entry only when the skid has wrapped
+round to it, and a full skid leaves the book no credit to send with. The
+tables flip as the book sends the commit token, so an update sees the tables
+of its own epoch however long it waits.
+
 Pipeline
 --------
 
-Stage 0 is the cycle in which the update is accepted. Both configuration
-tables and the state RAM are read in that cycle, so a commit token flips both
-tables as it is accepted and every update sees the tables of its own epoch.
+Stage 0 is the cycle in which the update issues. The state RAM is read in
+that cycle from the head's pair and slot.
 
 .. list-table::
    :header-rows: 1
@@ -62,12 +113,13 @@ tables as it is accepted and every update sees the tables of its own epoch.
    * - stage
      - work
    * - 0
-     - accept, scoreboard, slot choice, reads of the state RAM and both
-       tables, own mid ``bid + ask``
+     - issue from the skid or the port, scoreboard, slot choice, state RAM
+       read, own mid ``bid + ask``
    * - 1
-     - merge the record (RAM or forward), apply the generation, store the
-       quote and the leg-valid bit, decide sample, seeding and warm, new
-       ``w``, start ``beta * m`` on the update's own mid
+     - tables from the port or the skid entry, merge the record (RAM or
+       forward), apply the generation, store the quote and the leg-valid bit,
+       decide sample, seeding and warm, new ``w``, start ``beta * m`` on the
+       update's own mid
    * - 2
      - mid of leg a from the merged record
    * - 3
@@ -81,7 +133,7 @@ tables as it is accepted and every update sees the tables of its own epoch.
    * - 6
      - products
    * - 7
-     - compare, new ``v``
+     - compare, new ``v``, reads of the pair, limit and bucket tables
    * - 8
      - ``o_sig`` registered, state record written to the RAM
 
@@ -100,21 +152,39 @@ not multiply the stored leg b again. This relies on the rule that a change
 of ``beta`` changes the generation, which clears both leg-valid bits before
 the stored product could be used with a new ``beta``.
 
+Tables for the FSM and risk
+---------------------------
+
+The FSM and risk have no table ports of their own. At stage 7 the estimator
+reads the pair table (``fsm_cfg_t``) and the bucket table by the update's
+pair, and the limit table for both legs at once by the two slots that the
+book put in ``pupd.slot`` from its leg-table read. The address and the
+enable come from the stage-7 pipeline registers, and the one-cycle reads
+return their data together with ``o_sig`` one cycle later. A read is made
+for every update, whether or not it signals, so the read never waits on the
+compare of the same cycle.
+
+A commit token raises ``o_fsm_commit`` and ``o_lim_commit`` when it is at
+stage 7. The pair table flips on the first, and the limit and bucket tables
+on the second, so every read after the commit's and none before it sees the
+new bank.
+
 Latency
 -------
 
-``o_sig`` is valid eight cycles after the cycle that accepted the update.
-With the fourth fan-out lane accepted at cycle 6 of the latency budget, its
-signal leaves at cycle 14, as the budget asks. The testbench checks the
-eight cycles on every token.
+``o_sig`` is valid eight cycles after the cycle in which the update issued.
+An update that finds the skid empty and no hazard issues in its arrival
+cycle, so with the fourth fan-out lane arriving at cycle 6 of the latency
+budget its signal leaves at cycle 14, as the budget asks. The testbench
+checks the eight cycles on every token.
 
 Forwarding
 ----------
 
-At stage 0 we compare the incoming pair with every live update in stages 1
+At stage 0 we compare the head's pair with every live update in stages 1
 to 8 and keep the distance ``D`` of the youngest match (0 for none). The
 distance is fixed from then on because the pipeline never stalls once an
-update is accepted, so a later stage finds its source at stage ``N + D``.
+update has issued, so a later stage finds its source at stage ``N + D``.
 Stage 8 writes the RAM in the same cycle a younger update may read it, so
 ``D`` runs up to 8, and each field is held past stage 8 for as long as a
 younger update still needs it.
@@ -149,9 +219,10 @@ Scoreboard
 The variance is the binding case: the threshold products need the prior
 ``v`` at stage 5, and the older update has it only at stage 8. An update whose
 youngest live same-pair update is one or two cycles ahead is therefore held
-at the port (``o_pupd_ready`` low) until that distance reaches three. A
-held update costs ``3 - D`` cycles, and ``o_stat_stall`` pulses once for each
-of them, one cycle later. Frame-end and commit tokens never stall.
+in the skid until that distance reaches three, and every token behind it
+waits with it. A held update costs ``3 - D`` cycles, and ``o_stat_stall``
+pulses once for each of them, one cycle later. Frame-end and commit tokens
+never stall.
 
 At line rate a BBO arrives every 8 cycles and its four fan-out updates take
 consecutive cycles, so two updates of one pair are at least 5 cycles apart
@@ -168,11 +239,11 @@ two flop vectors, ``current`` and ``dirty``. An update reads slot
 first update of a pair in a frame thus reads the committed slot and every
 later one reads its own frame's slot. A good frame end applies
 ``current ^= dirty`` and clears ``dirty``; a bad one only clears ``dirty``.
-Both take the one cycle in which the frame-end token is accepted.
+Both take the one cycle in which the frame-end token issues.
 
-Updates of a bad frame may still be in flight when its frame end is accepted.
+Updates of a bad frame may still be in flight when its frame end issues.
 Every stage carries a ``live`` bit and an ``open`` bit (set for tokens
-accepted since the last frame end). A bad frame end clears ``live`` in every
+issued since the last frame end). A bad frame end clears ``live`` in every
 open stage and a frame end of either kind clears ``open``, so the scoreboard
 and the forwarding never take a record from a discarded frame. Those updates
 still write their slot, which is the discarded one, and the next update of
@@ -199,7 +270,10 @@ takes an all-zero record (no valid leg, not seeded, zero quotes, ``mu``,
 ``v`` and ``w``), so nothing written to the RAM before reset is used. The
 bit is kept per slot, not per pair, so that a first update after reset in a
 bad frame leaves the pair unseeded. There is no initialisation walk, and
-``o_pupd_ready`` and ``o_init_done`` rise in the second cycle after reset.
+``o_init_done`` rises in the second cycle after reset. Nothing issues before
+then, so a token that arrives in the first cycle after reset waits one cycle
+in the skid. Reset empties the skid, and the book starts again with both
+credits.
 
 Output record
 -------------
@@ -229,15 +303,14 @@ ever ``last``.
      - reference cycle
      - tap delay
    * - ``o_ev_estimate``
-     - the cycle the update is accepted (``i_pupd_valid`` and
-       ``o_pupd_ready``)
+     - the cycle the update issues
      - 1
    * - ``o_ev_compare``
      - the cycle of the update's ``o_sig_valid``
      - 1
 
-So ``COMPARE`` is valid eight cycles after ``ESTIMATE``. An update that the
-scoreboard holds raises ``ESTIMATE`` only when it is accepted, so the hold
+So ``COMPARE`` is valid eight cycles after ``ESTIMATE``. An update that
+waits in the skid raises ``ESTIMATE`` only when it issues, so the wait
 shows as time between the book's ``FANOUT`` and ``ESTIMATE``. An update of a
 bad frame that is still in flight at its frame end raises both events like
 any other.
@@ -256,18 +329,32 @@ Storage
      - 256 flops each
    * - ``written``
      - 512 flops
+   * - skid buffer
+     - two entries of a token, its estimator parameters and its thresholds
 
 What a verifier can observe
 ---------------------------
 
-The unit testbench drives the pair stream, answers both table reads from
-banked tables that flip on the commit pulses, and compares every output
-record and every state write (the RAM write port of ``u_state``) with a
-model written from *Spread estimator arithmetic*. It also checks the
-eight-cycle latency of every token and that ``o_stat_stall`` pulses once per
-held cycle. Every ``ESTIMATE`` and ``COMPARE`` event is checked for its cycle,
-tag and lane against the accepted token and the model's output record, with
-random tags on every update.
+The unit testbench plays the book and the configuration unit. It sends the
+pair stream with credits, taking a returned credit at once, and answers the
+estimator and comparator reads with the update from banked tables that flip
+as it sends a commit. In every other cycle it drives random values on those
+inputs, and on the pair stream while it sends nothing, so an update that took
+its tables from the wrong cycle is caught. A gap in the stimulus counts idle
+cycles after the previous token issued, so the stream behaves as a book
+queue that the estimator holds.
+
+It compares every output record and every state write (the RAM write port
+of ``u_state``) with a model written from *Spread estimator arithmetic*.
+Each credit tells it that the oldest waiting token issued in the cycle
+before, and from that it checks the eight-cycle latency of every token, the
+``ESTIMATE`` and ``COMPARE`` events (cycle, tag and lane, with random tags
+on every update) and that ``o_stat_stall`` pulses exactly in the cycle after
+each cycle in which a token waited and none issued. In the cycle before
+every update's output it checks the three read enables, the pair on both
+pair reads and both legs' slots on the limit reads. In the cycle before a
+commit token's output both commit strobes must be high, and in every other
+cycle they and the read enables must be low.
 
 Verification
 ------------
@@ -281,7 +368,8 @@ dumped mean and variance trajectories to a float64 EWMA in NumPy.
    * - phase
      - what it drives
    * - reset
-     - a token waiting in the first cycle after reset
+     - a token arriving in the first cycle after reset, which waits in the
+       skid and issues in the second
    * - reseed
      - a pair disabled and re-enabled while its legs moved, then re-legged;
        no sample until both legs deliver, the reseed redone after a bad frame
@@ -303,21 +391,27 @@ dumped mean and variance trajectories to a float64 EWMA in NumPy.
    * - random
      - random pairs, legs, gaps, verdicts and commits (k, thresholds, warm-up,
        seed, beta and generation), then extreme prices and hedge ratios, then
-       resets in mid-traffic
+       resets in mid-traffic, which also drop the tokens in the skid
 
 .. list-table::
    :header-rows: 1
 
    * - result (``make unit-est``)
      - value
-   * - model checks, stage events included
-     - 10,120,122 passed, 0 failed
+   * - model checks, stage events and table strobes included
+     - 11,061,047 passed, 0 failed
    * - largest mean error, any k
-     - 1.85e-3 half tick at k = 16 (bound 2^-7 half tick)
+     - 1.86e-3 half tick at k = 16 (bound 2^-7 half tick)
    * - largest variance error after warm-up, any k
-     - 8.4e-6 relative, at k = 16 (bound 1%)
+     - 8.3e-6 relative, at k = 2 (bound 1%)
    * - stage events checked
-     - 833,507
+     - 833,493
+   * - updates whose reads were checked, commits whose strobes were checked
+     - 416,741, 285
+   * - held cycles, tokens that waited in the skid
+     - 248,296, 199,827
+   * - held cycles in the line-rate phase
+     - 0
 
 The stage events were checked in the unit testbench only. They were not in
 the top-level suite or the mutant table when this page was written.

@@ -27,6 +27,15 @@ package ut_est_pkg;
   parameter int unsigned ST_VAR = ST_MEAN + MULT_STAGES;
   parameter int unsigned ST_OUT = ST_VAR + 1;
 
+  // The FSM's and risk's tables are read a cycle before the signal leaves,
+  // so their data reach the FSM with it
+  parameter int unsigned ST_READ = ST_OUT - 1;
+
+  // Skid buffer, one entry for each credit the book holds
+  parameter int unsigned SKID_DEPTH = PUPD_CREDITS;
+  parameter int unsigned SKID_PTR_W = (SKID_DEPTH > 1) ? $clog2(SKID_DEPTH) : 1;
+  parameter int unsigned SKID_CNT_W = $clog2(SKID_DEPTH + 1);
+
   // The state is written from the output stage, so an update up to that
   // many cycles ahead has not reached the RAM when a younger one reads it
   parameter int unsigned FWD_MAX = ST_OUT;

@@ -1,36 +1,43 @@
 // Spread estimator. Each pair update reads the pair's state from a 1R1W RAM
 // (two slots a pair, chosen by the current and dirty vectors while a frame is
 // speculative), adds its quote, updates mean and variance and leaves through
-// the hysteresis comparators eight cycles after it was accepted. The whole
+// the hysteresis comparators eight cycles after it was issued. The whole
 // state record is forwarded from the youngest live update of the same pair
-// still in flight; issue is held only when that update is one or two cycles
-// ahead, because its new variance is not ready for the threshold products.
+// still in flight. Every token the book sends is taken, and issue is held
+// only when that update is one or two cycles ahead, because its new variance
+// is not ready for the threshold products. Tokens wait in a skid buffer
+// meanwhile. A cycle before each signal leaves we read the FSM's and risk's
+// tables from our own registers.
 module ut_spread_est
   import ut_pkg::*;
   import ut_est_pkg::*;
 (
-    input  logic      i_clk,
-    input  logic      i_rst_n,
-    input  logic      i_pupd_valid,
-    output logic      o_pupd_ready,
-    input  pupd_t     i_pupd,
-    output logic      o_est_rd_en,
-    output pair_t     o_est_rd_pair,
-    input  est_cfg_t  i_est_rd_data,
-    output logic      o_est_commit,
-    output logic      o_cmp_rd_en,
-    output pair_t     o_cmp_rd_pair,
-    input  cmp_cfg_t  i_cmp_rd_data,
-    output logic      o_cmp_commit,
-    output logic      o_sig_valid,
-    output sig_t      o_sig,
-    output stage_ev_t o_ev_estimate,
-    output stage_ev_t o_ev_compare,
-    output logic      o_init_done,
-    output logic      o_stat_stall
+    input  logic            i_clk,
+    input  logic            i_rst_n,
+    input  logic            i_pupd_valid,
+    output logic            o_pupd_credit,
+    input  pupd_t           i_pupd,
+    input  est_cfg_t        i_est_rd_data,
+    input  cmp_cfg_t        i_cmp_rd_data,
+    output logic            o_fsm_rd_en,
+    output pair_t           o_fsm_rd_pair,
+    output logic            o_fsm_commit,
+    output logic            o_lim_rd_en,
+    output slot_t     [1:0] o_lim_rd_slot,
+    output logic            o_bkt_rd_en,
+    output pair_t           o_bkt_rd_pair,
+    output logic            o_lim_commit,
+    output logic            o_sig_valid,
+    output sig_t            o_sig,
+    output stage_ev_t       o_ev_estimate,
+    output stage_ev_t       o_ev_compare,
+    output logic            o_init_done,
+    output logic            o_stat_stall
 );
 
   typedef logic [DIST_W-1:0] distance_t;
+  typedef logic [SKID_PTR_W-1:0] skid_ptr_t;
+  typedef logic [SKID_CNT_W-1:0] skid_count_t;
   typedef logic signed [E_W-S_FRAC-1:0] err_shifted_t;
 
   localparam err_shifted_t DevMax = err_shifted_t'((1 << (D_W - 1)) - 1);
@@ -42,6 +49,24 @@ module ut_spread_est
   logic [NUM_PAIRS-1:0] dirty_r;
   logic [NUM_PAIRS-1:0][1:0] written_r;
   logic stall_r;
+  logic credit_r;
+
+  // Skid buffer. The tables of a waiting token arrive a cycle after it and
+  // are kept beside it.
+  pupd_t skid_tok_r[SKID_DEPTH];
+  est_cfg_t skid_est_r[SKID_DEPTH];
+  cmp_cfg_t skid_cmp_r[SKID_DEPTH];
+  skid_ptr_t skid_rd_r;
+  skid_ptr_t skid_wr_r;
+  skid_count_t skid_count_r;
+  logic cfg_due_r;
+  skid_ptr_t cfg_entry_r;
+  logic from_port_r;
+  skid_ptr_t issue_entry_r;
+
+  // Table reads for the FSM and risk
+  logic read_en_r;
+  logic read_commit_r;
 
   // Token pipeline
   logic stg_valid_r[ST_CTL:ST_OUT];
@@ -84,14 +109,18 @@ module ut_spread_est
   stage_ev_t ev_estimate_r;
   stage_ev_t ev_compare_r;
 
-  // Stage 0: accept, hazard and RAM read
+  // Stage 0: skid, hazard, issue and RAM read
+  logic skid_empty;
+  logic head_valid;
+  pupd_t head;
+  logic push;
+  logic pop;
   logic is_upd;
   logic is_fend;
-  logic is_commit;
   logic [ST_OUT:ST_CTL] match;
   distance_t distance;
   logic hazard;
-  logic accept;
+  logic issue;
   logic rd_slot;
   logic kill;
 
@@ -104,6 +133,8 @@ module ut_spread_est
   pair_state_t ram_rdata;
 
   // Stage results
+  est_cfg_t est_cfg;
+  cmp_cfg_t cmp_cfg;
   pair_state_t ram_state;
   pair_ctl_t src_ctl;
   pair_ctl_t prior_ctl;
@@ -138,15 +169,18 @@ module ut_spread_est
   logic [VAR_W-1:0] post_var;
   sig_t sig_nxt;
 
-  assign is_upd = i_pupd.kind == PK_UPD;
-  assign is_fend = i_pupd.kind == PK_FRAME_END;
-  assign is_commit = i_pupd.kind == PK_COMMIT;
+  // The oldest waiting token, or the arriving one when none waits
+  assign skid_empty = skid_count_r == '0;
+  assign head_valid = !skid_empty || i_pupd_valid;
+  assign head = skid_empty ? i_pupd : skid_tok_r[skid_rd_r];
+  assign is_upd = head.kind == PK_UPD;
+  assign is_fend = head.kind == PK_FRAME_END;
 
   // Youngest live update of the same pair in flight
   always_comb begin
     for (int unsigned j = ST_CTL; j <= ST_OUT; j++) begin
       match[j] = stg_valid_r[j] && live_r[j] && tok_r[j].kind == PK_UPD &&
-          tok_r[j].pair == i_pupd.pair;
+          tok_r[j].pair == head.pair;
     end
     distance = '0;
     for (int unsigned j = ST_OUT; j >= ST_CTL; j--) begin
@@ -156,36 +190,71 @@ module ut_spread_est
     end
   end
 
-  assign hazard = i_pupd_valid && is_upd && (distance != '0) && (distance < distance_t'(FWD_MIN));
-  assign o_pupd_ready = run_r && !hazard;
-  assign accept = i_pupd_valid && o_pupd_ready;
-  assign kill = accept && is_fend && !i_pupd.fend.good;
+  assign hazard = head_valid && is_upd && (distance != '0) && (distance < distance_t'(FWD_MIN));
+  assign issue = run_r && head_valid && !hazard;
+  assign push = i_pupd_valid && !(skid_empty && issue);
+  assign pop = issue && !skid_empty;
+  assign kill = issue && is_fend && !head.fend.good;
 
-  assign rd_slot = current_r[i_pupd.pair] ^ dirty_r[i_pupd.pair];
-  assign ram_ren = accept && is_upd;
-  assign ram_raddr = {i_pupd.pair, rd_slot};
-
-  // Both tables are read in the cycle that accepts the update, so a commit
-  // flips them together as it is accepted
-  assign o_est_rd_en = ram_ren;
-  assign o_est_rd_pair = i_pupd.pair;
-  assign o_cmp_rd_en = ram_ren;
-  assign o_cmp_rd_pair = i_pupd.pair;
-  assign o_est_commit = accept && is_commit;
-  assign o_cmp_commit = accept && is_commit;
+  assign rd_slot = current_r[head.pair] ^ dirty_r[head.pair];
+  assign ram_ren = issue && is_upd;
+  assign ram_raddr = {head.pair, rd_slot};
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      run_r   <= 1'b0;
-      stall_r <= 1'b0;
+      run_r    <= 1'b0;
+      stall_r  <= 1'b0;
+      credit_r <= 1'b0;
     end else begin
-      run_r   <= 1'b1;
-      stall_r <= run_r && hazard;
+      run_r    <= 1'b1;
+      stall_r  <= run_r && hazard;
+      credit_r <= issue;
     end
   end
 
-  assign o_init_done  = run_r;
-  assign o_stat_stall = stall_r;
+  assign o_init_done   = run_r;
+  assign o_stat_stall  = stall_r;
+  assign o_pupd_credit = credit_r;
+
+  // Skid pointers
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      skid_rd_r <= '0;
+      skid_wr_r <= '0;
+      skid_count_r <= '0;
+      cfg_due_r <= 1'b0;
+    end else begin
+      if (push) begin
+        skid_wr_r <= (skid_wr_r == skid_ptr_t'(SKID_DEPTH - 1)) ? '0 : skid_wr_r + 1'b1;
+      end
+      if (pop) begin
+        skid_rd_r <= (skid_rd_r == skid_ptr_t'(SKID_DEPTH - 1)) ? '0 : skid_rd_r + 1'b1;
+      end
+      if (push && !pop) begin
+        skid_count_r <= skid_count_r + 1'b1;
+      end else if (pop && !push) begin
+        skid_count_r <= skid_count_r - 1'b1;
+      end
+      cfg_due_r <= push;
+    end
+  end
+
+  // A token that issues from the skid finds its tables in its entry. The
+  // entry is read in the cycle after the token leaves, which is safe because
+  // an entry is only written again once the skid has wrapped round to it, and
+  // a full skid means the book holds no credit to send with.
+  always_ff @(posedge i_clk) begin
+    if (push) begin
+      skid_tok_r[skid_wr_r] <= i_pupd;
+    end
+    if (cfg_due_r) begin
+      skid_est_r[cfg_entry_r] <= i_est_rd_data;
+      skid_cmp_r[cfg_entry_r] <= i_cmp_rd_data;
+    end
+    cfg_entry_r   <= skid_wr_r;
+    from_port_r   <= skid_empty;
+    issue_entry_r <= skid_rd_r;
+  end
 
   // Current and dirty slots, written slots since reset
   always_ff @(posedge i_clk) begin
@@ -193,11 +262,11 @@ module ut_spread_est
       current_r <= '0;
       dirty_r   <= '0;
       written_r <= '0;
-    end else if (accept && is_upd) begin
-      dirty_r[i_pupd.pair] <= 1'b1;
-      written_r[i_pupd.pair][!current_r[i_pupd.pair]] <= 1'b1;
-    end else if (accept && is_fend) begin
-      if (i_pupd.fend.good) begin
+    end else if (issue && is_upd) begin
+      dirty_r[head.pair] <= 1'b1;
+      written_r[head.pair][!current_r[head.pair]] <= 1'b1;
+    end else if (issue && is_fend) begin
+      if (head.fend.good) begin
         current_r <= current_r ^ dirty_r;
       end
       dirty_r <= '0;
@@ -213,23 +282,23 @@ module ut_spread_est
         open_r[j] <= 1'b0;
       end
     end else begin
-      stg_valid_r[ST_CTL] <= accept;
+      stg_valid_r[ST_CTL] <= issue;
       live_r[ST_CTL] <= 1'b1;
       open_r[ST_CTL] <= 1'b1;
       for (int unsigned j = ST_CTL + 1; j <= ST_OUT; j++) begin
         stg_valid_r[j] <= stg_valid_r[j-1];
         live_r[j] <= live_r[j-1] && !(kill && open_r[j-1]);
-        open_r[j] <= open_r[j-1] && !(accept && is_fend);
+        open_r[j] <= open_r[j-1] && !(issue && is_fend);
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    tok_r[ST_CTL] <= i_pupd;
-    wslot_r[ST_CTL] <= !current_r[i_pupd.pair];
+    tok_r[ST_CTL] <= head;
+    wslot_r[ST_CTL] <= !current_r[head.pair];
     distance_r[ST_CTL] <= distance;
-    written_rd_r <= written_r[i_pupd.pair][rd_slot];
-    mid_own_r <= MID_W'($signed(i_pupd.quote.bid)) + MID_W'($signed(i_pupd.quote.ask));
+    written_rd_r <= written_r[head.pair][rd_slot];
+    mid_own_r <= MID_W'($signed(head.quote.bid)) + MID_W'($signed(head.quote.ask));
     for (int unsigned j = ST_CTL + 1; j <= ST_OUT; j++) begin
       tok_r[j]   <= tok_r[j-1];
       wslot_r[j] <= wslot_r[j-1];
@@ -257,7 +326,10 @@ module ut_spread_est
       .o_rdata(ram_rdata)
   );
 
-  // Stage 1: merge the record, store the leg, apply the generation
+  // Stage 1: merge the record, store the leg, apply the generation. The
+  // tables come straight from the port for a token that issued as it arrived.
+  assign est_cfg   = from_port_r ? i_est_rd_data : skid_est_r[issue_entry_r];
+  assign cmp_cfg   = from_port_r ? i_cmp_rd_data : skid_cmp_r[issue_entry_r];
   assign ram_state = written_rd_r ? ram_rdata : '0;
 
   always_comb begin
@@ -269,18 +341,18 @@ module ut_spread_est
     end
 
     prior_ctl = src_ctl;
-    if (src_ctl.gen != i_est_rd_data.gen) begin
+    if (src_ctl.gen != est_cfg.gen) begin
       prior_ctl.leg[0].valid = 1'b0;
       prior_ctl.leg[1].valid = 1'b0;
       prior_ctl.seeded = 1'b0;
     end
-    prior_ctl.gen = i_est_rd_data.gen;
+    prior_ctl.gen = est_cfg.gen;
 
     post_ctl = prior_ctl;
     post_ctl.leg[tok_r[ST_CTL].leg_b] = '{valid: 1'b1, quote: tok_r[ST_CTL].quote};
     sample = post_ctl.leg[0].valid && post_ctl.leg[1].valid;
     seeding = sample && !prior_ctl.seeded;
-    warm = prior_ctl.seeded && (prior_ctl.w >= i_est_rd_data.warm_len);
+    warm = prior_ctl.seeded && (prior_ctl.w >= est_cfg.warm_len);
     post_ctl.seeded = prior_ctl.seeded || sample;
     if (seeding) begin
       post_ctl.w = '0;
@@ -296,7 +368,7 @@ module ut_spread_est
       .STAGES(MULT_STAGES)
   ) u_beta (
       .i_clk(i_clk),
-      .i_a  (i_est_rd_data.beta),
+      .i_a  (est_cfg.beta),
       .i_b  (mid_own_r),
       .o_p  (beta_prod)
   );
@@ -307,8 +379,8 @@ module ut_spread_est
     seeding_r[ST_MID] <= seeding;
     warm_r[ST_MID] <= warm;
     arm_r[ST_MID] <= sample && !seeding && warm && tok_r[ST_CTL].tradable;
-    est_cfg_r[ST_MID] <= i_est_rd_data;
-    cmp_cfg_r[ST_MID] <= i_cmp_rd_data;
+    est_cfg_r[ST_MID] <= est_cfg;
+    cmp_cfg_r[ST_MID] <= cmp_cfg;
     ram_prod_r <= ram_state.prod_b;
     ram_mu_r[ST_MID] <= ram_state.mu;
     ram_var_r[ST_MID] <= ram_state.variance;
@@ -498,16 +570,37 @@ module ut_spread_est
   assign o_sig_valid = sig_valid_r;
   assign o_sig = sig_r;
 
-  // Events one cycle after the update is accepted and after its signal
+  // Pair, limit and bucket reads, and their commits, a cycle before the
+  // signal, so the data reach the FSM with it
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_en_r <= 1'b0;
+      read_commit_r <= 1'b0;
+    end else begin
+      read_en_r <= stg_valid_r[ST_READ-1] && tok_r[ST_READ-1].kind == PK_UPD;
+      read_commit_r <= stg_valid_r[ST_READ-1] && tok_r[ST_READ-1].kind == PK_COMMIT;
+    end
+  end
+
+  assign o_fsm_rd_en   = read_en_r;
+  assign o_fsm_rd_pair = tok_r[ST_READ].pair;
+  assign o_lim_rd_en   = read_en_r;
+  assign o_lim_rd_slot = tok_r[ST_READ].slot;
+  assign o_bkt_rd_en   = read_en_r;
+  assign o_bkt_rd_pair = tok_r[ST_READ].pair;
+  assign o_fsm_commit  = read_commit_r;
+  assign o_lim_commit  = read_commit_r;
+
+  // Events one cycle after the update is issued and after its signal
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ev_estimate_r <= '0;
       ev_compare_r  <= '0;
     end else begin
       ev_estimate_r <= '{
-          valid: accept && is_upd,
-          tag: i_pupd.trace.tag,
-          lane: i_pupd.trace.lane,
+          valid: issue && is_upd,
+          tag: head.trace.tag,
+          lane: head.trace.lane,
           last: 1'b0
       };
       ev_compare_r <= '{
@@ -533,22 +626,24 @@ module ut_spread_est
       };
 
 `ifndef SYNTHESIS
-  // The book holds a token it could not hand over
-  a_input_held :
+  // The book sends only with a credit, so a token never finds the skid full
+  a_skid_credit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_pupd_valid && !o_pupd_ready |=> i_pupd_valid && $stable(
-      i_pupd
-  ))
-  else $error("ut_spread_est: pair token withdrawn while held");
+      i_pupd_valid |-> skid_count_r < skid_count_t'(SKID_DEPTH))
+  else $error("ut_spread_est: pair token sent without a credit");
+
+  a_credit_per_issue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |=> o_pupd_credit)
+  else $error("ut_spread_est: issued token returned no credit");
 
   a_no_close_issue :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      accept && is_upd |-> (distance == '0) || (distance >= distance_t'(FWD_MIN)))
+      issue && is_upd |-> (distance == '0) || (distance >= distance_t'(FWD_MIN)))
   else $error("ut_spread_est: issued inside the forwarding gap");
 
   a_stall_only_on_hazard :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      run_r && i_pupd_valid && !o_pupd_ready |-> is_upd && (match[ST_CTL] || match[ST_MID]))
+      run_r && head_valid && !issue |-> is_upd && (match[ST_CTL] || match[ST_MID]))
   else $error("ut_spread_est: stall without a close update of the same pair");
 
   // A read of the slot being written must be covered by forwarding
@@ -561,17 +656,42 @@ module ut_spread_est
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_sig_valid == stg_valid_r[ST_OUT])
   else $error("ut_spread_est: output valid out of step with the pipeline");
 
+  a_read_before_signal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_fsm_rd_en |=> o_sig_valid && o_sig.kind == PK_UPD && o_sig.pair == $past(
+      o_fsm_rd_pair
+  ))
+  else $error("ut_spread_est: table read without its signal");
+
+  a_commit_before_token :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_fsm_commit |=> o_sig_valid && o_sig.kind == PK_COMMIT)
+  else $error("ut_spread_est: table commit without its token");
+
   a_decay_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       stg_valid_r[ST_CTL] && tok_r[ST_CTL].kind == PK_UPD |->
-      i_est_rd_data.k >= K_W'(K_MIN) && i_est_rd_data.k <= K_W'(K_MAX))
-  else $error("ut_spread_est: decay shift %0d outside its range", i_est_rd_data.k);
+      est_cfg.k >= K_W'(K_MIN) && est_cfg.k <= K_W'(K_MAX))
+  else $error("ut_spread_est: decay shift %0d outside its range", est_cfg.k);
 
   a_known_outputs :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
-      {o_pupd_ready, o_sig_valid, o_est_commit, o_cmp_commit}
+      {
+        o_pupd_credit,
+        o_sig_valid,
+        o_fsm_rd_en,
+        o_lim_rd_en,
+        o_bkt_rd_en,
+        o_fsm_commit,
+        o_lim_commit
+      }
   ))
   else $error("ut_spread_est: control output unknown");
+
+  initial begin
+    assert (SKID_DEPTH >= 2)
+    else $fatal(1, "ut_spread_est: one update a cycle needs two credits");
+  end
 `endif
 
 endmodule

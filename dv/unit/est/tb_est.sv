@@ -35,6 +35,8 @@ module tb_est;
 
   typedef struct {
     sig_t sig;
+    slot_t [1:0] slot;
+    longint unsigned arrived;
     longint unsigned cycle;
     bit has_state;
     model_pair_t state;
@@ -73,16 +75,18 @@ module tb_est;
   logic clk;
   logic rst_n;
   logic pupd_valid;
-  logic pupd_ready;
+  logic pupd_credit;
   pupd_t pupd;
-  logic est_rd_en;
-  pair_t est_rd_pair;
   est_cfg_t est_rd_data;
-  logic est_commit;
-  logic cmp_rd_en;
-  pair_t cmp_rd_pair;
   cmp_cfg_t cmp_rd_data;
-  logic cmp_commit;
+  logic fsm_rd_en;
+  pair_t fsm_rd_pair;
+  logic fsm_commit;
+  logic lim_rd_en;
+  slot_t [1:0] lim_rd_slot;
+  logic bkt_rd_en;
+  pair_t bkt_rd_pair;
+  logic lim_commit;
   logic sig_valid;
   sig_t sig;
   logic init_done;
@@ -94,16 +98,18 @@ module tb_est;
       .i_clk        (clk),
       .i_rst_n      (rst_n),
       .i_pupd_valid (pupd_valid),
-      .o_pupd_ready (pupd_ready),
+      .o_pupd_credit(pupd_credit),
       .i_pupd       (pupd),
-      .o_est_rd_en  (est_rd_en),
-      .o_est_rd_pair(est_rd_pair),
       .i_est_rd_data(est_rd_data),
-      .o_est_commit (est_commit),
-      .o_cmp_rd_en  (cmp_rd_en),
-      .o_cmp_rd_pair(cmp_rd_pair),
       .i_cmp_rd_data(cmp_rd_data),
-      .o_cmp_commit (cmp_commit),
+      .o_fsm_rd_en  (fsm_rd_en),
+      .o_fsm_rd_pair(fsm_rd_pair),
+      .o_fsm_commit (fsm_commit),
+      .o_lim_rd_en  (lim_rd_en),
+      .o_lim_rd_slot(lim_rd_slot),
+      .o_bkt_rd_en  (bkt_rd_en),
+      .o_bkt_rd_pair(bkt_rd_pair),
+      .o_lim_commit (lim_commit),
       .o_sig_valid  (sig_valid),
       .o_sig        (sig),
       .o_ev_estimate(ev_estimate),
@@ -121,14 +127,34 @@ module tb_est;
   cfg_table_t model_cfg;
   cfg_table_t snapshots[int];
   int unsigned num_snapshots;
-  int unsigned est_commits_seen;
-  int unsigned cmp_commits_seen;
   int unsigned model_commits;
 
-  always_ff @(posedge clk) begin
-    if (est_rd_en) est_rd_data <= active.est[est_rd_pair];
-    if (cmp_rd_en) cmp_rd_data <= active.cmp[cmp_rd_pair];
-  end
+  // Book side: credits held, tokens sent and not yet issued
+  int unsigned credits;
+  expect_t waiting_q[$];
+  bit early_token;
+  longint unsigned tokens_sent;
+  // Junk on idle inputs has a generator of its own, so it leaves the
+  // stimulus draws alone
+  int junk_seed;
+  logic [$bits(pupd_t)+31:0] junk;
+  longint unsigned tokens_arrived;
+  longint unsigned tokens_issued;
+  longint unsigned last_issue;
+  bit init_prev;
+
+  // Table strobes of the previous cycle, checked against this cycle's output
+  logic prev_fsm_rd_en;
+  pair_t prev_fsm_rd_pair;
+  logic prev_lim_rd_en;
+  slot_t [1:0] prev_lim_rd_slot;
+  logic prev_bkt_rd_en;
+  pair_t prev_bkt_rd_pair;
+  logic prev_fsm_commit;
+  logic prev_lim_commit;
+  int unsigned reads_checked;
+  int unsigned commits_checked;
+  int unsigned skid_waits;
 
   // Model and bookkeeping
   model_pair_t committed[NUM_PAIRS];
@@ -146,7 +172,6 @@ module tb_est;
   longint unsigned next_seq;
   int unsigned gap_left;
   bit presenting;
-  bit reset_seen;
   int unsigned checks;
   int unsigned errors;
   int unsigned stalls_seen;
@@ -232,6 +257,7 @@ module tb_est;
     x.sig.trace = tok.trace;
     x.sig.fend = tok.fend;
     x.sig.sig = SIG_NONE;
+    x.slot = tok.slot;
     x.traj = 1'b0;
     x.est = est;
 
@@ -322,6 +348,10 @@ module tb_est;
     tok.kind = PK_UPD;
     tok.pair = pair_t'(pair);
     tok.leg_b = leg_b;
+    tok.slot[leg_b] = q.slot;
+    // The other leg's slot varies without a draw, so the stimulus stays that of
+    // the earlier runs
+    tok.slot[!leg_b] = slot_t'(next_seq * 13 + pair);
     tok.quote = q;
     tok.tradable = tradable;
     tok.epoch = epoch;
@@ -394,8 +424,17 @@ module tb_est;
         ev_expect_t want = want_q.pop_front();
         events_checked++;
         check(cycle == want.cycle && ev.tag == want.tag && ev.lane == want.lane && !ev.last,
-              $sformatf("%s event at %0d tag %0d lane %0d last %0b, expected at %0d tag %0d lane %0d",
-                        name, cycle, ev.tag, ev.lane, ev.last, want.cycle, want.tag, want.lane));
+              $sformatf(
+              "%s event at %0d tag %0d lane %0d last %0b, expected at %0d tag %0d lane %0d",
+              name,
+              cycle,
+              ev.tag,
+              ev.lane,
+              ev.last,
+              want.cycle,
+              want.tag,
+              want.lane
+              ));
       end
     end
     while (want_q.size() > 0 && want_q[0].cycle < cycle) begin
@@ -404,8 +443,47 @@ module tb_est;
     end
   endtask
 
+  // The pair, limit and bucket reads of an update, and the commit strobes of a
+  // commit token, come exactly one cycle before it leaves
+  task automatic check_strobes(input expect_t x);
+    if (x.sig.kind == PK_UPD) begin
+      reads_checked++;
+      check(
+          prev_fsm_rd_en === 1'b1 && prev_lim_rd_en === 1'b1 && prev_bkt_rd_en === 1'b1 &&
+                prev_fsm_rd_pair == x.sig.pair && prev_bkt_rd_pair == x.sig.pair &&
+                prev_lim_rd_slot == x.slot,
+          $sformatf(
+          "seq %0d pair %0d: reads %0b%0b%0b pair %0d/%0d slots %0d,%0d, expected slots %0d,%0d",
+          x.sig.trace.seq,
+          x.sig.pair,
+          prev_fsm_rd_en,
+          prev_lim_rd_en,
+          prev_bkt_rd_en,
+          prev_fsm_rd_pair,
+          prev_bkt_rd_pair,
+          prev_lim_rd_slot[0],
+          prev_lim_rd_slot[1],
+          x.slot[0],
+          x.slot[1]
+          ));
+    end else begin
+      check(prev_fsm_rd_en === 1'b0 && prev_lim_rd_en === 1'b0 && prev_bkt_rd_en === 1'b0,
+            "table read before a token that is not an update");
+    end
+    if (x.sig.kind == PK_COMMIT) begin
+      commits_checked++;
+      check(prev_fsm_commit === 1'b1 && prev_lim_commit === 1'b1, $sformatf(
+            "commit of epoch %0d without its table commits", x.sig.epoch));
+    end else begin
+      check(prev_fsm_commit === 1'b0 && prev_lim_commit === 1'b0,
+            "table commit before a token that is not a commit");
+    end
+  endtask
+
   // Driver, model feed and output checks
   always @(posedge clk) begin
+    bit held;
+    bit gap_done;
     cycle++;
     if (cycle > WATCHDOG_CYCLES) begin
       $error("watchdog: %0d cycles", cycle);
@@ -413,39 +491,83 @@ module tb_est;
       $fatal(1, "watchdog");
     end
 
-    // The counter pulse follows its stall cycle, which may be the last before a
-    // reset; before the first reset the design holds its random start state
-    if (stat_stall === 1'b1 && reset_seen) stall_pulses++;
-
     if (!rst_n) begin
-      reset_seen = 1'b1;
       expect_q.delete();
+      waiting_q.delete();
       estimate_q.delete();
       compare_q.delete();
       model_reset();
+      credits = PUPD_CREDITS;
+      tokens_arrived = tokens_sent;
+      tokens_issued = tokens_sent;
+      last_issue = cycle;
+      init_prev = 1'b0;
+      prev_fsm_rd_en = 1'b0;
+      prev_lim_rd_en = 1'b0;
+      prev_bkt_rd_en = 1'b0;
+      prev_fsm_commit = 1'b0;
+      prev_lim_commit = 1'b0;
+      est_rd_data <= est_cfg_t'({$random(junk_seed), $random(junk_seed), $random(junk_seed)});
+      cmp_rd_data <= cmp_cfg_t'($random(junk_seed));
     end else begin
+      // A credit means the oldest waiting token issued in the previous cycle.
+      // A cycle in which a token waited and none issued is a held cycle, and
+      // the stall pulse must follow it one cycle later.
+      held = waiting_q.size() > 0 && pupd_credit !== 1'b1 && init_prev;
+      if (held) stalls_seen++;
+      if (stat_stall === 1'b1) stall_pulses++;
+      check(stat_stall === held, $sformatf("stall pulse %0b, held cycle %0b", stat_stall, held));
+      if (pupd_credit === 1'b1) begin
+        if (waiting_q.size() == 0) begin
+          fail("credit with no token waiting");
+        end else begin
+          expect_t x;
+          x = waiting_q.pop_front();
+          x.cycle = cycle - 1 + LATENCY;
+          tokens_issued++;
+          last_issue = cycle - 1;
+          if (x.arrived != cycle - 1) skid_waits++;
+          expect_q.push_back(x);
+          if (x.sig.kind == PK_UPD) begin
+            estimate_q.push_back('{cycle: cycle, tag: x.sig.trace.tag, lane: x.sig.trace.lane});
+          end
+        end
+        credits++;
+        check(credits <= PUPD_CREDITS, $sformatf("%0d credits returned", credits));
+      end else begin
+        check(pupd_credit === 1'b0, "credit unknown");
+      end
+
       check_event("ESTIMATE", ev_estimate, estimate_q);
       check_event("COMPARE", ev_compare, compare_q);
 
-      // Accepted token
-      if (pupd_valid && pupd_ready) begin
+      // Arriving token. The book reads both tables with it, and their data
+      // arrive in the next cycle; a commit flips them for later reads. Any
+      // other cycle presents junk, which no update may use.
+      est_rd_data <= est_cfg_t'({$random(junk_seed), $random(junk_seed), $random(junk_seed)});
+      cmp_rd_data <= cmp_cfg_t'($random(junk_seed));
+      if (pupd_valid) begin
         expect_t x;
-        x.cycle = cycle + LATENCY;
         x.has_state = 1'b0;
         x.traj = 1'b0;
+        x.slot = pupd.slot;
         case (pupd.kind)
-          PK_UPD: x = model_update(pupd);
+          PK_UPD: begin
+            x = model_update(pupd);
+            est_rd_data <= active.est[pupd.pair];
+            cmp_rd_data <= active.cmp[pupd.pair];
+          end
           PK_FRAME_END: begin
             model_frame_end(pupd.fend.good);
             x.sig = '0;
           end
           default: begin
             model_commit(snapshots[model_commits]);
+            active = snapshots[model_commits];
             model_commits++;
             x.sig = '0;
           end
         endcase
-        x.cycle = cycle + LATENCY;
         if (pupd.kind != PK_UPD) begin
           x.sig.kind = pupd.kind;
           x.sig.pair = pupd.pair;
@@ -454,44 +576,9 @@ module tb_est;
           x.sig.trace = pupd.trace;
           x.sig.fend = pupd.fend;
         end
-        expect_q.push_back(x);
-        if (pupd.kind == PK_UPD) begin
-          estimate_q.push_back('{cycle: cycle + 1, tag: pupd.trace.tag, lane: pupd.trace.lane});
-        end
-        void'(drive_q.pop_front());
-        presenting = 1'b0;
-      end else if (pupd_valid && init_done) begin
-        stalls_seen++;
-      end
-
-      // Every read belongs to the update accepted in its cycle and finds the
-      // tables of that update's epoch
-      if (est_rd_en === 1'b1 || cmp_rd_en === 1'b1) begin
-        check(
-            pupd_valid && pupd_ready && pupd.kind == PK_UPD && est_rd_en && cmp_rd_en &&
-                  est_rd_pair == pupd.pair && cmp_rd_pair == pupd.pair,
-            "table reads without their update");
-        check(pupd.epoch == epoch_t'(est_commits_seen) && pupd.epoch == epoch_t'(cmp_commits_seen),
-              $sformatf(
-              "update of epoch %0d reads tables of epoch %0d/%0d",
-              pupd.epoch,
-              est_commits_seen,
-              cmp_commits_seen
-              ));
-      end
-
-      // Commit pulses flip the tables for reads after this cycle
-      check(
-          est_commit === (pupd_valid && pupd_ready && pupd.kind == PK_COMMIT) &&
-                cmp_commit === est_commit,
-          "commit pulse without its token");
-      if (est_commit) begin
-        active.est = snapshots[est_commits_seen].est;
-        est_commits_seen++;
-      end
-      if (cmp_commit) begin
-        active.cmp = snapshots[cmp_commits_seen].cmp;
-        cmp_commits_seen++;
+        x.arrived = cycle;
+        waiting_q.push_back(x);
+        tokens_arrived++;
       end
 
       // Output and state write
@@ -503,8 +590,10 @@ module tb_est;
           x = expect_q.pop_front();
           check(cycle == x.cycle, $sformatf("latency: output at %0d, expected %0d", cycle, x.cycle
                 ));
+          check_strobes(x);
           if (x.sig.kind == PK_UPD) begin
-            compare_q.push_back('{cycle: x.cycle + 1, tag: x.sig.trace.tag, lane: x.sig.trace.lane});
+            compare_q.push_back('{cycle: x.cycle + 1, tag: x.sig.trace.tag,
+                                lane: x.sig.trace.lane});
           end
           check(sig.kind == x.sig.kind, "kind");
           check(sig.trace == x.sig.trace, "trace");
@@ -605,29 +694,64 @@ module tb_est;
         end
       end else begin
         check(dut.ram_wen !== 1'b1, "state write without an output");
+        check(
+            prev_fsm_rd_en === 1'b0 && prev_lim_rd_en === 1'b0 && prev_bkt_rd_en === 1'b0 &&
+                  prev_fsm_commit === 1'b0 && prev_lim_commit === 1'b0,
+            "table strobe with no output behind it");
       end
+
+      init_prev = init_done === 1'b1;
+      prev_fsm_rd_en = fsm_rd_en;
+      prev_fsm_rd_pair = fsm_rd_pair;
+      prev_lim_rd_en = lim_rd_en;
+      prev_lim_rd_slot = lim_rd_slot;
+      prev_bkt_rd_en = bkt_rd_en;
+      prev_bkt_rd_pair = bkt_rd_pair;
+      prev_fsm_commit = fsm_commit;
+      prev_lim_commit = lim_commit;
     end
 
-    // Present the next token after its gap
+    // Book: send the next token after its gap while it holds a credit. A gap
+    // counts idle cycles after the previous token issued, as a book queue that
+    // the estimator had held would leave them. The book sends nothing while in
+    // reset, except the one token that the reset phase places in the first
+    // cycle after it.
     if (!presenting && drive_q.size() > 0) begin
       if (gap_left == 0) gap_left = drive_q[0].gap + 1;
       gap_left--;
       if (gap_left == 0) presenting = 1'b1;
     end
-    pupd_valid <= presenting;
-    if (presenting) pupd <= drive_q[0].tok;
+    gap_done = presenting && (drive_q[0].gap == 0 ||
+        (tokens_issued == tokens_sent && cycle >= last_issue + drive_q[0].gap));
+    if (gap_done && credits > 0 && (rst_n || early_token)) begin
+      drive_item_t item;
+      item = drive_q.pop_front();
+      pupd_valid <= 1'b1;
+      pupd <= item.tok;
+      credits--;
+      tokens_sent++;
+      presenting  = 1'b0;
+      early_token = 1'b0;
+    end else begin
+      pupd_valid <= 1'b0;
+      for (int w = 0; w <= $bits(pupd_t) / 32; w++) junk[w*32+:32] = $random(junk_seed);
+      pupd <= pupd_t'(junk[$bits(pupd_t)-1:0]);
+    end
   end
 
   // Phases
   task automatic wait_idle();
     int unsigned guard;
     guard = 0;
-    while ((drive_q.size() > 0 || expect_q.size() > 0) && guard < 100_000) begin
+    while ((drive_q.size() > 0 || tokens_sent != tokens_arrived || waiting_q.size() > 0 ||
+            expect_q.size() > 0) && guard < 100_000) begin
       @(posedge clk);
       guard++;
     end
     repeat (4) @(posedge clk);
-    check(drive_q.size() == 0 && expect_q.size() == 0, "pipeline did not drain");
+    check(drive_q.size() == 0 && waiting_q.size() == 0 && expect_q.size() == 0,
+          "pipeline did not drain");
+    check(credits == PUPD_CREDITS, $sformatf("%0d credits held after a drain", credits));
     check(estimate_q.size() == 0 && compare_q.size() == 0, "stage events missing after drain");
   endtask
 
@@ -1035,6 +1159,8 @@ module tb_est;
     epoch = '0;
     gap_left = 0;
     presenting = 1'b0;
+    credits = PUPD_CREDITS;
+    early_token = 1'b0;
     pupd_valid <= 1'b0;
     pupd <= '0;
     shadow.est = '{default: '0};
@@ -1044,44 +1170,53 @@ module tb_est;
     model_cfg = shadow;
     model_reset();
 
-    // Reset, with a token waiting in the first cycle after it
+    // Reset, with a token arriving in the first cycle after it, which must
+    // wait in the skid until the estimator runs
     rst_n <= 1'b0;
     repeat (4) @(posedge clk);
+    @(negedge clk);
     push_upd(3, 1'b0, quote_of(3, 10, 12), 1'b1, 0);
+    early_token = 1'b1;
+    @(posedge clk);
     rst_n <= 1'b1;
     @(negedge clk);
-    check(init_done === 1'b0 && pupd_ready === 1'b0, "ready in the first cycle out of reset");
+    check(init_done === 1'b0 && pupd_valid === 1'b1 && pupd_credit === 1'b0,
+          "token in the first cycle out of reset");
     @(negedge clk);
-    check(init_done === 1'b1 && pupd_ready === 1'b1, "ready in the second cycle out of reset");
+    check(init_done === 1'b1 && pupd_credit === 1'b0 && dut.issue === 1'b1,
+          "waiting token issues in the second cycle out of reset");
+    @(negedge clk);
+    check(pupd_credit === 1'b1, "credit of the waiting token");
     push_fend(1'b1, 0);
     wait_idle();
 
-    $display("phase reseed");
+    $display("phase reseed at %0d, stalls %0d, waits %0d", cycle, stalls_seen, skid_waits);
     test_reseed();
-    $display("phase boundaries");
+    $display("phase boundaries at %0d, stalls %0d, waits %0d", cycle, stalls_seen, skid_waits);
     test_boundaries();
-    $display("phase bad frame");
+    $display("phase bad frame at %0d, stalls %0d, waits %0d", cycle, stalls_seen, skid_waits);
     test_bad_frame();
-    $display("phase distance");
+    $display("phase distance at %0d, stalls %0d, waits %0d", cycle, stalls_seen, skid_waits);
     test_distance();
-    $display("phase trajectories");
+    $display("phase trajectories at %0d, stalls %0d, waits %0d", cycle, stalls_seen, skid_waits);
     test_trajectories();
-    $display("phase line rate");
+    $display("phase line rate at %0d, stalls %0d, waits %0d", cycle, stalls_seen, skid_waits);
     test_line_rate();
-    $display("phase random");
+    $display("phase random at %0d, stalls %0d, waits %0d", cycle, stalls_seen, skid_waits);
     test_random(6000, 6, 1'b0, 0);
-    $display("phase random extreme");
+    $display("phase random extreme at %0d, stalls %0d, waits %0d", cycle, stalls_seen, skid_waits);
     test_random(3000, 16, 1'b1, 0);
-    $display("phase reset in traffic");
+    $display("phase reset in traffic at %0d, stalls %0d, waits %0d", cycle, stalls_seen,
+             skid_waits);
     test_random(3000, 8, 1'b0, 700);
 
     // Coverage of the signal kinds and counters
     check(sig_count[SIG_ENTER_LONG] > 0 && sig_count[SIG_ENTER_SHORT] > 0, "entries seen");
     check(sig_count[SIG_EXIT] > 0, "exits seen");
     check(saturated_count > 0, "saturated deviations seen");
-    check(est_commits_seen == num_snapshots && cmp_commits_seen == num_snapshots, $sformatf(
-          "commit pulses %0d/%0d for %0d commits", est_commits_seen, cmp_commits_seen, num_snapshots
-          ));
+    check(commits_checked > 0 && reads_checked > 0, $sformatf(
+          "table strobes checked: %0d reads, %0d commits", reads_checked, commits_checked));
+    check(skid_waits > 0, "no token waited in the skid");
     check(stall_pulses == stalls_seen, $sformatf(
           "stall counter %0d, stalled cycles %0d", stall_pulses, stalls_seen));
     $display("samples %0d, signals none %0d long %0d short %0d exit %0d, saturated %0d, stalls %0d",
@@ -1089,7 +1224,8 @@ module tb_est;
              sig_count[SIG_ENTER_SHORT], sig_count[SIG_EXIT], saturated_count, stalls_seen);
     $fclose(traj_fd);
     check(events_checked > 0, "no stage event checked");
-    $display("stage events checked %0d", events_checked);
+    $display("stage events checked %0d, table reads %0d, table commits %0d, skid waits %0d",
+             events_checked, reads_checked, commits_checked, skid_waits);
     $display("%0d passed, %0d failed", checks - errors, errors);
     if (errors > 0) $fatal(1, "estimator unit test failed");
     $finish;
