@@ -268,11 +268,11 @@ which has not changed since its proof.
      - survived ``unit-book``, proved equivalent by ``formal/mutants/m13.eqy``
    * - 14
      - est
-     - ``rtl/est/ut_spread_est.sv:274``
+     - ``rtl/est/ut_spread_est.sv:346``
      - killed by ``unit-est``
    * - 15
      - est
-     - ``rtl/est/ut_spread_est.sv:288``
+     - ``rtl/est/ut_spread_est.sv:360``
      - killed by ``unit-est``
    * - 19
      - fsm
