@@ -39,9 +39,10 @@ Streams between the units
 
 Every stream is in order and carries tokens as well as data, so that events
 that must stay ordered with the data travel with it. No stream between the
-arbiter and the FSM can be stalled except at one point: the estimator can
-hold the book's pair-update queue for a cycle when two updates of one pair
-come too close (*Estimator pipeline*).
+arbiter and the FSM can be stalled except at one point. The estimator holds
+pair-update records in its skid buffer while an update waits for another
+update of the same pair that is too close ahead, and the book pauses its
+queue when it has no credit left (*Estimator pipeline*).
 
 .. list-table::
    :header-rows: 1

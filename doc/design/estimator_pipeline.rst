@@ -1,13 +1,15 @@
 Estimator pipeline
 ==================
 
-``ut_spread_est`` takes one pair update a cycle from the book, keeps each
-pair's spread mean and variance, and passes every token on to the pair FSM
-with the comparator signal exactly eight cycles after it issued. An update
-that arrives while nothing waits issues in the cycle it arrives. The
-arithmetic is the one in *Spread estimator arithmetic*, bit for bit. The
-comparators (``ut_hyst_cmp``) sit inside the estimator and are not seen at
-the top level.
+``ut_spread_est`` takes one record a cycle from the book (a pair update, a
+frame end or a commit token), keeps each pair's spread mean and variance,
+and passes every record on to the pair FSM, updates with their comparator
+signal, exactly eight cycles after it issued. A record issues from the head
+of a skid buffer, and one that arrives while nothing waits and the
+scoreboard lets it go issues in the cycle it arrives. The arithmetic is the
+one in *Spread estimator arithmetic*, bit for bit. The comparators
+(``ut_hyst_cmp``) sit inside the estimator and are not seen at the top
+level.
 
 A pair's whole state lives in one record in a 1R1W RAM. An update reads the
 record in the cycle it issues, adds its quote, and writes the new record
@@ -22,9 +24,9 @@ Ports
 Every output is driven from a register, so no path enters the unit and
 leaves it in the same cycle. ``make pnr-synth UNIT=ut_spread_est`` finds no
 input-to-output path, and its synthesis estimate meets the unit constraints
-with +41.2 ps of setup slack, on a path inside the ``d * d`` multiplier. The
-worst path from an input, the incoming pair through the scoreboard to the
-skid pointer, has +88.8 ps.
+with +35.8 ps of setup slack, on a path inside the ``beta * m`` multiplier.
+The worst path from an input, the incoming record into a skid entry, has
++71.6 ps.
 
 .. list-table::
    :header-rows: 1
@@ -37,7 +39,7 @@ skid pointer, has +88.8 ps.
      - pair stream from the book (updates, frame ends, commits), always taken
    * - ``o_pupd_credit``
      - out
-     - one credit back to the book, the cycle after a token issues
+     - one credit back to the book, the cycle after a record issues
    * - ``i_est_rd_data``, ``i_cmp_rd_data``
      - in
      - estimator parameters and squared thresholds of the pair, read by the
@@ -65,47 +67,60 @@ skid pointer, has +88.8 ps.
      - high from the second cycle after reset
    * - ``o_stat_stall``
      - out
-     - one pulse per cycle in which the scoreboard held an update
+     - one pulse, a cycle later, for every cycle in which a record waited
+       at the head and did not issue
 
 Credits and the skid buffer
 ---------------------------
 
-The book sends a token only while it holds a credit. It has ``PUPD_CREDITS``
-(two) after reset, and every token takes one, frame ends and commits as
-well as updates, because they queue behind a held update in the same order.
-The estimator takes every token that arrives. The oldest waiting token, or
-the arriving one when none waits, is the head, and the head issues unless
-the scoreboard holds it. A token that does not issue in its arrival cycle is
-written to a skid buffer with one entry per credit. ``o_pupd_credit`` is
-registered, one cycle after the token issues.
+The book sends a record only while it holds a credit. It has
+``PUPD_CREDITS`` (three) after reset, and every record takes one, frame ends
+and commits as well as updates, because they queue behind a held update in
+the same order. The estimator takes every record that arrives, from the
+first cycle after reset on. The oldest waiting record, or the arriving one
+when none waits, is the head, and the head issues unless the scoreboard
+holds it or the estimator is still in its first cycle after reset. A record
+that does not issue in its arrival cycle is written to a skid buffer with
+one entry per credit. ``o_pupd_credit`` is registered, one cycle after the
+record issues.
 
-The book may use a returned credit at once, so a token issued in cycle t
+The book may use a returned credit at once, so a record issued in cycle t
 frees a credit that the book can send with in cycle t + 2. Two credits
-therefore carry one token a cycle with nothing held, and the skid never
-overflows.
+would carry one record a cycle with nothing held, and the third lets one
+more record wait while an update is held. A record can only arrive with a
+credit, so the skid never overflows, and an assertion checks it.
 
-For example, suppose an update of pair 5 arrives in cycle t while another
-update of pair 5 is one stage ahead. It waits in the skid in cycles t and
-t + 1, and the book's second credit brings the next token in cycle t + 1,
-which waits behind it. The update issues in cycle t + 2 and the next token
-in t + 3. The credit of the first comes back in t + 3, so the book's next
-token can arrive in t + 4 and issue at once.
+For example, suppose three updates of pair 5 arrive in cycles t, t + 1 and
+t + 2, followed by a frame end and a commit token. The first issues at once.
+The second waits in cycles t + 1 and t + 2 and issues in t + 3, when the
+first is three stages ahead. The credit of the first comes back in t + 1
+and brings the frame end in t + 3, and the credit of the second brings the
+commit token in t + 5. The third update is held in t + 4 and t + 5, so in
+t + 6 the skid holds the third update, the frame end and the commit token
+and is full. They issue in t + 6, t + 7 and t + 8, and the stream is back to
+one record a cycle. ``o_stat_stall`` pulses in t + 2, t + 3, t + 5 and
+t + 6.
 
 The book reads the estimator and comparator tables with each update, so the
-data arrive in the cycle after the update. An update that issued on arrival
-takes them straight from the port at stage 1. For an update that waits, they
-are written into its skid entry in that cycle, and stage 1 reads the entry
-one cycle after the update left it. The entry is not written again before
-then, because a token goes into an entry only when the skid has wrapped
-round to it, and a full skid leaves the book no credit to send with. The
-tables flip as the book sends the commit token, so an update sees the tables
-of its own epoch however long it waits.
+data arrive in the cycle after the update. The book also raises the
+estimator and comparator commit strobes itself as it sends a commit token,
+so the estimator has no strobe of its own for these tables. An update that
+issued on arrival takes them straight from the port at stage 1. For an
+update that waits, they are written into its skid entry in that cycle, and
+stage 1 reads the entry one cycle after the update left it. The entry is not
+written again before then, because a token goes into an entry only when the
+skid has wrapped round to it, and a full skid leaves the book no credit to
+send with. The tables flip as the book sends the commit token, so an update
+sees the tables of its own epoch however long it waits.
 
 Pipeline
 --------
 
-Stage 0 is the cycle in which the update issues. The state RAM is read in
-that cycle from the head's pair and slot.
+Stage 0 is the cycle in which a record issues from the head, out of the
+skid or straight from the port. It is the record's arrival cycle only when
+nothing waited ahead of it and the scoreboard let it go. The state RAM is
+read in stage 0 from the head's pair and slot, and every later stage counts
+from it.
 
 .. list-table::
    :header-rows: 1
@@ -155,36 +170,39 @@ the stored product could be used with a new ``beta``.
 Tables for the FSM and risk
 ---------------------------
 
-The FSM and risk have no table ports of their own. At stage 7 the estimator
-reads the pair table (``fsm_cfg_t``) and the bucket table by the update's
-pair, and the limit table for both legs at once by the two slots that the
-book put in ``pupd.slot`` from its leg-table read. The address and the
-enable come from the stage-7 pipeline registers, and the one-cycle reads
-return their data together with ``o_sig`` one cycle later. A read is made
-for every update, whether or not it signals, so the read never waits on the
-compare of the same cycle.
+The FSM and risk have no table ports of their own. At stage 7, the last
+stage before the output register, the estimator reads the pair table
+(``fsm_cfg_t``) and the bucket table by the update's pair, and the limit
+table for both legs at once by the two slots that the book put in
+``pupd.slot`` from its leg-table read. The address and the enable come from
+the stage-7 pipeline registers, and the one-cycle reads return their data
+together with ``o_sig`` one cycle later. A read is made for every update,
+whether or not it signals, so the read never waits on the compare of the
+same cycle.
 
 A commit token raises ``o_fsm_commit`` and ``o_lim_commit`` when it is at
 stage 7. The pair table flips on the first, and the limit and bucket tables
-on the second, so every read after the commit's and none before it sees the
-new bank.
+and the global risk values on the second, so every read after the commit's
+and none before it sees the new bank. The FSM samples the global risk values
+with the signal, so they belong to the same epoch as the tables.
 
 Latency
 -------
 
-``o_sig`` is valid eight cycles after the cycle in which the update issued.
+``o_sig`` is valid eight cycles after the cycle in which the record issued.
 An update that finds the skid empty and no hazard issues in its arrival
 cycle, so with the fourth fan-out lane arriving at cycle 6 of the latency
 budget its signal leaves at cycle 14, as the budget asks. The testbench
-checks the eight cycles on every token.
+checks the eight cycles on every record, and that four lanes right behind a
+commit token each issue as they arrive.
 
 Forwarding
 ----------
 
 At stage 0 we compare the head's pair with every live update in stages 1
 to 8 and keep the distance ``D`` of the youngest match (0 for none). The
-distance is fixed from then on because the pipeline never stalls once an
-update has issued, so a later stage finds its source at stage ``N + D``.
+distance is fixed from then on because nothing stops a record once it has
+issued, so a later stage finds its source at stage ``N + D``.
 Stage 8 writes the RAM in the same cycle a younger update may read it, so
 ``D`` runs up to 8, and each field is held past stage 8 for as long as a
 younger update still needs it.
@@ -219,10 +237,11 @@ Scoreboard
 The variance is the binding case: the threshold products need the prior
 ``v`` at stage 5, and the older update has it only at stage 8. An update whose
 youngest live same-pair update is one or two cycles ahead is therefore held
-in the skid until that distance reaches three, and every token behind it
-waits with it. A held update costs ``3 - D`` cycles, and ``o_stat_stall``
-pulses once for each of them, one cycle later. Frame-end and commit tokens
-never stall.
+at the head of the skid until that distance reaches three. A held update
+costs ``3 - D`` cycles, and ``o_stat_stall`` pulses once for each of them,
+one cycle later. The scoreboard only looks at updates, but frame-end and
+commit tokens keep their place in the stream, so one that arrives behind a
+held update waits in the skid with it and issues in order.
 
 At line rate a BBO arrives every 8 cycles and its four fan-out updates take
 consecutive cycles, so two updates of one pair are at least 5 cycles apart
@@ -271,9 +290,9 @@ takes an all-zero record (no valid leg, not seeded, zero quotes, ``mu``,
 bit is kept per slot, not per pair, so that a first update after reset in a
 bad frame leaves the pair unseeded. There is no initialisation walk, and
 ``o_init_done`` rises in the second cycle after reset. Nothing issues before
-then, so a token that arrives in the first cycle after reset waits one cycle
-in the skid. Reset empties the skid, and the book starts again with both
-credits.
+then, so a record that arrives in the first cycle after reset is taken into
+the skid and issues in the second. Reset empties the skid, and the book
+starts again with all three credits.
 
 Output record
 -------------
@@ -330,7 +349,8 @@ Storage
    * - ``written``
      - 512 flops
    * - skid buffer
-     - two entries of a token, its estimator parameters and its thresholds
+     - three entries (``PUPD_CREDITS``) of a record, its estimator parameters
+       and its thresholds
 
 What a verifier can observe
 ---------------------------
@@ -354,7 +374,14 @@ each cycle in which a token waited and none issued. In the cycle before
 every update's output it checks the three read enables, the pair on both
 pair reads and both legs' slots on the limit reads. In the cycle before a
 commit token's output both commit strobes must be high, and in every other
-cycle they and the read enables must be low.
+cycle they and the read enables must be low. It fails if more records wait
+than the skid has entries.
+
+For the timed streams below it also predicts when each record arrives and
+issues, from the rules above: a record arrives a cycle after the one before
+it, or two cycles after the record three ahead of it issued if that is
+later, and it issues no earlier than it arrives, a cycle after the record
+before it and three cycles after the youngest live update of its pair.
 
 Verification
 ------------
@@ -392,6 +419,15 @@ dumped mean and variance trajectories to a float64 EWMA in NumPy.
      - random pairs, legs, gaps, verdicts and commits (k, thresholds, warm-up,
        seed, beta and generation), then extreme prices and hedge ratios, then
        resets in mid-traffic, which also drop the tokens in the skid
+   * - lanes behind a commit
+     - four messages, each a commit token that changes the tables, four
+       fan-out lanes and a frame end, back to back; every record must arrive
+       one cycle after the one before it and issue in its arrival cycle
+   * - close updates in the skid
+     - three updates of one pair a cycle apart, a frame end (good, then bad)
+       and a commit token that changes the pair's tables, then four more
+       updates and a frame end; the arrival and issue cycles must follow the
+       rules, the skid must fill, and the commit must leave with its strobes
 
 .. list-table::
    :header-rows: 1
@@ -399,17 +435,17 @@ dumped mean and variance trajectories to a float64 EWMA in NumPy.
    * - result (``make unit-est``)
      - value
    * - model checks, stage events and table strobes included
-     - 11,061,047 passed, 0 failed
+     - 11,063,257 passed, 0 failed
    * - largest mean error, any k
      - 1.86e-3 half tick at k = 16 (bound 2^-7 half tick)
    * - largest variance error after warm-up, any k
      - 8.3e-6 relative, at k = 2 (bound 1%)
    * - stage events checked
-     - 833,493
+     - 833,615
    * - updates whose reads were checked, commits whose strobes were checked
-     - 416,741, 285
-   * - held cycles, tokens that waited in the skid
-     - 248,296, 199,827
+     - 416,802, 293
+   * - held cycles, records that waited in the skid
+     - 248,358, 203,549
    * - held cycles in the line-rate phase
      - 0
 

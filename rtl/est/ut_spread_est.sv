@@ -111,6 +111,9 @@ module ut_spread_est
 
   // Stage 0: skid, hazard, issue and RAM read
   logic skid_empty;
+  pupd_t skid_head;
+  est_cfg_t skid_est;
+  cmp_cfg_t skid_cmp;
   logic head_valid;
   pupd_t head;
   logic push;
@@ -169,10 +172,28 @@ module ut_spread_est
   logic [VAR_W-1:0] post_var;
   sig_t sig_nxt;
 
+  // Skid entries at the read pointers. The select decodes only the entries
+  // that exist, so a depth that is not a power of two leaves no undefined
+  // index for synthesis to fill in.
+  always_comb begin
+    skid_head = '0;
+    skid_est  = '0;
+    skid_cmp  = '0;
+    for (int unsigned e = 0; e < SKID_DEPTH; e++) begin
+      if (skid_rd_r == skid_ptr_t'(e)) begin
+        skid_head = skid_tok_r[e];
+      end
+      if (issue_entry_r == skid_ptr_t'(e)) begin
+        skid_est = skid_est_r[e];
+        skid_cmp = skid_cmp_r[e];
+      end
+    end
+  end
+
   // The oldest waiting token, or the arriving one when none waits
   assign skid_empty = skid_count_r == '0;
   assign head_valid = !skid_empty || i_pupd_valid;
-  assign head = skid_empty ? i_pupd : skid_tok_r[skid_rd_r];
+  assign head = skid_empty ? i_pupd : skid_head;
   assign is_upd = head.kind == PK_UPD;
   assign is_fend = head.kind == PK_FRAME_END;
 
@@ -328,8 +349,8 @@ module ut_spread_est
 
   // Stage 1: merge the record, store the leg, apply the generation. The
   // tables come straight from the port for a token that issued as it arrived.
-  assign est_cfg   = from_port_r ? i_est_rd_data : skid_est_r[issue_entry_r];
-  assign cmp_cfg   = from_port_r ? i_cmp_rd_data : skid_cmp_r[issue_entry_r];
+  assign est_cfg   = from_port_r ? i_est_rd_data : skid_est;
+  assign cmp_cfg   = from_port_r ? i_cmp_rd_data : skid_cmp;
   assign ram_state = written_rd_r ? ram_rdata : '0;
 
   always_comb begin
@@ -627,10 +648,15 @@ module ut_spread_est
 
 `ifndef SYNTHESIS
   // The book sends only with a credit, so a token never finds the skid full
-  a_skid_credit :
+  a_skid_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_pupd_valid |-> skid_count_r < skid_count_t'(SKID_DEPTH))
-  else $error("ut_spread_est: pair token sent without a credit");
+  else $error("ut_spread_est: pair token arrived at a full skid, sent without a credit");
+
+  a_skid_pointer_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      32'(skid_rd_r) < SKID_DEPTH && 32'(skid_wr_r) < SKID_DEPTH)
+  else $error("ut_spread_est: skid pointer past the buffer's depth");
 
   a_credit_per_issue :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |=> o_pupd_credit)

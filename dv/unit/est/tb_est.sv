@@ -46,6 +46,14 @@ module tb_est;
     est_cfg_t est;
   } expect_t;
 
+  // A token of a timed stream and what the arrival and issue rules need
+  typedef struct {
+    longint unsigned seq;
+    pk_kind_e kind;
+    pair_t pair;
+    bit good;
+  } stream_item_t;
+
   typedef struct {
     int unsigned theta_in2;
     int unsigned theta_out2;
@@ -155,6 +163,14 @@ module tb_est;
   int unsigned reads_checked;
   int unsigned commits_checked;
   int unsigned skid_waits;
+
+  // Arrival and issue cycles of the tokens of a timed stream, and the most
+  // tokens seen waiting at once
+  bit timing_on;
+  longint unsigned arrived_at[longint unsigned];
+  longint unsigned issued_at[longint unsigned];
+  int unsigned skid_peak;
+  int unsigned streams_checked;
 
   // Model and bookkeeping
   model_pair_t committed[NUM_PAIRS];
@@ -527,6 +543,10 @@ module tb_est;
           tokens_issued++;
           last_issue = cycle - 1;
           if (x.arrived != cycle - 1) skid_waits++;
+          if (timing_on) begin
+            arrived_at[x.sig.trace.seq] = x.arrived;
+            issued_at[x.sig.trace.seq]  = cycle - 1;
+          end
           expect_q.push_back(x);
           if (x.sig.kind == PK_UPD) begin
             estimate_q.push_back('{cycle: cycle, tag: x.sig.trace.tag, lane: x.sig.trace.lane});
@@ -536,6 +556,12 @@ module tb_est;
         check(credits <= PUPD_CREDITS, $sformatf("%0d credits returned", credits));
       end else begin
         check(pupd_credit === 1'b0, "credit unknown");
+      end
+
+      // What still waits now sat in the skid through the previous cycle
+      if (waiting_q.size() > skid_peak) skid_peak = waiting_q.size();
+      if (waiting_q.size() > PUPD_CREDITS) begin
+        fail($sformatf("%0d tokens in a skid of %0d", waiting_q.size(), PUPD_CREDITS));
       end
 
       check_event("ESTIMATE", ev_estimate, estimate_q);
@@ -1095,6 +1121,174 @@ module tb_est;
           "line-rate traffic stalled %0d cycles", stalls_seen - stalls_before));
   endtask
 
+  // Timed streams
+  function automatic void note(ref stream_item_t items[$], input pk_kind_e kind,
+                               input int unsigned pair, input bit good);
+    items.push_back('{seq: next_seq - 1, kind: kind, pair: pair_t'(pair), good: good});
+  endfunction
+
+  function automatic void start_timing();
+    arrived_at.delete();
+    issued_at.delete();
+    skid_peak = 0;
+    timing_on = 1'b1;
+  endfunction
+
+  // Arrival and issue cycles of a stream sent back to back to an idle
+  // estimator by a book that holds every credit. A token arrives a cycle after
+  // the one before it, or two cycles after the token PUPD_CREDITS ahead of it
+  // issued, whichever is later, because that issue frees its credit. It
+  // issues no earlier than it arrives, a cycle after the token before it and
+  // FWD_MIN cycles after the youngest live update of its pair. An update is no
+  // longer live once the first frame end behind it was bad.
+  task automatic check_stream(input string name, input stream_item_t items[$]);
+    longint unsigned arrive[$];
+    longint unsigned issue [$];
+    streams_checked++;
+    for (int i = 0; i < items.size(); i++) begin
+      longint unsigned a;
+      longint unsigned t;
+      bit fend_seen;
+      bit fend_good;
+      if (!arrived_at.exists(items[i].seq) || !issued_at.exists(items[i].seq)) begin
+        fail($sformatf("%s: token %0d (seq %0d) never issued", name, i, items[i].seq));
+        return;
+      end
+      a = (i == 0) ? arrived_at[items[0].seq] : arrive[i-1] + 1;
+      if (i >= PUPD_CREDITS && issue[i-PUPD_CREDITS] + 2 > a) a = issue[i-PUPD_CREDITS] + 2;
+      t = a;
+      if (i > 0 && issue[i-1] + 1 > t) t = issue[i-1] + 1;
+      fend_seen = 1'b0;
+      fend_good = 1'b1;
+      for (int j = i - 1; j >= 0 && items[i].kind == PK_UPD; j--) begin
+        if (items[j].kind == PK_FRAME_END) begin
+          fend_seen = 1'b1;
+          fend_good = items[j].good;
+        end else if (items[j].kind == PK_UPD && items[j].pair == items[i].pair &&
+                     !(fend_seen && !fend_good)) begin
+          if (issue[j] + FWD_MIN > t) t = issue[j] + FWD_MIN;
+          break;
+        end
+      end
+      arrive.push_back(a);
+      issue.push_back(t);
+      check(arrived_at[items[i].seq] == a && issued_at[items[i].seq] == t, $sformatf(
+            "%s: token %0d %s arrived at +%0d and issued at +%0d, expected +%0d and +%0d",
+            name,
+            i,
+            items[i].kind.name(),
+            arrived_at[items[i].seq] - arrive[0],
+            issued_at[items[i].seq] - arrive[0],
+            a - arrive[0],
+            t - arrive[0]
+            ));
+    end
+  endtask
+
+  // Four fan-out lanes on consecutive cycles right behind a commit token,
+  // message after message with the tables changing at each commit. The stream
+  // must carry one token a cycle and every token must issue as it arrives.
+  task automatic test_stream_lanes();
+    stream_item_t items[$];
+    longint unsigned first;
+    for (int lane = 0; lane < 4; lane++) begin
+      set_pair(232 + lane, 4096 + 256 * lane, 3 + lane, 50 * 256, 2, 2 * 256, 100, 1'b1);
+    end
+    push_commit(0);
+    for (int lane = 0; lane < 4; lane++) begin
+      warm_pair(232 + lane, 50, 51 + lane, 3000, 3000 - 100 * lane, 6);
+    end
+    push_fend(1'b1, 0);
+    wait_idle();
+
+    start_timing();
+    for (int msg = 0; msg < 4; msg++) begin
+      for (int lane = 0; lane < 4; lane++) begin
+        set_pair(232 + lane, 4096 + 256 * lane, 2 + (msg + lane) % 6, 50 * 256, 2, (2 + msg) * 256,
+                 100 - 10 * msg, 1'b0);
+      end
+      push_commit(0);
+      note(items, PK_COMMIT, 0, 1'b1);
+      for (int lane = 0; lane < 4; lane++) begin
+        push_upd(232 + lane, 1'b0, quote_of(50, 2990 + 9 * msg, 3002 + 9 * msg), 1'b1, 0);
+        note(items, PK_UPD, 232 + lane, 1'b1);
+      end
+      push_fend(1'b1, 0);
+      note(items, PK_FRAME_END, 0, 1'b1);
+    end
+    wait_idle();
+    timing_on = 1'b0;
+
+    check_stream("lanes behind a commit", items);
+    first = arrived_at.exists(items[0].seq) ? arrived_at[items[0].seq] : 0;
+    foreach (items[i]) begin
+      if (arrived_at.exists(items[i].seq) && issued_at.exists(items[i].seq)) begin
+        check(arrived_at[items[i].seq] == first + i && issued_at[items[i].seq] == first + i,
+              $sformatf(
+              "lanes behind a commit: token %0d arrived at +%0d, issued at +%0d",
+              i,
+              arrived_at[items[i].seq] - first,
+              issued_at[items[i].seq] - first
+              ));
+      end
+    end
+  endtask
+
+  // Three updates of one pair a cycle apart, then a frame end and a commit
+  // token. The second and third wait on the scoreboard, the book spends the
+  // credits as they come back, and the commit token arrives while the skid
+  // still holds the third update and the frame end, which fills it. Tokens
+  // behind the commit must see the new tables, and those in the skid the old.
+  task automatic test_stream_skid();
+    stream_item_t items[$];
+    int unsigned p;
+    int unsigned commits_before;
+    p = 240;
+    set_pair(p, 4096, 4, 50 * 256, 2, 2 * 256, 100, 1'b1);
+    push_commit(0);
+    warm_pair(p, 60, 61, 3000, 3000, 8);
+    push_fend(1'b1, 0);
+    wait_idle();
+
+    for (int round = 0; round < 2; round++) begin
+      items.delete();
+      start_timing();
+      commits_before = commits_checked;
+      set_pair(p, 4096, 6 + 4 * round, 50 * 256, 2, (3 + round) * 256, 90, 1'b0);
+      for (int i = 0; i < 3; i++) begin
+        push_upd(p, 1'(i % 2), quote_of(60 + i % 2, 2990 + 7 * i, 3010 + 7 * i), 1'b1, 0);
+        note(items, PK_UPD, p, 1'b1);
+      end
+      push_fend(round == 0, 0);
+      note(items, PK_FRAME_END, 0, round == 0);
+      push_commit(0);
+      note(items, PK_COMMIT, 0, 1'b1);
+      push_upd(p, 1'b1, quote_of(61, 2980, 3020), 1'b1, 0);
+      note(items, PK_UPD, p, 1'b1);
+      for (int lane = 0; lane < 3; lane++) begin
+        push_upd(241 + lane, 1'b0, quote_of(62, 2000, 2002), 1'b1, 0);
+        note(items, PK_UPD, 241 + lane, 1'b1);
+      end
+      push_fend(1'b1, 0);
+      note(items, PK_FRAME_END, 0, 1'b1);
+      wait_idle();
+      timing_on = 1'b0;
+
+      check_stream($sformatf("three close updates, round %0d", round), items);
+      check(skid_peak == PUPD_CREDITS, $sformatf(
+            "three close updates, round %0d: at most %0d tokens waited, expected a full skid of %0d",
+            round,
+            skid_peak,
+            PUPD_CREDITS
+            ));
+      check(commits_checked == commits_before + 1, $sformatf(
+            "three close updates, round %0d: %0d commits left with their strobes",
+            round,
+            commits_checked - commits_before
+            ));
+    end
+  endtask
+
   // Random traffic with frames, verdicts, commits and extreme values
   task automatic test_random(input int unsigned tokens, input int unsigned num_pairs,
                              input bit extreme, input int unsigned reset_at);
@@ -1161,6 +1355,9 @@ module tb_est;
     presenting = 1'b0;
     credits = PUPD_CREDITS;
     early_token = 1'b0;
+    timing_on = 1'b0;
+    skid_peak = 0;
+    streams_checked = 0;
     pupd_valid <= 1'b0;
     pupd <= '0;
     shadow.est = '{default: '0};
@@ -1209,6 +1406,12 @@ module tb_est;
     $display("phase reset in traffic at %0d, stalls %0d, waits %0d", cycle, stalls_seen,
              skid_waits);
     test_random(3000, 8, 1'b0, 700);
+    $display("phase lanes behind a commit at %0d, stalls %0d, waits %0d", cycle, stalls_seen,
+             skid_waits);
+    test_stream_lanes();
+    $display("phase close updates in the skid at %0d, stalls %0d, waits %0d", cycle, stalls_seen,
+             skid_waits);
+    test_stream_skid();
 
     // Coverage of the signal kinds and counters
     check(sig_count[SIG_ENTER_LONG] > 0 && sig_count[SIG_ENTER_SHORT] > 0, "entries seen");
@@ -1217,6 +1420,7 @@ module tb_est;
     check(commits_checked > 0 && reads_checked > 0, $sformatf(
           "table strobes checked: %0d reads, %0d commits", reads_checked, commits_checked));
     check(skid_waits > 0, "no token waited in the skid");
+    check(streams_checked == 3, $sformatf("%0d timed streams checked", streams_checked));
     check(stall_pulses == stalls_seen, $sformatf(
           "stall counter %0d, stalled cycles %0d", stall_pulses, stalls_seen));
     $display("samples %0d, signals none %0d long %0d short %0d exit %0d, saturated %0d, stalls %0d",
