@@ -272,11 +272,11 @@ which has not changed since its proof.
      - survived ``unit-book``, proved equivalent by ``formal/mutants/m13.eqy``
    * - 14
      - est
-     - ``rtl/est/ut_spread_est.sv:346``
+     - ``rtl/est/ut_spread_est.sv:367``
      - killed by ``unit-est``
    * - 15
      - est
-     - ``rtl/est/ut_spread_est.sv:360``
+     - ``rtl/est/ut_spread_est.sv:381``
      - killed by ``unit-est``
    * - 19
      - fsm
