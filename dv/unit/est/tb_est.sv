@@ -35,6 +35,8 @@ module tb_est;
 
   typedef struct {
     sig_t sig;
+    slot_t [1:0] slot;
+    longint unsigned arrived;
     longint unsigned cycle;
     bit has_state;
     model_pair_t state;
@@ -43,6 +45,14 @@ module tb_est;
     wide_t mid_b;
     est_cfg_t est;
   } expect_t;
+
+  // A token of a timed stream and what the arrival and issue rules need
+  typedef struct {
+    longint unsigned seq;
+    pk_kind_e kind;
+    pair_t pair;
+    bit good;
+  } stream_item_t;
 
   typedef struct {
     int unsigned theta_in2;
@@ -73,16 +83,18 @@ module tb_est;
   logic clk;
   logic rst_n;
   logic pupd_valid;
-  logic pupd_ready;
+  logic pupd_credit;
   pupd_t pupd;
-  logic est_rd_en;
-  pair_t est_rd_pair;
   est_cfg_t est_rd_data;
-  logic est_commit;
-  logic cmp_rd_en;
-  pair_t cmp_rd_pair;
   cmp_cfg_t cmp_rd_data;
-  logic cmp_commit;
+  logic fsm_rd_en;
+  pair_t fsm_rd_pair;
+  logic fsm_commit;
+  logic lim_rd_en;
+  slot_t [1:0] lim_rd_slot;
+  logic bkt_rd_en;
+  pair_t bkt_rd_pair;
+  logic lim_commit;
   logic sig_valid;
   sig_t sig;
   logic init_done;
@@ -94,16 +106,18 @@ module tb_est;
       .i_clk        (clk),
       .i_rst_n      (rst_n),
       .i_pupd_valid (pupd_valid),
-      .o_pupd_ready (pupd_ready),
+      .o_pupd_credit(pupd_credit),
       .i_pupd       (pupd),
-      .o_est_rd_en  (est_rd_en),
-      .o_est_rd_pair(est_rd_pair),
       .i_est_rd_data(est_rd_data),
-      .o_est_commit (est_commit),
-      .o_cmp_rd_en  (cmp_rd_en),
-      .o_cmp_rd_pair(cmp_rd_pair),
       .i_cmp_rd_data(cmp_rd_data),
-      .o_cmp_commit (cmp_commit),
+      .o_fsm_rd_en  (fsm_rd_en),
+      .o_fsm_rd_pair(fsm_rd_pair),
+      .o_fsm_commit (fsm_commit),
+      .o_lim_rd_en  (lim_rd_en),
+      .o_lim_rd_slot(lim_rd_slot),
+      .o_bkt_rd_en  (bkt_rd_en),
+      .o_bkt_rd_pair(bkt_rd_pair),
+      .o_lim_commit (lim_commit),
       .o_sig_valid  (sig_valid),
       .o_sig        (sig),
       .o_ev_estimate(ev_estimate),
@@ -121,14 +135,42 @@ module tb_est;
   cfg_table_t model_cfg;
   cfg_table_t snapshots[int];
   int unsigned num_snapshots;
-  int unsigned est_commits_seen;
-  int unsigned cmp_commits_seen;
   int unsigned model_commits;
 
-  always_ff @(posedge clk) begin
-    if (est_rd_en) est_rd_data <= active.est[est_rd_pair];
-    if (cmp_rd_en) cmp_rd_data <= active.cmp[cmp_rd_pair];
-  end
+  // Book side: credits held, tokens sent and not yet issued
+  int unsigned credits;
+  expect_t waiting_q[$];
+  bit early_token;
+  longint unsigned tokens_sent;
+  // Junk on idle inputs has a generator of its own, so it leaves the
+  // stimulus draws alone
+  int junk_seed;
+  logic [$bits(pupd_t)+31:0] junk;
+  longint unsigned tokens_arrived;
+  longint unsigned tokens_issued;
+  longint unsigned last_issue;
+  bit init_prev;
+
+  // Table strobes of the previous cycle, checked against this cycle's output
+  logic prev_fsm_rd_en;
+  pair_t prev_fsm_rd_pair;
+  logic prev_lim_rd_en;
+  slot_t [1:0] prev_lim_rd_slot;
+  logic prev_bkt_rd_en;
+  pair_t prev_bkt_rd_pair;
+  logic prev_fsm_commit;
+  logic prev_lim_commit;
+  int unsigned reads_checked;
+  int unsigned commits_checked;
+  int unsigned skid_waits;
+
+  // Arrival and issue cycles of the tokens of a timed stream, and the most
+  // tokens seen waiting at once
+  bit timing_on;
+  longint unsigned arrived_at[longint unsigned];
+  longint unsigned issued_at[longint unsigned];
+  int unsigned skid_peak;
+  int unsigned streams_checked;
 
   // Model and bookkeeping
   model_pair_t committed[NUM_PAIRS];
@@ -146,7 +188,6 @@ module tb_est;
   longint unsigned next_seq;
   int unsigned gap_left;
   bit presenting;
-  bit reset_seen;
   int unsigned checks;
   int unsigned errors;
   int unsigned stalls_seen;
@@ -232,6 +273,7 @@ module tb_est;
     x.sig.trace = tok.trace;
     x.sig.fend = tok.fend;
     x.sig.sig = SIG_NONE;
+    x.slot = tok.slot;
     x.traj = 1'b0;
     x.est = est;
 
@@ -322,6 +364,10 @@ module tb_est;
     tok.kind = PK_UPD;
     tok.pair = pair_t'(pair);
     tok.leg_b = leg_b;
+    tok.slot[leg_b] = q.slot;
+    // The other leg's slot varies without a draw, so the stimulus stays that of
+    // the earlier runs
+    tok.slot[!leg_b] = slot_t'(next_seq * 13 + pair);
     tok.quote = q;
     tok.tradable = tradable;
     tok.epoch = epoch;
@@ -394,8 +440,17 @@ module tb_est;
         ev_expect_t want = want_q.pop_front();
         events_checked++;
         check(cycle == want.cycle && ev.tag == want.tag && ev.lane == want.lane && !ev.last,
-              $sformatf("%s event at %0d tag %0d lane %0d last %0b, expected at %0d tag %0d lane %0d",
-                        name, cycle, ev.tag, ev.lane, ev.last, want.cycle, want.tag, want.lane));
+              $sformatf(
+              "%s event at %0d tag %0d lane %0d last %0b, expected at %0d tag %0d lane %0d",
+              name,
+              cycle,
+              ev.tag,
+              ev.lane,
+              ev.last,
+              want.cycle,
+              want.tag,
+              want.lane
+              ));
       end
     end
     while (want_q.size() > 0 && want_q[0].cycle < cycle) begin
@@ -404,8 +459,47 @@ module tb_est;
     end
   endtask
 
+  // The pair, limit and bucket reads of an update, and the commit strobes of a
+  // commit token, come exactly one cycle before it leaves
+  task automatic check_strobes(input expect_t x);
+    if (x.sig.kind == PK_UPD) begin
+      reads_checked++;
+      check(
+          prev_fsm_rd_en === 1'b1 && prev_lim_rd_en === 1'b1 && prev_bkt_rd_en === 1'b1 &&
+                prev_fsm_rd_pair == x.sig.pair && prev_bkt_rd_pair == x.sig.pair &&
+                prev_lim_rd_slot == x.slot,
+          $sformatf(
+          "seq %0d pair %0d: reads %0b%0b%0b pair %0d/%0d slots %0d,%0d, expected slots %0d,%0d",
+          x.sig.trace.seq,
+          x.sig.pair,
+          prev_fsm_rd_en,
+          prev_lim_rd_en,
+          prev_bkt_rd_en,
+          prev_fsm_rd_pair,
+          prev_bkt_rd_pair,
+          prev_lim_rd_slot[0],
+          prev_lim_rd_slot[1],
+          x.slot[0],
+          x.slot[1]
+          ));
+    end else begin
+      check(prev_fsm_rd_en === 1'b0 && prev_lim_rd_en === 1'b0 && prev_bkt_rd_en === 1'b0,
+            "table read before a token that is not an update");
+    end
+    if (x.sig.kind == PK_COMMIT) begin
+      commits_checked++;
+      check(prev_fsm_commit === 1'b1 && prev_lim_commit === 1'b1, $sformatf(
+            "commit of epoch %0d without its table commits", x.sig.epoch));
+    end else begin
+      check(prev_fsm_commit === 1'b0 && prev_lim_commit === 1'b0,
+            "table commit before a token that is not a commit");
+    end
+  endtask
+
   // Driver, model feed and output checks
   always @(posedge clk) begin
+    bit held;
+    bit gap_done;
     cycle++;
     if (cycle > WATCHDOG_CYCLES) begin
       $error("watchdog: %0d cycles", cycle);
@@ -413,39 +507,93 @@ module tb_est;
       $fatal(1, "watchdog");
     end
 
-    // The counter pulse follows its stall cycle, which may be the last before a
-    // reset; before the first reset the design holds its random start state
-    if (stat_stall === 1'b1 && reset_seen) stall_pulses++;
-
     if (!rst_n) begin
-      reset_seen = 1'b1;
       expect_q.delete();
+      waiting_q.delete();
       estimate_q.delete();
       compare_q.delete();
       model_reset();
+      credits = PUPD_CREDITS;
+      tokens_arrived = tokens_sent;
+      tokens_issued = tokens_sent;
+      last_issue = cycle;
+      init_prev = 1'b0;
+      prev_fsm_rd_en = 1'b0;
+      prev_lim_rd_en = 1'b0;
+      prev_bkt_rd_en = 1'b0;
+      prev_fsm_commit = 1'b0;
+      prev_lim_commit = 1'b0;
+      est_rd_data <= est_cfg_t'({$random(junk_seed), $random(junk_seed), $random(junk_seed)});
+      cmp_rd_data <= cmp_cfg_t'($random(junk_seed));
     end else begin
+      // A credit means the oldest waiting token issued in the previous cycle.
+      // A cycle in which a token waited and none issued is a held cycle, and
+      // the stall pulse must follow it one cycle later.
+      held = waiting_q.size() > 0 && pupd_credit !== 1'b1 && init_prev;
+      if (held) stalls_seen++;
+      if (stat_stall === 1'b1) stall_pulses++;
+      check(stat_stall === held, $sformatf("stall pulse %0b, held cycle %0b", stat_stall, held));
+      if (pupd_credit === 1'b1) begin
+        if (waiting_q.size() == 0) begin
+          fail("credit with no token waiting");
+        end else begin
+          expect_t x;
+          x = waiting_q.pop_front();
+          x.cycle = cycle - 1 + LATENCY;
+          tokens_issued++;
+          last_issue = cycle - 1;
+          if (x.arrived != cycle - 1) skid_waits++;
+          if (timing_on) begin
+            arrived_at[x.sig.trace.seq] = x.arrived;
+            issued_at[x.sig.trace.seq]  = cycle - 1;
+          end
+          expect_q.push_back(x);
+          if (x.sig.kind == PK_UPD) begin
+            estimate_q.push_back('{cycle: cycle, tag: x.sig.trace.tag, lane: x.sig.trace.lane});
+          end
+        end
+        credits++;
+        check(credits <= PUPD_CREDITS, $sformatf("%0d credits returned", credits));
+      end else begin
+        check(pupd_credit === 1'b0, "credit unknown");
+      end
+
+      // What still waits now sat in the skid through the previous cycle
+      if (waiting_q.size() > skid_peak) skid_peak = waiting_q.size();
+      if (waiting_q.size() > PUPD_CREDITS) begin
+        fail($sformatf("%0d tokens in a skid of %0d", waiting_q.size(), PUPD_CREDITS));
+      end
+
       check_event("ESTIMATE", ev_estimate, estimate_q);
       check_event("COMPARE", ev_compare, compare_q);
 
-      // Accepted token
-      if (pupd_valid && pupd_ready) begin
+      // Arriving token. The book reads both tables with it, and their data
+      // arrive in the next cycle; a commit flips them for later reads. Any
+      // other cycle presents junk, which no update may use.
+      est_rd_data <= est_cfg_t'({$random(junk_seed), $random(junk_seed), $random(junk_seed)});
+      cmp_rd_data <= cmp_cfg_t'($random(junk_seed));
+      if (pupd_valid) begin
         expect_t x;
-        x.cycle = cycle + LATENCY;
         x.has_state = 1'b0;
         x.traj = 1'b0;
+        x.slot = pupd.slot;
         case (pupd.kind)
-          PK_UPD: x = model_update(pupd);
+          PK_UPD: begin
+            x = model_update(pupd);
+            est_rd_data <= active.est[pupd.pair];
+            cmp_rd_data <= active.cmp[pupd.pair];
+          end
           PK_FRAME_END: begin
             model_frame_end(pupd.fend.good);
             x.sig = '0;
           end
           default: begin
             model_commit(snapshots[model_commits]);
+            active = snapshots[model_commits];
             model_commits++;
             x.sig = '0;
           end
         endcase
-        x.cycle = cycle + LATENCY;
         if (pupd.kind != PK_UPD) begin
           x.sig.kind = pupd.kind;
           x.sig.pair = pupd.pair;
@@ -454,44 +602,9 @@ module tb_est;
           x.sig.trace = pupd.trace;
           x.sig.fend = pupd.fend;
         end
-        expect_q.push_back(x);
-        if (pupd.kind == PK_UPD) begin
-          estimate_q.push_back('{cycle: cycle + 1, tag: pupd.trace.tag, lane: pupd.trace.lane});
-        end
-        void'(drive_q.pop_front());
-        presenting = 1'b0;
-      end else if (pupd_valid && init_done) begin
-        stalls_seen++;
-      end
-
-      // Every read belongs to the update accepted in its cycle and finds the
-      // tables of that update's epoch
-      if (est_rd_en === 1'b1 || cmp_rd_en === 1'b1) begin
-        check(
-            pupd_valid && pupd_ready && pupd.kind == PK_UPD && est_rd_en && cmp_rd_en &&
-                  est_rd_pair == pupd.pair && cmp_rd_pair == pupd.pair,
-            "table reads without their update");
-        check(pupd.epoch == epoch_t'(est_commits_seen) && pupd.epoch == epoch_t'(cmp_commits_seen),
-              $sformatf(
-              "update of epoch %0d reads tables of epoch %0d/%0d",
-              pupd.epoch,
-              est_commits_seen,
-              cmp_commits_seen
-              ));
-      end
-
-      // Commit pulses flip the tables for reads after this cycle
-      check(
-          est_commit === (pupd_valid && pupd_ready && pupd.kind == PK_COMMIT) &&
-                cmp_commit === est_commit,
-          "commit pulse without its token");
-      if (est_commit) begin
-        active.est = snapshots[est_commits_seen].est;
-        est_commits_seen++;
-      end
-      if (cmp_commit) begin
-        active.cmp = snapshots[cmp_commits_seen].cmp;
-        cmp_commits_seen++;
+        x.arrived = cycle;
+        waiting_q.push_back(x);
+        tokens_arrived++;
       end
 
       // Output and state write
@@ -503,8 +616,10 @@ module tb_est;
           x = expect_q.pop_front();
           check(cycle == x.cycle, $sformatf("latency: output at %0d, expected %0d", cycle, x.cycle
                 ));
+          check_strobes(x);
           if (x.sig.kind == PK_UPD) begin
-            compare_q.push_back('{cycle: x.cycle + 1, tag: x.sig.trace.tag, lane: x.sig.trace.lane});
+            compare_q.push_back('{cycle: x.cycle + 1, tag: x.sig.trace.tag,
+                                lane: x.sig.trace.lane});
           end
           check(sig.kind == x.sig.kind, "kind");
           check(sig.trace == x.sig.trace, "trace");
@@ -605,29 +720,64 @@ module tb_est;
         end
       end else begin
         check(dut.ram_wen !== 1'b1, "state write without an output");
+        check(
+            prev_fsm_rd_en === 1'b0 && prev_lim_rd_en === 1'b0 && prev_bkt_rd_en === 1'b0 &&
+                  prev_fsm_commit === 1'b0 && prev_lim_commit === 1'b0,
+            "table strobe with no output behind it");
       end
+
+      init_prev = init_done === 1'b1;
+      prev_fsm_rd_en = fsm_rd_en;
+      prev_fsm_rd_pair = fsm_rd_pair;
+      prev_lim_rd_en = lim_rd_en;
+      prev_lim_rd_slot = lim_rd_slot;
+      prev_bkt_rd_en = bkt_rd_en;
+      prev_bkt_rd_pair = bkt_rd_pair;
+      prev_fsm_commit = fsm_commit;
+      prev_lim_commit = lim_commit;
     end
 
-    // Present the next token after its gap
+    // Book: send the next token after its gap while it holds a credit. A gap
+    // counts idle cycles after the previous token issued, as a book queue that
+    // the estimator had held would leave them. The book sends nothing while in
+    // reset, except the one token that the reset phase places in the first
+    // cycle after it.
     if (!presenting && drive_q.size() > 0) begin
       if (gap_left == 0) gap_left = drive_q[0].gap + 1;
       gap_left--;
       if (gap_left == 0) presenting = 1'b1;
     end
-    pupd_valid <= presenting;
-    if (presenting) pupd <= drive_q[0].tok;
+    gap_done = presenting && (drive_q[0].gap == 0 ||
+        (tokens_issued == tokens_sent && cycle >= last_issue + drive_q[0].gap));
+    if (gap_done && credits > 0 && (rst_n || early_token)) begin
+      drive_item_t item;
+      item = drive_q.pop_front();
+      pupd_valid <= 1'b1;
+      pupd <= item.tok;
+      credits--;
+      tokens_sent++;
+      presenting  = 1'b0;
+      early_token = 1'b0;
+    end else begin
+      pupd_valid <= 1'b0;
+      for (int w = 0; w <= $bits(pupd_t) / 32; w++) junk[w*32+:32] = $random(junk_seed);
+      pupd <= pupd_t'(junk[$bits(pupd_t)-1:0]);
+    end
   end
 
   // Phases
   task automatic wait_idle();
     int unsigned guard;
     guard = 0;
-    while ((drive_q.size() > 0 || expect_q.size() > 0) && guard < 100_000) begin
+    while ((drive_q.size() > 0 || tokens_sent != tokens_arrived || waiting_q.size() > 0 ||
+            expect_q.size() > 0) && guard < 100_000) begin
       @(posedge clk);
       guard++;
     end
     repeat (4) @(posedge clk);
-    check(drive_q.size() == 0 && expect_q.size() == 0, "pipeline did not drain");
+    check(drive_q.size() == 0 && waiting_q.size() == 0 && expect_q.size() == 0,
+          "pipeline did not drain");
+    check(credits == PUPD_CREDITS, $sformatf("%0d credits held after a drain", credits));
     check(estimate_q.size() == 0 && compare_q.size() == 0, "stage events missing after drain");
   endtask
 
@@ -971,6 +1121,174 @@ module tb_est;
           "line-rate traffic stalled %0d cycles", stalls_seen - stalls_before));
   endtask
 
+  // Timed streams
+  function automatic void note(ref stream_item_t items[$], input pk_kind_e kind,
+                               input int unsigned pair, input bit good);
+    items.push_back('{seq: next_seq - 1, kind: kind, pair: pair_t'(pair), good: good});
+  endfunction
+
+  function automatic void start_timing();
+    arrived_at.delete();
+    issued_at.delete();
+    skid_peak = 0;
+    timing_on = 1'b1;
+  endfunction
+
+  // Arrival and issue cycles of a stream sent back to back to an idle
+  // estimator by a book that holds every credit. A token arrives a cycle after
+  // the one before it, or two cycles after the token PUPD_CREDITS ahead of it
+  // issued, whichever is later, because that issue frees its credit. It
+  // issues no earlier than it arrives, a cycle after the token before it and
+  // FWD_MIN cycles after the youngest live update of its pair. An update is no
+  // longer live once the first frame end behind it was bad.
+  task automatic check_stream(input string name, input stream_item_t items[$]);
+    longint unsigned arrive[$];
+    longint unsigned issue [$];
+    streams_checked++;
+    for (int i = 0; i < items.size(); i++) begin
+      longint unsigned a;
+      longint unsigned t;
+      bit fend_seen;
+      bit fend_good;
+      if (!arrived_at.exists(items[i].seq) || !issued_at.exists(items[i].seq)) begin
+        fail($sformatf("%s: token %0d (seq %0d) never issued", name, i, items[i].seq));
+        return;
+      end
+      a = (i == 0) ? arrived_at[items[0].seq] : arrive[i-1] + 1;
+      if (i >= PUPD_CREDITS && issue[i-PUPD_CREDITS] + 2 > a) a = issue[i-PUPD_CREDITS] + 2;
+      t = a;
+      if (i > 0 && issue[i-1] + 1 > t) t = issue[i-1] + 1;
+      fend_seen = 1'b0;
+      fend_good = 1'b1;
+      for (int j = i - 1; j >= 0 && items[i].kind == PK_UPD; j--) begin
+        if (items[j].kind == PK_FRAME_END) begin
+          fend_seen = 1'b1;
+          fend_good = items[j].good;
+        end else if (items[j].kind == PK_UPD && items[j].pair == items[i].pair &&
+                     !(fend_seen && !fend_good)) begin
+          if (issue[j] + FWD_MIN > t) t = issue[j] + FWD_MIN;
+          break;
+        end
+      end
+      arrive.push_back(a);
+      issue.push_back(t);
+      check(arrived_at[items[i].seq] == a && issued_at[items[i].seq] == t, $sformatf(
+            "%s: token %0d %s arrived at +%0d and issued at +%0d, expected +%0d and +%0d",
+            name,
+            i,
+            items[i].kind.name(),
+            arrived_at[items[i].seq] - arrive[0],
+            issued_at[items[i].seq] - arrive[0],
+            a - arrive[0],
+            t - arrive[0]
+            ));
+    end
+  endtask
+
+  // Four fan-out lanes on consecutive cycles right behind a commit token,
+  // message after message with the tables changing at each commit. The stream
+  // must carry one token a cycle and every token must issue as it arrives.
+  task automatic test_stream_lanes();
+    stream_item_t items[$];
+    longint unsigned first;
+    for (int lane = 0; lane < 4; lane++) begin
+      set_pair(232 + lane, 4096 + 256 * lane, 3 + lane, 50 * 256, 2, 2 * 256, 100, 1'b1);
+    end
+    push_commit(0);
+    for (int lane = 0; lane < 4; lane++) begin
+      warm_pair(232 + lane, 50, 51 + lane, 3000, 3000 - 100 * lane, 6);
+    end
+    push_fend(1'b1, 0);
+    wait_idle();
+
+    start_timing();
+    for (int msg = 0; msg < 4; msg++) begin
+      for (int lane = 0; lane < 4; lane++) begin
+        set_pair(232 + lane, 4096 + 256 * lane, 2 + (msg + lane) % 6, 50 * 256, 2, (2 + msg) * 256,
+                 100 - 10 * msg, 1'b0);
+      end
+      push_commit(0);
+      note(items, PK_COMMIT, 0, 1'b1);
+      for (int lane = 0; lane < 4; lane++) begin
+        push_upd(232 + lane, 1'b0, quote_of(50, 2990 + 9 * msg, 3002 + 9 * msg), 1'b1, 0);
+        note(items, PK_UPD, 232 + lane, 1'b1);
+      end
+      push_fend(1'b1, 0);
+      note(items, PK_FRAME_END, 0, 1'b1);
+    end
+    wait_idle();
+    timing_on = 1'b0;
+
+    check_stream("lanes behind a commit", items);
+    first = arrived_at.exists(items[0].seq) ? arrived_at[items[0].seq] : 0;
+    foreach (items[i]) begin
+      if (arrived_at.exists(items[i].seq) && issued_at.exists(items[i].seq)) begin
+        check(arrived_at[items[i].seq] == first + i && issued_at[items[i].seq] == first + i,
+              $sformatf(
+              "lanes behind a commit: token %0d arrived at +%0d, issued at +%0d",
+              i,
+              arrived_at[items[i].seq] - first,
+              issued_at[items[i].seq] - first
+              ));
+      end
+    end
+  endtask
+
+  // Three updates of one pair a cycle apart, then a frame end and a commit
+  // token. The second and third wait on the scoreboard, the book spends the
+  // credits as they come back, and the commit token arrives while the skid
+  // still holds the third update and the frame end, which fills it. Tokens
+  // behind the commit must see the new tables, and those in the skid the old.
+  task automatic test_stream_skid();
+    stream_item_t items[$];
+    int unsigned p;
+    int unsigned commits_before;
+    p = 240;
+    set_pair(p, 4096, 4, 50 * 256, 2, 2 * 256, 100, 1'b1);
+    push_commit(0);
+    warm_pair(p, 60, 61, 3000, 3000, 8);
+    push_fend(1'b1, 0);
+    wait_idle();
+
+    for (int round = 0; round < 2; round++) begin
+      items.delete();
+      start_timing();
+      commits_before = commits_checked;
+      set_pair(p, 4096, 6 + 4 * round, 50 * 256, 2, (3 + round) * 256, 90, 1'b0);
+      for (int i = 0; i < 3; i++) begin
+        push_upd(p, 1'(i % 2), quote_of(60 + i % 2, 2990 + 7 * i, 3010 + 7 * i), 1'b1, 0);
+        note(items, PK_UPD, p, 1'b1);
+      end
+      push_fend(round == 0, 0);
+      note(items, PK_FRAME_END, 0, round == 0);
+      push_commit(0);
+      note(items, PK_COMMIT, 0, 1'b1);
+      push_upd(p, 1'b1, quote_of(61, 2980, 3020), 1'b1, 0);
+      note(items, PK_UPD, p, 1'b1);
+      for (int lane = 0; lane < 3; lane++) begin
+        push_upd(241 + lane, 1'b0, quote_of(62, 2000, 2002), 1'b1, 0);
+        note(items, PK_UPD, 241 + lane, 1'b1);
+      end
+      push_fend(1'b1, 0);
+      note(items, PK_FRAME_END, 0, 1'b1);
+      wait_idle();
+      timing_on = 1'b0;
+
+      check_stream($sformatf("three close updates, round %0d", round), items);
+      check(skid_peak == PUPD_CREDITS, $sformatf(
+            "three close updates, round %0d: at most %0d tokens waited, expected a full skid of %0d",
+            round,
+            skid_peak,
+            PUPD_CREDITS
+            ));
+      check(commits_checked == commits_before + 1, $sformatf(
+            "three close updates, round %0d: %0d commits left with their strobes",
+            round,
+            commits_checked - commits_before
+            ));
+    end
+  endtask
+
   // Random traffic with frames, verdicts, commits and extreme values
   task automatic test_random(input int unsigned tokens, input int unsigned num_pairs,
                              input bit extreme, input int unsigned reset_at);
@@ -1035,6 +1353,11 @@ module tb_est;
     epoch = '0;
     gap_left = 0;
     presenting = 1'b0;
+    credits = PUPD_CREDITS;
+    early_token = 1'b0;
+    timing_on = 1'b0;
+    skid_peak = 0;
+    streams_checked = 0;
     pupd_valid <= 1'b0;
     pupd <= '0;
     shadow.est = '{default: '0};
@@ -1044,44 +1367,60 @@ module tb_est;
     model_cfg = shadow;
     model_reset();
 
-    // Reset, with a token waiting in the first cycle after it
+    // Reset, with a token arriving in the first cycle after it, which must
+    // wait in the skid until the estimator runs
     rst_n <= 1'b0;
     repeat (4) @(posedge clk);
+    @(negedge clk);
     push_upd(3, 1'b0, quote_of(3, 10, 12), 1'b1, 0);
+    early_token = 1'b1;
+    @(posedge clk);
     rst_n <= 1'b1;
     @(negedge clk);
-    check(init_done === 1'b0 && pupd_ready === 1'b0, "ready in the first cycle out of reset");
+    check(init_done === 1'b0 && pupd_valid === 1'b1 && pupd_credit === 1'b0,
+          "token in the first cycle out of reset");
     @(negedge clk);
-    check(init_done === 1'b1 && pupd_ready === 1'b1, "ready in the second cycle out of reset");
+    check(init_done === 1'b1 && pupd_credit === 1'b0 && dut.issue === 1'b1,
+          "waiting token issues in the second cycle out of reset");
+    @(negedge clk);
+    check(pupd_credit === 1'b1, "credit of the waiting token");
     push_fend(1'b1, 0);
     wait_idle();
 
-    $display("phase reseed");
+    $display("phase reseed at %0d, stalls %0d, waits %0d", cycle, stalls_seen, skid_waits);
     test_reseed();
-    $display("phase boundaries");
+    $display("phase boundaries at %0d, stalls %0d, waits %0d", cycle, stalls_seen, skid_waits);
     test_boundaries();
-    $display("phase bad frame");
+    $display("phase bad frame at %0d, stalls %0d, waits %0d", cycle, stalls_seen, skid_waits);
     test_bad_frame();
-    $display("phase distance");
+    $display("phase distance at %0d, stalls %0d, waits %0d", cycle, stalls_seen, skid_waits);
     test_distance();
-    $display("phase trajectories");
+    $display("phase trajectories at %0d, stalls %0d, waits %0d", cycle, stalls_seen, skid_waits);
     test_trajectories();
-    $display("phase line rate");
+    $display("phase line rate at %0d, stalls %0d, waits %0d", cycle, stalls_seen, skid_waits);
     test_line_rate();
-    $display("phase random");
+    $display("phase random at %0d, stalls %0d, waits %0d", cycle, stalls_seen, skid_waits);
     test_random(6000, 6, 1'b0, 0);
-    $display("phase random extreme");
+    $display("phase random extreme at %0d, stalls %0d, waits %0d", cycle, stalls_seen, skid_waits);
     test_random(3000, 16, 1'b1, 0);
-    $display("phase reset in traffic");
+    $display("phase reset in traffic at %0d, stalls %0d, waits %0d", cycle, stalls_seen,
+             skid_waits);
     test_random(3000, 8, 1'b0, 700);
+    $display("phase lanes behind a commit at %0d, stalls %0d, waits %0d", cycle, stalls_seen,
+             skid_waits);
+    test_stream_lanes();
+    $display("phase close updates in the skid at %0d, stalls %0d, waits %0d", cycle, stalls_seen,
+             skid_waits);
+    test_stream_skid();
 
     // Coverage of the signal kinds and counters
     check(sig_count[SIG_ENTER_LONG] > 0 && sig_count[SIG_ENTER_SHORT] > 0, "entries seen");
     check(sig_count[SIG_EXIT] > 0, "exits seen");
     check(saturated_count > 0, "saturated deviations seen");
-    check(est_commits_seen == num_snapshots && cmp_commits_seen == num_snapshots, $sformatf(
-          "commit pulses %0d/%0d for %0d commits", est_commits_seen, cmp_commits_seen, num_snapshots
-          ));
+    check(commits_checked > 0 && reads_checked > 0, $sformatf(
+          "table strobes checked: %0d reads, %0d commits", reads_checked, commits_checked));
+    check(skid_waits > 0, "no token waited in the skid");
+    check(streams_checked == 3, $sformatf("%0d timed streams checked", streams_checked));
     check(stall_pulses == stalls_seen, $sformatf(
           "stall counter %0d, stalled cycles %0d", stall_pulses, stalls_seen));
     $display("samples %0d, signals none %0d long %0d short %0d exit %0d, saturated %0d, stalls %0d",
@@ -1089,7 +1428,8 @@ module tb_est;
              sig_count[SIG_ENTER_SHORT], sig_count[SIG_EXIT], saturated_count, stalls_seen);
     $fclose(traj_fd);
     check(events_checked > 0, "no stage event checked");
-    $display("stage events checked %0d", events_checked);
+    $display("stage events checked %0d, table reads %0d, table commits %0d, skid waits %0d",
+             events_checked, reads_checked, commits_checked, skid_waits);
     $display("%0d passed, %0d failed", checks - errors, errors);
     if (errors > 0) $fatal(1, "estimator unit test failed");
     $finish;
