@@ -72,17 +72,28 @@ package ut_decision_pkg;
     logic  legged;
   } retire_t;
 
-  // One leg's reservation, as risk logs it until its frame ends
+  // One slot of risk's position store. The open quantities include what the
+  // latest frame to reserve on the slot added, which is also kept apart so
+  // that a bad end of that frame can take it back.
   typedef struct packed {
-    slot_t slot;
-    side_e side;
-    qty_t  qty;
-  } resv_leg_t;
+    pos_view_t view;
+    qty_t frame_buy;
+    qty_t frame_sell;
+  } pos_rec_t;
 
-  typedef struct packed {
-    resv_leg_t a;
-    resv_leg_t b;
-  } resv_t;
+  // A record as readers see it once its frame is voided: the frame's
+  // quantities are no longer open
+  function automatic pos_rec_t settled(pos_rec_t rec, logic voided);
+    pos_rec_t next;
+    next = rec;
+    if (voided) begin
+      next.view.open_buy = rec.view.open_buy - rec.frame_buy;
+      next.view.open_sell = rec.view.open_sell - rec.frame_sell;
+      next.frame_buy = '0;
+      next.frame_sell = '0;
+    end
+    return next;
+  endfunction
 
   // Burst outcome waiting for its members to be reported
   typedef struct packed {

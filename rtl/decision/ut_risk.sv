@@ -1,10 +1,13 @@
 // Pre-trade risk and the kill switch. A decision starts at most every second
-// cycle, reads both legs' positions from two RAM copies and the limits one
-// leg a cycle, and leaves two cycles later as a pass on o_dec or a reject on
-// o_rej. Every position-store write goes through one write port that all
-// readers watch, so a passed decision's reservations, fills, releases and
-// software reloads never overwrite one another. The token buckets are in
-// ut_risk_buckets and the running totals in ut_risk_totals.
+// cycle and reads both legs' positions from two RAM copies. S1 runs every
+// check against the limits and bucket values that came with the decision,
+// and the pass or reject leaves from registers in the next cycle. Every
+// position-store write goes through one write port that all readers watch,
+// so reservations, fills, releases and software reloads never overwrite one
+// another. Position updates and software access go through ut_risk_engine,
+// and a bad frame's reservations are taken back in one cycle by
+// ut_risk_undo. The token buckets are in ut_risk_buckets and the running
+// totals in ut_risk_totals.
 module ut_risk
   import ut_pkg::*;
   import ut_decision_pkg::*;
@@ -22,12 +25,6 @@ module ut_risk
     input dec_t i_dec,
 
     // Configuration
-    output logic             o_lim_rd_en,
-    output slot_t            o_lim_rd_slot,
-    input  inst_limit_t      i_lim_rd_data,
-    output logic             o_bkt_rd_en,
-    output pair_t            o_bkt_rd_pair,
-    input  bucket_cfg_t      i_bkt_rd_data,
     input  risk_global_cfg_t i_gcfg,
     output logic             o_risk_commit,
 
@@ -67,6 +64,8 @@ module ut_risk
 );
 
   localparam int unsigned QCOUNT_W = $clog2(QUEUE_DEPTH + 1);
+  localparam int unsigned DEC_W = $bits(dec_t);
+  localparam int unsigned DEC_LO_W = DEC_W / 2;
   localparam int unsigned CHK_W = POS_W + 4;
   localparam int unsigned GROSS_W = POS_W + SLOT_W;
   localparam int unsigned OPEN_W = QTY_W + SLOT_W + 2;
@@ -76,20 +75,22 @@ module ut_risk
     return act == ACT_ENTER_LONG || act == ACT_ENTER_SHORT;
   endfunction
 
-  // Leg exposure against its limit: buys count up, sells count down
-  function automatic logic signed [CHK_W-1:0] exposure(pos_view_t rec, side_e side,
-                                                       logic [QTY_W:0] need);
-    if (side == SIDE_BUY) begin
-      return CHK_W'(rec.position) + CHK_W'(rec.open_buy) + CHK_W'(need);
-    end
-    return CHK_W'(rec.position) - CHK_W'(rec.open_sell) - CHK_W'(need);
-  endfunction
-
-  function automatic logic over_limit(logic signed [CHK_W-1:0] sum, side_e side,
-                                      inst_limit_t limit);
+  // Leg exposure against its limit: buys count up, sells count down. The
+  // open quantity of a voided frame is no longer exposure. Leg b's check also
+  // counts leg a's quantity when both legs name one slot and side.
+  function automatic logic over_limit(pos_rec_t rec, logic voided, side_e side, qty_t need,
+                                      qty_t other, inst_limit_t limit);
+    logic signed [CHK_W-1:0] sum;
     logic signed [CHK_W-1:0] lim;
     lim = CHK_W'(limit);
-    return (side == SIDE_BUY) ? (sum > lim) : (sum < -lim);
+    if (side == SIDE_BUY) begin
+      sum = CHK_W'(rec.view.position) + CHK_W'(rec.view.open_buy) -
+          (voided ? CHK_W'(rec.frame_buy) : '0) + CHK_W'(need) + CHK_W'(other);
+      return sum > lim;
+    end
+    sum = CHK_W'(rec.view.position) - CHK_W'(rec.view.open_sell) +
+        (voided ? CHK_W'(rec.frame_sell) : '0) - CHK_W'(need) - CHK_W'(other);
+    return sum < -lim;
   endfunction
 
   function automatic logic out_of_band(price_t price, mid_t mid, logic [PRICE_W-1:0] band);
@@ -100,11 +101,16 @@ module ut_risk
     return (diff > limit) || (diff < -limit);
   endfunction
 
-  function automatic pos_view_t reserve(pos_view_t rec, side_e side, qty_t qty);
-    pos_view_t next;
-    next = rec;
-    if (side == SIDE_BUY) next.open_buy = rec.open_buy + qty;
-    else next.open_sell = rec.open_sell + qty;
+  // A record with reservations added, on the open quantities and on the open
+  // frame's own
+  function automatic pos_rec_t reserve(pos_rec_t rec, logic voided, logic in_frame, qty_t add_buy,
+                                       qty_t add_sell);
+    pos_rec_t next;
+    next = settled(rec, voided);
+    next.view.open_buy = next.view.open_buy + add_buy;
+    next.view.open_sell = next.view.open_sell + add_sell;
+    next.frame_buy = (in_frame ? rec.frame_buy : '0) + add_buy;
+    next.frame_sell = (in_frame ? rec.frame_sell : '0) + add_sell;
     return next;
   endfunction
 
@@ -135,63 +141,95 @@ module ut_risk
   assign o_kill = kill_r;
   assign o_init_done = init_done;
 
+  // The global values are taken a cycle before S1 reads them
+  risk_global_cfg_t gcfg_r;
+
+  always_ff @(posedge i_clk) begin
+    gcfg_r <= i_gcfg;
+  end
+
   // ---------------------------------------------------------------------------
   // Input queue and start
   // ---------------------------------------------------------------------------
   logic q_full;
+  logic q_full_hi;
   logic q_empty;
+  logic q_empty_hi;
   logic q_push;
   logic q_pop;
-  dec_t q_head;
+  logic [DEC_W-1:0] q_head_bits;
   logic [QCOUNT_W-1:0] q_count;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [QCOUNT_W-1:0] q_count_hi;
+  /* verilator lint_on UNUSEDSIGNAL */
+  dec_t q_head;
   dec_t head;
   logic head_valid;
   logic start_dec;
   logic start_tok;
   logic queue_rej;
   logic s1_dec_r;
-  logic undo_block;
+  logic s1_commit_r;
 
+  // A decision waits a cycle behind a commit, so that its S1 reads the global
+  // values of the new epoch from gcfg_r
   assign head_valid = !q_empty || i_dec_valid;
   assign head = q_empty ? i_dec : q_head;
-  assign start_dec = head_valid && head.kind == DK_DEC && !s1_dec_r && !undo_block;
-  assign start_tok = head_valid && head.kind != DK_DEC && !undo_block;
+  assign start_dec = head_valid && head.kind == DK_DEC && !s1_dec_r && !s1_commit_r;
+  assign start_tok = head_valid && head.kind != DK_DEC;
   assign q_pop = !q_empty && (start_dec || start_tok);
   assign queue_rej = i_dec_valid && i_dec.kind == DK_DEC && !q_empty &&
                      q_count >= QCOUNT_W'(QUEUE_DEPTH - QUEUE_RESERVE);
   assign q_push = i_dec_valid && !(q_empty && (start_dec || start_tok)) && !queue_rej;
+  assign q_head = dec_t'(q_head_bits);
 
+  // The queue is kept in two halves, each under the size that synthesis
+  // still builds from flops
   ut_fifo #(
       .DEPTH(QUEUE_DEPTH),
-      .WIDTH($bits(dec_t))
-  ) u_queue (
+      .WIDTH(DEC_LO_W)
+  ) u_queue_lo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_push (q_push),
-      .i_wdata(i_dec),
+      .i_wdata(i_dec[DEC_LO_W-1:0]),
       .o_full (q_full),
       .i_pop  (q_pop),
-      .o_rdata(q_head),
+      .o_rdata(q_head_bits[DEC_LO_W-1:0]),
       .o_empty(q_empty),
       .o_count(q_count)
   );
 
-  assign o_risk_commit = start_tok && head.kind == DK_COMMIT;
+  ut_fifo #(
+      .DEPTH(QUEUE_DEPTH),
+      .WIDTH(DEC_W - DEC_LO_W)
+  ) u_queue_hi (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (q_push),
+      .i_wdata(i_dec[DEC_W-1:DEC_LO_W]),
+      .o_full (q_full_hi),
+      .i_pop  (q_pop),
+      .o_rdata(q_head_bits[DEC_W-1:DEC_LO_W]),
+      .o_empty(q_empty_hi),
+      .o_count(q_count_hi)
+  );
 
   // ---------------------------------------------------------------------------
   // Position store: two RAM copies and one write port
   // ---------------------------------------------------------------------------
   logic wr_en;
+  logic wr_resv;
   slot_t wr_slot;
-  pos_view_t wr_data;
+  pos_rec_t wr_data;
   logic mem0_ren;
   slot_t mem0_raddr;
-  pos_view_t mem0_rdata;
-  pos_view_t mem1_rdata;
+  pos_rec_t mem0_rdata;
+  pos_rec_t mem1_rdata;
 
   ut_ram_1r1w #(
       .DEPTH(NUM_INSTRUMENTS),
-      .WIDTH($bits(pos_view_t))
+      .WIDTH($bits(pos_rec_t))
   ) u_pos_ram0 (
       .i_clk  (i_clk),
       .i_wen  (wr_en && i_rst_n),
@@ -204,7 +242,7 @@ module ut_risk
 
   ut_ram_1r1w #(
       .DEPTH(NUM_INSTRUMENTS),
-      .WIDTH($bits(pos_view_t))
+      .WIDTH($bits(pos_rec_t))
   ) u_pos_ram1 (
       .i_clk  (i_clk),
       .i_wen  (wr_en && i_rst_n),
@@ -216,64 +254,83 @@ module ut_risk
   );
 
   // ---------------------------------------------------------------------------
-  // S1: leg exposures, size, band and gross
+  // S1: every check, and both legs' records as a pass would write them
   // ---------------------------------------------------------------------------
   logic s1_valid_r;
   dec_t s1_r;
+  logic s1_same_slot_r;
+  logic s1_same_side_r;
   logic s1_snoop_a_r;
   logic s1_snoop_b_r;
-  pos_view_t s1_snoop_data_a_r;
-  pos_view_t s1_snoop_data_b_r;
-  logic [GROSS_W-1:0] gross_r;
-  logic [OPEN_W-1:0] open_total_r;
-  logic s3_resv_r;
-  logic [OPEN_W-1:0] s3_qty_sum_r;
+  pos_rec_t s1_snoop_data_a_r;
+  pos_rec_t s1_snoop_data_b_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      s1_valid_r <= 1'b0;
-      s1_dec_r   <= 1'b0;
+      s1_valid_r  <= 1'b0;
+      s1_dec_r    <= 1'b0;
+      s1_commit_r <= 1'b0;
     end else begin
-      s1_valid_r <= start_dec || start_tok;
-      s1_dec_r   <= start_dec;
+      s1_valid_r  <= start_dec || start_tok;
+      s1_dec_r    <= start_dec;
+      s1_commit_r <= start_tok && head.kind == DK_COMMIT;
     end
   end
 
-  // The quantities each check adds are summed in the start cycle, so that
-  // S1 adds only the position and open quantity read from the store
-  logic [QTY_W:0] s1_need_b_r;
-  logic [OPEN_W-1:0] s1_qty_sum_r;
+  assign o_risk_commit = s1_commit_r;
 
   always_ff @(posedge i_clk) begin
     s1_r <= head;
-    s1_need_b_r <= (QTY_W + 1)'(head.leg[1].qty) +
-        ((head.leg[0].slot == head.leg[1].slot && head.leg[0].side == head.leg[1].side) ?
-         (QTY_W + 1)'(head.leg[0].qty) : '0);
-    s1_qty_sum_r <= OPEN_W'(head.leg[0].qty) + OPEN_W'(head.leg[1].qty);
+    s1_same_slot_r <= head.leg[0].slot == head.leg[1].slot;
+    s1_same_side_r <= head.leg[0].side == head.leg[1].side;
     s1_snoop_a_r <= wr_en && wr_slot == head.leg[0].slot;
     s1_snoop_b_r <= wr_en && wr_slot == head.leg[1].slot;
     s1_snoop_data_a_r <= wr_data;
     s1_snoop_data_b_r <= wr_data;
   end
 
-  assign o_lim_rd_en   = start_dec || s1_dec_r;
-  assign o_lim_rd_slot = s1_dec_r ? s1_r.leg[1].slot : head.leg[0].slot;
-  assign o_bkt_rd_en   = start_dec;
-  assign o_bkt_rd_pair = head.pair;
+  logic s2_valid_r;
+  logic s2_dec_r;
+  logic s2_pass_r;
+  logic s2_entry_r;
+  dec_t s2_r;
+  pos_rec_t s2_new_a_r;
+  pos_rec_t s2_new_b_r;
+  logic [OPEN_W-1:0] s2_qty_sum_r;
+  logic dec_valid_r;
+  logic rej_valid_r;
+  risk_rej_t rej_r;
 
-  pos_view_t rec_a1;
-  pos_view_t rec_b1;
   logic s1_wr_en;
   slot_t s1_wr_slot;
-  pos_view_t s1_wr_data;
+  pos_rec_t s1_wr_data;
+  logic [1:0] view_in_frame;
+  logic [1:0] view_voided;
+  logic signed [OPEN_W:0] check_adjust;
+  logic [GROSS_W-1:0] gross_r;
+  logic [OPEN_W-1:0] open_total_r;
+  logic bucket_fail_global;
+  logic bucket_fail_pair;
+
+  pos_rec_t rec_a1;
+  pos_rec_t rec_b1;
   logic entry1;
+  qty_t other_b1;
+  logic [OPEN_W-1:0] qty_sum1;
+  logic [GROSS_W+2:0] gross_sum1;
   logic fail_kill1;
   logic fail_size1;
   logic fail_band1;
-  logic signed [CHK_W-1:0] exposure_a1;
+  logic fail_pos1;
   logic fail_gross1;
-  logic signed [CHK_W-1:0] exposure_b1;
-  logic [GROSS_W+2:0] gross_sum1;
+  logic fail_rate_global1;
+  logic fail_rate_pair1;
+  reject_e reason1;
+  logic pass1;
+  qty_t add_b_buy1;
+  qty_t add_b_sell1;
+  pos_rec_t new_a1;
+  pos_rec_t new_b1;
 
   always_comb begin
     rec_a1 = s1_snoop_a_r ? s1_snoop_data_a_r : mem0_rdata;
@@ -282,90 +339,53 @@ module ut_risk
     if (s1_wr_en && s1_wr_slot == s1_r.leg[1].slot) rec_b1 = s1_wr_data;
 
     entry1 = is_entry(s1_r.action);
+    other_b1 = (s1_same_slot_r && s1_same_side_r) ? s1_r.leg[0].qty : '0;
+    qty_sum1 = OPEN_W'(s1_r.leg[0].qty) + OPEN_W'(s1_r.leg[1].qty);
+
     fail_kill1 = kill_r || !init_done;
-    fail_size1 = s1_r.leg[0].qty > i_gcfg.max_qty || s1_r.leg[1].qty > i_gcfg.max_qty ||
+    fail_size1 = s1_r.leg[0].qty > gcfg_r.max_qty || s1_r.leg[1].qty > gcfg_r.max_qty ||
                  (entry1 && (s1_r.leg[0].qty == '0 || s1_r.leg[1].qty == '0));
-    fail_band1 = out_of_band(s1_r.leg[0].price, s1_r.leg[0].mid, i_gcfg.band) ||
-        out_of_band(s1_r.leg[1].price, s1_r.leg[1].mid, i_gcfg.band);
-    exposure_a1 = exposure(rec_a1, s1_r.leg[0].side, (QTY_W + 1)'(s1_r.leg[0].qty));
-    exposure_b1 = exposure(rec_b1, s1_r.leg[1].side, s1_need_b_r);
+    fail_band1 = out_of_band(s1_r.leg[0].price, s1_r.leg[0].mid, gcfg_r.band) ||
+        out_of_band(s1_r.leg[1].price, s1_r.leg[1].mid, gcfg_r.band);
+    fail_pos1 = entry1 &&
+        (over_limit(rec_a1, view_voided[0], s1_r.leg[0].side, s1_r.leg[0].qty, '0,
+                    s1_r.rcfg.limit[0]) || over_limit(
+         rec_b1, view_voided[1], s1_r.leg[1].side, s1_r.leg[1].qty, other_b1, s1_r.rcfg.limit[1]));
     gross_sum1 = (GROSS_W + 3)'(gross_r) + (GROSS_W + 3)'(open_total_r) +
-                 (GROSS_W + 3)'(s3_resv_r ? s3_qty_sum_r : '0) + (GROSS_W + 3)'(s1_qty_sum_r);
-    fail_gross1 = entry1 && gross_sum1 > (GROSS_W + 3)'(i_gcfg.gross_limit);
-  end
+        (GROSS_W + 3)'(check_adjust) + (GROSS_W + 3)'(qty_sum1);
+    fail_gross1 = entry1 && gross_sum1 > (GROSS_W + 3)'(gcfg_r.gross_limit);
+    fail_rate_global1 = entry1 && bucket_fail_global;
+    fail_rate_pair1 = entry1 && bucket_fail_pair;
 
-  // ---------------------------------------------------------------------------
-  // S2: position limits, buckets, result
-  // ---------------------------------------------------------------------------
-  logic s2_valid_r;
-  logic s2_dec_r;
-  dec_t s2_r;
-  logic s2_entry_r;
-  logic s2_fail_kill_r;
-  logic s2_fail_size_r;
-  logic s2_fail_band_r;
-  logic signed [CHK_W-1:0] s2_exposure_a_r;
-  inst_limit_t s2_limit_a_r;
-  logic [OPEN_W-1:0] s2_qty_sum_r;
-  logic s2_fail_gross_r;
-  logic signed [CHK_W-1:0] s2_exposure_b_r;
-  pos_view_t s2_rec_a_r;
-  pos_view_t s2_rec_b_r;
+    if (fail_kill1) reason1 = REJ_KILL;
+    else if (fail_size1) reason1 = REJ_SIZE;
+    else if (fail_band1) reason1 = REJ_BAND;
+    else if (fail_pos1) reason1 = REJ_POSITION;
+    else if (fail_gross1) reason1 = REJ_GROSS;
+    else if (fail_rate_global1) reason1 = REJ_RATE_GLOBAL;
+    else if (fail_rate_pair1) reason1 = REJ_RATE_PAIR;
+    else reason1 = REJ_NONE;
+    pass1 = s1_dec_r && reason1 == REJ_NONE;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      s2_valid_r <= 1'b0;
-      s2_dec_r   <= 1'b0;
-    end else begin
-      s2_valid_r <= s1_valid_r;
-      s2_dec_r   <= s1_dec_r;
+    // Leg b's record also carries leg a's reservation when both legs name the
+    // slot, since both read the same record
+    add_b_buy1 = (s1_r.leg[1].side == SIDE_BUY) ? s1_r.leg[1].qty : '0;
+    add_b_sell1 = (s1_r.leg[1].side == SIDE_SELL) ? s1_r.leg[1].qty : '0;
+    if (s1_same_slot_r) begin
+      add_b_buy1  = add_b_buy1 + ((s1_r.leg[0].side == SIDE_BUY) ? s1_r.leg[0].qty : '0);
+      add_b_sell1 = add_b_sell1 + ((s1_r.leg[0].side == SIDE_SELL) ? s1_r.leg[0].qty : '0);
     end
+    new_a1 = reserve(
+      rec_a1,
+      view_voided[0],
+      view_in_frame[0],
+      (s1_r.leg[0].side == SIDE_BUY) ? s1_r.leg[0].qty : '0,
+      (s1_r.leg[0].side == SIDE_SELL) ? s1_r.leg[0].qty : '0
+    );
+    new_b1 = reserve(rec_b1, view_voided[1], view_in_frame[1], add_b_buy1, add_b_sell1);
   end
 
-  always_ff @(posedge i_clk) begin
-    s2_r <= s1_r;
-    s2_entry_r <= entry1;
-    s2_fail_kill_r <= fail_kill1;
-    s2_fail_size_r <= fail_size1;
-    s2_fail_band_r <= fail_band1;
-    s2_exposure_a_r <= exposure_a1;
-    s2_limit_a_r <= i_lim_rd_data;
-    s2_qty_sum_r <= s1_qty_sum_r;
-    s2_fail_gross_r <= fail_gross1;
-    s2_exposure_b_r <= exposure_b1;
-    s2_rec_a_r <= rec_a1;
-    s2_rec_b_r <= rec_b1;
-  end
-
-  // Token buckets, compared in S2
-  logic bucket_fail_global;
-  logic bucket_fail_pair;
-
-  logic fail_pos_a2;
-  logic fail_pos_b2;
-  logic fail_rate_global2;
-  logic fail_rate_pair2;
-  reject_e reason2;
-  logic pass2;
-  logic reject2;
-
-  always_comb begin
-    fail_pos_a2 = s2_entry_r && over_limit(s2_exposure_a_r, s2_r.leg[0].side, s2_limit_a_r);
-    fail_pos_b2 = s2_entry_r && over_limit(s2_exposure_b_r, s2_r.leg[1].side, i_lim_rd_data);
-    fail_rate_global2 = s2_entry_r && bucket_fail_global;
-    fail_rate_pair2 = s2_entry_r && bucket_fail_pair;
-    if (s2_fail_kill_r) reason2 = REJ_KILL;
-    else if (s2_fail_size_r) reason2 = REJ_SIZE;
-    else if (s2_fail_band_r) reason2 = REJ_BAND;
-    else if (fail_pos_a2 || fail_pos_b2) reason2 = REJ_POSITION;
-    else if (s2_fail_gross_r) reason2 = REJ_GROSS;
-    else if (fail_rate_global2) reason2 = REJ_RATE_GLOBAL;
-    else if (fail_rate_pair2) reason2 = REJ_RATE_PAIR;
-    else reason2 = REJ_NONE;
-    pass2   = s2_dec_r && reason2 == REJ_NONE;
-    reject2 = s2_dec_r && reason2 != REJ_NONE;
-  end
-
+  // Token buckets, decided in S1
   ut_risk_buckets u_buckets (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
@@ -374,27 +394,29 @@ module ut_risk
       .i_now        (now_r),
       .i_start      (start_dec),
       .i_start_pair (head.pair),
-      .i_global     (i_gcfg.bucket),
-      .i_pair       (i_bkt_rd_data),
-      .i_take       (pass2 && s2_entry_r),
-      .i_take_pair  (s2_r.pair),
+      .i_global     (gcfg_r.bucket),
+      .i_pair       (s1_r.rcfg.bucket),
       .o_fail_global(bucket_fail_global),
-      .o_fail_pair  (bucket_fail_pair)
+      .o_fail_pair  (bucket_fail_pair),
+      .i_take       (s2_pass_r && s2_entry_r),
+      .i_take_pair  (s2_r.pair)
   );
 
-  assign o_dec_valid = s2_valid_r && (!s2_dec_r || pass2);
-  assign o_dec = s2_r;
-
-  // Rejects, queue rejects waiting while a checked decision is rejected
+  // ---------------------------------------------------------------------------
+  // Results, from registers
+  // ---------------------------------------------------------------------------
+  // Queue rejects wait in their own queue while a checked result is due, so
+  // that risk answers at most one decision a cycle
   logic rq_empty;
   logic rq_full;
   risk_rej_t rq_head;
   /* verilator lint_off UNUSEDSIGNAL */
   logic [$clog2(REJ_DEPTH+1)-1:0] rq_count;
-  logic [$clog2(POS_DEPTH+1)-1:0] pq_count;
   /* verilator lint_on UNUSEDSIGNAL */
   risk_rej_t queue_rej_rec;
   logic rq_pop;
+  logic rq_bypass;
+  logic rq_push;
 
   assign queue_rej_rec = '{
           order_id: i_dec.order_id,
@@ -403,13 +425,17 @@ module ut_risk
           info: '{trace: i_dec.trace, epoch: i_dec.epoch, action: i_dec.action}
       };
 
+  assign rq_pop = !s1_dec_r && !rq_empty;
+  assign rq_bypass = !s1_dec_r && rq_empty && queue_rej;
+  assign rq_push = queue_rej && !rq_bypass;
+
   ut_fifo #(
       .DEPTH(REJ_DEPTH),
       .WIDTH($bits(risk_rej_t))
   ) u_rej_queue (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_push (queue_rej),
+      .i_push (rq_push),
       .i_wdata(queue_rej_rec),
       .o_full (rq_full),
       .i_pop  (rq_pop),
@@ -418,18 +444,44 @@ module ut_risk
       .o_count(rq_count)
   );
 
-  // Queue rejects leave in cycles with no checked result, so that risk
-  // raises at most one event a cycle
-  assign rq_pop = !s2_dec_r && !rq_empty;
-  assign o_rej_valid = reject2 || rq_pop;
-  assign o_rej = reject2 ?
-      '{
-          order_id: s2_r.order_id,
-          pair: s2_r.pair,
-          reason: reason2,
-          info: '{trace: s2_r.trace, epoch: s2_r.epoch, action: s2_r.action}
-      }
-      : rq_head;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s2_valid_r  <= 1'b0;
+      s2_dec_r    <= 1'b0;
+      s2_pass_r   <= 1'b0;
+      dec_valid_r <= 1'b0;
+      rej_valid_r <= 1'b0;
+    end else begin
+      s2_valid_r  <= s1_valid_r;
+      s2_dec_r    <= s1_dec_r;
+      s2_pass_r   <= pass1;
+      dec_valid_r <= s1_valid_r && (!s1_dec_r || pass1);
+      rej_valid_r <= (s1_dec_r && !pass1) || rq_pop || rq_bypass;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    s2_r <= s1_r;
+    s2_entry_r <= entry1;
+    s2_new_a_r <= new_a1;
+    s2_new_b_r <= new_b1;
+    s2_qty_sum_r <= qty_sum1;
+    if (s1_dec_r) begin
+      rej_r <= '{
+          order_id: s1_r.order_id,
+          pair: s1_r.pair,
+          reason: reason1,
+          info: '{trace: s1_r.trace, epoch: s1_r.epoch, action: s1_r.action}
+      };
+    end else begin
+      rej_r <= rq_empty ? queue_rej_rec : rq_head;
+    end
+  end
+
+  assign o_dec_valid = dec_valid_r;
+  assign o_dec = s2_r;
+  assign o_rej_valid = rej_valid_r;
+  assign o_rej = rej_r;
 
   // Every result raises RISK a cycle later; a reject ends the trigger's path
   stage_ev_t ev_risk_r;
@@ -439,10 +491,10 @@ module ut_risk
       ev_risk_r <= '0;
     end else begin
       ev_risk_r <= '{
-          valid: s2_dec_r || rq_pop,
-          tag: s2_dec_r ? s2_r.trace.tag : rq_head.info.trace.tag,
-          lane: s2_dec_r ? s2_r.trace.lane : rq_head.info.trace.lane,
-          last: !pass2
+          valid: s2_dec_r || rej_valid_r,
+          tag: s2_dec_r ? s2_r.trace.tag : rej_r.info.trace.tag,
+          lane: s2_dec_r ? s2_r.trace.lane : rej_r.info.trace.lane,
+          last: !s2_pass_r
       };
     end
   end
@@ -450,137 +502,90 @@ module ut_risk
   assign o_ev_risk = ev_risk_r;
 
   // Leg b reservation in the cycle after the result
+  logic s3_resv_r;
   slot_t s3_slot_r;
-  side_e s3_side_r;
-  qty_t s3_qty_r;
-  pos_view_t s3_rec_r;
+  pos_rec_t s3_rec_r;
+  logic [OPEN_W-1:0] s3_qty_sum_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s3_resv_r <= 1'b0;
     end else begin
-      s3_resv_r <= pass2;
+      s3_resv_r <= s2_pass_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
     s3_slot_r <= s2_r.leg[1].slot;
-    s3_side_r <= s2_r.leg[1].side;
-    s3_qty_r <= s2_r.leg[1].qty;
-    s3_rec_r <= (wr_en && wr_slot == s2_r.leg[1].slot) ? wr_data : s2_rec_b_r;
+    s3_rec_r <= s2_new_b_r;
     s3_qty_sum_r <= s2_qty_sum_r;
   end
 
   // ---------------------------------------------------------------------------
   // Update engine: position updates, software reads and reloads
   // ---------------------------------------------------------------------------
-  typedef enum logic [1:0] {
-    OP_UPDATE = 2'd0,
-    OP_READ   = 2'd1,
-    OP_WRITE  = 2'd2
-  } op_e;
+  logic eng_read;
+  slot_t eng_read_slot;
+  logic eng_write;
+  slot_t eng_slot;
+  pos_rec_t eng_data;
+  logic eng_pending;
+  pos_rec_t eng_data_held;
+  logic engine_voided;
+  logic eng_update;
+  logic eng_short;
+  pos_t eng_old_pos;
+  pos_t eng_new_pos;
+  qty_t eng_amount;
+  qty_t eng_open;
 
-  logic pq_empty;
-  logic pq_full;
-  logic pq_pop;
-  pos_upd_t pq_head;
-  logic undo_go;
-  logic undo_walk;
-  pos_upd_t undo_upd;
-
-  ut_fifo #(
-      .DEPTH(POS_DEPTH),
-      .WIDTH($bits(pos_upd_t))
-  ) u_pos_queue (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push (i_pos_valid && o_pos_ready),
-      .i_wdata(i_pos),
-      .o_full (pq_full),
-      .i_pop  (pq_pop),
-      .o_rdata(pq_head),
-      .o_empty(pq_empty),
-      .o_count(pq_count)
+  ut_risk_engine #(
+      .POS_DEPTH(POS_DEPTH)
+  ) u_engine (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_init_done   (init_done),
+      .i_pos_valid   (i_pos_valid),
+      .o_pos_ready   (o_pos_ready),
+      .i_pos         (i_pos),
+      .i_pos_rd_valid(i_pos_rd_valid),
+      .i_pos_rd_slot (i_pos_rd_slot),
+      .o_pos_rd_done (o_pos_rd_done),
+      .o_pos_rd_data (o_pos_rd_data),
+      .i_pos_wr_valid(i_pos_wr_valid),
+      .i_pos_wr_slot (i_pos_wr_slot),
+      .i_pos_wr_data (i_pos_wr_data),
+      .o_pos_wr_done (o_pos_wr_done),
+      .i_start_dec   (start_dec),
+      .o_read        (eng_read),
+      .o_read_slot   (eng_read_slot),
+      .i_rdata       (mem0_rdata),
+      .i_port_free   (!s3_resv_r && !s2_pass_r),
+      .i_wr_en       (wr_en),
+      .i_wr_slot     (wr_slot),
+      .i_wr_data     (wr_data),
+      .o_write       (eng_write),
+      .o_slot        (eng_slot),
+      .o_data        (eng_data),
+      .i_voided      (engine_voided),
+      .i_check       (s1_dec_r),
+      .o_pending     (eng_pending),
+      .o_data_held   (eng_data_held),
+      .o_update      (eng_update),
+      .o_short       (eng_short),
+      .o_old_pos     (eng_old_pos),
+      .o_new_pos     (eng_new_pos),
+      .o_amount      (eng_amount),
+      .o_open        (eng_open)
   );
 
-  assign o_pos_ready = !pq_full;
-
-  logic e1_valid_r;
-  op_e e1_op_r;
-  slot_t e1_slot_r;
-  // The slot travels in e1_slot_r
-  /* verilator lint_off UNUSEDSIGNAL */
-  pos_upd_t e1_upd_r;
-  /* verilator lint_on UNUSEDSIGNAL */
-  pos_t e1_value_r;
-  logic e1_have_r;
-  pos_view_t e1_rec_r;
-  logic rd_busy_r;
-  logic wr_busy_r;
-  logic eng_start;
-  op_e eng_op;
-  slot_t eng_slot;
-
-  // While a bad frame's reservations are taken back the pipe is empty and
-  // the write port free, so the engine starts a release in every cycle
-  always_comb begin
-    eng_start = init_done && !start_dec && (undo_go ? (!e1_valid_r || undo_walk) :
-        (!e1_valid_r && !undo_block &&
-         ((i_pos_wr_valid && !wr_busy_r) || (i_pos_rd_valid && !rd_busy_r) || !pq_empty)));
-    if (undo_go) begin
-      eng_op   = OP_UPDATE;
-      eng_slot = undo_upd.slot;
-    end else if (i_pos_wr_valid && !wr_busy_r) begin
-      eng_op   = OP_WRITE;
-      eng_slot = i_pos_wr_slot;
-    end else if (i_pos_rd_valid && !rd_busy_r) begin
-      eng_op   = OP_READ;
-      eng_slot = i_pos_rd_slot;
-    end else begin
-      eng_op   = OP_UPDATE;
-      eng_slot = pq_head.slot;
-    end
-  end
-
-  assign pq_pop = eng_start && eng_op == OP_UPDATE && !undo_go;
-  assign mem0_ren = start_dec || eng_start;
-  assign mem0_raddr = start_dec ? head.leg[0].slot : eng_slot;
-
-  // The engine writes only in cycles that no reservation needs. It also
-  // skips the result cycle of a rejected decision, because testing for a pass
-  // there would put the limit compare in front of the write port.
-  pos_view_t e1_rec;
-  pos_view_t e1_next;
-  logic e1_port_free;
-  logic e1_write;
-  logic e1_done;
-  qty_t e1_amount;
-  qty_t e1_open;
-  logic e1_short;
-
-  always_comb begin
-    e1_rec = e1_have_r ? e1_rec_r : mem0_rdata;
-    e1_port_free = !s3_resv_r && !s2_dec_r;
-    e1_next = e1_rec;
-    e1_amount = e1_upd_r.fill_qty + e1_upd_r.release_qty;
-    e1_open = (e1_upd_r.side == SIDE_BUY) ? e1_rec.open_buy : e1_rec.open_sell;
-    e1_short = e1_op_r == OP_UPDATE && e1_amount > e1_open;
-    if (e1_op_r == OP_WRITE) begin
-      e1_next.position = e1_value_r;
-    end else if (e1_upd_r.side == SIDE_BUY) begin
-      e1_next.position = e1_rec.position + POS_W'(e1_upd_r.fill_qty);
-      e1_next.open_buy = e1_short ? '0 : e1_rec.open_buy - e1_amount;
-    end else begin
-      e1_next.position  = e1_rec.position - POS_W'(e1_upd_r.fill_qty);
-      e1_next.open_sell = e1_short ? '0 : e1_rec.open_sell - e1_amount;
-    end
-    e1_write = e1_valid_r && e1_op_r != OP_READ && e1_port_free;
-    e1_done  = e1_valid_r && (e1_op_r == OP_READ || e1_port_free);
-  end
+  assign mem0_ren   = start_dec || eng_read;
+  assign mem0_raddr = start_dec ? head.leg[0].slot : eng_read_slot;
 
   // Write port
   always_comb begin
     wr_en   = 1'b0;
+    wr_resv = 1'b0;
     wr_slot = '0;
     wr_data = '0;
     if (!init_done) begin
@@ -588,124 +593,56 @@ module ut_risk
       wr_slot = walk_r[SLOT_W-1:0];
     end else if (s3_resv_r) begin
       wr_en   = 1'b1;
+      wr_resv = 1'b1;
       wr_slot = s3_slot_r;
-      wr_data = reserve(s3_rec_r, s3_side_r, s3_qty_r);
-    end else if (pass2) begin
+      wr_data = s3_rec_r;
+    end else if (s2_pass_r) begin
       wr_en   = 1'b1;
+      wr_resv = 1'b1;
       wr_slot = s2_r.leg[0].slot;
-      wr_data = reserve(s2_rec_a_r, s2_r.leg[0].side, s2_r.leg[0].qty);
-    end else if (e1_write) begin
+      wr_data = s2_new_a_r;
+    end else if (eng_write) begin
       wr_en   = 1'b1;
-      wr_slot = e1_slot_r;
-      wr_data = e1_next;
+      wr_slot = eng_slot;
+      wr_data = eng_data;
     end
   end
 
-  // While a decision is in S1 no decision is in S2, so the write port can
-  // only carry a leg b reservation or an engine write. Snooping this narrower
-  // view keeps the leg b limit compare out of the S1 paths.
+  // While a decision is in S1 no result is out, so the write port can only
+  // carry a leg b reservation or an engine write
   always_comb begin
-    s1_wr_en   = !init_done || s3_resv_r || (e1_valid_r && e1_op_r != OP_READ);
-    s1_wr_slot = s3_resv_r ? s3_slot_r : e1_slot_r;
-    s1_wr_data = s3_resv_r ? reserve(s3_rec_r, s3_side_r, s3_qty_r) : e1_next;
+    s1_wr_en   = !init_done || s3_resv_r || eng_pending;
+    s1_wr_slot = s3_resv_r ? s3_slot_r : eng_slot;
+    s1_wr_data = s3_resv_r ? s3_rec_r : eng_data_held;
     if (!init_done) begin
       s1_wr_slot = walk_r[SLOT_W-1:0];
       s1_wr_data = '0;
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      e1_valid_r <= 1'b0;
-    end else if (eng_start) begin
-      e1_valid_r <= 1'b1;
-    end else if (e1_done) begin
-      e1_valid_r <= 1'b0;
-    end
-  end
-
-  // The record read for the engine is replaced by every later write to its slot
-  always_ff @(posedge i_clk) begin
-    if (eng_start) begin
-      e1_op_r   <= eng_op;
-      e1_slot_r <= eng_slot;
-      if (undo_go) e1_upd_r <= undo_upd;
-      else e1_upd_r <= (eng_op == OP_UPDATE) ? pq_head : '0;
-      e1_value_r <= i_pos_wr_data;
-      e1_have_r  <= wr_en && wr_slot == eng_slot;
-      e1_rec_r   <= wr_data;
-    end else if (e1_valid_r) begin
-      e1_have_r <= 1'b1;
-      e1_rec_r  <= (wr_en && !e1_write && wr_slot == e1_slot_r) ? wr_data : e1_rec;
-    end
-  end
-
-  // Software handshakes
-  logic rd_done_r;
-  logic wr_done_r;
-  pos_view_t rd_data_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rd_busy_r <= 1'b0;
-      wr_busy_r <= 1'b0;
-      rd_done_r <= 1'b0;
-      wr_done_r <= 1'b0;
-    end else begin
-      rd_done_r <= e1_done && e1_op_r == OP_READ;
-      wr_done_r <= e1_done && e1_op_r == OP_WRITE;
-      if (eng_start && eng_op == OP_READ) rd_busy_r <= 1'b1;
-      else if (rd_done_r) rd_busy_r <= 1'b0;
-      if (eng_start && eng_op == OP_WRITE) wr_busy_r <= 1'b1;
-      else if (wr_done_r) wr_busy_r <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (e1_done && e1_op_r == OP_READ) begin
-      rd_data_r <= (wr_en && wr_slot == e1_slot_r) ? wr_data : e1_rec;
-    end
-  end
-
-  assign o_pos_rd_done = rd_done_r;
-  assign o_pos_rd_data = rd_data_r;
-  assign o_pos_wr_done = wr_done_r;
-
   // ---------------------------------------------------------------------------
   // Reservations of a frame that ends bad
   // ---------------------------------------------------------------------------
-  logic  good_end2;
-  logic  bad_start;
-  resv_t pass_resv;
+  // A frame end settles the open frame as it leaves risk. Every decision of
+  // the frame has written both legs by then, and the first decision behind it
+  // is in S1, which reads the flags as they stand after this cycle.
+  logic frame_end2;
 
-  always_comb begin
-    pass_resv.a.slot = s2_r.leg[0].slot;
-    pass_resv.a.side = s2_r.leg[0].side;
-    pass_resv.a.qty  = s2_r.leg[0].qty;
-    pass_resv.b.slot = s2_r.leg[1].slot;
-    pass_resv.b.side = s2_r.leg[1].side;
-    pass_resv.b.qty  = s2_r.leg[1].qty;
-  end
-
-  assign good_end2 = s2_valid_r && !s2_dec_r && s2_r.kind == DK_FRAME_END && s2_r.fend.good;
-  assign bad_start = start_tok && head.kind == DK_FRAME_END && !head.fend.good;
+  assign frame_end2 = s2_valid_r && !s2_dec_r && s2_r.kind == DK_FRAME_END;
 
   ut_risk_undo u_undo (
-      .i_clk(i_clk),
-      .i_rst_n(i_rst_n),
-      .i_pass(pass2),
-      .i_pass_resv   (pass_resv),
-      .i_good_end(good_end2),
-      .i_bad_start(bad_start),
-      .i_dec_busy(s1_dec_r || s2_dec_r),
-      .i_pipe_busy(s1_valid_r || s2_valid_r || s3_resv_r),
-      .i_engine_idle(!e1_valid_r),
-      .i_engine_wrote(e1_write),
-      .o_go(undo_go),
-      .o_upd(undo_upd),
-      .i_take(eng_start && undo_go),
-      .o_block(undo_block),
-      .o_walk(undo_walk)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_write        (wr_en && init_done),
+      .i_resv         (wr_resv),
+      .i_slot         (wr_slot),
+      .i_end          (frame_end2),
+      .i_end_good     (s2_r.fend.good),
+      .i_view_slot    ({s1_r.leg[1].slot, s1_r.leg[0].slot}),
+      .o_view_in_frame(view_in_frame),
+      .o_view_voided  (view_voided),
+      .i_engine_slot  (eng_slot),
+      .o_engine_voided(engine_voided)
   );
 
   // ---------------------------------------------------------------------------
@@ -715,21 +652,24 @@ module ut_risk
       .GROSS_W(GROSS_W),
       .OPEN_W (OPEN_W)
   ) u_totals (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_init_done (init_done),
-      .i_write     (e1_write),
-      .i_update    (e1_op_r == OP_UPDATE),
-      .i_short     (e1_short),
-      .i_old_pos   (e1_rec.position),
-      .i_new_pos   (e1_next.position),
-      .i_amount    (e1_amount),
-      .i_open      (e1_open),
-      .i_resv      (s3_resv_r),
-      .i_resv_qty  (s3_qty_sum_r),
-      .o_gross     (gross_r),
-      .o_open_total(open_total_r),
-      .o_acct_err  (acct_err_r)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_init_done   (init_done),
+      .i_write       (eng_write),
+      .i_update      (eng_update),
+      .i_short       (eng_short),
+      .i_old_pos     (eng_old_pos),
+      .i_new_pos     (eng_new_pos),
+      .i_amount      (eng_amount),
+      .i_open        (eng_open),
+      .i_resv        (s3_resv_r),
+      .i_resv_qty    (s3_qty_sum_r),
+      .i_end         (frame_end2),
+      .i_end_good    (s2_r.fend.good),
+      .o_gross       (gross_r),
+      .o_open_total  (open_total_r),
+      .o_check_adjust(check_adjust),
+      .o_acct_err    (acct_err_r)
   );
 
   assign o_gross = (gross_r > GROSS_W'({POS_W{1'b1}})) ? '1 : gross_r[POS_W-1:0];
@@ -739,8 +679,13 @@ module ut_risk
   assert property (@(posedge i_clk) disable iff (!i_rst_n) q_push |-> !q_full || q_pop)
   else $error("ut_risk: input queue overflow");
 
+  a_queue_halves :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   q_full_hi == q_full && q_empty_hi == q_empty)
+  else $error("ut_risk: input queue halves out of step");
+
   a_rej_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) queue_rej |-> !rq_full)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rq_push |-> !rq_full)
   else $error("ut_risk: reject queue overflow");
 
   a_start_spacing :
@@ -748,33 +693,31 @@ module ut_risk
   else $error("ut_risk: decisions started in consecutive cycles");
 
   a_one_writer :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(s3_resv_r && pass2))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(s3_resv_r && s2_pass_r))
   else $error("ut_risk: two reservations in one cycle");
 
   a_s1_snoop_view :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   s1_dec_r |-> !pass2 && s1_wr_en == wr_en &&
+                   s1_dec_r |-> !s2_pass_r && s1_wr_en == wr_en &&
                    (!wr_en || (s1_wr_slot == wr_slot && s1_wr_data == wr_data)))
   else $error("ut_risk: S1 write view differs from the write port");
 
-  a_engine_back_to_back :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) eng_start && e1_valid_r |-> e1_done && undo_go)
-  else $error("ut_risk: engine restarted before its write");
-
   a_pass_after_init :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) pass2 |-> init_done)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pass1 |-> init_done)
   else $error("ut_risk: decision passed during the walk");
 
   a_no_open_wrap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   pass2 |-> 32'(s2_rec_a_r.open_buy) + 32'(s2_r.leg[0].qty) < (32'd1 << QTY_W) &&
-                   32'(s2_rec_a_r.open_sell) + 32'(s2_r.leg[0].qty) < (32'd1 << QTY_W))
+                   pass1 |-> 32'(rec_a1.view.open_buy) + 32'(s1_r.leg[0].qty) < (32'd1 << QTY_W) &&
+                   32'(rec_a1.view.open_sell) + 32'(s1_r.leg[0].qty) < (32'd1 << QTY_W))
   else $error("ut_risk: open quantity overflow");
 
-  a_pos_req_held :
+  a_frame_within_open :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   rd_busy_r && !rd_done_r |-> i_pos_rd_valid)
-  else $error("ut_risk: software read dropped before done");
+                   s1_dec_r && view_voided[0] |->
+                   rec_a1.frame_buy <= rec_a1.view.open_buy &&
+                   rec_a1.frame_sell <= rec_a1.view.open_sell)
+  else $error("ut_risk: a voided frame reserved more than the slot holds open");
 `endif
 
 endmodule

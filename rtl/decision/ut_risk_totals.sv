@@ -1,7 +1,8 @@
 // Risk's running totals over all slots: the gross position (sum of
 // |position|) and the open quantity. Engine writes reach both a cycle after
 // the write, together, and a passed decision's reservation joins the open
-// total from S3. The gross check in S1 adds the S3 quantities itself.
+// total from S3. The open frame's reservations are summed apart as well, so
+// that a bad frame end takes them out of the open total at once.
 module ut_risk_totals
   import ut_pkg::*;
 #(
@@ -25,9 +26,15 @@ module ut_risk_totals
     input logic              i_resv,
     input logic [OPEN_W-1:0] i_resv_qty,
 
-    output logic [GROSS_W-1:0] o_gross,
-    output logic [ OPEN_W-1:0] o_open_total,
-    output logic               o_acct_err
+    // Frame end leaving risk
+    input logic i_end,
+    input logic i_end_good,
+
+    output logic        [GROSS_W-1:0] o_gross,
+    output logic        [ OPEN_W-1:0] o_open_total,
+    // What the gross check adds to the two totals in this cycle
+    output logic signed [   OPEN_W:0] o_check_adjust,
+    output logic                      o_acct_err
 );
 
   // Engine writes count one cycle late, which only overstates the sum
@@ -41,6 +48,9 @@ module ut_risk_totals
   logic [GROSS_W-1:0] gross_r;
   logic [GROSS_W-1:0] gross_nxt;
   logic [OPEN_W-1:0] open_total_r;
+  logic [OPEN_W-1:0] frame_open_r;
+  logic [OPEN_W-1:0] resv_qty;
+  logic drop;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -62,16 +72,27 @@ module ut_risk_totals
   assign abs_new   = delta_new_r[POS_W-1] ? POS_W'(-delta_new_r) : POS_W'(delta_new_r);
   assign gross_nxt = gross_r + GROSS_W'(abs_new) - GROSS_W'(abs_old);
 
+  // A reservation written in the cycle of a bad end is the ending frame's,
+  // so it never reaches the open total
+  assign resv_qty  = i_resv ? i_resv_qty : '0;
+  assign drop      = i_end && !i_end_good;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_init_done) begin
       gross_r <= '0;
       open_total_r <= '0;
+      frame_open_r <= '0;
     end else begin
       if (delta_valid_r) gross_r <= gross_nxt;
-      open_total_r <= open_total_r + (i_resv ? i_resv_qty : '0) -
+      open_total_r <= open_total_r + (drop ? '0 : resv_qty) - (drop ? frame_open_r : '0) -
           (delta_valid_r ? OPEN_W'(delta_removed_r) : '0);
+      frame_open_r <= i_end ? '0 : frame_open_r + resv_qty;
     end
   end
+
+  // The check sees this cycle's reservation and this cycle's bad end, but not
+  // yet this cycle's engine delta
+  assign o_check_adjust = drop ? -$signed({1'b0, frame_open_r}) : $signed({1'b0, resv_qty});
 
   assign o_gross = gross_r;
   assign o_open_total = open_total_r;

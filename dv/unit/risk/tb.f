@@ -5,5 +5,6 @@
 ../../../rtl/decision/ut_risk_buckets.sv
 ../../../rtl/decision/ut_risk_totals.sv
 ../../../rtl/decision/ut_risk_undo.sv
+../../../rtl/decision/ut_risk_engine.sv
 ../../../rtl/decision/ut_risk.sv
 tb_risk.sv

@@ -1,4 +1,5 @@
-// Risk unit test: checks and their order, reservations, buckets, queue, kill
+// Risk unit test: checks and their order, reservations, buckets, queue, kill,
+// and the take-back of a bad frame's reservations
 module tb_risk;
   import ut_pkg::*;
 
@@ -8,12 +9,6 @@ module tb_risk;
   logic rst_n;
   logic dec_valid;
   dec_t dec;
-  logic lim_rd_en;
-  slot_t lim_rd_slot;
-  inst_limit_t lim_rd_data;
-  logic bkt_rd_en;
-  pair_t bkt_rd_pair;
-  bucket_cfg_t bkt_rd_data;
   risk_global_cfg_t gcfg;
   logic risk_commit;
   logic out_valid;
@@ -44,12 +39,6 @@ module tb_risk;
       .i_rst_n       (rst_n),
       .i_dec_valid   (dec_valid),
       .i_dec         (dec),
-      .o_lim_rd_en   (lim_rd_en),
-      .o_lim_rd_slot (lim_rd_slot),
-      .i_lim_rd_data (lim_rd_data),
-      .o_bkt_rd_en   (bkt_rd_en),
-      .o_bkt_rd_pair (bkt_rd_pair),
-      .i_bkt_rd_data (bkt_rd_data),
       .i_gcfg        (gcfg),
       .o_risk_commit (risk_commit),
       .o_dec_valid   (out_valid),
@@ -89,17 +78,36 @@ module tb_risk;
   endtask
 
   // ---------------------------------------------------------------------------
-  // Configuration tables, two banks flipped by o_risk_commit
+  // Configuration. The limit and bucket tables have two banks, and each
+  // decision carries the entries of the bank in force where it stands in the
+  // stream: a DK_COMMIT sent flips the bank for the decisions behind it. The
+  // global values flip as the configuration unit flips them, in the cycle
+  // after o_risk_commit, to what gcfg_shadow holds.
   // ---------------------------------------------------------------------------
   inst_limit_t limit_bank[2][NUM_INSTRUMENTS];
   bucket_cfg_t bucket_bank[2][NUM_PAIRS];
   int bank = 0;
+  risk_global_cfg_t gcfg_shadow;
+  int commit_pulses = 0;
 
   always @(posedge clk) begin
-    if (lim_rd_en) lim_rd_data <= limit_bank[bank][lim_rd_slot];
-    if (bkt_rd_en) bkt_rd_data <= bucket_bank[bank][bkt_rd_pair];
-    if (risk_commit) bank <= 1 - bank;
+    if (rst_n && risk_commit) begin
+      gcfg <= gcfg_shadow;
+      commit_pulses++;
+    end
   end
+
+  function automatic dec_t stamp(dec_t d);
+    dec_t s;
+    s = d;
+    if (d.kind == DK_DEC) begin
+      for (int l = 0; l < 2; l++) s.rcfg.limit[l] = limit_bank[bank][d.leg[l].slot];
+      s.rcfg.bucket = bucket_bank[bank][d.pair];
+    end else if (d.kind == DK_COMMIT) begin
+      bank = 1 - bank;
+    end
+    return s;
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Reference model, from the risk rules
@@ -109,7 +117,6 @@ module tb_risk;
   longint m_open_sell[NUM_INSTRUMENTS];
   longint m_tat_global;
   longint m_tat_pair[NUM_PAIRS];
-  int m_bank = 0;
   bit m_kill = 1;
 
   function automatic longint gross_sum();
@@ -143,7 +150,7 @@ module tb_risk;
     longint exposure;
     bucket_cfg_t pb;
     entry = d.action == ACT_ENTER_LONG || d.action == ACT_ENTER_SHORT;
-    pb = bucket_bank[m_bank][d.pair];
+    pb = d.rcfg.bucket;
     if (m_kill) return REJ_KILL;
     for (int l = 0; l < 2; l++) begin
       if (d.leg[l].qty > gcfg.max_qty || (entry && d.leg[l].qty == 0)) return REJ_SIZE;
@@ -159,7 +166,7 @@ module tb_risk;
       slot_t  s;
       longint extra;
       s = d.leg[l].slot;
-      lim = limit_bank[m_bank][s];
+      lim = d.rcfg.limit[l];
       extra = (l == 1 && d.leg[0].slot == s && d.leg[0].side == d.leg[1].side) ? d.leg[0].qty : 0;
       if (d.leg[l].side == SIDE_BUY) begin
         exposure = m_pos[s] + m_open_buy[s] + d.leg[l].qty + extra;
@@ -179,10 +186,8 @@ module tb_risk;
 
   // Decisions passed since the last frame end, taken back if the frame ends bad
   dec_t m_frame[$];
-  int undo_bound = 0;
-  int block_run = 0;
-  int block_runs = 0;
-  int last_block_run = 0;
+  int bad_ends = 0;
+  int last_bad_size = 0;
 
   function automatic void model_frame_end(bit good);
     if (!good) begin
@@ -192,7 +197,8 @@ module tb_risk;
           else m_open_sell[m_frame[i].leg[l].slot] -= m_frame[i].leg[l].qty;
         end
       end
-      undo_bound = 2 * m_frame.size() + 8;
+      bad_ends++;
+      last_bad_size = m_frame.size();
     end
     m_frame.delete();
   endfunction
@@ -207,7 +213,7 @@ module tb_risk;
     end
     if (entry) begin
       m_tat_global = take_token(m_tat_global, t, gcfg.bucket);
-      m_tat_pair[d.pair] = take_token(m_tat_pair[d.pair], t, bucket_bank[m_bank][d.pair]);
+      m_tat_pair[d.pair] = take_token(m_tat_pair[d.pair], t, d.rcfg.bucket);
     end
   endfunction
 
@@ -216,6 +222,14 @@ module tb_risk;
   // ---------------------------------------------------------------------------
   dec_t q_model[$];
   bit started_prev = 0;
+  bit commit_prev = 0;
+  int arrival_of[order_id_t];
+  bit idle_arrival[order_id_t];
+  int lat_hist[int];
+  int idle_results = 0;
+  int latency_of[order_id_t];
+  bit idle_seen[order_id_t];
+  int frame_groups[3] = '{1, 8, 2 * NUM_PAIRS};
   dec_t expect_result[$];
   int expect_result_cycle[$];
   order_id_t expect_queue_rej[$];
@@ -248,6 +262,7 @@ module tb_risk;
           dec_t e;
           e = expect_result.pop_front();
           check(cycle == expect_result_cycle.pop_front(), "result two cycles after start");
+          if (is_dec(e)) result_latency(e.order_id);
           check(out_dec == e, "decision passes unchanged and in order");
           if (is_dec(e)) begin
             reject_e r;
@@ -256,8 +271,6 @@ module tb_risk;
                   "model passes order %h (model says %s)", e.order_id, r.name()));
             if (r == REJ_NONE) model_pass(e, cycle);
             n_pass++;
-          end else if (e.kind == DK_COMMIT) begin
-            m_bank = 1 - m_bank;
           end else if (e.kind == DK_FRAME_END) begin
             model_frame_end(e.fend.good);
           end
@@ -270,6 +283,7 @@ module tb_risk;
           reject_e r;
           e = expect_result.pop_front();
           check(cycle == expect_result_cycle.pop_front(), "reject two cycles after start");
+          result_latency(e.order_id);
           check(rej.order_id == e.order_id && rej.pair == e.pair, "reject names its decision");
           check(rej.info == info_of(e), "reject carries its decision's info");
           r = model_check(e, cycle);
@@ -314,17 +328,29 @@ module tb_risk;
       if (kill_set || kill_req) m_kill <= 1;
       else if (kill_clr) m_kill <= 0;
       check(kill == m_kill, "kill switch state");
-      if (u_dut.undo_block) begin
-        block_run++;
-      end else if (block_run > 0) begin
-        check(block_run <= undo_bound, $sformatf(
-              "starts held %0d cycles for a bad frame end, bound %0d", block_run, undo_bound));
-        block_runs++;
-        last_block_run = block_run;
-        block_run = 0;
-      end
     end
   end
+
+  // Cycles from a decision's arrival to its pass or checked reject. One that
+  // arrives at an idle unit, with its queue empty and no start due to hold
+  // it, is answered RESULT_LATENCY cycles later.
+  localparam int RESULT_LATENCY = 2;
+
+  task automatic result_latency(order_id_t id);
+    int lat;
+    if (!arrival_of.exists(id)) return;
+    lat = cycle - arrival_of[id];
+    lat_hist[lat]++;
+    latency_of[id] = lat;
+    idle_seen[id] = idle_arrival[id];
+    if (idle_arrival[id]) begin
+      idle_results++;
+      check(lat == RESULT_LATENCY, $sformatf(
+            "decision %h at an idle unit answered after %0d cycles", id, lat));
+    end
+    arrival_of.delete(id);
+    idle_arrival.delete(id);
+  endtask
 
   // Queue model in the DUT's terms: a decision is refused when the queue is
   // not empty and holds six or more entries
@@ -337,16 +363,20 @@ module tb_risk;
     can_start = 0;
     bypass = q_model.size() == 0;
     head = bypass ? d : q_model[0];
-    // Starts wait while a bad frame's reservations are taken back; how long
-    // that takes is checked against its bound below
-    start = (bypass ? valid : 1) && (!is_dec(head) || !started_prev) && !u_dut.undo_block;
+    // A decision starts at most every second cycle, and never in the cycle
+    // after a commit starts
+    start = (bypass ? valid : 1) && (!is_dec(head) || (!started_prev && !commit_prev));
     qrej = valid && is_dec(d) && !bypass && q_model.size() >= 6;
+    if (valid && is_dec(d)) begin
+      arrival_of[d.order_id] = cycle;
+      idle_arrival[d.order_id] = bypass && !started_prev && !commit_prev;
+    end
     if (start) begin
       if (!bypass) void'(q_model.pop_front());
       expect_result.push_back(head);
       expect_result_cycle.push_back(cycle + 2);
     end
-    check(risk_commit == (start && head.kind == DK_COMMIT), "commit pulse when the token starts");
+    check(risk_commit == commit_prev, "commit pulse in the cycle after the token starts");
     if (valid && !(bypass && start)) begin
       if (qrej) begin
         expect_queue_rej.push_back(d.order_id);
@@ -355,6 +385,7 @@ module tb_risk;
       else q_model.push_back(d);
     end
     started_prev = start && is_dec(head);
+    commit_prev = start && head.kind == DK_COMMIT;
   endtask
 
   // ---------------------------------------------------------------------------
@@ -401,7 +432,7 @@ module tb_risk;
   task automatic send(dec_t d);
     @(negedge clk);
     dec_valid = 1;
-    dec = d;
+    dec = stamp(d);
     @(negedge clk);
     dec_valid = 0;
   endtask
@@ -410,7 +441,7 @@ module tb_risk;
     foreach (ds[i]) begin
       @(negedge clk);
       dec_valid = 1;
-      dec = ds[i];
+      dec = stamp(ds[i]);
     end
     @(negedge clk);
     dec_valid = 0;
@@ -511,8 +542,11 @@ module tb_risk;
     expect_result_cycle.delete();
     expect_queue_rej.delete();
     expect_queue_dec.delete();
+    arrival_of.delete();
+    idle_arrival.delete();
     ev_due = 0;
     started_prev = 0;
+    commit_prev = 0;
   endfunction
 
   task automatic do_reset();
@@ -521,7 +555,6 @@ module tb_risk;
     dec_valid = 0;
     repeat (3) @(negedge clk);
     reset_model();
-    m_bank = bank;
     rst_n  = 1;
     @(posedge clk);
     while (!init_done) @(posedge clk);
@@ -710,6 +743,25 @@ module tb_risk;
     check(reason_count[REJ_RATE_GLOBAL] > 0 && reason_count[REJ_RATE_PAIR] > 0,
           "both buckets refused something");
 
+    // One pair's entries back to back: each start reads the pair's time in
+    // the cycle that the entry ahead of it writes it
+    begin
+      int pair_rejects;
+      gcfg.bucket = '0;
+      bucket_bank[bank][9].rate = 1000;
+      bucket_bank[bank][9].burst = 2;
+      pair_rejects = reason_count[REJ_RATE_PAIR];
+      for (int i = 0; i < 4; i++) begin
+        ds.push_back(make_dec(9, ACT_ENTER_LONG, 10 + i, SIDE_BUY, 1, 20 + i, SIDE_SELL, 1));
+      end
+      send_stream(ds);
+      ds.delete();
+      quiet(12);
+      check(reason_count[REJ_RATE_PAIR] == pair_rejects + 2,
+            "two of four back-to-back entries of one pair refused on its bucket");
+      bucket_bank[bank][9] = '0;
+    end
+
     // Rates past eight bits, so that both halves of each depth count
     begin
       int global_rejects;
@@ -739,21 +791,44 @@ module tb_risk;
     bucket_bank[0][8] = '0;
     bucket_bank[1][8] = '0;
 
-    // Commit between decisions: limits flip exactly at the token
-    limit_bank[1-bank][300] = 50;
-    limit_bank[bank][300] = 1000;
-    ds.push_back(make_dec(50, ACT_ENTER_LONG, 300, SIDE_BUY, 100, 301, SIDE_SELL, 1));
+    // Commit between decisions. Each decision carries the limits of its own
+    // bank. The global values flip with o_risk_commit, so the decision right
+    // behind the token waits a cycle and is then checked against the new
+    // ones, while the one ahead of it still sees the old ones.
     begin
       dec_t c;
+      risk_global_cfg_t old_gcfg;
+      int size_rejects;
+      int position_rejects;
+      int pulses;
+      old_gcfg = gcfg;
+      size_rejects = reason_count[REJ_SIZE];
+      position_rejects = reason_count[REJ_POSITION];
+      pulses = commit_pulses;
+      limit_bank[1-bank][300] = 50;
+      limit_bank[bank][300] = 1000;
+      gcfg_shadow = gcfg;
+      gcfg_shadow.max_qty = 20;
       c = '0;
       c.kind = DK_COMMIT;
       c.epoch = 3;
+      ds.push_back(make_dec(50, ACT_ENTER_LONG, 300, SIDE_BUY, 100, 301, SIDE_SELL, 1));
       ds.push_back(c);
+      ds.push_back(make_dec(51, ACT_ENTER_LONG, 300, SIDE_BUY, 100, 302, SIDE_SELL, 1));
+      ds.push_back(make_dec(52, ACT_ENTER_LONG, 300, SIDE_BUY, 15, 303, SIDE_SELL, 1));
+      send_stream(ds);
+      ds.delete();
+      quiet(10);
+      check(reason_count[REJ_SIZE] == size_rejects + 1,
+            "the decision behind the commit is refused on the new size limit");
+      check(reason_count[REJ_POSITION] == position_rejects + 1,
+            "the next one is refused on its new position limit");
+      gcfg_shadow = old_gcfg;
+      c.epoch = 4;
+      send(c);
+      quiet(6);
+      check(commit_pulses == pulses + 2 && gcfg == old_gcfg, "one commit pulse a commit token");
     end
-    ds.push_back(make_dec(51, ACT_ENTER_LONG, 300, SIDE_BUY, 100, 302, SIDE_SELL, 1));
-    send_stream(ds);
-    ds.delete();
-    quiet(10);
 
     // A frame that ends bad: risk takes its reservations back before it
     // checks the next decision, so a replayed copy at a position or gross
@@ -812,55 +887,230 @@ module tb_risk;
       for (int i = base; i < base + 5; i++) check_slot(i, "released");
     end
     gcfg.gross_limit = 32'hffff_ffff;
-    check(block_runs >= 3, $sformatf("starts held for %0d bad frame ends", block_runs));
+    check(bad_ends >= 3, $sformatf("%0d bad frame ends taken back", bad_ends));
 
-    // A long bad frame: twelve entries and twelve exits with one leg of zero,
-    // taken back at a leg a cycle. The hold is measured against its bound.
-    begin
+    // A bad frame end after n passed groups: one, eight, and the most that one
+    // frame can pass, two groups of every pair. The frame's decisions arrive
+    // at risk's own rate, the frame end right behind the last one and the
+    // replayed decision in the cycle after the frame end. The replay buys up
+    // to its limit again on the slot of the frame's first group, so it passes
+    // only if the frame's reservations are gone, and it must start in its
+    // arrival cycle. Decisions at risk's full rate follow for 64 more cycles
+    // with none refused for the queue. Every slot is then read back.
+    if (m_kill) pulse_kill_clr();
+    gcfg.gross_limit = 32'hffff_ffff;
+    foreach (frame_groups[k]) begin
+      int n;
+      int replay_slot;
       dec_t fe;
-      int runs;
+      dec_t replay;
       int passes;
-      for (int b = 0; b < 2; b++) begin
-        for (int i = 720; i < 760; i++) limit_bank[b][i] = 1000;
-      end
-      if (m_kill) pulse_kill_clr();
+      int queue_rejects;
+      int position_rejects;
+      n = frame_groups[k];
+      replay_slot = 120 + k;
       send(good_end());
       quiet(4);
-      runs = block_runs;
+      // The replay slot admits exactly ten more lots bought
+      for (int b = 0; b < 2; b++) begin
+        limit_bank[b][replay_slot] = m_pos[replay_slot] + m_open_buy[replay_slot] + 10;
+      end
       passes = n_pass;
-      for (int i = 0; i < 12; i++) begin
-        ds.push_back(make_dec(70 + i, ACT_ENTER_LONG, 720 + 2 * i, SIDE_BUY, 5 + i, 721 + 2 * i,
-                              SIDE_SELL, 7));
-        ds.push_back(make_dec(90 + i, ACT_EXIT, 744 + i % 8, (i % 2) ? SIDE_BUY : SIDE_SELL,
-                              (i % 3) ? 3 : 0, 752 + i % 8, SIDE_BUY, (i % 3) ? 0 : 4));
+      queue_rejects = reason_count[REJ_RISK_QUEUE];
+      position_rejects = reason_count[REJ_POSITION];
+      for (int i = 0; i < n; i++) begin
+        dec_t d;
+        int slot_a;
+        int slot_b;
+        slot_a = 256 + (i * 7) % 256;
+        slot_b = 256 + (i * 13 + 5) % 256;
+        case (i % 8)
+          // Both legs on one slot, on one side and on opposite sides
+          3: d = make_dec(i % NUM_PAIRS, ACT_ENTER_LONG, slot_a, SIDE_BUY, 1 + i % 5, slot_a,
+                          SIDE_BUY, 2);
+          5: d = make_dec(i % NUM_PAIRS, ACT_ENTER_SHORT, slot_a, SIDE_SELL, 4, slot_a, SIDE_BUY,
+                          1 + i % 3);
+          // Exits with a leg of zero
+          6: d = make_dec(i % NUM_PAIRS, ACT_EXIT, slot_a, SIDE_SELL, (i % 3) ? 3 : 0, slot_b,
+                          SIDE_BUY, (i % 3) ? 0 : 4);
+          default:
+          d = make_dec(i % NUM_PAIRS, ACT_ENTER_LONG, slot_a, SIDE_BUY, 1 + i % 9, slot_b,
+                       SIDE_SELL, 1 + i % 4);
+        endcase
+        if (i == 0) begin
+          d = make_dec(0, ACT_ENTER_LONG, replay_slot, SIDE_BUY, 10, 300 + k, SIDE_SELL, 10);
+        end
+        @(negedge clk);
+        dec_valid = 1;
+        dec = stamp(d);
+        if (i < n - 1) begin
+          @(negedge clk);
+          dec_valid = 0;
+        end
       end
       fe = '0;
       fe.kind = DK_FRAME_END;
       fe.fend.good = 0;
       fe.fend.verdict = VRD_FCS;
-      ds.push_back(fe);
-      ds.push_back(make_dec(110, ACT_ENTER_LONG, 720, SIDE_BUY, 1, 721, SIDE_SELL, 1));
-      // One every second cycle, risk's own rate, so that none is refused
-      // for a full queue
-      foreach (ds[i]) send(ds[i]);
-      ds.delete();
-      quiet(120);
-      check(n_pass == passes + 25, $sformatf("long bad frame: %0d of 25 passed", n_pass - passes));
-      check(block_runs == runs + 1, "long bad frame: starts held once");
-      check(last_block_run <= 2 * 24 + 8, $sformatf(
-            "long bad frame: starts held %0d cycles, bound %0d", last_block_run, 2 * 24 + 8));
-      $display("risk: a bad frame end after 24 passed decisions held starts for %0d cycles",
-               last_block_run);
-      for (int i = 720; i < 760; i++) check_slot(i, "after a long bad frame");
-      update(720, SIDE_BUY, 0, 1);
-      update(721, SIDE_SELL, 0, 1);
+      replay = make_dec(0, ACT_ENTER_LONG, replay_slot, SIDE_BUY, 10, 300 + k, SIDE_SELL, 10);
+      @(negedge clk);
+      dec_valid = 1;
+      dec = stamp(fe);
+      @(negedge clk);
+      dec = stamp(replay);
+      @(negedge clk);
+      dec_valid = 0;
+      for (int i = 0; i < 32; i++) begin
+        send(make_dec(200 + i % 50, (i % 2) ? ACT_EXIT : ACT_ENTER_SHORT, 520 + i % 16, SIDE_SELL,
+                      1, 536 + i % 16, SIDE_BUY, 1));
+      end
+      quiet(20);
+      check(latency_of.exists(replay.order_id) && latency_of[replay.order_id] == RESULT_LATENCY &&
+                idle_seen[replay.order_id], $sformatf(
+            "replay behind a bad end after %0d groups starts on arrival", n));
+      check(n_pass == passes + n + 1 + 32, $sformatf(
+            "bad frame of %0d groups: %0d of %0d passed", n, n_pass - passes, n + 33));
+      check(reason_count[REJ_POSITION] == position_rejects &&
+                reason_count[REJ_RISK_QUEUE] == queue_rejects,
+            $sformatf("nothing refused behind a bad end after %0d groups", n));
+      check(last_bad_size == n, $sformatf("the model took back %0d groups", last_bad_size));
+      $display("risk: bad frame end after %0d groups: replay answered %0d cycles after arrival",
+               n, latency_of[replay.order_id]);
+      check_slot(replay_slot, "replay slot after the take-back");
+      for (int i = 256; i < 512; i++) check_slot(i, $sformatf("after a bad end of %0d groups", n));
+      check_gross("gross after a bad frame end");
+      // The replay's own group is released, as the FSM would after its frame
+      update(replay_slot, SIDE_BUY, 0, 10);
+      update(300 + k, SIDE_SELL, 0, 10);
+      send(good_end());
       quiet(10);
+      check_slot(replay_slot, "replay released");
     end
 
-    // Random checks against the model, with position updates in quiet gaps
+    // Position updates among the decisions of a frame that ends bad. A good
+    // frame first leaves 100 lots open on each slot, and the updates then
+    // fill and release only those, while exits of the open frame reserve on
+    // the same slots. The bad end must take back exactly the frame's part.
+    begin
+      int budget[16];
+      for (int i = 0; i < 8; i++) begin
+        ds.push_back(make_dec(i, ACT_EXIT, 560 + i, SIDE_BUY, 100, 568 + i, SIDE_SELL, 100));
+      end
+      ds.push_back(good_end());
+      send_stream(ds);
+      ds.delete();
+      quiet(20);
+      foreach (budget[i]) budget[i] = 100;
+      fork
+        begin
+          dec_t fe;
+          for (int i = 0; i < 60; i++) begin
+            int k;
+            k = $urandom_range(0, 7);
+            send(make_dec(k, ACT_EXIT, 560 + k, SIDE_BUY, $urandom_range(0, 9), 568 + k, SIDE_SELL,
+                          $urandom_range(1, 9)));
+            quiet($urandom_range(0, 2));
+          end
+          fe = '0;
+          fe.kind = DK_FRAME_END;
+          fe.fend.good = 0;
+          fe.fend.verdict = VRD_FCS;
+          send(fe);
+        end
+        begin
+          for (int i = 0; i < 50; i++) begin
+            int k;
+            int f;
+            int r;
+            k = $urandom_range(0, 15);
+            f = $urandom_range(0, budget[k] / 4);
+            r = $urandom_range(0, (budget[k] - f) / 4);
+            budget[k] -= f + r;
+            update(560 + k, (k < 8) ? SIDE_BUY : SIDE_SELL, f, r);
+          end
+        end
+      join
+      quiet(20);
+      for (int i = 560; i < 576; i++) check_slot(i, "updates among a bad frame's decisions");
+      check_gross("gross after updates among a bad frame's decisions");
+      // A release on a slot whose frame was voided folds the frame out first
+      update(560, SIDE_BUY, 0, budget[0]);
+      update(568, SIDE_SELL, budget[8] / 2, budget[8] - budget[8] / 2);
+      quiet(10);
+      check_slot(560, "voided slot released");
+      check_slot(568, "voided slot filled and released");
+
+      // The same slots voided again, then updates and decisions on them
+      // together, so that engine writes that fold a voided frame out land in
+      // the checks' cycles
+      for (int i = 0; i < 16; i++) begin
+        ds.push_back(make_dec(i, ACT_EXIT, 560 + i % 8, SIDE_BUY, 20, 568 + i % 8, SIDE_SELL, 20));
+      end
+      ds.push_back(good_end());
+      for (int i = 0; i < 8; i++) begin
+        ds.push_back(make_dec(i, ACT_EXIT, 560 + i, SIDE_BUY, 7, 568 + i, SIDE_SELL, 5));
+      end
+      begin
+        dec_t fe;
+        fe = '0;
+        fe.kind = DK_FRAME_END;
+        fe.fend.good = 0;
+        fe.fend.verdict = VRD_FCS;
+        ds.push_back(fe);
+      end
+      foreach (ds[i]) send(ds[i]);
+      ds.delete();
+      quiet(10);
+      for (int i = 0; i < 16; i++) budget[i] = 40;
+      fork
+        begin
+          for (int i = 0; i < 40; i++) begin
+            int k;
+            k = $urandom_range(0, 7);
+            send(make_dec(k, ACT_EXIT, 560 + k, SIDE_BUY, $urandom_range(1, 9), 568 + k, SIDE_SELL,
+                          $urandom_range(1, 9)));
+            quiet($urandom_range(0, 2));
+          end
+          send(good_end());
+        end
+        begin
+          for (int i = 0; i < 40; i++) begin
+            int k;
+            int r;
+            k = $urandom_range(0, 15);
+            r = $urandom_range(0, budget[k] / 3);
+            budget[k] -= r;
+            update(560 + k, (k < 8) ? SIDE_BUY : SIDE_SELL, 0, r);
+          end
+        end
+      join
+      quiet(20);
+      for (int i = 560; i < 576; i++) check_slot(i, "updates on voided slots among decisions");
+    end
+
+    // A good end, a decision in the cycle behind it on a slot the ended
+    // frame reserved, then a bad end: only that decision's part goes back
+    begin
+      dec_t fe;
+      fe = good_end();
+      ds.push_back(make_dec(30, ACT_ENTER_LONG, 580, SIDE_BUY, 6, 581, SIDE_SELL, 6));
+      ds.push_back(fe);
+      ds.push_back(make_dec(31, ACT_ENTER_LONG, 580, SIDE_BUY, 4, 581, SIDE_SELL, 3));
+      fe.fend.good = 0;
+      fe.fend.verdict = VRD_FCS;
+      ds.push_back(fe);
+      send_stream(ds);
+      ds.delete();
+      quiet(10);
+      check_slot(580, "good end, then a bad one right behind a decision");
+      check_slot(581, "good end, then a bad one right behind a decision");
+    end
+
+    // Random checks against the model, each round one frame that ends good or
+    // bad, with position updates in the quiet gaps after it
     for (int round = 0; round < 30; round++) begin
       int n;
-      send(good_end());
+      dec_t fe;
       n = $urandom_range(1, 12);
       gcfg.band = $urandom_range(0, 3) == 0 ? 0 : 50;
       gcfg.max_qty = $urandom_range(50, 400);
@@ -898,6 +1148,12 @@ module tb_risk;
         if ($urandom_range(0, 3) == 0) d.leg[$urandom_range(0, 1)].price += 30;
         ds.push_back(d);
       end
+      fe = good_end();
+      if ($urandom_range(0, 2) == 0) begin
+        fe.fend.good = 0;
+        fe.fend.verdict = VRD_FCS;
+      end
+      ds.push_back(fe);
       if ($urandom_range(0, 1) == 0) begin
         send_stream(ds);
       end else begin
@@ -1053,7 +1309,6 @@ module tb_risk;
     dec_valid = 0;
     repeat (2) @(negedge clk);
     reset_model();
-    m_bank = bank;
     rst_n = 1;
     dec_valid = 1;
     dec = make_dec(3, ACT_ENTER_LONG, 5, SIDE_BUY, 1, 6, SIDE_SELL, 1);
@@ -1070,6 +1325,10 @@ module tb_risk;
         reason_count[REJ_POSITION], reason_count[REJ_GROSS], reason_count[REJ_RATE_GLOBAL],
         reason_count[REJ_RATE_PAIR], reason_count[REJ_RISK_QUEUE]);
     $display("risk: RISK events %0d", risk_events);
+    foreach (lat_hist[l]) $display("risk: arrival to result %0d cycles: %0d decisions", l, lat_hist[l]);
+    $display("risk: %0d decisions arrived at an idle unit, each answered %0d cycles later",
+             idle_results, RESULT_LATENCY);
+    check(idle_results > 100, "decisions at an idle unit measured");
     check(reason_count[REJ_SIZE] > 0 && reason_count[REJ_BAND] > 0, "size and band exercised");
     $display("%0d passed, %0d failed", passed, failed);
     if (failed > 0) $fatal(1, "risk test failed");

@@ -1,0 +1,261 @@
+// Risk's update engine: position updates from the FSM, software reads and
+// reloads, one at a time. It reads its slot through the first position RAM
+// in a cycle that no decision starts in, keeps the record up to date with
+// every write to the slot, and writes in the first cycle that the write port
+// is free. A voided frame's quantities are folded out of the record as it
+// writes.
+module ut_risk_engine
+  import ut_pkg::*;
+  import ut_decision_pkg::*;
+#(
+    parameter int unsigned POS_DEPTH = 4
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_init_done,
+
+    // Position updates from the FSM
+    input  logic     i_pos_valid,
+    output logic     o_pos_ready,
+    input  pos_upd_t i_pos,
+
+    // Software access
+    input  logic      i_pos_rd_valid,
+    input  slot_t     i_pos_rd_slot,
+    output logic      o_pos_rd_done,
+    output pos_view_t o_pos_rd_data,
+    input  logic      i_pos_wr_valid,
+    input  slot_t     i_pos_wr_slot,
+    input  pos_t      i_pos_wr_data,
+    output logic      o_pos_wr_done,
+
+    // The shared read port: a decision's start takes it first
+    input  logic     i_start_dec,
+    output logic     o_read,
+    output slot_t    o_read_slot,
+    input  pos_rec_t i_rdata,
+
+    // The write port, watched for the engine's slot
+    input  logic     i_port_free,
+    input  logic     i_wr_en,
+    input  slot_t    i_wr_slot,
+    input  pos_rec_t i_wr_data,
+    output logic     o_write,
+    output slot_t    o_slot,
+    output pos_rec_t o_data,
+    input  logic     i_voided,
+
+    // The write as a check in S1 sees it
+    input  logic     i_check,
+    output logic     o_pending,
+    output pos_rec_t o_data_held,
+
+    // The write's effect on the totals
+    output logic o_update,
+    output logic o_short,
+    output pos_t o_old_pos,
+    output pos_t o_new_pos,
+    output qty_t o_amount,
+    output qty_t o_open
+);
+
+  typedef enum logic [1:0] {
+    OP_UPDATE = 2'd0,
+    OP_READ   = 2'd1,
+    OP_WRITE  = 2'd2
+  } op_e;
+
+  // The record after the operation. An update that would take open quantity
+  // below zero leaves it, and the frame's share of it, at zero. The update's
+  // slot is not read here, it travels in e1_slot_r.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic pos_rec_t engine_next(pos_rec_t rec, op_e op, pos_t value, pos_upd_t upd);
+    /* verilator lint_on UNUSEDSIGNAL */
+    pos_rec_t next;
+    qty_t amount;
+    logic short_open;
+    next = rec;
+    amount = upd.fill_qty + upd.release_qty;
+    short_open = op == OP_UPDATE &&
+        amount > ((upd.side == SIDE_BUY) ? rec.view.open_buy : rec.view.open_sell);
+    if (op == OP_WRITE) begin
+      next.view.position = value;
+    end else if (upd.side == SIDE_BUY) begin
+      next.view.position = rec.view.position + POS_W'(upd.fill_qty);
+      next.view.open_buy = short_open ? '0 : rec.view.open_buy - amount;
+      if (short_open) next.frame_buy = '0;
+    end else begin
+      next.view.position  = rec.view.position - POS_W'(upd.fill_qty);
+      next.view.open_sell = short_open ? '0 : rec.view.open_sell - amount;
+      if (short_open) next.frame_sell = '0;
+    end
+    return next;
+  endfunction
+
+  // Position update queue
+  logic pq_empty;
+  logic pq_full;
+  logic pq_pop;
+  pos_upd_t pq_head;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [$clog2(POS_DEPTH+1)-1:0] pq_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  ut_fifo #(
+      .DEPTH(POS_DEPTH),
+      .WIDTH($bits(pos_upd_t))
+  ) u_pos_queue (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (i_pos_valid && o_pos_ready),
+      .i_wdata(i_pos),
+      .o_full (pq_full),
+      .i_pop  (pq_pop),
+      .o_rdata(pq_head),
+      .o_empty(pq_empty),
+      .o_count(pq_count)
+  );
+
+  assign o_pos_ready = !pq_full;
+
+  // Start
+  logic e1_valid_r;
+  op_e e1_op_r;
+  slot_t e1_slot_r;
+  // The slot travels in e1_slot_r
+  /* verilator lint_off UNUSEDSIGNAL */
+  pos_upd_t e1_upd_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+  pos_t e1_value_r;
+  logic e1_have_r;
+  pos_rec_t e1_rec_r;
+  logic rd_busy_r;
+  logic wr_busy_r;
+  logic start;
+  op_e start_op;
+  slot_t start_slot;
+
+  always_comb begin
+    start = i_init_done && !i_start_dec && !e1_valid_r &&
+        ((i_pos_wr_valid && !wr_busy_r) || (i_pos_rd_valid && !rd_busy_r) || !pq_empty);
+    if (i_pos_wr_valid && !wr_busy_r) begin
+      start_op   = OP_WRITE;
+      start_slot = i_pos_wr_slot;
+    end else if (i_pos_rd_valid && !rd_busy_r) begin
+      start_op   = OP_READ;
+      start_slot = i_pos_rd_slot;
+    end else begin
+      start_op   = OP_UPDATE;
+      start_slot = pq_head.slot;
+    end
+  end
+
+  assign pq_pop = start && start_op == OP_UPDATE;
+  assign o_read = start;
+  assign o_read_slot = start_slot;
+
+  // Write
+  pos_rec_t e1_rec;
+  pos_rec_t e1_base;
+  pos_rec_t e1_next;
+  logic e1_write;
+  logic e1_done;
+  qty_t e1_amount;
+  qty_t e1_open;
+
+  always_comb begin
+    e1_rec = e1_have_r ? e1_rec_r : i_rdata;
+    e1_base = settled(e1_rec, i_voided);
+    e1_amount = e1_upd_r.fill_qty + e1_upd_r.release_qty;
+    e1_open = (e1_upd_r.side == SIDE_BUY) ? e1_base.view.open_buy : e1_base.view.open_sell;
+    e1_next = engine_next(e1_base, e1_op_r, e1_value_r, e1_upd_r);
+    e1_write = e1_valid_r && e1_op_r != OP_READ && i_port_free;
+    e1_done = e1_valid_r && (e1_op_r == OP_READ || i_port_free);
+  end
+
+  assign o_write = e1_write;
+  assign o_slot = e1_slot_r;
+  assign o_data = e1_next;
+
+  // While a decision is in S1 the engine has held its record for a cycle at
+  // least, so S1 watches the engine write through the held copy only, which
+  // keeps the RAM read and the engine's subtract out of the S1 paths
+  assign o_pending = e1_valid_r && e1_op_r != OP_READ;
+  assign o_data_held = engine_next(settled(e1_rec_r, i_voided), e1_op_r, e1_value_r, e1_upd_r);
+
+  assign o_update = e1_op_r == OP_UPDATE;
+  assign o_short = e1_op_r == OP_UPDATE && e1_amount > e1_open;
+  assign o_old_pos = e1_base.view.position;
+  assign o_new_pos = e1_next.view.position;
+  assign o_amount = e1_amount;
+  assign o_open = e1_open;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      e1_valid_r <= 1'b0;
+    end else if (start) begin
+      e1_valid_r <= 1'b1;
+    end else if (e1_done) begin
+      e1_valid_r <= 1'b0;
+    end
+  end
+
+  // The record read for the engine is replaced by every later write to its slot
+  always_ff @(posedge i_clk) begin
+    if (start) begin
+      e1_op_r <= start_op;
+      e1_slot_r <= start_slot;
+      e1_upd_r <= (start_op == OP_UPDATE) ? pq_head : '0;
+      e1_value_r <= i_pos_wr_data;
+      e1_have_r <= i_wr_en && i_wr_slot == start_slot;
+      e1_rec_r <= i_wr_data;
+    end else if (e1_valid_r) begin
+      e1_have_r <= 1'b1;
+      e1_rec_r  <= (i_wr_en && !e1_write && i_wr_slot == e1_slot_r) ? i_wr_data : e1_rec;
+    end
+  end
+
+  // Software handshakes; a read answers with the record as it stands in the
+  // cycle it completes
+  logic rd_done_r;
+  logic wr_done_r;
+  pos_view_t rd_data_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_busy_r <= 1'b0;
+      wr_busy_r <= 1'b0;
+      rd_done_r <= 1'b0;
+      wr_done_r <= 1'b0;
+    end else begin
+      rd_done_r <= e1_done && e1_op_r == OP_READ;
+      wr_done_r <= e1_done && e1_op_r == OP_WRITE;
+      if (start && start_op == OP_READ) rd_busy_r <= 1'b1;
+      else if (rd_done_r) rd_busy_r <= 1'b0;
+      if (start && start_op == OP_WRITE) wr_busy_r <= 1'b1;
+      else if (wr_done_r) wr_busy_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (e1_done && e1_op_r == OP_READ) begin
+      rd_data_r <= e1_base.view;
+    end
+  end
+
+  assign o_pos_rd_done = rd_done_r;
+  assign o_pos_rd_data = rd_data_r;
+  assign o_pos_wr_done = wr_done_r;
+
+`ifndef SYNTHESIS
+  a_held_for_check :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_check && e1_valid_r |-> e1_have_r)
+  else $error("ut_risk_engine: record not held while a decision is in S1");
+
+  a_pos_req_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   rd_busy_r && !rd_done_r |-> i_pos_rd_valid)
+  else $error("ut_risk_engine: software read dropped before done");
+`endif
+
+endmodule
