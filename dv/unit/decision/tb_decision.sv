@@ -16,10 +16,7 @@ module tb_decision;
   logic rst_n;
   logic sig_valid;
   sig_t sig;
-  logic fsm_rd_en;
-  pair_t fsm_rd_pair;
   fsm_cfg_t fsm_rd_data;
-  logic fsm_commit;
   fsm_global_cfg_t fsm_gcfg;
   logic [NUM_PAIRS-1:0] drain_req;
   logic [NUM_PAIRS-1:0] drained;
@@ -40,11 +37,7 @@ module tb_decision;
   logic [3:0] fsm_stat;
   logic sent_valid;
   logic [NUM_PAIRS-1:0] sent_pairs;
-  logic lim_rd_en;
-  slot_t lim_rd_slot;
-  inst_limit_t lim_rd_data;
-  logic bkt_rd_en;
-  pair_t bkt_rd_pair;
+  inst_limit_t [1:0] lim_rd_data;
   bucket_cfg_t bkt_rd_data;
   risk_global_cfg_t risk_gcfg;
   logic risk_commit;
@@ -76,10 +69,9 @@ module tb_decision;
       .i_init_done  (risk_init_done),
       .i_sig_valid  (sig_valid),
       .i_sig        (sig),
-      .o_fsm_rd_en  (fsm_rd_en),
-      .o_fsm_rd_pair(fsm_rd_pair),
       .i_fsm_rd_data(fsm_rd_data),
-      .o_fsm_commit (fsm_commit),
+      .i_lim_rd_data(lim_rd_data),
+      .i_bkt_rd_data(bkt_rd_data),
       .i_gcfg       (fsm_gcfg),
       .i_drain_req  (drain_req),
       .o_drained    (drained),
@@ -108,12 +100,6 @@ module tb_decision;
       .i_rst_n       (rst_n),
       .i_dec_valid   (fsm_dec_valid),
       .i_dec         (fsm_dec),
-      .o_lim_rd_en   (lim_rd_en),
-      .o_lim_rd_slot (lim_rd_slot),
-      .i_lim_rd_data (lim_rd_data),
-      .o_bkt_rd_en   (bkt_rd_en),
-      .o_bkt_rd_pair (bkt_rd_pair),
-      .i_bkt_rd_data (bkt_rd_data),
       .i_gcfg        (risk_gcfg),
       .o_risk_commit (risk_commit),
       .o_dec_valid   (risk_dec_valid),
@@ -161,15 +147,14 @@ module tb_decision;
       .o_ev_verdict(ev_verdict)
   );
 
-  // Tables: every pair trades 10 lots a leg, limits and buckets are open
-  // unless a test sets a limit
+  // Tables, read ahead of the signal by the estimator, so their data are
+  // at the FSM with it: every pair trades 10 lots a leg, limits and buckets
+  // are open unless a test sets a limit
   inst_limit_t limit = 32'd1000000;
 
-  always @(posedge clk) begin
-    fsm_rd_data <= '{qty_a: 10, qty_b: 10, beta_neg: 0, hedge_tol: 1, cooldown: 100};
-    lim_rd_data <= limit;
-    bkt_rd_data <= '0;
-  end
+  assign fsm_rd_data = '{qty_a: 10, qty_b: 10, beta_neg: 0, hedge_tol: 1, cooldown: 100};
+  assign lim_rd_data = {limit, limit};
+  assign bkt_rd_data = '0;
 
   int passed = 0;
   int failed = 0;
@@ -194,6 +179,7 @@ module tb_decision;
   int beat_cycles[$];
   int rejects = 0;
   outcome_e outcome_of[order_id_t];
+  int replay_beat[longint];
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -201,6 +187,7 @@ module tb_decision;
       longint seq;
       seq = ord_data[192+:64];
       beat_cycles.push_back(cycle);
+      if (ord_data[32+:8] == 0 && !replay_beat.exists(seq)) replay_beat[seq] = cycle;
       if (ord_data[32+:8] == 0 && zero_cycle.exists(seq)) begin
         int lat;
         lat = cycle - zero_cycle[seq];
@@ -598,6 +585,7 @@ module tb_decision;
     // has let the abort out yet or not.
     for (int r = 0; r < 4; r++) begin
       int first;
+      int replay_seq;
       restart();
       outcome_of.delete();
       first = (r < 2) ? 3 : 2;
@@ -606,6 +594,7 @@ module tb_decision;
       ord_ready = (r % 2 == 0);
       message(6000 + r, 120, (r < 2) ? 4'b1000 : 4'b1100);
       frame_end(0);
+      replay_seq = seq_next;
       message(6000 + r, 120, (r < 2) ? 4'b1000 : 4'b1100);
       frame_end(1);
       repeat (12) @(negedge clk);
@@ -623,6 +612,22 @@ module tb_decision;
               120 + lane, (r < 2) ? "position" : "gross", r % 2));
       end
       check(!kill, "no accounting error after the replay");
+      // With the port free the replay's first group keeps the latency target,
+      // since risk takes the first copy's reservations back at once
+      if (r % 2 == 0) begin
+        int lat;
+        lat = -1;
+        foreach (zero_cycle[seq]) begin
+          if (seq >= replay_seq && seq < replay_seq + FANOUT && replay_beat.exists(seq) &&
+              (lat < 0 || replay_beat[seq] - zero_cycle[seq] < lat)) begin
+            lat = replay_beat[seq] - zero_cycle[seq];
+          end
+        end
+        $display("decision: replay at the %s limit, first beat %0d cycles after cycle 0",
+                 (r < 2) ? "position" : "gross", lat);
+        check(lat >= 0 && lat <= TARGET, $sformatf(
+              "replay's first group by cycle %0d behind a bad frame (got %0d)", TARGET, lat));
+      end
     end
     limit = 32'd1000000;
     risk_gcfg.gross_limit = 32'hffff_ffff;
