@@ -227,8 +227,8 @@ replayed right behind A's frame end. The pair is already back in its
 earlier state when B's signal arrives, however long A's abort takes to
 come back from the order port, so B's signal decides exactly as it would
 have if A's copy had never arrived. Risk then checks B's decision without
-the open quantity of A's groups, since it takes their reservations back when
-A's frame end passes it, before it starts B's decision. For example, with A's bad
+the open quantity of A's groups, since it takes their reservations back as
+A's frame end leaves it, no later than B's check. For example, with A's bad
 ``PK_FRAME_END`` at the FSM in cycle 100, a ``SIG_ENTER_LONG`` for the pair
 in cycle 101 is a decision on ``o_dec`` in cycle 102.
 
@@ -344,10 +344,11 @@ Outputs
 Risk
 ----
 
-Risk is split into three modules: ``ut_risk`` holds the input queue, the
+Risk is split into four modules: ``ut_risk`` holds the input queue, the
 checks, the position store with its update engine and the kill switch,
-``ut_risk_buckets`` the token buckets, and ``ut_risk_totals`` the gross
-position and open-quantity totals.
+``ut_risk_buckets`` the token buckets, ``ut_risk_totals`` the gross position
+and open-quantity totals, and ``ut_risk_undo`` the per-slot flags that take a
+bad frame's reservations back.
 
 Checks
 ~~~~~~
@@ -383,23 +384,29 @@ reject reason. Exits are checked for KILL, SIZE and BAND only. ``qty``,
    * - ``REJ_RATE_PAIR``
      - the pair's bucket has no token
 
-``limit`` is the slot's ``inst_limit_t``, ``band``, ``max_qty`` and
-``gross_limit`` come from ``i_gcfg``, and all arithmetic is exact. When both
-legs name the same slot and side, leg b's position check also counts leg
-a's quantity. ``gross`` is the sum of ``|position|`` over all slots and
-``open_total`` the sum of ``open_buy + open_sell`` over all slots. Both
-include every decision that risk passed before this one, because a passed
-decision reserves its open quantity at once, so ten entries that reach risk
-in one frame cannot together pass a gross limit that admits five.
+``limit`` comes with the decision: ``rcfg.limit[0]`` is leg a's
+``inst_limit_t`` and ``rcfg.limit[1]`` leg b's, read by the estimator ahead
+of the signal and handed on by the FSM (*Design overview*, Unit
+boundaries). ``band``, ``max_qty`` and ``gross_limit`` come from ``i_gcfg``,
+and all arithmetic is exact. When both legs name the same slot and side,
+leg b's position check also counts leg a's quantity. ``gross`` is the sum of
+``|position|`` over all slots and ``open_total`` the sum of ``open_buy +
+open_sell`` over all slots. Both include every decision that risk passed
+before this one, because a passed decision reserves its open quantity at
+once, so ten entries that reach risk in one frame cannot together pass a
+gross limit that admits five. Open quantity that a bad frame reserved is
+gone from both from the cycle the frame end leaves risk (see `Frames that
+end bad`_).
 
 Token buckets
 ~~~~~~~~~~~~~
 
-Each bucket (one global from ``i_gcfg.bucket``, one per pair from
-``o_bkt_rd_*``) has a rate ``r`` and a burst ``b``. It gains one token every
-``r`` cycles, continuously, up to ``b`` tokens, and an entry that passes
-takes one token from each enabled bucket. ``r == 0`` disables the bucket,
-and ``b == 0`` with ``r != 0`` refuses every entry. Exits take no token.
+Each bucket (one global from ``i_gcfg.bucket``, one per pair from the
+decision's ``rcfg.bucket``) has a rate ``r`` and a burst ``b``. It gains one
+token every ``r`` cycles, continuously, up to ``b`` tokens, and an entry
+that passes takes one token from each enabled bucket. ``r == 0`` disables
+the bucket, and ``b == 0`` with ``r != 0`` refuses every entry. Exits take
+no token.
 
 Exactly, a bucket keeps a time ``tat``, the reset cycle after reset. With
 ``t`` the cycle in which risk presents a decision's result, the bucket has a
@@ -408,15 +415,54 @@ token when ``tat - t <= (b - 1) * r``, and an entry that passes sets
 pair that has been idle passes entries at cycles 0 and 10, is refused at
 cycle 20 (``tat = 200``) and can pass again from cycle 100.
 
+Pipeline
+~~~~~~~~
+
+A decision takes four cycles in risk, counted from its start ``t``. The
+outputs to the builder and the FSM are registers, and so is every other
+output of the unit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
+     - stage
+     - work
+   * - ``t``
+     - start
+     - the decision leaves the queue (or bypasses it), both legs' records
+       and the pair's bucket time are read, the decision is registered
+   * - ``t + 1``
+     - S1
+     - every check and the reason, both legs' records as a pass would write
+       them, both buckets' next times
+   * - ``t + 2``
+     - result
+     - the pass on ``o_dec`` or the reject on ``o_rej``; leg a's
+       reservation is written and the buckets take their tokens
+   * - ``t + 3``
+     -
+     - leg b's reservation is written and joins the open total
+
+S1 is the long cycle: the position read, the exposure sums and the limit
+compare, the gross sum and the bucket debts and depths all end in the
+result registers. The start cycle only reads and registers, because the
+decision arrives from the FSM late in it.
+
 Storage and ordering
 ~~~~~~~~~~~~~~~~~~~~
 
-Positions and open quantities (``pos_view_t`` per slot) are held twice in
-1R1W RAM, so that a decision reads both legs in one cycle. Every write goes
-to both copies, one slot a cycle. A passed decision writes its leg a
-reservation in its result cycle and leg b in the next. Every reader watches
-the write port until its own write, so no update is lost and the next
-decision, two cycles later, already sees both reservations.
+Every slot has one record in the position store (``pos_rec_t``): the
+position, the open quantities ``open_buy`` and ``open_sell``, and the frame
+quantities ``frame_buy`` and ``frame_sell``, which are the part of the open
+quantities that the latest frame to reserve on the slot added. The records
+are held twice in 1R1W RAM, so that a decision reads both legs in one
+cycle. Every write goes to both copies, one slot a cycle. A passed decision
+writes its leg a reservation in its result cycle and leg b in the next.
+Every reader watches the write port until its own write, so no update is
+lost and the next decision, two cycles later, already sees both
+reservations. S1 forms both new records from what it has read, so the
+reservation writes carry registers only.
 
 .. list-table::
    :header-rows: 1
@@ -424,27 +470,34 @@ decision, two cycles later, already sees both reservations.
    * - update
      - position
      - open quantity
+     - frame quantity
    * - reservation of a passed decision (entry or exit), per leg
      - unchanged
      - ``+ qty`` on the leg's side
+     - ``+ qty`` on the leg's side, from zero if the slot's frame
+       quantities are not the open frame's
    * - ``o_pos`` update from the FSM
      - ``+ fill_qty`` for a buy, ``- fill_qty`` for a sell
      - ``- (fill_qty + release_qty)`` on its side
-   * - take-back at a bad frame end, per leg of each logged decision
      - unchanged
-     - ``- qty`` on the leg's side
+   * - bad frame end, every slot that the frame reserved on
+     - unchanged
+     - ``- frame_buy``, ``- frame_sell``
+     - zero
    * - software reload (``i_pos_wr_*``)
      - set to the written value
      - unchanged
+     - unchanged
 
 Open quantity never goes below zero. A position update that would take it
-below zero leaves it at zero and sets the kill switch, because it means the
-accounting has gone wrong. A software reload is meant for use while the kill
-switch is set. Position updates, software reads and reloads take the cycles
-that decisions leave free (the result cycle of a rejected decision is not
-used either, to keep the limit compare off the write port), through a
-4-entry queue for position updates;
-``o_pos_ready`` is low while it is full. ``o_gross`` is ``gross``.
+below zero leaves it (and the frame quantity on that side) at zero and sets
+the kill switch, because it means the accounting has gone wrong. A software
+reload is meant for use while the kill switch is set. Position updates,
+software reads and reloads take the cycles that reservations leave free,
+through a 4-entry queue for position updates; ``o_pos_ready`` is low while
+it is full. While decisions pass at the full rate every write cycle is a
+reservation, and the updates wait. ``o_gross`` is ``gross``. A software
+read answers with the record as it stands in the cycle the read completes.
 
 Frames that end bad
 ~~~~~~~~~~~~~~~~~~~
@@ -454,37 +507,47 @@ taken as the first good copy's would have been. The first copy's groups
 reserved open quantity when they passed, and their aborts come back from
 the order port only after the burst's aborting beat, so the replay's check
 would otherwise still count them. Risk therefore takes those reservations
-back itself, in stream order, before it checks anything that follows the
-bad frame end.
+back itself, in one cycle, as the bad frame end leaves it.
 
-Risk logs both legs (slot, side and quantity) of every decision it passes
-in ``ut_risk_undo``, a RAM of ``2 * NUM_PAIRS`` entries. A ``DK_FRAME_END``
-empties the log when it reaches S2 with ``fend.good`` set. When a
-``DK_FRAME_END`` with ``fend.good`` clear starts while the log holds an
-entry or a decision is in S1 or S2, risk starts nothing more, neither
-decisions nor tokens, until it has walked the log back. The walk waits for
-the decisions ahead of the token to leave S1, S2 and the leg b reservation,
-then reads the log two entries ahead of the engine, and each leg goes
-through the update engine as a release of its quantity. With the pipe empty
-the write port is free in every cycle, so the engine starts a release in
-every cycle, and a leg that reserved nothing (the zero leg of a legged
-exit) is skipped. Starts resume once the last release has reached the open
-total, at most ``2 * n + 8`` cycles after the token started for a frame with
-``n`` passed decisions. The engine takes no position update, software read
-or reload meanwhile. A frame end with nothing to take back, and no decision
-in S1 or S2, costs no cycle.
+The frame quantities in each record, and two flags per slot in
+``ut_risk_undo``, make that possible without a write per leg. A slot is
+*in frame* from a reservation of the open frame until the next frame end.
+A frame end clears every slot's in-frame flag in the cycle it is on
+``o_dec``, and when ``fend.good`` is clear it sets the *voided* flag of
+each of those slots instead. Readers subtract a voided slot's frame
+quantities from its open quantities. The next write of a voided slot, a
+reservation or an engine write, stores the record with them taken out and
+clears the flag. The flags are 1,024 registers each, so a frame can reserve
+on every slot. ``ut_risk_totals`` keeps the open frame's reserved total as
+well and takes it off the open total in the same cycle.
+
+The frame end leaves risk two cycles after it starts, which is also the
+cycle in which the last decision ahead of it writes its leg b reservation,
+and that one is taken along. The first decision behind the frame end can
+start in the very next cycle, and its S1 falls in the cycle in which the
+frame end leaves. S1 reads the flags, the records and the open total as
+they stand at the end of that cycle, so the decision is checked without
+the bad frame's reservations. No decision waits for a take-back, however
+many groups the frame passed, so none is rejected with ``REJ_RISK_QUEUE``
+because of one. The most a frame can pass is ``2 * NUM_PAIRS`` groups (512),
+because a pair's third decision in a frame needs the release record of its
+first, which is held until the frame end.
 
 For example, with one group of 10 lots a leg passed in the first copy and a
-position limit of 10 on leg a, the replayed decision arrives behind the bad
-frame end, waits about a dozen cycles while both legs are taken back, and
-passes, where it would have failed ``REJ_POSITION`` against the aborted
-group's 10 lots.
+position limit of 10 on leg a, the bad frame end starts in cycle 100 and
+leaves in cycle 102. The replayed decision arrives in cycle 101, starts at
+once, is checked in cycle 102 against the open quantities without the
+aborted group's 10 lots, and passes on ``o_dec`` in cycle 103, where it
+would have failed ``REJ_POSITION``.
 
-The log cannot overflow. A pair has at most two groups that pass in one
-frame, because its third decision needs the release record of its first,
-which is held until the frame end, so ``2 * NUM_PAIRS`` entries cover every
-frame. The FSM never releases a group of a frame that ended bad (see
-`Rejects and aborts`_), so each reservation is given back once.
+A good frame end only clears the in-frame flags, and the frame quantities
+stay in the open quantities as ordinary reservations. The FSM never
+releases a group of a frame that ended bad (see `Rejects and aborts`_), so
+each reservation is given back once. The FSM does release a group of a
+good frame as soon as it sees the frame end, which can be before that frame
+end has left risk. Such a release lowers the open quantity of a slot that
+is still in frame and leaves its frame quantities, which the good end then
+turns into ordinary reservations like the others.
 
 Kill switch
 ~~~~~~~~~~~
@@ -500,18 +563,27 @@ does.
 Timing and initialisation
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Risk starts a decision in its arrival cycle when its queue is empty, no
-decision started in the previous cycle and no bad frame is being taken back, and presents the result two cycles
-after the start: the decision on ``o_dec`` or the reject on ``o_rej``.
-Tokens follow in order, one a cycle. ``o_risk_commit`` is high in the cycle
-a ``DK_COMMIT`` starts, and the limit and bucket reads of every later
-decision use the new bank. Queue rejects leave through a 4-entry queue in
-arrival order, one in each cycle with no checked result (no pass and no
-checked reject), the first of them in the first such cycle after its
-decision arrived. Risk so answers at most one decision a cycle.
+Risk starts a decision in its arrival cycle when its queue is empty and
+neither a decision nor a ``DK_COMMIT`` started in the previous cycle, and
+presents the result two cycles after the start: the decision on ``o_dec``
+or the reject on ``o_rej``. Tokens follow in order, one a cycle. Queue
+rejects leave through a 4-entry queue in arrival order, one in each cycle
+with no checked result (no pass and no checked reject), the first of them in
+the first such cycle after its decision arrived. Risk so answers at most one
+decision a cycle.
 
-After reset a walk zeroes every slot's position and open quantity and every
-pair bucket (1,024 cycles), and ``o_init_done`` rises when it ends.
+``o_risk_commit`` is a register, high in the cycle after a ``DK_COMMIT``
+starts, and the configuration unit flips the global values at the end of
+that cycle. Risk registers ``i_gcfg`` a cycle before S1 reads it, which
+keeps the late input out of the checks, so the decision right behind the
+commit waits one cycle and its S1 then reads the new values. Decisions
+ahead of the token read the old ones. The limits and the pair buckets
+come with each decision, and the estimator flips their tables as the commit
+passes its read stage.
+
+After reset a walk zeroes every slot's record and every pair bucket (1,024
+cycles), and ``o_init_done`` rises when it ends. Reset clears the flags of
+``ut_risk_undo``.
 
 A software read (``i_pos_rd_valid``) answers with ``o_pos_rd_done`` and
 ``o_pos_rd_data``, a reload (``i_pos_wr_valid``) with ``o_pos_wr_done``.
@@ -768,7 +840,7 @@ cycle 14.
      - 18 without a held beat, 19 with one
 
 This holds with ``i_ord_ready`` high, risk and builder queues empty, and no
-decision started in risk in cycle 14. Further groups of the same message
+decision or ``DK_COMMIT`` started in risk in cycle 14. Further groups of the same message
 follow back to back, one every second cycle, because risk starts one
 decision every second cycle and a group is two beats.
 
@@ -777,7 +849,8 @@ Assumptions at the boundaries
 
 The configuration tables answer a read in cycle ``t`` with the entry of the
 bank that is active in cycle ``t``, so a flip in the cycle of a commit pulse
-takes effect for reads from the next cycle. Software position requests drop
+takes effect for reads from the next cycle. ``i_gcfg`` shows the new global
+values from the cycle after ``o_risk_commit``. Software position requests drop
 their valid in the cycle after the done pulse. A pair's two legs should
 name different instruments; when they name the same one, risk still
 counts both legs against it.
@@ -827,16 +900,25 @@ in mid-traffic and use the ports in the first cycle after it.
        instrument, on one side and on opposite sides; the gross case with
        ten pairs on twenty instruments, and again with quantities past
        sixteen bits; band edges with odd and even mids and on prices near a
-       billion ticks; both token buckets, also with rates past eight bits; a
-       commit between decisions;
-       position updates among decisions; software reads and reloads; the
-       accounting check; kill set and clear; the input queue; the ``info`` of
-       every reject; a first copy at a position limit and at the gross limit
-       that ends bad, its replay passing behind it and a third copy refused,
-       with every slot against the model and the starts held within their
-       bound; a bad frame of 24 passed decisions (twelve of them exits with a
-       zero leg), whose hold is measured against ``2 * n + 8``; a RISK event
-       a cycle after every result, and never two results in a cycle
+       billion ticks; both token buckets, also with rates past eight bits,
+       and four entries of one pair back to back; a commit between
+       decisions, with the decision right behind it held a cycle and checked
+       against the new global values; position updates among decisions;
+       software reads and reloads; the accounting check; kill set and clear;
+       the input queue; the ``info`` of every reject; a first copy at a
+       position limit and at the gross limit that ends bad, its replay
+       passing behind it and a third copy refused; bad frame ends after 1, 8
+       and 512 passed groups (entries, exits with a zero leg, both legs on
+       one slot), each followed in the next cycle by a replay that buys to
+       its limit again, which must be answered two cycles after it arrives,
+       and by 32 decisions at risk's full rate with none refused, with every
+       slot of the frame against the model afterwards; position updates
+       among the decisions of a frame that ends bad, and again on the
+       voided slots among decisions; a good frame end with a decision right
+       behind it and then a bad end; random rounds that end good or bad;
+       every decision that arrives at an idle unit answered two cycles
+       later; a RISK event a cycle after every result, and never two results
+       in a cycle
    * - ``make unit-builder``
      - every record byte against its own formatter; bursts of several groups,
        good and bad frames; a burst with a group from every pair; kill at
@@ -861,7 +943,9 @@ in mid-traffic and use the ports in the first cycle after it.
        whose first copy decides and ends bad, followed at once by its
        replayed copy, which must be sent, with the port free and with the
        port holding off the aborting beat; the same at a position limit with
-       one group and at the gross limit with two; an eight-group burst whose
+       one group and at the gross limit with two, where the replay's first
+       group must keep the latency target with the port free; an eight-group
+       burst whose
        every leg is refused from the cycle after the take, last group first,
        with every pair ending in cooldown and no report counted as unmatched
 
@@ -891,10 +975,24 @@ Results
      - none
      - none
      - ``make unit-decision``
-   * - starts held by a bad frame end after 24 passed decisions (36 legs
-       with a quantity)
-     - ``2 * n + 8`` (56)
-     - 54 cycles
+   * - first beat of a replay right behind its bad first copy, port free,
+       one group at the position limit and two at the gross limit
+     - 20
+     - 18 and 17
+     - ``make unit-decision``
+   * - arrival to result, a decision that arrives at an idle unit
+     - 2 cycles
+     - 2 cycles for each of 1,099 decisions
+     - ``make unit-risk``
+   * - arrival to result, a replay in the cycle right behind a bad frame end
+       after 1, 8 and 512 passed groups
+     - 2 cycles (it starts on arrival)
+     - 2 cycles for each
+     - ``make unit-risk``
+   * - queue rejects among 32 decisions at risk's full rate behind each of
+       those frame ends
+     - none
+     - none
      - ``make unit-risk``
 
 Timing of the units alone
@@ -910,9 +1008,11 @@ cycle:
 * FSM: the configuration read data (quantities and ``beta_neg``) to
   ``o_dec``, the signal's pair and kind to the configuration read request,
   and ``i_rst_n`` and ``i_init_done`` to ``o_rpt_ready``;
-* risk: the head decision's slots and pair to the limit and bucket read
-  requests in its start cycle, and leg b's limit, read in S1 and compared
-  in S2, to ``o_dec_valid`` and ``o_rej``.
+* risk, up to ce15b70: the head decision's slots and pair to the limit and
+  bucket read requests in its start cycle, and leg b's limit, read in S1
+  and compared in S2, to ``o_dec_valid`` and ``o_rej``. Risk now takes its
+  limits and bucket values inside the decision and drives every output from
+  a register, so it has no such path.
 
 They miss the hold budget as well, at BC (the FSM's worst, -72.3 ps after
 global routing). A register on each of them would add a cycle at each
@@ -977,6 +1077,12 @@ register.
      - -962.5 ps (``i_lim_rd_data`` to ``o_rej``, 190 failing endpoints),
        +258.4 ps
      - ``make pnr UNIT=ut_risk`` (``5_global_route.rpt``)
+   * - risk, 09ce53b
+     - worst setup slack, synthesis estimate; input-to-output paths
+     - +40.8 ps (the engine's held record, through the flag of its slot,
+       into leg a's reserved record in S1); none, ``inout: PASS``; 45,765
+       cells, 10,387 registers
+     - ``make pnr-synth UNIT=ut_risk``
 
 Known limits
 ~~~~~~~~~~~~
@@ -992,13 +1098,15 @@ Known limits
   block there; they are on the path from the signal to the order port.
 * Cooldowns and pending timeouts end within a window set by the scan, not at
   an exact cycle.
-* A bad frame end that has decisions to take back holds risk's starts for
-  up to ``2 * n + 8`` cycles, because every leg needs its own write and the
-  position store has one write port. A decision that arrives right behind
-  such a frame end starts that much later, which takes it past the latency
-  budget even for one passed group, and with many passed groups the input
-  queue fills and its later decisions are rejected with ``REJ_RISK_QUEUE``.
-  Only replayed copies and frames right behind a bad frame are affected.
+* A decision right behind a ``DK_COMMIT`` starts a cycle later than it
+  otherwise would, so that it reads the new global values. In the block a
+  commit token is inserted at a message boundary, ahead of the message's
+  fields, so it is several cycles ahead of that message's decisions and
+  the hold costs them nothing unless risk's queue has backed up.
+* The take-back keeps two flag registers per slot (2,048 in all) and widens
+  each record by the two frame quantities (80 to 128 bits); the RAM copies
+  keep their 16 macros each. ``make pnr UNIT=ut_risk`` has not been run on
+  this version.
 * A pair whose previous group's release record is still in use stays
   PENDING after its next group's outcome or bad frame end (see `Rejects
   and aborts`_), and signals in that time are ignored. That includes a
@@ -1013,7 +1121,12 @@ Known limits
   ``formal/mutants/prove.py 24`` proved it equivalent again after the FIFO's
   count changed. Neither ``make mutants`` nor ``make formal`` runs that
   proof. The module ``ut_risk_undo`` and the new lines of the FSM, risk and
-  builder have no row.
+  builder have no row. The lines of rows 20 to 22 have moved (rows 20 and
+  21 to lines 346 and 338 of ``ut_risk``, row 20 now reading ``gcfg_r``
+  for ``i_gcfg``, and row 22 to line 197 of ``ut_risk_engine``), and the
+  table still names the old ones. Applied by hand to copies at the new
+  lines, all three were killed by ``make unit-risk`` (row 22 by its
+  watchdog).
 * ``make formal`` proves the order builder's bursts at a queue of four
   entries and four pairs (see *Formal proofs*), but not its sent pairs, its
   held tags or any property of the FSM and risk.
