@@ -265,11 +265,40 @@ For every group of an unaborted burst, the testbench takes the cycles from
 the port cycle that carried its message's decisive ask price byte (on a good
 copy of the packet) to the group's first beat, when ``i_ord_ready`` was high
 throughout. The first group of a message and the later groups of the same
-message are counted apart, and so are orders from a standby copy that was
-replayed after an earlier or simultaneous copy failed, because those wait
-for the failed frame's end. ``make test-top`` prints the maximum and the
-median of each over every test. The target of 20 cycles for the first group
-is checked in ``latency`` and ``multi_trigger``.
+message are counted apart, and so are orders from a replayed standby copy,
+because those wait for the failed frame's end. A good copy counts as
+replayed when its first word came before a bad copy of the packet had
+ended, so that it was captured while the bad copy was forwarded. A good copy
+that starts after every bad copy has ended is forwarded live and counts
+with the others, as the frame right behind a bad frame does. ``make
+test-top`` prints the maximum and the median of each over every test. The
+target of 20 cycles for the first group is checked in ``latency``,
+``multi_trigger`` and the three ``behind_bad`` tests.
+
+The samples come from these frame layouts. ``latency`` has untagged and
+tagged frames with none, one or ten IP option words, and the trigger first,
+in the middle or last in its frame, on each fan-out lane. ``multi_trigger``
+has five triggers in one maximum-size frame. The ``behind_bad`` tests put a
+good frame on line A 5 idle words after a frame that failed FCS on the same
+line. That is 20 bytes, the Ethernet minimum of a 12-byte gap and an 8-byte
+preamble, and no capture uses a shorter gap between frames. Both frames are
+untagged, tagged, untagged with one IP option word, or tagged with four, one
+layout a round, so the next decisive byte comes 26, 27, 27 and 31 cycles
+after the bad frame's last word. The bad frame's passed groups come from its
+last messages, so that its decisions are still in risk when its end arrives.
+The other tests add the layouts of their own captures.
+
+The largest number of groups that one frame can pass is 180. A frame at the
+Ethernet maximum (1,518 bytes, 1,522 tagged) loses 62 bytes to the
+Ethernet, IPv4 and UDP headers, the packet header and the FCS (66 tagged),
+which leaves 1,456 bytes, or 45 BBO messages of 32 bytes. Up to four IP
+option words still leave room for all 45. Each BBO message updates at most
+four pairs, so a frame makes at most 180 decisions. They arrive four every
+8 cycles, which is exactly risk's rate of one start every second cycle, and
+with the port ready the builder sends one group every second cycle, so
+neither queue fills and all 180 can pass. A builder queue reject, with the
+port held, frees its pair before the frame ends, but a new decision still
+needs a pair update of its own, so the bound stays at 180.
 
 .. list-table:: Latency measured by ``make test-top`` (cycles)
    :header-rows: 1
@@ -279,17 +308,47 @@ is checked in ``latency`` and ``multi_trigger``.
      - maximum
      - median
    * - first group of a message
-     - 3,446
+     - 3,554
      - 20
      - 17
    * - later groups of the same message
-     - 1,258
-     - 23
+     - 1,344
+     - 22
      - 19
    * - orders from a replayed standby copy
      - 24
      - 201
      - 193
+
+These figures were taken before the ``behind_bad`` tests were added and
+before the copies forwarded live behind a bad copy were counted apart from
+replays. In ``fcs_after_start`` and ``commit_bad_frame`` line B's copy
+starts after A's bad copy has ended, so its three groups in each test now
+count with the others (15, 16 and 16 cycles) and no longer as replays. With
+the ``behind_bad`` tests in the suite, the first-group maximum is
+``behind_bad_max``'s, a known issue (see below). Their own figures, from
+``make tb-run-behind_bad_1``, ``make tb-run-behind_bad_8`` and ``make
+tb-run-behind_bad_max``, are these.
+
+.. list-table:: First group of the message right behind a bad frame (cycles)
+   :header-rows: 1
+
+   * - test
+     - groups the bad frame passed
+     - first group of the next frame
+     - decisions rejected with ``REJ_RISK_QUEUE``
+   * - ``behind_bad_1``
+     - 1
+     - 15 in every round
+     - none
+   * - ``behind_bad_8``
+     - 8
+     - 17, 16, 16 and 15
+     - none
+   * - ``behind_bad_max``
+     - 180
+     - 361, 360, 360 and 356
+     - 26 of 32 in every round
 
 Tests
 -----
@@ -501,9 +560,12 @@ Tests
        three times, 1,500 cycles apart, so held groups outlive a turn of the
        monitor's 128 tags. The monitor runs at its reset values. No kill may
        rise, the cause and the trip counter stay zero, and every burst and
-       record must be the model's.
+       record must be the model's. The builder rejects the decisions made
+       during a hold, and their releases queue up in the report pipe at the
+       frame ends.
      - a beat waiting at the end of each hold (``hold_with_beat_waiting``),
-       decisions made during each hold, no kill
+       decisions made during each hold, a release that waits for the pipe
+       longer than one pair's hold (``release_backlog``), no kill
    * - ``reports_early``
      - five pairs, each entering on one message of a frame and exiting on a
        later one, four rounds, with the session engine in its early mode:
@@ -534,6 +596,28 @@ Tests
      - ``release_wait`` with trades and status messages instead of
        heartbeats behind each trigger, so the withdrawn replay also carries
        lookups and status changes that must leave no trace
+     - as ``release_wait``
+   * - ``behind_bad_1``, ``behind_bad_8``, ``behind_bad_max``
+     - four rounds, one layout each. Line A carries a maximum-size frame
+       whose last messages decide on 1, 8 and 180 pairs (one pair, two
+       instruments in four pairs each, 45 instruments in four pairs each)
+       and whose FCS is bad. The arbiter withdraws it and still expects its
+       sequence, so the good frame 5 idle words behind it on line A carries
+       that sequence and is forwarded live. Any other sequence would be
+       captured and wait for a gap window. The good frame repeats the first
+       trigger messages (one, two and eight of them), so the pairs that the
+       bad frame end freed decide again at once. Line B has no copy of the
+       bad frame, and its copy of the good one comes 30 cycles after A's.
+       The bad frame must have passed the stated number of groups, the
+       first group of the good frame's first message must leave within 20
+       cycles, and no decision may be rejected with ``REJ_RISK_QUEUE``.
+     - the bad frame's groups passed, a group from the first message behind
+       it (``bad_frame_passed_groups``, ``group_behind_bad_frame``)
+   * - ``release_wait_trades_1`` to ``release_wait_trades_4``
+     - ``release_wait_filler`` with trades and status messages behind the
+       next trigger as well, from seeds 301 to 304. Each seed gives its own
+       mix, so the withdrawn replay is cut at a different message kind, and
+       the lookup-miss counter must still be the model's.
      - as ``release_wait``
 
 The requirement's 10,000 random commits under line-rate traffic run in
@@ -621,9 +705,11 @@ that left it out fails. The simulator builds both groups.
 
 A run of ``.ci/run`` on a fresh clone of the final RTL (8 cores) measured
 95.4% of lines (3,916 of 4,103 points) and 92.5% of branches (1,907 of
-2,061) over all 40 tests of the suite. The whole run took 26 minutes, and
-its largest process was a coverage compile at 10.7 GB. On a machine with two
-cores the coverage target will take several times longer.
+2,061) over all 40 tests that the suite had then. The whole run took 26
+minutes, and its largest process was a coverage compile at 10.7 GB. On a
+machine with two cores the coverage target will take several times longer.
+The four ``release_wait_trades`` tests came later, and ``make cov-top`` has
+not been run with them.
 The cover points above are checked by the tests
 themselves in both simulators.
 
@@ -648,20 +734,57 @@ specification and the model's does not.
      - stimulus
      - model and design
      - suspect
-   * - ``hold_long``
-     - the port held three times for 8,300 cycles at line rate
-     - No kill, no monitor violation, and every burst, counter and
-       position agrees. Six log records differ in order or message: pair
-       31 decides on packet 19 message 0 in the model and on message 15 in
-       the design, and packet 22 shows the same, each decision rejected by
-       the full builder queue. The pair's exit in frame 18
-       was rejected by the builder, so its next decision waited for the
-       held release of its previous group. The model frees a release record
-       two cycles after its release goes ahead at the frame end and does
-       not follow the backlog of releases in the report pipe, which builds
-       up here because risk, passing decisions at its full rate, holds off
-       position updates.
-     - reference model (release backlog)
+   * - ``behind_bad_max``
+     - four rounds of a bad frame that passed 180 groups, then a good frame
+       of the same sequence 5 idle words behind it on line A, whose first
+       eight messages decide on 32 pairs
+     - The model passes all 32 decisions of every good frame. The design
+       holds risk's starts while it takes back the bad frame's 180 groups,
+       for up to ``2 * n + 8`` (368) cycles. Its first group leaves 356 to
+       361 cycles after the decisive byte, against the target of 20, and 26
+       of the 32 decisions of each round are rejected with
+       ``REJ_RISK_QUEUE`` (104 in all). Those pairs go to cooldown in the
+       design, while the model waits for reports on groups that were never
+       sent, so the later bad frames' bursts, the log, four counters
+       (decisions, risk queue rejects, orders sent, log records) and the
+       open quantities differ as well. A trial run of the same capture with
+       the good frame 600 idle words behind the bad one, which was not kept,
+       agreed with the model in every burst, record and counter.
+     - risk (take-back of a bad frame's reservations)
+
+   * - ``release_wait_trades_2``, ``release_wait_trades_3``
+     - both copies of a trigger packet bad, B's replayed and then withdrawn
+       by its own bad FCS, two rounds. In every round the model's last
+       replayed token before the withdrawal is the instrument field of a
+       trade (or, in the second round of ``release_wait_trades_3``, a status
+       message) for an ID outside the table.
+     - Every burst and log record agrees. The lookup-miss counter (event
+       16) reads 0x46 against the model's 0x48, and 0x4a against 0x4c, one
+       less in each round. A probe (not kept) that read the counter every
+       five cycles in ``release_wait_trades_2`` found the first round's
+       difference appear at the replay's withdrawal. The ``ts_base`` of
+       the replayed triggers compared by hand (packets 5 and 17 here,
+       packet 8 of ``tie_fcs_early`` and packet 7 of ``replay_at_limit``)
+       is a cycle later than the model's header token less two, while
+       their live copies agree. So the design's replay runs a cycle
+       behind, and its withdrawn replay forwards one token fewer.
+       With the live copy's bad verdict in cycle ``v`` and its
+       ``TOK_FRAME_END`` on ``o_tok`` in ``v + 1``, the forwarder is idle at
+       the start of ``v + 1``, and the replay's ``TOK_FRAME_START`` belongs
+       in that cycle's slot, on ``o_tok`` in ``v + 2`` (*Feed arbiter*,
+       Ordering rules, Starting a packet and Output slot), with the first
+       word a cycle later. The design's first replayed word leaves in
+       ``v + 4``. Whether its start token or its first word is late cannot
+       be told from the ports.
+       ``release_wait_trades_1`` and ``_4`` cut at a field without a lookup
+       and pass.
+     - ``ut_feed_arbiter``
+
+``behind_bad_1`` and ``behind_bad_8`` pass. After eight groups the hold
+delays the first group behind the bad frame by at most two cycles (17
+cycles). Trial runs of the ``behind_bad_8`` capture with 12, 16 and 24
+groups, which were not kept, gave 25, 33 and 49 cycles, about two more a
+group, with ``REJ_RISK_QUEUE`` rejects from 12 groups on.
 
 ``reports_early`` and ``replay_at_limit``, and ``reports`` and
 ``reset_after`` on event 43, failed against the RTL before the decision
@@ -670,6 +793,27 @@ port, and pass with them. ``hold_long`` tripped the builder's own queue
 assertions before those fixes, and the monitor's tag reuse (``MON_CAUSE``
 0x1D0D, then the kill switch) before the tag allocator that skips held
 tags.
+
+``hold_long`` then failed against the model in six log records. Pair 31
+decided on packet 19 message 0 in the model and on message 15 in the
+design, and packet 22 showed the same. Its exits during the hold were
+rejected by the full builder queue two to a frame, so at each frame end
+pairs 1, 2 and 31 had releases waiting in both records. The model freed a
+release record two cycles after the frame end. *Decision, risk and order
+builder* (Position updates and the report port) now states the order in
+which waiting releases go (by pair, then record 0 first, and the chosen
+release waits for its pair's hold with nothing passing it) and the cycle
+from which a record is free. The model follows the report pipe cycle by
+cycle, with the queue to risk and risk's free write cycles, and the test
+passes. In this traffic the backlog comes from the release order and the
+pair's hold alone. The queue to risk never held more than one update in
+this test, so it does not check how the model lets a release wait for room
+in that queue.
+
+The lookup-miss counter that once read 0x39 against the model's 0x3a came
+from a version of ``release_wait`` with trades and status messages that was
+not kept. The four ``release_wait_trades`` seeds were added to find it
+again, and two of them show it (see the table above).
 
 ``long_frames`` used to fail on the standby buffer's frame-size assertion
 (``a_frame_size``), which fired on line B's captured copies of the 1,982-
