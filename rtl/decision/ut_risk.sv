@@ -1,12 +1,12 @@
 // Pre-trade risk and the kill switch. A decision starts at most every second
 // cycle and reads both legs' positions from two RAM copies. S1 runs every
-// check against the limits and bucket values that came with the decision,
-// and the pass or reject leaves from registers in the next cycle. Every
-// position-store write goes through one write port that all readers watch,
-// so reservations, fills, releases and software reloads never overwrite one
-// another. Position updates and software access go through ut_risk_engine,
-// and a bad frame's reservations are taken back in one cycle by
-// ut_risk_undo. The token buckets are in ut_risk_buckets and the running
+// check against the limits, bucket values and global values that came with
+// the decision, and the pass or reject leaves from registers in the next
+// cycle. Every position-store write goes through one write port that all
+// readers watch, so reservations, fills, releases and software reloads never
+// overwrite one another. Position updates and software access go through
+// ut_risk_engine, and a bad frame's reservations are taken back in one cycle
+// by ut_risk_undo. The token buckets are in ut_risk_buckets and the running
 // totals in ut_risk_totals.
 module ut_risk
   import ut_pkg::*;
@@ -24,9 +24,8 @@ module ut_risk
     input logic i_dec_valid,
     input dec_t i_dec,
 
-    // Configuration
-    input  risk_global_cfg_t i_gcfg,
-    output logic             o_risk_commit,
+    // Commit in force
+    output logic o_risk_commit,
 
     // Passed decisions and tokens to the builder
     output logic o_dec_valid,
@@ -141,13 +140,6 @@ module ut_risk
   assign o_kill = kill_r;
   assign o_init_done = init_done;
 
-  // The global values are taken a cycle before S1 reads them
-  risk_global_cfg_t gcfg_r;
-
-  always_ff @(posedge i_clk) begin
-    gcfg_r <= i_gcfg;
-  end
-
   // ---------------------------------------------------------------------------
   // Input queue and start
   // ---------------------------------------------------------------------------
@@ -171,11 +163,9 @@ module ut_risk
   logic s1_dec_r;
   logic s1_commit_r;
 
-  // A decision waits a cycle behind a commit, so that its S1 reads the global
-  // values of the new epoch from gcfg_r
   assign head_valid = !q_empty || i_dec_valid;
   assign head = q_empty ? i_dec : q_head;
-  assign start_dec = head_valid && head.kind == DK_DEC && !s1_dec_r && !s1_commit_r;
+  assign start_dec = head_valid && head.kind == DK_DEC && !s1_dec_r;
   assign start_tok = head_valid && head.kind != DK_DEC;
   assign q_pop = !q_empty && (start_dec || start_tok);
   assign queue_rej = i_dec_valid && i_dec.kind == DK_DEC && !q_empty &&
@@ -312,6 +302,11 @@ module ut_risk
   logic bucket_fail_global;
   logic bucket_fail_pair;
 
+  // The global values came with the decision, in the bank of its epoch
+  risk_global_cfg_t global_cfg1;
+
+  assign global_cfg1 = s1_r.rcfg.global_cfg;
+
   pos_rec_t rec_a1;
   pos_rec_t rec_b1;
   logic entry1;
@@ -343,17 +338,18 @@ module ut_risk
     qty_sum1 = OPEN_W'(s1_r.leg[0].qty) + OPEN_W'(s1_r.leg[1].qty);
 
     fail_kill1 = kill_r || !init_done;
-    fail_size1 = s1_r.leg[0].qty > gcfg_r.max_qty || s1_r.leg[1].qty > gcfg_r.max_qty ||
+    fail_size1 = s1_r.leg[0].qty > global_cfg1.max_qty ||
+                 s1_r.leg[1].qty > global_cfg1.max_qty ||
                  (entry1 && (s1_r.leg[0].qty == '0 || s1_r.leg[1].qty == '0));
-    fail_band1 = out_of_band(s1_r.leg[0].price, s1_r.leg[0].mid, gcfg_r.band) ||
-        out_of_band(s1_r.leg[1].price, s1_r.leg[1].mid, gcfg_r.band);
+    fail_band1 = out_of_band(s1_r.leg[0].price, s1_r.leg[0].mid, global_cfg1.band) ||
+        out_of_band(s1_r.leg[1].price, s1_r.leg[1].mid, global_cfg1.band);
     fail_pos1 = entry1 &&
         (over_limit(rec_a1, view_voided[0], s1_r.leg[0].side, s1_r.leg[0].qty, '0,
                     s1_r.rcfg.limit[0]) || over_limit(
          rec_b1, view_voided[1], s1_r.leg[1].side, s1_r.leg[1].qty, other_b1, s1_r.rcfg.limit[1]));
     gross_sum1 = (GROSS_W + 3)'(gross_r) + (GROSS_W + 3)'(open_total_r) +
         (GROSS_W + 3)'(check_adjust) + (GROSS_W + 3)'(qty_sum1);
-    fail_gross1 = entry1 && gross_sum1 > (GROSS_W + 3)'(gcfg_r.gross_limit);
+    fail_gross1 = entry1 && gross_sum1 > (GROSS_W + 3)'(global_cfg1.gross_limit);
     fail_rate_global1 = entry1 && bucket_fail_global;
     fail_rate_pair1 = entry1 && bucket_fail_pair;
 
@@ -394,7 +390,7 @@ module ut_risk
       .i_now        (now_r),
       .i_start      (start_dec),
       .i_start_pair (head.pair),
-      .i_global     (gcfg_r.bucket),
+      .i_global     (global_cfg1.bucket),
       .i_pair       (s1_r.rcfg.bucket),
       .o_fail_global(bucket_fail_global),
       .o_fail_pair  (bucket_fail_pair),

@@ -39,7 +39,6 @@ module tb_risk;
       .i_rst_n       (rst_n),
       .i_dec_valid   (dec_valid),
       .i_dec         (dec),
-      .i_gcfg        (gcfg),
       .o_risk_commit (risk_commit),
       .o_dec_valid   (out_valid),
       .o_dec         (out_dec),
@@ -80,9 +79,8 @@ module tb_risk;
   // ---------------------------------------------------------------------------
   // Configuration. The limit and bucket tables have two banks, and each
   // decision carries the entries of the bank in force where it stands in the
-  // stream: a DK_COMMIT sent flips the bank for the decisions behind it. The
-  // global values flip as the configuration unit flips them, in the cycle
-  // after o_risk_commit, to what gcfg_shadow holds.
+  // stream, with the global values in force (gcfg). A DK_COMMIT sent flips
+  // the bank and brings gcfg_shadow in force for the decisions behind it.
   // ---------------------------------------------------------------------------
   inst_limit_t limit_bank[2][NUM_INSTRUMENTS];
   bucket_cfg_t bucket_bank[2][NUM_PAIRS];
@@ -91,10 +89,7 @@ module tb_risk;
   int commit_pulses = 0;
 
   always @(posedge clk) begin
-    if (rst_n && risk_commit) begin
-      gcfg <= gcfg_shadow;
-      commit_pulses++;
-    end
+    if (rst_n && risk_commit) commit_pulses++;
   end
 
   function automatic dec_t stamp(dec_t d);
@@ -103,8 +98,10 @@ module tb_risk;
     if (d.kind == DK_DEC) begin
       for (int l = 0; l < 2; l++) s.rcfg.limit[l] = limit_bank[bank][d.leg[l].slot];
       s.rcfg.bucket = bucket_bank[bank][d.pair];
+      s.rcfg.global_cfg = gcfg;
     end else if (d.kind == DK_COMMIT) begin
       bank = 1 - bank;
+      gcfg = gcfg_shadow;
     end
     return s;
   endfunction
@@ -149,17 +146,19 @@ module tb_risk;
     longint lim;
     longint exposure;
     bucket_cfg_t pb;
+    risk_global_cfg_t g;
     entry = d.action == ACT_ENTER_LONG || d.action == ACT_ENTER_SHORT;
     pb = d.rcfg.bucket;
+    g = d.rcfg.global_cfg;
     if (m_kill) return REJ_KILL;
     for (int l = 0; l < 2; l++) begin
-      if (d.leg[l].qty > gcfg.max_qty || (entry && d.leg[l].qty == 0)) return REJ_SIZE;
+      if (d.leg[l].qty > g.max_qty || (entry && d.leg[l].qty == 0)) return REJ_SIZE;
     end
     for (int l = 0; l < 2; l++) begin
       longint diff;
       diff = 2 * longint'(d.leg[l].price) - longint'(d.leg[l].mid);
       if (diff < 0) diff = -diff;
-      if (diff > 2 * longint'(gcfg.band)) return REJ_BAND;
+      if (diff > 2 * longint'(g.band)) return REJ_BAND;
     end
     if (!entry) return REJ_NONE;
     for (int l = 0; l < 2; l++) begin
@@ -176,10 +175,10 @@ module tb_risk;
         if (exposure < -lim) return REJ_POSITION;
       end
     end
-    if (gross_sum() + open_sum() + d.leg[0].qty + d.leg[1].qty > gcfg.gross_limit) begin
+    if (gross_sum() + open_sum() + d.leg[0].qty + d.leg[1].qty > g.gross_limit) begin
       return REJ_GROSS;
     end
-    if (!has_token(m_tat_global, t, gcfg.bucket)) return REJ_RATE_GLOBAL;
+    if (!has_token(m_tat_global, t, g.bucket)) return REJ_RATE_GLOBAL;
     if (!has_token(m_tat_pair[d.pair], t, pb)) return REJ_RATE_PAIR;
     return REJ_NONE;
   endfunction
@@ -212,7 +211,7 @@ module tb_risk;
       else m_open_sell[d.leg[l].slot] += d.leg[l].qty;
     end
     if (entry) begin
-      m_tat_global = take_token(m_tat_global, t, gcfg.bucket);
+      m_tat_global = take_token(m_tat_global, t, d.rcfg.global_cfg.bucket);
       m_tat_pair[d.pair] = take_token(m_tat_pair[d.pair], t, d.rcfg.bucket);
     end
   endfunction
@@ -228,6 +227,7 @@ module tb_risk;
   int lat_hist[int];
   int idle_results = 0;
   int latency_of[order_id_t];
+  reject_e outcome_of[order_id_t];
   bit idle_seen[order_id_t];
   int frame_groups[3] = '{1, 8, 2 * NUM_PAIRS};
   dec_t expect_result[$];
@@ -270,6 +270,7 @@ module tb_risk;
             check(r == REJ_NONE, $sformatf(
                   "model passes order %h (model says %s)", e.order_id, r.name()));
             if (r == REJ_NONE) model_pass(e, cycle);
+            outcome_of[e.order_id] = REJ_NONE;
             n_pass++;
           end else if (e.kind == DK_FRAME_END) begin
             model_frame_end(e.fend.good);
@@ -290,6 +291,7 @@ module tb_risk;
           check(rej.reason == r, $sformatf(
                 "reject reason %s, model %s for %h", rej.reason.name(), r.name(), e.order_id));
           if (r == REJ_NONE) model_pass(e, cycle);
+          outcome_of[e.order_id] = rej.reason;
           reason_count[rej.reason]++;
         end
       end
@@ -363,13 +365,12 @@ module tb_risk;
     can_start = 0;
     bypass = q_model.size() == 0;
     head = bypass ? d : q_model[0];
-    // A decision starts at most every second cycle, and never in the cycle
-    // after a commit starts
-    start = (bypass ? valid : 1) && (!is_dec(head) || (!started_prev && !commit_prev));
+    // A decision starts at most every second cycle
+    start = (bypass ? valid : 1) && (!is_dec(head) || !started_prev);
     qrej = valid && is_dec(d) && !bypass && q_model.size() >= 6;
     if (valid && is_dec(d)) begin
       arrival_of[d.order_id] = cycle;
-      idle_arrival[d.order_id] = bypass && !started_prev && !commit_prev;
+      idle_arrival[d.order_id] = bypass && !started_prev;
     end
     if (start) begin
       if (!bypass) void'(q_model.pop_front());
@@ -791,12 +792,13 @@ module tb_risk;
     bucket_bank[0][8] = '0;
     bucket_bank[1][8] = '0;
 
-    // Commit between decisions. Each decision carries the limits of its own
-    // bank. The global values flip with o_risk_commit, so the decision right
-    // behind the token waits a cycle and is then checked against the new
-    // ones, while the one ahead of it still sees the old ones.
+    // Commit between decisions. Each decision carries the limits and global
+    // values of its own bank, so the decision right behind the token is
+    // checked against the new ones from its arrival cycle, while the one
+    // ahead of it still sees the old ones.
     begin
       dec_t c;
+      dec_t behind;
       risk_global_cfg_t old_gcfg;
       int size_rejects;
       int position_rejects;
@@ -814,13 +816,16 @@ module tb_risk;
       c.epoch = 3;
       ds.push_back(make_dec(50, ACT_ENTER_LONG, 300, SIDE_BUY, 100, 301, SIDE_SELL, 1));
       ds.push_back(c);
-      ds.push_back(make_dec(51, ACT_ENTER_LONG, 300, SIDE_BUY, 100, 302, SIDE_SELL, 1));
+      behind = make_dec(51, ACT_ENTER_LONG, 300, SIDE_BUY, 100, 302, SIDE_SELL, 1);
+      ds.push_back(behind);
       ds.push_back(make_dec(52, ACT_ENTER_LONG, 300, SIDE_BUY, 15, 303, SIDE_SELL, 1));
       send_stream(ds);
       ds.delete();
       quiet(10);
       check(reason_count[REJ_SIZE] == size_rejects + 1,
             "the decision behind the commit is refused on the new size limit");
+      check(latency_of.exists(behind.order_id) && latency_of[behind.order_id] == RESULT_LATENCY,
+            "the decision behind the commit starts in its arrival cycle");
       check(reason_count[REJ_POSITION] == position_rejects + 1,
             "the next one is refused on its new position limit");
       gcfg_shadow = old_gcfg;
@@ -1253,6 +1258,132 @@ module tb_risk;
     end
     quiet(10);
     gcfg.band = 100;
+
+    // A commit token and a decision in the cycle behind it, where the two
+    // banks give the decision opposite outcomes on one global value: max_qty,
+    // band, gross_limit or the global rate. Either the new bank refuses it
+    // and the old one would pass it, or the reverse, and the new bank's
+    // max_qty, band and gross_limit sit one unit from the edge. This runs at
+    // an idle unit, queued behind a probe decision of the old bank and three
+    // exits, and right behind a bad frame end, both queued and at an idle
+    // unit. The bad frame holds only exits, so its take-back must land first
+    // for a decision at the gross edge to pass.
+    if (m_kill) pulse_kill_clr();
+    for (int setting = 0; setting < 4; setting++) begin
+      for (int field = 0; field < 4; field++) begin
+        for (int strict_new = 0; strict_new < 2; strict_new++) begin
+          risk_global_cfg_t base_cfg;
+          risk_global_cfg_t old_cfg;
+          risk_global_cfg_t new_cfg;
+          reject_e field_reason;
+          dec_t c;
+          dec_t fe;
+          dec_t probe;
+          dec_t test_dec;
+          dec_t exits[$];
+          longint held;
+          int pulses;
+          base_cfg = '0;
+          base_cfg.band = 100;
+          base_cfg.max_qty = 5000;
+          base_cfg.gross_limit = 32'hffff_ffff;
+          test_dec = make_dec(100 + field, ACT_ENTER_LONG, 960 + 4 * field, SIDE_BUY, 50,
+                              961 + 4 * field, SIDE_SELL, 50);
+          probe = make_dec(110 + field, ACT_ENTER_LONG, 962 + 4 * field, SIDE_BUY, 50,
+                           963 + 4 * field, SIDE_SELL, 50);
+          exits.delete();
+          for (int i = 0; i < 3; i++) begin
+            dec_t x;
+            x = make_dec(120 + i, ACT_EXIT, 990 + i, SIDE_BUY, 10, 995 + i, SIDE_SELL, 10);
+            x.leg[0].price = 1000;
+            x.leg[1].price = 1000;
+            exits.push_back(x);
+          end
+          send(good_end());
+          quiet(10);
+
+          // Open quantity and gross position the decision is checked with:
+          // the probe's 100 lots if the old bank passes it, and the exits'
+          // 60 lots where their frame does not end bad
+          held = gross_sum() + open_sum();
+          if (setting == 1) held += 60 + (strict_new ? 100 : 0);
+
+          // The old bank is far off the edge, the new one at it
+          old_cfg = base_cfg;
+          new_cfg = base_cfg;
+          case (field)
+            0: begin
+              field_reason = REJ_SIZE;
+              old_cfg.max_qty = strict_new ? 5000 : 40;
+              new_cfg.max_qty = strict_new ? 49 : 50;
+            end
+            1: begin
+              field_reason = REJ_BAND;
+              old_cfg.band = strict_new ? 100 : 0;
+              new_cfg.band = strict_new ? 0 : 1;
+            end
+            2: begin
+              field_reason = REJ_GROSS;
+              old_cfg.gross_limit = strict_new ? 32'hffff_ffff : 1;
+              new_cfg.gross_limit = POS_W'(held + (strict_new ? 99 : 100));
+            end
+            default: begin
+              field_reason = REJ_RATE_GLOBAL;
+              old_cfg.bucket.rate = strict_new ? 0 : 5;
+              new_cfg.bucket.rate = strict_new ? 5 : 1;
+              new_cfg.bucket.burst = strict_new ? 0 : 16'hffff;
+            end
+          endcase
+          gcfg = old_cfg;
+          gcfg_shadow = new_cfg;
+          c = '0;
+          c.kind = DK_COMMIT;
+          c.epoch = 16'(8 + field);
+          fe = '0;
+          fe.kind = DK_FRAME_END;
+          fe.fend.good = 0;
+          fe.fend.verdict = VRD_FCS;
+          pulses = commit_pulses;
+
+          if (setting == 1) begin
+            ds.push_back(probe);
+            foreach (exits[i]) ds.push_back(exits[i]);
+          end else if (setting == 2) begin
+            foreach (exits[i]) ds.push_back(exits[i]);
+            ds.push_back(fe);
+          end else if (setting == 3) begin
+            send_stream(exits);
+            quiet(10);
+            ds.push_back(fe);
+          end
+          ds.push_back(c);
+          ds.push_back(test_dec);
+          send_stream(ds);
+          ds.delete();
+          quiet(20);
+
+          check(outcome_of.exists(test_dec.order_id) &&
+                    outcome_of[test_dec.order_id] == (strict_new ? field_reason : REJ_NONE),
+                $sformatf("setting %0d: decision behind a commit, %s, new bank %s", setting,
+                          field_reason.name(), strict_new ? "refuses" : "passes"));
+          if (setting == 1) begin
+            check(outcome_of.exists(probe.order_id) &&
+                      outcome_of[probe.order_id] == (strict_new ? REJ_NONE : field_reason),
+                  $sformatf("probe ahead of the commit, %s, old bank", field_reason.name()));
+          end
+          if (setting == 0 || setting == 3) begin
+            check(latency_of.exists(test_dec.order_id) &&
+                      latency_of[test_dec.order_id] == RESULT_LATENCY,
+                  $sformatf("setting %0d: decision behind a commit answered on time", setting));
+          end
+          check(commit_pulses == pulses + 1, "one commit pulse for the token");
+          gcfg = base_cfg;
+          gcfg_shadow = base_cfg;
+        end
+      end
+    end
+    for (int i = 960; i < 1000; i++) check_slot(i, "after the commits in front of decisions");
+    check_gross("gross after the commits in front of decisions");
 
     // Software reload and read, and the accounting check
     pulse_kill_clr();
