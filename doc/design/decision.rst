@@ -400,27 +400,29 @@ reject reason. Exits are checked for KILL, SIZE and BAND only. ``qty``,
 
 ``limit`` comes with the decision: ``rcfg.limit[0]`` is leg a's
 ``inst_limit_t`` and ``rcfg.limit[1]`` leg b's, read by the estimator ahead
-of the signal and handed on by the FSM (*Design overview*, Unit
-boundaries). ``band``, ``max_qty`` and ``gross_limit`` come from ``i_gcfg``,
-and all arithmetic is exact. When both legs name the same slot and side,
-leg b's position check also counts leg a's quantity. ``gross`` is the sum of
-``|position|`` over all slots and ``open_total`` the sum of ``open_buy +
-open_sell`` over all slots. Both include every decision that risk passed
-before this one, because a passed decision reserves its open quantity at
-once, so ten entries that reach risk in one frame cannot together pass a
-gross limit that admits five. Open quantity that a bad frame reserved is
-gone from both from the cycle the frame end leaves risk (see `Frames that
-end bad`_).
+of the signal and handed on by the FSM (*Design overview*, Unit boundaries).
+``band``, ``max_qty`` and ``gross_limit`` come with the decision as well, in
+``rcfg.global_cfg``, which the FSM copies from the configuration unit's
+global risk values in the signal's cycle. Risk has no configuration input of
+its own. All arithmetic is exact. When both legs name the same slot and
+side, leg b's position check also counts leg a's quantity. ``gross`` is the
+sum of ``|position|`` over all slots and ``open_total`` the sum of
+``open_buy + open_sell`` over all slots. Both include every decision that
+risk passed before this one, because a passed decision reserves its open
+quantity at once, so ten entries that reach risk in one frame cannot
+together pass a gross limit that admits five. Open quantity that a bad frame
+reserved is gone from both from the cycle the frame end leaves risk (see
+`Frames that end bad`_).
 
 Token buckets
 ~~~~~~~~~~~~~
 
-Each bucket (one global from ``i_gcfg.bucket``, one per pair from the
-decision's ``rcfg.bucket``) has a rate ``r`` and a burst ``b``. It gains one
-token every ``r`` cycles, continuously, up to ``b`` tokens, and an entry
-that passes takes one token from each enabled bucket. ``r == 0`` disables
-the bucket, and ``b == 0`` with ``r != 0`` refuses every entry. Exits take
-no token.
+Each bucket (one global, set by the decision's ``rcfg.global_cfg.bucket``,
+and one per pair, set by its ``rcfg.bucket``) has a rate ``r`` and a burst
+``b``. It gains one token every ``r`` cycles, continuously, up to ``b``
+tokens, and an entry that passes takes one token from each enabled bucket.
+``r == 0`` disables the bucket, and ``b == 0`` with ``r != 0`` refuses every
+entry. Exits take no token.
 
 Exactly, a bucket keeps a time ``tat``, the reset cycle after reset. With
 ``t`` the cycle in which risk presents a decision's result, the bucket has a
@@ -428,6 +430,11 @@ token when ``tat - t <= (b - 1) * r``, and an entry that passes sets
 ``tat = max(tat, t) + r``. For example, with ``r = 100`` and ``b = 2``, a
 pair that has been idle passes entries at cycles 0 and 10, is refused at
 cycle 20 (``tat = 200``) and can pass again from cycle 100.
+
+The times are risk's own and the rates and bursts come with each decision,
+so a commit that changes a bucket's ``r`` or ``b`` keeps its ``tat``. The
+first entry behind the commit is judged with the new ``r`` and ``b``
+against the time that the entries ahead of it left.
 
 Pipeline
 ~~~~~~~~
@@ -577,23 +584,27 @@ does.
 Timing and initialisation
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Risk starts a decision in its arrival cycle when its queue is empty and
-neither a decision nor a ``DK_COMMIT`` started in the previous cycle, and
-presents the result two cycles after the start: the decision on ``o_dec``
-or the reject on ``o_rej``. Tokens follow in order, one a cycle. Queue
-rejects leave through a 4-entry queue in arrival order, one in each cycle
-with no checked result (no pass and no checked reject), the first of them in
-the first such cycle after its decision arrived. Risk so answers at most one
-decision a cycle.
+Risk starts a decision in its arrival cycle when its queue is empty and no
+decision started in the previous cycle, and presents the result two cycles
+after the start: the decision on ``o_dec`` or the reject on ``o_rej``.
+Tokens follow in order, one a cycle. Queue rejects leave through a 4-entry
+queue in arrival order, one in each cycle with no checked result (no pass
+and no checked reject), the first of them in the first such cycle after its
+decision arrived. Risk so answers at most one decision a cycle.
 
-``o_risk_commit`` is a register, high in the cycle after a ``DK_COMMIT``
-starts, and the configuration unit flips the global values at the end of
-that cycle. Risk registers ``i_gcfg`` a cycle before S1 reads it, which
-keeps the late input out of the checks, so the decision right behind the
-commit waits one cycle and its S1 then reads the new values. Decisions
-ahead of the token read the old ones. The limits and the pair buckets
-come with each decision, and the estimator flips their tables as the commit
-passes its read stage.
+``o_risk_commit`` is a register, high for one cycle in the token's S1 cycle,
+the cycle after a ``DK_COMMIT`` starts and the cycle before it leaves on
+``o_dec``. It only puts the commit in force: the configuration unit sets its
+epoch register on it and ends the commit once every other pulse has come.
+The limit and bucket tables and the global values flipped earlier, at the
+estimator's limit pulse, so every decision behind the token already carries
+the new bank's limits, bucket and global values in ``rcfg``, and every
+decision ahead of it the old bank's. A decision right behind the token
+starts in its arrival cycle like any other. For example, a ``DK_COMMIT``
+that arrives at an idle unit in cycle 100 starts there, raises
+``o_risk_commit`` in cycle 101 and is on ``o_dec`` in cycle 102. A decision
+that arrives in cycle 101 starts in cycle 101, is checked in cycle 102 with
+the values it brought, and its result is out in cycle 103.
 
 After reset a walk zeroes every slot's record and every pair bucket (1,024
 cycles), and ``o_init_done`` rises when it ends. Reset clears the flags of
@@ -854,20 +865,20 @@ cycle 14.
      - 18 without a held beat, 19 with one
 
 This holds with ``i_ord_ready`` high, risk and builder queues empty, and no
-decision or ``DK_COMMIT`` started in risk in cycle 14. Further groups of the same message
+decision started in risk in cycle 14. Further groups of the same message
 follow back to back, one every second cycle, because risk starts one
 decision every second cycle and a group is two beats.
 
 Assumptions at the boundaries
 -----------------------------
 
-The configuration tables answer a read in cycle ``t`` with the entry of the
-bank that is active in cycle ``t``, so a flip in the cycle of a commit pulse
-takes effect for reads from the next cycle. ``i_gcfg`` shows the new global
-values from the cycle after ``o_risk_commit``. Software position requests drop
-their valid in the cycle after the done pulse. A pair's two legs should
-name different instruments; when they name the same one, risk still
-counts both legs against it.
+The estimator presents the pair, limit and bucket entries of every
+``PK_UPD`` together with the signal, read from the bank in force for that
+signal, and the FSM takes the global risk values in force in the same cycle.
+Risk takes the limits, the bucket and the global values from the decision.
+Software position requests drop their valid in the cycle after the done
+pulse. A pair's two legs should name different instruments; when they name
+the same one, risk still counts both legs against it.
 
 Tokens leave the FSM and risk with ``kind``, ``epoch``, ``trace`` and
 ``fend`` set. Their other fields carry no meaning and are not zeroed.
@@ -916,8 +927,13 @@ in mid-traffic and use the ports in the first cycle after it.
        sixteen bits; band edges with odd and even mids and on prices near a
        billion ticks; both token buckets, also with rates past eight bits,
        and four entries of one pair back to back; a commit between
-       decisions, with the decision right behind it held a cycle and checked
-       against the new global values; position updates among decisions;
+       decisions, with the decision right behind it started on arrival and
+       checked against the new global values; a commit token with a decision
+       in the next cycle that the two banks judge differently on
+       ``max_qty``, ``band``, ``gross_limit`` or the global rate, each way
+       round, at an idle unit, queued behind a decision of the old bank, and
+       right behind a bad frame end, queued and at an idle unit; position
+       updates among decisions;
        software reads and reloads; the accounting check; kill set and clear;
        the input queue; the ``info`` of every reject; a first copy at a
        position limit and at the gross limit that ends bad, its replay
@@ -996,7 +1012,13 @@ Results
      - ``make unit-decision``
    * - arrival to result, a decision that arrives at an idle unit
      - 2 cycles
-     - 2 cycles for each of 1,099 decisions
+     - 2 cycles for each of 1,140 decisions
+     - ``make unit-risk``
+   * - arrival to result, a decision that arrives in the cycle right behind
+       a ``DK_COMMIT`` with risk's queue empty, also behind a bad frame end
+       and a ``DK_COMMIT``
+     - 2 cycles
+     - 2 cycles for each of 17 decisions
      - ``make unit-risk``
    * - arrival to result, a replay in the cycle right behind a bad frame end
        after 1, 8 and 512 passed groups
@@ -1097,6 +1119,11 @@ register.
        into leg a's reserved record in S1); none, ``inout: PASS``; 45,765
        cells, 10,387 registers
      - ``make pnr-synth UNIT=ut_risk``
+   * - risk, ed57a86
+     - worst setup slack, synthesis estimate; input-to-output paths
+     - +66.9 ps (the engine's slot register into leg a's reserved record
+       in S1); none, ``inout: PASS``; 48,475 cells, 11,467 registers
+     - ``make pnr-synth UNIT=ut_risk``
 
 Known limits
 ~~~~~~~~~~~~
@@ -1112,11 +1139,6 @@ Known limits
   block there; they are on the path from the signal to the order port.
 * Cooldowns and pending timeouts end within a window set by the scan, not at
   an exact cycle.
-* A decision right behind a ``DK_COMMIT`` starts a cycle later than it
-  otherwise would, so that it reads the new global values. In the block a
-  commit token is inserted at a message boundary, ahead of the message's
-  fields, so it is several cycles ahead of that message's decisions and
-  the hold costs them nothing unless risk's queue has backed up.
 * The take-back keeps two flag registers per slot (2,048 in all) and widens
   each record by the two frame quantities (80 to 128 bits); the RAM copies
   keep their 16 macros each. ``make pnr UNIT=ut_risk`` has not been run on
@@ -1135,12 +1157,12 @@ Known limits
   ``formal/mutants/prove.py 24`` proved it equivalent again after the FIFO's
   count changed. Neither ``make mutants`` nor ``make formal`` runs that
   proof. The module ``ut_risk_undo`` and the new lines of the FSM, risk and
-  builder have no row. The lines of rows 20 to 22 have moved (rows 20 and
-  21 to lines 346 and 338 of ``ut_risk``, row 20 now reading ``gcfg_r``
-  for ``i_gcfg``, and row 22 to line 197 of ``ut_risk_engine``), and the
-  table still names the old ones. Applied by hand to copies at the new
-  lines, all three were killed by ``make unit-risk`` (row 22 by its
-  watchdog).
+  builder have no row. Row 21 names its new line, 333 of ``ut_risk``, and
+  ``scripts/mutants.py run --unit risk`` on 5df2013 killed it with ``make
+  unit-risk``. The text of rows 20 and 22 no longer stands at their lines.
+  Row 20's line read ``i_gcfg``, which is gone, and row 22's line is now
+  line 197 of ``ut_risk_engine``, so the run reports both as lines gone, to
+  be pruned. Risk's size check and the engine's start then have no row.
 * ``make formal`` proves the order builder's bursts at a queue of four
   entries and four pairs (see *Formal proofs*), but not its sent pairs, its
   held tags or any property of the FSM and risk.
