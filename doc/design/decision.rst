@@ -269,8 +269,8 @@ replayed right behind A's frame end. The pair is already back in its
 earlier state when B's signal arrives, however long A's abort takes to
 come back from the order port, so B's signal decides exactly as it would
 have if A's copy had never arrived. Risk then checks B's decision without
-the open quantity of A's groups, since it takes their reservations back when
-A's frame end passes it, before it starts B's decision. For example, with A's bad
+the open quantity of A's groups, since it takes their reservations back as
+A's frame end leaves it, no later than B's check. For example, with A's bad
 ``PK_FRAME_END`` at the FSM in cycle 100, a ``SIG_ENTER_LONG`` for the pair
 in cycle 101 is a decision on ``o_dec`` in cycle 102.
 
@@ -422,10 +422,11 @@ Outputs
 Risk
 ----
 
-Risk is split into three modules: ``ut_risk`` holds the input queue, the
+Risk is split into four modules: ``ut_risk`` holds the input queue, the
 checks, the position store with its update engine and the kill switch,
-``ut_risk_buckets`` the token buckets, and ``ut_risk_totals`` the gross
-position and open-quantity totals.
+``ut_risk_buckets`` the token buckets, ``ut_risk_totals`` the gross position
+and open-quantity totals, and ``ut_risk_undo`` the per-slot flags that take a
+bad frame's reservations back.
 
 Checks
 ~~~~~~
@@ -461,23 +462,31 @@ reject reason. Exits are checked for KILL, SIZE and BAND only. ``qty``,
    * - ``REJ_RATE_PAIR``
      - the pair's bucket has no token
 
-``limit`` is the slot's ``inst_limit_t``, ``band``, ``max_qty`` and
-``gross_limit`` come from ``i_gcfg``, and all arithmetic is exact. When both
-legs name the same slot and side, leg b's position check also counts leg
-a's quantity. ``gross`` is the sum of ``|position|`` over all slots and
-``open_total`` the sum of ``open_buy + open_sell`` over all slots. Both
-include every decision that risk passed before this one, because a passed
-decision reserves its open quantity at once, so ten entries that reach risk
-in one frame cannot together pass a gross limit that admits five.
+``limit`` comes with the decision: ``rcfg.limit[0]`` is leg a's
+``inst_limit_t`` and ``rcfg.limit[1]`` leg b's, read by the estimator ahead
+of the signal and handed on by the FSM (*Design overview*, Unit boundaries).
+``band``, ``max_qty`` and ``gross_limit`` come with the decision as well, in
+``rcfg.global_cfg``, which the FSM copies from the configuration unit's
+global risk values in the signal's cycle. Risk has no configuration input of
+its own. All arithmetic is exact. When both legs name the same slot and
+side, leg b's position check also counts leg a's quantity. ``gross`` is the
+sum of ``|position|`` over all slots and ``open_total`` the sum of
+``open_buy + open_sell`` over all slots. Both include every decision that
+risk passed before this one, because a passed decision reserves its open
+quantity at once, so ten entries that reach risk in one frame cannot
+together pass a gross limit that admits five. Open quantity that a bad frame
+reserved is gone from both from the cycle the frame end leaves risk (see
+`Frames that end bad`_).
 
 Token buckets
 ~~~~~~~~~~~~~
 
-Each bucket (one global from ``i_gcfg.bucket``, one per pair from
-``o_bkt_rd_*``) has a rate ``r`` and a burst ``b``. It gains one token every
-``r`` cycles, continuously, up to ``b`` tokens, and an entry that passes
-takes one token from each enabled bucket. ``r == 0`` disables the bucket,
-and ``b == 0`` with ``r != 0`` refuses every entry. Exits take no token.
+Each bucket (one global, set by the decision's ``rcfg.global_cfg.bucket``,
+and one per pair, set by its ``rcfg.bucket``) has a rate ``r`` and a burst
+``b``. It gains one token every ``r`` cycles, continuously, up to ``b``
+tokens, and an entry that passes takes one token from each enabled bucket.
+``r == 0`` disables the bucket, and ``b == 0`` with ``r != 0`` refuses every
+entry. Exits take no token.
 
 Exactly, a bucket keeps a time ``tat``, the reset cycle after reset. With
 ``t`` the cycle in which risk presents a decision's result, the bucket has a
@@ -486,15 +495,59 @@ token when ``tat - t <= (b - 1) * r``, and an entry that passes sets
 pair that has been idle passes entries at cycles 0 and 10, is refused at
 cycle 20 (``tat = 200``) and can pass again from cycle 100.
 
+The times are risk's own and the rates and bursts come with each decision,
+so a commit that changes a bucket's ``r`` or ``b`` keeps its ``tat``. The
+first entry behind the commit is judged with the new ``r`` and ``b``
+against the time that the entries ahead of it left.
+
+Pipeline
+~~~~~~~~
+
+A decision takes four cycles in risk, counted from its start ``t``. The
+outputs to the builder and the FSM are registers, and so is every other
+output of the unit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
+     - stage
+     - work
+   * - ``t``
+     - start
+     - the decision leaves the queue (or bypasses it), both legs' records
+       and the pair's bucket time are read, the decision is registered
+   * - ``t + 1``
+     - S1
+     - every check and the reason, both legs' records as a pass would write
+       them, both buckets' next times
+   * - ``t + 2``
+     - result
+     - the pass on ``o_dec`` or the reject on ``o_rej``; leg a's
+       reservation is written and the buckets take their tokens
+   * - ``t + 3``
+     -
+     - leg b's reservation is written and joins the open total
+
+S1 is the long cycle: the position read, the exposure sums and the limit
+compare, the gross sum and the bucket debts and depths all end in the
+result registers. The start cycle only reads and registers, because the
+decision arrives from the FSM late in it.
+
 Storage and ordering
 ~~~~~~~~~~~~~~~~~~~~
 
-Positions and open quantities (``pos_view_t`` per slot) are held twice in
-1R1W RAM, so that a decision reads both legs in one cycle. Every write goes
-to both copies, one slot a cycle. A passed decision writes its leg a
-reservation in its result cycle and leg b in the next. Every reader watches
-the write port until its own write, so no update is lost and the next
-decision, two cycles later, already sees both reservations.
+Every slot has one record in the position store (``pos_rec_t``): the
+position, the open quantities ``open_buy`` and ``open_sell``, and the frame
+quantities ``frame_buy`` and ``frame_sell``, which are the part of the open
+quantities that the latest frame to reserve on the slot added. The records
+are held twice in 1R1W RAM, so that a decision reads both legs in one
+cycle. Every write goes to both copies, one slot a cycle. A passed decision
+writes its leg a reservation in its result cycle and leg b in the next.
+Every reader watches the write port until its own write, so no update is
+lost and the next decision, two cycles later, already sees both
+reservations. S1 forms both new records from what it has read, so the
+reservation writes carry registers only.
 
 .. list-table::
    :header-rows: 1
@@ -502,27 +555,34 @@ decision, two cycles later, already sees both reservations.
    * - update
      - position
      - open quantity
+     - frame quantity
    * - reservation of a passed decision (entry or exit), per leg
      - unchanged
      - ``+ qty`` on the leg's side
+     - ``+ qty`` on the leg's side, from zero if the slot's frame
+       quantities are not the open frame's
    * - ``o_pos`` update from the FSM
      - ``+ fill_qty`` for a buy, ``- fill_qty`` for a sell
      - ``- (fill_qty + release_qty)`` on its side
-   * - take-back at a bad frame end, per leg of each logged decision
      - unchanged
-     - ``- qty`` on the leg's side
+   * - bad frame end, every slot that the frame reserved on
+     - unchanged
+     - ``- frame_buy``, ``- frame_sell``
+     - zero
    * - software reload (``i_pos_wr_*``)
      - set to the written value
      - unchanged
+     - unchanged
 
 Open quantity never goes below zero. A position update that would take it
-below zero leaves it at zero and sets the kill switch, because it means the
-accounting has gone wrong. A software reload is meant for use while the kill
-switch is set. Position updates, software reads and reloads take the cycles
-that decisions leave free (the result cycle of a rejected decision is not
-used either, to keep the limit compare off the write port), through a
-4-entry queue for position updates;
-``o_pos_ready`` is low while it is full. ``o_gross`` is ``gross``.
+below zero leaves it (and the frame quantity on that side) at zero and sets
+the kill switch, because it means the accounting has gone wrong. A software
+reload is meant for use while the kill switch is set. Position updates,
+software reads and reloads take the cycles that reservations leave free,
+through a 4-entry queue for position updates; ``o_pos_ready`` is low while
+it is full. While decisions pass at the full rate every write cycle is a
+reservation, and the updates wait. ``o_gross`` is ``gross``. A software
+read answers with the record as it stands in the cycle the read completes.
 
 Frames that end bad
 ~~~~~~~~~~~~~~~~~~~
@@ -532,37 +592,47 @@ taken as the first good copy's would have been. The first copy's groups
 reserved open quantity when they passed, and their aborts come back from
 the order port only after the burst's aborting beat, so the replay's check
 would otherwise still count them. Risk therefore takes those reservations
-back itself, in stream order, before it checks anything that follows the
-bad frame end.
+back itself, in one cycle, as the bad frame end leaves it.
 
-Risk logs both legs (slot, side and quantity) of every decision it passes
-in ``ut_risk_undo``, a RAM of ``2 * NUM_PAIRS`` entries. A ``DK_FRAME_END``
-empties the log when it reaches S2 with ``fend.good`` set. When a
-``DK_FRAME_END`` with ``fend.good`` clear starts while the log holds an
-entry or a decision is in S1 or S2, risk starts nothing more, neither
-decisions nor tokens, until it has walked the log back. The walk waits for
-the decisions ahead of the token to leave S1, S2 and the leg b reservation,
-then reads the log two entries ahead of the engine, and each leg goes
-through the update engine as a release of its quantity. With the pipe empty
-the write port is free in every cycle, so the engine starts a release in
-every cycle, and a leg that reserved nothing (the zero leg of a legged
-exit) is skipped. Starts resume once the last release has reached the open
-total, at most ``2 * n + 8`` cycles after the token started for a frame with
-``n`` passed decisions. The engine takes no position update, software read
-or reload meanwhile. A frame end with nothing to take back, and no decision
-in S1 or S2, costs no cycle.
+The frame quantities in each record, and two flags per slot in
+``ut_risk_undo``, make that possible without a write per leg. A slot is
+*in frame* from a reservation of the open frame until the next frame end.
+A frame end clears every slot's in-frame flag in the cycle it is on
+``o_dec``, and when ``fend.good`` is clear it sets the *voided* flag of
+each of those slots instead. Readers subtract a voided slot's frame
+quantities from its open quantities. The next write of a voided slot, a
+reservation or an engine write, stores the record with them taken out and
+clears the flag. The flags are 1,024 registers each, so a frame can reserve
+on every slot. ``ut_risk_totals`` keeps the open frame's reserved total as
+well and takes it off the open total in the same cycle.
+
+The frame end leaves risk two cycles after it starts, which is also the
+cycle in which the last decision ahead of it writes its leg b reservation,
+and that one is taken along. The first decision behind the frame end can
+start in the very next cycle, and its S1 falls in the cycle in which the
+frame end leaves. S1 reads the flags, the records and the open total as
+they stand at the end of that cycle, so the decision is checked without
+the bad frame's reservations. No decision waits for a take-back, however
+many groups the frame passed, so none is rejected with ``REJ_RISK_QUEUE``
+because of one. The most a frame can pass is ``2 * NUM_PAIRS`` groups (512),
+because a pair's third decision in a frame needs the release record of its
+first, which is held until the frame end.
 
 For example, with one group of 10 lots a leg passed in the first copy and a
-position limit of 10 on leg a, the replayed decision arrives behind the bad
-frame end, waits about a dozen cycles while both legs are taken back, and
-passes, where it would have failed ``REJ_POSITION`` against the aborted
-group's 10 lots.
+position limit of 10 on leg a, the bad frame end starts in cycle 100 and
+leaves in cycle 102. The replayed decision arrives in cycle 101, starts at
+once, is checked in cycle 102 against the open quantities without the
+aborted group's 10 lots, and passes on ``o_dec`` in cycle 103, where it
+would have failed ``REJ_POSITION``.
 
-The log cannot overflow. A pair has at most two groups that pass in one
-frame, because its third decision needs the release record of its first,
-which is held until the frame end, so ``2 * NUM_PAIRS`` entries cover every
-frame. The FSM never releases a group of a frame that ended bad (see
-`Rejects and aborts`_), so each reservation is given back once.
+A good frame end only clears the in-frame flags, and the frame quantities
+stay in the open quantities as ordinary reservations. The FSM never
+releases a group of a frame that ended bad (see `Rejects and aborts`_), so
+each reservation is given back once. The FSM does release a group of a
+good frame as soon as it sees the frame end, which can be before that frame
+end has left risk. Such a release lowers the open quantity of a slot that
+is still in frame and leaves its frame quantities, which the good end then
+turns into ordinary reservations like the others.
 
 Kill switch
 ~~~~~~~~~~~
@@ -578,18 +648,31 @@ does.
 Timing and initialisation
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Risk starts a decision in its arrival cycle when its queue is empty, no
-decision started in the previous cycle and no bad frame is being taken back, and presents the result two cycles
+Risk starts a decision in its arrival cycle when its queue is empty and no
+decision started in the previous cycle, and presents the result two cycles
 after the start: the decision on ``o_dec`` or the reject on ``o_rej``.
-Tokens follow in order, one a cycle. ``o_risk_commit`` is high in the cycle
-a ``DK_COMMIT`` starts, and the limit and bucket reads of every later
-decision use the new bank. Queue rejects leave through a 4-entry queue in
-arrival order, one in each cycle with no checked result (no pass and no
-checked reject), the first of them in the first such cycle after its
+Tokens follow in order, one a cycle. Queue rejects leave through a 4-entry
+queue in arrival order, one in each cycle with no checked result (no pass
+and no checked reject), the first of them in the first such cycle after its
 decision arrived. Risk so answers at most one decision a cycle.
 
-After reset a walk zeroes every slot's position and open quantity and every
-pair bucket (1,024 cycles), and ``o_init_done`` rises when it ends.
+``o_risk_commit`` is a register, high for one cycle in the token's S1 cycle,
+the cycle after a ``DK_COMMIT`` starts and the cycle before it leaves on
+``o_dec``. It only puts the commit in force: the configuration unit sets its
+epoch register on it and ends the commit once every other pulse has come.
+The limit and bucket tables and the global values flipped earlier, at the
+estimator's limit pulse, so every decision behind the token already carries
+the new bank's limits, bucket and global values in ``rcfg``, and every
+decision ahead of it the old bank's. A decision right behind the token
+starts in its arrival cycle like any other. For example, a ``DK_COMMIT``
+that arrives at an idle unit in cycle 100 starts there, raises
+``o_risk_commit`` in cycle 101 and is on ``o_dec`` in cycle 102. A decision
+that arrives in cycle 101 starts in cycle 101, is checked in cycle 102 with
+the values it brought, and its result is out in cycle 103.
+
+After reset a walk zeroes every slot's record and every pair bucket (1,024
+cycles), and ``o_init_done`` rises when it ends. Reset clears the flags of
+``ut_risk_undo``.
 
 A software read (``i_pos_rd_valid``) answers with ``o_pos_rd_done`` and
 ``o_pos_rd_data``, a reload (``i_pos_wr_valid``) with ``o_pos_wr_done``.
@@ -915,16 +998,30 @@ in mid-traffic and use the ports in the first cycle after it.
        instrument, on one side and on opposite sides; the gross case with
        ten pairs on twenty instruments, and again with quantities past
        sixteen bits; band edges with odd and even mids and on prices near a
-       billion ticks; both token buckets, also with rates past eight bits; a
-       commit between decisions;
-       position updates among decisions; software reads and reloads; the
-       accounting check; kill set and clear; the input queue; the ``info`` of
-       every reject; a first copy at a position limit and at the gross limit
-       that ends bad, its replay passing behind it and a third copy refused,
-       with every slot against the model and the starts held within their
-       bound; a bad frame of 24 passed decisions (twelve of them exits with a
-       zero leg), whose hold is measured against ``2 * n + 8``; a RISK event
-       a cycle after every result, and never two results in a cycle
+       billion ticks; both token buckets, also with rates past eight bits,
+       and four entries of one pair back to back; a commit between
+       decisions, with the decision right behind it started on arrival and
+       checked against the new global values; a commit token with a decision
+       in the next cycle that the two banks judge differently on
+       ``max_qty``, ``band``, ``gross_limit`` or the global rate, each way
+       round, at an idle unit, queued behind a decision of the old bank, and
+       right behind a bad frame end, queued and at an idle unit; position
+       updates among decisions;
+       software reads and reloads; the accounting check; kill set and clear;
+       the input queue; the ``info`` of every reject; a first copy at a
+       position limit and at the gross limit that ends bad, its replay
+       passing behind it and a third copy refused; bad frame ends after 1, 8
+       and 512 passed groups (entries, exits with a zero leg, both legs on
+       one slot), each followed in the next cycle by a replay that buys to
+       its limit again, which must be answered two cycles after it arrives,
+       and by 32 decisions at risk's full rate with none refused, with every
+       slot of the frame against the model afterwards; position updates
+       among the decisions of a frame that ends bad, and again on the
+       voided slots among decisions; a good frame end with a decision right
+       behind it and then a bad end; random rounds that end good or bad;
+       every decision that arrives at an idle unit answered two cycles
+       later; a RISK event a cycle after every result, and never two results
+       in a cycle
    * - ``make unit-builder``
      - every record byte against its own formatter; bursts of several groups,
        good and bad frames; a burst with a group from every pair; kill at
@@ -949,7 +1046,9 @@ in mid-traffic and use the ports in the first cycle after it.
        whose first copy decides and ends bad, followed at once by its
        replayed copy, which must be sent, with the port free and with the
        port holding off the aborting beat; the same at a position limit with
-       one group and at the gross limit with two; an eight-group burst whose
+       one group and at the gross limit with two, where the replay's first
+       group must keep the latency target with the port free; an eight-group
+       burst whose
        every leg is refused from the cycle after the take, last group first,
        with every pair ending in cooldown and no report counted as unmatched
 
@@ -979,10 +1078,30 @@ Results
      - none
      - none
      - ``make unit-decision``
-   * - starts held by a bad frame end after 24 passed decisions (36 legs
-       with a quantity)
-     - ``2 * n + 8`` (56)
-     - 54 cycles
+   * - first beat of a replay right behind its bad first copy, port free,
+       one group at the position limit and two at the gross limit
+     - 20
+     - 18 and 17
+     - ``make unit-decision``
+   * - arrival to result, a decision that arrives at an idle unit
+     - 2 cycles
+     - 2 cycles for each of 1,140 decisions
+     - ``make unit-risk``
+   * - arrival to result, a decision that arrives in the cycle right behind
+       a ``DK_COMMIT`` with risk's queue empty, also behind a bad frame end
+       and a ``DK_COMMIT``
+     - 2 cycles
+     - 2 cycles for each of 17 decisions
+     - ``make unit-risk``
+   * - arrival to result, a replay in the cycle right behind a bad frame end
+       after 1, 8 and 512 passed groups
+     - 2 cycles (it starts on arrival)
+     - 2 cycles for each
+     - ``make unit-risk``
+   * - queue rejects among 32 decisions at risk's full rate behind each of
+       those frame ends
+     - none
+     - none
      - ``make unit-risk``
 
 Timing of the units alone
@@ -995,13 +1114,14 @@ straight from an input to an output misses them however short it is. Our
 units have such paths wherever the chain crosses a unit boundary inside one
 cycle:
 
-* FSM, up to 38ff033: the configuration read data (quantities and
-  ``beta_neg``) to ``o_dec``, the signal's pair and kind to the
-  configuration read request, ``i_gcfg`` to ``o_kill_req``, and ``i_rst_n``
-  and ``i_init_done`` to ``o_rpt_ready``;
-* risk: the head decision's slots and pair to the limit and bucket read
-  requests in its start cycle, and leg b's limit, read in S1 and compared
-  in S2, to ``o_dec_valid`` and ``o_rej``.
+* FSM, before its boundary was registered: the configuration read data
+  (quantities and ``beta_neg``) to ``o_dec``, the signal's pair and kind to
+  the configuration read request, ``i_gcfg`` to ``o_kill_req``, and
+  ``i_rst_n`` and ``i_init_done`` to ``o_rpt_ready``;
+* risk, before its boundary was registered: the head decision's slots and
+  pair to the limit and bucket read requests in its start cycle, and leg
+  b's limit, read in S1 and compared in S2, to ``o_dec_valid`` and
+  ``o_rej``.
 
 They miss the hold budget as well, at BC (the FSM's worst, -72.3 ps after
 global routing). A register on each of them would add a cycle at each
@@ -1075,6 +1195,17 @@ register.
      - -962.5 ps (``i_lim_rd_data`` to ``o_rej``, 190 failing endpoints),
        +258.4 ps
      - ``make pnr UNIT=ut_risk`` (``5_global_route.rpt``)
+   * - risk, 09ce53b
+     - worst setup slack, synthesis estimate; input-to-output paths
+     - +40.8 ps (the engine's held record, through the flag of its slot,
+       into leg a's reserved record in S1); none, ``inout: PASS``; 45,765
+       cells, 10,387 registers
+     - ``make pnr-synth UNIT=ut_risk``
+   * - risk, ed57a86
+     - worst setup slack, synthesis estimate; input-to-output paths
+     - +66.9 ps (the engine's slot register into leg a's reserved record
+       in S1); none, ``inout: PASS``; 48,475 cells, 11,467 registers
+     - ``make pnr-synth UNIT=ut_risk``
 
 The FSM's boundary is registered since 4d182b0. The table entries arrive
 with the signal and are registered with it, with the global risk values
@@ -1099,13 +1230,10 @@ Known limits
   block there; they are on the path from the signal to the order port.
 * Cooldowns and pending timeouts end within a window set by the scan, not at
   an exact cycle.
-* A bad frame end that has decisions to take back holds risk's starts for
-  up to ``2 * n + 8`` cycles, because every leg needs its own write and the
-  position store has one write port. A decision that arrives right behind
-  such a frame end starts that much later, which takes it past the latency
-  budget even for one passed group, and with many passed groups the input
-  queue fills and its later decisions are rejected with ``REJ_RISK_QUEUE``.
-  Only replayed copies and frames right behind a bad frame are affected.
+* The take-back keeps two flag registers per slot (2,048 in all) and widens
+  each record by the two frame quantities (80 to 128 bits); the RAM copies
+  keep their 16 macros each. ``make pnr UNIT=ut_risk`` has not been run on
+  this version.
 * A pair whose previous group's release record is still in use stays
   PENDING after its next group's outcome or bad frame end (see `Rejects
   and aborts`_), and signals in that time are ignored. That includes a
@@ -1120,7 +1248,12 @@ Known limits
   ``formal/mutants/prove.py 24`` proved it equivalent again after the FIFO's
   count changed. Neither ``make mutants`` nor ``make formal`` runs that
   proof. The module ``ut_risk_undo`` and the new lines of the FSM, risk and
-  builder have no row.
+  builder have no row. Row 21 names its new line, 333 of ``ut_risk``, and
+  ``scripts/mutants.py run --unit risk`` on 5df2013 killed it with ``make
+  unit-risk``. The text of rows 20 and 22 no longer stands at their lines.
+  Row 20's line read ``i_gcfg``, which is gone, and row 22's line is now
+  line 197 of ``ut_risk_engine``, so the run reports both as lines gone, to
+  be pruned. Risk's size check and the engine's start then have no row.
 * ``make formal`` proves the order builder's bursts at a queue of four
   entries and four pairs (see *Formal proofs*), but not its sent pairs, its
   held tags or any property of the FSM and risk.
