@@ -4,6 +4,8 @@
 // valid lane a cycle, so the checked lanes are ready when the ask price
 // arrives. Frame ends, loss and commits act one cycle after their token,
 // after the last leg read and tradable check of the message before them.
+// Every output that goes to another unit leaves from a register or the
+// fan-out RAM, and the estimator's credits pace the pair stream.
 module ut_book
   import ut_pkg::*;
   import ut_book_pkg::*;
@@ -23,6 +25,14 @@ module ut_book
     input  leg_cfg_t i_leg_rd_data,
     output logic     o_leg_commit,
 
+    // Estimator and comparator tables, read with each pair update
+    output logic  o_est_rd_en,
+    output pair_t o_est_rd_pair,
+    output logic  o_est_commit,
+    output logic  o_cmp_rd_en,
+    output pair_t o_cmp_rd_pair,
+    output logic  o_cmp_commit,
+
     // Fan-out writes
     input  logic  i_fo_wr_valid,
     input  slot_t i_fo_wr_slot,
@@ -39,7 +49,7 @@ module ut_book
 
     // Pair stream
     output logic  o_pupd_valid,
-    input  logic  i_pupd_ready,
+    input  logic  i_pupd_credit,
     output pupd_t o_pupd,
 
     // Stage events of BBO messages
@@ -149,6 +159,10 @@ module ut_book
   issue_ctx_t issue_ctx;
   logic drop;
   logic lk_pending_r;
+  logic cfg_rd_en;
+  pair_t cfg_rd_pair;
+  logic cfg_commit;
+  logic [1:0] stat_r;
 
   // A message cut off by its frame's end
   logic open_r;
@@ -241,8 +255,11 @@ module ut_book
   assign word_state = (tok_word[7:0] > 8'(TRD_AUCTION)) ? TRD_HALTED : trading_state_e'(tok_word[1:0]);
 
   // A truncated message's result can come after its frame's end. It is
-  // ignored, and a fetch already under way stops, so that no leg read or
-  // record of it reaches the next message or crosses a commit.
+  // ignored, and the leg reads of a fetch under way stop after the frame
+  // end's cycle, so that no record of it reaches the next message and no leg
+  // read crosses a commit. A read in the frame end's own cycle still goes
+  // out, because the request must not wait for the token, and its entry is
+  // dropped.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       open_r <= 1'b0;
@@ -398,7 +415,7 @@ module ut_book
       to_read[l]  = fetch_data_r ? fetch_word[l].valid : to_read_r[l];
       lanes_total = lanes_total + (LANE_W + 1)'(fetch_word[l].valid);
     end
-    leg_pick = |to_read && !cancel && !dead_r;
+    leg_pick = |to_read;
     leg_lane = '0;
     for (int l = FANOUT - 1; l >= 0; l--) begin
       if (to_read[l]) begin
@@ -453,6 +470,7 @@ module ut_book
     rec.pair = leg_pair_r;
     rec.lane = leg_lane_r;
     rec.leg_b = !leg_is_a;
+    rec.slot = usable_slot;
     rec.tradable = (rd_state[RD_OWN] == TRD_OPEN) &&
                    (other_is_own || (leg_is_a ? usable[1] : usable[0]));
   end
@@ -570,8 +588,11 @@ module ut_book
       .i_ctl_valid  (ctl_record),
       .i_ctl        (ctl_rec),
       .o_pupd_valid (o_pupd_valid),
-      .i_pupd_ready (i_pupd_ready),
+      .i_pupd_credit(i_pupd_credit),
       .o_pupd       (o_pupd),
+      .o_cfg_rd_en  (cfg_rd_en),
+      .o_cfg_rd_pair(cfg_rd_pair),
+      .o_cfg_commit (cfg_commit),
       .o_lane_enter (lane_enter),
       .o_pending    (issue_pending),
       .o_ev_fanout  (o_ev_fanout),
@@ -655,9 +676,26 @@ module ut_book
   assign o_ev_field   = ev_field_r;
   assign o_ev_book    = ev_book_r;
 
+  // Both tables take the same pair and flip with the same commit
+  assign o_est_rd_en   = cfg_rd_en;
+  assign o_est_rd_pair = cfg_rd_pair;
+  assign o_est_commit  = cfg_commit;
+  assign o_cmp_rd_en   = cfg_rd_en;
+  assign o_cmp_rd_pair = cfg_rd_pair;
+  assign o_cmp_commit  = cfg_commit;
+
+  // Counter pulses a cycle late, from a register
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stat_r <= '0;
+    end else begin
+      stat_r[0] <= decisive && !bbo_good;
+      stat_r[1] <= drop;
+    end
+  end
+
   assign o_init_done = init_done_r;
-  assign o_stat[0]   = decisive && !bbo_good;
-  assign o_stat[1]   = drop;
+  assign o_stat = stat_r;
 
 `ifndef SYNTHESIS
   a_fetch_slot_matches :
@@ -672,6 +710,10 @@ module ut_book
   a_leg_reads_done_before_commit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_leg_commit |-> !leg_pick)
   else $error("ut_book: leg read in the commit cycle");
+
+  a_leg_read_after_cut :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cancel |=> !leg_pick)
+  else $error("ut_book: leg read after the frame end that cut its message");
 
   a_soft_read_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) soft_data_r |-> i_bk_rd_valid)

@@ -1,8 +1,11 @@
 // Pair-update issue: the checked fan-out lanes of a BBO leave one a cycle
 // from the cycle its ask price arrives, into an 8-entry queue that the
-// output register bypasses when empty. Frame-end and commit records keep
-// their place in the stream: one that arrives while a message's lanes are
-// still being issued waits in a small hold queue until they are done.
+// output register bypasses when empty. A record is sent only against a
+// credit of the estimator's skid buffer, and the estimator's and
+// comparators' table reads and commit strobes leave with it from registers.
+// Frame-end and commit records keep their place in the stream: one that
+// arrives while a message's lanes are still being issued waits in a small
+// hold queue until they are done.
 module ut_book_issue
   import ut_pkg::*;
   import ut_book_pkg::*;
@@ -27,8 +30,13 @@ module ut_book_issue
 
     // Pair stream
     output logic  o_pupd_valid,
-    input  logic  i_pupd_ready,
+    input  logic  i_pupd_credit,
     output pupd_t o_pupd,
+
+    // Estimator and comparator tables, with the record on the pair stream
+    output logic  o_cfg_rd_en,
+    output pair_t o_cfg_rd_pair,
+    output logic  o_cfg_commit,
 
     // Lane activity and the FANOUT event
     output logic      o_lane_enter,
@@ -40,6 +48,7 @@ module ut_book_issue
 
   localparam int unsigned COUNT_W = $clog2(PUPD_QUEUE_DEPTH + 1);
   localparam int unsigned HOLD_COUNT_W = $clog2(HOLD_DEPTH + 1);
+  localparam int unsigned CREDIT_W = $clog2(PUPD_CREDITS + 1);
 
   // Lane context
   lane_rec_t [FANOUT-1:0] rec_r;
@@ -69,6 +78,12 @@ module ut_book_issue
   logic [HOLD_COUNT_W-1:0] hold_count;
   logic ctl_direct;
 
+  // Credits
+  logic [CREDIT_W-1:0] credit_r;
+  logic credit_ok;
+  logic send;
+  pupd_t send_data;
+
   // Main queue and output register
   logic enter;
   pupd_t enter_data;
@@ -79,11 +94,11 @@ module ut_book_issue
   logic fifo_empty;
   pupd_t fifo_head;
   logic [COUNT_W-1:0] fifo_count;
-  logic out_free;
   logic bypass;
   logic out_valid_r;
   pupd_t out_r;
-  logic out_new_r;
+  logic rd_en_r;
+  logic commit_r;
   stage_ev_t ev_fanout_r;
 
   function automatic pupd_t ctl_to_pupd(ctl_rec_t ctl);
@@ -107,9 +122,12 @@ module ut_book_issue
   assign current = (index_r < rec_count_r) ? rec_r[index_r[LANE_W-1:0]] : i_rec;
   assign resolve = pending && available;
 
+  // A credit that comes back can be spent in the same cycle, so two credits
+  // keep one record a cycle going
+  assign credit_ok = (credit_r != '0) || i_pupd_credit;
+
   // Queue input: a lane first, then the hold queue, then a new record
-  assign out_free = !out_valid_r || i_pupd_ready;
-  assign fifo_pop = !fifo_empty && out_free;
+  assign fifo_pop = !fifo_empty && credit_ok;
   assign room = !fifo_full || fifo_pop;
 
   assign lane_enter = resolve && current.ok && (older == '0) && room;
@@ -126,6 +144,7 @@ module ut_book_issue
       enter_data.kind = PK_UPD;
       enter_data.pair = current.pair;
       enter_data.leg_b = current.leg_b;
+      enter_data.slot = current.slot;
       enter_data.quote = ctx.quote;
       enter_data.tradable = current.tradable;
       enter_data.epoch = ctx.epoch;
@@ -145,8 +164,10 @@ module ut_book_issue
     end
   end
 
-  assign bypass = enter && fifo_empty && out_free;
+  assign bypass = enter && fifo_empty && credit_ok;
   assign fifo_push = enter && !bypass;
+  assign send = fifo_pop || bypass;
+  assign send_data = fifo_pop ? fifo_head : enter_data;
 
   // Lane context
   always_ff @(posedge i_clk) begin
@@ -221,37 +242,47 @@ module ut_book_issue
       .o_count(fifo_count)
   );
 
-  // Output register
+  // Credits
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      credit_r <= CREDIT_W'(PUPD_CREDITS);
+    end else begin
+      credit_r <= credit_r + CREDIT_W'(i_pupd_credit) - CREDIT_W'(send);
+    end
+  end
+
+  // Output register and the strobes of the record on it
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       out_valid_r <= 1'b0;
-    end else if (fifo_pop || bypass) begin
-      out_valid_r <= 1'b1;
-    end else if (i_pupd_ready) begin
-      out_valid_r <= 1'b0;
+      rd_en_r <= 1'b0;
+      commit_r <= 1'b0;
+    end else begin
+      out_valid_r <= send;
+      rd_en_r <= send && (send_data.kind == PK_UPD);
+      commit_r <= send && (send_data.kind == PK_COMMIT);
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (fifo_pop) begin
-      out_r <= fifo_head;
-    end else if (bypass) begin
-      out_r <= enter_data;
+    if (send) begin
+      out_r <= send_data;
     end
   end
 
   assign o_pupd_valid = out_valid_r;
   assign o_pupd = out_r;
+  assign o_cfg_rd_en = rd_en_r;
+  assign o_cfg_rd_pair = out_r.pair;
+  assign o_cfg_commit = commit_r;
 
-  // FANOUT event, one cycle after an update first shows on the pair stream
+  // FANOUT event, one cycle after an update is on the pair stream
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      out_new_r   <= 1'b0;
       ev_fanout_r <= '0;
     end else begin
-      out_new_r <= fifo_pop || bypass;
       ev_fanout_r <= '{
-          valid: out_new_r && (out_r.kind == PK_UPD),
+          valid: rd_en_r,
           tag: out_r.trace.tag,
           lane: out_r.trace.lane,
           last: 1'b0
@@ -277,12 +308,15 @@ module ut_book_issue
       i_rec_valid |-> (32'(rec_count_r) < FANOUT))
   else $error("ut_book_issue: more records than lanes");
 
-  a_output_held :
+  a_credit_returned_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_pupd_valid && !i_pupd_ready) |=> (o_pupd_valid && $stable(
-      o_pupd
-  )))
-  else $error("ut_book_issue: pair update changed while not taken");
+      i_pupd_credit |-> (32'(credit_r) < PUPD_CREDITS))
+  else $error("ut_book_issue: credit returned for a record that was not sent");
+
+  a_strobes_with_record :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_cfg_rd_en || o_cfg_commit) |-> o_pupd_valid)
+  else $error("ut_book_issue: table strobe without a record on the pair stream");
 
   a_count_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(fifo_count) <= PUPD_QUEUE_DEPTH)

@@ -31,11 +31,12 @@ package ut_book_pkg;
 
   // One fan-out lane after its leg-table check
   typedef struct packed {
-    logic  ok;
+    logic ok;
     pair_t pair;
     lane_t lane;
-    logic  leg_b;
-    logic  tradable;
+    logic leg_b;
+    slot_t [1:0] slot;
+    logic tradable;
   } lane_rec_t;
 
   // What every update of one message shares

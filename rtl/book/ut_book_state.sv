@@ -3,7 +3,9 @@
 // a frame goes to the copy that current does not select, and the frame's
 // verdict either flips current or drops the write, for every slot at once.
 // A usable bit per slot (open and not stale) is kept beside them, so that a
-// pair's legs can be judged from one bit each.
+// pair's legs can be judged from one bit each. Message effects reach the
+// flags a cycle after the book sees them, because the status result comes
+// late in its cycle and would have to reach the flags of every slot.
 module ut_book_state
   import ut_pkg::*;
 (
@@ -33,6 +35,14 @@ module ut_book_state
     output logic           [1:0] o_usable
 );
 
+  // Message effects, a cycle late
+  logic bbo_valid_r;
+  slot_t bbo_slot_r;
+  logic bbo_good_r;
+  logic status_valid_r;
+  slot_t status_slot_r;
+  trading_state_e status_state_r;
+
   logic [NUM_INSTRUMENTS-1:0] stale_r;
   logic [NUM_INSTRUMENTS-1:0] touched_r;
   logic [NUM_INSTRUMENTS-1:0] current_r;
@@ -49,6 +59,23 @@ module ut_book_state
   logic [NUM_INSTRUMENTS-1:0] usable_r;
   logic [NUM_INSTRUMENTS-1:0] usable_nxt;
 
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bbo_valid_r <= 1'b0;
+      status_valid_r <= 1'b0;
+    end else begin
+      bbo_valid_r <= i_bbo_valid;
+      status_valid_r <= i_status_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    bbo_slot_r <= i_bbo_slot;
+    bbo_good_r <= i_bbo_good;
+    status_slot_r <= i_status_slot;
+    status_state_r <= i_status_state;
+  end
+
   // Message effects first, then the verdict or loss of a later token
   always_comb begin
     stale_nxt   = stale_r;
@@ -56,13 +83,13 @@ module ut_book_state
     current_nxt = current_r;
     dirty_nxt   = dirty_r;
 
-    if (i_bbo_valid) begin
-      stale_nxt[i_bbo_slot]   = !i_bbo_good;
-      touched_nxt[i_bbo_slot] = 1'b1;
+    if (bbo_valid_r) begin
+      stale_nxt[bbo_slot_r]   = !bbo_good_r;
+      touched_nxt[bbo_slot_r] = 1'b1;
     end
-    if (i_status_valid) begin
-      dirty_nxt[i_status_slot]   = 1'b1;
-      touched_nxt[i_status_slot] = 1'b1;
+    if (status_valid_r) begin
+      dirty_nxt[status_slot_r]   = 1'b1;
+      touched_nxt[status_slot_r] = 1'b1;
     end
 
     if (i_end_valid) begin
@@ -97,11 +124,11 @@ module ut_book_state
   always_comb begin
     copy0_nxt = copy0_r;
     copy1_nxt = copy1_r;
-    if (i_status_valid) begin
-      if (current_r[i_status_slot]) begin
-        copy0_nxt[i_status_slot] = i_status_state;
+    if (status_valid_r) begin
+      if (current_r[status_slot_r]) begin
+        copy0_nxt[status_slot_r] = status_state_r;
       end else begin
-        copy1_nxt[i_status_slot] = i_status_state;
+        copy1_nxt[status_slot_r] = status_state_r;
       end
     end
   end
@@ -145,7 +172,7 @@ module ut_book_state
 
   a_token_effects_apart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_end_valid || i_loss) |-> !(i_bbo_valid || i_status_valid))
+      (i_end_valid || i_loss) |-> !(bbo_valid_r || status_valid_r))
   else $error("ut_book_state: verdict or loss together with a message effect");
 
   a_usable_matches :

@@ -50,6 +50,12 @@ module tb_book;
   pair_t leg_rd_pair;
   leg_cfg_t leg_rd_data;
   logic leg_commit;
+  logic est_rd_en;
+  pair_t est_rd_pair;
+  logic est_commit;
+  logic cmp_rd_en;
+  pair_t cmp_rd_pair;
+  logic cmp_commit;
   logic fo_wr_valid;
   slot_t fo_wr_slot;
   lane_t fo_wr_lane;
@@ -61,7 +67,7 @@ module tb_book;
   logic bk_rd_done;
   book_view_t bk_rd_data;
   logic pupd_valid;
-  logic pupd_ready;
+  logic pupd_credit;
   pupd_t pupd;
   logic init_done;
   logic [1:0] stat;
@@ -83,6 +89,12 @@ module tb_book;
       .o_leg_rd_pair (leg_rd_pair),
       .i_leg_rd_data (leg_rd_data),
       .o_leg_commit  (leg_commit),
+      .o_est_rd_en   (est_rd_en),
+      .o_est_rd_pair (est_rd_pair),
+      .o_est_commit  (est_commit),
+      .o_cmp_rd_en   (cmp_rd_en),
+      .o_cmp_rd_pair (cmp_rd_pair),
+      .o_cmp_commit  (cmp_commit),
       .i_fo_wr_valid (fo_wr_valid),
       .i_fo_wr_slot  (fo_wr_slot),
       .i_fo_wr_lane  (fo_wr_lane),
@@ -94,7 +106,7 @@ module tb_book;
       .o_bk_rd_done  (bk_rd_done),
       .o_bk_rd_data  (bk_rd_data),
       .o_pupd_valid  (pupd_valid),
-      .i_pupd_ready  (pupd_ready),
+      .i_pupd_credit (pupd_credit),
       .o_pupd        (pupd),
       .o_ev_ingress  (ev_ingress),
       .o_ev_lookup   (ev_lookup),
@@ -123,8 +135,16 @@ module tb_book;
   int budget_misses;
   bit check_latency;
   bit allow_drops;
-  int ready_percent;
-  bit ready_stall_pattern;
+  int issue_percent;
+  bit stall_pattern;
+
+  // Estimator model: its skid buffer and the book's credits as counted here
+  int skid_count;
+  int credits_m;
+  int credits_max_out;
+  int strobes_checked;
+  int strobe_updates;
+  int strobe_commits;
 
   initial begin
     clk = 1'b0;
@@ -229,6 +249,8 @@ module tb_book;
           e.rec.kind = PK_UPD;
           e.rec.pair = p;
           e.rec.leg_b = (leg.slot_a != s);
+          e.rec.slot[0] = leg.slot_a;
+          e.rec.slot[1] = leg.slot_b;
           other = e.rec.leg_b ? leg.slot_a : leg.slot_b;
           other_fresh = (other == s) || !stale_m[other];
           e.rec.quote = '{
@@ -415,20 +437,25 @@ module tb_book;
       lk = item.res;
     end
     leg_rd_data = leg_pending ? leg_next : leg_cfg_t'($urandom());
-    if (ready_stall_pattern) begin
-      // Stalls of one or two cycles at most, as the estimator may hold issue
-      pupd_ready = !((cycle % 16) inside {3, 4, 11});
-    end else begin
-      pupd_ready = ($urandom_range(0, 99) < ready_percent);
+
+    // The estimator issues its skid buffer's head in the cycle that just
+    // ended unless it held it, and returns the credit from a register
+    pupd_credit = 1'b0;
+    if (rst_n && skid_count > 0 && !estimator_holds(cycle)) begin
+      skid_count--;
+      pupd_credit = 1'b1;
     end
   end
+
+  function automatic bit estimator_holds(longint unsigned at);
+    // Holds of one or two cycles at most, as the estimator's scoreboard makes
+    if (stall_pattern) return (at % 16) inside {3, 4, 11};
+    return $urandom_range(0, 99) >= issue_percent;
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Output monitor
   // ---------------------------------------------------------------------------
-  bit seen_current;
-  longint unsigned first_seen;
-
   function automatic string stage_name(int stage);
     stage_e st = stage_e'(stage);
     return st.name();
@@ -490,6 +517,35 @@ module tb_book;
     end
   endtask
 
+  // Every record spends a credit, which must be there, and goes into the
+  // estimator's skid buffer. Table reads and commit strobes must come with
+  // their record and only with it.
+  task automatic check_credits_and_strobes();
+    bit update = pupd_valid && (pupd.kind == PK_UPD);
+    bit commit_rec = pupd_valid && (pupd.kind == PK_COMMIT);
+    if (pupd_valid) begin
+      check(credits_m > 0, "pair record sent without a credit");
+      credits_m--;
+      skid_count++;
+      if (PUPD_CREDITS - credits_m > credits_max_out) credits_max_out = PUPD_CREDITS - credits_m;
+    end
+    if (pupd_credit) credits_m++;
+    if (pupd_valid || est_rd_en || cmp_rd_en || est_commit || cmp_commit) begin
+      strobes_checked++;
+      if (update) strobe_updates++;
+      if (commit_rec) strobe_commits++;
+      check(est_rd_en == update && cmp_rd_en == update,
+            $sformatf("table reads %b %b with record valid %b kind %s", est_rd_en, cmp_rd_en,
+                      pupd_valid, pupd.kind.name()));
+      check(!update || (est_rd_pair == pupd.pair && cmp_rd_pair == pupd.pair), $sformatf(
+            "table reads of pairs %0d %0d for an update of pair %0d", est_rd_pair, cmp_rd_pair,
+            pupd.pair));
+      check(est_commit == commit_rec && cmp_commit == commit_rec, $sformatf(
+            "commit strobes %b %b with record valid %b kind %s", est_commit, cmp_commit,
+            pupd_valid, pupd.kind.name()));
+    end
+  endtask
+
   always @(posedge clk) begin : monitor
     expect_t e;
     int latency;
@@ -508,19 +564,16 @@ module tb_book;
     end
 
     if (rst_n) begin
+      // Counter pulses come a cycle after their event
       if (stat[0]) invalid_count++;
       if (stat[1]) begin
-        drop_cycles.push_back(cycle);
+        drop_cycles.push_back(cycle - 1);
         if (drop_cycles.size() > 16) void'(drop_cycles.pop_front());
         drop_count++;
         check(allow_drops, "pair update dropped");
       end
-      if (pupd_valid && !seen_current) begin
-        seen_current = 1'b1;
-        first_seen   = cycle;
-      end
-      if (pupd_valid && pupd_ready) begin
-        seen_current = 1'b0;
+      check_credits_and_strobes();
+      if (pupd_valid) begin
         // Dropped updates are skipped; records are never skipped
         while (allow_drops && expect_q.size() > 0 && expect_q[0].rec.kind == PK_UPD &&
                expect_q[0].rec != pupd) begin
@@ -534,13 +587,13 @@ module tb_book;
           check(pupd == e.rec, $sformatf("pair record\n  got  %p\n  want %p", pupd, e.rec));
           if (e.rec.kind == PK_UPD) begin
             ev_expect_t want;
-            want.cycle = first_seen + TAP_FANOUT;
+            want.cycle = cycle + TAP_FANOUT;
             want.tag = e.rec.trace.tag;
             want.lane = e.rec.trace.lane;
             want.last = 1'b0;
             want.lanes = 0;
             fanout_want_q.push_back(want);
-            latency = int'(first_seen - e.ask_cycle);
+            latency = int'(cycle - e.ask_cycle);
             updates_seen++;
             if (check_latency) begin
               if (latency > lat_max) lat_max = latency;
@@ -807,7 +860,8 @@ module tb_book;
     lk_q.delete();
     repeat (3) @(negedge clk);
     model_reset();
-    seen_current = 1'b0;
+    skid_count = 0;
+    credits_m = PUPD_CREDITS;
     rst_n = 1'b1;
   endtask
 
@@ -886,19 +940,19 @@ module tb_book;
       frame_end(fid, VRD_GOOD);
       if (f == 5) begin
         // Estimator stalls of a cycle or two from here on
-        ready_stall_pattern = 1'b1;
+        stall_pattern = 1'b1;
         check_latency = 1'b0;
       end
     end
     drain();
-    ready_stall_pattern = 1'b0;
+    stall_pattern = 1'b0;
     check_latency = 1'b0;
     check(drop_count == 0, "no drop at line rate");
 
     // An estimator far below line rate: updates drop and are counted, and
     // frame-end and commit records still arrive in order
     allow_drops   = 1'b1;
-    ready_percent = 15;
+    issue_percent = 15;
     for (int f = 0; f < 4; f++) begin
       frame_id_t fid = frame_id_t'(f + 40);
       frame_start(seq++, fid);
@@ -909,7 +963,7 @@ module tb_book;
       end
       frame_end(fid, (f == 2) ? VRD_RUNT : VRD_GOOD);
     end
-    ready_percent = 100;
+    issue_percent = 100;
     idle(400);
     drain();
     check(drop_count > 0, "updates dropped under heavy backpressure");
@@ -1165,8 +1219,8 @@ module tb_book;
       int messages = $urandom_range(1, 12);
       verdict_e verdict = ($urandom_range(0, 4) == 0) ? VRD_FCS : VRD_GOOD;
       field_gap = (f % 3 == 0) ? 3 : 0;
-      ready_percent = (f % 2 == 0) ? 100 : 60;
-      allow_drops = (ready_percent < 100);
+      issue_percent = (f % 2 == 0) ? 100 : 60;
+      allow_drops = (issue_percent < 100);
       frame_start(seq++, fid);
       for (int m = 0; m < messages; m++) begin
         int i = $urandom_range(0, NUM_INST_USED);
@@ -1190,7 +1244,7 @@ module tb_book;
         book_check(id_slot[inst($urandom_range(0, NUM_INST_USED-1))], "random traffic");
       end
     end
-    ready_percent = 100;
+    issue_percent = 100;
     drain();
     check(skipped == drop_count, $sformatf(
           "%0d updates missing, %0d drops counted", skipped, drop_count));
@@ -1203,13 +1257,13 @@ module tb_book;
     standard_setup(16'd8);
     open_all(64'd300);
     field_gap = 0;
-    ready_percent = 50;
+    issue_percent = 50;
     allow_drops = 1'b1;
     frame_start(64'd301, 16'd1);
     for (int m = 0; m < 6; m++) bbo(16'd1, msg_idx_t'(m), inst(m), 5, 5, 10, 12);
     // Reset in the middle of the frame, then ports in the first cycle after it
     reset_all();
-    ready_percent = 100;
+    issue_percent = 100;
     allow_drops   = 1'b0;
     fork
       book_check(id_slot[inst(2)], "book read right after reset");
@@ -1225,8 +1279,8 @@ module tb_book;
     drain();
   endtask
 
-  // A commit waits in the hold queue behind a full queue, and the estimator
-  // takes again in the cycle the next BBO's ask price arrives. The commit
+  // A commit waits in the hold queue behind a full queue, and the first
+  // credit comes back in the cycle the next BBO's ask price arrives. The commit
   // leaves in that cycle while lane 0 fails its check, so lane 3 of the same
   // BBO has nothing older waiting and must not be dropped.
   task automatic test_hold_release();
@@ -1240,29 +1294,33 @@ module tb_book;
     field_gap = 0;
     s = id_slot[inst(30)];
 
-    // Nine records fill the output register and the queue
-    ready_percent = 0;
+    // Ten records: two spend the credits and eight fill the queue
+    issue_percent = 0;
     frame_start(seq++, 16'd1);
     bbo(16'd1, 0, inst(5), 5, 5, 10, 12);
     bbo(16'd1, 1, inst(10), 5, 5, 10, 12);
     frame_end(16'd1, VRD_GOOD);
+    frame_start(seq++, 16'd3);
+    frame_end(16'd3, VRD_GOOD);
 
     // The commit disables the pairs of lanes 0 to 2 and goes to the hold queue
     for (int l = 0; l < FANOUT - 1; l++) begin
       pair_t p = fo_model[s][l][PAIR_W-1:0];
       set_pair(p, 1'b0, legs_shadow[p].slot_a, legs_shadow[p].slot_b);
     end
-    commit(16'd1, 16'd14);
-    check(expect_q.size() == 10, $sformatf("%0d records queued before the release", expect_q.size()));
+    commit(16'd3, 16'd14);
+    check(expect_q.size() == 2 * FANOUT + 3 - PUPD_CREDITS, $sformatf(
+          "%0d records waiting before the release", expect_q.size()));
+    check(credits_m == 0 && skid_count == PUPD_CREDITS, "every credit spent before the release");
 
-    // The estimator takes again from the ask price on
+    // The estimator issues again from the cycle before the ask price
     frame_start(seq++, 16'd2);
     put(field_tok(16'd2, 0, MSG_BBO, 0, 0, 32'h0020_0101));
     put(field_tok(16'd2, 0, MSG_BBO, 1, 0, inst(30)));
     put(field_tok(16'd2, 0, MSG_BBO, 2, 0, 32'd6));
     put(field_tok(16'd2, 0, MSG_BBO, 3, 0, 32'd7));
     put(field_tok(16'd2, 0, MSG_BBO, 4, 0, 32'd20));
-    ready_percent = 100;
+    issue_percent = 100;
     put(field_tok(16'd2, 0, MSG_BBO, 5, 0, 32'd22));
     book_q[s] = '{inst_id: inst(30), bid: 20, ask: 22, bid_qty: 6, ask_qty: 7, seq: frame_seq_m};
     stale_m[s] = 1'b0;
@@ -1323,10 +1381,16 @@ module tb_book;
     budget_misses = 0;
     check_latency = 1'b0;
     allow_drops = 1'b0;
-    ready_percent = 100;
-    ready_stall_pattern = 1'b0;
+    issue_percent = 100;
+    stall_pattern = 1'b0;
     field_gap = 0;
-    seen_current = 1'b0;
+    skid_count = 0;
+    credits_m = PUPD_CREDITS;
+    credits_max_out = 0;
+    strobes_checked = 0;
+    strobe_updates = 0;
+    strobe_commits = 0;
+    pupd_credit = 1'b0;
     leg_pending = 1'b0;
     foreach (lat_hist[i]) lat_hist[i] = 0;
     rst_n = 1'b0;
@@ -1356,6 +1420,9 @@ module tb_book;
     $display("updates checked %0d, invalid BBOs %0d, drops %0d, latency max %0d", updates_seen,
              invalid_count, drop_count, lat_max);
     $display("stage events checked %0d", events_checked);
+    $display("records with strobes checked %0d (%0d updates, %0d commits), most credits out %0d",
+             strobes_checked, strobe_updates, strobe_commits, credits_max_out);
+    check(credits_max_out == PUPD_CREDITS, "every credit was in use at some point");
     for (int i = 0; i < 8; i++) begin
       if (lat_hist[i] > 0) $display("  latency %0d: %0d updates", i, lat_hist[i]);
     end
