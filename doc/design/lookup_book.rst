@@ -165,6 +165,14 @@ Book
    * - ``o_leg_commit``
      - out
      - one-cycle pulse as a commit passes the leg-table reads
+   * - ``o_est_rd_en``, ``o_est_rd_pair``, ``o_cmp_rd_en``,
+       ``o_cmp_rd_pair``
+     - out
+     - estimator and comparator table reads, in the cycle the update they
+       belong to is on ``o_pupd``
+   * - ``o_est_commit``, ``o_cmp_commit``
+     - out
+     - one-cycle pulses in the cycle a commit record is on ``o_pupd``
    * - ``i_fo_wr_*``, ``o_fo_wr_done``
      - in, out
      - fan-out lane write, held until done
@@ -172,9 +180,10 @@ Book
        ``o_bk_rd_data``
      - in, in, out, out
      - software book read, held until done
-   * - ``o_pupd_valid``, ``i_pupd_ready``, ``o_pupd``
+   * - ``o_pupd_valid``, ``i_pupd_credit``, ``o_pupd``
      - out, in, out
-     - pair stream to the estimator
+     - pair stream to the estimator, one record a pulse, sent against
+       credits (see `Pair-update stream`_)
    * - ``o_ev_ingress``, ``o_ev_lookup``, ``o_ev_field``, ``o_ev_book``,
        ``o_ev_fanout``
      - out
@@ -188,7 +197,8 @@ Book
      - the initialisation walk has finished
    * - ``o_stat[0]``, ``o_stat[1]``
      - out
-     - one-cycle pulses: invalid BBO, dropped pair update
+     - one-cycle pulses, registered, so one cycle after the event: invalid
+       BBO, dropped pair update
 
 Per-slot state
 ~~~~~~~~~~~~~~
@@ -259,10 +269,12 @@ a status message (bits [7:0] of field 2), and a value above 3 is read as
      - nothing
 
 A message whose frame ends before its last word is cut off. If it is a BBO
-that has not reached its ask price, its fan-out and leg reads stop at the
-frame end and it issues nothing. A lookup result that comes back after the
-frame end of a cut-off message is ignored, so a cut-off status message
-whose result is late changes nothing.
+that has not reached its ask price, it issues nothing, and its leg reads
+stop after the frame end's cycle. A leg read in that cycle still goes out,
+because the read request does not look at the incoming token, and the entry
+it returns is ignored. A lookup result that comes back after the frame end
+of a cut-off message is ignored, so a cut-off status message whose result
+is late changes nothing.
 
 Frames, loss and commits
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -331,8 +343,11 @@ The lanes of a message that passed the check leave on ``o_pupd`` as
 ``PK_UPD`` records, in lane order, one a cycle. The first goes in the
 cycle the ask price arrives if its leg entry is there, else in the cycle
 the entry returns. Each record carries the quote of the updated slot, the
-book's epoch at the message (commits only come between messages), and the
-trace (packet sequence, message index, frame ID, message tag, lane).
+pair's two legs as the leg entry gave them (``slot[0]`` is ``slot_a`` and
+``slot[1]`` is ``slot_b``), the book's epoch at the message (commits only
+come between messages), and the trace (packet sequence, message index,
+frame ID, message tag, lane). The estimator passes the legs on, so the
+tables keyed by instrument can be read ahead of the signal further down.
 
 Every ``TOK_FRAME_END`` adds a ``PK_FRAME_END`` with ``fend = {good,
 verdict}`` and the epoch in force, and every ``TOK_COMMIT`` a ``PK_COMMIT``
@@ -343,12 +358,35 @@ and are never dropped. If they arrive while a message's updates are still
 being issued they wait in a 4-entry hold queue.
 
 Updates go through an 8-entry queue into the output register, straight
-into the register when the queue is empty. An update is dropped and
-counted (``o_stat[1]``) when, in its cycle, the queue is full and does not
-pop, or when frame-end or commit records older than it are still waiting.
-At line rate (a BBO every 8 cycles, four updates each) the queue holds at
-most one record unless the estimator holds ``i_pupd_ready`` low, so nothing
-is dropped.
+into the register when the queue is empty. A record is on ``o_pupd`` for
+exactly one cycle (``o_pupd_valid``), and the estimator always takes it into
+its skid buffer. The book may only send while it holds a credit for that
+buffer. It starts with ``PUPD_CREDITS`` (two) after reset, spends one on
+every record (updates, frame ends and commits alike) and gets one back with
+every ``i_pupd_credit`` pulse, which the estimator raises a cycle after it
+issues a record from the buffer. A credit can be spent in the cycle it comes
+back. When the estimator issues every record in the cycle it arrives, a
+credit returns two cycles after it was spent, so two credits carry one
+record a cycle. As an example, records go into the output register at
+cycles 10 and 11, which leaves no credit. The first is on ``o_pupd`` and
+issued at 11, its credit is back at 12 and pays for a third record that
+cycle, and so on.
+
+An update is dropped and counted (``o_stat[1]``) when, in its cycle, the
+queue is full and does not pop, or when frame-end or commit records older
+than it are still waiting. At line rate (a BBO every 8 cycles, four updates
+each) the queue holds at most one record unless the estimator holds records
+in its skid buffer, so nothing is dropped.
+
+The book also drives the estimator's and the comparators' table reads,
+because it holds the pair a cycle before the estimator does. In the cycle an
+update is on ``o_pupd``, ``o_est_rd_en`` and ``o_cmp_rd_en`` are high and
+``o_est_rd_pair`` and ``o_cmp_rd_pair`` carry its pair, so the data reach the
+estimator one cycle later. In the cycle a commit record is on ``o_pupd``,
+``o_est_commit`` and ``o_cmp_commit`` pulse, and both tables flip there. An
+update before the commit therefore reads the old bank and one after it the
+new bank, as the epoch rules ask. The strobes are registers loaded together
+with the output register, and frame-end records raise none of them.
 
 Stage events
 ------------
@@ -401,7 +439,7 @@ event is valid. The message-level events carry lane 0.
        for a cut
    * - ``o_ev_fanout``
      - every ``PK_UPD`` record
-     - the first cycle the record is on ``o_pupd`` (``o_pupd_valid``)
+     - the cycle the record is on ``o_pupd`` (``o_pupd_valid``)
      - 1
      - never
 
@@ -532,6 +570,48 @@ After reset the book clears the fan-out table and the book RAM, one slot a
 cycle (1,024 cycles). Until it is done ``o_init_done`` is low and fan-out
 writes and book reads wait.
 
+Unit boundary
+-------------
+
+Every output of the book that goes to another unit is driven from a
+register or from the fan-out RAM, through logic that reads no input port.
+The pair stream, its table strobes and ``o_leg_commit`` come from
+registers. The leg read request (``o_leg_rd_en``, ``o_leg_rd_pair``) is
+picked from the fan-out word as the RAM returns it, or from the lanes
+registered after it, which is what lets the first leg entry return in time
+for the update at cycle 3. ``o_stat`` goes to the status unit and on to the
+counters, so it is registered and counts one cycle after the event.
+
+The estimator's credit and the leg entry act on the pair stream in the
+cycle they arrive, and their paths end at the output register and the
+queue.
+
+.. list-table::
+   :header-rows: 1
+
+   * - result (``make pnr-synth UNIT=ut_book``)
+     - value
+   * - input-to-output paths
+     - none (``inout: PASS``)
+   * - worst setup slack against the unit constraints
+     - +19.6 ps, from the software read's slot register to ``o_bk_rd_data``
+   * - leg read request, fan-out RAM to ``o_leg_rd_pair``
+     - +126.2 ps
+   * - message effects into the usable flags
+     - +217.9 ps
+   * - cells, registers
+     - 77,591, 13,331
+
+The flags take a message's effect one cycle after the book sees it (the
+ask price of a BBO, or the status once both its result and its word are
+in). Taken in the same cycle, the status result, which comes late from the
+lookup, has to reach the flags of all 1,024 slots, and synthesis left that
+path +5.3 ps. Frame ends and loss also act a cycle after their token, so
+the order of effects is kept, and the first leg check that can read a
+changed flag comes several cycles after it is written. A software read
+whose done cycle falls in the one cycle between sees the flags from before
+the message.
+
 Latency
 -------
 
@@ -554,15 +634,22 @@ eight in the stash, then ``LKR_FULL``, a refill from the stash after a
 delete, duplicates and absent keys), 1,024 consecutive IDs and a random
 fill to ``LKR_FULL``.
 
-``make unit-book`` drives the book with its own lookup and leg-table models
-and checks the pair stream, book reads and counters against a reference
-model in the testbench, written from the rules on this page. It covers the
+``make unit-book`` drives the book with its own lookup, leg-table and
+estimator models and checks the pair stream, book reads and counters against
+a reference model in the testbench, written from the rules on this page.
+The estimator model takes every record into a skid buffer, issues the head
+in every cycle it does not hold it, and returns the credit a cycle later.
+The testbench counts the book's credits and fails a record sent without
+one, and it checks that the table reads are high exactly with an update and
+carry its pair, that the commit strobes pulse exactly with a commit record,
+and that ``slot`` matches the leg table. It covers the
 corrupted-status case above and its opposite, stale and invalid-BBO rules,
 loss, fan-out checks (disabled pair, slot not a leg, invalid lane, leg b, a
 pair on one slot, a commit between two messages of a frame), frames cut
 inside a BBO and followed at once by a commit, a loss or the next frame,
-line rate with four updates a BBO with and without short estimator stalls
-(no drop allowed), heavy backpressure (drops must match ``o_stat[1]``),
+line rate with four updates a BBO with and without short estimator holds
+(no drop allowed, and without holds every update at its cycle), an
+estimator that issues 15% of the cycles (drops must match ``o_stat[1]``),
 random traffic with bad frames, gaps, undefined status codes and commits,
 book reads and fan-out writes on quiet slots during line-rate traffic, and
 a reset in mid-frame with both software ports used in the first cycle after
@@ -587,9 +674,13 @@ walks leave no valid lookup entry and no non-zero book or fan-out word.
    * - result (``make unit-book``)
      - value
    * - checks passed
-     - 27,787, none failed
+     - 60,896, none failed
    * - stage events checked
-     - 17,678
+     - 17,657
+   * - records checked with their strobes (updates, commits)
+     - 8,282 (7,925, 106)
+   * - most credits in use at once
+     - 2 of 2
    * - tags skipped in ``test_tag_hold``
      - 125, of 129 holds (89 longer than a round of tags)
 
