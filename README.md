@@ -168,13 +168,14 @@ Each step measured alone beforehand, on the same machine under other load
 
 | figure | target | measured | command |
 | --- | --- | --- | --- |
-| decisive byte to first order beat, first group of a message | at most 20 cycles | max 20, median 17 (3,446 samples) | `make test-top` |
-| later groups of the same message (reported separately) | none | max 23, median 19 (1,258 samples) | `make test-top` |
+| decisive byte to first order beat, first group of a message | at most 20 cycles | max 20, median 17 (3,554 samples) | `make test-top` |
+| later groups of the same message (reported separately) | none | max 22, median 19 (1,344 samples) | `make test-top` |
+| first group right behind a bad frame, minimum gap, 1, 8 and 180 passed groups | at most 20 cycles | 15, 17 and 361 (known issue 4); the two rows above predate these tests | `make tb-run-behind_bad_1`, `_8`, `_max` |
 | BBO every 8 cycles, every instrument in four pairs | no drop | no drop, no estimator stall | `make test-top` (line_rate), `make unit-est` |
 | mean error against float64 after warm-up, k = 2 to 16 | 2^-8 tick | worst 1.86e-3 half tick (k = 16) | `make unit-est` |
 | variance error against float64 after warm-up, k = 2 to 16 | 1% | worst 8.3e-6 relative (k = 2) | `make unit-est` |
 | decisions from mixed epochs, 10,000 random commits at line rate | zero | zero epoch errors, every burst agrees with the model | `make test-top` (commit_random) |
-| decision log records against the model, every top-level test | every record | every record matches field by field and stamps agree with the ports, in every test but `hold_long` (known issue 3) | `make test-top` |
+| decision log records against the model, every top-level test | every record | every record matches field by field and stamps agree with the ports, in every test | `make test-top` |
 | monitor violations in ordinary traffic, reset configuration | zero | zero in every top-level test, `hold_long`'s long port holds included | `make test-top` |
 | kill request after a monitor violation | a stated number of cycles | 10 cycles after the event's timestamp with its bank idle | `make unit-mon` |
 | RTL line and branch coverage, top-level suite | 90% | lines 95.4% (3,916 of 4,103), branches 92.5% (1,907 of 2,061) | `make cov-top` |
@@ -212,48 +213,50 @@ budget of the path between two units.
    budget only, so nothing has timed the assembled block after layout, and
    the whole synthesized block's equivalence gave no answer within 2,400 s
    in an earlier attempt (each routed unit is proved on its own).
-3. `hold_long` fails as a listed known issue because of the reference
-   model: it frees a pair's release record without the backlog of releases
-   that builds up while risk, passing decisions at full rate, holds off
-   position updates, so six log records of one pair differ. The design
-   shows no monitor violation and no kill under the long holds, and every
-   burst, counter, position and tag agrees with the model.
-4. A bad frame end that has decisions to take back holds risk's starts for
+3. A bad frame end that has decisions to take back holds risk's starts for
    up to 2n + 8 cycles for n passed groups (one position write port). A
-   decision right behind it misses the latency budget, and with many passed
+   decision right behind it can miss the latency budget, and with many passed
    groups later decisions are rejected with `REJ_RISK_QUEUE`. Only replayed
-   copies and frames right behind a bad frame are affected.
-5. The log port carries one 8-beat record every 8 cycles. Four decisions a
+   copies and frames right behind a bad frame are affected. At the minimum
+   gap between frames, 8 passed groups still leave the next frame's first
+   group at 17 cycles, and `behind_bad_max` (180 groups) fails as a listed
+   known issue at 356 to 361 cycles, with 26 of 32 decisions a round
+   rejected.
+4. The log port carries one 8-beat record every 8 cycles. Four decisions a
    message at line rate fill the 256-record ring after 85 messages; the
    overflow is counted and the serials show the gap.
-6. The testbench places builder outcomes in the log order from what it saw
+5. The testbench places builder outcomes in the log order from what it saw
    at the port, and accepts a record up to four places later only across a
    risk queue reject, a kill reject or a kill abort. The interface
    specification now states those cycles, but the reference model does not
    follow them to the cycle yet. Every moved record is printed, and any
    other move fails the test (*Top-level test plan*, Decision log).
-7. A lookup-miss counter that read one less than the model (0x39 against
-   0x3a) was seen once, in a version of `release_wait` with trades and
-   status messages behind the trigger that was not kept. The kept variant,
-   `release_wait_filler`, passes, and the case was not analysed.
-8. If every message tag but the current one is held, the book hands out
+6. After its live copy is withdrawn, the arbiter replays the captured copy
+   a cycle later than its ordering rules give. A replay that is withdrawn in
+   turn then forwards one token fewer than the model. `release_wait_trades_2`
+   and `release_wait_trades_3` fail as listed known issues because that token
+   is the instrument field of a trade or status message in both their
+   rounds, so the lookup-miss counter reads two less than the model (0x46
+   against 0x48, 0x4a against 0x4c). The replayed messages' `ts_base` is a
+   cycle later than the model's too, which no check compares.
+7. If every message tag but the current one is held, the book hands out
    the next tag anyway and an assertion reports it. That real traffic
    cannot hold that many is argued in the monitor document, not proved.
-9. The integrity monitor is large: 158,416 cells in its own layout, because
+8. The integrity monitor is large: 158,416 cells in its own layout, because
    its per-bank records are flops.
-10. The deadline check finds a stuck trigger within a bound (6 to 21 cycles
-    after expiry with its bank idle), and cooldowns and pending timeouts end
-    within the FSM's scan window, not at an exact cycle. The pending-timeout
-    bound was not derived again after the builder's sent pairs moved a
-    cycle later.
-11. Proofs are at small sizes. The builder is proved at a queue of four and
+9. The deadline check finds a stuck trigger within a bound (6 to 21 cycles
+   after expiry with its bank idle), and cooldowns and pending timeouts end
+   within the FSM's scan window, not at an exact cycle. The pending-timeout
+   bound was not derived again after the builder's sent pairs moved a
+   cycle later.
+10. Proofs are at small sizes. The builder is proved at a queue of four and
     four pairs, without its sent pairs and held tags, and the log at its
     ring only. The Murphi model's 128-descriptor queues never fill, so it
     says nothing of a full queue. The first packet after reset or a
     resynchronisation is forwarded only after its frame ends.
-12. The RAM tiles are chosen by the macros' outline area, without halo, pin
+11. The RAM tiles are chosen by the macros' outline area, without halo, pin
     rows or straps, so narrow macros can still win (the pair table's
     software copy takes 34 macros where 16 wider ones would do).
-13. The newest logic has no planted-fault row: the take-back of bad frames'
+12. The newest logic has no planted-fault row: the take-back of bad frames'
     reservations in risk, the tag allocator and the held-tag counters, and
     the new lines of the FSM, risk and the builder.
