@@ -122,8 +122,8 @@ module ut_book_issue
   assign current = (index_r < rec_count_r) ? rec_r[index_r[LANE_W-1:0]] : i_rec;
   assign resolve = pending && available;
 
-  // A credit that comes back can be spent in the same cycle, so two credits
-  // keep one record a cycle going
+  // A credit is spent in the cycle it comes back, which closes the loop in
+  // two cycles and keeps one record a cycle going
   assign credit_ok = (credit_r != '0) || i_pupd_credit;
 
   // Queue input: a lane first, then the hold queue, then a new record
@@ -312,6 +312,14 @@ module ut_book_issue
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_pupd_credit |-> (32'(credit_r) < PUPD_CREDITS))
   else $error("ut_book_issue: credit returned for a record that was not sent");
+
+  // The next count is taken wide and signed, because the register itself
+  // wraps within its range
+  a_credits_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ((int'(credit_r) + int'(i_pupd_credit) - int'(send)) >= 0) &&
+      ((int'(credit_r) + int'(i_pupd_credit) - int'(send)) <= int'(PUPD_CREDITS)))
+  else $error("ut_book_issue: credit count leaves 0 to PUPD_CREDITS");
 
   a_strobes_with_record :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

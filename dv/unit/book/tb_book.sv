@@ -146,6 +146,16 @@ module tb_book;
   int strobe_updates;
   int strobe_commits;
 
+  // Pair records and credit pulses by cycle, kept while a test asks for them
+  typedef struct {
+    longint unsigned cycle;
+    pupd_t rec;
+  } stream_item_t;
+
+  bit log_stream;
+  stream_item_t stream_log[$];
+  longint unsigned credit_log[$];
+
   initial begin
     clk = 1'b0;
     forever #1 clk = ~clk;
@@ -527,9 +537,16 @@ module tb_book;
       check(credits_m > 0, "pair record sent without a credit");
       credits_m--;
       skid_count++;
+      check(skid_count <= PUPD_CREDITS, $sformatf(
+            "estimator skid buffer overflow, %0d records in %0d entries", skid_count,
+            PUPD_CREDITS));
       if (PUPD_CREDITS - credits_m > credits_max_out) credits_max_out = PUPD_CREDITS - credits_m;
     end
     if (pupd_credit) credits_m++;
+    check(credits_m >= 0 && credits_m <= PUPD_CREDITS, $sformatf(
+          "book credit count %0d outside 0 to %0d", credits_m, PUPD_CREDITS));
+    if (log_stream && pupd_valid) stream_log.push_back('{cycle: cycle, rec: pupd});
+    if (log_stream && pupd_credit) credit_log.push_back(cycle);
     if (pupd_valid || est_rd_en || cmp_rd_en || est_commit || cmp_commit) begin
       strobes_checked++;
       if (update) strobe_updates++;
@@ -1294,7 +1311,7 @@ module tb_book;
     field_gap = 0;
     s = id_slot[inst(30)];
 
-    // Ten records: two spend the credits and eight fill the queue
+    // Eleven records: three spend the credits and eight fill the queue
     issue_percent = 0;
     frame_start(seq++, 16'd1);
     bbo(16'd1, 0, inst(5), 5, 5, 10, 12);
@@ -1302,15 +1319,18 @@ module tb_book;
     frame_end(16'd1, VRD_GOOD);
     frame_start(seq++, 16'd3);
     frame_end(16'd3, VRD_GOOD);
+    frame_start(seq++, 16'd4);
+    frame_end(16'd4, VRD_GOOD);
 
     // The commit disables the pairs of lanes 0 to 2 and goes to the hold queue
     for (int l = 0; l < FANOUT - 1; l++) begin
       pair_t p = fo_model[s][l][PAIR_W-1:0];
       set_pair(p, 1'b0, legs_shadow[p].slot_a, legs_shadow[p].slot_b);
     end
-    commit(16'd3, 16'd14);
-    check(expect_q.size() == 2 * FANOUT + 3 - PUPD_CREDITS, $sformatf(
-          "%0d records waiting before the release", expect_q.size()));
+    commit(16'd4, 16'd14);
+    check(expect_q.size() == ut_book_pkg::PUPD_QUEUE_DEPTH + 1, $sformatf(
+          "%0d records waiting before the release, the commit not in the hold queue",
+          expect_q.size()));
     check(credits_m == 0 && skid_count == PUPD_CREDITS, "every credit spent before the release");
 
     // The estimator issues again from the cycle before the ask price
@@ -1332,6 +1352,114 @@ module tb_book;
     frame_end(16'd2, VRD_GOOD);
     drain();
     check(drop_count == drops_before, "no drop after the held commit left");
+  endtask
+
+  // Cycles of the logged records of one message, in stream order
+  function automatic void message_cycles(frame_id_t frame_id, msg_idx_t msg_idx,
+                                         ref longint unsigned cycles[$]);
+    cycles.delete();
+    foreach (stream_log[i]) begin
+      if (stream_log[i].rec.kind == PK_UPD && stream_log[i].rec.trace.frame_id == frame_id &&
+          stream_log[i].rec.trace.msg_idx == msg_idx) begin
+        cycles.push_back(stream_log[i].cycle);
+      end
+    end
+  endfunction
+
+  function automatic int commit_index(epoch_t epoch);
+    foreach (stream_log[i]) begin
+      if (stream_log[i].rec.kind == PK_COMMIT && stream_log[i].rec.epoch == epoch) return i;
+    end
+    return -1;
+  endfunction
+
+  // Four lanes on consecutive cycles right behind a commit token, first with
+  // the estimator issuing every record as it arrives, then with the commit
+  // and the lanes waiting in the queue until the estimator resumes. The
+  // second half needs every returned credit spent in the cycle it arrives.
+  task automatic test_commit_then_lanes();
+    seq_t seq = 64'd1600;
+    longint unsigned lanes[$];
+    longint unsigned release_cycle;
+    longint unsigned first_credit;
+    int at;
+    int gaps;
+    reset_all();
+    wait_init();
+    standard_setup(16'd30);
+    open_all(seq++);
+    field_gap = 0;
+    check_latency = 1'b1;
+    log_stream = 1'b1;
+    stream_log.delete();
+    credit_log.delete();
+
+    // Straight through: the commit token right after a BBO, the next BBO
+    // right after the commit
+    frame_start(seq++, 16'd1);
+    bbo(16'd1, 0, inst(7), 5, 5, 10, 12);
+    commit(16'd1, 16'd31);
+    bbo(16'd1, 1, inst(17), 5, 5, 10, 12);
+    frame_end(16'd1, VRD_GOOD);
+    drain();
+    check_latency = 1'b0;
+    message_cycles(16'd1, 1, lanes);
+    at = commit_index(16'd31);
+    check(lanes.size() == FANOUT, $sformatf("%0d lanes after the commit", lanes.size()));
+    check(at >= 0 && stream_log[at].cycle < lanes[0], "commit record ahead of the lanes");
+    for (int l = 1; l < lanes.size(); l++) begin
+      check(lanes[l] == lanes[l-1] + 1, $sformatf(
+            "lane %0d after the commit at cycle %0d, the lane before at %0d", l, lanes[l],
+            lanes[l-1]));
+    end
+
+    // Held: the estimator takes three records and issues none, so the commit
+    // and the next BBO's lanes wait in the queue
+    stream_log.delete();
+    credit_log.delete();
+    issue_percent = 0;
+    frame_start(seq++, 16'd2);
+    bbo(16'd2, 0, inst(7), 6, 6, 11, 13);
+    commit(16'd2, 16'd32);
+    bbo(16'd2, 1, inst(17), 6, 6, 11, 13);
+    frame_end(16'd2, VRD_GOOD);
+    idle(6);
+    check(credits_m == 0 && skid_count == PUPD_CREDITS, "every credit spent while held");
+    check(expect_q.size() == 2 * FANOUT + 2 - PUPD_CREDITS, $sformatf(
+          "%0d records waiting in the book", expect_q.size()));
+    release_cycle = cycle;
+    issue_percent = 100;
+    drain();
+
+    // The first credit back is spent at once, and from then on the records
+    // leave one a cycle until the queue is empty
+    first_credit = '1;
+    foreach (credit_log[i]) begin
+      if (credit_log[i] > release_cycle) begin
+        first_credit = credit_log[i];
+        break;
+      end
+    end
+    at = 0;
+    while (at < stream_log.size() && stream_log[at].cycle <= first_credit) at++;
+    check(at < stream_log.size() && stream_log[at].cycle == first_credit + 1, $sformatf(
+          "first record after the release at cycle %0d, first credit back at %0d",
+          (at < stream_log.size()) ? stream_log[at].cycle : 0, first_credit));
+    gaps = 0;
+    for (int i = at + 1; i < stream_log.size(); i++) begin
+      if (stream_log[i].cycle != stream_log[i-1].cycle + 1) gaps++;
+    end
+    check(gaps == 0, $sformatf("%0d gaps in the stream after the release", gaps));
+    message_cycles(16'd2, 1, lanes);
+    at = commit_index(16'd32);
+    check(lanes.size() == FANOUT && at >= 0, "commit and four lanes after the release");
+    if (lanes.size() == FANOUT && at >= 0) begin
+      check(stream_log[at].cycle > first_credit && lanes[0] == stream_log[at].cycle + 1 &&
+            lanes[FANOUT-1] == stream_log[at].cycle + FANOUT, $sformatf(
+            "commit at cycle %0d and lanes at %0d to %0d, not five cycles in a row",
+            stream_log[at].cycle, lanes[0], lanes[FANOUT-1]));
+    end
+    log_stream = 1'b0;
   endtask
 
   // Groups held at the order port for longer than a round of tags: their
@@ -1390,6 +1518,7 @@ module tb_book;
     strobes_checked = 0;
     strobe_updates = 0;
     strobe_commits = 0;
+    log_stream = 1'b0;
     pupd_credit = 1'b0;
     leg_pending = 1'b0;
     foreach (lat_hist[i]) lat_hist[i] = 0;
@@ -1415,6 +1544,7 @@ module tb_book;
     test_random();
     test_reset_in_traffic();
     test_hold_release();
+    test_commit_then_lanes();
     test_tag_hold();
 
     $display("updates checked %0d, invalid BBOs %0d, drops %0d, latency max %0d", updates_seen,
