@@ -84,10 +84,12 @@ mutants: tb-cases
 	  --total $(BUILD)/totals/mutants.txt
 
 # RAM macros of synthesized netlists by wrapper instance, as LABEL=NETLIST
-# pairs (MACRO_TABLE_FLAGS=--rst gives a list-table)
+# pairs, with their outline and their area with the layout's rows' halo
+# (MACRO_TABLE_FLAGS=--rst gives a list-table)
 MACRO_RUNS ?= netlist=$(SYNTH_DIR)/$(TOP).v
 macro-table:
-	$(PYTHON) syn/macro_table.py $(MACRO_RUNS) --lef-dir $(PLATFORM_DIR)/lef $(MACRO_TABLE_FLAGS)
+	$(PYTHON) syn/macro_table.py $(MACRO_RUNS) --lef-dir $(PLATFORM_DIR)/lef \
+	  --layout-config syn/layout/config.mk --tile-pkg rtl/common/ut_ram_tile_pkg.sv $(MACRO_TABLE_FLAGS)
 
 # Murphi models of the arbiter, outside CI
 model:

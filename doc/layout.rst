@@ -526,6 +526,10 @@ spoils the whole array.
    * - ``make gl-reset``
      - the same netlist
      - passed
+   * - ``make gl-main``, ``make gl-reset``
+     - ``make synth`` (high effort) with the halo in the RAM tile choice
+       (*Synthesis*, RAM macros)
+     - both passed, the same latencies
    * - ``make gl-reset``
      - ``make synth SYNTH_EFFORT=medium`` of 9bc53ff
      - passed

@@ -70,21 +70,36 @@ wrapper reads in one cycle, as the behavioural array does.
 
 ``ut_ram_tile_pkg`` lists every macro of both families with its depth, its
 width and its outline from the platform's LEF. ``pick`` takes the macro
-whose grid covers the array in the least outline area and, among equals,
-in the fewest macros. Unused words and bits cost their share of the
-outline. For example, the estimator's pair state has 512 words of 404
-bits. A grid of 16 x 9 register files of 32 x 46 wastes the fewest bits but
-takes 14,709 um2, while 4 x 7 register files of 128 x 64 take 7,865 um2.
-The earlier choice counted bits only and put most arrays of 33 to 46 bits
-on stacks of 32 x 46 register files, which cost about twice the outline
-per bit of a 128 x 64 one, and each macro brings its own pin row, halo and
-power straps.
+whose grid covers the array in the least area and, among equals, in the
+fewest macros. The area of a macro is its outline grown by the room that
+the layout keeps free around it, 4 um on each side across and 2 um above
+and below, so a 512 x 8 macro (4.18 x 42.0 um) counts as 12.18 x 46.0 um.
+Unused words and bits cost their share of that area.
 
-The table gives the macros of every wrapper before the change
-(``make synth SYNTH_EFFORT=medium`` on commit 33f1125) and after it
-(``make synth``). Tiles are rows x columns of one array, and ``[*]`` merges
-the copies of a generate loop that are tiled alike. The area is the LEF
-outline without halo.
+That room is the rows' halo of the layout config (``MACRO_ROWS_HALO_X`` and
+``MACRO_ROWS_HALO_Y``). The layout cuts the standard cell rows that far
+from every macro, so no cell is ever placed there. The placement halo
+(``MACRO_PLACE_HALO``, 6 um across and 4 um up and down) is not kept free
+by the router's macro placer. In a floorplan of the lookup with 24 macros
+of 512 x 8 (``make pnr-flow UNIT=ut_inst_lookup LAYOUT_STAGE=floorplan`` on
+commit dad1b98), it set two macros 0.26 um apart across, where their pin
+edges face away from each other, and stacked others 0.31 um apart, while
+the nearest row was 4.02 um from a macro across and 2.12 um above or below.
+The package holds the halo as two constants, and ``make macro-table`` fails
+when they differ from the layout config. Where two macros nearly abut, their
+halos overlap, so the figure overstates the area of a tight column a little.
+
+Counted by outline alone, narrow macros won where they cost more in the
+layout. The pair table's software copy (512 x 267) took 34 macros of
+512 x 8 (5,969 um2 of outline) rather than 16 of 256 x 34 (6,001 um2), but
+with the halo the 34 take 19,050 um2 and the 16 take 12,461 um2. It now
+takes 10 macros of 256 x 64, which take 11,371 um2 with the halo.
+
+The table gives the macros of every wrapper before the change (``make
+synth`` on commit dad1b98) and after it (``make synth``). Tiles are rows x
+columns of one array, and ``[*]`` merges the copies of a generate loop that
+are tiled alike. The area is given as the LEF outline and with the rows'
+halo on every side.
 
 .. list-table::
    :header-rows: 1
@@ -94,302 +109,387 @@ outline without halo.
      - before tiles
      - before count
      - before um2
+     - before um2 with halo
      - after macro
      - after tiles
      - after count
      - after um2
+     - after um2 with halo
    * - ``u_arbiter.g_line[*].u_standby.u_ring``
      - ``fakeregfile_128x64``
      - 8 x 1, 2 arrays
      - 16
      - 4494.3
+     - 9842.2
      - ``fakeregfile_128x64``
      - 8 x 1, 2 arrays
      - 16
      - 4494.3
+     - 9842.2
    * - ``u_arbiter.g_line[*].u_standby.u_seq``
      - ``fakeregfile_128x64``
      - 1 x 1, 2 arrays
      - 2
      - 561.8
+     - 1230.3
      - ``fakeregfile_128x64``
      - 1 x 1, 2 arrays
      - 2
      - 561.8
+     - 1230.3
    * - ``u_audit.u_history.g_lane[*].u_table``
      - ``fakeregfile_128x64``
      - 4 x 1, 7 arrays
      - 28
      - 7865.1
+     - 17223.8
      - ``fakeregfile_128x64``
      - 4 x 1, 7 arrays
      - 28
      - 7865.1
+     - 17223.8
    * - ``u_audit.u_history.g_msg[*].u_table``
      - ``fakeregfile_128x64``
      - 1 x 1, 4 arrays
      - 4
      - 1123.6
+     - 2460.5
      - ``fakeregfile_128x64``
      - 1 x 1, 4 arrays
      - 4
      - 1123.6
+     - 2460.5
    * - ``u_audit.u_queue.u_out_fifo.u_ram``
      - ``fakeregfile_128x64``
      - 1 x 4
      - 4
      - 1123.6
+     - 2460.5
      - ``fakeregfile_128x64``
      - 1 x 4
      - 4
      - 1123.6
+     - 2460.5
    * - ``u_audit.u_queue.u_rej_fifo.u_ram``
      - ``fakeregfile_128x64``
      - 1 x 4
      - 4
      - 1123.6
+     - 2460.5
      - ``fakeregfile_128x64``
      - 1 x 4
      - 4
      - 1123.6
+     - 2460.5
    * - ``u_audit.u_ring.u_ring``
      - ``fakeregfile_128x64``
      - 2 x 8
      - 16
      - 4494.3
+     - 9842.2
      - ``fakeregfile_128x64``
      - 2 x 8
      - 16
      - 4494.3
+     - 9842.2
    * - ``u_book.u_fanout.u_ram``
-     - ``fakeram_64x20``
-     - 16 x 2
-     - 32
-     - 1906.7
      - ``fakeram_512x8``
      - 2 x 5
      - 10
      - 1755.6
+     - 5602.8
+     - ``fakeram_256x64``
+     - 4 x 1
+     - 4
+     - 2809.0
+     - 4548.5
    * - ``u_book.u_ram``
      - ``fakeram7_256x32``
      - 4 x 7
      - 28
      - 9831.4
-     - ``fakeram7_256x32``
-     - 4 x 7
-     - 28
-     - 9831.4
+     - 21071.7
+     - ``fakeram7_256x256``
+     - 4 x 1
+     - 4
+     - 11172.0
+     - 14520.0
    * - ``u_builder.u_members.u_ram``
-     - ``fakeregfile_32x46``
-     - 8 x 4
-     - 32
-     - 3268.6
      - ``fakeregfile_128x64``
      - 2 x 3
      - 6
      - 1685.4
+     - 3690.8
+     - ``fakeregfile_128x64``
+     - 2 x 3
+     - 6
+     - 1685.4
+     - 3690.8
    * - ``u_cfg.u_limit.u_soft_ram``
      - ``fakeram7_256x32``
      - 8 x 1
      - 8
      - 2809.0
-     - ``fakeram7_256x32``
-     - 8 x 1
-     - 8
-     - 2809.0
+     - 6020.5
+     - ``fakeram7_2048x39``
+     - 1 x 1
+     - 1
+     - 3387.0
+     - 4833.1
    * - ``u_cfg.u_limit.u_stage_ram``
-     - ``fakeregfile_32x46``
-     - 64 x 1
-     - 64
-     - 6537.2
      - ``fakeregfile_128x64``
      - 16 x 1
      - 16
      - 4494.3
+     - 9842.2
+     - ``fakeregfile_128x64``
+     - 16 x 1
+     - 16
+     - 4494.3
+     - 9842.2
    * - ``u_cfg.u_pair.u_bkt_ram``
-     - ``fakeregfile_32x46``
-     - 16 x 1
-     - 16
-     - 1634.3
      - ``fakeregfile_128x64``
      - 4 x 1
      - 4
      - 1123.6
+     - 2460.5
+     - ``fakeregfile_128x64``
+     - 4 x 1
+     - 4
+     - 1123.6
+     - 2460.5
    * - ``u_cfg.u_pair.u_cmp_ram``
-     - ``fakeregfile_32x46``
-     - 16 x 1
-     - 16
-     - 1634.3
      - ``fakeregfile_128x64``
      - 4 x 1
      - 4
      - 1123.6
+     - 2460.5
+     - ``fakeregfile_128x64``
+     - 4 x 1
+     - 4
+     - 1123.6
+     - 2460.5
    * - ``u_cfg.u_pair.u_est_ram``
-     - ``fakeregfile_32x46``
-     - 16 x 2
-     - 32
-     - 3268.6
      - ``fakeregfile_128x64``
      - 4 x 2
      - 8
      - 2247.2
+     - 4921.1
+     - ``fakeregfile_128x64``
+     - 4 x 2
+     - 8
+     - 2247.2
+     - 4921.1
    * - ``u_cfg.u_pair.u_fsm_ram``
-     - ``fakeregfile_32x46``
-     - 16 x 2
-     - 32
-     - 3268.6
      - ``fakeregfile_128x64``
      - 4 x 2
      - 8
      - 2247.2
+     - 4921.1
+     - ``fakeregfile_128x64``
+     - 4 x 2
+     - 8
+     - 2247.2
+     - 4921.1
    * - ``u_cfg.u_pair.u_leg_ram``
-     - ``fakeregfile_32x46``
-     - 16 x 1
-     - 16
-     - 1634.3
      - ``fakeregfile_128x64``
      - 4 x 1
      - 4
      - 1123.6
+     - 2460.5
+     - ``fakeregfile_128x64``
+     - 4 x 1
+     - 4
+     - 1123.6
+     - 2460.5
    * - ``u_cfg.u_pair.u_soft_ram``
-     - ``fakeram7_256x34``
-     - 2 x 8
-     - 16
-     - 6001.0
      - ``fakeram_512x8``
      - 1 x 34
      - 34
      - 5969.0
+     - 19049.5
+     - ``fakeram_256x64``
+     - 2 x 5
+     - 10
+     - 7022.4
+     - 11371.2
    * - ``u_est.u_state``
-     - ``fakeregfile_32x46``
-     - 16 x 9
-     - 144
-     - 14708.7
      - ``fakeregfile_128x64``
      - 4 x 7
      - 28
      - 7865.1
+     - 17223.8
+     - ``fakeregfile_128x64``
+     - 4 x 7
+     - 28
+     - 7865.1
+     - 17223.8
    * - ``u_fsm.u_held_dec_ram``
      - ``fakeregfile_128x64``
      - 2 x 1
      - 2
      - 561.8
+     - 1230.3
      - ``fakeregfile_128x64``
      - 2 x 1
      - 2
      - 561.8
+     - 1230.3
    * - ``u_fsm.u_held_rpt_ram``
      - ``fakeregfile_128x64``
      - 2 x 1
      - 2
      - 561.8
+     - 1230.3
      - ``fakeregfile_128x64``
      - 2 x 1
      - 2
      - 561.8
+     - 1230.3
    * - ``u_fsm.u_ref_ram``
-     - ``fakeregfile_32x46``
-     - 8 x 4
-     - 32
-     - 3268.6
      - ``fakeregfile_128x64``
      - 2 x 3
      - 6
      - 1685.4
+     - 3690.8
+     - ``fakeregfile_128x64``
+     - 2 x 3
+     - 6
+     - 1685.4
+     - 3690.8
    * - ``u_fsm.u_rel_ram``
-     - ``fakeregfile_32x46``
-     - 16 x 2
-     - 32
-     - 3268.6
      - ``fakeregfile_128x64``
      - 4 x 2
      - 8
      - 2247.2
+     - 4921.1
+     - ``fakeregfile_128x64``
+     - 4 x 2
+     - 8
+     - 2247.2
+     - 4921.1
    * - ``u_fsm.u_scan.u_timer_ram``
-     - ``fakeregfile_32x46``
-     - 8 x 1
-     - 8
-     - 817.2
      - ``fakeregfile_128x64``
      - 2 x 1
      - 2
      - 561.8
+     - 1230.3
+     - ``fakeregfile_128x64``
+     - 2 x 1
+     - 2
+     - 561.8
+     - 1230.3
    * - ``u_fsm.u_serial_ram``
-     - ``fakeregfile_32x46``
-     - 8 x 1
-     - 8
-     - 817.2
      - ``fakeregfile_128x64``
      - 2 x 1
      - 2
      - 561.8
+     - 1230.3
+     - ``fakeregfile_128x64``
+     - 2 x 1
+     - 2
+     - 561.8
+     - 1230.3
    * - ``u_lookup.g_way[*].u_ram``
-     - ``fakeram_64x22``
-     - 16 x 2, 2 arrays
-     - 64
-     - 4222.0
      - ``fakeram_512x8``
      - 2 x 6, 2 arrays
      - 24
      - 4213.4
+     - 13446.7
+     - ``fakeram_256x64``
+     - 4 x 1, 2 arrays
+     - 8
+     - 5617.9
+     - 9097.0
    * - ``u_risk.u_buckets.u_tat_ram``
      - ``fakeregfile_128x64``
      - 2 x 1
      - 2
      - 561.8
+     - 1230.3
      - ``fakeregfile_128x64``
      - 2 x 1
      - 2
      - 561.8
+     - 1230.3
    * - ``u_risk.u_pos_ram0``
-     - ``fakeregfile_32x46``
-     - 32 x 2
-     - 64
-     - 6537.2
      - ``fakeregfile_128x64``
      - 8 x 2
      - 16
      - 4494.3
+     - 9842.2
+     - ``fakeregfile_128x64``
+     - 8 x 2
+     - 16
+     - 4494.3
+     - 9842.2
    * - ``u_risk.u_pos_ram1``
-     - ``fakeregfile_32x46``
-     - 32 x 2
-     - 64
-     - 6537.2
      - ``fakeregfile_128x64``
      - 8 x 2
      - 16
      - 4494.3
+     - 9842.2
+     - ``fakeregfile_128x64``
+     - 8 x 2
+     - 16
+     - 4494.3
+     - 9842.2
+   * - ``u_risk.u_undo.u_log``
+     - ``fakeregfile_128x64``
+     - 4 x 2
+     - 8
+     - 2247.2
+     - 4921.1
+     - ``fakeregfile_128x64``
+     - 4 x 2
+     - 8
+     - 2247.2
+     - 4921.1
    * - total
      -
      -
-     - 788
-     - 104442.2
+     - 320
+     - 85251.9
+     - 198060.6
      -
      -
-     - 312
-     - 83004.8
+     - 243
+     - 90681.8
+     - 177239.1
 
 ``make macro-table`` prints this table from the netlists, for example::
 
    make macro-table MACRO_RUNS="before=OLD/ut_t2t_top.v after=NEW/ut_t2t_top.v" MACRO_TABLE_FLAGS=--rst
 
-The block went from 788 macros to 312, and their outline from
-104,442 um2 to 83,005 um2. Every 1R1W array now sits on register files of
-128 x 64. The book's fan-out table (1,024 x 36) and the lookup ways
-(1,024 x 43) moved from 64 x 20 and 64 x 22 macros to 512 x 8 ones. The pair
-table's software copy (512 x 267) moved the other way, from 16 macros of
-256 x 34 to 34 of 512 x 8, which take 32 um2 less. The medium-effort
-netlist has the same macros as the high-effort one.
+The block went from 320 macros to 243. Their outline grew from 85,252 um2
+to 90,682 um2 (6%), and their area with the halo fell from 198,061 um2 to
+177,239 um2 (11%). Five arrays in three units changed:
+
+* the lookup ways (1,024 x 43, two arrays) from 2 x 6 macros of 512 x 8 to
+  4 x 1 of 256 x 64 each;
+* the book's fan-out table (1,024 x 36) from 2 x 5 macros of 512 x 8 to
+  4 x 1 of 256 x 64;
+* the book's instrument table (1,024 x 224) from 4 x 7 macros of 256 x 32
+  to 4 x 1 of 256 x 256;
+* the pair table's software copy (512 x 267) from 1 x 34 macros of 512 x 8
+  to 2 x 5 of 256 x 64;
+* the limit table's software copy (2,048 x 32) from 8 x 1 macros of
+  256 x 32 to a single 2,048 x 39.
+
+Every 1R1W array stays on register files of 128 x 64. Before this, the
+choice counted the outline without halo, and before that the bits alone,
+which put most arrays of 33 to 46 bits on stacks of 32 x 46 register files
+(788 macros in all).
 
 Unit and top-level simulations build the wrappers as behavioural arrays,
-so ``make unit-common`` checks the tiles on their own. It drives five tiled
+so ``make unit-common`` checks the tiles on their own. It drives six tiled
 wrappers on the gate-level macro models of ``syn/gl`` beside behavioural
 wrappers of the same shape, with random reads, writes and idle cycles, and
 compares the read data after every cycle. The shapes are single-port
-1,024 x 36 (2 x 5 of 512 x 8), 1,024 x 224 (4 x 7 of 256 x 32) and 512 x 267
-(1 x 34 of 512 x 8), and 1R1W 512 x 404 (4 x 7 of 128 x 64) and 1,024 x 60
-(8 x 1 of 128 x 64). The gate-level runs below use the tiles of the whole
-block.
+1,024 x 36 (4 x 1 of 256 x 64), 1,024 x 224 (4 x 1 of 256 x 256), 512 x 267
+(2 x 5 of 256 x 64) and 2,048 x 32 (one 2,048 x 39), and 1R1W 512 x 404
+(4 x 7 of 128 x 64) and 1,024 x 60 (8 x 1 of 128 x 64). The gate-level runs
+below use the tiles of the whole block.
 
 Constraints
 -----------
@@ -523,6 +623,40 @@ below were made again on its high-effort netlist.
 The eight macros more than before are the 512-deep log of reservations in
 risk's take-back.
 
+With the halo in the tile choice (see RAM macros) the same RTL gave these
+figures:
+
+.. list-table::
+   :header-rows: 1
+
+   * - make call
+     - worst setup slack (ps)
+     - cells
+     - registers
+     - macros
+     - area (um2)
+     - latest path
+   * - ``make synth SYNTH_EFFORT=medium``
+     - 22.0
+     - 531,827
+     - 115,248
+     - 243
+     - 164,657.8
+     - the same log builder path as above
+   * - ``make synth``
+     - 1.2
+     - 522,525
+     - 116,546
+     - 243
+     - 164,927.3
+     - the same standby buffer path as above
+
+At high effort the area grew by 5,497 um2, nearly all of it the macros'
+outline (5,430 um2), because the synthesis area counts the outline and not
+the halo. Neither latest path has a RAM in it, and their 8.8 ps and 12.9 ps
+less slack are within the spread between runs of a changed netlist
+described below. Both netlists have the same macros.
+
 At medium effort the new choice saves 12,452 cells and 12,123 um2 (7%).
 The cells were not traced. The likely source is the row selects, which
 shrink from up to 64 rows to at most 16. The tiles' RTL holds 37 fewer
@@ -541,8 +675,9 @@ medium in slack, although it also builds at medium and keeps the better
 result. It judges by period and area together, so a small loss of slack
 for less area is expected.
 
-The gate-level runs took the high-effort netlist of the area choice, and
-again the high-effort netlist of the final RTL, with the same results:
+The gate-level runs took the high-effort netlist of the area choice, again
+the high-effort netlist of the final RTL, and the high-effort netlist with
+the halo in the tile choice, each time with the same results:
 
 .. list-table::
    :header-rows: 1

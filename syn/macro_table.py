@@ -11,6 +11,8 @@ INSTANCE = re.compile(r"^\s*(fake(?:ram|regfile)\w*)\s+(\\\S+|\w+)\s*\(")
 TILE_PATH = re.compile(r"^(?P<array>.+)\.g_macro\.u_tiles\.g_row\[(?P<row>\d+)\]"
                        r"\.g_col\[(?P<col>\d+)\]\.u_macro\.g_(?P<kind>\w+)\.u_macro$")
 LEF_SIZE = re.compile(r"^\s*SIZE\s+([\d.]+)\s+BY\s+([\d.]+)\s*;", re.MULTILINE)
+CONFIG_HALO = re.compile(r"^\s*export\s+MACRO_ROWS_HALO_([XY])\s*\??=\s*([\d.]+)\s*$", re.MULTILINE)
+PKG_HALO = re.compile(r"^\s*parameter\s+int\s+unsigned\s+HALO_([XY])_NM\s*=\s*(\d+)\s*;", re.MULTILINE)
 
 
 def fail(message):
@@ -73,7 +75,7 @@ def collapse(arrays):
     return rows
 
 
-def lef_area(lef_dir, macro, cache):
+def lef_size(lef_dir, macro, cache):
     if macro not in cache:
         path = lef_dir / f"{macro}.lef"
         if not path.is_file():
@@ -81,8 +83,29 @@ def lef_area(lef_dir, macro, cache):
         size = LEF_SIZE.search(path.read_text())
         if not size:
             fail(f"no SIZE in {path}")
-        cache[macro] = float(size.group(1)) * float(size.group(2))
+        cache[macro] = (float(size.group(1)), float(size.group(2)))
     return cache[macro]
+
+
+def read_halo(config, package):
+    """Rows' halo of the layout config in um, which the tile package must carry too."""
+    found = dict(CONFIG_HALO.findall(config.read_text())) if config.is_file() else {}
+    if sorted(found) != ["X", "Y"]:
+        fail(f"{config} does not set MACRO_ROWS_HALO_X and MACRO_ROWS_HALO_Y")
+    halo = (float(found["X"]), float(found["Y"]))
+    if package:
+        in_package = dict(PKG_HALO.findall(package.read_text())) if package.is_file() else {}
+        if sorted(in_package) != ["X", "Y"]:
+            fail(f"{package} does not set HALO_X_NM and HALO_Y_NM")
+        if (int(in_package["X"]), int(in_package["Y"])) != tuple(round(value * 1000) for value in halo):
+            fail(f"{package} has a halo of {in_package['X']} x {in_package['Y']} nm, "
+                 f"{config} one of {halo[0]} x {halo[1]} um")
+    return halo
+
+
+def macro_area(lef_dir, macro, cache, halo=(0.0, 0.0)):
+    width, height = lef_size(lef_dir, macro, cache)
+    return (width + 2 * halo[0]) * (height + 2 * halo[1])
 
 
 def rst_cell(cell, literal):
@@ -99,8 +122,16 @@ def main():
     parser.add_argument("netlists", nargs="+", metavar="LABEL=NETLIST")
     parser.add_argument("--lef-dir", type=pathlib.Path,
                         help="macro LEF folder, for the outline area of each row")
+    parser.add_argument("--layout-config", type=pathlib.Path,
+                        help="layout config whose rows' halo is added around each macro (needs --lef-dir)")
+    parser.add_argument("--tile-pkg", type=pathlib.Path,
+                        help="RAM tile package, whose halo must match the layout config's")
     parser.add_argument("--rst", action="store_true", help="print a list-table")
     args = parser.parse_args()
+
+    if args.layout_config and not args.lef_dir:
+        fail("--layout-config needs --lef-dir")
+    halo = read_halo(args.layout_config, args.tile_pkg) if args.layout_config else None
 
     runs = []
     for item in args.netlists:
@@ -116,18 +147,22 @@ def main():
         header += [f"{label} macro", f"{label} tiles", f"{label} count"]
         if args.lef_dir:
             header.append(f"{label} um2")
+        if halo:
+            header.append(f"{label} um2 with halo")
     lines = []
     for array in sorted(set().union(*(rows for _, rows in runs))):
         line = [array]
         for _, rows in runs:
             if array not in rows:
-                line += ["-", "-", "0"] + (["0.0"] if args.lef_dir else [])
+                line += ["-", "-", "0"] + (["0.0"] if args.lef_dir else []) + (["0.0"] if halo else [])
                 continue
             (macro, tile_rows, tile_cols, count), copies = rows[array]
             tiles = f"{tile_rows} x {tile_cols}" + (f", {copies} arrays" if copies > 1 else "")
             line += [macro, tiles, str(count * copies)]
             if args.lef_dir:
-                line.append(f"{count * copies * lef_area(args.lef_dir, macro, sizes):.1f}")
+                line.append(f"{count * copies * macro_area(args.lef_dir, macro, sizes):.1f}")
+            if halo:
+                line.append(f"{count * copies * macro_area(args.lef_dir, macro, sizes, halo):.1f}")
         lines.append(line)
 
     total = ["total"]
@@ -135,8 +170,8 @@ def main():
     for _, rows in runs:
         count = sum(tiling[3] * copies for tiling, copies in rows.values())
         total += ["", "", str(count)]
-        if args.lef_dir:
-            area = sum(tiling[3] * copies * lef_area(args.lef_dir, tiling[0], sizes)
+        for extent in ([(0.0, 0.0)] if args.lef_dir else []) + ([halo] if halo else []):
+            area = sum(tiling[3] * copies * macro_area(args.lef_dir, tiling[0], sizes, extent)
                        for tiling, copies in rows.values())
             total.append(f"{area:.1f}")
         by_macro = collections.Counter()
@@ -158,6 +193,8 @@ def main():
             print("  ".join(cell.ljust(width) for cell, width in zip(line, widths)).rstrip())
     for (label, _), kind in zip(runs, kinds):
         print(f"\n{label}: {kind}")
+    if halo:
+        print(f"\nhalo: {halo[0]:g} um across and {halo[1]:g} um up and down on each side ({args.layout_config})")
 
 
 if __name__ == "__main__":

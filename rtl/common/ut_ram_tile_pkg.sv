@@ -96,6 +96,13 @@ package ut_ram_tile_pkg;
       16800  // fakeregfile_32x46
   };
 
+  // Free room the layout keeps on each side of every macro, in nm. These are
+  // the rows' halo of the layout config (MACRO_ROWS_HALO_X, MACRO_ROWS_HALO_Y)
+  // and must follow it: no cell is placed that close to a macro, so the
+  // strip costs a macro as much as its outline does.
+  parameter int unsigned HALO_X_NM = 4000;
+  parameter int unsigned HALO_Y_NM = 2000;
+
   function automatic int unsigned ceil_div(int unsigned a, int unsigned b);
     return (a + b - 1) / b;
   endfunction
@@ -108,9 +115,11 @@ package ut_ram_tile_pkg;
     return regfile ? RF_WIDTH[index] : SP_WIDTH[index];
   endfunction
 
+  // Outline with the halo on every side
   function automatic longint unsigned macro_area(bit regfile, int unsigned index);
-    return regfile ? longint'(RF_X_NM[index]) * RF_Y_NM[index] :
-        longint'(SP_X_NM[index]) * SP_Y_NM[index];
+    longint unsigned x_nm = regfile ? RF_X_NM[index] : SP_X_NM[index];
+    longint unsigned y_nm = regfile ? RF_Y_NM[index] : SP_Y_NM[index];
+    return (x_nm + 2 * HALO_X_NM) * (y_nm + 2 * HALO_Y_NM);
   endfunction
 
   function automatic int unsigned tile_count(bit regfile, int unsigned index, int unsigned depth,
@@ -119,8 +128,8 @@ package ut_ram_tile_pkg;
         ceil_div(width, macro_width(regfile, index));
   endfunction
 
-  // Macro that covers DEPTH x WIDTH in the least outline area, then in the
-  // fewest macros. Unused words and bits cost their share of the outline.
+  // Macro that covers DEPTH x WIDTH in the least area with halo, then in the
+  // fewest macros. Unused words and bits cost their share of it.
   function automatic int unsigned pick(bit regfile, int unsigned depth, int unsigned width);
     int unsigned best = 0;
     int unsigned best_count = '1;

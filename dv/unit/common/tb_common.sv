@@ -88,7 +88,7 @@ module tb_common;
   );
   logic [39:0] ref_mem[1024];
   // tiled rams on the macro models, one of each new tile shape
-  localparam int NUM_TILED = 5;
+  localparam int NUM_TILED = 6;
   logic tiles_start;
   logic [NUM_TILED-1:0] tiles_done;
   int tiles_checks[NUM_TILED];
@@ -147,6 +147,17 @@ module tb_common;
       .done  (tiles_done[4]),
       .checks(tiles_checks[4]),
       .errors(tiles_errors[4])
+  );
+  tb_ram_tiles #(
+      .DEPTH  (2048),
+      .WIDTH  (32),
+      .REGFILE(1'b0)
+  ) t_sp_2048x32 (
+      .clk   (clk),
+      .start (tiles_start),
+      .done  (tiles_done[5]),
+      .checks(tiles_checks[5]),
+      .errors(tiles_errors[5])
   );
   initial begin
     tiles_start = 0;

@@ -97,7 +97,7 @@ NumPy from PyPI).
 | `formal` | SymbiYosys proofs of the arbiter's ordering and dedup at small sizes and of the pair tables' epoch flips |
 | `cov-top` | line and branch coverage of the top-level suite under Verilator, against a 90% target |
 | `synth` | full-size synthesis at the slow corner (outside CI), `SYNTH_EFFORT=medium` for the tool's default effort |
-| `macro-table` | the RAM macros of the synthesized netlist by wrapper instance, with their outline area from the platform's LEF (outside CI) |
+| `macro-table` | the RAM macros of the synthesized netlist by wrapper instance, with their outline area from the platform's LEF and that area with the layout's halo (outside CI) |
 | `pnr` | layout unit by unit at both corners, equivalence of each routed unit and the report check (outside CI, doc/layout.rst); `pnr UNIT=name` runs one unit |
 | `gl-main`, `gl-reset` | the synthesized netlist in the simulator: the main top-level test, and every control output known after reset from X (outside CI) |
 | `model` | the Murphi models of the arbiter (Debian package rumur, outside CI) |
@@ -179,8 +179,9 @@ Each step measured alone beforehand, on the same machine under other load
 | kill request after a monitor violation | a stated number of cycles | 10 cycles after the event's timestamp with its bank idle | `make unit-mon` |
 | RTL line and branch coverage, top-level suite | 90% | lines 95.4% (3,916 of 4,103), branches 92.5% (1,907 of 2,061) | `make cov-top` |
 | planted faults | every row killed or proved equivalent, at most two waived | 39 rows: 35 killed, 4 proved equivalent, none waived | `make mutants` |
-| worst setup slack, slow corner, before layout | 0 ps or more at 2,778 ps | +10.0 ps at high effort, +34.9 ps at medium (the tool's default) | `make synth`, `make synth SYNTH_EFFORT=medium` |
-| cells, registers, RAM macros, area after synthesis (high effort) | none | 522,811, 116,539, 320, 159,430 um2 | `make synth` |
+| worst setup slack, slow corner, before layout | 0 ps or more at 2,778 ps | +1.2 ps at high effort, +22.0 ps at medium (the tool's default) | `make synth`, `make synth SYNTH_EFFORT=medium` |
+| cells, registers, RAM macros, area after synthesis (high effort) | none | 522,525, 116,546, 243, 164,927 um2 | `make synth` |
+| RAM macros, outline and with the layout's halo | none | 243 macros, 90,682 um2 of outline, 177,239 um2 with halo (320, 85,252 and 198,061 before the halo counted) | `make synth`, `make macro-table` |
 | synthesized netlist, main top-level test and reset from X | pass | both pass | `make gl-main`, `make gl-reset` |
 | layout at both corners, every unit | routed, no DRC violation, no negative slack, routed netlist equivalent | 8 of 12 units pass; all 12 route clean and are equivalent; 4 miss timing on input-to-output paths (known issue 1) | `make pnr UNIT=name` |
 
@@ -251,9 +252,11 @@ budget of the path between two units.
     ring only. The Murphi model's 128-descriptor queues never fill, so it
     says nothing of a full queue. The first packet after reset or a
     resynchronisation is forwarded only after its frame ends.
-12. The RAM tiles are chosen by the macros' outline area, without halo, pin
-    rows or straps, so narrow macros can still win (the pair table's
-    software copy takes 34 macros where 16 wider ones would do).
+12. The RAM tiles are chosen by the macros' outline with the layout's rows'
+    halo around each one, but without the pin rows and straps, and two
+    macros that abut each count their whole halo. The halo is held twice,
+    in the layout config and in the tile package, and only
+    `make macro-table` compares the two.
 13. The newest logic has no planted-fault row: the take-back of bad frames'
     reservations in risk, the tag allocator and the held-tag counters, and
     the new lines of the FSM, risk and the builder.
