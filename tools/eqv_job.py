@@ -19,6 +19,7 @@ def main():
     parser.add_argument("--libs", nargs="+", required=True)
     parser.add_argument("--golden-x", default="free", choices=["free", "dont_care"])
     parser.add_argument("--wall", type=int, default=3600)
+    parser.add_argument("--threads", type=int, default=1)
     args = parser.parse_args()
 
     boxes = args.golden + ".boxes"
@@ -36,6 +37,7 @@ def main():
         "report_json: 'report.json'",
         "log_file: 'eqcheck.log'",
         f"budget_wall_s: {args.wall}",
+        f"threads: {args.threads}",
     ]
     if args.hints:
         lines.append(f"hints: {quoted(args.hints)}")

@@ -1,7 +1,8 @@
 # Layout unit by unit with the stock OpenROAD-flow-scripts run on laypnr, and
 # equivalence of each routed unit with eqcheck (make pnr, outside CI)
-LAYOUT_UNITS ?= ut_rx_parser ut_feed_arbiter ut_integrity_mon ut_event_map ut_inst_lookup ut_spread_est \
-  ut_pair_fsm ut_risk ut_order_builder ut_audit ut_book ut_cfg
+# Largest first, so that a run of several at a time does not end on a large one
+LAYOUT_UNITS ?= ut_integrity_mon ut_cfg ut_book ut_pair_fsm ut_feed_arbiter ut_audit ut_risk ut_spread_est \
+  ut_order_builder ut_inst_lookup ut_rx_parser ut_event_map
 UNIT ?=
 LAYOUT_ROOT ?= $(BUILD)/pnr
 LAYOUT_DIR ?= $(LAYOUT_ROOT)/$(UNIT)
@@ -26,17 +27,29 @@ LAYOUT_FLOW_MAKE = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile $(LAYOU
 
 .PHONY: pnr pnr-synth pnr-flow pnr-eqv pnr-report pnr-near
 
-# Without UNIT every unit runs, one after the other, and the verdict lines of
-# all of them close the run
+# Without UNIT every unit is a job of the make -j pool and runs with
+# LAYOUT_JOBS cores (make -j3 pnr LAYOUT_JOBS=2 runs three at once). The
+# verdict lines of all of them close the run, which fails unless every unit
+# passed.
 ifeq ($(UNIT),)
-pnr:
-	@mkdir -p $(LAYOUT_ROOT)
+LAYOUT_UNIT_RUNS = $(addprefix pnr-unit-,$(LAYOUT_UNITS))
+.PHONY: $(LAYOUT_UNIT_RUNS)
+
+pnr: $(LAYOUT_UNIT_RUNS)
 	@failed=0; for unit in $(LAYOUT_UNITS); do \
-	  $(MAKE) --no-print-directory pnr UNIT=$$unit || failed=1; \
-	done; \
-	for unit in $(LAYOUT_UNITS); do \
 	  cat $(LAYOUT_ROOT)/$$unit/verdict.txt 2>/dev/null || echo "pnr: $$unit FAIL: no verdict"; \
+	  test -f $(LAYOUT_ROOT)/$$unit/passed || failed=1; \
 	done; exit $$failed
+
+# One unit. Its output goes to its own log, so that units side by side do not
+# interleave, and a failing unit lets the others go on: the closing check
+# above fails the run.
+$(LAYOUT_UNIT_RUNS): pnr-unit-%:
+	@mkdir -p $(LAYOUT_ROOT)/$*
+	@rm -f $(LAYOUT_ROOT)/$*/verdict.txt $(LAYOUT_ROOT)/$*/passed
+	@echo "pnr: $* started, log in $(LAYOUT_ROOT)/$*/pnr.log"
+	@$(MAKE) --no-print-directory pnr UNIT=$* > $(LAYOUT_ROOT)/$*/pnr.log 2>&1 && touch $(LAYOUT_ROOT)/$*/passed; \
+	  echo "pnr: $* ended: $$(cat $(LAYOUT_ROOT)/$*/verdict.txt 2>/dev/null || echo no verdict)"
 else
 # Each step runs, and the report decides: a step that failed leaves a report
 # or a result missing
@@ -74,7 +87,8 @@ pnr-eqv:
 	  $(addprefix --lib ,$(SYNTH_MACRO_LIBS)) -o $(LAYOUT_EQV)/in/ref.v --findings $(LAYOUT_EQV)/in/ref.findings \
 	  > $(LAYOUT_EQV)/ref.log 2>&1 || { tail -n 20 $(LAYOUT_EQV)/ref.log; echo 5 > $(LAYOUT_EQV)/rc; exit 1; }
 	$(PYTHON) tools/eqv_job.py --out $(LAYOUT_EQV)/job.yaml --top $(UNIT) --golden in/ref.v --netlist in/routed.v \
-	  --hints $(abspath $(LAYOUT_DIR))/synth/stages --wall $(LAYOUT_EQV_WALL) --libs $(SYNTH_LIBS) $(SYNTH_MACRO_LIBS)
+	  --hints $(abspath $(LAYOUT_DIR))/synth/stages --wall $(LAYOUT_EQV_WALL) --threads $(LAYOUT_JOBS) \
+	  --libs $(SYNTH_LIBS) $(SYNTH_MACRO_LIBS)
 	cd $(LAYOUT_EQV) && /usr/bin/time -v -o eqv.time $(EQV) --config job.yaml > eqv.log 2>&1; echo $$? > rc; \
 	  tail -n 3 eqv.log; test $$(cat rc) -eq 0
 
