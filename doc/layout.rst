@@ -63,8 +63,8 @@ Running it
    * - target
      - what it does
    * - ``pnr``
-     - every unit in turn, one verdict line per unit at the end; fails
-       unless every unit passes
+     - every unit, each as one job of the make ``-j`` pool, one verdict
+       line per unit at the end; fails unless every unit passes
    * - ``pnr UNIT=name``
      - the steps below for one unit, then its report
    * - ``pnr-synth UNIT=name``
@@ -85,6 +85,22 @@ Each report adds its verdict line, with the time and the commit, to
 ``$(BUILD)/pnr/results.log``, so the log keeps every run. For example::
 
    make pnr BUILD=build/me UNIT=ut_rx_parser
+
+Without ``UNIT``, every unit of ``LAYOUT_UNITS`` is a job of the make
+``-j`` pool, and each job runs synthesis, the flow and equivalence with
+``LAYOUT_JOBS`` cores. The cores in use are then about the number of jobs
+times ``LAYOUT_JOBS``, so on eight cores::
+
+   make -j3 pnr LAYOUT_JOBS=2
+
+lays out three units at a time. The units start largest first (the monitor,
+the configuration unit, the book), because a unit's flow took 3.7 to 19.5
+minutes in the runs below and the run should not end on a large one. Each unit writes its steps to
+``$(BUILD)/pnr/name/pnr.log`` and prints one line as it starts and one with
+its verdict as it ends. A failing unit does not stop the others. The run
+closes with the verdict line of every unit in the order of
+``LAYOUT_UNITS``, and fails if any unit has not passed. Without ``-j`` the
+units run one after another.
 
 Constraints
 -----------
