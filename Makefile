@@ -20,7 +20,7 @@ include formal/formal.mk
 UNIT_TESTS ?= common parser arbiter arbiter_props lookup book est fsm risk builder decision cfg cfg_props mon refmodel ring_props
 LINT_WAIVERS := rtl/lint/verilator.vlt
 
-.PHONY: all lint lint-verilator lint-slang lint-format elab test units test-log mutants model \
+.PHONY: all lint lint-verilator lint-slang lint-format elab test units test-log test-status mutants model \
   macro-table clean
 
 all: lint elab test
@@ -75,6 +75,11 @@ unit-%:
 # planted faults
 test-log:
 	$(MAKE) test-top TB_TESTS="main_path kill_mid_burst log_overflow log_reset"
+
+# Top-level tests that read the counters and interrupts that the status unit
+# maps, run against its planted faults
+test-status:
+	$(MAKE) test-top TB_TESTS="status_irq main_path long_frames abort_causes"
 
 # Planted faults, each applied to a copy and run against its test. The
 # runner takes its jobs from the make -j pool, so the line starts with +.

@@ -65,6 +65,15 @@ does not build or its line is gone (``scripts/mutants.py prune`` removes
 the rows that the last report marks so), and later draws only add rows with
 new IDs. Old and new texts are never edited.
 
+A third draw took rows 46 to 59 from the lines added since the second
+(``--since f513338``, seed 7): four in risk (its engine, the take-back and
+the buckets), one each in the book's tag allocator, the held-tag counters,
+the status unit, the builder, the estimator, the book's boundary, the
+configuration unit's commit and the arbiter's replay start, and two in the
+pair FSM. Eleven of them are control lines. The status unit's row runs
+``make test-status``, the top-level tests that read the counters and
+interrupts it maps.
+
 Running
 -------
 
