@@ -73,7 +73,9 @@ class ut_ref_arb;
   fwd_e fwd;
   int unsigned fwd_line;
   int unsigned replay_pos;
-  bit replay_started;
+  // A replay picked while the slot was taken sends its start at the next
+  // free slot, and reads its first word then
+  bit start_waiting;
   ut_ref_desc queue[NUM_LINES][$];
   line_use_e line_use[NUM_LINES];
   int unsigned gap_timer;
@@ -97,6 +99,13 @@ class ut_ref_arb;
   bit slot_taken;
   bit due;
 
+  // Cover counts: picks that found the slot taken, the live header of the
+  // same packet that a pick passed over, and replayed words sent as soon as
+  // their line wrote them
+  int unsigned picks_slot_taken;
+  int unsigned live_passed_over;
+  int unsigned caught_up_words;
+
   // Output. Each statistics bit pulses at most once a cycle, so events of one
   // kind on both lines in one cycle count once.
   ut_ref_tok tok_out[$];
@@ -119,7 +128,7 @@ class ut_ref_arb;
     fwd = FWD_IDLE;
     fwd_line = 0;
     replay_pos = 0;
-    replay_started = 1'b0;
+    start_waiting = 1'b0;
     gap_timer = 0;
     gap_open_r = 1'b0;
     frame_id = '0;
@@ -132,6 +141,9 @@ class ut_ref_arb;
     skid_full = 1'b0;
     slot_taken = 1'b0;
     due = 1'b0;
+    picks_slot_taken = 0;
+    live_passed_over = 0;
+    caught_up_words = 0;
     tok_out.delete();
     foreach (stat[i]) stat[i] = 0;
     lost = 0;
@@ -294,9 +306,13 @@ class ut_ref_arb;
               tail.good = 1'b1;
               tail.verdict = VRD_GOOD;
             end else if (fwd == FWD_REPLAY && fwd_line == l && queue[l].size() == 1) begin
-              emit(TOK_FRAME_END, here[l].verdict, null, 1'b1);
-              token_sent = 1'b1;
-              pulse[3] = 1'b1;
+              // Nothing is sent for a replay whose start has not left yet
+              if (!start_waiting) begin
+                emit(TOK_FRAME_END, here[l].verdict, null, 1'b1);
+                token_sent = 1'b1;
+                pulse[3] = 1'b1;
+              end
+              start_waiting = 1'b0;
               fwd = FWD_IDLE;
               void'(queue[l].pop_back());
             end else begin
@@ -310,17 +326,21 @@ class ut_ref_arb;
       endcase
     end
 
-    // Start of a packet
+    // Start of a packet. Queue heads come first even when the slot is
+    // taken, and the replay's start then waits for a free slot.
     if (idle_at_start) begin
       if (!resync) begin
-        for (int l = 0; l < NUM_LINES && !started && !slot_taken; l++) begin
+        for (int l = 0; l < NUM_LINES && !started; l++) begin
           if (queue[l].size() > 0 && queue[l][0].seq == expected) begin
             fwd = FWD_REPLAY;
             fwd_line = l;
             replay_pos = 0;
-            start_frame(expected, queue[l][0].count, 1'b0);
-            pulse[4] = 1'b1;
+            start_waiting = 1'b1;
             started = 1'b1;
+            if (slot_taken) picks_slot_taken++;
+            foreach (here[other])
+              if (here[other] != null && here[other].kind == PEV_HDR && here[other].seq == expected)
+                live_passed_over++;
           end
         end
         for (int l = 0; l < NUM_LINES && !started; l++) begin
@@ -335,7 +355,7 @@ class ut_ref_arb;
         end
         if (started) begin
           if (gap_open_r) pulse[6] = 1'b1;
-          token_sent = 1'b1;
+          if (fwd == FWD_LIVE) token_sent = 1'b1;
         end
       end else begin
         int low = -1;
@@ -365,6 +385,14 @@ class ut_ref_arb;
       end
     end
 
+    // Start of a picked replay, in the first free slot
+    if (fwd == FWD_REPLAY && start_waiting && !slot_taken && !token_sent) begin
+      start_frame(expected, queue[fwd_line][0].count, 1'b0);
+      pulse[4] = 1'b1;
+      start_waiting = 1'b0;
+      token_sent = 1'b1;
+    end
+
     // Headers that did not start a live packet
     for (int l = 0; l < NUM_LINES; l++) begin
       if (here[l] == null || here[l].kind != PEV_HDR) continue;
@@ -390,12 +418,15 @@ class ut_ref_arb;
       end
     end
 
-    // Replay, one token a cycle from words written in earlier cycles. When a
-    // commit takes the slot, the design holds the next read a cycle, so the
-    // replay simply loses that slot and its skid empties at once.
-    if (fwd == FWD_REPLAY && !started && !token_sent && !slot_taken) begin
+    // Replay, one token a cycle. A word written in cycle p is read from
+    // p + 1 and takes the slot after its read, so a replay that has caught
+    // up with its line sends each word in p + 2 and has it on o_tok in p + 3.
+    // When a commit takes the slot, the design holds the next read a cycle,
+    // so the replay simply loses that slot and its skid empties at once.
+    if (fwd == FWD_REPLAY && !start_waiting && !started && !token_sent && !slot_taken) begin
       ut_ref_desc head = queue[fwd_line][0];
-      if (replay_pos < head.word.size() && head.word[replay_pos].cycle < now) begin
+      if (replay_pos < head.word.size() && head.word[replay_pos].cycle + 2 <= now) begin
+        if (head.word[replay_pos].cycle + 2 == now) caught_up_words++;
         emit(TOK_FIELD, 0, head.word[replay_pos]);
         replay_pos++;
         token_sent = 1'b1;
