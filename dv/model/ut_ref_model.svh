@@ -29,9 +29,6 @@ parameter int unsigned REPORT_SPACING = 9;
 // s + 2 at the earliest.
 parameter int unsigned POS_QUEUE_DEPTH = 8;
 parameter int unsigned RISK_POS_DEPTH = 4;
-// A bad frame end holds risk's write port while it takes back the frame's
-// reservations, one leg a cycle and a few cycles of pipe around them
-parameter int unsigned TAKE_BACK_SLACK = 8;
 parameter int unsigned LOOKUP_CMD_CYCLES = 1024;
 parameter int unsigned CMD_CYCLES = 64;
 parameter int unsigned OUTCOME_SLACK = 24;
@@ -2289,19 +2286,17 @@ class ut_ref_model;
 
   // A frame's end at the FSM: a bad one takes back every reservation its
   // groups made at risk, and the releases held for the frame go ahead after
-  // a good end and are dropped after a bad one
+  // a good end and are dropped after a bad one. Risk takes the reservations
+  // back in one step through its per-slot flags, so the take-back leaves its
+  // write port free for position updates.
   function void frame_done(frame_id_t frame_id, bit good, cycle_t cycle);
     frame_ended[frame_id] = good ? 1 : 2;
     if (!good && frame_passed.exists(frame_id)) begin
-      int unsigned legs_back = 0;
       foreach (frame_passed[frame_id][i]) begin
         ut_ref_group group = frame_passed[frame_id][i];
-        for (int leg = 0; leg < 2; leg++) begin
+        for (int leg = 0; leg < 2; leg++)
           pos_update(group.slot[leg], group.side[leg], 0, group.qty[leg], cycle);
-          if (group.qty[leg] != 0) legs_back++;
-        end
       end
-      for (int unsigned i = 1; i <= legs_back + TAKE_BACK_SLACK; i++) risk_write_busy[cycle + i] = 1'b1;
     end
     frame_passed.delete(frame_id);
     if (frame_held.exists(frame_id)) begin
