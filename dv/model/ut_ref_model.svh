@@ -21,8 +21,12 @@ parameter int unsigned SCAN_SLACK = 2 * NUM_PAIRS + 4;
 // first cycle with i_rst_n high (reset_cycle + 1 here), and the visit takes
 // effect a cycle later
 parameter int unsigned SCAN_PHASE = 3;
-parameter int unsigned REPORT_LAT = 11;
+// A report item processed in cycle s holds back its pair's next item until
+// s + 9, and signals see its effect from s + 9 on. The model stamps a signal
+// with the cycle of its decision on o_dec, a cycle after the signal reaches
+// the FSM, so stamps from s + 10 see the effect.
 parameter int unsigned REPORT_SPACING = 9;
+parameter int unsigned REPORT_EFFECT = 9;
 // Position updates wait in the FSM's queue to risk and in risk's own queue,
 // and risk writes one in each cycle that no decision's result uses. An
 // update the pipe makes in cycle s is on o_pos from s + 1 and written from
@@ -2551,7 +2555,7 @@ class ut_ref_model;
     else state.held[leg] -= fill;
     queue_pos(state.slot[leg], state.side[leg], fill, final_report ? open - fill : 0, cycle);
     if (final_report) state.final_seen[leg] = 1'b1;
-    if (state.final_seen[0] && state.final_seen[1]) pair_finish(index, cycle, cycle + REPORT_LAT - 1);
+    if (state.final_seen[0] && state.final_seen[1]) pair_finish(index, cycle, cycle + REPORT_EFFECT + 1);
   endfunction
 
   // The group ends with the report in the given cycle, and signals see the
