@@ -14,7 +14,8 @@ TB_TESTS ?= main_path tie_fcs skew_loss loss_both multi_trigger fcs_after_start 
 	long_frames abort_causes log_overflow log_reset log_disable mon_disabled mon_late mon_early mon_map mon_beat_start \
 	hold_long reports_early replay_at_limit release_wait release_wait_filler \
 	behind_bad_1 behind_bad_8 behind_bad_max \
-	release_wait_trades_1 release_wait_trades_2 release_wait_trades_3 release_wait_trades_4
+	release_wait_trades_1 release_wait_trades_2 release_wait_trades_3 release_wait_trades_4 \
+	report_edge replay_caught_up replay_slot_taken
 TB_COV_BUILD := $(TB_BUILD)/cov
 # The coverage build inlines every test into one coroutine, which the C++
 # compiler takes hours to optimise and which needs more memory than a CI
@@ -29,7 +30,7 @@ TB_COV_TESTS_B ?= drain_commit apb_errors status_irq table_updates commit_bad_fr
 	k_beta_change tie_fcs_early long_frames abort_causes log_overflow log_reset log_disable \
 	mon_disabled mon_late mon_early mon_map mon_beat_start replay_at_limit release_wait \
 	release_wait_filler release_wait_trades_1 release_wait_trades_2 release_wait_trades_3 \
-	release_wait_trades_4
+	release_wait_trades_4 report_edge replay_caught_up replay_slot_taken
 TB_COV_FLAGS := --cc --exe --main --timing --assert --coverage-line -Wno-fatal -Wno-lint -Wno-style \
 	--x-initial unique --x-assign unique
 TB_COV_CFLAGS := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
@@ -89,7 +90,7 @@ test-top: tb-cases
 	done; \
 	echo "Latency in cycles from the decisive byte to the group's first beat, i_ord_ready high (target 20 for first):"; \
 	echo "  first = first group of a message, extra = later groups of the same message,"; \
-	echo "  replay = orders from a standby copy replayed after the first copy failed"; \
+	echo "  replay = orders from a standby copy, replayed after the first copy failed or behind a replay"; \
 	for kind in first extra replay; do \
 	  for t in $(TB_TESTS); do cat $(TB_BUILD)/$$t/sim.log; done | awk -v k=$$kind '$$1 == "LATENCY" && $$2 == k { print $$3 }' | sort -n > $(TB_BUILD)/latency_$$kind.txt; \
 	  n=$$(wc -l < $(TB_BUILD)/latency_$$kind.txt); \

@@ -340,6 +340,9 @@ package ut_tb_pkg;
   // Latest end of a bad copy, and the first word of the good copy above
   cycle_t bad_end_cycle[logic [SEQ_W+MSG_IDX_W-1:0]];
   cycle_t good_start_cycle[logic [SEQ_W+MSG_IDX_W-1:0]];
+  // Packets whose only copies are good but which a test made wait in
+  // standby behind the replay of the packet before
+  bit standby_packet[seq_t];
 
   // Commits the test made: epoch, cycle of the COMMIT write, cycle BUSY was seen clear
   typedef struct {
@@ -372,6 +375,7 @@ package ut_tb_pkg;
   // One that began after every bad copy had ended was forwarded live, as
   // the frame right behind a bad frame is.
   function automatic bit replayed_copy(logic [SEQ_W+MSG_IDX_W-1:0] key);
+    if (standby_packet.exists(key[MSG_IDX_W+:SEQ_W])) return 1;
     if (!bad_decisive_cycle.exists(key) || !good_decisive_cycle.exists(key)) return 0;
     return bad_decisive_cycle[key] <= good_decisive_cycle[key] &&
         bad_end_cycle[key] >= good_start_cycle[key];
@@ -408,6 +412,7 @@ package ut_tb_pkg;
     bad_decisive_cycle.delete();
     bad_end_cycle.delete();
     good_start_cycle.delete();
+    standby_packet.delete();
     frames_scheduled.delete();
     commits.delete();
     size_a_of.delete();

@@ -4,6 +4,35 @@ localparam int unsigned LATENCY_TARGET = 20;
 // 45 BBO messages in a frame at the Ethernet maximum, each in four pairs
 localparam int unsigned BEHIND_BAD_MAX = 180;
 
+// Timing of the report probes (test_probe)
+typedef enum int {
+  PROBE_LIVE,
+  PROBE_CAUGHT_UP,
+  PROBE_SLOT_TAKEN
+} probe_e;
+
+localparam int unsigned PROBE_ROUNDS = 2;
+// Decisive byte on the port to its live token on o_tok, and o_tok to the
+// lane 0 signal at the FSM input (*Design overview*, Latency)
+localparam int unsigned LIVE_TOK_LAT = 2;
+localparam int unsigned TOK_TO_FSM = 9;
+// Field presented to the arbiter to o_tok, for a replay that has caught up
+// with its line (*Feed arbiter*, Latency)
+localparam int unsigned CAUGHT_UP_LAT = 3;
+// A report processed in cycle s reaches signals from s + 9, and a report
+// taken in t is processed in t + 1 with nothing ahead of it
+localparam int unsigned REPORT_EFFECT = 9;
+// Signal at the FSM to the group's first beat, nothing queued, port ready
+localparam int unsigned FSM_TO_BEAT = 4;
+// Untagged frame without IP options: the port words holding the count field
+// and the first message's first field, and the ask price's field number
+localparam int unsigned COUNT_WORD = 12;
+localparam int unsigned FIRST_FIELD_WORD = 15;
+localparam int unsigned ASK_FIELD = 5;
+localparam int unsigned BBO_FIELDS = 8;
+localparam cycle_t PROBE_WAIT = 5000;
+cycle_t probe_idle_cycle;
+
 task automatic run_test(string name);
   // The coverage build compiles the tests in two groups, because Verilator
   // inlines every test into this task; a test left out fails below
@@ -58,6 +87,9 @@ task automatic run_test(string name);
     "release_wait_trades_2": test_release_wait("release_wait_trades_2");
     "release_wait_trades_3": test_release_wait("release_wait_trades_3");
     "release_wait_trades_4": test_release_wait("release_wait_trades_4");
+    "report_edge": test_probe("report_edge", PROBE_LIVE);
+    "replay_caught_up": test_probe("replay_caught_up", PROBE_CAUGHT_UP);
+    "replay_slot_taken": test_probe("replay_slot_taken", PROBE_SLOT_TAKEN);
 `endif
     default: fail($sformatf("no test named %s in this build", name));
   endcase
@@ -1436,4 +1468,207 @@ task automatic test_behind_bad(string name, int unsigned groups);
   check_latency_target();
   expect_cover("bad_frame_passed_groups", 4);
   expect_cover("group_behind_bad_frame", 4);
+endtask
+
+// Signals that land on the cycle a session report lets their pair decide.
+// Pairs 0 and 1 enter on one trigger, on lanes 0 and 1 of slot 0, and the
+// test sends their reports itself. Each round it reads where the exit
+// trigger's ask price is on the port, works out from the latencies of the
+// specification when pair 0's exit signal reaches the FSM, and times the
+// pairs' last reports so that pair 0 decides in the first cycle its report
+// allows and pair 1, a cycle later, is ignored in the last cycle it is still
+// pending. A report effect, an arbiter token or a replay start one cycle off,
+// in the design or in the model, changes the exit orders.
+
+function automatic tb_frame frame_of(int unsigned line, seq_t seq);
+  foreach (stim.frame[line][f]) if (stim.frame[line][f].seq == seq) return stim.frame[line][f];
+  return null;
+endfunction
+
+task automatic wait_scheduled(tb_frame frame);
+  while (frame.word_cycle.size() != frame.word.size()) @(posedge clk);
+endtask
+
+function automatic tb_burst good_burst_of(seq_t seq);
+  foreach (bursts[b])
+    if (!bursts[b].flush && !bursts[b].abort && bursts[b].beat[0].rec.seq == seq) return bursts[b];
+  return null;
+endfunction
+
+function automatic cycle_t report_taken(order_id_t id, int unsigned leg);
+  foreach (reports_sent[r])
+    if (reports_sent[r].order_id == id && reports_sent[r].leg == leg) return reports_cycle[r];
+  return 0;
+endfunction
+
+function automatic cycle_t decisive_of(tb_frame frame);
+  return frame.word_cycle[frame.mark_offset[0] / 4];
+endfunction
+
+// Cycle in which pair 0's exit signal reaches the FSM, from the frames that
+// carry the round's exit packet, or 0 when the capture does not set up the
+// case it was made for
+task automatic probe_signal_cycle(string name, probe_e kind, int unsigned round_index,
+                                  output cycle_t at);
+  seq_t seq = stim.get($sformatf("probe_seq_%0d", round_index));
+  tb_frame live = frame_of(0, seq);
+  tb_frame standby = frame_of(1, seq);
+  at = 0;
+  if (live == null || standby == null || live.mark_idx.size() == 0 || live.mark_idx[0] != 0) begin
+    fail($sformatf("%s: round %0d has no exit packet with its trigger first", name, round_index));
+    return;
+  end
+  wait_scheduled(live);
+  wait_scheduled(standby);
+  case (kind)
+    PROBE_LIVE: at = decisive_of(live) + LIVE_TOK_LAT + TOK_TO_FSM;
+    PROBE_CAUGHT_UP: begin
+      // B's header is captured by A's verdict v, and its first field comes
+      // no earlier than v, so the replay picked in v + 1 waits for it
+      cycle_t verdict = live.end_cycle + 1;
+      if (live.good() || standby.word_cycle[COUNT_WORD] + 1 > verdict ||
+          standby.word_cycle[FIRST_FIELD_WORD] + 1 < verdict) begin
+        fail($sformatf("%s: round %0d: line B's header at %0d and first field at %0d do not bracket line A's verdict at %0d",
+                       name, round_index, standby.word_cycle[COUNT_WORD] + 1,
+                       standby.word_cycle[FIRST_FIELD_WORD] + 1, verdict));
+        return;
+      end
+      at = decisive_of(standby) + 1 + CAUGHT_UP_LAT + TOK_TO_FSM;
+    end
+    default: begin
+      // A's copy of the packet before fails with its verdict in v. B's copy
+      // is picked in v + 1 and sends its start in that slot, its words in the
+      // next slots and its end in the slot after them, so the forwarder is
+      // idle again in v + words + 3. B's header of this packet arrives then,
+      // while A's copy waits at the head of A's queue. The pick of A's copy
+      // finds the slot taken by the commit, so its start goes in the next
+      // slot and its first word in the one after.
+      tb_frame earlier = frame_of(0, stim.get($sformatf("probe_before_seq_%0d", round_index)));
+      cycle_t idle_cycle;
+      if (earlier == null || earlier.good() || earlier.mark_idx.size() != earlier.count) begin
+        fail($sformatf("%s: round %0d: no bad copy of BBOs ahead of the exit packet", name,
+                       round_index));
+        return;
+      end
+      wait_scheduled(earlier);
+      idle_cycle = earlier.end_cycle + 1 + BBO_FIELDS * earlier.count + 3;
+      if (standby.word_cycle[COUNT_WORD] + 1 != idle_cycle || live.end_cycle >= idle_cycle) begin
+        fail($sformatf("%s: round %0d: line B's header at %0d, the forwarder idle at %0d, line A's copy ends at %0d",
+                       name, round_index, standby.word_cycle[COUNT_WORD] + 1, idle_cycle,
+                       live.end_cycle));
+        return;
+      end
+      probe_idle_cycle = idle_cycle;
+      at = idle_cycle + 2 + ASK_FIELD + 1 + TOK_TO_FSM;
+    end
+  endcase
+endtask
+
+task automatic probe_round(string name, probe_e kind, int unsigned round_index);
+  seq_t entry_seq = stim.get($sformatf("probe_entry_seq_%0d", round_index));
+  seq_t exit_seq = stim.get($sformatf("probe_seq_%0d", round_index));
+  tb_burst entry = null;
+  tb_burst exit_burst = null;
+  order_id_t id[2];
+  int unsigned qty[2][2];
+  cycle_t signal_at;
+  cycle_t taken[2];
+  cycle_t limit = now + PROBE_WAIT;
+  bit other_pair = 0;
+
+  // both pairs enter, and their first legs are filled at once
+  while (entry == null && now < limit) begin
+    @(posedge clk);
+    entry = good_burst_of(entry_seq);
+  end
+  if (entry == null || entry.beat.size() != 4 || entry.beat[0].rec.pair != 0 ||
+      entry.beat[2].rec.pair != 1) begin
+    fail($sformatf("%s: round %0d: the entry packet %0d did not send one group of pair 0 and one of pair 1",
+                   name, round_index, entry_seq));
+    return;
+  end
+  for (int p = 0; p < 2; p++) begin
+    id[p] = entry.beat[2*p].rec.order_id;
+    qty[p][0] = entry.beat[2*p].rec.qty;
+    qty[p][1] = entry.beat[2*p+1].rec.qty;
+    u_session.push_report(now, id[p], 0, qty[p][0], 1, 0);
+  end
+
+  // the last reports, processed 9 cycles before pair 0's signal and 8
+  // before pair 1's
+  probe_signal_cycle(name, kind, round_index, signal_at);
+  if (signal_at == 0) return;
+  taken[0] = signal_at - REPORT_EFFECT - 1;
+  taken[1] = signal_at - REPORT_EFFECT + 1;
+  if (now + 2 >= taken[0]) begin
+    fail($sformatf("%s: round %0d: the exit signal at %0d is known only at %0d", name,
+                   round_index, signal_at, now));
+    return;
+  end
+  for (int p = 0; p < 2; p++) u_session.push_report(taken[p] - 1, id[p], 1, qty[p][1], 1, 0);
+
+  // the COMMIT write completes in the idle cycle, so the token takes its slot
+  if (kind == PROBE_SLOT_TAKEN) begin
+    standby_packet[exit_seq] = 1;
+    wait_until(probe_idle_cycle - 3);
+    commit(0);
+    cover_hit("commit_in_idle_cycle", u_apb.last_done == probe_idle_cycle);
+    if (u_apb.last_done != probe_idle_cycle)
+      fail($sformatf("%s: round %0d: COMMIT write completed at %0d, the idle cycle is %0d", name,
+                     round_index, u_apb.last_done, probe_idle_cycle));
+    finish_commit();
+  end
+
+  while (exit_burst == null && now < limit + PROBE_WAIT) begin
+    @(posedge clk);
+    exit_burst = good_burst_of(exit_seq);
+  end
+  for (int p = 0; p < 2; p++) begin
+    if (report_taken(id[p], 1) != taken[p])
+      fail($sformatf("%s: round %0d: pair %0d's last report taken at %0d, the test needs %0d", name,
+                     round_index, p, report_taken(id[p], 1), taken[p]));
+  end
+  if (exit_burst == null) begin
+    fail($sformatf("%s: round %0d: no exit order from packet %0d, whose signal reached pair 0 in the first cycle its report allowed (%0d)",
+                   name, round_index, exit_seq, signal_at));
+    return;
+  end
+  for (int i = 0; i + 1 < exit_burst.beat.size(); i += 2)
+    if (exit_burst.beat[i].rec.pair != 0) other_pair = 1;
+  if (exit_burst.beat[0].rec.pair != 0 || exit_burst.beat[0].rec.action != ACT_EXIT) begin
+    fail($sformatf("%s: round %0d: packet %0d's first order is not pair 0's exit: %s", name,
+                   round_index, exit_seq, rec_str(exit_burst.beat[0].rec)));
+  end else begin
+    cover_hit("probe_first_free_cycle");
+    if (exit_burst.beat[0].cycle != signal_at + FSM_TO_BEAT)
+      fail($sformatf("%s: round %0d: pair 0's exit beat taken at %0d, its signal at %0d gives %0d",
+                     name, round_index, exit_burst.beat[0].cycle, signal_at,
+                     signal_at + FSM_TO_BEAT));
+  end
+  if (other_pair)
+    fail($sformatf("%s: round %0d: pair 1 decided on packet %0d in the last cycle it was pending (%0d)",
+                   name, round_index, exit_seq, signal_at + 1));
+  else cover_hit("probe_last_pending_cycle");
+endtask
+
+task automatic test_probe(string name, probe_e kind);
+  bring_up(name);
+  u_session.default_policy = u_session.POL_FILL;
+  for (int r = 0; r < PROBE_ROUNDS; r++)
+    u_session.policy_queue = {u_session.policy_queue, u_session.POL_SILENT, u_session.POL_SILENT,
+                              u_session.POL_FILL, u_session.POL_FILL};
+  start_traffic();
+  for (int r = 0; r < PROBE_ROUNDS; r++) probe_round(name, kind, r);
+  finish_case();
+  $display("INFO model arbiter: %0d picks with the slot taken, %0d live headers passed over, %0d replayed words sent as written",
+           model.arb.picks_slot_taken, model.arb.live_passed_over, model.arb.caught_up_words);
+  cover_hit("model_caught_up_words", model.arb.caught_up_words != 0);
+  cover_hit("model_live_header_passed_over", model.arb.live_passed_over >= PROBE_ROUNDS);
+  expect_cover("probe_first_free_cycle", PROBE_ROUNDS);
+  expect_cover("probe_last_pending_cycle", PROBE_ROUNDS);
+  if (kind == PROBE_CAUGHT_UP) expect_cover("model_caught_up_words");
+  if (kind == PROBE_SLOT_TAKEN) begin
+    expect_cover("commit_in_idle_cycle", PROBE_ROUNDS);
+    expect_cover("model_live_header_passed_over");
+  end
 endtask

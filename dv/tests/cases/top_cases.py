@@ -827,6 +827,86 @@ def case_behind_bad_max():
     return case_behind_bad("behind_bad_max", 131, BBO_PER_MAX_FRAME, 4, 8)
 
 
+# Two pairs on instrument slot 0, pair 0 on fan-out lane 0 and pair 1 on
+# lane 1, so an update of slot 0 reaches pair 1 a cycle after pair 0. Each
+# round both pairs enter on one trigger, and the test times their session
+# reports against the round's exit trigger. The exit packet's first message
+# is the trigger, so its ask price is field 5 of the packet's token stream.
+PROBE_ROUNDS = 2
+
+
+def case_probe(name, seed, send_exit):
+    c = Case(name, seed)
+    ids = make_ids(c, 4)
+    set_mids(c, ids)
+    c.add_pair(0, 0, 1)
+    c.add_pair(1, 0, 2)
+    filler_inst = ids[3]
+    c.open_all(ids, skew=20)
+    c.warm(ids, 12, skew=20)
+    for round_index in range(PROBE_ROUNDS):
+        move = 60 if round_index % 2 == 0 else -60
+        entry = c.emit([c.quotes.bbo(ids[0], move)] + filler(c, 2), skew=20)
+        c.settings["probe_entry_seq_%d" % round_index] = entry.seq
+        c.t += 800
+        send_exit(c, round_index, [c.quotes.bbo(ids[0], -move)], filler_inst)
+        c.t += 800
+        # pair 1 exits on the next quotes, and both pairs are flat again
+        # before the next entry
+        c.warm(ids, 8, skew=20)
+        c.t += 1000
+    return c
+
+
+def exit_live(c, round_index, trigger, filler_inst):
+    msgs = trigger + [c.quotes.noisy(filler_inst) for _ in range(3)]
+    c.settings["probe_seq_%d" % round_index] = c.emit(msgs, skew=30).seq
+
+
+def exit_caught_up(c, round_index, trigger, filler_inst):
+    """Line A's copy fails FCS. Line B's copy starts 13 words before A's
+    last word, so its header pulse comes in the cycle before A's verdict and
+    its first field two cycles after it: the replay picks B's copy at once and
+    then waits for every word as B's line writes it."""
+    pkt = c.packet(trigger + [c.quotes.noisy(filler_inst) for _ in range(5)])
+    words = c.frame_words(pkt)
+    c.send(0, pkt, c.t, corrupt="fcs")
+    c.send(1, pkt, c.t + words - 14)
+    c.settings["probe_seq_%d" % round_index] = pkt.seq
+    c.t += 2 * words + 40
+
+
+def exit_slot_taken(c, round_index, trigger, filler_inst):
+    """Line A's copy of a packet of eight BBOs fails FCS and line B's copy,
+    in the same cycles, is replayed: its start leaves 2 cycles after A's
+    verdict v and its 64 words and end one a cycle, so the forwarder is idle
+    again in v + 67. Line A's copy of the next packet is captured during the
+    replay, and line B's copy presents its header in that idle cycle, in
+    which the test has a COMMIT take the output slot."""
+    first = c.packet([c.quotes.noisy(filler_inst) for _ in range(8)])
+    second = c.packet(trigger + [c.quotes.noisy(filler_inst) for _ in range(3)])
+    words = c.frame_words(first)
+    c.send(0, first, c.t, corrupt="fcs")
+    c.send(1, first, c.t)
+    c.send(0, second, c.t + words + 10)
+    c.send(1, second, c.t + words + 54)
+    c.settings["probe_before_seq_%d" % round_index] = first.seq
+    c.settings["probe_seq_%d" % round_index] = second.seq
+    c.t += 3 * words + 100
+
+
+def case_report_edge():
+    return case_probe("report_edge", 132, exit_live)
+
+
+def case_replay_caught_up():
+    return case_probe("replay_caught_up", 133, exit_caught_up)
+
+
+def case_replay_slot_taken():
+    return case_probe("replay_slot_taken", 134, exit_slot_taken)
+
+
 CASES = {
     "main_path": case_main_path,
     "tie_fcs": case_tie_fcs,
@@ -860,6 +940,9 @@ CASES = {
     "behind_bad_1": case_behind_bad_1,
     "behind_bad_8": case_behind_bad_8,
     "behind_bad_max": case_behind_bad_max,
+    "report_edge": case_report_edge,
+    "replay_caught_up": case_replay_caught_up,
+    "replay_slot_taken": case_replay_slot_taken,
 }
 
 
