@@ -268,8 +268,9 @@ throughout. The first group of a message and the later groups of the same
 message are counted apart, and so are orders from a replayed standby copy,
 because those wait for the failed frame's end. A good copy counts as
 replayed when its first word came before a bad copy of the packet had
-ended, so that it was captured while the bad copy was forwarded. A good copy
-that starts after every bad copy has ended is forwarded live and counts
+ended, so that it was captured while the bad copy was forwarded, or when
+the test made it wait behind the replay of the packet before
+(``replay_slot_taken``). A good copy that starts after every bad copy has ended is forwarded live and counts
 with the others, as the frame right behind a bad frame does. ``make
 test-top`` prints the maximum and the median of each over every test. The
 target of 20 cycles for the first group is checked in ``latency``,
@@ -619,6 +620,48 @@ Tests
        mix, so the withdrawn replay is cut at a different message kind, and
        the lookup-miss counter must still be the model's.
      - as ``release_wait``
+   * - ``report_edge``
+     - pairs 0 and 1 on fan-out lanes 0 and 1 of one instrument enter on
+       one trigger, two rounds, and the test sends their reports itself.
+       Both first legs are filled at once. From the port cycle of the exit
+       trigger's ask price and the latencies of *Design overview* (Latency)
+       the test works out the cycle in which pair 0's exit signal reaches
+       the FSM, and it times the last reports so that pair 0's signal comes
+       9 cycles after its report is processed, the first cycle the report
+       allows, and pair 1's, a cycle later, 8 cycles after its own, the last
+       cycle the pair is still pending (*Decision, risk and order builder*,
+       Position updates and the report port). Each report must be taken in
+       its cycle, pair 0 must exit with its first beat 4 cycles after its
+       signal, pair 1 must decide nothing on that packet, and every burst
+       must be the model's. A report's effect a cycle early or late, in the
+       design or the model, changes the exit orders.
+     - both probes every round (``probe_first_free_cycle``,
+       ``probe_last_pending_cycle``)
+   * - ``replay_caught_up``
+     - ``report_edge`` with a replayed exit trigger. Line A's copy fails
+       FCS, and line B's copy starts 13 words before A's last word, so B's
+       header is captured in the cycle before A's verdict and its first
+       field comes two cycles after it. The replay picks B's copy at once
+       and then waits for every word, so the signal is timed from B's port
+       cycle with the 3 cycles of a word of a replay that has caught up with
+       its line (*Feed arbiter*, Latency).
+     - both probes every round, replayed words sent as their line wrote
+       them in the model (``model_caught_up_words``)
+   * - ``replay_slot_taken``
+     - ``report_edge`` with an exit packet that waits in standby. Line A's
+       copy of the packet before it (eight BBOs) fails FCS and line B's,
+       in the same cycles, is replayed, during which line A's copy of the
+       exit packet is captured. Line B's header of the exit packet arrives
+       in the cycle in which the forwarder is idle again, 67 cycles after
+       A's verdict, and the test's ``COMMIT`` write completes in that cycle,
+       so the commit token takes the output slot. The forwarder must pick
+       A's queued copy and send its start in the next slot (*Feed arbiter*,
+       Ordering rules and Output slot), and the signal is timed from that
+       start. A live start of B's copy, or a start a cycle off, changes the
+       exit orders and the replay counter.
+     - the write completed in the idle cycle (``commit_in_idle_cycle``),
+       both probes every round, B's header passed over in the model
+       (``model_live_header_passed_over``)
 
 The requirement's 10,000 random commits under line-rate traffic run in
 ``commit_random`` in about 15 seconds; the count is printed in its log.
@@ -708,8 +751,8 @@ A run of ``.ci/run`` on a fresh clone of the final RTL (8 cores) measured
 2,061) over all 40 tests that the suite had then. The whole run took 26
 minutes, and its largest process was a coverage compile at 10.7 GB. On a
 machine with two cores the coverage target will take several times longer.
-The four ``release_wait_trades`` tests came later, and ``make cov-top`` has
-not been run with them.
+The four ``release_wait_trades`` tests and the three probe tests came
+later, and ``make cov-top`` has not been run with them.
 The cover points above are checked by the tests
 themselves in both simulators.
 
@@ -831,6 +874,28 @@ FLAT only at a scan visit after it entered COOLDOWN, and the report
 itself still had to pass the report queue. That document now gives the
 scan's phase and the report latency as the design has them, the model
 follows both, and all bursts agree.
+
+The three probe tests (``report_edge``, ``replay_caught_up`` and
+``replay_slot_taken``) were written for timings in which the model had been
+read as drifting from the specification, and each passes against the
+design. ``report_edge`` passes with the model's report effect as it was. The
+model stamps a signal with the cycle of its decision on ``o_dec``, a cycle
+after the signal reaches the FSM, so its effect from ``s + 10`` in those
+stamps is the ``s + 9`` of *Decision, risk and order builder* at the FSM.
+Copies of the model with the effect a cycle earlier or later, which were not
+kept, failed the test. The model's arbiter did drift in two ways. It sent a
+word of a replay that had caught up with its line a cycle early, two cycles
+after the line presented it where *Feed arbiter* (Latency) gives three. And
+when the output slot was taken in the forwarder's idle cycle, it skipped
+the queued copy and started a live header of the same packet, where the
+ordering rules pick the queue head and let its start wait for the slot. It
+now follows both. A copy with the old arbiter model, not kept, failed
+``replay_caught_up`` and ``replay_slot_taken`` against the design. The model
+also used to hold risk's write port for a cycle per leg and eight more
+after a bad frame end, which the one-step take-back of *Decision, risk and
+order builder* (Frames that end bad) does not do, and it no longer holds it.
+No top-level test reaches a position update in that window, so that change
+is checked only by the suite still passing.
 
 ``o_rpt_ready`` used to stay high in the first cycle in which ``i_rst_n`` is
 low, where the interface specification says it is low during reset. The
