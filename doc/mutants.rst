@@ -161,31 +161,35 @@ that both designs write it identically.
 Each harness was also run against a version that must fail, and failed
 (run by hand, not kept as a target): row 24 with a second fault that keeps
 a fetch from marking the head fresh, row 13 without the read mask, and row
-12 without the stream filter.
+12 without the stream filter. The two book controls were run again after
+the book's harnesses gained its credit, table strobe, stage event and held
+tag ports, and eqy found partitions that differ in both (``decisive`` for
+row 12, the read view for row 13).
 
 The surviving rows
 ------------------
 
-Row 10 (``ut_book_issue.sv`` line 172, ``older != '0`` to ``older == '0``)
+Row 10 (``ut_book_issue.sv`` line 201, ``older != '0`` to ``older == '0``)
 stops the count of held frame-end and commit records older than the
 current BBO from going down, so every later lane of that BBO is dropped
 once such a record has left. It is visible at the ports whenever a record
 waits in the hold queue as a BBO starts. ``test_hold_release`` in
-``tb_book.sv`` fills the output register and the queue with nine records
-while the estimator is stalled, sends a commit that waits in the hold queue
-and disables the pairs of lanes 0 to 2 of the next BBO, and resumes the
-estimator at that BBO's ask price. The commit leaves while lane 0 fails its
-leg check, so the book's rules admit lane 3 with no drop. With the fault
-lane 3 is dropped and counted, and the test fails.
+``tb_book.sv`` stalls the estimator and sends eleven records, three of
+which spend the book's credits and wait in the estimator's skid buffer
+while eight fill the queue. It then sends a commit that waits in the hold
+queue and disables the pairs of lanes 0 to 2 of the next BBO, and resumes
+the estimator at that BBO's ask price. The commit leaves while lane 0 fails
+its leg check, so the book's rules admit lane 3 with no drop. With the
+fault lane 3 is dropped and counted, and the test fails.
 
-Row 12 (``ut_book.sv`` line 258) resets ``bbo_hit_r`` to one. The flag is
+Row 12 (``ut_book.sv`` line 304) resets ``bbo_hit_r`` to one. The flag is
 cleared by every ID token and rewritten by every lookup result, so the
 fault only acts on an ask price that arrives after reset before any ID
 token. The parser and the book share the block's one reset, and a BBO's ID
 token always comes before its ask price, so such a token never reaches the
 book.
 
-Row 13 (``ut_book.sv`` line 452) turns the book RAM's enable on by default,
+Row 13 (``ut_book.sv`` line 505) turns the book RAM's enable on by default,
 so the RAM reads the slot on ``i_bk_rd_slot`` in every cycle without a
 write. Writes and the read of a software request are unchanged. Only the
 RAM's power and ``o_bk_rd_data`` outside the ``o_bk_rd_done`` pulse change,
@@ -210,10 +214,15 @@ to 37 are the integrity monitor's share and rows 41 to 44 the decision
 log's, which run against ``test-log`` (four top-level tests that read the
 log closely). The equivalence proofs were run by hand with
 ``formal/mutants/prove.py``; ``make mutants`` reads the ``proof`` column and
-does not run them again. Rows 12 and 13 were proved again after the book
-gained its tag allocator (``prove.py 12`` in 20 minutes, ``prove.py 13`` in
-14), row 24 after the ID FIFO's count change, and row 36 on the monitor,
-which has not changed since its proof.
+does not run them again. Rows 12 and 13 were proved again after the book's
+pair stream moved to the estimator's credits (``prove.py 12 --jobs 2`` in 8
+minutes, ``prove.py 13 --jobs 2`` in 6), row 24 after the ID FIFO's count
+change, and row 36 on the monitor, which has not changed since its proof.
+Until then the book's harnesses had tied ``i_tag_held`` to zero and left
+the stage events unconnected, so those ports were not compared. They now
+pass every port of the book through. The book's four rows were run again
+at the same time with ``scripts/mutants.py run --unit book``, with the
+verdicts below.
 
 .. list-table::
    :header-rows: 1
@@ -256,19 +265,19 @@ which has not changed since its proof.
      - killed by ``unit-lookup``
    * - 10
      - book
-     - ``rtl/book/ut_book_issue.sv:180``
+     - ``rtl/book/ut_book_issue.sv:201``
      - killed by ``unit-book``
    * - 11
      - book
-     - ``rtl/book/ut_book_issue.sv:118``
+     - ``rtl/book/ut_book_issue.sv:136``
      - killed by ``unit-book``
    * - 12
      - book
-     - ``rtl/book/ut_book.sv:287``
+     - ``rtl/book/ut_book.sv:304``
      - survived ``unit-book``, proved equivalent by ``formal/mutants/m12.eqy``
    * - 13
      - book
-     - ``rtl/book/ut_book.sv:487``
+     - ``rtl/book/ut_book.sv:505``
      - survived ``unit-book``, proved equivalent by ``formal/mutants/m13.eqy``
    * - 14
      - est

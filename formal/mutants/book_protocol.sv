@@ -17,6 +17,13 @@ module book_protocol
     input  leg_cfg_t i_leg_rd_data,
     output logic     o_leg_commit,
 
+    output logic  o_est_rd_en,
+    output pair_t o_est_rd_pair,
+    output logic  o_est_commit,
+    output logic  o_cmp_rd_en,
+    output pair_t o_cmp_rd_pair,
+    output logic  o_cmp_commit,
+
     input  logic  i_fo_wr_valid,
     input  slot_t i_fo_wr_slot,
     input  lane_t i_fo_wr_lane,
@@ -30,8 +37,16 @@ module book_protocol
     output book_view_t o_bk_rd_data,
 
     output logic  o_pupd_valid,
-    input  logic  i_pupd_ready,
+    input  logic  i_pupd_credit,
     output pupd_t o_pupd,
+
+    output stage_ev_t o_ev_ingress,
+    output stage_ev_t o_ev_lookup,
+    output stage_ev_t o_ev_field,
+    output stage_ev_t o_ev_book,
+    output stage_ev_t o_ev_fanout,
+
+    input msg_tag_vec_t i_tag_held,
 
     output logic       o_init_done,
     output logic [1:0] o_stat
@@ -65,6 +80,12 @@ module book_protocol
       .o_leg_rd_pair (o_leg_rd_pair),
       .i_leg_rd_data (i_leg_rd_data),
       .o_leg_commit  (o_leg_commit),
+      .o_est_rd_en   (o_est_rd_en),
+      .o_est_rd_pair (o_est_rd_pair),
+      .o_est_commit  (o_est_commit),
+      .o_cmp_rd_en   (o_cmp_rd_en),
+      .o_cmp_rd_pair (o_cmp_rd_pair),
+      .o_cmp_commit  (o_cmp_commit),
       .i_fo_wr_valid (i_fo_wr_valid),
       .i_fo_wr_slot  (i_fo_wr_slot),
       .i_fo_wr_lane  (i_fo_wr_lane),
@@ -76,9 +97,14 @@ module book_protocol
       .o_bk_rd_done  (o_bk_rd_done),
       .o_bk_rd_data  (o_bk_rd_data),
       .o_pupd_valid  (o_pupd_valid),
-      .i_pupd_ready  (i_pupd_ready),
+      .i_pupd_credit (i_pupd_credit),
       .o_pupd        (o_pupd),
-      .i_tag_held    ('0),
+      .o_ev_ingress  (o_ev_ingress),
+      .o_ev_lookup   (o_ev_lookup),
+      .o_ev_field    (o_ev_field),
+      .o_ev_book     (o_ev_book),
+      .o_ev_fanout   (o_ev_fanout),
+      .i_tag_held    (i_tag_held),
       .o_init_done   (o_init_done),
       .o_stat        (o_stat)
   );
