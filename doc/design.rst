@@ -39,9 +39,10 @@ Streams between the units
 
 Every stream is in order and carries tokens as well as data, so that events
 that must stay ordered with the data travel with it. No stream between the
-arbiter and the FSM can be stalled except at one point: the estimator can
-hold the book's pair-update queue for a cycle when two updates of one pair
-come too close (*Estimator pipeline*).
+arbiter and the FSM can be stalled except at one point. When two updates of
+one pair come too close, the estimator holds records in its skid buffer for
+a cycle (*Estimator pipeline*), and the book pauses its pair-update queue
+while it has no credit left for that buffer.
 
 .. list-table::
    :header-rows: 1

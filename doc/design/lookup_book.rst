@@ -361,16 +361,20 @@ Updates go through an 8-entry queue into the output register, straight
 into the register when the queue is empty. A record is on ``o_pupd`` for
 exactly one cycle (``o_pupd_valid``), and the estimator always takes it into
 its skid buffer. The book may only send while it holds a credit for that
-buffer. It starts with ``PUPD_CREDITS`` (two) after reset, spends one on
+buffer. It starts with ``PUPD_CREDITS`` (three) after reset, spends one on
 every record (updates, frame ends and commits alike) and gets one back with
 every ``i_pupd_credit`` pulse, which the estimator raises a cycle after it
 issues a record from the buffer. A credit can be spent in the cycle it comes
-back. When the estimator issues every record in the cycle it arrives, a
-credit returns two cycles after it was spent, so two credits carry one
-record a cycle. As an example, records go into the output register at
-cycles 10 and 11, which leaves no credit. The first is on ``o_pupd`` and
-issued at 11, its credit is back at 12 and pays for a third record that
-cycle, and so on.
+back, and an assertion checks that the count stays within 0 to
+``PUPD_CREDITS``. When the estimator issues every record in the cycle it
+arrives, a credit returns two cycles after it was spent, so two credits
+carry one record a cycle. As an example, records go into the output
+register at cycles 10 and 11. The first is on ``o_pupd`` and issued at 11,
+its credit is back at 12 and pays for a third record that cycle, and so on.
+The third credit lets the book keep sending through a one-cycle hold of the
+estimator. After a longer hold the skid buffer is full and the book has no
+credit, and from the first credit that comes back the records again leave
+one a cycle.
 
 An update is dropped and counted (``o_stat[1]``) when, in its cycle, the
 queue is full and does not pop, or when frame-end or commit records older
@@ -594,13 +598,13 @@ queue.
    * - input-to-output paths
      - none (``inout: PASS``)
    * - worst setup slack against the unit constraints
-     - +19.6 ps, from the software read's slot register to ``o_bk_rd_data``
+     - +32.9 ps, from the software read's slot register to ``o_bk_rd_data``
    * - leg read request, fan-out RAM to ``o_leg_rd_pair``
-     - +126.2 ps
+     - +102.1 ps
    * - message effects into the usable flags
-     - +217.9 ps
+     - above +102.4 ps (not among the ten worst paths of the report)
    * - cells, registers
-     - 77,591, 13,331
+     - 77,913, 13,331
 
 The flags take a message's effect one cycle after the book sees it (the
 ask price of a BBO, or the status once both its result and its word are
@@ -637,10 +641,13 @@ fill to ``LKR_FULL``.
 ``make unit-book`` drives the book with its own lookup, leg-table and
 estimator models and checks the pair stream, book reads and counters against
 a reference model in the testbench, written from the rules on this page.
-The estimator model takes every record into a skid buffer, issues the head
-in every cycle it does not hold it, and returns the credit a cycle later.
-The testbench counts the book's credits and fails a record sent without
-one, and it checks that the table reads are high exactly with an update and
+The estimator model takes every record into a skid buffer of
+``PUPD_CREDITS`` entries, issues the head in every cycle it does not hold
+it (a record that finds the buffer empty in the cycle it arrives), and
+returns the credit a cycle later. The testbench counts the book's credits
+and fails a record sent without one, a count outside 0 to
+``PUPD_CREDITS`` and a skid buffer overflow, and it checks that the table
+reads are high exactly with an update and
 carry its pair, that the commit strobes pulse exactly with a commit record,
 and that ``slot`` matches the leg table. It covers the
 corrupted-status case above and its opposite, stale and invalid-BBO rules,
@@ -653,7 +660,15 @@ estimator that issues 15% of the cycles (drops must match ``o_stat[1]``),
 random traffic with bad frames, gaps, undefined status codes and commits,
 book reads and fan-out writes on quiet slots during line-rate traffic, and
 a reset in mid-frame with both software ports used in the first cycle after
-it. The testbench's model also predicts every stage event from the token
+it. ``test_hold_release`` stalls the estimator until its skid buffer holds
+three records and the queue eight, so that a commit waits in the hold
+queue, and resumes it at the next BBO's ask price. ``test_commit_then_lanes``
+sends a commit token between two BBOs and checks that the four lanes of the
+second leave on four consecutive cycles, first with the estimator issuing
+every record at once and then after a hold that leaves the commit and the
+lanes in the queue. There the first returned credit must pay for a record
+in its own cycle, and the commit and the four lanes must leave on five
+consecutive cycles. The testbench's model also predicts every stage event from the token
 stream and the rules in `Stage events`_, with its cycle, tag and ``last``,
 including BBOs cut after one to five words with and without a hit. Under
 heavy backpressure, where the model cannot tell which lanes the queue drops,
@@ -674,13 +689,14 @@ walks leave no valid lookup entry and no non-zero book or fan-out word.
    * - result (``make unit-book``)
      - value
    * - checks passed
-     - 60,896, none failed
+     - 123,485 with the default ``SIM_SEED=1``, 122,616 with 2 and 121,633
+       with 3, none failed (the rows below are for seed 1)
    * - stage events checked
-     - 17,657
+     - 17,691
    * - records checked with their strobes (updates, commits)
-     - 8,282 (7,925, 106)
+     - 8,307 (7,943, 109)
    * - most credits in use at once
-     - 2 of 2
+     - 3 of 3
    * - tags skipped in ``test_tag_hold``
      - 125, of 129 holds (89 longer than a round of tags)
 
