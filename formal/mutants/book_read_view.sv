@@ -31,9 +31,9 @@ module book_read_view
     input  logic  i_fo_wr_enable,
     output logic  o_fo_wr_done,
 
-    input  logic                           i_bk_rd_valid,
-    input  slot_t                          i_bk_rd_slot,
-    output logic [$bits(book_view_t):0]    o_bk_rd_view,
+    input  logic                         i_bk_rd_valid,
+    input  slot_t                        i_bk_rd_slot,
+    output logic  [$bits(book_view_t):0] o_bk_rd_view,
 
     output logic  o_pupd_valid,
     input  logic  i_pupd_credit,
