@@ -65,6 +65,12 @@ does not build or its line is gone (``scripts/mutants.py prune`` removes
 the rows that the last report marks so), and later draws only add rows with
 new IDs. Old and new texts are never edited.
 
+Rows 20 and 22 left the table when risk took its global values from the
+decision and moved its position engine into its own module: the size check
+no longer reads ``i_gcfg``, and ``e1_valid_r`` no longer stands in
+``ut_risk.sv``, so both lines are gone. Their logic is covered by the new
+risk rows 46 to 49 only where those rows' lines fall.
+
 A third draw took rows 46 to 59 from the lines added since the second
 (``--since f513338``, seed 7): four in risk (its engine, the take-back and
 the buckets), one each in the book's tag allocator, the held-tag counters,
