@@ -480,6 +480,22 @@ module tb_risk;
     end
   endtask
 
+  // Software handshakes: a done pulse answers a pending request once, also
+  // in the first cycles after a reset
+  bit rd_answered;
+  bit wr_answered;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rd_answered <= 0;
+      wr_answered <= 0;
+    end else begin
+      if (pos_rd_done) check(pos_rd_valid && !rd_answered, "read done answers a pending read");
+      if (pos_wr_done) check(pos_wr_valid && !wr_answered, "write done answers a pending write");
+      rd_answered <= pos_rd_valid && (rd_answered || pos_rd_done);
+      wr_answered <= pos_wr_valid && (wr_answered || pos_wr_done);
+    end
+  end
+
   task automatic sw_read(int slot, output pos_view_t v);
     @(negedge clk);
     pos_rd_valid = 1;
