@@ -79,7 +79,7 @@ test-log:
 # Top-level tests that read the counters and interrupts that the status unit
 # maps, run against its planted faults
 test-status:
-	$(MAKE) test-top TB_TESTS="status_irq main_path long_frames abort_causes"
+	$(MAKE) test-top TB_TESTS="status_irq main_path long_frames abort_causes four_pairs_limit kill_mid_burst"
 
 # Planted faults, each applied to a copy and run against its test. The
 # runner takes its jobs from the make -j pool, so the line starts with +.
