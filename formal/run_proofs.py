@@ -188,6 +188,22 @@ MUTANTS = [
         "new": "B_HOLD: begin\n          if (i_kill) begin\n            if (port_free) begin\n              load = 1'b0;",
         "task": "bmc",
     },
+    {
+        "name": "aborted_pairs_kept",
+        "sby": "builder/burst.sby",
+        "file": "rtl/decision/ut_order_builder.sv",
+        "old": "if (result_push || sent_load) begin\n        open_pairs_r <= '0;",
+        "new": "if (sent_load) begin\n        open_pairs_r <= '0;",
+        "task": "bmc",
+    },
+    {
+        "name": "sent_at_burst_end",
+        "sby": "builder/burst.sby",
+        "file": "rtl/decision/ut_order_builder.sv",
+        "old": "sent_valid_r <= sent_push;",
+        "new": "sent_valid_r <= sent_load;",
+        "task": "bmc",
+    },
 ]
 
 

@@ -11,5 +11,9 @@ bind ut_order_builder ut_burst_props u_burst_props (
     .i_state      (state_r),
     .i_flush      (flush_r),
     .i_hold       (hold_r),
-    .i_burst_frame(burst_frame_r)
+    .i_burst_frame(burst_frame_r),
+    .i_sent_valid (o_sent_valid),
+    .i_sent_pairs (o_sent_pairs),
+    .i_open_pairs (open_pairs_r),
+    .i_sent_wait  (sent_wait_r)
 );

@@ -86,7 +86,11 @@ module ut_burst_formal
       .i_state      (u_dut.state_r),
       .i_flush      (u_dut.flush_r),
       .i_hold       (u_dut.hold_r),
-      .i_burst_frame(u_dut.burst_frame_r)
+      .i_burst_frame(u_dut.burst_frame_r),
+      .i_sent_valid (sent_valid),
+      .i_sent_pairs (sent_pairs),
+      .i_open_pairs (u_dut.open_pairs_r),
+      .i_sent_wait  (u_dut.sent_wait_r)
   );
 
   // Queued entries, oldest first
@@ -181,6 +185,10 @@ module ut_burst_formal
 
   c_queue_reject :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) stat[4]);
+
+  c_sent_two_pairs :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      sent_valid && ((sent_pairs & (sent_pairs - 1'b1)) != '0));
 `endif
 
 endmodule

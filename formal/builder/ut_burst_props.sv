@@ -17,13 +17,21 @@ module ut_burst_props
     input logic      [      1:0] i_state,
     input logic                  i_flush,
     input logic      [ORD_W-1:0] i_hold,
-    input frame_id_t             i_burst_frame
+    input frame_id_t             i_burst_frame,
+
+    // Pairs of a good burst at its take, and the builder's pair sets of the
+    // open burst and of the good burst waiting for its take
+    input logic                 i_sent_valid,
+    input logic [NUM_PAIRS-1:0] i_sent_pairs,
+    input logic [NUM_PAIRS-1:0] i_open_pairs,
+    input logic                 i_sent_wait
 );
 
   // Record fields of the beat on the port and of the held beat
   order_id_t beat_order;
   logic [7:0] beat_leg;
   frame_id_t beat_frame;
+  pair_t beat_pair;
   order_id_t hold_order;
   logic [7:0] hold_leg;
   frame_id_t hold_frame;
@@ -31,6 +39,7 @@ module ut_burst_props
   assign beat_order = i_ord_data[0+:ORDER_ID_W];
   assign beat_leg   = i_ord_data[32+:8];
   assign beat_frame = i_ord_data[272+:FRAME_ID_W];
+  assign beat_pair  = i_ord_data[160+:PAIR_W];
   assign hold_order = i_hold[0+:ORDER_ID_W];
   assign hold_leg   = i_hold[32+:8];
   assign hold_frame = i_hold[272+:FRAME_ID_W];
@@ -81,6 +90,30 @@ module ut_burst_props
     end
   end
 
+  // Pairs of the groups whose first beat was taken in the open burst, and
+  // those of a good burst whose last beat was taken in the previous cycle
+  logic [NUM_PAIRS-1:0] pairs_r;
+  logic due_r;
+  logic [NUM_PAIRS-1:0] due_pairs_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pairs_r <= '0;
+      due_r   <= 1'b0;
+    end else begin
+      if (take && i_ord_last) begin
+        pairs_r <= '0;
+      end else if (take && leg_a) begin
+        pairs_r[beat_pair] <= 1'b1;
+      end
+      due_r <= take && i_ord_last && !i_ord_abort;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    due_pairs_r <= pairs_r;
+  end
+
   always_ff @(posedge i_clk) begin
     stall_data_r  <= i_ord_data;
     stall_last_r  <= i_ord_last;
@@ -125,6 +158,26 @@ module ut_burst_props
   assign idle_last_waits = i_ord_last &&
       (cut ? open_r : (expect_b_r && open_r && second_of_group && in_burst_frame));
 
+  // The builder's pair sets. An open burst holds the pairs of the first
+  // beats taken and of a first beat still on the port. A good burst waiting
+  // for its take holds all of its pairs, and its last beat is the only good
+  // last beat on the port.
+  logic [NUM_PAIRS-1:0] port_pair;
+  logic open_pairs_kept;
+  logic sent_wait_kept;
+
+  always_comb begin
+    port_pair = '0;
+    if (i_ord_valid && first_of_group && !i_ord_abort) begin
+      port_pair[beat_pair] = 1'b1;
+    end
+  end
+
+  assign open_pairs_kept = (open_r || (pairs_r == '0)) &&
+      (idle_state ? (i_open_pairs == '0) : (i_open_pairs == (pairs_r | port_pair)));
+  assign sent_wait_kept = (i_sent_wait == (i_ord_valid && i_ord_last && !i_ord_abort)) &&
+      (!i_sent_wait || (idle_state && !i_flush && (i_sent_pairs == pairs_r)));
+
 `ifdef FORMAL
   // One-expression forms for the proof, shared with the first-cycle
   // assumption of the bounded runs
@@ -135,6 +188,8 @@ module ut_burst_props
   logic ok_one_frame;
   logic ok_port_hold;
   logic ok_idle_closed;
+  logic ok_sent_pairs;
+  logic ok_sent_at_take;
   logic ok_state;
   logic ok_flushing;
   logic ok_flushed;
@@ -150,6 +205,8 @@ module ut_burst_props
   assign ok_one_frame = !(take && open_r && !cut && !in_burst_frame);
   assign ok_port_hold = !(stall_r && port_changed);
   assign ok_idle_closed = !(idle_state && !i_flush && open_r && !(i_ord_valid && i_ord_last));
+  assign ok_sent_pairs = !due_r || (i_sent_valid && (i_sent_pairs == due_pairs_r));
+  assign ok_sent_at_take = !(i_sent_valid && !due_r);
 
   assign ok_state = (i_state != 2'd3);
   assign ok_flushing = !(i_flush &&
@@ -164,8 +221,9 @@ module ut_burst_props
       (i_ord_valid ? idle_last_waits : (!open_r && !expect_b_r));
 
   assign state_ok = ok_flush_first && ok_abort_last && ok_abort_open && ok_group_order &&
-      ok_one_frame && ok_port_hold && ok_idle_closed && ok_state && ok_flushing && ok_flushed &&
-      ok_hold && ok_release && ok_idle;
+      ok_one_frame && ok_port_hold && ok_idle_closed && ok_sent_pairs && ok_sent_at_take &&
+      ok_state && ok_flushing && ok_flushed && ok_hold && ok_release && ok_idle &&
+      open_pairs_kept && sent_wait_kept;
 
   b_flush_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ok_flush_first);
@@ -188,6 +246,12 @@ module ut_burst_props
   b_idle_closed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ok_idle_closed);
 
+  b_sent_pairs :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ok_sent_pairs);
+
+  b_sent_at_take :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ok_sent_at_take);
+
   // Lemmas
   g_state :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ok_state);
@@ -206,6 +270,12 @@ module ut_burst_props
 
   g_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ok_idle);
+
+  g_open_pairs :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) open_pairs_kept);
+
+  g_sent_wait :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sent_wait_kept);
 `else
   // Concurrent forms for the simulator
   b_flush_first :
@@ -242,6 +312,20 @@ module ut_burst_props
       (idle_state && !i_flush && open_r) |-> (i_ord_valid && i_ord_last))
   else $error("ut_burst_props: builder idle with the port's burst still open");
 
+  b_sent_pairs :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      due_r |-> (i_sent_valid && (i_sent_pairs == due_pairs_r)))
+  else
+    $error(
+        "ut_burst_props: sent pairs %h after the take, the burst's first beats name %h",
+        i_sent_pairs,
+        due_pairs_r
+    );
+
+  b_sent_at_take :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sent_valid |-> due_r)
+  else $error("ut_burst_props: sent pairs without the take of a good last beat");
+
   // Lemmas
   g_state :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_state != 2'd3)
@@ -273,6 +357,14 @@ module ut_burst_props
       (idle_state && !i_flush && !flush_due_r) |->
       (i_ord_valid ? idle_last_waits : (!open_r && !expect_b_r)))
   else $error("ut_burst_props: idle builder out of step with the port");
+
+  g_open_pairs :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) open_pairs_kept)
+  else $error("ut_burst_props: open burst's pairs out of step with its first beats");
+
+  g_sent_wait :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sent_wait_kept)
+  else $error("ut_burst_props: good burst's pairs out of step with the port");
 `endif
 
 endmodule
