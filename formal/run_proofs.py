@@ -26,6 +26,12 @@ PROOFS = [
     ("log/ring.sby", "cover_reset"),
     ("builder/burst.sby", "prove"),
     ("builder/burst.sby", "cover"),
+    ("tags/tags.sby", "bld_prove"),
+    ("tags/tags.sby", "bld_cover"),
+    ("tags/tags.sby", "log_prove"),
+    ("tags/tags.sby", "log_cover"),
+    ("tags/tags.sby", "alloc_prove"),
+    ("tags/tags.sby", "alloc_cover"),
 ]
 
 # Larger sizes, outside CI: a few minutes each
@@ -204,6 +210,62 @@ MUTANTS = [
         "new": "sent_valid_r <= sent_load;",
         "task": "bmc",
     },
+    {
+        "name": "queue_reject_not_counted",
+        "sby": "tags/tags.sby",
+        "file": "rtl/decision/ut_order_builder.sv",
+        "old": ".i_add       (i_dec_valid && i_dec.kind == DK_DEC),",
+        "new": ".i_add       (i_dec_valid && i_dec.kind == DK_DEC && !queue_rej),",
+        "task": "bld_bmc",
+    },
+    {
+        "name": "held_from_old_count",
+        "sby": "tags/tags.sby",
+        "file": "rtl/common/ut_tag_hold.sv",
+        "old": "held_r[t] <= count_nxt[t] != '0;",
+        "new": "held_r[t] <= count_r[t] != '0;",
+        "task": "bld_bmc",
+    },
+    {
+        "name": "lost_outcome_stays_held",
+        "sby": "tags/tags.sby",
+        "file": "rtl/audit/ut_audit_queue.sv",
+        "old": ".i_remove({o_lost_out, o_lost_rej, out_pop, rej_pop}),",
+        "new": ".i_remove({1'b0, o_lost_rej, out_pop, rej_pop}),",
+        "task": "log_bmc",
+    },
+    {
+        "name": "pop_releases_other_head",
+        "sby": "tags/tags.sby",
+        "file": "rtl/audit/ut_audit_queue.sv",
+        "old": "out_head.meta.info.trace.tag,\n        rej_head.meta.info.trace.tag",
+        "new": "rej_head.meta.info.trace.tag,\n        out_head.meta.info.trace.tag",
+        "task": "log_bmc",
+    },
+    {
+        "name": "current_tag_is_candidate",
+        "sby": "tags/tags.sby",
+        "file": "rtl/book/ut_book_tags.sv",
+        "old": "free_rot[NUM_MSG_TAGS-1] = 1'b0;",
+        "new": "free_rot[NUM_MSG_TAGS-1] = free_rot[NUM_MSG_TAGS-1];",
+        "task": "alloc_bmc",
+    },
+    {
+        "name": "last_free_of_group",
+        "sby": "tags/tags.sby",
+        "file": "rtl/book/ut_book_tags.sv",
+        "old": "for (int unsigned b = TAG_GROUP_W; b > 0; b--) begin",
+        "new": "for (int unsigned b = 1; b <= TAG_GROUP_W; b++) begin",
+        "task": "alloc_bmc",
+    },
+    {
+        "name": "held_not_registered",
+        "sby": "tags/tags.sby",
+        "file": "rtl/book/ut_book_tags.sv",
+        "old": "held_r <= i_held;",
+        "new": "held_r <= '0;",
+        "task": "alloc_bmc",
+    },
 ]
 
 
@@ -215,6 +277,17 @@ def sby_status(workdir: Path, returncode: int) -> str:
         if found:
             return found[-1]
     return f"ERROR(rc={returncode})"
+
+
+def cpu_seconds(workdir: Path) -> str:
+    """CPU time of the run's processes, as sby sums it up."""
+    log = workdir / "logfile.txt"
+    if log.exists():
+        found = re.findall(r"Elapsed process time \[H:MM:SS \(secs\)\]: \S+ \((\d+)\)",
+                           log.read_text(errors="replace"))
+        if found:
+            return found[-1]
+    return "-"
 
 
 def failed_asserts(workdir: Path) -> list[str]:
@@ -298,22 +371,22 @@ def main() -> int:
     def one(run):
         name, sby, task, workdir, want = run
         if sby is None:
-            return name, "ERROR", 0.0, want, []
+            return name, "ERROR", 0.0, "-", want, []
         status, seconds = run_sby(sby, task, workdir, args.timeout)
-        return name, status, seconds, want, failed_asserts(workdir)
+        return name, status, seconds, cpu_seconds(workdir), want, failed_asserts(workdir)
 
     passed = 0
     failed = 0
     start = time.monotonic()
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for name, status, seconds, want, asserts in pool.map(one, runs):
+        for name, status, seconds, cpu, want, asserts in pool.map(one, runs):
             ok = status == want
             passed += ok
             failed += not ok
             note = "" if want == "PASS" else " planted bug, must fail"
             if asserts:
                 note += " on " + ", ".join(asserts)
-            print(f"{name:40s} {status:8s} {seconds:6.1f} s{note}", flush=True)
+            print(f"{name:40s} {status:8s} {seconds:6.1f} s, cpu {cpu:>4s} s{note}", flush=True)
     print(f"total {time.monotonic() - start:.1f} s")
     print(f"{passed} passed, {failed} failed")
     return 0 if failed == 0 else 1
