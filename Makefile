@@ -20,8 +20,8 @@ include formal/formal.mk
 UNIT_TESTS ?= common parser arbiter arbiter_props lookup book est fsm risk builder decision cfg cfg_props mon refmodel ring_props tags_props
 LINT_WAIVERS := rtl/lint/verilator.vlt
 
-.PHONY: all lint lint-verilator lint-slang lint-format elab test units test-log mutants model \
-  macro-table clean
+.PHONY: all lint lint-verilator lint-slang lint-format elab test units test-log mutants \
+  props-planted model macro-table clean
 
 all: lint elab test
 
@@ -82,6 +82,10 @@ mutants: tb-cases
 	@mkdir -p $(BUILD)/totals
 	+$(PYTHON) scripts/mutants.py run --work $(BUILD)/mutants --cases $(abspath $(TB_CASES)) --jobs $(JOBS) \
 	  --total $(BUILD)/totals/mutants.txt
+
+# Planted faults against the property testbenches, each in a copy (outside CI)
+props-planted:
+	$(PYTHON) scripts/props_planted.py --work $(BUILD)/props_planted --jobs 2
 
 # RAM macros of synthesized netlists by wrapper instance, as LABEL=NETLIST
 # pairs (MACRO_TABLE_FLAGS=--rst gives a list-table)

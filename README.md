@@ -101,6 +101,7 @@ NumPy from PyPI).
 | `pnr` | layout unit by unit at both corners, equivalence of each routed unit and the report check (outside CI, doc/layout.rst); `pnr UNIT=name` runs one unit |
 | `gl-main`, `gl-reset` | the synthesized netlist in the simulator: the main top-level test, and every control output known after reset from X (outside CI) |
 | `model` | the Murphi models of the arbiter (Debian package rumur, outside CI) |
+| `props-planted` | the property testbenches against planted faults, each applied to a copy (outside CI) |
 
 The tools behind each step and their versions are listed in tools/README.rst.
 
