@@ -35,8 +35,9 @@ module ut_alloc_formal
       .i_base (u_dut.base_r)
   );
 
-  // Headers: none in the first three cycles after reset (the book's walk
-  // takes far longer), and at least three cycles apart
+  // Headers: none in the first three cycles after reset (frames are dropped
+  // far longer, until the initialisation walks end), and at least three
+  // cycles apart
 `ifdef FORMAL
   always_comb begin
     if (first_r) begin
