@@ -1,18 +1,22 @@
 Formal proofs
 =============
 
-We prove four things with SymbiYosys: that the feed arbiter's message stream
+We prove six things with SymbiYosys: that the feed arbiter's message stream
 is well framed, in order and free of duplicates, that the pair tables in the
 configuration unit switch banks only at their own stage's commit pulse, that
 the decision log ring sends every record whole and in order and loses one
-only by a counted overwrite of the oldest waiting record, and that the order
-builder keeps the beats of each group in order and ends every burst with a
-last beat. These are the kind of property that simulation misses most
+only by a counted overwrite of the oldest waiting record, that the order
+builder keeps the beats of each group in order, ends every burst with a last
+beat and names the pairs of a good burst at its take, that the builder and
+the log hold a message tag exactly while one of their decisions or outcomes
+carries it, and that the book's tag allocator hands out the first tag that
+was free. These are the kind of property that simulation misses most
 easily, because the failing case needs an unlikely alignment of two lines, a
 bad verdict, a commit, a full ring or a kill in one particular cycle. The
-arbiter and the builder are proved at reduced sizes, the pair tables and the
-ring at the production size. ``make formal`` runs every proof, the cover
-runs and the planted-bug runs, and prints ``N passed, M failed``. It exits
+arbiter, the builder and the log's outcome queues are proved at reduced
+sizes, the pair tables, the ring and the tag allocator at the production
+size. ``make formal`` runs every proof, the cover runs and the planted-bug
+runs, and prints ``N passed, M failed``. It exits
 non-zero if any run does not end as expected, and a run that times out,
 errors or leaves the proof undecided counts as failed.
 
@@ -23,11 +27,13 @@ How the proofs are built
 ------------------------
 
 Each unit has a formal harness (``ut_arbiter_formal``, ``ut_cfg_pair_formal``,
-``ut_ring_formal``, ``ut_burst_formal`` in ``formal/``) whose inputs are free,
-apart from the assumptions listed below. The properties sit in a separate
+``ut_ring_formal``, ``ut_burst_formal``, ``ut_bld_held_formal``,
+``ut_log_held_formal``, ``ut_alloc_formal`` in ``formal/``) whose inputs are
+free, apart from the assumptions listed below. The properties sit in a separate
 module (``ut_arbiter_props``, ``ut_standby_props``, ``ut_cfg_pair_props``,
-``ut_ring_props``, ``ut_burst_props``) with small monitors, such as the
-sequence of the open packet or a bitmap of the sequences forwarded good. Yosys reads SystemVerilog through ``read_slang``,
+``ut_ring_props``, ``ut_burst_props``, ``ut_held_props``, ``ut_alloc_props``)
+with small monitors, such as the sequence of the open packet or a bitmap of
+the sequences forwarded good. Yosys reads SystemVerilog through ``read_slang``,
 which takes a clocked ``assert property`` of one expression but no
 implication, so with ``FORMAL`` defined each property is one expression over
 the monitors. Without ``FORMAL`` the same module states the same properties
@@ -309,17 +315,25 @@ Order builder bursts
 (``QUEUE_DEPTH`` 4, ``QUEUE_RESERVE`` 1, ``RESULT_DEPTH`` 2) and four pairs
 (``UT_NUM_PAIRS``). The harness sends free decisions, frame ends and commit
 tokens, a free kill and a free ``i_ord_ready``, and can reset the builder in
-any cycle after the first. The properties read the order port and the burst
-state (``state_r``, ``flush_r``, the held beat ``hold_r`` and
-``burst_frame_r``), and the harness reads the decision queue. Neither reads
-the outcome path. The harness also reads the builder's flag of a frame with
-an accepted decision (``frame_group_r``) for the queue lemma below.
+any cycle after the first. The properties read the order port, the pairs of
+a good burst (``o_sent_valid``, ``o_sent_pairs``) and the burst state
+(``state_r``, ``flush_r``, the held beat ``hold_r``, ``burst_frame_r``, the
+pairs of the open burst ``open_pairs_r`` and the flag of a good burst waiting
+for its take ``sent_wait_r``), and the harness reads the decision queue.
+Neither reads the rest of the outcome path. The harness also reads the
+builder's flag of a frame with an accepted decision (``frame_group_r``) for
+the queue lemma below.
 
 At the port, a burst is the run of beats taken from one beat after a last
 beat up to the next last beat. The monitor keeps whether a burst is open,
 whether the last beat taken was a group's leg a and its order ID, the frame
 ID of the burst's first beat, and whether the reset flush beat is still due.
-A zero-data beat with last and abort is the kill's cut (or the flush).
+A zero-data beat with last and abort is the kill's cut (or the flush). It
+also keeps the pairs named by the leg-a beats taken in the open burst (record
+bytes 20 and 21), which is the reference for ``o_sent_pairs``. For example, a
+good burst whose groups are for pairs 1 and 3 ends when the port takes its
+last beat in cycle 40, and in cycle 41 ``o_sent_valid`` must be high with
+``o_sent_pairs`` 4'b1010.
 
 .. list-table:: Assumptions on the builder's inputs
    :header-rows: 1
@@ -363,21 +377,34 @@ A zero-data beat with last and abort is the kill's cut (or the flush).
    * - ``b_port_hold``
      - data, last and abort hold while ``o_ord_valid`` is high and
        ``i_ord_ready`` low
+   * - ``b_sent_pairs``
+     - in the cycle after the port takes a good burst's last beat,
+       ``o_sent_valid`` is high and ``o_sent_pairs`` has exactly the pairs of
+       the burst's leg-a beats
+   * - ``b_sent_at_take``
+     - ``o_sent_valid`` is high in no other cycle
 
 The first three say together that every burst ends with a last beat. A
 burst cannot run into another frame's groups, the builder never drops a
 burst without its last beat, and the flush beat closes whatever a reset cut.
+The last two say that the FSM learns of exactly the groups that became
+outstanding, one cycle after the take, and never of a group of an aborted
+burst or of a burst still waiting on the port.
 
 The lemmas (``g_*``) state what each burst state leaves on the port. In
 ``B_HOLD`` the group's leg a is on the port or taken and the held beat is its
 leg b, in ``B_RELEASE`` the held beat is on the port or taken, and in
 ``B_IDLE`` the port holds a burst's last beat or nothing of an open burst.
-``e_queue_frames`` in the harness holds the queue's count and pointers, that
-only decisions and frame ends are queued, that a queued decision is followed
-by an entry of its own frame (or, as the newest entry, by the frame still
-arriving, with the builder's ``frame_group_r`` set), that an open burst's
-frame is at the head (or still arriving when the queue is empty), and that
-in ``B_RELEASE`` the head is a decision. Because the builder drops commits
+``g_open_pairs`` ties ``open_pairs_r`` to the monitor: empty in ``B_IDLE``,
+and otherwise the pairs of the leg-a beats taken plus that of a leg-a beat
+still on the port. ``g_sent_wait`` says that ``sent_wait_r`` is set exactly
+while a good last beat is on the port, and that ``o_sent_pairs`` then already
+holds the burst's pairs. ``e_queue_frames`` in the harness holds the queue's
+count and pointers, that only decisions and frame ends are queued, that a
+queued decision is followed by an entry of its own frame (or, as the newest
+entry, by the frame still arriving, with the builder's ``frame_group_r``
+set), that an open burst's frame is at the head (or still arriving when the
+queue is empty), and that in ``B_RELEASE`` the head is a decision. Because the builder drops commits
 and the end of a frame none of whose decisions got in, the queued frame IDs
 can skip frames, so the lemma ties each entry to its neighbour rather than
 to a count of frame ends. An earlier form that counted frame ends failed a
@@ -388,8 +415,135 @@ The harness compares the burst state by its encoding (``B_IDLE`` 0,
 ``B_HOLD`` 1, ``B_RELEASE`` 2).
 
 The cover run (depth 16, from reset) reaches a good burst of two groups, a
-burst aborted by its frame, a kill cut after leg a and after leg b, and a
-queue reject. The builder's planted-bug runs start from reset at depth 10.
+burst aborted by its frame, a kill cut after leg a and after leg b, a queue
+reject, and ``o_sent_pairs`` naming two pairs (step 8). The builder's
+planted-bug runs start from reset at depth 10.
+
+Held message tags
+-----------------
+
+The book gives each BBO message a tag and skips the tags that the builder and
+the log hold (*Interface specification*, Decision log, Message tags). Three
+proofs cover this: one on the builder's held set, one on the log's, and one
+on the allocator in the book. The status unit joins the two held sets with an
+OR and no register, so the two unit proofs together give the set the book
+reads. Each proof is k-induction at depth 4, so its result is unbounded.
+
+Each unit counts per tag with ``ut_tag_hold``. Checking that count against a
+second count of the same ports would only repeat the design, so the harness
+instead lists every place in the unit where a decision or an outcome can sit,
+with the tag it has there, and the property says that a tag's bit is set if
+and only if one of those places holds an entry of that tag. In the builder
+the places are the decision queue (decisions only, since frame ends carry no
+tag), the member FIFO's RAM between its pointers and its head register, and
+the outcome register while ``o_out_valid`` is high. In the log they are the
+input register of the builder's outcome and, for each of the two outcome
+queues, the RAM between its pointers, the read in flight and the three-entry
+head buffer. A risk reject in its input register is not held yet, which is
+the ``t_out + 2`` of the specification's table. Together with the counter,
+this means a decision holds its tag from the cycle after it reaches the
+builder until its outcome cycle, its outcome holds the tag in the log from
+the next cycle until it leaves the queue, and nothing else holds a tag.
+
+As for the ring, the proof picks one tag at the start, free and fixed (the
+watched tag), and the properties speak of that tag only. Because the tag is
+free, the result holds for every tag. The simulator checks all 128 tags in
+every cycle.
+
+The builder is proved at the burst proof's sizes (queue 4, reserve 1, result
+queue 2, four pairs, so the member FIFO has four entries). The log's queues
+are proved with 4 entries instead of the 128 of ``AUD_QUEUE_DEPTH``. That
+depth is a package constant with no override, so the harness sets the
+``DEPTH`` of the two FIFO instances with ``defparam`` and reads
+``ut_audit_queue`` unchanged. In the log harness the enable, both outcome
+streams, the monitor's progress and the timestamp are free, so entries leave
+whenever the head logic lets them. The allocator is proved at its production
+size of 128 tags with a free held set in every cycle.
+
+.. list-table:: Assumptions of the held-tag proofs
+   :header-rows: 1
+
+   * - proof
+     - assumption
+     - reason
+   * - all
+     - reset in the first cycle
+     - one reset domain
+   * - builder
+     - no decision in reset, decision kind never 3
+     - risk shares the reset, the encoding
+   * - builder
+     - no push into a full queue, no member into a full member FIFO
+     - the builder's own ``a_queue_room`` and ``a_member_room`` assertions
+   * - builder, log
+     - at most four decisions or outcomes of the watched tag in the unit,
+       counting those arriving (in the log, a reject in its input register
+       counts)
+     - one decision a fan-out lane, and the counts are 3 bits
+   * - allocator
+     - no header in the first three cycles after reset
+     - frames are dropped until the initialisation walks end, over 1,000
+       cycles after reset
+   * - allocator
+     - headers at least three cycles apart
+     - as close as a BBO cut after its header and the next frame's first
+       BBO can come
+
+.. list-table:: Held-tag properties
+   :header-rows: 1
+
+   * - property
+     - statement
+   * - ``t_held`` (builder, log)
+     - the watched tag's bit of ``o_tag_held`` is set exactly when one of
+       the unit's places holds an entry of that tag
+   * - ``t_next_rule``
+     - at a header, ``o_next`` is the first tag after the previous header's
+       tag, counting modulo 128, whose bit in ``i_held`` was clear three
+       cycles before, or the tag after the previous one when every other tag
+       was held. After reset the previous tag counts as 127, so the first BBO
+       takes tag 0 unless tag 0 was held
+   * - ``t_free_tag``
+     - a header never takes a tag that was held three cycles before while
+       another tag than the previous one was free
+
+The reference of ``t_next_rule`` in ``ut_alloc_props`` is a plain loop over
+the 127 candidates, written apart from the allocator's rotate-and-group
+search. For example, with tag 5 taken last and tags 6 to 9 held three
+cycles before the next header, that header must take tag 10.
+
+The lemmas are ``k_count`` in ``ut_held_props`` (the builder's count of the
+watched tag equals the number of places holding it), ``e_queue`` and
+``e_members`` in the builder's harness (queue count and pointers, only
+decisions and frame ends queued, a decision at the head in ``B_RELEASE``,
+member FIFO count, pointers and head flags), ``e_rej_fifo`` and
+``e_out_fifo`` in the log's harness (RAM count and pointers, head buffer and
+read in flight at most three), ``e_count`` and ``e_rej_tracked``,
+``e_out_tracked`` for the log's count, and ``k_base`` in ``ut_alloc_props``
+(the allocator's current tag is the last one handed out).
+
+The log's count is not summed over its RAMs, because a lemma that counted the
+watched tag over every RAM slot made the induction slow. With the sum the log
+proof took 56 s at 4 entries, with the trackers below 31 s at 4 entries and
+72 s at 16, and neither form finished within 10 minutes at 128 entries (all
+on this machine under other load). Instead ``ut_fifo_watch`` gives each entry of
+the watched tag in a queue's RAM a tracker that holds its address from its
+write to its read, and the lemmas compare slots and trackers one by one:
+every tracker points at a stored entry of the watched tag, no two trackers
+point at one slot, and every stored entry of the watched tag has a tracker.
+The count lemma then adds the trackers to the entries outside the RAMs.
+
+The cover runs start from reset. ``tags_bld_cover`` (depth 16) reaches a
+member of the watched tag sent while another decision of the tag is in the
+builder, a kill reject and a queue reject of the watched tag.
+``tags_log_cover`` (depth 16) reaches an outcome of the watched tag read
+while another waits (step 6) and one lost to a full queue (step 10).
+``tags_alloc_cover`` (depth 12) reaches a header that skips a held tag, one
+that finds no tag free, one that wraps past 127 while skipping, and a
+header three cycles after the previous one that skips (step 8). The
+planted-bug runs are bounded: the builder's and the allocator's start from
+reset at depth 10, and the log's at depth 6 from any state in which every
+property and lemma holds, because a full queue needs more cycles from reset.
 
 Planted bugs
 ------------
@@ -397,8 +551,10 @@ Planted bugs
 These are deliberate test bugs. ``formal/run_proofs.py`` applies each one to
 a copy of its file in the build folder and runs a bounded check on the
 properties alone, without the lemmas. The depth is 14 for the arbiter, 12 for
-the pair tables, 10 for the builder and 5 for the ring (from the states
-described in `Decision log ring`_). The run passes when the check fails with a
+the pair tables, 10 for the builder's bursts, its held tags and the
+allocator, 6 for the log's held tags and 5 for the ring (the last two from
+the states described in `Held message tags`_ and `Decision log ring`_). The
+run passes when the check fails with a
 counterexample. The target prints the properties that failed, and the last
 column below is what the latest run printed. A bounded check stops at the
 first failing step, so a bug that breaks two properties may show either.
@@ -468,11 +624,43 @@ first failing step, so a bug that breaks two properties may show either.
    * - ``port_ignores_ready``
      - the port register loads whether or not the beat was taken
      - ``b_port_hold``
+   * - ``aborted_pairs_kept``
+     - an aborted burst leaves its pairs in ``open_pairs_r``, so they join the
+       next good burst's
+     - ``b_sent_pairs``
+   * - ``sent_at_burst_end``
+     - ``o_sent_valid`` follows the load of a good last beat instead of its
+       take
+     - ``b_sent_at_take``
+   * - ``queue_reject_not_counted``
+     - the builder's tag count leaves out decisions that the queue rejects,
+       whose outcome still counts down
+     - ``t_held``
+   * - ``held_from_old_count``
+     - ``ut_tag_hold`` sets the held bit from the count before this cycle's
+       changes, a cycle late
+     - ``t_held``
+   * - ``lost_outcome_stays_held``
+     - a builder outcome lost to a full queue does not release its tag
+     - ``t_held``
+   * - ``pop_releases_other_head``
+     - a read from one outcome queue releases the tag at the other queue's
+       head
+     - ``t_held``
+   * - ``current_tag_is_candidate``
+     - the allocator's search also considers the current tag
+     - ``t_next_rule``
+   * - ``last_free_of_group``
+     - each group of 16 gives its last free tag instead of its first
+     - ``t_next_rule``
+   * - ``held_not_registered``
+     - the allocator's copy of the held set is always empty
+     - ``t_free_tag``, ``t_next_rule``
 
 Results
 -------
 
-.. list-table:: ``make formal`` (two runs at a time)
+.. list-table:: ``make formal JOBS=1`` (one run at a time)
    :header-rows: 1
 
    * - run
@@ -481,92 +669,177 @@ Results
      - depth
      - result
      - seconds
+     - CPU seconds
    * - ``arbiter_prove_small``
      - smtbmc bitwuzla, k-induction
      - small
      - 4
      - proved, unbounded
-     - 29.1
+     - 6.1
+     - 6
    * - ``arbiter_prove_medium``
      - smtbmc bitwuzla, k-induction
      - medium
      - 4
      - proved, unbounded
-     - 80.2
+     - 17.2
+     - 17
    * - ``arbiter_cover``
      - smtbmc bitwuzla, cover
      - small
      - 14
      - every cover reached
-     - 210.4
+     - 40.3
+     - 40
    * - ``cfg_prove``
      - smtbmc bitwuzla, k-induction
      - 256 pairs
      - 4
      - proved, unbounded
-     - 95.1
+     - 23.8
+     - 25
    * - ``cfg_cover``
      - smtbmc bitwuzla, cover
      - 256 pairs
      - 16
      - every cover reached
-     - 105.2
+     - 25.9
+     - 25
    * - ``ring_prove``
      - smtbmc bitwuzla, k-induction
      - 256 records
      - 4
      - proved, unbounded
-     - 21.2
+     - 4.8
+     - 4
    * - ``ring_cover``
      - smtbmc bitwuzla, cover
      - 256 records
      - 12
      - every cover reached
-     - 3.4
+     - 1.1
+     - 0
    * - ``ring_cover_reset``
      - smtbmc bitwuzla, cover
      - 256 records
      - 24
      - every cover reached
-     - 4.6
+     - 1.4
+     - 1
    * - ``burst_prove``
      - smtbmc bitwuzla, k-induction
      - queue 4, 4 pairs
      - 4
      - proved, unbounded
-     - 19.2
+     - 4.9
+     - 5
    * - ``burst_cover``
      - smtbmc bitwuzla, cover
      - queue 4, 4 pairs
      - 16
      - every cover reached
-     - 21.9
+     - 10.4
+     - 10
+   * - ``tags_bld_prove``
+     - smtbmc bitwuzla, k-induction
+     - queue 4, 4 pairs
+     - 4
+     - proved, unbounded
+     - 19.7
+     - 20
+   * - ``tags_bld_cover``
+     - smtbmc bitwuzla, cover
+     - queue 4, 4 pairs
+     - 16
+     - every cover reached
+     - 8.1
+     - 8
+   * - ``tags_log_prove``
+     - smtbmc bitwuzla, k-induction
+     - queues of 4
+     - 4
+     - proved, unbounded
+     - 48.2
+     - 49
+   * - ``tags_log_cover``
+     - smtbmc bitwuzla, cover
+     - queues of 4
+     - 16
+     - every cover reached
+     - 20.8
+     - 21
+   * - ``tags_alloc_prove``
+     - smtbmc bitwuzla, k-induction
+     - 128 tags
+     - 4
+     - proved, unbounded
+     - 9.5
+     - 15
+   * - ``tags_alloc_cover``
+     - smtbmc bitwuzla, cover
+     - 128 tags
+     - 12
+     - every cover reached
+     - 13.0
+     - 16
    * - planted bugs, arbiter and pair tables
      - smtbmc bitwuzla, bounded
      - small, 256 pairs
      - 14, 12
      - all five caught
-     - 7.0 to 92.3 each
+     - 2.4 to 25.5 each
+     - 2 to 25 each
    * - planted bugs, ring
      - smtbmc bitwuzla, bounded
      - 256 records
      - 5
      - all six caught
-     - 2.1 to 5.0 each
-   * - planted bugs, builder
+     - 0.8 to 2.2 each
+     - 0 to 2 each
+   * - planted bugs, builder bursts
      - smtbmc bitwuzla, bounded
      - queue 4, 4 pairs
      - 10
-     - all eight caught
-     - 5.8 to 24.2 each
+     - all ten caught
+     - 1.8 to 10.2 each
+     - 1 to 10 each
+   * - planted bugs, builder's held tags
+     - smtbmc bitwuzla, bounded
+     - queue 4, 4 pairs
+     - 10
+     - both caught
+     - 2.9 and 11.4
+     - 2 and 11
+   * - planted bugs, log's held tags
+     - smtbmc bitwuzla, bounded
+     - queues of 4
+     - 6
+     - both caught
+     - 5.5 and 10.0
+     - 5 and 10
+   * - planted bugs, allocator
+     - smtbmc bitwuzla, bounded
+     - 128 tags
+     - 10
+     - all three caught
+     - 8.6 to 9.3 each
+     - 10 to 11 each
 
-These times are from one run of the whole target (29 passed, none failed)
-while the machine was shared with other jobs, at a load average of about 55
-on eight cores. It took 455 seconds. An earlier run of the arbiter and
-pair-table proofs alone on a quiet machine took 91 seconds, with 5.4 to 42.2
-seconds a proof, so the figures above are about three to five times what
-each proof needs. ``make formal-large`` proves the arbiter at the large
-sizes in 109 seconds (quiet machine).
+The depth of a k-induction run is its induction length, and its result holds
+for every number of cycles. The depth of a cover or planted-bug run is the
+number of cycles it explores, and its result says nothing beyond them.
+
+These times are from one run of the whole target (44 passed, none failed)
+on this machine with other jobs on it, at a load average that fell from about
+18 to about 5 on eight cores during the run. It took 6 min 59 s of wall time
+and 7 min 31 s of CPU time, and its largest process used 0.31 GB. The CPU
+seconds are those that sby reports for the run's own processes. A proof runs
+its base case and its induction step as two processes, so its CPU time can
+exceed its wall time. The new runs stay well within the 240-second limit of
+a run, the longest being ``tags_log_prove`` at 48 s.
+An earlier run of the arbiter and pair-table proofs alone on a quiet machine
+took 91 seconds, with 5.4 to 42.2 seconds a proof. ``make formal-large``
+proves the arbiter at the large sizes in 109 seconds (quiet machine).
 
 Simulation runs
 ---------------
@@ -596,9 +869,28 @@ The simulator runs the same property modules, in their concurrent SVA form.
   against a copy of what was written, and every lemma. The run also fails if
   either ring sends no record or never overflows.
 * ``make unit-builder`` runs the builder's own tests with ``ut_burst_props``
-  bound into ``ut_order_builder``, so every property and lemma is checked on
-  its bursts, frame aborts, kills at fourteen positions, backpressure and
-  resets.
+  bound into ``ut_order_builder``, so every property and lemma, the sent
+  pairs among them, is checked on its bursts, frame aborts, kills at fourteen
+  positions, backpressure and resets.
+* ``make unit-tags_props`` closes the loop of the message tags at the
+  production sizes: the allocator harness, the builder harness (queue 8, 256
+  pairs), the log harness (queues of 128) and the status unit's join. The
+  allocator gives each header a tag, each message sends zero to four
+  decisions 16 cycles later, which risk passes to the builder or rejects
+  (0 to 50 percent, or 90 percent in about a quarter of the episodes), and
+  frames of one to four messages end good or bad, some with a commit. The
+  order port stalls for up to 3,000 cycles, the monitor's progress stalls
+  for up to 3,000 cycles (cut short once more than 90 tags are held, so that
+  a tag never comes round while its message is still on its way to risk),
+  and the log is switched off and the kill set now and then. It runs 16
+  episodes of 10,000 cycles with a reset in mid-traffic in about a quarter
+  of them, and headers three cycles apart where the traffic allows.
+  ``ut_held_props`` checks all 128 tags in every cycle on the builder, the
+  log and the joined set, with the counts as lemmas, and ``ut_alloc_props``
+  checks every header. The run also fails if no header comes three cycles
+  after the previous one, no header skips a held tag, a header finds no tag
+  free, any outcome kind never occurs, or the log never reads, loses an
+  outcome or loses a reject.
 
 .. list-table:: ``make unit-arbiter_props`` events and ``make unit-cfg_props``
    :header-rows: 1
@@ -640,7 +932,7 @@ The simulator runs the same property modules, in their concurrent SVA form.
      -
      - 0
 
-.. list-table:: ``make unit-ring_props`` and ``make unit-builder``
+.. list-table:: ``make unit-ring_props``, ``make unit-builder`` and ``make unit-tags_props``
    :header-rows: 1
 
    * - run
@@ -653,8 +945,80 @@ The simulator runs the same property modules, in their concurrent SVA form.
      - 9,817 records sent, 140,429 overflows, 154,631 stalled cycles
      - 0
    * - builder unit tests
-     - 326 groups sent, 26 frame aborts, 29 kill aborts, 27 kill rejects
+     - 334 groups sent, 27 frame aborts, 29 kill aborts, 7 queue rejects,
+       27 kill rejects, sent pairs checked at 33 takes
      - 0
+   * - message tags (``make unit-tags_props``)
+     - 24,199 headers (4,816 three cycles after the previous one), 1,084
+       held tags skipped, none that found every tag held, at most 91 tags
+       held at once. 27,791 decisions passed and 20,715 rejected by risk.
+       8,943 sent, 2,324 frame aborts, 46 kill aborts, 16,377 builder
+       rejects. 39,379 outcomes read by the log, 2,647 outcomes and 2,532
+       rejects lost. 196,143 cycles checked
+     - 0
+
+``make unit-tags_props`` takes about 8 s of wall time and 32 s of CPU time
+(the simulator runs several threads) and up to 1 GB. ``ut_burst_props`` is
+bound into its builder as well, so the burst properties also run on its
+traffic.
+
+Planted faults in the simulator
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These are deliberate test bugs too. ``make props-planted`` (outside CI,
+``scripts/props_planted.py``) copies the repository into the build folder
+once for each, applies the change there and runs the test. A fault counts as
+caught only when the test fails on an assertion of the named property. A
+build error, a pass or a failure elsewhere counts as not caught. The latest
+run caught all nine in 50 s of wall time with two at a time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - name
+     - change
+     - test
+     - caught by
+   * - ``held_from_old_count``
+     - ``ut_tag_hold`` sets the held bit a cycle late
+     - ``unit-tags_props``
+     - ``t_held``
+   * - ``queue_reject_not_counted``
+     - the builder's count leaves out queue rejects
+     - ``unit-tags_props``
+     - ``t_held``
+   * - ``lost_outcome_stays_held``
+     - a lost builder outcome keeps its tag in the log
+     - ``unit-tags_props``
+     - ``t_held``
+   * - ``pop_releases_other_head``
+     - a read from one log queue releases the other queue's head tag
+     - ``unit-tags_props``
+     - ``t_held``
+   * - ``join_drops_log``
+     - the status unit passes only the builder's held set to the book
+     - ``unit-tags_props``
+     - ``t_held`` of the joined set
+   * - ``last_free_of_group``
+     - each group of 16 gives its last free tag
+     - ``unit-tags_props``
+     - ``t_next_rule``
+   * - ``held_not_registered``
+     - the allocator's copy of the held set is always empty
+     - ``unit-tags_props``
+     - ``t_free_tag``
+   * - ``aborted_pairs_kept``
+     - an aborted burst's pairs join the next good burst's
+     - ``unit-builder``
+     - ``b_sent_pairs``
+   * - ``sent_at_burst_end``
+     - ``o_sent_valid`` follows the load of the last beat, not its take
+     - ``unit-builder``
+     - ``b_sent_at_take``
+
+The formal planted bug ``current_tag_is_candidate`` is not in this list,
+because it shows only when every tag but the current one is held, which the
+random traffic never reaches.
 
 Murphi model of the arbiter
 ---------------------------
@@ -779,10 +1143,14 @@ What is not proved
   could in principle be spurious, and the covers only show that the events
   are consistent with the invariants. The proof itself starts from reset.
 * The builder is proved with a 4-entry queue and four pairs, not the
-  production 8 entries and 256 pairs. The outcome path (member and result
-  FIFOs, ``o_out``, stage events), the pairs of a good burst
-  (``o_sent_valid``, ``o_sent_pairs``) and the held tag set (``o_tag_held``)
-  are not covered at all. The harness leaves those outputs open.
+  production 8 entries and 256 pairs, and the log's outcome queues with 4
+  entries, not 128. The production sizes run in the simulator only.
+* The burst proof leaves the rest of the outcome path open: the result FIFO,
+  the outcomes on ``o_out`` and their order, and the stage events. The
+  held-tag proof reads the member FIFO and ``o_out`` only as places where a
+  decision sits, so it shows that every decision of the watched tag leaves
+  the builder with one outcome of that tag, but not which outcome, nor that
+  it names the same decision.
 * No progress property is proved for the builder, neither that a burst's last
   beat goes out once its frame end reaches the head of the queue, nor that
   groups leave in decision order. The group order covers the leg and order
@@ -791,8 +1159,37 @@ What is not proved
 * The builder's environment is assumed. Risk sends a frame's decisions
   before its frame end and never pushes into a full queue. The simulator
   checks only what the unit tests send.
-* The builder's properties read ``state_r``, ``flush_r``, ``hold_r`` and
-  ``burst_frame_r``, and the harness the queue's ``mem_r``, pointers and
-  count, ``q_push``, ``q_full``, ``q_pop`` and ``frame_group_r``. A change to those names or to
-  the burst state's encoding needs the harness, the bind file and the
-  planted bugs updated.
+* The builder's properties read ``state_r``, ``flush_r``, ``hold_r``,
+  ``burst_frame_r``, ``open_pairs_r`` and ``sent_wait_r``, and the harness
+  the queue's ``mem_r``, pointers and count, ``q_push``, ``q_full``,
+  ``q_pop`` and ``frame_group_r``. A change to those names or to the burst
+  state's encoding needs the harness, the bind file and the planted bugs
+  updated.
+* The room in the builder's member FIFO (``a_member_room``) and the rule of
+  at most four decisions of a message at once are assumed, not proved. A
+  tag handed out again while decisions of its earlier message are still in
+  the builder or the log breaks that rule, and with it the 3-bit counts.
+  The monitor reports such a reuse (``VIO_TAG_REUSE``).
+* The held-tag proofs tie a hold to the units' ports and queues, not to the
+  specification's ``t_risk`` and ``t_log``. Risk, which places its stage
+  against the builder's arrival, and the log's build pipeline behind the
+  queues are not in them.
+* A message's tag is not held between the book and risk, as specified. The
+  allocator proof says nothing about such tags in flight: one can be handed
+  out again while its earlier message is still on the way to risk, when
+  every other tag is held or the free tags come round faster than the
+  message travels.
+* The allocator judges holds three cycles old, as specified. A tag held
+  only in the last three cycles before a header can be handed out, and one
+  freed in those cycles is skipped. ``t_free_tag`` is stated against the
+  held set of three cycles before.
+* The join of the two held sets in ``ut_event_map`` is not in a proof.
+  ``make unit-tags_props`` checks the joined set in every cycle.
+* The held-tag harnesses read the builder's queue, member FIFO (its RAM
+  ``g_array.mem_r``, pointers, ``stored_r``, ``head_valid_r``,
+  ``head_fresh_r``), ``member_push``, ``member_full``, ``member_pop``,
+  ``state_r`` and ``u_tag_hold.count_r``, and copy the layout of its private
+  ``member_t``. The log's harness reads the queue's input registers, the two
+  FIFOs' RAMs, pointers, counts, read flags, read data and head buffers, and
+  ``u_tag_hold.count_r``, and the allocator's harness reads ``base_r``. A
+  change to those needs the harnesses and the planted bugs updated.

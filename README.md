@@ -94,7 +94,7 @@ NumPy from PyPI).
 | `elab` | synthesis reads the whole design and refuses latches, loops, undriven and multiply driven nets |
 | `test` | every unit testbench (`make unit-NAME`) and the top-level suite (`make test-top`) |
 | `mutants` | the planted one-line faults, each applied to a copy and run against its test |
-| `formal` | SymbiYosys proofs of the arbiter's ordering and dedup at small sizes and of the pair tables' epoch flips |
+| `formal` | SymbiYosys proofs of the arbiter's ordering and dedup, the pair tables' epoch flips, the log ring, the builder's bursts and sent pairs, the held message tags and the tag allocator, with cover and planted-bug runs |
 | `cov-top` | line and branch coverage of the top-level suite under Verilator, against a 90% target |
 | `synth` | full-size synthesis at the slow corner (outside CI), `SYNTH_EFFORT=medium` for the tool's default effort |
 | `macro-table` | the RAM macros of the synthesized netlist by wrapper instance, with their outline area from the platform's LEF (outside CI) |
@@ -140,7 +140,7 @@ Each step measured alone beforehand, on the same machine under other load
 | --- | --- | --- |
 | `make lint` | 9.0 s | 0.1 GB |
 | `make elab` | 1.1 s | 0.06 GB |
-| `make formal` | 6 min 18 s | 0.2 GB |
+| `make formal` | 7 min 31 s | 0.3 GB |
 | `make cov-top`, verilating one group | 31 s | 0.5 GB |
 | `make cov-top`, compiling one group's coroutine file | 7.6 to 10.4 min | up to 8.8 GB |
 | `make cov-top`, coverage run of `commit_random` | 10.3 min or more | |
