@@ -812,7 +812,7 @@ Results
      - 14, 12
      - all six caught
      - 7.0 to 92.3 each
-     - 7 to 92 each
+     - not recorded
    * - planted bugs, ring
      - smtbmc bitwuzla, bounded
      - 256 records
