@@ -611,19 +611,28 @@ The build compiles the generated C++ without optimisation, because the test
 tasks become one very large coroutine. With the log and monitor tests that
 coroutine grew past what one build can compile in reasonable time and
 memory (Verilator wrote a 124 MB C++ file for it, and its compilation did
-not finish within 25 minutes on a loaded machine). So ``run_test`` puts its
-tests in two groups that a define leaves out (``TB_SKIP_A``, ``TB_SKIP_B``),
-and the coverage target builds twice, each build with one group, verilating
-first and compiling the C++ once Verilator has exited. The group lists
-(``TB_COV_TESTS_A`` and ``TB_COV_TESTS_B``) must together name exactly the
-tests of the suite, which the target checks, and a test asked of a build
-that left it out fails. The simulator builds both groups.
+not finish within 25 minutes on a loaded machine). The compiler's time and
+memory grow faster than the file: two groups of about twenty tests took 7.6
+to 10.4 minutes and up to 10.7 GB each, while a group of ten tests (32 MB)
+took 1 min 47 s and 4.5 GB. So ``run_test`` puts its tests in five groups
+of eight, each of which a define leaves out (``TB_SKIP_A`` to
+``TB_SKIP_E``), and the coverage target builds five times, each build with
+one group, verilating first and compiling the C++ once Verilator has
+exited. The coroutine files compile one at a time, each after the previous
+group's, so that two of them never add up in memory. The group lists
+(``TB_COV_TESTS_A`` to ``TB_COV_TESTS_E``) must together name exactly the
+tests of the suite, each once, which the target checks, and a test asked of
+a build that left it out fails. A new test goes into a group with few
+tests. The simulator builds all groups.
 
-A run of ``.ci/run`` on a fresh clone of the final RTL (8 cores) measured
-95.4% of lines (3,916 of 4,103 points) and 92.5% of branches (1,907 of
-2,061) over all 40 tests of the suite. The whole run took 26 minutes, and
-its largest process was a coverage compile at 10.7 GB. On a machine with two
-cores the coverage target will take several times longer.
+A run of ``.ci/run`` on a fresh clone of the final RTL (8 cores), with two
+groups, measured 95.4% of lines (3,916 of 4,103 points) and 92.5% of
+branches (1,907 of 2,061) over all 40 tests of the suite. The whole run took
+26 minutes, and its largest process was a coverage compile at 10.7 GB.
+``make -j3 cov-top`` with the five groups gave the same figures in 14
+minutes, with each coroutine compile at 3.4 to 4.1 GB and the whole target
+at 4.2 GB at most, as the README's Run time section describes. On a machine
+with two cores the coverage target will take several times longer.
 The cover points above are checked by the tests
 themselves in both simulators.
 

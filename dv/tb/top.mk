@@ -14,18 +14,26 @@ TB_TESTS ?= main_path tie_fcs skew_loss loss_both multi_trigger fcs_after_start 
 	long_frames abort_causes log_overflow log_reset log_disable mon_disabled mon_late mon_early mon_map mon_beat_start \
 	hold_long reports_early replay_at_limit release_wait release_wait_filler
 TB_COV_BUILD := $(TB_BUILD)/cov
-# The coverage build inlines every test into one coroutine, which the C++
-# compiler takes hours to optimise and which needs more memory than a CI
-# machine has in one piece. So it is built twice, each time with half of the
-# tests (run_test's two groups), verilated first and then compiled without
-# optimisation once the verilator process has exited.
-TB_COV_TESTS_A ?= main_path tie_fcs skew_loss loss_both multi_trigger fcs_after_start stale_leg \
-	four_pairs_limit reports kill_mid_burst backpressure line_rate commit_decisive commit_random \
-	reset_traffic reset_after latency hold_long reports_early
-TB_COV_TESTS_B ?= drain_commit apb_errors status_irq table_updates commit_bad_frame drain_pending \
-	k_beta_change tie_fcs_early long_frames abort_causes log_overflow log_reset log_disable \
-	mon_disabled mon_late mon_early mon_map mon_beat_start replay_at_limit release_wait \
+# The coverage build inlines every test into one coroutine, and the C++
+# compiler's time and memory for that function grow faster than its size (a
+# build of all tests did not finish in 25 minutes). So each group of tests
+# (run_test's TB_SKIP_ blocks) has a build of its own, verilated first and
+# compiled without optimisation once the verilator process has exited. A
+# group's coroutine compiles only after the previous group's, so that one such
+# compile runs at a time (3.4 to 4.1 GB for eight tests). A new test goes into
+# a group with few tests, and each list names the tests of its block.
+TB_COV_GROUPS := A B C D E
+TB_COV_TESTS_A ?= main_path tie_fcs skew_loss loss_both multi_trigger fcs_after_start line_rate commit_random
+TB_COV_TESTS_B ?= drain_commit apb_errors status_irq table_updates commit_bad_frame drain_pending long_frames \
+	log_overflow
+TB_COV_TESTS_C ?= stale_leg four_pairs_limit reports kill_mid_burst backpressure commit_decisive reset_traffic \
+	mon_late
+TB_COV_TESTS_D ?= reset_after latency hold_long reports_early k_beta_change tie_fcs_early abort_causes mon_early
+TB_COV_TESTS_E ?= log_reset log_disable mon_disabled mon_map mon_beat_start replay_at_limit release_wait \
 	release_wait_filler
+TB_COV_ALL = $(foreach group,$(TB_COV_GROUPS),$(TB_COV_TESTS_$(group)))
+# Group of test $(1)
+tb_cov_group = $(firstword $(foreach group,$(TB_COV_GROUPS),$(if $(filter $(1),$(TB_COV_TESTS_$(group))),$(group))))
 TB_COV_FLAGS := --cc --exe --main --timing --assert --coverage-line -Wno-fatal -Wno-lint -Wno-style \
 	--x-initial unique --x-assign unique
 TB_COV_CFLAGS := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
@@ -37,7 +45,9 @@ TB_ORDER = $(filter $(TB_TESTS),$(TB_LONG)) $(filter-out $(TB_LONG),$(TB_TESTS))
 
 TOP_TESTS += test-top
 
-.PHONY: test-top cov-top tb-cases tb-cov-groups tb-cov-clean $(foreach g,a b,tb-cov-verilate-$(g) tb-cov-build-$(g) tb-cov-runs-$(g))
+TB_COV_STEPS := verilate pch objs main build runs
+.PHONY: test-top cov-top tb-cases tb-cov-groups tb-cov-clean \
+	$(foreach step,$(TB_COV_STEPS),$(addprefix tb-cov-$(step)-,$(TB_COV_GROUPS)))
 
 # The captures do not depend on the RTL, so they are made once a build folder
 tb-cases: $(TB_CASES)/done
@@ -98,50 +108,64 @@ test-top: tb-cases
 
 # One coverage run, with its own data file and log, from the build of its group
 tb-cov-run-%:
-	@$(TB_COV_BUILD)/$(if $(filter $*,$(TB_COV_TESTS_A)),obj_a,obj_b)/tb_top +TEST=$* \
+	@$(TB_COV_BUILD)/obj_$(call tb_cov_group,$*)/tb_top +TEST=$* \
 	  +CASES=$(abspath $(TB_CASES)) +verilator+seed+1 +verilator+rand+reset+2 +verilator+error+limit+1000000 \
 	  +verilator+coverage+file+$(TB_COV_BUILD)/$*.dat \
 	  > $(TB_COV_BUILD)/$*.log 2>&1; \
 	grep -h "^TEST " $(TB_COV_BUILD)/$*.log || { echo "TEST $* did not finish"; echo $* >> $(TB_COV_BUILD)/unfinished; }
 
 tb-cov-groups:
-	@test "$(sort $(TB_TESTS))" = "$(sort $(TB_COV_TESTS_A) $(TB_COV_TESTS_B))" || \
+	@test "$(sort $(TB_TESTS))" = "$(sort $(TB_COV_ALL))" || \
 	  { echo "the coverage groups do not list exactly the tests of TB_TESTS"; exit 1; }
+	@test $(words $(TB_COV_ALL)) -eq $(words $(sort $(TB_COV_ALL))) || \
+	  { echo "a test is in more than one coverage group"; exit 1; }
 
 tb-cov-clean:
 	@mkdir -p $(TB_COV_BUILD)
 	@rm -f $(TB_COV_BUILD)/*.dat $(TB_COV_BUILD)/unfinished
 
-# The C++ of one group: tb-cov-verilate-a leaves group B out
-$(addprefix tb-cov-verilate-,a b): tb-cov-verilate-%: tb-cov-groups
-	@mkdir -p $(TB_COV_BUILD)
-	verilator $(TB_COV_FLAGS) +define+TB_SKIP_$(if $(filter a,$*),B,A) --top-module tb_top \
+# The C++ of one group, with the other groups' tests left out
+$(addprefix tb-cov-verilate-,$(TB_COV_GROUPS)): tb-cov-verilate-%: tb-cov-groups
+	@rm -rf $(TB_COV_BUILD)/obj_$* && mkdir -p $(TB_COV_BUILD)
+	verilator $(TB_COV_FLAGS) $(addprefix +define+TB_SKIP_,$(filter-out $*,$(TB_COV_GROUPS))) --top-module tb_top \
 	  -Mdir $(TB_COV_BUILD)/obj_$* -f $(TB_RTL_F) -F $(TB_F) -o tb_top > $(TB_COV_BUILD)/build_$*.log 2>&1 || \
 	  { tail -n 30 $(TB_COV_BUILD)/build_$*.log; exit 1; }
 
-# The compile of one group. Under make -j it takes its jobs from the
-# caller's pool, otherwise it runs TB_JOBS at a time. Its precompiled header
-# is made alone first, so that the largest file, the coroutine of the tests,
-# is then the first job and takes the slot that make holds for this recipe:
-# it takes most of the compile time, and in a busy pool it was otherwise
-# left waiting behind the small files. Both groups compile at once, so that
-# file's peak (close to 9 GB) is reached twice over.
-$(addprefix tb-cov-build-,a b): tb-cov-build-%: tb-cov-verilate-%
-	$(MAKE) -C $(TB_COV_BUILD)/obj_$* -f Vtb_top.mk $(TB_COV_CFLAGS) Vtb_top__pch.h.fast.gch \
-	  >> $(TB_COV_BUILD)/build_$*.log 2>&1 || \
-	  { tail -n 30 $(TB_COV_BUILD)/build_$*.log; exit 1; }
-	$(MAKE) -C $(TB_COV_BUILD)/obj_$* -f Vtb_top.mk $(call pool,$(TB_JOBS)) $(TB_COV_CFLAGS) \
-	  $$(basename $$(ls -S $(TB_COV_BUILD)/obj_$*/*.cpp | head -n 1) .cpp).o default \
-	  >> $(TB_COV_BUILD)/build_$*.log 2>&1 || \
-	  { tail -n 30 $(TB_COV_BUILD)/build_$*.log; exit 1; }
+# The compile of one group, in four steps so that two sub-makes never build
+# the same file in one folder: the precompiled header, then side by side the
+# coroutine file (the largest) and every other file, then the link. The
+# other files take their jobs from the caller's pool, or TB_JOBS at a time
+# without one.
+TB_COV_MAKE = $(MAKE) -C $(TB_COV_BUILD)/obj_$* -f Vtb_top.mk $(TB_COV_CFLAGS)
+TB_COV_MAIN = $$(basename $$(ls -S $(TB_COV_BUILD)/obj_$*/*.cpp | head -n 1) .cpp).o
+TB_COV_LOG = >> $(TB_COV_BUILD)/build_$*.log 2>&1 || { tail -n 30 $(TB_COV_BUILD)/build_$*.log; exit 1; }
+
+$(addprefix tb-cov-pch-,$(TB_COV_GROUPS)): tb-cov-pch-%: tb-cov-verilate-%
+	+$(TB_COV_MAKE) Vtb_top__pch.h.fast.gch Vtb_top__pch.h.slow.gch $(TB_COV_LOG)
+
+$(addprefix tb-cov-objs-,$(TB_COV_GROUPS)): tb-cov-objs-%: tb-cov-pch-%
+	+main=$(TB_COV_MAIN); $(TB_COV_MAKE) $(call pool,$(TB_JOBS)) DEPS= \
+	  $$(cd $(TB_COV_BUILD)/obj_$* && ls *.cpp | sed 's/\.cpp$$/.o/' | grep -vxF $$main) $(TB_COV_LOG)
+
+# The coroutine file. Each group's waits for the previous group's, because
+# two of them at once would double the largest process of the build.
+$(addprefix tb-cov-main-,$(TB_COV_GROUPS)): tb-cov-main-%: tb-cov-pch-%
+	+$(TB_COV_MAKE) DEPS= $(TB_COV_MAIN) $(TB_COV_LOG)
+
+tb_cov_chain = $(if $(word 2,$(1)),$(eval tb-cov-main-$(word 2,$(1)): tb-cov-main-$(word 1,$(1)))$(call \
+  tb_cov_chain,$(wordlist 2,$(words $(1)),$(1))))
+$(call tb_cov_chain,$(TB_COV_GROUPS))
+
+$(addprefix tb-cov-build-,$(TB_COV_GROUPS)): tb-cov-build-%: tb-cov-main-% tb-cov-objs-%
+	+$(TB_COV_MAKE) $(call pool,$(TB_JOBS)) default $(TB_COV_LOG)
 
 # The runs of one group, longest first, as soon as its build is ready
-$(addprefix tb-cov-runs-,a b): tb-cov-runs-%: tb-cov-build-% tb-cov-clean tb-cases
+$(addprefix tb-cov-runs-,$(TB_COV_GROUPS)): tb-cov-runs-%: tb-cov-build-% tb-cov-clean tb-cases
 	@$(MAKE) --no-print-directory -Otarget $(call pool,$(TB_JOBS)) \
-	  $(addprefix tb-cov-run-,$(filter $(if $(filter a,$*),$(TB_COV_TESTS_A),$(TB_COV_TESTS_B)),$(TB_ORDER)))
+	  $(addprefix tb-cov-run-,$(filter $(TB_COV_TESTS_$*),$(TB_ORDER)))
 
 # Line and branch coverage of the RTL under Verilator, over the same suite
-cov-top: tb-cov-runs-a tb-cov-runs-b
+cov-top: $(addprefix tb-cov-runs-,$(TB_COV_GROUPS))
 	verilator_coverage --write-info $(TB_COV_BUILD)/coverage.info $(TB_COV_BUILD)/*.dat
 	@awk -v min=$(TB_COV_MIN) ' \
 	  /^SF:/ { rtl = ($$0 ~ /^SF:(.*\/)?rtl\//) } \

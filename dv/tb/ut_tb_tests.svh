@@ -3,7 +3,7 @@
 localparam int unsigned LATENCY_TARGET = 20;
 
 task automatic run_test(string name);
-  // The coverage build compiles the tests in two groups, because Verilator
+  // The coverage build compiles the tests in groups, because Verilator
   // inlines every test into this task; a test left out fails below
   case (name)
 `ifndef TB_SKIP_A
@@ -13,19 +13,8 @@ task automatic run_test(string name);
     "loss_both": test_loss_both();
     "multi_trigger": test_multi_trigger();
     "fcs_after_start": test_fcs_after_start();
-    "stale_leg": test_stale_leg();
-    "four_pairs_limit": test_four_pairs_limit();
-    "reports": test_reports();
-    "kill_mid_burst": test_kill_mid_burst();
-    "backpressure": test_backpressure();
     "line_rate": test_line_rate();
-    "commit_decisive": test_commit_decisive();
     "commit_random": test_commit_random();
-    "reset_traffic": test_reset_traffic();
-    "reset_after": test_reset_after();
-    "latency": test_latency();
-    "hold_long": test_hold_long();
-    "reports_early": test_reports_early();
 `endif
 `ifndef TB_SKIP_B
     "drain_commit": test_drain_commit();
@@ -34,16 +23,33 @@ task automatic run_test(string name);
     "table_updates": test_table_updates();
     "commit_bad_frame": test_commit_bad_frame();
     "drain_pending": test_drain_pending();
+    "long_frames": test_long_frames();
+    "log_overflow": test_log_overflow();
+`endif
+`ifndef TB_SKIP_C
+    "stale_leg": test_stale_leg();
+    "four_pairs_limit": test_four_pairs_limit();
+    "reports": test_reports();
+    "kill_mid_burst": test_kill_mid_burst();
+    "backpressure": test_backpressure();
+    "commit_decisive": test_commit_decisive();
+    "reset_traffic": test_reset_traffic();
+    "mon_late": test_mon_window("mon_late", STG_COMPARE, 0, {16'd8, 16'd0}, {16'd7, 16'd0}, VIO_LATE);
+`endif
+`ifndef TB_SKIP_D
+    "reset_after": test_reset_after();
+    "latency": test_latency();
+    "hold_long": test_hold_long();
+    "reports_early": test_reports_early();
     "k_beta_change": test_k_beta_change();
     "tie_fcs_early": test_tie_fcs_early();
-    "long_frames": test_long_frames();
     "abort_causes": test_abort_causes();
-    "log_overflow": test_log_overflow();
+    "mon_early": test_mon_window("mon_early", STG_COMPARE, 0, {16'd255, 16'd8}, {16'd255, 16'd9}, VIO_EARLY);
+`endif
+`ifndef TB_SKIP_E
     "log_reset": test_log_reset();
     "log_disable": test_log_disable();
     "mon_disabled": test_mon_disabled();
-    "mon_late": test_mon_window("mon_late", STG_COMPARE, 0, {16'd8, 16'd0}, {16'd7, 16'd0}, VIO_LATE);
-    "mon_early": test_mon_window("mon_early", STG_COMPARE, 0, {16'd255, 16'd8}, {16'd255, 16'd9}, VIO_EARLY);
     "mon_map": test_mon_window("mon_map", STG_ORDER, 1, 32'(1 << STG_RISK), 32'h0, VIO_MAP);
     "mon_beat_start": test_mon_window("mon_beat_start", STG_BEAT, 0, {16'd1, 16'd0}, {16'd0, 16'd0}, VIO_LATE);
     "replay_at_limit": test_replay_at_limit();

@@ -113,9 +113,13 @@ a machine with two cores runs two at a time and one with eight runs eight.
 Each list starts with its longest tests (`TB_LONG` in dv/tb/top.mk,
 `LONG_UNITS` in scripts/mutants.py). The proofs run one at a time on the one
 job that make gives them (`FORMAL_JOBS`), because each has a time limit in
-wall time. The two coverage builds compile at once, each starting
-with the coroutine file of its tests, which takes most of its time and close
-to 9 GB. The captures of the top-level tests are made once a build folder and
+wall time. The coverage target builds the testbench five times, each
+build with a group of eight tests (`TB_COV_TESTS_A` to `_E`), because the
+C++ compiler's time and memory for the coroutine that holds the tests grow
+faster than its size. The five coroutine files compile one after another,
+each after the previous group's, and the other files of every build compile
+beside them in the pool, so only one such compile (at most 4.1 GB) runs at a
+time. The captures of the top-level tests are made once a build folder and
 read by the tests, the coverage runs and the planted faults. With `-k` a
 failing target does not stop the others, and the run ends with each runner's
 counts and their sum. Any target still runs alone as before, with `JOBS`
@@ -126,11 +130,36 @@ simulator run.
 
 A clean clone of commit e461d86 passed `.ci/run` (CI=true, an empty HOME)
 in 26 min 4 s of wall time and 94 minutes of CPU time on this 8-core
-machine, with no other work on it but one unit test of about a minute. The
-largest process was a coverage compile at 10.7 GB. The longest chain is a
-coverage build followed by the coverage run of `commit_random`. Earlier
-runs, with the targets one after another, took 33 to 39 minutes. On a
-machine with two cores the same run will take several times longer.
+machine, with no other work on it but one unit test of about a minute. It
+had two coverage groups of about twenty tests, whose coroutine files
+compiled at the same time, and the larger of them reached 10.7 GB, so the
+run came close to 21 GB. The longest chain was a coverage build followed by
+the coverage run of `commit_random`. Earlier runs, with the targets one
+after another, took 33 to 39 minutes. On a machine with two cores the same
+run will take several times longer.
+
+With the five groups, `make -j3 cov-top` took 13 min 56 s of wall time and
+36.5 minutes of CPU time on this machine under other load, and gave the same
+coverage as before (3,916 of 4,103 lines, 1,907 of 2,061 branches). Its
+memory was sampled every second over the whole make tree, and peaked at
+4.2 GB, while the last group's coroutine compiled. The coroutine compiles
+took 3.4 to 4.1 GB each, and no other process of the target took more than
+0.46 GB. The largest set of jobs that `.ci/run` can hold at once is one
+coroutine compile and seven top-level tests in the simulator, which take
+0.54 to 0.78 GB each (`main_path`, `log_overflow`, `commit_random`), so we
+expect the run to peak near 4.1 + 7 x 0.8 = 9.7 GB. Unit tests (up to
+0.25 GB here), proofs and coverage runs (up to 0.13 GB) are smaller.
+
+The group of `commit_random` compiles first. In that run its build was
+ready 4.3 minutes after the start and the coverage run of `commit_random`
+ended 11.8 minutes after it. The five coroutine compiles in a row ended
+after 13.0 minutes, and the last group's runs took under a minute more, so
+the chain of compiles is now the longest. Before, a coverage build of 8 to
+10 minutes was followed by the run of `commit_random`, 10.3 minutes or
+more. Every coverage run now starts earlier than it did, so `.ci/run`
+should take less than its earlier 26 minutes. `.ci/run` itself was not run
+with the five groups, so its time and peak memory are estimates from the
+figures above.
 
 Each step measured alone beforehand, on the same machine under other load
 (so CPU time is the figure to compare):
@@ -140,9 +169,12 @@ Each step measured alone beforehand, on the same machine under other load
 | `make lint` | 9.0 s | 0.1 GB |
 | `make elab` | 1.1 s | 0.06 GB |
 | `make formal` | 6 min 18 s | 0.2 GB |
-| `make cov-top`, verilating one group | 31 s | 0.5 GB |
-| `make cov-top`, compiling one group's coroutine file | 7.6 to 10.4 min | up to 8.8 GB |
-| `make cov-top`, coverage run of `commit_random` | 10.3 min or more | |
+| `make cov-top`, verilating one group | 31 s | 0.4 GB |
+| `make cov-top`, compiling one group's coroutine file (two groups of about twenty tests, before) | 7.6 to 10.4 min | up to 8.8 GB |
+| `make cov-top`, compiling one group's coroutine file (a group of ten tests, 32 MB of C++) | 1 min 47 s | 4.5 GB |
+| `make cov-top`, compiling one group's coroutine file (five groups of eight tests, 26 to 32 MB) | 2.1 to 3.5 min of wall time under load | 3.4 to 4.1 GB |
+| `make cov-top`, coverage run of `commit_random` | 10.3 min or more, 7.5 min of wall time in the five-group run | 0.13 GB |
+| a top-level test in the simulator | | 0.54 to 0.78 GB |
 | captures (`make tb-cases`) | 35 s, now made once a run instead of six times | |
 | top-level testbench compile | 1.7 s a test | |
 
