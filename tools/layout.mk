@@ -16,13 +16,16 @@ LAYOUT_STAGE ?= finish
 
 # The flow on laypnr. The netlist and SDC are placed as the flow's synthesis
 # results, and -o keeps the flow from running its own synthesis over them.
+# The flow's steps run one at a time (-j1) even under make -j: some of its
+# files come from another file's rule, and in parallel it stopped with "No
+# rule to make target 2_1_floorplan.sdc".
 # The virtual clock of the port delays follows the clock tree's latency
 # (layout_hooks.tcl).
 LAYOUT_FLOW_VARS = DESIGN_CONFIG=$(abspath $(LAYOUT_CONFIG)) UNIT=$(UNIT) WORK_HOME=$(LAYOUT_FLOW) \
   OPENROAD_EXE=$(shell command -v laypnr) NUM_CORES=$(LAYOUT_JOBS) \
   POST_FLOORPLAN_TCL=$(abspath tools/layout_hooks.tcl) \
   LAYOUT_NETLIST=$(abspath $(LAYOUT_DIR))/synth/$(UNIT).v LAYOUT_SDC=$(abspath $(LAYOUT_SDC))
-LAYOUT_FLOW_MAKE = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile $(LAYOUT_FLOW_VARS) \
+LAYOUT_FLOW_MAKE = $(MAKE) --no-print-directory -j1 -f $(FLOW_HOME)/Makefile $(LAYOUT_FLOW_VARS) \
   -o $(LAYOUT_RESULTS)/1_2_yosys.v -o $(LAYOUT_RESULTS)/1_2_yosys.sdc
 
 .PHONY: pnr pnr-synth pnr-flow pnr-eqv pnr-report pnr-near
