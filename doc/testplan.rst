@@ -614,7 +614,7 @@ memory (Verilator wrote a 124 MB C++ file for it, and its compilation did
 not finish within 25 minutes on a loaded machine). The compiler's time and
 memory grow faster than the file: two groups of about twenty tests took 7.6
 to 10.4 minutes and up to 10.7 GB each, while a group of ten tests (32 MB)
-took 1 min 47 s and 4.5 GB. So ``run_test`` puts its tests in five groups
+took 1 min 47 s and 4.3 GB. So ``run_test`` puts its tests in five groups
 of eight, each of which a define leaves out (``TB_SKIP_A`` to
 ``TB_SKIP_E``), and the coverage target builds five times, each build with
 one group, verilating first and compiling the C++ once Verilator has
@@ -630,7 +630,7 @@ groups, measured 95.4% of lines (3,916 of 4,103 points) and 92.5% of
 branches (1,907 of 2,061) over all 40 tests of the suite. The whole run took
 26 minutes, and its largest process was a coverage compile at 10.7 GB.
 ``make -j3 cov-top`` with the five groups gave the same figures in 14
-minutes, with each coroutine compile at 3.4 to 4.1 GB and the whole target
+minutes, with each coroutine compile at 3.5 to 4.2 GB and the whole target
 at 4.2 GB at most, as the README's Run time section describes. On a machine
 with two cores the coverage target will take several times longer.
 The cover points above are checked by the tests

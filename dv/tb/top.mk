@@ -20,7 +20,7 @@ TB_COV_BUILD := $(TB_BUILD)/cov
 # (run_test's TB_SKIP_ blocks) has a build of its own, verilated first and
 # compiled without optimisation once the verilator process has exited. A
 # group's coroutine compiles only after the previous group's, so that one such
-# compile runs at a time (3.4 to 4.1 GB for eight tests). A new test goes into
+# compile runs at a time (3.5 to 4.2 GB for eight tests). A new test goes into
 # a group with few tests, and each list names the tests of its block.
 TB_COV_GROUPS := A B C D E
 TB_COV_TESTS_A ?= main_path tie_fcs skew_loss loss_both multi_trigger fcs_after_start line_rate commit_random

@@ -118,7 +118,7 @@ build with a group of eight tests (`TB_COV_TESTS_A` to `_E`), because the
 C++ compiler's time and memory for the coroutine that holds the tests grow
 faster than its size. The five coroutine files compile one after another,
 each after the previous group's, and the other files of every build compile
-beside them in the pool, so only one such compile (at most 4.1 GB) runs at a
+beside them in the pool, so only one such compile (at most 4.2 GB) runs at a
 time. The captures of the top-level tests are made once a build folder and
 read by the tests, the coverage runs and the planted faults. With `-k` a
 failing target does not stop the others, and the run ends with each runner's
@@ -142,13 +142,14 @@ With the five groups, `make -j3 cov-top` took 13 min 56 s of wall time and
 36.5 minutes of CPU time on this machine under other load, and gave the same
 coverage as before (3,916 of 4,103 lines, 1,907 of 2,061 branches). Its
 memory was sampled every second over the whole make tree, and peaked at
-4.2 GB, while the last group's coroutine compiled. The coroutine compiles
-took 3.4 to 4.1 GB each, and no other process of the target took more than
+4.2 GB, while the last group's coroutine compiled. Each coroutine compile,
+run again alone under `/usr/bin/time -v`, took 1.4 to 2.4 minutes of CPU
+time and 3.5 to 4.2 GB, and no other process of the target took more than
 0.46 GB. The largest set of jobs that `.ci/run` can hold at once is one
 coroutine compile and seven top-level tests in the simulator, which take
-0.54 to 0.78 GB each (`main_path`, `log_overflow`, `commit_random`), so we
-expect the run to peak near 4.1 + 7 x 0.8 = 9.7 GB. Unit tests (up to
-0.25 GB here), proofs and coverage runs (up to 0.13 GB) are smaller.
+0.52 to 0.74 GB each (`main_path`, `log_overflow`, `commit_random`), so we
+expect the run to peak near 4.2 + 7 x 0.75 = 9.5 GB. Unit tests (up to
+0.24 GB here), proofs and coverage runs (up to 0.13 GB) are smaller.
 
 The group of `commit_random` compiles first. In that run its build was
 ready 4.3 minutes after the start and the coverage run of `commit_random`
@@ -171,10 +172,10 @@ Each step measured alone beforehand, on the same machine under other load
 | `make formal` | 6 min 18 s | 0.2 GB |
 | `make cov-top`, verilating one group | 31 s | 0.4 GB |
 | `make cov-top`, compiling one group's coroutine file (two groups of about twenty tests, before) | 7.6 to 10.4 min | up to 8.8 GB |
-| `make cov-top`, compiling one group's coroutine file (a group of ten tests, 32 MB of C++) | 1 min 47 s | 4.5 GB |
-| `make cov-top`, compiling one group's coroutine file (five groups of eight tests, 26 to 32 MB) | 2.1 to 3.5 min of wall time under load | 3.4 to 4.1 GB |
+| `make cov-top`, compiling one group's coroutine file (a group of ten tests, 32 MB of C++) | 1 min 47 s | 4.3 GB |
+| `make cov-top`, compiling one group's coroutine file (five groups of eight tests, 26 to 32 MB) | 1 min 26 s to 2 min 25 s | 3.5 to 4.2 GB |
 | `make cov-top`, coverage run of `commit_random` | 10.3 min or more, 7.5 min of wall time in the five-group run | 0.13 GB |
-| a top-level test in the simulator | | 0.54 to 0.78 GB |
+| a top-level test in the simulator | | 0.52 to 0.74 GB |
 | captures (`make tb-cases`) | 35 s, now made once a run instead of six times | |
 | top-level testbench compile | 1.7 s a test | |
 
