@@ -4,7 +4,8 @@ Layout
 The block is laid out unit by unit with the stock OpenROAD flow on the ASAP7
 platform, starting from our own synthesis of each unit rather than the
 flow's synthesis. The units' syntheses add up to 518,264 cells and 312
-macros (``make pnr-synth UNIT=name`` for each, the parser counted twice),
+macros (``make pnr-synth UNIT=name`` for each, the parser counted twice,
+before the RAM tile choice counted the halo, which leaves 243 macros),
 far more than the requirements allow in one layout (40,000 cells), and no
 reduced size makes it small, because the monitor, the decision log and the
 arbiter do not scale with the number of instruments and pairs. So every
@@ -285,6 +286,15 @@ added. That budget only loosens port constraints (inputs arrive earlier,
 outputs are due later and the hold margins are smaller), so they were not
 run again.
 
+The lookup, the book and the configuration unit changed macros when the
+RAM tile choice began to count the rows' halo (*Synthesis*, RAM macros), so
+their rows below come from a new run with ``make -j3 pnr
+LAYOUT_UNITS="ut_cfg ut_book ut_inst_lookup" LAYOUT_JOBS=1``, three units
+at a time on one core each. The flow took 43 s for the lookup, 5.6 minutes
+for the book and 9.8 minutes for the configuration unit. The lookup and the
+book came out as before (the book on its input-to-output paths only). The
+configuration unit now misses hold at BC, see Failing units.
+
 .. list-table::
    :header-rows: 1
 
@@ -319,12 +329,12 @@ run again.
      - exit 0
      - pass
    * - ``ut_inst_lookup``
-     - 5,791
-     - 24
-     - 16,213
-     - 30.7
-     - 463.1 / 58.3
-     - 768.0 / 17.1
+     - 5,719
+     - 8
+     - 20,960
+     - 30.4
+     - 486.3 / 48.8
+     - 792.4 / 36.2
      - 0
      - exit 0
      - pass
@@ -349,15 +359,15 @@ run again.
      - exit 0
      - pass
    * - ``ut_cfg``
-     - 100,479
-     - 86
-     - 101,025
-     - 33.2
-     - 117.5 / 1.2
-     - 555.1 / 3.5
+     - 93,049
+     - 55
+     - 106,786
+     - 32.2
+     - 134.9 / 32.7
+     - 470.7 / -153.0
      - 0
      - exit 0
-     - pass
+     - fail
    * - ``ut_integrity_mon``
      - 158,416
      - 0
@@ -409,27 +419,15 @@ run again.
      - exit 0
      - fail
    * - ``ut_book``
-     - 87,323
-     - 38
-     - 72,202
-     - 32.1
-     - -740.2 / 44.7
-     - -572.7 / -55.5
+     - 88,045
+     - 8
+     - 79,975
+     - 31.8
+     - -795.3 / 47.8
+     - -593.2 / -38.1
      - 0
      - exit 0
      - fail
-
-The arbiter's first run, before the pin column and the via bar, was
-stopped in detailed routing with 1,842 violations after five iterations,
-1,635 of them at the register-file macro pins. The second run, with both,
-is the one in the table.
-
-Failing units
-~~~~~~~~~~~~~
-
-.. list-table::
-   :header-rows: 1
-
    * - unit
      - attempts
      - what fails
@@ -453,14 +451,31 @@ Failing units
        hold at BC in the second. Its worst paths into registers have
        +212.7 ps of setup at WC and +14.5 ps of hold at BC.
    * - ``ut_book``
-     - two
+     - three
      - only paths from an input to an output: the incoming token to the
        statistics events and the leg table read request (``i_tok`` to
        ``o_stat`` and ``o_leg_rd_en``) and the leg table's read data to the
        statistics events. -801.1 ps at WC in the first run (RTL before the
        tag allocator), -740.2 ps at WC and -55.5 ps hold at BC in the
        second. Its worst paths into registers have +62.7 ps of setup at WC
-       and +26.9 ps of hold at BC.
+       and +26.9 ps of hold at BC. The third run, with 8 macros instead of
+       38, gave -795.3 ps at WC on the same paths and -38.1 ps hold at BC
+       from ``i_pupd_ready`` to ``o_stat``.
+   * - ``ut_cfg``
+     - two with the present macros
+     - hold at BC on paths from registers to output ports (the monitor's
+       configuration ``o_mon_cfg``, ``o_risk_gcfg`` and ``o_prdata``), by
+       up to 153.0 ps. The virtual clock takes one latency for both corners
+       (391 ps, the late one), which the router warns of (LPN-0102), while
+       the unit's registers see 185 to 214 ps at BC, so thousands of
+       endpoints need hold buffers. Hold repair placed 13,781 and left the
+       rest, because they cost setup. A second run with
+       ``PLACE_DENSITY=0.50`` on the command line (not in the config) got
+       to -8.7 ps with 28,939 buffers, where hold repair reached its buffer
+       limit. The same unit with its earlier macros (commit dad1b98, 86
+       macros, same flow and constraints) passed with +11.1 ps of hold at
+       BC after 28,454 buffers, also at that limit, so the unit's hold at
+       BC was marginal before and the new floorplan tipped it
    * - ``ut_spread_est``
      - two
      - the first run was stopped by hand in detailed routing with 5,207
@@ -489,6 +504,11 @@ block's own timing, is the next step. Taking those paths out of the unit
 constraints (a false path from every input to every output) made the FSM
 and risk meet in synthesis (+12.6 ps and +4.5 ps), which shows that nothing
 else in them misses.
+
+The configuration unit misses for another reason, hold at BC on paths from
+its registers to its outputs (see the table above). A virtual clock for
+each corner, as the router's warning suggests, would give the port delays
+the fast corner's own latency. It was not tried.
 
 Equivalence
 -----------

@@ -1,8 +1,9 @@
 # Urbana-T2T
 
-Version 0.9, not released as 1.0: `make pnr` passes for eight of the twelve
-units, and the pair FSM, risk, the book and the estimator miss timing on
-paths that cross them without a register (known issue 1).
+Version 0.9, not released as 1.0: `make pnr` passes for seven of the twelve
+units. The pair FSM, risk, the book and the estimator miss timing on paths
+that cross them without a register, and the configuration unit misses hold
+at the fast corner since its RAM macros changed (known issue 1).
 
 A cut-through statistical-arbitrage tick-to-trade path for 10GbE market data,
 written in SystemVerilog. It sits between the exchange-facing MAC and the
@@ -216,21 +217,23 @@ Each step measured alone beforehand, on the same machine under other load
 | cells, registers, RAM macros, area after synthesis (high effort) | none | 522,525, 116,546, 243, 164,927 um2 | `make synth` |
 | RAM macros, outline and with the layout's halo | none | 243 macros, 90,682 um2 of outline, 177,239 um2 with halo (320, 85,252 and 198,061 before the halo counted) | `make synth`, `make macro-table` |
 | synthesized netlist, main top-level test and reset from X | pass | both pass | `make gl-main`, `make gl-reset` |
-| layout at both corners, every unit | routed, no DRC violation, no negative slack, routed netlist equivalent | 8 of 12 units pass; all 12 route clean and are equivalent; 4 miss timing on input-to-output paths (known issue 1) | `make pnr UNIT=name` |
+| layout at both corners, every unit | routed, no DRC violation, no negative slack, routed netlist equivalent | 7 of 12 units pass; all 12 route clean and are equivalent; 4 miss timing on input-to-output paths and the configuration unit misses hold at BC by 153 ps (known issue 1) | `make pnr UNIT=name`, `make pnr LAYOUT_UNITS=...` |
 
 The synthesis, gate-level and layout figures are from the final RTL
-(doc/synthesis.rst, doc/layout.rst); five of the passing units were laid out
-before the last change to the unit constraints, which only loosens them.
+(doc/synthesis.rst, doc/layout.rst), with the lookup, the book and the
+configuration unit laid out again after their RAM macros changed; three of
+the passing units were laid out before the last change to the unit
+constraints, which only loosens them.
 
 The block is laid out unit by unit because it synthesizes to over 520,000
-cells and 320 macros, far past the 40,000 cells beyond which the
+cells and 243 macros, far past the 40,000 cells beyond which the
 requirements allow it. Each module that the top level instantiates is laid
 out from one config and one SDC, whose port delays come from a stated
 budget of the path between two units.
 
 ## Known issues
 
-1. `make pnr` does not pass for every unit. Eight of the twelve units pass
+1. `make pnr` does not pass for every unit. Seven of the twelve units pass
    (routed, no router DRC violation, no negative slack at WC or BC, routed
    netlist equivalent). `ut_pair_fsm`, `ut_risk`, `ut_book` and
    `ut_spread_est` route with no DRC violation and are proved equivalent,
@@ -241,7 +244,12 @@ budget of the path between two units.
    between the two units of a boundary, which such a path cannot meet, and
    registering the crossings would add cycles to a trigger path whose first
    group is already at its 20-cycle limit. Each of the four had two
-   attempts; the figures are in doc/layout.rst.
+   attempts or more. `ut_cfg` passed with its earlier RAM macros, but with
+   the wider ones it misses hold at BC by 153 ps on paths from registers to
+   its outputs: the virtual clock of the port delays takes one latency for
+   both corners, so thousands of endpoints need hold buffers, and the
+   router's hold repair stopped short (-8.7 ps in a second run at a lower
+   placement density). The figures are in doc/layout.rst.
 2. The units were never put back together. Each is timed against its
    budget only, so nothing has timed the assembled block after layout, and
    the whole synthesized block's equivalence gave no answer within 2,400 s
