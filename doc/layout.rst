@@ -96,9 +96,9 @@ times ``LAYOUT_JOBS``, so on eight cores::
 
 lays out three units at a time. The units start largest first (the monitor,
 the configuration unit, the book), because a unit's flow took 3.7 to 19.5
-minutes in the runs below and the run should not end on a large one. Each unit writes its steps to
-``$(BUILD)/pnr/name/pnr.log`` and prints one line as it starts and one with
-its verdict as it ends. A failing unit does not stop the others. The run
+minutes in the runs below and the run should not end on a large one. Each
+unit writes its steps to ``$(BUILD)/pnr/name/pnr.log`` and prints one line
+as it starts and one with its verdict as it ends. A failing unit does not stop the others. The run
 closes with the verdict line of every unit in the order of
 ``LAYOUT_UNITS``, and fails if any unit has not passed. Without ``-j`` the
 units run one after another.
@@ -428,6 +428,18 @@ configuration unit now misses hold at BC, see Failing units.
      - 0
      - exit 0
      - fail
+
+The arbiter's first run, before the pin column and the via bar, was
+stopped in detailed routing with 1,842 violations after five iterations,
+1,635 of them at the register-file macro pins. The second run, with both,
+is the one in the table.
+
+Failing units
+~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
    * - unit
      - attempts
      - what fails
@@ -466,7 +478,7 @@ configuration unit now misses hold at BC, see Failing units.
      - hold at BC on paths from registers to output ports (the monitor's
        configuration ``o_mon_cfg``, ``o_risk_gcfg`` and ``o_prdata``), by
        up to 153.0 ps. The virtual clock takes one latency for both corners
-       (391 ps, the late one), which the router warns of (LPN-0102), while
+       (391 ps, the late one), which the router warns of, while
        the unit's registers see 185 to 214 ps at BC, so thousands of
        endpoints need hold buffers. Hold repair placed 13,781 and left the
        rest, because they cost setup. A second run with
@@ -475,7 +487,7 @@ configuration unit now misses hold at BC, see Failing units.
        limit. The same unit with its earlier macros (commit dad1b98, 86
        macros, same flow and constraints) passed with +11.1 ps of hold at
        BC after 28,454 buffers, also at that limit, so the unit's hold at
-       BC was marginal before and the new floorplan tipped it
+       BC was marginal before and the new floorplan tipped it.
    * - ``ut_spread_est``
      - two
      - the first run was stopped by hand in detailed routing with 5,207

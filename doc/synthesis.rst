@@ -546,7 +546,7 @@ Results
 The whole block was synthesized with the constraints and libraries above
 and ``SYNTH_THREADS=4``. The row marked "bits" is main at commit 33f1125
 with the earlier macro choice, and the rows marked "area" carry the choice
-by outline area described under RAM macros. The area is
+by outline area, before the halo was counted (see RAM macros). The area is
 the synthesis figure, standard cells plus the macros' Liberty areas.
 
 .. list-table::
