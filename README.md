@@ -133,8 +133,8 @@ A clean clone of commit e461d86 passed `.ci/run` (CI=true, an empty HOME)
 in 26 min 4 s of wall time and 94 minutes of CPU time on this 8-core
 machine, with no other work on it but one unit test of about a minute. It
 had two coverage groups of about twenty tests, whose coroutine files
-compiled at the same time, and the larger of them reached 10.7 GB, so the
-run came close to 21 GB. The longest chain was a coverage build followed by
+compiled at the same time at close to 10 GB each (the larger reached
+10.7 GB). The longest chain was a coverage build followed by
 the coverage run of `commit_random`. Earlier runs, with the targets one
 after another, took 33 to 39 minutes. On a machine with two cores the same
 run will take several times longer.
