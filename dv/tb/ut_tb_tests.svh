@@ -34,7 +34,7 @@ localparam cycle_t PROBE_WAIT = 5000;
 cycle_t probe_idle_cycle;
 
 task automatic run_test(string name);
-  // The coverage build compiles the tests in two groups, because Verilator
+  // The coverage build compiles the tests in groups, because Verilator
   // inlines every test into this task; a test left out fails below
   case (name)
 `ifndef TB_SKIP_A
@@ -44,22 +44,10 @@ task automatic run_test(string name);
     "loss_both": test_loss_both();
     "multi_trigger": test_multi_trigger();
     "fcs_after_start": test_fcs_after_start();
-    "stale_leg": test_stale_leg();
-    "four_pairs_limit": test_four_pairs_limit();
-    "reports": test_reports();
-    "kill_mid_burst": test_kill_mid_burst();
-    "backpressure": test_backpressure();
     "line_rate": test_line_rate();
-    "commit_decisive": test_commit_decisive();
     "commit_random": test_commit_random();
-    "reset_traffic": test_reset_traffic();
-    "reset_after": test_reset_after();
-    "latency": test_latency();
-    "hold_long": test_hold_long();
-    "reports_early": test_reports_early();
     "behind_bad_1": test_behind_bad("behind_bad_1", 1);
     "behind_bad_8": test_behind_bad("behind_bad_8", 8);
-    "behind_bad_max": test_behind_bad("behind_bad_max", BEHIND_BAD_MAX);
 `endif
 `ifndef TB_SKIP_B
     "drain_commit": test_drain_commit();
@@ -68,26 +56,44 @@ task automatic run_test(string name);
     "table_updates": test_table_updates();
     "commit_bad_frame": test_commit_bad_frame();
     "drain_pending": test_drain_pending();
+    "long_frames": test_long_frames();
+    "log_overflow": test_log_overflow();
+    "behind_bad_max": test_behind_bad("behind_bad_max", BEHIND_BAD_MAX);
+    "report_edge": test_probe("report_edge", PROBE_LIVE);
+`endif
+`ifndef TB_SKIP_C
+    "stale_leg": test_stale_leg();
+    "four_pairs_limit": test_four_pairs_limit();
+    "reports": test_reports();
+    "kill_mid_burst": test_kill_mid_burst();
+    "backpressure": test_backpressure();
+    "commit_decisive": test_commit_decisive();
+    "reset_traffic": test_reset_traffic();
+    "mon_late": test_mon_window("mon_late", STG_COMPARE, 0, {16'd8, 16'd0}, {16'd7, 16'd0}, VIO_LATE);
+    "release_wait_trades_1": test_release_wait("release_wait_trades_1");
+    "release_wait_trades_2": test_release_wait("release_wait_trades_2");
+`endif
+`ifndef TB_SKIP_D
+    "reset_after": test_reset_after();
+    "latency": test_latency();
+    "hold_long": test_hold_long();
+    "reports_early": test_reports_early();
     "k_beta_change": test_k_beta_change();
     "tie_fcs_early": test_tie_fcs_early();
-    "long_frames": test_long_frames();
     "abort_causes": test_abort_causes();
-    "log_overflow": test_log_overflow();
+    "mon_early": test_mon_window("mon_early", STG_COMPARE, 0, {16'd255, 16'd8}, {16'd255, 16'd9}, VIO_EARLY);
+    "release_wait_trades_3": test_release_wait("release_wait_trades_3");
+    "release_wait_trades_4": test_release_wait("release_wait_trades_4");
+`endif
+`ifndef TB_SKIP_E
     "log_reset": test_log_reset();
     "log_disable": test_log_disable();
     "mon_disabled": test_mon_disabled();
-    "mon_late": test_mon_window("mon_late", STG_COMPARE, 0, {16'd8, 16'd0}, {16'd7, 16'd0}, VIO_LATE);
-    "mon_early": test_mon_window("mon_early", STG_COMPARE, 0, {16'd255, 16'd8}, {16'd255, 16'd9}, VIO_EARLY);
     "mon_map": test_mon_window("mon_map", STG_ORDER, 1, 32'(1 << STG_RISK), 32'h0, VIO_MAP);
     "mon_beat_start": test_mon_window("mon_beat_start", STG_BEAT, 0, {16'd1, 16'd0}, {16'd0, 16'd0}, VIO_LATE);
     "replay_at_limit": test_replay_at_limit();
     "release_wait": test_release_wait("release_wait");
     "release_wait_filler": test_release_wait("release_wait_filler");
-    "release_wait_trades_1": test_release_wait("release_wait_trades_1");
-    "release_wait_trades_2": test_release_wait("release_wait_trades_2");
-    "release_wait_trades_3": test_release_wait("release_wait_trades_3");
-    "release_wait_trades_4": test_release_wait("release_wait_trades_4");
-    "report_edge": test_probe("report_edge", PROBE_LIVE);
     "replay_caught_up": test_probe("replay_caught_up", PROBE_CAUGHT_UP);
     "replay_slot_taken": test_probe("replay_slot_taken", PROBE_SLOT_TAKEN);
 `endif

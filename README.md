@@ -1,8 +1,9 @@
 # Urbana-T2T
 
-Version 0.9, not released as 1.0: `make pnr` passes for eight of the twelve
-units, and the pair FSM, risk, the book and the estimator miss timing on
-paths that cross them without a register (known issue 1).
+Version 0.9, not released as 1.0: `make pnr` passes for seven of the twelve
+units. The pair FSM, risk, the book and the estimator miss timing on paths
+that cross them without a register, and the configuration unit misses hold
+at the fast corner since its RAM macros changed (known issue 1).
 
 A cut-through statistical-arbitrage tick-to-trade path for 10GbE market data,
 written in SystemVerilog. It sits between the exchange-facing MAC and the
@@ -114,9 +115,13 @@ a machine with two cores runs two at a time and one with eight runs eight.
 Each list starts with its longest tests (`TB_LONG` in dv/tb/top.mk,
 `LONG_UNITS` in scripts/mutants.py). The proofs run one at a time on the one
 job that make gives them (`FORMAL_JOBS`), because each has a time limit in
-wall time. The two coverage builds compile at once, each starting
-with the coroutine file of its tests, which takes most of its time and close
-to 9 GB. The captures of the top-level tests are made once a build folder and
+wall time. The coverage target builds the testbench five times, each
+build with a group of eight tests (`TB_COV_TESTS_A` to `_E`), because the
+C++ compiler's time and memory for the coroutine that holds the tests grow
+faster than its size. The five coroutine files compile one after another,
+each after the previous group's, and the other files of every build compile
+beside them in the pool, so only one such compile (at most 4.2 GB) runs at a
+time. The captures of the top-level tests are made once a build folder and
 read by the tests, the coverage runs and the planted faults. With `-k` a
 failing target does not stop the others, and the run ends with each runner's
 counts and their sum. Any target still runs alone as before, with `JOBS`
@@ -127,11 +132,37 @@ simulator run.
 
 A clean clone of commit e461d86 passed `.ci/run` (CI=true, an empty HOME)
 in 26 min 4 s of wall time and 94 minutes of CPU time on this 8-core
-machine, with no other work on it but one unit test of about a minute. The
-largest process was a coverage compile at 10.7 GB. The longest chain is a
-coverage build followed by the coverage run of `commit_random`. Earlier
-runs, with the targets one after another, took 33 to 39 minutes. On a
-machine with two cores the same run will take several times longer.
+machine, with no other work on it but one unit test of about a minute. It
+had two coverage groups of about twenty tests, whose coroutine files
+compiled at the same time at close to 10 GB each (the larger reached
+10.7 GB). The longest chain was a coverage build followed by
+the coverage run of `commit_random`. Earlier runs, with the targets one
+after another, took 33 to 39 minutes. On a machine with two cores the same
+run will take several times longer.
+
+With the five groups, `make -j3 cov-top` took 13 min 56 s of wall time and
+36.5 minutes of CPU time on this machine under other load, and gave the same
+coverage as before (3,916 of 4,103 lines, 1,907 of 2,061 branches). Its
+memory was sampled every second over the whole make tree, and peaked at
+4.2 GB, while the last group's coroutine compiled. Each coroutine compile,
+run again alone under `/usr/bin/time -v`, took 1.4 to 2.4 minutes of CPU
+time and 3.5 to 4.2 GB, and no other process of the target took more than
+0.46 GB. The largest set of jobs that `.ci/run` can hold at once is one
+coroutine compile and seven top-level tests in the simulator, which take
+0.52 to 0.74 GB each (`main_path`, `log_overflow`, `commit_random`), so we
+expect the run to peak near 4.2 + 7 x 0.75 = 9.5 GB. Unit tests (up to
+0.24 GB here), proofs and coverage runs (up to 0.13 GB) are smaller.
+
+The group of `commit_random` compiles first. In that run its build was
+ready 4.3 minutes after the start and the coverage run of `commit_random`
+ended 11.8 minutes after it. The five coroutine compiles in a row ended
+after 13.0 minutes, and the last group's runs took under a minute more, so
+the chain of compiles is now the longest. Before, a coverage build of 8 to
+10 minutes was followed by the run of `commit_random`, 10.3 minutes or
+more. Every coverage run now starts earlier than it did, so `.ci/run`
+should take less than its earlier 26 minutes. `.ci/run` itself was not run
+with the five groups, so its time and peak memory are estimates from the
+figures above.
 
 Each step measured alone beforehand, on the same machine under other load
 (so CPU time is the figure to compare):
@@ -141,9 +172,12 @@ Each step measured alone beforehand, on the same machine under other load
 | `make lint` | 9.0 s | 0.1 GB |
 | `make elab` | 1.1 s | 0.06 GB |
 | `make formal` | 7 min 31 s | 0.3 GB |
-| `make cov-top`, verilating one group | 31 s | 0.5 GB |
-| `make cov-top`, compiling one group's coroutine file | 7.6 to 10.4 min | up to 8.8 GB |
-| `make cov-top`, coverage run of `commit_random` | 10.3 min or more | |
+| `make cov-top`, verilating one group | 31 s | 0.4 GB |
+| `make cov-top`, compiling one group's coroutine file (two groups of about twenty tests, before) | 7.6 to 10.4 min | up to 8.8 GB |
+| `make cov-top`, compiling one group's coroutine file (a group of ten tests, 32 MB of C++) | 1 min 47 s | 4.3 GB |
+| `make cov-top`, compiling one group's coroutine file (five groups of eight tests, 26 to 32 MB) | 1 min 26 s to 2 min 25 s | 3.5 to 4.2 GB |
+| `make cov-top`, coverage run of `commit_random` | 10.3 min or more, 7.5 min of wall time in the five-group run | 0.13 GB |
+| a top-level test in the simulator | | 0.52 to 0.74 GB |
 | captures (`make tb-cases`) | 35 s, now made once a run instead of six times | |
 | top-level testbench compile | 1.7 s a test | |
 
@@ -185,21 +219,23 @@ Each step measured alone beforehand, on the same machine under other load
 | cells, registers, RAM macros, area after synthesis (high effort) | none | 522,525, 116,546, 243, 164,927 um2 | `make synth` |
 | RAM macros, outline and with the layout's halo | none | 243 macros, 90,682 um2 of outline, 177,239 um2 with halo (320, 85,252 and 198,061 before the halo counted) | `make synth`, `make macro-table` |
 | synthesized netlist, main top-level test and reset from X | pass | both pass | `make gl-main`, `make gl-reset` |
-| layout at both corners, every unit | routed, no DRC violation, no negative slack, routed netlist equivalent | 8 of 12 units pass; all 12 route clean and are equivalent; 4 miss timing on input-to-output paths (known issue 1) | `make pnr UNIT=name` |
+| layout at both corners, every unit | routed, no DRC violation, no negative slack, routed netlist equivalent | 7 of 12 units pass; all 12 route clean and are equivalent; 4 miss timing on input-to-output paths and the configuration unit misses hold at BC by 153 ps (known issue 1) | `make pnr UNIT=name`, `make pnr LAYOUT_UNITS=...` |
 
 The synthesis, gate-level and layout figures are from the final RTL
-(doc/synthesis.rst, doc/layout.rst); five of the passing units were laid out
-before the last change to the unit constraints, which only loosens them.
+(doc/synthesis.rst, doc/layout.rst), with the lookup, the book and the
+configuration unit laid out again after their RAM macros changed; three of
+the passing units were laid out before the last change to the unit
+constraints, which only loosens them.
 
 The block is laid out unit by unit because it synthesizes to over 520,000
-cells and 320 macros, far past the 40,000 cells beyond which the
+cells and 243 macros, far past the 40,000 cells beyond which the
 requirements allow it. Each module that the top level instantiates is laid
 out from one config and one SDC, whose port delays come from a stated
 budget of the path between two units.
 
 ## Known issues
 
-1. `make pnr` does not pass for every unit. Eight of the twelve units pass
+1. `make pnr` does not pass for every unit. Seven of the twelve units pass
    (routed, no router DRC violation, no negative slack at WC or BC, routed
    netlist equivalent). `ut_pair_fsm`, `ut_risk`, `ut_book` and
    `ut_spread_est` route with no DRC violation and are proved equivalent,
@@ -210,7 +246,12 @@ budget of the path between two units.
    between the two units of a boundary, which such a path cannot meet, and
    registering the crossings would add cycles to a trigger path whose first
    group is already at its 20-cycle limit. Each of the four had two
-   attempts; the figures are in doc/layout.rst.
+   attempts or more. `ut_cfg` passed with its earlier RAM macros, but with
+   the wider ones it misses hold at BC by 153 ps on paths from registers to
+   its outputs: the virtual clock of the port delays takes one latency for
+   both corners, so thousands of endpoints need hold buffers, and the
+   router's hold repair stopped short (-8.7 ps in a second run at a lower
+   placement density). The figures are in doc/layout.rst.
 2. The units were never put back together. Each is timed against its
    budget only, so nothing has timed the assembled block after layout, and
    the whole synthesized block's equivalence gave no answer within 2,400 s
