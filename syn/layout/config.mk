@@ -56,6 +56,13 @@ export DETAILED_ROUTE_END_ITERATION = 20
 
 # Timing repair
 export HOLD_SLACK_MARGIN ?= 10
+
+# The configuration unit's table read data leave its RAM tiles through their
+# row multiplexers, whose hold at the fast corner fell by about 15 ps between
+# global and detailed routing, past a 10 ps repair margin
+ifeq ($(UNIT),ut_cfg)
+export HOLD_SLACK_MARGIN = 25
+endif
 export SETUP_SLACK_MARGIN ?= 0
 
 # Corner figures and unrouted nets for the report script
