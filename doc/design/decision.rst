@@ -1108,132 +1108,29 @@ Timing of the units alone
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Each unit is synthesized and laid out alone with the unit constraints of
-the layout (see *Layout*). They give every input 55 % of the period as
-arrival time and ask every output to leave 55 % to the next unit, so a path
-straight from an input to an output misses them however short it is. Our
-units have such paths wherever the chain crosses a unit boundary inside one
-cycle:
-
-* FSM, before its boundary was registered: the configuration read data
-  (quantities and ``beta_neg``) to ``o_dec``, the signal's pair and kind to
-  the configuration read request, ``i_gcfg`` to ``o_kill_req``, and
-  ``i_rst_n`` and ``i_init_done`` to ``o_rpt_ready``;
-* risk, before its boundary was registered: the head decision's slots and
-  pair to the limit and bucket read requests in its start cycle, and leg
-  b's limit, read in S1 and compared in S2, to ``o_dec_valid`` and
-  ``o_rej``.
-
-They miss the hold budget as well, at BC (the FSM's worst, -72.3 ps after
-global routing). A register on each of them would add a cycle at each
-crossing, three of them between the signal and the order port, and the
-latency budget has no cycle to spare, so they stay as they are. Synthesis trades all slack for
-area once the clock is out of reach, so in these two units every other path
-comes out about as late as the boundary paths, and their synthesis figures
-say little about the rest. Synthesized with the input-to-output paths
-left out (``make pnr-synth`` with ``LAYOUT_SDC`` naming a copy of
-``syn/ut_unit.sdc`` that adds ``set_false_path -from [all_inputs
--no_clocks] -to [all_outputs]``), the FSM and risk of 38ff033 met the clock
-with 12.6 ps and 4.5 ps to spare (estimate). After global routing the
-register-to-register paths of risk meet the clock too. The builder's one
-such path, the sent pulse from ``i_ord_ready``, now leaves from a
-register.
-
-.. list-table::
-   :header-rows: 1
-
-   * - unit, commit
-     - figure
-     - value
-     - make target
-   * - builder, b780ef0
-     - worst setup slack, synthesis estimate
-     - +5.8 ps (``i_dec`` into the ID FIFO's count, since taken off that
-       path)
-     - ``make pnr-synth UNIT=ut_order_builder``
-   * - builder, 30ef45a
-     - worst setup slack, synthesis estimate
-     - +11.6 ps (``i_dec`` into the input queue's write pointer)
-     - ``make pnr-synth UNIT=ut_order_builder``
-   * - builder, 30ef45a
-     - worst setup slack after global routing
-     - +333.4 ps, no setup or hold violation
-     - ``make pnr UNIT=ut_order_builder`` (``5_global_route.rpt``)
-   * - FSM, ce15b70
-     - worst setup slack, synthesis estimate
-     - -173.8 ps (``i_fsm_rd_data`` to ``o_dec``), then -13.2 ps
-       (``i_rst_n`` into the pair flops) and -1.4 ps (the report pipe's
-       held-zero flag), both since taken off those paths
-     - ``make pnr-synth UNIT=ut_pair_fsm``
-   * - FSM, 38ff033
-     - worst setup slack, synthesis estimate
-     - -165.2 ps (``i_fsm_rd_data`` to ``o_dec``), then -37.0 ps
-       (``i_out`` into the pair states, +12.7 ps without the boundary
-       paths)
-     - ``make pnr-synth UNIT=ut_pair_fsm``
-   * - FSM, 4d182b0
-     - worst setup slack, synthesis estimate, and input-to-output check
-     - +17.3 ps (``i_sig`` into the DECIDE event register), ``o_dec`` from
-       the held-quantity RAM at +452.1 ps; ``inout: PASS``
-     - ``make pnr-synth UNIT=ut_pair_fsm``
-   * - FSM, 178443b
-     - worst setup slack, synthesis estimate, and input-to-output check
-     - +12.6 ps (``i_out`` into the pair states); ``inout: PASS``
-     - ``make pnr-synth UNIT=ut_pair_fsm``
-   * - FSM, 38ff033
-     - worst setup slack at WC after global routing, all paths and
-       register to register
-     - -680.6 ps (``i_fsm_rd_data`` to ``o_dec``, 93 failing endpoints),
-       +343.1 ps
-     - ``make pnr UNIT=ut_pair_fsm`` (``5_global_route.rpt``)
-   * - risk, ce15b70
-     - worst setup slack, synthesis estimate
-     - -393.1 ps, with ``i_lim_rd_data`` to ``o_rej`` at -392.7 ps
-     - ``make pnr-synth UNIT=ut_risk``
-   * - risk, ce15b70
-     - worst setup slack at WC after global routing, all paths and
-       register to register
-     - -962.5 ps (``i_lim_rd_data`` to ``o_rej``, 190 failing endpoints),
-       +258.4 ps
-     - ``make pnr UNIT=ut_risk`` (``5_global_route.rpt``)
-   * - risk, 09ce53b
-     - worst setup slack, synthesis estimate; input-to-output paths
-     - +40.8 ps (the engine's held record, through the flag of its slot,
-       into leg a's reserved record in S1); none, ``inout: PASS``; 45,765
-       cells, 10,387 registers
-     - ``make pnr-synth UNIT=ut_risk``
-   * - risk, ed57a86
-     - worst setup slack, synthesis estimate; input-to-output paths
-     - +66.9 ps (the engine's slot register into leg a's reserved record
-       in S1); none, ``inout: PASS``; 48,475 cells, 11,467 registers
-     - ``make pnr-synth UNIT=ut_risk``
-
-The FSM's boundary is registered since 4d182b0. The table entries arrive
-with the signal and are registered with it, with the global risk values
-since 178443b, the FSM has no read request left, and ``o_kill_req`` leaves
-from a register. The one input-to-output path that remains, ``i_init_done``
-to ``o_rpt_ready``, ends at a port of the block and keeps the block's budget
-for it, so ``make pnr-synth UNIT=ut_pair_fsm`` prints ``inout: PASS``. Its
-figures are in the table above. Neither ``make pnr`` nor the equivalence
-step has been run on it.
+the layout (see *Layout*), which give each side of a boundary 45 % of the
+period and the route between them 10 %. A path that enters a unit and
+leaves it in the same cycle cannot meet them, so every output of the FSM,
+risk and the builder that goes to another unit leaves from a register or a
+RAM output (*Design overview*, Unit boundaries). The FSM takes its table
+entries with the signal and registers them, and risk takes its limits,
+bucket and global values inside the decision, so neither has a table read
+port. The only input-to-output path left in the three units is
+``i_init_done`` to ``o_rpt_ready`` in the FSM, which ends at a port of the
+block and keeps the block's budget for it. ``make pnr-synth`` prints
+``inout: PASS`` for all three, and their layouts are in *Layout*, Results.
 
 Known limits
 ~~~~~~~~~~~~
 
-* The boundary paths above fail the unit constraints (the FSM's up to
-  38ff033), and no unit of the three has passed ``make pnr``. The builder (30ef45a), the FSM (38ff033)
-  and risk (ce15b70) ended detailed routing with 2,214, 7,623 and 13,009
-  violations left, about 96 % of them on M4 and two thirds of them against
-  a supply net, so no run reached the sign-off report. All three routed
-  netlists were proved equal to the RTL.
 * The whole block is timed by ``make synth`` (see *Synthesis*). Risk's
-  exposure sums behind the position read are among the latest paths of the
-  block there; they are on the path from the signal to the order port.
+  position engine and exposure sums are among the latest paths of the
+  block there, on the path from the signal to the order port.
 * Cooldowns and pending timeouts end within a window set by the scan, not at
   an exact cycle.
 * The take-back keeps two flag registers per slot (2,048 in all) and widens
   each record by the two frame quantities (80 to 128 bits); the RAM copies
-  keep their 16 macros each. ``make pnr UNIT=ut_risk`` has not been run on
-  this version.
+  keep their 16 macros each.
 * A pair whose previous group's release record is still in use stays
   PENDING after its next group's outcome or bad frame end (see `Rejects
   and aborts`_), and signals in that time are ignored. That includes a
@@ -1241,22 +1138,16 @@ Known limits
   aborted by kill, which waits for the frame end.
 * A group of a bad frame that risk rejects does not start a cooldown,
   because its pair was freed at the frame end, before the reject.
-* The fault table has nine rows in these units (19 to 24, 31, 39 and 40).
-  In the last run of ``scripts/mutants.py run --unit fsm --unit risk --unit
-  builder`` on 38ff033, every row but 24 was killed by its unit test. Row
-  24 (the ID FIFO's ``head_fresh_r``) survived, as before, and
-  ``formal/mutants/prove.py 24`` proved it equivalent again after the FIFO's
-  count changed. Neither ``make mutants`` nor ``make formal`` runs that
-  proof. The module ``ut_risk_undo`` and the new lines of the FSM, risk and
-  builder have no row. Row 21 names its new line, 333 of ``ut_risk``, and
-  ``scripts/mutants.py run --unit risk`` on 5df2013 killed it with ``make
-  unit-risk``. The text of rows 20 and 22 no longer stands at their lines.
-  Row 20's line read ``i_gcfg``, which is gone, and row 22's line is now
-  line 197 of ``ut_risk_engine``, so the run reports both as lines gone, to
-  be pruned. Risk's size check and the engine's start then have no row.
-* ``make formal`` proves the order builder's bursts at a queue of four
-  entries and four pairs (see *Formal proofs*), but not its sent pairs, its
-  held tags or any property of the FSM and risk.
+* The fault table's rows in these units are 19, 21, 23, 24, 31, 39 and 40
+  from earlier draws and 46 to 49, 51, 53 to 55 from the draw over the
+  lines added since (see *Planted faults*). Rows 20 and 22 left the table
+  because their lines are gone. Row 24 (the ID FIFO's ``head_fresh_r``) is
+  proved equivalent by ``formal/mutants/prove.py 24``, which neither
+  ``make mutants`` nor ``make formal`` runs.
+* ``make formal`` proves the order builder's bursts and sent pairs at a
+  queue of four entries and four pairs, and the held-tag set of the
+  builder and the log (see *Formal proofs*), but no property of the FSM
+  and risk.
 * ``make cov-top`` prints the block's total only. Read per file from its
   coverage data, one run with these units' RTL covered 867 of 878 line
   points and 360 of 370 branch points in ``rtl/decision``. Among the points
