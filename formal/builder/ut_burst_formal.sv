@@ -1,6 +1,7 @@
 // Formal harness of the order builder with a small queue
 module ut_burst_formal
   import ut_pkg::*;
+  import ut_decision_pkg::*;
 #(
     parameter int unsigned QUEUE_DEPTH   = 4,
     parameter int unsigned QUEUE_RESERVE = 1,
@@ -99,7 +100,7 @@ module ut_burst_formal
 
   always_comb begin
     for (int i = 0; i < QUEUE_DEPTH; i++) begin
-      entry[i] = u_dut.u_queue.mem_r[PTR_W'(u_dut.u_queue.rd_ptr_r+PTR_W'(i))];
+      entry[i] = dec_load(u_dut.u_queue.mem_r[PTR_W'(u_dut.u_queue.rd_ptr_r+PTR_W'(i))]);
       entry_valid[i] = (i < int'(u_dut.u_queue.count_r));
     end
   end

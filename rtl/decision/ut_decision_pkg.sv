@@ -101,6 +101,26 @@ package ut_decision_pkg;
     outcome_e outcome;
   } burst_result_t;
 
+  // A decision as the builder keeps it. Risk's values end at risk, and they
+  // sit between the legs and the epoch of dec_t.
+  parameter int unsigned DEC_RCFG_W = $bits(risk_cfg_t);
+  parameter int unsigned DEC_AFTER_RCFG_W = $bits(epoch_t) + $bits(trace_t) + $bits(frame_end_t);
+  parameter int unsigned DEC_STORE_W = $bits(dec_t) - DEC_RCFG_W;
+
+  typedef logic [DEC_STORE_W-1:0] dec_store_t;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic dec_store_t dec_store(dec_t d);
+    return {d[$bits(dec_t)-1:DEC_AFTER_RCFG_W+DEC_RCFG_W], d[DEC_AFTER_RCFG_W-1:0]};
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic dec_t dec_load(dec_store_t stored);
+    return dec_t'({
+      stored[DEC_STORE_W-1:DEC_AFTER_RCFG_W], {DEC_RCFG_W{1'b0}}, stored[DEC_AFTER_RCFG_W-1:0]
+    });
+  endfunction
+
   function automatic side_e flip_side(side_e side);
     return (side == SIDE_BUY) ? SIDE_SELL : SIDE_BUY;
   endfunction

@@ -94,21 +94,8 @@ module ut_order_builder
   logic q_empty;
   logic q_push;
   logic q_pop;
-  localparam int unsigned RCFG_W = $bits(risk_cfg_t);
-  localparam int unsigned AFTER_RCFG_W = $bits(epoch_t) + $bits(trace_t) + $bits(frame_end_t);
-  localparam int unsigned QUEUE_W = $bits(dec_t) - RCFG_W;
-  logic [QUEUE_W-1:0] q_bits;
+  dec_store_t q_bits;
   dec_t q_head;
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic [QUEUE_W-1:0] queue_bits(dec_t d);
-    return {d[$bits(dec_t)-1:AFTER_RCFG_W+RCFG_W], d[AFTER_RCFG_W-1:0]};
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  function automatic dec_t queue_dec(logic [QUEUE_W-1:0] bits);
-    return dec_t'({bits[QUEUE_W-1:AFTER_RCFG_W], {RCFG_W{1'b0}}, bits[AFTER_RCFG_W-1:0]});
-  endfunction
   logic [QCOUNT_W-1:0] q_count;
   dec_t head;
   logic head_valid;
@@ -140,17 +127,15 @@ module ut_order_builder
   assign q_push = in_valid && !(q_empty && take) && !queue_rej;
   assign q_pop = take && !q_empty;
 
-  // Risk's values end at risk, so the queue keeps the fields around them.
-  // They sit between the legs and the epoch; an assertion below checks that
-  // a queued decision comes back whole.
+  // Risk's values end at risk, so the queue keeps the rest of the decision
   ut_fifo #(
       .DEPTH(QUEUE_DEPTH),
-      .WIDTH(QUEUE_W)
+      .WIDTH(DEC_STORE_W)
   ) u_queue (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_push (q_push),
-      .i_wdata(queue_bits(i_dec)),
+      .i_wdata(dec_store(i_dec)),
       .o_full (q_full),
       .i_pop  (q_pop),
       .o_rdata(q_bits),
@@ -158,7 +143,7 @@ module ut_order_builder
       .o_count(q_count)
   );
 
-  assign q_head = queue_dec(q_bits);
+  assign q_head = dec_load(q_bits);
 
   // ---------------------------------------------------------------------------
   // Burst control
@@ -572,7 +557,7 @@ module ut_order_builder
 
 `ifndef SYNTHESIS
   function automatic bit queued_whole(dec_t d);
-    dec_t back = queue_dec(queue_bits(d));
+    dec_t back = dec_load(dec_store(d));
     return back.rcfg == '0 && back.kind == d.kind && back.order_id == d.order_id &&
         back.pair == d.pair && back.action == d.action && back.leg == d.leg &&
         back.epoch == d.epoch && back.trace == d.trace && back.fend == d.fend;
