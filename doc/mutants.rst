@@ -71,6 +71,12 @@ no longer reads ``i_gcfg``, and ``e1_valid_r`` no longer stands in
 ``ut_risk.sv``, so both lines are gone. Their logic is covered by the new
 risk rows 46 to 49 only where those rows' lines fall.
 
+Row 21 left the table when risk's S1 stopped comparing the write port's
+slot with each leg's. Those compares now run in the start cycle, against
+the slots that the leg b reservation and the engine hold a cycle ahead, so
+the row's line is gone. Rows 46, 48 and 49 name their lines in
+``ut_risk_engine.sv`` as they stand after the engine's held write was added.
+
 A third draw took rows 46 to 59 from the lines added since the second
 (``--since f513338``, seed 7): four in risk (its engine, the take-back and
 the buckets), one each in the book's tag allocator, the held-tag counters,

@@ -254,6 +254,9 @@ module ut_risk
   logic s1_snoop_b_r;
   pos_rec_t s1_snoop_data_a_r;
   pos_rec_t s1_snoop_data_b_r;
+  logic [1:0] s1_hit_resv_r;
+  logic [1:0] s1_hit_eng_r;
+  slot_t eng_slot;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -291,8 +294,18 @@ module ut_risk
   logic rej_valid_r;
   risk_rej_t rej_r;
 
-  logic s1_wr_en;
-  slot_t s1_wr_slot;
+  // Write-port hits of both legs in S1, compared in the start cycle so that
+  // S1 only picks one. Both writers that S1 can see hold their slot a cycle
+  // ahead: the passed decision's leg b, whose reservation follows its result,
+  // and the engine, which never starts in a decision's start cycle.
+  always_ff @(posedge i_clk) begin
+    for (int leg = 0; leg < 2; leg++) begin
+      s1_hit_resv_r[leg] <= s2_r.leg[1].slot == head.leg[leg].slot;
+      s1_hit_eng_r[leg]  <= eng_slot == head.leg[leg].slot;
+    end
+  end
+
+  logic [1:0] s1_wr_hit;
   pos_rec_t s1_wr_data;
   logic [1:0] view_in_frame;
   logic [1:0] view_voided;
@@ -330,8 +343,8 @@ module ut_risk
   always_comb begin
     rec_a1 = s1_snoop_a_r ? s1_snoop_data_a_r : mem0_rdata;
     rec_b1 = s1_snoop_b_r ? s1_snoop_data_b_r : mem1_rdata;
-    if (s1_wr_en && s1_wr_slot == s1_r.leg[0].slot) rec_a1 = s1_wr_data;
-    if (s1_wr_en && s1_wr_slot == s1_r.leg[1].slot) rec_b1 = s1_wr_data;
+    if (s1_wr_hit[0]) rec_a1 = s1_wr_data;
+    if (s1_wr_hit[1]) rec_b1 = s1_wr_data;
 
     entry1 = is_entry(s1_r.action);
     other_b1 = (s1_same_slot_r && s1_same_side_r) ? s1_r.leg[0].qty : '0;
@@ -523,11 +536,12 @@ module ut_risk
   logic eng_read;
   slot_t eng_read_slot;
   logic eng_write;
-  slot_t eng_slot;
   pos_rec_t eng_data;
   logic eng_pending;
   pos_rec_t eng_data_held;
   logic engine_voided;
+  logic engine_voided_next;
+  pos_rec_t resv_data;
   logic eng_update;
   logic eng_short;
   pos_t eng_old_pos;
@@ -563,7 +577,10 @@ module ut_risk
       .o_write       (eng_write),
       .o_slot        (eng_slot),
       .o_data        (eng_data),
+      .i_resv        (wr_resv),
+      .i_resv_data   (resv_data),
       .i_voided      (engine_voided),
+      .i_voided_next (engine_voided_next),
       .i_check       (s1_dec_r),
       .o_pending     (eng_pending),
       .o_data_held   (eng_data_held),
@@ -579,6 +596,8 @@ module ut_risk
   assign mem0_raddr = start_dec ? head.leg[0].slot : eng_read_slot;
 
   // Write port
+  assign resv_data  = s3_resv_r ? s3_rec_r : s2_new_a_r;
+
   always_comb begin
     wr_en   = 1'b0;
     wr_resv = 1'b0;
@@ -587,16 +606,11 @@ module ut_risk
     if (!init_done) begin
       wr_en   = 1'b1;
       wr_slot = walk_r[SLOT_W-1:0];
-    end else if (s3_resv_r) begin
+    end else if (s3_resv_r || s2_pass_r) begin
       wr_en   = 1'b1;
       wr_resv = 1'b1;
-      wr_slot = s3_slot_r;
-      wr_data = s3_rec_r;
-    end else if (s2_pass_r) begin
-      wr_en   = 1'b1;
-      wr_resv = 1'b1;
-      wr_slot = s2_r.leg[0].slot;
-      wr_data = s2_new_a_r;
+      wr_slot = s3_resv_r ? s3_slot_r : s2_r.leg[0].slot;
+      wr_data = resv_data;
     end else if (eng_write) begin
       wr_en   = 1'b1;
       wr_slot = eng_slot;
@@ -605,15 +619,14 @@ module ut_risk
   end
 
   // While a decision is in S1 no result is out, so the write port can only
-  // carry a leg b reservation or an engine write
+  // carry the walk, a leg b reservation or an engine write. The walk's writes
+  // are left out, because a decision checked during the walk is rejected for
+  // KILL whatever it reads.
   always_comb begin
-    s1_wr_en   = !init_done || s3_resv_r || eng_pending;
-    s1_wr_slot = s3_resv_r ? s3_slot_r : eng_slot;
-    s1_wr_data = s3_resv_r ? s3_rec_r : eng_data_held;
-    if (!init_done) begin
-      s1_wr_slot = walk_r[SLOT_W-1:0];
-      s1_wr_data = '0;
+    for (int leg = 0; leg < 2; leg++) begin
+      s1_wr_hit[leg] = s3_resv_r ? s1_hit_resv_r[leg] : eng_pending && s1_hit_eng_r[leg];
     end
+    s1_wr_data = s3_resv_r ? s3_rec_r : eng_data_held;
   end
 
   // ---------------------------------------------------------------------------
@@ -627,18 +640,20 @@ module ut_risk
   assign frame_end2 = s2_valid_r && !s2_dec_r && s2_r.kind == DK_FRAME_END;
 
   ut_risk_undo u_undo (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_write        (wr_en && init_done),
-      .i_resv         (wr_resv),
-      .i_slot         (wr_slot),
-      .i_end          (frame_end2),
-      .i_end_good     (s2_r.fend.good),
-      .i_view_slot    ({s1_r.leg[1].slot, s1_r.leg[0].slot}),
-      .o_view_in_frame(view_in_frame),
-      .o_view_voided  (view_voided),
-      .i_engine_slot  (eng_slot),
-      .o_engine_voided(engine_voided)
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_write             (wr_en && init_done),
+      .i_resv              (wr_resv),
+      .i_slot              (wr_slot),
+      .i_end               (frame_end2),
+      .i_end_good          (s2_r.fend.good),
+      .i_start_slot        ({head.leg[1].slot, head.leg[0].slot}),
+      .i_view_write        (s1_wr_hit),
+      .o_view_in_frame     (view_in_frame),
+      .o_view_voided       (view_voided),
+      .i_engine_slot       (eng_slot),
+      .o_engine_voided     (engine_voided),
+      .o_engine_voided_next(engine_voided_next)
   );
 
   // ---------------------------------------------------------------------------
@@ -694,8 +709,10 @@ module ut_risk
 
   a_s1_snoop_view :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   s1_dec_r |-> !s2_pass_r && s1_wr_en == wr_en &&
-                   (!wr_en || (s1_wr_slot == wr_slot && s1_wr_data == wr_data)))
+                   s1_dec_r && init_done |-> !s2_pass_r &&
+                   s1_wr_hit[0] == (wr_en && wr_slot == s1_r.leg[0].slot) &&
+                   s1_wr_hit[1] == (wr_en && wr_slot == s1_r.leg[1].slot) &&
+                   (s1_wr_hit == '0 || s1_wr_data == wr_data))
   else $error("ut_risk: S1 write view differs from the write port");
 
   a_pass_after_init :

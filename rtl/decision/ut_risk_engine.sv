@@ -43,7 +43,10 @@ module ut_risk_engine
     output logic     o_write,
     output slot_t    o_slot,
     output pos_rec_t o_data,
+    input  logic     i_resv,
+    input  pos_rec_t i_resv_data,
     input  logic     i_voided,
+    input  logic     i_voided_next,
 
     // The write as a check in S1 sees it
     input  logic     i_check,
@@ -174,14 +177,26 @@ module ut_risk_engine
   end
 
   assign o_write = e1_write;
-  assign o_slot = e1_slot_r;
-  assign o_data = e1_next;
+  assign o_slot  = e1_slot_r;
+  assign o_data  = e1_next;
 
-  // While a decision is in S1 the engine has held its record for a cycle at
-  // least, so S1 watches the engine write through the held copy only, which
-  // keeps the RAM read and the engine's subtract out of the S1 paths
+  // S1 takes the engine's write from a register, loaded with the record that
+  // the engine would write in the next cycle. It is exact whenever the engine
+  // does not start in this cycle, as in a decision's start cycle, and it keeps
+  // the flag lookup, the RAM read and the engine's subtracts out of the S1
+  // paths. Only a reservation can overwrite the held record, so the engine's
+  // own write data stays out of the register's input.
+  pos_rec_t held_rec;
+  pos_rec_t held_next_r;
+
+  assign held_rec = (i_resv && i_wr_slot == e1_slot_r) ? i_resv_data : e1_rec;
+
+  always_ff @(posedge i_clk) begin
+    held_next_r <= engine_next(settled(held_rec, i_voided_next), e1_op_r, e1_value_r, e1_upd_r);
+  end
+
   assign o_pending = e1_valid_r && e1_op_r != OP_READ;
-  assign o_data_held = engine_next(settled(e1_rec_r, i_voided), e1_op_r, e1_value_r, e1_upd_r);
+  assign o_data_held = held_next_r;
 
   assign o_update = e1_op_r == OP_UPDATE;
   assign o_short = e1_op_r == OP_UPDATE && e1_amount > e1_open;
@@ -248,6 +263,15 @@ module ut_risk_engine
   assign o_pos_wr_done = wr_done_r;
 
 `ifndef SYNTHESIS
+  pos_rec_t engine_record;
+
+  assign engine_record = engine_next(settled(e1_rec_r, i_voided), e1_op_r, e1_value_r, e1_upd_r);
+
+  a_held_next :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_check && o_pending |-> o_data_held == engine_record)
+  else $error("ut_risk_engine: held write for S1 differs from the engine's record");
+
   a_held_for_check :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_check && e1_valid_r |-> e1_have_r)
   else $error("ut_risk_engine: record not held while a decision is in S1");

@@ -21,14 +21,17 @@ module ut_risk_undo
     input logic i_end,
     input logic i_end_good,
 
-    // Flags of both legs in S1, as they stand after this cycle
-    input  slot_t [1:0] i_view_slot,
+    // Flags of both legs in S1, as they stand after this cycle, looked up
+    // with the slots of the start cycle
+    input  slot_t [1:0] i_start_slot,
+    input  logic  [1:0] i_view_write,
     output logic  [1:0] o_view_in_frame,
     output logic  [1:0] o_view_voided,
 
-    // Flag of the engine's slot as it stands in this cycle
+    // Flag of the engine's slot in this cycle and after it
     input  slot_t i_engine_slot,
-    output logic  o_engine_voided
+    output logic  o_engine_voided,
+    output logic  o_engine_voided_next
 );
 
   logic [NUM_INSTRUMENTS-1:0] in_frame_r;
@@ -55,23 +58,71 @@ module ut_risk_undo
     end
   end
 
-  // Views
-  always_comb begin
+  // Views. Both legs' flags are looked up in the start cycle, as they will
+  // stand in S1, and S1 adds only its own write, whose hit the caller also
+  // compared in the start cycle. This keeps the lookups and the slot
+  // compares out of the S1 paths.
+  logic [1:0] leg_in_frame_r;
+  logic [1:0] leg_voided_r;
+
+  always_ff @(posedge i_clk) begin
     for (int leg = 0; leg < 2; leg++) begin
-      logic write_here;
-      write_here = i_write && i_slot == i_view_slot[leg];
-      o_view_in_frame[leg] = !i_end && (in_frame_r[i_view_slot[leg]] || (i_resv && write_here));
-      o_view_voided[leg] = (voided_r[i_view_slot[leg]] && !write_here) ||
-          (drop && (in_frame_r[i_view_slot[leg]] || (i_resv && write_here)));
+      logic start_write;
+      start_write = i_write && i_slot == i_start_slot[leg];
+      leg_in_frame_r[leg] <= !i_end && (in_frame_r[i_start_slot[leg]] || (i_resv && start_write));
+      leg_voided_r[leg] <= (voided_r[i_start_slot[leg]] && !start_write) ||
+          (drop && (in_frame_r[i_start_slot[leg]] || (i_resv && start_write)));
     end
   end
 
+  always_comb begin
+    for (int leg = 0; leg < 2; leg++) begin
+      o_view_in_frame[leg] = !i_end && (leg_in_frame_r[leg] || (i_resv && i_view_write[leg]));
+      o_view_voided[leg] = (leg_voided_r[leg] && !i_view_write[leg]) ||
+          (drop && (leg_in_frame_r[leg] || (i_resv && i_view_write[leg])));
+    end
+  end
+
+  // Engine's slot
+  logic engine_write;
+
+  assign engine_write = i_write && i_slot == i_engine_slot;
   assign o_engine_voided = voided_r[i_engine_slot];
+  assign o_engine_voided_next = (voided_r[i_engine_slot] && !engine_write) ||
+      (drop && (in_frame_r[i_engine_slot] || (i_resv && engine_write)));
 
 `ifndef SYNTHESIS
   a_resv_is_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_resv |-> i_write)
   else $error("ut_risk_undo: reservation without a write");
+
+  // Slots and the engine's flag of the cycle before, for the checks below
+  slot_t [1:0] start_slot_r;
+  slot_t engine_slot_r;
+  logic engine_voided_next_r;
+  logic after_reset_r;
+
+  always_ff @(posedge i_clk) begin
+    start_slot_r <= i_start_slot;
+    engine_slot_r <= i_engine_slot;
+    engine_voided_next_r <= o_engine_voided_next;
+    after_reset_r <= i_rst_n;
+  end
+
+  a_leg_flags :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   after_reset_r |->
+                   leg_in_frame_r[0] == in_frame_r[start_slot_r[0]] &&
+                   leg_in_frame_r[1] == in_frame_r[start_slot_r[1]] &&
+                   leg_voided_r[0] == voided_r[start_slot_r[0]] &&
+                   leg_voided_r[1] == voided_r[start_slot_r[1]])
+  else $error("ut_risk_undo: leg flags differ from the flags of their slots");
+
+  a_engine_flag_next :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   after_reset_r && i_engine_slot == engine_slot_r |->
+                   o_engine_voided == engine_voided_next_r)
+  else $error("ut_risk_undo: engine's next flag differs from the flag a cycle later");
 
   a_flags_apart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (in_frame_r & voided_r) == '0)
