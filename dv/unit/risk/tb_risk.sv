@@ -1247,6 +1247,58 @@ module tb_risk;
     for (int i = 0; i < 16; i++) check_slot(640 + i, "updates among decisions");
     check_gross("gross after updates among decisions");
 
+    // A position update that the engine holds while a passed decision writes
+    // its two reservations, on a slot of that decision, and a second decision
+    // on the same slot two, three or four cycles behind the first. Its check
+    // takes the slot from leg b's reservation, from the engine's write in the
+    // same cycle, or from the write port a cycle earlier, and with three
+    // cycles the engine's record has taken a reservation while it waited.
+    if (m_kill) pulse_kill_clr();
+    for (int i = 0; i < 12; i++) begin
+      ds.push_back(make_dec(i, ACT_EXIT, 720 + 2 * i, SIDE_BUY, 100, 721 + 2 * i, SIDE_SELL, 100));
+    end
+    ds.push_back(good_end());
+    send_stream(ds);
+    ds.delete();
+    quiet(20);
+    for (int gap = 2; gap <= 4; gap++) begin
+      for (int engine_leg = 0; engine_leg < 2; engine_leg++) begin
+        for (int check_leg = 0; check_leg < 2; check_leg++) begin
+          int index;
+          int slot_a;
+          int engine_slot;
+          side_e engine_side;
+          dec_t first;
+          dec_t second;
+          index = 4 * (gap - 2) + 2 * engine_leg + check_leg;
+          slot_a = 720 + 2 * index;
+          engine_slot = slot_a + engine_leg;
+          engine_side = engine_leg ? SIDE_SELL : SIDE_BUY;
+          first = make_dec(40 + index, ACT_EXIT, slot_a, SIDE_BUY, 5, slot_a + 1, SIDE_SELL, 6);
+          if (check_leg == 0) begin
+            second = make_dec(40 + index, ACT_EXIT, engine_slot, engine_side, 2, 760 + index,
+                              SIDE_SELL, 3);
+          end else begin
+            second = make_dec(40 + index, ACT_EXIT, 760 + index, SIDE_BUY, 3, engine_slot,
+                              engine_side, 2);
+          end
+          fork
+            begin
+              send(first);
+              quiet(gap - 2);
+              send(second);
+            end
+            update(engine_slot, engine_side, 1, 3);
+          join
+          quiet(10);
+          check_slot(slot_a, $sformatf("engine held behind reservations, gap %0d, leg a", gap));
+          check_slot(slot_a + 1, $sformatf("engine held behind reservations, gap %0d, leg b", gap));
+          check_slot(760 + index, $sformatf("engine held behind reservations, gap %0d", gap));
+        end
+      end
+    end
+    check_gross("gross after updates held behind reservations");
+
     // Band edges: |2 * price - mid| against 2 * band, odd and even mids
     gcfg.band = 10;
     begin
