@@ -667,6 +667,33 @@ The log builder's path has the same RTL in both medium runs and came out
 at 93.2 ps before and 40.3 ps after, which shows how far the estimate moves
 between runs of a changed netlist.
 
+On commit 04ec113 ``make synth`` failed. The block's estimate missed the
+clock by 77 ps, on risk's engine slot register into leg a's reserved
+record (``u_risk.u_engine.e1_slot_r`` to ``u_risk.s2_new_a_r``). With
+risk's fix in Timing fixes below (commit c99d237) it passes:
+
+.. list-table::
+   :header-rows: 1
+
+   * - make call
+     - worst setup slack (ps)
+     - cells
+     - registers
+     - macros
+     - area (um2)
+     - latest path
+   * - ``make synth``
+     - 0.3
+     - 545,074
+     - 121,367
+     - 251
+     - 170,597.7
+     - the same standby buffer path as above
+
+The block's own estimate meets the clock with 11 ps to spare there, on the
+log builder's path (``u_audit.u_build.ts_r`` to ``delta_r``), and no path
+of risk is among its four latest.
+
 At commit 9bc53ff, before the last timing fixes, the block gave 40.3 ps, 529,191 cells, 111,155 registers and 167,775.9 um2
 at medium effort, and 25.5 ps, 516,979 cells and 167,464.7 um2 at high
 effort, with 774 macros. The monitor and the log doubled the block, from
@@ -737,6 +764,13 @@ overview*, Latency) is unchanged.
    * - risk
      - global bucket debt, three 66-bit operands
      - the bucket's distance to the clock is kept in a register
+   * - risk
+     - the engine's slot register, through its slot's take-back flag, its
+       pending write and the slot compare of the write port, into leg a's
+       and leg b's reserved records in S1
+     - the write-port hits of both legs, the engine's next write and both
+       legs' take-back flags are formed in the start cycle and registered,
+       so S1 only picks among registers
    * - estimator comparators
      - a whole 16 x 46 threshold product in one cycle
      - two partial products are registered and the compare adds them

@@ -516,7 +516,9 @@ output of the unit.
    * - ``t``
      - start
      - the decision leaves the queue (or bypasses it), both legs' records
-       and the pair's bucket time are read, the decision is registered
+       and the pair's bucket time are read, both legs' slots are compared
+       with the writes that S1 will see and their take-back flags looked
+       up, the decision is registered
    * - ``t + 1``
      - S1
      - every check and the reason, both legs' records as a pass would write
@@ -531,8 +533,9 @@ output of the unit.
 
 S1 is the long cycle: the position read, the exposure sums and the limit
 compare, the gross sum and the bucket debts and depths all end in the
-result registers. The start cycle only reads and registers, because the
-decision arrives from the FSM late in it.
+result registers. The start cycle does no arithmetic, because the decision
+arrives from the FSM late in it. It reads, compares slots, looks up flags
+and registers.
 
 Storage and ordering
 ~~~~~~~~~~~~~~~~~~~~
@@ -548,6 +551,22 @@ Every reader watches the write port until its own write, so no update is
 lost and the next decision, two cycles later, already sees both
 reservations. S1 forms both new records from what it has read, so the
 reservation writes carry registers only.
+
+S1 also takes the write of its own cycle, without comparing slots there.
+In that cycle the port carries either the leg b reservation of the
+decision two cycles ahead or an engine write, and both slots are known a
+cycle early: leg b's slot is in that decision's result registers, and the
+engine never starts in a decision's start cycle, so its slot stays put. The
+start cycle compares each leg's slot with both and S1 only picks one hit.
+The engine's write data is ready a cycle early too. In every cycle the
+engine registers the record it would write in the next one, formed from
+its held record, any reservation written to its slot in this cycle and
+its slot's take-back flag as it will stand, so S1 takes the engine's write
+from that register. For example, with an update for slot 7 waiting behind
+a passed decision's reservations, a decision on slot 7 that starts in
+cycle 10 gets its engine hit in cycle 10, and in cycle 11, while the engine
+writes, S1 checks it against the register, which already holds the update
+on top of the leg b reservation written in cycle 10.
 
 .. list-table::
    :header-rows: 1
@@ -612,7 +631,9 @@ and that one is taken along. The first decision behind the frame end can
 start in the very next cycle, and its S1 falls in the cycle in which the
 frame end leaves. S1 reads the flags, the records and the open total as
 they stand at the end of that cycle, so the decision is checked without
-the bad frame's reservations. No decision waits for a take-back, however
+the bad frame's reservations. Both legs' flags are looked up in the start
+cycle as they will stand in S1, and S1 adds only its own cycle's write and
+frame end. No decision waits for a take-back, however
 many groups the frame passed, so none is rejected with ``REJ_RISK_QUEUE``
 because of one. The most a frame can pass is ``2 * NUM_PAIRS`` groups (512),
 because a pair's third decision in a frame needs the release record of its
@@ -1006,7 +1027,10 @@ in mid-traffic and use the ports in the first cycle after it.
        ``max_qty``, ``band``, ``gross_limit`` or the global rate, each way
        round, at an idle unit, queued behind a decision of the old bank, and
        right behind a bad frame end, queued and at an idle unit; position
-       updates among decisions;
+       updates among decisions; a position update held behind a passed
+       decision's two reservations on one of its slots, with a second
+       decision on that slot, on either leg, two, three and four cycles
+       behind the first;
        software reads and reloads; the accounting check; kill set and clear;
        the input queue; the ``info`` of every reject; a first copy at a
        position limit and at the gross limit that ends bad, its replay
@@ -1206,6 +1230,23 @@ register.
      - +66.9 ps (the engine's slot register into leg a's reserved record
        in S1); none, ``inout: PASS``; 48,475 cells, 11,467 registers
      - ``make pnr-synth UNIT=ut_risk``
+   * - risk, c99d237
+     - worst setup slack, synthesis estimate; input-to-output paths
+     - +8.6 ps (a frame end leaving risk into S1's gross check, ``s2_dec_r``
+       to ``dec_valid_r``); none, ``inout: PASS``; 50,581 cells, 11,603
+       registers
+     - ``make pnr-synth UNIT=ut_risk``
+
+Since c99d237 the engine's slot register ends in registers of the start
+cycle (the write-port hits and the engine's next write), so the path of
+ed57a86 and its leg b twin are gone, and so are the take-back flag
+lookups behind both legs' records in S1 (see `Storage and ordering`_).
+The worst setup slack of the unit alone still comes out near zero, because
+synthesis spends spare time on area once the clock is met: the gross sum
+behind the frame end is built from ripple carry chains. Its guess for a
+build aimed at speed alone is 729 ps to spare, against 808 ps on 04ec113.
+The latest input path, ``i_dec`` into leg b's registered take-back flag,
+has 161.4 ps to spare with the unit's input budget of 55 % of the period.
 
 The FSM's boundary is registered since 4d182b0. The table entries arrive
 with the signal and are registered with it, with the global risk values
@@ -1225,9 +1266,12 @@ Known limits
   violations left, about 96 % of them on M4 and two thirds of them against
   a supply net, so no run reached the sign-off report. All three routed
   netlists were proved equal to the RTL.
-* The whole block is timed by ``make synth`` (see *Synthesis*). Risk's
-  exposure sums behind the position read are among the latest paths of the
-  block there; they are on the path from the signal to the order port.
+* The whole block is timed by ``make synth`` (see *Synthesis*). On
+  04ec113 it missed the clock by 77 ps by the layout estimate, on the
+  engine's slot register into leg a's reserved record in S1. On c99d237 it
+  meets the clock with 11 ps to spare, and the latest path is in the
+  decision log's record builder (``u_audit.u_build.ts_r`` to
+  ``delta_r``). No path of risk is among the block's four latest.
 * Cooldowns and pending timeouts end within a window set by the scan, not at
   an exact cycle.
 * The take-back keeps two flag registers per slot (2,048 in all) and widens
@@ -1241,19 +1285,21 @@ Known limits
   aborted by kill, which waits for the frame end.
 * A group of a bad frame that risk rejects does not start a cooldown,
   because its pair was freed at the frame end, before the reject.
-* The fault table has nine rows in these units (19 to 24, 31, 39 and 40).
+* The fault table has fourteen rows in these units (19, 23, 24, 31, 39,
+  40, 46 to 49, 51 and 53 to 55).
   In the last run of ``scripts/mutants.py run --unit fsm --unit risk --unit
   builder`` on 38ff033, every row but 24 was killed by its unit test. Row
   24 (the ID FIFO's ``head_fresh_r``) survived, as before, and
   ``formal/mutants/prove.py 24`` proved it equivalent again after the FIFO's
   count changed. Neither ``make mutants`` nor ``make formal`` runs that
   proof. The module ``ut_risk_undo`` and the new lines of the FSM, risk and
-  builder have no row. Row 21 names its new line, 333 of ``ut_risk``, and
-  ``scripts/mutants.py run --unit risk`` on 5df2013 killed it with ``make
-  unit-risk``. The text of rows 20 and 22 no longer stands at their lines.
-  Row 20's line read ``i_gcfg``, which is gone, and row 22's line is now
-  line 197 of ``ut_risk_engine``, so the run reports both as lines gone, to
-  be pruned. Risk's size check and the engine's start then have no row.
+  builder have no row, nor do the start-cycle compares, the engine's next
+  write and the registered flags of c99d237. Row 21 left the table on
+  c99d237, because its compare moved to the start cycle (*Planted faults*),
+  and ``scripts/mutants.py run --unit risk`` on c99d237 killed the
+  remaining risk rows 46 to 49 with ``make unit-risk``. Rows 20 and 22
+  left earlier, when their lines left ``ut_risk``, so risk's size check
+  and the engine's start have no row.
 * ``make formal`` proves the order builder's bursts at a queue of four
   entries and four pairs (see *Formal proofs*), but not its sent pairs, its
   held tags or any property of the FSM and risk.
