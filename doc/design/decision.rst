@@ -516,7 +516,9 @@ output of the unit.
    * - ``t``
      - start
      - the decision leaves the queue (or bypasses it), both legs' records
-       and the pair's bucket time are read, the decision is registered
+       and the pair's bucket time are read, both legs' slots are compared
+       with the writes that S1 will see and their take-back flags looked
+       up, the decision is registered
    * - ``t + 1``
      - S1
      - every check and the reason, both legs' records as a pass would write
@@ -531,8 +533,9 @@ output of the unit.
 
 S1 is the long cycle: the position read, the exposure sums and the limit
 compare, the gross sum and the bucket debts and depths all end in the
-result registers. The start cycle only reads and registers, because the
-decision arrives from the FSM late in it.
+result registers. The start cycle does no arithmetic, because the decision
+arrives from the FSM late in it. It reads, compares slots, looks up flags
+and registers.
 
 Storage and ordering
 ~~~~~~~~~~~~~~~~~~~~
@@ -548,6 +551,22 @@ Every reader watches the write port until its own write, so no update is
 lost and the next decision, two cycles later, already sees both
 reservations. S1 forms both new records from what it has read, so the
 reservation writes carry registers only.
+
+S1 also takes the write of its own cycle, without comparing slots there.
+In that cycle the port carries either the leg b reservation of the
+decision two cycles ahead or an engine write, and both slots are known a
+cycle early: leg b's slot is in that decision's result registers, and the
+engine never starts in a decision's start cycle, so its slot stays put. The
+start cycle compares each leg's slot with both and S1 only picks one hit.
+The engine's write data is ready a cycle early too. In every cycle the
+engine registers the record it would write in the next one, formed from
+its held record, any reservation written to its slot in this cycle and
+its slot's take-back flag as it will stand, so S1 takes the engine's write
+from that register. For example, with an update for slot 7 waiting behind
+a passed decision's reservations, a decision on slot 7 that starts in
+cycle 10 gets its engine hit in cycle 10, and in cycle 11, while the engine
+writes, S1 checks it against the register, which already holds the update
+on top of the leg b reservation written in cycle 10.
 
 .. list-table::
    :header-rows: 1
@@ -612,7 +631,9 @@ and that one is taken along. The first decision behind the frame end can
 start in the very next cycle, and its S1 falls in the cycle in which the
 frame end leaves. S1 reads the flags, the records and the open total as
 they stand at the end of that cycle, so the decision is checked without
-the bad frame's reservations. No decision waits for a take-back, however
+the bad frame's reservations. Both legs' flags are looked up in the start
+cycle as they will stand in S1, and S1 adds only its own cycle's write and
+frame end. No decision waits for a take-back, however
 many groups the frame passed, so none is rejected with ``REJ_RISK_QUEUE``
 because of one. The most a frame can pass is ``2 * NUM_PAIRS`` groups (512),
 because a pair's third decision in a frame needs the release record of its
@@ -1006,7 +1027,10 @@ in mid-traffic and use the ports in the first cycle after it.
        ``max_qty``, ``band``, ``gross_limit`` or the global rate, each way
        round, at an idle unit, queued behind a decision of the old bank, and
        right behind a bad frame end, queued and at an idle unit; position
-       updates among decisions;
+       updates among decisions; a position update held behind a passed
+       decision's two reservations on one of its slots, with a second
+       decision on that slot, on either leg, two, three and four cycles
+       behind the first;
        software reads and reloads; the accounting check; kill set and clear;
        the input queue; the ``info`` of every reject; a first copy at a
        position limit and at the gross limit that ends bad, its replay
@@ -1120,6 +1144,15 @@ port. The only input-to-output path left in the three units is
 block and keeps the block's budget for it. ``make pnr-synth`` prints
 ``inout: PASS`` for all three, and their layouts are in *Layout*, Results.
 
+Risk compares each leg's slot with the write port's slots and looks up its
+take-back flags in the decision's start cycle, into registers, and the
+engine loads the record it would write next into a register every cycle,
+so S1 only picks among registered values. The unit alone synthesizes with
++8.6 ps to spare on its latest path (a frame end into S1's gross check,
+built from ripple carry chains because synthesis spends spare time on
+area once the clock is met), and ``make pnr UNIT=ut_risk`` gives its
+layout (*Layout*, Results).
+
 Known limits
 ~~~~~~~~~~~~
 
@@ -1138,12 +1171,13 @@ Known limits
   aborted by kill, which waits for the frame end.
 * A group of a bad frame that risk rejects does not start a cooldown,
   because its pair was freed at the frame end, before the reject.
-* The fault table's rows in these units are 19, 21, 23, 24, 31, 39 and 40
-  from earlier draws and 46 to 49, 51, 53 to 55 from the draw over the
-  lines added since (see *Planted faults*). Rows 20 and 22 left the table
-  because their lines are gone. Row 24 (the ID FIFO's ``head_fresh_r``) is
-  proved equivalent by ``formal/mutants/prove.py 24``, which neither
-  ``make mutants`` nor ``make formal`` runs.
+* The fault table has fourteen rows in these units (19, 23, 24, 31, 39,
+  40, 46 to 49, 51 and 53 to 55), eight of them from the draw over the
+  lines added since the previous draw (see *Planted faults*). Rows 20, 21
+  and 22 left the table because their lines are gone. The start-cycle
+  compares, the engine's next write and the registered flags came after
+  that draw and have no row. Row 24 (the ID FIFO's ``head_fresh_r``) is
+  proved equivalent by ``formal/mutants/prove.py 24``.
 * ``make formal`` proves the order builder's bursts and sent pairs at a
   queue of four entries and four pairs, and the held-tag set of the
   builder and the log (see *Formal proofs*), but no property of the FSM
