@@ -70,7 +70,9 @@ Running it
      - the steps below for one unit, then its report
    * - ``pnr-synth UNIT=name``
      - synthesis of the unit with the unit SDC, into
-       ``$(BUILD)/pnr/name/synth``
+       ``$(BUILD)/pnr/name/synth``, then the worst input-to-output path
+       and the boundary check; fails if an output that goes to another
+       unit depends on an input in the same cycle
    * - ``pnr-flow UNIT=name``
      - the flow up to ``LAYOUT_STAGE`` (``finish`` by default), with
        ``LAYOUT_JOBS`` cores (6 by default)
@@ -165,9 +167,12 @@ A path that enters a unit and leaves it in the same cycle without a
 register (a ready that depends on the incoming valid, a read address passed
 on to the table that answers it) gets less than nothing from this budget:
 1,528 ps at the input and 1,528 ps at the output are more than the period.
-No budget can fit both such paths and the register-to-register paths
-between units, so these paths fail here and are listed under Results. They
-need a register on one side of the boundary.
+No unit has such a path to another unit, because every unit boundary is
+registered (*Design overview*, Unit boundaries). ``make pnr-synth`` checks
+this after each unit's synthesis from the timing report of synthesis and
+fails on any input-to-output path that ends at an output going to another
+unit. The status unit, which has no registers, is the one exception: it is
+route glue and its paths lie within the route's share.
 
 Settings
 --------
@@ -244,8 +249,11 @@ same file.
      - a unit whose violations no longer fall ends in minutes rather than
        an hour; the units that closed did so within a few iterations
    * - ``HOLD_SLACK_MARGIN``
-     - 10 ps
-     - hold repair leaves a little room at the fast corner
+     - 10 ps, 25 ps for the configuration unit
+     - hold repair leaves a little room at the fast corner. The
+       configuration unit's table read data leave its RAM tiles through
+       their row multiplexers, and their hold at BC fell by about 15 ps
+       between global and detailed routing, to -4.7 ps with 10 ps
    * - ``POST_FINAL_REPORT_TCL``
      - ``syn/layout/signoff.tcl``
      - writes cells, macros, core area, utilization, the worst setup and
@@ -263,7 +271,9 @@ when a report, a figure or a line it expects is missing or cannot be read:
   none;
 * setup and hold slack are not negative at either corner, at 2,778 ps with
   propagated clocks and extracted parasitics;
-* the equivalence check exits with 0.
+* the equivalence check exits with 0;
+* the unit-boundary check after its synthesis passed
+  (``inout_verdict.txt``).
 
 Results
 -------
