@@ -3,10 +3,9 @@ Layout
 
 The block is laid out unit by unit with the stock OpenROAD flow on the ASAP7
 platform, starting from our own synthesis of each unit rather than the
-flow's synthesis. The units' syntheses add up to 518,264 cells and 312
-macros (``make pnr-synth UNIT=name`` for each, the parser counted twice,
-before the RAM tile choice counted the halo, which leaves 243 macros),
-far more than the requirements allow in one layout (40,000 cells), and no
+flow's synthesis. The units' syntheses add up to 560,953 cells and their
+layouts to 251 macros (``make pnr-synth UNIT=name`` for each, the parser
+counted twice), far more than the requirements allow in one layout (40,000 cells), and no
 reduced size makes it small, because the monitor, the decision log and the
 arbiter do not scale with the number of instruments and pairs. So every
 module that the top level instantiates is laid out on its own, at full
@@ -278,32 +277,18 @@ when a report, a figure or a line it expects is missing or cannot be read:
 Results
 -------
 
-Each row comes from the steps of ``make pnr UNIT=name`` (``pnr-synth``,
-``pnr-flow``, ``pnr-eqv``, ``pnr-report``) on a machine shared with other
-work. Cells and macros are those of the routed unit without fill and taps,
-utilization counts cells and macros against the core area, and slack is the
-worst at each corner, setup before hold, with propagated clocks after
-extraction. The per-run verdict lines are kept in
-``$(BUILD)/pnr/results.log``.
-
-The builder, the FSM, risk, the book, the log and the status unit were run
-on the final RTL (commits b295d32 and d6fc5b0, which differ only outside
-these units) with the block-port budget, three units at a time with 3 cores
-each. The parser, the arbiter, the lookup, the estimator, the
-configuration unit and the monitor were run earlier, one at a time with 6
-cores, on the same RTL of those units but before the block-port budget was
-added. That budget only loosens port constraints (inputs arrive earlier,
-outputs are due later and the hold margins are smaller), so they were not
-run again.
-
-The lookup, the book and the configuration unit changed macros when the
-RAM tile choice began to count the rows' halo (*Synthesis*, RAM macros), so
-their rows below come from a new run with ``make -j3 pnr
-LAYOUT_UNITS="ut_cfg ut_book ut_inst_lookup" LAYOUT_JOBS=1``, three units
-at a time on one core each. The flow took 43 s for the lookup, 5.6 minutes
-for the book and 9.8 minutes for the configuration unit. The lookup and the
-book came out as before (the book on its input-to-output paths only). The
-configuration unit now misses hold at BC, see Failing units.
+Every unit passes. The rows come from one run of ``make -k -j4 pnr
+LAYOUT_JOBS=2`` on commit 1f3a13a, the final RTL, with this config and
+SDC, on this 8-core machine with nothing else running. It took 14 minutes
+of wall time, and its closing verdict lines read ``PASS`` for all twelve
+units. Later commits change no RTL that is synthesized (only testbenches,
+proof harnesses and documents). Each unit's boundary check printed
+``inout: PASS``: no unit has an input-to-output path to another unit, and
+the status unit's 181 paths are its glue. Cells and macros are those of
+the routed unit without fill and taps, utilization counts cells and macros
+against the core area, and slack is the worst at each corner, setup before
+hold, with propagated clocks after extraction. The per-run verdict lines
+are kept in ``$(BUILD)/pnr/results.log``.
 
 .. list-table::
    :header-rows: 1
@@ -319,12 +304,12 @@ configuration unit now misses hold at BC, see Failing units.
      - equivalence
      - verdict
    * - ``ut_rx_parser``
-     - 4,497
+     - 5,090
      - 0
      - 1,632
-     - 35.9
-     - 120.7 / 11.6
-     - 666.7 / 13.6
+     - 38.8
+     - 140.6 / 11.0
+     - 651.9 / 14.5
      - 0
      - exit 0
      - pass
@@ -349,55 +334,55 @@ configuration unit now misses hold at BC, see Failing units.
      - exit 0
      - pass
    * - ``ut_order_builder``
-     - 27,184
+     - 28,779
      - 6
-     - 14,736
-     - 34.5
-     - 412.9 / 29.3
-     - 756.7 / 16.8
+     - 14,729
+     - 35.3
+     - 304.0 / 34.3
+     - 692.6 / 10.6
      - 0
      - exit 0
      - pass
    * - ``ut_feed_arbiter``
-     - 84,639
+     - 82,609
      - 18
-     - 52,484
-     - 32.2
-     - 166.7 / 19.3
-     - 594.8 / 23.0
+     - 52,447
+     - 31.8
+     - 207.2 / 32.3
+     - 633.5 / 24.5
      - 0
      - exit 0
      - pass
    * - ``ut_cfg``
-     - 93,049
-     - 55
-     - 106,786
-     - 32.2
-     - 134.9 / 32.7
-     - 470.7 / -153.0
+     - 118,662
+     - 71
+     - 122,161
+     - 33.6
+     - 38.7 / 49.6
+     - 424.1 / 1.7
      - 0
      - exit 0
-     - fail
+     - pass
    * - ``ut_integrity_mon``
-     - 158,416
+     - 157,479
      - 0
-     - 68,620
-     - 32.6
-     - 380.3 / 45.5
-     - 667.7 / 20.1
+     - 68,479
+     - 32.4
+     - 378.7 / 25.3
+     - 700.4 / 11.8
      - 0
      - exit 0
      - pass
    * - ``ut_pair_fsm``
-     - 87,248
+     - 93,530
      - 22
-     - 51,353
-     - 33.2
-     - -607.6 / -6.4
-     - -511.6 / -64.9
+     - 51,622
+     - 34.4
+     - 35.2 / 35.6
+     - 220.4 / 8.9
      - 0
      - exit 0
-     - fail
+     - pass
    * - ``ut_audit``
      - 49,831
      - 56
@@ -409,139 +394,89 @@ configuration unit now misses hold at BC, see Failing units.
      - exit 0
      - pass
    * - ``ut_spread_est``
-     - 35,688
+     - 41,972
      - 28
-     - 39,554
-     - 32.1
-     - -668.7 / 48.1
-     - -532.8 / -17.0
+     - 41,808
+     - 32.3
+     - 138.8 / 43.3
+     - 585.3 / 8.7
      - 0
      - exit 0
-     - fail
+     - pass
    * - ``ut_risk``
-     - 47,984
-     - 42
-     - 53,842
-     - 32.8
-     - -824.1 / 15.0
-     - -620.5 / -21.0
+     - 73,810
+     - 34
+     - 56,108
+     - 33.7
+     - 177.2 / 41.1
+     - 588.1 / 12.4
      - 0
      - exit 0
-     - fail
+     - pass
    * - ``ut_book``
-     - 88,045
+     - 81,711
      - 8
-     - 79,975
-     - 31.8
-     - -795.3 / 47.8
-     - -593.2 / -38.1
+     - 78,485
+     - 31.4
+     - 124.0 / 50.0
+     - 613.5 / 19.0
      - 0
      - exit 0
-     - fail
+     - pass
 
-The arbiter's first run, before the pin column and the via bar, was
-stopped in detailed routing with 1,842 violations after five iterations,
-1,635 of them at the register-file macro pins. The second run, with both,
-is the one in the table.
+The tightest figures are the configuration unit's hold at BC (+1.7 ps)
+and setup at WC (+38.7 ps), both on table read data that leave its RAM
+tiles through their row multiplexers, and the FSM's setup at WC
+(+35.2 ps), on inputs that hold repair padded with buffers (see Known
+limits).
 
-Failing units
-~~~~~~~~~~~~~
+Attempts on the registered boundaries
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Before the boundaries were registered, the pair FSM, risk, the book and
+the estimator failed this flow after two attempts each, only on paths that
+entered the unit and left it in the same cycle (FSM -607.6 ps WC setup and
+-64.9 ps BC hold, risk -824.1 / -21.0, book -740.2 / -55.5, estimator
+-668.7 / -17.0). With the boundaries registered, all four passed at the
+first attempt (c2e77d9, with the figures of the table above for the FSM,
+the book and the estimator). Two units needed a second one:
 
 .. list-table::
    :header-rows: 1
 
    * - unit
-     - attempts
-     - what fails
-   * - ``ut_pair_fsm``
-     - two
-     - only paths from an input to an output. The first run (RTL before
-       the decision units' last changes) gave -718.5 ps at WC on the pair
-       table's read data to the decision (``i_fsm_rd_data`` to ``o_dec``),
-       the incoming signal to the table read address (``i_sig`` to
-       ``o_fsm_rd_pair``) and reset to ``o_rpt_ready``, and -65.9 ps hold
-       at BC on ``i_init_done`` to ``o_rpt_ready``. The second, on the
-       final RTL with the block-port budget, gave -607.6 ps at WC and
-       -64.9 ps hold at BC. Its worst paths into registers have +42.6 ps of
-       setup at WC and +15.6 ps of hold at BC.
-   * - ``ut_risk``
-     - two
-     - only paths from an input to an output: the limit table's read data
-       to the reject and the passed decision (``i_lim_rd_data`` to
-       ``o_rej`` and ``o_dec_valid``) and the decision to the table read
-       slot. -851.9 ps at WC in the first run, -824.1 ps at WC and -21.0 ps
-       hold at BC in the second. Its worst paths into registers have
-       +212.7 ps of setup at WC and +14.5 ps of hold at BC.
-   * - ``ut_book``
-     - three
-     - only paths from an input to an output: the incoming token to the
-       statistics events and the leg table read request (``i_tok`` to
-       ``o_stat`` and ``o_leg_rd_en``) and the leg table's read data to the
-       statistics events. -801.1 ps at WC in the first run (RTL before the
-       tag allocator), -740.2 ps at WC and -55.5 ps hold at BC in the
-       second. Its worst paths into registers have +62.7 ps of setup at WC
-       and +26.9 ps of hold at BC. The third run, with 8 macros instead of
-       38, gave -795.3 ps at WC on the same paths and -38.1 ps hold at BC
-       from ``i_pupd_ready`` to ``o_stat``.
+     - first attempt
+     - second attempt
    * - ``ut_cfg``
-     - two with the present macros
-     - hold at BC on paths from registers to output ports (the monitor's
-       configuration ``o_mon_cfg``, ``o_risk_gcfg`` and ``o_prdata``), by
-       up to 153.0 ps. The virtual clock takes one latency for both corners
-       (391 ps, the late one), which the router warns of, while
-       the unit's registers see 185 to 214 ps at BC, so thousands of
-       endpoints need hold buffers. Hold repair placed 13,781 and left the
-       rest, because they cost setup. A second run with
-       ``PLACE_DENSITY=0.50`` on the command line (not in the config) got
-       to -8.7 ps with 28,939 buffers, where hold repair reached its buffer
-       limit. The same unit with its earlier macros (commit dad1b98, 86
-       macros, same flow and constraints) passed with +11.1 ps of hold at
-       BC after 28,454 buffers, also at that limit, so the unit's hold at
-       BC was marginal before and the new floorplan tipped it.
-   * - ``ut_spread_est``
-     - two
-     - the first run was stopped by hand in detailed routing with 5,207
-       violations after five iterations, before the pin strip was barred
-       to vias; the second routed clean, and only paths from an input to
-       an output fail: the incoming update to the ready, the table read
-       address and request and the commits (``i_pupd`` to
-       ``o_pupd_ready``, ``o_cmp_rd_pair``, ``o_est_rd_en``), -668.7 ps
-       at WC, -17.0 ps hold at BC; every path that ends at a register meets
-
-The log unit failed its first run on one path, reset to the log's valid
-(``i_rst_n`` to ``o_log_tvalid``, -476.3 ps at WC and -98.2 ps hold at BC),
-which the interface specifies as combinational. With the block-port budget
-it passes. The configuration unit had a failing path as well (the lookup's
-busy to the command valid, -33.7 ps in its synthesis estimate), which was
-taken out in the RTL. A start is refused while the lookup is busy and the
-lookup only turns busy after the valid, so the pending start alone is the
-valid. Its layout above is of that RTL.
-
-Each remaining failing path is an input-to-output path of the kind
-described under Constraints. Registering them would cost a cycle per
-crossing, three between the signal and the order port, and the first group
-of a message is already at the 20-cycle limit, so they are left as misses
-after two attempts. A budget per interface, taken from the assembled
-block's own timing, is the next step. Taking those paths out of the unit
-constraints (a false path from every input to every output) made the FSM
-and risk meet in synthesis (+12.6 ps and +4.5 ps), which shows that nothing
-else in them misses.
-
-The configuration unit misses for another reason, hold at BC on paths from
-its registers to its outputs (see the table above). A virtual clock for
-each corner, as the router's warning suggests, would give the port delays
-the fast corner's own latency. It was not tried.
+     - c2e77d9, with the wider RAM macros of the halo-aware tile choice:
+       -4.7 ps hold at BC on ``o_lim_rd_data``, from the limit table's
+       registered row select through the row multiplexer, with 10 ps of
+       hold margin; every other figure met
+     - b84e9e6, the same RTL with 25 ps of hold margin for this unit: pass,
+       the figures of the table
+   * - ``ut_order_builder``
+     - c2e77d9: synthesis refused the input queue, whose entries had grown
+       by the risk values of the decision to 5,200 bits, over the
+       4,096-bit limit for memories
+     - b84e9e6, the queue keeps the decision without the risk values, which
+       end at risk: pass
+   * - ``ut_risk``
+     - b84e9e6: pass on its own; the whole block's synthesis then missed
+       the clock by 77 ps on risk's path from the position engine's slot
+       into a leg's reserved record
+     - 1f3a13a, with the slot compares and the engine's next write moved
+       into registers of the start cycle: pass
 
 Equivalence
 -----------
 
 ``pnr-eqv`` writes a flat reference of the unit's RTL and proves the routed
 netlist against it, with the macros compared at their pins and the
-synthesis stages as hints. Only exit 0 passes. Every unit that reached
-the end of routing was proved equal (exit 0), in 6 s for the status unit
-to 6.5 minutes for the pair FSM, where the whole synthesized block had
-given no answer within 2,400 s. The flow itself took 3.7 to 19.5 minutes of
-wall time a unit.
+synthesis stages as hints. Only exit 0 passes. In the run of the table
+every unit was proved equal (exit 0), in 0.6 s for the status unit to
+2 min 49 s for the book, where the whole synthesized block had given no
+answer within 2,400 s in an earlier attempt. The flow itself took 32 s to
+7 min 32 s of wall time a unit on two cores.
 
 Earlier attempts
 ----------------
@@ -595,20 +530,18 @@ spoils the whole array.
 Known limits
 ------------
 
-* The unit budget cannot be met by a path that runs from an input to an
-  output of a unit without a register, and several units have such paths
-  on their handshakes and table reads (see Results). A register on one
-  side of each boundary would fix them, but on the trigger path each one
-  adds a cycle to the decisive-byte-to-order latency, whose target of 20
-  cycles is already reached, so the trigger path needs retiming rather than
-  a plain pipeline stage.
+* The unit budget holds only because no path runs from an input of a unit
+  to an output that goes to another unit. A new such path fails
+  ``make pnr-synth`` before the flow starts.
 * A unit is timed against the budget alone. The block as a whole, with the
   units side by side and the real wires between them, has not been laid
   out or timed, and no top-level assembly of the unit layouts exists.
-* Hold repair padded input paths with buffers, up to 11 on one input of
-  the pair FSM, because the virtual clock launches the inputs with an
-  early arrival of the unit's tree. The padding costs those paths setup
-  time at WC.
+* The virtual clock of the port delays takes one latency of the unit's
+  tree for both corners. Hold repair therefore pads input paths with
+  buffers (up to 11 on one input of the pair FSM), and outputs that leave
+  RAM tiles need more hold margin than the rest (the configuration unit's
+  25 ps). The padding costs those paths setup time at WC, and a latency
+  per corner was not tried.
 * The detailed router stops after 20 iterations. A unit that would have
   closed later is reported as failing.
 * Both corners time the macros with their one Liberty view, which is
