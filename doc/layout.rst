@@ -526,6 +526,9 @@ spoils the whole array.
    * - ``make gl-reset``
      - ``make synth SYNTH_EFFORT=medium`` of 9bc53ff
      - passed
+   * - ``make gl-main``, ``make gl-reset``
+     - ``make synth`` (high effort) of 1f3a13a, the final RTL
+     - both passed, first-group latencies 15 to 17 cycles
 
 Known limits
 ------------

@@ -694,6 +694,40 @@ The block's own estimate meets the clock with 11 ps to spare there, on the
 log builder's path (``u_audit.u_build.ts_r`` to ``delta_r``), and no path
 of risk is among its four latest.
 
+The final RTL (commit 1f3a13a, whose later changes to the builder and its
+package leave the netlist as it was) gave the same high-effort figures, and
+at medium effort:
+
+.. list-table::
+   :header-rows: 1
+
+   * - make call
+     - worst setup slack (ps)
+     - cells
+     - registers
+     - macros
+     - area (um2)
+     - latest path
+   * - ``make synth SYNTH_EFFORT=medium``
+     - 4.9
+     - 564,541
+     - 121,367
+     - 251
+     - 171,093.1
+     - the same standby buffer path as above; the block's own estimate
+       meets the clock with 43 ps to spare on the log builder's path
+   * - ``make synth``
+     - 0.3
+     - 545,074
+     - 121,367
+     - 251
+     - 170,597.7
+     - as above
+
+``make gl-main`` and ``make gl-reset`` passed on the high-effort netlist
+of 1f3a13a: ``main_path`` with no error and first-group latencies of 15 to
+17 cycles, and every control output known in the 6,000 cycles after reset.
+
 At commit 9bc53ff, before the last timing fixes, the block gave 40.3 ps, 529,191 cells, 111,155 registers and 167,775.9 um2
 at medium effort, and 25.5 ps, 516,979 cells and 167,464.7 um2 at high
 effort, with 774 macros. The monitor and the log doubled the block, from
