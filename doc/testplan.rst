@@ -309,27 +309,23 @@ needs a pair update of its own, so the bound stays at 180.
      - maximum
      - median
    * - first group of a message
-     - 3,554
+     - 3,714
      - 20
      - 17
    * - later groups of the same message
-     - 1,344
+     - 1,607
      - 22
      - 19
    * - orders from a replayed standby copy
-     - 24
-     - 201
-     - 193
+     - 22
+     - 200
+     - 188
 
-These figures were taken before the ``behind_bad`` tests were added and
-before the copies forwarded live behind a bad copy were counted apart from
-replays. In ``fcs_after_start`` and ``commit_bad_frame`` line B's copy
-starts after A's bad copy has ended, so its three groups in each test now
-count with the others (15, 16 and 16 cycles) and no longer as replays. With
-the ``behind_bad`` tests in the suite, the first-group maximum is
-``behind_bad_max``'s, a known issue (see below). Their own figures, from
-``make tb-run-behind_bad_1``, ``make tb-run-behind_bad_8`` and ``make
-tb-run-behind_bad_max``, are these.
+These figures are from ``make test-top`` on commit 1f3a13a, all 50 tests.
+Copies forwarded live behind a bad copy count with the first groups, not
+as replays (in ``fcs_after_start`` and ``commit_bad_frame`` line B's copy
+starts after A's bad copy has ended). The ``behind_bad`` tests print the
+group right behind each bad frame on its own:
 
 .. list-table:: First group of the message right behind a bad frame (cycles)
    :header-rows: 1
@@ -344,12 +340,16 @@ tb-run-behind_bad_max``, are these.
      - none
    * - ``behind_bad_8``
      - 8
-     - 17, 16, 16 and 15
+     - 15 in every round
      - none
    * - ``behind_bad_max``
      - 180
-     - 361, 360, 360 and 356
-     - 26 of 32 in every round
+     - 15 in every round
+     - none
+
+Before risk took a bad frame's reservations back in one step, the same
+tests gave 15, 17 to 15, and 361 to 356 cycles, with 26 of 32 decisions a
+round rejected with ``REJ_RISK_QUEUE`` in ``behind_bad_max``.
 
 Tests
 -----
@@ -779,65 +779,26 @@ suspect, which is the unit that the specification's division of work
 points to, or the reference model where the design's result agrees with the
 specification and the model's does not.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 14 30 40 16
+No test is listed today: all 50 pass. The tests that failed last and
+what made them pass:
 
-   * - test
-     - stimulus
-     - model and design
-     - suspect
-   * - ``behind_bad_max``
-     - four rounds of a bad frame that passed 180 groups, then a good frame
-       of the same sequence 5 idle words behind it on line A, whose first
-       eight messages decide on 32 pairs
-     - The model passes all 32 decisions of every good frame. The design
-       holds risk's starts while it takes back the bad frame's 180 groups,
-       for up to ``2 * n + 8`` (368) cycles. Its first group leaves 356 to
-       361 cycles after the decisive byte, against the target of 20, and 26
-       of the 32 decisions of each round are rejected with
-       ``REJ_RISK_QUEUE`` (104 in all). Those pairs go to cooldown in the
-       design, while the model waits for reports on groups that were never
-       sent, so the later bad frames' bursts, the log, four counters
-       (decisions, risk queue rejects, orders sent, log records) and the
-       open quantities differ as well. A trial run of the same capture with
-       the good frame 600 idle words behind the bad one, which was not kept,
-       agreed with the model in every burst, record and counter.
-     - risk (take-back of a bad frame's reservations)
-
-   * - ``release_wait_trades_2``, ``release_wait_trades_3``
-     - both copies of a trigger packet bad, B's replayed and then withdrawn
-       by its own bad FCS, two rounds. In every round the model's last
-       replayed token before the withdrawal is the instrument field of a
-       trade (or, in the second round of ``release_wait_trades_3``, a status
-       message) for an ID outside the table.
-     - Every burst and log record agrees. The lookup-miss counter (event
-       16) reads 0x46 against the model's 0x48, and 0x4a against 0x4c, one
-       less in each round. A probe (not kept) that read the counter every
-       five cycles in ``release_wait_trades_2`` found the first round's
-       difference appear at the replay's withdrawal. The ``ts_base`` of
-       the replayed triggers compared by hand (packets 5 and 17 here,
-       packet 8 of ``tie_fcs_early`` and packet 7 of ``replay_at_limit``)
-       is a cycle later than the model's header token less two, while
-       their live copies agree. So the design's replay runs a cycle
-       behind, and its withdrawn replay forwards one token fewer.
-       With the live copy's bad verdict in cycle ``v`` and its
-       ``TOK_FRAME_END`` on ``o_tok`` in ``v + 1``, the forwarder is idle at
-       the start of ``v + 1``, and the replay's ``TOK_FRAME_START`` belongs
-       in that cycle's slot, on ``o_tok`` in ``v + 2`` (*Feed arbiter*,
-       Ordering rules, Starting a packet and Output slot), with the first
-       word a cycle later. The design's first replayed word leaves in
-       ``v + 4``. Whether its start token or its first word is late cannot
-       be told from the ports.
-       ``release_wait_trades_1`` and ``_4`` cut at a field without a lookup
-       and pass.
-     - ``ut_feed_arbiter``
-
-``behind_bad_1`` and ``behind_bad_8`` pass. After eight groups the hold
-delays the first group behind the bad frame by at most two cycles (17
-cycles). Trial runs of the ``behind_bad_8`` capture with 12, 16 and 24
-groups, which were not kept, gave 25, 33 and 49 cycles, about two more a
-group, with ``REJ_RISK_QUEUE`` rejects from 12 groups on.
+* ``behind_bad_max`` (a good frame 5 idle words behind a bad one that
+  passed 180 groups) left its first group 356 to 361 cycles after the
+  decisive byte and rejected 26 of 32 decisions a round with
+  ``REJ_RISK_QUEUE``, because risk held its starts while it took back the
+  bad frame's reservations one leg a cycle. Risk now takes them back in
+  one step at the frame end (*Decision, risk and order builder*).
+* ``release_wait_trades_2`` and ``_3`` read the lookup-miss counter one
+  lower than the model in each round (0x46 against 0x48, 0x4a against
+  0x4c). The arbiter started a replay after a withdrawal a cycle later than
+  its ordering rules give, so a replay withdrawn in turn forwarded one
+  token fewer, here the instrument field of a trade or status message
+  outside the table. The arbiter now starts it in the cycle the rules give
+  (*Feed arbiter*, Ordering rules).
+* ``hold_long`` differed from the model in six log records, because the
+  model freed a pair's release record without the backlog of releases that
+  builds up while risk holds off position updates. The model now steps the
+  report pipe cycle by cycle as the specification states it.
 
 ``reports_early`` and ``replay_at_limit``, and ``reports`` and
 ``reset_after`` on event 43, failed against the RTL before the decision
@@ -866,7 +827,8 @@ in that queue.
 The lookup-miss counter that once read 0x39 against the model's 0x3a came
 from a version of ``release_wait`` with trades and status messages that was
 not kept. The four ``release_wait_trades`` seeds were added to find it
-again, and two of them show it (see the table above).
+again, and two of them showed it, in the arbiter's replay start (see the
+list above). With the arbiter fixed all four agree with the model.
 
 ``long_frames`` used to fail on the standby buffer's frame-size assertion
 (``a_frame_size``), which fired on line B's captured copies of the 1,982-
