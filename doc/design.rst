@@ -228,6 +228,12 @@ Cycle 0 is the port cycle that carries the decisive ask price's last byte.
      - 2
      - 19
 
+The registered unit boundaries keep every step's count. The estimator
+and comparator tables are read with the pair update that the book sends,
+the pair, limit and bucket tables at the estimator's last stage, a cycle
+before the signal, and the FSM and risk drive their results from registers
+in the same cycles in which they used to leave through logic.
+
 A commit can hold the message stream one cycle in the arbiter's skid (see
 *Feed arbiter*, Commit insertion), which adds one cycle to the first step and
 uses the budget's spare cycle, so the worst case becomes 20. The measured
