@@ -1,9 +1,7 @@
 # Urbana-T2T
 
-Version 0.9, not released as 1.0: `make pnr` passes for seven of the twelve
-units. The pair FSM, risk, the book and the estimator miss timing on paths
-that cross them without a register, and the configuration unit misses hold
-at the fast corner since its RAM macros changed (known issue 1).
+Release 1.0. Every unit of the block passes `make pnr` at both corners, and
+the figures below are those of this release.
 
 A cut-through statistical-arbitrage tick-to-trade path for 10GbE market data,
 written in SystemVerilog. It sits between the exchange-facing MAC and the
@@ -58,6 +56,13 @@ streams one record per decision with the timestamps of its stages.
   the first good copy's would have been.
 - Epoch-tagged configuration: banked tables that flip as a commit token
   passes the stage that reads them, drain and refused structural commits.
+- Registered unit boundaries: no output of a unit that goes to another unit
+  depends on an input of that unit in the same cycle. Tables are read from
+  the unit that already holds the key, a cycle ahead of the stage that uses
+  them, and the pair-update stream runs on credits, so the latency stays as
+  it was. `make pnr-synth` checks every unit for such paths.
+- A bad frame's reservations are taken back in risk in one step at its
+  frame end, so a decision right behind it starts at once.
 - Stage-integrity monitor: a free-running 64-bit timestamp, per-stage
   timestamping FIFOs, a programmable transition map and min/max window per
   stage, a bounded deadline scan, tag-reuse and queue-full checks, a latched
@@ -116,12 +121,12 @@ Each list starts with its longest tests (`TB_LONG` in dv/tb/top.mk,
 `LONG_UNITS` in scripts/mutants.py). The proofs run one at a time on the one
 job that make gives them (`FORMAL_JOBS`), because each has a time limit in
 wall time. The coverage target builds the testbench five times, each
-build with a group of eight tests (`TB_COV_TESTS_A` to `_E`), because the
+build with a group of ten tests (`TB_COV_TESTS_A` to `_E`), because the
 C++ compiler's time and memory for the coroutine that holds the tests grow
 faster than its size. The five coroutine files compile one after another,
 each after the previous group's, and the other files of every build compile
-beside them in the pool, so only one such compile (at most 4.2 GB) runs at a
-time. The captures of the top-level tests are made once a build folder and
+beside them in the pool, so only one such compile (5.4 GB at most in the
+final run) runs at a time. The captures of the top-level tests are made once a build folder and
 read by the tests, the coverage runs and the planted faults. With `-k` a
 failing target does not stop the others, and the run ends with each runner's
 counts and their sum. Any target still runs alone as before, with `JOBS`
@@ -130,39 +135,17 @@ one compile, but that compile takes 1.7 s CPU a test and its batch mode keeps
 jobs of its own outside the make pool, so each top-level test stays one
 simulator run.
 
-A clean clone of commit e461d86 passed `.ci/run` (CI=true, an empty HOME)
-in 26 min 4 s of wall time and 94 minutes of CPU time on this 8-core
-machine, with no other work on it but one unit test of about a minute. It
-had two coverage groups of about twenty tests, whose coroutine files
-compiled at the same time at close to 10 GB each (the larger reached
-10.7 GB). The longest chain was a coverage build followed by
-the coverage run of `commit_random`. Earlier runs, with the targets one
-after another, took 33 to 39 minutes. On a machine with two cores the same
-run will take several times longer.
-
-With the five groups, `make -j3 cov-top` took 13 min 56 s of wall time and
-36.5 minutes of CPU time on this machine under other load, and gave the same
-coverage as before (3,916 of 4,103 lines, 1,907 of 2,061 branches). Its
-memory was sampled every second over the whole make tree, and peaked at
-4.2 GB, while the last group's coroutine compiled. Each coroutine compile,
-run again alone under `/usr/bin/time -v`, took 1.4 to 2.4 minutes of CPU
-time and 3.5 to 4.2 GB, and no other process of the target took more than
-0.46 GB. The largest set of jobs that `.ci/run` can hold at once is one
-coroutine compile and seven top-level tests in the simulator, which take
-0.52 to 0.74 GB each (`main_path`, `log_overflow`, `commit_random`), so we
-expect the run to peak near 4.2 + 7 x 0.75 = 9.5 GB. Unit tests (up to
-0.24 GB here), proofs and coverage runs (up to 0.13 GB) are smaller.
-
-The group of `commit_random` compiles first. In that run its build was
-ready 4.3 minutes after the start and the coverage run of `commit_random`
-ended 11.8 minutes after it. The five coroutine compiles in a row ended
-after 13.0 minutes, and the last group's runs took under a minute more, so
-the chain of compiles is now the longest. Before, a coverage build of 8 to
-10 minutes was followed by the run of `commit_random`, 10.3 minutes or
-more. Every coverage run now starts earlier than it did, so `.ci/run`
-should take less than its earlier 26 minutes. `.ci/run` itself was not run
-with the five groups, so its time and peak memory are estimates from the
-figures above.
+A clean clone of commit 0344dd3 (the final RTL and tests) passed
+`.ci/run` with `CI=true` and an empty HOME in 15 min 25 s of wall time and
+74 minutes of CPU time on this 8-core machine, with nothing else running:
+17 unit testbenches, 50 top-level tests, 46 planted faults killed (and 4
+proved equivalent), 46 formal runs and the coverage figure above, 159
+passed and 0 failed in all. The memory of the run, summed over all its
+processes once a second, peaked at 5.8 GB, and its largest process (a
+coverage compile) took 5.4 GB. Earlier runs, with two coverage groups of
+about twenty tests compiling at once at up to 10.7 GB each, took 26
+minutes. On a machine
+with two cores the same run will take several times longer.
 
 Each step measured alone beforehand, on the same machine under other load
 (so CPU time is the figure to compare):
@@ -203,105 +186,91 @@ Each step measured alone beforehand, on the same machine under other load
 
 | figure | target | measured | command |
 | --- | --- | --- | --- |
-| decisive byte to first order beat, first group of a message | at most 20 cycles | max 20, median 17 (3,554 samples) | `make test-top` |
-| later groups of the same message (reported separately) | none | max 22, median 19 (1,344 samples) | `make test-top` |
-| first group right behind a bad frame, minimum gap, 1, 8 and 180 passed groups | at most 20 cycles | 15, 17 and 361 (known issue 4); the two rows above predate these tests | `make tb-run-behind_bad_1`, `_8`, `_max` |
+| decisive byte to first order beat, first group of a message | at most 20 cycles | max 20, median 17 (3,714 samples) | `make test-top` |
+| later groups of the same message (reported separately) | none | max 22, median 19 (1,607 samples) | `make test-top` |
+| first group right behind a bad frame, minimum gap, 1, 8 and 180 passed groups | at most 20 cycles, no `REJ_RISK_QUEUE` | within 20 in every round, no queue reject (the three samples are part of the first row) | `make test-top` (behind_bad_1, _8, _max) |
 | BBO every 8 cycles, every instrument in four pairs | no drop | no drop, no estimator stall | `make test-top` (line_rate), `make unit-est` |
 | mean error against float64 after warm-up, k = 2 to 16 | 2^-8 tick | worst 1.86e-3 half tick (k = 16) | `make unit-est` |
 | variance error against float64 after warm-up, k = 2 to 16 | 1% | worst 8.3e-6 relative (k = 2) | `make unit-est` |
 | decisions from mixed epochs, 10,000 random commits at line rate | zero | zero epoch errors, every burst agrees with the model | `make test-top` (commit_random) |
-| decision log records against the model, every top-level test | every record | every record matches field by field and stamps agree with the ports, in every test | `make test-top` |
+| decision log records against the model, every top-level test | every record | every record matches field by field and stamps agree with the ports, in all 50 tests | `make test-top` |
 | monitor violations in ordinary traffic, reset configuration | zero | zero in every top-level test, `hold_long`'s long port holds included | `make test-top` |
 | kill request after a monitor violation | a stated number of cycles | 10 cycles after the event's timestamp with its bank idle | `make unit-mon` |
-| RTL line and branch coverage, top-level suite | 90% | lines 95.4% (3,916 of 4,103), branches 92.5% (1,907 of 2,061) | `make cov-top` |
-| planted faults | every row killed or proved equivalent, at most two waived | 39 rows: 35 killed, 4 proved equivalent, none waived | `make mutants` |
-| worst setup slack, slow corner, before layout | 0 ps or more at 2,778 ps | +1.2 ps at high effort, +22.0 ps at medium (the tool's default) | `make synth`, `make synth SYNTH_EFFORT=medium` |
-| cells, registers, RAM macros, area after synthesis (high effort) | none | 522,525, 116,546, 243, 164,927 um2 | `make synth` |
-| RAM macros, outline and with the layout's halo | none | 243 macros, 90,682 um2 of outline, 177,239 um2 with halo (320, 85,252 and 198,061 before the halo counted) | `make synth`, `make macro-table` |
+| RTL line and branch coverage, top-level suite | 90% | lines 95.4% (4,001 of 4,192), branches 92.6% (1,977 of 2,135) | `make cov-top` |
+| planted faults | every row killed or proved equivalent, at most two waived | 50 rows: 46 killed, 4 proved equivalent, none waived | `make mutants` |
+| proofs, covers and planted bugs of the formal target | every run passes | 46 runs pass: proofs (k-induction, unbounded), covers and planted bugs |  `make formal` |
+| worst setup slack, slow corner, before layout | 0 ps or more at 2,778 ps | +0.3 ps at high effort, +4.9 ps at medium (the tool's default) | `make synth`, `make synth SYNTH_EFFORT=medium` |
+| cells, registers, RAM macros, area after synthesis (high effort) | none | 545,074, 121,367, 251, 170,598 um2 | `make synth` |
 | synthesized netlist, main top-level test and reset from X | pass | both pass | `make gl-main`, `make gl-reset` |
-| layout at both corners, every unit | routed, no DRC violation, no negative slack, routed netlist equivalent | 7 of 12 units pass; all 12 route clean and are equivalent; 4 miss timing on input-to-output paths and the configuration unit misses hold at BC by 153 ps (known issue 1) | `make pnr UNIT=name`, `make pnr LAYOUT_UNITS=...` |
+| layout at both corners, every unit | routed, no DRC violation, no negative slack, routed netlist equivalent, registered boundary | all 12 units pass; tightest: +1.7 ps hold at BC (configuration unit), +35.2 ps setup at WC (pair FSM) | `make -j4 pnr LAYOUT_JOBS=2` |
+| CI run on 8 cores | about 30 minutes, under 16 GB | 15 min 25 s of wall time, 74 min of CPU time, peak 5.8 GB summed over the run's processes (largest process 5.4 GB) | `.ci/run` |
 
 The synthesis, gate-level and layout figures are from the final RTL
-(doc/synthesis.rst, doc/layout.rst), with the lookup, the book and the
-configuration unit laid out again after their RAM macros changed; three of
-the passing units were laid out before the last change to the unit
-constraints, which only loosens them.
+(doc/synthesis.rst, doc/layout.rst). The layout ran all twelve units in one
+`make pnr` call on commit 1f3a13a, which ended with a `PASS` verdict line
+for each of them.
 
-The block is laid out unit by unit because it synthesizes to over 520,000
-cells and 243 macros, far past the 40,000 cells beyond which the
+The block is laid out unit by unit because it synthesizes to over 540,000
+cells and 251 macros, far past the 40,000 cells beyond which the
 requirements allow it. Each module that the top level instantiates is laid
 out from one config and one SDC, whose port delays come from a stated
 budget of the path between two units.
 
 ## Known issues
 
-1. `make pnr` does not pass for every unit. Seven of the twelve units pass
-   (routed, no router DRC violation, no negative slack at WC or BC, routed
-   netlist equivalent). `ut_pair_fsm`, `ut_risk`, `ut_book` and
-   `ut_spread_est` route with no DRC violation and are proved equivalent,
-   but miss setup (and hold at BC) on paths that enter the unit and leave it
-   in the same cycle: table read data to the decision or the reject, an
-   incoming token or update to a table read request or a ready. Every path
-   that ends at a register meets. The unit constraints split the period
-   between the two units of a boundary, which such a path cannot meet, and
-   registering the crossings would add cycles to a trigger path whose first
-   group is already at its 20-cycle limit. Each of the four had two
-   attempts or more. `ut_cfg` passed with its earlier RAM macros, but with
-   the wider ones it misses hold at BC by 153 ps on paths from registers to
-   its outputs: the virtual clock of the port delays takes one latency for
-   both corners, so thousands of endpoints need hold buffers, and the
-   router's hold repair stopped short (-8.7 ps in a second run at a lower
-   placement density). The figures are in doc/layout.rst.
-2. The units were never put back together. Each is timed against its
+1. The units were never put back together. Each is timed against its
    budget only, so nothing has timed the assembled block after layout, and
    the whole synthesized block's equivalence gave no answer within 2,400 s
    in an earlier attempt (each routed unit is proved on its own).
-3. A bad frame end that has decisions to take back holds risk's starts for
-   up to 2n + 8 cycles for n passed groups (one position write port). A
-   decision right behind it can miss the latency budget, and with many passed
-   groups later decisions are rejected with `REJ_RISK_QUEUE`. Only replayed
-   copies and frames right behind a bad frame are affected. At the minimum
-   gap between frames, 8 passed groups still leave the next frame's first
-   group at 17 cycles, and `behind_bad_max` (180 groups) fails as a listed
-   known issue at 356 to 361 cycles, with 26 of 32 decisions a round
-   rejected.
-4. The log port carries one 8-beat record every 8 cycles. Four decisions a
+2. The layout's margins are thin in places: the configuration unit meets
+   hold at BC by 1.7 ps with a hold repair margin of 25 ps (10 ps for every
+   other unit), after its first attempt missed by 4.7 ps. The virtual clock
+   of the port delays takes one latency for both corners, which pads input
+   paths with hold buffers and makes outputs from RAM tiles tight; a
+   latency per corner was not tried (doc/layout.rst).
+3. The log port carries one 8-beat record every 8 cycles. Four decisions a
    message at line rate fill the 256-record ring after 85 messages; the
    overflow is counted and the serials show the gap.
-5. The testbench places builder outcomes in the log order from what it saw
+4. The testbench places builder outcomes in the log order from what it saw
    at the port, and accepts a record up to four places later only across a
    risk queue reject, a kill reject or a kill abort. The interface
-   specification now states those cycles, but the reference model does not
+   specification states those cycles, but the reference model does not
    follow them to the cycle yet. Every moved record is printed, and any
    other move fails the test (*Top-level test plan*, Decision log).
-6. After its live copy is withdrawn, the arbiter replays the captured copy
-   a cycle later than its ordering rules give. A replay that is withdrawn in
-   turn then forwards one token fewer than the model. `release_wait_trades_2`
-   and `release_wait_trades_3` fail as listed known issues because that token
-   is the instrument field of a trade or status message in both their
-   rounds, so the lookup-miss counter reads two less than the model (0x46
-   against 0x48, 0x4a against 0x4c). The replayed messages' `ts_base` is a
-   cycle later than the model's too, which no check compares.
-7. If every message tag but the current one is held, the book hands out
+5. If every message tag but the current one is held, the book hands out
    the next tag anyway and an assertion reports it. That real traffic
    cannot hold that many is argued in the monitor document, not proved.
-8. The integrity monitor is large: 158,416 cells in its own layout, because
+6. The integrity monitor is large: 157,479 cells in its own layout, because
    its per-bank records are flops.
-9. The deadline check finds a stuck trigger within a bound (6 to 21 cycles
+7. The deadline check finds a stuck trigger within a bound (6 to 21 cycles
    after expiry with its bank idle), and cooldowns and pending timeouts end
    within the FSM's scan window, not at an exact cycle. The pending-timeout
-   bound was not derived again after the builder's sent pairs moved a
-   cycle later.
-10. Proofs are at small sizes. The builder is proved at a queue of four and
-    four pairs, without its sent pairs and held tags, and the log at its
-    ring only. The Murphi model's 128-descriptor queues never fill, so it
-    says nothing of a full queue. The first packet after reset or a
-    resynchronisation is forwarded only after its frame ends.
+   bound was derived again (at least `pend_timeout + 3`, at most
+   `pend_timeout + 2 * NUM_PAIRS + 1` cycles after the take) and `make
+   unit-fsm` reaches both ends; the cooldown bound was not derived again.
+8. Proofs are at small sizes. The builder is proved at a queue of four and
+   four pairs, the log's held tags at queues of four, and the ring alone.
+   The held tags are tied to the units' queues, not to the times the
+   specification gives. The Murphi model's 128-descriptor queues never
+   fill, so it says nothing of a full queue. The first packet after reset
+   or a resynchronisation is forwarded only after its frame ends.
+9. Two sentences of the specification were written to match the design
+   rather than the other way round, because the specification was silent or
+   wrong: the order of a pair's two waiting releases (record 0 first), and
+   the cycle in which a session report reaches the pair (s + 9, where it
+   said s + 10). Both are stated in *Decision, risk and order builder*.
+10. The reference model still differs from the specification in two places
+    that no test reaches: on resynchronisation it sends the loss token and
+    the replay's start in the cycle of the head's good verdict, and it
+    counts a checked reject's result cycle as busy on risk's write port.
 11. The RAM tiles are chosen by the macros' outline with the layout's rows'
     halo around each one, but without the pin rows and straps, and two
     macros that abut each count their whole halo. The halo is held twice,
     in the layout config and in the tile package, and only
     `make macro-table` compares the two.
-12. The newest logic has no planted-fault row: the take-back of bad frames'
-    reservations in risk, the tag allocator and the held-tag counters, and
-    the new lines of the FSM, risk and the builder.
+12. Built with fewer than 256 pairs (as the proofs are), the builder takes
+    a member outcome's pair from the top bits of the order ID, which holds
+    the pair only at 256 pairs. The shipped build has 256.
+13. Risk's latest changes (the start-cycle compares, the engine's next
+    write and the registered take-back flags) came after the last fault
+    draw and have no planted-fault row.
