@@ -3,7 +3,7 @@ Interface specification
 
 Urbana-T2T sits between the exchange-facing MAC and the order session engine.
 It takes two redundant market-data lines, keeps one in-order message stream
-from them, and sends two-leg order groups to the session engine while the
+from them, and sends two- and three-leg order groups to the session engine while the
 frame that triggered them is still arriving. Software configures it over
 APB, and the session engine reports fills back.
 
@@ -80,7 +80,7 @@ Ports
      - report taken
    * - ``i_rpt_data``
      - in
-     - 59
+     - 60
      - session report (see `Session reports`_)
    * - ``i_psel``, ``i_penable``, ``i_pwrite``
      - in
@@ -150,8 +150,9 @@ capture, gaps, the gap window and resynchronisation) are in *Feed arbiter*.
 Order port
 ----------
 
-A beat carries one 64-byte order record. A two-leg group is two beats, leg a
-first. Every group triggered by one frame goes out in one burst, which ends
+A beat carries one 64-byte order record. A group is one record a leg, leg a
+first, then leg b and, for a basket, leg c, so a pair's group is two beats
+and a basket's three. Every group triggered by one frame goes out in one burst, which ends
 with ``o_ord_last``. The final beat of a burst is held back until the
 frame's verdict is known, so a burst can stay open for the length of a
 frame. When another group of the same frame is decided meanwhile, the held
@@ -191,7 +192,7 @@ All fields are little-endian. Bytes not listed are zero.
        from zero after reset
    * - 4
      - leg
-     - 0 for leg a, 1 for leg b
+     - 0 for leg a, 1 for leg b, 2 for leg c
    * - 5
      - side
      - 0 buy, 1 sell
@@ -249,14 +250,21 @@ position updates). The session engine holds a report until it is taken.
      - quantity
      - lots filled by this report (zero for a reject or a plain final)
    * - 56
-     - leg
-     - 0 for leg a, 1 for leg b
+     - leg, low bit
+     - with bit 59, the leg number: 0 for leg a, 1 for leg b, 2 for leg c
    * - 57
      - final
      - no more reports follow for this leg
    * - 58
      - reject
      - the leg was refused (final)
+   * - 59
+     - leg, high bit
+     - set only for leg c, so an engine that never sends a basket leaves it
+       low
+
+A report whose leg number is 3, or 2 on a pair's group, names no leg of an
+outstanding group and is dropped like any other unmatched report.
 
 A leg can get any number of fill reports, and exactly one final report.
 
@@ -264,7 +272,7 @@ Every group of a burst that ended without abort becomes outstanding when the
 session engine takes the burst's last beat (``o_ord_valid``,
 ``i_ord_ready`` and ``o_ord_last`` high, ``o_ord_abort`` low), and the
 session engine may report on it from the next cycle on. The group stays
-outstanding until both its legs have had their final report taken, even
+outstanding until every one of its legs has had its final report taken, even
 while the block is still processing that last final report. A report
 on an outstanding group is never lost. The block either takes it and applies
 it, or holds ``o_rpt_ready`` low until it can, however many groups the burst
@@ -408,7 +416,11 @@ zero.
      - ``tag``
      - monitor tag of the message
    * - 2
-     - 63:57
+     - 58:57
+     - ``legs``
+     - leg count of the decision's group, 2 for a pair and 3 for a basket
+   * - 2
+     - 63:59
      - reserved
      -
    * - 3
@@ -445,7 +457,7 @@ zero.
      - record number since reset
 
 ``seq``, ``msg_idx``, ``frame_id``, ``tag`` and ``lane`` come from the
-decision's trace, ``epoch`` and ``action`` from the decision, and
+decision's trace, ``epoch``, ``action`` and ``legs`` from the decision, and
 ``order_id`` and ``pair`` from the outcome.
 
 Timestamps

@@ -756,6 +756,46 @@ entry as it stands after the write:
 ``PENDING`` is set by any shadow write to the pair and cleared by the next
 accepted commit, as is ``STRUCT``.
 
+Basket window
+~~~~~~~~~~~~~
+
+A pair-table entry becomes a basket when its third leg is switched on. The
+third leg's fields sit in a window of their own, four words an entry, and
+belong to the same entry as its pair window: they share its banks, its
+``PENDING`` and ``STRUCT`` flags, its first-write copy and its commit. Entry
+p's shadow block is at 0x1A000 + 0x10 p and its active block, read only, at
+0x1B000 + 0x10 p. Offsets 0xC of both are unmapped. Reset clears every field
+of both banks, so every entry starts as a pair.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 14 8 70
+
+   * - offset
+     - name
+     - access
+     - fields
+   * - 0x0
+     - ``LEG_C``
+     - RW
+     - [9:0] ``SLOT_C``, [16] ``BASKET`` (the entry has a leg c); a change
+       is structural
+   * - 0x4
+     - ``BETA_C``
+     - RW
+     - [15:0] leg c's hedge ratio, signed Q4.12; a change is structural
+   * - 0x8
+     - ``QTY_C``
+     - RO
+     - [23:0] leg c order quantity; [31] ``BETA_C_NEG``
+
+``QTY_C`` and ``BETA_C_NEG`` are derived from ``SIZE`` and ``BETA_C`` as
+``QTY_B`` and ``BETA_NEG`` are from ``SIZE`` and ``BETA``. The derived
+``GEN`` and ``STRUCT`` of the pair window also count a difference in
+``SLOT_C``, ``BASKET`` or ``BETA_C`` between the shadow and the active
+entry. While ``BASKET`` is clear the decision path ignores ``SLOT_C`` and
+``BETA_C``, and the entry behaves exactly as a pair.
+
 Limit window
 ~~~~~~~~~~~~
 

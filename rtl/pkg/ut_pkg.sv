@@ -17,6 +17,10 @@ package ut_pkg;
   parameter int unsigned PAIR_W = $clog2(NUM_PAIRS);
   parameter int unsigned LANE_W = $clog2(FANOUT);
 
+  // A pair-table entry is a pair (legs a and b) or a basket (legs a, b, c)
+  parameter int unsigned NUM_LEGS = 3;
+  parameter int unsigned LEG_W = 2;
+
   // Pair updates the book may send ahead of the estimator's credit returns
   parameter int unsigned PUPD_CREDITS = 3;
 
@@ -46,6 +50,8 @@ package ut_pkg;
   typedef logic [SLOT_W-1:0] slot_t;
   typedef logic [PAIR_W-1:0] pair_t;
   typedef logic [LANE_W-1:0] lane_t;
+  typedef logic [LEG_W-1:0] leg_t;
+  typedef logic [NUM_LEGS-1:0] leg_mask_t;
   typedef logic [SEQ_W-1:0] seq_t;
   typedef logic [MSG_IDX_W-1:0] msg_idx_t;
   typedef logic [FRAME_ID_W-1:0] frame_id_t;
@@ -265,11 +271,13 @@ package ut_pkg;
     price_t ask;
   } leg_quote_t;
 
+  // leg_mask names every leg of the entry whose slot is the update's slot;
+  // tradable holds only when every leg of the entry is fresh and open
   typedef struct packed {
     pk_kind_e kind;
     pair_t pair;
-    logic leg_b;
-    slot_t [1:0] slot;
+    leg_mask_t leg_mask;
+    slot_t [NUM_LEGS-1:0] slot;
     leg_quote_t quote;
     logic tradable;
     epoch_t epoch;
@@ -294,7 +302,7 @@ package ut_pkg;
     logic sampled;
     logic tradable;
     logic warm;
-    leg_quote_t [1:0] leg;
+    leg_quote_t [NUM_LEGS-1:0] leg;
     epoch_t epoch;
     trace_t trace;
     frame_end_t fend;
@@ -346,17 +354,19 @@ package ut_pkg;
 
   // Risk values of a decision, read ahead of its signal
   typedef struct packed {
-    inst_limit_t [1:0] limit;
+    inst_limit_t [NUM_LEGS-1:0] limit;
     bucket_cfg_t bucket;
     risk_global_cfg_t global_cfg;
   } risk_cfg_t;
 
+  // Leg c is meaningful only in a basket's decision
   typedef struct packed {
     dk_kind_e kind;
     order_id_t order_id;
     pair_t pair;
     action_e action;
-    leg_order_t [1:0] leg;
+    logic basket;
+    leg_order_t [NUM_LEGS-1:0] leg;
     risk_cfg_t rcfg;
     epoch_t epoch;
     trace_t trace;
@@ -382,6 +392,7 @@ package ut_pkg;
     trace_t  trace;
     epoch_t  epoch;
     action_e action;
+    logic    basket;
   } dec_info_t;
 
   typedef struct packed {
@@ -417,13 +428,19 @@ package ut_pkg;
   // ---------------------------------------------------------------------------
   // Session engine reports
   // ---------------------------------------------------------------------------
+  // The leg number is split: its low bit stays where a pair's leg bit was
   typedef struct packed {
+    logic leg_hi;
     logic reject;
     logic final_rpt;
-    logic leg;
+    logic leg_lo;
     qty_t qty;
     order_id_t order_id;
   } rpt_t;
+
+  function automatic leg_t rpt_leg(rpt_t rpt);
+    return {rpt.leg_hi, rpt.leg_lo};
+  endfunction
 
   parameter int unsigned RPT_W = $bits(rpt_t);
 
@@ -432,8 +449,10 @@ package ut_pkg;
   // ---------------------------------------------------------------------------
   typedef struct packed {
     logic  enable;
+    logic  basket;
     slot_t slot_a;
     slot_t slot_b;
+    slot_t slot_c;
   } leg_cfg_t;
 
   parameter int unsigned BETA_W = 16;
@@ -447,7 +466,9 @@ package ut_pkg;
   parameter int unsigned K_MAX = 16;
 
   typedef struct packed {
+    logic basket;
     logic signed [BETA_W-1:0] beta;
+    logic signed [BETA_W-1:0] beta_c;
     logic [K_W-1:0] k;
     logic [SEED_VAR_W-1:0] seed_var;
     logic [WARM_W-1:0] warm_len;
@@ -460,9 +481,12 @@ package ut_pkg;
   } cmp_cfg_t;
 
   typedef struct packed {
+    logic basket;
     qty_t qty_a;
     qty_t qty_b;
+    qty_t qty_c;
     logic beta_neg;
+    logic beta_c_neg;
     qty_t hedge_tol;
     logic [15:0] cooldown;
   } fsm_cfg_t;
@@ -704,7 +728,8 @@ package ut_pkg;
     frame_id_t frame_id;
     order_id_t order_id;
     // beat 2
-    logic [6:0] rsvd2;
+    logic [4:0] rsvd2;
+    logic [1:0] legs;
     logic [6:0] tag;
     logic [1:0] lane;
     reject_e reason;
