@@ -2185,6 +2185,7 @@ class ut_ref_model;
     decision.order_id = group.order_id;
     decision.pair = group.pair;
     decision.action = group.action;
+    decision.legs = 2;
     decision.epoch = group.epoch;
     decision.seq = group.seq;
     decision.msg_idx = group.msg_idx;
@@ -2395,7 +2396,7 @@ class ut_ref_model;
 
     if (verbose && !$isunknown(report_in))
       $display("model: report at cycle %0d order %08h leg %0d qty %0d final %0d reject %0d (pair %s)",
-               cycle, report_in.order_id, report_in.leg, report_in.qty, report_in.final_rpt,
+               cycle, report_in.order_id, rpt_leg(report_in), report_in.qty, report_in.final_rpt,
                report_in.reject, state.state.name());
     item.ready = cycle + 1;
     item.pair = index;
@@ -2533,14 +2534,14 @@ class ut_ref_model;
     rpt_t report_in = item.report;
     int unsigned index = item.pair;
     ut_ref_pair state = pair[index];
-    int unsigned leg = report_in.leg;
+    int unsigned leg = rpt_leg(report_in);
     longint unsigned open;
     longint unsigned fill;
     bit final_report = report_in.final_rpt || report_in.reject;
 
     pipe_pair_next[index] = cycle + REPORT_SPACING;
     if (!item.taken_ok || state.state != PST_PENDING || state.order_id != report_in.order_id ||
-        state.final_seen[leg]) begin
+        leg >= 2 || state.final_seen[leg]) begin
       if (verbose) $display("model: report for order %08h dropped at cycle %0d", report_in.order_id,
                             cycle);
       stat[ST_RPT_UNMATCHED]++;

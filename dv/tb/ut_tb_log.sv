@@ -254,8 +254,8 @@ module ut_tb_log
   endfunction
 
   function automatic string rec_text(log_rec_t rec);
-    return $sformatf("serial %0d seq %0d msg %0d pair %0d epoch %0d action %0d outcome %0d reason %0d tag %0d lane %0d order %08x frame %0d",
-                     rec.serial, rec.seq, rec.msg_idx, rec.pair, rec.epoch, rec.action,
+    return $sformatf("serial %0d seq %0d msg %0d pair %0d legs %0d epoch %0d action %0d outcome %0d reason %0d tag %0d lane %0d order %08x frame %0d",
+                     rec.serial, rec.seq, rec.msg_idx, rec.pair, rec.legs, rec.epoch, rec.action,
                      rec.outcome, rec.reason, rec.tag, rec.lane, rec.order_id, rec.frame_id);
   endfunction
 
@@ -267,6 +267,7 @@ module ut_tb_log
     rec.pair = 8'(d.pair);
     rec.epoch = d.epoch;
     rec.action = d.action;
+    rec.legs = 2'(d.legs);
     rec.outcome = d.outcome;
     rec.reason = d.reason;
     rec.tag = d.tag;
@@ -279,6 +280,7 @@ module ut_tb_log
   function automatic bit same_fields(log_rec_t got, log_rec_t want);
     return got.serial == want.serial && got.seq == want.seq && got.msg_idx == want.msg_idx &&
         got.pair == want.pair && got.epoch == want.epoch && got.action == want.action &&
+        got.legs == want.legs &&
         got.outcome == want.outcome && got.reason == want.reason && got.tag == want.tag &&
         got.lane == want.lane && got.order_id == want.order_id && got.frame_id == want.frame_id &&
         got.rsvd2 == '0 && got.rsvd6 == '0;
