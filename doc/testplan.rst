@@ -201,27 +201,33 @@ port first offered the aborting beat. The builder reports one outcome a
 cycle, queue rejects first, then kill rejects, then members, so a reject in
 a member's cycle moves the members that remain on by a cycle.
 
-The order is exact except for outcomes whose cycle the model does not
-follow to the cycle. These are risk queue rejects, which leave in the first
-cycle after their arrival with no checked result, and kill rejects and kill
-aborts, which depend on the cycle in which ``o_kill`` reaches risk and the
-builder (*Decision, risk and order builder*, Kill switch and Timing and
-initialisation). The model places each of them only to within a few
-cycles. This is the model's abstraction, and the testbench allows for it:
-where a record read
-from the port is not the next expected one, but is found up to four places
-further on with an outcome cycle at most four cycles later, it is taken out
-of order. Every such record is printed (``LOG record N read at the model's
-place M``) with both places and both outcome cycles. A move is explained
-only when the moved record or one of the records it passes is a risk queue
-reject, a kill reject or a kill abort, and any other move fails the test.
-Now that the decision document states both timings, a model that follows
-them would let the log be compared in order with no allowance. Every test
-prints the count of moved and of unexplained records.
+The model follows the cycles of the outcomes that depend on the kill switch
+and on risk's input queue, so the records are compared in order with no
+allowance, and any record read out of its place fails the test. The kill
+switch is kept as a list of changes, each with the first cycle in which
+``o_kill`` has its new value. A ``KILL`` write that completes in cycle ``w``
+changes it from ``w + 1`` (the strobe acts in the completion cycle and
+``o_kill`` is a register), and a monitor trip from the cycle the testbench
+saw ``o_kill`` rise. Risk rejects a decision for kill when ``o_kill`` is
+high in the cycle before its result. The builder model runs cycle by cycle
+and reads ``o_kill`` in the cycle it loads a beat. While kill is set, an open
+burst ends with an aborting beat loaded in the first cycle the port register
+is free (empty, or its beat taken in that cycle), and once no burst is open
+the queue loses one entry a cycle from the next cycle on. A decision removed
+in cycle ``u`` is a kill reject on ``o_out`` in ``u + 1``, and a builder queue
+reject arriving in ``u`` takes that slot, so the removal waits a cycle. A
+risk queue reject leaves in the first cycle after its arrival that carries
+no checked result and no earlier queue reject. The loose sources of a kill
+(a legged pair, a pending timeout, risk's accounting check) are not stated
+to the cycle, and a risk result within four cycles after one of them raises
+a warning. Two readings are the model's own where the specification is
+silent: a frame end that passes the queue without a beat under kill takes
+its cycle like a removal, and a decision that arrives at an empty queue
+with kill set is removed in its arrival cycle.
 
 At the end of every test the reader waits for the stream to go quiet and
 then compares every record read with the model's, field by field (serial,
-packet, message, pair, epoch, action, outcome, reason, tag, lane, order ID,
+packet, message, pair, legs, epoch, action, outcome, reason, tag, lane, order ID,
 frame ID and the reserved bits). The records read must be the model's with
 at most one run of records missing, the ones a full ring discarded, and
 that count must be what the test expects (zero except in ``log_overflow``)

@@ -578,7 +578,10 @@ module tb_refmodel;
 
   // The port is stalled when one message makes two pairs enter. The first
   // group's first beat is loaded and joins the burst; the second waits in
-  // the queue. Kill then ends the burst and rejects the waiting group.
+  // the queue. Kill set in the stall ends nothing until the port takes the
+  // waiting beat in cycle 4300: the aborting beat is loaded in that cycle,
+  // the waiting group is removed in the next and is on o_out in 4302, and
+  // the burst's member follows in 4303.
   task automatic kill_stalled_port();
     ut_ref_model model = new();
     ut_ref_burst burst;
@@ -604,9 +607,18 @@ module tb_refmodel;
     model.feed_frame(move_frame(0, 4100));
     for (cycle_t cycle = 4000; cycle < 4170; cycle++) model.advance(cycle);
     expect_eq("kill write", model.apb_write(32'h020, 1, 4170), 0);
-    for (cycle_t cycle = 4170; cycle < 4400; cycle++) model.advance(cycle);
-
+    for (cycle_t cycle = 4170; cycle < 4300; cycle++) begin
+      model.ord_ready(cycle, 1'b0);
+      model.advance(cycle);
+    end
     void'(model.pop_burst(burst));
+    expect_eq("no abort while stalled", model.pop_burst(burst), 0);
+    expect_eq("no outcome while stalled", model.num_decisions(), 0);
+    for (cycle_t cycle = 4300; cycle < 4400; cycle++) begin
+      model.ord_ready(cycle, 1'b1);
+      model.advance(cycle);
+    end
+
     expect_eq("killed burst", model.pop_burst(burst), 1);
     expect_eq("killed flag", burst.killed, 1);
     expect_eq("one member", burst.group.size(), 1);
@@ -615,8 +627,10 @@ module tb_refmodel;
     expect_eq("queued group rejected", decision.outcome, OUT_REJECT);
     expect_eq("queued group pair", decision.pair, 1);
     expect_eq("queued reject reason", decision.reason, REJ_KILL);
+    expect_eq("queued reject cycle", decision.cycle, 4302);
     void'(model.pop_decision(decision));
     expect_eq("member aborted", decision.outcome, OUT_ABORT_KILL);
+    expect_eq("member behind the reject", decision.cycle, 4303);
     expect_eq("member pair flat", model.pair_state(0), PST_FLAT);
     expect_eq("rejected pair cools down", model.pair_state(1), PST_COOLDOWN);
   endtask

@@ -282,10 +282,14 @@ class ut_ref_model;
   longint tat_global;
   longint tat_pair[NUM_PAIRS];
   cycle_t risk_last_start;
-  cycle_t kill_change_cycle;
   cycle_t last_result_cycle;
   cycle_t risk_starts[$];
+  bit risk_result_at[cycle_t];
+  cycle_t risk_qrej_last;
   bit kill_r;
+  cycle_t kill_cycle[$];
+  bit kill_value[$];
+  cycle_t kill_loose_cycle;
   ut_ref_burst burst;
 
   // Report pipe and position updates: reports in take order, releases
@@ -304,13 +308,24 @@ class ut_ref_model;
   cycle_t release_wait_max;
 
   // Builder queue and order port. Each entry is a passed group or a frame
-  // end, in stream order; ready changes come from the testbench.
+  // end, in stream order; ready changes come from the testbench. The builder
+  // has run every cycle before build_time. The port register holds a beat
+  // offered from port_offer and not taken before port_scan.
   ut_ref_timed build_q[$];
-  cycle_t port_free;
-  bit port_waiting;
-  cycle_t port_load;
+  cycle_t build_time;
+  bit port_busy;
+  cycle_t port_offer;
+  cycle_t port_scan;
   bit held;
+  int unsigned beats_due;
+  bit build_qrej[cycle_t];
+  bit out_busy[cycle_t];
+  ut_ref_group member_q[$];
+  cycle_t member_from[$];
+  outcome_e member_outcome[$];
+  int unsigned member_index[$];
   bit ready_given;
+  cycle_t ready_last;
   cycle_t ready_change_cycle[$];
   bit ready_change_value[$];
   bit ready_before;
@@ -490,17 +505,31 @@ class ut_ref_model;
     pos_risk_q.delete();
     risk_write_busy.delete();
     release_wait_max = 0;
-    kill_change_cycle = 0;
     last_result_cycle = 0;
     risk_starts.delete();
+    risk_result_at.delete();
+    risk_qrej_last = 0;
     kill_r = 1'b1;
+    kill_cycle.delete();
+    kill_value.delete();
+    kill_loose_cycle = 0;
     burst = null;
     build_q.delete();
-    port_free = cycle + 2;
-    port_waiting = 1'b0;
-    port_load = 0;
+    // The reset flush beat is loaded in the first cycle
+    build_time = cycle + 1;
+    port_busy = 1'b1;
+    port_offer = cycle + 1;
+    port_scan = cycle + 1;
     held = 1'b0;
+    beats_due = 0;
+    build_qrej.delete();
+    out_busy.delete();
+    member_q.delete();
+    member_from.delete();
+    member_outcome.delete();
+    member_index.delete();
     ready_given = 1'b0;
+    ready_last = 0;
     ready_change_cycle.delete();
     ready_change_value.delete();
     ready_before = 1'b1;
@@ -583,6 +612,7 @@ class ut_ref_model;
   // as always ready. Changes must come in cycle order.
   function void ord_ready(cycle_t cycle, bit ready);
     ready_given = 1'b1;
+    if (cycle > ready_last) ready_last = cycle;
     if (ready_change_value.size() > 0 && ready_change_value[$] == ready) return;
     if (ready_change_value.size() == 0 && ready == ready_before) return;
     ready_change_cycle.push_back(cycle);
@@ -656,7 +686,7 @@ class ut_ref_model;
     mon_trip_expected = 1'b1;
     stat[ST_MONITOR_TRIPS] += trips;
     if (mon_enable) irq_status[IRQ_MONITOR] = 1'b1;
-    set_kill(cycle);
+    set_kill(cycle, 1'b1);
   endfunction
 
   // The log's fill reached LOG_LEVEL, which the testbench sees because it
@@ -1096,8 +1126,8 @@ class ut_ref_model;
       32'h014: pend_timeout = data[23:0];
       32'h018: kill_on_legged = data[0];
       32'h020: begin
-        if (data[0]) set_kill(cycle);
-        else if (data[1]) clear_kill(cycle);
+        if (data[0]) set_kill(cycle + 1, 1'b1);
+        else if (data[1]) clear_kill(cycle + 1);
       end
       32'h030: write_commit(data[15:0], cycle);
       32'h040: irq_status &= ~data[IRQ_COUNT-1:0];
@@ -1252,52 +1282,56 @@ class ut_ref_model;
   // Kill switch
   // ---------------------------------------------------------------------------
 
-  // An open burst ends with the next beat loaded, and every group still
-  // queued is rejected
-  function void set_kill(cycle_t cycle);
-    if (verbose) $display("model: kill set at cycle %0d", cycle);
-    build_step(cycle);
-    kill_race(cycle);
+  // Every change is kept with the first cycle in which o_kill has its new
+  // value, and risk and the builder look it up by cycle as they get there.
+  // An APB write or a monitor trip places the change exactly. The others (a
+  // legged pair, a pending timeout, risk's accounting check) are not stated
+  // to the cycle, so they are marked loose and warn near a risk result.
+  function void set_kill(cycle_t cycle, bit exact);
+    if (verbose) $display("model: kill set from cycle %0d", cycle);
     if (!kill_r) irq_status[IRQ_KILL] = 1'b1;
     kill_r = 1'b1;
-    // Kill rejects are reported ahead of the burst's members
-    flush_build_queue(cycle);
-    if (burst != null) begin
-      cycle_t load = cycle;
-      if (port_settled() && port_free > cycle) load = port_free;
-      if (port_waiting) load = port_load + 1;
-      held = 1'b0;
-      end_burst(load, 1'b1, 1'b1, VRD_GOOD);
-      if (!port_waiting) load_beat(load);
-    end
-  endfunction
-
-  function void flush_build_queue(cycle_t cycle);
-    ut_ref_timed keep[$];
-    foreach (build_q[i]) begin
-      if (build_q[i].frame_end) begin
-        keep.push_back(build_q[i]);
-      end else begin
-        log_decision(build_q[i].group, OUT_REJECT, REJ_KILL, cycle + i, 1'b0, 0);
-        tag_release(build_q[i].group.tag, cycle + i);
-        pair_outcome_reject(build_q[i].group.pair, build_q[i].group.order_id, cycle + i, 1'b1);
-      end
-    end
-    build_q = keep;
+    kill_change(cycle, 1'b1, exact);
   endfunction
 
   function void clear_kill(cycle_t cycle);
-    build_step(cycle);
-    kill_race(cycle);
+    if (verbose) $display("model: kill clear from cycle %0d", cycle);
     kill_r = 1'b0;
+    kill_change(cycle, 1'b0, 1'b1);
   endfunction
 
-  // The cycle a kill change reaches risk is not stated to the cycle
-  function void kill_race(cycle_t cycle);
-    kill_change_cycle = cycle;
-    if (last_result_cycle != 0 && cycle < last_result_cycle + KILL_SLACK)
-      warning_out.push_back($sformatf("kill change at cycle %0d close to a risk result at %0d",
-                                      cycle, last_result_cycle));
+  function void kill_change(cycle_t cycle, bit value, bit exact);
+    int index = kill_cycle.size();
+    if (cycle < build_time) begin
+      warning_out.push_back($sformatf("kill change at cycle %0d given after the builder reached %0d",
+                                      cycle, build_time));
+      cycle = build_time;
+    end
+    if (!exact) begin
+      kill_loose_cycle = cycle;
+      if (last_result_cycle != 0 && cycle < last_result_cycle + KILL_SLACK)
+        warning_out.push_back($sformatf("kill change at cycle %0d close to a risk result at %0d",
+                                        cycle, last_result_cycle));
+    end
+    while (index > 0 && kill_cycle[index-1] > cycle) index--;
+    kill_cycle.insert(index, cycle);
+    kill_value.insert(index, value);
+  endfunction
+
+  // o_kill in a cycle; reset leaves it set
+  function bit kill_at(cycle_t cycle);
+    bit value = 1'b1;
+    foreach (kill_cycle[i]) begin
+      if (kill_cycle[i] > cycle) break;
+      value = kill_value[i];
+    end
+    return value;
+  endfunction
+
+  // First cycle after the given one in which o_kill changes, or 0
+  function cycle_t kill_next(cycle_t cycle);
+    foreach (kill_cycle[i]) if (kill_cycle[i] > cycle) return kill_cycle[i];
+    return 0;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -1322,9 +1356,9 @@ class ut_ref_model;
     end
     drain_timed(horizon);
     pipe_run_before(horizon);
+    fire_timeouts(horizon);
     build_step(horizon);
     settle_sent(horizon);
-    fire_timeouts(horizon);
     check_drained();
     collect_arb_stats();
     if (commit_busy && !arb.commit_req && horizon >= commit_done_cycle) begin
@@ -1781,6 +1815,7 @@ class ut_ref_model;
     group.order_id = order_id_t'((index << 24) | (state.serial & 24'hff_ffff));
     group.pair = index;
     group.action = action;
+    group.legs = 2;
     group.epoch = item.epoch;
     group.seq = item.seq;
     group.msg_idx = item.msg_idx;
@@ -1853,15 +1888,13 @@ class ut_ref_model;
     while (risk_starts.size() > 0 && risk_starts[0] <= signal_item.cycle) void'(risk_starts.pop_front());
     waiting_count = risk_starts.size();
     if (waiting_count >= RISK_QUEUE_LIMIT && start > signal_item.cycle) begin
-      stat[ST_REJ_RISK_QUEUE]++;
-      log_decision(group, OUT_REJECT, REJ_RISK_QUEUE, signal_item.cycle + 1, 1'b1, 0);
-      tag_until_logged(group.tag, signal_item.cycle + 1);
-      pair_outcome_reject(group.pair, group.order_id, signal_item.cycle + 1 + REJ_FREE_LAT, 1'b0);
+      risk_queue_reject(group, signal_item.cycle);
       return;
     end
     risk_starts.push_back(start);
     risk_last_start = start;
     group.result_cycle = start + RISK_LAT;
+    risk_result_at[group.result_cycle] = 1'b1;
     item.frame_end = 1'b0;
     item.signal = 1'b0;
     item.cycle = group.result_cycle;
@@ -1887,6 +1920,23 @@ class ut_ref_model;
     end
   endfunction
 
+  // A queue reject goes out in arrival order, each in the first cycle after
+  // its arrival that carries no checked result and no earlier queue reject.
+  // Every decision that has started or is queued has its result cycle known
+  // by now, and a later arrival cannot start before these.
+  function void risk_queue_reject(ut_ref_group group, cycle_t arrival);
+    cycle_t out = arrival + 1;
+    cycle_t old;
+    while (risk_result_at.first(old) && old < arrival) risk_result_at.delete(old);
+    if (out <= risk_qrej_last) out = risk_qrej_last + 1;
+    while (risk_result_at.exists(out)) out++;
+    risk_qrej_last = out;
+    stat[ST_REJ_RISK_QUEUE]++;
+    log_decision(group, OUT_REJECT, REJ_RISK_QUEUE, out, 1'b1, 0);
+    tag_until_logged(group.tag, out);
+    pair_outcome_reject(group.pair, group.order_id, out + REJ_FREE_LAT, 1'b0);
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Risk
   // ---------------------------------------------------------------------------
@@ -1902,7 +1952,7 @@ class ut_ref_model;
     ref_risk_cfg_t risk_cfg = item.risk;
     bit entry = group.action == ACT_ENTER_LONG || group.action == ACT_ENTER_SHORT;
     longint unsigned open_total = 0;
-    if (kill_r || result < init_cycle) return REJ_KILL;
+    if (kill_at(result - 1) || result < init_cycle) return REJ_KILL;
     for (int leg = 0; leg < 2; leg++) begin
       if (group.qty[leg] > risk_cfg.max_qty || (entry && group.qty[leg] == 0)) return REJ_SIZE;
     end
@@ -1939,9 +1989,9 @@ class ut_ref_model;
 
     reason = risk_reason(item, result);
     last_result_cycle = result;
-    if (kill_change_cycle != 0 && result < kill_change_cycle + KILL_SLACK)
+    if (kill_loose_cycle != 0 && result < kill_loose_cycle + KILL_SLACK)
       warning_out.push_back($sformatf("risk result at cycle %0d close to a kill change at %0d",
-                                      result, kill_change_cycle));
+                                      result, kill_loose_cycle));
     if (reason != REJ_NONE) begin
       case (reason)
         REJ_KILL: stat[ST_REJ_KILL]++;
@@ -1997,7 +2047,7 @@ class ut_ref_model;
       position_of[slot] += longint'(fill);
       if (open_buy[slot] < fill + release_qty) begin
         open_buy[slot] = 0;
-        set_kill(cycle);
+        set_kill(cycle + 1, 1'b0);
       end else begin
         open_buy[slot] -= fill + release_qty;
       end
@@ -2005,7 +2055,7 @@ class ut_ref_model;
       position_of[slot] -= longint'(fill);
       if (open_sell[slot] < fill + release_qty) begin
         open_sell[slot] = 0;
-        set_kill(cycle);
+        set_kill(cycle + 1, 1'b0);
       end else begin
         open_sell[slot] -= fill + release_qty;
       end
@@ -2016,17 +2066,17 @@ class ut_ref_model;
   // Order builder
   // ---------------------------------------------------------------------------
 
+  // A decision that passes risk in cycle r arrives at the builder in r, and
+  // its queue entry carries r + 1, the first cycle its first beat can be on
+  // the port. A queue reject is on o_out in r + 1 and takes the kill
+  // removal's slot of cycle r.
   function void build(ut_ref_group group, cycle_t cycle);
     ut_ref_timed item;
     build_step(cycle);
-    if (kill_r) begin
-      log_decision(group, OUT_REJECT, REJ_KILL, cycle, 1'b0, 0);
-      tag_until_logged(group.tag, cycle);
-      pair_outcome_reject(group.pair, group.order_id, cycle, 1'b1);
-      return;
-    end
     if (build_q.size() >= BUILD_QUEUE_LIMIT) begin
       stat[ST_REJ_BUILD_QUEUE]++;
+      build_qrej[cycle - 1] = 1'b1;
+      out_busy[cycle] = 1'b1;
       log_decision(group, OUT_REJECT, REJ_BUILD_QUEUE, cycle, 1'b0, 0);
       tag_until_logged(group.tag, cycle);
       pair_outcome_reject(group.pair, group.order_id, cycle, 1'b1);
@@ -2045,6 +2095,7 @@ class ut_ref_model;
   // Value of i_ord_ready in a cycle
   function bit ready_at(cycle_t cycle);
     bit value = ready_before;
+    if (!ready_given) return 1'b1;
     foreach (ready_change_cycle[i]) begin
       if (ready_change_cycle[i] > cycle) break;
       value = ready_change_value[i];
@@ -2052,80 +2103,166 @@ class ut_ref_model;
     return value;
   endfunction
 
-  // Cycle in which a beat loaded in the given cycle is taken, or 0 while
-  // the testbench has not yet told the model enough of i_ord_ready
-  function cycle_t accept_cycle(cycle_t load);
-    cycle_t at = load;
-    if (!ready_given) return load;
-    while (at < now) begin
-      if (ready_at(at)) return at;
-      at++;
-    end
-    return 0;
-  endfunction
-
-  // Settle the beat waiting on the port. Returns 0 while its acceptance
-  // is not yet known.
-  function bit port_settled();
-    cycle_t taken;
-    if (!port_waiting) return 1'b1;
-    taken = accept_cycle(port_load);
-    if (taken == 0) return 1'b0;
-    port_waiting = 1'b0;
-    port_free = taken + 1;
-    return 1'b1;
-  endfunction
-
-  function void load_beat(cycle_t load);
-    port_waiting = 1'b1;
-    port_load = load;
-  endfunction
-
-  // Start queued groups and end bursts in port order up to the horizon. A
-  // group joins its burst when its first beat is loaded, taken or not.
-  function void build_step(cycle_t horizon);
-    while (ready_change_cycle.size() >= 2 && ready_change_cycle[1] <= port_free) begin
+  // Ready changes that no beat still waiting can need
+  function void prune_ready();
+    cycle_t keep = port_busy ? port_scan : build_time;
+    if (sent_load.size() > 0 && sent_load[0] < keep) keep = sent_load[0];
+    while (ready_change_cycle.size() >= 2 && ready_change_cycle[1] <= keep) begin
       ready_before = ready_change_value.pop_front();
       void'(ready_change_cycle.pop_front());
     end
-    while (build_q.size() > 0 && port_settled()) begin
-      ut_ref_timed item = build_q[0];
-      cycle_t load = item.cycle > port_free ? item.cycle : port_free;
-      if (load >= horizon) break;
+  endfunction
 
-      // Frame end: the held beat goes out last
-      if (item.frame_end) begin
-        if (burst != null && burst.frame_id == item.frame_id) begin
-          held = 1'b0;
-          load_beat(load);
-          end_burst(load, !item.good, 1'b0, item.verdict);
-        end
-        void'(build_q.pop_front());
+  // Whether the port register can load in a cycle: it is empty, or its beat
+  // is taken in that cycle
+  function bit port_free_at(cycle_t cycle);
+    if (!port_busy) return 1'b1;
+    for (cycle_t at = port_scan; at <= cycle; at++) begin
+      if (ready_at(at)) begin
+        port_busy = 1'b0;
+        return 1'b1;
+      end
+    end
+    port_scan = cycle + 1;
+    return 1'b0;
+  endfunction
+
+  function void load_beat(cycle_t cycle);
+    port_busy = 1'b1;
+    port_offer = cycle + 1;
+    port_scan = cycle + 1;
+  endfunction
+
+  // The builder, one cycle at a time up to horizon - 2. Cycle c loads at
+  // most one beat into the port register, which offers it from c + 1, or
+  // while kill is set and no burst is open removes one queue entry. While
+  // the testbench drives i_ord_ready the builder never runs past the cycles
+  // it has been told of.
+  function void build_step(cycle_t horizon);
+    cycle_t last;
+    if (horizon < 2) return;
+    last = horizon - 2;
+    if (ready_given) begin
+      cycle_t known = ready_last > now ? ready_last : now;
+      if (known < last) last = known;
+    end
+    prune_ready();
+    while (build_time <= last) begin
+      cycle_t cycle = build_time;
+      bit arrived = build_q.size() > 0 && build_q[0].cycle <= cycle + 1;
+      bit kill = kill_at(cycle);
+
+      // Nothing to do until the next arrival or kill change
+      if (!arrived && beats_due == 0 && !(burst != null && kill) && member_q.size() == 0) begin
+        cycle_t next = last + 1;
+        cycle_t change = kill_next(cycle);
+        if (build_q.size() > 0 && build_q[0].cycle - 1 < next) next = build_q[0].cycle - 1;
+        if (burst != null && change != 0 && change < next) next = change;
+        build_time = next > cycle ? next : cycle + 1;
         continue;
       end
-
-      // A new group of the open burst first releases the held beat
-      if (held) begin
-        held = 1'b0;
-        load_beat(load);
-        continue;
-      end
-      void'(build_q.pop_front());
-      load_beat(load);
-      held = 1'b1;
-      if (burst == null) begin
-        burst = new();
-        burst.seq = item.group.seq;
-        burst.frame_id = item.group.frame_id;
-        burst.abort = 1'b0;
-        burst.killed = 1'b0;
-        burst.flush = 1'b0;
-        burst.verdict = VRD_GOOD;
-      end
-      burst.group.push_back(item.group);
+      build_cycle(cycle, kill, arrived);
+      out_cycle(cycle + 1);
+      build_time = cycle + 1;
     end
   endfunction
 
+  // Load order: a kill abort, the rest of the current group, the held beat
+  // or the next group's first beat, the frame's last beat. The kill switch
+  // is looked at before every beat, so a kill set while a group is under way
+  // drops the group's remaining beats with the held one.
+  function void build_cycle(cycle_t cycle, bit kill, bit arrived);
+    ut_ref_timed item;
+    bit free = port_free_at(cycle);
+
+    // Kill abort of the open burst
+    if (burst != null && kill) begin
+      if (!free) return;
+      load_beat(cycle);
+      held = 1'b0;
+      beats_due = 0;
+      end_burst(cycle, 1'b1, 1'b1, VRD_GOOD);
+      return;
+    end
+
+    // Middle beat of a basket group
+    if (beats_due > 0) begin
+      if (!free) return;
+      load_beat(cycle);
+      beats_due--;
+      return;
+    end
+    if (!arrived) return;
+    item = build_q[0];
+
+    // Kill removal, one entry a cycle, yielding to a queue reject
+    if (kill) begin
+      if (build_qrej.exists(cycle)) return;
+      void'(build_q.pop_front());
+      if (!item.frame_end) kill_reject(item.group, cycle + 1);
+      return;
+    end
+
+    // Frame end: the held beat goes out last
+    if (item.frame_end) begin
+      if (burst == null || burst.frame_id != item.frame_id) begin
+        void'(build_q.pop_front());
+        return;
+      end
+      if (!free) return;
+      void'(build_q.pop_front());
+      load_beat(cycle);
+      held = 1'b0;
+      end_burst(cycle, !item.good, 1'b0, item.verdict);
+      return;
+    end
+
+    // A new group of the open burst first releases the held beat
+    if (!free) return;
+    load_beat(cycle);
+    if (held) begin
+      held = 1'b0;
+      return;
+    end
+    void'(build_q.pop_front());
+    held = 1'b1;
+    beats_due = item.group.legs - 2;
+    if (burst == null) begin
+      burst = new();
+      burst.seq = item.group.seq;
+      burst.frame_id = item.group.frame_id;
+      burst.abort = 1'b0;
+      burst.killed = 1'b0;
+      burst.flush = 1'b0;
+      burst.verdict = VRD_GOOD;
+    end
+    burst.group.push_back(item.group);
+  endfunction
+
+  // o_out in a cycle: a queue reject or a kill reject if there is one,
+  // otherwise the next aborted member that is due
+  function void out_cycle(cycle_t cycle);
+    ut_ref_group group;
+    if (member_q.size() == 0 || member_from[0] > cycle || out_busy.exists(cycle)) return;
+    group = member_q.pop_front();
+    void'(member_from.pop_front());
+    log_decision(group, member_outcome.pop_front(), REJ_NONE, cycle, 1'b0, member_index.pop_front());
+    tag_release(group.tag, cycle);
+    pair_outcome_abort(group.pair, group.order_id, cycle + 1);
+  endfunction
+
+  // A decision removed for kill in cycle u is on o_out in u + 1
+  function void kill_reject(ut_ref_group group, cycle_t cycle);
+    out_busy[cycle] = 1'b1;
+    log_decision(group, OUT_REJECT, REJ_KILL, cycle, 1'b0, 0);
+    tag_release(group.tag, cycle);
+    pair_outcome_reject(group.pair, group.order_id, cycle, 1'b1);
+  endfunction
+
+  // A burst ends in the cycle its last beat is loaded. An aborted burst's
+  // members are on o_out from two cycles later, one a cycle, in the cycles
+  // that no reject takes. A sent burst's members wait for the take of its
+  // last beat.
   function void end_burst(cycle_t cycle, bit aborted, bit killed, verdict_e verdict);
     outcome_e outcome = killed ? OUT_ABORT_KILL : (aborted ? OUT_ABORT_FRAME : OUT_SENT);
     burst.abort = aborted;
@@ -2133,30 +2270,30 @@ class ut_ref_model;
     burst.verdict = verdict;
     burst_out.push_back(burst);
     if (verbose)
-      $display("model: burst of packet %0d frame %0d at cycle %0d, %0d groups, abort %0d kill %0d",
+      $display("model: burst of packet %0d frame %0d ends at cycle %0d, %0d groups, abort %0d kill %0d",
                burst.seq, burst.frame_id, cycle, burst.group.size(), aborted, killed);
     stat[ST_BURSTS]++;
     if (killed) stat[ST_ABORT_KILL]++;
     else if (aborted) stat[ST_ABORT_FRAME]++;
-    // Members are reported one a cycle, and an aborted member's pair waits
-    // for its two releases to be queued
     foreach (burst.group[i]) begin
       ut_ref_group group = burst.group[i];
-      log_decision(group, outcome, REJ_NONE, cycle + i + 2, 1'b0, i);
       if (outcome == OUT_SENT) begin
+        log_decision(group, outcome, REJ_NONE, cycle + i + 3, 1'b0, i);
         stat[ST_ORDERS_SENT]++;
         if (!ready_given) begin
-          tag_release(group.tag, cycle + i + 2);
-          pair_sent(group.pair, group.order_id, cycle + i + 1);
+          tag_release(group.tag, cycle + i + 3);
+          pair_sent(group.pair, group.order_id, cycle + i + 2);
         end
       end else begin
-        tag_release(group.tag, cycle + i + 2);
-        pair_outcome_abort(group.pair, group.order_id, cycle + i + 3);
+        member_q.push_back(group);
+        member_from.push_back(cycle + 2);
+        member_outcome.push_back(outcome);
+        member_index.push_back(i);
       end
     end
     if (outcome == OUT_SENT && ready_given) begin
       sent_wait.push_back(burst);
-      sent_load.push_back(cycle);
+      sent_load.push_back(cycle + 1);
     end
     burst = null;
   endfunction
@@ -2185,7 +2322,7 @@ class ut_ref_model;
     decision.order_id = group.order_id;
     decision.pair = group.pair;
     decision.action = group.action;
-    decision.legs = 2;
+    decision.legs = group.legs;
     decision.epoch = group.epoch;
     decision.seq = group.seq;
     decision.msg_idx = group.msg_idx;
@@ -2579,7 +2716,7 @@ class ut_ref_model;
     if (state.legged) begin
       stat[ST_LEGGED]++;
       irq_status[IRQ_LEGGED] = 1'b1;
-      if (kill_on_legged) set_kill(cycle);
+      if (kill_on_legged) set_kill(cycle, 1'b0);
     end
   endfunction
 
@@ -2596,7 +2733,7 @@ class ut_ref_model;
         state.timed_out = 1'b1;
         stat[ST_PEND_TIMEOUT]++;
         irq_status[IRQ_PEND_TIMEOUT] = 1'b1;
-        set_kill(state.timer_start + pend_timeout);
+        set_kill(state.timer_start + pend_timeout, 1'b0);
       end
     end
     foreach (done[i]) waiting.delete(done[i]);

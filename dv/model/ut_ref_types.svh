@@ -110,6 +110,7 @@ class ut_ref_group;
   order_id_t order_id;
   int unsigned pair;
   action_e action;
+  int unsigned legs;
   epoch_t epoch;
   seq_t seq;
   int unsigned msg_idx;

@@ -31,8 +31,6 @@ module ut_tb_log
   logic [LOG_W-1:0] beats[$];
   int unsigned cmp_epoch;
   cycle_t cmp_release;
-  int unsigned reordered;
-  int unsigned unexplained;
   cycle_t record_first;
   seen_rec_t seen[$];
   int unsigned records_total;
@@ -62,8 +60,6 @@ module ut_tb_log
     ts_checked = 0;
     latency_checked = 0;
     skid_lag_seen = 0;
-    reordered = 0;
-    unexplained = 0;
     started_first_cycle = 0;
     lost_total = 0;
   endfunction
@@ -175,81 +171,32 @@ module ut_tb_log
   endfunction
 
   // The builder's outcome port carries one outcome a cycle: queue rejects
-  // first, then kill rejects, then burst members in order, so a reject in a
-  // member's cycle moves the members that remain on by a cycle
+  // and kill rejects in the cycles the model gives them, then burst members
+  // in order in the cycles left free, so a reject in a member's cycle moves
+  // the members that remain on by a cycle. Two builder rejects in one cycle
+  // are a fault of the model.
   function automatic void share_outcome_port(ref ut_ref_pkg::ut_ref_decision list[$]);
-    ut_ref_pkg::ut_ref_decision queue_rejects[$];
-    ut_ref_pkg::ut_ref_decision kill_rejects[$];
     ut_ref_pkg::ut_ref_decision members[$];
     bit taken[cycle_t];
     cycle_t next_member = 0;
     foreach (list[i]) begin
       if (list[i].from_risk) continue;
-      if (list[i].reason == REJ_BUILD_QUEUE) queue_rejects.push_back(list[i]);
-      else if (list[i].outcome == OUT_REJECT) kill_rejects.push_back(list[i]);
-      else members.push_back(list[i]);
+      if (list[i].outcome != OUT_REJECT) begin
+        members.push_back(list[i]);
+      end else begin
+        if (taken.exists(list[i].cycle))
+          fail($sformatf("decision log: the model puts two builder rejects on o_out in cycle %0d",
+                         list[i].cycle));
+        taken[list[i].cycle] = 1'b1;
+      end
     end
-    queue_rejects.sort() with ({item.cycle, item.index});
-    kill_rejects.sort() with ({item.cycle, item.index});
     // members in burst order: by their burst's take, then their place in it
     members.sort() with ({item.cycle - item.member, item.member, item.index});
-    foreach (queue_rejects[i]) begin
-      while (taken.exists(queue_rejects[i].cycle)) queue_rejects[i].cycle++;
-      taken[queue_rejects[i].cycle] = 1'b1;
-    end
-    foreach (kill_rejects[i]) begin
-      while (taken.exists(kill_rejects[i].cycle)) kill_rejects[i].cycle++;
-      taken[kill_rejects[i].cycle] = 1'b1;
-    end
     foreach (members[i]) begin
       if (members[i].cycle < next_member) members[i].cycle = next_member;
       while (taken.exists(members[i].cycle)) members[i].cycle++;
       taken[members[i].cycle] = 1'b1;
       next_member = members[i].cycle + 1;
-    end
-  endfunction
-
-  function automatic bit same_decision(log_rec_t got, ut_ref_pkg::ut_ref_decision want);
-    log_rec_t rec = expected_rec(want, got.serial);
-    return same_fields(got, rec);
-  endfunction
-
-  // The specification leaves the cycle of a risk queue reject and the cycle
-  // in which a kill change reaches risk and the builder to the design, so the
-  // model cannot order those outcomes against their neighbours exactly. A
-  // record found up to ORDER_WINDOW places later, with an outcome cycle at
-  // most ORDER_SLACK cycles away, is taken as the next one. Every move is
-  // printed with both places, and a move that involves none of those outcomes
-  // is unexplained and fails the test.
-  localparam int unsigned ORDER_WINDOW = 4;
-  localparam int unsigned ORDER_SLACK = 4;
-
-  function automatic bit loose_timing(ut_ref_pkg::ut_ref_decision d);
-    return d.reason == REJ_KILL || d.reason == REJ_RISK_QUEUE || d.outcome == OUT_ABORT_KILL;
-  endfunction
-
-  function automatic void align_close(ref ut_ref_pkg::ut_ref_decision list[$]);
-    for (int unsigned i = 0; i < seen.size() && i < list.size(); i++) begin
-      if (same_decision(seen[i].rec, list[i])) continue;
-      for (int unsigned j = i + 1; j < list.size() && j <= i + ORDER_WINDOW; j++) begin
-        if (same_decision(seen[i].rec, list[j]) && list[j].cycle <= list[i].cycle + ORDER_SLACK) begin
-          ut_ref_pkg::ut_ref_decision moved = list[j];
-          bit explained = loose_timing(moved);
-          for (int unsigned k = i; k < j; k++) explained |= loose_timing(list[k]);
-          $display("LOG record %0d read at the model's place %0d (outcome cycle %0d, %0d at place %0d)%s: %s",
-                   i, j, moved.cycle, list[i].cycle, i,
-                   explained ? "" : ", unexplained", rec_text(seen[i].rec));
-          if (!explained) begin
-            unexplained++;
-            fail($sformatf("decision log: record %0d is the model's record %0d, and no outcome of loose timing lies between",
-                           i, j));
-          end
-          list.delete(j);
-          list.insert(i, moved);
-          reordered++;
-          break;
-        end
-      end
     end
   endfunction
 
@@ -384,7 +331,6 @@ module ut_tb_log
     cmp_epoch = epoch;
     cmp_release = release_cycle;
     order_expected(list);
-    if (!prefix || seen.size() <= list.size()) align_close(list);
     total = list.size();
     if (seen.size() > total) begin
       fail($sformatf("decision log: %0d records read, the model made %0d", seen.size(), total));
@@ -411,9 +357,9 @@ module ut_tb_log
       if (want < total && same_fields(seen[i].rec, expected_rec(list[want], want)))
         check_stamps(seen[i].rec, list[want].from_risk, commits_after_start);
     end
-    $display("LOG records read %0d of %0d made, %0d overwritten, %0d taken out of the model's order (%0d unexplained), stamps checked %0d, latency checked %0d (%0d with the skid full)",
-             seen.size(), total, prefix ? 0 : total - seen.size(), reordered, unexplained,
-             ts_checked, latency_checked, skid_lag_seen);
+    $display("LOG records read %0d of %0d made, %0d overwritten, stamps checked %0d, latency checked %0d (%0d with the skid full)",
+             seen.size(), total, prefix ? 0 : total - seen.size(), ts_checked, latency_checked,
+             skid_lag_seen);
     seen.delete();
     if (prefix || mismatches != 0) return 0;
     lost_total += tail_from - head;
