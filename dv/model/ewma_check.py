@@ -11,6 +11,7 @@ K_MIN = 2
 K_MAX = 16
 W_MAX = 65535
 D_MAX = (1 << 27) - 1
+S_W = 50
 
 # Accuracy targets: mean within 2^-8 tick, variance within 1%
 MEAN_TOL_TICKS = 2.0 ** -8
@@ -26,34 +27,38 @@ def zext(value, width):
     return value & ((1 << width) - 1)
 
 
-class Pair:
-    """Spread estimator of one pair, written from the arithmetic's description."""
+class Entry:
+    """Spread estimator of one pair or basket, written from the arithmetic's description."""
 
-    def __init__(self, k, beta, theta_in, theta_out, seed_var, warm_len):
+    def __init__(self, k, beta, theta_in, theta_out, seed_var, warm_len, basket=0, beta_c=0):
         self.k = k
+        self.basket = bool(basket)
         self.beta = sext(beta, 16)
+        self.beta_c = sext(beta_c, 16) if self.basket else 0
         self.theta_in2 = (theta_in & 0xFF) ** 2
         self.theta_out2 = (theta_out & 0xFF) ** 2
         self.seed_var = zext(seed_var, 32)
         self.warm_len = warm_len & 0xFFFF
+        self.legs = 3 if self.basket else 2
         self.clear()
-        self.mid = [0, 0]
+        self.mid = [0, 0, 0]
         self.mu = 0
         self.v = 0
         self.w = 0
 
     def clear(self):
-        self.valid = [False, False]
+        self.valid = [False, False, False]
         self.seeded = False
 
-    def update(self, leg, mid, tradable):
-        """Returns (sampled, seeding, sig, d, d2); sig 0 none, 1 long, 2 short, 3 exit."""
-        self.mid[leg] = sext(mid, 33)
-        self.valid[leg] = True
-        if not all(self.valid):
+    def update(self, legs, mid, tradable):
+        """Takes a leg mask; returns (sampled, seeding, sig, d, d2), sig 0 none, 1 long, 2 short, 3 exit."""
+        for leg in range(self.legs):
+            if legs >> leg & 1:
+                self.mid[leg] = sext(mid, 33)
+                self.valid[leg] = True
+        if not all(self.valid[:self.legs]):
             return (0, 0, 0, 0, 0)
-        s = self.mid[0] * 4096 - self.beta * self.mid[1]
-        assert -(1 << 49) <= s < (1 << 49)
+        s = self.spread()
         if not self.seeded:
             self.mu = s * 4096
             self.v = zext(self.seed_var * 65536, 54)
@@ -76,6 +81,13 @@ class Pair:
         self.w = min(self.w + 1, W_MAX)
         return (1, 0, sig, d, d2)
 
+    def spread(self):
+        s = self.mid[0] * 4096 - self.beta * self.mid[1]
+        if self.basket:
+            s -= self.beta_c * self.mid[2]
+        assert -(1 << (S_W - 1)) <= s < (1 << (S_W - 1))
+        return s
+
 
 # ---------------------------------------------------------------------------
 # Stimulus
@@ -95,38 +107,72 @@ def accuracy_run(rng, k):
     for i in range(1, samples):
         noise[i] = 0.9 * noise[i - 1] + ar[i]
     mid_a = np.round(mid_b * (beta / 4096.0) + noise).astype(np.int64)
-    header = (k, beta, 40, 8, 4 * 256, warm_len, 1)
+    header = (k, beta, 40, 8, 4 * 256, warm_len, 1, 0, 0)
     updates = []
     for i in range(samples):
-        updates.append((1, int(mid_b[i]), 1))
-        updates.append((0, int(mid_a[i]), 1))
+        updates.append((2, int(mid_b[i]), 1))
+        updates.append((1, int(mid_a[i]), 1))
     return header, updates
 
 
-def corner_run(rng):
-    """Extreme prices, saturating deviations, clears and untradable updates."""
+def basket_accuracy_run(rng, k):
+    """A cointegrated basket: leg a tracks beta_b * b + beta_c * c, one leg moving an update."""
+    samples = max(20000, 8 << k)
+    warm_len = min(4 << k, W_MAX)
+    beta = int(rng.integers(2048, 12288))
+    beta_c = int(rng.choice([-4096, int(rng.integers(-8192, 8192))]))
+    base = [int(rng.integers(2000, 200000)) * 2 for _ in range(2)]
+    walk = np.cumsum(rng.normal(0.0, 3.0, (samples, 2)), axis=0).round().astype(np.int64)
+    mid_b = base[0] + walk[:, 0]
+    mid_c = base[1] + walk[:, 1]
+    noise_scale = float(rng.uniform(4.0, 60.0))
+    noise = np.zeros(samples)
+    ar = rng.normal(0.0, noise_scale, samples)
+    for i in range(1, samples):
+        noise[i] = 0.9 * noise[i - 1] + ar[i]
+    mid_a = np.round(mid_b * (beta / 4096.0) + mid_c * (beta_c / 4096.0) + noise).astype(np.int64)
+    header = (k, beta, 40, 8, 4 * 256, warm_len, 1, 1, beta_c & 0xFFFF)
+    updates = [(4, int(mid_c[0]), 1), (2, int(mid_b[0]), 1)]
+    for i in range(samples):
+        leg = i % 3
+        value = (mid_a, mid_b, mid_c)[leg][i]
+        updates.append((1 << leg, int(value), 1))
+    return header, updates
+
+
+def corner_run(rng, basket=False):
+    """Extreme prices, saturating deviations, clears and untradable updates.
+
+    A basket's updates may carry two or three legs at once, as when its legs
+    share an instrument; a pair's may carry leg c, which it ignores."""
     k = int(rng.integers(K_MIN, K_MAX + 1))
     beta = int(rng.integers(-32768, 32768))
+    beta_c = int(rng.integers(-32768, 32768))
     theta_in = int(rng.integers(0, 256))
     theta_out = int(rng.integers(0, theta_in + 1))
     seed_var = int(rng.integers(0, 1 << 32))
     warm_len = int(rng.integers(0, 64))
-    header = (k, beta & 0xFFFF, theta_in, theta_out, seed_var, warm_len, 0)
+    header = (k, beta & 0xFFFF, theta_in, theta_out, seed_var, warm_len, 0, int(basket),
+              beta_c & 0xFFFF)
     updates = []
-    mid = [int(rng.integers(-1000, 1000)), int(rng.integers(-1000, 1000))]
+    mid = [int(rng.integers(-1000, 1000)) for _ in range(3)]
     for _ in range(3000):
         roll = rng.random()
         if roll < 0.01:
             updates.append(None)
             continue
-        leg = int(rng.integers(0, 2))
+        legs = int(rng.choice([1, 2, 4, 1, 2, 4, 3, 5, 6, 7]))
+        leg = (legs & -legs).bit_length() - 1
         if roll < 0.05:
-            mid[leg] = int(rng.integers(-(1 << 32), 1 << 32))
+            value = int(rng.integers(-(1 << 32), 1 << 32))
         elif roll < 0.10:
-            mid[leg] = int(rng.choice([-(1 << 32), (1 << 32) - 1, 0, -1, 1]))
+            value = int(rng.choice([-(1 << 32), (1 << 32) - 1, 0, -1, 1]))
         else:
-            mid[leg] = max(-(1 << 32), min((1 << 32) - 1, mid[leg] + int(rng.integers(-50, 51))))
-        updates.append((leg, mid[leg], int(rng.random() < 0.9)))
+            value = max(-(1 << 32), min((1 << 32) - 1, mid[leg] + int(rng.integers(-50, 51))))
+        for other in range(3):
+            if legs >> other & 1:
+                mid[other] = value
+        updates.append((legs, value, int(rng.random() < 0.9)))
     return header, updates
 
 
@@ -134,6 +180,8 @@ def gen(out_dir):
     rng = np.random.default_rng(SEED)
     runs = [accuracy_run(rng, k) for k in range(K_MIN, K_MAX + 1)]
     runs += [corner_run(rng) for _ in range(40)]
+    runs += [basket_accuracy_run(rng, k) for k in range(K_MIN, K_MAX + 1)]
+    runs += [corner_run(rng, basket=True) for _ in range(30)]
     os.makedirs(out_dir, exist_ok=True)
     with open(os.path.join(out_dir, "est_in.txt"), "w") as out:
         for run, (header, updates) in enumerate(runs):
@@ -186,8 +234,8 @@ def check(run_dir):
     failed = 0
     compared = 0
     for run, (header, updates) in enumerate(runs):
-        k, beta, theta_in, theta_out, seed_var, warm_len, accuracy = header
-        pair = Pair(k, beta, theta_in, theta_out, seed_var, warm_len)
+        k, beta, theta_in, theta_out, seed_var, warm_len, accuracy, basket, beta_c = header
+        pair = Entry(k, beta, theta_in, theta_out, seed_var, warm_len, basket, beta_c)
         mismatches = 0
         first_bad = None
         trace = []
@@ -198,7 +246,7 @@ def check(run_dir):
             sampled, seeding, sig, d, d2 = pair.update(*update)
             expect = (sampled, seeding, sig, d, d2, pair.mu, pair.v, pair.w)
             if sampled:
-                trace.append((index, pair.mid[0], pair.mid[1], pair.mu, pair.v, pair.w))
+                trace.append((index, pair.mid[0], pair.mid[1], pair.mid[2]))
             got = dumped.get((run, index))
             if got is None:
                 continue
@@ -227,14 +275,15 @@ def check(run_dir):
 
 def float_check(run, header, trace, dumped):
     """Model mean and variance against a float64 EWMA of the same spreads."""
-    k, beta, _, _, seed_var, warm_len, _ = header
+    k, beta, _, _, seed_var, warm_len, _, basket, beta_c = header
     alpha = 2.0 ** -k
     beta_f = sext(beta, 16) / 4096.0
+    beta_c_f = sext(beta_c, 16) / 4096.0 if basket else 0.0
     mu_f = var_f = 0.0
     worst_mean = worst_var = 0.0
     points = 0
-    for sample, (index, mid_a, mid_b, _, _, _) in enumerate(trace):
-        s_ticks = (mid_a - beta_f * mid_b) / 2.0
+    for sample, (index, mid_a, mid_b, mid_c) in enumerate(trace):
+        s_ticks = (mid_a - beta_f * mid_b - beta_c_f * mid_c) / 2.0
         if sample == 0:
             mu_f = s_ticks
             var_f = seed_var * 2.0 ** -8 / 4.0
@@ -251,10 +300,10 @@ def float_check(run, header, trace, dumped):
         worst_mean = max(worst_mean, abs(mu_ticks - mu_f))
         worst_var = max(worst_var, abs(var_ticks - var_f) / var_f)
     ok = points > 0 and worst_mean <= MEAN_TOL_TICKS and worst_var <= VAR_TOL_REL
-    print("%s k=%2d: %6d points after %5d warm-up samples, worst mean error %.3e tick "
+    print("%s %s k=%2d: %6d points after %5d warm-up samples, worst mean error %.3e tick "
           "(limit %.3e), worst variance error %.3e%% (limit 1%%)"
-          % ("ok  " if ok else "FAIL", k, points, warm_len, worst_mean, MEAN_TOL_TICKS,
-             worst_var * 100.0))
+          % ("ok  " if ok else "FAIL", "basket" if basket else "pair  ", k, points, warm_len,
+             worst_mean, MEAN_TOL_TICKS, worst_var * 100.0))
     return ok
 
 

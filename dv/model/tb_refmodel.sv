@@ -6,6 +6,10 @@ module tb_refmodel;
   int unsigned passed;
   int unsigned failed;
 
+  localparam leg_mask_t LEG_A = 3'b001;
+  localparam leg_mask_t LEG_B = 3'b010;
+  localparam leg_mask_t LEG_C = 3'b100;
+
   task automatic expect_eq(string what, longint got, longint want);
     if (got == want) begin
       passed++;
@@ -28,10 +32,10 @@ module tb_refmodel;
     int run;
     int index;
     int fields;
-    int leg;
+    int legs;
     longint mid;
     int tradable;
-    longint header[7];
+    longint header[9];
     ref_pair_cfg_t cfg;
     ref_est_cfg_t est_cfg;
     ref_est_state_t state;
@@ -53,9 +57,10 @@ module tb_refmodel;
       tag = line.substr(0, 0);
       if (tag == "E") break;
       if (tag == "R") begin
-        fields = $sscanf(line, "R %d %d %d %d %d %d %d %d", run, header[0], header[1], header[2],
-                         header[3], header[4], header[5], header[6]);
-        if (fields != 8) begin
+        fields = $sscanf(line, "R %d %d %d %d %d %d %d %d %d %d", run, header[0], header[1],
+                         header[2], header[3], header[4], header[5], header[6], header[7],
+                         header[8]);
+        if (fields != 10) begin
           failed++;
           $display("FAIL estimator replay: bad run line %s", line);
           break;
@@ -67,6 +72,8 @@ module tb_refmodel;
         cfg.theta_out = 32'(header[3]);
         cfg.seed_var = 64'(header[4]);
         cfg.warm_len = 32'(header[5]);
+        cfg.basket = header[7][0];
+        cfg.beta_c = int'(header[8]);
         est_cfg = ref_est_cfg(cfg);
         state = '{default: 0};
         index = 0;
@@ -74,13 +81,13 @@ module tb_refmodel;
         ref_est_clear(state);
         index++;
       end else if (tag == "U") begin
-        fields = $sscanf(line, "U %d %d %d", leg, mid, tradable);
+        fields = $sscanf(line, "U %d %d %d", legs, mid, tradable);
         if (fields != 3) begin
           failed++;
           $display("FAIL estimator replay: bad update line %s", line);
           break;
         end
-        out = ref_est_update(state, est_cfg, leg[0], mid, tradable[0]);
+        out = ref_est_update(state, est_cfg, leg_mask_t'(legs), mid, tradable[0]);
         if (index < 2048 || index % 16 == 0 || out.sig != SIG_NONE)
           $fdisplay(out_fd, "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", run, index, out.sampled,
                     out.seeding, int'(out.sig), out.d, out.d2, state.mu, state.v, state.w);
@@ -117,15 +124,15 @@ module tb_refmodel;
     expect_eq("theta_out2", est_cfg.theta_out2, 256);
 
     state = '{default: 0};
-    out = ref_est_update(state, est_cfg, 1'b1, 100, 1'b1);
+    out = ref_est_update(state, est_cfg, LEG_B, 100, 1'b1);
     expect_eq("one leg, no sample", out.sampled, 0);
-    out = ref_est_update(state, est_cfg, 1'b0, 200, 1'b1);
+    out = ref_est_update(state, est_cfg, LEG_A, 200, 1'b1);
     expect_eq("seeding sample", out.seeding, 1);
     expect_eq("seed mu", state.mu, 64'sd409600 <<< 12);
     expect_eq("seed v", longint'(state.v), 64'sd1 <<< 24);
     expect_eq("seed signal", out.sig, SIG_NONE);
 
-    out = ref_est_update(state, est_cfg, 1'b0, 204, 1'b1);
+    out = ref_est_update(state, est_cfg, LEG_A, 204, 1'b1);
     expect_eq("d", out.d, 16384);
     expect_eq("d2", longint'(out.d2), 64'sd1 <<< 28);
     expect_eq("rhs_in", longint'(out.rhs_in), 64'sd1 <<< 26);
@@ -135,32 +142,90 @@ module tb_refmodel;
     expect_eq("w after", state.w, 1);
 
     // Same move back down: e = -3/4 of the step from the new mean, long entry
-    out = ref_est_update(state, est_cfg, 1'b0, 196, 1'b1);
+    out = ref_est_update(state, est_cfg, LEG_A, 196, 1'b1);
     expect_eq("d down", out.d, -20480);
     expect_eq("long entry", out.sig, SIG_ENTER_LONG);
 
     // Untradable update moves the state but fires nothing
-    out = ref_est_update(state, est_cfg, 1'b0, 300, 1'b0);
+    out = ref_est_update(state, est_cfg, LEG_A, 300, 1'b0);
     expect_eq("untradable", out.sig, SIG_NONE);
     expect_eq("untradable still sampled", out.sampled, 1);
 
     // Saturated deviation: mean moves by the exact e
     state = '{default: 0};
-    void'(ref_est_update(state, est_cfg, 1'b1, 0, 1'b1));
-    void'(ref_est_update(state, est_cfg, 1'b0, -(64'sd1 <<< 32), 1'b1));
-    out = ref_est_update(state, est_cfg, 1'b0, (64'sd1 <<< 32) - 1, 1'b1);
+    void'(ref_est_update(state, est_cfg, LEG_B, 0, 1'b1));
+    void'(ref_est_update(state, est_cfg, LEG_A, -(64'sd1 <<< 32), 1'b1));
+    out = ref_est_update(state, est_cfg, LEG_A, (64'sd1 <<< 32) - 1, 1'b1);
     expect_eq("saturated d", out.d, D_MAX);
     expect_eq("exact e", out.e, ((64'sd1 <<< 33) - 1) <<< 24);
 
     // A clear reseeds on the next sample
     ref_est_clear(state);
-    out = ref_est_update(state, est_cfg, 1'b0, 10, 1'b1);
+    out = ref_est_update(state, est_cfg, LEG_A, 10, 1'b1);
     expect_eq("cleared, one leg", out.sampled, 0);
-    out = ref_est_update(state, est_cfg, 1'b1, 10, 1'b1);
+    out = ref_est_update(state, est_cfg, LEG_B, 10, 1'b1);
     expect_eq("reseeded", out.seeding, 1);
     expect_eq("reseed mu", state.mu, 0);
   endtask
 
+
+  // Basket with beta_b 1.0 and beta_c -1.0 (a butterfly's wings on b and c),
+  // k 2. No sample until leg c has arrived; then s = 200 - 100 + 50 half
+  // ticks. Legs a and c on one instrument take one update and one sample,
+  // which moves s by twice the step.
+  task automatic hand_basket_estimator();
+    ref_pair_cfg_t cfg;
+    ref_est_cfg_t est_cfg;
+    ref_est_state_t state;
+    ref_est_out_t out;
+
+    cfg = '{default: 0};
+    cfg.basket = 1'b1;
+    cfg.beta = 4096;
+    cfg.beta_c = -4096;
+    cfg.k = 2;
+    cfg.theta_in = 32;
+    cfg.theta_out = 16;
+    cfg.seed_var = 256;
+    est_cfg = ref_est_cfg(cfg);
+    expect_eq("basket beta_c", est_cfg.beta_c, -4096);
+
+    state = '{default: 0};
+    out = ref_est_update(state, est_cfg, LEG_A, 200, 1'b1);
+    out = ref_est_update(state, est_cfg, LEG_B, 100, 1'b1);
+    expect_eq("two of three legs, no sample", out.sampled, 0);
+    out = ref_est_update(state, est_cfg, LEG_C, 50, 1'b1);
+    expect_eq("basket seeding sample", out.seeding, 1);
+    expect_eq("basket spread", out.s, 150 * 4096);
+    expect_eq("basket seed mu", state.mu, 64'sd614400 <<< 12);
+
+    out = ref_est_update(state, est_cfg, LEG_A | LEG_C, 52, 1'b1);
+    expect_eq("legs a and c in one sample", out.sampled, 1);
+    expect_eq("both legs stored", state.mid_a + state.mid_c, 104);
+    expect_eq("spread moved by both", out.s, (52 - 100 + 52) * 4096);
+    expect_eq("basket d", out.d, (4 - 150) * 4096);
+    expect_eq("basket long entry", out.sig, SIG_ENTER_LONG);
+    expect_eq("one sample counted", state.w, 1);
+
+    // A pair ignores leg c and its beta
+    cfg.basket = 1'b0;
+    est_cfg = ref_est_cfg(cfg);
+    expect_eq("pair beta_c ignored", est_cfg.beta_c, 0);
+    state = '{default: 0};
+    void'(ref_est_update(state, est_cfg, LEG_C, 50, 1'b1));
+    void'(ref_est_update(state, est_cfg, LEG_A, 200, 1'b1));
+    out = ref_est_update(state, est_cfg, LEG_B, 100, 1'b1);
+    expect_eq("pair seeds on two legs", out.seeding, 1);
+    expect_eq("pair spread", out.s, 100 * 4096);
+
+    // A clear drops all three legs
+    cfg.basket = 1'b1;
+    est_cfg = ref_est_cfg(cfg);
+    ref_est_clear(state);
+    void'(ref_est_update(state, est_cfg, LEG_A, 200, 1'b1));
+    out = ref_est_update(state, est_cfg, LEG_B, 100, 1'b1);
+    expect_eq("cleared basket waits for leg c", out.sampled, 0);
+  endtask
 
   // ---------------------------------------------------------------------------
   // Frames
@@ -716,6 +781,117 @@ module tb_refmodel;
     expect_eq("still pending", model.pair_state(0), PST_PENDING);
   endtask
 
+  // Pair 0 of configure() becomes a basket with leg c on instrument 300 in
+  // slot 3 and beta_c -1.0, so leg c is sold on a short-spread entry with
+  // quantity 10. The entry is the same move of leg a as the pair's.
+  task automatic configure_basket(ut_ref_model model, int unsigned limit_c);
+    logic [31:0] data;
+    bit error;
+    configure(model);
+    apb(model, 32'h080, 300);
+    apb(model, 32'h084, 3 << 16);
+    apb(model, 32'h090, 32'h8000_0003);
+    apb(model, 32'h1800C, limit_c);
+    apb(model, 32'h1A000, (1 << 16) | 3);
+    apb(model, 32'h1A004, 32'hF000);
+    void'(model.apb_read(32'h1A008, apb_cycle, data, error));
+    expect_eq("QTY_C", data[23:0], 10);
+    expect_eq("BETA_C_NEG", data[31], 1);
+    void'(model.apb_read(32'h10038, apb_cycle, data, error));
+    expect_eq("leg c is structural", data[1:0], 2'b11);
+    void'(model.apb_read(32'h1B000, apb_cycle, data, error));
+    expect_eq("active LEG_C before the commit", data, 0);
+    apb(model, 32'h200, 1);
+    apb(model, 32'h030, 2);
+    model.advance(apb_cycle + 50);
+    apb_cycle += 50;
+    apb(model, 32'h200, 0);
+    apb_cycle += 100;
+    model.advance(apb_cycle);
+    void'(model.apb_read(32'h1B000, apb_cycle, data, error));
+    expect_eq("active LEG_C", data, (1 << 16) | 3);
+  endtask
+
+  function automatic ut_ref_frame basket_open_frame(int unsigned line, cycle_t start);
+    byte unsigned body[$];
+    add_status(body, 100, TRD_OPEN);
+    add_status(body, 200, TRD_OPEN);
+    add_status(body, 300, TRD_OPEN);
+    add_bbo(body, 200, 5, 5, 99, 101);
+    add_bbo(body, 100, 5, 5, 99, 101);
+    add_bbo(body, 300, 5, 5, 99, 101);
+    return make_frame(line, 1000, 6, body, start);
+  endfunction
+
+  task automatic basket_entry();
+    ut_ref_model model = new();
+    ut_ref_burst burst;
+    ut_ref_decision records[$];
+    ut_ref_group group;
+    logic [31:0] data;
+    bit error;
+
+    expect_eq("basket window offset 0xC unmapped", model.apb_write(32'h1A00C, 0, 100), 1);
+    expect_eq("QTY_C read only", model.apb_write(32'h1A008, 0, 100), 1);
+    expect_eq("active basket window read only", model.apb_write(32'h1B000, 0, 100), 1);
+    configure_basket(model, 100);
+    model.feed_frame(basket_open_frame(0, 4000));
+    model.feed_frame(move_frame(0, 4100));
+    model.advance(4300);
+    void'(model.pop_burst(burst));
+    expect_eq("basket burst", model.pop_burst(burst), 1);
+    group = burst.group[0];
+    expect_eq("basket legs", group.legs, 3);
+    expect_eq("basket leg a sells", group.side[0], SIDE_SELL);
+    expect_eq("basket leg b buys", group.side[1], SIDE_BUY);
+    expect_eq("basket leg c sells", group.side[2], SIDE_SELL);
+    expect_eq("basket leg c price", group.price[2], 99);
+    expect_eq("basket leg c quantity", group.qty[2], 10);
+    expect_eq("record leg c byte 4", group.record[2][39:32], 2);
+    expect_eq("record leg c slot", group.record[2][303:288], 3);
+    expect_eq("record leg c instrument", group.record[2][95:64], 300);
+    expect_eq("open sell on slot 3", model.position(3).open_sell, 10);
+
+    // Every leg final; a report naming leg 3 is dropped
+    model.report('{leg_hi: 1, reject: 0, final_rpt: 1, leg_lo: 1, qty: 10, order_id: 0}, 4400);
+    model.report('{leg_hi: 0, reject: 0, final_rpt: 1, leg_lo: 0, qty: 10, order_id: 0}, 4410);
+    model.report('{leg_hi: 0, reject: 0, final_rpt: 1, leg_lo: 1, qty: 10, order_id: 0}, 4420);
+    model.advance(4440);
+    expect_eq("pending until leg c", model.pair_state(0), PST_PENDING);
+    model.report('{leg_hi: 1, reject: 0, final_rpt: 1, leg_lo: 0, qty: 10, order_id: 0}, 4450);
+    model.advance(4500);
+    expect_eq("basket short", model.pair_state(0), PST_SHORT);
+    expect_eq("basket not legged", model.pair[0].legged, 0);
+    expect_eq("position slot 3", model.position(3).position, -10);
+    expect_eq("leg 3 unmatched", model.counter(ST_RPT_UNMATCHED), 1);
+    model.take_log(records);
+    expect_eq("one record", records.size(), 1);
+    expect_eq("record legs", records[0].legs, 3);
+
+    // Leg c half filled against a zero tolerance: legged, and the kill trips
+    model = new();
+    configure_basket(model, 100);
+    model.feed_frame(basket_open_frame(0, 4000));
+    model.feed_frame(move_frame(0, 4100));
+    model.advance(4300);
+    model.report('{leg_hi: 0, reject: 0, final_rpt: 1, leg_lo: 0, qty: 10, order_id: 0}, 4400);
+    model.report('{leg_hi: 0, reject: 0, final_rpt: 1, leg_lo: 1, qty: 10, order_id: 0}, 4410);
+    model.report('{leg_hi: 1, reject: 0, final_rpt: 1, leg_lo: 0, qty: 5, order_id: 0}, 4420);
+    model.advance(4500);
+    expect_eq("leg c legged", model.pair[0].legged, 1);
+    expect_eq("legged basket kills", model.kill(), 1);
+
+    // Leg c over its limit is a position reject
+    model = new();
+    configure_basket(model, 5);
+    model.feed_frame(basket_open_frame(0, 4000));
+    model.feed_frame(move_frame(0, 4100));
+    model.advance(4300);
+    void'(model.pop_burst(burst));
+    expect_eq("no basket burst", model.pop_burst(burst), 0);
+    expect_eq("leg c position reject", model.counter(ST_REJ_POSITION), 1);
+  endtask
+
   // Parser timing from the feed protocol's example: the count field ends in
   // word 12, so the header reaches the arbiter in the cycle after it, and the
   // first message's first field (bytes 58 to 61) ends in word 15
@@ -771,10 +947,10 @@ module tb_refmodel;
     model.pair[3].cfg_qty_b = 150;
     model.pair[3].cfg_tol = 10;
     model.pair[3].action = ACT_ENTER_LONG;
-    model.pair[3].held = '{100, 138};
+    model.pair[3].held = '{100, 138, 0};
     model.pair_finish(3, 10000, 10000);
     expect_eq("fills 100 and 138 legged", model.pair[3].legged, 1);
-    model.pair[3].held = '{100, 141};
+    model.pair[3].held = '{100, 141, 0};
     model.pair_finish(3, 10000, 10000);
     expect_eq("fills 100 and 141 within", model.pair[3].legged, 0);
   endtask
@@ -795,6 +971,8 @@ module tb_refmodel;
     parser_example();
     long_frame();
     hand_estimator();
+    hand_basket_estimator();
+    basket_entry();
     replay_estimator();
     $display("%0d passed, %0d failed", passed, failed);
     if (failed > 0) $error("reference model self-test failed");

@@ -10,7 +10,9 @@ endfunction
 
 function automatic ref_est_cfg_t ref_est_cfg(ref_pair_cfg_t cfg);
   ref_est_cfg_t est;
+  est.basket = cfg.basket;
   est.beta = int'(ref_sext(longint'(cfg.beta), BETA_W));
+  est.beta_c = cfg.basket ? int'(ref_sext(longint'(cfg.beta_c), BETA_W)) : 0;
   est.k = cfg.k;
   est.theta_in2 = (cfg.theta_in & 32'hff) * (cfg.theta_in & 32'hff);
   est.theta_out2 = (cfg.theta_out & 32'hff) * (cfg.theta_out & 32'hff);
@@ -22,11 +24,13 @@ endfunction
 function automatic void ref_est_clear(ref ref_est_state_t state);
   state.valid_a = 1'b0;
   state.valid_b = 1'b0;
+  state.valid_c = 1'b0;
   state.seeded = 1'b0;
 endfunction
 
-function automatic longint ref_spread(longint mid_a, longint mid_b, int beta);
-  return ref_sext((mid_a <<< EST_FRAC) - longint'(beta) * mid_b, S_W);
+function automatic longint ref_spread(longint mid_a, longint mid_b, int beta, longint mid_c = 0,
+                                      int beta_c = 0);
+  return ref_sext((mid_a <<< EST_FRAC) - longint'(beta) * mid_b - longint'(beta_c) * mid_c, S_W);
 endfunction
 
 function automatic ref_est_out_t ref_est_out_none();
@@ -44,9 +48,10 @@ function automatic ref_est_out_t ref_est_out_none();
   return out;
 endfunction
 
-// One pair update: store the leg's mid, then sample when both legs are valid
+// One pair update: store the mid in every leg of the mask, then sample when
+// every leg of the entry is valid
 function automatic ref_est_out_t ref_est_update(ref ref_est_state_t state, input ref_est_cfg_t cfg,
-                                                input bit leg_b, input longint mid,
+                                                input leg_mask_t legs, input longint mid,
                                                 input bit tradable);
   ref_est_out_t out;
   longint diff;
@@ -54,17 +59,22 @@ function automatic ref_est_out_t ref_est_update(ref ref_est_state_t state, input
   out = ref_est_out_none();
 
   // Leg store
-  if (leg_b) begin
-    state.mid_b = ref_sext(mid, MID_W);
-    state.valid_b = 1'b1;
-  end else begin
+  if (legs[0]) begin
     state.mid_a = ref_sext(mid, MID_W);
     state.valid_a = 1'b1;
   end
-  if (!(state.valid_a && state.valid_b)) return out;
+  if (legs[1]) begin
+    state.mid_b = ref_sext(mid, MID_W);
+    state.valid_b = 1'b1;
+  end
+  if (legs[2] && cfg.basket) begin
+    state.mid_c = ref_sext(mid, MID_W);
+    state.valid_c = 1'b1;
+  end
+  if (!(state.valid_a && state.valid_b && (state.valid_c || !cfg.basket))) return out;
 
   out.sampled = 1'b1;
-  out.s = ref_spread(state.mid_a, state.mid_b, cfg.beta);
+  out.s = ref_spread(state.mid_a, state.mid_b, cfg.beta, state.mid_c, cfg.beta_c);
 
   // Seeding sample
   if (!state.seeded) begin

@@ -52,23 +52,27 @@ parameter cycle_t RECORD_HELD = '1;
 class ut_ref_pair;
   pair_state_e state;
   pair_state_e prior;
-  int unsigned held[2];
+  int unsigned held[NUM_LEGS];
   bit legged;
   bit beta_neg;
+  bit beta_c_neg;
+  int unsigned legs;
   int unsigned serial;
 
   // Outstanding group
   order_id_t order_id;
   frame_id_t frame_id;
   action_e action;
-  int unsigned qty[2];
-  int unsigned filled[2];
-  bit final_seen[2];
-  side_e side[2];
-  int unsigned slot[2];
+  int unsigned legs_of_group;
+  int unsigned qty[NUM_LEGS];
+  int unsigned filled[NUM_LEGS];
+  bit final_seen[NUM_LEGS];
+  side_e side[NUM_LEGS];
+  int unsigned slot[NUM_LEGS];
   bit sent;
   int unsigned cfg_qty_a;
   int unsigned cfg_qty_b;
+  int unsigned cfg_qty_c;
   int unsigned cfg_tol;
   int unsigned cfg_cooldown;
   cycle_t timer_start;
@@ -86,9 +90,12 @@ class ut_ref_pair;
   function new();
     state = PST_FLAT;
     prior = PST_FLAT;
-    held = '{0, 0};
+    held = '{0, 0, 0};
     legged = 1'b0;
     beta_neg = 1'b0;
+    beta_c_neg = 1'b0;
+    legs = 2;
+    legs_of_group = 2;
     serial = 0;
     sent = 1'b0;
     timed_out = 1'b0;
@@ -103,9 +110,10 @@ endclass
 // Legs of a group whose pair a bad frame end has already freed, or whose
 // release waits for its frame's end
 class ut_ref_early;
-  int unsigned slot[2];
-  side_e side[2];
-  int unsigned qty[2];
+  int unsigned legs;
+  int unsigned slot[NUM_LEGS];
+  side_e side[NUM_LEGS];
+  int unsigned qty[NUM_LEGS];
 endclass
 
 // A report or a release waiting for the FSM's report pipe. A report keeps
@@ -116,9 +124,10 @@ class ut_ref_pipe_item;
   rpt_t report;
   bit taken_ok;
   order_id_t order_id;
-  int unsigned slot[2];
-  side_e side[2];
-  int unsigned qty[2];
+  int unsigned legs;
+  int unsigned slot[NUM_LEGS];
+  side_e side[NUM_LEGS];
+  int unsigned qty[NUM_LEGS];
 endclass
 
 // Position update on its way from the report pipe to risk's write port
@@ -139,7 +148,7 @@ class ut_ref_timed;
   cycle_t cycle;
   ut_ref_group group;
   ref_risk_cfg_t risk;
-  longint unsigned limit[2];
+  longint unsigned limit[NUM_LEGS];
   int unsigned pair_rate;
   int unsigned pair_burst;
   frame_id_t frame_id;
@@ -157,7 +166,7 @@ class ut_ref_timed;
   epoch_t epoch;
   seq_t seq;
   int unsigned msg_idx;
-  ref_quote_t quote[2];
+  ref_quote_t quote[NUM_LEGS];
   ref_pair_cfg_t cfg;
 endclass
 
@@ -258,10 +267,10 @@ class ut_ref_model;
 
   // Pair estimator state, speculative within a frame
   ref_est_state_t est[NUM_PAIRS];
-  ref_quote_t quote[NUM_PAIRS][2];
+  ref_quote_t quote[NUM_PAIRS][NUM_LEGS];
   int unsigned est_gen[NUM_PAIRS];
   ref_est_state_t est_saved[int unsigned];
-  ref_quote_t quote_saved[int unsigned][2];
+  ref_quote_t quote_saved[int unsigned][NUM_LEGS];
   int unsigned gen_saved[int unsigned];
 
   // Decision path
@@ -282,6 +291,7 @@ class ut_ref_model;
   longint tat_global;
   longint tat_pair[NUM_PAIRS];
   cycle_t risk_last_start;
+  int unsigned risk_last_span;
   cycle_t last_result_cycle;
   cycle_t risk_starts[$];
   bit risk_result_at[cycle_t];
@@ -299,7 +309,8 @@ class ut_ref_model;
   // decisions use
   ut_ref_pipe_item pipe_reports[$];
   ut_ref_pipe_item pipe_releases[$];
-  ut_ref_pipe_item pipe_leg_b;
+  ut_ref_pipe_item pipe_release;
+  int unsigned pipe_release_next;
   cycle_t pipe_time;
   cycle_t pipe_pair_next[NUM_PAIRS];
   ut_ref_pos_upd pos_fsm_q[$];
@@ -417,8 +428,7 @@ class ut_ref_model;
       drain_req[p] = 1'b0;
       drained_seen[p] = 1'b0;
       est[p] = '{default: 0};
-      quote[p][0] = '{default: 0};
-      quote[p][1] = '{default: 0};
+      foreach (quote[p][leg]) quote[p][leg] = '{default: 0};
       est_gen[p] = 0;
       pair[p] = new();
       tat_pair[p] = longint'(cycle);
@@ -496,9 +506,11 @@ class ut_ref_model;
     gen_saved.delete();
     tat_global = longint'(cycle);
     risk_last_start = 0;
+    risk_last_span = 2;
     pipe_reports.delete();
     pipe_releases.delete();
-    pipe_leg_b = null;
+    pipe_release = null;
+    pipe_release_next = 0;
     pipe_time = cycle;
     foreach (pipe_pair_next[p]) pipe_pair_next[p] = 0;
     pos_fsm_q.delete();
@@ -834,6 +846,7 @@ class ut_ref_model;
     if (addr >= 32'h1400 && addr < 32'h1500) return 1'b1;
     if (addr >= 32'h10000 && addr < 32'h18000 && addr[5:0] != 6'h3c) return 1'b1;
     if (addr >= 32'h18000 && addr < 32'h1A000) return 1'b1;
+    if (addr >= 32'h1A000 && addr < 32'h1C000 && addr[3:0] != 4'hc) return 1'b1;
     return 1'b0;
   endfunction
 
@@ -850,6 +863,8 @@ class ut_ref_model;
     if (addr >= 32'h10000 && addr < 32'h14000 && addr[5:0] >= 6'h2c) return 1'b1;
     if (addr >= 32'h14000 && addr < 32'h18000) return 1'b1;
     if (addr >= 32'h19000 && addr < 32'h1A000) return 1'b1;
+    if (addr >= 32'h1A000 && addr < 32'h1B000 && addr[3:0] == 4'h8) return 1'b1;
+    if (addr >= 32'h1B000 && addr < 32'h1C000) return 1'b1;
     return 1'b0;
   endfunction
 
@@ -863,6 +878,7 @@ class ut_ref_model;
     slverr = !mapped(addr);
     if (slverr) return 1'b1;
     if (addr >= 32'h10000 && addr < 32'h18000) return read_pair(addr, data);
+    if (addr >= 32'h1A000 && addr < 32'h1C000) return read_basket(addr, data);
     if (addr >= 32'h18000 && addr < 32'h19000) begin
       int unsigned slot = (addr - 32'h18000) >> 2;
       data = 32'(limit_pending[slot] ? limit_shadow[slot] : limit_active[slot]);
@@ -980,6 +996,21 @@ class ut_ref_model;
     return 1'b1;
   endfunction
 
+  // Basket window: leg c's fields of the same entry and banks
+  function bit read_basket(logic [31:0] addr, output logic [31:0] data);
+    bit active_window = addr >= 32'h1B000;
+    int unsigned index = (addr - (active_window ? 32'h1B000 : 32'h1A000)) >> 4;
+    ref_pair_cfg_t cfg = (!active_window && pair_pending[index]) ? pair_shadow[index] :
+                                                                     pair_active[index];
+    data = '0;
+    case (addr[3:0])
+      4'h0: data = {15'd0, cfg.basket, 6'd0, 10'(cfg.slot_c)};
+      4'h4: data = {16'd0, 16'(cfg.beta_c)};
+      default: data = {cfg.beta_c_neg, 7'd0, 24'(cfg.qty_c)};
+    endcase
+    return 1'b1;
+  endfunction
+
   function bit read_counter(logic [31:0] addr, output logic [31:0] data);
     longint unsigned value;
     if (addr >= 32'h1400) begin
@@ -1069,7 +1100,11 @@ class ut_ref_model;
 
   function void apply_write(logic [31:0] addr, logic [31:0] data, cycle_t cycle);
     if (addr >= 32'h10000 && addr < 32'h14000) begin
-      write_pair((addr - 32'h10000) >> 6, addr[5:0], data);
+      write_pair((addr - 32'h10000) >> 6, {1'b0, addr[5:0]}, data);
+      return;
+    end
+    if (addr >= 32'h1A000 && addr < 32'h1B000) begin
+      write_pair((addr - 32'h1A000) >> 4, {3'b100, addr[3:0]}, data);
       return;
     end
     if (addr >= 32'h18000 && addr < 32'h19000) begin
@@ -1191,46 +1226,60 @@ class ut_ref_model;
     return cfg;
   endfunction
 
-  // Shadow write with the derived words
-  function void write_pair(int unsigned index, logic [5:0] offset, logic [31:0] data);
+  // Shadow write with the derived words. Offsets from 0x40 on are the
+  // basket window's, which shares the entry's banks and flags.
+  function void write_pair(int unsigned index, logic [6:0] offset, logic [31:0] data);
     ref_pair_cfg_t cfg;
     ref_pair_cfg_t active = pair_active[index];
-    longint unsigned qty_b;
     bit structural;
 
     cfg = pair_pending[index] ? pair_shadow[index] : active;
     case (offset)
-      6'h00: cfg.enable = data[0];
-      6'h04: begin
+      7'h00: cfg.enable = data[0];
+      7'h04: begin
         cfg.slot_a = data[9:0];
         cfg.slot_b = data[25:16];
       end
-      6'h08: cfg.beta = int'(signed'(data[15:0]));
-      6'h0c: cfg.k = data[4:0];
-      6'h10: begin
+      7'h08: cfg.beta = int'(signed'(data[15:0]));
+      7'h0c: cfg.k = data[4:0];
+      7'h10: begin
         cfg.theta_in = data[7:0];
         cfg.theta_out = data[15:8];
       end
-      6'h14: cfg.size = data[23:0];
-      6'h18: cfg.hedge_tol = data[23:0];
-      6'h1c: cfg.warm_len = data[15:0];
-      6'h20: cfg.cooldown = data[15:0];
-      6'h24: cfg.seed_var = data;
-      default: begin
+      7'h14: cfg.size = data[23:0];
+      7'h18: cfg.hedge_tol = data[23:0];
+      7'h1c: cfg.warm_len = data[15:0];
+      7'h20: cfg.cooldown = data[15:0];
+      7'h24: cfg.seed_var = data;
+      7'h28: begin
         cfg.rate = data[15:0];
         cfg.burst = data[31:16];
       end
+      7'h40: begin
+        cfg.slot_c = data[9:0];
+        cfg.basket = data[16];
+      end
+      7'h44: cfg.beta_c = int'(signed'(data[15:0]));
+      default: ;
     endcase
 
-    qty_b = (longint'(cfg.size) * (cfg.beta < 0 ? -cfg.beta : cfg.beta) + 2048) >> 12;
-    cfg.qty_b = qty_b > 24'hff_ffff ? 24'hff_ffff : int'(qty_b);
+    cfg.qty_b = hedge_qty(cfg.size, cfg.beta);
     cfg.beta_neg = cfg.beta < 0;
+    cfg.qty_c = hedge_qty(cfg.size, cfg.beta_c);
+    cfg.beta_c_neg = cfg.beta_c < 0;
     structural = cfg.slot_a != active.slot_a || cfg.slot_b != active.slot_b ||
-                 cfg.beta != active.beta;
+                 cfg.beta != active.beta || cfg.slot_c != active.slot_c ||
+                 cfg.basket != active.basket || cfg.beta_c != active.beta_c;
     cfg.gen = (structural || cfg.enable != active.enable) ? (active.gen + 1) % 256 : active.gen;
     pair_shadow[index] = cfg;
     pair_pending[index] = 1'b1;
     pair_struct[index] = structural;
+  endfunction
+
+  // Order quantity of a hedged leg, SIZE * |beta| rounded and saturated
+  function int unsigned hedge_qty(int unsigned size, int beta);
+    longint unsigned qty = (longint'(size) * (beta < 0 ? -beta : beta) + 2048) >> 12;
+    return qty > 24'hff_ffff ? 24'hff_ffff : int'(qty);
   endfunction
 
   function bit drained(int unsigned index);
@@ -1593,20 +1642,23 @@ class ut_ref_model;
       return;
     end
 
+    // One update an entry, with every leg whose slot is this one in its mask
     for (int lane = 0; lane < FANOUT; lane++) begin
       int index = fanout[slot][lane];
       ref_pair_cfg_t cfg;
-      bit leg_b;
-      bit tradable;
-      int unsigned other;
+      leg_mask_t legs;
+      int unsigned leg_slot[NUM_LEGS];
+      bit tradable = 1'b1;
       if (index < 0) continue;
       cfg = pair_active[index];
-      if (!cfg.enable || (slot != cfg.slot_a && slot != cfg.slot_b)) continue;
-      leg_b = slot != cfg.slot_a;
-      other = leg_b ? cfg.slot_a : cfg.slot_b;
-      tradable = status[slot] == TRD_OPEN && status[other] == TRD_OPEN && !stale[other];
+      leg_slot = '{cfg.slot_a, cfg.slot_b, cfg.slot_c};
+      legs = '0;
+      for (int leg = 0; leg < entry_legs(cfg); leg++) legs[leg] = leg_slot[leg] == slot;
+      if (!cfg.enable || legs == '0) continue;
+      for (int leg = 0; leg < entry_legs(cfg); leg++)
+        if (status[leg_slot[leg]] != TRD_OPEN || stale[leg_slot[leg]]) tradable = 1'b0;
       if (lane_count == 0) msg_first_lane[msg_key(cur_seq, cur_msg)] = lane;
-      pair_update(index, leg_b, tradable, tok, lane_count, lane);
+      pair_update(index, legs, tradable, tok, lane_count, lane);
       lane_count++;
       msg_lanes[msg_key(cur_seq, cur_msg)] = lane_count;
     end
@@ -1615,12 +1667,15 @@ class ut_ref_model;
   function void save_pair(int unsigned index);
     if (est_saved.exists(index)) return;
     est_saved[index] = est[index];
-    quote_saved[index][0] = quote[index][0];
-    quote_saved[index][1] = quote[index][1];
+    quote_saved[index] = quote[index];
     gen_saved[index] = est_gen[index];
   endfunction
 
-  function void pair_update(int unsigned index, bit leg_b, bit tradable, ut_ref_tok tok,
+  function int unsigned entry_legs(ref_pair_cfg_t cfg);
+    return cfg.basket ? 3 : 2;
+  endfunction
+
+  function void pair_update(int unsigned index, leg_mask_t legs, bit tradable, ut_ref_tok tok,
                             int unsigned lane, int unsigned fanout_lane);
     ref_pair_cfg_t cfg = pair_active[index];
     ref_est_out_t out;
@@ -1631,11 +1686,14 @@ class ut_ref_model;
       ref_est_clear(est[index]);
       est_gen[index] = cfg.gen;
     end
-    quote[index][leg_b].slot = slot;
-    quote[index][leg_b].inst_id = book_id[slot];
-    quote[index][leg_b].bid = book_bid[slot];
-    quote[index][leg_b].ask = book_ask[slot];
-    out = ref_est_update(est[index], ref_est_cfg(cfg), leg_b,
+    for (int leg = 0; leg < NUM_LEGS; leg++) begin
+      if (!legs[leg]) continue;
+      quote[index][leg].slot = slot;
+      quote[index][leg].inst_id = book_id[slot];
+      quote[index][leg].bid = book_bid[slot];
+      quote[index][leg].ask = book_ask[slot];
+    end
+    out = ref_est_update(est[index], ref_est_cfg(cfg), legs,
                          longint'(book_bid[slot]) + longint'(book_ask[slot]), tradable);
     if (!out.sampled) return;
 
@@ -1656,12 +1714,10 @@ class ut_ref_model;
       item.seq = cur_seq;
       item.msg_idx = cur_msg;
       item.frame_id = cur_frame_id;
-      item.quote[0] = quote[index][0];
-      item.quote[1] = quote[index][1];
+      item.quote = quote[index];
       item.cfg = cfg;
       item.risk = risk_active;
-      item.limit[0] = limit_active[quote[index][0].slot];
-      item.limit[1] = limit_active[quote[index][1].slot];
+      foreach (item.limit[leg]) item.limit[leg] = limit_active[quote[index][leg].slot];
       item.pair_rate = cfg.rate;
       item.pair_burst = cfg.burst;
       insert_timed(item);
@@ -1693,8 +1749,7 @@ class ut_ref_model;
       foreach (status_saved[slot]) status[slot] = status_saved[slot];
       foreach (est_saved[index]) begin
         est[index] = est_saved[index];
-        quote[index][0] = quote_saved[index][0];
-        quote[index][1] = quote_saved[index][1];
+        quote[index] = quote_saved[index];
         est_gen[index] = gen_saved[index];
       end
     end
@@ -1815,7 +1870,7 @@ class ut_ref_model;
     group.order_id = order_id_t'((index << 24) | (state.serial & 24'hff_ffff));
     group.pair = index;
     group.action = action;
-    group.legs = 2;
+    group.legs = exit_action ? state.legs : entry_legs(cfg);
     group.epoch = item.epoch;
     group.seq = item.seq;
     group.msg_idx = item.msg_idx;
@@ -1825,29 +1880,49 @@ class ut_ref_model;
     group.tag = item.tag;
     group.decisive_cycle = item.port_cycle;
 
-    // Sides and quantities
+    // Sides and quantities. Legs b and c take the side opposite to leg a's,
+    // or the same side when their beta is negative.
+    group.side = '{SIDE_BUY, SIDE_BUY, SIDE_BUY};
+    group.qty = '{0, 0, 0};
     if (!exit_action) begin
       bit long_spread = action == ACT_ENTER_LONG;
       group.side[0] = long_spread ? SIDE_BUY : SIDE_SELL;
       group.side[1] = (long_spread ^ cfg.beta_neg) ? SIDE_SELL : SIDE_BUY;
       group.qty[0] = cfg.size;
       group.qty[1] = cfg.qty_b;
+      if (group.legs == 3) begin
+        group.side[2] = (long_spread ^ cfg.beta_c_neg) ? SIDE_SELL : SIDE_BUY;
+        group.qty[2] = cfg.qty_c;
+      end
       state.beta_neg = cfg.beta_neg;
+      state.beta_c_neg = cfg.beta_c_neg;
+      state.legs = group.legs;
     end else begin
       group.side[0] = from_long ? SIDE_SELL : SIDE_BUY;
       group.side[1] = (from_long ^ state.beta_neg) ? SIDE_BUY : SIDE_SELL;
       group.qty[0] = state.held[0];
       group.qty[1] = state.held[1];
+      if (group.legs == 3) begin
+        group.side[2] = (from_long ^ state.beta_c_neg) ? SIDE_BUY : SIDE_SELL;
+        group.qty[2] = state.held[2];
+      end
     end
-    for (int leg = 0; leg < 2; leg++) begin
+    for (int leg = 0; leg < NUM_LEGS; leg++) begin
       ref_quote_t leg_quote = item.quote[leg];
+      if (leg >= group.legs) begin
+        group.slot[leg] = 0;
+        group.inst_id[leg] = '0;
+        group.price[leg] = 0;
+        group.mid[leg] = 0;
+        group.record[leg] = '0;
+        continue;
+      end
       group.slot[leg] = leg_quote.slot;
       group.inst_id[leg] = leg_quote.inst_id;
       group.price[leg] = group.side[leg] == SIDE_BUY ? leg_quote.ask : leg_quote.bid;
       group.mid[leg] = longint'(leg_quote.bid) + longint'(leg_quote.ask);
+      group.record[leg] = record(group, leg);
     end
-    group.record[0] = record(group, 0);
-    group.record[1] = record(group, 1);
 
     // The pair waits for the outcome, and its group takes a release record
     state.prior = state.state;
@@ -1858,16 +1933,20 @@ class ut_ref_model;
     state.order_id = group.order_id;
     state.frame_id = group.frame_id;
     state.action = action;
+    state.legs_of_group = group.legs;
     state.qty = group.qty;
-    state.filled = '{0, 0};
-    state.final_seen[0] = group.qty[0] == 0 && exit_action;
-    state.final_seen[1] = group.qty[1] == 0 && exit_action;
+    state.filled = '{0, 0, 0};
+    // A leg of quantity zero in an exit is final from the start, and a pair
+    // has no leg c
+    foreach (state.final_seen[leg])
+      state.final_seen[leg] = leg >= group.legs || (group.qty[leg] == 0 && exit_action);
     state.side = group.side;
     state.slot = group.slot;
     state.sent = 1'b0;
     state.timed_out = 1'b0;
     state.cfg_qty_a = cfg.size;
     state.cfg_qty_b = cfg.qty_b;
+    state.cfg_qty_c = cfg.qty_c;
     state.cfg_tol = cfg.hedge_tol;
     state.cfg_cooldown = cfg.cooldown;
     stat[ST_DECISIONS]++;
@@ -1881,7 +1960,8 @@ class ut_ref_model;
     cycle_t start = signal_item.cycle;
     ut_ref_timed moved[$];
     int unsigned waiting_count = 0;
-    if (risk_last_start != 0 && start < risk_last_start + 2) start = risk_last_start + 2;
+    if (risk_last_start != 0 && start < risk_last_start + risk_last_span)
+      start = risk_last_start + risk_last_span;
 
     // Risk's input queue: decisions that have not started by this one's
     // arrival. Tokens in the queue are not counted here.
@@ -1893,6 +1973,7 @@ class ut_ref_model;
     end
     risk_starts.push_back(start);
     risk_last_start = start;
+    risk_last_span = group.legs;
     group.result_cycle = start + RISK_LAT;
     risk_result_at[group.result_cycle] = 1'b1;
     item.frame_end = 1'b0;
@@ -1952,29 +2033,33 @@ class ut_ref_model;
     ref_risk_cfg_t risk_cfg = item.risk;
     bit entry = group.action == ACT_ENTER_LONG || group.action == ACT_ENTER_SHORT;
     longint unsigned open_total = 0;
+    longint unsigned group_total = 0;
     if (kill_at(result - 1) || result < init_cycle) return REJ_KILL;
-    for (int leg = 0; leg < 2; leg++) begin
+    for (int leg = 0; leg < group.legs; leg++) begin
       if (group.qty[leg] > risk_cfg.max_qty || (entry && group.qty[leg] == 0)) return REJ_SIZE;
     end
-    for (int leg = 0; leg < 2; leg++) begin
+    for (int leg = 0; leg < group.legs; leg++) begin
       longint gap = 2 * longint'(group.price[leg]) - group.mid[leg];
       if (gap < 0) gap = -gap;
       if (gap > 2 * longint'(risk_cfg.band)) return REJ_BAND;
     end
     if (!entry) return REJ_NONE;
-    for (int leg = 0; leg < 2; leg++) begin
+
+    // A leg counts the quantity of every other leg on its slot and side
+    for (int leg = 0; leg < group.legs; leg++) begin
       int unsigned slot = group.slot[leg];
-      longint qty = group.qty[leg];
+      longint qty = 0;
       longint limit_value = longint'(item.limit[leg]);
-      if (leg == 1 && group.slot[0] == slot && group.side[0] == group.side[1]) qty += group.qty[0];
+      for (int other = 0; other < group.legs; other++)
+        if (group.slot[other] == slot && group.side[other] == group.side[leg]) qty += group.qty[other];
       if (group.side[leg] == SIDE_BUY && position_of[slot] + longint'(open_buy[slot]) + qty > limit_value)
         return REJ_POSITION;
       if (group.side[leg] == SIDE_SELL && position_of[slot] - longint'(open_sell[slot]) - qty < -limit_value)
         return REJ_POSITION;
     end
     foreach (open_buy[i]) open_total += open_buy[i] + open_sell[i];
-    if (gross() + open_total + group.qty[0] + group.qty[1] > risk_cfg.gross_limit)
-      return REJ_GROSS;
+    for (int leg = 0; leg < group.legs; leg++) group_total += group.qty[leg];
+    if (gross() + open_total + group_total > risk_cfg.gross_limit) return REJ_GROSS;
     if (!bucket_ok(tat_global, risk_cfg.rate, risk_cfg.burst, result)) return REJ_RATE_GLOBAL;
     if (!bucket_ok(tat_pair[group.pair], item.pair_rate, item.pair_burst, result))
       return REJ_RATE_PAIR;
@@ -2010,9 +2095,10 @@ class ut_ref_model;
     end
 
     // Leg a's reservation takes the write port in the result cycle and leg
-    // b's in the next
-    risk_write_busy[result] = 1'b1;
-    risk_write_busy[result + 1] = 1'b1;
+    // b's in the next. A basket writes each of its slots once, so legs that
+    // share a slot leave a cycle of its three free.
+    for (int write = 0; write < reservation_writes(group); write++)
+      risk_write_busy[result + write] = 1'b1;
 
     // Reservation and tokens. A decision of a frame whose bad end has
     // already passed the model's FSM is taken back with the rest of its
@@ -2021,7 +2107,7 @@ class ut_ref_model;
       if (verbose) $display("model: order %08h of bad frame %0d taken back at once", group.order_id,
                             group.frame_id);
     end else begin
-      for (int leg = 0; leg < 2; leg++) reserve(group.slot[leg], group.side[leg], group.qty[leg]);
+      for (int leg = 0; leg < group.legs; leg++) reserve(group.slot[leg], group.side[leg], group.qty[leg]);
       frame_passed[group.frame_id].push_back(group);
     end
     if (entry) begin
@@ -2032,6 +2118,17 @@ class ut_ref_model;
                                 longint'(result)) + item.pair_rate;
     end
     build(group, result + 1);
+  endfunction
+
+  function int unsigned reservation_writes(ut_ref_group group);
+    int unsigned writes = 0;
+    if (group.legs == 2) return 2;
+    for (int leg = 0; leg < group.legs; leg++) begin
+      bit seen = 1'b0;
+      for (int other = 0; other < leg; other++) seen |= group.slot[other] == group.slot[leg];
+      if (!seen) writes++;
+    end
+    return writes;
   endfunction
 
   function void reserve(int unsigned slot, side_e side, int unsigned qty);
@@ -2381,6 +2478,7 @@ class ut_ref_model;
         continue;
       end
       early = new();
+      early.legs = state.legs_of_group;
       early.slot = state.slot;
       early.side = state.side;
       early.qty = state.qty;
@@ -2409,6 +2507,7 @@ class ut_ref_model;
                           cycle_t cycle);
     ut_ref_pair state = pair[index];
     ut_ref_early legs = new();
+    legs.legs = state.legs_of_group;
     legs.slot = state.slot;
     legs.side = state.side;
     legs.qty = state.qty;
@@ -2436,7 +2535,7 @@ class ut_ref_model;
     if (!good && frame_passed.exists(frame_id)) begin
       foreach (frame_passed[frame_id][i]) begin
         ut_ref_group group = frame_passed[frame_id][i];
-        for (int leg = 0; leg < 2; leg++)
+        for (int leg = 0; leg < group.legs; leg++)
           pos_update(group.slot[leg], group.side[leg], 0, group.qty[leg], cycle);
       end
     end
@@ -2519,7 +2618,7 @@ class ut_ref_model;
     state.sent = 1'b1;
     state.timer_start = cycle;
     waiting[index] = 1'b1;
-    if (state.final_seen[0] && state.final_seen[1]) pair_finish(index, cycle, cycle);
+    if (all_final(state)) pair_finish(index, cycle, cycle);
   endfunction
 
   // A report taken in cycle t belongs to an outstanding group only if the
@@ -2555,6 +2654,7 @@ class ut_ref_model;
     item.ready = ready;
     item.pair = index;
     item.order_id = order_id;
+    item.legs = legs.legs;
     item.slot = legs.slot;
     item.side = legs.side;
     item.qty = legs.qty;
@@ -2578,7 +2678,7 @@ class ut_ref_model;
 
   function void pipe_run(cycle_t to);
     while (pipe_time < to) begin
-      if (pipe_reports.size() == 0 && pipe_releases.size() == 0 && pipe_leg_b == null &&
+      if (pipe_reports.size() == 0 && pipe_releases.size() == 0 && pipe_release == null &&
           pos_fsm_q.size() == 0 && pos_risk_q.size() == 0) begin
         cycle_t busy;
         while (risk_write_busy.first(busy) && busy <= to) risk_write_busy.delete(busy);
@@ -2608,10 +2708,11 @@ class ut_ref_model;
       pos_risk_q.push_back(update);
     end
 
-    // One item of the pipe
-    if (pipe_leg_b != null) begin
-      pipe_release_leg(pipe_leg_b, 1, cycle);
-      pipe_leg_b = null;
+    // One item of the pipe: a release goes on with its next leg
+    if (pipe_release != null) begin
+      pipe_release_leg(pipe_release, pipe_release_next, cycle);
+      pipe_release_next++;
+      if (pipe_release_next == pipe_release.legs) pipe_release = null;
       return;
     end
     foreach (pipe_releases[i]) begin
@@ -2620,14 +2721,16 @@ class ut_ref_model;
       if (pick < 0 || release_key(item) < release_key(pipe_releases[pick])) pick = i;
     end
     if (pick >= 0) begin
-      // The lowest release waits for its pair and for room for both its
+      // The lowest release waits for its pair and for room for all its
       // legs, and holds back every other item meanwhile
-      if (pipe_pair_next[pipe_releases[pick].pair] > cycle || pos_fsm_q.size() + 2 > POS_QUEUE_DEPTH)
+      if (pipe_pair_next[pipe_releases[pick].pair] > cycle ||
+          pos_fsm_q.size() + pipe_releases[pick].legs > POS_QUEUE_DEPTH)
         return;
-      pipe_leg_b = pipe_releases[pick];
+      pipe_release = pipe_releases[pick];
       pipe_releases.delete(pick);
-      if (cycle - pipe_leg_b.ready > release_wait_max) release_wait_max = cycle - pipe_leg_b.ready;
-      pipe_release_leg(pipe_leg_b, 0, cycle);
+      if (cycle - pipe_release.ready > release_wait_max) release_wait_max = cycle - pipe_release.ready;
+      pipe_release_leg(pipe_release, 0, cycle);
+      pipe_release_next = 1;
       return;
     end
     if (pipe_reports.size() == 0 || pos_fsm_q.size() >= POS_QUEUE_DEPTH) return;
@@ -2653,11 +2756,12 @@ class ut_ref_model;
     pos_fsm_q.push_back(update);
   endfunction
 
-  // A release's record is free once the pipe has taken its second leg
+  // A release takes one cycle a leg, and its record is free once the pipe
+  // has taken its last leg
   function void pipe_release_leg(ut_ref_pipe_item item, int unsigned leg, cycle_t cycle);
     pipe_pair_next[item.pair] = cycle + REPORT_SPACING;
     queue_pos(item.slot[leg], item.side[leg], 0, item.qty[leg], cycle);
-    if (leg == 1) begin
+    if (leg + 1 == item.legs) begin
       if (verbose)
         $display("model: release of order %08h done at cycle %0d, waiting since %0d", item.order_id,
                  cycle, item.ready);
@@ -2666,7 +2770,8 @@ class ut_ref_model;
   endfunction
 
   // A report on a leg that has had its final report, a leg of quantity zero
-  // included, is dropped and counted too
+  // included, is dropped and counted too, and so is one on a leg the group
+  // does not have
   function void pipe_report(ut_ref_pipe_item item, cycle_t cycle);
     rpt_t report_in = item.report;
     int unsigned index = item.pair;
@@ -2678,7 +2783,7 @@ class ut_ref_model;
 
     pipe_pair_next[index] = cycle + REPORT_SPACING;
     if (!item.taken_ok || state.state != PST_PENDING || state.order_id != report_in.order_id ||
-        leg >= 2 || state.final_seen[leg]) begin
+        leg >= state.legs_of_group || state.final_seen[leg]) begin
       if (verbose) $display("model: report for order %08h dropped at cycle %0d", report_in.order_id,
                             cycle);
       stat[ST_RPT_UNMATCHED]++;
@@ -2693,7 +2798,12 @@ class ut_ref_model;
     else state.held[leg] -= fill;
     queue_pos(state.slot[leg], state.side[leg], fill, final_report ? open - fill : 0, cycle);
     if (final_report) state.final_seen[leg] = 1'b1;
-    if (state.final_seen[0] && state.final_seen[1]) pair_finish(index, cycle, cycle + REPORT_EFFECT + 1);
+    if (all_final(state)) pair_finish(index, cycle, cycle + REPORT_EFFECT + 1);
+  endfunction
+
+  function bit all_final(ut_ref_pair state);
+    foreach (state.final_seen[leg]) if (!state.final_seen[leg]) return 1'b0;
+    return 1'b1;
   endfunction
 
   // The group ends with the report in the given cycle, and signals see the
@@ -2703,16 +2813,22 @@ class ut_ref_model;
     longint lhs;
     bit long_side;
     state.left_pending = settled;
-    if (state.held[0] == 0 && state.held[1] == 0) begin
+    if (state.held[0] == 0 && state.held[1] == 0 && state.held[2] == 0) begin
       state.legged = 1'b0;
       start_cooldown(index, settled);
       return;
     end
     long_side = state.action == ACT_ENTER_LONG || (!is_entry(state.action) && state.prior == PST_LONG);
     state.state = long_side ? PST_LONG : PST_SHORT;
-    lhs = longint'(state.held[1]) * state.cfg_qty_a - longint'(state.held[0]) * state.cfg_qty_b;
-    if (lhs < 0) lhs = -lhs;
-    state.legged = lhs > longint'(state.cfg_tol) * state.cfg_qty_a;
+
+    // Legs b and c each against leg a, with the group's own quantities
+    state.legged = 1'b0;
+    for (int leg = 1; leg < state.legs_of_group; leg++) begin
+      longint unsigned qty_x = leg == 1 ? state.cfg_qty_b : state.cfg_qty_c;
+      lhs = longint'(state.held[leg]) * state.cfg_qty_a - longint'(state.held[0]) * longint'(qty_x);
+      if (lhs < 0) lhs = -lhs;
+      if (lhs > longint'(state.cfg_tol) * state.cfg_qty_a) state.legged = 1'b1;
+    end
     if (state.legged) begin
       stat[ST_LEGGED]++;
       irq_status[IRQ_LEGGED] = 1'b1;

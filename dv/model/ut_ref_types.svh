@@ -43,6 +43,11 @@ typedef struct {
   int unsigned gen;
   int unsigned qty_b;
   bit beta_neg;
+  bit basket;
+  int unsigned slot_c;
+  int beta_c;
+  int unsigned qty_c;
+  bit beta_c_neg;
 } ref_pair_cfg_t;
 
 // Global risk values
@@ -54,9 +59,12 @@ typedef struct {
   int unsigned burst;
 } ref_risk_cfg_t;
 
-// Estimator inputs of one pair, fixed point as stored
+// Estimator inputs of one entry, fixed point as stored. beta_c is zero for
+// a pair.
 typedef struct {
+  bit basket;
   int beta;
+  int beta_c;
   int unsigned k;
   int unsigned theta_in2;
   int unsigned theta_out2;
@@ -67,9 +75,11 @@ typedef struct {
 typedef struct {
   bit valid_a;
   bit valid_b;
+  bit valid_c;
   bit seeded;
   longint mid_a;
   longint mid_b;
+  longint mid_c;
   longint mu;
   longint unsigned v;
   int unsigned w;
@@ -89,7 +99,7 @@ typedef struct {
   sig_e sig;
 } ref_est_out_t;
 
-// One leg quote as a pair keeps it
+// One leg quote as an entry keeps it
 typedef struct {
   int unsigned slot;
   inst_id_t inst_id;
@@ -105,7 +115,8 @@ class ut_ref_frame;
   bit mac_err;
 endclass
 
-// One expected two-leg order group
+// One expected order group of two or three legs; leg c is meaningful only
+// when legs is 3
 class ut_ref_group;
   order_id_t order_id;
   int unsigned pair;
@@ -118,13 +129,13 @@ class ut_ref_group;
   int unsigned lane;
   int unsigned fanout_lane;
   msg_tag_t tag;
-  int unsigned slot[2];
-  inst_id_t inst_id[2];
-  side_e side[2];
-  int unsigned qty[2];
-  int price[2];
-  longint mid[2];
-  logic [ORD_W-1:0] record[2];
+  int unsigned slot[NUM_LEGS];
+  inst_id_t inst_id[NUM_LEGS];
+  side_e side[NUM_LEGS];
+  int unsigned qty[NUM_LEGS];
+  int price[NUM_LEGS];
+  longint mid[NUM_LEGS];
+  logic [ORD_W-1:0] record[NUM_LEGS];
   // Port cycle of the decisive ask price's last byte
   cycle_t decisive_cycle;
   // Cycle risk presented its result, as the model times it

@@ -52,6 +52,8 @@ module ut_tb_invariants
   endfunction
 
   function automatic void check_burst(tb_burst b);
+    int unsigned starts[$];
+    int unsigned legs[$];
     if (b.reset_epoch != burst_epoch) begin
       burst_epoch = b.reset_epoch;
       order_id_seen.delete();
@@ -76,16 +78,41 @@ module ut_tb_invariants
                      last_seq));
     last_seq = b.beat[0].rec.seq;
     last_seq_valid = 1;
-    for (int i = 0; i + 1 < b.beat.size(); i += 2) begin
-      ord_rec_t rec = b.beat[i].rec;
+    group_starts(b, starts, legs);
+    foreach (starts[g]) begin
+      ord_rec_t rec = b.beat[starts[g]].rec;
       logic [SEQ_W+MSG_IDX_W+15:0] key = {rec.seq, msg_idx_t'(rec.msg_idx), 16'(rec.pair)};
       if (group_done.exists(key))
         fail($sformatf("second group for one message and pair: %s", rec_str(rec)));
       group_done[key] = 1;
-      if (i >= 2 && rec.msg_idx < b.beat[i-2].rec.msg_idx)
+      if (g >= 1 && rec.msg_idx < b.beat[starts[g-1]].rec.msg_idx)
         fail($sformatf("groups out of message order in a burst: %s", rec_str(rec)));
-      check_epoch(b, i);
+      if (legs[g] < 2 || legs[g] > NUM_LEGS) begin
+        fail($sformatf("group of %0d records in a sent burst: %s", legs[g], rec_str(rec)));
+        continue;
+      end
+      check_epoch(b, starts[g], legs[g]);
       checked_groups++;
+    end
+  endfunction
+
+  // Groups of a burst: a group starts at every leg a record and takes the
+  // records that follow with legs 1 and 2 in turn
+  function automatic void group_starts(tb_burst b, output int unsigned starts[$],
+                                       output int unsigned legs[$]);
+    starts.delete();
+    legs.delete();
+    foreach (b.beat[i]) begin
+      if (is_kill_beat(b, i)) break;
+      if (b.beat[i].rec.leg == 0 || starts.size() == 0) begin
+        starts.push_back(i);
+        legs.push_back(1);
+      end else begin
+        if (b.beat[i].rec.leg != legs[legs.size()-1])
+          fail($sformatf("record of leg %0d after %0d records of its group: %s", b.beat[i].rec.leg,
+                         legs[legs.size()-1], rec_str(b.beat[i].rec)));
+        legs[legs.size()-1]++;
+      end
     end
   endfunction
 
@@ -105,7 +132,7 @@ module ut_tb_invariants
     if (decisive_cycle[key] >= b.beat[i].cycle)
       fail($sformatf("order at %0d precedes its decisive byte at %0d: %s", b.beat[i].cycle,
                      decisive_cycle[key], rec_str(rec)));
-    if (i % 2 == 0) begin
+    if (rec.leg == 0) begin
       if (order_id_seen.exists(rec.order_id))
         fail($sformatf("order ID used twice since reset: %s", rec_str(rec)));
       order_id_seen[rec.order_id] = 1;
@@ -126,7 +153,7 @@ module ut_tb_invariants
   endfunction
 
   // Every decision uses one epoch, and the epochs in force around its message
-  function automatic void check_epoch(tb_burst b, int i);
+  function automatic void check_epoch(tb_burst b, int i, int unsigned legs);
     ord_rec_t rec = b.beat[i].rec;
     ord_rec_t leg_b = b.beat[i+1].rec;
     logic [SEQ_W+MSG_IDX_W-1:0] key = msg_key(rec.seq, rec.msg_idx);

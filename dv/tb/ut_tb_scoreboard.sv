@@ -149,8 +149,13 @@ module ut_tb_scoreboard
   endfunction
 
   function automatic void compare(tb_burst d, ut_ref_pkg::ut_ref_burst m);
-    int unsigned want = 2 * m.group.size();
+    int unsigned want = 0;
+    logic [ORD_W-1:0] records[$];
     bit ok = 1;
+    foreach (m.group[g]) begin
+      want += m.group[g].legs;
+      for (int leg = 0; leg < m.group[g].legs; leg++) records.push_back(m.group[g].record[leg]);
+    end
     if (d.flush || m.flush) begin
       if (d.flush != m.flush)
         mismatch($sformatf("flush %0d, model flush %0d (%s)", d.flush, m.flush, describe(d)));
@@ -170,12 +175,12 @@ module ut_tb_scoreboard
       d = cut;
     end
     if (m.killed ? d.beat.size() > want : d.beat.size() != want) begin
-      mismatch($sformatf("burst of packet %0d: %0d beats, model %0d groups (%s), model%s", m.seq,
-                         d.beat.size(), m.group.size(), describe(d), describe_model(m)));
+      mismatch($sformatf("burst of packet %0d: %0d beats, model %0d groups of %0d beats (%s), model%s",
+                         m.seq, d.beat.size(), m.group.size(), want, describe(d), describe_model(m)));
       ok = 0;
     end
     for (int i = 0; i < d.beat.size() && i < want; i++) begin
-      logic [ORD_W-1:0] rec = m.group[i/2].record[i%2];
+      logic [ORD_W-1:0] rec = records[i];
       if (d.beat[i].data != rec) begin
         mismatch($sformatf("burst of packet %0d beat %0d: %s, model %s", m.seq, i,
                            rec_str(d.beat[i].rec), rec_str(decode_record(rec))));
