@@ -156,8 +156,8 @@ module ut_t2t_top
 
   // Risk
   logic lim_rd_en;
-  slot_t [1:0] lim_rd_slot;
-  inst_limit_t [1:0] lim_rd_data;
+  slot_t [NUM_LEGS-1:0] lim_rd_slot;
+  inst_limit_t [NUM_LEGS-1:0] lim_rd_data;
   logic lim_commit;
   logic bkt_rd_en;
   pair_t bkt_rd_pair;
