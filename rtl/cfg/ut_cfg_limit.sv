@@ -1,5 +1,5 @@
-// Banked per-instrument position limits. The stage reads both legs of a pair
-// in one cycle, from two 1R1W copies that each hold both banks; software reads
+// Banked per-instrument position limits. The stage reads every leg of an
+// entry in one cycle, from one 1R1W copy per leg that holds both banks; software reads
 // a single-port copy of the same contents, so it never takes a stage read
 // cycle. A shadow write always replaces a whole entry, so no copy of the
 // active entry is needed.
@@ -10,10 +10,10 @@ module ut_cfg_limit
     input logic i_rst_n,
 
     // Stage read ports, one per leg
-    input  logic              i_rd_en,
-    input  slot_t       [1:0] i_rd_slot,
-    output inst_limit_t [1:0] o_rd_data,
-    input  logic              i_flip,
+    input  logic                       i_rd_en,
+    input  slot_t       [NUM_LEGS-1:0] i_rd_slot,
+    output inst_limit_t [NUM_LEGS-1:0] o_rd_data,
+    input  logic                       i_flip,
 
     // Software access
     input  logic        i_sw_valid,
@@ -89,7 +89,7 @@ module ut_cfg_limit
   end
 
   // One stage copy per leg, written together
-  for (genvar l = 0; l < 2; l++) begin : g_stage
+  for (genvar l = 0; l < NUM_LEGS; l++) begin : g_stage
     ut_ram_1r1w #(
         .DEPTH(DEPTH),
         .WIDTH(POS_W)

@@ -30,12 +30,12 @@ module tb_cfg;
   epoch_t commit_epoch;
   logic leg_rd_en, est_rd_en, cmp_rd_en, fsm_rd_en, lim_rd_en, bkt_rd_en;
   pair_t leg_rd_pair, est_rd_pair, cmp_rd_pair, fsm_rd_pair, bkt_rd_pair;
-  slot_t [1:0] lim_rd_slot;
+  slot_t [NUM_LEGS-1:0] lim_rd_slot;
   leg_cfg_t leg_rd_data;
   est_cfg_t est_rd_data;
   cmp_cfg_t cmp_rd_data;
   fsm_cfg_t fsm_rd_data;
-  inst_limit_t [1:0] lim_rd_data;
+  inst_limit_t [NUM_LEGS-1:0] lim_rd_data;
   bucket_cfg_t bkt_rd_data;
   logic [5:0] stage_commit;
   logic lk_cmd_valid, lk_cmd_busy, lk_cmd_done;
@@ -459,7 +459,7 @@ module tb_cfg;
   bit [4:0] exp_valid;
   bit exp_lim_valid;
   pair_m exp_pair[5];
-  bit [31:0] exp_lim[2];
+  bit [31:0] exp_lim[NUM_LEGS];
   bit kill_prev;
   bit [255:0] drain_seen;
   int kill_set_seen, kill_clr_seen;
@@ -524,6 +524,7 @@ module tb_cfg;
       if (exp_lim_valid) begin
         check(lim_rd_data[0] == exp_lim[0], "limit read data, leg a");
         check(lim_rd_data[1] == exp_lim[1], "limit read data, leg b");
+        check(lim_rd_data[2] == exp_lim[2], "limit read data, leg c");
       end
 
       // Stage reads issued this cycle see the bank active now
@@ -534,7 +535,7 @@ module tb_cfg;
         exp_pair[t] = m.tbl[t][rp[t]];
       end
       exp_lim_valid <= stage_reads_on && lim_rd_en;
-      for (int l = 0; l < 2; l++) exp_lim[l] = m.lim_tbl[lim_rd_slot[l]];
+      for (int l = 0; l < NUM_LEGS; l++) exp_lim[l] = m.lim_tbl[lim_rd_slot[l]];
 
       // Commit progress
       if (commit_ack) m.req = 0;
@@ -632,7 +633,7 @@ module tb_cfg;
     cmp_rd_pair = pick_pair();
     fsm_rd_pair = pick_pair();
     bkt_rd_pair = pick_pair();
-    for (int l = 0; l < 2; l++) begin
+    for (int l = 0; l < NUM_LEGS; l++) begin
       lim_rd_slot[l] = $urandom_range(3) == 0 ? slot_t'($urandom) : slot_t'($urandom_range(7));
     end
     if (stats_on) begin
