@@ -469,8 +469,12 @@ module ut_book
     rec.ok = rec_on_leg;
     rec.pair = leg_pair_r;
     rec.lane = leg_lane_r;
-    rec.leg_b = !leg_is_a;
-    rec.slot = usable_slot;
+    rec.leg_mask = '0;
+    rec.leg_mask[0] = leg_is_a;
+    rec.leg_mask[1] = !leg_is_a;
+    rec.slot = '0;
+    rec.slot[0] = usable_slot[0];
+    rec.slot[1] = usable_slot[1];
     rec.tradable = (rd_state[RD_OWN] == TRD_OPEN) &&
                    (other_is_own || (leg_is_a ? usable[1] : usable[0]));
   end

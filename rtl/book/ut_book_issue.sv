@@ -143,7 +143,7 @@ module ut_book_issue
       enter = 1'b1;
       enter_data.kind = PK_UPD;
       enter_data.pair = current.pair;
-      enter_data.leg_b = current.leg_b;
+      enter_data.leg_mask = current.leg_mask;
       enter_data.slot = current.slot;
       enter_data.quote = ctx.quote;
       enter_data.tradable = current.tradable;

@@ -34,8 +34,8 @@ package ut_book_pkg;
     logic ok;
     pair_t pair;
     lane_t lane;
-    logic leg_b;
-    slot_t [1:0] slot;
+    leg_mask_t leg_mask;
+    slot_t [NUM_LEGS-1:0] slot;
     logic tradable;
   } lane_rec_t;
 

@@ -258,10 +258,10 @@ module tb_book;
           e.rec = '0;
           e.rec.kind = PK_UPD;
           e.rec.pair = p;
-          e.rec.leg_b = (leg.slot_a != s);
+          e.rec.leg_mask = (leg.slot_a == s) ? 3'b001 : 3'b010;
           e.rec.slot[0] = leg.slot_a;
           e.rec.slot[1] = leg.slot_b;
-          other = e.rec.leg_b ? leg.slot_a : leg.slot_b;
+          other = (leg.slot_a != s) ? leg.slot_a : leg.slot_b;
           other_fresh = (other == s) || !stale_m[other];
           e.rec.quote = '{
               slot: s,
@@ -833,7 +833,7 @@ module tb_book;
 
   // Legs: write the shadow, then commit between frames
   task automatic set_pair(pair_t p, bit enable, slot_t a, slot_t b);
-    legs_shadow[p] = '{enable: enable, slot_a: a, slot_b: b};
+    legs_shadow[p] = '{enable: enable, basket: 1'b0, slot_a: a, slot_b: b, slot_c: slot_t'($urandom())};
   endtask
 
   task automatic drain();
