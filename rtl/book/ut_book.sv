@@ -1,5 +1,5 @@
 // Book: follows the message stream, keeps the quote, stale flag and trading
-// status of every slot, and fans each valid BBO out to its pairs. At a BBO's
+// status of every slot, and fans each valid BBO out to its entries. At a BBO's
 // lookup result we read the slot's fan-out word and then the leg table, one
 // valid lane a cycle, so the checked lanes are ready when the ask price
 // arrives. Frame ends, loss and commits act one cycle after their token,
@@ -68,6 +68,9 @@ module ut_book
 
   localparam int unsigned RD_OWN = 0;
   localparam int unsigned RD_SOFT = 1;
+  localparam int unsigned LEG_A = 0;
+  localparam int unsigned LEG_B = 1;
+  localparam int unsigned LEG_C = 2;
 
   // Initialisation walk
   logic init_done_r;
@@ -135,16 +138,18 @@ module ut_book
   lane_t leg_lane_r;
   pair_t leg_pair_r;
   lane_rec_t rec;
-  logic rec_on_leg;
 
   // Flag reads
   slot_t [1:0] rd_slot;
   logic [1:0] rd_stale;
   trading_state_e [1:0] rd_state;
-  slot_t [1:0] usable_slot;
-  logic [1:0] usable;
-  logic leg_is_a;
-  logic other_is_own;
+  slot_t [NUM_LEGS-1:0] usable_slot;
+  logic [NUM_LEGS-1:0] usable;
+
+  // Leg check
+  leg_mask_t leg_used;
+  leg_mask_t leg_match;
+  leg_mask_t leg_ready;
 
   // Book RAM
   logic ram_en;
@@ -453,30 +458,36 @@ module ut_book
   assign o_leg_rd_en = leg_pick;
   assign o_leg_rd_pair = fetch_data_r ? fetch_word[leg_lane].pair : lanes_r[leg_lane].pair;
 
-  // Lane check as each leg entry returns
-  assign rec_on_leg = i_leg_rd_data.enable &&
-                      ((i_leg_rd_data.slot_a == fetch_slot_r) ||
-                       (i_leg_rd_data.slot_b == fetch_slot_r));
+  // Lane check as each leg entry returns. Leg c counts only in a basket.
+  assign leg_used = {i_leg_rd_data.basket, 2'b11};
+  assign usable_slot[LEG_A] = i_leg_rd_data.slot_a;
+  assign usable_slot[LEG_B] = i_leg_rd_data.slot_b;
+  assign usable_slot[LEG_C] = i_leg_rd_data.slot_c;
 
-  // The leg entry arrives late in the cycle, so both legs' usable bits are
-  // read straight from it while the compares decide which one is the other
-  assign leg_is_a = (i_leg_rd_data.slot_a == fetch_slot_r);
-  assign other_is_own = leg_is_a && (i_leg_rd_data.slot_b == fetch_slot_r);
-  assign usable_slot[0] = i_leg_rd_data.slot_a;
-  assign usable_slot[1] = i_leg_rd_data.slot_b;
+  // The leg entry arrives late in the cycle, so every leg's usable bit is
+  // read straight from it while the compares run beside the reads. A leg on
+  // the updated slot needs only its status, as the message has just made
+  // the slot fresh and its stale flag follows a cycle later.
+  always_comb begin
+    for (int unsigned x = 0; x < NUM_LEGS; x++) begin
+      leg_match[x] = leg_used[x] && (usable_slot[x] == fetch_slot_r);
+      leg_ready[x] = !leg_used[x] || leg_match[x] || usable[x];
+    end
+  end
 
   always_comb begin
-    rec.ok = rec_on_leg;
+    rec.ok = i_leg_rd_data.enable && (leg_match != '0);
     rec.pair = leg_pair_r;
     rec.lane = leg_lane_r;
-    rec.leg_mask = '0;
-    rec.leg_mask[0] = leg_is_a;
-    rec.leg_mask[1] = !leg_is_a;
-    rec.slot = '0;
-    rec.slot[0] = usable_slot[0];
-    rec.slot[1] = usable_slot[1];
-    rec.tradable = (rd_state[RD_OWN] == TRD_OPEN) &&
-                   (other_is_own || (leg_is_a ? usable[1] : usable[0]));
+    rec.leg_mask = leg_match;
+    rec.slot = usable_slot;
+    rec.tradable = (rd_state[RD_OWN] == TRD_OPEN) && (leg_ready == '1);
+
+    // A pair on one slot updates leg a alone, as it always has
+    if (!i_leg_rd_data.basket) begin
+      rec.leg_mask[LEG_B] = leg_match[LEG_B] && !leg_match[LEG_A];
+      rec.slot[LEG_C] = '0;
+    end
   end
 
   // Flags

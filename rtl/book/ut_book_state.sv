@@ -2,8 +2,8 @@
 // the trading status with their current and dirty bits. A status written in
 // a frame goes to the copy that current does not select, and the frame's
 // verdict either flips current or drops the write, for every slot at once.
-// A usable bit per slot (open and not stale) is kept beside them, so that a
-// pair's legs can be judged from one bit each. Message effects reach the
+// A usable bit per slot (open and not stale) is kept beside them, so that
+// every leg of an entry can be judged from one bit. Message effects reach the
 // flags a cycle after the book sees them, because the status result comes
 // late in its cycle and would have to reach the flags of every slot.
 module ut_book_state
@@ -28,11 +28,11 @@ module ut_book_state
     input logic i_loss,
 
     // Read ports
-    input  slot_t          [1:0] i_rd_slot,
-    output logic           [1:0] o_rd_stale,
-    output trading_state_e [1:0] o_rd_state,
-    input  slot_t          [1:0] i_usable_slot,
-    output logic           [1:0] o_usable
+    input  slot_t          [         1:0] i_rd_slot,
+    output logic           [         1:0] o_rd_stale,
+    output trading_state_e [         1:0] o_rd_state,
+    input  slot_t          [NUM_LEGS-1:0] i_usable_slot,
+    output logic           [NUM_LEGS-1:0] o_usable
 );
 
   // Message effects, a cycle late
@@ -160,8 +160,8 @@ module ut_book_state
       o_rd_state[p] = (current_r[i_rd_slot[p]] ^ dirty_r[i_rd_slot[p]]) ? copy1_r[i_rd_slot[p]] :
           copy0_r[i_rd_slot[p]];
     end
-    for (int unsigned p = 0; p < 2; p++) begin
-      o_usable[p] = usable_r[i_usable_slot[p]];
+    for (int unsigned x = 0; x < NUM_LEGS; x++) begin
+      o_usable[x] = usable_r[i_usable_slot[x]];
     end
   end
 
@@ -175,19 +175,14 @@ module ut_book_state
       (i_end_valid || i_loss) |-> !(bbo_valid_r || status_valid_r))
   else $error("ut_book_state: verdict or loss together with a message effect");
 
-  a_usable_matches :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_usable[0] == (!stale_r[i_usable_slot[0]] &&
-      (((current_r[i_usable_slot[0]] ^ dirty_r[i_usable_slot[0]]) ? copy1_r[i_usable_slot[0]] :
-      copy0_r[i_usable_slot[0]]) == TRD_OPEN)))
-  else $error("ut_book_state: usable bit differs from the flags");
-
-  a_usable_matches_b :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_usable[1] == (!stale_r[i_usable_slot[1]] &&
-      (((current_r[i_usable_slot[1]] ^ dirty_r[i_usable_slot[1]]) ? copy1_r[i_usable_slot[1]] :
-      copy0_r[i_usable_slot[1]]) == TRD_OPEN)))
-  else $error("ut_book_state: usable bit differs from the flags");
+  for (genvar x = 0; x < NUM_LEGS; x++) begin : g_usable_check
+    a_usable_matches :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_usable[x] == (!stale_r[i_usable_slot[x]] &&
+        (((current_r[i_usable_slot[x]] ^ dirty_r[i_usable_slot[x]]) ?
+        copy1_r[i_usable_slot[x]] : copy0_r[i_usable_slot[x]]) == TRD_OPEN)))
+    else $error("ut_book_state: usable bit of leg %0d differs from the flags", x);
+  end
 
   a_dirty_touched :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (dirty_r & ~touched_r) == '0)

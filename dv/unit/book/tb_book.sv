@@ -12,6 +12,9 @@ module tb_book;
     pupd_t rec;
     longint unsigned ask_cycle;
     int order;
+    bit basket;
+    bit leg_c_stale;
+    bit leg_c_closed;
   } expect_t;
 
   // An expected stage event and the cycle it must show in
@@ -133,6 +136,13 @@ module tb_book;
   int lat_max;
   int lat_hist[16];
   int budget_misses;
+
+  // Updates checked by entry kind and leg mask, and basket updates whose
+  // leg c alone decides tradable
+  int mask_seen[2][1<<NUM_LEGS];
+  int leg_c_stale_seen;
+  int leg_c_closed_seen;
+  int basket_tradable_seen;
   bit check_latency;
   bit allow_drops;
   int issue_percent;
@@ -243,6 +253,30 @@ module tb_book;
     end
   endfunction
 
+  // Legs of an entry on slot s. Leg c is a leg only in a basket.
+  function automatic leg_mask_t model_match(leg_cfg_t leg, slot_t s);
+    leg_mask_t match;
+    match[0] = (leg.slot_a == s);
+    match[1] = (leg.slot_b == s);
+    match[2] = leg.basket && (leg.slot_c == s);
+    return match;
+  endfunction
+
+  function automatic slot_t model_leg_slot(leg_cfg_t leg, int x);
+    case (x)
+      0: return leg.slot_a;
+      1: return leg.slot_b;
+      default: return leg.slot_c;
+    endcase
+  endfunction
+
+  // A leg is ready when it is the updated slot and that slot is open, or
+  // when its own slot is fresh and open
+  function automatic bit model_leg_ready(slot_t leg_slot, slot_t s);
+    if (leg_slot == s) return status_now(s) == TRD_OPEN;
+    return !stale_m[leg_slot] && (status_now(leg_slot) == TRD_OPEN);
+  endfunction
+
   // The updates a valid BBO on slot s must produce
   function automatic void model_fanout(slot_t s, msg_idx_t msg_idx, frame_id_t frame_id,
                                        longint unsigned ask_cycle);
@@ -251,26 +285,34 @@ module tb_book;
       if (fo_model[s][l][PAIR_W]) begin
         pair_t p = fo_model[s][l][PAIR_W-1:0];
         leg_cfg_t leg = legs_active[p];
-        if (leg.enable && (leg.slot_a == s || leg.slot_b == s)) begin
+        leg_mask_t match = model_match(leg, s);
+        if (leg.enable && match != '0) begin
           expect_t e;
-          slot_t other;
-          bit other_fresh;
+          int legs = leg.basket ? 3 : 2;
+          bit ab_ready;
           e.rec = '0;
           e.rec.kind = PK_UPD;
           e.rec.pair = p;
-          e.rec.leg_mask = (leg.slot_a == s) ? 3'b001 : 3'b010;
+          e.rec.leg_mask = match;
+          // A pair on one slot updates leg a alone
+          if (!leg.basket && match[0]) e.rec.leg_mask[1] = 1'b0;
           e.rec.slot[0] = leg.slot_a;
           e.rec.slot[1] = leg.slot_b;
-          other = (leg.slot_a != s) ? leg.slot_a : leg.slot_b;
-          other_fresh = (other == s) || !stale_m[other];
+          e.rec.slot[2] = leg.basket ? leg.slot_c : '0;
           e.rec.quote = '{
               slot: s,
               inst_id: book_q[s].inst_id,
               bid: book_q[s].bid,
               ask: book_q[s].ask
           };
-          e.rec.tradable = (status_now(s) == TRD_OPEN) && (status_now(other) == TRD_OPEN) &&
-              other_fresh;
+          e.rec.tradable = 1'b1;
+          for (int x = 0; x < legs; x++) begin
+            if (!model_leg_ready(model_leg_slot(leg, x), s)) e.rec.tradable = 1'b0;
+          end
+          e.basket = leg.basket;
+          ab_ready = model_leg_ready(leg.slot_a, s) && model_leg_ready(leg.slot_b, s);
+          e.leg_c_stale = leg.basket && ab_ready && (leg.slot_c != s) && stale_m[leg.slot_c];
+          e.leg_c_closed = leg.basket && ab_ready && (status_now(leg.slot_c) != TRD_OPEN);
           e.rec.epoch = epoch_m;
           e.rec.trace = '{
               seq: frame_seq_m,
@@ -293,7 +335,7 @@ module tb_book;
     for (int l = 0; l < FANOUT; l++) begin
       if (fo_model[s][l][PAIR_W]) begin
         leg_cfg_t leg = legs_active[fo_model[s][l][PAIR_W-1:0]];
-        if (leg.enable && (leg.slot_a == s || leg.slot_b == s)) lanes++;
+        if (leg.enable && model_match(leg, s) != '0) lanes++;
       end
     end
     return lanes;
@@ -376,6 +418,9 @@ module tb_book;
     e.rec.fend = fend;
     e.ask_cycle = 0;
     e.order = -1;
+    e.basket = 1'b0;
+    e.leg_c_stale = 1'b0;
+    e.leg_c_closed = 1'b0;
     expect_q.push_back(e);
   endfunction
 
@@ -612,6 +657,12 @@ module tb_book;
             fanout_want_q.push_back(want);
             latency = int'(cycle - e.ask_cycle);
             updates_seen++;
+            if (pupd == e.rec) begin
+              mask_seen[e.basket][pupd.leg_mask]++;
+              if (e.leg_c_stale) leg_c_stale_seen++;
+              if (e.leg_c_closed) leg_c_closed_seen++;
+              if (e.basket && pupd.tradable) basket_tradable_seen++;
+            end
             if (check_latency) begin
               if (latency > lat_max) lat_max = latency;
               lat_hist[latency<15?latency : 15]++;
@@ -832,8 +883,19 @@ module tb_book;
   endtask
 
   // Legs: write the shadow, then commit between frames
+  // A pair's leg c slot is left random, as nothing may read it
   task automatic set_pair(pair_t p, bit enable, slot_t a, slot_t b);
-    legs_shadow[p] = '{enable: enable, basket: 1'b0, slot_a: a, slot_b: b, slot_c: slot_t'($urandom())};
+    legs_shadow[p] = '{
+        enable: enable,
+        basket: 1'b0,
+        slot_a: a,
+        slot_b: b,
+        slot_c: slot_t'($urandom())
+    };
+  endtask
+
+  task automatic set_basket(pair_t p, bit enable, slot_t a, slot_t b, slot_t c);
+    legs_shadow[p] = '{enable: enable, basket: 1'b1, slot_a: a, slot_b: b, slot_c: c};
   endtask
 
   task automatic drain();
@@ -882,30 +944,79 @@ module tb_book;
     rst_n = 1'b1;
   endtask
 
-  // Every used instrument sits in four pairs: pair 2i+j joins i and i+j+1
-  task automatic standard_setup(epoch_t epoch);
+  function automatic slot_t slot_of(int i);
+    return id_slot[inst(i)];
+  endfunction
+
+  task automatic map_instruments();
     id_slot.delete();
     for (int i = 0; i < NUM_INST_USED; i++) id_slot[inst(i)] = slot_t'(3 * i + 1);
-    for (int i = 0; i < NUM_INST_USED; i++) begin
-      for (int j = 0; j < 2; j++) begin
-        int partner = (i + j + 1) % NUM_INST_USED;
-        set_pair(pair_t'(2 * i + j), 1'b1, id_slot[inst(i)], id_slot[inst(partner)]);
+  endtask
+
+  // An entry on slot s in the first free lane of its fan-out word
+  task automatic fo_add(slot_t s, pair_t p);
+    for (int l = 0; l < FANOUT; l++) begin
+      if (!fo_model[s][l][PAIR_W]) begin
+        fo_write(s, lane_t'(l), p, 1'b1);
+        return;
       end
     end
-    // Fan-out lists every pair the slot is a leg of, written while disabled
+    check(1'b0, $sformatf("no free fan-out lane on slot %0d for entry %0d", s, p));
+  endtask
+
+  // Fan-out lists every enabled entry once on each slot it has a leg on,
+  // written while the entries are disabled
+  task automatic write_fanout();
     for (int p = 0; p < NUM_PAIRS; p++) begin
       if (legs_shadow[p].enable) begin
-        for (int leg = 0; leg < 2; leg++) begin
-          slot_t s = leg ? legs_shadow[p].slot_b : legs_shadow[p].slot_a;
-          for (int l = 0; l < FANOUT; l++) begin
-            if (!fo_model[s][l][PAIR_W]) begin
-              fo_write(s, lane_t'(l), pair_t'(p), 1'b1);
-              break;
-            end
+        for (int x = 0; x < (legs_shadow[p].basket ? 3 : 2); x++) begin
+          slot_t s = model_leg_slot(legs_shadow[p], x);
+          bit listed = 1'b0;
+          for (int y = 0; y < x; y++) begin
+            if (model_leg_slot(legs_shadow[p], y) == s) listed = 1'b1;
           end
+          if (!listed) fo_add(s, pair_t'(p));
         end
       end
     end
+  endtask
+
+  // Every used instrument sits in four pairs: pair 2i+j joins i and i+j+1
+  task automatic standard_setup(epoch_t epoch);
+    map_instruments();
+    for (int i = 0; i < NUM_INST_USED; i++) begin
+      for (int j = 0; j < 2; j++) begin
+        int partner = (i + j + 1) % NUM_INST_USED;
+        set_pair(pair_t'(2 * i + j), 1'b1, slot_of(i), slot_of(partner));
+      end
+    end
+    write_fanout();
+    commit(16'h0, epoch);
+    idle(4);
+    drain();
+  endtask
+
+  // Pairs and baskets, every used instrument in four entries. Pair i joins
+  // i and i+1, basket 48+i/2 joins i, i+1 and i+2 for an even i, and basket
+  // 72+(i-1)/4 has legs a and c on i and leg b on i+2 for i one above a
+  // multiple of four.
+  localparam int unsigned MIXED_BASKETS = NUM_INST_USED;
+  localparam int unsigned MIXED_ENTRIES = NUM_INST_USED + NUM_INST_USED / 2 + NUM_INST_USED / 4;
+
+  task automatic mixed_setup(epoch_t epoch);
+    map_instruments();
+    for (int i = 0; i < NUM_INST_USED; i++) begin
+      set_pair(pair_t'(i), 1'b1, slot_of(i), slot_of((i + 1) % NUM_INST_USED));
+      if (i % 2 == 0) begin
+        set_basket(pair_t'(MIXED_BASKETS + i / 2), 1'b1, slot_of(i), slot_of(i + 1),
+                   slot_of((i + 2) % NUM_INST_USED));
+      end
+      if (i % 4 == 1) begin
+        set_basket(pair_t'(MIXED_BASKETS + NUM_INST_USED / 2 + i / 4), 1'b1, slot_of(i),
+                   slot_of((i + 2) % NUM_INST_USED), slot_of(i));
+      end
+    end
+    write_fanout();
     commit(16'h0, epoch);
     idle(4);
     drain();
@@ -937,11 +1048,12 @@ module tb_book;
     book_check(10'd1023, "last slot after the walk");
   endtask
 
-  task automatic test_line_rate();
+  task automatic test_line_rate(bit mixed);
     seq_t seq = 64'd1000;
     reset_all();
     wait_init();
-    standard_setup(16'd1);
+    if (mixed) mixed_setup(16'd1);
+    else standard_setup(16'd1);
     open_all(seq++);
     // Prime every instrument, then full frames of back-to-back BBOs
     field_gap = 0;
@@ -1225,11 +1337,23 @@ module tb_book;
     drain();
   endtask
 
-  task automatic test_random();
+  // Random entries change between pair and basket at some commits
+  task automatic flip_entries();
+    for (int k = 0; k < 3; k++) begin
+      pair_t p = pair_t'($urandom_range(0, MIXED_ENTRIES - 1));
+      if (!legs_shadow[p].basket && p < MIXED_BASKETS) begin
+        legs_shadow[p].slot_c = slot_of($urandom_range(0, NUM_INST_USED - 1));
+      end
+      legs_shadow[p].basket = !legs_shadow[p].basket;
+    end
+  endtask
+
+  task automatic test_random(bit mixed);
     seq_t seq = 64'd5000;
     reset_all();
     wait_init();
-    standard_setup(16'd7);
+    if (mixed) mixed_setup(16'd7);
+    else standard_setup(16'd7);
     open_all(seq++);
     for (int f = 0; f < 150; f++) begin
       frame_id_t fid = frame_id_t'(f + 10);
@@ -1250,7 +1374,11 @@ module tb_book;
                  ) : $urandom_range(0, 3));
           1: trade(fid, msg_idx_t'(m), inst(i));
           1: heartbeat(fid, msg_idx_t'(m));
-          1: if (m > 0) commit(fid, epoch_t'(f));
+          1:
+          if (m > 0) begin
+            if (mixed && $urandom_range(0, 1) == 0) flip_entries();
+            commit(fid, epoch_t'(f));
+          end
         endcase
       end
       frame_end(fid, verdict);
@@ -1493,6 +1621,228 @@ module tb_book;
     check(holds_wrapped > 0 && tag_skips > 0, "held tags came round and were skipped");
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Baskets
+  // ---------------------------------------------------------------------------
+
+  // Updates on each leg of a basket, a pair whose unused leg c names a
+  // traded slot, and commits that turn a basket into a pair and back
+  task automatic test_basket_legs();
+    seq_t seq = 64'd2000;
+    slot_t x;
+    slot_t y;
+    slot_t z;
+    reset_all();
+    wait_init();
+    map_instruments();
+    x = slot_of(0);
+    y = slot_of(1);
+    z = slot_of(2);
+    field_gap = 0;
+    set_basket(8'd10, 1'b1, x, y, z);
+    set_pair(8'd11, 1'b1, slot_of(3), slot_of(4));
+    set_pair(8'd12, 1'b1, z, slot_of(5));
+    write_fanout();
+    legs_shadow[11].slot_c = z;
+    fo_add(z, 8'd11);
+    commit(16'h0, 16'd40);
+    open_all(seq++);
+
+    // Y and Z stale at first, then every leg fresh
+    frame_start(seq++, 16'd1);
+    bbo(16'd1, 0, inst(0), 5, 5, 10, 12);
+    bbo(16'd1, 1, inst(1), 5, 5, 20, 22);
+    bbo(16'd1, 2, inst(2), 5, 5, 30, 32);
+    bbo(16'd1, 3, inst(0), 5, 5, 11, 13);
+    bbo(16'd1, 4, inst(1), 5, 5, 21, 23);
+    bbo(16'd1, 5, inst(4), 5, 5, 40, 42);
+    bbo(16'd1, 6, inst(3), 5, 5, 50, 52);
+    frame_end(16'd1, VRD_GOOD);
+
+    // Z stale again: the basket stops, pair 11 ignores its leg c
+    frame_start(seq++, 16'd2);
+    bbo(16'd2, 0, inst(2), 5, 5, 30, 30);
+    bbo(16'd2, 1, inst(0), 5, 5, 12, 14);
+    bbo(16'd2, 2, inst(3), 5, 5, 51, 53);
+    bbo(16'd2, 3, inst(2), 5, 5, 31, 33);
+    frame_end(16'd2, VRD_GOOD);
+
+    // Between two messages of a frame, 10 becomes a pair and 11 a basket on Z
+    set_pair(8'd10, 1'b1, x, y);
+    legs_shadow[10].slot_c = z;
+    legs_shadow[11].basket = 1'b1;
+    frame_start(seq++, 16'd3);
+    bbo(16'd3, 0, inst(2), 5, 5, 32, 34);
+    commit(16'd3, 16'd41);
+    bbo(16'd3, 1, inst(2), 5, 5, 33, 35);
+    bbo(16'd3, 2, inst(2), 5, 5, 34, 34);
+    bbo(16'd3, 3, inst(0), 5, 5, 13, 15);
+    bbo(16'd3, 4, inst(3), 5, 5, 52, 54);
+    frame_end(16'd3, VRD_GOOD);
+
+    // And back, with a commit right behind the frame end
+    legs_shadow[10].basket = 1'b1;
+    legs_shadow[11].basket = 1'b0;
+    commit(16'd3, 16'd42);
+    frame_start(seq++, 16'd4);
+    bbo(16'd4, 0, inst(2), 5, 5, 35, 37);
+    bbo(16'd4, 1, inst(0), 5, 5, 14, 16);
+    bbo(16'd4, 2, inst(1), 5, 5, 24, 26);
+    frame_end(16'd4, VRD_GOOD);
+    drain();
+  endtask
+
+  // Legs that share an instrument: one update per entry with every such
+  // leg in its mask, and a pair on one slot as before
+  task automatic test_basket_same_inst();
+    seq_t seq = 64'd2100;
+    reset_all();
+    wait_init();
+    map_instruments();
+    field_gap = 0;
+    set_basket(8'd20, 1'b1, slot_of(0), slot_of(1), slot_of(0));
+    set_basket(8'd21, 1'b1, slot_of(2), slot_of(2), slot_of(2));
+    set_basket(8'd22, 1'b1, slot_of(3), slot_of(4), slot_of(4));
+    set_pair(8'd23, 1'b1, slot_of(3), slot_of(3));
+    set_basket(8'd24, 1'b1, slot_of(0), slot_of(0), slot_of(1));
+    set_basket(8'd25, 1'b1, slot_of(5), slot_of(1), slot_of(1));
+    write_fanout();
+    commit(16'h0, 16'd50);
+    open_all(seq++);
+
+    for (int f = 0; f < 3; f++) begin
+      frame_id_t fid = frame_id_t'(f + 1);
+      frame_start(seq++, fid);
+      for (int i = 0; i < 6; i++) begin
+        bbo(fid, msg_idx_t'(2 * i), inst(i), 5, 5, price_t'(10 * i + f), price_t'(10 * i + f + 3));
+        bbo(fid, msg_idx_t'(2 * i + 1), inst(5 - i), 5, 5, price_t'(7 * i), price_t'(7 * i + 1));
+      end
+      // The shared instrument turns stale, then halted
+      if (f == 0) bbo(fid, 12, inst(1), 5, 5, 9, 9);
+      if (f == 1) status(fid, 12, inst(4), TRD_HALTED);
+      bbo(fid, 13, inst(0), 5, 5, 1, 2);
+      bbo(fid, 14, inst(3), 5, 5, 1, 2);
+      frame_end(fid, VRD_GOOD);
+    end
+    drain();
+  endtask
+
+  // Leg c's flags follow the rules of the other legs: stale after reset, a
+  // gap loss, an invalid BBO and a bad frame, and its trading status with
+  // the speculative copy inside a frame
+  task automatic test_basket_leg_c_flags();
+    seq_t seq = 64'd2200;
+    reset_all();
+    wait_init();
+    map_instruments();
+    field_gap = 0;
+    set_basket(8'd30, 1'b1, slot_of(10), slot_of(11), slot_of(12));
+    set_pair(8'd31, 1'b1, slot_of(10), slot_of(11));
+    legs_shadow[31].slot_c = slot_of(12);
+    set_basket(8'd32, 1'b1, slot_of(12), slot_of(11), slot_of(10));
+    write_fanout();
+    commit(16'h0, 16'd60);
+    open_all(seq++);
+
+    // Stale from reset
+    frame_start(seq++, 16'd1);
+    bbo(16'd1, 0, inst(10), 5, 5, 10, 12);
+    bbo(16'd1, 1, inst(11), 5, 5, 20, 22);
+    bbo(16'd1, 2, inst(10), 5, 5, 11, 13);
+    frame_end(16'd1, VRD_GOOD);
+
+    // Fresh, then an invalid BBO
+    frame_start(seq++, 16'd2);
+    bbo(16'd2, 0, inst(12), 5, 5, 30, 32);
+    bbo(16'd2, 1, inst(10), 5, 5, 12, 14);
+    bbo(16'd2, 2, inst(12), 0, 5, 30, 32);
+    bbo(16'd2, 3, inst(10), 5, 5, 13, 15);
+    bbo(16'd2, 4, inst(11), 5, 5, 21, 23);
+    frame_end(16'd2, VRD_GOOD);
+
+    // Fresh, then a gap loss
+    frame_start(seq++, 16'd3);
+    bbo(16'd3, 0, inst(12), 5, 5, 31, 33);
+    bbo(16'd3, 1, inst(11), 5, 5, 22, 24);
+    frame_end(16'd3, VRD_GOOD);
+    loss();
+    frame_start(seq++, 16'd4);
+    bbo(16'd4, 0, inst(10), 5, 5, 14, 16);
+    bbo(16'd4, 1, inst(11), 5, 5, 23, 25);
+    bbo(16'd4, 2, inst(10), 5, 5, 15, 17);
+    frame_end(16'd4, VRD_GOOD);
+
+    // Fresh inside a bad frame, stale after it
+    frame_start(seq++, 16'd5);
+    bbo(16'd5, 0, inst(12), 5, 5, 32, 34);
+    bbo(16'd5, 1, inst(10), 5, 5, 16, 18);
+    frame_end(16'd5, VRD_FCS);
+    frame_start(seq++, 16'd6);
+    bbo(16'd6, 0, inst(10), 5, 5, 17, 19);
+    bbo(16'd6, 1, inst(11), 5, 5, 24, 26);
+    bbo(16'd6, 2, inst(12), 5, 5, 33, 35);
+    bbo(16'd6, 3, inst(10), 5, 5, 18, 20);
+    frame_end(16'd6, VRD_GOOD);
+
+    // Halted, in auction, an undefined code, then open again
+    for (int k = 0; k < 4; k++) begin
+      frame_id_t fid = frame_id_t'(7 + k);
+      int code = (k == 0) ? TRD_HALTED : (k == 1) ? TRD_AUCTION : (k == 2) ? 9 : TRD_OPEN;
+      frame_start(seq++, fid);
+      status(fid, 0, inst(12), code);
+      bbo(fid, 1, inst(10), 5, 5, price_t'(20 + k), price_t'(22 + k));
+      bbo(fid, 2, inst(11), 5, 5, price_t'(30 + k), price_t'(32 + k));
+      bbo(fid, 3, inst(12), 5, 5, price_t'(40 + k), price_t'(42 + k));
+      frame_end(fid, VRD_GOOD);
+      frame_start(seq++, fid + 10);
+      bbo(fid + 10, 0, inst(10), 5, 5, price_t'(24 + k), price_t'(26 + k));
+      frame_end(fid + 10, VRD_GOOD);
+    end
+
+    // Halted inside a bad frame, open again after it
+    frame_start(seq++, 16'd20);
+    status(16'd20, 0, inst(12), TRD_HALTED);
+    bbo(16'd20, 1, inst(10), 5, 5, 50, 52);
+    frame_end(16'd20, VRD_RUNT);
+    frame_start(seq++, 16'd21);
+    bbo(16'd21, 0, inst(12), 5, 5, 60, 62);
+    bbo(16'd21, 1, inst(10), 5, 5, 51, 53);
+    frame_end(16'd21, VRD_GOOD);
+    drain();
+  endtask
+
+  // One instrument in two pairs and two baskets, as leg a, b, b and c, at
+  // line rate with the latency of every update checked
+  task automatic test_basket_shared_lanes();
+    seq_t seq = 64'd2300;
+    slot_t x;
+    reset_all();
+    wait_init();
+    map_instruments();
+    x = slot_of(0);
+    set_pair(8'd40, 1'b1, x, slot_of(1));
+    set_basket(8'd41, 1'b1, slot_of(1), x, slot_of(2));
+    set_pair(8'd42, 1'b1, slot_of(3), x);
+    set_basket(8'd43, 1'b1, slot_of(2), slot_of(3), x);
+    write_fanout();
+    commit(16'h0, 16'd70);
+    open_all(seq++);
+    field_gap = 0;
+    check_latency = 1'b1;
+    for (int f = 0; f < 4; f++) begin
+      frame_id_t fid = frame_id_t'(f + 1);
+      frame_start(seq++, fid);
+      for (int m = 0; m < 45; m++) begin
+        int i = (m % 3 == 0) ? 0 : (m % 4);
+        bbo(fid, msg_idx_t'(m), inst(i), 32'd10, 32'd20, price_t'(100 + m), price_t'(102 + m));
+      end
+      frame_end(fid, VRD_GOOD);
+    end
+    drain();
+    check_latency = 1'b0;
+    check(drop_count == 0, "no drop with baskets and pairs sharing lanes");
+  endtask
+
   initial begin
     cycle = 0;
     tag_held = '0;
@@ -1540,12 +1890,18 @@ module tb_book;
     test_fanout_check();
     test_truncated();
     test_ports_under_traffic();
-    test_line_rate();
-    test_random();
+    test_line_rate(1'b0);
+    test_random(1'b0);
     test_reset_in_traffic();
     test_hold_release();
     test_commit_then_lanes();
     test_tag_hold();
+    test_basket_legs();
+    test_basket_same_inst();
+    test_basket_leg_c_flags();
+    test_basket_shared_lanes();
+    test_line_rate(1'b1);
+    test_random(1'b1);
 
     $display("updates checked %0d, invalid BBOs %0d, drops %0d, latency max %0d", updates_seen,
              invalid_count, drop_count, lat_max);
@@ -1553,6 +1909,21 @@ module tb_book;
     $display("records with strobes checked %0d (%0d updates, %0d commits), most credits out %0d",
              strobes_checked, strobe_updates, strobe_commits, credits_max_out);
     check(credits_max_out == PUPD_CREDITS, "every credit was in use at some point");
+    $display("pair updates by leg mask: a %0d, b %0d", mask_seen[0][3'b001], mask_seen[0][3'b010]);
+    $display("basket updates by leg mask: a %0d, b %0d, c %0d, ab %0d, ac %0d, bc %0d, abc %0d",
+             mask_seen[1][3'b001], mask_seen[1][3'b010], mask_seen[1][3'b100],
+             mask_seen[1][3'b011], mask_seen[1][3'b101], mask_seen[1][3'b110],
+             mask_seen[1][3'b111]);
+    $display("basket updates tradable %0d, held back by leg c alone: stale %0d, not open %0d",
+             basket_tradable_seen, leg_c_stale_seen, leg_c_closed_seen);
+    for (int m = 1; m < (1 << NUM_LEGS); m++) begin
+      check(mask_seen[1][m] > 0, $sformatf("basket update with leg mask %03b seen", m));
+    end
+    check(mask_seen[0][3'b001] > 0 && mask_seen[0][3'b010] > 0, "pair updates on both legs");
+    check(mask_seen[0][3'b011] == 0 && mask_seen[0][3'b100] == 0 && mask_seen[0][3'b000] == 0,
+          "pair updates only on leg a or leg b");
+    check(basket_tradable_seen > 0 && leg_c_stale_seen > 0 && leg_c_closed_seen > 0,
+          "baskets tradable and held back by a stale and by a non-open leg c");
     for (int i = 0; i < 8; i++) begin
       if (lat_hist[i] > 0) $display("  latency %0d: %0d updates", i, lat_hist[i]);
     end
