@@ -12,27 +12,27 @@ module ut_spread_est
   import ut_pkg::*;
   import ut_est_pkg::*;
 (
-    input  logic            i_clk,
-    input  logic            i_rst_n,
-    input  logic            i_pupd_valid,
-    output logic            o_pupd_credit,
-    input  pupd_t           i_pupd,
-    input  est_cfg_t        i_est_rd_data,
-    input  cmp_cfg_t        i_cmp_rd_data,
-    output logic            o_fsm_rd_en,
-    output pair_t           o_fsm_rd_pair,
-    output logic            o_fsm_commit,
-    output logic            o_lim_rd_en,
-    output slot_t     [1:0] o_lim_rd_slot,
-    output logic            o_bkt_rd_en,
-    output pair_t           o_bkt_rd_pair,
-    output logic            o_lim_commit,
-    output logic            o_sig_valid,
-    output sig_t            o_sig,
-    output stage_ev_t       o_ev_estimate,
-    output stage_ev_t       o_ev_compare,
-    output logic            o_init_done,
-    output logic            o_stat_stall
+    input  logic                     i_clk,
+    input  logic                     i_rst_n,
+    input  logic                     i_pupd_valid,
+    output logic                     o_pupd_credit,
+    input  pupd_t                    i_pupd,
+    input  est_cfg_t                 i_est_rd_data,
+    input  cmp_cfg_t                 i_cmp_rd_data,
+    output logic                     o_fsm_rd_en,
+    output pair_t                    o_fsm_rd_pair,
+    output logic                     o_fsm_commit,
+    output logic                     o_lim_rd_en,
+    output slot_t     [NUM_LEGS-1:0] o_lim_rd_slot,
+    output logic                     o_bkt_rd_en,
+    output pair_t                    o_bkt_rd_pair,
+    output logic                     o_lim_commit,
+    output logic                     o_sig_valid,
+    output sig_t                     o_sig,
+    output stage_ev_t                o_ev_estimate,
+    output stage_ev_t                o_ev_compare,
+    output logic                     o_init_done,
+    output logic                     o_stat_stall
 );
 
   typedef logic [DIST_W-1:0] distance_t;
@@ -370,7 +370,11 @@ module ut_spread_est
     prior_ctl.gen = est_cfg.gen;
 
     post_ctl = prior_ctl;
-    post_ctl.leg[tok_r[ST_CTL].leg_b] = '{valid: 1'b1, quote: tok_r[ST_CTL].quote};
+    for (int unsigned leg = 0; leg < 2; leg++) begin
+      if (tok_r[ST_CTL].leg_mask[leg]) begin
+        post_ctl.leg[leg] = '{valid: 1'b1, quote: tok_r[ST_CTL].quote};
+      end
+    end
     sample = post_ctl.leg[0].valid && post_ctl.leg[1].valid;
     seeding = sample && !prior_ctl.seeded;
     warm = prior_ctl.seeded && (prior_ctl.w >= est_cfg.warm_len);
@@ -452,7 +456,7 @@ module ut_spread_est
   // Stage 3: spread
   always_comb begin
     src_prod = src_prod_r;
-    post_prod = tok_r[ST_SPREAD].leg_b ? beta_prod : src_prod;
+    post_prod = tok_r[ST_SPREAD].leg_mask[1] ? beta_prod : src_prod;
     spread = (S_W'(mid_a_r) <<< S_FRAC) - S_W'(post_prod);
   end
 
@@ -606,7 +610,7 @@ module ut_spread_est
   assign o_fsm_rd_en   = read_en_r;
   assign o_fsm_rd_pair = tok_r[ST_READ].pair;
   assign o_lim_rd_en   = read_en_r;
-  assign o_lim_rd_slot = tok_r[ST_READ].slot;
+  assign o_lim_rd_slot = {slot_t'(0), tok_r[ST_READ].slot[1:0]};
   assign o_bkt_rd_en   = read_en_r;
   assign o_bkt_rd_pair = tok_r[ST_READ].pair;
   assign o_fsm_commit  = read_commit_r;

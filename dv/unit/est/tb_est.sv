@@ -35,7 +35,7 @@ module tb_est;
 
   typedef struct {
     sig_t sig;
-    slot_t [1:0] slot;
+    slot_t [NUM_LEGS-1:0] slot;
     longint unsigned arrived;
     longint unsigned cycle;
     bit has_state;
@@ -91,7 +91,7 @@ module tb_est;
   pair_t fsm_rd_pair;
   logic fsm_commit;
   logic lim_rd_en;
-  slot_t [1:0] lim_rd_slot;
+  slot_t [NUM_LEGS-1:0] lim_rd_slot;
   logic bkt_rd_en;
   pair_t bkt_rd_pair;
   logic lim_commit;
@@ -155,7 +155,7 @@ module tb_est;
   logic prev_fsm_rd_en;
   pair_t prev_fsm_rd_pair;
   logic prev_lim_rd_en;
-  slot_t [1:0] prev_lim_rd_slot;
+  slot_t [NUM_LEGS-1:0] prev_lim_rd_slot;
   logic prev_bkt_rd_en;
   pair_t prev_bkt_rd_pair;
   logic prev_fsm_commit;
@@ -274,12 +274,17 @@ module tb_est;
     x.sig.fend = tok.fend;
     x.sig.sig = SIG_NONE;
     x.slot = tok.slot;
+    x.slot[2] = '0;
     x.traj = 1'b0;
     x.est = est;
 
     st.gen = est.gen;
-    st.quote[tok.leg_b] = tok.quote;
-    st.valid[tok.leg_b] = 1'b1;
+    for (int leg = 0; leg < 2; leg++) begin
+      if (tok.leg_mask[leg]) begin
+        st.quote[leg] = tok.quote;
+        st.valid[leg] = 1'b1;
+      end
+    end
     sample = st.valid[0] && st.valid[1];
     warm = st.seeded && (st.w >= est.warm_len);
     x.sig.warm = warm;
@@ -363,7 +368,7 @@ module tb_est;
     tok = '0;
     tok.kind = PK_UPD;
     tok.pair = pair_t'(pair);
-    tok.leg_b = leg_b;
+    tok.leg_mask = leg_mask_t'(1) << leg_b;
     tok.slot[leg_b] = q.slot;
     // The other leg's slot varies without a draw, so the stimulus stays that of
     // the earlier runs
