@@ -52,13 +52,18 @@ package ut_est_pkg;
   parameter int unsigned STATE_DEPTH = 2 * NUM_PAIRS;
   parameter int unsigned STATE_AW = $clog2(STATE_DEPTH);
 
+  // Leg numbers within an entry's record
+  parameter int unsigned LEG_A = 0;
+  parameter int unsigned LEG_B = 1;
+  parameter int unsigned LEG_C = 2;
+
   typedef struct packed {
     logic valid;
     leg_quote_t quote;
   } leg_state_t;
 
   typedef struct packed {
-    leg_state_t [1:0] leg;
+    leg_state_t [NUM_LEGS-1:0] leg;
     logic seeded;
     logic [WARM_W-1:0] w;
     gen_t gen;
@@ -67,6 +72,7 @@ package ut_est_pkg;
   typedef struct packed {
     pair_ctl_t ctl;
     logic signed [PROD_W-1:0] prod_b;
+    logic signed [PROD_W-1:0] prod_c;
     logic signed [MU_W-1:0] mu;
     logic [VAR_W-1:0] variance;
   } pair_state_t;

@@ -1,7 +1,9 @@
-// Spread estimator. Each pair update reads the pair's state from a 1R1W RAM
-// (two slots a pair, chosen by the current and dirty vectors while a frame is
-// speculative), adds its quote, updates mean and variance and leaves through
-// the hysteresis comparators eight cycles after it was issued. The whole
+// Spread estimator. Each pair update reads the entry's state from a 1R1W RAM
+// (two slots an entry, chosen by the current and dirty vectors while a frame
+// is speculative), adds its quote to every leg its mask names, updates mean
+// and variance and leaves through the hysteresis comparators eight cycles
+// after it was issued. A basket's third leg runs beside leg b, in a second
+// hedge multiplier and a second stored product, so it costs no cycle. The whole
 // state record is forwarded from the youngest live update of the same pair
 // still in flight. Every token the book sends is taken, and issue is held
 // only when that update is one or two cycles ahead, because its new variance
@@ -67,6 +69,7 @@ module ut_spread_est
   // Table reads for the FSM and risk
   logic read_en_r;
   logic read_commit_r;
+  slot_t [NUM_LEGS-1:0] lim_slot_r;
 
   // Token pipeline
   logic stg_valid_r[ST_CTL:ST_OUT];
@@ -86,12 +89,15 @@ module ut_spread_est
   // State fields, new values held past the write for forwarding
   logic written_rd_r;
   pair_ctl_t ctl_r[ST_MID:CTL_LAST];
-  logic signed [PROD_W-1:0] ram_prod_r;
+  logic signed [PROD_W-1:0] ram_prod_b_r;
+  logic signed [PROD_W-1:0] ram_prod_c_r;
   logic signed [MU_W-1:0] ram_mu_r[ST_MID:ST_SPREAD];
-  logic signed [PROD_W-1:0] src_prod_r;
+  logic signed [PROD_W-1:0] src_prod_b_r;
+  logic signed [PROD_W-1:0] src_prod_c_r;
   logic signed [MU_W-1:0] src_mu_r;
   logic [VAR_W-1:0] ram_var_r[ST_MID:ST_MEAN];
-  logic signed [PROD_W-1:0] prod_r[ST_DEV:PROD_LAST];
+  logic signed [PROD_W-1:0] prod_b_r[ST_DEV:PROD_LAST];
+  logic signed [PROD_W-1:0] prod_c_r[ST_DEV:PROD_LAST];
   logic signed [MU_W-1:0] mu_r[ST_MEAN+1:MU_LAST];
   logic [VAR_W-1:0] var_r[ST_OUT:VAR_LAST];
 
@@ -145,12 +151,15 @@ module ut_spread_est
   logic sample;
   logic seeding;
   logic warm;
-  logic signed [PROD_W-1:0] beta_prod;
+  leg_mask_t store_mask;
+  logic signed [PROD_W-1:0] own_prod_b;
+  logic signed [PROD_W-1:0] own_prod_c;
   logic [FWD_MAX:FWD_MIN] fwd_sel_mid;
-  logic signed [PROD_W-1:0] src_prod_mid;
+  logic signed [PROD_W-1:0] src_prod_b_mid;
+  logic signed [PROD_W-1:0] src_prod_c_mid;
   logic signed [MU_W-1:0] src_mu_spread;
-  logic signed [PROD_W-1:0] src_prod;
-  logic signed [PROD_W-1:0] post_prod;
+  logic signed [PROD_W-1:0] post_prod_b;
+  logic signed [PROD_W-1:0] post_prod_c;
   logic signed [S_W-1:0] spread;
   logic signed [MU_W-1:0] src_mu;
   logic signed [E_W-1:0] err;
@@ -347,8 +356,10 @@ module ut_spread_est
       .o_rdata(ram_rdata)
   );
 
-  // Stage 1: merge the record, store the leg, apply the generation. The
+  // Stage 1: merge the record, store the legs, apply the generation. The
   // tables come straight from the port for a token that issued as it arrived.
+  // Leg c is stored only in a basket, so a stray mask bit of a pair is
+  // dropped.
   assign est_cfg   = from_port_r ? i_est_rd_data : skid_est;
   assign cmp_cfg   = from_port_r ? i_cmp_rd_data : skid_cmp;
   assign ram_state = written_rd_r ? ram_rdata : '0;
@@ -363,19 +374,23 @@ module ut_spread_est
 
     prior_ctl = src_ctl;
     if (src_ctl.gen != est_cfg.gen) begin
-      prior_ctl.leg[0].valid = 1'b0;
-      prior_ctl.leg[1].valid = 1'b0;
+      for (int unsigned leg = 0; leg < NUM_LEGS; leg++) begin
+        prior_ctl.leg[leg].valid = 1'b0;
+      end
       prior_ctl.seeded = 1'b0;
     end
     prior_ctl.gen = est_cfg.gen;
 
+    store_mask = tok_r[ST_CTL].leg_mask;
+    store_mask[LEG_C] = store_mask[LEG_C] && est_cfg.basket;
     post_ctl = prior_ctl;
-    for (int unsigned leg = 0; leg < 2; leg++) begin
-      if (tok_r[ST_CTL].leg_mask[leg]) begin
+    for (int unsigned leg = 0; leg < NUM_LEGS; leg++) begin
+      if (store_mask[leg]) begin
         post_ctl.leg[leg] = '{valid: 1'b1, quote: tok_r[ST_CTL].quote};
       end
     end
-    sample = post_ctl.leg[0].valid && post_ctl.leg[1].valid;
+    sample = post_ctl.leg[LEG_A].valid && post_ctl.leg[LEG_B].valid &&
+        (post_ctl.leg[LEG_C].valid || !est_cfg.basket);
     seeding = sample && !prior_ctl.seeded;
     warm = prior_ctl.seeded && (prior_ctl.w >= est_cfg.warm_len);
     post_ctl.seeded = prior_ctl.seeded || sample;
@@ -386,16 +401,28 @@ module ut_spread_est
     end
   end
 
-  // Hedge leg product of the update's own quote
+  // Hedge products of the update's own mid, one for each hedge leg, so that
+  // an update of two legs on one instrument has both in the same cycle
   ut_mult #(
       .A_W   (BETA_W),
       .B_W   (MID_W),
       .STAGES(MULT_STAGES)
-  ) u_beta (
+  ) u_beta_b (
       .i_clk(i_clk),
       .i_a  (est_cfg.beta),
       .i_b  (mid_own_r),
-      .o_p  (beta_prod)
+      .o_p  (own_prod_b)
+  );
+
+  ut_mult #(
+      .A_W   (BETA_W),
+      .B_W   (MID_W),
+      .STAGES(MULT_STAGES)
+  ) u_beta_c (
+      .i_clk(i_clk),
+      .i_a  (est_cfg.beta_c),
+      .i_b  (mid_own_r),
+      .o_p  (own_prod_c)
   );
 
   always_ff @(posedge i_clk) begin
@@ -406,7 +433,8 @@ module ut_spread_est
     arm_r[ST_MID] <= sample && !seeding && warm && tok_r[ST_CTL].tradable;
     est_cfg_r[ST_MID] <= est_cfg;
     cmp_cfg_r[ST_MID] <= cmp_cfg;
-    ram_prod_r <= ram_state.prod_b;
+    ram_prod_b_r <= ram_state.prod_b;
+    ram_prod_c_r <= ram_state.prod_c;
     ram_mu_r[ST_MID] <= ram_state.mu;
     ram_var_r[ST_MID] <= ram_state.variance;
 
@@ -429,42 +457,54 @@ module ut_spread_est
 
   // Stage 2: mid of leg a
   always_ff @(posedge i_clk) begin
-    mid_a_r <= MID_W'($signed(ctl_r[ST_MID].leg[0].quote.bid)) +
-        MID_W'($signed(ctl_r[ST_MID].leg[0].quote.ask));
+    mid_a_r <= MID_W'($signed(ctl_r[ST_MID].leg[LEG_A].quote.bid)) +
+        MID_W'($signed(ctl_r[ST_MID].leg[LEG_A].quote.ask));
   end
 
-  // The prior hedge product and mean are chosen from the RAM or from a
-  // younger update a stage before their use, where that update's value is
+  // The prior hedge products and mean are chosen from the RAM or from an
+  // older update a stage before their use, where that update's value is
   // already final one register further down its pipe
   always_comb begin
     for (int unsigned dd = FWD_MIN; dd <= FWD_MAX; dd++) begin
       fwd_sel_mid[dd] = distance_r[ST_MID] == distance_t'(dd);
     end
-    src_prod_mid  = (fwd_sel_mid == '0) ? ram_prod_r : '0;
-    src_mu_spread = (fwd_sel_r[ST_SPREAD] == '0) ? ram_mu_r[ST_SPREAD] : '0;
+    src_prod_b_mid = (fwd_sel_mid == '0) ? ram_prod_b_r : '0;
+    src_prod_c_mid = (fwd_sel_mid == '0) ? ram_prod_c_r : '0;
+    src_mu_spread  = (fwd_sel_r[ST_SPREAD] == '0) ? ram_mu_r[ST_SPREAD] : '0;
     for (int unsigned dd = FWD_MIN; dd <= FWD_MAX; dd++) begin
-      src_prod_mid  = src_prod_mid | (fwd_sel_mid[dd] ? prod_r[ST_MID+dd] : '0);
-      src_mu_spread = src_mu_spread | (fwd_sel_r[ST_SPREAD][dd] ? mu_r[ST_SPREAD+dd] : '0);
+      src_prod_b_mid = src_prod_b_mid | (fwd_sel_mid[dd] ? prod_b_r[ST_MID+dd] : '0);
+      src_prod_c_mid = src_prod_c_mid | (fwd_sel_mid[dd] ? prod_c_r[ST_MID+dd] : '0);
+      src_mu_spread  = src_mu_spread | (fwd_sel_r[ST_SPREAD][dd] ? mu_r[ST_SPREAD+dd] : '0);
     end
   end
 
   always_ff @(posedge i_clk) begin
-    src_prod_r <= src_prod_mid;
-    src_mu_r   <= src_mu_spread;
+    src_prod_b_r <= src_prod_b_mid;
+    src_prod_c_r <= src_prod_c_mid;
+    src_mu_r     <= src_mu_spread;
   end
 
-  // Stage 3: spread
+  // Stage 3: spread. A pair's leg-c term is zero, which keeps its spread
+  // exactly the two-leg one.
   always_comb begin
-    src_prod = src_prod_r;
-    post_prod = tok_r[ST_SPREAD].leg_mask[1] ? beta_prod : src_prod;
-    spread = (S_W'(mid_a_r) <<< S_FRAC) - S_W'(post_prod);
+    post_prod_b = tok_r[ST_SPREAD].leg_mask[LEG_B] ? own_prod_b : src_prod_b_r;
+    if (!est_cfg_r[ST_SPREAD].basket) begin
+      post_prod_c = '0;
+    end else if (tok_r[ST_SPREAD].leg_mask[LEG_C]) begin
+      post_prod_c = own_prod_c;
+    end else begin
+      post_prod_c = src_prod_c_r;
+    end
+    spread = (S_W'(mid_a_r) <<< S_FRAC) - S_W'(post_prod_b) - S_W'(post_prod_c);
   end
 
   always_ff @(posedge i_clk) begin
-    prod_r[ST_DEV]   <= post_prod;
+    prod_b_r[ST_DEV] <= post_prod_b;
+    prod_c_r[ST_DEV] <= post_prod_c;
     spread_r[ST_DEV] <= spread;
     for (int unsigned j = ST_DEV + 1; j <= PROD_LAST; j++) begin
-      prod_r[j] <= prod_r[j-1];
+      prod_b_r[j] <= prod_b_r[j-1];
+      prod_c_r[j] <= prod_c_r[j-1];
     end
     spread_r[ST_MEAN] <= spread_r[ST_DEV];
   end
@@ -575,8 +615,11 @@ module ut_spread_est
       sig_nxt.sig = cmp_sig;
       sig_nxt.sampled = sample_r[ST_VAR];
       sig_nxt.warm = warm_r[ST_VAR];
-      sig_nxt.leg[0] = ctl_r[ST_VAR].leg[0].quote;
-      sig_nxt.leg[1] = ctl_r[ST_VAR].leg[1].quote;
+      sig_nxt.leg[LEG_A] = ctl_r[ST_VAR].leg[LEG_A].quote;
+      sig_nxt.leg[LEG_B] = ctl_r[ST_VAR].leg[LEG_B].quote;
+      if (est_cfg_r[ST_VAR].basket) begin
+        sig_nxt.leg[LEG_C] = ctl_r[ST_VAR].leg[LEG_C].quote;
+      end
     end
   end
 
@@ -607,10 +650,17 @@ module ut_spread_est
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    lim_slot_r <= tok_r[ST_READ-1].slot;
+    if (!est_cfg_r[ST_READ-1].basket) begin
+      lim_slot_r[LEG_C] <= '0;
+    end
+  end
+
   assign o_fsm_rd_en   = read_en_r;
   assign o_fsm_rd_pair = tok_r[ST_READ].pair;
   assign o_lim_rd_en   = read_en_r;
-  assign o_lim_rd_slot = {slot_t'(0), tok_r[ST_READ].slot[1:0]};
+  assign o_lim_rd_slot = lim_slot_r;
   assign o_bkt_rd_en   = read_en_r;
   assign o_bkt_rd_pair = tok_r[ST_READ].pair;
   assign o_fsm_commit  = read_commit_r;
@@ -645,7 +695,8 @@ module ut_spread_est
   assign ram_waddr = {tok_r[ST_OUT].pair, wslot_r[ST_OUT]};
   assign ram_wdata = '{
           ctl: ctl_r[ST_OUT],
-          prod_b: prod_r[ST_OUT],
+          prod_b: prod_b_r[ST_OUT],
+          prod_c: prod_c_r[ST_OUT],
           mu: mu_r[ST_OUT],
           variance: var_r[ST_OUT]
       };
@@ -697,6 +748,17 @@ module ut_spread_est
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_fsm_commit |=> o_sig_valid && o_sig.kind == PK_COMMIT)
   else $error("ut_spread_est: table commit without its token");
+
+  a_leg_mask :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      stg_valid_r[ST_CTL] && tok_r[ST_CTL].kind == PK_UPD |->
+      tok_r[ST_CTL].leg_mask != '0 && (est_cfg.basket || !tok_r[ST_CTL].leg_mask[LEG_C]))
+  else
+    $error(
+        "ut_spread_est: update with leg mask %b in a %s",
+        tok_r[ST_CTL].leg_mask,
+        est_cfg.basket ? "basket" : "pair"
+    );
 
   a_decay_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -12,10 +12,10 @@ module tb_est;
 
   typedef logic signed [127:0] wide_t;
 
-  // Model state of one pair, kept in plain wide integers
+  // Model state of one entry, kept in plain wide integers
   typedef struct {
-    bit valid[2];
-    leg_quote_t quote[2];
+    bit valid[NUM_LEGS];
+    leg_quote_t quote[NUM_LEGS];
     wide_t mu;
     wide_t v;
     int unsigned w;
@@ -43,6 +43,7 @@ module tb_est;
     bit traj;
     wide_t mid_a;
     wide_t mid_b;
+    wide_t mid_c;
     est_cfg_t est;
   } expect_t;
 
@@ -194,7 +195,12 @@ module tb_est;
   int unsigned stall_pulses;
   int unsigned sig_count[4];
   int unsigned sample_count;
+  int unsigned basket_sample_count;
+  int unsigned basket_saturated_count;
+  slot_t [NUM_LEGS-1:0] entry_slots[NUM_PAIRS];
   int unsigned saturated_count;
+  wide_t s_max;
+  wide_t s_min;
   int traj_fd;
   bit traj_on;
   epoch_t epoch;
@@ -216,10 +222,10 @@ module tb_est;
 
   function automatic void model_reset();
     model_pair_t zero;
-    zero.valid[0] = 1'b0;
-    zero.valid[1] = 1'b0;
-    zero.quote[0] = '0;
-    zero.quote[1] = '0;
+    foreach (zero.valid[leg]) begin
+      zero.valid[leg] = 1'b0;
+      zero.quote[leg] = '0;
+    end
     zero.mu = 0;
     zero.v = 0;
     zero.w = 0;
@@ -234,10 +240,10 @@ module tb_est;
   function automatic void model_commit(input cfg_table_t next);
     for (int p = 0; p < NUM_PAIRS; p++) begin
       if (next.est[p].gen != model_cfg.est[p].gen) begin
-        committed[p].valid[0] = 1'b0;
-        committed[p].valid[1] = 1'b0;
-        spec[p].valid[0] = 1'b0;
-        spec[p].valid[1] = 1'b0;
+        foreach (committed[p].valid[leg]) begin
+          committed[p].valid[leg] = 1'b0;
+          spec[p].valid[leg] = 1'b0;
+        end
         committed[p].seeded = 1'b0;
         spec[p].seeded = 1'b0;
       end
@@ -252,6 +258,7 @@ module tb_est;
     cmp_cfg_t cmp;
     wide_t mid_a;
     wide_t mid_b;
+    wide_t mid_c;
     wide_t s;
     wide_t e;
     wide_t d;
@@ -274,29 +281,35 @@ module tb_est;
     x.sig.fend = tok.fend;
     x.sig.sig = SIG_NONE;
     x.slot = tok.slot;
-    x.slot[2] = '0;
+    if (!est.basket) x.slot[LEG_C] = '0;
     x.traj = 1'b0;
-    x.est = est;
+    x.est  = est;
 
     st.gen = est.gen;
-    for (int leg = 0; leg < 2; leg++) begin
-      if (tok.leg_mask[leg]) begin
+    for (int leg = 0; leg < NUM_LEGS; leg++) begin
+      if (tok.leg_mask[leg] && (leg != LEG_C || est.basket)) begin
         st.quote[leg] = tok.quote;
         st.valid[leg] = 1'b1;
       end
     end
-    sample = st.valid[0] && st.valid[1];
+    sample = st.valid[LEG_A] && st.valid[LEG_B] && (st.valid[LEG_C] || !est.basket);
     warm = st.seeded && (st.w >= est.warm_len);
     x.sig.warm = warm;
     x.sig.sampled = sample;
-    mid_a = mid_of(st.quote[0]);
-    mid_b = mid_of(st.quote[1]);
+    mid_a = mid_of(st.quote[LEG_A]);
+    mid_b = mid_of(st.quote[LEG_B]);
+    mid_c = est.basket ? mid_of(st.quote[LEG_C]) : 0;
     x.mid_a = mid_a;
     x.mid_b = mid_b;
+    x.mid_c = mid_c;
 
     if (sample) begin
       sample_count++;
+      if (est.basket) basket_sample_count++;
       s = (mid_a <<< 12) - wide_t'($signed(est.beta)) * mid_b;
+      if (est.basket) s = s - wide_t'($signed(est.beta_c)) * mid_c;
+      if (s > s_max) s_max = s;
+      if (s < s_min) s_min = s;
       if (!st.seeded) begin
         st.mu = s <<< 12;
         st.v = wide_t'(est.seed_var) <<< 16;
@@ -309,9 +322,11 @@ module tb_est;
         if (d > dev_max) begin
           d = dev_max;
           saturated_count++;
+          if (est.basket) basket_saturated_count++;
         end else if (d < -dev_max) begin
           d = -dev_max;
           saturated_count++;
+          if (est.basket) basket_saturated_count++;
         end
         d2 = d * d;
         rhs_in = wide_t'(cmp.theta_in2) * (st.v >>> 8);
@@ -330,8 +345,9 @@ module tb_est;
       x.traj = traj_on;
     end
 
-    x.sig.leg[0] = st.quote[0];
-    x.sig.leg[1] = st.quote[1];
+    x.sig.leg[LEG_A] = st.quote[LEG_A];
+    x.sig.leg[LEG_B] = st.quote[LEG_B];
+    if (est.basket) x.sig.leg[LEG_C] = st.quote[LEG_C];
     x.has_state = 1'b1;
     x.state = st;
     spec[tok.pair] = st;
@@ -364,15 +380,25 @@ module tb_est;
 
   function automatic void push_upd(input int unsigned pair, input bit leg_b, input leg_quote_t q,
                                    input bit tradable, input int unsigned gap);
+    slot_t [NUM_LEGS-1:0] slots;
+    // The other legs' slots vary without a draw, so the stimulus stays that of
+    // the earlier runs. Leg c's slot of a pair must not reach the limit read.
+    slots[leg_b]  = q.slot;
+    slots[!leg_b] = slot_t'(next_seq * 13 + pair);
+    slots[LEG_C]  = slot_t'(next_seq * 7 + pair);
+    push_legs(pair, leg_mask_t'(1) << leg_b, slots, q, tradable, gap);
+  endfunction
+
+  // An update that writes every leg of its mask, with the entry's leg slots
+  function automatic void push_legs(input int unsigned pair, input leg_mask_t mask,
+                                    input slot_t [NUM_LEGS-1:0] slots, input leg_quote_t q,
+                                    input bit tradable, input int unsigned gap);
     pupd_t tok;
     tok = '0;
     tok.kind = PK_UPD;
     tok.pair = pair_t'(pair);
-    tok.leg_mask = leg_mask_t'(1) << leg_b;
-    tok.slot[leg_b] = q.slot;
-    // The other leg's slot varies without a draw, so the stimulus stays that of
-    // the earlier runs
-    tok.slot[!leg_b] = slot_t'(next_seq * 13 + pair);
+    tok.leg_mask = mask;
+    tok.slot = slots;
     tok.quote = q;
     tok.tradable = tradable;
     tok.epoch = epoch;
@@ -407,11 +433,23 @@ module tb_est;
                                    input int unsigned seed_var, input int unsigned warm_len,
                                    input int unsigned theta_in2, input int unsigned theta_out2,
                                    input bit structural);
-    // The configuration unit changes the generation with every change of beta
-    if (structural || shadow.est[p].beta != BETA_W'(beta)) begin
+    set_entry(p, 1'b0, beta, int'($signed(shadow.est[p].beta_c)), k, seed_var, warm_len, theta_in2,
+              theta_out2, structural);
+  endfunction
+
+  function automatic void set_entry(
+      input int unsigned p, input bit basket, input int beta, input int beta_c,
+      input int unsigned k, input int unsigned seed_var, input int unsigned warm_len,
+      input int unsigned theta_in2, input int unsigned theta_out2, input bit structural);
+    // The configuration unit changes the generation with every change of the
+    // leg count or either hedge ratio
+    if (structural || shadow.est[p].beta != BETA_W'(beta) || shadow.est[p].basket != basket ||
+        shadow.est[p].beta_c != BETA_W'(beta_c)) begin
       shadow.est[p].gen = shadow.est[p].gen + 1'b1;
     end
+    shadow.est[p].basket = basket;
     shadow.est[p].beta = BETA_W'(beta);
+    shadow.est[p].beta_c = BETA_W'(beta_c);
     shadow.est[p].k = K_W'(k);
     shadow.est[p].seed_var = SEED_VAR_W'(seed_var);
     shadow.est[p].warm_len = WARM_W'(warm_len);
@@ -474,7 +512,7 @@ module tb_est;
                 prev_fsm_rd_pair == x.sig.pair && prev_bkt_rd_pair == x.sig.pair &&
                 prev_lim_rd_slot == x.slot,
           $sformatf(
-          "seq %0d pair %0d: reads %0b%0b%0b pair %0d/%0d slots %0d,%0d, expected slots %0d,%0d",
+          "seq %0d pair %0d: reads %0b%0b%0b pair %0d/%0d slots %0d,%0d,%0d, expected %0d,%0d,%0d",
           x.sig.trace.seq,
           x.sig.pair,
           prev_fsm_rd_en,
@@ -482,10 +520,12 @@ module tb_est;
           prev_bkt_rd_en,
           prev_fsm_rd_pair,
           prev_bkt_rd_pair,
-          prev_lim_rd_slot[0],
-          prev_lim_rd_slot[1],
-          x.slot[0],
-          x.slot[1]
+          prev_lim_rd_slot[LEG_A],
+          prev_lim_rd_slot[LEG_B],
+          prev_lim_rd_slot[LEG_C],
+          x.slot[LEG_A],
+          x.slot[LEG_B],
+          x.slot[LEG_C]
           ));
     end else begin
       check(prev_fsm_rd_en === 1'b0 && prev_lim_rd_en === 1'b0 && prev_bkt_rd_en === 1'b0,
@@ -647,12 +687,14 @@ module tb_est;
             sig_count[sig.sig]++;
             check(dut.ram_wen === 1'b1, "no state write beside the output");
             check(
-                dut.ram_wdata.ctl.leg[0].valid == x.state.valid[0] &&
-                      dut.ram_wdata.ctl.leg[1].valid == x.state.valid[1],
+                dut.ram_wdata.ctl.leg[LEG_A].valid == x.state.valid[LEG_A] &&
+                      dut.ram_wdata.ctl.leg[LEG_B].valid == x.state.valid[LEG_B] &&
+                      dut.ram_wdata.ctl.leg[LEG_C].valid == x.state.valid[LEG_C],
                 $sformatf("seq %0d: leg valid bits", x.sig.trace.seq));
             check(
-                dut.ram_wdata.ctl.leg[0].quote == x.state.quote[0] &&
-                      dut.ram_wdata.ctl.leg[1].quote == x.state.quote[1],
+                dut.ram_wdata.ctl.leg[LEG_A].quote == x.state.quote[LEG_A] &&
+                      dut.ram_wdata.ctl.leg[LEG_B].quote == x.state.quote[LEG_B] &&
+                      dut.ram_wdata.ctl.leg[LEG_C].quote == x.state.quote[LEG_C],
                 "stored quotes");
             check(dut.ram_wdata.ctl.seeded == x.state.seeded, $sformatf(
                   "seq %0d: seeded", x.sig.trace.seq));
@@ -676,10 +718,11 @@ module tb_est;
                   x.state.v
                   ));
             if (x.traj) begin
-              $fdisplay(traj_fd, "%0d %0d %0d %0d %0d %0d %0d %0d %0d", x.sig.pair, x.est.k,
-                        wide_t'($signed(x.est.beta)), x.mid_a, x.mid_b, x.est.seed_var,
-                        x.est.warm_len, wide_t'($signed(dut.ram_wdata.mu)),
-                        wide_t'(dut.ram_wdata.variance));
+              $fdisplay(traj_fd, "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", x.sig.pair,
+                        x.est.basket ? 3 : 2, x.est.k, wide_t'($signed(x.est.beta)),
+                        x.est.basket ? wide_t'($signed(x.est.beta_c)) : wide_t'(0), x.mid_a,
+                        x.mid_b, x.mid_c, x.est.seed_var, x.est.warm_len, wide_t'($signed
+                        (dut.ram_wdata.mu)), wide_t'(dut.ram_wdata.variance));
             end
           end else if (x.sig.kind == PK_FRAME_END) begin
             check(sig.fend == x.sig.fend, "frame verdict");
@@ -1345,6 +1388,521 @@ module tb_est;
     wait_idle();
   endtask
 
+  // Basket stimulus. Each entry that the basket phases drive has its leg slots
+  // here, and an update carries the mask of every leg on its instrument, as
+  // the book's fan-out builds it.
+  function automatic leg_mask_t mask_of(input int unsigned p, input int unsigned slot);
+    leg_mask_t mask;
+    mask = '0;
+    for (int leg = 0; leg < NUM_LEGS; leg++) begin
+      if (entry_slots[p][leg] == slot_t'(slot) && (leg != LEG_C || shadow.est[p].basket)) begin
+        mask[leg] = 1'b1;
+      end
+    end
+    return mask;
+  endfunction
+
+  function automatic void set_legs(input int unsigned p, input int unsigned slot_a,
+                                   input int unsigned slot_b, input int unsigned slot_c);
+    entry_slots[p][LEG_A] = slot_t'(slot_a);
+    entry_slots[p][LEG_B] = slot_t'(slot_b);
+    entry_slots[p][LEG_C] = slot_t'(slot_c);
+  endfunction
+
+  // An update of one instrument to one entry, mid = bid + ask
+  function automatic void push_inst(input int unsigned p, input int unsigned slot, input int bid,
+                                    input int ask, input bit tradable, input int unsigned gap);
+    push_legs(p, mask_of(p, slot), entry_slots[p], quote_of(slot, bid, ask), tradable, gap);
+  endfunction
+
+  function automatic void push_leg(input int unsigned p, input int unsigned leg, input int mid,
+                                   input int unsigned gap);
+    push_inst(p, entry_slots[p][leg], mid / 2, mid - mid / 2, 1'b1, gap);
+  endfunction
+
+  function automatic void expect_sampled(input bit sampled);
+    directed_t d;
+    d = directed_none();
+    d.check_sampled = 1'b1;
+    d.sampled = sampled;
+    expect_directed(next_seq, d);
+  endfunction
+
+  function automatic void expect_seed(input wide_t s, input int unsigned seed_var);
+    directed_t d;
+    d = directed_none();
+    d.check_sampled = 1'b1;
+    d.sampled = 1'b1;
+    d.check_sig = 1'b1;
+    d.sig = SIG_NONE;
+    d.check_state = 1'b1;
+    d.mu = s <<< 12;
+    d.v = wide_t'(seed_var) <<< 16;
+    d.w = 0;
+    expect_directed(next_seq, d);
+  endfunction
+
+  // A new leg's mid is never read before it arrives: no sample after a
+  // generation change until every leg of the entry has delivered again
+  task automatic test_basket_reseed();
+    int unsigned p;
+    p = 180;
+    set_legs(p, 70, 71, 72);
+    set_entry(p, 1'b0, 4096, 0, 4, 4 * 256, 2, 4 * 256, 64, 1'b1);
+    push_commit(0);
+    for (int i = 0; i < 6; i++) begin
+      push_leg(p, LEG_A, 500 + i % 2, 0);
+      push_leg(p, LEG_B, 500, 0);
+    end
+    push_fend(1'b1, 0);
+
+    // Pair to basket. Leg c has traded all along but never reached the entry.
+    set_entry(p, 1'b1, 8192, -4096, 4, 4 * 256, 2, 4 * 256, 64, 1'b1);
+    push_commit(2);
+    expect_sampled(1'b0);
+    push_leg(p, LEG_A, 1100, 0);
+    expect_sampled(1'b0);
+    push_leg(p, LEG_B, 550, 0);
+    expect_sampled(1'b0);
+    push_leg(p, LEG_A, 1100, 3);
+    expect_seed((wide_t'(1100) <<< 12) - 8192 * 550 + 4096 * 500, 4 * 256);
+    push_leg(p, LEG_C, 500, 0);
+    expect_sampled(1'b1);
+    push_leg(p, LEG_B, 560, 0);
+    push_fend(1'b1, 0);
+
+    // Only beta_c changes
+    set_entry(p, 1'b1, 8192, -2048, 4, 4 * 256, 2, 4 * 256, 64, 1'b0);
+    push_commit(1);
+    expect_sampled(1'b0);
+    push_leg(p, LEG_C, 520, 0);
+    expect_sampled(1'b0);
+    push_leg(p, LEG_B, 560, 0);
+    expect_seed((wide_t'(1100) <<< 12) - 8192 * 560 + 2048 * 520, 4 * 256);
+    push_leg(p, LEG_A, 1100, 0);
+    push_fend(1'b1, 0);
+
+    // A change of beta_b whose reseed falls in a bad frame is redone
+    set_entry(p, 1'b1, 6144, -2048, 4, 4 * 256, 2, 4 * 256, 64, 1'b0);
+    push_commit(0);
+    expect_sampled(1'b0);
+    push_leg(p, LEG_A, 1000, 0);
+    expect_sampled(1'b0);
+    push_leg(p, LEG_B, 600, 0);
+    expect_sampled(1'b1);
+    push_leg(p, LEG_C, 540, 0);
+    push_fend(1'b0, 0);
+    expect_sampled(1'b0);
+    push_leg(p, LEG_C, 530, 0);
+    expect_sampled(1'b0);
+    push_leg(p, LEG_A, 1010, 0);
+    expect_seed((wide_t'(1010) <<< 12) - 6144 * 600 + 2048 * 530, 4 * 256);
+    push_leg(p, LEG_B, 600, 0);
+    push_fend(1'b1, 0);
+
+    // Basket back to a pair, beta_c left set: leg c takes no part
+    set_entry(p, 1'b0, 4096, -2048, 4, 4 * 256, 2, 4 * 256, 64, 1'b1);
+    push_commit(0);
+    expect_sampled(1'b0);
+    push_leg(p, LEG_A, 900, 0);
+    expect_seed((wide_t'(900) <<< 12) - 4096 * 610, 4 * 256);
+    push_leg(p, LEG_B, 610, 0);
+    push_fend(1'b1, 0);
+
+    // And a basket again on the same legs: the stored leg-c quote is stale
+    set_entry(p, 1'b1, 4096, 4096, 4, 4 * 256, 2, 4 * 256, 64, 1'b1);
+    push_commit(0);
+    expect_sampled(1'b0);
+    push_leg(p, LEG_B, 620, 0);
+    expect_sampled(1'b0);
+    push_leg(p, LEG_A, 920, 0);
+    expect_seed((wide_t'(920) <<< 12) - 4096 * 620 - 4096 * 100, 4 * 256);
+    push_leg(p, LEG_C, 100, 0);
+    push_fend(1'b1, 0);
+    wait_idle();
+  endtask
+
+  // Two or three legs on one instrument: one update writes every leg of its
+  // mask and is one sample
+  task automatic test_basket_same_inst();
+    int unsigned entries[4];
+    int beta_b[4];
+    int beta_c[4];
+    int shared[4];
+    int other[4];
+    entries = '{185, 186, 187, 188};
+    beta_b  = '{4096, 6144, 2048, 4096};
+    beta_c  = '{2048, -4096, -1024, -2048};
+    set_legs(185, 80, 81, 80);
+    set_legs(186, 82, 83, 83);
+    set_legs(187, 84, 84, 85);
+    set_legs(188, 86, 86, 86);
+    shared = '{80, 83, 84, 86};
+    other  = '{81, 82, 85, -1};
+    foreach (entries[i]) begin
+      set_entry(entries[i], 1'b1, beta_b[i], beta_c[i], 3, 64 * 256, 2, 4 * 256, 100, 1'b1);
+    end
+    push_commit(0);
+    foreach (entries[i]) begin
+      wide_t m_shared;
+      wide_t m_other;
+      wide_t s;
+      int unsigned p;
+      p = entries[i];
+      m_shared = 3000;
+      m_other = 2000;
+      if (other[i] >= 0) begin
+        expect_sampled(1'b0);
+        push_inst(p, other[i], 1000, 1000, 1'b1, 0);
+      end
+      case (i)
+        0: s = (m_shared <<< 12) - beta_b[i] * m_other - beta_c[i] * m_shared;
+        1: s = (m_other <<< 12) - beta_b[i] * m_shared - beta_c[i] * m_shared;
+        2: s = (m_shared <<< 12) - beta_b[i] * m_shared - beta_c[i] * m_other;
+        default: s = (m_shared <<< 12) - beta_b[i] * m_shared - beta_c[i] * m_shared;
+      endcase
+      expect_seed(s, 64 * 256);
+      push_inst(p, shared[i], 1500, 1500, 1'b1, 0);
+    end
+    for (int round = 0; round < 24; round++) begin
+      foreach (entries[i]) begin
+        int noise;
+        noise = int'($urandom_range(80)) - 40;
+        expect_sampled(1'b1);
+        if (other[i] >= 0 && round % 3 == 2) begin
+          push_inst(entries[i], other[i], 1000 + noise, 1000 - noise / 2, 1'b1, 0);
+        end else begin
+          push_inst(entries[i], shared[i], 1500 + noise, 1500 + noise / 3, 1'b1, 0);
+        end
+      end
+      if (round % 8 == 7) push_fend(round != 15, 0);
+    end
+    push_fend(1'b1, 0);
+    wait_idle();
+  endtask
+
+  // The widest spreads and deviations a basket can make, and the saturation
+  // limit of d reached through leg b and leg c
+  task automatic test_basket_extremes();
+    int unsigned saturated_before;
+    int steps[6];
+    wide_t s_low;
+    wide_t s_high;
+    wide_t dev_max;
+    directed_t d;
+    int unsigned p;
+    steps = '{134217727, 134217728, 134217729, -134217727, -134217728, -134217729};
+    saturated_before = basket_saturated_count;
+    p = 190;
+    set_legs(p, 90, 91, 92);
+    foreach (steps[i]) begin
+      for (int leg = LEG_B; leg <= LEG_C; leg++) begin
+        // beta of -2^-12 on the moving leg, so d follows its mid one to one
+        set_entry(p, 1'b1, (leg == LEG_B) ? -1 : 4096, (leg == LEG_C) ? -1 : 4096, 2, 256, 0, 512,
+                  1, 1'b1);
+        push_commit(0);
+        push_leg(p, LEG_B, 0, 0);
+        push_leg(p, LEG_C, 0, 0);
+        expect_seed(0, 256);
+        push_leg(p, LEG_A, 0, 0);
+        push_leg(p, leg, steps[i], 0);
+        push_leg(p, leg, 0, 0);
+        push_fend(1'b1, 0);
+      end
+    end
+    wait_idle();
+    check(basket_saturated_count - saturated_before == 8, $sformatf(
+          "basket saturation limit: %0d saturated deviations, expected 8",
+          basket_saturated_count - saturated_before
+          ));
+
+    // Every leg at the price limits with both hedge ratios at -8.0. All three
+    // legs on one instrument swing s across its whole range in one update.
+    s_low = -((wide_t'(1) <<< 48) + (wide_t'(1) <<< 44));
+    dev_max = (wide_t'(1) <<< 27) - 1;
+    s_high = ((wide_t'(1) <<< 32) - 2) * (4096 + 2 * 32768);
+    p = 191;
+    set_legs(p, 93, 93, 93);
+    set_entry(p, 1'b1, -32768, -32768, 2, 256, 0, 512, 1, 1'b1);
+    push_commit(0);
+    expect_seed(s_low, 256);
+    push_inst(p, 93, -32'sd2147483648, -32'sd2147483648, 1'b1, 0);
+    d = directed_none();
+    d.check_sampled = 1'b1;
+    d.sampled = 1'b1;
+    d.check_state = 1'b1;
+    d.mu = (s_low <<< 12) + (((s_high - s_low) <<< 12) >>> 2);
+    d.v = (wide_t'(256) <<< 16) + ((dev_max * dev_max - (wide_t'(256) <<< 16)) >>> 2);
+    d.w = 1;
+    expect_directed(next_seq, d);
+    push_inst(p, 93, 32'sd2147483647, 32'sd2147483647, 1'b1, 0);
+    push_inst(p, 93, -32'sd2147483648, -32'sd2147483648, 1'b1, 0);
+    push_fend(1'b1, 0);
+
+    // The same range reached one leg at a time
+    p = 192;
+    set_legs(p, 94, 95, 96);
+    set_entry(p, 1'b1, -32768, -32768, 16, 256, 0, 512, 1, 1'b1);
+    push_commit(0);
+    for (int round = 0; round < 4; round++) begin
+      for (int leg = 0; leg < NUM_LEGS; leg++) begin
+        push_inst(p, 94 + leg, (round % 2) ? 32'sd2147483647 : -32'sd2147483648,
+                  (round % 2) ? 32'sd2147483647 : -32'sd2147483648, 1'b1, 0);
+      end
+    end
+    push_fend(1'b1, 0);
+    wait_idle();
+    check(s_low == s_min && s_high == s_max, $sformatf(
+          "spread range seen [%0d, %0d], expected [%0d, %0d]", s_min, s_max, s_low, s_high));
+  endtask
+
+  // Same-entry basket updates at every distance through the pipeline and
+  // past it, leg after leg, so that both stored products are forwarded
+  task automatic test_basket_distance();
+    int unsigned stalls_before;
+    int unsigned expected;
+    for (int k = K_MIN; k <= K_MAX; k += 7) begin
+      for (int p = 0; p < 13; p++) begin
+        if (p == 12) set_legs(p, 36, 37, 37);
+        else set_legs(p, 3 * p, 3 * p + 1, 3 * p + 2);
+        set_entry(p, 1'b1, 3072 + 512 * p, -2048 - 256 * p, k, 100 * 256, 0, 2 * 256, 128, 1'b1);
+      end
+      push_commit(0);
+      for (int p = 0; p < 13; p++) begin
+        for (int i = 0; i < 6; i++) push_leg(p, i % 3, 3000 + 10 * p + i, 0);
+      end
+      push_fend(1'b1, 0);
+      wait_idle();
+      for (int distance = 1; distance <= LATENCY + 3; distance++) begin
+        for (int rep = 0; rep < 8; rep++) begin
+          int jump;
+          int unsigned p;
+          int unsigned first;
+          int unsigned second;
+          jump = (rep == 3) ? 400 : int'($urandom_range(60)) - 30;
+          stalls_before = stalls_seen;
+          // Entry 12 has legs b and c on one instrument
+          p = (rep < 6) ? 0 : 12;
+          first = rep % 3;
+          second = (rep + 1) % 3;
+          if (p == 12) begin
+            first  = (rep == 6) ? LEG_A : LEG_B;
+            second = (rep == 6) ? LEG_B : LEG_A;
+          end
+          push_leg(p, first, 3000 + jump, 0);
+          for (int f = 1; f < distance; f++) begin
+            push_leg(1 + (f % 11), f % 3, 2900 + f, 0);
+          end
+          push_leg(p, second, 3020 - jump, 0);
+          push_leg(p, first, 3010 + jump, 0);
+          push_fend(rep != 2, 0);
+          wait_idle();
+          expected = (distance < FWD_MIN) ? FWD_MIN - distance : 0;
+          expected += FWD_MIN - 1;
+          check(stalls_seen - stalls_before == expected, $sformatf(
+                "basket distance %0d: %0d stall cycles, expected %0d",
+                distance,
+                stalls_seen - stalls_before,
+                expected
+                ));
+        end
+      end
+    end
+  endtask
+
+  // Basket runs at every decay shift, dumped beside the pairs' for the
+  // float64 comparison
+  task automatic test_basket_trajectories();
+    int mids[NUM_TRAJ_PAIRS][NUM_LEGS];
+    int beta_b[NUM_TRAJ_PAIRS];
+    int beta_c[NUM_TRAJ_PAIRS];
+    int unsigned target[NUM_TRAJ_PAIRS];
+    int unsigned done[NUM_TRAJ_PAIRS];
+    int unsigned pushed;
+    bit more;
+    traj_on = 1'b1;
+    for (int i = 0; i < NUM_TRAJ_PAIRS; i++) begin
+      int unsigned p;
+      p = 150 + i;
+      beta_b[i] = 2048 + int'($urandom_range(6144));
+      beta_c[i] = int'($urandom_range(8192)) - 4096;
+      if (beta_c[i] == 0) beta_c[i] = -4096;
+      set_legs(p, 100 + 3 * i, 101 + 3 * i, 102 + 3 * i);
+      set_entry(p, 1'b1, beta_b[i], beta_c[i], K_MIN + i, 900 * 256, 16, 9 * 256, 64, 1'b1);
+      mids[i][LEG_B] = 20000 + int'($urandom_range(20000));
+      mids[i][LEG_C] = 20000 + int'($urandom_range(20000));
+      mids[i][LEG_A] = (beta_b[i] * mids[i][LEG_B] + beta_c[i] * mids[i][LEG_C]) / 4096 + 300;
+      target[i] = (TRAJ_SAMPLES > (3 << (K_MIN + i))) ? TRAJ_SAMPLES : 3 << (K_MIN + i);
+      done[i] = 0;
+    end
+    push_commit(0);
+    for (int i = 0; i < NUM_TRAJ_PAIRS; i++) begin
+      push_leg(150 + i, LEG_B, 2 * mids[i][LEG_B], 0);
+      push_leg(150 + i, LEG_C, 2 * mids[i][LEG_C], 0);
+    end
+    pushed = 0;
+    more   = 1'b1;
+    while (more) begin
+      more = 1'b0;
+      for (int i = 0; i < NUM_TRAJ_PAIRS; i++) begin
+        int unsigned leg;
+        if (done[i] < target[i]) begin
+          more = 1'b1;
+          leg  = (done[i] == 0) ? LEG_A : $urandom_range(NUM_LEGS - 1);
+          if (leg == LEG_A) begin
+            mids[i][LEG_A] = (beta_b[i] * mids[i][LEG_B] + beta_c[i] * mids[i][LEG_C]) / 4096 + 300 +
+                int'($urandom_range(120)) - 60;
+          end else begin
+            mids[i][leg] += int'($urandom_range(20)) - 10;
+          end
+          push_inst(150 + i, 100 + 3 * i + leg, mids[i][leg] - 3, mids[i][leg] + 3, 1'b1, 0);
+          done[i]++;
+          pushed++;
+          if (pushed % 160 == 0) push_fend(1'b1, 0);
+        end
+      end
+      while (drive_q.size() > 1000) @(posedge clk);
+    end
+    push_fend(1'b1, 0);
+    wait_idle();
+    traj_on = 1'b0;
+  endtask
+
+  // Line-rate BBO traffic over pairs and baskets together: a message every 8
+  // cycles, its four fan-out updates on consecutive cycles, every instrument a
+  // leg of three baskets and one pair
+  task automatic test_mixed_line_rate();
+    int unsigned stalls_before;
+    int unsigned inst_entries[32][4];
+    int mids[32];
+    for (int p = 0; p < 32; p++) begin
+      set_legs(p, 300 + p, 300 + (p + 1) % 32, 300 + (p + 3) % 32);
+      set_entry(p, 1'b1, 4096 + 64 * p, -2048 + 128 * p, K_MIN + p % 15, 50 * 256, 4, 2 * 256, 100,
+                1'b1);
+    end
+    for (int q = 0; q < 16; q++) begin
+      set_legs(32 + q, 300 + 2 * q, 301 + 2 * q, 300 + (2 * q + 7) % 32);
+      set_entry(32 + q, 1'b0, 4096 - 128 * q, 4096, K_MIN + q % 15, 50 * 256, 4, 2 * 256, 100,
+                1'b1);
+    end
+    for (int s = 0; s < 32; s++) begin
+      int n;
+      n = 0;
+      mids[s] = 5000 + 10 * s;
+      for (int p = 0; p < 48; p++) begin
+        if (mask_of(p, 300 + s) != '0) begin
+          if (n < 4) inst_entries[s][n] = p;
+          n++;
+        end
+      end
+      check(n == 4, $sformatf("mixed line-rate fan-out map: instrument %0d in %0d entries", s, n));
+    end
+    push_commit(0);
+    wait_idle();
+    stalls_before = stalls_seen;
+    for (int frame = 0; frame < 12; frame++) begin
+      for (int msg = 0; msg < 40; msg++) begin
+        int s;
+        s = $urandom_range(31);
+        mids[s] += int'($urandom_range(16)) - 8;
+        for (int lane = 0; lane < 4; lane++) begin
+          push_inst(inst_entries[s][lane], 300 + s, mids[s] - 2, mids[s] + 2, 1'b1,
+                    (lane == 0 && msg > 0) ? 4 : 0);
+        end
+      end
+      push_fend(frame % 4 != 3, 0);
+      if (frame % 3 == 0) begin
+        for (int p = 0; p < 48; p++) begin
+          set_entry(p, shadow.est[p].basket, int'($signed(shadow.est[p].beta)), int'($signed(
+                    shadow.est[p].beta_c)), K_MIN + (p + frame) % 15, 50 * 256, 4,
+                    (2 + frame % 3) * 256, 100, 1'b0);
+        end
+        push_commit(0);
+      end
+    end
+    wait_idle();
+    check(stalls_seen == stalls_before, $sformatf(
+          "mixed line-rate traffic stalled %0d cycles", stalls_seen - stalls_before));
+  endtask
+
+  // Random pairs and baskets with frames, verdicts and commits that change
+  // leg counts, legs and both hedge ratios, and extreme values
+  task automatic test_random_baskets(input int unsigned tokens, input bit extreme,
+                                     input int unsigned reset_at);
+    int mids[16];
+    int unsigned issued;
+    for (int i = 0; i < 16; i++) mids[i] = 10000 + 100 * i;
+    for (int p = 0; p < 12; p++) begin
+      // Entries 0 and 1 have two legs on one instrument while they are baskets
+      set_legs(p, p % 16, (p + 5) % 16, (p == 0) ? 0 : (p == 1) ? 6 : (p + 9) % 16);
+      set_entry(p, p % 3 != 0, 4096, -2048, K_MIN + p, 200 * 256, 2, 3 * 256, 64, 1'b1);
+    end
+    push_commit(0);
+    issued = 0;
+    while (issued < tokens) begin
+      int unsigned roll;
+      roll = $urandom_range(99);
+      if (roll < 4) begin
+        push_fend($urandom_range(3) != 0, $urandom_range(2));
+      end else if (roll < 6) begin
+        for (int c = 0; c < 3; c++) begin
+          int unsigned p;
+          bit structural;
+          bit basket;
+          int beta_b;
+          int beta_c;
+          int unsigned k;
+          int unsigned seed_var;
+          p = $urandom_range(11);
+          structural = $urandom_range(2) == 0;
+          if (structural && $urandom_range(1) == 0) begin
+            set_legs(p, $urandom_range(15), $urandom_range(15), $urandom_range(15));
+          end
+          basket = structural ? 1'($urandom_range(1)) : shadow.est[p].basket;
+          beta_b = int'($signed(shadow.est[p].beta));
+          beta_c = int'($signed(shadow.est[p].beta_c));
+          if ($urandom_range(1) == 0) begin
+            beta_b = extreme ? int'($urandom_range(65535)) - 32768 :
+                2048 + int'($urandom_range(4096));
+          end
+          if ($urandom_range(1) == 0) begin
+            beta_c = extreme ? int'($urandom_range(65535)) - 32768 :
+                int'($urandom_range(8192)) - 4096;
+          end
+          k = $urandom_range(K_MAX, K_MIN);
+          seed_var = $urandom_range(2000) * 256;
+          set_entry(p, basket, beta_b, beta_c, k, seed_var, $urandom_range(6), $urandom_range(
+                    6 * 256), $urandom_range(256), structural);
+        end
+        push_commit($urandom_range(1));
+      end else begin
+        int unsigned p;
+        int unsigned leg;
+        int s;
+        int half;
+        p   = $urandom_range(11);
+        leg = $urandom_range(shadow.est[p].basket ? 2 : 1);
+        s   = entry_slots[p][leg];
+        if (extreme && $urandom_range(9) == 0) begin
+          push_inst(p, s, $urandom, $urandom, $urandom_range(9) != 0, 0);
+        end else begin
+          if ($urandom_range(49) == 0) mids[s] += int'($urandom_range(200_000)) - 100_000;
+          else mids[s] += int'($urandom_range(40)) - 20;
+          half = mids[s];
+          push_inst(p, s, half - 1, half + 1, $urandom_range(9) != 0, ($urandom_range(3
+                    ) == 0) ? $urandom_range(3) : 0);
+        end
+      end
+      issued++;
+      if (reset_at != 0 && issued % reset_at == 0) begin
+        repeat (drive_q.size() / 2 + 1) @(posedge clk);
+        apply_reset(3);
+      end
+    end
+    push_fend(1'b1, 0);
+    wait_idle();
+  endtask
+
   initial begin
     int seed;
     seed = 32'h00e5_7001;
@@ -1363,6 +1921,8 @@ module tb_est;
     timing_on = 1'b0;
     skid_peak = 0;
     streams_checked = 0;
+    s_min = 0;
+    s_max = 0;
     pupd_valid <= 1'b0;
     pupd <= '0;
     shadow.est = '{default: '0};
@@ -1417,11 +1977,35 @@ module tb_est;
     $display("phase close updates in the skid at %0d, stalls %0d, waits %0d", cycle, stalls_seen,
              skid_waits);
     test_stream_skid();
+    $display("phase basket reseed at %0d, stalls %0d, waits %0d", cycle, stalls_seen, skid_waits);
+    test_basket_reseed();
+    $display("phase basket legs on one instrument at %0d, stalls %0d, waits %0d", cycle,
+             stalls_seen, skid_waits);
+    test_basket_same_inst();
+    $display("phase basket extremes at %0d, stalls %0d, waits %0d", cycle, stalls_seen, skid_waits);
+    test_basket_extremes();
+    $display("phase basket distance at %0d, stalls %0d, waits %0d", cycle, stalls_seen, skid_waits);
+    test_basket_distance();
+    $display("phase basket trajectories at %0d, stalls %0d, waits %0d", cycle, stalls_seen,
+             skid_waits);
+    test_basket_trajectories();
+    $display("phase mixed line rate at %0d, stalls %0d, waits %0d", cycle, stalls_seen, skid_waits);
+    test_mixed_line_rate();
+    $display("phase random baskets at %0d, stalls %0d, waits %0d", cycle, stalls_seen, skid_waits);
+    test_random_baskets(6000, 1'b0, 0);
+    $display("phase random baskets extreme at %0d, stalls %0d, waits %0d", cycle, stalls_seen,
+             skid_waits);
+    test_random_baskets(3000, 1'b1, 0);
+    $display("phase random baskets with resets at %0d, stalls %0d, waits %0d", cycle, stalls_seen,
+             skid_waits);
+    test_random_baskets(3000, 1'b0, 700);
 
     // Coverage of the signal kinds and counters
     check(sig_count[SIG_ENTER_LONG] > 0 && sig_count[SIG_ENTER_SHORT] > 0, "entries seen");
     check(sig_count[SIG_EXIT] > 0, "exits seen");
     check(saturated_count > 0, "saturated deviations seen");
+    check(basket_sample_count > 0 && basket_saturated_count > 0, $sformatf(
+          "basket samples %0d, saturated %0d", basket_sample_count, basket_saturated_count));
     check(commits_checked > 0 && reads_checked > 0, $sformatf(
           "table strobes checked: %0d reads, %0d commits", reads_checked, commits_checked));
     check(skid_waits > 0, "no token waited in the skid");
@@ -1431,6 +2015,8 @@ module tb_est;
     $display("samples %0d, signals none %0d long %0d short %0d exit %0d, saturated %0d, stalls %0d",
              sample_count, sig_count[SIG_NONE], sig_count[SIG_ENTER_LONG],
              sig_count[SIG_ENTER_SHORT], sig_count[SIG_EXIT], saturated_count, stalls_seen);
+    $display("basket samples %0d, saturated %0d, spread range seen [%0d, %0d]",
+             basket_sample_count, basket_saturated_count, s_min, s_max);
     $fclose(traj_fd);
     check(events_checked > 0, "no stage event checked");
     $display("stage events checked %0d, table reads %0d, table commits %0d, skid waits %0d",
