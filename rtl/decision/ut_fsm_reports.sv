@@ -195,7 +195,7 @@ module ut_fsm_reports
       stage_pair_r[s] <= stage_pair_r[s-1];
     end
     p1_release_r <= !sel_rpt;
-    p1_leg_r <= sel_rel1 ? 1'b1 : (sel_rel0 ? 1'b0 : rq_head.leg);
+    p1_leg_r <= sel_rel1 ? 1'b1 : (sel_rel0 ? 1'b0 : rq_head.leg_lo);
     p1_last_r <= sel_rel1;
     p1_live_r <= rq_head_live;
     p1_rpt_r <= rq_head;
@@ -269,7 +269,7 @@ module ut_fsm_reports
 
   always_comb begin
     accept1 = !p2_release_r && p2_live_r && i_view.st == FS_PENDING && i_view.sent &&
-              ref1.serial == p2_rpt_r.order_id[SERIAL_W-1:0] &&
+              ref1.serial == p2_rpt_r.order_id[SERIAL_W-1:0] && !p2_rpt_r.leg_hi &&
               !(p2_leg_r ? i_view.fin_b : i_view.fin_a);
     ord1 = p2_leg_r ? ref1.ord_b : ref1.ord_a;
     held_leg1 = p2_leg_r ? held1.b : held1.a;

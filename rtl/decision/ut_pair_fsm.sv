@@ -21,7 +21,7 @@ module ut_pair_fsm
 
     // Table entries of the signal's pair and legs, with the signal
     input fsm_cfg_t               i_fsm_rd_data,
-    input inst_limit_t      [1:0] i_lim_rd_data,
+    input inst_limit_t      [NUM_LEGS-1:0] i_lim_rd_data,
     input bucket_cfg_t            i_bkt_rd_data,
     input risk_global_cfg_t       i_risk_gcfg,
     input fsm_global_cfg_t        i_gcfg,
@@ -225,7 +225,7 @@ module ut_pair_fsm
     s1_beta_neg_r <= beta_neg0;
     s1_par_r <= par_r[pair0];
     s1_side_r <= side0;
-    s1_leg_r <= i_sig.leg;
+    s1_leg_r <= i_sig.leg[1:0];
     for (int unsigned l = 0; l < 2; l++) begin
       s1_mid_r[l] <= MID_W'(i_sig.leg[l].bid) + MID_W'(i_sig.leg[l].ask);
     end

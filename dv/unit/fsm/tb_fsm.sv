@@ -13,7 +13,7 @@ module tb_fsm;
   logic sig_valid;
   sig_t sig;
   fsm_cfg_t fsm_rd_data;
-  inst_limit_t [1:0] lim_rd_data;
+  inst_limit_t [NUM_LEGS-1:0] lim_rd_data;
   bucket_cfg_t bkt_rd_data;
   risk_global_cfg_t risk_gcfg;
   fsm_global_cfg_t gcfg;
@@ -115,8 +115,8 @@ module tb_fsm;
   // Table inputs outside a signal's cycle carry noise, so that a decision
   // that takes them a cycle late is caught
   task automatic scramble_tables();
-    fsm_rd_data = {$urandom, $urandom, $urandom};
-    lim_rd_data = {$urandom, $urandom};
+    fsm_rd_data = {$urandom, $urandom, $urandom, $urandom};
+    lim_rd_data = {$urandom, $urandom, $urandom};
     bkt_rd_data = $urandom;
     risk_gcfg = random_gcfg();
   endtask
@@ -442,9 +442,9 @@ module tb_fsm;
     longint rel;
     bit fin;
     p = r.order_id[31:24];
-    l = r.leg;
-    if (!(m[p].st == M_PENDING && m[p].sent && r.order_id[23:0] == 24'(m[p].serial - 1) &&
-          !m[p].fin[l])) begin
+    l = rpt_leg(r);
+    if (l >= 2 || !(m[p].st == M_PENDING && m[p].sent &&
+                    r.order_id[23:0] == 24'(m[p].serial - 1) && !m[p].fin[l])) begin
       unmatched_expected++;
       return;
     end
@@ -691,6 +691,8 @@ module tb_fsm;
       x.leg[l].bid = $urandom_range(1000, 2000);
       x.leg[l].ask = x.leg[l].bid + $urandom_range(1, 5);
     end
+    // A pair's leg c carries noise that its decision must not show
+    x.leg[2] = {$urandom, $urandom, $urandom};
     x.epoch = $urandom;
     x.trace.seq = sig_seq++;
     x.trace.msg_idx = $urandom;
@@ -752,8 +754,9 @@ module tb_fsm;
 
   task automatic send_rpt(int p, int leg, int qty, bit fin, bit reject, int serial_offset = 1);
     rpt_t r;
+    r = '0;
     r.order_id = {8'(p), 24'(m[p].serial - serial_offset)};
-    r.leg = leg;
+    {r.leg_hi, r.leg_lo} = LEG_W'(leg);
     r.qty = qty;
     r.final_rpt = fin;
     r.reject = reject;
@@ -851,8 +854,9 @@ module tb_fsm;
   // Report taken in exactly cycle `at`, with the port open
   task automatic rpt_at(int at, int p, int leg, int qty, bit fin);
     rpt_t r;
+    r = '0;
     r.order_id = {8'(p), 24'(m[p].serial - 1)};
-    r.leg = leg;
+    r.leg_lo = leg;
     r.qty = qty;
     r.final_rpt = fin;
     r.reject = 0;
@@ -985,6 +989,8 @@ module tb_fsm;
     policy_delay[p] = 0;
     wait_out(p);
     send_rpt(p, 0, 10, 0, 0, 2);
+    send_rpt(p, 2, 0, 1, 1);
+    send_rpt(p, 3, 100, 1, 0);
     send_rpt(p, 0, 0, 1, 1);
     send_rpt(p, 0, 100, 1, 0);
     send_rpt(p, 1, 0, 1, 1);
@@ -1007,7 +1013,7 @@ module tb_fsm;
       u0 = unmatched_expected;
       r = '0;
       r.order_id = {8'(p), 24'(m[p].serial - 1)};
-      r.leg = 0;
+      r.leg_lo = 0;
       r.final_rpt = 1;
       r.reject = 1;
       rpt_valid = 1;
@@ -1565,7 +1571,7 @@ module tb_fsm;
     rst_n = 1;
     rst_cycle = cycle;
     rpt_valid = 1;
-    rpt = '{reject: 0, final_rpt: 1, leg: 0, qty: 5, order_id: 32'h4700_0000};
+    rpt = '{leg_hi: 0, reject: 0, final_rpt: 1, leg_lo: 0, qty: 5, order_id: 32'h4700_0000};
     sig_valid = 1;
     sig = make_sig(p, SIG_ENTER_LONG);
     expect_ev.delete();
