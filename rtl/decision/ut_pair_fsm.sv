@@ -20,11 +20,11 @@ module ut_pair_fsm
     input sig_t i_sig,
 
     // Table entries of the signal's pair and legs, with the signal
-    input fsm_cfg_t               i_fsm_rd_data,
+    input fsm_cfg_t                        i_fsm_rd_data,
     input inst_limit_t      [NUM_LEGS-1:0] i_lim_rd_data,
-    input bucket_cfg_t            i_bkt_rd_data,
-    input risk_global_cfg_t       i_risk_gcfg,
-    input fsm_global_cfg_t        i_gcfg,
+    input bucket_cfg_t                     i_bkt_rd_data,
+    input risk_global_cfg_t                i_risk_gcfg,
+    input fsm_global_cfg_t                 i_gcfg,
 
     // Drain
     input  logic [NUM_PAIRS-1:0] i_drain_req,
