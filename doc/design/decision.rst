@@ -305,13 +305,33 @@ counts cycles in which the burst was still waiting on the port.
 A pair in COOLDOWN becomes FLAT at the first visit at which at least
 ``cooldown`` cycles have passed since its timer started, where ``cooldown``
 comes from the configuration the group was decided with. With ``cooldown``
-zero, that is the starting visit itself. The pair therefore takes no entry
-for at least ``cooldown`` cycles after the event that started the cooldown,
-and is FLAT again at most ``cooldown + 2 * NUM_PAIRS + 4`` cycles after it.
-For example, with 256 pairs, pair 5 is visited in cycles 6, 262, 518 and so
-on. If it is in COOLDOWN from cycle 300, its timer starts at the visit in
-cycle 518. With ``cooldown`` zero it takes entries again from cycle 519, and
-with ``cooldown = 100`` from cycle 775, after the visit in cycle 774.
+zero, that is the starting visit itself. For example, with 256 pairs, pair
+5 is visited in cycles 6, 262, 518 and so on. If it is in COOLDOWN from
+cycle 300, its timer starts at the visit in cycle 518. With ``cooldown``
+zero it takes entries again from cycle 519, and with ``cooldown = 100``
+from cycle 775, after the visit in cycle 774.
+
+The bound on the cooldown follows from the scan in the same way as the
+timeout's below. Let ``S`` be the first cycle in which signals see the pair
+in COOLDOWN, ``L`` its ``cooldown`` and ``N`` the number of pairs. ``S`` is
+``t + 1`` for a builder outcome in cycle ``t``, ``t + 2`` for a risk reject
+in cycle ``t``, and ``r + 10`` for a last report taken in cycle ``r`` with
+nothing ahead of it, or later while the pair waits for a release record
+(see `Rejects and aborts`_). The timer starts at the first visit from ``S``
+on, which falls in one of the ``N`` cycles ``S`` to ``S + N - 1``. The
+ending visit is ``ceil(L / N) * N`` cycles after the start, between ``L``
+and ``L + N - 1``, and signals see the pair FLAT from the cycle after it.
+So the cooldown ends at least ``L + 1`` and at most ``L + 2 * N - 1``
+cycles after ``S`` (at most ``N`` when ``L`` is zero), and the pair takes
+no entry in the cycles ``S`` to ``S + L``. Both ends are reached. The
+earliest needs ``L`` a multiple of ``N`` and the pair's visit in ``S``. The
+latest needs ``L mod N == 1`` and the pair's visit in ``S - 1``, a cycle
+before the pair is in COOLDOWN. For example, with 256 pairs and ``L =
+257``, pair 5 in COOLDOWN from cycle 7 is passed over by the visit in cycle
+6, starts its timer in cycle 262, ends at the visit in cycle 774 and takes
+entries again from cycle 775, which is 768 cycles after ``S``. ``make
+unit-fsm`` reaches the earliest end with ``L`` zero and ``N`` and the
+latest with ``L`` one and ``N + 1``, each to the cycle.
 
 A PENDING pair whose group was sent times out at the first visit at which
 at least ``i_gcfg.pend_timeout`` cycles have passed since its timer started.

@@ -832,6 +832,36 @@ module tb_fsm;
     return judge + 1;
   endfunction
 
+  // First cycle in which signals see pair p FLAT again, for a cooldown that
+  // signals see from cycle start on: the timer starts at the first visit from
+  // start on, and the pair ends at the first visit at least cd cycles later
+  // (the starting visit itself when cd is zero)
+  function automatic int cool_end_due(int p, int start, int cd);
+    int timer;
+    int judge;
+    timer = start;
+    while (!visit_of(p, timer)) timer++;
+    judge = timer;
+    while (judge - timer < cd) judge += NUM_PAIRS;
+    return judge + 1;
+  endfunction
+
+  // Signal in exactly cycle `at`, for a pair whose state the model is told:
+  // still in its cooldown (open clear) or FLAT again (open set)
+  task automatic probe_at(int p, int at, bit open);
+    while (cycle < at) @(negedge clk);
+    check(cycle == at, $sformatf("probe driven in cycle %0d, due %0d", cycle, at));
+    m[p].settle_until = 0;
+    if (open) begin
+      m[p].st = M_FLAT;
+    end else begin
+      m[p].st = M_COOLDOWN;
+      m[p].cool_start = cycle + 1;
+      m[p].cd = 1_000_000;
+    end
+    send_sig(make_sig(p, SIG_ENTER_LONG), 1);
+  endtask
+
   // First cycle from `from` on whose take puts pair p's first visit after
   // the take `offset` cycles behind it (1: just before the flag is set)
   function automatic int take_with_offset(int p, int from, int offset);
@@ -1189,6 +1219,56 @@ module tb_fsm;
         send_rpt(q, 0, 0, 1, 1);
         send_rpt(q, 1, 0, 1, 1);
       end
+      settle();
+    end
+
+    // Both ends of the cooldown bound. A builder reject in cycle x starts the
+    // cooldown of an entry for signals from x + 1. With the pair's visit in
+    // that cycle and a cooldown that is a multiple of NUM_PAIRS the pair is
+    // FLAT again at the earliest, cooldown + 1 cycles after the start; with
+    // the visit a cycle before it and cooldown mod NUM_PAIRS == 1, at the
+    // latest, cooldown + 2 * NUM_PAIRS - 1. A probe in the cycle before the
+    // end must not enter, and one in the end cycle must.
+    for (int k = 0; k < 4; k++) begin
+      int cd;
+      int start;
+      int due;
+      bit latest;
+      event_t e;
+      p = 170 + k;
+      latest = k >= 2;
+      cd = (k == 0) ? 0 : (k == 1) ? NUM_PAIRS : (k == 2) ? 1 : NUM_PAIRS + 1;
+      set_cfg(p, 100, 150, 0, 10, cd);
+      policy[p] = P_MANUAL;
+      send_sig(make_sig(p, SIG_ENTER_LONG));
+      check(m[p].st == M_PENDING, "cooldown bound entry decided");
+      quiet(4);
+      start = cycle + 4;
+      while (!visit_of(p, latest ? start - 1 : start)) start++;
+      e.at = start - 1;
+      e.pair = p;
+      e.kind = P_BUILD;
+      e.oid = {8'(p), 24'(m[p].serial - 1)};
+      events.push_back(e);
+      due = cool_end_due(p, start, cd);
+      if (latest) begin
+        check(due == start + cd + 2 * NUM_PAIRS - 1, "latest cooldown case set up");
+      end else begin
+        check(due == start + cd + 1, "earliest cooldown case set up");
+      end
+      while (cycle < start) @(negedge clk);
+      check(m[p].st == M_COOLDOWN && m[p].cool_start == start - 1,
+            "builder reject applied in the cycle before the start");
+      probe_at(p, due - 1, 0);
+      check(m[p].st == M_COOLDOWN, "no entry in the last cycle of the cooldown");
+      policy[p] = P_SENT;
+      probe_at(p, due, 1);
+      check(m[p].st == M_PENDING, $sformatf(
+            "entry in the first cycle after the %s cooldown, %0d cycles after its start",
+            latest ? "latest" : "earliest", due - start));
+      wait_out(p);
+      send_rpt(p, 0, 0, 1, 1);
+      send_rpt(p, 1, 0, 1, 1);
       settle();
     end
 
