@@ -1,4 +1,5 @@
-// Pair FSM unit test: decisions, reports, outcomes, cooldown, drain, timeout
+// Pair FSM unit test: pairs and baskets, decisions, reports, outcomes,
+// cooldown, drain, timeout
 module tb_fsm;
   import ut_pkg::*;
 
@@ -132,22 +133,25 @@ module tb_fsm;
     M_COOLDOWN
   } mstate_e;
 
+  localparam int LEGS = 3;
+
   typedef struct {
     mstate_e st;
     mstate_e prev;
     action_e act;
     bit sent;
     int sent_at;
-    bit fin[2];
-    longint held[2];
+    bit fin[LEGS];
+    longint held[LEGS];
     bit legged;
+    bit basket;
     bit bneg;
+    bit bcneg;
     int serial;
-    longint ord[2];
-    side_e side[2];
-    int slot[2];
-    longint cqa;
-    longint cqb;
+    longint ord[LEGS];
+    side_e side[LEGS];
+    int slot[LEGS];
+    longint cq[LEGS];
     longint tol;
     int cd;
     int cool_start;
@@ -156,9 +160,9 @@ module tb_fsm;
     bit cur;
     bit early[2];
     bit hold[2];
-    longint rec_ord[2][2];
-    side_e rec_side[2][2];
-    int rec_slot[2][2];
+    longint rec_ord[2][LEGS];
+    side_e rec_side[2][LEGS];
+    int rec_slot[2][LEGS];
   } mpair_t;
 
   mpair_t m[NUM_PAIRS];
@@ -175,6 +179,7 @@ module tb_fsm;
   int timeout_seen = 0;
   int kill_req_seen = 0;
   int decisions_seen = 0;
+  int basket_decisions = 0;
   int stat_decisions = 0;
   int timeout_at[$];
   int releases_waited = 0;
@@ -192,15 +197,22 @@ module tb_fsm;
   ev_due_t expect_ev[$];
   int decide_events = 0;
 
+  // Leg c's slot sits above every pair's two slots
+  function automatic int leg_c_slot(int p);
+    return 2 * NUM_PAIRS + p;
+  endfunction
+
   function automatic void model_reset();
     foreach (m[p]) begin
       m[p].st = M_FLAT;
       m[p].prev = M_FLAT;
       m[p].sent = 0;
-      m[p].fin = '{0, 0};
-      m[p].held = '{0, 0};
+      m[p].fin = '{0, 0, 0};
+      m[p].held = '{0, 0, 0};
       m[p].legged = 0;
+      m[p].basket = 0;
       m[p].bneg = 0;
+      m[p].bcneg = 0;
       m[p].serial = 0;
       m[p].settle_until = 0;
       m[p].releasing = 0;
@@ -227,11 +239,15 @@ module tb_fsm;
     return -1;
   endfunction
 
-  function automatic bit hedged(longint a, longint b, longint qa, longint qb, longint tol);
-    longint diff;
-    diff = b * qa - a * qb;
-    if (diff < 0) diff = -diff;
-    return diff <= tol * qa;
+  // Legs b and c each against leg a; a pair's leg c quantities are zero
+  function automatic bit hedged(longint held[LEGS], longint cq[LEGS], longint tol);
+    for (int x = 1; x < LEGS; x++) begin
+      longint diff;
+      diff = held[x] * cq[0] - held[0] * cq[x];
+      if (diff < 0) diff = -diff;
+      if (diff > tol * cq[0]) return 0;
+    end
+    return 1;
   endfunction
 
   function automatic side_e flip(side_e s);
@@ -282,23 +298,29 @@ module tb_fsm;
     d.trace = s.trace;
     d.fend = s.fend;
     if (is_entry(act)) begin
+      m[p].basket = c.basket;
       m[p].ord[0] = c.qty_a;
       m[p].ord[1] = c.qty_b;
+      m[p].ord[2] = c.basket ? c.qty_c : 0;
       m[p].bneg = c.beta_neg;
+      m[p].bcneg = c.beta_c_neg;
       m[p].side[0] = (act == ACT_ENTER_LONG) ? SIDE_BUY : SIDE_SELL;
     end else begin
-      m[p].ord[0]  = m[p].held[0];
-      m[p].ord[1]  = m[p].held[1];
+      for (int l = 0; l < LEGS; l++) m[p].ord[l] = m[p].held[l];
       m[p].side[0] = (st == M_LONG) ? SIDE_SELL : SIDE_BUY;
     end
     m[p].side[1] = m[p].bneg ? m[p].side[0] : flip(m[p].side[0]);
-    for (int l = 0; l < 2; l++) begin
-      d.leg[l].slot = s.leg[l].slot;
-      d.leg[l].inst_id = s.leg[l].inst_id;
-      d.leg[l].side = m[p].side[l];
-      d.leg[l].qty = m[p].ord[l];
-      d.leg[l].price = (m[p].side[l] == SIDE_BUY) ? s.leg[l].ask : s.leg[l].bid;
-      d.leg[l].mid = MID_W'(s.leg[l].bid) + MID_W'(s.leg[l].ask);
+    m[p].side[2] = m[p].bcneg ? m[p].side[0] : flip(m[p].side[0]);
+    d.basket = m[p].basket;
+    for (int l = 0; l < LEGS; l++) begin
+      if (l < 2 || m[p].basket) begin
+        d.leg[l].slot = s.leg[l].slot;
+        d.leg[l].inst_id = s.leg[l].inst_id;
+        d.leg[l].side = m[p].side[l];
+        d.leg[l].qty = m[p].ord[l];
+        d.leg[l].price = (m[p].side[l] == SIDE_BUY) ? s.leg[l].ask : s.leg[l].bid;
+        d.leg[l].mid = MID_W'(s.leg[l].bid) + MID_W'(s.leg[l].ask);
+      end
       m[p].slot[l] = s.leg[l].slot;
       m[p].fin[l] = m[p].ord[l] == 0;
       m[p].rec_ord[m[p].serial%2][l] = m[p].ord[l];
@@ -306,8 +328,9 @@ module tb_fsm;
       m[p].rec_slot[m[p].serial%2][l] = s.leg[l].slot;
     end
     m[p].cur = 1;
-    m[p].cqa = c.qty_a;
-    m[p].cqb = c.qty_b;
+    m[p].cq[0] = c.qty_a;
+    m[p].cq[1] = c.qty_b;
+    m[p].cq[2] = m[p].basket ? c.qty_c : 0;
     m[p].tol = c.hedge_tol;
     m[p].cd = c.cooldown;
     m[p].prev = mstate_e'(st);
@@ -332,7 +355,8 @@ module tb_fsm;
     if (m[p].early[m[p].serial%2] || m[p].hold[m[p].serial%2]) return 1;
     foreach (expect_pos[i]) begin
       if (expect_pos[i].fill_qty == 0 && (expect_pos[i].slot == 2 * p ||
-                                          expect_pos[i].slot == 2 * p + 1)) begin
+                                          expect_pos[i].slot == 2 * p + 1 ||
+                                          expect_pos[i].slot == leg_c_slot(p))) begin
         return 1;
       end
     end
@@ -364,7 +388,7 @@ module tb_fsm;
   endfunction
 
   function automatic void release_record(int p, int q);
-    for (int l = 0; l < 2; l++) begin
+    for (int l = 0; l < LEGS; l++) begin
       if (m[p].rec_ord[q][l] != 0) begin
         pos_upd_t u;
         u.slot = m[p].rec_slot[q][l];
@@ -417,7 +441,7 @@ module tb_fsm;
       // Held until the group's frame ends
       m[p].hold[oid[0]] = 1;
     end else begin
-      for (int l = 0; l < 2; l++) begin
+      for (int l = 0; l < LEGS; l++) begin
         if (m[p].ord[l] != 0) begin
           pos_upd_t u;
           u.slot = m[p].slot[l];
@@ -443,7 +467,7 @@ module tb_fsm;
     bit fin;
     p = r.order_id[31:24];
     l = rpt_leg(r);
-    if (l >= 2 || !(m[p].st == M_PENDING && m[p].sent &&
+    if (l >= LEGS || !(m[p].st == M_PENDING && m[p].sent &&
                     r.order_id[23:0] == 24'(m[p].serial - 1) && !m[p].fin[l])) begin
       unmatched_expected++;
       return;
@@ -462,14 +486,14 @@ module tb_fsm;
       expect_pos.push_back(u);
     end
     if (fin) m[p].fin[l] = 1;
-    if (m[p].fin[0] && m[p].fin[1]) begin
-      if (m[p].held[0] == 0 && m[p].held[1] == 0) begin
+    if (m[p].fin[0] && m[p].fin[1] && m[p].fin[2]) begin
+      if (m[p].held[0] == 0 && m[p].held[1] == 0 && m[p].held[2] == 0) begin
         start_cooldown(p, t);
       end else begin
         if (m[p].act == ACT_ENTER_LONG) m[p].st = M_LONG;
         else if (m[p].act == ACT_ENTER_SHORT) m[p].st = M_SHORT;
         else m[p].st = m[p].prev;
-        m[p].legged = !hedged(m[p].held[0], m[p].held[1], m[p].cqa, m[p].cqb, m[p].tol);
+        m[p].legged = !hedged(m[p].held, m[p].cq, m[p].tol);
         if (m[p].legged) legged_expected++;
         if (m[p].legged && gcfg.kill_on_legged) legged_kills_expected++;
       end
@@ -521,6 +545,7 @@ module tb_fsm;
           end
           if (dec.kind == DK_DEC) begin
             decisions_seen++;
+            if (dec.basket) basket_decisions++;
             seen_gcfg[dec.pair] = dec.rcfg.global_cfg;
           end
         end
@@ -530,7 +555,7 @@ module tb_fsm;
               "expected decision missing: pair %0d action %s, pair state %0d",
               expect_dec[0].pair,
               expect_dec[0].action.name(),
-              u_dut.st_r[expect_dec[0].pair]
+              u_dut.u_entries.st_r[expect_dec[0].pair]
               ));
         if (expect_dec_due[0] <= cycle) begin
           void'(expect_dec.pop_front());
@@ -691,8 +716,11 @@ module tb_fsm;
       x.leg[l].bid = $urandom_range(1000, 2000);
       x.leg[l].ask = x.leg[l].bid + $urandom_range(1, 5);
     end
-    // A pair's leg c carries noise that its decision must not show
-    x.leg[2] = {$urandom, $urandom, $urandom};
+    // Leg c has a quote of its own; a pair's decision must not show it
+    x.leg[2].slot = leg_c_slot(p);
+    x.leg[2].inst_id = 7000 + p;
+    x.leg[2].bid = $urandom_range(500, 900);
+    x.leg[2].ask = x.leg[2].bid + $urandom_range(1, 5);
     x.epoch = $urandom;
     x.trace.seq = sig_seq++;
     x.trace.msg_idx = $urandom;
@@ -795,6 +823,19 @@ module tb_fsm;
       cfg_bank[b][p].beta_neg = bneg;
       cfg_bank[b][p].hedge_tol = tol;
       cfg_bank[b][p].cooldown = cd;
+      // A pair's leg c fields hold values that it must ignore
+      cfg_bank[b][p].basket = 0;
+      cfg_bank[b][p].qty_c = 77 + p;
+      cfg_bank[b][p].beta_c_neg = p % 2;
+    end
+  endfunction
+
+  // Make the entry a basket in both banks
+  function automatic void set_basket(int p, int qc, bit bcneg);
+    for (int b = 0; b < 2; b++) begin
+      cfg_bank[b][p].basket = 1;
+      cfg_bank[b][p].qty_c = qc;
+      cfg_bank[b][p].beta_c_neg = bcneg;
     end
   endfunction
 
@@ -899,6 +940,64 @@ module tb_fsm;
     model_report(r, cycle);
     @(negedge clk);
     rpt_valid = 0;
+  endtask
+
+  // Random traffic over 16 entries from base, with outcome mix and
+  // backpressure. With baskets set every other entry is a basket, and some
+  // reports name leg 3 or leg c of a pair.
+  task automatic random_traffic(int base, bit baskets);
+    for (int i = 0; i < 16; i++) begin
+      set_cfg(base + i, $urandom_range(1, 300), $urandom_range(1, 300), $urandom_range(0, 1),
+              $urandom_range(0, 20), $urandom_range(0, 300));
+      if (baskets && i % 2 == 0) set_basket(base + i, $urandom_range(1, 300), $urandom_range(0, 1));
+    end
+    fork
+      begin
+        repeat (6000) begin
+          @(negedge clk);
+          pos_ready = $urandom_range(0, 3) != 0;
+        end
+        pos_ready = 1;
+      end
+      begin
+        for (int step = 0; step < 1500; step++) begin
+          int q;
+          int st;
+          q  = base + $urandom_range(0, 15);
+          st = seen_state(q, cycle + 1);
+          if (cycle < m[q].settle_until) begin
+            send_sig(make_sig(q, SIG_NONE));
+          end else if (m[q].st == M_PENDING && m[q].sent) begin
+            int l;
+            if (!baskets) begin
+              l = $urandom_range(0, 1);
+              if (m[q].fin[l]) l = 1 - l;
+            end else if ($urandom_range(0, 9) == 0) begin
+              l = m[q].basket ? 3 : $urandom_range(2, 3);
+            end else begin
+              l = $urandom_range(0, m[q].basket ? 2 : 1);
+              for (int j = 0; j < 3 && m[q].fin[l]; j++) l = (l + 1) % (m[q].basket ? 3 : 2);
+            end
+            case ($urandom_range(
+                0, 4
+            ))
+              0: send_rpt(q, l, 0, 1, 1);
+              1: send_rpt(q, l, $urandom_range(0, 120), 0, 0);
+              default: send_rpt(q, l, $urandom_range(0, 320), $urandom_range(0, 1), 0);
+            endcase
+          end else if (m[q].st == M_PENDING) begin
+            send_sig(make_sig(q, sig_e'($urandom_range(0, 3))));
+          end else begin
+            if (st >= 0) begin
+              policy[q] = ($urandom_range(0, 3) != 0) ? P_SENT : $urandom_range(1, 4);
+              send_sig(make_sig(q, sig_e'($urandom_range(1, 3))));
+            end else begin
+              send_sig(make_sig(q, ($urandom_range(0, 1) != 0) ? SIG_EXIT : SIG_NONE));
+            end
+          end
+        end
+      end
+    join
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1487,7 +1586,7 @@ module tb_fsm;
     check(m[p].st == M_PENDING, "a second entry while the first release waits");
     while (m[p].st == M_PENDING) @(negedge clk);
     quiet(20);
-    check(u_dut.st_r[p] == ut_decision_pkg::FS_PENDING && u_dut.rel_wait_r[p],
+    check(u_dut.u_entries.st_r[p] == ut_decision_pkg::FS_PENDING && u_dut.u_entries.rel_wait_r[p],
           "pair held pending behind its waiting release");
     pos_ready = 1;
     settle();
@@ -1570,7 +1669,7 @@ module tb_fsm;
       policy_delay[p] = 3;
       send_sig(make_sig(p, SIG_ENTER_LONG));
       quiet(12);
-      check(u_dut.rel_hold_r[0][p], "release held while the frame is open");
+      check(u_dut.u_entries.rel_hold_r[0][p], "release held while the frame is open");
       check(expect_pos.size() == 0, "no release expected before the frame end");
       fe = '0;
       fe.kind = PK_FRAME_END;
@@ -1587,50 +1686,265 @@ module tb_fsm;
     end
     auto_end = 1;
 
-    // Random traffic over a few pairs, with outcome mix and backpressure
-    for (int i = 0; i < 16; i++)
-    set_cfg(100 + i, $urandom_range(1, 300), $urandom_range(1, 300), $urandom_range(0, 1),
-            $urandom_range(0, 20), $urandom_range(0, 300));
-    fork
-      begin
-        repeat (6000) begin
-          @(negedge clk);
-          pos_ready = $urandom_range(0, 3) != 0;
-        end
-        pos_ready = 1;
-      end
-      begin
-        for (int step = 0; step < 1500; step++) begin
-          int q;
-          int st;
-          q  = 100 + $urandom_range(0, 15);
-          st = seen_state(q, cycle + 1);
-          if (cycle < m[q].settle_until) begin
-            send_sig(make_sig(q, SIG_NONE));
-          end else if (m[q].st == M_PENDING && m[q].sent) begin
+    // Baskets: every order of the three final reports, every leg filling in
+    // part first, with no leg refused or leg a, b or c refused at its final.
+    // Reports for leg 3, and for a leg after its final, are unmatched.
+    begin
+      int order[6][3] = '{'{0, 1, 2}, '{0, 2, 1}, '{1, 0, 2}, '{1, 2, 0}, '{2, 0, 1}, '{2, 1, 0}};
+      int part[3] = '{30, 40, 20};
+      for (int k = 0; k < 6; k++) begin
+        for (int refused = 0; refused <= 3; refused++) begin
+          p = 200 + 4 * k + refused;
+          set_cfg(p, 100, 150, k % 2, 10, 0);
+          set_basket(p, 80, refused % 2);
+          send_sig(make_sig(p, (k % 2 == 0) ? SIG_ENTER_LONG : SIG_ENTER_SHORT));
+          wait_out(p);
+          for (int i = 2; i >= 0; i--) send_rpt(p, order[k][i], part[order[k][i]], 0, 0);
+          send_rpt(p, 3, 10, 1, 0);
+          for (int i = 0; i < 3; i++) begin
             int l;
-            l = $urandom_range(0, 1);
-            if (m[q].fin[l]) l = 1 - l;
-            case ($urandom_range(
-                0, 4
-            ))
-              0: send_rpt(q, l, 0, 1, 1);
-              1: send_rpt(q, l, $urandom_range(0, 120), 0, 0);
-              default: send_rpt(q, l, $urandom_range(0, 320), $urandom_range(0, 1), 0);
-            endcase
-          end else if (m[q].st == M_PENDING) begin
-            send_sig(make_sig(q, sig_e'($urandom_range(0, 3))));
-          end else begin
-            if (st >= 0) begin
-              policy[q] = ($urandom_range(0, 3) != 0) ? P_SENT : $urandom_range(1, 4);
-              send_sig(make_sig(q, sig_e'($urandom_range(1, 3))));
-            end else begin
-              send_sig(make_sig(q, ($urandom_range(0, 1) != 0) ? SIG_EXIT : SIG_NONE));
-            end
+            l = order[k][i];
+            if (l == refused) send_rpt(p, l, 0, 1, 1);
+            else send_rpt(p, l, m[p].ord[l] - part[l], 1, 0);
+            if (i == 0) send_rpt(p, l, 5, 1, 0);
           end
+          settle();
+          check(m[p].st == ((k % 2 == 0) ? M_LONG : M_SHORT) && m[p].legged == (refused < 3),
+                $sformatf("basket entry, final order %0d, refused leg %0d", k, refused));
+          send_sig(make_sig(p, SIG_EXIT));
+          wait_out(p);
+          for (int i = 2; i >= 0; i--) begin
+            int l;
+            l = order[k][i];
+            if (m[p].held[l] != 0) send_rpt(p, l, m[p].held[l], 1, 0);
+          end
+          settle();
+          check(m[p].st == M_COOLDOWN && m[p].held[0] == 0 && m[p].held[1] == 0 &&
+                m[p].held[2] == 0, "basket exit closed all three legs");
         end
       end
-    join
+    end
+
+    // Legged baskets on leg b and on leg c, at the tolerance and one lot past
+    // it, and exactly hedged baskets: fully filled, filled in part in the
+    // configured ratio, and one whose leg c quantity is zero
+    gcfg.kill_on_legged = 1;
+    for (int k = 0; k < 7; k++) begin
+      longint fill[3];
+      bit legged;
+      int k0;
+      p = 230 + k;
+      set_cfg(p, 100, 200, 0, 10, 0);
+      set_basket(p, (k == 6) ? 0 : 100, 1);
+      case (k)
+        0: begin fill = '{100, 190, 100}; legged = 0; end
+        1: begin fill = '{100, 189, 100}; legged = 1; end
+        2: begin fill = '{100, 200, 90}; legged = 0; end
+        3: begin fill = '{100, 200, 89}; legged = 1; end
+        4: begin fill = '{100, 200, 100}; legged = 0; end
+        5: begin fill = '{50, 100, 50}; legged = 0; end
+        default: begin fill = '{100, 200, 0}; legged = 0; end
+      endcase
+      k0 = kill_req_seen;
+      send_sig(make_sig(p, SIG_ENTER_LONG));
+      wait_out(p);
+      for (int l = 2; l >= 0; l--) begin
+        if (m[p].ord[l] != 0) send_rpt(p, l, fill[l], 1, 0);
+      end
+      if (k == 6) send_rpt(p, 2, 10, 1, 0);
+      settle();
+      check(m[p].legged == legged && kill_req_seen == k0 + legged, $sformatf(
+            "basket hedge test case %0d: legged %0d, expected %0d", k, m[p].legged, legged));
+      send_sig(make_sig(p, SIG_EXIT));
+      wait_out(p);
+      for (int l = 0; l < 3; l++) begin
+        if (m[p].held[l] != 0) send_rpt(p, l, m[p].held[l], 1, 0);
+      end
+      settle();
+      check(m[p].st == M_COOLDOWN, "hedge test basket closed");
+    end
+    gcfg.kill_on_legged = 0;
+
+    // A commit of new quantities while a basket is pending. The hedge test
+    // takes the quantities the group was decided with, (100, 200, 100), so
+    // full fills stay hedged and fills in the new ratio (100, 150, 60) are
+    // legged.
+    for (int k = 0; k < 2; k++) begin
+      sig_t c;
+      p = 240 + k;
+      set_cfg(p, 100, 200, 0, 10, 0);
+      set_basket(p, 100, 0);
+      cfg_bank[1-m_bank][p].qty_b = 150;
+      cfg_bank[1-m_bank][p].qty_c = 60;
+      send_sig(make_sig(p, SIG_ENTER_LONG));
+      wait_out(p);
+      send_rpt(p, 0, 100, 1, 0);
+      send_rpt(p, 1, (k == 0) ? 200 : 150, 1, 0);
+      c = '0;
+      c.kind = PK_COMMIT;
+      c.epoch = 11 + k;
+      send_sig(c);
+      c.kind = PK_FRAME_END;
+      c.fend.good = 1;
+      send_sig(c);
+      check(cfg_bank[m_bank][p].qty_b == 150, "commit switched to the new quantities");
+      send_rpt(p, 2, (k == 0) ? 100 : 60, 1, 0);
+      settle();
+      check(m[p].legged == (k == 1), $sformatf(
+            "basket pending across a commit judged with its own quantities (%s fills)",
+            (k == 0) ? "full" : "new-ratio"));
+      send_sig(make_sig(p, SIG_EXIT));
+      wait_out(p);
+      for (int l = 0; l < 3; l++) send_rpt(p, l, m[p].held[l], 1, 0);
+      settle();
+      set_cfg(p, 100, 200, 0, 10, 0);
+      set_basket(p, 100, 0);
+    end
+
+    // Outcomes of basket groups: each releases all three legs, on entries
+    // and exits, and a risk reject releases nothing
+    for (int k = P_RISK; k <= P_BUILD; k++) begin
+      p = 244 + k;
+      set_cfg(p, 100, 150, 1, 10, 0);
+      set_basket(p, 70, 1);
+      policy[p] = k;
+      send_sig(make_sig(p, SIG_ENTER_SHORT));
+      settle();
+      policy[p] = P_SENT;
+      wait_flat(p);
+      send_sig(make_sig(p, SIG_ENTER_SHORT));
+      wait_out(p);
+      send_rpt(p, 2, 70, 1, 0);
+      send_rpt(p, 0, 60, 1, 0);
+      send_rpt(p, 1, 150, 1, 0);
+      settle();
+      check(m[p].legged, "basket filled 60 of 100 on leg a is legged");
+      policy[p] = k;
+      send_sig(make_sig(p, SIG_EXIT));
+      settle();
+      check(m[p].st == M_SHORT, "a basket exit that does not go out keeps the position");
+      policy[p] = P_SENT;
+      send_sig(make_sig(p, SIG_EXIT));
+      wait_out(p);
+      for (int l = 0; l < 3; l++) send_rpt(p, l, m[p].held[l], 1, 0);
+      settle();
+    end
+
+    // Basket releases held for their frame end, and released after a good
+    // one only
+    auto_end = 0;
+    for (int k = 0; k < 2; k++) begin
+      sig_t fe;
+      int n0;
+      p = 250 + k;
+      set_cfg(p, 100, 150, 0, 10, 0);
+      set_basket(p, 90, 0);
+      policy[p] = P_BUILD;
+      policy_delay[p] = 3;
+      send_sig(make_sig(p, SIG_ENTER_LONG));
+      quiet(12);
+      check(u_dut.u_entries.rel_hold_r[0][p], "basket release held while the frame is open");
+      fe = '0;
+      fe.kind = PK_FRAME_END;
+      fe.fend.good = k == 0;
+      fe.fend.verdict = (k == 0) ? VRD_GOOD : VRD_FCS;
+      n0 = (k == 0) ? 3 : 0;
+      send_sig(fe);
+      check(expect_pos.size() == n0, $sformatf("basket release after a frame end: %0d updates",
+                                               n0));
+      policy[p] = P_SENT;
+      policy_delay[p] = 0;
+      settle();
+      wait_flat(p);
+    end
+    auto_end = 1;
+
+    // Many releases of pairs and baskets while risk holds off position
+    // updates: each basket release waits for room for its three updates
+    pos_ready = 0;
+    for (int i = 0; i < 8; i++) begin
+      p = 184 + i;
+      set_cfg(p, 100 + i, 150, i % 2, 10, 0);
+      if (i % 2 == 0) set_basket(p, 50 + i, i % 4 == 0);
+      policy[p] = P_FRAME;
+      policy_delay[p] = 4;
+      send_sig(make_sig(p, SIG_ENTER_LONG));
+    end
+    for (int i = 0; i < 8; i++) while (m[184+i].st == M_PENDING) @(negedge clk);
+    quiet(30);
+    check(expect_pos.size() == 20, $sformatf("releases of four baskets and four pairs waiting (%0d)",
+                                             expect_pos.size()));
+    pos_ready = 1;
+    settle();
+    for (int i = 0; i < 8; i++) begin
+      policy[184+i] = P_SENT;
+      policy_delay[184+i] = 0;
+    end
+
+    // Two aborts of one basket while risk refuses position updates. The
+    // second keeps the basket pending until the first group's release
+    // record is free, and a signal in the first cycle after that decides
+    // and writes the record right behind the release's last read.
+    pos_ready = 0;
+    for (int i = 0; i < 5; i++) begin
+      p = 193 + i;
+      set_cfg(p, 100, 150, 0, 10, 0);
+      set_basket(p, 60, i % 2);
+      policy[p] = P_FRAME;
+      policy_delay[p] = 4;
+      send_sig(make_sig(p, SIG_ENTER_LONG));
+      while (m[p].st == M_PENDING) @(negedge clk);
+    end
+    send_sig(make_sig(p, SIG_ENTER_SHORT), 1);
+    check(m[p].st == M_PENDING, "a second basket entry while the first release waits");
+    while (m[p].st == M_PENDING) @(negedge clk);
+    quiet(20);
+    check(u_dut.u_entries.st_r[p] == ut_decision_pkg::FS_PENDING && u_dut.u_entries.rel_wait_r[p],
+          "basket held pending behind its waiting release");
+    for (int i = 0; i < 5; i++) begin
+      policy[193+i] = P_SENT;
+      policy_delay[193+i] = 0;
+    end
+    pos_ready = 1;
+    while (u_dut.u_entries.st_r[p] == ut_decision_pkg::FS_PENDING) @(negedge clk);
+    m[p].settle_until = 0;
+    send_sig(make_sig(p, SIG_ENTER_LONG), 1);
+    check(m[p].st == M_PENDING, "basket entry in the first cycle its record is free");
+    wait_out(p);
+    send_rpt(p, 0, 100, 1, 0);
+    send_rpt(p, 1, 150, 1, 0);
+    send_rpt(p, 2, 60, 1, 0);
+    settle();
+    check(m[p].st == M_LONG && !m[p].legged, "basket entered behind its release");
+
+    // A drain forces a basket's exit, which closes all three legs
+    p = 192;
+    set_cfg(p, 100, 150, 0, 10, 0);
+    set_basket(p, 120, 1);
+    send_sig(make_sig(p, SIG_ENTER_LONG));
+    wait_out(p);
+    send_rpt(p, 0, 100, 1, 0);
+    send_rpt(p, 1, 150, 1, 0);
+    send_rpt(p, 2, 120, 1, 0);
+    settle();
+    drain_req[p] = 1;
+    quiet(3);
+    check(!drained[p], "a basket in position is not drained");
+    send_sig(make_sig(p, SIG_NONE));
+    check(m[p].st == M_PENDING && m[p].act == ACT_DRAIN_EXIT, "drain exit of a basket");
+    wait_out(p);
+    send_rpt(p, 2, 120, 1, 0);
+    send_rpt(p, 0, 100, 1, 0);
+    send_rpt(p, 1, 150, 1, 0);
+    settle();
+    check(drained[p] && m[p].st == M_COOLDOWN, "basket drained after its exit");
+    drain_req[p] = 0;
+
+    // Random traffic over a few pairs, with outcome mix and backpressure,
+    // then over pairs and baskets together
+    random_traffic(100, 0);
+    settle();
+    random_traffic(200, 1);
     settle();
     check(stat_decisions == decisions_seen, "decision status counts every decision");
 
@@ -1673,8 +1987,8 @@ module tb_fsm;
     check(m[p].serial == 1, "serials restart at zero");
     settle();
 
-    $display("fsm: decisions %0d, legged %0d, timeouts %0d, kill requests %0d", decisions_seen,
-             legged_seen, timeout_seen, kill_req_seen);
+    $display("fsm: decisions %0d (%0d of baskets), legged %0d, timeouts %0d, kill requests %0d",
+             decisions_seen, basket_decisions, legged_seen, timeout_seen, kill_req_seen);
     $display("fsm: DECIDE events %0d, outcomes behind a waiting release %0d", decide_events,
              releases_waited);
     $display("fsm: pairs freed by a bad frame end %0d (%0d not certain), late outcomes %0d",
