@@ -431,7 +431,12 @@ module ut_risk
           order_id: i_dec.order_id,
           pair: i_dec.pair,
           reason: REJ_RISK_QUEUE,
-          info: '{trace: i_dec.trace, epoch: i_dec.epoch, action: i_dec.action}
+          info: '{
+              trace: i_dec.trace,
+              epoch: i_dec.epoch,
+              action: i_dec.action,
+              basket: i_dec.basket
+          }
       };
 
   assign rq_pop = !s1_dec_r && !rq_empty;
@@ -480,7 +485,12 @@ module ut_risk
           order_id: s1_r.order_id,
           pair: s1_r.pair,
           reason: reason1,
-          info: '{trace: s1_r.trace, epoch: s1_r.epoch, action: s1_r.action}
+          info: '{
+              trace: s1_r.trace,
+              epoch: s1_r.epoch,
+              action: s1_r.action,
+              basket: s1_r.basket
+          }
       };
     end else begin
       rej_r <= rq_empty ? queue_rej_rec : rq_head;

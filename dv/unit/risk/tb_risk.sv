@@ -239,7 +239,7 @@ module tb_risk;
   int risk_events = 0;
 
   function automatic dec_info_t info_of(dec_t d);
-    return '{trace: d.trace, epoch: d.epoch, action: d.action};
+    return '{trace: d.trace, epoch: d.epoch, action: d.action, basket: d.basket};
   endfunction
   int reason_count[16] = '{default: 0};
   int n_pass = 0;
