@@ -3,6 +3,7 @@ rtl/decision/ut_fsm_reports.sv
 rtl/decision/ut_fsm_scan.sv
 rtl/decision/ut_fsm_release_pick.sv
 rtl/decision/ut_pair_fsm.sv
+rtl/decision/ut_risk_queue.sv
 rtl/decision/ut_risk_buckets.sv
 rtl/decision/ut_risk_totals.sv
 rtl/decision/ut_risk_undo.sv

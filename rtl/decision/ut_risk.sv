@@ -1,13 +1,11 @@
-// Pre-trade risk and the kill switch. A decision starts at most every second
-// cycle and reads both legs' positions from two RAM copies. S1 runs every
-// check against the limits, bucket values and global values that came with
-// the decision, and the pass or reject leaves from registers in the next
-// cycle. Every position-store write goes through one write port that all
-// readers watch, so reservations, fills, releases and software reloads never
-// overwrite one another. Position updates and software access go through
-// ut_risk_engine, and a bad frame's reservations are taken back in one cycle
-// by ut_risk_undo. The token buckets are in ut_risk_buckets and the running
-// totals in ut_risk_totals.
+// Pre-trade risk and the kill switch. A pair's decision occupies risk for two
+// cycles and a basket's for three, and every leg's position is read from its
+// own RAM copy in the start cycle. S1 runs every check on every leg against
+// the limits, bucket values and global values that came with the decision,
+// and the pass or reject leaves from registers in the next cycle. Every
+// position-store write goes through one write port that all readers watch, so
+// reservations, fills, releases and software reloads never overwrite one
+// another.
 module ut_risk
   import ut_pkg::*;
   import ut_decision_pkg::*;
@@ -62,9 +60,6 @@ module ut_risk
     output stage_ev_t o_ev_risk
 );
 
-  localparam int unsigned QCOUNT_W = $clog2(QUEUE_DEPTH + 1);
-  localparam int unsigned DEC_W = $bits(dec_t);
-  localparam int unsigned DEC_LO_W = DEC_W / 2;
   localparam int unsigned CHK_W = POS_W + 4;
   localparam int unsigned GROSS_W = POS_W + SLOT_W;
   localparam int unsigned OPEN_W = QTY_W + SLOT_W + 2;
@@ -75,20 +70,23 @@ module ut_risk
   endfunction
 
   // Leg exposure against its limit: buys count up, sells count down. The
-  // open quantity of a voided frame is no longer exposure. Leg b's check also
-  // counts leg a's quantity when both legs name one slot and side.
+  // open quantity of a voided frame is no longer exposure. The other two
+  // quantities are those of the decision's other legs on the same slot and
+  // side, zero where a leg names another slot or side.
   function automatic logic over_limit(pos_rec_t rec, logic voided, side_e side, qty_t need,
-                                      qty_t other, inst_limit_t limit);
+                                      qty_t other_1, qty_t other_2, inst_limit_t limit);
     logic signed [CHK_W-1:0] sum;
     logic signed [CHK_W-1:0] lim;
     lim = CHK_W'(limit);
     if (side == SIDE_BUY) begin
       sum = CHK_W'(rec.view.position) + CHK_W'(rec.view.open_buy) -
-          (voided ? CHK_W'(rec.frame_buy) : '0) + CHK_W'(need) + CHK_W'(other);
+          (voided ? CHK_W'(rec.frame_buy) : '0) + CHK_W'(need) + CHK_W'(other_1) +
+          CHK_W'(other_2);
       return sum > lim;
     end
     sum = CHK_W'(rec.view.position) - CHK_W'(rec.view.open_sell) +
-        (voided ? CHK_W'(rec.frame_sell) : '0) - CHK_W'(need) - CHK_W'(other);
+        (voided ? CHK_W'(rec.frame_sell) : '0) - CHK_W'(need) - CHK_W'(other_1) -
+        CHK_W'(other_2);
     return sum < -lim;
   endfunction
 
@@ -143,70 +141,53 @@ module ut_risk
   // ---------------------------------------------------------------------------
   // Input queue and start
   // ---------------------------------------------------------------------------
-  logic q_full;
-  logic q_full_hi;
-  logic q_empty;
-  logic q_empty_hi;
-  logic q_push;
-  logic q_pop;
-  logic [DEC_W-1:0] q_head_bits;
-  logic [QCOUNT_W-1:0] q_count;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [QCOUNT_W-1:0] q_count_hi;
-  /* verilator lint_on UNUSEDSIGNAL */
-  dec_t q_head;
-  dec_t head;
   logic head_valid;
+  dec_t head;
+  slot_t [NUM_LEGS-1:0] head_slot;
   logic start_dec;
   logic start_tok;
-  logic queue_rej;
+  logic dec_busy;
+  logic tok_busy;
   logic s1_dec_r;
   logic s1_commit_r;
+  logic s2_dec_r;
+  dec_t s1_r;
+  dec_t s2_r;
+  logic qrej_valid;
+  risk_rej_t qrej;
 
-  assign head_valid = !q_empty || i_dec_valid;
-  assign head = q_empty ? i_dec : q_head;
-  assign start_dec = head_valid && head.kind == DK_DEC && !s1_dec_r;
-  assign start_tok = head_valid && head.kind != DK_DEC;
-  assign q_pop = !q_empty && (start_dec || start_tok);
-  assign queue_rej = i_dec_valid && i_dec.kind == DK_DEC && !q_empty &&
-                     q_count >= QCOUNT_W'(QUEUE_DEPTH - QUEUE_RESERVE);
-  assign q_push = i_dec_valid && !(q_empty && (start_dec || start_tok)) && !queue_rej;
-  assign q_head = dec_t'(q_head_bits);
-
-  // The queue is kept in two halves, each under the size that synthesis
-  // still builds from flops
-  ut_fifo #(
-      .DEPTH(QUEUE_DEPTH),
-      .WIDTH(DEC_LO_W)
-  ) u_queue_lo (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push (q_push),
-      .i_wdata(i_dec[DEC_LO_W-1:0]),
-      .o_full (q_full),
-      .i_pop  (q_pop),
-      .o_rdata(q_head_bits[DEC_LO_W-1:0]),
-      .o_empty(q_empty),
-      .o_count(q_count)
+  ut_risk_queue #(
+      .QUEUE_DEPTH  (QUEUE_DEPTH),
+      .QUEUE_RESERVE(QUEUE_RESERVE),
+      .REJ_DEPTH    (REJ_DEPTH)
+  ) u_queue (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_dec_valid (i_dec_valid),
+      .i_dec       (i_dec),
+      .o_head_valid(head_valid),
+      .o_head      (head),
+      .i_start     (start_dec || start_tok),
+      .i_result_due(s1_dec_r),
+      .o_rej_valid (qrej_valid),
+      .o_rej       (qrej)
   );
 
-  ut_fifo #(
-      .DEPTH(QUEUE_DEPTH),
-      .WIDTH(DEC_W - DEC_LO_W)
-  ) u_queue_hi (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push (q_push),
-      .i_wdata(i_dec[DEC_W-1:DEC_LO_W]),
-      .o_full (q_full_hi),
-      .i_pop  (q_pop),
-      .o_rdata(q_head_bits[DEC_W-1:DEC_LO_W]),
-      .o_empty(q_empty_hi),
-      .o_count(q_count_hi)
-  );
+  // A pair holds the next decision off for one cycle and a basket for two, so
+  // that the last reservation write of a decision falls in the next one's S1
+  // at the latest. Tokens wait a cycle behind a basket, so that a frame end
+  // leaves risk no earlier than the basket's last write.
+  assign dec_busy  = s1_dec_r || (s2_dec_r && s2_r.basket);
+  assign tok_busy  = s1_dec_r && s1_r.basket;
+  assign start_dec = head_valid && head.kind == DK_DEC && !dec_busy;
+  assign start_tok = head_valid && head.kind != DK_DEC && !tok_busy;
+
+  always_comb begin
+    for (int leg = 0; leg < NUM_LEGS; leg++) head_slot[leg] = head.leg[leg].slot;
+  end
 
   // ---------------------------------------------------------------------------
-  // Position store: two RAM copies and one write port
+  // Position store: three RAM copies and one write port
   // ---------------------------------------------------------------------------
   logic wr_en;
   logic wr_resv;
@@ -214,8 +195,7 @@ module ut_risk
   pos_rec_t wr_data;
   logic mem0_ren;
   slot_t mem0_raddr;
-  pos_rec_t mem0_rdata;
-  pos_rec_t mem1_rdata;
+  pos_rec_t [NUM_LEGS-1:0] mem_rdata;
 
   ut_ram_1r1w #(
       .DEPTH(NUM_INSTRUMENTS),
@@ -227,7 +207,7 @@ module ut_risk
       .i_wdata(wr_data),
       .i_ren  (mem0_ren && i_rst_n),
       .i_raddr(mem0_raddr),
-      .o_rdata(mem0_rdata)
+      .o_rdata(mem_rdata[0])
   );
 
   ut_ram_1r1w #(
@@ -239,23 +219,37 @@ module ut_risk
       .i_waddr(wr_slot),
       .i_wdata(wr_data),
       .i_ren  (start_dec && i_rst_n),
-      .i_raddr(head.leg[1].slot),
-      .o_rdata(mem1_rdata)
+      .i_raddr(head_slot[1]),
+      .o_rdata(mem_rdata[1])
+  );
+
+  ut_ram_1r1w #(
+      .DEPTH(NUM_INSTRUMENTS),
+      .WIDTH($bits(pos_rec_t))
+  ) u_pos_ram2 (
+      .i_clk  (i_clk),
+      .i_wen  (wr_en && i_rst_n),
+      .i_waddr(wr_slot),
+      .i_wdata(wr_data),
+      .i_ren  (start_dec && head.basket && i_rst_n),
+      .i_raddr(head_slot[2]),
+      .o_rdata(mem_rdata[2])
   );
 
   // ---------------------------------------------------------------------------
-  // S1: every check, and both legs' records as a pass would write them
+  // S1: every check, and the records as a pass would write them
   // ---------------------------------------------------------------------------
   logic s1_valid_r;
-  dec_t s1_r;
-  logic s1_same_slot_r;
-  logic s1_same_side_r;
-  logic s1_snoop_a_r;
-  logic s1_snoop_b_r;
-  pos_rec_t s1_snoop_data_a_r;
-  pos_rec_t s1_snoop_data_b_r;
-  logic [1:0] s1_hit_resv_r;
-  logic [1:0] s1_hit_eng_r;
+  leg_mask_t s1_snoop_r;
+  pos_rec_t [NUM_LEGS-1:0] s1_snoop_data_r;
+  logic s1_share_ab_r;
+  logic s1_share_ac_r;
+  logic s1_share_bc_r;
+  logic s1_count_ab_r;
+  logic s1_count_ac_r;
+  logic s1_count_bc_r;
+  leg_mask_t s1_hit_resv_r;
+  leg_mask_t s1_hit_eng_r;
   slot_t eng_slot;
 
   always_ff @(posedge i_clk) begin
@@ -272,43 +266,57 @@ module ut_risk
 
   assign o_risk_commit = s1_commit_r;
 
+  // Legs that name one slot, and those that also take one side. Leg c is
+  // compared only in a basket, because a pair's leg c is zero.
   always_ff @(posedge i_clk) begin
     s1_r <= head;
-    s1_same_slot_r <= head.leg[0].slot == head.leg[1].slot;
-    s1_same_side_r <= head.leg[0].side == head.leg[1].side;
-    s1_snoop_a_r <= wr_en && wr_slot == head.leg[0].slot;
-    s1_snoop_b_r <= wr_en && wr_slot == head.leg[1].slot;
-    s1_snoop_data_a_r <= wr_data;
-    s1_snoop_data_b_r <= wr_data;
+    s1_share_ab_r <= head_slot[0] == head_slot[1];
+    s1_share_ac_r <= head.basket && head_slot[0] == head_slot[2];
+    s1_share_bc_r <= head.basket && head_slot[1] == head_slot[2];
+    s1_count_ab_r <= head_slot[0] == head_slot[1] && head.leg[0].side == head.leg[1].side;
+    s1_count_ac_r <= head.basket && head_slot[0] == head_slot[2] &&
+        head.leg[0].side == head.leg[2].side;
+    s1_count_bc_r <= head.basket && head_slot[1] == head_slot[2] &&
+        head.leg[1].side == head.leg[2].side;
+    for (int leg = 0; leg < NUM_LEGS; leg++) begin
+      s1_snoop_r[leg] <= wr_en && wr_slot == head_slot[leg];
+      s1_snoop_data_r[leg] <= wr_data;
+    end
   end
 
   logic s2_valid_r;
-  logic s2_dec_r;
   logic s2_pass_r;
-  logic s2_entry_r;
-  dec_t s2_r;
-  pos_rec_t s2_new_a_r;
-  pos_rec_t s2_new_b_r;
-  logic [OPEN_W-1:0] s2_qty_sum_r;
   logic dec_valid_r;
   logic rej_valid_r;
   risk_rej_t rej_r;
 
-  // Write-port hits of both legs in S1, compared in the start cycle so that
+  // Reservations of the latest decision checked, held from its S1 until the
+  // next decision's S1, which is past its last write
+  logic resv_entry_r;
+  slot_t [NUM_LEGS-1:0] resv_slot_r;
+  pos_rec_t [NUM_LEGS-1:0] resv_rec_r;
+  slot_t resv_last_slot_r;
+  logic resv_share_ab_r;
+  logic resv_c_apart_r;
+  logic [OPEN_W-1:0] resv_qty_sum_r;
+
+  // Write-port hits of every leg in S1, compared in the start cycle so that
   // S1 only picks one. Both writers that S1 can see hold their slot a cycle
-  // ahead: the passed decision's leg b, whose reservation follows its result,
+  // ahead: the last leg of the decision ahead, whose reservation is held,
   // and the engine, which never starts in a decision's start cycle.
   always_ff @(posedge i_clk) begin
-    for (int leg = 0; leg < 2; leg++) begin
-      s1_hit_resv_r[leg] <= s2_r.leg[1].slot == head.leg[leg].slot;
-      s1_hit_eng_r[leg]  <= eng_slot == head.leg[leg].slot;
+    for (int leg = 0; leg < NUM_LEGS; leg++) begin
+      s1_hit_resv_r[leg] <= resv_last_slot_r == head_slot[leg];
+      s1_hit_eng_r[leg]  <= eng_slot == head_slot[leg];
     end
   end
 
-  logic [1:0] s1_wr_hit;
+  logic resv_in_s1;
+  leg_mask_t s1_wr_hit;
   pos_rec_t s1_wr_data;
-  logic [1:0] view_in_frame;
-  logic [1:0] view_voided;
+  pos_rec_t resv_data;
+  leg_mask_t view_in_frame;
+  leg_mask_t view_voided;
   logic signed [OPEN_W:0] check_adjust;
   logic [GROSS_W-1:0] gross_r;
   logic [OPEN_W-1:0] open_total_r;
@@ -320,10 +328,13 @@ module ut_risk
 
   assign global_cfg1 = s1_r.rcfg.global_cfg;
 
-  pos_rec_t rec_a1;
-  pos_rec_t rec_b1;
+  pos_rec_t [NUM_LEGS-1:0] rec1;
+  leg_mask_t leg_on1;
+  qty_t [NUM_LEGS-1:0] buy1;
+  qty_t [NUM_LEGS-1:0] sell1;
+  qty_t [NUM_LEGS-1:0] other_1st1;
+  qty_t [NUM_LEGS-1:0] other_2nd1;
   logic entry1;
-  qty_t other_b1;
   logic [OPEN_W-1:0] qty_sum1;
   logic [GROSS_W+2:0] gross_sum1;
   logic fail_kill1;
@@ -335,37 +346,60 @@ module ut_risk
   logic fail_rate_pair1;
   reject_e reason1;
   logic pass1;
-  qty_t add_b_buy1;
-  qty_t add_b_sell1;
-  pos_rec_t new_a1;
-  pos_rec_t new_b1;
+  qty_t [NUM_LEGS-1:0] add_buy1;
+  qty_t [NUM_LEGS-1:0] add_sell1;
+  pos_rec_t [NUM_LEGS-1:0] new1;
 
   always_comb begin
-    rec_a1 = s1_snoop_a_r ? s1_snoop_data_a_r : mem0_rdata;
-    rec_b1 = s1_snoop_b_r ? s1_snoop_data_b_r : mem1_rdata;
-    if (s1_wr_hit[0]) rec_a1 = s1_wr_data;
-    if (s1_wr_hit[1]) rec_b1 = s1_wr_data;
+    for (int leg = 0; leg < NUM_LEGS; leg++) begin
+      rec1[leg] = s1_snoop_r[leg] ? s1_snoop_data_r[leg] : mem_rdata[leg];
+      if (s1_wr_hit[leg]) rec1[leg] = s1_wr_data;
+      leg_on1[leg] = leg < 2 || s1_r.basket;
+      buy1[leg] = (s1_r.leg[leg].side == SIDE_BUY) ? s1_r.leg[leg].qty : '0;
+      sell1[leg] = (s1_r.leg[leg].side == SIDE_SELL) ? s1_r.leg[leg].qty : '0;
+    end
+
+    // Other legs on the slot and side of each leg
+    other_1st1[0] = s1_count_ab_r ? s1_r.leg[1].qty : '0;
+    other_2nd1[0] = s1_count_ac_r ? s1_r.leg[2].qty : '0;
+    other_1st1[1] = s1_count_ab_r ? s1_r.leg[0].qty : '0;
+    other_2nd1[1] = s1_count_bc_r ? s1_r.leg[2].qty : '0;
+    other_1st1[2] = s1_count_ac_r ? s1_r.leg[0].qty : '0;
+    other_2nd1[2] = s1_count_bc_r ? s1_r.leg[1].qty : '0;
 
     entry1 = is_entry(s1_r.action);
-    other_b1 = (s1_same_slot_r && s1_same_side_r) ? s1_r.leg[0].qty : '0;
-    qty_sum1 = OPEN_W'(s1_r.leg[0].qty) + OPEN_W'(s1_r.leg[1].qty);
+    qty_sum1 = OPEN_W'(s1_r.leg[0].qty) + OPEN_W'(s1_r.leg[1].qty) +
+        (s1_r.basket ? OPEN_W'(s1_r.leg[2].qty) : '0);
 
+    // Checks on every leg
     fail_kill1 = kill_r || !init_done;
-    fail_size1 = s1_r.leg[0].qty > global_cfg1.max_qty ||
-                 s1_r.leg[1].qty > global_cfg1.max_qty ||
-                 (entry1 && (s1_r.leg[0].qty == '0 || s1_r.leg[1].qty == '0));
-    fail_band1 = out_of_band(s1_r.leg[0].price, s1_r.leg[0].mid, global_cfg1.band) ||
-        out_of_band(s1_r.leg[1].price, s1_r.leg[1].mid, global_cfg1.band);
-    fail_pos1 = entry1 &&
-        (over_limit(rec_a1, view_voided[0], s1_r.leg[0].side, s1_r.leg[0].qty, '0,
-                    s1_r.rcfg.limit[0]) || over_limit(
-         rec_b1, view_voided[1], s1_r.leg[1].side, s1_r.leg[1].qty, other_b1, s1_r.rcfg.limit[1]));
+    fail_size1 = 1'b0;
+    fail_band1 = 1'b0;
+    fail_pos1 = 1'b0;
+    for (int leg = 0; leg < NUM_LEGS; leg++) begin
+      if (leg_on1[leg]) begin
+        fail_size1 = fail_size1 || s1_r.leg[leg].qty > global_cfg1.max_qty ||
+            (entry1 && s1_r.leg[leg].qty == '0);
+        fail_band1 = fail_band1 ||
+            out_of_band(s1_r.leg[leg].price, s1_r.leg[leg].mid, global_cfg1.band);
+        fail_pos1 = fail_pos1 || (entry1 && over_limit(
+          rec1[leg],
+          view_voided[leg],
+          s1_r.leg[leg].side,
+          s1_r.leg[leg].qty,
+          other_1st1[leg],
+          other_2nd1[leg],
+          s1_r.rcfg.limit[leg]
+        ));
+      end
+    end
     gross_sum1 = (GROSS_W + 3)'(gross_r) + (GROSS_W + 3)'(open_total_r) +
         (GROSS_W + 3)'(check_adjust) + (GROSS_W + 3)'(qty_sum1);
     fail_gross1 = entry1 && gross_sum1 > (GROSS_W + 3)'(global_cfg1.gross_limit);
     fail_rate_global1 = entry1 && bucket_fail_global;
     fail_rate_pair1 = entry1 && bucket_fail_pair;
 
+    // The first check that fails gives the reason, whichever leg failed it
     if (fail_kill1) reason1 = REJ_KILL;
     else if (fail_size1) reason1 = REJ_SIZE;
     else if (fail_band1) reason1 = REJ_BAND;
@@ -376,22 +410,18 @@ module ut_risk
     else reason1 = REJ_NONE;
     pass1 = s1_dec_r && reason1 == REJ_NONE;
 
-    // Leg b's record also carries leg a's reservation when both legs name the
-    // slot, since both read the same record
-    add_b_buy1 = (s1_r.leg[1].side == SIDE_BUY) ? s1_r.leg[1].qty : '0;
-    add_b_sell1 = (s1_r.leg[1].side == SIDE_SELL) ? s1_r.leg[1].qty : '0;
-    if (s1_same_slot_r) begin
-      add_b_buy1  = add_b_buy1 + ((s1_r.leg[0].side == SIDE_BUY) ? s1_r.leg[0].qty : '0);
-      add_b_sell1 = add_b_sell1 + ((s1_r.leg[0].side == SIDE_SELL) ? s1_r.leg[0].qty : '0);
+    // A slot is written once, by the first leg that names it, with the
+    // reservations of every leg on it, since they all read the same record
+    add_buy1[0] = buy1[0] + (s1_share_ab_r ? buy1[1] : '0) + (s1_share_ac_r ? buy1[2] : '0);
+    add_sell1[0] = sell1[0] + (s1_share_ab_r ? sell1[1] : '0) + (s1_share_ac_r ? sell1[2] : '0);
+    add_buy1[1] = buy1[1] + (s1_share_bc_r ? buy1[2] : '0);
+    add_sell1[1] = sell1[1] + (s1_share_bc_r ? sell1[2] : '0);
+    add_buy1[2] = buy1[2];
+    add_sell1[2] = sell1[2];
+    for (int leg = 0; leg < NUM_LEGS; leg++) begin
+      new1[leg] =
+          reserve(rec1[leg], view_voided[leg], view_in_frame[leg], add_buy1[leg], add_sell1[leg]);
     end
-    new_a1 = reserve(
-      rec_a1,
-      view_voided[0],
-      view_in_frame[0],
-      (s1_r.leg[0].side == SIDE_BUY) ? s1_r.leg[0].qty : '0,
-      (s1_r.leg[0].side == SIDE_SELL) ? s1_r.leg[0].qty : '0
-    );
-    new_b1 = reserve(rec_b1, view_voided[1], view_in_frame[1], add_b_buy1, add_b_sell1);
   end
 
   // Token buckets, decided in S1
@@ -407,57 +437,15 @@ module ut_risk
       .i_pair       (s1_r.rcfg.bucket),
       .o_fail_global(bucket_fail_global),
       .o_fail_pair  (bucket_fail_pair),
-      .i_take       (s2_pass_r && s2_entry_r),
+      .i_take       (s2_pass_r && resv_entry_r),
       .i_take_pair  (s2_r.pair)
   );
 
   // ---------------------------------------------------------------------------
   // Results, from registers
   // ---------------------------------------------------------------------------
-  // Queue rejects wait in their own queue while a checked result is due, so
-  // that risk answers at most one decision a cycle
-  logic rq_empty;
-  logic rq_full;
-  risk_rej_t rq_head;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [$clog2(REJ_DEPTH+1)-1:0] rq_count;
-  /* verilator lint_on UNUSEDSIGNAL */
-  risk_rej_t queue_rej_rec;
-  logic rq_pop;
-  logic rq_bypass;
-  logic rq_push;
-
-  assign queue_rej_rec = '{
-          order_id: i_dec.order_id,
-          pair: i_dec.pair,
-          reason: REJ_RISK_QUEUE,
-          info: '{
-              trace: i_dec.trace,
-              epoch: i_dec.epoch,
-              action: i_dec.action,
-              basket: i_dec.basket
-          }
-      };
-
-  assign rq_pop = !s1_dec_r && !rq_empty;
-  assign rq_bypass = !s1_dec_r && rq_empty && queue_rej;
-  assign rq_push = queue_rej && !rq_bypass;
-
-  ut_fifo #(
-      .DEPTH(REJ_DEPTH),
-      .WIDTH($bits(risk_rej_t))
-  ) u_rej_queue (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push (rq_push),
-      .i_wdata(queue_rej_rec),
-      .o_full (rq_full),
-      .i_pop  (rq_pop),
-      .o_rdata(rq_head),
-      .o_empty(rq_empty),
-      .o_count(rq_count)
-  );
-
+  // Queue rejects leave only in cycles with no checked result, so that risk
+  // answers at most one decision a cycle
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s2_valid_r  <= 1'b0;
@@ -470,16 +458,12 @@ module ut_risk
       s2_dec_r    <= s1_dec_r;
       s2_pass_r   <= pass1;
       dec_valid_r <= s1_valid_r && (!s1_dec_r || pass1);
-      rej_valid_r <= (s1_dec_r && !pass1) || rq_pop || rq_bypass;
+      rej_valid_r <= (s1_dec_r && !pass1) || qrej_valid;
     end
   end
 
   always_ff @(posedge i_clk) begin
     s2_r <= s1_r;
-    s2_entry_r <= entry1;
-    s2_new_a_r <= new_a1;
-    s2_new_b_r <= new_b1;
-    s2_qty_sum_r <= qty_sum1;
     if (s1_dec_r) begin
       rej_r <= '{
           order_id: s1_r.order_id,
@@ -493,7 +477,19 @@ module ut_risk
           }
       };
     end else begin
-      rej_r <= rq_empty ? queue_rej_rec : rq_head;
+      rej_r <= qrej;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (s1_dec_r) begin
+      resv_entry_r <= entry1;
+      for (int leg = 0; leg < NUM_LEGS; leg++) resv_slot_r[leg] <= s1_r.leg[leg].slot;
+      resv_rec_r <= new1;
+      resv_last_slot_r <= s1_r.basket ? s1_r.leg[2].slot : s1_r.leg[1].slot;
+      resv_share_ab_r <= s1_share_ab_r;
+      resv_c_apart_r <= s1_r.basket && !s1_share_ac_r && !s1_share_bc_r;
+      resv_qty_sum_r <= qty_sum1;
     end
   end
 
@@ -520,25 +516,37 @@ module ut_risk
 
   assign o_ev_risk = ev_risk_r;
 
-  // Leg b reservation in the cycle after the result
-  logic s3_resv_r;
-  slot_t s3_slot_r;
-  pos_rec_t s3_rec_r;
-  logic [OPEN_W-1:0] s3_qty_sum_r;
+  // ---------------------------------------------------------------------------
+  // Reservation writes
+  // ---------------------------------------------------------------------------
+  // A passed decision writes its slots in the cycles right after its result,
+  // leg a first, and every leg whose slot an earlier leg wrote is skipped, so
+  // that no engine write falls between S1 and a write that S1 formed
+  logic resv_2nd_r;
+  logic resv_3rd_due_r;
+  logic resv_3rd_r;
+  logic resv_3rd_pass_r;
+  leg_t resv_leg;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      s3_resv_r <= 1'b0;
+      resv_2nd_r <= 1'b0;
+      resv_3rd_due_r <= 1'b0;
+      resv_3rd_r <= 1'b0;
+      resv_3rd_pass_r <= 1'b0;
     end else begin
-      s3_resv_r <= s2_pass_r;
+      resv_2nd_r <= s2_pass_r && (!resv_share_ab_r || resv_c_apart_r);
+      resv_3rd_due_r <= s2_pass_r && !resv_share_ab_r && resv_c_apart_r;
+      resv_3rd_r <= resv_3rd_due_r;
+      resv_3rd_pass_r <= s2_pass_r;
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    s3_slot_r <= s2_r.leg[1].slot;
-    s3_rec_r <= s2_new_b_r;
-    s3_qty_sum_r <= s2_qty_sum_r;
-  end
+  assign wr_resv = s2_pass_r || resv_2nd_r || resv_3rd_r;
+  assign resv_in_s1 = resv_2nd_r || resv_3rd_r;
+  assign resv_leg = s2_pass_r ? LEG_W'(0) : (resv_2nd_r && !resv_share_ab_r) ? LEG_W'(1) :
+      LEG_W'(2);
+  assign resv_data = resv_rec_r[resv_leg];
 
   // ---------------------------------------------------------------------------
   // Update engine: position updates, software reads and reloads
@@ -551,7 +559,6 @@ module ut_risk
   pos_rec_t eng_data_held;
   logic engine_voided;
   logic engine_voided_next;
-  pos_rec_t resv_data;
   logic eng_update;
   logic eng_short;
   pos_t eng_old_pos;
@@ -579,8 +586,8 @@ module ut_risk
       .i_start_dec   (start_dec),
       .o_read        (eng_read),
       .o_read_slot   (eng_read_slot),
-      .i_rdata       (mem0_rdata),
-      .i_port_free   (!s3_resv_r && !s2_pass_r),
+      .i_rdata       (mem_rdata[0]),
+      .i_port_free   (!wr_resv),
       .i_wr_en       (wr_en),
       .i_wr_slot     (wr_slot),
       .i_wr_data     (wr_data),
@@ -603,23 +610,19 @@ module ut_risk
   );
 
   assign mem0_ren   = start_dec || eng_read;
-  assign mem0_raddr = start_dec ? head.leg[0].slot : eng_read_slot;
+  assign mem0_raddr = start_dec ? head_slot[0] : eng_read_slot;
 
   // Write port
-  assign resv_data  = s3_resv_r ? s3_rec_r : s2_new_a_r;
-
   always_comb begin
     wr_en   = 1'b0;
-    wr_resv = 1'b0;
     wr_slot = '0;
     wr_data = '0;
     if (!init_done) begin
       wr_en   = 1'b1;
       wr_slot = walk_r[SLOT_W-1:0];
-    end else if (s3_resv_r || s2_pass_r) begin
+    end else if (wr_resv) begin
       wr_en   = 1'b1;
-      wr_resv = 1'b1;
-      wr_slot = s3_resv_r ? s3_slot_r : s2_r.leg[0].slot;
+      wr_slot = resv_slot_r[resv_leg];
       wr_data = resv_data;
     end else if (eng_write) begin
       wr_en   = 1'b1;
@@ -629,22 +632,22 @@ module ut_risk
   end
 
   // While a decision is in S1 no result is out, so the write port can only
-  // carry the walk, a leg b reservation or an engine write. The walk's writes
-  // are left out, because a decision checked during the walk is rejected for
-  // KILL whatever it reads.
+  // carry the walk, the last reservation of the decision ahead or an engine
+  // write. The walk's writes are left out, because a decision checked during
+  // the walk is rejected for KILL whatever it reads.
   always_comb begin
-    for (int leg = 0; leg < 2; leg++) begin
-      s1_wr_hit[leg] = s3_resv_r ? s1_hit_resv_r[leg] : eng_pending && s1_hit_eng_r[leg];
+    for (int leg = 0; leg < NUM_LEGS; leg++) begin
+      s1_wr_hit[leg] = resv_in_s1 ? s1_hit_resv_r[leg] : eng_pending && s1_hit_eng_r[leg];
     end
-    s1_wr_data = s3_resv_r ? s3_rec_r : eng_data_held;
+    s1_wr_data = resv_in_s1 ? resv_data : eng_data_held;
   end
 
   // ---------------------------------------------------------------------------
   // Reservations of a frame that ends bad
   // ---------------------------------------------------------------------------
   // A frame end settles the open frame as it leaves risk. Every decision of
-  // the frame has written both legs by then, and the first decision behind it
-  // is in S1, which reads the flags as they stand after this cycle.
+  // the frame has written all its legs by then, and the first decision behind
+  // it is in S1, which reads the flags as they stand after this cycle.
   logic frame_end2;
 
   assign frame_end2 = s2_valid_r && !s2_dec_r && s2_r.kind == DK_FRAME_END;
@@ -657,7 +660,7 @@ module ut_risk
       .i_slot              (wr_slot),
       .i_end               (frame_end2),
       .i_end_good          (s2_r.fend.good),
-      .i_start_slot        ({head.leg[1].slot, head.leg[0].slot}),
+      .i_start_slot        (head_slot),
       .i_view_write        (s1_wr_hit),
       .o_view_in_frame     (view_in_frame),
       .o_view_voided       (view_voided),
@@ -683,8 +686,8 @@ module ut_risk
       .i_new_pos     (eng_new_pos),
       .i_amount      (eng_amount),
       .i_open        (eng_open),
-      .i_resv        (s3_resv_r),
-      .i_resv_qty    (s3_qty_sum_r),
+      .i_resv        (resv_3rd_pass_r),
+      .i_resv_qty    (resv_qty_sum_r),
       .i_end         (frame_end2),
       .i_end_good    (s2_r.fend.good),
       .o_gross       (gross_r),
@@ -696,51 +699,56 @@ module ut_risk
   assign o_gross = (gross_r > GROSS_W'({POS_W{1'b1}})) ? '1 : gross_r[POS_W-1:0];
 
 `ifndef SYNTHESIS
-  a_queue_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) q_push |-> !q_full || q_pop)
-  else $error("ut_risk: input queue overflow");
-
-  a_queue_halves :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   q_full_hi == q_full && q_empty_hi == q_empty)
-  else $error("ut_risk: input queue halves out of step");
-
-  a_rej_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rq_push |-> !rq_full)
-  else $error("ut_risk: reject queue overflow");
-
   a_start_spacing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) start_dec |=> !start_dec)
   else $error("ut_risk: decisions started in consecutive cycles");
 
+  a_basket_spacing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   start_dec && head.basket |=> !start_tok ##1 !start_dec)
+  else $error("ut_risk: a decision or token started inside a basket's three cycles");
+
   a_one_writer :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(s3_resv_r && s2_pass_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {s2_pass_r, resv_2nd_r, resv_3rd_r}
+  ))
   else $error("ut_risk: two reservations in one cycle");
 
-  a_s1_snoop_view :
+  a_end_after_writes :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   s1_dec_r && init_done |-> !s2_pass_r &&
-                   s1_wr_hit[0] == (wr_en && wr_slot == s1_r.leg[0].slot) &&
-                   s1_wr_hit[1] == (wr_en && wr_slot == s1_r.leg[1].slot) &&
-                   (s1_wr_hit == '0 || s1_wr_data == wr_data))
-  else $error("ut_risk: S1 write view differs from the write port");
+                   frame_end2 |=> !resv_2nd_r && !resv_3rd_r)
+  else $error("ut_risk: a reservation of the ended frame written after its end");
 
   a_pass_after_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pass1 |-> init_done)
   else $error("ut_risk: decision passed during the walk");
 
-  a_no_open_wrap :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   pass1 |-> 32'(rec_a1.view.open_buy) + 32'(s1_r.leg[0].qty) < (32'd1 << QTY_W) &&
-                   32'(rec_a1.view.open_sell) + 32'(s1_r.leg[0].qty) < (32'd1 << QTY_W))
-  else $error("ut_risk: open quantity overflow");
+  a_s1_no_result :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) s1_dec_r |-> !s2_pass_r)
+  else $error("ut_risk: a result in a decision's S1");
 
-  a_frame_within_open :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   s1_dec_r && view_voided[0] |->
-                   rec_a1.frame_buy <= rec_a1.view.open_buy &&
-                   rec_a1.frame_sell <= rec_a1.view.open_sell)
-  else $error("ut_risk: a voided frame reserved more than the slot holds open");
+  for (genvar leg = 0; leg < NUM_LEGS; leg++) begin : g_leg_checks
+    a_s1_snoop_view :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     s1_dec_r && init_done |->
+                     s1_wr_hit[leg] == (wr_en && wr_slot == s1_r.leg[leg].slot) &&
+                     (!s1_wr_hit[leg] || s1_wr_data == wr_data))
+    else $error("ut_risk: S1 write view of leg %0d differs from the write port", leg);
+
+    a_no_open_wrap :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     pass1 && leg_on1[leg] |->
+                     32'(rec1[leg].view.open_buy) + 32'(add_buy1[leg]) < (32'd1 << QTY_W) &&
+                     32'(rec1[leg].view.open_sell) + 32'(add_sell1[leg]) < (32'd1 << QTY_W))
+    else $error("ut_risk: open quantity overflow on leg %0d", leg);
+
+    a_frame_within_open :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     s1_dec_r && leg_on1[leg] && view_voided[leg] |->
+                     rec1[leg].frame_buy <= rec1[leg].view.open_buy &&
+                     rec1[leg].frame_sell <= rec1[leg].view.open_sell)
+    else $error("ut_risk: a voided frame reserved more than the slot holds open");
+  end
 `endif
 
 endmodule

@@ -21,12 +21,12 @@ module ut_risk_undo
     input logic i_end,
     input logic i_end_good,
 
-    // Flags of both legs in S1, as they stand after this cycle, looked up
+    // Flags of every leg in S1, as they stand after this cycle, looked up
     // with the slots of the start cycle
-    input  slot_t [1:0] i_start_slot,
-    input  logic  [1:0] i_view_write,
-    output logic  [1:0] o_view_in_frame,
-    output logic  [1:0] o_view_voided,
+    input  slot_t     [NUM_LEGS-1:0] i_start_slot,
+    input  leg_mask_t                i_view_write,
+    output leg_mask_t                o_view_in_frame,
+    output leg_mask_t                o_view_voided,
 
     // Flag of the engine's slot in this cycle and after it
     input  slot_t i_engine_slot,
@@ -58,15 +58,15 @@ module ut_risk_undo
     end
   end
 
-  // Views. Both legs' flags are looked up in the start cycle, as they will
+  // Views. Every leg's flags are looked up in the start cycle, as they will
   // stand in S1, and S1 adds only its own write, whose hit the caller also
   // compared in the start cycle. This keeps the lookups and the slot
   // compares out of the S1 paths.
-  logic [1:0] leg_in_frame_r;
-  logic [1:0] leg_voided_r;
+  leg_mask_t leg_in_frame_r;
+  leg_mask_t leg_voided_r;
 
   always_ff @(posedge i_clk) begin
-    for (int leg = 0; leg < 2; leg++) begin
+    for (int leg = 0; leg < NUM_LEGS; leg++) begin
       logic start_write;
       start_write = i_write && i_slot == i_start_slot[leg];
       leg_in_frame_r[leg] <= !i_end && (in_frame_r[i_start_slot[leg]] || (i_resv && start_write));
@@ -76,7 +76,7 @@ module ut_risk_undo
   end
 
   always_comb begin
-    for (int leg = 0; leg < 2; leg++) begin
+    for (int leg = 0; leg < NUM_LEGS; leg++) begin
       o_view_in_frame[leg] = !i_end && (leg_in_frame_r[leg] || (i_resv && i_view_write[leg]));
       o_view_voided[leg] = (leg_voided_r[leg] && !i_view_write[leg]) ||
           (drop && (leg_in_frame_r[leg] || (i_resv && i_view_write[leg])));
@@ -97,7 +97,7 @@ module ut_risk_undo
   else $error("ut_risk_undo: reservation without a write");
 
   // Slots and the engine's flag of the cycle before, for the checks below
-  slot_t [1:0] start_slot_r;
+  slot_t [NUM_LEGS-1:0] start_slot_r;
   slot_t engine_slot_r;
   logic engine_voided_next_r;
   logic after_reset_r;
@@ -109,14 +109,14 @@ module ut_risk_undo
     after_reset_r <= i_rst_n;
   end
 
-  a_leg_flags :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   after_reset_r |->
-                   leg_in_frame_r[0] == in_frame_r[start_slot_r[0]] &&
-                   leg_in_frame_r[1] == in_frame_r[start_slot_r[1]] &&
-                   leg_voided_r[0] == voided_r[start_slot_r[0]] &&
-                   leg_voided_r[1] == voided_r[start_slot_r[1]])
-  else $error("ut_risk_undo: leg flags differ from the flags of their slots");
+  for (genvar leg = 0; leg < NUM_LEGS; leg++) begin : g_leg_checks
+    a_leg_flags :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     after_reset_r |->
+                     leg_in_frame_r[leg] == in_frame_r[start_slot_r[leg]] &&
+                     leg_voided_r[leg] == voided_r[start_slot_r[leg]])
+    else $error("ut_risk_undo: leg %0d flags differ from the flags of its slot", leg);
+  end
 
   a_engine_flag_next :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

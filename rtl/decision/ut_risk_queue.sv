@@ -1,0 +1,151 @@
+// Risk's input queue and the queue of its queue rejects. Decisions and tokens
+// wait in order, and the head bypasses the queue when it is empty. A decision
+// that finds the queue nearly full is refused, and its reject waits in its
+// own queue for a cycle in which no checked result is due.
+module ut_risk_queue
+  import ut_pkg::*;
+#(
+    parameter int unsigned QUEUE_DEPTH = 8,
+    parameter int unsigned QUEUE_RESERVE = 2,
+    parameter int unsigned REJ_DEPTH = 4
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Decisions and tokens from the FSM
+    input logic i_dec_valid,
+    input dec_t i_dec,
+
+    // Head of the queue, taken when it starts
+    output logic o_head_valid,
+    output dec_t o_head,
+    input  logic i_start,
+
+    // Queue rejects, presented in cycles with no checked result due
+    input  logic      i_result_due,
+    output logic      o_rej_valid,
+    output risk_rej_t o_rej
+);
+
+  localparam int unsigned QCOUNT_W = $clog2(QUEUE_DEPTH + 1);
+  localparam int unsigned DEC_W = $bits(dec_t);
+  localparam int unsigned DEC_LO_W = DEC_W / 2;
+
+  logic q_full;
+  logic q_full_hi;
+  logic q_empty;
+  logic q_empty_hi;
+  logic q_push;
+  logic q_pop;
+  logic queue_rej;
+  logic [DEC_W-1:0] q_head_bits;
+  logic [QCOUNT_W-1:0] q_count;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [QCOUNT_W-1:0] q_count_hi;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign o_head_valid = !q_empty || i_dec_valid;
+  assign o_head = q_empty ? i_dec : dec_t'(q_head_bits);
+  assign q_pop = !q_empty && i_start;
+  assign queue_rej = i_dec_valid && i_dec.kind == DK_DEC && !q_empty &&
+                     q_count >= QCOUNT_W'(QUEUE_DEPTH - QUEUE_RESERVE);
+  assign q_push = i_dec_valid && !(q_empty && i_start) && !queue_rej;
+
+  // The queue is kept in two halves, each under the size that synthesis
+  // still builds from flops
+  ut_fifo #(
+      .DEPTH(QUEUE_DEPTH),
+      .WIDTH(DEC_LO_W)
+  ) u_queue_lo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (q_push),
+      .i_wdata(i_dec[DEC_LO_W-1:0]),
+      .o_full (q_full),
+      .i_pop  (q_pop),
+      .o_rdata(q_head_bits[DEC_LO_W-1:0]),
+      .o_empty(q_empty),
+      .o_count(q_count)
+  );
+
+  ut_fifo #(
+      .DEPTH(QUEUE_DEPTH),
+      .WIDTH(DEC_W - DEC_LO_W)
+  ) u_queue_hi (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (q_push),
+      .i_wdata(i_dec[DEC_W-1:DEC_LO_W]),
+      .o_full (q_full_hi),
+      .i_pop  (q_pop),
+      .o_rdata(q_head_bits[DEC_W-1:DEC_LO_W]),
+      .o_empty(q_empty_hi),
+      .o_count(q_count_hi)
+  );
+
+  // Queue rejects
+  logic rq_empty;
+  logic rq_full;
+  risk_rej_t rq_head;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [$clog2(REJ_DEPTH+1)-1:0] rq_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  risk_rej_t queue_rej_rec;
+  logic rq_pop;
+  logic rq_bypass;
+  logic rq_push;
+
+  assign queue_rej_rec = '{
+          order_id: i_dec.order_id,
+          pair: i_dec.pair,
+          reason: REJ_RISK_QUEUE,
+          info: '{
+              trace: i_dec.trace,
+              epoch: i_dec.epoch,
+              action: i_dec.action,
+              basket: i_dec.basket
+          }
+      };
+
+  assign rq_pop = !i_result_due && !rq_empty;
+  assign rq_bypass = !i_result_due && rq_empty && queue_rej;
+  assign rq_push = queue_rej && !rq_bypass;
+
+  ut_fifo #(
+      .DEPTH(REJ_DEPTH),
+      .WIDTH($bits(risk_rej_t))
+  ) u_rej_queue (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (rq_push),
+      .i_wdata(queue_rej_rec),
+      .o_full (rq_full),
+      .i_pop  (rq_pop),
+      .o_rdata(rq_head),
+      .o_empty(rq_empty),
+      .o_count(rq_count)
+  );
+
+  assign o_rej_valid = rq_pop || rq_bypass;
+  assign o_rej = rq_empty ? queue_rej_rec : rq_head;
+
+`ifndef SYNTHESIS
+  a_queue_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) q_push |-> !q_full || q_pop)
+  else $error("ut_risk_queue: input queue overflow");
+
+  a_queue_halves :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   q_full_hi == q_full && q_empty_hi == q_empty)
+  else $error("ut_risk_queue: input queue halves out of step");
+
+  a_rej_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rq_push |-> !rq_full)
+  else $error("ut_risk_queue: reject queue overflow");
+
+  a_start_has_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> o_head_valid)
+  else $error("ut_risk_queue: start without a head");
+`endif
+
+endmodule
