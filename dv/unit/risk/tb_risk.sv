@@ -1,5 +1,5 @@
-// Risk unit test: checks and their order, reservations, buckets, queue, kill,
-// and the take-back of a bad frame's reservations
+// Risk unit test: checks and their order on pairs and baskets, reservations,
+// buckets, queue, kill, and the take-back of a bad frame's reservations
 module tb_risk;
   import ut_pkg::*;
 
@@ -92,11 +92,15 @@ module tb_risk;
     if (rst_n && risk_commit) commit_pulses++;
   end
 
+  function automatic int legs_of(dec_t d);
+    return d.basket ? 3 : 2;
+  endfunction
+
   function automatic dec_t stamp(dec_t d);
     dec_t s;
     s = d;
     if (d.kind == DK_DEC) begin
-      for (int l = 0; l < 2; l++) s.rcfg.limit[l] = limit_bank[bank][d.leg[l].slot];
+      for (int l = 0; l < legs_of(d); l++) s.rcfg.limit[l] = limit_bank[bank][d.leg[l].slot];
       s.rcfg.bucket = bucket_bank[bank][d.pair];
       s.rcfg.global_cfg = gcfg;
     end else if (d.kind == DK_COMMIT) begin
@@ -151,22 +155,26 @@ module tb_risk;
     pb = d.rcfg.bucket;
     g = d.rcfg.global_cfg;
     if (m_kill) return REJ_KILL;
-    for (int l = 0; l < 2; l++) begin
+    for (int l = 0; l < legs_of(d); l++) begin
       if (d.leg[l].qty > g.max_qty || (entry && d.leg[l].qty == 0)) return REJ_SIZE;
     end
-    for (int l = 0; l < 2; l++) begin
+    for (int l = 0; l < legs_of(d); l++) begin
       longint diff;
       diff = 2 * longint'(d.leg[l].price) - longint'(d.leg[l].mid);
       if (diff < 0) diff = -diff;
       if (diff > 2 * longint'(g.band)) return REJ_BAND;
     end
     if (!entry) return REJ_NONE;
-    for (int l = 0; l < 2; l++) begin
+    // Every leg counts the other legs on its slot and side
+    for (int l = 0; l < legs_of(d); l++) begin
       slot_t  s;
       longint extra;
       s = d.leg[l].slot;
       lim = d.rcfg.limit[l];
-      extra = (l == 1 && d.leg[0].slot == s && d.leg[0].side == d.leg[1].side) ? d.leg[0].qty : 0;
+      extra = 0;
+      for (int o = 0; o < legs_of(d); o++) begin
+        if (o != l && d.leg[o].slot == s && d.leg[o].side == d.leg[l].side) extra += d.leg[o].qty;
+      end
       if (d.leg[l].side == SIDE_BUY) begin
         exposure = m_pos[s] + m_open_buy[s] + d.leg[l].qty + extra;
         if (exposure > lim) return REJ_POSITION;
@@ -175,7 +183,8 @@ module tb_risk;
         if (exposure < -lim) return REJ_POSITION;
       end
     end
-    if (gross_sum() + open_sum() + d.leg[0].qty + d.leg[1].qty > g.gross_limit) begin
+    if (gross_sum() + open_sum() + d.leg[0].qty + d.leg[1].qty + (d.basket ? d.leg[2].qty : 0) >
+        g.gross_limit) begin
       return REJ_GROSS;
     end
     if (!has_token(m_tat_global, t, g.bucket)) return REJ_RATE_GLOBAL;
@@ -191,7 +200,7 @@ module tb_risk;
   function automatic void model_frame_end(bit good);
     if (!good) begin
       foreach (m_frame[i]) begin
-        for (int l = 0; l < 2; l++) begin
+        for (int l = 0; l < legs_of(m_frame[i]); l++) begin
           if (m_frame[i].leg[l].side == SIDE_BUY) m_open_buy[m_frame[i].leg[l].slot] -= m_frame[i].leg[l].qty;
           else m_open_sell[m_frame[i].leg[l].slot] -= m_frame[i].leg[l].qty;
         end
@@ -202,11 +211,27 @@ module tb_risk;
     m_frame.delete();
   endfunction
 
+  // A passed decision writes each of its slots once
+  longint m_resv_writes = 0;
+
+  function automatic int distinct_slots(dec_t d);
+    int n;
+    n = 0;
+    for (int l = 0; l < legs_of(d); l++) begin
+      bit seen;
+      seen = 0;
+      for (int o = 0; o < l; o++) seen |= d.leg[o].slot == d.leg[l].slot;
+      if (!seen) n++;
+    end
+    return n;
+  endfunction
+
   function automatic void model_pass(dec_t d, longint t);
     bit entry;
     m_frame.push_back(d);
     entry = d.action == ACT_ENTER_LONG || d.action == ACT_ENTER_SHORT;
-    for (int l = 0; l < 2; l++) begin
+    m_resv_writes += distinct_slots(d);
+    for (int l = 0; l < legs_of(d); l++) begin
       if (d.leg[l].side == SIDE_BUY) m_open_buy[d.leg[l].slot] += d.leg[l].qty;
       else m_open_sell[d.leg[l].slot] += d.leg[l].qty;
     end
@@ -237,6 +262,9 @@ module tb_risk;
   bit ev_due = 0;
   stage_ev_t ev_expect;
   int risk_events = 0;
+
+  bit basket_prev = 0;
+  bit basket_prev2 = 0;
 
   function automatic dec_info_t info_of(dec_t d);
     return '{trace: d.trace, epoch: d.epoch, action: d.action, basket: d.basket};
@@ -355,7 +383,9 @@ module tb_risk;
   endtask
 
   // Queue model in the DUT's terms: a decision is refused when the queue is
-  // not empty and holds six or more entries
+  // not empty and holds six or more entries. A pair occupies risk for two
+  // cycles and a basket for three; a token waits only in a basket's second
+  // cycle.
   task automatic model_cycle_fixed(bit valid, dec_t d);
     bit   can_start;
     bit   start;
@@ -366,11 +396,12 @@ module tb_risk;
     bypass = q_model.size() == 0;
     head = bypass ? d : q_model[0];
     // A decision starts at most every second cycle
-    start = (bypass ? valid : 1) && (!is_dec(head) || !started_prev);
+    start = (bypass ? valid : 1) &&
+        (is_dec(head) ? !(started_prev || basket_prev2) : !basket_prev);
     qrej = valid && is_dec(d) && !bypass && q_model.size() >= 6;
     if (valid && is_dec(d)) begin
       arrival_of[d.order_id] = cycle;
-      idle_arrival[d.order_id] = bypass && !started_prev;
+      idle_arrival[d.order_id] = bypass && !(started_prev || basket_prev2);
     end
     if (start) begin
       if (!bypass) void'(q_model.pop_front());
@@ -385,6 +416,8 @@ module tb_risk;
       end
       else q_model.push_back(d);
     end
+    basket_prev2 = basket_prev;
+    basket_prev = start && is_dec(head) && head.basket;
     started_prev = start && is_dec(head);
     commit_prev = start && head.kind == DK_COMMIT;
   endtask
@@ -555,6 +588,7 @@ module tb_risk;
     m_kill = 1;
     q_model.delete();
     m_frame.delete();
+    m_resv_writes = 0;
     expect_result.delete();
     expect_result_cycle.delete();
     expect_queue_rej.delete();
@@ -563,6 +597,8 @@ module tb_risk;
     idle_arrival.delete();
     ev_due = 0;
     started_prev = 0;
+    basket_prev = 0;
+    basket_prev2 = 0;
     commit_prev = 0;
   endfunction
 
@@ -577,6 +613,108 @@ module tb_risk;
     while (!init_done) @(posedge clk);
     quiet(2);
   endtask
+
+  // ---------------------------------------------------------------------------
+  // Basket helpers
+  // ---------------------------------------------------------------------------
+  function automatic dec_t make_basket(int pair, action_e act, int slot_a, side_e side_a,
+                                       int qty_a, int slot_b, side_e side_b, int qty_b,
+                                       int slot_c, side_e side_c, int qty_c);
+    dec_t d;
+    d = make_dec(pair, act, slot_a, side_a, qty_a, slot_b, side_b, qty_b);
+    d.basket = 1;
+    d.leg[2].slot = slot_c;
+    d.leg[2].side = side_c;
+    d.leg[2].qty = qty_c;
+    d.leg[2].inst_id = 1000 + d.leg[2].slot;
+    d.leg[2].mid = 2000;
+    d.leg[2].price = (side_c == SIDE_BUY) ? 1001 : 999;
+    return d;
+  endfunction
+
+  function automatic dec_t bad_end();
+    dec_t d;
+    d = good_end();
+    d.fend.good = 0;
+    d.fend.verdict = VRD_FCS;
+    return d;
+  endfunction
+
+  // Slots handed out one by one, each with a generous limit in both banks.
+  // When they run out, the unit is reset and they start again.
+  int next_slot = 0;
+
+  task automatic fresh(output int slot);
+    if (next_slot >= NUM_INSTRUMENTS) begin
+      quiet(20);
+      do_reset();
+      pulse_kill_clr();
+      next_slot = 0;
+    end
+    slot = next_slot;
+    next_slot++;
+    for (int b = 0; b < 2; b++) limit_bank[b][slot] = 1000000;
+  endtask
+
+  function automatic void set_limit(int slot, int limit);
+    for (int b = 0; b < 2; b++) limit_bank[b][slot] = limit;
+  endfunction
+
+  // The second decision arrives gap cycles after the first
+  task automatic send_pair_of(dec_t first, dec_t second, int gap);
+    @(negedge clk);
+    dec_valid = 1;
+    dec = stamp(first);
+    for (int i = 1; i < gap; i++) begin
+      @(negedge clk);
+      dec_valid = 0;
+    end
+    @(negedge clk);
+    dec_valid = 1;
+    dec = stamp(second);
+    @(negedge clk);
+    dec_valid = 0;
+  endtask
+
+  // Reservation writes of the position store, against one per slot of every
+  // passed decision in the model
+  longint dut_resv_writes = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) dut_resv_writes <= 0;
+    else if (u_dut.init_done && u_dut.wr_resv) dut_resv_writes <= dut_resv_writes + 1;
+  end
+
+  task automatic check_writes(string what);
+    quiet(6);
+    check(dut_resv_writes == m_resv_writes, $sformatf(
+          "%s: %0d reservation writes, model %0d", what, dut_resv_writes, m_resv_writes));
+  endtask
+
+  // The three copies of the position store hold the same records
+  task automatic check_copies(string what);
+    int differ;
+    quiet(6);
+    differ = 0;
+    for (int i = 0; i < NUM_INSTRUMENTS; i++) begin
+      if (u_dut.u_pos_ram0.g_array.mem_r[i] != u_dut.u_pos_ram1.g_array.mem_r[i] ||
+          u_dut.u_pos_ram0.g_array.mem_r[i] != u_dut.u_pos_ram2.g_array.mem_r[i]) begin
+        differ++;
+      end
+    end
+    check(differ == 0, $sformatf("%s: %0d slots differ between the copies", what, differ));
+  endtask
+
+  // Cycle of every pass and token on o_dec, by order id for decisions
+  int out_cycle_of[order_id_t];
+  int last_token_cycle;
+
+  always @(posedge clk) begin
+    if (rst_n && out_valid) begin
+      if (out_dec.kind == DK_DEC) out_cycle_of[out_dec.order_id] = cycle;
+      else last_token_cycle = cycle;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Tests
@@ -1489,6 +1627,475 @@ module tb_risk;
     quiet(60);
     check(reason_count[REJ_RISK_QUEUE] > 0, "queue rejects under a burst of decisions");
     check(expect_result.size() == 0 && expect_queue_rej.size() == 0, "every decision answered");
+
+    // -------------------------------------------------------------------------
+    // Baskets
+    // -------------------------------------------------------------------------
+    check_writes("pairs before the basket tests");
+    do_reset();
+    next_slot = 0;
+    gcfg = '0;
+    gcfg.band = 100;
+    gcfg.max_qty = 5000;
+    gcfg.gross_limit = 32'hffff_ffff;
+    gcfg_shadow = gcfg;
+
+    // Under the kill switch a basket is refused for KILL, even with a leg
+    // that fails a later check
+    begin
+      dec_t d;
+      d = make_basket(140, ACT_ENTER_LONG, 1, SIDE_BUY, 10, 2, SIDE_SELL, 10, 3, SIDE_BUY, 9000);
+      send(d);
+      quiet(6);
+      check(outcome_of.exists(d.order_id) && outcome_of[d.order_id] == REJ_KILL,
+            "basket under kill refused for KILL");
+    end
+    pulse_kill_clr();
+
+    // A basket that passes, then each check failing on each leg alone: size
+    // too large, size zero on an entry, band, and the position limit
+    for (int leg = 0; leg < 3; leg++) begin
+      for (int kind = 0; kind < 5; kind++) begin
+        int slot[3];
+        dec_t d;
+        reject_e want;
+        for (int l = 0; l < 3; l++) fresh(slot[l]);
+        d = make_basket(141, ACT_ENTER_LONG, slot[0], SIDE_BUY, 100, slot[1], SIDE_SELL, 80,
+                        slot[2], (leg == 1) ? SIDE_SELL : SIDE_BUY, 60);
+        case (kind)
+          0: begin
+            d.leg[leg].qty = gcfg.max_qty + 1;
+            want = REJ_SIZE;
+          end
+          1: begin
+            d.leg[leg].qty = 0;
+            want = REJ_SIZE;
+          end
+          2: begin
+            d.leg[leg].price = d.leg[leg].price + ((leg == 2) ? -150 : 150);
+            want = REJ_BAND;
+          end
+          3: begin
+            set_limit(slot[leg], d.leg[leg].qty - 1);
+            want = REJ_POSITION;
+          end
+          default: begin
+            set_limit(slot[leg], d.leg[leg].qty);
+            want = REJ_NONE;
+          end
+        endcase
+        send(d);
+        quiet(6);
+        check(outcome_of.exists(d.order_id) && outcome_of[d.order_id] == want, $sformatf(
+              "basket with leg %0d failing check %0d: want %s", leg, kind, want.name()));
+        for (int l = 0; l < 3; l++) check_slot(slot[l], "basket legs after one check");
+      end
+    end
+
+    // Exits are held to size and band only, on leg c too
+    begin
+      int slot[3];
+      dec_t d;
+      for (int l = 0; l < 3; l++) fresh(slot[l]);
+      set_limit(slot[2], 1);
+      d = make_basket(142, ACT_EXIT, slot[0], SIDE_SELL, 5, slot[1], SIDE_BUY, 0, slot[2],
+                      SIDE_BUY, 50);
+      send(d);
+      quiet(6);
+      check(outcome_of[d.order_id] == REJ_NONE, "basket exit passes over leg c's limit");
+      d.order_id++;
+      d.leg[2].qty = gcfg.max_qty + 1;
+      send(d);
+      quiet(6);
+      check(outcome_of[d.order_id] == REJ_SIZE, "basket exit refused on leg c's size");
+      check_slot(slot[2], "leg c of an exit");
+    end
+
+    // Leg c ranks like the other legs: the first check that fails on any leg
+    // gives the reason
+    begin
+      int slot[3];
+      dec_t d;
+      reject_e want[4] = '{REJ_SIZE, REJ_SIZE, REJ_BAND, REJ_POSITION};
+      for (int n = 0; n < 4; n++) begin
+        for (int l = 0; l < 3; l++) fresh(slot[l]);
+        d = make_basket(143, ACT_ENTER_SHORT, slot[0], SIDE_SELL, 40, slot[1], SIDE_BUY, 40,
+                        slot[2], SIDE_SELL, 40);
+        case (n)
+          0: begin
+            d.leg[2].qty = 0;
+            d.leg[0].price = 1500;
+          end
+          1: begin
+            d.leg[0].qty = gcfg.max_qty + 1;
+            d.leg[2].price = 1500;
+          end
+          2: begin
+            d.leg[2].price = 1500;
+            set_limit(slot[0], 10);
+          end
+          default: begin
+            set_limit(slot[2], 10);
+            gcfg.gross_limit = 100;
+          end
+        endcase
+        send(d);
+        quiet(6);
+        check(outcome_of[d.order_id] == want[n], $sformatf(
+              "reason order across legs, case %0d: want %s", n, want[n].name()));
+        gcfg.gross_limit = 32'hffff_ffff;
+      end
+    end
+
+    // Gross over all three legs: a limit one lot short of the three legs
+    // refuses the basket, the exact sum passes it
+    for (int exact = 0; exact < 2; exact++) begin
+      int slot[3];
+      dec_t d;
+      for (int l = 0; l < 3; l++) fresh(slot[l]);
+      d = make_basket(144, ACT_ENTER_LONG, slot[0], SIDE_BUY, 30, slot[1], SIDE_SELL, 20, slot[2],
+                      SIDE_BUY, 10);
+      gcfg.gross_limit = POS_W'(gross_sum() + open_sum() + 60 - (exact ? 0 : 1));
+      send(d);
+      quiet(6);
+      check(outcome_of[d.order_id] == (exact ? REJ_NONE : REJ_GROSS), $sformatf(
+            "gross over three legs, limit %0d", gcfg.gross_limit));
+      gcfg.gross_limit = 32'hffff_ffff;
+    end
+
+    // Two legs on one slot, for every two of the three legs, and all three:
+    // legs on one side count together, legs on opposite sides do not, and
+    // the slot is written once
+    for (int shape = 0; shape < 4; shape++) begin
+      for (int sides = 0; sides < 2; sides++) begin
+        for (int tight = 0; tight < 2; tight++) begin
+          int slot[3];
+          int shared;
+          dec_t d;
+          reject_e want;
+          for (int l = 0; l < 3; l++) fresh(slot[l]);
+          shared = slot[0];
+          case (shape)
+            0: slot[1] = shared;
+            1: slot[2] = shared;
+            2: begin
+              shared  = slot[1];
+              slot[2] = shared;
+            end
+            default: begin
+              slot[1] = shared;
+              slot[2] = shared;
+            end
+          endcase
+          d = make_basket(145, ACT_ENTER_LONG, slot[0], SIDE_BUY, 100, slot[1], SIDE_BUY, 100,
+                          slot[2], SIDE_BUY, 100);
+          // With opposite sides the last leg on the slot sells
+          if (sides == 1) d.leg[(shape == 0) ? 1 : 2].side = SIDE_SELL;
+          // Buys on the slot: two legs, or three in the last shape on one side
+          if (shape == 3 && sides == 0) set_limit(shared, tight ? 299 : 300);
+          else if (sides == 0 || shape == 3) set_limit(shared, tight ? 199 : 200);
+          else set_limit(shared, tight ? 99 : 100);
+          want = tight ? REJ_POSITION : REJ_NONE;
+          send(d);
+          quiet(6);
+          check(outcome_of[d.order_id] == want, $sformatf(
+                "legs on one slot, shape %0d, sides %0d, tight %0d: want %s", shape, sides,
+                tight, want.name()));
+          check_slot(shared, "legs on one slot");
+          check_writes("legs on one slot");
+        end
+      end
+    end
+
+    // One slot shared by two decisions in a row, on every leg of each, with
+    // the second arriving one to four cycles behind the first. The slot admits
+    // one of the two buys, so the second is refused for POSITION if it sees
+    // the first's reservation and passes where it sells.
+    for (int kind = 0; kind < 3; kind++) begin
+      for (int first_leg = 0; first_leg < 3; first_leg++) begin
+        for (int second_leg = 0; second_leg < 3; second_leg++) begin
+          for (int gap = 1; gap <= 4; gap++) begin
+            for (int sell = 0; sell < 2; sell++) begin
+              int shared;
+              int slot[4];
+              dec_t first;
+              dec_t second;
+              if (kind == 1 && second_leg == 2) continue;
+              if (kind == 2 && first_leg == 2) continue;
+              fresh(shared);
+              for (int l = 0; l < 4; l++) fresh(slot[l]);
+              set_limit(shared, 150);
+              first = make_basket(146, ACT_ENTER_LONG, slot[0], SIDE_SELL, 7, slot[1], SIDE_SELL,
+                                  8, slot[2], SIDE_SELL, 9);
+              if (kind == 2) first.basket = 0;
+              if (kind == 2) first.leg[2] = '0;
+              first.leg[first_leg].slot = shared;
+              first.leg[first_leg].side = SIDE_BUY;
+              first.leg[first_leg].qty = 100;
+              first.leg[first_leg].price = 1001;
+              second = make_basket(147, ACT_ENTER_LONG, slot[3], SIDE_SELL, 5, slot[3], SIDE_SELL,
+                                   6, slot[3], SIDE_SELL, 4);
+              if (kind == 1) second.basket = 0;
+              if (kind == 1) second.leg[2] = '0;
+              second.leg[second_leg].slot = shared;
+              second.leg[second_leg].side = sell ? SIDE_SELL : SIDE_BUY;
+              second.leg[second_leg].qty = 100;
+              second.leg[second_leg].price = sell ? 999 : 1001;
+              send_pair_of(first, second, gap);
+              quiet(8);
+              check(outcome_of[first.order_id] == REJ_NONE &&
+                        outcome_of[second.order_id] == (sell ? REJ_NONE : REJ_POSITION),
+                    $sformatf(
+                    "slot shared in a row, kind %0d, legs %0d then %0d, gap %0d, sell %0d",
+                    kind,
+                    first_leg,
+                    second_leg,
+                    gap,
+                    sell
+                    ));
+              check_slot(shared, "slot shared by two decisions in a row");
+            end
+          end
+        end
+      end
+    end
+    check_writes("slots shared by decisions in a row");
+
+    // Occupancy: behind a basket the next decision starts in the basket's
+    // fourth cycle, behind a pair in its third, and a token behind a basket
+    // starts in its third
+    for (int first_basket = 0; first_basket < 2; first_basket++) begin
+      for (int gap = 1; gap <= 3; gap++) begin
+        for (int token = 0; token < 2; token++) begin
+          int slot[6];
+          dec_t first;
+          dec_t second;
+          int wait_cycles;
+          for (int l = 0; l < 6; l++) fresh(slot[l]);
+          first = make_basket(148, ACT_ENTER_LONG, slot[0], SIDE_BUY, 3, slot[1], SIDE_SELL, 3,
+                              slot[2], SIDE_BUY, 3);
+          if (!first_basket) first.basket = 0;
+          if (!first_basket) first.leg[2] = '0;
+          if (token) begin
+            second = good_end();
+          end else begin
+            second = make_basket(149, ACT_ENTER_LONG, slot[3], SIDE_BUY, 3, slot[4], SIDE_SELL, 3,
+                                 slot[5], SIDE_BUY, 3);
+          end
+          send_pair_of(first, second, gap);
+          quiet(8);
+          if (token) wait_cycles = (first_basket && gap == 1) ? 1 : 0;
+          else wait_cycles = ((first_basket ? 3 : 2) > gap) ? (first_basket ? 3 : 2) - gap : 0;
+          check(out_cycle_of.exists(first.order_id), "first decision of the occupancy test passed");
+          if (token) begin
+            check(last_token_cycle - out_cycle_of[first.order_id] == gap + wait_cycles, $sformatf(
+                  "token %0d cycles behind a %s waits %0d cycles", gap,
+                  first_basket ? "basket" : "pair", wait_cycles));
+          end else begin
+            check(latency_of.exists(second.order_id) &&
+                      latency_of[second.order_id] == RESULT_LATENCY + wait_cycles, $sformatf(
+                  "decision %0d cycles behind a %s waits %0d cycles", gap,
+                  first_basket ? "basket" : "pair", wait_cycles));
+          end
+        end
+      end
+    end
+
+    // Baskets back to back through the queue: one start every three cycles
+    begin
+      int slot;
+      int first_out;
+      dec_t last;
+      for (int i = 0; i < 5; i++) begin
+        dec_t d;
+        fresh(slot);
+        d = make_basket(150 + i, ACT_EXIT, slot, SIDE_BUY, 1, slot, SIDE_SELL, 2, slot, SIDE_BUY,
+                        3);
+        ds.push_back(d);
+      end
+      last = ds[4];
+      send_stream(ds);
+      first_out = cycle + 0;
+      quiet(20);
+      check(out_cycle_of[last.order_id] - out_cycle_of[ds[0].order_id] == 12,
+            "five baskets back to back pass one every three cycles");
+      ds.delete();
+      check_writes("baskets back to back");
+    end
+
+    // A bad frame of baskets: the end right behind the last basket waits for
+    // its third cycle and takes all its legs back, so a replay right behind the
+    // end passes at limits that the first copy used up. A good end keeps the
+    // replay's reservations, so a third copy is refused.
+    for (int binding = 0; binding < 4; binding++) begin
+      int slot[3];
+      dec_t first;
+      dec_t third;
+      int position_rejects;
+      for (int l = 0; l < 3; l++) fresh(slot[l]);
+      // The last shape puts legs a and c on one slot
+      if (binding == 3) slot[2] = slot[0];
+      first = make_basket(160, ACT_ENTER_LONG, slot[0], SIDE_BUY, 10, slot[1], SIDE_SELL, 10,
+                          slot[2], SIDE_BUY, 10);
+      // Only the binding leg's slot is at its limit; the shared slot holds 20
+      if (binding < 3) set_limit(slot[binding], 10);
+      else set_limit(slot[0], 20);
+      position_rejects = reason_count[REJ_POSITION];
+      ds.push_back(first);
+      ds.push_back(bad_end());
+      ds.push_back(first);
+      ds[2].order_id = ds[2].order_id + 1;
+      ds.push_back(good_end());
+      third = first;
+      third.order_id = third.order_id + 2;
+      ds.push_back(third);
+      send_stream(ds);
+      ds.delete();
+      quiet(20);
+      check(outcome_of[first.order_id] == REJ_NONE &&
+                outcome_of[first.order_id+1] == REJ_NONE &&
+                outcome_of[third.order_id] == REJ_POSITION, $sformatf(
+            "bad frame of a basket binding on leg %0d: replay passes, third copy refused",
+            binding));
+      for (int l = 0; l < 3; l++) check_slot(slot[l], "after a basket's bad frame");
+      check_gross("gross after a basket's bad frame");
+    end
+
+    // Random baskets and pairs against the model, on sixteen slots so that
+    // legs often share a slot within and across decisions, each round one
+    // frame that ends good or bad, with fills and releases after it
+    do_reset();
+    pulse_kill_clr();
+    next_slot = 0;
+    for (int round = 0; round < 40; round++) begin
+      int n;
+      dec_t fe;
+      n = $urandom_range(1, 12);
+      gcfg.band = $urandom_range(0, 3) == 0 ? 0 : 50;
+      gcfg.max_qty = $urandom_range(50, 400);
+      gcfg.gross_limit = $urandom_range(500, 20000);
+      for (int i = 0; i < 16; i++) limit_bank[bank][500+i] = $urandom_range(100, 800);
+      for (int i = 0; i < n; i++) begin
+        dec_t d;
+        d = make_basket($urandom_range(0, 255), action_e'($urandom_range(0, 3)),
+                        500 + $urandom_range(0, 15), side_e'($urandom_range(0, 1)),
+                        $urandom_range(0, 300), 500 + $urandom_range(0, 15),
+                        side_e'($urandom_range(0, 1)), $urandom_range(0, 300),
+                        500 + $urandom_range(0, 15), side_e'($urandom_range(0, 1)),
+                        $urandom_range(0, 300));
+        // Repeated slots, and pairs among the baskets
+        if ($urandom_range(0, 3) == 0) d.leg[$urandom_range(1, 2)].slot = d.leg[0].slot;
+        if ($urandom_range(0, 3) == 0) d.leg[2].slot = d.leg[1].slot;
+        if ($urandom_range(0, 2) == 0) begin
+          d.basket = 0;
+          d.leg[2] = '0;
+        end
+        if ($urandom_range(0, 3) == 0) d.leg[$urandom_range(0, 2)].price += 30;
+        ds.push_back(d);
+      end
+      fe = ($urandom_range(0, 2) == 0) ? bad_end() : good_end();
+      ds.push_back(fe);
+      if ($urandom_range(0, 1) == 0) begin
+        send_stream(ds);
+      end else begin
+        foreach (ds[i]) begin
+          send(ds[i]);
+          quiet($urandom_range(0, 3));
+        end
+      end
+      ds.delete();
+      quiet(20);
+      for (int i = 0; i < 4; i++) begin
+        int s;
+        side_e sd;
+        longint open;
+        int f;
+        s = 500 + $urandom_range(0, 15);
+        sd = side_e'($urandom_range(0, 1));
+        open = (sd == SIDE_BUY) ? m_open_buy[s] : m_open_sell[s];
+        if (open > 0) begin
+          f = $urandom_range(0, int'(open));
+          update(s, sd, f, $urandom_range(0, int'(open) - f));
+        end
+      end
+      quiet(10);
+      if (round % 5 == 0) check_gross("random baskets gross");
+    end
+    for (int i = 0; i < 16; i++) check_slot(500 + i, "random baskets");
+    check_writes("random baskets");
+    check_copies("random baskets");
+
+    // Fills and releases among basket exits with legs on shared slots, and
+    // bad frame ends among them. The engine takes the write cycles that the
+    // baskets leave free, so its writes land between the reservations.
+    gcfg.band = 100;
+    gcfg.max_qty = 5000;
+    gcfg.gross_limit = 32'hffff_ffff;
+    for (int i = 0; i < 8; i++) begin
+      ds.push_back(make_basket(i, ACT_EXIT, 600 + i, SIDE_BUY, 2000, 608 + i, SIDE_SELL, 2000,
+                               616 + i, SIDE_BUY, 2000));
+    end
+    ds.push_back(good_end());
+    send_stream(ds);
+    ds.delete();
+    quiet(30);
+    fork
+      begin
+        for (int i = 0; i < 150; i++) begin
+          dec_t d;
+          int k;
+          k = $urandom_range(0, 7);
+          d = make_basket(k, ACT_EXIT, 600 + k, SIDE_BUY, $urandom_range(1, 9),
+                          608 + $urandom_range(0, 7), SIDE_SELL, $urandom_range(1, 9),
+                          616 + $urandom_range(0, 7), SIDE_BUY, $urandom_range(1, 9));
+          case ($urandom_range(0, 4))
+            0: d.leg[1].slot = d.leg[0].slot;
+            1: d.leg[2].slot = d.leg[0].slot;
+            2: d.leg[2].slot = d.leg[1].slot;
+            3: begin
+              d.basket = 0;
+              d.leg[2] = '0;
+            end
+            default: ;
+          endcase
+          if ($urandom_range(0, 19) == 0) send(($urandom_range(0, 1) == 0) ? bad_end() : good_end());
+          send(d);
+          quiet($urandom_range(0, 2));
+        end
+        send(good_end());
+      end
+      begin
+        for (int i = 0; i < 100; i++) begin
+          int k;
+          k = $urandom_range(0, 23);
+          update(600 + k, (k < 8 || k >= 16) ? SIDE_BUY : SIDE_SELL, $urandom_range(0, 5),
+                 $urandom_range(0, 5));
+        end
+      end
+    join
+    quiet(20);
+    for (int i = 600; i < 624; i++) check_slot(i, "updates among basket exits");
+    check_gross("gross after updates among basket exits");
+    check_writes("basket exits among updates");
+    check_copies("basket exits among updates");
+
+    // A burst of baskets overflows the input queue; the queue rejects carry
+    // the basket flag
+    begin
+      int queue_rejects;
+      queue_rejects = reason_count[REJ_RISK_QUEUE];
+      for (int i = 0; i < 24; i++) begin
+        ds.push_back(make_basket(i, ACT_EXIT, 700 + i, SIDE_BUY, 1, 750 + i, SIDE_SELL, 1,
+                                 800 + i, SIDE_BUY, 1));
+      end
+      send_stream(ds);
+      ds.delete();
+      quiet(80);
+      check(reason_count[REJ_RISK_QUEUE] > queue_rejects,
+            "queue rejects under a burst of baskets");
+      check(expect_result.size() == 0 && expect_queue_rej.size() == 0,
+            "every basket of the burst answered");
+    end
 
     // Reset in mid-traffic, then a decision in the first cycle after it
     fork
