@@ -7,6 +7,7 @@ rtl/decision/ut_fsm_release_pick.sv
 rtl/decision/ut_fsm_store.sv
 rtl/decision/ut_fsm_entries.sv
 rtl/decision/ut_pair_fsm.sv
+rtl/decision/ut_risk_queue.sv
 rtl/decision/ut_risk_buckets.sv
 rtl/decision/ut_risk_totals.sv
 rtl/decision/ut_risk_undo.sv
