@@ -145,6 +145,7 @@ module ut_audit_build
           frame_id: s4_r.info.trace.frame_id,
           order_id: s4_r.order_id,
           rsvd2: '0,
+          legs: s4_r.info.basket ? 2'd3 : 2'd2,
           tag: s4_r.info.trace.tag,
           lane: s4_r.info.trace.lane,
           reason: s4_r.reason,

@@ -53,7 +53,7 @@ module ut_order_builder
 
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic dec_info_t info_of(dec_t dec);
-    return '{trace: dec.trace, epoch: dec.epoch, action: dec.action};
+    return '{trace: dec.trace, epoch: dec.epoch, action: dec.action, basket: dec.basket};
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 

@@ -342,7 +342,8 @@ module tb_builder;
     got_cycle[oid]  = cycle;
     if (sent_dec.exists(oid)) begin
       check(out.info.trace == sent_dec[oid].trace && out.info.epoch == sent_dec[oid].epoch &&
-                out.info.action == sent_dec[oid].action, "outcome carries its decision's info");
+                out.info.action == sent_dec[oid].action && out.info.basket == sent_dec[oid].basket,
+            "outcome carries its decision's info");
     end
     if (expect_out.exists(oid)) begin
       check(out.outcome == expect_out[oid], "outcome matches the burst end");
