@@ -290,7 +290,8 @@ module ut_session_bfm
     pending_rpt_t p;
     p.due = due;
     p.rpt.order_id = id;
-    p.rpt.leg = leg[0];
+    p.rpt.leg_lo = leg[0];
+    p.rpt.leg_hi = leg[1];
     p.rpt.qty = qty_t'(qty);
     p.rpt.final_rpt = final_rpt;
     p.rpt.reject = reject;
@@ -343,7 +344,8 @@ module ut_session_bfm
   function automatic void apply_report(rpt_t r);
     tb_order_leg order;
     if (!legs.exists(r.order_id)) return;
-    order = legs[r.order_id][r.leg];
+    if (rpt_leg(r) > 1) return;
+    order = legs[r.order_id][rpt_leg(r)];
     if (!r.reject) begin
       order.filled += r.qty;
       if (!position.exists(order.inst_id)) position[order.inst_id] = 0;

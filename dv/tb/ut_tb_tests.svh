@@ -1503,7 +1503,7 @@ endfunction
 
 function automatic cycle_t report_taken(order_id_t id, int unsigned leg);
   foreach (reports_sent[r])
-    if (reports_sent[r].order_id == id && reports_sent[r].leg == leg) return reports_cycle[r];
+    if (reports_sent[r].order_id == id && rpt_leg(reports_sent[r]) == leg) return reports_cycle[r];
   return 0;
 endfunction
 
