@@ -409,6 +409,15 @@ module tb_top;
     apb_write(base + PAIR_SEED_VAR, 32'(cfg.seed_var));
     apb_write(base + PAIR_BUCKET, {16'(cfg.burst), 16'(cfg.rate)});
     apb_write(base + PAIR_CTRL, cfg.enable);
+    if (cfg.basket) program_basket(cfg);
+  endtask
+
+  // Leg c of an entry. Pairs never write the window, so that their bring-up
+  // is the same as before baskets.
+  task automatic program_basket(tb_pair_cfg cfg);
+    logic [APB_AW-1:0] base = REG_BASKET_SHADOW + cfg.pair * BASKET_STRIDE;
+    apb_write(base + BASKET_LEG_C, (32'(cfg.basket) << BASKET_BIT) | 32'(10'(cfg.slot_c)));
+    apb_write(base + BASKET_BETA_C, 16'(cfg.beta_c));
   endtask
 
   task automatic write_pair_field(tb_pair_cfg cfg, logic [APB_AW-1:0] offset,
@@ -425,6 +434,8 @@ module tb_top;
     foreach (stim.pair[i]) begin
       size_a_of[epoch][stim.pair[i].pair] = stim.pair[i].qty_a;
       size_b_of[epoch][stim.pair[i].pair] = qty_b_of(stim.pair[i].qty_a, stim.pair[i].beta);
+      if (stim.pair[i].basket)
+        size_c_of[epoch][stim.pair[i].pair] = qty_b_of(stim.pair[i].qty_a, stim.pair[i].beta_c);
     end
   endfunction
 
@@ -510,7 +521,8 @@ module tb_top;
   function automatic void hold_back();
     held_pair = stim.pair.pop_back();
     for (int i = stim.inst_slot.size() - 1; i >= 0; i--) begin
-      if (stim.inst_slot[i] == held_pair.slot_a || stim.inst_slot[i] == held_pair.slot_b) begin
+      if (stim.inst_slot[i] == held_pair.slot_a || stim.inst_slot[i] == held_pair.slot_b ||
+          (held_pair.basket && stim.inst_slot[i] == held_pair.slot_c)) begin
         held_inst_slot.push_front(stim.inst_slot[i]);
         held_inst_id.push_front(stim.inst_id[i]);
         held_inst_limit.push_front(stim.inst_limit[i]);
@@ -630,14 +642,27 @@ module tb_top;
   endtask
 
   // Latency of every group of a good burst whose decisive byte came with a
-  // good copy while the port was ready
+  // good copy while the port was ready. A message counts as behind a long
+  // one when the message before it in its packet had groups of more than
+  // eight beats in all.
   function automatic void collect_latency();
     bit seen_msg[logic [SEQ_W+MSG_IDX_W-1:0]];
+    int unsigned beats_of[logic [SEQ_W+MSG_IDX_W-1:0]];
     foreach (bursts[b]) begin
       if (bursts[b].flush || bursts[b].abort) continue;
-      for (int i = 0; i + 1 < bursts[b].beat.size(); i += 2) begin
-        tb_beat beat = bursts[b].beat[i];
+      for (int g = 0; g < bursts[b].groups(); g++) begin
+        ord_rec_t rec = bursts[b].leg_rec(g, 0);
+        logic [SEQ_W+MSG_IDX_W-1:0] key = msg_key(rec.seq, rec.msg_idx);
+        if (!beats_of.exists(key)) beats_of[key] = 0;
+        beats_of[key] += bursts[b].group_legs[g];
+      end
+    end
+    foreach (bursts[b]) begin
+      if (bursts[b].flush || bursts[b].abort) continue;
+      for (int g = 0; g < bursts[b].groups(); g++) begin
+        tb_beat beat = bursts[b].beat[bursts[b].group_at[g]];
         logic [SEQ_W+MSG_IDX_W-1:0] key = msg_key(beat.rec.seq, beat.rec.msg_idx);
+        bit basket = bursts[b].group_legs[g] > 2;
         cycle_t at;
         if (!good_decisive_cycle.exists(key)) continue;
         at = good_decisive_cycle[key];
@@ -648,14 +673,22 @@ module tb_top;
         end
         if (seen_msg.exists(key)) begin
           latency_extra.push_back(int'(beat.cycle - at));
+          latency_extra_basket.push_back(basket);
         end else begin
+          logic [SEQ_W+MSG_IDX_W-1:0] previous = key - 1;
           seen_msg[key] = 1;
           latency_first.push_back(int'(beat.cycle - at));
+          latency_first_basket.push_back(basket);
+          latency_first_behind.push_back(beat.rec.msg_idx != 0 && beats_of.exists(previous) &&
+                                         beats_of[previous] > 8);
         end
       end
     end
-    foreach (latency_first[i]) $display("LATENCY first %0d", latency_first[i]);
-    foreach (latency_extra[i]) $display("LATENCY extra %0d", latency_extra[i]);
+    foreach (latency_first[i])
+      $display("LATENCY first %0d %s%s", latency_first[i], latency_first_basket[i] ? "basket" : "pair",
+               latency_first_behind[i] ? " behind_long" : "");
+    foreach (latency_extra[i])
+      $display("LATENCY extra %0d %s", latency_extra[i], latency_extra_basket[i] ? "basket" : "pair");
     foreach (latency_replay[i]) $display("LATENCY replay %0d", latency_replay[i]);
   endfunction
 
@@ -738,8 +771,30 @@ module tb_top;
     end
   endfunction
 
+  // Cover points of basket groups, from the groups the session model split
+  function automatic void cover_baskets();
+    foreach (bursts[b]) begin
+      tb_burst burst = bursts[b];
+      int unsigned baskets = 0;
+      if (burst.flush) continue;
+      for (int g = 0; g < burst.groups(); g++) begin
+        ord_rec_t rec = burst.leg_rec(g, 0);
+        if (burst.group_legs[g] != NUM_LEGS) continue;
+        baskets++;
+        cover_hit("basket_group_aborted", burst.abort);
+        if (burst.abort) continue;
+        cover_hit("basket_group");
+        cover_hit($sformatf("basket_action_%0d", rec.action));
+      end
+      if (burst.abort) continue;
+      cover_hit("burst_of_two_baskets", baskets >= 2);
+      cover_hit("burst_of_pairs_and_baskets", baskets != 0 && baskets < burst.groups());
+    end
+  endfunction
+
   function automatic void report_and_finish();
     cover_bursts();
+    cover_baskets();
     if (errors == 0) $display("TEST %s PASSED", test_name);
     else $display("TEST %s FAILED with %0d errors", test_name, errors);
     $finish;

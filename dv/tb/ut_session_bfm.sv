@@ -23,8 +23,28 @@ module ut_session_bfm
     POL_PARTIAL,
     POL_PARTIAL_SHORT,
     POL_REJECT_BOTH,
-    POL_SILENT
+    POL_SILENT,
+    POL_FILL_C_FIRST,
+    POL_REJECT_C,
+    POL_REJECT_C_FIRST,
+    POL_SHORT_C,
+    POL_PLAN
   } policy_e;
+
+  // What one leg gets: a full fill, half then the rest, half as final, or a reject
+  typedef enum int {
+    LEG_FILL,
+    LEG_PARTIAL,
+    LEG_SHORT,
+    LEG_REJECT
+  } leg_outcome_e;
+
+  // Legs are reported in the listed order, and the rests of partial fills
+  // follow in the opposite order. A pair's group skips leg c.
+  typedef struct {
+    int unsigned order[NUM_LEGS];
+    leg_outcome_e outcome[NUM_LEGS];
+  } report_plan_t;
 
   typedef struct {
     cycle_t due;
@@ -39,6 +59,7 @@ module ut_session_bfm
 
   policy_e default_policy;
   policy_e policy_queue[$];
+  report_plan_t plan_queue[$];
   int unsigned report_latency;
   int unsigned report_jitter;
   int unsigned report_spacing;
@@ -55,7 +76,8 @@ module ut_session_bfm
   pending_rpt_t pending[$];
   rpt_t sent_reports[$];
   cycle_t sent_cycles[$];
-  tb_order_leg legs[order_id_t][2];
+  tb_order_leg legs[order_id_t][NUM_LEGS];
+  int unsigned group_size[order_id_t];
   longint position[inst_id_t];
 
   tb_burst current;
@@ -93,9 +115,11 @@ module ut_session_bfm
   function automatic void clear();
     pending.delete();
     policy_queue.delete();
+    plan_queue.delete();
     sent_reports.delete();
     sent_cycles.delete();
     legs.delete();
+    group_size.delete();
     position.delete();
     current = null;
     expect_flush = 1;
@@ -107,6 +131,7 @@ module ut_session_bfm
   function automatic void block_reset();
     pending.delete();
     legs.delete();
+    group_size.delete();
     expect_flush = 1;
   endfunction
 
@@ -191,6 +216,7 @@ module ut_session_bfm
     current = null;
     b.last_cycle = now;
     b.abort = b.beat[b.beat.size()-1].abort;
+    b.split();
     bursts_seen++;
     if (expect_flush) begin
       tb_beat flush_beat = b.beat[b.beat.size()-1];
@@ -212,21 +238,24 @@ module ut_session_bfm
     bursts.push_back(b);
   endfunction
 
+  // Every group is two or three records in leg order, and its legs agree
   function automatic void check_groups(tb_burst b);
-    if (b.beat.size() % 2 != 0)
-      fail($sformatf("completed burst of %0d beats is not whole groups", b.beat.size()));
-    for (int i = 0; i < b.beat.size(); i++) begin
-      ord_rec_t rec = b.beat[i].rec;
-      ord_rec_t first = b.beat[0].rec;
-      if (rec.leg != i % 2) fail($sformatf("beat %0d of a burst carries leg %0d", i, rec.leg));
-      if (rec.byte7 != 0 || !rec.tail_zero) fail("order record reserved bytes not zero");
-      if (rec.seq != first.seq || rec.frame_id != first.frame_id)
-        fail($sformatf("burst mixes frames: %s after %s", rec_str(rec), rec_str(first)));
-      if (i % 2 == 1) begin
-        ord_rec_t leg_a = b.beat[i-1].rec;
-        if (rec.order_id != leg_a.order_id || rec.pair != leg_a.pair ||
-            rec.msg_idx != leg_a.msg_idx || rec.epoch != leg_a.epoch ||
-            rec.action != leg_a.action)
+    ord_rec_t first = b.beat[0].rec;
+    for (int g = 0; g < b.groups(); g++) begin
+      ord_rec_t leg_a = b.leg_rec(g, 0);
+      if (b.group_legs[g] < 2 || b.group_legs[g] > NUM_LEGS)
+        fail($sformatf("completed burst has a group of %0d beats: %s", b.group_legs[g],
+                       rec_str(leg_a)));
+      for (int leg = 0; leg < b.group_legs[g]; leg++) begin
+        ord_rec_t rec = b.leg_rec(g, leg);
+        if (rec.leg != leg)
+          fail($sformatf("beat %0d of a burst carries leg %0d", b.group_at[g] + leg, rec.leg));
+        if (rec.byte7 != 0 || !rec.tail_zero) fail("order record reserved bytes not zero");
+        if (rec.seq != first.seq || rec.frame_id != first.frame_id)
+          fail($sformatf("burst mixes frames: %s after %s", rec_str(rec), rec_str(first)));
+        if (leg != 0 && (rec.order_id != leg_a.order_id || rec.pair != leg_a.pair ||
+                         rec.msg_idx != leg_a.msg_idx || rec.epoch != leg_a.epoch ||
+                         rec.action != leg_a.action))
           fail($sformatf("group legs disagree: %s / %s", rec_str(leg_a), rec_str(rec)));
       end
     end
@@ -236,13 +265,14 @@ module ut_session_bfm
   function automatic void accept_groups(tb_burst b);
     order_id_t ids[$];
     bit exits[order_id_t];
-    for (int i = 0; i + 1 < b.beat.size(); i += 2) begin
-      order_id_t id = b.beat[i].rec.order_id;
+    for (int g = 0; g < b.groups(); g++) begin
+      order_id_t id = b.leg_rec(g, 0).order_id;
       policy_e policy = policy_queue.size() != 0 ? policy_queue.pop_front() : default_policy;
       if (legs.exists(id)) fail($sformatf("order ID %0d reused while live", id));
-      for (int leg = 0; leg < 2; leg++) begin
+      group_size[id] = b.group_legs[g] > NUM_LEGS ? NUM_LEGS : b.group_legs[g];
+      for (int leg = 0; leg < group_size[id]; leg++) begin
         tb_order_leg order = new();
-        ord_rec_t rec = b.beat[i+leg].rec;
+        ord_rec_t rec = b.leg_rec(g, leg);
         order.order_id = id;
         order.leg = leg;
         order.inst_id = rec.inst_id;
@@ -254,7 +284,7 @@ module ut_session_bfm
       end
       if (early) begin
         ids.push_back(id);
-        if (b.beat[i].rec.action inside {ACT_EXIT, ACT_DRAIN_EXIT}) exits[id] = 1'b1;
+        if (b.leg_rec(g, 0).action inside {ACT_EXIT, ACT_DRAIN_EXIT}) exits[id] = 1'b1;
       end else begin
         schedule(id, policy);
       end
@@ -273,8 +303,13 @@ module ut_session_bfm
     foreach (ids[i]) begin
       policy_e policy = choice[$urandom_range(exits.exists(ids[i]) ? 1 : choice.size() - 1)];
       // An empty leg is final from the start, and a report on it would be
-      // dropped and counted, so only the other leg is reported
-      if (legs[ids[i]][1].qty == 0) push_report(now + 2 * i, ids[i], 0, legs[ids[i]][0].qty, 1, 0);
+      // dropped and counted, so only the other legs are reported
+      if (group_size[ids[i]] > 2 && has_empty_leg(ids[i])) begin
+        int unsigned step = 0;
+        for (int leg = 0; leg < group_size[ids[i]]; leg++)
+          if (legs[ids[i]][leg].qty != 0) push_report(now + 2 * i + step++, ids[i], leg, legs[ids[i]][leg].qty, 1, 0);
+      end
+      else if (legs[ids[i]][1].qty == 0) push_report(now + 2 * i, ids[i], 0, legs[ids[i]][0].qty, 1, 0);
       else if (legs[ids[i]][0].qty == 0) push_report(now + 2 * i, ids[i], 1, legs[ids[i]][1].qty, 1, 0);
       else schedule_at(now + 2 * i, ids[i], policy, 1);
       early_groups++;
@@ -283,6 +318,11 @@ module ut_session_bfm
     push_report(now + UNMATCHED_DELAY, done, 0, 1, 1, 0);
     push_report(now + UNMATCHED_DELAY + 1, NEVER_ISSUED, 1, 0, 1, 1);
     unmatched_sent += 2;
+  endfunction
+
+  function automatic bit has_empty_leg(order_id_t id);
+    for (int leg = 0; leg < group_size[id]; leg++) if (legs[id][leg].qty == 0) return 1;
+    return 0;
   endfunction
 
   function automatic void push_report(cycle_t due, order_id_t id, int leg, int unsigned qty,
@@ -302,49 +342,75 @@ module ut_session_bfm
     schedule_at(now + report_latency + $urandom_range(report_jitter), id, policy, report_spacing);
   endfunction
 
-  function automatic void schedule_at(cycle_t t, order_id_t id, policy_e policy,
-                                      int unsigned spacing);
-    int unsigned qa = legs[id][0].qty;
-    int unsigned qb = legs[id][1].qty;
+  function automatic report_plan_t plan_of(policy_e policy);
+    report_plan_t plan;
+    plan.order = '{0, 1, 2};
+    plan.outcome = '{LEG_FILL, LEG_FILL, LEG_FILL};
     case (policy)
-      POL_FILL: begin
-        push_report(t, id, 0, qa, 1, 0);
-        push_report(t + spacing, id, 1, qb, 1, 0);
-      end
-      POL_FILL_B_FIRST: begin
-        push_report(t, id, 1, qb, 1, 0);
-        push_report(t + spacing, id, 0, qa, 1, 0);
-      end
-      POL_REJECT_B: begin
-        push_report(t, id, 0, qa, 1, 0);
-        push_report(t + spacing, id, 1, 0, 1, 1);
-      end
+      POL_FILL_B_FIRST: plan.order = '{1, 2, 0};
+      POL_REJECT_B: plan.outcome[1] = LEG_REJECT;
       POL_REJECT_A_B_FIRST: begin
-        push_report(t, id, 1, qb, 1, 0);
-        push_report(t + spacing, id, 0, 0, 1, 1);
+        plan.order = '{1, 2, 0};
+        plan.outcome[0] = LEG_REJECT;
       end
-      POL_PARTIAL: begin
-        push_report(t, id, 0, qa / 2, 0, 0);
-        push_report(t + spacing, id, 1, qb / 2, 0, 0);
-        push_report(t + 2 * spacing, id, 1, qb - qb / 2, 1, 0);
-        push_report(t + 3 * spacing, id, 0, qa - qa / 2, 1, 0);
+      POL_PARTIAL: plan.outcome = '{LEG_PARTIAL, LEG_PARTIAL, LEG_PARTIAL};
+      POL_PARTIAL_SHORT: plan.outcome = '{LEG_SHORT, LEG_SHORT, LEG_SHORT};
+      POL_REJECT_BOTH: plan.outcome = '{LEG_REJECT, LEG_REJECT, LEG_REJECT};
+      POL_FILL_C_FIRST: plan.order = '{2, 1, 0};
+      POL_REJECT_C: plan.outcome[2] = LEG_REJECT;
+      POL_REJECT_C_FIRST: begin
+        plan.order = '{2, 0, 1};
+        plan.outcome[2] = LEG_REJECT;
       end
-      POL_PARTIAL_SHORT: begin
-        push_report(t, id, 0, qa / 2, 1, 0);
-        push_report(t + spacing, id, 1, qb / 2, 1, 0);
-      end
-      POL_REJECT_BOTH: begin
-        push_report(t, id, 0, 0, 1, 1);
-        push_report(t + spacing, id, 1, 0, 1, 1);
-      end
+      POL_SHORT_C: plan.outcome[2] = LEG_SHORT;
       default: ;
     endcase
+    return plan;
+  endfunction
+
+  // One report every spacing cycles from t, on the legs the group has
+  function automatic void schedule_at(cycle_t t, order_id_t id, policy_e policy,
+                                      int unsigned spacing);
+    report_plan_t plan;
+    int unsigned count = group_size.exists(id) ? group_size[id] : 2;
+    int unsigned partial[$];
+    int unsigned step = 0;
+    if (policy == POL_SILENT) return;
+    if (policy == POL_PLAN) begin
+      if (plan_queue.size() == 0) begin
+        fail("session model: a group takes a report plan and none is queued");
+        return;
+      end
+      plan = plan_queue.pop_front();
+    end else begin
+      plan = plan_of(policy);
+    end
+    foreach (plan.order[i]) begin
+      int unsigned leg = plan.order[i];
+      int unsigned qty;
+      if (leg >= count) continue;
+      qty = legs[id][leg].qty;
+      case (plan.outcome[leg])
+        LEG_FILL: push_report(t + spacing * step, id, leg, qty, 1, 0);
+        LEG_PARTIAL: begin
+          push_report(t + spacing * step, id, leg, qty / 2, 0, 0);
+          partial.push_front(leg);
+        end
+        LEG_SHORT: push_report(t + spacing * step, id, leg, qty / 2, 1, 0);
+        default: push_report(t + spacing * step, id, leg, 0, 1, 1);
+      endcase
+      step++;
+    end
+    foreach (partial[i]) begin
+      push_report(t + spacing * step, id, partial[i], legs[id][partial[i]].qty - legs[id][partial[i]].qty / 2, 1, 0);
+      step++;
+    end
   endfunction
 
   function automatic void apply_report(rpt_t r);
     tb_order_leg order;
-    if (!legs.exists(r.order_id)) return;
-    if (rpt_leg(r) > 1) return;
+    bit all_done = 1;
+    if (!legs.exists(r.order_id) || rpt_leg(r) >= group_size[r.order_id]) return;
     order = legs[r.order_id][rpt_leg(r)];
     if (!r.reject) begin
       order.filled += r.qty;
@@ -353,7 +419,11 @@ module ut_session_bfm
     end
     check_positions(position);
     if (r.final_rpt) order.done = 1;
-    if (legs[r.order_id][0].done && legs[r.order_id][1].done) legs.delete(r.order_id);
+    for (int leg = 0; leg < group_size[r.order_id]; leg++) if (!legs[r.order_id][leg].done) all_done = 0;
+    if (all_done) begin
+      legs.delete(r.order_id);
+      group_size.delete(r.order_id);
+    end
   endfunction
 
 endmodule

@@ -125,6 +125,9 @@ package ut_tb_pkg;
     int unsigned cooldown;
     int unsigned rate;
     int unsigned burst;
+    bit basket;
+    int unsigned slot_c;
+    int beta_c;
   endclass
 
   class tb_line_cfg;
@@ -230,6 +233,22 @@ package ut_tb_pkg;
           cfg.enable = enable[0];
           pair.push_back(cfg);
         end
+        // Leg c of an entry listed before; with on clear the test switches it on itself
+        "basket": begin
+          int unsigned pair_id, on, slot_c;
+          int beta_c;
+          bit found = 0;
+          code = $fscanf(fd, "%d %d %d %d", pair_id, on, slot_c, beta_c);
+          if (code != 4) return bad(key);
+          foreach (pair[i]) begin
+            if (pair[i].pair != pair_id) continue;
+            pair[i].basket = on[0];
+            pair[i].slot_c = slot_c;
+            pair[i].beta_c = beta_c;
+            found = 1;
+          end
+          if (!found) return bad(key);
+        end
         "fanout": begin
           int unsigned slot, lane, pair_id;
           code = $fscanf(fd, "%d %d %d", slot, lane, pair_id);
@@ -299,6 +318,33 @@ package ut_tb_pkg;
     cycle_t first_cycle;
     cycle_t last_cycle;
     int unsigned reset_epoch;
+    // First beat and leg count of each group, from the records' leg fields
+    int unsigned group_at[$];
+    int unsigned group_legs[$];
+
+    // A group starts at every leg a record. The zero beat that ends a burst
+    // cut by the kill switch belongs to no group.
+    function void split();
+      group_at.delete();
+      group_legs.delete();
+      foreach (beat[i]) begin
+        if (abort && i == beat.size() - 1 && beat[i].data == '0) break;
+        if (beat[i].rec.leg == 0 || group_at.size() == 0) begin
+          group_at.push_back(i);
+          group_legs.push_back(1);
+        end else begin
+          group_legs[group_legs.size()-1]++;
+        end
+      end
+    endfunction
+
+    function int unsigned groups();
+      return group_at.size();
+    endfunction
+
+    function ord_rec_t leg_rec(int unsigned group, int unsigned leg);
+      return beat[group_at[group] + leg].rec;
+    endfunction
   endclass
 
   // Session engine's view of one accepted order leg
@@ -356,6 +402,7 @@ package ut_tb_pkg;
   // Pair sizes per epoch, for the one-epoch check on order quantities
   int unsigned size_a_of[epoch_t][int unsigned];
   int unsigned size_b_of[epoch_t][int unsigned];
+  int unsigned size_c_of[epoch_t][int unsigned];
 
   // Limits in force as the test committed them
   longint unsigned limit_of[inst_id_t];
@@ -365,6 +412,11 @@ package ut_tb_pkg;
   int unsigned latency_first[$];
   int unsigned latency_extra[$];
   int unsigned latency_replay[$];
+  // Per sample: the group is a basket's, and the message follows one whose
+  // groups needed more than eight beats
+  bit latency_first_basket[$];
+  bit latency_first_behind[$];
+  bit latency_extra_basket[$];
 
   function automatic logic [SEQ_W+MSG_IDX_W-1:0] msg_key(seq_t seq, int unsigned msg_idx);
     return {seq, msg_idx_t'(msg_idx)};
@@ -417,12 +469,16 @@ package ut_tb_pkg;
     commits.delete();
     size_a_of.delete();
     size_b_of.delete();
+    size_c_of.delete();
     limit_of.delete();
     reports_sent.delete();
     reports_cycle.delete();
     latency_first.delete();
     latency_extra.delete();
     latency_replay.delete();
+    latency_first_basket.delete();
+    latency_first_behind.delete();
+    latency_extra_basket.delete();
   endfunction
 
 endpackage

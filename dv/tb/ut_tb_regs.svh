@@ -79,3 +79,11 @@ localparam logic [APB_AW-1:0] REG_MON_WIN = 20'h00380;
 localparam logic [APB_AW-1:0] REG_LOG_CTRL = 20'h003C0;
 localparam logic [APB_AW-1:0] REG_LOG_LEVEL = 20'h003C4;
 localparam logic [APB_AW-1:0] REG_LOG_FILL = 20'h003C8;
+
+localparam logic [APB_AW-1:0] REG_BASKET_SHADOW = 20'h1A000;
+localparam logic [APB_AW-1:0] REG_BASKET_ACTIVE = 20'h1B000;
+localparam logic [APB_AW-1:0] BASKET_STRIDE = 20'h00010;
+localparam logic [APB_AW-1:0] BASKET_LEG_C = 20'h0;
+localparam logic [APB_AW-1:0] BASKET_BETA_C = 20'h4;
+localparam logic [APB_AW-1:0] BASKET_QTY_C = 20'h8;
+localparam int unsigned BASKET_BIT = 16;
