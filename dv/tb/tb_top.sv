@@ -434,6 +434,7 @@ module tb_top;
     foreach (stim.pair[i]) begin
       size_a_of[epoch][stim.pair[i].pair] = stim.pair[i].qty_a;
       size_b_of[epoch][stim.pair[i].pair] = qty_b_of(stim.pair[i].qty_a, stim.pair[i].beta);
+      basket_of[epoch][stim.pair[i].pair] = stim.pair[i].basket;
       if (stim.pair[i].basket)
         size_c_of[epoch][stim.pair[i].pair] = qty_b_of(stim.pair[i].qty_a, stim.pair[i].beta_c);
     end

@@ -15,7 +15,9 @@ TB_TESTS ?= main_path tie_fcs skew_loss loss_both multi_trigger fcs_after_start 
 	hold_long reports_early replay_at_limit release_wait release_wait_filler \
 	behind_bad_1 behind_bad_8 behind_bad_max \
 	release_wait_trades_1 release_wait_trades_2 release_wait_trades_3 release_wait_trades_4 \
-	report_edge replay_caught_up replay_slot_taken
+	report_edge replay_caught_up replay_slot_taken \
+	basket_entry_exit basket_leg_c_reject basket_stale_c basket_same_inst basket_bad_frame basket_limits \
+	basket_commit_pending basket_struct_commit basket_line_rate commit_random_baskets latency_mixed
 TB_COV_BUILD := $(TB_BUILD)/cov
 # The coverage build inlines every test into one coroutine, and the C++
 # compiler's time and memory for that function grow faster than its size (a
@@ -25,7 +27,7 @@ TB_COV_BUILD := $(TB_BUILD)/cov
 # group's coroutine compiles only after the previous group's, so that one such
 # compile runs at a time (3.5 to 4.2 GB for eight tests when measured, before each group took two more). A new test goes into
 # a group with few tests, and each list names the tests of its block.
-TB_COV_GROUPS := A B C D E
+TB_COV_GROUPS := A B C D E F
 TB_COV_TESTS_A ?= main_path tie_fcs skew_loss loss_both multi_trigger fcs_after_start line_rate commit_random \
 	behind_bad_1 behind_bad_8
 TB_COV_TESTS_B ?= drain_commit apb_errors status_irq table_updates commit_bad_frame drain_pending long_frames \
@@ -36,6 +38,8 @@ TB_COV_TESTS_D ?= reset_after latency hold_long reports_early k_beta_change tie_
 	release_wait_trades_3 release_wait_trades_4
 TB_COV_TESTS_E ?= log_reset log_disable mon_disabled mon_map mon_beat_start replay_at_limit release_wait \
 	release_wait_filler replay_caught_up replay_slot_taken
+TB_COV_TESTS_F ?= basket_entry_exit basket_leg_c_reject basket_stale_c basket_same_inst basket_bad_frame \
+	basket_limits basket_commit_pending basket_struct_commit basket_line_rate commit_random_baskets latency_mixed
 TB_COV_ALL = $(foreach group,$(TB_COV_GROUPS),$(TB_COV_TESTS_$(group)))
 # Group of test $(1)
 tb_cov_group = $(firstword $(foreach group,$(TB_COV_GROUPS),$(if $(filter $(1),$(TB_COV_TESTS_$(group))),$(group))))
@@ -45,7 +49,7 @@ TB_COV_CFLAGS := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
 TB_COV_MIN ?= 90
 
 # Tests that run longest, started first so that they do not finish last
-TB_LONG ?= commit_random log_overflow main_path line_rate
+TB_LONG ?= commit_random commit_random_baskets log_overflow main_path line_rate basket_line_rate latency_mixed
 TB_ORDER = $(filter $(TB_TESTS),$(TB_LONG)) $(filter-out $(TB_LONG),$(TB_TESTS))
 
 TOP_TESTS += test-top
@@ -107,6 +111,18 @@ test-top: tb-cases
 	  if [ $$n -gt 0 ]; then \
 	    echo "  $$kind: $$n samples, max $$(tail -n 1 $(TB_BUILD)/latency_$$kind.txt), median $$(sed -n "$$(( (n + 1) / 2 ))p" $(TB_BUILD)/latency_$$kind.txt)"; \
 	  else echo "  $$kind: no samples"; fi; \
+	done; \
+	echo "  by entry, and first groups of a message right behind one whose groups took more than eight beats:"; \
+	for kind in first extra; do \
+	  for entry in pair basket behind_long; do \
+	    for t in $(TB_TESTS); do cat $(TB_BUILD)/$$t/sim.log; done | \
+	      awk -v k=$$kind -v e=$$entry '$$1 == "LATENCY" && $$2 == k && ($$4 == e || $$5 == e) { print $$3 }' | \
+	      sort -n > $(TB_BUILD)/latency_$${kind}_$$entry.txt; \
+	    n=$$(wc -l < $(TB_BUILD)/latency_$${kind}_$$entry.txt); \
+	    if [ $$n -gt 0 ]; then \
+	      echo "  $$kind $$entry: $$n samples, max $$(tail -n 1 $(TB_BUILD)/latency_$${kind}_$$entry.txt), median $$(sed -n "$$(( (n + 1) / 2 ))p" $(TB_BUILD)/latency_$${kind}_$$entry.txt)"; \
+	    fi; \
+	  done; \
 	done; \
 	mkdir -p $(BUILD)/totals; echo "$$passed passed, $$failed failed" | tee $(BUILD)/totals/test-top.txt; \
 	test $$unknown -eq 0

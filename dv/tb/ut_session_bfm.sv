@@ -31,21 +31,6 @@ module ut_session_bfm
     POL_PLAN
   } policy_e;
 
-  // What one leg gets: a full fill, half then the rest, half as final, or a reject
-  typedef enum int {
-    LEG_FILL,
-    LEG_PARTIAL,
-    LEG_SHORT,
-    LEG_REJECT
-  } leg_outcome_e;
-
-  // Legs are reported in the listed order, and the rests of partial fills
-  // follow in the opposite order. A pair's group skips leg c.
-  typedef struct {
-    int unsigned order[NUM_LEGS];
-    leg_outcome_e outcome[NUM_LEGS];
-  } report_plan_t;
-
   typedef struct {
     cycle_t due;
     rpt_t rpt;
@@ -60,6 +45,8 @@ module ut_session_bfm
   policy_e default_policy;
   policy_e policy_queue[$];
   report_plan_t plan_queue[$];
+  // Policies of one entry's groups, taken ahead of the shared queue
+  policy_e pair_policy[int unsigned][$];
   int unsigned report_latency;
   int unsigned report_jitter;
   int unsigned report_spacing;
@@ -116,6 +103,7 @@ module ut_session_bfm
     pending.delete();
     policy_queue.delete();
     plan_queue.delete();
+    pair_policy.delete();
     sent_reports.delete();
     sent_cycles.delete();
     legs.delete();
@@ -267,7 +255,10 @@ module ut_session_bfm
     bit exits[order_id_t];
     for (int g = 0; g < b.groups(); g++) begin
       order_id_t id = b.leg_rec(g, 0).order_id;
-      policy_e policy = policy_queue.size() != 0 ? policy_queue.pop_front() : default_policy;
+      int unsigned pair = b.leg_rec(g, 0).pair;
+      policy_e policy;
+      if (pair_policy.exists(pair) && pair_policy[pair].size() != 0) policy = pair_policy[pair].pop_front();
+      else policy = policy_queue.size() != 0 ? policy_queue.pop_front() : default_policy;
       if (legs.exists(id)) fail($sformatf("order ID %0d reused while live", id));
       group_size[id] = b.group_legs[g] > NUM_LEGS ? NUM_LEGS : b.group_legs[g];
       for (int leg = 0; leg < group_size[id]; leg++) begin

@@ -347,6 +347,22 @@ package ut_tb_pkg;
     endfunction
   endclass
 
+  // What one leg gets from the session model: a full fill, half then the
+  // rest, half as final, or a reject
+  typedef enum int {
+    LEG_FILL,
+    LEG_PARTIAL,
+    LEG_SHORT,
+    LEG_REJECT
+  } leg_outcome_e;
+
+  // Legs are reported in the listed order, and the rests of partial fills
+  // follow in the opposite order. A pair's group skips leg c.
+  typedef struct {
+    int unsigned order[NUM_LEGS];
+    leg_outcome_e outcome[NUM_LEGS];
+  } report_plan_t;
+
   // Session engine's view of one accepted order leg
   class tb_order_leg;
     order_id_t order_id;
@@ -403,6 +419,7 @@ package ut_tb_pkg;
   int unsigned size_a_of[epoch_t][int unsigned];
   int unsigned size_b_of[epoch_t][int unsigned];
   int unsigned size_c_of[epoch_t][int unsigned];
+  bit basket_of[epoch_t][int unsigned];
 
   // Limits in force as the test committed them
   longint unsigned limit_of[inst_id_t];
@@ -470,6 +487,7 @@ package ut_tb_pkg;
     size_a_of.delete();
     size_b_of.delete();
     size_c_of.delete();
+    basket_of.delete();
     limit_of.delete();
     reports_sent.delete();
     reports_cycle.delete();

@@ -97,6 +97,19 @@ task automatic run_test(string name);
     "replay_caught_up": test_probe("replay_caught_up", PROBE_CAUGHT_UP);
     "replay_slot_taken": test_probe("replay_slot_taken", PROBE_SLOT_TAKEN);
 `endif
+`ifndef TB_SKIP_F
+    "basket_entry_exit": test_basket_entry_exit();
+    "basket_leg_c_reject": test_basket_leg_c_reject();
+    "basket_stale_c": test_basket_stale_c();
+    "basket_same_inst": test_basket_same_inst();
+    "basket_bad_frame": test_basket_bad_frame();
+    "basket_limits": test_basket_limits();
+    "basket_commit_pending": test_basket_commit_pending();
+    "basket_struct_commit": test_basket_struct_commit();
+    "basket_line_rate": test_basket_line_rate();
+    "commit_random_baskets": test_commit_random_baskets();
+    "latency_mixed": test_latency_mixed();
+`endif
     default: fail($sformatf("no test named %s in this build", name));
   endcase
 endtask
@@ -399,8 +412,8 @@ function automatic void check_commit_lag();
   starts.sort();
   foreach (bursts[b]) begin
     if (bursts[b].flush || bursts[b].abort) continue;
-    for (int i = 0; i + 1 < bursts[b].beat.size(); i += 2) begin
-      ord_rec_t rec = bursts[b].beat[i].rec;
+    for (int g = 0; g < bursts[b].groups(); g++) begin
+      ord_rec_t rec = bursts[b].leg_rec(g, 0);
       logic [SEQ_W+MSG_IDX_W-1:0] key = msg_key(rec.seq, rec.msg_idx);
       int index = u_invariants.commit_index(rec.epoch);
       cycle_t first;
@@ -1677,4 +1690,470 @@ task automatic test_probe(string name, probe_e kind);
     expect_cover("commit_in_idle_cycle", PROBE_ROUNDS);
     expect_cover("model_live_header_passed_over");
   end
+endtask
+
+// ---------------------------------------------------------------------------
+// Baskets
+// ---------------------------------------------------------------------------
+
+// Every entry group has the leg count of its entry in the group's epoch and
+// the sizes of that epoch on every leg, leg c included
+function automatic void check_group_sizes();
+  int unsigned checked = 0;
+  foreach (bursts[b]) begin
+    if (bursts[b].flush || bursts[b].abort) continue;
+    for (int g = 0; g < bursts[b].groups(); g++) begin
+      ord_rec_t rec = bursts[b].leg_rec(g, 0);
+      int unsigned legs = bursts[b].group_legs[g];
+      int unsigned want[NUM_LEGS];
+      if (!basket_of.exists(rec.epoch) || !basket_of[rec.epoch].exists(rec.pair)) continue;
+      if (legs != (basket_of[rec.epoch][rec.pair] ? 3 : 2)) begin
+        fail($sformatf("entry %0d under epoch %0d sent a group of %0d legs, the epoch makes it a %s: %s",
+                       rec.pair, rec.epoch, legs, basket_of[rec.epoch][rec.pair] ? "basket" : "pair",
+                       rec_str(rec)));
+        continue;
+      end
+      if (rec.action inside {ACT_EXIT, ACT_DRAIN_EXIT}) continue;
+      want[0] = size_a_of[rec.epoch][rec.pair];
+      want[1] = size_b_of[rec.epoch][rec.pair];
+      want[2] = legs == 3 ? size_c_of[rec.epoch][rec.pair] : 0;
+      for (int leg = 0; leg < legs; leg++)
+        if (bursts[b].leg_rec(g, leg).qty != want[leg])
+          fail($sformatf("entry %0d leg %0d size %0d, epoch %0d gives %0d: %s", rec.pair, leg,
+                         bursts[b].leg_rec(g, leg).qty, rec.epoch, want[leg], rec_str(rec)));
+      checked++;
+    end
+  end
+  $display("INFO group sizes checked against their epochs: %0d entry groups", checked);
+endfunction
+
+// Reports on the legs of basket groups, in the order the block took them
+function automatic void cover_basket_reports();
+  bit basket_id[order_id_t];
+  bit reported[order_id_t];
+  foreach (bursts[b]) begin
+    if (bursts[b].flush || bursts[b].abort) continue;
+    for (int g = 0; g < bursts[b].groups(); g++)
+      if (bursts[b].group_legs[g] == NUM_LEGS) basket_id[bursts[b].leg_rec(g, 0).order_id] = 1;
+  end
+  foreach (reports_sent[r]) begin
+    rpt_t rpt = reports_sent[r];
+    if (!basket_id.exists(rpt.order_id)) continue;
+    if (!reported.exists(rpt.order_id)) begin
+      reported[rpt.order_id] = 1;
+      cover_hit("leg_c_reported_first", rpt_leg(rpt) == 2);
+    end
+    if (rpt_leg(rpt) != 2) continue;
+    cover_hit("leg_c_filled", !rpt.reject && rpt.qty != 0);
+    cover_hit("leg_c_partial", !rpt.reject && !rpt.final_rpt);
+    cover_hit("leg_c_rejected", rpt.reject);
+  end
+endfunction
+
+// Entries that sent a group on each message
+function automatic void groups_by_message(output bit traded[logic [SEQ_W+MSG_IDX_W-1:0]][int unsigned]);
+  foreach (bursts[b]) begin
+    if (bursts[b].flush || bursts[b].abort) continue;
+    for (int g = 0; g < bursts[b].groups(); g++) begin
+      ord_rec_t rec = bursts[b].leg_rec(g, 0);
+      traded[msg_key(rec.seq, rec.msg_idx)][rec.pair] = 1;
+    end
+  end
+endfunction
+
+// Next good group of an entry from burst index from on, entry or exit
+task automatic wait_group(int unsigned pair, bit exit_group, inout int unsigned from,
+                          output tb_burst burst, output int unsigned group, input cycle_t limit);
+  burst = null;
+  while (burst == null && now < limit) begin
+    while (burst == null && from < bursts.size()) begin
+      if (!bursts[from].flush && !bursts[from].abort)
+        for (int g = 0; g < bursts[from].groups() && burst == null; g++) begin
+          ord_rec_t rec = bursts[from].leg_rec(g, 0);
+          if (rec.pair == pair && (rec.action inside {ACT_EXIT, ACT_DRAIN_EXIT}) == exit_group) begin
+            burst = bursts[from];
+            group = g;
+          end
+        end
+      from++;
+    end
+    if (burst == null) @(posedge clk);
+  end
+endtask
+
+task automatic finish_basket_case();
+  finish_case();
+  check_group_sizes();
+  cover_baskets();
+  cover_basket_reports();
+endtask
+
+// Entries and exits of two baskets and a pair, every leg filled, in the
+// report orders queued here: a to c, c first, partial fills, b first, and
+// b, c, a with legs b and c partly filled
+task automatic test_basket_entry_exit();
+  report_plan_t plan;
+  bring_up("basket_entry_exit");
+  plan.order = '{1, 2, 0};
+  plan.outcome = '{LEG_FILL, LEG_PARTIAL, LEG_PARTIAL};
+  u_session.plan_queue.push_back(plan);
+  foreach (stim.pair[i])
+    u_session.pair_policy[stim.pair[i].pair] = '{u_session.POL_FILL, u_session.POL_FILL_C_FIRST,
+                                                 u_session.POL_PARTIAL, u_session.POL_FILL_B_FIRST,
+                                                 u_session.POL_PLAN, u_session.POL_FILL_C_FIRST};
+  start_traffic();
+  finish_basket_case();
+  expect_cover("basket_group", 4);
+  expect_cover("basket_action_2", 2);
+  expect_cover("leg_c_filled", 4);
+  expect_cover("leg_c_reported_first");
+  expect_cover("leg_c_partial");
+  expect_cover("action_2");
+endtask
+
+// Basket 0's entries get leg c refused (in order, then first) and filled
+// short, which leaves it legged, and its exits are filled
+task automatic test_basket_leg_c_reject();
+  longint unsigned legged;
+  logic [APB_DW-1:0] data;
+  bring_up("basket_leg_c_reject");
+  apb_write(REG_IRQ_ENABLE, 32'(1 << IRQ_LEGGED));
+  u_session.pair_policy[0] = '{u_session.POL_REJECT_C, u_session.POL_FILL,
+                               u_session.POL_REJECT_C_FIRST, u_session.POL_FILL,
+                               u_session.POL_SHORT_C, u_session.POL_FILL,
+                               u_session.POL_REJECT_BOTH, u_session.POL_FILL};
+  start_traffic();
+  finish_basket_case();
+  read_counter(ST_LEGGED, legged);
+  apb_read(REG_IRQ_STATUS, data);
+  cover_hit("basket_legged", legged != 0);
+  cover_hit("legged_irq", data[IRQ_LEGGED]);
+  foreach (bursts[b]) begin
+    if (bursts[b].flush || bursts[b].abort) continue;
+    for (int g = 0; g < bursts[b].groups(); g++)
+      if (bursts[b].group_legs[g] == NUM_LEGS && bursts[b].leg_rec(g, 0).action == ACT_EXIT)
+        cover_hit("exit_with_empty_leg_c", bursts[b].leg_rec(g, 2).qty == 0);
+  end
+  expect_cover("leg_c_rejected", 2);
+  expect_cover("basket_legged");
+  expect_cover("legged_irq");
+  expect_cover("exit_with_empty_leg_c");
+endtask
+
+// Pair 1 and basket 2 trade on messages that reach basket 0 while its leg c
+// is stale or halted, and basket 0 trades once leg c is fresh and open
+task automatic test_basket_stale_c();
+  bit traded[logic [SEQ_W+MSG_IDX_W-1:0]][int unsigned];
+  bring_up("basket_stale_c");
+  start_traffic();
+  finish_basket_case();
+  groups_by_message(traded);
+  foreach (traded[key]) begin
+    cover_hit("stale_c_basket_held", (traded[key].exists(1) || traded[key].exists(2)) &&
+                                     !traded[key].exists(0));
+    cover_hit("basket_traded_with_fresh_c", traded[key].exists(0));
+  end
+  expect_cover("stale_c_basket_held", 3);
+  expect_cover("basket_traded_with_fresh_c", 2);
+endtask
+
+// Two legs of one basket on one instrument, through one fan-out entry
+task automatic test_basket_same_inst();
+  bring_up("basket_same_inst");
+  start_traffic();
+  finish_basket_case();
+  foreach (bursts[b]) begin
+    if (bursts[b].flush || bursts[b].abort) continue;
+    for (int g = 0; g < bursts[b].groups(); g++) begin
+      if (bursts[b].group_legs[g] != NUM_LEGS) continue;
+      cover_hit("legs_a_c_one_instrument", bursts[b].leg_rec(g, 0).inst_id == bursts[b].leg_rec(g, 2).inst_id);
+      cover_hit("legs_b_c_one_instrument", bursts[b].leg_rec(g, 1).inst_id == bursts[b].leg_rec(g, 2).inst_id);
+    end
+  end
+  expect_cover("legs_a_c_one_instrument", 2);
+  expect_cover("legs_b_c_one_instrument", 2);
+endtask
+
+// Frames that turn bad after basket groups have gone out
+task automatic test_basket_bad_frame();
+  bring_up("basket_bad_frame");
+  start_traffic();
+  finish_basket_case();
+  cover_replay();
+  foreach (bursts[b]) begin
+    bit basket_done = 0;
+    if (bursts[b].flush || !bursts[b].abort) continue;
+    for (int g = 0; g < bursts[b].groups(); g++)
+      if (bursts[b].group_legs[g] == NUM_LEGS && g + 1 < bursts[b].groups()) basket_done = 1;
+    cover_hit("abort_after_basket_group", basket_done);
+    cover_hit("abort_long_after_start", bursts[b].last_cycle - bursts[b].first_cycle > 100);
+  end
+  expect_cover("basket_group_aborted", 2);
+  expect_cover("abort_after_basket_group");
+  expect_cover("abort_long_after_start");
+  expect_cover("resent_after_abort");
+endtask
+
+// Phase one: instrument 5's limit admits leg c of one of the two baskets
+// that share it. Phase two: that limit is raised and the gross limit lowered.
+task automatic test_basket_limits();
+  longint unsigned position_rejects;
+  longint unsigned gross_rejects;
+  cycle_t base;
+  int unsigned slot_c;
+  bit traded[logic [SEQ_W+MSG_IDX_W-1:0]][int unsigned];
+  bring_up("basket_limits");
+  slot_c = stim_slot_c(0);
+  base = now + 20;
+  start_traffic();
+  wait_until(base + stim.get("phase_two_at"));
+  read_counter(ST_REJ_POSITION, position_rejects);
+  cover_hit("leg_c_position_reject", position_rejects != 0);
+  apb_write(REG_LIMIT_SHADOW + 4 * slot_c, 32'(stim.get("phase_two_limit")));
+  apb_write(REG_RISK_GROSS_LIMIT, 32'(stim.get("phase_two_gross")));
+  commit();
+  foreach (stim.inst_slot[i])
+    if (stim.inst_slot[i] == slot_c) limit_of[stim.inst_id[i]] = stim.get("phase_two_limit");
+  gross_limit = stim.get("phase_two_gross");
+  finish_basket_case();
+  read_counter(ST_REJ_GROSS, gross_rejects);
+  cover_hit("gross_reject", gross_rejects != 0);
+  groups_by_message(traded);
+  foreach (traded[key]) begin
+    cover_hit("limits_admit_some", traded[key].size() > 0 && traded[key].size() < 4);
+    cover_hit("two_baskets_one_message", traded[key].exists(0) && traded[key].exists(1));
+  end
+  expect_cover("leg_c_position_reject");
+  expect_cover("gross_reject");
+  expect_cover("limits_admit_some", 4);
+  expect_cover("two_baskets_one_message");
+endtask
+
+function automatic int unsigned stim_slot_c(int unsigned pair);
+  foreach (stim.pair[i]) if (stim.pair[i].pair == pair) return stim.pair[i].slot_c;
+  return 0;
+endfunction
+
+// Each entry of basket 0 is held without reports while the test commits a
+// change, and the test then fills it. Round 0 commits new quantities and
+// fills in full. Round 1 commits new quantities and a zero tolerance and
+// fills leg c 2 lots short, inside the tolerance the group was decided
+// with. Round 2 commits a wide tolerance and fills leg c 10 lots short,
+// outside the zero tolerance the group was decided with.
+localparam cycle_t PENDING_WAIT = 20000;
+
+task automatic test_basket_commit_pending();
+  tb_pair_cfg cfg;
+  int unsigned from = 0;
+  int unsigned shortfall[3] = '{0, 2, 10};
+  bring_up("basket_commit_pending");
+  cfg = stim.pair[0];
+  u_session.default_policy = u_session.POL_SILENT;
+  start_traffic();
+  for (int round_index = 0; round_index < 3; round_index++) begin
+    tb_burst burst;
+    int unsigned group;
+    order_id_t id;
+    longint unsigned legged_before;
+    longint unsigned legged_after;
+    wait_group(cfg.pair, 0, from, burst, group, now + PENDING_WAIT);
+    if (burst == null) begin
+      fail($sformatf("basket_commit_pending: no entry of basket %0d in round %0d", cfg.pair, round_index));
+      break;
+    end
+    id = burst.leg_rec(group, 0).order_id;
+    wait_cycles(50);
+    case (round_index)
+      0: cfg.qty_a = 75;
+      1: begin
+        cfg.qty_a = 100;
+        cfg.hedge_tol = 0;
+      end
+      default: cfg.hedge_tol = 50;
+    endcase
+    write_pair_field(cfg, PAIR_SIZE, cfg.qty_a);
+    write_pair_field(cfg, PAIR_HEDGE_TOL, cfg.hedge_tol);
+    commit();
+    cover_hit("commit_while_basket_pending", u_session.legs.exists(id));
+    read_counter(ST_LEGGED, legged_before);
+    for (int leg = 0; leg < NUM_LEGS; leg++) begin
+      int unsigned qty = burst.leg_rec(group, leg).qty;
+      if (leg == 2) qty = qty - shortfall[round_index];
+      u_session.push_report(now + 3 * leg, id, leg, qty, 1, 0);
+    end
+    while (u_session.legs.exists(id)) @(posedge clk);
+    wait_cycles(100);
+    read_counter(ST_LEGGED, legged_after);
+    $display("INFO round %0d: quantities %0d/%0d/%0d, leg c short by %0d, legged count %0d to %0d",
+             round_index, burst.leg_rec(group, 0).qty, burst.leg_rec(group, 1).qty,
+             burst.leg_rec(group, 2).qty, shortfall[round_index], legged_before, legged_after);
+    if (round_index < 2) cover_hit("hedged_under_decided_config", legged_after == legged_before);
+    else cover_hit("legged_under_decided_config", legged_after == legged_before + 1);
+
+    // the exit, filled in full
+    wait_group(cfg.pair, 1, from, burst, group, now + PENDING_WAIT);
+    if (burst == null) begin
+      fail($sformatf("basket_commit_pending: no exit of basket %0d in round %0d", cfg.pair, round_index));
+      break;
+    end
+    id = burst.leg_rec(group, 0).order_id;
+    for (int leg = 0; leg < NUM_LEGS; leg++)
+      u_session.push_report(now + 3 * leg, id, leg, burst.leg_rec(group, leg).qty, 1, 0);
+  end
+  finish_basket_case();
+  expect_cover("commit_while_basket_pending", 3);
+  expect_cover("hedged_under_decided_config", 2);
+  expect_cover("legged_under_decided_config");
+endtask
+
+// Pair 0 trades, is drained and becomes a basket with leg c on an
+// instrument that has traded all along, in a commit that is done just
+// before a frame that quotes every leg
+localparam cycle_t STRUCT_DRAIN_LEAD = 3000;
+localparam cycle_t STRUCT_COMMIT_LEAD = 40;
+
+task automatic test_basket_struct_commit();
+  tb_pair_cfg cfg;
+  tb_frame every_leg;
+  logic [APB_DW-1:0] data;
+  cycle_t base;
+  epoch_t epoch;
+  commit_rec_t rec;
+  bring_up("basket_struct_commit");
+  cfg = stim.pair[0];
+  base = now + 20;
+  start_traffic();
+  every_leg = frame_of(0, stim.get("struct_seq"));
+  if (every_leg == null) begin
+    fail("basket_struct_commit: the case has no frame that quotes every leg");
+    finish_case();
+    return;
+  end
+  wait_until(base + every_leg.at - STRUCT_DRAIN_LEAD);
+  apb_write(REG_DRAIN_REQ + 4 * (cfg.pair / 32), 32'h1 << (cfg.pair % 32));
+  poll(REG_DRAINED + 4 * (cfg.pair / 32), 32'h1 << (cfg.pair % 32), 32'h1 << (cfg.pair % 32),
+       "drain before leg c", data);
+  cfg.basket = 1;
+  program_basket(cfg);
+  wait_scheduled(every_leg);
+  wait_until(every_leg.start_cycle - STRUCT_COMMIT_LEAD);
+  epoch = next_epoch;
+  commit();
+  rec = commits[commits.size()-1];
+  $display("INFO structural commit of epoch %0d written %0d, done %0d, frame quoting every leg starts %0d",
+           epoch, rec.write_cycle, rec.done_cycle, every_leg.start_cycle);
+  cover_hit("struct_commit_accepted", rec.accepted);
+  cover_hit("struct_commit_right_before_traffic", rec.done_cycle < every_leg.start_cycle);
+  apb_write(REG_DRAIN_REQ + 4 * (cfg.pair / 32), 32'h0);
+  finish_basket_case();
+  foreach (bursts[b]) begin
+    if (bursts[b].flush || bursts[b].abort) continue;
+    for (int g = 0; g < bursts[b].groups(); g++) begin
+      ord_rec_t first = bursts[b].leg_rec(g, 0);
+      if (first.pair != cfg.pair) continue;
+      cover_hit("pair_before_struct_commit", first.epoch < epoch && bursts[b].group_legs[g] == 2);
+      cover_hit("basket_after_struct_commit", first.epoch >= epoch && bursts[b].group_legs[g] == 3);
+    end
+  end
+  expect_cover("struct_commit_accepted");
+  expect_cover("struct_commit_right_before_traffic");
+  expect_cover("pair_before_struct_commit", 2);
+  expect_cover("basket_after_struct_commit", 2);
+endtask
+
+// Line rate with every instrument a leg of four baskets
+task automatic test_basket_line_rate();
+  bring_up("basket_line_rate");
+  start_traffic();
+  finish_basket_case();
+  check_no_drop();
+  report_latency_split("basket_line_rate");
+  expect_cover("basket_group");
+endtask
+
+// Random commits under line-rate traffic with baskets among the entries
+task automatic test_commit_random_baskets();
+  int unsigned count = 0;
+  bring_up("commit_random_baskets");
+  start_traffic();
+  while (!(u_feed_a.idle() && u_feed_b.idle()) && count < RANDOM_COMMITS) begin
+    int unsigned pick = $urandom_range(stim.pair.size() - 1);
+    tb_pair_cfg cfg = stim.pair[pick];
+    cfg.qty_a = $urandom_range(40, 1);
+    write_pair_field(cfg, PAIR_SIZE, cfg.qty_a);
+    if ($urandom_range(3) == 0) begin
+      cfg.theta_in = $urandom_range(96, 40);
+      write_pair_field(cfg, PAIR_THETA, {8'(cfg.theta_out), 8'(cfg.theta_in)});
+    end
+    commit();
+    count++;
+  end
+  $display("COMMITS %0d", count);
+  cover_hit("commits_under_traffic", count >= RANDOM_COMMITS);
+  finish_basket_case();
+  check_commit_lag();
+  expect_cover("commits_under_traffic");
+  expect_cover("basket_group");
+  expect_cover("burst_of_pairs_and_baskets");
+endtask
+
+// Maximum and median of the latency samples of one kind
+function automatic void latency_line(string test, string kind, int unsigned samples[$]);
+  samples.sort();
+  if (samples.size() == 0) $display("LATENCY_SPLIT %s %s no samples", test, kind);
+  else
+    $display("LATENCY_SPLIT %s %s samples %0d max %0d median %0d", test, kind, samples.size(),
+             samples[samples.size()-1], samples[(samples.size() - 1) / 2]);
+endfunction
+
+function automatic void report_latency_split(string test);
+  int unsigned first_pair[$];
+  int unsigned first_basket[$];
+  int unsigned first_behind[$];
+  int unsigned extra_pair[$];
+  int unsigned extra_basket[$];
+  foreach (latency_first[i]) begin
+    if (latency_first_behind[i]) first_behind.push_back(latency_first[i]);
+    if (latency_first_basket[i]) first_basket.push_back(latency_first[i]);
+    else first_pair.push_back(latency_first[i]);
+  end
+  foreach (latency_extra[i]) begin
+    if (latency_extra_basket[i]) extra_basket.push_back(latency_extra[i]);
+    else extra_pair.push_back(latency_extra[i]);
+  end
+  latency_line(test, "first_pair", first_pair);
+  latency_line(test, "first_basket", first_basket);
+  latency_line(test, "first_behind_long", first_behind);
+  latency_line(test, "extra_pair", extra_pair);
+  latency_line(test, "extra_basket", extra_basket);
+endfunction
+
+// First groups of pairs and baskets alike against the target, with
+// messages of more than eight beats of groups and messages right behind them
+task automatic test_latency_mixed();
+  int unsigned beats[logic [SEQ_W+MSG_IDX_W-1:0]];
+  bring_up("latency_mixed");
+  start_traffic();
+  finish_basket_case();
+  report_latency_split("latency_mixed");
+  foreach (bursts[b]) begin
+    if (bursts[b].flush || bursts[b].abort) continue;
+    for (int g = 0; g < bursts[b].groups(); g++) begin
+      ord_rec_t rec = bursts[b].leg_rec(g, 0);
+      logic [SEQ_W+MSG_IDX_W-1:0] key = msg_key(rec.seq, rec.msg_idx);
+      if (!beats.exists(key)) beats[key] = 0;
+      beats[key] += bursts[b].group_legs[g];
+    end
+  end
+  foreach (beats[key]) cover_hit("message_over_eight_beats", beats[key] > 8);
+  foreach (latency_first[i]) begin
+    cover_hit("first_group_basket", latency_first_basket[i]);
+    cover_hit("first_group_pair", !latency_first_basket[i]);
+    cover_hit("first_group_behind_long", latency_first_behind[i]);
+  end
+  check_latency_target();
+  expect_cover("message_over_eight_beats", 4);
+  expect_cover("first_group_basket", 20);
+  expect_cover("first_group_pair", 20);
+  expect_cover("first_group_behind_long", 2);
 endtask

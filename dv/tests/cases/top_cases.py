@@ -907,6 +907,352 @@ def case_replay_slot_taken():
     return case_probe("replay_slot_taken", 134, exit_slot_taken)
 
 
+
+# ---------------------------------------------------------------------------
+# Baskets
+# ---------------------------------------------------------------------------
+
+def case_basket_entry_exit():
+    """Two baskets, one of them a butterfly, and a pair. Each round moves one
+    leg of an entry and moves it back; the session engine fills every leg in
+    the orders that the test queues."""
+    c = Case("basket_entry_exit", 140)
+    ids = make_ids(c, 8)
+    set_mids(c, ids)
+    c.add_basket(0, 0, 1, 2, beta_c=2048)
+    # mid_a - 2 mid_b + mid_c
+    c.add_basket(1, 3, 4, 5, beta=8192, beta_c=-4096)
+    c.add_pair(2, 6, 7)
+    c.open_all(ids, skew=20)
+    c.warm(ids, 12, skew=20)
+    for round_index, (inst, move) in enumerate([(0, 60), (3, 60), (2, 120), (5, -120), (6, 60),
+                                                (0, -60), (3, -60), (2, -120)]):
+        msgs = filler(c, 2) + [c.quotes.bbo(ids[inst], move)] + filler(c, 2)
+        c.emit(msgs, skew=20, **c.next_layout())
+        c.t += 500
+        c.warm(ids, 2, skew=20)
+        c.emit([c.quotes.bbo(ids[inst], -move)] + filler(c, 1), skew=20)
+        c.t += 500
+        c.warm(ids, 10, skew=20)
+    return c
+
+
+def case_basket_leg_c_reject():
+    """A basket whose leg c is refused or filled short, so that it is left
+    legged and exits what it holds, and a pair beside it."""
+    c = Case("basket_leg_c_reject", 141)
+    c.settings["kill_on_legged"] = 0
+    ids = make_ids(c, 5)
+    set_mids(c, ids)
+    c.add_basket(0, 0, 1, 2, beta_c=4096, qty_a=10, hedge_tol=2)
+    c.add_pair(1, 3, 4, qty_a=12, hedge_tol=2)
+    c.open_all(ids)
+    c.warm(ids, 12)
+    for round_index in range(6):
+        move = 60 if round_index % 2 == 0 else -60
+        c.emit([c.quotes.bbo(ids[0], move), c.quotes.bbo(ids[3], move)])
+        c.t += 600
+        c.warm(ids, 2)
+        c.emit([c.quotes.bbo(ids[0], -move), c.quotes.bbo(ids[3], -move)])
+        c.t += 600
+        c.warm(ids, 14)
+    return c
+
+
+def case_basket_stale_c():
+    """Instrument 0 is leg a of basket 0 (leg c on 2), of pair 1 and of
+    basket 2 (legs b and c on 3 and 4). Leg c of basket 0 loses a side, then
+    crosses, then halts, before each trigger on instrument 0."""
+    c = Case("basket_stale_c", 142)
+    ids = make_ids(c, 5)
+    set_mids(c, ids)
+    c.add_basket(0, 0, 1, 2)
+    c.add_pair(1, 0, 3)
+    c.add_basket(2, 0, 3, 4, beta=2048, beta_c=2048)
+    c.open_all(ids)
+    c.warm(ids, 12)
+    q2 = c.quotes.mid[ids[2]]
+    spoil = [[uf.bbo(ids[2], 0, 100, q2 - 1, q2 + 1)],
+             [uf.bbo(ids[2], 100, 100, q2 + 3, q2 - 3)],
+             [uf.status(ids[2], uf.STATE_HALTED)]]
+    for round_index, msgs in enumerate(spoil):
+        move = 60 if round_index % 2 == 0 else -60
+        c.emit(msgs)
+        c.emit([c.quotes.bbo(ids[0], move)] + filler(c, 2))
+        c.t += 400
+        c.emit([c.quotes.bbo(ids[0], -move)])
+        c.t += 400
+        c.warm([ids[0], ids[1], ids[3], ids[4]], 6)
+        # fresh quotes and an open leg c bring basket 0 back
+        c.emit([uf.status(ids[2], uf.STATE_OPEN)])
+        c.warm(ids, 12)
+        c.emit([c.quotes.bbo(ids[0], -move)])
+        c.t += 400
+        c.emit([c.quotes.bbo(ids[0], move)])
+        c.t += 400
+        c.warm(ids, 12)
+    return c
+
+
+def case_basket_same_inst():
+    """Basket 0 has legs a and c on instrument 0, basket 1 legs b and c on
+    instrument 2; each such instrument has one fan-out entry for the basket."""
+    c = Case("basket_same_inst", 143)
+    ids = make_ids(c, 5)
+    set_mids(c, ids)
+    c.add_basket(0, 0, 1, 0, beta_c=2048)
+    c.add_basket(1, 3, 2, 2, beta=2048, beta_c=2048)
+    c.add_pair(2, 4, 1)
+    c.open_all(ids)
+    c.warm(ids, 12)
+    for round_index, (inst, move) in enumerate([(0, 120), (3, 60), (2, 120), (0, -120),
+                                                (3, -60), (2, -120)]):
+        c.emit(filler(c, 1) + [c.quotes.bbo(ids[inst], move)] + filler(c, 2))
+        c.t += 500
+        c.warm(ids, 2)
+        c.emit([c.quotes.bbo(ids[inst], -move)])
+        c.t += 500
+        c.warm(ids, 10)
+    return c
+
+
+def case_basket_bad_frame():
+    """Basket and pair entries early in a long frame whose line A copy fails
+    FCS, with line B's copy 400 cycles later; then a packet with a MAC error
+    on A and a corrupt payload on B, and a frame that fails FCS on both lines
+    after its baskets decided late in it."""
+    c = Case("basket_bad_frame", 144)
+    ids = make_ids(c, 9)
+    set_mids(c, ids)
+    c.add_basket(0, 0, 1, 2, beta_c=2048)
+    c.add_basket(1, 3, 4, 5, beta_c=-2048)
+    c.add_pair(2, 6, 7)
+    triggers = [0, 3, 6]
+    filler_inst = ids[8]
+    c.settings["gap_window"] = 1500
+    c.open_all(ids, skew=400)
+    c.warm(ids[:8], 12, skew=400)
+    msgs = [c.quotes.bbo(ids[i], 60) for i in triggers]
+    msgs += [c.quotes.noisy(filler_inst) for _ in range(30)]
+    c.emit(msgs, a=dict(corrupt="fcs"), skew=400)
+    c.t += 800
+    c.emit([c.quotes.bbo(ids[i], -60) for i in triggers], skew=400)
+    c.t += 600
+    c.warm(ids[:8], 10, skew=400)
+    msgs = [c.quotes.bbo(ids[i], 60) for i in triggers] + filler(c, 20)
+    c.emit(msgs, a=dict(err=1), b=dict(corrupt="payload"), skew=400)
+    c.t += 3000
+    c.warm(ids[:8], 12, skew=400)
+    mids = dict(c.quotes.mid)
+    msgs = [c.quotes.noisy(filler_inst) for _ in range(30)]
+    msgs += [c.quotes.bbo(ids[i], -60) for i in triggers]
+    c.quotes.mid = mids
+    c.emit(msgs, a=dict(corrupt="fcs"), b=dict(corrupt="tail"), skew=60)
+    c.t += 3000
+    c.warm(ids[:8], 12, skew=400)
+    return c
+
+
+def case_basket_limits():
+    """Instrument 0 is leg a of baskets 0 and 1, which share leg c on
+    instrument 5, and of pairs 2 and 3. Each entry trigger makes the four
+    decisions of one burst. Instrument 5's limit admits one basket's leg c.
+    In the second phase the test raises that limit and lowers the gross
+    limit so that it admits only some of the four."""
+    c = Case("basket_limits", 145)
+    ids = make_ids(c, 6)
+    set_mids(c, ids)
+    c.insts[5] = (5, ids[5], 15)
+    c.add_basket(0, 0, 1, 5, beta_c=4096, qty_a=10)
+    c.add_basket(1, 0, 2, 5, beta_c=4096, qty_a=10)
+    c.add_pair(2, 0, 3, qty_a=10)
+    c.add_pair(3, 0, 4, qty_a=10)
+    c.open_all(ids)
+    c.warm(ids, 12)
+    for phase in range(2):
+        for move in (60, -60, -60, 60):
+            c.emit([c.quotes.bbo(ids[0], move)] + filler(c, 2))
+            c.t += 500
+            c.warm(ids, 8)
+        if phase == 0:
+            c.t += 3000
+            c.settings["phase_two_at"] = c.t
+            c.t += 3000
+            c.warm(ids, 8)
+    c.settings["phase_two_limit"] = 1000
+    c.settings["phase_two_gross"] = 55
+    return c
+
+
+def case_basket_commit_pending():
+    """Basket 0 enters with quantities 100, 200 and 100. Its reports are held
+    while the test commits new quantities or a new hedge tolerance, and the
+    test then fills the legs it holds."""
+    c = Case("basket_commit_pending", 146)
+    c.settings["kill_on_legged"] = 0
+    ids = make_ids(c, 4)
+    set_mids(c, ids)
+    c.add_basket(0, 0, 1, 2, beta=8192, beta_c=4096, qty_a=100, hedge_tol=4)
+    c.open_all(ids)
+    c.warm(ids, 12)
+    for round_index in range(3):
+        move = 60 if round_index % 2 == 0 else -60
+        c.emit([c.quotes.bbo(ids[0], move)] + filler(c, 2))
+        c.t += 3000
+        c.warm(ids, 2)
+        c.emit([c.quotes.bbo(ids[0], -move)] + filler(c, 2))
+        c.t += 1500
+        c.warm(ids, 16)
+    c.notes.append("the test holds each entry's reports, commits, then fills the entry itself")
+    return c
+
+
+def case_basket_struct_commit():
+    """Pair 0 (instruments 0 and 1) trades while instrument 2 trades in pair
+    1. The test drains pair 0 in the quiet time and commits leg c on
+    instrument 2 so that the commit is done just before the next frame, which
+    quotes every leg of the new basket."""
+    c = Case("basket_struct_commit", 147)
+    ids = make_ids(c, 4)
+    set_mids(c, ids)
+    c.add_basket(0, 0, 1, 2, beta_c=2048, on=0)
+    c.add_pair(1, 2, 3)
+    c.open_all(ids)
+    c.warm(ids, 12)
+    for inst, move in ((0, 60), (2, 60), (0, -60), (2, -60)):
+        c.emit([c.quotes.bbo(ids[inst], move)] + filler(c, 2))
+        c.t += 500
+        c.emit([c.quotes.bbo(ids[inst], -move)])
+        c.t += 500
+        # leg c's mid wanders, so a sample with an old mid of it would show
+        c.quotes.set(ids[2], c.quotes.mid[ids[2]] + 40)
+        c.warm(ids, 8)
+    c.t += 4000
+    every_leg = c.emit([c.quotes.noisy(ids[i]) for i in (0, 1, 2, 0, 1, 2)])
+    c.settings["struct_seq"] = every_leg.seq
+    c.warm(ids, 12)
+    for inst, move in ((0, 60), (2, -120), (0, -60), (2, 120)):
+        c.emit([c.quotes.bbo(ids[inst], move)] + filler(c, 2))
+        c.t += 500
+        c.emit([c.quotes.bbo(ids[inst], -move)])
+        c.t += 500
+        c.warm(ids, 8)
+    return c
+
+
+def leg_sets(c, count_inst, baskets, pairs):
+    """Entries on slots 0 to count_inst - 1, each slot a leg of exactly four:
+    baskets first, then pairs, the legs of each entry on distinct slots."""
+    assert 3 * baskets + 2 * pairs == 4 * count_inst
+    slots = [s for s in range(count_inst) for _ in range(4)]
+    while True:
+        c.rng.shuffle(slots)
+        sizes = [3] * baskets + [2] * pairs
+        groups, at = [], 0
+        for size in sizes:
+            groups.append(slots[at:at + size])
+            at += size
+        if all(len(set(g)) == len(g) for g in groups):
+            return groups
+
+
+def basket_rate_setup(c, count_inst, baskets, pairs):
+    ids = make_ids(c, count_inst)
+    set_mids(c, ids, step=10)
+    for entry, legs in enumerate(leg_sets(c, count_inst, baskets, pairs)):
+        if len(legs) == 3:
+            beta_c = c.rng.choice([-4096, -2048, 2048, 4096])
+            c.add_basket(entry, legs[0], legs[1], legs[2], beta_c=beta_c, theta_in=64,
+                         warm_len=16)
+        else:
+            c.add_pair(entry, legs[0], legs[1], theta_in=64, warm_len=16)
+    return ids
+
+
+def case_basket_line_rate():
+    c = Case("basket_line_rate", 148)
+    # 96 instruments, each a leg of four of 128 baskets
+    ids = basket_rate_setup(c, 96, 128, 0)
+    c.open_all(ids, skew=24)
+    line_rate_frames(c, ids, 60)
+    return c
+
+
+def case_commit_random_baskets():
+    c = Case("commit_random_baskets", 149)
+    # 36 instruments, each a leg of four entries: 24 baskets and 36 pairs
+    ids = basket_rate_setup(c, 36, 24, 36)
+    c.open_all(ids)
+    line_rate_frames(c, ids, 1330, skew=0)
+    return c
+
+
+# Entries open on instrument 0 in each latency sample, by fan-out lane:
+# lanes 0 and 2 are pairs and lanes 1 and 3 baskets. The last three sets
+# make more than eight beats.
+MIXED_SETS = [(0,), (1,), (2,), (3,), (0, 1), (1, 3), (0, 1, 2), (0, 1, 3), (1, 2, 3),
+              (0, 1, 2, 3)]
+
+
+def case_latency_mixed():
+    """Instrument 0 is leg a of pairs on lanes 0 and 2 and of baskets on
+    lanes 1 and 3, and the status of their other legs picks the entries that
+    may decide. Instrument 9 is leg a of four baskets; in the last rounds its
+    trigger comes right before one on instrument 0, so twelve beats are
+    ahead of that message's first group."""
+    c = Case("latency_mixed", 150)
+    ids = make_ids(c, 18)
+    set_mids(c, ids)
+    x, filler_inst, w = 0, 7, 9
+    # lane i's own leg: 1 to 4; baskets' legs c: 5 and 6
+    c.add_pair(0, x, 1, lanes=(0, 0))
+    c.add_basket(1, x, 2, 5, beta_c=2048, lanes=(1, 0, 0))
+    c.add_pair(2, x, 3, lanes=(2, 0))
+    c.add_basket(3, x, 4, 6, beta_c=-2048, lanes=(3, 0, 0))
+    for lane in range(4):
+        c.add_basket(4 + lane, w, 10 + lane, 14 + lane, beta_c=2048, lanes=(lane, 0, 0))
+    quoted = [i for i in range(18) if i != filler_inst and i != 8]
+    c.open_all(ids)
+    c.warm([ids[i] for i in quoted], 12)
+    sample = 0
+    for vlan, opts in [(False, 0), (True, 10)]:
+        for open_set in MIXED_SETS:
+            for position in ("first", "middle", "last"):
+                c.emit([uf.status(ids[1 + j], uf.STATE_OPEN if j in open_set else uf.STATE_HALTED)
+                        for j in range(4)])
+                move = 60 if sample % 2 == 0 else -60
+                sample += 1
+                trigger = c.quotes.bbo(ids[x], move)
+                if position == "first":
+                    msgs = [trigger] + filler(c, 3)
+                elif position == "middle":
+                    msgs = [c.quotes.noisy(ids[filler_inst]) for _ in range(20)] + [trigger]
+                    msgs += [c.quotes.noisy(ids[filler_inst]) for _ in range(20)]
+                else:
+                    room = (uf.MAX_PAYLOAD_BYTES - 4 * opts - uf.PKT_HDR_BYTES) // 32
+                    msgs = [c.quotes.noisy(ids[filler_inst]) for _ in range(room - 1)]
+                    msgs += [trigger]
+                c.emit(msgs, vlan=vlan, ip_opt_words=opts)
+                c.t += 300
+                c.emit([c.quotes.bbo(ids[x], -move)], vlan=vlan, ip_opt_words=opts)
+                c.t += 300
+                c.warm([ids[i] for i in quoted if i < 7], 8)
+    # four baskets on instrument 9, then a pair on instrument 0 in the next message
+    for vlan, opts in [(False, 0), (True, 0), (False, 1), (True, 10)]:
+        c.emit([uf.status(ids[1 + j], uf.STATE_OPEN if j == 0 else uf.STATE_HALTED)
+                for j in range(4)])
+        move = 60 if sample % 2 == 0 else -60
+        sample += 1
+        msgs = [c.quotes.noisy(ids[filler_inst]) for _ in range(4)]
+        msgs += [c.quotes.bbo(ids[w], move), c.quotes.bbo(ids[x], move)] + filler(c, 3)
+        c.emit(msgs, vlan=vlan, ip_opt_words=opts)
+        c.t += 400
+        c.emit([c.quotes.bbo(ids[w], -move), c.quotes.bbo(ids[x], -move)], vlan=vlan,
+               ip_opt_words=opts)
+        c.t += 400
+        c.warm([ids[i] for i in quoted], 8)
+    return c
+
 CASES = {
     "main_path": case_main_path,
     "tie_fcs": case_tie_fcs,
@@ -943,6 +1289,17 @@ CASES = {
     "report_edge": case_report_edge,
     "replay_caught_up": case_replay_caught_up,
     "replay_slot_taken": case_replay_slot_taken,
+    "basket_entry_exit": case_basket_entry_exit,
+    "basket_leg_c_reject": case_basket_leg_c_reject,
+    "basket_stale_c": case_basket_stale_c,
+    "basket_same_inst": case_basket_same_inst,
+    "basket_bad_frame": case_basket_bad_frame,
+    "basket_limits": case_basket_limits,
+    "basket_commit_pending": case_basket_commit_pending,
+    "basket_struct_commit": case_basket_struct_commit,
+    "basket_line_rate": case_basket_line_rate,
+    "commit_random_baskets": case_commit_random_baskets,
+    "latency_mixed": case_latency_mixed,
 }
 
 

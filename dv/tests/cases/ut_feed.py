@@ -156,6 +156,15 @@ class Scenario:
         if slot_b != slot_a:
             self.fanout.append((slot_b, lane_b, pair))
 
+    def add_basket(self, pair, slot_a, slot_b, slot_c, beta_c=4096, on=1, lanes=None, **kw):
+        """An entry with a leg c. Legs on one slot share its fan-out entry, and
+        with on clear the entry starts as a pair that the test turns into a basket."""
+        self.add_pair(pair, slot_a, slot_b, lanes=lanes[:2] if lanes else None, **kw)
+        self.pairs[pair].update(basket=on, slot_c=slot_c, beta_c=beta_c)
+        if slot_c not in (slot_a, slot_b):
+            lane = lanes[2] if lanes else self.free_lane(slot_c)
+            self.fanout.append((slot_c, lane, pair))
+
     def free_lane(self, slot):
         used = {lane for s, lane, _ in self.fanout if s == slot}
         for lane in range(4):
@@ -264,6 +273,9 @@ class Scenario:
                     cfg["theta_in"], cfg["theta_out"], cfg["seed_var"], cfg["warm_len"],
                     cfg["qty_a"], cfg["hedge_tol"], cfg["cooldown"], cfg["rate"],
                     cfg["burst"]))
+                if "slot_c" in cfg:
+                    out.write("basket %d %d %d %d\n" % (pair, cfg["basket"], cfg["slot_c"],
+                                                       cfg["beta_c"]))
             for slot, lane, pair in self.fanout:
                 out.write("fanout %d %d %d\n" % (slot, lane, pair))
             for line in (0, 1):
