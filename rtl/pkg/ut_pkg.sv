@@ -271,8 +271,9 @@ package ut_pkg;
     price_t ask;
   } leg_quote_t;
 
-  // leg_mask names every leg of the entry whose slot is the update's slot;
-  // tradable holds only when every leg of the entry is fresh and open
+  // leg_mask names every leg of the entry whose slot is the update's slot,
+  // except that a pair with both legs on one slot names leg a alone, as
+  // before baskets. tradable holds only when every leg is fresh and open.
   typedef struct packed {
     pk_kind_e kind;
     pair_t pair;
@@ -438,9 +439,11 @@ package ut_pkg;
     order_id_t order_id;
   } rpt_t;
 
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic leg_t rpt_leg(rpt_t rpt);
     return {rpt.leg_hi, rpt.leg_lo};
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   parameter int unsigned RPT_W = $bits(rpt_t);
 
