@@ -299,6 +299,7 @@ class ut_ref_model;
   bit kill_r;
   cycle_t kill_cycle[$];
   bit kill_value[$];
+  bit kill_from_apb[$];
   cycle_t kill_loose_cycle;
   ut_ref_burst burst;
 
@@ -524,6 +525,7 @@ class ut_ref_model;
     kill_r = 1'b1;
     kill_cycle.delete();
     kill_value.delete();
+    kill_from_apb.delete();
     kill_loose_cycle = 0;
     burst = null;
     build_q.delete();
@@ -1161,7 +1163,7 @@ class ut_ref_model;
       32'h014: pend_timeout = data[23:0];
       32'h018: kill_on_legged = data[0];
       32'h020: begin
-        if (data[0]) set_kill(cycle + 1, 1'b1);
+        if (data[0]) set_kill(cycle + 1, 1'b1, 1'b1);
         else if (data[1]) clear_kill(cycle + 1);
       end
       32'h030: write_commit(data[15:0], cycle);
@@ -1336,20 +1338,31 @@ class ut_ref_model;
   // An APB write or a monitor trip places the change exactly. The others (a
   // legged pair, a pending timeout, risk's accounting check) are not stated
   // to the cycle, so they are marked loose and warn near a risk result.
-  function void set_kill(cycle_t cycle, bit exact);
+  function void set_kill(cycle_t cycle, bit exact, bit from_apb = 1'b0);
     if (verbose) $display("model: kill set from cycle %0d", cycle);
     if (!kill_r) irq_status[IRQ_KILL] = 1'b1;
     kill_r = 1'b1;
-    kill_change(cycle, 1'b1, exact);
+    kill_change(cycle, 1'b1, exact, from_apb);
   endfunction
 
   function void clear_kill(cycle_t cycle);
     if (verbose) $display("model: kill clear from cycle %0d", cycle);
     kill_r = 1'b0;
-    kill_change(cycle, 1'b0, 1'b1);
+    kill_change(cycle, 1'b0, 1'b1, 1'b1);
   endfunction
 
-  function void kill_change(cycle_t cycle, bit value, bit exact);
+  // A change that a KILL write made, for the testbench to hold o_kill to
+  function bit kill_apb_change(cycle_t cycle, output bit value);
+    foreach (kill_cycle[i]) begin
+      if (kill_cycle[i] == cycle && kill_from_apb[i]) begin
+        value = kill_value[i];
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function void kill_change(cycle_t cycle, bit value, bit exact, bit from_apb);
     int index = kill_cycle.size();
     if (cycle < build_time) begin
       warning_out.push_back($sformatf("kill change at cycle %0d given after the builder reached %0d",
@@ -1365,6 +1378,7 @@ class ut_ref_model;
     while (index > 0 && kill_cycle[index-1] > cycle) index--;
     kill_cycle.insert(index, cycle);
     kill_value.insert(index, value);
+    kill_from_apb.insert(index, from_apb);
   endfunction
 
   // o_kill in a cycle; reset leaves it set

@@ -185,7 +185,50 @@ module ut_tb_invariants
                        leg_b.qty, rec.epoch, size_a_of[rec.epoch][rec.pair],
                        size_b_of[rec.epoch][rec.pair], rec_str(rec)));
     end
+
+    // A basket's group has leg c, with its own size, and a pair's has none
+    if (basket_of.exists(rec.epoch) && basket_of[rec.epoch].exists(rec.pair)) begin
+      bit basket = basket_of[rec.epoch][rec.pair];
+      if (rec.action != ACT_EXIT && rec.action != ACT_DRAIN_EXIT && legs != (basket ? 3 : 2))
+        fail($sformatf("entry of %0d legs where epoch %0d has a %s: %s", legs, rec.epoch,
+                       basket ? "basket" : "pair", rec_str(rec)));
+      else if (rec.action != ACT_EXIT && rec.action != ACT_DRAIN_EXIT && legs == 3 &&
+               size_c_of.exists(rec.epoch) && size_c_of[rec.epoch].exists(rec.pair) &&
+               b.beat[i+2].rec.qty != size_c_of[rec.epoch][rec.pair])
+        fail($sformatf("entry leg c size %0d is not that of epoch %0d (%0d): %s", b.beat[i+2].rec.qty,
+                       rec.epoch, size_c_of[rec.epoch][rec.pair], rec_str(rec)));
+    end
   endfunction
+
+  // o_kill against the model's KILL writes: a write that completes in cycle
+  // w changes o_kill from w + 1, a timing the decision log's order relies
+  // on. The model learns of a write a few cycles after it, so each change
+  // is checked a while later against the port's history.
+  localparam int unsigned KILL_CHECK_LAG = 16;
+  bit kill_seen[cycle_t];
+  int unsigned kill_writes_checked;
+  initial kill_writes_checked = 0;
+  final $display("INVARIANTS o_kill held to %0d KILL writes", kill_writes_checked);
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      kill_seen.delete();
+    end else begin
+      cycle_t at;
+      bit value;
+      kill_seen[now] = i_kill;
+      if (now > KILL_CHECK_LAG) begin
+        at = now - KILL_CHECK_LAG;
+        if (kill_seen.exists(at - 1) && model.kill_apb_change(at, value)) begin
+          kill_writes_checked++;
+          if (kill_seen[at] != value || kill_seen[at-1] != model.kill_at(at - 1))
+            fail($sformatf("o_kill is %0d in cycle %0d and %0d before it, the model has a KILL write change it to %0d there",
+                           kill_seen[at], at, kill_seen[at-1], value));
+        end
+        kill_seen.delete(at - 1);
+      end
+    end
+  end
 
   // No beat after kill except the aborting one. The beat on the port in the
   // first kill cycle was loaded before the builder saw kill, so it may still

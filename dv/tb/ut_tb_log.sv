@@ -328,6 +328,10 @@ module ut_tb_log
     int unsigned total;
     int unsigned tail_from;
     int unsigned mismatches = 0;
+    int unsigned risk_queue_rejects = 0;
+    int unsigned risk_kill_rejects = 0;
+    int unsigned kill_rejects = 0;
+    int unsigned kill_aborts = 0;
     cmp_epoch = epoch;
     cmp_release = release_cycle;
     order_expected(list);
@@ -357,9 +361,17 @@ module ut_tb_log
       if (want < total && same_fields(seen[i].rec, expected_rec(list[want], want)))
         check_stamps(seen[i].rec, list[want].from_risk, commits_after_start);
     end
+    foreach (list[i]) begin
+      if (list[i].reason == REJ_RISK_QUEUE) risk_queue_rejects++;
+      else if (list[i].reason == REJ_KILL && list[i].from_risk) risk_kill_rejects++;
+      else if (list[i].reason == REJ_KILL) kill_rejects++;
+      else if (list[i].outcome == OUT_ABORT_KILL) kill_aborts++;
+    end
     $display("LOG records read %0d of %0d made, %0d overwritten, stamps checked %0d, latency checked %0d (%0d with the skid full)",
              seen.size(), total, prefix ? 0 : total - seen.size(), ts_checked, latency_checked,
              skid_lag_seen);
+    $display("LOG kill and queue outcomes: %0d risk queue rejects, %0d risk kill rejects, %0d builder kill rejects, %0d kill aborts",
+             risk_queue_rejects, risk_kill_rejects, kill_rejects, kill_aborts);
     seen.delete();
     if (prefix || mismatches != 0) return 0;
     lost_total += tail_from - head;
