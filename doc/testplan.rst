@@ -111,9 +111,9 @@ scoreboard drives it as follows.
    * - ``pop_burst``, ``pop_decision``, ``pop_warning``
      - every cycle: bursts in port order, every decision with its outcome,
        and the inputs whose outcome depends on timing the specification
-       leaves open (a signal within 24 cycles of its pair's outcome, a kill
-       change within four cycles of a risk result, a frame near the walk's
-       end)
+       leaves open (a signal within 24 cycles of its pair's outcome, a risk
+       result within four cycles of a kill that a legged pair, a pending
+       timeout or risk's accounting check set, a frame near the walk's end)
    * - ``take_log``, ``message_tag``, ``message_epoch``
      - the records made since reset with their outcome cycles, and each
        message's tag, lanes and epoch
@@ -132,6 +132,24 @@ after a commit, command results for a while after each command, and
 model outcomes lost to a full monitor queue. The timing it assumes where
 the documents give none is in the parameters at the top of
 ``ut_ref_model.svh``.
+
+Each pair-table entry is a pair or a basket, as its ``BASKET`` bit in the
+basket window says, and the model reads and writes that window with the
+entry's banks and flags. A BBO reaches an entry once, with a mask of every
+leg whose slot it names, so two legs on one instrument take one update and
+one sample. The estimator samples only when every leg of the entry is
+valid, with ``s = (m_a << 12) - beta_b * m_b - beta_c * m_c``, and a change of
+generation clears all three valid bits with the seeded bit. A basket's group
+is three records in leg order. Leg c takes its side from the sign of
+``beta_c`` as leg b does from ``beta``, risk checks every leg and counts
+together the legs that share a slot and side, and the group stays pending
+until all three legs have a final report. The legged test compares legs b
+and c each with leg a, using the quantities kept with the group. A basket
+occupies risk for three cycles and a pair for two, and a release takes the
+report pipe one cycle a leg. ``ewma_check.py`` replays the model's
+estimator against its own float64 and integer versions for pairs and
+baskets (``make unit-refmodel``), with the mean within 2^-8 tick and the
+variance within 1% at every k from 2 to 16 for both.
 
 Every run starts the design from a random state (the simulator's two-state
 random start on ``ut_t2t_top``) with assertions on and a fixed seed. A cycle
@@ -152,7 +170,8 @@ Invariants
        follow in increasing packet sequence, and groups of one burst in
        message order. Order IDs are unique since reset and carry their pair.
        Every beat of a burst carries the same sequence and frame ID, and the
-       two records of a group agree.
+       records of a group, two for a pair and three for a basket, come in
+       leg order and agree.
    * - every order from a bad frame is aborted
      - an unaborted burst must end after a good copy of its packet has ended
        on one of the lines
@@ -165,12 +184,17 @@ Invariants
        that had finished before the message's first word may be newer than
        it, and it must be the model's epoch for that message. Entries must
        carry the leg sizes of their own epoch, which tests change with every
-       commit. In ``commit_random`` a group's epoch must also not be older
+       commit, and an entry has three legs exactly when its epoch makes the
+       pair a basket, with leg c's size of that epoch. In ``commit_random`` a group's epoch must also not be older
        than a commit written two or more message starts before its message
        (four cycles allowed for the pipeline).
    * - no beat after kill except the aborting one
      - while ``o_kill`` is high, the only beat accepted is one aborting
        last beat, except for a beat already on the port when kill rose
+   * - ``o_kill`` follows every ``KILL`` write
+     - a write that completes in cycle ``w`` changes ``o_kill`` from ``w + 1``
+       and not before, as the model assumes for the log's order; each test
+       prints how many writes were held to it
    * - port protocol
      - a held order beat does not change, abort comes only with last, the
        first burst to end after every reset ends with the flush beat (zero
