@@ -700,6 +700,37 @@ module tb_refmodel;
     expect_eq("rejected pair cools down", model.pair_state(1), PST_COOLDOWN);
   endtask
 
+  // Decisions reach risk one a cycle from cycle 1000 and start every second
+  // cycle, so the fourteenth, arriving in 1013, finds six waiting and is
+  // rejected. Checked results fall in the even cycles from 1002 to 1026, so
+  // its reject leaves in 1015, the first free cycle after its arrival, and
+  // the fifteenth's (arriving in 1014) in 1017, behind it.
+  task automatic risk_queue_timing();
+    ut_ref_model model = new();
+    ut_ref_decision decision;
+    cycle_t reject_cycle[$];
+    model.reset(20);
+    for (int i = 0; i < 16; i++) begin
+      ut_ref_group group = new();
+      ut_ref_timed item = new();
+      group.order_id = order_id_t'(i << 24);
+      group.pair = i;
+      group.legs = 2;
+      group.action = ACT_ENTER_LONG;
+      item.cycle = 1000 + i;
+      item.pair = i;
+      model.queue_decision(group, item);
+    end
+    model.advance(2000);
+    while (model.pop_decision(decision))
+      if (decision.reason == REJ_RISK_QUEUE) reject_cycle.push_back(decision.cycle);
+    expect_eq("risk queue rejects", reject_cycle.size(), 2);
+    if (reject_cycle.size() == 2) begin
+      expect_eq("first queue reject cycle", reject_cycle[0], 1015);
+      expect_eq("second queue reject cycle", reject_cycle[1], 1017);
+    end
+  endtask
+
   // A structural change to an undrained pair refuses the whole commit, and
   // an order above the maximum size is rejected by risk
   task automatic refusals();
@@ -965,6 +996,7 @@ module tb_refmodel;
     exit_and_cooldown();
     kill_mid_burst();
     kill_stalled_port();
+    risk_queue_timing();
     legged_and_timeout();
     refusals();
     commit_on_first_field();
