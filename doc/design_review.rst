@@ -8,8 +8,12 @@ added the cases R1 to R6. A reading of the landed units and of the designs
 of the integrity monitor and the decision log added R7 to R11. A reading of
 the decision path, the monitor and the log for what a user meets in service
 (early session reports, a replay at a limit, long order-port backpressure)
-added R12 to R15, and R16 concerns the reference model. The plan to register every unit boundary (*Design overview*, Unit boundaries) was read the same way before its RTL was written and added R17 to R20. Each row gives the failing case, its severity, the fix (or the reason for none) and the test or run that covers
-it. Top-level runs of the same cases are listed in the test plan.
+added R12 to R15, and R16 concerns the reference model. The plan to register every unit boundary (*Design overview*, Unit boundaries) was read the same way before its RTL was written and added R17 to R20. The
+plan for three-leg baskets was reviewed the same way, by a reviewer who had
+no part in it, before its RTL was written, and added rows 10 to 14. Each row
+gives the failing case, its severity, the fix (or the reason for none) and
+the test or run that covers it. Top-level runs of the same cases are listed
+in the test plan.
 
 .. list-table::
    :header-rows: 1
@@ -114,6 +118,73 @@ it. Top-level runs of the same cases are listed in the test plan.
        message cross at every stage in every order and raise nothing);
        ``make test-top`` (every test ends with the trip counter and the
        cause at zero; mon_early, mon_late and mon_map trip on one lane)
+   * - 10
+     - Four baskets have leg a on instrument X and two of them leg c on Z,
+       and one BBO on X fires all four. At one decision every two cycles the
+       position store must take three reservation writes in two cycles, so
+       the second basket's leg c write is still queued when the fourth reads
+       Z. Both pass against the same headroom and Z goes over its limit.
+       Reading leg c a cycle later instead costs risk a third cycle, and the
+       path 21 cycles.
+     - high
+     - Risk reads the positions and limits of all three legs in the start
+       cycle, from a third copy of the position store and a third read port
+       of the limit table. A basket occupies risk for three cycles and a pair
+       for two, so each decision's reservations are written inside its own
+       slot, before the next decision reads.
+     - ``make unit-risk`` (shared slots and shared legs across back-to-back
+       decisions against its model); ``make test-top`` (basket_limits, and
+       the position-limit invariant in every test; latency_mixed for the
+       latency of basket groups)
+   * - 11
+     - A drained pair becomes a basket whose leg c is an instrument that has
+       traded all session. The next BBO on leg a reseeds the mean with a leg
+       c mid that the entry never received, so the mean is off by
+       β_c·mid_c and the basket enters on a deviation that vanishes once the
+       leg c quote arrives.
+     - high
+     - The entry keeps a valid bit per leg. A change of its configuration
+       generation (leg count, any leg, β_b or β_c) clears all three and the
+       seeded bit, and an update is a sample only when every leg is valid.
+     - ``make unit-est`` (generation changes with baskets);
+       ``make test-top`` (basket_struct_commit)
+   * - 12
+     - A basket has legs a and c on one instrument. With a fan-out entry per
+       leg, one BBO sends two updates a cycle apart. The first computes the
+       spread from a half-updated basket and can fire, each message adds a
+       false sample, and the second update stalls on the same-pair hazard
+       and misses 20 cycles. With one fan-out entry, leg c's quote is never
+       written.
+     - medium
+     - A fan-out entry names the entry only. The book compares the slot with
+       every leg of the entry and sends one update with a leg mask, and the
+       estimator writes the quote into every leg the mask names.
+     - ``make unit-book`` (legs on one instrument), ``make unit-est`` (two
+       legs on one instrument, one sample); ``make test-top``
+       (basket_same_inst)
+   * - 13
+     - A basket enters with quantities 100, 200 and 100 and fills in full.
+       Before its last final report a commit sets leg b's quantity to 150.
+       The hedge test with the new quantities marks an exactly hedged basket
+       legged, or passes a legged one.
+     - medium
+     - The hedge test uses the quantities and tolerance that the group was
+       decided with, kept with the group as for pairs.
+     - ``make unit-fsm`` (commit of new quantities while a basket is
+       pending); ``make test-top`` (basket_commit_pending)
+   * - 14
+     - The plan counted six beats for a basket group on a 256-bit port. Two
+       basket groups a message are then 12 beats in 8 cycles, the next
+       message's first group leaves at 22 cycles, and a mix of baskets and
+       pairs backs up without end.
+     - medium
+     - The port is 512 bits, one record a beat, so a basket group is three
+       beats. The design document states which group mixes fit a message's
+       eight cycles (beats and risk cycles both at most eight) and how far
+       groups beyond that delay the next message's first group.
+     - ``make unit-decision`` (group mixes of one message); ``make
+       test-top`` (latency_mixed, with messages whose groups exceed eight
+       beats)
    * - R1
      - A pair is disabled, both legs move, and the pair is enabled again.
        Nothing reseeds, and the first update pairs a new price with the
