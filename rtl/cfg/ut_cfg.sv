@@ -146,6 +146,7 @@ module ut_cfg
   } kind_e;
 
   localparam int unsigned PAIR_WORD_LSB = $clog2(PAIR_STRIDE);
+  localparam int unsigned BASKET_WORD_LSB = $clog2(BASKET_STRIDE);
 
   // APB request
   apb_state_e state_r;
@@ -163,6 +164,7 @@ module ut_cfg
 
   // Decode
   logic in_pair;
+  logic in_basket;
   logic in_limit;
   logic in_stat;
   logic in_lost;
@@ -172,6 +174,8 @@ module ut_cfg
   logic in_drain;
   logic in_mon;
   logic upper_half;
+  pair_t entry;
+  pair_word_t entry_word;
   kind_e kind;
   logic read_only;
   logic bad_value;
@@ -230,22 +234,34 @@ module ut_cfg
   // Address decode
   // ---------------------------------------------------------------------------
   // Every region is aligned to its size, so its upper address bits name it
-  assign in_pair  = req_addr_r[19:15] == A_PAIR_SHADOW[19:15];
+  assign in_pair = req_addr_r[19:15] == A_PAIR_SHADOW[19:15];
+  assign in_basket = req_addr_r[19:13] == A_BASKET_SHADOW[19:13];
   assign in_limit = req_addr_r[19:13] == A_LIMIT_SHADOW[19:13];
-  assign in_stat  = req_addr_r[19:9] == A_STAT_BASE[19:9];
-  assign in_lost  = req_addr_r[19:3] == A_LOST[19:3];
-  assign in_drop  = req_addr_r[19:8] == A_DROP_BASE[19:8];
-  assign in_risk  = req_addr_r[19:5] == A_RISK_SHADOW[19:5];
-  assign in_line  = req_addr_r[19:7] == A_LINE_BASE[19:7];
+  assign in_stat = req_addr_r[19:9] == A_STAT_BASE[19:9];
+  assign in_lost = req_addr_r[19:3] == A_LOST[19:3];
+  assign in_drop = req_addr_r[19:8] == A_DROP_BASE[19:8];
+  assign in_risk = req_addr_r[19:5] == A_RISK_SHADOW[19:5];
+  assign in_line = req_addr_r[19:7] == A_LINE_BASE[19:7];
   assign in_drain = req_addr_r[19:6] == A_DRAIN_REQ[19:6];
-  assign in_mon   = req_addr_r[19:8] == A_MON_BASE[19:8];
+  assign in_mon = req_addr_r[19:8] == A_MON_BASE[19:8];
 
   // Active window, active risk copy or drained status
   always_comb begin
     if (in_pair) upper_half = req_addr_r[14];
-    else if (in_limit) upper_half = req_addr_r[12];
+    else if (in_basket || in_limit) upper_half = req_addr_r[12];
     else if (in_risk) upper_half = req_addr_r[4];
     else upper_half = req_addr_r[5];
+  end
+
+  // Entry and word of the pair and basket windows, which share the pair tables
+  always_comb begin
+    if (in_basket) begin
+      entry = req_addr_r[BASKET_WORD_LSB+:PAIR_W];
+      entry_word = PW_LEG_C + pair_word_t'(req_addr_r[3:2]);
+    end else begin
+      entry = req_addr_r[PAIR_WORD_LSB+:PAIR_W];
+      entry_word = pair_word_t'(req_addr_r[5:2]);
+    end
   end
 
   always_comb begin
@@ -256,7 +272,10 @@ module ut_cfg
     if (req_addr_r[1:0] == 2'b00) begin
       if (in_pair) begin
         if (req_addr_r[5:2] != 4'hF) kind = K_PAIR;
-        read_only = upper_half || (req_addr_r[5:2] >= PW_GEN);
+        read_only = upper_half || (entry_word >= PW_GEN);
+      end else if (in_basket) begin
+        if (req_addr_r[3:2] != 2'd3) kind = K_PAIR;
+        read_only = upper_half || (entry_word == PW_QTY_C);
       end else if (in_limit) begin
         kind = K_LIMIT;
         read_only = upper_half;
@@ -319,7 +338,7 @@ module ut_cfg
   // Field values that a write may not carry
   always_comb begin
     bad_value = 1'b0;
-    if (kind == K_PAIR && req_addr_r[5:2] == PW_K) begin
+    if (kind == K_PAIR && entry_word == PW_K) begin
       bad_value = (req_wdata_r[K_W-1:0] < K_W'(K_MIN)) || (req_wdata_r[K_W-1:0] > K_W'(K_MAX));
     end else if (kind == K_REG && in_line && req_addr_r[5:0] == 6'(LINE_CTRL)) begin
       bad_value = req_wdata_r[LINE_VLAN_MODE_LSB+:2] == 2'd3;
@@ -627,8 +646,8 @@ module ut_cfg
       .i_sw_valid    (pair_valid_r),
       .i_sw_write    (req_write_r),
       .i_sw_active   (upper_half),
-      .i_sw_pair     (req_addr_r[PAIR_WORD_LSB+:PAIR_W]),
-      .i_sw_word     (req_addr_r[5:2]),
+      .i_sw_pair     (entry),
+      .i_sw_word     (entry_word),
       .i_sw_wdata    (req_wdata_r),
       .o_sw_done     (pair_done),
       .o_sw_rdata    (pair_rdata),

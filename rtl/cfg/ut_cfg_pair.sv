@@ -1,9 +1,9 @@
-// Banked pair parameters. Each reading stage has its own 1R1W table holding
-// both banks, addressed by that table's select bit, so stage reads are served
-// every cycle. A single-port software copy of the whole pair record serves
-// register reads and the copy-on-first-write; a shadow write reads the active
-// and shadow records, merges the field, derives the computed values and then
-// writes the shadow bank of every table at once.
+// Banked pair parameters, leg c included. Each reading stage has its own 1R1W
+// table holding both banks, addressed by that table's select bit, so stage
+// reads are served every cycle. A single-port software copy of the whole
+// entry serves register reads of both windows and the copy-on-first-write; a
+// shadow write reads the active and shadow records, merges the field, derives
+// the computed values and then writes the shadow bank of every table at once.
 module ut_cfg_pair
   import ut_pkg::*;
   import ut_reg_pkg::*;
@@ -95,8 +95,11 @@ module ut_cfg_pair
   pair_rec_t act_r;
   pair_rec_t rec_r;
   logic [BETA_W-1:0] beta_abs_r;
+  logic [BETA_W-1:0] beta_c_abs_r;
   logic [PROD_W-BYTE_W-1:0] prod_lo_r;
   logic [PROD_W-BYTE_W-1:0] prod_hi_r;
+  logic [PROD_W-BYTE_W-1:0] prod_c_lo_r;
+  logic [PROD_W-BYTE_W-1:0] prod_c_hi_r;
   logic struct_new_r;
   logic done_r;
   logic [31:0] rdata_r;
@@ -104,8 +107,6 @@ module ut_cfg_pair
   pair_rec_t soft_rdata;
   pair_rec_t base;
   pair_rec_t merged;
-  logic [PROD_W-1:0] prod;
-  logic [PROD_W-BETA_FRAC-1:0] qty_b_round;
   logic legs_differ;
   logic gen_differ;
 
@@ -220,43 +221,64 @@ module ut_cfg_pair
         merged.bkt.rate  = req_wdata_r[15:0];
         merged.bkt.burst = req_wdata_r[BUCKET_BURST_LSB+:16];
       end
+      PW_LEG_C: begin
+        merged.leg.slot_c = req_wdata_r[SLOT_W-1:0];
+        merged.leg.basket = req_wdata_r[LEG_C_BASKET];
+        merged.est.basket = req_wdata_r[LEG_C_BASKET];
+        merged.fsm.basket = req_wdata_r[LEG_C_BASKET];
+      end
+      PW_BETA_C: merged.est.beta_c = req_wdata_r[BETA_W-1:0];
       default: merged = base;
     endcase
   end
 
-  // Derived values: thetas squared, sign, generation, then the leg b size
+  // Derived values: thetas squared, signs, generation, then the leg b and c
+  // sizes
   assign legs_differ = (rec_r.leg.slot_a != act_r.leg.slot_a) ||
                        (rec_r.leg.slot_b != act_r.leg.slot_b) ||
-                       (rec_r.est.beta != act_r.est.beta);
+                       (rec_r.est.beta != act_r.est.beta) ||
+                       (rec_r.leg.basket != act_r.leg.basket) ||
+                       (rec_r.leg.slot_c != act_r.leg.slot_c) ||
+                       (rec_r.est.beta_c != act_r.est.beta_c);
   assign gen_differ = legs_differ || (rec_r.leg.enable != act_r.leg.enable);
 
   // size * |beta| is split into two byte products so that the multiply and
   // the rounding add each fit a cycle. The product stays below 2^39, so the
   // rounding add cannot carry out.
-  assign prod = PROD_W'(prod_lo_r) + (PROD_W'(prod_hi_r) << BYTE_W);
-  assign qty_b_round = (PROD_W - BETA_FRAC)'((prod + PROD_W'(1 << (BETA_FRAC - 1))) >> BETA_FRAC);
+  function automatic qty_t hedge_qty(logic [PROD_W-BYTE_W-1:0] prod_lo,
+                                     logic [PROD_W-BYTE_W-1:0] prod_hi);
+    logic [PROD_W-1:0] prod;
+    logic [PROD_W-BETA_FRAC-1:0] rounded;
+    prod = PROD_W'(prod_lo) + (PROD_W'(prod_hi) << BYTE_W);
+    rounded = (PROD_W - BETA_FRAC)'((prod + PROD_W'(1 << (BETA_FRAC - 1))) >> BETA_FRAC);
+    if (rounded > (PROD_W - BETA_FRAC)'({QTY_W{1'b1}})) begin
+      return '1;
+    end
+    return rounded[QTY_W-1:0];
+  endfunction
 
   always_ff @(posedge i_clk) begin
     case (state_r)
       S_SHD: begin
         rec_r <= merged;
         beta_abs_r <= merged.est.beta[BETA_W-1] ? -merged.est.beta : merged.est.beta;
+        beta_c_abs_r <= merged.est.beta_c[BETA_W-1] ? -merged.est.beta_c : merged.est.beta_c;
       end
       S_MUL: begin
         rec_r.cmp.theta_in2 <= THETA2_W'(rec_r.theta_in) * THETA2_W'(rec_r.theta_in);
         rec_r.cmp.theta_out2 <= THETA2_W'(rec_r.theta_out) * THETA2_W'(rec_r.theta_out);
         rec_r.fsm.beta_neg <= rec_r.est.beta[BETA_W-1];
+        rec_r.fsm.beta_c_neg <= rec_r.est.beta_c[BETA_W-1];
         rec_r.est.gen <= gen_differ ? act_r.est.gen + 1'b1 : act_r.est.gen;
         struct_new_r <= legs_differ;
         prod_lo_r <= (PROD_W - BYTE_W)'(rec_r.fsm.qty_a) * (PROD_W - BYTE_W)'(beta_abs_r[BYTE_W-1:0]);
         prod_hi_r <= (PROD_W - BYTE_W)'(rec_r.fsm.qty_a) * (PROD_W - BYTE_W)'(beta_abs_r[BETA_W-1:BYTE_W]);
+        prod_c_lo_r <= (PROD_W - BYTE_W)'(rec_r.fsm.qty_a) * (PROD_W - BYTE_W)'(beta_c_abs_r[BYTE_W-1:0]);
+        prod_c_hi_r <= (PROD_W - BYTE_W)'(rec_r.fsm.qty_a) * (PROD_W - BYTE_W)'(beta_c_abs_r[BETA_W-1:BYTE_W]);
       end
       S_RND: begin
-        if (qty_b_round > (PROD_W - BETA_FRAC)'({QTY_W{1'b1}})) begin
-          rec_r.fsm.qty_b <= '1;
-        end else begin
-          rec_r.fsm.qty_b <= qty_b_round[QTY_W-1:0];
-        end
+        rec_r.fsm.qty_b <= hedge_qty(prod_lo_r, prod_hi_r);
+        rec_r.fsm.qty_c <= hedge_qty(prod_c_lo_r, prod_c_hi_r);
       end
       default: ;
     endcase
@@ -294,6 +316,15 @@ module ut_cfg_pair
       PW_STATE: begin
         data[STATE_PENDING] = pending;
         data[STATE_STRUCT]  = structural;
+      end
+      PW_LEG_C: begin
+        data[SLOT_W-1:0]   = rec.leg.slot_c;
+        data[LEG_C_BASKET] = rec.leg.basket;
+      end
+      PW_BETA_C: data[BETA_W-1:0] = rec.est.beta_c;
+      PW_QTY_C: begin
+        data[QTY_W-1:0] = rec.fsm.qty_c;
+        data[QTY_C_BETA_C_NEG] = rec.fsm.beta_c_neg;
       end
       default: data = '0;
     endcase
@@ -434,6 +465,11 @@ module ut_cfg_pair
   a_sw_when_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_sw_valid |-> (state_r == S_IDLE) && init_done_r);
+
+  // The basket bit is kept in three tables and must never differ among them
+  a_basket_copies_agree :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (state_r == S_WR) |-> (rec_r.est.basket == rec_r.leg.basket) && (rec_r.fsm.basket == rec_r.leg.basket));
 `endif
 
 endmodule

@@ -108,25 +108,32 @@ package ut_reg_pkg;
   parameter int unsigned PAIR_STRIDE = 'h40;
   parameter addr_t A_LIMIT_SHADOW = 20'h18000;
   parameter addr_t A_LIMIT_ACTIVE = 20'h19000;
+  parameter addr_t A_BASKET_SHADOW = 20'h1A000;
+  parameter addr_t A_BASKET_ACTIVE = 20'h1B000;
+  parameter int unsigned BASKET_STRIDE = 'h10;
 
-  // Word index inside a pair's block
-  parameter int unsigned PAIR_WORD_W = 4;
+  // Word index of an entry: the pair block's words, then the basket block's
+  // words with the top bit set
+  parameter int unsigned PAIR_WORD_W = 5;
   typedef logic [PAIR_WORD_W-1:0] pair_word_t;
-  parameter pair_word_t PW_CTRL = 4'd0;
-  parameter pair_word_t PW_LEGS = 4'd1;
-  parameter pair_word_t PW_BETA = 4'd2;
-  parameter pair_word_t PW_K = 4'd3;
-  parameter pair_word_t PW_THETA = 4'd4;
-  parameter pair_word_t PW_SIZE = 4'd5;
-  parameter pair_word_t PW_HEDGE_TOL = 4'd6;
-  parameter pair_word_t PW_WARM = 4'd7;
-  parameter pair_word_t PW_COOLDOWN = 4'd8;
-  parameter pair_word_t PW_SEED_VAR = 4'd9;
-  parameter pair_word_t PW_BUCKET = 4'd10;
-  parameter pair_word_t PW_GEN = 4'd11;
-  parameter pair_word_t PW_THETA2 = 4'd12;
-  parameter pair_word_t PW_QTY_B = 4'd13;
-  parameter pair_word_t PW_STATE = 4'd14;
+  parameter pair_word_t PW_CTRL = 5'd0;
+  parameter pair_word_t PW_LEGS = 5'd1;
+  parameter pair_word_t PW_BETA = 5'd2;
+  parameter pair_word_t PW_K = 5'd3;
+  parameter pair_word_t PW_THETA = 5'd4;
+  parameter pair_word_t PW_SIZE = 5'd5;
+  parameter pair_word_t PW_HEDGE_TOL = 5'd6;
+  parameter pair_word_t PW_WARM = 5'd7;
+  parameter pair_word_t PW_COOLDOWN = 5'd8;
+  parameter pair_word_t PW_SEED_VAR = 5'd9;
+  parameter pair_word_t PW_BUCKET = 5'd10;
+  parameter pair_word_t PW_GEN = 5'd11;
+  parameter pair_word_t PW_THETA2 = 5'd12;
+  parameter pair_word_t PW_QTY_B = 5'd13;
+  parameter pair_word_t PW_STATE = 5'd14;
+  parameter pair_word_t PW_LEG_C = 5'd16;
+  parameter pair_word_t PW_BETA_C = 5'd17;
+  parameter pair_word_t PW_QTY_C = 5'd18;
 
   // Field positions
   parameter int unsigned STATUS_INIT_DONE = 0;
@@ -149,6 +156,8 @@ package ut_reg_pkg;
   parameter int unsigned POS_WRITE = 31;
   parameter int unsigned BK_STALE = 2;
   parameter int unsigned QTY_B_BETA_NEG = 31;
+  parameter int unsigned LEG_C_BASKET = 16;
+  parameter int unsigned QTY_C_BETA_C_NEG = 31;
   parameter int unsigned STATE_PENDING = 0;
   parameter int unsigned STATE_STRUCT = 1;
   parameter int unsigned MON_CTRL_ENABLE = 0;

@@ -49,6 +49,11 @@ package cfg_model_pkg;
   localparam bit [19:0] R_PAIR_ACT = 'h14000;
   localparam bit [19:0] R_LIM_SHD = 'h18000;
   localparam bit [19:0] R_LIM_ACT = 'h19000;
+  localparam bit [19:0] R_BASKET_SHD = 'h1A000;
+  localparam bit [19:0] R_BASKET_ACT = 'h1B000;
+
+  // Word numbers of the basket window, after the pair window's 16
+  localparam int W_LEG_C = 16, W_BETA_C = 17, W_QTY_C = 18;
 
   localparam int NPAIR = 256;
   localparam int NSLOT = 1024;
@@ -92,6 +97,11 @@ package cfg_model_pkg;
     bit [15:0] th_out2;
     bit [23:0] qty_b;
     bit beta_neg;
+    bit basket;
+    bit [9:0] slot_c;
+    bit [15:0] beta_c;
+    bit [23:0] qty_c;
+    bit beta_c_neg;
   } pair_m;
 
   class cfg_model;
@@ -267,30 +277,36 @@ package cfg_model_pkg;
       foreach (cnt[i]) cnt[i] = 0;
       lost = 0;
       foreach (drop[l, r]) drop[l][r] = 0;
-      cnt_snap = cnt;
+      cnt_snap  = cnt;
       lost_snap = 0;
       drop_snap = drop;
     endfunction
 
     // Derived values from the register document
-    function pair_m derive(pair_m r, pair_m a);
+    function bit [23:0] hedge_qty(bit [23:0] size, bit [15:0] beta);
       longint unsigned prod;
       longint unsigned mag;
-      mag = r.beta[15] ? (65536 - longint'(r.beta)) : longint'(r.beta);
-      prod = longint'(r.size) * mag;
+      mag  = beta[15] ? (65536 - longint'(beta)) : longint'(beta);
+      prod = longint'(size) * mag;
       prod = (prod + 2048) >> 12;
-      r.qty_b = (prod > 'hFFFFFF) ? 24'hFFFFFF : prod[23:0];
+      return (prod > 'hFFFFFF) ? 24'hFFFFFF : prod[23:0];
+    endfunction
+
+    function pair_m derive(pair_m r, pair_m a);
+      r.qty_b = hedge_qty(r.size, r.beta);
+      r.qty_c = hedge_qty(r.size, r.beta_c);
       r.th_in2 = 16'(r.th_in) * 16'(r.th_in);
       r.th_out2 = 16'(r.th_out) * 16'(r.th_out);
       r.beta_neg = r.beta[15];
-      if (r.enable != a.enable || r.slot_a != a.slot_a || r.slot_b != a.slot_b || r.beta != a.beta)
-        r.gen = a.gen + 8'd1;
+      r.beta_c_neg = r.beta_c[15];
+      if (r.enable != a.enable || structural(r, a)) r.gen = a.gen + 8'd1;
       else r.gen = a.gen;
       return r;
     endfunction
 
     function bit structural(pair_m r, pair_m a);
-      return r.slot_a != a.slot_a || r.slot_b != a.slot_b || r.beta != a.beta;
+      return r.slot_a != a.slot_a || r.slot_b != a.slot_b || r.beta != a.beta ||
+          r.basket != a.basket || r.slot_c != a.slot_c || r.beta_c != a.beta_c;
     endfunction
 
     function bit [31:0] pair_word(pair_m r, int w, int p);
@@ -310,6 +326,9 @@ package cfg_model_pkg;
         12: return {r.th_out2, r.th_in2};
         13: return {r.beta_neg, 7'b0, r.qty_b};
         14: return {30'b0, strct[p], pend[p]};
+        W_LEG_C: return {15'b0, r.basket, 6'b0, r.slot_c};
+        W_BETA_C: return {16'b0, r.beta_c};
+        W_QTY_C: return {r.beta_c_neg, 7'b0, r.qty_c};
         default: return 0;
       endcase
     endfunction
@@ -336,6 +355,11 @@ package cfg_model_pkg;
           r.rate  = d[15:0];
           r.burst = d[31:16];
         end
+        W_LEG_C: begin
+          r.slot_c = d[9:0];
+          r.basket = d[16];
+        end
+        W_BETA_C: r.beta_c = d[15:0];
         default: ;
       endcase
       return r;
@@ -368,6 +392,11 @@ package cfg_model_pkg;
       if (a >= R_PAIR_SHD && a < R_LIM_SHD) begin
         if (a[5:2] == 15) return C_ERR;
         ro = (a >= R_PAIR_ACT) || (a[5:2] >= 11);
+        return wr ? C_PAIR_WR : C_PAIR_RD;
+      end
+      if (a >= R_BASKET_SHD && a < R_BASKET_ACT + 'h10 * NPAIR) begin
+        if (a[3:2] == 3) return C_ERR;
+        ro = (a >= R_BASKET_ACT) || (a[3:2] == 2);
         return wr ? C_PAIR_WR : C_PAIR_RD;
       end
       if (a >= R_LIM_SHD && a < R_LIM_ACT + 4 * NSLOT) begin
@@ -467,6 +496,19 @@ package cfg_model_pkg;
       return 0;
     endfunction
 
+    // Entry, word and window of a pair or basket window address
+    function void entry_of(bit [19:0] a, output int p, output int w, output bit active);
+      if (a >= R_BASKET_SHD) begin
+        p = (a >> 4) & 255;
+        w = W_LEG_C + a[3:2];
+        active = a >= R_BASKET_ACT;
+      end else begin
+        p = (a >> 6) & 255;
+        w = a[5:2];
+        active = a >= R_PAIR_ACT;
+      end
+    endfunction
+
     // One completed transfer: returns the read data and pslverr expected
     function void access (bit wr, bit [19:0] a, bit [31:0] d, bit [3:0] strb, output bit [31:0] rd,
                           output bit err, output cls_e cls);
@@ -481,13 +523,17 @@ package cfg_model_pkg;
       end
       case (cls)
         C_PAIR_RD: begin
-          int p = (a >> 6) & 255;
-          rd = pair_word((a >= R_PAIR_ACT) ? act[p] : pair_view(p), a[5:2], p);
+          int p, w;
+          bit active;
+          entry_of(a, p, w, active);
+          rd = pair_word(active ? act[p] : pair_view(p), w, p);
         end
         C_PAIR_WR: begin
-          int p = (a >> 6) & 255;
+          int p, w;
+          bit active;
           pair_m r;
-          r = pair_set(pair_view(p), a[5:2], d);
+          entry_of(a, p, w, active);
+          r = pair_set(pair_view(p), w, d);
           r = derive(r, act[p]);
           shd[p] = r;
           pend[p] = 1;

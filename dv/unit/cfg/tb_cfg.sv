@@ -454,12 +454,15 @@ module tb_cfg;
   // Stage read ports, counters, interrupts and unbanked outputs
   // ---------------------------------------------------------------------------
   bit stage_reads_on = 0;
+  int focus_pair = -1;
+  int focus_slot[NUM_LEGS] = '{-1, -1, -1};
   bit stats_on = 0;
   bit irq_events_on = 0;
   bit [4:0] exp_valid;
   bit exp_lim_valid;
   pair_m exp_pair[5];
   bit [31:0] exp_lim[NUM_LEGS];
+  int lim_c_distinct = 0;
   bit kill_prev;
   bit [255:0] drain_seen;
   int kill_set_seen, kill_clr_seen;
@@ -472,16 +475,19 @@ module tb_cfg;
     case (t)
       0:
       return leg_rd_data.enable == e.enable && leg_rd_data.slot_a == e.slot_a &&
-          leg_rd_data.slot_b == e.slot_b;
+          leg_rd_data.slot_b == e.slot_b && leg_rd_data.basket == e.basket &&
+          leg_rd_data.slot_c == e.slot_c;
       1:
       return est_rd_data.beta == e.beta && est_rd_data.k == e.k &&
           est_rd_data.seed_var == e.seed && est_rd_data.warm_len == e.warm &&
-          est_rd_data.gen == e.gen;
+          est_rd_data.gen == e.gen && est_rd_data.basket == e.basket &&
+          est_rd_data.beta_c == e.beta_c;
       2: return cmp_rd_data.theta_in2 == e.th_in2 && cmp_rd_data.theta_out2 == e.th_out2;
       3:
       return fsm_rd_data.qty_a == e.size && fsm_rd_data.qty_b == e.qty_b &&
           fsm_rd_data.beta_neg == e.beta_neg && fsm_rd_data.hedge_tol == e.hedge &&
-          fsm_rd_data.cooldown == e.cool;
+          fsm_rd_data.cooldown == e.cool && fsm_rd_data.basket == e.basket &&
+          fsm_rd_data.qty_c == e.qty_c && fsm_rd_data.beta_c_neg == e.beta_c_neg;
       default: return bkt_rd_data.rate == e.rate && bkt_rd_data.burst == e.burst;
     endcase
   endfunction
@@ -525,6 +531,7 @@ module tb_cfg;
         check(lim_rd_data[0] == exp_lim[0], "limit read data, leg a");
         check(lim_rd_data[1] == exp_lim[1], "limit read data, leg b");
         check(lim_rd_data[2] == exp_lim[2], "limit read data, leg c");
+        if (exp_lim[2] != exp_lim[0] && exp_lim[2] != exp_lim[1]) lim_c_distinct++;
       end
 
       // Stage reads issued this cycle see the bank active now
@@ -622,19 +629,20 @@ module tb_cfg;
     m.kill = kill;
     m.gross = gross;
     m.drained = drained;
-    leg_rd_en = stage_reads_on && $urandom_range(1);
-    est_rd_en = stage_reads_on && $urandom_range(1);
-    cmp_rd_en = stage_reads_on && $urandom_range(1);
-    fsm_rd_en = stage_reads_on && $urandom_range(1);
-    bkt_rd_en = stage_reads_on && $urandom_range(1);
-    lim_rd_en = stage_reads_on && $urandom_range(1);
+    leg_rd_en = stage_reads_on && (focus_pair >= 0 || $urandom_range(1));
+    est_rd_en = stage_reads_on && (focus_pair >= 0 || $urandom_range(1));
+    cmp_rd_en = stage_reads_on && (focus_pair >= 0 || $urandom_range(1));
+    fsm_rd_en = stage_reads_on && (focus_pair >= 0 || $urandom_range(1));
+    bkt_rd_en = stage_reads_on && (focus_pair >= 0 || $urandom_range(1));
+    lim_rd_en = stage_reads_on && (focus_slot[0] >= 0 || $urandom_range(1));
     leg_rd_pair = pick_pair();
     est_rd_pair = pick_pair();
     cmp_rd_pair = pick_pair();
     fsm_rd_pair = pick_pair();
     bkt_rd_pair = pick_pair();
     for (int l = 0; l < NUM_LEGS; l++) begin
-      lim_rd_slot[l] = $urandom_range(3) == 0 ? slot_t'($urandom) : slot_t'($urandom_range(7));
+      if (focus_slot[l] >= 0) lim_rd_slot[l] = slot_t'(focus_slot[l]);
+      else lim_rd_slot[l] = $urandom_range(3) == 0 ? slot_t'($urandom) : slot_t'($urandom_range(7));
     end
     if (stats_on) begin
       stat = {$urandom, $urandom} & {$urandom, $urandom};
@@ -659,8 +667,11 @@ module tb_cfg;
     irq_in[M_IRQ_DRAINED] = 0;
   end
 
-  // Stage reads favour the first few pairs, which the tests write
+  // Stage reads favour the first few pairs, which the tests write, or stay
+  // on one pair while a test watches it
+
   function automatic pair_t pick_pair();
+    if (focus_pair >= 0) return pair_t'(focus_pair);
     return $urandom_range(3) == 0 ? pair_t'($urandom) : pair_t'($urandom_range(7));
   endfunction
 
@@ -716,6 +727,21 @@ module tb_cfg;
     end
   endtask
 
+  function automatic bit [19:0] basket_addr(int p, int w, bit active = 0);
+    return (active ? R_BASKET_ACT : R_BASKET_SHD) + 20'(p * 'h10 + w * 4);
+  endfunction
+
+  // Both windows of an entry, with its generation and flags
+  task automatic read_basket_all(int p);
+    for (int w = 0; w < 3; w++) begin
+      rd(basket_addr(p, w));
+      rd(basket_addr(p, w, 1));
+    end
+    rd(pair_addr(p, 11));
+    rd(pair_addr(p, 11, 1));
+    rd(pair_addr(p, 14));
+  endtask
+
   task automatic set_drained_all(bit v);
     @(negedge clk);
     drained = v ? '1 : '0;
@@ -755,6 +781,7 @@ module tb_cfg;
     for (int l = 0; l < 2; l++) for (int off = 0; off < 'h40; off += 4) rd(R_LINE + l * 'h40 + off);
     for (int w = 0; w < 8; w++) rd(R_DRAIN_REQ + 4 * w);
     for (int p = 0; p < 4; p++) read_pair_all(p * 85);
+    for (int p = 0; p < 4; p++) read_basket_all(p * 85);
     rd(R_LIM_SHD + 4 * 1023);
     rd(R_LIM_ACT);
     for (int i = 0; i < NSTAT; i++) rd(R_CNT + 8 * i);
@@ -808,7 +835,9 @@ module tb_cfg;
         'h1500,
         R_PAIR_SHD + 'h3C,
         R_PAIR_ACT + 'h7C,
-        'h1A000,
+        'h1A00C,
+        'h1B0FC,
+        'h1C000,
         'hFFFFC,
         'h0C8,
         'h0EC,
@@ -854,6 +883,11 @@ module tb_cfg;
     wr(R_LIM_ACT + 8, 1);
     wr(R_LIM_ACT, 1);
     wr(R_LIM_ACT + 4 * 1023, 1);
+    wr(basket_addr(2, 0, 1), 1);
+    wr(basket_addr(255, 1, 1), 1);
+    wr(basket_addr(2, 2), 1);
+    wr(basket_addr(2, 3), 1);
+    rd(basket_addr(2, 3, 1));
     wr(R_PAIR_ACT, 1);
     wr(R_PAIR_ACT + 'h3FF8, 1);
     wr(R_RISK_ACT + 12, 1);
@@ -865,6 +899,11 @@ module tb_cfg;
     // Byte strobes
     apb(1, R_GAP, 7, 4'h3, data);
     apb(1, pair_addr(1, 5), 7, 4'h0, data);
+    apb(1, basket_addr(1, 0), 32'h1_0005, 4'h7, data);
+    apb(1, basket_addr(1, 1), 7, 4'hE, data);
+    // K's range does not apply to the basket word at the same offset
+    wr(basket_addr(1, 3), 1);
+    read_basket_all(1);
     // Illegal field values
     wr(pair_addr(1, 3), 1);
     wr(pair_addr(1, 3), 17);
@@ -884,10 +923,17 @@ module tb_cfg;
       int w = $urandom_range(10);
       wr(pair_addr(p, w), rand_pair_value(w));
       rd(pair_addr(p, $urandom_range(14), $urandom_range(1)));
+      if ($urandom_range(3) == 0) begin
+        w = $urandom_range(1);
+        wr(basket_addr(p, w), $urandom);
+        rd(basket_addr(p, $urandom_range(2), $urandom_range(1)));
+      end
     end
     for (int p = 0; p < 8; p++) read_pair_all(p);
+    for (int p = 0; p < 8; p++) read_basket_all(p);
     commit(16'h0011);
     for (int p = 0; p < 8; p++) read_pair_all(p);
+    for (int p = 0; p < 8; p++) read_basket_all(p);
     rd(R_EPOCH);
     rd(R_COMMIT);
     rd(R_COMMIT_STATUS);
@@ -947,6 +993,10 @@ module tb_cfg;
     for (int r = 0; r < 6; r++) begin
       for (int i = 0; i < 12; i++)
       wr(pair_addr($urandom_range(7), $urandom_range(10)), rand_pair_value(3));
+      for (int i = 0; i < 4; i++) begin
+        int w = $urandom_range(1);
+        wr(basket_addr($urandom_range(7), w), $urandom);
+      end
       for (int i = 0; i < 4; i++) wr(R_LIM_SHD + 4 * $urandom_range(7), $urandom);
       wr(R_RISK_SHD + 4 * $urandom_range(3), $urandom);
       wr(R_COMMIT, 16'h0200 + r);
@@ -1014,7 +1064,8 @@ module tb_cfg;
           end
           begin
             wr(pair_addr($urandom_range(7), 9), $urandom);
-            check(last_done_cycle > last_cycle && last_cycle != 0, "pair write held until the last pulse");
+            check(last_done_cycle > last_cycle && last_cycle != 0,
+                  "pair write held until the last pulse");
             wr(R_LIM_SHD + 4 * $urandom_range(7), $urandom);
           end
         join
@@ -1036,8 +1087,8 @@ module tb_cfg;
       bit [31:0] band_old;
       bit [31:0] band_new;
       epoch_t epoch_old;
-      band_old = risk_gcfg.band;
-      band_new = ~band_old;
+      band_old  = risk_gcfg.band;
+      band_new  = ~band_old;
       epoch_old = u_dut.epoch;
       wr(R_RISK_SHD, band_new);
       wr(R_COMMIT, 16'h0900 + r);
@@ -1161,6 +1212,248 @@ module tb_cfg;
     wr(pair_addr(3, 1), 32'h0022_0011);
     rd(pair_addr(3, 14));
     rd(pair_addr(3, 11));
+  endtask
+
+  // A read whose data the test itself looks at, besides the model's check
+  task automatic rd_value(input bit [19:0] a, output bit [31:0] data);
+    apb(0, a, 0, 4'hF, data);
+  endtask
+
+  // Leg c's derived words, and the generation and structural flag that each
+  // basket field moves on its own
+  task automatic test_basket_derived();
+    bit [31:0] betas[] = '{
+        0,
+        1,
+        4096,
+        32'hF000,
+        32'h8000,
+        32'h7FFF,
+        32'hFFFF,
+        2048,
+        6144,
+        32'hE000
+    };
+    bit [31:0] sizes[] = '{0, 1, 100, 24'hFFFFFF, 24'h800000, 3};
+    bit [31:0] data;
+    bit [31:0] leg_c;
+    bit [31:0] beta_c;
+    set_drained_all(1);
+    foreach (betas[i]) begin
+      wr(basket_addr(6, 1), betas[i]);
+      wr(pair_addr(6, 2), betas[betas.size()-1-i]);
+      foreach (sizes[j]) begin
+        wr(pair_addr(6, 5), sizes[j]);
+        rd(basket_addr(6, 2));
+        rd(pair_addr(6, 13));
+      end
+      rd(pair_addr(6, 11));
+      rd(pair_addr(6, 14));
+    end
+    wr(basket_addr(6, 0), 32'h0001_0123);
+    commit(16'h0420);
+    read_basket_all(6);
+    leg_c  = m.pair_word(m.act[6], W_LEG_C, 6);
+    beta_c = m.pair_word(m.act[6], W_BETA_C, 6);
+    for (int f = 0; f < 3; f++) begin
+      case (f)
+        0: wr(basket_addr(6, 0), leg_c ^ 32'h0001_0000);
+        1: wr(basket_addr(6, 0), leg_c ^ 32'h0000_0200);
+        default: wr(basket_addr(6, 1), beta_c ^ 32'h0000_0001);
+      endcase
+      rd(pair_addr(6, 11));
+      rd_value(pair_addr(6, 14), data);
+      check(data == 32'h3, $sformatf("basket field %0d is structural", f));
+      wr(basket_addr(6, 0), leg_c);
+      wr(basket_addr(6, 1), beta_c);
+      rd(pair_addr(6, 11));
+      rd_value(pair_addr(6, 14), data);
+      check(data == 32'h1, $sformatf("basket field %0d put back clears STRUCT", f));
+    end
+    // A size change alone is not structural but moves QTY_C
+    wr(pair_addr(6, 5), 4000);
+    read_basket_all(6);
+    commit(16'h0421);
+    read_basket_all(6);
+  endtask
+
+  // The first write after a commit copies the whole entry, basket fields
+  // included, whichever window it goes to
+  task automatic test_basket_copy();
+    bit [31:0] data;
+    set_drained_all(1);
+    wr(basket_addr(4, 0), 32'h0001_0155);
+    wr(basket_addr(4, 1), 32'h0000_E800);
+    wr(pair_addr(4, 5), 1000);
+    wr(pair_addr(4, 1), 32'h0002_0001);
+    commit(16'h0430);
+    wr(pair_addr(4, 8), 55);
+    read_basket_all(4);
+    rd_value(basket_addr(4, 0), data);
+    check(data == 32'h0001_0155, "pair window write copied LEG_C");
+    rd_value(basket_addr(4, 1), data);
+    check(data == 32'h0000_E800, "pair window write copied BETA_C");
+    commit(16'h0431);
+    wr(basket_addr(4, 1), 32'h0000_1800);
+    read_pair_all(4);
+    read_basket_all(4);
+    rd_value(pair_addr(4, 5), data);
+    check(data == 1000, "basket window write copied SIZE");
+    commit(16'h0432);
+    read_pair_all(4);
+    read_basket_all(4);
+    // Later writes to a pending entry keep its pending fields in both windows
+    wr(basket_addr(4, 0), 32'h0000_0155);
+    wr(pair_addr(4, 2), 32'h0000_2000);
+    wr(basket_addr(4, 1), 32'h0000_F000);
+    wr(pair_addr(4, 5), 77);
+    read_pair_all(4);
+    read_basket_all(4);
+    commit(16'h0433);
+    read_pair_all(4);
+    read_basket_all(4);
+  endtask
+
+  // A structural basket change on an undrained pair refuses the whole
+  // commit, and the same change goes through once the pair is drained
+  task automatic test_basket_refused();
+    bit [31:0] leg_c;
+    bit [31:0] beta_c;
+    set_drained_all(0);
+    wr(pair_addr(3, 5), 500);
+    commit(16'h0440);
+    rd(R_COMMIT_STATUS);
+    read_basket_all(3);
+    leg_c  = m.pair_word(m.act[3], W_LEG_C, 3);
+    beta_c = m.pair_word(m.act[3], W_BETA_C, 3);
+    for (int f = 0; f < 3; f++) begin
+      case (f)
+        0: wr(basket_addr(3, 0), leg_c ^ 32'h0001_0000);
+        1: wr(basket_addr(3, 0), leg_c ^ 32'h0000_0011);
+        default: wr(basket_addr(3, 1), beta_c ^ 32'h0000_8000);
+      endcase
+      wr(pair_addr(2, 8), $urandom);
+      wr(R_LIM_SHD + 4 * 9, $urandom);
+      wr(R_COMMIT, 16'h0441 + f);
+      check(!m.busy && m.refused, $sformatf("basket field %0d change refused", f));
+      rd(R_COMMIT_STATUS);
+      rd(R_EPOCH);
+      read_basket_all(3);
+      rd(pair_addr(2, 8));
+      rd(pair_addr(2, 8, 1));
+      rd(R_LIM_SHD + 4 * 9);
+      rd(R_LIM_ACT + 4 * 9);
+      wr(basket_addr(3, 0), leg_c);
+      wr(basket_addr(3, 1), beta_c);
+      read_basket_all(3);
+    end
+    // Nothing structural is left, so the next commit goes through undrained
+    commit(16'h0444);
+    rd(R_COMMIT_STATUS);
+    read_basket_all(3);
+    rd(pair_addr(2, 8, 1));
+    // Pair 3 turns into a basket once drained
+    wr(basket_addr(3, 0), 32'h0001_0033);
+    wr(basket_addr(3, 1), 32'h0000_F000);
+    wr(R_COMMIT, 16'h0445);
+    rd(R_COMMIT_STATUS);
+    @(negedge clk);
+    drained[3] = 1;
+    commit(16'h0446);
+    check(!m.refused, "drained basket change accepted");
+    rd(R_COMMIT_STATUS);
+    rd(R_EPOCH);
+    read_basket_all(3);
+    rd(R_CNT + 8 * M_ST_COMMITS_REFUSED);
+    wr(R_IRQ_STATUS, 32'h7FF);
+  endtask
+
+  // Leg c's fields switch in each table at that table's own pulse, together
+  // with the pair fields of the same entry
+  task automatic test_basket_flip();
+    pair_m old_e;
+    pair_m new_e;
+    set_drained_all(1);
+    wr(basket_addr(5, 0), 32'h0001_02AA);
+    wr(basket_addr(5, 1), 32'h0000_9000);
+    wr(pair_addr(5, 1), 32'h0004_0003);
+    wr(pair_addr(5, 5), 300);
+    commit(16'h0450);
+    old_e = m.act[5];
+    auto_commit = 0;
+    focus_pair = 5;
+    wr(basket_addr(5, 0), 32'h0000_0111);
+    wr(basket_addr(5, 1), 32'h0000_0800);
+    wr(pair_addr(5, 1), 32'h0006_0005);
+    wr(pair_addr(5, 5), 301);
+    new_e = m.shd[5];
+    check(
+        new_e.basket != old_e.basket && new_e.slot_c != old_e.slot_c &&
+            new_e.beta_c != old_e.beta_c && new_e.qty_c != old_e.qty_c &&
+            new_e.beta_c_neg != old_e.beta_c_neg,
+        "every basket field changes");
+    wr(R_COMMIT, 16'h0451);
+    ack_commit();
+    for (int t = 0; t <= 6; t++) begin
+      pair_m leg_e;
+      pair_m est_e;
+      pair_m fsm_e;
+      repeat (3) @(negedge clk);
+      leg_e = (t > 0) ? new_e : old_e;
+      est_e = (t > 1) ? new_e : old_e;
+      fsm_e = (t > 3) ? new_e : old_e;
+      check(
+          leg_rd_data.basket == leg_e.basket && leg_rd_data.slot_c == leg_e.slot_c &&
+              leg_rd_data.slot_b == leg_e.slot_b,
+          $sformatf("leg table before pulse %0d", t));
+      check(
+          est_rd_data.basket == est_e.basket && est_rd_data.beta_c == est_e.beta_c &&
+              est_rd_data.gen == est_e.gen,
+          $sformatf("estimator table before pulse %0d", t));
+      check(
+          fsm_rd_data.basket == fsm_e.basket && fsm_rd_data.qty_c == fsm_e.qty_c &&
+              fsm_rd_data.beta_c_neg == fsm_e.beta_c_neg && fsm_rd_data.qty_a == fsm_e.size,
+          $sformatf("pair FSM table before pulse %0d", t));
+      if (t < 6) pulse_stage(t);
+    end
+    focus_pair  = -1;
+    auto_commit = 1;
+    read_basket_all(5);
+  endtask
+
+  // The limit table's third read port: each port on its own slot, all three
+  // on one slot, and leg c's port across a commit
+  task automatic test_basket_limits();
+    bit [31:0] lims[3];
+    int slots[3][3] = '{'{10, 11, 12}, '{12, 12, 12}, '{11, 12, 10}};
+    for (int l = 0; l < 3; l++) begin
+      lims[l] = $urandom;
+      wr(R_LIM_SHD + 4 * (10 + l), lims[l]);
+    end
+    commit(16'h0460);
+    foreach (slots[i]) begin
+      for (int l = 0; l < 3; l++) focus_slot[l] = slots[i][l];
+      repeat (3) @(negedge clk);
+      for (int l = 0; l < 3; l++) begin
+        check(lim_rd_data[l] == lims[slots[i][l]-10], $sformatf(
+              "limit port %0d on slot %0d", l, slots[i][l]));
+      end
+    end
+    auto_commit = 0;
+    focus_slot  = '{10, 11, 12};
+    wr(R_LIM_SHD + 4 * 12, ~lims[2]);
+    wr(R_COMMIT, 16'h0461);
+    ack_commit();
+    for (int t = 0; t < 6; t++) begin
+      repeat (3) @(negedge clk);
+      check(lim_rd_data[2] == ((t > 4) ? ~lims[2] : lims[2]), $sformatf(
+            "leg c limit before pulse %0d", t));
+      pulse_stage(t);
+    end
+    repeat (3) @(negedge clk);
+    check(lim_rd_data[2] == ~lims[2] && lim_rd_data[0] == lims[0], "limits after the commit");
+    focus_slot  = '{-1, -1, -1};
+    auto_commit = 1;
   endtask
 
   task automatic test_drain();
@@ -1372,6 +1665,9 @@ module tb_cfg;
     auto_commit = 0;
     set_drained_all(1);
     wr(pair_addr(1, 0), 1);
+    wr(basket_addr(1, 0), 32'h0001_0123);
+    wr(basket_addr(1, 1), 32'h0000_9000);
+    wr(basket_addr(2, 0), 32'h0001_0007);
     for (int st = 0; st < NSTAGE; st++) begin
       wr(R_MON_MAP + 4 * st, $urandom);
       wr(R_MON_WIN + 4 * st, $urandom);
@@ -1396,6 +1692,8 @@ module tb_cfg;
     repeat (2) @(negedge clk);
     stage_reads_on = 1;
     read_pair_all(1);
+    read_basket_all(1);
+    read_basket_all(2);
     rd(R_EPOCH);
     rd(R_COMMIT_STATUS);
     rd(R_STATUS);
@@ -1450,9 +1748,11 @@ module tb_cfg;
   // Monitor and log registers, the shared 64-bit read rule and the clear strobe
   task automatic test_monitor_regs();
     bit [31:0] data;
-    bit [19:0] lows[] = '{R_MON_TS_PREV, R_MON_TS_EVENT, R_MON_NOW, R_CNT + 8 * 39, R_LOST};
+    bit [19:0] lows [] = '{R_MON_TS_PREV, R_MON_TS_EVENT, R_MON_NOW, R_CNT + 8 * 39, R_LOST};
     for (int i = 0; i < 300; i++) begin
-      case ($urandom_range(7))
+      case ($urandom_range(
+          7
+      ))
         0: wr(R_MON_CTRL, $urandom);
         1: wr(R_MON_MAP + 4 * $urandom_range(NSTAGE - 1), $urandom);
         2: wr(R_MON_WIN + 4 * $urandom_range(NSTAGE - 1), $urandom);
@@ -1464,10 +1764,10 @@ module tb_cfg;
     // A low read latches the high word of the same cycle, and any high read
     // returns it, however late and whichever 64-bit register it names
     for (int i = 0; i < 60; i++) begin
-      rd(lows[$urandom_range(lows.size() - 1)]);
+      rd(lows[$urandom_range(lows.size()-1)]);
       repeat ($urandom_range(9)) @(negedge clk);
       if ($urandom_range(1)) rd(R_MON_CAUSE);
-      rd(lows[$urandom_range(lows.size() - 1)] + 4);
+      rd(lows[$urandom_range(lows.size()-1)] + 4);
     end
     for (int i = 0; i < 20; i++) begin
       apb(0, R_MON_NOW, 0, 4'hF, data, 1);
@@ -1545,7 +1845,13 @@ module tb_cfg;
   endtask
 
   task automatic test_counter_carry();
-    bit [19:0] addrs[] = '{R_CNT, R_CNT + 8 * 21, R_CNT + 8 * 42, R_DROP + 8 * 3, R_DROP + 'h80 + 8 * 15};
+    bit [19:0] addrs[] = '{
+        R_CNT,
+        R_CNT + 8 * 21,
+        R_CNT + 8 * 42,
+        R_DROP + 8 * 3,
+        R_DROP + 'h80 + 8 * 15
+    };
     int crossed[5] = '{default: 0};
     for (int r = 0; r < 30; r++) begin
       preload_high = r % 3 == 0 ? 32'hFFFF_FFFF : $urandom;
@@ -1554,7 +1860,7 @@ module tb_cfg;
       preload_counters();
       stats_on = 1;
       for (int i = 0; i < 8; i++) begin
-        bit [19:0] a = addrs[$urandom_range(addrs.size() - 1)];
+        bit [19:0] a = addrs[$urandom_range(addrs.size()-1)];
         rd(a);
         rd(a + 4);
       end
@@ -1570,7 +1876,8 @@ module tb_cfg;
       if (m.drop[0][3][31:0] < preload_low) crossed[3]++;
       if (m.drop[1][15][31:0] < preload_low) crossed[4]++;
     end
-    foreach (crossed[i]) check(crossed[i] > 0, $sformatf("counter 0x%05h crossed its carry", addrs[i]));
+    foreach (crossed[i])
+      check(crossed[i] > 0, $sformatf("counter 0x%05h crossed its carry", addrs[i]));
   endtask
 
   // Events 39 to 42 alone, then every counter
@@ -1593,10 +1900,15 @@ module tb_cfg;
   task automatic test_random(int n);
     set_drained_all(1);
     for (int i = 0; i < n; i++) begin
-      int kind = $urandom_range(9);
+      int kind = $urandom_range(11);
       int p = $urandom_range(7);
       case (kind)
         0, 1, 2: wr(pair_addr(p, $urandom_range(10)), rand_pair_value(3));
+        10: begin
+          int w = $urandom_range(1);
+          wr(basket_addr(p, w), $urandom);
+        end
+        11: rd(basket_addr(p, $urandom_range(3), $urandom_range(1)));
         3: rd(pair_addr(p, $urandom_range(14), $urandom_range(1)));
         4: wr(R_LIM_SHD + 4 * $urandom_range(7), $urandom);
         5: rd(R_LIM_SHD + 4 * $urandom_range(7) + ($urandom_range(1) ? 'h1000 : 0));
@@ -1649,6 +1961,11 @@ module tb_cfg;
     test_global_flip();
     test_holdoff();
     test_refused();
+    test_basket_derived();
+    test_basket_copy();
+    test_basket_refused();
+    test_basket_flip();
+    test_basket_limits();
     test_drain();
     test_counters();
     test_new_counters();
@@ -1660,6 +1977,8 @@ module tb_cfg;
     test_reset_mid_commit();
     test_random(600);
     repeat (5) @(negedge clk);
+    check(lim_c_distinct > 100, $sformatf(
+          "leg c limit reads that differ from legs a and b: %0d", lim_c_distinct));
     $display("%0d passed, %0d failed", passed, failed);
     if (failed > 0) $fatal(1, "tb_cfg failed");
     $finish;
