@@ -3,10 +3,10 @@ Instrument lookup and book
 
 The lookup turns the 32-bit instrument ID of every message into a book slot
 (0 to 1023). The book keeps the top of book per slot, marks instruments
-stale, and fans each BBO out to up to four pairs as a stream of pair
-updates for the estimator. Both units follow the message stream token by
-token. They never stall it, and software commands only take cycles that the
-stream does not need.
+stale, and fans each BBO out to up to four pair-table entries (pairs and
+baskets) as a stream of pair updates for the estimator. Both units follow
+the message stream token by token. They never stall it, and software
+commands only take cycles that the stream does not need.
 
 Instrument lookup
 -----------------
@@ -313,28 +313,53 @@ until a good status message opens it.
 Fan-out
 -------
 
-The fan-out table lists up to four pairs per slot. At the lookup result of
-a BBO that hit, the book reads the slot's fan-out word. In the next cycles
-it reads the leg table (``o_leg_rd_en``, one valid lane a cycle, in lane
-order) and checks each lane as its leg entry returns. A lane goes forward
-only if the pair is enabled and the slot is ``slot_a`` or ``slot_b``.
-``leg_b`` is set when the slot is not ``slot_a`` but is ``slot_b``.
+The fan-out table lists up to four pair-table entries per slot, pairs and
+baskets alike. A lane names the entry only, not the leg. At the lookup
+result of a BBO that hit, the book reads the slot's fan-out word. In the
+next cycles it reads the leg table (``o_leg_rd_en``, one valid lane a
+cycle, in lane order) and checks each lane as its leg entry returns.
 
-``tradable`` is set when the updated slot is open (``TRD_OPEN``) and the
-pair's other leg is open and not stale, judged on the book after this message and before
-any later token. A pair whose two legs are the same slot is judged on that
-slot alone. The other leg is judged from its usable flag, which the book
-keeps equal to "open and not stale" for every slot. Both legs' flags are
-read straight from the leg entry while the compares pick which one is the
-other, because the leg entry comes from a RAM read late in the cycle and the
-check feeds the pair stream's output register in the same cycle.
+The slot is compared with every leg slot of the entry: ``slot_a``,
+``slot_b`` and, when ``basket`` is set, ``slot_c``. Leg c of a pair is not
+looked at, whatever ``slot_c`` holds. The compares give the leg mask, one
+bit a leg (bit 0 is leg a, bit 2 leg c). A lane goes forward only if the
+entry is enabled and the mask is not empty, and it becomes one update that
+carries the mask in ``leg_mask``. Legs that share an instrument therefore
+take the new quote together in one update and never leave the entry half
+updated. As an example, a basket with legs a and c on X and leg b on Y gets
+one update with mask ``101`` from a BBO on X and one with mask ``010`` from
+a BBO on Y. A pair whose two legs are the same slot keeps the mask of the
+first release, ``001`` (leg a alone), so a two-leg entry sends exactly what
+it did before baskets.
+
+``tradable`` is set when every leg of the entry is open (``TRD_OPEN``) and
+not stale, judged on the book after this message and before any later
+token. A leg on the updated slot is judged on that slot's trading status
+alone, because the valid BBO has just made it fresh and its stale flag is
+written a cycle later. Every other leg is judged from its usable flag,
+which the book keeps equal to "open and not stale" for every slot. Leg c
+counts only in a basket. The flags of leg c are the flags of its slot, so
+it turns stale and comes back under the same rules as legs a and b: after
+reset, at a loss, at an invalid BBO and in a frame with a bad verdict.
+
+The leg entry comes from a RAM read late in the cycle, and the check feeds
+the pair stream's output register in the same cycle. The three usable
+flags are therefore read from the flop vector straight with the three leg
+slots of the entry, in parallel with the compares, and the mask then
+decides which legs need their flag. Leg c only adds a third multiplexer
+beside those of legs a and b, so the check keeps its depth and adds no
+cycle.
 
 Software writes one lane at a time (``i_fo_wr_valid``). The book reads the
 word, changes the lane and writes it back in cycles the main path does not
-need, then pulses ``o_fo_wr_done``. A pair's fan-out entries must be written
-while the pair is disabled. Enabling a pair clears its estimator leg state,
-so no price from before the change is used, and the leg check above keeps
-an outdated entry harmless.
+need, then pulses ``o_fo_wr_done``. An entry's fan-out lanes must be
+written while the entry is disabled, and an entry is listed once on each
+slot it has a leg on. Enabling an entry clears its estimator leg state, so
+no price from before the change is used, and the leg check above keeps an
+outdated lane harmless. A basket turned into a pair by a commit keeps its
+lane on the old leg c's slot, which then fails the check, and a pair turned
+back into a basket uses the lane again from the first message after the
+commit.
 
 Pair-update stream
 ------------------
@@ -343,11 +368,14 @@ The lanes of a message that passed the check leave on ``o_pupd`` as
 ``PK_UPD`` records, in lane order, one a cycle. The first goes in the
 cycle the ask price arrives if its leg entry is there, else in the cycle
 the entry returns. Each record carries the quote of the updated slot, the
-pair's two legs as the leg entry gave them (``slot[0]`` is ``slot_a`` and
-``slot[1]`` is ``slot_b``), the book's epoch at the message (commits only
-come between messages), and the trace (packet sequence, message index,
-frame ID, message tag, lane). The estimator passes the legs on, so the
-tables keyed by instrument can be read ahead of the signal further down.
+leg mask, the entry's legs as the leg entry gave them (``slot[0]`` is
+``slot_a``, ``slot[1]`` is ``slot_b`` and ``slot[2]`` is ``slot_c`` in a
+basket and zero in a pair), ``tradable``, the book's epoch at the message
+(commits only come between messages), and the trace (packet sequence,
+message index, frame ID, message tag, lane). The estimator passes the legs
+on, so the tables keyed by instrument can be read ahead of the signal
+further down. A basket's update takes the same cycle and the same credit
+as a pair's, so the timing below holds for any mix of entries.
 
 Every ``TOK_FRAME_END`` adds a ``PK_FRAME_END`` with ``fend = {good,
 verdict}`` and the epoch in force, and every ``TOK_COMMIT`` a ``PK_COMMIT``
@@ -683,18 +711,44 @@ found 117 held tags handed out again (run by hand with the port added and
 not used). Both testbenches also check, through the RAM models, that the
 walks leave no valid lookup entry and no non-zero book or fan-out word.
 
+The basket tests set up small leg tables of their own.
+``test_basket_legs`` updates a basket on each of its legs while the other
+legs are stale and then fresh, gives a pair a ``slot_c`` on a traded slot
+with a fan-out lane there, and turns a basket into a pair and a pair into a
+basket by a commit between two messages of a frame and back by a commit
+right behind a frame end. ``test_basket_same_inst`` has baskets with legs a
+and c, a and b, b and c and all three legs on one instrument, next to a
+pair on one slot, with the shared instrument made stale and then halted.
+``test_basket_leg_c_flags`` makes leg c stale after reset, by an invalid
+BBO, by a loss and by a bad frame, and not open by a halt, an auction, an
+undefined code and a halt inside a bad frame. ``test_basket_shared_lanes``
+puts one instrument in two pairs and two baskets, as leg a, b, b and c, and
+runs it at line rate with the latency of every update checked. The
+line-rate and random tests then run a second time on a mixed table in
+which every used instrument is a leg of four entries (48 pairs and 36
+baskets), and at half of its commits the random run turns three random
+entries from basket to pair or back. The testbench counts basket updates
+by mask and the basket updates that leg c alone holds back, and fails
+unless every basket mask, both pair masks and both leg-c cases were seen.
+
 .. list-table::
    :header-rows: 1
 
    * - result (``make unit-book``)
      - value
    * - checks passed
-     - 123,485 with the default ``SIM_SEED=1``, 122,616 with 2 and 121,633
+     - 185,646 with the default ``SIM_SEED=1``, 185,958 with 2 and 186,265
        with 3, none failed (the rows below are for seed 1)
    * - stage events checked
-     - 17,691
+     - 27,332
    * - records checked with their strobes (updates, commits)
-     - 8,307 (7,943, 109)
+     - 12,465 (11,816, 195)
+   * - pair updates by leg mask (a, b)
+     - 4,827, 4,944
+   * - basket updates by leg mask (a, b, c, ab, ac, bc, abc)
+     - 541, 768, 521, 9, 188, 12, 6
+   * - basket updates held back by leg c alone (stale, not open)
+     - 50, 18
    * - most credits in use at once
      - 3 of 3
    * - tags skipped in ``test_tag_hold``
@@ -703,6 +757,12 @@ walks leave no valid lookup entry and no non-zero book or fan-out word.
 Limits
 ------
 
+* A pair whose two legs are one slot updates leg a alone, as before
+  baskets, while a basket with two legs on one slot updates both. The rules
+  differ so that a two-leg entry sends exactly what it always has.
+* The book does not compare the lanes of a fan-out word with each other. An
+  entry listed twice on one slot gets two updates from each BBO there, so
+  software must list an entry once on each slot.
 * ``BOOK`` is raised four cycles after the ask price because the fourth
   lane resolves three cycles after it. That holds because the lookup result
   comes at least two cycles before the ask price, which an assertion checks.
