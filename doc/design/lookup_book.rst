@@ -328,9 +328,9 @@ carries the mask in ``leg_mask``. Legs that share an instrument therefore
 take the new quote together in one update and never leave the entry half
 updated. As an example, a basket with legs a and c on X and leg b on Y gets
 one update with mask ``101`` from a BBO on X and one with mask ``010`` from
-a BBO on Y. A pair whose two legs are the same slot keeps the mask of the
-first release, ``001`` (leg a alone), so a two-leg entry sends exactly what
-it did before baskets.
+a BBO on Y. A pair whose two legs are the same slot keeps the mask it had
+before baskets, ``001`` (leg a alone), so a two-leg entry sends exactly
+what it always did.
 
 ``tradable`` is set when every leg of the entry is open (``TRD_OPEN``) and
 not stale, judged on the book after this message and before any later
@@ -345,10 +345,16 @@ reset, at a loss, at an invalid BBO and in a frame with a bad verdict.
 The leg entry comes from a RAM read late in the cycle, and the check feeds
 the pair stream's output register in the same cycle. The three usable
 flags are therefore read from the flop vector straight with the three leg
-slots of the entry, in parallel with the compares, and the mask then
-decides which legs need their flag. Leg c only adds a third multiplexer
-beside those of legs a and b, so the check keeps its depth and adds no
-cycle.
+slots of the entry, in parallel with the compares, and the compares then
+decide which legs need their flag. Leg c only adds a third multiplexer
+beside those of legs a and b, so the check adds no cycle. The updated
+slot's own status is read from the fetched slot a cycle after the fetch
+and registered, which keeps its 1,024-way multiplexer off the path from the
+leg entry. Nothing can change that slot's status in between: an earlier
+status message reaches the flags at least two cycles before the fetch, and
+a frame end, loss or commit acts only after the last leg check of the
+message, as described above. An assertion compares the registered bit with
+the flags at every leg check.
 
 Software writes one lane at a time (``i_fo_wr_valid``). The book reads the
 word, changes the lane and writes it back in cycles the main path does not
@@ -357,9 +363,9 @@ written while the entry is disabled, and an entry is listed once on each
 slot it has a leg on. Enabling an entry clears its estimator leg state, so
 no price from before the change is used, and the leg check above keeps an
 outdated lane harmless. A basket turned into a pair by a commit keeps its
-lane on the old leg c's slot, which then fails the check, and a pair turned
-back into a basket uses the lane again from the first message after the
-commit.
+lane on the old leg c's slot, which then fails the check unless that slot
+is also leg a or b, and a pair turned back into a basket uses the lane
+again from the first message after the commit.
 
 Pair-update stream
 ------------------
@@ -626,13 +632,26 @@ queue.
    * - input-to-output paths
      - none (``inout: PASS``)
    * - worst setup slack against the unit constraints
-     - +32.9 ps, from the software read's slot register to ``o_bk_rd_data``
-   * - leg read request, fan-out RAM to ``o_leg_rd_pair``
-     - +102.1 ps
+     - +5.7 ps, from the ask price (``i_tok``) to the pair stream's output
+       register
+   * - leg read request, fan-out RAM to ``o_leg_rd_en``
+     - +15.4 ps
+   * - updated slot's status and leg entry into ``tradable``
+     - not among the paths the report lists
    * - message effects into the usable flags
-     - above +102.4 ps (not among the ten worst paths of the report)
+     - +241.8 ps
+   * - ideal-clock timing of the unbuffered netlist, for reference
+     - -157.3 ps, from the ask price into the write enables of the update
+       queue, a net of 147 loads that this timing leaves unbuffered
    * - cells, registers
-     - 77,913, 13,331
+     - 71,175, 13,489
+
+Synthesis trades spare time for area, so the worst slack of a run sits
+close to zero. The same target on the RTL before baskets, run by hand,
+gave +2.6 ps on the software read's path with 69,813 cells and 13,332
+registers. With the updated slot's status read straight from the fetched
+slot instead of a register, ``tradable`` became the worst path at +2.1 ps
+(73,749 cells), which is why that read is now registered.
 
 The flags take a message's effect one cycle after the book sees it (the
 ask price of a BBO, or the status once both its result and its word are

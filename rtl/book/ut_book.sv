@@ -147,6 +147,7 @@ module ut_book
   logic [NUM_LEGS-1:0] usable;
 
   // Leg check
+  logic own_open_r;
   leg_mask_t leg_used;
   leg_mask_t leg_match;
   leg_mask_t leg_ready;
@@ -455,8 +456,15 @@ module ut_book
     end
   end
 
-  assign o_leg_rd_en = leg_pick;
+  assign o_leg_rd_en   = leg_pick;
   assign o_leg_rd_pair = fetch_data_r ? fetch_word[leg_lane].pair : lanes_r[leg_lane].pair;
+
+  // The updated slot's status is read a cycle after the fetch, off the path
+  // from the leg entry. No status, verdict or loss can reach that slot's
+  // flags between this read and the last leg check of the message.
+  always_ff @(posedge i_clk) begin
+    own_open_r <= (rd_state[RD_OWN] == TRD_OPEN);
+  end
 
   // Lane check as each leg entry returns. Leg c counts only in a basket.
   assign leg_used = {i_leg_rd_data.basket, 2'b11};
@@ -481,7 +489,7 @@ module ut_book
     rec.lane = leg_lane_r;
     rec.leg_mask = leg_match;
     rec.slot = usable_slot;
-    rec.tradable = (rd_state[RD_OWN] == TRD_OPEN) && (leg_ready == '1);
+    rec.tradable = own_open_r && (leg_ready == '1);
 
     // A pair on one slot updates leg a alone, as it always has
     if (!i_leg_rd_data.basket) begin
@@ -729,6 +737,11 @@ module ut_book
   a_leg_read_after_cut :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cancel |=> !leg_pick)
   else $error("ut_book: leg read after the frame end that cut its message");
+
+  a_own_status_steady :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      leg_back_r |-> (own_open_r == (rd_state[RD_OWN] == TRD_OPEN)))
+  else $error("ut_book: status of the updated slot changed during its leg checks");
 
   a_soft_read_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) soft_data_r |-> i_bk_rd_valid)
