@@ -1,7 +1,8 @@
 Spread estimator arithmetic
 ===========================
 
-Every pair keeps an exponentially weighted mean and variance of its spread.
+Every pair-table entry keeps an exponentially weighted mean and variance of
+its spread. An entry is a pair (legs a and b) or a basket (legs a, b and c).
 The arithmetic below is exact: the reference model and the RTL must agree to
 the bit, so every width, shift and rounding is stated. All values are two's
 complement, and ``>>>`` is an arithmetic shift right, which rounds toward
@@ -19,12 +20,13 @@ Quantities
    * - ``m``
      - signed 33 bits, half ticks
      - mid of one leg, ``m = bid + ask``
-   * - ``beta``
+   * - ``beta``, ``beta_c``
      - signed 16 bits, Q4.12
-     - hedge ratio, value ``beta / 4096``
+     - hedge ratios of leg b and leg c, value ``beta / 4096``
    * - ``s``
      - signed 50 bits, units of 2^-12 half tick
-     - spread, ``s = (m_a << 12) - beta * m_b``, exact
+     - spread, ``s = (m_a << 12) - beta * m_b - beta_c * m_c``, exact; a
+       pair has no ``beta_c * m_c`` term
    * - ``mu``
      - signed 62 bits, units of 2^-24 half tick
      - mean of ``s``
@@ -48,11 +50,51 @@ Quantities
      - squared thresholds, ``theta * theta`` with ``theta`` in unsigned Q4.4
    * - ``w``
      - unsigned 16 bits
-     - samples since the pair was seeded, saturating at 65,535
+     - samples since the entry was seeded, saturating at 65,535
 
-The deviation is exact while ``|s - mu|`` stays below 2^15 half ticks (16,384
-ticks) and saturates beyond it. Saturation affects only ``d`` and ``d2``; the
-mean always moves by the exact ``e``.
+A butterfly ``m_a - 2 m_b + m_c`` is a basket with ``beta = 8192`` (2.0)
+and ``beta_c = -4096`` (-1.0).
+
+Range of the spread
+-------------------
+
+A mid lies in ``[-2^32, 2^32 - 2]`` and a hedge ratio in
+``[-2^15, 2^15 - 1]``, so one hedge product ``beta * m`` lies in
+``[-2^47 + 2^16, 2^47]``. A pair's spread therefore stays within
+``|s| < 2^47 + 2^44``. A basket adds a second product, which doubles the
+range.
+
+.. list-table::
+   :header-rows: 1
+
+   * - entry
+     - smallest ``s``
+     - largest ``s``
+   * - pair
+     - ``-(2^47 + 2^44)``
+     - ``2^47 + 2^44 - 2^13 - 2^16``
+   * - basket
+     - ``-(2^48 + 2^44)``
+     - ``(2^32 - 2) * (2^12 + 2^16)``
+
+Both extremes of the basket are reached with every leg at its price limit
+and both hedge ratios at -8.0, for example ``-(2^48 + 2^44)`` units of 2^-12
+half tick (about ``-7.3e10`` half ticks) with every bid and ask at
+``-2^31``. The basket range still fits the 50 bits of ``s``, so no width
+changes. ``s << 12`` then stays below ``2^60 + 2^56`` in magnitude, inside
+the 62 bits of ``mu``, and ``e``, the difference of two such values, stays
+below ``2^61 + 2^57``, inside its 63 bits.
+
+Saturation of the deviation
+---------------------------
+
+``d`` keeps its 28 bits for baskets, so the comparators and ``v`` are the
+same for both kinds of entry. ``d`` is exact while ``|s - mu|`` stays below
+2^15 half ticks (16,384 ticks) and saturates beyond it, for a basket as for
+a pair. The largest deviation that can occur grows with the range of ``s``,
+from ``2^36 + 2^33`` half ticks for a pair to ``2^37 + 2^33`` for a basket,
+so a basket saturates ``d`` over a larger share of its range. Saturation
+affects only ``d`` and ``d2``. The mean always moves by the exact ``e``.
 
 Guard bits
 ----------
@@ -62,21 +104,34 @@ one unit of the last place in each update, and at decay ``k`` the losses add
 up to less than ``2^k`` units in steady state. At ``k = 16`` that is
 ``2^-8`` half tick for the mean, half the allowed ``2^-8`` tick, and
 ``2^-8`` half tick squared for the variance, which is under 1% of any
-variance above 0.4 half tick squared.
+variance above 0.4 half tick squared. The losses do not depend on the range
+of ``s``, so the same guard bits serve pairs and baskets.
+
+The targets are a mean within 2^-8 tick and a variance within 1% of a
+float64 EWMA after warm-up, at every ``k`` from 2 to 16, for pairs and
+baskets. *Estimator pipeline*, section Verification, gives the errors that
+``make unit-est`` measures.
 
 One sample
 ----------
 
-A pair update stores the updated leg's quote in the pair's state and marks
-that leg valid. When both legs are valid after the store, the update is a
-sample and the steps below run with the pair's prior ``mu``, ``v`` and ``w``.
-Otherwise nothing else changes and no signal can fire.
+A pair update names, in its leg mask, every leg of the entry whose
+instrument it carries. It stores its quote in each of those legs and marks
+them valid. Leg c exists only in a basket. When every leg of the entry is
+valid after the store (a and b for a pair, a, b and c for a basket), the
+update is a sample and the steps below run with the entry's prior ``mu``,
+``v`` and ``w``. Otherwise nothing else changes and no signal can fire.
 
-If the pair is not seeded, the sample seeds it:
+Two legs on one instrument take one update. For example, a basket whose
+legs a and c are both instrument X gets one update per BBO on X, with a
+mask of legs a and c, and that update is one sample with the new mid in
+both places.
+
+If the entry is not seeded, the sample seeds it:
 
 * ``mu = s << 12``
 * ``v = seed_var << 16`` (``seed_var`` is in units of 2^-8 half tick squared)
-* ``w = 0``, and the pair is now seeded.
+* ``w = 0``, and the entry is now seeded.
 
 A seeding sample never fires a signal. Otherwise:
 
@@ -84,8 +139,8 @@ A seeding sample never fires a signal. Otherwise:
    ``mu``.
 2. ``rhs_in = theta_in2 * (v >> 8)`` and ``rhs_out = theta_out2 * (v >> 8)``,
    62-bit products in units of 2^-24 half tick squared, from the prior ``v``.
-3. The pair is warm when the prior ``w >= warm_len``.
-4. If the pair is warm and the update is tradable:
+3. The entry is warm when the prior ``w >= warm_len``.
+4. If the entry is warm and the update is tradable:
 
    * entry fires when ``d != 0`` and ``d2 >= rhs_in``; it is a long-spread
      entry (buy leg a) when ``d < 0`` and a short-spread entry when ``d > 0``;
@@ -99,21 +154,25 @@ A seeding sample never fires a signal. Otherwise:
 Seeding and validity
 --------------------
 
-A pair's two leg-valid bits and its seeded bit are cleared when any of the
-following happens, so the next samples use only prices delivered after it:
+An entry's leg-valid bits, all three, and its seeded bit are cleared when
+any of the following happens, so the next samples use only prices delivered
+after it:
 
-* reset (every pair);
-* a commit that changes the pair's enable, either leg or ``beta`` (the
-  pair's configuration generation ``gen`` changes).
+* reset (every entry);
+* a commit that changes the entry's enable, its leg count, any of its legs,
+  ``beta`` or ``beta_c`` (the entry's configuration generation ``gen``
+  changes).
 
+A pair that becomes a basket therefore waits for a quote on every leg,
+leg c included, before its first sample, and that sample reseeds it.
 ``k``, the thresholds, ``warm_len`` and ``seed_var`` can change without
 clearing anything; ``mu`` and ``v`` carry over.
 
 Speculation
 -----------
 
-Every change that a message makes to a pair's state (leg quotes and valid
+Every change that a message makes to an entry's state (leg quotes and valid
 bits, ``mu``, ``v``, ``w``, seeded bit and generation) is speculative until
 its frame's verdict. A good verdict keeps the changes and a bad verdict
-discards them, so the pair's state is exactly as if the bad frame had never
+discards them, so the entry's state is exactly as if the bad frame had never
 arrived. A reseed in a bad frame is therefore redone on the next good sample.

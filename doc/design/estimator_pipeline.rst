@@ -2,21 +2,23 @@ Estimator pipeline
 ==================
 
 ``ut_spread_est`` takes one record a cycle from the book (a pair update, a
-frame end or a commit token), keeps each pair's spread mean and variance,
+frame end or a commit token), keeps each entry's spread mean and variance,
 and passes every record on to the pair FSM, updates with their comparator
-signal, exactly eight cycles after it issued. A record issues from the head
+signal, exactly eight cycles after it issued. An entry is a pair or a
+three-leg basket, and both take the same path and the same eight cycles. A record issues from the head
 of a skid buffer, and one that arrives while nothing waits and the
 scoreboard lets it go issues in the cycle it arrives. The arithmetic is the
 one in *Spread estimator arithmetic*, bit for bit. The comparators
 (``ut_hyst_cmp``) sit inside the estimator and are not seen at the top
 level.
 
-A pair's whole state lives in one record in a 1R1W RAM. An update reads the
-record in the cycle it issues, adds its quote, and writes the new record
-back seven cycles later. Updates of the same pair can follow each other more
-closely than that, so every stage that needs a state field takes it from the
-youngest older update of the same pair that is still in flight, and falls
-back to the RAM only when there is none.
+An entry's whole state lives in one record in a 1R1W RAM. An update reads
+the record in the cycle it issues, adds its quote to every leg that its leg
+mask names, and writes the new record back seven cycles later. Updates of
+the same entry can follow each other more closely than that, so every stage
+that needs a state field takes it from the youngest older update of the
+same entry that is still in flight, and falls back to the RAM only when
+there is none.
 
 Ports
 -----
@@ -24,9 +26,30 @@ Ports
 Every output is driven from a register, so no path enters the unit and
 leaves it in the same cycle. ``make pnr-synth UNIT=ut_spread_est`` finds no
 input-to-output path, and its synthesis estimate meets the unit constraints
-with +35.8 ps of setup slack, on a path inside the ``beta * m`` multiplier.
-The worst path from an input, the incoming record into a skid entry, has
-+71.6 ps.
+with +0.6 ps of setup slack. The margin is thin, and the paths closest to
+the clock are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - path (``make pnr-synth UNIT=ut_spread_est``)
+     - setup slack
+   * - threshold product ``theta_out2 * (v >> 8)`` in the comparators
+     - +0.6 ps
+   * - ``beta_c * m`` multiplier (``u_beta_c``)
+     - +4.9 ps
+   * - leg mask select and three-term spread sum, stage 3
+     - +13.8 ps
+   * - new ``mu``, stage 5
+     - +14.1 ps
+   * - basket bit from ``i_est_rd_data`` to the sample decision, stage 1
+       (worst path from an input)
+     - +31.3 ps
+
+The comparator path is unchanged logic. Before baskets the same run met
+with +35.8 ps, on the ``beta * m`` multiplier, so the second multiplier, the
+wider record and the three-term sum have taken most of the margin. A layout
+of the unit has not been run with them.
 
 .. list-table::
    :header-rows: 1
@@ -47,9 +70,10 @@ The worst path from an input, the incoming record into a skid entry, has
    * - ``o_fsm_rd_en``, ``o_fsm_rd_pair``
      - out
      - pair-table read for the FSM, one cycle before the update's signal
-   * - ``o_lim_rd_en``, ``o_lim_rd_slot[1:0]``
+   * - ``o_lim_rd_en``, ``o_lim_rd_slot[2:0]``
      - out
-     - limit reads of leg a and leg b (``pupd.slot``), in the same cycle
+     - limit reads of legs a, b and c (``pupd.slot``), in the same cycle;
+       leg c's slot is zero for a pair
    * - ``o_bkt_rd_en``, ``o_bkt_rd_pair``
      - out
      - bucket read of the pair, in the same cycle
@@ -132,14 +156,15 @@ from it.
        read, own mid ``bid + ask``
    * - 1
      - tables from the port or the skid entry, merge the record (RAM or
-       forward), apply the generation, store the quote and the leg-valid bit,
-       decide sample, seeding and warm, new ``w``, start ``beta * m`` on the
-       update's own mid
+       forward), apply the generation, store the quote and set the valid bit
+       of every leg in the mask, decide sample, seeding and warm, new ``w``,
+       start ``beta * m`` and ``beta_c * m`` on the update's own mid
    * - 2
      - mid of leg a from the merged record
    * - 3
-     - ``beta * m_b`` (own product for a leg-b update, else the stored one),
-       spread ``s``
+     - ``beta * m_b`` and ``beta_c * m_c`` (own product where the mask names
+       the leg, else the stored one; zero for leg c of a pair), spread
+       ``s``
    * - 4
      - ``e = (s << 12) - mu`` from the forwarded prior mean
    * - 5
@@ -152,9 +177,12 @@ from it.
    * - 8
      - ``o_sig`` registered, state record written to the RAM
 
-The multipliers are ``ut_mult`` with two stages: 16x33 for ``beta * m``,
-28x28 for ``d * d`` and 17x47 for each threshold product (the unsigned
-operands get a zero sign bit).
+The multipliers are ``ut_mult`` with two stages: 16x33 for ``beta * m``
+and another for ``beta_c * m``, 28x28 for ``d * d`` and 17x47 for each
+threshold product (the unsigned operands get a zero sign bit). The two hedge
+multipliers work side by side on the same mid, so a basket costs no cycle
+over a pair and an update of two legs on one instrument (legs b and c, say)
+has both of its products at stage 3.
 
 The new variance is computed in one cycle as
 ``v + (d2 >> k) - (v >> k) - borrow``, where ``borrow`` is set when the low
@@ -162,10 +190,14 @@ The new variance is computed in one cycle as
 ``v + ((d2 - v) >>> k)`` for every operand and avoids a subtract, shift and
 add in series. The testbench model uses the plain form.
 
-The record keeps ``beta * m_b`` beside the quotes, so a leg-a update does
-not multiply the stored leg b again. This relies on the rule that a change
-of ``beta`` changes the generation, which clears both leg-valid bits before
-the stored product could be used with a new ``beta``.
+The record keeps ``beta * m_b`` and ``beta_c * m_c`` beside the quotes,
+so an update of one leg does not multiply the other legs' stored mids again.
+This relies on the rule that a change of ``beta`` or ``beta_c`` changes the
+generation, which clears every leg-valid bit before a stored product could
+be used with a new ratio. The spread at stage 3 is then a three-term sum,
+``(m_a << 12) - beta * m_b - beta_c * m_c``, and for a pair the last term is
+forced to zero, so a pair's spread is the two-leg one bit for bit, whatever
+``beta_c`` or the stored leg-c product hold.
 
 Tables for the FSM and risk
 ---------------------------
@@ -173,8 +205,9 @@ Tables for the FSM and risk
 The FSM and risk have no table ports of their own. At stage 7, the last
 stage before the output register, the estimator reads the pair table
 (``fsm_cfg_t``) and the bucket table by the update's pair, and the limit
-table for both legs at once by the two slots that the book put in
-``pupd.slot`` from its leg-table read. The address and the enable come from
+table for all three legs at once by the slots that the book put in
+``pupd.slot`` from its leg-table read. Leg c's slot is replaced by zero for
+a pair, so a pair's third read is always of slot 0 and is not used. The address and the enable come from
 the stage-7 pipeline registers, and the one-cycle reads return their data
 together with ``o_sig`` one cycle later. A read is made for every update,
 whether or not it signals, so the read never waits on the compare of the
@@ -214,11 +247,11 @@ younger update still needs it.
      - ready in the older update at stage
      - taken by the younger update at stage
      - smallest distance
-   * - leg quotes, leg-valid bits, seeded, ``w``, ``gen``
+   * - three leg quotes, three leg-valid bits, seeded, ``w``, ``gen``
      - 2
      - 1
      - 1
-   * - ``beta * m_b``
+   * - ``beta * m_b``, ``beta_c * m_c``
      - 4
      - 3
      - 1
@@ -244,8 +277,10 @@ commit tokens keep their place in the stream, so one that arrives behind a
 held update waits in the skid with it and issues in order.
 
 At line rate a BBO arrives every 8 cycles and its four fan-out updates take
-consecutive cycles, so two updates of one pair are at least 5 cycles apart
-and the scoreboard never fires. Only a queue that has bunched up (for example
+consecutive cycles, so two updates of one entry are at least 5 cycles apart
+and the scoreboard never fires. This holds for baskets too, because an
+entry takes one update per message however many of its legs the instrument
+fills. Only a queue that has bunched up (for example
 the fourth lane of one message directly followed by the first lane of the
 next) can bring a pair within two cycles of itself.
 
@@ -273,11 +308,18 @@ Generation, reseed and reset
 
 The record stores the configuration generation ``gen`` it was written under.
 When an update finds a ``gen`` that differs from the one it read from the
-parameter table, it clears both leg-valid bits and the seeded bit before it
-stores its own quote. The new quote is therefore not a sample until the other
-leg has delivered a quote too, and the first sample after that reseeds the
-pair. The quotes themselves are kept, so a leg that is not valid still shows
-its last stored quote in ``o_sig.leg``.
+parameter table, it clears all three leg-valid bits and the seeded bit
+before it stores its own quote. The new quote is therefore not a sample
+until every other leg of the entry has delivered a quote too, and the first
+sample after that reseeds the entry. A pair that becomes a basket thus never
+reads a leg-c mid that it did not receive after the change. The quotes
+themselves are kept, so a leg that is not valid still shows its last stored
+quote in ``o_sig.leg`` (leg c only for a basket).
+
+Leg c is stored only when ``est_cfg_t.basket`` is set, so a leg-c bit in a
+pair's mask would be dropped. The book never sends one, and an assertion
+checks that every update has a mask that is not empty and names leg c only
+in a basket.
 
 The clear is taken at the pair's next update rather than at the commit.
 The two differ only if the generation wraps to its old value (256 changes)
@@ -299,11 +341,11 @@ Output record
 
 For an update, ``o_sig`` carries the pair, the signal, ``sampled`` (the
 update was a sample, seeding or not), ``tradable``, epoch and trace as they
-came in, and both leg quotes after the store. ``warm`` is set when the pair
-was seeded before this update and its prior ``w`` is at least ``warm_len``.
-A seeded pair always has both legs valid, so in practice ``warm`` can only
-be set on a non-seeding sample, and a signal fires only on a warm, tradable
-one. Frame-end
+came in, and the leg quotes after the store: legs a and b, and leg c for a
+basket (zero for a pair). ``warm`` is set when the entry was seeded before
+this update and its prior ``w`` is at least ``warm_len``. A seeded entry
+always has every leg valid, so in practice ``warm`` can only be set on a
+non-seeding sample, and a signal fires only on a warm, tradable one. Frame-end
 and commit records carry their ``fend`` and ``epoch`` with the signal fields
 cleared.
 
@@ -343,7 +385,8 @@ Storage
    * - item
      - size
    * - pair-state RAM (``ut_ram_1r1w``)
-     - 512 words of 404 bits
+     - 512 words of 560 bits (three legs of 107 bits, control 25, two hedge
+       products of 49, ``mu`` 62, ``v`` 54)
    * - ``current``, ``dirty``
      - 256 flops each
    * - ``written``
@@ -372,7 +415,8 @@ before, and from that it checks the eight-cycle latency of every token, the
 on every update) and that ``o_stat_stall`` pulses exactly in the cycle after
 each cycle in which a token waited and none issued. In the cycle before
 every update's output it checks the three read enables, the pair on both
-pair reads and both legs' slots on the limit reads. In the cycle before a
+pair reads and the three legs' slots on the limit reads (leg c's zero for a
+pair, although the testbench drives a slot there). In the cycle before a
 commit token's output both commit strobes must be high, and in every other
 cycle they and the read enables must be low. It fails if more records wait
 than the skid has entries.
@@ -387,7 +431,8 @@ Verification
 ------------
 
 ``make unit-est`` runs the testbench (``dv/unit/est``) and then holds the
-dumped mean and variance trajectories to a float64 EWMA in NumPy.
+dumped mean and variance trajectories of pairs and baskets to a float64
+EWMA in NumPy.
 
 .. list-table::
    :header-rows: 1
@@ -428,6 +473,36 @@ dumped mean and variance trajectories to a float64 EWMA in NumPy.
        and a commit token that changes the pair's tables, then four more
        updates and a frame end; the arrival and issue cycles must follow the
        rules, the skid must fill, and the commit must leave with its strobes
+   * - basket reseed
+     - a warm pair becomes a basket, then ``beta_c`` changes, then ``beta``
+       with the reseed in a bad frame, then the basket becomes a pair and a
+       basket again; no sample until every leg has delivered after each
+       change, and each reseed's ``mu`` checked against a value worked out
+       by hand
+   * - basket legs on one instrument
+     - baskets with legs a and c, b and c, a and b, and all three on one
+       instrument; each update of the shared instrument is one sample, and
+       the seeding ``mu`` is checked by hand
+   * - basket extremes
+     - deviations one step inside, on and past the saturation limit through
+       leg b and through leg c; every leg at the price limits with both
+       ratios at -8.0, including one update that swings ``s`` over its whole
+       range; the model must see both ends of the basket range of ``s``
+   * - basket distance
+     - same-entry basket updates at every distance from 1 to 11, leg after
+       leg so that both stored products are forwarded, and an entry with
+       legs b and c on one instrument, at k of 2, 9 and 16; stall cycles
+       checked against the rule
+   * - basket trajectories
+     - one basket at every k from 2 to 16, run as long as the pairs'
+   * - mixed line rate
+     - a BBO every 8 cycles over 32 baskets and 16 pairs, every instrument a
+       leg of three baskets and one pair, commits and bad frames; no stall
+       allowed
+   * - random baskets
+     - random pairs and baskets with commits that change the leg count, the
+       legs and both ratios (legs sometimes sharing an instrument), then
+       extreme prices and ratios, then resets in mid-traffic
 
 .. list-table::
    :header-rows: 1
@@ -435,19 +510,34 @@ dumped mean and variance trajectories to a float64 EWMA in NumPy.
    * - result (``make unit-est``)
      - value
    * - model checks, stage events and table strobes included
-     - 11,063,257 passed, 0 failed
-   * - largest mean error, any k
+     - 22,158,675 passed, 0 failed
+   * - largest mean error of a pair, any k
      - 1.86e-3 half tick at k = 16 (bound 2^-7 half tick)
-   * - largest variance error after warm-up, any k
+   * - largest variance error of a pair after warm-up, any k
      - 8.3e-6 relative, at k = 2 (bound 1%)
+   * - largest mean error of a basket, any k
+     - 1.86e-3 half tick at k = 16 (bound 2^-7 half tick)
+   * - largest variance error of a basket after warm-up, any k
+     - 1.8e-5 relative, at k = 2 (bound 1%)
+   * - samples, of them basket samples
+     - 831,014, 410,336
+   * - saturated deviations, of them in baskets
+     - 8,054, 1,666
    * - stage events checked
-     - 833,615
+     - 1,669,527
    * - updates whose reads were checked, commits whose strobes were checked
-     - 416,802, 293
+     - 834,752, 545
    * - held cycles, records that waited in the skid
-     - 248,358, 203,549
-   * - held cycles in the line-rate phase
+     - 496,146, 613,464
+   * - held cycles in the two line-rate phases
      - 0
+
+The phases up to the close updates in the skid drive the same stimulus as
+the two-leg testbench did. That testbench, changed only for the new records,
+also passes on the basket RTL with the same 11,063,257 checks as on the
+two-leg estimator, and its model holds every pair update's output and state
+write to the bit. This shows a pair's arithmetic unchanged on that stimulus.
+No formal equivalence between the two RTL versions was run.
 
 The stage events were checked in the unit testbench only. They were not in
 the top-level suite or the mutant table when this page was written.
