@@ -481,8 +481,9 @@ EWMA in NumPy.
        by hand
    * - basket legs on one instrument
      - baskets with legs a and c, b and c, a and b, and all three on one
-       instrument; each update of the shared instrument is one sample, and
-       the seeding ``mu`` is checked by hand
+       instrument, and a pair with both legs on one instrument; each update
+       of the shared instrument is one sample, and the seeding ``mu`` is
+       checked by hand
    * - basket extremes
      - deviations one step inside, on and past the saturation limit through
        leg b and through leg c; every leg at the price limits with both
@@ -510,7 +511,7 @@ EWMA in NumPy.
    * - result (``make unit-est``)
      - value
    * - model checks, stage events and table strobes included
-     - 22,158,675 passed, 0 failed
+     - 22,159,432 passed, 0 failed
    * - largest mean error of a pair, any k
      - 1.86e-3 half tick at k = 16 (bound 2^-7 half tick)
    * - largest variance error of a pair after warm-up, any k
@@ -518,17 +519,17 @@ EWMA in NumPy.
    * - largest mean error of a basket, any k
      - 1.86e-3 half tick at k = 16 (bound 2^-7 half tick)
    * - largest variance error of a basket after warm-up, any k
-     - 1.8e-5 relative, at k = 2 (bound 1%)
+     - 1.6e-5 relative, at k = 2 (bound 1%)
    * - samples, of them basket samples
-     - 831,014, 410,336
+     - 831,078, 410,365
    * - saturated deviations, of them in baskets
-     - 8,054, 1,666
+     - 8,075, 1,674
    * - stage events checked
-     - 1,669,527
+     - 1,669,592
    * - updates whose reads were checked, commits whose strobes were checked
-     - 834,752, 545
+     - 834,783, 545
    * - held cycles, records that waited in the skid
-     - 496,146, 613,464
+     - 496,153, 613,502
    * - held cycles in the two line-rate phases
      - 0
 

@@ -1523,24 +1523,26 @@ module tb_est;
   endtask
 
   // Two or three legs on one instrument: one update writes every leg of its
-  // mask and is one sample
+  // mask and is one sample. The last entry is a pair with both legs on one
+  // instrument and a beta_c that it must ignore.
   task automatic test_basket_same_inst();
-    int unsigned entries[4];
-    int beta_b[4];
-    int beta_c[4];
-    int shared[4];
-    int other[4];
-    entries = '{185, 186, 187, 188};
-    beta_b  = '{4096, 6144, 2048, 4096};
-    beta_c  = '{2048, -4096, -1024, -2048};
+    int unsigned entries[5];
+    int beta_b[5];
+    int beta_c[5];
+    int shared[5];
+    int other[5];
+    entries = '{185, 186, 187, 188, 189};
+    beta_b  = '{4096, 6144, 2048, 4096, 3072};
+    beta_c  = '{2048, -4096, -1024, -2048, 4096};
     set_legs(185, 80, 81, 80);
     set_legs(186, 82, 83, 83);
     set_legs(187, 84, 84, 85);
     set_legs(188, 86, 86, 86);
-    shared = '{80, 83, 84, 86};
-    other  = '{81, 82, 85, -1};
+    set_legs(189, 87, 87, 88);
+    shared = '{80, 83, 84, 86, 87};
+    other  = '{81, 82, 85, -1, -1};
     foreach (entries[i]) begin
-      set_entry(entries[i], 1'b1, beta_b[i], beta_c[i], 3, 64 * 256, 2, 4 * 256, 100, 1'b1);
+      set_entry(entries[i], i < 4, beta_b[i], beta_c[i], 3, 64 * 256, 2, 4 * 256, 100, 1'b1);
     end
     push_commit(0);
     foreach (entries[i]) begin
@@ -1559,7 +1561,8 @@ module tb_est;
         0: s = (m_shared <<< 12) - beta_b[i] * m_other - beta_c[i] * m_shared;
         1: s = (m_other <<< 12) - beta_b[i] * m_shared - beta_c[i] * m_shared;
         2: s = (m_shared <<< 12) - beta_b[i] * m_shared - beta_c[i] * m_other;
-        default: s = (m_shared <<< 12) - beta_b[i] * m_shared - beta_c[i] * m_shared;
+        3: s = (m_shared <<< 12) - beta_b[i] * m_shared - beta_c[i] * m_shared;
+        default: s = (m_shared <<< 12) - beta_b[i] * m_shared;
       endcase
       expect_seed(s, 64 * 256);
       push_inst(p, shared[i], 1500, 1500, 1'b1, 0);
