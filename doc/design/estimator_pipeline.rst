@@ -5,9 +5,10 @@ Estimator pipeline
 frame end or a commit token), keeps each entry's spread mean and variance,
 and passes every record on to the pair FSM, updates with their comparator
 signal, exactly eight cycles after it issued. An entry is a pair or a
-three-leg basket, and both take the same path and the same eight cycles. A record issues from the head
-of a skid buffer, and one that arrives while nothing waits and the
-scoreboard lets it go issues in the cycle it arrives. The arithmetic is the
+three-leg basket, and both take the same path and the same eight cycles.
+A record issues from the head of a skid buffer, and one that arrives while
+nothing waits and the scoreboard lets it go issues in the cycle it
+arrives. The arithmetic is the
 one in *Spread estimator arithmetic*, bit for bit. The comparators
 (``ut_hyst_cmp``) sit inside the estimator and are not seen at the top
 level.
@@ -47,9 +48,9 @@ the clock are listed below.
      - +31.3 ps
 
 The comparator path is unchanged logic. Before baskets the same run met
-with +35.8 ps, on the ``beta * m`` multiplier, so the second multiplier, the
-wider record and the three-term sum have taken most of the margin. A layout
-of the unit has not been run with them.
+with +35.8 ps, on the ``beta * m`` multiplier. With the second multiplier,
+the wider record and the three-term sum the unit has 36,058 cells against
+30,836 and keeps less margin. No layout of the unit has been run since.
 
 .. list-table::
    :header-rows: 1
