@@ -115,17 +115,16 @@ baskets. *Estimator pipeline*, section Verification, gives the errors that
 One sample
 ----------
 
-A pair update names, in its leg mask, every leg of the entry whose
-instrument it carries. It stores its quote in each of those legs and marks
-them valid. Leg c exists only in a basket. When every leg of the entry is
+A pair update carries a leg mask. It stores its quote in every leg that
+the mask names and marks those legs valid. Leg c exists only in a basket. When every leg of the entry is
 valid after the store (a and b for a pair, a, b and c for a basket), the
 update is a sample and the steps below run with the entry's prior ``mu``,
 ``v`` and ``w``. Otherwise nothing else changes and no signal can fire.
 
-Two legs on one instrument take one update. For example, a basket whose
-legs a and c are both instrument X gets one update per BBO on X, with a
-mask of legs a and c, and that update is one sample with the new mid in
-both places.
+In a basket, two legs on one instrument take one update. For example, a
+basket whose legs a and c are both instrument X gets one update per BBO on
+X, with a mask of legs a and c, and that update is one sample with the new
+mid in both places.
 
 If the entry is not seeded, the sample seeds it:
 

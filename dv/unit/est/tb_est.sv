@@ -1523,8 +1523,9 @@ module tb_est;
   endtask
 
   // Two or three legs on one instrument: one update writes every leg of its
-  // mask and is one sample. The last entry is a pair with both legs on one
-  // instrument and a beta_c that it must ignore.
+  // mask and is one sample. The last entry is a pair whose update names both
+  // legs, which the book does not send (it names leg a alone there), but the
+  // estimator must take as it takes any mask, and it has a beta_c to ignore.
   task automatic test_basket_same_inst();
     int unsigned entries[5];
     int beta_b[5];
