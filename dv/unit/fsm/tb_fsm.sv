@@ -595,6 +595,14 @@ module tb_fsm;
     end
   end
 
+  // Cycle of each entry's latest release item, read from the report pipe's
+  // selection, for the one test that times a pair's freeing from it
+  int release_item_at[int];
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_reports.o_rel_ren) release_item_at[u_dut.u_reports.sel_pair] = cycle;
+  end
+
   // ---------------------------------------------------------------------------
   // Drivers
   // ---------------------------------------------------------------------------
@@ -1881,41 +1889,53 @@ module tb_fsm;
       policy_delay[184+i] = 0;
     end
 
-    // Two aborts of one basket while risk refuses position updates. The
-    // second keeps the basket pending until the first group's release
-    // record is free, and a signal in the first cycle after that decides
-    // and writes the record right behind the release's last read.
-    pos_ready = 0;
-    for (int i = 0; i < 5; i++) begin
-      p = 193 + i;
-      set_cfg(p, 100, 150, 0, 10, 0);
-      set_basket(p, 60, i % 2);
-      policy[p] = P_FRAME;
-      policy_delay[p] = 4;
-      send_sig(make_sig(p, SIG_ENTER_LONG));
+    // Two aborts of one entry while risk refuses position updates, for pairs
+    // and for baskets. The second keeps the entry pending until the first
+    // group's release record is free, from the cycle in which the release's
+    // last leg is processed. A signal in that cycle decides and writes the
+    // record right behind the release's last read.
+    for (int k = 0; k < 2; k++) begin
+      int base;
+      base = (k == 0) ? 224 : 193;
+      pos_ready = 0;
+      for (int i = 0; i < 5; i++) begin
+        p = base + i;
+        set_cfg(p, 100, 150, 0, 10, 0);
+        if (k == 1) set_basket(p, 60, i % 2);
+        policy[p] = P_FRAME;
+        policy_delay[p] = 4;
+        send_sig(make_sig(p, SIG_ENTER_LONG));
+        while (m[p].st == M_PENDING) @(negedge clk);
+      end
+      send_sig(make_sig(p, SIG_ENTER_SHORT), 1);
+      check(m[p].st == M_PENDING, "a second entry while the first release waits");
       while (m[p].st == M_PENDING) @(negedge clk);
+      quiet(20);
+      check(u_dut.u_entries.st_r[p] == ut_decision_pkg::FS_PENDING && u_dut.u_entries.rel_wait_r[p],
+            "entry held pending behind its waiting release");
+      for (int i = 0; i < 5; i++) begin
+        policy[base+i] = P_SENT;
+        policy_delay[base+i] = 0;
+      end
+      pos_ready = 1;
+      while (u_dut.u_entries.st_r[p] == ut_decision_pkg::FS_PENDING) @(negedge clk);
+      m[p].settle_until = 0;
+      begin
+        int at;
+        at = cycle;
+        send_sig(make_sig(p, SIG_ENTER_LONG), 1);
+        check(m[p].st == M_PENDING, "entry in the first cycle its record is free");
+        check(release_item_at.exists(p) && release_item_at[p] == at, $sformatf(
+              "%s freed in the cycle of its release's last leg (signal %0d, last leg %0d)",
+              (k == 0) ? "pair" : "basket", at, release_item_at[p]));
+      end
+      wait_out(p);
+      send_rpt(p, 0, 100, 1, 0);
+      send_rpt(p, 1, 150, 1, 0);
+      if (k == 1) send_rpt(p, 2, 60, 1, 0);
+      settle();
+      check(m[p].st == M_LONG && !m[p].legged, "entry decided behind its release filled");
     end
-    send_sig(make_sig(p, SIG_ENTER_SHORT), 1);
-    check(m[p].st == M_PENDING, "a second basket entry while the first release waits");
-    while (m[p].st == M_PENDING) @(negedge clk);
-    quiet(20);
-    check(u_dut.u_entries.st_r[p] == ut_decision_pkg::FS_PENDING && u_dut.u_entries.rel_wait_r[p],
-          "basket held pending behind its waiting release");
-    for (int i = 0; i < 5; i++) begin
-      policy[193+i] = P_SENT;
-      policy_delay[193+i] = 0;
-    end
-    pos_ready = 1;
-    while (u_dut.u_entries.st_r[p] == ut_decision_pkg::FS_PENDING) @(negedge clk);
-    m[p].settle_until = 0;
-    send_sig(make_sig(p, SIG_ENTER_LONG), 1);
-    check(m[p].st == M_PENDING, "basket entry in the first cycle its record is free");
-    wait_out(p);
-    send_rpt(p, 0, 100, 1, 0);
-    send_rpt(p, 1, 150, 1, 0);
-    send_rpt(p, 2, 60, 1, 0);
-    settle();
-    check(m[p].st == M_LONG && !m[p].legged, "basket entered behind its release");
 
     // A drain forces a basket's exit, which closes all three legs
     p = 192;
