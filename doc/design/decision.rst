@@ -2,8 +2,8 @@ Decision, risk and order builder
 ================================
 
 The end of the path has three units in a row. The pair FSM (``ut_pair_fsm``)
-turns comparator signals into two-leg decisions and keeps every pair's
-position from the session engine's reports. Risk (``ut_risk``) checks each
+turns comparator signals into decisions of two legs, or three for a basket,
+and keeps every pair's position from the session engine's reports. Risk (``ut_risk``) checks each
 decision against prices, sizes, positions and order rates and holds the kill
 switch. The order builder (``ut_order_builder``) writes each passed decision
 as two 64-byte records onto the 512-bit order port and groups the records
@@ -19,6 +19,17 @@ pair 5 after reset is ``0x0500_0000`` and its second ``0x0500_0001``.
 
 Pair FSM
 --------
+
+A pair-table entry is a pair (legs a and b) or, with ``BASKET`` set, a
+basket (legs a, b and c). The FSM treats both alike, and in this section a
+pair means an entry of either kind unless a basket is named. A basket's
+third leg is carried along with the other two everywhere: its quantity is
+held and reported like theirs, its side follows ``beta_c_neg`` as leg b's
+follows ``beta_neg``, and its group ends only when all three legs are done.
+The logic sits in ``ut_pair_fsm`` (the decision and its two stages),
+``ut_fsm_entries`` (the state flops of every pair and their updates),
+``ut_fsm_store`` (the RAMs), ``ut_fsm_reports`` with ``ut_fsm_hedge`` (the
+report pipe) and ``ut_fsm_scan`` (cooldowns and timeouts).
 
 States
 ~~~~~~
@@ -42,10 +53,11 @@ A pair is in one of five states.
    * - COOLDOWN
      - no position; entries are refused until the cooldown has run
 
-Beside the state, a pair keeps its held quantities ``held_a`` and
-``held_b`` (lots held on each leg, never negative), a legged flag, the
-``beta_neg`` of its last entry, and its outstanding order ID. Reset puts
-every pair in FLAT with nothing held and its serial at zero.
+Beside the state, a pair keeps its held quantities ``held_a``, ``held_b``
+and ``held_c`` (lots held on each leg, never negative, ``held_c`` zero for a
+pair), a legged flag, the basket flag, ``beta_neg`` and ``beta_c_neg`` of
+its last entry, and its outstanding order ID. Reset puts every pair in FLAT
+with nothing held and its serial at zero.
 
 Signals
 ~~~~~~~
@@ -80,7 +92,7 @@ in stream order, with their ``fend``, ``epoch`` and ``trace``. Decisions are
 taken only after the FSM's initialisation walk.
 
 The FSM has no table read port. The estimator reads the pair's
-``fsm_cfg_t``, the limits of both legs' slots and the pair's bucket a cycle
+``fsm_cfg_t``, the limits of every leg's slot and the pair's bucket a cycle
 ahead, and the entries arrive with the signal. The global risk values
 (``risk_global_cfg_t``) come straight from cfg's active flops on
 ``i_risk_gcfg``, and the FSM samples them in the signal's cycle.
@@ -93,11 +105,13 @@ ahead, and the entries arrive with the signal. The global risk values
      - used for
    * - ``i_fsm_rd_data``
      - every ``PK_UPD``
-     - the entry's quantities and ``beta_neg``; ``qty_a``, ``qty_b``,
-       ``hedge_tol`` and ``cooldown`` are kept with the group
-   * - ``i_lim_rd_data[0]``, ``i_lim_rd_data[1]``
+     - the entry's ``basket``, quantities, ``beta_neg`` and ``beta_c_neg``;
+       ``qty_a``, ``qty_b``, ``qty_c`` (zero for a pair), ``hedge_tol`` and
+       ``cooldown`` are kept with the group
+   * - ``i_lim_rd_data[0]`` to ``i_lim_rd_data[2]``
      - every ``PK_UPD``
-     - ``rcfg.limit`` of the decision, leg a's slot and leg b's
+     - ``rcfg.limit`` of the decision, for leg a's slot, leg b's and leg
+       c's (passed on for a pair too)
    * - ``i_bkt_rd_data``
      - every ``PK_UPD``
      - ``rcfg.bucket`` of the decision
@@ -127,9 +141,13 @@ in a token's decision ``rcfg`` carries none either.
 Decision content
 ~~~~~~~~~~~~~~~~
 
-Leg 0 is leg a and leg 1 is leg b. Each leg carries the slot and instrument
-ID of ``sig.leg``, the mid ``bid + ask`` in half ticks, and a price: the
-leg's ask for a buy and its bid for a sell.
+Leg 0 is leg a, leg 1 is leg b and leg 2 is leg c. Each leg carries the
+slot and instrument ID of ``sig.leg``, the mid ``bid + ask`` in half ticks,
+and a price: the leg's ask for a buy and its bid for a sell. A basket's
+decision has ``basket`` set and all three legs. A pair's has ``basket``
+clear and leg c all zero, whatever the signal and the table entry hold for
+leg c. An entry takes ``basket`` from the table entry and an exit from the
+entry it closes, so a basket exits as a basket.
 
 .. list-table::
    :header-rows: 1
@@ -137,22 +155,28 @@ leg's ask for a buy and its bid for a sell.
    * - action
      - leg a
      - leg b
+     - leg c (basket)
    * - ``ACT_ENTER_LONG``
      - buy ``qty_a``
      - sell ``qty_b``, or buy when ``beta_neg``
+     - sell ``qty_c``, or buy when ``beta_c_neg``
    * - ``ACT_ENTER_SHORT``
      - sell ``qty_a``
      - buy ``qty_b``, or sell when ``beta_neg``
+     - buy ``qty_c``, or sell when ``beta_c_neg``
    * - ``ACT_EXIT``, ``ACT_DRAIN_EXIT`` from LONG
      - sell ``held_a``
      - buy ``held_b``, or sell when the entry's ``beta_neg`` was set
+     - buy ``held_c``, or sell when the entry's ``beta_c_neg`` was set
    * - ``ACT_EXIT``, ``ACT_DRAIN_EXIT`` from SHORT
      - buy ``held_a``
      - sell ``held_b``, or buy when the entry's ``beta_neg`` was set
+     - sell ``held_c``, or buy when the entry's ``beta_c_neg`` was set
 
-An exit can have one leg of quantity zero (a legged pair). That leg is sent
-like any other, counts as final from the start, and reports for it are
-dropped and counted as unmatched.
+An exit can have legs of quantity zero (a legged pair or basket), and a
+basket configured with ``qty_c`` zero enters with leg c at zero. Such a leg
+is sent like any other, counts as final from the start, and reports for it
+are dropped and counted as unmatched.
 
 Session reports
 ~~~~~~~~~~~~~~~
@@ -166,7 +190,10 @@ cycle ``t``, the pair named by ``order_id[31:24]`` is sent (marked, or named
 by ``o_sent_valid`` in that cycle) and the lowest bit of ``order_id`` is that
 of the pair's outstanding group, and when, as the report pipe processes it,
 the pair is still PENDING, ``order_id`` equals the pair's outstanding order
-ID and the report's leg has not had its final report. Reports are processed
+ID and the report's leg has not had its final report. The report's leg is
+the number in its bits 59 and 56 (``rpt_leg()``). A pair's leg c counts as
+final from the start and leg 3 names no leg, so a report for leg 2 on a
+pair's group, or for leg 3, never matches. Reports are processed
 in the order they were taken, so the second part sees exactly the reports
 taken before this one. Any other report is dropped and pulses ``o_stat[3]``
 (``ST_RPT_UNMATCHED``) when the pipe processes it.
@@ -179,24 +206,30 @@ one position update for the report: ``fill_qty = fill`` and, when the
 report is final (``final_rpt`` or ``reject``), ``release_qty = open - fill``.
 An update with both quantities zero is not sent.
 
-The pair leaves PENDING when both legs have had their final report. Its next
-state comes from the held quantities after the last report:
+The pair leaves PENDING when every leg has had its final report, in any
+order. Its next state comes from the held quantities after the last report:
 
-* both zero: COOLDOWN, not legged;
+* all zero: COOLDOWN, not legged;
 * otherwise LONG after ``ACT_ENTER_LONG`` or an exit from LONG, SHORT after
   ``ACT_ENTER_SHORT`` or an exit from SHORT, legged when the legs are out of
   tolerance.
 
-The legs are within tolerance when
+The legs are within tolerance when, for ``x`` = b and, in a basket, for
+``x`` = c,
 
-``|held_b * qty_a - held_a * qty_b| <= hedge_tol * qty_a``
+``|held_x * qty_a - held_a * qty_x| <= hedge_tol * qty_a``
 
-with ``qty_a``, ``qty_b`` and ``hedge_tol`` from the configuration that the
-group was decided with. This is the test ``|held_b - held_a * qty_b / qty_a|
-<= hedge_tol`` without a divide, where ``qty_b / qty_a`` stands for the
-rounded ``|beta|`` that the configuration unit used. For example, with
-``qty_a = 100``, ``qty_b = 150`` and ``hedge_tol = 10``, fills of 100 and 138
-are legged (``|13800 - 15000| = 1200 > 1000``) and 100 and 141 are not.
+with ``qty_a``, ``qty_b``, ``qty_c`` and ``hedge_tol`` from the
+configuration that the group was decided with. A commit that changes them
+while the group is outstanding does not change its test. This is the test
+``|held_x - held_a * qty_x / qty_a| <= hedge_tol`` without a divide, where
+``qty_x / qty_a`` stands for the rounded ``|beta|`` of leg x that the
+configuration unit used. For example, with ``qty_a = 100``, ``qty_b = 150``
+and ``hedge_tol = 10``, fills of 100 and 138 are legged (``|13800 - 15000| =
+1200 > 1000``) and 100 and 141 are not. A basket with quantities (100, 200,
+100) and the same tolerance is within it at fills of (100, 190, 90), since
+both legs are exactly 1000 off, and legged at (100, 190, 89). A pair's
+``qty_c`` and ``held_c`` are zero, so its leg c test always holds.
 
 Each time a group ends with the pair legged, ``o_irq[0]`` and ``o_stat[1]``
 pulse, and ``o_kill_req`` pulses with them when ``i_gcfg.kill_on_legged``
@@ -238,10 +271,10 @@ in its result cycle). A risk reject needs nothing more, because risk
 reserves open quantity only for decisions it passes. For a group that
 passed risk and was then rejected or aborted by the builder, the FSM also
 releases the group's open quantity when the group's frame ended good: one
-position update per leg with ``release_qty`` equal to the leg's quantity
-(legs of quantity zero send nothing). The release runs behind, through the
-report pipe (see `Position updates and the report port`_), and does not hold
-the pair. When the frame has not ended yet (a builder reject or a kill abort
+position update per leg with ``release_qty`` equal to the leg's quantity,
+two for a pair and three for a basket (legs of quantity zero send nothing).
+The release runs behind, through the report pipe (see `Position updates and
+the report port`_), and does not hold the pair. When the frame has not ended yet (a builder reject or a kill abort
 can come back before it does), the release is held until the frame's
 ``PK_FRAME_END``. It goes ahead after a good end and is dropped after a bad
 one, because risk takes back every reservation of a frame that ends bad (see
@@ -282,7 +315,8 @@ or is held for the frame end, and while a group freed by a bad frame end
 waits for its outcome. A pair waits in one case only. When a group's
 outcome arrives (or its frame ends bad) while the record that the pair's
 next decision would write still belongs to the previous group, the pair
-stays PENDING until that record is free and is freed in the cycle after.
+stays PENDING until that record is free, and takes signals again from the
+first cycle in which it is (see `Position updates and the report port`_).
 This needs two groups of one pair within the release backlog, which builds
 up only while risk holds off position updates or many groups are released
 at once, two groups of one pair that the builder rejects or the kill switch
@@ -385,14 +419,18 @@ process waits up to eight cycles, and reports wait while the position-update
 queue to risk (8 entries) has no room. The queue fills only when risk holds
 off position updates, which it does while decisions pass at its full rate
 and leave it no free write cycle. A release takes precedence over a waiting
-report and is processed in two consecutive cycles, one per leg. When several
+report and is processed in consecutive cycles, one per leg, so in two
+cycles for a pair and three for a basket. It starts only when the
+position-update queue has room for all of its updates. When several
 releases wait, the lowest pair goes first, and of one pair's two releases
 the one in record 0 (the group with the even serial). The release chosen
 this way goes first even while its pair still holds back its next item (see
 below). It then waits for that hold, and no other report or release is
 processed meanwhile. A release only sends position updates and changes no
-pair state. Its record is free from the cycle in which its second leg is
-processed.
+pair state. Its record is free from the cycle in which its last leg is
+processed, and a pair that waits for the record takes signals again from
+that cycle. A decision in that cycle writes the record in the next, after
+the last leg has read it.
 
 A report taken on the port in cycle ``t`` is processed in cycle ``t + 1`` at
 the earliest. An item (a report or a release leg) processed in cycle ``s``
@@ -404,16 +442,17 @@ waits, they are processed in cycles 101 and 110, and the pair leaves
 PENDING for signals from cycle 119. A pair that goes to COOLDOWN this way
 starts its timer at the first visit in cycle 119 or later.
 
-The second leg of a release is not held back by its first, and the hold
-counts from the second. For example, when releases of pair 1 wait in both
+The later legs of a release are not held back by its first, and the hold
+counts from the last. For example, when releases of pair 1 wait in both
 records and one of pair 31 in record 0, all from cycle 200 and with nothing
 else in process, pair 1's record 0 release is processed in cycles 200 and
 201. Its record 1 release waits for the hold and goes in cycles 210 and 211,
 and pair 31's follows in cycles 212 and 213. Pair 31's record is free from
-cycle 213, so a pair 31 kept PENDING for it takes signals again from cycle
-214.
+cycle 213, and a pair 31 kept PENDING for it takes signals again from that
+cycle. Were pair 1 a basket, its releases would go in cycles 200 to 202 and
+211 to 213, and pair 31's in 214 and 215.
 
-The held quantities are stored twice, in two 1R1W RAMs of 256 x 48 that
+The held quantities are stored twice, in two 1R1W RAMs of 256 x 72 that
 take every write together. An exit reads the pair's quantities in the
 cycle its signal arrives, and the report pipe can read any pair's in the
 same cycle to apply a fill. A 1R1W RAM has one read port, so with a single
@@ -1031,7 +1070,22 @@ in mid-traffic and use the ports in the first cycle after it.
        dropped and counted, and the same report a cycle later, applied;
        OUT_SENT outcomes up to 40 cycles after the take, which change
        nothing; every dropped report counted on ``o_stat[3]`` against the
-       model; a DECIDE event for every update, against the model
+       model; a DECIDE event for every update, against the model; both ends
+       of the cooldown bound to the cycle; baskets: all six orders of the
+       three final reports, each after partial fills on every leg, with no
+       leg, leg a, leg b or leg c refused, on entries and on their exits;
+       legged baskets on leg b and on leg c at the tolerance and one lot
+       past it, exactly hedged baskets and one with ``qty_c`` zero; a commit
+       of new quantities while a basket is pending, with full fills and
+       with fills in the new ratio; every outcome kind on basket entries and
+       exits with three-leg releases; held basket releases after a good and
+       a bad frame end; releases of four baskets and four pairs behind
+       refused position updates; a drain exit of a basket; a pair and a
+       basket held behind a release record, freed in the cycle of the
+       release's last leg and deciding in that cycle; reports for leg 3 and
+       for leg 2 on pairs; a pair's leg c quote and table fields, which its
+       decision must not show; random traffic over eight pairs and eight
+       baskets with backpressure on ``o_pos``
    * - ``make unit-risk``
      - every result and reason against the model at the cycle it appears;
        four pairs of one instrument crossing together (on leg a and on leg
