@@ -120,7 +120,6 @@ module ut_fsm_entries
   logic [NUM_PAIRS-1:0] beta_c_neg_nxt;
   logic [NUM_PAIRS-1:0] basket_nxt;
 
-
   // ---------------------------------------------------------------------------
   // Decision for the signal's entry
   // ---------------------------------------------------------------------------
@@ -362,7 +361,9 @@ module ut_fsm_entries
 
     // Report pipe retire
     if (i_ret_valid && !i_ret.release_job && i_ret.accepted) begin
-      if (i_ret.final_leg) fin_nxt[i_ret.leg][i_ret.pair] = 1'b1;
+      for (int l = 0; l < NUM_LEGS; l++) begin
+        if (i_ret.final_leg && i_ret.leg == leg_t'(l)) fin_nxt[l][i_ret.pair] = 1'b1;
+      end
       if (i_ret.group_end) begin
         if (i_ret.held_zero) st_nxt[i_ret.pair] = FS_COOLDOWN;
         else if (act_r[i_ret.pair] == ACT_ENTER_LONG) st_nxt[i_ret.pair] = FS_LONG;

@@ -276,9 +276,42 @@ module ut_fsm_reports
   assign o_view_pair = stage_pair_r[2];
 
   // Leg 3 names no leg. It is never accepted, and leg a's fields stand in
-  // for its arithmetic so that no index leaves the arrays.
+  // for its arithmetic, so the leg picks below use a case with leg a as the
+  // default and no index leaves the arrays.
   assign leg_none1 = p2_leg_r == LEG_NONE;
   assign leg1 = leg_none1 ? '0 : p2_leg_r;
+
+  function automatic qty_t qty_of(leg_qty_t qty, leg_t leg);
+    case (leg)
+      LEG_B:   return qty[1];
+      LEG_C:   return qty[2];
+      default: return qty[0];
+    endcase
+  endfunction
+
+  function automatic slot_t slot_of(leg_slot_t slot, leg_t leg);
+    case (leg)
+      LEG_B:   return slot[1];
+      LEG_C:   return slot[2];
+      default: return slot[0];
+    endcase
+  endfunction
+
+  function automatic side_e side_of(leg_side_t side, leg_t leg);
+    case (leg)
+      LEG_B:   return side[1];
+      LEG_C:   return side[2];
+      default: return side[0];
+    endcase
+  endfunction
+
+  function automatic logic fin_of(leg_mask_t fin, leg_t leg);
+    case (leg)
+      LEG_B:   return fin[1];
+      LEG_C:   return fin[2];
+      default: return fin[0];
+    endcase
+  endfunction
 
   // The fill is min(qty, open) with open = ord - held on entries and held on
   // exits. Every sum below starts from flops and only the compare picks
@@ -293,9 +326,10 @@ module ut_fsm_reports
 
   always_comb begin
     accept1 = !p2_release_r && p2_live_r && i_view.st == FS_PENDING && i_view.sent &&
-              ref1.serial == p2_rpt_r.order_id[SERIAL_W-1:0] && !leg_none1 && !i_view.fin[leg1];
-    ord1 = ref1.ord[leg1];
-    held_leg1 = held1[leg1];
+              ref1.serial == p2_rpt_r.order_id[SERIAL_W-1:0] && !leg_none1 &&
+              !fin_of(i_view.fin, leg1);
+    ord1 = qty_of(ref1.ord, leg1);
+    held_leg1 = qty_of(held1, leg1);
     qty1 = p2_rpt_r.qty;
     zero_fill1 = p2_rpt_r.reject || p2_release_r;
     final1 = p2_rpt_r.final_rpt || p2_rpt_r.reject;
@@ -329,9 +363,13 @@ module ut_fsm_reports
     else held_new1 = below1 ? held_sub1 : '0;
 
     held_next1 = held1;
-    held_next1[leg1] = held_new1;
     fin1 = i_view.fin;
-    if (accept1 && final1) fin1[leg1] = 1'b1;
+    for (int unsigned l = 0; l < NUM_LEGS; l++) begin
+      if (leg_t'(l) == leg1) begin
+        held_next1[l] = held_new1;
+        if (accept1 && final1) fin1[l] = 1'b1;
+      end
+    end
   end
 
   // Whether the update carries a quantity, from the compares rather than the
@@ -375,8 +413,8 @@ module ut_fsm_reports
 
   always_ff @(posedge i_clk) begin
     p3_push_r <= stage_valid_r[2] && (accept1 || p2_release_r) && (fill_some1 || release_some1);
-    p3_pos_r.slot <= ref1.slot[leg1];
-    p3_pos_r.side <= ref1.side[leg1];
+    p3_pos_r.slot <= slot_of(ref1.slot, leg1);
+    p3_pos_r.side <= side_of(ref1.side, leg1);
     p3_pos_r.fill_qty <= fill1;
     p3_pos_r.release_qty <= release1;
     ret_r[3].pair <= stage_pair_r[2];
