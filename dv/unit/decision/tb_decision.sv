@@ -37,7 +37,7 @@ module tb_decision;
   logic [3:0] fsm_stat;
   logic sent_valid;
   logic [NUM_PAIRS-1:0] sent_pairs;
-  inst_limit_t [1:0] lim_rd_data;
+  inst_limit_t [NUM_LEGS-1:0] lim_rd_data;
   bucket_cfg_t bkt_rd_data;
   risk_global_cfg_t risk_gcfg;
   logic risk_commit;
@@ -152,8 +152,17 @@ module tb_decision;
   // are open unless a test sets a limit
   inst_limit_t limit = 32'd1000000;
 
-  assign fsm_rd_data = '{qty_a: 10, qty_b: 10, beta_neg: 0, hedge_tol: 1, cooldown: 100};
-  assign lim_rd_data = {limit, limit};
+  assign fsm_rd_data = '{
+      basket: 0,
+      qty_a: 10,
+      qty_b: 10,
+      qty_c: 0,
+      beta_neg: 0,
+      beta_c_neg: 0,
+      hedge_tol: 1,
+      cooldown: 100
+  };
+  assign lim_rd_data = {limit, limit, limit};
   assign bkt_rd_data = '0;
 
   int passed = 0;
@@ -297,7 +306,7 @@ module tb_decision;
         rpt_t r;
         r = '0;
         r.order_id = ord_data[31:0];
-        r.leg = ord_data[32];
+        {r.leg_hi, r.leg_lo} = ord_data[32+:LEG_W];
         r.qty = ord_data[96+:QTY_W];
         r.final_rpt = 1;
         burst_legs.push_back(r);
@@ -325,7 +334,7 @@ module tb_decision;
         rpt_t r;
         r = '0;
         r.order_id = ord_data[31:0];
-        r.leg = ord_data[32];
+        {r.leg_hi, r.leg_lo} = ord_data[32+:LEG_W];
         r.reject = 1;
         r.final_rpt = 1;
         burst_legs.push_back(r);
@@ -333,7 +342,7 @@ module tb_decision;
           if (!ord_abort) begin
             for (int leg = 0; leg < 2; leg++) begin
               for (int i = burst_legs.size() - 1; i >= 0; i--) begin
-                if (burst_legs[i].leg == leg) rpt_queue.push_back(burst_legs[i]);
+                if (rpt_leg(burst_legs[i]) == leg) rpt_queue.push_back(burst_legs[i]);
               end
             end
           end
@@ -573,8 +582,8 @@ module tb_decision;
     check(rpt_queue.size() == 0, "every early report taken");
     check(unmatched == 0, $sformatf("no early report counted as unmatched (%0d)", unmatched));
     for (int p = 200; p < 208; p++) begin
-      check(u_fsm.st_r[p] == FS_COOLDOWN, $sformatf(
-            "pair %0d ended its refused group in cooldown (state %0d)", p, u_fsm.st_r[p]));
+      check(u_fsm.u_entries.st_r[p] == FS_COOLDOWN, $sformatf(
+            "pair %0d ended its refused group in cooldown (state %0d)", p, u_fsm.u_entries.st_r[p]));
     end
     check(!kill, "no accounting error after the early refusals");
     check_paths();
