@@ -422,20 +422,28 @@ Outputs
 Risk
 ----
 
-Risk is split into four modules: ``ut_risk`` holds the input queue, the
-checks, the position store with its update engine and the kill switch,
-``ut_risk_buckets`` the token buckets, ``ut_risk_totals`` the gross position
-and open-quantity totals, and ``ut_risk_undo`` the per-slot flags that take a
-bad frame's reservations back.
+Risk is split into six modules: ``ut_risk`` holds the checks, the position
+store with its write port and the kill switch, ``ut_risk_queue`` the input
+queue and the queue of queue rejects, ``ut_risk_engine`` the update engine
+for fills, releases and software access, ``ut_risk_buckets`` the token
+buckets, ``ut_risk_totals`` the gross position and open-quantity totals, and
+``ut_risk_undo`` the per-slot flags that take a bad frame's reservations
+back.
+
+A decision has two legs (a pair) or three (a basket, ``basket`` set). Every
+check runs on every leg of the decision. A pair's leg c is zero and is never
+read, compared or written.
 
 Checks
 ~~~~~~
 
-Risk takes decisions and tokens in order through an 8-entry input queue and
-starts at most one decision every second cycle. A decision that arrives
-while the queue holds six or more entries, and cannot start in its own
-cycle, is rejected with ``REJ_RISK_QUEUE``. Tokens are never rejected, and
-the last two entries are kept for them.
+Risk takes decisions and tokens in order through an 8-entry input queue. A
+pair's decision occupies risk for two cycles and a basket's for three, so
+risk starts at most one pair every second cycle and one basket every third
+(see `Timing and initialisation`_). A decision that arrives while the queue
+holds six or more entries, and cannot start in its own cycle, is rejected
+with ``REJ_RISK_QUEUE``. Tokens are never rejected, and the last two entries
+are kept for them.
 
 The checks below run in this order, and the first that fails gives the
 reject reason. Exits are checked for KILL, SIZE and BAND only. ``qty``,
@@ -449,31 +457,46 @@ reject reason. Exits are checked for KILL, SIZE and BAND only. ``qty``,
    * - ``REJ_KILL``
      - the kill switch is set, or the initialisation walk is not done
    * - ``REJ_SIZE``
-     - on either leg ``qty > max_qty``, or for an entry ``qty == 0``
+     - on any leg ``qty > max_qty``, or for an entry ``qty == 0``
    * - ``REJ_BAND``
-     - on either leg ``|2 * price - mid| > 2 * band``
+     - on any leg ``|2 * price - mid| > 2 * band``
    * - ``REJ_POSITION``
-     - on either leg, for a buy ``position + open_buy + qty > limit``, for
-       a sell ``position - open_sell - qty < -limit``
+     - on any leg, for a buy ``position + open_buy + qty + other > limit``,
+       for a sell ``position - open_sell - qty - other < -limit``
    * - ``REJ_GROSS``
-     - ``gross + open_total + qty_a + qty_b > gross_limit``
+     - ``gross + open_total + qty_a + qty_b + qty_c > gross_limit``
+       (``qty_c`` only in a basket)
    * - ``REJ_RATE_GLOBAL``
      - the global bucket has no token
    * - ``REJ_RATE_PAIR``
      - the pair's bucket has no token
 
-``limit`` comes with the decision: ``rcfg.limit[0]`` is leg a's
-``inst_limit_t`` and ``rcfg.limit[1]`` leg b's, read by the estimator ahead
-of the signal and handed on by the FSM (*Design overview*, Unit boundaries).
-``band``, ``max_qty`` and ``gross_limit`` come with the decision as well, in
-``rcfg.global_cfg``, which the FSM copies from the configuration unit's
-global risk values in the signal's cycle. Risk has no configuration input of
-its own. All arithmetic is exact. When both legs name the same slot and
-side, leg b's position check also counts leg a's quantity. ``gross`` is the
-sum of ``|position|`` over all slots and ``open_total`` the sum of
-``open_buy + open_sell`` over all slots. Both include every decision that
-risk passed before this one, because a passed decision reserves its open
-quantity at once, so ten entries that reach risk in one frame cannot
+The order is by check, not by leg. A reject on leg c ranks exactly as one on
+leg a or b: a basket whose leg c is too large and whose leg a is out of band
+is rejected with ``REJ_SIZE``, and one whose leg c is out of band and whose
+leg a is over its limit with ``REJ_BAND``. The reject record names the
+decision, not the leg.
+
+``limit`` comes with the decision: ``rcfg.limit[0]``, ``rcfg.limit[1]`` and
+``rcfg.limit[2]`` are the ``inst_limit_t`` of legs a, b and c, read by the
+estimator ahead of the signal and handed on by the FSM (*Design overview*,
+Unit boundaries). ``band``, ``max_qty`` and ``gross_limit`` come with the
+decision as well, in ``rcfg.global_cfg``, which the FSM copies from the
+configuration unit's global risk values in the signal's cycle. Risk has no
+configuration input of its own. All arithmetic is exact.
+
+``other`` is the sum of the quantities of the decision's other legs that
+name the same slot and take the same side, and zero when there are none.
+For example, a basket that buys 100 on slot 7 with legs a and c and sells
+50 on slot 7 with leg b is checked on slot 7 as a buy of 200 (legs a and c)
+and as a sell of 50 (leg b), so a limit of 150 rejects it for
+``REJ_POSITION`` and a limit of 200 passes it. This applies to any two of
+the three legs and to all three.
+
+``gross`` is the sum of ``|position|`` over all slots and ``open_total`` the
+sum of ``open_buy + open_sell`` over all slots. Both include every decision
+that risk passed before this one, because a passed decision reserves its
+open quantity at once, so ten entries that reach risk in one frame cannot
 together pass a gross limit that admits five. Open quantity that a bad frame
 reserved is gone from both from the cycle the frame end leaves risk (see
 `Frames that end bad`_).
@@ -485,8 +508,9 @@ Each bucket (one global, set by the decision's ``rcfg.global_cfg.bucket``,
 and one per pair, set by its ``rcfg.bucket``) has a rate ``r`` and a burst
 ``b``. It gains one token every ``r`` cycles, continuously, up to ``b``
 tokens, and an entry that passes takes one token from each enabled bucket.
-``r == 0`` disables the bucket, and ``b == 0`` with ``r != 0`` refuses every
-entry. Exits take no token.
+A basket's entry takes one token from each, as a pair's does. ``r == 0``
+disables the bucket, and ``b == 0`` with ``r != 0`` refuses every entry.
+Exits take no token.
 
 Exactly, a bucket keeps a time ``tat``, the reset cycle after reset. With
 ``t`` the cycle in which risk presents a decision's result, the bucket has a
@@ -503,9 +527,9 @@ against the time that the entries ahead of it left.
 Pipeline
 ~~~~~~~~
 
-A decision takes four cycles in risk, counted from its start ``t``. The
-outputs to the builder and the FSM are registers, and so is every other
-output of the unit.
+A decision takes four cycles in risk counted from its start ``t``, and a
+basket five. The outputs to the builder and the FSM are registers, and so is
+every other output of the unit.
 
 .. list-table::
    :header-rows: 1
@@ -515,21 +539,25 @@ output of the unit.
      - work
    * - ``t``
      - start
-     - the decision leaves the queue (or bypasses it), both legs' records
-       and the pair's bucket time are read, both legs' slots are compared
-       with the writes that S1 will see and their take-back flags looked
-       up, the decision is registered
+     - the decision leaves the queue (or bypasses it), every leg's record
+       and the pair's bucket time are read, every leg's slot is compared
+       with the other legs' slots and with the writes that S1 will see, the
+       take-back flags are looked up, the decision is registered
    * - ``t + 1``
      - S1
-     - every check and the reason, both legs' records as a pass would write
-       them, both buckets' next times
+     - every check on every leg and the reason, each slot's record as a
+       pass would write it, both buckets' next times
    * - ``t + 2``
      - result
-     - the pass on ``o_dec`` or the reject on ``o_rej``; leg a's
+     - the pass on ``o_dec`` or the reject on ``o_rej``; the first slot's
        reservation is written and the buckets take their tokens
    * - ``t + 3``
      -
-     - leg b's reservation is written and joins the open total
+     - the second slot's reservation is written, and the decision's
+       quantities join the open total
+   * - ``t + 4``
+     -
+     - a basket's third slot's reservation is written
 
 S1 is the long cycle: the position read, the exposure sums and the limit
 compare, the gross sum and the bucket debts and depths all end in the
@@ -544,29 +572,47 @@ Every slot has one record in the position store (``pos_rec_t``): the
 position, the open quantities ``open_buy`` and ``open_sell``, and the frame
 quantities ``frame_buy`` and ``frame_sell``, which are the part of the open
 quantities that the latest frame to reserve on the slot added. The records
-are held twice in 1R1W RAM, so that a decision reads both legs in one
-cycle. Every write goes to both copies, one slot a cycle. A passed decision
-writes its leg a reservation in its result cycle and leg b in the next.
-Every reader watches the write port until its own write, so no update is
-lost and the next decision, two cycles later, already sees both
-reservations. S1 forms both new records from what it has read, so the
-reservation writes carry registers only.
+are held three times in 1R1W RAM (``u_pos_ram0`` to ``u_pos_ram2``), one
+copy for each leg, so that a decision reads all its legs in its start cycle.
+Every write goes to all three copies, one slot a cycle, so the copies always
+hold the same records. The update engine reads through the first copy in
+cycles in which no decision starts, and software reads and reloads
+(``i_pos_rd_*`` and ``i_pos_wr_*``) go through the engine, so they see the
+three copies as one store.
 
-S1 also takes the write of its own cycle, without comparing slots there.
-In that cycle the port carries either the leg b reservation of the
-decision two cycles ahead or an engine write, and both slots are known a
-cycle early: leg b's slot is in that decision's result registers, and the
-engine never starts in a decision's start cycle, so its slot stays put. The
-start cycle compares each leg's slot with both and S1 only picks one hit.
-The engine's write data is ready a cycle early too. In every cycle the
-engine registers the record it would write in the next one, formed from
-its held record, any reservation written to its slot in this cycle and
-its slot's take-back flag as it will stand, so S1 takes the engine's write
-from that register. For example, with an update for slot 7 waiting behind
-a passed decision's reservations, a decision on slot 7 that starts in
-cycle 10 gets its engine hit in cycle 10, and in cycle 11, while the engine
+A passed decision writes each of its slots once, in the cycles right after
+its result, in leg order: the first slot in the result cycle, the next in
+the cycle after, and a basket's third in the cycle after that. A leg whose
+slot an earlier leg names is not written on its own. The first leg on the
+slot writes the record with the reservations of every leg on it, because
+they all read the same record. For example, a basket with legs a and c on
+slot 7 and leg b on slot 9 writes slot 7 with both legs in its result cycle
+and slot 9 in the next, and leaves the third cycle free. Packing the writes
+this way means that no engine write can fall between S1 and a reservation
+that S1 formed. Every reader watches the write port until its own write, so
+no update is lost. A pair's reservations are written by the end of the next
+decision's S1 at the latest, and so are a basket's, because a basket holds
+the next decision off for a cycle longer.
+
+S1 forms every new record from what it has read, so the reservation writes
+carry registers only. S1 also takes the write of its own cycle, without
+comparing slots there. In that cycle the port carries either the last
+reservation of the decision ahead (leg b of a pair, leg c of a basket, when
+its slot is named by no earlier leg) or an engine write, and both slots are
+known a cycle early: the decision ahead holds its slots from its S1 until
+the next decision's S1, and the engine never starts in a decision's start
+cycle, so its slot stays put. The start cycle compares each leg's slot with
+both and S1 only picks one hit. A write in the start cycle itself, which
+the RAM read does not return, is compared and registered there too. The
+engine's write data is ready a cycle early as well. In every cycle the
+engine registers the record it would write in the next one, formed from its
+held record, any reservation written to its slot in this cycle and its
+slot's take-back flag as it will stand, so S1 takes the engine's write from
+that register. For example, with an update for slot 7 waiting behind a
+passed decision's reservations, a decision on slot 7 that starts in cycle
+10 gets its engine hit in cycle 10, and in cycle 11, while the engine
 writes, S1 checks it against the register, which already holds the update
-on top of the leg b reservation written in cycle 10.
+on top of the reservation written in cycle 10.
 
 .. list-table::
    :header-rows: 1
@@ -599,9 +645,11 @@ the kill switch, because it means the accounting has gone wrong. A software
 reload is meant for use while the kill switch is set. Position updates,
 software reads and reloads take the cycles that reservations leave free,
 through a 4-entry queue for position updates; ``o_pos_ready`` is low while
-it is full. While decisions pass at the full rate every write cycle is a
-reservation, and the updates wait. ``o_gross`` is ``gross``. A software
-read answers with the record as it stands in the cycle the read completes.
+it is full. While pairs pass at the full rate every write cycle is a
+reservation, and the updates wait. Baskets at the full rate leave a write
+cycle free only where two legs share a slot. ``o_gross`` is ``gross``. A
+software read answers with the record as it stands in the cycle the read
+completes.
 
 Frames that end bad
 ~~~~~~~~~~~~~~~~~~~
@@ -625,26 +673,30 @@ clears the flag. The flags are 1,024 registers each, so a frame can reserve
 on every slot. ``ut_risk_totals`` keeps the open frame's reserved total as
 well and takes it off the open total in the same cycle.
 
-The frame end leaves risk two cycles after it starts, which is also the
-cycle in which the last decision ahead of it writes its leg b reservation,
-and that one is taken along. The first decision behind the frame end can
-start in the very next cycle, and its S1 falls in the cycle in which the
-frame end leaves. S1 reads the flags, the records and the open total as
-they stand at the end of that cycle, so the decision is checked without
-the bad frame's reservations. Both legs' flags are looked up in the start
-cycle as they will stand in S1, and S1 adds only its own cycle's write and
-frame end. No decision waits for a take-back, however
-many groups the frame passed, so none is rejected with ``REJ_RISK_QUEUE``
-because of one. The most a frame can pass is ``2 * NUM_PAIRS`` groups (512),
-because a pair's third decision in a frame needs the release record of its
-first, which is held until the frame end.
+The frame end leaves risk two cycles after it starts. A token starts no
+earlier than the cycle after a pair's start and the second cycle after a
+basket's, so the frame end leaves no earlier than the cycle of the last
+reservation write of the decision ahead of it, and that write is taken
+along. The first decision behind the frame end can start in the very next
+cycle, and its S1 falls in the cycle in which the frame end leaves. S1 reads
+the flags, the records and the open total as they stand at the end of that
+cycle, so the decision is checked without the bad frame's reservations.
+Every leg's flags are looked up in the start cycle as they will stand in
+S1, and S1 adds only its own cycle's write and frame end. No decision waits
+for a take-back, however many groups the frame passed, so none is rejected
+with ``REJ_RISK_QUEUE`` because of one. The most a frame can pass is
+``2 * NUM_PAIRS`` groups (512), because a pair's third decision in a frame
+needs the release record of its first, which is held until the frame end.
 
 For example, with one group of 10 lots a leg passed in the first copy and a
 position limit of 10 on leg a, the bad frame end starts in cycle 100 and
 leaves in cycle 102. The replayed decision arrives in cycle 101, starts at
 once, is checked in cycle 102 against the open quantities without the
 aborted group's 10 lots, and passes on ``o_dec`` in cycle 103, where it
-would have failed ``REJ_POSITION``.
+would have failed ``REJ_POSITION``. Had the first copy been a basket that
+started in cycle 99, the frame end arriving in cycle 100 would start in
+cycle 101 and leave in cycle 103 together with leg c's write, and the
+replay would start in cycle 102 and pass in cycle 104.
 
 A good frame end only clears the in-frame flags, and the frame quantities
 stay in the open quantities as ordinary reservations. The FSM never
@@ -670,11 +722,22 @@ Timing and initialisation
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Risk starts a decision in its arrival cycle when its queue is empty and no
-decision started in the previous cycle, and presents the result two cycles
-after the start: the decision on ``o_dec`` or the reject on ``o_rej``.
-Tokens follow in order, one a cycle. Queue rejects leave through a 4-entry
-queue in arrival order, one in each cycle with no checked result (no pass
-and no checked reject), the first of them in the first such cycle after its
+decision occupies risk, and presents the result two cycles after the start:
+the decision on ``o_dec`` or the reject on ``o_rej``. A pair started in
+cycle ``t`` occupies cycles ``t`` and ``t + 1``, and a basket ``t`` to
+``t + 2``, whether it passes or not, so the next decision starts in cycle
+``t + 2`` behind a pair and ``t + 3`` behind a basket at the earliest. A
+decision that arrives while one occupies risk waits in the queue. For
+example, behind a basket that arrives at an idle unit in cycle 100, a
+decision arriving in cycle 101 starts in 103 and presents its result in
+105, one arriving in cycle 102 does the same, and one arriving in cycle
+103 starts on arrival. A decision still spends two cycles in risk when it
+arrives at an idle unit, pair or basket.
+
+Tokens follow in order, one a cycle, and start in any cycle except the
+second cycle of a basket. Queue rejects leave through a 4-entry queue in
+arrival order, one in each cycle with no checked result (no pass and no
+checked reject), the first of them in the first such cycle after its
 decision arrived. Risk so answers at most one decision a cycle.
 
 ``o_risk_commit`` is a register, high for one cycle in the token's S1 cycle,
@@ -1045,7 +1108,24 @@ in mid-traffic and use the ports in the first cycle after it.
        behind it and then a bad end; random rounds that end good or bad;
        every decision that arrives at an idle unit answered two cycles
        later; a RISK event a cycle after every result, and never two results
-       in a cycle
+       in a cycle. Baskets: one that passes and each check failing on each
+       leg alone (size too large, size zero, band, position limit); leg c of
+       an exit held to size only; the reason order across legs; gross over
+       three legs at the limit and one lot short; two legs on one slot for
+       every two of the three legs and all three, on one side and on
+       opposite sides, at the limit and one lot short, with one write per
+       slot; one slot shared by two decisions in a row (basket then basket,
+       basket then pair, pair then basket) on every leg of each, one to four
+       cycles apart, at a limit that admits one; a decision and a token one,
+       two and three cycles behind a basket and a pair, waiting as
+       `Timing and initialisation`_ states; five baskets back to back; a bad
+       frame of a basket, the replay right behind it passing and a third
+       copy refused, binding on each leg and with two legs on one slot;
+       random baskets and pairs on sixteen slots against the model; basket
+       exits with shared slots among fills, releases and frame ends; a burst
+       of baskets into the full queue. Every reservation write is counted
+       against one per slot of each passed decision in the model, and the
+       three position copies are compared slot by slot
    * - ``make unit-builder``
      - every record byte against its own formatter; bursts of several groups,
        good and bad frames; a burst with a group from every pair; kill at
