@@ -1,7 +1,7 @@
 // Formal harness of the order builder with a small queue
 module ut_burst_formal
   import ut_pkg::*;
-  import ut_decision_pkg::*;
+  import ut_bld_pkg::*;
 #(
     parameter int unsigned QUEUE_DEPTH   = 4,
     parameter int unsigned QUEUE_RESERVE = 1,
@@ -84,10 +84,14 @@ module ut_burst_formal
       .i_ord_data   (ord_data),
       .i_ord_last   (ord_last),
       .i_ord_abort  (ord_abort),
+      .i_kill       (i_kill),
       .i_state      (u_dut.state_r),
       .i_flush      (u_dut.flush_r),
       .i_hold       (u_dut.hold_r),
+      .i_leg_b      (u_dut.leg_b_r),
       .i_burst_frame(u_dut.burst_frame_r),
+      .i_start      (u_dut.hold_load),
+      .i_start_basket(u_dut.head.basket),
       .i_sent_valid (sent_valid),
       .i_sent_pairs (sent_pairs),
       .i_open_pairs (u_dut.open_pairs_r),
@@ -95,12 +99,12 @@ module ut_burst_formal
   );
 
   // Queued entries, oldest first
-  dec_t entry[QUEUE_DEPTH];
+  bld_entry_t entry[QUEUE_DEPTH];
   logic [QUEUE_DEPTH-1:0] entry_valid;
 
   always_comb begin
     for (int i = 0; i < QUEUE_DEPTH; i++) begin
-      entry[i] = dec_load(u_dut.u_queue.mem_r[PTR_W'(u_dut.u_queue.rd_ptr_r+PTR_W'(i))]);
+      entry[i] = u_dut.u_queue.mem_r[PTR_W'(u_dut.u_queue.rd_ptr_r+PTR_W'(i))];
       entry_valid[i] = (i < int'(u_dut.u_queue.count_r));
     end
   end
@@ -176,13 +180,32 @@ module ut_burst_formal
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
       ord_valid && i_ord_ready && ord_last && ord_abort && (ord_data != '0));
 
-  c_kill_cut_after_second :
+  c_kill_cut_after_group :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      ord_valid && i_ord_ready && u_props.cut && u_props.open_r && !u_props.expect_b_r);
+      ord_valid && i_ord_ready && u_props.cut && u_props.open_r && !u_props.in_group);
 
   c_kill_cut_after_first :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      ord_valid && i_ord_ready && u_props.cut && u_props.expect_b_r);
+      ord_valid && i_ord_ready && u_props.cut && (u_props.legs_due_r == 2'd1) &&
+      (u_props.next_leg_r == 2'd1));
+
+  c_kill_cut_after_basket_a :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      ord_valid && i_ord_ready && u_props.cut && (u_props.legs_due_r == 2'd2));
+
+  c_kill_cut_after_basket_b :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      ord_valid && i_ord_ready && u_props.cut && (u_props.legs_due_r == 2'd1) &&
+      (u_props.next_leg_r == 2'd2));
+
+  c_good_burst_ends_on_leg_c :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      ord_valid && i_ord_ready && ord_last && !ord_abort && (ord_data[32+:8] == 8'd2) &&
+      (u_dut.members_r == 2));
+
+  c_leg_c_released :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      ord_valid && i_ord_ready && !ord_last && (ord_data[32+:8] == 8'd2));
 
   c_queue_reject :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) stat[4]);

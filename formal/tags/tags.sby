@@ -33,9 +33,9 @@ alloc_bmc: depth 10
 smtbmc bitwuzla
 
 [script]
-bld_prove: read_slang -DFORMAL -DSYNTHESIS -DUT_NUM_PAIRS=4 --top ut_bld_held_formal ut_pkg.sv ut_fifo.sv ut_ram_1r1w.sv ut_tag_hold.sv ut_decision_pkg.sv ut_bld_id_fifo.sv ut_order_builder.sv ut_held_props.sv ut_bld_held_formal.sv
-bld_cover: read_slang -DFORMAL -DSYNTHESIS -DUT_NUM_PAIRS=4 -DCOVER --top ut_bld_held_formal ut_pkg.sv ut_fifo.sv ut_ram_1r1w.sv ut_tag_hold.sv ut_decision_pkg.sv ut_bld_id_fifo.sv ut_order_builder.sv ut_held_props.sv ut_bld_held_formal.sv
-bld_bmc: read_slang -DFORMAL -DSYNTHESIS -DUT_NUM_PAIRS=4 --top ut_bld_held_formal ut_pkg.sv ut_fifo.sv ut_ram_1r1w.sv ut_tag_hold.sv ut_decision_pkg.sv ut_bld_id_fifo.sv ut_order_builder.sv ut_held_props.sv ut_bld_held_formal.sv
+bld_prove: read_slang -DFORMAL -DSYNTHESIS -DUT_NUM_PAIRS=4 --top ut_bld_held_formal ut_pkg.sv ut_fifo.sv ut_ram_1r1w.sv ut_tag_hold.sv ut_decision_pkg.sv ut_bld_pkg.sv ut_bld_id_fifo.sv ut_order_builder.sv ut_held_props.sv ut_bld_held_formal.sv
+bld_cover: read_slang -DFORMAL -DSYNTHESIS -DUT_NUM_PAIRS=4 -DCOVER --top ut_bld_held_formal ut_pkg.sv ut_fifo.sv ut_ram_1r1w.sv ut_tag_hold.sv ut_decision_pkg.sv ut_bld_pkg.sv ut_bld_id_fifo.sv ut_order_builder.sv ut_held_props.sv ut_bld_held_formal.sv
+bld_bmc: read_slang -DFORMAL -DSYNTHESIS -DUT_NUM_PAIRS=4 --top ut_bld_held_formal ut_pkg.sv ut_fifo.sv ut_ram_1r1w.sv ut_tag_hold.sv ut_decision_pkg.sv ut_bld_pkg.sv ut_bld_id_fifo.sv ut_order_builder.sv ut_held_props.sv ut_bld_held_formal.sv
 log_prove: read_slang -DFORMAL -DSYNTHESIS -G DEPTH=4 --top ut_log_held_formal ut_pkg.sv ut_ram_1r1w.sv ut_tag_hold.sv ut_audit_pkg.sv ut_audit_fifo.sv ut_audit_queue.sv ut_held_props.sv ut_fifo_watch.sv ut_log_held_formal.sv
 log_cover: read_slang -DFORMAL -DSYNTHESIS -G DEPTH=4 -DCOVER --top ut_log_held_formal ut_pkg.sv ut_ram_1r1w.sv ut_tag_hold.sv ut_audit_pkg.sv ut_audit_fifo.sv ut_audit_queue.sv ut_held_props.sv ut_fifo_watch.sv ut_log_held_formal.sv
 log_bmc: read_slang -DFORMAL -DSYNTHESIS -G DEPTH=4 -DSTART_ANY --top ut_log_held_formal ut_pkg.sv ut_ram_1r1w.sv ut_tag_hold.sv ut_audit_pkg.sv ut_audit_fifo.sv ut_audit_queue.sv ut_held_props.sv ut_fifo_watch.sv ut_log_held_formal.sv
@@ -64,6 +64,7 @@ alloc_bmc: chformal -assert -remove ut_alloc_formal/t:$check @keep %d
 ../../rtl/common/ut_ram_1r1w.sv
 ../../rtl/common/ut_tag_hold.sv
 ../../rtl/decision/ut_decision_pkg.sv
+../../rtl/decision/ut_bld_pkg.sv
 ../../rtl/decision/ut_bld_id_fifo.sv
 ../../rtl/decision/ut_order_builder.sv
 ../../rtl/audit/ut_audit_pkg.sv

@@ -1,7 +1,7 @@
 // Formal harness of the order builder's held tags, with a small queue
 module ut_bld_held_formal
   import ut_pkg::*;
-  import ut_decision_pkg::*;
+  import ut_bld_pkg::*;
 #(
     parameter int unsigned QUEUE_DEPTH   = 4,
     parameter int unsigned QUEUE_RESERVE = 1,
@@ -89,8 +89,8 @@ module ut_bld_held_formal
 
   always_comb begin
     for (int unsigned i = 0; i < QUEUE_DEPTH; i++) begin
-      dec_t entry;
-      entry = dec_load(u_dut.u_queue.mem_r[(32'(u_dut.u_queue.rd_ptr_r)+i)%QUEUE_DEPTH]);
+      bld_entry_t entry;
+      entry = u_dut.u_queue.mem_r[(32'(u_dut.u_queue.rd_ptr_r)+i)%QUEUE_DEPTH];
       valid[i] = (i < 32'(u_dut.u_queue.count_r)) && (entry.kind == DK_DEC);
       tag[i] = entry.trace.tag;
     end
@@ -128,17 +128,16 @@ module ut_bld_held_formal
   logic ok_members;
 
   always_comb begin
-    dec_t queue_head;
-    queue_head = dec_load(u_dut.u_queue.mem_r[u_dut.u_queue.rd_ptr_r]);
+    bld_entry_t queue_head;
+    queue_head = u_dut.u_queue.mem_r[u_dut.u_queue.rd_ptr_r];
     ok_queue = (32'(u_dut.u_queue.count_r) <= QUEUE_DEPTH) &&
         (32'(u_dut.u_queue.wr_ptr_r) ==
          (32'(u_dut.u_queue.rd_ptr_r) + 32'(u_dut.u_queue.count_r)) % QUEUE_DEPTH) &&
-        (u_dut.state_r != 2'd3) &&
         ((u_dut.state_r != 2'd2) ||
          ((u_dut.u_queue.count_r != '0) && (queue_head.kind == DK_DEC)));
     for (int unsigned i = 0; i < QUEUE_DEPTH; i++) begin
-      dec_t entry;
-      entry = dec_load(u_dut.u_queue.mem_r[(32'(u_dut.u_queue.rd_ptr_r)+i)%QUEUE_DEPTH]);
+      bld_entry_t entry;
+      entry = u_dut.u_queue.mem_r[(32'(u_dut.u_queue.rd_ptr_r)+i)%QUEUE_DEPTH];
       if ((i < 32'(u_dut.u_queue.count_r)) && (entry.kind != DK_DEC) &&
           (entry.kind != DK_FRAME_END)) begin
         ok_queue = 1'b0;

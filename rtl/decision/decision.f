@@ -8,5 +8,6 @@ rtl/decision/ut_risk_totals.sv
 rtl/decision/ut_risk_undo.sv
 rtl/decision/ut_risk_engine.sv
 rtl/decision/ut_risk.sv
+rtl/decision/ut_bld_pkg.sv
 rtl/decision/ut_bld_id_fifo.sv
 rtl/decision/ut_order_builder.sv

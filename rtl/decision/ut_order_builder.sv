@@ -1,12 +1,14 @@
-// Order builder. Passed decisions become two 64-byte beats on the order port,
-// and the groups of one frame share one burst whose last beat waits for the
-// frame-end token. The second beat of the latest group is held back; the
-// next group of the frame sends it as an ordinary beat, and the frame end
-// sends it as the burst's last beat. Group outcomes are reported once their
-// burst has ended, and a good burst ends when the port takes its last beat.
+// Order builder. A passed decision becomes one 64-byte beat a leg on the
+// order port, two for a pair and three for a basket, and the groups of one
+// frame share one burst whose last beat waits for the frame-end token. The
+// last beat of the latest group is held back; the next group of the frame
+// sends it as an ordinary beat, and the frame end sends it as the burst's
+// last beat. Group outcomes are reported once their burst has ended, and a
+// good burst ends when the port takes its last beat.
 module ut_order_builder
   import ut_pkg::*;
   import ut_decision_pkg::*;
+  import ut_bld_pkg::*;
 #(
     parameter int unsigned QUEUE_DEPTH   = 8,
     parameter int unsigned QUEUE_RESERVE = 2,
@@ -52,22 +54,24 @@ module ut_order_builder
   } member_t;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic dec_info_t info_of(dec_t dec);
+  function automatic dec_info_t info_of(bld_entry_t dec);
     return '{trace: dec.trace, epoch: dec.epoch, action: dec.action, basket: dec.basket};
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // B_LEG_B follows a basket's first beat, while its leg b still has to go
   typedef enum logic [1:0] {
     B_IDLE = 2'd0,
     B_HOLD = 2'd1,
-    B_RELEASE = 2'd2
+    B_RELEASE = 2'd2,
+    B_LEG_B = 2'd3
   } burst_state_e;
 
-  // One record, byte 0 in bits [7:0]; the mids and tokens fields stay behind
+  // One record, byte 0 in bits [7:0]; the tokens fields stay behind
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic [ORD_W-1:0] record(dec_t dec, logic leg);
+  function automatic logic [ORD_W-1:0] record(bld_entry_t dec, leg_t leg);
     logic [ORD_W-1:0] rec;
-    leg_order_t order;
+    bld_leg_t order;
     order = dec.leg[leg];
     rec = '0;
     rec[0+:32] = dec.order_id;
@@ -94,10 +98,10 @@ module ut_order_builder
   logic q_empty;
   logic q_push;
   logic q_pop;
-  dec_store_t q_bits;
-  dec_t q_head;
+  bld_entry_t in_entry;
+  bld_entry_t q_head;
   logic [QCOUNT_W-1:0] q_count;
-  dec_t head;
+  bld_entry_t head;
   logic head_valid;
   logic take;
   logic queue_rej;
@@ -120,30 +124,30 @@ module ut_order_builder
     end
   end
 
+  assign in_entry = bld_entry(i_dec);
   assign head_valid = !q_empty || in_valid;
-  assign head = q_empty ? i_dec : q_head;
+  assign head = q_empty ? in_entry : q_head;
   assign queue_rej = i_dec_valid && i_dec.kind == DK_DEC && !q_empty &&
                      q_count >= QCOUNT_W'(QUEUE_DEPTH - QUEUE_RESERVE);
   assign q_push = in_valid && !(q_empty && take) && !queue_rej;
   assign q_pop = take && !q_empty;
 
-  // Risk's values end at risk, so the queue keeps the rest of the decision
+  // Without mids and risk's values, eight decisions of three legs stay
+  // below the size at which flop arrays go behind the RAM wrappers
   ut_fifo #(
       .DEPTH(QUEUE_DEPTH),
-      .WIDTH(DEC_STORE_W)
+      .WIDTH(BLD_ENTRY_W)
   ) u_queue (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_push (q_push),
-      .i_wdata(dec_store(i_dec)),
+      .i_wdata(in_entry),
       .o_full (q_full),
       .i_pop  (q_pop),
-      .o_rdata(q_bits),
+      .o_rdata(q_head),
       .o_empty(q_empty),
       .o_count(q_count)
   );
-
-  assign q_head = dec_load(q_bits);
 
   // ---------------------------------------------------------------------------
   // Burst control
@@ -152,6 +156,7 @@ module ut_order_builder
   burst_state_e state_nxt;
   logic flush_r;
   logic [ORD_W-1:0] hold_r;
+  logic [ORD_W-1:0] leg_b_r;
   logic [PAIR_W:0] members_r;
   logic [PAIR_W:0] members_nxt;
 
@@ -208,11 +213,11 @@ module ut_order_builder
           end else if (head_valid && port_free) begin
             take = 1'b1;
             load = 1'b1;
-            load_data = record(head, 1'b0);
+            load_data = record(head, leg_t'(0));
             hold_load = 1'b1;
             member_push = 1'b1;
             members_nxt = 1;
-            state_nxt = B_HOLD;
+            state_nxt = head.basket ? B_LEG_B : B_HOLD;
           end
         end
 
@@ -244,6 +249,24 @@ module ut_order_builder
           end
         end
 
+        B_LEG_B: begin
+          // A basket's leg b goes as an ordinary beat, and leg c is held
+          if (i_kill) begin
+            if (port_free) begin
+              load = 1'b1;
+              load_last = 1'b1;
+              load_abort = 1'b1;
+              result_push = 1'b1;
+              result_rec.outcome = OUT_ABORT_KILL;
+              state_nxt = B_IDLE;
+            end
+          end else if (port_free) begin
+            load = 1'b1;
+            load_data = leg_b_r;
+            state_nxt = B_HOLD;
+          end
+        end
+
         default: begin
           // The held beat has gone; the group at the head starts next
           if (i_kill) begin
@@ -258,11 +281,11 @@ module ut_order_builder
           end else if (port_free) begin
             take = 1'b1;
             load = 1'b1;
-            load_data = record(head, 1'b0);
+            load_data = record(head, leg_t'(0));
             hold_load = 1'b1;
             member_push = 1'b1;
             members_nxt = members_r + 1'b1;
-            state_nxt = B_HOLD;
+            state_nxt = head.basket ? B_LEG_B : B_HOLD;
           end
         end
       endcase
@@ -295,7 +318,8 @@ module ut_order_builder
 
   always_ff @(posedge i_clk) begin
     if (load) ord_data_r <= load_data;
-    if (hold_load) hold_r <= record(head, 1'b1);
+    if (hold_load) hold_r <= record(head, last_leg(head.basket));
+    if (hold_load) leg_b_r <= record(head, leg_t'(1));
     if (hold_load) burst_frame_r <= head.trace.frame_id;
   end
 
@@ -425,7 +449,7 @@ module ut_order_builder
           pair: i_dec.pair,
           outcome: OUT_REJECT,
           reason: REJ_BUILD_QUEUE,
-          info: info_of(i_dec)
+          info: info_of(in_entry)
       };
     end else if (kill_rej) begin
       out_nxt = '{
@@ -556,12 +580,23 @@ module ut_order_builder
   );
 
 `ifndef SYNTHESIS
+  // Every field a record or an outcome reads is queued
   function automatic bit queued_whole(dec_t d);
-    dec_t back = dec_load(dec_store(d));
-    return back.rcfg == '0 && back.kind == d.kind && back.order_id == d.order_id &&
-        back.pair == d.pair && back.action == d.action && back.leg == d.leg &&
-        back.epoch == d.epoch && back.trace == d.trace && back.fend == d.fend;
+    bld_entry_t e = bld_entry(d);
+    bit same = e.kind == d.kind && e.order_id == d.order_id && e.pair == d.pair &&
+        e.action == d.action && e.basket == d.basket && e.epoch == d.epoch &&
+        e.trace == d.trace && e.fend == d.fend;
+    for (int l = 0; l < NUM_LEGS; l++) begin
+      same &= e.leg[l].slot == d.leg[l].slot && e.leg[l].inst_id == d.leg[l].inst_id &&
+          e.leg[l].side == d.leg[l].side && e.leg[l].qty == d.leg[l].qty &&
+          e.leg[l].price == d.leg[l].price;
+    end
+    return same;
   endfunction
+
+  if (QUEUE_DEPTH * BLD_ENTRY_W > BLD_FLOP_MEM_BITS) begin : g_queue_size
+    $error("ut_order_builder: decision queue too large for flops");
+  end
 
   a_queue_whole :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) q_push |-> queued_whole(i_dec))
@@ -622,6 +657,11 @@ module ut_order_builder
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    member_push && state_r != B_IDLE |-> !open_pairs_r[head.pair])
   else $error("ut_order_builder: two groups of one pair in a burst");
+
+  a_leg_b_after_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   state_r == B_LEG_B |-> o_ord_valid && !o_ord_last && o_ord_data[32+:8] == 8'd0)
+  else $error("ut_order_builder: a basket's leg b without its leg a on the port");
 
   a_abort_only_last :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ord_abort |-> o_ord_last)

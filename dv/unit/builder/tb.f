@@ -3,6 +3,7 @@
 ../../../rtl/common/ut_tag_hold.sv
 ../../../rtl/common/ut_ram_1r1w.sv
 ../../../rtl/decision/ut_decision_pkg.sv
+../../../rtl/decision/ut_bld_pkg.sv
 ../../../rtl/decision/ut_bld_id_fifo.sv
 ../../../rtl/decision/ut_order_builder.sv
 ../../../formal/builder/ut_burst_props.sv

@@ -1,4 +1,4 @@
-// Order builder unit test: bursts, aborts, kill, backpressure and reset
+// Order builder unit test: pair and basket bursts, aborts, kill, backpressure and reset
 module tb_builder;
   import ut_pkg::*;
 
@@ -114,8 +114,13 @@ module tb_builder;
   int last_started_index = -1;
   order_id_t burst_groups[$];
   int burst_beats = 0;
-  logic [ORD_W-1:0] pending_leg1;
-  bit pending_leg1_valid = 0;
+  // Records of the current group still to come, in leg order
+  logic [ORD_W-1:0] pending_legs[$];
+  bit pending_basket = 0;
+  int beats_shown = 0;
+  // Kill cuts by the beats still missing from a basket group (0 to 2)
+  int basket_cuts[3] = '{default: 0};
+  int basket_groups_shown = 0;
   bit expect_flush = 1;
   bit flush_shown = 0;
   int serial = 0;
@@ -135,7 +140,8 @@ module tb_builder;
   logic prev_last;
   logic prev_abort;
 
-  function automatic dec_t make_dec(int pair, int frame, action_e act);
+  // A pair's leg c is noise that no record may show
+  function automatic dec_t make_dec(int pair, int frame, action_e act, bit basket = 0);
     dec_t d;
     d = '0;
     d.kind = DK_DEC;
@@ -143,7 +149,8 @@ module tb_builder;
     serial++;
     d.pair   = pair;
     d.action = act;
-    for (int l = 0; l < 2; l++) begin
+    d.basket = basket;
+    for (int l = 0; l < NUM_LEGS; l++) begin
       d.leg[l].slot = $urandom_range(0, NUM_INSTRUMENTS - 1);
       d.leg[l].inst_id = $urandom;
       d.leg[l].side = side_e'($urandom_range(0, 1));
@@ -196,7 +203,7 @@ module tb_builder;
       beat_event_due = 0;
       burst_groups.delete();
       burst_beats = 0;
-      pending_leg1_valid = 0;
+      pending_legs.delete();
     end else begin
       // Held beats do not change
       if (prev_valid && !prev_ready) begin
@@ -284,7 +291,7 @@ module tb_builder;
     end
     burst_groups.delete();
     burst_beats = 0;
-    pending_leg1_valid = 0;
+    pending_legs.delete();
   endtask
 
   task automatic take_beat();
@@ -292,14 +299,17 @@ module tb_builder;
       expect_flush = 0;
       return;
     end
+    beats_shown++;
     if (ord_last && ord_abort && ord_data == '0) begin
       check(burst_groups.size() > 0, "kill abort ends an open burst");
+      if (pending_basket) basket_cuts[pending_legs.size()]++;
       end_burst(K_KILL);
       return;
     end
-    if (pending_leg1_valid) begin
-      check(ord_data == pending_leg1, "leg b follows leg a of its group");
-      pending_leg1_valid = 0;
+    if (pending_legs.size() > 0) begin
+      check(ord_data == pending_legs[0], "legs of a group follow leg a in order");
+      void'(pending_legs.pop_front());
+      check(!ord_last || pending_legs.size() == 0, "a burst ends only on a group's last leg");
       if (ord_last) begin
         frame_id_t f;
         f = sent_dec[burst_groups[$]].trace.frame_id;
@@ -325,8 +335,10 @@ module tb_builder;
               "one frame per burst");
       end
       burst_groups.push_back(oid);
-      pending_leg1 = expect_record(sent_dec[oid], 1);
-      pending_leg1_valid = 1;
+      pending_legs.push_back(expect_record(sent_dec[oid], 1));
+      if (sent_dec[oid].basket) pending_legs.push_back(expect_record(sent_dec[oid], 2));
+      pending_basket = sent_dec[oid].basket;
+      if (pending_basket) basket_groups_shown++;
     end
   endtask
 
@@ -627,6 +639,152 @@ module tb_builder;
     settle();
     final_check("port held across frames");
 
+    // A basket's leg c is held until the next group or the frame end
+    begin
+      dec_t b0;
+      dec_t p1;
+      dec_t b2;
+      int shown;
+      b0 = make_dec(100, frame, ACT_ENTER_LONG, 1);
+      drive(b0);
+      idle(20);
+      check(started_cycle.exists(b0.order_id) && started_cycle[b0.order_id] - sent_cycle[b0.order_id] <= 2,
+            "basket's first beat within two cycles");
+      check(pending_legs.size() == 1, "basket's legs a and b shown, leg c held");
+      shown = beats_shown;
+      p1 = make_dec(101, frame, ACT_ENTER_LONG);
+      drive(p1);
+      idle(20);
+      check(beats_shown == shown + 2, "the next group releases leg c and starts");
+      drive(make_token(DK_FRAME_END, frame++, 1));
+      settle();
+      check(got_out.exists(b0.order_id) && got_out[b0.order_id] == OUT_SENT &&
+                got_out.exists(p1.order_id) && got_out[p1.order_id] == OUT_SENT,
+            "basket and pair of one burst sent");
+
+      // Leg c as the burst's last beat, good and bad
+      b2 = make_dec(102, frame, ACT_EXIT, 1);
+      drive(b2);
+      idle(10);
+      drive(make_token(DK_FRAME_END, frame++, 1));
+      settle();
+      check(got_out.exists(b2.order_id) && got_out[b2.order_id] == OUT_SENT,
+            "basket alone sent with leg c last");
+      b2 = make_dec(103, frame, ACT_EXIT, 1);
+      drive(b2);
+      drive(make_token(DK_FRAME_END, frame++, 0));
+      settle();
+      check(got_out.exists(b2.order_id) && got_out[b2.order_id] == OUT_ABORT_FRAME,
+            "basket aborted on leg c by its frame");
+    end
+
+    // Back to back at a free port: a, b, held c released, next group's a
+    begin
+      dec_t b0;
+      dec_t p1;
+      dec_t b2;
+      b0 = make_dec(110, frame, ACT_ENTER_SHORT, 1);
+      p1 = make_dec(111, frame, ACT_ENTER_SHORT);
+      b2 = make_dec(112, frame, ACT_ENTER_SHORT, 1);
+      drive_back_to_back(b0);
+      drive_back_to_back(p1);
+      drive_back_to_back(b2);
+      @(negedge clk);
+      dec_valid = 0;
+      drive(make_token(DK_FRAME_END, frame++, 1));
+      settle();
+      check(started_cycle[b0.order_id] == sent_cycle[b0.order_id] + 1,
+            "first basket's leg a on the port a cycle after arrival");
+      check(started_cycle[p1.order_id] == started_cycle[b0.order_id] + 3,
+            "pair starts three beats after the basket");
+      check(started_cycle[b2.order_id] == started_cycle[p1.order_id] + 2,
+            "basket starts two beats after the pair");
+    end
+
+    // Kill at every beat position of basket groups, port free and slowed
+    for (int k = 0; k < 16; k++) begin
+      fork
+        begin
+          for (int g = 0; g < 3; g++) drive(make_dec(120 + g, frame, ACT_ENTER_LONG, 1));
+        end
+        begin
+          idle(k);
+          kill = 1;
+        end
+        begin
+          if (k >= 8) begin
+            repeat (16) begin
+              @(negedge clk);
+              ord_ready = $urandom_range(0, 2) != 0;
+            end
+            ord_ready = 1;
+          end
+        end
+      join
+      drive(make_token(DK_FRAME_END, frame++, 1));
+      idle(30);
+      kill = 0;
+      settle();
+    end
+    check(basket_cuts[0] > 0 && basket_cuts[1] > 0 && basket_cuts[2] > 0,
+          $sformatf("kill cut a basket group after each of its beats (%0d, %0d, %0d)",
+                    basket_cuts[2], basket_cuts[1], basket_cuts[0]));
+
+    // Mixed bursts of pairs and baskets under backpressure
+    for (int f = 0; f < 60; f++) begin
+      int groups;
+      groups = $urandom_range(0, 4);
+      fork
+        begin
+          for (int g = 0; g < groups; g++) begin
+            drive(make_dec($urandom_range(0, 255), frame, action_e'($urandom_range(0, 3)),
+                           $urandom_range(0, 1)));
+            if ($urandom_range(0, 3) == 0) idle($urandom_range(1, 6));
+          end
+          if ($urandom_range(0, 4) == 0) drive(make_token(DK_COMMIT, frame, 1));
+          drive(make_token(DK_FRAME_END, frame++, $urandom_range(0, 2) != 0));
+        end
+        begin
+          repeat (30) begin
+            @(negedge clk);
+            ord_ready = $urandom_range(0, 1);
+            kill = $urandom_range(0, 40) == 0;
+          end
+          kill = 0;
+        end
+      join
+    end
+    ord_ready = 1;
+    kill = 0;
+    settle();
+    final_check("mixed bursts");
+
+    // A full queue of baskets rejects as one of pairs does
+    ord_ready = 0;
+    begin
+      order_id_t ids[$];
+      for (int g = 0; g < 11; g++) begin
+        d = make_dec(140 + g, frame, ACT_ENTER_LONG, 1);
+        ids.push_back(d.order_id);
+        drive(d);
+      end
+      idle(5);
+      for (int g = 0; g < 11; g++) begin
+        bit rejected;
+        rejected = got_out.exists(ids[g]) && got_reason[ids[g]] == REJ_BUILD_QUEUE;
+        check(rejected == (g >= 7), $sformatf("queue reject of basket %0d", g));
+      end
+    end
+    drive(make_token(DK_FRAME_END, frame++, 1));
+    ord_ready = 1;
+    settle();
+
+    // One burst with a group from every pair, every other one a basket
+    for (int g = 0; g < NUM_PAIRS; g++) drive(make_dec(g, frame, ACT_EXIT, g % 2));
+    drive(make_token(DK_FRAME_END, frame++, 1));
+    settle();
+    final_check("basket burst of every pair");
+
     // Reset in mid-burst, then a group in the first cycle after it
     for (int g = 0; g < 2; g++) drive(make_dec(60 + g, frame, ACT_ENTER_LONG));
     idle(1);
@@ -662,6 +820,8 @@ module tb_builder;
              sent_takes);
     check(sent_takes > 0, "sent pairs checked at some take");
     $display("builder: held tags checked in %0d cycles", held_checks);
+    $display("builder: basket groups shown %0d, kill cuts with 2, 1 and 0 legs missing %0d, %0d, %0d",
+             basket_groups_shown, basket_cuts[2], basket_cuts[1], basket_cuts[0]);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed > 0) $fatal(1, "builder test failed");
     $finish;
@@ -669,7 +829,7 @@ module tb_builder;
 
   // Watchdog
   initial begin
-    repeat (200000) @(posedge clk);
+    repeat (400000) @(posedge clk);
     $error("watchdog: test hung");
     $display("%0d passed, %0d failed", passed, failed + 1);
     $fatal(1, "builder test hung");
