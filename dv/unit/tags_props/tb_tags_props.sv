@@ -13,6 +13,18 @@ module tb_tags_props;
   localparam int unsigned BLD_ENTRIES = 8 + NUM_PAIRS + 2;
   localparam int unsigned LOG_ENTRIES = 1 + 2 * (AUD_QUEUE_DEPTH + 4);
 
+  // Traffic of the specification: a BBO message every 8 cycles, at most 45
+  // in a frame, risk's passes one every 2 cycles for a pair and 3 for a
+  // basket, the monitor CHK_DELAY behind. The bound on held tags is worked
+  // out in the monitor's document (Message tags), and exhaustion is every
+  // tag but the newest held.
+  localparam int unsigned MSG_PERIOD = 8;
+  localparam int unsigned FRAME_MSGS = 45;
+  localparam int unsigned FRAME_GAP = 20;
+  localparam int unsigned SPEC_FRAMES = 24;
+  localparam int unsigned HELD_BOUND = 54;
+  localparam int unsigned HELD_EXHAUSTED = NUM_MSG_TAGS - 1;
+
   logic clk;
   logic rst_n;
 
@@ -164,6 +176,7 @@ module tb_tags_props;
     lane_t lane;
     frame_id_t frame;
     logic good;
+    logic basket;
   } token_t;
 
   token_t tokens[$];
@@ -184,6 +197,17 @@ module tb_tags_props;
   int unsigned log_stall;
   int unsigned off_left;
   int unsigned kill_left;
+
+  // Specification traffic: group mix (0 four pairs, 1 two baskets, 2 two
+  // pairs and a basket), messages left in the frame, gap before the next
+  int unsigned spec_mix;
+  logic spec_mode;
+  int unsigned spec_left;
+  int unsigned spec_gap;
+  int unsigned spec_frames;
+  int unsigned spec_stalls;
+  int unsigned spec_max[3];
+  int unsigned spec_groups[3];
 
   // Events
   int unsigned takes;
@@ -217,7 +241,8 @@ module tb_tags_props;
     d.order_id = {8'(pair), 24'(serial)};
     d.pair = pair_t'(pair);
     d.action = action_e'($urandom_range(3));
-    for (int unsigned l = 0; l < 2; l++) begin
+    d.basket = tok.basket;
+    for (int unsigned l = 0; l < NUM_LEGS; l++) begin
       d.leg[l].slot = slot_t'($urandom);
       d.leg[l].inst_id = $urandom;
       d.leg[l].qty = qty_t'($urandom_range(1, 1000));
@@ -251,9 +276,12 @@ module tb_tags_props;
       since_reset++;
       since_take++;
 
-      // Headers: none in the first three cycles after reset, then at least
-      // three cycles apart, as close as a cut frame allows
-      if ((since_reset >= 4) && (since_take >= 3) && ($urandom_range(header_gap) == 0)) begin
+      if (spec_mode) begin
+        spec_message();
+      end else if ((since_reset >= 4) && (since_take >= 3) &&
+                   ($urandom_range(header_gap) == 0)) begin
+        // Headers: none in the first three cycles after reset, then at least
+        // three cycles apart, as close as a cut frame allows
         int unsigned lanes;
         take = 1'b1;
         if (took && (since_take == 3)) close_takes++;
@@ -269,6 +297,7 @@ module tb_tags_props;
           tok.lane  = lane_t'(l);
           tok.frame = frame;
           tok.good  = 1'b1;
+          tok.basket = ($urandom_range(3) == 0);
           tokens.push_back(tok);
         end
         frame_left--;
@@ -327,39 +356,102 @@ module tb_tags_props;
       end
     end
 
-    // Order port: random ready with long stalls
-    if (port_stall != 0) begin
-      port_stall--;
-      ord_ready = 1'b0;
+    if (spec_mode) begin
+      // The port stalls while a good burst's last beat waits, the longest
+      // that the builder holds a whole frame's groups. The monitor and the
+      // log keep their own pace.
+      if (port_stall != 0) begin
+        port_stall--;
+        ord_ready = 1'b0;
+      end else begin
+        ord_ready = 1'b1;
+        if (u_bld.ord_valid && u_bld.ord_last && !u_bld.ord_abort && ($urandom_range(1) == 0)) begin
+          port_stall = $urandom_range(50, 2000);
+          ord_ready = 1'b0;
+          spec_stalls++;
+        end
+      end
+      chk_through = now - TS_W'(5);
+      enable = 1'b1;
+      kill = 1'b0;
     end else begin
-      ord_ready = ($urandom_range(99) < ready_pct);
-      if ($urandom_range(1999) == 0) port_stall = $urandom_range(100, 3000);
+      // Order port: random ready with long stalls
+      if (port_stall != 0) begin
+        port_stall--;
+        ord_ready = 1'b0;
+      end else begin
+        ord_ready = ($urandom_range(99) < ready_pct);
+        if ($urandom_range(1999) == 0) port_stall = $urandom_range(100, 3000);
+      end
+
+      // Monitor progress: the log waits while it stalls, until the held set
+      // grows large
+      if (log_stall != 0) log_stall--;
+      if (popcount(held) > HELD_LIMIT) log_stall = 0;
+      if ((log_stall == 0) && ($urandom_range(2999) == 0)) log_stall = $urandom_range(300, 3000);
+      chk_through = (log_stall != 0) ? chk_through : now - TS_W'(5);
+
+      // Log switched off now and then
+      if (off_left != 0) off_left--;
+      else if ($urandom_range(4999) == 0) off_left = $urandom_range(50, 500);
+      enable = (off_left == 0);
+
+      // Kill now and then
+      if (kill_left != 0) kill_left--;
+      else if ($urandom_range(2999) == 0) kill_left = $urandom_range(10, 200);
+      kill = (kill_left != 0);
     end
-
-    // Monitor progress: the log waits while it stalls, until the held set
-    // grows large
-    if (log_stall != 0) log_stall--;
-    if (popcount(held) > HELD_LIMIT) log_stall = 0;
-    if ((log_stall == 0) && ($urandom_range(2999) == 0)) log_stall = $urandom_range(300, 3000);
-    chk_through = (log_stall != 0) ? chk_through : now - TS_W'(5);
-
-    // Log switched off now and then
-    if (off_left != 0) off_left--;
-    else if ($urandom_range(4999) == 0) off_left = $urandom_range(50, 500);
-    enable = (off_left == 0);
-
-    // Kill now and then
-    if (kill_left != 0) kill_left--;
-    else if ($urandom_range(2999) == 0) kill_left = $urandom_range(10, 200);
-    kill = (kill_left != 0);
   end
+
+  // One BBO message every MSG_PERIOD cycles, every lane of the mix deciding
+  // and passing risk at risk's own rate, and the frame's end after the last
+  // message's groups
+  task automatic spec_message();
+    int unsigned due;
+    if (spec_gap != 0) begin
+      spec_gap--;
+      return;
+    end
+    if ((since_reset < 4) || (since_take < MSG_PERIOD) || (spec_left == 0)) return;
+    take = 1'b1;
+    took = 1'b1;
+    since_take = 0;
+    due = cycle + RISK_DELAY;
+    for (int unsigned g = 0; g < ((spec_mix == 0) ? 4 : (spec_mix == 1) ? 2 : 3); g++) begin
+      token_t tok;
+      tok.kind = T_PASS;
+      tok.tag = next_tag;
+      tok.lane = lane_t'(g);
+      tok.frame = frame;
+      tok.good = 1'b1;
+      tok.basket = (spec_mix == 1) || ((spec_mix == 2) && (g == 2));
+      tok.due = due;
+      due += tok.basket ? 3 : 2;
+      tokens.push_back(tok);
+      spec_groups[spec_mix]++;
+    end
+    spec_left--;
+    if (spec_left == 0) begin
+      token_t tok;
+      tok.due   = due;
+      tok.kind  = T_FRAME_END;
+      tok.frame = frame;
+      tok.good  = ($urandom_range(7) != 0);
+      tokens.push_back(tok);
+      frame++;
+      spec_frames++;
+      spec_left = FRAME_MSGS;
+      spec_gap  = FRAME_GAP;
+    end
+  endtask
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
     now   <= now + 1'b1;
     if (rst_n) begin
       checked_cycles++;
-      if (popcount(held) > max_held) max_held = popcount(held);
+      if (spec_mode && (popcount(held) > spec_max[spec_mix])) spec_max[spec_mix] = popcount(held);
+      if (!spec_mode && (popcount(held) > max_held)) max_held = popcount(held);
       if (take) begin
         takes++;
         if (!u_alloc.u_props.any_free) reuses++;
@@ -393,6 +485,14 @@ module tb_tags_props;
     header_gap = 8;
     ready_pct = 50;
     reject_pct = 20;
+    spec_mode = 1'b0;
+    spec_mix = 0;
+    spec_left = 0;
+    spec_gap = 0;
+    spec_frames = 0;
+    spec_stalls = 0;
+    spec_max = '{default: 0};
+    spec_groups = '{default: 0};
     for (int e = 0; e < EPISODES; e++) begin
       rst_n = 1'b0;
       repeat (2 + $urandom_range(3)) @(posedge clk);
@@ -408,6 +508,21 @@ module tb_tags_props;
       end
       repeat (EPISODE_CYCLES) @(posedge clk);
     end
+
+    // Specification traffic, one episode a group mix
+    for (int unsigned m = 0; m < 3; m++) begin
+      rst_n = 1'b0;
+      repeat (3) @(posedge clk);
+      spec_mode = 1'b1;
+      spec_mix = m;
+      spec_left = FRAME_MSGS;
+      spec_gap = 0;
+      port_stall = 0;
+      #0.5 rst_n = 1'b1;
+      while (spec_frames < SPEC_FRAMES * (m + 1)) @(posedge clk);
+      repeat (4000) @(posedge clk);
+    end
+    spec_mode = 1'b0;
     report();
     $finish;
   end
@@ -433,6 +548,21 @@ module tb_tags_props;
     failed += (outcome_kinds[OUT_SENT] == 0) || (outcome_kinds[OUT_ABORT_FRAME] == 0) ||
         (outcome_kinds[OUT_ABORT_KILL] == 0) || (outcome_kinds[OUT_REJECT] == 0);
     failed += (log_reads == 0) || (lost_outcomes == 0) || (lost_rejects == 0);
+    $display("specification traffic: %0d frames of %0d messages, %0d port stalls at a last beat",
+             spec_frames, FRAME_MSGS, spec_stalls);
+    for (int unsigned m = 0; m < 3; m++) begin
+      $display("  %s: %0d groups, at most %0d tags held (bound %0d, exhausted at %0d)",
+               (m == 0) ? "four pairs" : (m == 1) ? "two baskets" : "two pairs and a basket",
+               spec_groups[m], spec_max[m], HELD_BOUND, HELD_EXHAUSTED);
+      if ((spec_max[m] > HELD_BOUND) || (spec_max[m] >= HELD_EXHAUSTED)) begin
+        failed++;
+        $error("tb_tags_props: %0d tags held, above the bound", spec_max[m]);
+      end
+      if (spec_max[m] < FRAME_MSGS) begin
+        failed++;
+        $error("tb_tags_props: the traffic held only %0d tags, not a whole frame's", spec_max[m]);
+      end
+    end
     $display("%0d passed, %0d failed", 4 - failed, failed);
     if (failed != 0) $error("tb_tags_props: failures");
   endtask
