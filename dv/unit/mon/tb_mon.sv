@@ -42,6 +42,49 @@ module tb_mon;
   initial clk = 1'b0;
   always #1 clk = !clk;
 
+  // An order builder for the order-port tests: its ORDER, BEAT and VERDICT
+  // events and its port's stalls go to the monitor and the model in place of
+  // planned ones while bld_on is set
+  logic bld_on;
+  logic bld_dec_valid;
+  dec_t bld_dec;
+  logic bld_ready;
+  logic bld_ord_valid;
+  logic [ORD_W-1:0] bld_ord_data;
+  logic bld_ord_last;
+  logic bld_ord_abort;
+  logic bld_out_valid;
+  bld_out_t bld_out;
+  logic bld_sent_valid;
+  logic [NUM_PAIRS-1:0] bld_sent_pairs;
+  logic [4:0] bld_stat;
+  stage_ev_t bld_ev_order;
+  stage_ev_t bld_ev_beat;
+  stage_ev_t bld_ev_verdict;
+  msg_tag_vec_t bld_tag_held;
+
+  ut_order_builder u_bld (
+      .i_clk       (clk),
+      .i_rst_n     (rst_n),
+      .i_dec_valid (bld_dec_valid),
+      .i_dec       (bld_dec),
+      .i_kill      (1'b0),
+      .o_ord_valid (bld_ord_valid),
+      .i_ord_ready (bld_ready),
+      .o_ord_data  (bld_ord_data),
+      .o_ord_last  (bld_ord_last),
+      .o_ord_abort (bld_ord_abort),
+      .o_out_valid (bld_out_valid),
+      .o_out       (bld_out),
+      .o_sent_valid(bld_sent_valid),
+      .o_sent_pairs(bld_sent_pairs),
+      .o_stat      (bld_stat),
+      .o_ev_order  (bld_ev_order),
+      .o_ev_beat   (bld_ev_beat),
+      .o_ev_verdict(bld_ev_verdict),
+      .o_tag_held  (bld_tag_held)
+  );
+
   // Bookkeeping
   longint cycle;
   longint now_base;
@@ -71,12 +114,16 @@ module tb_mon;
   bit stall_at[longint];
   bit clr_at[longint];
   mon_cfg_t cfg_at[longint];
+  dec_t dec_at[longint];
+  bit busy_at[longint];
 
   function automatic void clear_stimulus();
     sched.delete();
     stall_at.delete();
     clr_at.delete();
     cfg_at.delete();
+    dec_at.delete();
+    busy_at.delete();
   endfunction
 
   always @(negedge clk) begin
@@ -87,6 +134,15 @@ module tb_mon;
     if (stall_at.exists(cycle)) ord_stall <= 1'b1;
     if (clr_at.exists(cycle)) cause_clr <= 1'b1;
     if (cfg_at.exists(cycle)) cfg <= cfg_at[cycle];
+    bld_dec_valid <= dec_at.exists(cycle);
+    bld_dec <= dec_at.exists(cycle) ? dec_at[cycle] : '0;
+    bld_ready <= !busy_at.exists(cycle);
+    if (bld_on) begin
+      ev[STG_ORDER] <= bld_ev_order;
+      ev[STG_BEAT] <= bld_ev_beat;
+      ev[STG_VERDICT] <= bld_ev_verdict;
+      ord_stall <= bld_ord_valid && busy_at.exists(cycle);
+    end
   end
 
   // Stage taps and the cycle an event with timestamp ts is driven
@@ -396,8 +452,49 @@ module tb_mon;
           ev[STG_COMPARE].lane != ev[STG_DECIDE].lane)
         cross_cycles++;
       model.step(ev, ord_stall, cfg, cause_clr);
+      if (bld_on) port_elapsed();
     end
   end
+
+  // Elapsed times of the builder's ORDER and BEAT events under the order
+  // port rule, by the leg count of the group
+  longint risk_ts[string];
+  longint order_ts[string];
+  bit basket_of[string];
+  longint last_stall;
+  int unsigned order_max[2];
+  int unsigned beat_min[2];
+  int unsigned beat_max[2];
+  int unsigned groups_seen[2];
+  int unsigned bld_events;
+
+  function automatic void port_elapsed();
+    longint t;
+    longint base;
+    string k;
+    t = cycle - now_base;
+    if (ev[STG_RISK].valid) risk_ts[key(ev[STG_RISK].tag, ev[STG_RISK].lane, STG_RISK)] = t - tap[STG_RISK];
+    if (ev[STG_ORDER].valid) begin
+      bld_events++;
+      k = key(ev[STG_ORDER].tag, ev[STG_ORDER].lane, STG_RISK);
+      base = risk_ts[k];
+      if (last_stall > base) base = last_stall;
+      if (t - tap[STG_ORDER] - base > order_max[basket_of[k]])
+        order_max[basket_of[k]] = t - tap[STG_ORDER] - base;
+      order_ts[k] = t - tap[STG_ORDER];
+    end
+    if (ev[STG_BEAT].valid) begin
+      bld_events++;
+      k = key(ev[STG_BEAT].tag, ev[STG_BEAT].lane, STG_RISK);
+      base = order_ts[k];
+      if (last_stall > base) base = last_stall;
+      groups_seen[basket_of[k]]++;
+      if (t - tap[STG_BEAT] - base > beat_max[basket_of[k]]) beat_max[basket_of[k]] = t - tap[STG_BEAT] - base;
+      if (t - tap[STG_BEAT] - base < beat_min[basket_of[k]]) beat_min[basket_of[k]] = t - tap[STG_BEAT] - base;
+    end
+    if (ev[STG_VERDICT].valid) bld_events++;
+    if (ord_stall) last_stall = t;
+  endfunction
 
   function automatic void compare_outputs();
     if (cycle == now_base) begin
@@ -569,6 +666,165 @@ module tb_mon;
           "first kill request at %0d, stated %0d to %0d", first_kill, from + lo, from + hi));
     $display("  kill request %0d cycles after %0d", first_kill - from, from);
   endfunction
+
+  // Pair and basket groups through a real order builder, with random port
+  // stalls, against windows worked out for three-beat groups (see the
+  // monitor's document, Order port). A message every 8 cycles, each with a
+  // mix of groups, risk passing a pair every 2 cycles and a basket every 3,
+  // and frames of one to eight messages.
+  localparam int unsigned ORDER_WAIT_MAX = 18;
+
+  task automatic t_order_port_groups(string name, int unsigned seed, int unsigned messages,
+                                     int unsigned busy_pct, bit reset_cfg);
+    longint risk_free;
+    int unsigned frame_left;
+    frame_id_t frame;
+    int unsigned serial;
+    int unsigned pair;
+    start_test(name, seed);
+    if (reset_cfg) begin
+      cfg = MON_CFG_RESET;
+    end else begin
+      cfg = cfg_chain();
+      cfg.win[STG_ORDER] = '{min: 16'd0, max: 16'(ORDER_WAIT_MAX)};
+      cfg.win[STG_BEAT] = '{min: 16'd1, max: 16'd1};
+      cfg.win[STG_VERDICT] = '{min: 16'd0, max: 16'd2000};
+      cfg.map[STG_VERDICT].prev_ok[STG_RISK] = 1'b1;
+    end
+    risk_ts.delete();
+    order_ts.delete();
+    basket_of.delete();
+    last_stall = -1;
+    order_max = '{default: 0};
+    beat_min = '{default: 1000};
+    beat_max = '{default: 0};
+    groups_seen = '{default: 0};
+    bld_events = 0;
+    risk_free = 0;
+    frame_left = 0;
+    frame = 0;
+    serial = 0;
+    pair = 0;
+    bld_on = 1'b1;
+
+    // Port held in runs of 1 to 30 cycles
+    for (longint t = 0; t < messages * MSG_PERIOD + 200;) begin
+      if ($urandom_range(99) < busy_pct) begin
+        int unsigned run;
+        run = $urandom_range(30, 1);
+        for (int unsigned i = 0; i < run; i++) busy_at[now_base + t + i] = 1'b1;
+        t += run + 1;
+      end else begin
+        t++;
+      end
+    end
+
+    for (int unsigned m = 0; m < messages; m++) begin
+      longint t0;
+      int unsigned pairs;
+      int unsigned baskets;
+      msg_tag_t tag;
+      t0 = 20 + m * MSG_PERIOD;
+      tag = msg_tag_t'(m);
+      // Mixes up to nine beats, most within eight
+      case ($urandom_range(7))
+        0: begin pairs = 4; baskets = 0; end
+        1: begin pairs = 0; baskets = 2; end
+        2: begin pairs = 2; baskets = 1; end
+        3: begin pairs = 1; baskets = 1; end
+        4: begin pairs = 0; baskets = 3; end
+        5: begin pairs = 3; baskets = 0; end
+        6: begin pairs = 0; baskets = 1; end
+        default: begin pairs = 1; baskets = 2; end
+      endcase
+      if (frame_left == 0) frame_left = $urandom_range(8, 1);
+      put_event(STG_INGRESS, tag, '0, 1'b0, t0);
+      put_event(STG_LOOKUP, tag, '0, 1'b0, t0 + 1);
+      put_event(STG_FIELD, tag, '0, 1'b0, t0 + 2);
+      put_event(STG_BOOK, tag, '0, 1'b0, t0 + 3);
+      planned_events += 4;
+      planned_paths++;
+      for (int unsigned l = 0; l < pairs + baskets; l++) begin
+        longint t;
+        longint decide_ts;
+        bit basket;
+        dec_t d;
+        string k;
+        basket = (l < baskets);
+        t = t0 + 4 + l;
+        put_event(STG_FANOUT, tag, lane_t'(l), 1'b0, t);
+        put_event(STG_ESTIMATE, tag, lane_t'(l), 1'b0, t + 1);
+        put_event(STG_COMPARE, tag, lane_t'(l), 1'b0, t + 2);
+        decide_ts = t + 3;
+        planned_events += 3;
+        planned_paths++;
+        if (risk_free < decide_ts + 1) risk_free = decide_ts + 1;
+        // Risk's backlog stays within its window
+        if (risk_free - decide_ts > 30) begin
+          put_event(STG_DECIDE, tag, lane_t'(l), 1'b1, decide_ts);
+          planned_events++;
+          continue;
+        end
+        put_event(STG_DECIDE, tag, lane_t'(l), 1'b0, decide_ts);
+        put_event(STG_RISK, tag, lane_t'(l), 1'b0, risk_free);
+        planned_events += 2;
+        d = '0;
+        d.kind = DK_DEC;
+        pair = (pair + 1) % NUM_PAIRS;
+        d.pair = pair_t'(pair);
+        d.order_id = {8'(pair), 24'(serial)};
+        serial++;
+        d.basket = basket;
+        d.trace.tag = tag;
+        d.trace.lane = lane_t'(l);
+        d.trace.frame_id = frame;
+        dec_at[now_base + risk_free] = d;
+        k = key(tag, l, STG_RISK);
+        basket_of[k] = basket;
+        risk_free += basket ? 3 : 2;
+      end
+      frame_left--;
+      if (frame_left == 0) begin
+        dec_t d;
+        d = '0;
+        d.kind = DK_FRAME_END;
+        d.trace.frame_id = frame;
+        d.fend.good = ($urandom_range(5) != 0);
+        if (risk_free < t0 + 12) risk_free = t0 + 12;
+        dec_at[now_base + risk_free] = d;
+        risk_free++;
+        frame++;
+      end
+    end
+    if (frame_left != 0) begin
+      dec_t d;
+      d = '0;
+      d.kind = DK_FRAME_END;
+      d.trace.frame_id = frame;
+      d.fend.good = 1'b1;
+      dec_at[now_base + risk_free] = d;
+    end
+
+    run_out(3000);
+    bld_on = 1'b0;
+    $display("  pairs: %0d groups, ORDER wait at most %0d, BEAT after ORDER %0d to %0d", groups_seen[0],
+             order_max[0], beat_min[0], beat_max[0]);
+    $display("  baskets: %0d groups, ORDER wait at most %0d, BEAT after ORDER %0d to %0d",
+             groups_seen[1], order_max[1], beat_min[1], beat_max[1]);
+    check(groups_seen[0] > 0 && groups_seen[1] > 0, "no pair or no basket group reached the port");
+    check(model.vio_count == 0, $sformatf("model found %0d violations in legal traffic", model.vio_count));
+    check(vio_seen == 0, "o_vio in legal traffic");
+    check(kill_seen == 0, "o_kill_req in legal traffic");
+    check(order_max[1] <= ORDER_WAIT_MAX, "a basket group waited longer than worked out");
+    begin
+      int unsigned total;
+      total = 0;
+      for (int s = 0; s < NUM_STAGES; s++) total += chk_seen[s];
+      check(total == planned_events + bld_events, $sformatf(
+            "%0d events on o_chk, %0d driven", total, planned_events + bld_events));
+    end
+    end_test();
+  endtask
 
   // One violation of each kind, alone in otherwise legal traffic
   task automatic t_map_skip();
@@ -1293,6 +1549,10 @@ module tb_mon;
     ord_stall = 1'b0;
     cause_clr = 1'b0;
     cfg = '0;
+    bld_on = 1'b0;
+    bld_dec_valid = 1'b0;
+    bld_dec = '0;
+    bld_ready = 1'b1;
     foreach (tap[s]) tap[s] = STAGE_TAP[s];
     model = new(tap);
     repeat (2) @(posedge clk);
@@ -1301,6 +1561,9 @@ module tb_mon;
     t_random_legal("random_legal_windows_stalls", 12, 600, 3, 1);
     t_random_legal("random_legal_stalls", 13, 400, 6, 0);
     t_random_legal("random_legal_reset_config", 14, 600, 4, 0, 1);
+    t_order_port_groups("order_port_groups", 15, 600, 6, 0);
+    t_order_port_groups("order_port_groups_busy", 16, 600, 20, 0);
+    t_order_port_groups("order_port_groups_reset_config", 17, 400, 10, 1);
     t_map_skip();
     t_map_end();
     t_early();

@@ -22,7 +22,7 @@ module tb_tags_props;
   localparam int unsigned FRAME_MSGS = 45;
   localparam int unsigned FRAME_GAP = 20;
   localparam int unsigned SPEC_FRAMES = 24;
-  localparam int unsigned HELD_BOUND = 54;
+  localparam int unsigned HELD_BOUND = 53;
   localparam int unsigned HELD_EXHAUSTED = NUM_MSG_TAGS - 1;
 
   logic clk;
