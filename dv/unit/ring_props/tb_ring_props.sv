@@ -1,4 +1,5 @@
-// Random traffic into the decision log ring, alone and inside the log unit
+// Random traffic into the decision log ring, alone and inside the log unit,
+// and the leg count of every record the log unit sends
 `timescale 1ns / 1ps
 module tb_ring_props;
   import ut_pkg::*;
@@ -130,6 +131,47 @@ module tb_ring_props;
     since_reset = rst_n ? since_reset + 1 : 0;
   end
 
+  // Leg count: every record on the log unit's port must come from an outcome
+  // that went in, found by its sequence and order ID, and name 3 legs for a
+  // basket's decision and 2 for a pair's
+  logic [1:0] legs_want[string];
+  logic [LOG_BEATS*LOG_W-1:0] rec_bits;
+  int unsigned rec_beat;
+  int unsigned legs_seen[4];
+  int unsigned legs_errors;
+
+  function automatic string rec_key(seq_t seq, order_id_t order_id);
+    return $sformatf("%h/%h", seq, order_id);
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rec_beat = 0;
+    end else begin
+      if (out_valid) legs_want[rec_key(out.info.trace.seq, out.order_id)] = out.info.basket ? 2'd3 : 2'd2;
+      if (rej_valid) legs_want[rec_key(rej.info.trace.seq, rej.order_id)] = rej.info.basket ? 2'd3 : 2'd2;
+      if (log_tvalid && log_tready) begin
+        rec_bits[rec_beat*LOG_W+:LOG_W] = log_tdata;
+        rec_beat++;
+        if (log_tlast) begin
+          log_rec_t rec;
+          string k;
+          rec = log_rec_t'(rec_bits);
+          k = rec_key(rec.seq, rec.order_id);
+          legs_seen[rec.legs]++;
+          if (rec_beat != LOG_BEATS || !legs_want.exists(k) || rec.legs != legs_want[k] ||
+              rec.rsvd2 != '0) begin
+            legs_errors++;
+            if (legs_errors <= 10)
+              $error("tb_ring_props: record %s with %0d legs, %0d beats", k, rec.legs, rec_beat);
+          end
+          if (legs_want.exists(k)) legs_want.delete(k);
+          rec_beat = 0;
+        end
+      end
+    end
+  end
+
   // Episodes, each starting with a reset, some with a reset in mid-traffic
   initial begin
     rst_n = 1'b0;
@@ -140,6 +182,9 @@ module tb_ring_props;
     stall_left = 0;
     since_reset = 0;
     outcome_serial = 0;
+    rec_beat = 0;
+    legs_seen = '{default: 0};
+    legs_errors = 0;
     for (int e = 0; e < EPISODES; e++) begin
       rst_n = 1'b0;
       repeat (2 + $urandom_range(3)) @(posedge clk);
@@ -165,6 +210,9 @@ module tb_ring_props;
     int unsigned failed;
     errors = u_ring.u_ring_props.errors + u_audit.u_ring.u_ring_props.errors;
     failed = 0;
+    $display("log unit:   records with 2 legs %0d, with 3 legs %0d, leg count errors %0d",
+             legs_seen[2], legs_seen[3], legs_errors + legs_seen[0] + legs_seen[1]);
+    if ((legs_errors != 0) || (legs_seen[2] == 0) || (legs_seen[3] == 0)) failed++;
     $display("ring alone: records %0d, overflows %0d, stalled cycles %0d",
              u_ring.u_ring_props.records, u_ring.u_ring_props.overflows,
              u_ring.u_ring_props.stalls);
@@ -177,7 +225,7 @@ module tb_ring_props;
         (u_audit.u_ring.u_ring_props.overflows == 0)) begin
       failed++;
     end
-    $display("%0d passed, %0d failed", 3 - failed, failed);
+    $display("%0d passed, %0d failed", 4 - failed, failed);
     if (failed != 0) $error("tb_ring_props: failures");
   endtask
 
