@@ -239,6 +239,67 @@ A commit can hold the message stream one cycle in the arbiter's skid (see
 uses the budget's spare cycle, so the worst case becomes 20. The measured
 figures are in the README, from ``make test-top``.
 
+Throughput
+~~~~~~~~~~
+
+A BBO message takes 8 cycles of the feed at line rate, so the groups that
+one message decides must fit in 8 cycles of risk and 8 beats of the order
+port. A pair's group takes 2 risk cycles and 2 beats, and a basket's 3 and 3,
+so a message with ``p`` pair groups and ``b`` basket groups needs
+``2p + 3b`` of each. The mixes that fit are those with ``2p + 3b`` at most 8:
+up to four pairs, two pairs and a basket (7), a pair and two baskets (8), and
+two baskets (6). Within them every message's first group keeps the latency
+above at line rate.
+
+A message with more (three baskets or three pairs and a basket, 9; two pairs
+and two baskets, 10; a pair and three baskets, 11; four baskets, 12) leaves
+the excess ``2p + 3b - 8`` to the next message. A message's groups reach
+risk from its first decision on, in its own cycle ``s`` = 12 to 15 (lane 0
+to 3 deciding first), and keep risk, and a few cycles later the port, busy up to
+its cycle ``s + 2p + 3b``, which is cycle ``s - 8 + 2p + 3b`` of the next
+message. A message with ``k`` groups has its first decision at cycle
+``16 - k`` at the latest. The next message's first group reaches risk in its
+own cycle 12 (lane 0) to 15 (lane 3) and waits until risk is free, so its
+first beat comes at cycle ``s - 4 + 2p + 3b`` or at its own time, whichever
+is later. The table gives the latest first beat of the next message's first
+group with the port ready and no other backlog.
+
+.. list-table::
+   :header-rows: 1
+
+   * - groups of the message before
+     - beats and risk cycles
+     - first beat of the next message's first group
+   * - any mix that fits
+     - 8 or fewer
+     - 16 when lane 0 decides, 19 when lane 3 decides alone (unchanged)
+   * - three pairs and a basket
+     - 9
+     - 17 (lane 0), 19 (lane 3)
+   * - three baskets (first decision in cycle 13 at the latest)
+     - 9
+     - 18 (lane 0), 19 (lane 3)
+   * - two pairs and two baskets
+     - 10
+     - 18 (lane 0), 19 (lane 3)
+   * - a pair and three baskets
+     - 11
+     - 19
+   * - four baskets
+     - 12
+     - 20
+
+A single message beyond 8 beats therefore delays the next message's first
+group by at most 4 cycles (lane 0) and never past cycle 20. Messages beyond
+8 beats in a row add up: the backlog grows by ``2p + 3b - 8`` a message and
+shrinks by ``8 - 2p - 3b`` a message that fits. Two four-basket messages in
+a row put the third message's first group at cycle 24, and a run of them
+fills risk's and the builder's queues until decisions are refused
+(``REJ_RISK_QUEUE``, ``REJ_BUILD_QUEUE``). Groups after a message's first
+are not held to the target, and their latency is reported apart from it.
+These figures are worked out from the cycle counts of risk and the builder.
+The top-level latency tests measure them (``make test-top``).
+
 Unit documents
 --------------
 

@@ -6,8 +6,9 @@ is well framed, in order and free of duplicates, that the pair tables in the
 configuration unit switch banks only at their own stage's commit pulse, that
 the decision log ring sends every record whole and in order and loses one
 only by a counted overwrite of the oldest waiting record, that the order
-builder keeps the beats of each group in order, ends every burst with a last
-beat and names the pairs of a good burst at its take, that the builder and
+builder sends the two or three beats of each group in leg order, ends every
+burst with a last beat, cuts a burst under kill and names the pairs of a
+good burst at its take, that the builder and
 the log hold a message tag exactly while one of their decisions or outcomes
 carries it, and that the book's tag allocator hands out the first tag that
 was free. These are the kind of property that simulation misses most
@@ -332,18 +333,27 @@ Order builder bursts
 (``QUEUE_DEPTH`` 4, ``QUEUE_RESERVE`` 1, ``RESULT_DEPTH`` 2) and four pairs
 (``UT_NUM_PAIRS``). The harness sends free decisions, frame ends and commit
 tokens, a free kill and a free ``i_ord_ready``, and can reset the builder in
-any cycle after the first. The properties read the order port, the pairs of
-a good burst (``o_sent_valid``, ``o_sent_pairs``) and the burst state
-(``state_r``, ``flush_r``, the held beat ``hold_r``, ``burst_frame_r``, the
-pairs of the open burst ``open_pairs_r`` and the flag of a good burst waiting
-for its take ``sent_wait_r``), and the harness reads the decision queue.
+any cycle after the first. A decision's ``basket`` flag is free, so pairs
+and baskets mix in any order. The properties read the order port, the kill
+input, the pairs of a good burst (``o_sent_valid``, ``o_sent_pairs``) and
+the burst state (``state_r``, ``flush_r``, the held beat ``hold_r``, a
+basket's leg b ``leg_b_r``, ``burst_frame_r``, the pairs of the open burst
+``open_pairs_r`` and the flag of a good burst waiting for its take
+``sent_wait_r``), and the harness reads the decision queue. The record
+carries no leg count, so the properties take a group's count from the
+builder: the ``basket`` flag of the queue head in the cycle its first beat
+is loaded (``hold_load``). A queue that changed the flag would therefore go
+unnoticed here. ``a_queue_whole`` in the builder checks that every field is
+queued, and ``make unit-builder`` compares every beat with the decision as
+it was driven.
 Neither reads the rest of the outcome path. The harness also reads the
 builder's flag of a frame with an accepted decision (``frame_group_r``) for
 the queue lemma below.
 
 At the port, a burst is the run of beats taken from one beat after a last
 beat up to the next last beat. The monitor keeps whether a burst is open,
-whether the last beat taken was a group's leg a and its order ID, the frame
+how many legs of the open group are still due (two after a basket's leg a,
+one after a pair's), the next leg number and the group's order ID, the frame
 ID of the burst's first beat, and whether the reset flush beat is still due.
 A zero-data beat with last and abort is the kill's cut (or the flush). It
 also keeps the pairs named by the leg-a beats taken in the open burst (record
@@ -374,9 +384,13 @@ last beat in cycle 40, and in cycle 41 ``o_sent_valid`` must be high with
    * - property
      - statement
    * - ``b_group_order``
-     - after a group's leg-a beat the next beat taken is leg b with the same
-       order ID, or the kill's cut. Any other beat is leg a without last, or
-       the cut. So a good burst ends on a group's leg b
+     - after a group's leg-a beat the next beats taken are its leg b and, for
+       a basket, its leg c, with the same order ID, or the kill's cut. Only
+       a group's last leg may carry last. Any other beat is leg a without
+       last, or the cut. So a good burst ends on a group's last leg
+   * - ``b_kill_cut``
+     - a beat loaded into the port register in a cycle with ``i_kill`` high
+       is the kill's cut (or the flush beat)
    * - ``b_one_frame``
      - every beat of an open burst but the cut carries the frame ID of the
        burst's first beat
@@ -409,9 +423,12 @@ outstanding, one cycle after the take, and never of a group of an aborted
 burst or of a burst still waiting on the port.
 
 The lemmas (``g_*``) state what each burst state leaves on the port. In
-``B_HOLD`` the group's leg a is on the port or taken and the held beat is its
-leg b, in ``B_RELEASE`` the held beat is on the port or taken, and in
-``B_IDLE`` the port holds a burst's last beat or nothing of an open burst.
+``B_LEG_B`` a basket's leg a is on the port, ``leg_b_r`` is its leg b and
+the held beat its leg c. In ``B_HOLD`` the beat before the held one (leg a
+of a pair, leg b of a basket) is on the port or taken and the held beat is
+the group's last leg, in ``B_RELEASE`` the held beat is on the port or
+taken, and in ``B_IDLE`` the port holds a burst's last beat or nothing of an
+open burst.
 ``g_open_pairs`` ties ``open_pairs_r`` to the monitor: empty in ``B_IDLE``,
 and otherwise the pairs of the leg-a beats taken plus that of a leg-a beat
 still on the port. ``g_sent_wait`` says that ``sent_wait_r`` is set exactly
@@ -429,12 +446,23 @@ bounded run from reset at step 5: a decision and its frame end wait behind
 a held port, the decision is killed, and the next, empty frame's end is
 dropped.
 The harness compares the burst state by its encoding (``B_IDLE`` 0,
-``B_HOLD`` 1, ``B_RELEASE`` 2).
+``B_HOLD`` 1, ``B_RELEASE`` 2, ``B_LEG_B`` 3).
 
-The cover run (depth 16, from reset) reaches a good burst of two groups, a
-burst aborted by its frame, a kill cut after leg a and after leg b, a queue
-reject, and ``o_sent_pairs`` naming two pairs (step 8). The builder's
-planted-bug runs start from reset at depth 10.
+The proof is k-induction at depth 4, so it holds for groups of two and three
+records in any mix and for bursts of any length. The cover run (depth 16,
+from reset) reaches a good burst of two groups, a burst aborted by its
+frame, a kill cut after a whole group, after a pair's leg a, after a
+basket's leg a and after its leg b, a basket's leg c released as an
+ordinary beat, a good burst of two groups that ends on leg c, a queue
+reject, and ``o_sent_pairs`` naming two pairs. The builder's planted-bug
+runs start from reset at depth 10.
+
+Five more planted bugs on the basket path were run by hand with the same
+bounded check (depth 10, from reset), each failing as it should: leg c sent
+before leg b, leg b in place of leg c as the held beat, a basket started as
+a pair, a pair made to wait for a leg b, all caught by ``b_group_order``,
+and a basket's leg b sent under kill, caught by ``b_kill_cut``. They are
+not yet rows of ``formal/run_proofs.py``.
 
 Held message tags
 -----------------
@@ -895,8 +923,8 @@ The simulator runs the same property modules, in their concurrent SVA form.
   either ring sends no record or never overflows.
 * ``make unit-builder`` runs the builder's own tests with ``ut_burst_props``
   bound into ``ut_order_builder``, so every property and lemma, the sent
-  pairs among them, is checked on its bursts, frame aborts, kills at fourteen
-  positions, backpressure and resets.
+  pairs among them, is checked on its bursts of pairs and baskets, frame
+  aborts, kills at every beat of a basket group, backpressure and resets.
 * ``make unit-tags_props`` closes the loop of the message tags at the
   production sizes: the allocator harness, the builder harness (queue 8, 256
   pairs), the log harness (queues of 128) and the status unit's join. The

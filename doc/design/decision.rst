@@ -6,8 +6,9 @@ turns comparator signals into two-leg decisions and keeps every pair's
 position from the session engine's reports. Risk (``ut_risk``) checks each
 decision against prices, sizes, positions and order rates and holds the kill
 switch. The order builder (``ut_order_builder``) writes each passed decision
-as two 64-byte records onto the 512-bit order port and groups the records
-of one frame into one burst. Decisions flow forward without backpressure.
+as one 64-byte record a leg onto the 512-bit order port, two records for a
+pair and three for a basket, and groups the records of one frame into one
+burst. Decisions flow forward without backpressure.
 Outcomes flow back to the FSM: risk rejects on ``o_rej``, the builder's
 sent, aborted and rejected groups on ``o_out``, and the pairs of a good
 burst on ``o_sent_pairs`` after its last beat is taken. The FSM sends fills and
@@ -708,7 +709,12 @@ Bursts
 Passed decisions and frame ends enter an 8-entry queue in order. A decision
 that arrives while the queue holds six or more entries (frame ends
 included), and cannot start in its own cycle, is rejected at once
-(``OUT_REJECT``, ``REJ_BUILD_QUEUE``). A ``DK_COMMIT``, and a
+(``OUT_REJECT``, ``REJ_BUILD_QUEUE``). The queue keeps what the records and
+outcomes need (``bld_entry_t`` in ``ut_bld_pkg``): every leg without its mid,
+and none of risk's values. An entry is 468 bits, so the eight entries
+(3,744 bits) stay in flops below the size at which arrays go behind the RAM
+wrappers. An elaboration check in the builder fails if a change of the
+records or of ``QUEUE_DEPTH`` takes the queue past 4,096 bits. A ``DK_COMMIT``, and a
 ``DK_FRAME_END`` whose frame has no decision that got into the builder
 (every one since the previous frame end was rejected, or there was none),
 need no beat and are dropped on arrival. So while the session engine holds
@@ -716,19 +722,28 @@ need no beat and are dropped on arrival. So while the session engine holds
 groups and one more frame end, however many frames pass, and no frame end
 is ever rejected.
 
-A group is two beats, leg a's record and then leg b's. The first group of a
-frame starts a burst. The second beat of the latest group is held back. When
-another group of the same frame arrives, the held beat goes out as an
-ordinary beat and the new group follows. When the frame's ``DK_FRAME_END``
-arrives, the held beat goes out with ``o_ord_last`` set and ``o_ord_abort``
-set when ``fend.good`` is clear. A queued ``DK_FRAME_END`` with no open
+A group has one beat a leg, in leg order: leg a and leg b for a pair, and
+then leg c for a basket (``basket`` set in the decision). The first group of
+a frame starts a burst. The last beat of the latest group (leg b of a pair,
+leg c of a basket) is held back. A basket's leg b goes out as an ordinary
+beat right after its leg a, with the builder in ``B_LEG_B`` in between, and
+only leg c is held. When another group of the same frame arrives, the held
+beat goes out as an ordinary beat and the new group follows. When the
+frame's ``DK_FRAME_END`` arrives, the held beat goes out with
+``o_ord_last`` set and ``o_ord_abort`` set when ``fend.good`` is clear.
+
+With the port ready, a basket that arrives at an idle builder in cycle
+``t`` has leg a on the port in ``t + 1`` and leg b in ``t + 2``. A pair of
+the same frame that arrives in ``t + 1`` then has its leg a on the port in
+``t + 4``, after the released leg c in ``t + 3``, so the port carries one
+beat every cycle. A queued ``DK_FRAME_END`` with no open
 burst (its frame's groups were all rejected for kill) passes without a
 beat.
 
 Every beat holds its valid, data, last and abort until ``i_ord_ready``. The
 beat that is loaded when the port register frees takes priority in this
-order: the reset flush beat, a kill abort, the held beat or the next
-group's first beat, and the frame's last beat.
+order: the reset flush beat, a kill abort, a basket's leg b, the held beat
+or the next group's first beat, and the frame's last beat.
 
 Kill
 ~~~~
@@ -739,7 +754,9 @@ set:
 * an open burst ends at the next beat loaded, which has ``o_ord_last`` and
   ``o_ord_abort`` set and zero data; the held beat and the rest of the
   current group are dropped, and every group whose first beat went out is
-  reported ``OUT_ABORT_KILL``;
+  reported ``OUT_ABORT_KILL``. The cut can come after any beat of a group,
+  so a basket's group can end after its leg a (leg b and c dropped) or
+  after its leg b (the held leg c dropped);
 * once no burst is open, every decision at the head of the queue is
   removed and reported ``OUT_REJECT`` with ``REJ_KILL``, one a cycle,
   without waiting for the port. A decision removed in cycle ``u`` is on
@@ -770,9 +787,9 @@ has at most one group in a burst, because it stays PENDING until its group
 has had an outcome. The builder keeps the pairs of the open burst and, from
 its frame end to the take, those of the good burst waiting on the port.
 
-Every outcome carries the decision's trace, epoch and action in ``info``,
-taken from the decision itself for rejects and kept with each member for
-the others.
+Every outcome carries the decision's trace, epoch, action and ``basket``
+flag in ``info``, taken from the decision itself for rejects and kept with
+each member for the others. The log writes its leg count from the flag.
 
 .. list-table::
    :header-rows: 1
@@ -834,7 +851,7 @@ A record is 64 bytes, little-endian, byte 0 in ``o_ord_data[7:0]``.
    * - 0-3
      - order ID
    * - 4
-     - leg (0 or 1)
+     - leg (0 for a, 1 for b, 2 for c)
    * - 5
      - side (0 buy, 1 sell)
    * - 6
@@ -1047,10 +1064,18 @@ in mid-traffic and use the ports in the first cycle after it.
        later; a RISK event a cycle after every result, and never two results
        in a cycle
    * - ``make unit-builder``
-     - every record byte against its own formatter; bursts of several groups,
-       good and bad frames; a burst with a group from every pair; kill at
-       fourteen positions of a burst with groups queued; random backpressure
-       on every beat; the queue reject; every status pulse;
+     - every record byte against its own formatter, the legs of every group
+       in order and a burst ending only on a group's last leg; bursts of
+       several groups, good and bad frames; a burst with a group from every
+       pair, and one with every other group a basket; kill at fourteen
+       positions of a burst with groups queued, and at sixteen of a burst of
+       baskets, which cuts basket groups after each of their three beats;
+       random backpressure on every beat; mixed bursts of pairs and baskets
+       with random backpressure, verdicts and kills; a basket's leg c held
+       until the next group and until the frame end, good and bad; a basket,
+       a pair and a basket back to back on a free port, one beat every
+       cycle; the queue reject, with pairs and with baskets; every status
+       pulse;
        the flush beat after reset, with a group in the first cycle after
        reset in mid-burst; no beat under kill but the aborting one;
        ``OUT_SENT`` only two or more cycles after the port took the last

@@ -144,6 +144,73 @@ on message-level events. The checks ignore the lane of a message-level event
 and report lane 0 for it, while ``o_chk`` passes every event on as it was
 pushed, lane included.
 
+Message tags
+------------
+
+The book hands a BBO message a held tag only when every tag but the current
+one is held, that is with 127 tags held at once. The builder and the log
+cannot hold that many under the specification's traffic, whatever the
+backpressure of the order port and the log port. Only a message that
+decides can hold a tag, and deciding messages come at most one every 8
+cycles, because the decisive field is the sixth word of a 32-byte BBO. A
+message holds its tag while one of its decisions is in one of these places.
+
+.. list-table::
+   :header-rows: 1
+
+   * - place
+     - most messages
+     - why
+   * - builder's queue
+     - 6
+     - a decision is taken only while the queue holds at most 5 entries, so
+       it never holds more than 6 decisions
+   * - members of the open burst, with its held last beat
+     - 45
+     - a burst has the groups of one frame, and a frame carries at most 45
+       BBO messages ((1,472 - 16) / 32)
+   * - members of ended bursts not yet reported, and their outcomes in the
+       log's queue
+     - see below
+     - reported one a cycle from the take of the last beat
+   * - rejects in the log's queues
+     - 2
+     - an outcome leaves the log's queue 6 cycles after it arrives when
+       nothing older waits, and one message's rejects arrive within 8
+       cycles, so they span 15 cycles
+   * - in all
+     - 53
+     -
+
+A burst is reported only after its last beat is taken, and no later burst
+can start before that take, because the last beat occupies the port. So
+while the port holds the last beat of a burst of 45 messages for any time,
+the builder holds those 45, the queue's 6, and nothing of the later messages
+but rejects that leave within 15 cycles. That is the peak. Once the beat is
+taken, the 45 messages' members are reported at least one every 2 cycles
+(rejects take at most every other slot of ``o_out``, since risk passes at
+most one decision every 2 cycles), at most 4 members a message, so at least
+one message is released every 8 cycles while at most one new message can
+start to hold a tag. The log reads one outcome a cycle in timestamp order.
+When it falls behind (members at one a cycle and risk rejects at one every
+2 cycles), it still releases the old burst's messages at least one every 6
+cycles, faster than new messages arrive. The count therefore falls from 53
+once the port moves. Baskets change none of the terms: a basket is one
+decision and one member like a pair, and a message of baskets has fewer
+members, so it is reported sooner.
+
+The bound is worked out, not proved. ``make unit-tags_props`` runs the
+book's allocator, the builder and the log's queues on the specification's
+traffic (a message every 8 cycles, frames of 45 messages with every lane
+deciding, risk at its own rate for pairs and baskets, the monitor at its own
+pace) with the port held for 50 to 2,000 cycles at the last beat of about
+half the bursts. It fails if the held count ever exceeds 53 or reaches 127,
+or stays below 45. It held at most 49 tags with four pairs a message, 50
+with two baskets and 49 with two pairs and a basket. Its random part holds
+the monitor's progress back for hundreds of cycles, which the monitor never
+does, and reaches 92 tags that way, still below 127 and with no tag handed
+out held.
+
 Timestamps
 ----------
 
@@ -230,6 +297,42 @@ the event's own cycle gives E = 0. A window on these stages therefore
 measures only the time since the port last held the group up, and it never
 trips because ``i_ord_ready`` was low. The same rule applies to the deadline
 of a trigger waiting for one of these stages (below).
+
+No rule of the monitor counts beats, so a basket's three-beat group needs no
+change here, only wider windows where a configuration is tight. With the
+port never stalled since the previous stage, the times are these.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - E without a stall
+     - why
+   * - ORDER after RISK
+     - 0 to 18 (0 to 12 with pairs only)
+     - a decision is taken while the builder's queue holds at most 5
+       entries; each group ahead loads its beats one a cycle (3 for a
+       basket: leg a, leg b and the release of leg c), and a basket whose
+       leg a is on the port adds 2 more
+   * - BEAT after ORDER
+     - exactly 1
+     - the first beat is on the port in the cycle after it is loaded, and a
+       stall until its take moves the start to the cycle before the take
+   * - VERDICT after RISK
+     - 0 or 1
+     - a queue reject is on ``o_out`` in the cycle after it arrives, and a
+       stall in that cycle gives 0
+
+ORDER's 18 is the case of five baskets queued behind a basket whose leg a
+waits on the port: leg b, the release of leg c, five times three beats, and
+then the group's own leg a, each one cycle after the last stall. VERDICT
+after BEAT waits for the frame's end and for the burst's other members to
+be reported one a cycle, which the document of the builder gives (*Decision,
+risk and order builder*, Outcomes). The reset maxima are far above all of
+these. ``make unit-mon`` runs pair and basket groups through an order builder
+into the monitor with the port held at random, against ORDER [0, 18], BEAT
+[1, 1] and VERDICT [0, 2,000] and against the reset configuration, with no
+violation. The longest ORDER wait it saw was 17 cycles.
 
 Elapsed times of 65,536 cycles and more compare as larger than every
 ``MAX``.
@@ -393,7 +496,7 @@ Reset values
 ``ut_mon_pkg::MON_CFG_RESET`` allows exactly the transitions that the design
 makes and ends a path where the design can end it. Every ``MIN`` is 0. The
 maxima are loose enough that stalls, replays, aborts, kills and line rate
-with four pairs an instrument stay inside them, and tight enough that a
+with four pairs or baskets an instrument stay inside them, and tight enough that a
 trigger stuck anywhere is found within about 16,400 cycles.
 
 .. list-table::
@@ -561,7 +664,8 @@ Limits
   Because the book skips the tags of decisions waiting in the builder or
   the log, backpressure at the order port never causes it. It still catches
   a trigger stuck upstream of risk for a whole round of tags, and the case
-  in which the book finds no free tag.
+  in which the book finds no free tag, which the specification's traffic
+  cannot produce (see `Message tags`_).
 * The deadline is found within a bound, not at an exact cycle, and an event
   that arrives after its trigger's expiry but before the scan finds it is
   reported as ``VIO_LATE`` instead of ``VIO_DEADLINE`` and ``VIO_MAP``.
