@@ -199,15 +199,16 @@ module tb_tags_props;
   int unsigned kill_left;
 
   // Specification traffic: group mix (0 four pairs, 1 two baskets, 2 two
-  // pairs and a basket), messages left in the frame, gap before the next
+  // pairs and a basket, 3 one pair or basket), messages left in the frame,
+  // gap before the next
   int unsigned spec_mix;
   logic spec_mode;
   int unsigned spec_left;
   int unsigned spec_gap;
   int unsigned spec_frames;
   int unsigned spec_stalls;
-  int unsigned spec_max[3];
-  int unsigned spec_groups[3];
+  int unsigned spec_max[4];
+  int unsigned spec_groups[4];
 
   // Events
   int unsigned takes;
@@ -417,14 +418,16 @@ module tb_tags_props;
     took = 1'b1;
     since_take = 0;
     due = cycle + RISK_DELAY;
-    for (int unsigned g = 0; g < ((spec_mix == 0) ? 4 : (spec_mix == 1) ? 2 : 3); g++) begin
+    for (int unsigned g = 0; g < ((spec_mix == 0) ? 4 : (spec_mix == 1) ? 2 : (spec_mix == 2) ? 3 : 1);
+         g++) begin
       token_t tok;
       tok.kind = T_PASS;
       tok.tag = next_tag;
       tok.lane = lane_t'(g);
       tok.frame = frame;
       tok.good = 1'b1;
-      tok.basket = (spec_mix == 1) || ((spec_mix == 2) && (g == 2));
+      tok.basket = (spec_mix == 1) || ((spec_mix == 2) && (g == 2)) ||
+          ((spec_mix == 3) && ($urandom_range(1) == 0));
       tok.due = due;
       due += tok.basket ? 3 : 2;
       tokens.push_back(tok);
@@ -510,7 +513,7 @@ module tb_tags_props;
     end
 
     // Specification traffic, one episode a group mix
-    for (int unsigned m = 0; m < 3; m++) begin
+    for (int unsigned m = 0; m < 4; m++) begin
       rst_n = 1'b0;
       repeat (3) @(posedge clk);
       spec_mode = 1'b1;
@@ -550,9 +553,10 @@ module tb_tags_props;
     failed += (log_reads == 0) || (lost_outcomes == 0) || (lost_rejects == 0);
     $display("specification traffic: %0d frames of %0d messages, %0d port stalls at a last beat",
              spec_frames, FRAME_MSGS, spec_stalls);
-    for (int unsigned m = 0; m < 3; m++) begin
+    for (int unsigned m = 0; m < 4; m++) begin
       $display("  %s: %0d groups, at most %0d tags held (bound %0d, exhausted at %0d)",
-               (m == 0) ? "four pairs" : (m == 1) ? "two baskets" : "two pairs and a basket",
+               (m == 0) ? "four pairs" : (m == 1) ? "two baskets" :
+               (m == 2) ? "two pairs and a basket" : "one pair or basket",
                spec_groups[m], spec_max[m], HELD_BOUND, HELD_EXHAUSTED);
       if ((spec_max[m] > HELD_BOUND) || (spec_max[m] >= HELD_EXHAUSTED)) begin
         failed++;
