@@ -32,10 +32,14 @@ Testbench
        random values.
    * - session engine (``ut_session_bfm``)
      - holds ``i_ord_ready`` high, random or at a set level, and collects
-       beats into bursts. A burst's orders become live only at its last
+       beats into bursts, and each burst into groups at every leg a
+       record, so a group is two records (a pair) or three (a basket). A
+       burst's orders become live only at its last
        beat, and an aborted burst is dropped whole. Each live group gets
-       reports after a set latency by a policy: full fills in either leg
-       order, a rejected leg, partial fills, or short final fills. It keeps
+       reports on every leg after a set latency by a policy: full fills in
+       any leg order, a rejected leg, partial fills, or short final fills.
+       A policy can come from a queue of its own for one entry, and a plan
+       gives the leg order and each leg's outcome. It keeps
        the positions that its fills produce. In its early mode it reports
        on every group of a burst from the cycle after the take of the
        burst's last beat, groups in random order and one report a cycle. It
@@ -152,7 +156,7 @@ Invariants
        follow in increasing packet sequence, and groups of one burst in
        message order. Order IDs are unique since reset and carry their pair.
        Every beat of a burst carries the same sequence and frame ID, and the
-       two records of a group agree.
+       records of a group agree.
    * - every order from a bad frame is aborted
      - an unaborted burst must end after a good copy of its packet has ended
        on one of the lines
@@ -662,6 +666,112 @@ Tests
      - the write completed in the idle cycle (``commit_in_idle_cycle``),
        both probes every round, B's header passed over in the model
        (``model_live_header_passed_over``)
+
+Basket tests
+~~~~~~~~~~~~
+
+A pair-table entry with ``BASKET`` set sends three-leg groups, and the
+tests below exercise it from the ports. ``tb_top`` writes the basket window
+(``LEG_C`` and ``BETA_C``) only for entries that a capture marks as
+baskets, so the bring-up of every pair-only test is what it was before. A
+capture lists a basket as a ``basket`` line after its ``pair`` line (entry,
+whether leg c is on at bring-up, ``SLOT_C`` and ``BETA_C``), and a fan-out
+entry is added for leg c unless it shares a slot with leg a or b. Every
+basket test checks, besides the scoreboard and the invariants, that each
+entry group has the leg count of its entry in the group's epoch and that
+all its legs carry that epoch's sizes (``check_group_sizes``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 54 30
+
+   * - test
+     - stimulus
+     - cover points
+   * - ``basket_entry_exit``
+     - two baskets, one of them a butterfly (hedge ratios 2 and -1), and a
+       pair, eight rounds in which one leg (a, or leg c with twice the move)
+       crosses and comes back. The session engine fills every leg, a to c,
+       c first, half then the rest, b first, and b, c, a with legs b and c
+       partly filled.
+     - basket groups, basket exits, leg c filled, reported first and partly
+       filled
+   * - ``basket_leg_c_reject``
+     - a basket (hedge tolerance 2, kill on legged off) and a pair that
+       cross on the same messages, six rounds. The basket's entries get
+       leg c refused after the other legs, refused first, filled short, and
+       every leg refused, and its exits are filled.
+     - leg c refused twice, ``LEGGED`` counted and its interrupt, an exit
+       with leg c empty
+   * - ``basket_stale_c``
+     - one instrument is leg a of basket 0, pair 1 and basket 2. Before each
+       of three triggers, basket 0's leg c loses a side, crosses or halts,
+       and fresh quotes and an open status bring it back for a further
+       round.
+     - messages on which pair 1 or basket 2 trades and basket 0 does not,
+       basket 0 trading with a fresh leg c
+   * - ``basket_same_inst``
+     - a basket with legs a and c on one instrument and one with legs b and
+       c on one instrument, each through a single fan-out entry, and a pair,
+       six rounds. A second sample per message, or a spread from a half
+       updated basket, changes the decisions that the model predicts.
+     - groups with legs a and c, and b and c, on one instrument
+   * - ``basket_bad_frame``
+     - as ``fcs_after_start`` with two baskets and a pair: entries early in
+       a long frame whose A copy fails FCS with B's copy 400 cycles later, a
+       packet with a MAC error on A and a corrupt payload on B, and a frame
+       whose baskets decide late and which fails on both lines
+     - basket groups aborted, an abort after a whole basket group, an abort
+       more than 100 cycles after the first beat, the packet sent good
+       afterwards
+   * - ``basket_limits``
+     - one instrument is leg a of two baskets that share leg c and of two
+       pairs, so every trigger makes four decisions in one burst. Leg c's
+       instrument has a limit of 15 lots against 10-lot legs, which admits
+       one basket. In the second phase the test raises that limit to 1,000
+       and lowers the gross limit to 65, which admits both baskets (60) and
+       neither pair.
+     - a position reject, a gross reject, messages on which only some
+       entries trade, both baskets on one message
+   * - ``basket_commit_pending``
+     - a basket entering with 100, 200 and 100 lots, three rounds. Its
+       reports are held while the test commits new sizes (round 0), new
+       sizes and a zero hedge tolerance (round 1) or a tolerance of 50
+       (round 2), and the test then fills legs a and b in full and leg c 0, 2
+       and 10 lots short. The legged test must use the quantities and
+       tolerance that the group was decided with.
+     - a commit while the basket is pending in every round, hedged in
+       rounds 0 and 1, legged in round 2
+   * - ``basket_struct_commit``
+     - pair 0 trades while its future leg c trades in pair 1 and its mid
+       wanders. In a quiet time the test drains pair 0, writes ``LEG_C``
+       with ``BASKET`` and ``BETA_C``, and completes the commit 40 cycles
+       ahead of a frame that quotes every leg, after which the basket warms
+       up and trades.
+     - the commit accepted and done before that frame, pair groups before
+       it and basket groups after it
+   * - ``basket_line_rate``
+     - 60 maximum-size frames at line rate on both lines, 96 instruments
+       each a leg of four of 128 baskets
+     - no packet, fan-out, estimator, risk-queue or builder-queue drop,
+       every packet forwarded
+   * - ``commit_random_baskets``
+     - ``commit_random`` with 36 instruments, each a leg of four of 24
+       baskets and 36 pairs, and 10,000 commits of random sizes and
+       thresholds of any entry
+     - all 10,000 commits made under traffic, basket groups, bursts with
+       pairs and baskets
+   * - ``latency_mixed``
+     - one instrument is leg a of pairs on fan-out lanes 0 and 2 and of
+       baskets on lanes 1 and 3, and status messages pick ten sets of them
+       (one entry, then up to all four, so that the groups of one message
+       take 2 to 10 beats), in two layouts with the trigger first, in the
+       middle and last in its frame. In four more rounds a message that
+       fires four baskets (12 beats) comes right before one that fires a
+       pair. Every first group must meet the 20-cycle target.
+     - messages of more than eight beats, first groups of pairs and
+       baskets, first groups right behind a message of more than eight
+       beats
 
 The requirement's 10,000 random commits under line-rate traffic run in
 ``commit_random`` in about 15 seconds; the count is printed in its log.

@@ -1976,7 +1976,7 @@ task automatic test_basket_commit_pending();
     commit();
     cover_hit("commit_while_basket_pending", u_session.legs.exists(id));
     read_counter(ST_LEGGED, legged_before);
-    for (int leg = 0; leg < NUM_LEGS; leg++) begin
+    for (int leg = 0; leg < burst.group_legs[group]; leg++) begin
       int unsigned qty = burst.leg_rec(group, leg).qty;
       if (leg == 2) qty = qty - shortfall[round_index];
       u_session.push_report(now + 3 * leg, id, leg, qty, 1, 0);
@@ -1984,9 +1984,11 @@ task automatic test_basket_commit_pending();
     while (u_session.legs.exists(id)) @(posedge clk);
     wait_cycles(100);
     read_counter(ST_LEGGED, legged_after);
-    $display("INFO round %0d: quantities %0d/%0d/%0d, leg c short by %0d, legged count %0d to %0d",
-             round_index, burst.leg_rec(group, 0).qty, burst.leg_rec(group, 1).qty,
-             burst.leg_rec(group, 2).qty, shortfall[round_index], legged_before, legged_after);
+    $display("INFO round %0d: %0d legs, quantities %0d/%0d/%0d, leg c short by %0d, legged count %0d to %0d",
+             round_index, burst.group_legs[group], burst.leg_rec(group, 0).qty,
+             burst.leg_rec(group, 1).qty,
+             burst.group_legs[group] > 2 ? burst.leg_rec(group, 2).qty : 0, shortfall[round_index],
+             legged_before, legged_after);
     if (round_index < 2) cover_hit("hedged_under_decided_config", legged_after == legged_before);
     else cover_hit("legged_under_decided_config", legged_after == legged_before + 1);
 
@@ -1997,7 +1999,7 @@ task automatic test_basket_commit_pending();
       break;
     end
     id = burst.leg_rec(group, 0).order_id;
-    for (int leg = 0; leg < NUM_LEGS; leg++)
+    for (int leg = 0; leg < burst.group_legs[group]; leg++)
       u_session.push_report(now + 3 * leg, id, leg, burst.leg_rec(group, leg).qty, 1, 0);
   end
   finish_basket_case();
