@@ -1656,7 +1656,9 @@ class ut_ref_model;
       return;
     end
 
-    // One update an entry, with every leg whose slot is this one in its mask
+    // One update an entry, with every leg whose slot is this one in its mask.
+    // A pair whose legs share the slot updates leg a alone, as before
+    // baskets, so a two-leg entry sends what it always did.
     for (int lane = 0; lane < FANOUT; lane++) begin
       int index = fanout[slot][lane];
       ref_pair_cfg_t cfg;
@@ -1668,6 +1670,7 @@ class ut_ref_model;
       leg_slot = '{cfg.slot_a, cfg.slot_b, cfg.slot_c};
       legs = '0;
       for (int leg = 0; leg < entry_legs(cfg); leg++) legs[leg] = leg_slot[leg] == slot;
+      if (!cfg.basket && legs == 3'b011) legs = 3'b001;
       if (!cfg.enable || legs == '0) continue;
       for (int leg = 0; leg < entry_legs(cfg); leg++)
         if (status[leg_slot[leg]] != TRD_OPEN || stale[leg_slot[leg]]) tradable = 1'b0;
@@ -2001,16 +2004,17 @@ class ut_ref_model;
     item.pair_burst = signal_item.pair_burst;
     insert_timed(item);
 
-    // The frame's end follows its decisions through risk
+    // The frame's end follows its decisions through risk, a cycle later
+    // behind a basket, which holds tokens off for its second cycle
     for (int i = timed_q.size() - 1; i >= 0; i--) begin
       if (timed_q[i].frame_end && timed_q[i].frame_id == group.frame_id &&
-          timed_q[i].cycle <= item.cycle) begin
+          timed_q[i].cycle < item.cycle + group.legs - 1) begin
         moved.push_back(timed_q[i]);
         timed_q.delete(i);
       end
     end
     foreach (moved[i]) begin
-      moved[i].cycle = item.cycle + 1;
+      moved[i].cycle = item.cycle + group.legs - 1;
       insert_timed(moved[i]);
     end
   endfunction
@@ -2108,9 +2112,8 @@ class ut_ref_model;
       return;
     end
 
-    // Leg a's reservation takes the write port in the result cycle and leg
-    // b's in the next. A basket writes each of its slots once, so legs that
-    // share a slot leave a cycle of its three free.
+    // Each slot of the decision is written once, from the result cycle on
+    // in leg order, so legs that share a slot leave a write cycle free
     for (int write = 0; write < reservation_writes(group); write++)
       risk_write_busy[result + write] = 1'b1;
 
@@ -2136,7 +2139,6 @@ class ut_ref_model;
 
   function int unsigned reservation_writes(ut_ref_group group);
     int unsigned writes = 0;
-    if (group.legs == 2) return 2;
     for (int leg = 0; leg < group.legs; leg++) begin
       bit seen = 1'b0;
       for (int other = 0; other < leg; other++) seen |= group.slot[other] == group.slot[leg];
