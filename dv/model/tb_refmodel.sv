@@ -984,6 +984,54 @@ module tb_refmodel;
     model.pair[3].held = '{100, 141, 0};
     model.pair_finish(3, 10000, 10000);
     expect_eq("fills 100 and 141 within", model.pair[3].legged, 0);
+
+    // Basket tolerance: quantities 100, 200 and 100, tolerance 10
+    model.pair[4].legs_of_group = 3;
+    model.pair[4].cfg_qty_a = 100;
+    model.pair[4].cfg_qty_b = 200;
+    model.pair[4].cfg_qty_c = 100;
+    model.pair[4].cfg_tol = 10;
+    model.pair[4].action = ACT_ENTER_LONG;
+    model.pair[4].held = '{100, 190, 90};
+    model.pair_finish(4, 10000, 10000);
+    expect_eq("basket fills 100, 190, 90 within", model.pair[4].legged, 0);
+    model.pair[4].held = '{100, 190, 89};
+    model.pair_finish(4, 10000, 10000);
+    expect_eq("basket fills 100, 190, 89 legged", model.pair[4].legged, 1);
+
+    // Legs on one slot: a basket buying 100 on slot 7 with legs a and c and
+    // selling 50 there with leg b is a buy of 200 against the limit
+    begin
+      ut_ref_timed item = new();
+      ut_ref_group group = new();
+      model.clear_kill(100);
+      group.legs = 3;
+      group.action = ACT_ENTER_LONG;
+      group.slot = '{7, 7, 7};
+      group.side = '{SIDE_BUY, SIDE_SELL, SIDE_BUY};
+      group.qty = '{100, 50, 100};
+      group.price = '{101, 99, 101};
+      group.mid = '{200, 200, 200};
+      item.group = group;
+      item.risk = '{band: 10, max_qty: 1000, gross_limit: 100000, rate: 0, burst: 0};
+      item.limit = '{150, 150, 150};
+      expect_eq("shared slot over its limit", model.risk_reason(item, 10000), REJ_POSITION);
+      item.limit = '{200, 200, 200};
+      expect_eq("shared slot at its limit", model.risk_reason(item, 10000), REJ_NONE);
+      item.risk.gross_limit = 249;
+      expect_eq("gross over three legs", model.risk_reason(item, 10000), REJ_GROSS);
+
+      // The first failing check names the reject, whatever the leg
+      item.risk.gross_limit = 100000;
+      group.qty[2] = 1001;
+      group.price[0] = 150;
+      expect_eq("leg c size before leg a band", model.risk_reason(item, 10000), REJ_SIZE);
+      group.qty[2] = 100;
+      group.price[0] = 101;
+      group.price[2] = 150;
+      item.limit = '{150, 150, 150};
+      expect_eq("leg c band before leg a limit", model.risk_reason(item, 10000), REJ_BAND);
+    end
   endtask
 
   initial begin
