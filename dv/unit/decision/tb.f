@@ -18,6 +18,7 @@
 ../../../rtl/decision/ut_risk_engine.sv
 ../../../rtl/decision/ut_risk_queue.sv
 ../../../rtl/decision/ut_risk.sv
+../../../rtl/decision/ut_bld_pkg.sv
 ../../../rtl/decision/ut_bld_id_fifo.sv
 ../../../rtl/decision/ut_order_builder.sv
 tb_decision.sv

@@ -1,5 +1,6 @@
 // Decision end as one chain (FSM, risk, builder): latency from the signal to
-// the first order beat, and four groups a message at the BBO message rate
+// the first order beat for pairs and baskets, and the group mixes of one
+// message at the BBO message rate
 module tb_decision;
   import ut_pkg::*;
   import ut_decision_pkg::*;
@@ -148,15 +149,17 @@ module tb_decision;
   );
 
   // Tables, read ahead of the signal by the estimator, so their data are
-  // at the FSM with it: every pair trades 10 lots a leg, limits and buckets
-  // are open unless a test sets a limit
+  // at the FSM with it: every entry trades 10 lots a leg, limits and buckets
+  // are open unless a test sets a limit, and an entry is a basket where a
+  // test says so
   inst_limit_t limit = 32'd1000000;
+  bit basket_of[NUM_PAIRS];
 
   assign fsm_rd_data = '{
-      basket: 0,
+      basket: basket_of[sig.pair],
       qty_a: 10,
       qty_b: 10,
-      qty_c: 0,
+      qty_c: 10,
       beta_neg: 0,
       beta_c_neg: 0,
       hedge_tol: 1,
@@ -320,7 +323,7 @@ module tb_decision;
 
   // Early session engine: every leg of a good burst is refused, one report a
   // cycle from the cycle after the take of the burst's last beat, the last
-  // group first and every leg a before the legs b
+  // group first and every leg a before the legs b, and those before legs c
   bit early_on = 0;
   int unmatched = 0;
   int last_take = 0;
@@ -340,7 +343,7 @@ module tb_decision;
         burst_legs.push_back(r);
         if (ord_last) begin
           if (!ord_abort) begin
-            for (int leg = 0; leg < 2; leg++) begin
+            for (int leg = 0; leg < NUM_LEGS; leg++) begin
               for (int i = burst_legs.size() - 1; i >= 0; i--) begin
                 if (rpt_leg(burst_legs[i]) == leg) rpt_queue.push_back(burst_legs[i]);
               end
@@ -384,6 +387,12 @@ module tb_decision;
         s.leg[l].inst_id = 100 + 2 * (first_pair + lane) + l;
         s.leg[l].bid = 1000;
         s.leg[l].ask = 1001;
+      end
+      if (basket_of[first_pair+lane]) begin
+        s.leg[2].slot = 2 * NUM_PAIRS + first_pair + lane;
+        s.leg[2].inst_id = 100 + 2 * NUM_PAIRS + first_pair + lane;
+        s.leg[2].bid = 1000;
+        s.leg[2].ask = 1001;
       end
       s.trace.seq = seq_next;
       s.trace.msg_idx = message_id;
@@ -444,6 +453,47 @@ module tb_decision;
     kill_clr = 0;
     repeat (4) @(negedge clk);
     rejects = 0;
+  endtask
+
+  // Thirty-two messages at the BBO message period, frames of eight. Message
+  // m fires the lanes of fire[m % 4], and the lanes of basket[m % 4] among
+  // them are baskets. Returns the largest first-beat latency of a message.
+  task automatic mix_run(string name, bit [3:0] fire[4], bit [3:0] basket[4], int first_msg,
+                         output int max_first);
+    int groups;
+    int beats;
+    group_latency.delete();
+    message_latency.delete();
+    beat_cycles.delete();
+    first_beat.delete();
+    restart();
+    groups = 0;
+    beats  = 0;
+    for (int m = 0; m < 32; m++) begin
+      for (int lane = 0; lane < FANOUT; lane++) begin
+        basket_of[4*m+lane] = basket[m%4][lane];
+        if (fire[m%4][lane]) begin
+          groups++;
+          beats += basket[m%4][lane] ? 3 : 2;
+        end
+      end
+    end
+    for (int m = 0; m < 32; m++) begin
+      message(first_msg + m, 4 * m, fire[m%4]);
+      repeat (MSG_PERIOD - FANOUT - 1) @(negedge clk);
+      if (m % 8 == 7) frame_end();
+    end
+    repeat (60) @(negedge clk);
+    max_first = maximum(message_latency);
+    $display(
+        "decision: %s: %0d groups, %0d beats, message latency max %0d median %0d, group latency max %0d",
+        name, group_latency.size(), beat_cycles.size(), max_first, median(message_latency),
+        maximum(group_latency));
+    check(group_latency.size() == groups, $sformatf("%s: all %0d groups went out", name, groups));
+    check(beat_cycles.size() == beats, $sformatf("%s: %0d beats", name, beats));
+    check(rejects == 0, $sformatf("%s: no rejects at the message rate", name));
+    check(message_latency.size() == 32, $sformatf("%s: every message's first group", name));
+    foreach (basket_of[p]) basket_of[p] = 0;
   endtask
 
   initial begin
@@ -641,6 +691,112 @@ module tb_decision;
     limit = 32'd1000000;
     risk_gcfg.gross_limit = 32'hffff_ffff;
     check_paths();
+
+    // Baskets. The fourth lane alone, as for pairs above: a basket's group
+    // keeps the same latency.
+    restart();
+    group_latency.delete();
+    message_latency.delete();
+    first_beat.delete();
+    pair = 0;
+    for (int f = 0; f < 24; f++) begin
+      for (int k = 0; k <= f % 4; k++) begin
+        basket_of[pair+3] = 1;
+        message(7000 + pair, pair, 4'b1000);
+        pair += FANOUT;
+        repeat (MSG_PERIOD - FANOUT - 1) @(negedge clk);
+      end
+      frame_end();
+      repeat (20) @(negedge clk);
+    end
+    max_single = maximum(message_latency);
+    $display(
+        "decision: basket on the fourth lane alone: %0d messages, latency max %0d median %0d (cycle 0 to first beat)",
+        message_latency.size(), max_single, median(message_latency));
+    check(message_latency.size() == 60, "every message's basket group went out");
+    check(max_single <= BUDGET, $sformatf(
+          "basket's first beat by cycle %0d (got %0d)", BUDGET, max_single));
+    check(max_single <= TARGET, "latency target for a basket");
+    check(rejects == 0, "no rejects of lone baskets");
+    foreach (basket_of[p]) basket_of[p] = 0;
+    check_paths();
+
+    // The group mixes whose beats fit one message's eight cycles: two
+    // baskets, and two pairs and a basket, on lanes that move from message
+    // to message. Four pairs are above.
+    begin
+      bit [3:0] fire[4];
+      bit [3:0] basket[4];
+      int max_first;
+      fire = '{4'b1100, 4'b1001, 4'b0110, 4'b0011};
+      basket = fire;
+      mix_run("two baskets every message", fire, basket, 8000, max_first);
+      check(max_first <= TARGET, $sformatf(
+            "two baskets: first beat of every message by cycle %0d (got %0d)", TARGET,
+            max_first));
+      check_paths();
+      fire = '{4'b1110, 4'b0111, 4'b1011, 4'b1101};
+      basket = '{4'b1000, 4'b0001, 4'b0010, 4'b0100};
+      mix_run("two pairs and a basket every message", fire, basket, 8100, max_first);
+      check(max_first <= TARGET, $sformatf(
+            "two pairs and a basket: first beat of every message by cycle %0d (got %0d)", TARGET,
+            max_first));
+      check_paths();
+    end
+
+    // Round trip with baskets: a session model fills every leg of eight
+    // pairs and eight baskets, and then of their exits
+    restart();
+    for (int p = 0; p < 16; p++) basket_of[p] = p % 2;
+    session_on = 1;
+    for (int m = 0; m < 4; m++) begin
+      message(9000 + m, 4 * m, 4'b1111);
+      repeat (MSG_PERIOD - FANOUT - 1) @(negedge clk);
+    end
+    frame_end();
+    // A group's reports follow each other on one entry, and each waits nine
+    // cycles behind the one before, so a basket group takes longer to settle
+    repeat (400) @(negedge clk);
+    check(gross == 8 * 20 + 8 * 30, $sformatf(
+          "gross after eight pair and eight basket entries: %0d", gross));
+    for (int m = 0; m < 4; m++) begin
+      message(9100 + m, 4 * m, 4'b1111, SIG_EXIT);
+      repeat (MSG_PERIOD - FANOUT - 1) @(negedge clk);
+    end
+    frame_end();
+    repeat (400) @(negedge clk);
+    check(gross == 0, $sformatf("gross after the basket exits filled: %0d", gross));
+    check(rejects == 0, "no rejects in the basket round trip");
+    session_on = 0;
+    check_paths();
+    foreach (basket_of[p]) basket_of[p] = 0;
+
+    // Early reports on baskets: every leg of a burst of four baskets and
+    // four pairs is refused from the cycle after the take
+    restart();
+    for (int p = 208; p < 216; p++) basket_of[p] = p % 2;
+    early_on = 1;
+    early_first = 0;
+    unmatched = 0;
+    message(9200, 208, 4'b1111);
+    repeat (MSG_PERIOD - FANOUT - 1) @(negedge clk);
+    message(9201, 212, 4'b1111);
+    frame_end();
+    repeat (200) @(negedge clk);
+    early_on = 0;
+    check(early_first == last_take + 1, $sformatf(
+          "first basket report taken in the cycle after the take (take %0d, report %0d)",
+          last_take, early_first));
+    check(rpt_queue.size() == 0, "every early basket report taken");
+    check(unmatched == 0, $sformatf("no early basket report counted as unmatched (%0d)", unmatched));
+    for (int p = 208; p < 216; p++) begin
+      check(u_fsm.u_entries.st_r[p] == FS_COOLDOWN, $sformatf(
+            "entry %0d ended its refused group in cooldown (state %0d)", p,
+            u_fsm.u_entries.st_r[p]));
+    end
+    check(!kill, "no accounting error after the early basket refusals");
+    check_paths();
+    foreach (basket_of[p]) basket_of[p] = 0;
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed > 0) $fatal(1, "decision chain test failed");
