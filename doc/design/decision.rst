@@ -1253,7 +1253,12 @@ in mid-traffic and use the ports in the first cycle after it.
        group must keep the latency target with the port free; an eight-group
        burst whose
        every leg is refused from the cycle after the take, last group first,
-       with every pair ending in cooldown and no report counted as unmatched
+       with every pair ending in cooldown and no report counted as unmatched;
+       for baskets, the fourth lane deciding alone as above, two baskets
+       and two pairs and a basket deciding on every message at the BBO
+       message period (on lanes that change from message to message, with
+       every group's beats counted), a round trip over eight pairs and eight
+       baskets, and the early refusals over a burst of four of each
 
 Results
 ~~~~~~~
@@ -1278,6 +1283,27 @@ Results
      - max 22
      - ``make unit-decision``
    * - queue rejects at four groups every 8 cycles
+     - none
+     - none
+     - ``make unit-decision``
+   * - first beat, a basket on the fourth lane alone, 60 messages
+     - 20 (budget 19)
+     - max 19, median 19
+     - ``make unit-decision``
+   * - first beat of a message, two baskets every message, 32 messages
+     - 20
+     - max 18, median 17
+     - ``make unit-decision``
+   * - first beat of a message, two pairs and a basket every message, 32
+       messages
+     - 20
+     - max 17, median 16
+     - ``make unit-decision``
+   * - last group of a message, same two runs
+     - reported only
+     - max 21 and 21
+     - ``make unit-decision``
+   * - queue rejects in those two runs
      - none
      - none
      - ``make unit-decision``
