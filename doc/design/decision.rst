@@ -1376,6 +1376,11 @@ Known limits
   aborted by kill, which waits for the frame end.
 * A group of a bad frame that risk rejects does not start a cooldown,
   because its pair was freed at the frame end, before the reject.
+* Reports of one pair that reach the port back to back are processed nine
+  cycles apart (see `Position updates and the report port`_). When a
+  basket's three final reports arrive together, the last is processed 18
+  cycles after the first, and the basket leaves PENDING for signals 27
+  cycles after it, where a pair takes 9 and 18.
 * The fault table has fourteen rows in these units (19, 23, 24, 31, 39,
   40, 46 to 49, 51 and 53 to 55), eight of them from the draw over the
   lines added since the previous draw (see *Planted faults*). Rows 20, 21
