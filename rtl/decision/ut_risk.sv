@@ -522,11 +522,11 @@ module ut_risk
   // A passed decision writes its slots in the cycles right after its result,
   // leg a first, and every leg whose slot an earlier leg wrote is skipped, so
   // that no engine write falls between S1 and a write that S1 formed
-  logic resv_2nd_r;
-  logic resv_3rd_due_r;
-  logic resv_3rd_r;
-  logic resv_3rd_pass_r;
-  leg_t resv_leg;
+  logic  resv_2nd_r;
+  logic  resv_3rd_due_r;
+  logic  resv_3rd_r;
+  logic  resv_3rd_pass_r;
+  slot_t resv_slot;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -544,9 +544,19 @@ module ut_risk
 
   assign wr_resv = s2_pass_r || resv_2nd_r || resv_3rd_r;
   assign resv_in_s1 = resv_2nd_r || resv_3rd_r;
-  assign resv_leg = s2_pass_r ? LEG_W'(0) : (resv_2nd_r && !resv_share_ab_r) ? LEG_W'(1) :
-      LEG_W'(2);
-  assign resv_data = resv_rec_r[resv_leg];
+
+  always_comb begin
+    if (s2_pass_r) begin
+      resv_slot = resv_slot_r[0];
+      resv_data = resv_rec_r[0];
+    end else if (resv_2nd_r && !resv_share_ab_r) begin
+      resv_slot = resv_slot_r[1];
+      resv_data = resv_rec_r[1];
+    end else begin
+      resv_slot = resv_slot_r[2];
+      resv_data = resv_rec_r[2];
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Update engine: position updates, software reads and reloads
@@ -622,7 +632,7 @@ module ut_risk
       wr_slot = walk_r[SLOT_W-1:0];
     end else if (wr_resv) begin
       wr_en   = 1'b1;
-      wr_slot = resv_slot_r[resv_leg];
+      wr_slot = resv_slot;
       wr_data = resv_data;
     end else if (eng_write) begin
       wr_en   = 1'b1;
