@@ -32,10 +32,14 @@ Testbench
        random values.
    * - session engine (``ut_session_bfm``)
      - holds ``i_ord_ready`` high, random or at a set level, and collects
-       beats into bursts. A burst's orders become live only at its last
+       beats into bursts, and each burst into groups at every leg a
+       record, so a group is two records (a pair) or three (a basket). A
+       burst's orders become live only at its last
        beat, and an aborted burst is dropped whole. Each live group gets
-       reports after a set latency by a policy: full fills in either leg
-       order, a rejected leg, partial fills, or short final fills. It keeps
+       reports on every leg after a set latency by a policy: full fills in
+       any leg order, a rejected leg, partial fills, or short final fills.
+       A policy can come from a queue of its own for one entry, and a plan
+       gives the leg order and each leg's outcome. It keeps
        the positions that its fills produce. In its early mode it reports
        on every group of a burst from the cycle after the take of the
        burst's last beat, groups in random order and one report a cycle. It
@@ -111,9 +115,9 @@ scoreboard drives it as follows.
    * - ``pop_burst``, ``pop_decision``, ``pop_warning``
      - every cycle: bursts in port order, every decision with its outcome,
        and the inputs whose outcome depends on timing the specification
-       leaves open (a signal within 24 cycles of its pair's outcome, a kill
-       change within four cycles of a risk result, a frame near the walk's
-       end)
+       leaves open (a signal within 24 cycles of its pair's outcome, a risk
+       result within four cycles of a kill that a legged pair, a pending
+       timeout or risk's accounting check set, a frame near the walk's end)
    * - ``take_log``, ``message_tag``, ``message_epoch``
      - the records made since reset with their outcome cycles, and each
        message's tag, lanes and epoch
@@ -132,6 +136,24 @@ after a commit, command results for a while after each command, and
 model outcomes lost to a full monitor queue. The timing it assumes where
 the documents give none is in the parameters at the top of
 ``ut_ref_model.svh``.
+
+Each pair-table entry is a pair or a basket, as its ``BASKET`` bit in the
+basket window says, and the model reads and writes that window with the
+entry's banks and flags. A BBO reaches an entry once, with a mask of every
+leg whose slot it names, so two legs on one instrument take one update and
+one sample. The estimator samples only when every leg of the entry is
+valid, with ``s = (m_a << 12) - beta_b * m_b - beta_c * m_c``, and a change of
+generation clears all three valid bits with the seeded bit. A basket's group
+is three records in leg order. Leg c takes its side from the sign of
+``beta_c`` as leg b does from ``beta``, risk checks every leg and counts
+together the legs that share a slot and side, and the group stays pending
+until all three legs have a final report. The legged test compares legs b
+and c each with leg a, using the quantities kept with the group. A basket
+occupies risk for three cycles and a pair for two, and a release takes the
+report pipe one cycle a leg. ``ewma_check.py`` replays the model's
+estimator against its own float64 and integer versions for pairs and
+baskets (``make unit-refmodel``), with the mean within 2^-8 tick and the
+variance within 1% at every k from 2 to 16 for both.
 
 Every run starts the design from a random state (the simulator's two-state
 random start on ``ut_t2t_top``) with assertions on and a fixed seed. A cycle
@@ -152,7 +174,8 @@ Invariants
        follow in increasing packet sequence, and groups of one burst in
        message order. Order IDs are unique since reset and carry their pair.
        Every beat of a burst carries the same sequence and frame ID, and the
-       two records of a group agree.
+       records of a group, two for a pair and three for a basket, come in
+       leg order and agree.
    * - every order from a bad frame is aborted
      - an unaborted burst must end after a good copy of its packet has ended
        on one of the lines
@@ -165,12 +188,17 @@ Invariants
        that had finished before the message's first word may be newer than
        it, and it must be the model's epoch for that message. Entries must
        carry the leg sizes of their own epoch, which tests change with every
-       commit. In ``commit_random`` a group's epoch must also not be older
+       commit, and an entry has three legs exactly when its epoch makes the
+       pair a basket, with leg c's size of that epoch. In ``commit_random`` a group's epoch must also not be older
        than a commit written two or more message starts before its message
        (four cycles allowed for the pipeline).
    * - no beat after kill except the aborting one
      - while ``o_kill`` is high, the only beat accepted is one aborting
        last beat, except for a beat already on the port when kill rose
+   * - ``o_kill`` follows every ``KILL`` write
+     - a write that completes in cycle ``w`` changes ``o_kill`` from ``w + 1``
+       and not before, as the model assumes for the log's order; each test
+       prints how many writes were held to it
    * - port protocol
      - a held order beat does not change, abort comes only with last, the
        first burst to end after every reset ends with the flush beat (zero
@@ -201,27 +229,33 @@ port first offered the aborting beat. The builder reports one outcome a
 cycle, queue rejects first, then kill rejects, then members, so a reject in
 a member's cycle moves the members that remain on by a cycle.
 
-The order is exact except for outcomes whose cycle the model does not
-follow to the cycle. These are risk queue rejects, which leave in the first
-cycle after their arrival with no checked result, and kill rejects and kill
-aborts, which depend on the cycle in which ``o_kill`` reaches risk and the
-builder (*Decision, risk and order builder*, Kill switch and Timing and
-initialisation). The model places each of them only to within a few
-cycles. This is the model's abstraction, and the testbench allows for it:
-where a record read
-from the port is not the next expected one, but is found up to four places
-further on with an outcome cycle at most four cycles later, it is taken out
-of order. Every such record is printed (``LOG record N read at the model's
-place M``) with both places and both outcome cycles. A move is explained
-only when the moved record or one of the records it passes is a risk queue
-reject, a kill reject or a kill abort, and any other move fails the test.
-Now that the decision document states both timings, a model that follows
-them would let the log be compared in order with no allowance. Every test
-prints the count of moved and of unexplained records.
+The model follows the cycles of the outcomes that depend on the kill switch
+and on risk's input queue, so the records are compared in order with no
+allowance, and any record read out of its place fails the test. The kill
+switch is kept as a list of changes, each with the first cycle in which
+``o_kill`` has its new value. A ``KILL`` write that completes in cycle ``w``
+changes it from ``w + 1`` (the strobe acts in the completion cycle and
+``o_kill`` is a register), and a monitor trip from the cycle the testbench
+saw ``o_kill`` rise. Risk rejects a decision for kill when ``o_kill`` is
+high in the cycle before its result. The builder model runs cycle by cycle
+and reads ``o_kill`` in the cycle it loads a beat. While kill is set, an open
+burst ends with an aborting beat loaded in the first cycle the port register
+is free (empty, or its beat taken in that cycle), and once no burst is open
+the queue loses one entry a cycle from the next cycle on. A decision removed
+in cycle ``u`` is a kill reject on ``o_out`` in ``u + 1``, and a builder queue
+reject arriving in ``u`` takes that slot, so the removal waits a cycle. A
+risk queue reject leaves in the first cycle after its arrival that carries
+no checked result and no earlier queue reject. The loose sources of a kill
+(a legged pair, a pending timeout, risk's accounting check) are not stated
+to the cycle, and a risk result within four cycles after one of them raises
+a warning. Two readings are the model's own where the specification is
+silent: a frame end that passes the queue without a beat under kill takes
+its cycle like a removal, and a decision that arrives at an empty queue
+with kill set is removed in its arrival cycle.
 
 At the end of every test the reader waits for the stream to go quiet and
 then compares every record read with the model's, field by field (serial,
-packet, message, pair, epoch, action, outcome, reason, tag, lane, order ID,
+packet, message, pair, legs, epoch, action, outcome, reason, tag, lane, order ID,
 frame ID and the reserved bits). The records read must be the model's with
 at most one run of records missing, the ones a full ring discarded, and
 that count must be what the test expects (zero except in ``log_overflow``)
@@ -662,6 +696,112 @@ Tests
      - the write completed in the idle cycle (``commit_in_idle_cycle``),
        both probes every round, B's header passed over in the model
        (``model_live_header_passed_over``)
+
+Basket tests
+~~~~~~~~~~~~
+
+A pair-table entry with ``BASKET`` set sends three-leg groups, and the
+tests below exercise it from the ports. ``tb_top`` writes the basket window
+(``LEG_C`` and ``BETA_C``) only for entries that a capture marks as
+baskets, so the bring-up of every pair-only test is what it was before. A
+capture lists a basket as a ``basket`` line after its ``pair`` line (entry,
+whether leg c is on at bring-up, ``SLOT_C`` and ``BETA_C``), and a fan-out
+entry is added for leg c unless it shares a slot with leg a or b. Every
+basket test checks, besides the scoreboard and the invariants, that each
+entry group has the leg count of its entry in the group's epoch and that
+all its legs carry that epoch's sizes (``check_group_sizes``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 54 30
+
+   * - test
+     - stimulus
+     - cover points
+   * - ``basket_entry_exit``
+     - two baskets, one of them a butterfly (hedge ratios 2 and -1), and a
+       pair, eight rounds in which one leg (a, or leg c with twice the move)
+       crosses and comes back. The session engine fills every leg, a to c,
+       c first, half then the rest, b first, and b, c, a with legs b and c
+       partly filled.
+     - basket groups, basket exits, leg c filled, reported first and partly
+       filled
+   * - ``basket_leg_c_reject``
+     - a basket (hedge tolerance 2, kill on legged off) and a pair that
+       cross on the same messages, six rounds. The basket's entries get
+       leg c refused after the other legs, refused first, filled short, and
+       every leg refused, and its exits are filled.
+     - leg c refused twice, ``LEGGED`` counted and its interrupt, an exit
+       with leg c empty
+   * - ``basket_stale_c``
+     - one instrument is leg a of basket 0, pair 1 and basket 2. Before each
+       of three triggers, basket 0's leg c loses a side, crosses or halts,
+       and fresh quotes and an open status bring it back for a further
+       round.
+     - messages on which pair 1 or basket 2 trades and basket 0 does not,
+       basket 0 trading with a fresh leg c
+   * - ``basket_same_inst``
+     - a basket with legs a and c on one instrument and one with legs b and
+       c on one instrument, each through a single fan-out entry, and a pair,
+       six rounds. A second sample per message, or a spread from a half
+       updated basket, changes the decisions that the model predicts.
+     - groups with legs a and c, and b and c, on one instrument
+   * - ``basket_bad_frame``
+     - as ``fcs_after_start`` with two baskets and a pair: entries early in
+       a long frame whose A copy fails FCS with B's copy 400 cycles later, a
+       packet with a MAC error on A and a corrupt payload on B, and a frame
+       whose baskets decide late and which fails on both lines
+     - basket groups aborted, an abort after a whole basket group, an abort
+       more than 100 cycles after the first beat, the packet sent good
+       afterwards
+   * - ``basket_limits``
+     - one instrument is leg a of two baskets that share leg c and of two
+       pairs, so every trigger makes four decisions in one burst. Leg c's
+       instrument has a limit of 15 lots against 10-lot legs, which admits
+       one basket. In the second phase the test raises that limit to 1,000
+       and lowers the gross limit to 65, which admits both baskets (60) and
+       neither pair.
+     - a position reject, a gross reject, messages on which only some
+       entries trade, both baskets on one message
+   * - ``basket_commit_pending``
+     - a basket entering with 100, 200 and 100 lots, three rounds. Its
+       reports are held while the test commits new sizes (round 0), new
+       sizes and a zero hedge tolerance (round 1) or a tolerance of 50
+       (round 2), and the test then fills legs a and b in full and leg c 0, 2
+       and 10 lots short. The legged test must use the quantities and
+       tolerance that the group was decided with.
+     - a commit while the basket is pending in every round, hedged in
+       rounds 0 and 1, legged in round 2
+   * - ``basket_struct_commit``
+     - pair 0 trades while its future leg c trades in pair 1 and its mid
+       wanders. In a quiet time the test drains pair 0, writes ``LEG_C``
+       with ``BASKET`` and ``BETA_C``, and completes the commit 40 cycles
+       ahead of a frame that quotes every leg, after which the basket warms
+       up and trades.
+     - the commit accepted and done before that frame, pair groups before
+       it and basket groups after it
+   * - ``basket_line_rate``
+     - 60 maximum-size frames at line rate on both lines, 96 instruments
+       each a leg of four of 128 baskets
+     - no packet, fan-out, estimator, risk-queue or builder-queue drop,
+       every packet forwarded
+   * - ``commit_random_baskets``
+     - ``commit_random`` with 36 instruments, each a leg of four of 24
+       baskets and 36 pairs, and 10,000 commits of random sizes and
+       thresholds of any entry
+     - all 10,000 commits made under traffic, basket groups, bursts with
+       pairs and baskets
+   * - ``latency_mixed``
+     - one instrument is leg a of pairs on fan-out lanes 0 and 2 and of
+       baskets on lanes 1 and 3, and status messages pick ten sets of them
+       (one entry, then up to all four, so that the groups of one message
+       take 2 to 10 beats), in two layouts with the trigger first, in the
+       middle and last in its frame. In four more rounds a message that
+       fires four baskets (12 beats) comes right before one that fires a
+       pair. Every first group must meet the 20-cycle target.
+     - messages of more than eight beats, first groups of pairs and
+       baskets, first groups right behind a message of more than eight
+       beats
 
 The requirement's 10,000 random commits under line-rate traffic run in
 ``commit_random`` in about 15 seconds; the count is printed in its log.
