@@ -1088,10 +1088,11 @@ cycle 14.
    * - first beat of the group on the port
      - 18 without a held beat, 19 with one
 
-This holds with ``i_ord_ready`` high, risk and builder queues empty, and no
-decision started in risk in cycle 14. Further groups of the same message
-follow back to back, one every second cycle, because risk starts one
-decision every second cycle and a group is two beats.
+This holds with ``i_ord_ready`` high, risk and builder queues empty, no
+pair started in risk in cycle 14 and no basket in cycle 13 or 14. Further
+groups of the same message follow back to back, a pair's every second cycle
+and a basket's every third, because a pair occupies risk for two cycles and
+its group is two beats, and a basket three of each.
 
 Assumptions at the boundaries
 -----------------------------
@@ -1286,9 +1287,15 @@ Results
      - 20
      - 18 and 17
      - ``make unit-decision``
-   * - arrival to result, a decision that arrives at an idle unit
+   * - arrival to result, a decision that arrives at an idle unit, pair or
+       basket
      - 2 cycles
-     - 2 cycles for each of 1,140 decisions
+     - 2 cycles for each of 1,669 decisions
+     - ``make unit-risk``
+   * - arrival to result, a decision that arrives one, two and three cycles
+       behind a basket that started on arrival
+     - 4, 3 and 2 cycles
+     - 4, 3 and 2 cycles
      - ``make unit-risk``
    * - arrival to result, a decision that arrives in the cycle right behind
        a ``DK_COMMIT`` with risk's queue empty, also behind a bad frame end
@@ -1323,14 +1330,17 @@ port. The only input-to-output path left in the three units is
 block and keeps the block's budget for it. ``make pnr-synth`` prints
 ``inout: PASS`` for all three, and their layouts are in *Layout*, Results.
 
-Risk compares each leg's slot with the write port's slots and looks up its
-take-back flags in the decision's start cycle, into registers, and the
-engine loads the record it would write next into a register every cycle,
-so S1 only picks among registered values. The unit alone synthesizes with
-+8.6 ps to spare on its latest path (a frame end into S1's gross check,
-built from ripple carry chains because synthesis spends spare time on
-area once the clock is met), and ``make pnr UNIT=ut_risk`` gives its
-layout (*Layout*, Results).
+Risk compares each leg's slot with the write port's slots and with the
+other legs' slots and looks up its take-back flags in the decision's start
+cycle, into registers, and the engine loads the record it would write next
+into a register every cycle, so S1 only picks among registered values.
+With baskets, ``make pnr-synth UNIT=ut_risk`` gives +77.1 ps on the unit's
+latest path, which runs from the cycle counter into the global bucket's
+gap and does not pass through the checks. The latest path through S1, from
+leg c's RAM copy into its reserved record, has +94.0 ps, and the estimate
+puts some 721 ps to spare on a build for speed, because synthesis spends
+spare time on area once the clock is met. ``inout: PASS`` holds for the
+unit. The layout of release 1.0 (*Layout*, Results) was not made again.
 
 Known limits
 ~~~~~~~~~~~~
@@ -1341,8 +1351,11 @@ Known limits
 * Cooldowns and pending timeouts end within a window set by the scan, not at
   an exact cycle.
 * The take-back keeps two flag registers per slot (2,048 in all) and widens
-  each record by the two frame quantities (80 to 128 bits); the RAM copies
-  keep their 16 macros each.
+  each record by the two frame quantities (80 to 128 bits). The third RAM
+  copy of the position store adds 16 macros to the 32 of the first two.
+* Baskets at the full rate leave the update engine a write cycle only where
+  two legs of a basket share a slot, so fills and releases wait behind a
+  long run of baskets as they do behind pairs.
 * A pair whose previous group's release record is still in use stays
   PENDING after its next group's outcome or bad frame end (see `Rejects
   and aborts`_), and signals in that time are ignored. That includes a
