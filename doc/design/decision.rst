@@ -491,8 +491,8 @@ buckets, ``ut_risk_totals`` the gross position and open-quantity totals, and
 back.
 
 A decision has two legs (a pair) or three (a basket, ``basket`` set). Every
-check runs on every leg of the decision. A pair's leg c is zero and is never
-read, compared or written.
+check runs on every leg of the decision. A pair's leg c is zero, and risk
+ignores it.
 
 Checks
 ~~~~~~
@@ -659,8 +659,8 @@ carry registers only. S1 also takes the write of its own cycle, without
 comparing slots there. In that cycle the port carries either the last
 reservation of the decision ahead (leg b of a pair, leg c of a basket, when
 its slot is named by no earlier leg) or an engine write, and both slots are
-known a cycle early: the decision ahead holds its slots from its S1 until
-the next decision's S1, and the engine never starts in a decision's start
+known a cycle early: the decision ahead holds its slots from its result
+cycle to the end of the next decision's S1, and the engine never starts in a decision's start
 cycle, so its slot stays put. The start cycle compares each leg's slot with
 both and S1 only picks one hit. A write in the start cycle itself, which
 the RAM read does not return, is compared and registered there too. The
