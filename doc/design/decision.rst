@@ -1363,13 +1363,18 @@ Known limits
   aborted by kill, which waits for the frame end.
 * A group of a bad frame that risk rejects does not start a cooldown,
   because its pair was freed at the frame end, before the reject.
-* The fault table has fourteen rows in these units (19, 23, 24, 31, 39,
-  40, 46 to 49, 51 and 53 to 55), eight of them from the draw over the
-  lines added since the previous draw (see *Planted faults*). Rows 20, 21
-  and 22 left the table because their lines are gone. The start-cycle
-  compares, the engine's next write and the registered flags came after
-  that draw and have no row. Row 24 (the ID FIFO's ``head_fresh_r``) is
-  proved equivalent by ``formal/mutants/prove.py 24``.
+* The fault table has twenty-two rows in these units (19, 23, 24, 31, 39,
+  40, 46 to 49, 51, 53 to 55 and 60 to 67), eight of them from the draw
+  over the lines added since the previous draw (see *Planted faults*).
+  Rows 20, 21 and 22 left the table because their lines are gone. Rows 60
+  to 67 were drawn over risk's check stage (the entry, limit and band
+  functions and S1's checks up to the pass). ``make unit-risk`` kills seven
+  of them, and row 65, which runs S1's leg loop one past the last leg, only
+  adds assignments past the end of the leg arrays and is proved equivalent
+  by ``formal/mutants/prove.py 65``. The start-cycle compares, the engine's
+  next write, the registered flags and risk's reservation writes have no
+  row. Row 24 (the ID FIFO's ``head_fresh_r``) is proved equivalent by
+  ``formal/mutants/prove.py 24``.
 * ``make formal`` proves the order builder's bursts and sent pairs at a
   queue of four entries and four pairs, and the held-tag set of the
   builder and the log (see *Formal proofs*), but no property of the FSM
