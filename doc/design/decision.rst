@@ -1334,13 +1334,14 @@ Risk compares each leg's slot with the write port's slots and with the
 other legs' slots and looks up its take-back flags in the decision's start
 cycle, into registers, and the engine loads the record it would write next
 into a register every cycle, so S1 only picks among registered values.
-With baskets, ``make pnr-synth UNIT=ut_risk`` gives +77.1 ps on the unit's
-latest path, which runs from the cycle counter into the global bucket's
-gap and does not pass through the checks. The latest path through S1, from
-leg c's RAM copy into its reserved record, has +94.0 ps, and the estimate
-puts some 721 ps to spare on a build for speed, because synthesis spends
-spare time on area once the clock is met. ``inout: PASS`` holds for the
-unit. The layout of release 1.0 (*Layout*, Results) was not made again.
+With baskets, ``make pnr-synth UNIT=ut_risk`` meets the clock with
++10.5 ps on the unit's latest path, from the engine's pending flag through
+S1's write hit into leg a's reserved record, built from ripple carry
+chains. Synthesis spends spare time on area once the clock is met, and its
+estimate puts some 707 ps to spare on a build for speed. The unit has
+61,830 cells and 22,499.9 um2, against 17,543.7 um2 for the two-leg RTL,
+mostly the third copy's macros, and ``inout: PASS`` holds. The layout of
+release 1.0 (*Layout*, Results) was not made again.
 
 Known limits
 ~~~~~~~~~~~~
