@@ -1290,7 +1290,7 @@ Results
    * - arrival to result, a decision that arrives at an idle unit, pair or
        basket
      - 2 cycles
-     - 2 cycles for each of 1,669 decisions
+     - 2 cycles for each of 1,819 decisions
      - ``make unit-risk``
    * - arrival to result, a decision that arrives one, two and three cycles
        behind a basket that started on arrival

@@ -2041,7 +2041,7 @@ module tb_risk;
     quiet(30);
     fork
       begin
-        for (int i = 0; i < 150; i++) begin
+        for (int i = 0; i < 500; i++) begin
           dec_t d;
           int k;
           k = $urandom_range(0, 7);
@@ -2065,7 +2065,7 @@ module tb_risk;
         send(good_end());
       end
       begin
-        for (int i = 0; i < 100; i++) begin
+        for (int i = 0; i < 300; i++) begin
           int k;
           k = $urandom_range(0, 23);
           update(600 + k, (k < 8 || k >= 16) ? SIDE_BUY : SIDE_SELL, $urandom_range(0, 5),
