@@ -290,8 +290,8 @@ module ut_risk
   logic rej_valid_r;
   risk_rej_t rej_r;
 
-  // Reservations of the latest decision checked, held from its S1 until the
-  // next decision's S1, which is past its last write
+  // Reservations of the latest decision checked, held from its result cycle
+  // to the end of the next decision's S1, which is past its last write
   logic resv_entry_r;
   slot_t [NUM_LEGS-1:0] resv_slot_r;
   pos_rec_t [NUM_LEGS-1:0] resv_rec_r;
