@@ -491,8 +491,8 @@ buckets, ``ut_risk_totals`` the gross position and open-quantity totals, and
 back.
 
 A decision has two legs (a pair) or three (a basket, ``basket`` set). Every
-check runs on every leg of the decision. A pair's leg c is zero and is never
-read, compared or written.
+check runs on every leg of the decision. A pair's leg c is zero, and risk
+ignores it.
 
 Checks
 ~~~~~~
@@ -659,8 +659,8 @@ carry registers only. S1 also takes the write of its own cycle, without
 comparing slots there. In that cycle the port carries either the last
 reservation of the decision ahead (leg b of a pair, leg c of a basket, when
 its slot is named by no earlier leg) or an engine write, and both slots are
-known a cycle early: the decision ahead holds its slots from its S1 until
-the next decision's S1, and the engine never starts in a decision's start
+known a cycle early: the decision ahead holds its slots from its result
+cycle to the end of the next decision's S1, and the engine never starts in a decision's start
 cycle, so its slot stays put. The start cycle compares each leg's slot with
 both and S1 only picks one hit. A write in the start cycle itself, which
 the RAM read does not return, is compared and registered there too. The
@@ -1088,10 +1088,11 @@ cycle 14.
    * - first beat of the group on the port
      - 18 without a held beat, 19 with one
 
-This holds with ``i_ord_ready`` high, risk and builder queues empty, and no
-decision started in risk in cycle 14. Further groups of the same message
-follow back to back, one every second cycle, because risk starts one
-decision every second cycle and a group is two beats.
+This holds with ``i_ord_ready`` high, risk and builder queues empty, no
+pair started in risk in cycle 14 and no basket in cycle 13 or 14. Further
+groups of the same message follow back to back, a pair's every second cycle
+and a basket's every third, because a pair occupies risk for two cycles and
+its group is two beats, and a basket three of each.
 
 Assumptions at the boundaries
 -----------------------------
@@ -1253,7 +1254,12 @@ in mid-traffic and use the ports in the first cycle after it.
        group must keep the latency target with the port free; an eight-group
        burst whose
        every leg is refused from the cycle after the take, last group first,
-       with every pair ending in cooldown and no report counted as unmatched
+       with every pair ending in cooldown and no report counted as unmatched;
+       for baskets, the fourth lane deciding alone as above, two baskets
+       and two pairs and a basket deciding on every message at the BBO
+       message period (on lanes that change from message to message, with
+       every group's beats counted), a round trip over eight pairs and eight
+       baskets, and the early refusals over a burst of four of each
 
 Results
 ~~~~~~~
@@ -1281,14 +1287,41 @@ Results
      - none
      - none
      - ``make unit-decision``
+   * - first beat, a basket on the fourth lane alone, 60 messages
+     - 20 (budget 19)
+     - max 19, median 19
+     - ``make unit-decision``
+   * - first beat of a message, two baskets every message, 32 messages
+     - 20
+     - max 18, median 17
+     - ``make unit-decision``
+   * - first beat of a message, two pairs and a basket every message, 32
+       messages
+     - 20
+     - max 17, median 16
+     - ``make unit-decision``
+   * - last group of a message, same two runs
+     - reported only
+     - max 21 and 21
+     - ``make unit-decision``
+   * - queue rejects in those two runs
+     - none
+     - none
+     - ``make unit-decision``
    * - first beat of a replay right behind its bad first copy, port free,
        one group at the position limit and two at the gross limit
      - 20
      - 18 and 17
      - ``make unit-decision``
-   * - arrival to result, a decision that arrives at an idle unit
+   * - arrival to result, a decision that arrives at an idle unit, pair or
+       basket
      - 2 cycles
-     - 2 cycles for each of 1,140 decisions
+     - 2 cycles for each of 1,819 decisions
+     - ``make unit-risk``
+   * - arrival to result, a decision that arrives one, two and three cycles
+       behind a basket that started on arrival
+     - 4, 3 and 2 cycles
+     - 4, 3 and 2 cycles
      - ``make unit-risk``
    * - arrival to result, a decision that arrives in the cycle right behind
        a ``DK_COMMIT`` with risk's queue empty, also behind a bad frame end
@@ -1323,14 +1356,18 @@ port. The only input-to-output path left in the three units is
 block and keeps the block's budget for it. ``make pnr-synth`` prints
 ``inout: PASS`` for all three, and their layouts are in *Layout*, Results.
 
-Risk compares each leg's slot with the write port's slots and looks up its
-take-back flags in the decision's start cycle, into registers, and the
-engine loads the record it would write next into a register every cycle,
-so S1 only picks among registered values. The unit alone synthesizes with
-+8.6 ps to spare on its latest path (a frame end into S1's gross check,
-built from ripple carry chains because synthesis spends spare time on
-area once the clock is met), and ``make pnr UNIT=ut_risk`` gives its
-layout (*Layout*, Results).
+Risk compares each leg's slot with the write port's slots and with the
+other legs' slots and looks up its take-back flags in the decision's start
+cycle, into registers, and the engine loads the record it would write next
+into a register every cycle, so S1 only picks among registered values.
+With baskets, ``make pnr-synth UNIT=ut_risk`` meets the clock with
++10.5 ps on the unit's latest path, from the engine's pending flag through
+S1's write hit into leg a's reserved record, built from ripple carry
+chains. Synthesis spends spare time on area once the clock is met, and its
+estimate puts some 707 ps to spare on a build for speed. The unit has
+61,830 cells and 22,499.9 um2, against 17,543.7 um2 for the two-leg RTL,
+mostly the third copy's macros, and ``inout: PASS`` holds. The layout of
+release 1.0 (*Layout*, Results) was not made again.
 
 Known limits
 ~~~~~~~~~~~~
@@ -1341,8 +1378,11 @@ Known limits
 * Cooldowns and pending timeouts end within a window set by the scan, not at
   an exact cycle.
 * The take-back keeps two flag registers per slot (2,048 in all) and widens
-  each record by the two frame quantities (80 to 128 bits); the RAM copies
-  keep their 16 macros each.
+  each record by the two frame quantities (80 to 128 bits). The third RAM
+  copy of the position store adds 16 macros to the 32 of the first two.
+* Baskets at the full rate leave the update engine a write cycle only where
+  two legs of a basket share a slot, so fills and releases wait behind a
+  long run of baskets as they do behind pairs.
 * A pair whose previous group's release record is still in use stays
   PENDING after its next group's outcome or bad frame end (see `Rejects
   and aborts`_), and signals in that time are ignored. That includes a
@@ -1350,13 +1390,23 @@ Known limits
   aborted by kill, which waits for the frame end.
 * A group of a bad frame that risk rejects does not start a cooldown,
   because its pair was freed at the frame end, before the reject.
-* The fault table has fourteen rows in these units (19, 23, 24, 31, 39,
-  40, 46 to 49, 51 and 53 to 55), eight of them from the draw over the
-  lines added since the previous draw (see *Planted faults*). Rows 20, 21
-  and 22 left the table because their lines are gone. The start-cycle
-  compares, the engine's next write and the registered flags came after
-  that draw and have no row. Row 24 (the ID FIFO's ``head_fresh_r``) is
-  proved equivalent by ``formal/mutants/prove.py 24``.
+* Reports of one pair that reach the port back to back are processed nine
+  cycles apart (see `Position updates and the report port`_). When a
+  basket's three final reports arrive together, the last is processed 18
+  cycles after the first, and the basket leaves PENDING for signals 27
+  cycles after it, where a pair takes 9 and 18.
+* The fault table has twenty-two rows in these units (19, 23, 24, 31, 39,
+  40, 46 to 49, 51, 53 to 55 and 60 to 67), eight of them from the draw
+  over the lines added since the previous draw (see *Planted faults*).
+  Rows 20, 21 and 22 left the table because their lines are gone. Rows 60
+  to 67 were drawn over risk's check stage (the entry, limit and band
+  functions and S1's checks up to the pass). ``make unit-risk`` kills seven
+  of them, and row 65, which runs S1's leg loop one past the last leg, only
+  adds assignments past the end of the leg arrays and is proved equivalent
+  by ``formal/mutants/prove.py 65``. The start-cycle compares, the engine's
+  next write, the registered flags and risk's reservation writes have no
+  row. Row 24 (the ID FIFO's ``head_fresh_r``) is proved equivalent by
+  ``formal/mutants/prove.py 24``.
 * ``make formal`` proves the order builder's bursts and sent pairs at a
   queue of four entries and four pairs, and the held-tag set of the
   builder and the log (see *Formal proofs*), but no property of the FSM
