@@ -59,8 +59,8 @@ Testbench
        the reset, as the ports see them. Every burst the design sends, the
        reset flush included, must equal the model's burst for the same
        packet beat for beat, with the same abort flag, and bursts pair up in
-       port order. A burst the model marks as cut by the kill switch is
-       compared as a prefix. Every APB read whose value the model knows is
+       port order. A burst the model marks as cut by the kill switch must
+       hold exactly the record beats the model loaded before its zero beat. Every APB read whose value the model knows is
        compared too. At the end of each test every counter is read, the
        position of every configured slot must equal both the model's and the
        session engine's, and its open buy and sell quantities the model's.
@@ -127,9 +127,10 @@ scoreboard drives it as follows.
        test provokes, and ``IRQ_LOG_LEVEL``
 
 The model predicts the kill switch itself. A burst open when kill rises
-ends killed and aborted and keeps the groups decided before, so the
-scoreboard compares the design's beats before the kill's zero beat as a
-prefix. Reads the model cannot know are left unknown: ``MON_NOW``,
+ends killed and aborted in the first cycle the port register is free, after
+the record beats loaded until then, and the scoreboard compares the design's
+beats before the kill's zero beat with exactly those. A basket's group can
+be cut after its leg a or its leg b. Reads the model cannot know are left unknown: ``MON_NOW``,
 ``LOG_FILL``, ``COMMIT_STATUS``, ``EPOCH`` and ``STATUS`` for 400 cycles
 after a commit, command results for a while after each command, and
 ``DRAINED`` for 24 cycles after a pair leaves ``PENDING``. It does not

@@ -2302,6 +2302,7 @@ class ut_ref_model;
     if (beats_due > 0) begin
       if (!free) return;
       load_beat(cycle);
+      burst.beats++;
       beats_due--;
       return;
     end
@@ -2335,6 +2336,7 @@ class ut_ref_model;
     load_beat(cycle);
     if (held) begin
       held = 1'b0;
+      burst.beats++;
       return;
     end
     void'(build_q.pop_front());
@@ -2348,8 +2350,10 @@ class ut_ref_model;
       burst.killed = 1'b0;
       burst.flush = 1'b0;
       burst.verdict = VRD_GOOD;
+      burst.beats = 0;
     end
     burst.group.push_back(item.group);
+    burst.beats++;
   endfunction
 
   // o_out in a cycle: a queue reject or a kill reject if there is one,

@@ -143,9 +143,11 @@ class ut_ref_group;
 endclass
 
 // Groups of one frame, ended by one last beat. A reset flush is a burst with
-// no groups and abort set.
+// no groups and abort set. A burst cut by kill keeps the count of record
+// beats loaded before its zero beat.
 class ut_ref_burst;
   ut_ref_group group[$];
+  int unsigned beats;
   seq_t seq;
   frame_id_t frame_id;
   bit abort;

@@ -167,14 +167,16 @@ module ut_tb_scoreboard
                          m.abort, describe(d)));
       ok = 0;
     end
-    // A burst cut by kill ends with a zero abort beat after a prefix of its groups
+    // A burst cut by kill ends with a zero abort beat after the record beats
+    // that the model loaded before the cut
     if (m.killed && d.beat.size() != 0 && d.beat[d.beat.size()-1].data == '0) begin
       tb_burst cut = new();
       cut.abort = d.abort;
       cut.beat = d.beat[0:d.beat.size()-2];
       d = cut;
     end
-    if (m.killed ? d.beat.size() > want : d.beat.size() != want) begin
+    if (m.killed) want = m.beats;
+    if (d.beat.size() != want) begin
       mismatch($sformatf("burst of packet %0d: %0d beats, model %0d groups of %0d beats (%s), model%s",
                          m.seq, d.beat.size(), m.group.size(), want, describe(d), describe_model(m)));
       ok = 0;
