@@ -912,6 +912,30 @@ module tb_refmodel;
     expect_eq("leg c legged", model.pair[0].legged, 1);
     expect_eq("legged basket kills", model.kill(), 1);
 
+    // Kill while the basket's frame is still arriving: legs a and b are on
+    // the port and leg c is held, so the burst is cut after leg b
+    model = new();
+    configure_basket(model, 100);
+    model.feed_frame(basket_open_frame(0, 4000));
+    begin
+      byte unsigned body[$];
+      add_bbo(body, 100, 5, 5, 101, 103);
+      for (int i = 0; i < 20; i++) add_heartbeat(body);
+      model.feed_frame(make_frame(0, 1001, 21, body, 4100));
+    end
+    model.advance(4150);
+    expect_eq("kill write", model.apb_write(32'h020, 1, 4150), 0);
+    model.advance(4400);
+    void'(model.pop_burst(burst));
+    expect_eq("killed basket burst", model.pop_burst(burst), 1);
+    expect_eq("killed basket flag", burst.killed, 1);
+    expect_eq("cut after leg b", burst.beats, 2);
+    model.take_log(records);
+    expect_eq("killed basket record", records.size(), 1);
+    expect_eq("killed basket outcome", records[0].outcome, OUT_ABORT_KILL);
+    expect_eq("killed basket legs", records[0].legs, 3);
+    expect_eq("leg c released", model.position(3).open_sell, 0);
+
     // Leg c over its limit is a position reject
     model = new();
     configure_basket(model, 5);
