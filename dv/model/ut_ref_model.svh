@@ -14,8 +14,13 @@ parameter int unsigned FEND_LAT = 14;
 // A frame end reaches the FSM behind its frame's updates, as a pair update
 // of the same arbiter cycle would
 parameter int unsigned FEND_FSM_LAT = FSM_LAT - PARSE_LAT - 1;
-// A risk reject frees its pair two cycles after it leaves risk
+// A risk reject frees its pair's record two cycles after it leaves risk.
+// Signals see the pair's new state from two cycles after a risk reject and
+// from the cycle after a builder outcome at the FSM, which is a cycle later
+// again in the model's signal stamps.
 parameter int unsigned REJ_FREE_LAT = 2;
+parameter int unsigned REJ_SIGNAL_LAT = 3;
+parameter int unsigned OUT_SIGNAL_LAT = 2;
 parameter int unsigned SCAN_SLACK = 2 * NUM_PAIRS + 4;
 // The scan visits pair p in cycle p + 1 modulo NUM_PAIRS, counted from the
 // first cycle with i_rst_n high (reset_cycle + 1 here), and the visit takes
@@ -429,7 +434,7 @@ class ut_ref_model;
       drain_req[p] = 1'b0;
       drained_seen[p] = 1'b0;
       est[p] = '{default: 0};
-      foreach (quote[p][leg]) quote[p][leg] = '{default: 0};
+      for (int leg = 0; leg < NUM_LEGS; leg++) quote[p][leg] = '{default: 0};
       est_gen[p] = 0;
       pair[p] = new();
       tat_pair[p] = longint'(cycle);
@@ -2033,7 +2038,7 @@ class ut_ref_model;
     stat[ST_REJ_RISK_QUEUE]++;
     log_decision(group, OUT_REJECT, REJ_RISK_QUEUE, out, 1'b1, 0);
     tag_until_logged(group.tag, out);
-    pair_outcome_reject(group.pair, group.order_id, out + REJ_FREE_LAT, 1'b0);
+    pair_outcome_reject(group.pair, group.order_id, out + REJ_FREE_LAT, 1'b0, out + REJ_SIGNAL_LAT);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -2108,7 +2113,8 @@ class ut_ref_model;
       risk_write_busy[result] = 1'b1;
       log_decision(group, OUT_REJECT, reason, result, 1'b1, 0);
       tag_until_logged(group.tag, result);
-      pair_outcome_reject(group.pair, group.order_id, result + REJ_FREE_LAT, 1'b0);
+      pair_outcome_reject(group.pair, group.order_id, result + REJ_FREE_LAT, 1'b0,
+                          result + REJ_SIGNAL_LAT);
       return;
     end
 
@@ -2192,7 +2198,7 @@ class ut_ref_model;
       out_busy[cycle] = 1'b1;
       log_decision(group, OUT_REJECT, REJ_BUILD_QUEUE, cycle, 1'b0, 0);
       tag_until_logged(group.tag, cycle);
-      pair_outcome_reject(group.pair, group.order_id, cycle, 1'b1);
+      pair_outcome_reject(group.pair, group.order_id, cycle, 1'b1, cycle + OUT_SIGNAL_LAT);
       return;
     end
     item = new();
@@ -2365,7 +2371,7 @@ class ut_ref_model;
     void'(member_from.pop_front());
     log_decision(group, member_outcome.pop_front(), REJ_NONE, cycle, 1'b0, member_index.pop_front());
     tag_release(group.tag, cycle);
-    pair_outcome_abort(group.pair, group.order_id, cycle + 1);
+    pair_outcome_abort(group.pair, group.order_id, cycle + 1, cycle + OUT_SIGNAL_LAT);
   endfunction
 
   // A decision removed for kill in cycle u is on o_out in u + 1
@@ -2373,7 +2379,7 @@ class ut_ref_model;
     out_busy[cycle] = 1'b1;
     log_decision(group, OUT_REJECT, REJ_KILL, cycle, 1'b0, 0);
     tag_release(group.tag, cycle);
-    pair_outcome_reject(group.pair, group.order_id, cycle, 1'b1);
+    pair_outcome_reject(group.pair, group.order_id, cycle, 1'b1, cycle + OUT_SIGNAL_LAT);
   endfunction
 
   // A burst ends in the cycle its last beat is loaded. An aborted burst's
@@ -2614,21 +2620,24 @@ class ut_ref_model;
   endfunction
 
   // Risk reject (released is clear) or builder reject (released is set)
+  // The outcome's record and release go by its cycle, and signals see the
+  // pair freed from the given stamp
   function void pair_outcome_reject(int unsigned index, order_id_t order_id, cycle_t cycle,
-                                    bit released);
+                                    bit released, cycle_t signals);
     ut_ref_pair state = pair[index];
     if (late_outcome(order_id, cycle)) return;
     if (released) give_back(index, order_id, state.frame_id, cycle);
     else record_done(index, order_id, cycle);
-    pair_free(index, is_entry(state.action) ? PST_COOLDOWN : state.prior, cycle);
+    pair_free(index, is_entry(state.action) ? PST_COOLDOWN : state.prior, signals);
   endfunction
 
-  function void pair_outcome_abort(int unsigned index, order_id_t order_id, cycle_t cycle);
+  function void pair_outcome_abort(int unsigned index, order_id_t order_id, cycle_t cycle,
+                                   cycle_t signals);
     ut_ref_pair state = pair[index];
     if (late_outcome(order_id, cycle)) return;
     if (state.state != PST_PENDING || state.order_id != order_id) return;
     give_back(index, order_id, state.frame_id, cycle);
-    pair_free(index, is_entry(state.action) ? PST_FLAT : state.prior, cycle);
+    pair_free(index, is_entry(state.action) ? PST_FLAT : state.prior, signals);
   endfunction
 
   function void pair_sent(int unsigned index, order_id_t order_id, cycle_t cycle);
