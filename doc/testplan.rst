@@ -130,7 +130,10 @@ The model predicts the kill switch itself. A burst open when kill rises
 ends killed and aborted in the first cycle the port register is free, after
 the record beats loaded until then, and the scoreboard compares the design's
 beats before the kill's zero beat with exactly those. A basket's group can
-be cut after its leg a or its leg b. Reads the model cannot know are left unknown: ``MON_NOW``,
+be cut after its leg a or its leg b. A pair freed by an outcome takes
+signals again from the cycle that *Decision, risk and order builder*
+(Rejects and aborts) gives, two cycles after a risk reject and one after a
+builder outcome. Reads the model cannot know are left unknown: ``MON_NOW``,
 ``LOG_FILL``, ``COMMIT_STATUS``, ``EPOCH`` and ``STATUS`` for 400 cycles
 after a commit, command results for a while after each command, and
 ``DRAINED`` for 24 cycles after a pair leaves ``PENDING``. It does not
