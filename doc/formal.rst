@@ -780,32 +780,32 @@ Results
      - 1
    * - ``burst_prove``
      - smtbmc bitwuzla, k-induction
-     - queue 4, 4 pairs
+     - queue 4, 4 pairs, pairs and baskets
      - 4
      - proved, unbounded
-     - 4.9
-     - 5
+     - 19.3
+     - 15
    * - ``burst_cover``
      - smtbmc bitwuzla, cover
-     - queue 4, 4 pairs
+     - queue 4, 4 pairs, pairs and baskets
      - 16
      - every cover reached
-     - 10.4
-     - 10
+     - 39.4
+     - 35
    * - ``tags_bld_prove``
      - smtbmc bitwuzla, k-induction
-     - queue 4, 4 pairs
+     - queue 4, 4 pairs, pairs and baskets
      - 4
      - proved, unbounded
-     - 19.7
-     - 20
+     - 129.9
+     - 55
    * - ``tags_bld_cover``
      - smtbmc bitwuzla, cover
-     - queue 4, 4 pairs
+     - queue 4, 4 pairs, pairs and baskets
      - 16
      - every cover reached
-     - 8.1
-     - 8
+     - 55.3
+     - 15
    * - ``tags_log_prove``
      - smtbmc bitwuzla, k-induction
      - queues of 4
@@ -852,9 +852,10 @@ Results
      - smtbmc bitwuzla, bounded
      - queue 4, 4 pairs
      - 10
-     - all ten caught
-     - 1.8 to 10.2 each
-     - 1 to 10 each
+     - nine of ten caught by the target; ``held_beat_is_leg_a`` no longer
+       finds its line (caught when applied by hand to the new line)
+     - 5.1 to 20.2 each
+     - 3 to 15 each
    * - planted bugs, builder's held tags
      - smtbmc bitwuzla, bounded
      - queue 4, 4 pairs
@@ -881,14 +882,23 @@ The depth of a k-induction run is its induction length, and its result holds
 for every number of cycles. The depth of a cover or planted-bug run is the
 number of cycles it explores, and its result says nothing beyond them.
 
-These times are from one run of the whole target (44 passed, none failed)
+The four builder rows above, the log's held tags and the ring were run
+again after the basket change, one run at a time with
+``formal/run_proofs.py --only``, on this machine at a load average of about
+45 to 50 on eight cores, which is why their wall time is well above their
+CPU time. The log's and the ring's runs all passed, in 95.7 s
+(``tags_log_prove``), 54.2 s, 26.4 s, 2.7 s and 3.0 s, and their planted
+bugs were all caught. The other rows are from one run of the whole target
+(44 passed, none failed) before the basket change,
 on this machine with other jobs on it, at a load average that fell from about
 18 to about 5 on eight cores during the run. It took 6 min 59 s of wall time
 and 7 min 31 s of CPU time, and its largest process used 0.31 GB. The CPU
 seconds are those that sby reports for the run's own processes. A proof runs
 its base case and its induction step as two processes, so its CPU time can
-exceed its wall time. The new runs stay well within the 240-second limit of
-a run, the longest being ``tags_log_prove`` at 48 s.
+exceed its wall time. In that run every proof stayed well within the
+240-second limit of a run, the longest being ``tags_log_prove`` at 48 s.
+Under the load of the later runs ``tags_bld_prove`` took 129.9 s of wall
+time, more than half the limit, for 55 s of CPU time.
 An earlier run of the arbiter and pair-table proofs alone on a quiet machine
 took 91 seconds, with 5.4 to 42.2 seconds a proof. ``make formal-large``
 proves the arbiter at the large sizes in 109 seconds (quiet machine).
@@ -943,7 +953,10 @@ The simulator runs the same property modules, in their concurrent SVA form.
   checks every header. The run also fails if no header comes three cycles
   after the previous one, no header skips a held tag, a header finds no tag
   free, any outcome kind never occurs, or the log never reads, loses an
-  outcome or loses a reject.
+  outcome or loses a reject. A quarter of its decisions are baskets. Four
+  more episodes run the specification's traffic for the held-tag bound
+  (*Integrity monitor*, Message tags), one a group mix, and fail if the
+  count of held tags passes the bound or stays below one frame's 45.
 
 .. list-table:: ``make unit-arbiter_props`` events and ``make unit-cfg_props``
    :header-rows: 1
@@ -992,22 +1005,29 @@ The simulator runs the same property modules, in their concurrent SVA form.
      - events
      - failures
    * - ring alone
-     - 10,979 records sent, 114,674 overflows, 175,412 stalled cycles
+     - 14,136 records sent, 109,180 overflows, 146,790 stalled cycles
      - 0
    * - ring in the log unit
-     - 9,817 records sent, 140,429 overflows, 154,631 stalled cycles
+     - 12,657 records sent, 138,517 overflows, 130,039 stalled cycles;
+       6,305 records with 2 legs and 6,352 with 3, each matching its outcome
      - 0
    * - builder unit tests
-     - 334 groups sent, 27 frame aborts, 29 kill aborts, 7 queue rejects,
-       27 kill rejects, sent pairs checked at 33 takes
+     - 622 groups sent, 74 frame aborts, 77 kill aborts, 50 queue rejects,
+       45 kill rejects, sent pairs checked at 62 takes, 193 basket groups,
+       kill cuts of a basket group after its leg a 6 times, after its leg b
+       10 times and after its released leg c 3 times
      - 0
    * - message tags (``make unit-tags_props``)
-     - 24,199 headers (4,816 three cycles after the previous one), 1,084
-       held tags skipped, none that found every tag held, at most 91 tags
-       held at once. 27,791 decisions passed and 20,715 rejected by risk.
-       8,943 sent, 2,324 frame aborts, 46 kill aborts, 16,377 builder
-       rejects. 39,379 outcomes read by the log, 2,647 outcomes and 2,532
-       rejects lost. 196,143 cycles checked
+     - 29,081 headers (4,776 three cycles after the previous one), 1,061
+       held tags skipped, none that found every tag held, at most 92 tags
+       held at once in the random episodes. 40,351 decisions passed and
+       20,694 rejected by risk. 12,909 sent, 3,454 frame aborts, 46 kill
+       aborts, 23,437 builder rejects. 51,574 outcomes read by the log,
+       2,563 outcomes and 2,762 rejects lost. 236,693 cycles checked. On
+       the specification's traffic (106 frames of 45 messages, 33 port
+       stalls at a waiting last beat) at most 49 tags held with four pairs a
+       message, 50 with two baskets, 49 with two pairs and a basket and 52
+       with one group, against the bound of 53
      - 0
 
 ``make unit-tags_props`` takes about 8 s of wall time and 32 s of CPU time
