@@ -733,11 +733,13 @@ included), and cannot start in its own cycle, is rejected at once
 outcomes need (``bld_entry_t`` in ``ut_bld_pkg``): every leg without its mid,
 and none of risk's values. An entry is 468 bits, so the eight entries
 (3,744 bits) stay in flops below the size at which arrays go behind the RAM
-wrappers. An elaboration check in the builder fails if a change of the
-records or of ``QUEUE_DEPTH`` takes the queue past 4,096 bits. A ``DK_COMMIT``, and a
-``DK_FRAME_END`` whose frame has no decision that got into the builder
-(every one since the previous frame end was rejected, or there was none),
-need no beat and are dropped on arrival. So while the session engine holds
+wrappers. An elaboration check in the builder (simulation and lint builds)
+fails if a change of the records or of ``QUEUE_DEPTH`` takes the queue past
+4,096 bits.
+
+A ``DK_COMMIT``, and a ``DK_FRAME_END`` whose frame has no decision that got
+into the builder (every one since the previous frame end was rejected, or
+there was none), need no beat and are dropped on arrival. So while the session engine holds
 ``i_ord_ready`` low, the queue holds at most the open burst's frame end, six
 groups and one more frame end, however many frames pass, and no frame end
 is ever rejected.
@@ -1197,6 +1199,15 @@ so S1 only picks among registered values. The unit alone synthesizes with
 built from ripple carry chains because synthesis spends spare time on
 area once the clock is met), and ``make pnr UNIT=ut_risk`` gives its
 layout (*Layout*, Results).
+
+With baskets the builder alone synthesizes with 17.4 ps to spare, in 22,638
+cells with 5,996 registers (``make pnr-synth UNIT=ut_order_builder``), where
+release 1.0's builder had 4.4 ps, 19,328 cells and 5,092 registers in the
+same run. The extra registers are the leg b record of a basket and the third
+leg in the queue. The latest path starts at ``i_dec``, as before, and goes
+through the queue-head select into the pair's bit of ``open_pairs_r``.
+Synthesis closes such a unit at the clock and spends the rest on area, so
+the small slack is no sign of a long path.
 
 Known limits
 ~~~~~~~~~~~~
