@@ -1202,8 +1202,8 @@ layout (*Layout*, Results).
 
 With baskets the builder alone synthesizes with 17.4 ps to spare, in 22,638
 cells with 5,996 registers (``make pnr-synth UNIT=ut_order_builder``), where
-release 1.0's builder had 4.4 ps, 19,328 cells and 5,092 registers in the
-same run. The extra registers are the leg b record of a basket and the third
+release 1.0's builder had 4.4 ps, 19,328 cells and 5,092 registers with the
+same flow. The extra registers are the leg b record of a basket and the third
 leg in the queue. The latest path starts at ``i_dec``, as before, and goes
 through the queue-head select into the pair's bit of ``open_pairs_r``.
 Synthesis closes such a unit at the clock and spends the rest on area, so
