@@ -248,8 +248,9 @@ port. A pair's group takes 2 risk cycles and 2 beats, and a basket's 3 and 3,
 so a message with ``p`` pair groups and ``b`` basket groups needs
 ``2p + 3b`` of each. The mixes that fit are those with ``2p + 3b`` at most 8:
 up to four pairs, two pairs and a basket (7), a pair and two baskets (8), and
-two baskets (6). Within them every message's first group keeps the latency
-above at line rate.
+two baskets (6). Within them every message's first group keeps the budget
+above at line rate (see the table below for the one case that costs lane 0
+a cycle).
 
 A message with more (three baskets or three pairs and a basket, 9; two pairs
 and two baskets, 10; a pair and three baskets, 11; four baskets, 12) leaves
@@ -270,9 +271,12 @@ group with the port ready and no other backlog.
    * - groups of the message before
      - beats and risk cycles
      - first beat of the next message's first group
-   * - any mix that fits
+   * - a pair and two baskets, first decision on lane 1
+     - 8
+     - 17 (lane 0), 19 (lane 3)
+   * - any other mix that fits
      - 8 or fewer
-     - 16 when lane 0 decides, 19 when lane 3 decides alone (unchanged)
+     - 16 (lane 0), 19 (lane 3), as without the message before
    * - three pairs and a basket
      - 9
      - 17 (lane 0), 19 (lane 3)
