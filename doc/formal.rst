@@ -340,12 +340,13 @@ the burst state (``state_r``, ``flush_r``, the held beat ``hold_r``, a
 basket's leg b ``leg_b_r``, ``burst_frame_r``, the pairs of the open burst
 ``open_pairs_r`` and the flag of a good burst waiting for its take
 ``sent_wait_r``), and the harness reads the decision queue. The record
-carries no leg count, so the properties take a group's count from the
-builder: the ``basket`` flag of the queue head in the cycle its first beat
-is loaded (``hold_load``). A queue that changed the flag would therefore go
-unnoticed here. ``a_queue_whole`` in the builder checks that every field is
-queued, and ``make unit-builder`` compares every beat with the decision as
-it was driven.
+carries no leg count, so the harness makes a decision a basket exactly when
+bit 0 of its order ID is set, and the properties read a group's leg count
+from the order ID of its leg-a beat (``BASKET_FROM_ID``). Order IDs are
+free, so every sequence of pairs and baskets is still covered. In the
+simulator, where the testbenches choose order IDs freely, ``ut_burst_props``
+takes the count from the builder instead: the ``basket`` flag of the queue
+head in the cycle the group's first beat is loaded (``hold_load``).
 Neither reads the rest of the outcome path. The harness also reads the
 builder's flag of a frame with an accepted decision (``frame_group_r``) for
 the queue lemma below.
@@ -377,6 +378,9 @@ last beat in cycle 40, and in cycle 41 ``o_sent_valid`` must be high with
    * - no push into a full queue
      - risk's tokens fit in the reserve (the builder's own
        ``a_queue_room`` assertion)
+   * - a decision is a basket exactly when bit 0 of its order ID is set
+     - the properties' reference for a group's leg count; order IDs are
+       otherwise free
 
 .. list-table:: Burst properties
    :header-rows: 1
@@ -438,7 +442,9 @@ count and pointers, that only decisions and frame ends are queued, that a
 queued decision is followed by an entry of its own frame (or, as the newest
 entry, by the frame still arriving, with the builder's ``frame_group_r``
 set), that an open burst's frame is at the head (or still arriving when the
-queue is empty), and that in ``B_RELEASE`` the head is a decision. Because the builder drops commits
+queue is empty), that in ``B_RELEASE`` the head is a decision, and that a
+queued decision is a basket exactly when its order ID is odd. ``g_hold``
+also ties the held beat's leg to its order ID. Because the builder drops commits
 and the end of a frame none of whose decisions got in, the queued frame IDs
 can skip frames, so the lemma ties each entry to its neighbour rather than
 to a count of frame ends. An earlier form that counted frame ends failed a
@@ -657,7 +663,7 @@ first failing step, so a bug that breaks two properties may show either.
    * - ``good_end_continues_burst``
      - a good frame end does not end the burst, so the end token is sent
        as a group and the next frame's groups join the burst
-     - ``b_one_frame``
+     - ``b_group_order``
    * - ``good_end_without_last``
      - a good frame end sends the held beat without last
      - ``b_idle_closed``
@@ -666,13 +672,13 @@ first failing step, so a bug that breaks two properties may show either.
      - ``b_idle_closed``
    * - ``flush_without_abort``
      - the reset flush beat has last but no abort
-     - ``b_flush_first``, ``b_group_order``
+     - ``b_flush_first``, ``b_group_order``, ``b_kill_cut``
    * - ``idle_kill_sends_abort``
      - a kill reject with no burst open also sends a cut
      - ``b_abort_open``
    * - ``abort_drops_last``
      - an aborting beat goes out without last
-     - ``b_abort_last``, ``b_flush_first``
+     - ``b_abort_last``, ``b_flush_first``, ``b_kill_cut``
    * - ``port_ignores_ready``
      - the port register loads whether or not the beat was taken
      - ``b_port_hold``
@@ -783,15 +789,15 @@ Results
      - queue 4, 4 pairs, pairs and baskets
      - 4
      - proved, unbounded
-     - 19.3
-     - 15
+     - 12.3
+     - 12
    * - ``burst_cover``
      - smtbmc bitwuzla, cover
      - queue 4, 4 pairs, pairs and baskets
      - 16
      - every cover reached
-     - 39.4
-     - 35
+     - 32.0
+     - 30
    * - ``tags_bld_prove``
      - smtbmc bitwuzla, k-induction
      - queue 4, 4 pairs, pairs and baskets
@@ -854,8 +860,8 @@ Results
      - 10
      - nine of ten caught by the target; ``held_beat_is_leg_a`` no longer
        finds its line (caught when applied by hand to the new line)
-     - 5.1 to 20.2 each
-     - 3 to 15 each
+     - 4.4 to 15.5 each
+     - 3 to 14 each
    * - planted bugs, builder's held tags
      - smtbmc bitwuzla, bounded
      - queue 4, 4 pairs

@@ -76,7 +76,9 @@ module ut_burst_formal
       .o_tag_held  (tag_held)
   );
 
-  ut_burst_props u_props (
+  ut_burst_props #(
+      .BASKET_FROM_ID(1'b1)
+  ) u_props (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_ord_valid  (ord_valid),
@@ -133,6 +135,7 @@ module ut_burst_formal
         queue_ok = 1'b0;
       end
       if (entry_valid[i] && (entry[i].kind == DK_DEC)) begin
+        queue_ok &= (entry[i].basket == entry[i].order_id[0]);
         if ((i + 1 < QUEUE_DEPTH) && entry_valid[(i+1)%QUEUE_DEPTH]) begin
           queue_ok &= (entry[(i+1)%QUEUE_DEPTH].trace.frame_id == entry[i].trace.frame_id);
         end else begin
@@ -163,6 +166,10 @@ module ut_burst_formal
       assume (i_dec.kind != DK_COMMIT + 2'd1);
       if (i_dec.kind != DK_COMMIT) begin
         assume (i_dec.trace.frame_id == frame_r);
+      end
+      // The properties tell a basket by its order ID
+      if (i_dec.kind == DK_DEC) begin
+        assume (i_dec.basket == i_dec.order_id[0]);
       end
     end
     // Risk never fills the queue: the reserve keeps room for its tokens

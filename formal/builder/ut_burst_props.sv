@@ -1,7 +1,12 @@
 // Burst properties of the order builder, on its order port and burst state
 module ut_burst_props
   import ut_pkg::*;
-(
+#(
+    // With BASKET_FROM_ID set, a group is a basket when bit 0 of its order
+    // ID is set, which the harness assumes of every decision, and the
+    // builder's own flag is not read
+    parameter bit BASKET_FROM_ID = 1'b0
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -70,6 +75,7 @@ module ut_burst_props
   // Leg count of the latest group whose first beat was loaded. Its first
   // beat stays on the port until taken, and no other group starts meanwhile.
   logic start_basket_r;
+  logic port_basket;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -78,6 +84,8 @@ module ut_burst_props
       start_basket_r <= i_start_basket;
     end
   end
+
+  assign port_basket = BASKET_FROM_ID ? beat_order[0] : start_basket_r;
 
   // Port monitors, updated by every beat taken. legs_due_r counts the legs
   // of the open group still to be taken, and next_leg_r names the next one.
@@ -109,7 +117,7 @@ module ut_burst_props
         if (cut || i_ord_last) begin
           legs_due_r <= '0;
         end else if (legs_due_r == '0) begin
-          legs_due_r <= start_basket_r ? 2'd2 : 2'd1;
+          legs_due_r <= port_basket ? 2'd2 : 2'd1;
           next_leg_r <= 2'd1;
           group_r <= beat_order;
         end else begin
@@ -197,11 +205,12 @@ module ut_burst_props
 
   assign hold_fixed = !i_flush && !flush_due_r &&
       ((hold_leg == 8'd1) || (hold_leg == 8'd2)) && (hold_frame == i_burst_frame) &&
-      (!open_r || (frame_r == i_burst_frame));
+      (!open_r || (frame_r == i_burst_frame)) &&
+      (!BASKET_FROM_ID || (hold_leg == (hold_order[0] ? 8'd2 : 8'd1)));
   assign hold_first_waits = first_of_group && !i_ord_abort && (beat_order == hold_order) &&
       (beat_frame == i_burst_frame) && !in_group;
   assign hold_before_waits = (hold_leg == 8'd1) ?
-      (hold_first_waits && !start_basket_r) :
+      (hold_first_waits && !port_basket) :
       (next_of_group && (legs_due_r == 2'd2) && (next_leg_r == 2'd1) && !i_ord_last &&
        !i_ord_abort && (beat_order == hold_order) && (beat_frame == i_burst_frame));
   assign hold_before_taken = (legs_due_r == 2'd1) && (8'(next_leg_r) == hold_leg) && open_r &&
@@ -209,7 +218,7 @@ module ut_burst_props
   assign leg_b_fixed = !i_flush && !flush_due_r && (hold_leg == 8'd2) &&
       (hold_frame == i_burst_frame) && (!open_r || (frame_r == i_burst_frame)) &&
       (leg_b_leg == 8'd1) && (leg_b_order == hold_order) && (leg_b_frame == i_burst_frame) &&
-      i_ord_valid && hold_first_waits && start_basket_r;
+      i_ord_valid && hold_first_waits && port_basket;
   assign release_waits = final_of_group && !i_ord_last && !i_ord_abort &&
       (beat_frame == i_burst_frame);
   assign idle_last_waits = i_ord_last &&
