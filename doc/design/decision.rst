@@ -2,8 +2,8 @@ Decision, risk and order builder
 ================================
 
 The end of the path has three units in a row. The pair FSM (``ut_pair_fsm``)
-turns comparator signals into two-leg decisions and keeps every pair's
-position from the session engine's reports. Risk (``ut_risk``) checks each
+turns comparator signals into decisions of two legs, or three for a basket,
+and keeps every pair's position from the session engine's reports. Risk (``ut_risk``) checks each
 decision against prices, sizes, positions and order rates and holds the kill
 switch. The order builder (``ut_order_builder``) writes each passed decision
 as one 64-byte record a leg onto the 512-bit order port, two records for a
@@ -20,6 +20,17 @@ pair 5 after reset is ``0x0500_0000`` and its second ``0x0500_0001``.
 
 Pair FSM
 --------
+
+A pair-table entry is a pair (legs a and b) or, with ``BASKET`` set, a
+basket (legs a, b and c). The FSM treats both alike, and in this section a
+pair means an entry of either kind unless a basket is named. A basket's
+third leg is carried along with the other two everywhere: its quantity is
+held and reported like theirs, its side follows ``beta_c_neg`` as leg b's
+follows ``beta_neg``, and its group ends only when all three legs are done.
+The logic sits in ``ut_pair_fsm`` (the decision and its two stages),
+``ut_fsm_entries`` (the state flops of every pair and their updates),
+``ut_fsm_store`` (the RAMs), ``ut_fsm_reports`` with ``ut_fsm_hedge`` (the
+report pipe) and ``ut_fsm_scan`` (cooldowns and timeouts).
 
 States
 ~~~~~~
@@ -43,10 +54,11 @@ A pair is in one of five states.
    * - COOLDOWN
      - no position; entries are refused until the cooldown has run
 
-Beside the state, a pair keeps its held quantities ``held_a`` and
-``held_b`` (lots held on each leg, never negative), a legged flag, the
-``beta_neg`` of its last entry, and its outstanding order ID. Reset puts
-every pair in FLAT with nothing held and its serial at zero.
+Beside the state, a pair keeps its held quantities ``held_a``, ``held_b``
+and ``held_c`` (lots held on each leg, never negative, ``held_c`` zero for a
+pair), a legged flag, the basket flag, ``beta_neg`` and ``beta_c_neg`` of
+its last entry, and its outstanding order ID. Reset puts every pair in FLAT
+with nothing held and its serial at zero.
 
 Signals
 ~~~~~~~
@@ -81,7 +93,7 @@ in stream order, with their ``fend``, ``epoch`` and ``trace``. Decisions are
 taken only after the FSM's initialisation walk.
 
 The FSM has no table read port. The estimator reads the pair's
-``fsm_cfg_t``, the limits of both legs' slots and the pair's bucket a cycle
+``fsm_cfg_t``, the limits of every leg's slot and the pair's bucket a cycle
 ahead, and the entries arrive with the signal. The global risk values
 (``risk_global_cfg_t``) come straight from cfg's active flops on
 ``i_risk_gcfg``, and the FSM samples them in the signal's cycle.
@@ -94,11 +106,13 @@ ahead, and the entries arrive with the signal. The global risk values
      - used for
    * - ``i_fsm_rd_data``
      - every ``PK_UPD``
-     - the entry's quantities and ``beta_neg``; ``qty_a``, ``qty_b``,
-       ``hedge_tol`` and ``cooldown`` are kept with the group
-   * - ``i_lim_rd_data[0]``, ``i_lim_rd_data[1]``
+     - the entry's ``basket``, quantities, ``beta_neg`` and ``beta_c_neg``;
+       ``qty_a``, ``qty_b``, ``qty_c`` (zero for a pair), ``hedge_tol`` and
+       ``cooldown`` are kept with the group
+   * - ``i_lim_rd_data[0]`` to ``i_lim_rd_data[2]``
      - every ``PK_UPD``
-     - ``rcfg.limit`` of the decision, leg a's slot and leg b's
+     - ``rcfg.limit`` of the decision, for leg a's slot, leg b's and leg
+       c's (passed on for a pair too)
    * - ``i_bkt_rd_data``
      - every ``PK_UPD``
      - ``rcfg.bucket`` of the decision
@@ -128,9 +142,13 @@ in a token's decision ``rcfg`` carries none either.
 Decision content
 ~~~~~~~~~~~~~~~~
 
-Leg 0 is leg a and leg 1 is leg b. Each leg carries the slot and instrument
-ID of ``sig.leg``, the mid ``bid + ask`` in half ticks, and a price: the
-leg's ask for a buy and its bid for a sell.
+Leg 0 is leg a, leg 1 is leg b and leg 2 is leg c. Each leg carries the
+slot and instrument ID of ``sig.leg``, the mid ``bid + ask`` in half ticks,
+and a price: the leg's ask for a buy and its bid for a sell. A basket's
+decision has ``basket`` set and all three legs. A pair's has ``basket``
+clear and leg c all zero, whatever the signal and the table entry hold for
+leg c. An entry takes ``basket`` from the table entry and an exit from the
+entry it closes, so a basket exits as a basket.
 
 .. list-table::
    :header-rows: 1
@@ -138,22 +156,28 @@ leg's ask for a buy and its bid for a sell.
    * - action
      - leg a
      - leg b
+     - leg c (basket)
    * - ``ACT_ENTER_LONG``
      - buy ``qty_a``
      - sell ``qty_b``, or buy when ``beta_neg``
+     - sell ``qty_c``, or buy when ``beta_c_neg``
    * - ``ACT_ENTER_SHORT``
      - sell ``qty_a``
      - buy ``qty_b``, or sell when ``beta_neg``
+     - buy ``qty_c``, or sell when ``beta_c_neg``
    * - ``ACT_EXIT``, ``ACT_DRAIN_EXIT`` from LONG
      - sell ``held_a``
      - buy ``held_b``, or sell when the entry's ``beta_neg`` was set
+     - buy ``held_c``, or sell when the entry's ``beta_c_neg`` was set
    * - ``ACT_EXIT``, ``ACT_DRAIN_EXIT`` from SHORT
      - buy ``held_a``
      - sell ``held_b``, or buy when the entry's ``beta_neg`` was set
+     - sell ``held_c``, or buy when the entry's ``beta_c_neg`` was set
 
-An exit can have one leg of quantity zero (a legged pair). That leg is sent
-like any other, counts as final from the start, and reports for it are
-dropped and counted as unmatched.
+An exit can have legs of quantity zero (a legged pair or basket), and a
+basket configured with ``qty_c`` zero enters with leg c at zero. Such a leg
+is sent like any other, counts as final from the start, and reports for it
+are dropped and counted as unmatched.
 
 Session reports
 ~~~~~~~~~~~~~~~
@@ -167,7 +191,10 @@ cycle ``t``, the pair named by ``order_id[31:24]`` is sent (marked, or named
 by ``o_sent_valid`` in that cycle) and the lowest bit of ``order_id`` is that
 of the pair's outstanding group, and when, as the report pipe processes it,
 the pair is still PENDING, ``order_id`` equals the pair's outstanding order
-ID and the report's leg has not had its final report. Reports are processed
+ID and the report's leg has not had its final report. The report's leg is
+the number in its bits 59 and 56 (``rpt_leg()``). A pair's leg c counts as
+final from the start and leg 3 names no leg, so a report for leg 2 on a
+pair's group, or for leg 3, never matches. Reports are processed
 in the order they were taken, so the second part sees exactly the reports
 taken before this one. Any other report is dropped and pulses ``o_stat[3]``
 (``ST_RPT_UNMATCHED``) when the pipe processes it.
@@ -180,24 +207,30 @@ one position update for the report: ``fill_qty = fill`` and, when the
 report is final (``final_rpt`` or ``reject``), ``release_qty = open - fill``.
 An update with both quantities zero is not sent.
 
-The pair leaves PENDING when both legs have had their final report. Its next
-state comes from the held quantities after the last report:
+The pair leaves PENDING when every leg has had its final report, in any
+order. Its next state comes from the held quantities after the last report:
 
-* both zero: COOLDOWN, not legged;
+* all zero: COOLDOWN, not legged;
 * otherwise LONG after ``ACT_ENTER_LONG`` or an exit from LONG, SHORT after
   ``ACT_ENTER_SHORT`` or an exit from SHORT, legged when the legs are out of
   tolerance.
 
-The legs are within tolerance when
+The legs are within tolerance when, for ``x`` = b and, in a basket, for
+``x`` = c,
 
-``|held_b * qty_a - held_a * qty_b| <= hedge_tol * qty_a``
+``|held_x * qty_a - held_a * qty_x| <= hedge_tol * qty_a``
 
-with ``qty_a``, ``qty_b`` and ``hedge_tol`` from the configuration that the
-group was decided with. This is the test ``|held_b - held_a * qty_b / qty_a|
-<= hedge_tol`` without a divide, where ``qty_b / qty_a`` stands for the
-rounded ``|beta|`` that the configuration unit used. For example, with
-``qty_a = 100``, ``qty_b = 150`` and ``hedge_tol = 10``, fills of 100 and 138
-are legged (``|13800 - 15000| = 1200 > 1000``) and 100 and 141 are not.
+with ``qty_a``, ``qty_b``, ``qty_c`` and ``hedge_tol`` from the
+configuration that the group was decided with. A commit that changes them
+while the group is outstanding does not change its test. This is the test
+``|held_x - held_a * qty_x / qty_a| <= hedge_tol`` without a divide, where
+``qty_x / qty_a`` stands for the rounded ``|beta|`` of leg x that the
+configuration unit used. For example, with ``qty_a = 100``, ``qty_b = 150``
+and ``hedge_tol = 10``, fills of 100 and 138 are legged (``|13800 - 15000| =
+1200 > 1000``) and 100 and 141 are not. A basket with quantities (100, 200,
+100) and the same tolerance is within it at fills of (100, 190, 90), since
+both legs are exactly 1000 off, and legged at (100, 190, 89). A pair's
+``qty_c`` and ``held_c`` are zero, so its leg c test always holds.
 
 Each time a group ends with the pair legged, ``o_irq[0]`` and ``o_stat[1]``
 pulse, and ``o_kill_req`` pulses with them when ``i_gcfg.kill_on_legged``
@@ -239,10 +272,10 @@ in its result cycle). A risk reject needs nothing more, because risk
 reserves open quantity only for decisions it passes. For a group that
 passed risk and was then rejected or aborted by the builder, the FSM also
 releases the group's open quantity when the group's frame ended good: one
-position update per leg with ``release_qty`` equal to the leg's quantity
-(legs of quantity zero send nothing). The release runs behind, through the
-report pipe (see `Position updates and the report port`_), and does not hold
-the pair. When the frame has not ended yet (a builder reject or a kill abort
+position update per leg with ``release_qty`` equal to the leg's quantity,
+two for a pair and three for a basket (legs of quantity zero send nothing).
+The release runs behind, through the report pipe (see `Position updates and
+the report port`_), and does not hold the pair. When the frame has not ended yet (a builder reject or a kill abort
 can come back before it does), the release is held until the frame's
 ``PK_FRAME_END``. It goes ahead after a good end and is dropped after a bad
 one, because risk takes back every reservation of a frame that ends bad (see
@@ -283,7 +316,8 @@ or is held for the frame end, and while a group freed by a bad frame end
 waits for its outcome. A pair waits in one case only. When a group's
 outcome arrives (or its frame ends bad) while the record that the pair's
 next decision would write still belongs to the previous group, the pair
-stays PENDING until that record is free and is freed in the cycle after.
+stays PENDING until that record is free, and takes signals again from the
+first cycle in which it is (see `Position updates and the report port`_).
 This needs two groups of one pair within the release backlog, which builds
 up only while risk holds off position updates or many groups are released
 at once, two groups of one pair that the builder rejects or the kill switch
@@ -386,14 +420,18 @@ process waits up to eight cycles, and reports wait while the position-update
 queue to risk (8 entries) has no room. The queue fills only when risk holds
 off position updates, which it does while decisions pass at its full rate
 and leave it no free write cycle. A release takes precedence over a waiting
-report and is processed in two consecutive cycles, one per leg. When several
+report and is processed in consecutive cycles, one per leg, so in two
+cycles for a pair and three for a basket. It starts only when the
+position-update queue has room for all of its updates. When several
 releases wait, the lowest pair goes first, and of one pair's two releases
 the one in record 0 (the group with the even serial). The release chosen
 this way goes first even while its pair still holds back its next item (see
 below). It then waits for that hold, and no other report or release is
 processed meanwhile. A release only sends position updates and changes no
-pair state. Its record is free from the cycle in which its second leg is
-processed.
+pair state. Its record is free from the cycle in which its last leg is
+processed, and a pair that waits for the record takes signals again from
+that cycle. A decision in that cycle writes the record in the next, after
+the last leg has read it.
 
 A report taken on the port in cycle ``t`` is processed in cycle ``t + 1`` at
 the earliest. An item (a report or a release leg) processed in cycle ``s``
@@ -405,16 +443,17 @@ waits, they are processed in cycles 101 and 110, and the pair leaves
 PENDING for signals from cycle 119. A pair that goes to COOLDOWN this way
 starts its timer at the first visit in cycle 119 or later.
 
-The second leg of a release is not held back by its first, and the hold
-counts from the second. For example, when releases of pair 1 wait in both
+The later legs of a release are not held back by its first, and the hold
+counts from the last. For example, when releases of pair 1 wait in both
 records and one of pair 31 in record 0, all from cycle 200 and with nothing
 else in process, pair 1's record 0 release is processed in cycles 200 and
 201. Its record 1 release waits for the hold and goes in cycles 210 and 211,
 and pair 31's follows in cycles 212 and 213. Pair 31's record is free from
-cycle 213, so a pair 31 kept PENDING for it takes signals again from cycle
-214.
+cycle 213, and a pair 31 kept PENDING for it takes signals again from that
+cycle. Were pair 1 a basket, its releases would go in cycles 200 to 202 and
+211 to 213, and pair 31's in 214 and 215.
 
-The held quantities are stored twice, in two 1R1W RAMs of 256 x 48 that
+The held quantities are stored twice, in two 1R1W RAMs of 256 x 72 that
 take every write together. An exit reads the pair's quantities in the
 cycle its signal arrives, and the report pipe can read any pair's in the
 same cycle to apply a fill. A 1R1W RAM has one read port, so with a single
@@ -443,20 +482,28 @@ Outputs
 Risk
 ----
 
-Risk is split into four modules: ``ut_risk`` holds the input queue, the
-checks, the position store with its update engine and the kill switch,
-``ut_risk_buckets`` the token buckets, ``ut_risk_totals`` the gross position
-and open-quantity totals, and ``ut_risk_undo`` the per-slot flags that take a
-bad frame's reservations back.
+Risk is split into six modules: ``ut_risk`` holds the checks, the position
+store with its write port and the kill switch, ``ut_risk_queue`` the input
+queue and the queue of queue rejects, ``ut_risk_engine`` the update engine
+for fills, releases and software access, ``ut_risk_buckets`` the token
+buckets, ``ut_risk_totals`` the gross position and open-quantity totals, and
+``ut_risk_undo`` the per-slot flags that take a bad frame's reservations
+back.
+
+A decision has two legs (a pair) or three (a basket, ``basket`` set). Every
+check runs on every leg of the decision. A pair's leg c is zero and is never
+read, compared or written.
 
 Checks
 ~~~~~~
 
-Risk takes decisions and tokens in order through an 8-entry input queue and
-starts at most one decision every second cycle. A decision that arrives
-while the queue holds six or more entries, and cannot start in its own
-cycle, is rejected with ``REJ_RISK_QUEUE``. Tokens are never rejected, and
-the last two entries are kept for them.
+Risk takes decisions and tokens in order through an 8-entry input queue. A
+pair's decision occupies risk for two cycles and a basket's for three, so
+risk starts at most one pair every second cycle and one basket every third
+(see `Timing and initialisation`_). A decision that arrives while the queue
+holds six or more entries, and cannot start in its own cycle, is rejected
+with ``REJ_RISK_QUEUE``. Tokens are never rejected, and the last two entries
+are kept for them.
 
 The checks below run in this order, and the first that fails gives the
 reject reason. Exits are checked for KILL, SIZE and BAND only. ``qty``,
@@ -470,31 +517,46 @@ reject reason. Exits are checked for KILL, SIZE and BAND only. ``qty``,
    * - ``REJ_KILL``
      - the kill switch is set, or the initialisation walk is not done
    * - ``REJ_SIZE``
-     - on either leg ``qty > max_qty``, or for an entry ``qty == 0``
+     - on any leg ``qty > max_qty``, or for an entry ``qty == 0``
    * - ``REJ_BAND``
-     - on either leg ``|2 * price - mid| > 2 * band``
+     - on any leg ``|2 * price - mid| > 2 * band``
    * - ``REJ_POSITION``
-     - on either leg, for a buy ``position + open_buy + qty > limit``, for
-       a sell ``position - open_sell - qty < -limit``
+     - on any leg, for a buy ``position + open_buy + qty + other > limit``,
+       for a sell ``position - open_sell - qty - other < -limit``
    * - ``REJ_GROSS``
-     - ``gross + open_total + qty_a + qty_b > gross_limit``
+     - ``gross + open_total + qty_a + qty_b + qty_c > gross_limit``
+       (``qty_c`` only in a basket)
    * - ``REJ_RATE_GLOBAL``
      - the global bucket has no token
    * - ``REJ_RATE_PAIR``
      - the pair's bucket has no token
 
-``limit`` comes with the decision: ``rcfg.limit[0]`` is leg a's
-``inst_limit_t`` and ``rcfg.limit[1]`` leg b's, read by the estimator ahead
-of the signal and handed on by the FSM (*Design overview*, Unit boundaries).
-``band``, ``max_qty`` and ``gross_limit`` come with the decision as well, in
-``rcfg.global_cfg``, which the FSM copies from the configuration unit's
-global risk values in the signal's cycle. Risk has no configuration input of
-its own. All arithmetic is exact. When both legs name the same slot and
-side, leg b's position check also counts leg a's quantity. ``gross`` is the
-sum of ``|position|`` over all slots and ``open_total`` the sum of
-``open_buy + open_sell`` over all slots. Both include every decision that
-risk passed before this one, because a passed decision reserves its open
-quantity at once, so ten entries that reach risk in one frame cannot
+The order is by check, not by leg. A reject on leg c ranks exactly as one on
+leg a or b: a basket whose leg c is too large and whose leg a is out of band
+is rejected with ``REJ_SIZE``, and one whose leg c is out of band and whose
+leg a is over its limit with ``REJ_BAND``. The reject record names the
+decision, not the leg.
+
+``limit`` comes with the decision: ``rcfg.limit[0]``, ``rcfg.limit[1]`` and
+``rcfg.limit[2]`` are the ``inst_limit_t`` of legs a, b and c, read by the
+estimator ahead of the signal and handed on by the FSM (*Design overview*,
+Unit boundaries). ``band``, ``max_qty`` and ``gross_limit`` come with the
+decision as well, in ``rcfg.global_cfg``, which the FSM copies from the
+configuration unit's global risk values in the signal's cycle. Risk has no
+configuration input of its own. All arithmetic is exact.
+
+``other`` is the sum of the quantities of the decision's other legs that
+name the same slot and take the same side, and zero when there are none.
+For example, a basket that buys 100 on slot 7 with legs a and c and sells
+50 on slot 7 with leg b is checked on slot 7 as a buy of 200 (legs a and c)
+and as a sell of 50 (leg b), so a limit of 150 rejects it for
+``REJ_POSITION`` and a limit of 200 passes it. This applies to any two of
+the three legs and to all three.
+
+``gross`` is the sum of ``|position|`` over all slots and ``open_total`` the
+sum of ``open_buy + open_sell`` over all slots. Both include every decision
+that risk passed before this one, because a passed decision reserves its
+open quantity at once, so ten entries that reach risk in one frame cannot
 together pass a gross limit that admits five. Open quantity that a bad frame
 reserved is gone from both from the cycle the frame end leaves risk (see
 `Frames that end bad`_).
@@ -506,8 +568,9 @@ Each bucket (one global, set by the decision's ``rcfg.global_cfg.bucket``,
 and one per pair, set by its ``rcfg.bucket``) has a rate ``r`` and a burst
 ``b``. It gains one token every ``r`` cycles, continuously, up to ``b``
 tokens, and an entry that passes takes one token from each enabled bucket.
-``r == 0`` disables the bucket, and ``b == 0`` with ``r != 0`` refuses every
-entry. Exits take no token.
+A basket's entry takes one token from each, as a pair's does. ``r == 0``
+disables the bucket, and ``b == 0`` with ``r != 0`` refuses every entry.
+Exits take no token.
 
 Exactly, a bucket keeps a time ``tat``, the reset cycle after reset. With
 ``t`` the cycle in which risk presents a decision's result, the bucket has a
@@ -524,9 +587,9 @@ against the time that the entries ahead of it left.
 Pipeline
 ~~~~~~~~
 
-A decision takes four cycles in risk, counted from its start ``t``. The
-outputs to the builder and the FSM are registers, and so is every other
-output of the unit.
+A decision takes four cycles in risk counted from its start ``t``, and a
+basket five. The outputs to the builder and the FSM are registers, and so is
+every other output of the unit.
 
 .. list-table::
    :header-rows: 1
@@ -536,21 +599,25 @@ output of the unit.
      - work
    * - ``t``
      - start
-     - the decision leaves the queue (or bypasses it), both legs' records
-       and the pair's bucket time are read, both legs' slots are compared
-       with the writes that S1 will see and their take-back flags looked
-       up, the decision is registered
+     - the decision leaves the queue (or bypasses it), every leg's record
+       and the pair's bucket time are read, every leg's slot is compared
+       with the other legs' slots and with the writes that S1 will see, the
+       take-back flags are looked up, the decision is registered
    * - ``t + 1``
      - S1
-     - every check and the reason, both legs' records as a pass would write
-       them, both buckets' next times
+     - every check on every leg and the reason, each slot's record as a
+       pass would write it, both buckets' next times
    * - ``t + 2``
      - result
-     - the pass on ``o_dec`` or the reject on ``o_rej``; leg a's
+     - the pass on ``o_dec`` or the reject on ``o_rej``; the first slot's
        reservation is written and the buckets take their tokens
    * - ``t + 3``
      -
-     - leg b's reservation is written and joins the open total
+     - the second slot's reservation is written, and the decision's
+       quantities join the open total
+   * - ``t + 4``
+     -
+     - a basket's third slot's reservation is written
 
 S1 is the long cycle: the position read, the exposure sums and the limit
 compare, the gross sum and the bucket debts and depths all end in the
@@ -565,29 +632,47 @@ Every slot has one record in the position store (``pos_rec_t``): the
 position, the open quantities ``open_buy`` and ``open_sell``, and the frame
 quantities ``frame_buy`` and ``frame_sell``, which are the part of the open
 quantities that the latest frame to reserve on the slot added. The records
-are held twice in 1R1W RAM, so that a decision reads both legs in one
-cycle. Every write goes to both copies, one slot a cycle. A passed decision
-writes its leg a reservation in its result cycle and leg b in the next.
-Every reader watches the write port until its own write, so no update is
-lost and the next decision, two cycles later, already sees both
-reservations. S1 forms both new records from what it has read, so the
-reservation writes carry registers only.
+are held three times in 1R1W RAM (``u_pos_ram0`` to ``u_pos_ram2``), one
+copy for each leg, so that a decision reads all its legs in its start cycle.
+Every write goes to all three copies, one slot a cycle, so the copies always
+hold the same records. The update engine reads through the first copy in
+cycles in which no decision starts, and software reads and reloads
+(``i_pos_rd_*`` and ``i_pos_wr_*``) go through the engine, so they see the
+three copies as one store.
 
-S1 also takes the write of its own cycle, without comparing slots there.
-In that cycle the port carries either the leg b reservation of the
-decision two cycles ahead or an engine write, and both slots are known a
-cycle early: leg b's slot is in that decision's result registers, and the
-engine never starts in a decision's start cycle, so its slot stays put. The
-start cycle compares each leg's slot with both and S1 only picks one hit.
-The engine's write data is ready a cycle early too. In every cycle the
-engine registers the record it would write in the next one, formed from
-its held record, any reservation written to its slot in this cycle and
-its slot's take-back flag as it will stand, so S1 takes the engine's write
-from that register. For example, with an update for slot 7 waiting behind
-a passed decision's reservations, a decision on slot 7 that starts in
-cycle 10 gets its engine hit in cycle 10, and in cycle 11, while the engine
+A passed decision writes each of its slots once, in the cycles right after
+its result, in leg order: the first slot in the result cycle, the next in
+the cycle after, and a basket's third in the cycle after that. A leg whose
+slot an earlier leg names is not written on its own. The first leg on the
+slot writes the record with the reservations of every leg on it, because
+they all read the same record. For example, a basket with legs a and c on
+slot 7 and leg b on slot 9 writes slot 7 with both legs in its result cycle
+and slot 9 in the next, and leaves the third cycle free. Packing the writes
+this way means that no engine write can fall between S1 and a reservation
+that S1 formed. Every reader watches the write port until its own write, so
+no update is lost. A pair's reservations are written by the end of the next
+decision's S1 at the latest, and so are a basket's, because a basket holds
+the next decision off for a cycle longer.
+
+S1 forms every new record from what it has read, so the reservation writes
+carry registers only. S1 also takes the write of its own cycle, without
+comparing slots there. In that cycle the port carries either the last
+reservation of the decision ahead (leg b of a pair, leg c of a basket, when
+its slot is named by no earlier leg) or an engine write, and both slots are
+known a cycle early: the decision ahead holds its slots from its S1 until
+the next decision's S1, and the engine never starts in a decision's start
+cycle, so its slot stays put. The start cycle compares each leg's slot with
+both and S1 only picks one hit. A write in the start cycle itself, which
+the RAM read does not return, is compared and registered there too. The
+engine's write data is ready a cycle early as well. In every cycle the
+engine registers the record it would write in the next one, formed from its
+held record, any reservation written to its slot in this cycle and its
+slot's take-back flag as it will stand, so S1 takes the engine's write from
+that register. For example, with an update for slot 7 waiting behind a
+passed decision's reservations, a decision on slot 7 that starts in cycle
+10 gets its engine hit in cycle 10, and in cycle 11, while the engine
 writes, S1 checks it against the register, which already holds the update
-on top of the leg b reservation written in cycle 10.
+on top of the reservation written in cycle 10.
 
 .. list-table::
    :header-rows: 1
@@ -620,9 +705,11 @@ the kill switch, because it means the accounting has gone wrong. A software
 reload is meant for use while the kill switch is set. Position updates,
 software reads and reloads take the cycles that reservations leave free,
 through a 4-entry queue for position updates; ``o_pos_ready`` is low while
-it is full. While decisions pass at the full rate every write cycle is a
-reservation, and the updates wait. ``o_gross`` is ``gross``. A software
-read answers with the record as it stands in the cycle the read completes.
+it is full. While pairs pass at the full rate every write cycle is a
+reservation, and the updates wait. Baskets at the full rate leave a write
+cycle free only where two legs share a slot. ``o_gross`` is ``gross``. A
+software read answers with the record as it stands in the cycle the read
+completes.
 
 Frames that end bad
 ~~~~~~~~~~~~~~~~~~~
@@ -646,26 +733,30 @@ clears the flag. The flags are 1,024 registers each, so a frame can reserve
 on every slot. ``ut_risk_totals`` keeps the open frame's reserved total as
 well and takes it off the open total in the same cycle.
 
-The frame end leaves risk two cycles after it starts, which is also the
-cycle in which the last decision ahead of it writes its leg b reservation,
-and that one is taken along. The first decision behind the frame end can
-start in the very next cycle, and its S1 falls in the cycle in which the
-frame end leaves. S1 reads the flags, the records and the open total as
-they stand at the end of that cycle, so the decision is checked without
-the bad frame's reservations. Both legs' flags are looked up in the start
-cycle as they will stand in S1, and S1 adds only its own cycle's write and
-frame end. No decision waits for a take-back, however
-many groups the frame passed, so none is rejected with ``REJ_RISK_QUEUE``
-because of one. The most a frame can pass is ``2 * NUM_PAIRS`` groups (512),
-because a pair's third decision in a frame needs the release record of its
-first, which is held until the frame end.
+The frame end leaves risk two cycles after it starts. A token starts no
+earlier than the cycle after a pair's start and the second cycle after a
+basket's, so the frame end leaves no earlier than the cycle of the last
+reservation write of the decision ahead of it, and that write is taken
+along. The first decision behind the frame end can start in the very next
+cycle, and its S1 falls in the cycle in which the frame end leaves. S1 reads
+the flags, the records and the open total as they stand at the end of that
+cycle, so the decision is checked without the bad frame's reservations.
+Every leg's flags are looked up in the start cycle as they will stand in
+S1, and S1 adds only its own cycle's write and frame end. No decision waits
+for a take-back, however many groups the frame passed, so none is rejected
+with ``REJ_RISK_QUEUE`` because of one. The most a frame can pass is
+``2 * NUM_PAIRS`` groups (512), because a pair's third decision in a frame
+needs the release record of its first, which is held until the frame end.
 
 For example, with one group of 10 lots a leg passed in the first copy and a
 position limit of 10 on leg a, the bad frame end starts in cycle 100 and
 leaves in cycle 102. The replayed decision arrives in cycle 101, starts at
 once, is checked in cycle 102 against the open quantities without the
 aborted group's 10 lots, and passes on ``o_dec`` in cycle 103, where it
-would have failed ``REJ_POSITION``.
+would have failed ``REJ_POSITION``. Had the first copy been a basket that
+started in cycle 99, the frame end arriving in cycle 100 would start in
+cycle 101 and leave in cycle 103 together with leg c's write, and the
+replay would start in cycle 102 and pass in cycle 104.
 
 A good frame end only clears the in-frame flags, and the frame quantities
 stay in the open quantities as ordinary reservations. The FSM never
@@ -691,11 +782,22 @@ Timing and initialisation
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Risk starts a decision in its arrival cycle when its queue is empty and no
-decision started in the previous cycle, and presents the result two cycles
-after the start: the decision on ``o_dec`` or the reject on ``o_rej``.
-Tokens follow in order, one a cycle. Queue rejects leave through a 4-entry
-queue in arrival order, one in each cycle with no checked result (no pass
-and no checked reject), the first of them in the first such cycle after its
+decision occupies risk, and presents the result two cycles after the start:
+the decision on ``o_dec`` or the reject on ``o_rej``. A pair started in
+cycle ``t`` occupies cycles ``t`` and ``t + 1``, and a basket ``t`` to
+``t + 2``, whether it passes or not, so the next decision starts in cycle
+``t + 2`` behind a pair and ``t + 3`` behind a basket at the earliest. A
+decision that arrives while one occupies risk waits in the queue. For
+example, behind a basket that arrives at an idle unit in cycle 100, a
+decision arriving in cycle 101 starts in 103 and presents its result in
+105, one arriving in cycle 102 does the same, and one arriving in cycle
+103 starts on arrival. A decision still spends two cycles in risk when it
+arrives at an idle unit, pair or basket.
+
+Tokens follow in order, one a cycle, and start in any cycle except the
+second cycle of a basket. Queue rejects leave through a 4-entry queue in
+arrival order, one in each cycle with no checked result (no pass and no
+checked reject), the first of them in the first such cycle after its
 decision arrived. Risk so answers at most one decision a cycle.
 
 ``o_risk_commit`` is a register, high for one cycle in the token's S1 cycle,
@@ -1050,7 +1152,22 @@ in mid-traffic and use the ports in the first cycle after it.
        dropped and counted, and the same report a cycle later, applied;
        OUT_SENT outcomes up to 40 cycles after the take, which change
        nothing; every dropped report counted on ``o_stat[3]`` against the
-       model; a DECIDE event for every update, against the model
+       model; a DECIDE event for every update, against the model; both ends
+       of the cooldown bound to the cycle; baskets: all six orders of the
+       three final reports, each after partial fills on every leg, with no
+       leg, leg a, leg b or leg c refused, on entries and on their exits;
+       legged baskets on leg b and on leg c at the tolerance and one lot
+       past it, exactly hedged baskets and one with ``qty_c`` zero; a commit
+       of new quantities while a basket is pending, with full fills and
+       with fills in the new ratio; every outcome kind on basket entries and
+       exits with three-leg releases; held basket releases after a good and
+       a bad frame end; releases of four baskets and four pairs behind
+       refused position updates; a drain exit of a basket; a pair and a
+       basket held behind a release record, freed in the cycle of the
+       release's last leg and deciding in that cycle; reports for leg 3 and
+       for leg 2 on pairs; a pair's leg c quote and table fields, which its
+       decision must not show; random traffic over eight pairs and eight
+       baskets with backpressure on ``o_pos``
    * - ``make unit-risk``
      - every result and reason against the model at the cycle it appears;
        four pairs of one instrument crossing together (on leg a and on leg
@@ -1084,7 +1201,24 @@ in mid-traffic and use the ports in the first cycle after it.
        behind it and then a bad end; random rounds that end good or bad;
        every decision that arrives at an idle unit answered two cycles
        later; a RISK event a cycle after every result, and never two results
-       in a cycle
+       in a cycle. Baskets: one that passes and each check failing on each
+       leg alone (size too large, size zero, band, position limit); leg c of
+       an exit held to size only; the reason order across legs; gross over
+       three legs at the limit and one lot short; two legs on one slot for
+       every two of the three legs and all three, on one side and on
+       opposite sides, at the limit and one lot short, with one write per
+       slot; one slot shared by two decisions in a row (basket then basket,
+       basket then pair, pair then basket) on every leg of each, one to four
+       cycles apart, at a limit that admits one; a decision and a token one,
+       two and three cycles behind a basket and a pair, waiting as
+       `Timing and initialisation`_ states; five baskets back to back; a bad
+       frame of a basket, the replay right behind it passing and a third
+       copy refused, binding on each leg and with two legs on one slot;
+       random baskets and pairs on sixteen slots against the model; basket
+       exits with shared slots among fills, releases and frame ends; a burst
+       of baskets into the full queue. Every reservation write is counted
+       against one per slot of each passed decision in the model, and the
+       three position copies are compared slot by slot
    * - ``make unit-builder``
      - every record byte against its own formatter, the legs of every group
        in order and a burst ending only on a group's last leg; bursts of
