@@ -79,25 +79,25 @@ module ut_burst_formal
   ut_burst_props #(
       .BASKET_FROM_ID(1'b1)
   ) u_props (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_ord_valid  (ord_valid),
-      .i_ord_ready  (i_ord_ready),
-      .i_ord_data   (ord_data),
-      .i_ord_last   (ord_last),
-      .i_ord_abort  (ord_abort),
-      .i_kill       (i_kill),
-      .i_state      (u_dut.state_r),
-      .i_flush      (u_dut.flush_r),
-      .i_hold       (u_dut.hold_r),
-      .i_leg_b      (u_dut.leg_b_r),
-      .i_burst_frame(u_dut.burst_frame_r),
-      .i_start      (u_dut.hold_load),
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_ord_valid   (ord_valid),
+      .i_ord_ready   (i_ord_ready),
+      .i_ord_data    (ord_data),
+      .i_ord_last    (ord_last),
+      .i_ord_abort   (ord_abort),
+      .i_kill        (i_kill),
+      .i_state       (u_dut.state_r),
+      .i_flush       (u_dut.flush_r),
+      .i_hold        (u_dut.hold_r),
+      .i_leg_b       (u_dut.leg_b_r),
+      .i_burst_frame (u_dut.burst_frame_r),
+      .i_start       (u_dut.hold_load),
       .i_start_basket(u_dut.head.basket),
-      .i_sent_valid (sent_valid),
-      .i_sent_pairs (sent_pairs),
-      .i_open_pairs (u_dut.open_pairs_r),
-      .i_sent_wait  (u_dut.sent_wait_r)
+      .i_sent_valid  (sent_valid),
+      .i_sent_pairs  (sent_pairs),
+      .i_open_pairs  (u_dut.open_pairs_r),
+      .i_sent_wait   (u_dut.sent_wait_r)
   );
 
   // Queued entries, oldest first

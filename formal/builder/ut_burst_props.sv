@@ -53,11 +53,11 @@ module ut_burst_props
   frame_id_t leg_b_frame;
 
   assign beat_order = i_ord_data[0+:ORDER_ID_W];
-  assign beat_leg   = i_ord_data[32+:8];
+  assign beat_leg = i_ord_data[32+:8];
   assign beat_frame = i_ord_data[272+:FRAME_ID_W];
-  assign beat_pair  = i_ord_data[160+:PAIR_W];
+  assign beat_pair = i_ord_data[160+:PAIR_W];
   assign hold_order = i_hold[0+:ORDER_ID_W];
-  assign hold_leg   = i_hold[32+:8];
+  assign hold_leg = i_hold[32+:8];
   assign hold_frame = i_hold[272+:FRAME_ID_W];
   assign leg_b_order = i_leg_b[0+:ORDER_ID_W];
   assign leg_b_leg = i_leg_b[32+:8];

@@ -148,8 +148,10 @@ module tb_ring_props;
     if (!rst_n) begin
       rec_beat = 0;
     end else begin
-      if (out_valid) legs_want[rec_key(out.info.trace.seq, out.order_id)] = out.info.basket ? 2'd3 : 2'd2;
-      if (rej_valid) legs_want[rec_key(rej.info.trace.seq, rej.order_id)] = rej.info.basket ? 2'd3 : 2'd2;
+      if (out_valid)
+        legs_want[rec_key(out.info.trace.seq, out.order_id)] = out.info.basket ? 2'd3 : 2'd2;
+      if (rej_valid)
+        legs_want[rec_key(rej.info.trace.seq, rej.order_id)] = rej.info.basket ? 2'd3 : 2'd2;
       if (log_tvalid && log_tready) begin
         rec_bits[rec_beat*LOG_W+:LOG_W] = log_tdata;
         rec_beat++;
@@ -157,10 +159,11 @@ module tb_ring_props;
           log_rec_t rec;
           string k;
           rec = log_rec_t'(rec_bits);
-          k = rec_key(rec.seq, rec.order_id);
+          k   = rec_key(rec.seq, rec.order_id);
           legs_seen[rec.legs]++;
-          if (rec_beat != LOG_BEATS || !legs_want.exists(k) || rec.legs != legs_want[k] ||
-              rec.rsvd2 != '0) begin
+          if (rec_beat != LOG_BEATS || !legs_want.exists(
+                  k
+              ) || rec.legs != legs_want[k] || rec.rsvd2 != '0) begin
             legs_errors++;
             if (legs_errors <= 10)
               $error("tb_ring_props: record %s with %0d legs, %0d beats", k, rec.legs, rec_beat);

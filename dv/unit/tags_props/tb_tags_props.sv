@@ -279,8 +279,9 @@ module tb_tags_props;
 
       if (spec_mode) begin
         spec_message();
-      end else if ((since_reset >= 4) && (since_take >= 3) &&
-                   ($urandom_range(header_gap) == 0)) begin
+      end else if ((since_reset >= 4) && (since_take >= 3) && ($urandom_range(
+              header_gap
+          ) == 0)) begin
         // Headers: none in the first three cycles after reset, then at least
         // three cycles apart, as close as a cut frame allows
         int unsigned lanes;
@@ -292,12 +293,12 @@ module tb_tags_props;
         lanes = $urandom_range(0, FANOUT);
         for (int unsigned l = 0; l < lanes; l++) begin
           token_t tok;
-          tok.due   = cycle + RISK_DELAY + l;
-          tok.kind  = ($urandom_range(99) < reject_pct) ? T_REJECT : T_PASS;
-          tok.tag   = next_tag;
-          tok.lane  = lane_t'(l);
+          tok.due = cycle + RISK_DELAY + l;
+          tok.kind = ($urandom_range(99) < reject_pct) ? T_REJECT : T_PASS;
+          tok.tag = next_tag;
+          tok.lane = lane_t'(l);
           tok.frame = frame;
-          tok.good  = 1'b1;
+          tok.good = 1'b1;
           tok.basket = ($urandom_range(3) == 0);
           tokens.push_back(tok);
         end
@@ -368,7 +369,7 @@ module tb_tags_props;
         ord_ready = 1'b1;
         if (u_bld.ord_valid && u_bld.ord_last && !u_bld.ord_abort && ($urandom_range(1) == 0)) begin
           port_stall = $urandom_range(50, 2000);
-          ord_ready = 1'b0;
+          ord_ready  = 1'b0;
           spec_stalls++;
         end
       end
@@ -418,8 +419,11 @@ module tb_tags_props;
     took = 1'b1;
     since_take = 0;
     due = cycle + RISK_DELAY;
-    for (int unsigned g = 0; g < ((spec_mix == 0) ? 4 : (spec_mix == 1) ? 2 : (spec_mix == 2) ? 3 : 1);
-         g++) begin
+    for (
+        int unsigned g = 0;
+        g < ((spec_mix == 0) ? 4 : (spec_mix == 1) ? 2 : (spec_mix == 2) ? 3 : 1);
+        g++
+    ) begin
       token_t tok;
       tok.kind = T_PASS;
       tok.tag = next_tag;
@@ -516,10 +520,10 @@ module tb_tags_props;
     for (int unsigned m = 0; m < 4; m++) begin
       rst_n = 1'b0;
       repeat (3) @(posedge clk);
-      spec_mode = 1'b1;
-      spec_mix = m;
-      spec_left = FRAME_MSGS;
-      spec_gap = 0;
+      spec_mode  = 1'b1;
+      spec_mix   = m;
+      spec_left  = FRAME_MSGS;
+      spec_gap   = 0;
       port_stall = 0;
       #0.5 rst_n = 1'b1;
       while (spec_frames < SPEC_FRAMES * (m + 1)) @(posedge clk);
@@ -554,10 +558,10 @@ module tb_tags_props;
     $display("specification traffic: %0d frames of %0d messages, %0d port stalls at a last beat",
              spec_frames, FRAME_MSGS, spec_stalls);
     for (int unsigned m = 0; m < 4; m++) begin
-      $display("  %s: %0d groups, at most %0d tags held (bound %0d, exhausted at %0d)",
-               (m == 0) ? "four pairs" : (m == 1) ? "two baskets" :
-               (m == 2) ? "two pairs and a basket" : "one pair or basket",
-               spec_groups[m], spec_max[m], HELD_BOUND, HELD_EXHAUSTED);
+      $display(
+          "  %s: %0d groups, at most %0d tags held (bound %0d, exhausted at %0d)",
+          (m == 0) ? "four pairs" : (m == 1) ? "two baskets" : (m == 2) ? "two pairs and a basket" : "one pair or basket",
+          spec_groups[m], spec_max[m], HELD_BOUND, HELD_EXHAUSTED);
       if ((spec_max[m] > HELD_BOUND) || (spec_max[m] >= HELD_EXHAUSTED)) begin
         failed++;
         $error("tb_tags_props: %0d tags held, above the bound", spec_max[m]);
