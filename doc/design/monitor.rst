@@ -201,17 +201,16 @@ members, so it is reported sooner.
 
 The bound is worked out, not proved. ``make unit-tags_props`` runs the
 book's allocator, the builder and the log's queues on the specification's
-traffic (a message every 8 cycles, frames of 45 messages with every group
-of the mix deciding, risk at its own rate for pairs and baskets, the monitor at its own
-pace) with the port held for 50 to 2,000 cycles at the last beat of about
-half the bursts. It fails if the held count ever exceeds 53 or reaches 127,
-or stays below 45. It held at most 49 tags with four pairs a message, 50
-with two baskets, 49 with two pairs and a basket, and 52 with one pair or
+traffic (a message every 8 cycles, frames of 45 messages with every group of
+the mix deciding, risk at its own rate for pairs and baskets, the monitor at
+its own pace) with the port held for 50 to 2,000 cycles at the last beat of
+about half the bursts. It fails if the held count ever exceeds 53 or reaches
+127, or stays below 45. It held at most 49 tags with four pairs a message,
+50 with two baskets, 49 with two pairs and a basket, and 52 with one pair or
 basket a message, where the queue's six decisions belong to six messages.
-Its random part holds
-the monitor's progress back for hundreds of cycles, which the monitor never
-does, and reaches 92 tags that way, still below 127 and with no tag handed
-out held.
+Its random part holds the monitor's progress back for hundreds of cycles,
+which the monitor never does, and reaches 92 tags that way, still below 127
+and with no tag handed out held.
 
 Timestamps
 ----------
