@@ -668,8 +668,8 @@ module tb_mon;
   endfunction
 
   // Pair and basket groups through a real order builder, with random port
-  // stalls, against windows worked out for three-beat groups (see the
-  // monitor's document, Order port). A message every 8 cycles, each with a
+  // stalls, against windows worked out for three-beat groups (Integrity
+  // monitor, Order port). A message every 8 cycles, each with a
   // mix of groups, risk passing a pair every 2 cycles and a basket every 3,
   // and frames of one to eight messages.
   localparam int unsigned ORDER_WAIT_MAX = 18;

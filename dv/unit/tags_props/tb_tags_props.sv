@@ -16,7 +16,7 @@ module tb_tags_props;
   // Traffic of the specification: a BBO message every 8 cycles, at most 45
   // in a frame, risk's passes one every 2 cycles for a pair and 3 for a
   // basket, the monitor CHK_DELAY behind. The bound on held tags is worked
-  // out in the monitor's document (Message tags), and exhaustion is every
+  // out in Integrity monitor, Message tags, and exhaustion is every
   // tag but the newest held.
   localparam int unsigned MSG_PERIOD = 8;
   localparam int unsigned FRAME_MSGS = 45;
