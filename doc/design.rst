@@ -302,7 +302,9 @@ fills risk's and the builder's queues until decisions are refused
 (``REJ_RISK_QUEUE``, ``REJ_BUILD_QUEUE``). Groups after a message's first
 are not held to the target, and their latency is reported apart from it.
 These figures are worked out from the cycle counts of risk and the builder.
-The top-level latency tests measure them (``make test-top``).
+The top-level test ``latency_mixed`` (``make test-top``) runs messages of 2
+to 12 beats, among them a four-basket message right before one that fires a
+pair, and holds every first group to the 20-cycle target.
 
 Unit documents
 --------------
