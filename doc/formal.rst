@@ -660,6 +660,18 @@ first failing step, so a bug that breaks two properties may show either.
    * - ``held_beat_is_leg_a``
      - the held beat is built from leg a
      - ``b_group_order``
+   * - ``leg_c_before_leg_b``
+     - a basket's second beat is the held leg c instead of leg b
+     - ``b_group_order``
+   * - ``basket_leg_c_dropped``
+     - the held beat of a basket is built from leg b, so leg c is never sent
+     - ``b_group_order``
+   * - ``basket_starts_as_pair``
+     - a basket group goes from leg a straight to the held beat
+     - ``b_group_order``
+   * - ``leg_b_ignores_kill``
+     - the kill switch is not seen while a basket's leg b is sent
+     - ``b_kill_cut``
    * - ``good_end_continues_burst``
      - a good frame end does not end the burst, so the end token is sent
        as a group and the next frame's groups join the burst
@@ -858,8 +870,10 @@ Results
      - smtbmc bitwuzla, bounded
      - queue 4, 4 pairs
      - 10
-     - nine of ten caught by the target; ``held_beat_is_leg_a`` no longer
-       finds its line (caught when applied by hand to the new line)
+     - fourteen of fourteen caught by the target, after
+       ``held_beat_is_leg_a`` was pointed at the builder's new hold line
+       and four basket bugs were added (each of those five measured alone
+       with ``formal/run_proofs.py --only``: 4.9 to 6.9 s, 4 to 6 s CPU)
      - 4.4 to 15.5 each
      - 3 to 14 each
    * - planted bugs, builder's held tags
