@@ -276,9 +276,14 @@ ended, so that it was captured while the bad copy was forwarded, or when
 the test made it wait behind the replay of the packet before
 (``replay_slot_taken``). A good copy that starts after every bad copy has ended is forwarded live and counts
 with the others, as the frame right behind a bad frame does. ``make
-test-top`` prints the maximum and the median of each over every test. The
-target of 20 cycles for the first group is checked in ``latency``,
-``multi_trigger`` and the three ``behind_bad`` tests.
+test-top`` prints the maximum and the median of each over every test, and
+again for pair groups and basket groups apart. A first group also counts
+as behind a long message when the message before it in the packet sent
+groups of more than eight beats in all, which the port cannot send within
+that message's eight cycles. The target of 20 cycles for the first group is
+checked in ``latency``, ``latency_mixed``, ``multi_trigger`` and the three
+``behind_bad`` tests, for pairs and baskets alike and for first groups
+behind a long message too.
 
 The samples come from these frame layouts. ``latency`` has untagged and
 tagged frames with none, one or ten IP option words, and the trigger first,
@@ -851,13 +856,13 @@ memory (Verilator wrote a 124 MB C++ file for it, and its compilation did
 not finish within 25 minutes on a loaded machine). The compiler's time and
 memory grow faster than the file: two groups of about twenty tests took 7.6
 to 10.4 minutes and up to 10.7 GB each, while a group of ten tests (32 MB)
-took 1 min 47 s and 4.3 GB. So ``run_test`` puts its tests in five groups
-of ten, each of which a define leaves out (``TB_SKIP_A`` to
-``TB_SKIP_E``), and the coverage target builds five times, each build with
+took 1 min 47 s and 4.3 GB. So ``run_test`` puts its tests in six groups,
+each of which a define leaves out (``TB_SKIP_A`` to
+``TB_SKIP_F``), and the coverage target builds six times, each build with
 one group, verilating first and compiling the C++ once Verilator has
 exited. The coroutine files compile one at a time, each after the previous
 group's, so that two of them never add up in memory. The group lists
-(``TB_COV_TESTS_A`` to ``TB_COV_TESTS_E``) must together name exactly the
+(``TB_COV_TESTS_A`` to ``TB_COV_TESTS_F``) must together name exactly the
 tests of the suite, each once, which the target checks, and a test asked of
 a build that left it out fails. A new test goes into a group with few
 tests. The simulator builds all groups.
@@ -870,7 +875,9 @@ branches (1,907 of 2,061) over all 40 tests of the suite. The whole run took
 minutes, with each coroutine compile at 3.5 to 4.2 GB and the whole target
 at 4.2 GB at most. The ten tests added since then (``behind_bad_*``,
 ``release_wait_trades_*`` and the three probe tests) were placed two to a
-group, so that each group now has ten. The README's Run time section has
+group, so that each group now has ten. The eleven basket tests form group
+F of their own. No coverage run has been made with group F yet; its build
+was only checked with Verilator's lint. The README's Run time section has
 the figures of the final run. On a machine
 with two cores the coverage target will take several times longer.
 The cover points above are checked by the tests
