@@ -753,20 +753,29 @@ module tb_top;
       fail($sformatf("cover point %s hit %0d times, needs %0d", name, hits, at_least));
   endfunction
 
+  // A group whose entry is a basket in the group's epoch
+  function automatic bit basket_group(tb_burst burst, int unsigned group);
+    ord_rec_t rec = burst.leg_rec(group, 0);
+    return basket_of.exists(rec.epoch) && basket_of[rec.epoch].exists(rec.pair) &&
+        basket_of[rec.epoch][rec.pair];
+  endfunction
+
   // Cover points from the bursts seen
   function automatic void cover_bursts();
     foreach (bursts[b]) begin
       tb_burst burst = bursts[b];
       if (burst.flush) continue;
+      bit kill_cut = burst.abort && burst.beat[burst.beat.size()-1].data == '0;
+      int unsigned last_legs = burst.groups() != 0 ? burst.group_legs[burst.groups()-1] : 0;
       cover_hit("burst_aborted", burst.abort);
       cover_hit("burst_good", !burst.abort);
-      cover_hit("burst_multi_group", burst.beat.size() >= 4);
-      cover_hit("burst_kill_abort", burst.abort && burst.beat[burst.beat.size()-1].data == '0);
-      cover_hit("kill_inside_group", burst.abort && burst.beat[burst.beat.size()-1].data == '0 &&
-                                     burst.beat.size() % 2 == 0);
-      for (int i = 0; i + 1 < burst.beat.size(); i += 2) begin
-        cover_hit($sformatf("action_%0d", burst.beat[i].rec.action), !burst.abort);
-        if (i >= 2 && burst.beat[i].rec.msg_idx == burst.beat[i-2].rec.msg_idx)
+      cover_hit("burst_multi_group", burst.groups() >= 2);
+      cover_hit("burst_kill_abort", kill_cut);
+      cover_hit("kill_inside_group", kill_cut && (last_legs == 1 || (last_legs == 2 && basket_group(burst, burst.groups() - 1))));
+      for (int g = 0; g < burst.groups(); g++) begin
+        if (burst.group_legs[g] < 2) continue;
+        cover_hit($sformatf("action_%0d", burst.leg_rec(g, 0).action), !burst.abort);
+        if (g >= 1 && burst.leg_rec(g, 0).msg_idx == burst.leg_rec(g - 1, 0).msg_idx)
           cover_hit("message_several_groups");
       end
     end

@@ -1784,6 +1784,7 @@ endtask
 task automatic finish_basket_case();
   finish_case();
   check_group_sizes();
+  cover_bursts();
   cover_baskets();
   cover_basket_reports();
 endtask
@@ -1796,7 +1797,7 @@ task automatic test_basket_entry_exit();
   bring_up("basket_entry_exit");
   plan.order = '{1, 2, 0};
   plan.outcome = '{LEG_FILL, LEG_PARTIAL, LEG_PARTIAL};
-  u_session.plan_queue.push_back(plan);
+  foreach (stim.pair[i]) u_session.plan_queue.push_back(plan);
   foreach (stim.pair[i])
     u_session.pair_policy[stim.pair[i].pair] = '{u_session.POL_FILL, u_session.POL_FILL_C_FIRST,
                                                  u_session.POL_PARTIAL, u_session.POL_FILL_B_FIRST,
@@ -1919,6 +1920,9 @@ task automatic test_basket_limits();
   read_counter(ST_REJ_GROSS, gross_rejects);
   cover_hit("gross_reject", gross_rejects != 0);
   groups_by_message(traded);
+  foreach (bursts[b])
+    if (!bursts[b].flush && !bursts[b].abort)
+      for (int g = 0; g < bursts[b].groups(); g++) $display("INFO group %s", rec_str(bursts[b].leg_rec(g, 0)));
   foreach (traded[key]) begin
     cover_hit("limits_admit_some", traded[key].size() > 0 && traded[key].size() < 4);
     cover_hit("two_baskets_one_message", traded[key].exists(0) && traded[key].exists(1));

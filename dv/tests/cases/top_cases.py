@@ -1073,14 +1073,14 @@ def case_basket_limits():
         for move in (60, -60, -60, 60):
             c.emit([c.quotes.bbo(ids[0], move)] + filler(c, 2))
             c.t += 500
-            c.warm(ids, 8)
+            c.warm(ids, 20)
         if phase == 0:
             c.t += 3000
             c.settings["phase_two_at"] = c.t
             c.t += 3000
             c.warm(ids, 8)
     c.settings["phase_two_limit"] = 1000
-    c.settings["phase_two_gross"] = 55
+    c.settings["phase_two_gross"] = 65
     return c
 
 
