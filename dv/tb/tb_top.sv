@@ -420,6 +420,26 @@ module tb_top;
     apb_write(base + BASKET_BETA_C, 16'(cfg.beta_c));
   endtask
 
+  // The basket window of an entry as the test last wrote it. QTY_C is
+  // checked against SIZE and BETA_C as the register map derives it, and the
+  // model compares every read it knows.
+  task automatic read_basket_window(tb_pair_cfg cfg, bit active);
+    logic [APB_AW-1:0] base = (active ? REG_BASKET_ACTIVE : REG_BASKET_SHADOW) + cfg.pair * BASKET_STRIDE;
+    logic [APB_DW-1:0] data;
+    logic [APB_DW-1:0] want;
+    string bank = active ? "active" : "shadow";
+    apb_read(base + BASKET_LEG_C, data);
+    want = (32'(cfg.basket) << BASKET_BIT) | 32'(10'(cfg.slot_c));
+    if (data != want) fail($sformatf("entry %0d %s LEG_C reads 0x%08x, written 0x%08x", cfg.pair, bank, data, want));
+    apb_read(base + BASKET_BETA_C, data);
+    if (data[15:0] != 16'(cfg.beta_c))
+      fail($sformatf("entry %0d %s BETA_C reads 0x%04x, written 0x%04x", cfg.pair, bank, data[15:0], 16'(cfg.beta_c)));
+    apb_read(base + BASKET_QTY_C, data);
+    want = {cfg.beta_c < 0, 7'h0, 24'(qty_b_of(cfg.qty_a, cfg.beta_c))};
+    if (data != want) fail($sformatf("entry %0d %s QTY_C reads 0x%08x, SIZE %0d and BETA_C %0d give 0x%08x",
+                                     cfg.pair, bank, data, cfg.qty_a, cfg.beta_c, want));
+  endtask
+
   task automatic write_pair_field(tb_pair_cfg cfg, logic [APB_AW-1:0] offset,
                                   logic [APB_DW-1:0] value);
     apb_write(REG_PAIR_SHADOW + cfg.pair * PAIR_STRIDE + offset, value);

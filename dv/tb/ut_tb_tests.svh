@@ -109,6 +109,7 @@ task automatic run_test(string name);
     "basket_line_rate": test_basket_line_rate();
     "commit_random_baskets": test_commit_random_baskets();
     "latency_mixed": test_latency_mixed();
+    "basket_kill": test_basket_kill();
 `endif
     default: fail($sformatf("no test named %s in this build", name));
   endcase
@@ -1787,6 +1788,11 @@ task automatic finish_basket_case();
   cover_bursts();
   cover_baskets();
   cover_basket_reports();
+  foreach (stim.pair[i]) begin
+    if (!stim.pair[i].basket) continue;
+    read_basket_window(stim.pair[i], 1);
+    cover_hit("basket_window_read");
+  end
 endtask
 
 // Entries and exits of two baskets and a pair, every leg filled, in the
@@ -2041,6 +2047,7 @@ task automatic test_basket_struct_commit();
        "drain before leg c", data);
   cfg.basket = 1;
   program_basket(cfg);
+  read_basket_window(cfg, 0);
   wait_scheduled(every_leg);
   wait_until(every_leg.start_cycle - STRUCT_COMMIT_LEAD);
   epoch = next_epoch;
@@ -2162,4 +2169,47 @@ task automatic test_latency_mixed();
   expect_cover("first_group_basket", 20);
   expect_cover("first_group_pair", 20);
   expect_cover("first_group_behind_long", 2);
+endtask
+
+// As kill_mid_burst with baskets among the five entries of each frame: the
+// kill finds basket groups queued behind a stalled port, and later ends a
+// burst after leg b of a basket group whose leg c is held for the frame's end
+task automatic test_basket_kill();
+  int unsigned held_at = 0;
+  bring_up("basket_kill");
+  foreach (stim.pair[i]) held_at += stim.pair[i].basket ? 3 : 2;
+  held_at--;
+  start_traffic();
+
+  // groups queue behind a stalled port, then kill
+  while (u_session.current == null) @(posedge clk);
+  u_session.ready_mode = 2;
+  u_session.ready_value = 0;
+  wait_cycles(60);
+  cover_hit("kill_with_groups_queued", ord_valid);
+  kill_set();
+  wait_cycles(20);
+  u_session.ready_mode = 0;
+  wait_cycles(400);
+  kill_clear();
+
+  // every group out but the last beat, which waits for the frame's end
+  while (u_session.current == null || u_session.current.beat.size() < held_at) @(posedge clk);
+  wait_cycles(20);
+  kill_set();
+  wait_cycles(400);
+  kill_clear();
+  finish_basket_case();
+  foreach (bursts[b]) begin
+    tb_burst burst = bursts[b];
+    int unsigned last;
+    if (burst.flush || !burst.abort || burst.beat[burst.beat.size()-1].data != '0 || burst.groups() == 0)
+      continue;
+    last = burst.groups() - 1;
+    cover_hit("kill_after_leg_b_of_basket", burst.group_legs[last] == 2 && basket_group(burst, last));
+  end
+  expect_cover("kill_with_groups_queued");
+  expect_cover("burst_kill_abort", 2);
+  expect_cover("kill_after_leg_b_of_basket");
+  expect_cover("basket_group_aborted", 2);
 endtask

@@ -1187,6 +1187,31 @@ def case_commit_random_baskets():
     return c
 
 
+def case_basket_kill():
+    """kill_mid_burst with baskets as entries 1, 3 and 4 of the five, so the
+    last group of each trigger frame is a basket's."""
+    c = Case("basket_kill", 151)
+    ids = make_ids(c, 13)
+    set_mids(c, ids)
+    leg_c = {1: 10, 3: 11, 4: 12}
+    for entry in range(5):
+        if entry in leg_c:
+            c.add_basket(entry, 2 * entry, 2 * entry + 1, leg_c[entry], beta_c=2048)
+        else:
+            c.add_pair(entry, 2 * entry, 2 * entry + 1)
+    c.open_all(ids)
+    c.warm(ids, 12)
+    msgs = [c.quotes.bbo(ids[2 * i], 60) for i in range(5)] + filler(c, 40)
+    c.emit(msgs)
+    c.t += 2500
+    c.emit([c.quotes.bbo(ids[2 * i], -60) for i in range(5)])
+    c.warm(ids, 12)
+    msgs = [c.quotes.bbo(ids[2 * i], -60) for i in range(5)] + filler(c, 40)
+    c.emit(msgs)
+    c.t += 600
+    c.warm(ids, 4)
+    return c
+
 # Entries open on instrument 0 in each latency sample, by fan-out lane:
 # lanes 0 and 2 are pairs and lanes 1 and 3 baskets. The last three sets
 # make more than eight beats.
@@ -1300,6 +1325,7 @@ CASES = {
     "basket_line_rate": case_basket_line_rate,
     "commit_random_baskets": case_commit_random_baskets,
     "latency_mixed": case_latency_mixed,
+    "basket_kill": case_basket_kill,
 }
 
 
