@@ -807,6 +807,74 @@ all its legs carry that epoch's sizes (``check_group_sizes``).
      - messages of more than eight beats, first groups of pairs and
        baskets, first groups right behind a message of more than eight
        beats
+   * - ``basket_kill``
+     - as ``kill_mid_burst`` with baskets as entries 1, 3 and 4 of the five,
+       so that kill finds basket groups queued behind the stalled port, and
+       later ends a burst whose last group, a basket's, waits with leg c
+       held for the frame's end
+     - kill with groups queued, two kill aborts, a burst cut after leg b of
+       a basket group, basket groups aborted
+
+At the end of every basket test the active basket window of each basket is
+read back. ``LEG_C`` and ``BETA_C`` must hold what the test wrote and
+``QTY_C`` what the register map derives from ``SIZE`` and ``BETA_C``, and
+the model compares each read as well. ``basket_struct_commit`` also reads
+the shadow window before its commit.
+
+The figures below come from ``make test-top`` on commit 7740abb, all 61
+tests then in the suite (``basket_kill`` came later). Every first group,
+pair or basket, left within the 20-cycle target.
+
+.. list-table:: Latency of the basket tests (cycles)
+   :header-rows: 1
+
+   * - test and groups
+     - samples
+     - maximum
+     - median
+   * - ``latency_mixed``, first group, pair
+     - 80
+     - 20
+     - 15
+   * - ``latency_mixed``, first group, basket
+     - 56
+     - 18
+     - 16
+   * - ``latency_mixed``, first group behind a message of more than eight
+       beats
+     - 8
+     - 20
+     - 20
+   * - ``latency_mixed``, later groups, pair
+     - 36
+     - 21
+     - 21
+   * - ``latency_mixed``, later groups, basket
+     - 120
+     - 25
+     - 20
+   * - ``basket_line_rate``, first group (every entry a basket)
+     - 108
+     - 19
+     - 17
+   * - ``basket_line_rate``, later groups
+     - 51
+     - 25
+     - 20
+   * - whole suite, first group, pair
+     - 5,009
+     - 20
+     - 17
+   * - whole suite, first group, basket
+     - 1,750
+     - 19
+     - 16
+
+``basket_line_rate`` dropped nothing. The busy-drop, fan-out-drop,
+estimator-stall, risk-queue, builder-queue, gap and bad-frame counters all
+read zero, and every packet of line A was forwarded. The first groups
+behind a message of more than eight beats met the target with no cycle to
+spare, so that case is the one to watch when the builder changes.
 
 The requirement's 10,000 random commits under line-rate traffic run in
 ``commit_random`` in about 15 seconds; the count is printed in its log.
@@ -926,7 +994,14 @@ suspect, which is the unit that the specification's division of work
 points to, or the reference model where the design's result agrees with the
 specification and the model's does not.
 
-No test is listed today: all 50 pass. The tests that failed last and
+No test is listed today. All 61 tests of the suite passed in ``make
+test-top`` on commit 7740abb, and ``basket_kill`` passed on its own
+afterwards. The basket tests failed only while the basket window was not
+decoded, and three of them failed for faults of their own, which were
+fixed in the tests: ``basket_entry_exit`` queued one report plan for three
+entries that each asked for one, ``cover_bursts`` counted groups two beats
+at a time, and ``basket_limits`` set a gross limit of 55, below the 60
+lots of its two baskets. The tests that failed last before the baskets and
 what made them pass:
 
 * ``behind_bad_max`` (a good frame 5 idle words behind a bad one that
