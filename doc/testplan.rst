@@ -307,9 +307,14 @@ ended, so that it was captured while the bad copy was forwarded, or when
 the test made it wait behind the replay of the packet before
 (``replay_slot_taken``). A good copy that starts after every bad copy has ended is forwarded live and counts
 with the others, as the frame right behind a bad frame does. ``make
-test-top`` prints the maximum and the median of each over every test. The
-target of 20 cycles for the first group is checked in ``latency``,
-``multi_trigger`` and the three ``behind_bad`` tests.
+test-top`` prints the maximum and the median of each over every test, and
+again for pair groups and basket groups apart. A first group also counts
+as behind a long message when the message before it in the packet sent
+groups of more than eight beats in all, which the port cannot send within
+that message's eight cycles. The target of 20 cycles for the first group is
+checked in ``latency``, ``latency_mixed``, ``multi_trigger`` and the three
+``behind_bad`` tests, for pairs and baskets alike and for first groups
+behind a long message too.
 
 The samples come from these frame layouts. ``latency`` has untagged and
 tagged frames with none, one or ten IP option words, and the trigger first,
@@ -803,6 +808,74 @@ all its legs carry that epoch's sizes (``check_group_sizes``).
      - messages of more than eight beats, first groups of pairs and
        baskets, first groups right behind a message of more than eight
        beats
+   * - ``basket_kill``
+     - as ``kill_mid_burst`` with baskets as entries 1, 3 and 4 of the five,
+       so that kill finds basket groups queued behind the stalled port, and
+       later ends a burst whose last group, a basket's, waits with leg c
+       held for the frame's end
+     - kill with groups queued, two kill aborts, a burst cut after leg b of
+       a basket group, basket groups aborted
+
+At the end of every basket test the active basket window of each basket is
+read back. ``LEG_C`` and ``BETA_C`` must hold what the test wrote and
+``QTY_C`` what the register map derives from ``SIZE`` and ``BETA_C``, and
+the model compares each read as well. ``basket_struct_commit`` also reads
+the shadow window before its commit.
+
+The figures below come from ``make test-top`` on commit 7740abb, all 61
+tests then in the suite (``basket_kill`` came later). Every first group,
+pair or basket, left within the 20-cycle target.
+
+.. list-table:: Latency of the basket tests (cycles)
+   :header-rows: 1
+
+   * - test and groups
+     - samples
+     - maximum
+     - median
+   * - ``latency_mixed``, first group, pair
+     - 80
+     - 20
+     - 15
+   * - ``latency_mixed``, first group, basket
+     - 56
+     - 18
+     - 16
+   * - ``latency_mixed``, first group behind a message of more than eight
+       beats
+     - 8
+     - 20
+     - 20
+   * - ``latency_mixed``, later groups, pair
+     - 36
+     - 21
+     - 21
+   * - ``latency_mixed``, later groups, basket
+     - 120
+     - 25
+     - 20
+   * - ``basket_line_rate``, first group (every entry a basket)
+     - 108
+     - 19
+     - 17
+   * - ``basket_line_rate``, later groups
+     - 51
+     - 25
+     - 20
+   * - whole suite, first group, pair
+     - 5,009
+     - 20
+     - 17
+   * - whole suite, first group, basket
+     - 1,750
+     - 19
+     - 16
+
+``basket_line_rate`` dropped nothing. The busy-drop, fan-out-drop,
+estimator-stall, risk-queue, builder-queue, gap and bad-frame counters all
+read zero, and every packet of line A was forwarded. The first groups
+behind a message of more than eight beats met the target with no cycle to
+spare, so that case is the one to watch when the builder changes.
 
 The requirement's 10,000 random commits under line-rate traffic run in
 ``commit_random`` in about 15 seconds; the count is printed in its log.
@@ -882,13 +955,13 @@ memory (Verilator wrote a 124 MB C++ file for it, and its compilation did
 not finish within 25 minutes on a loaded machine). The compiler's time and
 memory grow faster than the file: two groups of about twenty tests took 7.6
 to 10.4 minutes and up to 10.7 GB each, while a group of ten tests (32 MB)
-took 1 min 47 s and 4.3 GB. So ``run_test`` puts its tests in five groups
-of ten, each of which a define leaves out (``TB_SKIP_A`` to
-``TB_SKIP_E``), and the coverage target builds five times, each build with
+took 1 min 47 s and 4.3 GB. So ``run_test`` puts its tests in six groups,
+each of which a define leaves out (``TB_SKIP_A`` to
+``TB_SKIP_F``), and the coverage target builds six times, each build with
 one group, verilating first and compiling the C++ once Verilator has
 exited. The coroutine files compile one at a time, each after the previous
 group's, so that two of them never add up in memory. The group lists
-(``TB_COV_TESTS_A`` to ``TB_COV_TESTS_E``) must together name exactly the
+(``TB_COV_TESTS_A`` to ``TB_COV_TESTS_F``) must together name exactly the
 tests of the suite, each once, which the target checks, and a test asked of
 a build that left it out fails. A new test goes into a group with few
 tests. The simulator builds all groups.
@@ -901,7 +974,9 @@ branches (1,907 of 2,061) over all 40 tests of the suite. The whole run took
 minutes, with each coroutine compile at 3.5 to 4.2 GB and the whole target
 at 4.2 GB at most. The ten tests added since then (``behind_bad_*``,
 ``release_wait_trades_*`` and the three probe tests) were placed two to a
-group, so that each group now has ten. The README's Run time section has
+group, so that each group now has ten. The eleven basket tests form group
+F of their own. No coverage run has been made with group F yet; its build
+was only checked with Verilator's lint. The README's Run time section has
 the figures of the final run. On a machine
 with two cores the coverage target will take several times longer.
 The cover points above are checked by the tests
@@ -920,7 +995,14 @@ suspect, which is the unit that the specification's division of work
 points to, or the reference model where the design's result agrees with the
 specification and the model's does not.
 
-No test is listed today: all 50 pass. The tests that failed last and
+No test is listed today. All 61 tests of the suite passed in ``make
+test-top`` on commit 7740abb, and ``basket_kill`` passed on its own
+afterwards. The basket tests failed only while the basket window was not
+decoded, and three of them failed for faults of their own, which were
+fixed in the tests: ``basket_entry_exit`` queued one report plan for three
+entries that each asked for one, ``cover_bursts`` counted groups two beats
+at a time, and ``basket_limits`` set a gross limit of 55, below the 60
+lots of its two baskets. The tests that failed last before the baskets and
 what made them pass:
 
 * ``behind_bad_max`` (a good frame 5 idle words behind a bad one that
