@@ -340,12 +340,13 @@ the burst state (``state_r``, ``flush_r``, the held beat ``hold_r``, a
 basket's leg b ``leg_b_r``, ``burst_frame_r``, the pairs of the open burst
 ``open_pairs_r`` and the flag of a good burst waiting for its take
 ``sent_wait_r``), and the harness reads the decision queue. The record
-carries no leg count, so the properties take a group's count from the
-builder: the ``basket`` flag of the queue head in the cycle its first beat
-is loaded (``hold_load``). A queue that changed the flag would therefore go
-unnoticed here. ``a_queue_whole`` in the builder checks that every field is
-queued, and ``make unit-builder`` compares every beat with the decision as
-it was driven.
+carries no leg count, so the harness makes a decision a basket exactly when
+bit 0 of its order ID is set, and the properties read a group's leg count
+from the order ID of its leg-a beat (``BASKET_FROM_ID``). Order IDs are
+free, so every sequence of pairs and baskets is still covered. In the
+simulator, where the testbenches choose order IDs freely, ``ut_burst_props``
+takes the count from the builder instead: the ``basket`` flag of the queue
+head in the cycle the group's first beat is loaded (``hold_load``).
 Neither reads the rest of the outcome path. The harness also reads the
 builder's flag of a frame with an accepted decision (``frame_group_r``) for
 the queue lemma below.
@@ -377,6 +378,9 @@ last beat in cycle 40, and in cycle 41 ``o_sent_valid`` must be high with
    * - no push into a full queue
      - risk's tokens fit in the reserve (the builder's own
        ``a_queue_room`` assertion)
+   * - a decision is a basket exactly when bit 0 of its order ID is set
+     - the properties' reference for a group's leg count; order IDs are
+       otherwise free
 
 .. list-table:: Burst properties
    :header-rows: 1
@@ -438,7 +442,9 @@ count and pointers, that only decisions and frame ends are queued, that a
 queued decision is followed by an entry of its own frame (or, as the newest
 entry, by the frame still arriving, with the builder's ``frame_group_r``
 set), that an open burst's frame is at the head (or still arriving when the
-queue is empty), and that in ``B_RELEASE`` the head is a decision. Because the builder drops commits
+queue is empty), that in ``B_RELEASE`` the head is a decision, and that a
+queued decision is a basket exactly when its order ID is odd. ``g_hold``
+also ties the held beat's leg to its order ID. Because the builder drops commits
 and the end of a frame none of whose decisions got in, the queued frame IDs
 can skip frames, so the lemma ties each entry to its neighbour rather than
 to a count of frame ends. An earlier form that counted frame ends failed a
@@ -654,10 +660,22 @@ first failing step, so a bug that breaks two properties may show either.
    * - ``held_beat_is_leg_a``
      - the held beat is built from leg a
      - ``b_group_order``
+   * - ``leg_c_before_leg_b``
+     - a basket's second beat is the held leg c instead of leg b
+     - ``b_group_order``
+   * - ``basket_leg_c_dropped``
+     - the held beat of a basket is built from leg b, so leg c is never sent
+     - ``b_group_order``
+   * - ``basket_starts_as_pair``
+     - a basket group goes from leg a straight to the held beat
+     - ``b_group_order``
+   * - ``leg_b_ignores_kill``
+     - the kill switch is not seen while a basket's leg b is sent
+     - ``b_kill_cut``
    * - ``good_end_continues_burst``
      - a good frame end does not end the burst, so the end token is sent
        as a group and the next frame's groups join the burst
-     - ``b_one_frame``
+     - ``b_group_order``
    * - ``good_end_without_last``
      - a good frame end sends the held beat without last
      - ``b_idle_closed``
@@ -666,13 +684,13 @@ first failing step, so a bug that breaks two properties may show either.
      - ``b_idle_closed``
    * - ``flush_without_abort``
      - the reset flush beat has last but no abort
-     - ``b_flush_first``, ``b_group_order``
+     - ``b_flush_first``, ``b_group_order``, ``b_kill_cut``
    * - ``idle_kill_sends_abort``
      - a kill reject with no burst open also sends a cut
      - ``b_abort_open``
    * - ``abort_drops_last``
      - an aborting beat goes out without last
-     - ``b_abort_last``, ``b_flush_first``
+     - ``b_abort_last``, ``b_flush_first``, ``b_kill_cut``
    * - ``port_ignores_ready``
      - the port register loads whether or not the beat was taken
      - ``b_port_hold``
@@ -780,32 +798,32 @@ Results
      - 1
    * - ``burst_prove``
      - smtbmc bitwuzla, k-induction
-     - queue 4, 4 pairs
+     - queue 4, 4 pairs, pairs and baskets
      - 4
      - proved, unbounded
-     - 4.9
-     - 5
+     - 12.3
+     - 12
    * - ``burst_cover``
      - smtbmc bitwuzla, cover
-     - queue 4, 4 pairs
+     - queue 4, 4 pairs, pairs and baskets
      - 16
      - every cover reached
-     - 10.4
-     - 10
+     - 32.0
+     - 30
    * - ``tags_bld_prove``
      - smtbmc bitwuzla, k-induction
-     - queue 4, 4 pairs
+     - queue 4, 4 pairs, pairs and baskets
      - 4
      - proved, unbounded
-     - 19.7
-     - 20
+     - 129.9
+     - 55
    * - ``tags_bld_cover``
      - smtbmc bitwuzla, cover
-     - queue 4, 4 pairs
+     - queue 4, 4 pairs, pairs and baskets
      - 16
      - every cover reached
-     - 8.1
-     - 8
+     - 55.3
+     - 15
    * - ``tags_log_prove``
      - smtbmc bitwuzla, k-induction
      - queues of 4
@@ -852,9 +870,12 @@ Results
      - smtbmc bitwuzla, bounded
      - queue 4, 4 pairs
      - 10
-     - all ten caught
-     - 1.8 to 10.2 each
-     - 1 to 10 each
+     - fourteen of fourteen caught by the target, after
+       ``held_beat_is_leg_a`` was pointed at the builder's new hold line
+       and four basket bugs were added (each of those five measured alone
+       with ``formal/run_proofs.py --only``: 4.9 to 6.9 s, 4 to 6 s CPU)
+     - 4.4 to 15.5 each
+     - 3 to 14 each
    * - planted bugs, builder's held tags
      - smtbmc bitwuzla, bounded
      - queue 4, 4 pairs
@@ -881,14 +902,23 @@ The depth of a k-induction run is its induction length, and its result holds
 for every number of cycles. The depth of a cover or planted-bug run is the
 number of cycles it explores, and its result says nothing beyond them.
 
-These times are from one run of the whole target (44 passed, none failed)
+The four builder rows above, the log's held tags and the ring were run
+again after the basket change, one run at a time with
+``formal/run_proofs.py --only``, on this machine at a load average of about
+45 to 50 on eight cores, which is why their wall time is well above their
+CPU time. The log's and the ring's runs all passed, in 95.7 s
+(``tags_log_prove``), 54.2 s, 26.4 s, 2.7 s and 3.0 s, and their planted
+bugs were all caught. The other rows are from one run of the whole target
+(44 passed, none failed) before the basket change,
 on this machine with other jobs on it, at a load average that fell from about
 18 to about 5 on eight cores during the run. It took 6 min 59 s of wall time
 and 7 min 31 s of CPU time, and its largest process used 0.31 GB. The CPU
 seconds are those that sby reports for the run's own processes. A proof runs
 its base case and its induction step as two processes, so its CPU time can
-exceed its wall time. The new runs stay well within the 240-second limit of
-a run, the longest being ``tags_log_prove`` at 48 s.
+exceed its wall time. In that run every proof stayed well within the
+240-second limit of a run, the longest being ``tags_log_prove`` at 48 s.
+Under the load of the later runs ``tags_bld_prove`` took 129.9 s of wall
+time, more than half the limit, for 55 s of CPU time.
 An earlier run of the arbiter and pair-table proofs alone on a quiet machine
 took 91 seconds, with 5.4 to 42.2 seconds a proof. ``make formal-large``
 proves the arbiter at the large sizes in 109 seconds (quiet machine).
@@ -943,7 +973,10 @@ The simulator runs the same property modules, in their concurrent SVA form.
   checks every header. The run also fails if no header comes three cycles
   after the previous one, no header skips a held tag, a header finds no tag
   free, any outcome kind never occurs, or the log never reads, loses an
-  outcome or loses a reject.
+  outcome or loses a reject. A quarter of its decisions are baskets. Four
+  more episodes run the specification's traffic for the held-tag bound
+  (*Integrity monitor*, Message tags), one a group mix, and fail if the
+  count of held tags passes the bound or stays below one frame's 45.
 
 .. list-table:: ``make unit-arbiter_props`` events and ``make unit-cfg_props``
    :header-rows: 1
@@ -992,22 +1025,29 @@ The simulator runs the same property modules, in their concurrent SVA form.
      - events
      - failures
    * - ring alone
-     - 10,979 records sent, 114,674 overflows, 175,412 stalled cycles
+     - 14,136 records sent, 109,180 overflows, 146,790 stalled cycles
      - 0
    * - ring in the log unit
-     - 9,817 records sent, 140,429 overflows, 154,631 stalled cycles
+     - 12,657 records sent, 138,517 overflows, 130,039 stalled cycles;
+       6,305 records with 2 legs and 6,352 with 3, each matching its outcome
      - 0
    * - builder unit tests
-     - 334 groups sent, 27 frame aborts, 29 kill aborts, 7 queue rejects,
-       27 kill rejects, sent pairs checked at 33 takes
+     - 622 groups sent, 74 frame aborts, 77 kill aborts, 50 queue rejects,
+       45 kill rejects, sent pairs checked at 62 takes, 193 basket groups,
+       kill cuts of a basket group after its leg a 6 times, after its leg b
+       10 times and after its released leg c 3 times
      - 0
    * - message tags (``make unit-tags_props``)
-     - 24,199 headers (4,816 three cycles after the previous one), 1,084
-       held tags skipped, none that found every tag held, at most 91 tags
-       held at once. 27,791 decisions passed and 20,715 rejected by risk.
-       8,943 sent, 2,324 frame aborts, 46 kill aborts, 16,377 builder
-       rejects. 39,379 outcomes read by the log, 2,647 outcomes and 2,532
-       rejects lost. 196,143 cycles checked
+     - 29,081 headers (4,776 three cycles after the previous one), 1,061
+       held tags skipped, none that found every tag held, at most 92 tags
+       held at once in the random episodes. 40,351 decisions passed and
+       20,694 rejected by risk. 12,909 sent, 3,454 frame aborts, 46 kill
+       aborts, 23,437 builder rejects. 51,574 outcomes read by the log,
+       2,563 outcomes and 2,762 rejects lost. 236,693 cycles checked. On
+       the specification's traffic (106 frames of 45 messages, 33 port
+       stalls at a waiting last beat) at most 49 tags held with four pairs a
+       message, 50 with two baskets, 49 with two pairs and a basket and 52
+       with one group, against the bound of 53
      - 0
 
 ``make unit-tags_props`` takes about 8 s of wall time and 32 s of CPU time

@@ -76,26 +76,28 @@ module ut_burst_formal
       .o_tag_held  (tag_held)
   );
 
-  ut_burst_props u_props (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_ord_valid  (ord_valid),
-      .i_ord_ready  (i_ord_ready),
-      .i_ord_data   (ord_data),
-      .i_ord_last   (ord_last),
-      .i_ord_abort  (ord_abort),
-      .i_kill       (i_kill),
-      .i_state      (u_dut.state_r),
-      .i_flush      (u_dut.flush_r),
-      .i_hold       (u_dut.hold_r),
-      .i_leg_b      (u_dut.leg_b_r),
-      .i_burst_frame(u_dut.burst_frame_r),
-      .i_start      (u_dut.hold_load),
+  ut_burst_props #(
+      .BASKET_FROM_ID(1'b1)
+  ) u_props (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_ord_valid   (ord_valid),
+      .i_ord_ready   (i_ord_ready),
+      .i_ord_data    (ord_data),
+      .i_ord_last    (ord_last),
+      .i_ord_abort   (ord_abort),
+      .i_kill        (i_kill),
+      .i_state       (u_dut.state_r),
+      .i_flush       (u_dut.flush_r),
+      .i_hold        (u_dut.hold_r),
+      .i_leg_b       (u_dut.leg_b_r),
+      .i_burst_frame (u_dut.burst_frame_r),
+      .i_start       (u_dut.hold_load),
       .i_start_basket(u_dut.head.basket),
-      .i_sent_valid (sent_valid),
-      .i_sent_pairs (sent_pairs),
-      .i_open_pairs (u_dut.open_pairs_r),
-      .i_sent_wait  (u_dut.sent_wait_r)
+      .i_sent_valid  (sent_valid),
+      .i_sent_pairs  (sent_pairs),
+      .i_open_pairs  (u_dut.open_pairs_r),
+      .i_sent_wait   (u_dut.sent_wait_r)
   );
 
   // Queued entries, oldest first
@@ -133,6 +135,7 @@ module ut_burst_formal
         queue_ok = 1'b0;
       end
       if (entry_valid[i] && (entry[i].kind == DK_DEC)) begin
+        queue_ok &= (entry[i].basket == entry[i].order_id[0]);
         if ((i + 1 < QUEUE_DEPTH) && entry_valid[(i+1)%QUEUE_DEPTH]) begin
           queue_ok &= (entry[(i+1)%QUEUE_DEPTH].trace.frame_id == entry[i].trace.frame_id);
         end else begin
@@ -163,6 +166,10 @@ module ut_burst_formal
       assume (i_dec.kind != DK_COMMIT + 2'd1);
       if (i_dec.kind != DK_COMMIT) begin
         assume (i_dec.trace.frame_id == frame_r);
+      end
+      // The properties tell a basket by its order ID
+      if (i_dec.kind == DK_DEC) begin
+        assume (i_dec.basket == i_dec.order_id[0]);
       end
     end
     // Risk never fills the queue: the reserve keeps room for its tokens
