@@ -814,6 +814,15 @@ all its legs carry that epoch's sizes (``check_group_sizes``).
        held for the frame's end
      - kill with groups queued, two kill aborts, a burst cut after leg b of
        a basket group, basket groups aborted
+   * - ``basket_reports_early``
+     - as ``reports_early`` with baskets as entries 1 and 3 of the five. The
+       session engine's early mode picks, for a basket entry, a full fill
+       in either order, leg c refused after or before the other legs, leg c
+       filled short, leg b refused or every leg refused, and it leaves an
+       empty leg of an exit unreported.
+     - a report on a basket group in the cycle after the take, leg c
+       refused, an exit with leg c empty, entries flat and in position at
+       the end
 
 At the end of every basket test the active basket window of each basket is
 read back. ``LEG_C`` and ``BETA_C`` must hold what the test wrote and
@@ -822,7 +831,8 @@ the model compares each read as well. ``basket_struct_commit`` also reads
 the shadow window before its commit.
 
 The figures below come from ``make test-top`` on commit 7740abb, all 61
-tests then in the suite (``basket_kill`` came later). Every first group,
+tests then in the suite (``basket_kill`` and ``basket_reports_early``
+came later). Every first group,
 pair or basket, left within the 20-cycle target.
 
 .. list-table:: Latency of the basket tests (cycles)
@@ -995,7 +1005,8 @@ points to, or the reference model where the design's result agrees with the
 specification and the model's does not.
 
 No test is listed today. All 61 tests of the suite passed in ``make
-test-top`` on commit 7740abb, and ``basket_kill`` passed on its own
+test-top`` on commit 7740abb, and 62 on commit 31989fb with
+``basket_kill``, and ``basket_reports_early`` passed on its own
 afterwards. The basket tests failed only while the basket window was not
 decoded, and three of them failed for faults of their own, which were
 fixed in the tests: ``basket_entry_exit`` queued one report plan for three

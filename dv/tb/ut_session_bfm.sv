@@ -289,10 +289,15 @@ module ut_session_bfm
   function automatic void schedule_early(order_id_t ids[$], bit exits[order_id_t]);
     policy_e choice[] = '{POL_FILL, POL_FILL_B_FIRST, POL_REJECT_B, POL_REJECT_A_B_FIRST,
                           POL_REJECT_BOTH};
+    policy_e basket_choice[] = '{POL_FILL, POL_FILL_C_FIRST, POL_REJECT_C, POL_REJECT_C_FIRST,
+                                 POL_SHORT_C, POL_REJECT_B, POL_REJECT_BOTH};
     order_id_t done;
     ids.shuffle();
     foreach (ids[i]) begin
-      policy_e policy = choice[$urandom_range(exits.exists(ids[i]) ? 1 : choice.size() - 1)];
+      policy_e policy;
+      if (group_size[ids[i]] > 2)
+        policy = basket_choice[$urandom_range(exits.exists(ids[i]) ? 1 : basket_choice.size() - 1)];
+      else policy = choice[$urandom_range(exits.exists(ids[i]) ? 1 : choice.size() - 1)];
       // An empty leg is final from the start, and a report on it would be
       // dropped and counted, so only the other legs are reported
       if (group_size[ids[i]] > 2 && has_empty_leg(ids[i])) begin

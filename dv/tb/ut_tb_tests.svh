@@ -110,6 +110,7 @@ task automatic run_test(string name);
     "commit_random_baskets": test_commit_random_baskets();
     "latency_mixed": test_latency_mixed();
     "basket_kill": test_basket_kill();
+    "basket_reports_early": test_basket_reports_early();
 `endif
     default: fail($sformatf("no test named %s in this build", name));
   endcase
@@ -2212,4 +2213,36 @@ task automatic test_basket_kill();
   expect_cover("burst_kill_abort", 2);
   expect_cover("kill_after_leg_b_of_basket");
   expect_cover("basket_group_aborted", 2);
+endtask
+
+// reports_early with two baskets among the five entries: the session engine
+// reports on every leg from the cycle after the take of a burst's last
+// beat, refusing or filling leg c short on entries at random, so that some
+// exits leave leg c empty and go unreported on it
+task automatic test_basket_reports_early();
+  bring_up("basket_reports_early");
+  u_session.early = 1;
+  start_traffic();
+  finish_basket_case();
+  check_pair_states();
+  foreach (bursts[b]) begin
+    if (bursts[b].flush || bursts[b].abort) continue;
+    foreach (reports_cycle[r]) begin
+      if (reports_cycle[r] != bursts[b].last_cycle + 1) continue;
+      for (int g = 0; g < bursts[b].groups(); g++)
+        if (reports_sent[r].order_id == bursts[b].leg_rec(g, 0).order_id)
+          cover_hit("basket_report_next_cycle", bursts[b].group_legs[g] == NUM_LEGS);
+    end
+    for (int g = 0; g < bursts[b].groups(); g++)
+      if (bursts[b].group_legs[g] == NUM_LEGS && bursts[b].leg_rec(g, 0).action == ACT_EXIT)
+        cover_hit("exit_with_empty_leg_c", bursts[b].leg_rec(g, 2).qty == 0);
+  end
+  if (model.counter(ST_RPT_UNMATCHED) != u_session.unmatched_sent)
+    fail($sformatf("basket_reports_early: %0d reports sent for orders not outstanding, the model counts %0d",
+                   u_session.unmatched_sent, model.counter(ST_RPT_UNMATCHED)));
+  expect_cover("basket_report_next_cycle");
+  expect_cover("leg_c_rejected");
+  expect_cover("exit_with_empty_leg_c");
+  expect_cover("pair_flat_at_end");
+  expect_cover("pair_in_position_at_end");
 endtask

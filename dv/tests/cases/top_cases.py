@@ -1212,6 +1212,33 @@ def case_basket_kill():
     c.warm(ids, 4)
     return c
 
+def case_basket_reports_early():
+    """reports_early with entries 1 and 3 baskets, leg c on their own
+    instruments."""
+    c = Case("basket_reports_early", 152)
+    ids = make_ids(c, 12)
+    set_mids(c, ids)
+    leg_c = {1: 10, 3: 11}
+    for entry in range(5):
+        if entry in leg_c:
+            c.add_basket(entry, 2 * entry, 2 * entry + 1, leg_c[entry], beta_c=-2048)
+        else:
+            c.add_pair(entry, 2 * entry, 2 * entry + 1)
+    c.open_all(ids)
+    c.warm(ids, 12)
+    for round_index in range(4):
+        move = 60 if round_index % 2 == 0 else -60
+        c.emit([c.quotes.bbo(ids[2 * i], move) for i in range(5)] + filler(c, 4))
+        c.t += 800
+        c.emit([c.quotes.bbo(ids[2 * i], -move) for i in range(5)] + filler(c, 4))
+        c.t += 800
+        c.warm(ids, 8)
+    c.emit([c.quotes.bbo(ids[2 * i], 60) for i in range(3)] + filler(c, 4))
+    c.t += 800
+    c.warm(ids, 4)
+    c.notes.append("the session engine reports on random groups of each burst from the cycle after its last beat")
+    return c
+
 # Entries open on instrument 0 in each latency sample, by fan-out lane:
 # lanes 0 and 2 are pairs and lanes 1 and 3 baskets. The last three sets
 # make more than eight beats.
@@ -1326,6 +1353,7 @@ CASES = {
     "commit_random_baskets": case_commit_random_baskets,
     "latency_mixed": case_latency_mixed,
     "basket_kill": case_basket_kill,
+    "basket_reports_early": case_basket_reports_early,
 }
 
 
