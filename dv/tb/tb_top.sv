@@ -784,9 +784,9 @@ module tb_top;
   function automatic void cover_bursts();
     foreach (bursts[b]) begin
       tb_burst burst = bursts[b];
-      if (burst.flush) continue;
       bit kill_cut = burst.abort && burst.beat[burst.beat.size()-1].data == '0;
       int unsigned last_legs = burst.groups() != 0 ? burst.group_legs[burst.groups()-1] : 0;
+      if (burst.flush) continue;
       cover_hit("burst_aborted", burst.abort);
       cover_hit("burst_good", !burst.abort);
       cover_hit("burst_multi_group", burst.groups() >= 2);
