@@ -983,9 +983,10 @@ branches (1,907 of 2,061) over all 40 tests of the suite. The whole run took
 minutes, with each coroutine compile at 3.5 to 4.2 GB and the whole target
 at 4.2 GB at most. The ten tests added since then (``behind_bad_*``,
 ``release_wait_trades_*`` and the three probe tests) were placed two to a
-group, so that each group now has ten. The eleven basket tests form group
-F of their own. No coverage run has been made with group F yet; its build
-was only checked with Verilator's lint. The README's Run time section has
+group, so that each group now has ten. The thirteen basket tests form
+group F of their own. No coverage run has been made with group F yet, and
+its compile time and memory are not known. The whole testbench, every group
+included, was only checked with ``verilator --lint-only``. The README's Run time section has
 the figures of the final run. On a machine
 with two cores the coverage target will take several times longer.
 The cover points above are checked by the tests
