@@ -742,9 +742,12 @@ all its legs carry that epoch's sizes (``check_group_sizes``).
      - one instrument is leg a of basket 0, pair 1 and basket 2. Before each
        of three triggers, basket 0's leg c loses a side, crosses or halts,
        and fresh quotes and an open status bring it back for a further
-       round.
+       round. Last, a packet is lost on both lines and the 600-cycle window
+       expires, which leaves every instrument stale, and the next trigger
+       refreshes instrument 0 alone, so its packet must trade nothing.
      - messages on which pair 1 or basket 2 trades and basket 0 does not,
-       basket 0 trading with a fresh leg c
+       basket 0 trading with a fresh leg c, nothing traded after the
+       expiry
    * - ``basket_same_inst``
      - a basket with legs a and c on one instrument and one with legs b and
        c on one instrument, each through a single fan-out entry, and a pair,

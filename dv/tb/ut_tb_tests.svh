@@ -1852,6 +1852,9 @@ endtask
 // is stale or halted, and basket 0 trades once leg c is fresh and open
 task automatic test_basket_stale_c();
   bit traded[logic [SEQ_W+MSG_IDX_W-1:0]][int unsigned];
+  int unsigned good;
+  int unsigned aborted;
+  longint unsigned expired;
   bring_up("basket_stale_c");
   start_traffic();
   finish_basket_case();
@@ -1861,8 +1864,16 @@ task automatic test_basket_stale_c();
                                      !traded[key].exists(0));
     cover_hit("basket_traded_with_fresh_c", traded[key].exists(0));
   end
+  bursts_of(stim.get("gap_trigger_seq"), good, aborted);
+  read_counter(ST_GAP_EXPIRED, expired);
+  cover_hit("gap_expired", expired != 0);
+  cover_hit("nothing_traded_after_gap_expiry", expired != 0 && good + aborted == 0);
+  if (good + aborted != 0)
+    fail($sformatf("basket_stale_c: packet %0d traded although only its trigger's instrument was fresh after the gap expired",
+                   stim.get("gap_trigger_seq")));
   expect_cover("stale_c_basket_held", 3);
   expect_cover("basket_traded_with_fresh_c", 2);
+  expect_cover("nothing_traded_after_gap_expiry");
 endtask
 
 // Two legs of one basket on one instrument, through one fan-out entry

@@ -962,8 +962,10 @@ def case_basket_leg_c_reject():
 def case_basket_stale_c():
     """Instrument 0 is leg a of basket 0 (leg c on 2), of pair 1 and of
     basket 2 (legs b and c on 3 and 4). Leg c of basket 0 loses a side, then
-    crosses, then halts, before each trigger on instrument 0."""
+    crosses, then halts, before each trigger on instrument 0. Last, a gap
+    expiry leaves every leg stale."""
     c = Case("basket_stale_c", 142)
+    c.settings["gap_window"] = 600
     ids = make_ids(c, 5)
     set_mids(c, ids)
     c.add_basket(0, 0, 1, 2)
@@ -991,6 +993,21 @@ def case_basket_stale_c():
         c.emit([c.quotes.bbo(ids[0], move)])
         c.t += 400
         c.warm(ids, 12)
+    # a packet lost on both lines: the window expires and every instrument
+    # is stale, so a trigger that refreshes instrument 0 alone trades nothing
+    c.emit([c.quotes.noisy(ids[2])], a=False, b=False)
+    c.emit([c.quotes.bbo(ids[0], 0)] + filler(c, 2))
+    c.t += 1500
+    c.settings["gap_trigger_seq"] = c.emit([c.quotes.bbo(ids[0], 60)] + filler(c, 2)).seq
+    c.t += 400
+    c.emit([c.quotes.bbo(ids[0], -60)])
+    c.t += 400
+    c.warm(ids, 12)
+    c.emit([c.quotes.bbo(ids[0], 60)])
+    c.t += 400
+    c.emit([c.quotes.bbo(ids[0], -60)])
+    c.t += 400
+    c.warm(ids, 4)
     return c
 
 
