@@ -700,6 +700,37 @@ module tb_refmodel;
     expect_eq("rejected pair cools down", model.pair_state(1), PST_COOLDOWN);
   endtask
 
+  // Decisions reach risk one a cycle from cycle 1000 and start every second
+  // cycle, so the fourteenth, arriving in 1013, finds six waiting and is
+  // rejected. Checked results fall in the even cycles from 1002 to 1026, so
+  // its reject leaves in 1015, the first free cycle after its arrival, and
+  // the fifteenth's (arriving in 1014) in 1017, behind it.
+  task automatic risk_queue_timing();
+    ut_ref_model model = new();
+    ut_ref_decision decision;
+    cycle_t reject_cycle[$];
+    model.reset(20);
+    for (int i = 0; i < 16; i++) begin
+      ut_ref_group group = new();
+      ut_ref_timed item = new();
+      group.order_id = order_id_t'(i << 24);
+      group.pair = i;
+      group.legs = 2;
+      group.action = ACT_ENTER_LONG;
+      item.cycle = 1000 + i;
+      item.pair = i;
+      model.queue_decision(group, item);
+    end
+    model.advance(2000);
+    while (model.pop_decision(decision))
+      if (decision.reason == REJ_RISK_QUEUE) reject_cycle.push_back(decision.cycle);
+    expect_eq("risk queue rejects", reject_cycle.size(), 2);
+    if (reject_cycle.size() == 2) begin
+      expect_eq("first queue reject cycle", reject_cycle[0], 1015);
+      expect_eq("second queue reject cycle", reject_cycle[1], 1017);
+    end
+  endtask
+
   // A structural change to an undrained pair refuses the whole commit, and
   // an order above the maximum size is rejected by risk
   task automatic refusals();
@@ -881,6 +912,30 @@ module tb_refmodel;
     expect_eq("leg c legged", model.pair[0].legged, 1);
     expect_eq("legged basket kills", model.kill(), 1);
 
+    // Kill while the basket's frame is still arriving: legs a and b are on
+    // the port and leg c is held, so the burst is cut after leg b
+    model = new();
+    configure_basket(model, 100);
+    model.feed_frame(basket_open_frame(0, 4000));
+    begin
+      byte unsigned body[$];
+      add_bbo(body, 100, 5, 5, 101, 103);
+      for (int i = 0; i < 20; i++) add_heartbeat(body);
+      model.feed_frame(make_frame(0, 1001, 21, body, 4100));
+    end
+    model.advance(4150);
+    expect_eq("kill write", model.apb_write(32'h020, 1, 4150), 0);
+    model.advance(4400);
+    void'(model.pop_burst(burst));
+    expect_eq("killed basket burst", model.pop_burst(burst), 1);
+    expect_eq("killed basket flag", burst.killed, 1);
+    expect_eq("cut after leg b", burst.beats, 2);
+    model.take_log(records);
+    expect_eq("killed basket record", records.size(), 1);
+    expect_eq("killed basket outcome", records[0].outcome, OUT_ABORT_KILL);
+    expect_eq("killed basket legs", records[0].legs, 3);
+    expect_eq("leg c released", model.position(3).open_sell, 0);
+
     // Leg c over its limit is a position reject
     model = new();
     configure_basket(model, 5);
@@ -953,6 +1008,54 @@ module tb_refmodel;
     model.pair[3].held = '{100, 141, 0};
     model.pair_finish(3, 10000, 10000);
     expect_eq("fills 100 and 141 within", model.pair[3].legged, 0);
+
+    // Basket tolerance: quantities 100, 200 and 100, tolerance 10
+    model.pair[4].legs_of_group = 3;
+    model.pair[4].cfg_qty_a = 100;
+    model.pair[4].cfg_qty_b = 200;
+    model.pair[4].cfg_qty_c = 100;
+    model.pair[4].cfg_tol = 10;
+    model.pair[4].action = ACT_ENTER_LONG;
+    model.pair[4].held = '{100, 190, 90};
+    model.pair_finish(4, 10000, 10000);
+    expect_eq("basket fills 100, 190, 90 within", model.pair[4].legged, 0);
+    model.pair[4].held = '{100, 190, 89};
+    model.pair_finish(4, 10000, 10000);
+    expect_eq("basket fills 100, 190, 89 legged", model.pair[4].legged, 1);
+
+    // Legs on one slot: a basket buying 100 on slot 7 with legs a and c and
+    // selling 50 there with leg b is a buy of 200 against the limit
+    begin
+      ut_ref_timed item = new();
+      ut_ref_group group = new();
+      model.clear_kill(100);
+      group.legs = 3;
+      group.action = ACT_ENTER_LONG;
+      group.slot = '{7, 7, 7};
+      group.side = '{SIDE_BUY, SIDE_SELL, SIDE_BUY};
+      group.qty = '{100, 50, 100};
+      group.price = '{101, 99, 101};
+      group.mid = '{200, 200, 200};
+      item.group = group;
+      item.risk = '{band: 10, max_qty: 1000, gross_limit: 100000, rate: 0, burst: 0};
+      item.limit = '{150, 150, 150};
+      expect_eq("shared slot over its limit", model.risk_reason(item, 10000), REJ_POSITION);
+      item.limit = '{200, 200, 200};
+      expect_eq("shared slot at its limit", model.risk_reason(item, 10000), REJ_NONE);
+      item.risk.gross_limit = 249;
+      expect_eq("gross over three legs", model.risk_reason(item, 10000), REJ_GROSS);
+
+      // The first failing check names the reject, whatever the leg
+      item.risk.gross_limit = 100000;
+      group.qty[2] = 1001;
+      group.price[0] = 150;
+      expect_eq("leg c size before leg a band", model.risk_reason(item, 10000), REJ_SIZE);
+      group.qty[2] = 100;
+      group.price[0] = 101;
+      group.price[2] = 150;
+      item.limit = '{150, 150, 150};
+      expect_eq("leg c band before leg a limit", model.risk_reason(item, 10000), REJ_BAND);
+    end
   endtask
 
   initial begin
@@ -965,6 +1068,7 @@ module tb_refmodel;
     exit_and_cooldown();
     kill_mid_burst();
     kill_stalled_port();
+    risk_queue_timing();
     legged_and_timeout();
     refusals();
     commit_on_first_field();
