@@ -746,9 +746,12 @@ all its legs carry that epoch's sizes (``check_group_sizes``).
      - one instrument is leg a of basket 0, pair 1 and basket 2. Before each
        of three triggers, basket 0's leg c loses a side, crosses or halts,
        and fresh quotes and an open status bring it back for a further
-       round.
+       round. Last, a packet is lost on both lines and the 600-cycle window
+       expires, which leaves every instrument stale, and the next trigger
+       refreshes instrument 0 alone, so its packet must trade nothing.
      - messages on which pair 1 or basket 2 trades and basket 0 does not,
-       basket 0 trading with a fresh leg c
+       basket 0 trading with a fresh leg c, nothing traded after the
+       expiry
    * - ``basket_same_inst``
      - a basket with legs a and c on one instrument and one with legs b and
        c on one instrument, each through a single fan-out entry, and a pair,
@@ -818,6 +821,15 @@ all its legs carry that epoch's sizes (``check_group_sizes``).
        held for the frame's end
      - kill with groups queued, two kill aborts, a burst cut after leg b of
        a basket group, basket groups aborted
+   * - ``basket_reports_early``
+     - as ``reports_early`` with baskets as entries 1 and 3 of the five. The
+       session engine's early mode picks, for a basket entry, a full fill
+       in either order, leg c refused after or before the other legs, leg c
+       filled short, leg b refused or every leg refused, and it leaves an
+       empty leg of an exit unreported.
+     - a report on a basket group in the cycle after the take, leg c
+       refused, an exit with leg c empty, entries flat and in position at
+       the end
 
 At the end of every basket test the active basket window of each basket is
 read back. ``LEG_C`` and ``BETA_C`` must hold what the test wrote and
@@ -826,7 +838,8 @@ the model compares each read as well. ``basket_struct_commit`` also reads
 the shadow window before its commit.
 
 The figures below come from ``make test-top`` on commit 7740abb, all 61
-tests then in the suite (``basket_kill`` came later). Every first group,
+tests then in the suite (``basket_kill`` and ``basket_reports_early``
+came later). Every first group,
 pair or basket, left within the 20-cycle target.
 
 .. list-table:: Latency of the basket tests (cycles)
@@ -977,9 +990,10 @@ branches (1,907 of 2,061) over all 40 tests of the suite. The whole run took
 minutes, with each coroutine compile at 3.5 to 4.2 GB and the whole target
 at 4.2 GB at most. The ten tests added since then (``behind_bad_*``,
 ``release_wait_trades_*`` and the three probe tests) were placed two to a
-group, so that each group now has ten. The eleven basket tests form group
-F of their own. No coverage run has been made with group F yet; its build
-was only checked with Verilator's lint. The README's Run time section has
+group, so that each group now has ten. The thirteen basket tests form
+group F of their own. No coverage run has been made with group F yet, and
+its compile time and memory are not known. The whole testbench, every group
+included, was only checked with ``verilator --lint-only``. The README's Run time section has
 the figures of the final run. On a machine
 with two cores the coverage target will take several times longer.
 The cover points above are checked by the tests
@@ -999,7 +1013,8 @@ points to, or the reference model where the design's result agrees with the
 specification and the model's does not.
 
 No test is listed today. All 61 tests of the suite passed in ``make
-test-top`` on commit 7740abb, and ``basket_kill`` passed on its own
+test-top`` on commit 7740abb, and 62 on commit 31989fb with
+``basket_kill``, and ``basket_reports_early`` passed on its own
 afterwards. The basket tests failed only while the basket window was not
 decoded, and three of them failed for faults of their own, which were
 fixed in the tests: ``basket_entry_exit`` queued one report plan for three
