@@ -6,8 +6,9 @@ tagged message fields, the arbiter merges them into one in-order message
 stream, and the stream drives the instrument lookup and the book. The book
 fans each price update out to the pairs that use the instrument, the
 estimator updates each pair's spread statistics and the comparators decide
-whether a pair should enter or exit. The pair FSM turns that into a two-leg
-decision, risk checks it, and the order builder sends it to the session
+whether a pair should enter or exit. A pair-table entry is a pair of two
+legs or a basket of three. The pair FSM turns a signal into a decision on
+every leg of the entry, risk checks it, and the order builder sends it to the session
 engine. The configuration unit owns every table that a decision reads and
 everything software sees. Beside the path, the integrity monitor watches a
 timestamped event from every stage of it and trips the kill switch when a
@@ -144,7 +145,7 @@ ready travels back through a unit in the cycle it is asked for.
    * - pair, limit and bucket tables
      - the estimator
      - read one cycle before the signal leaves, from the estimator's own
-       pipeline register of the pair and both legs' slots (``pupd_t``
+       pipeline register of the pair and every leg's slot (``pupd_t``
        carries them from the book's leg read). The data reach the FSM with
        the signal, and the FSM hands the limits and the bucket values to
        risk inside the decision (``risk_cfg_t``), together with the global
