@@ -6,7 +6,7 @@ the figures below are those of this release.
 A cut-through statistical-arbitrage tick-to-trade path for 10GbE market data,
 written in SystemVerilog. It sits between the exchange-facing MAC and the
 order session engine, takes two redundant 32-bit feed lines on one 360 MHz
-clock, and sends two-leg orders while the frame that triggered them is still
+clock, and sends two- and three-leg orders while the frame that triggered them is still
 arriving. A frame that turns out bad aborts its orders on the last beat. An
 integrity monitor watches every stage of the path and trips the kill switch
 when a trigger takes a path or a time it should not, and a decision log
@@ -44,12 +44,19 @@ streams one record per decision with the timestamps of its stages.
 - Two-way hashed instrument table with an 8-entry stash, updated by APB
   commands without disturbing lookups.
 - Book of 1,024 instruments with stale flags, speculative quotes and trading
-  status that a bad frame undoes, and fan-out to four pairs.
+  status that a bad frame undoes, and fan-out to four pair-table entries.
+- Three-leg baskets: any of the 256 pair-table entries can be a basket,
+  s = mid_a - beta_b * mid_b - beta_c * mid_c, with leg c's slot, hedge
+  ratio and size in the same banked, epoch-tagged entry. One fan-out update
+  writes every leg on the instrument, three leg-valid bits keep a new leg
+  from being read before its first quote, the estimator still takes one
+  update a cycle, and a basket group is three records, sent in leg order.
+  A two-leg entry behaves as before.
 - EWMA mean and variance of the spread for 256 pairs, bit-exact to the
   specified fixed-point formats, with same-pair forwarding at one update a
   cycle and speculative state per frame.
-- Hysteresis entry and exit without square root or divide, a per-pair FSM
-  that waits for both legs' final reports, risk checks on both legs (band,
+- Hysteresis entry and exit without square root or divide, a per-entry FSM
+  that waits for every leg's final report, risk checks on every leg (band,
   size, per-instrument and gross limits with open quantity, two token
   buckets, kill switch) and a 512-bit order port with per-frame bursts. A
   decision from a standby copy replayed after a bad first copy is taken as
