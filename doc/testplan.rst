@@ -815,9 +815,13 @@ all its legs carry that epoch's sizes (``check_group_sizes``).
      - as ``kill_mid_burst`` with baskets as entries 1, 3 and 4 of the five,
        so that kill finds basket groups queued behind the stalled port, and
        later ends a burst whose last group, a basket's, waits with leg c
-       held for the frame's end
-     - kill with groups queued, two kill aborts, a burst cut after leg b of
-       a basket group, basket groups aborted
+       held for the frame's end. Last, kill is set at the first beat of a
+       frame whose five triggers are ten messages apart, so the later
+       decisions reach risk with kill set (four risk kill rejects in the
+       run on commit 6b8b997's successor).
+     - kill with groups queued, kill aborts, a burst cut after leg b of a
+       basket group, basket groups aborted, ``REJ_KILL`` counted after the
+       first group
    * - ``basket_reports_early``
      - as ``reports_early`` with baskets as entries 1 and 3 of the five. The
        session engine's early mode picks, for a basket entry, a full fill

@@ -2184,10 +2184,13 @@ task automatic test_latency_mixed();
 endtask
 
 // As kill_mid_burst with baskets among the five entries of each frame: the
-// kill finds basket groups queued behind a stalled port, and later ends a
-// burst after leg b of a basket group whose leg c is held for the frame's end
+// kill finds basket groups queued behind a stalled port, later ends a burst
+// after leg b of a basket group whose leg c is held for the frame's end, and
+// last comes at a frame's first beat with its other triggers still to come
 task automatic test_basket_kill();
   int unsigned held_at = 0;
+  longint unsigned kill_rejects;
+  longint unsigned kill_rejects_after;
   bring_up("basket_kill");
   foreach (stim.pair[i]) held_at += stim.pair[i].basket ? 3 : 2;
   held_at--;
@@ -2211,7 +2214,18 @@ task automatic test_basket_kill();
   kill_set();
   wait_cycles(400);
   kill_clear();
+
+  // kill at the first beat of a frame whose triggers are ten messages
+  // apart, so that the later decisions meet the kill switch
+  read_counter(ST_REJ_KILL, kill_rejects);
+  while (u_session.current == null || u_session.current.beat[0].rec.seq != seq_t'(stim.get("spread_seq")))
+    @(posedge clk);
+  kill_set();
+  wait_cycles(600);
+  kill_clear();
   finish_basket_case();
+  read_counter(ST_REJ_KILL, kill_rejects_after);
+  cover_hit("kill_rejects_after_first_group", kill_rejects_after > kill_rejects);
   foreach (bursts[b]) begin
     tb_burst burst = bursts[b];
     int unsigned last;
@@ -2224,6 +2238,7 @@ task automatic test_basket_kill();
   expect_cover("burst_kill_abort", 2);
   expect_cover("kill_after_leg_b_of_basket");
   expect_cover("basket_group_aborted", 2);
+  expect_cover("kill_rejects_after_first_group");
 endtask
 
 // reports_early with two baskets among the five entries: the session engine

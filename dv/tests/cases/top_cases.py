@@ -1225,9 +1225,19 @@ def case_basket_kill():
     c.warm(ids, 12)
     msgs = [c.quotes.bbo(ids[2 * i], -60) for i in range(5)] + filler(c, 40)
     c.emit(msgs)
-    c.t += 600
+    c.t += 2500
+    c.emit([c.quotes.bbo(ids[2 * i], 60) for i in range(5)])
+    c.warm(ids, 12)
+    # triggers ten messages apart, so that kill after the first group's
+    # first beat finds the later decisions still to come
+    msgs = []
+    for i in range(5):
+        msgs += [c.quotes.bbo(ids[2 * i], 60)] + filler(c, 9)
+    c.settings["spread_seq"] = c.emit(msgs).seq
+    c.t += 2500
     c.warm(ids, 4)
     return c
+
 
 def case_basket_reports_early():
     """reports_early with entries 1 and 3 baskets, leg c on their own
