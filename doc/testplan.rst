@@ -817,8 +817,9 @@ all its legs carry that epoch's sizes (``check_group_sizes``).
        later ends a burst whose last group, a basket's, waits with leg c
        held for the frame's end. Last, kill is set at the first beat of a
        frame whose five triggers are ten messages apart, so the later
-       decisions reach risk with kill set (four risk kill rejects in the
-       run on commit 6b8b997's successor).
+       decisions reach risk with kill set. ``make tb-run-basket_kill``
+       gave four risk kill rejects, four builder kill rejects and seven
+       kill aborts, each one the model's.
      - kill with groups queued, kill aborts, a burst cut after leg b of a
        basket group, basket groups aborted, ``REJ_KILL`` counted after the
        first group
