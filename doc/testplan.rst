@@ -832,6 +832,16 @@ all its legs carry that epoch's sizes (``check_group_sizes``).
      - a report on a basket group in the cycle after the take, leg c
        refused, an exit with leg c empty, entries flat and in position at
        the end
+   * - ``basket_backlog``
+     - eight instruments, each leg a of four baskets whose legs b and c are
+       sixteen other instruments. One frame moves all eight in consecutive
+       messages, so 32 basket decisions (96 beats and 96 risk cycles) come
+       in 64 cycles, and a later frame moves them back, two rounds. Every
+       outcome, risk queue rejects included, must be the model's. The
+       latency of the first groups is printed and not checked, because the
+       groups ahead of them take more than their messages' eight cycles.
+     - a burst of eight or more basket groups, messages of more than eight
+       beats
 
 At the end of every basket test the active basket window of each basket is
 read back. ``LEG_C`` and ``BETA_C`` must hold what the test wrote and
@@ -1014,7 +1024,25 @@ suspect, which is the unit that the specification's division of work
 points to, or the reference model where the design's result agrees with the
 specification and the model's does not.
 
-No test is listed today. All 61 tests of the suite passed in ``make
+One test is listed, ``basket_backlog``. Its stimulus is in the table
+above. In packet 14 the model sends entries 0 to 17, 20 to 22, 24, 25, 27,
+28 and 29 and rejects the rest with ``REJ_RISK_QUEUE``, while the design
+sends 0 to 14, 16 to 18, 20, 21, 23, 24, 25 and 28 to 30. Both reject six,
+but the design rejects entry 15 (message 5, fan-out lane 3) where the model
+still takes it, so its queue appears to fill one decision earlier than the
+model's while risk spends three cycles on each basket. From there the
+bursts, the decision and order counters (116 decisions and 104 orders in
+the design, 107 and 98 in the model), the log and the open quantities
+differ. The suspects are risk's input queue and the model's copy of it.
+The specification decides which one is fixed, and the test stays listed
+until they agree. The same test shows the cost of such a backlog: first
+groups of the later messages left up to 31 cycles after their decisive
+byte (median 28), against the 20-cycle target, which the architecture
+holds only while a message's groups take at most eight beats. That missed
+target is listed here as well, and the suite-wide first-group figures of
+``make test-top`` include these samples.
+
+Apart from it, all 61 tests of the suite passed in ``make
 test-top`` on commit 7740abb, and 62 on commit 31989fb with
 ``basket_kill``, and ``basket_reports_early`` passed on its own
 afterwards. The basket tests failed only while the basket window was not

@@ -111,6 +111,7 @@ task automatic run_test(string name);
     "latency_mixed": test_latency_mixed();
     "basket_kill": test_basket_kill();
     "basket_reports_early": test_basket_reports_early();
+    "basket_backlog": test_basket_backlog();
 `endif
     default: fail($sformatf("no test named %s in this build", name));
   endcase
@@ -2271,4 +2272,38 @@ task automatic test_basket_reports_early();
   expect_cover("exit_with_empty_leg_c");
   expect_cover("pair_flat_at_end");
   expect_cover("pair_in_position_at_end");
+endtask
+
+// Eight consecutive messages that each make four basket decisions. Every
+// outcome, queue rejects included, must be the model's; the latency of the
+// later messages' first groups is printed, not checked, because the groups
+// ahead of them take more than their messages' eight cycles.
+task automatic test_basket_backlog();
+  longint unsigned risk_queue;
+  longint unsigned build_queue;
+  int unsigned beats[logic [SEQ_W+MSG_IDX_W-1:0]];
+  bring_up("basket_backlog");
+  start_traffic();
+  finish_basket_case();
+  report_latency_split("basket_backlog");
+  read_counter(ST_REJ_RISK_QUEUE, risk_queue);
+  read_counter(ST_REJ_BUILD_QUEUE, build_queue);
+  $display("INFO basket_backlog: %0d risk queue rejects, %0d builder queue rejects", risk_queue, build_queue);
+  foreach (bursts[b]) begin
+    string text = "";
+    if (bursts[b].flush || bursts[b].abort) continue;
+    for (int g = 0; g < bursts[b].groups(); g++)
+      text = {text, $sformatf(" %0d/%0d", bursts[b].leg_rec(g, 0).pair, bursts[b].leg_rec(g, 0).msg_idx)};
+    $display("INFO packet %0d groups (entry/message):%s", bursts[b].beat[0].rec.seq, text);
+    cover_hit("burst_of_eight_baskets", bursts[b].groups() >= 8);
+    for (int g = 0; g < bursts[b].groups(); g++) begin
+      ord_rec_t rec = bursts[b].leg_rec(g, 0);
+      logic [SEQ_W+MSG_IDX_W-1:0] key = msg_key(rec.seq, rec.msg_idx);
+      if (!beats.exists(key)) beats[key] = 0;
+      beats[key] += bursts[b].group_legs[g];
+    end
+  end
+  foreach (beats[key]) cover_hit("message_over_eight_beats", beats[key] > 8);
+  expect_cover("burst_of_eight_baskets");
+  expect_cover("message_over_eight_beats", 4);
 endtask

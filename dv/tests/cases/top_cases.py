@@ -1266,6 +1266,30 @@ def case_basket_reports_early():
     c.notes.append("the session engine reports on random groups of each burst from the cycle after its last beat")
     return c
 
+def case_basket_backlog():
+    """Eight instruments are leg a of four baskets each, and one frame moves
+    all eight in consecutive messages, so 32 basket decisions arrive in 64
+    cycles, more than risk's three cycles and the port's three beats a
+    basket can take. Legs b and c are sixteen other instruments, each a leg
+    of four baskets."""
+    c = Case("basket_backlog", 153)
+    ids = make_ids(c, 24)
+    set_mids(c, ids, step=20)
+    for trigger in range(8):
+        for lane in range(4):
+            entry = 4 * trigger + lane
+            c.add_basket(entry, trigger, 8 + entry % 16, 8 + (entry + 5) % 16, beta_c=2048)
+    c.open_all(ids)
+    c.warm(ids, 12, per_frame=24)
+    for round_index in range(2):
+        move = 60 if round_index % 2 == 0 else -60
+        c.emit(filler(c, 2) + [c.quotes.bbo(ids[i], move) for i in range(8)] + filler(c, 4))
+        c.t += 1500
+        c.emit([c.quotes.bbo(ids[i], -move) for i in range(8)] + filler(c, 2))
+        c.t += 1500
+        c.warm(ids, 16, per_frame=24)
+    return c
+
 # Entries open on instrument 0 in each latency sample, by fan-out lane:
 # lanes 0 and 2 are pairs and lanes 1 and 3 baskets. The last three sets
 # make more than eight beats.
@@ -1381,6 +1405,7 @@ CASES = {
     "latency_mixed": case_latency_mixed,
     "basket_kill": case_basket_kill,
     "basket_reports_early": case_basket_reports_early,
+    "basket_backlog": case_basket_backlog,
 }
 
 
