@@ -852,10 +852,11 @@ read back. ``LEG_C`` and ``BETA_C`` must hold what the test wrote and
 the model compares each read as well. ``basket_struct_commit`` also reads
 the shadow window before its commit.
 
-The figures below come from ``make test-top`` on commit 7740abb, all 61
-tests then in the suite (``basket_kill`` and ``basket_reports_early``
-came later). Every first group,
-pair or basket, left within the 20-cycle target.
+The figures below come from ``make test-top`` on commit d9e96ca, all 64
+tests of the suite. In ``latency_mixed`` and ``basket_line_rate`` every
+first group, pair or basket, left within the 20-cycle target.
+``basket_backlog`` does not check the target, and its figures are in the
+known issues.
 
 .. list-table:: Latency of the basket tests (cycles)
    :header-rows: 1
@@ -894,11 +895,15 @@ pair or basket, left within the 20-cycle target.
      - 25
      - 20
    * - whole suite, first group, pair
-     - 5,009
+     - 5,033
      - 20
      - 17
    * - whole suite, first group, basket
-     - 1,750
+     - 1,800
+     - 31
+     - 16
+   * - whole suite, first group, basket, without ``basket_backlog``
+     - 1,768
      - 19
      - 16
 
@@ -1045,10 +1050,8 @@ holds only while a message's groups take at most eight beats. That missed
 target is listed here as well, and the suite-wide first-group figures of
 ``make test-top`` include these samples.
 
-Apart from it, all 61 tests of the suite passed in ``make
-test-top`` on commit 7740abb, and 62 on commit 31989fb with
-``basket_kill``, and ``basket_reports_early`` passed on its own
-afterwards. The basket tests failed only while the basket window was not
+Apart from it, all 63 other tests of the suite passed in ``make
+test-top`` on commit d9e96ca. The basket tests failed only while the basket window was not
 decoded, and three of them failed for faults of their own, which were
 fixed in the tests: ``basket_entry_exit`` queued one report plan for three
 entries that each asked for one, ``cover_bursts`` counted groups two beats
