@@ -233,7 +233,7 @@ package ut_tb_pkg;
           cfg.enable = enable[0];
           pair.push_back(cfg);
         end
-        // Leg c of an entry listed before; with on clear the test switches it on itself
+        // Leg c of an entry listed before. With on clear the test switches it on itself.
         "basket": begin
           int unsigned pair_id, on, slot_c;
           int beta_c;

@@ -2275,9 +2275,9 @@ task automatic test_basket_reports_early();
 endtask
 
 // Eight consecutive messages that each make four basket decisions. Every
-// outcome, queue rejects included, must be the model's; the latency of the
-// later messages' first groups is printed, not checked, because the groups
-// ahead of them take more than their messages' eight cycles.
+// outcome, queue rejects included, must be the model's. The latency of the
+// later messages' first groups is printed and not checked, because the
+// groups ahead of them take more than their messages' eight cycles.
 task automatic test_basket_backlog();
   longint unsigned risk_queue;
   longint unsigned build_queue;

@@ -1307,7 +1307,7 @@ def case_latency_mixed():
     ids = make_ids(c, 18)
     set_mids(c, ids)
     x, filler_inst, w = 0, 7, 9
-    # lane i's own leg: 1 to 4; baskets' legs c: 5 and 6
+    # legs b on 1 to 4 by lane, and the baskets' legs c on 5 and 6
     c.add_pair(0, x, 1, lanes=(0, 0))
     c.add_basket(1, x, 2, 5, beta_c=2048, lanes=(1, 0, 0))
     c.add_pair(2, x, 3, lanes=(2, 0))
