@@ -1225,9 +1225,19 @@ def case_basket_kill():
     c.warm(ids, 12)
     msgs = [c.quotes.bbo(ids[2 * i], -60) for i in range(5)] + filler(c, 40)
     c.emit(msgs)
-    c.t += 600
+    c.t += 2500
+    c.emit([c.quotes.bbo(ids[2 * i], 60) for i in range(5)])
+    c.warm(ids, 12)
+    # triggers ten messages apart, so that kill after the first group's
+    # first beat finds the later decisions still to come
+    msgs = []
+    for i in range(5):
+        msgs += [c.quotes.bbo(ids[2 * i], 60)] + filler(c, 9)
+    c.settings["spread_seq"] = c.emit(msgs).seq
+    c.t += 2500
     c.warm(ids, 4)
     return c
+
 
 def case_basket_reports_early():
     """reports_early with entries 1 and 3 baskets, leg c on their own
@@ -1256,6 +1266,30 @@ def case_basket_reports_early():
     c.notes.append("the session engine reports on random groups of each burst from the cycle after its last beat")
     return c
 
+def case_basket_backlog():
+    """Eight instruments are leg a of four baskets each, and one frame moves
+    all eight in consecutive messages, so 32 basket decisions arrive in 64
+    cycles, more than risk's three cycles and the port's three beats a
+    basket can take. Legs b and c are sixteen other instruments, each a leg
+    of four baskets."""
+    c = Case("basket_backlog", 153)
+    ids = make_ids(c, 24)
+    set_mids(c, ids, step=20)
+    for trigger in range(8):
+        for lane in range(4):
+            entry = 4 * trigger + lane
+            c.add_basket(entry, trigger, 8 + entry % 16, 8 + (entry + 5) % 16, beta_c=2048)
+    c.open_all(ids)
+    c.warm(ids, 12, per_frame=24)
+    for round_index in range(2):
+        move = 60 if round_index % 2 == 0 else -60
+        c.emit(filler(c, 2) + [c.quotes.bbo(ids[i], move) for i in range(8)] + filler(c, 4))
+        c.t += 1500
+        c.emit([c.quotes.bbo(ids[i], -move) for i in range(8)] + filler(c, 2))
+        c.t += 1500
+        c.warm(ids, 16, per_frame=24)
+    return c
+
 # Entries open on instrument 0 in each latency sample, by fan-out lane:
 # lanes 0 and 2 are pairs and lanes 1 and 3 baskets. The last three sets
 # make more than eight beats.
@@ -1273,7 +1307,7 @@ def case_latency_mixed():
     ids = make_ids(c, 18)
     set_mids(c, ids)
     x, filler_inst, w = 0, 7, 9
-    # lane i's own leg: 1 to 4; baskets' legs c: 5 and 6
+    # legs b on 1 to 4 by lane, and the baskets' legs c on 5 and 6
     c.add_pair(0, x, 1, lanes=(0, 0))
     c.add_basket(1, x, 2, 5, beta_c=2048, lanes=(1, 0, 0))
     c.add_pair(2, x, 3, lanes=(2, 0))
@@ -1371,6 +1405,7 @@ CASES = {
     "latency_mixed": case_latency_mixed,
     "basket_kill": case_basket_kill,
     "basket_reports_early": case_basket_reports_early,
+    "basket_backlog": case_basket_backlog,
 }
 
 
