@@ -402,11 +402,12 @@ module ut_spread_est
   end
 
   // Hedge products of the update's own mid, one for each hedge leg, so that
-  // an update of two legs on one instrument has both in the same cycle
-  ut_mult #(
-      .A_W   (BETA_W),
-      .B_W   (MID_W),
-      .STAGES(MULT_STAGES)
+  // an update of two legs on one instrument has both in the same cycle. The
+  // hedge ratios come from the table only now, so they select the mid's
+  // product rows in this stage and the rows are added in the next.
+  ut_booth_mult #(
+      .A_W(BETA_W),
+      .B_W(MID_W)
   ) u_beta_b (
       .i_clk(i_clk),
       .i_a  (est_cfg.beta),
@@ -414,10 +415,9 @@ module ut_spread_est
       .o_p  (own_prod_b)
   );
 
-  ut_mult #(
-      .A_W   (BETA_W),
-      .B_W   (MID_W),
-      .STAGES(MULT_STAGES)
+  ut_booth_mult #(
+      .A_W(BETA_W),
+      .B_W(MID_W)
   ) u_beta_c (
       .i_clk(i_clk),
       .i_a  (est_cfg.beta_c),

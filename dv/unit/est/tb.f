@@ -2,6 +2,7 @@
 ../../../rtl/common/ut_mult.sv
 ../../../rtl/common/ut_ram_1r1w.sv
 ../../../rtl/est/ut_est_pkg.sv
+../../../rtl/est/ut_booth_mult.sv
 ../../../rtl/est/ut_hyst_cmp.sv
 ../../../rtl/est/ut_spread_est.sv
 tb_est.sv
