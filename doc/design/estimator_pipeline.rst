@@ -27,30 +27,35 @@ Ports
 Every output is driven from a register, so no path enters the unit and
 leaves it in the same cycle. ``make pnr-synth UNIT=ut_spread_est`` finds no
 input-to-output path, and its synthesis estimate meets the unit constraints
-with +0.6 ps of setup slack. The margin is thin, and the paths closest to
-the clock are listed below.
+with +24.6 ps of setup slack. The paths closest to the clock are listed
+below.
 
 .. list-table::
    :header-rows: 1
 
    * - path (``make pnr-synth UNIT=ut_spread_est``)
      - setup slack
-   * - threshold product ``theta_out2 * (v >> 8)`` in the comparators
-     - +0.6 ps
-   * - ``beta_c * m`` multiplier (``u_beta_c``)
-     - +4.9 ps
-   * - leg mask select and three-term spread sum, stage 3
-     - +13.8 ps
    * - new ``mu``, stage 5
-     - +14.1 ps
-   * - basket bit from ``i_est_rd_data`` to the sample decision, stage 1
-       (worst path from an input)
-     - +31.3 ps
+     - +24.6 ps
+   * - leg mask select and three-term spread sum, stage 3
+     - +25.4 ps
+   * - ``e = (s << 12) - mu``, stage 4
+     - +30.2 ps
+   * - ``d * d`` in the comparators
+     - +32.8 ps
+   * - pair record from ``i_pupd`` into the skid (worst path from an input)
+     - +65.0 ps
 
-The comparator path is unchanged logic. Before baskets the same run met
-with +35.8 ps, on the ``beta * m`` multiplier. With the second multiplier,
-the wider record and the three-term sum the unit has 36,058 cells against
-30,836 and keeps less margin. No layout of the unit has been run since.
+The estimate names only the four latest paths of each kind, so the hedge
+multipliers and the threshold products have more than +32.8 ps and the
+paths from ``i_est_rd_data`` more than +65.0 ps, without a figure of their
+own.
+The same run met with +0.6 ps before the hedge products were split into a
+row stage and a sum stage, when ``u_beta_c`` had +4.9 ps and the basket bit
+from ``i_est_rd_data`` to the sample decision had +31.3 ps. The unit now
+has 37,531 cells and 11,200 registers against 36,058 and 10,705, and most
+of the extra registers hold the product rows. No layout of the unit has been
+run since.
 
 .. list-table::
    :header-rows: 1
@@ -159,9 +164,9 @@ from it.
      - tables from the port or the skid entry, merge the record (RAM or
        forward), apply the generation, store the quote and set the valid bit
        of every leg in the mask, decide sample, seeding and warm, new ``w``,
-       start ``beta * m`` and ``beta_c * m`` on the update's own mid
+       rows of ``beta * m`` and ``beta_c * m`` on the update's own mid
    * - 2
-     - mid of leg a from the merged record
+     - mid of leg a from the merged record, sums of the product rows
    * - 3
      - ``beta * m_b`` and ``beta_c * m_c`` (own product where the mask names
        the leg, else the stored one; zero for leg c of a pair), spread
@@ -178,12 +183,20 @@ from it.
    * - 8
      - ``o_sig`` registered, state record written to the RAM
 
-The multipliers are ``ut_mult`` with two stages: 16x33 for ``beta * m``
-and another for ``beta_c * m``, 28x28 for ``d * d`` and 17x47 for each
-threshold product (the unsigned operands get a zero sign bit). The two hedge
-multipliers work side by side on the same mid, so a basket costs no cycle
-over a pair and an update of two legs on one instrument (legs b and c, say)
-has both of its products at stage 3.
+The comparators use ``ut_mult`` with two stages, 28x28 for ``d * d`` and
+17x47 for each threshold product (the unsigned operands get a zero sign
+bit). The hedge products ``beta * m`` and ``beta_c * m`` (16x33) are built
+by ``ut_booth_mult`` instead, because the ratios come from the table read
+and are only valid at stage 1, while the mid is ready a cycle earlier. In
+stage 1 each ratio is cut into eight radix-4 digits from -2 to +2, and each
+digit selects ``0``, ``m`` or ``2m`` and inverts it when negative. The
+eight 34-bit rows and their eight sign bits are registered, and stage 2
+only adds them, with the missing one of each inverted row put in at the
+row's lowest bit. A whole product in stage 2 behind plain input registers
+was the block's latest path in ``make synth`` and missed the clock. The
+two hedge multipliers work side by side on the same mid, so a basket costs
+no cycle over a pair and an update of two legs on one instrument (legs b
+and c, say) has both of its products at stage 3.
 
 The new variance is computed in one cycle as
 ``v + (d2 >> k) - (v >> k) - borrow``, where ``borrow`` is set when the low
@@ -395,6 +408,8 @@ Storage
    * - skid buffer
      - three entries (``PUPD_CREDITS``) of a record, its estimator parameters
        and its thresholds
+   * - hedge product rows
+     - two multipliers of eight 34-bit rows and eight sign bits
 
 What a verifier can observe
 ---------------------------
