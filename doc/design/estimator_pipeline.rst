@@ -193,10 +193,12 @@ digit selects ``0``, ``m`` or ``2m`` and inverts it when negative. The
 eight 34-bit rows and their eight sign bits are registered, and stage 2
 only adds them, with the missing one of each inverted row put in at the
 row's lowest bit. A whole product in stage 2 behind plain input registers
-was the block's latest path in ``make synth`` and missed the clock. The
-two hedge multipliers work side by side on the same mid, so a basket costs
-no cycle over a pair and an update of two legs on one instrument (legs b
-and c, say) has both of its products at stage 3.
+was the block's latest path in ``make synth`` and missed the clock by
+14 ps. With the rows that run still misses it, by 7 ps on the new ``mu`` of
+stage 5, which is not yet mended. The two hedge multipliers work side by
+side on the same mid, so a basket costs no cycle over a pair and an update
+of two legs on one instrument (legs b and c, say) has both of its products
+at stage 3.
 
 The new variance is computed in one cycle as
 ``v + (d2 >> k) - (v >> k) - borrow``, where ``borrow`` is set when the low
