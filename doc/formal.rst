@@ -2,8 +2,10 @@ Formal proofs
 =============
 
 We prove six things with SymbiYosys: that the feed arbiter's message stream
-is well framed, in order and free of duplicates, that the pair tables in the
-configuration unit switch banks only at their own stage's commit pulse, that
+is well framed, in order and free of duplicates, that the pair and limit
+tables in the configuration unit switch banks only at their own stage's
+commit pulse and that every stage read of them sees one whole entry of one
+epoch, that
 the decision log ring sends every record whole and in order and loses one
 only by a counted overwrite of the oldest waiting record, that the order
 builder keeps the beats of each group in order, ends every burst with a last
@@ -40,7 +42,8 @@ the monitors. Without ``FORMAL`` the same module states the same properties
 as concurrent SVA with implications and ``until_with``, and the simulator
 runs them (see `Simulation runs`_).
 
-The proofs are k-induction with ``smtbmc`` and bitwuzla at depth 4. Induction
+The proofs are k-induction with ``smtbmc`` and bitwuzla at depth 4 (3 for
+the configuration unit's tables). Induction
 alone fails on unreachable states, so the property modules also hold lemmas:
 invariants that tie the monitors to the design's state (for example, the
 expected sequence equals the last good sequence plus one plus everything
@@ -173,11 +176,12 @@ The cover run (``cover``, depth 14) reaches a good frame end, a withdrawn
 packet, a replay, a dropped duplicate, a refused frame, a filled gap, a
 window expiry, a commit and a good frame end after a ``TOK_LOSS``.
 
-Pair tables
------------
+Pair and limit tables
+---------------------
 
-``ut_cfg_pair`` is sized by ``NUM_PAIRS`` in ``ut_pkg`` and has no size
-parameters of its own, so we prove it at the production size of 256 pairs.
+``ut_cfg_pair`` and ``ut_cfg_limit`` are sized by ``NUM_PAIRS`` and
+``NUM_INSTRUMENTS`` in ``ut_pkg`` and have no size parameters of their own,
+so we prove them at the production size of 256 pairs and 1,024 slots.
 The tables are flipped by the commit sequencer itself, ``ut_cfg_commit``,
 with its six pulses (fan-out, estimator, comparators, pair FSM, limits and
 buckets, risk). The sequencer passes each pulse to its table only while
@@ -186,7 +190,9 @@ stays up until all six have come. The sequencer also holds the global risk
 values, which the limit pulse switches together with the bucket table. The
 harness plays the rest of ``ut_cfg``: it writes ``COMMIT`` only when no
 software access is in flight and no commit is busy, and starts an access,
-or a write of a global risk value, only while none is busy.
+or a write of a global risk value, only while none is busy. The limit pulse
+also flips the limit table, whose three stage read ports (legs a, b and c)
+are free in every cycle after its walk.
 
 .. list-table:: Assumptions on the pair tables' inputs
    :header-rows: 1
@@ -195,12 +201,13 @@ or a write of a global risk value, only while none is busy.
      - reason
    * - reset in the first cycle, no access or stage read in reset
      - one reset domain
-   * - a software access starts only when none is in flight, after the
-       initialisation walk and while the sequencer is not busy
-     - ``ut_cfg`` holds pair accesses with ``pready`` while the commit is
-       busy
-   * - ``COMMIT`` is written only when the sequencer is not busy and no
-       access is in flight
+   * - a software access to either table starts only when none is in
+       flight, after that table's initialisation walk and while the
+       sequencer is not busy
+     - ``ut_cfg`` holds pair, basket and limit accesses with ``pready``
+       while the commit is busy, and APB takes one transfer at a time
+   * - ``COMMIT`` is written only when the sequencer is not busy, no access
+       is in flight and both walks are done
      - APB takes one transfer at a time, and ``COMMIT`` writes wait too
    * - a global risk value is written only while the sequencer is not busy,
        and never in the cycle of a ``COMMIT`` write
@@ -209,8 +216,11 @@ or a write of a global risk value, only while none is busy.
        two may come in one cycle; risk's pulse may come at any time
      - the commit token passes the stages in order, and the book and the
        estimator each send two pulses at once
-   * - no stage read before the initialisation walk ends
+   * - no stage read of a table before its initialisation walk ends
      - frames are dropped until then
+   * - the watched entry and slot are free in the first cycle and fixed
+       afterwards
+     - the data properties hold for any one entry and slot
 
 .. list-table:: Pair table properties
    :header-rows: 1
@@ -233,23 +243,65 @@ or a write of a global risk value, only while none is busy.
    * - ``c_global_at_limit_pulse``
      - the global risk values change only in the cycle after the limit
        pulse, the bucket table's own, and then take what the shadow held
+   * - ``c_entry_stage_read``
+     - a stage read of the watched entry returns, in the fan-out, estimator
+       and pair FSM tables, the fields of the model's active entry for that
+       table: ``BASKET``, ``SLOT_B`` and ``SLOT_C``; ``BASKET``, ``BETA`` and
+       ``BETA_C``; ``BASKET``, ``SIZE``, ``BETA_NEG`` and ``BETA_C_NEG``
+   * - ``c_entry_sw_read``
+     - a software read of the watched entry returns those fields as the
+       register description gives them, in both windows and both banks
+   * - ``c_limit_stage_read``
+     - a read of the watched slot on any of the three limit ports returns
+       the model's active limit
+   * - ``c_limit_sw_read``
+     - a software read of the watched slot's limit returns the model's
+       shadow or active value
+
+The model behind the last four sits in ``ut_cfg_entry_props``. It follows
+one entry and one slot from software's writes alone: a shadow write merges
+its field into the shadow, or into a copy of the active entry when the
+entry is not pending, and each table's flip makes the shadow that table's
+active entry. Because the model switches a table's entry whole, a read that
+returned a basket field of one epoch and a pair field of another, or leg c's
+limit from another epoch than legs a and b, fails.
 
 Together these give the epoch rule of the configuration unit at the tables:
 a stage that reads an entry between two of its pulses reads the same bank,
-and software only ever writes the other one. The global risk values, which
+software only ever writes the other one, and the bank holds the whole entry
+of one commit, basket fields included. The global risk values, which
 the pair FSM samples a cycle after the limit and bucket reads, switch in
 step with the bucket table. The lemmas are ``h_banks`` (a
 table whose pulse has passed holds the switched selects of one still
-waiting) and ``h_idle_in_commit``, plus ``e_access`` on the harness.
+waiting), ``h_idle_in_commit``, ``h_entry_banks`` and ``h_limit_banks``
+(every copy's active bank of the watched entry or slot holds the model's
+active value, its other bank the shadow while pending, and the walks leave
+zeros), plus ``e_access`` and ``e_flight`` on the harness (a write of the
+watched entry in flight carries the model's request and merge, and the
+sequencer stays within its states). The proof is k-induction of depth 3.
 
-The initialisation walk takes 512 cycles, more than a bounded run can
-afford, so the cover run and the planted-bug runs start from the state that
-the walk leaves (walk done, sequencer idle, select and pending vectors
-cleared, no commit busy). The proof itself starts from reset. The cover run
-(depth 16) reaches a completed shadow write, a stage read between two pulses
-of one commit, a bucket select switched by the limit pulse, global risk
-values switched by it, and a commit that the limit pulse ends after risk's
-has come.
+Two abstractions keep the proof within its time limit. The RAM wrappers are
+replaced by stand-ins (``ut_ram_1r1w_watch.sv``, ``ut_ram_1p_watch.sv``) that
+keep only two words, which the harness pins to the two banks of the watched
+entry or slot, and return free data for every other address. No property
+depends on another entry's data, and the select, pending and port
+properties do not depend on data at all, so the stand-ins only add
+behaviour. The script also deletes the multipliers of the shadow-write
+sequencer and leaves their products free, because no property reads
+``THETA2``, ``QTY_B`` or ``QTY_C``. The unit testbenches run the real
+wrappers and multipliers with the same properties bound in.
+
+The initialisation walks take 512 and 2,048 cycles, more than a bounded run
+can afford, so the cover run (with yices, which reaches the covers several
+times faster than bitwuzla here) and the planted-bug runs start from the state
+that the walks leave (walks done, sequencer idle, select and pending vectors
+cleared, no commit busy, the watched entry and slot zero in every copy).
+The proof itself starts from reset. The cover run (depth 16) reaches a
+completed shadow write, a stage read between two pulses of one commit, a
+bucket select switched by the limit pulse, global risk values switched by
+it, a commit that the limit pulse ends after risk's has come, an estimator
+read of the watched entry as a basket after a commit, and a read of a new
+limit on leg c's port.
 
 Decision log ring
 -----------------
@@ -1148,16 +1200,26 @@ What is not proved
   2, ``RP_BODY`` 1). A change to those signals or encodings needs the
   harness, the testbench and the planted bugs updated, and a planted bug
   whose line is gone fails the target.
-* For the pair tables, the harness assumes what ``ut_cfg`` provides (the
-  access hold while the sequencer is busy, table pulses in stage order). The
-  proof covers the commit sequencer's pulses and busy flag and when the
-  global risk values switch, but not the rest of ``ut_cfg``, the limit
-  table, the read-back of the global risk values, or the stages that raise
-  the pulses as the token passes. The simulator checks the ordering and the
-  hold on the unit tests' traffic only.
-* The select rule and the write address together keep a stage's data for an
-  entry fixed between its pulses. The data read back from the RAM is not
-  itself compared across reads.
+* For the pair and limit tables, the harness assumes what ``ut_cfg``
+  provides (the access hold while the sequencer is busy, table pulses in
+  stage order). The proof covers the commit sequencer's pulses and busy flag
+  and when the global risk values switch, but not the rest of ``ut_cfg``
+  (the address decode of the pair, basket and limit windows among it), the
+  read-back of the global risk values, or the stages that raise the pulses
+  as the token passes. The simulator checks the ordering and the hold on the
+  unit tests' traffic only.
+* The data properties follow a subset of the entry: ``BASKET``, ``SLOT_B``,
+  ``SLOT_C``, ``BETA``, ``BETA_C``, ``SIZE`` and the two signs. ``SLOT_A``,
+  ``K``, the thresholds, the other sizes and ``GEN`` share the same RAM
+  words and selects but are not compared, and the derived ``QTY_B`` and
+  ``QTY_C`` are left to the unit tests, because a multiplier in the model
+  would slow the proof. The comparator and bucket tables are covered by the
+  select properties only.
+* ``e_flight`` names the sequencer's states by their encodings (``S_IDLE``
+  0, ``S_MUL`` 3, ``S_RND`` 4, ``S_WR`` 5) and reads its request and record
+  registers, and the data lemmas read the RAM wrappers' arrays
+  (``g_array.mem_r``). A change to those needs the harness and the property
+  testbench updated.
 * The cover and planted-bug runs of the pair tables start after the walk, so
   a fault that needs the walk itself shows only in the proof.
 * The ring is proved alone. The queues, the build pipeline and the counter

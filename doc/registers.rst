@@ -8,8 +8,9 @@ the block's base.
 
 The address space holds the global registers, the line configuration, the
 drain vectors, the integrity monitor and decision log registers, the
-counters, and four windows onto the banked tables: pair parameters (shadow
-and active) and per-instrument position limits (shadow and active).
+counters, and six windows onto the banked tables: pair parameters, the
+third leg of baskets and per-instrument position limits, each with a shadow
+and an active window.
 
 APB behaviour
 -------------
@@ -30,9 +31,9 @@ is high. ``pprot`` is ignored. ``pstrb`` is ignored on reads.
      - 1
    * - counters
      - 2
-   * - pair window read
+   * - pair or basket window read
      - 5
-   * - pair window write
+   * - pair or basket window write
      - 8
    * - limit window read or write
      - 3
@@ -52,12 +53,12 @@ cycle 10.
 
 A transfer is held with ``pready`` low in these cases:
 
-* an access to the pair windows, the limit windows, the global risk registers
-  or a write to ``COMMIT`` or to a command register (``LK_CMD``, ``FO_CMD``,
+* an access to the pair windows, the basket windows, the limit windows, the
+  global risk registers or a write to ``COMMIT`` or to a command register (``LK_CMD``, ``FO_CMD``,
   ``BK_CMD``, ``POS_CMD``) waits until every unit has finished its
   initialisation walk (``STATUS.INIT_DONE``);
-* an access to the pair windows, the limit windows or the global risk
-  registers, and a write to ``COMMIT``, waits while a commit is in flight
+* an access to the pair windows, the basket windows, the limit windows or the
+  global risk registers, and a write to ``COMMIT``, waits while a commit is in flight
   (``COMMIT_STATUS.BUSY``), that is from the accepted ``COMMIT`` write until
   the commit has passed the risk stage.
 
@@ -794,7 +795,16 @@ of both banks, so every entry starts as a pair.
 ``GEN`` and ``STRUCT`` of the pair window also count a difference in
 ``SLOT_C``, ``BASKET`` or ``BETA_C`` between the shadow and the active
 entry. While ``BASKET`` is clear the decision path ignores ``SLOT_C`` and
-``BETA_C``, and the entry behaves exactly as a pair.
+``BETA_C``, and the entry behaves exactly as a pair. A change to ``SLOT_C``
+or ``BETA_C`` still counts while ``BASKET`` stays clear, so it needs a
+drained pair and makes the pair reseed.
+
+For example, to turn a drained pair into a butterfly on slots 3, 4 and 5,
+software writes ``LEGS`` = 0x0004_0003, ``BETA`` = 0x2000 (2.0),
+``LEG_C`` = 0x0001_0005 and ``BETA_C`` = 0xF000 (-1.0) and then commits.
+With ``SIZE`` = 100 the shadow reads ``QTY_B`` = 200 and ``QTY_C`` =
+0x8000_0064 (100 with ``BETA_C_NEG`` set), and ``STATE`` reads 3 until the
+commit.
 
 Limit window
 ~~~~~~~~~~~~

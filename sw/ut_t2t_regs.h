@@ -184,6 +184,16 @@
 #define UT_PAIR_STATE_PENDING   (1u << 0)
 #define UT_PAIR_STATE_STRUCT    (1u << 1)
 
+/* Basket windows: leg c of pair-table entry p, word offsets inside its block */
+#define UT_BASKET_SHADOW(p)     (0x1A000u + 0x10u * (p))
+#define UT_BASKET_ACTIVE(p)     (0x1B000u + 0x10u * (p))
+#define UT_BASKET_LEG_C         0x0u
+#define UT_BASKET_LEG_C_BASKET  (1u << 16)
+#define UT_BASKET_LEG_C_WORD(slot, basket) (((unsigned)(slot) & 0x3FFu) | ((basket) ? UT_BASKET_LEG_C_BASKET : 0u))
+#define UT_BASKET_BETA_C        0x4u
+#define UT_BASKET_QTY_C         0x8u
+#define UT_BASKET_QTY_C_BETA_C_NEG (1u << 31)
+
 /* Position limits per instrument slot */
 #define UT_LIMIT_SHADOW(s)      (0x18000u + 4u * (s))
 #define UT_LIMIT_ACTIVE(s)      (0x19000u + 4u * (s))

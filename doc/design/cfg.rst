@@ -7,8 +7,9 @@ under an epoch-tagged commit token that travels down the message stream with
 the traffic. It also issues the table commands of the lookup, book and risk
 units, owns the drain requests, the kill strobes and the interrupts,
 programs the integrity monitor and the decision log, and keeps the 64-bit
-statistics counters. The register map is in the Registers section of the
-interface specification.
+statistics counters. A pair-table entry is a pair or, with its third leg
+switched on, a basket, and both kinds share every table and rule below. The
+register map is in the Registers section of the interface specification.
 
 ``ut_cfg`` itself captures each transfer, decodes its address, decides
 errors and holds, and sequences the response. The state sits in submodules,
@@ -56,12 +57,12 @@ vectors are flops, so a commit can switch any set of entries in one cycle.
    * - ``leg_cfg_t``
      - 256 pairs
      - book fan-out
-     - 1R1W, 512 x 21
+     - 1R1W, 512 x 32
      - ``i_leg_commit``
    * - ``est_cfg_t``
      - 256 pairs
      - estimator
-     - 1R1W, 512 x 77
+     - 1R1W, 512 x 94
      - ``i_est_commit``
    * - ``cmp_cfg_t``
      - 256 pairs
@@ -71,7 +72,7 @@ vectors are flops, so a commit can switch any set of entries in one cycle.
    * - ``fsm_cfg_t``
      - 256 pairs
      - estimator, for the pair FSM
-     - 1R1W, 512 x 89
+     - 1R1W, 512 x 115
      - ``i_fsm_commit``
    * - ``bucket_cfg_t``
      - 256 pairs
@@ -80,8 +81,8 @@ vectors are flops, so a commit can switch any set of entries in one cycle.
      - ``i_lim_commit``
    * - ``inst_limit_t``
      - 1,024 slots
-     - estimator, for risk, both legs at once
-     - two 1R1W, 2048 x 32 each
+     - estimator, for risk, all three legs at once
+     - three 1R1W, 2048 x 32 each
      - ``i_lim_commit``
    * - ``risk_global_cfg_t``
      - 1
@@ -102,10 +103,13 @@ limits. They switch on ``i_lim_commit`` as well, so the decision's limits,
 bucket and global values always come from one epoch.
 
 Every stage table is one 1R1W RAM that holds both banks, addressed as
-``{select[entry], entry}``. The limit table has two, written together and
-read with one select vector, one for each leg of a pair (``i_lim_rd_slot[0]``
-is leg a's slot and ``o_lim_rd_data[0]`` its limit). A stage read in cycle t uses the select bit of
-cycle t, and its data comes back in cycle t+1. The stage owns the read port
+``{select[entry], entry}``. The limit table has three, written together and
+read with one select vector, one for each leg (``i_lim_rd_slot[0]`` is leg
+a's slot and ``o_lim_rd_data[0]`` its limit, index 2 is leg c). The
+estimator reads all three in the same cycle, for a pair as for a basket, so
+risk gets every leg's limit in the decision's start cycle. A stage read in
+cycle t uses the select bit of cycle t, and its data comes back in cycle
+t+1. The stage owns the read port
 outright, so a read is served in every cycle. The write port belongs to
 software, and software only ever writes the shadow half ``{!select[entry],
 entry}``. A stage read and a shadow write therefore never touch the same
@@ -114,12 +118,12 @@ RAM returns undefined data for that case.
 
 Software needs to read the tables too, both for register reads and for the
 copy on first write, and it must not take a stage's read cycle. We keep a
-second copy for software: one single-port RAM of 512 x 267 that holds the
+second copy for software: one single-port RAM of 512 x 321 that holds the
 whole pair record (all five pair tables plus the raw thresholds) for both
 banks, and one single-port RAM of 2048 x 32 for the limits. Every shadow
-write goes to every copy. This doubles the pair storage and triples the
-limit storage, which we accept because it keeps the stage path free of
-arbitration.
+write goes to every copy. This doubles the pair storage and makes four
+copies of the limit table, which we accept because it keeps the stage path
+free of arbitration.
 
 The five pair tables have their own select and pending vectors, because they
 switch at different stages. A shadow write to any field of a pair sets the
@@ -136,10 +140,11 @@ sequencer in ``ut_cfg_pair``:
 1. Read the active record from the software copy.
 2. Read the shadow record. The base is the shadow if the pair is pending,
    otherwise the active record, which is the copy on first write. Merge the
-   written field into the base and take ``|beta|``.
-3. Derive ``theta_in2``, ``theta_out2``, ``beta_neg``, ``gen`` and the
-   structural flag, and form ``size`` times each byte of ``|beta|``.
-4. Add the two products, round and saturate ``qty_b``.
+   written field into the base and take ``|beta|`` and ``|beta_c|``.
+3. Derive ``theta_in2``, ``theta_out2``, ``beta_neg``, ``beta_c_neg``,
+   ``gen`` and the structural flag, and form ``size`` times each byte of
+   ``|beta|`` and of ``|beta_c|``.
+4. Add each pair of products, round and saturate ``qty_b`` and ``qty_c``.
 5. Write the record to the shadow half of all five stage tables and the
    software copy, and set the pending bits.
 
@@ -155,18 +160,59 @@ active copy, so the shadow always holds what the next commit makes active
 and needs no pending flag, and ``o_risk_gcfg`` comes straight from the
 active flops.
 
+The two sizes have their own multipliers side by side, so a write still
+takes eight wait states whichever window it goes to.
+
 A shadow read returns the value the entry will have after the next commit:
 the shadow bank if the entry is pending, the active bank otherwise. This is
 what makes a read after a partial write consistent with the copy on first
 write.
 
+Basket window
+~~~~~~~~~~~~~
+
+Leg c's fields are part of the pair entry. ``SLOT_C`` and ``BASKET`` sit in
+``leg_cfg_t``, ``BETA_C`` and ``BASKET`` in ``est_cfg_t``, and the derived
+``QTY_C``, ``BETA_C_NEG`` and ``BASKET`` in ``fsm_cfg_t``, so they live in the
+same RAM words as the pair fields of those tables, behind the same select
+and pending bits. A commit therefore switches the whole entry of a table in
+one cycle, and there is no separate basket table that could switch on its
+own. The ``BASKET`` bit is kept in three tables because three stages read
+it, and every shadow write sets all three copies from the one merged record.
+An assertion checks that they agree whenever the record is written.
+
+``ut_cfg`` decodes the basket window (0x1A000 to 0x1BFFF) next to the pair
+window and hands it to ``ut_cfg_pair`` as the same entry with word numbers
+16 to 18 (``PW_LEG_C``, ``PW_BETA_C``, ``PW_QTY_C``), so a basket access runs
+the same sequencer, with the same wait states, the same first-write copy of
+the whole record and the same ``PENDING`` and ``STRUCT`` flags as a pair
+access. Word 3 of a basket block is unmapped, ``QTY_C`` is read only, and
+the range check of ``K`` applies only to the pair window. The unit passes
+``SLOT_C`` and ``BETA_C`` on unchanged while ``BASKET`` is clear, and the
+reading stages ignore them then.
+
+For example, the butterfly of the register description (``LEGS`` =
+0x0004_0003, ``BETA`` = 0x2000, ``LEG_C`` = 0x0001_0005, ``BETA_C`` =
+0xF000, ``SIZE`` = 100) puts ``qty_b`` = 200, ``qty_c`` = 100 and
+``beta_c_neg`` = 1 into the shadow half of the pair FSM's table, and the
+estimator sees ``BETA_C`` and the FSM sees the sizes from the same commit.
+
+The wider records changed the RAM tiles only where the tile choice of the
+wrappers moved by itself. The five stage tables keep their tile counts
+(128 x 64 register files). The software copy went from 267 to 321 bits, and
+the wrapper now builds it from six 256 x 128 macros instead of ten 256 x 64
+ones. The third limit copy adds 16 register files of 128 x 64. With ``make
+macro-table`` on the netlist of ``make pnr-synth UNIT=ut_cfg`` the unit
+holds 83 macros, 33,162 um2 of outline and 64,636 um2 with the rows' halo,
+of which the three limit copies take 48 macros and 29,527 um2.
+
 Reseed generation
 ~~~~~~~~~~~~~~~~~
 
 The estimator clears a pair's leg state when the pair's ``gen`` changes. The
-shadow's ``gen`` is the active ``gen`` plus one when the shadow's enable, either
-leg or β differs from the active entry, and equal to the active ``gen``
-otherwise. It is recomputed on every write, so writing a leg and then writing
+shadow's ``gen`` is the active ``gen`` plus one when the shadow's enable, any
+leg, ``BASKET``, β or β_c differs from the active entry, and equal to the
+active ``gen`` otherwise. It is recomputed on every write, so writing a leg and then writing
 the old value back leaves ``gen`` unchanged and no reseed happens. Changes to
 k, the thresholds, the warm-up length or the seed variance keep ``gen``, so μ
 and v carry over. ``gen`` is eight bits and wraps, and since it only has to
@@ -177,8 +223,8 @@ Commit
 
 Software writes the shadows and then writes ``COMMIT`` with an epoch number.
 In the cycle the write is decoded we check every pair for a pending
-structural change (a leg or β differs from the active entry, flagged per pair
-in a flop vector when the shadow was written) on a pair that is not drained
+structural change (a leg, ``BASKET``, β or β_c differs from the active
+entry, flagged per pair in a flop vector when the shadow was written) on a pair that is not drained
 (``i_drained``). If there is one, the commit is refused: status, interrupt
 and counter record it and nothing else changes. The pending shadows stay as
 written, so software can drain the pair and commit again.
@@ -217,8 +263,8 @@ counted. A unit testbench can send the pulses in another order, and the
 commit still ends only when all six have come, while each pulse switches its
 own tables at once.
 
-From the accepted write until the commit ends, every access to the pair and
-limit windows and the global risk registers, and any further ``COMMIT``
+From the accepted write until the commit ends, every access to the pair,
+basket and limit windows and the global risk registers, and any further ``COMMIT``
 write, waits with ``pready`` low. That is what keeps each stage's pending
 vector unchanged between the accept and that stage's pulse, so every stage
 switches exactly the entries that the commit carried. A commit pulse that
@@ -357,6 +403,8 @@ When requests meet
      - outcome
    * - stage read and shadow write of the same entry in one cycle
      - different RAM addresses, the read gets the active entry
+   * - limit reads of legs a, b and c in one cycle, some on one slot
+     - three copies, one select vector, all three see the same epoch
    * - stage read in the cycle of that table's commit pulse
      - the read gets the old bank, reads from the next cycle get the new one
    * - shadow write and a commit pulse
@@ -484,16 +532,22 @@ path), with the limit reads from ``i_lim_rd_slot`` at +153.7 ps, and printed
 On c5fea1a, where ``i_lim_commit`` also switches the global risk values, the
 same run met the clock with 59.6 ps to spare (estimate, the ``|beta|``
 product path again), with ``i_lim_commit`` into the limit table's pending
-flags at +70.8 ps, and printed ``inout: PASS``.
+flags at +70.8 ps, and printed ``inout: PASS``. On 848b0ae, with the basket
+window and the third limit port, it met the clock with 8.8 ps to spare
+(estimate, 70,074 cells, 42,310.5 um2), the latest path being the
+``|beta_c|`` byte product beside the ``|beta|`` one, and again printed
+``inout: PASS``. The runs at 2,500 ps in the table above have not been
+repeated on the basket version.
 
 Verification
 ------------
 
 ``make unit-cfg`` runs the unit testbench (``dv/unit/cfg``) against a
 register model written from the register map and this page. The testbench
-drives the arbiter's ack and the six stage pulses itself and reads all seven
-stage read ports (both limit ports among them) with random indices in every
-cycle, comparing each read with the model's bank for that table. It covers
+drives the arbiter's ack and the six stage pulses itself and reads all eight
+stage read ports (the three limit ports among them) with random indices in
+every cycle, comparing each read with the model's bank for that table,
+basket fields included. It covers
 reads and writes of every register kind, every ``pslverr`` case, the wait
 states, banking with copy on first write, the derived values (including β =
 -8 and saturation of ``qty_b``), ``gen`` wrap, commit flow, a commit whose
@@ -509,6 +563,23 @@ refusals, back-to-back transfers, stray stage pulses (with the assertion
 that flags them switched off), reset with an access in the first cycle after
 it, and reset in the middle of a commit with counter and interrupt events
 running. The unit starts from a random two-state state.
+
+For the basket window the testbench writes and reads both windows of
+random entries in both banks, in the banking, commit-flow and random tests,
+and runs these directed tests: ``QTY_C`` over ten values of ``BETA_C`` and
+six sizes (β_c = -8 and saturation among them) and the butterfly of the
+register description checked against its stated values; ``GEN`` and
+``STRUCT`` for ``BASKET``, ``SLOT_C`` and ``BETA_C`` each on its own and put
+back; the first-write copy from either window into the other; a commit
+refused for each of the three fields on an undrained pair, with a pair
+field and a limit written beside it and nothing applied, then the same
+change accepted once the pair is drained; the commit switching each table's
+basket fields together with its pair fields at that table's pulse, read
+between every pair of pulses; the three limit ports on distinct slots, on
+one slot and across a commit; and reset clearing both banks of entries
+that were baskets. A check at the end fails the run unless leg c's limit
+port read a value that differed from both other ports' more than 100
+times.
 
 For the monitor and log registers the testbench drives the cause, the
 timestamp and the fill as free stimulus that changes while transfers run,
@@ -527,15 +598,20 @@ the model's counts to match, and reads them under traffic 30 times.
 
 ``make unit-cfg_props`` runs the same tests with the pair tables' bank
 select properties bound in, among them that the global risk values change
-only at the limit pulse and then to what the shadow held, and ``make
-formal`` proves them with the commit sequencer driving the tables
-(*Formal proofs*).
+only at the limit pulse and then to what the shadow held, and with the data
+properties of ``ut_cfg_entry_props`` bound on entries 3, 4 and 5 and slots
+7, 1 and 12. ``make formal`` proves both with the commit sequencer driving
+the tables, on any one entry and slot (*Formal proofs*).
 
 Known weaknesses
 ----------------
 
-* The software copies double the pair storage, and with the second stage
-  copy the limit storage is three times the table.
+* The software copies double the pair storage, and with the three stage
+  copies the limit storage is four times the table. Each limit copy uses
+  half of every 128 x 64 register file it sits in.
+* A change to ``SLOT_C`` or ``BETA_C`` is structural and moves ``GEN`` even
+  while ``BASKET`` stays clear, as the register description states, so it
+  needs a drained pair although the decision path ignores both fields then.
 * A pair write takes eight wait states, and software that rewrites many
   pairs between commits is bounded by that, not by the stage path.
 * A stage commit pulse that is never sent leaves the commit in flight and

@@ -1,10 +1,11 @@
-// Formal harness of the banked pair tables at production size, flipped by
-// the commit sequencer itself. The environment issues COMMIT writes and
-// table accesses as ut_cfg does: a COMMIT write comes only while no access
-// is in flight and no commit is busy, and an access only while no commit is
-// busy. The pair tables' pulses come in pipeline order, where two may come
-// in one cycle, and risk's pulse comes at any time. Global risk value
-// writes come as software accesses do.
+// Formal harness of the banked pair and limit tables at production size,
+// flipped by the commit sequencer itself. The environment issues COMMIT
+// writes and table accesses as ut_cfg does: a COMMIT write comes only while
+// no access is in flight and no commit is busy, and an access only while no
+// commit is busy. The pair tables' pulses come in pipeline order, where two
+// may come in one cycle, and risk's pulse comes at any time. Global risk
+// value writes come as software accesses do. One pair entry and one limit
+// slot, free but fixed, are followed down to their data.
 module ut_cfg_pair_formal
   import ut_pkg::*;
   import ut_reg_pkg::*;
@@ -35,7 +36,20 @@ module ut_cfg_pair_formal
     input logic              i_sw_active,
     input pair_t             i_sw_pair,
     input pair_word_t        i_sw_word,
-    input logic       [31:0] i_sw_wdata
+    input logic       [31:0] i_sw_wdata,
+
+    // Free limit table accesses and stage reads
+    input logic                       i_lim_sw_valid,
+    input logic                       i_lim_sw_write,
+    input logic                       i_lim_sw_active,
+    input slot_t                      i_lim_sw_slot,
+    input inst_limit_t                i_lim_sw_wdata,
+    input logic                       i_lim_rd_en,
+    input slot_t       [NUM_LEGS-1:0] i_lim_rd_slot,
+
+    // Entry and slot under watch, fixed after the first cycle
+    input pair_t i_watch_pair,
+    input slot_t i_watch_slot
 );
 
   localparam int unsigned TABLES = 5;
@@ -103,7 +117,11 @@ module ut_cfg_pair_formal
   );
 
   assign out_r = {
-    u_commit.out_lim_r, u_commit.out_fsm_r, u_commit.out_cmp_r, u_commit.out_est_r, u_commit.out_leg_r
+    u_commit.out_lim_r,
+    u_commit.out_fsm_r,
+    u_commit.out_cmp_r,
+    u_commit.out_est_r,
+    u_commit.out_leg_r
   };
 
   // Software access in flight
@@ -132,28 +150,74 @@ module ut_cfg_pair_formal
     end
   end
 
+  // Limit access in flight, and the watched entry and slot of the cycle
+  // before
+  logic lim_busy_r;
+  logic lim_init_done;
+  pair_t watch_pair_q_r;
+  slot_t watch_slot_q_r;
+  leg_cfg_t [1:0] leg_mem;
+  est_cfg_t [1:0] est_mem;
+  fsm_cfg_t [1:0] fsm_mem;
+  pair_rec_t [1:0] soft_mem;
+  inst_limit_t [NUM_LEGS:0][1:0] lim_mem;
+
+  always_ff @(posedge i_clk) begin
+    lim_busy_r <= i_rst_n && i_lim_sw_valid;
+    watch_pair_q_r <= i_watch_pair;
+    watch_slot_q_r <= i_watch_slot;
+  end
+
   always_comb begin
 `ifdef AFTER_INIT
-    // Start from the state that the walk leaves, because the walk alone
-    // takes more cycles than a bounded run can afford
+    // Start from the state that the walks leave, because the walks alone
+    // take more cycles than a bounded run can afford
     if (first_r) begin
       assume (i_rst_n && u_dut.init_done_r && (u_dut.state_r == 3'd0) && !u_dut.done_r);
       assume ((u_dut.sel_r == '0) && (u_dut.pend_r == '0) && (u_dut.struct_r == '0));
       assume (!commit_busy && !u_commit.commit_req_r && !busy_r && !u_props.running_r);
+      assume (u_limit.init_done_r && (u_limit.sel_r == '0) && (u_limit.pend_r == '0) && !lim_busy_r);
+      assume ((u_entry.act_r == '0) && (u_entry.shd_r == '0) && (u_entry.pend_r == '0));
+      assume ((u_entry.lim_act_r == '0) && (u_entry.lim_shd_r == '0) && !u_entry.lim_pend_r);
+      assume ((leg_mem == '0) && (est_mem == '0) && (fsm_mem == '0) && (soft_mem == '0));
+      assume (lim_mem == '0);
+      assume ((u_entry.read_q_r == '0) && (u_entry.lim_read_q_r == '0) && !u_entry.lim_read_r);
+      assume (!u_limit.done_r);
     end
 `else
     if (first_r) begin
       assume (!i_rst_n);
     end
 `endif
+    if (!first_r) begin
+      assume ((i_watch_pair == watch_pair_q_r) && (i_watch_slot == watch_slot_q_r));
+    end
+    for (int b = 0; b < 2; b++) begin
+      assume (u_dut.u_leg_ram.watch_addr_r[b] == {1'(b), i_watch_pair});
+      assume (u_dut.u_est_ram.watch_addr_r[b] == {1'(b), i_watch_pair});
+      assume (u_dut.u_cmp_ram.watch_addr_r[b] == {1'(b), i_watch_pair});
+      assume (u_dut.u_fsm_ram.watch_addr_r[b] == {1'(b), i_watch_pair});
+      assume (u_dut.u_bkt_ram.watch_addr_r[b] == {1'(b), i_watch_pair});
+      assume (u_dut.u_soft_ram.watch_addr_r[b] == {1'(b), i_watch_pair});
+      assume (u_limit.g_stage[0].u_stage_ram.watch_addr_r[b] == {1'(b), i_watch_slot});
+      assume (u_limit.g_stage[1].u_stage_ram.watch_addr_r[b] == {1'(b), i_watch_slot});
+      assume (u_limit.g_stage[2].u_stage_ram.watch_addr_r[b] == {1'(b), i_watch_slot});
+      assume (u_limit.u_soft_ram.watch_addr_r[b] == {1'(b), i_watch_slot});
+    end
     if (!i_rst_n) begin
       assume (!i_sw_valid && !i_commit_write && !i_risk_write && (i_rd_en == '0));
+      assume (!i_lim_sw_valid && !i_lim_rd_en);
     end
     assume (!(i_risk_write && (commit_busy || i_commit_write)));
     assume (pulse_early == '0);
-    assume (!(i_commit_write && (commit_busy || (busy_r && !sw_done) || i_sw_valid || !init_done)));
-    assume (!(i_sw_valid && ((busy_r && !sw_done) || !init_done || commit_busy)));
+    assume (!(i_commit_write && (commit_busy || (busy_r && !sw_done) || i_sw_valid || !init_done ||
+                                 !lim_init_done || i_lim_sw_valid)));
+    assume (!(i_sw_valid && ((busy_r && !sw_done) || !init_done || commit_busy || i_lim_sw_valid ||
+                             lim_busy_r)));
+    assume (!(i_lim_sw_valid && ((busy_r && !sw_done) || !lim_init_done || commit_busy ||
+                                 lim_busy_r)));
     assume (!((i_rd_en != '0) && !init_done));
+    assume (!(i_lim_rd_en && !lim_init_done));
   end
 
   // Unit under proof
@@ -229,10 +293,183 @@ module ut_cfg_pair_formal
       .i_gcfg_shadow(u_commit.risk_shadow_r)
   );
 
+  // Limit table, flipped with the bucket table
+  inst_limit_t [NUM_LEGS-1:0] lim_data;
+  logic lim_sw_done;
+  inst_limit_t lim_sw_rdata;
+
+  ut_cfg_limit u_limit (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_rd_en    (i_lim_rd_en),
+      .i_rd_slot  (i_lim_rd_slot),
+      .o_rd_data  (lim_data),
+      .i_flip     (flip[4]),
+      .i_sw_valid (i_lim_sw_valid),
+      .i_sw_write (i_lim_sw_write),
+      .i_sw_active(i_lim_sw_active),
+      .i_sw_slot  (i_lim_sw_slot),
+      .i_sw_wdata (i_lim_sw_wdata),
+      .o_sw_done  (lim_sw_done),
+      .o_sw_rdata (lim_sw_rdata),
+      .o_init_done(lim_init_done)
+  );
+
+  // The watched entry and slot in both banks of every copy. The RAM
+  // stand-ins keep word b at the address of bank b.
+  always_comb begin
+    leg_mem = u_dut.u_leg_ram.word_r;
+    est_mem = u_dut.u_est_ram.word_r;
+    fsm_mem = u_dut.u_fsm_ram.word_r;
+    soft_mem = u_dut.u_soft_ram.word_r;
+    lim_mem[0] = u_limit.g_stage[0].u_stage_ram.word_r;
+    lim_mem[1] = u_limit.g_stage[1].u_stage_ram.word_r;
+    lim_mem[2] = u_limit.g_stage[2].u_stage_ram.word_r;
+    lim_mem[3] = u_limit.u_soft_ram.word_r;
+  end
+
+  // Data of the watched entry and slot (S_WR is 5)
+  ut_cfg_entry_props u_entry (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_pair(i_watch_pair),
+      .i_slot(i_watch_slot),
+      .i_sw_valid(i_sw_valid),
+      .i_sw_write(i_sw_write),
+      .i_sw_active(i_sw_active),
+      .i_sw_pair(i_sw_pair),
+      .i_sw_word(i_sw_word),
+      .i_sw_wdata(i_sw_wdata),
+      .i_sw_done(sw_done),
+      .i_sw_rdata(sw_rdata),
+      .i_land(u_dut.state_r == 3'd5),
+      .i_flip(flip),
+      .i_sel({
+        u_dut.sel_r[4][i_watch_pair],
+        u_dut.sel_r[3][i_watch_pair],
+        u_dut.sel_r[2][i_watch_pair],
+        u_dut.sel_r[1][i_watch_pair],
+        u_dut.sel_r[0][i_watch_pair]
+      }),
+      .i_pend({
+        u_dut.pend_r[4][i_watch_pair],
+        u_dut.pend_r[3][i_watch_pair],
+        u_dut.pend_r[2][i_watch_pair],
+        u_dut.pend_r[1][i_watch_pair],
+        u_dut.pend_r[0][i_watch_pair]
+      }),
+      .i_init_done(init_done),
+      .i_walk(u_dut.walk_r),
+      .i_rd_en(i_rd_en),
+      .i_rd_pair(i_rd_pair),
+      .i_leg_data(leg_data),
+      .i_est_data(est_data),
+      .i_fsm_data(fsm_data),
+      .i_leg_mem(leg_mem),
+      .i_est_mem(est_mem),
+      .i_fsm_mem(fsm_mem),
+      .i_soft_mem(soft_mem),
+      .i_lim_sw_valid(i_lim_sw_valid),
+      .i_lim_sw_write(i_lim_sw_write),
+      .i_lim_sw_active(i_lim_sw_active),
+      .i_lim_sw_slot(i_lim_sw_slot),
+      .i_lim_sw_wdata(i_lim_sw_wdata),
+      .i_lim_sw_done(lim_sw_done),
+      .i_lim_sw_rdata(lim_sw_rdata),
+      .i_lim_flip(flip[4]),
+      .i_lim_sel(u_limit.sel_r[i_watch_slot]),
+      .i_lim_pend(u_limit.pend_r[i_watch_slot]),
+      .i_lim_init_done(lim_init_done),
+      .i_lim_walk(u_limit.walk_r),
+      .i_lim_rd_en(i_lim_rd_en),
+      .i_lim_rd_slot(i_lim_rd_slot),
+      .i_lim_rd_data(lim_data),
+      .i_lim_mem(lim_mem)
+  );
+
   // Lemma on the environment: an access in flight keeps the sequencer busy
+  // until its done, which comes with the sequencer back in S_IDLE, and the
+  // sequencer stays within its six states
   e_access :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !((busy_r && !init_done) || (!busy_r && (u_dut.state_r != 3'd0))));
+      !((busy_r && !init_done) || (busy_r != ((u_dut.state_r != 3'd0) || u_dut.done_r)) ||
+        (u_dut.done_r && (u_dut.state_r != 3'd0)) || (u_dut.state_r > 3'd5)));
+
+  // Lemmas on the watched entry's access in flight: the unit works on the
+  // request the model captured until its done, the software copy's reads
+  // bring the model's active and shadow entries, only a write gets past
+  // S_SHD, and its record holds the model's merge, with the signs derived
+  // from S_RND on (S_MUL 3, S_RND 4, S_WR 5)
+  typedef struct packed {
+    logic basket;
+    slot_t slot_b;
+    slot_t slot_c;
+    logic [BETA_W-1:0] beta;
+    logic [BETA_W-1:0] beta_c;
+    qty_t size;
+  } entry_fields_t;
+
+  function automatic logic entry_match(pair_rec_t rec, entry_fields_t entry);
+    return (rec.leg.basket == entry.basket) && (rec.leg.slot_b == entry.slot_b) &&
+        (rec.leg.slot_c == entry.slot_c) && (rec.est.basket == entry.basket) &&
+        (rec.est.beta == entry.beta) && (rec.est.beta_c == entry.beta_c) &&
+        (rec.fsm.basket == entry.basket) && (rec.fsm.qty_a == entry.size) &&
+        (rec.fsm.beta_neg == entry.beta[BETA_W-1]) &&
+        (rec.fsm.beta_c_neg == entry.beta_c[BETA_W-1]);
+  endfunction
+
+  logic watched;
+  logic flight;
+  logic flight_ok;
+
+  assign watched = (u_dut.state_r != 3'd0) && (u_dut.req_pair_r == i_watch_pair);
+  assign flight  = watched && u_dut.req_write_r;
+
+  always_comb begin
+    flight_ok = 1'b1;
+    if ((u_dut.state_r != 3'd0) || u_dut.done_r) begin
+      flight_ok = (u_dut.req_write_r == u_entry.req_write_r) &&
+                  (u_dut.req_active_r == u_entry.req_active_r) &&
+                  (u_dut.req_pair_r == u_entry.req_pair_r) &&
+                  (u_dut.req_word_r == u_entry.req_word_r) &&
+                  (u_dut.req_wdata_r == u_entry.req_wdata_r);
+    end
+    if ((u_dut.state_r >= 3'd3) && !u_dut.req_write_r) flight_ok = 1'b0;
+
+    // Reads of the software copy on the way (S_ACT 1, S_SHD 2)
+    if (watched && (u_dut.state_r == 3'd1) && !entry_match(
+            u_dut.soft_rdata, entry_fields_t'(u_entry.act_r[0])
+        )) begin
+      flight_ok = 1'b0;
+    end
+    if (watched && (u_dut.state_r == 3'd2)) begin
+      if (!entry_match(u_dut.act_r, entry_fields_t'(u_entry.act_r[0]))) flight_ok = 1'b0;
+      if (u_entry.pend_r[0] && !entry_match(u_dut.soft_rdata, entry_fields_t'(u_entry.shd_r))) begin
+        flight_ok = 1'b0;
+      end
+    end
+    if (flight && (u_dut.state_r >= 3'd3)) begin
+      if ((u_dut.rec_r.leg.basket != u_entry.merged.basket) ||
+          (u_dut.rec_r.leg.slot_b != u_entry.merged.slot_b) ||
+          (u_dut.rec_r.leg.slot_c != u_entry.merged.slot_c) ||
+          (u_dut.rec_r.est.basket != u_entry.merged.basket) ||
+          (u_dut.rec_r.est.beta != u_entry.merged.beta) ||
+          (u_dut.rec_r.est.beta_c != u_entry.merged.beta_c) ||
+          (u_dut.rec_r.fsm.basket != u_entry.merged.basket) ||
+          (u_dut.rec_r.fsm.qty_a != u_entry.merged.size)) begin
+        flight_ok = 1'b0;
+      end
+    end
+    if (flight && (u_dut.state_r >= 3'd4)) begin
+      if ((u_dut.rec_r.fsm.beta_neg != u_entry.merged.beta[BETA_W-1]) ||
+          (u_dut.rec_r.fsm.beta_c_neg != u_entry.merged.beta_c[BETA_W-1])) begin
+        flight_ok = 1'b0;
+      end
+    end
+  end
+
+  e_flight :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) flight_ok);
 
 `ifdef COVER
   // Reachability: a written entry switched by a whole commit, with stage
@@ -253,6 +490,17 @@ module ut_cfg_pair_formal
   c_global_switched :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
       u_props.running_r && u_props.flip_q_r[4] && (risk_gcfg != u_props.gcfg_q_r));
+
+  // The watched entry read as a basket by the estimator, and the watched
+  // slot's new limit read on leg c's port, each after a commit switched it
+  // (both start as zero)
+  c_basket_switched :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      u_entry.read_q_r[1] && u_entry.expect_q_r[1].basket);
+
+  c_limit_c_switched :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      u_entry.lim_read_q_r[2] && (u_entry.lim_expect_q_r != '0));
 
   // A commit that risk's pulse does not end, because the limit pulse is
   // still to come

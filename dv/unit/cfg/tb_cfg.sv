@@ -1275,6 +1275,20 @@ module tb_cfg;
     read_basket_all(6);
     commit(16'h0421);
     read_basket_all(6);
+    // The butterfly of the register description's example
+    wr(pair_addr(7, 1), 32'h0004_0003);
+    wr(pair_addr(7, 2), 32'h2000);
+    wr(basket_addr(7, 0), 32'h0001_0005);
+    wr(basket_addr(7, 1), 32'hF000);
+    wr(pair_addr(7, 5), 100);
+    rd_value(pair_addr(7, 13), data);
+    check(data == 200, "butterfly QTY_B");
+    rd_value(basket_addr(7, 2), data);
+    check(data == 32'h8000_0064, "butterfly QTY_C");
+    rd_value(pair_addr(7, 14), data);
+    check(data == 3, "butterfly STATE");
+    commit(16'h0422);
+    read_basket_all(7);
   endtask
 
   // The first write after a commit copies the whole entry, basket fields

@@ -12,6 +12,7 @@
 ../../../rtl/cfg/ut_cfg_mon.sv
 ../../../rtl/cfg/ut_cfg.sv
 ../../../formal/cfg/ut_cfg_pair_props.sv
+../../../formal/cfg/ut_cfg_entry_props.sv
 ../cfg/cfg_model.sv
 ../cfg/tb_cfg.sv
 tb_cfg_props.sv
