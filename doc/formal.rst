@@ -769,18 +769,18 @@ Results
      - 40
    * - ``cfg_prove``
      - smtbmc bitwuzla, k-induction
-     - 256 pairs
-     - 4
+     - 256 pairs, 1,024 slots
+     - 3
      - proved, unbounded
-     - 23.8
-     - 25
+     - 90.1
+     - 92
    * - ``cfg_cover``
-     - smtbmc bitwuzla, cover
-     - 256 pairs
+     - smtbmc yices, cover
+     - 256 pairs, 1,024 slots
      - 16
      - every cover reached
-     - 25.9
-     - 25
+     - 44.0
+     - 36
    * - ``ring_prove``
      - smtbmc bitwuzla, k-induction
      - 256 records
@@ -858,13 +858,21 @@ Results
      - every cover reached
      - 13.0
      - 16
-   * - planted bugs, arbiter and pair tables
+   * - planted bugs, arbiter
      - smtbmc bitwuzla, bounded
-     - small, 256 pairs
-     - 14, 12
-     - all six caught
-     - 7.0 to 92.3 each
+     - small
+     - 14
+     - all three caught
+     - 7.0 to 92.3 each, a range taken together with the pair tables'
+       runs before the basket window
      - not recorded
+   * - planted bugs, pair and limit tables
+     - smtbmc bitwuzla, bounded
+     - 256 pairs, 1,024 slots
+     - 12
+     - all four caught
+     - 35.0 to 102.4 each
+     - 27 to 84 each
    * - planted bugs, ring
      - smtbmc bitwuzla, bounded
      - 256 records
@@ -914,7 +922,13 @@ its base case and its induction step as two processes, so its CPU time can
 exceed its wall time. The new runs stay well within the 240-second limit of
 a run, the longest being ``tags_log_prove`` at 48 s.
 An earlier run of the arbiter and pair-table proofs alone on a quiet machine
-took 91 seconds, with 5.4 to 42.2 seconds a proof. ``make formal-large``
+took 91 seconds, with 5.4 to 42.2 seconds a proof. The configuration unit's
+rows (``cfg_prove``, ``cfg_cover`` and its four planted bugs) are newer:
+they come from ``formal/run_proofs.py --jobs 1 --only NAME`` on the basket
+version, one run at a time but with one other proof job on the loaded
+machine, and the whole target has not been run again since. They use less
+than half of the 240-second limit, with ``mutant_select_flips_on_struct_clear``
+the longest at 102.4 s. ``make formal-large``
 proves the arbiter at the large sizes in 109 seconds (quiet machine).
 
 Simulation runs
