@@ -6,8 +6,9 @@ tagged message fields, the arbiter merges them into one in-order message
 stream, and the stream drives the instrument lookup and the book. The book
 fans each price update out to the pairs that use the instrument, the
 estimator updates each pair's spread statistics and the comparators decide
-whether a pair should enter or exit. The pair FSM turns that into a two-leg
-decision, risk checks it, and the order builder sends it to the session
+whether a pair should enter or exit. A pair-table entry is a pair of two
+legs or a basket of three. The pair FSM turns a signal into a decision on
+every leg of the entry, risk checks it, and the order builder sends it to the session
 engine. The configuration unit owns every table that a decision reads and
 everything software sees. Beside the path, the integrity monitor watches a
 timestamped event from every stage of it and trips the kill switch when a
@@ -144,7 +145,7 @@ ready travels back through a unit in the cycle it is asked for.
    * - pair, limit and bucket tables
      - the estimator
      - read one cycle before the signal leaves, from the estimator's own
-       pipeline register of the pair and both legs' slots (``pupd_t``
+       pipeline register of the pair and every leg's slot (``pupd_t``
        carries them from the book's leg read). The data reach the FSM with
        the signal, and the FSM hands the limits and the bucket values to
        risk inside the decision (``risk_cfg_t``), together with the global
@@ -238,6 +239,73 @@ A commit can hold the message stream one cycle in the arbiter's skid (see
 *Feed arbiter*, Commit insertion), which adds one cycle to the first step and
 uses the budget's spare cycle, so the worst case becomes 20. The measured
 figures are in the README, from ``make test-top``.
+
+Throughput
+~~~~~~~~~~
+
+A BBO message takes 8 cycles of the feed at line rate, so the groups that
+one message decides must fit in 8 cycles of risk and 8 beats of the order
+port. A pair's group takes 2 risk cycles and 2 beats, and a basket's 3 and 3,
+so a message with ``p`` pair groups and ``b`` basket groups needs
+``2p + 3b`` of each. The mixes that fit are those with ``2p + 3b`` at most 8:
+up to four pairs, two pairs and a basket (7), a pair and two baskets (8), and
+two baskets (6). Within them every message's first group keeps the budget
+above at line rate (see the table below for the one case that costs lane 0
+a cycle).
+
+A message with more (three baskets or three pairs and a basket, 9; two pairs
+and two baskets, 10; a pair and three baskets, 11; four baskets, 12) leaves
+the excess ``2p + 3b - 8`` to the next message. A message's groups reach
+risk from its first decision on, in its own cycle ``s`` = 12 to 15 (lane 0
+to 3 deciding first), and keep risk, and a few cycles later the port, busy up to
+its cycle ``s + 2p + 3b``, which is cycle ``s - 8 + 2p + 3b`` of the next
+message. A message with ``k`` groups has its first decision at cycle
+``16 - k`` at the latest. The next message's first group reaches risk in its
+own cycle 12 (lane 0) to 15 (lane 3) and waits until risk is free, so its
+first beat comes at cycle ``s - 4 + 2p + 3b`` or at its own time, whichever
+is later. The table gives the latest first beat of the next message's first
+group with the port ready and no other backlog.
+
+.. list-table::
+   :header-rows: 1
+
+   * - groups of the message before
+     - beats and risk cycles
+     - first beat of the next message's first group
+   * - a pair and two baskets, first decision on lane 1
+     - 8
+     - 17 (lane 0), 19 (lane 3)
+   * - any other mix that fits
+     - 8 or fewer
+     - 16 (lane 0), 19 (lane 3), as without the message before
+   * - three pairs and a basket
+     - 9
+     - 17 (lane 0), 19 (lane 3)
+   * - three baskets (first decision in cycle 13 at the latest)
+     - 9
+     - 18 (lane 0), 19 (lane 3)
+   * - two pairs and two baskets
+     - 10
+     - 18 (lane 0), 19 (lane 3)
+   * - a pair and three baskets
+     - 11
+     - 19
+   * - four baskets
+     - 12
+     - 20
+
+A single message beyond 8 beats therefore delays the next message's first
+group by at most 4 cycles (lane 0) and never past cycle 20. Messages beyond
+8 beats in a row add up: the backlog grows by ``2p + 3b - 8`` a message and
+shrinks by ``8 - 2p - 3b`` a message that fits. Two four-basket messages in
+a row put the third message's first group at cycle 24, and a run of them
+fills risk's and the builder's queues until decisions are refused
+(``REJ_RISK_QUEUE``, ``REJ_BUILD_QUEUE``). Groups after a message's first
+are not held to the target, and their latency is reported apart from it.
+These figures are worked out from the cycle counts of risk and the builder.
+The top-level test ``latency_mixed`` (``make test-top``) runs messages of 2
+to 12 beats, among them a four-basket message right before one that fires a
+pair, and holds every first group to the 20-cycle target.
 
 Unit documents
 --------------

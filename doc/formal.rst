@@ -8,8 +8,9 @@ commit pulse and that every stage read of them sees one whole entry of one
 epoch, that
 the decision log ring sends every record whole and in order and loses one
 only by a counted overwrite of the oldest waiting record, that the order
-builder keeps the beats of each group in order, ends every burst with a last
-beat and names the pairs of a good burst at its take, that the builder and
+builder sends the two or three beats of each group in leg order, ends every
+burst with a last beat, cuts a burst under kill and names the pairs of a
+good burst at its take, that the builder and
 the log hold a message tag exactly while one of their decisions or outcomes
 carries it, and that the book's tag allocator hands out the first tag that
 was free. These are the kind of property that simulation misses most
@@ -384,18 +385,28 @@ Order builder bursts
 (``QUEUE_DEPTH`` 4, ``QUEUE_RESERVE`` 1, ``RESULT_DEPTH`` 2) and four pairs
 (``UT_NUM_PAIRS``). The harness sends free decisions, frame ends and commit
 tokens, a free kill and a free ``i_ord_ready``, and can reset the builder in
-any cycle after the first. The properties read the order port, the pairs of
-a good burst (``o_sent_valid``, ``o_sent_pairs``) and the burst state
-(``state_r``, ``flush_r``, the held beat ``hold_r``, ``burst_frame_r``, the
-pairs of the open burst ``open_pairs_r`` and the flag of a good burst waiting
-for its take ``sent_wait_r``), and the harness reads the decision queue.
+any cycle after the first. A decision's ``basket`` flag is free, so pairs
+and baskets mix in any order. The properties read the order port, the kill
+input, the pairs of a good burst (``o_sent_valid``, ``o_sent_pairs``) and
+the burst state (``state_r``, ``flush_r``, the held beat ``hold_r``, a
+basket's leg b ``leg_b_r``, ``burst_frame_r``, the pairs of the open burst
+``open_pairs_r`` and the flag of a good burst waiting for its take
+``sent_wait_r``), and the harness reads the decision queue. The record
+carries no leg count, so the harness makes a decision a basket exactly when
+bit 0 of its order ID is set, and the properties read a group's leg count
+from the order ID of its leg-a beat (``BASKET_FROM_ID``). Order IDs are
+free, so every sequence of pairs and baskets is still covered. In the
+simulator, where the testbenches choose order IDs freely, ``ut_burst_props``
+takes the count from the builder instead: the ``basket`` flag of the queue
+head in the cycle the group's first beat is loaded (``hold_load``).
 Neither reads the rest of the outcome path. The harness also reads the
 builder's flag of a frame with an accepted decision (``frame_group_r``) for
 the queue lemma below.
 
 At the port, a burst is the run of beats taken from one beat after a last
 beat up to the next last beat. The monitor keeps whether a burst is open,
-whether the last beat taken was a group's leg a and its order ID, the frame
+how many legs of the open group are still due (two after a basket's leg a,
+one after a pair's), the next leg number and the group's order ID, the frame
 ID of the burst's first beat, and whether the reset flush beat is still due.
 A zero-data beat with last and abort is the kill's cut (or the flush). It
 also keeps the pairs named by the leg-a beats taken in the open burst (record
@@ -419,6 +430,9 @@ last beat in cycle 40, and in cycle 41 ``o_sent_valid`` must be high with
    * - no push into a full queue
      - risk's tokens fit in the reserve (the builder's own
        ``a_queue_room`` assertion)
+   * - a decision is a basket exactly when bit 0 of its order ID is set
+     - the properties' reference for a group's leg count; order IDs are
+       otherwise free
 
 .. list-table:: Burst properties
    :header-rows: 1
@@ -426,9 +440,13 @@ last beat in cycle 40, and in cycle 41 ``o_sent_valid`` must be high with
    * - property
      - statement
    * - ``b_group_order``
-     - after a group's leg-a beat the next beat taken is leg b with the same
-       order ID, or the kill's cut. Any other beat is leg a without last, or
-       the cut. So a good burst ends on a group's leg b
+     - after a group's leg-a beat the next beats taken are its leg b and, for
+       a basket, its leg c, with the same order ID, or the kill's cut. Only
+       a group's last leg may carry last. Any other beat is leg a without
+       last, or the cut. So a good burst ends on a group's last leg
+   * - ``b_kill_cut``
+     - a beat loaded into the port register in a cycle with ``i_kill`` high
+       is the kill's cut (or the flush beat)
    * - ``b_one_frame``
      - every beat of an open burst but the cut carries the frame ID of the
        burst's first beat
@@ -461,9 +479,12 @@ outstanding, one cycle after the take, and never of a group of an aborted
 burst or of a burst still waiting on the port.
 
 The lemmas (``g_*``) state what each burst state leaves on the port. In
-``B_HOLD`` the group's leg a is on the port or taken and the held beat is its
-leg b, in ``B_RELEASE`` the held beat is on the port or taken, and in
-``B_IDLE`` the port holds a burst's last beat or nothing of an open burst.
+``B_LEG_B`` a basket's leg a is on the port, ``leg_b_r`` is its leg b and
+the held beat its leg c. In ``B_HOLD`` the beat before the held one (leg a
+of a pair, leg b of a basket) is on the port or taken and the held beat is
+the group's last leg, in ``B_RELEASE`` the held beat is on the port or
+taken, and in ``B_IDLE`` the port holds a burst's last beat or nothing of an
+open burst.
 ``g_open_pairs`` ties ``open_pairs_r`` to the monitor: empty in ``B_IDLE``,
 and otherwise the pairs of the leg-a beats taken plus that of a leg-a beat
 still on the port. ``g_sent_wait`` says that ``sent_wait_r`` is set exactly
@@ -473,7 +494,9 @@ count and pointers, that only decisions and frame ends are queued, that a
 queued decision is followed by an entry of its own frame (or, as the newest
 entry, by the frame still arriving, with the builder's ``frame_group_r``
 set), that an open burst's frame is at the head (or still arriving when the
-queue is empty), and that in ``B_RELEASE`` the head is a decision. Because the builder drops commits
+queue is empty), that in ``B_RELEASE`` the head is a decision, and that a
+queued decision is a basket exactly when its order ID is odd. ``g_hold``
+also ties the held beat's leg to its order ID. Because the builder drops commits
 and the end of a frame none of whose decisions got in, the queued frame IDs
 can skip frames, so the lemma ties each entry to its neighbour rather than
 to a count of frame ends. An earlier form that counted frame ends failed a
@@ -481,12 +504,23 @@ bounded run from reset at step 5: a decision and its frame end wait behind
 a held port, the decision is killed, and the next, empty frame's end is
 dropped.
 The harness compares the burst state by its encoding (``B_IDLE`` 0,
-``B_HOLD`` 1, ``B_RELEASE`` 2).
+``B_HOLD`` 1, ``B_RELEASE`` 2, ``B_LEG_B`` 3).
 
-The cover run (depth 16, from reset) reaches a good burst of two groups, a
-burst aborted by its frame, a kill cut after leg a and after leg b, a queue
-reject, and ``o_sent_pairs`` naming two pairs (step 8). The builder's
-planted-bug runs start from reset at depth 10.
+The proof is k-induction at depth 4, so it holds for groups of two and three
+records in any mix and for bursts of any length. The cover run (depth 16,
+from reset) reaches a good burst of two groups, a burst aborted by its
+frame, a kill cut after a whole group, after a pair's leg a, after a
+basket's leg a and after its leg b, a basket's leg c released as an
+ordinary beat, a good burst of two groups that ends on leg c, a queue
+reject, and ``o_sent_pairs`` naming two pairs. The builder's planted-bug
+runs start from reset at depth 10.
+
+Five more planted bugs on the basket path were run by hand with the same
+bounded check (depth 10, from reset), each failing as it should: leg c sent
+before leg b, leg b in place of leg c as the held beat, a basket started as
+a pair, a pair made to wait for a leg b, all caught by ``b_group_order``,
+and a basket's leg b sent under kill, caught by ``b_kill_cut``. They are
+not yet rows of ``formal/run_proofs.py``.
 
 Held message tags
 -----------------
@@ -678,10 +712,22 @@ first failing step, so a bug that breaks two properties may show either.
    * - ``held_beat_is_leg_a``
      - the held beat is built from leg a
      - ``b_group_order``
+   * - ``leg_c_before_leg_b``
+     - a basket's second beat is the held leg c instead of leg b
+     - ``b_group_order``
+   * - ``basket_leg_c_dropped``
+     - the held beat of a basket is built from leg b, so leg c is never sent
+     - ``b_group_order``
+   * - ``basket_starts_as_pair``
+     - a basket group goes from leg a straight to the held beat
+     - ``b_group_order``
+   * - ``leg_b_ignores_kill``
+     - the kill switch is not seen while a basket's leg b is sent
+     - ``b_kill_cut``
    * - ``good_end_continues_burst``
      - a good frame end does not end the burst, so the end token is sent
        as a group and the next frame's groups join the burst
-     - ``b_one_frame``
+     - ``b_group_order``
    * - ``good_end_without_last``
      - a good frame end sends the held beat without last
      - ``b_idle_closed``
@@ -690,13 +736,13 @@ first failing step, so a bug that breaks two properties may show either.
      - ``b_idle_closed``
    * - ``flush_without_abort``
      - the reset flush beat has last but no abort
-     - ``b_flush_first``, ``b_group_order``
+     - ``b_flush_first``, ``b_group_order``, ``b_kill_cut``
    * - ``idle_kill_sends_abort``
      - a kill reject with no burst open also sends a cut
      - ``b_abort_open``
    * - ``abort_drops_last``
      - an aborting beat goes out without last
-     - ``b_abort_last``, ``b_flush_first``
+     - ``b_abort_last``, ``b_flush_first``, ``b_kill_cut``
    * - ``port_ignores_ready``
      - the port register loads whether or not the beat was taken
      - ``b_port_hold``
@@ -804,32 +850,32 @@ Results
      - 1
    * - ``burst_prove``
      - smtbmc bitwuzla, k-induction
-     - queue 4, 4 pairs
+     - queue 4, 4 pairs, pairs and baskets
      - 4
      - proved, unbounded
-     - 4.9
-     - 5
+     - 12.3
+     - 12
    * - ``burst_cover``
      - smtbmc bitwuzla, cover
-     - queue 4, 4 pairs
+     - queue 4, 4 pairs, pairs and baskets
      - 16
      - every cover reached
-     - 10.4
-     - 10
+     - 32.0
+     - 30
    * - ``tags_bld_prove``
      - smtbmc bitwuzla, k-induction
-     - queue 4, 4 pairs
+     - queue 4, 4 pairs, pairs and baskets
      - 4
      - proved, unbounded
-     - 19.7
-     - 20
+     - 129.9
+     - 55
    * - ``tags_bld_cover``
      - smtbmc bitwuzla, cover
-     - queue 4, 4 pairs
+     - queue 4, 4 pairs, pairs and baskets
      - 16
      - every cover reached
-     - 8.1
-     - 8
+     - 55.3
+     - 15
    * - ``tags_log_prove``
      - smtbmc bitwuzla, k-induction
      - queues of 4
@@ -884,9 +930,12 @@ Results
      - smtbmc bitwuzla, bounded
      - queue 4, 4 pairs
      - 10
-     - all ten caught
-     - 1.8 to 10.2 each
-     - 1 to 10 each
+     - fourteen of fourteen caught by the target, after
+       ``held_beat_is_leg_a`` was pointed at the builder's new hold line
+       and four basket bugs were added (each of those five measured alone
+       with ``formal/run_proofs.py --only``: 4.9 to 6.9 s, 4 to 6 s CPU)
+     - 4.4 to 15.5 each
+     - 3 to 14 each
    * - planted bugs, builder's held tags
      - smtbmc bitwuzla, bounded
      - queue 4, 4 pairs
@@ -913,14 +962,23 @@ The depth of a k-induction run is its induction length, and its result holds
 for every number of cycles. The depth of a cover or planted-bug run is the
 number of cycles it explores, and its result says nothing beyond them.
 
-These times are from one run of the whole target (44 passed, none failed)
+The four builder rows above, the log's held tags and the ring were run
+again after the basket change, one run at a time with
+``formal/run_proofs.py --only``, on this machine at a load average of about
+45 to 50 on eight cores, which is why their wall time is well above their
+CPU time. The log's and the ring's runs all passed, in 95.7 s
+(``tags_log_prove``), 54.2 s, 26.4 s, 2.7 s and 3.0 s, and their planted
+bugs were all caught. The other rows are from one run of the whole target
+(44 passed, none failed) before the basket change,
 on this machine with other jobs on it, at a load average that fell from about
 18 to about 5 on eight cores during the run. It took 6 min 59 s of wall time
 and 7 min 31 s of CPU time, and its largest process used 0.31 GB. The CPU
 seconds are those that sby reports for the run's own processes. A proof runs
 its base case and its induction step as two processes, so its CPU time can
-exceed its wall time. The new runs stay well within the 240-second limit of
-a run, the longest being ``tags_log_prove`` at 48 s.
+exceed its wall time. In that run every proof stayed well within the
+240-second limit of a run, the longest being ``tags_log_prove`` at 48 s.
+Under the load of the later runs ``tags_bld_prove`` took 129.9 s of wall
+time, more than half the limit, for 55 s of CPU time.
 An earlier run of the arbiter and pair-table proofs alone on a quiet machine
 took 91 seconds, with 5.4 to 42.2 seconds a proof. The configuration unit's
 rows (``cfg_prove``, ``cfg_cover`` and its four planted bugs) are newer:
@@ -961,8 +1019,8 @@ The simulator runs the same property modules, in their concurrent SVA form.
   either ring sends no record or never overflows.
 * ``make unit-builder`` runs the builder's own tests with ``ut_burst_props``
   bound into ``ut_order_builder``, so every property and lemma, the sent
-  pairs among them, is checked on its bursts, frame aborts, kills at fourteen
-  positions, backpressure and resets.
+  pairs among them, is checked on its bursts of pairs and baskets, frame
+  aborts, kills at every beat of a basket group, backpressure and resets.
 * ``make unit-tags_props`` closes the loop of the message tags at the
   production sizes: the allocator harness, the builder harness (queue 8, 256
   pairs), the log harness (queues of 128) and the status unit's join. The
@@ -981,7 +1039,10 @@ The simulator runs the same property modules, in their concurrent SVA form.
   checks every header. The run also fails if no header comes three cycles
   after the previous one, no header skips a held tag, a header finds no tag
   free, any outcome kind never occurs, or the log never reads, loses an
-  outcome or loses a reject.
+  outcome or loses a reject. A quarter of its decisions are baskets. Four
+  more episodes run the specification's traffic for the held-tag bound
+  (*Integrity monitor*, Message tags), one a group mix, and fail if the
+  count of held tags passes the bound or stays below one frame's 45.
 
 .. list-table:: ``make unit-arbiter_props`` events and ``make unit-cfg_props``
    :header-rows: 1
@@ -1030,22 +1091,29 @@ The simulator runs the same property modules, in their concurrent SVA form.
      - events
      - failures
    * - ring alone
-     - 10,979 records sent, 114,674 overflows, 175,412 stalled cycles
+     - 14,136 records sent, 109,180 overflows, 146,790 stalled cycles
      - 0
    * - ring in the log unit
-     - 9,817 records sent, 140,429 overflows, 154,631 stalled cycles
+     - 12,657 records sent, 138,517 overflows, 130,039 stalled cycles;
+       6,305 records with 2 legs and 6,352 with 3, each matching its outcome
      - 0
    * - builder unit tests
-     - 334 groups sent, 27 frame aborts, 29 kill aborts, 7 queue rejects,
-       27 kill rejects, sent pairs checked at 33 takes
+     - 622 groups sent, 74 frame aborts, 77 kill aborts, 50 queue rejects,
+       45 kill rejects, sent pairs checked at 62 takes, 193 basket groups,
+       kill cuts of a basket group after its leg a 6 times, after its leg b
+       10 times and after its released leg c 3 times
      - 0
    * - message tags (``make unit-tags_props``)
-     - 24,199 headers (4,816 three cycles after the previous one), 1,084
-       held tags skipped, none that found every tag held, at most 91 tags
-       held at once. 27,791 decisions passed and 20,715 rejected by risk.
-       8,943 sent, 2,324 frame aborts, 46 kill aborts, 16,377 builder
-       rejects. 39,379 outcomes read by the log, 2,647 outcomes and 2,532
-       rejects lost. 196,143 cycles checked
+     - 29,081 headers (4,776 three cycles after the previous one), 1,061
+       held tags skipped, none that found every tag held, at most 92 tags
+       held at once in the random episodes. 40,351 decisions passed and
+       20,694 rejected by risk. 12,909 sent, 3,454 frame aborts, 46 kill
+       aborts, 23,437 builder rejects. 51,574 outcomes read by the log,
+       2,563 outcomes and 2,762 rejects lost. 236,693 cycles checked. On
+       the specification's traffic (106 frames of 45 messages, 33 port
+       stalls at a waiting last beat) at most 49 tags held with four pairs a
+       message, 50 with two baskets, 49 with two pairs and a basket and 52
+       with one group, against the bound of 53
      - 0
 
 ``make unit-tags_props`` takes about 8 s of wall time and 32 s of CPU time

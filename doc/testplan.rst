@@ -32,10 +32,14 @@ Testbench
        random values.
    * - session engine (``ut_session_bfm``)
      - holds ``i_ord_ready`` high, random or at a set level, and collects
-       beats into bursts. A burst's orders become live only at its last
+       beats into bursts, and each burst into groups at every leg a
+       record, so a group is two records (a pair) or three (a basket). A
+       burst's orders become live only at its last
        beat, and an aborted burst is dropped whole. Each live group gets
-       reports after a set latency by a policy: full fills in either leg
-       order, a rejected leg, partial fills, or short final fills. It keeps
+       reports on every leg after a set latency by a policy: full fills in
+       any leg order, a rejected leg, partial fills, or short final fills.
+       A policy can come from a queue of its own for one entry, and a plan
+       gives the leg order and each leg's outcome. It keeps
        the positions that its fills produce. In its early mode it reports
        on every group of a burst from the cycle after the take of the
        burst's last beat, groups in random order and one report a cycle. It
@@ -55,8 +59,8 @@ Testbench
        the reset, as the ports see them. Every burst the design sends, the
        reset flush included, must equal the model's burst for the same
        packet beat for beat, with the same abort flag, and bursts pair up in
-       port order. A burst the model marks as cut by the kill switch is
-       compared as a prefix. Every APB read whose value the model knows is
+       port order. A burst the model marks as cut by the kill switch must
+       hold exactly the record beats the model loaded before its zero beat. Every APB read whose value the model knows is
        compared too. At the end of each test every counter is read, the
        position of every configured slot must equal both the model's and the
        session engine's, and its open buy and sell quantities the model's.
@@ -111,9 +115,9 @@ scoreboard drives it as follows.
    * - ``pop_burst``, ``pop_decision``, ``pop_warning``
      - every cycle: bursts in port order, every decision with its outcome,
        and the inputs whose outcome depends on timing the specification
-       leaves open (a signal within 24 cycles of its pair's outcome, a kill
-       change within four cycles of a risk result, a frame near the walk's
-       end)
+       leaves open (a signal within 24 cycles of its pair's outcome, a risk
+       result within four cycles of a kill that a legged pair, a pending
+       timeout or risk's accounting check set, a frame near the walk's end)
    * - ``take_log``, ``message_tag``, ``message_epoch``
      - the records made since reset with their outcome cycles, and each
        message's tag, lanes and epoch
@@ -123,15 +127,37 @@ scoreboard drives it as follows.
        test provokes, and ``IRQ_LOG_LEVEL``
 
 The model predicts the kill switch itself. A burst open when kill rises
-ends killed and aborted and keeps the groups decided before, so the
-scoreboard compares the design's beats before the kill's zero beat as a
-prefix. Reads the model cannot know are left unknown: ``MON_NOW``,
+ends killed and aborted in the first cycle the port register is free, after
+the record beats loaded until then, and the scoreboard compares the design's
+beats before the kill's zero beat with exactly those. A basket's group can
+be cut after its leg a or its leg b. A pair freed by an outcome takes
+signals again from the cycle that *Decision, risk and order builder*
+(Rejects and aborts) gives, two cycles after a risk reject and one after a
+builder outcome. Reads the model cannot know are left unknown: ``MON_NOW``,
 ``LOG_FILL``, ``COMMIT_STATUS``, ``EPOCH`` and ``STATUS`` for 400 cycles
 after a commit, command results for a while after each command, and
 ``DRAINED`` for 24 cycles after a pair leaves ``PENDING``. It does not
 model outcomes lost to a full monitor queue. The timing it assumes where
 the documents give none is in the parameters at the top of
 ``ut_ref_model.svh``.
+
+Each pair-table entry is a pair or a basket, as its ``BASKET`` bit in the
+basket window says, and the model reads and writes that window with the
+entry's banks and flags. A BBO reaches an entry once, with a mask of every
+leg whose slot it names, so two legs on one instrument take one update and
+one sample. The estimator samples only when every leg of the entry is
+valid, with ``s = (m_a << 12) - beta_b * m_b - beta_c * m_c``, and a change of
+generation clears all three valid bits with the seeded bit. A basket's group
+is three records in leg order. Leg c takes its side from the sign of
+``beta_c`` as leg b does from ``beta``, risk checks every leg and counts
+together the legs that share a slot and side, and the group stays pending
+until all three legs have a final report. The legged test compares legs b
+and c each with leg a, using the quantities kept with the group. A basket
+occupies risk for three cycles and a pair for two, and a release takes the
+report pipe one cycle a leg. ``ewma_check.py`` replays the model's
+estimator against its own float64 and integer versions for pairs and
+baskets (``make unit-refmodel``), with the mean within 2^-8 tick and the
+variance within 1% at every k from 2 to 16 for both.
 
 Every run starts the design from a random state (the simulator's two-state
 random start on ``ut_t2t_top``) with assertions on and a fixed seed. A cycle
@@ -152,7 +178,8 @@ Invariants
        follow in increasing packet sequence, and groups of one burst in
        message order. Order IDs are unique since reset and carry their pair.
        Every beat of a burst carries the same sequence and frame ID, and the
-       two records of a group agree.
+       records of a group, two for a pair and three for a basket, come in
+       leg order and agree.
    * - every order from a bad frame is aborted
      - an unaborted burst must end after a good copy of its packet has ended
        on one of the lines
@@ -165,12 +192,17 @@ Invariants
        that had finished before the message's first word may be newer than
        it, and it must be the model's epoch for that message. Entries must
        carry the leg sizes of their own epoch, which tests change with every
-       commit. In ``commit_random`` a group's epoch must also not be older
+       commit, and an entry has three legs exactly when its epoch makes the
+       pair a basket, with leg c's size of that epoch. In ``commit_random`` a group's epoch must also not be older
        than a commit written two or more message starts before its message
        (four cycles allowed for the pipeline).
    * - no beat after kill except the aborting one
      - while ``o_kill`` is high, the only beat accepted is one aborting
        last beat, except for a beat already on the port when kill rose
+   * - ``o_kill`` follows every ``KILL`` write
+     - a write that completes in cycle ``w`` changes ``o_kill`` from ``w + 1``
+       and not before, as the model assumes for the log's order; each test
+       prints how many writes were held to it
    * - port protocol
      - a held order beat does not change, abort comes only with last, the
        first burst to end after every reset ends with the flush beat (zero
@@ -201,27 +233,33 @@ port first offered the aborting beat. The builder reports one outcome a
 cycle, queue rejects first, then kill rejects, then members, so a reject in
 a member's cycle moves the members that remain on by a cycle.
 
-The order is exact except for outcomes whose cycle the model does not
-follow to the cycle. These are risk queue rejects, which leave in the first
-cycle after their arrival with no checked result, and kill rejects and kill
-aborts, which depend on the cycle in which ``o_kill`` reaches risk and the
-builder (*Decision, risk and order builder*, Kill switch and Timing and
-initialisation). The model places each of them only to within a few
-cycles. This is the model's abstraction, and the testbench allows for it:
-where a record read
-from the port is not the next expected one, but is found up to four places
-further on with an outcome cycle at most four cycles later, it is taken out
-of order. Every such record is printed (``LOG record N read at the model's
-place M``) with both places and both outcome cycles. A move is explained
-only when the moved record or one of the records it passes is a risk queue
-reject, a kill reject or a kill abort, and any other move fails the test.
-Now that the decision document states both timings, a model that follows
-them would let the log be compared in order with no allowance. Every test
-prints the count of moved and of unexplained records.
+The model follows the cycles of the outcomes that depend on the kill switch
+and on risk's input queue, so the records are compared in order with no
+allowance, and any record read out of its place fails the test. The kill
+switch is kept as a list of changes, each with the first cycle in which
+``o_kill`` has its new value. A ``KILL`` write that completes in cycle ``w``
+changes it from ``w + 1`` (the strobe acts in the completion cycle and
+``o_kill`` is a register), and a monitor trip from the cycle the testbench
+saw ``o_kill`` rise. Risk rejects a decision for kill when ``o_kill`` is
+high in the cycle before its result. The builder model runs cycle by cycle
+and reads ``o_kill`` in the cycle it loads a beat. While kill is set, an open
+burst ends with an aborting beat loaded in the first cycle the port register
+is free (empty, or its beat taken in that cycle), and once no burst is open
+the queue loses one entry a cycle from the next cycle on. A decision removed
+in cycle ``u`` is a kill reject on ``o_out`` in ``u + 1``, and a builder queue
+reject arriving in ``u`` takes that slot, so the removal waits a cycle. A
+risk queue reject leaves in the first cycle after its arrival that carries
+no checked result and no earlier queue reject. The loose sources of a kill
+(a legged pair, a pending timeout, risk's accounting check) are not stated
+to the cycle, and a risk result within four cycles after one of them raises
+a warning. Two readings are the model's own where the specification is
+silent: a frame end that passes the queue without a beat under kill takes
+its cycle like a removal, and a decision that arrives at an empty queue
+with kill set is removed in its arrival cycle.
 
 At the end of every test the reader waits for the stream to go quiet and
 then compares every record read with the model's, field by field (serial,
-packet, message, pair, epoch, action, outcome, reason, tag, lane, order ID,
+packet, message, pair, legs, epoch, action, outcome, reason, tag, lane, order ID,
 frame ID and the reserved bits). The records read must be the model's with
 at most one run of records missing, the ones a full ring discarded, and
 that count must be what the test expects (zero except in ``log_overflow``)
@@ -272,9 +310,14 @@ ended, so that it was captured while the bad copy was forwarded, or when
 the test made it wait behind the replay of the packet before
 (``replay_slot_taken``). A good copy that starts after every bad copy has ended is forwarded live and counts
 with the others, as the frame right behind a bad frame does. ``make
-test-top`` prints the maximum and the median of each over every test. The
-target of 20 cycles for the first group is checked in ``latency``,
-``multi_trigger`` and the three ``behind_bad`` tests.
+test-top`` prints the maximum and the median of each over every test, and
+again for pair groups and basket groups apart. A first group also counts
+as behind a long message when the message before it in the packet sent
+groups of more than eight beats in all, which the port cannot send within
+that message's eight cycles. The target of 20 cycles for the first group is
+checked in ``latency``, ``latency_mixed``, ``multi_trigger`` and the three
+``behind_bad`` tests, for pairs and baskets alike and for first groups
+behind a long message too.
 
 The samples come from these frame layouts. ``latency`` has untagged and
 tagged frames with none, one or ten IP option words, and the trigger first,
@@ -663,6 +706,193 @@ Tests
        both probes every round, B's header passed over in the model
        (``model_live_header_passed_over``)
 
+Basket tests
+~~~~~~~~~~~~
+
+A pair-table entry with ``BASKET`` set sends three-leg groups, and the
+tests below exercise it from the ports. ``tb_top`` writes the basket window
+(``LEG_C`` and ``BETA_C``) only for entries that a capture marks as
+baskets, so the bring-up of every pair-only test is what it was before. A
+capture lists a basket as a ``basket`` line after its ``pair`` line (entry,
+whether leg c is on at bring-up, ``SLOT_C`` and ``BETA_C``), and a fan-out
+entry is added for leg c unless it shares a slot with leg a or b. Every
+basket test checks, besides the scoreboard and the invariants, that each
+entry group has the leg count of its entry in the group's epoch and that
+all its legs carry that epoch's sizes (``check_group_sizes``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 54 30
+
+   * - test
+     - stimulus
+     - cover points
+   * - ``basket_entry_exit``
+     - two baskets, one of them a butterfly (hedge ratios 2 and -1), and a
+       pair, eight rounds in which one leg (a, or leg c with twice the move)
+       crosses and comes back. The session engine fills every leg, a to c,
+       c first, half then the rest, b first, and b, c, a with legs b and c
+       partly filled.
+     - basket groups, basket exits, leg c filled, reported first and partly
+       filled
+   * - ``basket_leg_c_reject``
+     - a basket (hedge tolerance 2, kill on legged off) and a pair that
+       cross on the same messages, six rounds. The basket's entries get
+       leg c refused after the other legs, refused first, filled short, and
+       every leg refused, and its exits are filled.
+     - leg c refused twice, ``LEGGED`` counted and its interrupt, an exit
+       with leg c empty
+   * - ``basket_stale_c``
+     - one instrument is leg a of basket 0, pair 1 and basket 2. Before each
+       of three triggers, basket 0's leg c loses a side, crosses or halts,
+       and fresh quotes and an open status bring it back for a further
+       round. Last, a packet is lost on both lines and the 600-cycle window
+       expires, which leaves every instrument stale, and the next trigger
+       refreshes instrument 0 alone, so its packet must trade nothing.
+     - messages on which pair 1 or basket 2 trades and basket 0 does not,
+       basket 0 trading with a fresh leg c, nothing traded after the
+       expiry
+   * - ``basket_same_inst``
+     - a basket with legs a and c on one instrument and one with legs b and
+       c on one instrument, each through a single fan-out entry, and a pair,
+       six rounds. A second sample per message, or a spread from a half
+       updated basket, changes the decisions that the model predicts.
+     - groups with legs a and c, and b and c, on one instrument
+   * - ``basket_bad_frame``
+     - as ``fcs_after_start`` with two baskets and a pair: entries early in
+       a long frame whose A copy fails FCS with B's copy 400 cycles later, a
+       packet with a MAC error on A and a corrupt payload on B, and a frame
+       whose baskets decide late and which fails on both lines
+     - basket groups aborted, an abort after a whole basket group, an abort
+       more than 100 cycles after the first beat, the packet sent good
+       afterwards
+   * - ``basket_limits``
+     - one instrument is leg a of two baskets that share leg c and of two
+       pairs, so every trigger makes four decisions in one burst. Leg c's
+       instrument has a limit of 15 lots against 10-lot legs, which admits
+       one basket. In the second phase the test raises that limit to 1,000
+       and lowers the gross limit to 65, which admits both baskets (60) and
+       neither pair.
+     - a position reject, a gross reject, messages on which only some
+       entries trade, both baskets on one message
+   * - ``basket_commit_pending``
+     - a basket entering with 100, 200 and 100 lots, three rounds. Its
+       reports are held while the test commits new sizes (round 0), new
+       sizes and a zero hedge tolerance (round 1) or a tolerance of 50
+       (round 2), and the test then fills legs a and b in full and leg c 0, 2
+       and 10 lots short. The legged test must use the quantities and
+       tolerance that the group was decided with.
+     - a commit while the basket is pending in every round, hedged in
+       rounds 0 and 1, legged in round 2
+   * - ``basket_struct_commit``
+     - pair 0 trades while its future leg c trades in pair 1 and its mid
+       wanders. In a quiet time the test drains pair 0, writes ``LEG_C``
+       with ``BASKET`` and ``BETA_C``, and completes the commit 40 cycles
+       ahead of a frame that quotes every leg, after which the basket warms
+       up and trades.
+     - the commit accepted and done before that frame, pair groups before
+       it and basket groups after it
+   * - ``basket_line_rate``
+     - 60 maximum-size frames at line rate on both lines, 96 instruments
+       each a leg of four of 128 baskets
+     - no packet, fan-out, estimator, risk-queue or builder-queue drop,
+       every packet forwarded
+   * - ``commit_random_baskets``
+     - ``commit_random`` with 36 instruments, each a leg of four of 24
+       baskets and 36 pairs, and 10,000 commits of random sizes and
+       thresholds of any entry
+     - all 10,000 commits made under traffic, basket groups, bursts with
+       pairs and baskets
+   * - ``latency_mixed``
+     - one instrument is leg a of pairs on fan-out lanes 0 and 2 and of
+       baskets on lanes 1 and 3, and status messages pick ten sets of them
+       (one entry, then up to all four, so that the groups of one message
+       take 2 to 10 beats), in two layouts with the trigger first, in the
+       middle and last in its frame. In four more rounds a message that
+       fires four baskets (12 beats) comes right before one that fires a
+       pair. Every first group must meet the 20-cycle target.
+     - messages of more than eight beats, first groups of pairs and
+       baskets, first groups right behind a message of more than eight
+       beats
+   * - ``basket_kill``
+     - as ``kill_mid_burst`` with baskets as entries 1, 3 and 4 of the five,
+       so that kill finds basket groups queued behind the stalled port, and
+       later ends a burst whose last group, a basket's, waits with leg c
+       held for the frame's end
+     - kill with groups queued, two kill aborts, a burst cut after leg b of
+       a basket group, basket groups aborted
+   * - ``basket_reports_early``
+     - as ``reports_early`` with baskets as entries 1 and 3 of the five. The
+       session engine's early mode picks, for a basket entry, a full fill
+       in either order, leg c refused after or before the other legs, leg c
+       filled short, leg b refused or every leg refused, and it leaves an
+       empty leg of an exit unreported.
+     - a report on a basket group in the cycle after the take, leg c
+       refused, an exit with leg c empty, entries flat and in position at
+       the end
+
+At the end of every basket test the active basket window of each basket is
+read back. ``LEG_C`` and ``BETA_C`` must hold what the test wrote and
+``QTY_C`` what the register map derives from ``SIZE`` and ``BETA_C``, and
+the model compares each read as well. ``basket_struct_commit`` also reads
+the shadow window before its commit.
+
+The figures below come from ``make test-top`` on commit 7740abb, all 61
+tests then in the suite (``basket_kill`` and ``basket_reports_early``
+came later). Every first group,
+pair or basket, left within the 20-cycle target.
+
+.. list-table:: Latency of the basket tests (cycles)
+   :header-rows: 1
+
+   * - test and groups
+     - samples
+     - maximum
+     - median
+   * - ``latency_mixed``, first group, pair
+     - 80
+     - 20
+     - 15
+   * - ``latency_mixed``, first group, basket
+     - 56
+     - 18
+     - 16
+   * - ``latency_mixed``, first group behind a message of more than eight
+       beats
+     - 8
+     - 20
+     - 20
+   * - ``latency_mixed``, later groups, pair
+     - 36
+     - 21
+     - 21
+   * - ``latency_mixed``, later groups, basket
+     - 120
+     - 25
+     - 20
+   * - ``basket_line_rate``, first group (every entry a basket)
+     - 108
+     - 19
+     - 17
+   * - ``basket_line_rate``, later groups
+     - 51
+     - 25
+     - 20
+   * - whole suite, first group, pair
+     - 5,009
+     - 20
+     - 17
+   * - whole suite, first group, basket
+     - 1,750
+     - 19
+     - 16
+
+``basket_line_rate`` dropped nothing. The busy-drop, fan-out-drop,
+estimator-stall, risk-queue, builder-queue, gap and bad-frame counters all
+read zero, and every packet of line A was forwarded. The first groups
+behind a message of more than eight beats met the target with no cycle to
+spare, so that case is the one to watch when the builder changes.
+
 The requirement's 10,000 random commits under line-rate traffic run in
 ``commit_random`` in about 15 seconds; the count is printed in its log.
 
@@ -741,13 +971,13 @@ memory (Verilator wrote a 124 MB C++ file for it, and its compilation did
 not finish within 25 minutes on a loaded machine). The compiler's time and
 memory grow faster than the file: two groups of about twenty tests took 7.6
 to 10.4 minutes and up to 10.7 GB each, while a group of ten tests (32 MB)
-took 1 min 47 s and 4.3 GB. So ``run_test`` puts its tests in five groups
-of ten, each of which a define leaves out (``TB_SKIP_A`` to
-``TB_SKIP_E``), and the coverage target builds five times, each build with
+took 1 min 47 s and 4.3 GB. So ``run_test`` puts its tests in six groups,
+each of which a define leaves out (``TB_SKIP_A`` to
+``TB_SKIP_F``), and the coverage target builds six times, each build with
 one group, verilating first and compiling the C++ once Verilator has
 exited. The coroutine files compile one at a time, each after the previous
 group's, so that two of them never add up in memory. The group lists
-(``TB_COV_TESTS_A`` to ``TB_COV_TESTS_E``) must together name exactly the
+(``TB_COV_TESTS_A`` to ``TB_COV_TESTS_F``) must together name exactly the
 tests of the suite, each once, which the target checks, and a test asked of
 a build that left it out fails. A new test goes into a group with few
 tests. The simulator builds all groups.
@@ -760,7 +990,10 @@ branches (1,907 of 2,061) over all 40 tests of the suite. The whole run took
 minutes, with each coroutine compile at 3.5 to 4.2 GB and the whole target
 at 4.2 GB at most. The ten tests added since then (``behind_bad_*``,
 ``release_wait_trades_*`` and the three probe tests) were placed two to a
-group, so that each group now has ten. The README's Run time section has
+group, so that each group now has ten. The thirteen basket tests form
+group F of their own. No coverage run has been made with group F yet, and
+its compile time and memory are not known. The whole testbench, every group
+included, was only checked with ``verilator --lint-only``. The README's Run time section has
 the figures of the final run. On a machine
 with two cores the coverage target will take several times longer.
 The cover points above are checked by the tests
@@ -779,7 +1012,15 @@ suspect, which is the unit that the specification's division of work
 points to, or the reference model where the design's result agrees with the
 specification and the model's does not.
 
-No test is listed today: all 50 pass. The tests that failed last and
+No test is listed today. All 61 tests of the suite passed in ``make
+test-top`` on commit 7740abb, and 62 on commit 31989fb with
+``basket_kill``, and ``basket_reports_early`` passed on its own
+afterwards. The basket tests failed only while the basket window was not
+decoded, and three of them failed for faults of their own, which were
+fixed in the tests: ``basket_entry_exit`` queued one report plan for three
+entries that each asked for one, ``cover_bursts`` counted groups two beats
+at a time, and ``basket_limits`` set a gross limit of 55, below the 60
+lots of its two baskets. The tests that failed last before the baskets and
 what made them pass:
 
 * ``behind_bad_max`` (a good frame 5 idle words behind a bad one that

@@ -14,8 +14,13 @@ parameter int unsigned FEND_LAT = 14;
 // A frame end reaches the FSM behind its frame's updates, as a pair update
 // of the same arbiter cycle would
 parameter int unsigned FEND_FSM_LAT = FSM_LAT - PARSE_LAT - 1;
-// A risk reject frees its pair two cycles after it leaves risk
+// A risk reject frees its pair's record two cycles after it leaves risk.
+// Signals see the pair's new state from two cycles after a risk reject and
+// from the cycle after a builder outcome at the FSM, which is a cycle later
+// again in the model's signal stamps.
 parameter int unsigned REJ_FREE_LAT = 2;
+parameter int unsigned REJ_SIGNAL_LAT = 3;
+parameter int unsigned OUT_SIGNAL_LAT = 2;
 parameter int unsigned SCAN_SLACK = 2 * NUM_PAIRS + 4;
 // The scan visits pair p in cycle p + 1 modulo NUM_PAIRS, counted from the
 // first cycle with i_rst_n high (reset_cycle + 1 here), and the visit takes
@@ -52,23 +57,27 @@ parameter cycle_t RECORD_HELD = '1;
 class ut_ref_pair;
   pair_state_e state;
   pair_state_e prior;
-  int unsigned held[2];
+  int unsigned held[NUM_LEGS];
   bit legged;
   bit beta_neg;
+  bit beta_c_neg;
+  int unsigned legs;
   int unsigned serial;
 
   // Outstanding group
   order_id_t order_id;
   frame_id_t frame_id;
   action_e action;
-  int unsigned qty[2];
-  int unsigned filled[2];
-  bit final_seen[2];
-  side_e side[2];
-  int unsigned slot[2];
+  int unsigned legs_of_group;
+  int unsigned qty[NUM_LEGS];
+  int unsigned filled[NUM_LEGS];
+  bit final_seen[NUM_LEGS];
+  side_e side[NUM_LEGS];
+  int unsigned slot[NUM_LEGS];
   bit sent;
   int unsigned cfg_qty_a;
   int unsigned cfg_qty_b;
+  int unsigned cfg_qty_c;
   int unsigned cfg_tol;
   int unsigned cfg_cooldown;
   cycle_t timer_start;
@@ -86,9 +95,12 @@ class ut_ref_pair;
   function new();
     state = PST_FLAT;
     prior = PST_FLAT;
-    held = '{0, 0};
+    held = '{0, 0, 0};
     legged = 1'b0;
     beta_neg = 1'b0;
+    beta_c_neg = 1'b0;
+    legs = 2;
+    legs_of_group = 2;
     serial = 0;
     sent = 1'b0;
     timed_out = 1'b0;
@@ -103,9 +115,10 @@ endclass
 // Legs of a group whose pair a bad frame end has already freed, or whose
 // release waits for its frame's end
 class ut_ref_early;
-  int unsigned slot[2];
-  side_e side[2];
-  int unsigned qty[2];
+  int unsigned legs;
+  int unsigned slot[NUM_LEGS];
+  side_e side[NUM_LEGS];
+  int unsigned qty[NUM_LEGS];
 endclass
 
 // A report or a release waiting for the FSM's report pipe. A report keeps
@@ -116,9 +129,10 @@ class ut_ref_pipe_item;
   rpt_t report;
   bit taken_ok;
   order_id_t order_id;
-  int unsigned slot[2];
-  side_e side[2];
-  int unsigned qty[2];
+  int unsigned legs;
+  int unsigned slot[NUM_LEGS];
+  side_e side[NUM_LEGS];
+  int unsigned qty[NUM_LEGS];
 endclass
 
 // Position update on its way from the report pipe to risk's write port
@@ -139,7 +153,7 @@ class ut_ref_timed;
   cycle_t cycle;
   ut_ref_group group;
   ref_risk_cfg_t risk;
-  longint unsigned limit[2];
+  longint unsigned limit[NUM_LEGS];
   int unsigned pair_rate;
   int unsigned pair_burst;
   frame_id_t frame_id;
@@ -157,7 +171,7 @@ class ut_ref_timed;
   epoch_t epoch;
   seq_t seq;
   int unsigned msg_idx;
-  ref_quote_t quote[2];
+  ref_quote_t quote[NUM_LEGS];
   ref_pair_cfg_t cfg;
 endclass
 
@@ -258,10 +272,10 @@ class ut_ref_model;
 
   // Pair estimator state, speculative within a frame
   ref_est_state_t est[NUM_PAIRS];
-  ref_quote_t quote[NUM_PAIRS][2];
+  ref_quote_t quote[NUM_PAIRS][NUM_LEGS];
   int unsigned est_gen[NUM_PAIRS];
   ref_est_state_t est_saved[int unsigned];
-  ref_quote_t quote_saved[int unsigned][2];
+  ref_quote_t quote_saved[int unsigned][NUM_LEGS];
   int unsigned gen_saved[int unsigned];
 
   // Decision path
@@ -282,10 +296,16 @@ class ut_ref_model;
   longint tat_global;
   longint tat_pair[NUM_PAIRS];
   cycle_t risk_last_start;
-  cycle_t kill_change_cycle;
+  int unsigned risk_last_span;
   cycle_t last_result_cycle;
   cycle_t risk_starts[$];
+  bit risk_result_at[cycle_t];
+  cycle_t risk_qrej_last;
   bit kill_r;
+  cycle_t kill_cycle[$];
+  bit kill_value[$];
+  bit kill_from_apb[$];
+  cycle_t kill_loose_cycle;
   ut_ref_burst burst;
 
   // Report pipe and position updates: reports in take order, releases
@@ -295,7 +315,8 @@ class ut_ref_model;
   // decisions use
   ut_ref_pipe_item pipe_reports[$];
   ut_ref_pipe_item pipe_releases[$];
-  ut_ref_pipe_item pipe_leg_b;
+  ut_ref_pipe_item pipe_release;
+  int unsigned pipe_release_next;
   cycle_t pipe_time;
   cycle_t pipe_pair_next[NUM_PAIRS];
   ut_ref_pos_upd pos_fsm_q[$];
@@ -304,13 +325,24 @@ class ut_ref_model;
   cycle_t release_wait_max;
 
   // Builder queue and order port. Each entry is a passed group or a frame
-  // end, in stream order; ready changes come from the testbench.
+  // end, in stream order; ready changes come from the testbench. The builder
+  // has run every cycle before build_time. The port register holds a beat
+  // offered from port_offer and not taken before port_scan.
   ut_ref_timed build_q[$];
-  cycle_t port_free;
-  bit port_waiting;
-  cycle_t port_load;
+  cycle_t build_time;
+  bit port_busy;
+  cycle_t port_offer;
+  cycle_t port_scan;
   bit held;
+  int unsigned beats_due;
+  bit build_qrej[cycle_t];
+  bit out_busy[cycle_t];
+  ut_ref_group member_q[$];
+  cycle_t member_from[$];
+  outcome_e member_outcome[$];
+  int unsigned member_index[$];
   bit ready_given;
+  cycle_t ready_last;
   cycle_t ready_change_cycle[$];
   bit ready_change_value[$];
   bit ready_before;
@@ -402,8 +434,7 @@ class ut_ref_model;
       drain_req[p] = 1'b0;
       drained_seen[p] = 1'b0;
       est[p] = '{default: 0};
-      quote[p][0] = '{default: 0};
-      quote[p][1] = '{default: 0};
+      for (int leg = 0; leg < NUM_LEGS; leg++) quote[p][leg] = '{default: 0};
       est_gen[p] = 0;
       pair[p] = new();
       tat_pair[p] = longint'(cycle);
@@ -481,26 +512,43 @@ class ut_ref_model;
     gen_saved.delete();
     tat_global = longint'(cycle);
     risk_last_start = 0;
+    risk_last_span = 2;
     pipe_reports.delete();
     pipe_releases.delete();
-    pipe_leg_b = null;
+    pipe_release = null;
+    pipe_release_next = 0;
     pipe_time = cycle;
     foreach (pipe_pair_next[p]) pipe_pair_next[p] = 0;
     pos_fsm_q.delete();
     pos_risk_q.delete();
     risk_write_busy.delete();
     release_wait_max = 0;
-    kill_change_cycle = 0;
     last_result_cycle = 0;
     risk_starts.delete();
+    risk_result_at.delete();
+    risk_qrej_last = 0;
     kill_r = 1'b1;
+    kill_cycle.delete();
+    kill_value.delete();
+    kill_from_apb.delete();
+    kill_loose_cycle = 0;
     burst = null;
     build_q.delete();
-    port_free = cycle + 2;
-    port_waiting = 1'b0;
-    port_load = 0;
+    // The reset flush beat is loaded in the first cycle
+    build_time = cycle + 1;
+    port_busy = 1'b1;
+    port_offer = cycle + 1;
+    port_scan = cycle + 1;
     held = 1'b0;
+    beats_due = 0;
+    build_qrej.delete();
+    out_busy.delete();
+    member_q.delete();
+    member_from.delete();
+    member_outcome.delete();
+    member_index.delete();
     ready_given = 1'b0;
+    ready_last = 0;
     ready_change_cycle.delete();
     ready_change_value.delete();
     ready_before = 1'b1;
@@ -583,6 +631,7 @@ class ut_ref_model;
   // as always ready. Changes must come in cycle order.
   function void ord_ready(cycle_t cycle, bit ready);
     ready_given = 1'b1;
+    if (cycle > ready_last) ready_last = cycle;
     if (ready_change_value.size() > 0 && ready_change_value[$] == ready) return;
     if (ready_change_value.size() == 0 && ready == ready_before) return;
     ready_change_cycle.push_back(cycle);
@@ -656,7 +705,7 @@ class ut_ref_model;
     mon_trip_expected = 1'b1;
     stat[ST_MONITOR_TRIPS] += trips;
     if (mon_enable) irq_status[IRQ_MONITOR] = 1'b1;
-    set_kill(cycle);
+    set_kill(cycle, 1'b1);
   endfunction
 
   // The log's fill reached LOG_LEVEL, which the testbench sees because it
@@ -804,6 +853,7 @@ class ut_ref_model;
     if (addr >= 32'h1400 && addr < 32'h1500) return 1'b1;
     if (addr >= 32'h10000 && addr < 32'h18000 && addr[5:0] != 6'h3c) return 1'b1;
     if (addr >= 32'h18000 && addr < 32'h1A000) return 1'b1;
+    if (addr >= 32'h1A000 && addr < 32'h1C000 && addr[3:0] != 4'hc) return 1'b1;
     return 1'b0;
   endfunction
 
@@ -820,6 +870,8 @@ class ut_ref_model;
     if (addr >= 32'h10000 && addr < 32'h14000 && addr[5:0] >= 6'h2c) return 1'b1;
     if (addr >= 32'h14000 && addr < 32'h18000) return 1'b1;
     if (addr >= 32'h19000 && addr < 32'h1A000) return 1'b1;
+    if (addr >= 32'h1A000 && addr < 32'h1B000 && addr[3:0] == 4'h8) return 1'b1;
+    if (addr >= 32'h1B000 && addr < 32'h1C000) return 1'b1;
     return 1'b0;
   endfunction
 
@@ -833,6 +885,7 @@ class ut_ref_model;
     slverr = !mapped(addr);
     if (slverr) return 1'b1;
     if (addr >= 32'h10000 && addr < 32'h18000) return read_pair(addr, data);
+    if (addr >= 32'h1A000 && addr < 32'h1C000) return read_basket(addr, data);
     if (addr >= 32'h18000 && addr < 32'h19000) begin
       int unsigned slot = (addr - 32'h18000) >> 2;
       data = 32'(limit_pending[slot] ? limit_shadow[slot] : limit_active[slot]);
@@ -950,6 +1003,21 @@ class ut_ref_model;
     return 1'b1;
   endfunction
 
+  // Basket window: leg c's fields of the same entry and banks
+  function bit read_basket(logic [31:0] addr, output logic [31:0] data);
+    bit active_window = addr >= 32'h1B000;
+    int unsigned index = (addr - (active_window ? 32'h1B000 : 32'h1A000)) >> 4;
+    ref_pair_cfg_t cfg = (!active_window && pair_pending[index]) ? pair_shadow[index] :
+                                                                     pair_active[index];
+    data = '0;
+    case (addr[3:0])
+      4'h0: data = {15'd0, cfg.basket, 6'd0, 10'(cfg.slot_c)};
+      4'h4: data = {16'd0, 16'(cfg.beta_c)};
+      default: data = {cfg.beta_c_neg, 7'd0, 24'(cfg.qty_c)};
+    endcase
+    return 1'b1;
+  endfunction
+
   function bit read_counter(logic [31:0] addr, output logic [31:0] data);
     longint unsigned value;
     if (addr >= 32'h1400) begin
@@ -1039,7 +1107,11 @@ class ut_ref_model;
 
   function void apply_write(logic [31:0] addr, logic [31:0] data, cycle_t cycle);
     if (addr >= 32'h10000 && addr < 32'h14000) begin
-      write_pair((addr - 32'h10000) >> 6, addr[5:0], data);
+      write_pair((addr - 32'h10000) >> 6, {1'b0, addr[5:0]}, data);
+      return;
+    end
+    if (addr >= 32'h1A000 && addr < 32'h1B000) begin
+      write_pair((addr - 32'h1A000) >> 4, {3'b100, addr[3:0]}, data);
       return;
     end
     if (addr >= 32'h18000 && addr < 32'h19000) begin
@@ -1096,8 +1168,8 @@ class ut_ref_model;
       32'h014: pend_timeout = data[23:0];
       32'h018: kill_on_legged = data[0];
       32'h020: begin
-        if (data[0]) set_kill(cycle);
-        else if (data[1]) clear_kill(cycle);
+        if (data[0]) set_kill(cycle + 1, 1'b1, 1'b1);
+        else if (data[1]) clear_kill(cycle + 1);
       end
       32'h030: write_commit(data[15:0], cycle);
       32'h040: irq_status &= ~data[IRQ_COUNT-1:0];
@@ -1161,46 +1233,60 @@ class ut_ref_model;
     return cfg;
   endfunction
 
-  // Shadow write with the derived words
-  function void write_pair(int unsigned index, logic [5:0] offset, logic [31:0] data);
+  // Shadow write with the derived words. Offsets from 0x40 on are the
+  // basket window's, which shares the entry's banks and flags.
+  function void write_pair(int unsigned index, logic [6:0] offset, logic [31:0] data);
     ref_pair_cfg_t cfg;
     ref_pair_cfg_t active = pair_active[index];
-    longint unsigned qty_b;
     bit structural;
 
     cfg = pair_pending[index] ? pair_shadow[index] : active;
     case (offset)
-      6'h00: cfg.enable = data[0];
-      6'h04: begin
+      7'h00: cfg.enable = data[0];
+      7'h04: begin
         cfg.slot_a = data[9:0];
         cfg.slot_b = data[25:16];
       end
-      6'h08: cfg.beta = int'(signed'(data[15:0]));
-      6'h0c: cfg.k = data[4:0];
-      6'h10: begin
+      7'h08: cfg.beta = int'(signed'(data[15:0]));
+      7'h0c: cfg.k = data[4:0];
+      7'h10: begin
         cfg.theta_in = data[7:0];
         cfg.theta_out = data[15:8];
       end
-      6'h14: cfg.size = data[23:0];
-      6'h18: cfg.hedge_tol = data[23:0];
-      6'h1c: cfg.warm_len = data[15:0];
-      6'h20: cfg.cooldown = data[15:0];
-      6'h24: cfg.seed_var = data;
-      default: begin
+      7'h14: cfg.size = data[23:0];
+      7'h18: cfg.hedge_tol = data[23:0];
+      7'h1c: cfg.warm_len = data[15:0];
+      7'h20: cfg.cooldown = data[15:0];
+      7'h24: cfg.seed_var = data;
+      7'h28: begin
         cfg.rate = data[15:0];
         cfg.burst = data[31:16];
       end
+      7'h40: begin
+        cfg.slot_c = data[9:0];
+        cfg.basket = data[16];
+      end
+      7'h44: cfg.beta_c = int'(signed'(data[15:0]));
+      default: ;
     endcase
 
-    qty_b = (longint'(cfg.size) * (cfg.beta < 0 ? -cfg.beta : cfg.beta) + 2048) >> 12;
-    cfg.qty_b = qty_b > 24'hff_ffff ? 24'hff_ffff : int'(qty_b);
+    cfg.qty_b = hedge_qty(cfg.size, cfg.beta);
     cfg.beta_neg = cfg.beta < 0;
+    cfg.qty_c = hedge_qty(cfg.size, cfg.beta_c);
+    cfg.beta_c_neg = cfg.beta_c < 0;
     structural = cfg.slot_a != active.slot_a || cfg.slot_b != active.slot_b ||
-                 cfg.beta != active.beta;
+                 cfg.beta != active.beta || cfg.slot_c != active.slot_c ||
+                 cfg.basket != active.basket || cfg.beta_c != active.beta_c;
     cfg.gen = (structural || cfg.enable != active.enable) ? (active.gen + 1) % 256 : active.gen;
     pair_shadow[index] = cfg;
     pair_pending[index] = 1'b1;
     pair_struct[index] = structural;
+  endfunction
+
+  // Order quantity of a hedged leg, SIZE * |beta| rounded and saturated
+  function int unsigned hedge_qty(int unsigned size, int beta);
+    longint unsigned qty = (longint'(size) * (beta < 0 ? -beta : beta) + 2048) >> 12;
+    return qty > 24'hff_ffff ? 24'hff_ffff : int'(qty);
   endfunction
 
   function bit drained(int unsigned index);
@@ -1252,52 +1338,68 @@ class ut_ref_model;
   // Kill switch
   // ---------------------------------------------------------------------------
 
-  // An open burst ends with the next beat loaded, and every group still
-  // queued is rejected
-  function void set_kill(cycle_t cycle);
-    if (verbose) $display("model: kill set at cycle %0d", cycle);
-    build_step(cycle);
-    kill_race(cycle);
+  // Every change is kept with the first cycle in which o_kill has its new
+  // value, and risk and the builder look it up by cycle as they get there.
+  // An APB write or a monitor trip places the change exactly. The others (a
+  // legged pair, a pending timeout, risk's accounting check) are not stated
+  // to the cycle, so they are marked loose and warn near a risk result.
+  function void set_kill(cycle_t cycle, bit exact, bit from_apb = 1'b0);
+    if (verbose) $display("model: kill set from cycle %0d", cycle);
     if (!kill_r) irq_status[IRQ_KILL] = 1'b1;
     kill_r = 1'b1;
-    // Kill rejects are reported ahead of the burst's members
-    flush_build_queue(cycle);
-    if (burst != null) begin
-      cycle_t load = cycle;
-      if (port_settled() && port_free > cycle) load = port_free;
-      if (port_waiting) load = port_load + 1;
-      held = 1'b0;
-      end_burst(load, 1'b1, 1'b1, VRD_GOOD);
-      if (!port_waiting) load_beat(load);
-    end
-  endfunction
-
-  function void flush_build_queue(cycle_t cycle);
-    ut_ref_timed keep[$];
-    foreach (build_q[i]) begin
-      if (build_q[i].frame_end) begin
-        keep.push_back(build_q[i]);
-      end else begin
-        log_decision(build_q[i].group, OUT_REJECT, REJ_KILL, cycle + i, 1'b0, 0);
-        tag_release(build_q[i].group.tag, cycle + i);
-        pair_outcome_reject(build_q[i].group.pair, build_q[i].group.order_id, cycle + i, 1'b1);
-      end
-    end
-    build_q = keep;
+    kill_change(cycle, 1'b1, exact, from_apb);
   endfunction
 
   function void clear_kill(cycle_t cycle);
-    build_step(cycle);
-    kill_race(cycle);
+    if (verbose) $display("model: kill clear from cycle %0d", cycle);
     kill_r = 1'b0;
+    kill_change(cycle, 1'b0, 1'b1, 1'b1);
   endfunction
 
-  // The cycle a kill change reaches risk is not stated to the cycle
-  function void kill_race(cycle_t cycle);
-    kill_change_cycle = cycle;
-    if (last_result_cycle != 0 && cycle < last_result_cycle + KILL_SLACK)
-      warning_out.push_back($sformatf("kill change at cycle %0d close to a risk result at %0d",
-                                      cycle, last_result_cycle));
+  // A change that a KILL write made, for the testbench to hold o_kill to
+  function bit kill_apb_change(cycle_t cycle, output bit value);
+    foreach (kill_cycle[i]) begin
+      if (kill_cycle[i] == cycle && kill_from_apb[i]) begin
+        value = kill_value[i];
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function void kill_change(cycle_t cycle, bit value, bit exact, bit from_apb);
+    int index = kill_cycle.size();
+    if (cycle < build_time) begin
+      warning_out.push_back($sformatf("kill change at cycle %0d given after the builder reached %0d",
+                                      cycle, build_time));
+      cycle = build_time;
+    end
+    if (!exact) begin
+      kill_loose_cycle = cycle;
+      if (last_result_cycle != 0 && cycle < last_result_cycle + KILL_SLACK)
+        warning_out.push_back($sformatf("kill change at cycle %0d close to a risk result at %0d",
+                                        cycle, last_result_cycle));
+    end
+    while (index > 0 && kill_cycle[index-1] > cycle) index--;
+    kill_cycle.insert(index, cycle);
+    kill_value.insert(index, value);
+    kill_from_apb.insert(index, from_apb);
+  endfunction
+
+  // o_kill in a cycle; reset leaves it set
+  function bit kill_at(cycle_t cycle);
+    bit value = 1'b1;
+    foreach (kill_cycle[i]) begin
+      if (kill_cycle[i] > cycle) break;
+      value = kill_value[i];
+    end
+    return value;
+  endfunction
+
+  // First cycle after the given one in which o_kill changes, or 0
+  function cycle_t kill_next(cycle_t cycle);
+    foreach (kill_cycle[i]) if (kill_cycle[i] > cycle) return kill_cycle[i];
+    return 0;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -1322,9 +1424,9 @@ class ut_ref_model;
     end
     drain_timed(horizon);
     pipe_run_before(horizon);
+    fire_timeouts(horizon);
     build_step(horizon);
     settle_sent(horizon);
-    fire_timeouts(horizon);
     check_drained();
     collect_arb_stats();
     if (commit_busy && !arb.commit_req && horizon >= commit_done_cycle) begin
@@ -1559,20 +1661,26 @@ class ut_ref_model;
       return;
     end
 
+    // One update an entry, with every leg whose slot is this one in its mask.
+    // A pair whose legs share the slot updates leg a alone, as before
+    // baskets, so a two-leg entry sends what it always did.
     for (int lane = 0; lane < FANOUT; lane++) begin
       int index = fanout[slot][lane];
       ref_pair_cfg_t cfg;
-      bit leg_b;
-      bit tradable;
-      int unsigned other;
+      leg_mask_t legs;
+      int unsigned leg_slot[NUM_LEGS];
+      bit tradable = 1'b1;
       if (index < 0) continue;
       cfg = pair_active[index];
-      if (!cfg.enable || (slot != cfg.slot_a && slot != cfg.slot_b)) continue;
-      leg_b = slot != cfg.slot_a;
-      other = leg_b ? cfg.slot_a : cfg.slot_b;
-      tradable = status[slot] == TRD_OPEN && status[other] == TRD_OPEN && !stale[other];
+      leg_slot = '{cfg.slot_a, cfg.slot_b, cfg.slot_c};
+      legs = '0;
+      for (int leg = 0; leg < entry_legs(cfg); leg++) legs[leg] = leg_slot[leg] == slot;
+      if (!cfg.basket && legs == 3'b011) legs = 3'b001;
+      if (!cfg.enable || legs == '0) continue;
+      for (int leg = 0; leg < entry_legs(cfg); leg++)
+        if (status[leg_slot[leg]] != TRD_OPEN || stale[leg_slot[leg]]) tradable = 1'b0;
       if (lane_count == 0) msg_first_lane[msg_key(cur_seq, cur_msg)] = lane;
-      pair_update(index, leg_b, tradable, tok, lane_count, lane);
+      pair_update(index, legs, tradable, tok, lane_count, lane);
       lane_count++;
       msg_lanes[msg_key(cur_seq, cur_msg)] = lane_count;
     end
@@ -1581,12 +1689,15 @@ class ut_ref_model;
   function void save_pair(int unsigned index);
     if (est_saved.exists(index)) return;
     est_saved[index] = est[index];
-    quote_saved[index][0] = quote[index][0];
-    quote_saved[index][1] = quote[index][1];
+    quote_saved[index] = quote[index];
     gen_saved[index] = est_gen[index];
   endfunction
 
-  function void pair_update(int unsigned index, bit leg_b, bit tradable, ut_ref_tok tok,
+  function int unsigned entry_legs(ref_pair_cfg_t cfg);
+    return cfg.basket ? 3 : 2;
+  endfunction
+
+  function void pair_update(int unsigned index, leg_mask_t legs, bit tradable, ut_ref_tok tok,
                             int unsigned lane, int unsigned fanout_lane);
     ref_pair_cfg_t cfg = pair_active[index];
     ref_est_out_t out;
@@ -1597,11 +1708,14 @@ class ut_ref_model;
       ref_est_clear(est[index]);
       est_gen[index] = cfg.gen;
     end
-    quote[index][leg_b].slot = slot;
-    quote[index][leg_b].inst_id = book_id[slot];
-    quote[index][leg_b].bid = book_bid[slot];
-    quote[index][leg_b].ask = book_ask[slot];
-    out = ref_est_update(est[index], ref_est_cfg(cfg), leg_b,
+    for (int leg = 0; leg < NUM_LEGS; leg++) begin
+      if (!legs[leg]) continue;
+      quote[index][leg].slot = slot;
+      quote[index][leg].inst_id = book_id[slot];
+      quote[index][leg].bid = book_bid[slot];
+      quote[index][leg].ask = book_ask[slot];
+    end
+    out = ref_est_update(est[index], ref_est_cfg(cfg), legs,
                          longint'(book_bid[slot]) + longint'(book_ask[slot]), tradable);
     if (!out.sampled) return;
 
@@ -1622,12 +1736,10 @@ class ut_ref_model;
       item.seq = cur_seq;
       item.msg_idx = cur_msg;
       item.frame_id = cur_frame_id;
-      item.quote[0] = quote[index][0];
-      item.quote[1] = quote[index][1];
+      item.quote = quote[index];
       item.cfg = cfg;
       item.risk = risk_active;
-      item.limit[0] = limit_active[quote[index][0].slot];
-      item.limit[1] = limit_active[quote[index][1].slot];
+      foreach (item.limit[leg]) item.limit[leg] = limit_active[quote[index][leg].slot];
       item.pair_rate = cfg.rate;
       item.pair_burst = cfg.burst;
       insert_timed(item);
@@ -1659,8 +1771,7 @@ class ut_ref_model;
       foreach (status_saved[slot]) status[slot] = status_saved[slot];
       foreach (est_saved[index]) begin
         est[index] = est_saved[index];
-        quote[index][0] = quote_saved[index][0];
-        quote[index][1] = quote_saved[index][1];
+        quote[index] = quote_saved[index];
         est_gen[index] = gen_saved[index];
       end
     end
@@ -1781,6 +1892,7 @@ class ut_ref_model;
     group.order_id = order_id_t'((index << 24) | (state.serial & 24'hff_ffff));
     group.pair = index;
     group.action = action;
+    group.legs = exit_action ? state.legs : entry_legs(cfg);
     group.epoch = item.epoch;
     group.seq = item.seq;
     group.msg_idx = item.msg_idx;
@@ -1790,29 +1902,49 @@ class ut_ref_model;
     group.tag = item.tag;
     group.decisive_cycle = item.port_cycle;
 
-    // Sides and quantities
+    // Sides and quantities. Legs b and c take the side opposite to leg a's,
+    // or the same side when their beta is negative.
+    group.side = '{SIDE_BUY, SIDE_BUY, SIDE_BUY};
+    group.qty = '{0, 0, 0};
     if (!exit_action) begin
       bit long_spread = action == ACT_ENTER_LONG;
       group.side[0] = long_spread ? SIDE_BUY : SIDE_SELL;
       group.side[1] = (long_spread ^ cfg.beta_neg) ? SIDE_SELL : SIDE_BUY;
       group.qty[0] = cfg.size;
       group.qty[1] = cfg.qty_b;
+      if (group.legs == 3) begin
+        group.side[2] = (long_spread ^ cfg.beta_c_neg) ? SIDE_SELL : SIDE_BUY;
+        group.qty[2] = cfg.qty_c;
+      end
       state.beta_neg = cfg.beta_neg;
+      state.beta_c_neg = cfg.beta_c_neg;
+      state.legs = group.legs;
     end else begin
       group.side[0] = from_long ? SIDE_SELL : SIDE_BUY;
       group.side[1] = (from_long ^ state.beta_neg) ? SIDE_BUY : SIDE_SELL;
       group.qty[0] = state.held[0];
       group.qty[1] = state.held[1];
+      if (group.legs == 3) begin
+        group.side[2] = (from_long ^ state.beta_c_neg) ? SIDE_BUY : SIDE_SELL;
+        group.qty[2] = state.held[2];
+      end
     end
-    for (int leg = 0; leg < 2; leg++) begin
+    for (int leg = 0; leg < NUM_LEGS; leg++) begin
       ref_quote_t leg_quote = item.quote[leg];
+      if (leg >= group.legs) begin
+        group.slot[leg] = 0;
+        group.inst_id[leg] = '0;
+        group.price[leg] = 0;
+        group.mid[leg] = 0;
+        group.record[leg] = '0;
+        continue;
+      end
       group.slot[leg] = leg_quote.slot;
       group.inst_id[leg] = leg_quote.inst_id;
       group.price[leg] = group.side[leg] == SIDE_BUY ? leg_quote.ask : leg_quote.bid;
       group.mid[leg] = longint'(leg_quote.bid) + longint'(leg_quote.ask);
+      group.record[leg] = record(group, leg);
     end
-    group.record[0] = record(group, 0);
-    group.record[1] = record(group, 1);
 
     // The pair waits for the outcome, and its group takes a release record
     state.prior = state.state;
@@ -1823,16 +1955,20 @@ class ut_ref_model;
     state.order_id = group.order_id;
     state.frame_id = group.frame_id;
     state.action = action;
+    state.legs_of_group = group.legs;
     state.qty = group.qty;
-    state.filled = '{0, 0};
-    state.final_seen[0] = group.qty[0] == 0 && exit_action;
-    state.final_seen[1] = group.qty[1] == 0 && exit_action;
+    state.filled = '{0, 0, 0};
+    // A leg of quantity zero in an exit is final from the start, and a pair
+    // has no leg c
+    foreach (state.final_seen[leg])
+      state.final_seen[leg] = leg >= group.legs || (group.qty[leg] == 0 && exit_action);
     state.side = group.side;
     state.slot = group.slot;
     state.sent = 1'b0;
     state.timed_out = 1'b0;
     state.cfg_qty_a = cfg.size;
     state.cfg_qty_b = cfg.qty_b;
+    state.cfg_qty_c = cfg.qty_c;
     state.cfg_tol = cfg.hedge_tol;
     state.cfg_cooldown = cfg.cooldown;
     stat[ST_DECISIONS]++;
@@ -1846,22 +1982,22 @@ class ut_ref_model;
     cycle_t start = signal_item.cycle;
     ut_ref_timed moved[$];
     int unsigned waiting_count = 0;
-    if (risk_last_start != 0 && start < risk_last_start + 2) start = risk_last_start + 2;
+    if (risk_last_start != 0 && start < risk_last_start + risk_last_span)
+      start = risk_last_start + risk_last_span;
 
     // Risk's input queue: decisions that have not started by this one's
     // arrival. Tokens in the queue are not counted here.
     while (risk_starts.size() > 0 && risk_starts[0] <= signal_item.cycle) void'(risk_starts.pop_front());
     waiting_count = risk_starts.size();
     if (waiting_count >= RISK_QUEUE_LIMIT && start > signal_item.cycle) begin
-      stat[ST_REJ_RISK_QUEUE]++;
-      log_decision(group, OUT_REJECT, REJ_RISK_QUEUE, signal_item.cycle + 1, 1'b1, 0);
-      tag_until_logged(group.tag, signal_item.cycle + 1);
-      pair_outcome_reject(group.pair, group.order_id, signal_item.cycle + 1 + REJ_FREE_LAT, 1'b0);
+      risk_queue_reject(group, signal_item.cycle);
       return;
     end
     risk_starts.push_back(start);
     risk_last_start = start;
+    risk_last_span = group.legs;
     group.result_cycle = start + RISK_LAT;
+    risk_result_at[group.result_cycle] = 1'b1;
     item.frame_end = 1'b0;
     item.signal = 1'b0;
     item.cycle = group.result_cycle;
@@ -1873,18 +2009,36 @@ class ut_ref_model;
     item.pair_burst = signal_item.pair_burst;
     insert_timed(item);
 
-    // The frame's end follows its decisions through risk
+    // The frame's end follows its decisions through risk, a cycle later
+    // behind a basket, which holds tokens off for its second cycle
     for (int i = timed_q.size() - 1; i >= 0; i--) begin
       if (timed_q[i].frame_end && timed_q[i].frame_id == group.frame_id &&
-          timed_q[i].cycle <= item.cycle) begin
+          timed_q[i].cycle < item.cycle + group.legs - 1) begin
         moved.push_back(timed_q[i]);
         timed_q.delete(i);
       end
     end
     foreach (moved[i]) begin
-      moved[i].cycle = item.cycle + 1;
+      moved[i].cycle = item.cycle + group.legs - 1;
       insert_timed(moved[i]);
     end
+  endfunction
+
+  // A queue reject goes out in arrival order, each in the first cycle after
+  // its arrival that carries no checked result and no earlier queue reject.
+  // Every decision that has started or is queued has its result cycle known
+  // by now, and a later arrival cannot start before these.
+  function void risk_queue_reject(ut_ref_group group, cycle_t arrival);
+    cycle_t out = arrival + 1;
+    cycle_t old;
+    while (risk_result_at.first(old) && old < arrival) risk_result_at.delete(old);
+    if (out <= risk_qrej_last) out = risk_qrej_last + 1;
+    while (risk_result_at.exists(out)) out++;
+    risk_qrej_last = out;
+    stat[ST_REJ_RISK_QUEUE]++;
+    log_decision(group, OUT_REJECT, REJ_RISK_QUEUE, out, 1'b1, 0);
+    tag_until_logged(group.tag, out);
+    pair_outcome_reject(group.pair, group.order_id, out + REJ_FREE_LAT, 1'b0, out + REJ_SIGNAL_LAT);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -1902,29 +2056,33 @@ class ut_ref_model;
     ref_risk_cfg_t risk_cfg = item.risk;
     bit entry = group.action == ACT_ENTER_LONG || group.action == ACT_ENTER_SHORT;
     longint unsigned open_total = 0;
-    if (kill_r || result < init_cycle) return REJ_KILL;
-    for (int leg = 0; leg < 2; leg++) begin
+    longint unsigned group_total = 0;
+    if (kill_at(result - 1) || result < init_cycle) return REJ_KILL;
+    for (int leg = 0; leg < group.legs; leg++) begin
       if (group.qty[leg] > risk_cfg.max_qty || (entry && group.qty[leg] == 0)) return REJ_SIZE;
     end
-    for (int leg = 0; leg < 2; leg++) begin
+    for (int leg = 0; leg < group.legs; leg++) begin
       longint gap = 2 * longint'(group.price[leg]) - group.mid[leg];
       if (gap < 0) gap = -gap;
       if (gap > 2 * longint'(risk_cfg.band)) return REJ_BAND;
     end
     if (!entry) return REJ_NONE;
-    for (int leg = 0; leg < 2; leg++) begin
+
+    // A leg counts the quantity of every other leg on its slot and side
+    for (int leg = 0; leg < group.legs; leg++) begin
       int unsigned slot = group.slot[leg];
-      longint qty = group.qty[leg];
+      longint qty = 0;
       longint limit_value = longint'(item.limit[leg]);
-      if (leg == 1 && group.slot[0] == slot && group.side[0] == group.side[1]) qty += group.qty[0];
+      for (int other = 0; other < group.legs; other++)
+        if (group.slot[other] == slot && group.side[other] == group.side[leg]) qty += group.qty[other];
       if (group.side[leg] == SIDE_BUY && position_of[slot] + longint'(open_buy[slot]) + qty > limit_value)
         return REJ_POSITION;
       if (group.side[leg] == SIDE_SELL && position_of[slot] - longint'(open_sell[slot]) - qty < -limit_value)
         return REJ_POSITION;
     end
     foreach (open_buy[i]) open_total += open_buy[i] + open_sell[i];
-    if (gross() + open_total + group.qty[0] + group.qty[1] > risk_cfg.gross_limit)
-      return REJ_GROSS;
+    for (int leg = 0; leg < group.legs; leg++) group_total += group.qty[leg];
+    if (gross() + open_total + group_total > risk_cfg.gross_limit) return REJ_GROSS;
     if (!bucket_ok(tat_global, risk_cfg.rate, risk_cfg.burst, result)) return REJ_RATE_GLOBAL;
     if (!bucket_ok(tat_pair[group.pair], item.pair_rate, item.pair_burst, result))
       return REJ_RATE_PAIR;
@@ -1939,9 +2097,9 @@ class ut_ref_model;
 
     reason = risk_reason(item, result);
     last_result_cycle = result;
-    if (kill_change_cycle != 0 && result < kill_change_cycle + KILL_SLACK)
+    if (kill_loose_cycle != 0 && result < kill_loose_cycle + KILL_SLACK)
       warning_out.push_back($sformatf("risk result at cycle %0d close to a kill change at %0d",
-                                      result, kill_change_cycle));
+                                      result, kill_loose_cycle));
     if (reason != REJ_NONE) begin
       case (reason)
         REJ_KILL: stat[ST_REJ_KILL]++;
@@ -1955,14 +2113,15 @@ class ut_ref_model;
       risk_write_busy[result] = 1'b1;
       log_decision(group, OUT_REJECT, reason, result, 1'b1, 0);
       tag_until_logged(group.tag, result);
-      pair_outcome_reject(group.pair, group.order_id, result + REJ_FREE_LAT, 1'b0);
+      pair_outcome_reject(group.pair, group.order_id, result + REJ_FREE_LAT, 1'b0,
+                          result + REJ_SIGNAL_LAT);
       return;
     end
 
-    // Leg a's reservation takes the write port in the result cycle and leg
-    // b's in the next
-    risk_write_busy[result] = 1'b1;
-    risk_write_busy[result + 1] = 1'b1;
+    // Each slot of the decision is written once, from the result cycle on
+    // in leg order, so legs that share a slot leave a write cycle free
+    for (int write = 0; write < reservation_writes(group); write++)
+      risk_write_busy[result + write] = 1'b1;
 
     // Reservation and tokens. A decision of a frame whose bad end has
     // already passed the model's FSM is taken back with the rest of its
@@ -1971,7 +2130,7 @@ class ut_ref_model;
       if (verbose) $display("model: order %08h of bad frame %0d taken back at once", group.order_id,
                             group.frame_id);
     end else begin
-      for (int leg = 0; leg < 2; leg++) reserve(group.slot[leg], group.side[leg], group.qty[leg]);
+      for (int leg = 0; leg < group.legs; leg++) reserve(group.slot[leg], group.side[leg], group.qty[leg]);
       frame_passed[group.frame_id].push_back(group);
     end
     if (entry) begin
@@ -1982,6 +2141,16 @@ class ut_ref_model;
                                 longint'(result)) + item.pair_rate;
     end
     build(group, result + 1);
+  endfunction
+
+  function int unsigned reservation_writes(ut_ref_group group);
+    int unsigned writes = 0;
+    for (int leg = 0; leg < group.legs; leg++) begin
+      bit seen = 1'b0;
+      for (int other = 0; other < leg; other++) seen |= group.slot[other] == group.slot[leg];
+      if (!seen) writes++;
+    end
+    return writes;
   endfunction
 
   function void reserve(int unsigned slot, side_e side, int unsigned qty);
@@ -1997,7 +2166,7 @@ class ut_ref_model;
       position_of[slot] += longint'(fill);
       if (open_buy[slot] < fill + release_qty) begin
         open_buy[slot] = 0;
-        set_kill(cycle);
+        set_kill(cycle + 1, 1'b0);
       end else begin
         open_buy[slot] -= fill + release_qty;
       end
@@ -2005,7 +2174,7 @@ class ut_ref_model;
       position_of[slot] -= longint'(fill);
       if (open_sell[slot] < fill + release_qty) begin
         open_sell[slot] = 0;
-        set_kill(cycle);
+        set_kill(cycle + 1, 1'b0);
       end else begin
         open_sell[slot] -= fill + release_qty;
       end
@@ -2016,20 +2185,20 @@ class ut_ref_model;
   // Order builder
   // ---------------------------------------------------------------------------
 
+  // A decision that passes risk in cycle r arrives at the builder in r, and
+  // its queue entry carries r + 1, the first cycle its first beat can be on
+  // the port. A queue reject is on o_out in r + 1 and takes the kill
+  // removal's slot of cycle r.
   function void build(ut_ref_group group, cycle_t cycle);
     ut_ref_timed item;
     build_step(cycle);
-    if (kill_r) begin
-      log_decision(group, OUT_REJECT, REJ_KILL, cycle, 1'b0, 0);
-      tag_until_logged(group.tag, cycle);
-      pair_outcome_reject(group.pair, group.order_id, cycle, 1'b1);
-      return;
-    end
     if (build_q.size() >= BUILD_QUEUE_LIMIT) begin
       stat[ST_REJ_BUILD_QUEUE]++;
+      build_qrej[cycle - 1] = 1'b1;
+      out_busy[cycle] = 1'b1;
       log_decision(group, OUT_REJECT, REJ_BUILD_QUEUE, cycle, 1'b0, 0);
       tag_until_logged(group.tag, cycle);
-      pair_outcome_reject(group.pair, group.order_id, cycle, 1'b1);
+      pair_outcome_reject(group.pair, group.order_id, cycle, 1'b1, cycle + OUT_SIGNAL_LAT);
       return;
     end
     item = new();
@@ -2045,6 +2214,7 @@ class ut_ref_model;
   // Value of i_ord_ready in a cycle
   function bit ready_at(cycle_t cycle);
     bit value = ready_before;
+    if (!ready_given) return 1'b1;
     foreach (ready_change_cycle[i]) begin
       if (ready_change_cycle[i] > cycle) break;
       value = ready_change_value[i];
@@ -2052,80 +2222,170 @@ class ut_ref_model;
     return value;
   endfunction
 
-  // Cycle in which a beat loaded in the given cycle is taken, or 0 while
-  // the testbench has not yet told the model enough of i_ord_ready
-  function cycle_t accept_cycle(cycle_t load);
-    cycle_t at = load;
-    if (!ready_given) return load;
-    while (at < now) begin
-      if (ready_at(at)) return at;
-      at++;
-    end
-    return 0;
-  endfunction
-
-  // Settle the beat waiting on the port. Returns 0 while its acceptance
-  // is not yet known.
-  function bit port_settled();
-    cycle_t taken;
-    if (!port_waiting) return 1'b1;
-    taken = accept_cycle(port_load);
-    if (taken == 0) return 1'b0;
-    port_waiting = 1'b0;
-    port_free = taken + 1;
-    return 1'b1;
-  endfunction
-
-  function void load_beat(cycle_t load);
-    port_waiting = 1'b1;
-    port_load = load;
-  endfunction
-
-  // Start queued groups and end bursts in port order up to the horizon. A
-  // group joins its burst when its first beat is loaded, taken or not.
-  function void build_step(cycle_t horizon);
-    while (ready_change_cycle.size() >= 2 && ready_change_cycle[1] <= port_free) begin
+  // Ready changes that no beat still waiting can need
+  function void prune_ready();
+    cycle_t keep = port_busy ? port_scan : build_time;
+    if (sent_load.size() > 0 && sent_load[0] < keep) keep = sent_load[0];
+    while (ready_change_cycle.size() >= 2 && ready_change_cycle[1] <= keep) begin
       ready_before = ready_change_value.pop_front();
       void'(ready_change_cycle.pop_front());
     end
-    while (build_q.size() > 0 && port_settled()) begin
-      ut_ref_timed item = build_q[0];
-      cycle_t load = item.cycle > port_free ? item.cycle : port_free;
-      if (load >= horizon) break;
+  endfunction
 
-      // Frame end: the held beat goes out last
-      if (item.frame_end) begin
-        if (burst != null && burst.frame_id == item.frame_id) begin
-          held = 1'b0;
-          load_beat(load);
-          end_burst(load, !item.good, 1'b0, item.verdict);
-        end
-        void'(build_q.pop_front());
+  // Whether the port register can load in a cycle: it is empty, or its beat
+  // is taken in that cycle
+  function bit port_free_at(cycle_t cycle);
+    if (!port_busy) return 1'b1;
+    for (cycle_t at = port_scan; at <= cycle; at++) begin
+      if (ready_at(at)) begin
+        port_busy = 1'b0;
+        return 1'b1;
+      end
+    end
+    port_scan = cycle + 1;
+    return 1'b0;
+  endfunction
+
+  function void load_beat(cycle_t cycle);
+    port_busy = 1'b1;
+    port_offer = cycle + 1;
+    port_scan = cycle + 1;
+  endfunction
+
+  // The builder, one cycle at a time up to horizon - 2. Cycle c loads at
+  // most one beat into the port register, which offers it from c + 1, or
+  // while kill is set and no burst is open removes one queue entry. While
+  // the testbench drives i_ord_ready the builder never runs past the cycles
+  // it has been told of.
+  function void build_step(cycle_t horizon);
+    cycle_t last;
+    if (horizon < 2) return;
+    last = horizon - 2;
+    if (ready_given) begin
+      cycle_t known = ready_last > now ? ready_last : now;
+      if (known < last) last = known;
+    end
+    prune_ready();
+    while (build_time <= last) begin
+      cycle_t cycle = build_time;
+      bit arrived = build_q.size() > 0 && build_q[0].cycle <= cycle + 1;
+      bit kill = kill_at(cycle);
+
+      // Nothing to do until the next arrival or kill change
+      if (!arrived && beats_due == 0 && !(burst != null && kill) && member_q.size() == 0) begin
+        cycle_t next = last + 1;
+        cycle_t change = kill_next(cycle);
+        if (build_q.size() > 0 && build_q[0].cycle - 1 < next) next = build_q[0].cycle - 1;
+        if (burst != null && change != 0 && change < next) next = change;
+        build_time = next > cycle ? next : cycle + 1;
         continue;
       end
-
-      // A new group of the open burst first releases the held beat
-      if (held) begin
-        held = 1'b0;
-        load_beat(load);
-        continue;
-      end
-      void'(build_q.pop_front());
-      load_beat(load);
-      held = 1'b1;
-      if (burst == null) begin
-        burst = new();
-        burst.seq = item.group.seq;
-        burst.frame_id = item.group.frame_id;
-        burst.abort = 1'b0;
-        burst.killed = 1'b0;
-        burst.flush = 1'b0;
-        burst.verdict = VRD_GOOD;
-      end
-      burst.group.push_back(item.group);
+      build_cycle(cycle, kill, arrived);
+      out_cycle(cycle + 1);
+      build_time = cycle + 1;
     end
   endfunction
 
+  // Load order: a kill abort, the rest of the current group, the held beat
+  // or the next group's first beat, the frame's last beat. The kill switch
+  // is looked at before every beat, so a kill set while a group is under way
+  // drops the group's remaining beats with the held one.
+  function void build_cycle(cycle_t cycle, bit kill, bit arrived);
+    ut_ref_timed item;
+    bit free = port_free_at(cycle);
+
+    // Kill abort of the open burst
+    if (burst != null && kill) begin
+      if (!free) return;
+      load_beat(cycle);
+      held = 1'b0;
+      beats_due = 0;
+      end_burst(cycle, 1'b1, 1'b1, VRD_GOOD);
+      return;
+    end
+
+    // Middle beat of a basket group
+    if (beats_due > 0) begin
+      if (!free) return;
+      load_beat(cycle);
+      burst.beats++;
+      beats_due--;
+      return;
+    end
+    if (!arrived) return;
+    item = build_q[0];
+
+    // Kill removal, one entry a cycle, yielding to a queue reject
+    if (kill) begin
+      if (build_qrej.exists(cycle)) return;
+      void'(build_q.pop_front());
+      if (!item.frame_end) kill_reject(item.group, cycle + 1);
+      return;
+    end
+
+    // Frame end: the held beat goes out last
+    if (item.frame_end) begin
+      if (burst == null || burst.frame_id != item.frame_id) begin
+        void'(build_q.pop_front());
+        return;
+      end
+      if (!free) return;
+      void'(build_q.pop_front());
+      load_beat(cycle);
+      held = 1'b0;
+      end_burst(cycle, !item.good, 1'b0, item.verdict);
+      return;
+    end
+
+    // A new group of the open burst first releases the held beat
+    if (!free) return;
+    load_beat(cycle);
+    if (held) begin
+      held = 1'b0;
+      burst.beats++;
+      return;
+    end
+    void'(build_q.pop_front());
+    held = 1'b1;
+    beats_due = item.group.legs - 2;
+    if (burst == null) begin
+      burst = new();
+      burst.seq = item.group.seq;
+      burst.frame_id = item.group.frame_id;
+      burst.abort = 1'b0;
+      burst.killed = 1'b0;
+      burst.flush = 1'b0;
+      burst.verdict = VRD_GOOD;
+      burst.beats = 0;
+    end
+    burst.group.push_back(item.group);
+    burst.beats++;
+  endfunction
+
+  // o_out in a cycle: a queue reject or a kill reject if there is one,
+  // otherwise the next aborted member that is due
+  function void out_cycle(cycle_t cycle);
+    ut_ref_group group;
+    if (member_q.size() == 0 || member_from[0] > cycle || out_busy.exists(cycle)) return;
+    group = member_q.pop_front();
+    void'(member_from.pop_front());
+    log_decision(group, member_outcome.pop_front(), REJ_NONE, cycle, 1'b0, member_index.pop_front());
+    tag_release(group.tag, cycle);
+    pair_outcome_abort(group.pair, group.order_id, cycle + 1, cycle + OUT_SIGNAL_LAT);
+  endfunction
+
+  // A decision removed for kill in cycle u is on o_out in u + 1
+  function void kill_reject(ut_ref_group group, cycle_t cycle);
+    out_busy[cycle] = 1'b1;
+    log_decision(group, OUT_REJECT, REJ_KILL, cycle, 1'b0, 0);
+    tag_release(group.tag, cycle);
+    pair_outcome_reject(group.pair, group.order_id, cycle, 1'b1, cycle + OUT_SIGNAL_LAT);
+  endfunction
+
+  // A burst ends in the cycle its last beat is loaded. An aborted burst's
+  // members are on o_out from two cycles later, one a cycle, in the cycles
+  // that no reject takes. A sent burst's members wait for the take of its
+  // last beat.
   function void end_burst(cycle_t cycle, bit aborted, bit killed, verdict_e verdict);
     outcome_e outcome = killed ? OUT_ABORT_KILL : (aborted ? OUT_ABORT_FRAME : OUT_SENT);
     burst.abort = aborted;
@@ -2133,30 +2393,30 @@ class ut_ref_model;
     burst.verdict = verdict;
     burst_out.push_back(burst);
     if (verbose)
-      $display("model: burst of packet %0d frame %0d at cycle %0d, %0d groups, abort %0d kill %0d",
+      $display("model: burst of packet %0d frame %0d ends at cycle %0d, %0d groups, abort %0d kill %0d",
                burst.seq, burst.frame_id, cycle, burst.group.size(), aborted, killed);
     stat[ST_BURSTS]++;
     if (killed) stat[ST_ABORT_KILL]++;
     else if (aborted) stat[ST_ABORT_FRAME]++;
-    // Members are reported one a cycle, and an aborted member's pair waits
-    // for its two releases to be queued
     foreach (burst.group[i]) begin
       ut_ref_group group = burst.group[i];
-      log_decision(group, outcome, REJ_NONE, cycle + i + 2, 1'b0, i);
       if (outcome == OUT_SENT) begin
+        log_decision(group, outcome, REJ_NONE, cycle + i + 3, 1'b0, i);
         stat[ST_ORDERS_SENT]++;
         if (!ready_given) begin
-          tag_release(group.tag, cycle + i + 2);
-          pair_sent(group.pair, group.order_id, cycle + i + 1);
+          tag_release(group.tag, cycle + i + 3);
+          pair_sent(group.pair, group.order_id, cycle + i + 2);
         end
       end else begin
-        tag_release(group.tag, cycle + i + 2);
-        pair_outcome_abort(group.pair, group.order_id, cycle + i + 3);
+        member_q.push_back(group);
+        member_from.push_back(cycle + 2);
+        member_outcome.push_back(outcome);
+        member_index.push_back(i);
       end
     end
     if (outcome == OUT_SENT && ready_given) begin
       sent_wait.push_back(burst);
-      sent_load.push_back(cycle);
+      sent_load.push_back(cycle + 1);
     end
     burst = null;
   endfunction
@@ -2185,6 +2445,7 @@ class ut_ref_model;
     decision.order_id = group.order_id;
     decision.pair = group.pair;
     decision.action = group.action;
+    decision.legs = group.legs;
     decision.epoch = group.epoch;
     decision.seq = group.seq;
     decision.msg_idx = group.msg_idx;
@@ -2243,6 +2504,7 @@ class ut_ref_model;
         continue;
       end
       early = new();
+      early.legs = state.legs_of_group;
       early.slot = state.slot;
       early.side = state.side;
       early.qty = state.qty;
@@ -2271,6 +2533,7 @@ class ut_ref_model;
                           cycle_t cycle);
     ut_ref_pair state = pair[index];
     ut_ref_early legs = new();
+    legs.legs = state.legs_of_group;
     legs.slot = state.slot;
     legs.side = state.side;
     legs.qty = state.qty;
@@ -2298,7 +2561,7 @@ class ut_ref_model;
     if (!good && frame_passed.exists(frame_id)) begin
       foreach (frame_passed[frame_id][i]) begin
         ut_ref_group group = frame_passed[frame_id][i];
-        for (int leg = 0; leg < 2; leg++)
+        for (int leg = 0; leg < group.legs; leg++)
           pos_update(group.slot[leg], group.side[leg], 0, group.qty[leg], cycle);
       end
     end
@@ -2357,21 +2620,24 @@ class ut_ref_model;
   endfunction
 
   // Risk reject (released is clear) or builder reject (released is set)
+  // The outcome's record and release go by its cycle, and signals see the
+  // pair freed from the given stamp
   function void pair_outcome_reject(int unsigned index, order_id_t order_id, cycle_t cycle,
-                                    bit released);
+                                    bit released, cycle_t signals);
     ut_ref_pair state = pair[index];
     if (late_outcome(order_id, cycle)) return;
     if (released) give_back(index, order_id, state.frame_id, cycle);
     else record_done(index, order_id, cycle);
-    pair_free(index, is_entry(state.action) ? PST_COOLDOWN : state.prior, cycle);
+    pair_free(index, is_entry(state.action) ? PST_COOLDOWN : state.prior, signals);
   endfunction
 
-  function void pair_outcome_abort(int unsigned index, order_id_t order_id, cycle_t cycle);
+  function void pair_outcome_abort(int unsigned index, order_id_t order_id, cycle_t cycle,
+                                   cycle_t signals);
     ut_ref_pair state = pair[index];
     if (late_outcome(order_id, cycle)) return;
     if (state.state != PST_PENDING || state.order_id != order_id) return;
     give_back(index, order_id, state.frame_id, cycle);
-    pair_free(index, is_entry(state.action) ? PST_FLAT : state.prior, cycle);
+    pair_free(index, is_entry(state.action) ? PST_FLAT : state.prior, signals);
   endfunction
 
   function void pair_sent(int unsigned index, order_id_t order_id, cycle_t cycle);
@@ -2381,7 +2647,7 @@ class ut_ref_model;
     state.sent = 1'b1;
     state.timer_start = cycle;
     waiting[index] = 1'b1;
-    if (state.final_seen[0] && state.final_seen[1]) pair_finish(index, cycle, cycle);
+    if (all_final(state)) pair_finish(index, cycle, cycle);
   endfunction
 
   // A report taken in cycle t belongs to an outstanding group only if the
@@ -2395,7 +2661,7 @@ class ut_ref_model;
 
     if (verbose && !$isunknown(report_in))
       $display("model: report at cycle %0d order %08h leg %0d qty %0d final %0d reject %0d (pair %s)",
-               cycle, report_in.order_id, report_in.leg, report_in.qty, report_in.final_rpt,
+               cycle, report_in.order_id, rpt_leg(report_in), report_in.qty, report_in.final_rpt,
                report_in.reject, state.state.name());
     item.ready = cycle + 1;
     item.pair = index;
@@ -2417,6 +2683,7 @@ class ut_ref_model;
     item.ready = ready;
     item.pair = index;
     item.order_id = order_id;
+    item.legs = legs.legs;
     item.slot = legs.slot;
     item.side = legs.side;
     item.qty = legs.qty;
@@ -2440,7 +2707,7 @@ class ut_ref_model;
 
   function void pipe_run(cycle_t to);
     while (pipe_time < to) begin
-      if (pipe_reports.size() == 0 && pipe_releases.size() == 0 && pipe_leg_b == null &&
+      if (pipe_reports.size() == 0 && pipe_releases.size() == 0 && pipe_release == null &&
           pos_fsm_q.size() == 0 && pos_risk_q.size() == 0) begin
         cycle_t busy;
         while (risk_write_busy.first(busy) && busy <= to) risk_write_busy.delete(busy);
@@ -2470,10 +2737,11 @@ class ut_ref_model;
       pos_risk_q.push_back(update);
     end
 
-    // One item of the pipe
-    if (pipe_leg_b != null) begin
-      pipe_release_leg(pipe_leg_b, 1, cycle);
-      pipe_leg_b = null;
+    // One item of the pipe: a release goes on with its next leg
+    if (pipe_release != null) begin
+      pipe_release_leg(pipe_release, pipe_release_next, cycle);
+      pipe_release_next++;
+      if (pipe_release_next == pipe_release.legs) pipe_release = null;
       return;
     end
     foreach (pipe_releases[i]) begin
@@ -2482,14 +2750,16 @@ class ut_ref_model;
       if (pick < 0 || release_key(item) < release_key(pipe_releases[pick])) pick = i;
     end
     if (pick >= 0) begin
-      // The lowest release waits for its pair and for room for both its
+      // The lowest release waits for its pair and for room for all its
       // legs, and holds back every other item meanwhile
-      if (pipe_pair_next[pipe_releases[pick].pair] > cycle || pos_fsm_q.size() + 2 > POS_QUEUE_DEPTH)
+      if (pipe_pair_next[pipe_releases[pick].pair] > cycle ||
+          pos_fsm_q.size() + pipe_releases[pick].legs > POS_QUEUE_DEPTH)
         return;
-      pipe_leg_b = pipe_releases[pick];
+      pipe_release = pipe_releases[pick];
       pipe_releases.delete(pick);
-      if (cycle - pipe_leg_b.ready > release_wait_max) release_wait_max = cycle - pipe_leg_b.ready;
-      pipe_release_leg(pipe_leg_b, 0, cycle);
+      if (cycle - pipe_release.ready > release_wait_max) release_wait_max = cycle - pipe_release.ready;
+      pipe_release_leg(pipe_release, 0, cycle);
+      pipe_release_next = 1;
       return;
     end
     if (pipe_reports.size() == 0 || pos_fsm_q.size() >= POS_QUEUE_DEPTH) return;
@@ -2515,11 +2785,12 @@ class ut_ref_model;
     pos_fsm_q.push_back(update);
   endfunction
 
-  // A release's record is free once the pipe has taken its second leg
+  // A release takes one cycle a leg, and its record is free once the pipe
+  // has taken its last leg
   function void pipe_release_leg(ut_ref_pipe_item item, int unsigned leg, cycle_t cycle);
     pipe_pair_next[item.pair] = cycle + REPORT_SPACING;
     queue_pos(item.slot[leg], item.side[leg], 0, item.qty[leg], cycle);
-    if (leg == 1) begin
+    if (leg + 1 == item.legs) begin
       if (verbose)
         $display("model: release of order %08h done at cycle %0d, waiting since %0d", item.order_id,
                  cycle, item.ready);
@@ -2528,19 +2799,20 @@ class ut_ref_model;
   endfunction
 
   // A report on a leg that has had its final report, a leg of quantity zero
-  // included, is dropped and counted too
+  // included, is dropped and counted too, and so is one on a leg the group
+  // does not have
   function void pipe_report(ut_ref_pipe_item item, cycle_t cycle);
     rpt_t report_in = item.report;
     int unsigned index = item.pair;
     ut_ref_pair state = pair[index];
-    int unsigned leg = report_in.leg;
+    int unsigned leg = rpt_leg(report_in);
     longint unsigned open;
     longint unsigned fill;
     bit final_report = report_in.final_rpt || report_in.reject;
 
     pipe_pair_next[index] = cycle + REPORT_SPACING;
     if (!item.taken_ok || state.state != PST_PENDING || state.order_id != report_in.order_id ||
-        state.final_seen[leg]) begin
+        leg >= state.legs_of_group || state.final_seen[leg]) begin
       if (verbose) $display("model: report for order %08h dropped at cycle %0d", report_in.order_id,
                             cycle);
       stat[ST_RPT_UNMATCHED]++;
@@ -2555,7 +2827,12 @@ class ut_ref_model;
     else state.held[leg] -= fill;
     queue_pos(state.slot[leg], state.side[leg], fill, final_report ? open - fill : 0, cycle);
     if (final_report) state.final_seen[leg] = 1'b1;
-    if (state.final_seen[0] && state.final_seen[1]) pair_finish(index, cycle, cycle + REPORT_EFFECT + 1);
+    if (all_final(state)) pair_finish(index, cycle, cycle + REPORT_EFFECT + 1);
+  endfunction
+
+  function bit all_final(ut_ref_pair state);
+    foreach (state.final_seen[leg]) if (!state.final_seen[leg]) return 1'b0;
+    return 1'b1;
   endfunction
 
   // The group ends with the report in the given cycle, and signals see the
@@ -2565,20 +2842,26 @@ class ut_ref_model;
     longint lhs;
     bit long_side;
     state.left_pending = settled;
-    if (state.held[0] == 0 && state.held[1] == 0) begin
+    if (state.held[0] == 0 && state.held[1] == 0 && state.held[2] == 0) begin
       state.legged = 1'b0;
       start_cooldown(index, settled);
       return;
     end
     long_side = state.action == ACT_ENTER_LONG || (!is_entry(state.action) && state.prior == PST_LONG);
     state.state = long_side ? PST_LONG : PST_SHORT;
-    lhs = longint'(state.held[1]) * state.cfg_qty_a - longint'(state.held[0]) * state.cfg_qty_b;
-    if (lhs < 0) lhs = -lhs;
-    state.legged = lhs > longint'(state.cfg_tol) * state.cfg_qty_a;
+
+    // Legs b and c each against leg a, with the group's own quantities
+    state.legged = 1'b0;
+    for (int leg = 1; leg < state.legs_of_group; leg++) begin
+      longint unsigned qty_x = leg == 1 ? state.cfg_qty_b : state.cfg_qty_c;
+      lhs = longint'(state.held[leg]) * state.cfg_qty_a - longint'(state.held[0]) * longint'(qty_x);
+      if (lhs < 0) lhs = -lhs;
+      if (lhs > longint'(state.cfg_tol) * state.cfg_qty_a) state.legged = 1'b1;
+    end
     if (state.legged) begin
       stat[ST_LEGGED]++;
       irq_status[IRQ_LEGGED] = 1'b1;
-      if (kill_on_legged) set_kill(cycle);
+      if (kill_on_legged) set_kill(cycle, 1'b0);
     end
   endfunction
 
@@ -2595,7 +2878,7 @@ class ut_ref_model;
         state.timed_out = 1'b1;
         stat[ST_PEND_TIMEOUT]++;
         irq_status[IRQ_PEND_TIMEOUT] = 1'b1;
-        set_kill(state.timer_start + pend_timeout);
+        set_kill(state.timer_start + pend_timeout, 1'b0);
       end
     end
     foreach (done[i]) waiting.delete(done[i]);

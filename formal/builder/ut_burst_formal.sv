@@ -1,7 +1,7 @@
 // Formal harness of the order builder with a small queue
 module ut_burst_formal
   import ut_pkg::*;
-  import ut_decision_pkg::*;
+  import ut_bld_pkg::*;
 #(
     parameter int unsigned QUEUE_DEPTH   = 4,
     parameter int unsigned QUEUE_RESERVE = 1,
@@ -76,31 +76,37 @@ module ut_burst_formal
       .o_tag_held  (tag_held)
   );
 
-  ut_burst_props u_props (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_ord_valid  (ord_valid),
-      .i_ord_ready  (i_ord_ready),
-      .i_ord_data   (ord_data),
-      .i_ord_last   (ord_last),
-      .i_ord_abort  (ord_abort),
-      .i_state      (u_dut.state_r),
-      .i_flush      (u_dut.flush_r),
-      .i_hold       (u_dut.hold_r),
-      .i_burst_frame(u_dut.burst_frame_r),
-      .i_sent_valid (sent_valid),
-      .i_sent_pairs (sent_pairs),
-      .i_open_pairs (u_dut.open_pairs_r),
-      .i_sent_wait  (u_dut.sent_wait_r)
+  ut_burst_props #(
+      .BASKET_FROM_ID(1'b1)
+  ) u_props (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_ord_valid   (ord_valid),
+      .i_ord_ready   (i_ord_ready),
+      .i_ord_data    (ord_data),
+      .i_ord_last    (ord_last),
+      .i_ord_abort   (ord_abort),
+      .i_kill        (i_kill),
+      .i_state       (u_dut.state_r),
+      .i_flush       (u_dut.flush_r),
+      .i_hold        (u_dut.hold_r),
+      .i_leg_b       (u_dut.leg_b_r),
+      .i_burst_frame (u_dut.burst_frame_r),
+      .i_start       (u_dut.hold_load),
+      .i_start_basket(u_dut.head.basket),
+      .i_sent_valid  (sent_valid),
+      .i_sent_pairs  (sent_pairs),
+      .i_open_pairs  (u_dut.open_pairs_r),
+      .i_sent_wait   (u_dut.sent_wait_r)
   );
 
   // Queued entries, oldest first
-  dec_t entry[QUEUE_DEPTH];
+  bld_entry_t entry[QUEUE_DEPTH];
   logic [QUEUE_DEPTH-1:0] entry_valid;
 
   always_comb begin
     for (int i = 0; i < QUEUE_DEPTH; i++) begin
-      entry[i] = dec_load(u_dut.u_queue.mem_r[PTR_W'(u_dut.u_queue.rd_ptr_r+PTR_W'(i))]);
+      entry[i] = u_dut.u_queue.mem_r[PTR_W'(u_dut.u_queue.rd_ptr_r+PTR_W'(i))];
       entry_valid[i] = (i < int'(u_dut.u_queue.count_r));
     end
   end
@@ -129,6 +135,7 @@ module ut_burst_formal
         queue_ok = 1'b0;
       end
       if (entry_valid[i] && (entry[i].kind == DK_DEC)) begin
+        queue_ok &= (entry[i].basket == entry[i].order_id[0]);
         if ((i + 1 < QUEUE_DEPTH) && entry_valid[(i+1)%QUEUE_DEPTH]) begin
           queue_ok &= (entry[(i+1)%QUEUE_DEPTH].trace.frame_id == entry[i].trace.frame_id);
         end else begin
@@ -160,6 +167,10 @@ module ut_burst_formal
       if (i_dec.kind != DK_COMMIT) begin
         assume (i_dec.trace.frame_id == frame_r);
       end
+      // The properties tell a basket by its order ID
+      if (i_dec.kind == DK_DEC) begin
+        assume (i_dec.basket == i_dec.order_id[0]);
+      end
     end
     // Risk never fills the queue: the reserve keeps room for its tokens
     assume (!(u_dut.q_push && u_dut.q_full && !u_dut.q_pop));
@@ -176,13 +187,32 @@ module ut_burst_formal
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
       ord_valid && i_ord_ready && ord_last && ord_abort && (ord_data != '0));
 
-  c_kill_cut_after_second :
+  c_kill_cut_after_group :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      ord_valid && i_ord_ready && u_props.cut && u_props.open_r && !u_props.expect_b_r);
+      ord_valid && i_ord_ready && u_props.cut && u_props.open_r && !u_props.in_group);
 
   c_kill_cut_after_first :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      ord_valid && i_ord_ready && u_props.cut && u_props.expect_b_r);
+      ord_valid && i_ord_ready && u_props.cut && (u_props.legs_due_r == 2'd1) &&
+      (u_props.next_leg_r == 2'd1));
+
+  c_kill_cut_after_basket_a :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      ord_valid && i_ord_ready && u_props.cut && (u_props.legs_due_r == 2'd2));
+
+  c_kill_cut_after_basket_b :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      ord_valid && i_ord_ready && u_props.cut && (u_props.legs_due_r == 2'd1) &&
+      (u_props.next_leg_r == 2'd2));
+
+  c_good_burst_ends_on_leg_c :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      ord_valid && i_ord_ready && ord_last && !ord_abort && (ord_data[32+:8] == 8'd2) &&
+      (u_dut.members_r == 2));
+
+  c_leg_c_released :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      ord_valid && i_ord_ready && !ord_last && (ord_data[32+:8] == 8'd2));
 
   c_queue_reject :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) stat[4]);

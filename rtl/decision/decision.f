@@ -1,12 +1,18 @@
 rtl/decision/ut_decision_pkg.sv
+rtl/decision/ut_fsm_pkg.sv
+rtl/decision/ut_fsm_hedge.sv
 rtl/decision/ut_fsm_reports.sv
 rtl/decision/ut_fsm_scan.sv
 rtl/decision/ut_fsm_release_pick.sv
+rtl/decision/ut_fsm_store.sv
+rtl/decision/ut_fsm_entries.sv
 rtl/decision/ut_pair_fsm.sv
+rtl/decision/ut_risk_queue.sv
 rtl/decision/ut_risk_buckets.sv
 rtl/decision/ut_risk_totals.sv
 rtl/decision/ut_risk_undo.sv
 rtl/decision/ut_risk_engine.sv
 rtl/decision/ut_risk.sv
+rtl/decision/ut_bld_pkg.sv
 rtl/decision/ut_bld_id_fifo.sv
 rtl/decision/ut_order_builder.sv
