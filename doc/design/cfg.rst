@@ -487,7 +487,7 @@ units.) Three register stages exist
 for that reason alone:
 
 * the counters count in 32-bit halves stepped together (see Counters);
-* a pair or limit window access reaches its table one cycle after the
+* a pair, basket or limit window access reaches its table one cycle after the
   decode, which adds one wait state to those accesses;
 * the structural flags of an accepted commit clear one cycle after the
   accept, which no access can see.
@@ -536,7 +536,8 @@ flags at +70.8 ps, and printed ``inout: PASS``. On 848b0ae, with the basket
 window and the third limit port, it met the clock with 8.8 ps to spare
 (estimate, 70,074 cells, 42,310.5 um2), the latest path being the
 ``|beta_c|`` byte product beside the ``|beta|`` one, and again printed
-``inout: PASS``. The runs at 2,500 ps in the table above have not been
+``inout: PASS`` (the same figures again on bda4cf0, after a merge that left
+this unit unchanged). The runs at 2,500 ps in the table above have not been
 repeated on the basket version.
 
 Verification
