@@ -34,6 +34,7 @@ Each unit has a formal harness (``ut_arbiter_formal``, ``ut_cfg_pair_formal``,
 ``ut_log_held_formal``, ``ut_alloc_formal`` in ``formal/``) whose inputs are
 free, apart from the assumptions listed below. The properties sit in a separate
 module (``ut_arbiter_props``, ``ut_standby_props``, ``ut_cfg_pair_props``,
+``ut_cfg_entry_props``,
 ``ut_ring_props``, ``ut_burst_props``, ``ut_held_props``, ``ut_alloc_props``)
 with small monitors, such as the sequence of the open packet or a bitmap of
 the sequences forwarded good. Yosys reads SystemVerilog through ``read_slang``,
@@ -303,6 +304,16 @@ bucket select switched by the limit pulse, global risk values switched by
 it, a commit that the limit pulse ends after risk's has come, an estimator
 read of the watched entry as a basket after a commit, and a read of a new
 limit on leg c's port.
+
+The planted bugs of ``make formal`` check the select and global-value
+properties (task ``bmc``). The data properties have a task of their own,
+``bmc_entry`` (depth 12, the properties of ``ut_cfg_entry_props`` alone),
+which ``make formal`` does not run. By hand, a third limit port that reads
+with leg a's select bit (``{sel_r[i_rd_slot[0]], i_rd_slot[l]}``) failed
+``c_limit_stage_read`` after 52 s. An estimator table whose ``BASKET`` copy
+is never written took longer than 40 minutes at step 9 without an answer and
+was stopped. The same bug fails ``c_entry_stage_read`` and ``h_entry_banks``
+in ``make unit-cfg_props`` and the unit testbench's own read checks.
 
 Decision log ring
 -----------------
@@ -1008,6 +1019,10 @@ The simulator runs the same property modules, in their concurrent SVA form.
   ``c_select_agree``, ``h_banks`` and ``h_idle_in_commit`` check the
   ordering and the access hold that the proof takes as assumptions. It also
   fails if no commit switches an entry or the global risk values.
+  ``ut_cfg_entry_props`` is bound three times, on entries 3, 4 and 5 and
+  slots 7, 1 and 12, with the real RAM wrappers and multipliers, and the run
+  fails if a watched entry is never read as a basket or a watched slot never
+  read on leg c's port with a nonzero limit.
 * ``make unit-ring_props`` drives two rings, one alone with random records
   and the one inside ``ut_audit`` with random risk rejects and builder
   outcomes (from 600 cycles after each reset, once the history walk is done)
@@ -1078,7 +1093,7 @@ The simulator runs the same property modules, in their concurrent SVA form.
      -
      -
      -
-     - 316 switching an entry, 40 switching the global risk values
+     - 313 switching an entry, 35 switching the global risk values
      -
      -
      -

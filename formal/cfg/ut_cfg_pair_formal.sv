@@ -156,6 +156,8 @@ module ut_cfg_pair_formal
   logic lim_init_done;
   pair_t watch_pair_q_r;
   slot_t watch_slot_q_r;
+
+  // The watched words of every copy
   leg_cfg_t [1:0] leg_mem;
   est_cfg_t [1:0] est_mem;
   fsm_cfg_t [1:0] fsm_mem;
