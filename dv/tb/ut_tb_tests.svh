@@ -111,6 +111,7 @@ task automatic run_test(string name);
     "latency_mixed": test_latency_mixed();
     "basket_kill": test_basket_kill();
     "basket_reports_early": test_basket_reports_early();
+    "basket_backlog": test_basket_backlog();
 `endif
     default: fail($sformatf("no test named %s in this build", name));
   endcase
@@ -2184,10 +2185,13 @@ task automatic test_latency_mixed();
 endtask
 
 // As kill_mid_burst with baskets among the five entries of each frame: the
-// kill finds basket groups queued behind a stalled port, and later ends a
-// burst after leg b of a basket group whose leg c is held for the frame's end
+// kill finds basket groups queued behind a stalled port, later ends a burst
+// after leg b of a basket group whose leg c is held for the frame's end, and
+// last comes at a frame's first beat with its other triggers still to come
 task automatic test_basket_kill();
   int unsigned held_at = 0;
+  longint unsigned kill_rejects;
+  longint unsigned kill_rejects_after;
   bring_up("basket_kill");
   foreach (stim.pair[i]) held_at += stim.pair[i].basket ? 3 : 2;
   held_at--;
@@ -2211,7 +2215,18 @@ task automatic test_basket_kill();
   kill_set();
   wait_cycles(400);
   kill_clear();
+
+  // kill at the first beat of a frame whose triggers are ten messages
+  // apart, so that the later decisions meet the kill switch
+  read_counter(ST_REJ_KILL, kill_rejects);
+  while (u_session.current == null || u_session.current.beat[0].rec.seq != seq_t'(stim.get("spread_seq")))
+    @(posedge clk);
+  kill_set();
+  wait_cycles(600);
+  kill_clear();
   finish_basket_case();
+  read_counter(ST_REJ_KILL, kill_rejects_after);
+  cover_hit("kill_rejects_after_first_group", kill_rejects_after > kill_rejects);
   foreach (bursts[b]) begin
     tb_burst burst = bursts[b];
     int unsigned last;
@@ -2224,6 +2239,7 @@ task automatic test_basket_kill();
   expect_cover("burst_kill_abort", 2);
   expect_cover("kill_after_leg_b_of_basket");
   expect_cover("basket_group_aborted", 2);
+  expect_cover("kill_rejects_after_first_group");
 endtask
 
 // reports_early with two baskets among the five entries: the session engine
@@ -2256,4 +2272,38 @@ task automatic test_basket_reports_early();
   expect_cover("exit_with_empty_leg_c");
   expect_cover("pair_flat_at_end");
   expect_cover("pair_in_position_at_end");
+endtask
+
+// Eight consecutive messages that each make four basket decisions. Every
+// outcome, queue rejects included, must be the model's. The latency of the
+// later messages' first groups is printed and not checked, because the
+// groups ahead of them take more than their messages' eight cycles.
+task automatic test_basket_backlog();
+  longint unsigned risk_queue;
+  longint unsigned build_queue;
+  int unsigned beats[logic [SEQ_W+MSG_IDX_W-1:0]];
+  bring_up("basket_backlog");
+  start_traffic();
+  finish_basket_case();
+  report_latency_split("basket_backlog");
+  read_counter(ST_REJ_RISK_QUEUE, risk_queue);
+  read_counter(ST_REJ_BUILD_QUEUE, build_queue);
+  $display("INFO basket_backlog: %0d risk queue rejects, %0d builder queue rejects", risk_queue, build_queue);
+  foreach (bursts[b]) begin
+    string text = "";
+    if (bursts[b].flush || bursts[b].abort) continue;
+    for (int g = 0; g < bursts[b].groups(); g++)
+      text = {text, $sformatf(" %0d/%0d", bursts[b].leg_rec(g, 0).pair, bursts[b].leg_rec(g, 0).msg_idx)};
+    $display("INFO packet %0d groups (entry/message):%s", bursts[b].beat[0].rec.seq, text);
+    cover_hit("burst_of_eight_baskets", bursts[b].groups() >= 8);
+    for (int g = 0; g < bursts[b].groups(); g++) begin
+      ord_rec_t rec = bursts[b].leg_rec(g, 0);
+      logic [SEQ_W+MSG_IDX_W-1:0] key = msg_key(rec.seq, rec.msg_idx);
+      if (!beats.exists(key)) beats[key] = 0;
+      beats[key] += bursts[b].group_legs[g];
+    end
+  end
+  foreach (beats[key]) cover_hit("message_over_eight_beats", beats[key] > 8);
+  expect_cover("burst_of_eight_baskets");
+  expect_cover("message_over_eight_beats", 4);
 endtask
