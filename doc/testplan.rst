@@ -282,6 +282,17 @@ specification*, Decision log, Timestamps against the ports, gives them:
   the last byte of the message's header word. After a commit under traffic
   the arbiter's skid may hold both a cycle later, which is counted.
 
+The reader also compares each record's decide stage with the cycle in which
+the model has the FSM put the decision out, and prints the count and every
+record that differs. This measures the model's own timing and fails
+nothing, because the latency from the book to the FSM is the design's. Run
+over every test of ``TB_TESTS`` with ``make tb-run-NAME``, 10,229 records
+agreed and two differed by one cycle, both in ``basket_struct_commit`` on
+fan-out lane 1 of the same entry, where the design decided a cycle after
+the model. That cause was not traced. The model times a lane's update by
+the lanes forwarded before it, and *Instrument lookup and book* ties it to
+the return of the lane's leg entry as well.
+
 Integrity monitor and counters
 ------------------------------
 

@@ -1901,6 +1901,7 @@ class ut_ref_model;
     group.fanout_lane = item.fanout_lane;
     group.tag = item.tag;
     group.decisive_cycle = item.port_cycle;
+    group.decide_cycle = item.cycle;
 
     // Sides and quantities. Legs b and c take the side opposite to leg a's,
     // or the same side when their beta is negative.
@@ -2456,6 +2457,7 @@ class ut_ref_model;
     decision.reason = reason;
     decision.from_risk = from_risk;
     decision.member = member;
+    decision.decide_cycle = group.decide_cycle;
     decision.cycle = cycle;
     decision.index = log_made++;
     decision_out.push_back(decision);

@@ -136,8 +136,10 @@ class ut_ref_group;
   int price[NUM_LEGS];
   longint mid[NUM_LEGS];
   logic [ORD_W-1:0] record[NUM_LEGS];
-  // Port cycle of the decisive ask price's last byte
+  // Port cycle of the decisive ask price's last byte, and the cycle of the
+  // decision on the FSM's output
   cycle_t decisive_cycle;
+  cycle_t decide_cycle;
   // Cycle risk presented its result, as the model times it
   cycle_t result_cycle;
 endclass
@@ -174,6 +176,7 @@ class ut_ref_decision;
   reject_e reason;
   bit from_risk;
   int unsigned member;
+  cycle_t decide_cycle;
   cycle_t cycle;
   longint unsigned index;
 endclass

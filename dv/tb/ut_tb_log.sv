@@ -60,6 +60,8 @@ module ut_tb_log
     ts_checked = 0;
     latency_checked = 0;
     skid_lag_seen = 0;
+    decide_checked = 0;
+    decide_off = 0;
     started_first_cycle = 0;
     lost_total = 0;
   endfunction
@@ -233,6 +235,21 @@ module ut_tb_log
         got.rsvd2 == '0 && got.rsvd6 == '0;
   endfunction
 
+  // The decide stage against the cycle in which the model has the FSM put
+  // the decision out
+  int unsigned decide_checked;
+  int unsigned decide_off;
+
+  function automatic void check_decide(log_rec_t rec, cycle_t decide_cycle);
+    if (rec.d_decide == NOT_REACHED || rec.d_decide == NOT_REACHED - 1) return;
+    decide_checked++;
+    if (rec.ts_base + rec.d_decide != decide_cycle - cmp_release) begin
+      decide_off++;
+      $display("LOG decide stage at %0d after reset, the model's decision at %0d: %s",
+               rec.ts_base + rec.d_decide, decide_cycle - cmp_release, rec_text(rec));
+    end
+  endfunction
+
   // Stage deltas against the ports: stage order in time, the stages the
   // outcome implies, the first beat's cycle, and the measured latency
   function automatic void check_stamps(log_rec_t rec, bit from_risk, int unsigned commits_after_start);
@@ -358,8 +375,10 @@ module ut_tb_log
     end
     foreach (seen[i]) begin
       int unsigned want = (prefix || i < head) ? i : tail_from + (i - head);
-      if (want < total && same_fields(seen[i].rec, expected_rec(list[want], want)))
+      if (want < total && same_fields(seen[i].rec, expected_rec(list[want], want))) begin
         check_stamps(seen[i].rec, list[want].from_risk, commits_after_start);
+        check_decide(seen[i].rec, list[want].decide_cycle);
+      end
     end
     foreach (list[i]) begin
       if (list[i].reason == REJ_RISK_QUEUE) risk_queue_rejects++;
@@ -370,6 +389,7 @@ module ut_tb_log
     $display("LOG records read %0d of %0d made, %0d overwritten, stamps checked %0d, latency checked %0d (%0d with the skid full)",
              seen.size(), total, prefix ? 0 : total - seen.size(), ts_checked, latency_checked,
              skid_lag_seen);
+    $display("LOG decide stage checked %0d, off the model's cycle %0d", decide_checked, decide_off);
     $display("LOG kill and queue outcomes: %0d risk queue rejects, %0d risk kill rejects, %0d builder kill rejects, %0d kill aborts",
              risk_queue_rejects, risk_kill_rejects, kill_rejects, kill_aborts);
     seen.delete();
