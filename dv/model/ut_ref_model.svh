@@ -2614,16 +2614,16 @@ class ut_ref_model;
       if (verbose) $display("model: pair %0d waits at cycle %0d for its previous release record", index, cycle);
       return;
     end
-    if (other > cycle) begin
+    if (other + 1 > cycle) begin
       record_waits++;
       cycle = other + 1;
     end
     leave_pending(index, next, cycle);
   endfunction
 
-  // Risk reject (released is clear) or builder reject (released is set)
+  // Risk reject (released is clear) or builder reject (released is set).
   // The outcome's record and release go by its cycle, and signals see the
-  // pair freed from the given stamp
+  // pair freed from the given stamp.
   function void pair_outcome_reject(int unsigned index, order_id_t order_id, cycle_t cycle,
                                     bit released, cycle_t signals);
     ut_ref_pair state = pair[index];
