@@ -327,11 +327,10 @@ class ut_ref_model;
   // Builder queue and order port. Each entry is a passed group or a frame
   // end, in stream order; ready changes come from the testbench. The builder
   // has run every cycle before build_time. The port register holds a beat
-  // offered from port_offer and not taken before port_scan.
+  // that was not taken before port_scan.
   ut_ref_timed build_q[$];
   cycle_t build_time;
   bit port_busy;
-  cycle_t port_offer;
   cycle_t port_scan;
   bit held;
   int unsigned beats_due;
@@ -537,7 +536,6 @@ class ut_ref_model;
     // The reset flush beat is loaded in the first cycle
     build_time = cycle + 1;
     port_busy = 1'b1;
-    port_offer = cycle + 1;
     port_scan = cycle + 1;
     held = 1'b0;
     beats_due = 0;
@@ -2249,7 +2247,6 @@ class ut_ref_model;
 
   function void load_beat(cycle_t cycle);
     port_busy = 1'b1;
-    port_offer = cycle + 1;
     port_scan = cycle + 1;
   endfunction
 
