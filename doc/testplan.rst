@@ -286,7 +286,7 @@ The reader also compares each record's decide stage with the cycle in which
 the model has the FSM put the decision out, and prints the count and every
 record that differs. This measures the model's own timing and fails
 nothing, because the latency from the book to the FSM is the design's. Run
-over every test of ``TB_TESTS`` with ``make tb-run-NAME``, 10,229 records
+over the 63 tests of ``TB_TESTS`` with ``make tb-run-NAME``, 10,285 records
 agreed and two differed by one cycle, both in ``basket_struct_commit`` on
 fan-out lane 1 of the same entry, where the design decided a cycle after
 the model. That cause was not traced. The model times a lane's update by
