@@ -285,13 +285,11 @@ specification*, Decision log, Timestamps against the ports, gives them:
 The reader also compares each record's decide stage with the cycle in which
 the model has the FSM put the decision out, and prints the count and every
 record that differs. This measures the model's own timing and fails
-nothing, because the latency from the book to the FSM is the design's. Run
-over the 63 tests of ``TB_TESTS`` with ``make tb-run-NAME``, 10,285 records
-agreed and two differed by one cycle, both in ``basket_struct_commit`` on
-fan-out lane 1 of the same entry, where the design decided a cycle after
-the model. That cause was not traced. The model times a lane's update by
-the lanes forwarded before it, and *Instrument lookup and book* ties it to
-the return of the lane's leg entry as well.
+nothing, because the latency from the book to the FSM is the design's. The
+model lets an update wait behind every valid fan-out lane ahead of it,
+forwarded or not, because the book reads one valid lane's leg entry a cycle
+(*Instrument lookup and book*). Run over the 63 tests of ``TB_TESTS`` with
+``make tb-run-NAME``, all 10,287 records agreed.
 
 Integrity monitor and counters
 ------------------------------

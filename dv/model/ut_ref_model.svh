@@ -1643,6 +1643,7 @@ class ut_ref_model;
   function void take_bbo(ut_ref_tok tok);
     int unsigned slot = cur_slot;
     int unsigned lane_count = 0;
+    int unsigned lanes_read = 0;
     bit valid;
 
     book_id[slot] = cur_word[FLD_INST];
@@ -1661,7 +1662,9 @@ class ut_ref_model;
 
     // One update an entry, with every leg whose slot is this one in its mask.
     // A pair whose legs share the slot updates leg a alone, as before
-    // baskets, so a two-leg entry sends what it always did.
+    // baskets, so a two-leg entry sends what it always did. The book reads
+    // one valid lane's leg entry a cycle, so an update waits behind every
+    // valid lane ahead of it, forwarded or not.
     for (int lane = 0; lane < FANOUT; lane++) begin
       int index = fanout[slot][lane];
       ref_pair_cfg_t cfg;
@@ -1669,6 +1672,7 @@ class ut_ref_model;
       int unsigned leg_slot[NUM_LEGS];
       bit tradable = 1'b1;
       if (index < 0) continue;
+      lanes_read++;
       cfg = pair_active[index];
       leg_slot = '{cfg.slot_a, cfg.slot_b, cfg.slot_c};
       legs = '0;
@@ -1678,7 +1682,7 @@ class ut_ref_model;
       for (int leg = 0; leg < entry_legs(cfg); leg++)
         if (status[leg_slot[leg]] != TRD_OPEN || stale[leg_slot[leg]]) tradable = 1'b0;
       if (lane_count == 0) msg_first_lane[msg_key(cur_seq, cur_msg)] = lane;
-      pair_update(index, legs, tradable, tok, lane_count, lane);
+      pair_update(index, legs, tradable, tok, lanes_read - 1, lane);
       lane_count++;
       msg_lanes[msg_key(cur_seq, cur_msg)] = lane_count;
     end
