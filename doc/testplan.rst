@@ -827,9 +827,14 @@ all its legs carry that epoch's sizes (``check_group_sizes``).
      - as ``kill_mid_burst`` with baskets as entries 1, 3 and 4 of the five,
        so that kill finds basket groups queued behind the stalled port, and
        later ends a burst whose last group, a basket's, waits with leg c
-       held for the frame's end
-     - kill with groups queued, two kill aborts, a burst cut after leg b of
-       a basket group, basket groups aborted
+       held for the frame's end. Last, kill is set at the first beat of a
+       frame whose five triggers are ten messages apart, so the later
+       decisions reach risk with kill set. ``make tb-run-basket_kill``
+       gave four risk kill rejects, four builder kill rejects and seven
+       kill aborts, each one the model's.
+     - kill with groups queued, kill aborts, a burst cut after leg b of a
+       basket group, basket groups aborted, ``REJ_KILL`` counted after the
+       first group
    * - ``basket_reports_early``
      - as ``reports_early`` with baskets as entries 1 and 3 of the five. The
        session engine's early mode picks, for a basket entry, a full fill
@@ -839,6 +844,16 @@ all its legs carry that epoch's sizes (``check_group_sizes``).
      - a report on a basket group in the cycle after the take, leg c
        refused, an exit with leg c empty, entries flat and in position at
        the end
+   * - ``basket_backlog``
+     - eight instruments, each leg a of four baskets whose legs b and c are
+       sixteen other instruments. One frame moves all eight in consecutive
+       messages, so 32 basket decisions (96 beats and 96 risk cycles) come
+       in 64 cycles, and a later frame moves them back, two rounds. Every
+       outcome, risk queue rejects included, must be the model's. The
+       latency of the first groups is printed and not checked, because the
+       groups ahead of them take more than their messages' eight cycles.
+     - a burst of eight or more basket groups, messages of more than eight
+       beats
 
 At the end of every basket test the active basket window of each basket is
 read back. ``LEG_C`` and ``BETA_C`` must hold what the test wrote and
@@ -846,10 +861,11 @@ read back. ``LEG_C`` and ``BETA_C`` must hold what the test wrote and
 the model compares each read as well. ``basket_struct_commit`` also reads
 the shadow window before its commit.
 
-The figures below come from ``make test-top`` on commit 7740abb, all 61
-tests then in the suite (``basket_kill`` and ``basket_reports_early``
-came later). Every first group,
-pair or basket, left within the 20-cycle target.
+The figures below come from ``make test-top`` on commit d9e96ca, all 64
+tests of the suite. In ``latency_mixed`` and ``basket_line_rate`` every
+first group, pair or basket, left within the 20-cycle target.
+``basket_backlog`` does not check the target, and its figures are in the
+known issues.
 
 .. list-table:: Latency of the basket tests (cycles)
    :header-rows: 1
@@ -888,11 +904,15 @@ pair or basket, left within the 20-cycle target.
      - 25
      - 20
    * - whole suite, first group, pair
-     - 5,009
+     - 5,033
      - 20
      - 17
    * - whole suite, first group, basket
-     - 1,750
+     - 1,800
+     - 31
+     - 16
+   * - whole suite, first group, basket, without ``basket_backlog``
+     - 1,768
      - 19
      - 16
 
@@ -1021,10 +1041,26 @@ suspect, which is the unit that the specification's division of work
 points to, or the reference model where the design's result agrees with the
 specification and the model's does not.
 
-No test is listed today. All 61 tests of the suite passed in ``make
-test-top`` on commit 7740abb, and 62 on commit 31989fb with
-``basket_kill``, and ``basket_reports_early`` passed on its own
-afterwards. The basket tests failed only while the basket window was not
+One test is listed, ``basket_backlog``. Its stimulus is in the table
+above. In packet 14 the model sends entries 0 to 17, 20 to 22, 24, 25, 27,
+28 and 29 and rejects the rest with ``REJ_RISK_QUEUE``, while the design
+sends 0 to 14, 16 to 18, 20, 21, 23, 24, 25 and 28 to 30. Both reject six,
+but the design rejects entry 15 (message 5, fan-out lane 3) where the model
+still takes it, so its queue appears to fill one decision earlier than the
+model's while risk spends three cycles on each basket. From there the
+bursts, the decision and order counters (116 decisions and 104 orders in
+the design, 107 and 98 in the model), the log and the open quantities
+differ. The suspects are risk's input queue and the model's copy of it.
+The specification decides which one is fixed, and the test stays listed
+until they agree. The same test shows the cost of such a backlog: first
+groups of the later messages left up to 31 cycles after their decisive
+byte (median 28), against the 20-cycle target, which the architecture
+holds only while a message's groups take at most eight beats. That missed
+target is listed here as well, and the suite-wide first-group figures of
+``make test-top`` include these samples.
+
+Apart from it, all 63 other tests of the suite passed in ``make
+test-top`` on commit d9e96ca. The basket tests failed only while the basket window was not
 decoded, and three of them failed for faults of their own, which were
 fixed in the tests: ``basket_entry_exit`` queued one report plan for three
 entries that each asked for one, ``cover_bursts`` counted groups two beats
