@@ -327,11 +327,10 @@ class ut_ref_model;
   // Builder queue and order port. Each entry is a passed group or a frame
   // end, in stream order; ready changes come from the testbench. The builder
   // has run every cycle before build_time. The port register holds a beat
-  // offered from port_offer and not taken before port_scan.
+  // that was not taken before port_scan.
   ut_ref_timed build_q[$];
   cycle_t build_time;
   bit port_busy;
-  cycle_t port_offer;
   cycle_t port_scan;
   bit held;
   int unsigned beats_due;
@@ -537,7 +536,6 @@ class ut_ref_model;
     // The reset flush beat is loaded in the first cycle
     build_time = cycle + 1;
     port_busy = 1'b1;
-    port_offer = cycle + 1;
     port_scan = cycle + 1;
     held = 1'b0;
     beats_due = 0;
@@ -1645,6 +1643,7 @@ class ut_ref_model;
   function void take_bbo(ut_ref_tok tok);
     int unsigned slot = cur_slot;
     int unsigned lane_count = 0;
+    int unsigned lanes_read = 0;
     bit valid;
 
     book_id[slot] = cur_word[FLD_INST];
@@ -1663,7 +1662,9 @@ class ut_ref_model;
 
     // One update an entry, with every leg whose slot is this one in its mask.
     // A pair whose legs share the slot updates leg a alone, as before
-    // baskets, so a two-leg entry sends what it always did.
+    // baskets, so a two-leg entry sends what it always did. The book reads
+    // one valid lane's leg entry a cycle, so an update waits behind every
+    // valid lane ahead of it, forwarded or not.
     for (int lane = 0; lane < FANOUT; lane++) begin
       int index = fanout[slot][lane];
       ref_pair_cfg_t cfg;
@@ -1671,6 +1672,7 @@ class ut_ref_model;
       int unsigned leg_slot[NUM_LEGS];
       bit tradable = 1'b1;
       if (index < 0) continue;
+      lanes_read++;
       cfg = pair_active[index];
       leg_slot = '{cfg.slot_a, cfg.slot_b, cfg.slot_c};
       legs = '0;
@@ -1680,7 +1682,7 @@ class ut_ref_model;
       for (int leg = 0; leg < entry_legs(cfg); leg++)
         if (status[leg_slot[leg]] != TRD_OPEN || stale[leg_slot[leg]]) tradable = 1'b0;
       if (lane_count == 0) msg_first_lane[msg_key(cur_seq, cur_msg)] = lane;
-      pair_update(index, legs, tradable, tok, lane_count, lane);
+      pair_update(index, legs, tradable, tok, lanes_read - 1, lane);
       lane_count++;
       msg_lanes[msg_key(cur_seq, cur_msg)] = lane_count;
     end
@@ -1901,6 +1903,7 @@ class ut_ref_model;
     group.fanout_lane = item.fanout_lane;
     group.tag = item.tag;
     group.decisive_cycle = item.port_cycle;
+    group.decide_cycle = item.cycle;
 
     // Sides and quantities. Legs b and c take the side opposite to leg a's,
     // or the same side when their beta is negative.
@@ -2248,7 +2251,6 @@ class ut_ref_model;
 
   function void load_beat(cycle_t cycle);
     port_busy = 1'b1;
-    port_offer = cycle + 1;
     port_scan = cycle + 1;
   endfunction
 
@@ -2456,6 +2458,7 @@ class ut_ref_model;
     decision.reason = reason;
     decision.from_risk = from_risk;
     decision.member = member;
+    decision.decide_cycle = group.decide_cycle;
     decision.cycle = cycle;
     decision.index = log_made++;
     decision_out.push_back(decision);
@@ -2612,16 +2615,16 @@ class ut_ref_model;
       if (verbose) $display("model: pair %0d waits at cycle %0d for its previous release record", index, cycle);
       return;
     end
-    if (other > cycle) begin
+    if (other + 1 > cycle) begin
       record_waits++;
       cycle = other + 1;
     end
     leave_pending(index, next, cycle);
   endfunction
 
-  // Risk reject (released is clear) or builder reject (released is set)
+  // Risk reject (released is clear) or builder reject (released is set).
   // The outcome's record and release go by its cycle, and signals see the
-  // pair freed from the given stamp
+  // pair freed from the given stamp.
   function void pair_outcome_reject(int unsigned index, order_id_t order_id, cycle_t cycle,
                                     bit released, cycle_t signals);
     ut_ref_pair state = pair[index];
