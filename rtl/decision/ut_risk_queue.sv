@@ -38,6 +38,8 @@ module ut_risk_queue
   logic q_push;
   logic q_pop;
   logic queue_rej;
+  logic q_at_limit;
+  logic q_over_limit;
   logic [DEC_W-1:0] q_head_bits;
   logic [QCOUNT_W-1:0] q_count;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -47,8 +49,14 @@ module ut_risk_queue
   assign o_head_valid = !q_empty || i_dec_valid;
   assign o_head = q_empty ? i_dec : dec_t'(q_head_bits);
   assign q_pop = !q_empty && i_start;
+
+  // A head that starts in the arrival cycle frees its entry for the arrival,
+  // so the limit counts only the entries that stay. Both compares read the
+  // count register, and only the pop comes late.
+  assign q_at_limit = q_count >= QCOUNT_W'(QUEUE_DEPTH - QUEUE_RESERVE);
+  assign q_over_limit = q_count > QCOUNT_W'(QUEUE_DEPTH - QUEUE_RESERVE);
   assign queue_rej = i_dec_valid && i_dec.kind == DK_DEC && !q_empty &&
-                     q_count >= QCOUNT_W'(QUEUE_DEPTH - QUEUE_RESERVE);
+                     (q_over_limit || (q_at_limit && !q_pop));
   assign q_push = i_dec_valid && !(q_empty && i_start) && !queue_rej;
 
   // The queue is kept in two halves, each under the size that synthesis
@@ -133,6 +141,12 @@ module ut_risk_queue
   a_queue_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) q_push |-> !q_full || q_pop)
   else $error("ut_risk_queue: input queue overflow");
+
+  a_decision_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   q_push && i_dec.kind == DK_DEC |=>
+                   q_count <= QCOUNT_W'(QUEUE_DEPTH - QUEUE_RESERVE))
+  else $error("ut_risk_queue: a decision took a reserved entry");
 
   a_queue_halves :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

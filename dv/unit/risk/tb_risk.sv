@@ -332,6 +332,7 @@ module tb_risk;
                 "queue reject carries its decision's info");
         end
         reason_count[REJ_RISK_QUEUE]++;
+        outcome_of[rej.order_id] = REJ_RISK_QUEUE;
       end
 
       // RISK a cycle after every pass or reject, last on a reject
@@ -382,10 +383,11 @@ module tb_risk;
     idle_arrival.delete(id);
   endtask
 
-  // Queue model in the DUT's terms: a decision is refused when the queue is
-  // not empty and holds six or more entries. A pair occupies risk for two
-  // cycles and a basket for three; a token waits only in a basket's second
-  // cycle.
+  // Queue model: a decision is refused when the queue is not empty and six or
+  // more entries, tokens included, stay in it past the arrival cycle. A head
+  // that starts in the arrival cycle does not count. A pair occupies risk for
+  // two cycles and a basket for three; a token waits only in a basket's
+  // second cycle.
   task automatic model_cycle_fixed(bit valid, dec_t d);
     bit   can_start;
     bit   start;
@@ -398,7 +400,7 @@ module tb_risk;
     // A decision starts at most every second cycle
     start = (bypass ? valid : 1) &&
         (is_dec(head) ? !(started_prev || basket_prev2) : !basket_prev);
-    qrej = valid && is_dec(d) && !bypass && q_model.size() >= 6;
+    qrej = valid && is_dec(d) && !bypass && q_model.size() - int'(start) >= 6;
     if (valid && is_dec(d)) begin
       arrival_of[d.order_id] = cycle;
       idle_arrival[d.order_id] = bypass && !(started_prev || basket_prev2);
@@ -480,6 +482,56 @@ module tb_risk;
     @(negedge clk);
     dec_valid = 0;
   endtask
+
+  // Decision k arrives offset[k] cycles after the first cycle of the stream,
+  // or in the next free cycle when offsets do not rise
+  task automatic send_at(dec_t ds[$], int offset[$]);
+    int k = 0;
+    for (int c = 0; k < ds.size(); c++) begin
+      @(negedge clk);
+      dec_valid = offset[k] <= c;
+      if (dec_valid) begin
+        dec = stamp(ds[k]);
+        k++;
+      end
+    end
+    @(negedge clk);
+    dec_valid = 0;
+  endtask
+
+  // Queue rejects of a stream of decisions by the documented rule, from the
+  // arrival cycles alone. A decision starts span cycles after the one ahead at
+  // the earliest, and one that cannot start on arrival is refused when six
+  // taken decisions are still waiting once its arrival cycle ends. Edges
+  // counts the decisions taken while the head started in their arrival cycle
+  // with six waiting before it.
+  function automatic void rule_rejects(int offset[$], int span, output bit refused[$],
+                                       output int edges);
+    int start[$];
+    int last;
+    last = -span;
+    edges = 0;
+    foreach (offset[k]) begin
+      int first;
+      int waiting;
+      bit head_starts;
+      first = offset[k] > last + span ? offset[k] : last + span;
+      waiting = 0;
+      head_starts = 0;
+      foreach (start[j]) begin
+        if (start[j] > offset[k]) waiting++;
+        if (start[j] == offset[k]) head_starts = 1;
+      end
+      if (waiting >= 6 && first > offset[k]) begin
+        refused.push_back(1);
+      end else begin
+        refused.push_back(0);
+        start.push_back(first);
+        last = first;
+        if (waiting == 5 && head_starts && first > offset[k]) edges++;
+      end
+    end
+  endfunction
 
   task automatic quiet(int n);
     repeat (n) @(negedge clk);
@@ -2095,6 +2147,38 @@ module tb_risk;
             "queue rejects under a burst of baskets");
       check(expect_result.size() == 0 && expect_queue_rej.size() == 0,
             "every basket of the burst answered");
+    end
+
+    // Basket backlogs at an idle unit: one basket a cycle, and four back to
+    // back every eight cycles. A basket that arrives in the cycle the head
+    // starts takes the head's entry, so it is refused only when six others
+    // stay. Every outcome is compared with the rule worked from arrival
+    // cycles alone.
+    for (int pattern = 0; pattern < 2; pattern++) begin
+      int offset[$];
+      bit refused[$];
+      int edges;
+      int count;
+      count = pattern == 0 ? 16 : 32;
+      offset.delete();
+      for (int k = 0; k < count; k++) begin
+        offset.push_back(pattern == 0 ? k : 8 * (k / 4) + k % 4);
+        ds.push_back(make_basket(k, ACT_EXIT, 700 + k, SIDE_BUY, 1, 750 + k, SIDE_SELL, 1,
+                                 800 + k, SIDE_BUY, 1));
+      end
+      rule_rejects(offset, 3, refused, edges);
+      check(edges > 0, "backlog reaches an arrival in the head's start cycle with six waiting");
+      send_at(ds, offset);
+      quiet(120);
+      foreach (ds[k]) begin
+        check(outcome_of.exists(ds[k].order_id) &&
+                  outcome_of[ds[k].order_id] == (refused[k] ? REJ_RISK_QUEUE : REJ_NONE),
+              $sformatf("backlog pattern %0d basket %0d %s", pattern, k,
+                        refused[k] ? "refused for the queue" : "taken"));
+      end
+      check(expect_result.size() == 0 && expect_queue_rej.size() == 0,
+            "every basket of the backlog answered");
+      ds.delete();
     end
 
     // Reset in mid-traffic, then a decision in the first cycle after it
