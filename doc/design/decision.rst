@@ -500,10 +500,22 @@ Checks
 Risk takes decisions and tokens in order through an 8-entry input queue. A
 pair's decision occupies risk for two cycles and a basket's for three, so
 risk starts at most one pair every second cycle and one basket every third
-(see `Timing and initialisation`_). A decision that arrives while the queue
-holds six or more entries, and cannot start in its own cycle, is rejected
-with ``REJ_RISK_QUEUE``. Tokens are never rejected, and the last two entries
-are kept for them.
+(see `Timing and initialisation`_). A decision that cannot start in its own
+cycle is rejected with ``REJ_RISK_QUEUE`` when six or more other entries,
+tokens included, are still in the queue at the end of that cycle. An entry
+frees in the cycle in which its decision or token starts, so a head that
+starts in the arrival cycle does not count, and the new decision takes its
+entry. We count this way because a queue that is written and read in one
+cycle behaves so, and because a decision occupies risk, not the queue, from
+its start cycle. Tokens are never rejected, and the last two entries are
+kept for them.
+
+For example, with one basket arriving every cycle from cycle 100 at an idle
+unit, the baskets start in cycles 100, 103, 106 and so on. The basket that
+arrives in cycle 109 finds six entries, but the one that arrived in cycle
+103 starts in 109, so five stay and the new basket is taken (it starts in
+127). The baskets that arrive in cycles 110 and 111 find six staying and are
+rejected, and the one that arrives in cycle 112 is taken again.
 
 The checks below run in this order, and the first that fails gives the
 reject reason. Exits are checked for KILL, SIZE and BAND only. ``qty``,
