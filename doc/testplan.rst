@@ -1041,26 +1041,22 @@ suspect, which is the unit that the specification's division of work
 points to, or the reference model where the design's result agrees with the
 specification and the model's does not.
 
-One test is listed, ``basket_backlog``. Its stimulus is in the table
-above. In packet 14 the model sends entries 0 to 17, 20 to 22, 24, 25, 27,
-28 and 29 and rejects the rest with ``REJ_RISK_QUEUE``, while the design
-sends 0 to 14, 16 to 18, 20, 21, 23, 24, 25 and 28 to 30. Both reject six,
-but the design rejects entry 15 (message 5, fan-out lane 3) where the model
-still takes it, so its queue appears to fill one decision earlier than the
-model's while risk spends three cycles on each basket. From there the
-bursts, the decision and order counters (116 decisions and 104 orders in
-the design, 107 and 98 in the model), the log and the open quantities
-differ. The suspects are risk's input queue and the model's copy of it.
-The specification decides which one is fixed, and the test stays listed
-until they agree. The same test shows the cost of such a backlog: first
-groups of the later messages left up to 31 cycles after their decisive
-byte (median 28), against the 20-cycle target, which the architecture
-holds only while a message's groups take at most eight beats. That missed
-target is listed here as well, and the suite-wide first-group figures of
-``make test-top`` include these samples.
+No test is listed. ``basket_backlog`` was listed until risk's input queue
+was brought to the rule of the risk section (*Decision, risk and order
+builder*, Checks), under which an entry frees in the cycle its decision
+starts. The design had still counted that entry, so in packet 14 it
+rejected entry 15 (message 5, fan-out lane 3), 22 and 27, which the model
+takes, and took 18, 23 and 30, which the model rejects. With the queue
+fixed the test passes with every outcome the model's. It still shows the
+cost of such a backlog: first groups of the later messages leave up to 31
+cycles after their decisive byte (median 28), against the 20-cycle target,
+which the architecture holds only while a message's groups take at most
+eight beats. That missed target stands in the known issues of the README,
+and the suite-wide first-group figures of ``make test-top`` include these
+samples.
 
-Apart from it, all 63 other tests of the suite passed in ``make
-test-top`` on commit d9e96ca. The basket tests failed only while the basket window was not
+All 63 other tests of the suite passed in ``make test-top`` on commit
+d9e96ca. The basket tests failed only while the basket window was not
 decoded, and three of them failed for faults of their own, which were
 fixed in the tests: ``basket_entry_exit`` queued one report plan for three
 entries that each asked for one, ``cover_bursts`` counted groups two beats
