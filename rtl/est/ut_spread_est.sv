@@ -106,7 +106,7 @@ module ut_spread_est
   logic signed [MID_W-1:0] mid_a_r;
   logic signed [S_W-1:0] spread_r[ST_DEV:ST_MEAN];
   logic signed [E_W-1:0] err_r;
-  logic signed [MU_W-1:0] mu_prior_r;
+  logic signed [MU_W-1:0] mean_base_r;
   logic [VAR_W-1:0] var_prior_r[ST_MEAN+1:ST_VAR];
   sig_t sig_r;
   logic sig_valid_r;
@@ -515,12 +515,37 @@ module ut_spread_est
     err = (E_W'(spread_r[ST_DEV]) <<< S_FRAC) - E_W'(src_mu);
   end
 
+  // The new mean is a base plus a shifted step. We choose the base and decode
+  // k into one-hot selects of a radix-4 shifter here, so stage 5 has neither
+  // the k decode nor the sample and seeding mux. A step that is not taken
+  // has no select set, which makes the shifted step zero.
+  logic mean_step;
+  logic [3:0] shift_lo_r;
+  logic [3:0] shift_mid_r;
+  logic [1:0] shift_hi_r;
+
+  assign mean_step = sample_r[ST_DEV] && !seeding_r[ST_DEV];
+
   always_ff @(posedge i_clk) begin
     err_r <= err;
-    mu_prior_r <= src_mu;
+    if (seeding_r[ST_DEV]) begin
+      mean_base_r <= MU_W'(spread_r[ST_DEV]) <<< S_FRAC;
+    end else begin
+      mean_base_r <= src_mu;
+    end
+    for (int unsigned i = 0; i < 4; i++) begin
+      shift_lo_r[i]  <= est_cfg_r[ST_DEV].k[1:0] == 2'(i);
+      shift_mid_r[i] <= est_cfg_r[ST_DEV].k[3:2] == 2'(i);
+    end
+    shift_hi_r[0] <= mean_step && !est_cfg_r[ST_DEV].k[4];
+    shift_hi_r[1] <= mean_step && est_cfg_r[ST_DEV].k[4];
   end
 
   // Stage 5: saturate, new mean, prior variance into the comparators
+  logic signed [E_W-1:0] err_lo;
+  logic signed [E_W-1:0] err_mid;
+  logic signed [E_W-1:0] err_hi;
+
   assign err_shifted = $signed(err_r[E_W-1:S_FRAC]);
 
   always_comb begin
@@ -532,13 +557,26 @@ module ut_spread_est
       dev = D_W'(err_shifted);
     end
 
-    if (seeding_r[ST_MEAN]) begin
-      post_mu = MU_W'(spread_r[ST_MEAN]) <<< S_FRAC;
-    end else if (sample_r[ST_MEAN]) begin
-      post_mu = mu_prior_r + MU_W'(err_r >>> est_cfg_r[ST_MEAN].k);
-    end else begin
-      post_mu = mu_prior_r;
+    // Step err >>> k, or zero
+    err_lo  = '0;
+    err_mid = '0;
+    err_hi  = '0;
+    for (int unsigned i = 0; i < 4; i++) begin
+      if (shift_lo_r[i]) begin
+        err_lo = err_lo | (err_r >>> i);
+      end
     end
+    for (int unsigned i = 0; i < 4; i++) begin
+      if (shift_mid_r[i]) begin
+        err_mid = err_mid | (err_lo >>> (4 * i));
+      end
+    end
+    for (int unsigned i = 0; i < 2; i++) begin
+      if (shift_hi_r[i]) begin
+        err_hi = err_hi | (err_mid >>> (16 * i));
+      end
+    end
+    post_mu = mean_base_r + MU_W'(err_hi);
 
     src_var = (fwd_sel_r[ST_MEAN] == '0) ? ram_var_r[ST_MEAN] : '0;
     for (int unsigned dd = FWD_MIN; dd <= FWD_MAX; dd++) begin
