@@ -27,7 +27,7 @@ Ports
 Every output is driven from a register, so no path enters the unit and
 leaves it in the same cycle. ``make pnr-synth UNIT=ut_spread_est`` finds no
 input-to-output path, and its synthesis estimate meets the unit constraints
-with +24.6 ps of setup slack. The paths closest to the clock are listed
+with +28.3 ps of setup slack. The paths closest to the clock are listed
 below.
 
 .. list-table::
@@ -35,27 +35,23 @@ below.
 
    * - path (``make pnr-synth UNIT=ut_spread_est``)
      - setup slack
-   * - new ``mu``, stage 5
-     - +24.6 ps
-   * - leg mask select and three-term spread sum, stage 3
-     - +25.4 ps
    * - ``e = (s << 12) - mu``, stage 4
-     - +30.2 ps
-   * - ``d * d`` in the comparators
-     - +32.8 ps
-   * - pair record from ``i_pupd`` into the skid (worst path from an input)
-     - +65.0 ps
+     - +28.3 ps
+   * - new ``mu``, stage 5
+     - +38.7 ps
+   * - new ``v``, stage 7
+     - +44.6 ps
+   * - pair number from ``i_pupd`` to the written-slot read (worst path
+       from an input)
+     - +74.1 ps
 
-The estimate names only the four latest paths of each kind, so the hedge
-multipliers and the threshold products have more than +32.8 ps and the
-paths from ``i_est_rd_data`` more than +65.0 ps, without a figure of their
-own.
-The same run met with +0.6 ps before the hedge products were split into a
-row stage and a sum stage, when ``u_beta_c`` had +4.9 ps and the basket bit
-from ``i_est_rd_data`` to the sample decision had +31.3 ps. The unit now
-has 37,531 cells and 11,200 registers against 36,058 and 10,705, and most
-of the extra registers hold the product rows. No layout of the unit has been
-run since.
+The estimate names only the four latest paths of each kind, so the spread
+sum, the hedge multipliers and the comparators' products have more slack
+than +44.6 ps and the other paths from inputs more than +74.1 ps, without
+a figure of their own. Before the new mean took its base and its shift
+selects from stage 4, the same run gave +24.6 ps on that path. The unit has
+37,314 cells and 11,161 registers. No layout of the unit has been run since
+the hedge products were split into rows.
 
 .. list-table::
    :header-rows: 1
@@ -172,9 +168,11 @@ from it.
        the leg, else the stored one; zero for leg c of a pair), spread
        ``s``
    * - 4
-     - ``e = (s << 12) - mu`` from the forwarded prior mean
+     - ``e = (s << 12) - mu`` from the forwarded prior mean, base of the new
+       mean, shift selects from ``k``
    * - 5
-     - saturate ``d``, new ``mu``, forwarded prior ``v`` into the comparators,
+     - saturate ``d``, new ``mu`` as base plus shifted step, forwarded prior
+       ``v`` into the comparators,
        which start ``d * d`` and both ``theta2 * (v >> 8)`` products
    * - 6
      - products
@@ -194,11 +192,23 @@ eight 34-bit rows and their eight sign bits are registered, and stage 2
 only adds them, with the missing one of each inverted row put in at the
 row's lowest bit. A whole product in stage 2 behind plain input registers
 was the block's latest path in ``make synth`` and missed the clock by
-14 ps. With the rows that run still misses it, by 7 ps on the new ``mu`` of
-stage 5, which is not yet mended. The two hedge multipliers work side by
-side on the same mid, so a basket costs no cycle over a pair and an update
-of two legs on one instrument (legs b and c, say) has both of its products
-at stage 3.
+14 ps. The two hedge multipliers work side by side on the same mid, so a
+basket costs no cycle over a pair and an update of two legs on one
+instrument (legs b and c, say) has both of its products at stage 3.
+
+The new mean is ``base + (e >>> k)``. Stage 4 picks the base (the prior
+``mu``, or ``s << 12`` for a seeding sample) and turns ``k`` into one-hot
+selects for the three levels of a radix-4 shifter, which shift by 0 to 3,
+by 0 to 12 in steps of 4, and by 0 or 16. A record that takes no step has
+neither select of the last level set, so its shifted term is zero and stage
+5 is the shift and one add with no mux behind them. Every ``k`` that the
+field can hold (0 to 31) gives exactly ``e >>> k``. With ``k`` as plain
+select bits and the mux after the add, this path was the block's latest in
+``make synth`` and missed the clock by 7 ps. With the selects from stage 4,
+the block's estimate of the layout meets the clock with 10 ps to spare on a
+path in risk, and every estimator path has more than +13.1 ps, the fourth
+latest of the block. Moving the whole shift into stage 4 instead lengthened
+``e = (s << 12) - mu`` there, and the block missed by 55 ps.
 
 The new variance is computed in one cycle as
 ``v + (d2 >> k) - (v >> k) - borrow``, where ``borrow`` is set when the low
