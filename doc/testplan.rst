@@ -292,8 +292,8 @@ record that differs. This measures the model's own timing and fails
 nothing, because the latency from the book to the FSM is the design's. The
 model lets an update wait behind every valid fan-out lane ahead of it,
 forwarded or not, because the book reads one valid lane's leg entry a cycle
-(*Instrument lookup and book*). Run over the 63 tests of ``TB_TESTS`` with
-``make tb-run-NAME``, all 10,287 records agreed.
+(*Instrument lookup and book*). Run over the 64 tests of ``TB_TESTS`` with
+``make tb-run-NAME``, all 10,408 records agreed.
 
 Integrity monitor and counters
 ------------------------------
