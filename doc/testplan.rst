@@ -249,9 +249,11 @@ the queue loses one entry a cycle from the next cycle on. A decision removed
 in cycle ``u`` is a kill reject on ``o_out`` in ``u + 1``, and a builder queue
 reject arriving in ``u`` takes that slot, so the removal waits a cycle. A
 risk queue reject leaves in the first cycle after its arrival that carries
-no checked result and no earlier queue reject, and a decision that starts
-in another's arrival cycle still holds its entry of the queue in that
-cycle. ``basket_backlog`` reaches 12 risk queue rejects and
+no checked result and no earlier queue reject. The model counts the
+decisions still in risk's queue at the end of the arrival cycle, so one
+that starts in that cycle has freed its entry, but it does not count the
+tokens that *Decision, risk and order builder* (Checks) includes.
+``basket_backlog`` reaches 12 risk queue rejects and
 ``kill_mid_burst`` four kill rejects and six kill aborts, all in exact
 order. The loose sources of a kill
 (a legged pair, a pending timeout, risk's accounting check) are not stated

@@ -701,11 +701,12 @@ module tb_refmodel;
   endtask
 
   // Decisions reach risk one a cycle from cycle 1000 and start every second
-  // cycle, so the thirteenth, arriving in 1012, finds six held (the one
-  // that starts in 1012 still holds its entry) and is rejected. Checked
-  // results fall in the even cycles from 1002, so its reject leaves in 1013,
-  // the first free cycle after its arrival. The fourteenth then starts, and
-  // the fifteenth, arriving in 1014, is rejected in 1015.
+  // cycle. The thirteenth, arriving in 1012, is taken because the one that
+  // starts in 1012 frees its entry, and the fourteenth, arriving in 1013,
+  // finds six still waiting at the end of that cycle and is rejected.
+  // Checked results fall in the even cycles from 1002 to 1026, so its reject
+  // leaves in 1015, the first free cycle after its arrival, and the
+  // fifteenth's (arriving in 1014) in 1017, behind it.
   task automatic risk_queue_timing();
     ut_ref_model model = new();
     ut_ref_decision decision;
@@ -727,8 +728,8 @@ module tb_refmodel;
       if (decision.reason == REJ_RISK_QUEUE) reject_cycle.push_back(decision.cycle);
     expect_eq("risk queue rejects", reject_cycle.size(), 2);
     if (reject_cycle.size() == 2) begin
-      expect_eq("first queue reject cycle", reject_cycle[0], 1013);
-      expect_eq("second queue reject cycle", reject_cycle[1], 1015);
+      expect_eq("first queue reject cycle", reject_cycle[0], 1015);
+      expect_eq("second queue reject cycle", reject_cycle[1], 1017);
     end
   endtask
 

@@ -1988,10 +1988,10 @@ class ut_ref_model;
     if (risk_last_start != 0 && start < risk_last_start + risk_last_span)
       start = risk_last_start + risk_last_span;
 
-    // Risk's input queue: decisions that have not started before this one's
-    // arrival, so one that starts in the arrival cycle still holds its
-    // entry. Tokens in the queue are not counted here.
-    while (risk_starts.size() > 0 && risk_starts[0] < signal_item.cycle) void'(risk_starts.pop_front());
+    // Risk's input queue: decisions still waiting at the end of this one's
+    // arrival cycle, so one that starts in that cycle has freed its entry.
+    // Tokens in the queue are not counted here.
+    while (risk_starts.size() > 0 && risk_starts[0] <= signal_item.cycle) void'(risk_starts.pop_front());
     waiting_count = risk_starts.size();
     if (waiting_count >= RISK_QUEUE_LIMIT && start > signal_item.cycle) begin
       risk_queue_reject(group, signal_item.cycle);
