@@ -249,7 +249,13 @@ the queue loses one entry a cycle from the next cycle on. A decision removed
 in cycle ``u`` is a kill reject on ``o_out`` in ``u + 1``, and a builder queue
 reject arriving in ``u`` takes that slot, so the removal waits a cycle. A
 risk queue reject leaves in the first cycle after its arrival that carries
-no checked result and no earlier queue reject. The loose sources of a kill
+no checked result and no earlier queue reject. The model counts the
+decisions still in risk's queue at the end of the arrival cycle, so one
+that starts in that cycle has freed its entry, but it does not count the
+tokens that *Decision, risk and order builder* (Checks) includes.
+``basket_backlog`` reaches 12 risk queue rejects and
+``kill_mid_burst`` four kill rejects and six kill aborts, all in exact
+order. The loose sources of a kill
 (a legged pair, a pending timeout, risk's accounting check) are not stated
 to the cycle, and a risk result within four cycles after one of them raises
 a warning. Two readings are the model's own where the specification is
@@ -288,8 +294,8 @@ record that differs. This measures the model's own timing and fails
 nothing, because the latency from the book to the FSM is the design's. The
 model lets an update wait behind every valid fan-out lane ahead of it,
 forwarded or not, because the book reads one valid lane's leg entry a cycle
-(*Instrument lookup and book*). Run over the 63 tests of ``TB_TESTS`` with
-``make tb-run-NAME``, all 10,287 records agreed.
+(*Instrument lookup and book*). Run over the 64 tests of ``TB_TESTS`` with
+``make tb-run-NAME``, all 10,408 records agreed.
 
 Integrity monitor and counters
 ------------------------------

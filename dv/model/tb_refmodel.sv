@@ -701,10 +701,12 @@ module tb_refmodel;
   endtask
 
   // Decisions reach risk one a cycle from cycle 1000 and start every second
-  // cycle, so the fourteenth, arriving in 1013, finds six waiting and is
-  // rejected. Checked results fall in the even cycles from 1002 to 1026, so
-  // its reject leaves in 1015, the first free cycle after its arrival, and
-  // the fifteenth's (arriving in 1014) in 1017, behind it.
+  // cycle. The thirteenth, arriving in 1012, is taken because the one that
+  // starts in 1012 frees its entry, and the fourteenth, arriving in 1013,
+  // finds six still waiting at the end of that cycle and is rejected.
+  // Checked results fall in the even cycles from 1002 to 1026, so its reject
+  // leaves in 1015, the first free cycle after its arrival, and the
+  // fifteenth's (arriving in 1014) in 1017, behind it.
   task automatic risk_queue_timing();
     ut_ref_model model = new();
     ut_ref_decision decision;
