@@ -311,7 +311,8 @@ properties (task ``bmc``). The data properties have a task of their own,
 which ``make formal`` does not run. By hand, a third limit port that reads
 with leg a's select bit (``{sel_r[i_rd_slot[0]], i_rd_slot[l]}``) failed
 ``c_limit_stage_read`` after 52 s. An estimator table whose ``BASKET`` copy
-is never written was still at step 9 when a 15-minute limit stopped it. The same bug fails ``c_entry_stage_read`` and ``h_entry_banks``
+is never written failed ``c_entry_stage_read`` at step 10, but only after
+about 17 minutes, so such runs are far too slow for the target. The same bug fails ``c_entry_stage_read`` and ``h_entry_banks``
 in ``make unit-cfg_props`` and the unit testbench's own read checks.
 
 Decision log ring
