@@ -86,6 +86,25 @@ pair FSM. Eleven of them are control lines. The status unit's row runs
 ``make test-status``, the top-level tests that read the counters and
 interrupts it maps.
 
+Rows 14 and 39 left the table when the estimator and the FSM's report pipe
+took a third leg. Row 14's line, which cleared leg b's valid bit in the
+prior record, became a loop over the legs, and row 39's release read enable
+now names a different signal, so both lines are gone. Row 53's line moved
+unchanged from ``ut_pair_fsm.sv`` into the FSM's entry module
+``ut_fsm_entries.sv`` when the FSM was split, and the row follows it there.
+
+A fourth draw took rows 60 to 67 over risk's check stage, which had no row
+since rows 20 to 22 left. The script drew over the whole of ``ut_risk.sv``
+with seed 1, and the first four control rows and the first four data rows,
+in the script's order, that fall on the check stage (the entry, limit and
+band functions and S1's checks up to the pass) were kept. A fifth draw took
+rows 68 to 79 from the lines that three-leg baskets added (``--since
+d78a63e``, seed 1): two each in the configuration unit, the book, the
+estimator, the FSM and the builder, then one in risk and a third in the
+FSM, each of those two drawn alone with ``--count 1``, which takes a control
+line, because only four of the first ten were control lines. So half of
+the twelve rows are control lines.
+
 Running
 -------
 
