@@ -376,14 +376,15 @@ in the test plan.
        pending as *Decision, risk and order builder*, Rejects and aborts,
        describes. It frees a record a fixed two cycles after its release
        goes ahead and does not yet follow a backlog of releases through the
-       report pipe, which ``hold_long`` reaches. The log allowance is now
-       stated in the test plan as the model's abstraction: only a move
-       across a risk queue reject, a kill reject or a kill abort, which the
-       model places to within a few cycles, is accepted, every move is
-       printed with both places, and any other move fails the test. Builder
+       report pipe, which ``hold_long`` reaches. The log allowance that
+       first took the model's abstraction of risk queue rejects, kill
+       rejects and kill aborts is gone: the model now follows the cycles
+       that the interface specification states for them (the kill switch
+       from the cycle after a ``KILL`` write, the builder cycle by cycle),
+       and any record out of the model's order fails the test. Builder
        outcomes share the outcome port as the builder's document gives it.
-     - ``make test-top`` (release_wait, and the moved-record count of every
-       test)
+     - ``make test-top`` (release_wait, kill_mid_burst, basket_kill,
+       basket_backlog, and the exact log order of every test)
    * - R17
      - A commit lowers the maximum order size, and the commit token sits
        right ahead of a decision on the decisive message. The decision reads
