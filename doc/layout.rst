@@ -277,18 +277,26 @@ when a report, a figure or a line it expects is missing or cannot be read:
 Results
 -------
 
-Every unit passes. The rows come from one run of ``make -k -j4 pnr
-LAYOUT_JOBS=2`` on commit 1f3a13a, the final RTL, with this config and
-SDC, on this 8-core machine with nothing else running. It took 14 minutes
-of wall time, and its closing verdict lines read ``PASS`` for all twelve
-units. Later commits change no RTL that is synthesized (only testbenches,
-proof harnesses and documents). Each unit's boundary check printed
-``inout: PASS``: no unit has an input-to-output path to another unit, and
-the status unit's 181 paths are its glue. Cells and macros are those of
-the routed unit without fill and taps, utilization counts cells and macros
-against the core area, and slack is the worst at each corner, setup before
-hold, with propagated clocks after extraction. The per-run verdict lines
-are kept in ``$(BUILD)/pnr/results.log``.
+Every unit passes. Three-leg baskets changed seven units (the configuration
+unit, the book, the estimator, the pair FSM, risk, the order builder and
+the decision log), and their rows come from ``make pnr`` runs on the final
+basket RTL, with this config and SDC unchanged: ``make -j3 pnr
+LAYOUT_JOBS=2 LAYOUT_UNITS="ut_book ut_pair_fsm ut_risk ut_order_builder
+ut_audit"``, then ``LAYOUT_UNITS=ut_cfg``, and ``ut_risk`` and
+``ut_spread_est`` again after their last RTL changes (risk's input queue
+count and the estimator's hedge products and new mean). No unit needed a
+second attempt. These ran on this 8-core machine beside simulation and
+synthesis jobs, so their wall times are not comparable with the earlier
+run. The other five units (parser, status unit, lookup, arbiter and
+monitor) have no RTL change since release 1.0, and their rows come from
+the run of ``make -k -j4 pnr LAYOUT_JOBS=2`` on commit 1f3a13a, which
+passed all twelve units in 14 minutes on a quiet machine. Each unit's
+boundary check printed ``inout: PASS``: no unit has an input-to-output path
+to another unit, and the status unit's 181 paths are its glue. Cells and
+macros are those of the routed unit without fill and taps, utilization
+counts cells and macros against the core area, and slack is the worst at
+each corner, setup before hold, with propagated clocks after extraction.
+The per-run verdict lines are kept in ``$(BUILD)/pnr/results.log``.
 
 .. list-table::
    :header-rows: 1
@@ -334,12 +342,12 @@ are kept in ``$(BUILD)/pnr/results.log``.
      - exit 0
      - pass
    * - ``ut_order_builder``
-     - 28,779
+     - 31,671
      - 6
-     - 14,729
-     - 35.3
-     - 304.0 / 34.3
-     - 692.6 / 10.6
+     - 16,393
+     - 34.6
+     - 441.6 / 36.2
+     - 763.5 / 12.3
      - 0
      - exit 0
      - pass
@@ -354,12 +362,12 @@ are kept in ``$(BUILD)/pnr/results.log``.
      - exit 0
      - pass
    * - ``ut_cfg``
-     - 118,662
-     - 71
-     - 122,161
-     - 33.6
-     - 38.7 / 49.6
-     - 424.1 / 1.7
+     - 122,742
+     - 83
+     - 142,986
+     - 33.3
+     - 51.1 / 51.5
+     - 446.4 / 25.6
      - 0
      - exit 0
      - pass
@@ -374,61 +382,60 @@ are kept in ``$(BUILD)/pnr/results.log``.
      - exit 0
      - pass
    * - ``ut_pair_fsm``
-     - 93,530
-     - 22
-     - 51,622
-     - 34.4
-     - 35.2 / 35.6
-     - 220.4 / 8.9
+     - 109,305
+     - 28
+     - 62,038
+     - 34.2
+     - 44.1 / 44.2
+     - 229.9 / 11.7
      - 0
      - exit 0
      - pass
    * - ``ut_audit``
-     - 49,831
+     - 49,319
      - 56
      - 66,989
-     - 32.6
-     - 187.4 / 52.0
-     - 726.3 / 10.2
+     - 32.5
+     - 194.0 / 49.2
+     - 748.2 / 7.9
      - 0
      - exit 0
      - pass
    * - ``ut_spread_est``
-     - 41,972
-     - 28
-     - 41,808
-     - 32.3
-     - 138.8 / 43.3
-     - 585.3 / 8.7
+     - 51,204
+     - 36
+     - 52,869
+     - 32.4
+     - 67.0 / 22.8
+     - 541.5 / 7.2
      - 0
      - exit 0
      - pass
    * - ``ut_risk``
-     - 73,810
-     - 34
-     - 56,108
-     - 33.7
-     - 177.2 / 41.1
-     - 588.1 / 12.4
+     - 91,603
+     - 50
+     - 75,905
+     - 33.5
+     - 162.8 / 47.6
+     - 562.5 / 19.9
      - 0
      - exit 0
      - pass
    * - ``ut_book``
-     - 81,711
+     - 83,397
      - 8
-     - 78,485
+     - 79,487
      - 31.4
-     - 124.0 / 50.0
-     - 613.5 / 19.0
+     - 126.5 / 42.4
+     - 611.9 / 1.1
      - 0
      - exit 0
      - pass
 
-The tightest figures are the configuration unit's hold at BC (+1.7 ps)
-and setup at WC (+38.7 ps), both on table read data that leave its RAM
-tiles through their row multiplexers, and the FSM's setup at WC
-(+35.2 ps), on inputs that hold repair padded with buffers (see Known
-limits).
+The tightest figures are the book's hold at BC (+1.1 ps), the estimator's
+(+7.2 ps) and the decision log's (+7.9 ps), and the FSM's setup at WC
+(+44.1 ps). The configuration unit, whose hold at BC was +1.7 ps in
+release 1.0, now meets it by +25.6 ps with the same 25 ps hold margin.
 
 Attempts on the registered boundaries
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
