@@ -11,12 +11,6 @@ prep -top ut_risk
 memory -nomap
 flatten
 
-# Most partitions are registers passed on unchanged, which the SAT
-# strategy settles fastest; the rest fall to the solver below
-[strategy sat]
-use sat
-depth 4
-
 [strategy sby]
 use sby
 depth 4
