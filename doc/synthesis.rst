@@ -751,6 +751,61 @@ the halo in the tile choice, each time with the same results:
      - passed with no error, first-group latencies 15 to 17 cycles and
        later groups 18 to 20, the same as the RTL's ``main_path`` run
 
+Three-leg baskets
+~~~~~~~~~~~~~~~~~
+
+With baskets the block grew by about 32,000 cells and 42 macros, mostly
+the estimator's second hedge multiplier and wider pair state, the FSM's
+three-leg records, risk's third position copy and the configuration unit's
+third limit copy. The first ``make synth`` on the basket RTL missed the
+clock by 14 ps in the block's own estimate, on leg c's hedge product
+(``u_est.u_beta_c``, a 16 x 33 product in one cycle). The estimator then
+formed both hedge products as radix-4 rows in its idle mid stage
+(``ut_booth_mult``), and the miss moved to the new mean (7 ps, from the
+decay shift ``k`` to ``mu_r``). With the shift decoded and the mean's base
+chosen a stage earlier the block meets the clock. The figures of the final
+RTL:
+
+.. list-table::
+   :header-rows: 1
+
+   * - make call
+     - worst setup slack (ps)
+     - cells
+     - registers
+     - macros
+     - area (um2)
+     - latest path
+   * - ``make synth``
+     - 0.5
+     - 576,798
+     - 128,746
+     - 293
+     - 189,413.2
+     - the hedge multiplier's row sum (``ut_booth_mult``, ``row_r`` to
+       ``prod_r``); the block's own estimate meets the clock with 12 ps
+       to spare, on the new mean
+   * - ``make synth SYNTH_EFFORT=medium``
+     - -3.4
+     - 597,278
+     - 128,746
+     - 293
+     - 190,045.7
+     - the same row sum, from a sign bit (``neg_r`` to ``prod_r``); the
+       block's own estimate meets the clock with 57 ps to spare, on the
+       log builder's path
+
+So ``make synth`` passes at high effort and fails at medium effort, by
+3.4 ps on the multiplier module's own estimate. That is the third attempt
+on the basket RTL's synthesis figure, and the miss is listed in the known
+issues of the README rather than mended further here. The estimator's
+layout (``make pnr UNIT=ut_spread_est``) meets setup at WC by 67.0 ps.
+``make gl-main`` and ``make gl-reset`` passed on the high-effort netlist
+of the final RTL: ``main_path`` with no error, first-group latencies of 15
+to 17 cycles and later groups 18 to 20, and every control output known in
+the 6,000 cycles after reset. The macros count every RAM tile of the
+netlist (``cells.txt``); ``make macro-table`` was not run on it.
+
 The synthesis estimate names only four paths. The complete list of paths
 with less than a tenth of the period (278 ps) to spare comes from the
 placement stage of the layout: ``make pnr-flow LAYOUT_STAGE=place`` followed
