@@ -229,55 +229,94 @@ budget of the path between two units.
    budget only, so nothing has timed the assembled block after layout, and
    the whole synthesized block's equivalence gave no answer within 2,400 s
    in an earlier attempt (each routed unit is proved on its own).
-2. The layout's margins are thin in places: the configuration unit meets
-   hold at BC by 1.7 ps with a hold repair margin of 25 ps (10 ps for every
-   other unit), after its first attempt missed by 4.7 ps. The virtual clock
-   of the port delays takes one latency for both corners, which pads input
-   paths with hold buffers and makes outputs from RAM tiles tight; a
-   latency per corner was not tried (doc/layout.rst).
-3. The log port carries one 8-beat record every 8 cycles. Four decisions a
+2. The layout's margins are thin in places: the book meets hold at BC by
+   1.1 ps, the estimator by 7.2 ps and the decision log by 7.9 ps. The
+   configuration unit keeps its hold repair margin of 25 ps (10 ps for
+   every other unit). The virtual clock of the port delays takes one
+   latency for both corners, which pads input paths with hold buffers and
+   makes outputs from RAM tiles tight; a latency per corner was not tried
+   (doc/layout.rst).
+3. `make synth SYNTH_EFFORT=medium` fails: the estimator's hedge
+   multiplier (`ut_booth_mult`, its row sum) misses by 3.4 ps on its own
+   estimate, although the block's estimate meets the clock with 57 ps to
+   spare. `make synth` at high effort passes (+0.5 ps, the block's
+   estimate +12 ps). This is listed after three attempts at the basket
+   RTL's synthesis figure (doc/synthesis.rst, Three-leg baskets), and it is
+   why the README does not yet name release 1.1.
+4. The log port carries one 8-beat record every 8 cycles. Four decisions a
    message at line rate fill the 256-record ring after 85 messages; the
    overflow is counted and the serials show the gap.
-4. The testbench places builder outcomes in the log order from what it saw
-   at the port, and accepts a record up to four places later only across a
-   risk queue reject, a kill reject or a kill abort. The interface
-   specification states those cycles, but the reference model does not
-   follow them to the cycle yet. Every moved record is printed, and any
-   other move fails the test (*Top-level test plan*, Decision log).
-5. If every message tag but the current one is held, the book hands out
-   the next tag anyway and an assertion reports it. That real traffic
-   cannot hold that many is argued in the monitor document, not proved.
-6. The integrity monitor is large: 157,479 cells in its own layout, because
+5. A message whose groups take more than eight beats of the port (three or
+   four baskets, or two baskets and a pair) delays the next message's first
+   group. One such message delays it to cycle 20 at most, and back-to-back
+   messages of four baskets build a backlog: in `basket_backlog` first
+   groups leave up to 31 cycles after their decisive byte, against the
+   20-cycle target, which the architecture holds only while a message's
+   groups fit its eight cycles. The suite-wide first-group figure of
+   `make test-top` includes those samples.
+6. The tag bound is argued, not proved: at most 53 message tags can be
+   held at once (45 of one frame's burst, 6 in the builder's queue, 2 in
+   the log's queues) against 127 for exhaustion, and `make
+   unit-tags_props` reaches 52 on the specification's traffic (monitor
+   document, Message tags). If every tag but the current one were held,
+   the book would still hand out the next tag and only an assertion would
+   report it.
+7. The integrity monitor is large: 157,479 cells in its own layout, because
    its per-bank records are flops.
-7. The deadline check finds a stuck trigger within a bound (6 to 21 cycles
+8. The deadline check finds a stuck trigger within a bound (6 to 21 cycles
    after expiry with its bank idle), and cooldowns and pending timeouts end
-   within the FSM's scan window, not at an exact cycle. The pending-timeout
-   bound was derived again (at least `pend_timeout + 3`, at most
-   `pend_timeout + 2 * NUM_PAIRS + 1` cycles after the take) and `make
-   unit-fsm` reaches both ends; the cooldown bound was not derived again.
-8. Proofs are at small sizes. The builder is proved at a queue of four and
-   four pairs, the log's held tags at queues of four, and the ring alone.
-   The held tags are tied to the units' queues, not to the times the
+   within the FSM's scan window, not at an exact cycle. Both bounds are
+   stated (a cooldown of L cycles ends L + 1 to L + 2 * NUM_PAIRS - 1
+   cycles after it starts, a pending timeout `pend_timeout + 3` to
+   `pend_timeout + 2 * NUM_PAIRS + 1` cycles after the take), and `make
+   unit-fsm` reaches both ends of each.
+9. Proofs are at small sizes. The builder is proved at a queue of four and
+   four pairs, taking a group's leg count from its order ID, the log's held
+   tags at queues of four, and the ring alone. The configuration proof runs
+   on stand-ins of the RAM wrappers that keep the watched entry, with the
+   derived sizes' products left free, and does not compare the derived
+   sizes. The held tags are tied to the units' queues, not to the times the
    specification gives. The Murphi model's 128-descriptor queues never
    fill, so it says nothing of a full queue. The first packet after reset
    or a resynchronisation is forwarded only after its frame ends.
-9. Two sentences of the specification were written to match the design
-   rather than the other way round, because the specification was silent or
-   wrong: the order of a pair's two waiting releases (record 0 first), and
-   the cycle in which a session report reaches the pair (s + 9, where it
-   said s + 10). Both are stated in *Decision, risk and order builder*.
-10. The reference model still differs from the specification in two places
+10. Three sentences of the specification were written to match the design
+    rather than the other way round, because the specification was silent
+    or wrong: the order of a pair's two waiting releases (record 0 first),
+    the cycle in which a session report reaches the pair (s + 9, where it
+    said s + 10), and the cycle from which a pair held behind a release
+    takes signals again (the cycle of the release's last leg). All are
+    stated in *Decision, risk and order builder*.
+11. The reference model still differs from the specification in places
     that no test reaches: on resynchronisation it sends the loss token and
-    the replay's start in the cycle of the head's good verdict, and it
-    counts a checked reject's result cycle as busy on risk's write port.
-11. The RAM tiles are chosen by the macros' outline with the layout's rows'
+    the replay's start in the cycle of the head's good verdict, it counts a
+    checked reject's result cycle as busy on risk's write port, and it
+    counts only decisions in risk's input queue where the specification
+    counts tokens too. The cycle in which a legged pair, a pending timeout
+    or risk's accounting check sets the kill switch is not stated, and the
+    model takes one and warns near it.
+12. The builder's queue-reject rule does not say whether an entry that
+    leaves the queue in a decision's arrival cycle still counts (risk's
+    rule now says it does not); the builder counts it.
+13. The RAM tiles are chosen by the macros' outline with the layout's rows'
     halo around each one, but without the pin rows and straps, and two
     macros that abut each count their whole halo. The halo is held twice,
     in the layout config and in the tile package, and only
-    `make macro-table` compares the two.
-12. Built with fewer than 256 pairs (as the proofs are), the builder takes
+    `make macro-table` compares the two. Synthesis warns that a tile
+    wrapper of one row reads its row select past the end (SV-276), which
+    is harmless while the select is always zero but was not changed.
+14. Built with fewer than 256 pairs (as the proofs are), the builder takes
     a member outcome's pair from the top bits of the order ID, which holds
     the pair only at 256 pairs. The shipped build has 256.
-13. Risk's latest changes (the start-cycle compares, the engine's next
-    write and the registered take-back flags) came after the last fault
-    draw and have no planted-fault row.
+15. Risk's check stage has fault rows 60 to 67 and its basket occupancy
+    one (78), but the start-cycle compares, the engine's next write, the
+    registered take-back flags and the order of the reservation writes have
+    none.
+16. Baskets keep pairs as they were at the ports, with three differences
+    inside: risk writes a slot that both legs of a pair name once, where it
+    wrote it twice, so only the position engine's timing moves; a pair on
+    one slot updates leg a alone while a basket updates every matching leg;
+    and a change of `SLOT_C` or `BETA_C` is structural even while `BASKET`
+    is clear, so it needs a drained entry and restarts its warm-up.
+17. A basket's three final reports that arrive back to back are processed
+    nine cycles apart, so the basket takes signals again 27 cycles after
+    the first, where a pair takes 18.
