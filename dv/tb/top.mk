@@ -27,8 +27,10 @@ TB_COV_BUILD := $(TB_BUILD)/cov
 # compiled without optimisation once the verilator process has exited. A
 # group's coroutine compiles only after the previous group's, so that one such
 # compile runs at a time (3.5 to 4.2 GB for eight tests when measured, before each group took two more). A new test goes into
-# a group with few tests, and each list names the tests of its block.
-TB_COV_GROUPS := A B C D E F
+# a group with few tests, and each list names the tests of its block. The
+# chain starts with the groups that hold the longest runs (commit_random and
+# commit_random_baskets), so that their runs do not end the build.
+TB_COV_GROUPS := F G A B C D E
 TB_COV_TESTS_A ?= main_path tie_fcs skew_loss loss_both multi_trigger fcs_after_start line_rate commit_random \
 	behind_bad_1 behind_bad_8
 TB_COV_TESTS_B ?= drain_commit apb_errors status_irq table_updates commit_bad_frame drain_pending long_frames \
@@ -40,8 +42,9 @@ TB_COV_TESTS_D ?= reset_after latency hold_long reports_early k_beta_change tie_
 TB_COV_TESTS_E ?= log_reset log_disable mon_disabled mon_map mon_beat_start replay_at_limit release_wait \
 	release_wait_filler replay_caught_up replay_slot_taken
 TB_COV_TESTS_F ?= basket_entry_exit basket_leg_c_reject basket_stale_c basket_same_inst basket_bad_frame \
-	basket_limits basket_commit_pending basket_struct_commit basket_line_rate commit_random_baskets latency_mixed \
-	basket_kill basket_reports_early basket_backlog
+	basket_limits commit_random_baskets
+TB_COV_TESTS_G ?= basket_commit_pending basket_struct_commit basket_line_rate latency_mixed basket_kill \
+	basket_reports_early basket_backlog
 TB_COV_ALL = $(foreach group,$(TB_COV_GROUPS),$(TB_COV_TESTS_$(group)))
 # Group of test $(1)
 tb_cov_group = $(firstword $(foreach group,$(TB_COV_GROUPS),$(if $(filter $(1),$(TB_COV_TESTS_$(group))),$(group))))

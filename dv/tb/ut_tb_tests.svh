@@ -104,10 +104,12 @@ task automatic run_test(string name);
     "basket_same_inst": test_basket_same_inst();
     "basket_bad_frame": test_basket_bad_frame();
     "basket_limits": test_basket_limits();
+    "commit_random_baskets": test_commit_random_baskets();
+`endif
+`ifndef TB_SKIP_G
     "basket_commit_pending": test_basket_commit_pending();
     "basket_struct_commit": test_basket_struct_commit();
     "basket_line_rate": test_basket_line_rate();
-    "commit_random_baskets": test_commit_random_baskets();
     "latency_mixed": test_latency_mixed();
     "basket_kill": test_basket_kill();
     "basket_reports_early": test_basket_reports_early();
