@@ -191,6 +191,14 @@ compared unchanged.
      - none
      - nothing: ``ut_mon_bank`` and ``ut_mon_ts_fifo`` are black boxes in
        both designs, and the monitor's own ports are compared unchanged
+   * - 65
+     - none
+     - nothing: risk's queue, buckets, totals, take-back and engine and its
+       RAMs are black boxes in both designs
+   * - 71
+     - none
+     - nothing: the book's four submodules are black boxes in both designs,
+       as for rows 12 and 13, and the book RAM is kept
 
 In the book proofs ``ut_book_state``, ``ut_book_fanout``, ``ut_book_issue``
 and ``ut_book_tags`` are black boxes in both designs. They are the same files
@@ -241,6 +249,25 @@ during and just after reset the FIFO shows the RAM's read register on
 and the first fetch sets ``head_fresh_r`` in both designs. In the order
 builder this reaches only ``o_out.order_id`` and ``o_out.pair`` while
 ``o_out_valid`` is low.
+
+Row 65 (``ut_risk.sv`` line 354) runs S1's leg loop one past leg c, and
+row 71 (``ut_book.sv`` line 480) the book's leg check loop likewise. The
+extra pass only reads and writes past the end of three-entry arrays, which
+changes nothing, and both are proved equivalent (``prove.py 65 --jobs 2``
+and ``prove.py 71 --jobs 1``, the latter in 25 minutes).
+
+Row 75 (``ut_fsm_entries.sv`` line 390) sets a pair's armed flag at a new
+decision instead of clearing it. It is the table's one waiver. The scan
+reads the flag only for a pair in COOLDOWN, or PENDING with its group sent,
+and a decision leaves its pair PENDING and unsent. Every way out of that
+state (the send, the end of a release wait, the group's end) clears the
+flag in both designs, so the decision's value is never read.
+``formal/mutants/m75.eqy`` compares ``ut_pair_fsm`` with the pair flops and
+the scan kept. At 8 pairs (not the product size) the three partitions that
+hold the armed flags proved equal with ``abc pdr`` and failed against a
+control that also keeps the flag at the send, but the rest of that run and
+the full-size run (about 3,300 partitions) did not finish, so the row is
+waived with that reason rather than proved.
 
 Results
 -------
