@@ -272,24 +272,14 @@ waived with that reason rather than proved.
 Results
 -------
 
-The table below is the report of ``make mutants`` over the whole table on
-the final RTL, in a fresh clone. Rows whose lines had moved were given
-their new line numbers. Rows 16 and 25, and later rows 4, 17 and 18, whose
-lines were gone, left the table, and row 38, whose fault does not build,
-left it too. Rows 31, 32, 39, 40 and 45 were drawn to replace them, rows 33
-to 37 are the integrity monitor's share and rows 41 to 44 the decision
-log's, which run against ``test-log`` (four top-level tests that read the
-log closely). The equivalence proofs were run by hand with
-``formal/mutants/prove.py``; ``make mutants`` reads the ``proof`` column and
-does not run them again. Rows 12 and 13 were proved again after the book's
-pair stream moved to the estimator's credits (``prove.py 12 --jobs 2`` in 8
-minutes, ``prove.py 13 --jobs 2`` in 6), row 24 after the ID FIFO's count
-change, and row 36 on the monitor, which has not changed since its proof.
-Until then the book's harnesses had tied ``i_tag_held`` to zero and left
-the stage events unconnected, so those ports were not compared. They now
-pass every port of the book through. The book's four rows were run again
-at the same time with ``scripts/mutants.py run --unit book``, with the
-verdicts below.
+The table below is the report of the planted faults in a run of
+``.ci/run`` on a fresh clone of the final basket RTL (commit eb90772), which
+runs ``make mutants`` over the whole table. Rows whose lines had moved were
+given their new line numbers before it. The equivalence proofs were run by
+hand with ``formal/mutants/prove.py``; ``make mutants`` reads the ``proof``
+column and does not run them again. Rows 12, 13, 24 and 36 keep the proofs
+of release 1.0; the book and the ID FIFO lines they name did not change
+with baskets, only their line numbers in the book.
 
 .. list-table::
    :header-rows: 1
@@ -312,7 +302,7 @@ verdicts below.
      - killed by ``unit-parser``
    * - 5
      - arbiter
-     - ``rtl/ingress/ut_feed_arbiter.sv:292``
+     - ``rtl/ingress/ut_feed_arbiter.sv:296``
      - killed by ``unit-arbiter``
    * - 6
      - arbiter
@@ -340,39 +330,23 @@ verdicts below.
      - killed by ``unit-book``
    * - 12
      - book
-     - ``rtl/book/ut_book.sv:304``
+     - ``rtl/book/ut_book.sv:310``
      - survived ``unit-book``, proved equivalent by ``formal/mutants/m12.eqy``
    * - 13
      - book
-     - ``rtl/book/ut_book.sv:505``
+     - ``rtl/book/ut_book.sv:528``
      - survived ``unit-book``, proved equivalent by ``formal/mutants/m13.eqy``
-   * - 14
-     - est
-     - ``rtl/est/ut_spread_est.sv:367``
-     - killed by ``unit-est``
    * - 15
      - est
-     - ``rtl/est/ut_spread_est.sv:381``
+     - ``rtl/est/ut_spread_est.sv:400``
      - killed by ``unit-est``
    * - 19
      - fsm
-     - ``rtl/decision/ut_fsm_reports.sv:161``
+     - ``rtl/decision/ut_fsm_reports.sv:174``
      - killed by ``unit-fsm``
-   * - 20
-     - risk
-     - ``rtl/decision/ut_risk.sv:286``
-     - killed by ``unit-risk``
-   * - 21
-     - risk
-     - ``rtl/decision/ut_risk.sv:281``
-     - killed by ``unit-risk``
-   * - 22
-     - risk
-     - ``rtl/decision/ut_risk.sv:621``
-     - killed by ``unit-risk``
    * - 23
      - builder
-     - ``rtl/decision/ut_order_builder.sv:127``
+     - ``rtl/decision/ut_order_builder.sv:133``
      - killed by ``unit-builder``
    * - 24
      - builder
@@ -380,15 +354,15 @@ verdicts below.
      - survived ``unit-builder``, proved equivalent by ``formal/mutants/m24.eqy``
    * - 26
      - cfg
-     - ``rtl/cfg/ut_cfg.sv:258``
+     - ``rtl/cfg/ut_cfg.sv:274``
      - killed by ``unit-cfg``
    * - 27
      - cfg
-     - ``rtl/cfg/ut_cfg.sv:279``
+     - ``rtl/cfg/ut_cfg.sv:298``
      - killed by ``unit-cfg``
    * - 28
      - cfg
-     - ``rtl/cfg/ut_cfg.sv:240``
+     - ``rtl/cfg/ut_cfg.sv:245``
      - killed by ``unit-cfg``
    * - 29
      - cfg
@@ -396,15 +370,15 @@ verdicts below.
      - killed by ``unit-cfg``
    * - 30
      - cfg
-     - ``rtl/cfg/ut_cfg_pair.sv:171``
+     - ``rtl/cfg/ut_cfg_pair.sv:172``
      - killed by ``unit-cfg``
    * - 31
      - fsm
-     - ``rtl/decision/ut_fsm_reports.sv:278``
+     - ``rtl/decision/ut_fsm_reports.sv:335``
      - killed by ``unit-fsm``
    * - 32
      - cfg
-     - ``rtl/cfg/ut_cfg.sv:450``
+     - ``rtl/cfg/ut_cfg.sv:469``
      - killed by ``unit-cfg``
    * - 33
      - mon
@@ -426,13 +400,9 @@ verdicts below.
      - mon
      - ``rtl/mon/ut_integrity_mon.sv:183``
      - killed by ``unit-mon``
-   * - 39
-     - fsm
-     - ``rtl/decision/ut_fsm_reports.sv:175``
-     - killed by ``unit-fsm``
    * - 40
      - fsm
-     - ``rtl/decision/ut_fsm_reports.sv:146``
+     - ``rtl/decision/ut_fsm_reports.sv:156``
      - killed by ``unit-fsm``
    * - 41
      - audit
@@ -452,7 +422,143 @@ verdicts below.
      - killed by ``test-log``
    * - 45
      - arbiter
-     - ``rtl/ingress/ut_feed_arbiter.sv:537``
+     - ``rtl/ingress/ut_feed_arbiter.sv:547``
      - killed by ``unit-arbiter``
+   * - 46
+     - risk
+     - ``rtl/decision/ut_risk_engine.sv:256``
+     - killed by ``unit-risk``
+   * - 47
+     - risk
+     - ``rtl/decision/ut_risk_buckets.sv:90``
+     - killed by ``unit-risk``
+   * - 48
+     - risk
+     - ``rtl/decision/ut_risk_engine.sv:244``
+     - killed by ``unit-risk``
+   * - 49
+     - risk
+     - ``rtl/decision/ut_risk_engine.sv:201``
+     - killed by ``unit-risk``
+   * - 50
+     - book
+     - ``rtl/book/ut_book_tags.sv:97``
+     - killed by ``unit-book``
+   * - 51
+     - builder
+     - ``rtl/common/ut_tag_hold.sv:42``
+     - killed by ``unit-builder``
+   * - 52
+     - status
+     - ``rtl/top/ut_event_map.sv:103``
+     - killed by ``test-status``
+   * - 53
+     - fsm
+     - ``rtl/decision/ut_fsm_entries.sv:318``
+     - killed by ``unit-fsm``
+   * - 54
+     - fsm
+     - ``rtl/decision/ut_fsm_reports.sv:387``
+     - killed by ``unit-fsm``
+   * - 55
+     - builder
+     - ``rtl/decision/ut_order_builder.sv:122``
+     - killed by ``unit-builder``
+   * - 56
+     - est
+     - ``rtl/est/ut_spread_est.sv:265``
+     - killed by ``unit-est``
+   * - 57
+     - book
+     - ``rtl/book/ut_book.sv:712``
+     - killed by ``unit-book``
+   * - 58
+     - cfg
+     - ``rtl/cfg/ut_cfg_commit.sv:85``
+     - killed by ``unit-cfg``
+   * - 59
+     - arbiter
+     - ``rtl/ingress/ut_feed_arbiter.sv:316``
+     - killed by ``unit-arbiter``
+   * - 60
+     - risk
+     - ``rtl/decision/ut_risk.sv:400``
+     - killed by ``unit-risk``
+   * - 61
+     - risk
+     - ``rtl/decision/ut_risk.sv:411``
+     - killed by ``unit-risk``
+   * - 62
+     - risk
+     - ``rtl/decision/ut_risk.sv:375``
+     - killed by ``unit-risk``
+   * - 63
+     - risk
+     - ``rtl/decision/ut_risk.sv:399``
+     - killed by ``unit-risk``
+   * - 64
+     - risk
+     - ``rtl/decision/ut_risk.sv:88``
+     - killed by ``unit-risk``
+   * - 65
+     - risk
+     - ``rtl/decision/ut_risk.sv:354``
+     - survived ``unit-risk``, proved equivalent by ``formal/mutants/m65.eqy``
+   * - 66
+     - risk
+     - ``rtl/decision/ut_risk.sv:358``
+     - killed by ``unit-risk``
+   * - 67
+     - risk
+     - ``rtl/decision/ut_risk.sv:96``
+     - killed by ``unit-risk``
+   * - 68
+     - cfg
+     - ``rtl/cfg/ut_cfg.sv:277``
+     - killed by ``unit-cfg``
+   * - 69
+     - cfg
+     - ``rtl/cfg/ut_cfg_pair.sv:252``
+     - killed by ``unit-cfg``
+   * - 70
+     - book
+     - ``rtl/book/ut_book.sv:496``
+     - killed by ``unit-book``
+   * - 71
+     - book
+     - ``rtl/book/ut_book.sv:480``
+     - survived ``unit-book``, proved equivalent by ``formal/mutants/m71.eqy``
+   * - 72
+     - est
+     - ``rtl/est/ut_spread_est.sv:378``
+     - killed by ``unit-est``
+   * - 73
+     - est
+     - ``rtl/est/ut_spread_est.sv:471``
+     - killed by ``unit-est``
+   * - 74
+     - fsm
+     - ``rtl/decision/ut_fsm_entries.sv:247``
+     - killed by ``unit-fsm``
+   * - 75
+     - fsm
+     - ``rtl/decision/ut_fsm_entries.sv:390``
+     - survived ``unit-fsm``, waived (see The surviving rows)
+   * - 76
+     - builder
+     - ``rtl/decision/ut_order_builder.sv:256``
+     - killed by ``unit-builder``
+   * - 77
+     - builder
+     - ``rtl/decision/ut_order_builder.sv:264``
+     - killed by ``unit-builder``
+   * - 78
+     - risk
+     - ``rtl/decision/ut_risk.sv:181``
+     - killed by ``unit-risk``
+   * - 79
+     - fsm
+     - ``rtl/decision/ut_pair_fsm.sv:376``
+     - killed by ``unit-fsm``
 
-35 rows are killed and 4 are proved equivalent. No row is waived.
+61 rows are killed, 6 are proved equivalent and 1 is waived.

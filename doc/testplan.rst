@@ -1006,13 +1006,13 @@ memory (Verilator wrote a 124 MB C++ file for it, and its compilation did
 not finish within 25 minutes on a loaded machine). The compiler's time and
 memory grow faster than the file: two groups of about twenty tests took 7.6
 to 10.4 minutes and up to 10.7 GB each, while a group of ten tests (32 MB)
-took 1 min 47 s and 4.3 GB. So ``run_test`` puts its tests in six groups,
+took 1 min 47 s and 4.3 GB. So ``run_test`` puts its tests in seven groups,
 each of which a define leaves out (``TB_SKIP_A`` to
-``TB_SKIP_F``), and the coverage target builds six times, each build with
+``TB_SKIP_G``), and the coverage target builds seven times, each build with
 one group, verilating first and compiling the C++ once Verilator has
 exited. The coroutine files compile one at a time, each after the previous
 group's, so that two of them never add up in memory. The group lists
-(``TB_COV_TESTS_A`` to ``TB_COV_TESTS_F``) must together name exactly the
+(``TB_COV_TESTS_A`` to ``TB_COV_TESTS_G``) must together name exactly the
 tests of the suite, each once, which the target checks, and a test asked of
 a build that left it out fails. A new test goes into a group with few
 tests. The simulator builds all groups.
@@ -1025,11 +1025,17 @@ branches (1,907 of 2,061) over all 40 tests of the suite. The whole run took
 minutes, with each coroutine compile at 3.5 to 4.2 GB and the whole target
 at 4.2 GB at most. The ten tests added since then (``behind_bad_*``,
 ``release_wait_trades_*`` and the three probe tests) were placed two to a
-group, so that each group now has ten. The thirteen basket tests form
-group F of their own. No coverage run has been made with group F yet, and
-its compile time and memory are not known. The whole testbench, every group
-included, was only checked with ``verilator --lint-only``. The README's Run time section has
-the figures of the final run. On a machine
+group, so that each group now has ten. The fourteen basket tests form
+groups F and G of seven each, and the chain of coroutine compiles starts
+with F and G, then A, because F and A hold the longest runs
+(``commit_random_baskets`` and ``commit_random``). In the coverage runs
+``basket_reports_early`` ends with one error: its cover point
+``exit_with_empty_leg_c`` is not reached under Verilator, whose random
+stream picks other report outcomes in the session model's early mode than
+the simulator's does. The test passes in ``make test-top``, and the
+coverage target fails only on a run that does not finish, so this does not
+fail it. It is listed in the README's known issues. The README's Run time
+section has the figures of the final run. On a machine
 with two cores the coverage target will take several times longer.
 The cover points above are checked by the tests
 themselves in both simulators.

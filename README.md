@@ -1,7 +1,10 @@
 # Urbana-T2T
 
-Release 1.0. Every unit of the block passes `make pnr` at both corners, and
-the figures below are those of this release.
+Release 1.0 with three-leg baskets added. Every unit of the block passes
+`make pnr` at both corners on the basket RTL, and every test, planted fault
+and proof of CI passes, but `make synth` at medium effort misses by 3.4 ps
+(Known issues), so the baskets are not yet called release 1.1. The figures
+below are those of the basket RTL.
 
 A cut-through statistical-arbitrage tick-to-trade path for 10GbE market data,
 written in SystemVerilog. It sits between the exchange-facing MAC and the
@@ -127,13 +130,13 @@ a machine with two cores runs two at a time and one with eight runs eight.
 Each list starts with its longest tests (`TB_LONG` in dv/tb/top.mk,
 `LONG_UNITS` in scripts/mutants.py). The proofs run one at a time on the one
 job that make gives them (`FORMAL_JOBS`), because each has a time limit in
-wall time. The coverage target builds the testbench five times, each
-build with a group of ten tests (`TB_COV_TESTS_A` to `_E`), because the
+wall time. The coverage target builds the testbench seven times, each
+build with a group of seven to ten tests (`TB_COV_TESTS_A` to `_G`), because the
 C++ compiler's time and memory for the coroutine that holds the tests grow
-faster than its size. The five coroutine files compile one after another,
-each after the previous group's, and the other files of every build compile
-beside them in the pool, so only one such compile (5.4 GB at most in the
-final run) runs at a time. The captures of the top-level tests are made once a build folder and
+faster than its size. The seven coroutine files compile one after another,
+each after the previous group's, starting with the groups that hold the
+longest runs, and the other files of every build compile beside them in the
+pool, so only one such compile runs at a time. The captures of the top-level tests are made once a build folder and
 read by the tests, the coverage runs and the planted faults. With `-k` a
 failing target does not stop the others, and the run ends with each runner's
 counts and their sum. Any target still runs alone as before, with `JOBS`
@@ -142,17 +145,19 @@ one compile, but that compile takes 1.7 s CPU a test and its batch mode keeps
 jobs of its own outside the make pool, so each top-level test stays one
 simulator run.
 
-A clean clone of commit 0344dd3 (the final RTL and tests) passed
-`.ci/run` with `CI=true` and an empty HOME in 15 min 25 s of wall time and
-74 minutes of CPU time on this 8-core machine, with nothing else running:
-17 unit testbenches, 50 top-level tests, 46 planted faults killed (and 4
-proved equivalent), 46 formal runs and the coverage figure above, 159
-passed and 0 failed in all. The memory of the run, summed over all its
-processes once a second, peaked at 5.8 GB, and its largest process (a
-coverage compile) took 5.4 GB. Earlier runs, with two coverage groups of
-about twenty tests compiling at once at up to 10.7 GB each, took 26
-minutes. On a machine
-with two cores the same run will take several times longer.
+A clean clone of commit eb90772 (the final RTL and tests) passed
+`.ci/run` with `CI=true` and an empty HOME in 38 min 34 s of wall time and
+207 minutes of CPU time on this 8-core machine, with nothing else running:
+17 unit testbenches, 64 top-level tests, 61 planted faults killed (6 proved
+equivalent and 1 waived), 50 formal runs and the coverage figure above, 192
+passed and 0 failed in all. The memory of all the machine's processes,
+summed once a second from the run's sixth minute on, peaked at 5.7 GB, and
+its largest process (a coverage compile) took 5.1 GB. Release 1.0's run
+took 15 min 25 s and 74 minutes of CPU time; baskets doubled the longest
+unit testbenches (the estimator's, the FSM's, risk's and the builder's,
+which the planted faults run again), added 14 top-level tests and two
+coverage builds, and the chain of coroutine compiles now ends the run. On a
+machine with two cores the same run will take several times longer.
 
 Each step measured alone beforehand, on the same machine under other load
 (so CPU time is the figure to compare):
@@ -193,32 +198,38 @@ Each step measured alone beforehand, on the same machine under other load
 
 | figure | target | measured | command |
 | --- | --- | --- | --- |
-| decisive byte to first order beat, first group of a message | at most 20 cycles | max 20, median 17 (3,714 samples) | `make test-top` |
-| later groups of the same message (reported separately) | none | max 22, median 19 (1,607 samples) | `make test-top` |
-| first group right behind a bad frame, minimum gap, 1, 8 and 180 passed groups | at most 20 cycles, no `REJ_RISK_QUEUE` | within 20 in every round, no queue reject (the three samples are part of the first row) | `make test-top` (behind_bad_1, _8, _max) |
+| decisive byte to first order beat, first group of a message, pairs | at most 20 cycles | max 20, median 17 (5,033 samples) | `make test-top` |
+| the same, baskets, every test but `basket_backlog` | at most 20 cycles | max 19, median 16 (1,768 samples) | `make test-top` |
+| the same, first group right behind a message of more than eight beats | at most 20 cycles | max 20, median 20 (8 samples, `latency_mixed`) | `make test-top` |
+| the same, back-to-back messages of four baskets (`basket_backlog`) | at most 20 cycles | max 32, median 28 (32 samples): missed, outside the mixes that fit a message's eight cycles (Known issues) | `make test-top` |
+| later groups of the same message (reported separately) | none | pairs max 25, median 19 (2,252 samples); baskets max 37, median 19 (461) | `make test-top` |
+| first group right behind a bad frame, minimum gap, 1, 8 and 180 passed groups | at most 20 cycles, no `REJ_RISK_QUEUE` | within 20 in every round, no queue reject | `make test-top` (behind_bad_1, _8, _max) |
 | BBO every 8 cycles, every instrument in four pairs | no drop | no drop, no estimator stall | `make test-top` (line_rate), `make unit-est` |
-| mean error against float64 after warm-up, k = 2 to 16 | 2^-8 tick | worst 1.86e-3 half tick (k = 16) | `make unit-est` |
-| variance error against float64 after warm-up, k = 2 to 16 | 1% | worst 8.3e-6 relative (k = 2) | `make unit-est` |
-| decisions from mixed epochs, 10,000 random commits at line rate | zero | zero epoch errors, every burst agrees with the model | `make test-top` (commit_random) |
-| decision log records against the model, every top-level test | every record | every record matches field by field and stamps agree with the ports, in all 50 tests | `make test-top` |
+| BBO every 8 cycles, every instrument a leg of four baskets | no drop | no drop: every drop, stall and queue counter zero | `make test-top` (basket_line_rate) |
+| mean error against float64 after warm-up, k = 2 to 16 | 2^-8 tick | pairs worst 1.86e-3 half tick, baskets 1.86e-3 (both k = 16) | `make unit-est` |
+| variance error against float64 after warm-up, k = 2 to 16 | 1% | pairs worst 8.3e-6 relative, baskets 1.6e-5 (both k = 2) | `make unit-est` |
+| decisions from mixed epochs, 10,000 random commits at line rate | zero | zero epoch errors, every burst agrees with the model, pairs alone and with baskets mixed in | `make test-top` (commit_random, commit_random_baskets) |
+| decision log records against the model, every top-level test | every record, in order | every record matches field by field and in the model's exact order, in all 64 tests | `make test-top` |
 | monitor violations in ordinary traffic, reset configuration | zero | zero in every top-level test, `hold_long`'s long port holds included | `make test-top` |
 | kill request after a monitor violation | a stated number of cycles | 10 cycles after the event's timestamp with its bank idle | `make unit-mon` |
-| RTL line and branch coverage, top-level suite | 90% | lines 95.4% (4,001 of 4,192), branches 92.6% (1,977 of 2,135) | `make cov-top` |
-| planted faults | every row killed or proved equivalent, at most two waived | 50 rows: 46 killed, 4 proved equivalent, none waived | `make mutants` |
-| proofs, covers and planted bugs of the formal target | every run passes | 46 runs pass: proofs (k-induction, unbounded), covers and planted bugs |  `make formal` |
-| worst setup slack, slow corner, before layout | 0 ps or more at 2,778 ps | +0.3 ps at high effort, +4.9 ps at medium (the tool's default) | `make synth`, `make synth SYNTH_EFFORT=medium` |
-| cells, registers, RAM macros, area after synthesis (high effort) | none | 545,074, 121,367, 251, 170,598 um2 | `make synth` |
+| held message tags | fewer than 127 | at most 53 by the stated bound, 52 reached | `make unit-tags_props` |
+| RTL line and branch coverage, top-level suite | 90% | lines 95.2% (4,186 of 4,399), branches 93.1% (2,096 of 2,251) | `make cov-top` |
+| planted faults | every row killed or proved equivalent, at most two waived | 68 rows: 61 killed, 6 proved equivalent, 1 waived (row 75) | `make mutants` |
+| proofs, covers and planted bugs of the formal target | every run passes | 50 runs pass: proofs (k-induction, unbounded), covers and planted bugs |  `make formal` |
+| worst setup slack, slow corner, before layout | 0 ps or more at 2,778 ps | +0.5 ps at high effort; -3.4 ps at medium (the tool's default): missed | `make synth`, `make synth SYNTH_EFFORT=medium` |
+| cells, registers, RAM macros, area after synthesis (high effort) | none | 576,798, 128,746, 293, 189,413 um2 | `make synth` |
 | synthesized netlist, main top-level test and reset from X | pass | both pass | `make gl-main`, `make gl-reset` |
-| layout at both corners, every unit | routed, no DRC violation, no negative slack, routed netlist equivalent, registered boundary | all 12 units pass; tightest: +1.7 ps hold at BC (configuration unit), +35.2 ps setup at WC (pair FSM) | `make -j4 pnr LAYOUT_JOBS=2` |
-| CI run on 8 cores | about 30 minutes, under 16 GB | 15 min 25 s of wall time, 74 min of CPU time, peak 5.8 GB summed over the run's processes (largest process 5.4 GB) | `.ci/run` |
+| layout at both corners, every unit | routed, no DRC violation, no negative slack, routed netlist equivalent, registered boundary | all 12 units pass (the 7 that baskets changed laid out again); tightest: +1.1 ps hold at BC (book), +44.1 ps setup at WC (pair FSM) | `make pnr UNIT=name`, doc/layout.rst |
+| CI run on 8 cores | about 30 minutes, under 16 GB | 38 min 34 s of wall time, 207 min of CPU time, peak 5.7 GB summed over the machine's processes (largest process 5.1 GB): over the half-hour aim (Known issues) | `.ci/run` |
 
 The synthesis, gate-level and layout figures are from the final RTL
-(doc/synthesis.rst, doc/layout.rst). The layout ran all twelve units in one
-`make pnr` call on commit 1f3a13a, which ended with a `PASS` verdict line
-for each of them.
+(doc/synthesis.rst, doc/layout.rst). The seven units that baskets changed
+were laid out again on it, each ending with a `PASS` verdict line; the
+other five have no RTL change since the run of all twelve on commit
+1f3a13a.
 
-The block is laid out unit by unit because it synthesizes to over 540,000
-cells and 251 macros, far past the 40,000 cells beyond which the
+The block is laid out unit by unit because it synthesizes to over 570,000
+cells and 293 macros, far past the 40,000 cells beyond which the
 requirements allow it. Each module that the top level instantiates is laid
 out from one config and one SDC, whose port delays come from a stated
 budget of the path between two units.
@@ -320,3 +331,15 @@ budget of the path between two units.
 17. A basket's three final reports that arrive back to back are processed
     nine cycles apart, so the basket takes signals again 27 cycles after
     the first, where a pair takes 18.
+18. In the coverage runs of `make cov-top`, `basket_reports_early` ends
+    with one error: its cover point `exit_with_empty_leg_c` is not reached
+    under Verilator, whose random stream makes the session model's early
+    mode pick other report outcomes. The test passes in `make test-top`,
+    and the coverage target fails only on a run that does not finish.
+19. Fault row 75 (a decision that sets its pair's armed flag) is waived,
+    not proved: its equivalence proof passed the armed-flag partitions at
+    8 pairs only, and the full-size proof did not finish (doc/mutants.rst).
+20. CI takes 38 min 34 s on 8 cores (`.ci/run` on a clean clone), over the
+    requirements' aim of about half an hour, though well within its
+    two-hour limit. The serial chain of seven coverage compiles is its
+    longest path.
