@@ -277,9 +277,14 @@ The table below is the report of the planted faults in a run of
 runs ``make mutants`` over the whole table. Rows whose lines had moved were
 given their new line numbers before it. The equivalence proofs were run by
 hand with ``formal/mutants/prove.py``; ``make mutants`` reads the ``proof``
-column and does not run them again. Rows 12, 13, 24 and 36 keep the proofs
-of release 1.0; the book and the ID FIFO lines they name did not change
-with baskets, only their line numbers in the book.
+column and does not run them again. Rows 24 and 36 keep the proofs of
+release 1.0, as the ID FIFO and the monitor did not change with baskets.
+The book did change. Rows 12 and 13 were started again on the basket RTL
+(``prove.py 12 --jobs 3`` and ``prove.py 13 --jobs 3``): each had proved
+over a thousand partitions, about a fifth of the whole, with none failed,
+when they were stopped for lack of time. So their proofs stand only for
+the book of release 1.0, and on the basket book both rows survive
+``unit-book`` without a finished proof.
 
 .. list-table::
    :header-rows: 1
