@@ -68,9 +68,6 @@ module ut_book
 
   localparam int unsigned RD_OWN = 0;
   localparam int unsigned RD_SOFT = 1;
-  localparam int unsigned LEG_A = 0;
-  localparam int unsigned LEG_B = 1;
-  localparam int unsigned LEG_C = 2;
 
   // Initialisation walk
   logic init_done_r;

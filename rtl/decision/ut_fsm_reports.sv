@@ -68,9 +68,6 @@ module ut_fsm_reports
   localparam int unsigned LAST_STAGE = 8;
   localparam int unsigned POS_COUNT_W = $clog2(POS_DEPTH + 1);
   localparam logic signed [QTY_W+1:0] OPEN_WRAP = (QTY_W + 2)'(1) <<< QTY_W;
-  localparam leg_t LEG_B = leg_t'(1);
-  localparam leg_t LEG_C = leg_t'(2);
-  localparam leg_t LEG_NONE = leg_t'(NUM_LEGS);
 
   // Report queue
   logic rq_full;

@@ -52,11 +52,6 @@ package ut_est_pkg;
   parameter int unsigned STATE_DEPTH = 2 * NUM_PAIRS;
   parameter int unsigned STATE_AW = $clog2(STATE_DEPTH);
 
-  // Leg numbers within an entry's record
-  parameter int unsigned LEG_A = 0;
-  parameter int unsigned LEG_B = 1;
-  parameter int unsigned LEG_C = 2;
-
   typedef struct packed {
     logic valid;
     leg_quote_t quote;

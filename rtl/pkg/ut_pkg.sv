@@ -52,6 +52,13 @@ package ut_pkg;
   typedef logic [LANE_W-1:0] lane_t;
   typedef logic [LEG_W-1:0] leg_t;
   typedef logic [NUM_LEGS-1:0] leg_mask_t;
+
+  // Leg numbers within an entry
+  parameter leg_t LEG_A = leg_t'(0);
+  parameter leg_t LEG_B = leg_t'(1);
+  parameter leg_t LEG_C = leg_t'(2);
+  parameter leg_t LEG_NONE = leg_t'(NUM_LEGS);
+
   typedef logic [SEQ_W-1:0] seq_t;
   typedef logic [MSG_IDX_W-1:0] msg_idx_t;
   typedef logic [FRAME_ID_W-1:0] frame_id_t;
