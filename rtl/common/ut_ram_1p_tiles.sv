@@ -29,7 +29,7 @@ module ut_ram_1p_tiles
   logic [MACRO_AW-1:0] row_addr;
   logic [PAD_W-1:0] wdata_pad;
   logic [ROWS-1:0][PAD_W-1:0] rdata_row;
-  logic [ROW_W-1:0] row_r;
+  logic [WIDTH-1:0] rdata_sel;
   logic read_r;
   logic [WIDTH-1:0] hold_r;
 
@@ -54,17 +54,29 @@ module ut_ram_1p_tiles
     end
   end
 
-  // Read select and hold
+  // Read row select
+  if (ROWS > 1) begin : g_row_sel
+    logic [ROW_W-1:0] row_r;
+
+    always_ff @(posedge i_clk) begin
+      if (i_en && !i_we) begin
+        row_r <= row;
+      end
+    end
+
+    assign rdata_sel = rdata_row[row_r][WIDTH-1:0];
+  end else begin : g_one_row
+    assign rdata_sel = rdata_row[0][WIDTH-1:0];
+  end
+
+  // Read hold
   always_ff @(posedge i_clk) begin
     read_r <= i_en && !i_we;
-    if (i_en && !i_we) begin
-      row_r <= row;
-    end
     if (read_r) begin
-      hold_r <= rdata_row[row_r][WIDTH-1:0];
+      hold_r <= rdata_sel;
     end
   end
 
-  assign o_rdata = read_r ? rdata_row[row_r][WIDTH-1:0] : hold_r;
+  assign o_rdata = read_r ? rdata_sel : hold_r;
 
 endmodule
