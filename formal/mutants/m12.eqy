@@ -22,6 +22,10 @@ gold-nomatch u_book.i_tok_valid
 gold-nomatch u_book.tok_*
 gold-nomatch u_book.bbo_hit_r
 
+# Every net is proved whole, one partition a net rather than a bit
+[collect *]
+join *
+
 [strategy sby]
 use sby
 depth 4

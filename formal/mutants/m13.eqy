@@ -24,6 +24,10 @@ gold-nomatch u_book.u_ram.i_we
 gold-nomatch u_book.soft_*
 gold-nomatch u_book.o_bk_rd_*
 
+# Every net is proved whole, one partition a net rather than a bit
+[collect *]
+join *
+
 [strategy sby]
 use sby
 depth 4

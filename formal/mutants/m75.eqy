@@ -28,6 +28,10 @@ gold-nomatch u_scan.i_armed
 gold-nomatch u_scan.cool
 gold-nomatch u_scan.pend
 
+# Every net is proved whole, one partition a net rather than a bit
+[collect *]
+join *
+
 [strategy sby]
 use sby
 depth 4
