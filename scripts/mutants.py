@@ -3,6 +3,7 @@
 
 import argparse
 import csv
+import hashlib
 import os
 import random
 import re
@@ -16,6 +17,8 @@ from concurrent.futures import ThreadPoolExecutor
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
 FIELDS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test", "waiver", "proof"]
+PROOFS = os.path.join(ROOT, "formal", "mutants", "proved.tsv")
+PROOF_FIELDS = ["id", "digest", "commit", "partitions", "strategy", "seconds", "jobs"]
 
 # Fixed operator list: (name, pattern, replacement), tried in this order
 OPERATORS = [
@@ -53,6 +56,55 @@ def write_table(rows):
         writer.writeheader()
         for row in rows:
             writer.writerow(row)
+
+
+def proof_files(row):
+    """Files that a row's proof reads: its configuration, the RTL and harnesses it names."""
+    with open(os.path.join(ROOT, row["proof"])) as handle:
+        text = handle.read()
+    names = {row["file"], row["proof"]}
+    names |= {"rtl/" + name for name in re.findall(r"\{rtl\}/(\S+)", text)}
+    names |= {"formal/mutants/" + name for name in re.findall(r"\{here\}/(\S+)", text)}
+    return sorted(names)
+
+
+def proof_digest(row):
+    """Digest of the row's change and of every file its proof reads, as they stand."""
+    digest = hashlib.sha256("\t".join([row["file"], row["line"], row["old"], row["new"]]).encode())
+    for name in proof_files(row):
+        with open(os.path.join(ROOT, name), "rb") as handle:
+            digest.update(b"\0" + name.encode() + b"\0" + handle.read())
+    return digest.hexdigest()[:16]
+
+
+def read_proofs():
+    if not os.path.exists(PROOFS):
+        return {}
+    with open(PROOFS) as handle:
+        lines = [line for line in handle if not line.startswith("#")]
+    return {record["id"]: record for record in csv.DictReader(lines, delimiter="\t")}
+
+
+def write_proof(record):
+    records = read_proofs()
+    records[record["id"]] = record
+    with open(PROOFS, "w") as handle:
+        handle.write("# Passed equivalence proofs of planted faults, written by formal/mutants/prove.py.\n")
+        writer = csv.DictWriter(handle, fieldnames=PROOF_FIELDS, delimiter="\t", lineterminator="\n")
+        writer.writeheader()
+        for ident in sorted(records, key=int):
+            writer.writerow(records[ident])
+
+
+def proof_current(row, records):
+    """True only if the row's last passed proof read exactly today's files."""
+    record = records.get(row["id"])
+    if record is None:
+        return False
+    try:
+        return record["digest"] == proof_digest(row)
+    except OSError:
+        return False
 
 
 def candidate_lines(files):
@@ -239,13 +291,18 @@ def run(args):
     results = [done[row["id"]] for row in rows]
     failed = 0
     waived = 0
+    records = read_proofs()
     report = os.path.join(work, "report.tsv")
     with open(report, "w") as handle:
         for row, verdict, log in results:
             if verdict in ("build error", "line gone"):
                 verdict += ", row to be pruned"
-            elif verdict != "killed" and row.get("proof"):
+            elif verdict != "killed" and row.get("proof") and proof_current(row, records):
                 verdict += " (proved equivalent: " + row["proof"] + ")"
+            elif verdict != "killed" and row.get("proof"):
+                # A proof of other RTL, or none on record, leaves the survivor unexplained
+                verdict += " (proof out of date: run formal/mutants/prove.py " + row["id"] + ")"
+                failed += 1
             elif verdict != "killed" and row.get("waiver"):
                 verdict += " (waived: " + row["waiver"] + ")"
                 waived += 1
@@ -265,6 +322,21 @@ def run(args):
         with open(args.total, "w") as handle:
             handle.write(f"{killed} passed, {failed} failed\n")
     return 1 if failed else 0
+
+
+def proofs(args):
+    """List each proved row and whether its proof is of today's files."""
+    records = read_proofs()
+    stale = 0
+    for row in read_table():
+        if not row.get("proof"):
+            continue
+        current = proof_current(row, records)
+        stale += 0 if current else 1
+        record = records.get(row["id"], {})
+        state = "current" if current else "out of date"
+        print(f"row {row['id']:>3} {row['proof']:<24} {state:<12} proved on {record.get('commit', 'nothing')}")
+    return 1 if stale else 0
 
 
 def prune(args):
@@ -297,6 +369,7 @@ def main():
     p_run.add_argument("--work", default=os.path.join(ROOT, "build", "mutants"))
     p_run.add_argument("--total", help="file for the closing pass and fail count")
     p_run.add_argument("--cases", help="captures of the top-level tests, made here when missing")
+    sub.add_parser("proofs")
     p_prune = sub.add_parser("prune")
     p_prune.add_argument("--work", default=os.path.join(ROOT, "build", "mutants"))
     args = parser.parse_args()
@@ -306,6 +379,8 @@ def main():
     if args.command == "prune":
         prune(args)
         return 0
+    if args.command == "proofs":
+        return proofs(args)
     return run(args)
 
 

@@ -6,6 +6,7 @@ import os
 import shutil
 import subprocess
 import sys
+import time
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 ROOT = os.path.dirname(os.path.dirname(HERE))
@@ -44,12 +45,39 @@ def main():
     with open(config, "w") as handle:
         handle.write(text)
 
+    # The files are digested before the run, so an edit made during it leaves the record stale
+    digest = mutants.proof_digest(row)
+    start = time.monotonic()
+    env = dict(os.environ, TMPDIR="/tmp")
     result = subprocess.run(["eqy", "-j", str(args.jobs), "-f", config, "-d",
-                             os.path.join(work, "eqy")], cwd=work)
+                             os.path.join(work, "eqy")], cwd=work, env=env)
+    seconds = round(time.monotonic() - start)
+
     # Anything short of a full pass (a failed, unknown or timed-out partition) is no proof
     passed = result.returncode == 0 and os.path.exists(os.path.join(work, "eqy", "PASS"))
-    print(f"row {args.row}: {'proved equivalent' if passed else 'not proved'}")
-    return 0 if passed else 1
+    print(f"row {args.row}: {'proved equivalent' if passed else 'not proved'} in {seconds} s")
+    if not passed:
+        return 1
+
+    with open(os.path.join(work, "eqy", "partition.list")) as handle:
+        partitions = sum(1 for line in handle if line.strip())
+    commit = subprocess.run(["git", "rev-parse", "--short", "HEAD"], cwd=ROOT,
+                            capture_output=True, text=True).stdout.strip()
+    dirty = subprocess.run(["git", "status", "--porcelain", "--"] + mutants.proof_files(row), cwd=ROOT,
+                           capture_output=True, text=True).stdout.strip()
+    mutants.write_proof({"id": args.row, "digest": digest, "commit": commit + ("+edits" if dirty else ""),
+                         "partitions": partitions, "strategy": strategy(text), "seconds": seconds,
+                         "jobs": args.jobs})
+    return 0
+
+
+def strategy(text):
+    """The strategy and engine lines of a configuration, in one word list."""
+    words = []
+    for line in text.splitlines():
+        if line.startswith(("use ", "engine ", "depth ")):
+            words.append(line.strip())
+    return ", ".join(words)
 
 
 if __name__ == "__main__":
