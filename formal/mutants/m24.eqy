@@ -19,6 +19,10 @@ gold-nomatch rdata
 gold-nomatch u_fifo.head_*
 gold-nomatch u_fifo.o_*
 
+# Every net is proved whole, one partition a net rather than a bit
+[collect *]
+join *
+
 [strategy sby]
 use sby
 depth 4

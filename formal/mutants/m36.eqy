@@ -11,6 +11,10 @@ prep -top ut_integrity_mon
 memory -nomap
 flatten
 
+# Every net is proved whole, one partition a net rather than a bit
+[collect *]
+join *
+
 [strategy sby]
 use sby
 depth 4
