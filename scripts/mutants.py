@@ -60,9 +60,10 @@ def write_table(rows):
 
 def proof_files(row):
     """Files that a row's proof reads: its configuration, the RTL and harnesses it names."""
-    with open(os.path.join(ROOT, row["proof"])) as handle:
+    config = row["proof"] or f"formal/mutants/m{row['id']}.eqy"
+    with open(os.path.join(ROOT, config)) as handle:
         text = handle.read()
-    names = {row["file"], row["proof"]}
+    names = {row["file"], config}
     names |= {"rtl/" + name for name in re.findall(r"\{rtl\}/(\S+)", text)}
     names |= {"formal/mutants/" + name for name in re.findall(r"\{here\}/(\S+)", text)}
     return sorted(names)
