@@ -166,6 +166,27 @@ an undefined one in the gold. We do not use eqy's ``sat`` strategy,
 because on the row 12 control below it reported a pass for a partition
 that ``abc pdr`` shows to differ.
 
+eqy splits the design into one partition for every paired bit by default,
+which gives the book about 2,500 partitions and a solver start for each.
+Every configuration therefore joins the bits of a net into one partition
+(``join *`` in its ``collect`` section). The solver and strategy are the
+same, and a partition now proves a whole net at once, so the book has
+about 200 to 400 partitions and its proofs finish in about two minutes on
+three jobs.
+
+``prove.py`` sets ``TMPDIR`` to ``/tmp`` for the solver, as ABC can hang
+under a long one. After a full pass it writes the row's record to
+``formal/mutants/proved.tsv``: a digest of the row's change and of every
+file the proof reads (its configuration, the RTL files and harness it
+names), the commit, the partition count, the strategy and the time. The
+digest is taken before the run, so an edit made while it runs leaves the
+record out of date. ``make mutants`` counts a survivor with a proof as
+proved only while its record's digest matches the files as they stand,
+and otherwise as failed with the verdict ``proof out of date``. It does not
+run the proofs. The state of every proof can be listed without a run::
+
+   python3 scripts/mutants.py proofs
+
 Each proof wraps the module in a small harness under ``formal/mutants``
 that states the protocol the fault hides behind. All other ports are
 compared unchanged.
@@ -212,7 +233,9 @@ a fetch from marking the head fresh, row 13 without the read mask, and row
 12 without the stream filter. The two book controls were run again after
 the book's harnesses gained its credit, table strobe, stage event and held
 tag ports, and eqy found partitions that differ in both (``decisive`` for
-row 12, the read view for row 13).
+row 12, the read view for row 13). Both controls failed in the same
+partitions again on today's book with the nets joined (commit b4571b0, one
+of 180 and one of 375 partitions).
 
 The surviving rows
 ------------------
@@ -230,14 +253,14 @@ the estimator at that BBO's ask price. The commit leaves while lane 0 fails
 its leg check, so the book's rules admit lane 3 with no drop. With the
 fault lane 3 is dropped and counted, and the test fails.
 
-Row 12 (``ut_book.sv`` line 304) resets ``bbo_hit_r`` to one. The flag is
+Row 12 (``ut_book.sv`` line 307) resets ``bbo_hit_r`` to one. The flag is
 cleared by every ID token and rewritten by every lookup result, so the
 fault only acts on an ask price that arrives after reset before any ID
 token. The parser and the book share the block's one reset, and a BBO's ID
 token always comes before its ask price, so such a token never reaches the
 book.
 
-Row 13 (``ut_book.sv`` line 505) turns the book RAM's enable on by default,
+Row 13 (``ut_book.sv`` line 525) turns the book RAM's enable on by default,
 so the RAM reads the slot on ``i_bk_rd_slot`` in every cycle without a
 write. Writes and the read of a software request are unchanged. Only the
 RAM's power and ``o_bk_rd_data`` outside the ``o_bk_rd_done`` pulse change,
@@ -251,7 +274,7 @@ builder this reaches only ``o_out.order_id`` and ``o_out.pair`` while
 ``o_out_valid`` is low.
 
 Row 65 (``ut_risk.sv`` line 354) runs S1's leg loop one past leg c, and
-row 71 (``ut_book.sv`` line 480) the book's leg check loop likewise. The
+row 71 (``ut_book.sv`` line 477) the book's leg check loop likewise. The
 extra pass only reads and writes past the end of three-entry arrays, which
 changes nothing, and both are proved equivalent (``prove.py 65 --jobs 2``
 and ``prove.py 71 --jobs 1``, the latter in 25 minutes).
@@ -275,16 +298,9 @@ Results
 The table below is the report of the planted faults in a run of
 ``.ci/run`` on a fresh clone of the final basket RTL (commit eb90772), which
 runs ``make mutants`` over the whole table. Rows whose lines had moved were
-given their new line numbers before it. The equivalence proofs were run by
-hand with ``formal/mutants/prove.py``; ``make mutants`` reads the ``proof``
-column and does not run them again. Rows 24 and 36 keep the proofs of
-release 1.0, as the ID FIFO and the monitor did not change with baskets.
-The book did change. Rows 12 and 13 were started again on the basket RTL
-(``prove.py 12 --jobs 3`` and ``prove.py 13 --jobs 3``): each had proved
-over a thousand partitions, about a fifth of the whole, with none failed,
-when they were stopped for lack of time. So their proofs stand only for
-the book of release 1.0, and on the basket book both rows survive
-``unit-book`` without a finished proof.
+given their new line numbers before it. The proof rows of that report
+rested on proofs of older RTL, and they were proved again on today's RTL
+as described in `Proofs of today's RTL`_ below.
 
 .. list-table::
    :header-rows: 1
@@ -567,3 +583,36 @@ the book of release 1.0, and on the basket book both rows survive
      - killed by ``unit-fsm``
 
 61 rows are killed, 6 are proved equivalent and 1 is waived.
+
+Proofs of today's RTL
+~~~~~~~~~~~~~~~~~~~~~
+
+The proofs are run by hand with ``formal/mutants/prove.py``, not by
+``make mutants``, which only checks each record against the files as they
+stand. Every proof below used the ``sby`` strategy alone with ``abc pdr``
+at depth 4, with the bits of each net joined, and ran on three jobs
+(``prove.py ID --jobs 3``) beside other work on the machine. The time is
+eqy's wall clock.
+
+.. list-table::
+   :header-rows: 1
+
+   * - row
+     - RTL commit
+     - partitions
+     - time
+     - result
+   * - 12
+     - b4571b0
+     - 180
+     - 41 s
+     - proved, every partition equal
+   * - 13
+     - b4571b0
+     - 375
+     - 109 s
+     - proved, every partition equal
+
+Before the nets were joined, rows 12 and 13 had each been started once on
+the basket book with one partition a bit, and both runs were stopped
+unfinished after about a fifth of their partitions, none failed.
