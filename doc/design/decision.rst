@@ -233,9 +233,12 @@ both legs are exactly 1000 off, and legged at (100, 190, 89). A pair's
 ``qty_c`` and ``held_c`` are zero, so its leg c test always holds.
 
 Each time a group ends with the pair legged, ``o_irq[0]`` and ``o_stat[1]``
-pulse, and ``o_kill_req`` pulses with them when ``i_gcfg.kill_on_legged``
-was set in the cycle before. A legged pair takes no entry (it is never FLAT)
-and keeps its exits, which close exactly the held quantities.
+pulse in cycle ``s + 9``, where ``s`` is the cycle in which the report pipe
+processes the group's last final report (see `Position updates and the
+report port`_), and ``o_kill_req`` pulses with them when
+``i_gcfg.kill_on_legged`` was set in cycle ``s + 8``. A legged pair takes
+no entry (it is never FLAT) and keeps its exits, which close exactly the
+held quantities.
 
 Rejects and aborts
 ~~~~~~~~~~~~~~~~~~
@@ -371,8 +374,9 @@ latest with ``L`` one and ``N + 1``, each to the cycle.
 A PENDING pair whose group was sent times out at the first visit at which
 at least ``i_gcfg.pend_timeout`` cycles have passed since its timer started.
 The timeout pulses ``o_irq[1]``, ``o_stat[2]`` and ``o_kill_req`` in the
-cycle after that visit, once per group; the pair stays PENDING and still
-ends on its reports. ``pend_timeout`` zero disables the check.
+cycle after that visit (``v + 1`` for a visit in cycle ``v``), once per
+group; the pair stays PENDING and still ends on its reports.
+``pend_timeout`` zero disables the check.
 
 The bound on the timeout follows from the scan. Let ``T`` be the cycle in
 which the port takes the burst's last beat, ``D`` the timeout and ``N`` the
@@ -789,6 +793,17 @@ cycle after the request. Risk's checks read it in S1, so a decision is
 rejected with ``REJ_KILL`` when ``o_kill`` is high in the cycle
 before its result. The builder reads ``o_kill`` in the same cycle as risk
 does.
+
+At the top the FSM's ``o_kill_req`` is on ``i_kill_req`` in the same cycle,
+so ``o_kill`` is set from cycle ``s + 10`` for a legged group whose last
+final report the report pipe processed in cycle ``s``, and from ``v + 2``
+for a pending timeout judged at the visit in cycle ``v``. The accounting
+check judges a position update in the cycle ``w`` in which the engine
+writes its slot, and registers its result, so a shortfall sets ``o_kill``
+from cycle ``w + 2``. For example, an update taken on ``i_pos`` in cycle
+``u`` by an idle engine, with no decision starting in ``u + 1`` and the
+write port free in ``u + 2``, is written in ``u + 2`` and sets ``o_kill``
+from ``u + 4``.
 
 Timing and initialisation
 ~~~~~~~~~~~~~~~~~~~~~~~~~
