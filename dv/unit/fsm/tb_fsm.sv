@@ -182,6 +182,9 @@ module tb_fsm;
   int basket_decisions = 0;
   int stat_decisions = 0;
   int timeout_at[$];
+  int legged_at[$];
+  int kill_req_at[$];
+  bit kill_on_legged_prev = 0;
   int releases_waited = 0;
   int early_freed = 0;
   int early_uncertain = 0;
@@ -569,13 +572,24 @@ module tb_fsm;
         check(hit >= 0, $sformatf("position update expected: %p", pos));
         if (hit >= 0) expect_pos.delete(hit);
       end
-      if (irq[0]) legged_seen++;
+      if (irq[0]) begin
+        legged_seen++;
+        legged_at.push_back(cycle);
+      end
       if (irq[1]) begin
         timeout_seen++;
         timeout_at.push_back(cycle);
       end
-      if (kill_req) kill_req_seen++;
-      check(!kill_req || irq != '0, "kill request only with a timeout or a legged group");
+      if (kill_req) begin
+        kill_req_seen++;
+        kill_req_at.push_back(cycle);
+      end
+
+      // The request pulses with a timeout, and with a legged group when
+      // kill_on_legged was set in the cycle before
+      check(kill_req == (irq[1] || (irq[0] && kill_on_legged_prev)),
+            "kill request in the cycle of its timeout or legged group");
+      kill_on_legged_prev = gcfg.kill_on_legged;
       begin
         bit due;
         due = expect_ev.size() > 0 && expect_ev[0].at == cycle;
@@ -931,14 +945,14 @@ module tb_fsm;
   endfunction
 
   // Report taken in exactly cycle `at`, with the port open
-  task automatic rpt_at(int at, int p, int leg, int qty, bit fin);
+  task automatic rpt_at(int at, int p, int leg, int qty, bit fin, bit reject = 0);
     rpt_t r;
     r = '0;
     r.order_id = {8'(p), 24'(m[p].serial - 1)};
     r.leg_lo = leg;
     r.qty = qty;
     r.final_rpt = fin;
-    r.reject = 0;
+    r.reject = reject;
     while (cycle < at) @(negedge clk);
     check(cycle == at, $sformatf("report driven in cycle %0d, due %0d", cycle, at));
     rpt_valid = 1;
@@ -1097,19 +1111,39 @@ module tb_fsm;
     gcfg.kill_on_legged = 1;
     for (int order = 0; order < 2; order++) begin
       int k0;
+      int last_at;
+      int n0;
+      int l0;
       p  = 10 + order;
       k0 = kill_req_seen;
+      n0 = kill_req_at.size();
+      l0 = legged_at.size();
       send_sig(make_sig(p, SIG_ENTER_SHORT));
       wait_out(p);
       if (order == 0) begin
         send_rpt(p, 0, 100, 1, 0);
-        send_rpt(p, 1, 0, 0, 1);
       end else begin
         send_rpt(p, 1, 0, 0, 1);
-        send_rpt(p, 0, 100, 1, 0);
+      end
+      quiet(20);
+
+      // The last report, with nothing ahead, is processed in last_at + 1 and
+      // pulses the interrupt and the request eight cycles later
+      last_at = cycle + 2;
+      if (order == 0) begin
+        rpt_at(last_at, p, 1, 0, 0, 1);
+      end else begin
+        rpt_at(last_at, p, 0, 100, 1);
       end
       settle();
       check(m[p].legged && kill_req_seen == k0 + 1, "one leg refused: legged, kill requested");
+      check(kill_req_at.size() == n0 + 1 && legged_at.size() == l0 + 1,
+            "one legged pulse and one kill request");
+      if (kill_req_at.size() > n0 && legged_at.size() > l0) begin
+        check(kill_req_at[n0] == last_at + 1 + 9 && legged_at[l0] == last_at + 1 + 9, $sformatf(
+              "legged kill request %0d cycles after the last report's take, due %0d",
+              kill_req_at[n0] - last_at, 1 + 9));
+      end
       send_sig(make_sig(p, SIG_EXIT));
       wait_out(p);
       send_rpt(p, 0, 100, 1, 0);
@@ -1428,12 +1462,14 @@ module tb_fsm;
       int due;
       int n0;
       int k0;
+      int kn0;
       p = 160 + k;
       limit = (k == 0) ? NUM_PAIRS + 1 : NUM_PAIRS;
       gcfg.pend_timeout = limit;
       policy[p] = P_MANUAL;
       n0 = timeout_at.size();
       k0 = kill_req_seen;
+      kn0 = kill_req_at.size();
       send_sig(make_sig(p, SIG_ENTER_LONG));
       check(m[p].st == M_PENDING, "bound test entry decided");
       take = take_with_offset(p, cycle + 4, (k == 0) ? 1 : 2);
@@ -1449,6 +1485,8 @@ module tb_fsm;
         while (cycle < due + 20) @(negedge clk);
         check(timeout_at.size() == n0 + 1 && kill_req_seen == k0 + 1,
               "one timeout at the latest position");
+        check(kill_req_at.size() == kn0 + 1 && kill_req_at[kn0] == due,
+              "kill request in the cycle after the judging visit, latest case");
         if (timeout_at.size() > n0) begin
           check(timeout_at[n0] == take + limit + 2 * NUM_PAIRS + 1, $sformatf(
                 "latest timeout %0d cycles after the take, bound %0d", timeout_at[n0] - take,
@@ -1462,6 +1500,8 @@ module tb_fsm;
         if (k == 1) begin
           check(timeout_at.size() == n0 + 1 && kill_req_seen == k0 + 1,
                 "a group that ends after the judging visit times out");
+          check(kill_req_at.size() == kn0 + 1 && kill_req_at[kn0] == due,
+                "kill request in the cycle after the judging visit, earliest case");
           if (timeout_at.size() > n0) begin
             check(timeout_at[n0] == take + limit + 3, $sformatf(
                   "earliest timeout %0d cycles after the take, bound %0d", timeout_at[n0] - take,

@@ -271,7 +271,7 @@ module tb_risk;
   endfunction
   int reason_count[16] = '{default: 0};
   int n_pass = 0;
-  bit allow_acct_kill = 0;
+  int acct_kill_from = -1;
   int gross_before;
 
   function automatic bit is_dec(dec_t d);
@@ -352,11 +352,7 @@ module tb_risk;
         ev_due = 1;
         ev_expect = '{valid: 1, tag: rej.info.trace.tag, lane: rej.info.trace.lane, last: 1};
       end
-      if (kill && !m_kill && allow_acct_kill) begin
-        m_kill = 1;
-        allow_acct_kill = 0;
-      end
-      if (kill_set || kill_req) m_kill <= 1;
+      if (kill_set || kill_req || cycle + 1 == acct_kill_from) m_kill <= 1;
       else if (kill_clr) m_kill <= 0;
       check(kill == m_kill, "kill switch state");
     end
@@ -1648,10 +1644,12 @@ module tb_risk;
     sw_write(600, -1234);
     check_slot(600, "reloaded position");
     check_gross("gross after reload");
-    allow_acct_kill = 1;
+    // Taken in the cycle after the negedge that drives it, by an idle engine
+    // with no decision starting, so written two cycles after the take
+    acct_kill_from = cycle + 1 + 2 + 2;
     update(600, SIDE_SELL, 0, 5);
     quiet(6);
-    check(kill && !allow_acct_kill, "release beyond open quantity sets the kill switch");
+    check(kill, "release beyond open quantity sets the kill switch");
     pulse_kill_clr();
     @(negedge clk);
     kill_set = 1;
