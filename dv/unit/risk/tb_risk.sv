@@ -2179,6 +2179,55 @@ module tb_risk;
       ds.delete();
     end
 
+    // Queue boundary with tokens in the queue. From an idle unit, one item a
+    // cycle: baskets in cycles 0 to 4 (starting in 0, 3, 6, 9 and 12), two
+    // commits and two good frame ends in 5 to 8, then pairs in 9 and 10, a
+    // frame end in 11 and pairs in 12 to 15. The pair of cycle 9 finds six
+    // entries, but the basket of cycle 3 starts, so five stay and it is
+    // taken. The pair of cycle 10 finds six staying, four of them tokens, and
+    // is refused. The frame end of cycle 11 makes seven, so the pairs of
+    // cycles 12 and 13 find six staying and are refused. The first token
+    // starts in 14, so the pairs of 14 and 15 find five staying and are taken.
+    begin
+      int offset[$];
+      bit refused[$];
+      dec_t c;
+      int rejects_before;
+      gcfg_shadow = gcfg;
+      c = '0;
+      c.kind = DK_COMMIT;
+      for (int k = 0; k < 16; k++) begin
+        offset.push_back(k);
+        if (k < 5) begin
+          ds.push_back(make_basket(20 + k, ACT_EXIT, 700 + k, SIDE_BUY, 1, 750 + k, SIDE_SELL, 1,
+                                   800 + k, SIDE_BUY, 1));
+        end else if (k == 5 || k == 6) begin
+          ds.push_back(c);
+        end else if (k == 7 || k == 8 || k == 11) begin
+          ds.push_back(good_end());
+        end else begin
+          ds.push_back(make_dec(20 + k, ACT_EXIT, 700 + k, SIDE_BUY, 1, 750 + k, SIDE_SELL, 1));
+        end
+        refused.push_back(k == 10 || k == 12 || k == 13);
+      end
+      rejects_before = reason_count[REJ_RISK_QUEUE];
+      send_at(ds, offset);
+      quiet(80);
+      foreach (ds[k]) begin
+        if (ds[k].kind == DK_DEC) begin
+          check(outcome_of.exists(ds[k].order_id) &&
+                    outcome_of[ds[k].order_id] == (refused[k] ? REJ_RISK_QUEUE : REJ_NONE),
+                $sformatf("queue boundary with tokens: item %0d %s", k,
+                          refused[k] ? "refused for the queue" : "taken"));
+        end
+      end
+      check(reason_count[REJ_RISK_QUEUE] == rejects_before + 3,
+            "queue boundary with tokens: three refusals");
+      check(expect_result.size() == 0 && expect_queue_rej.size() == 0,
+            "every item of the queue boundary answered");
+      ds.delete();
+    end
+
     // Reset in mid-traffic, then a decision in the first cycle after it
     fork
       begin
