@@ -267,48 +267,36 @@ module ut_fsm_reports
   leg_qty_t held_next1;
   logic final1;
   leg_mask_t fin1;
+  slot_t slot1;
+  side_e side1;
+  logic fin_leg1;
 
   assign ref1 = ref_r;
   assign held1 = held_r;
   assign o_view_pair = stage_pair_r[2];
 
-  // Leg 3 names no leg. It is never accepted, and leg a's fields stand in
-  // for its arithmetic, so the leg picks below use a case with leg a as the
-  // default and no index leaves the arrays.
+  // Leg 3 names no leg and is never accepted, so leg a's fields stand in for
+  // its arithmetic. The pick compares each leg number rather than indexing,
+  // because a two-bit index would reach past the three-entry arrays.
   assign leg_none1 = p2_leg_r == LEG_NONE;
-  assign leg1 = leg_none1 ? '0 : p2_leg_r;
+  assign leg1 = leg_none1 ? LEG_A : p2_leg_r;
 
-  function automatic qty_t qty_of(leg_qty_t qty, leg_t leg);
-    case (leg)
-      LEG_B:   return qty[1];
-      LEG_C:   return qty[2];
-      default: return qty[0];
-    endcase
-  endfunction
-
-  function automatic slot_t slot_of(leg_slot_t slot, leg_t leg);
-    case (leg)
-      LEG_B:   return slot[1];
-      LEG_C:   return slot[2];
-      default: return slot[0];
-    endcase
-  endfunction
-
-  function automatic side_e side_of(leg_side_t side, leg_t leg);
-    case (leg)
-      LEG_B:   return side[1];
-      LEG_C:   return side[2];
-      default: return side[0];
-    endcase
-  endfunction
-
-  function automatic logic fin_of(leg_mask_t fin, leg_t leg);
-    case (leg)
-      LEG_B:   return fin[1];
-      LEG_C:   return fin[2];
-      default: return fin[0];
-    endcase
-  endfunction
+  always_comb begin
+    ord1 = ref1.ord[0];
+    held_leg1 = held1[0];
+    slot1 = ref1.slot[0];
+    side1 = ref1.side[0];
+    fin_leg1 = i_view.fin[0];
+    for (int unsigned l = 1; l < NUM_LEGS; l++) begin
+      if (leg_t'(l) == leg1) begin
+        ord1 = ref1.ord[l];
+        held_leg1 = held1[l];
+        slot1 = ref1.slot[l];
+        side1 = ref1.side[l];
+        fin_leg1 = i_view.fin[l];
+      end
+    end
+  end
 
   // The fill is min(qty, open) with open = ord - held on entries and held on
   // exits. Every sum below starts from flops and only the compare picks
@@ -324,9 +312,7 @@ module ut_fsm_reports
   always_comb begin
     accept1 = !p2_release_r && p2_live_r && i_view.st == FS_PENDING && i_view.sent &&
               ref1.serial == p2_rpt_r.order_id[SERIAL_W-1:0] && !leg_none1 &&
-              !fin_of(i_view.fin, leg1);
-    ord1 = qty_of(ref1.ord, leg1);
-    held_leg1 = qty_of(held1, leg1);
+              !fin_leg1;
     qty1 = p2_rpt_r.qty;
     zero_fill1 = p2_rpt_r.reject || p2_release_r;
     final1 = p2_rpt_r.final_rpt || p2_rpt_r.reject;
@@ -410,8 +396,8 @@ module ut_fsm_reports
 
   always_ff @(posedge i_clk) begin
     p3_push_r <= stage_valid_r[2] && (accept1 || p2_release_r) && (fill_some1 || release_some1);
-    p3_pos_r.slot <= slot_of(ref1.slot, leg1);
-    p3_pos_r.side <= side_of(ref1.side, leg1);
+    p3_pos_r.slot <= slot1;
+    p3_pos_r.side <= side1;
     p3_pos_r.fill_qty <= fill1;
     p3_pos_r.release_qty <= release1;
     ret_r[3].pair <= stage_pair_r[2];
