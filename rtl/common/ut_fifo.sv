@@ -2,6 +2,8 @@
 module ut_fifo #(
     parameter  int unsigned DEPTH   = 4,
     parameter  int unsigned WIDTH   = 32,
+    // Registers for the storage, however many bits it holds
+    parameter  bit          FLOPS   = 1'b0,
     localparam int unsigned PTR_W   = (DEPTH > 1) ? $clog2(DEPTH) : 1,
     localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
 ) (
@@ -25,10 +27,22 @@ module ut_fifo #(
     return (32'(ptr) == DEPTH - 1) ? '0 : ptr + 1'b1;
   endfunction
 
-  // Storage
-  always_ff @(posedge i_clk) begin
-    if (i_push) begin
-      mem_r[wr_ptr_r] <= i_wdata;
+  // Storage. Synthesis builds an array written at a run-time index as a
+  // memory, and refuses one past its memory limit, so under FLOPS every
+  // entry is written at its own constant index.
+  if (FLOPS) begin : g_flops
+    always_ff @(posedge i_clk) begin
+      for (int unsigned e = 0; e < DEPTH; e++) begin
+        if (i_push && 32'(wr_ptr_r) == e) begin
+          mem_r[e] <= i_wdata;
+        end
+      end
+    end
+  end else begin : g_memory
+    always_ff @(posedge i_clk) begin
+      if (i_push) begin
+        mem_r[wr_ptr_r] <= i_wdata;
+      end
     end
   end
 

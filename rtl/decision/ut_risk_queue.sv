@@ -29,12 +29,9 @@ module ut_risk_queue
 
   localparam int unsigned QCOUNT_W = $clog2(QUEUE_DEPTH + 1);
   localparam int unsigned DEC_W = $bits(dec_t);
-  localparam int unsigned DEC_LO_W = DEC_W / 2;
 
   logic q_full;
-  logic q_full_hi;
   logic q_empty;
-  logic q_empty_hi;
   logic q_push;
   logic q_pop;
   logic queue_rej;
@@ -42,9 +39,6 @@ module ut_risk_queue
   logic q_over_limit;
   logic [DEC_W-1:0] q_head_bits;
   logic [QCOUNT_W-1:0] q_count;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [QCOUNT_W-1:0] q_count_hi;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   assign o_head_valid = !q_empty || i_dec_valid;
   assign o_head = q_empty ? i_dec : dec_t'(q_head_bits);
@@ -59,36 +53,22 @@ module ut_risk_queue
                      (q_over_limit || (q_at_limit && !q_pop));
   assign q_push = i_dec_valid && !(q_empty && i_start) && !queue_rej;
 
-  // The queue is kept in two halves, each under the size that synthesis
-  // still builds from flops
+  // The queue holds more bits than synthesis builds as a memory, so it is
+  // kept in registers
   ut_fifo #(
       .DEPTH(QUEUE_DEPTH),
-      .WIDTH(DEC_LO_W)
-  ) u_queue_lo (
+      .WIDTH(DEC_W),
+      .FLOPS(1'b1)
+  ) u_queue (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_push (q_push),
-      .i_wdata(i_dec[DEC_LO_W-1:0]),
+      .i_wdata(i_dec),
       .o_full (q_full),
       .i_pop  (q_pop),
-      .o_rdata(q_head_bits[DEC_LO_W-1:0]),
+      .o_rdata(q_head_bits),
       .o_empty(q_empty),
       .o_count(q_count)
-  );
-
-  ut_fifo #(
-      .DEPTH(QUEUE_DEPTH),
-      .WIDTH(DEC_W - DEC_LO_W)
-  ) u_queue_hi (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push (q_push),
-      .i_wdata(i_dec[DEC_W-1:DEC_LO_W]),
-      .o_full (q_full_hi),
-      .i_pop  (q_pop),
-      .o_rdata(q_head_bits[DEC_W-1:DEC_LO_W]),
-      .o_empty(q_empty_hi),
-      .o_count(q_count_hi)
   );
 
   // Queue rejects
@@ -147,11 +127,6 @@ module ut_risk_queue
                    q_push && i_dec.kind == DK_DEC |=>
                    q_count <= QCOUNT_W'(QUEUE_DEPTH - QUEUE_RESERVE))
   else $error("ut_risk_queue: a decision took a reserved entry");
-
-  a_queue_halves :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   q_full_hi == q_full && q_empty_hi == q_empty)
-  else $error("ut_risk_queue: input queue halves out of step");
 
   a_rej_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rq_push |-> !rq_full)
