@@ -271,7 +271,7 @@ module tb_risk;
   endfunction
   int reason_count[16] = '{default: 0};
   int n_pass = 0;
-  bit allow_acct_kill = 0;
+  int acct_kill_from = -1;
   int gross_before;
 
   function automatic bit is_dec(dec_t d);
@@ -352,11 +352,7 @@ module tb_risk;
         ev_due = 1;
         ev_expect = '{valid: 1, tag: rej.info.trace.tag, lane: rej.info.trace.lane, last: 1};
       end
-      if (kill && !m_kill && allow_acct_kill) begin
-        m_kill = 1;
-        allow_acct_kill = 0;
-      end
-      if (kill_set || kill_req) m_kill <= 1;
+      if (kill_set || kill_req || cycle + 1 == acct_kill_from) m_kill <= 1;
       else if (kill_clr) m_kill <= 0;
       check(kill == m_kill, "kill switch state");
     end
@@ -1648,10 +1644,12 @@ module tb_risk;
     sw_write(600, -1234);
     check_slot(600, "reloaded position");
     check_gross("gross after reload");
-    allow_acct_kill = 1;
+    // Taken in the cycle after the negedge that drives it, by an idle engine
+    // with no decision starting, so written two cycles after the take
+    acct_kill_from = cycle + 1 + 2 + 2;
     update(600, SIDE_SELL, 0, 5);
     quiet(6);
-    check(kill && !allow_acct_kill, "release beyond open quantity sets the kill switch");
+    check(kill, "release beyond open quantity sets the kill switch");
     pulse_kill_clr();
     @(negedge clk);
     kill_set = 1;
@@ -2178,6 +2176,55 @@ module tb_risk;
       end
       check(expect_result.size() == 0 && expect_queue_rej.size() == 0,
             "every basket of the backlog answered");
+      ds.delete();
+    end
+
+    // Queue boundary with tokens in the queue. From an idle unit, one item a
+    // cycle: baskets in cycles 0 to 4 (starting in 0, 3, 6, 9 and 12), two
+    // commits and two good frame ends in 5 to 8, then pairs in 9 and 10, a
+    // frame end in 11 and pairs in 12 to 15. The pair of cycle 9 finds six
+    // entries, but the basket of cycle 3 starts, so five stay and it is
+    // taken. The pair of cycle 10 finds six staying, four of them tokens, and
+    // is refused. The frame end of cycle 11 makes seven, so the pairs of
+    // cycles 12 and 13 find six staying and are refused. The first token
+    // starts in 14, so the pairs of 14 and 15 find five staying and are taken.
+    begin
+      int offset[$];
+      bit refused[$];
+      dec_t c;
+      int rejects_before;
+      gcfg_shadow = gcfg;
+      c = '0;
+      c.kind = DK_COMMIT;
+      for (int k = 0; k < 16; k++) begin
+        offset.push_back(k);
+        if (k < 5) begin
+          ds.push_back(make_basket(20 + k, ACT_EXIT, 700 + k, SIDE_BUY, 1, 750 + k, SIDE_SELL, 1,
+                                   800 + k, SIDE_BUY, 1));
+        end else if (k == 5 || k == 6) begin
+          ds.push_back(c);
+        end else if (k == 7 || k == 8 || k == 11) begin
+          ds.push_back(good_end());
+        end else begin
+          ds.push_back(make_dec(20 + k, ACT_EXIT, 700 + k, SIDE_BUY, 1, 750 + k, SIDE_SELL, 1));
+        end
+        refused.push_back(k == 10 || k == 12 || k == 13);
+      end
+      rejects_before = reason_count[REJ_RISK_QUEUE];
+      send_at(ds, offset);
+      quiet(80);
+      foreach (ds[k]) begin
+        if (ds[k].kind == DK_DEC) begin
+          check(outcome_of.exists(ds[k].order_id) &&
+                    outcome_of[ds[k].order_id] == (refused[k] ? REJ_RISK_QUEUE : REJ_NONE),
+                $sformatf("queue boundary with tokens: item %0d %s", k,
+                          refused[k] ? "refused for the queue" : "taken"));
+        end
+      end
+      check(reason_count[REJ_RISK_QUEUE] == rejects_before + 3,
+            "queue boundary with tokens: three refusals");
+      check(expect_result.size() == 0 && expect_queue_rej.size() == 0,
+            "every item of the queue boundary answered");
       ds.delete();
     end
 
