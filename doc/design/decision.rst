@@ -841,9 +841,15 @@ Bursts
 ~~~~~~
 
 Passed decisions and frame ends enter an 8-entry queue in order. A decision
-that arrives while the queue holds six or more entries (frame ends
-included), and cannot start in its own cycle, is rejected at once
-(``OUT_REJECT``, ``REJ_BUILD_QUEUE``). The queue keeps what the records and
+that cannot start in its own cycle is rejected at once (``OUT_REJECT``,
+``REJ_BUILD_QUEUE``) when six or more other entries, frame ends included,
+are still in the queue at the end of that cycle. An entry frees in the cycle
+in which it leaves the queue, so an entry that leaves in the decision's
+arrival cycle (a group that starts its first beat, a frame end that is taken,
+or a decision removed for kill) does not count, as in risk's input queue
+(`Checks`_). For example, a decision that arrives while the queue holds six
+entries is taken when the group at the head starts in that cycle, and
+rejected when the port holds that group back. The queue keeps what the records and
 outcomes need (``bld_entry_t`` in ``ut_bld_pkg``): every leg without its mid,
 and none of risk's values. An entry is 468 bits, so the eight entries
 (3,744 bits) stay in flops below the size at which arrays go behind the RAM
