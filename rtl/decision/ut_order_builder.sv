@@ -47,9 +47,12 @@ module ut_order_builder
 
   localparam int unsigned QCOUNT_W = $clog2(QUEUE_DEPTH + 1);
 
-  // What an open burst keeps of each member until its outcome
+  // What an open burst keeps of each member until its outcome. The pair is
+  // kept apart from the order ID because the ID's layout is the FSM's, and
+  // other sources of decisions need not follow it.
   typedef struct packed {
     order_id_t order_id;
+    pair_t pair;
     dec_info_t info;
   } member_t;
 
@@ -103,7 +106,13 @@ module ut_order_builder
   logic [QCOUNT_W-1:0] q_count;
   bld_entry_t head;
   logic head_valid;
+  logic take_req;
   logic take;
+  logic kill_req;
+  logic kill_rej;
+  logic q_leave;
+  logic q_at_limit;
+  logic q_past_limit;
   logic queue_rej;
   logic frame_group_r;
   logic in_valid;
@@ -127,8 +136,20 @@ module ut_order_builder
   assign in_entry = bld_entry(i_dec);
   assign head_valid = !q_empty || in_valid;
   assign head = q_empty ? in_entry : q_head;
+
+  // An entry that leaves in the arrival cycle frees its place, as in risk's
+  // input queue. Both compares start from the count's flops, so the late
+  // leave only selects.
+  assign q_leave = take_req && !q_empty;
+  assign q_at_limit = q_count >= QCOUNT_W'(QUEUE_DEPTH - QUEUE_RESERVE);
+  assign q_past_limit = q_count > QCOUNT_W'(QUEUE_DEPTH - QUEUE_RESERVE);
   assign queue_rej = i_dec_valid && i_dec.kind == DK_DEC && !q_empty &&
-                     q_count >= QCOUNT_W'(QUEUE_DEPTH - QUEUE_RESERVE);
+                     (q_leave ? q_past_limit : q_at_limit);
+
+  // Kill rejects share o_out with queue rejects, which go first, and a
+  // removal that yields stays at the head
+  assign kill_rej = kill_req && !queue_rej;
+  assign take = take_req && !(kill_req && queue_rej);
   assign q_push = in_valid && !(q_empty && take) && !queue_rej;
   assign q_pop = take && !q_empty;
 
@@ -175,14 +196,13 @@ module ut_order_builder
   logic result_push;
   burst_result_t result_rec;
   logic sent_load;
-  logic kill_rej;
 
   assign port_free = !ord_valid_r || i_ord_ready;
 
   always_comb begin
     state_nxt = state_r;
     members_nxt = members_r;
-    take = 1'b0;
+    take_req = 1'b0;
     load = 1'b0;
     load_data = '0;
     load_last = 1'b0;
@@ -192,7 +212,7 @@ module ut_order_builder
     result_push = 1'b0;
     result_rec = '{count: members_r, outcome: OUT_SENT};
     sent_load = 1'b0;
-    kill_rej = 1'b0;
+    kill_req = 1'b0;
 
     if (flush_r) begin
       // Reset flush beat ahead of everything
@@ -205,13 +225,12 @@ module ut_order_builder
       case (state_r)
         B_IDLE: begin
           if (head_valid && head.kind != DK_DEC) begin
-            take = 1'b1;
+            take_req = 1'b1;
           end else if (head_valid && i_kill) begin
-            // Kill rejects share o_out with queue rejects, which go first
-            take = !queue_rej;
-            kill_rej = !queue_rej;
+            take_req = 1'b1;
+            kill_req = 1'b1;
           end else if (head_valid && port_free) begin
-            take = 1'b1;
+            take_req = 1'b1;
             load = 1'b1;
             load_data = record(head, leg_t'(0));
             hold_load = 1'b1;
@@ -236,7 +255,7 @@ module ut_order_builder
             load_data = hold_r;
             if (head.kind == DK_FRAME_END) begin
               // A good burst's result waits until the port takes the beat
-              take = 1'b1;
+              take_req = 1'b1;
               load_last = 1'b1;
               load_abort = !head.fend.good;
               result_push = !head.fend.good;
@@ -279,7 +298,7 @@ module ut_order_builder
               state_nxt = B_IDLE;
             end
           end else if (port_free) begin
-            take = 1'b1;
+            take_req = 1'b1;
             load = 1'b1;
             load_data = record(head, leg_t'(0));
             hold_load = 1'b1;
@@ -407,7 +426,7 @@ module ut_order_builder
   bld_out_t out_nxt;
   logic out_valid_nxt;
 
-  assign member_in = '{order_id: head.order_id, info: info_of(head)};
+  assign member_in = '{order_id: head.order_id, pair: head.pair, info: info_of(head)};
 
   ut_bld_id_fifo #(
       .DEPTH(NUM_PAIRS),
@@ -463,7 +482,7 @@ module ut_order_builder
       out_valid_nxt = member_pop;
       out_nxt = '{
           order_id: member.order_id,
-          pair: member.order_id[ORDER_ID_W-1-:PAIR_W],
+          pair: member.pair,
           outcome: res_head.outcome,
           reason: REJ_NONE,
           info: member.info
