@@ -249,7 +249,7 @@ module tb_builder;
         sent_due_pairs = '0;
         foreach (awaiting_take[i]) begin
           last_taken_cycle[awaiting_take[i]] = cycle;
-          sent_due_pairs[awaiting_take[i][31:24]] = 1'b1;
+          sent_due_pairs[sent_dec[awaiting_take[i]].pair] = 1'b1;
         end
         awaiting_take.delete();
       end
@@ -347,7 +347,7 @@ module tb_builder;
     oid = out.order_id;
     check(sent_dec.exists(oid), "outcome for a known order ID");
     check(!got_out.exists(oid), "one outcome per decision");
-    check(out.pair == oid[31:24], "outcome pair matches its order ID");
+    if (sent_dec.exists(oid)) check(out.pair == sent_dec[oid].pair, "outcome names its decision's pair");
     got_out[oid] = out.outcome;
     kind_count[(out.outcome==OUT_REJECT)?4+int'(out.reason==REJ_KILL) : int'(out.outcome)]++;
     got_reason[oid] = out.reason;
@@ -543,11 +543,14 @@ module tb_builder;
     // Backpressure on every beat, random verdicts and commits
     for (int f = 0; f < 40; f++) begin
       int groups;
+      int first_pair;
       groups = $urandom_range(0, 4);
+      // A pair has at most one group in a frame's burst
+      first_pair = $urandom_range(0, NUM_PAIRS - 1);
       fork
         begin
           for (int g = 0; g < groups; g++) begin
-            drive(make_dec($urandom_range(0, 255), frame, action_e'($urandom_range(0, 3))));
+            drive(make_dec((first_pair + g) % NUM_PAIRS, frame, action_e'($urandom_range(0, 3))));
             if ($urandom_range(0, 3) == 0) idle($urandom_range(1, 6));
           end
           if ($urandom_range(0, 4) == 0) drive(make_token(DK_COMMIT, frame, 1));
@@ -622,6 +625,81 @@ module tb_builder;
     drive(make_token(DK_FRAME_END, frame++, 1));
     ord_ready = 1;
     settle();
+
+    // Queue reject at its boundary: a group on the held port and six queued.
+    // An entry that leaves in a decision's arrival cycle does not count, so
+    // of three decisions in a row only the one that arrives as the head group
+    // starts is taken. The first arrives as the port takes a beat with no
+    // entry leaving, and the last after the port is held again.
+    ord_ready = 0;
+    begin
+      order_id_t ids[$];
+      bit want_rej[order_id_t];
+      int left_in[order_id_t];
+      for (int g = 0; g < 7; g++) begin
+        d = make_dec(150 + g, frame, ACT_ENTER_LONG);
+        ids.push_back(d.order_id);
+        drive(d);
+      end
+      idle(3);
+      for (int g = 0; g < 3; g++) begin
+        @(negedge clk);
+        if (g == 0) ord_ready = 1;
+        if (g == 2) ord_ready = 0;
+        d = make_dec(157 + g, frame, ACT_ENTER_LONG);
+        ids.push_back(d.order_id);
+        dec_valid = 1;
+        dec = d;
+        sent_dec[d.order_id] = d;
+        sent_cycle[d.order_id] = cycle;
+        sent_index[d.order_id] = next_index++;
+      end
+      @(negedge clk);
+      dec_valid = 0;
+      idle(5);
+
+      // Expected rejects by the rule, from the cycles the groups started in
+      // (a first beat loaded in cycle u is on the port from u + 1)
+      foreach (ids[x]) begin
+        int staying;
+        int leaving;
+        bit starts_now;
+        staying = 0;
+        leaving = 0;
+        starts_now = started_cycle.exists(ids[x]) &&
+            started_cycle[ids[x]] - 1 == sent_cycle[ids[x]];
+        for (int e = 0; e < x; e++) begin
+          if (want_rej[ids[e]]) continue;
+          if (started_cycle.exists(ids[e]) && started_cycle[ids[e]] - 1 == sent_cycle[ids[x]]) begin
+            leaving++;
+          end else if (!started_cycle.exists(ids[e]) ||
+                       started_cycle[ids[e]] - 1 > sent_cycle[ids[x]]) begin
+            staying++;
+          end
+        end
+        want_rej[ids[x]] = !starts_now && staying >= 6;
+        left_in[ids[x]] = leaving;
+        if (x >= 7) begin
+          check(staying + leaving == 6, $sformatf(
+                "boundary decision %0d finds six entries (%0d staying, %0d leaving)", x,
+                staying, leaving));
+        end
+      end
+      check(left_in[ids[7]] == 0 && left_in[ids[8]] == 1 && left_in[ids[9]] == 0,
+            "one entry leaves in the middle decision's arrival cycle only");
+      foreach (ids[x]) begin
+        bit rejected;
+        rejected = got_out.exists(ids[x]) && got_reason[ids[x]] == REJ_BUILD_QUEUE;
+        check(rejected == want_rej[ids[x]], $sformatf(
+              "queue reject at the boundary, decision %0d (want %0d)", x, want_rej[ids[x]]));
+      end
+      check(!want_rej[ids[8]] && want_rej[ids[7]] && want_rej[ids[9]],
+            "boundary: taken when an entry leaves, rejected when none does");
+    end
+    drive(make_token(DK_FRAME_END, frame++, 1));
+    ord_ready = 1;
+    settle();
+    final_check("queue boundary");
 
     // The port held while many frames pass behind an open burst: frame ends
     // of frames with no group in the builder, and commits, never fill the
@@ -733,11 +811,13 @@ module tb_builder;
     // Mixed bursts of pairs and baskets under backpressure
     for (int f = 0; f < 60; f++) begin
       int groups;
+      int first_pair;
       groups = $urandom_range(0, 4);
+      first_pair = $urandom_range(0, NUM_PAIRS - 1);
       fork
         begin
           for (int g = 0; g < groups; g++) begin
-            drive(make_dec($urandom_range(0, 255), frame, action_e'($urandom_range(0, 3)),
+            drive(make_dec((first_pair + g) % NUM_PAIRS, frame, action_e'($urandom_range(0, 3)),
                            $urandom_range(0, 1)));
             if ($urandom_range(0, 3) == 0) idle($urandom_range(1, 6));
           end
