@@ -166,8 +166,8 @@ MUTANTS = [
         "name": "idle_kill_sends_abort",
         "sby": "builder/burst.sby",
         "file": "rtl/decision/ut_order_builder.sv",
-        "old": "kill_rej = !queue_rej;",
-        "new": "kill_rej = !queue_rej; load = port_free; load_last = 1'b1; load_abort = 1'b1;",
+        "old": "kill_req = 1'b1;",
+        "new": "kill_req = 1'b1; load = port_free; load_last = 1'b1; load_abort = 1'b1;",
         "task": "bmc",
     },
     {
@@ -214,8 +214,8 @@ MUTANTS = [
         "name": "good_end_without_last",
         "sby": "builder/burst.sby",
         "file": "rtl/decision/ut_order_builder.sv",
-        "old": "take = 1'b1;\n              load_last = 1'b1;",
-        "new": "take = 1'b1;\n              load_last = !head.fend.good;",
+        "old": "take_req = 1'b1;\n              load_last = 1'b1;",
+        "new": "take_req = 1'b1;\n              load_last = !head.fend.good;",
         "task": "bmc",
     },
     {
@@ -264,6 +264,14 @@ MUTANTS = [
         "file": "rtl/decision/ut_order_builder.sv",
         "old": ".i_add       (i_dec_valid && i_dec.kind == DK_DEC),",
         "new": ".i_add       (i_dec_valid && i_dec.kind == DK_DEC && !queue_rej),",
+        "task": "bld_bmc",
+    },
+    {
+        "name": "member_pair_from_id",
+        "sby": "tags/tags.sby",
+        "file": "rtl/decision/ut_order_builder.sv",
+        "old": "pair: member.pair,",
+        "new": "pair: member.order_id[ORDER_ID_W-1-:PAIR_W],",
         "task": "bld_bmc",
     },
     {

@@ -45,7 +45,7 @@ alloc_bmc: read_slang -DFORMAL -DSYNTHESIS --top ut_alloc_formal ut_pkg.sv ut_bo
 bld_prove: prep -top ut_bld_held_formal
 bld_cover: prep -top ut_bld_held_formal
 bld_bmc: prep -top ut_bld_held_formal
-bld_bmc: select -set keep ut_bld_held_formal/u_props.t_*
+bld_bmc: select -set keep ut_bld_held_formal/u_props.t_* ut_bld_held_formal/p_out_pair
 bld_bmc: chformal -assert -remove ut_bld_held_formal/t:$check @keep %d
 log_prove: prep -top ut_log_held_formal
 log_cover: prep -top ut_log_held_formal

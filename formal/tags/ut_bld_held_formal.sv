@@ -26,8 +26,23 @@ module ut_bld_held_formal
   // A member as the builder stores it
   typedef struct packed {
     order_id_t order_id;
+    pair_t pair;
     dec_info_t info;
   } member_view_t;
+
+  // Where the reference for a decision's pair sits in its order ID. The
+  // testbenches keep the FSM's layout, with the pair in the top bits. The
+  // proof moves it to the bottom, away from the bits the builder once read,
+  // so that an outcome with the pair cut from its order ID fails.
+`ifdef FORMAL
+  localparam int unsigned PAIR_LSB = 0;
+`else
+  localparam int unsigned PAIR_LSB = ORDER_ID_W - PAIR_W;
+`endif
+
+  function automatic logic pair_in_id(order_id_t order_id, pair_t pair);
+    return order_id[PAIR_LSB+:PAIR_W] == pair;
+  endfunction
 
   // Reset in the first cycle
   logic first_r = 1'b1;
@@ -150,6 +165,31 @@ module ut_bld_held_formal
         (!u_dut.u_members.head_fresh_r || u_dut.u_members.head_valid_r);
   end
 
+  // Every queued decision and every member keeps the pair of its order ID
+  logic ok_pairs;
+
+  always_comb begin
+    ok_pairs = 1'b1;
+    for (int unsigned i = 0; i < QUEUE_DEPTH; i++) begin
+      bld_entry_t entry;
+      entry = u_dut.u_queue.mem_r[(32'(u_dut.u_queue.rd_ptr_r)+i)%QUEUE_DEPTH];
+      if ((i < 32'(u_dut.u_queue.count_r)) && (entry.kind == DK_DEC) &&
+          !pair_in_id(entry.order_id, entry.pair)) begin
+        ok_pairs = 1'b0;
+      end
+    end
+    for (int unsigned i = 0; i < MEMBER_DEPTH; i++) begin
+      member_view_t member;
+      member = u_dut.u_members.u_ram.g_array.mem_r[i];
+      if (valid[QUEUE_DEPTH+i] && !pair_in_id(member.order_id, member.pair)) begin
+        ok_pairs = 1'b0;
+      end
+    end
+    if (u_dut.u_members.o_valid && !pair_in_id(member_head.order_id, member_head.pair)) begin
+      ok_pairs = 1'b0;
+    end
+  end
+
   // Decisions of the watched tag arriving now
   logic arriving;
 
@@ -162,11 +202,18 @@ module ut_bld_held_formal
   e_members :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ok_members);
 
+  e_pairs :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ok_pairs);
+
+  p_out_pair :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !o_out_valid || pair_in_id(o_out.order_id, o_out.pair));
+
   // Assumptions: risk's stream, and the builder's own FIFO bounds
   always_comb begin
 `ifdef START_ANY
     if (first_r) begin
-      assume (i_rst_n && ok_queue && ok_members && u_props.ok_count && u_props.ok_held &&
+      assume (i_rst_n && ok_queue && ok_members && ok_pairs && u_props.ok_count && u_props.ok_held &&
               (32'(u_props.watched) <= FANOUT));
     end
 `else
@@ -179,6 +226,9 @@ module ut_bld_held_formal
     end
     if (i_dec_valid) begin
       assume (i_dec.kind != DK_COMMIT + 2'd1);
+    end
+    if (i_dec_valid && (i_dec.kind == DK_DEC)) begin
+      assume (pair_in_id(i_dec.order_id, i_dec.pair));
     end
     // The queue reserve keeps room for risk's tokens (a_queue_room), and
     // members fit their FIFO (a_member_room)
@@ -195,6 +245,15 @@ module ut_bld_held_formal
   e_members :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ok_members)
   else $error("ut_bld_held_formal: member FIFO out of shape");
+
+  e_pairs :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ok_pairs)
+  else $error("ut_bld_held_formal: a queued decision or member lost its pair");
+
+  p_out_pair :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_out_valid |-> pair_in_id(o_out.order_id, o_out.pair))
+  else $error("ut_bld_held_formal: outcome %h names pair %0d", o_out.order_id, o_out.pair);
 `endif
 
 `ifdef COVER
@@ -210,6 +269,13 @@ module ut_bld_held_formal
   c_queue_reject :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
       o_out_valid && (o_out.reason == REJ_BUILD_QUEUE) && (o_out.info.trace.tag == watch_r));
+
+  // A decision that finds the queue at its limit, taken because the head
+  // leaves in its arrival cycle
+  c_taken_at_limit :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_dec_valid && (i_dec.kind == DK_DEC) && u_dut.q_at_limit && u_dut.q_pop &&
+      !u_dut.queue_rej);
 `endif
 
 endmodule
