@@ -12,7 +12,7 @@ builder sends the two or three beats of each group in leg order, ends every
 burst with a last beat, cuts a burst under kill and names the pairs of a
 good burst at its take, that the builder and
 the log hold a message tag exactly while one of their decisions or outcomes
-carries it, and that the book's tag allocator hands out the first tag that
+carries it, that every builder outcome names its decision's pair, and that the book's tag allocator hands out the first tag that
 was free. These are the kind of property that simulation misses most
 easily, because the failing case needs an unlikely alignment of two lines, a
 bad verdict, a commit, a full ring or a kill in one particular cycle. The
@@ -405,7 +405,10 @@ basket's leg b ``leg_b_r``, ``burst_frame_r``, the pairs of the open burst
 ``sent_wait_r``), and the harness reads the decision queue. The record
 carries no leg count, so the harness makes a decision a basket exactly when
 bit 0 of its order ID is set, and the properties read a group's leg count
-from the order ID of its leg-a beat (``BASKET_FROM_ID``). Order IDs are
+from the order ID of its leg-a beat (``BASKET_FROM_ID``). Only the
+properties read the order ID this way. The builder takes the leg count from
+the decision's ``basket`` flag and a group's pair from its ``pair`` field,
+and keeps both with the group. Order IDs are
 free, so every sequence of pairs and baskets is still covered. In the
 simulator, where the testbenches choose order IDs freely, ``ut_burst_props``
 takes the count from the builder instead: the ``basket`` flag of the queue
@@ -559,6 +562,17 @@ this means a decision holds its tag from the cycle after it reaches the
 builder until its outcome cycle, its outcome holds the tag in the log from
 the next cycle until it leaves the queue, and nothing else holds a tag.
 
+The builder harness also proves that every outcome names its decision's
+pair (``p_out_pair``). The builder keeps each member's pair beside its order
+ID rather than cutting it from the ID, whose layout is the FSM's. The
+harness's order IDs are free, so it assumes that a decision carries its pair
+in the low ``PAIR_W`` bits of its order ID and checks every outcome against
+those bits. With four pairs that is bits 1 and 0, well away from the top two
+bits that the builder read before it kept the pair, and the planted bug
+``member_pair_from_id`` puts that read back and fails. In the simulator the
+harness reads the top bits instead, because the testbenches number their
+decisions as the FSM does.
+
 As for the ring, the proof picks one tag at the start, free and fixed (the
 watched tag), and the properties speak of that tag only. Because the tag is
 free, the result holds for every tag. The simulator checks all 128 tags in
@@ -589,6 +603,9 @@ size of 128 tags with a free held set in every cycle.
    * - builder
      - no push into a full queue, no member into a full member FIFO
      - the builder's own ``a_queue_room`` and ``a_member_room`` assertions
+   * - builder
+     - a decision's pair is the low ``PAIR_W`` bits of its order ID
+     - the reference for ``p_out_pair``; order IDs are otherwise free
    * - builder, log
      - at most four decisions or outcomes of the watched tag in the unit,
        counting those arriving (in the log, a reject in its input register
@@ -611,6 +628,9 @@ size of 128 tags with a free held set in every cycle.
    * - ``t_held`` (builder, log)
      - the watched tag's bit of ``o_tag_held`` is set exactly when one of
        the unit's places holds an entry of that tag
+   * - ``p_out_pair`` (builder)
+     - every outcome on ``o_out`` names the pair in its order ID's low bits,
+       which is its decision's pair
    * - ``t_next_rule``
      - at a header, ``o_next`` is the first tag after the previous header's
        tag, counting modulo 128, whose bit in ``i_held`` was clear three
@@ -630,7 +650,9 @@ The lemmas are ``k_count`` in ``ut_held_props`` (the builder's count of the
 watched tag equals the number of places holding it), ``e_queue`` and
 ``e_members`` in the builder's harness (queue count and pointers, only
 decisions and frame ends queued, a decision at the head in ``B_RELEASE``,
-member FIFO count, pointers and head flags), ``e_rej_fifo`` and
+member FIFO count, pointers and head flags), ``e_pairs`` there (every queued
+decision, every member between the member FIFO's pointers and its head
+keeps the pair of its order ID), ``e_rej_fifo`` and
 ``e_out_fifo`` in the log's harness (RAM count and pointers, head buffer and
 read in flight at most three), ``e_count`` and ``e_rej_tracked``,
 ``e_out_tracked`` for the log's count, and ``k_base`` in ``ut_alloc_props``
@@ -649,7 +671,9 @@ The count lemma then adds the trackers to the entries outside the RAMs.
 
 The cover runs start from reset. ``tags_bld_cover`` (depth 16) reaches a
 member of the watched tag sent while another decision of the tag is in the
-builder, a kill reject and a queue reject of the watched tag.
+builder, a kill reject and a queue reject of the watched tag, and a
+decision taken with the queue at its limit because the head leaves in its
+arrival cycle (``c_taken_at_limit``, step 5).
 ``tags_log_cover`` (depth 16) reaches an outcome of the watched tag read
 while another waits (step 6) and one lost to a full queue (step 10).
 ``tags_alloc_cover`` (depth 12) reaches a header that skips a held tag, one
@@ -769,6 +793,9 @@ first failing step, so a bug that breaks two properties may show either.
      - the builder's tag count leaves out decisions that the queue rejects,
        whose outcome still counts down
      - ``t_held``
+   * - ``member_pair_from_id``
+     - a member's outcome takes its pair from the top bits of its order ID
+     - ``p_out_pair``
    * - ``held_from_old_count``
      - ``ut_tag_hold`` sets the held bit from the count before this cycle's
        changes, a cycle late

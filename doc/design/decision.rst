@@ -1249,8 +1249,12 @@ in mid-traffic and use the ports in the first cycle after it.
        with random backpressure, verdicts and kills; a basket's leg c held
        until the next group and until the frame end, good and bad; a basket,
        a pair and a basket back to back on a free port, one beat every
-       cycle; the queue reject, with pairs and with baskets; every status
-       pulse;
+       cycle; the queue reject, with pairs and with baskets; the queue
+       reject at its limit, six entries and the held port taking a beat with
+       none leaving (rejected), then the head group starting in the arrival
+       cycle (taken), then the port held again (rejected), each expected
+       from the cycles the groups' first beats appear; the pair of every
+       outcome against its decision's; every status pulse;
        the flush beat after reset, with a group in the first cycle after
        reset in mid-burst; no beat under kill but the aborting one;
        ``OUT_SENT`` only two or more cycles after the port took the last
@@ -1389,12 +1393,17 @@ estimate puts some 707 ps to spare on a build for speed. The unit has
 mostly the third copy's macros, and ``inout: PASS`` holds. The layout of
 release 1.0 (*Layout*, Results) was not made again.
 
-With baskets the builder alone synthesizes with 17.4 ps to spare, in 22,638
+With baskets the builder alone synthesized with 17.4 ps to spare, in 22,638
 cells with 5,996 registers (``make pnr-synth UNIT=ut_order_builder``), where
 release 1.0's builder had 4.4 ps, 19,328 cells and 5,092 registers with the
 same flow. The extra registers are the leg b record of a basket and the third
-leg in the queue. The latest path starts at ``i_dec``, as before, and goes
-through the queue-head select into the pair's bit of ``open_pairs_r``.
+leg in the queue. The latest path started at ``i_dec`` and went through the
+queue-head select into the pair's bit of ``open_pairs_r``. Since each member
+keeps its pair and an entry that leaves in the arrival cycle frees its place,
+the same target gives 1.8 ps to spare, 22,472 cells and 6,012 registers,
+and ``inout: PASS``. The members are 164 bits wide, which still fits the
+member FIFO's six 64-bit register-file macros (three side by side, two deep).
+The latest path now runs from ``i_dec`` into the count of the result queue.
 Synthesis closes such a unit at the clock and spends the rest on area, so
 the small slack is no sign of a long path.
 
