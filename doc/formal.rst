@@ -891,29 +891,29 @@ Results
      - queue 4, 4 pairs, pairs and baskets
      - 4
      - proved, unbounded
-     - 12.3
-     - 12
+     - 5.0
+     - 5
    * - ``burst_cover``
      - smtbmc bitwuzla, cover
      - queue 4, 4 pairs, pairs and baskets
      - 16
      - every cover reached
-     - 32.0
-     - 30
+     - 20.0
+     - 18
    * - ``tags_bld_prove``
      - smtbmc bitwuzla, k-induction
      - queue 4, 4 pairs, pairs and baskets
      - 4
      - proved, unbounded
-     - 129.9
-     - 55
+     - 36.6
+     - 32
    * - ``tags_bld_cover``
      - smtbmc bitwuzla, cover
      - queue 4, 4 pairs, pairs and baskets
      - 16
      - every cover reached
-     - 55.3
-     - 15
+     - 11.0
+     - 10
    * - ``tags_log_prove``
      - smtbmc bitwuzla, k-induction
      - queues of 4
@@ -968,19 +968,16 @@ Results
      - smtbmc bitwuzla, bounded
      - queue 4, 4 pairs
      - 10
-     - fourteen of fourteen caught by the target, after
-       ``held_beat_is_leg_a`` was pointed at the builder's new hold line
-       and four basket bugs were added (each of those five measured alone
-       with ``formal/run_proofs.py --only``: 4.9 to 6.9 s, 4 to 6 s CPU)
-     - 4.4 to 15.5 each
-     - 3 to 14 each
+     - fourteen of fourteen caught
+     - 2.6 to 15.9 each
+     - 2 to 14 each
    * - planted bugs, builder's held tags
      - smtbmc bitwuzla, bounded
      - queue 4, 4 pairs
      - 10
-     - both caught
-     - 2.9 and 11.4
-     - 2 and 11
+     - all three caught
+     - 4.7 to 16.9 each
+     - 3 to 14 each
    * - planted bugs, log's held tags
      - smtbmc bitwuzla, bounded
      - queues of 4
@@ -1000,11 +997,13 @@ The depth of a k-induction run is its induction length, and its result holds
 for every number of cycles. The depth of a cover or planted-bug run is the
 number of cycles it explores, and its result says nothing beyond them.
 
-The four builder rows above, the log's held tags and the ring were run
-again after the basket change, one run at a time with
-``formal/run_proofs.py --only``, on this machine at a load average of about
-45 to 50 on eight cores, which is why their wall time is well above their
-CPU time. The log's and the ring's runs all passed, in 95.7 s
+The four builder rows above and the builder's planted bugs were run again
+after the builder kept each member's pair and took the queue-limit rule of
+risk, one run at a time with ``formal/run_proofs.py --only``, on this
+machine at a load average of about 20 on eight cores. The log's held tags
+and the ring were run again after the basket change in the same way, at a
+load average of about 45 to 50, which is why their wall time is well above
+their CPU time. The log's and the ring's runs all passed, in 95.7 s
 (``tags_log_prove``), 54.2 s, 26.4 s, 2.7 s and 3.0 s, and their planted
 bugs were all caught. The other rows are from one run of the whole target
 (44 passed, none failed) before the basket change,
