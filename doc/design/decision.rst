@@ -849,9 +849,10 @@ arrival cycle (a group that starts its first beat, a frame end that is taken,
 or a decision removed for kill) does not count, as in risk's input queue
 (`Checks`_). For example, a decision that arrives while the queue holds six
 entries is taken when the group at the head starts in that cycle, and
-rejected when the port holds that group back. The queue keeps what the records and
-outcomes need (``bld_entry_t`` in ``ut_bld_pkg``): every leg without its mid,
-and none of risk's values. An entry is 468 bits, so the eight entries
+rejected when the port holds that group back.
+
+The queue keeps what the records and outcomes need (``bld_entry_t`` in
+``ut_bld_pkg``): every leg without its mid, and none of risk's values. An entry is 468 bits, so the eight entries
 (3,744 bits) stay in flops below the size at which arrays go behind the RAM
 wrappers. An elaboration check in the builder (simulation and lint builds)
 fails if a change of the records or of ``QUEUE_DEPTH`` takes the queue past
@@ -932,6 +933,9 @@ its frame end to the take, those of the good burst waiting on the port.
 Every outcome carries the decision's trace, epoch, action and ``basket``
 flag in ``info``, taken from the decision itself for rejects and kept with
 each member for the others. The log writes its leg count from the flag.
+The ``pair`` of an outcome is likewise the decision's own field, kept with
+each member, and is not cut from the order ID, so it is right at every
+``NUM_PAIRS`` and for any order ID a testbench chooses.
 
 .. list-table::
    :header-rows: 1
