@@ -856,11 +856,18 @@ Bursts
 ~~~~~~
 
 Passed decisions and frame ends enter an 8-entry queue in order. A decision
-that arrives while the queue holds six or more entries (frame ends
-included), and cannot start in its own cycle, is rejected at once
-(``OUT_REJECT``, ``REJ_BUILD_QUEUE``). The queue keeps what the records and
-outcomes need (``bld_entry_t`` in ``ut_bld_pkg``): every leg without its mid,
-and none of risk's values. An entry is 468 bits, so the eight entries
+that cannot start in its own cycle is rejected at once (``OUT_REJECT``,
+``REJ_BUILD_QUEUE``) when six or more other entries, frame ends included,
+are still in the queue at the end of that cycle. An entry frees in the cycle
+in which it leaves the queue, so an entry that leaves in the decision's
+arrival cycle (a group that starts its first beat, a frame end that is taken,
+or a decision removed for kill) does not count, as in risk's input queue
+(`Checks`_). For example, a decision that arrives while the queue holds six
+entries is taken when the group at the head starts in that cycle, and
+rejected when the port holds that group back.
+
+The queue keeps what the records and outcomes need (``bld_entry_t`` in
+``ut_bld_pkg``): every leg without its mid, and none of risk's values. An entry is 468 bits, so the eight entries
 (3,744 bits) stay in flops below the size at which arrays go behind the RAM
 wrappers. An elaboration check in the builder (simulation and lint builds)
 fails if a change of the records or of ``QUEUE_DEPTH`` takes the queue past
@@ -941,6 +948,9 @@ its frame end to the take, those of the good burst waiting on the port.
 Every outcome carries the decision's trace, epoch, action and ``basket``
 flag in ``info``, taken from the decision itself for rejects and kept with
 each member for the others. The log writes its leg count from the flag.
+The ``pair`` of an outcome is likewise the decision's own field, kept with
+each member, and is not cut from the order ID, so it is right at every
+``NUM_PAIRS`` and for any order ID a testbench chooses.
 
 .. list-table::
    :header-rows: 1
@@ -1258,8 +1268,12 @@ in mid-traffic and use the ports in the first cycle after it.
        with random backpressure, verdicts and kills; a basket's leg c held
        until the next group and until the frame end, good and bad; a basket,
        a pair and a basket back to back on a free port, one beat every
-       cycle; the queue reject, with pairs and with baskets; every status
-       pulse;
+       cycle; the queue reject, with pairs and with baskets; the queue
+       reject at its limit, six entries and the held port taking a beat with
+       none leaving (rejected), then the head group starting in the arrival
+       cycle (taken), then the port held again (rejected), each expected
+       from the cycles the groups' first beats appear; the pair of every
+       outcome against its decision's; every status pulse;
        the flush beat after reset, with a group in the first cycle after
        reset in mid-burst; no beat under kill but the aborting one;
        ``OUT_SENT`` only two or more cycles after the port took the last
@@ -1398,12 +1412,17 @@ estimate puts some 707 ps to spare on a build for speed. The unit has
 mostly the third copy's macros, and ``inout: PASS`` holds. The layout of
 release 1.0 (*Layout*, Results) was not made again.
 
-With baskets the builder alone synthesizes with 17.4 ps to spare, in 22,638
+With baskets the builder alone synthesized with 17.4 ps to spare, in 22,638
 cells with 5,996 registers (``make pnr-synth UNIT=ut_order_builder``), where
 release 1.0's builder had 4.4 ps, 19,328 cells and 5,092 registers with the
 same flow. The extra registers are the leg b record of a basket and the third
-leg in the queue. The latest path starts at ``i_dec``, as before, and goes
-through the queue-head select into the pair's bit of ``open_pairs_r``.
+leg in the queue. The latest path started at ``i_dec`` and went through the
+queue-head select into the pair's bit of ``open_pairs_r``. Since each member
+keeps its pair and an entry that leaves in the arrival cycle frees its place,
+the same target gives 1.8 ps to spare, 22,472 cells and 6,012 registers,
+and ``inout: PASS``. The members are 164 bits wide, which still fits the
+member FIFO's six 64-bit register-file macros (three side by side, two deep).
+The latest path now runs from ``i_dec`` into the count of the result queue.
 Synthesis closes such a unit at the clock and spends the rest on area, so
 the small slack is no sign of a long path.
 
