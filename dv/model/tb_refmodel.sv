@@ -506,9 +506,8 @@ module tb_refmodel;
     expect_eq("bursts aborted", model.counter(ST_ABORT_FRAME), 1);
 
     // The replayed signal reaches the pair a few cycles after the abort has
-    // released it, which the specification leaves to timing
-    expect_eq("race named", model.pop_warning(text), 1);
-    $display("standby replay: model warns \"%s\"", text);
+    // released it, and the model places both exactly
+    expect_eq("no warning", model.pop_warning(text), 0);
 
     // One log record per outcome, and B's replayed copy is a new BBO
     // header token, so it takes the tag after A's copy
@@ -808,7 +807,9 @@ module tb_refmodel;
     model.advance(4200);
     expect_eq("no timeout yet", model.counter(ST_PEND_TIMEOUT), 0);
     expect_eq("kill clear before", model.kill(), 0);
-    model.advance(4400);
+    // The timer starts at the pair's first scan visit after the take and
+    // is judged a whole scan later, up to 2 * NUM_PAIRS + 101 cycles on
+    model.advance(4400 + 2 * NUM_PAIRS);
     expect_eq("timeout counted", model.counter(ST_PEND_TIMEOUT), 1);
     expect_eq("timeout kills", model.kill(), 1);
     expect_eq("still pending", model.pair_state(0), PST_PENDING);

@@ -40,6 +40,7 @@ class ut_ref_desc;
   int unsigned count;
   ut_ref_pev word[$];
   bit verdict_known;
+  cycle_t verdict_cycle;
   bit good;
   verdict_e verdict;
   bit writing;
@@ -76,6 +77,10 @@ class ut_ref_arb;
   // A replay picked while the slot was taken sends its start at the next
   // free slot, and reads its first word then
   bit start_waiting;
+  // A resynchronisation sends its loss token and its start from the cycle
+  // after the pick, the start a cycle behind the loss token
+  bit start_hold;
+  seq_t loss_count;
   ut_ref_desc queue[NUM_LINES][$];
   line_use_e line_use[NUM_LINES];
   int unsigned gap_timer;
@@ -129,6 +134,8 @@ class ut_ref_arb;
     fwd_line = 0;
     replay_pos = 0;
     start_waiting = 1'b0;
+    start_hold = 1'b0;
+    loss_count = '0;
     gap_timer = 0;
     gap_open_r = 1'b0;
     frame_id = '0;
@@ -303,6 +310,7 @@ class ut_ref_arb;
             tail.writing = 1'b0;
             if (here[l].verdict == VRD_GOOD) begin
               tail.verdict_known = 1'b1;
+              tail.verdict_cycle = now;
               tail.good = 1'b1;
               tail.verdict = VRD_GOOD;
             end else if (fwd == FWD_REPLAY && fwd_line == l && queue[l].size() == 1) begin
@@ -363,13 +371,13 @@ class ut_ref_arb;
           if (queue[l].size() == 0) continue;
           if (low < 0 || queue[l][0].seq < queue[low][0].seq) low = l;
         end
-        // The loss token and the frame start share a cycle stamp here; the
-        // hardware sends them one cycle apart, which only shifts the replay.
-        if (low >= 0 && head_good(low) && !slot_taken &&
+        // The head is picked in the cycle after its good verdict at the
+        // earliest, and its loss count is registered for the next cycle
+        if (low >= 0 && head_good(low) && queue[low][0].verdict_cycle < now &&
             !(expected_known && queue[low][0].seq < expected)) begin
+          loss_count = '0;
           if (expected_known && expected < queue[low][0].seq) begin
-            emit(TOK_LOSS, queue[low][0].seq - expected, null);
-            lost += queue[low][0].seq - expected;
+            loss_count = queue[low][0].seq - expected;
           end
           expected = queue[low][0].seq;
           expected_known = 1'b1;
@@ -377,16 +385,25 @@ class ut_ref_arb;
           fwd = FWD_REPLAY;
           fwd_line = low;
           replay_pos = 0;
-          start_frame(expected, queue[low][0].count, 1'b0);
-          pulse[4] = 1'b1;
+          start_waiting = 1'b1;
+          start_hold = 1'b1;
           started = 1'b1;
-          token_sent = 1'b1;
         end
       end
     end
 
-    // Start of a picked replay, in the first free slot
-    if (fwd == FWD_REPLAY && start_waiting && !slot_taken && !token_sent) begin
+    // Loss token of a resynchronisation, then the start of a picked replay,
+    // each in the first free slot
+    if (fwd == FWD_REPLAY && start_waiting && start_hold) begin
+      start_hold = 1'b0;
+    end else if (fwd == FWD_REPLAY && start_waiting && loss_count != 0) begin
+      if (!slot_taken && !token_sent) begin
+        emit(TOK_LOSS, loss_count, null);
+        lost += loss_count;
+        loss_count = '0;
+        token_sent = 1'b1;
+      end
+    end else if (fwd == FWD_REPLAY && start_waiting && !slot_taken && !token_sent) begin
       start_frame(expected, queue[fwd_line][0].count, 1'b0);
       pulse[4] = 1'b1;
       start_waiting = 1'b0;

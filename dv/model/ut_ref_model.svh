@@ -21,7 +21,6 @@ parameter int unsigned FEND_FSM_LAT = FSM_LAT - PARSE_LAT - 1;
 parameter int unsigned REJ_FREE_LAT = 2;
 parameter int unsigned REJ_SIGNAL_LAT = 3;
 parameter int unsigned OUT_SIGNAL_LAT = 2;
-parameter int unsigned SCAN_SLACK = 2 * NUM_PAIRS + 4;
 // The scan visits pair p in cycle p + 1 modulo NUM_PAIRS, counted from the
 // first cycle with i_rst_n high (reset_cycle + 1 here), and the visit takes
 // effect a cycle later
@@ -46,6 +45,13 @@ parameter int unsigned BUILD_QUEUE_LIMIT = 6;
 parameter int unsigned RISK_QUEUE_LIMIT = 6;
 parameter int unsigned HOST_LAG = 4;
 parameter int unsigned KILL_SLACK = 4;
+// o_kill is set from s + 10 for a legged group whose last final report the
+// pipe processed in s, from v + 2 for a pending timeout judged by the visit
+// in v, and from w + 2 for a position update written in w that finds too
+// little open quantity
+parameter int unsigned LEGGED_KILL_LAT = 10;
+parameter int unsigned TIMEOUT_KILL_LAT = 2;
+parameter int unsigned ACCOUNT_KILL_LAT = 2;
 // The book judges tag holds in the cycle before a message's ingress stamp,
 // which is its header token's arbiter cycle less two; the log takes an
 // outcome from its queue CHK_DELAY + 1 cycles after it
@@ -299,6 +305,15 @@ class ut_ref_model;
   int unsigned risk_last_span;
   cycle_t last_result_cycle;
   cycle_t risk_starts[$];
+  // Tokens on their way into risk's input queue, in stream order, with the
+  // frame end's timed item (null for a commit), and the start cycles of
+  // tokens that have been placed. Every entry starts after the one ahead of
+  // it, and a token never in a basket's second cycle.
+  cycle_t risk_token_arrival[$];
+  ut_ref_timed risk_token_item[$];
+  cycle_t risk_token_starts[$];
+  cycle_t risk_entry_last;
+  cycle_t signal_last;
   bit risk_result_at[cycle_t];
   cycle_t risk_qrej_last;
   bit kill_r;
@@ -524,6 +539,11 @@ class ut_ref_model;
     release_wait_max = 0;
     last_result_cycle = 0;
     risk_starts.delete();
+    risk_token_arrival.delete();
+    risk_token_item.delete();
+    risk_token_starts.delete();
+    risk_entry_last = 0;
+    signal_last = 0;
     risk_result_at.delete();
     risk_qrej_last = 0;
     kill_r = 1'b1;
@@ -1441,6 +1461,11 @@ class ut_ref_model;
       ut_ref_timed item = timed_q.pop_front();
       pipe_run_before(item.cycle);
       fire_timeouts(item.cycle);
+      if (item.frame_end && risk_token_waits(item)) begin
+        timed_q.push_front(item);
+        risk_place_tokens(item.cycle - RISK_LAT + 1);
+        continue;
+      end
       if (item.frame_end) begin
         // A frame none of whose decisions got into the builder needs no
         // beat, and its end is dropped on arrival
@@ -1600,6 +1625,7 @@ class ut_ref_model;
     end
     stream_epoch = epoch_t'(tok.data);
     commit_done_cycle = tok.cycle + COMMIT_DONE_LAT;
+    risk_token(tok, null);
   endfunction
 
   function void take_field(ut_ref_tok tok);
@@ -1744,6 +1770,7 @@ class ut_ref_model;
       foreach (item.limit[leg]) item.limit[leg] = limit_active[quote[index][leg].slot];
       item.pair_rate = cfg.rate;
       item.pair_burst = cfg.burst;
+      if (item.cycle > signal_last) signal_last = item.cycle;
       insert_timed(item);
     end
   endfunction
@@ -1786,13 +1813,52 @@ class ut_ref_model;
       ut_ref_timed item = new();
       item.frame_end = 1'b1;
       item.signal = 1'b0;
-      item.cycle = tok.cycle + FEND_LAT;
-      foreach (timed_q[i])
-        if (!timed_q[i].frame_end && timed_q[i].frame_id == tok.frame_id && timed_q[i].cycle >= item.cycle)
-          item.cycle = timed_q[i].cycle + 1;
       item.frame_id = tok.frame_id;
       item.good = good;
       item.verdict = verdict_e'(tok.data[3:0]);
+      risk_token(tok, item);
+    end
+  endfunction
+
+  // A token reaches risk's queue behind every signal ahead of it in the
+  // stream. A frame end leaves risk two cycles after its start, and its
+  // timed item waits there until the entries ahead of it have placed it.
+  function void risk_token(ut_ref_tok tok, ut_ref_timed item);
+    cycle_t arrival = tok.cycle + FEND_LAT - RISK_LAT;
+    if (signal_last != 0 && arrival <= signal_last) arrival = signal_last + 1;
+    if (risk_token_arrival.size() > 0 && arrival <= risk_token_arrival[$])
+      arrival = risk_token_arrival[$] + 1;
+    risk_token_arrival.push_back(arrival);
+    risk_token_item.push_back(item);
+    if (item == null) return;
+    item.cycle = arrival + RISK_LAT;
+    insert_timed(item);
+  endfunction
+
+  function bit risk_token_waits(ut_ref_timed item);
+    foreach (risk_token_item[i]) if (risk_token_item[i] == item) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Start every token that arrives before the given cycle, in order behind
+  // the entries ahead of it, and move its frame end's item to the cycle it
+  // leaves risk
+  function void risk_place_tokens(cycle_t next_arrival);
+    while (risk_token_arrival.size() > 0 && risk_token_arrival[0] < next_arrival) begin
+      cycle_t start = risk_token_arrival.pop_front();
+      ut_ref_timed item = risk_token_item.pop_front();
+      if (risk_entry_last != 0 && start <= risk_entry_last) start = risk_entry_last + 1;
+      if (risk_last_start != 0 && risk_last_span == 3 && start == risk_last_start + 1) start++;
+      risk_entry_last = start;
+      risk_token_starts.push_back(start);
+      if (item == null || item.cycle == start + RISK_LAT) continue;
+      foreach (timed_q[i]) begin
+        if (timed_q[i] == item) begin
+          timed_q.delete(i);
+          break;
+        end
+      end
+      item.cycle = start + RISK_LAT;
       insert_timed(item);
     end
   endfunction
@@ -1827,23 +1893,13 @@ class ut_ref_model;
     ref_est_out_t out = item.out;
     bit ok = out.sampled && item.tradable && out.warm;
 
-    // A pair whose group ended a few cycles before its signal, or ends a
-    // few cycles after it, is a race the specification leaves to timing
+    // Every outcome that a signal of this stamp sees has been made: risk's
+    // results and frame ends of earlier stamps by the timed order, reports
+    // by the pipe, and the builder's outcomes, which signals see two stamps
+    // later, by running the builder up to the cycle before last
+    build_step(decided);
     pair_time(index, decided);
-    if (state.state != PST_PENDING && state.left_pending != 0 &&
-        decided < state.left_pending + OUTCOME_SLACK)
-      warning_out.push_back($sformatf("pair %0d signal at cycle %0d close to its group's outcome",
-                                      index, decided));
     if (state.left_pending > decided) return;
-    if (state.state == PST_PENDING) begin
-      foreach (timed_q[i]) begin
-        if (timed_q[i].cycle >= decided + OUTCOME_SLACK) break;
-        if (timed_q[i].frame_end || (timed_q[i].fsm_release && !timed_q[i].good) ||
-            (!timed_q[i].signal && !timed_q[i].fsm_release && timed_q[i].group.pair == index))
-          warning_out.push_back($sformatf("pair %0d signal at cycle %0d close to its group's outcome",
-                                          index, decided));
-      end
-    end
     if (decided < reset_cycle + 256) return;
     if (verbose && out.sig != SIG_NONE)
       $display("model: pair %0d signal %s at cycle %0d, sampled %0d tradable %0d warm %0d, pair %s",
@@ -1982,24 +2038,30 @@ class ut_ref_model;
   // stream order, so the bank is taken now and the checks run at the result
   function void queue_decision(ut_ref_group group, ut_ref_timed signal_item);
     ut_ref_timed item = new();
-    cycle_t start = signal_item.cycle;
-    ut_ref_timed moved[$];
+    cycle_t arrival = signal_item.cycle;
+    cycle_t start = arrival;
     int unsigned waiting_count = 0;
+
+    risk_place_tokens(arrival);
     if (risk_last_start != 0 && start < risk_last_start + risk_last_span)
       start = risk_last_start + risk_last_span;
+    if (risk_entry_last != 0 && start <= risk_entry_last) start = risk_entry_last + 1;
 
-    // Risk's input queue: decisions still waiting at the end of this one's
-    // arrival cycle, so one that starts in that cycle has freed its entry.
-    // Tokens in the queue are not counted here.
-    while (risk_starts.size() > 0 && risk_starts[0] <= signal_item.cycle) void'(risk_starts.pop_front());
-    waiting_count = risk_starts.size();
-    if (waiting_count >= RISK_QUEUE_LIMIT && start > signal_item.cycle) begin
-      risk_queue_reject(group, signal_item.cycle);
+    // Risk's input queue: decisions and tokens still waiting at the end of
+    // this one's arrival cycle, so an entry that starts in that cycle has
+    // freed its place
+    while (risk_starts.size() > 0 && risk_starts[0] <= arrival) void'(risk_starts.pop_front());
+    while (risk_token_starts.size() > 0 && risk_token_starts[0] <= arrival)
+      void'(risk_token_starts.pop_front());
+    waiting_count = risk_starts.size() + risk_token_starts.size();
+    if (waiting_count >= RISK_QUEUE_LIMIT && start > arrival) begin
+      risk_queue_reject(group, arrival);
       return;
     end
     risk_starts.push_back(start);
     risk_last_start = start;
     risk_last_span = group.legs;
+    risk_entry_last = start;
     group.result_cycle = start + RISK_LAT;
     risk_result_at[group.result_cycle] = 1'b1;
     item.frame_end = 1'b0;
@@ -2012,20 +2074,6 @@ class ut_ref_model;
     item.pair_rate = signal_item.pair_rate;
     item.pair_burst = signal_item.pair_burst;
     insert_timed(item);
-
-    // The frame's end follows its decisions through risk, a cycle later
-    // behind a basket, which holds tokens off for its second cycle
-    for (int i = timed_q.size() - 1; i >= 0; i--) begin
-      if (timed_q[i].frame_end && timed_q[i].frame_id == group.frame_id &&
-          timed_q[i].cycle < item.cycle + group.legs - 1) begin
-        moved.push_back(timed_q[i]);
-        timed_q.delete(i);
-      end
-    end
-    foreach (moved[i]) begin
-      moved[i].cycle = item.cycle + group.legs - 1;
-      insert_timed(moved[i]);
-    end
   endfunction
 
   // A queue reject goes out in arrival order, each in the first cycle after
@@ -2105,6 +2153,8 @@ class ut_ref_model;
       warning_out.push_back($sformatf("risk result at cycle %0d close to a kill change at %0d",
                                       result, kill_loose_cycle));
     if (reason != REJ_NONE) begin
+      // A checked reject writes nothing, so its result cycle is free for a
+      // position update
       case (reason)
         REJ_KILL: stat[ST_REJ_KILL]++;
         REJ_BAND: stat[ST_REJ_BAND]++;
@@ -2114,7 +2164,6 @@ class ut_ref_model;
         REJ_RATE_GLOBAL: stat[ST_REJ_RATE_GLOBAL]++;
         default: stat[ST_REJ_RATE_PAIR]++;
       endcase
-      risk_write_busy[result] = 1'b1;
       log_decision(group, OUT_REJECT, reason, result, 1'b1, 0);
       tag_until_logged(group.tag, result);
       pair_outcome_reject(group.pair, group.order_id, result + REJ_FREE_LAT, 1'b0,
@@ -2162,15 +2211,18 @@ class ut_ref_model;
     else open_sell[slot] += qty;
   endfunction
 
-  // Position update from the FSM: fill and release on one leg
+  // Position update from the FSM, fill and release on one leg, as risk
+  // writes it in the given cycle. The take-back of a bad frame's reservations
+  // (exact clear) cannot find too little open quantity while the accounting
+  // holds, and no kill cycle is stated for it.
   function void pos_update(int unsigned slot, side_e side, longint unsigned fill,
-                           longint unsigned release_qty, cycle_t cycle);
+                           longint unsigned release_qty, cycle_t cycle, bit exact = 1'b1);
     if (fill == 0 && release_qty == 0) return;
     if (side == SIDE_BUY) begin
       position_of[slot] += longint'(fill);
       if (open_buy[slot] < fill + release_qty) begin
         open_buy[slot] = 0;
-        set_kill(cycle + 1, 1'b0);
+        set_kill(cycle + ACCOUNT_KILL_LAT, exact);
       end else begin
         open_buy[slot] -= fill + release_qty;
       end
@@ -2178,7 +2230,7 @@ class ut_ref_model;
       position_of[slot] -= longint'(fill);
       if (open_sell[slot] < fill + release_qty) begin
         open_sell[slot] = 0;
-        set_kill(cycle + 1, 1'b0);
+        set_kill(cycle + ACCOUNT_KILL_LAT, exact);
       end else begin
         open_sell[slot] -= fill + release_qty;
       end
@@ -2191,12 +2243,19 @@ class ut_ref_model;
 
   // A decision that passes risk in cycle r arrives at the builder in r, and
   // its queue entry carries r + 1, the first cycle its first beat can be on
-  // the port. A queue reject is on o_out in r + 1 and takes the kill
-  // removal's slot of cycle r.
+  // the port. Entries that stay in the queue at the end of cycle r count
+  // against it, and the head does not when it leaves in r. A queue reject is
+  // on o_out in r + 1 and takes the kill removal's slot of cycle r.
   function void build(ut_ref_group group, cycle_t cycle);
     ut_ref_timed item;
+    int unsigned staying;
     build_step(cycle);
-    if (build_q.size() >= BUILD_QUEUE_LIMIT) begin
+    staying = build_q.size();
+    if (build_time != cycle - 1)
+      warning_out.push_back($sformatf("builder queue judged at cycle %0d with the builder at %0d",
+                                      cycle - 1, build_time));
+    else if (staying > 0 && head_leaves(cycle - 1)) staying--;
+    if (staying >= BUILD_QUEUE_LIMIT) begin
       stat[ST_REJ_BUILD_QUEUE]++;
       build_qrej[cycle - 1] = 1'b1;
       out_busy[cycle] = 1'b1;
@@ -2213,6 +2272,22 @@ class ut_ref_model;
     frame_in_builder[group.frame_id] = 1'b1;
     tag_hold(group.tag);
     build_step(cycle + 1);
+  endfunction
+
+  // Whether the head of the builder's queue leaves it in the given cycle, the
+  // next one the builder runs: a group that loads its first beat, a frame
+  // end that is taken, or an entry removed for kill. The same choice as
+  // build_cycle makes, without its effects.
+  function bit head_leaves(cycle_t cycle);
+    ut_ref_timed item = build_q[0];
+    bit kill = kill_at(cycle);
+    if (build_q[0].cycle > cycle + 1) return 1'b0;
+    if (burst != null && kill) return 1'b0;
+    if (beats_due > 0) return 1'b0;
+    if (kill) return 1'b1;
+    if (item.frame_end && (burst == null || burst.frame_id != item.frame_id)) return 1'b1;
+    if (!port_free_at(cycle)) return 1'b0;
+    return item.frame_end || !held;
   endfunction
 
   // Value of i_ord_ready in a cycle
@@ -2408,7 +2483,7 @@ class ut_ref_model;
         stat[ST_ORDERS_SENT]++;
         if (!ready_given) begin
           tag_release(group.tag, cycle + i + 3);
-          pair_sent(group.pair, group.order_id, cycle + i + 2);
+          pair_sent(group.pair, group.order_id, cycle + 2);
         end
       end else begin
         member_q.push_back(group);
@@ -2566,7 +2641,7 @@ class ut_ref_model;
       foreach (frame_passed[frame_id][i]) begin
         ut_ref_group group = frame_passed[frame_id][i];
         for (int leg = 0; leg < group.legs; leg++)
-          pos_update(group.slot[leg], group.side[leg], 0, group.qty[leg], cycle);
+          pos_update(group.slot[leg], group.side[leg], 0, group.qty[leg], cycle, 1'b0);
       end
     end
     frame_passed.delete(frame_id);
@@ -2671,11 +2746,6 @@ class ut_ref_model;
     item.pair = index;
     item.report = report_in;
     item.taken_ok = state.sent && state.order_id[0] == report_in.order_id[0];
-    if (item.taken_ok && state.state == PST_PENDING && pend_timeout != 0 &&
-        cycle + SCAN_SLACK >= state.timer_start + pend_timeout &&
-        cycle <= state.timer_start + pend_timeout + SCAN_SLACK)
-      warning_out.push_back($sformatf("report for pair %0d at cycle %0d near its pending timeout",
-                                      index, cycle));
     pipe_reports.push_back(item);
   endfunction
 
@@ -2845,6 +2915,7 @@ class ut_ref_model;
     ut_ref_pair state = pair[index];
     longint lhs;
     bit long_side;
+    time_out_at_end(index, settled);
     state.left_pending = settled;
     if (state.held[0] == 0 && state.held[1] == 0 && state.held[2] == 0) begin
       state.legged = 1'b0;
@@ -2865,24 +2936,53 @@ class ut_ref_model;
     if (state.legged) begin
       stat[ST_LEGGED]++;
       irq_status[IRQ_LEGGED] = 1'b1;
-      if (kill_on_legged) set_kill(cycle, 1'b0);
+      if (kill_on_legged) set_kill(cycle + LEGGED_KILL_LAT, 1'b1);
     end
   endfunction
 
-  // Pending timeouts up to the given cycle
+  // Cycle of the scan visit that judges a sent group's timeout. The sent
+  // flag is seen from the cycle after timer_start, the timer starts at the
+  // first visit from then on, and the judging visit comes whole scans later.
+  // The visits of pair p are signal stamps SCAN_PHASE - 1 after p's phase,
+  // two cycles ahead of the stamps that see them.
+  function cycle_t timeout_visit(int unsigned index);
+    cycle_t first = scan_visit(index, pair[index].timer_start + 3) - 2;
+    return first + NUM_PAIRS * ((pend_timeout + NUM_PAIRS - 1) / NUM_PAIRS);
+  endfunction
+
+  function void time_out(int unsigned index);
+    cycle_t visit = timeout_visit(index);
+    pair[index].timed_out = 1'b1;
+    stat[ST_PEND_TIMEOUT]++;
+    irq_status[IRQ_PEND_TIMEOUT] = 1'b1;
+    set_kill(visit + TIMEOUT_KILL_LAT, 1'b1);
+  endfunction
+
+  // A group ending in the given stamp was still pending at its judging
+  // visit when the stamp is later than the visit's own stamp
+  function void time_out_at_end(int unsigned index, cycle_t settled);
+    ut_ref_pair state = pair[index];
+    if (pend_timeout == 0 || !state.sent || state.timed_out || !waiting.exists(index)) return;
+    if (settled > timeout_visit(index) + 1) time_out(index);
+  endfunction
+
+  // Pending timeouts judged before the given cycle. A group that the pipe
+  // may still end in time is left for pair_finish: a report the pipe
+  // processes in s ends the group from stamp s + REPORT_EFFECT + 1.
   function void fire_timeouts(cycle_t cycle);
     int unsigned done[$];
     if (pend_timeout == 0) return;
     foreach (waiting[p]) begin
       ut_ref_pair state = pair[p];
+      cycle_t visit;
       if (state.state != PST_PENDING || !state.sent || state.timed_out) begin
         done.push_back(p);
-      end else if (state.timer_start + pend_timeout <= cycle) begin
+        continue;
+      end
+      visit = timeout_visit(p);
+      if (visit + TIMEOUT_KILL_LAT <= cycle && pipe_time + REPORT_EFFECT + 1 > visit + 1) begin
         done.push_back(p);
-        state.timed_out = 1'b1;
-        stat[ST_PEND_TIMEOUT]++;
-        irq_status[IRQ_PEND_TIMEOUT] = 1'b1;
-        set_kill(state.timer_start + pend_timeout, 1'b0);
+        time_out(p);
       end
     end
     foreach (done[i]) waiting.delete(done[i]);
