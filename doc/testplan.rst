@@ -250,15 +250,22 @@ in cycle ``u`` is a kill reject on ``o_out`` in ``u + 1``, and a builder queue
 reject arriving in ``u`` takes that slot, so the removal waits a cycle. A
 risk queue reject leaves in the first cycle after its arrival that carries
 no checked result and no earlier queue reject. The model counts the
-decisions still in risk's queue at the end of the arrival cycle, so one
-that starts in that cycle has freed its entry, but it does not count the
-tokens that *Decision, risk and order builder* (Checks) includes.
+entries still in risk's queue at the end of the arrival cycle, decisions
+and tokens (frame ends and commits) alike, so one that starts in that
+cycle has freed its entry. It starts every entry in order behind the one
+ahead, a token in any cycle but a basket's second. The builder's queue
+reject counts its entries the same way, and a head that loads its first
+beat, is taken as a frame end or is removed for kill in the arrival cycle
+does not count.
 ``basket_backlog`` reaches 12 risk queue rejects and
 ``kill_mid_burst`` four kill rejects and six kill aborts, all in exact
-order. The loose sources of a kill
-(a legged pair, a pending timeout, risk's accounting check) are not stated
-to the cycle, and a risk result within four cycles after one of them raises
-a warning. Two readings are the model's own where the specification is
+order. A legged pair sets ``o_kill`` from ``s + 10``, where ``s`` is the
+cycle in which the report pipe processed the group's last final report, a
+pending timeout from two cycles after the scan visit that judges it, and
+risk's accounting check from two cycles after the engine's write. Only the
+take-back of a bad frame's reservations, which cannot run short while the
+accounting holds, has no stated cycle, and a risk result within four
+cycles after a kill from it raises a warning. Two readings are the model's own where the specification is
 silent: a frame end that passes the queue without a beat under kill takes
 its cycle like a removal, and a decision that arrives at an empty queue
 with kill set is removed in its arrival cycle.
