@@ -1358,9 +1358,9 @@ class ut_ref_model;
 
   // Every change is kept with the first cycle in which o_kill has its new
   // value, and risk and the builder look it up by cycle as they get there.
-  // An APB write or a monitor trip places the change exactly. The others (a
-  // legged pair, a pending timeout, risk's accounting check) are not stated
-  // to the cycle, so they are marked loose and warn near a risk result.
+  // Every source places its change exactly but one: the take-back of a bad
+  // frame's reservations has no stated kill cycle, so a kill from it is
+  // marked loose and warns near a risk result.
   function void set_kill(cycle_t cycle, bit exact, bit from_apb = 1'b0);
     if (verbose) $display("model: kill set from cycle %0d", cycle);
     if (!kill_r) irq_status[IRQ_KILL] = 1'b1;
