@@ -56,6 +56,11 @@ module ut_session_bfm
   // burst is followed by reports that match no outstanding order
   bit early;
   int unsigned early_groups;
+  // The early mode's choices come from the simulator's random stream, or,
+  // with early_seed set before the traffic, from a generator of our own, so
+  // that every simulator makes the same choices
+  int unsigned early_seed;
+  int unsigned early_state;
   int unsigned unmatched_sent;
   localparam order_id_t NEVER_ISSUED = 32'hC8AB_CDEF;
   localparam int unsigned UNMATCHED_DELAY = 400;
@@ -89,6 +94,8 @@ module ut_session_bfm
     report_spacing = 3;
     early = 0;
     early_groups = 0;
+    early_seed = 0;
+    early_state = 0;
     unmatched_sent = 0;
     current = null;
     expect_flush = 1;
@@ -111,6 +118,7 @@ module ut_session_bfm
     position.delete();
     current = null;
     expect_flush = 1;
+    early_state = 0;
   endfunction
 
   // The engine cancels the orders it holds across a reset of the block, and
@@ -292,12 +300,13 @@ module ut_session_bfm
     policy_e basket_choice[] = '{POL_FILL, POL_FILL_C_FIRST, POL_REJECT_C, POL_REJECT_C_FIRST,
                                  POL_SHORT_C, POL_REJECT_B, POL_REJECT_BOTH};
     order_id_t done;
-    ids.shuffle();
+    shuffle_early(ids);
     foreach (ids[i]) begin
       policy_e policy;
       if (group_size[ids[i]] > 2)
-        policy = basket_choice[$urandom_range(exits.exists(ids[i]) ? 1 : basket_choice.size() - 1)];
-      else policy = choice[$urandom_range(exits.exists(ids[i]) ? 1 : choice.size() - 1)];
+        policy = basket_choice[early_pick(exits.exists(ids[i]) ? 1 : basket_choice.size() - 1)];
+      else policy = choice[early_pick(exits.exists(ids[i]) ? 1 : choice.size() - 1)];
+      if (early_seed != 0) $display("EARLY order %0d legs %0d %s", ids[i], group_size[ids[i]], policy.name());
       // An empty leg is final from the start, and a report on it would be
       // dropped and counted, so only the other legs are reported
       if (group_size[ids[i]] > 2 && has_empty_leg(ids[i])) begin
@@ -310,10 +319,33 @@ module ut_session_bfm
       else schedule_at(now + 2 * i, ids[i], policy, 1);
       early_groups++;
     end
-    done = ids[$urandom_range(ids.size() - 1)];
+    done = ids[early_pick(ids.size() - 1)];
     push_report(now + UNMATCHED_DELAY, done, 0, 1, 1, 0);
     push_report(now + UNMATCHED_DELAY + 1, NEVER_ISSUED, 1, 0, 1, 1);
     unmatched_sent += 2;
+  endfunction
+
+  // A number from 0 to most, from the own generator (xorshift32) when seeded
+  function automatic int unsigned early_pick(int unsigned most);
+    if (early_seed == 0) return $urandom_range(most);
+    if (early_state == 0) early_state = early_seed;
+    early_state ^= early_state << 13;
+    early_state ^= early_state >> 17;
+    early_state ^= early_state << 5;
+    return early_state % (most + 1);
+  endfunction
+
+  function automatic void shuffle_early(ref order_id_t ids[$]);
+    if (early_seed == 0) begin
+      ids.shuffle();
+      return;
+    end
+    for (int i = ids.size() - 1; i > 0; i--) begin
+      int unsigned j = early_pick(i);
+      order_id_t swap = ids[i];
+      ids[i] = ids[j];
+      ids[j] = swap;
+    end
   endfunction
 
   function automatic bit has_empty_leg(order_id_t id);

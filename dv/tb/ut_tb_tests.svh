@@ -2246,11 +2246,15 @@ endtask
 
 // reports_early with two baskets among the five entries: the session engine
 // reports on every leg from the cycle after the take of a burst's last
-// beat, refusing or filling leg c short on entries at random, so that some
-// exits leave leg c empty and go unreported on it
+// beat, refusing or filling leg c short on entries by its own seeded
+// generator, so that some exits leave leg c empty and go unreported on it.
+// The seed is fixed here, so every simulator makes the same choices.
+localparam int unsigned BASKET_EARLY_SEED = 1;
+
 task automatic test_basket_reports_early();
   bring_up("basket_reports_early");
   u_session.early = 1;
+  u_session.early_seed = BASKET_EARLY_SEED;
   start_traffic();
   finish_basket_case();
   check_pair_states();
