@@ -36,8 +36,10 @@ module ut_session_bfm
     rpt_t rpt;
   } pending_rpt_t;
 
-  // Backpressure: 0 ready high, 1 random low with ready_low_permille, 2 held at ready_value
+  // Backpressure: 0 ready high, 1 random low with ready_low_permille, 2 held at
+  // ready_value, 3 high only in the cycles of ready_high_at
   int unsigned ready_mode;
+  bit ready_high_at[cycle_t];
   int unsigned ready_low_permille;
   bit ready_value;
   cycle_t last_ready_low;
@@ -147,6 +149,7 @@ module ut_session_bfm
     case (ready_mode)
       0: next = 1'b1;
       1: next = ($urandom_range(999) >= ready_low_permille);
+      3: next = ready_high_at.exists(now + 1);
       default: next = ready_value;
     endcase
     o_ord_ready <= next;

@@ -33,6 +33,8 @@ module ut_tb_log
   cycle_t cmp_release;
   cycle_t record_first;
   seen_rec_t seen[$];
+  // Every record read since the last restart, kept past the comparison
+  log_rec_t kept[$];
   int unsigned records_total;
   int unsigned cut_by_reset;
   int unsigned bad_shape;
@@ -54,6 +56,7 @@ module ut_tb_log
   function automatic void restart();
     beats.delete();
     seen.delete();
+    kept.delete();
     records_total = 0;
     cut_by_reset = 0;
     bad_shape = 0;
@@ -97,6 +100,7 @@ module ut_tb_log
         item.first_cycle = record_first;
         item.last_cycle = now;
         seen.push_back(item);
+        kept.push_back(item.rec);
         records_total++;
         beats.delete();
       end

@@ -114,6 +114,8 @@ task automatic run_test(string name);
     "basket_kill": test_basket_kill();
     "basket_reports_early": test_basket_reports_early();
     "basket_backlog": test_basket_backlog();
+    "build_queue_edge": test_build_queue_edge();
+    "risk_queue_tokens": test_risk_queue_tokens();
 `endif
     default: fail($sformatf("no test named %s in this build", name));
   endcase
@@ -2312,4 +2314,161 @@ task automatic test_basket_backlog();
   foreach (beats[key]) cover_hit("message_over_eight_beats", beats[key] > 8);
   expect_cover("burst_of_eight_baskets");
   expect_cover("message_over_eight_beats", 4);
+endtask
+
+// ---------------------------------------------------------------------------
+// Queue boundaries
+// ---------------------------------------------------------------------------
+
+// Entries that a new decision finds in the builder's and risk's queues when
+// it is rejected, and risk's start-to-result latency
+localparam int unsigned BUILD_QUEUE_LIMIT = 6;
+localparam int unsigned RISK_QUEUE_LIMIT = 6;
+localparam int unsigned RISK_RESULT_LAT = 2;
+localparam int unsigned BUILD_EDGE_ROUNDS = 6;
+localparam int unsigned EDGE_LEAVE_AT = 20;
+localparam int unsigned EDGE_HOLD_LEAD = 100;
+localparam int unsigned EDGE_HOLD_AFTER = 200;
+localparam int unsigned RISK_TOKEN_FRAMES = 8;
+localparam int unsigned TOKEN_FIRST_MARK = 3;
+
+// Port cycle of a stage of a log record, or 0 when it was not reached
+function automatic cycle_t stage_cycle(log_rec_t rec, logic [LOG_DELTA_W-1:0] delta);
+  if (delta == '1) return 0;
+  return reset_end_cycle + 1 + rec.ts_base + delta;
+endfunction
+
+function automatic string edge_text(log_rec_t rec);
+  return $sformatf("pair %0d message %0d/%0d epoch %0d %s %s decide %0d risk %0d order %0d",
+                   rec.pair, rec.seq, rec.msg_idx, rec.epoch, rec.outcome.name(), rec.reason.name(),
+                   stage_cycle(rec, rec.d_decide), stage_cycle(rec, rec.d_risk),
+                   stage_cycle(rec, rec.d_order));
+endfunction
+
+// Builder queue at the arrival of each decision of a packet: the decisions
+// that arrived before it and leave the queue after its arrival cycle
+// (staying), and those that leave in that cycle (leaving)
+function automatic void cover_build_edge(seq_t seq);
+  log_rec_t recs[$];
+  foreach (u_log.kept[i])
+    if (u_log.kept[i].seq == seq && u_log.kept[i].d_verdict != '1) recs.push_back(u_log.kept[i]);
+  foreach (recs[i]) begin
+    cycle_t arrival = stage_cycle(recs[i], recs[i].d_risk);
+    int unsigned staying = 0;
+    int unsigned leaving = 0;
+    bit rejected = recs[i].reason == REJ_BUILD_QUEUE;
+    foreach (recs[j]) begin
+      cycle_t left = stage_cycle(recs[j], recs[j].d_order);
+      if (j == i || left == 0 || stage_cycle(recs[j], recs[j].d_risk) >= arrival) continue;
+      if (left > arrival) staying++;
+      else if (left == arrival) leaving++;
+    end
+    $display("EDGE builder %s: %0d staying, %0d leaving", edge_text(recs[i]), staying, leaving);
+    cover_hit("build_six_staying", staying == BUILD_QUEUE_LIMIT && leaving == 0);
+    cover_hit("build_five_staying_one_leaving", staying + 1 == BUILD_QUEUE_LIMIT && leaving == 1);
+
+    // an entry that leaves in the arrival cycle does not count
+    if (rejected != (staying >= BUILD_QUEUE_LIMIT))
+      fail($sformatf("builder queue: %s with %0d entries staying and %0d leaving in its arrival cycle, the rule %s it",
+                     edge_text(recs[i]), staying, leaving, rejected ? "takes" : "rejects"));
+  end
+endfunction
+
+// Twelve decisions of one frame reach the builder two cycles apart while the
+// test holds the order port, so the eighth finds the second to seventh in
+// the queue. In round 0 nothing leaves and it is rejected with
+// REJ_BUILD_QUEUE. In the later rounds the port takes two beats, the first
+// group's held leg b and then the second group's leg a, so that the second
+// group leaves the queue near that arrival, a cycle later each round.
+
+task automatic test_build_queue_edge();
+  bring_up("build_queue_edge");
+  start_traffic();
+  for (int round_index = 0; round_index < BUILD_EDGE_ROUNDS; round_index++) begin
+    tb_frame frame = frame_of(0, stim.get($sformatf("edge_seq_%0d", round_index)));
+    cycle_t leave;
+    if (frame == null || frame.mark_offset.size() < 2) begin
+      fail($sformatf("build_queue_edge: round %0d has no frame of three triggers", round_index));
+      break;
+    end
+    wait_scheduled(frame);
+    wait_until(frame.start_cycle - EDGE_HOLD_LEAD);
+    u_session.ready_high_at.delete();
+    leave = frame.word_cycle[frame.mark_offset[1] / 4] + EDGE_LEAVE_AT + round_index - 3;
+    if (round_index != 0) begin
+      u_session.ready_high_at[leave - 1] = 1;
+      u_session.ready_high_at[leave] = 1;
+    end
+    u_session.ready_mode = 3;
+    wait_until(frame.end_cycle + EDGE_HOLD_AFTER);
+    u_session.ready_mode = 0;
+  end
+  finish_case();
+  for (int round_index = 0; round_index < BUILD_EDGE_ROUNDS; round_index++)
+    cover_build_edge(stim.get($sformatf("edge_seq_%0d", round_index)));
+  expect_cover("build_six_staying");
+  expect_cover("build_five_staying_one_leaving");
+endtask
+
+// Risk's input queue at the arrival of each decision: the decisions that
+// arrived before it and start after its arrival cycle, and whether the
+// commit token ahead of it is still waiting. The token follows the last
+// decision of the older epoch, and starts after it.
+function automatic void cover_risk_edge(seq_t seq);
+  log_rec_t recs[$];
+  foreach (u_log.kept[i]) if (u_log.kept[i].seq == seq) recs.push_back(u_log.kept[i]);
+  foreach (recs[i]) begin
+    cycle_t arrival = stage_cycle(recs[i], recs[i].d_decide);
+    int unsigned staying = 0;
+    cycle_t token_after = 0;
+    bit token_waits;
+    bit rejected = recs[i].reason == REJ_RISK_QUEUE;
+    foreach (recs[j]) begin
+      cycle_t start;
+      if (j == i || recs[j].reason == REJ_RISK_QUEUE) continue;
+      start = stage_cycle(recs[j], recs[j].d_risk) - RISK_RESULT_LAT;
+      if (stage_cycle(recs[j], recs[j].d_decide) < arrival && start > arrival) staying++;
+      if (recs[j].epoch < recs[i].epoch && start > token_after) token_after = start;
+    end
+    token_waits = token_after >= arrival;
+    $display("EDGE risk %s: %0d staying, token waiting %0d", edge_text(recs[i]), staying, token_waits);
+    cover_hit("risk_five_staying_token_waiting", token_waits && staying + 1 == RISK_QUEUE_LIMIT);
+    cover_hit("risk_six_staying", staying == RISK_QUEUE_LIMIT);
+
+    // The token counts like a decision. A token that follows a decision
+    // which started before this arrival may still wait behind a basket's
+    // second cycle, so such arrivals are not judged.
+    if (staying + token_waits >= RISK_QUEUE_LIMIT && !rejected)
+      fail($sformatf("risk queue: %s with %0d decisions staying and the commit token %s, the rule rejects it",
+                     edge_text(recs[i]), staying, token_waits ? "waiting" : "gone"));
+    if (staying + 2 <= RISK_QUEUE_LIMIT && rejected)
+      fail($sformatf("risk queue: %s with %0d decisions staying, the rule takes it", edge_text(recs[i]),
+                     staying));
+  end
+endfunction
+
+// basket_backlog's traffic, where risk's queue reaches its limit near the
+// end of each frame's triggers, with a commit written there so that its
+// token waits in the queue among the decisions. The commit's place moves
+// by a message every frame.
+
+task automatic test_risk_queue_tokens();
+  bring_up("risk_queue_tokens");
+  start_traffic();
+  for (int f = 0; f < RISK_TOKEN_FRAMES; f++) begin
+    tb_frame frame = frame_of(0, stim.get($sformatf("token_seq_%0d", f)));
+    int unsigned mark = TOKEN_FIRST_MARK + f % 4;
+    if (frame == null || frame.mark_offset.size() <= mark) begin
+      fail($sformatf("risk_queue_tokens: frame %0d has too few triggers", f));
+      break;
+    end
+    wait_scheduled(frame);
+    wait_until(frame.word_cycle[frame.mark_offset[mark] / 4] - 3);
+    commit(0);
+    finish_commit();
+  end
+  finish_basket_case();
+  for (int f = 0; f < RISK_TOKEN_FRAMES; f++) cover_risk_edge(stim.get($sformatf("token_seq_%0d", f)));
+  expect_cover("risk_five_staying_token_waiting");
+  expect_cover("risk_six_staying");
 endtask

@@ -1290,6 +1290,59 @@ def case_basket_backlog():
         c.warm(ids, 16, per_frame=24)
     return c
 
+BUILD_EDGE_ROUNDS = 6
+
+
+def case_build_queue_edge():
+    """Three instruments are leg a of four pairs each, and a frame moves the
+    three in consecutive messages, so twelve decisions reach the builder two
+    cycles apart while the test holds the order port."""
+    c = Case("build_queue_edge", 154)
+    ids = make_ids(c, 11)
+    set_mids(c, ids)
+    for trigger in range(3):
+        for lane in range(4):
+            entry = 4 * trigger + lane
+            c.add_pair(entry, trigger, 3 + entry % 8)
+    c.open_all(ids)
+    c.warm(ids, 12, per_frame=22)
+    for round_index in range(BUILD_EDGE_ROUNDS):
+        move = 60 if round_index % 2 == 0 else -60
+        c.settings["edge_seq_%d" % round_index] = c.emit(
+            [c.quotes.bbo(ids[i], move) for i in range(3)] + filler(c, 4)).seq
+        c.t += 1500
+        c.emit([c.quotes.bbo(ids[i], -move) for i in range(3)] + filler(c, 2))
+        c.t += 1500
+        c.warm(ids, 10, per_frame=22)
+    return c
+
+
+RISK_TOKEN_ROUNDS = 4
+
+
+def case_risk_queue_tokens():
+    """basket_backlog without the filler behind the triggers, so that the
+    test can write a commit while risk's input queue is at its limit."""
+    c = Case("risk_queue_tokens", 155)
+    ids = make_ids(c, 24)
+    set_mids(c, ids, step=20)
+    for trigger in range(8):
+        for lane in range(4):
+            entry = 4 * trigger + lane
+            c.add_basket(entry, trigger, 8 + entry % 16, 8 + (entry + 5) % 16, beta_c=2048)
+    c.open_all(ids)
+    c.warm(ids, 12, per_frame=24)
+    for round_index in range(RISK_TOKEN_ROUNDS):
+        move = 60 if round_index % 2 == 0 else -60
+        for half, sign in enumerate((1, -1)):
+            c.settings["token_seq_%d" % (2 * round_index + half)] = c.emit(
+                filler(c, 2) + [c.quotes.bbo(ids[i], sign * move) for i in range(8)]
+                + filler(c, 4)).seq
+            c.t += 1500
+        c.warm(ids, 16, per_frame=24)
+    return c
+
+
 # Entries open on instrument 0 in each latency sample, by fan-out lane:
 # lanes 0 and 2 are pairs and lanes 1 and 3 baskets. The last three sets
 # make more than eight beats.
@@ -1406,6 +1459,8 @@ CASES = {
     "basket_kill": case_basket_kill,
     "basket_reports_early": case_basket_reports_early,
     "basket_backlog": case_basket_backlog,
+    "build_queue_edge": case_build_queue_edge,
+    "risk_queue_tokens": case_risk_queue_tokens,
 }
 
 
