@@ -45,7 +45,10 @@ Testbench
        burst's last beat, groups in random order and one report a cycle. It
        fills or refuses entries at random and fills exits, leaves an empty
        leg unreported, and 400 cycles later sends two reports whose order IDs
-       are not outstanding.
+       are not outstanding. These choices come from the simulator's random
+       stream, or from a generator of its own (xorshift) when the test gives
+       it a seed, so that every simulator makes the same ones. A test can
+       also raise ``i_ord_ready`` in chosen cycles only.
    * - APB master (``ut_apb_bfm``)
      - one transfer at a time, with random ``pprot`` and, on reads, random
        ``pwdata`` and ``pstrb``
@@ -846,7 +849,8 @@ all its legs carry that epoch's sizes (``check_group_sizes``).
        session engine's early mode picks, for a basket entry, a full fill
        in either order, leg c refused after or before the other legs, leg c
        filled short, leg b refused or every leg refused, and it leaves an
-       empty leg of an exit unreported.
+       empty leg of an exit unreported. The test seeds the engine's own
+       generator, so the simulator and Verilator make the same choices.
      - a report on a basket group in the cycle after the take, leg c
        refused, an exit with leg c empty, entries flat and in position at
        the end
@@ -860,6 +864,36 @@ all its legs carry that epoch's sizes (``check_group_sizes``).
        groups ahead of them take more than their messages' eight cycles.
      - a burst of eight or more basket groups, messages of more than eight
        beats
+   * - ``build_queue_edge``
+     - three instruments, each leg a of four pairs, move in consecutive
+       messages of one frame, so twelve decisions reach the builder two
+       cycles apart. The test holds ``i_ord_ready`` low from before the
+       frame, so the first group takes the port register and the next six
+       fill the queue. In round 0 the port stays low and the eighth
+       decision finds six entries. In rounds 1 to 5 the port takes two
+       beats in consecutive cycles, the first group's held leg b and then
+       the second group's leg a, a cycle later each round, so that the
+       second group leaves the queue in the arrival cycle of a later
+       decision in some rounds. Besides the model, the test judges every
+       decision by the builder's rule from the risk and order stages of
+       the log records: rejected exactly when six or more entries stay at
+       the end of its arrival cycle.
+     - a decision finding six entries with none leaving, and five staying
+       with one leaving in its arrival cycle
+   * - ``risk_queue_tokens``
+     - ``basket_backlog``'s traffic in eight frames, with a commit written
+       at the decisive byte of the fourth to seventh trigger message, one
+       more message each frame, so that its token waits in risk's queue
+       while the queue is at its limit. Besides the model, the test judges
+       every decision by risk's rule from the decide and risk stages of the
+       log records and the epochs: a decision that finds five decisions and
+       the token staying must be rejected, and one that finds four or fewer
+       decisions must be taken. A frame-end token cannot be judged this
+       way, because no decision of its own frame follows it and the next
+       frame's first decision comes about 40 cycles later, when risk has
+       emptied its queue of eight.
+     - a decision finding five decisions and the token staying, and one
+       finding six decisions
 
 At the end of every basket test the active basket window of each basket is
 read back. ``LEG_C`` and ``BETA_C`` must hold what the test wrote and
@@ -1026,15 +1060,19 @@ minutes, with each coroutine compile at 3.5 to 4.2 GB and the whole target
 at 4.2 GB at most. The ten tests added since then (``behind_bad_*``,
 ``release_wait_trades_*`` and the three probe tests) were placed two to a
 group, so that each group now has ten. The fourteen basket tests form
-groups F and G of seven each, and the chain of coroutine compiles starts
-with F and G, then A, because F and A hold the longest runs
-(``commit_random_baskets`` and ``commit_random``). In the coverage runs
-``basket_reports_early`` ends with one error: its cover point
-``exit_with_empty_leg_c`` is not reached under Verilator, whose random
-stream picks other report outcomes in the session model's early mode than
-the simulator's does. The test passes in ``make test-top``, and the
-coverage target fails only on a run that does not finish, so this does not
-fail it. It is listed in the README's known issues. The README's Run time
+groups F and G of seven each, and the two queue-boundary tests went into
+G. The chain of coroutine compiles starts with F and G, then A, because F
+and A hold the longest runs (``commit_random_baskets`` and
+``commit_random``).
+
+``basket_reports_early`` used to miss its cover point
+``exit_with_empty_leg_c`` under Verilator, whose random stream made the
+session model's early mode pick other report outcomes than the
+simulator's. It now seeds the session model's own generator, and ``make
+tb-cov-run-basket_reports_early`` on the group G build made the same 40
+choices as ``make tb-run-basket_reports_early`` and passed with the cover
+point hit three times. ``reports_early`` still draws from the simulator's
+random stream, which the README's known issues note. The README's Run time
 section has the figures of the final run. On a machine
 with two cores the coverage target will take several times longer.
 The cover points above are checked by the tests
@@ -1053,7 +1091,37 @@ suspect, which is the unit that the specification's division of work
 points to, or the reference model where the design's result agrees with the
 specification and the model's does not.
 
-No test is listed. ``basket_backlog`` was listed until risk's input queue
+Two tests are listed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 28 28 28
+
+   * - test
+     - stimulus
+     - expected and seen
+     - suspect
+   * - ``build_queue_edge``
+     - rounds 3 and 5: with the port held, a decision arrives at the
+       builder in the cycle in which the second group leaves the queue,
+       with five other entries staying (packet 29 pair 7, packet 43 pair 8)
+     - *Decision, risk and order builder* (Order builder, Bursts) takes it,
+       because an entry that leaves in the arrival cycle does not count.
+       The design rejects it with ``REJ_BUILD_QUEUE``, and so does the
+       model.
+     - the builder and the model, which both still count the leaving
+       entry
+   * - ``risk_queue_tokens``
+     - a commit token waits in risk's queue at its limit, and a decision
+       arrives with five decisions staying (first in packet 14, pairs 17
+       and 18)
+     - the design rejects it with ``REJ_RISK_QUEUE``, as *Decision, risk
+       and order builder* (Checks) gives, and passes the test's own check
+       of the rule. The model counts no tokens and takes it, so every later
+       burst, record, counter and open quantity differs.
+     - the reference model
+
+``basket_backlog`` was listed until risk's input queue
 was brought to the rule of the risk section (*Decision, risk and order
 builder*, Checks), under which an entry frees in the cycle its decision
 starts. The design had still counted that entry, so in packet 14 it

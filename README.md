@@ -331,11 +331,11 @@ budget of the path between two units.
 17. A basket's three final reports that arrive back to back are processed
     nine cycles apart, so the basket takes signals again 27 cycles after
     the first, where a pair takes 18.
-18. In the coverage runs of `make cov-top`, `basket_reports_early` ends
-    with one error: its cover point `exit_with_empty_leg_c` is not reached
-    under Verilator, whose random stream makes the session model's early
-    mode pick other report outcomes. The test passes in `make test-top`,
-    and the coverage target fails only on a run that does not finish.
+18. `reports_early` draws the session model's early-mode report outcomes
+    from the simulator's random stream, so its coverage run under
+    Verilator picks other outcomes than `make test-top` does.
+    `basket_reports_early` draws them from a seeded generator of the
+    testbench and picks the same outcomes under both.
 19. Fault row 75 (a decision that sets its pair's armed flag) is waived,
     not proved: its equivalence proof passed the armed-flag partitions at
     8 pairs only, and the full-size proof did not finish (doc/mutants.rst).
