@@ -1098,35 +1098,19 @@ suspect, which is the unit that the specification's division of work
 points to, or the reference model where the design's result agrees with the
 specification and the model's does not.
 
-Two tests are listed.
+No test is listed.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 16 28 28 28
-
-   * - test
-     - stimulus
-     - expected and seen
-     - suspect
-   * - ``build_queue_edge``
-     - rounds 3 and 5: with the port held, a decision arrives at the
-       builder in the cycle in which the second group leaves the queue,
-       with five other entries staying (packet 29 pair 7, packet 43 pair 8)
-     - *Decision, risk and order builder* (Order builder, Bursts) takes it,
-       because an entry that leaves in the arrival cycle does not count.
-       The design rejects it with ``REJ_BUILD_QUEUE``, and so does the
-       model.
-     - the builder and the model, which both still count the leaving
-       entry
-   * - ``risk_queue_tokens``
-     - a commit token waits in risk's queue at its limit, and a decision
-       arrives with five decisions staying (first in packet 14, pairs 17
-       and 18)
-     - the design rejects it with ``REJ_RISK_QUEUE``, as *Decision, risk
-       and order builder* (Checks) gives, and passes the test's own check
-       of the rule. The model counts no tokens and takes it, so every later
-       burst, record, counter and open quantity differs.
-     - the reference model
+``build_queue_edge`` and ``risk_queue_tokens`` were listed when they were
+written. In ``build_queue_edge`` (rounds 3 and 5, packet 29 pair 7 and
+packet 43 pair 8) a decision arrived at the builder in the cycle in which
+a group left the queue, with five other entries staying, and both the
+design and the model rejected it with ``REJ_BUILD_QUEUE``, where *Decision,
+risk and order builder* (Order builder, Bursts) now takes it. The builder
+and the model were both brought to that rule, and the test passes. In
+``risk_queue_tokens`` a commit token waited in risk's queue at its limit
+(first in packet 14, pairs 17 and 18). The design rejected the decision
+as the Checks section gives, while the model counted no tokens and took
+it. The model now counts tokens, and the test passes.
 
 ``basket_backlog`` was listed until risk's input queue
 was brought to the rule of the risk section (*Decision, risk and order
