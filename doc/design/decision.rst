@@ -749,6 +749,14 @@ clears the flag. The flags are 1,024 registers each, so a frame can reserve
 on every slot. ``ut_risk_totals`` keeps the open frame's reserved total as
 well and takes it off the open total in the same cycle.
 
+For a bad frame end on ``o_dec`` in cycle ``e`` (started in ``e - 2``), the
+take-back counts in every position and gross check whose S1 is in cycle
+``e`` or later, while the update engine and software reads see the voided
+flags from ``e + 1`` on. So an engine write in cycle ``e`` is judged by the
+accounting check against open quantities that still hold the frame's
+reservations, and one from ``e + 1`` on against open quantities without
+them. The take-back itself never sets the kill switch.
+
 The frame end leaves risk two cycles after it starts. A token starts no
 earlier than the cycle after a pair's start and the second cycle after a
 basket's, so the frame end leaves no earlier than the cycle of the last
@@ -800,10 +808,19 @@ final report the report pipe processed in cycle ``s``, and from ``v + 2``
 for a pending timeout judged at the visit in cycle ``v``. The accounting
 check judges a position update in the cycle ``w`` in which the engine
 writes its slot, and registers its result, so a shortfall sets ``o_kill``
-from cycle ``w + 2``. For example, an update taken on ``i_pos`` in cycle
-``u`` by an idle engine, with no decision starting in ``u + 1`` and the
-write port free in ``u + 2``, is written in ``u + 2`` and sets ``o_kill``
-from ``u + 4``.
+from cycle ``w + 2``. The engine starts a position update taken on
+``i_pos`` in cycle ``u`` in the first cycle from ``u + 1`` on in which it
+holds no other operation, has no update ahead of it in its queue, has no
+software read or reload waiting and sees no decision start, reads the slot
+in that cycle, and writes it in the first cycle after the start in which no
+reservation is written. So an update taken by an idle engine is written in
+``u + 2`` and sets ``o_kill`` from ``u + 4`` unless a decision starts in
+``u + 1`` or a reservation is written in ``u + 2``. For example, with an
+idle engine taking an update in cycle 100 and a pair on two slots starting
+in cycle 101 and passing, the engine starts in 102, the pair's reservations
+are written in 103 and 104, and the update is written in 105 (a shortfall
+sets ``o_kill`` from 107) unless the next decision's result keeps the port
+busy.
 
 Timing and initialisation
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -827,6 +844,10 @@ arrival order, one in each cycle with no checked result (no pass and no
 checked reject), the first of them in the first such cycle after its
 decision arrived. Risk so answers at most one decision a cycle.
 
+At the top the FSM's ``o_dec`` is risk's ``i_dec``, so a ``DK_COMMIT``
+reaches risk's input queue in the cycle after its ``PK_COMMIT`` reaches the
+FSM, exactly as a ``DK_FRAME_END`` in its place would, and a commit token
+takes the same cycles as a frame end from the message stream to risk.
 ``o_risk_commit`` is a register, high for one cycle in the token's S1 cycle,
 the cycle after a ``DK_COMMIT`` starts and the cycle before it leaves on
 ``o_dec``. It only puts the commit in force: the configuration unit sets its
