@@ -751,11 +751,13 @@ well and takes it off the open total in the same cycle.
 
 For a bad frame end on ``o_dec`` in cycle ``e`` (started in ``e - 2``), the
 take-back counts in every position and gross check whose S1 is in cycle
-``e`` or later, while the update engine and software reads see the voided
-flags from ``e + 1`` on. So an engine write in cycle ``e`` is judged by the
-accounting check against open quantities that still hold the frame's
-reservations, and one from ``e + 1`` on against open quantities without
-them. The take-back itself never sets the kill switch.
+``e`` or later, while the update engine sees the voided flags from ``e + 1``
+on. So an engine write in cycle ``e`` is judged by the accounting check
+against open quantities that still hold the frame's reservations, and one
+from ``e + 1`` on against open quantities without them, and a software read
+answered on ``o_pos_rd_done`` in ``e + 1`` or earlier still shows them while
+one answered from ``e + 2`` on does not. The take-back itself never sets the
+kill switch.
 
 The frame end leaves risk two cycles after it starts. A token starts no
 earlier than the cycle after a pair's start and the second cycle after a
@@ -1275,7 +1277,13 @@ in mid-traffic and use the ports in the first cycle after it.
        copy refused, binding on each leg and with two legs on one slot;
        random baskets and pairs on sixteen slots against the model; basket
        exits with shared slots among fills, releases and frame ends; a burst
-       of baskets into the full queue. Every reservation write is counted
+       of baskets into the full queue. The engine's write cycle and the
+       accounting kill two cycles later for an idle engine, behind a pair
+       starting in ``u`` or ``u + 1``, a pair on one slot and a rejected
+       pair; a replay whose S1 falls in a bad frame end's cycle ``e``,
+       binding on gross and on position; a release written in ``e`` (no
+       kill) and in ``e + 1`` (kill from ``e + 3``); software reads answered
+       in ``e + 1`` and ``e + 2``. Every reservation write is counted
        against one per slot of each passed decision in the model, and the
        three position copies are compared slot by slot
    * - ``make unit-builder``
@@ -1323,7 +1331,9 @@ in mid-traffic and use the ports in the first cycle after it.
        and two pairs and a basket deciding on every message at the BBO
        message period (on lanes that change from message to message, with
        every group's beats counted), a round trip over eight pairs and eight
-       baskets, and the early refusals over a burst of four of each
+       baskets, and the early refusals over a burst of four of each; a
+       frame end and a commit token at risk's input in the cycle after the
+       FSM, on risk's output two cycles later, and the commit pulse between
 
 Results
 ~~~~~~~

@@ -426,6 +426,17 @@ module tb_decision;
     sig_valid = 0;
   endtask
 
+  // Tokens at risk's input, on risk's output and the commit pulse, by cycle
+  int token_in_cycle = -1;
+  int token_out_cycle = -1;
+  int commit_pulse_cycle = -1;
+
+  always @(posedge clk) begin
+    if (rst_n && fsm_dec_valid && fsm_dec.kind != DK_DEC) token_in_cycle <= cycle;
+    if (rst_n && risk_dec_valid && risk_dec.kind != DK_DEC) token_out_cycle <= cycle;
+    if (rst_n && risk_commit) commit_pulse_cycle <= cycle;
+  end
+
   function automatic int median(int q[$]);
     int s[$];
     s = q;
@@ -797,6 +808,37 @@ module tb_decision;
     check(!kill, "no accounting error after the early basket refusals");
     check_paths();
     foreach (basket_of[p]) basket_of[p] = 0;
+
+    // A commit token reaches risk's input queue in the cycle after it
+    // reaches the FSM, as a frame end does, and both leave risk two cycles
+    // after their start at an idle unit
+    restart();
+    for (int kind = 0; kind < 2; kind++) begin
+      int at;
+      @(negedge clk);
+      sig_valid = 1;
+      sig = '0;
+      sig.trace.frame_id = frame;
+      if (kind == 0) begin
+        sig.kind = PK_FRAME_END;
+        sig.fend.good = 1;
+        sig.fend.verdict = VRD_GOOD;
+        frame++;
+      end else begin
+        sig.kind = PK_COMMIT;
+        sig.epoch = 5;
+      end
+      at = cycle;
+      @(negedge clk);
+      sig_valid = 0;
+      repeat (8) @(negedge clk);
+      check(token_in_cycle == at + 1, $sformatf(
+            "%s at risk's input in the cycle after the FSM (%0d, token at the FSM in %0d)",
+            kind == 0 ? "frame end" : "commit", token_in_cycle, at));
+      check(token_out_cycle == at + 3, $sformatf(
+            "%s on risk's output two cycles after its start", kind == 0 ? "frame end" : "commit"));
+      if (kind == 1) check(commit_pulse_cycle == at + 2, "commit pulse in the token's S1 cycle");
+    end
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed > 0) $fatal(1, "decision chain test failed");

@@ -764,6 +764,70 @@ module tb_risk;
     end
   end
 
+  // Cycle of the engine's latest write
+  int engine_write_cycle = -1;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.eng_write) engine_write_cycle <= cycle;
+  end
+
+  // A decision or a release driven a number of cycles after the next cycle.
+  // The releases here find no open quantity once the model has settled, so
+  // they leave the model's records as they are.
+  task automatic drive_dec(int delay, dec_t d);
+    repeat (delay + 1) @(negedge clk);
+    dec_valid = 1;
+    dec = stamp(d);
+    @(negedge clk);
+    dec_valid = 0;
+  endtask
+
+  task automatic drive_release(int delay, int slot, side_e side, int release_qty);
+    repeat (delay + 1) @(negedge clk);
+    check(pos_ready, "position update taken in its cycle");
+    pos_valid = 1;
+    pos.slot = slot;
+    pos.side = side;
+    pos.fill_qty = 0;
+    pos.release_qty = release_qty;
+    @(negedge clk);
+    pos_valid = 0;
+  endtask
+
+  // A software read raised a number of cycles after the next cycle, with
+  // the cycle of its done pulse
+  task automatic read_at(int delay, int slot, output pos_view_t v, output int done_cycle);
+    repeat (delay + 1) @(negedge clk);
+    pos_rd_valid = 1;
+    pos_rd_slot  = slot;
+    @(posedge clk);
+    while (!pos_rd_done) @(posedge clk);
+    done_cycle = cycle;
+    v = pos_rd_data;
+    @(negedge clk);
+    pos_rd_valid = 0;
+  endtask
+
+  // An update taken in cycle u that finds no open quantity, with a decision
+  // arriving dec_delay cycles after u (none when negative); the engine must
+  // write it in u + write_delay and the kill switch must follow two cycles later
+  task automatic engine_write_at(int slot, int dec_delay, dec_t d, int write_delay, string what);
+    int taken;
+    quiet(8);
+    taken = cycle + 1;
+    acct_kill_from = taken + write_delay + 2;
+    fork
+      drive_release(0, slot, SIDE_SELL, 5);
+      if (dec_delay >= 0) drive_dec(dec_delay, d);
+    join
+    quiet(8);
+    check(engine_write_cycle == taken + write_delay, $sformatf(
+          "%s: update taken in %0d written in %0d, expected %0d", what, taken,
+          engine_write_cycle, taken + write_delay));
+    check(kill, $sformatf("%s: shortfall sets the kill switch", what));
+    pulse_kill_clr();
+  endtask
+
   // ---------------------------------------------------------------------------
   // Tests
   // ---------------------------------------------------------------------------
@@ -2226,6 +2290,148 @@ module tb_risk;
       check(expect_result.size() == 0 && expect_queue_rej.size() == 0,
             "every item of the queue boundary answered");
       ds.delete();
+    end
+
+    // Engine write cycles and the take-back's cycle, each expected from the
+    // rules of Kill switch and Frames that end bad
+    do_reset();
+    pulse_kill_clr();
+    next_slot = 0;
+    gcfg = '0;
+    gcfg.band = 100;
+    gcfg.max_qty = 5000;
+    gcfg.gross_limit = 32'hffff_ffff;
+    for (int b = 0; b < 2; b++) foreach (bucket_bank[b][i]) bucket_bank[b][i] = '0;
+    begin
+      int empty_slot;
+      int slot[8];
+      dec_t d;
+      fresh(empty_slot);
+      foreach (slot[i]) fresh(slot[i]);
+
+      // Idle engine: read in u + 1, written in u + 2
+      engine_write_at(empty_slot, -1, d, 2, "idle engine");
+
+      // A pair starting in u + 1 holds the read to u + 2, and its
+      // reservations hold the write past u + 3 and u + 4
+      d = make_dec(10, ACT_ENTER_LONG, slot[0], SIDE_BUY, 1, slot[1], SIDE_SELL, 1);
+      engine_write_at(empty_slot, 1, d, 5, "pair passing from u + 1");
+
+      // A pair starting in u leaves the read in u + 1, then writes in u + 2
+      // and u + 3
+      d = make_dec(11, ACT_ENTER_LONG, slot[2], SIDE_BUY, 1, slot[3], SIDE_SELL, 1);
+      engine_write_at(empty_slot, 0, d, 4, "pair passing from u");
+
+      // Both legs on one slot write once, in u + 3
+      d = make_dec(12, ACT_ENTER_LONG, slot[4], SIDE_BUY, 1, slot[4], SIDE_SELL, 1);
+      engine_write_at(empty_slot, 1, d, 4, "pair on one slot passing from u + 1");
+
+      // A rejected decision writes nothing
+      d = make_dec(13, ACT_ENTER_LONG, slot[5], SIDE_BUY, gcfg.max_qty + 1, slot[6], SIDE_SELL, 1);
+      engine_write_at(empty_slot, 1, d, 3, "rejected pair from u + 1");
+      check(outcome_of[d.order_id] == REJ_SIZE, "oversized pair rejected");
+    end
+
+    // Bad frame end on o_dec in e: a replay whose S1 is in e is checked
+    // without the frame's reservations, on the gross total and on position
+    for (int binding = 0; binding < 2; binding++) begin
+      int slot[2];
+      int arrival;
+      dec_t first;
+      dec_t replay;
+      for (int l = 0; l < 2; l++) fresh(slot[l]);
+      if (binding == 0) gcfg.gross_limit = 32'(open_sum() + 20);
+      else set_limit(slot[0], 10);
+      first = make_dec(20 + binding, ACT_ENTER_LONG, slot[0], SIDE_BUY, 10, slot[1], SIDE_SELL, 10);
+      replay = first;
+      replay.order_id = first.order_id + 1;
+      send(first);
+      quiet(6);
+      ds.push_back(bad_end());
+      ds.push_back(replay);
+      arrival = cycle + 1;
+      send_stream(ds);
+      ds.delete();
+      quiet(8);
+      check(last_token_cycle == arrival + 2, "bad frame end on o_dec two cycles after its start");
+      check(outcome_of.exists(replay.order_id) && outcome_of[replay.order_id] == REJ_NONE &&
+                out_cycle_of[replay.order_id] == arrival + 3, $sformatf(
+            "replay with S1 in the end's cycle passes on %s", binding == 0 ? "gross" : "position"));
+      send(good_end());
+      gcfg.gross_limit = 32'hffff_ffff;
+      quiet(4);
+    end
+
+    // The engine sees the voided flags from e + 1: an update written in e + 1
+    // finds the frame's reservation gone and sets the kill switch in e + 3
+    begin
+      int slot[2];
+      int arrival;
+      dec_t first;
+      for (int l = 0; l < 2; l++) fresh(slot[l]);
+      first = make_dec(30, ACT_ENTER_LONG, slot[0], SIDE_BUY, 10, slot[1], SIDE_SELL, 10);
+      send(first);
+      quiet(6);
+      arrival = cycle + 1;
+      acct_kill_from = arrival + 2 + 1 + 2;
+      fork
+        drive_dec(0, bad_end());
+        drive_release(1, slot[0], SIDE_BUY, 10);
+      join
+      quiet(8);
+      check(engine_write_cycle == arrival + 3, "release written in the cycle after the bad end");
+      check(kill, "release after the take-back sets the kill switch");
+      pulse_kill_clr();
+      check_slot(slot[0], "slot after a release beyond the take-back");
+    end
+
+    // A software read answered in e + 1 still shows the frame's
+    // reservation, one answered in e + 2 no longer does
+    for (int late = 0; late < 2; late++) begin
+      int slot[2];
+      int arrival;
+      int done_cycle;
+      dec_t first;
+      for (int l = 0; l < 2; l++) fresh(slot[l]);
+      first = make_dec(32 + late, ACT_ENTER_LONG, slot[0], SIDE_BUY, 10, slot[1], SIDE_SELL, 10);
+      send(first);
+      quiet(6);
+      arrival = cycle + 1;
+      fork
+        drive_dec(0, bad_end());
+        read_at(1 + late, slot[0], v, done_cycle);
+      join
+      check(done_cycle == arrival + 3 + late, $sformatf(
+            "read answered in %0d, expected %0d", done_cycle, arrival + 3 + late));
+      check(v.open_buy == (late ? 0 : 10), $sformatf(
+            "read answered in e + %0d shows open %0d", 1 + late, v.open_buy));
+      quiet(4);
+    end
+
+    // An update written in e itself is judged with the frame's reservation
+    // still open, so the same release passes the check. The FSM never sends
+    // such a release, and the record is left short of the frame's quantity,
+    // so the unit is reset after it.
+    begin
+      int slot[2];
+      int arrival;
+      dec_t first;
+      for (int l = 0; l < 2; l++) fresh(slot[l]);
+      first = make_dec(31, ACT_ENTER_LONG, slot[0], SIDE_BUY, 10, slot[1], SIDE_SELL, 10);
+      send(first);
+      quiet(6);
+      arrival = cycle + 1;
+      fork
+        drive_dec(0, bad_end());
+        drive_release(0, slot[0], SIDE_BUY, 10);
+      join
+      quiet(8);
+      check(engine_write_cycle == arrival + 2, "release written in the bad end's cycle");
+      check(!kill, "release written with the bad end is judged before the take-back");
+      quiet(4);
+      do_reset();
+      pulse_kill_clr();
+      next_slot = 0;
     end
 
     // Reset in mid-traffic, then a decision in the first cycle after it
