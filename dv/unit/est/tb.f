@@ -5,4 +5,5 @@
 ../../../rtl/est/ut_booth_mult.sv
 ../../../rtl/est/ut_hyst_cmp.sv
 ../../../rtl/est/ut_spread_est.sv
+tb_booth_mult.sv
 tb_est.sv

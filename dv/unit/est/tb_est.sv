@@ -130,6 +130,33 @@ module tb_est;
   initial clk = 1'b0;
   always #1 clk = !clk;
 
+  // Hedge multiplier on its own: small shapes in full, the hedge shape and
+  // one with a 9-bit wider mid at random
+  localparam int unsigned BOOTH_SHAPES = 11;
+  localparam int unsigned BOOTH_A_W[BOOTH_SHAPES] = '{1, 2, 3, 4, 5, 6, 7, 8, 13, 16, 16};
+  localparam int unsigned BOOTH_B_W[BOOTH_SHAPES] = '{3, 2, 4, 5, 3, 6, 5, 6, 9, 33, 42};
+  localparam int unsigned BOOTH_RANDOM = 20_000;
+  localparam int unsigned BOOTH_FULL_SHAPES = 8;
+
+  logic [BOOTH_SHAPES-1:0] booth_done;
+  int unsigned booth_checks[BOOTH_SHAPES];
+  int unsigned booth_errors[BOOTH_SHAPES];
+  int unsigned booth_total;
+
+  for (genvar i = 0; i < BOOTH_SHAPES; i++) begin : g_booth
+    tb_booth_mult #(
+        .A_W(BOOTH_A_W[i]),
+        .B_W(BOOTH_B_W[i]),
+        .EXHAUSTIVE(i < BOOTH_FULL_SHAPES),
+        .RANDOM_COUNT(BOOTH_RANDOM)
+    ) u_booth (
+        .i_clk   (clk),
+        .o_done  (booth_done[i]),
+        .o_checks(booth_checks[i]),
+        .o_errors(booth_errors[i])
+    );
+  end
+
   // Configuration tables as the configuration unit presents them
   cfg_table_t shadow;
   cfg_table_t active;
@@ -2022,6 +2049,14 @@ module tb_est;
     $display("basket samples %0d, saturated %0d, spread range seen [%0d, %0d]",
              basket_sample_count, basket_saturated_count, s_min, s_max);
     $fclose(traj_fd);
+    check(booth_done == '1, "hedge multiplier checks unfinished");
+    booth_total = 0;
+    for (int unsigned i = 0; i < BOOTH_SHAPES; i++) begin
+      booth_total += booth_checks[i];
+      errors += booth_errors[i];
+    end
+    checks += booth_total;
+    $display("hedge multiplier products checked %0d", booth_total);
     check(events_checked > 0, "no stage event checked");
     $display("stage events checked %0d, table reads %0d, table commits %0d, skid waits %0d",
              events_checked, reads_checked, commits_checked, skid_waits);
