@@ -284,8 +284,10 @@ basket RTL, with this config and SDC unchanged: ``make -j3 pnr
 LAYOUT_JOBS=2 LAYOUT_UNITS="ut_book ut_pair_fsm ut_risk ut_order_builder
 ut_audit"``, then ``LAYOUT_UNITS=ut_cfg``, and ``ut_risk`` and
 ``ut_spread_est`` again after their last RTL changes (risk's input queue
-count and the estimator's hedge products and new mean). No unit needed a
-second attempt. These ran on this 8-core machine beside simulation and
+count and the estimator's hedge products and new mean). The estimator's
+row is from a later run, ``make pnr UNIT=ut_spread_est LAYOUT_JOBS=4``, on
+the radix-8 hedge multiplier, whose flow took 3 minutes 21 seconds. No
+unit needed a second attempt. These ran on this 8-core machine beside simulation and
 synthesis jobs, so their wall times are not comparable with the earlier
 run. The other five units (parser, status unit, lookup, arbiter and
 monitor) have no RTL change since release 1.0, and their rows come from
@@ -402,12 +404,12 @@ The per-run verdict lines are kept in ``$(BUILD)/pnr/results.log``.
      - exit 0
      - pass
    * - ``ut_spread_est``
-     - 51,204
+     - 51,872
      - 36
-     - 52,869
+     - 52,844
      - 32.4
-     - 67.0 / 22.8
-     - 541.5 / 7.2
+     - 114.0 / 45.8
+     - 552.1 / 11.1
      - 0
      - exit 0
      - pass
@@ -432,8 +434,8 @@ The per-run verdict lines are kept in ``$(BUILD)/pnr/results.log``.
      - exit 0
      - pass
 
-The tightest figures are the book's hold at BC (+1.1 ps), the estimator's
-(+7.2 ps) and the decision log's (+7.9 ps), and the FSM's setup at WC
+The tightest figures are the book's hold at BC (+1.1 ps), the decision
+log's (+7.9 ps) and the estimator's (+11.1 ps), and the FSM's setup at WC
 (+44.1 ps). The configuration unit, whose hold at BC was +1.7 ps in
 release 1.0, now meets it by +25.6 ps with the same 25 ps hold margin.
 

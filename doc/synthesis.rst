@@ -763,8 +763,19 @@ clock by 14 ps in the block's own estimate, on leg c's hedge product
 formed both hedge products as radix-4 rows in its idle mid stage
 (``ut_booth_mult``), and the miss moved to the new mean (7 ps, from the
 decay shift ``k`` to ``mu_r``). With the shift decoded and the mean's base
-chosen a stage earlier the block meets the clock. The figures of the final
-RTL:
+chosen a stage earlier the block met the clock at high effort, by 0.5 ps
+on the multiplier's row sum, and missed by 3.4 ps on the same row sum at
+medium effort (the multiplier module's own estimate, from a sign bit
+``neg_r`` to ``prod_r``).
+
+The hedge multiplier now forms radix-8 rows instead (*Estimator pipeline*,
+Pipeline): six rows of precomputed multiples with no negation ones, in place
+of eight rows and eight sign bits. Both efforts then meet the clock, and
+neither estimate lists the multiplier any more. Synthesis no longer keeps
+``ut_booth_mult`` as a module of its own, and its paths lie within the
+block's estimate, whose four latest paths are the log builder's. The
+figures of the final RTL, from two runs side by side with two threads each
+(``SYNTH_THREADS=2`` and a ``SYNTH_DIR`` of each run's own):
 
 .. list-table::
    :header-rows: 1
@@ -777,34 +788,30 @@ RTL:
      - area (um2)
      - latest path
    * - ``make synth``
-     - 0.5
-     - 576,798
-     - 128,746
+     - 2.7
+     - 572,741
+     - 128,607
      - 293
-     - 189,413.2
-     - the hedge multiplier's row sum (``ut_booth_mult``, ``row_r`` to
-       ``prod_r``); the block's own estimate meets the clock with 12 ps
-       to spare, on the new mean
+     - 189,274.8
+     - the arbiter's standby buffer (``ut_standby_buffer``, ``i_now`` to
+       ``o_head_age``) in its own estimate; the block's own estimate meets
+       the clock with 52.6 ps to spare, on the log builder's path
+       (``ts_r`` to ``delta_r``)
    * - ``make synth SYNTH_EFFORT=medium``
-     - -3.4
-     - 597,278
-     - 128,746
+     - 15.4
+     - 598,191
+     - 128,607
      - 293
-     - 190,045.7
-     - the same row sum, from a sign bit (``neg_r`` to ``prod_r``); the
-       block's own estimate meets the clock with 57 ps to spare, on the
-       log builder's path
+     - 190,222.4
+     - the same standby buffer output, from ``hd_good_at_r``; the block's
+       own estimate meets the clock with 102.2 ps to spare, on the same
+       log builder path
 
-So ``make synth`` passes at high effort and fails at medium effort, by
-3.4 ps on the multiplier module's own estimate. That is the third attempt
-on the basket RTL's synthesis figure, and the miss is listed in the known
-issues of the README rather than mended further here. The estimator's
-layout (``make pnr UNIT=ut_spread_est``) meets setup at WC by 67.0 ps.
-``make gl-main`` and ``make gl-reset`` passed on the high-effort netlist
-of the final RTL: ``main_path`` with no error, first-group latencies of 15
-to 17 cycles and later groups 18 to 20, and every control output known in
-the 6,000 cycles after reset. The macros count every RAM tile of the
-netlist (``cells.txt``); ``make macro-table`` was not run on it.
+So ``make synth`` passes at both efforts. The latest path is now in the
+arbiter's standby buffer, which this change did not touch. The estimator's layout (``make pnr UNIT=ut_spread_est``) meets
+setup at WC by 114 ps. ``make gl-main`` and ``make gl-reset`` have not
+been run on these netlists. The macros count every RAM tile of the netlist
+(``cells.txt``), and ``make macro-table`` was not run on it.
 
 The synthesis estimate names only four paths. The complete list of paths
 with less than a tenth of the period (278 ps) to spare comes from the

@@ -27,8 +27,9 @@ Ports
 Every output is driven from a register, so no path enters the unit and
 leaves it in the same cycle. ``make pnr-synth UNIT=ut_spread_est`` finds no
 input-to-output path, and its synthesis estimate meets the unit constraints
-with +28.3 ps of setup slack. The paths closest to the clock are listed
-below.
+with +14.6 ps of setup slack, at both synthesis efforts (``make pnr-synth
+UNIT=ut_spread_est SYNTH_EFFORT=medium`` gave the same figures). The
+paths closest to the clock are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -36,22 +37,24 @@ below.
    * - path (``make pnr-synth UNIT=ut_spread_est``)
      - setup slack
    * - ``e = (s << 12) - mu``, stage 4
-     - +28.3 ps
+     - +14.6 ps
    * - new ``mu``, stage 5
-     - +38.7 ps
+     - +26.3 ps
    * - new ``v``, stage 7
-     - +44.6 ps
-   * - pair number from ``i_pupd`` to the written-slot read (worst path
-       from an input)
-     - +74.1 ps
+     - +29.2 ps
+   * - spread, stage 3
+     - +30.2 ps
+   * - ``i_pupd`` into the skid buffer (worst path from an input)
+     - +79.1 ps
 
-The estimate names only the four latest paths of each kind, so the spread
-sum, the hedge multipliers and the comparators' products have more slack
-than +44.6 ps and the other paths from inputs more than +74.1 ps, without
-a figure of their own. Before the new mean took its base and its shift
-selects from stage 4, the same run gave +24.6 ps on that path. The unit has
-37,314 cells and 11,161 registers. No layout of the unit has been run since
-the hedge products were split into rows.
+The estimate names only the four latest paths of each kind, so the hedge
+multipliers and the comparators' products have more slack than +30.2 ps
+and the other paths from inputs more than +79.1 ps, without a figure of
+their own. Note that synthesis trades spare time for area until a path
+nearly meets the clock, so these figures show where it stopped trading
+rather than how much faster the logic could be. The unit has 37,620 cells
+and 11,029 registers. Its layout (*Layout*, Results) meets setup at WC by
+114 ps.
 
 .. list-table::
    :header-rows: 1
@@ -185,15 +188,41 @@ The comparators use ``ut_mult`` with two stages, 28x28 for ``d * d`` and
 17x47 for each threshold product (the unsigned operands get a zero sign
 bit). The hedge products ``beta * m`` and ``beta_c * m`` (16x33) are built
 by ``ut_booth_mult`` instead, because the ratios come from the table read
-and are only valid at stage 1, while the mid is ready a cycle earlier. In
-stage 1 each ratio is cut into eight radix-4 digits from -2 to +2, and each
-digit selects ``0``, ``m`` or ``2m`` and inverts it when negative. The
-eight 34-bit rows and their eight sign bits are registered, and stage 2
-only adds them, with the missing one of each inverted row put in at the
-row's lowest bit. A whole product in stage 2 behind plain input registers
-was the block's latest path in ``make synth`` and missed the clock by
-14 ps. The two hedge multipliers work side by side on the same mid, so a
-basket costs no cycle over a pair and an update of two legs on one
+and are only valid at stage 1, while the mid is ready a cycle earlier.
+
+``ut_booth_mult`` is a radix-8 Booth multiplier. In stage 1 the mid
+``m`` forms its nine multiples from ``-4m`` to ``4m``, negatives included.
+The negatives and ``3m`` need adders, but the mid comes straight from a
+register, so these adds have the whole cycle beside the table read. Each
+ratio is cut into six radix-8 digits from -4 to +4 (the 16-bit ratio is
+sign-extended to 18 bits), and each digit selects one multiple as its row.
+The six 36-bit rows are registered with their sign bits inverted, which
+makes every row a positive number. Stage 2 adds the six rows and one
+constant that takes off what the inverted sign bits added, so the add tree
+has no sign extension and no negation ones to take in. For example, a ratio
+of -3 gives a lowest digit of -3 and five zero digits, so the lowest row
+holds ``-3m`` and the other five hold zero.
+
+The radix-4 form before it (eight rows of 34 bits, with a negation one for
+each negative row) was the block's latest path in ``make synth``. It met the
+clock by only 0.5 ps at high effort and missed by 3.4 ps at medium effort,
+in the multiplier's own estimate. Six rows need one level of carry-save
+adders less than eight, and the row registers drop from 280 to 216 bits a
+multiplier. Both ``make synth`` runs now meet the clock with the
+multiplier off the list of latest paths (*Synthesis*, Three-leg baskets).
+
+The depth-weighted mids will widen the mid by about 9 fraction bits. The
+rows then grow to 45 bits and the product to 58, but the tree keeps its six
+rows and its depth, and only the final add and the stage-1 adders get
+longer. A trial with the mid 9 bits wider (a scratch copy of the estimator
+outside the repository, with the extra bits fed from the quote so that
+synthesis keeps them, synthesized as ``make pnr-synth UNIT=ut_spread_est``)
+met the unit constraints by +35.1 ps at both efforts. Its latest multiplier
+path was stage 1, from the mid to a row register, at +36.2 ps, and the row
+sum did not appear among the four latest paths.
+
+The two hedge multipliers work side by side on the same mid, so a basket
+costs no cycle over a pair and an update of two legs on one
 instrument (legs b and c, say) has both of its products at stage 3.
 
 The new mean is ``base + (e >>> k)``. Stage 4 picks the base (the prior
@@ -421,7 +450,7 @@ Storage
      - three entries (``PUPD_CREDITS``) of a record, its estimator parameters
        and its thresholds
    * - hedge product rows
-     - two multipliers of eight 34-bit rows and eight sign bits
+     - two multipliers of six 36-bit rows
 
 What a verifier can observe
 ---------------------------
