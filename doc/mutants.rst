@@ -199,6 +199,9 @@ compared unchanged.
      - none
      - nothing: the book's four submodules are black boxes in both designs,
        as for rows 12 and 13, and the book RAM is kept
+   * - 81
+     - none
+     - nothing: ``ut_booth_mult`` alone, at the hedge shape (16 x 33)
 
 In the book proofs ``ut_book_state``, ``ut_book_fanout``, ``ut_book_issue``
 and ``ut_book_tags`` are black boxes in both designs. They are the same files
@@ -255,6 +258,13 @@ row 71 (``ut_book.sv`` line 480) the book's leg check loop likewise. The
 extra pass only reads and writes past the end of three-entry arrays, which
 changes nothing, and both are proved equivalent (``prove.py 65 --jobs 2``
 and ``prove.py 71 --jobs 1``, the latter in 25 minutes).
+
+Row 81 (``ut_booth_mult.sv`` line 33) lets the sign correction's loop
+take a term that lies exactly at the product's width. A one shifted that far
+is already zero in the product's bits, so the constant and every product
+are unchanged. ``prove.py 81 --jobs 1`` proved it equivalent in 4 minutes.
+A control with the bound two lower, which drops one term of the constant,
+failed in the partition of the row sum (run by hand, not kept as a target).
 
 Row 75 (``ut_fsm_entries.sv`` line 390) sets a pair's armed flag at a new
 decision instead of clearing it. It is the table's one waiver. The scan
@@ -567,3 +577,10 @@ the book of release 1.0, and on the basket book both rows survive
      - killed by ``unit-fsm``
 
 61 rows are killed, 6 are proved equivalent and 1 is waived.
+
+Rows 80 to 83, on the radix-8 hedge multiplier, were drawn after that run
+(``scripts/mutants.py draw --unit est --test unit-est --count 4 --since``
+the commit before the multiplier) and have not been through ``make
+mutants``. Applied by hand to a copy, rows 80, 82 and 83 failed
+``unit-est`` in the multiplier's own checks, and row 81 passed it and is
+proved equivalent as described above.

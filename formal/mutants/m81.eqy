@@ -1,0 +1,13 @@
+# Row 81: the bound of the sign correction's loop, at the hedge shape (16 x 33)
+[gold]
+read_slang -DSYNTHESIS --top ut_booth_mult {gold_file}
+prep -top ut_booth_mult
+
+[gate]
+read_slang -DSYNTHESIS --top ut_booth_mult {gate_file}
+prep -top ut_booth_mult
+
+[strategy sby]
+use sby
+depth 4
+engine abc pdr
