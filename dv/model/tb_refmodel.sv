@@ -815,6 +815,31 @@ module tb_refmodel;
     expect_eq("still pending", model.pair_state(0), PST_PENDING);
   endtask
 
+  // The legged group of legged_and_timeout() ends with the report taken in
+  // 4401, which waits for its pair's hold and is processed in s = 4410, so
+  // KILL_ON_LEGGED decides in 4418. Clearing it there keeps the kill switch
+  // clear, and clearing it a cycle later does not.
+  task automatic legged_kill_setting();
+    for (int unsigned late = 0; late < 2; late++) begin
+      ut_ref_model model = new();
+      configure(model);
+      model.feed_frame(open_frame(0, 4000));
+      model.feed_frame(move_frame(0, 4100));
+      model.advance(4300);
+      model.report('{leg_hi: 0, reject: 0, final_rpt: 1, leg_lo: 0, qty: 10, order_id: 0}, 4400);
+      model.report('{leg_hi: 0, reject: 0, final_rpt: 1, leg_lo: 1, qty: 5, order_id: 0}, 4401);
+      void'(model.apb_write(32'h018, 0, 4418 + late));
+      model.advance(4500);
+      expect_eq("legged pair", model.pair[0].legged, 1);
+      expect_eq($sformatf("legged kill with KILL_ON_LEGGED cleared in %0d", 4418 + late),
+                model.kill(), late);
+      if (late) begin
+        expect_eq("legged kill not before s + 10", model.kill_at(4419), 0);
+        expect_eq("legged kill from s + 10", model.kill_at(4420), 1);
+      end
+    end
+  endtask
+
   // Pair 0 of configure() becomes a basket with leg c on instrument 300 in
   // slot 3 and beta_c -1.0, so leg c is sold on a short-spread entry with
   // quantity 10. The entry is the same move of leg a as the pair's.
@@ -1073,6 +1098,7 @@ module tb_refmodel;
     kill_stalled_port();
     risk_queue_timing();
     legged_and_timeout();
+    legged_kill_setting();
     refusals();
     commit_on_first_field();
     parser_example();

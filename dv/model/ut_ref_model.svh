@@ -216,6 +216,12 @@ class ut_ref_model;
   line_cfg_t line_cfg[NUM_LINES];
   int unsigned pend_timeout;
   bit kill_on_legged;
+  // FSM_CTRL.KILL_ON_LEGGED by the cycle of each write, and legged groups
+  // whose kill request waits for the value in force in s + 8
+  cycle_t legged_cfg_cycle[$];
+  bit legged_cfg_value[$];
+  cycle_t legged_judge[$];
+  cycle_t stream_horizon;
   bit drain_req[NUM_PAIRS];
   bit drained_seen[NUM_PAIRS];
   bit drain_any;
@@ -482,6 +488,10 @@ class ut_ref_model;
     drain_any = 1'b0;
     pend_timeout = 24'hff_ffff;
     kill_on_legged = 1'b1;
+    legged_cfg_cycle.delete();
+    legged_cfg_value.delete();
+    legged_judge.delete();
+    stream_horizon = 0;
     epoch = '0;
     commit_reg = '0;
     commit_busy = 1'b0;
@@ -1184,7 +1194,11 @@ class ut_ref_model;
     case (addr)
       32'h010: arb.gap_window = data[23:0];
       32'h014: pend_timeout = data[23:0];
-      32'h018: kill_on_legged = data[0];
+      32'h018: begin
+        kill_on_legged = data[0];
+        legged_cfg_cycle.push_back(cycle);
+        legged_cfg_value.push_back(data[0]);
+      end
       32'h020: begin
         if (data[0]) set_kill(cycle + 1, 1'b1, 1'b1);
         else if (data[1]) clear_kill(cycle + 1);
@@ -1427,6 +1441,8 @@ class ut_ref_model;
   // Parse frames that start before the horizon, run the arbiter, and follow
   // its tokens through the rest of the path
   function void run_stream(cycle_t horizon);
+    stream_horizon = horizon;
+    legged_kills(horizon);
     settle_sent(horizon);
     foreach (frame_q[l]) begin
       while (frame_q[l].size() > 0 && frame_q[l][0].word_cycle[0] < horizon) begin
@@ -2936,7 +2952,30 @@ class ut_ref_model;
     if (state.legged) begin
       stat[ST_LEGGED]++;
       irq_status[IRQ_LEGGED] = 1'b1;
-      if (kill_on_legged) set_kill(cycle + LEGGED_KILL_LAT, 1'b1);
+      legged_judge.push_back(cycle + LEGGED_KILL_LAT - 2);
+      legged_kills(stream_horizon);
+    end
+  endfunction
+
+  // FSM_CTRL.KILL_ON_LEGGED in force in a cycle, from the writes applied so
+  // far. A write takes effect in its pready cycle.
+  function bit kill_on_legged_at(cycle_t cycle);
+    bit value = 1'b1;
+    foreach (legged_cfg_cycle[i]) begin
+      if (legged_cfg_cycle[i] > cycle) break;
+      value = legged_cfg_value[i];
+    end
+    return value;
+  endfunction
+
+  // A legged group's kill request is decided by FSM_CTRL in cycle j = s + 8
+  // and sets o_kill from j + 2. It is settled once the stream's horizon has
+  // passed j, because host events are applied in cycle order ahead of the
+  // stream, so every write up to j has been applied by then.
+  function void legged_kills(cycle_t horizon);
+    while (legged_judge.size() > 0 && legged_judge[0] < horizon) begin
+      cycle_t judge = legged_judge.pop_front();
+      if (kill_on_legged_at(judge)) set_kill(judge + 2, 1'b1);
     end
   endfunction
 
