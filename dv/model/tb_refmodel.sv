@@ -840,6 +840,27 @@ module tb_refmodel;
     end
   endtask
 
+  // An update made by the pipe in s with no open quantity behind it is taken
+  // on i_pos in u = s + 1. The engine reads in u + 1 and writes in u + 2, so
+  // o_kill is set from u + 4, a cycle later for each of a decision start in
+  // u + 1 and a reservation write in u + 2.
+  task automatic accounting_kill_cycle();
+    for (int unsigned delay = 0; delay < 3; delay++) begin
+      ut_ref_model model = new();
+      cycle_t made;
+      configure(model);
+      made = model.pipe_time + 2;
+      if (delay > 0) model.risk_dec_start[made + 2] = 1'b1;
+      if (delay > 1) model.risk_write_busy[made + 4] = 1'b1;
+      model.queue_pos(1, SIDE_BUY, 5, 0, made);
+      model.advance(apb_cycle + 200);
+      expect_eq($sformatf("accounting kill not before u + %0d", 4 + delay),
+                model.kill_at(made + 1 + 3 + delay), 0);
+      expect_eq($sformatf("accounting kill from u + %0d", 4 + delay),
+                model.kill_at(made + 1 + 4 + delay), 1);
+    end
+  endtask
+
   // Pair 0 of configure() becomes a basket with leg c on instrument 300 in
   // slot 3 and beta_c -1.0, so leg c is sold on a short-spread entry with
   // quantity 10. The entry is the same move of leg a as the pair's.
@@ -1099,6 +1120,7 @@ module tb_refmodel;
     risk_queue_timing();
     legged_and_timeout();
     legged_kill_setting();
+    accounting_kill_cycle();
     refusals();
     commit_on_first_field();
     parser_example();

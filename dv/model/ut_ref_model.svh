@@ -31,10 +31,9 @@ parameter int unsigned SCAN_PHASE = 3;
 // the FSM, so stamps from s + 10 see the effect.
 parameter int unsigned REPORT_SPACING = 9;
 parameter int unsigned REPORT_EFFECT = 9;
-// Position updates wait in the FSM's queue to risk and in risk's own queue,
-// and risk writes one in each cycle that no decision's result uses. An
-// update the pipe makes in cycle s is on o_pos from s + 1 and written from
-// s + 2 at the earliest.
+// Position updates wait in the FSM's queue to risk and in risk's own queue.
+// An update the pipe makes in cycle s is taken on i_pos in u = s + 1 at the
+// earliest, and risk's engine writes it in u + 2 at the earliest.
 parameter int unsigned POS_QUEUE_DEPTH = 8;
 parameter int unsigned RISK_POS_DEPTH = 4;
 parameter int unsigned LOOKUP_CMD_CYCLES = 1024;
@@ -44,7 +43,6 @@ parameter int unsigned COMMIT_READ_SLACK = 400;
 parameter int unsigned BUILD_QUEUE_LIMIT = 6;
 parameter int unsigned RISK_QUEUE_LIMIT = 6;
 parameter int unsigned HOST_LAG = 4;
-parameter int unsigned KILL_SLACK = 4;
 // o_kill is set from s + 10 for a legged group whose last final report the
 // pipe processed in s, from v + 2 for a pending timeout judged by the visit
 // in v, and from w + 2 for a position update written in w that finds too
@@ -56,6 +54,8 @@ parameter int unsigned ACCOUNT_KILL_LAT = 2;
 // which is its header token's arbiter cycle less two; the log takes an
 // outcome from its queue CHK_DELAY + 1 cycles after it
 parameter int unsigned TAG_JUDGE_LAG = 3;
+// A tag given within this many cycles of the end of its holds warns
+parameter int unsigned TAG_SLACK = 4;
 parameter int unsigned LOG_TAKE_LAT = 6;
 parameter cycle_t RECORD_HELD = '1;
 
@@ -309,7 +309,6 @@ class ut_ref_model;
   longint tat_pair[NUM_PAIRS];
   cycle_t risk_last_start;
   int unsigned risk_last_span;
-  cycle_t last_result_cycle;
   cycle_t risk_starts[$];
   // Tokens on their way into risk's input queue, in stream order, with the
   // frame end's timed item (null for a commit), and the start cycles of
@@ -326,14 +325,14 @@ class ut_ref_model;
   cycle_t kill_cycle[$];
   bit kill_value[$];
   bit kill_from_apb[$];
-  cycle_t kill_loose_cycle;
   ut_ref_burst burst;
 
   // Report pipe and position updates: reports in take order, releases
   // waiting for the pipe, the release whose leg b comes next, the last cycle
   // the pipe has run, the first cycle each pair's next item may go, the
-  // updates queued in the FSM and in risk, and risk's write cycles that
-  // decisions use
+  // updates queued in the FSM and in risk, the update risk's engine holds,
+  // risk's write cycles that decisions use, the cycles in which decisions
+  // start, and each slot's take-back with its cycle
   ut_ref_pipe_item pipe_reports[$];
   ut_ref_pipe_item pipe_releases[$];
   ut_ref_pipe_item pipe_release;
@@ -343,6 +342,11 @@ class ut_ref_model;
   ut_ref_pos_upd pos_fsm_q[$];
   ut_ref_pos_upd pos_risk_q[$];
   bit risk_write_busy[cycle_t];
+  ut_ref_pos_upd engine_update;
+  bit risk_dec_start[cycle_t];
+  cycle_t takeback_cycle[int unsigned];
+  longint unsigned takeback_buy[int unsigned];
+  longint unsigned takeback_sell[int unsigned];
   cycle_t release_wait_max;
 
   // Builder queue and order port. Each entry is a passed group or a frame
@@ -546,8 +550,12 @@ class ut_ref_model;
     pos_fsm_q.delete();
     pos_risk_q.delete();
     risk_write_busy.delete();
+    engine_update = null;
+    risk_dec_start.delete();
+    takeback_cycle.delete();
+    takeback_buy.delete();
+    takeback_sell.delete();
     release_wait_max = 0;
-    last_result_cycle = 0;
     risk_starts.delete();
     risk_token_arrival.delete();
     risk_token_item.delete();
@@ -560,7 +568,6 @@ class ut_ref_model;
     kill_cycle.delete();
     kill_value.delete();
     kill_from_apb.delete();
-    kill_loose_cycle = 0;
     burst = null;
     build_q.delete();
     // The reset flush beat is loaded in the first cycle
@@ -733,7 +740,7 @@ class ut_ref_model;
     mon_trip_expected = 1'b1;
     stat[ST_MONITOR_TRIPS] += trips;
     if (mon_enable) irq_status[IRQ_MONITOR] = 1'b1;
-    set_kill(cycle, 1'b1);
+    set_kill(cycle);
   endfunction
 
   // The log's fill reached LOG_LEVEL, which the testbench sees because it
@@ -1200,7 +1207,7 @@ class ut_ref_model;
         legged_cfg_value.push_back(data[0]);
       end
       32'h020: begin
-        if (data[0]) set_kill(cycle + 1, 1'b1, 1'b1);
+        if (data[0]) set_kill(cycle + 1, 1'b1);
         else if (data[1]) clear_kill(cycle + 1);
       end
       32'h030: write_commit(data[15:0], cycle);
@@ -1371,21 +1378,18 @@ class ut_ref_model;
   // ---------------------------------------------------------------------------
 
   // Every change is kept with the first cycle in which o_kill has its new
-  // value, and risk and the builder look it up by cycle as they get there.
-  // Every source places its change exactly but one: the take-back of a bad
-  // frame's reservations has no stated kill cycle, so a kill from it is
-  // marked loose and warns near a risk result.
-  function void set_kill(cycle_t cycle, bit exact, bit from_apb = 1'b0);
+  // value, and risk and the builder look it up by cycle as they get there
+  function void set_kill(cycle_t cycle, bit from_apb = 1'b0);
     if (verbose) $display("model: kill set from cycle %0d", cycle);
     if (!kill_r) irq_status[IRQ_KILL] = 1'b1;
     kill_r = 1'b1;
-    kill_change(cycle, 1'b1, exact, from_apb);
+    kill_change(cycle, 1'b1, from_apb);
   endfunction
 
   function void clear_kill(cycle_t cycle);
     if (verbose) $display("model: kill clear from cycle %0d", cycle);
     kill_r = 1'b0;
-    kill_change(cycle, 1'b0, 1'b1, 1'b1);
+    kill_change(cycle, 1'b0, 1'b1);
   endfunction
 
   // A change that a KILL write made, for the testbench to hold o_kill to
@@ -1399,18 +1403,12 @@ class ut_ref_model;
     return 1'b0;
   endfunction
 
-  function void kill_change(cycle_t cycle, bit value, bit exact, bit from_apb);
+  function void kill_change(cycle_t cycle, bit value, bit from_apb);
     int index = kill_cycle.size();
     if (cycle < build_time) begin
       warning_out.push_back($sformatf("kill change at cycle %0d given after the builder reached %0d",
                                       cycle, build_time));
       cycle = build_time;
-    end
-    if (!exact) begin
-      kill_loose_cycle = cycle;
-      if (last_result_cycle != 0 && cycle < last_result_cycle + KILL_SLACK)
-        warning_out.push_back($sformatf("kill change at cycle %0d close to a risk result at %0d",
-                                        cycle, last_result_cycle));
     end
     while (index > 0 && kill_cycle[index-1] > cycle) index--;
     kill_cycle.insert(index, cycle);
@@ -1483,6 +1481,8 @@ class ut_ref_model;
         continue;
       end
       if (item.frame_end) begin
+        risk_frame_end(item.frame_id, item.good, item.cycle);
+
         // A frame none of whose decisions got into the builder needs no
         // beat, and its end is dropped on arrival
         build_step(item.cycle);
@@ -1579,7 +1579,7 @@ class ut_ref_model;
   function msg_tag_t allocate_tag(cycle_t cycle);
     msg_tag_t tag = next_tag;
     for (int i = 0; i + 1 < NUM_MSG_TAGS; i++) begin
-      if (tag_free_at[tag] != 0 && tag_free_at[tag] + KILL_SLACK > cycle && tag_free_at[tag] <= cycle)
+      if (tag_free_at[tag] != 0 && tag_free_at[tag] + TAG_SLACK > cycle && tag_free_at[tag] <= cycle)
         warning_out.push_back($sformatf("tag %0d given at cycle %0d, free of its holds from %0d",
                                         tag, cycle, tag_free_at[tag]));
       if (tag_groups[tag] == 0 && tag_free_at[tag] <= cycle) return tag;
@@ -2075,6 +2075,7 @@ class ut_ref_model;
       return;
     end
     risk_starts.push_back(start);
+    risk_dec_start[start] = 1'b1;
     risk_last_start = start;
     risk_last_span = group.legs;
     risk_entry_last = start;
@@ -2164,10 +2165,6 @@ class ut_ref_model;
     bit entry = group.action == ACT_ENTER_LONG || group.action == ACT_ENTER_SHORT;
 
     reason = risk_reason(item, result);
-    last_result_cycle = result;
-    if (kill_loose_cycle != 0 && result < kill_loose_cycle + KILL_SLACK)
-      warning_out.push_back($sformatf("risk result at cycle %0d close to a kill change at %0d",
-                                      result, kill_loose_cycle));
     if (reason != REJ_NONE) begin
       // A checked reject writes nothing, so its result cycle is free for a
       // position update
@@ -2192,16 +2189,10 @@ class ut_ref_model;
     for (int write = 0; write < reservation_writes(group); write++)
       risk_write_busy[result + write] = 1'b1;
 
-    // Reservation and tokens. A decision of a frame whose bad end has
-    // already passed the model's FSM is taken back with the rest of its
-    // frame, so it reserves nothing.
-    if (frame_ended.exists(group.frame_id) && frame_ended[group.frame_id] == 2) begin
-      if (verbose) $display("model: order %08h of bad frame %0d taken back at once", group.order_id,
-                            group.frame_id);
-    end else begin
-      for (int leg = 0; leg < group.legs; leg++) reserve(group.slot[leg], group.side[leg], group.qty[leg]);
-      frame_passed[group.frame_id].push_back(group);
-    end
+    // Reservation and tokens. A decision is checked ahead of its frame end,
+    // which takes the reservation back if the frame ends bad.
+    for (int leg = 0; leg < group.legs; leg++) reserve(group.slot[leg], group.side[leg], group.qty[leg]);
+    frame_passed[group.frame_id].push_back(group);
     if (entry) begin
       if (item.risk.rate != 0)
         tat_global = (tat_global > longint'(result) ? tat_global : longint'(result)) + item.risk.rate;
@@ -2227,30 +2218,54 @@ class ut_ref_model;
     else open_sell[slot] += qty;
   endfunction
 
-  // Position update from the FSM, fill and release on one leg, as risk
-  // writes it in the given cycle. The take-back of a bad frame's reservations
-  // (exact clear) cannot find too little open quantity while the accounting
-  // holds, and no kill cycle is stated for it.
+  // Position update from the FSM, fill and release on one leg, as risk's
+  // engine writes it in the given cycle. A write in the cycle in which a bad
+  // frame end leaves risk is judged with that frame's reservations still in
+  // the open quantity, because the engine sees the voided flags a cycle
+  // later than the checks do.
   function void pos_update(int unsigned slot, side_e side, longint unsigned fill,
-                           longint unsigned release_qty, cycle_t cycle, bit exact = 1'b1);
+                           longint unsigned release_qty, cycle_t cycle);
+    longint unsigned taken_back = 0;
     if (fill == 0 && release_qty == 0) return;
+    if (takeback_cycle.exists(slot) && takeback_cycle[slot] == cycle)
+      taken_back = side == SIDE_BUY ? takeback_buy[slot] : takeback_sell[slot];
     if (side == SIDE_BUY) begin
       position_of[slot] += longint'(fill);
-      if (open_buy[slot] < fill + release_qty) begin
-        open_buy[slot] = 0;
-        set_kill(cycle + ACCOUNT_KILL_LAT, exact);
-      end else begin
-        open_buy[slot] -= fill + release_qty;
-      end
+      if (open_buy[slot] + taken_back < fill + release_qty) set_kill(cycle + ACCOUNT_KILL_LAT);
+      open_buy[slot] = open_buy[slot] < fill + release_qty ? 0 : open_buy[slot] - fill - release_qty;
     end else begin
       position_of[slot] -= longint'(fill);
-      if (open_sell[slot] < fill + release_qty) begin
-        open_sell[slot] = 0;
-        set_kill(cycle + ACCOUNT_KILL_LAT, exact);
-      end else begin
-        open_sell[slot] -= fill + release_qty;
+      if (open_sell[slot] + taken_back < fill + release_qty) set_kill(cycle + ACCOUNT_KILL_LAT);
+      open_sell[slot] = open_sell[slot] < fill + release_qty ? 0 : open_sell[slot] - fill - release_qty;
+    end
+  endfunction
+
+  // A bad frame end on risk's o_dec in cycle e takes back every reservation
+  // its frame passed, for checks from S1 in e and engine writes from e + 1.
+  // It never sets the kill switch.
+  function void risk_frame_end(frame_id_t frame_id, bit good, cycle_t cycle);
+    if (!good && frame_passed.exists(frame_id)) begin
+      foreach (frame_passed[frame_id][i]) begin
+        ut_ref_group group = frame_passed[frame_id][i];
+        for (int leg = 0; leg < group.legs; leg++) begin
+          int unsigned slot = group.slot[leg];
+          longint unsigned qty = group.qty[leg];
+          if (!takeback_cycle.exists(slot) || takeback_cycle[slot] != cycle) begin
+            takeback_cycle[slot] = cycle;
+            takeback_buy[slot] = 0;
+            takeback_sell[slot] = 0;
+          end
+          if (group.side[leg] == SIDE_BUY) begin
+            takeback_buy[slot] += qty;
+            open_buy[slot] = open_buy[slot] < qty ? 0 : open_buy[slot] - qty;
+          end else begin
+            takeback_sell[slot] += qty;
+            open_sell[slot] = open_sell[slot] < qty ? 0 : open_sell[slot] - qty;
+          end
+        end
       end
     end
+    frame_passed.delete(frame_id);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -2653,14 +2668,6 @@ class ut_ref_model;
   // write port free for position updates.
   function void frame_done(frame_id_t frame_id, bit good, cycle_t cycle);
     frame_ended[frame_id] = good ? 1 : 2;
-    if (!good && frame_passed.exists(frame_id)) begin
-      foreach (frame_passed[frame_id][i]) begin
-        ut_ref_group group = frame_passed[frame_id][i];
-        for (int leg = 0; leg < group.legs; leg++)
-          pos_update(group.slot[leg], group.side[leg], 0, group.qty[leg], cycle, 1'b0);
-      end
-    end
-    frame_passed.delete(frame_id);
     if (frame_held.exists(frame_id)) begin
       foreach (frame_held[frame_id][i]) begin
         ut_ref_early legs = frame_held[frame_id][i];
@@ -2798,9 +2805,10 @@ class ut_ref_model;
   function void pipe_run(cycle_t to);
     while (pipe_time < to) begin
       if (pipe_reports.size() == 0 && pipe_releases.size() == 0 && pipe_release == null &&
-          pos_fsm_q.size() == 0 && pos_risk_q.size() == 0) begin
+          pos_fsm_q.size() == 0 && pos_risk_q.size() == 0 && engine_update == null) begin
         cycle_t busy;
         while (risk_write_busy.first(busy) && busy <= to) risk_write_busy.delete(busy);
+        while (risk_dec_start.first(busy) && busy <= to) risk_dec_start.delete(busy);
         pipe_time = to;
         break;
       end
@@ -2812,13 +2820,22 @@ class ut_ref_model;
   function void pipe_step(cycle_t cycle);
     int pick = -1;
 
-    // Risk's write port
-    if (risk_write_busy.exists(cycle)) begin
-      risk_write_busy.delete(cycle);
-    end else if (pos_risk_q.size() > 0 && pos_risk_q[0].cycle < cycle) begin
-      ut_ref_pos_upd update = pos_risk_q.pop_front();
-      pos_update(update.slot, update.side, update.fill, update.release_qty, cycle);
+    // Risk's update engine. It starts an update taken on i_pos in u from
+    // u + 1 on, in a cycle in which it holds no other update and no decision
+    // starts, and writes it in the first later cycle that carries no
+    // reservation. Software reads and reloads, which also go through the
+    // engine, are not modelled here.
+    if (engine_update != null) begin
+      if (!risk_write_busy.exists(cycle)) begin
+        pos_update(engine_update.slot, engine_update.side, engine_update.fill,
+                   engine_update.release_qty, cycle);
+        engine_update = null;
+      end
+    end else if (pos_risk_q.size() > 0 && pos_risk_q[0].cycle < cycle && !risk_dec_start.exists(cycle)) begin
+      engine_update = pos_risk_q.pop_front();
     end
+    risk_write_busy.delete(cycle);
+    risk_dec_start.delete(cycle);
 
     // o_pos into risk's queue
     if (pos_fsm_q.size() > 0 && pos_fsm_q[0].cycle < cycle && pos_risk_q.size() < RISK_POS_DEPTH) begin
@@ -2975,7 +2992,7 @@ class ut_ref_model;
   function void legged_kills(cycle_t horizon);
     while (legged_judge.size() > 0 && legged_judge[0] < horizon) begin
       cycle_t judge = legged_judge.pop_front();
-      if (kill_on_legged_at(judge)) set_kill(judge + 2, 1'b1);
+      if (kill_on_legged_at(judge)) set_kill(judge + 2);
     end
   endfunction
 
@@ -2994,7 +3011,7 @@ class ut_ref_model;
     pair[index].timed_out = 1'b1;
     stat[ST_PEND_TIMEOUT]++;
     irq_status[IRQ_PEND_TIMEOUT] = 1'b1;
-    set_kill(visit + TIMEOUT_KILL_LAT, 1'b1);
+    set_kill(visit + TIMEOUT_KILL_LAT);
   endfunction
 
   // A group ending in the given stamp was still pending at its judging
