@@ -260,12 +260,23 @@ does not count.
 ``basket_backlog`` reaches 12 risk queue rejects and
 ``kill_mid_burst`` four kill rejects and six kill aborts, all in exact
 order. A legged pair sets ``o_kill`` from ``s + 10``, where ``s`` is the
-cycle in which the report pipe processed the group's last final report, a
-pending timeout from two cycles after the scan visit that judges it, and
-risk's accounting check from two cycles after the engine's write. Only the
-take-back of a bad frame's reservations, which cannot run short while the
-accounting holds, has no stated cycle, and a risk result within four
-cycles after a kill from it raises a warning. Two readings are the model's own where the specification is
+cycle in which the report pipe processed the group's last final report,
+when ``KILL_ON_LEGGED`` was set in ``s + 8`` (a write takes effect in its
+completion cycle). A pending timeout sets it from two cycles after the scan
+visit that judges it, and risk's accounting check from two cycles after the
+engine's write. The model's engine starts a position update taken on
+``i_pos`` in cycle ``u`` in the first cycle from ``u + 1`` on in which it
+holds no other update and no decision starts, and writes it in the first
+later cycle that carries no reservation write, so an idle engine writes in
+``u + 2``. Software reads and reloads, which take the engine first in the
+design, are left out of the model's engine. A bad frame's reservations are
+taken back as its frame end leaves risk in cycle ``e``. Checks with S1 in
+``e`` or later see them gone, an engine write in ``e`` is still judged with
+them, and the take-back never sets the kill switch. Every kill source thus
+has its stated cycle. ``make unit-refmodel`` checks the legged kill with
+``KILL_ON_LEGGED`` cleared in ``s + 8`` and in ``s + 9``, and the accounting
+kill from ``u + 4``, ``u + 5`` after a decision start in ``u + 1`` and
+``u + 6`` with a reservation write in ``u + 2`` as well. Two readings are the model's own where the specification is
 silent: a frame end that passes the queue without a beat under kill takes
 its cycle like a removal, and a decision that arrives at an empty queue
 with kill set is removed in its arrival cycle.
@@ -702,6 +713,22 @@ Tests
        design or the model, changes the exit orders.
      - both probes every round (``probe_first_free_cycle``,
        ``probe_last_pending_cycle``)
+   * - ``cooldown_edge``
+     - pair 37 alone, with a cooldown of 300 cycles, enters on one trigger
+       in each of three rounds, and the session engine refuses both legs of
+       every group, so each entry leaves the pair in COOLDOWN. From the
+       cycles in which the refusals are taken the test works out the cycle
+       ``v`` of the scan visit that ends the cooldown (*Decision, risk and
+       order builder*, Cooldown and pending timeout, and Position updates
+       and the report port). It then loads the round's trigger packet so
+       that its entry signal reaches the FSM in ``v - 1``, ``v`` and
+       ``v + 1`` in rounds 0, 1 and 2. The model must take no entry on the
+       first two triggers and one on the third, which shows that the rounds
+       straddle its boundary, and the design's entries on each trigger must
+       be the model's. Copies of the test with every round a cycle later or
+       a cycle earlier, not kept, failed against the model.
+     - the two last cooldown cycles (``edge_last_cooldown_cycles``) and
+       the first FLAT cycle (``edge_first_flat_cycle``)
    * - ``replay_caught_up``
      - ``report_edge`` with a replayed exit trigger. Line A's copy fails
        FCS, and line B's copy starts 13 words before A's last word, so B's
@@ -1146,7 +1173,8 @@ order builder* (Pair FSM, Cooldown and pending timeout) returns a pair to
 FLAT only at a scan visit after it entered COOLDOWN, and the report
 itself still had to pass the report queue. That document now gives the
 scan's phase and the report latency as the design has them, the model
-follows both, and all bursts agree.
+follows both, and all bursts agree. ``cooldown_edge`` now puts an entry signal in the
+last two cycles of a cooldown and in the first cycle after it.
 
 The three probe tests (``report_edge``, ``replay_caught_up`` and
 ``replay_slot_taken``) were written for timings in which the model had been

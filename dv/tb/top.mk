@@ -18,7 +18,7 @@ TB_TESTS ?= main_path tie_fcs skew_loss loss_both multi_trigger fcs_after_start 
 	report_edge replay_caught_up replay_slot_taken \
 	basket_entry_exit basket_leg_c_reject basket_stale_c basket_same_inst basket_bad_frame basket_limits \
 	basket_commit_pending basket_struct_commit basket_line_rate commit_random_baskets latency_mixed basket_kill \
-	basket_reports_early basket_backlog
+	basket_reports_early basket_backlog cooldown_edge
 TB_COV_BUILD := $(TB_BUILD)/cov
 # The coverage build inlines every test into one coroutine, and the C++
 # compiler's time and memory for that function grow faster than its size (a
@@ -42,7 +42,7 @@ TB_COV_TESTS_D ?= reset_after latency hold_long reports_early k_beta_change tie_
 TB_COV_TESTS_E ?= log_reset log_disable mon_disabled mon_map mon_beat_start replay_at_limit release_wait \
 	release_wait_filler replay_caught_up replay_slot_taken
 TB_COV_TESTS_F ?= basket_entry_exit basket_leg_c_reject basket_stale_c basket_same_inst basket_bad_frame \
-	basket_limits commit_random_baskets
+	basket_limits commit_random_baskets cooldown_edge
 TB_COV_TESTS_G ?= basket_commit_pending basket_struct_commit basket_line_rate latency_mixed basket_kill \
 	basket_reports_early basket_backlog
 TB_COV_ALL = $(foreach group,$(TB_COV_GROUPS),$(TB_COV_TESTS_$(group)))

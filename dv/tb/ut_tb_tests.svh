@@ -105,6 +105,7 @@ task automatic run_test(string name);
     "basket_bad_frame": test_basket_bad_frame();
     "basket_limits": test_basket_limits();
     "commit_random_baskets": test_commit_random_baskets();
+    "cooldown_edge": test_cooldown_edge();
 `endif
 `ifndef TB_SKIP_G
     "basket_commit_pending": test_basket_commit_pending();
@@ -1695,6 +1696,167 @@ task automatic test_probe(string name, probe_e kind);
     expect_cover("commit_in_idle_cycle", PROBE_ROUNDS);
     expect_cover("model_live_header_passed_over");
   end
+endtask
+
+// ---------------------------------------------------------------------------
+// Cooldown end
+// ---------------------------------------------------------------------------
+
+// The session engine refuses both legs of every group, so each round's entry
+// leaves the pair in COOLDOWN. The test works out from the specification
+// the scan visit v that ends that cooldown and loads the round's trigger
+// packet so that its entry signal reaches the FSM in v - 1, v and v + 1 in
+// rounds 0, 1 and 2. Signals see the pair FLAT only from v + 1, so only the
+// last round may trade. The model must decide exactly so, which shows that
+// the rounds straddle its boundary, and the design must match the model.
+localparam int unsigned EDGE_ROUNDS = 3;
+// A report processed in s holds back its pair's next item until s + 9
+localparam int unsigned REPORT_HOLD = 9;
+
+// Frames of one line from the packet with the given sequence number on, up to
+// the packet with the other one (or to the end)
+function automatic void edge_segment(int unsigned line, seq_t from, bit from_start, seq_t upto,
+                                     bit to_end, output tb_frame frames[$]);
+  bit taking = from_start;
+  frames.delete();
+  foreach (stim.frame[line][f]) begin
+    tb_frame frame = stim.frame[line][f];
+    if (!taking && frame.seq == from) taking = 1;
+    if (taking && !to_end && frame.seq == upto) break;
+    if (taking) frames.push_back(frame);
+  end
+endfunction
+
+// Entries of the pair decided on a packet: the design's groups and the
+// model's records
+function automatic int unsigned edge_design_entries(int unsigned pair, seq_t seq);
+  int unsigned count = 0;
+  foreach (bursts[b]) begin
+    if (bursts[b].flush) continue;
+    for (int g = 0; g < bursts[b].groups(); g++) begin
+      ord_rec_t rec = bursts[b].leg_rec(g, 0);
+      if (rec.pair == pair && rec.seq == seq && (rec.action == ACT_ENTER_LONG || rec.action == ACT_ENTER_SHORT))
+        count++;
+    end
+  end
+  return count;
+endfunction
+
+function automatic int unsigned edge_model_entries(int unsigned pair, seq_t seq);
+  int unsigned count = 0;
+  foreach (model.log_out[i])
+    if (model.log_out[i].pair == pair && model.log_out[i].seq == seq &&
+        (model.log_out[i].action == ACT_ENTER_LONG || model.log_out[i].action == ACT_ENTER_SHORT))
+      count++;
+  return count;
+endfunction
+
+task automatic test_cooldown_edge();
+  int unsigned pair;
+  int unsigned cooldown;
+  cycle_t first_cycle;
+  seq_t trigger[EDGE_ROUNDS];
+  cycle_t signal_at[EDGE_ROUNDS];
+  tb_frame frames[$];
+
+  bring_up("cooldown_edge");
+  pair = stim.get("edge_pair");
+  cooldown = stim.get("edge_cooldown");
+  for (int r = 0; r < EDGE_ROUNDS; r++) trigger[r] = stim.get($sformatf("edge_seq_%0d", r));
+  u_session.default_policy = u_session.POL_REJECT_BOTH;
+  // cycle 0 of the scan, the first cycle after reset with i_rst_n high
+  first_cycle = reset_end_cycle + 1;
+
+  // everything ahead of the first trigger keeps the capture's timing
+  for (int line = 0; line < 2; line++) begin
+    edge_segment(line, 0, 1, trigger[0], 0, frames);
+    if (line == 0) u_feed_a.load(frames, now + 20);
+    else u_feed_b.load(frames, now + 20);
+  end
+
+  for (int r = 0; r < EDGE_ROUNDS; r++) begin
+    seq_t entry_seq = stim.get($sformatf("edge_entry_seq_%0d", r));
+    tb_burst entry = null;
+    tb_frame live;
+    order_id_t id;
+    cycle_t limit = now + PROBE_WAIT;
+    cycle_t taken[2];
+    cycle_t processed;
+    cycle_t cooling;
+    cycle_t visit;
+    cycle_t lead;
+
+    // the round's entry, refused on both legs by the session engine
+    while (entry == null && now < limit) begin
+      @(posedge clk);
+      entry = good_burst_of(entry_seq);
+    end
+    if (entry == null || entry.beat.size() != 2 || entry.beat[0].rec.pair != pair ||
+        (entry.beat[0].rec.action != ACT_ENTER_LONG && entry.beat[0].rec.action != ACT_ENTER_SHORT)) begin
+      fail($sformatf("cooldown_edge: round %0d: packet %0d did not send one entry of pair %0d", r,
+                     entry_seq, pair));
+      return;
+    end
+    id = entry.beat[0].rec.order_id;
+    taken = '{0, 0};
+    while ((taken[0] == 0 || taken[1] == 0) && now < limit) begin
+      @(posedge clk);
+      for (int leg = 0; leg < 2; leg++) taken[leg] = report_taken(id, leg);
+    end
+    if (taken[0] == 0 || taken[1] == 0) begin
+      fail($sformatf("cooldown_edge: round %0d: the refusals of order %08h were not taken", r, id));
+      return;
+    end
+
+    // the cooldown's first cycle, its starting visit and its ending visit
+    if (taken[0] > taken[1]) taken = '{taken[1], taken[0]};
+    processed = taken[1] + 1;
+    if (processed < taken[0] + 1 + REPORT_HOLD) processed = taken[0] + 1 + REPORT_HOLD;
+    cooling = processed + REPORT_EFFECT;
+    visit = cooling + (pair + 1 + NUM_PAIRS - (cooling - first_cycle) % NUM_PAIRS) % NUM_PAIRS;
+    visit += NUM_PAIRS * ((cooldown + NUM_PAIRS - 1) / NUM_PAIRS);
+    signal_at[r] = visit + r - 1;
+
+    // the trigger and the rest of the round, moved so that the trigger's
+    // first message reaches the FSM in the chosen cycle
+    while (u_feed_a.queue.size() != 0 || u_feed_b.queue.size() != 0) @(posedge clk);
+    edge_segment(0, trigger[r], 0, r + 1 < EDGE_ROUNDS ? trigger[r + 1] : 0, r + 1 == EDGE_ROUNDS,
+                 frames);
+    live = frames[0];
+    lead = LIVE_TOK_LAT + TOK_TO_FSM + live.at + live.ifg + 1 + live.mark_offset[0] / 4;
+    if (signal_at[r] < now + 2 + lead - live.at || live.mark_idx.size() == 0 || live.mark_idx[0] != 0) begin
+      fail($sformatf("cooldown_edge: round %0d: the trigger cannot reach the FSM in cycle %0d from cycle %0d",
+                     r, signal_at[r], now));
+      return;
+    end
+    u_feed_a.load(frames, signal_at[r] - lead);
+    edge_segment(1, trigger[r], 0, r + 1 < EDGE_ROUNDS ? trigger[r + 1] : 0, r + 1 == EDGE_ROUNDS,
+                 frames);
+    u_feed_b.load(frames, signal_at[r] - lead);
+    wait_scheduled(live);
+    if (decisive_of(live) + LIVE_TOK_LAT + TOK_TO_FSM != signal_at[r])
+      fail($sformatf("cooldown_edge: round %0d: the trigger reaches the FSM in %0d, the test needs %0d",
+                     r, decisive_of(live) + LIVE_TOK_LAT + TOK_TO_FSM, signal_at[r]));
+    $display("INFO cooldown_edge: round %0d: refusals taken in %0d and %0d, COOLDOWN from %0d, cooldown ends at the visit in %0d, trigger at the FSM in %0d",
+             r, taken[0], taken[1], cooling, visit, signal_at[r]);
+  end
+
+  wait_quiet();
+  for (int r = 0; r < EDGE_ROUNDS; r++) begin
+    int unsigned expected = r + 1 == EDGE_ROUNDS ? 1 : 0;
+    int unsigned in_model = edge_model_entries(pair, trigger[r]);
+    int unsigned in_design = edge_design_entries(pair, trigger[r]);
+    if (in_model != expected)
+      fail($sformatf("cooldown_edge: round %0d: the model takes %0d entries on packet %0d with the signal in cycle %0d, the boundary needs %0d",
+                     r, in_model, trigger[r], signal_at[r], expected));
+    else cover_hit(expected ? "edge_first_flat_cycle" : "edge_last_cooldown_cycles");
+    if (in_design != in_model)
+      fail($sformatf("cooldown_edge: round %0d: the design sent %0d entries on packet %0d with the signal in cycle %0d, the model %0d",
+                     r, in_design, trigger[r], signal_at[r], in_model));
+  end
+  finish_case();
+  expect_cover("edge_last_cooldown_cycles", EDGE_ROUNDS - 1);
+  expect_cover("edge_first_flat_cycle");
 endtask
 
 // ---------------------------------------------------------------------------

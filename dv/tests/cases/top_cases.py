@@ -908,6 +908,40 @@ def case_replay_slot_taken():
 
 
 
+# One pair, whose entries the session engine refuses on both legs, so that
+# each round's entry leaves it in COOLDOWN. The test places each round's
+# trigger packet against the scan visit that ends that cooldown, so the
+# trigger's first message must be the pair's entry signal and the packets
+# after it must not trigger the pair again before the next round.
+EDGE_ROUNDS = 3
+EDGE_PAIR = 37
+EDGE_COOLDOWN = 300
+
+
+def case_cooldown_edge():
+    c = Case("cooldown_edge", 135)
+    ids = make_ids(c, 3)
+    set_mids(c, ids)
+    c.add_pair(EDGE_PAIR, 0, 1, cooldown=EDGE_COOLDOWN)
+    c.settings["edge_pair"] = EDGE_PAIR
+    c.settings["edge_cooldown"] = EDGE_COOLDOWN
+    filler_inst = ids[2]
+    c.open_all(ids, skew=20)
+    c.warm(ids, 12, skew=20)
+    for round_index in range(EDGE_ROUNDS):
+        move = 60 if round_index % 2 == 0 else -60
+        entry = c.emit([c.quotes.bbo(ids[0], move)] + filler(c, 2), skew=20)
+        c.settings["edge_entry_seq_%d" % round_index] = entry.seq
+        c.t += 600
+        msgs = [c.quotes.bbo(ids[0], move)] + [c.quotes.noisy(filler_inst) for _ in range(3)]
+        c.settings["edge_seq_%d" % round_index] = c.emit(msgs, skew=30).seq
+        c.t += 400
+        c.emit([c.quotes.bbo(ids[0], -2 * move)], skew=20)
+        c.warm(ids, 24, skew=20)
+        c.t += 1000
+    return c
+
+
 # ---------------------------------------------------------------------------
 # Baskets
 # ---------------------------------------------------------------------------
@@ -1392,6 +1426,7 @@ CASES = {
     "report_edge": case_report_edge,
     "replay_caught_up": case_replay_caught_up,
     "replay_slot_taken": case_replay_slot_taken,
+    "cooldown_edge": case_cooldown_edge,
     "basket_entry_exit": case_basket_entry_exit,
     "basket_leg_c_reject": case_basket_leg_c_reject,
     "basket_stale_c": case_basket_stale_c,
