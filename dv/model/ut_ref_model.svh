@@ -1837,8 +1837,9 @@ class ut_ref_model;
   endfunction
 
   // A token reaches risk's queue behind every signal ahead of it in the
-  // stream. A frame end leaves risk two cycles after its start, and its
-  // timed item waits there until the entries ahead of it have placed it.
+  // stream, and a commit takes the same cycles there as a frame end. A frame
+  // end leaves risk two cycles after its start, and its timed item waits
+  // there until the entries ahead of it have placed it.
   function void risk_token(ut_ref_tok tok, ut_ref_timed item);
     cycle_t arrival = tok.cycle + FEND_LAT - RISK_LAT;
     if (signal_last != 0 && arrival <= signal_last) arrival = signal_last + 1;
