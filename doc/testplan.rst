@@ -276,7 +276,9 @@ them, and the take-back never sets the kill switch. Every kill source thus
 has its stated cycle. ``make unit-refmodel`` checks the legged kill with
 ``KILL_ON_LEGGED`` cleared in ``s + 8`` and in ``s + 9``, and the accounting
 kill from ``u + 4``, ``u + 5`` after a decision start in ``u + 1`` and
-``u + 6`` with a reservation write in ``u + 2`` as well. Two readings are the model's own where the specification is
+``u + 6`` with a reservation write in ``u + 2`` as well, and a release
+written in the take-back's cycle ``e`` and in ``e + 1``, of which only the
+second finds too little open quantity. Two readings are the model's own where the specification is
 silent: a frame end that passes the queue without a beat under kill takes
 its cycle like a removal, and a decision that arrives at an empty queue
 with kill set is removed in its arrival cycle.

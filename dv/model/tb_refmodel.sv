@@ -867,6 +867,35 @@ module tb_refmodel;
     end
   endtask
 
+  // A bad frame reserved 10 lots to buy on slot 1 and a good one 5, and the
+  // bad frame end leaves risk in e. A release of 15 written in e is judged
+  // with the bad frame's 10 lots still there and passes, one written in e + 1
+  // is judged without them and sets o_kill from e + 3. The take-back itself
+  // sets nothing.
+  task automatic takeback_engine_write();
+    for (int unsigned late = 0; late < 2; late++) begin
+      ut_ref_model model = new();
+      ut_ref_group group = new();
+      cycle_t frame_end;
+      configure(model);
+      frame_end = model.pipe_time + 10;
+      group.legs = 2;
+      group.slot = '{1, 2, 0};
+      group.side = '{SIDE_BUY, SIDE_SELL, SIDE_BUY};
+      group.qty = '{10, 10, 0};
+      model.reserve(1, SIDE_BUY, 15);
+      model.reserve(2, SIDE_SELL, 10);
+      model.frame_passed[7].push_back(group);
+      model.risk_frame_end(7, 1'b0, frame_end);
+      expect_eq("take-back leaves the good frame's lots", model.open_buy[1], 5);
+      expect_eq("take-back sets no kill", model.kill_at(frame_end + 10), 0);
+      model.pos_update(1, SIDE_BUY, 0, 15, frame_end + late);
+      expect_eq($sformatf("release written in e + %0d, kill", late), model.kill_at(frame_end + 2 + late),
+                late);
+      expect_eq("no kill a cycle earlier", model.kill_at(frame_end + 1 + late), 0);
+    end
+  endtask
+
   // Pair 0 of configure() becomes a basket with leg c on instrument 300 in
   // slot 3 and beta_c -1.0, so leg c is sold on a short-spread entry with
   // quantity 10. The entry is the same move of leg a as the pair's.
@@ -1127,6 +1156,7 @@ module tb_refmodel;
     legged_and_timeout();
     legged_kill_setting();
     accounting_kill_cycle();
+    takeback_engine_write();
     refusals();
     commit_on_first_field();
     parser_example();
