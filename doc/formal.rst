@@ -12,7 +12,7 @@ builder sends the two or three beats of each group in leg order, ends every
 burst with a last beat, cuts a burst under kill and names the pairs of a
 good burst at its take, that the builder and
 the log hold a message tag exactly while one of their decisions or outcomes
-carries it, and that the book's tag allocator hands out the first tag that
+carries it, that every builder outcome names its decision's pair, and that the book's tag allocator hands out the first tag that
 was free. These are the kind of property that simulation misses most
 easily, because the failing case needs an unlikely alignment of two lines, a
 bad verdict, a commit, a full ring or a kill in one particular cycle. The
@@ -405,7 +405,10 @@ basket's leg b ``leg_b_r``, ``burst_frame_r``, the pairs of the open burst
 ``sent_wait_r``), and the harness reads the decision queue. The record
 carries no leg count, so the harness makes a decision a basket exactly when
 bit 0 of its order ID is set, and the properties read a group's leg count
-from the order ID of its leg-a beat (``BASKET_FROM_ID``). Order IDs are
+from the order ID of its leg-a beat (``BASKET_FROM_ID``). Only the
+properties read the order ID this way. The builder takes the leg count from
+the decision's ``basket`` flag and a group's pair from its ``pair`` field,
+and keeps both with the group. Order IDs are
 free, so every sequence of pairs and baskets is still covered. In the
 simulator, where the testbenches choose order IDs freely, ``ut_burst_props``
 takes the count from the builder instead: the ``basket`` flag of the queue
@@ -559,6 +562,17 @@ this means a decision holds its tag from the cycle after it reaches the
 builder until its outcome cycle, its outcome holds the tag in the log from
 the next cycle until it leaves the queue, and nothing else holds a tag.
 
+The builder harness also proves that every outcome names its decision's
+pair (``p_out_pair``). The builder keeps each member's pair beside its order
+ID rather than cutting it from the ID, whose layout is the FSM's. The
+harness's order IDs are free, so it assumes that a decision carries its pair
+in the low ``PAIR_W`` bits of its order ID and checks every outcome against
+those bits. With four pairs that is bits 1 and 0, well away from the top two
+bits that the builder read before it kept the pair, and the planted bug
+``member_pair_from_id`` puts that read back and fails. In the simulator the
+harness reads the top bits instead, because the testbenches number their
+decisions as the FSM does.
+
 As for the ring, the proof picks one tag at the start, free and fixed (the
 watched tag), and the properties speak of that tag only. Because the tag is
 free, the result holds for every tag. The simulator checks all 128 tags in
@@ -589,6 +603,9 @@ size of 128 tags with a free held set in every cycle.
    * - builder
      - no push into a full queue, no member into a full member FIFO
      - the builder's own ``a_queue_room`` and ``a_member_room`` assertions
+   * - builder
+     - a decision's pair is the low ``PAIR_W`` bits of its order ID
+     - the reference for ``p_out_pair``; order IDs are otherwise free
    * - builder, log
      - at most four decisions or outcomes of the watched tag in the unit,
        counting those arriving (in the log, a reject in its input register
@@ -611,6 +628,9 @@ size of 128 tags with a free held set in every cycle.
    * - ``t_held`` (builder, log)
      - the watched tag's bit of ``o_tag_held`` is set exactly when one of
        the unit's places holds an entry of that tag
+   * - ``p_out_pair`` (builder)
+     - every outcome on ``o_out`` names the pair in its order ID's low bits,
+       which is its decision's pair
    * - ``t_next_rule``
      - at a header, ``o_next`` is the first tag after the previous header's
        tag, counting modulo 128, whose bit in ``i_held`` was clear three
@@ -630,7 +650,9 @@ The lemmas are ``k_count`` in ``ut_held_props`` (the builder's count of the
 watched tag equals the number of places holding it), ``e_queue`` and
 ``e_members`` in the builder's harness (queue count and pointers, only
 decisions and frame ends queued, a decision at the head in ``B_RELEASE``,
-member FIFO count, pointers and head flags), ``e_rej_fifo`` and
+member FIFO count, pointers and head flags), ``e_pairs`` there (every queued
+decision, every member between the member FIFO's pointers and its head
+keeps the pair of its order ID), ``e_rej_fifo`` and
 ``e_out_fifo`` in the log's harness (RAM count and pointers, head buffer and
 read in flight at most three), ``e_count`` and ``e_rej_tracked``,
 ``e_out_tracked`` for the log's count, and ``k_base`` in ``ut_alloc_props``
@@ -649,7 +671,9 @@ The count lemma then adds the trackers to the entries outside the RAMs.
 
 The cover runs start from reset. ``tags_bld_cover`` (depth 16) reaches a
 member of the watched tag sent while another decision of the tag is in the
-builder, a kill reject and a queue reject of the watched tag.
+builder, a kill reject and a queue reject of the watched tag, and a
+decision taken with the queue at its limit because the head leaves in its
+arrival cycle (``c_taken_at_limit``, step 5).
 ``tags_log_cover`` (depth 16) reaches an outcome of the watched tag read
 while another waits (step 6) and one lost to a full queue (step 10).
 ``tags_alloc_cover`` (depth 12) reaches a header that skips a held tag, one
@@ -769,6 +793,9 @@ first failing step, so a bug that breaks two properties may show either.
      - the builder's tag count leaves out decisions that the queue rejects,
        whose outcome still counts down
      - ``t_held``
+   * - ``member_pair_from_id``
+     - a member's outcome takes its pair from the top bits of its order ID
+     - ``p_out_pair``
    * - ``held_from_old_count``
      - ``ut_tag_hold`` sets the held bit from the count before this cycle's
        changes, a cycle late
@@ -864,29 +891,29 @@ Results
      - queue 4, 4 pairs, pairs and baskets
      - 4
      - proved, unbounded
-     - 12.3
-     - 12
+     - 5.0
+     - 5
    * - ``burst_cover``
      - smtbmc bitwuzla, cover
      - queue 4, 4 pairs, pairs and baskets
      - 16
      - every cover reached
-     - 32.0
-     - 30
+     - 20.0
+     - 18
    * - ``tags_bld_prove``
      - smtbmc bitwuzla, k-induction
      - queue 4, 4 pairs, pairs and baskets
      - 4
      - proved, unbounded
-     - 129.9
-     - 55
+     - 36.6
+     - 32
    * - ``tags_bld_cover``
      - smtbmc bitwuzla, cover
      - queue 4, 4 pairs, pairs and baskets
      - 16
      - every cover reached
-     - 55.3
-     - 15
+     - 11.0
+     - 10
    * - ``tags_log_prove``
      - smtbmc bitwuzla, k-induction
      - queues of 4
@@ -941,19 +968,16 @@ Results
      - smtbmc bitwuzla, bounded
      - queue 4, 4 pairs
      - 10
-     - fourteen of fourteen caught by the target, after
-       ``held_beat_is_leg_a`` was pointed at the builder's new hold line
-       and four basket bugs were added (each of those five measured alone
-       with ``formal/run_proofs.py --only``: 4.9 to 6.9 s, 4 to 6 s CPU)
-     - 4.4 to 15.5 each
-     - 3 to 14 each
+     - fourteen of fourteen caught
+     - 2.6 to 15.9 each
+     - 2 to 14 each
    * - planted bugs, builder's held tags
      - smtbmc bitwuzla, bounded
      - queue 4, 4 pairs
      - 10
-     - both caught
-     - 2.9 and 11.4
-     - 2 and 11
+     - all three caught
+     - 4.7 to 16.9 each
+     - 3 to 14 each
    * - planted bugs, log's held tags
      - smtbmc bitwuzla, bounded
      - queues of 4
@@ -973,11 +997,13 @@ The depth of a k-induction run is its induction length, and its result holds
 for every number of cycles. The depth of a cover or planted-bug run is the
 number of cycles it explores, and its result says nothing beyond them.
 
-The four builder rows above, the log's held tags and the ring were run
-again after the basket change, one run at a time with
-``formal/run_proofs.py --only``, on this machine at a load average of about
-45 to 50 on eight cores, which is why their wall time is well above their
-CPU time. The log's and the ring's runs all passed, in 95.7 s
+The four builder rows above and the builder's planted bugs were run again
+after the builder kept each member's pair and took the queue-limit rule of
+risk, one run at a time with ``formal/run_proofs.py --only``, on this
+machine at a load average of about 20 on eight cores. The log's held tags
+and the ring were run again after the basket change in the same way, at a
+load average of about 45 to 50, which is why their wall time is well above
+their CPU time. The log's and the ring's runs all passed, in 95.7 s
 (``tags_log_prove``), 54.2 s, 26.4 s, 2.7 s and 3.0 s, and their planted
 bugs were all caught. The other rows are from one run of the whole target
 (44 passed, none failed) before the basket change,

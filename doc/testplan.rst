@@ -45,7 +45,10 @@ Testbench
        burst's last beat, groups in random order and one report a cycle. It
        fills or refuses entries at random and fills exits, leaves an empty
        leg unreported, and 400 cycles later sends two reports whose order IDs
-       are not outstanding.
+       are not outstanding. These choices come from the simulator's random
+       stream, or from a generator of its own (xorshift) when the test gives
+       it a seed, so that every simulator makes the same ones. A test can
+       also raise ``i_ord_ready`` in chosen cycles only.
    * - APB master (``ut_apb_bfm``)
      - one transfer at a time, with random ``pprot`` and, on reads, random
        ``pwdata`` and ``pstrb``
@@ -250,15 +253,35 @@ in cycle ``u`` is a kill reject on ``o_out`` in ``u + 1``, and a builder queue
 reject arriving in ``u`` takes that slot, so the removal waits a cycle. A
 risk queue reject leaves in the first cycle after its arrival that carries
 no checked result and no earlier queue reject. The model counts the
-decisions still in risk's queue at the end of the arrival cycle, so one
-that starts in that cycle has freed its entry, but it does not count the
-tokens that *Decision, risk and order builder* (Checks) includes.
+entries still in risk's queue at the end of the arrival cycle, decisions
+and tokens (frame ends and commits) alike, so one that starts in that
+cycle has freed its entry. It starts every entry in order behind the one
+ahead, a token in any cycle but a basket's second. The builder's queue
+reject counts its entries the same way, and a head that loads its first
+beat, is taken as a frame end or is removed for kill in the arrival cycle
+does not count.
 ``basket_backlog`` reaches 12 risk queue rejects and
 ``kill_mid_burst`` four kill rejects and six kill aborts, all in exact
-order. The loose sources of a kill
-(a legged pair, a pending timeout, risk's accounting check) are not stated
-to the cycle, and a risk result within four cycles after one of them raises
-a warning. Two readings are the model's own where the specification is
+order. A legged pair sets ``o_kill`` from ``s + 10``, where ``s`` is the
+cycle in which the report pipe processed the group's last final report,
+when ``KILL_ON_LEGGED`` was set in ``s + 8`` (a write takes effect in its
+completion cycle). A pending timeout sets it from two cycles after the scan
+visit that judges it, and risk's accounting check from two cycles after the
+engine's write. The model's engine starts a position update taken on
+``i_pos`` in cycle ``u`` in the first cycle from ``u + 1`` on in which it
+holds no other update and no decision starts, and writes it in the first
+later cycle that carries no reservation write, so an idle engine writes in
+``u + 2``. Software reads and reloads, which take the engine first in the
+design, are left out of the model's engine. A bad frame's reservations are
+taken back as its frame end leaves risk in cycle ``e``. Checks with S1 in
+``e`` or later see them gone, an engine write in ``e`` is still judged with
+them, and the take-back never sets the kill switch. Every kill source thus
+has its stated cycle. ``make unit-refmodel`` checks the legged kill with
+``KILL_ON_LEGGED`` cleared in ``s + 8`` and in ``s + 9``, and the accounting
+kill from ``u + 4``, ``u + 5`` after a decision start in ``u + 1`` and
+``u + 6`` with a reservation write in ``u + 2`` as well, and a release
+written in the take-back's cycle ``e`` and in ``e + 1``, of which only the
+second finds too little open quantity. Two readings are the model's own where the specification is
 silent: a frame end that passes the queue without a beat under kill takes
 its cycle like a removal, and a decision that arrives at an empty queue
 with kill set is removed in its arrival cycle.
@@ -695,6 +718,22 @@ Tests
        design or the model, changes the exit orders.
      - both probes every round (``probe_first_free_cycle``,
        ``probe_last_pending_cycle``)
+   * - ``cooldown_edge``
+     - pair 37 alone, with a cooldown of 300 cycles, enters on one trigger
+       in each of three rounds, and the session engine refuses both legs of
+       every group, so each entry leaves the pair in COOLDOWN. From the
+       cycles in which the refusals are taken the test works out the cycle
+       ``v`` of the scan visit that ends the cooldown (*Decision, risk and
+       order builder*, Cooldown and pending timeout, and Position updates
+       and the report port). It then loads the round's trigger packet so
+       that its entry signal reaches the FSM in ``v - 1``, ``v`` and
+       ``v + 1`` in rounds 0, 1 and 2. The model must take no entry on the
+       first two triggers and one on the third, which shows that the rounds
+       straddle its boundary, and the design's entries on each trigger must
+       be the model's. Copies of the test with every round a cycle later or
+       a cycle earlier, not kept, failed against the model.
+     - the two last cooldown cycles (``edge_last_cooldown_cycles``) and
+       the first FLAT cycle (``edge_first_flat_cycle``)
    * - ``replay_caught_up``
      - ``report_edge`` with a replayed exit trigger. Line A's copy fails
        FCS, and line B's copy starts 13 words before A's last word, so B's
@@ -846,7 +885,8 @@ all its legs carry that epoch's sizes (``check_group_sizes``).
        session engine's early mode picks, for a basket entry, a full fill
        in either order, leg c refused after or before the other legs, leg c
        filled short, leg b refused or every leg refused, and it leaves an
-       empty leg of an exit unreported.
+       empty leg of an exit unreported. The test seeds the engine's own
+       generator, so the simulator and Verilator make the same choices.
      - a report on a basket group in the cycle after the take, leg c
        refused, an exit with leg c empty, entries flat and in position at
        the end
@@ -860,6 +900,36 @@ all its legs carry that epoch's sizes (``check_group_sizes``).
        groups ahead of them take more than their messages' eight cycles.
      - a burst of eight or more basket groups, messages of more than eight
        beats
+   * - ``build_queue_edge``
+     - three instruments, each leg a of four pairs, move in consecutive
+       messages of one frame, so twelve decisions reach the builder two
+       cycles apart. The test holds ``i_ord_ready`` low from before the
+       frame, so the first group takes the port register and the next six
+       fill the queue. In round 0 the port stays low and the eighth
+       decision finds six entries. In rounds 1 to 5 the port takes two
+       beats in consecutive cycles, the first group's held leg b and then
+       the second group's leg a, a cycle later each round, so that the
+       second group leaves the queue in the arrival cycle of a later
+       decision in some rounds. Besides the model, the test judges every
+       decision by the builder's rule from the risk and order stages of
+       the log records: rejected exactly when six or more entries stay at
+       the end of its arrival cycle.
+     - a decision finding six entries with none leaving, and five staying
+       with one leaving in its arrival cycle
+   * - ``risk_queue_tokens``
+     - ``basket_backlog``'s traffic in eight frames, with a commit written
+       at the decisive byte of the fourth to seventh trigger message, one
+       more message each frame, so that its token waits in risk's queue
+       while the queue is at its limit. Besides the model, the test judges
+       every decision by risk's rule from the decide and risk stages of the
+       log records and the epochs: a decision that finds five decisions and
+       the token staying must be rejected, and one that finds four or fewer
+       decisions must be taken. A frame-end token cannot be judged this
+       way, because no decision of its own frame follows it and the next
+       frame's first decision comes about 40 cycles later, when risk has
+       emptied its queue of eight.
+     - a decision finding five decisions and the token staying, and one
+       finding six decisions
 
 At the end of every basket test the active basket window of each basket is
 read back. ``LEG_C`` and ``BETA_C`` must hold what the test wrote and
@@ -1026,15 +1096,19 @@ minutes, with each coroutine compile at 3.5 to 4.2 GB and the whole target
 at 4.2 GB at most. The ten tests added since then (``behind_bad_*``,
 ``release_wait_trades_*`` and the three probe tests) were placed two to a
 group, so that each group now has ten. The fourteen basket tests form
-groups F and G of seven each, and the chain of coroutine compiles starts
-with F and G, then A, because F and A hold the longest runs
-(``commit_random_baskets`` and ``commit_random``). In the coverage runs
-``basket_reports_early`` ends with one error: its cover point
-``exit_with_empty_leg_c`` is not reached under Verilator, whose random
-stream picks other report outcomes in the session model's early mode than
-the simulator's does. The test passes in ``make test-top``, and the
-coverage target fails only on a run that does not finish, so this does not
-fail it. It is listed in the README's known issues. The README's Run time
+groups F and G of seven each, and the two queue-boundary tests went into
+G. The chain of coroutine compiles starts with F and G, then A, because F
+and A hold the longest runs (``commit_random_baskets`` and
+``commit_random``).
+
+``basket_reports_early`` used to miss its cover point
+``exit_with_empty_leg_c`` under Verilator, whose random stream made the
+session model's early mode pick other report outcomes than the
+simulator's. It now seeds the session model's own generator, and ``make
+tb-cov-run-basket_reports_early`` on the group G build made the same 40
+choices as ``make tb-run-basket_reports_early`` and passed with the cover
+point hit three times. ``reports_early`` still draws from the simulator's
+random stream, which the README's known issues note. The README's Run time
 section has the figures of the final run. On a machine
 with two cores the coverage target will take several times longer.
 The cover points above are checked by the tests
@@ -1053,7 +1127,21 @@ suspect, which is the unit that the specification's division of work
 points to, or the reference model where the design's result agrees with the
 specification and the model's does not.
 
-No test is listed. ``basket_backlog`` was listed until risk's input queue
+No test is listed.
+
+``build_queue_edge`` and ``risk_queue_tokens`` were listed when they were
+written. In ``build_queue_edge`` (rounds 3 and 5, packet 29 pair 7 and
+packet 43 pair 8) a decision arrived at the builder in the cycle in which
+a group left the queue, with five other entries staying, and both the
+design and the model rejected it with ``REJ_BUILD_QUEUE``, where *Decision,
+risk and order builder* (Order builder, Bursts) now takes it. The builder
+and the model were both brought to that rule, and the test passes. In
+``risk_queue_tokens`` a commit token waited in risk's queue at its limit
+(first in packet 14, pairs 17 and 18). The design rejected the decision
+as the Checks section gives, while the model counted no tokens and took
+it. The model now counts tokens, and the test passes.
+
+``basket_backlog`` was listed until risk's input queue
 was brought to the rule of the risk section (*Decision, risk and order
 builder*, Checks), under which an entry frees in the cycle its decision
 starts. The design had still counted that entry, so in packet 14 it
@@ -1139,7 +1227,8 @@ order builder* (Pair FSM, Cooldown and pending timeout) returns a pair to
 FLAT only at a scan visit after it entered COOLDOWN, and the report
 itself still had to pass the report queue. That document now gives the
 scan's phase and the report latency as the design has them, the model
-follows both, and all bursts agree.
+follows both, and all bursts agree. ``cooldown_edge`` now puts an entry signal in the
+last two cycles of a cooldown and in the first cycle after it.
 
 The three probe tests (``report_edge``, ``replay_caught_up`` and
 ``replay_slot_taken``) were written for timings in which the model had been

@@ -233,9 +233,12 @@ both legs are exactly 1000 off, and legged at (100, 190, 89). A pair's
 ``qty_c`` and ``held_c`` are zero, so its leg c test always holds.
 
 Each time a group ends with the pair legged, ``o_irq[0]`` and ``o_stat[1]``
-pulse, and ``o_kill_req`` pulses with them when ``i_gcfg.kill_on_legged``
-was set in the cycle before. A legged pair takes no entry (it is never FLAT)
-and keeps its exits, which close exactly the held quantities.
+pulse in cycle ``s + 9``, where ``s`` is the cycle in which the report pipe
+processes the group's last final report (see `Position updates and the
+report port`_), and ``o_kill_req`` pulses with them when
+``i_gcfg.kill_on_legged`` was set in cycle ``s + 8``. A legged pair takes
+no entry (it is never FLAT) and keeps its exits, which close exactly the
+held quantities.
 
 Rejects and aborts
 ~~~~~~~~~~~~~~~~~~
@@ -371,8 +374,9 @@ latest with ``L`` one and ``N + 1``, each to the cycle.
 A PENDING pair whose group was sent times out at the first visit at which
 at least ``i_gcfg.pend_timeout`` cycles have passed since its timer started.
 The timeout pulses ``o_irq[1]``, ``o_stat[2]`` and ``o_kill_req`` in the
-cycle after that visit, once per group; the pair stays PENDING and still
-ends on its reports. ``pend_timeout`` zero disables the check.
+cycle after that visit (``v + 1`` for a visit in cycle ``v``), once per
+group; the pair stays PENDING and still ends on its reports.
+``pend_timeout`` zero disables the check.
 
 The bound on the timeout follows from the scan. Let ``T`` be the cycle in
 which the port takes the burst's last beat, ``D`` the timeout and ``N`` the
@@ -745,6 +749,16 @@ clears the flag. The flags are 1,024 registers each, so a frame can reserve
 on every slot. ``ut_risk_totals`` keeps the open frame's reserved total as
 well and takes it off the open total in the same cycle.
 
+For a bad frame end on ``o_dec`` in cycle ``e`` (started in ``e - 2``), the
+take-back counts in every position and gross check whose S1 is in cycle
+``e`` or later, while the update engine sees the voided flags from ``e + 1``
+on. So an engine write in cycle ``e`` is judged by the accounting check
+against open quantities that still hold the frame's reservations, and one
+from ``e + 1`` on against open quantities without them, and a software read
+answered on ``o_pos_rd_done`` in ``e + 1`` or earlier still shows them while
+one answered from ``e + 2`` on does not. The take-back itself never sets the
+kill switch.
+
 The frame end leaves risk two cycles after it starts. A token starts no
 earlier than the cycle after a pair's start and the second cycle after a
 basket's, so the frame end leaves no earlier than the cycle of the last
@@ -790,6 +804,26 @@ rejected with ``REJ_KILL`` when ``o_kill`` is high in the cycle
 before its result. The builder reads ``o_kill`` in the same cycle as risk
 does.
 
+At the top the FSM's ``o_kill_req`` is on ``i_kill_req`` in the same cycle,
+so ``o_kill`` is set from cycle ``s + 10`` for a legged group whose last
+final report the report pipe processed in cycle ``s``, and from ``v + 2``
+for a pending timeout judged at the visit in cycle ``v``. The accounting
+check judges a position update in the cycle ``w`` in which the engine
+writes its slot, and registers its result, so a shortfall sets ``o_kill``
+from cycle ``w + 2``. The engine starts a position update taken on
+``i_pos`` in cycle ``u`` in the first cycle from ``u + 1`` on in which it
+holds no other operation, has no update ahead of it in its queue, has no
+software read or reload waiting and sees no decision start, reads the slot
+in that cycle, and writes it in the first cycle after the start in which no
+reservation is written. So an update taken by an idle engine is written in
+``u + 2`` and sets ``o_kill`` from ``u + 4`` unless a decision starts in
+``u + 1`` or a reservation is written in ``u + 2``. For example, with an
+idle engine taking an update in cycle 100 and a pair on two slots starting
+in cycle 101 and passing, the engine starts in 102, the pair's reservations
+are written in 103 and 104, and the update is written in 105 (a shortfall
+sets ``o_kill`` from 107) unless the next decision's result keeps the port
+busy.
+
 Timing and initialisation
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -812,6 +846,10 @@ arrival order, one in each cycle with no checked result (no pass and no
 checked reject), the first of them in the first such cycle after its
 decision arrived. Risk so answers at most one decision a cycle.
 
+At the top the FSM's ``o_dec`` is risk's ``i_dec``, so a ``DK_COMMIT``
+reaches risk's input queue in the cycle after its ``PK_COMMIT`` reaches the
+FSM, exactly as a ``DK_FRAME_END`` in its place would, and a commit token
+takes the same cycles as a frame end from the message stream to risk.
 ``o_risk_commit`` is a register, high for one cycle in the token's S1 cycle,
 the cycle after a ``DK_COMMIT`` starts and the cycle before it leaves on
 ``o_dec``. It only puts the commit in force: the configuration unit sets its
@@ -841,11 +879,18 @@ Bursts
 ~~~~~~
 
 Passed decisions and frame ends enter an 8-entry queue in order. A decision
-that arrives while the queue holds six or more entries (frame ends
-included), and cannot start in its own cycle, is rejected at once
-(``OUT_REJECT``, ``REJ_BUILD_QUEUE``). The queue keeps what the records and
-outcomes need (``bld_entry_t`` in ``ut_bld_pkg``): every leg without its mid,
-and none of risk's values. An entry is 468 bits, so the eight entries
+that cannot start in its own cycle is rejected at once (``OUT_REJECT``,
+``REJ_BUILD_QUEUE``) when six or more other entries, frame ends included,
+are still in the queue at the end of that cycle. An entry frees in the cycle
+in which it leaves the queue, so an entry that leaves in the decision's
+arrival cycle (a group that starts its first beat, a frame end that is taken,
+or a decision removed for kill) does not count, as in risk's input queue
+(`Checks`_). For example, a decision that arrives while the queue holds six
+entries is taken when the group at the head starts in that cycle, and
+rejected when the port holds that group back.
+
+The queue keeps what the records and outcomes need (``bld_entry_t`` in
+``ut_bld_pkg``): every leg without its mid, and none of risk's values. An entry is 468 bits, so the eight entries
 (3,744 bits) stay in flops below the size at which arrays go behind the RAM
 wrappers. An elaboration check in the builder (simulation and lint builds)
 fails if a change of the records or of ``QUEUE_DEPTH`` takes the queue past
@@ -926,6 +971,9 @@ its frame end to the take, those of the good burst waiting on the port.
 Every outcome carries the decision's trace, epoch, action and ``basket``
 flag in ``info``, taken from the decision itself for rejects and kept with
 each member for the others. The log writes its leg count from the flag.
+The ``pair`` of an outcome is likewise the decision's own field, kept with
+each member, and is not cut from the order ID, so it is right at every
+``NUM_PAIRS`` and for any order ID a testbench chooses.
 
 .. list-table::
    :header-rows: 1
@@ -1229,7 +1277,13 @@ in mid-traffic and use the ports in the first cycle after it.
        copy refused, binding on each leg and with two legs on one slot;
        random baskets and pairs on sixteen slots against the model; basket
        exits with shared slots among fills, releases and frame ends; a burst
-       of baskets into the full queue. Every reservation write is counted
+       of baskets into the full queue. The engine's write cycle and the
+       accounting kill two cycles later for an idle engine, behind a pair
+       starting in ``u`` or ``u + 1``, a pair on one slot and a rejected
+       pair; a replay whose S1 falls in a bad frame end's cycle ``e``,
+       binding on gross and on position; a release written in ``e`` (no
+       kill) and in ``e + 1`` (kill from ``e + 3``); software reads answered
+       in ``e + 1`` and ``e + 2``. Every reservation write is counted
        against one per slot of each passed decision in the model, and the
        three position copies are compared slot by slot
    * - ``make unit-builder``
@@ -1243,8 +1297,12 @@ in mid-traffic and use the ports in the first cycle after it.
        with random backpressure, verdicts and kills; a basket's leg c held
        until the next group and until the frame end, good and bad; a basket,
        a pair and a basket back to back on a free port, one beat every
-       cycle; the queue reject, with pairs and with baskets; every status
-       pulse;
+       cycle; the queue reject, with pairs and with baskets; the queue
+       reject at its limit, six entries and the held port taking a beat with
+       none leaving (rejected), then the head group starting in the arrival
+       cycle (taken), then the port held again (rejected), each expected
+       from the cycles the groups' first beats appear; the pair of every
+       outcome against its decision's; every status pulse;
        the flush beat after reset, with a group in the first cycle after
        reset in mid-burst; no beat under kill but the aborting one;
        ``OUT_SENT`` only two or more cycles after the port took the last
@@ -1273,7 +1331,9 @@ in mid-traffic and use the ports in the first cycle after it.
        and two pairs and a basket deciding on every message at the BBO
        message period (on lanes that change from message to message, with
        every group's beats counted), a round trip over eight pairs and eight
-       baskets, and the early refusals over a burst of four of each
+       baskets, and the early refusals over a burst of four of each; a
+       frame end and a commit token at risk's input in the cycle after the
+       FSM, on risk's output two cycles later, and the commit pulse between
 
 Results
 ~~~~~~~
@@ -1383,12 +1443,17 @@ estimate puts some 707 ps to spare on a build for speed. The unit has
 mostly the third copy's macros, and ``inout: PASS`` holds. The layout of
 release 1.0 (*Layout*, Results) was not made again.
 
-With baskets the builder alone synthesizes with 17.4 ps to spare, in 22,638
+With baskets the builder alone synthesized with 17.4 ps to spare, in 22,638
 cells with 5,996 registers (``make pnr-synth UNIT=ut_order_builder``), where
 release 1.0's builder had 4.4 ps, 19,328 cells and 5,092 registers with the
 same flow. The extra registers are the leg b record of a basket and the third
-leg in the queue. The latest path starts at ``i_dec``, as before, and goes
-through the queue-head select into the pair's bit of ``open_pairs_r``.
+leg in the queue. The latest path started at ``i_dec`` and went through the
+queue-head select into the pair's bit of ``open_pairs_r``. Since each member
+keeps its pair and an entry that leaves in the arrival cycle frees its place,
+the same target gives 1.8 ps to spare, 22,472 cells and 6,012 registers,
+and ``inout: PASS``. The members are 164 bits wide, which still fits the
+member FIFO's six 64-bit register-file macros (three side by side, two deep).
+The latest path now runs from ``i_dec`` into the count of the result queue.
 Synthesis closes such a unit at the clock and spends the rest on area, so
 the small slack is no sign of a long path.
 

@@ -506,9 +506,8 @@ module tb_refmodel;
     expect_eq("bursts aborted", model.counter(ST_ABORT_FRAME), 1);
 
     // The replayed signal reaches the pair a few cycles after the abort has
-    // released it, which the specification leaves to timing
-    expect_eq("race named", model.pop_warning(text), 1);
-    $display("standby replay: model warns \"%s\"", text);
+    // released it, and the model places both exactly
+    expect_eq("no warning", model.pop_warning(text), 0);
 
     // One log record per outcome, and B's replayed copy is a new BBO
     // header token, so it takes the tag after A's copy
@@ -808,10 +807,93 @@ module tb_refmodel;
     model.advance(4200);
     expect_eq("no timeout yet", model.counter(ST_PEND_TIMEOUT), 0);
     expect_eq("kill clear before", model.kill(), 0);
-    model.advance(4400);
+    // The timer starts at the pair's first scan visit after the take and
+    // is judged a whole scan later, up to 2 * NUM_PAIRS + 101 cycles on
+    model.advance(4400 + 2 * NUM_PAIRS);
     expect_eq("timeout counted", model.counter(ST_PEND_TIMEOUT), 1);
     expect_eq("timeout kills", model.kill(), 1);
     expect_eq("still pending", model.pair_state(0), PST_PENDING);
+  endtask
+
+  // The legged group of legged_and_timeout() ends with the report taken in
+  // 4401, which waits for its pair's hold and is processed in s = 4410, so
+  // KILL_ON_LEGGED decides in 4418. Clearing it there keeps the kill switch
+  // clear, and clearing it a cycle later does not.
+  task automatic legged_kill_setting();
+    for (int unsigned late = 0; late < 2; late++) begin
+      ut_ref_model model = new();
+      configure(model);
+      model.feed_frame(open_frame(0, 4000));
+      model.feed_frame(move_frame(0, 4100));
+      model.advance(4300);
+      model.report('{leg_hi: 0, reject: 0, final_rpt: 1, leg_lo: 0, qty: 10, order_id: 0}, 4400);
+      model.report('{leg_hi: 0, reject: 0, final_rpt: 1, leg_lo: 1, qty: 5, order_id: 0}, 4401);
+      void'(model.apb_write(32'h018, 0, 4418 + late));
+      model.advance(4500);
+      expect_eq("legged pair", model.pair[0].legged, 1);
+      expect_eq($sformatf("legged kill with KILL_ON_LEGGED cleared in %0d", 4418 + late),
+                model.kill(), late);
+      if (late) begin
+        expect_eq("legged kill not before s + 10", model.kill_at(4419), 0);
+        expect_eq("legged kill from s + 10", model.kill_at(4420), 1);
+      end
+    end
+  endtask
+
+  // An update made by the pipe in s with no open quantity behind it is taken
+  // on i_pos in u = s + 1. The engine reads in u + 1 and writes in u + 2, so
+  // o_kill is set from u + 4, a cycle later for each of a decision start in
+  // u + 1 and a reservation write in u + 2. The last case is the
+  // specification's example, a pair that starts in u + 1 and writes its
+  // two slots in u + 3 and u + 4, so the update is written in u + 5.
+  task automatic accounting_kill_cycle();
+    for (int unsigned delay = 0; delay < 4; delay++) begin
+      ut_ref_model model = new();
+      cycle_t made;
+      configure(model);
+      made = model.pipe_time + 2;
+      if (delay > 0) model.risk_dec_start[made + 2] = 1'b1;
+      if (delay == 2) model.risk_write_busy[made + 4] = 1'b1;
+      if (delay == 3) begin
+        model.risk_write_busy[made + 4] = 1'b1;
+        model.risk_write_busy[made + 5] = 1'b1;
+      end
+      model.queue_pos(1, SIDE_BUY, 5, 0, made);
+      model.advance(apb_cycle + 200);
+      expect_eq($sformatf("accounting kill not before u + %0d", 4 + delay),
+                model.kill_at(made + 1 + 3 + delay), 0);
+      expect_eq($sformatf("accounting kill from u + %0d", 4 + delay),
+                model.kill_at(made + 1 + 4 + delay), 1);
+    end
+  endtask
+
+  // A bad frame reserved 10 lots to buy on slot 1 and a good one 5, and the
+  // bad frame end leaves risk in e. A release of 15 written in e is judged
+  // with the bad frame's 10 lots still there and passes, one written in e + 1
+  // is judged without them and sets o_kill from e + 3. The take-back itself
+  // sets nothing.
+  task automatic takeback_engine_write();
+    for (int unsigned late = 0; late < 2; late++) begin
+      ut_ref_model model = new();
+      ut_ref_group group = new();
+      cycle_t frame_end;
+      configure(model);
+      frame_end = model.pipe_time + 10;
+      group.legs = 2;
+      group.slot = '{1, 2, 0};
+      group.side = '{SIDE_BUY, SIDE_SELL, SIDE_BUY};
+      group.qty = '{10, 10, 0};
+      model.reserve(1, SIDE_BUY, 15);
+      model.reserve(2, SIDE_SELL, 10);
+      model.frame_passed[7].push_back(group);
+      model.risk_frame_end(7, 1'b0, frame_end);
+      expect_eq("take-back leaves the good frame's lots", model.open_buy[1], 5);
+      expect_eq("take-back sets no kill", model.kill_at(frame_end + 10), 0);
+      model.pos_update(1, SIDE_BUY, 0, 15, frame_end + late);
+      expect_eq($sformatf("release written in e + %0d, kill", late), model.kill_at(frame_end + 2 + late),
+                late);
+      expect_eq("no kill a cycle earlier", model.kill_at(frame_end + 1 + late), 0);
+    end
   endtask
 
   // Pair 0 of configure() becomes a basket with leg c on instrument 300 in
@@ -1072,6 +1154,9 @@ module tb_refmodel;
     kill_stalled_port();
     risk_queue_timing();
     legged_and_timeout();
+    legged_kill_setting();
+    accounting_kill_cycle();
+    takeback_engine_write();
     refusals();
     commit_on_first_field();
     parser_example();

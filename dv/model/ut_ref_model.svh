@@ -21,7 +21,6 @@ parameter int unsigned FEND_FSM_LAT = FSM_LAT - PARSE_LAT - 1;
 parameter int unsigned REJ_FREE_LAT = 2;
 parameter int unsigned REJ_SIGNAL_LAT = 3;
 parameter int unsigned OUT_SIGNAL_LAT = 2;
-parameter int unsigned SCAN_SLACK = 2 * NUM_PAIRS + 4;
 // The scan visits pair p in cycle p + 1 modulo NUM_PAIRS, counted from the
 // first cycle with i_rst_n high (reset_cycle + 1 here), and the visit takes
 // effect a cycle later
@@ -32,10 +31,9 @@ parameter int unsigned SCAN_PHASE = 3;
 // the FSM, so stamps from s + 10 see the effect.
 parameter int unsigned REPORT_SPACING = 9;
 parameter int unsigned REPORT_EFFECT = 9;
-// Position updates wait in the FSM's queue to risk and in risk's own queue,
-// and risk writes one in each cycle that no decision's result uses. An
-// update the pipe makes in cycle s is on o_pos from s + 1 and written from
-// s + 2 at the earliest.
+// Position updates wait in the FSM's queue to risk and in risk's own queue.
+// An update the pipe makes in cycle s is taken on i_pos in u = s + 1 at the
+// earliest, and risk's engine writes it in u + 2 at the earliest.
 parameter int unsigned POS_QUEUE_DEPTH = 8;
 parameter int unsigned RISK_POS_DEPTH = 4;
 parameter int unsigned LOOKUP_CMD_CYCLES = 1024;
@@ -45,11 +43,19 @@ parameter int unsigned COMMIT_READ_SLACK = 400;
 parameter int unsigned BUILD_QUEUE_LIMIT = 6;
 parameter int unsigned RISK_QUEUE_LIMIT = 6;
 parameter int unsigned HOST_LAG = 4;
-parameter int unsigned KILL_SLACK = 4;
+// o_kill is set from s + 10 for a legged group whose last final report the
+// pipe processed in s, from v + 2 for a pending timeout judged by the visit
+// in v, and from w + 2 for a position update written in w that finds too
+// little open quantity
+parameter int unsigned LEGGED_KILL_LAT = 10;
+parameter int unsigned TIMEOUT_KILL_LAT = 2;
+parameter int unsigned ACCOUNT_KILL_LAT = 2;
 // The book judges tag holds in the cycle before a message's ingress stamp,
 // which is its header token's arbiter cycle less two; the log takes an
 // outcome from its queue CHK_DELAY + 1 cycles after it
 parameter int unsigned TAG_JUDGE_LAG = 3;
+// A tag given within this many cycles of the end of its holds warns
+parameter int unsigned TAG_SLACK = 4;
 parameter int unsigned LOG_TAKE_LAT = 6;
 parameter cycle_t RECORD_HELD = '1;
 
@@ -210,6 +216,12 @@ class ut_ref_model;
   line_cfg_t line_cfg[NUM_LINES];
   int unsigned pend_timeout;
   bit kill_on_legged;
+  // FSM_CTRL.KILL_ON_LEGGED by the cycle of each write, and legged groups
+  // whose kill request waits for the value in force in s + 8
+  cycle_t legged_cfg_cycle[$];
+  bit legged_cfg_value[$];
+  cycle_t legged_judge[$];
+  cycle_t stream_horizon;
   bit drain_req[NUM_PAIRS];
   bit drained_seen[NUM_PAIRS];
   bit drain_any;
@@ -297,22 +309,30 @@ class ut_ref_model;
   longint tat_pair[NUM_PAIRS];
   cycle_t risk_last_start;
   int unsigned risk_last_span;
-  cycle_t last_result_cycle;
   cycle_t risk_starts[$];
+  // Tokens on their way into risk's input queue, in stream order, with the
+  // frame end's timed item (null for a commit), and the start cycles of
+  // tokens that have been placed. Every entry starts after the one ahead of
+  // it, and a token never in a basket's second cycle.
+  cycle_t risk_token_arrival[$];
+  ut_ref_timed risk_token_item[$];
+  cycle_t risk_token_starts[$];
+  cycle_t risk_entry_last;
+  cycle_t signal_last;
   bit risk_result_at[cycle_t];
   cycle_t risk_qrej_last;
   bit kill_r;
   cycle_t kill_cycle[$];
   bit kill_value[$];
   bit kill_from_apb[$];
-  cycle_t kill_loose_cycle;
   ut_ref_burst burst;
 
   // Report pipe and position updates: reports in take order, releases
   // waiting for the pipe, the release whose leg b comes next, the last cycle
   // the pipe has run, the first cycle each pair's next item may go, the
-  // updates queued in the FSM and in risk, and risk's write cycles that
-  // decisions use
+  // updates queued in the FSM and in risk, the update risk's engine holds,
+  // risk's write cycles that decisions use, the cycles in which decisions
+  // start, and each slot's take-back with its cycle
   ut_ref_pipe_item pipe_reports[$];
   ut_ref_pipe_item pipe_releases[$];
   ut_ref_pipe_item pipe_release;
@@ -322,6 +342,11 @@ class ut_ref_model;
   ut_ref_pos_upd pos_fsm_q[$];
   ut_ref_pos_upd pos_risk_q[$];
   bit risk_write_busy[cycle_t];
+  ut_ref_pos_upd engine_update;
+  bit risk_dec_start[cycle_t];
+  cycle_t takeback_cycle[int unsigned];
+  longint unsigned takeback_buy[int unsigned];
+  longint unsigned takeback_sell[int unsigned];
   cycle_t release_wait_max;
 
   // Builder queue and order port. Each entry is a passed group or a frame
@@ -467,6 +492,10 @@ class ut_ref_model;
     drain_any = 1'b0;
     pend_timeout = 24'hff_ffff;
     kill_on_legged = 1'b1;
+    legged_cfg_cycle.delete();
+    legged_cfg_value.delete();
+    legged_judge.delete();
+    stream_horizon = 0;
     epoch = '0;
     commit_reg = '0;
     commit_busy = 1'b0;
@@ -521,16 +550,24 @@ class ut_ref_model;
     pos_fsm_q.delete();
     pos_risk_q.delete();
     risk_write_busy.delete();
+    engine_update = null;
+    risk_dec_start.delete();
+    takeback_cycle.delete();
+    takeback_buy.delete();
+    takeback_sell.delete();
     release_wait_max = 0;
-    last_result_cycle = 0;
     risk_starts.delete();
+    risk_token_arrival.delete();
+    risk_token_item.delete();
+    risk_token_starts.delete();
+    risk_entry_last = 0;
+    signal_last = 0;
     risk_result_at.delete();
     risk_qrej_last = 0;
     kill_r = 1'b1;
     kill_cycle.delete();
     kill_value.delete();
     kill_from_apb.delete();
-    kill_loose_cycle = 0;
     burst = null;
     build_q.delete();
     // The reset flush beat is loaded in the first cycle
@@ -703,7 +740,7 @@ class ut_ref_model;
     mon_trip_expected = 1'b1;
     stat[ST_MONITOR_TRIPS] += trips;
     if (mon_enable) irq_status[IRQ_MONITOR] = 1'b1;
-    set_kill(cycle, 1'b1);
+    set_kill(cycle);
   endfunction
 
   // The log's fill reached LOG_LEVEL, which the testbench sees because it
@@ -1164,9 +1201,13 @@ class ut_ref_model;
     case (addr)
       32'h010: arb.gap_window = data[23:0];
       32'h014: pend_timeout = data[23:0];
-      32'h018: kill_on_legged = data[0];
+      32'h018: begin
+        kill_on_legged = data[0];
+        legged_cfg_cycle.push_back(cycle);
+        legged_cfg_value.push_back(data[0]);
+      end
       32'h020: begin
-        if (data[0]) set_kill(cycle + 1, 1'b1, 1'b1);
+        if (data[0]) set_kill(cycle + 1, 1'b1);
         else if (data[1]) clear_kill(cycle + 1);
       end
       32'h030: write_commit(data[15:0], cycle);
@@ -1337,21 +1378,18 @@ class ut_ref_model;
   // ---------------------------------------------------------------------------
 
   // Every change is kept with the first cycle in which o_kill has its new
-  // value, and risk and the builder look it up by cycle as they get there.
-  // An APB write or a monitor trip places the change exactly. The others (a
-  // legged pair, a pending timeout, risk's accounting check) are not stated
-  // to the cycle, so they are marked loose and warn near a risk result.
-  function void set_kill(cycle_t cycle, bit exact, bit from_apb = 1'b0);
+  // value, and risk and the builder look it up by cycle as they get there
+  function void set_kill(cycle_t cycle, bit from_apb = 1'b0);
     if (verbose) $display("model: kill set from cycle %0d", cycle);
     if (!kill_r) irq_status[IRQ_KILL] = 1'b1;
     kill_r = 1'b1;
-    kill_change(cycle, 1'b1, exact, from_apb);
+    kill_change(cycle, 1'b1, from_apb);
   endfunction
 
   function void clear_kill(cycle_t cycle);
     if (verbose) $display("model: kill clear from cycle %0d", cycle);
     kill_r = 1'b0;
-    kill_change(cycle, 1'b0, 1'b1, 1'b1);
+    kill_change(cycle, 1'b0, 1'b1);
   endfunction
 
   // A change that a KILL write made, for the testbench to hold o_kill to
@@ -1365,18 +1403,12 @@ class ut_ref_model;
     return 1'b0;
   endfunction
 
-  function void kill_change(cycle_t cycle, bit value, bit exact, bit from_apb);
+  function void kill_change(cycle_t cycle, bit value, bit from_apb);
     int index = kill_cycle.size();
     if (cycle < build_time) begin
       warning_out.push_back($sformatf("kill change at cycle %0d given after the builder reached %0d",
                                       cycle, build_time));
       cycle = build_time;
-    end
-    if (!exact) begin
-      kill_loose_cycle = cycle;
-      if (last_result_cycle != 0 && cycle < last_result_cycle + KILL_SLACK)
-        warning_out.push_back($sformatf("kill change at cycle %0d close to a risk result at %0d",
-                                        cycle, last_result_cycle));
     end
     while (index > 0 && kill_cycle[index-1] > cycle) index--;
     kill_cycle.insert(index, cycle);
@@ -1407,6 +1439,8 @@ class ut_ref_model;
   // Parse frames that start before the horizon, run the arbiter, and follow
   // its tokens through the rest of the path
   function void run_stream(cycle_t horizon);
+    stream_horizon = horizon;
+    legged_kills(horizon);
     settle_sent(horizon);
     foreach (frame_q[l]) begin
       while (frame_q[l].size() > 0 && frame_q[l][0].word_cycle[0] < horizon) begin
@@ -1441,7 +1475,14 @@ class ut_ref_model;
       ut_ref_timed item = timed_q.pop_front();
       pipe_run_before(item.cycle);
       fire_timeouts(item.cycle);
+      if (item.frame_end && risk_token_waits(item)) begin
+        timed_q.push_front(item);
+        risk_place_tokens(item.cycle - RISK_LAT + 1);
+        continue;
+      end
       if (item.frame_end) begin
+        risk_frame_end(item.frame_id, item.good, item.cycle);
+
         // A frame none of whose decisions got into the builder needs no
         // beat, and its end is dropped on arrival
         build_step(item.cycle);
@@ -1538,7 +1579,7 @@ class ut_ref_model;
   function msg_tag_t allocate_tag(cycle_t cycle);
     msg_tag_t tag = next_tag;
     for (int i = 0; i + 1 < NUM_MSG_TAGS; i++) begin
-      if (tag_free_at[tag] != 0 && tag_free_at[tag] + KILL_SLACK > cycle && tag_free_at[tag] <= cycle)
+      if (tag_free_at[tag] != 0 && tag_free_at[tag] + TAG_SLACK > cycle && tag_free_at[tag] <= cycle)
         warning_out.push_back($sformatf("tag %0d given at cycle %0d, free of its holds from %0d",
                                         tag, cycle, tag_free_at[tag]));
       if (tag_groups[tag] == 0 && tag_free_at[tag] <= cycle) return tag;
@@ -1600,6 +1641,7 @@ class ut_ref_model;
     end
     stream_epoch = epoch_t'(tok.data);
     commit_done_cycle = tok.cycle + COMMIT_DONE_LAT;
+    risk_token(tok, null);
   endfunction
 
   function void take_field(ut_ref_tok tok);
@@ -1744,6 +1786,7 @@ class ut_ref_model;
       foreach (item.limit[leg]) item.limit[leg] = limit_active[quote[index][leg].slot];
       item.pair_rate = cfg.rate;
       item.pair_burst = cfg.burst;
+      if (item.cycle > signal_last) signal_last = item.cycle;
       insert_timed(item);
     end
   endfunction
@@ -1786,13 +1829,53 @@ class ut_ref_model;
       ut_ref_timed item = new();
       item.frame_end = 1'b1;
       item.signal = 1'b0;
-      item.cycle = tok.cycle + FEND_LAT;
-      foreach (timed_q[i])
-        if (!timed_q[i].frame_end && timed_q[i].frame_id == tok.frame_id && timed_q[i].cycle >= item.cycle)
-          item.cycle = timed_q[i].cycle + 1;
       item.frame_id = tok.frame_id;
       item.good = good;
       item.verdict = verdict_e'(tok.data[3:0]);
+      risk_token(tok, item);
+    end
+  endfunction
+
+  // A token reaches risk's queue behind every signal ahead of it in the
+  // stream, and a commit takes the same cycles there as a frame end. A frame
+  // end leaves risk two cycles after its start, and its timed item waits
+  // there until the entries ahead of it have placed it.
+  function void risk_token(ut_ref_tok tok, ut_ref_timed item);
+    cycle_t arrival = tok.cycle + FEND_LAT - RISK_LAT;
+    if (signal_last != 0 && arrival <= signal_last) arrival = signal_last + 1;
+    if (risk_token_arrival.size() > 0 && arrival <= risk_token_arrival[$])
+      arrival = risk_token_arrival[$] + 1;
+    risk_token_arrival.push_back(arrival);
+    risk_token_item.push_back(item);
+    if (item == null) return;
+    item.cycle = arrival + RISK_LAT;
+    insert_timed(item);
+  endfunction
+
+  function bit risk_token_waits(ut_ref_timed item);
+    foreach (risk_token_item[i]) if (risk_token_item[i] == item) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Start every token that arrives before the given cycle, in order behind
+  // the entries ahead of it, and move its frame end's item to the cycle it
+  // leaves risk
+  function void risk_place_tokens(cycle_t next_arrival);
+    while (risk_token_arrival.size() > 0 && risk_token_arrival[0] < next_arrival) begin
+      cycle_t start = risk_token_arrival.pop_front();
+      ut_ref_timed item = risk_token_item.pop_front();
+      if (risk_entry_last != 0 && start <= risk_entry_last) start = risk_entry_last + 1;
+      if (risk_last_start != 0 && risk_last_span == 3 && start == risk_last_start + 1) start++;
+      risk_entry_last = start;
+      risk_token_starts.push_back(start);
+      if (item == null || item.cycle == start + RISK_LAT) continue;
+      foreach (timed_q[i]) begin
+        if (timed_q[i] == item) begin
+          timed_q.delete(i);
+          break;
+        end
+      end
+      item.cycle = start + RISK_LAT;
       insert_timed(item);
     end
   endfunction
@@ -1827,23 +1910,13 @@ class ut_ref_model;
     ref_est_out_t out = item.out;
     bit ok = out.sampled && item.tradable && out.warm;
 
-    // A pair whose group ended a few cycles before its signal, or ends a
-    // few cycles after it, is a race the specification leaves to timing
+    // Every outcome that a signal of this stamp sees has been made: risk's
+    // results and frame ends of earlier stamps by the timed order, reports
+    // by the pipe, and the builder's outcomes, which signals see two stamps
+    // later, by running the builder up to the cycle before last
+    build_step(decided);
     pair_time(index, decided);
-    if (state.state != PST_PENDING && state.left_pending != 0 &&
-        decided < state.left_pending + OUTCOME_SLACK)
-      warning_out.push_back($sformatf("pair %0d signal at cycle %0d close to its group's outcome",
-                                      index, decided));
     if (state.left_pending > decided) return;
-    if (state.state == PST_PENDING) begin
-      foreach (timed_q[i]) begin
-        if (timed_q[i].cycle >= decided + OUTCOME_SLACK) break;
-        if (timed_q[i].frame_end || (timed_q[i].fsm_release && !timed_q[i].good) ||
-            (!timed_q[i].signal && !timed_q[i].fsm_release && timed_q[i].group.pair == index))
-          warning_out.push_back($sformatf("pair %0d signal at cycle %0d close to its group's outcome",
-                                          index, decided));
-      end
-    end
     if (decided < reset_cycle + 256) return;
     if (verbose && out.sig != SIG_NONE)
       $display("model: pair %0d signal %s at cycle %0d, sampled %0d tradable %0d warm %0d, pair %s",
@@ -1982,24 +2055,31 @@ class ut_ref_model;
   // stream order, so the bank is taken now and the checks run at the result
   function void queue_decision(ut_ref_group group, ut_ref_timed signal_item);
     ut_ref_timed item = new();
-    cycle_t start = signal_item.cycle;
-    ut_ref_timed moved[$];
+    cycle_t arrival = signal_item.cycle;
+    cycle_t start = arrival;
     int unsigned waiting_count = 0;
+
+    risk_place_tokens(arrival);
     if (risk_last_start != 0 && start < risk_last_start + risk_last_span)
       start = risk_last_start + risk_last_span;
+    if (risk_entry_last != 0 && start <= risk_entry_last) start = risk_entry_last + 1;
 
-    // Risk's input queue: decisions still waiting at the end of this one's
-    // arrival cycle, so one that starts in that cycle has freed its entry.
-    // Tokens in the queue are not counted here.
-    while (risk_starts.size() > 0 && risk_starts[0] <= signal_item.cycle) void'(risk_starts.pop_front());
-    waiting_count = risk_starts.size();
-    if (waiting_count >= RISK_QUEUE_LIMIT && start > signal_item.cycle) begin
-      risk_queue_reject(group, signal_item.cycle);
+    // Risk's input queue: decisions and tokens still waiting at the end of
+    // this one's arrival cycle, so an entry that starts in that cycle has
+    // freed its place
+    while (risk_starts.size() > 0 && risk_starts[0] <= arrival) void'(risk_starts.pop_front());
+    while (risk_token_starts.size() > 0 && risk_token_starts[0] <= arrival)
+      void'(risk_token_starts.pop_front());
+    waiting_count = risk_starts.size() + risk_token_starts.size();
+    if (waiting_count >= RISK_QUEUE_LIMIT && start > arrival) begin
+      risk_queue_reject(group, arrival);
       return;
     end
     risk_starts.push_back(start);
+    risk_dec_start[start] = 1'b1;
     risk_last_start = start;
     risk_last_span = group.legs;
+    risk_entry_last = start;
     group.result_cycle = start + RISK_LAT;
     risk_result_at[group.result_cycle] = 1'b1;
     item.frame_end = 1'b0;
@@ -2012,20 +2092,6 @@ class ut_ref_model;
     item.pair_rate = signal_item.pair_rate;
     item.pair_burst = signal_item.pair_burst;
     insert_timed(item);
-
-    // The frame's end follows its decisions through risk, a cycle later
-    // behind a basket, which holds tokens off for its second cycle
-    for (int i = timed_q.size() - 1; i >= 0; i--) begin
-      if (timed_q[i].frame_end && timed_q[i].frame_id == group.frame_id &&
-          timed_q[i].cycle < item.cycle + group.legs - 1) begin
-        moved.push_back(timed_q[i]);
-        timed_q.delete(i);
-      end
-    end
-    foreach (moved[i]) begin
-      moved[i].cycle = item.cycle + group.legs - 1;
-      insert_timed(moved[i]);
-    end
   endfunction
 
   // A queue reject goes out in arrival order, each in the first cycle after
@@ -2100,11 +2166,9 @@ class ut_ref_model;
     bit entry = group.action == ACT_ENTER_LONG || group.action == ACT_ENTER_SHORT;
 
     reason = risk_reason(item, result);
-    last_result_cycle = result;
-    if (kill_loose_cycle != 0 && result < kill_loose_cycle + KILL_SLACK)
-      warning_out.push_back($sformatf("risk result at cycle %0d close to a kill change at %0d",
-                                      result, kill_loose_cycle));
     if (reason != REJ_NONE) begin
+      // A checked reject writes nothing, so its result cycle is free for a
+      // position update
       case (reason)
         REJ_KILL: stat[ST_REJ_KILL]++;
         REJ_BAND: stat[ST_REJ_BAND]++;
@@ -2114,7 +2178,6 @@ class ut_ref_model;
         REJ_RATE_GLOBAL: stat[ST_REJ_RATE_GLOBAL]++;
         default: stat[ST_REJ_RATE_PAIR]++;
       endcase
-      risk_write_busy[result] = 1'b1;
       log_decision(group, OUT_REJECT, reason, result, 1'b1, 0);
       tag_until_logged(group.tag, result);
       pair_outcome_reject(group.pair, group.order_id, result + REJ_FREE_LAT, 1'b0,
@@ -2127,16 +2190,10 @@ class ut_ref_model;
     for (int write = 0; write < reservation_writes(group); write++)
       risk_write_busy[result + write] = 1'b1;
 
-    // Reservation and tokens. A decision of a frame whose bad end has
-    // already passed the model's FSM is taken back with the rest of its
-    // frame, so it reserves nothing.
-    if (frame_ended.exists(group.frame_id) && frame_ended[group.frame_id] == 2) begin
-      if (verbose) $display("model: order %08h of bad frame %0d taken back at once", group.order_id,
-                            group.frame_id);
-    end else begin
-      for (int leg = 0; leg < group.legs; leg++) reserve(group.slot[leg], group.side[leg], group.qty[leg]);
-      frame_passed[group.frame_id].push_back(group);
-    end
+    // Reservation and tokens. A decision is checked ahead of its frame end,
+    // which takes the reservation back if the frame ends bad.
+    for (int leg = 0; leg < group.legs; leg++) reserve(group.slot[leg], group.side[leg], group.qty[leg]);
+    frame_passed[group.frame_id].push_back(group);
     if (entry) begin
       if (item.risk.rate != 0)
         tat_global = (tat_global > longint'(result) ? tat_global : longint'(result)) + item.risk.rate;
@@ -2162,27 +2219,54 @@ class ut_ref_model;
     else open_sell[slot] += qty;
   endfunction
 
-  // Position update from the FSM: fill and release on one leg
+  // Position update from the FSM, fill and release on one leg, as risk's
+  // engine writes it in the given cycle. A write in the cycle in which a bad
+  // frame end leaves risk is judged with that frame's reservations still in
+  // the open quantity, because the engine sees the voided flags a cycle
+  // later than the checks do.
   function void pos_update(int unsigned slot, side_e side, longint unsigned fill,
                            longint unsigned release_qty, cycle_t cycle);
+    longint unsigned taken_back = 0;
     if (fill == 0 && release_qty == 0) return;
+    if (takeback_cycle.exists(slot) && takeback_cycle[slot] == cycle)
+      taken_back = side == SIDE_BUY ? takeback_buy[slot] : takeback_sell[slot];
     if (side == SIDE_BUY) begin
       position_of[slot] += longint'(fill);
-      if (open_buy[slot] < fill + release_qty) begin
-        open_buy[slot] = 0;
-        set_kill(cycle + 1, 1'b0);
-      end else begin
-        open_buy[slot] -= fill + release_qty;
-      end
+      if (open_buy[slot] + taken_back < fill + release_qty) set_kill(cycle + ACCOUNT_KILL_LAT);
+      open_buy[slot] = open_buy[slot] < fill + release_qty ? 0 : open_buy[slot] - fill - release_qty;
     end else begin
       position_of[slot] -= longint'(fill);
-      if (open_sell[slot] < fill + release_qty) begin
-        open_sell[slot] = 0;
-        set_kill(cycle + 1, 1'b0);
-      end else begin
-        open_sell[slot] -= fill + release_qty;
+      if (open_sell[slot] + taken_back < fill + release_qty) set_kill(cycle + ACCOUNT_KILL_LAT);
+      open_sell[slot] = open_sell[slot] < fill + release_qty ? 0 : open_sell[slot] - fill - release_qty;
+    end
+  endfunction
+
+  // A bad frame end on risk's o_dec in cycle e takes back every reservation
+  // its frame passed, for checks from S1 in e and engine writes from e + 1.
+  // It never sets the kill switch.
+  function void risk_frame_end(frame_id_t frame_id, bit good, cycle_t cycle);
+    if (!good && frame_passed.exists(frame_id)) begin
+      foreach (frame_passed[frame_id][i]) begin
+        ut_ref_group group = frame_passed[frame_id][i];
+        for (int leg = 0; leg < group.legs; leg++) begin
+          int unsigned slot = group.slot[leg];
+          longint unsigned qty = group.qty[leg];
+          if (!takeback_cycle.exists(slot) || takeback_cycle[slot] != cycle) begin
+            takeback_cycle[slot] = cycle;
+            takeback_buy[slot] = 0;
+            takeback_sell[slot] = 0;
+          end
+          if (group.side[leg] == SIDE_BUY) begin
+            takeback_buy[slot] += qty;
+            open_buy[slot] = open_buy[slot] < qty ? 0 : open_buy[slot] - qty;
+          end else begin
+            takeback_sell[slot] += qty;
+            open_sell[slot] = open_sell[slot] < qty ? 0 : open_sell[slot] - qty;
+          end
+        end
       end
     end
+    frame_passed.delete(frame_id);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -2191,12 +2275,19 @@ class ut_ref_model;
 
   // A decision that passes risk in cycle r arrives at the builder in r, and
   // its queue entry carries r + 1, the first cycle its first beat can be on
-  // the port. A queue reject is on o_out in r + 1 and takes the kill
-  // removal's slot of cycle r.
+  // the port. Entries that stay in the queue at the end of cycle r count
+  // against it, and the head does not when it leaves in r. A queue reject is
+  // on o_out in r + 1 and takes the kill removal's slot of cycle r.
   function void build(ut_ref_group group, cycle_t cycle);
     ut_ref_timed item;
+    int unsigned staying;
     build_step(cycle);
-    if (build_q.size() >= BUILD_QUEUE_LIMIT) begin
+    staying = build_q.size();
+    if (build_time != cycle - 1)
+      warning_out.push_back($sformatf("builder queue judged at cycle %0d with the builder at %0d",
+                                      cycle - 1, build_time));
+    else if (staying > 0 && head_leaves(cycle - 1)) staying--;
+    if (staying >= BUILD_QUEUE_LIMIT) begin
       stat[ST_REJ_BUILD_QUEUE]++;
       build_qrej[cycle - 1] = 1'b1;
       out_busy[cycle] = 1'b1;
@@ -2213,6 +2304,22 @@ class ut_ref_model;
     frame_in_builder[group.frame_id] = 1'b1;
     tag_hold(group.tag);
     build_step(cycle + 1);
+  endfunction
+
+  // Whether the head of the builder's queue leaves it in the given cycle, the
+  // next one the builder runs: a group that loads its first beat, a frame
+  // end that is taken, or an entry removed for kill. The same choice as
+  // build_cycle makes, without its effects.
+  function bit head_leaves(cycle_t cycle);
+    ut_ref_timed item = build_q[0];
+    bit kill = kill_at(cycle);
+    if (build_q[0].cycle > cycle + 1) return 1'b0;
+    if (burst != null && kill) return 1'b0;
+    if (beats_due > 0) return 1'b0;
+    if (kill) return 1'b1;
+    if (item.frame_end && (burst == null || burst.frame_id != item.frame_id)) return 1'b1;
+    if (!port_free_at(cycle)) return 1'b0;
+    return item.frame_end || !held;
   endfunction
 
   // Value of i_ord_ready in a cycle
@@ -2408,7 +2515,7 @@ class ut_ref_model;
         stat[ST_ORDERS_SENT]++;
         if (!ready_given) begin
           tag_release(group.tag, cycle + i + 3);
-          pair_sent(group.pair, group.order_id, cycle + i + 2);
+          pair_sent(group.pair, group.order_id, cycle + 2);
         end
       end else begin
         member_q.push_back(group);
@@ -2562,14 +2669,6 @@ class ut_ref_model;
   // write port free for position updates.
   function void frame_done(frame_id_t frame_id, bit good, cycle_t cycle);
     frame_ended[frame_id] = good ? 1 : 2;
-    if (!good && frame_passed.exists(frame_id)) begin
-      foreach (frame_passed[frame_id][i]) begin
-        ut_ref_group group = frame_passed[frame_id][i];
-        for (int leg = 0; leg < group.legs; leg++)
-          pos_update(group.slot[leg], group.side[leg], 0, group.qty[leg], cycle);
-      end
-    end
-    frame_passed.delete(frame_id);
     if (frame_held.exists(frame_id)) begin
       foreach (frame_held[frame_id][i]) begin
         ut_ref_early legs = frame_held[frame_id][i];
@@ -2671,11 +2770,6 @@ class ut_ref_model;
     item.pair = index;
     item.report = report_in;
     item.taken_ok = state.sent && state.order_id[0] == report_in.order_id[0];
-    if (item.taken_ok && state.state == PST_PENDING && pend_timeout != 0 &&
-        cycle + SCAN_SLACK >= state.timer_start + pend_timeout &&
-        cycle <= state.timer_start + pend_timeout + SCAN_SLACK)
-      warning_out.push_back($sformatf("report for pair %0d at cycle %0d near its pending timeout",
-                                      index, cycle));
     pipe_reports.push_back(item);
   endfunction
 
@@ -2712,9 +2806,10 @@ class ut_ref_model;
   function void pipe_run(cycle_t to);
     while (pipe_time < to) begin
       if (pipe_reports.size() == 0 && pipe_releases.size() == 0 && pipe_release == null &&
-          pos_fsm_q.size() == 0 && pos_risk_q.size() == 0) begin
+          pos_fsm_q.size() == 0 && pos_risk_q.size() == 0 && engine_update == null) begin
         cycle_t busy;
         while (risk_write_busy.first(busy) && busy <= to) risk_write_busy.delete(busy);
+        while (risk_dec_start.first(busy) && busy <= to) risk_dec_start.delete(busy);
         pipe_time = to;
         break;
       end
@@ -2726,13 +2821,22 @@ class ut_ref_model;
   function void pipe_step(cycle_t cycle);
     int pick = -1;
 
-    // Risk's write port
-    if (risk_write_busy.exists(cycle)) begin
-      risk_write_busy.delete(cycle);
-    end else if (pos_risk_q.size() > 0 && pos_risk_q[0].cycle < cycle) begin
-      ut_ref_pos_upd update = pos_risk_q.pop_front();
-      pos_update(update.slot, update.side, update.fill, update.release_qty, cycle);
+    // Risk's update engine. It starts an update taken on i_pos in u from
+    // u + 1 on, in a cycle in which it holds no other update and no decision
+    // starts, and writes it in the first later cycle that carries no
+    // reservation. Software reads and reloads, which also go through the
+    // engine, are not modelled here.
+    if (engine_update != null) begin
+      if (!risk_write_busy.exists(cycle)) begin
+        pos_update(engine_update.slot, engine_update.side, engine_update.fill,
+                   engine_update.release_qty, cycle);
+        engine_update = null;
+      end
+    end else if (pos_risk_q.size() > 0 && pos_risk_q[0].cycle < cycle && !risk_dec_start.exists(cycle)) begin
+      engine_update = pos_risk_q.pop_front();
     end
+    risk_write_busy.delete(cycle);
+    risk_dec_start.delete(cycle);
 
     // o_pos into risk's queue
     if (pos_fsm_q.size() > 0 && pos_fsm_q[0].cycle < cycle && pos_risk_q.size() < RISK_POS_DEPTH) begin
@@ -2845,6 +2949,7 @@ class ut_ref_model;
     ut_ref_pair state = pair[index];
     longint lhs;
     bit long_side;
+    time_out_at_end(index, settled);
     state.left_pending = settled;
     if (state.held[0] == 0 && state.held[1] == 0 && state.held[2] == 0) begin
       state.legged = 1'b0;
@@ -2865,24 +2970,76 @@ class ut_ref_model;
     if (state.legged) begin
       stat[ST_LEGGED]++;
       irq_status[IRQ_LEGGED] = 1'b1;
-      if (kill_on_legged) set_kill(cycle, 1'b0);
+      legged_judge.push_back(cycle + LEGGED_KILL_LAT - 2);
+      legged_kills(stream_horizon);
     end
   endfunction
 
-  // Pending timeouts up to the given cycle
+  // FSM_CTRL.KILL_ON_LEGGED in force in a cycle, from the writes applied so
+  // far. A write takes effect in its pready cycle.
+  function bit kill_on_legged_at(cycle_t cycle);
+    bit value = 1'b1;
+    foreach (legged_cfg_cycle[i]) begin
+      if (legged_cfg_cycle[i] > cycle) break;
+      value = legged_cfg_value[i];
+    end
+    return value;
+  endfunction
+
+  // A legged group's kill request is decided by FSM_CTRL in cycle j = s + 8
+  // and sets o_kill from j + 2. It is settled once the stream's horizon has
+  // passed j, because host events are applied in cycle order ahead of the
+  // stream, so every write up to j has been applied by then.
+  function void legged_kills(cycle_t horizon);
+    while (legged_judge.size() > 0 && legged_judge[0] < horizon) begin
+      cycle_t judge = legged_judge.pop_front();
+      if (kill_on_legged_at(judge)) set_kill(judge + 2);
+    end
+  endfunction
+
+  // Cycle of the scan visit that judges a sent group's timeout. The sent
+  // flag is seen from the cycle after timer_start, the timer starts at the
+  // first visit from then on, and the judging visit comes whole scans later.
+  // The visits of pair p are signal stamps SCAN_PHASE - 1 after p's phase,
+  // two cycles ahead of the stamps that see them.
+  function cycle_t timeout_visit(int unsigned index);
+    cycle_t first = scan_visit(index, pair[index].timer_start + 3) - 2;
+    return first + NUM_PAIRS * ((pend_timeout + NUM_PAIRS - 1) / NUM_PAIRS);
+  endfunction
+
+  function void time_out(int unsigned index);
+    cycle_t visit = timeout_visit(index);
+    pair[index].timed_out = 1'b1;
+    stat[ST_PEND_TIMEOUT]++;
+    irq_status[IRQ_PEND_TIMEOUT] = 1'b1;
+    set_kill(visit + TIMEOUT_KILL_LAT);
+  endfunction
+
+  // A group ending in the given stamp was still pending at its judging
+  // visit when the stamp is later than the visit's own stamp
+  function void time_out_at_end(int unsigned index, cycle_t settled);
+    ut_ref_pair state = pair[index];
+    if (pend_timeout == 0 || !state.sent || state.timed_out || !waiting.exists(index)) return;
+    if (settled > timeout_visit(index) + 1) time_out(index);
+  endfunction
+
+  // Pending timeouts judged before the given cycle. A group that the pipe
+  // may still end in time is left for pair_finish: a report the pipe
+  // processes in s ends the group from stamp s + REPORT_EFFECT + 1.
   function void fire_timeouts(cycle_t cycle);
     int unsigned done[$];
     if (pend_timeout == 0) return;
     foreach (waiting[p]) begin
       ut_ref_pair state = pair[p];
+      cycle_t visit;
       if (state.state != PST_PENDING || !state.sent || state.timed_out) begin
         done.push_back(p);
-      end else if (state.timer_start + pend_timeout <= cycle) begin
+        continue;
+      end
+      visit = timeout_visit(p);
+      if (visit + TIMEOUT_KILL_LAT <= cycle && pipe_time + REPORT_EFFECT + 1 > visit + 1) begin
         done.push_back(p);
-        state.timed_out = 1'b1;
-        stat[ST_PEND_TIMEOUT]++;
-        irq_status[IRQ_PEND_TIMEOUT] = 1'b1;
-        set_kill(state.timer_start + pend_timeout, 1'b0);
+        time_out(p);
       end
     end
     foreach (done[i]) waiting.delete(done[i]);

@@ -105,6 +105,7 @@ task automatic run_test(string name);
     "basket_bad_frame": test_basket_bad_frame();
     "basket_limits": test_basket_limits();
     "commit_random_baskets": test_commit_random_baskets();
+    "cooldown_edge": test_cooldown_edge();
 `endif
 `ifndef TB_SKIP_G
     "basket_commit_pending": test_basket_commit_pending();
@@ -114,6 +115,8 @@ task automatic run_test(string name);
     "basket_kill": test_basket_kill();
     "basket_reports_early": test_basket_reports_early();
     "basket_backlog": test_basket_backlog();
+    "build_queue_edge": test_build_queue_edge();
+    "risk_queue_tokens": test_risk_queue_tokens();
 `endif
     default: fail($sformatf("no test named %s in this build", name));
   endcase
@@ -1698,6 +1701,167 @@ task automatic test_probe(string name, probe_e kind);
 endtask
 
 // ---------------------------------------------------------------------------
+// Cooldown end
+// ---------------------------------------------------------------------------
+
+// The session engine refuses both legs of every group, so each round's entry
+// leaves the pair in COOLDOWN. The test works out from the specification
+// the scan visit v that ends that cooldown and loads the round's trigger
+// packet so that its entry signal reaches the FSM in v - 1, v and v + 1 in
+// rounds 0, 1 and 2. Signals see the pair FLAT only from v + 1, so only the
+// last round may trade. The model must decide exactly so, which shows that
+// the rounds straddle its boundary, and the design must match the model.
+localparam int unsigned EDGE_ROUNDS = 3;
+// A report processed in s holds back its pair's next item until s + 9
+localparam int unsigned REPORT_HOLD = 9;
+
+// Frames of one line from the packet with the given sequence number on, up to
+// the packet with the other one (or to the end)
+function automatic void edge_segment(int unsigned line, seq_t from, bit from_start, seq_t upto,
+                                     bit to_end, output tb_frame frames[$]);
+  bit taking = from_start;
+  frames.delete();
+  foreach (stim.frame[line][f]) begin
+    tb_frame frame = stim.frame[line][f];
+    if (!taking && frame.seq == from) taking = 1;
+    if (taking && !to_end && frame.seq == upto) break;
+    if (taking) frames.push_back(frame);
+  end
+endfunction
+
+// Entries of the pair decided on a packet: the design's groups and the
+// model's records
+function automatic int unsigned edge_design_entries(int unsigned pair, seq_t seq);
+  int unsigned count = 0;
+  foreach (bursts[b]) begin
+    if (bursts[b].flush) continue;
+    for (int g = 0; g < bursts[b].groups(); g++) begin
+      ord_rec_t rec = bursts[b].leg_rec(g, 0);
+      if (rec.pair == pair && rec.seq == seq && (rec.action == ACT_ENTER_LONG || rec.action == ACT_ENTER_SHORT))
+        count++;
+    end
+  end
+  return count;
+endfunction
+
+function automatic int unsigned edge_model_entries(int unsigned pair, seq_t seq);
+  int unsigned count = 0;
+  foreach (model.log_out[i])
+    if (model.log_out[i].pair == pair && model.log_out[i].seq == seq &&
+        (model.log_out[i].action == ACT_ENTER_LONG || model.log_out[i].action == ACT_ENTER_SHORT))
+      count++;
+  return count;
+endfunction
+
+task automatic test_cooldown_edge();
+  int unsigned pair;
+  int unsigned cooldown;
+  cycle_t first_cycle;
+  seq_t trigger[EDGE_ROUNDS];
+  cycle_t signal_at[EDGE_ROUNDS];
+  tb_frame frames[$];
+
+  bring_up("cooldown_edge");
+  pair = stim.get("edge_pair");
+  cooldown = stim.get("edge_cooldown");
+  for (int r = 0; r < EDGE_ROUNDS; r++) trigger[r] = stim.get($sformatf("edge_seq_%0d", r));
+  u_session.default_policy = u_session.POL_REJECT_BOTH;
+  // cycle 0 of the scan, the first cycle after reset with i_rst_n high
+  first_cycle = reset_end_cycle + 1;
+
+  // everything ahead of the first trigger keeps the capture's timing
+  for (int line = 0; line < 2; line++) begin
+    edge_segment(line, 0, 1, trigger[0], 0, frames);
+    if (line == 0) u_feed_a.load(frames, now + 20);
+    else u_feed_b.load(frames, now + 20);
+  end
+
+  for (int r = 0; r < EDGE_ROUNDS; r++) begin
+    seq_t entry_seq = stim.get($sformatf("edge_entry_seq_%0d", r));
+    tb_burst entry = null;
+    tb_frame live;
+    order_id_t id;
+    cycle_t limit = now + PROBE_WAIT;
+    cycle_t taken[2];
+    cycle_t processed;
+    cycle_t cooling;
+    cycle_t visit;
+    cycle_t lead;
+
+    // the round's entry, refused on both legs by the session engine
+    while (entry == null && now < limit) begin
+      @(posedge clk);
+      entry = good_burst_of(entry_seq);
+    end
+    if (entry == null || entry.beat.size() != 2 || entry.beat[0].rec.pair != pair ||
+        (entry.beat[0].rec.action != ACT_ENTER_LONG && entry.beat[0].rec.action != ACT_ENTER_SHORT)) begin
+      fail($sformatf("cooldown_edge: round %0d: packet %0d did not send one entry of pair %0d", r,
+                     entry_seq, pair));
+      return;
+    end
+    id = entry.beat[0].rec.order_id;
+    taken = '{0, 0};
+    while ((taken[0] == 0 || taken[1] == 0) && now < limit) begin
+      @(posedge clk);
+      for (int leg = 0; leg < 2; leg++) taken[leg] = report_taken(id, leg);
+    end
+    if (taken[0] == 0 || taken[1] == 0) begin
+      fail($sformatf("cooldown_edge: round %0d: the refusals of order %08h were not taken", r, id));
+      return;
+    end
+
+    // the cooldown's first cycle, its starting visit and its ending visit
+    if (taken[0] > taken[1]) taken = '{taken[1], taken[0]};
+    processed = taken[1] + 1;
+    if (processed < taken[0] + 1 + REPORT_HOLD) processed = taken[0] + 1 + REPORT_HOLD;
+    cooling = processed + REPORT_EFFECT;
+    visit = cooling + (pair + 1 + NUM_PAIRS - (cooling - first_cycle) % NUM_PAIRS) % NUM_PAIRS;
+    visit += NUM_PAIRS * ((cooldown + NUM_PAIRS - 1) / NUM_PAIRS);
+    signal_at[r] = visit + r - 1;
+
+    // the trigger and the rest of the round, moved so that the trigger's
+    // first message reaches the FSM in the chosen cycle
+    while (u_feed_a.queue.size() != 0 || u_feed_b.queue.size() != 0) @(posedge clk);
+    edge_segment(0, trigger[r], 0, r + 1 < EDGE_ROUNDS ? trigger[r + 1] : 0, r + 1 == EDGE_ROUNDS,
+                 frames);
+    live = frames[0];
+    lead = LIVE_TOK_LAT + TOK_TO_FSM + live.at + live.ifg + 1 + live.mark_offset[0] / 4;
+    if (signal_at[r] < now + 2 + lead - live.at || live.mark_idx.size() == 0 || live.mark_idx[0] != 0) begin
+      fail($sformatf("cooldown_edge: round %0d: the trigger cannot reach the FSM in cycle %0d from cycle %0d",
+                     r, signal_at[r], now));
+      return;
+    end
+    u_feed_a.load(frames, signal_at[r] - lead);
+    edge_segment(1, trigger[r], 0, r + 1 < EDGE_ROUNDS ? trigger[r + 1] : 0, r + 1 == EDGE_ROUNDS,
+                 frames);
+    u_feed_b.load(frames, signal_at[r] - lead);
+    wait_scheduled(live);
+    if (decisive_of(live) + LIVE_TOK_LAT + TOK_TO_FSM != signal_at[r])
+      fail($sformatf("cooldown_edge: round %0d: the trigger reaches the FSM in %0d, the test needs %0d",
+                     r, decisive_of(live) + LIVE_TOK_LAT + TOK_TO_FSM, signal_at[r]));
+    $display("INFO cooldown_edge: round %0d: refusals taken in %0d and %0d, COOLDOWN from %0d, cooldown ends at the visit in %0d, trigger at the FSM in %0d",
+             r, taken[0], taken[1], cooling, visit, signal_at[r]);
+  end
+
+  wait_quiet();
+  for (int r = 0; r < EDGE_ROUNDS; r++) begin
+    int unsigned expected = r + 1 == EDGE_ROUNDS ? 1 : 0;
+    int unsigned in_model = edge_model_entries(pair, trigger[r]);
+    int unsigned in_design = edge_design_entries(pair, trigger[r]);
+    if (in_model != expected)
+      fail($sformatf("cooldown_edge: round %0d: the model takes %0d entries on packet %0d with the signal in cycle %0d, the boundary needs %0d",
+                     r, in_model, trigger[r], signal_at[r], expected));
+    else cover_hit(expected ? "edge_first_flat_cycle" : "edge_last_cooldown_cycles");
+    if (in_design != in_model)
+      fail($sformatf("cooldown_edge: round %0d: the design sent %0d entries on packet %0d with the signal in cycle %0d, the model %0d",
+                     r, in_design, trigger[r], signal_at[r], in_model));
+  end
+  finish_case();
+  expect_cover("edge_last_cooldown_cycles", EDGE_ROUNDS - 1);
+  expect_cover("edge_first_flat_cycle");
+endtask
+
+// ---------------------------------------------------------------------------
 // Baskets
 // ---------------------------------------------------------------------------
 
@@ -2246,11 +2410,15 @@ endtask
 
 // reports_early with two baskets among the five entries: the session engine
 // reports on every leg from the cycle after the take of a burst's last
-// beat, refusing or filling leg c short on entries at random, so that some
-// exits leave leg c empty and go unreported on it
+// beat, refusing or filling leg c short on entries by its own seeded
+// generator, so that some exits leave leg c empty and go unreported on it.
+// The seed is fixed here, so every simulator makes the same choices.
+localparam int unsigned BASKET_EARLY_SEED = 1;
+
 task automatic test_basket_reports_early();
   bring_up("basket_reports_early");
   u_session.early = 1;
+  u_session.early_seed = BASKET_EARLY_SEED;
   start_traffic();
   finish_basket_case();
   check_pair_states();
@@ -2308,4 +2476,161 @@ task automatic test_basket_backlog();
   foreach (beats[key]) cover_hit("message_over_eight_beats", beats[key] > 8);
   expect_cover("burst_of_eight_baskets");
   expect_cover("message_over_eight_beats", 4);
+endtask
+
+// ---------------------------------------------------------------------------
+// Queue boundaries
+// ---------------------------------------------------------------------------
+
+// Entries that a new decision finds in the builder's and risk's queues when
+// it is rejected, and risk's start-to-result latency
+localparam int unsigned BUILD_QUEUE_LIMIT = 6;
+localparam int unsigned RISK_QUEUE_LIMIT = 6;
+localparam int unsigned RISK_RESULT_LAT = 2;
+localparam int unsigned BUILD_EDGE_ROUNDS = 6;
+localparam int unsigned EDGE_LEAVE_AT = 20;
+localparam int unsigned EDGE_HOLD_LEAD = 100;
+localparam int unsigned EDGE_HOLD_AFTER = 200;
+localparam int unsigned RISK_TOKEN_FRAMES = 8;
+localparam int unsigned TOKEN_FIRST_MARK = 3;
+
+// Port cycle of a stage of a log record, or 0 when it was not reached
+function automatic cycle_t stage_cycle(log_rec_t rec, logic [LOG_DELTA_W-1:0] delta);
+  if (delta == '1) return 0;
+  return reset_end_cycle + 1 + rec.ts_base + delta;
+endfunction
+
+function automatic string edge_text(log_rec_t rec);
+  return $sformatf("pair %0d message %0d/%0d epoch %0d %s %s decide %0d risk %0d order %0d",
+                   rec.pair, rec.seq, rec.msg_idx, rec.epoch, rec.outcome.name(), rec.reason.name(),
+                   stage_cycle(rec, rec.d_decide), stage_cycle(rec, rec.d_risk),
+                   stage_cycle(rec, rec.d_order));
+endfunction
+
+// Builder queue at the arrival of each decision of a packet: the decisions
+// that arrived before it and leave the queue after its arrival cycle
+// (staying), and those that leave in that cycle (leaving)
+function automatic void cover_build_edge(seq_t seq);
+  log_rec_t recs[$];
+  foreach (u_log.kept[i])
+    if (u_log.kept[i].seq == seq && u_log.kept[i].d_verdict != '1) recs.push_back(u_log.kept[i]);
+  foreach (recs[i]) begin
+    cycle_t arrival = stage_cycle(recs[i], recs[i].d_risk);
+    int unsigned staying = 0;
+    int unsigned leaving = 0;
+    bit rejected = recs[i].reason == REJ_BUILD_QUEUE;
+    foreach (recs[j]) begin
+      cycle_t left = stage_cycle(recs[j], recs[j].d_order);
+      if (j == i || left == 0 || stage_cycle(recs[j], recs[j].d_risk) >= arrival) continue;
+      if (left > arrival) staying++;
+      else if (left == arrival) leaving++;
+    end
+    $display("EDGE builder %s: %0d staying, %0d leaving", edge_text(recs[i]), staying, leaving);
+    cover_hit("build_six_staying", staying == BUILD_QUEUE_LIMIT && leaving == 0);
+    cover_hit("build_five_staying_one_leaving", staying + 1 == BUILD_QUEUE_LIMIT && leaving == 1);
+
+    // an entry that leaves in the arrival cycle does not count
+    if (rejected != (staying >= BUILD_QUEUE_LIMIT))
+      fail($sformatf("builder queue: %s with %0d entries staying and %0d leaving in its arrival cycle, the rule %s it",
+                     edge_text(recs[i]), staying, leaving, rejected ? "takes" : "rejects"));
+  end
+endfunction
+
+// Twelve decisions of one frame reach the builder two cycles apart while the
+// test holds the order port, so the eighth finds the second to seventh in
+// the queue. In round 0 nothing leaves and it is rejected with
+// REJ_BUILD_QUEUE. In the later rounds the port takes two beats, the first
+// group's held leg b and then the second group's leg a, so that the second
+// group leaves the queue near that arrival, a cycle later each round.
+
+task automatic test_build_queue_edge();
+  bring_up("build_queue_edge");
+  start_traffic();
+  for (int round_index = 0; round_index < BUILD_EDGE_ROUNDS; round_index++) begin
+    tb_frame frame = frame_of(0, stim.get($sformatf("edge_seq_%0d", round_index)));
+    cycle_t leave;
+    if (frame == null || frame.mark_offset.size() < 2) begin
+      fail($sformatf("build_queue_edge: round %0d has no frame of three triggers", round_index));
+      break;
+    end
+    wait_scheduled(frame);
+    wait_until(frame.start_cycle - EDGE_HOLD_LEAD);
+    u_session.ready_high_at.delete();
+    leave = frame.word_cycle[frame.mark_offset[1] / 4] + EDGE_LEAVE_AT + round_index - 3;
+    if (round_index != 0) begin
+      u_session.ready_high_at[leave - 1] = 1;
+      u_session.ready_high_at[leave] = 1;
+    end
+    u_session.ready_mode = 3;
+    wait_until(frame.end_cycle + EDGE_HOLD_AFTER);
+    u_session.ready_mode = 0;
+  end
+  finish_case();
+  for (int round_index = 0; round_index < BUILD_EDGE_ROUNDS; round_index++)
+    cover_build_edge(stim.get($sformatf("edge_seq_%0d", round_index)));
+  expect_cover("build_six_staying");
+  expect_cover("build_five_staying_one_leaving");
+endtask
+
+// Risk's input queue at the arrival of each decision: the decisions that
+// arrived before it and start after its arrival cycle, and whether the
+// commit token ahead of it is still waiting. The token follows the last
+// decision of the older epoch, and starts after it.
+function automatic void cover_risk_edge(seq_t seq);
+  log_rec_t recs[$];
+  foreach (u_log.kept[i]) if (u_log.kept[i].seq == seq) recs.push_back(u_log.kept[i]);
+  foreach (recs[i]) begin
+    cycle_t arrival = stage_cycle(recs[i], recs[i].d_decide);
+    int unsigned staying = 0;
+    cycle_t token_after = 0;
+    bit token_waits;
+    bit rejected = recs[i].reason == REJ_RISK_QUEUE;
+    foreach (recs[j]) begin
+      cycle_t start;
+      if (j == i || recs[j].reason == REJ_RISK_QUEUE) continue;
+      start = stage_cycle(recs[j], recs[j].d_risk) - RISK_RESULT_LAT;
+      if (stage_cycle(recs[j], recs[j].d_decide) < arrival && start > arrival) staying++;
+      if (recs[j].epoch < recs[i].epoch && start > token_after) token_after = start;
+    end
+    token_waits = token_after >= arrival;
+    $display("EDGE risk %s: %0d staying, token waiting %0d", edge_text(recs[i]), staying, token_waits);
+    cover_hit("risk_five_staying_token_waiting", token_waits && staying + 1 == RISK_QUEUE_LIMIT);
+    cover_hit("risk_six_staying", staying == RISK_QUEUE_LIMIT);
+
+    // The token counts like a decision. A token that follows a decision
+    // which started before this arrival may still wait behind a basket's
+    // second cycle, so such arrivals are not judged.
+    if (staying + token_waits >= RISK_QUEUE_LIMIT && !rejected)
+      fail($sformatf("risk queue: %s with %0d decisions staying and the commit token %s, the rule rejects it",
+                     edge_text(recs[i]), staying, token_waits ? "waiting" : "gone"));
+    if (staying + 2 <= RISK_QUEUE_LIMIT && rejected)
+      fail($sformatf("risk queue: %s with %0d decisions staying, the rule takes it", edge_text(recs[i]),
+                     staying));
+  end
+endfunction
+
+// basket_backlog's traffic, where risk's queue reaches its limit near the
+// end of each frame's triggers, with a commit written there so that its
+// token waits in the queue among the decisions. The commit's place moves
+// by a message every frame.
+
+task automatic test_risk_queue_tokens();
+  bring_up("risk_queue_tokens");
+  start_traffic();
+  for (int f = 0; f < RISK_TOKEN_FRAMES; f++) begin
+    tb_frame frame = frame_of(0, stim.get($sformatf("token_seq_%0d", f)));
+    int unsigned mark = TOKEN_FIRST_MARK + f % 4;
+    if (frame == null || frame.mark_offset.size() <= mark) begin
+      fail($sformatf("risk_queue_tokens: frame %0d has too few triggers", f));
+      break;
+    end
+    wait_scheduled(frame);
+    wait_until(frame.word_cycle[frame.mark_offset[mark] / 4] - 3);
+    commit(0);
+    finish_commit();
+  end
+  finish_basket_case();
+  for (int f = 0; f < RISK_TOKEN_FRAMES; f++) cover_risk_edge(stim.get($sformatf("token_seq_%0d", f)));
+  expect_cover("risk_five_staying_token_waiting");
+  expect_cover("risk_six_staying");
 endtask
