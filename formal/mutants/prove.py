@@ -45,8 +45,12 @@ def main():
     with open(config, "w") as handle:
         handle.write(text)
 
-    # The files are digested before the run, so an edit made during it leaves the record stale
+    # The files and commit are taken before the run, so an edit made during it leaves the record stale
     digest = mutants.proof_digest(row)
+    commit = subprocess.run(["git", "rev-parse", "--short", "HEAD"], cwd=ROOT,
+                            capture_output=True, text=True).stdout.strip()
+    dirty = subprocess.run(["git", "status", "--porcelain", "--"] + mutants.proof_files(row), cwd=ROOT,
+                           capture_output=True, text=True).stdout.strip()
     start = time.monotonic()
     env = dict(os.environ, TMPDIR="/tmp")
     result = subprocess.run(["eqy", "-j", str(args.jobs), "-f", config, "-d",
@@ -61,10 +65,6 @@ def main():
 
     with open(os.path.join(work, "eqy", "partition.list")) as handle:
         partitions = sum(1 for line in handle if line.strip())
-    commit = subprocess.run(["git", "rev-parse", "--short", "HEAD"], cwd=ROOT,
-                            capture_output=True, text=True).stdout.strip()
-    dirty = subprocess.run(["git", "status", "--porcelain", "--"] + mutants.proof_files(row), cwd=ROOT,
-                           capture_output=True, text=True).stdout.strip()
     mutants.write_proof({"id": args.row, "digest": digest, "commit": commit + ("+edits" if dirty else ""),
                          "partitions": partitions, "strategy": strategy(text), "seconds": seconds,
                          "jobs": args.jobs})
