@@ -220,6 +220,10 @@ compared unchanged.
      - none
      - nothing: the book's four submodules are black boxes in both designs,
        as for rows 12 and 13, and the book RAM is kept
+   * - 75
+     - none
+     - nothing: ``ut_pair_fsm`` with its FIFOs, multipliers, store, reports,
+       hedge test and release pick as black boxes in both designs
    * - 81
      - none
      - nothing: ``ut_booth_mult`` alone, at the hedge shape (16 x 33)
@@ -290,17 +294,31 @@ A control with the bound two lower, which drops one term of the constant,
 failed in the partition of the row sum (run by hand, not kept as a target).
 
 Row 75 (``ut_fsm_entries.sv`` line 390) sets a pair's armed flag at a new
-decision instead of clearing it. It is the table's one waiver. The scan
-reads the flag only for a pair in COOLDOWN, or PENDING with its group sent,
-and a decision leaves its pair PENDING and unsent. Every way out of that
-state (the send, the end of a release wait, the group's end) clears the
-flag in both designs, so the decision's value is never read.
-``formal/mutants/m75.eqy`` compares ``ut_pair_fsm`` with the pair flops and
-the scan kept. At 8 pairs (not the product size) the three partitions that
-hold the armed flags proved equal with ``abc pdr`` and failed against a
-control that also keeps the flag at the send, but the rest of that run and
-the full-size run (about 3,300 partitions) did not finish, so the row is
-waived with that reason rather than proved.
+decision instead of clearing it. The scan reads the flag only for a pair in
+COOLDOWN, or PENDING with its group sent, and a decision leaves its pair
+PENDING and unsent. Every way out of that state (the send, the end of a
+release wait, the group's end) clears the flag in both designs, so the
+decision's value is never read. ``formal/mutants/m75.eqy`` compares
+``ut_pair_fsm`` at the product size (256 pairs) with the armed, state and
+sent flags and the scan's reads of them left unpaired, so that the solver
+sees how they relate. At 8 pairs the three partitions that hold the armed
+flags proved equal and failed against a control that also keeps the flag
+at the send.
+
+The row was waived for a time, because its full-size proof with one
+partition a bit (about 3,300) did not finish. With the nets joined it was
+given one attempt with a budget of 40 minutes on three jobs::
+
+   timeout 2400 python3 formal/mutants/prove.py 75 --jobs 3
+
+It proved all 209 partitions equal in 33 minutes (1,998 s wall, 62 CPU
+minutes) on the RTL of commit bfc0263. Nearly all of that time went to the
+partition of ``u_entries.early_nxt``, the next value of the entries'
+``early_r`` flags, whose model has about 9.4 million gates after mapping.
+It took about 17 minutes to build and ``abc pdr`` then proved it in 7. The scan's results
+that read the armed flags (``scan_timeout``, ``scan_cool_done`` and
+``u_scan.o_arm``) proved in 2 to 6 minutes each. The row is now proved and
+no longer waived.
 
 Results
 -------

@@ -214,7 +214,7 @@ Each step measured alone beforehand, on the same machine under other load
 | kill request after a monitor violation | a stated number of cycles | 10 cycles after the event's timestamp with its bank idle | `make unit-mon` |
 | held message tags | fewer than 127 | at most 53 by the stated bound, 52 reached | `make unit-tags_props` |
 | RTL line and branch coverage, top-level suite | 90% | lines 95.2% (4,186 of 4,399), branches 93.1% (2,096 of 2,251) | `make cov-top` |
-| planted faults | every row killed or proved equivalent, at most two waived | 68 rows: 61 killed, 6 proved equivalent (rows 12 and 13 on the book of release 1.0 only), 1 waived (row 75) | `make mutants` |
+| planted faults | every row killed or proved equivalent, at most two waived | 68 rows: 61 killed, 6 proved equivalent, 1 waived (row 75); row 75 has since been proved and every proof row proved again on today's RTL by hand (`formal/mutants/prove.py`) | `make mutants` |
 | proofs, covers and planted bugs of the formal target | every run passes | 50 runs pass: proofs (k-induction, unbounded), covers and planted bugs |  `make formal` |
 | worst setup slack, slow corner, before layout | 0 ps or more at 2,778 ps | +0.5 ps at high effort; -3.4 ps at medium (the tool's default): missed | `make synth`, `make synth SYNTH_EFFORT=medium` |
 | cells, registers, RAM macros, area after synthesis (high effort) | none | 576,798, 128,746, 293, 189,413 um2 | `make synth` |
@@ -336,13 +336,12 @@ budget of the path between two units.
     Verilator picks other outcomes than `make test-top` does.
     `basket_reports_early` draws them from a seeded generator of the
     testbench and picks the same outcomes under both.
-19. Fault row 75 (a decision that sets its pair's armed flag) is waived,
-    not proved: its equivalence proof passed the armed-flag partitions at
-    8 pairs only, and the full-size proof did not finish (doc/mutants.rst).
-    Rows 12 and 13 (the book) rest on their proofs of release 1.0: the
-    book changed with baskets, and their proofs on the basket book were
-    stopped unfinished (about a fifth of the partitions proved, none
-    failed).
+19. The equivalence proofs of planted faults are run by hand, outside CI
+    (row 75 alone takes 33 minutes on three jobs). `make mutants` only checks
+    that each proof row's record matches the files as they stand, so a
+    change to any file that a proof reads, the shared package included,
+    fails that row until its proof is run again (Planted faults, Equivalence
+    proofs).
 20. CI takes 38 min 34 s on 8 cores (`.ci/run` on a clean clone), over the
     requirements' aim of about half an hour, though well within its
     two-hour limit. The serial chain of seven coverage compiles is its
