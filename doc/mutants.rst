@@ -126,6 +126,11 @@ One unit can be run alone, for example::
        testbench's cycle watchdog, or a failing post-run checker
    * - survived
      - the test passed with the fault in place
+   * - survived, proved equivalent
+     - the test passed, and the row's proof record matches today's files
+   * - survived, proof out of date
+     - the test passed, and the row has a proof column but no record of a
+       proof of today's files, which fails like a plain survivor
    * - build error, row to be pruned
      - the copy did not compile, which is never a kill
    * - line gone, row to be pruned
