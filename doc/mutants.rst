@@ -288,8 +288,8 @@ builder this reaches only ``o_out.order_id`` and ``o_out.pair`` while
 Row 65 (``ut_risk.sv`` line 354) runs S1's leg loop one past leg c, and
 row 71 (``ut_book.sv`` line 477) the book's leg check loop likewise. The
 extra pass only reads and writes past the end of three-entry arrays, which
-changes nothing, and both are proved equivalent (``prove.py 65 --jobs 2``
-and ``prove.py 71 --jobs 1``, the latter in 25 minutes).
+changes nothing, and both are proved equivalent (see `Proofs of today's
+RTL`_).
 
 Row 81 (``ut_booth_mult.sv`` line 33) lets the sign correction's loop
 take a term that lies exactly at the product's width. A one shifted that far
@@ -630,29 +630,79 @@ Proofs of today's RTL
 The proofs are run by hand with ``formal/mutants/prove.py``, not by
 ``make mutants``, which only checks each record against the files as they
 stand. Every proof below used the ``sby`` strategy alone with ``abc pdr``
-at depth 4, with the bits of each net joined, and ran on three jobs
-(``prove.py ID --jobs 3``) beside other work on the machine. The time is
-eqy's wall clock.
+at depth 4, with the bits of each net joined, beside other work on the
+machine. The time is eqy's wall clock on the stated number of jobs, and
+the commit is the one recorded in ``formal/mutants/proved.tsv``.
 
 .. list-table::
    :header-rows: 1
 
    * - row
-     - RTL commit
+     - commit
      - partitions
+     - jobs
      - time
      - result
    * - 12
-     - b4571b0
+     - e4db2b2
      - 180
-     - 41 s
-     - proved, every partition equal
+     - 2
+     - 69 s
+     - proved
    * - 13
-     - b4571b0
+     - 2ca3573
      - 375
-     - 109 s
-     - proved, every partition equal
+     - 2
+     - 137 s
+     - proved
+   * - 24
+     - eea1683
+     - 24
+     - 2
+     - 25 s
+     - proved
+   * - 36
+     - eea1683
+     - 29
+     - 2
+     - 76 s
+     - proved
+   * - 65
+     - abfced0
+     - 92
+     - 1
+     - 123 s
+     - proved
+   * - 71
+     - 2ca3573
+     - 119
+     - 1
+     - 87 s
+     - proved
+   * - 75
+     - bfc0263
+     - 209
+     - 3
+     - 1,998 s
+     - proved
+   * - 81
+     - abfced0
+     - 508
+     - 1
+     - 259 s
+     - proved
+
+Commits e4db2b2 to abfced0 hold the same RTL, which is the main line's
+after the basket release, the leg numbers' move into the shared package,
+the RAM tile wrapper's read select, the FIFO's register option, the FSM's
+report pipe, the builder's queue, risk's queue and the radix-8 hedge
+multiplier. Rows 24 and 36 were proved on eea1683, before that merge, and
+none of their files changed with it, so their records still match. Row 75
+was proved on bfc0263, before the merge, and the FIFO and the FSM's report
+pipe, both black boxes in its proof, changed with it, so its record is out
+of date until its proof has run again on today's RTL.
 
 Before the nets were joined, rows 12 and 13 had each been started once on
 the basket book with one partition a bit, and both runs were stopped
-unfinished after about a fifth of their partitions, none failed.
+unfinished after about a fifth of their partitions, none failed. Row 71
+had taken 25 minutes on one job that way.
