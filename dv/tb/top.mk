@@ -80,33 +80,44 @@ tb-run-%: tb-cases
 	  $(SIM_RANDOM_MODULE_FLAG) ut_t2t_top +TEST=$* +CASES=$(abspath $(TB_CASES)) $(TB_PLUSARGS) \
 	  > $(TB_BUILD)/$*/sim.log 2>&1; echo $$? > $(TB_BUILD)/$*/rc
 
+# Verdicts of the runs of tests $(2), each in folder $(1)/TEST with its log
+# (sim.log) and exit status (rc), and the count in $(BUILD)/totals/$(3).txt.
+# A test passes when its run exited with 0 and its log says PASSED. A
+# failing test listed in the known issues does not fail the suite when it
+# ran to its end and every error line matches the listed pattern; an
+# unlisted failure does. The shell variable unknown counts those.
+define tb_verdicts
+passed=0; failed=0; unknown=0; \
+for t in $(2); do \
+  log=$(1)/$$t/sim.log; rc=$$(cat $(1)/$$t/rc 2>/dev/null || echo 1); \
+  if [ "$$rc" = 0 ] && grep -q "^TEST $$t PASSED" $$log; then \
+    passed=$$((passed + 1)); echo "PASS  $$t"; \
+  else \
+    failed=$$((failed + 1)); \
+    pattern=$$(awk -F ' [|] ' -v t=$$t '$$1 == t { print $$2 }' $(TB_KNOWN)); \
+    reason=$$(awk -F ' [|] ' -v t=$$t '$$1 == t { print $$3 }' $(TB_KNOWN)); \
+    other=$$(grep -E "$(TB_ERROR_LINE)" $$log 2>/dev/null | grep -Ev "$${pattern:-^$$}" | head -n 5); \
+    if [ -n "$$pattern" ] && grep -q "^TEST $$t " $$log && [ -z "$$other" ]; then \
+      echo "FAIL  $$t (known: $$reason)"; \
+    else \
+      unknown=$$((unknown + 1)); echo "FAIL  $$t (not a known issue)"; \
+      { [ -n "$$other" ] && echo "$$other" || tail -n 5 $$log 2>/dev/null; } | cut -c1-300 | sed 's/^/      /'; \
+    fi; \
+  fi; \
+done; \
+mkdir -p $(BUILD)/totals; echo "$$passed passed, $$failed failed" | tee $(BUILD)/totals/$(3).txt
+endef
+
+# Error lines of either simulator: the simulator's own, and Verilator's
+TB_ERROR_LINE := ERROR|%Error
+
 # The whole suite, each test a job of the caller's make -j pool (TB_JOBS
-# at a time otherwise), longest first. A failing test listed in the known
-# issues does not fail the target when it ran to its end and every error
-# line matches the listed pattern; an unlisted failure does. A design
-# assertion fails a test whose own checks passed, so such a test counts as
-# failing too.
+# at a time otherwise), longest first. A design assertion fails a test whose
+# own checks passed, so such a test counts as failing too.
 test-top: tb-cases
 	@$(MAKE) --no-print-directory -Otarget $(call pool,$(TB_JOBS)) \
 	  $(addprefix tb-run-,$(TB_ORDER))
-	@passed=0; failed=0; unknown=0; \
-	for t in $(TB_TESTS); do \
-	  log=$(TB_BUILD)/$$t/sim.log; rc=$$(cat $(TB_BUILD)/$$t/rc 2>/dev/null || echo 1); \
-	  if [ "$$rc" = 0 ] && grep -q "^TEST $$t PASSED" $$log; then \
-	    passed=$$((passed + 1)); echo "PASS  $$t"; \
-	  else \
-	    failed=$$((failed + 1)); \
-	    pattern=$$(awk -F ' [|] ' -v t=$$t '$$1 == t { print $$2 }' $(TB_KNOWN)); \
-	    reason=$$(awk -F ' [|] ' -v t=$$t '$$1 == t { print $$3 }' $(TB_KNOWN)); \
-	    other=$$(grep "ERROR" $$log | grep -Ev "$${pattern:-^$$}" | head -n 5); \
-	    if [ -n "$$pattern" ] && grep -q "^TEST $$t " $$log && [ -z "$$other" ]; then \
-	      echo "FAIL  $$t (known: $$reason)"; \
-	    else \
-	      unknown=$$((unknown + 1)); echo "FAIL  $$t (not a known issue)"; \
-	      { [ -n "$$other" ] && echo "$$other" || tail -n 5 $$log; } | cut -c1-300 | sed 's/^/      /'; \
-	    fi; \
-	  fi; \
-	done; \
+	@$(call tb_verdicts,$(TB_BUILD),$(TB_TESTS),test-top); \
 	echo "Latency in cycles from the decisive byte to the group's first beat, i_ord_ready high (target 20 for first):"; \
 	echo "  first = first group of a message, extra = later groups of the same message,"; \
 	echo "  replay = orders from a standby copy, replayed after the first copy failed or behind a replay"; \
@@ -129,16 +140,21 @@ test-top: tb-cases
 	    fi; \
 	  done; \
 	done; \
-	mkdir -p $(BUILD)/totals; echo "$$passed passed, $$failed failed" | tee $(BUILD)/totals/test-top.txt; \
 	test $$unknown -eq 0
 
-# One coverage run, with its own data file and log, from the build of its group
+# One coverage run, with its own data file, log and exit status, from the
+# build of its group. Verilator reports $error and failed assertions as
+# %Error lines and still exits with 0 after $finish, so such a line sets the
+# status to 1, as the simulator's own exit would be.
+TB_COV_RUNS := $(TB_COV_BUILD)/runs
 tb-cov-run-%:
+	@rm -rf $(TB_COV_RUNS)/$* && mkdir -p $(TB_COV_RUNS)/$*
 	@$(TB_COV_BUILD)/obj_$(call tb_cov_group,$*)/tb_top +TEST=$* \
 	  +CASES=$(abspath $(TB_CASES)) +verilator+seed+1 +verilator+rand+reset+2 +verilator+error+limit+1000000 \
-	  +verilator+coverage+file+$(TB_COV_BUILD)/$*.dat \
-	  > $(TB_COV_BUILD)/$*.log 2>&1; \
-	grep -h "^TEST " $(TB_COV_BUILD)/$*.log || { echo "TEST $* did not finish"; echo $* >> $(TB_COV_BUILD)/unfinished; }
+	  +verilator+coverage+file+$(TB_COV_RUNS)/$*/coverage.dat \
+	  > $(TB_COV_RUNS)/$*/sim.log 2>&1; \
+	rc=$$?; grep -q "%Error" $(TB_COV_RUNS)/$*/sim.log && rc=1; echo $$rc > $(TB_COV_RUNS)/$*/rc; \
+	grep -h "^TEST " $(TB_COV_RUNS)/$*/sim.log || echo "TEST $* did not finish"
 
 tb-cov-groups:
 	@test "$(sort $(TB_TESTS))" = "$(sort $(TB_COV_ALL))" || \
@@ -147,8 +163,8 @@ tb-cov-groups:
 	  { echo "a test is in more than one coverage group"; exit 1; }
 
 tb-cov-clean:
-	@mkdir -p $(TB_COV_BUILD)
-	@rm -f $(TB_COV_BUILD)/*.dat $(TB_COV_BUILD)/unfinished
+	@rm -rf $(TB_COV_RUNS)
+	@mkdir -p $(TB_COV_RUNS)
 
 # The C++ of one group, with the other groups' tests left out
 $(addprefix tb-cov-verilate-,$(TB_COV_GROUPS)): tb-cov-verilate-%: tb-cov-groups
@@ -190,10 +206,13 @@ $(addprefix tb-cov-runs-,$(TB_COV_GROUPS)): tb-cov-runs-%: tb-cov-build-% tb-cov
 	@$(MAKE) --no-print-directory -Otarget $(call pool,$(TB_JOBS)) \
 	  $(addprefix tb-cov-run-,$(filter $(TB_COV_TESTS_$*),$(TB_ORDER)))
 
-# Line and branch coverage of the RTL under Verilator, over the same suite
+# Line and branch coverage of the RTL under Verilator, over the same suite.
+# Every coverage run is a test and gets the verdict of test-top, and the
+# merged figure must meet TB_COV_MIN.
 cov-top: $(addprefix tb-cov-runs-,$(TB_COV_GROUPS))
-	verilator_coverage --write-info $(TB_COV_BUILD)/coverage.info $(TB_COV_BUILD)/*.dat
-	@awk -v min=$(TB_COV_MIN) ' \
+	@$(call tb_verdicts,$(TB_COV_RUNS),$(TB_COV_ALL),cov-top); \
+	verilator_coverage --write-info $(TB_COV_BUILD)/coverage.info $(TB_COV_RUNS)/*/coverage.dat || exit 1; \
+	awk -v min=$(TB_COV_MIN) ' \
 	  /^SF:/ { rtl = ($$0 ~ /^SF:(.*\/)?rtl\//) } \
 	  rtl && /^DA:/ { split(substr($$0, 4), f, ","); lines++; if (f[2] > 0) lines_hit++ } \
 	  rtl && /^BRDA:/ { split(substr($$0, 6), f, ","); branches++; if (f[4] != "-" && f[4] > 0) branches_hit++ } \
@@ -202,5 +221,5 @@ cov-top: $(addprefix tb-cov-runs-,$(TB_COV_GROUPS))
 	    lp = 100 * lines_hit / lines; bp = branches ? 100 * branches_hit / branches : 0; \
 	    printf "RTL line coverage %.1f%% (%d of %d), branch coverage %.1f%% (%d of %d), target %d%%\n", \
 	      lp, lines_hit, lines, bp, branches_hit, branches, min; \
-	    exit (lp < min || bp < min) }' $(TB_COV_BUILD)/coverage.info
-	@test ! -f $(TB_COV_BUILD)/unfinished
+	    exit (lp < min || bp < min) }' $(TB_COV_BUILD)/coverage.info || exit 1; \
+	test $$unknown -eq 0
