@@ -128,13 +128,57 @@ def draw(args):
     print(f"drew {len(picked)} rows for {args.unit}")
 
 
+def holds(lines, number, text):
+    return 0 < number <= len(lines) and lines[number - 1].strip() == text
+
+
+def follow(row):
+    """Line of the row's statement in the working tree, or None when it is gone.
+
+    A row names the line as it stood when it was drawn or last checked. When
+    later edits moved the statement, we take the newest commit whose file
+    holds the old text at the row's line and carry that line through the diff
+    from there, so that a statement written again elsewhere is never taken.
+    """
+    path = os.path.join(ROOT, row["file"])
+    number = int(row["line"])
+    with open(path) as handle:
+        if holds(handle.readlines(), number, row["old"]):
+            return number
+    commits = subprocess.run(["git", "-C", ROOT, "log", "--format=%H", "--", row["file"]],
+                             capture_output=True, text=True).stdout.split()
+    for commit in commits:
+        shown = subprocess.run(["git", "-C", ROOT, "show", f"{commit}:{row['file']}"],
+                               capture_output=True, text=True)
+        if shown.returncode != 0 or not holds(shown.stdout.splitlines(), number, row["old"]):
+            continue
+        diff = subprocess.run(["git", "-C", ROOT, "diff", "-U0", commit, "--", row["file"]],
+                              capture_output=True, text=True, check=True).stdout
+        shift = 0
+        for start, count, new_start, new_count in re.findall(
+                r"^@@ -(\d+)(?:,(\d+))? \+(\d+)(?:,(\d+))? @@", diff, re.MULTILINE):
+            removed = 1 if count == "" else int(count)
+            added = 1 if new_count == "" else int(new_count)
+            # An empty side's start is the line above it
+            first = int(start) + (0 if removed else 1)
+            new_first = int(new_start) + (0 if added else 1)
+            if number < first:
+                break
+            if number < first + removed:
+                return None
+            shift = new_first + added - first - removed
+        return number + shift
+    return None
+
+
 def apply(copy, row):
     path = os.path.join(copy, row["file"])
     with open(path) as handle:
         lines = handle.readlines()
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
+    number = row["at"]
+    if number is None or not holds(lines, number, row["old"]):
         return False
+    index = number - 1
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     with open(path, "w") as handle:
@@ -231,6 +275,8 @@ def run(args):
     cases = os.path.abspath(args.cases) if args.cases else os.path.join(work, "cases")
     if any(not row["test"].startswith("unit-") for row in rows):
         subprocess.run(["make", "-s", "tb-cases", f"BUILD={work}", f"TB_CASES={cases}"], cwd=ROOT, check=True)
+    for row in rows:
+        row["at"] = follow(row)
     slots = Slots()
     order = sorted(rows, key=cost)
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
@@ -243,7 +289,9 @@ def run(args):
     with open(report, "w") as handle:
         for row, verdict, log in results:
             if verdict in ("build error", "line gone"):
+                # A row that cannot run is no kill
                 verdict += ", row to be pruned"
+                failed += 1
             elif verdict != "killed" and row.get("proof"):
                 verdict += " (proved equivalent: " + row["proof"] + ")"
             elif verdict != "killed" and row.get("waiver"):
@@ -251,6 +299,8 @@ def run(args):
                 waived += 1
             elif verdict != "killed":
                 failed += 1
+            if row["at"] is not None and str(row["at"]) != row["line"]:
+                verdict += f" (line now {row['at']})"
             handle.write(f"{row['id']}\t{row['unit']}\t{row['file']}:{row['line']}\t{verdict}\n")
             print(f"mutant {row['id']:>3} {row['unit']:<10} {row['file']}:{row['line']:<5} {verdict}")
             if verdict != "killed":
