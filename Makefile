@@ -71,15 +71,19 @@ unit-%:
 	@if [ -f dv/unit/$*/check.py ]; then $(PYTHON) dv/unit/$*/check.py --dir $(BUILD)/unit/$* || exit 1; fi
 	@touch $(BUILD)/unit/$*/passed
 
-# Top-level tests that read the decision log closely, run against the log's
-# planted faults
+# Top-level tests that read the decision log closely
 test-log:
 	$(MAKE) test-top TB_TESTS="main_path kill_mid_burst log_overflow log_reset"
 
 # Top-level tests that read the counters and interrupts that the status unit
-# maps, run against its planted faults
+# maps
 test-status:
 	$(MAKE) test-top TB_TESTS="status_irq main_path long_frames abort_causes four_pairs_limit kill_mid_burst"
+
+# The top-level suite cut to one test (make test-top-main_path), which the
+# planted faults of the log and the status unit run
+test-top-%:
+	$(MAKE) test-top TB_TESTS=$*
 
 # Planted faults, each applied to a copy and run against its test. The
 # runner takes its jobs from the make -j pool, so the line starts with +.

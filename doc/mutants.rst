@@ -29,7 +29,7 @@ The table
    * - ``old``, ``new``
      - the line before and after the change, without its indent
    * - ``test``
-     - make target that must fail with the fault in place
+     - make target that must fail with the fault in place (see Running)
    * - ``waiver``
      - empty, or a one-sentence reason why the row may survive
    * - ``proof``
@@ -82,8 +82,8 @@ A third draw took rows 46 to 59 from the lines added since the second
 the buckets), one each in the book's tag allocator, the held-tag counters,
 the status unit, the builder, the estimator, the book's boundary, the
 configuration unit's commit and the arbiter's replay start, and two in the
-pair FSM. Eleven of them are control lines. The status unit's row runs
-``make test-status``, the top-level tests that read the counters and
+pair FSM. Eleven of them are control lines. The status unit's row was drawn
+against ``make test-status``, the top-level tests that read the counters and
 interrupts it maps.
 
 Rows 14 and 39 left the table when the estimator and the FSM's report pipe
@@ -115,6 +115,25 @@ checked against ``old`` and replaced, and the row's test runs in the copy.
 One unit can be run alone, for example::
 
    python3 scripts/mutants.py run --unit book --jobs 4
+
+A row's test is the shortest make target that exercises its unit and still
+fails with the fault in place, because every row runs its test again. For
+most rows that is the unit's testbench (``unit-NAME``). The log rows (41 to
+44) and the status row (52) have no unit testbench, so they run one
+top-level test, ``test-top-NAME``, which is ``make test-top`` cut to the
+test NAME. Rows 41 to 44 run ``test-top-kill_mid_burst`` and row 52 runs
+``test-top-four_pairs_limit``. Each of these was the shortest of the suites
+they ran before (``make test-log`` and ``make test-status``) that failed
+with the row's fault, and each passes on the clean RTL. The longer suites
+still run in ``make test``.
+
+When edits above a row's line have moved it, the script finds the newest
+commit whose file holds the row's old text at the row's line and carries
+that line through the diff from there to the working tree. So the fault
+lands on the same statement, and a statement with the same text elsewhere
+in the file is never taken. A row whose line was itself edited, or whose
+fault does not build, counts as a failure of ``make mutants`` until the
+row is pruned.
 
 .. list-table::
    :header-rows: 1
