@@ -24,7 +24,7 @@ TB_COV_BUILD := $(TB_BUILD)/cov
 # compiler's time and memory for that function grow faster than its size (a
 # build of all tests did not finish in 25 minutes). So each group of tests
 # (run_test's TB_SKIP_ blocks) has a build of its own, verilated first and
-# compiled without optimisation once the verilator process has exited. A
+# compiled once the verilator process has exited. A
 # group's coroutine compiles only after the previous group's, so that one such
 # compile runs at a time (3.5 to 4.2 GB for eight tests when measured, before each group took two more). A new test goes into
 # a group with few tests, and each list names the tests of its block. The
@@ -50,7 +50,13 @@ TB_COV_ALL = $(foreach group,$(TB_COV_GROUPS),$(TB_COV_TESTS_$(group)))
 tb_cov_group = $(firstword $(foreach group,$(TB_COV_GROUPS),$(if $(filter $(1),$(TB_COV_TESTS_$(group))),$(group))))
 TB_COV_FLAGS := --cc --exe --main --timing --assert --coverage-line -Wno-fatal -Wno-lint -Wno-style \
 	--x-initial unique --x-assign unique
-TB_COV_CFLAGS := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
+# The RTL and the testbench classes compile at -O1, which runs a test two
+# to three times faster (commit_random_baskets 1.8 times) for about 100 s more
+# compile a group. The coroutine file stays at -O0, where its compile takes a
+# minute and a half, because at -O1 it had run past four minutes unfinished.
+# It reads the precompiled header's source, as the header was compiled at -O1.
+TB_COV_CFLAGS := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+TB_COV_MAIN_CFLAGS := OPT_FAST=-O0 VK_PCH_I_FAST="-include Vtb_top__pch.h"
 TB_COV_MIN ?= 90
 
 # Tests that run longest, started first so that they do not finish last
@@ -192,7 +198,7 @@ $(addprefix tb-cov-objs-,$(TB_COV_GROUPS)): tb-cov-objs-%: tb-cov-pch-%
 # The coroutine file. Each group's waits for the previous group's, because
 # two of them at once would double the largest process of the build.
 $(addprefix tb-cov-main-,$(TB_COV_GROUPS)): tb-cov-main-%: tb-cov-pch-%
-	+$(TB_COV_MAKE) DEPS= $(TB_COV_MAIN) $(TB_COV_LOG)
+	+$(TB_COV_MAKE) $(TB_COV_MAIN_CFLAGS) DEPS= $(TB_COV_MAIN) $(TB_COV_LOG)
 
 tb_cov_chain = $(if $(word 2,$(1)),$(eval tb-cov-main-$(word 2,$(1)): tb-cov-main-$(word 1,$(1)))$(call \
   tb_cov_chain,$(wordlist 2,$(words $(1)),$(1))))
