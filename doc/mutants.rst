@@ -305,6 +305,12 @@ when they were stopped for lack of time. So their proofs stand only for
 the book of release 1.0, and on the basket book both rows survive
 ``unit-book`` without a finished proof.
 
+``make mutants`` was run again on commit b3a7217, where rows 41 to 44 and 52
+name a single top-level test, with the same verdicts. By then the leg
+numbers had moved into the shared package, and rows 12, 13, 19, 31, 40, 54,
+57, 70 and 71 ran three lines above the lines in the table, found as
+described under Running.
+
 .. list-table::
    :header-rows: 1
 
@@ -431,19 +437,19 @@ the book of release 1.0, and on the basket book both rows survive
    * - 41
      - audit
      - ``rtl/audit/ut_audit_fifo.sv:78``
-     - killed by ``test-log``
+     - killed by ``test-top-kill_mid_burst``
    * - 42
      - audit
      - ``rtl/audit/ut_audit_ring.sv:51``
-     - killed by ``test-log``
+     - killed by ``test-top-kill_mid_burst``
    * - 43
      - audit
      - ``rtl/audit/ut_audit_build.sv:49``
-     - killed by ``test-log``
+     - killed by ``test-top-kill_mid_burst``
    * - 44
      - audit
      - ``rtl/audit/ut_audit_ring.sv:86``
-     - killed by ``test-log``
+     - killed by ``test-top-kill_mid_burst``
    * - 45
      - arbiter
      - ``rtl/ingress/ut_feed_arbiter.sv:547``
@@ -475,7 +481,7 @@ the book of release 1.0, and on the basket book both rows survive
    * - 52
      - status
      - ``rtl/top/ut_event_map.sv:103``
-     - killed by ``test-status``
+     - killed by ``test-top-four_pairs_limit``
    * - 53
      - fsm
      - ``rtl/decision/ut_fsm_entries.sv:318``
