@@ -51,9 +51,9 @@ tb_cov_group = $(firstword $(foreach group,$(TB_COV_GROUPS),$(if $(filter $(1),$
 TB_COV_FLAGS := --cc --exe --main --timing --assert --coverage-line -Wno-fatal -Wno-lint -Wno-style \
 	--x-initial unique --x-assign unique
 # The RTL and the testbench classes compile at -O1, which runs a test two
-# to three times faster (commit_random_baskets 1.8 times) for about 100 s more
-# compile a group. The coroutine file stays at -O0, where its compile takes a
-# minute and a half, because at -O1 it had run past four minutes unfinished.
+# to three times faster (commit_random_baskets 1.8 times) for about 80 s more
+# compile a group. The coroutine file stays at -O0, where its compile takes
+# 1.8 to 3.2 minutes, because at -O1 it had run past four minutes unfinished.
 # It reads the precompiled header's source, as the header was compiled at -O1.
 TB_COV_CFLAGS := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 TB_COV_MAIN_CFLAGS := OPT_FAST=-O0 VK_PCH_I_FAST="-include Vtb_top__pch.h"
