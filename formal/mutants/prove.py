@@ -34,6 +34,7 @@ def main():
     gate_file = os.path.join(work, "gate", row["file"])
     os.makedirs(os.path.dirname(gate_file))
     shutil.copy(os.path.join(ROOT, row["file"]), gate_file)
+    row["at"] = mutants.follow(row)
     if not mutants.apply(os.path.join(work, "gate"), row):
         sys.exit(f"row {args.row}: line {row['line']} no longer holds the old text")
 
