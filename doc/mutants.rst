@@ -709,6 +709,12 @@ the commit is the one recorded in ``formal/mutants/proved.tsv``.
      - 209
      - 3
      - 1,998 s
+     - proved, on the RTL before the merge
+   * - 75
+     - 5fad62c
+     - 209
+     - 2
+     - 1,892 s
      - proved
    * - 81
      - abfced0
@@ -723,9 +729,10 @@ the RAM tile wrapper's read select, the FIFO's register option, the FSM's
 report pipe, the builder's queue, risk's queue and the radix-8 hedge
 multiplier. Rows 24 and 36 were proved on eea1683, before that merge, and
 none of their files changed with it, so their records still match. Row 75
-was proved on bfc0263, before the merge, and the FIFO and the FSM's report
-pipe, both black boxes in its proof, changed with it, so its record is out
-of date until its proof has run again on today's RTL.
+was first proved on bfc0263, before the merge. The FIFO and the FSM's
+report pipe, both black boxes in its proof, changed with the merge, so it
+was proved again on 5fad62c. The later merge of the CI changes touched no
+file that a proof reads, and every record still matches.
 
 Before the nets were joined, rows 12 and 13 had each been started once on
 the basket book with one partition a bit, and both runs were stopped
