@@ -7,6 +7,8 @@
 // own, so that the arbiter's decisions never wait on a read of the queue.
 // The sequences sit in a RAM, so the next head's sequence is kept in a
 // register too, and the one after it is read ahead every cycle.
+// The head's age is a register that counts with the time, so the arbiter's
+// window compare starts from a register rather than from a subtraction.
 module ut_standby_buffer
   import ut_pkg::*;
   import ut_arb_pkg::*;
@@ -56,7 +58,6 @@ module ut_standby_buffer
   localparam logic [DESC_CNT_W-1:0] ONE_DESC = 1;
   localparam int unsigned WORDS_PER_MSG = BBO_BYTES / 4;
   localparam int unsigned RESERVE_W = MSG_IDX_W + unsigned'($clog2(WORDS_PER_MSG));
-  localparam int unsigned TIME_HALF = TIME_W / 2;
 
   // Pointers wrap at the array size, so both sizes must be powers of two
   if ((RING_WORDS != 2 ** RING_AW) || (DESC_DEPTH < 2) || (DESC_DEPTH != 2 ** DESC_AW)) begin : g_size_check
@@ -90,7 +91,7 @@ module ut_standby_buffer
   logic [RING_PTR_W-1:0] hd_start_r;
   logic [LEN_W-1:0] hd_len_r;
   logic hd_good_r;
-  logic [TIME_W-1:0] hd_good_at_r;
+  logic [TIME_W-1:0] hd_age_r;
   seq_t tail_seq_r;
   seq_t prev_tail_seq_r;
 
@@ -108,6 +109,9 @@ module ut_standby_buffer
   // Head descriptor after this cycle's pop and writes
   logic [DESC_AW-1:0] head_next;
   logic [DESC_AW-1:0] head_plus;
+  logic cap_at_head;
+  logic cap_at_plus;
+  logic cap_at_next;
   logic cap_to_head;
   logic len_to_head;
   logic vrd_to_head;
@@ -116,16 +120,16 @@ module ut_standby_buffer
   logic [RING_PTR_W-1:0] hd_start_nxt;
   logic [LEN_W-1:0] hd_len_nxt;
   logic hd_good_nxt;
-  logic [TIME_W-1:0] hd_good_at_nxt;
 
   // Words reserved for a frame: its message count at the largest message size
   logic [RESERVE_W-1:0] reserve_full;
   logic [LEN_W-1:0] reserve;
 
-  // Head age, the upper half formed for both borrows
-  logic [TIME_HALF:0] age_low;
-  logic [TIME_W-TIME_HALF-1:0] age_high;
-  logic [TIME_W-TIME_HALF-1:0] age_high_borrow;
+  // Head age in the next cycle, for each outcome of the pop
+  localparam logic [TIME_W-1:0] AGE_FRESH = 1;
+  logic [TIME_W-1:0] age_popped;
+  logic [TIME_W-1:0] age_kept;
+  logic [TIME_W-1:0] hd_age_nxt;
 
   logic [RING_PTR_W-1:0] used;
   logic write_en;
@@ -146,10 +150,7 @@ module ut_standby_buffer
   assign o_head_count = hd_count_r;
   assign o_head_good = hd_good_r;
   assign o_head_len = hd_len_r;
-  assign age_low = {1'b0, i_now[TIME_HALF-1:0]} - {1'b0, hd_good_at_r[TIME_HALF-1:0]};
-  assign age_high = i_now[TIME_W-1:TIME_HALF] - hd_good_at_r[TIME_W-1:TIME_HALF];
-  assign age_high_borrow = i_now[TIME_W-1:TIME_HALF] - hd_good_at_r[TIME_W-1:TIME_HALF] - 1'b1;
-  assign o_head_age = {age_low[TIME_HALF] ? age_high_borrow : age_high, age_low[TIME_HALF-1:0]};
+  assign o_head_age = hd_age_r;
   assign o_tail_seq = tail_seq_r;
   assign o_cap_is_head = cap_active_r && (count_r == ONE_DESC);
 
@@ -187,7 +188,7 @@ module ut_standby_buffer
   );
 
   // Descriptor contents. The verdict time is also written at capture, only
-  // so that the head copy always equals its descriptor.
+  // so that the head age always follows its descriptor.
   always_ff @(posedge i_clk) begin
     if (i_capture) begin
       desc_count_r[tail_r] <= i_hdr.count;
@@ -207,42 +208,51 @@ module ut_standby_buffer
   // A capture becomes the head when the queue is empty after the pop.
   assign head_plus   = head_r + 1'b1;
   assign head_next   = i_pop ? head_plus : head_r;
+  assign cap_at_head = (cap_idx_r == head_r);
+  assign cap_at_plus = (cap_idx_r == head_plus);
+  assign cap_at_next = i_pop ? cap_at_plus : cap_at_head;
   assign cap_to_head = i_capture && (count_r == DESC_CNT_W'(i_pop));
-  assign len_to_head = write_en && (cap_idx_r == head_next);
-  assign vrd_to_head = vrd_hit && (cap_idx_r == head_next);
+  assign len_to_head = write_en && cap_at_next;
+  assign vrd_to_head = vrd_hit && cap_at_next;
 
   always_comb begin
     if (i_pop) begin
-      hd_seq_nxt = next_seq_r;
+      hd_seq_nxt   = next_seq_r;
       hd_count_nxt = desc_count_r[head_plus];
       hd_start_nxt = desc_start_r[head_plus];
-      hd_len_nxt = desc_len_r[head_plus];
-      hd_good_nxt = desc_good_r[head_plus];
-      hd_good_at_nxt = desc_good_at_r[head_plus];
+      hd_len_nxt   = desc_len_r[head_plus];
+      hd_good_nxt  = desc_good_r[head_plus];
     end else begin
-      hd_seq_nxt = hd_seq_r;
+      hd_seq_nxt   = hd_seq_r;
       hd_count_nxt = hd_count_r;
       hd_start_nxt = hd_start_r;
-      hd_len_nxt = hd_len_r;
-      hd_good_nxt = hd_good_r;
-      hd_good_at_nxt = hd_good_at_r;
+      hd_len_nxt   = hd_len_r;
+      hd_good_nxt  = hd_good_r;
     end
     if (cap_to_head) begin
-      hd_seq_nxt = i_hdr.seq;
+      hd_seq_nxt   = i_hdr.seq;
       hd_count_nxt = i_hdr.count;
       hd_start_nxt = wr_ptr_r;
-      hd_len_nxt = '0;
-      hd_good_nxt = 1'b0;
-      hd_good_at_nxt = i_now;
+      hd_len_nxt   = '0;
+      hd_good_nxt  = 1'b0;
     end
     if (len_to_head) begin
       hd_len_nxt = cap_len_r + 1'b1;
     end
     if (vrd_to_head) begin
       hd_good_nxt = !vrd_bad;
-      hd_good_at_nxt = i_now;
     end
   end
+
+  // Head age. The time steps by one every cycle, so a head that stays ages
+  // by one, and a head whose capture or verdict is written now is 1 in the
+  // next cycle. Both outcomes of the pop are formed without it, because the
+  // pop comes late in the cycle.
+  assign age_popped = ((i_capture && (count_r == ONE_DESC)) || (vrd_hit && cap_at_plus)) ?
+      AGE_FRESH : i_now - desc_good_at_r[head_plus] + AGE_FRESH;
+  assign age_kept = ((i_capture && (count_r == '0)) || (vrd_hit && cap_at_head)) ?
+      AGE_FRESH : hd_age_r + AGE_FRESH;
+  assign hd_age_nxt = i_pop ? age_popped : age_kept;
 
   // Sequence RAM, read two entries past the next head in every cycle. The
   // read of the entry written in the same cycle is forwarded a cycle later.
@@ -296,16 +306,16 @@ module ut_standby_buffer
       hd_start_r <= '0;
       hd_len_r <= '0;
       hd_good_r <= 1'b0;
-      hd_good_at_r <= '0;
+      hd_age_r <= '0;
       tail_seq_r <= '0;
       prev_tail_seq_r <= '0;
     end else begin
-      hd_seq_r <= hd_seq_nxt;
+      hd_seq_r   <= hd_seq_nxt;
       hd_count_r <= hd_count_nxt;
       hd_start_r <= hd_start_nxt;
-      hd_len_r <= hd_len_nxt;
-      hd_good_r <= hd_good_nxt;
-      hd_good_at_r <= hd_good_at_nxt;
+      hd_len_r   <= hd_len_nxt;
+      hd_good_r  <= hd_good_nxt;
+      hd_age_r   <= hd_age_nxt;
 
       // Only the capture can be removed, and the next removal needs a new
       // capture first, so one earlier tail sequence is enough
@@ -432,8 +442,22 @@ module ut_standby_buffer
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (count_r != '0) |-> (hd_count_r == desc_count_r[head_r]) &&
       (hd_start_r == desc_start_r[head_r]) && (hd_len_r == desc_len_r[head_r]) &&
-      (hd_good_r == desc_good_r[head_r]) && (hd_good_at_r == desc_good_at_r[head_r]))
+      (hd_good_r == desc_good_r[head_r]) && (hd_age_r == i_now - desc_good_at_r[head_r]))
   else $error("ut_standby_buffer: head copy differs from the head descriptor");
+
+  // The head age counts on from the time of the last cycle
+  logic [TIME_W-1:0] now_last_r;
+  logic run_last_r;
+
+  always_ff @(posedge i_clk) begin
+    now_last_r <= i_now;
+    run_last_r <= i_rst_n;
+  end
+
+  a_time_steps :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      run_last_r |-> (i_now == now_last_r + 1'b1))
+  else $error("ut_standby_buffer: time did not step by one");
 
   a_tail_above_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
