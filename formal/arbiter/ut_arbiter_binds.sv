@@ -50,7 +50,8 @@ bind ut_standby_buffer ut_standby_props #(
           (hd_start_r == desc_start_r[head_r]) && (hd_len_r == desc_len_r[head_r]) &&
           (hd_good_r == desc_good_r[head_r]) && (hd_age_r == TIME_W'(i_now - desc_good_at_r[head_r])) &&
           (tail_seq_r == u_seq.g_array.mem_r[tail_r - 1'b1]))) &&
-        ((count_r < 2) || (next_seq_r == u_seq.g_array.mem_r[head_plus])) &&
+        ((count_r < 2) || ((next_seq_r == u_seq.g_array.mem_r[head_plus]) &&
+                           (next_good_at_r == desc_good_at_r[head_plus]))) &&
         ((count_r < 3) || (third_seq == u_seq.g_array.mem_r[head_plus + 1'b1])) &&
         (!cap_active_r ||
          ((cap_len_r == desc_len_r[cap_idx_r]) && (cap_start_r == desc_start_r[cap_idx_r]) &&

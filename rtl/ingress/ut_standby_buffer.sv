@@ -92,6 +92,7 @@ module ut_standby_buffer
   logic [LEN_W-1:0] hd_len_r;
   logic hd_good_r;
   logic [TIME_W-1:0] hd_age_r;
+  logic [TIME_W-1:0] next_good_at_r;
   seq_t tail_seq_r;
   seq_t prev_tail_seq_r;
 
@@ -125,11 +126,17 @@ module ut_standby_buffer
   logic [RESERVE_W-1:0] reserve_full;
   logic [LEN_W-1:0] reserve;
 
-  // Head age in the next cycle, for each outcome of the pop
+  // Head age and the next head's verdict time in the next cycle, for each
+  // outcome of the pop
   localparam logic [TIME_W-1:0] AGE_FRESH = 1;
+  logic [DESC_AW-1:0] head_after;
+  logic cap_at_after;
   logic [TIME_W-1:0] age_popped;
   logic [TIME_W-1:0] age_kept;
   logic [TIME_W-1:0] hd_age_nxt;
+  logic [TIME_W-1:0] next_at_popped;
+  logic [TIME_W-1:0] next_at_kept;
+  logic [TIME_W-1:0] next_good_at_nxt;
 
   logic [RING_PTR_W-1:0] used;
   logic write_en;
@@ -246,13 +253,25 @@ module ut_standby_buffer
 
   // Head age. The time steps by one every cycle, so a head that stays ages
   // by one, and a head whose capture or verdict is written now is 1 in the
-  // next cycle. Both outcomes of the pop are formed without it, because the
-  // pop comes late in the cycle.
+  // next cycle. A popped head's age comes from the next head's verdict time,
+  // which is kept in a register so that no queue read comes before the
+  // subtraction. Both outcomes of the pop are formed without it, because
+  // the pop comes late in the cycle.
   assign age_popped = ((i_capture && (count_r == ONE_DESC)) || (vrd_hit && cap_at_plus)) ?
-      AGE_FRESH : i_now - desc_good_at_r[head_plus] + AGE_FRESH;
+      AGE_FRESH : i_now - next_good_at_r + AGE_FRESH;
   assign age_kept = ((i_capture && (count_r == '0)) || (vrd_hit && cap_at_head)) ?
       AGE_FRESH : hd_age_r + AGE_FRESH;
   assign hd_age_nxt = i_pop ? age_popped : age_kept;
+
+  // Next head's verdict time, with this cycle's writes applied
+  assign head_after = head_r + DESC_AW'(2);
+  assign cap_at_after = (cap_idx_r == head_after);
+  assign next_at_popped =
+      ((i_capture && (count_r == DESC_CNT_W'(2))) || (vrd_hit && cap_at_after)) ?
+      i_now : desc_good_at_r[head_after];
+  assign next_at_kept = ((i_capture && (count_r == ONE_DESC)) || (vrd_hit && cap_at_plus)) ?
+      i_now : next_good_at_r;
+  assign next_good_at_nxt = i_pop ? next_at_popped : next_at_kept;
 
   // Sequence RAM, read two entries past the next head in every cycle. The
   // read of the entry written in the same cycle is forwarded a cycle later.
@@ -307,15 +326,17 @@ module ut_standby_buffer
       hd_len_r <= '0;
       hd_good_r <= 1'b0;
       hd_age_r <= '0;
+      next_good_at_r <= '0;
       tail_seq_r <= '0;
       prev_tail_seq_r <= '0;
     end else begin
-      hd_seq_r   <= hd_seq_nxt;
+      hd_seq_r <= hd_seq_nxt;
       hd_count_r <= hd_count_nxt;
       hd_start_r <= hd_start_nxt;
-      hd_len_r   <= hd_len_nxt;
-      hd_good_r  <= hd_good_nxt;
-      hd_age_r   <= hd_age_nxt;
+      hd_len_r <= hd_len_nxt;
+      hd_good_r <= hd_good_nxt;
+      hd_age_r <= hd_age_nxt;
+      next_good_at_r <= next_good_at_nxt;
 
       // Only the capture can be removed, and the next removal needs a new
       // capture first, so one earlier tail sequence is enough
@@ -444,6 +465,11 @@ module ut_standby_buffer
       (hd_start_r == desc_start_r[head_r]) && (hd_len_r == desc_len_r[head_r]) &&
       (hd_good_r == desc_good_r[head_r]) && (hd_age_r == i_now - desc_good_at_r[head_r]))
   else $error("ut_standby_buffer: head copy differs from the head descriptor");
+
+  a_next_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (count_r > DESC_CNT_W'(1)) |-> (next_good_at_r == desc_good_at_r[head_plus]))
+  else $error("ut_standby_buffer: next head's verdict time differs from its descriptor");
 
   // The head age counts on from the time of the last cycle
   logic [TIME_W-1:0] now_last_r;
