@@ -95,6 +95,15 @@ entries past the next head, so the sequence after the next one is ready for
 a pop in the following cycle, and a capture written in the cycle of that
 read is forwarded from a register.
 
+The head's age (see `Gap and window`_) is a register too, so the window
+compare starts from a register and not from a 32-bit subtraction. The age
+counts up by one every cycle, and is 1 in the cycle after a capture or a
+verdict of the head is written. A pop takes the new head's age from the next
+head's verdict time, which the buffer keeps in a register of its own, so the
+subtraction reads no descriptor. The counter and the ages wrap at 2^32
+alike. This works only because the cycle counter steps by exactly one every
+cycle and is reset together with the buffers, which an assertion checks.
+
 The sizes are parameters of ``ut_feed_arbiter``, as is the width of its
 cycle counter (``TIME_W``, 32). The values above are the defaults, and
 smaller ones are used only by the formal proofs. ``RING_WORDS`` and
@@ -691,6 +700,13 @@ good, in order, earlier than 3 cycles before its ``TOK_LOSS``.
    * - window_boundary_in_time, window_boundary_late
      - the fill arrives in the expiry cycle (a live start wins, nothing
        lost) or one cycle later (one packet lost)
+   * - window_exact_cycle
+     - the exact expiry cycle of three gaps: the window raised and then
+       lowered below the head's age while the gap is open, a head popped
+       into a gap with a verdict older than the gap, and one already older
+       than the window, which expires as the gap opens. A second arbiter
+       with a 9-bit cycle counter must expire in the same cycles, and its
+       counter wraps during the first gap
    * - count_overflow
      - a buffered copy with more words than its message count allows is
        replayed and withdrawn
@@ -739,7 +755,7 @@ good, in order, earlier than 3 cycles before its ``TOK_LOSS``.
      - 500 packets, faults on both lines, a window drawn from 0 to 400 cycles,
        relaxed, with commits
 
-Results from ``make unit-arbiter``: 40 passed, 0 failed. In the directed
+Results from ``make unit-arbiter``: 41 passed, 0 failed. In the directed
 commit tests every commit took the first boundary after its request, at most
 9 cycles after it. At line rate the skid stayed full for at most 7 cycles in
 a row, and with words back to back it stayed full up to the packet's end

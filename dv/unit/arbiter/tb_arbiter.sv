@@ -16,6 +16,8 @@ module tb_arbiter;
   // Longest window for these frames, from the arbiter's specification
   localparam int unsigned LONGEST_WINDOW = 3064;
   localparam int unsigned WORD_COST = 3600;
+  // Cycle counter of the second arbiter, short so that it wraps within a test
+  localparam int unsigned SHORT_TIME_W = 9;
 
   // Clock, reset and DUT
   logic clk;
@@ -55,6 +57,37 @@ module tb_arbiter;
       .o_lost_valid  (lost_valid),
       .o_lost_count  (lost_count),
       .o_stat        (stat)
+  );
+
+  // The same arbiter with a short cycle counter, on the same inputs. Only the
+  // exact expiry test reads its outputs.
+  logic short_commit_ack;
+  logic short_tok_valid;
+  msg_tok_t short_tok;
+  logic short_lost_valid;
+  seq_t short_lost_count;
+  logic [7:0] short_stat;
+
+  ut_feed_arbiter #(
+      .TIME_W(SHORT_TIME_W)
+  ) u_short (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_hdr_valid   (hdr_valid),
+      .i_hdr         (hdr),
+      .i_field_valid (field_valid),
+      .i_field       (field),
+      .i_vrd_valid   (vrd_valid),
+      .i_vrd         (vrd),
+      .i_gap_window  (gap_window),
+      .i_commit_req  (commit_req),
+      .i_commit_epoch(commit_epoch),
+      .o_commit_ack  (short_commit_ack),
+      .o_tok_valid   (short_tok_valid),
+      .o_tok         (short_tok),
+      .o_lost_valid  (short_lost_valid),
+      .o_lost_count  (short_lost_count),
+      .o_stat        (short_stat)
   );
 
   initial begin
@@ -148,8 +181,12 @@ module tb_arbiter;
     return 24 + words.size() + (words.size() * gap_pct) / 50;
   endfunction
 
-  // Drive the scheduled events between clock edges
+  // Gap window changes at planned cycles
+  logic [23:0] window_plan[longint];
+
+  // Drive the scheduled events and window changes between clock edges
   always @(negedge clk) begin
+    if (window_plan.exists(cycle)) gap_window <= window_plan[cycle];
     hdr_valid <= '0;
     field_valid <= '0;
     vrd_valid <= '0;
@@ -255,6 +292,12 @@ module tb_arbiter;
   longint pkt_start_at;
   longint pkt_first_word_at;
 
+  // Cycles of gap openings and expiries of both arbiters. A statistics bit
+  // pulses in the cycle after its event, as a token decided with it would.
+  longint gap_open_at[2][$];
+  longint expired_at[2][$];
+  longint run_from;
+
   // The skid as the rules describe it: a commit that takes the slot of a due
   // live event puts that event into the skid, the skid leaves first, and a
   // cycle without an event of the line empties it
@@ -282,6 +325,8 @@ module tb_arbiter;
     pkt_replayed = 0;
     pkt_idle = 0;
     pkt_log.delete();
+    foreach (gap_open_at[i]) gap_open_at[i].delete();
+    foreach (expired_at[i]) expired_at[i].delete();
     replays_checked = 0;
     skid_full = 0;
     skid_loads = 0;
@@ -403,8 +448,13 @@ module tb_arbiter;
   always @(posedge clk) begin
     if (!rst_n) begin
       monitor_clear();
+      run_from = cycle + 1;
     end else begin
       for (int i = 0; i < 8; i++) if (stat[i]) stat_count[i]++;
+      if (stat[5]) gap_open_at[0].push_back(cycle - 1);
+      if (stat[7]) expired_at[0].push_back(cycle - 1);
+      if (short_stat[5]) gap_open_at[1].push_back(cycle - 1);
+      if (short_stat[7]) expired_at[1].push_back(cycle - 1);
 
       if (lost_valid && !(tok_valid && tok.kind == TOK_LOSS))
         fail("lost pulse without a loss token");
@@ -523,6 +573,7 @@ module tb_arbiter;
     commit_first_check = 0;
     replay_gap_check = 0;
     gap_window = 24'(window);
+    window_plan.delete();
     refused_ok.delete();
     rst_n <= 1'b0;
     repeat (3) @(posedge clk);
@@ -1072,6 +1123,85 @@ module tb_arbiter;
     end_test(late == 0);
   endtask
 
+  // Exact expiry cycles, by the rule that a window expires in the first cycle
+  // of an open gap in which the age of a head that opens it (cycles since its
+  // good verdict) is at least the window of that cycle. Line A alone sends 6,
+  // 8 and 10, so gaps open at 5, 7 and 9 in turn:
+  //  - gap at 5: the window rises from 60 to 120 after 50 cycles, then drops
+  //    to 90 when 6 is 100 cycles old, and expires in that cycle;
+  //  - gap at 7: 8 becomes the head when 6 has been replayed, with a verdict
+  //    older than the gap, and its window of 90 runs from that verdict. Its
+  //    40 words put the capture 42 cycles before the verdict;
+  //  - gap at 9: the window drops to 20 while 8 is replayed, and 10 is older
+  //    than that when it becomes the head, so the gap expires as it opens,
+  //    the cycle its frame end is on the output.
+  // Both arbiters must give these cycles. The short one's counter wraps
+  // during the first gap.
+  function automatic string cycle_list(longint cycles[$]);
+    string text;
+    text = "";
+    foreach (cycles[i]) text = {text, (i == 0) ? "" : " ", $sformatf("%0d", cycles[i])};
+    return text;
+  endfunction
+
+  task automatic t_window_exact();
+    line_field_t words[$];
+    longint t;
+    longint v6;
+    longint v8;
+    longint v10;
+    longint wrap_in;
+    longint want[$];
+    longint end_of[longint unsigned];
+    start_test("window_exact_cycle", 37, 60);
+    gap_pct = 0;
+    book.all_bbo = 1;
+    book.default_msgs = 1;
+    book.msgs_of[8] = 5;
+    void'(warm_up(0, 5, 0));
+    while (cycle < line_free[0] + 30 || cycle < line_free[1] + 30) @(posedge clk);
+
+    // Packet 6 ends good 70 cycles before the short counter wraps
+    book.words(6, words);
+    wrap_in = 70;
+    t = cycle + 2;
+    while (((t + 2 + words.size() + wrap_in - run_from) % (1 << SHORT_TIME_W)) != 0) t++;
+    v6 = add_frame(0, t, 6, 6, VRD_GOOD);
+    if (v6 != t + 2 + words.size()) fail("packet 6 does not end when planned");
+    v8 = add_frame(0, v6 + 1, 8, 8, VRD_GOOD);
+    v10 = add_frame(0, v8 + 1, 10, 10, VRD_GOOD);
+    window_plan[v6+50] = 120;
+    window_plan[v6+100] = 90;
+    window_plan[v8+91] = 20;
+    run_out(400);
+
+    foreach (pkt_log[i]) if (pkt_log[i].verdict == VRD_GOOD) end_of[pkt_log[i].seq] = pkt_log[i].end_at;
+    if (!end_of.exists(6) || !end_of.exists(8)) begin
+      fail("packets 6 and 8 were not forwarded");
+    end else begin
+      // Premises of the expected cycles
+      if (end_of[6] >= v8 + 90) fail("the gap at 7 opened after 8 was 90 cycles old");
+      if (end_of[8] < v10 + 20) fail("10 was younger than the window when the gap at 9 opened");
+      want = '{v6 + 100, v8 + 90, end_of[8]};
+      for (int a = 0; a < 2; a++) begin
+        string name;
+        name = (a == 0) ? "arbiter" : "short-counter arbiter";
+        if (expired_at[a] != want) begin
+          fail($sformatf("%s expired in cycles %s, expected %s", name, cycle_list(expired_at[a]),
+                         cycle_list(want)));
+        end
+        if (gap_open_at[a].size() != 3 || gap_open_at[a][1] != end_of[6] ||
+            gap_open_at[a][2] != end_of[8]) begin
+          fail($sformatf("%s opened gaps in cycles %s", name, cycle_list(gap_open_at[a])));
+        end
+      end
+    end
+    if (((v6 - run_from) >> SHORT_TIME_W) == ((v6 + 100 - run_from) >> SHORT_TIME_W))
+      fail("the short counter did not wrap during the first gap");
+    expect_count("lost", loss_total, 3);
+    end_test(1);
+  endtask
+
   // A buffered frame with more words than its header's message count allows
   // is cut at its reservation and withdrawn as bad. Line A's copy of 6 fails,
   // line B's overflowing copy is replayed and withdrawn, and line A repeats 6.
@@ -1424,6 +1554,7 @@ module tb_arbiter;
     t_line_order_drop();
     t_window_boundary("window_boundary_in_time", 0);
     t_window_boundary("window_boundary_late", 1);
+    t_window_exact();
     t_count_overflow();
     t_long_frame_copies();
     t_buffer_full("queue_full", 0, 128);
