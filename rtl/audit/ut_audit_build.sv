@@ -70,24 +70,65 @@ module ut_audit_build
   assign base = ts_r[STG_INGRESS];
 
   // Deltas: reached inside [ingress, outcome], saturated at 0xFFFE
+  //
+  // We subtract and compare in 16-bit parts, so that no carry runs through
+  // more than one part, because a 64-bit chain here was the block's latest
+  // path. The delta is below 0xFFFE only when the stage's high parts exceed
+  // the ingress's by exactly part 0's borrow (0 or 1), and that follows from
+  // whether each part's own difference is 0, 1 or -0xFFFF.
   always_comb begin
     for (int s = 1; s < NUM_STAGES; s++) begin
-      logic [TS_W:0] diff;
       ts_t stage_ts;
+      logic [DELTA_PARTS-1:0][LOG_DELTA_W:0] part_diff;
+      logic [DELTA_PARTS-1:0] below;
+      logic [DELTA_PARTS-1:0] equal;
+      logic [DELTA_PARTS-1:0] one_above;
+      logic [DELTA_PARTS-1:0] wrapped;
+      logic [DELTA_PARTS-1:0] later;
+      logic [DELTA_PARTS-1:0] same;
+      logic [LOG_DELTA_W-1:0] low;
+      logic before_base;
+      logic high_zero;
+      logic high_one;
       logic after_outcome;
 
+      stage_ts = (s == int'(STG_VERDICT)) ? s3_r.ts : ts_r[s];
+
+      // Parts against the ingress and the outcome
+      for (int p = 0; p < DELTA_PARTS; p++) begin
+        part_diff[p] = {1'b0, stage_ts[p*LOG_DELTA_W+:LOG_DELTA_W]} -
+            {1'b0, base[p*LOG_DELTA_W+:LOG_DELTA_W]};
+        below[p] = part_diff[p][LOG_DELTA_W];
+        equal[p] = (part_diff[p] == '0);
+        one_above[p] = (part_diff[p] == (LOG_DELTA_W + 1)'(1));
+        wrapped[p] = (part_diff[p] == {1'b1, (LOG_DELTA_W)'(1)});
+        later[p] = (stage_ts[p*LOG_DELTA_W+:LOG_DELTA_W] > s3_r.ts[p*LOG_DELTA_W+:LOG_DELTA_W]);
+        same[p] = (stage_ts[p*LOG_DELTA_W+:LOG_DELTA_W] == s3_r.ts[p*LOG_DELTA_W+:LOG_DELTA_W]);
+      end
+      low = part_diff[0][LOG_DELTA_W-1:0];
+
+      // Full compares, lowest part first
+      before_base = 1'b0;
+      after_outcome = 1'b0;
+      for (int p = 0; p < DELTA_PARTS; p++) begin
+        before_base   = below[p] || (equal[p] && before_base);
+        after_outcome = later[p] || (same[p] && after_outcome);
+      end
       if (s == int'(STG_VERDICT)) begin
-        stage_ts = s3_r.ts;
         after_outcome = s3_r.meta.risk;
-      end else begin
-        stage_ts = ts_r[s];
-        after_outcome = (ts_r[s] > s3_r.ts);
       end
 
-      diff = {1'b0, stage_ts} - {1'b0, base};
-      delta[s].reached = !diff[TS_W] && !after_outcome;
-      delta[s].sat = (|diff[TS_W-1:LOG_DELTA_W]) || (diff[LOG_DELTA_W-1:0] >= DELTA_SAT);
-      delta[s].low = diff[LOG_DELTA_W-1:0];
+      // High difference of 0 or 1, top part first
+      high_zero = 1'b1;
+      high_one  = 1'b0;
+      for (int p = DELTA_PARTS - 1; p > 0; p--) begin
+        high_one  = (one_above[p] && high_zero) || (wrapped[p] && high_one);
+        high_zero = equal[p] && high_zero;
+      end
+
+      delta[s].reached = !before_base && !after_outcome;
+      delta[s].sat = !(below[0] ? high_one : high_zero) || (low >= DELTA_SAT);
+      delta[s].low = low;
     end
   end
 
