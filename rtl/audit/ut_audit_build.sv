@@ -151,11 +151,15 @@ module ut_audit_build
   end
 
   // Record and serial
+  //
+  // The serial counts in two halves, the high one taking the low one's carry,
+  // because a single 64-bit chain was the unit's latest path at medium effort.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       serial_r <= '0;
     end else if (s4_valid_r) begin
-      serial_r <= serial_r + 1'b1;
+      serial_r[SERIAL_HALF-1:0] <= serial_r[SERIAL_HALF-1:0] + 1'b1;
+      serial_r[63:SERIAL_HALF]  <= serial_r[63:SERIAL_HALF] + SERIAL_HALF'(&serial_r[SERIAL_HALF-1:0]);
     end
   end
 

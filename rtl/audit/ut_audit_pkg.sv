@@ -14,6 +14,7 @@ package ut_audit_pkg;
   parameter logic [LOG_DELTA_W-1:0] DELTA_SAT = 16'hFFFE;
   parameter logic [LOG_DELTA_W-1:0] DELTA_NONE = 16'hFFFF;
   parameter int unsigned DELTA_PARTS = TS_W / LOG_DELTA_W;
+  parameter int unsigned SERIAL_HALF = 32;
 
   typedef logic [TS_W-1:0] ts_t;
   typedef logic [$clog2(LOG_DEPTH)-1:0] ring_ptr_t;
