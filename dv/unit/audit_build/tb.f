@@ -1,0 +1,4 @@
+../../../rtl/pkg/ut_pkg.sv
+../../../rtl/audit/ut_audit_pkg.sv
+../../../rtl/audit/ut_audit_build.sv
+tb_audit_build.sv
