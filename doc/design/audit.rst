@@ -183,8 +183,8 @@ its queue.
      - register the eleven timestamps from the RAM outputs
    * - c+3
      - for each stage, subtract the ingress timestamp and compare with the
-       outcome's cycle; register whether the stage was reached, whether the
-       difference is 0xFFFE or more, and its low 16 bits
+       outcome's cycle, in 16-bit parts; register whether the stage was
+       reached, whether the difference is 0xFFFE or more, and its low 16 bits
    * - c+4
      - form the deltas, pack ``log_rec_t`` and number it with the serial
    * - c+5
@@ -193,9 +193,26 @@ its queue.
 The verdict delta uses the outcome's cycle in place of a table entry, and is
 0xFFFF for a risk reject. The record's ``legs`` is 3 when the decision's
 ``basket`` flag (in ``dec_info_t``) is set and 2 otherwise, for builder
-outcomes and risk rejects alike. The 64-bit subtract and compare of c+3 are the
-longest paths of the unit, and they have the register of c+2 in front of
-them so the macro's access time is not in series with them.
+outcomes and risk rejects alike.
+
+The subtract and compares of c+3 are the longest logic of the unit, so they
+have the register of c+2 in front of them and the macro's access time is not
+in series with them. A 64-bit subtract with its saturation test took most of
+the cycle, so we split every timestamp into four 16-bit parts and no carry
+runs further than one part. Each part gives its own 17-bit difference from
+the ingress part. The record's delta is the low part's difference. The
+stage lies before the ingress when the highest part that differs is below,
+and after the outcome in the same way against the outcome's parts. The delta
+is under 0xFFFE only when the high 48 bits of the full difference are zero,
+that is when the stage's high parts exceed the ingress's by the low part's
+borrow, 0 or 1. A difference of 1 over the high parts means the lowest of
+them differs by 1 and the rest are equal, or it differs by -0xFFFF (0 after
+0xFFFF) and the rest differ by 1. For example, an ingress at 0x1_FFFF and a
+stage at 0x2_0003 give a low part of 0x0004 with a borrow, and high parts of
+1 and 2, so the delta is 4.
+
+The serial counts in two 32-bit halves, the high half adding the low half's
+carry, to keep its chain short at medium effort as well.
 
 Ring and read side
 ------------------
@@ -301,7 +318,14 @@ Known limits
   assertion in ``ut_audit_history`` reports it.
 * The history, the queues and the ring take 56 register-file macros, which
   is most of the unit's area.
-* The unit has no testbench of its own in the repository. The top-level
+* Only the record builder has a testbench of its own (``make
+  unit-audit_build``). It drives the builder with 416 sets of stage
+  timestamps, twice, and compares every field of each record with the
+  deltas that a separate program works out from the specification's rule.
+  The sets hold deltas of 0, 0xFFFD, 0xFFFE and more, carries across each
+  part boundary, stages before the ingress and after the outcome, stages
+  never written and risk rejects. It also moves the serial to just below
+  the carry into its high half and to just below its wrap. The top-level
   suite (``make test-top``) checks every record against the reference
   model, and ``make unit-ring_props`` checks the ring and the leg count of
   every record that the unit sends against the outcome it came from (12,657
