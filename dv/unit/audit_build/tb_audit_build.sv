@@ -114,7 +114,7 @@ module tb_audit_build;
     string where;
 
     where = $sformatf("case %0d", exp.index);
-    info  = exp.entry.meta.info;
+    info = exp.entry.meta.info;
     got[STG_LOOKUP] = rec.d_lookup;
     got[STG_FIELD] = rec.d_field;
     got[STG_BOOK] = rec.d_book;
@@ -127,13 +127,13 @@ module tb_audit_build;
     got[STG_BEAT] = rec.d_beat;
     got[STG_VERDICT] = rec.d_verdict;
 
-    check(cycle == exp.due, $sformatf("%s: record %0d cycles after its entry", where,
-                                      RECORD_CYCLES + cycle - exp.due));
+    check(cycle == exp.due, $sformatf(
+          "%s: record %0d cycles after its entry", where, RECORD_CYCLES + cycle - exp.due));
     for (int s = 1; s < NUM_STAGES; s++) begin
       logic [LOG_DELTA_W-1:0] want;
       want = LOG_DELTA_W'(case_word(exp.index, 12 + s));
-      check(got[s] == want, $sformatf("%s: delta of stage %0d is %h, expected %h", where, s, got[s],
-                                      want));
+      check(got[s] == want, $sformatf(
+            "%s: delta of stage %0d is %h, expected %h", where, s, got[s], want));
     end
     check(rec.ts_base == case_word(exp.index, 1), $sformatf("%s: ts_base", where));
     check(rec.serial == exp.serial, $sformatf("%s: serial", where));
@@ -156,10 +156,10 @@ module tb_audit_build;
   // One entry for a case, with random decision fields
   task automatic drive_case(int index);
     aud_out_t next;
-    expect_t exp;
+    expect_t  exp;
 
     next = '0;
-    next.meta.risk = case_word(index, 0)[0];
+    next.meta.risk = case_word(index, 0) [0];
     next.meta.order_id = order_id_t'({$urandom, $urandom});
     next.meta.pair = pair_t'($urandom);
     next.meta.outcome = next.meta.risk ? OUT_REJECT : outcome_e'($urandom_range(0, 3));
@@ -181,7 +181,9 @@ module tb_audit_build;
     expect_q.push_back(exp);
     @(negedge clk);
     valid = 1'b0;
-    entry = aud_out_t'({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom});
+    entry = aud_out_t'({
+      $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom
+    });
   endtask
 
   // Sets the serial of the next record, once the pipeline is empty. The
