@@ -55,6 +55,7 @@ module tb_audit_build;
   int records_checked;
   int drive_index;
   logic [63:0] serial_next;
+  logic [63:0] jump_value;
   expect_t expect_q[$];
 
   initial begin
@@ -190,8 +191,9 @@ module tb_audit_build;
   // builder's own assertion keeps the last serial, so it moves too.
   task automatic jump_serial(logic [63:0] serial);
     repeat (RECORD_CYCLES + 2) @(negedge clk);
-    force dut.serial_r = serial;
-    force dut.last_serial_r = serial - 1'b1;
+    jump_value = serial;
+    force dut.serial_r = jump_value;
+    force dut.last_serial_r = jump_value - 1'b1;
     @(negedge clk);
     release dut.serial_r;
     release dut.last_serial_r;
