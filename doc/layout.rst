@@ -277,24 +277,17 @@ when a report, a figure or a line it expects is missing or cannot be read:
 Results
 -------
 
-Every unit passes. Three-leg baskets changed seven units (the configuration
-unit, the book, the estimator, the pair FSM, risk, the order builder and
-the decision log), and their rows come from ``make pnr`` runs on the final
-basket RTL, with this config and SDC unchanged: ``make -j3 pnr
-LAYOUT_JOBS=2 LAYOUT_UNITS="ut_book ut_pair_fsm ut_risk ut_order_builder
-ut_audit"``, then ``LAYOUT_UNITS=ut_cfg``, and ``ut_risk`` and
-``ut_spread_est`` again after their last RTL changes (risk's input queue
-count and the estimator's hedge products and new mean). The estimator's
-row is from a later run, ``make pnr UNIT=ut_spread_est LAYOUT_JOBS=4``, on
-the radix-8 hedge multiplier, whose flow took 3 minutes 21 seconds. No
-unit needed a second attempt. These ran on this 8-core machine beside simulation and
-synthesis jobs, so their wall times are not comparable with the earlier
-run. The other five units (parser, status unit, lookup, arbiter and
-monitor) have no RTL change since release 1.0, and their rows come from
-the run of ``make -k -j4 pnr LAYOUT_JOBS=2`` on commit 1f3a13a, which
-passed all twelve units in 14 minutes on a quiet machine. Each unit's
+Every unit passes, on the RTL of release 1.1 and with this config and SDC
+unchanged. Ten units come from one run of ``make -k -j3 pnr LAYOUT_JOBS=2``
+on commit 90021e3, which laid out all twelve. The standby buffer of the
+arbiter and the decision log's record builder changed after that run
+(commit 0f0ffc7), so their two rows come from ``make -k -j2 pnr
+LAYOUT_JOBS=2 LAYOUT_UNITS="ut_feed_arbiter ut_audit"`` on that commit,
+whose RTL is that of every other unit too. No unit needed a second attempt.
+These runs shared this 8-core machine with simulation and synthesis jobs,
+so their wall times are not comparable with the earlier runs. Each unit's
 boundary check printed ``inout: PASS``: no unit has an input-to-output path
-to another unit, and the status unit's 181 paths are its glue. Cells and
+to another unit, and the status unit's paths are its glue. Cells and
 macros are those of the routed unit without fill and taps, utilization
 counts cells and macros against the core area, and slack is the worst at
 each corner, setup before hold, with propagated clocks after extraction.
@@ -318,7 +311,7 @@ The per-run verdict lines are kept in ``$(BUILD)/pnr/results.log``.
      - 0
      - 1,632
      - 38.8
-     - 140.6 / 11.0
+     - 140.6 / 11
      - 651.9 / 14.5
      - 0
      - exit 0
@@ -328,55 +321,55 @@ The per-run verdict lines are kept in ``$(BUILD)/pnr/results.log``.
      - 0
      - 162
      - 29.9
-     - 113.7 / 10.0
-     - 196.5 / 10.0
+     - 113.7 / 10
+     - 196.5 / 10
      - 0
      - exit 0
      - pass
    * - ``ut_inst_lookup``
-     - 5,719
+     - 5,731
      - 8
      - 20,960
      - 30.4
-     - 486.3 / 48.8
-     - 792.4 / 36.2
+     - 482.6 / 52.8
+     - 795.9 / 36.2
      - 0
      - exit 0
      - pass
    * - ``ut_order_builder``
-     - 31,671
+     - 31,153
      - 6
-     - 16,393
+     - 16,406
      - 34.6
-     - 441.6 / 36.2
-     - 763.5 / 12.3
+     - 374.1 / 19.7
+     - 743.7 / 15.2
      - 0
      - exit 0
      - pass
    * - ``ut_feed_arbiter``
-     - 82,609
+     - 83,415
      - 18
-     - 52,447
+     - 52,497
      - 31.8
-     - 207.2 / 32.3
-     - 633.5 / 24.5
+     - 174.6 / 23.8
+     - 624.9 / 26.6
      - 0
      - exit 0
      - pass
    * - ``ut_cfg``
-     - 122,742
+     - 126,905
      - 83
-     - 142,986
-     - 33.3
-     - 51.1 / 51.5
-     - 446.4 / 25.6
+     - 143,354
+     - 33.4
+     - 46.2 / 57.6
+     - 441.9 / 9.2
      - 0
      - exit 0
      - pass
    * - ``ut_integrity_mon``
      - 157,479
      - 0
-     - 68,479
+     - 68,478
      - 32.4
      - 378.7 / 25.3
      - 700.4 / 11.8
@@ -384,22 +377,22 @@ The per-run verdict lines are kept in ``$(BUILD)/pnr/results.log``.
      - exit 0
      - pass
    * - ``ut_pair_fsm``
-     - 109,305
+     - 109,078
      - 28
      - 62,038
-     - 34.2
-     - 44.1 / 44.2
-     - 229.9 / 11.7
+     - 34.3
+     - 49 / 45.7
+     - 228 / 8.1
      - 0
      - exit 0
      - pass
    * - ``ut_audit``
-     - 49,319
+     - 49,359
      - 56
-     - 66,989
+     - 67,101
      - 32.5
-     - 194.0 / 49.2
-     - 748.2 / 7.9
+     - 464.6 / 51
+     - 753.1 / 6.3
      - 0
      - exit 0
      - pass
@@ -408,36 +401,37 @@ The per-run verdict lines are kept in ``$(BUILD)/pnr/results.log``.
      - 36
      - 52,844
      - 32.4
-     - 114.0 / 45.8
+     - 114 / 45.8
      - 552.1 / 11.1
      - 0
      - exit 0
      - pass
    * - ``ut_risk``
-     - 91,603
+     - 96,259
      - 50
-     - 75,905
-     - 33.5
-     - 162.8 / 47.6
-     - 562.5 / 19.9
+     - 75,875
+     - 34
+     - 72.7 / 32.3
+     - 507.7 / 20.3
      - 0
      - exit 0
      - pass
    * - ``ut_book``
-     - 83,397
+     - 83,634
      - 8
      - 79,487
      - 31.4
-     - 126.5 / 42.4
-     - 611.9 / 1.1
+     - 123.7 / 39.5
+     - 596.9 / 18.6
      - 0
      - exit 0
      - pass
 
-The tightest figures are the book's hold at BC (+1.1 ps), the decision
-log's (+7.9 ps) and the estimator's (+11.1 ps), and the FSM's setup at WC
-(+44.1 ps). The configuration unit, whose hold at BC was +1.7 ps in
-release 1.0, now meets it by +25.6 ps with the same 25 ps hold margin.
+The tightest figures are the decision log's hold at BC (+6.3 ps), the
+pair FSM's (+8.1 ps) and the configuration unit's (+9.2 ps, with its 25 ps
+hold margin), and the configuration unit's and the FSM's setup at WC
+(+46.2 and +49.0 ps). The book, whose hold at BC was +1.1 ps on the basket
+RTL, now meets it by +18.6 ps.
 
 Attempts on the registered boundaries
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
