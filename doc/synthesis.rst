@@ -773,9 +773,27 @@ Pipeline): six rows of precomputed multiples with no negation ones, in place
 of eight rows and eight sign bits. Both efforts then meet the clock, and
 neither estimate lists the multiplier any more. Synthesis no longer keeps
 ``ut_booth_mult`` as a module of its own, and its paths lie within the
-block's estimate, whose four latest paths are the log builder's. The
-figures of the final RTL, from two runs side by side with two threads each
-(``SYNTH_THREADS=2`` and a ``SYNTH_DIR`` of each run's own):
+block's estimate, whose four latest paths were the log builder's.
+From two runs on the estimator's change alone, side by side with two
+threads each, ``make synth`` met the clock by 2.7 ps and ``make synth
+SYNTH_EFFORT=medium`` by 15.4 ps, both on the arbiter's standby buffer
+(``ut_standby_buffer``, the head's age from ``hd_good_at_r`` to
+``o_head_age``), with the block's own estimate at +52.6 and +102.2 ps on the
+log builder's timestamp deltas (``ts_r`` to ``delta_r``).
+
+Release 1.1
+~~~~~~~~~~~
+
+With the builder, the pair FSM and risk's queue merged beside the
+estimator (commit 90021e3), ``make synth SYNTH_EFFORT=medium`` missed by
+10.2 ps on the same standby buffer output, and ``make synth`` met the clock
+by 2.1 ps on the log builder's deltas. Both paths were fixed in the RTL
+(*Feed arbiter* and *Decision log*). The standby buffer keeps the head's
+age in a register that steps with the timestamp, so its output comes from a
+flop, and the log builder forms each 64-bit difference and its compares in
+16-bit parts, so no carry runs further than one part. The two runs of the
+final RTL (commit 0f0ffc7), side by side with four threads each
+(``SYNTH_THREADS=4`` and a ``SYNTH_DIR`` of each run's own):
 
 .. list-table::
    :header-rows: 1
@@ -788,30 +806,30 @@ figures of the final RTL, from two runs side by side with two threads each
      - area (um2)
      - latest path
    * - ``make synth``
-     - 2.7
-     - 572,741
-     - 128,607
+     - 0.9
+     - 573,677
+     - 128,675
      - 293
-     - 189,274.8
-     - the arbiter's standby buffer (``ut_standby_buffer``, ``i_now`` to
-       ``o_head_age``) in its own estimate; the block's own estimate meets
-       the clock with 52.6 ps to spare, on the log builder's path
-       (``ts_r`` to ``delta_r``)
+     - 189,260.1
+     - risk's running totals (``s2_dec_r`` to ``u_totals.open_total_r``);
+       the block's own estimate meets the clock with 1 ps to spare on the
+       same path
    * - ``make synth SYNTH_EFFORT=medium``
-     - 15.4
-     - 598,191
-     - 128,607
+     - 9.4
+     - 598,062
+     - 128,675
      - 293
-     - 190,222.4
-     - the same standby buffer output, from ``hd_good_at_r``; the block's
-       own estimate meets the clock with 102.2 ps to spare, on the same
-       log builder path
+     - 190,030.7
+     - the standby buffer's capture check (``i_hdr`` to ``o_can_capture``)
+       in its own estimate; the block's own estimate meets the clock with
+       89 ps to spare, on the standby buffer's age register
 
-So ``make synth`` passes at both efforts. The latest path is now in the
-arbiter's standby buffer, which this change did not touch. The estimator's layout (``make pnr UNIT=ut_spread_est``) meets
-setup at WC by 114 ps. ``make gl-main`` and ``make gl-reset`` have not
-been run on these netlists. The macros count every RAM tile of the netlist
-(``cells.txt``), and ``make macro-table`` was not run on it.
+So ``make synth`` passes at both efforts on the final RTL. As with every
+run, synthesis trades the time a path does not need for area, so the worst
+figure lies close to zero whichever path it falls on. ``make gl-main`` and
+``make gl-reset`` pass on the high-effort netlist. The macros count every
+RAM tile of the netlist (``cells.txt``), and ``make macro-table`` was not
+run on it.
 
 The synthesis estimate names only four paths. The complete list of paths
 with less than a tenth of the period (278 ps) to spare comes from the
