@@ -731,8 +731,9 @@ multiplier. Rows 24 and 36 were proved on eea1683, before that merge, and
 none of their files changed with it, so their records still match. Row 75
 was first proved on bfc0263, before the merge. The FIFO and the FSM's
 report pipe, both black boxes in its proof, changed with the merge, so it
-was proved again on 5fad62c. The later merge of the CI changes touched no
-file that a proof reads, and every record still matches.
+was proved again on 5fad62c. The later merges (the CI changes, the log
+builder and the standby buffer) touched no file that a proof reads, and
+``scripts/mutants.py proofs`` found every record current on 5e5296a.
 
 Before the nets were joined, rows 12 and 13 had each been started once on
 the basket book with one partition a bit, and both runs were stopped
