@@ -209,14 +209,21 @@ module tb_top;
   else fail("o_ord_abort without o_ord_last");
 
   // Registered outputs reach their reset value one edge after i_rst_n falls,
-  // so the first reset cycle is noted but not failed
-  a_rpt_ready_reset : assert property (@(posedge clk) !rst_n && $past(!rst_n) |-> !rpt_ready)
+  // so the first reset cycle is noted but not failed. An edge counts only
+  // once it has been seen with reset low: $past has no earlier edge to look
+  // at in the first cycle of the run, and its value there differs between
+  // simulators.
+  logic reset_edge_seen = 1'b0;
+
+  always @(posedge clk) reset_edge_seen <= !rst_n;
+
+  a_rpt_ready_reset : assert property (@(posedge clk) !rst_n && reset_edge_seen |-> !rpt_ready)
   else fail("o_rpt_ready high in reset");
 
   always @(posedge clk)
-    if (!rst_n && $past(rst_n) && rpt_ready) $display("NOTE o_rpt_ready high in the first reset cycle");
+    if (!rst_n && !reset_edge_seen && rpt_ready) $display("NOTE o_rpt_ready high in the first reset cycle");
 
-  a_ord_reset : assert property (@(posedge clk) !rst_n && $past(!rst_n) |-> !ord_valid)
+  a_ord_reset : assert property (@(posedge clk) !rst_n && reset_edge_seen |-> !ord_valid)
   else fail("order beat offered in reset");
 
   a_pready_reset : assert property (@(posedge clk) !rst_n && psel && penable |-> !pready)
