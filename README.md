@@ -1,10 +1,9 @@
 # Urbana-T2T
 
-Release 1.0 with three-leg baskets added. Every unit of the block passes
-`make pnr` at both corners on the basket RTL, and every test, planted fault
-and proof of CI passes, but `make synth` at medium effort misses by 3.4 ps
-(Known issues), so the baskets are not yet called release 1.1. The figures
-below are those of the basket RTL.
+Release 1.1: release 1.0 with three-leg baskets. Every unit test,
+top-level test, coverage run, planted fault and proof of CI passes, `make
+synth` meets the clock at both efforts, and every unit passes `make pnr` at
+both corners on the final RTL. The figures below are those of this release.
 
 A cut-through statistical-arbitrage tick-to-trade path for 10GbE market data,
 written in SystemVerilog. It sits between the exchange-facing MAC and the
@@ -110,6 +109,7 @@ NumPy from PyPI).
 | `elab` | synthesis reads the whole design and refuses latches, loops, undriven and multiply driven nets |
 | `test` | every unit testbench (`make unit-NAME`) and the top-level suite (`make test-top`) |
 | `mutants` | the planted one-line faults, each applied to a copy and run against its test |
+| `test-top-NAME` | the top-level suite cut to the one test NAME, with the suite's verdict rule (the planted faults of the log and the status unit use it) |
 | `formal` | SymbiYosys proofs of the arbiter's ordering and dedup, the pair tables' epoch flips, the log ring, the builder's bursts and sent pairs, the held message tags and the tag allocator, with cover and planted-bug runs |
 | `cov-top` | line and branch coverage of the top-level suite under Verilator, against a 90% target |
 | `synth` | full-size synthesis at the slow corner (outside CI), `SYNTH_EFFORT=medium` for the tool's default effort |
