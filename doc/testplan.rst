@@ -212,7 +212,9 @@ Invariants
        data, last and abort) and holds no beat from after the reset,
        ``o_rpt_ready`` is low, no order beat is offered and no APB transfer
        completes in reset (a registered output may still show its old value
-       in the first reset cycle, which is noted in the log). A held log beat
+       in the first reset cycle, which is noted in the log; that cycle is the
+       one whose clock edge is the first seen with reset low, also at the
+       start of the run). A held log beat
        does not change, ``o_log_tlast`` comes on beat 7 of each record and
        on no other, and ``o_log_tvalid`` is low in reset
 
