@@ -347,18 +347,13 @@ no longer waived.
 Results
 -------
 
-The table below is the report of the planted faults in a run of
-``.ci/run`` on a fresh clone of the final basket RTL (commit eb90772), which
-runs ``make mutants`` over the whole table. Rows whose lines had moved were
-given their new line numbers before it. The proof rows of that report
-rested on proofs of older RTL, and they were proved again on today's RTL
-as described in `Proofs of today's RTL`_ below.
-
-``make mutants`` was run again on commit b3a7217, where rows 41 to 44 and 52
-name a single top-level test, with the same verdicts. By then the leg
-numbers had moved into the shared package, and rows 12, 13, 19, 31, 40, 54,
-57, 70 and 71 ran three lines above the lines then in the table, found as
-described under Running. The table now names the book rows' new lines.
+The table below is the report of the planted faults in the run of
+``.ci/run`` on a fresh clone of the final RTL of release 1.1 (commit
+eba6458), which runs ``make mutants`` over the whole table. Where later
+edits had moved a row's line, the line given is the one the script found
+(see Running). Each proof row counted as proved because its record in
+``formal/mutants/proved.tsv`` matched the files as they stood
+(`Proofs of today's RTL`_).
 
 .. list-table::
    :header-rows: 1
@@ -385,7 +380,7 @@ described under Running. The table now names the book rows' new lines.
      - killed by ``unit-arbiter``
    * - 6
      - arbiter
-     - ``rtl/ingress/ut_standby_buffer.sv:329``
+     - ``rtl/ingress/ut_standby_buffer.sv:360``
      - killed by ``unit-arbiter``
    * - 7
      - lookup
@@ -409,28 +404,28 @@ described under Running. The table now names the book rows' new lines.
      - killed by ``unit-book``
    * - 12
      - book
-     - ``rtl/book/ut_book.sv:310``
-     - survived ``unit-book``, proved equivalent by ``formal/mutants/m12.eqy``
+     - ``rtl/book/ut_book.sv:307``
+     - proved equivalent (``formal/mutants/m12.eqy``)
    * - 13
      - book
-     - ``rtl/book/ut_book.sv:528``
-     - survived ``unit-book``, proved equivalent by ``formal/mutants/m13.eqy``
+     - ``rtl/book/ut_book.sv:525``
+     - proved equivalent (``formal/mutants/m13.eqy``)
    * - 15
      - est
      - ``rtl/est/ut_spread_est.sv:400``
      - killed by ``unit-est``
    * - 19
      - fsm
-     - ``rtl/decision/ut_fsm_reports.sv:174``
+     - ``rtl/decision/ut_fsm_reports.sv:171``
      - killed by ``unit-fsm``
    * - 23
      - builder
-     - ``rtl/decision/ut_order_builder.sv:133``
+     - ``rtl/decision/ut_order_builder.sv:154``
      - killed by ``unit-builder``
    * - 24
      - builder
      - ``rtl/decision/ut_bld_id_fifo.sv:51``
-     - survived ``unit-builder``, proved equivalent by ``formal/mutants/m24.eqy``
+     - proved equivalent (``formal/mutants/m24.eqy``)
    * - 26
      - cfg
      - ``rtl/cfg/ut_cfg.sv:274``
@@ -453,7 +448,7 @@ described under Running. The table now names the book rows' new lines.
      - killed by ``unit-cfg``
    * - 31
      - fsm
-     - ``rtl/decision/ut_fsm_reports.sv:335``
+     - ``rtl/decision/ut_fsm_reports.sv:318``
      - killed by ``unit-fsm``
    * - 32
      - cfg
@@ -474,14 +469,14 @@ described under Running. The table now names the book rows' new lines.
    * - 36
      - mon
      - ``rtl/mon/ut_integrity_mon.sv:154``
-     - survived ``unit-mon``, proved equivalent by ``formal/mutants/m36.eqy``
+     - proved equivalent (``formal/mutants/m36.eqy``)
    * - 37
      - mon
      - ``rtl/mon/ut_integrity_mon.sv:183``
      - killed by ``unit-mon``
    * - 40
      - fsm
-     - ``rtl/decision/ut_fsm_reports.sv:156``
+     - ``rtl/decision/ut_fsm_reports.sv:153``
      - killed by ``unit-fsm``
    * - 41
      - audit
@@ -537,11 +532,11 @@ described under Running. The table now names the book rows' new lines.
      - killed by ``unit-fsm``
    * - 54
      - fsm
-     - ``rtl/decision/ut_fsm_reports.sv:387``
+     - ``rtl/decision/ut_fsm_reports.sv:370``
      - killed by ``unit-fsm``
    * - 55
      - builder
-     - ``rtl/decision/ut_order_builder.sv:122``
+     - ``rtl/decision/ut_order_builder.sv:131``
      - killed by ``unit-builder``
    * - 56
      - est
@@ -549,7 +544,7 @@ described under Running. The table now names the book rows' new lines.
      - killed by ``unit-est``
    * - 57
      - book
-     - ``rtl/book/ut_book.sv:712``
+     - ``rtl/book/ut_book.sv:709``
      - killed by ``unit-book``
    * - 58
      - cfg
@@ -582,7 +577,7 @@ described under Running. The table now names the book rows' new lines.
    * - 65
      - risk
      - ``rtl/decision/ut_risk.sv:354``
-     - survived ``unit-risk``, proved equivalent by ``formal/mutants/m65.eqy``
+     - proved equivalent (``formal/mutants/m65.eqy``)
    * - 66
      - risk
      - ``rtl/decision/ut_risk.sv:358``
@@ -601,12 +596,12 @@ described under Running. The table now names the book rows' new lines.
      - killed by ``unit-cfg``
    * - 70
      - book
-     - ``rtl/book/ut_book.sv:496``
+     - ``rtl/book/ut_book.sv:493``
      - killed by ``unit-book``
    * - 71
      - book
-     - ``rtl/book/ut_book.sv:480``
-     - survived ``unit-book``, proved equivalent by ``formal/mutants/m71.eqy``
+     - ``rtl/book/ut_book.sv:477``
+     - proved equivalent (``formal/mutants/m71.eqy``)
    * - 72
      - est
      - ``rtl/est/ut_spread_est.sv:378``
@@ -622,14 +617,14 @@ described under Running. The table now names the book rows' new lines.
    * - 75
      - fsm
      - ``rtl/decision/ut_fsm_entries.sv:390``
-     - survived ``unit-fsm``, waived (see The surviving rows)
+     - proved equivalent (``formal/mutants/m75.eqy``)
    * - 76
      - builder
-     - ``rtl/decision/ut_order_builder.sv:256``
+     - ``rtl/decision/ut_order_builder.sv:275``
      - killed by ``unit-builder``
    * - 77
      - builder
-     - ``rtl/decision/ut_order_builder.sv:264``
+     - ``rtl/decision/ut_order_builder.sv:283``
      - killed by ``unit-builder``
    * - 78
      - risk
@@ -639,12 +634,68 @@ described under Running. The table now names the book rows' new lines.
      - fsm
      - ``rtl/decision/ut_pair_fsm.sv:376``
      - killed by ``unit-fsm``
+   * - 80
+     - est
+     - ``rtl/est/ut_booth_mult.sv:80``
+     - killed by ``unit-est``
+   * - 81
+     - est
+     - ``rtl/est/ut_booth_mult.sv:33``
+     - proved equivalent (``formal/mutants/m81.eqy``)
+   * - 82
+     - est
+     - ``rtl/est/ut_booth_mult.sv:84``
+     - killed by ``unit-est``
+   * - 83
+     - est
+     - ``rtl/est/ut_booth_mult.sv:77``
+     - killed by ``unit-est``
+   * - 84
+     - builder
+     - ``rtl/decision/ut_order_builder.sv:152``
+     - killed by ``unit-builder``
+   * - 85
+     - builder
+     - ``rtl/decision/ut_order_builder.sv:230``
+     - killed by ``unit-builder``
+   * - 86
+     - fsm
+     - ``rtl/decision/ut_fsm_reports.sv:291``
+     - killed by ``unit-fsm``
+   * - 87
+     - fsm
+     - ``rtl/decision/ut_fsm_reports.sv:315``
+     - killed by ``unit-fsm``
+   * - 88
+     - arbiter
+     - ``rtl/ingress/ut_standby_buffer.sv:272``
+     - killed by ``unit-arbiter``
+   * - 89
+     - arbiter
+     - ``rtl/ingress/ut_standby_buffer.sv:261``
+     - killed by ``unit-arbiter``
+   * - 90
+     - audit
+     - ``rtl/audit/ut_audit_build.sv:130``
+     - killed by ``unit-audit_build``
+   * - 91
+     - audit
+     - ``rtl/audit/ut_audit_build.sv:100``
+     - killed by ``unit-audit_build``
+   * - 92
+     - risk
+     - ``rtl/common/ut_fifo.sv:36``
+     - killed by ``unit-risk``
+   * - 93
+     - risk
+     - ``rtl/common/ut_fifo.sv:35``
+     - proved equivalent (``formal/mutants/m93.eqy``)
 
-61 rows are killed, 6 are proved equivalent and 1 is waived.
+73 rows are killed, 9 are proved equivalent and none is waived.
 
-Rows 80 to 83, on the radix-8 hedge multiplier, were drawn after that run
-(``scripts/mutants.py draw --unit est --test unit-est --count 4 --since``
-the commit before the multiplier). They were tried by hand on copies before
+Rows 80 to 83, on the radix-8 hedge multiplier, were drawn with
+``scripts/mutants.py draw --unit est --test unit-est --count 4 --since``
+and the commit before the multiplier). They were tried by hand on copies before
 the rows were committed: rows 80, 82 and 83 failed ``unit-est`` in the
 multiplier's own checks, and row 81 passed it and is proved equivalent as
 described above. The rows are kept exactly as the script drew them.
@@ -665,303 +716,6 @@ harness also passed a control that never writes the last entry, a real
 fault. With the storage mapped that control fails (eqy exit 2, 129 s), and
 row 93 is proved in 124 s on two jobs. The other proof rows keep their RAMs
 unmapped, and their controls are those listed above (rows 12, 13 and 24).
-
-Proofs of today's RTL`_ below.
-
-``make mutants`` was run again on commit b3a7217, where rows 41 to 44 and 52
-name a single top-level test, with the same verdicts. By then the leg
-numbers had moved into the shared package, and rows 12, 13, 19, 31, 40, 54,
-57, 70 and 71 ran three lines above the lines then in the table, found as
-described under Running. The table now names the book rows' new lines.
-
-.. list-table::
-   :header-rows: 1
-
-   * - row
-     - unit
-     - line
-     - verdict
-   * - 1
-     - common
-     - ``rtl/common/ut_mult.sv:33``
-     - killed by ``unit-common``
-   * - 2
-     - parser
-     - ``rtl/ingress/ut_rx_parser.sv:309``
-     - killed by ``unit-parser``
-   * - 3
-     - parser
-     - ``rtl/ingress/ut_rx_parser.sv:400``
-     - killed by ``unit-parser``
-   * - 5
-     - arbiter
-     - ``rtl/ingress/ut_feed_arbiter.sv:296``
-     - killed by ``unit-arbiter``
-   * - 6
-     - arbiter
-     - ``rtl/ingress/ut_standby_buffer.sv:329``
-     - killed by ``unit-arbiter``
-   * - 7
-     - lookup
-     - ``rtl/lookup/ut_lookup_engine.sv:243``
-     - killed by ``unit-lookup``
-   * - 8
-     - lookup
-     - ``rtl/lookup/ut_lookup_engine.sv:95``
-     - killed by ``unit-lookup``
-   * - 9
-     - lookup
-     - ``rtl/lookup/ut_lookup_engine.sv:220``
-     - killed by ``unit-lookup``
-   * - 10
-     - book
-     - ``rtl/book/ut_book_issue.sv:201``
-     - killed by ``unit-book``
-   * - 11
-     - book
-     - ``rtl/book/ut_book_issue.sv:136``
-     - killed by ``unit-book``
-   * - 12
-     - book
-     - ``rtl/book/ut_book.sv:310``
-     - survived ``unit-book``, proved equivalent by ``formal/mutants/m12.eqy``
-   * - 13
-     - book
-     - ``rtl/book/ut_book.sv:528``
-     - survived ``unit-book``, proved equivalent by ``formal/mutants/m13.eqy``
-   * - 15
-     - est
-     - ``rtl/est/ut_spread_est.sv:400``
-     - killed by ``unit-est``
-   * - 19
-     - fsm
-     - ``rtl/decision/ut_fsm_reports.sv:174``
-     - killed by ``unit-fsm``
-   * - 23
-     - builder
-     - ``rtl/decision/ut_order_builder.sv:133``
-     - killed by ``unit-builder``
-   * - 24
-     - builder
-     - ``rtl/decision/ut_bld_id_fifo.sv:51``
-     - survived ``unit-builder``, proved equivalent by ``formal/mutants/m24.eqy``
-   * - 26
-     - cfg
-     - ``rtl/cfg/ut_cfg.sv:274``
-     - killed by ``unit-cfg``
-   * - 27
-     - cfg
-     - ``rtl/cfg/ut_cfg.sv:298``
-     - killed by ``unit-cfg``
-   * - 28
-     - cfg
-     - ``rtl/cfg/ut_cfg.sv:245``
-     - killed by ``unit-cfg``
-   * - 29
-     - cfg
-     - ``rtl/cfg/ut_cfg_regs.sv:286``
-     - killed by ``unit-cfg``
-   * - 30
-     - cfg
-     - ``rtl/cfg/ut_cfg_pair.sv:172``
-     - killed by ``unit-cfg``
-   * - 31
-     - fsm
-     - ``rtl/decision/ut_fsm_reports.sv:335``
-     - killed by ``unit-fsm``
-   * - 32
-     - cfg
-     - ``rtl/cfg/ut_cfg.sv:469``
-     - killed by ``unit-cfg``
-   * - 33
-     - mon
-     - ``rtl/mon/ut_mon_bank.sv:460``
-     - killed by ``unit-mon``
-   * - 34
-     - mon
-     - ``rtl/mon/ut_mon_bank.sv:583``
-     - killed by ``unit-mon``
-   * - 35
-     - mon
-     - ``rtl/mon/ut_mon_bank.sv:248``
-     - killed by ``unit-mon``
-   * - 36
-     - mon
-     - ``rtl/mon/ut_integrity_mon.sv:154``
-     - survived ``unit-mon``, proved equivalent by ``formal/mutants/m36.eqy``
-   * - 37
-     - mon
-     - ``rtl/mon/ut_integrity_mon.sv:183``
-     - killed by ``unit-mon``
-   * - 40
-     - fsm
-     - ``rtl/decision/ut_fsm_reports.sv:156``
-     - killed by ``unit-fsm``
-   * - 41
-     - audit
-     - ``rtl/audit/ut_audit_fifo.sv:78``
-     - killed by ``test-top-kill_mid_burst``
-   * - 42
-     - audit
-     - ``rtl/audit/ut_audit_ring.sv:51``
-     - killed by ``test-top-kill_mid_burst``
-   * - 43
-     - audit
-     - ``rtl/audit/ut_audit_build.sv:49``
-     - killed by ``test-top-kill_mid_burst``
-   * - 44
-     - audit
-     - ``rtl/audit/ut_audit_ring.sv:86``
-     - killed by ``test-top-kill_mid_burst``
-   * - 45
-     - arbiter
-     - ``rtl/ingress/ut_feed_arbiter.sv:547``
-     - killed by ``unit-arbiter``
-   * - 46
-     - risk
-     - ``rtl/decision/ut_risk_engine.sv:256``
-     - killed by ``unit-risk``
-   * - 47
-     - risk
-     - ``rtl/decision/ut_risk_buckets.sv:90``
-     - killed by ``unit-risk``
-   * - 48
-     - risk
-     - ``rtl/decision/ut_risk_engine.sv:244``
-     - killed by ``unit-risk``
-   * - 49
-     - risk
-     - ``rtl/decision/ut_risk_engine.sv:201``
-     - killed by ``unit-risk``
-   * - 50
-     - book
-     - ``rtl/book/ut_book_tags.sv:97``
-     - killed by ``unit-book``
-   * - 51
-     - builder
-     - ``rtl/common/ut_tag_hold.sv:42``
-     - killed by ``unit-builder``
-   * - 52
-     - status
-     - ``rtl/top/ut_event_map.sv:103``
-     - killed by ``test-top-four_pairs_limit``
-   * - 53
-     - fsm
-     - ``rtl/decision/ut_fsm_entries.sv:318``
-     - killed by ``unit-fsm``
-   * - 54
-     - fsm
-     - ``rtl/decision/ut_fsm_reports.sv:387``
-     - killed by ``unit-fsm``
-   * - 55
-     - builder
-     - ``rtl/decision/ut_order_builder.sv:122``
-     - killed by ``unit-builder``
-   * - 56
-     - est
-     - ``rtl/est/ut_spread_est.sv:265``
-     - killed by ``unit-est``
-   * - 57
-     - book
-     - ``rtl/book/ut_book.sv:712``
-     - killed by ``unit-book``
-   * - 58
-     - cfg
-     - ``rtl/cfg/ut_cfg_commit.sv:85``
-     - killed by ``unit-cfg``
-   * - 59
-     - arbiter
-     - ``rtl/ingress/ut_feed_arbiter.sv:316``
-     - killed by ``unit-arbiter``
-   * - 60
-     - risk
-     - ``rtl/decision/ut_risk.sv:400``
-     - killed by ``unit-risk``
-   * - 61
-     - risk
-     - ``rtl/decision/ut_risk.sv:411``
-     - killed by ``unit-risk``
-   * - 62
-     - risk
-     - ``rtl/decision/ut_risk.sv:375``
-     - killed by ``unit-risk``
-   * - 63
-     - risk
-     - ``rtl/decision/ut_risk.sv:399``
-     - killed by ``unit-risk``
-   * - 64
-     - risk
-     - ``rtl/decision/ut_risk.sv:88``
-     - killed by ``unit-risk``
-   * - 65
-     - risk
-     - ``rtl/decision/ut_risk.sv:354``
-     - survived ``unit-risk``, proved equivalent by ``formal/mutants/m65.eqy``
-   * - 66
-     - risk
-     - ``rtl/decision/ut_risk.sv:358``
-     - killed by ``unit-risk``
-   * - 67
-     - risk
-     - ``rtl/decision/ut_risk.sv:96``
-     - killed by ``unit-risk``
-   * - 68
-     - cfg
-     - ``rtl/cfg/ut_cfg.sv:277``
-     - killed by ``unit-cfg``
-   * - 69
-     - cfg
-     - ``rtl/cfg/ut_cfg_pair.sv:252``
-     - killed by ``unit-cfg``
-   * - 70
-     - book
-     - ``rtl/book/ut_book.sv:496``
-     - killed by ``unit-book``
-   * - 71
-     - book
-     - ``rtl/book/ut_book.sv:480``
-     - survived ``unit-book``, proved equivalent by ``formal/mutants/m71.eqy``
-   * - 72
-     - est
-     - ``rtl/est/ut_spread_est.sv:378``
-     - killed by ``unit-est``
-   * - 73
-     - est
-     - ``rtl/est/ut_spread_est.sv:471``
-     - killed by ``unit-est``
-   * - 74
-     - fsm
-     - ``rtl/decision/ut_fsm_entries.sv:247``
-     - killed by ``unit-fsm``
-   * - 75
-     - fsm
-     - ``rtl/decision/ut_fsm_entries.sv:390``
-     - survived ``unit-fsm``, waived (see The surviving rows)
-   * - 76
-     - builder
-     - ``rtl/decision/ut_order_builder.sv:256``
-     - killed by ``unit-builder``
-   * - 77
-     - builder
-     - ``rtl/decision/ut_order_builder.sv:264``
-     - killed by ``unit-builder``
-   * - 78
-     - risk
-     - ``rtl/decision/ut_risk.sv:181``
-     - killed by ``unit-risk``
-   * - 79
-     - fsm
-     - ``rtl/decision/ut_pair_fsm.sv:376``
-     - killed by ``unit-fsm``
-
-61 rows are killed, 6 are proved equivalent and 1 is waived.
-
-Rows 80 to 83, on the radix-8 hedge multiplier, were drawn after that run
-(``scripts/mutants.py draw --unit est --test unit-est --count 4 --since``
-the commit before the multiplier) and have not been through ``make
-mutants``. Applied by hand to a copy, rows 80, 82 and 83 failed
-``unit-est`` in the multiplier's own checks, and row 81 passed it and is
-proved equivalent as described above.
 
 Proofs of today's RTL
 ~~~~~~~~~~~~~~~~~~~~~
