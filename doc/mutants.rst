@@ -695,7 +695,7 @@ edits had moved a row's line, the line given is the one the script found
 
 Rows 80 to 83, on the radix-8 hedge multiplier, were drawn with
 ``scripts/mutants.py draw --unit est --test unit-est --count 4 --since``
-and the commit before the multiplier). They were tried by hand on copies before
+and the commit before the multiplier. They were tried by hand on copies before
 the rows were committed: rows 80, 82 and 83 failed ``unit-est`` in the
 multiplier's own checks, and row 81 passed it and is proved equivalent as
 described above. The rows are kept exactly as the script drew them.

@@ -130,51 +130,49 @@ a machine with two cores runs two at a time and one with eight runs eight.
 Each list starts with its longest tests (`TB_LONG` in dv/tb/top.mk,
 `LONG_UNITS` in scripts/mutants.py). The proofs run one at a time on the one
 job that make gives them (`FORMAL_JOBS`), because each has a time limit in
-wall time. The coverage target builds the testbench seven times, each
-build with a group of seven to ten tests (`TB_COV_TESTS_A` to `_G`), because the
+wall time. The coverage target builds the testbench seven times, each build
+with a group of seven to ten tests (`TB_COV_TESTS_A` to `_G`), because the
 C++ compiler's time and memory for the coroutine that holds the tests grow
 faster than its size. The seven coroutine files compile one after another,
-each after the previous group's, starting with the groups that hold the
-longest runs, and the other files of every build compile beside them in the
-pool, so only one such compile runs at a time. The captures of the top-level tests are made once a build folder and
-read by the tests, the coverage runs and the planted faults. With `-k` a
-failing target does not stop the others, and the run ends with each runner's
-counts and their sum. Any target still runs alone as before, with `JOBS`
-(every core by default) jobs of its own. The simulator can run many tests from
-one compile, but that compile takes 1.7 s CPU a test and its batch mode keeps
-jobs of its own outside the make pool, so each top-level test stays one
-simulator run.
+at -O0, while the RTL and testbench classes of every build compile at -O1
+beside them in the pool, which halves the random tests' coverage runs.
+Every coverage run gets the same verdict as a top-level test: it fails
+unless it passes or is a listed known issue that ran to its end. The
+captures of the top-level tests are made once a build folder and read by
+the tests, the coverage runs and the planted faults. The planted faults of
+the log and the status unit each run the one top-level test that kills them
+(`test-top-NAME`). With `-k` a failing target does not stop the others, and
+the run ends with each runner's counts and their sum. Any target still runs
+alone, with `JOBS` (every core by default) jobs of its own.
 
-A clean clone of commit eb90772 (the final RTL and tests) passed
-`.ci/run` with `CI=true` and an empty HOME in 38 min 34 s of wall time and
-207 minutes of CPU time on this 8-core machine, with nothing else running:
-17 unit testbenches, 64 top-level tests, 61 planted faults killed (6 proved
-equivalent and 1 waived), 50 formal runs and the coverage figure above, 192
-passed and 0 failed in all. The memory of all the machine's processes,
-summed once a second from the run's sixth minute on, peaked at 5.7 GB, and
-its largest process (a coverage compile) took 5.1 GB. Release 1.0's run
-took 15 min 25 s and 74 minutes of CPU time; baskets doubled the longest
-unit testbenches (the estimator's, the FSM's, risk's and the builder's,
-which the planted faults run again), added 14 top-level tests and two
-coverage builds, and the chain of coroutine compiles now ends the run. On a
-machine with two cores the same run will take several times longer.
+A clean clone of commit eba6458 (the final RTL and tests) passed `.ci/run`
+with `CI=true` and an empty HOME in 23 min 35 s of wall time and 98
+minutes of CPU time (5,485 s user and 395 s system) on this 8-core machine,
+with nothing else running: 18 unit testbenches, 67 top-level tests, 67
+coverage runs, 82 planted faults (73 killed, 9 proved equivalent, none
+waived) and 51 formal runs, 276 passed and 0 failed in all. The memory of
+all the machine's processes, summed once a second, peaked at 5.7 GB, and
+the largest process (a coverage compile) took 5.1 GB. The basket RTL's run
+had taken 38 min 34 s and 207 minutes of CPU time; the coverage build's
+-O1 and the single-test faults make most of the difference.
+RUN2_PLACEHOLDER
 
-Each step measured alone beforehand, on the same machine under other load
-(so CPU time is the figure to compare):
+Each step measured alone before that run, on the same machine under other
+load (so CPU time is the figure to compare):
 
 | step | CPU time | memory |
 | --- | --- | --- |
 | `make lint` | 9.0 s | 0.1 GB |
 | `make elab` | 1.1 s | 0.06 GB |
+| every unit testbench (`make units`) | 2.5 min | |
+| the top-level suite (`make test-top`) | 10.8 min | 0.52 to 0.74 GB a test |
+| `make mutants` | 5.7 min | |
 | `make formal` | 7 min 31 s | 0.3 GB |
-| `make cov-top`, verilating one group | 31 s | 0.4 GB |
-| `make cov-top`, compiling one group's coroutine file (two groups of about twenty tests, before) | 7.6 to 10.4 min | up to 8.8 GB |
-| `make cov-top`, compiling one group's coroutine file (a group of ten tests, 32 MB of C++) | 1 min 47 s | 4.3 GB |
-| `make cov-top`, compiling one group's coroutine file (five groups of eight tests, 26 to 32 MB) | 1 min 26 s to 2 min 25 s | 3.5 to 4.2 GB |
-| `make cov-top`, coverage run of `commit_random` | 10.3 min or more, 7.5 min of wall time in the five-group run | 0.13 GB |
-| a top-level test in the simulator | | 0.52 to 0.74 GB |
-| captures (`make tb-cases`) | 35 s, now made once a run instead of six times | |
-| top-level testbench compile | 1.7 s a test | |
+| `make cov-top` | 67 min | 5.1 GB, a coroutine compile |
+| `make cov-top`, verilating one group | 17 s | 0.4 GB |
+| `make cov-top`, compiling one group's coroutine file | 1.8 to 3.2 min | up to 5.1 GB |
+| `make cov-top`, coverage run of `commit_random_baskets` | 4.6 to 5.2 min | 0.13 GB |
+| captures (`make tb-cases`) | 31 s | |
 
 ## Layout
 
@@ -196,37 +194,41 @@ Each step measured alone beforehand, on the same machine under other load
 
 ## Measured results
 
+The figures come from the final RTL. The test, coverage, fault, proof and
+latency figures are those of the CI run under Run time (commit eba6458),
+and the synthesis, gate-level and layout figures are in doc/synthesis.rst
+and doc/layout.rst.
+
 | figure | target | measured | command |
 | --- | --- | --- | --- |
-| decisive byte to first order beat, first group of a message, pairs | at most 20 cycles | max 20, median 17 (5,033 samples) | `make test-top` |
-| the same, baskets, every test but `basket_backlog` | at most 20 cycles | max 19, median 16 (1,768 samples) | `make test-top` |
+| decisive byte to first order beat, first group of a message, pairs | at most 20 cycles | max 20, median 17 (4,754 samples) | `make test-top` |
+| the same, baskets, every test but the back-to-back four-basket traffic | at most 20 cycles | max 19, median 16 (1,838 samples) | `make test-top` |
 | the same, first group right behind a message of more than eight beats | at most 20 cycles | max 20, median 20 (8 samples, `latency_mixed`) | `make test-top` |
-| the same, back-to-back messages of four baskets (`basket_backlog`) | at most 20 cycles | max 32, median 28 (32 samples): missed, outside the mixes that fit a message's eight cycles (Known issues) | `make test-top` |
-| later groups of the same message (reported separately) | none | pairs max 25, median 19 (2,252 samples); baskets max 37, median 19 (461) | `make test-top` |
+| the same, back-to-back messages of four baskets (`basket_backlog`, and `risk_queue_tokens`, which sends the same traffic) | at most 20 cycles | max 32, median 28 (98 samples): missed, outside the mixes that fit a message's eight cycles (Known issues) | `make test-top` |
+| later groups of the same message (reported separately) | none | pairs max 25, median 19 (2,185 samples); baskets max 38, median 20 (619) | `make test-top` |
 | first group right behind a bad frame, minimum gap, 1, 8 and 180 passed groups | at most 20 cycles, no `REJ_RISK_QUEUE` | within 20 in every round, no queue reject | `make test-top` (behind_bad_1, _8, _max) |
 | BBO every 8 cycles, every instrument in four pairs | no drop | no drop, no estimator stall | `make test-top` (line_rate), `make unit-est` |
 | BBO every 8 cycles, every instrument a leg of four baskets | no drop | no drop: every drop, stall and queue counter zero | `make test-top` (basket_line_rate) |
 | mean error against float64 after warm-up, k = 2 to 16 | 2^-8 tick | pairs worst 1.86e-3 half tick, baskets 1.86e-3 (both k = 16) | `make unit-est` |
 | variance error against float64 after warm-up, k = 2 to 16 | 1% | pairs worst 8.3e-6 relative, baskets 1.6e-5 (both k = 2) | `make unit-est` |
 | decisions from mixed epochs, 10,000 random commits at line rate | zero | zero epoch errors, every burst agrees with the model, pairs alone and with baskets mixed in | `make test-top` (commit_random, commit_random_baskets) |
-| decision log records against the model, every top-level test | every record, in order | every record matches field by field and in the model's exact order, in all 64 tests | `make test-top` |
+| decision log records against the model, every top-level test | every record, in order | every record matches field by field and in the model's exact order, in all 67 tests | `make test-top` |
 | monitor violations in ordinary traffic, reset configuration | zero | zero in every top-level test, `hold_long`'s long port holds included | `make test-top` |
 | kill request after a monitor violation | a stated number of cycles | 10 cycles after the event's timestamp with its bank idle | `make unit-mon` |
 | held message tags | fewer than 127 | at most 53 by the stated bound, 52 reached | `make unit-tags_props` |
-| RTL line and branch coverage, top-level suite | 90% | lines 95.2% (4,186 of 4,399), branches 93.1% (2,096 of 2,251) | `make cov-top` |
-| planted faults | every row killed or proved equivalent, at most two waived | 68 rows: 61 killed, 6 proved equivalent, 1 waived (row 75); row 75 has since been proved and every proof row proved again on today's RTL by hand (`formal/mutants/prove.py`) | `make mutants` |
-| proofs, covers and planted bugs of the formal target | every run passes | 50 runs pass: proofs (k-induction, unbounded), covers and planted bugs |  `make formal` |
-| worst setup slack, slow corner, before layout | 0 ps or more at 2,778 ps | +0.5 ps at high effort; -3.4 ps at medium (the tool's default): missed | `make synth`, `make synth SYNTH_EFFORT=medium` |
-| cells, registers, RAM macros, area after synthesis (high effort) | none | 576,798, 128,746, 293, 189,413 um2 | `make synth` |
-| synthesized netlist, main top-level test and reset from X | pass | both pass | `make gl-main`, `make gl-reset` |
-| layout at both corners, every unit | routed, no DRC violation, no negative slack, routed netlist equivalent, registered boundary | all 12 units pass (the 7 that baskets changed laid out again); tightest: +1.1 ps hold at BC (book), +44.1 ps setup at WC (pair FSM) | `make pnr UNIT=name`, doc/layout.rst |
-| CI run on 8 cores | about 30 minutes, under 16 GB | 38 min 34 s of wall time, 207 min of CPU time, peak 5.7 GB summed over the machine's processes (largest process 5.1 GB): over the half-hour aim (Known issues) | `.ci/run` |
+| RTL line and branch coverage, top-level suite, every coverage run passing | 90% | lines 95.3% (4,239 of 4,447), branches 93.0% (2,103 of 2,262); 67 runs pass | `make cov-top` |
+| planted faults | every row killed or proved equivalent, at most two waived | 82 rows: 73 killed, 9 proved equivalent (proofs run by hand on today's RTL with `formal/mutants/prove.py`, each record current), none waived | `make mutants` |
+| proofs, covers and planted bugs of the formal target | every run passes | 51 runs pass: proofs (k-induction, unbounded), covers and planted bugs | `make formal` |
+| worst setup slack, slow corner, before layout | 0 ps or more at 2,778 ps | +0.9 ps at high effort (block estimate +1 ps), +9.4 ps at medium, the tool's default (block estimate +89 ps) | `make synth`, `make synth SYNTH_EFFORT=medium` |
+| cells, registers, RAM macros, area after synthesis (high effort) | none | 573,677, 128,675, 293, 189,260 um2 | `make synth` |
+| synthesized netlist, main top-level test and reset from X | pass | both pass on the high-effort netlist | `make gl-main`, `make gl-reset` |
+| layout at both corners, every unit | routed, no DRC violation, no negative slack, routed netlist equivalent, registered boundary | all 12 units pass on the final RTL; tightest: +6.3 ps hold at BC (decision log), +46.2 ps setup at WC (configuration unit) | `make pnr`, doc/layout.rst |
+| CI run on 8 cores | about 30 minutes, under 16 GB | 23 min 35 s of wall time, 98 min of CPU time, peak 5.7 GB summed over the machine's processes (largest process 5.1 GB) | `.ci/run` |
+| CI run on 2 cores | within two hours, about 120 CPU-minutes | RUN2_TABLE | `taskset -c 0,1 .ci/run` |
 
-The synthesis, gate-level and layout figures are from the final RTL
-(doc/synthesis.rst, doc/layout.rst). The seven units that baskets changed
-were laid out again on it, each ending with a `PASS` verdict line; the
-other five have no RTL change since the run of all twelve on commit
-1f3a13a.
+All twelve units were laid out on the final RTL, ten in one `make pnr` run
+and the arbiter and the decision log again after their last change, each
+ending with a `PASS` verdict line.
 
 The block is laid out unit by unit because it synthesizes to over 570,000
 cells and 293 macros, far past the 40,000 cells beyond which the
@@ -240,109 +242,113 @@ budget of the path between two units.
    budget only, so nothing has timed the assembled block after layout, and
    the whole synthesized block's equivalence gave no answer within 2,400 s
    in an earlier attempt (each routed unit is proved on its own).
-2. The layout's margins are thin in places: the book meets hold at BC by
-   1.1 ps, the estimator by 7.2 ps and the decision log by 7.9 ps. The
-   configuration unit keeps its hold repair margin of 25 ps (10 ps for
-   every other unit). The virtual clock of the port delays takes one
-   latency for both corners, which pads input paths with hold buffers and
-   makes outputs from RAM tiles tight; a latency per corner was not tried
-   (doc/layout.rst).
-3. `make synth SYNTH_EFFORT=medium` fails: the estimator's hedge
-   multiplier (`ut_booth_mult`, its row sum) misses by 3.4 ps on its own
-   estimate, although the block's estimate meets the clock with 57 ps to
-   spare. `make synth` at high effort passes (+0.5 ps, the block's
-   estimate +12 ps). This is listed after three attempts at the basket
-   RTL's synthesis figure (doc/synthesis.rst, Three-leg baskets), and it is
-   why the README does not yet name release 1.1.
-4. The log port carries one 8-beat record every 8 cycles. Four decisions a
+2. The layout's margins are thin in places: the decision log meets hold at
+   BC by 6.3 ps, the pair FSM by 8.1 ps and the configuration unit by 9.2 ps
+   with its hold repair margin of 25 ps (10 ps for every other unit). The
+   virtual clock of the port delays takes one latency for both corners,
+   which pads input paths with hold buffers and makes outputs from RAM
+   tiles tight; a latency per corner was not tried (doc/layout.rst).
+3. The log port carries one 8-beat record every 8 cycles. Four decisions a
    message at line rate fill the 256-record ring after 85 messages; the
    overflow is counted and the serials show the gap.
-5. A message whose groups take more than eight beats of the port (three or
+4. A message whose groups take more than eight beats of the port (three or
    four baskets, or two baskets and a pair) delays the next message's first
    group. One such message delays it to cycle 20 at most, and back-to-back
-   messages of four baskets build a backlog: in `basket_backlog` first
-   groups leave up to 31 cycles after their decisive byte, against the
+   messages of four baskets build a backlog: in `basket_backlog` and
+   `risk_queue_tokens`, which sends the same traffic, first groups leave up
+   to 32 cycles after their decisive byte, against the
    20-cycle target, which the architecture holds only while a message's
    groups fit its eight cycles. The suite-wide first-group figure of
    `make test-top` includes those samples.
-6. The tag bound is argued, not proved: at most 53 message tags can be
+5. The tag bound is argued, not proved: at most 53 message tags can be
    held at once (45 of one frame's burst, 6 in the builder's queue, 2 in
    the log's queues) against 127 for exhaustion, and `make
    unit-tags_props` reaches 52 on the specification's traffic (monitor
    document, Message tags). If every tag but the current one were held,
    the book would still hand out the next tag and only an assertion would
    report it.
-7. The integrity monitor is large: 157,479 cells in its own layout, because
+6. The integrity monitor is large: 157,479 cells in its own layout, because
    its per-bank records are flops.
-8. The deadline check finds a stuck trigger within a bound (6 to 21 cycles
+7. The deadline check finds a stuck trigger within a bound (6 to 21 cycles
    after expiry with its bank idle), and cooldowns and pending timeouts end
    within the FSM's scan window, not at an exact cycle. Both bounds are
    stated (a cooldown of L cycles ends L + 1 to L + 2 * NUM_PAIRS - 1
    cycles after it starts, a pending timeout `pend_timeout + 3` to
    `pend_timeout + 2 * NUM_PAIRS + 1` cycles after the take), and `make
    unit-fsm` reaches both ends of each.
-9. Proofs are at small sizes. The builder is proved at a queue of four and
-   four pairs, taking a group's leg count from its order ID, the log's held
-   tags at queues of four, and the ring alone. The configuration proof runs
-   on stand-ins of the RAM wrappers that keep the watched entry, with the
-   derived sizes' products left free, and does not compare the derived
-   sizes. The held tags are tied to the units' queues, not to the times the
-   specification gives. The Murphi model's 128-descriptor queues never
-   fill, so it says nothing of a full queue. The first packet after reset
-   or a resynchronisation is forwarded only after its frame ends.
-10. Three sentences of the specification were written to match the design
-    rather than the other way round, because the specification was silent
-    or wrong: the order of a pair's two waiting releases (record 0 first),
-    the cycle in which a session report reaches the pair (s + 9, where it
-    said s + 10), and the cycle from which a pair held behind a release
-    takes signals again (the cycle of the release's last leg). All are
-    stated in *Decision, risk and order builder*.
-11. The reference model still differs from the specification in places
-    that no test reaches: on resynchronisation it sends the loss token and
-    the replay's start in the cycle of the head's good verdict, it counts a
-    checked reject's result cycle as busy on risk's write port, and it
-    counts only decisions in risk's input queue where the specification
-    counts tokens too. The cycle in which a legged pair, a pending timeout
-    or risk's accounting check sets the kill switch is not stated, and the
-    model takes one and warns near it.
-12. The builder's queue-reject rule does not say whether an entry that
-    leaves the queue in a decision's arrival cycle still counts (risk's
-    rule now says it does not); the builder counts it.
-13. The RAM tiles are chosen by the macros' outline with the layout's rows'
+8. Proofs are at small sizes. The builder is proved at a queue of four and
+   four pairs, with its properties reading a group's leg count from the
+   order ID (the builder itself takes the leg count and the pair from the
+   decision), the log's held tags at queues of four, and the ring alone.
+   The configuration proof runs on stand-ins of the RAM wrappers that keep
+   the watched entry, with the derived sizes' products left free, and does
+   not compare the derived sizes. The held tags are tied to the units'
+   queues, not to the times the specification gives. The Murphi model's
+   128-descriptor queues never fill, so it says nothing of a full queue.
+   The first packet after reset or a resynchronisation is forwarded only
+   after its frame ends.
+9. Several sentences of the specification were written from the design's
+   behaviour, because the specification was silent: the order of a pair's
+   two waiting releases (record 0 first), the cycle in which a session
+   report reaches the pair (s + 9), the cycle from which a pair held behind
+   a release takes signals again, the cycles in which a legged pair, a
+   pending timeout and risk's accounting check set the kill switch, a
+   commit token's arrival at risk, the position engine's write cycle and
+   the take-back of a bad frame's reservations. The design's cycles were
+   judged sensible and kept, and unit checks now hold each one to its
+   sentence (*Decision, risk and order builder*).
+10. Risk's accounting check sets the kill switch two cycles after the
+    engine's write (`w + 2`), so a decision checked in `w + 1` can still
+    pass after the shortfall. A release of a bad frame's own group written
+    in exactly the cycle in which that frame's end leaves risk passes the
+    accounting check, and the slot's open quantity then wraps below zero
+    when the take-back subtracts the frame's quantity. The pair FSM never
+    sends such a release, and a unit test shows the case.
+11. The reference model's position engine leaves out software reads and
+    reloads, which the specification lets go ahead of a queued update, and
+    its 4-entry `i_pos` queue frees an entry when the engine starts rather
+    than at the specified cycle. No top-level test reaches the engine's
+    write cycle, the take-back's cycle or the legged kill's `s + 8` setting
+    with a kill at stake; those are checked in the model's self-test and the
+    unit benches only. Frame-end tokens cannot reach risk's queue limit with
+    a decision behind them, so `risk_queue_tokens` tests commit tokens only.
+12. The RAM tiles are chosen by the macros' outline with the layout's rows'
     halo around each one, but without the pin rows and straps, and two
     macros that abut each count their whole halo. The halo is held twice,
     in the layout config and in the tile package, and only
-    `make macro-table` compares the two. Synthesis warns that a tile
-    wrapper of one row reads its row select past the end (SV-276), which
-    is harmless while the select is always zero but was not changed.
-14. Built with fewer than 256 pairs (as the proofs are), the builder takes
-    a member outcome's pair from the top bits of the order ID, which holds
-    the pair only at 256 pairs. The shipped build has 256.
-15. Risk's check stage has fault rows 60 to 67 and its basket occupancy
-    one (78), but the start-cycle compares, the engine's next write, the
-    registered take-back flags and the order of the reservation writes have
-    none.
-16. Baskets keep pairs as they were at the ports, with three differences
+    `make macro-table` compares the two.
+13. Risk's check stage has fault rows 60 to 67, its basket occupancy one
+    (78) and its input queue's register storage two (92, 93), but the
+    start-cycle compares, the engine's next write, the registered take-back
+    flags and the order of the reservation writes have none.
+14. Baskets keep pairs as they were at the ports, with three differences
     inside: risk writes a slot that both legs of a pair name once, where it
     wrote it twice, so only the position engine's timing moves; a pair on
     one slot updates leg a alone while a basket updates every matching leg;
     and a change of `SLOT_C` or `BETA_C` is structural even while `BASKET`
     is clear, so it needs a drained entry and restarts its warm-up.
-17. A basket's three final reports that arrive back to back are processed
+15. A basket's three final reports that arrive back to back are processed
     nine cycles apart, so the basket takes signals again 27 cycles after
     the first, where a pair takes 18.
-18. `reports_early` draws the session model's early-mode report outcomes
+16. `reports_early` draws the session model's early-mode report outcomes
     from the simulator's random stream, so its coverage run under
     Verilator picks other outcomes than `make test-top` does.
     `basket_reports_early` draws them from a seeded generator of the
     testbench and picks the same outcomes under both.
-19. The equivalence proofs of planted faults are run by hand, outside CI
-    (row 75 alone takes 33 minutes on three jobs). `make mutants` only checks
-    that each proof row's record matches the files as they stand, so a
-    change to any file that a proof reads, the shared package included,
-    fails that row until its proof is run again (Planted faults, Equivalence
-    proofs).
-20. CI takes 38 min 34 s on 8 cores (`.ci/run` on a clean clone), over the
-    requirements' aim of about half an hour, though well within its
-    two-hour limit. The serial chain of seven coverage compiles is its
-    longest path.
+17. The equivalence proofs of planted faults are run by hand, outside CI
+    (row 75 alone takes 32 minutes on two or three jobs). `make mutants`
+    only checks that each proof row's record matches the files as they
+    stand, so a change to any file that a proof reads, the shared package
+    included, fails that row until its proof is run again (Planted faults,
+    Proofs of today's RTL). With a RAM left as a memory in the harness, a
+    control fault of row 93's file that never writes one entry passed, so
+    row 93 is proved with its storage mapped to registers. The other rows'
+    harnesses keep their RAMs as memories, and failing controls were run
+    for rows 12, 13 and 24 only.
+18. `make synth` meets the clock by 0.9 ps at high effort and 9.4 ps at
+    medium on the final RTL. Synthesis trades the time that a path does not
+    need for area, so its worst figure lies near zero on whichever path it
+    falls, but a small RTL change can move a path across it, as the standby
+    buffer's head age and the log builder's deltas did during this release
+    (doc/synthesis.rst).
+19. CI2_PLACEHOLDER
