@@ -155,7 +155,10 @@ all the machine's processes, summed once a second, peaked at 5.7 GB, and
 the largest process (a coverage compile) took 5.1 GB. The basket RTL's run
 had taken 38 min 34 s and 207 minutes of CPU time; the coverage build's
 -O1 and the single-test faults make most of the difference.
-RUN2_PLACEHOLDER
+The same run restricted to two cores (`taskset -c 0,1`, so make got two
+jobs) on a clean clone of commit e8dcdbb, which differs only in the test
+plan's text, passed in 48 min 28 s of wall time and 90 minutes of CPU time,
+with the same 276 passed and 0 failed.
 
 Each step measured alone before that run, on the same machine under other
 load (so CPU time is the figure to compare):
@@ -224,7 +227,7 @@ and doc/layout.rst.
 | synthesized netlist, main top-level test and reset from X | pass | both pass on the high-effort netlist | `make gl-main`, `make gl-reset` |
 | layout at both corners, every unit | routed, no DRC violation, no negative slack, routed netlist equivalent, registered boundary | all 12 units pass on the final RTL; tightest: +6.3 ps hold at BC (decision log), +46.2 ps setup at WC (configuration unit) | `make pnr`, doc/layout.rst |
 | CI run on 8 cores | about 30 minutes, under 16 GB | 23 min 35 s of wall time, 98 min of CPU time, peak 5.7 GB summed over the machine's processes (largest process 5.1 GB) | `.ci/run` |
-| CI run on 2 cores | within two hours, about 120 CPU-minutes | RUN2_TABLE | `taskset -c 0,1 .ci/run` |
+| CI run on 2 cores | within two hours, about 120 CPU-minutes | 48 min 28 s of wall time, 90 min of CPU time, 276 passed and 0 failed | `taskset -c 0,1 .ci/run` |
 
 All twelve units were laid out on the final RTL, ten in one `make pnr` run
 and the arbiter and the decision log again after their last change, each
@@ -351,4 +354,6 @@ budget of the path between two units.
     falls, but a small RTL change can move a path across it, as the standby
     buffer's head age and the log builder's deltas did during this release
     (doc/synthesis.rst).
-19. CI2_PLACEHOLDER
+19. CI's CPU time was measured on this machine only. A two-core machine of
+    another kind may run slower than two of these cores, though the
+    two-core run above left more than an hour of the two-hour limit.
