@@ -18,15 +18,16 @@ Quantities
      - format
      - meaning
    * - ``m``
-     - signed 33 bits, half ticks
-     - mid of one leg, ``m = bid + ask``
+     - signed 45 bits, units of 2^-12 half tick
+     - mid of one leg, ``m = (bid + ask) << 12`` for a plain entry and the
+       weighted mid ``m_w`` for a weighted one (see `Weighted mid`_)
    * - ``beta``, ``beta_c``
      - signed 16 bits, Q4.12
      - hedge ratios of leg b and leg c, value ``beta / 4096``
    * - ``s``
      - signed 50 bits, units of 2^-12 half tick
-     - spread, ``s = (m_a << 12) - beta * m_b - beta_c * m_c``, exact; a
-       pair has no ``beta_c * m_c`` term
+     - spread, ``s = m_a - r(beta * m_b) - r(beta_c * m_c)`` with
+       ``r(x) = (x + 2^11) >>> 12``; a pair has no ``beta_c * m_c`` term
    * - ``mu``
      - signed 62 bits, units of 2^-24 half tick
      - mean of ``s``
@@ -52,8 +53,78 @@ Quantities
      - unsigned 16 bits
      - samples since the entry was seeded, saturating at 65,535
 
+For a plain entry every ``m`` has twelve zero fraction bits, so ``r`` drops
+only zeros and ``s = ((bid_a + ask_a) << 12) - beta * (bid_b + ask_b) -
+beta_c * (bid_c + ask_c)`` exactly, as in release 1.0.
+
 A butterfly ``m_a - 2 m_b + m_c`` is a basket with ``beta = 8192`` (2.0)
 and ``beta_c = -4096`` (-1.0).
+
+Weighted mid
+------------
+
+A pair-table entry with ``WEIGHTED`` set uses the size-weighted mid of
+every leg, taken from its instrument's last BBO, with ``bq`` and ``aq`` the
+bid and ask quantities of that message:
+
+``m_w = (bid * aq + ask * bq) / (bq + aq)`` in ticks, which is
+``(bid + ask) + (ask - bid) * u`` half ticks with ``u = (bq - aq) / (bq +
+aq)``.
+
+An entry with ``WEIGHTED`` clear is plain and uses ``bid + ask``. One BBO on
+an instrument that is a leg of a plain and of a weighted entry gives each
+entry its own kind of mid. A BBO issues updates only when both quantities
+are non-zero, so ``bq + aq`` is never zero.
+
+The weight is computed from the two 32-bit quantities in these steps. Every
+value is an integer, and the steps are exact as written.
+
+1. ``S = bq + aq`` (unsigned 33 bits) and ``D = bq - aq`` (signed 33 bits).
+2. ``p`` is the bit position of the leading one of ``bq | aq`` (0 to 31)
+   and ``h = p - 12``.
+3. If ``h >= 0``, ``Sn = S >> h`` and ``Dn = D >>> h``. Otherwise ``Sn = S
+   << -h`` and ``Dn = D << -h``. Because ``2^p <= S < 2^(p+2)``, ``Sn``
+   lies in ``[2^12, 2^14)`` and ``Dn`` in ``[-2^14, 2^14)``.
+4. ``i = Sn >> 3``, from 512 to 2,047.
+5. ``R = recip(i)``, the nearest integer to ``2^24 / (2 i + 1)``, from
+   4,097 to 16,368. The quotient is never a half, so no tie arises.
+6. ``P = Dn * R`` (signed 29 bits) and ``u0 = (P + 2^13) >>> 14``.
+7. ``u = min(max(u0, -4096), 4096)``, a signed 14-bit value in units of
+   2^-12.
+
+``recip`` is a table of 1,536 constants. The RTL holds it as a generated
+case function, and the reference model computes it from the formula. The
+saturation in step 7 acts only on books more lopsided than about 2,048 to 1,
+where the rounded reciprocal can carry ``u0`` just past 4,096 (for example
+``bq`` = 1,048,574 and ``aq`` = 1).
+
+The weighted mid is then formed exactly, with no rounding:
+
+``m_w = ((bid + ask) << 12) + (ask - bid) * u``, signed 45 bits in units of
+2^-12 half tick.
+
+``m_w`` lies between ``2 bid`` and ``2 ask`` half ticks, so it has the range
+of a plain mid and the range of the spread below does not change.
+
+Error bounds
+~~~~~~~~~~~~
+
+Against the exact ratio, ``|u / 4096 - (bq - aq) / (bq + aq)|`` is at most
+2^-9. The index of step 4 drops up to 8 units of ``Sn``, and the table is
+taken at the middle of that step, which gives up to 2^-10. The floor of
+``Dn`` adds up to 2^-12, the rounding of ``R`` up to 2^-13 and the rounding
+of step 6 up to 2^-13, so the sum is at most 3 * 2^-11. Saturation only
+moves ``u`` toward the exact ratio, which lies strictly inside (-1, 1).
+
+The weighted mid inherits the bound with the quoted spread ``ask - bid`` as
+factor and no loss of its own. It lies within ``(ask - bid) * 2^-10`` tick of
+the exact size-weighted mid, so within 2^-8 tick for quoted spreads of up to
+four ticks. For example, bid 100, ask 108, ``bq`` 255 and ``aq`` 1 give
+``u`` = 4,062 where the exact ratio is 4,064 units, so ``m_w`` is
+215.93359375 half ticks against the exact 215.9375. The error, 2^-9 tick, is
+within the bound of ``8 * 2^-10`` tick for this eight-tick spread. The book
+of ``bq`` = 1,048,574 and ``aq`` = 1 gives ``u0`` = 4,097, which saturates
+to 4,096.
 
 Range of the spread
 -------------------
@@ -115,8 +186,9 @@ baskets. *Estimator pipeline*, section Verification, gives the errors that
 One sample
 ----------
 
-A pair update carries a leg mask. It stores its quote in every leg that
-the mask names and marks those legs valid. Leg c exists only in a basket. When every leg of the entry is
+A pair update carries a leg mask and the mid of its kind for its entry. It
+stores its quote and mid in every leg that the mask names and marks those
+legs valid. Leg c exists only in a basket. When every leg of the entry is
 valid after the store (a and b for a pair, a, b and c for a basket), the
 update is a sample and the steps below run with the entry's prior ``mu``,
 ``v`` and ``w``. Otherwise nothing else changes and no signal can fire.
@@ -159,8 +231,8 @@ after it:
 
 * reset (every entry);
 * a commit that changes the entry's enable, its leg count, any of its legs,
-  ``beta`` or ``beta_c`` (the entry's configuration generation ``gen``
-  changes).
+  ``WEIGHTED``, ``beta`` or ``beta_c`` (the entry's configuration
+  generation ``gen`` changes).
 
 A pair that becomes a basket therefore waits for a quote on every leg,
 leg c included, before its first sample, and that sample reseeds it.

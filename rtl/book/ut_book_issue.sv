@@ -146,6 +146,8 @@ module ut_book_issue
       enter_data.leg_mask = current.leg_mask;
       enter_data.slot = current.slot;
       enter_data.quote = ctx.quote;
+      enter_data.mid_vec[0] = wmid_t'(ctx.quote.bid) <<< MID_FRAC;
+      enter_data.mid_vec[1] = wmid_t'(ctx.quote.ask) <<< MID_FRAC;
       enter_data.tradable = current.tradable;
       enter_data.epoch = ctx.epoch;
       enter_data.trace = '{

@@ -41,6 +41,11 @@ package ut_pkg;
   parameter int unsigned INST_ID_W = 32;
   parameter int unsigned PRICE_W = 32;
   parameter int unsigned MID_W = PRICE_W + 1;
+  parameter int unsigned BBO_QTY_W = 32;
+  parameter int unsigned MID_FRAC = 12;
+  parameter int unsigned WMID_W = MID_W + MID_FRAC;
+  parameter int unsigned WEIGHT_FRAC = 12;
+  parameter int unsigned WEIGHT_W = WEIGHT_FRAC + 2;
   parameter int unsigned QTY_W = 24;
   parameter int unsigned POS_W = 32;
   parameter int unsigned ORDER_ID_W = 32;
@@ -66,6 +71,12 @@ package ut_pkg;
   typedef logic [INST_ID_W-1:0] inst_id_t;
   typedef logic signed [PRICE_W-1:0] price_t;
   typedef logic signed [MID_W-1:0] mid_t;
+  typedef logic [BBO_QTY_W-1:0] bbo_qty_t;
+
+  // Mid with MID_FRAC fraction bits of a half tick, and the weight u of a
+  // BBO, value u / 2^WEIGHT_FRAC in [-1, 1]
+  typedef logic signed [WMID_W-1:0] wmid_t;
+  typedef logic signed [WEIGHT_W-1:0] weight_t;
   typedef logic [QTY_W-1:0] qty_t;
   typedef logic signed [POS_W-1:0] pos_t;
   typedef logic [ORDER_ID_W-1:0] order_id_t;
@@ -281,12 +292,14 @@ package ut_pkg;
   // leg_mask names every leg of the entry whose slot is the update's slot,
   // except that a pair with both legs on one slot names leg a alone, as
   // before baskets. tradable holds only when every leg is fresh and open.
+  // The leg's mid is the sum of the two mid vectors modulo 2^WMID_W.
   typedef struct packed {
     pk_kind_e kind;
     pair_t pair;
     leg_mask_t leg_mask;
     slot_t [NUM_LEGS-1:0] slot;
     leg_quote_t quote;
+    wmid_t [1:0] mid_vec;
     logic tradable;
     epoch_t epoch;
     trace_t trace;
@@ -459,6 +472,7 @@ package ut_pkg;
   // ---------------------------------------------------------------------------
   typedef struct packed {
     logic  enable;
+    logic  weighted;
     logic  basket;
     slot_t slot_a;
     slot_t slot_b;

@@ -305,6 +305,8 @@ module tb_book;
               bid: book_q[s].bid,
               ask: book_q[s].ask
           };
+          e.rec.mid_vec[0] = wmid_t'(book_q[s].bid) <<< MID_FRAC;
+          e.rec.mid_vec[1] = wmid_t'(book_q[s].ask) <<< MID_FRAC;
           e.rec.tradable = 1'b1;
           for (int x = 0; x < legs; x++) begin
             if (!model_leg_ready(model_leg_slot(leg, x), s)) e.rec.tradable = 1'b0;
@@ -887,6 +889,7 @@ module tb_book;
   task automatic set_pair(pair_t p, bit enable, slot_t a, slot_t b);
     legs_shadow[p] = '{
         enable: enable,
+        weighted: 1'b0,
         basket: 1'b0,
         slot_a: a,
         slot_b: b,
@@ -895,7 +898,7 @@ module tb_book;
   endtask
 
   task automatic set_basket(pair_t p, bit enable, slot_t a, slot_t b, slot_t c);
-    legs_shadow[p] = '{enable: enable, basket: 1'b1, slot_a: a, slot_b: b, slot_c: c};
+    legs_shadow[p] = '{enable: enable, weighted: 1'b0, basket: 1'b1, slot_a: a, slot_b: b, slot_c: c};
   endtask
 
   task automatic drain();
