@@ -20,13 +20,13 @@ include formal/formal.mk
 UNIT_TESTS ?= common parser arbiter arbiter_props lookup book est fsm risk builder decision cfg cfg_props mon refmodel ring_props tags_props audit_build
 LINT_WAIVERS := rtl/lint/verilator.vlt
 
-.PHONY: all lint lint-verilator lint-slang lint-format elab test units test-log test-status mutants \
+.PHONY: all lint lint-verilator lint-slang lint-format lint-tables elab test units test-log test-status mutants \
   props-planted model macro-table clean
 
 all: lint elab test
 
 # Lint of the shipped build
-lint: lint-verilator lint-slang lint-format
+lint: lint-verilator lint-slang lint-format lint-tables
 
 lint-verilator:
 	verilator --lint-only -Wall --top-module $(TOP) $(LINT_WAIVERS) -f $(RTL_F)
@@ -38,6 +38,10 @@ lint-format:
 	@bad=0; for f in $$(git ls-files 'rtl/*.sv'); do \
 	  verible-verilog-format --verify $$f > /dev/null 2>&1 || { echo "not formatted: $$f"; bad=1; }; \
 	done; exit $$bad
+
+# Generated constant tables match their generators
+lint-tables:
+	$(PYTHON) rtl/book/gen_recip_table.py --check
 
 # Elaboration by synthesis: no latch, loop, undriven or multiply driven net
 elab:

@@ -5,7 +5,9 @@
 // arrives. Frame ends, loss and commits act one cycle after their token,
 // after the last leg read and tradable check of the message before them.
 // Every output that goes to another unit leaves from a register or the
-// fan-out RAM, and the estimator's credits pace the pair stream.
+// fan-out RAM, and the estimator's credits pace the pair stream. The weight
+// of a BBO is computed from its quantities in the two cycles up to its ask
+// price, and every update carries its mid as two vectors.
 module ut_book
   import ut_pkg::*;
   import ut_book_pkg::*;
@@ -87,8 +89,10 @@ module ut_book
   inst_id_t inst_id_r;
   logic bbo_hit_r;
   slot_t bbo_slot_r;
-  logic [31:0] bid_qty_r;
-  logic [31:0] ask_qty_r;
+  bbo_qty_t bid_qty_r;
+  bbo_qty_t ask_qty_r;
+  bbo_qty_t ask_qty_nxt;
+  weight_t weight;
   price_t bid_r;
   logic status_slot_valid_r;
   slot_t status_slot_r;
@@ -230,7 +234,6 @@ module ut_book
     end
     if (tok_field && (i_tok.mtype == MSG_BBO)) begin
       if (i_tok.field == FLD_BBO_BID_QTY) bid_qty_r <= tok_word;
-      if (i_tok.field == FLD_BBO_ASK_QTY) ask_qty_r <= tok_word;
       if (i_tok.field == FLD_BBO_BID_PX) bid_r <= price_t'(tok_word);
     end
     if (i_lk_valid) begin
@@ -243,6 +246,22 @@ module ut_book
       status_state_r <= word_state;
     end
   end
+
+  // The ask quantity enters the weight in its own cycle, because at line
+  // rate the ask price follows it two cycles later
+  assign ask_qty_nxt = (tok_field && (i_tok.mtype == MSG_BBO) && (i_tok.field == FLD_BBO_ASK_QTY)) ?
+                       tok_word : ask_qty_r;
+
+  always_ff @(posedge i_clk) begin
+    ask_qty_r <= ask_qty_nxt;
+  end
+
+  ut_book_weight u_weight (
+      .i_clk    (i_clk),
+      .i_bid_qty(bid_qty_r),
+      .i_ask_qty(ask_qty_nxt),
+      .o_weight (weight)
+  );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -487,6 +506,7 @@ module ut_book
     rec.leg_mask = leg_match;
     rec.slot = usable_slot;
     rec.tradable = own_open_r && (leg_ready == '1);
+    rec.weighted = i_leg_rd_data.weighted;
 
     // A pair on one slot updates leg a alone, as it always has
     if (!i_leg_rd_data.basket) begin
@@ -588,6 +608,7 @@ module ut_book
   // Issue
   assign issue_ctx = '{
           quote: '{slot: bbo_slot_r, inst_id: inst_id_r, bid: bid_r, ask: ask},
+          weight: weight,
           epoch: epoch_r,
           seq: frame_seq_r,
           msg_idx: i_tok.msg_idx,

@@ -5,7 +5,8 @@
 // comparators' table reads and commit strobes leave with it from registers.
 // Frame-end and commit records keep their place in the stream: one that
 // arrives while a message's lanes are still being issued waits in a small
-// hold queue until they are done.
+// hold queue until they are done. Each update's mid vectors are formed here
+// from the message's quote and weight and the lane's WEIGHTED bit.
 module ut_book_issue
   import ut_pkg::*;
   import ut_book_pkg::*;
@@ -66,6 +67,7 @@ module ut_book_issue
   logic pending;
   logic available;
   lane_rec_t current;
+  wmid_t [1:0] mid_vec;
   logic resolve;
   logic lane_enter;
 
@@ -115,12 +117,25 @@ module ut_book_issue
   // Current lane
   assign total = i_lanes_set ? i_lanes_total : total_r;
   assign active = active_r || i_start;
-  assign ctx = i_start ? i_ctx : ctx_r;
+
+  // A message starts only after the fetch that cleared active_r, so the
+  // context is picked by active_r and not by the late start
+  assign ctx = active_r ? ctx_r : i_ctx;
   assign older = i_start ? hold_count : older_r;
   assign pending = active && (index_r < total);
   assign available = (index_r < rec_count_r) || (i_rec_valid && (index_r == rec_count_r));
   assign current = (index_r < rec_count_r) ? rec_r[index_r[LANE_W-1:0]] : i_rec;
   assign resolve = pending && available;
+
+  // Mid vectors. The ask comes late for the first lane, and only the ask
+  // rows of the weighted mid wait for it.
+  ut_book_mid u_mid (
+      .i_bid     (ctx.quote.bid),
+      .i_ask     (ctx.quote.ask),
+      .i_weight  (ctx.weight),
+      .i_weighted(current.weighted),
+      .o_mid_vec (mid_vec)
+  );
 
   // A credit is spent in the cycle it comes back, which closes the loop in
   // two cycles and keeps one record a cycle going
@@ -146,8 +161,7 @@ module ut_book_issue
       enter_data.leg_mask = current.leg_mask;
       enter_data.slot = current.slot;
       enter_data.quote = ctx.quote;
-      enter_data.mid_vec[0] = wmid_t'(ctx.quote.bid) <<< MID_FRAC;
-      enter_data.mid_vec[1] = wmid_t'(ctx.quote.ask) <<< MID_FRAC;
+      enter_data.mid_vec = mid_vec;
       enter_data.tradable = current.tradable;
       enter_data.epoch = ctx.epoch;
       enter_data.trace = '{
@@ -300,6 +314,18 @@ module ut_book_issue
   a_hold_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) hold_push |-> (!hold_full || hold_pop))
   else $error("ut_book_issue: hold queue overflow, a frame-end or commit record is lost");
+
+  a_start_after_fetch :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !active_r)
+  else $error("ut_book_issue: message started without a fetch since the last one");
+
+  a_mid_sum :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) lane_enter |->
+      ((mid_vec[0] + mid_vec[1]) == (current.weighted ?
+      ((wmid_t'(ctx.quote.bid) + wmid_t'(ctx.quote.ask)) <<< MID_FRAC) +
+      (wmid_t'(ctx.quote.ask) - wmid_t'(ctx.quote.bid)) * wmid_t'(ctx.weight) :
+      (wmid_t'(ctx.quote.bid) + wmid_t'(ctx.quote.ask)) <<< MID_FRAC)))
+  else $error("ut_book_issue: mid vectors do not sum to the mid");
 
   a_fetch_after_issue :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fetch |-> !pending)

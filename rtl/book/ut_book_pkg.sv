@@ -22,8 +22,8 @@ package ut_book_pkg;
     inst_id_t inst_id;
     price_t bid;
     price_t ask;
-    logic [31:0] bid_qty;
-    logic [31:0] ask_qty;
+    bbo_qty_t bid_qty;
+    bbo_qty_t ask_qty;
     seq_t seq;
   } book_word_t;
 
@@ -37,11 +37,13 @@ package ut_book_pkg;
     leg_mask_t leg_mask;
     slot_t [NUM_LEGS-1:0] slot;
     logic tradable;
+    logic weighted;
   } lane_rec_t;
 
   // What every update of one message shares
   typedef struct packed {
     leg_quote_t quote;
+    weight_t weight;
     epoch_t epoch;
     seq_t seq;
     msg_idx_t msg_idx;
