@@ -210,7 +210,7 @@ Cycle 0 is the port cycle that carries the decisive ask price's last byte.
    * - parser field assembly and arbiter register
      - 2
      - 2
-   * - book: mid, book write, first pair update
+   * - book: weight, mid vectors, book write, first pair update
      - 1
      - 3
    * - fan-out of the fourth pair

@@ -230,9 +230,9 @@ Per-slot state
      - single-port RAM, one 36-bit word per slot
      - every lane invalid (initialisation walk)
 
-The mid of an instrument is ``bid + ask`` in half ticks. The book does not
-store it: the estimator forms it from the quote, and the book keeps its
-validity as the stale flag.
+The book does not store a mid. It forms every update's mid as two vectors
+from the quote and the BBO's weight (see `Weight and mid vectors`_), and
+keeps the mid's validity as the stale flag.
 
 The trading status seen by the book is ``copy[current ^ dirty]``. A status
 message writes ``copy[!current]`` and sets ``dirty``. A good verdict sets
@@ -376,7 +376,8 @@ cycle the ask price arrives if its leg entry is there, else in the cycle
 the entry returns. Each record carries the quote of the updated slot, the
 leg mask, the entry's legs as the leg entry gave them (``slot[0]`` is
 ``slot_a``, ``slot[1]`` is ``slot_b`` and ``slot[2]`` is ``slot_c`` in a
-basket and zero in a pair), ``tradable``, the book's epoch at the message
+basket and zero in a pair), the mid vectors (see `Weight and mid
+vectors`_), ``tradable``, the book's epoch at the message
 (commits only come between messages), and the trace (packet sequence,
 message index, frame ID, message tag, lane). The estimator passes the legs
 on, so the tables keyed by instrument can be read ahead of the signal
@@ -425,6 +426,110 @@ estimator one cycle later. In the cycle a commit record is on ``o_pupd``,
 update before the commit therefore reads the old bank and one after it the
 new bank, as the epoch rules ask. The strobes are registers loaded together
 with the output register, and frame-end records raise none of them.
+
+Weight and mid vectors
+----------------------
+
+Every ``PK_UPD`` record carries its leg's mid as two 45-bit vectors,
+``mid_vec[0]`` and ``mid_vec[1]``, in units of 2^-12 half tick. The
+estimator adds them, and the mid is the sum modulo 2^45. The lane's leg
+entry decides which mid goes out. Its ``weighted`` bit is read with the rest
+of the entry, from the bank of the message's epoch, and rides with the lane
+record to the issue stage.
+
+.. list-table::
+   :header-rows: 1
+
+   * - entry
+     - ``mid_vec[0]``
+     - ``mid_vec[1]``
+   * - plain (``weighted`` clear)
+     - ``bid <<< 12``
+     - ``ask <<< 12``
+   * - weighted
+     - sum vector of the carry-save tree
+     - carry vector of the tree, so that the two add up to ``((bid + ask)
+       << 12) + (ask - bid) * u``
+
+Frame-end and commit records carry zero vectors. The weight ``u`` and the
+mid are specified bit for bit in the estimator specification (*Estimator*,
+Weighted mid). The book computes ``u`` for every valid BBO, whatever its
+lanes are, so one BBO gives a plain and a weighted entry each its own mid.
+
+``ut_book_weight`` computes ``u`` in two register stages. The first forms
+``S = bq + aq`` and ``D = bq - aq`` while a priority encoder finds the
+leading one ``p`` of ``bq | aq`` beside the add. Both are then shifted left by
+12 and right by ``p`` in one shifter, which is the spec's shift by ``h = p -
+12`` in either direction, and the stage registers the table index ``i = Sn >>
+3`` and ``Dn``. The second looks up ``R = recip(i)``, multiplies, rounds and
+saturates to ``[-4096, 4096]``. There is no divider.
+
+``recip`` is a constant function in ``ut_book_recip_pkg``, a case statement
+over the 11-bit index with one item for each index from 512 to 2,047 and 0
+for the rest. ``rtl/book/gen_recip_table.py`` writes it. Before writing,
+the script checks that ``R`` spans 4,097 to 16,368 and has no tie, and that
+``|u/4096 - (bq - aq)/(bq + aq)|`` stays within 2^-9 for every book with
+both quantities below 2^13 and for a sample at every leading-one position
+(random and lopsided books, sums just below powers of two). The largest
+error it finds is 5.17 units of 2^-12, against the limit of 8 and the
+analysis' 6. ``make lint-tables`` runs the script with ``--check``, which
+fails when the committed package differs from a fresh one.
+
+The weight must be ready in the cycle of the ask price, because the first
+lane can enter the output register then. At line rate the ask price comes
+two tokens after the ask quantity, so the weight's first stage takes the
+ask quantity in its own cycle, as it is written into its register, and the
+bid quantity from its register. As an example, a BBO's tokens arrive one a
+cycle from its header at cycle 10:
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
+     - token
+     - weight and mid
+   * - 12
+     - bid quantity
+     - written into its register
+   * - 13
+     - ask quantity
+     - stage 1 takes ``bq`` from the register and ``aq`` from the token
+   * - 14
+     - bid price
+     - stage 2: table, product, rounding and saturation
+   * - 15
+     - ask price
+     - ``u`` and the bid price are in registers; the first lane's mid
+       vectors go into the output register with the record
+   * - 16 to 18
+     - timestamps, next header
+     - later lanes take their mid from the message context
+
+The quantity registers hold their values until the next BBO's quantity
+fields, which come after this message's ask price. With idle cycles between
+the fields the ask price comes later still, and ``u`` is then the same
+value, from the same quantities. ``u`` is kept in the message context with
+the quote, so lanes that issue after the ask price, or wait in the queue,
+carry the weight of their own message.
+
+``ut_book_mid`` forms the vectors without a carry-propagate add on the ask
+price, which arrives late from the input port. ``u`` is taken in seven
+radix-4 digits, and each row ``d * (ask - bid)`` is kept as a row of the ask
+and a row of the bid. The bid rows, ``bid << 12`` and the carry-in bits of
+the inverted rows depend only on registers, so they are summed into one
+vector early in the cycle. The seven ask rows, ``ask << 12`` and that vector
+go through a four-level carry-save tree of full adders, and its two outputs
+are the vectors. A plain lane takes the shifted quote instead, selected by
+the lane's ``weighted`` bit. The issue stage picks the message context by
+``active_r``, which is a register, and not by the late start of the message,
+so the early operands stay early.
+
+An assertion in ``ut_book_issue`` compares the sum of the vectors of every
+update that enters the stream with the mid computed directly from the
+quote, ``u`` and ``weighted``. ``ut_book_weight`` asserts that the
+normalized sum lies in ``[2^12, 2^14)``, the normalized difference in
+``[-2^14, 2^14)``, every used table entry in 4,097 to 16,368 and ``u`` in
+``[-4096, 4096]``.
 
 Stage events
 ------------
@@ -628,26 +733,40 @@ queue.
    :header-rows: 1
 
    * - result (``make pnr-synth UNIT=ut_book``)
-     - value
+     - high effort (default)
+     - ``SYNTH_EFFORT=medium``
    * - input-to-output paths
      - none (``inout: PASS``)
+     - none (``inout: PASS``)
    * - worst setup slack against the unit constraints
-     - +5.7 ps, from the ask price (``i_tok``) to the pair stream's output
+     - +5.4 ps, from the ask price (``i_tok``) to the pair stream's output
        register
-   * - leg read request, fan-out RAM to ``o_leg_rd_en``
-     - +15.4 ps
-   * - updated slot's status and leg entry into ``tradable``
+     - +2.7 ps, from the leg entry (``i_leg_rd_data``) to the update queue
+   * - message context through the weighted mid into the output register
+     - +15.7 ps
      - not among the paths the report lists
-   * - message effects into the usable flags
-     - +241.8 ps
+   * - weight stage 2 (table, product, rounding, saturation)
+     - +16.2 ps
+     - +15.1 ps
+   * - ask quantity into weight stage 1
+     - not among the paths the report lists
+     - not among the paths the report lists
+   * - leg read request, fan-out RAM to ``o_leg_rd_pair``
+     - +80.7 ps
+     - +19.5 ps
    * - ideal-clock timing of the unbuffered netlist, for reference
-     - -157.3 ps, from the ask price into the write enables of the update
-       queue, a net of 147 loads that this timing leaves unbuffered
+     - -138.7 ps, from ``active_r`` through the bid part of the mid into
+       the output register
+     - -213.8 ps, weight stage 2
    * - cells, registers
-     - 71,175, 13,489
+     - 76,637, 14,339
+     - 80,477, 14,339
 
 Synthesis trades spare time for area, so the worst slack of a run sits
-close to zero. The same target on the RTL before baskets, run by hand,
+close to zero. Before the weight and the mid vectors the same target gave
++5.7 ps on the ask price's path with 71,175 cells and 13,489 registers, so
+the weighted mid costs about 5,500 cells and 850 registers and does not
+take the worst path. The same target on the RTL before baskets, run by hand,
 gave +2.6 ps on the software read's path with 69,813 cells and 13,332
 registers. With the updated slot's status read straight from the fetched
 slot instead of a register, ``tradable`` became the worst path at +2.1 ps
@@ -729,6 +848,10 @@ tag is handed out. Against the book before the skip was added this test
 found 117 held tags handed out again (run by hand with the port added and
 not used). Both testbenches also check, through the RAM models, that the
 walks leave no valid lookup entry and no non-zero book or fan-out word.
+
+Every leg entry of ``make unit-book`` has ``weighted`` clear, so the
+testbench checks that each update carries the plain vectors ``bid <<< 12``
+and ``ask <<< 12`` and does not check the weight or a weighted mid.
 
 The basket tests set up small leg tables of their own.
 ``test_basket_legs`` updates a basket on each of its legs while the other
