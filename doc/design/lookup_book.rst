@@ -452,9 +452,9 @@ record to the issue stage.
        << 12) + (ask - bid) * u``
 
 Frame-end and commit records carry zero vectors. The weight ``u`` and the
-mid are specified bit for bit in the estimator specification (*Estimator*,
-Weighted mid). The book computes ``u`` for every valid BBO, whatever its
-lanes are, so one BBO gives a plain and a weighted entry each its own mid.
+mid are specified bit for bit in *Spread estimator arithmetic*, Weighted
+mid. The book computes ``u`` for every valid BBO, whatever its lanes are,
+so one BBO gives a plain and a weighted entry each its own mid.
 
 ``ut_book_weight`` computes ``u`` in two register stages. The first forms
 ``S = bq + aq`` and ``D = bq - aq`` while a priority encoder finds the
@@ -524,7 +524,8 @@ the lane's ``weighted`` bit. The issue stage picks the message context by
 ``active_r``, which is a register, and not by the late start of the message,
 so the early operands stay early.
 
-An assertion in ``ut_book_issue`` compares the sum of the vectors of every
+An assertion in ``ut_book`` checks the weight at every valid ask price
+(see `Verification`_). One in ``ut_book_issue`` compares the sum of the vectors of every
 update that enters the stream with the mid computed directly from the
 quote, ``u`` and ``weighted``. ``ut_book_weight`` asserts that the
 normalized sum lies in ``[2^12, 2^14)``, the normalized difference in
@@ -851,7 +852,14 @@ walks leave no valid lookup entry and no non-zero book or fan-out word.
 
 Every leg entry of ``make unit-book`` has ``weighted`` clear, so the
 testbench checks that each update carries the plain vectors ``bid <<< 12``
-and ``ask <<< 12`` and does not check the weight or a weighted mid.
+and ``ask <<< 12`` and does not check a weighted mid. The book computes the
+weight for every valid BBO all the same, and an assertion in ``ut_book``
+compares the weight at each valid ask price with the weight of the
+message's registered quantities, computed by the spec's steps, so the
+testbench's line-rate and gapped traffic checks that the weight belongs to
+its message. With the weight fed from the registered ask quantity, a cycle
+late at line rate, that assertion failed 788 times in ``make unit-book``
+(run by hand on a copy).
 
 The basket tests set up small leg tables of their own.
 ``test_basket_legs`` updates a basket on each of its legs while the other

@@ -739,6 +739,42 @@ module ut_book
   assign o_stat = stat_r;
 
 `ifndef SYNTHESIS
+  // Weight of the quantities in the registers, by the steps of the
+  // estimator specification, to check that the pipeline's weight belongs to
+  // the message at its ask price
+  function automatic weight_t weight_of(bbo_qty_t bid_qty, bbo_qty_t ask_qty);
+    longint sum;
+    longint diff;
+    longint norm_sum;
+    longint norm_diff;
+    longint rounded;
+    int position;
+    position = 0;
+    for (int b = 0; b < BBO_QTY_W; b++) begin
+      if (bid_qty[b] || ask_qty[b]) position = b;
+    end
+    sum  = longint'(bid_qty) + longint'(ask_qty);
+    diff = longint'(bid_qty) - longint'(ask_qty);
+    if (position >= 12) begin
+      norm_sum  = sum >> (position - 12);
+      norm_diff = diff >>> (position - 12);
+    end else begin
+      norm_sum  = sum << (12 - position);
+      norm_diff = diff << (12 - position);
+    end
+    rounded = (norm_diff * longint'(ut_book_recip_pkg::recip(11'(norm_sum >> 3))) + 8192) >>> 14;
+    if (rounded > 4096) rounded = 4096;
+    if (rounded < -4096) rounded = -4096;
+    return weight_t'(rounded);
+  endfunction
+
+  a_weight_of_message :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (decisive && bbo_good) |-> (weight == weight_of(
+      bid_qty_r, ask_qty_r
+  )))
+  else $error("ut_book: weight at the ask price is not that of the message's quantities");
+
   a_fetch_slot_matches :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) decisive |-> (bbo_slot_r == fetch_slot_r))
   else $error("ut_book: ask price of another slot than the fetched one");
