@@ -17,7 +17,7 @@ include dv/tb/top.mk
 include formal/formal.mk
 
 # Unit testbenches that run in the test target
-UNIT_TESTS ?= common parser arbiter arbiter_props lookup book est fsm risk builder decision cfg cfg_props mon refmodel ring_props tags_props audit_build
+UNIT_TESTS ?= common parser arbiter arbiter_props lookup book weight est fsm risk builder decision cfg cfg_props mon refmodel ring_props tags_props audit_build
 LINT_WAIVERS := rtl/lint/verilator.vlt
 
 .PHONY: all lint lint-verilator lint-slang lint-format elab test units test-log test-status mutants \
