@@ -3,6 +3,7 @@
 
 module tb_book;
   import ut_pkg::*;
+  import wmid_ref_pkg::*;
 
   localparam longint unsigned WATCHDOG_CYCLES = 400_000;
   localparam int unsigned NUM_INST_USED = 48;
@@ -15,6 +16,11 @@ module tb_book;
     bit basket;
     bit leg_c_stale;
     bit leg_c_closed;
+    // A weighted update is held to the sum of its vectors, not the vectors
+    bit weighted;
+    wmid_t wmid;
+    bit clamped;
+    bit both_kinds;
   } expect_t;
 
   // An expected stage event and the cycle it must show in
@@ -143,6 +149,12 @@ module tb_book;
   int leg_c_stale_seen;
   int leg_c_closed_seen;
   int basket_tradable_seen;
+
+  // Updates checked by kind of mid
+  int plain_seen;
+  int weighted_seen;
+  int both_kinds_seen;
+  int clamped_seen;
   bit check_latency;
   bit allow_drops;
   int issue_percent;
@@ -281,6 +293,9 @@ module tb_book;
   function automatic void model_fanout(slot_t s, msg_idx_t msg_idx, frame_id_t frame_id,
                                        longint unsigned ask_cycle);
     int order = 0;
+    int first = expect_q.size();
+    bit any_plain = 1'b0;
+    bit any_weighted = 1'b0;
     for (int l = 0; l < FANOUT; l++) begin
       if (fo_model[s][l][PAIR_W]) begin
         pair_t p = fo_model[s][l][PAIR_W-1:0];
@@ -305,8 +320,21 @@ module tb_book;
               bid: book_q[s].bid,
               ask: book_q[s].ask
           };
-          e.rec.mid_vec[0] = wmid_t'(book_q[s].bid) <<< MID_FRAC;
-          e.rec.mid_vec[1] = wmid_t'(book_q[s].ask) <<< MID_FRAC;
+          e.weighted = leg.weighted;
+          e.clamped = 1'b0;
+          e.both_kinds = 1'b0;
+          if (leg.weighted) begin
+            longint raw = weight_raw(book_q[s].bid_qty, book_q[s].ask_qty);
+            e.wmid = wmid_t'(wmid(book_q[s].bid, book_q[s].ask,
+                                  weight(book_q[s].bid_qty, book_q[s].ask_qty)));
+            e.clamped = (raw > 4096) || (raw < -4096);
+            any_weighted = 1'b1;
+          end else begin
+            e.wmid = '0;
+            e.rec.mid_vec[0] = wmid_t'(book_q[s].bid) <<< MID_FRAC;
+            e.rec.mid_vec[1] = wmid_t'(book_q[s].ask) <<< MID_FRAC;
+            any_plain = 1'b1;
+          end
           e.rec.tradable = 1'b1;
           for (int x = 0; x < legs; x++) begin
             if (!model_leg_ready(model_leg_slot(leg, x), s)) e.rec.tradable = 1'b0;
@@ -329,6 +357,18 @@ module tb_book;
         end
       end
     end
+    if (any_plain && any_weighted) begin
+      for (int i = first; i < expect_q.size(); i++) expect_q[i].both_kinds = 1'b1;
+    end
+  endfunction
+
+  // A record against its expectation: exactly, but for a weighted update's
+  // vectors, of which only the sum modulo 2^WMID_W is fixed
+  function automatic bit rec_match(pupd_t got, expect_t want);
+    pupd_t got_rest = got;
+    if (!want.weighted) return got == want.rec;
+    got_rest.mid_vec = '0;
+    return (got_rest == want.rec) && (vec_sum(got.mid_vec) == want.wmid);
   endfunction
 
   // Lanes of a valid BBO on slot s that pass the leg check
@@ -423,6 +463,10 @@ module tb_book;
     e.basket = 1'b0;
     e.leg_c_stale = 1'b0;
     e.leg_c_closed = 1'b0;
+    e.weighted = 1'b0;
+    e.wmid = '0;
+    e.clamped = 1'b0;
+    e.both_kinds = 1'b0;
     expect_q.push_back(e);
   endfunction
 
@@ -640,7 +684,7 @@ module tb_book;
       if (pupd_valid) begin
         // Dropped updates are skipped; records are never skipped
         while (allow_drops && expect_q.size() > 0 && expect_q[0].rec.kind == PK_UPD &&
-               expect_q[0].rec != pupd) begin
+               !rec_match(pupd, expect_q[0])) begin
           void'(expect_q.pop_front());
           skipped++;
         end
@@ -648,7 +692,10 @@ module tb_book;
           check(1'b0, $sformatf("unexpected pair record %p", pupd));
         end else begin
           e = expect_q.pop_front();
-          check(pupd == e.rec, $sformatf("pair record\n  got  %p\n  want %p", pupd, e.rec));
+          check(rec_match(pupd, e), $sformatf(
+                "pair record (%s mid)\n  got  %p\n  want %p\n  mid got %0d want %0d", e.weighted ?
+                "weighted" : "plain", pupd, e.rec, vec_sum(pupd.mid_vec), e.weighted ? e.wmid :
+                vec_sum(e.rec.mid_vec)));
           if (e.rec.kind == PK_UPD) begin
             ev_expect_t want;
             want.cycle = cycle + TAP_FANOUT;
@@ -659,8 +706,12 @@ module tb_book;
             fanout_want_q.push_back(want);
             latency = int'(cycle - e.ask_cycle);
             updates_seen++;
-            if (pupd == e.rec) begin
+            if (rec_match(pupd, e)) begin
               mask_seen[e.basket][pupd.leg_mask]++;
+              if (e.weighted) weighted_seen++;
+              else plain_seen++;
+              if (e.both_kinds) both_kinds_seen++;
+              if (e.clamped) clamped_seen++;
               if (e.leg_c_stale) leg_c_stale_seen++;
               if (e.leg_c_closed) leg_c_closed_seen++;
               if (e.basket && pupd.tradable) basket_tradable_seen++;
@@ -886,10 +937,10 @@ module tb_book;
 
   // Legs: write the shadow, then commit between frames
   // A pair's leg c slot is left random, as nothing may read it
-  task automatic set_pair(pair_t p, bit enable, slot_t a, slot_t b);
+  task automatic set_pair(pair_t p, bit enable, slot_t a, slot_t b, bit weighted = 1'b0);
     legs_shadow[p] = '{
         enable: enable,
-        weighted: 1'b0,
+        weighted: weighted,
         basket: 1'b0,
         slot_a: a,
         slot_b: b,
@@ -897,8 +948,16 @@ module tb_book;
     };
   endtask
 
-  task automatic set_basket(pair_t p, bit enable, slot_t a, slot_t b, slot_t c);
-    legs_shadow[p] = '{enable: enable, weighted: 1'b0, basket: 1'b1, slot_a: a, slot_b: b, slot_c: c};
+  task automatic set_basket(pair_t p, bit enable, slot_t a, slot_t b, slot_t c,
+                            bit weighted = 1'b0);
+    legs_shadow[p] = '{
+        enable: enable,
+        weighted: weighted,
+        basket: 1'b1,
+        slot_a: a,
+        slot_b: b,
+        slot_c: c
+    };
   endtask
 
   task automatic drain();
@@ -990,7 +1049,7 @@ module tb_book;
     for (int i = 0; i < NUM_INST_USED; i++) begin
       for (int j = 0; j < 2; j++) begin
         int partner = (i + j + 1) % NUM_INST_USED;
-        set_pair(pair_t'(2 * i + j), 1'b1, slot_of(i), slot_of(partner));
+        set_pair(pair_t'(2 * i + j), 1'b1, slot_of(i), slot_of(partner), $urandom_range(0, 1));
       end
     end
     write_fanout();
@@ -1009,14 +1068,15 @@ module tb_book;
   task automatic mixed_setup(epoch_t epoch);
     map_instruments();
     for (int i = 0; i < NUM_INST_USED; i++) begin
-      set_pair(pair_t'(i), 1'b1, slot_of(i), slot_of((i + 1) % NUM_INST_USED));
+      set_pair(pair_t'(i), 1'b1, slot_of(i), slot_of((i + 1) % NUM_INST_USED),
+               $urandom_range(0, 1));
       if (i % 2 == 0) begin
         set_basket(pair_t'(MIXED_BASKETS + i / 2), 1'b1, slot_of(i), slot_of(i + 1),
-                   slot_of((i + 2) % NUM_INST_USED));
+                   slot_of((i + 2) % NUM_INST_USED), $urandom_range(0, 1));
       end
       if (i % 4 == 1) begin
         set_basket(pair_t'(MIXED_BASKETS + NUM_INST_USED / 2 + i / 4), 1'b1, slot_of(i),
-                   slot_of((i + 2) % NUM_INST_USED), slot_of(i));
+                   slot_of((i + 2) % NUM_INST_USED), slot_of(i), $urandom_range(0, 1));
       end
     end
     write_fanout();
@@ -1349,7 +1409,45 @@ module tb_book;
       end
       legs_shadow[p].basket = !legs_shadow[p].basket;
     end
+    for (int k = 0; k < 3; k++) begin
+      pair_t p = pair_t'($urandom_range(0, MIXED_ENTRIES - 1));
+      legs_shadow[p].weighted = !legs_shadow[p].weighted;
+    end
   endtask
+
+  // Quantities and quotes of the weighted tests, the extremes among them
+  function automatic logic [31:0] qty_draw();
+    randcase
+      6: return $urandom_range(0, 20);
+      1: return 32'd1;
+      1: return 32'hFFFF_FFFF;
+      1: return 32'd1_048_574;
+      1: return $urandom();
+      1: return 32'(64'd1 << $urandom_range(0, 31)) | ($urandom() >> $urandom_range(1, 31));
+    endcase
+    return 32'd1;
+  endfunction
+
+  function automatic void quote_draw(output price_t bid, output price_t ask);
+    randcase
+      6: begin
+        bid = price_t'($urandom_range(0, 40)) - 20;
+        ask = price_t'($urandom_range(0, 40)) - 20;
+      end
+      1: begin
+        bid = price_t'(32'h8000_0000 + $urandom_range(0, 3));
+        ask = price_t'(32'h7FFF_FFFF - $urandom_range(0, 3));
+      end
+      1: begin
+        bid = price_t'(32'h7FFF_FFFF - $urandom_range(1, 5));
+        ask = bid + price_t'($urandom_range(1, 4));
+      end
+      1: begin
+        bid = price_t'(32'h8000_0000 + $urandom_range(0, 5));
+        ask = bid + price_t'($urandom_range(1, 4));
+      end
+    endcase
+  endfunction
 
   task automatic test_random(bit mixed);
     seq_t seq = 64'd5000;
@@ -1369,9 +1467,12 @@ module tb_book;
       for (int m = 0; m < messages; m++) begin
         int i = $urandom_range(0, NUM_INST_USED);
         randcase
-          6:
-          bbo(fid, msg_idx_t'(m), inst(i), $urandom_range(0, 20), $urandom_range(0, 20),
-              price_t'($urandom_range(0, 40)) - 20, price_t'($urandom_range(0, 40)) - 20);
+          6: begin
+            price_t bid;
+            price_t ask;
+            quote_draw(bid, ask);
+            bbo(fid, msg_idx_t'(m), inst(i), qty_draw(), qty_draw(), bid, ask);
+          end
           2:
           status(fid, msg_idx_t'(m), inst(i), ($urandom_range(0, 3) == 0) ? $urandom_range(4, 255
                  ) : $urandom_range(0, 3));
@@ -1846,6 +1947,91 @@ module tb_book;
     check(drop_count == 0, "no drop with baskets and pairs sharing lanes");
   endtask
 
+  // A book for the weighted lanes, cycling through the extremes
+  task automatic weighted_bbo(frame_id_t fid, msg_idx_t m, int i, int n);
+    logic [31:0] bid_qty;
+    logic [31:0] ask_qty;
+    price_t bid;
+    price_t ask;
+    case (n % 8)
+      0: {bid_qty, ask_qty} = {32'd1_048_574, 32'd1};
+      1: {bid_qty, ask_qty} = {32'd1, 32'd1_048_574};
+      2: {bid_qty, ask_qty} = {32'd1, 32'hFFFF_FFFF};
+      3: {bid_qty, ask_qty} = {32'hFFFF_FFFF, 32'd1};
+      4: {bid_qty, ask_qty} = {32'hFFFF_FFFF, 32'hFFFF_FFFF};
+      5: {bid_qty, ask_qty} = {32'd255, 32'd1};
+      default: {bid_qty, ask_qty} = {qty_draw() | 32'd1, qty_draw() | 32'd1};
+    endcase
+    case (n % 5)
+      0: {bid, ask} = {32'sd100, 32'sd108};
+      1: {bid, ask} = {32'h8000_0000, 32'h7FFF_FFFF};
+      2: {bid, ask} = {32'h8000_0000, 32'h8000_0001};
+      3: {bid, ask} = {32'h7FFF_FFFE, 32'h7FFF_FFFF};
+      default: begin
+        quote_draw(bid, ask);
+        if (bid >= ask) {bid, ask} = {price_t'(-3), price_t'(1)};
+      end
+    endcase
+    bbo(fid, m, inst(i), bid_qty, ask_qty, bid, ask);
+  endtask
+
+  // One instrument in plain and weighted entries, pairs and baskets, so that
+  // one BBO gives both kinds of mid, at line rate and with gaps, and a commit
+  // between two messages of a frame that swaps the kinds
+  task automatic test_weighted_lanes();
+    seq_t seq = 64'd2600;
+    slot_t x;
+    int n = 0;
+    reset_all();
+    wait_init();
+    map_instruments();
+    x = slot_of(0);
+    set_pair(8'd60, 1'b1, x, slot_of(1));
+    set_pair(8'd61, 1'b1, slot_of(2), x, 1'b1);
+    set_basket(8'd62, 1'b1, x, slot_of(1), slot_of(2), 1'b1);
+    set_basket(8'd63, 1'b1, slot_of(3), x, x);
+    set_pair(8'd64, 1'b1, slot_of(1), slot_of(3), 1'b1);
+    write_fanout();
+    commit(16'h0, 16'd80);
+    open_all(seq++);
+    field_gap = 0;
+    check_latency = 1'b1;
+    for (int f = 0; f < 4; f++) begin
+      frame_id_t fid = frame_id_t'(f + 1);
+      frame_start(seq++, fid);
+      for (int m = 0; m < 45; m++) weighted_bbo(fid, msg_idx_t'(m), (m % 3 == 0) ? 0 : (m % 4), n++);
+      frame_end(fid, VRD_GOOD);
+    end
+    drain();
+    check_latency = 1'b0;
+    check(drop_count == 0, "no drop with plain and weighted lanes at line rate");
+
+    // Fields with gaps
+    field_gap = 3;
+    for (int f = 0; f < 4; f++) begin
+      frame_id_t fid = frame_id_t'(f + 10);
+      frame_start(seq++, fid);
+      for (int m = 0; m < 20; m++) weighted_bbo(fid, msg_idx_t'(m), $urandom_range(0, 3), n++);
+      frame_end(fid, VRD_GOOD);
+    end
+    drain();
+
+    // The kinds swap at a commit inside a frame
+    field_gap = 0;
+    frame_start(seq++, 16'd20);
+    weighted_bbo(16'd20, 0, 0, 0);
+    set_pair(8'd60, 1'b1, x, slot_of(1), 1'b1);
+    set_pair(8'd61, 1'b1, slot_of(2), x);
+    legs_shadow[62].weighted = 1'b0;
+    legs_shadow[63].weighted = 1'b1;
+    commit(16'd20, 16'd81);
+    weighted_bbo(16'd20, 1, 0, 3);
+    weighted_bbo(16'd20, 2, 0, 1);
+    frame_end(16'd20, VRD_GOOD);
+    drain();
+    field_gap = 0;
+  endtask
+
   initial begin
     cycle = 0;
     tag_held = '0;
@@ -1857,6 +2043,10 @@ module tb_book;
     drop_count = 0;
     skipped = 0;
     updates_seen = 0;
+    plain_seen = 0;
+    weighted_seen = 0;
+    both_kinds_seen = 0;
+    clamped_seen = 0;
     events_checked = 0;
     lat_max = 0;
     budget_misses = 0;
@@ -1903,6 +2093,7 @@ module tb_book;
     test_basket_same_inst();
     test_basket_leg_c_flags();
     test_basket_shared_lanes();
+    test_weighted_lanes();
     test_line_rate(1'b1);
     test_random(1'b1);
 
@@ -1927,6 +2118,10 @@ module tb_book;
           "pair updates only on leg a or leg b");
     check(basket_tradable_seen > 0 && leg_c_stale_seen > 0 && leg_c_closed_seen > 0,
           "baskets tradable and held back by a stale and by a non-open leg c");
+    $display("updates by mid: plain %0d, weighted %0d, from a BBO giving both %0d, clamped u %0d",
+             plain_seen, weighted_seen, both_kinds_seen, clamped_seen);
+    check(plain_seen > 0 && weighted_seen > 0 && both_kinds_seen > 0 && clamped_seen > 0,
+          "plain and weighted updates, both from one BBO, and a clamped weight");
     for (int i = 0; i < 8; i++) begin
       if (lat_hist[i] > 0) $display("  latency %0d: %0d updates", i, lat_hist[i]);
     end
