@@ -3,10 +3,10 @@
 ../../../rtl/common/ut_fifo.sv
 ../../../rtl/book/ut_book_pkg.sv
 ../../../rtl/book/ut_book_recip_pkg.sv
-../../../rtl/book/ut_book_weight.sv
-../../../rtl/book/ut_book_mid.sv
 ../../../rtl/book/ut_book_state.sv
 ../../../rtl/book/ut_book_fanout.sv
+../../../rtl/book/ut_book_weight.sv
+../../../rtl/book/ut_book_mid.sv
 ../../../rtl/book/ut_book_issue.sv
 ../../../rtl/book/ut_book_tags.sv
 ../../../rtl/book/ut_book.sv
