@@ -21,6 +21,8 @@ module tb_book;
     wmid_t wmid;
     bit clamped;
     bit both_kinds;
+    logic [31:0] bid_qty;
+    logic [31:0] ask_qty;
   } expect_t;
 
   // An expected stage event and the cycle it must show in
@@ -155,6 +157,7 @@ module tb_book;
   int weighted_seen;
   int both_kinds_seen;
   int clamped_seen;
+  int wmid_fd;
   bit check_latency;
   bit allow_drops;
   int issue_percent;
@@ -321,6 +324,8 @@ module tb_book;
               ask: book_q[s].ask
           };
           e.weighted = leg.weighted;
+          e.bid_qty = book_q[s].bid_qty;
+          e.ask_qty = book_q[s].ask_qty;
           e.clamped = 1'b0;
           e.both_kinds = 1'b0;
           if (leg.weighted) begin
@@ -467,6 +472,8 @@ module tb_book;
     e.wmid = '0;
     e.clamped = 1'b0;
     e.both_kinds = 1'b0;
+    e.bid_qty = '0;
+    e.ask_qty = '0;
     expect_q.push_back(e);
   endfunction
 
@@ -706,6 +713,11 @@ module tb_book;
             fanout_want_q.push_back(want);
             latency = int'(cycle - e.ask_cycle);
             updates_seen++;
+            // Weighted mids as sent, for the float64 check after the run
+            if (e.weighted) begin
+              $fdisplay(wmid_fd, "%0d %0d %0d %0d %0d", e.rec.quote.bid, e.rec.quote.ask,
+                        e.bid_qty, e.ask_qty, vec_sum(pupd.mid_vec));
+            end
             if (rec_match(pupd, e)) begin
               mask_seen[e.basket][pupd.leg_mask]++;
               if (e.weighted) weighted_seen++;
@@ -2075,6 +2087,8 @@ module tb_book;
     fo_wr_enable = 1'b0;
     bk_rd_valid = 1'b0;
     bk_rd_slot = '0;
+    wmid_fd = $fopen("wmid_rows.txt", "w");
+    if (wmid_fd == 0) $fatal(1, "cannot open wmid_rows.txt");
     repeat (4) @(negedge clk);
 
     test_reset_access();
@@ -2130,6 +2144,7 @@ module tb_book;
       $display("KNOWN ISSUE: %0d updates later than the latency budget (first at ask + 1)",
                budget_misses);
     end
+    $fclose(wmid_fd);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed > 0) $fatal(1, "book test failed");
     $finish;

@@ -57,10 +57,22 @@ def wrap(value):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--dir", required=True, type=Path)
+    parser.add_argument("--mids-only", action="store_true",
+                        help="check only wmid_rows.txt, as the book testbench writes it")
+    parser.add_argument("--min-mid-rows", type=int, default=MIN_MID_ROWS)
     args = parser.parse_args()
     failures = 0
+    if not args.mids_only:
+        failures += check_weights(args.dir)
+    failures += check_mids(args.dir, args.min_mid_rows)
+    if failures:
+        sys.exit(f"weighted mid check: {failures} failures")
+    print("weighted mid check passed")
 
-    weights = load(args.dir / "weight_rows.txt", 3)
+
+def check_weights(directory):
+    failures = 0
+    weights = load(directory / "weight_rows.txt", 3)
     if len(weights) < MIN_WEIGHT_ROWS:
         sys.exit(f"only {len(weights)} weight rows, at least {MIN_WEIGHT_ROWS} expected")
     table = np.array(weights, dtype=np.int64)
@@ -79,11 +91,14 @@ def main():
     for row in mismatch[:5]:
         print(f"  weight not by the steps: bq {weights[row][0]} aq {weights[row][1]} "
               f"u {weights[row][2]}, steps give {steps[row]}")
-    failures += len(mismatch)
+    return failures + len(mismatch)
 
-    mids = load(args.dir / "wmid_rows.txt", 5)
-    if len(mids) < MIN_MID_ROWS:
-        sys.exit(f"only {len(mids)} weighted-mid rows, at least {MIN_MID_ROWS} expected")
+
+def check_mids(directory, min_rows):
+    failures = 0
+    mids = load(directory / "wmid_rows.txt", 5)
+    if len(mids) < min_rows:
+        sys.exit(f"only {len(mids)} weighted-mid rows, at least {min_rows} expected")
     table = np.array(mids, dtype=np.int64)
     bid, ask, bid_qty, ask_qty, mid = (table[:, c] for c in range(5))
     spread = (ask - bid).astype(np.float64)
@@ -120,11 +135,7 @@ def main():
             if mismatch <= 5:
                 print(f"  mid not by the steps: bid {b} ask {a} bq {bq} aq {aq} m_w {m}, "
                       f"steps give {want}")
-    failures += mismatch
-
-    if failures:
-        sys.exit(f"weighted mid check: {failures} failures")
-    print("weighted mid check passed")
+    return failures + mismatch
 
 
 if __name__ == "__main__":
