@@ -10,4 +10,5 @@
 ../../../rtl/book/ut_book_issue.sv
 ../../../rtl/book/ut_book_tags.sv
 ../../../rtl/book/ut_book.sv
+../weight/wmid_ref_pkg.sv
 tb_book.sv
