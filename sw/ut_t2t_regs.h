@@ -164,6 +164,8 @@
 #define UT_PAIR_SHADOW(p)       (0x10000u + 0x40u * (p))
 #define UT_PAIR_ACTIVE(p)       (0x14000u + 0x40u * (p))
 #define UT_PAIR_CTRL            0x00u
+#define UT_PAIR_CTRL_ENABLE     (1u << 0)
+#define UT_PAIR_CTRL_WEIGHTED   (1u << 1)
 #define UT_PAIR_LEGS            0x04u
 #define UT_PAIR_LEGS_WORD(a, b) (((unsigned)(a) & 0x3FFu) | (((unsigned)(b) & 0x3FFu) << 16))
 #define UT_PAIR_BETA            0x08u

@@ -107,7 +107,7 @@ module ut_cfg_pair
   pair_rec_t soft_rdata;
   pair_rec_t base;
   pair_rec_t merged;
-  logic legs_differ;
+  logic struct_differ;
   logic gen_differ;
 
   logic soft_en;
@@ -201,7 +201,10 @@ module ut_cfg_pair
   always_comb begin
     merged = base;
     case (req_word_r)
-      PW_CTRL: merged.leg.enable = req_wdata_r[0];
+      PW_CTRL: begin
+        merged.leg.enable   = req_wdata_r[CTRL_ENABLE];
+        merged.leg.weighted = req_wdata_r[CTRL_WEIGHTED];
+      end
       PW_LEGS: begin
         merged.leg.slot_a = req_wdata_r[SLOT_W-1:0];
         merged.leg.slot_b = req_wdata_r[LEGS_SLOT_B_LSB+:SLOT_W];
@@ -234,13 +237,14 @@ module ut_cfg_pair
 
   // Derived values: thetas squared, signs, generation, then the leg b and c
   // sizes
-  assign legs_differ = (rec_r.leg.slot_a != act_r.leg.slot_a) ||
-                       (rec_r.leg.slot_b != act_r.leg.slot_b) ||
-                       (rec_r.est.beta != act_r.est.beta) ||
-                       (rec_r.leg.basket != act_r.leg.basket) ||
-                       (rec_r.leg.slot_c != act_r.leg.slot_c) ||
-                       (rec_r.est.beta_c != act_r.est.beta_c);
-  assign gen_differ = legs_differ || (rec_r.leg.enable != act_r.leg.enable);
+  assign struct_differ = (rec_r.leg.slot_a != act_r.leg.slot_a) ||
+                         (rec_r.leg.slot_b != act_r.leg.slot_b) ||
+                         (rec_r.est.beta != act_r.est.beta) ||
+                         (rec_r.leg.basket != act_r.leg.basket) ||
+                         (rec_r.leg.slot_c != act_r.leg.slot_c) ||
+                         (rec_r.est.beta_c != act_r.est.beta_c) ||
+                         (rec_r.leg.weighted != act_r.leg.weighted);
+  assign gen_differ = struct_differ || (rec_r.leg.enable != act_r.leg.enable);
 
   // size * |beta| is split into two byte products so that the multiply and
   // the rounding add each fit a cycle. The product stays below 2^39, so the
@@ -270,7 +274,7 @@ module ut_cfg_pair
         rec_r.fsm.beta_neg <= rec_r.est.beta[BETA_W-1];
         rec_r.fsm.beta_c_neg <= rec_r.est.beta_c[BETA_W-1];
         rec_r.est.gen <= gen_differ ? act_r.est.gen + 1'b1 : act_r.est.gen;
-        struct_new_r <= legs_differ;
+        struct_new_r <= struct_differ;
         prod_lo_r <= (PROD_W - BYTE_W)'(rec_r.fsm.qty_a) * (PROD_W - BYTE_W)'(beta_abs_r[BYTE_W-1:0]);
         prod_hi_r <= (PROD_W - BYTE_W)'(rec_r.fsm.qty_a) * (PROD_W - BYTE_W)'(beta_abs_r[BETA_W-1:BYTE_W]);
         prod_c_lo_r <= (PROD_W - BYTE_W)'(rec_r.fsm.qty_a) * (PROD_W - BYTE_W)'(beta_c_abs_r[BYTE_W-1:0]);
@@ -290,7 +294,10 @@ module ut_cfg_pair
     logic [31:0] data;
     data = '0;
     case (word)
-      PW_CTRL: data[0] = rec.leg.enable;
+      PW_CTRL: begin
+        data[CTRL_ENABLE]   = rec.leg.enable;
+        data[CTRL_WEIGHTED] = rec.leg.weighted;
+      end
       PW_LEGS: begin
         data[SLOT_W-1:0] = rec.leg.slot_a;
         data[LEGS_SLOT_B_LSB+:SLOT_W] = rec.leg.slot_b;

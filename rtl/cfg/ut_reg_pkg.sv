@@ -143,6 +143,8 @@ package ut_reg_pkg;
   parameter int unsigned KILL_CLR = 1;
   parameter int unsigned COMMIT_ST_BUSY = 0;
   parameter int unsigned COMMIT_ST_REFUSED = 1;
+  parameter int unsigned CTRL_ENABLE = 0;
+  parameter int unsigned CTRL_WEIGHTED = 1;
   parameter int unsigned LEGS_SLOT_B_LSB = 16;
   parameter int unsigned THETA_OUT_LSB = 8;
   parameter int unsigned BUCKET_BURST_LSB = 16;
