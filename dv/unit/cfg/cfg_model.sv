@@ -79,6 +79,7 @@ package cfg_model_pkg;
 
   typedef struct {
     bit enable;
+    bit weighted;
     bit [9:0] slot_a;
     bit [9:0] slot_b;
     bit [15:0] beta;
@@ -306,12 +307,13 @@ package cfg_model_pkg;
 
     function bit structural(pair_m r, pair_m a);
       return r.slot_a != a.slot_a || r.slot_b != a.slot_b || r.beta != a.beta ||
-          r.basket != a.basket || r.slot_c != a.slot_c || r.beta_c != a.beta_c;
+          r.basket != a.basket || r.slot_c != a.slot_c || r.beta_c != a.beta_c ||
+          r.weighted != a.weighted;
     endfunction
 
     function bit [31:0] pair_word(pair_m r, int w, int p);
       case (w)
-        0: return {31'b0, r.enable};
+        0: return {30'b0, r.weighted, r.enable};
         1: return {6'b0, r.slot_b, 6'b0, r.slot_a};
         2: return {16'b0, r.beta};
         3: return {27'b0, r.k};
@@ -335,7 +337,10 @@ package cfg_model_pkg;
 
     function pair_m pair_set(pair_m r, int w, bit [31:0] d);
       case (w)
-        0: r.enable = d[0];
+        0: begin
+          r.enable   = d[0];
+          r.weighted = d[1];
+        end
         1: begin
           r.slot_a = d[9:0];
           r.slot_b = d[25:16];

@@ -474,7 +474,8 @@ module tb_cfg;
   function automatic bit pair_tbl_match(int t, pair_m e);
     case (t)
       0:
-      return leg_rd_data.enable == e.enable && leg_rd_data.slot_a == e.slot_a &&
+      return leg_rd_data.enable == e.enable && leg_rd_data.weighted == e.weighted &&
+          leg_rd_data.slot_a == e.slot_a &&
           leg_rd_data.slot_b == e.slot_b && leg_rd_data.basket == e.basket &&
           leg_rd_data.slot_c == e.slot_c;
       1:
@@ -1435,6 +1436,125 @@ module tb_cfg;
     read_basket_all(5);
   endtask
 
+  // WEIGHTED: read back in both banks, structural like BETA, refused on an
+  // undrained pair, and switched in the leg table at the fan-out pulse
+  task automatic test_weighted();
+    bit [31:0] data;
+    bit [7:0] gen_act;
+    pair_m old_e;
+    pair_m new_e;
+    set_drained_all(1);
+    wr(pair_addr(9, 0), 1);
+    wr(pair_addr(9, 1), 32'h0002_0001);
+    commit(16'h0460);
+    rd_value(pair_addr(9, 11, 1), data);
+    gen_act = data[7:0];
+    check(gen_act == m.act[9].gen, "active GEN of pair 9");
+
+    // Set and cleared again on its own, with ENABLE held
+    wr(pair_addr(9, 0), 3);
+    rd(pair_addr(9, 0));
+    rd(pair_addr(9, 0, 1));
+    rd_value(pair_addr(9, 14), data);
+    check(data == 32'h3, "WEIGHTED change is structural");
+    rd_value(pair_addr(9, 14, 1), data);
+    check(data == 32'h3, "active window shows the same STATE");
+    rd_value(pair_addr(9, 11), data);
+    check(data == 32'(8'(gen_act + 8'd1)), "WEIGHTED change counts in GEN");
+    wr(pair_addr(9, 0), 1);
+    rd_value(pair_addr(9, 14), data);
+    check(data == 32'h1, "WEIGHTED put back clears STRUCT");
+    rd_value(pair_addr(9, 11), data);
+    check(data == 32'(gen_act), "WEIGHTED put back restores GEN");
+
+    // ENABLE and WEIGHTED changed together still add one to GEN
+    wr(pair_addr(9, 0), 2);
+    rd_value(pair_addr(9, 11), data);
+    check(data == 32'(8'(gen_act + 8'd1)), "ENABLE and WEIGHTED together add one");
+    rd_value(pair_addr(9, 14), data);
+    check(data == 32'h3, "ENABLE with WEIGHTED is structural");
+
+    // Bits above [1] are ignored
+    wr(pair_addr(9, 0), 32'hFFFF_FFFC | 32'h3);
+    rd(pair_addr(9, 0));
+    rd(pair_addr(9, 0, 1));
+
+    // Undrained: the commit is refused and nothing switches
+    @(negedge clk);
+    drained[9] = 0;
+    wr(pair_addr(2, 8), $urandom);
+    wr(R_COMMIT, 16'h0461);
+    check(!m.busy && m.refused, "WEIGHTED change on an undrained pair refused");
+    rd(R_COMMIT_STATUS);
+    rd(R_EPOCH);
+    rd(pair_addr(9, 0));
+    rd(pair_addr(9, 0, 1));
+    rd(pair_addr(9, 11));
+    rd(pair_addr(9, 11, 1));
+    rd(pair_addr(9, 14));
+    rd(pair_addr(2, 8, 1));
+
+    // Drained: accepted, and each table takes the entry at its own pulse
+    @(negedge clk);
+    drained[9] = 1;
+    old_e = m.act[9];
+    new_e = m.shd[9];
+    check(!old_e.weighted && new_e.weighted && new_e.gen == 8'(old_e.gen + 8'd1),
+          "model holds the WEIGHTED change and its generation");
+    auto_commit = 0;
+    focus_pair  = 9;
+    wr(R_COMMIT, 16'h0462);
+    check(m.busy && !m.refused, "drained WEIGHTED change accepted");
+    ack_commit();
+    for (int t = 0; t <= 6; t++) begin
+      pair_m leg_e;
+      pair_m est_e;
+      repeat (3) @(negedge clk);
+      leg_e = (t > 0) ? new_e : old_e;
+      est_e = (t > 1) ? new_e : old_e;
+      check(leg_rd_data.weighted == leg_e.weighted && leg_rd_data.enable == leg_e.enable,
+            $sformatf("leg table WEIGHTED before pulse %0d", t));
+      check(est_rd_data.gen == est_e.gen, $sformatf("estimator GEN before pulse %0d", t));
+      if (t < 6) pulse_stage(t);
+    end
+    focus_pair  = -1;
+    auto_commit = 1;
+    wait_commit_idle();
+    rd(R_COMMIT_STATUS);
+    rd(R_EPOCH);
+    rd_value(pair_addr(9, 0, 1), data);
+    check(data == 32'h3, "active CTRL after the commit");
+    rd_value(pair_addr(9, 11, 1), data);
+    check(data == 32'(8'(gen_act + 8'd1)), "active GEN after the commit");
+    rd_value(pair_addr(9, 14), data);
+    check(data == 32'h0, "STATE clear after the commit");
+
+    // The register description's example: a drained pair switched to
+    // weighted mids, and back to plain ones
+    wr(pair_addr(10, 0), 1);
+    wr(pair_addr(10, 1), 32'h0004_0003);
+    wr(pair_addr(10, 2), 32'h1000);
+    commit(16'h0463);
+    rd_value(pair_addr(10, 11, 1), data);
+    gen_act = data[7:0];
+    wr(pair_addr(10, 0), 3);
+    rd_value(pair_addr(10, 14), data);
+    check(data == 32'h3, "example STATE");
+    rd_value(pair_addr(10, 11), data);
+    check(data == 32'(8'(gen_act + 8'd1)), "example GEN");
+    commit(16'h0464);
+    rd_value(pair_addr(10, 0, 1), data);
+    check(data == 32'h3, "example active CTRL");
+    rd_value(pair_addr(10, 11, 1), data);
+    check(data == 32'(8'(gen_act + 8'd1)), "example active GEN");
+    wr(pair_addr(10, 0), 1);
+    rd_value(pair_addr(10, 11), data);
+    check(data == 32'(8'(gen_act + 8'd2)), "back to plain mids counts again");
+    commit(16'h0465);
+    read_pair_all(9);
+    read_pair_all(10);
+  endtask
+
   // The limit table's third read port: each port on its own slot, all three
   // on one slot, and leg c's port across a commit
   task automatic test_basket_limits();
@@ -1980,6 +2100,7 @@ module tb_cfg;
     test_basket_refused();
     test_basket_flip();
     test_basket_limits();
+    test_weighted();
     test_drain();
     test_counters();
     test_new_counters();
