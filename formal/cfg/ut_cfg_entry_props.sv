@@ -2,8 +2,11 @@
 // A small model of the register description follows software's writes and
 // the commit flips, and every stage read of the entry or slot must return
 // what the model holds for that table's active bank. The basket fields are
-// followed together with a leg, a hedge ratio and the size of the pair, so a
-// read that mixes two versions of the wider entry fails.
+// followed together with both legs, ENABLE, WEIGHTED, a hedge ratio and the
+// size of the pair, so a read that mixes two versions of the wider entry
+// fails. The model also derives GEN and STRUCT from the register description,
+// and a commit must never go through with a structural change of the entry
+// while it is not drained.
 module ut_cfg_entry_props
   import ut_pkg::*;
   import ut_reg_pkg::*;
@@ -24,6 +27,12 @@ module ut_cfg_entry_props
     input logic       [31:0] i_sw_wdata,
     input logic              i_sw_done,
     input logic       [31:0] i_sw_rdata,
+
+    // Structural flag of the watched entry, its clear, and the commits
+    input logic i_struct,
+    input logic i_struct_clear,
+    input logic i_commit_accept,
+    input logic i_drained,
 
     // Pair table: the cycle a shadow write reaches the RAMs, the flips, and
     // the watched entry's select and pending bits per table
@@ -82,22 +91,27 @@ module ut_cfg_entry_props
 
   // Fields followed per entry
   typedef struct packed {
+    logic enable;
+    logic weighted;
     logic basket;
+    slot_t slot_a;
     slot_t slot_b;
     slot_t slot_c;
     logic [BETA_W-1:0] beta;
     logic [BETA_W-1:0] beta_c;
     qty_t size;
+    gen_t gen;
   } watch_t;
 
   function automatic logic leg_match(leg_cfg_t data, watch_t entry);
-    return (data.basket == entry.basket) && (data.slot_b == entry.slot_b) &&
-        (data.slot_c == entry.slot_c);
+    return (data.enable == entry.enable) && (data.weighted == entry.weighted) &&
+        (data.basket == entry.basket) && (data.slot_a == entry.slot_a) &&
+        (data.slot_b == entry.slot_b) && (data.slot_c == entry.slot_c);
   endfunction
 
   function automatic logic est_match(est_cfg_t data, watch_t entry);
     return (data.basket == entry.basket) && (data.beta == entry.beta) &&
-        (data.beta_c == entry.beta_c);
+        (data.beta_c == entry.beta_c) && (data.gen == entry.gen);
   endfunction
 
   function automatic logic fsm_match(fsm_cfg_t data, watch_t entry);
@@ -114,7 +128,14 @@ module ut_cfg_entry_props
     watch_t entry;
     entry = base;
     case (word)
-      PW_LEGS:   entry.slot_b = wdata[LEGS_SLOT_B_LSB+:SLOT_W];
+      PW_CTRL: begin
+        entry.enable   = wdata[CTRL_ENABLE];
+        entry.weighted = wdata[CTRL_WEIGHTED];
+      end
+      PW_LEGS: begin
+        entry.slot_a = wdata[SLOT_W-1:0];
+        entry.slot_b = wdata[LEGS_SLOT_B_LSB+:SLOT_W];
+      end
       PW_BETA:   entry.beta = wdata[BETA_W-1:0];
       PW_SIZE:   entry.size = wdata[QTY_W-1:0];
       PW_LEG_C: begin
@@ -127,17 +148,37 @@ module ut_cfg_entry_props
     return entry;
   endfunction
 
+  // STRUCT and GEN, as the register description derives them from the shadow
+  // and the active entry
+  function automatic logic structural(watch_t shadow, watch_t active);
+    return (shadow.slot_a != active.slot_a) || (shadow.slot_b != active.slot_b) ||
+        (shadow.beta != active.beta) || (shadow.basket != active.basket) ||
+        (shadow.slot_c != active.slot_c) || (shadow.beta_c != active.beta_c) ||
+        (shadow.weighted != active.weighted);
+  endfunction
+
+  function automatic gen_t derived_gen(watch_t shadow, watch_t active);
+    if (structural(shadow, active) || (shadow.enable != active.enable)) return active.gen + 1'b1;
+    return active.gen;
+  endfunction
+
   // Read-back of the followed fields in a software read
-  function automatic logic word_match(logic [31:0] data, pair_word_t word, watch_t entry);
+  function automatic logic word_match(logic [31:0] data, pair_word_t word, watch_t entry,
+                                      logic pending, logic structural_flag);
     case (word)
-      PW_LEGS:   return data[LEGS_SLOT_B_LSB+:SLOT_W] == entry.slot_b;
-      PW_BETA:   return data[BETA_W-1:0] == entry.beta;
-      PW_SIZE:   return data[QTY_W-1:0] == entry.size;
-      PW_QTY_B:  return data[QTY_B_BETA_NEG] == entry.beta[BETA_W-1];
-      PW_LEG_C:  return (data[SLOT_W-1:0] == entry.slot_c) && (data[LEG_C_BASKET] == entry.basket);
+      PW_CTRL:
+      return (data[CTRL_ENABLE] == entry.enable) && (data[CTRL_WEIGHTED] == entry.weighted);
+      PW_LEGS:
+      return (data[SLOT_W-1:0] == entry.slot_a) && (data[LEGS_SLOT_B_LSB+:SLOT_W] == entry.slot_b);
+      PW_GEN: return data[GEN_W-1:0] == entry.gen;
+      PW_STATE: return (data[STATE_PENDING] == pending) && (data[STATE_STRUCT] == structural_flag);
+      PW_BETA: return data[BETA_W-1:0] == entry.beta;
+      PW_SIZE: return data[QTY_W-1:0] == entry.size;
+      PW_QTY_B: return data[QTY_B_BETA_NEG] == entry.beta[BETA_W-1];
+      PW_LEG_C: return (data[SLOT_W-1:0] == entry.slot_c) && (data[LEG_C_BASKET] == entry.basket);
       PW_BETA_C: return data[BETA_W-1:0] == entry.beta_c;
-      PW_QTY_C:  return data[QTY_C_BETA_C_NEG] == entry.beta_c[BETA_W-1];
-      default:   return 1'b1;
+      PW_QTY_C: return data[QTY_C_BETA_C_NEG] == entry.beta_c[BETA_W-1];
+      default: return 1'b1;
     endcase
   endfunction
 
@@ -154,13 +195,19 @@ module ut_cfg_entry_props
   logic [31:0] req_wdata_r;
   watch_t base;
   watch_t merged;
+  logic merged_struct;
+  logic struct_r;
   logic land;
 
   // Software sees the leg table's bank, which every table shares outside a
   // commit, and accesses never run inside one
-  assign base   = pend_r[T_LEG] ? shd_r : act_r[T_LEG];
-  assign merged = merge(base, req_word_r, req_wdata_r);
-  assign land   = i_land && req_write_r && (req_pair_r == i_pair);
+  assign base = pend_r[T_LEG] ? shd_r : act_r[T_LEG];
+  always_comb begin
+    merged = merge(base, req_word_r, req_wdata_r);
+    merged.gen = derived_gen(merged, act_r[T_LEG]);
+    merged_struct = structural(merged, act_r[T_LEG]);
+  end
+  assign land = i_land && req_write_r && (req_pair_r == i_pair);
 
   always_ff @(posedge i_clk) begin
     if (i_sw_valid) begin
@@ -187,6 +234,15 @@ module ut_cfg_entry_props
           pend_r[t] <= 1'b0;
         end
       end
+    end
+  end
+
+  // The structural flag is cleared by an accepted commit, a cycle later
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_struct_clear) begin
+      struct_r <= 1'b0;
+    end else if (land) begin
+      struct_r <= merged_struct;
     end
   end
 
@@ -246,13 +302,17 @@ module ut_cfg_entry_props
   logic lim_sw_ok;
   logic banks_ok;
   logic lim_banks_ok;
+  logic struct_ok;
+  logic refuse_ok;
 
   always_comb begin
     stage_ok = (!read_q_r[T_LEG] || leg_match(i_leg_data, expect_q_r[T_LEG])) &&
         (!read_q_r[T_EST] || est_match(i_est_data, expect_q_r[T_EST])) &&
         (!read_q_r[T_FSM] || fsm_match(i_fsm_data, expect_q_r[T_FSM]));
-    sw_ok = !(i_sw_done && !req_write_r && (req_pair_r == i_pair)) ||
-        word_match(i_sw_rdata, req_word_r, req_active_r ? act_r[T_LEG] : base);
+    sw_ok = !(i_sw_done && !req_write_r && (req_pair_r == i_pair)) || word_match(
+        i_sw_rdata, req_word_r, req_active_r ? act_r[T_LEG] : base, pend_r[T_LEG], struct_r);
+    struct_ok = (i_struct == struct_r) && (!struct_r || pend_r[T_LEG]);
+    refuse_ok = !(i_commit_accept && struct_r && !i_drained);
     lim_stage_ok = 1'b1;
     for (int l = 0; l < NUM_LEGS; l++) begin
       if (lim_read_q_r[l] && (i_lim_rd_data[l] != lim_expect_q_r)) lim_stage_ok = 1'b0;
@@ -276,7 +336,7 @@ module ut_cfg_entry_props
       if (pend_r[T_FSM] && !fsm_match(i_fsm_mem[!i_sel[T_FSM]], shd_r)) banks_ok = 1'b0;
       if (pend_r[T_LEG] && !rec_match(i_soft_mem[!i_sel[T_LEG]], shd_r)) banks_ok = 1'b0;
     end else begin
-      if ((act_r != '0) || (shd_r != '0) || (pend_r != '0)) banks_ok = 1'b0;
+      if ((act_r != '0) || (shd_r != '0) || (pend_r != '0) || struct_r) banks_ok = 1'b0;
       if ((i_sel != '0) || (i_pend != '0)) banks_ok = 1'b0;
       for (int b = 0; b < 2; b++) begin
         if ({1'(b), i_pair} < i_walk) begin
@@ -322,6 +382,12 @@ module ut_cfg_entry_props
   c_entry_sw_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) sw_ok);
 
+  c_entry_struct :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) struct_ok);
+
+  c_entry_refused :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) refuse_ok);
+
   c_limit_stage_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) lim_stage_ok);
 
@@ -343,6 +409,17 @@ module ut_cfg_entry_props
   assert property (@(posedge i_clk) disable iff (!i_rst_n) sw_ok)
   else $error("ut_cfg_entry_props: software read of pair %0d differs from the model", i_pair);
 
+  c_entry_struct :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) struct_ok)
+  else $error("ut_cfg_entry_props: STRUCT of pair %0d differs from the model", i_pair);
+
+  c_entry_refused :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) refuse_ok)
+  else
+    $error(
+        "ut_cfg_entry_props: commit accepted over a structural change of undrained pair %0d", i_pair
+    );
+
   c_limit_stage_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) lim_stage_ok)
   else $error("ut_cfg_entry_props: stage read of slot %0d's limit misses its epoch", i_slot);
@@ -363,18 +440,21 @@ module ut_cfg_entry_props
   // Activity, so that a run that never reads a switched entry does not pass
   // quietly
   int unsigned basket_reads = 0;
+  int unsigned weighted_reads = 0;
   int unsigned limit_c_reads = 0;
 
   always_ff @(posedge i_clk) begin
     if (i_rst_n && read_q_r[T_LEG] && expect_q_r[T_LEG].basket) basket_reads++;
+    if (i_rst_n && read_q_r[T_LEG] && expect_q_r[T_LEG].weighted) weighted_reads++;
     if (i_rst_n && lim_read_q_r[NUM_LEGS-1] && (lim_expect_q_r != '0)) limit_c_reads++;
   end
 
   final begin
     $display(
-        "ut_cfg_entry_props: pair %0d read %0d times as a basket, slot %0d read %0d times on leg c",
-        i_pair, basket_reads, i_slot, limit_c_reads);
+        "ut_cfg_entry_props: pair %0d read %0d times as a basket and %0d times weighted, slot %0d read %0d times on leg c",
+        i_pair, basket_reads, weighted_reads, i_slot, limit_c_reads);
     if (basket_reads == 0) $error("ut_cfg_entry_props: pair %0d never read as a basket", i_pair);
+    if (weighted_reads == 0) $error("ut_cfg_entry_props: pair %0d never read as weighted", i_pair);
     if (limit_c_reads == 0)
       $error("ut_cfg_entry_props: slot %0d never read with a limit on leg c", i_slot);
   end

@@ -164,6 +164,13 @@ module ut_cfg_pair_formal
   pair_rec_t [1:0] soft_mem;
   inst_limit_t [NUM_LEGS:0][1:0] lim_mem;
 
+  // The structural flags clear a cycle after an accepted commit, as in ut_cfg
+  logic accept_q_r;
+
+  always_ff @(posedge i_clk) begin
+    accept_q_r <= i_rst_n && commit_accept;
+  end
+
   always_ff @(posedge i_clk) begin
     lim_busy_r <= i_rst_n && i_lim_sw_valid;
     watch_pair_q_r <= i_watch_pair;
@@ -180,6 +187,7 @@ module ut_cfg_pair_formal
       assume (!commit_busy && !u_commit.commit_req_r && !busy_r && !u_props.running_r);
       assume (u_limit.init_done_r && (u_limit.sel_r == '0) && (u_limit.pend_r == '0) && !lim_busy_r);
       assume ((u_entry.act_r == '0) && (u_entry.shd_r == '0) && (u_entry.pend_r == '0));
+      assume (!u_entry.struct_r && !accept_q_r);
       assume ((u_entry.lim_act_r == '0) && (u_entry.lim_shd_r == '0) && !u_entry.lim_pend_r);
       assume ((leg_mem == '0) && (est_mem == '0) && (fsm_mem == '0) && (soft_mem == '0));
       assume (lim_mem == '0);
@@ -210,6 +218,7 @@ module ut_cfg_pair_formal
       assume (!i_sw_valid && !i_commit_write && !i_risk_write && (i_rd_en == '0));
       assume (!i_lim_sw_valid && !i_lim_rd_en);
     end
+    assume (i_struct_clear == accept_q_r);
     assume (!(i_risk_write && (commit_busy || i_commit_write)));
     assume (pulse_early == '0);
     assume (!(i_commit_write && (commit_busy || (busy_r && !sw_done) || i_sw_valid || !init_done ||
@@ -344,6 +353,10 @@ module ut_cfg_pair_formal
       .i_sw_wdata(i_sw_wdata),
       .i_sw_done(sw_done),
       .i_sw_rdata(sw_rdata),
+      .i_struct(structural[i_watch_pair]),
+      .i_struct_clear(i_struct_clear),
+      .i_commit_accept(commit_accept),
+      .i_drained(i_drained[i_watch_pair]),
       .i_land(u_dut.state_r == 3'd5),
       .i_flip(flip),
       .i_sel({
@@ -401,20 +414,27 @@ module ut_cfg_pair_formal
   // request the model captured until its done, the software copy's reads
   // bring the model's active and shadow entries, only a write gets past
   // S_SHD, and its record holds the model's merge, with the signs derived
-  // from S_RND on (S_MUL 3, S_RND 4, S_WR 5)
+  // from S_RND on, and the generation and structural flag too (S_MUL 3,
+  // S_RND 4, S_WR 5)
   typedef struct packed {
+    logic enable;
+    logic weighted;
     logic basket;
+    slot_t slot_a;
     slot_t slot_b;
     slot_t slot_c;
     logic [BETA_W-1:0] beta;
     logic [BETA_W-1:0] beta_c;
     qty_t size;
+    gen_t gen;
   } entry_fields_t;
 
   function automatic logic entry_match(pair_rec_t rec, entry_fields_t entry);
-    return (rec.leg.basket == entry.basket) && (rec.leg.slot_b == entry.slot_b) &&
-        (rec.leg.slot_c == entry.slot_c) && (rec.est.basket == entry.basket) &&
-        (rec.est.beta == entry.beta) && (rec.est.beta_c == entry.beta_c) &&
+    return (rec.leg.enable == entry.enable) && (rec.leg.weighted == entry.weighted) &&
+        (rec.leg.basket == entry.basket) && (rec.leg.slot_a == entry.slot_a) &&
+        (rec.leg.slot_b == entry.slot_b) && (rec.leg.slot_c == entry.slot_c) &&
+        (rec.est.basket == entry.basket) && (rec.est.beta == entry.beta) &&
+        (rec.est.beta_c == entry.beta_c) && (rec.est.gen == entry.gen) &&
         (rec.fsm.basket == entry.basket) && (rec.fsm.qty_a == entry.size) &&
         (rec.fsm.beta_neg == entry.beta[BETA_W-1]) &&
         (rec.fsm.beta_c_neg == entry.beta_c[BETA_W-1]);
@@ -451,7 +471,10 @@ module ut_cfg_pair_formal
       end
     end
     if (flight && (u_dut.state_r >= 3'd3)) begin
-      if ((u_dut.rec_r.leg.basket != u_entry.merged.basket) ||
+      if ((u_dut.rec_r.leg.enable != u_entry.merged.enable) ||
+          (u_dut.rec_r.leg.weighted != u_entry.merged.weighted) ||
+          (u_dut.rec_r.leg.slot_a != u_entry.merged.slot_a) ||
+          (u_dut.rec_r.leg.basket != u_entry.merged.basket) ||
           (u_dut.rec_r.leg.slot_b != u_entry.merged.slot_b) ||
           (u_dut.rec_r.leg.slot_c != u_entry.merged.slot_c) ||
           (u_dut.rec_r.est.basket != u_entry.merged.basket) ||
@@ -464,7 +487,9 @@ module ut_cfg_pair_formal
     end
     if (flight && (u_dut.state_r >= 3'd4)) begin
       if ((u_dut.rec_r.fsm.beta_neg != u_entry.merged.beta[BETA_W-1]) ||
-          (u_dut.rec_r.fsm.beta_c_neg != u_entry.merged.beta_c[BETA_W-1])) begin
+          (u_dut.rec_r.fsm.beta_c_neg != u_entry.merged.beta_c[BETA_W-1]) ||
+          (u_dut.rec_r.est.gen != u_entry.merged.gen) ||
+          (u_dut.struct_new_r != u_entry.merged_struct)) begin
         flight_ok = 1'b0;
       end
     end
@@ -472,6 +497,13 @@ module ut_cfg_pair_formal
 
   e_flight :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) flight_ok);
+
+  // Lemma on the structural flag: no write runs while a commit is busy, so
+  // once the accepted commit has cleared the flag, a cycle after its accept,
+  // nothing sets it again until the commit ends
+  e_struct_in_commit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(commit_busy && ((u_dut.state_r != 3'd0) || (!accept_q_r && u_entry.struct_r))));
 
 `ifdef COVER
   // Reachability: a written entry switched by a whole commit, with stage
@@ -499,6 +531,16 @@ module ut_cfg_pair_formal
   c_basket_switched :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
       u_entry.read_q_r[1] && u_entry.expect_q_r[1].basket);
+
+  // The watched entry read as weighted by the fan-out stage after a commit,
+  // and a commit refused over its pending structural change
+  c_weighted_switched :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      u_entry.read_q_r[0] && u_entry.expect_q_r[0].weighted);
+
+  c_struct_refused :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      commit_refuse && u_entry.struct_r && !i_drained[i_watch_pair]);
 
   c_limit_c_switched :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -52,6 +52,10 @@ module tb_cfg_props;
       .i_sw_wdata     (req_wdata_r), \
       .i_sw_done      (pair_done), \
       .i_sw_rdata     (pair_rdata), \
+      .i_struct       (u_pair.struct_r[PAIR]), \
+      .i_struct_clear (struct_clear_r), \
+      .i_commit_accept(commit_accept), \
+      .i_drained      (i_drained[PAIR]), \
       .i_land         (u_pair.state_r == 3'd5), \
       .i_flip         ({flip_lim, flip_fsm, flip_cmp, flip_est, flip_leg}), \
       .i_sel          ({u_pair.sel_r[4][PAIR], u_pair.sel_r[3][PAIR], u_pair.sel_r[2][PAIR], \
