@@ -683,7 +683,9 @@ unmapped. Reset clears every field of both banks, so every pair is disabled.
    * - 0x00
      - ``CTRL``
      - RW
-     - [0] ``ENABLE``
+     - [0] ``ENABLE``; [1] ``WEIGHTED``, every leg of the entry uses the
+       size-weighted mid of its instrument's BBO (*Spread estimator
+       arithmetic*, Weighted mid); a change of ``WEIGHTED`` is structural
    * - 0x04
      - ``LEGS``
      - RW
@@ -749,13 +751,29 @@ entry as it stands after the write:
 * ``QTY_B = (SIZE * |BETA| + 2048) >> 12``, saturated to 0xFFFFFF;
 * ``BETA_NEG`` is the sign bit of ``BETA``;
 * ``GEN`` is the active entry's ``GEN`` plus one (modulo 256) when the
-  shadow's ``ENABLE``, ``SLOT_A``, ``SLOT_B`` or ``BETA`` differs from the
-  active entry's, and the active entry's ``GEN`` otherwise;
-* ``STRUCT`` is set when the shadow's ``SLOT_A``, ``SLOT_B`` or ``BETA``
-  differs from the active entry's.
+  shadow's ``ENABLE``, ``WEIGHTED``, ``SLOT_A``, ``SLOT_B`` or ``BETA``
+  differs from the active entry's, and the active entry's ``GEN`` otherwise;
+* ``STRUCT`` is set when the shadow's ``WEIGHTED``, ``SLOT_A``, ``SLOT_B``
+  or ``BETA`` differs from the active entry's.
 
 ``PENDING`` is set by any shadow write to the pair and cleared by the next
 accepted commit, as is ``STRUCT``.
+
+A change of ``GEN`` makes the estimator reseed the entry (*Spread estimator
+arithmetic*, Seeding and validity), so the mean and variance of an entry
+never mix plain and weighted mids. ``ENABLE`` counts in ``GEN`` but not in
+``STRUCT``, so a pair can be switched on or off without a drain.
+
+For example, pair 5 is enabled on slots 3 and 4 with ``BETA`` = 0x1000
+(1.0), and its active ``GEN`` reads 0x12. To switch it to weighted mids,
+software drains the pair, writes ``CTRL`` = 0x3 (``ENABLE`` and
+``WEIGHTED``) to 0x10140, and then commits. Until the commit the shadow
+``CTRL`` reads 0x3, the active ``CTRL`` at 0x14140 reads 0x1, ``GEN`` at
+0x1016C reads 0x13 and ``STATE`` reads 3. A commit written while the pair is
+not drained is refused and changes nothing. Once the commit has passed the
+risk stage, the active ``CTRL`` reads 0x3, the active ``GEN`` reads 0x13 and
+``STATE`` reads 0. Going back to plain mids with ``CTRL`` = 0x1 is again a
+structural change, which needs the pair drained and makes ``GEN`` 0x14.
 
 Basket window
 ~~~~~~~~~~~~~

@@ -57,7 +57,7 @@ vectors are flops, so a commit can switch any set of entries in one cycle.
    * - ``leg_cfg_t``
      - 256 pairs
      - book fan-out
-     - 1R1W, 512 x 32
+     - 1R1W, 512 x 33
      - ``i_leg_commit``
    * - ``est_cfg_t``
      - 256 pairs
@@ -118,7 +118,7 @@ RAM returns undefined data for that case.
 
 Software needs to read the tables too, both for register reads and for the
 copy on first write, and it must not take a stage's read cycle. We keep a
-second copy for software: one single-port RAM of 512 x 321 that holds the
+second copy for software: one single-port RAM of 512 x 322 that holds the
 whole pair record (all five pair tables plus the raw thresholds) for both
 banks, and one single-port RAM of 2048 x 32 for the limits. Every shadow
 write goes to every copy. This doubles the pair storage and makes four
@@ -199,20 +199,43 @@ estimator sees ``BETA_C`` and the FSM sees the sizes from the same commit.
 
 The wider records changed the RAM tiles only where the tile choice of the
 wrappers moved by itself. The five stage tables keep their tile counts
-(128 x 64 register files). The software copy went from 267 to 321 bits, and
+(128 x 64 register files). The software copy went from 267 to 321 bits (322 with ``WEIGHTED``), and
 the wrapper now builds it from six 256 x 128 macros instead of ten 256 x 64
 ones. The third limit copy adds 16 register files of 128 x 64. With ``make
 macro-table`` on the netlist of ``make pnr-synth UNIT=ut_cfg`` the unit
 holds 83 macros, 33,162 um2 of outline and 64,636 um2 with the rows' halo,
 of which the three limit copies take 48 macros and 29,527 um2.
 
+Weighted mids
+~~~~~~~~~~~~~
+
+``WEIGHTED`` (``CTRL[1]``) sits in ``leg_cfg_t`` next to ``ENABLE``, so it
+lives in the leg table's RAM word with the entry's slots and ``BASKET``. The
+book reads it with the legs at its fan-out read, from the bank of the
+update's epoch, and it switches with them at ``i_leg_commit``. A shadow write
+of ``CTRL`` merges both bits into the record, and a read of ``CTRL``
+returns both from the shadow or the active record like any other field.
+The bit made the leg table one bit wider (33) and the software copy 322
+bits. Both still fit the tiles they had, and ``make macro-table`` on the
+netlist of ``make pnr-synth UNIT=ut_cfg`` gives the same 83 macros and
+areas as below.
+
+A change of ``WEIGHTED`` is structural like a change of β. It sets the
+entry's structural flag, so it needs a drained entry, and it moves ``gen``,
+so the estimator reseeds the entry and never mixes plain and weighted mids
+in one mean and variance. For example, a drained pair with ``CTRL`` = 0x1
+and active ``gen`` 7 that is written ``CTRL`` = 0x3 gets ``gen`` 8 and its
+structural flag in the shadow, and after the commit the book sends
+weighted mid vectors for its legs while the estimator starts the entry
+afresh.
+
 Reseed generation
 ~~~~~~~~~~~~~~~~~
 
 The estimator clears a pair's leg state when the pair's ``gen`` changes. The
-shadow's ``gen`` is the active ``gen`` plus one when the shadow's enable, any
-leg, ``BASKET``, β or β_c differs from the active entry, and equal to the
-active ``gen`` otherwise. It is recomputed on every write, so writing a leg and then writing
+shadow's ``gen`` is the active ``gen`` plus one when the shadow's enable,
+``WEIGHTED``, any leg, ``BASKET``, β or β_c differs from the active entry,
+and equal to the active ``gen`` otherwise. It is recomputed on every write, so writing a leg and then writing
 the old value back leaves ``gen`` unchanged and no reseed happens. Changes to
 k, the thresholds, the warm-up length or the seed variance keep ``gen``, so μ
 and v carry over. ``gen`` is eight bits and wraps, and since it only has to
@@ -223,8 +246,9 @@ Commit
 
 Software writes the shadows and then writes ``COMMIT`` with an epoch number.
 In the cycle the write is decoded we check every pair for a pending
-structural change (a leg, ``BASKET``, β or β_c differs from the active
-entry, flagged per pair in a flop vector when the shadow was written) on a pair that is not drained
+structural change (``WEIGHTED``, a leg, ``BASKET``, β or β_c differs from
+the active entry, flagged per pair in a flop vector when the shadow was
+written) on a pair that is not drained
 (``i_drained``). If there is one, the commit is refused: status, interrupt
 and counter record it and nothing else changes. The pending shadows stay as
 written, so software can drain the pair and commit again.
@@ -581,6 +605,18 @@ one slot and across a commit; and reset clearing both banks of entries
 that were baskets. A check at the end fails the run unless leg c's limit
 port read a value that differed from both other ports' more than 100
 times.
+
+For ``WEIGHTED`` the random writes of ``CTRL`` in the banking, commit-flow
+and random tests set and clear it along with ``ENABLE``, and every leg
+table read is compared with the model's bit. A directed test writes it on
+its own and with ``ENABLE`` and checks ``STATE`` and ``GEN`` against the
+model (structural, one added to ``GEN`` also when both bits change, both
+cleared again when it is put back), checks that the bits above [1] are
+ignored, has a commit refused while the pair is not drained with nothing
+applied, and then commits with the pair drained, the pulses sent one at a
+time and the leg table read between them, so the bit must appear at the
+fan-out pulse and not before, and the estimator's ``gen`` at its own pulse.
+It ends with the register description's example.
 
 For the monitor and log registers the testbench drives the cause, the
 timestamp and the fill as free stimulus that changes while transfers run,
