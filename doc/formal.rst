@@ -223,6 +223,9 @@ are free in every cycle after its walk.
    * - the watched entry and slot are free in the first cycle and fixed
        afterwards
      - the data properties hold for any one entry and slot
+   * - the structural flags are cleared exactly in the cycle after an
+       accepted ``COMMIT`` write
+     - ``ut_cfg`` registers the accept into the clear
 
 .. list-table:: Pair table properties
    :header-rows: 1
@@ -248,11 +251,21 @@ are free in every cycle after its walk.
    * - ``c_entry_stage_read``
      - a stage read of the watched entry returns, in the fan-out, estimator
        and pair FSM tables, the fields of the model's active entry for that
-       table: ``BASKET``, ``SLOT_B`` and ``SLOT_C``; ``BASKET``, ``BETA`` and
-       ``BETA_C``; ``BASKET``, ``SIZE``, ``BETA_NEG`` and ``BETA_C_NEG``
+       table: ``ENABLE``, ``WEIGHTED``, ``BASKET``, ``SLOT_A``, ``SLOT_B``
+       and ``SLOT_C``; ``BASKET``, ``BETA``, ``BETA_C`` and ``GEN``;
+       ``BASKET``, ``SIZE``, ``BETA_NEG`` and ``BETA_C_NEG``
    * - ``c_entry_sw_read``
-     - a software read of the watched entry returns those fields as the
-       register description gives them, in both windows and both banks
+     - a software read of the watched entry returns those fields, and
+       ``STATE``, as the register description gives them, in both windows
+       and both banks
+   * - ``c_entry_struct``
+     - the watched entry's structural flag is the model's, which a shadow
+       write sets from the register description's rule (``WEIGHTED``,
+       either leg, ``BASKET``, ``SLOT_C``, ``BETA`` or ``BETA_C`` differs
+       from the active entry) and an accepted commit clears
+   * - ``c_entry_refused``
+     - no ``COMMIT`` write is accepted while the model holds a structural
+       change of the watched entry and the entry is not drained
    * - ``c_limit_stage_read``
      - a read of the watched slot on any of the three limit ports returns
        the model's active limit
@@ -260,27 +273,33 @@ are free in every cycle after its walk.
      - a software read of the watched slot's limit returns the model's
        shadow or active value
 
-The model behind the last four sits in ``ut_cfg_entry_props``. It follows
+The model behind the last six sits in ``ut_cfg_entry_props``. It follows
 one entry and one slot from software's writes alone: a shadow write merges
 its field into the shadow, or into a copy of the active entry when the
-entry is not pending, and each table's flip makes the shadow that table's
-active entry. Because the model switches a table's entry whole, a read that
+entry is not pending, derives ``GEN`` and the structural flag from the
+merged shadow and the active entry as the register description does, and
+each table's flip makes the shadow that table's active entry. Because the model switches a table's entry whole, a read that
 returned a basket field of one epoch and a pair field of another, or leg c's
 limit from another epoch than legs a and b, fails.
 
 Together these give the epoch rule of the configuration unit at the tables:
 a stage that reads an entry between two of its pulses reads the same bank,
 software only ever writes the other one, and the bank holds the whole entry
-of one commit, basket fields included. The global risk values, which
+of one commit, basket fields and ``WEIGHTED`` included. A ``WEIGHTED``
+change is never half applied: the fan-out stage sees it with the entry's
+legs, and the estimator sees the ``GEN`` that it moved, each at its own
+pulse, and a commit cannot carry it past an undrained entry. The global risk values, which
 the pair FSM samples a cycle after the limit and bucket reads, switch in
 step with the bucket table. The lemmas are ``h_banks`` (a
 table whose pulse has passed holds the switched selects of one still
 waiting), ``h_idle_in_commit``, ``h_entry_banks`` and ``h_limit_banks``
 (every copy's active bank of the watched entry or slot holds the model's
 active value, its other bank the shadow while pending, and the walks leave
-zeros), plus ``e_access`` and ``e_flight`` on the harness (a write of the
-watched entry in flight carries the model's request and merge, and the
-sequencer stays within its states). The proof is k-induction of depth 3.
+zeros), plus ``e_access``, ``e_flight`` and ``e_struct_in_commit`` on the harness
+(a write of the watched entry in flight carries the model's request and
+merge, with the model's ``GEN`` and structural flag from ``S_RND`` on, the
+sequencer stays within its states, and no write runs and no structural flag
+is set while a commit is busy, past the cycle that clears the flags). The proof is k-induction of depth 3.
 
 Two abstractions keep the proof within its time limit. The RAM wrappers are
 replaced by stand-ins (``ut_ram_1r1w_watch.sv``, ``ut_ram_1p_watch.sv``) that
@@ -303,7 +322,8 @@ completed shadow write, a stage read between two pulses of one commit, a
 bucket select switched by the limit pulse, global risk values switched by
 it, a commit that the limit pulse ends after risk's has come, an estimator
 read of the watched entry as a basket after a commit, and a read of a new
-limit on leg c's port.
+limit on leg c's port, a fan-out read of the watched entry as weighted after a
+commit, and a commit refused over the watched entry's structural change.
 
 The planted bugs of ``make formal`` check the select and global-value
 properties (task ``bmc``). The data properties have a task of their own,
@@ -314,6 +334,13 @@ with leg a's select bit (``{sel_r[i_rd_slot[0]], i_rd_slot[l]}``) failed
 is never written failed ``c_entry_stage_read`` at step 10, but only after
 about 17 minutes, so such runs are far too slow for the target. The same bug fails ``c_entry_stage_read`` and ``h_entry_banks``
 in ``make unit-cfg_props`` and the unit testbench's own read checks.
+
+Two more bugs were run by hand with ``bmc_entry``, each in a copy, and are
+not in the target. A structural compare that leaves ``WEIGHTED`` out, so
+that neither ``STRUCT`` nor ``GEN`` moves with it, and a ``CTRL`` merge
+that never stores ``WEIGHTED`` both failed ``c_entry_struct`` at step 7,
+after 71 s and 65 s of the engine's time. Both also fail ``make unit-cfg``
+(936 and 6,606 failed checks).
 
 Decision log ring
 -----------------
@@ -717,7 +744,7 @@ first failing step, so a bug that breaks two properties may show either.
      - ``c_read_write_apart``
    * - ``select_flips_on_struct_clear``
      - the select vectors also flip on ``i_struct_clear``
-     - ``c_select_at_pulse``
+     - ``c_pending_held``, ``c_select_at_pulse``
    * - ``commit_ends_at_risk``
      - the sequencer's busy flag follows risk's pulse alone
      - ``c_pending_held``
@@ -856,15 +883,15 @@ Results
      - 256 pairs, 1,024 slots
      - 3
      - proved, unbounded
-     - 90.1
-     - 92
+     - 65.4
+     - 70
    * - ``cfg_cover``
      - smtbmc yices, cover
      - 256 pairs, 1,024 slots
      - 16
      - every cover reached
-     - 44.0
-     - 36
+     - 22.2
+     - 20
    * - ``ring_prove``
      - smtbmc bitwuzla, k-induction
      - 256 records
@@ -1019,11 +1046,13 @@ time, more than half the limit, for 55 s of CPU time.
 An earlier run of the arbiter and pair-table proofs alone on a quiet machine
 took 91 seconds, with 5.4 to 42.2 seconds a proof. The configuration unit's
 rows (``cfg_prove``, ``cfg_cover`` and its four planted bugs) are newer:
-they come from ``formal/run_proofs.py --jobs 1 --only NAME`` on the basket
-version, one run at a time but with one other proof job on the loaded
-machine, and the whole target has not been run again since. They use less
-than half of the 240-second limit, with ``mutant_select_flips_on_struct_clear``
-the longest at 102.4 s. ``make formal-large``
+they come from ``formal/run_proofs.py --jobs 1 --only NAME`` on the version
+with ``WEIGHTED``, one run at a time at a load average of about 7 to 13 on
+eight cores, and the whole target has not been run again since. The planted
+bugs took 33.7 s (``shadow_write_to_active_bank``), 75.7 s
+(``select_flips_on_struct_clear``), 43.7 s (``commit_ends_at_risk``) and
+15.6 s (``globals_switch_at_risk``), all well within the 240-second
+limit. ``make formal-large``
 proves the arbiter at the large sizes in 109 seconds (quiet machine).
 
 Simulation runs
@@ -1047,8 +1076,8 @@ The simulator runs the same property modules, in their concurrent SVA form.
   fails if no commit switches an entry or the global risk values.
   ``ut_cfg_entry_props`` is bound three times, on entries 3, 4 and 5 and
   slots 7, 1 and 12, with the real RAM wrappers and multipliers, and the run
-  fails if a watched entry is never read as a basket or a watched slot never
-  read on leg c's port with a nonzero limit.
+  fails if a watched entry is never read as a basket or as weighted, or a
+  watched slot never read on leg c's port with a nonzero limit.
 * ``make unit-ring_props`` drives two rings, one alone with random records
   and the one inside ``ut_audit`` with random risk rejects and builder
   outcomes (from 600 cycles after each reset, once the history walk is done)
@@ -1331,10 +1360,10 @@ What is not proved
   read-back of the global risk values, or the stages that raise the pulses
   as the token passes. The simulator checks the ordering and the hold on the
   unit tests' traffic only.
-* The data properties follow a subset of the entry: ``BASKET``, ``SLOT_B``,
-  ``SLOT_C``, ``BETA``, ``BETA_C``, ``SIZE`` and the two signs. ``SLOT_A``,
-  ``K``, the thresholds, the other sizes and ``GEN`` share the same RAM
-  words and selects but are not compared, and the derived ``QTY_B`` and
+* The data properties follow a subset of the entry: ``ENABLE``,
+  ``WEIGHTED``, ``BASKET``, the three slots, ``BETA``, ``BETA_C``, ``SIZE``,
+  ``GEN`` and the two signs. ``K``, the thresholds and the other sizes share
+  the same RAM words and selects but are not compared, and the derived ``QTY_B`` and
   ``QTY_C`` are left to the unit tests, because a multiplier in the model
   would slow the proof. The comparator and bucket tables are covered by the
   select properties only.
