@@ -1148,7 +1148,7 @@ The simulator runs the same property modules, in their concurrent SVA form.
      -
      -
      -
-     - 313 switching an entry, 35 switching the global risk values
+     - 321 switching an entry, 39 switching the global risk values
      -
      -
      -

@@ -616,7 +616,9 @@ ignored, has a commit refused while the pair is not drained with nothing
 applied, and then commits with the pair drained, the pulses sent one at a
 time and the leg table read between them, so the bit must appear at the
 fan-out pulse and not before, and the estimator's ``gen`` at its own pulse.
-It ends with the register description's example.
+It ends with the register description's example and leaves entries 3 to
+5 weighted, so that the property run reads its watched entries as weighted
+whatever the seed.
 
 For the monitor and log registers the testbench drives the cause, the
 timestamp and the fill as free stimulus that changes while transfers run,

@@ -1553,6 +1553,21 @@ module tb_cfg;
     commit(16'h0465);
     read_pair_all(9);
     read_pair_all(10);
+
+    // Entries 3 to 5 stay weighted for the tests that follow, so that the
+    // entries the property run watches are read as weighted whatever the seed
+    set_drained_all(1);
+    for (int p = 3; p <= 5; p++) begin
+      wr(pair_addr(p, 0), m.pair_word(m.pair_view(p), 0, p) | 32'h2);
+    end
+    commit(16'h0466);
+    for (int p = 3; p <= 5; p++) begin
+      rd(pair_addr(p, 0, 1));
+      focus_pair = p;
+      repeat (4) @(negedge clk);
+      check(leg_rd_data.weighted, $sformatf("pair %0d read as weighted", p));
+    end
+    focus_pair = -1;
   endtask
 
   // The limit table's third read port: each port on its own slot, all three
