@@ -3,16 +3,19 @@
 // cycle to form its multiples, negatives included, and the late one (i_a)
 // only selects a multiple for each row, so the add tree starts straight from
 // flops and has no negation ones to take in. The product leaves two cycles
-// after the operands, as from ut_mult with two stages.
+// after the operands, as from ut_mult with two stages, rounded to nearest
+// with ROUND_W fraction bits dropped (ties toward plus infinity).
 module ut_booth_mult #(
-    parameter  int unsigned A_W = 16,
-    parameter  int unsigned B_W = 33,
-    localparam int unsigned P_W = A_W + B_W
+    parameter  int unsigned A_W     = 16,
+    parameter  int unsigned B_W     = 45,
+    parameter  int unsigned ROUND_W = 12,
+    localparam int unsigned P_W     = A_W + B_W,
+    localparam int unsigned O_W     = P_W - ROUND_W
 ) (
     input  logic                  i_clk,
     input  logic signed [A_W-1:0] i_a,
     input  logic signed [B_W-1:0] i_b,
-    output logic signed [P_W-1:0] o_p
+    output logic signed [O_W-1:0] o_p
 );
 
   localparam int unsigned DIGITS = (A_W + 2) / 3;
@@ -37,7 +40,13 @@ module ut_booth_mult #(
     return total;
   endfunction
 
-  localparam logic [P_W-1:0] SIGN_FIX = sign_correction();
+  // The rounding half is folded into the same constant, so rounding costs no
+  // adder of its own
+  function automatic logic [P_W-1:0] round_half();
+    return (ROUND_W == 0) ? '0 : P_W'(1) << (ROUND_W - 1);
+  endfunction
+
+  localparam logic [P_W-1:0] SIGN_FIX = sign_correction() + round_half();
 
   logic [EXT_W:0] a_ext;
   logic signed [ROW_W-1:0] b_one;
@@ -45,8 +54,11 @@ module ut_booth_mult #(
   logic signed [ROW_W-1:0] multiple[MULTIPLES];
   logic [ROW_W-1:0] row_nxt[DIGITS];
   logic [ROW_W-1:0] row_r[DIGITS];
+  // The dropped fraction bits only pass their carry on
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [P_W-1:0] sum;
-  logic signed [P_W-1:0] prod_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic signed [O_W-1:0] prod_r;
 
   // Multiples of the early operand, from -4 to 4 times
   assign b_one = ROW_W'(i_b);
@@ -100,7 +112,7 @@ module ut_booth_mult #(
   end
 
   always_ff @(posedge i_clk) begin
-    prod_r <= $signed(sum);
+    prod_r <= $signed(sum[P_W-1:ROUND_W]);
   end
 
   assign o_p = prod_r;
@@ -109,6 +121,8 @@ module ut_booth_mult #(
   initial begin
     assert (A_W >= 1 && B_W >= 1)
     else $fatal(1, "ut_booth_mult: both operands need a bit");
+    assert (ROUND_W < P_W)
+    else $fatal(1, "ut_booth_mult: rounding leaves no product bit");
   end
 `endif
 

@@ -4,6 +4,8 @@ package ut_est_pkg;
 
   // Arithmetic widths, as the estimator arithmetic specifies them
   parameter int unsigned S_FRAC = 12;
+  // A hedge product keeps the width of the plain mid's product, because
+  // rounding off the mid's fraction bits takes it back to that range
   parameter int unsigned PROD_W = BETA_W + MID_W;
   parameter int unsigned S_W = 50;
   parameter int unsigned MU_W = 62;
@@ -57,8 +59,11 @@ package ut_est_pkg;
     leg_quote_t quote;
   } leg_state_t;
 
+  // Leg a's mid is kept beside the quotes, because a weighted mid cannot be
+  // formed again from the quote alone
   typedef struct packed {
     leg_state_t [NUM_LEGS-1:0] leg;
+    wmid_t mid_a;
     logic seeded;
     logic [WARM_W-1:0] w;
     gen_t gen;

@@ -3,7 +3,8 @@
 // is speculative), adds its quote to every leg its mask names, updates mean
 // and variance and leaves through the hysteresis comparators eight cycles
 // after it was issued. A basket's third leg runs beside leg b, in a second
-// hedge multiplier and a second stored product, so it costs no cycle. The whole
+// hedge multiplier and a second stored product, so it costs no cycle
+// (ut_est_spread). The whole
 // state record is forwarded from the youngest live update of the same pair
 // still in flight. Every token the book sends is taken, and issue is held
 // only when that update is one or two cycles ahead, because its new variance
@@ -89,22 +90,15 @@ module ut_spread_est
   // State fields, new values held past the write for forwarding
   logic written_rd_r;
   pair_ctl_t ctl_r[ST_MID:CTL_LAST];
-  logic signed [PROD_W-1:0] ram_prod_b_r;
-  logic signed [PROD_W-1:0] ram_prod_c_r;
   logic signed [MU_W-1:0] ram_mu_r[ST_MID:ST_SPREAD];
-  logic signed [PROD_W-1:0] src_prod_b_r;
-  logic signed [PROD_W-1:0] src_prod_c_r;
   logic signed [MU_W-1:0] src_mu_r;
   logic [VAR_W-1:0] ram_var_r[ST_MID:ST_MEAN];
-  logic signed [PROD_W-1:0] prod_b_r[ST_DEV:PROD_LAST];
-  logic signed [PROD_W-1:0] prod_c_r[ST_DEV:PROD_LAST];
   logic signed [MU_W-1:0] mu_r[ST_MEAN+1:MU_LAST];
   logic [VAR_W-1:0] var_r[ST_OUT:VAR_LAST];
 
   // Arithmetic pipeline
-  logic signed [MID_W-1:0] mid_own_r;
-  logic signed [MID_W-1:0] mid_a_r;
-  logic signed [S_W-1:0] spread_r[ST_DEV:ST_MEAN];
+  wmid_t mid_own_r;
+  logic signed [S_W-1:0] spread_r;
   logic signed [E_W-1:0] err_r;
   logic signed [MU_W-1:0] mean_base_r;
   logic [VAR_W-1:0] var_prior_r[ST_MEAN+1:ST_VAR];
@@ -152,15 +146,10 @@ module ut_spread_est
   logic seeding;
   logic warm;
   leg_mask_t store_mask;
-  logic signed [PROD_W-1:0] own_prod_b;
-  logic signed [PROD_W-1:0] own_prod_c;
   logic [FWD_MAX:FWD_MIN] fwd_sel_mid;
-  logic signed [PROD_W-1:0] src_prod_b_mid;
-  logic signed [PROD_W-1:0] src_prod_c_mid;
   logic signed [MU_W-1:0] src_mu_spread;
-  logic signed [PROD_W-1:0] post_prod_b;
-  logic signed [PROD_W-1:0] post_prod_c;
-  logic signed [S_W-1:0] spread;
+  logic signed [PROD_W-1:0] write_prod_b;
+  logic signed [PROD_W-1:0] write_prod_c;
   logic signed [MU_W-1:0] src_mu;
   logic signed [E_W-1:0] err;
   err_shifted_t err_shifted;
@@ -328,7 +317,7 @@ module ut_spread_est
     wslot_r[ST_CTL] <= !current_r[head.pair];
     distance_r[ST_CTL] <= distance;
     written_rd_r <= written_r[head.pair][rd_slot];
-    mid_own_r <= MID_W'($signed(head.quote.bid)) + MID_W'($signed(head.quote.ask));
+    mid_own_r <= head.mid_vec[0] + head.mid_vec[1];
     for (int unsigned j = ST_CTL + 1; j <= ST_OUT; j++) begin
       tok_r[j]   <= tok_r[j-1];
       wslot_r[j] <= wslot_r[j-1];
@@ -389,6 +378,9 @@ module ut_spread_est
         post_ctl.leg[leg] = '{valid: 1'b1, quote: tok_r[ST_CTL].quote};
       end
     end
+    if (store_mask[LEG_A]) begin
+      post_ctl.mid_a = mid_own_r;
+    end
     sample = post_ctl.leg[LEG_A].valid && post_ctl.leg[LEG_B].valid &&
         (post_ctl.leg[LEG_C].valid || !est_cfg.basket);
     seeding = sample && !prior_ctl.seeded;
@@ -401,30 +393,6 @@ module ut_spread_est
     end
   end
 
-  // Hedge products of the update's own mid, one for each hedge leg, so that
-  // an update of two legs on one instrument has both in the same cycle. The
-  // hedge ratios come from the table only now, so they select the mid's
-  // product rows in this stage and the rows are added in the next.
-  ut_booth_mult #(
-      .A_W(BETA_W),
-      .B_W(MID_W)
-  ) u_beta_b (
-      .i_clk(i_clk),
-      .i_a  (est_cfg.beta),
-      .i_b  (mid_own_r),
-      .o_p  (own_prod_b)
-  );
-
-  ut_booth_mult #(
-      .A_W(BETA_W),
-      .B_W(MID_W)
-  ) u_beta_c (
-      .i_clk(i_clk),
-      .i_a  (est_cfg.beta_c),
-      .i_b  (mid_own_r),
-      .o_p  (own_prod_c)
-  );
-
   always_ff @(posedge i_clk) begin
     ctl_r[ST_MID] <= post_ctl;
     sample_r[ST_MID] <= sample;
@@ -433,8 +401,6 @@ module ut_spread_est
     arm_r[ST_MID] <= sample && !seeding && warm && tok_r[ST_CTL].tradable;
     est_cfg_r[ST_MID] <= est_cfg;
     cmp_cfg_r[ST_MID] <= cmp_cfg;
-    ram_prod_b_r <= ram_state.prod_b;
-    ram_prod_c_r <= ram_state.prod_c;
     ram_mu_r[ST_MID] <= ram_state.mu;
     ram_var_r[ST_MID] <= ram_state.variance;
 
@@ -455,64 +421,44 @@ module ut_spread_est
     ram_mu_r[ST_SPREAD] <= ram_mu_r[ST_MID];
   end
 
-  // Stage 2: mid of leg a
-  always_ff @(posedge i_clk) begin
-    mid_a_r <= MID_W'($signed(ctl_r[ST_MID].leg[LEG_A].quote.bid)) +
-        MID_W'($signed(ctl_r[ST_MID].leg[LEG_A].quote.ask));
-  end
-
-  // The prior hedge products and mean are chosen from the RAM or from an
-  // older update a stage before their use, where that update's value is
-  // already final one register further down its pipe
+  // Stages 2 and 3: hedge products and spread. The prior mean is chosen from
+  // the RAM or from an older update a stage before its use, where that
+  // update's value is already final one register further down its pipe.
   always_comb begin
     for (int unsigned dd = FWD_MIN; dd <= FWD_MAX; dd++) begin
       fwd_sel_mid[dd] = distance_r[ST_MID] == distance_t'(dd);
     end
-    src_prod_b_mid = (fwd_sel_mid == '0) ? ram_prod_b_r : '0;
-    src_prod_c_mid = (fwd_sel_mid == '0) ? ram_prod_c_r : '0;
-    src_mu_spread  = (fwd_sel_r[ST_SPREAD] == '0) ? ram_mu_r[ST_SPREAD] : '0;
+    src_mu_spread = (fwd_sel_r[ST_SPREAD] == '0) ? ram_mu_r[ST_SPREAD] : '0;
     for (int unsigned dd = FWD_MIN; dd <= FWD_MAX; dd++) begin
-      src_prod_b_mid = src_prod_b_mid | (fwd_sel_mid[dd] ? prod_b_r[ST_MID+dd] : '0);
-      src_prod_c_mid = src_prod_c_mid | (fwd_sel_mid[dd] ? prod_c_r[ST_MID+dd] : '0);
-      src_mu_spread  = src_mu_spread | (fwd_sel_r[ST_SPREAD][dd] ? mu_r[ST_SPREAD+dd] : '0);
+      src_mu_spread = src_mu_spread | (fwd_sel_r[ST_SPREAD][dd] ? mu_r[ST_SPREAD+dd] : '0);
     end
   end
 
   always_ff @(posedge i_clk) begin
-    src_prod_b_r <= src_prod_b_mid;
-    src_prod_c_r <= src_prod_c_mid;
-    src_mu_r     <= src_mu_spread;
+    src_mu_r <= src_mu_spread;
   end
 
-  // Stage 3: spread. A pair's leg-c term is zero, which keeps its spread
-  // exactly the two-leg one.
-  always_comb begin
-    post_prod_b = tok_r[ST_SPREAD].leg_mask[LEG_B] ? own_prod_b : src_prod_b_r;
-    if (!est_cfg_r[ST_SPREAD].basket) begin
-      post_prod_c = '0;
-    end else if (tok_r[ST_SPREAD].leg_mask[LEG_C]) begin
-      post_prod_c = own_prod_c;
-    end else begin
-      post_prod_c = src_prod_c_r;
-    end
-    spread = (S_W'(mid_a_r) <<< S_FRAC) - S_W'(post_prod_b) - S_W'(post_prod_c);
-  end
-
-  always_ff @(posedge i_clk) begin
-    prod_b_r[ST_DEV] <= post_prod_b;
-    prod_c_r[ST_DEV] <= post_prod_c;
-    spread_r[ST_DEV] <= spread;
-    for (int unsigned j = ST_DEV + 1; j <= PROD_LAST; j++) begin
-      prod_b_r[j] <= prod_b_r[j-1];
-      prod_c_r[j] <= prod_c_r[j-1];
-    end
-    spread_r[ST_MEAN] <= spread_r[ST_DEV];
-  end
+  ut_est_spread u_spread (
+      .i_clk       (i_clk),
+      .i_beta      (est_cfg.beta),
+      .i_beta_c    (est_cfg.beta_c),
+      .i_mid       (mid_own_r),
+      .i_ram_prod_b(ram_state.prod_b),
+      .i_ram_prod_c(ram_state.prod_c),
+      .i_fwd_sel   (fwd_sel_mid),
+      .i_own_b     (tok_r[ST_SPREAD].leg_mask[LEG_B]),
+      .i_own_c     (tok_r[ST_SPREAD].leg_mask[LEG_C]),
+      .i_basket    (est_cfg_r[ST_SPREAD].basket),
+      .i_mid_a     (ctl_r[ST_SPREAD].mid_a),
+      .o_spread    (spread_r),
+      .o_prod_b    (write_prod_b),
+      .o_prod_c    (write_prod_c)
+  );
 
   // Stage 4: deviation from the prior mean
   always_comb begin
     src_mu = src_mu_r;
-    err = (E_W'(spread_r[ST_DEV]) <<< S_FRAC) - E_W'(src_mu);
+    err = (E_W'(spread_r) <<< S_FRAC) - E_W'(src_mu);
   end
 
   // The new mean is a base plus a shifted step. We choose the base and decode
@@ -529,7 +475,7 @@ module ut_spread_est
   always_ff @(posedge i_clk) begin
     err_r <= err;
     if (seeding_r[ST_DEV]) begin
-      mean_base_r <= MU_W'(spread_r[ST_DEV]) <<< S_FRAC;
+      mean_base_r <= MU_W'(spread_r) <<< S_FRAC;
     end else begin
       mean_base_r <= src_mu;
     end
@@ -733,8 +679,8 @@ module ut_spread_est
   assign ram_waddr = {tok_r[ST_OUT].pair, wslot_r[ST_OUT]};
   assign ram_wdata = '{
           ctl: ctl_r[ST_OUT],
-          prod_b: prod_b_r[ST_OUT],
-          prod_c: prod_c_r[ST_OUT],
+          prod_b: write_prod_b,
+          prod_c: write_prod_c,
           mu: mu_r[ST_OUT],
           variance: var_r[ST_OUT]
       };

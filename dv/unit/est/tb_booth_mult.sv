@@ -1,4 +1,5 @@
-// Hedge multiplier on its own against the simulator's product of the same operands
+// Hedge multiplier on its own, exact and rounded, against integer arithmetic
+// on the same operands
 `timescale 1ns / 1ps
 
 module tb_booth_mult #(
@@ -16,20 +17,42 @@ module tb_booth_mult #(
 
   localparam int unsigned P_W = A_W + B_W;
   localparam int unsigned LATENCY = 2;
+  // The estimator drops the mid's twelve fraction bits; a small shape drops
+  // half of its product, so the exhaustive runs still see every carry
+  localparam int unsigned ROUND_W = (P_W > 2 * ut_pkg::MID_FRAC) ? ut_pkg::MID_FRAC : P_W / 2;
+  localparam int unsigned O_W = P_W - ROUND_W;
+
+  typedef struct {
+    longint exact;
+    longint rounded;
+  } want_t;
 
   logic signed [A_W-1:0] a;
   logic signed [B_W-1:0] b;
-  logic signed [P_W-1:0] p;
-  logic signed [P_W-1:0] expected[$];
+  logic signed [P_W-1:0] p_exact;
+  logic signed [O_W-1:0] p_round;
+  want_t expected[$];
 
   ut_booth_mult #(
-      .A_W(A_W),
-      .B_W(B_W)
-  ) dut (
+      .A_W    (A_W),
+      .B_W    (B_W),
+      .ROUND_W(0)
+  ) u_exact (
       .i_clk(i_clk),
       .i_a  (a),
       .i_b  (b),
-      .o_p  (p)
+      .o_p  (p_exact)
+  );
+
+  ut_booth_mult #(
+      .A_W    (A_W),
+      .B_W    (B_W),
+      .ROUND_W(ROUND_W)
+  ) u_round (
+      .i_clk(i_clk),
+      .i_a  (a),
+      .i_b  (b),
+      .o_p  (p_round)
   );
 
   // Random operand with its extremes weighted up
@@ -46,25 +69,41 @@ module tb_booth_mult #(
     return value;
   endfunction
 
-  // Compare the product of the operands given LATENCY cycles ago, then give
+  // Product of two signed operands, and the same rounded to nearest with
+  // ROUND_W bits dropped, ties up, in 64-bit integers
+  function automatic want_t product(input logic signed [A_W-1:0] x, input logic signed [B_W-1:0] y);
+    want_t w;
+    w.exact = longint'(x) * longint'(y);
+    w.rounded = (w.exact + (longint'(1) <<< ROUND_W) / 2) >>> ROUND_W;
+    return w;
+  endfunction
+
+  // Compare the products of the operands given LATENCY cycles ago, then give
   // the next pair
   task automatic step(input logic [63:0] a_value, input logic [63:0] b_value, input bit last);
     @(negedge i_clk);
     if (expected.size() == LATENCY || (last && expected.size() > 0)) begin
-      logic signed [P_W-1:0] want;
+      want_t want;
       want = expected.pop_front();
-      o_checks++;
-      if (p !== want) begin
+      o_checks += 2;
+      if (longint'(p_exact) != want.exact) begin
         o_errors++;
         if (o_errors <= 5) begin
-          $error("booth %0dx%0d: product %0d, expected %0d", A_W, B_W, p, want);
+          $error("booth %0dx%0d: product %0d, expected %0d", A_W, B_W, p_exact, want.exact);
+        end
+      end
+      if (longint'(p_round) != want.rounded) begin
+        o_errors++;
+        if (o_errors <= 5) begin
+          $error("booth %0dx%0d: product rounded by %0d bits %0d, expected %0d", A_W, B_W,
+                 ROUND_W, p_round, want.rounded);
         end
       end
     end
     if (!last) begin
       a = A_W'(a_value);
       b = B_W'(b_value);
-      expected.push_back(P_W'(a) * P_W'(b));
+      expected.push_back(product(a, b));
     end
   endtask
 

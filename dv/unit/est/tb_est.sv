@@ -427,6 +427,8 @@ module tb_est;
     tok.leg_mask = mask;
     tok.slot = slots;
     tok.quote = q;
+    tok.mid_vec[0] = wmid_t'(q.bid) <<< MID_FRAC;
+    tok.mid_vec[1] = wmid_t'(q.ask) <<< MID_FRAC;
     tok.tradable = tradable;
     tok.epoch = epoch;
     tok.trace.msg_idx = msg_idx_t'($urandom);
