@@ -139,13 +139,11 @@ module ut_spread_est
   est_cfg_t est_cfg;
   cmp_cfg_t cmp_cfg;
   pair_state_t ram_state;
-  pair_ctl_t src_ctl;
-  pair_ctl_t prior_ctl;
+  pair_ctl_t [FWD_MAX:FWD_MIN] fwd_ctl;
   pair_ctl_t post_ctl;
   logic sample;
   logic seeding;
   logic warm;
-  leg_mask_t store_mask;
   logic [FWD_MAX:FWD_MIN] fwd_sel_mid;
   logic signed [MU_W-1:0] src_mu_spread;
   logic signed [PROD_W-1:0] write_prod_b;
@@ -347,51 +345,31 @@ module ut_spread_est
 
   // Stage 1: merge the record, store the legs, apply the generation. The
   // tables come straight from the port for a token that issued as it arrived.
-  // Leg c is stored only in a basket, so a stray mask bit of a pair is
-  // dropped.
   assign est_cfg   = from_port_r ? i_est_rd_data : skid_est;
   assign cmp_cfg   = from_port_r ? i_cmp_rd_data : skid_cmp;
   assign ram_state = written_rd_r ? ram_rdata : '0;
 
   always_comb begin
-    src_ctl = ram_state.ctl;
     for (int unsigned dd = FWD_MIN; dd <= FWD_MAX; dd++) begin
-      if (distance_r[ST_CTL] == distance_t'(dd)) begin
-        src_ctl = ctl_r[ST_CTL+dd];
-      end
-    end
-
-    prior_ctl = src_ctl;
-    if (src_ctl.gen != est_cfg.gen) begin
-      for (int unsigned leg = 0; leg < NUM_LEGS; leg++) begin
-        prior_ctl.leg[leg].valid = 1'b0;
-      end
-      prior_ctl.seeded = 1'b0;
-    end
-    prior_ctl.gen = est_cfg.gen;
-
-    store_mask = tok_r[ST_CTL].leg_mask;
-    store_mask[LEG_C] = store_mask[LEG_C] && est_cfg.basket;
-    post_ctl = prior_ctl;
-    for (int unsigned leg = 0; leg < NUM_LEGS; leg++) begin
-      if (store_mask[leg]) begin
-        post_ctl.leg[leg] = '{valid: 1'b1, quote: tok_r[ST_CTL].quote};
-      end
-    end
-    if (store_mask[LEG_A]) begin
-      post_ctl.mid_a = mid_own_r;
-    end
-    sample = post_ctl.leg[LEG_A].valid && post_ctl.leg[LEG_B].valid &&
-        (post_ctl.leg[LEG_C].valid || !est_cfg.basket);
-    seeding = sample && !prior_ctl.seeded;
-    warm = prior_ctl.seeded && (prior_ctl.w >= est_cfg.warm_len);
-    post_ctl.seeded = prior_ctl.seeded || sample;
-    if (seeding) begin
-      post_ctl.w = '0;
-    end else if (sample && (prior_ctl.w != W_MAX)) begin
-      post_ctl.w = prior_ctl.w + 1'b1;
+      fwd_ctl[dd] = ctl_r[ST_CTL+dd];
     end
   end
+
+  ut_est_merge u_merge (
+      .i_ram_ctl (ram_state.ctl),
+      .i_fwd_ctl (fwd_ctl),
+      .i_distance(distance_r[ST_CTL]),
+      .i_gen     (est_cfg.gen),
+      .i_basket  (est_cfg.basket),
+      .i_warm_len(est_cfg.warm_len),
+      .i_leg_mask(tok_r[ST_CTL].leg_mask),
+      .i_quote   (tok_r[ST_CTL].quote),
+      .i_mid     (mid_own_r),
+      .o_ctl     (post_ctl),
+      .o_sample  (sample),
+      .o_seeding (seeding),
+      .o_warm    (warm)
+  );
 
   always_ff @(posedge i_clk) begin
     ctl_r[ST_MID] <= post_ctl;
