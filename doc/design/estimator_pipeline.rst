@@ -19,7 +19,9 @@ mask names, and writes the new record back seven cycles later. Updates of
 the same entry can follow each other more closely than that, so every stage
 that needs a state field takes it from the youngest older update of the
 same entry that is still in flight, and falls back to the RAM only when
-there is none.
+there is none. The mid of a leg comes with the update from the book, as two
+vectors whose sum is the mid of the entry's kind (plain or weighted), so
+the estimator does the same work for both kinds.
 
 Ports
 -----
@@ -27,34 +29,39 @@ Ports
 Every output is driven from a register, so no path enters the unit and
 leaves it in the same cycle. ``make pnr-synth UNIT=ut_spread_est`` finds no
 input-to-output path, and its synthesis estimate meets the unit constraints
-with +14.6 ps of setup slack, at both synthesis efforts (``make pnr-synth
-UNIT=ut_spread_est SYNTH_EFFORT=medium`` gave the same figures). The
-paths closest to the clock are listed below.
+with +4.7 ps of setup slack. ``make pnr-synth UNIT=ut_spread_est
+SYNTH_EFFORT=medium`` gives the same netlist and figures, because the high
+effort also builds at medium effort and kept that build here. The unit has
+40,632 cells and 11,821 registers. The paths closest to the clock are listed
+below.
 
 .. list-table::
    :header-rows: 1
 
    * - path (``make pnr-synth UNIT=ut_spread_est``)
      - setup slack
-   * - ``e = (s << 12) - mu``, stage 4
-     - +14.6 ps
    * - new ``mu``, stage 5
-     - +26.3 ps
-   * - new ``v``, stage 7
-     - +29.2 ps
-   * - spread, stage 3
-     - +30.2 ps
-   * - ``i_pupd`` into the skid buffer (worst path from an input)
-     - +79.1 ps
+     - +4.7 ps
+   * - spread, stage 3, from the leg mask's product select
+     - +9.7 ps
+   * - sum of the hedge product rows, stage 2 (``u_beta_c``)
+     - +9.8 ps
+   * - ``i_pupd`` into the own mid ``mid_vec[0] + mid_vec[1]``, stage 0
+       (worst path from an input)
+     - +16.3 ps
+   * - ``i_pupd`` into the state RAM's read address
+     - +53.7 ps
 
-The estimate names only the four latest paths of each kind, so the hedge
-multipliers and the comparators' products have more slack than +30.2 ps
-and the other paths from inputs more than +79.1 ps, without a figure of
-their own. Note that synthesis trades spare time for area until a path
-nearly meets the clock, so these figures show where it stopped trading
-rather than how much faster the logic could be. The unit has 37,620 cells
-and 11,029 registers. Its layout (*Layout*, Results) meets setup at WC by
-114 ps.
+The estimate names only the four latest paths of each kind, so the other
+paths between registers have more slack than +10.4 ps and the other paths
+from inputs more than +56.9 ps, without a figure of their own. Note that
+synthesis trades spare time for area until a path nearly meets the clock,
+so these figures show where it stopped trading rather than how much faster
+the logic could be. Before the weighted mids the same runs gave +5.8 ps
+(high effort, 36,989 cells) and +1.8 ps (medium effort, 37,569 cells), with
+11,029 registers and the new ``mu`` latest at both. The layout figures in
+*Layout*, Results are of the estimator before the weighted mids, and the
+layout was not run again for it.
 
 .. list-table::
    :header-rows: 1
@@ -158,18 +165,20 @@ from it.
      - work
    * - 0
      - issue from the skid or the port, scoreboard, slot choice, state RAM
-       read, own mid ``bid + ask``
+       read, own mid ``mid_vec[0] + mid_vec[1]`` (45 bits)
    * - 1
      - tables from the port or the skid entry, merge the record (RAM or
        forward), apply the generation, store the quote and set the valid bit
-       of every leg in the mask, decide sample, seeding and warm, new ``w``,
-       rows of ``beta * m`` and ``beta_c * m`` on the update's own mid
+       of every leg in the mask, store the own mid as leg a's mid when the
+       mask names leg a, decide sample, seeding and warm, new ``w``, rows of
+       ``beta * m`` and ``beta_c * m`` on the update's own mid
    * - 2
-     - mid of leg a from the merged record, sums of the product rows
+     - sums of the product rows, rounded, stored products from the RAM or a
+       forward
    * - 3
-     - ``beta * m_b`` and ``beta_c * m_c`` (own product where the mask names
-       the leg, else the stored one; zero for leg c of a pair), spread
-       ``s``
+     - ``r(beta * m_b)`` and ``r(beta_c * m_c)`` (own product where the mask
+       names the leg, else the stored one; zero for leg c of a pair), spread
+       ``s`` with leg a's stored 45-bit mid
    * - 4
      - ``e = (s << 12) - mu`` from the forwarded prior mean, base of the new
        mean, shift selects from ``k``
@@ -186,9 +195,10 @@ from it.
 
 The comparators use ``ut_mult`` with two stages, 28x28 for ``d * d`` and
 17x47 for each threshold product (the unsigned operands get a zero sign
-bit). The hedge products ``beta * m`` and ``beta_c * m`` (16x33) are built
-by ``ut_booth_mult`` instead, because the ratios come from the table read
-and are only valid at stage 1, while the mid is ready a cycle earlier.
+bit). The hedge products ``r(beta * m)`` and ``r(beta_c * m)`` (16x45,
+rounded to 49 bits) are built by ``ut_booth_mult`` instead, because the
+ratios come from the table read and are only valid at stage 1, while the
+mid is ready a cycle earlier.
 
 ``ut_booth_mult`` is a radix-8 Booth multiplier. In stage 1 the mid
 ``m`` forms its nine multiples from ``-4m`` to ``4m``, negatives included.
@@ -196,30 +206,37 @@ The negatives and ``3m`` need adders, but the mid comes straight from a
 register, so these adds have the whole cycle beside the table read. Each
 ratio is cut into six radix-8 digits from -4 to +4 (the 16-bit ratio is
 sign-extended to 18 bits), and each digit selects one multiple as its row.
-The six 36-bit rows are registered with their sign bits inverted, which
+The six 48-bit rows are registered with their sign bits inverted, which
 makes every row a positive number. Stage 2 adds the six rows and one
 constant that takes off what the inverted sign bits added, so the add tree
 has no sign extension and no negation ones to take in. For example, a ratio
 of -3 gives a lowest digit of -3 and five zero digits, so the lowest row
 holds ``-3m`` and the other five hold zero.
 
+The multiplier also rounds. Its parameter ``ROUND_W`` (12 in the
+estimator) drops that many low bits of the 61-bit product, and the
+constant of the row sum also holds ``2^11``, so the register takes bits 60
+to 12 of ``beta * m + 2^11``, which is ``r(beta * m)``, with no adder of
+its own. The low twelve bits of the sum are still added for their carry.
+For a plain mid the product's low twelve bits are zero and the half never
+carries out of them, so the result is the plain ``beta * (bid + ask)``
+exactly, in the same units as before.
+
 The radix-4 form before it (eight rows of 34 bits, with a negation one for
 each negative row) was the block's latest path in ``make synth``. It met the
 clock by only 0.5 ps at high effort and missed by 3.4 ps at medium effort,
 in the multiplier's own estimate. Six rows need one level of carry-save
-adders less than eight, and the row registers drop from 280 to 216 bits a
-multiplier. Both ``make synth`` runs now meet the clock with the
-multiplier off the list of latest paths (*Synthesis*, Three-leg baskets).
+adders less than eight, and at the 33-bit mid of that release the row
+registers dropped from 280 to 216 bits a multiplier. Both ``make synth``
+runs of that release met the clock with the multiplier off the list of
+latest paths (*Synthesis*, Three-leg baskets).
 
-The depth-weighted mids will widen the mid by about 9 fraction bits. The
-rows then grow to 45 bits and the product to 58, but the tree keeps its six
-rows and its depth, and only the final add and the stage-1 adders get
-longer. A trial with the mid 9 bits wider (a scratch copy of the estimator
-outside the repository, with the extra bits fed from the quote so that
-synthesis keeps them, synthesized as ``make pnr-synth UNIT=ut_spread_est``)
-met the unit constraints by +35.1 ps at both efforts. Its latest multiplier
-path was stage 1, from the mid to a row register, at +36.2 ps, and the row
-sum did not appear among the four latest paths.
+The weighted mids widened the mid by twelve fraction bits, from 33 to 45
+bits. The rows grew from 36 to 48 bits, but the tree kept its six rows and
+its depth, and only the final add and the stage-1 adders got longer. The
+row sum is now among the latest paths of ``make pnr-synth
+UNIT=ut_spread_est`` (+9.8 ps, see `Ports`_), and the stage-1 adders are
+not.
 
 The two hedge multipliers work side by side on the same mid, so a basket
 costs no cycle over a pair and an update of two legs on one
@@ -245,14 +262,21 @@ The new variance is computed in one cycle as
 ``v + ((d2 - v) >>> k)`` for every operand and avoids a subtract, shift and
 add in series. The testbench model uses the plain form.
 
-The record keeps ``beta * m_b`` and ``beta_c * m_c`` beside the quotes,
-so an update of one leg does not multiply the other legs' stored mids again.
-This relies on the rule that a change of ``beta`` or ``beta_c`` changes the
-generation, which clears every leg-valid bit before a stored product could
-be used with a new ratio. The spread at stage 3 is then a three-term sum,
-``(m_a << 12) - beta * m_b - beta_c * m_c``, and for a pair the last term is
-forced to zero, so a pair's spread is the two-leg one bit for bit, whatever
-``beta_c`` or the stored leg-c product hold.
+The record keeps ``r(beta * m_b)`` and ``r(beta_c * m_c)`` beside the
+quotes, so an update of one leg does not multiply the other legs' stored
+mids again. This relies on the rule that a change of ``beta`` or ``beta_c``
+changes the generation, which clears every leg-valid bit before a stored
+product could be used with a new ratio. Leg a has no product, so the record
+keeps its 45-bit mid, because a weighted mid cannot be formed again from
+the stored quote. The spread at stage 3 is then a three-term sum,
+``m_a - r(beta * m_b) - r(beta_c * m_c)`` with every term already in units
+of 2^-12 half tick. For a pair the last term is forced to zero, so a pair's
+spread is the two-leg one bit for bit, whatever ``beta_c`` or the stored
+leg-c product hold.
+
+Stage 1 is ``ut_est_merge``, and the hedge multipliers, the stored
+products and the spread (stages 1 to 3) are ``ut_est_spread``, which also
+holds the products for forwarding until the state write.
 
 Tables for the FSM and risk
 ---------------------------
@@ -302,7 +326,8 @@ younger update still needs it.
      - ready in the older update at stage
      - taken by the younger update at stage
      - smallest distance
-   * - three leg quotes, three leg-valid bits, seeded, ``w``, ``gen``
+   * - three leg quotes, three leg-valid bits, leg a's mid, seeded,
+       ``w``, ``gen``
      - 2
      - 1
      - 1
@@ -382,8 +407,8 @@ without an update of the pair in between.
 
 Reset clears ``current``, ``dirty`` and a vector ``written`` with one bit per
 pair and slot. An update that reads a slot whose ``written`` bit is clear
-takes an all-zero record (no valid leg, not seeded, zero quotes, ``mu``,
-``v`` and ``w``), so nothing written to the RAM before reset is used. The
+takes an all-zero record (no valid leg, not seeded, zero quotes, leg a's
+mid, ``mu``, ``v`` and ``w``), so nothing written to the RAM before reset is used. The
 bit is kept per slot, not per pair, so that a first update after reset in a
 bad frame leaves the pair unseeded. There is no initialisation walk, and
 ``o_init_done`` rises in the second cycle after reset. Nothing issues before
@@ -440,8 +465,8 @@ Storage
    * - item
      - size
    * - pair-state RAM (``ut_ram_1r1w``)
-     - 512 words of 560 bits (three legs of 107 bits, control 25, two hedge
-       products of 49, ``mu`` 62, ``v`` 54)
+     - 512 words of 605 bits (three legs of 107 bits, leg a's mid 45,
+       control 25, two hedge products of 49, ``mu`` 62, ``v`` 54)
    * - ``current``, ``dirty``
      - 256 flops each
    * - ``written``
@@ -450,7 +475,7 @@ Storage
      - three entries (``PUPD_CREDITS``) of a record, its estimator parameters
        and its thresholds
    * - hedge product rows
-     - two multipliers of six 36-bit rows
+     - two multipliers of six 48-bit rows
 
 What a verifier can observe
 ---------------------------
@@ -567,8 +592,11 @@ EWMA in NumPy.
 
    * - result (``make unit-est``)
      - value
-   * - model checks, stage events and table strobes included
-     - 22,159,432 passed, 0 failed
+   * - checks, stage events, table strobes and hedge multiplier products
+       included
+     - 22,330,441 passed, 0 failed
+   * - hedge multiplier products, exact and rounded
+     - 171,008
    * - largest mean error of a pair, any k
      - 1.86e-3 half tick at k = 16 (bound 2^-7 half tick)
    * - largest variance error of a pair after warm-up, any k
@@ -596,6 +624,18 @@ also passes on the basket RTL with the same 11,063,257 checks as on the
 two-leg estimator, and its model holds every pair update's output and state
 write to the bit. This shows a pair's arithmetic unchanged on that stimulus.
 No formal equivalence between the two RTL versions was run.
+
+Every update of the testbench is a plain one, with the mid vectors
+``bid <<< 12`` and ``ask <<< 12`` that the book sends for a plain entry, so
+these figures show the plain arithmetic unchanged by the 45-bit mid and the
+rounded products. Weighted mids are not yet driven.
+
+``tb_booth_mult`` checks the multiplier on its own, at every operand shape
+that the testbench lists, each time with an exact instance (``ROUND_W`` 0)
+and a rounded one (``ROUND_W`` 12, or half the product's bits for a product
+of 24 bits or less), against 64-bit integer arithmetic of the same operands.
+The small shapes take every operand pair. The listed shapes reach 16x42, so
+the estimator's own 16x45 shape is not among them.
 
 The stage events were checked in the unit testbench only. They were not in
 the top-level suite or the mutant table when this page was written.
