@@ -3,14 +3,13 @@
 // is speculative), adds its quote to every leg its mask names, updates mean
 // and variance and leaves through the hysteresis comparators eight cycles
 // after it was issued. A basket's third leg runs beside leg b, in a second
-// hedge multiplier and a second stored product, so it costs no cycle
-// (ut_est_spread). The whole
-// state record is forwarded from the youngest live update of the same pair
-// still in flight. Every token the book sends is taken, and issue is held
-// only when that update is one or two cycles ahead, because its new variance
-// is not ready for the threshold products. Tokens wait in a skid buffer
-// meanwhile. A cycle before each signal leaves we read the FSM's and risk's
-// tables from our own registers.
+// hedge multiplier and a second stored product (ut_est_spread), so it costs
+// no cycle. The whole state record is forwarded from the youngest live update
+// of the same pair still in flight. Every token the book sends is taken, and
+// issue is held only when that update is one or two cycles ahead, because its
+// new variance is not ready for the threshold products. Tokens wait in a skid
+// buffer meanwhile. A cycle before each signal leaves we read the FSM's and
+// risk's tables from our own registers.
 module ut_spread_est
   import ut_pkg::*;
   import ut_est_pkg::*;
