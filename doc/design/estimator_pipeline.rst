@@ -59,9 +59,15 @@ synthesis trades spare time for area until a path nearly meets the clock,
 so these figures show where it stopped trading rather than how much faster
 the logic could be. Before the weighted mids the same runs gave +5.8 ps
 (high effort, 36,989 cells) and +1.8 ps (medium effort, 37,569 cells), with
-11,029 registers and the new ``mu`` latest at both. The layout figures in
-*Layout*, Results are of the estimator before the weighted mids, and the
-layout was not run again for it.
+11,029 registers and the new ``mu`` latest at both.
+
+``make pnr UNIT=ut_spread_est`` lays the unit out with 56,321 cells and 40
+RAM macros (36 before, because the state record is wider) in a core of
+58,173 um2. It meets setup by 58 ps at WC and 496.5 ps at BC, and hold by
+46.7 ps at WC and 6.9 ps at BC, with no router violations, and the routed
+netlist is equivalent to the RTL. Before the weighted mids the layout met
+setup at WC by 114 ps. The table in *Layout*, Results still gives those
+earlier figures.
 
 .. list-table::
    :header-rows: 1
