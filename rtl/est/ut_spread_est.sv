@@ -3,13 +3,13 @@
 // is speculative), adds its quote to every leg its mask names, updates mean
 // and variance and leaves through the hysteresis comparators eight cycles
 // after it was issued. A basket's third leg runs beside leg b, in a second
-// hedge multiplier and a second stored product, so it costs no cycle. The whole
-// state record is forwarded from the youngest live update of the same pair
-// still in flight. Every token the book sends is taken, and issue is held
-// only when that update is one or two cycles ahead, because its new variance
-// is not ready for the threshold products. Tokens wait in a skid buffer
-// meanwhile. A cycle before each signal leaves we read the FSM's and risk's
-// tables from our own registers.
+// hedge multiplier and a second stored product (ut_est_spread), so it costs
+// no cycle. The whole state record is forwarded from the youngest live update
+// of the same pair still in flight. Every token the book sends is taken, and
+// issue is held only when that update is one or two cycles ahead, because its
+// new variance is not ready for the threshold products. Tokens wait in a skid
+// buffer meanwhile. A cycle before each signal leaves we read the FSM's and
+// risk's tables from our own registers.
 module ut_spread_est
   import ut_pkg::*;
   import ut_est_pkg::*;
@@ -89,22 +89,15 @@ module ut_spread_est
   // State fields, new values held past the write for forwarding
   logic written_rd_r;
   pair_ctl_t ctl_r[ST_MID:CTL_LAST];
-  logic signed [PROD_W-1:0] ram_prod_b_r;
-  logic signed [PROD_W-1:0] ram_prod_c_r;
   logic signed [MU_W-1:0] ram_mu_r[ST_MID:ST_SPREAD];
-  logic signed [PROD_W-1:0] src_prod_b_r;
-  logic signed [PROD_W-1:0] src_prod_c_r;
   logic signed [MU_W-1:0] src_mu_r;
   logic [VAR_W-1:0] ram_var_r[ST_MID:ST_MEAN];
-  logic signed [PROD_W-1:0] prod_b_r[ST_DEV:PROD_LAST];
-  logic signed [PROD_W-1:0] prod_c_r[ST_DEV:PROD_LAST];
   logic signed [MU_W-1:0] mu_r[ST_MEAN+1:MU_LAST];
   logic [VAR_W-1:0] var_r[ST_OUT:VAR_LAST];
 
   // Arithmetic pipeline
-  logic signed [MID_W-1:0] mid_own_r;
-  logic signed [MID_W-1:0] mid_a_r;
-  logic signed [S_W-1:0] spread_r[ST_DEV:ST_MEAN];
+  wmid_t mid_own_r;
+  logic signed [S_W-1:0] spread_r;
   logic signed [E_W-1:0] err_r;
   logic signed [MU_W-1:0] mean_base_r;
   logic [VAR_W-1:0] var_prior_r[ST_MEAN+1:ST_VAR];
@@ -145,22 +138,15 @@ module ut_spread_est
   est_cfg_t est_cfg;
   cmp_cfg_t cmp_cfg;
   pair_state_t ram_state;
-  pair_ctl_t src_ctl;
-  pair_ctl_t prior_ctl;
+  pair_ctl_t [FWD_MAX:FWD_MIN] fwd_ctl;
   pair_ctl_t post_ctl;
   logic sample;
   logic seeding;
   logic warm;
-  leg_mask_t store_mask;
-  logic signed [PROD_W-1:0] own_prod_b;
-  logic signed [PROD_W-1:0] own_prod_c;
   logic [FWD_MAX:FWD_MIN] fwd_sel_mid;
-  logic signed [PROD_W-1:0] src_prod_b_mid;
-  logic signed [PROD_W-1:0] src_prod_c_mid;
   logic signed [MU_W-1:0] src_mu_spread;
-  logic signed [PROD_W-1:0] post_prod_b;
-  logic signed [PROD_W-1:0] post_prod_c;
-  logic signed [S_W-1:0] spread;
+  logic signed [PROD_W-1:0] write_prod_b;
+  logic signed [PROD_W-1:0] write_prod_c;
   logic signed [MU_W-1:0] src_mu;
   logic signed [E_W-1:0] err;
   err_shifted_t err_shifted;
@@ -328,7 +314,7 @@ module ut_spread_est
     wslot_r[ST_CTL] <= !current_r[head.pair];
     distance_r[ST_CTL] <= distance;
     written_rd_r <= written_r[head.pair][rd_slot];
-    mid_own_r <= MID_W'($signed(head.quote.bid)) + MID_W'($signed(head.quote.ask));
+    mid_own_r <= head.mid_vec[0] + head.mid_vec[1];
     for (int unsigned j = ST_CTL + 1; j <= ST_OUT; j++) begin
       tok_r[j]   <= tok_r[j-1];
       wslot_r[j] <= wslot_r[j-1];
@@ -358,71 +344,30 @@ module ut_spread_est
 
   // Stage 1: merge the record, store the legs, apply the generation. The
   // tables come straight from the port for a token that issued as it arrived.
-  // Leg c is stored only in a basket, so a stray mask bit of a pair is
-  // dropped.
   assign est_cfg   = from_port_r ? i_est_rd_data : skid_est;
   assign cmp_cfg   = from_port_r ? i_cmp_rd_data : skid_cmp;
   assign ram_state = written_rd_r ? ram_rdata : '0;
 
   always_comb begin
-    src_ctl = ram_state.ctl;
     for (int unsigned dd = FWD_MIN; dd <= FWD_MAX; dd++) begin
-      if (distance_r[ST_CTL] == distance_t'(dd)) begin
-        src_ctl = ctl_r[ST_CTL+dd];
-      end
-    end
-
-    prior_ctl = src_ctl;
-    if (src_ctl.gen != est_cfg.gen) begin
-      for (int unsigned leg = 0; leg < NUM_LEGS; leg++) begin
-        prior_ctl.leg[leg].valid = 1'b0;
-      end
-      prior_ctl.seeded = 1'b0;
-    end
-    prior_ctl.gen = est_cfg.gen;
-
-    store_mask = tok_r[ST_CTL].leg_mask;
-    store_mask[LEG_C] = store_mask[LEG_C] && est_cfg.basket;
-    post_ctl = prior_ctl;
-    for (int unsigned leg = 0; leg < NUM_LEGS; leg++) begin
-      if (store_mask[leg]) begin
-        post_ctl.leg[leg] = '{valid: 1'b1, quote: tok_r[ST_CTL].quote};
-      end
-    end
-    sample = post_ctl.leg[LEG_A].valid && post_ctl.leg[LEG_B].valid &&
-        (post_ctl.leg[LEG_C].valid || !est_cfg.basket);
-    seeding = sample && !prior_ctl.seeded;
-    warm = prior_ctl.seeded && (prior_ctl.w >= est_cfg.warm_len);
-    post_ctl.seeded = prior_ctl.seeded || sample;
-    if (seeding) begin
-      post_ctl.w = '0;
-    end else if (sample && (prior_ctl.w != W_MAX)) begin
-      post_ctl.w = prior_ctl.w + 1'b1;
+      fwd_ctl[dd] = ctl_r[ST_CTL+dd];
     end
   end
 
-  // Hedge products of the update's own mid, one for each hedge leg, so that
-  // an update of two legs on one instrument has both in the same cycle. The
-  // hedge ratios come from the table only now, so they select the mid's
-  // product rows in this stage and the rows are added in the next.
-  ut_booth_mult #(
-      .A_W(BETA_W),
-      .B_W(MID_W)
-  ) u_beta_b (
-      .i_clk(i_clk),
-      .i_a  (est_cfg.beta),
-      .i_b  (mid_own_r),
-      .o_p  (own_prod_b)
-  );
-
-  ut_booth_mult #(
-      .A_W(BETA_W),
-      .B_W(MID_W)
-  ) u_beta_c (
-      .i_clk(i_clk),
-      .i_a  (est_cfg.beta_c),
-      .i_b  (mid_own_r),
-      .o_p  (own_prod_c)
+  ut_est_merge u_merge (
+      .i_ram_ctl (ram_state.ctl),
+      .i_fwd_ctl (fwd_ctl),
+      .i_distance(distance_r[ST_CTL]),
+      .i_gen     (est_cfg.gen),
+      .i_basket  (est_cfg.basket),
+      .i_warm_len(est_cfg.warm_len),
+      .i_leg_mask(tok_r[ST_CTL].leg_mask),
+      .i_quote   (tok_r[ST_CTL].quote),
+      .i_mid     (mid_own_r),
+      .o_ctl     (post_ctl),
+      .o_sample  (sample),
+      .o_seeding (seeding),
+      .o_warm    (warm)
   );
 
   always_ff @(posedge i_clk) begin
@@ -433,8 +378,6 @@ module ut_spread_est
     arm_r[ST_MID] <= sample && !seeding && warm && tok_r[ST_CTL].tradable;
     est_cfg_r[ST_MID] <= est_cfg;
     cmp_cfg_r[ST_MID] <= cmp_cfg;
-    ram_prod_b_r <= ram_state.prod_b;
-    ram_prod_c_r <= ram_state.prod_c;
     ram_mu_r[ST_MID] <= ram_state.mu;
     ram_var_r[ST_MID] <= ram_state.variance;
 
@@ -455,64 +398,44 @@ module ut_spread_est
     ram_mu_r[ST_SPREAD] <= ram_mu_r[ST_MID];
   end
 
-  // Stage 2: mid of leg a
-  always_ff @(posedge i_clk) begin
-    mid_a_r <= MID_W'($signed(ctl_r[ST_MID].leg[LEG_A].quote.bid)) +
-        MID_W'($signed(ctl_r[ST_MID].leg[LEG_A].quote.ask));
-  end
-
-  // The prior hedge products and mean are chosen from the RAM or from an
-  // older update a stage before their use, where that update's value is
-  // already final one register further down its pipe
+  // Stages 2 and 3: hedge products and spread. The prior mean is chosen from
+  // the RAM or from an older update a stage before its use, where that
+  // update's value is already final one register further down its pipe.
   always_comb begin
     for (int unsigned dd = FWD_MIN; dd <= FWD_MAX; dd++) begin
       fwd_sel_mid[dd] = distance_r[ST_MID] == distance_t'(dd);
     end
-    src_prod_b_mid = (fwd_sel_mid == '0) ? ram_prod_b_r : '0;
-    src_prod_c_mid = (fwd_sel_mid == '0) ? ram_prod_c_r : '0;
-    src_mu_spread  = (fwd_sel_r[ST_SPREAD] == '0) ? ram_mu_r[ST_SPREAD] : '0;
+    src_mu_spread = (fwd_sel_r[ST_SPREAD] == '0) ? ram_mu_r[ST_SPREAD] : '0;
     for (int unsigned dd = FWD_MIN; dd <= FWD_MAX; dd++) begin
-      src_prod_b_mid = src_prod_b_mid | (fwd_sel_mid[dd] ? prod_b_r[ST_MID+dd] : '0);
-      src_prod_c_mid = src_prod_c_mid | (fwd_sel_mid[dd] ? prod_c_r[ST_MID+dd] : '0);
-      src_mu_spread  = src_mu_spread | (fwd_sel_r[ST_SPREAD][dd] ? mu_r[ST_SPREAD+dd] : '0);
+      src_mu_spread = src_mu_spread | (fwd_sel_r[ST_SPREAD][dd] ? mu_r[ST_SPREAD+dd] : '0);
     end
   end
 
   always_ff @(posedge i_clk) begin
-    src_prod_b_r <= src_prod_b_mid;
-    src_prod_c_r <= src_prod_c_mid;
-    src_mu_r     <= src_mu_spread;
+    src_mu_r <= src_mu_spread;
   end
 
-  // Stage 3: spread. A pair's leg-c term is zero, which keeps its spread
-  // exactly the two-leg one.
-  always_comb begin
-    post_prod_b = tok_r[ST_SPREAD].leg_mask[LEG_B] ? own_prod_b : src_prod_b_r;
-    if (!est_cfg_r[ST_SPREAD].basket) begin
-      post_prod_c = '0;
-    end else if (tok_r[ST_SPREAD].leg_mask[LEG_C]) begin
-      post_prod_c = own_prod_c;
-    end else begin
-      post_prod_c = src_prod_c_r;
-    end
-    spread = (S_W'(mid_a_r) <<< S_FRAC) - S_W'(post_prod_b) - S_W'(post_prod_c);
-  end
-
-  always_ff @(posedge i_clk) begin
-    prod_b_r[ST_DEV] <= post_prod_b;
-    prod_c_r[ST_DEV] <= post_prod_c;
-    spread_r[ST_DEV] <= spread;
-    for (int unsigned j = ST_DEV + 1; j <= PROD_LAST; j++) begin
-      prod_b_r[j] <= prod_b_r[j-1];
-      prod_c_r[j] <= prod_c_r[j-1];
-    end
-    spread_r[ST_MEAN] <= spread_r[ST_DEV];
-  end
+  ut_est_spread u_spread (
+      .i_clk       (i_clk),
+      .i_beta      (est_cfg.beta),
+      .i_beta_c    (est_cfg.beta_c),
+      .i_mid       (mid_own_r),
+      .i_ram_prod_b(ram_state.prod_b),
+      .i_ram_prod_c(ram_state.prod_c),
+      .i_fwd_sel   (fwd_sel_mid),
+      .i_own_b     (tok_r[ST_SPREAD].leg_mask[LEG_B]),
+      .i_own_c     (tok_r[ST_SPREAD].leg_mask[LEG_C]),
+      .i_basket    (est_cfg_r[ST_SPREAD].basket),
+      .i_mid_a     (ctl_r[ST_SPREAD].mid_a),
+      .o_spread    (spread_r),
+      .o_prod_b    (write_prod_b),
+      .o_prod_c    (write_prod_c)
+  );
 
   // Stage 4: deviation from the prior mean
   always_comb begin
     src_mu = src_mu_r;
-    err = (E_W'(spread_r[ST_DEV]) <<< S_FRAC) - E_W'(src_mu);
+    err = (E_W'(spread_r) <<< S_FRAC) - E_W'(src_mu);
   end
 
   // The new mean is a base plus a shifted step. We choose the base and decode
@@ -529,7 +452,7 @@ module ut_spread_est
   always_ff @(posedge i_clk) begin
     err_r <= err;
     if (seeding_r[ST_DEV]) begin
-      mean_base_r <= MU_W'(spread_r[ST_DEV]) <<< S_FRAC;
+      mean_base_r <= MU_W'(spread_r) <<< S_FRAC;
     end else begin
       mean_base_r <= src_mu;
     end
@@ -733,8 +656,8 @@ module ut_spread_est
   assign ram_waddr = {tok_r[ST_OUT].pair, wslot_r[ST_OUT]};
   assign ram_wdata = '{
           ctl: ctl_r[ST_OUT],
-          prod_b: prod_b_r[ST_OUT],
-          prod_c: prod_c_r[ST_OUT],
+          prod_b: write_prod_b,
+          prod_c: write_prod_c,
           mu: mu_r[ST_OUT],
           variance: var_r[ST_OUT]
       };
