@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Hold the estimator's mean and variance trajectories, pairs and baskets, to a float64 EWMA."""
+"""Hold the estimator's trajectories to a float64 EWMA, and the testbench's weighted mids to the exact ones."""
 
 import argparse
 import sys
@@ -14,34 +14,88 @@ STATE_SCALE = 2.0 ** 24
 # 2^-8 tick, in half ticks
 MEAN_BOUND = 2.0 ** -7
 VAR_BOUND = 0.01
-FIELDS = ("pair", "legs", "k", "beta", "beta_c", "mid_a", "mid_b", "mid_c", "seed_var", "warm_len",
+FIELDS = ("pair", "legs", "weighted", "k", "beta", "beta_c", "mid_a", "mid_b", "mid_c", "seed_var",
+          "warm_len",
           "mu", "v")
 COL = {name: index for index, name in enumerate(FIELDS)}
-KINDS = {2: "pairs", 3: "baskets"}
+KINDS = {(2, 0): "pairs", (3, 0): "baskets", (2, 1): "weighted pairs", (3, 1): "weighted baskets"}
+WMID_FIELDS = ("bid", "ask", "bq", "aq", "u", "m")
+WMID_COL = {name: index for index, name in enumerate(WMID_FIELDS)}
+MID_FRAC = 12
+# |u - exact ratio| in units of 2^-12
+WEIGHT_BOUND = 2 ** (MID_FRAC - 9)
 
 
-def load(path):
+def load(path, fields):
     rows = []
     for number, line in enumerate(path.read_text().splitlines(), 1):
         parts = line.split()
-        if len(parts) != len(FIELDS):
-            sys.exit(f"{path}:{number}: expected {len(FIELDS)} fields, got {len(parts)}")
+        if len(parts) != len(fields):
+            sys.exit(f"{path}:{number}: expected {len(fields)} fields, got {len(parts)}")
         try:
             rows.append([int(p) for p in parts])
         except ValueError:
             sys.exit(f"{path}:{number}: not an integer record")
     if not rows:
-        sys.exit(f"{path}: no trajectory records")
+        sys.exit(f"{path}: no records")
     return np.array(rows, dtype=object)
+
+
+def weight(bq, aq):
+    """u of the weighted mid, step by step as the specification gives it."""
+    total = bq + aq
+    diff = bq - aq
+    shift = (bq | aq).bit_length() - 1 - 12
+    if shift >= 0:
+        sn, dn = total >> shift, diff >> shift
+    else:
+        sn, dn = total << -shift, diff << -shift
+    index = sn >> 3
+    recip = (2 ** 25 + 2 * index + 1) // (2 * (2 * index + 1))
+    return min(max((dn * recip + 2 ** 13) >> 14, -4096), 4096)
+
+
+def check_wmids(rows):
+    """Every weighted mid that the testbench sent, against this file's own
+    weight and the exact size-weighted mid."""
+    bad = []
+    worst_narrow = 0.0
+    worst_relative = 0.0
+    for r in rows:
+        bid, ask, bq, aq, u, m = (int(r[WMID_COL[name]]) for name in WMID_FIELDS)
+        if not (0 < bq < 2 ** 32 and 0 < aq < 2 ** 32 and bid <= ask):
+            bad.append(f"bid {bid} ask {ask} bq {bq} aq {aq}: not a valid BBO")
+            continue
+        total = bq + aq
+        if u != weight(bq, aq):
+            bad.append(f"bq {bq} aq {aq}: u {u}, expected {weight(bq, aq)}")
+        if m != ((bid + ask) << MID_FRAC) + (ask - bid) * u:
+            bad.append(f"bid {bid} ask {ask} u {u}: m {m}")
+        # |u/4096 - (bq - aq)/S| <= 2^-9, in integers
+        if abs(u * total - 4096 * (bq - aq)) > WEIGHT_BOUND * total:
+            bad.append(f"bq {bq} aq {aq}: u {u} off the exact ratio by more than 2^-9")
+        # m / 8192 ticks against (bid aq + ask bq) / S ticks, bound (ask - bid) 2^-10 tick
+        err = abs(m * total - 8192 * (bid * aq + ask * bq))
+        if err * 1024 > (ask - bid) * 8192 * total:
+            bad.append(f"bid {bid} ask {ask} bq {bq} aq {aq}: m {m} off the exact mid")
+        if ask - bid <= 4 and err * 256 > 8192 * total:
+            bad.append(f"bid {bid} ask {ask} bq {bq} aq {aq}: m {m} off by more than 2^-8 tick")
+        if ask - bid <= 4:
+            worst_narrow = max(worst_narrow, err / (8192 * total))
+        if ask > bid:
+            worst_relative = max(worst_relative, err / (8192 * total * (ask - bid)))
+    return bad, worst_narrow, worst_relative
 
 
 def check_entry(records):
     k = int(records[0][COL["k"]])
-    # s in units of 2^-12 half tick is an integer below 2^50, so the float64
-    # spread is exact
+    # Mids in units of 2^-12 half tick, ratios in 2^-12, and no rounding of
+    # the products: the spread of the mids themselves, in half ticks. For a
+    # plain entry the integer is below 2^62 with twelve zero low bits, so the
+    # float64 spread is exact.
     spread = np.array([
         float((int(r[COL["mid_a"]]) << 12) - int(r[COL["beta"]]) * int(r[COL["mid_b"]]) -
-              int(r[COL["beta_c"]]) * int(r[COL["mid_c"]])) / 4096.0 for r in records
+              int(r[COL["beta_c"]]) * int(r[COL["mid_c"]])) / 2.0 ** 24 for r in records
     ])
     mu_dut = np.array([float(r[COL["mu"]]) for r in records]) / STATE_SCALE
     var_dut = np.array([float(r[COL["v"]]) for r in records]) / STATE_SCALE
@@ -81,35 +135,40 @@ def main():
     path = args.dir / "est_traj.txt"
     if not path.is_file():
         sys.exit(f"{path}: missing")
-    rows = load(path)
+    rows = load(path, FIELDS)
+    wmid_path = args.dir / "est_wmid.txt"
+    if not wmid_path.is_file():
+        sys.exit(f"{wmid_path}: missing")
+    wmids = load(wmid_path, WMID_FIELDS)
 
-    results = {legs: {} for legs in KINDS}
+    results = {kind: {} for kind in KINDS}
     for pair in sorted(set(int(p) for p in rows[:, COL["pair"]])):
         records = [r for r in rows if int(r[COL["pair"]]) == pair]
-        if len(set((int(r[COL["legs"]]), int(r[COL["k"]])) for r in records)) != 1:
-            sys.exit(f"entry {pair}: leg count or decay shift changed during the run")
-        legs = int(records[0][COL["legs"]])
-        if legs not in KINDS:
-            sys.exit(f"entry {pair}: leg count {legs}")
+        kinds = set((int(r[COL["legs"]]), int(r[COL["weighted"]])) for r in records)
+        if len(kinds) != 1 or len(set(int(r[COL["k"]]) for r in records)) != 1:
+            sys.exit(f"entry {pair}: kind, leg count or decay shift changed during the run")
+        kind = kinds.pop()
+        if kind not in KINDS:
+            sys.exit(f"entry {pair}: leg count {kind[0]}, weighted {kind[1]}")
         result = check_entry(records)
-        if result["k"] in results[legs]:
-            sys.exit(f"decay shift {result['k']} appears on two {KINDS[legs]}")
-        results[legs][result["k"]] = result
+        if result["k"] in results[kind]:
+            sys.exit(f"decay shift {result['k']} appears on two {KINDS[kind]}")
+        results[kind][result["k"]] = result
 
     failed = 0
     passed = 0
-    for legs, kind in KINDS.items():
+    for kind_key, kind in KINDS.items():
         print(f"{kind}:")
         print(f"{'k':>3} {'samples':>8} {'mean err (half tick)':>22} {'var rel err':>12} "
               f"{'mean var':>10}")
         worst_mean = (0.0, None)
         worst_var = (0.0, None)
         for k in range(K_MIN, K_MAX + 1):
-            if k not in results[legs]:
+            if k not in results[kind_key]:
                 print(f"{k:>3} missing")
                 failed += 1
                 continue
-            r = results[legs][k]
+            r = results[kind_key][k]
             ok = (r["samples"] >= MIN_SAMPLES and r["seed_exact"] and r["mean_max"] <= MEAN_BOUND
                   and r["var_max"] <= VAR_BOUND)
             print(f"{k:>3} {r['samples']:>8} {r['mean_max']:>22.3e} {r['var_max']:>12.3e} "
@@ -123,6 +182,16 @@ def main():
         print(f"{kind}: worst mean error {worst_mean[0]:.3e} half tick at k = {worst_mean[1]} "
               f"(bound {MEAN_BOUND:.3e}), worst variance error {worst_var[0]:.3e} at "
               f"k = {worst_var[1]} (bound {VAR_BOUND})")
+
+    bad, worst_narrow, worst_relative = check_wmids(wmids)
+    for line in bad[:20]:
+        print(f"weighted mid: {line}")
+    print(f"weighted mids: {len(wmids)} checked, {len(bad)} wrong, worst error {worst_narrow:.3e} "
+          f"tick for quotes up to four ticks wide, {worst_relative:.3e} of the quoted spread in all")
+    if bad:
+        failed += 1
+    else:
+        passed += 1
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
 

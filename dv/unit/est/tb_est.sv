@@ -6,16 +6,19 @@ module tb_est;
   import ut_est_pkg::*;
 
   localparam int unsigned LATENCY = 8;
-  localparam int unsigned WATCHDOG_CYCLES = 2_000_000;
+  localparam int unsigned WATCHDOG_CYCLES = 4_000_000;
   localparam int unsigned NUM_TRAJ_PAIRS = K_MAX - K_MIN + 1;
   localparam int unsigned TRAJ_SAMPLES = 1500;
+  localparam int unsigned SPLIT_MODES = 6;
 
   typedef logic signed [127:0] wide_t;
+  typedef wmid_t [1:0] mid_vec_t;
 
   // Model state of one entry, kept in plain wide integers
   typedef struct {
     bit valid[NUM_LEGS];
     leg_quote_t quote[NUM_LEGS];
+    wide_t mid[NUM_LEGS];
     wide_t mu;
     wide_t v;
     int unsigned w;
@@ -41,6 +44,7 @@ module tb_est;
     bit has_state;
     model_pair_t state;
     bit traj;
+    bit weighted;
     wide_t mid_a;
     wide_t mid_b;
     wide_t mid_c;
@@ -229,7 +233,25 @@ module tb_est;
   wide_t s_max;
   wide_t s_min;
   int traj_fd;
+  int wmid_fd;
   bit traj_on;
+
+  // Weighted entries as the book sees them (flipped by a commit token) and as
+  // the shadow tables hold them, and the last BBO of every instrument that
+  // the weighted phases drive
+  bit entry_weighted[NUM_PAIRS];
+  bit shadow_weighted[NUM_PAIRS];
+  bit tok_weighted[longint unsigned];
+  int inst_bid[NUM_INSTRUMENTS];
+  int inst_ask[NUM_INSTRUMENTS];
+  bbo_qty_t inst_bq[NUM_INSTRUMENTS];
+  bbo_qty_t inst_aq[NUM_INSTRUMENTS];
+  int unsigned weighted_sample_count;
+  int unsigned weighted_basket_sample_count;
+  int unsigned tie_count[2];
+  int unsigned split_count[SPLIT_MODES];
+  int unsigned wrapped_vectors;
+  int unsigned wmid_count;
   epoch_t epoch;
 
   task automatic fail(input string what);
@@ -243,8 +265,18 @@ module tb_est;
   endtask
 
   // Estimator arithmetic, written from the specification
-  function automatic wide_t mid_of(input leg_quote_t q);
-    return wide_t'($signed(q.bid)) + wide_t'($signed(q.ask));
+  function automatic wide_t mid_of(input mid_vec_t vec);
+    wmid_t sum;
+    sum = vec[0] + vec[1];
+    return wide_t'(sum);
+  endfunction
+
+  // r(beta * m), rounded half up
+  function automatic wide_t hedge(input logic signed [BETA_W-1:0] beta, input wide_t mid);
+    wide_t product;
+    product = wide_t'(beta) * mid;
+    if (product[11:0] == 12'h800) tie_count[product < 0]++;
+    return (product + 2048) >>> 12;
   endfunction
 
   function automatic void model_reset();
@@ -252,6 +284,7 @@ module tb_est;
     foreach (zero.valid[leg]) begin
       zero.valid[leg] = 1'b0;
       zero.quote[leg] = '0;
+      zero.mid[leg] = 0;
     end
     zero.mu = 0;
     zero.v = 0;
@@ -286,6 +319,7 @@ module tb_est;
     wide_t mid_a;
     wide_t mid_b;
     wide_t mid_c;
+    wide_t mid;
     wide_t s;
     wide_t e;
     wide_t d;
@@ -310,12 +344,16 @@ module tb_est;
     x.slot = tok.slot;
     if (!est.basket) x.slot[LEG_C] = '0;
     x.traj = 1'b0;
-    x.est  = est;
+    x.est = est;
+    x.weighted = tok_weighted.exists(tok.trace.seq);
+    if (x.weighted) tok_weighted.delete(tok.trace.seq);
+    mid = mid_of(tok.mid_vec);
 
     st.gen = est.gen;
     for (int leg = 0; leg < NUM_LEGS; leg++) begin
       if (tok.leg_mask[leg] && (leg != LEG_C || est.basket)) begin
         st.quote[leg] = tok.quote;
+        st.mid[leg] = mid;
         st.valid[leg] = 1'b1;
       end
     end
@@ -323,9 +361,9 @@ module tb_est;
     warm = st.seeded && (st.w >= est.warm_len);
     x.sig.warm = warm;
     x.sig.sampled = sample;
-    mid_a = mid_of(st.quote[LEG_A]);
-    mid_b = mid_of(st.quote[LEG_B]);
-    mid_c = est.basket ? mid_of(st.quote[LEG_C]) : 0;
+    mid_a = st.mid[LEG_A];
+    mid_b = st.mid[LEG_B];
+    mid_c = est.basket ? st.mid[LEG_C] : 0;
     x.mid_a = mid_a;
     x.mid_b = mid_b;
     x.mid_c = mid_c;
@@ -333,8 +371,10 @@ module tb_est;
     if (sample) begin
       sample_count++;
       if (est.basket) basket_sample_count++;
-      s = (mid_a <<< 12) - wide_t'($signed(est.beta)) * mid_b;
-      if (est.basket) s = s - wide_t'($signed(est.beta_c)) * mid_c;
+      if (x.weighted) weighted_sample_count++;
+      if (x.weighted && est.basket) weighted_basket_sample_count++;
+      s = mid_a - hedge(est.beta, mid_b);
+      if (est.basket) s = s - hedge(est.beta_c, mid_c);
       if (s > s_max) s_max = s;
       if (s < s_min) s_min = s;
       if (!st.seeded) begin
@@ -420,6 +460,20 @@ module tb_est;
   function automatic void push_legs(input int unsigned pair, input leg_mask_t mask,
                                     input slot_t [NUM_LEGS-1:0] slots, input leg_quote_t q,
                                     input bit tradable, input int unsigned gap);
+    push_vec(pair, mask, slots, q, plain_vec(q.bid, q.ask), 1'b0, tradable, gap);
+  endfunction
+
+  function automatic mid_vec_t plain_vec(input price_t bid, input price_t ask);
+    mid_vec_t vec;
+    vec[0] = wmid_t'(bid) <<< MID_FRAC;
+    vec[1] = wmid_t'(ask) <<< MID_FRAC;
+    return vec;
+  endfunction
+
+  function automatic void push_vec(input int unsigned pair, input leg_mask_t mask,
+                                   input slot_t [NUM_LEGS-1:0] slots, input leg_quote_t q,
+                                   input mid_vec_t vec, input bit weighted, input bit tradable,
+                                   input int unsigned gap);
     pupd_t tok;
     tok = '0;
     tok.kind = PK_UPD;
@@ -427,6 +481,8 @@ module tb_est;
     tok.leg_mask = mask;
     tok.slot = slots;
     tok.quote = q;
+    tok.mid_vec = vec;
+    if (weighted) tok_weighted[next_seq] = 1'b1;
     tok.tradable = tradable;
     tok.epoch = epoch;
     tok.trace.msg_idx = msg_idx_t'($urandom);
@@ -449,6 +505,7 @@ module tb_est;
     pupd_t tok;
     snapshots[num_snapshots] = shadow;
     num_snapshots++;
+    entry_weighted = shadow_weighted;
     epoch++;
     tok = '0;
     tok.kind = PK_COMMIT;
@@ -745,8 +802,8 @@ module tb_est;
                   x.state.v
                   ));
             if (x.traj) begin
-              $fdisplay(traj_fd, "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", x.sig.pair,
-                        x.est.basket ? 3 : 2, x.est.k, wide_t'($signed(x.est.beta)),
+              $fdisplay(traj_fd, "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", x.sig.pair,
+                        x.est.basket ? 3 : 2, x.weighted, x.est.k, wide_t'($signed(x.est.beta)),
                         x.est.basket ? wide_t'($signed(x.est.beta_c)) : wide_t'(0), x.mid_a,
                         x.mid_b, x.mid_c, x.est.seed_var, x.est.warm_len, wide_t'($signed
                         (dut.ram_wdata.mu)), wide_t'(dut.ram_wdata.variance));
@@ -1934,12 +1991,582 @@ module tb_est;
     wait_idle();
   endtask
 
+  // Weighted mids: the weight and mid of a BBO, written from the specification
+  function automatic longint recip_of(input int index);
+    longint divisor;
+    divisor = 2 * longint'(index) + 1;
+    return ((longint'(1) << 25) + divisor) / (2 * divisor);
+  endfunction
+
+  // u before its clamp
+  function automatic longint weight_raw(input bbo_qty_t bq, input bbo_qty_t aq);
+    longint sum;
+    longint diff;
+    longint sn;
+    longint dn;
+    bbo_qty_t both;
+    int lead;
+    int shift;
+    sum = longint'({32'd0, bq}) + longint'({32'd0, aq});
+    diff = longint'({32'd0, bq}) - longint'({32'd0, aq});
+    both = bq | aq;
+    lead = 0;
+    for (int b = 0; b < BBO_QTY_W; b++) if (both[b]) lead = b;
+    shift = lead - 12;
+    if (shift >= 0) begin
+      sn = sum >> shift;
+      dn = diff >>> shift;
+    end else begin
+      sn = sum << -shift;
+      dn = diff <<< -shift;
+    end
+    return (dn * recip_of(int'(sn >> 3)) + (longint'(1) << 13)) >>> 14;
+  endfunction
+
+  function automatic int weight_of(input bbo_qty_t bq, input bbo_qty_t aq);
+    longint u;
+    u = weight_raw(bq, aq);
+    if (u > 4096) u = 4096;
+    if (u < -4096) u = -4096;
+    return int'(u);
+  endfunction
+
+  function automatic longint wmid_of(input int bid, input int ask, input int u);
+    return ((longint'(bid) + longint'(ask)) <<< MID_FRAC) + (longint'(ask) - longint'(bid)) * u;
+  endfunction
+
+  // Two vectors that add up to m modulo 2^45. The book is free to choose
+  // them, so we vary the split: a carry-save form of the three addends, a
+  // random first vector, all in one vector, and vectors of large opposite value.
+  function automatic mid_vec_t split_mid(input longint m, input int bid, input int ask,
+                                         input int u, input int unsigned mode);
+    mid_vec_t vec;
+    wmid_t bid_term;
+    wmid_t ask_term;
+    wmid_t row;
+    wmid_t first;
+    bid_term = wmid_t'(longint'(bid) <<< MID_FRAC);
+    ask_term = wmid_t'(longint'(ask) <<< MID_FRAC);
+    row = wmid_t'((longint'(ask) - longint'(bid)) * u);
+    case (mode)
+      0: first = bid_term ^ ask_term ^ row;
+      1: first = wmid_t'({$urandom, $urandom});
+      2: first = wmid_t'(m);
+      3: first = '0;
+      4: first = wmid_t'((longint'(1) << (WMID_W - 1)) - 1 - $urandom_range(4095));
+      default: first = wmid_t'(-(longint'(1) << (WMID_W - 1)) + $urandom_range(4095));
+    endcase
+    vec[0] = first;
+    if (mode == 0) vec[1] = ((bid_term & ask_term) | (bid_term & row) | (ask_term & row)) << 1;
+    else vec[1] = wmid_t'(m) - first;
+    split_count[mode]++;
+    if (longint'(vec[0]) + longint'(vec[1]) != m) wrapped_vectors++;
+    return vec;
+  endfunction
+
+  function automatic bbo_qty_t random_qty();
+    bbo_qty_t q;
+    case ($urandom_range(9))
+      0: q = 1;
+      1: q = '1;
+      default: begin
+        q = $urandom >> $urandom_range(31);
+        if (q == 0) q = 1;
+      end
+    endcase
+    return q;
+  endfunction
+
+  function automatic void set_weighted(input int unsigned p, input bit weighted);
+    // Structural, like the hedge ratios
+    if (shadow_weighted[p] != weighted) shadow.est[p].gen = shadow.est[p].gen + 1'b1;
+    shadow_weighted[p] = weighted;
+  endfunction
+
+  // New BBO of an instrument, centred on a price in ticks
+  function automatic void move_inst(input int unsigned slot, input int center,
+                                    input int unsigned spread_max);
+    int spread;
+    spread = $urandom_range(spread_max);
+    inst_bid[slot] = center - spread / 2;
+    inst_ask[slot] = inst_bid[slot] + spread;
+    inst_bq[slot] = random_qty();
+    inst_aq[slot] = random_qty();
+  endfunction
+
+  function automatic void set_bbo(input int unsigned slot, input int bid, input int ask,
+                                  input bbo_qty_t bq, input bbo_qty_t aq);
+    inst_bid[slot] = bid;
+    inst_ask[slot] = ask;
+    inst_bq[slot]  = bq;
+    inst_aq[slot]  = aq;
+  endfunction
+
+  // The instrument's last BBO to one entry, with the mid of the entry's kind
+  function automatic void push_bbo(input int unsigned p, input int unsigned slot, input bit tradable,
+                                   input int unsigned gap);
+    mid_vec_t vec;
+    int u;
+    longint m;
+    if (entry_weighted[p]) begin
+      u = weight_of(inst_bq[slot], inst_aq[slot]);
+      m = wmid_of(inst_bid[slot], inst_ask[slot], u);
+      vec = split_mid(m, inst_bid[slot], inst_ask[slot], u, $urandom_range(SPLIT_MODES - 1));
+      check(wmid_t'(vec[0] + vec[1]) == wmid_t'(m), "mid vectors do not add up to the weighted mid");
+      $fdisplay(wmid_fd, "%0d %0d %0d %0d %0d %0d", inst_bid[slot], inst_ask[slot], inst_bq[slot],
+                inst_aq[slot], u, m);
+      wmid_count++;
+    end else begin
+      vec = plain_vec(inst_bid[slot], inst_ask[slot]);
+    end
+    push_vec(p, mask_of(p, slot), entry_slots[p], quote_of(slot, inst_bid[slot], inst_ask[slot]),
+             vec, entry_weighted[p], tradable, gap);
+  endfunction
+
+  function automatic void push_wleg(input int unsigned p, input int unsigned leg, input int center,
+                                    input int unsigned gap);
+    move_inst(entry_slots[p][leg], center, 8);
+    push_bbo(p, entry_slots[p][leg], 1'b1, gap);
+  endfunction
+
+  // The bench's own weight against the examples of the specification and the
+  // ends of the reciprocal table
+  task automatic test_weight_examples();
+    check(recip_of(512) == 16368 && recip_of(2047) == 4097, "reciprocal table ends");
+    check(weight_of(255, 1) == 4062, "weight of 255 to 1");
+    check(wmid_of(100, 108, weight_of(255, 1)) == 884464, "weighted mid of 100/108, 255 to 1");
+    check(weight_raw(1_048_574, 1) == 4097 && weight_of(1_048_574, 1) == 4096,
+          "weight of 1,048,574 to 1 saturates");
+    check(weight_of(1, 1_048_574) == -4096, "weight of 1 to 1,048,574 saturates");
+    check(weight_of(7, 7) == 0 && weight_of('1, '1) == 0, "balanced book");
+  endtask
+
+  // Weighted pairs and baskets at every decay shift, each at least three time
+  // constants long, dumped for the float64 comparison
+  task automatic test_weighted_trajectories();
+    int center[2*NUM_TRAJ_PAIRS][NUM_LEGS];
+    int beta_b[2*NUM_TRAJ_PAIRS];
+    int beta_c[2*NUM_TRAJ_PAIRS];
+    int unsigned entry[2*NUM_TRAJ_PAIRS];
+    int unsigned target[2*NUM_TRAJ_PAIRS];
+    int unsigned done[2*NUM_TRAJ_PAIRS];
+    int unsigned pushed;
+    bit more;
+    traj_on = 1'b1;
+    for (int i = 0; i < 2 * NUM_TRAJ_PAIRS; i++) begin
+      bit basket;
+      int unsigned k;
+      basket = i >= NUM_TRAJ_PAIRS;
+      k = K_MIN + i % NUM_TRAJ_PAIRS;
+      entry[i] = basket ? 230 + i - NUM_TRAJ_PAIRS : 130 + i;
+      beta_b[i] = 2048 + int'($urandom_range(6144));
+      beta_c[i] = basket ? int'($urandom_range(8192)) - 4096 : 0;
+      if (basket && beta_c[i] == 0) beta_c[i] = -4096;
+      set_legs(entry[i], 400 + 3 * i, 401 + 3 * i, 402 + 3 * i);
+      set_entry(entry[i], basket, beta_b[i], beta_c[i], k, 900 * 256, 16, 9 * 256, 64, 1'b1);
+      set_weighted(entry[i], 1'b1);
+      center[i][LEG_B] = 20000 + int'($urandom_range(20000));
+      center[i][LEG_C] = basket ? 20000 + int'($urandom_range(20000)) : 0;
+      center[i][LEG_A] = (beta_b[i] * center[i][LEG_B] + beta_c[i] * center[i][LEG_C]) / 4096 + 300;
+      target[i] = (TRAJ_SAMPLES > (3 << k)) ? TRAJ_SAMPLES : 3 << k;
+      done[i] = 0;
+    end
+    push_commit(0);
+    for (int i = 0; i < 2 * NUM_TRAJ_PAIRS; i++) begin
+      push_wleg(entry[i], LEG_B, center[i][LEG_B], 0);
+      if (i >= NUM_TRAJ_PAIRS) push_wleg(entry[i], LEG_C, center[i][LEG_C], 0);
+    end
+    pushed = 0;
+    more   = 1'b1;
+    while (more) begin
+      more = 1'b0;
+      for (int i = 0; i < 2 * NUM_TRAJ_PAIRS; i++) begin
+        int unsigned leg;
+        if (done[i] < target[i]) begin
+          more = 1'b1;
+          leg  = (done[i] == 0) ? LEG_A : $urandom_range((i >= NUM_TRAJ_PAIRS) ? 2 : 1);
+          if (leg == LEG_A) begin
+            center[i][LEG_A] = (beta_b[i] * center[i][LEG_B] + beta_c[i] * center[i][LEG_C]) / 4096 +
+                300 + int'($urandom_range(120)) - 60;
+          end else begin
+            center[i][leg] += int'($urandom_range(20)) - 10;
+          end
+          // Mostly narrow quotes, now and then a wide one
+          move_inst(entry_slots[entry[i]][leg], center[i][leg], ($urandom_range(15) == 0) ? 64 : 8);
+          push_bbo(entry[i], entry_slots[entry[i]][leg], 1'b1, 0);
+          done[i]++;
+          pushed++;
+          if (pushed % 160 == 0) push_fend(1'b1, 0);
+        end
+      end
+      while (drive_q.size() > 1000) @(posedge clk);
+    end
+    push_fend(1'b1, 0);
+    wait_idle();
+    traj_on = 1'b0;
+  endtask
+
+  // Same-entry weighted updates at every distance through the pipeline and
+  // past it, with plain and weighted entries in between. After every pattern
+  // a lone update of leg b samples with the stored leg a mid, so a bad frame
+  // that left its own leg a mid behind is caught.
+  task automatic test_weighted_distance();
+    int unsigned stalls_before;
+    int unsigned expected;
+    for (int k = K_MIN; k <= K_MAX; k += 7) begin
+      for (int p = 0; p < 14; p++) begin
+        if (p == 12) set_legs(p, 536, 537, 537);
+        else set_legs(p, 500 + 3 * p, 501 + 3 * p, 502 + 3 * p);
+        set_entry(p, p >= 12 || p % 3 == 1, 3072 + 512 * p + 1, -2047 - 256 * p, k, 100 * 256, 0,
+                  2 * 256, 128, 1'b1);
+        set_weighted(p, p == 0 || p >= 12 || p % 2 == 1);
+      end
+      push_commit(0);
+      for (int p = 0; p < 14; p++) begin
+        for (int i = 0; i < 6; i++) push_wleg(p, i % (shadow.est[p].basket ? 3 : 2), 3000 + p, 0);
+      end
+      push_fend(1'b1, 0);
+      wait_idle();
+      for (int distance = 1; distance <= LATENCY + 3; distance++) begin
+        for (int rep = 0; rep < 8; rep++) begin
+          int jump;
+          int unsigned p;
+          int unsigned first;
+          int unsigned second;
+          jump = (rep == 3) ? 400 : int'($urandom_range(60)) - 30;
+          stalls_before = stalls_seen;
+          // Entry 0 is a pair, 13 a basket, 12 a basket with legs b and c on
+          // one instrument
+          p = (rep < 3) ? 0 : (rep < 6) ? 13 : 12;
+          first = (p == 0) ? rep % 2 : rep % 3;
+          second = (p == 0) ? !(rep % 2) : (rep + 1) % 3;
+          if (p == 12) begin
+            first  = (rep == 6) ? LEG_A : LEG_B;
+            second = (rep == 6) ? LEG_B : LEG_A;
+          end
+          push_wleg(p, first, 3000 + jump, 0);
+          for (int f = 1; f < distance; f++) begin
+            int unsigned filler;
+            filler = 1 + (f % 11);
+            push_wleg(filler, f % (shadow.est[filler].basket ? 3 : 2), 2900 + f, 0);
+          end
+          push_wleg(p, second, 3020 - jump, 0);
+          push_wleg(p, first, 3010 + jump, 0);
+          push_fend(rep % 3 != 2, 0);
+          wait_idle();
+          expected = (distance < FWD_MIN) ? FWD_MIN - distance : 0;
+          expected += FWD_MIN - 1;
+          check(stalls_seen - stalls_before == expected, $sformatf(
+                "weighted distance %0d: %0d stall cycles, expected %0d",
+                distance,
+                stalls_seen - stalls_before,
+                expected
+                ));
+          push_wleg(p, LEG_B, 3005, 0);
+          push_fend(1'b1, 0);
+          wait_idle();
+        end
+      end
+    end
+  endtask
+
+  // Line-rate BBO traffic with every instrument a leg of four weighted
+  // entries (three baskets and a pair)
+  task automatic test_weighted_line_rate();
+    int unsigned stalls_before;
+    int unsigned inst_entries[32][4];
+    int center[32];
+    for (int p = 0; p < 32; p++) begin
+      set_legs(p, 600 + p, 600 + (p + 1) % 32, 600 + (p + 3) % 32);
+      set_entry(p, 1'b1, 4096 + 64 * p + 1, -2048 + 128 * p + 1, K_MIN + p % 15, 50 * 256, 4,
+                2 * 256, 100, 1'b1);
+      set_weighted(p, 1'b1);
+    end
+    for (int q = 0; q < 16; q++) begin
+      set_legs(32 + q, 600 + 2 * q, 601 + 2 * q, 600 + (2 * q + 7) % 32);
+      set_entry(32 + q, 1'b0, 4096 - 128 * q + 1, 4096, K_MIN + q % 15, 50 * 256, 4, 2 * 256, 100,
+                1'b1);
+      set_weighted(32 + q, 1'b1);
+    end
+    for (int s = 0; s < 32; s++) begin
+      int n;
+      n = 0;
+      center[s] = 5000 + 10 * s;
+      for (int p = 0; p < 48; p++) begin
+        if (mask_of(p, 600 + s) != '0) begin
+          if (n < 4) inst_entries[s][n] = p;
+          n++;
+        end
+      end
+      check(n == 4, $sformatf("weighted line-rate fan-out map: instrument %0d in %0d entries", s, n));
+    end
+    push_commit(0);
+    wait_idle();
+    stalls_before = stalls_seen;
+    for (int frame = 0; frame < 12; frame++) begin
+      for (int msg = 0; msg < 40; msg++) begin
+        int s;
+        s = $urandom_range(31);
+        center[s] += int'($urandom_range(16)) - 8;
+        move_inst(600 + s, center[s], 4);
+        for (int lane = 0; lane < 4; lane++) begin
+          push_bbo(inst_entries[s][lane], 600 + s, 1'b1, (lane == 0 && msg > 0) ? 4 : 0);
+        end
+      end
+      push_fend(frame % 4 != 3, 0);
+      if (frame % 3 == 0) begin
+        for (int p = 0; p < 48; p++) begin
+          set_entry(p, shadow.est[p].basket, int'($signed(shadow.est[p].beta)), int'($signed(
+                    shadow.est[p].beta_c)), K_MIN + (p + frame) % 15, 50 * 256, 4,
+                    (2 + frame % 3) * 256, 100, 1'b0);
+        end
+        push_commit(0);
+      end
+    end
+    wait_idle();
+    check(stalls_seen == stalls_before, $sformatf(
+          "weighted line-rate traffic stalled %0d cycles", stalls_seen - stalls_before));
+  endtask
+
+  // Rounding ties of r(): leg b quoted 2048 ticks wide with an odd weight has
+  // a mid of 4096 n + 2048, so an odd ratio puts its product exactly on a tie.
+  // The seed is worked out by hand from the rule that a tie rounds up.
+  function automatic bbo_qty_t odd_weight_ask(input bbo_qty_t bq);
+    bbo_qty_t aq;
+    aq = 1 + $urandom_range(1000);
+    while (weight_of(bq, aq) % 2 == 0) aq++;
+    return aq;
+  endfunction
+
+  task automatic test_weighted_ties();
+    int ratios[8];
+    int unsigned p;
+    int unsigned tie_before[2];
+    ratios = '{1, -1, 32767, -32767, 4095, -4095, 12289, -20481};
+    tie_before = tie_count;
+    p = 250;
+    set_legs(p, 700, 701, 702);
+    for (int i = 0; i < 16; i++) begin
+      int base;
+      int u;
+      longint mid_b;
+      longint n;
+      int beta;
+      beta = ratios[i % 8];
+      base = (i < 8) ? 50_000 + int'($urandom_range(1000)) : -3_000_000 - int'($urandom_range(1000));
+      set_entry(p, 1'b0, beta, 0, 2, 256, 0, 512, 1, 1'b1);
+      set_weighted(p, 1'b1);
+      push_commit(0);
+      // Leg a with a zero mid
+      set_bbo(700, 0, 0, 5, 5);
+      push_bbo(p, 700, 1'b1, 0);
+      set_bbo(701, base, base + 2048, 1 + $urandom_range(5000), 1);
+      inst_aq[701] = odd_weight_ask(inst_bq[701]);
+      u = weight_of(inst_bq[701], inst_aq[701]);
+      mid_b = wmid_of(base, base + 2048, u);
+      n = (mid_b - 2048) / 4096;
+      check(mid_b - 4096 * n == 2048, "tie stimulus: leg b mid not on 4096 n + 2048");
+      expect_seed(-(beta * n + (beta + 1) / 2), 256);
+      push_bbo(p, 701, 1'b1, 0);
+      // Further samples on ties, through leg b and through leg a
+      for (int j = 0; j < 4; j++) begin
+        set_bbo(701, base + j, base + j + 2048 * 3, 1 + $urandom_range(100_000), 1);
+        inst_aq[701] = odd_weight_ask(inst_bq[701]);
+        push_bbo(p, 701, 1'b1, 0);
+        move_inst(700, base / 2, 8);
+        push_bbo(p, 700, 1'b1, 0);
+      end
+      push_fend(1'b1, 0);
+    end
+
+    // Ties on leg c of a basket, leg b exact
+    p = 251;
+    set_legs(p, 703, 704, 705);
+    for (int i = 0; i < 8; i++) begin
+      set_entry(p, 1'b1, 4096, ratios[i], 3, 256, 0, 512, 1, 1'b1);
+      set_weighted(p, 1'b1);
+      push_commit(0);
+      move_inst(703, 70_000, 8);
+      push_bbo(p, 703, 1'b1, 0);
+      move_inst(704, 20_000, 8);
+      push_bbo(p, 704, 1'b1, 0);
+      for (int j = 0; j < 6; j++) begin
+        int base;
+        base = (j % 2) ? 40_000 + j : -40_000 - j;
+        set_bbo(705, base, base + 2048, 1 + $urandom_range(100_000), 1);
+        inst_aq[705] = odd_weight_ask(inst_bq[705]);
+        push_bbo(p, 705, 1'b1, 0);
+      end
+      push_fend(i % 4 != 3, 0);
+    end
+    wait_idle();
+    check(tie_count[0] - tie_before[0] >= 24 && tie_count[1] - tie_before[1] >= 24, $sformatf(
+          "rounding ties seen: %0d positive, %0d negative",
+          tie_count[0] - tie_before[0],
+          tie_count[1] - tie_before[1]
+          ));
+  endtask
+
+  // Weighted mids at the price limits, with quotes the whole price range wide
+  // and both ratios at their extremes
+  task automatic test_weighted_extremes();
+    wide_t s_low;
+    wide_t s_high;
+    wide_t dev_max;
+    directed_t d;
+    int unsigned p;
+    int extremes[4];
+    extremes = '{-32768, 32767, -32767, 32766};
+
+    // All three legs on one instrument, ratios at -8.0: a quote from the
+    // lowest to the highest price with the weight saturated at -1 and at +1
+    // swings s over the basket's whole range
+    s_low = -((wide_t'(1) <<< 48) + (wide_t'(1) <<< 44));
+    s_high = ((wide_t'(1) <<< 32) - 2) * (4096 + 2 * 32768);
+    dev_max = (wide_t'(1) <<< 27) - 1;
+    p = 252;
+    set_legs(p, 710, 710, 710);
+    set_entry(p, 1'b1, -32768, -32768, 2, 256, 0, 512, 1, 1'b1);
+    set_weighted(p, 1'b1);
+    push_commit(0);
+    set_bbo(710, -32'sd2147483648, 32'sd2147483647, 1, 1_048_574);
+    expect_seed(s_low, 256);
+    push_bbo(p, 710, 1'b1, 0);
+    set_bbo(710, -32'sd2147483648, 32'sd2147483647, 1_048_574, 1);
+    d = directed_none();
+    d.check_sampled = 1'b1;
+    d.sampled = 1'b1;
+    d.check_state = 1'b1;
+    d.mu = (s_low <<< 12) + (((s_high - s_low) <<< 12) >>> 2);
+    d.v = (wide_t'(256) <<< 16) + ((dev_max * dev_max - (wide_t'(256) <<< 16)) >>> 2);
+    d.w = 1;
+    expect_directed(next_seq, d);
+    push_bbo(p, 710, 1'b1, 0);
+    push_fend(1'b1, 0);
+
+    // Random quotes anywhere in the price range, with every quantity size,
+    // on a weighted basket and a plain pair that share the instruments
+    p = 253;
+    set_legs(p, 711, 712, 713);
+    set_legs(254, 712, 711, 0);
+    for (int round = 0; round < 16; round++) begin
+      set_entry(p, 1'b1, extremes[round % 4], extremes[(round / 4) % 4], 2 + round % 15, 256, 0,
+                512, 64, 1'b1);
+      set_weighted(p, 1'b1);
+      set_entry(254, 1'b0, extremes[(round + 1) % 4], 0, 4, 256, 0, 512, 64, 1'b1);
+      set_weighted(254, 1'b0);
+      push_commit(0);
+      for (int i = 0; i < 40; i++) begin
+        int unsigned slot;
+        int a;
+        int b;
+        slot = 711 + $urandom_range(2);
+        a = $urandom;
+        b = ($urandom_range(3) == 0) ? a : $urandom;
+        if ($urandom_range(3) == 0) begin
+          a = -32'sd2147483648;
+          b = 32'sd2147483647;
+        end
+        set_bbo(slot, (a < b) ? a : b, (a < b) ? b : a, random_qty(), random_qty());
+        push_bbo(p, slot, $urandom_range(3) != 0, 0);
+        if (slot != 713) push_bbo(254, slot, 1'b1, 0);
+      end
+      push_fend(round % 5 != 4, 0);
+    end
+    wait_idle();
+  endtask
+
+  // Random plain and weighted entries on shared instruments, with commits that
+  // change the kind, the legs, the leg count and both ratios
+  task automatic test_random_weighted(input int unsigned tokens, input bit extreme,
+                                      input int unsigned reset_at);
+    int center[16];
+    int unsigned issued;
+    for (int i = 0; i < 16; i++) begin
+      center[i] = 10000 + 100 * i;
+      move_inst(800 + i, center[i], 4);
+    end
+    for (int p = 0; p < 12; p++) begin
+      set_legs(p, 800 + p % 16, 800 + (p + 5) % 16, (p == 0) ? 800 : (p == 1) ? 806 : 800 + (p + 9) %
+               16);
+      set_entry(p, p % 3 != 0, 4096 + 1, -2047, K_MIN + p, 200 * 256, 2, 3 * 256, 64, 1'b1);
+      set_weighted(p, p % 2 == 0);
+    end
+    push_commit(0);
+    issued = 0;
+    while (issued < tokens) begin
+      int unsigned roll;
+      roll = $urandom_range(99);
+      if (roll < 4) begin
+        push_fend($urandom_range(3) != 0, $urandom_range(2));
+      end else if (roll < 6) begin
+        for (int c = 0; c < 3; c++) begin
+          int unsigned p;
+          bit structural;
+          bit basket;
+          int beta_b;
+          int beta_c;
+          p = $urandom_range(11);
+          structural = $urandom_range(2) == 0;
+          if (structural && $urandom_range(1) == 0) begin
+            set_legs(p, 800 + $urandom_range(15), 800 + $urandom_range(15), 800 + $urandom_range(15));
+          end
+          basket = structural ? 1'($urandom_range(1)) : shadow.est[p].basket;
+          beta_b = int'($signed(shadow.est[p].beta));
+          beta_c = int'($signed(shadow.est[p].beta_c));
+          if ($urandom_range(1) == 0) begin
+            beta_b = extreme ? int'($urandom_range(65535)) - 32768 :
+                2048 + int'($urandom_range(4096));
+          end
+          if ($urandom_range(1) == 0) begin
+            beta_c = extreme ? int'($urandom_range(65535)) - 32768 :
+                int'($urandom_range(8192)) - 4096;
+          end
+          set_entry(p, basket, beta_b, beta_c, $urandom_range(K_MAX, K_MIN), $urandom_range(2000) *
+                    256, $urandom_range(6), $urandom_range(6 * 256), $urandom_range(256),
+                    structural);
+          if ($urandom_range(2) == 0) set_weighted(p, !shadow_weighted[p]);
+        end
+        push_commit($urandom_range(1));
+      end else begin
+        int unsigned p;
+        int unsigned leg;
+        int s;
+        p   = $urandom_range(11);
+        leg = $urandom_range(shadow.est[p].basket ? 2 : 1);
+        s   = entry_slots[p][leg] - 800;
+        if (extreme && $urandom_range(9) == 0) begin
+          int a;
+          int b;
+          a = $urandom;
+          b = $urandom;
+          set_bbo(800 + s, (a < b) ? a : b, (a < b) ? b : a, random_qty(), random_qty());
+        end else begin
+          if ($urandom_range(49) == 0) center[s] += int'($urandom_range(200_000)) - 100_000;
+          else center[s] += int'($urandom_range(40)) - 20;
+          move_inst(800 + s, center[s], ($urandom_range(7) == 0) ? 5000 : 4);
+        end
+        push_bbo(p, 800 + s, $urandom_range(9) != 0, ($urandom_range(3) == 0) ? $urandom_range(3) :
+                 0);
+      end
+      issued++;
+      if (reset_at != 0 && issued % reset_at == 0) begin
+        repeat (drive_q.size() / 2 + 1) @(posedge clk);
+        apply_reset(3);
+      end
+    end
+    push_fend(1'b1, 0);
+    wait_idle();
+  endtask
+
   initial begin
     int seed;
     seed = 32'h00e5_7001;
     void'($urandom(seed));
     traj_fd = $fopen("est_traj.txt", "w");
     if (traj_fd == 0) $fatal(1, "cannot open est_traj.txt");
+    wmid_fd = $fopen("est_wmid.txt", "w");
+    if (wmid_fd == 0) $fatal(1, "cannot open est_wmid.txt");
     cycle = 0;
     next_seq = 1;
     checks = 0;
@@ -1954,6 +2581,14 @@ module tb_est;
     streams_checked = 0;
     s_min = 0;
     s_max = 0;
+    weighted_sample_count = 0;
+    weighted_basket_sample_count = 0;
+    tie_count = '{default: 0};
+    split_count = '{default: 0};
+    wrapped_vectors = 0;
+    wmid_count = 0;
+    entry_weighted = '{default: 1'b0};
+    shadow_weighted = '{default: 1'b0};
     pupd_valid <= 1'b0;
     pupd <= '0;
     shadow.est = '{default: '0};
@@ -2030,6 +2665,31 @@ module tb_est;
     $display("phase random baskets with resets at %0d, stalls %0d, waits %0d", cycle, stalls_seen,
              skid_waits);
     test_random_baskets(3000, 1'b0, 700);
+    $display("phase weight examples at %0d", cycle);
+    test_weight_examples();
+    $display("phase weighted trajectories at %0d, stalls %0d, waits %0d", cycle, stalls_seen,
+             skid_waits);
+    test_weighted_trajectories();
+    $display("phase weighted distance at %0d, stalls %0d, waits %0d", cycle, stalls_seen,
+             skid_waits);
+    test_weighted_distance();
+    $display("phase weighted line rate at %0d, stalls %0d, waits %0d", cycle, stalls_seen,
+             skid_waits);
+    test_weighted_line_rate();
+    $display("phase weighted rounding ties at %0d, stalls %0d, waits %0d", cycle, stalls_seen,
+             skid_waits);
+    test_weighted_ties();
+    $display("phase weighted extremes at %0d, stalls %0d, waits %0d", cycle, stalls_seen,
+             skid_waits);
+    test_weighted_extremes();
+    $display("phase random weighted at %0d, stalls %0d, waits %0d", cycle, stalls_seen, skid_waits);
+    test_random_weighted(6000, 1'b0, 0);
+    $display("phase random weighted extreme at %0d, stalls %0d, waits %0d", cycle, stalls_seen,
+             skid_waits);
+    test_random_weighted(3000, 1'b1, 0);
+    $display("phase random weighted with resets at %0d, stalls %0d, waits %0d", cycle, stalls_seen,
+             skid_waits);
+    test_random_weighted(3000, 1'b0, 700);
 
     // Coverage of the signal kinds and counters
     check(sig_count[SIG_ENTER_LONG] > 0 && sig_count[SIG_ENTER_SHORT] > 0, "entries seen");
@@ -2040,6 +2700,15 @@ module tb_est;
     check(commits_checked > 0 && reads_checked > 0, $sformatf(
           "table strobes checked: %0d reads, %0d commits", reads_checked, commits_checked));
     check(skid_waits > 0, "no token waited in the skid");
+    check(weighted_sample_count > 0 && weighted_basket_sample_count > 0, $sformatf(
+          "weighted samples %0d, of them in baskets %0d",
+          weighted_sample_count,
+          weighted_basket_sample_count
+          ));
+    foreach (split_count[mode]) begin
+      check(split_count[mode] > 0, $sformatf("mid vector split %0d never used", mode));
+    end
+    check(wrapped_vectors > 0, "no pair of mid vectors wrapped round 2^45");
     check(streams_checked == 3, $sformatf("%0d timed streams checked", streams_checked));
     check(stall_pulses == stalls_seen, $sformatf(
           "stall counter %0d, stalled cycles %0d", stall_pulses, stalls_seen));
@@ -2048,7 +2717,11 @@ module tb_est;
              sig_count[SIG_ENTER_SHORT], sig_count[SIG_EXIT], saturated_count, stalls_seen);
     $display("basket samples %0d, saturated %0d, spread range seen [%0d, %0d]",
              basket_sample_count, basket_saturated_count, s_min, s_max);
+    $display("weighted samples %0d, of them in baskets %0d, weighted mids %0d, wrapped vectors %0d",
+             weighted_sample_count, weighted_basket_sample_count, wmid_count, wrapped_vectors);
+    $display("rounding ties %0d positive, %0d negative", tie_count[0], tie_count[1]);
     $fclose(traj_fd);
+    $fclose(wmid_fd);
     check(booth_done == '1, "hedge multiplier checks unfinished");
     booth_total = 0;
     for (int unsigned i = 0; i < BOOTH_SHAPES; i++) begin
