@@ -87,6 +87,14 @@ def check_wmids(rows):
     return bad, worst_narrow, worst_relative
 
 
+def spread_of(record):
+    """s of the specification, hedge products rounded half up, in 2^-12 half tick."""
+    s = int(record[COL["mid_a"]])
+    for beta, mid in (("beta", "mid_b"), ("beta_c", "mid_c")):
+        s -= (int(record[COL[beta]]) * int(record[COL[mid]]) + 2 ** 11) >> 12
+    return s
+
+
 def check_entry(records):
     k = int(records[0][COL["k"]])
     # Mids in units of 2^-12 half tick, ratios in 2^-12, and no rounding of
@@ -120,7 +128,7 @@ def check_entry(records):
     return {
         "k": k,
         "samples": len(records),
-        "seed_exact": mu_dut[0] == spread[0],
+        "seed_exact": int(records[0][COL["mu"]]) == spread_of(records[0]) << 12,
         "mean_max": float(mean_err.max()),
         "var_max": float(var_rel[after].max()),
         "var_mean": float(var_ref[after].mean()),
@@ -142,8 +150,10 @@ def main():
     wmids = load(wmid_path, WMID_FIELDS)
 
     results = {kind: {} for kind in KINDS}
-    for pair in sorted(set(int(p) for p in rows[:, COL["pair"]])):
-        records = [r for r in rows if int(r[COL["pair"]]) == pair]
+    entries = {}
+    for r in rows:
+        entries.setdefault(int(r[COL["pair"]]), []).append(r)
+    for pair, records in sorted(entries.items()):
         kinds = set((int(r[COL["legs"]]), int(r[COL["weighted"]])) for r in records)
         if len(kinds) != 1 or len(set(int(r[COL["k"]]) for r in records)) != 1:
             sys.exit(f"entry {pair}: kind, leg count or decay shift changed during the run")
