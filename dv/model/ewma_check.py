@@ -1,17 +1,59 @@
 #!/usr/bin/env python3
-"""Estimator samples for the model's self-test, and checks of its output."""
+"""Estimator samples for the model's self-test, and checks of estimator output.
+
+usage:
+  ewma_check.py gen --dir DIR     write DIR/est_in.txt for the model's replay
+  ewma_check.py check --dir DIR   check DIR/est_out.txt and DIR/est_traj_weighted.txt
+  ewma_check.py traj [--any-k] [--min-samples N] FILE...
+
+gen and check belong to the model's self-test. In est_in.txt a run starts
+with "R run k beta theta_in theta_out seed_var warm_len accuracy basket
+beta_c weighted", and its updates follow as "U legs mid tradable" (a plain
+mid in half ticks), "W legs bid ask bq aq tradable" (a BBO of a weighted
+entry) or "C" (the entry's valid and seeded bits cleared).
+
+traj checks mean and variance trajectories of any estimator, weighted or
+plain, against a float64 EWMA of the spread of the specified mids. Its first
+line names the columns, in this order:
+
+  entry legs weighted k beta beta_c seed_var warm_len
+  bid_a ask_a bq_a aq_a bid_b ask_b bq_b aq_b bid_c ask_c bq_c aq_c
+  mid_a mid_b mid_c mu v
+
+and every other line is one sample of one entry, in the entry's sample
+order, as decimal integers. entry labels one trajectory and its first row
+must be that trajectory's seeding sample (a dumper that reseeds an entry
+starts a new label). legs is 2 or 3, weighted 0 or 1, beta and beta_c the
+Q4.12 hedge ratios (signed, or as 16-bit words), seed_var the SEED_VAR word
+and warm_len WARM. Each leg gives the price and quantities of the BBO that
+its mid came from, mid_x the leg's mid as the estimator used it (units of
+2^-12 half tick), and mu and v the state after the sample (units of 2^-24
+half tick and half tick squared). A pair's leg c columns are 0. Each mid
+must equal the specified mid of its quote (the weighted mid's integer steps,
+or (bid + ask) << 12 for a plain entry), the first row's mu and v must be
+the exact seed, and after warm_len samples the mean must stay within 2^-8
+tick and the variance within 1% of the float64 EWMA. An entry needs at least
+--min-samples rows (1000 unless given), and weighted pairs and weighted
+baskets each need an entry at every k from 2 to 16 unless --any-k is given,
+in which case the missing ones are listed as not covered.
+"""
 import argparse
 import os
 import sys
 
 import numpy as np
 
+from wmid_check import weight, wmid
+
 SEED = 20261220
+QTY_MAX = (1 << 32) - 1
 K_MIN = 2
 K_MAX = 16
 W_MAX = 65535
 D_MAX = (1 << 27) - 1
 S_W = 50
+WMID_W = 45
+MID_FRAC = 12
 
 # Accuracy targets: mean within 2^-8 tick, variance within 1%
 MEAN_TOL_TICKS = 2.0 ** -8
@@ -51,10 +93,11 @@ class Entry:
         self.seeded = False
 
     def update(self, legs, mid, tradable):
-        """Takes a leg mask; returns (sampled, seeding, sig, d, d2), sig 0 none, 1 long, 2 short, 3 exit."""
+        """Takes a leg mask and a mid in units of 2^-12 half tick; returns
+        (sampled, seeding, sig, d, d2), sig 0 none, 1 long, 2 short, 3 exit."""
         for leg in range(self.legs):
             if legs >> leg & 1:
-                self.mid[leg] = sext(mid, 33)
+                self.mid[leg] = sext(mid, WMID_W)
                 self.valid[leg] = True
         if not all(self.valid[:self.legs]):
             return (0, 0, 0, 0, 0)
@@ -82,11 +125,16 @@ class Entry:
         return (1, 0, sig, d, d2)
 
     def spread(self):
-        s = self.mid[0] * 4096 - self.beta * self.mid[1]
+        s = self.mid[0] - round_frac(self.beta * self.mid[1])
         if self.basket:
-            s -= self.beta_c * self.mid[2]
+            s -= round_frac(self.beta_c * self.mid[2])
         assert -(1 << (S_W - 1)) <= s < (1 << (S_W - 1))
         return s
+
+
+def round_frac(value):
+    """r(x) = (x + 2^11) >>> 12"""
+    return (value + (1 << 11)) >> 12
 
 
 # ---------------------------------------------------------------------------
@@ -107,7 +155,7 @@ def accuracy_run(rng, k):
     for i in range(1, samples):
         noise[i] = 0.9 * noise[i - 1] + ar[i]
     mid_a = np.round(mid_b * (beta / 4096.0) + noise).astype(np.int64)
-    header = (k, beta, 40, 8, 4 * 256, warm_len, 1, 0, 0)
+    header = (k, beta, 40, 8, 4 * 256, warm_len, 1, 0, 0, 0)
     updates = []
     for i in range(samples):
         updates.append((2, int(mid_b[i]), 1))
@@ -131,7 +179,7 @@ def basket_accuracy_run(rng, k):
     for i in range(1, samples):
         noise[i] = 0.9 * noise[i - 1] + ar[i]
     mid_a = np.round(mid_b * (beta / 4096.0) + mid_c * (beta_c / 4096.0) + noise).astype(np.int64)
-    header = (k, beta, 40, 8, 4 * 256, warm_len, 1, 1, beta_c & 0xFFFF)
+    header = (k, beta, 40, 8, 4 * 256, warm_len, 1, 1, beta_c & 0xFFFF, 0)
     updates = [(4, int(mid_c[0]), 1), (2, int(mid_b[0]), 1)]
     for i in range(samples):
         leg = i % 3
@@ -153,7 +201,7 @@ def corner_run(rng, basket=False):
     seed_var = int(rng.integers(0, 1 << 32))
     warm_len = int(rng.integers(0, 64))
     header = (k, beta & 0xFFFF, theta_in, theta_out, seed_var, warm_len, 0, int(basket),
-              beta_c & 0xFFFF)
+              beta_c & 0xFFFF, 0)
     updates = []
     mid = [int(rng.integers(-1000, 1000)) for _ in range(3)]
     for _ in range(3000):
@@ -176,12 +224,93 @@ def corner_run(rng, basket=False):
     return header, updates
 
 
+def quantity(rng):
+    """Mostly log-uniform book depth, with the extremes now and then."""
+    roll = rng.random()
+    if roll < 0.02:
+        return int(rng.choice([1, 2, QTY_MAX, QTY_MAX - 1, 1 << 31]))
+    return max(1, int(np.exp(rng.uniform(0.0, 14.0))))
+
+
+def bbo(rng, center):
+    """A BBO around a mid of center half ticks, spread 1 to 9 ticks."""
+    spread = int(rng.choice([1, 1, 1, 2, 2, 3, 4, 5, 9]))
+    bid = (int(center) - spread) // 2
+    return bid, bid + spread, quantity(rng), quantity(rng)
+
+
+def weighted_accuracy_run(rng, k, basket):
+    """A cointegrated pair or basket of weighted entries, BBOs with random depth.
+
+    Runs are shorter than the plain ones at large k, and still give at least
+    2^k samples after warm-up."""
+    samples = max(20000, 5 << k)
+    warm_len = min(4 << k, W_MAX)
+    beta = int(rng.integers(2048, 12288))
+    beta_c = int(rng.choice([-4096, int(rng.integers(-8192, 8192))])) if basket else 0
+    base = [int(rng.integers(2000, 200000)) * 2 for _ in range(2)]
+    walk = np.cumsum(rng.normal(0.0, 3.0, (samples, 2)), axis=0).round().astype(np.int64)
+    mid_b = base[0] + walk[:, 0]
+    mid_c = base[1] + walk[:, 1]
+    noise_scale = float(rng.uniform(4.0, 60.0))
+    noise = np.zeros(samples)
+    ar = rng.normal(0.0, noise_scale, samples)
+    for i in range(1, samples):
+        noise[i] = 0.9 * noise[i - 1] + ar[i]
+    mid_a = mid_b * (beta / 4096.0) + noise
+    if basket:
+        mid_a = mid_a + mid_c * (beta_c / 4096.0)
+    mid_a = np.round(mid_a).astype(np.int64)
+    header = (k, beta, 40, 8, 4 * 256, warm_len, 1, int(basket), beta_c & 0xFFFF, 1)
+    updates = []
+    if basket:
+        updates.append(("W", 4, *bbo(rng, mid_c[0]), 1))
+        updates.append(("W", 2, *bbo(rng, mid_b[0]), 1))
+        for i in range(samples):
+            leg = i % 3
+            updates.append(("W", 1 << leg, *bbo(rng, (mid_a, mid_b, mid_c)[leg][i]), 1))
+    else:
+        for i in range(samples):
+            updates.append(("W", 2, *bbo(rng, mid_b[i]), 1))
+            updates.append(("W", 1, *bbo(rng, mid_a[i]), 1))
+    return header, updates
+
+
+def weighted_corner_run(rng, basket):
+    """Bit-exact run of a weighted entry: extreme prices, depths and deviations."""
+    header, plain = corner_run(rng, basket)
+    header = header[:-1] + (1,)
+    updates = []
+    for update in plain:
+        if update is None:
+            updates.append(None)
+            continue
+        legs, _, tradable = update
+        roll = rng.random()
+        if roll < 0.05:
+            bid = int(rng.integers(-(1 << 31), (1 << 31) - 1))
+            ask = int(rng.integers(bid + 1, 1 << 31))
+        elif roll < 0.08:
+            bid, ask = -(1 << 31), (1 << 31) - 1
+        else:
+            bid, ask, _, _ = bbo(rng, int(rng.integers(-3000, 3000)))
+        bid_qty, ask_qty = quantity(rng), quantity(rng)
+        if rng.random() < 0.1:
+            bid_qty, ask_qty = ((1 << int(rng.integers(0, 32))), 1)[::int(rng.choice([1, -1]))]
+        updates.append(("W", legs, bid, ask, bid_qty, ask_qty, tradable))
+    return header, updates
+
+
 def gen(out_dir):
     rng = np.random.default_rng(SEED)
     runs = [accuracy_run(rng, k) for k in range(K_MIN, K_MAX + 1)]
     runs += [corner_run(rng) for _ in range(40)]
     runs += [basket_accuracy_run(rng, k) for k in range(K_MIN, K_MAX + 1)]
     runs += [corner_run(rng, basket=True) for _ in range(30)]
+    weighted = np.random.default_rng(SEED + 1)
+    runs += [weighted_accuracy_run(weighted, k, False) for k in range(K_MIN, K_MAX + 1)]
+    runs += [weighted_accuracy_run(weighted, k, True) for k in range(K_MIN, K_MAX + 1)]
+    runs += [weighted_corner_run(weighted, basket) for basket in [False] * 15 + [True] * 15]
     os.makedirs(out_dir, exist_ok=True)
     with open(os.path.join(out_dir, "est_in.txt"), "w") as out:
         for run, (header, updates) in enumerate(runs):
@@ -189,6 +318,8 @@ def gen(out_dir):
             for update in updates:
                 if update is None:
                     out.write("C\n")
+                elif update[0] == "W":
+                    out.write("W %d %d %d %d %d %d\n" % update[1:])
                 else:
                     out.write("U %d %d %d\n" % update)
         out.write("E\n")
@@ -206,7 +337,11 @@ def read_input(path):
             if word[0] == "R":
                 runs.append(([int(x) for x in word[2:]], []))
             elif word[0] == "U":
-                runs[-1][1].append(tuple(int(x) for x in word[1:]))
+                legs, mid, tradable = (int(x) for x in word[1:])
+                runs[-1][1].append((legs, mid << MID_FRAC, tradable))
+            elif word[0] == "W":
+                legs, bid, ask, bid_qty, ask_qty, tradable = (int(x) for x in word[1:])
+                runs[-1][1].append((legs, wmid(bid, ask, bid_qty, ask_qty), tradable))
             elif word[0] == "C":
                 runs[-1][1].append(None)
     return runs
@@ -234,7 +369,7 @@ def check(run_dir):
     failed = 0
     compared = 0
     for run, (header, updates) in enumerate(runs):
-        k, beta, theta_in, theta_out, seed_var, warm_len, accuracy, basket, beta_c = header
+        k, beta, theta_in, theta_out, seed_var, warm_len, accuracy, basket, beta_c, _ = header
         pair = Entry(k, beta, theta_in, theta_out, seed_var, warm_len, basket, beta_c)
         mismatches = 0
         first_bad = None
@@ -269,13 +404,19 @@ def check(run_dir):
         print("FAIL no model output compared")
         failed += 1
     print("ewma_check: %d model lines compared" % compared)
+
+    # The weighted accuracy runs again, through the trajectory format
+    traj_passed, traj_failed = traj_check([os.path.join(run_dir, "est_traj_weighted.txt")], False,
+                                          MIN_SAMPLES)
+    passed += traj_passed
+    failed += traj_failed
     print("%d passed, %d failed" % (passed, failed))
     return failed == 0
 
 
 def float_check(run, header, trace, dumped):
     """Model mean and variance against a float64 EWMA of the same spreads."""
-    k, beta, _, _, seed_var, warm_len, _, basket, beta_c = header
+    k, beta, _, _, seed_var, warm_len, _, basket, beta_c, weighted = header
     alpha = 2.0 ** -k
     beta_f = sext(beta, 16) / 4096.0
     beta_c_f = sext(beta_c, 16) / 4096.0 if basket else 0.0
@@ -283,7 +424,7 @@ def float_check(run, header, trace, dumped):
     worst_mean = worst_var = 0.0
     points = 0
     for sample, (index, mid_a, mid_b, mid_c) in enumerate(trace):
-        s_ticks = (mid_a - beta_f * mid_b - beta_c_f * mid_c) / 2.0
+        s_ticks = (mid_a - beta_f * mid_b - beta_c_f * mid_c) / 8192.0
         if sample == 0:
             mu_f = s_ticks
             var_f = seed_var * 2.0 ** -8 / 4.0
@@ -300,15 +441,183 @@ def float_check(run, header, trace, dumped):
         worst_mean = max(worst_mean, abs(mu_ticks - mu_f))
         worst_var = max(worst_var, abs(var_ticks - var_f) / var_f)
     ok = points > 0 and worst_mean <= MEAN_TOL_TICKS and worst_var <= VAR_TOL_REL
-    print("%s %s k=%2d: %6d points after %5d warm-up samples, worst mean error %.3e tick "
+    print("%s %-7s k=%2d: %6d points after %5d warm-up samples, worst mean error %.3e tick "
           "(limit %.3e), worst variance error %.3e%% (limit 1%%)"
-          % ("ok  " if ok else "FAIL", "basket" if basket else "pair  ", k, points, warm_len,
+          % ("ok  " if ok else "FAIL", ("w" if weighted else "") + ("basket" if basket else "pair"),
+             k, points, warm_len,
              worst_mean, MEAN_TOL_TICKS, worst_var * 100.0))
     return ok
 
 
+# ---------------------------------------------------------------------------
+# Trajectories
+# ---------------------------------------------------------------------------
+
+TRAJ_FIELDS = ("entry legs weighted k beta beta_c seed_var warm_len "
+               "bid_a ask_a bq_a aq_a bid_b ask_b bq_b aq_b bid_c ask_c bq_c aq_c "
+               "mid_a mid_b mid_c mu v").split()
+TRAJ = {name: index for index, name in enumerate(TRAJ_FIELDS)}
+TRAJ_FIXED = ("legs", "weighted", "k", "beta", "beta_c", "seed_var", "warm_len")
+MIN_SAMPLES = 1000
+KIND_NAMES = {(2, 1): "weighted pairs", (3, 1): "weighted baskets", (2, 0): "plain pairs",
+              (3, 0): "plain baskets"}
+
+
+def read_traj(path):
+    """Rows by entry label, in file order; raises ValueError on anything unparsed."""
+    entries = {}
+    header = None
+    with open(path) as source:
+        for number, line in enumerate(source, 1):
+            words = line.split()
+            if not words:
+                continue
+            if header is None:
+                if words != TRAJ_FIELDS:
+                    raise ValueError("%s:%d: header must be: %s" % (path, number, " ".join(TRAJ_FIELDS)))
+                header = words
+                continue
+            if len(words) != len(TRAJ_FIELDS):
+                raise ValueError("%s:%d: %d fields, expected %d" % (path, number, len(words),
+                                                                    len(TRAJ_FIELDS)))
+            try:
+                row = [int(word) for word in words]
+            except ValueError:
+                raise ValueError("%s:%d: not an integer row" % (path, number)) from None
+            entries.setdefault((path, row[TRAJ["entry"]]), []).append((number, row))
+    if header is None:
+        raise ValueError("%s: no header line" % path)
+    if not entries:
+        raise ValueError("%s: no trajectory rows" % path)
+    return entries
+
+
+def specified_mid(row, leg, weighted):
+    bid, ask, bid_qty, ask_qty = (row[TRAJ[name + "_" + leg]] for name in ("bid", "ask", "bq", "aq"))
+    if not weighted:
+        return (bid + ask) << MID_FRAC
+    if not (bid < ask and 1 <= bid_qty <= QTY_MAX and 1 <= ask_qty <= QTY_MAX):
+        raise ValueError("leg %s quote bid %d ask %d bq %d aq %d issues no update"
+                         % (leg, bid, ask, bid_qty, ask_qty))
+    return wmid(bid, ask, bid_qty, ask_qty)
+
+
+def traj_entry(label, rows, min_samples):
+    """Checks one trajectory; returns (ok, k, kind, text)."""
+    first = rows[0][1]
+    fixed = {name: first[TRAJ[name]] for name in TRAJ_FIXED}
+    legs, weighted, k = fixed["legs"], fixed["weighted"], fixed["k"]
+    name = "%s entry %d" % label
+    if legs not in (2, 3) or weighted not in (0, 1) or not K_MIN <= k <= K_MAX:
+        return False, k, None, "%s: legs %d, weighted %d, k %d out of range" % (name, legs, weighted, k)
+    kind = (legs, weighted)
+    beta = sext(fixed["beta"], 16)
+    beta_c = sext(fixed["beta_c"], 16) if legs == 3 else 0
+    seed_var = zext(fixed["seed_var"], 32)
+    warm_len = fixed["warm_len"] & 0xFFFF
+
+    spread = np.empty(len(rows))
+    spread_int = []
+    mu = np.empty(len(rows))
+    var = np.empty(len(rows))
+    for at, (number, row) in enumerate(rows):
+        changed = [field for field in TRAJ_FIXED if row[TRAJ[field]] != fixed[field]]
+        if changed:
+            return False, k, kind, "%s line %d: %s changed" % (name, number, ", ".join(changed))
+        mids = []
+        for leg in "abc"[:legs]:
+            try:
+                want = specified_mid(row, leg, weighted)
+            except ValueError as err:
+                return False, k, kind, "%s line %d: %s" % (name, number, err)
+            if row[TRAJ["mid_" + leg]] != want:
+                return False, k, kind, ("%s line %d: mid_%s %d, the specified mid is %d"
+                                        % (name, number, leg, row[TRAJ["mid_" + leg]], want))
+            mids.append(want)
+        if legs == 2 and any(row[TRAJ[field]] for field in TRAJ_FIELDS[16:20] + ["mid_c"]):
+            return False, k, kind, "%s line %d: a pair with leg c columns set" % (name, number)
+        mids += [0] * (3 - len(mids))
+        spread_int.append(mids[0] - round_frac(beta * mids[1]) - round_frac(beta_c * mids[2]))
+        # exact float64 spread of the mids, without the hardware's rounding
+        spread[at] = (mids[0] - beta / 4096.0 * mids[1] - beta_c / 4096.0 * mids[2]) / 8192.0
+        mu[at] = row[TRAJ["mu"]] * 2.0 ** -25
+        var[at] = row[TRAJ["v"]] * 2.0 ** -26
+
+    # The seed is exact
+    if rows[0][1][TRAJ["mu"]] != spread_int[0] << 12 or \
+            rows[0][1][TRAJ["v"]] != zext(seed_var << 16, 54):
+        return False, k, kind, ("%s: first row is not the exact seed (mu %d, v %d; expected %d, %d)"
+                                % (name, rows[0][1][TRAJ["mu"]], rows[0][1][TRAJ["v"]],
+                                   spread_int[0] << 12, zext(seed_var << 16, 54)))
+
+    alpha = 2.0 ** -k
+    mu_f = spread[0]
+    var_f = seed_var * 2.0 ** -8 / 4.0
+    worst_mean = worst_var = 0.0
+    points = 0
+    for at in range(1, len(rows)):
+        dev = spread[at] - mu_f
+        mu_f += dev * alpha
+        var_f += (dev * dev - var_f) * alpha
+        if at <= warm_len:
+            continue
+        points += 1
+        worst_mean = max(worst_mean, abs(mu[at] - mu_f))
+        worst_var = max(worst_var, abs(var[at] - var_f) / var_f)
+    ok = (len(rows) >= min_samples and points > 0 and worst_mean <= MEAN_TOL_TICKS
+          and worst_var <= VAR_TOL_REL)
+    text = ("%s %s k=%2d: %6d samples, %6d after warm-up, worst mean error %.3e tick (limit %.3e), "
+            "worst variance error %.3e%% (limit 1%%)%s"
+            % ("ok  " if ok else "FAIL", name, k, len(rows), points, worst_mean, MEAN_TOL_TICKS,
+               worst_var * 100.0, "" if len(rows) >= min_samples else
+               ", fewer than %d samples" % min_samples))
+    return ok, k, kind, text
+
+
+def traj_check(paths, any_k, min_samples):
+    """Returns (passed, failed) over entries and the k coverage of weighted kinds."""
+    passed = failed = 0
+    covered = {kind: set() for kind in KIND_NAMES}
+    for path in paths:
+        try:
+            entries = read_traj(path)
+        except (OSError, ValueError) as err:
+            print("FAIL %s" % err)
+            failed += 1
+            continue
+        for label, rows in entries.items():
+            ok, k, kind, text = traj_entry(label, rows, min_samples)
+            print(text)
+            if ok:
+                passed += 1
+                covered[kind].add(k)
+            else:
+                failed += 1
+    for kind in ((2, 1), (3, 1)):
+        missing = sorted(set(range(K_MIN, K_MAX + 1)) - covered[kind])
+        if not missing:
+            print("%s: every k from %d to %d passed" % (KIND_NAMES[kind], K_MIN, K_MAX))
+        elif any_k:
+            print("%s: not covered at k = %s (allowed by --any-k)"
+                  % (KIND_NAMES[kind], " ".join(str(k) for k in missing)))
+        else:
+            print("FAIL %s: no passing entry at k = %s"
+                  % (KIND_NAMES[kind], " ".join(str(k) for k in missing)))
+            failed += 1
+    return passed, failed
+
+
 def main():
-    parser = argparse.ArgumentParser()
+    if len(sys.argv) > 1 and sys.argv[1] == "traj":
+        parser = argparse.ArgumentParser(prog="ewma_check.py traj")
+        parser.add_argument("--any-k", action="store_true")
+        parser.add_argument("--min-samples", type=int, default=MIN_SAMPLES)
+        parser.add_argument("files", nargs="+")
+        args = parser.parse_args(sys.argv[2:])
+        passed, failed = traj_check(args.files, args.any_k, args.min_samples)
+        print("%d passed, %d failed" % (passed, failed))
+        return 1 if failed or not passed else 0
+    parser = argparse.ArgumentParser(usage=__doc__)
     parser.add_argument("mode", choices=["gen", "check"])
     parser.add_argument("--dir", "--out", dest="dir", required=True)
     args = parser.parse_args()

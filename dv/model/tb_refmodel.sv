@@ -23,10 +23,12 @@ module tb_refmodel;
   // Estimator replay for the Python checks
   // ---------------------------------------------------------------------------
 
-  // Dump every update early in a run, then every 16th, plus every signal
+  // Dump every update early in a run, then every 16th, plus every signal.
+  // Weighted accuracy runs also give every sample as a trajectory row.
   task automatic replay_estimator();
     int in_fd;
     int out_fd;
+    int traj_fd;
     string line;
     string tag;
     int run;
@@ -35,32 +37,43 @@ module tb_refmodel;
     int legs;
     longint mid;
     int tradable;
-    longint header[9];
+    longint header[10];
+    longint quote[NUM_LEGS][4];
+    int bid;
+    int ask;
+    longint bid_qty;
+    longint ask_qty;
     ref_pair_cfg_t cfg;
     ref_est_cfg_t est_cfg;
     ref_est_state_t state;
     ref_est_out_t out;
     int unsigned updates;
+    int unsigned rows;
 
     in_fd = $fopen("est_in.txt", "r");
     out_fd = $fopen("est_out.txt", "w");
-    if (in_fd == 0 || out_fd == 0) begin
+    traj_fd = $fopen("est_traj_weighted.txt", "w");
+    if (in_fd == 0 || out_fd == 0 || traj_fd == 0) begin
       failed++;
-      $display("FAIL estimator replay: cannot open est_in.txt or est_out.txt");
+      $display("FAIL estimator replay: cannot open est_in.txt, est_out.txt or est_traj_weighted.txt");
       return;
     end
+    $fdisplay(traj_fd, "entry legs weighted k beta beta_c seed_var warm_len bid_a ask_a bq_a aq_a %s",
+              "bid_b ask_b bq_b aq_b bid_c ask_c bq_c aq_c mid_a mid_b mid_c mu v");
     run = -1;
     index = 0;
     updates = 0;
+    rows = 0;
     state = '{default: 0};
+    quote = '{default: 0};
     while ($fgets(line, in_fd) > 0) begin
       tag = line.substr(0, 0);
       if (tag == "E") break;
       if (tag == "R") begin
-        fields = $sscanf(line, "R %d %d %d %d %d %d %d %d %d %d", run, header[0], header[1],
+        fields = $sscanf(line, "R %d %d %d %d %d %d %d %d %d %d %d", run, header[0], header[1],
                          header[2], header[3], header[4], header[5], header[6], header[7],
-                         header[8]);
-        if (fields != 10) begin
+                         header[8], header[9]);
+        if (fields != 11) begin
           failed++;
           $display("FAIL estimator replay: bad run line %s", line);
           break;
@@ -74,35 +87,73 @@ module tb_refmodel;
         cfg.warm_len = 32'(header[5]);
         cfg.basket = header[7][0];
         cfg.beta_c = int'(header[8]);
+        cfg.weighted = header[9][0];
         est_cfg = ref_est_cfg(cfg);
         state = '{default: 0};
+        quote = '{default: 0};
         index = 0;
-      end else if (tag == "C") begin
+        continue;
+      end
+      if (tag == "C") begin
         ref_est_clear(state);
         index++;
-      end else if (tag == "U") begin
+        continue;
+      end
+      if (tag == "U") begin
         fields = $sscanf(line, "U %d %d %d", legs, mid, tradable);
         if (fields != 3) begin
           failed++;
           $display("FAIL estimator replay: bad update line %s", line);
           break;
         end
-        out = ref_est_update(state, est_cfg, leg_mask_t'(legs), mid, tradable[0]);
-        if (index < 2048 || index % 16 == 0 || out.sig != SIG_NONE)
-          $fdisplay(out_fd, "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", run, index, out.sampled,
-                    out.seeding, int'(out.sig), out.d, out.d2, state.mu, state.v, state.w);
-        index++;
-        updates++;
+        mid = half_mid(mid);
+      end else if (tag == "W") begin
+        fields = $sscanf(line, "W %d %d %d %d %d %d", legs, bid, ask, bid_qty, ask_qty, tradable);
+        if (fields != 6) begin
+          failed++;
+          $display("FAIL estimator replay: bad weighted update line %s", line);
+          break;
+        end
+        mid = ref_wmid(bid, ask, bid_qty, ask_qty);
+        for (int leg = 0; leg < NUM_LEGS; leg++)
+          if (legs[leg]) quote[leg] = '{bid, ask, bid_qty, ask_qty};
+      end else begin
+        failed++;
+        $display("FAIL estimator replay: unknown line %s", line);
+        break;
       end
+      out = ref_est_update(state, est_cfg, leg_mask_t'(legs), mid, tradable[0]);
+      if (index < 2048 || index % 16 == 0 || out.sig != SIG_NONE)
+        $fdisplay(out_fd, "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", run, index, out.sampled,
+                  out.seeding, int'(out.sig), out.d, out.d2, state.mu, state.v, state.w);
+      if (out.sampled && header[6] != 0 && cfg.weighted) begin
+        $fwrite(traj_fd, "%0d %0d 1 %0d %0d %0d %0d %0d", run, cfg.basket ? 3 : 2, cfg.k,
+                est_cfg.beta, est_cfg.beta_c, est_cfg.seed_var, est_cfg.warm_len);
+        for (int leg = 0; leg < NUM_LEGS; leg++)
+          $fwrite(traj_fd, " %0d %0d %0d %0d", quote[leg][0], quote[leg][1], quote[leg][2],
+                  quote[leg][3]);
+        $fdisplay(traj_fd, " %0d %0d %0d %0d %0d", state.mid_a, state.mid_b,
+                  cfg.basket ? state.mid_c : 0, state.mu, state.v);
+        rows++;
+      end
+      index++;
+      updates++;
     end
     $fclose(in_fd);
     $fclose(out_fd);
-    $display("estimator replay: %0d updates over %0d runs", updates, run + 1);
+    $fclose(traj_fd);
+    $display("estimator replay: %0d updates over %0d runs, %0d weighted trajectory rows", updates,
+             run + 1, rows);
   endtask
 
   // ---------------------------------------------------------------------------
   // Hand-worked estimator cases
   // ---------------------------------------------------------------------------
+
+  // Plain mid of a sum in half ticks
+  function automatic longint half_mid(longint half_ticks);
+    return half_ticks <<< MID_FRAC;
+  endfunction
 
   // beta 1.0, k 2, theta_in 2.0, theta_out 1.0, seed variance 1 half tick squared.
   // Seed at s = 100 half ticks, then leg a moves by 4 half ticks: d = 4, d2 = 16,
@@ -124,15 +175,15 @@ module tb_refmodel;
     expect_eq("theta_out2", est_cfg.theta_out2, 256);
 
     state = '{default: 0};
-    out = ref_est_update(state, est_cfg, LEG_B, 100, 1'b1);
+    out = ref_est_update(state, est_cfg, LEG_B, half_mid(100), 1'b1);
     expect_eq("one leg, no sample", out.sampled, 0);
-    out = ref_est_update(state, est_cfg, LEG_A, 200, 1'b1);
+    out = ref_est_update(state, est_cfg, LEG_A, half_mid(200), 1'b1);
     expect_eq("seeding sample", out.seeding, 1);
     expect_eq("seed mu", state.mu, 64'sd409600 <<< 12);
     expect_eq("seed v", longint'(state.v), 64'sd1 <<< 24);
     expect_eq("seed signal", out.sig, SIG_NONE);
 
-    out = ref_est_update(state, est_cfg, LEG_A, 204, 1'b1);
+    out = ref_est_update(state, est_cfg, LEG_A, half_mid(204), 1'b1);
     expect_eq("d", out.d, 16384);
     expect_eq("d2", longint'(out.d2), 64'sd1 <<< 28);
     expect_eq("rhs_in", longint'(out.rhs_in), 64'sd1 <<< 26);
@@ -142,28 +193,28 @@ module tb_refmodel;
     expect_eq("w after", state.w, 1);
 
     // Same move back down: e = -3/4 of the step from the new mean, long entry
-    out = ref_est_update(state, est_cfg, LEG_A, 196, 1'b1);
+    out = ref_est_update(state, est_cfg, LEG_A, half_mid(196), 1'b1);
     expect_eq("d down", out.d, -20480);
     expect_eq("long entry", out.sig, SIG_ENTER_LONG);
 
     // Untradable update moves the state but fires nothing
-    out = ref_est_update(state, est_cfg, LEG_A, 300, 1'b0);
+    out = ref_est_update(state, est_cfg, LEG_A, half_mid(300), 1'b0);
     expect_eq("untradable", out.sig, SIG_NONE);
     expect_eq("untradable still sampled", out.sampled, 1);
 
     // Saturated deviation: mean moves by the exact e
     state = '{default: 0};
-    void'(ref_est_update(state, est_cfg, LEG_B, 0, 1'b1));
-    void'(ref_est_update(state, est_cfg, LEG_A, -(64'sd1 <<< 32), 1'b1));
-    out = ref_est_update(state, est_cfg, LEG_A, (64'sd1 <<< 32) - 1, 1'b1);
+    void'(ref_est_update(state, est_cfg, LEG_B, half_mid(0), 1'b1));
+    void'(ref_est_update(state, est_cfg, LEG_A, half_mid(-(64'sd1 <<< 32)), 1'b1));
+    out = ref_est_update(state, est_cfg, LEG_A, half_mid((64'sd1 <<< 32) - 1), 1'b1);
     expect_eq("saturated d", out.d, D_MAX);
     expect_eq("exact e", out.e, ((64'sd1 <<< 33) - 1) <<< 24);
 
     // A clear reseeds on the next sample
     ref_est_clear(state);
-    out = ref_est_update(state, est_cfg, LEG_A, 10, 1'b1);
+    out = ref_est_update(state, est_cfg, LEG_A, half_mid(10), 1'b1);
     expect_eq("cleared, one leg", out.sampled, 0);
-    out = ref_est_update(state, est_cfg, LEG_B, 10, 1'b1);
+    out = ref_est_update(state, est_cfg, LEG_B, half_mid(10), 1'b1);
     expect_eq("reseeded", out.seeding, 1);
     expect_eq("reseed mu", state.mu, 0);
   endtask
@@ -191,17 +242,17 @@ module tb_refmodel;
     expect_eq("basket beta_c", est_cfg.beta_c, -4096);
 
     state = '{default: 0};
-    out = ref_est_update(state, est_cfg, LEG_A, 200, 1'b1);
-    out = ref_est_update(state, est_cfg, LEG_B, 100, 1'b1);
+    out = ref_est_update(state, est_cfg, LEG_A, half_mid(200), 1'b1);
+    out = ref_est_update(state, est_cfg, LEG_B, half_mid(100), 1'b1);
     expect_eq("two of three legs, no sample", out.sampled, 0);
-    out = ref_est_update(state, est_cfg, LEG_C, 50, 1'b1);
+    out = ref_est_update(state, est_cfg, LEG_C, half_mid(50), 1'b1);
     expect_eq("basket seeding sample", out.seeding, 1);
     expect_eq("basket spread", out.s, 150 * 4096);
     expect_eq("basket seed mu", state.mu, 64'sd614400 <<< 12);
 
-    out = ref_est_update(state, est_cfg, LEG_A | LEG_C, 52, 1'b1);
+    out = ref_est_update(state, est_cfg, LEG_A | LEG_C, half_mid(52), 1'b1);
     expect_eq("legs a and c in one sample", out.sampled, 1);
-    expect_eq("both legs stored", state.mid_a + state.mid_c, 104);
+    expect_eq("both legs stored", state.mid_a + state.mid_c, half_mid(104));
     expect_eq("spread moved by both", out.s, (52 - 100 + 52) * 4096);
     expect_eq("basket d", out.d, (4 - 150) * 4096);
     expect_eq("basket long entry", out.sig, SIG_ENTER_LONG);
@@ -212,9 +263,9 @@ module tb_refmodel;
     est_cfg = ref_est_cfg(cfg);
     expect_eq("pair beta_c ignored", est_cfg.beta_c, 0);
     state = '{default: 0};
-    void'(ref_est_update(state, est_cfg, LEG_C, 50, 1'b1));
-    void'(ref_est_update(state, est_cfg, LEG_A, 200, 1'b1));
-    out = ref_est_update(state, est_cfg, LEG_B, 100, 1'b1);
+    void'(ref_est_update(state, est_cfg, LEG_C, half_mid(50), 1'b1));
+    void'(ref_est_update(state, est_cfg, LEG_A, half_mid(200), 1'b1));
+    out = ref_est_update(state, est_cfg, LEG_B, half_mid(100), 1'b1);
     expect_eq("pair seeds on two legs", out.seeding, 1);
     expect_eq("pair spread", out.s, 100 * 4096);
 
@@ -222,9 +273,127 @@ module tb_refmodel;
     cfg.basket = 1'b1;
     est_cfg = ref_est_cfg(cfg);
     ref_est_clear(state);
-    void'(ref_est_update(state, est_cfg, LEG_A, 200, 1'b1));
-    out = ref_est_update(state, est_cfg, LEG_B, 100, 1'b1);
+    void'(ref_est_update(state, est_cfg, LEG_A, half_mid(200), 1'b1));
+    out = ref_est_update(state, est_cfg, LEG_B, half_mid(100), 1'b1);
     expect_eq("cleared basket waits for leg c", out.sampled, 0);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Weighted mids
+  // ---------------------------------------------------------------------------
+
+  // Weight and mid of every case the generator wrote from its own Python
+  // steps, and the model's mids for the NumPy bound check
+  task automatic weight_table();
+    int in_fd;
+    int out_fd;
+    longint bid_qty;
+    longint ask_qty;
+    longint weight;
+    longint wmid;
+    int bid;
+    int ask;
+    int unsigned cases = 0;
+    int unsigned bad = 0;
+
+    in_fd = $fopen("weight_in.txt", "r");
+    out_fd = $fopen("wmid_out.txt", "w");
+    if (in_fd == 0 || out_fd == 0) begin
+      failed++;
+      $display("FAIL weight table: cannot open weight_in.txt or wmid_out.txt");
+      return;
+    end
+    $fdisplay(out_fd, "bid ask bq aq m_w");
+    while ($fscanf(in_fd, "%d %d %d %d %d %d", bid_qty, ask_qty, weight, bid, ask, wmid) == 6) begin
+      longint got_weight = ref_weight(bid_qty, ask_qty);
+      longint got_wmid = ref_wmid(bid, ask, bid_qty, ask_qty);
+      cases++;
+      if (got_weight != weight || got_wmid != wmid) begin
+        bad++;
+        if (bad <= 10)
+          $display("FAIL weight of bq %0d aq %0d: u %0d m_w %0d, Python gives u %0d m_w %0d",
+                   bid_qty, ask_qty, got_weight, got_wmid, weight, wmid);
+      end
+      $fdisplay(out_fd, "%0d %0d %0d %0d %0d", bid, ask, bid_qty, ask_qty, got_wmid);
+    end
+    $fclose(in_fd);
+    $fclose(out_fd);
+    expect_eq("weight table read", cases > 1000, 1);
+    expect_eq("weight table mismatches", bad, 0);
+    $display("weight table: %0d cases", cases);
+  endtask
+
+  // Worked by hand from the weighted mid's steps:
+  //   bq 255, aq 1: p 7, Sn 256 << 5 = 8192, Dn 254 << 5 = 8128, i 1024,
+  //     R = 8188 (2^24 / 2049 = 8188.002), P = 66552064, u = 4062
+  //   bq 3, aq 1: p 1, Sn 4 << 11 = 8192, Dn 2 << 11 = 4096, i 1024, R 8188,
+  //     P = 33538048, u0 = floor(2047.5) = 2047
+  //   bq 1, aq 3: Dn = -4096, P = -33538048, u0 = floor(-2046.5) = -2047
+  //   bq 1048574, aq 1: p 19, Sn 8191, i 1023, R 8196, Dn 8191, u0 4097, u 4096
+  task automatic hand_weight();
+    expect_eq("equal books", ref_weight(7, 7), 0);
+    expect_eq("u of 255 to 1", ref_weight(255, 1), 4062);
+    expect_eq("u of 3 to 1", ref_weight(3, 1), 2047);
+    expect_eq("u of 1 to 3", ref_weight(1, 3), -2047);
+    expect_eq("saturated bid side", ref_weight(1048574, 1), 4096);
+    expect_eq("saturated ask side", ref_weight(1, 1048574), -4096);
+    expect_eq("reciprocal of 512", ref_recip(512), 16368);
+    expect_eq("reciprocal of 2047", ref_recip(2047), 4097);
+    expect_eq("reciprocal of 1024", ref_recip(1024), 8188);
+    // 215.93359375 half ticks
+    expect_eq("weighted mid of the example", ref_wmid(100, 108, 255, 1), 884464);
+    expect_eq("weighted mid, bid side heavy", ref_wmid(50, 53, 3, 1), 428029);
+    expect_eq("weighted mid, negative prices", ref_wmid(-10, -6, 1, 3), -73724);
+    expect_eq("plain mid", ref_entry_mid(1'b0, 100, 108, 255, 1), 208 * 4096);
+    expect_eq("entry mid of the weighted kind", ref_entry_mid(1'b1, 100, 108, 255, 1), 884464);
+  endtask
+
+  // Weighted pair and basket samples from the mids above. beta 1.5 gives
+  // beta * m_b / 4096 = 642043.5, which r rounds up to 642044, and beta -1.5
+  // gives -642043.5, rounded up to -642043. beta_c -1.0 takes leg c exactly.
+  task automatic hand_weighted_sample();
+    ref_pair_cfg_t cfg;
+    ref_est_cfg_t est_cfg;
+    ref_est_state_t state;
+    ref_est_out_t out;
+
+    cfg = '{default: 0};
+    cfg.weighted = 1'b1;
+    cfg.beta = 6144;
+    cfg.k = 2;
+    cfg.seed_var = 256;
+    est_cfg = ref_est_cfg(cfg);
+    state = '{default: 0};
+    void'(ref_est_update(state, est_cfg, LEG_B, ref_wmid(50, 53, 3, 1), 1'b1));
+    out = ref_est_update(state, est_cfg, LEG_A, ref_wmid(100, 108, 255, 1), 1'b1);
+    expect_eq("weighted pair seeds", out.seeding, 1);
+    expect_eq("weighted pair spread", out.s, 884464 - 642044);
+    expect_eq("weighted pair seed mu", state.mu, longint'(884464 - 642044) <<< 12);
+    expect_eq("leg a keeps its 45-bit mid", state.mid_a, 884464);
+
+    cfg.beta = -6144;
+    est_cfg = ref_est_cfg(cfg);
+    state = '{default: 0};
+    void'(ref_est_update(state, est_cfg, LEG_B, ref_wmid(50, 53, 3, 1), 1'b1));
+    out = ref_est_update(state, est_cfg, LEG_A, ref_wmid(100, 108, 255, 1), 1'b1);
+    expect_eq("negative hedge rounds up", out.s, 884464 + 642043);
+
+    // Second sample: leg a moves to a plain-looking book, e = s' - s exactly
+    out = ref_est_update(state, est_cfg, LEG_A, ref_wmid(100, 108, 1, 1), 1'b1);
+    expect_eq("weighted pair second spread", out.s, 208 * 4096 + 642043);
+    expect_eq("weighted pair e", out.e, longint'(208 * 4096 - 884464) <<< 12);
+
+    cfg.beta = 6144;
+    cfg.basket = 1'b1;
+    cfg.beta_c = -4096;
+    est_cfg = ref_est_cfg(cfg);
+    state = '{default: 0};
+    void'(ref_est_update(state, est_cfg, LEG_A, ref_wmid(100, 108, 255, 1), 1'b1));
+    out = ref_est_update(state, est_cfg, LEG_B, ref_wmid(50, 53, 3, 1), 1'b1);
+    expect_eq("weighted basket waits for leg c", out.sampled, 0);
+    out = ref_est_update(state, est_cfg, LEG_C, ref_wmid(-10, -6, 1, 3), 1'b1);
+    expect_eq("weighted basket seeds", out.seeding, 1);
+    expect_eq("weighted basket spread", out.s, 884464 - 642044 - 73724);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1031,6 +1200,105 @@ module tb_refmodel;
     expect_eq("leg c position reject", model.counter(ST_REJ_POSITION), 1);
   endtask
 
+  // Pair 0 weighted and pair 1 plain on the same two instruments. WEIGHTED
+  // is structural: refused undrained, GEN moves, and each BBO gives each
+  // entry its own kind of mid. A bad frame's mids are undone.
+  task automatic weighted_entry();
+    ut_ref_model model = new();
+    ref_pair_mid_t update;
+    ref_pair_mid_t updates[$];
+    ref_est_state_t state;
+    logic [31:0] data;
+    bit error;
+    byte unsigned body[$];
+
+    configure(model);
+    model.keep_pair_mids(1'b1);
+    apb(model, 32'h090, 32'h8001_1001);
+    apb(model, 32'h090, 32'h8001_1002);
+    apb(model, 32'h10044, (2 << 16) | 1);
+    apb(model, 32'h10048, 4096);
+    apb(model, 32'h1004C, 2);
+    apb(model, 32'h10040, 1);
+    apb(model, 32'h10000, 3);
+    void'(model.apb_read(32'h10000, apb_cycle, data, error));
+    expect_eq("shadow CTRL", data, 3);
+    void'(model.apb_read(32'h14000, apb_cycle, data, error));
+    expect_eq("active CTRL before the commit", data, 1);
+    void'(model.apb_read(32'h10038, apb_cycle, data, error));
+    expect_eq("WEIGHTED is structural", data[1:0], 2'b11);
+    void'(model.apb_read(32'h1002C, apb_cycle, data, error));
+    expect_eq("WEIGHTED moves GEN", data, 2);
+    apb(model, 32'h030, 2);
+    model.advance(apb_cycle + 50);
+    void'(model.apb_read(32'h034, apb_cycle + 50, data, error));
+    expect_eq("undrained weighted change refused", data[1:0], 2'b10);
+    apb_cycle += 50;
+    apb(model, 32'h200, 3);
+    apb(model, 32'h030, 2);
+    model.advance(apb_cycle + 50);
+    apb_cycle += 50;
+    apb(model, 32'h200, 0);
+    apb_cycle += 100;
+    model.advance(apb_cycle);
+    void'(model.apb_read(32'h14000, apb_cycle, data, error));
+    expect_eq("active CTRL", data, 3);
+
+    add_bbo(body, 200, 3, 1, 50, 53);
+    add_bbo(body, 100, 255, 1, 100, 108);
+    model.feed_frame(make_frame(0, 1000, 2, body, 4000));
+    body.delete();
+    add_bbo(body, 100, 1, 255, 100, 108);
+    model.feed_frame(make_frame(0, 1001, 1, body, 4100, 1'b1));
+    model.advance(4400);
+    while (model.pop_pair_mid(update)) updates.push_back(update);
+    expect_eq("pair updates", updates.size(), 6);
+    if (updates.size() == 6) begin
+      expect_eq("first update pair", updates[0].pair, 0);
+      expect_eq("first update weighted", updates[0].weighted, 1);
+      expect_eq("first update leg", updates[0].legs, LEG_B);
+      expect_eq("weighted leg b mid", updates[0].mid, 428029);
+      expect_eq("plain leg b mid", updates[1].mid, 103 * 4096);
+      expect_eq("plain update pair", updates[1].pair, 1);
+      expect_eq("plain update weighted", updates[1].weighted, 0);
+      expect_eq("update quantities", {updates[2].bid_qty, updates[2].ask_qty}, {32'd255, 32'd1});
+      expect_eq("weighted leg a mid", updates[2].mid, 884464);
+      expect_eq("weighted sample", updates[2].sampled, 1);
+      expect_eq("plain leg a mid", updates[3].mid, 208 * 4096);
+      expect_eq("bad frame's weighted mid", updates[4].mid, 208 * 4096 - 8 * 4062);
+      expect_eq("bad frame's sequence", updates[4].seq, 1001);
+    end
+    state = model.est_state(0);
+    expect_eq("weighted leg a after the bad frame", state.mid_a, 884464);
+    expect_eq("weighted seed", state.mu, longint'(884464 - 428029) <<< 12);
+    state = model.est_state(1);
+    expect_eq("plain leg a", state.mid_a, 208 * 4096);
+    expect_eq("plain seed", state.mu, longint'(208 - 103) <<< 24);
+
+    // Back to plain: pair 0 reseeds, so leg a alone gives no sample
+    apb_cycle = 4500;
+    apb(model, 32'h200, 1);
+    apb(model, 32'h10000, 1);
+    apb(model, 32'h030, 3);
+    model.advance(apb_cycle + 50);
+    apb_cycle += 50;
+    apb(model, 32'h200, 0);
+    apb_cycle += 100;
+    model.advance(apb_cycle);
+    body.delete();
+    add_bbo(body, 100, 255, 1, 101, 109);
+    model.feed_frame(make_frame(0, 1002, 1, body, 5000));
+    model.advance(5300);
+    updates.delete();
+    while (model.pop_pair_mid(update)) updates.push_back(update);
+    expect_eq("updates after the change", updates.size(), 2);
+    if (updates.size() == 2) begin
+      expect_eq("pair 0 plain again", updates[0].mid, 210 * 4096);
+      expect_eq("pair 0 reseeds", updates[0].sampled, 0);
+      expect_eq("pair 1 untouched", updates[1].sampled, 1);
+    end
+  endtask
+
   // Parser timing from the feed protocol's example: the count field ends in
   // word 12, so the header reaches the arbiter in the cycle after it, and the
   // first message's first field (bytes 58 to 61) ends in word 15
@@ -1163,7 +1431,11 @@ module tb_refmodel;
     long_frame();
     hand_estimator();
     hand_basket_estimator();
+    hand_weight();
+    hand_weighted_sample();
+    weight_table();
     basket_entry();
+    weighted_entry();
     replay_estimator();
     $display("%0d passed, %0d failed", passed, failed);
     if (failed > 0) $error("reference model self-test failed");

@@ -28,9 +28,70 @@ function automatic void ref_est_clear(ref ref_est_state_t state);
   state.seeded = 1'b0;
 endfunction
 
+// Nearest integer to 2^24 / (2 i + 1), the reciprocal table's entry i
+function automatic longint ref_recip(int unsigned index);
+  longint odd = 2 * longint'(index) + 1;
+  return ((64'sd1 <<< (2 * EST_FRAC + 1)) + odd) / (2 * odd);
+endfunction
+
+// Weight u of a BBO in units of 2^-12, from its two quantities
+function automatic int ref_weight(longint unsigned bid_qty, longint unsigned ask_qty);
+  longint sum = longint'(ref_zext(bid_qty, BBO_QTY_W) + ref_zext(ask_qty, BBO_QTY_W));
+  longint diff = longint'(ref_zext(bid_qty, BBO_QTY_W)) - longint'(ref_zext(ask_qty, BBO_QTY_W));
+  longint unsigned both = ref_zext(bid_qty | ask_qty, BBO_QTY_W);
+  int lead = 0;
+  int shift;
+  longint sum_norm;
+  longint diff_norm;
+  longint product;
+  longint weight;
+
+  // Leading one and normalization
+  for (int bit_index = 0; bit_index < BBO_QTY_W; bit_index++) if (both[bit_index]) lead = bit_index;
+  shift = lead - EST_FRAC;
+  if (shift >= 0) begin
+    sum_norm = sum >>> shift;
+    diff_norm = diff >>> shift;
+  end else begin
+    sum_norm = sum <<< -shift;
+    diff_norm = diff <<< -shift;
+  end
+
+  // Reciprocal, product and rounding
+  product = diff_norm * ref_recip(int'(sum_norm >>> 3));
+  weight = (product + (64'sd1 <<< 13)) >>> 14;
+  if (weight > WEIGHT_ONE) weight = WEIGHT_ONE;
+  if (weight < -WEIGHT_ONE) weight = -WEIGHT_ONE;
+  return int'(weight);
+endfunction
+
+// Mid of a plain entry, in units of 2^-12 half tick
+function automatic longint ref_plain_mid(int bid, int ask);
+  return (longint'(bid) + longint'(ask)) <<< MID_FRAC;
+endfunction
+
+// Size-weighted mid m_w, exact, in units of 2^-12 half tick
+function automatic longint ref_wmid(int bid, int ask, longint unsigned bid_qty,
+                                    longint unsigned ask_qty);
+  longint spread = longint'(ask) - longint'(bid);
+  return ref_sext(ref_plain_mid(bid, ask) + spread * ref_weight(bid_qty, ask_qty), WMID_W);
+endfunction
+
+// Mid of the entry's own kind
+function automatic longint ref_entry_mid(bit weighted, int bid, int ask, longint unsigned bid_qty,
+                                         longint unsigned ask_qty);
+  return weighted ? ref_wmid(bid, ask, bid_qty, ask_qty) : ref_plain_mid(bid, ask);
+endfunction
+
+// r(x) = (x + 2^11) >>> 12
+function automatic longint ref_round_frac(longint value);
+  return (value + (64'sd1 <<< (EST_FRAC - 1))) >>> EST_FRAC;
+endfunction
+
 function automatic longint ref_spread(longint mid_a, longint mid_b, int beta, longint mid_c = 0,
                                       int beta_c = 0);
-  return ref_sext((mid_a <<< EST_FRAC) - longint'(beta) * mid_b - longint'(beta_c) * mid_c, S_W);
+  return ref_sext(mid_a - ref_round_frac(longint'(beta) * mid_b) -
+                  ref_round_frac(longint'(beta_c) * mid_c), S_W);
 endfunction
 
 function automatic ref_est_out_t ref_est_out_none();
@@ -48,8 +109,8 @@ function automatic ref_est_out_t ref_est_out_none();
   return out;
 endfunction
 
-// One pair update: store the mid in every leg of the mask, then sample when
-// every leg of the entry is valid
+// One pair update: store the mid (units of 2^-12 half tick) in every leg of
+// the mask, then sample when every leg of the entry is valid
 function automatic ref_est_out_t ref_est_update(ref ref_est_state_t state, input ref_est_cfg_t cfg,
                                                 input leg_mask_t legs, input longint mid,
                                                 input bit tradable);
@@ -60,15 +121,15 @@ function automatic ref_est_out_t ref_est_update(ref ref_est_state_t state, input
 
   // Leg store
   if (legs[0]) begin
-    state.mid_a = ref_sext(mid, MID_W);
+    state.mid_a = ref_sext(mid, WMID_W);
     state.valid_a = 1'b1;
   end
   if (legs[1]) begin
-    state.mid_b = ref_sext(mid, MID_W);
+    state.mid_b = ref_sext(mid, WMID_W);
     state.valid_b = 1'b1;
   end
   if (legs[2] && cfg.basket) begin
-    state.mid_c = ref_sext(mid, MID_W);
+    state.mid_c = ref_sext(mid, WMID_W);
     state.valid_c = 1'b1;
   end
   if (!(state.valid_a && state.valid_b && (state.valid_c || !cfg.basket))) return out;

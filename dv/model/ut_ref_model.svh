@@ -287,6 +287,8 @@ class ut_ref_model;
   ref_quote_t quote[NUM_PAIRS][NUM_LEGS];
   int unsigned est_gen[NUM_PAIRS];
   ref_est_state_t est_saved[int unsigned];
+  bit pair_mid_on;
+  ref_pair_mid_t pair_mid_q[$];
   ref_quote_t quote_saved[int unsigned][NUM_LEGS];
   int unsigned gen_saved[int unsigned];
 
@@ -827,6 +829,18 @@ class ut_ref_model;
     return pair[pair_index].state;
   endfunction
 
+  // Pair updates with their mids, kept from the first keep_pair_mids(1) on
+  // and taken out in stream order by pop_pair_mid
+  function void keep_pair_mids(bit on);
+    pair_mid_on = on;
+  endfunction
+
+  function bit pop_pair_mid(output ref_pair_mid_t update);
+    if (pair_mid_q.size() == 0) return 1'b0;
+    update = pair_mid_q.pop_front();
+    return 1'b1;
+  endfunction
+
   function ref_est_state_t est_state(int unsigned pair_index);
     return est[pair_index];
   endfunction
@@ -1019,7 +1033,7 @@ class ut_ref_model;
                                                                      pair_active[index];
     data = '0;
     case (addr[5:0])
-      6'h00: data = 32'(cfg.enable);
+      6'h00: data = {30'd0, cfg.weighted, cfg.enable};
       6'h04: data = {6'd0, 10'(cfg.slot_b), 6'd0, 10'(cfg.slot_a)};
       6'h08: data = {16'd0, 16'(cfg.beta)};
       6'h0c: data = 32'(cfg.k);
@@ -1281,7 +1295,10 @@ class ut_ref_model;
 
     cfg = pair_pending[index] ? pair_shadow[index] : active;
     case (offset)
-      7'h00: cfg.enable = data[0];
+      7'h00: begin
+        cfg.enable = data[0];
+        cfg.weighted = data[1];
+      end
       7'h04: begin
         cfg.slot_a = data[9:0];
         cfg.slot_b = data[25:16];
@@ -1315,7 +1332,8 @@ class ut_ref_model;
     cfg.beta_c_neg = cfg.beta_c < 0;
     structural = cfg.slot_a != active.slot_a || cfg.slot_b != active.slot_b ||
                  cfg.beta != active.beta || cfg.slot_c != active.slot_c ||
-                 cfg.basket != active.basket || cfg.beta_c != active.beta_c;
+                 cfg.basket != active.basket || cfg.beta_c != active.beta_c ||
+                 cfg.weighted != active.weighted;
     cfg.gen = (structural || cfg.enable != active.enable) ? (active.gen + 1) % 256 : active.gen;
     pair_shadow[index] = cfg;
     pair_pending[index] = 1'b1;
@@ -1746,6 +1764,7 @@ class ut_ref_model;
     ref_pair_cfg_t cfg = pair_active[index];
     ref_est_out_t out;
     int unsigned slot = cur_slot;
+    longint mid;
 
     save_pair(index);
     if (est_gen[index] != cfg.gen) begin
@@ -1758,9 +1777,31 @@ class ut_ref_model;
       quote[index][leg].inst_id = book_id[slot];
       quote[index][leg].bid = book_bid[slot];
       quote[index][leg].ask = book_ask[slot];
+      quote[index][leg].bid_qty = book_bid_qty[slot];
+      quote[index][leg].ask_qty = book_ask_qty[slot];
     end
-    out = ref_est_update(est[index], ref_est_cfg(cfg), legs,
-                         longint'(book_bid[slot]) + longint'(book_ask[slot]), tradable);
+    mid = ref_entry_mid(cfg.weighted, book_bid[slot], book_ask[slot], book_bid_qty[slot],
+                        book_ask_qty[slot]);
+    out = ref_est_update(est[index], ref_est_cfg(cfg), legs, mid, tradable);
+
+    if (pair_mid_on) begin
+      ref_pair_mid_t update;
+      update.seq = cur_seq;
+      update.msg_idx = cur_msg;
+      update.frame_id = cur_frame_id;
+      update.pair = index;
+      update.fanout_lane = fanout_lane;
+      update.legs = legs;
+      update.weighted = cfg.weighted;
+      update.bid = book_bid[slot];
+      update.ask = book_ask[slot];
+      update.bid_qty = book_bid_qty[slot];
+      update.ask_qty = book_ask_qty[slot];
+      update.mid = mid;
+      update.sampled = out.sampled;
+      update.cycle = tok.cycle;
+      pair_mid_q.push_back(update);
+    end
     if (!out.sampled) return;
 
     // The FSM acts at the signal's own cycle, on the banks of its message

@@ -14,6 +14,7 @@ parameter int unsigned RHS_W = 62;
 parameter int unsigned EST_FRAC = 12;
 parameter longint D_MAX = (64'sd1 <<< (D_W - 1)) - 1;
 parameter int unsigned W_MAX = 65535;
+parameter longint WEIGHT_ONE = 64'sd1 <<< WEIGHT_FRAC;
 
 // Pair FSM states
 typedef enum int {
@@ -27,6 +28,7 @@ typedef enum int {
 // Pair configuration as software writes it, with the derived words
 typedef struct {
   bit enable;
+  bit weighted;
   int unsigned slot_a;
   int unsigned slot_b;
   int beta;
@@ -99,13 +101,35 @@ typedef struct {
   sig_e sig;
 } ref_est_out_t;
 
-// One leg quote as an entry keeps it
+// One leg quote as an entry keeps it, with the quantities of its BBO
 typedef struct {
   int unsigned slot;
   inst_id_t inst_id;
   int bid;
   int ask;
+  int unsigned bid_qty;
+  int unsigned ask_qty;
 } ref_quote_t;
+
+// One pair update as the book sends it to the estimator, with the mid of
+// the entry's own kind in units of 2^-12 half tick. Bad frames' updates are
+// included, as the design's pair-update stream carries them.
+typedef struct {
+  seq_t seq;
+  int unsigned msg_idx;
+  frame_id_t frame_id;
+  int unsigned pair;
+  int unsigned fanout_lane;
+  leg_mask_t legs;
+  bit weighted;
+  int bid;
+  int ask;
+  int unsigned bid_qty;
+  int unsigned ask_qty;
+  longint mid;
+  bit sampled;
+  cycle_t cycle;
+} ref_pair_mid_t;
 
 // One frame on one line, every 32-bit word stamped with its port cycle
 class ut_ref_frame;

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Checks the model's estimator against Python and float64, then the log's tally."""
+"""Checks the model's estimator and weighted mids against Python and float64, then the log's tally."""
 import argparse
 import os
 import re
@@ -7,13 +7,16 @@ import subprocess
 import sys
 
 HERE = os.path.dirname(os.path.abspath(__file__))
-SCRIPT = os.path.join(HERE, "..", "..", "model", "ewma_check.py")
+MODEL = os.path.join(HERE, "..", "..", "model")
 
 parser = argparse.ArgumentParser()
 parser.add_argument("--dir", required=True)
 args = parser.parse_args()
 
-status = subprocess.call([sys.executable, SCRIPT, "check", "--dir", args.dir])
+status = subprocess.call([sys.executable, os.path.join(MODEL, "ewma_check.py"), "check", "--dir",
+                          args.dir])
+status |= subprocess.call([sys.executable, os.path.join(MODEL, "wmid_check.py"),
+                           os.path.join(args.dir, "wmid_out.txt")])
 
 # The simulation's own tally must be present and clean
 try:
@@ -28,4 +31,4 @@ if not tally:
 if int(tally[-1][1]) != 0 or int(tally[-1][0]) == 0:
     print("FAIL self-test tally %s passed, %s failed" % tally[-1])
     sys.exit(1)
-sys.exit(status)
+sys.exit(1 if status else 0)
