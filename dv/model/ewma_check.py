@@ -587,7 +587,7 @@ def traj_check(paths, any_k, min_samples):
             continue
         for label, rows in entries.items():
             ok, k, kind, text = traj_entry(label, rows, min_samples)
-            print(text)
+            print(text if text.startswith(("ok", "FAIL")) else "FAIL " + text)
             if ok:
                 passed += 1
                 covered[kind].add(k)

@@ -134,11 +134,12 @@ def main(argv):
             total_failures += 1
             continue
         total_failures += failures
-        print("%s %s: %d rows, %d with ask - bid <= %d ticks (worst error %s tick, bound %.3e), "
-              "%d wider (worst error %s of its bound)"
-              % ("ok  " if failures == 0 else "FAIL", path, count, narrow, NARROW_SPREAD,
-                 "%.3e" % worst_narrow if worst_narrow is not None else "none", NARROW_BOUND,
-                 count - narrow, "%.3f" % worst_wide if worst_wide is not None else "none"))
+        narrow_text = ("worst error %.3e tick against %.3e" % (worst_narrow, NARROW_BOUND)
+                       if worst_narrow is not None else "none")
+        wide_text = ("worst error %.3f of its bound" % worst_wide if worst_wide is not None else "none")
+        print("%s %s: %d rows; spread up to %d ticks: %d rows, %s; wider: %d rows, %s"
+              % ("ok  " if failures == 0 else "FAIL", path, count, NARROW_SPREAD, narrow, narrow_text,
+                 count - narrow, wide_text))
     print("wmid_check: %d failures" % total_failures)
     return 1 if total_failures else 0
 
