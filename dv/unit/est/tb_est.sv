@@ -134,11 +134,11 @@ module tb_est;
   initial clk = 1'b0;
   always #1 clk = !clk;
 
-  // Hedge multiplier on its own: small shapes in full, the hedge shape and
-  // one with a 9-bit wider mid at random
+  // Hedge multiplier on its own: small shapes in full, the plain mid's
+  // shape (16 x 33) and the estimator's own (16 x 45) at random
   localparam int unsigned BOOTH_SHAPES = 11;
   localparam int unsigned BOOTH_A_W[BOOTH_SHAPES] = '{1, 2, 3, 4, 5, 6, 7, 8, 13, 16, 16};
-  localparam int unsigned BOOTH_B_W[BOOTH_SHAPES] = '{3, 2, 4, 5, 3, 6, 5, 6, 9, 33, 42};
+  localparam int unsigned BOOTH_B_W[BOOTH_SHAPES] = '{3, 2, 4, 5, 3, 6, 5, 6, 9, 33, 45};
   localparam int unsigned BOOTH_RANDOM = 20_000;
   localparam int unsigned BOOTH_FULL_SHAPES = 8;
 
