@@ -10,7 +10,7 @@ the decision path, the monitor and the log for what a user meets in service
 (early session reports, a replay at a limit, long order-port backpressure)
 added R12 to R15, and R16 concerns the reference model. The plan to register every unit boundary (*Design overview*, Unit boundaries) was read the same way before its RTL was written and added R17 to R20. The
 plan for three-leg baskets was reviewed the same way, by a reviewer who had
-no part in it, before its RTL was written, and added rows 10 to 14. The plan for depth-weighted mid prices was reviewed in the same way before any of its RTL was written and added rows 15 to 18; that feature is not built yet, so their tests are planned, not run. Each row
+no part in it, before its RTL was written, and added rows 10 to 14. The plan for depth-weighted mid prices was reviewed in the same way before any of its RTL was written and added rows 15 to 18. Each row
 gives the failing case, its severity, the fix (or the reason for none) and
 the test or run that covers it. Top-level runs of the same cases are listed
 in the test plan.
@@ -186,52 +186,57 @@ in the test plan.
        test-top`` (latency_mixed, with messages whose groups exceed eight
        beats)
    * - 15
-     - Depth-weighted mids (not yet built). Keeping the weighted mid within
-       2^-8 tick at an eight-tick spread needs a weight accurate to about
-       2^-10.5, so a 1,024-entry reciprocal table and a 16 by 16 product in
-       one cycle after a serial add, leading-one search and shift in the
-       other. Neither cycle fits 2.78 ns. With an 8-bit table, bid 100, ask
-       108, bq 255 and aq 1 give a weighted mid 2^-7 tick off.
+     - Depth-weighted mids. Keeping the weighted mid within 2^-8 tick at an
+       eight-tick spread needs a weight accurate to about 2^-10.5, so a
+       1,024-entry reciprocal table and a 16 by 16 product in one cycle
+       after a serial add, leading-one search and shift in the other.
+       Neither cycle fits 2.78 ns. With an 8-bit table, bid 100, ask 108,
+       bq 255 and aq 1 give a weighted mid 2^-7 tick off.
      - high
-     - The leading one of (bq | aq) is found beside the add, not after it.
-       The weight's bound is 2^-9, so the weighted mid is within 2^-8 tick
-       up to four-tick spreads and within a stated bound, proportional to
-       the spread, beyond. The table is a constant case function in logic,
-       so it is no RAM and needs no load.
-     - Planned, the feature not yet built: a book unit test of the weight
-       against NumPy at every leading-one position, ``make synth`` at both
-       efforts with the book meeting the clock, and the NumPy bound on every
-       update of the top-level tests
+     - The leading one of (bq | aq) is found beside the add, not after it,
+       and the sum and difference are shifted by it in the same cycle. The
+       weight's bound is 2^-9 (the steps give 3 * 2^-11), so the weighted
+       mid is within 2^-8 tick up to four-tick spreads and within
+       ``(ask - bid) * 2^-10`` tick beyond. The table is a generated
+       constant case function in logic, so it is no RAM and needs no load.
+       The same example now gives a weighted mid 2^-9 tick off.
+     - ``make unit-weight`` (every leading-one position, sums at and below
+       each power of two, against the testbench's own reference and
+       NumPy); ``make lint`` (the table regenerated and compared, and the
+       bound checked over every book with both quantities below 2^13);
+       ``make synth`` at both efforts; the NumPy bound on every weighted
+       update of the top-level tests (``make test-top``)
    * - 16
-     - Depth-weighted mids (not yet built). A weighted update that carried
-       only the two mid vectors would leave a weighted pair's stored quote
-       at the previous BBO (100/101 while the market is 102/103), since bid
-       and ask cannot be recovered from the vectors. The order is then
-       priced two ticks off and passes a band checked around a stale mid.
+     - Depth-weighted mids. A weighted update that carried only the two mid
+       vectors would leave a weighted pair's stored quote at the previous
+       BBO (100/101 while the market is 102/103), since bid and ask cannot
+       be recovered from the vectors. The order is then priced two ticks
+       off and passes a band checked around a stale mid.
      - medium
      - The pair update carries the quote as before and the mid as two
        vectors beside it.
-     - Planned: a top-level test of a weighted pair's entry with quotes that
-       move every message, orders and band checked against the model
+     - ``make test-top`` (weighted_pair: quotes that move every message,
+       orders and band checked against the model)
    * - 17
-     - Depth-weighted mids (not yet built). A rounded reciprocal gives a
-       weight above 1 for books more lopsided than about 2,048 to 1 (bq
-       1,048,574 and aq 1 give 1.00024), which wraps in a signed format and
-       puts the weighted mid a whole spread off.
+     - Depth-weighted mids. A rounded reciprocal gives a weight above 1 for
+       books more lopsided than about 2,048 to 1 (bq 1,048,574 and aq 1
+       give 1.00024), which wraps in a signed format and puts the weighted
+       mid a whole spread off.
      - medium
      - The weight is saturated to [-1, 1], stated bit for bit in the
        specification and followed by the model.
-     - Planned: book unit tests with sums just below each power of two and
-       lopsided books where the saturation acts
+     - ``make unit-weight`` and ``make unit-refmodel`` (lopsided books
+       where the saturation acts, both signs); ``make unit-book`` (extreme
+       quantities in the book's traffic)
    * - 18
-     - Depth-weighted mids (not yet built). The latency table sums to 19
-       cycles, so it seemed to leave a spare cycle for the weight.
+     - Depth-weighted mids. The latency table sums to 19 cycles, so it
+       seemed to leave a spare cycle for the weight.
      - none
      - Not a fault: the arbiter's commit skid (a commit token placed in
-       front of the decisive message) takes the 20th cycle, measured at 20
-       by ``make test-top``. The weight must add no cycle.
-     - Planned: the latency mix with weighted entries and commits, max and
-       median per kind
+       front of the decisive message) takes the 20th cycle. The weight is
+       formed in the two cycles before the ask price and adds no cycle.
+     - ``make test-top`` (latency_weighted: weighted pairs and baskets,
+       commits in front of decisive messages, max and median per kind)
    * - R1
      - A pair is disabled, both legs move, and the pair is enabled again.
        Nothing reseeds, and the first update pairs a new price with the
