@@ -415,8 +415,18 @@ module tb_top;
     apb_write(base + PAIR_COOLDOWN, cfg.cooldown);
     apb_write(base + PAIR_SEED_VAR, 32'(cfg.seed_var));
     apb_write(base + PAIR_BUCKET, {16'(cfg.burst), 16'(cfg.rate)});
-    apb_write(base + PAIR_CTRL, cfg.enable);
+    apb_write(base + PAIR_CTRL, pair_ctrl(cfg));
     if (cfg.basket) program_basket(cfg);
+  endtask
+
+  function automatic logic [APB_DW-1:0] pair_ctrl(tb_pair_cfg cfg);
+    return (32'(cfg.weighted) << PAIR_CTRL_WEIGHTED) | (32'(cfg.enable) << PAIR_CTRL_ENABLE);
+  endfunction
+
+  // WEIGHTED of an entry's shadow, which the next commit makes active
+  task automatic write_weighted(tb_pair_cfg cfg, bit on);
+    cfg.weighted = on;
+    write_pair_field(cfg, PAIR_CTRL, pair_ctrl(cfg));
   endtask
 
   // Leg c of an entry. Pairs never write the window, so that their bring-up
@@ -462,6 +472,7 @@ module tb_top;
       size_a_of[epoch][stim.pair[i].pair] = stim.pair[i].qty_a;
       size_b_of[epoch][stim.pair[i].pair] = qty_b_of(stim.pair[i].qty_a, stim.pair[i].beta);
       basket_of[epoch][stim.pair[i].pair] = stim.pair[i].basket;
+      weighted_of[epoch][stim.pair[i].pair] = stim.pair[i].weighted;
       if (stim.pair[i].basket)
         size_c_of[epoch][stim.pair[i].pair] = qty_b_of(stim.pair[i].qty_a, stim.pair[i].beta_c);
     end
@@ -582,6 +593,7 @@ module tb_top;
     end
     if (bring_up_held) hold_back();
     clear_run_state();
+    note_books();
     model = new();
     model.verbose = $test$plusargs("MODEL_VERBOSE");
     u_scoreboard.restart();
@@ -691,6 +703,7 @@ module tb_top;
         tb_beat beat = bursts[b].beat[bursts[b].group_at[g]];
         logic [SEQ_W+MSG_IDX_W-1:0] key = msg_key(beat.rec.seq, beat.rec.msg_idx);
         bit basket = bursts[b].group_legs[g] > 2;
+        bit weighted = entry_weighted(beat.rec.epoch, beat.rec.pair);
         cycle_t at;
         if (!good_decisive_cycle.exists(key)) continue;
         at = good_decisive_cycle[key];
@@ -707,14 +720,15 @@ module tb_top;
           seen_msg[key] = 1;
           latency_first.push_back(int'(beat.cycle - at));
           latency_first_basket.push_back(basket);
+          latency_first_weighted.push_back(weighted);
           latency_first_behind.push_back(beat.rec.msg_idx != 0 && beats_of.exists(previous) &&
                                          beats_of[previous] > 8);
         end
       end
     end
     foreach (latency_first[i])
-      $display("LATENCY first %0d %s%s", latency_first[i], latency_first_basket[i] ? "basket" : "pair",
-               latency_first_behind[i] ? " behind_long" : "");
+      $display("LATENCY first %0d %s%s%s", latency_first[i], latency_first_basket[i] ? "basket" : "pair",
+               latency_first_behind[i] ? " behind_long" : "", latency_first_weighted[i] ? " weighted" : "");
     foreach (latency_extra[i])
       $display("LATENCY extra %0d %s", latency_extra[i], latency_extra_basket[i] ? "basket" : "pair");
     foreach (latency_replay[i]) $display("LATENCY replay %0d", latency_replay[i]);
@@ -829,7 +843,117 @@ module tb_top;
     end
   endfunction
 
+  // ---------------------------------------------------------------------------
+  // Mids of the pair stream from the book to the estimator
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    price_t bid;
+    price_t ask;
+    bbo_qty_t bid_qty;
+    bbo_qty_t ask_qty;
+  } tb_book_t;
+
+  // Every copy of each BBO sent, by message
+  tb_book_t books_of[logic [SEQ_W+MSG_IDX_W-1:0]][$];
+  int wmid_file = 0;
+  int unsigned weighted_updates = 0;
+  int unsigned plain_updates = 0;
+
+  function automatic void note_books();
+    books_of.delete();
+    if (!stim.weighted_listed) return;
+    foreach (stim.frame[line, f]) begin
+      tb_frame frame = stim.frame[line][f];
+      foreach (frame.mark_idx[m]) begin
+        int unsigned start = frame.mark_offset[m] - ASK_PX_LAST;
+        tb_book_t book;
+        book.bid_qty = frame.le32_at(start + 8);
+        book.ask_qty = frame.le32_at(start + 12);
+        book.bid = price_t'(frame.le32_at(start + 16));
+        book.ask = price_t'(frame.le32_at(start + 20));
+        books_of[msg_key(frame.seq, frame.mark_idx[m])].push_back(book);
+      end
+    end
+  endfunction
+
+  // Only captures that list WEIGHTED have weighted entries. Reset clears
+  // every WEIGHTED bit, so epoch 0 is plain.
+  function automatic bit entry_weighted(epoch_t epoch, int unsigned pair);
+    if (stim == null || !stim.weighted_listed || epoch == 0) return 0;
+    if (!weighted_of.exists(epoch)) begin
+      fail($sformatf("entry %0d under epoch %0d, which no commit of the test made", pair, epoch));
+      return 0;
+    end
+    return weighted_of[epoch].exists(pair) && weighted_of[epoch][pair];
+  endfunction
+
+  // A weighted update's mid must be the specified one for the quantities of
+  // its own BBO, and a plain update's vectors the bid and ask themselves.
+  // Weighted updates go to the run's file for the bound check of NumPy.
+  function automatic void check_pupd(pupd_t upd);
+    wmid_t mid = upd.mid_vec[0] + upd.mid_vec[1];
+    logic [SEQ_W+MSG_IDX_W-1:0] key = msg_key(upd.trace.seq, upd.trace.msg_idx);
+    longint want;
+    int found = -1;
+    if (upd.kind != PK_UPD) begin
+      if (upd.mid_vec != '0)
+        fail($sformatf("pair stream: %s record of entry %0d carries mid vectors %0d and %0d", upd.kind.name(),
+                       upd.pair, upd.mid_vec[0], upd.mid_vec[1]));
+      return;
+    end
+    if (!entry_weighted(upd.epoch, upd.pair)) begin
+      plain_updates++;
+      if (upd.mid_vec[0] != wmid_t'(longint'(upd.quote.bid) <<< MID_FRAC) ||
+          upd.mid_vec[1] != wmid_t'(longint'(upd.quote.ask) <<< MID_FRAC))
+        fail($sformatf("pair stream: plain entry %0d, bid %0d ask %0d, mid vectors %0d and %0d", upd.pair,
+                       upd.quote.bid, upd.quote.ask, upd.mid_vec[0], upd.mid_vec[1]));
+      return;
+    end
+    weighted_updates++;
+    if (books_of.exists(key))
+      foreach (books_of[key][i])
+        if (found < 0 && books_of[key][i].bid == upd.quote.bid && books_of[key][i].ask == upd.quote.ask) found = i;
+    if (found < 0) begin
+      fail($sformatf("pair stream: entry %0d update of packet %0d message %0d, bid %0d ask %0d, matches no BBO sent",
+                     upd.pair, upd.trace.seq, upd.trace.msg_idx, upd.quote.bid, upd.quote.ask));
+      return;
+    end
+    begin
+      tb_book_t book = books_of[key][found];
+      want = wmid_of(book.bid, book.ask, book.bid_qty, book.ask_qty);
+      if (longint'(mid) != want)
+        fail($sformatf("pair stream: weighted entry %0d, bid %0d ask %0d quantities %0d and %0d, mid %0d, specified %0d",
+                       upd.pair, book.bid, book.ask, book.bid_qty, book.ask_qty, mid, want));
+      if (wmid_file != 0)
+        $fdisplay(wmid_file, "%0d %0d %0d %0d %0d", book.bid, book.ask, book.bid_qty, book.ask_qty, mid);
+    end
+  endfunction
+
+  always @(posedge clk) if (rst_n && u_dut.pupd_valid) check_pupd(u_dut.pupd);
+
+  // The weight function against the two examples of the estimator document
+  initial begin
+    string path;
+    if (weight_of(255, 1) != 4062 || wmid_of(100, 108, 255, 1) != 884_464 || weight_of(1_048_574, 1) != 4096)
+      fail($sformatf("the testbench's weighted mid misses the document's examples: u %0d, m_w %0d, saturated u %0d",
+                     weight_of(255, 1), wmid_of(100, 108, 255, 1), weight_of(1_048_574, 1)));
+    if ($value$plusargs("WMID_FILE=%s", path)) begin
+      wmid_file = $fopen(path, "w");
+      if (wmid_file == 0) fail($sformatf("weighted mid file %s cannot be written", path));
+    end
+  end
+
+  function automatic void close_wmid();
+    bit any_weighted = 0;
+    foreach (weighted_of[epoch, pair]) if (weighted_of[epoch][pair]) any_weighted = 1;
+    $display("WMID pair stream: %0d weighted updates, %0d plain updates checked", weighted_updates, plain_updates);
+    if (any_weighted && weighted_updates == 0) fail("the test has weighted entries and the pair stream carried no weighted update");
+    if (wmid_file != 0) $fclose(wmid_file);
+    wmid_file = 0;
+  endfunction
+
   function automatic void report_and_finish();
+    close_wmid();
     cover_bursts();
     cover_baskets();
     if (errors == 0) $display("TEST %s PASSED", test_name);

@@ -18,7 +18,12 @@ TB_TESTS ?= main_path tie_fcs skew_loss loss_both multi_trigger fcs_after_start 
 	report_edge replay_caught_up replay_slot_taken \
 	basket_entry_exit basket_leg_c_reject basket_stale_c basket_same_inst basket_bad_frame basket_limits \
 	basket_commit_pending basket_struct_commit basket_line_rate commit_random_baskets latency_mixed basket_kill \
-	basket_reports_early basket_backlog build_queue_edge risk_queue_tokens cooldown_edge
+	basket_reports_early basket_backlog build_queue_edge risk_queue_tokens cooldown_edge \
+	$(TB_WMID_TESTS)
+# Tests with weighted entries, whose weighted mids NumPy checks after the run
+TB_WMID_TESTS ?= weighted_pair weighted_basket weighted_shared_leg weighted_change weighted_bad_frame \
+	weighted_line_rate commit_random_weighted latency_weighted
+TB_WMID_CHECK := dv/model/wmid_check.py
 TB_COV_BUILD := $(TB_BUILD)/cov
 # The coverage build inlines every test into one coroutine, and the C++
 # compiler's time and memory for that function grow faster than its size (a
@@ -30,7 +35,7 @@ TB_COV_BUILD := $(TB_BUILD)/cov
 # a group with few tests, and each list names the tests of its block. The
 # chain starts with the groups that hold the longest runs (commit_random and
 # commit_random_baskets), so that their runs do not end the build.
-TB_COV_GROUPS := F G A B C D E
+TB_COV_GROUPS := H F G A B C D E
 TB_COV_TESTS_A ?= main_path tie_fcs skew_loss loss_both multi_trigger fcs_after_start line_rate commit_random \
 	behind_bad_1 behind_bad_8
 TB_COV_TESTS_B ?= drain_commit apb_errors status_irq table_updates commit_bad_frame drain_pending long_frames \
@@ -45,6 +50,7 @@ TB_COV_TESTS_F ?= basket_entry_exit basket_leg_c_reject basket_stale_c basket_sa
 	basket_limits commit_random_baskets cooldown_edge
 TB_COV_TESTS_G ?= basket_commit_pending basket_struct_commit basket_line_rate latency_mixed basket_kill \
 	basket_reports_early basket_backlog build_queue_edge risk_queue_tokens
+TB_COV_TESTS_H ?= $(TB_WMID_TESTS)
 TB_COV_ALL = $(foreach group,$(TB_COV_GROUPS),$(TB_COV_TESTS_$(group)))
 # Group of test $(1)
 tb_cov_group = $(firstword $(foreach group,$(TB_COV_GROUPS),$(if $(filter $(1),$(TB_COV_TESTS_$(group))),$(group))))
@@ -60,7 +66,8 @@ TB_COV_MAIN_CFLAGS := OPT_FAST=-O0 VK_PCH_I_FAST="-include Vtb_top__pch.h"
 TB_COV_MIN ?= 90
 
 # Tests that run longest, started first so that they do not finish last
-TB_LONG ?= commit_random commit_random_baskets log_overflow main_path line_rate basket_line_rate latency_mixed
+TB_LONG ?= commit_random commit_random_baskets commit_random_weighted log_overflow main_path line_rate \
+	basket_line_rate weighted_line_rate latency_mixed
 TB_ORDER = $(filter $(TB_TESTS),$(TB_LONG)) $(filter-out $(TB_LONG),$(TB_TESTS))
 
 TOP_TESTS += test-top
@@ -78,13 +85,29 @@ $(TB_CASES)/done: $(wildcard dv/tests/cases/*.py dv/tests/cases/*/*.py)
 	$(PYTHON) dv/tests/cases/top_cases.py --out $(TB_CASES)
 	@touch $@
 
-# One test: its log says PASSED or FAILED, and the simulator's exit stays in rc
+# The weighted mids of run folder $(1), test $(2), against their bound. A
+# test with weighted entries fails when the check fails or cannot run; its
+# error line goes to the log and its status to rc.
+define tb_wmid_check
+if [ -n "$(filter $(2),$(TB_WMID_TESTS))" ]; then \
+  $(PYTHON) $(TB_WMID_CHECK) $(1)/wmid.txt > $(1)/wmid.log 2>&1; \
+  status=$$?; cat $(1)/wmid.log >> $(1)/sim.log; \
+  if [ $$status -ne 0 ]; then \
+    echo "ERROR weighted mid check of $(2) failed with status $$status" >> $(1)/sim.log; echo 1 > $(1)/rc; \
+  fi; \
+fi
+endef
+
+# One test: its log says PASSED or FAILED, and the simulator's exit stays in
+# rc. The testbench writes every weighted update's mid to wmid.txt.
 tb-run-%: tb-cases
 	@mkdir -p $(TB_BUILD)/$*
-	@rm -f $(TB_BUILD)/$*/rc
+	@rm -f $(TB_BUILD)/$*/rc $(TB_BUILD)/$*/wmid.txt
 	@$(SIM) -f $(TB_RTL_F) -F $(TB_F) --top tb_top $(SIM_FLAGS) \
-	  $(SIM_RANDOM_MODULE_FLAG) ut_t2t_top +TEST=$* +CASES=$(abspath $(TB_CASES)) $(TB_PLUSARGS) \
+	  $(SIM_RANDOM_MODULE_FLAG) ut_t2t_top +TEST=$* +CASES=$(abspath $(TB_CASES)) \
+	  +WMID_FILE=$(abspath $(TB_BUILD)/$*/wmid.txt) $(TB_PLUSARGS) \
 	  > $(TB_BUILD)/$*/sim.log 2>&1; echo $$? > $(TB_BUILD)/$*/rc
+	@$(call tb_wmid_check,$(TB_BUILD)/$*,$*)
 
 # Verdicts of the runs of tests $(2), each in folder $(1)/TEST with its log
 # (sim.log) and exit status (rc), and the count in $(BUILD)/totals/$(3).txt.
@@ -136,9 +159,10 @@ test-top: tb-cases
 	done; \
 	echo "  by entry, and first groups of a message right behind one whose groups took more than eight beats:"; \
 	for kind in first extra; do \
-	  for entry in pair basket behind_long; do \
+	  for entry in pair basket behind_long weighted_pair weighted_basket; do \
 	    for t in $(TB_TESTS); do cat $(TB_BUILD)/$$t/sim.log; done | \
-	      awk -v k=$$kind -v e=$$entry '$$1 == "LATENCY" && $$2 == k && ($$4 == e || $$5 == e) { print $$3 }' | \
+	      awk -v k=$$kind -v e=$$entry '$$1 == "LATENCY" && $$2 == k && \
+	        (e ~ /^weighted_/ ? ($$4 == substr(e, 10) && $$NF == "weighted") : ($$4 == e || $$5 == e)) { print $$3 }' | \
 	      sort -n > $(TB_BUILD)/latency_$${kind}_$$entry.txt; \
 	    n=$$(wc -l < $(TB_BUILD)/latency_$${kind}_$$entry.txt); \
 	    if [ $$n -gt 0 ]; then \
@@ -157,9 +181,10 @@ tb-cov-run-%:
 	@rm -rf $(TB_COV_RUNS)/$* && mkdir -p $(TB_COV_RUNS)/$*
 	@$(TB_COV_BUILD)/obj_$(call tb_cov_group,$*)/tb_top +TEST=$* \
 	  +CASES=$(abspath $(TB_CASES)) +verilator+seed+1 +verilator+rand+reset+2 +verilator+error+limit+1000000 \
-	  +verilator+coverage+file+$(TB_COV_RUNS)/$*/coverage.dat \
+	  +verilator+coverage+file+$(TB_COV_RUNS)/$*/coverage.dat +WMID_FILE=$(abspath $(TB_COV_RUNS)/$*/wmid.txt) \
 	  > $(TB_COV_RUNS)/$*/sim.log 2>&1; \
 	rc=$$?; grep -q "%Error" $(TB_COV_RUNS)/$*/sim.log && rc=1; echo $$rc > $(TB_COV_RUNS)/$*/rc; \
+	$(call tb_wmid_check,$(TB_COV_RUNS)/$*,$*); \
 	grep -h "^TEST " $(TB_COV_RUNS)/$*/sim.log || echo "TEST $* did not finish"
 
 tb-cov-groups:

@@ -128,6 +128,7 @@ package ut_tb_pkg;
     bit basket;
     int unsigned slot_c;
     int beta_c;
+    bit weighted;
   endclass
 
   class tb_line_cfg;
@@ -150,6 +151,8 @@ package ut_tb_pkg;
     int unsigned fanout_lane[$];
     int unsigned fanout_pair[$];
     tb_frame frame[NUM_LINES][$];
+    // A capture that lists a WEIGHTED bit for any entry
+    bit weighted_listed;
 
     function new();
       foreach (line[i]) line[i] = new();
@@ -248,6 +251,20 @@ package ut_tb_pkg;
             found = 1;
           end
           if (!found) return bad(key);
+        end
+        // WEIGHTED bit of an entry listed before
+        "weighted": begin
+          int unsigned pair_id, on;
+          bit found = 0;
+          code = $fscanf(fd, "%d %d", pair_id, on);
+          if (code != 2) return bad(key);
+          foreach (pair[i]) begin
+            if (pair[i].pair != pair_id) continue;
+            pair[i].weighted = on[0];
+            found = 1;
+          end
+          if (!found) return bad(key);
+          weighted_listed = 1;
         end
         "fanout": begin
           int unsigned slot, lane, pair_id;
@@ -420,10 +437,52 @@ package ut_tb_pkg;
   int unsigned size_b_of[epoch_t][int unsigned];
   int unsigned size_c_of[epoch_t][int unsigned];
   bit basket_of[epoch_t][int unsigned];
+  bit weighted_of[epoch_t][int unsigned];
 
   // Limits in force as the test committed them
   longint unsigned limit_of[inst_id_t];
   longint unsigned gross_limit;
+
+  // ---------------------------------------------------------------------------
+  // Weighted mid, as the estimator document specifies it step by step
+  // ---------------------------------------------------------------------------
+  function automatic longint weight_of(bbo_qty_t bid_qty, bbo_qty_t ask_qty);
+    longint sum = longint'(bid_qty) + longint'(ask_qty);
+    longint diff = longint'(bid_qty) - longint'(ask_qty);
+    bbo_qty_t both = bid_qty | ask_qty;
+    int lead = 0;
+    int shift;
+    longint sum_n;
+    longint diff_n;
+    longint index;
+    longint divisor;
+    longint recip;
+    longint weight;
+    for (int bit_index = 0; bit_index < BBO_QTY_W; bit_index++) if (both[bit_index]) lead = bit_index;
+    shift = lead - 12;
+    if (shift >= 0) begin
+      sum_n = sum >> shift;
+      diff_n = diff >>> shift;
+    end else begin
+      sum_n = sum << -shift;
+      diff_n = diff << -shift;
+    end
+    index = sum_n >> 3;
+
+    // nearest integer to 2^24 / (2 i + 1), never a tie
+    divisor = 2 * index + 1;
+    recip = ((longint'(1) << 25) + divisor) / (2 * divisor);
+    weight = (diff_n * recip + (longint'(1) << 13)) >>> 14;
+    if (weight > 4096) weight = 4096;
+    if (weight < -4096) weight = -4096;
+    return weight;
+  endfunction
+
+  // Units of 2^-12 half tick
+  function automatic longint wmid_of(price_t bid, price_t ask, bbo_qty_t bid_qty, bbo_qty_t ask_qty);
+    return ((longint'(bid) + longint'(ask)) <<< 12) +
+        (longint'(ask) - longint'(bid)) * weight_of(bid_qty, ask_qty);
+  endfunction
 
   // Latency samples: first group of a message, and later groups of the same message
   int unsigned latency_first[$];
@@ -434,6 +493,7 @@ package ut_tb_pkg;
   bit latency_first_basket[$];
   bit latency_first_behind[$];
   bit latency_extra_basket[$];
+  bit latency_first_weighted[$];
 
   function automatic logic [SEQ_W+MSG_IDX_W-1:0] msg_key(seq_t seq, int unsigned msg_idx);
     return {seq, msg_idx_t'(msg_idx)};
@@ -488,6 +548,7 @@ package ut_tb_pkg;
     size_b_of.delete();
     size_c_of.delete();
     basket_of.delete();
+    weighted_of.delete();
     limit_of.delete();
     reports_sent.delete();
     reports_cycle.delete();
@@ -497,6 +558,7 @@ package ut_tb_pkg;
     latency_first_basket.delete();
     latency_first_behind.delete();
     latency_extra_basket.delete();
+    latency_first_weighted.delete();
   endfunction
 
 endpackage

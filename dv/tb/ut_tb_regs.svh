@@ -62,7 +62,13 @@ localparam logic [APB_AW-1:0] PAIR_WARM = 20'h1C;
 localparam logic [APB_AW-1:0] PAIR_COOLDOWN = 20'h20;
 localparam logic [APB_AW-1:0] PAIR_SEED_VAR = 20'h24;
 localparam logic [APB_AW-1:0] PAIR_BUCKET = 20'h28;
+localparam logic [APB_AW-1:0] PAIR_GEN = 20'h2C;
 localparam logic [APB_AW-1:0] PAIR_QTY_B = 20'h34;
+localparam logic [APB_AW-1:0] PAIR_STATE = 20'h38;
+localparam int unsigned PAIR_CTRL_ENABLE = 0;
+localparam int unsigned PAIR_CTRL_WEIGHTED = 1;
+localparam int unsigned PAIR_STATE_PENDING = 0;
+localparam int unsigned PAIR_STATE_STRUCT = 1;
 
 localparam logic [APB_AW-1:0] REG_LIMIT_SHADOW = 20'h18000;
 localparam logic [APB_AW-1:0] REG_LIMIT_ACTIVE = 20'h19000;

@@ -118,6 +118,16 @@ task automatic run_test(string name);
     "build_queue_edge": test_build_queue_edge();
     "risk_queue_tokens": test_risk_queue_tokens();
 `endif
+`ifndef TB_SKIP_H
+    "weighted_pair": test_weighted_pair();
+    "weighted_basket": test_weighted_basket();
+    "weighted_shared_leg": test_weighted_shared_leg();
+    "weighted_change": test_weighted_change();
+    "weighted_bad_frame": test_weighted_bad_frame();
+    "weighted_line_rate": test_weighted_line_rate();
+    "commit_random_weighted": test_commit_random_weighted();
+    "latency_weighted": test_latency_weighted();
+`endif
     default: fail($sformatf("no test named %s in this build", name));
   endcase
 endtask
@@ -2633,4 +2643,346 @@ task automatic test_risk_queue_tokens();
   for (int f = 0; f < RISK_TOKEN_FRAMES; f++) cover_risk_edge(stim.get($sformatf("token_seq_%0d", f)));
   expect_cover("risk_five_staying_token_waiting");
   expect_cover("risk_six_staying");
+endtask
+
+// ---------------------------------------------------------------------------
+// Weighted mids
+// ---------------------------------------------------------------------------
+
+// Good and aborted groups of weighted and plain entries, by their epochs
+function automatic void cover_weighted();
+  foreach (bursts[b]) begin
+    if (bursts[b].flush) continue;
+    for (int g = 0; g < bursts[b].groups(); g++) begin
+      ord_rec_t rec = bursts[b].leg_rec(g, 0);
+      bit weighted = entry_weighted(rec.epoch, rec.pair);
+      bit basket = bursts[b].group_legs[g] == NUM_LEGS;
+      if (bursts[b].abort) begin
+        cover_hit("weighted_group_aborted", weighted);
+        continue;
+      end
+      cover_hit("weighted_group", weighted);
+      cover_hit("plain_group", !weighted);
+      cover_hit("weighted_pair_group", weighted && !basket);
+      cover_hit("weighted_basket_group", weighted && basket);
+      cover_hit("weighted_exit", weighted && rec.action inside {ACT_EXIT, ACT_DRAIN_EXIT});
+    end
+  end
+endfunction
+
+// CTRL of an entry's active bank as the test last committed it
+task automatic read_ctrl(tb_pair_cfg cfg);
+  logic [APB_DW-1:0] data;
+  apb_read(REG_PAIR_ACTIVE + cfg.pair * PAIR_STRIDE + PAIR_CTRL, data);
+  if (data != pair_ctrl(cfg))
+    fail($sformatf("entry %0d active CTRL reads 0x%08x, committed 0x%08x", cfg.pair, data, pair_ctrl(cfg)));
+endtask
+
+task automatic finish_weighted_case();
+  finish_basket_case();
+  cover_weighted();
+  foreach (stim.pair[i]) read_ctrl(stim.pair[i]);
+endtask
+
+// Weighted pairs and a plain one, with a band that refuses wide quotes
+task automatic test_weighted_pair();
+  longint unsigned band_rejects;
+  bring_up("weighted_pair");
+  start_traffic();
+  finish_weighted_case();
+  read_counter(ST_REJ_BAND, band_rejects);
+  cover_hit("band_reject", band_rejects != 0);
+  expect_cover("weighted_pair_group", 4);
+  expect_cover("weighted_exit", 2);
+  expect_cover("plain_group");
+  expect_cover("band_reject");
+endtask
+
+task automatic test_weighted_basket();
+  bring_up("weighted_basket");
+  start_traffic();
+  finish_weighted_case();
+  expect_cover("weighted_basket_group", 4);
+  expect_cover("weighted_exit", 2);
+  expect_cover("weighted_pair_group");
+  expect_cover("plain_group");
+endtask
+
+// One instrument is leg a of plain and weighted entries, so each of its
+// BBOs gives both kinds of mid
+task automatic test_weighted_shared_leg();
+  bit traded[logic [SEQ_W+MSG_IDX_W-1:0]][int unsigned];
+  int unsigned plain_only = 0;
+  int unsigned weighted_only = 0;
+  bring_up("weighted_shared_leg");
+  start_traffic();
+  finish_weighted_case();
+  groups_by_message(traded);
+  foreach (traded[key]) begin
+    bit plain = traded[key].exists(0) || traded[key].exists(3);
+    bit weighted = traded[key].exists(1) || traded[key].exists(2);
+    cover_hit("plain_and_weighted_one_message", plain && weighted);
+    if (plain && !weighted) plain_only++;
+    if (weighted && !plain) weighted_only++;
+  end
+  $display("INFO messages on which only plain entries traded %0d, only weighted entries %0d", plain_only,
+           weighted_only);
+  expect_cover("plain_and_weighted_one_message", 2);
+  expect_cover("weighted_basket_group");
+  expect_cover("weighted_pair_group");
+endtask
+
+// GEN and STATE of an entry's shadow after a change of WEIGHTED against its
+// active GEN
+task automatic check_weighted_shadow(tb_pair_cfg cfg, logic [APB_DW-1:0] active_gen, bit structural);
+  logic [APB_DW-1:0] data;
+  logic [APB_AW-1:0] base = REG_PAIR_SHADOW + cfg.pair * PAIR_STRIDE;
+  apb_read(base + PAIR_GEN, data);
+  if (data[GEN_W-1:0] != gen_t'(active_gen + structural))
+    fail($sformatf("entry %0d shadow GEN %0d with WEIGHTED %0d, active GEN %0d", cfg.pair, data[GEN_W-1:0],
+                   cfg.weighted, active_gen[GEN_W-1:0]));
+  apb_read(base + PAIR_STATE, data);
+  if (data[PAIR_STATE_STRUCT] != structural || !data[PAIR_STATE_PENDING])
+    fail($sformatf("entry %0d STATE 0x%08x after a WEIGHTED write, STRUCT should be %0d", cfg.pair, data,
+                   structural));
+endtask
+
+// A WEIGHTED change of an entry that holds a position is refused, and two
+// drained entries change WEIGHTED, one each way, right before a frame that
+// quotes every leg
+localparam cycle_t WEIGHTED_DRAIN_LEAD = 4000;
+
+task automatic test_weighted_change();
+  tb_pair_cfg to_weighted;
+  tb_pair_cfg held;
+  tb_pair_cfg to_plain;
+  tb_frame every_leg;
+  tb_burst burst;
+  int unsigned group;
+  int unsigned from = 0;
+  logic [APB_DW-1:0] data;
+  logic [APB_DW-1:0] gen_held;
+  logic [APB_DW-1:0] gen_weighted;
+  logic [APB_DW-1:0] gen_plain;
+  logic [31:0] drain_word;
+  cycle_t base;
+  epoch_t epoch;
+  commit_rec_t rec;
+  bring_up("weighted_change");
+  to_weighted = stim.pair[0];
+  held = stim.pair[1];
+  to_plain = stim.pair[2];
+  drain_word = (32'h1 << to_weighted.pair) | (32'h1 << to_plain.pair);
+  base = now + 20;
+  start_traffic();
+  every_leg = frame_of(0, stim.get("struct_seq"));
+  if (every_leg == null) begin
+    fail("weighted_change: the case has no frame that quotes every leg");
+    finish_case();
+    return;
+  end
+
+  // refused while entry 1 is in its entry
+  wait_group(held.pair, 0, from, burst, group, base + every_leg.at - WEIGHTED_DRAIN_LEAD);
+  if (burst == null) begin
+    fail("weighted_change: entry 1 did not enter before the quiet time");
+  end else begin
+    apb_read(REG_PAIR_ACTIVE + held.pair * PAIR_STRIDE + PAIR_GEN, gen_held);
+    write_weighted(held, 0);
+    check_weighted_shadow(held, gen_held, 1);
+    refusal_expected = 1;
+    commit();
+    refusal_expected = 0;
+    rec = commits[commits.size()-1];
+    cover_hit("weighted_commit_refused", !rec.accepted);
+    if (rec.accepted) fail("weighted_change: a WEIGHTED change of entry 1 committed while it held its entry");
+    write_weighted(held, 1);
+    check_weighted_shadow(held, gen_held, 0);
+  end
+
+  // drained entries 0 and 2 change WEIGHTED in the quiet time
+  wait_until(base + every_leg.at - WEIGHTED_DRAIN_LEAD);
+  apb_write(REG_DRAIN_REQ, drain_word);
+  poll(REG_DRAINED, drain_word, drain_word, "drain before the WEIGHTED change", data);
+  apb_read(REG_PAIR_ACTIVE + to_weighted.pair * PAIR_STRIDE + PAIR_GEN, gen_weighted);
+  apb_read(REG_PAIR_ACTIVE + to_plain.pair * PAIR_STRIDE + PAIR_GEN, gen_plain);
+  write_weighted(to_weighted, 1);
+  write_weighted(to_plain, 0);
+  check_weighted_shadow(to_weighted, gen_weighted, 1);
+  check_weighted_shadow(to_plain, gen_plain, 1);
+  wait_scheduled(every_leg);
+  wait_until(every_leg.start_cycle - STRUCT_COMMIT_LEAD);
+  epoch = next_epoch;
+  commit();
+  rec = commits[commits.size()-1];
+  $display("INFO WEIGHTED commit of epoch %0d written %0d, done %0d, frame quoting every leg starts %0d",
+           epoch, rec.write_cycle, rec.done_cycle, every_leg.start_cycle);
+  cover_hit("weighted_commit_accepted", rec.accepted);
+  cover_hit("weighted_commit_right_before_traffic", rec.done_cycle < every_leg.start_cycle);
+  apb_read(REG_PAIR_ACTIVE + to_weighted.pair * PAIR_STRIDE + PAIR_GEN, data);
+  if (data[GEN_W-1:0] != gen_t'(gen_weighted + 1))
+    fail($sformatf("entry 0 active GEN %0d after its WEIGHTED commit, was %0d", data[GEN_W-1:0], gen_weighted[GEN_W-1:0]));
+  apb_read(REG_PAIR_ACTIVE + to_plain.pair * PAIR_STRIDE + PAIR_GEN, data);
+  if (data[GEN_W-1:0] != gen_t'(gen_plain + 1))
+    fail($sformatf("entry 2 active GEN %0d after its WEIGHTED commit, was %0d", data[GEN_W-1:0], gen_plain[GEN_W-1:0]));
+  apb_write(REG_DRAIN_REQ, 32'h0);
+  finish_weighted_case();
+  foreach (bursts[b]) begin
+    if (bursts[b].flush || bursts[b].abort) continue;
+    for (int g = 0; g < bursts[b].groups(); g++) begin
+      ord_rec_t first = bursts[b].leg_rec(g, 0);
+      if (first.action inside {ACT_EXIT, ACT_DRAIN_EXIT}) continue;
+      if (first.pair == to_weighted.pair) begin
+        cover_hit("plain_entry_before_change", first.epoch < epoch);
+        cover_hit("weighted_entry_after_change", first.epoch >= epoch);
+      end
+      if (first.pair == to_plain.pair) begin
+        cover_hit("weighted_entry_before_change", first.epoch < epoch);
+        cover_hit("plain_entry_after_change", first.epoch >= epoch);
+      end
+    end
+  end
+  expect_cover("weighted_commit_refused");
+  expect_cover("weighted_commit_accepted");
+  expect_cover("weighted_commit_right_before_traffic");
+  expect_cover("plain_entry_before_change");
+  expect_cover("weighted_entry_after_change");
+  expect_cover("weighted_entry_before_change");
+  expect_cover("plain_entry_after_change");
+endtask
+
+// Frames that turn bad after weighted updates: the model discards their
+// mids, so every later decision must be as if they never came
+task automatic test_weighted_bad_frame();
+  bring_up("weighted_bad_frame");
+  start_traffic();
+  finish_weighted_case();
+  cover_replay();
+  expect_cover("weighted_group_aborted", 2);
+  expect_cover("weighted_basket_group", 2);
+  expect_cover("weighted_pair_group", 2);
+  expect_cover("resent_after_abort");
+endtask
+
+// Line rate with every instrument a leg of four weighted entries
+task automatic test_weighted_line_rate();
+  bring_up("weighted_line_rate");
+  start_traffic();
+  finish_weighted_case();
+  check_no_drop();
+  report_latency_split("weighted_line_rate");
+  expect_cover("weighted_basket_group");
+  expect_cover("weighted_pair_group");
+endtask
+
+// Random commits at line rate with weighted and plain entries, and WEIGHTED
+// toggled on entries that the test keeps drained. The drained set moves
+// every 1,000 commits, and a toggle is made only on an entry that reads
+// drained.
+localparam int unsigned WEIGHTED_DRAINED = 4;
+localparam int unsigned WEIGHTED_ROTATE = 1000;
+
+task automatic test_commit_random_weighted();
+  int unsigned count = 0;
+  int unsigned toggles = 0;
+  int unsigned drained_set[$];
+  logic [31:0] words[2];
+  logic [APB_DW-1:0] data;
+  bring_up("commit_random_weighted");
+  start_traffic();
+  while (!(u_feed_a.idle() && u_feed_b.idle()) && count < RANDOM_COMMITS) begin
+    int unsigned pick = $urandom_range(stim.pair.size() - 1);
+    tb_pair_cfg cfg = stim.pair[pick];
+    if (count % WEIGHTED_ROTATE == 0) begin
+      drained_set.delete();
+      words = '{32'h0, 32'h0};
+      repeat (WEIGHTED_DRAINED) begin
+        int unsigned entry = stim.pair[$urandom_range(stim.pair.size() - 1)].pair;
+        drained_set.push_back(entry);
+        words[entry / 32][entry % 32] = 1'b1;
+      end
+      foreach (words[w]) apb_write(REG_DRAIN_REQ + 4 * w, words[w]);
+    end
+    cfg.qty_a = $urandom_range(40, 1);
+    write_pair_field(cfg, PAIR_SIZE, cfg.qty_a);
+    if ($urandom_range(3) == 0) begin
+      cfg.theta_in = $urandom_range(96, 40);
+      write_pair_field(cfg, PAIR_THETA, {8'(cfg.theta_out), 8'(cfg.theta_in)});
+    end
+    if ($urandom_range(7) == 0) begin
+      int unsigned entry = drained_set[$urandom_range(drained_set.size() - 1)];
+      apb_read(REG_DRAINED + 4 * (entry / 32), data);
+      if (data[entry % 32])
+        foreach (stim.pair[i])
+          if (stim.pair[i].pair == entry) begin
+            write_weighted(stim.pair[i], !stim.pair[i].weighted);
+            toggles++;
+          end
+    end
+    commit();
+    count++;
+  end
+  apb_write(REG_DRAIN_REQ, 32'h0);
+  apb_write(REG_DRAIN_REQ + 4, 32'h0);
+  $display("COMMITS %0d, WEIGHTED toggled %0d times", count, toggles);
+  cover_hit("commits_under_traffic", count >= RANDOM_COMMITS);
+  cover_hit("weighted_toggles", toggles >= 50);
+  finish_weighted_case();
+  check_commit_lag();
+  expect_cover("commits_under_traffic");
+  expect_cover("weighted_toggles");
+  expect_cover("weighted_basket_group");
+  expect_cover("weighted_pair_group");
+  expect_cover("plain_group");
+endtask
+
+// latency_mixed with weighted entries, and a commit timed onto the decisive
+// byte of every other trigger, at offsets around it, so that the commit
+// token's skid lies ahead of the first group
+task automatic test_latency_weighted();
+  int offsets[] = '{-6, -3, -1, 0, 1, 2};
+  int unsigned triggers;
+  int unsigned timed = 0;
+  bring_up("latency_weighted");
+  triggers = stim.get("triggers");
+  if (triggers == 0) fail("latency_weighted: the case names no trigger");
+  start_traffic();
+  for (int unsigned n = 0; n < triggers; n += 2) begin
+    tb_frame frame = frame_of(0, stim.get($sformatf("trigger_seq_%0d", n)));
+    int unsigned msg_idx = stim.get($sformatf("trigger_msg_%0d", n));
+    tb_pair_cfg cfg = stim.pair[n % 4];
+    int mark = -1;
+    cycle_t target;
+    if (frame == null) begin
+      fail($sformatf("latency_weighted: trigger %0d has no frame on line A", n));
+      continue;
+    end
+    foreach (frame.mark_idx[m]) if (frame.mark_idx[m] == msg_idx) mark = m;
+    if (mark < 0) begin
+      fail($sformatf("latency_weighted: trigger %0d is not a BBO of its frame", n));
+      continue;
+    end
+    wait_scheduled(frame);
+    target = frame.word_cycle[frame.mark_offset[mark] / 4] + longint'(offsets[(n / 2) % offsets.size()]);
+    cfg.qty_a = 10 + next_epoch % 8;
+    write_pair_field(cfg, PAIR_SIZE, cfg.qty_a);
+    if (now + 3 > target) continue;
+    while (now + 3 < target) @(posedge clk);
+    commit(0);
+    cover_hit("commit_on_decisive", commits[commits.size()-1].write_cycle + 8 >= target);
+    finish_commit();
+    timed++;
+  end
+  $display("INFO commits timed onto a decisive byte: %0d", timed);
+  finish_weighted_case();
+  report_latency_split("latency_weighted");
+  foreach (latency_first[i]) begin
+    cover_hit("first_group_weighted_basket", latency_first_weighted[i] && latency_first_basket[i]);
+    cover_hit("first_group_weighted_pair", latency_first_weighted[i] && !latency_first_basket[i]);
+    if (!latency_first_weighted[i]) fail("latency_weighted: a first group of a plain entry");
+  end
+  check_latency_target();
+  expect_cover("commit_on_decisive", 6);
+  expect_cover("first_group_weighted_basket", 10);
+  expect_cover("first_group_weighted_pair", 10);
 endtask

@@ -1443,6 +1443,324 @@ def case_latency_mixed():
         c.warm([ids[i] for i in quoted], 8)
     return c
 
+
+# ---------------------------------------------------------------------------
+# Weighted mids
+# ---------------------------------------------------------------------------
+
+# Book shapes that reach every branch of the weight: extremes of 32 bits,
+# sums below 2^12, lopsided books that saturate, equal sides
+BOOK_EDGES = [(0xFFFFFFFF, 0xFFFFFFFF), (0xFFFFFFFF, 1), (1, 0xFFFFFFFF), (1048574, 1),
+              (1, 1048574), (1, 1), (255, 1), (4095, 4096), (4096, 4095), (1, 2), (2047, 1)]
+
+
+def book_sizes(rng):
+    shape = rng.randrange(8)
+    if shape == 0:
+        return rng.choice(BOOK_EDGES)
+    if shape == 1:
+        return rng.randrange(1, 5), rng.randrange(1, 1 << 20)
+    if shape == 2:
+        return rng.randrange(1, 1 << 20), rng.randrange(1, 5)
+    if shape == 3:
+        return rng.randrange(1, 1 << 32), rng.randrange(1, 1 << 32)
+    if shape == 4:
+        size = rng.randrange(1, 1 << 16)
+        return size, size
+    if shape == 5:
+        return rng.randrange(1, 1 << 12), rng.randrange(1, 1 << 12)
+    return rng.randrange(1, 1001), rng.randrange(1, 1001)
+
+
+def weighted_bbo(c, inst, move=0, spreads=(1, 1, 1, 2, 2, 3)):
+    """A BBO whose quantities and bid and ask distances from the mid are
+    drawn afresh, so that the weighted mid moves with every message."""
+    bid_qty, ask_qty = book_sizes(c.rng)
+    return c.quotes.sized(inst, bid_qty, ask_qty, move, c.rng.choice(spreads),
+                          c.rng.choice(spreads))
+
+
+def warm_weighted(c, ids, rounds, per_frame=8, **kw):
+    msgs = [weighted_bbo(c, inst) for _ in range(rounds) for inst in ids]
+    while msgs:
+        c.emit(msgs[:per_frame], **dict(c.next_layout(), **kw))
+        msgs = msgs[per_frame:]
+
+
+def weighted_rate_frames(c, ids, frames, skew=24, moves=25):
+    for frame_index in range(frames):
+        msgs = []
+        for _ in range(BBO_PER_MAX_FRAME):
+            inst = ids[c.rng.randrange(len(ids))]
+            move = c.rng.choice([-40, 40]) if c.rng.randrange(moves) == 0 else 0
+            msgs.append(weighted_bbo(c, inst, move))
+        msgs.append(uf.status(ids[frame_index % len(ids)], uf.STATE_OPEN))
+        c.emit(msgs, skew=skew, pace=uf.PACE_LINE_RATE)
+
+
+def case_weighted_pair():
+    """Weighted pairs 0 and 1 and plain pair 2. Every BBO draws its quantities
+    and spread afresh, and the risk band of two ticks refuses the orders of
+    spreads above four ticks, which some trigger quotes have."""
+    c = Case("weighted_pair", 160)
+    ids = make_ids(c, 6)
+    set_mids(c, ids)
+    c.settings["band"] = 2
+    c.add_pair(0, 0, 1, weighted=1)
+    c.add_pair(1, 2, 3, beta=-4096, weighted=1)
+    c.add_pair(2, 4, 5, weighted=0)
+    c.open_all(ids, skew=20)
+    warm_weighted(c, ids, 12, skew=20)
+    for inst, move in [(0, 60), (2, 60), (4, 60), (1, -60), (5, -60), (0, -60), (3, 60), (4, -60),
+                       (2, -60)]:
+        msgs = filler(c, 2) + [weighted_bbo(c, ids[inst], move)] + filler(c, 2)
+        c.emit(msgs, skew=20, **c.next_layout())
+        c.t += 500
+        warm_weighted(c, ids, 2, skew=20)
+        c.emit([weighted_bbo(c, ids[inst], -move)] + filler(c, 1), skew=20)
+        c.t += 500
+        warm_weighted(c, ids, 10, skew=20)
+    return c
+
+
+def case_weighted_basket():
+    """Weighted baskets 0 and 1 (a butterfly), plain basket 2 and a weighted
+    pair, with quantities and spreads that move every message."""
+    c = Case("weighted_basket", 161)
+    ids = make_ids(c, 11)
+    set_mids(c, ids)
+    c.add_basket(0, 0, 1, 2, beta_c=2048, weighted=1)
+    c.add_basket(1, 3, 4, 5, beta=8192, beta_c=-4096, weighted=1)
+    c.add_basket(2, 6, 7, 8, beta_c=2048, weighted=0)
+    c.add_pair(3, 9, 10, weighted=1)
+    c.open_all(ids, skew=20)
+    warm_weighted(c, ids, 12, skew=20)
+    for inst, move in [(0, 60), (3, 60), (2, 120), (6, 60), (5, -120), (9, 60), (0, -60),
+                       (3, -60)]:
+        msgs = filler(c, 2) + [weighted_bbo(c, ids[inst], move)] + filler(c, 2)
+        c.emit(msgs, skew=20, **c.next_layout())
+        c.t += 500
+        warm_weighted(c, ids, 2, skew=20)
+        c.emit([weighted_bbo(c, ids[inst], -move)] + filler(c, 1), skew=20)
+        c.t += 500
+        warm_weighted(c, ids, 10, skew=20)
+    return c
+
+
+def case_weighted_shared_leg():
+    """Instrument 0 is leg a of plain pair 0, weighted pair 1, weighted
+    basket 2 and plain basket 3, one fan-out lane each. In the odd rounds the
+    trigger quotes bid at the old mid and ask two moves above it with a
+    lopsided book, so that its weighted mid moves about twice as far as its
+    plain mid."""
+    c = Case("weighted_shared_leg", 162)
+    ids = make_ids(c, 7)
+    set_mids(c, ids)
+    c.add_pair(0, 0, 1, lanes=(0, 0), weighted=0)
+    c.add_pair(1, 0, 2, lanes=(1, 0), weighted=1)
+    c.add_basket(2, 0, 3, 4, beta_c=2048, lanes=(2, 0, 0), weighted=1)
+    c.add_basket(3, 0, 5, 6, beta_c=-2048, lanes=(3, 0, 0), weighted=0)
+    c.open_all(ids)
+    warm_weighted(c, ids, 12)
+    for round_index in range(8):
+        move = 60 if round_index % 4 < 2 else -60
+        if round_index % 2 == 0:
+            trigger = weighted_bbo(c, ids[0], move)
+        else:
+            base = c.quotes.mid[ids[0]]
+            c.quotes.set(ids[0], base + move // 2)
+            if move > 0:
+                trigger = uf.bbo(ids[0], 1 << 24, 1, base, base + move, c.rng.randrange(1 << 40))
+            else:
+                trigger = uf.bbo(ids[0], 1, 1 << 24, base + move, base, c.rng.randrange(1 << 40))
+        c.emit(filler(c, 1) + [trigger] + filler(c, 2))
+        c.t += 500
+        warm_weighted(c, ids[1:], 2)
+        c.emit([weighted_bbo(c, ids[0], -(c.quotes.mid[ids[0]] - 10000))])
+        c.t += 500
+        warm_weighted(c, ids, 10)
+    return c
+
+
+def case_weighted_change():
+    """Pair 0 (instruments 0 and 1) is plain and pair 1 (2 and 3) weighted,
+    and both trade. In a quiet time the test drains pair 0 and pair 2 (4 and
+    5, weighted) and commits WEIGHTED set on pair 0 and clear on pair 2 just
+    before a frame that quotes every leg. The test also changes pair 1's
+    WEIGHTED while it holds a position, and that commit must be refused."""
+    c = Case("weighted_change", 163)
+    ids = make_ids(c, 6)
+    set_mids(c, ids)
+    c.add_pair(0, 0, 1, weighted=0)
+    c.add_pair(1, 2, 3, weighted=1)
+    c.add_pair(2, 4, 5, weighted=1)
+    c.open_all(ids)
+    warm_weighted(c, ids, 12)
+    for inst, move in ((0, 60), (2, 60), (4, 60), (0, -60), (2, -60)):
+        c.emit([weighted_bbo(c, ids[inst], move)] + filler(c, 2))
+        c.t += 800
+        c.emit([weighted_bbo(c, ids[inst], -move)])
+        c.t += 500
+        warm_weighted(c, ids, 8)
+    c.t += 6000
+    every_leg = c.emit([weighted_bbo(c, ids[i]) for i in (0, 1, 2, 3, 4, 5, 0, 1, 4, 5)])
+    c.settings["struct_seq"] = every_leg.seq
+    warm_weighted(c, ids, 12)
+    for inst, move in ((0, 60), (4, -60), (0, -60), (4, 60), (2, 60)):
+        c.emit([weighted_bbo(c, ids[inst], move)] + filler(c, 2))
+        c.t += 500
+        c.emit([weighted_bbo(c, ids[inst], -move)])
+        c.t += 500
+        warm_weighted(c, ids, 8)
+    return c
+
+
+def case_weighted_bad_frame():
+    """Weighted pair 0, weighted basket 1 and plain pair 2. A frame whose line
+    A copy fails FCS, with line B's copy 400 cycles later, first quotes legs
+    b and c with wide spreads and lopsided books and then moves every leg a;
+    later triggers move leg a alone, so their spreads read the stored mids
+    of legs b and c. Then a packet with a MAC error on A and a corrupt
+    payload on B, and a frame that fails FCS on both lines."""
+    c = Case("weighted_bad_frame", 164)
+    ids = make_ids(c, 9)
+    set_mids(c, ids)
+    c.add_pair(0, 0, 1, weighted=1)
+    c.add_basket(1, 2, 3, 4, beta_c=2048, weighted=1)
+    c.add_pair(2, 5, 6, weighted=0)
+    triggers = [0, 2, 5]
+    filler_inst = ids[8]
+    c.settings["gap_window"] = 1500
+    c.open_all(ids, skew=400)
+    warm_weighted(c, ids[:8], 12, skew=400)
+    for _ in range(2):
+        msgs = [c.quotes.sized(ids[i], 1 << 28, 3, 0, 1, 30) for i in (1, 3, 4, 6)]
+        msgs += [weighted_bbo(c, ids[i], 60) for i in triggers]
+        msgs += [c.quotes.noisy(filler_inst) for _ in range(30)]
+        c.emit(msgs, a=dict(corrupt="fcs"), skew=400)
+        c.t += 800
+        for i in triggers:
+            c.emit([weighted_bbo(c, ids[i], -60)], skew=400)
+            c.t += 400
+        c.emit([weighted_bbo(c, ids[i], 60) for i in triggers], skew=400)
+        c.t += 800
+        c.emit([weighted_bbo(c, ids[i], -60) for i in triggers], skew=400)
+        c.t += 600
+        warm_weighted(c, ids[:8], 10, skew=400)
+    msgs = [weighted_bbo(c, ids[i], 60) for i in triggers] + filler(c, 20)
+    c.emit(msgs, a=dict(err=1), b=dict(corrupt="payload"), skew=400)
+    c.t += 3000
+    warm_weighted(c, ids[:8], 12, skew=400)
+    mids = dict(c.quotes.mid)
+    msgs = [c.quotes.noisy(filler_inst) for _ in range(30)]
+    msgs += [weighted_bbo(c, ids[i], -60) for i in triggers]
+    c.quotes.mid = mids
+    c.emit(msgs, a=dict(corrupt="fcs"), b=dict(corrupt="tail"), skew=60)
+    c.t += 3000
+    warm_weighted(c, ids[:8], 12, skew=400)
+    return c
+
+
+def weighted_rate_setup(c, count_inst, baskets, pairs, weighted):
+    ids = make_ids(c, count_inst)
+    set_mids(c, ids, step=10)
+    for entry, legs in enumerate(leg_sets(c, count_inst, baskets, pairs)):
+        if len(legs) == 3:
+            beta_c = c.rng.choice([-4096, -2048, 2048, 4096])
+            c.add_basket(entry, legs[0], legs[1], legs[2], beta_c=beta_c, theta_in=64,
+                         warm_len=16, weighted=weighted(entry))
+        else:
+            c.add_pair(entry, legs[0], legs[1], theta_in=64, warm_len=16,
+                       weighted=weighted(entry))
+    return ids
+
+
+def case_weighted_line_rate():
+    c = Case("weighted_line_rate", 165)
+    # 64 instruments, each a leg of four of 32 baskets and 80 pairs, all weighted
+    ids = weighted_rate_setup(c, 64, 32, 80, lambda entry: 1)
+    c.open_all(ids, skew=24)
+    weighted_rate_frames(c, ids, 40)
+    return c
+
+
+def case_commit_random_weighted():
+    c = Case("commit_random_weighted", 166)
+    # 36 instruments, each a leg of four of 24 baskets and 36 pairs, every
+    # other entry weighted
+    ids = weighted_rate_setup(c, 36, 24, 36, lambda entry: entry % 2)
+    c.open_all(ids)
+    weighted_rate_frames(c, ids, 1330, skew=0)
+    return c
+
+
+def case_latency_weighted():
+    """latency_mixed with every entry weighted, in fewer rounds. Each trigger
+    message is named in the settings, so that the test can time a commit
+    onto its decisive byte."""
+    c = Case("latency_weighted", 167)
+    ids = make_ids(c, 18)
+    set_mids(c, ids)
+    x, filler_inst, w = 0, 7, 9
+    c.add_pair(0, x, 1, lanes=(0, 0), weighted=1)
+    c.add_basket(1, x, 2, 5, beta_c=2048, lanes=(1, 0, 0), weighted=1)
+    c.add_pair(2, x, 3, lanes=(2, 0), weighted=1)
+    c.add_basket(3, x, 4, 6, beta_c=-2048, lanes=(3, 0, 0), weighted=1)
+    for lane in range(4):
+        c.add_basket(4 + lane, w, 10 + lane, 14 + lane, beta_c=2048, lanes=(lane, 0, 0),
+                     weighted=1)
+    quoted = [i for i in range(18) if i != filler_inst and i != 8]
+    c.open_all(ids)
+    warm_weighted(c, [ids[i] for i in quoted], 12)
+    sample = 0
+    triggers = []
+
+    def note_trigger(packet, trigger):
+        triggers.append((packet.seq, packet.msgs.index(trigger)))
+
+    for open_set in MIXED_SETS[:6]:
+        for position in ("first", "middle", "last"):
+            c.emit([uf.status(ids[1 + j], uf.STATE_OPEN if j in open_set else uf.STATE_HALTED)
+                    for j in range(4)])
+            move = 60 if sample % 2 == 0 else -60
+            sample += 1
+            trigger = weighted_bbo(c, ids[x], move)
+            if position == "first":
+                msgs = [trigger] + filler(c, 3)
+            elif position == "middle":
+                msgs = [c.quotes.noisy(ids[filler_inst]) for _ in range(20)] + [trigger]
+                msgs += [c.quotes.noisy(ids[filler_inst]) for _ in range(20)]
+            else:
+                room = (uf.MAX_PAYLOAD_BYTES - uf.PKT_HDR_BYTES) // 32
+                msgs = [c.quotes.noisy(ids[filler_inst]) for _ in range(room - 1)]
+                msgs += [trigger]
+            note_trigger(c.emit(msgs), trigger)
+            c.t += 300
+            c.emit([weighted_bbo(c, ids[x], -move)])
+            c.t += 300
+            warm_weighted(c, [ids[i] for i in quoted if i < 7], 8)
+    # four baskets on instrument 9, then a pair on instrument 0 in the next message
+    for vlan, opts in [(False, 0), (True, 10)]:
+        c.emit([uf.status(ids[1 + j], uf.STATE_OPEN if j == 0 else uf.STATE_HALTED)
+                for j in range(4)])
+        move = 60 if sample % 2 == 0 else -60
+        sample += 1
+        msgs = [c.quotes.noisy(ids[filler_inst]) for _ in range(4)]
+        trigger = weighted_bbo(c, ids[w], move)
+        msgs += [trigger, weighted_bbo(c, ids[x], move)] + filler(c, 3)
+        note_trigger(c.emit(msgs, vlan=vlan, ip_opt_words=opts), trigger)
+        c.t += 400
+        c.emit([weighted_bbo(c, ids[w], -move), weighted_bbo(c, ids[x], -move)], vlan=vlan,
+               ip_opt_words=opts)
+        c.t += 400
+        warm_weighted(c, [ids[i] for i in quoted], 8)
+    c.settings["triggers"] = len(triggers)
+    for index, (seq, msg_idx) in enumerate(triggers):
+        c.settings["trigger_seq_%d" % index] = seq
+        c.settings["trigger_msg_%d" % index] = msg_idx
+    return c
+
+
 CASES = {
     "main_path": case_main_path,
     "tie_fcs": case_tie_fcs,
@@ -1496,6 +1814,14 @@ CASES = {
     "basket_backlog": case_basket_backlog,
     "build_queue_edge": case_build_queue_edge,
     "risk_queue_tokens": case_risk_queue_tokens,
+    "weighted_pair": case_weighted_pair,
+    "weighted_basket": case_weighted_basket,
+    "weighted_shared_leg": case_weighted_shared_leg,
+    "weighted_change": case_weighted_change,
+    "weighted_bad_frame": case_weighted_bad_frame,
+    "weighted_line_rate": case_weighted_line_rate,
+    "commit_random_weighted": case_commit_random_weighted,
+    "latency_weighted": case_latency_weighted,
 }
 
 

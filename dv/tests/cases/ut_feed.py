@@ -146,11 +146,14 @@ class Scenario:
 
     def add_pair(self, pair, slot_a, slot_b, beta=4096, k=4, theta_in=64, theta_out=16,
                  seed_var=16384, warm_len=8, qty_a=10, hedge_tol=1000,
-                 cooldown=0, rate=0, burst=0, enable=1, lanes=None):
+                 cooldown=0, rate=0, burst=0, enable=1, lanes=None, weighted=None):
         self.pairs[pair] = dict(enable=enable, slot_a=slot_a, slot_b=slot_b, beta=beta, k=k,
                                 theta_in=theta_in, theta_out=theta_out, seed_var=seed_var,
                                 warm_len=warm_len, qty_a=qty_a,
                                 hedge_tol=hedge_tol, cooldown=cooldown, rate=rate, burst=burst)
+        # only entries given a WEIGHTED bit write a weighted line
+        if weighted is not None:
+            self.pairs[pair]["weighted"] = weighted
         lane_a, lane_b = lanes if lanes else (self.free_lane(slot_a), self.free_lane(slot_b))
         self.fanout.append((slot_a, lane_a, pair))
         if slot_b != slot_a:
@@ -276,6 +279,8 @@ class Scenario:
                 if "slot_c" in cfg:
                     out.write("basket %d %d %d %d\n" % (pair, cfg["basket"], cfg["slot_c"],
                                                        cfg["beta_c"]))
+                if "weighted" in cfg:
+                    out.write("weighted %d %d\n" % (pair, cfg["weighted"]))
             for slot, lane, pair in self.fanout:
                 out.write("fanout %d %d %d\n" % (slot, lane, pair))
             for line in (0, 1):
@@ -317,6 +322,12 @@ class Quotes:
         mid = self.mid[inst]
         return bbo(inst, qty, qty, mid - half_spread, mid + half_spread,
                    self.rng.randrange(1 << 40))
+
+    def sized(self, inst, bid_qty, ask_qty, move=0, below=1, above=1):
+        """A BBO with the quantities given, bid and ask below and above the mid."""
+        self.mid[inst] = self.mid.get(inst, 10000) + move
+        mid = self.mid[inst]
+        return bbo(inst, bid_qty, ask_qty, mid - below, mid + above, self.rng.randrange(1 << 40))
 
     def noisy(self, inst, noise=1):
         base = self.mid.get(inst, 10000)
