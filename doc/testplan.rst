@@ -1003,6 +1003,109 @@ spare, so that case is the one to watch when the builder changes.
 The requirement's 10,000 random commits under line-rate traffic run in
 ``commit_random`` in about 15 seconds; the count is printed in its log.
 
+Weighted-mid tests
+~~~~~~~~~~~~~~~~~~
+
+An entry with ``WEIGHTED`` set takes the size-weighted mid of each leg
+(*Spread estimator*, Weighted mid). A capture lists the bit as a
+``weighted`` line after the entry's ``pair`` line (entry and bit), and
+``tb_top`` writes it in ``CTRL`` with ``ENABLE``, so a capture without such
+a line brings the block up as before. ``write_weighted`` changes the bit in
+an entry's shadow for the next commit. The testbench keeps each entry's bit
+per epoch, as it keeps ``BASKET``. Every BBO of these captures draws its
+quantities from several book shapes (even and lopsided books, sums below
+2^12, both sides at the 32-bit top, books that saturate the weight) and its
+bid and ask one to three ticks from the mid, so the weighted mid moves with
+every message.
+
+The testbench watches the pair stream between the book and the estimator
+(``pupd`` in ``ut_t2t_top``). For a ``PK_UPD`` record of an entry that is
+weighted in the record's epoch, the mid ``(mid_vec[0] + mid_vec[1]) mod
+2^45`` must equal the one that the testbench computes by the document's
+steps from the quantities of the BBO it sent (found by the record's packet
+sequence, message index and quote). A plain entry's vectors must be
+exactly ``bid <<< 12`` and ``ask <<< 12``, and frame-end and commit records
+must carry zero vectors. These checks run in every test of the suite. For
+each weighted update the testbench also writes bid, ask, both quantities
+and the mid to ``wmid.txt`` in the run's folder, and after each run of the
+tests below ``dv/model/wmid_check.py`` checks every line against the exact
+float64 size-weighted mid: within 2^-8 tick for quoted spreads up to four
+ticks and within ``(ask - bid) * 2^-10`` tick beyond. A missing or empty
+file, or a failed check, fails the test. A weighted test whose pair stream
+carries no weighted update fails in the testbench as well. Every weighted
+test also reads each entry's active ``CTRL`` at its end and runs the basket
+tests' group checks (``check_group_sizes``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 54 30
+
+   * - test
+     - stimulus
+     - cover points
+   * - ``weighted_pair``
+     - two weighted pairs (one with a hedge ratio of -1) and a plain one,
+       nine rounds in which one leg crosses and comes back. The risk band is
+       two ticks, so a quote wider than four ticks on any leg gets its
+       entry refused, which risk must judge around the plain mid.
+     - weighted pair groups, weighted exits, a plain group, a band reject
+   * - ``weighted_basket``
+     - two weighted baskets (one a butterfly), a plain basket and a weighted
+       pair, eight rounds
+     - weighted basket groups and exits, a weighted pair group, a plain
+       group
+   * - ``weighted_shared_leg``
+     - one instrument is leg a of a plain pair, a weighted pair, a weighted
+       basket and a plain basket, one fan-out lane each. In every other
+       round the trigger quotes its bid at the old mid and its ask two moves
+       above it with a lopsided book, so its weighted mid moves about twice
+       as far as its plain mid.
+     - messages on which plain and weighted entries both trade, weighted
+       pair and basket groups
+   * - ``weighted_change``
+     - a plain pair and two weighted ones trade. While weighted pair 1 is
+       in an entry the test clears its ``WEIGHTED``, which must raise the
+       shadow's ``GEN`` and ``STRUCT``, and the commit must be refused. In a
+       quiet time the test drains pair 0 (plain) and pair 2 (weighted),
+       swaps their bits and completes the commit 40 cycles ahead of a frame
+       that quotes every leg. Each active ``GEN`` must have grown by one.
+     - the refused and the accepted commit, the latter done before the
+       frame, entries of both pairs before and after the change
+   * - ``weighted_bad_frame``
+     - a weighted pair, a weighted basket and a plain pair. A frame whose
+       line A copy fails FCS, with B's copy 400 cycles later, quotes legs b
+       and c wide and lopsided and then moves every leg a, and the triggers
+       that follow move leg a alone, so their spreads read the stored mids
+       of the other legs. Then a packet with a MAC error on A and a corrupt
+       payload on B, and a frame that fails on both lines.
+     - weighted groups aborted, weighted pair and basket groups, the packet
+       sent good afterwards
+   * - ``weighted_line_rate``
+     - 40 maximum-size frames at line rate on both lines, 64 instruments
+       each a leg of four of 32 weighted baskets and 80 weighted pairs
+     - no packet, fan-out, estimator, risk-queue or builder-queue drop,
+       every packet forwarded
+   * - ``commit_random_weighted``
+     - ``commit_random_baskets`` with every other entry weighted and
+       quantities that move every message. The test keeps four entries
+       drained, a new four every 1,000 commits, and one commit in eight
+       also toggles ``WEIGHTED`` of one of them that reads drained.
+     - all 10,000 commits under traffic, at least 50 toggles, weighted
+       pair and basket groups, plain groups
+   * - ``latency_weighted``
+     - ``latency_mixed`` with every entry weighted, six sets of open entries
+       in one layout and two rounds of four baskets ahead of a pair. Every
+       other trigger gets a commit written 6 cycles before to 2 cycles after
+       its decisive byte, so the commit token's skid lies ahead of the
+       first group. Every first group must meet the 20-cycle target.
+     - commits on a decisive byte, first groups of weighted pairs and
+       baskets
+
+The latency of first groups of weighted entries is reported per kind by
+``make test-top`` (``first weighted_pair`` and ``first weighted_basket``),
+and each weighted test that reports its own split prints it as
+``LATENCY_SPLIT``.
+
 Aborts
 ------
 
