@@ -940,6 +940,7 @@ module tb_top;
     if ($value$plusargs("WMID_FILE=%s", path)) begin
       wmid_file = $fopen(path, "w");
       if (wmid_file == 0) fail($sformatf("weighted mid file %s cannot be written", path));
+      else $fdisplay(wmid_file, "bid ask bq aq m_w");
     end
   end
 

@@ -2314,7 +2314,11 @@ function automatic void report_latency_split(string test);
   int unsigned first_behind[$];
   int unsigned extra_pair[$];
   int unsigned extra_basket[$];
+  int unsigned first_weighted_pair[$];
+  int unsigned first_weighted_basket[$];
   foreach (latency_first[i]) begin
+    if (latency_first_weighted[i] && latency_first_basket[i]) first_weighted_basket.push_back(latency_first[i]);
+    if (latency_first_weighted[i] && !latency_first_basket[i]) first_weighted_pair.push_back(latency_first[i]);
     if (latency_first_behind[i]) first_behind.push_back(latency_first[i]);
     if (latency_first_basket[i]) first_basket.push_back(latency_first[i]);
     else first_pair.push_back(latency_first[i]);
@@ -2328,6 +2332,10 @@ function automatic void report_latency_split(string test);
   latency_line(test, "first_behind_long", first_behind);
   latency_line(test, "extra_pair", extra_pair);
   latency_line(test, "extra_basket", extra_basket);
+  if (first_weighted_pair.size() + first_weighted_basket.size() != 0) begin
+    latency_line(test, "first_weighted_pair", first_weighted_pair);
+    latency_line(test, "first_weighted_basket", first_weighted_basket);
+  end
 endfunction
 
 // First groups of pairs and baskets alike against the target, with
