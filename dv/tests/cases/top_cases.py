@@ -1634,7 +1634,10 @@ def case_weighted_bad_frame():
     c.open_all(ids, skew=400)
     warm_weighted(c, ids[:8], 12, skew=400)
     for _ in range(2):
-        msgs = [c.quotes.sized(ids[i], 1 << 28, 3, 0, 1, 30) for i in (1, 3, 4, 6)]
+        # weighted mids near the ask of legs b and near the bid of leg c,
+        # which leave the basket's spread where it was
+        msgs = [c.quotes.sized(ids[i], 1 << 28, 3, 0, 10, 10) for i in (1, 3, 6)]
+        msgs.append(c.quotes.sized(ids[4], 3, 1 << 28, 0, 20, 20))
         msgs += [weighted_bbo(c, ids[i], 60) for i in triggers]
         msgs += [c.quotes.noisy(filler_inst) for _ in range(30)]
         c.emit(msgs, a=dict(corrupt="fcs"), skew=400)
