@@ -1181,13 +1181,13 @@ memory (Verilator wrote a 124 MB C++ file for it, and its compilation did
 not finish within 25 minutes on a loaded machine). The compiler's time and
 memory grow faster than the file: two groups of about twenty tests took 7.6
 to 10.4 minutes and up to 10.7 GB each, while a group of ten tests (32 MB)
-took 1 min 47 s and 4.3 GB. So ``run_test`` puts its tests in seven groups,
+took 1 min 47 s and 4.3 GB. So ``run_test`` puts its tests in eight groups,
 each of which a define leaves out (``TB_SKIP_A`` to
-``TB_SKIP_G``), and the coverage target builds seven times, each build with
+``TB_SKIP_H``), and the coverage target builds eight times, each build with
 one group, verilating first and compiling the C++ once Verilator has
 exited. The coroutine files compile one at a time, each after the previous
 group's, so that two of them never add up in memory. The group lists
-(``TB_COV_TESTS_A`` to ``TB_COV_TESTS_G``) must together name exactly the
+(``TB_COV_TESTS_A`` to ``TB_COV_TESTS_H``) must together name exactly the
 tests of the suite, each once, which the target checks, and a test asked of
 a build that left it out fails. A new test goes into a group with few
 tests. The simulator builds all groups.
@@ -1204,7 +1204,8 @@ group, so that each group now has ten. The fourteen basket tests form
 groups F and G of seven each, and the two queue-boundary tests went into
 G. The chain of coroutine compiles starts with F and G, then A, because F
 and A hold the longest runs (``commit_random_baskets`` and
-``commit_random``).
+``commit_random``). The eight weighted-mid tests form group H, which
+starts the chain because it holds ``commit_random_weighted``.
 
 ``basket_reports_early`` used to miss its cover point
 ``exit_with_empty_leg_c`` under Verilator, whose random stream made the

@@ -33,8 +33,9 @@ TB_COV_BUILD := $(TB_BUILD)/cov
 # group's coroutine compiles only after the previous group's, so that one such
 # compile runs at a time (3.5 to 4.2 GB for eight tests when measured, before each group took two more). A new test goes into
 # a group with few tests, and each list names the tests of its block. The
-# chain starts with the groups that hold the longest runs (commit_random and
-# commit_random_baskets), so that their runs do not end the build.
+# chain starts with the groups that hold the longest runs (commit_random,
+# commit_random_baskets and commit_random_weighted), so that their runs do not
+# end the build.
 TB_COV_GROUPS := H F G A B C D E
 TB_COV_TESTS_A ?= main_path tie_fcs skew_loss loss_both multi_trigger fcs_after_start line_rate commit_random \
 	behind_bad_1 behind_bad_8
