@@ -1060,8 +1060,9 @@ tests' group checks (``check_group_sizes``).
        round the trigger quotes its bid at the old mid and its ask two moves
        above it with a lopsided book, so its weighted mid moves about twice
        as far as its plain mid.
-     - messages on which plain and weighted entries both trade, weighted
-       pair and basket groups
+     - messages on which plain and weighted entries both trade, messages
+       on which only the weighted ones trade, weighted pair and basket
+       groups
    * - ``weighted_change``
      - a plain pair and two weighted ones trade. While weighted pair 1 is
        in an entry the test clears its ``WEIGHTED``, which must raise the

@@ -929,21 +929,6 @@ module tb_top;
     end
   endfunction
 
-  always @(posedge clk) if (rst_n && u_dut.pupd_valid) check_pupd(u_dut.pupd);
-
-  // The weight function against the two examples of the estimator document
-  initial begin
-    string path;
-    if (weight_of(255, 1) != 4062 || wmid_of(100, 108, 255, 1) != 884_464 || weight_of(1_048_574, 1) != 4096)
-      fail($sformatf("the testbench's weighted mid misses the document's examples: u %0d, m_w %0d, saturated u %0d",
-                     weight_of(255, 1), wmid_of(100, 108, 255, 1), weight_of(1_048_574, 1)));
-    if ($value$plusargs("WMID_FILE=%s", path)) begin
-      wmid_file = $fopen(path, "w");
-      if (wmid_file == 0) fail($sformatf("weighted mid file %s cannot be written", path));
-      else $fdisplay(wmid_file, "bid ask bq aq m_w");
-    end
-  end
-
   function automatic void close_wmid();
     bit any_weighted = 0;
     foreach (weighted_of[epoch, pair]) if (weighted_of[epoch][pair]) any_weighted = 1;
@@ -977,6 +962,23 @@ module tb_top;
     repeat (4) @(posedge clk);
     run_test(test_name);
     report_and_finish();
+  end
+
+  // Declared after the test's own process, so that the random stream of
+  // the tests stays what it was before this check
+  always @(posedge clk) if (rst_n && u_dut.pupd_valid) check_pupd(u_dut.pupd);
+
+  // The weight function against the two examples of the estimator document
+  initial begin
+    string path;
+    if (weight_of(255, 1) != 4062 || wmid_of(100, 108, 255, 1) != 884_464 || weight_of(1_048_574, 1) != 4096)
+      fail($sformatf("the testbench's weighted mid misses the document's examples: u %0d, m_w %0d, saturated u %0d",
+                     weight_of(255, 1), wmid_of(100, 108, 255, 1), weight_of(1_048_574, 1)));
+    if ($value$plusargs("WMID_FILE=%s", path)) begin
+      wmid_file = $fopen(path, "w");
+      if (wmid_file == 0) fail($sformatf("weighted mid file %s cannot be written", path));
+      else $fdisplay(wmid_file, "bid ask bq aq m_w");
+    end
   end
 
 endmodule

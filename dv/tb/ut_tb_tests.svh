@@ -2730,12 +2730,14 @@ task automatic test_weighted_shared_leg();
     bit plain = traded[key].exists(0) || traded[key].exists(3);
     bit weighted = traded[key].exists(1) || traded[key].exists(2);
     cover_hit("plain_and_weighted_one_message", plain && weighted);
+    cover_hit("weighted_only_message", weighted && !plain);
     if (plain && !weighted) plain_only++;
     if (weighted && !plain) weighted_only++;
   end
   $display("INFO messages on which only plain entries traded %0d, only weighted entries %0d", plain_only,
            weighted_only);
   expect_cover("plain_and_weighted_one_message", 2);
+  expect_cover("weighted_only_message", 2);
   expect_cover("weighted_basket_group");
   expect_cover("weighted_pair_group");
 endtask
