@@ -149,7 +149,7 @@ basket window says, and the model reads and writes that window with the
 entry's banks and flags. A BBO reaches an entry once, with a mask of every
 leg whose slot it names, so two legs on one instrument take one update and
 one sample. The estimator samples only when every leg of the entry is
-valid, with ``s = (m_a << 12) - beta_b * m_b - beta_c * m_c``, and a change of
+valid, with ``s = m_a - r(beta_b * m_b) - r(beta_c * m_c)`` as *Spread estimator arithmetic* gives it, and a change of
 generation clears all three valid bits with the seeded bit. A basket's group
 is three records in leg order. Leg c takes its side from the sign of
 ``beta_c`` as leg b does from ``beta``, risk checks every leg and counts
