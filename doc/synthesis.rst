@@ -831,6 +831,52 @@ figure lies close to zero whichever path it falls on. ``make gl-main`` and
 RAM tile of the netlist (``cells.txt``), and ``make macro-table`` was not
 run on it.
 
+Depth-weighted mid prices
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The weighted mid adds the book's weight pipeline, its reciprocal table and
+the mid vectors, carries the two 45-bit vectors through the book's queue and
+the estimator's skid buffer, and widens the estimator's stored leg a mid
+and its hedge multipliers by twelve bits. The block grew by about 11,000
+cells and 4 macros (the estimator's wider state record). Before the merge,
+``make pnr-synth`` gave the book +5.4 ps at high effort and +2.7 ps at
+medium, the estimator +4.7 ps at both and the configuration unit +13.7 and
++146.4 ps, with no input-to-output path in any of them
+(*Instrument lookup and book*, *Estimator pipeline*). The two runs of the
+merged RTL (commit 89bd86c), one after the other with three threads each:
+
+.. list-table::
+   :header-rows: 1
+
+   * - make call
+     - worst setup slack (ps)
+     - cells
+     - registers
+     - macros
+     - area (um2)
+     - latest path
+   * - ``make synth``
+     - 0.2
+     - 584,638
+     - 130,010
+     - 297
+     - 191,833.7
+     - risk's position engine (``walk_r`` to ``u_engine.held_next_r``); the
+       block's own estimate meets the clock with 0 ps to spare
+   * - ``make synth SYNTH_EFFORT=medium``
+     - 65.9
+     - 600,280
+     - 130,010
+     - 297
+     - 191,997.1
+     - the block's own estimate, from the monitor's timestamp to risk's
+       bucket gap (``u_mon.now_r`` to ``u_risk.u_buckets.gap_global_r``)
+
+Neither latest path lies in a unit that the weighted mid changed. The
+high-effort margin is the thinnest yet, because synthesis again traded the
+time it did not need for area up to the clock. ``make gl-main`` and ``make
+gl-reset`` pass on the high-effort netlist.
+
 The synthesis estimate names only four paths. The complete list of paths
 with less than a tenth of the period (278 ps) to spare comes from the
 placement stage of the layout: ``make pnr-flow LAYOUT_STAGE=place`` followed
