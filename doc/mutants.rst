@@ -250,7 +250,11 @@ compared unchanged.
        hedge test and release pick as black boxes in both designs
    * - 81
      - none
-     - nothing: ``ut_booth_mult`` alone, at the hedge shape (16 x 33)
+     - nothing: ``ut_booth_mult`` alone, at the estimator's hedge shape
+       (16 x 45, rounded by 12 bits)
+   * - 101, 102
+     - none
+     - nothing: ``ut_est_merge`` alone, which has no state
 
 In the book proofs ``ut_book_state``, ``ut_book_fanout``, ``ut_book_issue``
 and ``ut_book_tags`` are black boxes in both designs. They are the same files
@@ -717,6 +721,26 @@ fault. With the storage mapped that control fails (eqy exit 2, 129 s), and
 row 93 is proved in 124 s on two jobs. The other proof rows keep their RAMs
 unmapped, and their controls are those listed above (rows 12, 13 and 24).
 
+Rows 94 to 104 were drawn over the lines that the weighted mid added
+(``--since dd6c55f``, seed 1), each unit's files in a draw of its own:
+four over the book's weight pipeline and mid vectors (``unit-weight``),
+two asked over the book's own changes, of which the script found one line
+(``unit-book``), four over the estimator's merge, spread and multiplier
+files (``unit-est``) and two over the configuration unit's pair table
+(``unit-cfg``). Six of the eleven are control lines. The table was
+committed before any of them ran. ``make mutants`` killed nine of them.
+Rows 101 and 102 move the bound of a leg loop in the estimator's merge one
+step past leg c, whose store has no target, so they change nothing and
+survived. Both are proved equivalent at ``ut_est_merge``, which holds no
+state, in 5 and 6 s on two jobs. A control that stops the store loop one
+leg early fails the same configuration (eqy exit 2, 11 s).
+
+The weighted mid changed the shared package, which every proof reads, so
+every proof row was run again on its RTL. The book's proofs read the
+weight pipeline and the mid vectors as two more black boxes, and row 81
+now proves the multiplier at the estimator's shape of 16 x 45 with the
+rounding constant.
+
 Proofs of today's RTL
 ~~~~~~~~~~~~~~~~~~~~~
 
@@ -737,77 +761,78 @@ the commit is the one recorded in ``formal/mutants/proved.tsv``.
      - time
      - result
    * - 12
-     - e4db2b2
-     - 180
-     - 2
-     - 69 s
+     - ee3401f and the book's proof configurations
+     - 181
+     - 1
+     - 119 s
      - proved
    * - 13
-     - 2ca3573
-     - 375
-     - 2
-     - 137 s
+     - 89bd86c
+     - 376
+     - 1
+     - 195 s
      - proved
    * - 24
-     - eea1683
+     - 2a02564
      - 24
-     - 2
-     - 25 s
+     - 1
+     - 12 s
      - proved
    * - 36
-     - eea1683
+     - 2a02564
      - 29
-     - 2
-     - 76 s
+     - 1
+     - 46 s
      - proved
    * - 65
-     - abfced0
+     - 2a02564
      - 92
      - 1
-     - 123 s
+     - 91 s
      - proved
    * - 71
-     - 2ca3573
-     - 119
+     - 9316f00
+     - 120
      - 1
-     - 87 s
+     - 64 s
      - proved
    * - 75
-     - bfc0263
-     - 209
-     - 3
-     - 1,998 s
-     - proved, on the RTL before the merge
-   * - 75
-     - 5fad62c
+     - 2a02564
      - 209
      - 2
-     - 1,892 s
+     - 2,029 s
      - proved
    * - 81
-     - abfced0
-     - 508
+     - f7fb4d4
+     - 652
      - 1
-     - 259 s
+     - 335 s
      - proved
    * - 93
-     - 386133c and the row's proof configuration
+     - 2a02564
      - 53
+     - 1
+     - 291 s
+     - proved
+   * - 101
+     - df69f34 and the row's proof configuration
+     - 10
      - 2
-     - 124 s
+     - 5 s
+     - proved
+   * - 102
+     - df69f34 and the row's proof configuration
+     - 10
+     - 2
+     - 6 s
      - proved
 
-Commits e4db2b2 to abfced0 hold the same RTL, which is the main line's
-after the basket release, the leg numbers' move into the shared package,
-the RAM tile wrapper's read select, the FIFO's register option, the FSM's
-report pipe, the builder's queue, risk's queue and the radix-8 hedge
-multiplier. Rows 24 and 36 were proved on eea1683, before that merge, and
-none of their files changed with it, so their records still match. Row 75
-was first proved on bfc0263, before the merge. The FIFO and the FSM's
-report pipe, both black boxes in its proof, changed with the merge, so it
-was proved again on 5fad62c. The later merges (the CI changes, the log
-builder and the standby buffer) touched no file that a proof reads, and
-``scripts/mutants.py proofs`` found every record current on 5e5296a.
+Commit 2a02564 changed only the shared package and the book's placeholder
+vectors, and none of the files that rows 24, 36, 65, 75 and 93 read changed
+after it, so their records still match. The book's rows were proved once
+the book's weight pipeline had merged (ee3401f to 9316f00, the same book
+RTL), and row 81 once the estimator had. ``scripts/mutants.py proofs``
+found every record current on the final RTL.
 
 Before the nets were joined, rows 12 and 13 had each been started once on
 the basket book with one partition a bit, and both runs were stopped
