@@ -277,8 +277,12 @@ when a report, a figure or a line it expects is missing or cannot be read:
 Results
 -------
 
-Every unit passes, on the RTL of release 1.1 and with this config and SDC
-unchanged. Ten units come from one run of ``make -k -j3 pnr LAYOUT_JOBS=2``
+Every unit passes with this config and SDC unchanged. The weighted mid
+changed the book, the estimator and the configuration unit, and their
+three rows come from ``make -k -j3 pnr LAYOUT_JOBS=2 LAYOUT_UNITS="ut_book
+ut_spread_est ut_cfg"`` on commit 89bd86c, the weighted mid's final RTL,
+each passing at the first attempt. The other nine rows are those of
+release 1.1, whose RTL those units still have. Ten units come from one run of ``make -k -j3 pnr LAYOUT_JOBS=2``
 on commit 90021e3, which laid out all twelve. The standby buffer of the
 arbiter and the decision log's record builder changed after that run
 (commit 0f0ffc7), so their two rows come from ``make -k -j2 pnr
@@ -357,12 +361,12 @@ The per-run verdict lines are kept in ``$(BUILD)/pnr/results.log``.
      - exit 0
      - pass
    * - ``ut_cfg``
-     - 126,905
+     - 128,331
      - 83
-     - 143,354
-     - 33.4
-     - 46.2 / 57.6
-     - 441.9 / 9.2
+     - 143,374
+     - 33.6
+     - 10.4 / 54.7
+     - 413.7 / 11.1
      - 0
      - exit 0
      - pass
@@ -397,12 +401,12 @@ The per-run verdict lines are kept in ``$(BUILD)/pnr/results.log``.
      - exit 0
      - pass
    * - ``ut_spread_est``
-     - 51,872
-     - 36
-     - 52,844
+     - 56,321
+     - 40
+     - 58,173
      - 32.4
-     - 114 / 45.8
-     - 552.1 / 11.1
+     - 58 / 46.7
+     - 496.5 / 6.9
      - 0
      - exit 0
      - pass
@@ -417,21 +421,21 @@ The per-run verdict lines are kept in ``$(BUILD)/pnr/results.log``.
      - exit 0
      - pass
    * - ``ut_book``
-     - 83,634
+     - 88,601
      - 8
-     - 79,487
+     - 82,096
      - 31.4
-     - 123.7 / 39.5
-     - 596.9 / 18.6
+     - 82.8 / 47
+     - 574.7 / 20.8
      - 0
      - exit 0
      - pass
 
 The tightest figures are the decision log's hold at BC (+6.3 ps), the
-pair FSM's (+8.1 ps) and the configuration unit's (+9.2 ps, with its 25 ps
-hold margin), and the configuration unit's and the FSM's setup at WC
-(+46.2 and +49.0 ps). The book, whose hold at BC was +1.1 ps on the basket
-RTL, now meets it by +18.6 ps.
+estimator's (+6.9 ps) and the pair FSM's (+8.1 ps), and the configuration
+unit's setup at WC (+10.4 ps), which was +46.2 ps before the weighted mid.
+The weighted mid added one stored bit and its compares to that unit, and
+the routed path behind the new figure was not read.
 
 Attempts on the registered boundaries
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
