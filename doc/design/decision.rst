@@ -421,9 +421,10 @@ and the FSM's own walk (256 cycles after reset) are done, and otherwise low
 only while that queue is full. Reports are processed in order, one a cycle,
 except that a report for a pair that still has a report or release in
 process waits up to eight cycles, and reports wait while the position-update
-queue to risk (8 entries) has no room. The queue fills only when risk holds
-off position updates, which it does while decisions pass at its full rate
-and leave it no free write cycle. A release takes precedence over a waiting
+queue to risk (8 entries) has no room. The queue fills when risk takes
+updates more slowly than the pipe makes them. Risk's engine takes at most
+one update every other cycle, and none while decisions pass at its full
+rate and leave it no free write cycle. A release takes precedence over a waiting
 report and is processed in consecutive cycles, one per leg, so in two
 cycles for a pair and three for a basket. It starts only when the
 position-update queue has room for all of its updates. When several
@@ -446,6 +447,20 @@ reports of a group are on the port in cycles 100 and 103 and nothing else
 waits, they are processed in cycles 101 and 110, and the pair leaves
 PENDING for signals from cycle 119. A pair that goes to COOLDOWN this way
 starts its timer at the first visit in cycle 119 or later.
+
+An item processed in cycle ``s`` puts its position update, if it has one,
+into the queue to risk in cycle ``s + 3``, and the update can be on
+``o_pos`` from ``s + 4``. The room that a report or a release needs is
+counted in the cycle in which it would be processed. The count takes the
+updates that the queue holds from earlier cycles and one more for every
+item processed in the three cycles before, with or without an update,
+because those updates are still being formed. An update that risk takes
+in cycle ``u`` leaves the count from ``u + 1``. A report waits while the
+count is 8, and a release while fewer places are left than it has legs.
+For example, when 24 reports for twelve pairs (leg a of each, then leg b of
+each) are taken one a cycle from cycle 100, with risk's queue empty and no
+decision passing, they are processed in cycles 101 to 118 and then every
+other cycle at risk's rate, the last in cycle 130.
 
 The later legs of a release are not held back by its first, and the hold
 counts from the last. For example, when releases of pair 1 wait in both

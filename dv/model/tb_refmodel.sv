@@ -1009,30 +1009,33 @@ module tb_refmodel;
     end
   endtask
 
-  // An update made by the pipe in s with no open quantity behind it is taken
-  // on i_pos in u = s + 1. The engine reads in u + 1 and writes in u + 2, so
-  // o_kill is set from u + 4, a cycle later for each of a decision start in
-  // u + 1 and a reservation write in u + 2. The last case is the
-  // specification's example, a pair that starts in u + 1 and writes its
-  // two slots in u + 3 and u + 4, so the update is written in u + 5.
+  // An update made by the pipe in s with no open quantity behind it enters
+  // the FSM's queue in s + 3 and is taken on i_pos in u = s + 4. The engine
+  // reads in u + 1 and writes in u + 2, so o_kill is set from u + 4, a cycle
+  // later for each of a decision start in u + 1 and a reservation write in
+  // u + 2. The last case is the specification's example, a pair that starts
+  // in u + 1 and writes its two slots in u + 3 and u + 4, so the update is
+  // written in u + 5.
   task automatic accounting_kill_cycle();
     for (int unsigned delay = 0; delay < 4; delay++) begin
       ut_ref_model model = new();
       cycle_t made;
+      cycle_t taken;
       configure(model);
       made = model.pipe_time + 2;
-      if (delay > 0) model.risk_dec_start[made + 2] = 1'b1;
-      if (delay == 2) model.risk_write_busy[made + 4] = 1'b1;
+      taken = made + 4;
+      if (delay > 0) model.risk_dec_start[taken + 1] = 1'b1;
+      if (delay == 2) model.risk_write_busy[taken + 3] = 1'b1;
       if (delay == 3) begin
-        model.risk_write_busy[made + 4] = 1'b1;
-        model.risk_write_busy[made + 5] = 1'b1;
+        model.risk_write_busy[taken + 3] = 1'b1;
+        model.risk_write_busy[taken + 4] = 1'b1;
       end
       model.queue_pos(1, SIDE_BUY, 5, 0, made);
       model.advance(apb_cycle + 200);
       expect_eq($sformatf("accounting kill not before u + %0d", 4 + delay),
-                model.kill_at(made + 1 + 3 + delay), 0);
+                model.kill_at(taken + 3 + delay), 0);
       expect_eq($sformatf("accounting kill from u + %0d", 4 + delay),
-                model.kill_at(made + 1 + 4 + delay), 1);
+                model.kill_at(taken + 4 + delay), 1);
     end
   endtask
 

@@ -32,9 +32,12 @@ parameter int unsigned SCAN_PHASE = 3;
 parameter int unsigned REPORT_SPACING = 9;
 parameter int unsigned REPORT_EFFECT = 9;
 // Position updates wait in the FSM's queue to risk and in risk's own queue.
-// An update the pipe makes in cycle s is taken on i_pos in u = s + 1 at the
-// earliest, and risk's engine writes it in u + 2 at the earliest.
+// An update the pipe makes in cycle s enters the FSM's queue in s + 3, is
+// taken on i_pos in u = s + 4 at the earliest, and risk's engine writes it
+// in u + 2 at the earliest. The room in the FSM's queue counts the items of
+// the three cycles before as well, with or without an update.
 parameter int unsigned POS_QUEUE_DEPTH = 8;
+parameter int unsigned POS_PUSH_LAT = 3;
 parameter int unsigned RISK_POS_DEPTH = 4;
 parameter int unsigned LOOKUP_CMD_CYCLES = 1024;
 parameter int unsigned CMD_CYCLES = 64;
@@ -343,6 +346,7 @@ class ut_ref_model;
   cycle_t pipe_pair_next[NUM_PAIRS];
   ut_ref_pos_upd pos_fsm_q[$];
   ut_ref_pos_upd pos_risk_q[$];
+  cycle_t pipe_item_cycle[$];
   bit risk_write_busy[cycle_t];
   ut_ref_pos_upd engine_update;
   bit risk_dec_start[cycle_t];
@@ -551,6 +555,7 @@ class ut_ref_model;
     foreach (pipe_pair_next[p]) pipe_pair_next[p] = 0;
     pos_fsm_q.delete();
     pos_risk_q.delete();
+    pipe_item_cycle.delete();
     risk_write_busy.delete();
     engine_update = null;
     risk_dec_start.delete();
@@ -2861,6 +2866,9 @@ class ut_ref_model;
 
   function void pipe_step(cycle_t cycle);
     int pick = -1;
+    int unsigned risk_held = pos_risk_q.size();
+    bit handed = 1'b0;
+    int unsigned pos_used;
 
     // Risk's update engine. It starts an update taken on i_pos in u from
     // u + 1 on, in a cycle in which it holds no other update and no decision
@@ -2879,12 +2887,22 @@ class ut_ref_model;
     risk_write_busy.delete(cycle);
     risk_dec_start.delete(cycle);
 
-    // o_pos into risk's queue
-    if (pos_fsm_q.size() > 0 && pos_fsm_q[0].cycle < cycle && pos_risk_q.size() < RISK_POS_DEPTH) begin
+    // o_pos into risk's queue, whose ready reflects an engine start only
+    // from the next cycle
+    if (pos_fsm_q.size() > 0 && pos_fsm_q[0].cycle < cycle && risk_held < RISK_POS_DEPTH) begin
       ut_ref_pos_upd update = pos_fsm_q.pop_front();
       update.cycle = cycle;
       pos_risk_q.push_back(update);
+      handed = 1'b1;
     end
+
+    // Room in the FSM's queue as the pipe sees it: the entries up to the
+    // cycle before, the one handed on in this cycle, and an update for
+    // every item of the last three cycles
+    while (pipe_item_cycle.size() > 0 && pipe_item_cycle[0] + POS_PUSH_LAT < cycle)
+      void'(pipe_item_cycle.pop_front());
+    pos_used = pipe_item_cycle.size() + int'(handed);
+    foreach (pos_fsm_q[i]) if (pos_fsm_q[i].cycle < cycle) pos_used++;
 
     // One item of the pipe: a release goes on with its next leg
     if (pipe_release != null) begin
@@ -2902,7 +2920,7 @@ class ut_ref_model;
       // The lowest release waits for its pair and for room for all its
       // legs, and holds back every other item meanwhile
       if (pipe_pair_next[pipe_releases[pick].pair] > cycle ||
-          pos_fsm_q.size() + pipe_releases[pick].legs > POS_QUEUE_DEPTH)
+          pos_used + pipe_releases[pick].legs > POS_QUEUE_DEPTH)
         return;
       pipe_release = pipe_releases[pick];
       pipe_releases.delete(pick);
@@ -2911,7 +2929,7 @@ class ut_ref_model;
       pipe_release_next = 1;
       return;
     end
-    if (pipe_reports.size() == 0 || pos_fsm_q.size() >= POS_QUEUE_DEPTH) return;
+    if (pipe_reports.size() == 0 || pos_used >= POS_QUEUE_DEPTH) return;
     if (pipe_reports[0].ready > cycle || pipe_pair_next[pipe_reports[0].pair] > cycle) return;
     pipe_report(pipe_reports.pop_front(), cycle);
   endfunction
@@ -2930,7 +2948,7 @@ class ut_ref_model;
     update.side = side;
     update.fill = fill;
     update.release_qty = release_qty;
-    update.cycle = cycle;
+    update.cycle = cycle + POS_PUSH_LAT;
     pos_fsm_q.push_back(update);
   endfunction
 
@@ -2938,6 +2956,7 @@ class ut_ref_model;
   // has taken its last leg
   function void pipe_release_leg(ut_ref_pipe_item item, int unsigned leg, cycle_t cycle);
     pipe_pair_next[item.pair] = cycle + REPORT_SPACING;
+    pipe_item_cycle.push_back(cycle);
     queue_pos(item.slot[leg], item.side[leg], 0, item.qty[leg], cycle);
     if (leg + 1 == item.legs) begin
       if (verbose)
@@ -2960,6 +2979,7 @@ class ut_ref_model;
     bit final_report = report_in.final_rpt || report_in.reject;
 
     pipe_pair_next[index] = cycle + REPORT_SPACING;
+    pipe_item_cycle.push_back(cycle);
     if (!item.taken_ok || state.state != PST_PENDING || state.order_id != report_in.order_id ||
         leg >= state.legs_of_group || state.final_seen[leg]) begin
       if (verbose) $display("model: report for order %08h dropped at cycle %0d", report_in.order_id,
