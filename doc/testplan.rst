@@ -513,6 +513,12 @@ Tests
        1,330 maximum-size frames at line rate on both lines, 32 instruments
        each in four pairs
      - all 10,000 commits made while traffic runs
+   * - ``commit_random_seed21``
+     - ``commit_random`` under the simulator's seed 21, in which 24 reports
+       of twelve groups reach the port one a cycle and fill the report
+       pipe's queue to risk, and pair 38 ends its group a few cycles before
+       its exit signal
+     - as ``commit_random``
    * - ``reset_traffic``
      - reset for 600 cycles in the middle of frames on both lines while a
        burst is open at the session engine, then a new bring-up while
@@ -1336,6 +1342,22 @@ itself still had to pass the report queue. That document now gives the
 scan's phase and the report latency as the design has them, the model
 follows both, and all bursts agree. ``cooldown_edge`` now puts an entry signal in the
 last two cycles of a cooldown and in the first cycle after it.
+
+``commit_random`` under the simulator's seed 21 (and under the testbench's
+earlier declaration order, which shifted its random stream the same way)
+differed from the model in one burst and one log record. Pair 38 exited on
+packet 1225, message 5 in the model and on message 10 in the design. The
+24 reports of packet 1224's twelve groups reached the port one a cycle,
+and the pipe's queue to risk filled. The model let an update leave for
+risk a cycle after its item and counted only the updates made, so it
+processed pair 38's last report in cycle 556923. The design puts an update
+into the queue three cycles after its item and counts the items of those
+three cycles against the room, so it processed the report in 556927, and
+the pair was still PENDING when the message 5 signal came. *Decision, risk
+and order builder* (Position updates and the report port) did not say when
+an update enters the queue or what the room counts. It now states the
+design's rule, the model follows it, and ``commit_random_seed21`` keeps the
+case.
 
 The three probe tests (``report_edge``, ``replay_caught_up`` and
 ``replay_slot_taken``) were written for timings in which the model had been

@@ -19,7 +19,7 @@ TB_TESTS ?= main_path tie_fcs skew_loss loss_both multi_trigger fcs_after_start 
 	basket_entry_exit basket_leg_c_reject basket_stale_c basket_same_inst basket_bad_frame basket_limits \
 	basket_commit_pending basket_struct_commit basket_line_rate commit_random_baskets latency_mixed basket_kill \
 	basket_reports_early basket_backlog build_queue_edge risk_queue_tokens cooldown_edge \
-	$(TB_WMID_TESTS)
+	commit_random_seed21 $(TB_WMID_TESTS)
 # Tests with weighted entries, whose weighted mids NumPy checks after the run
 TB_WMID_TESTS ?= weighted_pair weighted_basket weighted_shared_leg weighted_change weighted_bad_frame \
 	weighted_line_rate commit_random_weighted latency_weighted
@@ -38,7 +38,7 @@ TB_COV_BUILD := $(TB_BUILD)/cov
 # end the build.
 TB_COV_GROUPS := H F G A B C D E
 TB_COV_TESTS_A ?= main_path tie_fcs skew_loss loss_both multi_trigger fcs_after_start line_rate commit_random \
-	behind_bad_1 behind_bad_8
+	behind_bad_1 behind_bad_8 commit_random_seed21
 TB_COV_TESTS_B ?= drain_commit apb_errors status_irq table_updates commit_bad_frame drain_pending long_frames \
 	log_overflow behind_bad_max report_edge
 TB_COV_TESTS_C ?= stale_leg four_pairs_limit reports kill_mid_burst backpressure commit_decisive reset_traffic \
@@ -66,8 +66,17 @@ TB_COV_CFLAGS := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 TB_COV_MAIN_CFLAGS := OPT_FAST=-O0 VK_PCH_I_FAST="-include Vtb_top__pch.h"
 TB_COV_MIN ?= 90
 
+# commit_random under the simulator's seed 21, whose stream fills the report
+# pipe's queue to risk behind 24 reports in a row and ends a pair's group
+# a few cycles before its exit signal. The seed holds even when SIM_SEED is
+# given on the command line. Verilator's stream differs from the
+# simulator's, so its coverage run only adds another stream.
+tb-run-commit_random_seed21: override SIM_SEED = 21
+TB_COV_SEED ?= 1
+tb-cov-run-commit_random_seed21: override TB_COV_SEED = 21
+
 # Tests that run longest, started first so that they do not finish last
-TB_LONG ?= commit_random commit_random_baskets commit_random_weighted log_overflow main_path line_rate \
+TB_LONG ?= commit_random commit_random_seed21 commit_random_baskets commit_random_weighted log_overflow main_path line_rate \
 	basket_line_rate weighted_line_rate latency_mixed
 TB_ORDER = $(filter $(TB_TESTS),$(TB_LONG)) $(filter-out $(TB_LONG),$(TB_TESTS))
 
@@ -181,7 +190,7 @@ TB_COV_RUNS := $(TB_COV_BUILD)/runs
 tb-cov-run-%:
 	@rm -rf $(TB_COV_RUNS)/$* && mkdir -p $(TB_COV_RUNS)/$*
 	@$(TB_COV_BUILD)/obj_$(call tb_cov_group,$*)/tb_top +TEST=$* \
-	  +CASES=$(abspath $(TB_CASES)) +verilator+seed+1 +verilator+rand+reset+2 +verilator+error+limit+1000000 \
+	  +CASES=$(abspath $(TB_CASES)) +verilator+seed+$(TB_COV_SEED) +verilator+rand+reset+2 +verilator+error+limit+1000000 \
 	  +verilator+coverage+file+$(TB_COV_RUNS)/$*/coverage.dat +WMID_FILE=$(abspath $(TB_COV_RUNS)/$*/wmid.txt) \
 	  > $(TB_COV_RUNS)/$*/sim.log 2>&1; \
 	rc=$$?; grep -q "%Error" $(TB_COV_RUNS)/$*/sim.log && rc=1; echo $$rc > $(TB_COV_RUNS)/$*/rc; \

@@ -46,6 +46,7 @@ task automatic run_test(string name);
     "fcs_after_start": test_fcs_after_start();
     "line_rate": test_line_rate();
     "commit_random": test_commit_random();
+    "commit_random_seed21": test_commit_random();
     "behind_bad_1": test_behind_bad("behind_bad_1", 1);
     "behind_bad_8": test_behind_bad("behind_bad_8", 8);
 `endif
