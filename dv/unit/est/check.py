@@ -7,6 +7,10 @@ from pathlib import Path
 
 import numpy as np
 
+sys.dont_write_bytecode = True
+sys.path.insert(0, str(Path(__file__).resolve().parent.parent))
+from wmid_lib import load, weight  # noqa: E402
+
 K_MIN = 2
 K_MAX = 16
 MIN_SAMPLES = 1000
@@ -24,35 +28,6 @@ WMID_COL = {name: index for index, name in enumerate(WMID_FIELDS)}
 MID_FRAC = 12
 # |u - exact ratio| in units of 2^-12
 WEIGHT_BOUND = 2 ** (MID_FRAC - 9)
-
-
-def load(path, fields):
-    rows = []
-    for number, line in enumerate(path.read_text().splitlines(), 1):
-        parts = line.split()
-        if len(parts) != len(fields):
-            sys.exit(f"{path}:{number}: expected {len(fields)} fields, got {len(parts)}")
-        try:
-            rows.append([int(p) for p in parts])
-        except ValueError:
-            sys.exit(f"{path}:{number}: not an integer record")
-    if not rows:
-        sys.exit(f"{path}: no records")
-    return np.array(rows, dtype=object)
-
-
-def weight(bq, aq):
-    """u of the weighted mid, step by step as the specification gives it."""
-    total = bq + aq
-    diff = bq - aq
-    shift = (bq | aq).bit_length() - 1 - 12
-    if shift >= 0:
-        sn, dn = total >> shift, diff >> shift
-    else:
-        sn, dn = total << -shift, diff << -shift
-    index = sn >> 3
-    recip = (2 ** 25 + 2 * index + 1) // (2 * (2 * index + 1))
-    return min(max((dn * recip + 2 ** 13) >> 14, -4096), 4096)
 
 
 def check_wmids(rows):
@@ -140,14 +115,8 @@ def main():
     parser.add_argument("--dir", required=True, type=Path)
     args = parser.parse_args()
 
-    path = args.dir / "est_traj.txt"
-    if not path.is_file():
-        sys.exit(f"{path}: missing")
-    rows = load(path, FIELDS)
-    wmid_path = args.dir / "est_wmid.txt"
-    if not wmid_path.is_file():
-        sys.exit(f"{wmid_path}: missing")
-    wmids = load(wmid_path, WMID_FIELDS)
+    rows = np.array(load(args.dir / "est_traj.txt", len(FIELDS)), dtype=object)
+    wmids = np.array(load(args.dir / "est_wmid.txt", len(WMID_FIELDS)), dtype=object)
 
     results = {kind: {} for kind in KINDS}
     entries = {}

@@ -7,6 +7,10 @@ from pathlib import Path
 
 import numpy as np
 
+sys.dont_write_bytecode = True
+sys.path.insert(0, str(Path(__file__).resolve().parent.parent))
+from wmid_lib import load, weight as weight_steps  # noqa: E402
+
 WEIGHT_FRAC = 12
 WMID_W = 45
 # Bounds of the estimator's weighted-mid arithmetic, in ticks and in units of u
@@ -16,37 +20,6 @@ WIDE_FACTOR = 2.0 ** -10
 WEIGHT_BOUND = 2.0 ** -9
 MIN_WEIGHT_ROWS = 10000
 MIN_MID_ROWS = 10000
-
-
-def load(path, fields):
-    if not path.is_file():
-        sys.exit(f"{path}: missing")
-    rows = []
-    for number, line in enumerate(path.read_text().splitlines(), 1):
-        parts = line.split()
-        if len(parts) != fields:
-            sys.exit(f"{path}:{number}: expected {fields} fields, got {len(parts)}")
-        try:
-            rows.append([int(p) for p in parts])
-        except ValueError:
-            sys.exit(f"{path}:{number}: not an integer row")
-    if not rows:
-        sys.exit(f"{path}: no rows")
-    return rows
-
-
-# The steps of the specification once more, in Python integers
-def weight_steps(bid_qty, ask_qty):
-    total = bid_qty + ask_qty
-    diff = bid_qty - ask_qty
-    shift = (bid_qty | ask_qty).bit_length() - 1 - 12
-    if shift >= 0:
-        total_n, diff_n = total >> shift, diff >> shift
-    else:
-        total_n, diff_n = total << -shift, diff << -shift
-    index = total_n >> 3
-    recip = (2 * 2 ** 24 + (2 * index + 1)) // (2 * (2 * index + 1))
-    return max(-4096, min(4096, (diff_n * recip + 2 ** 13) >> 14))
 
 
 def wrap(value):
