@@ -1858,32 +1858,37 @@ module tb_est;
 
   // Line-rate BBO traffic over pairs and baskets together: a message every 8
   // cycles, its four fan-out updates on consecutive cycles, every instrument a
-  // leg of three baskets and one pair
-  task automatic test_mixed_line_rate();
+  // leg of three baskets and one pair. With weighted set every entry takes the
+  // weighted mid and the ratios are odd.
+  task automatic test_mixed_line_rate(input bit weighted, input int unsigned slot_base);
+    string name;
     int unsigned stalls_before;
     int unsigned inst_entries[32][4];
-    int mids[32];
+    int center[32];
+    name = weighted ? "weighted line-rate" : "mixed line-rate";
     for (int p = 0; p < 32; p++) begin
-      set_legs(p, 300 + p, 300 + (p + 1) % 32, 300 + (p + 3) % 32);
-      set_entry(p, 1'b1, 4096 + 64 * p, -2048 + 128 * p, K_MIN + p % 15, 50 * 256, 4, 2 * 256, 100,
-                1'b1);
+      set_legs(p, slot_base + p, slot_base + (p + 1) % 32, slot_base + (p + 3) % 32);
+      set_entry(p, 1'b1, 4096 + 64 * p + weighted, -2048 + 128 * p + weighted, K_MIN + p % 15,
+                50 * 256, 4, 2 * 256, 100, 1'b1);
+      set_weighted(p, weighted);
     end
     for (int q = 0; q < 16; q++) begin
-      set_legs(32 + q, 300 + 2 * q, 301 + 2 * q, 300 + (2 * q + 7) % 32);
-      set_entry(32 + q, 1'b0, 4096 - 128 * q, 4096, K_MIN + q % 15, 50 * 256, 4, 2 * 256, 100,
-                1'b1);
+      set_legs(32 + q, slot_base + 2 * q, slot_base + 1 + 2 * q, slot_base + (2 * q + 7) % 32);
+      set_entry(32 + q, 1'b0, 4096 - 128 * q + weighted, 4096, K_MIN + q % 15, 50 * 256, 4,
+                2 * 256, 100, 1'b1);
+      set_weighted(32 + q, weighted);
     end
     for (int s = 0; s < 32; s++) begin
       int n;
       n = 0;
-      mids[s] = 5000 + 10 * s;
+      center[s] = 5000 + 10 * s;
       for (int p = 0; p < 48; p++) begin
-        if (mask_of(p, 300 + s) != '0) begin
+        if (mask_of(p, slot_base + s) != '0) begin
           if (n < 4) inst_entries[s][n] = p;
           n++;
         end
       end
-      check(n == 4, $sformatf("mixed line-rate fan-out map: instrument %0d in %0d entries", s, n));
+      check(n == 4, $sformatf("%s fan-out map: instrument %0d in %0d entries", name, s, n));
     end
     push_commit(0);
     wait_idle();
@@ -1892,10 +1897,11 @@ module tb_est;
       for (int msg = 0; msg < 40; msg++) begin
         int s;
         s = $urandom_range(31);
-        mids[s] += int'($urandom_range(16)) - 8;
+        center[s] += int'($urandom_range(16)) - 8;
+        if (weighted) move_inst(slot_base + s, center[s], 4);
+        else set_bbo(slot_base + s, center[s] - 2, center[s] + 2, 1, 1);
         for (int lane = 0; lane < 4; lane++) begin
-          push_inst(inst_entries[s][lane], 300 + s, mids[s] - 2, mids[s] + 2, 1'b1,
-                    (lane == 0 && msg > 0) ? 4 : 0);
+          push_bbo(inst_entries[s][lane], slot_base + s, 1'b1, (lane == 0 && msg > 0) ? 4 : 0);
         end
       end
       push_fend(frame % 4 != 3, 0);
@@ -1910,7 +1916,7 @@ module tb_est;
     end
     wait_idle();
     check(stalls_seen == stalls_before, $sformatf(
-          "mixed line-rate traffic stalled %0d cycles", stalls_seen - stalls_before));
+          "%s traffic stalled %0d cycles", name, stalls_seen - stalls_before));
   endtask
 
   // Random pairs and baskets with frames, verdicts and commits that change
@@ -2270,64 +2276,6 @@ module tb_est;
     end
   endtask
 
-  // Line-rate BBO traffic with every instrument a leg of four weighted
-  // entries (three baskets and a pair)
-  task automatic test_weighted_line_rate();
-    int unsigned stalls_before;
-    int unsigned inst_entries[32][4];
-    int center[32];
-    for (int p = 0; p < 32; p++) begin
-      set_legs(p, 600 + p, 600 + (p + 1) % 32, 600 + (p + 3) % 32);
-      set_entry(p, 1'b1, 4096 + 64 * p + 1, -2048 + 128 * p + 1, K_MIN + p % 15, 50 * 256, 4,
-                2 * 256, 100, 1'b1);
-      set_weighted(p, 1'b1);
-    end
-    for (int q = 0; q < 16; q++) begin
-      set_legs(32 + q, 600 + 2 * q, 601 + 2 * q, 600 + (2 * q + 7) % 32);
-      set_entry(32 + q, 1'b0, 4096 - 128 * q + 1, 4096, K_MIN + q % 15, 50 * 256, 4, 2 * 256, 100,
-                1'b1);
-      set_weighted(32 + q, 1'b1);
-    end
-    for (int s = 0; s < 32; s++) begin
-      int n;
-      n = 0;
-      center[s] = 5000 + 10 * s;
-      for (int p = 0; p < 48; p++) begin
-        if (mask_of(p, 600 + s) != '0) begin
-          if (n < 4) inst_entries[s][n] = p;
-          n++;
-        end
-      end
-      check(n == 4, $sformatf("weighted line-rate fan-out map: instrument %0d in %0d entries", s, n));
-    end
-    push_commit(0);
-    wait_idle();
-    stalls_before = stalls_seen;
-    for (int frame = 0; frame < 12; frame++) begin
-      for (int msg = 0; msg < 40; msg++) begin
-        int s;
-        s = $urandom_range(31);
-        center[s] += int'($urandom_range(16)) - 8;
-        move_inst(600 + s, center[s], 4);
-        for (int lane = 0; lane < 4; lane++) begin
-          push_bbo(inst_entries[s][lane], 600 + s, 1'b1, (lane == 0 && msg > 0) ? 4 : 0);
-        end
-      end
-      push_fend(frame % 4 != 3, 0);
-      if (frame % 3 == 0) begin
-        for (int p = 0; p < 48; p++) begin
-          set_entry(p, shadow.est[p].basket, int'($signed(shadow.est[p].beta)), int'($signed(
-                    shadow.est[p].beta_c)), K_MIN + (p + frame) % 15, 50 * 256, 4,
-                    (2 + frame % 3) * 256, 100, 1'b0);
-        end
-        push_commit(0);
-      end
-    end
-    wait_idle();
-    check(stalls_seen == stalls_before, $sformatf(
-          "weighted line-rate traffic stalled %0d cycles", stalls_seen - stalls_before));
-  endtask
-
   // Rounding ties of r(): leg b quoted 2048 ticks wide with an odd weight has
   // a mid of 4096 n + 2048, so an odd ratio puts its product exactly on a tie.
   // The seed is worked out by hand from the rule that a tie rounds up.
@@ -2656,7 +2604,7 @@ module tb_est;
              skid_waits);
     test_basket_trajectories();
     $display("phase mixed line rate at %0d, stalls %0d, waits %0d", cycle, stalls_seen, skid_waits);
-    test_mixed_line_rate();
+    test_mixed_line_rate(1'b0, 300);
     $display("phase random baskets at %0d, stalls %0d, waits %0d", cycle, stalls_seen, skid_waits);
     test_random_baskets(6000, 1'b0, 0);
     $display("phase random baskets extreme at %0d, stalls %0d, waits %0d", cycle, stalls_seen,
@@ -2675,7 +2623,7 @@ module tb_est;
     test_weighted_distance();
     $display("phase weighted line rate at %0d, stalls %0d, waits %0d", cycle, stalls_seen,
              skid_waits);
-    test_weighted_line_rate();
+    test_mixed_line_rate(1'b1, 600);
     $display("phase weighted rounding ties at %0d, stalls %0d, waits %0d", cycle, stalls_seen,
              skid_waits);
     test_weighted_ties();
