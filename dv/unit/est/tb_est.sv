@@ -1920,16 +1920,25 @@ module tb_est;
   endtask
 
   // Random pairs and baskets with frames, verdicts and commits that change
-  // leg counts, legs and both hedge ratios, and extreme values
+  // leg counts, legs and both hedge ratios, and extreme values. With weighted
+  // set, plain and weighted entries share the instruments and commits also
+  // change the kind.
   task automatic test_random_baskets(input int unsigned tokens, input bit extreme,
-                                     input int unsigned reset_at);
-    int mids[16];
+                                     input int unsigned reset_at, input bit weighted,
+                                     input int unsigned slot_base);
+    int center[16];
     int unsigned issued;
-    for (int i = 0; i < 16; i++) mids[i] = 10000 + 100 * i;
+    for (int i = 0; i < 16; i++) begin
+      center[i] = 10000 + 100 * i;
+      if (weighted) move_inst(slot_base + i, center[i], 4);
+    end
     for (int p = 0; p < 12; p++) begin
       // Entries 0 and 1 have two legs on one instrument while they are baskets
-      set_legs(p, p % 16, (p + 5) % 16, (p == 0) ? 0 : (p == 1) ? 6 : (p + 9) % 16);
-      set_entry(p, p % 3 != 0, 4096, -2048, K_MIN + p, 200 * 256, 2, 3 * 256, 64, 1'b1);
+      set_legs(p, slot_base + p % 16, slot_base + (p + 5) % 16,
+               slot_base + ((p == 0) ? 0 : (p == 1) ? 6 : (p + 9) % 16));
+      set_entry(p, p % 3 != 0, 4096 + weighted, -2048 + weighted, K_MIN + p, 200 * 256, 2, 3 * 256,
+                64, 1'b1);
+      set_weighted(p, weighted && p % 2 == 0);
     end
     push_commit(0);
     issued = 0;
@@ -1950,7 +1959,8 @@ module tb_est;
           p = $urandom_range(11);
           structural = $urandom_range(2) == 0;
           if (structural && $urandom_range(1) == 0) begin
-            set_legs(p, $urandom_range(15), $urandom_range(15), $urandom_range(15));
+            set_legs(p, slot_base + $urandom_range(15), slot_base + $urandom_range(15),
+                     slot_base + $urandom_range(15));
           end
           basket = structural ? 1'($urandom_range(1)) : shadow.est[p].basket;
           beta_b = int'($signed(shadow.est[p].beta));
@@ -1967,25 +1977,35 @@ module tb_est;
           seed_var = $urandom_range(2000) * 256;
           set_entry(p, basket, beta_b, beta_c, k, seed_var, $urandom_range(6), $urandom_range(
                     6 * 256), $urandom_range(256), structural);
+          if (weighted && $urandom_range(2) == 0) set_weighted(p, !shadow_weighted[p]);
         end
         push_commit($urandom_range(1));
       end else begin
         int unsigned p;
         int unsigned leg;
         int s;
-        int half;
         p   = $urandom_range(11);
         leg = $urandom_range(shadow.est[p].basket ? 2 : 1);
-        s   = entry_slots[p][leg];
+        s   = entry_slots[p][leg] - slot_base;
         if (extreme && $urandom_range(9) == 0) begin
-          push_inst(p, s, $urandom, $urandom, $urandom_range(9) != 0, 0);
+          int a;
+          int b;
+          a = $urandom;
+          b = $urandom;
+          // Crossed quotes only where no weighted mid is taken
+          if (weighted) begin
+            set_bbo(slot_base + s, (a < b) ? a : b, (a < b) ? b : a, random_qty(), random_qty());
+          end else begin
+            set_bbo(slot_base + s, a, b, 1, 1);
+          end
         end else begin
-          if ($urandom_range(49) == 0) mids[s] += int'($urandom_range(200_000)) - 100_000;
-          else mids[s] += int'($urandom_range(40)) - 20;
-          half = mids[s];
-          push_inst(p, s, half - 1, half + 1, $urandom_range(9) != 0, ($urandom_range(3
-                    ) == 0) ? $urandom_range(3) : 0);
+          if ($urandom_range(49) == 0) center[s] += int'($urandom_range(200_000)) - 100_000;
+          else center[s] += int'($urandom_range(40)) - 20;
+          if (weighted) move_inst(slot_base + s, center[s], ($urandom_range(7) == 0) ? 5000 : 4);
+          else set_bbo(slot_base + s, center[s] - 1, center[s] + 1, 1, 1);
         end
+        push_bbo(p, slot_base + s, $urandom_range(9) != 0, ($urandom_range(3) == 0) ?
+                 $urandom_range(3) : 0);
       end
       issued++;
       if (reset_at != 0 && issued % reset_at == 0) begin
@@ -2424,89 +2444,6 @@ module tb_est;
     wait_idle();
   endtask
 
-  // Random plain and weighted entries on shared instruments, with commits that
-  // change the kind, the legs, the leg count and both ratios
-  task automatic test_random_weighted(input int unsigned tokens, input bit extreme,
-                                      input int unsigned reset_at);
-    int center[16];
-    int unsigned issued;
-    for (int i = 0; i < 16; i++) begin
-      center[i] = 10000 + 100 * i;
-      move_inst(800 + i, center[i], 4);
-    end
-    for (int p = 0; p < 12; p++) begin
-      set_legs(p, 800 + p % 16, 800 + (p + 5) % 16, (p == 0) ? 800 : (p == 1) ? 806 : 800 + (p + 9) %
-               16);
-      set_entry(p, p % 3 != 0, 4096 + 1, -2047, K_MIN + p, 200 * 256, 2, 3 * 256, 64, 1'b1);
-      set_weighted(p, p % 2 == 0);
-    end
-    push_commit(0);
-    issued = 0;
-    while (issued < tokens) begin
-      int unsigned roll;
-      roll = $urandom_range(99);
-      if (roll < 4) begin
-        push_fend($urandom_range(3) != 0, $urandom_range(2));
-      end else if (roll < 6) begin
-        for (int c = 0; c < 3; c++) begin
-          int unsigned p;
-          bit structural;
-          bit basket;
-          int beta_b;
-          int beta_c;
-          p = $urandom_range(11);
-          structural = $urandom_range(2) == 0;
-          if (structural && $urandom_range(1) == 0) begin
-            set_legs(p, 800 + $urandom_range(15), 800 + $urandom_range(15), 800 + $urandom_range(15));
-          end
-          basket = structural ? 1'($urandom_range(1)) : shadow.est[p].basket;
-          beta_b = int'($signed(shadow.est[p].beta));
-          beta_c = int'($signed(shadow.est[p].beta_c));
-          if ($urandom_range(1) == 0) begin
-            beta_b = extreme ? int'($urandom_range(65535)) - 32768 :
-                2048 + int'($urandom_range(4096));
-          end
-          if ($urandom_range(1) == 0) begin
-            beta_c = extreme ? int'($urandom_range(65535)) - 32768 :
-                int'($urandom_range(8192)) - 4096;
-          end
-          set_entry(p, basket, beta_b, beta_c, $urandom_range(K_MAX, K_MIN), $urandom_range(2000) *
-                    256, $urandom_range(6), $urandom_range(6 * 256), $urandom_range(256),
-                    structural);
-          if ($urandom_range(2) == 0) set_weighted(p, !shadow_weighted[p]);
-        end
-        push_commit($urandom_range(1));
-      end else begin
-        int unsigned p;
-        int unsigned leg;
-        int s;
-        p   = $urandom_range(11);
-        leg = $urandom_range(shadow.est[p].basket ? 2 : 1);
-        s   = entry_slots[p][leg] - 800;
-        if (extreme && $urandom_range(9) == 0) begin
-          int a;
-          int b;
-          a = $urandom;
-          b = $urandom;
-          set_bbo(800 + s, (a < b) ? a : b, (a < b) ? b : a, random_qty(), random_qty());
-        end else begin
-          if ($urandom_range(49) == 0) center[s] += int'($urandom_range(200_000)) - 100_000;
-          else center[s] += int'($urandom_range(40)) - 20;
-          move_inst(800 + s, center[s], ($urandom_range(7) == 0) ? 5000 : 4);
-        end
-        push_bbo(p, 800 + s, $urandom_range(9) != 0, ($urandom_range(3) == 0) ? $urandom_range(3) :
-                 0);
-      end
-      issued++;
-      if (reset_at != 0 && issued % reset_at == 0) begin
-        repeat (drive_q.size() / 2 + 1) @(posedge clk);
-        apply_reset(3);
-      end
-    end
-    push_fend(1'b1, 0);
-    wait_idle();
-  endtask
-
   initial begin
     int seed;
     seed = 32'h00e5_7001;
@@ -2606,13 +2543,13 @@ module tb_est;
     $display("phase mixed line rate at %0d, stalls %0d, waits %0d", cycle, stalls_seen, skid_waits);
     test_mixed_line_rate(1'b0, 300);
     $display("phase random baskets at %0d, stalls %0d, waits %0d", cycle, stalls_seen, skid_waits);
-    test_random_baskets(6000, 1'b0, 0);
+    test_random_baskets(6000, 1'b0, 0, 1'b0, 0);
     $display("phase random baskets extreme at %0d, stalls %0d, waits %0d", cycle, stalls_seen,
              skid_waits);
-    test_random_baskets(3000, 1'b1, 0);
+    test_random_baskets(3000, 1'b1, 0, 1'b0, 0);
     $display("phase random baskets with resets at %0d, stalls %0d, waits %0d", cycle, stalls_seen,
              skid_waits);
-    test_random_baskets(3000, 1'b0, 700);
+    test_random_baskets(3000, 1'b0, 700, 1'b0, 0);
     $display("phase weight examples at %0d", cycle);
     test_weight_examples();
     $display("phase weighted trajectories at %0d, stalls %0d, waits %0d", cycle, stalls_seen,
@@ -2631,13 +2568,13 @@ module tb_est;
              skid_waits);
     test_weighted_extremes();
     $display("phase random weighted at %0d, stalls %0d, waits %0d", cycle, stalls_seen, skid_waits);
-    test_random_weighted(6000, 1'b0, 0);
+    test_random_baskets(6000, 1'b0, 0, 1'b1, 800);
     $display("phase random weighted extreme at %0d, stalls %0d, waits %0d", cycle, stalls_seen,
              skid_waits);
-    test_random_weighted(3000, 1'b1, 0);
+    test_random_baskets(3000, 1'b1, 0, 1'b1, 800);
     $display("phase random weighted with resets at %0d, stalls %0d, waits %0d", cycle, stalls_seen,
              skid_waits);
-    test_random_weighted(3000, 1'b0, 700);
+    test_random_baskets(3000, 1'b0, 700, 1'b1, 800);
 
     // Coverage of the signal kinds and counters
     check(sig_count[SIG_ENTER_LONG] > 0 && sig_count[SIG_ENTER_SHORT] > 0, "entries seen");
