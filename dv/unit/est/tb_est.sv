@@ -1151,60 +1151,6 @@ module tb_est;
     end
   endtask
 
-  // Runs at every decay shift, each at least three time constants long, dumped
-  // for the float64 comparison
-  task automatic test_trajectories();
-    int mid_a[NUM_TRAJ_PAIRS];
-    int mid_b[NUM_TRAJ_PAIRS];
-    int beta[NUM_TRAJ_PAIRS];
-    int unsigned target[NUM_TRAJ_PAIRS];
-    int unsigned done[NUM_TRAJ_PAIRS];
-    int unsigned pushed;
-    bit more;
-    traj_on = 1'b1;
-    for (int i = 0; i < NUM_TRAJ_PAIRS; i++) begin
-      beta[i] = 2048 + int'($urandom_range(6144));
-      set_pair(16 + i, beta[i], K_MIN + i, 900 * 256, 16, 9 * 256, 64, 1'b1);
-      mid_b[i]  = 20000 + int'($urandom_range(20000));
-      mid_a[i]  = (beta[i] * mid_b[i]) / 4096 + 300;
-      target[i] = (TRAJ_SAMPLES > (3 << (K_MIN + i))) ? TRAJ_SAMPLES : 3 << (K_MIN + i);
-      done[i]   = 0;
-    end
-    push_commit(0);
-    for (int i = 0; i < NUM_TRAJ_PAIRS; i++) begin
-      push_upd(16 + i, 1'b1, quote_of(2 * i + 1, mid_b[i] - 3, mid_b[i] + 3), 1'b1, 0);
-    end
-    pushed = 0;
-    more   = 1'b1;
-    while (more) begin
-      more = 1'b0;
-      for (int i = 0; i < NUM_TRAJ_PAIRS; i++) begin
-        bit leg_b;
-        int half;
-        if (done[i] < target[i]) begin
-          more  = 1'b1;
-          leg_b = (done[i] == 0) ? 1'b0 : 1'($urandom_range(1));
-          if (leg_b) begin
-            mid_b[i] += int'($urandom_range(20)) - 10;
-            half = mid_b[i];
-          end else begin
-            mid_a[i] = (beta[i] * mid_b[i]) / 4096 + 300 + int'($urandom_range(120)) - 60;
-            half = mid_a[i];
-          end
-          push_upd(16 + i, leg_b, quote_of(2 * i + leg_b, half - 3, half + 3), 1'b1, 0);
-          done[i]++;
-          pushed++;
-          if (pushed % 160 == 0) push_fend(1'b1, 0);
-        end
-      end
-      // Keep the generated queue short
-      while (drive_q.size() > 1000) @(posedge clk);
-    end
-    push_fend(1'b1, 0);
-    wait_idle();
-    traj_on = 1'b0;
-  endtask
-
   // Line-rate BBO traffic: a message every 8 cycles, four pairs per instrument
   task automatic test_line_rate();
     int unsigned stalls_before;
@@ -1798,64 +1744,6 @@ module tb_est;
     end
   endtask
 
-  // Basket runs at every decay shift, dumped beside the pairs' for the
-  // float64 comparison
-  task automatic test_basket_trajectories();
-    int mids[NUM_TRAJ_PAIRS][NUM_LEGS];
-    int beta_b[NUM_TRAJ_PAIRS];
-    int beta_c[NUM_TRAJ_PAIRS];
-    int unsigned target[NUM_TRAJ_PAIRS];
-    int unsigned done[NUM_TRAJ_PAIRS];
-    int unsigned pushed;
-    bit more;
-    traj_on = 1'b1;
-    for (int i = 0; i < NUM_TRAJ_PAIRS; i++) begin
-      int unsigned p;
-      p = 150 + i;
-      beta_b[i] = 2048 + int'($urandom_range(6144));
-      beta_c[i] = int'($urandom_range(8192)) - 4096;
-      if (beta_c[i] == 0) beta_c[i] = -4096;
-      set_legs(p, 100 + 3 * i, 101 + 3 * i, 102 + 3 * i);
-      set_entry(p, 1'b1, beta_b[i], beta_c[i], K_MIN + i, 900 * 256, 16, 9 * 256, 64, 1'b1);
-      mids[i][LEG_B] = 20000 + int'($urandom_range(20000));
-      mids[i][LEG_C] = 20000 + int'($urandom_range(20000));
-      mids[i][LEG_A] = (beta_b[i] * mids[i][LEG_B] + beta_c[i] * mids[i][LEG_C]) / 4096 + 300;
-      target[i] = (TRAJ_SAMPLES > (3 << (K_MIN + i))) ? TRAJ_SAMPLES : 3 << (K_MIN + i);
-      done[i] = 0;
-    end
-    push_commit(0);
-    for (int i = 0; i < NUM_TRAJ_PAIRS; i++) begin
-      push_leg(150 + i, LEG_B, 2 * mids[i][LEG_B], 0);
-      push_leg(150 + i, LEG_C, 2 * mids[i][LEG_C], 0);
-    end
-    pushed = 0;
-    more   = 1'b1;
-    while (more) begin
-      more = 1'b0;
-      for (int i = 0; i < NUM_TRAJ_PAIRS; i++) begin
-        int unsigned leg;
-        if (done[i] < target[i]) begin
-          more = 1'b1;
-          leg  = (done[i] == 0) ? LEG_A : $urandom_range(NUM_LEGS - 1);
-          if (leg == LEG_A) begin
-            mids[i][LEG_A] = (beta_b[i] * mids[i][LEG_B] + beta_c[i] * mids[i][LEG_C]) / 4096 + 300 +
-                int'($urandom_range(120)) - 60;
-          end else begin
-            mids[i][leg] += int'($urandom_range(20)) - 10;
-          end
-          push_inst(150 + i, 100 + 3 * i + leg, mids[i][leg] - 3, mids[i][leg] + 3, 1'b1, 0);
-          done[i]++;
-          pushed++;
-          if (pushed % 160 == 0) push_fend(1'b1, 0);
-        end
-      end
-      while (drive_q.size() > 1000) @(posedge clk);
-    end
-    push_fend(1'b1, 0);
-    wait_idle();
-    traj_on = 1'b0;
-  endtask
-
   // Line-rate BBO traffic over pairs and baskets together: a message every 8
   // cycles, its four fan-out updates on consecutive cycles, every instrument a
   // leg of three baskets and one pair. With weighted set every entry takes the
@@ -2155,21 +2043,13 @@ module tb_est;
     push_bbo(p, entry_slots[p][leg], 1'b1, gap);
   endfunction
 
-  // The bench's own weight against the examples of the specification and the
-  // ends of the reciprocal table
-  task automatic test_weight_examples();
-    check(recip_of(512) == 16368 && recip_of(2047) == 4097, "reciprocal table ends");
-    check(weight_of(255, 1) == 4062, "weight of 255 to 1");
-    check(wmid_of(100, 108, weight_of(255, 1)) == 884464, "weighted mid of 100/108, 255 to 1");
-    check(weight_raw(1_048_574, 1) == 4097 && weight_of(1_048_574, 1) == 4096,
-          "weight of 1,048,574 to 1 saturates");
-    check(weight_of(1, 1_048_574) == -4096, "weight of 1 to 1,048,574 saturates");
-    check(weight_of(7, 7) == 0 && weight_of('1, '1) == 0, "balanced book");
-  endtask
-
-  // Weighted pairs and baskets at every decay shift, each at least three time
-  // constants long, dumped for the float64 comparison
-  task automatic test_weighted_trajectories();
+  // Runs at every decay shift, each at least three time constants long, dumped
+  // for the float64 comparison. Pairs take the entries from pair_first on and
+  // baskets those from basket_first on, one entry a shift, and a negative
+  // first leaves that kind out. Weighted quotes are mostly narrow, now and
+  // then a wide one.
+  task automatic test_trajectories(input int pair_first, input int basket_first,
+                                   input int unsigned slot_base, input bit weighted);
     int center[2*NUM_TRAJ_PAIRS][NUM_LEGS];
     int beta_b[2*NUM_TRAJ_PAIRS];
     int beta_c[2*NUM_TRAJ_PAIRS];
@@ -2181,26 +2061,37 @@ module tb_est;
     traj_on = 1'b1;
     for (int i = 0; i < 2 * NUM_TRAJ_PAIRS; i++) begin
       bit basket;
+      int first;
       int unsigned k;
       basket = i >= NUM_TRAJ_PAIRS;
+      first = basket ? basket_first : pair_first;
       k = K_MIN + i % NUM_TRAJ_PAIRS;
-      entry[i] = basket ? 230 + i - NUM_TRAJ_PAIRS : 130 + i;
-      beta_b[i] = 2048 + int'($urandom_range(6144));
-      beta_c[i] = basket ? int'($urandom_range(8192)) - 4096 : 0;
-      if (basket && beta_c[i] == 0) beta_c[i] = -4096;
-      set_legs(entry[i], 400 + 3 * i, 401 + 3 * i, 402 + 3 * i);
-      set_entry(entry[i], basket, beta_b[i], beta_c[i], k, 900 * 256, 16, 9 * 256, 64, 1'b1);
-      set_weighted(entry[i], 1'b1);
-      center[i][LEG_B] = 20000 + int'($urandom_range(20000));
-      center[i][LEG_C] = basket ? 20000 + int'($urandom_range(20000)) : 0;
-      center[i][LEG_A] = (beta_b[i] * center[i][LEG_B] + beta_c[i] * center[i][LEG_C]) / 4096 + 300;
-      target[i] = (TRAJ_SAMPLES > (3 << k)) ? TRAJ_SAMPLES : 3 << k;
+      target[i] = 0;
       done[i] = 0;
+      if (first >= 0) begin
+        entry[i] = first + i % NUM_TRAJ_PAIRS;
+        beta_b[i] = 2048 + int'($urandom_range(6144));
+        beta_c[i] = basket ? int'($urandom_range(8192)) - 4096 : 0;
+        if (basket && beta_c[i] == 0) beta_c[i] = -4096;
+        set_legs(entry[i], slot_base + 3 * i, slot_base + 1 + 3 * i, slot_base + 2 + 3 * i);
+        set_entry(entry[i], basket, beta_b[i], beta_c[i], k, 900 * 256, 16, 9 * 256, 64, 1'b1);
+        set_weighted(entry[i], weighted);
+        center[i][LEG_B] = 20000 + int'($urandom_range(20000));
+        center[i][LEG_C] = basket ? 20000 + int'($urandom_range(20000)) : 0;
+        center[i][LEG_A] = (beta_b[i] * center[i][LEG_B] + beta_c[i] * center[i][LEG_C]) / 4096 +
+            300;
+        target[i] = (TRAJ_SAMPLES > (3 << k)) ? TRAJ_SAMPLES : 3 << k;
+      end
     end
     push_commit(0);
     for (int i = 0; i < 2 * NUM_TRAJ_PAIRS; i++) begin
-      push_wleg(entry[i], LEG_B, center[i][LEG_B], 0);
-      if (i >= NUM_TRAJ_PAIRS) push_wleg(entry[i], LEG_C, center[i][LEG_C], 0);
+      for (int leg = LEG_B; leg < ((i >= NUM_TRAJ_PAIRS) ? NUM_LEGS : LEG_C); leg++) begin
+        if (target[i] > 0) begin
+          if (weighted) move_inst(entry_slots[entry[i]][leg], center[i][leg], 8);
+          else set_bbo(entry_slots[entry[i]][leg], center[i][leg] - 3, center[i][leg] + 3, 1, 1);
+          push_bbo(entry[i], entry_slots[entry[i]][leg], 1'b1, 0);
+        end
+      end
     end
     pushed = 0;
     more   = 1'b1;
@@ -2208,6 +2099,7 @@ module tb_est;
       more = 1'b0;
       for (int i = 0; i < 2 * NUM_TRAJ_PAIRS; i++) begin
         int unsigned leg;
+        int unsigned slot;
         if (done[i] < target[i]) begin
           more = 1'b1;
           leg  = (done[i] == 0) ? LEG_A : $urandom_range((i >= NUM_TRAJ_PAIRS) ? 2 : 1);
@@ -2217,19 +2109,33 @@ module tb_est;
           end else begin
             center[i][leg] += int'($urandom_range(20)) - 10;
           end
-          // Mostly narrow quotes, now and then a wide one
-          move_inst(entry_slots[entry[i]][leg], center[i][leg], ($urandom_range(15) == 0) ? 64 : 8);
-          push_bbo(entry[i], entry_slots[entry[i]][leg], 1'b1, 0);
+          slot = entry_slots[entry[i]][leg];
+          if (weighted) move_inst(slot, center[i][leg], ($urandom_range(15) == 0) ? 64 : 8);
+          else set_bbo(slot, center[i][leg] - 3, center[i][leg] + 3, 1, 1);
+          push_bbo(entry[i], slot, 1'b1, 0);
           done[i]++;
           pushed++;
           if (pushed % 160 == 0) push_fend(1'b1, 0);
         end
       end
+      // Keep the generated queue short
       while (drive_q.size() > 1000) @(posedge clk);
     end
     push_fend(1'b1, 0);
     wait_idle();
     traj_on = 1'b0;
+  endtask
+
+  // The bench's own weight against the examples of the specification and the
+  // ends of the reciprocal table
+  task automatic test_weight_examples();
+    check(recip_of(512) == 16368 && recip_of(2047) == 4097, "reciprocal table ends");
+    check(weight_of(255, 1) == 4062, "weight of 255 to 1");
+    check(wmid_of(100, 108, weight_of(255, 1)) == 884464, "weighted mid of 100/108, 255 to 1");
+    check(weight_raw(1_048_574, 1) == 4097 && weight_of(1_048_574, 1) == 4096,
+          "weight of 1,048,574 to 1 saturates");
+    check(weight_of(1, 1_048_574) == -4096, "weight of 1 to 1,048,574 saturates");
+    check(weight_of(7, 7) == 0 && weight_of('1, '1) == 0, "balanced book");
   endtask
 
   // Same-entry weighted updates at every distance through the pipeline and
@@ -2512,7 +2418,7 @@ module tb_est;
     $display("phase distance at %0d, stalls %0d, waits %0d", cycle, stalls_seen, skid_waits);
     test_distance();
     $display("phase trajectories at %0d, stalls %0d, waits %0d", cycle, stalls_seen, skid_waits);
-    test_trajectories();
+    test_trajectories(16, -1, 0, 1'b0);
     $display("phase line rate at %0d, stalls %0d, waits %0d", cycle, stalls_seen, skid_waits);
     test_line_rate();
     $display("phase random at %0d, stalls %0d, waits %0d", cycle, stalls_seen, skid_waits);
@@ -2539,7 +2445,7 @@ module tb_est;
     test_basket_distance();
     $display("phase basket trajectories at %0d, stalls %0d, waits %0d", cycle, stalls_seen,
              skid_waits);
-    test_basket_trajectories();
+    test_trajectories(-1, 150, 100, 1'b0);
     $display("phase mixed line rate at %0d, stalls %0d, waits %0d", cycle, stalls_seen, skid_waits);
     test_mixed_line_rate(1'b0, 300);
     $display("phase random baskets at %0d, stalls %0d, waits %0d", cycle, stalls_seen, skid_waits);
@@ -2554,7 +2460,7 @@ module tb_est;
     test_weight_examples();
     $display("phase weighted trajectories at %0d, stalls %0d, waits %0d", cycle, stalls_seen,
              skid_waits);
-    test_weighted_trajectories();
+    test_trajectories(130, 230, 400, 1'b1);
     $display("phase weighted distance at %0d, stalls %0d, waits %0d", cycle, stalls_seen,
              skid_waits);
     test_weighted_distance();
