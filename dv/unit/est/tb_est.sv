@@ -1113,10 +1113,26 @@ module tb_est;
     end
   endtask
 
+  // Stall cycles of a same-entry pattern at a distance. The second update
+  // waits until it is FWD_MIN behind, the third always follows the second
+  // directly.
+  task automatic check_forward_stalls(input string name, input int distance,
+                                      input int unsigned stalls_before);
+    int unsigned expected;
+    expected = (distance < FWD_MIN) ? FWD_MIN - distance : 0;
+    expected += FWD_MIN - 1;
+    check(stalls_seen - stalls_before == expected, $sformatf(
+          "%s %0d: %0d stall cycles, expected %0d",
+          name,
+          distance,
+          stalls_seen - stalls_before,
+          expected
+          ));
+  endtask
+
   // Same-pair updates at every distance through the pipeline and past it
   task automatic test_distance();
     int unsigned stalls_before;
-    int unsigned expected;
     for (int k = K_MIN; k <= K_MAX; k += 7) begin
       for (int p = 0; p < 12; p++) set_pair(p, 3072 + 512 * p, k, 100 * 256, 0, 2 * 256, 128, 1'b1);
       push_commit(0);
@@ -1136,16 +1152,7 @@ module tb_est;
           push_upd(0, rep % 2, quote_of(rep % 2, 1010 + jump, 1014 + jump), 1'b1, 0);
           push_fend(rep != 2, 0);
           wait_idle();
-          // The second update waits until it is FWD_MIN behind, the third
-          // always follows the second directly
-          expected = (distance < FWD_MIN) ? FWD_MIN - distance : 0;
-          expected += FWD_MIN - 1;
-          check(stalls_seen - stalls_before == expected, $sformatf(
-                "distance %0d: %0d stall cycles, expected %0d",
-                distance,
-                stalls_seen - stalls_before,
-                expected
-                ));
+          check_forward_stalls("distance", distance, stalls_before);
         end
       end
     end
@@ -1693,8 +1700,6 @@ module tb_est;
   // Same-entry basket updates at every distance through the pipeline and
   // past it, leg after leg, so that both stored products are forwarded
   task automatic test_basket_distance();
-    int unsigned stalls_before;
-    int unsigned expected;
     for (int k = K_MIN; k <= K_MAX; k += 7) begin
       for (int p = 0; p < 13; p++) begin
         if (p == 12) set_legs(p, 36, 37, 37);
@@ -1714,7 +1719,6 @@ module tb_est;
           int unsigned first;
           int unsigned second;
           jump = (rep == 3) ? 400 : int'($urandom_range(60)) - 30;
-          stalls_before = stalls_seen;
           // Entry 12 has legs b and c on one instrument
           p = (rep < 6) ? 0 : 12;
           first = rep % 3;
@@ -1723,22 +1727,7 @@ module tb_est;
             first  = (rep == 6) ? LEG_A : LEG_B;
             second = (rep == 6) ? LEG_B : LEG_A;
           end
-          push_leg(p, first, 3000 + jump, 0);
-          for (int f = 1; f < distance; f++) begin
-            push_leg(1 + (f % 11), f % 3, 2900 + f, 0);
-          end
-          push_leg(p, second, 3020 - jump, 0);
-          push_leg(p, first, 3010 + jump, 0);
-          push_fend(rep != 2, 0);
-          wait_idle();
-          expected = (distance < FWD_MIN) ? FWD_MIN - distance : 0;
-          expected += FWD_MIN - 1;
-          check(stalls_seen - stalls_before == expected, $sformatf(
-                "basket distance %0d: %0d stall cycles, expected %0d",
-                distance,
-                stalls_seen - stalls_before,
-                expected
-                ));
+          distance_pattern("basket distance", p, first, second, distance, jump, rep != 2, 1'b0);
         end
       end
     end
@@ -2126,6 +2115,33 @@ module tb_est;
     traj_on = 1'b0;
   endtask
 
+  function automatic void push_level(input int unsigned p, input int unsigned leg, input int level,
+                                    input bit weighted);
+    if (weighted) push_wleg(p, leg, level, 0);
+    else push_leg(p, leg, level, 0);
+  endfunction
+
+  // Leg first of entry p, distance - 1 updates of entries 1 to 11, leg second
+  // and leg first again. Basket phases give mids, weighted ones centres.
+  task automatic distance_pattern(input string name, input int unsigned p,
+                                  input int unsigned first, input int unsigned second,
+                                  input int distance, input int jump, input bit good,
+                                  input bit weighted);
+    int unsigned stalls_before;
+    int unsigned filler;
+    stalls_before = stalls_seen;
+    push_level(p, first, 3000 + jump, weighted);
+    for (int f = 1; f < distance; f++) begin
+      filler = 1 + (f % 11);
+      push_level(filler, f % (shadow.est[filler].basket ? 3 : 2), 2900 + f, weighted);
+    end
+    push_level(p, second, 3020 - jump, weighted);
+    push_level(p, first, 3010 + jump, weighted);
+    push_fend(good, 0);
+    wait_idle();
+    check_forward_stalls(name, distance, stalls_before);
+  endtask
+
   // The bench's own weight against the examples of the specification and the
   // ends of the reciprocal table
   task automatic test_weight_examples();
@@ -2143,8 +2159,6 @@ module tb_est;
   // a lone update of leg b samples with the stored leg a mid, so a bad frame
   // that left its own leg a mid behind is caught.
   task automatic test_weighted_distance();
-    int unsigned stalls_before;
-    int unsigned expected;
     for (int k = K_MIN; k <= K_MAX; k += 7) begin
       for (int p = 0; p < 14; p++) begin
         if (p == 12) set_legs(p, 536, 537, 537);
@@ -2166,7 +2180,6 @@ module tb_est;
           int unsigned first;
           int unsigned second;
           jump = (rep == 3) ? 400 : int'($urandom_range(60)) - 30;
-          stalls_before = stalls_seen;
           // Entry 0 is a pair, 13 a basket, 12 a basket with legs b and c on
           // one instrument
           p = (rep < 3) ? 0 : (rep < 6) ? 13 : 12;
@@ -2176,24 +2189,8 @@ module tb_est;
             first  = (rep == 6) ? LEG_A : LEG_B;
             second = (rep == 6) ? LEG_B : LEG_A;
           end
-          push_wleg(p, first, 3000 + jump, 0);
-          for (int f = 1; f < distance; f++) begin
-            int unsigned filler;
-            filler = 1 + (f % 11);
-            push_wleg(filler, f % (shadow.est[filler].basket ? 3 : 2), 2900 + f, 0);
-          end
-          push_wleg(p, second, 3020 - jump, 0);
-          push_wleg(p, first, 3010 + jump, 0);
-          push_fend(rep % 3 != 2, 0);
-          wait_idle();
-          expected = (distance < FWD_MIN) ? FWD_MIN - distance : 0;
-          expected += FWD_MIN - 1;
-          check(stalls_seen - stalls_before == expected, $sformatf(
-                "weighted distance %0d: %0d stall cycles, expected %0d",
-                distance,
-                stalls_seen - stalls_before,
-                expected
-                ));
+          distance_pattern("weighted distance", p, first, second, distance, jump, rep % 3 != 2,
+                           1'b1);
           push_wleg(p, LEG_B, 3005, 0);
           push_fend(1'b1, 0);
           wait_idle();
