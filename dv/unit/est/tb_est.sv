@@ -12,6 +12,11 @@ module tb_est;
   localparam int unsigned SPLIT_MODES = 6;
 
   typedef logic signed [127:0] wide_t;
+
+  // Spread range of a basket with every leg at the price limits and both
+  // ratios at -8.0
+  localparam wide_t S_LOW = -((wide_t'(1) <<< 48) + (wide_t'(1) <<< 44));
+  localparam wide_t S_HIGH = ((wide_t'(1) <<< 32) - 2) * (4096 + 2 * 32768);
   typedef wmid_t [1:0] mid_vec_t;
 
   // Model state of one entry, kept in plain wide integers
@@ -1479,6 +1484,22 @@ module tb_est;
     expect_directed(next_seq, d);
   endfunction
 
+  // The state after a seed at S_LOW with a variance of 256 and one sample at
+  // S_HIGH, with k = 2
+  function automatic void expect_swing();
+    directed_t d;
+    wide_t dev_max;
+    dev_max = (wide_t'(1) <<< 27) - 1;
+    d = directed_none();
+    d.check_sampled = 1'b1;
+    d.sampled = 1'b1;
+    d.check_state = 1'b1;
+    d.mu = (S_LOW <<< 12) + (((S_HIGH - S_LOW) <<< 12) >>> 2);
+    d.v = (wide_t'(256) <<< 16) + ((dev_max * dev_max - (wide_t'(256) <<< 16)) >>> 2);
+    d.w = 1;
+    expect_directed(next_seq, d);
+  endfunction
+
   // A new leg's mid is never read before it arrives: no sample after a
   // generation change until every leg of the entry has delivered again
   task automatic test_basket_reseed();
@@ -1627,10 +1648,6 @@ module tb_est;
   task automatic test_basket_extremes();
     int unsigned saturated_before;
     int steps[6];
-    wide_t s_low;
-    wide_t s_high;
-    wide_t dev_max;
-    directed_t d;
     int unsigned p;
     steps = '{134217727, 134217728, 134217729, -134217727, -134217728, -134217729};
     saturated_before = basket_saturated_count;
@@ -1659,23 +1676,13 @@ module tb_est;
 
     // Every leg at the price limits with both hedge ratios at -8.0. All three
     // legs on one instrument swing s across its whole range in one update.
-    s_low = -((wide_t'(1) <<< 48) + (wide_t'(1) <<< 44));
-    dev_max = (wide_t'(1) <<< 27) - 1;
-    s_high = ((wide_t'(1) <<< 32) - 2) * (4096 + 2 * 32768);
     p = 191;
     set_legs(p, 93, 93, 93);
     set_entry(p, 1'b1, -32768, -32768, 2, 256, 0, 512, 1, 1'b1);
     push_commit(0);
-    expect_seed(s_low, 256);
+    expect_seed(S_LOW, 256);
     push_inst(p, 93, -32'sd2147483648, -32'sd2147483648, 1'b1, 0);
-    d = directed_none();
-    d.check_sampled = 1'b1;
-    d.sampled = 1'b1;
-    d.check_state = 1'b1;
-    d.mu = (s_low <<< 12) + (((s_high - s_low) <<< 12) >>> 2);
-    d.v = (wide_t'(256) <<< 16) + ((dev_max * dev_max - (wide_t'(256) <<< 16)) >>> 2);
-    d.w = 1;
-    expect_directed(next_seq, d);
+    expect_swing();
     push_inst(p, 93, 32'sd2147483647, 32'sd2147483647, 1'b1, 0);
     push_inst(p, 93, -32'sd2147483648, -32'sd2147483648, 1'b1, 0);
     push_fend(1'b1, 0);
@@ -1693,8 +1700,8 @@ module tb_est;
     end
     push_fend(1'b1, 0);
     wait_idle();
-    check(s_low == s_min && s_high == s_max, $sformatf(
-          "spread range seen [%0d, %0d], expected [%0d, %0d]", s_min, s_max, s_low, s_high));
+    check(S_LOW == s_min && S_HIGH == s_max, $sformatf(
+          "spread range seen [%0d, %0d], expected [%0d, %0d]", s_min, s_max, S_LOW, S_HIGH));
   endtask
 
   // Same-entry basket updates at every distance through the pipeline and
@@ -2281,10 +2288,6 @@ module tb_est;
   // Weighted mids at the price limits, with quotes the whole price range wide
   // and both ratios at their extremes
   task automatic test_weighted_extremes();
-    wide_t s_low;
-    wide_t s_high;
-    wide_t dev_max;
-    directed_t d;
     int unsigned p;
     int extremes[4];
     extremes = '{-32768, 32767, -32767, 32766};
@@ -2292,26 +2295,16 @@ module tb_est;
     // All three legs on one instrument, ratios at -8.0: a quote from the
     // lowest to the highest price with the weight saturated at -1 and at +1
     // swings s over the basket's whole range
-    s_low = -((wide_t'(1) <<< 48) + (wide_t'(1) <<< 44));
-    s_high = ((wide_t'(1) <<< 32) - 2) * (4096 + 2 * 32768);
-    dev_max = (wide_t'(1) <<< 27) - 1;
     p = 252;
     set_legs(p, 710, 710, 710);
     set_entry(p, 1'b1, -32768, -32768, 2, 256, 0, 512, 1, 1'b1);
     set_weighted(p, 1'b1);
     push_commit(0);
     set_bbo(710, -32'sd2147483648, 32'sd2147483647, 1, 1_048_574);
-    expect_seed(s_low, 256);
+    expect_seed(S_LOW, 256);
     push_bbo(p, 710, 1'b1, 0);
     set_bbo(710, -32'sd2147483648, 32'sd2147483647, 1_048_574, 1);
-    d = directed_none();
-    d.check_sampled = 1'b1;
-    d.sampled = 1'b1;
-    d.check_state = 1'b1;
-    d.mu = (s_low <<< 12) + (((s_high - s_low) <<< 12) >>> 2);
-    d.v = (wide_t'(256) <<< 16) + ((dev_max * dev_max - (wide_t'(256) <<< 16)) >>> 2);
-    d.w = 1;
-    expect_directed(next_seq, d);
+    expect_swing();
     push_bbo(p, 710, 1'b1, 0);
     push_fend(1'b1, 0);
 
