@@ -141,6 +141,25 @@ def round_frac(value):
 # Stimulus
 # ---------------------------------------------------------------------------
 
+def ar_noise(rng, samples):
+    """AR(1) noise of the cointegrated leg, of random scale."""
+    noise_scale = float(rng.uniform(4.0, 60.0))
+    noise = np.zeros(samples)
+    ar = rng.normal(0.0, noise_scale, samples)
+    for i in range(1, samples):
+        noise[i] = 0.9 * noise[i - 1] + ar[i]
+    return noise
+
+
+def hedge_legs(rng, samples):
+    """Random walks of legs b and c in half ticks, and leg a's noise."""
+    base = [int(rng.integers(2000, 200000)) * 2 for _ in range(2)]
+    walk = np.cumsum(rng.normal(0.0, 3.0, (samples, 2)), axis=0).round().astype(np.int64)
+    mid_b = base[0] + walk[:, 0]
+    mid_c = base[1] + walk[:, 1]
+    return mid_b, mid_c, ar_noise(rng, samples)
+
+
 def accuracy_run(rng, k):
     """A cointegrated pair around realistic prices; both legs move every sample."""
     samples = max(20000, 8 << k)
@@ -149,11 +168,7 @@ def accuracy_run(rng, k):
     base_b = int(rng.integers(2000, 200000)) * 2
     walk = np.cumsum(rng.normal(0.0, 3.0, samples)).round().astype(np.int64)
     mid_b = base_b + walk
-    noise_scale = float(rng.uniform(4.0, 60.0))
-    noise = np.zeros(samples)
-    ar = rng.normal(0.0, noise_scale, samples)
-    for i in range(1, samples):
-        noise[i] = 0.9 * noise[i - 1] + ar[i]
+    noise = ar_noise(rng, samples)
     mid_a = np.round(mid_b * (beta / 4096.0) + noise).astype(np.int64)
     header = (k, beta, 40, 8, 4 * 256, warm_len, 1, 0, 0, 0)
     updates = []
@@ -169,15 +184,7 @@ def basket_accuracy_run(rng, k):
     warm_len = min(4 << k, W_MAX)
     beta = int(rng.integers(2048, 12288))
     beta_c = int(rng.choice([-4096, int(rng.integers(-8192, 8192))]))
-    base = [int(rng.integers(2000, 200000)) * 2 for _ in range(2)]
-    walk = np.cumsum(rng.normal(0.0, 3.0, (samples, 2)), axis=0).round().astype(np.int64)
-    mid_b = base[0] + walk[:, 0]
-    mid_c = base[1] + walk[:, 1]
-    noise_scale = float(rng.uniform(4.0, 60.0))
-    noise = np.zeros(samples)
-    ar = rng.normal(0.0, noise_scale, samples)
-    for i in range(1, samples):
-        noise[i] = 0.9 * noise[i - 1] + ar[i]
+    mid_b, mid_c, noise = hedge_legs(rng, samples)
     mid_a = np.round(mid_b * (beta / 4096.0) + mid_c * (beta_c / 4096.0) + noise).astype(np.int64)
     header = (k, beta, 40, 8, 4 * 256, warm_len, 1, 1, beta_c & 0xFFFF, 0)
     updates = [(4, int(mid_c[0]), 1), (2, int(mid_b[0]), 1)]
@@ -248,15 +255,7 @@ def weighted_accuracy_run(rng, k, basket):
     warm_len = min(4 << k, W_MAX)
     beta = int(rng.integers(2048, 12288))
     beta_c = int(rng.choice([-4096, int(rng.integers(-8192, 8192))])) if basket else 0
-    base = [int(rng.integers(2000, 200000)) * 2 for _ in range(2)]
-    walk = np.cumsum(rng.normal(0.0, 3.0, (samples, 2)), axis=0).round().astype(np.int64)
-    mid_b = base[0] + walk[:, 0]
-    mid_c = base[1] + walk[:, 1]
-    noise_scale = float(rng.uniform(4.0, 60.0))
-    noise = np.zeros(samples)
-    ar = rng.normal(0.0, noise_scale, samples)
-    for i in range(1, samples):
-        noise[i] = 0.9 * noise[i - 1] + ar[i]
+    mid_b, mid_c, noise = hedge_legs(rng, samples)
     mid_a = mid_b * (beta / 4096.0) + noise
     if basket:
         mid_a = mid_a + mid_c * (beta_c / 4096.0)
