@@ -1027,9 +1027,9 @@ every message.
 The testbench watches the pair stream between the book and the estimator
 (``pupd`` in ``ut_t2t_top``). For a ``PK_UPD`` record of an entry that is
 weighted in the record's epoch, the mid ``(mid_vec[0] + mid_vec[1]) mod
-2^45`` must equal the one that the testbench computes by the document's
-steps from the quantities of the BBO it sent (found by the record's packet
-sequence, message index and quote). A plain entry's vectors must be
+2^45`` must equal the reference model's weighted mid for the quantities
+of the BBO it sent (found by the record's packet sequence, message index
+and quote). A plain entry's vectors must be
 exactly ``bid <<< 12`` and ``ask <<< 12``, and frame-end and commit records
 must carry zero vectors. These checks run in every test of the suite. For
 each weighted update the testbench also writes bid, ask, both quantities

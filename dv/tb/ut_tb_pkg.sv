@@ -443,47 +443,6 @@ package ut_tb_pkg;
   longint unsigned limit_of[inst_id_t];
   longint unsigned gross_limit;
 
-  // ---------------------------------------------------------------------------
-  // Weighted mid, as the estimator document specifies it step by step
-  // ---------------------------------------------------------------------------
-  function automatic longint weight_of(bbo_qty_t bid_qty, bbo_qty_t ask_qty);
-    longint sum = longint'(bid_qty) + longint'(ask_qty);
-    longint diff = longint'(bid_qty) - longint'(ask_qty);
-    bbo_qty_t both = bid_qty | ask_qty;
-    int lead = 0;
-    int shift;
-    longint sum_n;
-    longint diff_n;
-    longint index;
-    longint divisor;
-    longint recip;
-    longint weight;
-    for (int bit_index = 0; bit_index < BBO_QTY_W; bit_index++) if (both[bit_index]) lead = bit_index;
-    shift = lead - 12;
-    if (shift >= 0) begin
-      sum_n = sum >> shift;
-      diff_n = diff >>> shift;
-    end else begin
-      sum_n = sum << -shift;
-      diff_n = diff << -shift;
-    end
-    index = sum_n >> 3;
-
-    // nearest integer to 2^24 / (2 i + 1), never a tie
-    divisor = 2 * index + 1;
-    recip = ((longint'(1) << 25) + divisor) / (2 * divisor);
-    weight = (diff_n * recip + (longint'(1) << 13)) >>> 14;
-    if (weight > 4096) weight = 4096;
-    if (weight < -4096) weight = -4096;
-    return weight;
-  endfunction
-
-  // Units of 2^-12 half tick
-  function automatic longint wmid_of(price_t bid, price_t ask, bbo_qty_t bid_qty, bbo_qty_t ask_qty);
-    return ((longint'(bid) + longint'(ask)) <<< 12) +
-        (longint'(ask) - longint'(bid)) * weight_of(bid_qty, ask_qty);
-  endfunction
-
   // Latency samples: first group of a message, and later groups of the same message
   int unsigned latency_first[$];
   int unsigned latency_extra[$];
