@@ -1498,6 +1498,19 @@ def weighted_rate_frames(c, ids, frames, skew=24, moves=25):
         c.emit(msgs, skew=skew, pace=uf.PACE_LINE_RATE)
 
 
+def weighted_moves(c, ids, moves):
+    """Each instrument moves and then moves back, between filler and rounds
+    of weighted BBOs."""
+    for inst, move in moves:
+        msgs = filler(c, 2) + [weighted_bbo(c, ids[inst], move)] + filler(c, 2)
+        c.emit(msgs, skew=20, **c.next_layout())
+        c.t += 500
+        warm_weighted(c, ids, 2, skew=20)
+        c.emit([weighted_bbo(c, ids[inst], -move)] + filler(c, 1), skew=20)
+        c.t += 500
+        warm_weighted(c, ids, 10, skew=20)
+
+
 def case_weighted_pair():
     """Weighted pairs 0 and 1 and plain pair 2. Every BBO draws its quantities
     and spread afresh, and the risk band of two ticks refuses the orders of
@@ -1511,15 +1524,8 @@ def case_weighted_pair():
     c.add_pair(2, 4, 5, weighted=0)
     c.open_all(ids, skew=20)
     warm_weighted(c, ids, 12, skew=20)
-    for inst, move in [(0, 60), (2, 60), (4, 60), (1, -60), (5, -60), (0, -60), (3, 60), (4, -60),
-                       (2, -60)]:
-        msgs = filler(c, 2) + [weighted_bbo(c, ids[inst], move)] + filler(c, 2)
-        c.emit(msgs, skew=20, **c.next_layout())
-        c.t += 500
-        warm_weighted(c, ids, 2, skew=20)
-        c.emit([weighted_bbo(c, ids[inst], -move)] + filler(c, 1), skew=20)
-        c.t += 500
-        warm_weighted(c, ids, 10, skew=20)
+    weighted_moves(c, ids, [(0, 60), (2, 60), (4, 60), (1, -60), (5, -60), (0, -60), (3, 60),
+                            (4, -60), (2, -60)])
     return c
 
 
@@ -1535,15 +1541,8 @@ def case_weighted_basket():
     c.add_pair(3, 9, 10, weighted=1)
     c.open_all(ids, skew=20)
     warm_weighted(c, ids, 12, skew=20)
-    for inst, move in [(0, 60), (3, 60), (2, 120), (6, 60), (5, -120), (9, 60), (0, -60),
-                       (3, -60)]:
-        msgs = filler(c, 2) + [weighted_bbo(c, ids[inst], move)] + filler(c, 2)
-        c.emit(msgs, skew=20, **c.next_layout())
-        c.t += 500
-        warm_weighted(c, ids, 2, skew=20)
-        c.emit([weighted_bbo(c, ids[inst], -move)] + filler(c, 1), skew=20)
-        c.t += 500
-        warm_weighted(c, ids, 10, skew=20)
+    weighted_moves(c, ids, [(0, 60), (3, 60), (2, 120), (6, 60), (5, -120), (9, 60), (0, -60),
+                            (3, -60)])
     return c
 
 
@@ -1596,22 +1595,21 @@ def case_weighted_change():
     c.add_pair(2, 4, 5, weighted=1)
     c.open_all(ids)
     warm_weighted(c, ids, 12)
-    for inst, move in ((0, 60), (2, 60), (4, 60), (0, -60), (2, -60)):
-        c.emit([weighted_bbo(c, ids[inst], move)] + filler(c, 2))
-        c.t += 800
-        c.emit([weighted_bbo(c, ids[inst], -move)])
-        c.t += 500
-        warm_weighted(c, ids, 8)
+
+    def round_trips(moves, hold):
+        for inst, move in moves:
+            c.emit([weighted_bbo(c, ids[inst], move)] + filler(c, 2))
+            c.t += hold
+            c.emit([weighted_bbo(c, ids[inst], -move)])
+            c.t += 500
+            warm_weighted(c, ids, 8)
+
+    round_trips(((0, 60), (2, 60), (4, 60), (0, -60), (2, -60)), 800)
     c.t += 6000
     every_leg = c.emit([weighted_bbo(c, ids[i]) for i in (0, 1, 2, 3, 4, 5, 0, 1, 4, 5)])
     c.settings["struct_seq"] = every_leg.seq
     warm_weighted(c, ids, 12)
-    for inst, move in ((0, 60), (4, -60), (0, -60), (4, 60), (2, 60)):
-        c.emit([weighted_bbo(c, ids[inst], move)] + filler(c, 2))
-        c.t += 500
-        c.emit([weighted_bbo(c, ids[inst], -move)])
-        c.t += 500
-        warm_weighted(c, ids, 8)
+    round_trips(((0, 60), (4, -60), (0, -60), (4, 60), (2, 60)), 500)
     return c
 
 
