@@ -1927,11 +1927,32 @@ module tb_book;
     drain();
   endtask
 
+  // Four frames of 45 messages at line rate on instruments 0 to 3, every
+  // third on instrument 0, with the latency of every update checked. n
+  // counts the weighted books.
+  task automatic shared_lane_frames(inout seq_t seq, input bit weighted, inout int n);
+    field_gap = 0;
+    check_latency = 1'b1;
+    for (int f = 0; f < 4; f++) begin
+      frame_id_t fid = frame_id_t'(f + 1);
+      frame_start(seq++, fid);
+      for (int m = 0; m < 45; m++) begin
+        int i = (m % 3 == 0) ? 0 : (m % 4);
+        if (weighted) weighted_bbo(fid, msg_idx_t'(m), i, n++);
+        else bbo(fid, msg_idx_t'(m), inst(i), 32'd10, 32'd20, price_t'(100 + m), price_t'(102 + m));
+      end
+      frame_end(fid, VRD_GOOD);
+    end
+    drain();
+    check_latency = 1'b0;
+  endtask
+
   // One instrument in two pairs and two baskets, as leg a, b, b and c, at
   // line rate with the latency of every update checked
   task automatic test_basket_shared_lanes();
     seq_t seq = 64'd2300;
     slot_t x;
+    int n = 0;
     reset_all();
     wait_init();
     map_instruments();
@@ -1943,19 +1964,7 @@ module tb_book;
     write_fanout();
     commit(16'h0, 16'd70);
     open_all(seq++);
-    field_gap = 0;
-    check_latency = 1'b1;
-    for (int f = 0; f < 4; f++) begin
-      frame_id_t fid = frame_id_t'(f + 1);
-      frame_start(seq++, fid);
-      for (int m = 0; m < 45; m++) begin
-        int i = (m % 3 == 0) ? 0 : (m % 4);
-        bbo(fid, msg_idx_t'(m), inst(i), 32'd10, 32'd20, price_t'(100 + m), price_t'(102 + m));
-      end
-      frame_end(fid, VRD_GOOD);
-    end
-    drain();
-    check_latency = 1'b0;
+    shared_lane_frames(seq, 1'b0, n);
     check(drop_count == 0, "no drop with baskets and pairs sharing lanes");
   endtask
 
@@ -2006,16 +2015,7 @@ module tb_book;
     write_fanout();
     commit(16'h0, 16'd80);
     open_all(seq++);
-    field_gap = 0;
-    check_latency = 1'b1;
-    for (int f = 0; f < 4; f++) begin
-      frame_id_t fid = frame_id_t'(f + 1);
-      frame_start(seq++, fid);
-      for (int m = 0; m < 45; m++) weighted_bbo(fid, msg_idx_t'(m), (m % 3 == 0) ? 0 : (m % 4), n++);
-      frame_end(fid, VRD_GOOD);
-    end
-    drain();
-    check_latency = 1'b0;
+    shared_lane_frames(seq, 1'b1, n);
     check(drop_count == 0, "no drop with plain and weighted lanes at line rate");
 
     // Fields with gaps
