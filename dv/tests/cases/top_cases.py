@@ -1207,16 +1207,19 @@ def leg_sets(c, count_inst, baskets, pairs):
             return groups
 
 
-def basket_rate_setup(c, count_inst, baskets, pairs):
+def basket_rate_setup(c, count_inst, baskets, pairs, weighted=lambda entry: None):
+    """Entries on shared legs. weighted gives an entry's WEIGHTED bit, or None
+    for an entry whose capture lists no such bit."""
     ids = make_ids(c, count_inst)
     set_mids(c, ids, step=10)
     for entry, legs in enumerate(leg_sets(c, count_inst, baskets, pairs)):
         if len(legs) == 3:
             beta_c = c.rng.choice([-4096, -2048, 2048, 4096])
             c.add_basket(entry, legs[0], legs[1], legs[2], beta_c=beta_c, theta_in=64,
-                         warm_len=16)
+                         warm_len=16, weighted=weighted(entry))
         else:
-            c.add_pair(entry, legs[0], legs[1], theta_in=64, warm_len=16)
+            c.add_pair(entry, legs[0], legs[1], theta_in=64, warm_len=16,
+                       weighted=weighted(entry))
     return ids
 
 
@@ -1662,24 +1665,10 @@ def case_weighted_bad_frame():
     return c
 
 
-def weighted_rate_setup(c, count_inst, baskets, pairs, weighted):
-    ids = make_ids(c, count_inst)
-    set_mids(c, ids, step=10)
-    for entry, legs in enumerate(leg_sets(c, count_inst, baskets, pairs)):
-        if len(legs) == 3:
-            beta_c = c.rng.choice([-4096, -2048, 2048, 4096])
-            c.add_basket(entry, legs[0], legs[1], legs[2], beta_c=beta_c, theta_in=64,
-                         warm_len=16, weighted=weighted(entry))
-        else:
-            c.add_pair(entry, legs[0], legs[1], theta_in=64, warm_len=16,
-                       weighted=weighted(entry))
-    return ids
-
-
 def case_weighted_line_rate():
     c = Case("weighted_line_rate", 165)
     # 64 instruments, each a leg of four of 32 baskets and 80 pairs, all weighted
-    ids = weighted_rate_setup(c, 64, 32, 80, lambda entry: 1)
+    ids = basket_rate_setup(c, 64, 32, 80, lambda entry: 1)
     c.open_all(ids, skew=24)
     weighted_rate_frames(c, ids, 40)
     return c
@@ -1689,7 +1678,7 @@ def case_commit_random_weighted():
     c = Case("commit_random_weighted", 166)
     # 36 instruments, each a leg of four of 24 baskets and 36 pairs, every
     # other entry weighted
-    ids = weighted_rate_setup(c, 36, 24, 36, lambda entry: entry % 2)
+    ids = basket_rate_setup(c, 36, 24, 36, lambda entry: entry % 2)
     c.open_all(ids)
     weighted_rate_frames(c, ids, 1330, skew=0)
     return c
