@@ -348,6 +348,14 @@ module tb_refmodel;
     expect_eq("entry mid of the weighted kind", ref_entry_mid(1'b1, 100, 108, 255, 1), 884464);
   endtask
 
+  // Leg b and then leg a of the examples into a fresh state
+  function automatic ref_est_out_t weighted_pair_seed(ref ref_est_state_t state,
+                                                      input ref_est_cfg_t est_cfg);
+    state = '{default: 0};
+    void'(ref_est_update(state, est_cfg, LEG_B, ref_wmid(50, 53, 3, 1), 1'b1));
+    return ref_est_update(state, est_cfg, LEG_A, ref_wmid(100, 108, 255, 1), 1'b1);
+  endfunction
+
   // Weighted pair and basket samples from the mids above. beta 1.5 gives
   // beta * m_b / 4096 = 642043.5, which r rounds up to 642044, and beta -1.5
   // gives -642043.5, rounded up to -642043. beta_c -1.0 takes leg c exactly.
@@ -363,9 +371,7 @@ module tb_refmodel;
     cfg.k = 2;
     cfg.seed_var = 256;
     est_cfg = ref_est_cfg(cfg);
-    state = '{default: 0};
-    void'(ref_est_update(state, est_cfg, LEG_B, ref_wmid(50, 53, 3, 1), 1'b1));
-    out = ref_est_update(state, est_cfg, LEG_A, ref_wmid(100, 108, 255, 1), 1'b1);
+    out = weighted_pair_seed(state, est_cfg);
     expect_eq("weighted pair seeds", out.seeding, 1);
     expect_eq("weighted pair spread", out.s, 884464 - 642044);
     expect_eq("weighted pair seed mu", state.mu, longint'(884464 - 642044) <<< 12);
@@ -373,9 +379,7 @@ module tb_refmodel;
 
     cfg.beta = -6144;
     est_cfg = ref_est_cfg(cfg);
-    state = '{default: 0};
-    void'(ref_est_update(state, est_cfg, LEG_B, ref_wmid(50, 53, 3, 1), 1'b1));
-    out = ref_est_update(state, est_cfg, LEG_A, ref_wmid(100, 108, 255, 1), 1'b1);
+    out = weighted_pair_seed(state, est_cfg);
     expect_eq("negative hedge rounds up", out.s, 884464 + 642043);
 
     // Second sample: leg a moves to a plain-looking book, e = s' - s exactly
