@@ -465,6 +465,18 @@ def case_reset_after():
     return c
 
 
+def place_trigger(c, trigger, position, filler_id, opts=0):
+    """The messages of a frame with the trigger first, in the middle or last."""
+    if position == "first":
+        return [trigger] + filler(c, 3)
+    if position == "middle":
+        msgs = [c.quotes.noisy(filler_id) for _ in range(20)] + [trigger]
+        return msgs + [c.quotes.noisy(filler_id) for _ in range(20)]
+    # as many messages as fit the Ethernet maximum with this layout
+    room = (uf.MAX_PAYLOAD_BYTES - 4 * opts - uf.PKT_HDR_BYTES) // 32
+    return [c.quotes.noisy(filler_id) for _ in range(room - 1)] + [trigger]
+
+
 def case_latency():
     c = Case("latency", 117)
     ids = make_ids(c, 6)
@@ -485,16 +497,7 @@ def case_latency():
                 move = 60 if sample % 2 == 0 else -60
                 sample += 1
                 trigger = c.quotes.bbo(ids[0], move)
-                if position == "first":
-                    msgs = [trigger] + filler(c, 3)
-                elif position == "middle":
-                    msgs = [c.quotes.noisy(ids[5]) for _ in range(20)] + [trigger]
-                    msgs += [c.quotes.noisy(ids[5]) for _ in range(20)]
-                else:
-                    # as many messages as fit the Ethernet maximum with this layout
-                    room = (uf.MAX_PAYLOAD_BYTES - 4 * opts - uf.PKT_HDR_BYTES) // 32
-                    msgs = [c.quotes.noisy(ids[5]) for _ in range(room - 1)]
-                    msgs += [trigger]
+                msgs = place_trigger(c, trigger, position, ids[5], opts)
                 c.emit(msgs, vlan=vlan, ip_opt_words=opts)
                 c.t += 300
                 c.emit([c.quotes.bbo(ids[0], -move)], vlan=vlan, ip_opt_words=opts)
@@ -1416,15 +1419,7 @@ def case_latency_mixed():
                 move = 60 if sample % 2 == 0 else -60
                 sample += 1
                 trigger = c.quotes.bbo(ids[x], move)
-                if position == "first":
-                    msgs = [trigger] + filler(c, 3)
-                elif position == "middle":
-                    msgs = [c.quotes.noisy(ids[filler_inst]) for _ in range(20)] + [trigger]
-                    msgs += [c.quotes.noisy(ids[filler_inst]) for _ in range(20)]
-                else:
-                    room = (uf.MAX_PAYLOAD_BYTES - 4 * opts - uf.PKT_HDR_BYTES) // 32
-                    msgs = [c.quotes.noisy(ids[filler_inst]) for _ in range(room - 1)]
-                    msgs += [trigger]
+                msgs = place_trigger(c, trigger, position, ids[filler_inst], opts)
                 c.emit(msgs, vlan=vlan, ip_opt_words=opts)
                 c.t += 300
                 c.emit([c.quotes.bbo(ids[x], -move)], vlan=vlan, ip_opt_words=opts)
@@ -1715,15 +1710,7 @@ def case_latency_weighted():
             move = 60 if sample % 2 == 0 else -60
             sample += 1
             trigger = weighted_bbo(c, ids[x], move)
-            if position == "first":
-                msgs = [trigger] + filler(c, 3)
-            elif position == "middle":
-                msgs = [c.quotes.noisy(ids[filler_inst]) for _ in range(20)] + [trigger]
-                msgs += [c.quotes.noisy(ids[filler_inst]) for _ in range(20)]
-            else:
-                room = (uf.MAX_PAYLOAD_BYTES - uf.PKT_HDR_BYTES) // 32
-                msgs = [c.quotes.noisy(ids[filler_inst]) for _ in range(room - 1)]
-                msgs += [trigger]
+            msgs = place_trigger(c, trigger, position, ids[filler_inst])
             note_trigger(c.emit(msgs), trigger)
             c.t += 300
             c.emit([weighted_bbo(c, ids[x], -move)])
