@@ -465,6 +465,18 @@ def case_reset_after():
     return c
 
 
+def place_trigger(c, trigger, position, filler_id, opts=0):
+    """The messages of a frame with the trigger first, in the middle or last."""
+    if position == "first":
+        return [trigger] + filler(c, 3)
+    if position == "middle":
+        msgs = [c.quotes.noisy(filler_id) for _ in range(20)] + [trigger]
+        return msgs + [c.quotes.noisy(filler_id) for _ in range(20)]
+    # as many messages as fit the Ethernet maximum with this layout
+    room = (uf.MAX_PAYLOAD_BYTES - 4 * opts - uf.PKT_HDR_BYTES) // 32
+    return [c.quotes.noisy(filler_id) for _ in range(room - 1)] + [trigger]
+
+
 def case_latency():
     c = Case("latency", 117)
     ids = make_ids(c, 6)
@@ -485,16 +497,7 @@ def case_latency():
                 move = 60 if sample % 2 == 0 else -60
                 sample += 1
                 trigger = c.quotes.bbo(ids[0], move)
-                if position == "first":
-                    msgs = [trigger] + filler(c, 3)
-                elif position == "middle":
-                    msgs = [c.quotes.noisy(ids[5]) for _ in range(20)] + [trigger]
-                    msgs += [c.quotes.noisy(ids[5]) for _ in range(20)]
-                else:
-                    # as many messages as fit the Ethernet maximum with this layout
-                    room = (uf.MAX_PAYLOAD_BYTES - 4 * opts - uf.PKT_HDR_BYTES) // 32
-                    msgs = [c.quotes.noisy(ids[5]) for _ in range(room - 1)]
-                    msgs += [trigger]
+                msgs = place_trigger(c, trigger, position, ids[5], opts)
                 c.emit(msgs, vlan=vlan, ip_opt_words=opts)
                 c.t += 300
                 c.emit([c.quotes.bbo(ids[0], -move)], vlan=vlan, ip_opt_words=opts)
@@ -1207,16 +1210,19 @@ def leg_sets(c, count_inst, baskets, pairs):
             return groups
 
 
-def basket_rate_setup(c, count_inst, baskets, pairs):
+def basket_rate_setup(c, count_inst, baskets, pairs, weighted=lambda entry: None):
+    """Entries on shared legs. weighted gives an entry's WEIGHTED bit, or None
+    for an entry whose capture lists no such bit."""
     ids = make_ids(c, count_inst)
     set_mids(c, ids, step=10)
     for entry, legs in enumerate(leg_sets(c, count_inst, baskets, pairs)):
         if len(legs) == 3:
             beta_c = c.rng.choice([-4096, -2048, 2048, 4096])
             c.add_basket(entry, legs[0], legs[1], legs[2], beta_c=beta_c, theta_in=64,
-                         warm_len=16)
+                         warm_len=16, weighted=weighted(entry))
         else:
-            c.add_pair(entry, legs[0], legs[1], theta_in=64, warm_len=16)
+            c.add_pair(entry, legs[0], legs[1], theta_in=64, warm_len=16,
+                       weighted=weighted(entry))
     return ids
 
 
@@ -1413,15 +1419,7 @@ def case_latency_mixed():
                 move = 60 if sample % 2 == 0 else -60
                 sample += 1
                 trigger = c.quotes.bbo(ids[x], move)
-                if position == "first":
-                    msgs = [trigger] + filler(c, 3)
-                elif position == "middle":
-                    msgs = [c.quotes.noisy(ids[filler_inst]) for _ in range(20)] + [trigger]
-                    msgs += [c.quotes.noisy(ids[filler_inst]) for _ in range(20)]
-                else:
-                    room = (uf.MAX_PAYLOAD_BYTES - 4 * opts - uf.PKT_HDR_BYTES) // 32
-                    msgs = [c.quotes.noisy(ids[filler_inst]) for _ in range(room - 1)]
-                    msgs += [trigger]
+                msgs = place_trigger(c, trigger, position, ids[filler_inst], opts)
                 c.emit(msgs, vlan=vlan, ip_opt_words=opts)
                 c.t += 300
                 c.emit([c.quotes.bbo(ids[x], -move)], vlan=vlan, ip_opt_words=opts)
@@ -1498,6 +1496,19 @@ def weighted_rate_frames(c, ids, frames, skew=24, moves=25):
         c.emit(msgs, skew=skew, pace=uf.PACE_LINE_RATE)
 
 
+def weighted_moves(c, ids, moves):
+    """Each instrument moves and then moves back, between filler and rounds
+    of weighted BBOs."""
+    for inst, move in moves:
+        msgs = filler(c, 2) + [weighted_bbo(c, ids[inst], move)] + filler(c, 2)
+        c.emit(msgs, skew=20, **c.next_layout())
+        c.t += 500
+        warm_weighted(c, ids, 2, skew=20)
+        c.emit([weighted_bbo(c, ids[inst], -move)] + filler(c, 1), skew=20)
+        c.t += 500
+        warm_weighted(c, ids, 10, skew=20)
+
+
 def case_weighted_pair():
     """Weighted pairs 0 and 1 and plain pair 2. Every BBO draws its quantities
     and spread afresh, and the risk band of two ticks refuses the orders of
@@ -1511,15 +1522,8 @@ def case_weighted_pair():
     c.add_pair(2, 4, 5, weighted=0)
     c.open_all(ids, skew=20)
     warm_weighted(c, ids, 12, skew=20)
-    for inst, move in [(0, 60), (2, 60), (4, 60), (1, -60), (5, -60), (0, -60), (3, 60), (4, -60),
-                       (2, -60)]:
-        msgs = filler(c, 2) + [weighted_bbo(c, ids[inst], move)] + filler(c, 2)
-        c.emit(msgs, skew=20, **c.next_layout())
-        c.t += 500
-        warm_weighted(c, ids, 2, skew=20)
-        c.emit([weighted_bbo(c, ids[inst], -move)] + filler(c, 1), skew=20)
-        c.t += 500
-        warm_weighted(c, ids, 10, skew=20)
+    weighted_moves(c, ids, [(0, 60), (2, 60), (4, 60), (1, -60), (5, -60), (0, -60), (3, 60),
+                            (4, -60), (2, -60)])
     return c
 
 
@@ -1535,15 +1539,8 @@ def case_weighted_basket():
     c.add_pair(3, 9, 10, weighted=1)
     c.open_all(ids, skew=20)
     warm_weighted(c, ids, 12, skew=20)
-    for inst, move in [(0, 60), (3, 60), (2, 120), (6, 60), (5, -120), (9, 60), (0, -60),
-                       (3, -60)]:
-        msgs = filler(c, 2) + [weighted_bbo(c, ids[inst], move)] + filler(c, 2)
-        c.emit(msgs, skew=20, **c.next_layout())
-        c.t += 500
-        warm_weighted(c, ids, 2, skew=20)
-        c.emit([weighted_bbo(c, ids[inst], -move)] + filler(c, 1), skew=20)
-        c.t += 500
-        warm_weighted(c, ids, 10, skew=20)
+    weighted_moves(c, ids, [(0, 60), (3, 60), (2, 120), (6, 60), (5, -120), (9, 60), (0, -60),
+                            (3, -60)])
     return c
 
 
@@ -1596,22 +1593,21 @@ def case_weighted_change():
     c.add_pair(2, 4, 5, weighted=1)
     c.open_all(ids)
     warm_weighted(c, ids, 12)
-    for inst, move in ((0, 60), (2, 60), (4, 60), (0, -60), (2, -60)):
-        c.emit([weighted_bbo(c, ids[inst], move)] + filler(c, 2))
-        c.t += 800
-        c.emit([weighted_bbo(c, ids[inst], -move)])
-        c.t += 500
-        warm_weighted(c, ids, 8)
+
+    def round_trips(moves, hold):
+        for inst, move in moves:
+            c.emit([weighted_bbo(c, ids[inst], move)] + filler(c, 2))
+            c.t += hold
+            c.emit([weighted_bbo(c, ids[inst], -move)])
+            c.t += 500
+            warm_weighted(c, ids, 8)
+
+    round_trips(((0, 60), (2, 60), (4, 60), (0, -60), (2, -60)), 800)
     c.t += 6000
     every_leg = c.emit([weighted_bbo(c, ids[i]) for i in (0, 1, 2, 3, 4, 5, 0, 1, 4, 5)])
     c.settings["struct_seq"] = every_leg.seq
     warm_weighted(c, ids, 12)
-    for inst, move in ((0, 60), (4, -60), (0, -60), (4, 60), (2, 60)):
-        c.emit([weighted_bbo(c, ids[inst], move)] + filler(c, 2))
-        c.t += 500
-        c.emit([weighted_bbo(c, ids[inst], -move)])
-        c.t += 500
-        warm_weighted(c, ids, 8)
+    round_trips(((0, 60), (4, -60), (0, -60), (4, 60), (2, 60)), 500)
     return c
 
 
@@ -1664,24 +1660,10 @@ def case_weighted_bad_frame():
     return c
 
 
-def weighted_rate_setup(c, count_inst, baskets, pairs, weighted):
-    ids = make_ids(c, count_inst)
-    set_mids(c, ids, step=10)
-    for entry, legs in enumerate(leg_sets(c, count_inst, baskets, pairs)):
-        if len(legs) == 3:
-            beta_c = c.rng.choice([-4096, -2048, 2048, 4096])
-            c.add_basket(entry, legs[0], legs[1], legs[2], beta_c=beta_c, theta_in=64,
-                         warm_len=16, weighted=weighted(entry))
-        else:
-            c.add_pair(entry, legs[0], legs[1], theta_in=64, warm_len=16,
-                       weighted=weighted(entry))
-    return ids
-
-
 def case_weighted_line_rate():
     c = Case("weighted_line_rate", 165)
     # 64 instruments, each a leg of four of 32 baskets and 80 pairs, all weighted
-    ids = weighted_rate_setup(c, 64, 32, 80, lambda entry: 1)
+    ids = basket_rate_setup(c, 64, 32, 80, lambda entry: 1)
     c.open_all(ids, skew=24)
     weighted_rate_frames(c, ids, 40)
     return c
@@ -1691,7 +1673,7 @@ def case_commit_random_weighted():
     c = Case("commit_random_weighted", 166)
     # 36 instruments, each a leg of four of 24 baskets and 36 pairs, every
     # other entry weighted
-    ids = weighted_rate_setup(c, 36, 24, 36, lambda entry: entry % 2)
+    ids = basket_rate_setup(c, 36, 24, 36, lambda entry: entry % 2)
     c.open_all(ids)
     weighted_rate_frames(c, ids, 1330, skew=0)
     return c
@@ -1728,15 +1710,7 @@ def case_latency_weighted():
             move = 60 if sample % 2 == 0 else -60
             sample += 1
             trigger = weighted_bbo(c, ids[x], move)
-            if position == "first":
-                msgs = [trigger] + filler(c, 3)
-            elif position == "middle":
-                msgs = [c.quotes.noisy(ids[filler_inst]) for _ in range(20)] + [trigger]
-                msgs += [c.quotes.noisy(ids[filler_inst]) for _ in range(20)]
-            else:
-                room = (uf.MAX_PAYLOAD_BYTES - uf.PKT_HDR_BYTES) // 32
-                msgs = [c.quotes.noisy(ids[filler_inst]) for _ in range(room - 1)]
-                msgs += [trigger]
+            msgs = place_trigger(c, trigger, position, ids[filler_inst])
             note_trigger(c.emit(msgs), trigger)
             c.t += 300
             c.emit([weighted_bbo(c, ids[x], -move)])
