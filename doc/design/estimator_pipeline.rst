@@ -519,8 +519,9 @@ Verification
 ------------
 
 ``make unit-est`` runs the testbench (``dv/unit/est``) and then holds the
-dumped mean and variance trajectories of pairs and baskets to a float64
-EWMA in NumPy.
+dumped mean and variance trajectories of pairs, baskets, weighted pairs and
+weighted baskets to a float64 EWMA in NumPy. The float64 reference of a
+weighted entry takes the specified weighted mids and rounds no product.
 
 .. list-table::
    :header-rows: 1
@@ -592,6 +593,35 @@ EWMA in NumPy.
      - random pairs and baskets with commits that change the leg count, the
        legs and both ratios (legs sometimes sharing an instrument), then
        extreme prices and ratios, then resets in mid-traffic
+   * - weight examples
+     - the testbench's own weight and reciprocal against the examples of
+       *Spread estimator arithmetic* (255 to 1 gives 4,062, 1,048,574 to 1
+       gives 4,097, saturated to 4,096), the table's ends and an even book
+   * - weighted trajectories
+     - 15 weighted pairs and 15 weighted baskets at k from 2 to 16, as long
+       as the plain ones, quotes 0 to 8 ticks wide and sometimes 64, random
+       quantities; the mids reach the estimator as vectors split six ways,
+       among them carry-save pairs and vectors that wrap past 2^45
+   * - weighted distance
+     - a pair, a basket and a basket with legs b and c on one instrument, at
+       every distance from 1 to 11 and k of 2, 9 and 16, plain entries in
+       between and a bad frame in three of eight repeats; after each pattern
+       a lone leg b update samples with the stored leg a mid
+   * - weighted line rate
+     - the mixed line rate with every entry weighted; no stall allowed
+   * - weighted rounding ties
+     - quotes 2,048 ticks wide with an odd weight, so that a hedge product's
+       low 12 bits are exactly 0x800, positive and negative, on leg b of a
+       pair and leg c of a basket; 16 seeding means worked out by hand
+   * - weighted extremes
+     - every leg on one instrument, ratios at -8.0, quotes from -2^31 to
+       2^31 - 1 with the weight saturated at -1 and then +1, so that ``s``
+       reaches both ends of the basket range, then random full-range quotes
+       and quantities
+   * - random weighted
+     - plain and weighted entries on shared instruments, commits that change
+       the kind, the legs, the leg count and both ratios, then extreme
+       prices, then resets in mid-traffic
 
 .. list-table::
    :header-rows: 1
@@ -631,17 +661,19 @@ two-leg estimator, and its model holds every pair update's output and state
 write to the bit. This shows a pair's arithmetic unchanged on that stimulus.
 No formal equivalence between the two RTL versions was run.
 
-Every update of the testbench is a plain one, with the mid vectors
-``bid <<< 12`` and ``ask <<< 12`` that the book sends for a plain entry, so
-these figures show the plain arithmetic unchanged by the 45-bit mid and the
-rounded products. Weighted mids are not yet driven.
+The phases before the weight examples send plain updates only, with the
+mid vectors ``bid <<< 12`` and ``ask <<< 12`` that the book sends for a
+plain entry, and they pass with the same results as before the 45-bit mid
+and the rounded products, which shows the plain arithmetic unchanged on that
+stimulus. The weighted phases form each mid in the testbench from the
+quote and quantities, as *Spread estimator arithmetic* gives it.
 
 ``tb_booth_mult`` checks the multiplier on its own, at every operand shape
 that the testbench lists, each time with an exact instance (``ROUND_W`` 0)
 and a rounded one (``ROUND_W`` 12, or half the product's bits for a product
 of 24 bits or less), against 64-bit integer arithmetic of the same operands.
-The small shapes take every operand pair. The listed shapes reach 16x42, so
-the estimator's own 16x45 shape is not among them.
+The small shapes take every operand pair. The listed shapes include
+the plain mid's 16x33 and the estimator's own 16x45.
 
 The stage events were checked in the unit testbench only. They were not in
 the top-level suite or the mutant table when this page was written.

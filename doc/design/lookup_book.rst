@@ -850,16 +850,40 @@ found 117 held tags handed out again (run by hand with the port added and
 not used). Both testbenches also check, through the RAM models, that the
 walks leave no valid lookup entry and no non-zero book or fan-out word.
 
-Every leg entry of ``make unit-book`` has ``weighted`` clear, so the
-testbench checks that each update carries the plain vectors ``bid <<< 12``
-and ``ask <<< 12`` and does not check a weighted mid. The book computes the
-weight for every valid BBO all the same, and an assertion in ``ut_book``
-compares the weight at each valid ask price with the weight of the
-message's registered quantities, computed by the spec's steps, so the
-testbench's line-rate and gapped traffic checks that the weight belongs to
-its message. With the weight fed from the registered ask quantity, a cycle
-late at line rate, that assertion failed 788 times in ``make unit-book``
-(run by hand on a copy).
+The standard and mixed tables of ``make unit-book`` make a random half of
+their entries weighted, and the random commits also flip ``WEIGHTED``. A
+plain update must carry exactly ``bid <<< 12`` and ``ask <<< 12``. For a
+weighted update the testbench compares the sum of the two vectors modulo
+2^45 with its own reference weighted mid, written from *Spread estimator
+arithmetic* (the vectors themselves are free), and the rest of the record
+exactly. The random traffic draws quantities of 0, 1, 2^32 - 1 and
+1,048,574 among random ones and quotes near both price limits.
+``test_weighted_lanes`` puts one instrument in plain and weighted pairs and
+baskets and runs it at line rate with the latency of every update checked,
+then with gaps between the fields, then with a commit inside a frame that
+swaps the kinds. Every weighted update is written to a file that NumPy
+holds to the bound against the exact size-weighted mid after the run.
+
+An assertion in ``ut_book`` also compares the weight at each valid ask
+price with the weight of the message's registered quantities, so the
+line-rate and gapped traffic checks that the weight belongs to its message.
+With the weight fed from the registered ask quantity, a cycle late at line
+rate, that assertion failed 788 times in ``make unit-book`` (run by hand on
+a copy).
+
+``make unit-weight`` (``dv/unit/weight``) drives ``ut_book_weight`` and
+``ut_book_mid`` on their own against the testbench's reference: equal
+books, 1 against 2^32 - 1 both ways, every leading-one position of
+``bq | aq`` in both orders, sums at and just below each power of two,
+books from 2,047 to 1 past 2^20 to 1 where the saturation acts, both signs,
+and random books, one a cycle back to back and again with held and idle
+cycles, each weight checked exactly two cycles later. The mid vectors are
+checked on plain and weighted quotes from narrow spreads to the price
+limits, with ``u`` of -4,096, 0 and 4,096 among them. NumPy then checks
+every weight against the exact ratio (worst 5 units of 2^-12 against the
+bound of 8) and every weighted mid against the exact size-weighted mid
+(worst 0.0024 tick up to four-tick spreads, and 0.625 of the stated bound
+beyond), and recomputes both from the specification's integer steps.
 
 The basket tests set up small leg tables of their own.
 ``test_basket_legs`` updates a basket on each of its legs while the other
@@ -887,8 +911,12 @@ unless every basket mask, both pair masks and both leg-c cases were seen.
    * - result (``make unit-book``)
      - value
    * - checks passed
-     - 185,646 with the default ``SIM_SEED=1``, 185,958 with 2 and 186,265
-       with 3, none failed (the rows below are for seed 1)
+     - 202,771 with the default ``SIM_SEED=1``, none failed; before the
+       weighted entries 185,646 with seed 1, 185,958 with 2 and 186,265 with
+       3 (the rows below were counted then, with seed 1)
+   * - weighted and plain updates, updates from a BBO that fed both kinds,
+       updates with a saturated weight
+     - 6,621, 6,706, 10,638, 296
    * - stage events checked
      - 27,332
    * - records checked with their strobes (updates, commits)
