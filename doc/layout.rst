@@ -283,8 +283,9 @@ three rows come from ``make -k -j3 pnr LAYOUT_JOBS=2 LAYOUT_UNITS="ut_book
 ut_spread_est ut_cfg"`` on commit 89bd86c, the weighted mid's final RTL,
 each passing at the first attempt. The other nine rows are those of
 release 1.1. None of those units' files changed, and the shared package
-only gained the types of the weighted mid, which they do not use. Ten units come from one run of ``make -k -j3 pnr LAYOUT_JOBS=2``
-on commit 90021e3, which laid out all twelve. The standby buffer of the
+only gained the types of the weighted mid, which they do not use. Ten
+units come from one run of ``make -k -j3 pnr LAYOUT_JOBS=2`` on commit
+90021e3, which laid out all twelve. The standby buffer of the
 arbiter and the decision log's record builder changed after that run
 (commit 0f0ffc7), so their two rows come from ``make -k -j2 pnr
 LAYOUT_JOBS=2 LAYOUT_UNITS="ut_feed_arbiter ut_audit"`` on that commit,
