@@ -1705,17 +1705,32 @@ module tb_est;
   endtask
 
   // Same-entry basket updates at every distance through the pipeline and
-  // past it, leg after leg, so that both stored products are forwarded
-  task automatic test_basket_distance();
+  // past it, leg after leg, so that both stored products are forwarded.
+  // With weighted set a pair (entry 0) and a basket (entry 13) take the
+  // patterns, plain and weighted entries lie in between, and after every
+  // pattern a lone update of leg b samples with the stored leg a mid, so a
+  // bad frame that left its own leg a mid behind is caught.
+  task automatic test_basket_distance(input bit weighted);
+    string name;
+    int unsigned entries;
+    int unsigned slot_base;
+    name = weighted ? "weighted distance" : "basket distance";
+    entries = weighted ? 14 : 13;
+    slot_base = weighted ? 500 : 0;
     for (int k = K_MIN; k <= K_MAX; k += 7) begin
-      for (int p = 0; p < 13; p++) begin
-        if (p == 12) set_legs(p, 36, 37, 37);
-        else set_legs(p, 3 * p, 3 * p + 1, 3 * p + 2);
-        set_entry(p, 1'b1, 3072 + 512 * p, -2048 - 256 * p, k, 100 * 256, 0, 2 * 256, 128, 1'b1);
+      for (int p = 0; p < entries; p++) begin
+        if (p == 12) set_legs(p, slot_base + 36, slot_base + 37, slot_base + 37);
+        else set_legs(p, slot_base + 3 * p, slot_base + 3 * p + 1, slot_base + 3 * p + 2);
+        set_entry(p, !weighted || p >= 12 || p % 3 == 1, 3072 + 512 * p + weighted,
+                  -2048 - 256 * p + weighted, k, 100 * 256, 0, 2 * 256, 128, 1'b1);
+        set_weighted(p, weighted && (p == 0 || p >= 12 || p % 2 == 1));
       end
       push_commit(0);
-      for (int p = 0; p < 13; p++) begin
-        for (int i = 0; i < 6; i++) push_leg(p, i % 3, 3000 + 10 * p + i, 0);
+      for (int p = 0; p < entries; p++) begin
+        for (int i = 0; i < 6; i++) begin
+          if (weighted) push_wleg(p, i % (shadow.est[p].basket ? 3 : 2), 3000 + p, 0);
+          else push_leg(p, i % 3, 3000 + 10 * p + i, 0);
+        end
       end
       push_fend(1'b1, 0);
       wait_idle();
@@ -1723,18 +1738,27 @@ module tb_est;
         for (int rep = 0; rep < 8; rep++) begin
           int jump;
           int unsigned p;
+          int unsigned legs;
           int unsigned first;
           int unsigned second;
+          bit good;
           jump = (rep == 3) ? 400 : int'($urandom_range(60)) - 30;
           // Entry 12 has legs b and c on one instrument
-          p = (rep < 6) ? 0 : 12;
-          first = rep % 3;
-          second = (rep + 1) % 3;
+          p = (rep >= 6) ? 12 : (weighted && rep >= 3) ? 13 : 0;
+          legs = shadow.est[p].basket ? 3 : 2;
+          first = rep % legs;
+          second = (rep + 1) % legs;
           if (p == 12) begin
             first  = (rep == 6) ? LEG_A : LEG_B;
             second = (rep == 6) ? LEG_B : LEG_A;
           end
-          distance_pattern("basket distance", p, first, second, distance, jump, rep != 2, 1'b0);
+          good = weighted ? rep % 3 != 2 : rep != 2;
+          distance_pattern(name, p, first, second, distance, jump, good, weighted);
+          if (weighted) begin
+            push_wleg(p, LEG_B, 3005, 0);
+            push_fend(1'b1, 0);
+            wait_idle();
+          end
         end
       end
     end
@@ -2161,51 +2185,6 @@ module tb_est;
     check(weight_of(7, 7) == 0 && weight_of('1, '1) == 0, "balanced book");
   endtask
 
-  // Same-entry weighted updates at every distance through the pipeline and
-  // past it, with plain and weighted entries in between. After every pattern
-  // a lone update of leg b samples with the stored leg a mid, so a bad frame
-  // that left its own leg a mid behind is caught.
-  task automatic test_weighted_distance();
-    for (int k = K_MIN; k <= K_MAX; k += 7) begin
-      for (int p = 0; p < 14; p++) begin
-        if (p == 12) set_legs(p, 536, 537, 537);
-        else set_legs(p, 500 + 3 * p, 501 + 3 * p, 502 + 3 * p);
-        set_entry(p, p >= 12 || p % 3 == 1, 3072 + 512 * p + 1, -2047 - 256 * p, k, 100 * 256, 0,
-                  2 * 256, 128, 1'b1);
-        set_weighted(p, p == 0 || p >= 12 || p % 2 == 1);
-      end
-      push_commit(0);
-      for (int p = 0; p < 14; p++) begin
-        for (int i = 0; i < 6; i++) push_wleg(p, i % (shadow.est[p].basket ? 3 : 2), 3000 + p, 0);
-      end
-      push_fend(1'b1, 0);
-      wait_idle();
-      for (int distance = 1; distance <= LATENCY + 3; distance++) begin
-        for (int rep = 0; rep < 8; rep++) begin
-          int jump;
-          int unsigned p;
-          int unsigned first;
-          int unsigned second;
-          jump = (rep == 3) ? 400 : int'($urandom_range(60)) - 30;
-          // Entry 0 is a pair, 13 a basket, 12 a basket with legs b and c on
-          // one instrument
-          p = (rep < 3) ? 0 : (rep < 6) ? 13 : 12;
-          first = (p == 0) ? rep % 2 : rep % 3;
-          second = (p == 0) ? !(rep % 2) : (rep + 1) % 3;
-          if (p == 12) begin
-            first  = (rep == 6) ? LEG_A : LEG_B;
-            second = (rep == 6) ? LEG_B : LEG_A;
-          end
-          distance_pattern("weighted distance", p, first, second, distance, jump, rep % 3 != 2,
-                           1'b1);
-          push_wleg(p, LEG_B, 3005, 0);
-          push_fend(1'b1, 0);
-          wait_idle();
-        end
-      end
-    end
-  endtask
-
   // Rounding ties of r(): leg b quoted 2048 ticks wide with an odd weight has
   // a mid of 4096 n + 2048, so an odd ratio puts its product exactly on a tie.
   // The seed is worked out by hand from the rule that a tie rounds up.
@@ -2432,7 +2411,7 @@ module tb_est;
     $display("phase basket extremes at %0d, stalls %0d, waits %0d", cycle, stalls_seen, skid_waits);
     test_basket_extremes();
     $display("phase basket distance at %0d, stalls %0d, waits %0d", cycle, stalls_seen, skid_waits);
-    test_basket_distance();
+    test_basket_distance(1'b0);
     $display("phase basket trajectories at %0d, stalls %0d, waits %0d", cycle, stalls_seen,
              skid_waits);
     test_trajectories(-1, 150, 100, 1'b0);
@@ -2453,7 +2432,7 @@ module tb_est;
     test_trajectories(130, 230, 400, 1'b1);
     $display("phase weighted distance at %0d, stalls %0d, waits %0d", cycle, stalls_seen,
              skid_waits);
-    test_weighted_distance();
+    test_basket_distance(1'b1);
     $display("phase weighted line rate at %0d, stalls %0d, waits %0d", cycle, stalls_seen,
              skid_waits);
     test_mixed_line_rate(1'b1, 600);
