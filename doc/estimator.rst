@@ -132,7 +132,7 @@ Range of the spread
 A mid lies in ``[-2^32, 2^32 - 2]`` and a hedge ratio in
 ``[-2^15, 2^15 - 1]``, so one hedge product ``beta * m`` lies in
 ``[-2^47 + 2^16, 2^47]``. A pair's spread therefore stays within
-``|s| < 2^47 + 2^44``. A basket adds a second product, which doubles the
+``|s| <= 2^47 + 2^44``. A basket adds a second product, which doubles the
 range.
 
 .. list-table::
