@@ -152,7 +152,7 @@ Both extremes of the basket are reached with every leg at its price limit
 and both hedge ratios at -8.0, for example ``-(2^48 + 2^44)`` units of 2^-12
 half tick (about ``-7.3e10`` half ticks) with every bid and ask at
 ``-2^31``. The basket range still fits the 50 bits of ``s``, so no width
-changes. ``s << 12`` then stays below ``2^60 + 2^56`` in magnitude, inside
+changes. ``s << 12`` then stays within ``2^60 + 2^56`` in magnitude, inside
 the 62 bits of ``mu``, and ``e``, the difference of two such values, stays
 below ``2^61 + 2^57``, inside its 63 bits.
 
