@@ -1013,7 +1013,7 @@ Weighted-mid tests
 ~~~~~~~~~~~~~~~~~~
 
 An entry with ``WEIGHTED`` set takes the size-weighted mid of each leg
-(*Spread estimator*, Weighted mid). A capture lists the bit as a
+(*Spread estimator arithmetic*, Weighted mid). A capture lists the bit as a
 ``weighted`` line after the entry's ``pair`` line (entry and bit), and
 ``tb_top`` writes it in ``CTRL`` with ``ENABLE``, so a capture without such
 a line brings the block up as before. ``write_weighted`` changes the bit in
