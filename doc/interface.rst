@@ -659,8 +659,8 @@ cycle 8,000, and the record is the tenth written since reset.
      - ``0x0005_0011_2A00_0007``
      - ``order_id`` 0x2A00_0007, ``frame_id`` 17, ``d_lookup`` 5
    * - 4
-     - ``0x0009_0008_0007_0005``
-     - ``d_field`` 5, ``d_book`` 7, ``d_fanout`` 8, ``d_estimate`` 9
+     - ``0x0008_0008_0007_0005``
+     - ``d_field`` 5, ``d_book`` 7, ``d_fanout`` 8, ``d_estimate`` 8
    * - 5
      - ``0x0014_0013_0011_0010``
      - ``d_compare`` 16, ``d_decide`` 17, ``d_risk`` 19, ``d_order`` 20
