@@ -652,9 +652,9 @@ cycle 8,000, and the record is the tenth written since reset.
      - ``0x0000_0000_0000_1F40``
      - ``ts_base`` 8,000
    * - 2
-     - ``0x0096_0000_052A_0003``
+     - ``0x0496_0000_052A_0003``
      - ``msg_idx`` 3, ``pair`` 0x2A, ``epoch`` 5, ``action`` 0,
-       ``outcome`` 0, ``reason`` 0, ``lane`` 2, ``tag`` 0x25
+       ``outcome`` 0, ``reason`` 0, ``lane`` 2, ``tag`` 0x25, ``legs`` 2
    * - 3
      - ``0x0005_0011_2A00_0007``
      - ``order_id`` 0x2A00_0007, ``frame_id`` 17, ``d_lookup`` 5
