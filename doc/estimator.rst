@@ -132,7 +132,7 @@ Range of the spread
 A mid lies in ``[-2^32, 2^32 - 2]`` and a hedge ratio in
 ``[-2^15, 2^15 - 1]``, so one hedge product ``beta * m`` lies in
 ``[-2^47 + 2^16, 2^47]``. A pair's spread therefore stays within
-``|s| < 2^47 + 2^44``. A basket adds a second product, which doubles the
+``|s| <= 2^47 + 2^44``. A basket adds a second product, which doubles the
 range.
 
 .. list-table::
@@ -152,7 +152,7 @@ Both extremes of the basket are reached with every leg at its price limit
 and both hedge ratios at -8.0, for example ``-(2^48 + 2^44)`` units of 2^-12
 half tick (about ``-7.3e10`` half ticks) with every bid and ask at
 ``-2^31``. The basket range still fits the 50 bits of ``s``, so no width
-changes. ``s << 12`` then stays below ``2^60 + 2^56`` in magnitude, inside
+changes. ``s << 12`` then stays within ``2^60 + 2^56`` in magnitude, inside
 the 62 bits of ``mu``, and ``e``, the difference of two such values, stays
 below ``2^61 + 2^57``, inside its 63 bits.
 
