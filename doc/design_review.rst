@@ -187,7 +187,7 @@ in the test plan.
        beats)
    * - 15
      - Depth-weighted mids. Keeping the weighted mid within 2^-8 tick at an
-       eight-tick spread needs a weight accurate to about 2^-10.5, so a
+       eight-tick spread needs a weight accurate to 2^-10, so a
        1,024-entry reciprocal table and a 16 by 16 product in one cycle
        after a serial add, leading-one search and shift in the other.
        Neither cycle fits 2.78 ns. With an 8-bit table, bid 100, ask 108,

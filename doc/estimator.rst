@@ -64,8 +64,8 @@ Weighted mid
 ------------
 
 A pair-table entry with ``WEIGHTED`` set uses the size-weighted mid of
-every leg, taken from its instrument's last BBO, with ``bq`` and ``aq`` the
-bid and ask quantities of that message:
+every leg, taken from the last BBO of its instrument that issued updates,
+with ``bq`` and ``aq`` the bid and ask quantities of that message:
 
 ``m_w = (bid * aq + ask * bq) / (bq + aq)`` in ticks, which is
 ``(bid + ask) + (ask - bid) * u`` half ticks with ``u = (bq - aq) / (bq +
@@ -103,14 +103,16 @@ The weighted mid is then formed exactly, with no rounding:
 ``m_w = ((bid + ask) << 12) + (ask - bid) * u``, signed 45 bits in units of
 2^-12 half tick.
 
-``m_w`` lies between ``2 bid`` and ``2 ask`` half ticks, so it has the range
-of a plain mid and the range of the spread below does not change.
+``m_w`` lies between ``2 bid`` and ``2 ask`` half ticks, so it stays in the
+range of every mid given below and the range of the spread does not change.
+At ``u = -4096`` it is exactly ``2 bid``, one unit of a half tick below
+the lowest plain mid that a valid quote can give.
 
 Error bounds
 ~~~~~~~~~~~~
 
 Against the exact ratio, ``|u / 4096 - (bq - aq) / (bq + aq)|`` is at most
-2^-9. The index of step 4 drops up to 8 units of ``Sn``, and the table is
+2^-9. The index of step 4 drops less than 8 units of ``Sn``, and the table is
 taken at the middle of that step, which gives up to 2^-10. The floor of
 ``Dn`` adds up to 2^-12, the rounding of ``R`` up to 2^-13 and the rounding
 of step 6 up to 2^-13, so the sum is at most 3 * 2^-11. Saturation only
@@ -149,9 +151,10 @@ range.
      - ``(2^32 - 2) * (2^12 + 2^16)``
 
 Both extremes of the basket are reached with every leg at its price limit
-and both hedge ratios at -8.0, for example ``-(2^48 + 2^44)`` units of 2^-12
-half tick (about ``-7.3e10`` half ticks) with every bid and ask at
-``-2^31``. The basket range still fits the 50 bits of ``s``, so no width
+and both hedge ratios at -8.0, and only by a weighted entry, because a
+valid quote has its bid below its ask. For example, every leg quoted with
+bid ``-2^31`` and a weight saturated at -1 gives ``-(2^48 + 2^44)`` units
+of 2^-12 half tick (about ``-7.3e10`` half ticks). The basket range still fits the 50 bits of ``s``, so no width
 changes. ``s << 12`` then stays within ``2^60 + 2^56`` in magnitude, inside
 the 62 bits of ``mu``, and ``e``, the difference of two such values, stays
 below ``2^61 + 2^57``, inside its 63 bits.
