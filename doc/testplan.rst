@@ -1035,10 +1035,12 @@ must carry zero vectors. These checks run in every test of the suite. For
 each weighted update the testbench also writes bid, ask, both quantities
 and the mid to ``wmid.txt`` in the run's folder, and after each run of the
 tests below ``dv/model/wmid_check.py`` checks every line against the exact
-float64 size-weighted mid: within 2^-8 tick for quoted spreads up to four
-ticks and within ``(ask - bid) * 2^-10`` tick beyond. A missing or empty
-file, or a failed check, fails the test. A weighted test whose pair stream
-carries no weighted update fails in the testbench as well. Every weighted
+float64 size-weighted mid: within ``(ask - bid) * 2^-10`` tick, the
+specified bound, which is 2^-8 tick or less for quoted spreads up to four
+ticks. The worst error up to four ticks is reported against 2^-8 tick. A
+missing or empty file, or a failed check, fails the test. A weighted test
+whose pair stream carries no weighted update fails in the testbench as
+well. Every weighted
 test also reads each entry's active ``CTRL`` at its end and runs the basket
 tests' group checks (``check_group_sizes``).
 

@@ -110,7 +110,8 @@ def check_file(path):
         exact[at] = (bid * aq + ask * bq) / (bq + aq)
     error = np.abs(got - exact)
     narrow = spread <= NARROW_SPREAD
-    bound = np.where(narrow, NARROW_BOUND, spread * WIDE_BOUND)
+    # The specified bound, which is NARROW_BOUND or tighter up to four ticks
+    bound = spread * WIDE_BOUND
     over = np.flatnonzero(error > bound)
     for at in over[:10]:
         print("FAIL %s:%d: m_w %.9f tick, exact %.9f, error %.3e above %.3e"

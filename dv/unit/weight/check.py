@@ -81,7 +81,8 @@ def check_mids(directory, min_rows):
     share = bid_qty.astype(np.float64) / (bid_qty + ask_qty).astype(np.float64)
     error = np.abs((mid - 8192 * bid).astype(np.float64) / 8192.0 - spread * share)
     narrow = spread <= NARROW_SPREAD
-    bound = np.where(narrow, NARROW_BOUND, spread * WIDE_FACTOR)
+    # The specified bound, which is NARROW_BOUND or tighter up to four ticks
+    bound = spread * WIDE_FACTOR
     if not narrow.any() or narrow.all():
         sys.exit("weighted-mid rows need both narrow and wide quoted spreads")
     worst_narrow = int(np.argmax(np.where(narrow, error, -1.0)))
