@@ -472,7 +472,9 @@ the script checks that ``R`` spans 4,097 to 16,368 and has no tie, and that
 both quantities below 2^13 and for a sample at every leading-one position
 (random and lopsided books, sums just below powers of two). The largest
 error it finds is 5.17 units of 2^-12, against the limit of 8 and the
-analysis' 6. ``make lint-tables`` runs the script with ``--check``, which
+analysis' 6. Books with both quantities past 2^13 can reach about 5.5
+units (``bq`` = 2,167,144,447 and ``aq`` = 9,699,329 give 5.499), and the
+weight testbench takes that book among its own. ``make lint-tables`` runs the script with ``--check``, which
 fails when the committed package differs from a fresh one.
 
 The weight must be ready in the cycle of the ask price, because the first
@@ -880,10 +882,10 @@ and random books, one a cycle back to back and again with held and idle
 cycles, each weight checked exactly two cycles later. The mid vectors are
 checked on plain and weighted quotes from narrow spreads to the price
 limits, with ``u`` of -4,096, 0 and 4,096 among them. NumPy then checks
-every weight against the exact ratio (worst 5 units of 2^-12 against the
-bound of 8) and every weighted mid against the exact size-weighted mid
-(worst 0.0024 tick up to four-tick spreads, and 0.625 of the stated bound
-beyond), and recomputes both from the specification's integer steps.
+every weight against the exact ratio (worst 5.499 units of 2^-12 against
+the bound of 8) and every weighted mid against the exact size-weighted mid
+within ``(ask - bid) * 2^-10`` tick (worst 0.0024 tick up to four-tick
+spreads, and 0.675 of that bound beyond), and recomputes both from the specification's integer steps.
 
 The basket tests set up small leg tables of their own.
 ``test_basket_legs`` updates a basket on each of its legs while the other

@@ -274,6 +274,11 @@ module tb_weight;
       if ((bq | aq) == 0) bq = 1;
       add(bq, aq);
     end
+
+    // Books near the largest error of the table
+    add_both(2_167_144_447, 9_699_329);
+    add_both(135_446_703, 607_919);
+    add_both(8_267, 38);
   endfunction
 
   // Check the output of the vector driven LATENCY cycles before, then drive
