@@ -610,8 +610,8 @@ weighted entry takes the specified weighted mids and rounds no product.
    * - weighted line rate
      - the mixed line rate with every entry weighted; no stall allowed
    * - weighted rounding ties
-     - quotes 2,048 ticks wide with an odd weight, so that a hedge product's
-       low 12 bits are exactly 0x800, positive and negative, on leg b of a
+     - quotes 2,048 ticks wide with an odd weight and an odd hedge ratio, so
+       that a hedge product's low 12 bits are exactly 0x800, positive and negative, on leg b of a
        pair and leg c of a basket; 16 seeding means worked out by hand
    * - weighted extremes
      - every leg on one instrument, ratios at -8.0, quotes from -2^31 to
@@ -630,7 +630,7 @@ weighted entry takes the specified weighted mids and rounds no product.
      - value
    * - checks, stage events, table strobes and hedge multiplier products
        included
-     - 22,330,441 passed, 0 failed
+     - 43,380,767 passed, 0 failed
    * - hedge multiplier products, exact and rounded
      - 171,008
    * - largest mean error of a pair, any k
@@ -641,17 +641,26 @@ weighted entry takes the specified weighted mids and rounds no product.
      - 1.86e-3 half tick at k = 16 (bound 2^-7 half tick)
    * - largest variance error of a basket after warm-up, any k
      - 1.6e-5 relative, at k = 2 (bound 1%)
+   * - largest mean error of a weighted pair, weighted basket, any k
+     - 1.855e-3, 1.865e-3 half tick, both at k = 16 (bound 2^-7 half tick)
+   * - largest variance error of a weighted pair, weighted basket after
+       warm-up, any k
+     - 1.66e-5, 1.31e-5 relative, both at k = 2 (bound 1%)
+   * - weighted mids formed by the testbench and checked against NumPy
+     - 814,981, worst 2.49e-3 tick for quotes up to four ticks wide
    * - samples, of them basket samples
-     - 831,078, 410,365
+     - 1,650,119, 819,691
+   * - weighted samples, of them basket samples
+     - 813,473, 407,280
    * - saturated deviations, of them in baskets
-     - 8,075, 1,674
+     - 12,527, 3,656
    * - stage events checked
-     - 1,669,592
+     - 3,312,678
    * - updates whose reads were checked, commits whose strobes were checked
-     - 834,783, 545
+     - 1,656,317, 820
    * - held cycles, records that waited in the skid
-     - 496,153, 613,502
-   * - held cycles in the two line-rate phases
+     - 597,387, 1,429,018
+   * - held cycles in the three line-rate phases
      - 0
 
 The phases up to the close updates in the skid drive the same stimulus as
