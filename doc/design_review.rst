@@ -1,19 +1,21 @@
 Design review
 =============
 
-Before any RTL was written, the plan was reviewed against the requirements
-by reviewers who had no part in it. They worked concrete cases through the
-plan and reported the faults they could show. A second reading of the plan
-added the cases R1 to R6. A reading of the landed units and of the designs
-of the integrity monitor and the decision log added R7 to R11. A reading of
-the decision path, the monitor and the log for what a user meets in service
-(early session reports, a replay at a limit, long order-port backpressure)
-added R12 to R15, and R16 concerns the reference model. The plan to register every unit boundary (*Design overview*, Unit boundaries) was read the same way before its RTL was written and added R17 to R20. The
-plan for three-leg baskets was reviewed the same way, by a reviewer who had
-no part in it, before its RTL was written, and added rows 10 to 14. The plan for depth-weighted mid prices was reviewed in the same way before any of its RTL was written and added rows 15 to 18. Each row
-gives the failing case, its severity, the fix (or the reason for none) and
-the test or run that covers it. Top-level runs of the same cases are listed
-in the test plan.
+Before any RTL was written, the plan was read against the requirements.
+Concrete cases were worked through it, and every fault that a case could
+show was recorded. A second reading of the plan added the cases R1 to R6. A
+reading of the landed units and of the designs of the integrity monitor and
+the decision log added R7 to R11. A reading of the decision path, the
+monitor and the log for what a user meets in service (early session
+reports, a replay at a limit, long order-port backpressure) added R12 to
+R15, and R16 concerns the reference model. The plan to register every unit
+boundary (*Design overview*, Unit boundaries) was read the same way before
+its RTL was written and added R17 to R20. The plan for three-leg baskets was
+read the same way before its RTL was written and added rows 10 to 14, and
+the plan for depth-weighted mid prices added rows 15 to 18 in the same way.
+Each row gives the failing case, its severity, the fix (or the reason for
+none) and the test or run that covers it. Top-level runs of the same cases
+are listed in the test plan.
 
 .. list-table::
    :header-rows: 1
@@ -235,8 +237,14 @@ in the test plan.
      - Not a fault: the arbiter's commit skid (a commit token placed in
        front of the decisive message) takes the 20th cycle. The weight is
        formed in the two cycles before the ask price and adds no cycle.
-     - ``make test-top`` (latency_weighted: weighted pairs and baskets,
-       commits in front of decisive messages, max and median per kind)
+     - ``make test-top`` (commit_random_weighted). Its random commits put
+       the skid in front of the decisive message of some first groups of
+       weighted entries, which then take up to 20 cycles, but the test only
+       reports their latency and does not hold it to the target. The timed
+       commits of latency_weighted go out behind the message they are
+       timed on, so none of its first groups takes the skid's cycle. No
+       test holds a first group behind a commit skid to the 20-cycle
+       target.
    * - R1
      - A pair is disabled, both legs move, and the pair is enabled again.
        Nothing reseeds, and the first update pairs a new price with the
