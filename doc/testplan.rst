@@ -48,7 +48,10 @@ Testbench
        are not outstanding. These choices come from the simulator's random
        stream, or from a generator of its own (xorshift) when the test gives
        it a seed, so that every simulator makes the same ones. A test can
-       also raise ``i_ord_ready`` in chosen cycles only.
+       also raise ``i_ord_ready`` in chosen cycles only. A capture can set
+       the report latency, spacing and jitter (``report_latency``,
+       ``report_spacing``, ``report_jitter``), and the engine counts the
+       cycles in which a report waits on the port with ``o_rpt_ready`` low.
    * - APB master (``ut_apb_bfm``)
      - one transfer at a time, with random ``pprot`` and, on reads, random
        ``pwdata`` and ``pstrb``
@@ -938,6 +941,37 @@ all its legs carry that epoch's sizes (``check_group_sizes``).
        emptied its queue of eight.
      - a decision finding five decisions and the token staying, and one
        finding six decisions
+   * - ``report_burst``
+     - ten pairs and two baskets, four entries on each of three instruments,
+       enter on one frame, and the session engine answers every leg of the
+       twelve groups one report a cycle from 40 cycles after the burst's last
+       beat (the capture sets ``report_latency``): fills, partial fills on
+       both legs and on leg c, short fills, refused legs, either leg first
+       and leg c first, 26 reports in a row in all. The next frame moves
+       eight busy instruments, two a message, each leg a of four baskets, so
+       that their decisions hold risk's write port from the cycle in which
+       the queue to risk is full by *Decision, risk and order builder*
+       (Position updates and the report port) and the eighteenth report has
+       gone. Every third message quotes the report entries' legs a at their
+       old mids, each an exit signal for an entry whose group has ended.
+       The reports processed before the hold, and so the entries that exit
+       on those messages, follow from the cycle in which an update enters
+       the queue (``s + 3``) and from the items that the room counts; the
+       other reports wait about 100 cycles for room, then go one every
+       other cycle. Two rounds, the second with every leg filled. Copies of
+       the model with the rule it had before (an update in the queue from
+       its own cycle and leaving a cycle later, the room counting updates
+       only), and with the update entering a cycle after its item, not
+       kept, failed the test: in both, pair 6 exits in the first round on
+       message 2 of the busy frame, where in the design its last report is
+       still waiting for room and it exits on message 17.
+     - 24 or more of the report entries' reports taken in consecutive
+       cycles (``reports_in_a_row``), ``o_rpt_ready`` low with a report on
+       the port (``report_ready_low_waiting``), a report that the model
+       holds for room (``report_waits_for_room``) for 32 cycles or more in a
+       row (``report_waits_for_risk``) and one that takes the room's last
+       place (``report_takes_last_place``), every report entry exited
+       (``report_entries_exited``), leg c filled in part
 
 At the end of every basket test the active basket window of each basket is
 read back. ``LEG_C`` and ``BETA_C`` must hold what the test wrote and
@@ -1209,7 +1243,8 @@ at 4.2 GB at most. The ten tests added since then (``behind_bad_*``,
 ``release_wait_trades_*`` and the three probe tests) were placed two to a
 group, so that each group now has ten. The fourteen basket tests form
 groups F and G of seven each, and the two queue-boundary tests went into
-G. The chain of coroutine compiles starts with F and G, then A, because F
+G. ``report_burst`` went into F, which then had nine. The chain of
+coroutine compiles starts with F and G, then A, because F
 and A hold the longest runs (``commit_random_baskets`` and
 ``commit_random``). The eight weighted-mid tests form group H, which
 starts the chain because it holds ``commit_random_weighted``.
@@ -1357,7 +1392,9 @@ the pair was still PENDING when the message 5 signal came. *Decision, risk
 and order builder* (Position updates and the report port) did not say when
 an update enters the queue or what the room counts. It now states the
 design's rule, the model follows it, and ``commit_random_seed21`` keeps the
-case.
+case. It reaches it only by chance of its random stream, and its coverage
+run under Verilator does not reach it, so ``report_burst`` now reaches it
+on purpose, and both old rules fail that test.
 
 The three probe tests (``report_edge``, ``replay_caught_up`` and
 ``replay_slot_taken``) were written for timings in which the model had been

@@ -354,6 +354,14 @@ class ut_ref_model;
   longint unsigned takeback_buy[int unsigned];
   longint unsigned takeback_sell[int unsigned];
   cycle_t release_wait_max;
+  // Cycles in which the next report could have gone, its pair free, but the
+  // queue to risk had no room for it, the most of them in a row, and
+  // reports processed with one place left, which take the room's last place
+  int unsigned room_waits;
+  int unsigned room_wait_run;
+  int unsigned room_wait_max;
+  cycle_t room_wait_last;
+  int unsigned room_filled;
 
   // Builder queue and order port. Each entry is a passed group or a frame
   // end, in stream order; ready changes come from the testbench. The builder
@@ -563,6 +571,11 @@ class ut_ref_model;
     takeback_buy.delete();
     takeback_sell.delete();
     release_wait_max = 0;
+    room_waits = 0;
+    room_wait_run = 0;
+    room_wait_max = 0;
+    room_wait_last = 0;
+    room_filled = 0;
     risk_starts.delete();
     risk_token_arrival.delete();
     risk_token_item.delete();
@@ -2929,8 +2942,16 @@ class ut_ref_model;
       pipe_release_next = 1;
       return;
     end
-    if (pipe_reports.size() == 0 || pos_used >= POS_QUEUE_DEPTH) return;
+    if (pipe_reports.size() == 0) return;
     if (pipe_reports[0].ready > cycle || pipe_pair_next[pipe_reports[0].pair] > cycle) return;
+    if (pos_used >= POS_QUEUE_DEPTH) begin
+      room_waits++;
+      room_wait_run = room_waits > 1 && room_wait_last + 1 == cycle ? room_wait_run + 1 : 1;
+      room_wait_last = cycle;
+      if (room_wait_run > room_wait_max) room_wait_max = room_wait_run;
+      return;
+    end
+    if (pos_used + 1 == POS_QUEUE_DEPTH) room_filled++;
     pipe_report(pipe_reports.pop_front(), cycle);
   endfunction
 

@@ -601,6 +601,10 @@ module tb_top;
     u_invariants.restart();
     u_log.restart();
     u_session.clear();
+    // the session engine's report timing, where the capture sets it
+    u_session.report_latency = stim.get("report_latency", u_session.report_latency);
+    u_session.report_spacing = stim.get("report_spacing", u_session.report_spacing);
+    u_session.report_jitter = stim.get("report_jitter", u_session.report_jitter);
     next_epoch = 1;
     reset_dut();
     wait_init();

@@ -81,6 +81,8 @@ module ut_session_bfm
   int unsigned aborted_bursts;
   int unsigned reports_done;
   int unsigned flushed_open;
+  // Cycles in which a report waited on the port with o_rpt_ready low
+  int unsigned ready_low_waiting;
 
   initial begin
     o_ord_ready = 1'b0;
@@ -106,6 +108,7 @@ module ut_session_bfm
     aborted_bursts = 0;
     reports_done = 0;
     flushed_open = 0;
+    ready_low_waiting = 0;
   end
 
   function automatic void clear();
@@ -121,6 +124,7 @@ module ut_session_bfm
     current = null;
     expect_flush = 1;
     early_state = 0;
+    ready_low_waiting = 0;
   endfunction
 
   // The engine cancels the orders it holds across a reset of the block, and
@@ -156,6 +160,8 @@ module ut_session_bfm
   end
 
   always @(posedge i_clk) if (!o_ord_ready) last_ready_low <= now;
+
+  always @(posedge i_clk) if (i_rst_n && o_rpt_valid && !i_rpt_ready) ready_low_waiting++;
 
   // First cycle the beat on the port was offered
   logic held_before;

@@ -107,6 +107,7 @@ task automatic run_test(string name);
     "basket_limits": test_basket_limits();
     "commit_random_baskets": test_commit_random_baskets();
     "cooldown_edge": test_cooldown_edge();
+    "report_burst": test_report_burst();
 `endif
 `ifndef TB_SKIP_G
     "basket_commit_pending": test_basket_commit_pending();
@@ -2652,6 +2653,78 @@ task automatic test_risk_queue_tokens();
   for (int f = 0; f < RISK_TOKEN_FRAMES; f++) cover_risk_edge(stim.get($sformatf("token_seq_%0d", f)));
   expect_cover("risk_five_staying_token_waiting");
   expect_cover("risk_six_staying");
+endtask
+
+// ---------------------------------------------------------------------------
+// Reports against the queue to risk
+// ---------------------------------------------------------------------------
+
+// Ten pairs and two baskets enter on one frame, and the session engine
+// answers every leg of the twelve groups, one report a cycle from 40 cycles
+// after the burst's last beat: fills, partial fills, short fills and
+// refusals, either leg first and leg c first. Meanwhile 32 busy basket
+// decisions hold risk's write port, so the queue to risk fills and the
+// reports wait for its room; which of them go before the wait, and so which
+// groups have ended when the next messages quote their legs, follows from
+// the cycle in which an update enters the queue and from what the room
+// counts (*Decision, risk and order builder*, Position updates and the
+// report port). The report entries' policies hold for their first entry.
+localparam int unsigned BURST_ENTRIES = 12;
+localparam int unsigned BURST_IN_A_ROW = 24;
+// The busy decisions hold risk's write port for longer than this
+localparam int unsigned BURST_HOLD = 32;
+
+task automatic test_report_burst();
+  int unsigned run = 0;
+  int unsigned longest = 0;
+  cycle_t last_take = 0;
+  bit exited[int unsigned];
+  bring_up("report_burst");
+  u_session.pair_policy[0] = '{u_session.POL_FILL};
+  u_session.pair_policy[1] = '{u_session.POL_PARTIAL};
+  u_session.pair_policy[2] = '{u_session.POL_FILL_B_FIRST};
+  u_session.pair_policy[3] = '{u_session.POL_PARTIAL_SHORT};
+  u_session.pair_policy[4] = '{u_session.POL_REJECT_B};
+  u_session.pair_policy[5] = '{u_session.POL_PARTIAL};
+  u_session.pair_policy[6] = '{u_session.POL_FILL};
+  u_session.pair_policy[7] = '{u_session.POL_REJECT_A_B_FIRST};
+  u_session.pair_policy[8] = '{u_session.POL_FILL_B_FIRST};
+  u_session.pair_policy[9] = '{u_session.POL_PARTIAL};
+  u_session.pair_policy[10] = '{u_session.POL_PARTIAL};
+  u_session.pair_policy[11] = '{u_session.POL_FILL_C_FIRST};
+  start_traffic();
+  finish_basket_case();
+  // the longest run of the report entries' reports taken in consecutive cycles
+  foreach (reports_cycle[r]) begin
+    if (reports_sent[r].order_id[31:24] >= BURST_ENTRIES) continue;
+    run = (run != 0 && reports_cycle[r] == last_take + 1) ? run + 1 : 1;
+    last_take = reports_cycle[r];
+    if (run > longest) longest = run;
+  end
+  foreach (bursts[b]) begin
+    if (bursts[b].flush || bursts[b].abort) continue;
+    for (int g = 0; g < bursts[b].groups(); g++) begin
+      ord_rec_t rec = bursts[b].leg_rec(g, 0);
+      if (rec.pair < BURST_ENTRIES && rec.action == ACT_EXIT) exited[rec.pair] = 1;
+    end
+  end
+  $display("INFO report_burst: the report entries' reports %0d in a row at most, %0d cycles with a report waiting and o_rpt_ready low",
+           longest, u_session.ready_low_waiting);
+  $display("INFO report_burst: model: %0d cycles a report waited for room in the queue to risk, %0d at most in a row, %0d reports took its last place",
+           model.room_waits, model.room_wait_max, model.room_filled);
+  cover_hit("reports_in_a_row", longest >= BURST_IN_A_ROW);
+  cover_hit("report_ready_low_waiting", u_session.ready_low_waiting != 0);
+  cover_hit("report_waits_for_room", model.room_waits != 0);
+  cover_hit("report_waits_for_risk", model.room_wait_max >= BURST_HOLD);
+  cover_hit("report_takes_last_place", model.room_filled != 0);
+  cover_hit("report_entries_exited", exited.size() == BURST_ENTRIES);
+  expect_cover("reports_in_a_row");
+  expect_cover("report_ready_low_waiting");
+  expect_cover("report_waits_for_room");
+  expect_cover("report_waits_for_risk");
+  expect_cover("report_takes_last_place");
+  expect_cover("report_entries_exited");
+  expect_cover("leg_c_partial");
 endtask
 
 // ---------------------------------------------------------------------------

@@ -1330,6 +1330,64 @@ def case_basket_backlog():
         c.warm(ids, 16, per_frame=24)
     return c
 
+# Report burst: instruments 0 to 2 are leg a of the ten pairs and two baskets
+# whose reports come back to back, 3 to 14 their legs b and 15 and 16 the
+# baskets' legs c. Instruments 17 to 24 are leg a of four busy baskets each,
+# on legs b and c 25 to 40 as in basket_backlog.
+BURST_X = 3
+BURST_BUSY = 8
+BURST_ROUNDS = 2
+
+
+def case_report_burst():
+    """One frame enters the twelve report entries, whose reports the session
+    engine sends back to back from 40 cycles after the burst. The next frame
+    moves the eight busy triggers, two a message, from about when the queue
+    to risk is full, so that 32 basket decisions hold risk's write port
+    while the later reports wait for room. Every third message quotes a leg
+    a of the report entries at its old mid, an exit signal for each entry
+    whose group has ended."""
+    c = Case("report_burst", 156)
+    ids = make_ids(c, 41)
+    set_mids(c, ids, step=20)
+    for x in range(BURST_X):
+        for lane in range(4):
+            entry = 4 * x + lane
+            if entry >= 10:
+                c.add_basket(entry, x, 3 + entry, 15 + entry - 10, beta_c=2048, lanes=(lane, 0, 0))
+            else:
+                c.add_pair(entry, x, 3 + entry, lanes=(lane, 0))
+    for trigger in range(BURST_BUSY):
+        for lane in range(4):
+            entry = 4 * trigger + lane
+            c.add_basket(12 + entry, 17 + trigger, 25 + entry % 16, 25 + (entry + 5) % 16,
+                         beta_c=2048)
+    c.settings["report_latency"] = 40
+    c.open_all(ids)
+    c.warm(ids, 12, per_frame=24)
+    x_ids = ids[:BURST_X]
+    busy = ids[17:17 + BURST_BUSY]
+    for round_index in range(BURST_ROUNDS):
+        move = 60 if round_index % 2 == 0 else -60
+        c.emit([c.quotes.bbo(i, move) for i in x_ids] + filler(c, 2))
+        # two busy triggers, then a leg a of the report entries, moved back
+        # the first time and quoted at that mid again later
+        order = [x_ids[1], x_ids[2], x_ids[0]]
+        back = set()
+        msgs = []
+        for n in range(BURST_BUSY // 2 + 9):
+            if 2 * n < BURST_BUSY:
+                msgs += [c.quotes.bbo(i, move) for i in busy[2 * n:2 * n + 2]]
+            x = order[n % BURST_X]
+            msgs.append(c.quotes.bbo(x, 0 if x in back else -move))
+            back.add(x)
+        c.emit(msgs)
+        c.t += 1500
+        c.emit([c.quotes.bbo(i, -move) for i in busy] + filler(c, 2))
+        c.t += 1500
+        c.warm(ids, 16, per_frame=24)
+    return c
+
 BUILD_EDGE_ROUNDS = 6
 
 
@@ -1791,6 +1849,7 @@ CASES = {
     "basket_backlog": case_basket_backlog,
     "build_queue_edge": case_build_queue_edge,
     "risk_queue_tokens": case_risk_queue_tokens,
+    "report_burst": case_report_burst,
     "weighted_pair": case_weighted_pair,
     "weighted_basket": case_weighted_basket,
     "weighted_shared_leg": case_weighted_shared_leg,
