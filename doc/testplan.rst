@@ -1107,6 +1107,44 @@ tests' group checks (``check_group_sizes``).
        first group. Every first group must meet the 20-cycle target.
      - commits on a decisive byte, first groups of weighted pairs and
        baskets
+   * - ``weighted_extremes``
+     - a weighted pair and basket at ratios of -8.0 with a plain pair and
+       basket on the same three instruments, the same at 8.0 - 2^-12 (leg c
+       at -8.0) on three more, and two weighted baskets and a plain one with
+       every leg on a seventh instrument, at k of 2 and 16 and two baskets
+       with both thresholds at 255. Every BBO quotes one to three ticks
+       inside the top or the bottom of the price range or across it, with
+       books of 1 and 2^32 - 1 lots, 2^32 - 1 on both sides, and 1,048,574
+       to 1 and its mirror. The band is 2^31 - 1 ticks, which refuses only a
+       quote across the whole range, and after a commit in a quiet time
+       2^31 ticks, which refuses none.
+     - the weighted mids at both ends, also from a quote across the range,
+       and every book shape; weighted spreads at both ends of the pair and
+       basket ranges and plain spreads within 64 half ticks of them; a
+       saturated deviation, baskets with ``|e|`` of 2^61 or more and both
+       threshold products of 2^61 or more, and an entry of each kind of
+       basket on such an ``e``; band rejects of weighted and plain entries
+       across the range; groups of every kind a tick inside the band and
+       across the range under the second band, and with a leg priced at
+       each end of the range; weighted groups at each k and at each end of
+       both ratios, a weighted exit, a plain group
+
+``weighted_extremes`` takes the reach of the arithmetic from the reference
+model, because the top level has no port for ``s`` or ``e``. The model
+keeps every pair update with its mid (``keep_pair_mids``), and the test
+replays them through the model's own estimator function for each entry and
+counts the cover points from its ``s``, ``e``, ``d`` and threshold
+products. The design's spread is only seen in its decisions, which the
+scoreboard and the log check compare with the model's as in every test. A
+plain mid cannot reach the ends of the range, because a valid BBO has its
+bid below its ask, so only a weighted entry (whose mid is ``2 bid`` or ``2
+ask`` with a saturated weight) meets the table's ends exactly. A pair's
+``|e|`` stays below 2^61, so the 63 bits of ``e`` are needed only by
+baskets. An entry at k = 16 that enters on a move across the range keeps
+its position to the end of the test. Its mean moves by 2^20 half ticks or
+more a sample, so the deviation stays saturated for thousands of samples
+and the exit's threshold is never met. Its exits come from the moves of 64
+ticks near the top.
 
 The latency of first groups of weighted entries is reported per kind by
 ``make test-top`` (``first weighted_pair`` and ``first weighted_basket``),
@@ -1211,7 +1249,7 @@ group, so that each group now has ten. The fourteen basket tests form
 groups F and G of seven each, and the two queue-boundary tests went into
 G. The chain of coroutine compiles starts with F and G, then A, because F
 and A hold the longest runs (``commit_random_baskets`` and
-``commit_random``). The eight weighted-mid tests form group H, which
+``commit_random``). The nine weighted-mid tests form group H, which
 starts the chain because it holds ``commit_random_weighted``.
 
 ``basket_reports_early`` used to miss its cover point

@@ -128,6 +128,7 @@ task automatic run_test(string name);
     "weighted_line_rate": test_weighted_line_rate();
     "commit_random_weighted": test_commit_random_weighted();
     "latency_weighted": test_latency_weighted();
+    "weighted_extremes": test_weighted_extremes();
 `endif
     default: fail($sformatf("no test named %s in this build", name));
   endcase
@@ -2996,4 +2997,199 @@ task automatic test_latency_weighted();
   expect_cover("commit_on_decisive", 6);
   expect_cover("first_group_weighted_basket", 10);
   expect_cover("first_group_weighted_pair", 10);
+endtask
+
+// ---------------------------------------------------------------------------
+// Weighted mids at the ends of the widths
+// ---------------------------------------------------------------------------
+
+// Ends of the spread of a pair and of a basket, in units of 2^-12 half tick
+localparam longint PAIR_S_MIN = -((64'sd1 <<< 47) + (64'sd1 <<< 44));
+localparam longint PAIR_S_MAX = (64'sd1 <<< 47) + (64'sd1 <<< 44) - (64'sd1 <<< 13) - (64'sd1 <<< 16);
+localparam longint BASKET_S_MIN = -((64'sd1 <<< 48) + (64'sd1 <<< 44));
+localparam longint BASKET_S_MAX = ((64'sd1 <<< 32) - 2) * ((64'sd1 <<< 12) + (64'sd1 <<< 16));
+// A plain mid of a quote w ticks wide stays w half ticks inside the range,
+// because the bid must be below the ask. The captures quote up to three
+// ticks wide, which leaves a plain basket's spread up to 51 half ticks
+// inside its ends.
+localparam longint PLAIN_S_MARGIN = 64 * (64'sd1 <<< 12);
+localparam longint WMID_TOP = ((64'sd1 <<< 32) - 2) <<< 12;
+localparam longint WMID_BOTTOM = -(64'sd1 <<< 44);
+localparam longint E_62_BITS = 64'sd1 <<< 61;
+localparam price_t PRICE_TOP = 32'sh7FFF_FFFF;
+localparam price_t PRICE_BOTTOM = 32'sh8000_0000;
+localparam longint unsigned QTY_TOP = 32'hFFFF_FFFF;
+localparam longint unsigned RHS_62_BITS = 64'd1 << 61;
+
+function automatic bit seq_in(seq_t seq, string range);
+  return seq >= stim.get({range, "_first_seq"}) && seq <= stim.get({range, "_last_seq"});
+endfunction
+
+// The model's pair updates replayed through its own estimator function,
+// for the reach of s and e. The replay passes every update as tradable,
+// which changes only its signals, and those are not used. Messages on
+// which an entry's e needed more than 62 bits go to swing.
+function automatic void cover_spread_ends(tb_pair_cfg cfg_of[int unsigned],
+                                          output bit swing[logic [SEQ_W+MSG_IDX_W-1:0]][int unsigned]);
+  ut_ref_pkg::ref_pair_mid_t update;
+  ut_ref_pkg::ref_est_state_t state[int unsigned];
+  longint low[int unsigned];
+  longint high[int unsigned];
+  while (model.pop_pair_mid(update)) begin
+    tb_pair_cfg cfg = cfg_of[update.pair];
+    ut_ref_pkg::ref_pair_cfg_t ref_cfg;
+    ut_ref_pkg::ref_est_state_t entry;
+    ut_ref_pkg::ref_est_out_t out;
+    longint s_min = cfg.basket ? BASKET_S_MIN : PAIR_S_MIN;
+    longint s_max = cfg.basket ? BASKET_S_MAX : PAIR_S_MAX;
+    string kind = {update.weighted ? "weighted_" : "plain_", cfg.basket ? "basket" : "pair"};
+    if (update.weighted) begin
+      bit whole_range = update.bid == PRICE_BOTTOM && update.ask == PRICE_TOP;
+      cover_hit("weighted_mid_top", update.mid == WMID_TOP);
+      cover_hit("weighted_mid_bottom", update.mid == WMID_BOTTOM);
+      cover_hit("weighted_mid_top_whole_range", whole_range && update.mid == WMID_TOP);
+      cover_hit("weighted_mid_bottom_whole_range", whole_range && update.mid == WMID_BOTTOM);
+      cover_hit("weighted_book_one_to_max", update.bid_qty == 1 && update.ask_qty == QTY_TOP);
+      cover_hit("weighted_book_max_to_one", update.bid_qty == QTY_TOP && update.ask_qty == 1);
+      cover_hit("weighted_book_max_to_max", update.bid_qty == QTY_TOP && update.ask_qty == QTY_TOP);
+      cover_hit("weighted_book_saturating", update.bid_qty == 1048574 && update.ask_qty == 1);
+      cover_hit("weighted_book_saturating_mirror", update.bid_qty == 1 && update.ask_qty == 1048574);
+    end
+    ref_cfg.basket = cfg.basket;
+    ref_cfg.beta = cfg.beta;
+    ref_cfg.beta_c = cfg.beta_c;
+    ref_cfg.k = cfg.k;
+    ref_cfg.theta_in = cfg.theta_in;
+    ref_cfg.theta_out = cfg.theta_out;
+    ref_cfg.seed_var = cfg.seed_var;
+    ref_cfg.warm_len = cfg.warm_len;
+    if (state.exists(update.pair)) entry = state[update.pair];
+    else ut_ref_pkg::ref_est_clear(entry);
+    out = ut_ref_pkg::ref_est_update(entry, ut_ref_pkg::ref_est_cfg(ref_cfg), update.legs, update.mid, 1'b1);
+    state[update.pair] = entry;
+    if (out.sampled != update.sampled) begin
+      fail($sformatf("spread replay: entry %0d, packet %0d message %0d sampled %0d, the model %0d", update.pair,
+                     update.seq, update.msg_idx, out.sampled, update.sampled));
+      continue;
+    end
+    if (!out.sampled) continue;
+    if (!low.exists(update.pair) || out.s < low[update.pair]) low[update.pair] = out.s;
+    if (!high.exists(update.pair) || out.s > high[update.pair]) high[update.pair] = out.s;
+    if (update.weighted) begin
+      cover_hit({kind, "_s_min"}, out.s == s_min);
+      cover_hit({kind, "_s_max"}, out.s == s_max);
+    end else begin
+      cover_hit({kind, "_s_near_min"}, out.s - s_min <= PLAIN_S_MARGIN);
+      cover_hit({kind, "_s_near_max"}, s_max - out.s <= PLAIN_S_MARGIN);
+    end
+    if (out.seeding) continue;
+    cover_hit({update.weighted ? "weighted" : "plain", "_deviation_saturated"},
+              out.d == ut_ref_pkg::D_MAX || out.d == -ut_ref_pkg::D_MAX);
+    if (cfg.basket)
+      cover_hit({kind, "_thresholds_beyond_61_bits"}, out.rhs_in >= RHS_62_BITS && out.rhs_out >= RHS_62_BITS);
+    if (out.e >= E_62_BITS || out.e <= -E_62_BITS) begin
+      cover_hit({kind, "_e_beyond_62_bits"});
+      swing[msg_key(update.seq, update.msg_idx)][update.pair] = 1;
+    end
+  end
+  foreach (low[pair])
+    $display("INFO entry %0d spread from %0d to %0d, the range of its kind %0d to %0d", pair, low[pair], high[pair],
+             cfg_of[pair].basket ? BASKET_S_MIN : PAIR_S_MIN, cfg_of[pair].basket ? BASKET_S_MAX : PAIR_S_MAX);
+endfunction
+
+// Groups by entry kind, ratio, k, leg price and phase
+function automatic void cover_extreme_groups(tb_pair_cfg cfg_of[int unsigned],
+                                             bit swing[logic [SEQ_W+MSG_IDX_W-1:0]][int unsigned]);
+  foreach (bursts[b]) begin
+    if (bursts[b].flush || bursts[b].abort) continue;
+    for (int g = 0; g < bursts[b].groups(); g++) begin
+      ord_rec_t first = bursts[b].leg_rec(g, 0);
+      tb_pair_cfg cfg = cfg_of[first.pair];
+      bit weighted = entry_weighted(first.epoch, first.pair);
+      string kind = {weighted ? "weighted_" : "plain_", cfg.basket ? "basket" : "pair"};
+      bit entry = first.action inside {ACT_ENTER_LONG, ACT_ENTER_SHORT};
+      for (int leg = 0; leg < bursts[b].group_legs[g]; leg++) begin
+        ord_rec_t rec = bursts[b].leg_rec(g, leg);
+        cover_hit({kind, "_leg_at_price_top"}, rec.price == PRICE_TOP);
+        cover_hit({kind, "_leg_at_price_bottom"}, rec.price == PRICE_BOTTOM);
+      end
+      cover_hit({kind, "_group_whole_range"}, seq_in(first.seq, "range_two"));
+      cover_hit({kind, "_group_band_edge"}, seq_in(first.seq, "range_one_narrow"));
+      if (cfg.basket)
+        cover_hit({kind, "_entry_on_e_beyond_62_bits"}, entry && swing.exists(msg_key(first.seq, first.msg_idx)) &&
+                                                    swing[msg_key(first.seq, first.msg_idx)].exists(first.pair));
+      if (!weighted) continue;
+      cover_hit($sformatf("weighted_group_k%0d", cfg.k));
+      cover_hit($sformatf("weighted_%s_beta_%0d", cfg.basket ? "basket" : "pair", cfg.beta));
+      if (cfg.basket) cover_hit($sformatf("weighted_basket_beta_c_%0d", cfg.beta_c));
+    end
+  end
+endfunction
+
+// Quotes at the ends of the price range and across it, books at the ends
+// of the weight, ratios at both ends and k of 2 and 16, on weighted entries
+// and plain ones on the same instruments. The band of phase one refuses
+// only quotes across the whole range, and phase two's band refuses none.
+task automatic test_weighted_extremes();
+  tb_pair_cfg cfg_of[int unsigned];
+  bit swing[logic [SEQ_W+MSG_IDX_W-1:0]][int unsigned];
+  string kinds[] = '{"weighted_pair", "weighted_basket", "plain_pair", "plain_basket"};
+  string books[] = '{"one_to_max", "max_to_one", "max_to_max", "saturating", "saturating_mirror"};
+  string ratios[] = '{"weighted_pair_beta_-32768", "weighted_pair_beta_32767", "weighted_basket_beta_-32768",
+                      "weighted_basket_beta_32767", "weighted_basket_beta_c_-32768", "weighted_basket_beta_c_32767"};
+  longint unsigned band_rejects;
+  cycle_t base;
+  bring_up("weighted_extremes");
+  foreach (stim.pair[i]) cfg_of[stim.pair[i].pair] = stim.pair[i];
+  model.keep_pair_mids(1);
+  base = now + 20;
+  start_traffic();
+
+  // second band after a quiet time
+  wait_until(base + stim.get("phase_two_at"));
+  read_counter(ST_REJ_BAND, band_rejects);
+  foreach (u_log.kept[i]) begin
+    log_rec_t rec = u_log.kept[i];
+    if (rec.outcome != OUT_REJECT || rec.reason != REJ_BAND || !seq_in(rec.seq, "range_one")) continue;
+    cover_hit(entry_weighted(rec.epoch, rec.pair) ? "weighted_band_reject_whole_range" : "plain_band_reject_whole_range");
+  end
+  $display("INFO band rejects before the second band %0d", band_rejects);
+  apb_write(REG_RISK_BAND, 32'(stim.get("phase_two_band")));
+  commit();
+
+  finish_weighted_case();
+  cover_spread_ends(cfg_of, swing);
+  cover_extreme_groups(cfg_of, swing);
+  expect_cover("weighted_band_reject_whole_range");
+  expect_cover("plain_band_reject_whole_range");
+  expect_cover("weighted_mid_top_whole_range");
+  expect_cover("weighted_mid_bottom_whole_range");
+  expect_cover("weighted_mid_top");
+  expect_cover("weighted_mid_bottom");
+  foreach (books[i]) expect_cover({"weighted_book_", books[i]});
+  expect_cover("weighted_pair_s_min");
+  expect_cover("weighted_pair_s_max");
+  expect_cover("weighted_basket_s_min");
+  expect_cover("weighted_basket_s_max");
+  expect_cover("plain_pair_s_near_min");
+  expect_cover("plain_pair_s_near_max");
+  expect_cover("plain_basket_s_near_min");
+  expect_cover("plain_basket_s_near_max");
+  expect_cover("weighted_deviation_saturated");
+  expect_cover("plain_deviation_saturated");
+  foreach (kinds[i]) begin
+    expect_cover({kinds[i], "_group_whole_range"});
+    expect_cover({kinds[i], "_group_band_edge"});
+    expect_cover({kinds[i], "_leg_at_price_top"});
+    expect_cover({kinds[i], "_leg_at_price_bottom"});
+    if (i % 2 == 0) continue;
+    expect_cover({kinds[i], "_e_beyond_62_bits"});
+    expect_cover({kinds[i], "_entry_on_e_beyond_62_bits"});
+    expect_cover({kinds[i], "_thresholds_beyond_61_bits"});
+  end
+  expect_cover("weighted_group_k2");
+  expect_cover("weighted_group_k16");
+  foreach (ratios[i]) expect_cover(ratios[i]);
+  expect_cover("weighted_exit");
+  expect_cover("plain_group");
 endtask

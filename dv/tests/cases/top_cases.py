@@ -1738,6 +1738,143 @@ def case_latency_weighted():
     return c
 
 
+# Ends of the BBO's price and quantity fields and of the hedge ratios
+PRICE_MIN = -(1 << 31)
+PRICE_MAX = (1 << 31) - 1
+QTY_MAX = (1 << 32) - 1
+RATIO_MIN = -(1 << 15)
+RATIO_MAX = (1 << 15) - 1
+# Books that saturate the weight at +1 and -1, and books at the quantities' ends
+BOOK_UP = (1048574, 1)
+BOOK_DOWN = (1, 1048574)
+EXTREME_BOOKS = [BOOK_UP, BOOK_DOWN, (QTY_MAX, QTY_MAX), (1, QTY_MAX), (QTY_MAX, 1), (1, 1),
+                 (QTY_MAX, QTY_MAX - 1), (1, 2)]
+# Under a band of 2^31 - 1 ticks only a quote across the whole range is refused
+BAND_BELOW_RANGE = (1 << 31) - 1
+BAND_WHOLE_RANGE = 1 << 31
+
+
+def edge_quote(c, level, shift=0):
+    """Bid and ask of one level: one to three ticks below the top of the range
+    or above its bottom, shift ticks further in, or across the whole range,
+    or the whole range less a tick."""
+    width = c.rng.randrange(1, 4)
+    if level == "top":
+        return PRICE_MAX - shift - width, PRICE_MAX - shift
+    if level == "bottom":
+        return PRICE_MIN + shift, PRICE_MIN + shift + width
+    if level == "range":
+        return PRICE_MIN, PRICE_MAX
+    return c.rng.choice([(PRICE_MIN + 1, PRICE_MAX), (PRICE_MIN, PRICE_MAX - 1)])
+
+
+def case_weighted_extremes():
+    """Instruments 0 to 2 are the legs of a weighted pair and basket with
+    ratios of -8.0 and of a plain pair and basket like them, instruments 3 to
+    5 the same with ratios of 8.0 - 2^-12 (leg c of the baskets at -8.0), and
+    instrument 6 every leg of two weighted baskets and a plain one. k is 2 or
+    16. Every BBO quotes at the top or the bottom of the price range, or
+    across it, with books at the ends of the weight. Round trips of 64 ticks
+    near the top let the entries trade, and the entries at k = 16 hold the
+    position they take on a move across the range, because their deviation
+    then stays saturated. Under the first band the quotes
+    across the whole range are refused and those a tick narrower pass, and
+    under the second every quote passes."""
+    c = Case("weighted_extremes", 168)
+    ids = make_ids(c, 7)
+    x, y, z, u, v, t, w = range(7)
+    # quotes up to three ticks wide move a basket's spread by up to 51 ticks
+    # at the top of the range, so the seed's deviation is 128 half ticks
+    seed = dict(seed_var=1 << 22)
+    c.settings["band"] = BAND_BELOW_RANGE
+    c.settings["phase_two_band"] = BAND_WHOLE_RANGE
+    c.add_pair(0, x, y, beta=RATIO_MIN, k=2, weighted=1, **seed)
+    c.add_basket(1, x, y, z, beta=RATIO_MIN, beta_c=RATIO_MIN, k=16, weighted=1, **seed)
+    c.add_pair(2, x, y, beta=RATIO_MIN, k=2, weighted=0, **seed)
+    c.add_basket(3, x, y, z, beta=RATIO_MIN, beta_c=RATIO_MIN, k=16, weighted=0, **seed)
+    c.add_pair(4, u, v, beta=RATIO_MAX, k=16, weighted=1, **seed)
+    # thresholds of 255 (almost 16 deviations), whose products with a
+    # saturated variance reach the top of their 62 bits
+    c.add_basket(5, u, v, t, beta=RATIO_MAX, beta_c=RATIO_MIN, k=2, theta_in=255, theta_out=255,
+                 weighted=1, **seed)
+    c.add_pair(6, u, v, beta=RATIO_MAX, k=16, weighted=0, **seed)
+    c.add_basket(7, u, v, t, beta=RATIO_MAX, beta_c=RATIO_MIN, k=2, theta_in=255, theta_out=255,
+                 weighted=0, **seed)
+    c.add_basket(8, w, w, w, beta=RATIO_MIN, beta_c=RATIO_MIN, k=2, weighted=1, **seed)
+    c.add_basket(9, w, w, w, beta=RATIO_MIN, beta_c=RATIO_MIN, k=2, weighted=0, **seed)
+    c.add_basket(10, w, w, w, beta=RATIO_MAX, beta_c=RATIO_MAX, k=16, weighted=1, **seed)
+    level = {inst: "top" for inst in range(7)}
+    shift = {inst: 0 for inst in range(7)}
+
+    def bbo(inst, book=None):
+        bid_qty, ask_qty = book if book else c.rng.choice(EXTREME_BOOKS)
+        bid, ask = edge_quote(c, level[inst], shift[inst])
+        return uf.bbo(ids[inst], bid_qty, ask_qty, bid, ask, c.rng.randrange(1 << 40))
+
+    def rounds(count, book=None):
+        for _ in range(count):
+            c.emit([bbo(inst, book) for inst in range(7)], **c.next_layout())
+
+    def move_all(to, book=None):
+        for inst in range(7):
+            level[inst] = to
+        c.emit(filler(c, 1) + [bbo(inst, book) for inst in range(7)])
+        c.t += 500
+        rounds(2, book)
+
+    def round_trips(insts, move):
+        for inst in insts:
+            shift[inst] = move
+            c.emit(filler(c, 2) + [bbo(inst)] + filler(c, 2))
+            c.t += 500
+            rounds(2)
+            shift[inst] = 0
+            c.emit([bbo(inst)] + filler(c, 1))
+            c.t += 500
+            rounds(8)
+
+    def mark(name, first):
+        c.settings[name + "_first_seq"] = first
+        c.settings[name + "_last_seq"] = c.next_seq - 1
+
+    def whole_range(name):
+        # the weight swings the weighted mids from end to end
+        first = c.next_seq
+        move_all("range", BOOK_UP)
+        move_all("range", BOOK_DOWN)
+        rounds(3)
+        mark(name, first)
+
+    c.open_all(ids)
+    rounds(12)
+    rounds(2, BOOK_UP)
+    round_trips((x, u, w, y, v, t, z), 64)
+
+    # refused across the whole range, passed a tick narrower
+    c.t += 2000
+    whole_range("range_one")
+    first = c.next_seq
+    move_all("narrow", BOOK_UP)
+    rounds(3)
+    mark("range_one_narrow", first)
+
+    # the entries at k = 2 settle at the top, then move to the bottom
+    move_all("top")
+    rounds(80)
+    move_all("bottom", BOOK_DOWN)
+    rounds(80)
+    round_trips((x, w, t), 64)
+
+    # every quote passes under the second band
+    c.t += 3000
+    c.settings["phase_two_at"] = c.t
+    c.t += 3000
+    whole_range("range_two")
+    move_all("top")
+    rounds(10)
+    return c
+
+
 CASES = {
     "main_path": case_main_path,
     "tie_fcs": case_tie_fcs,
@@ -1799,6 +1936,7 @@ CASES = {
     "weighted_line_rate": case_weighted_line_rate,
     "commit_random_weighted": case_commit_random_weighted,
     "latency_weighted": case_latency_weighted,
+    "weighted_extremes": case_weighted_extremes,
 }
 
 
