@@ -3021,6 +3021,17 @@ localparam price_t PRICE_BOTTOM = 32'sh8000_0000;
 localparam longint unsigned QTY_TOP = 32'hFFFF_FFFF;
 localparam longint unsigned RHS_62_BITS = 64'd1 << 61;
 
+// Cover point prefix of an entry. The names are built with if and else,
+// because Verilator pads the shorter literal of a ?: with zero bytes.
+function automatic string entry_kind(bit weighted, bit basket);
+  string kind;
+  if (weighted) kind = "weighted_";
+  else kind = "plain_";
+  if (basket) kind = {kind, "basket"};
+  else kind = {kind, "pair"};
+  return kind;
+endfunction
+
 function automatic bit seq_in(seq_t seq, string range);
   return seq >= stim.get({range, "_first_seq"}) && seq <= stim.get({range, "_last_seq"});
 endfunction
@@ -3042,7 +3053,7 @@ function automatic void cover_spread_ends(tb_pair_cfg cfg_of[int unsigned],
     ut_ref_pkg::ref_est_out_t out;
     longint s_min = cfg.basket ? BASKET_S_MIN : PAIR_S_MIN;
     longint s_max = cfg.basket ? BASKET_S_MAX : PAIR_S_MAX;
-    string kind = {update.weighted ? "weighted_" : "plain_", cfg.basket ? "basket" : "pair"};
+    string kind = entry_kind(update.weighted, cfg.basket);
     if (update.weighted) begin
       bit whole_range = update.bid == PRICE_BOTTOM && update.ask == PRICE_TOP;
       cover_hit("weighted_mid_top", update.mid == WMID_TOP);
@@ -3083,7 +3094,7 @@ function automatic void cover_spread_ends(tb_pair_cfg cfg_of[int unsigned],
       cover_hit({kind, "_s_near_max"}, s_max - out.s <= PLAIN_S_MARGIN);
     end
     if (out.seeding) continue;
-    cover_hit({update.weighted ? "weighted" : "plain", "_deviation_saturated"},
+    cover_hit({kind, "_deviation_saturated"},
               out.d == ut_ref_pkg::D_MAX || out.d == -ut_ref_pkg::D_MAX);
     if (cfg.basket)
       cover_hit({kind, "_thresholds_beyond_61_bits"}, out.rhs_in >= RHS_62_BITS && out.rhs_out >= RHS_62_BITS);
@@ -3106,7 +3117,7 @@ function automatic void cover_extreme_groups(tb_pair_cfg cfg_of[int unsigned],
       ord_rec_t first = bursts[b].leg_rec(g, 0);
       tb_pair_cfg cfg = cfg_of[first.pair];
       bit weighted = entry_weighted(first.epoch, first.pair);
-      string kind = {weighted ? "weighted_" : "plain_", cfg.basket ? "basket" : "pair"};
+      string kind = entry_kind(weighted, cfg.basket);
       bit entry = first.action inside {ACT_ENTER_LONG, ACT_ENTER_SHORT};
       for (int leg = 0; leg < bursts[b].group_legs[g]; leg++) begin
         ord_rec_t rec = bursts[b].leg_rec(g, leg);
@@ -3120,7 +3131,7 @@ function automatic void cover_extreme_groups(tb_pair_cfg cfg_of[int unsigned],
                                                     swing[msg_key(first.seq, first.msg_idx)].exists(first.pair));
       if (!weighted) continue;
       cover_hit($sformatf("weighted_group_k%0d", cfg.k));
-      cover_hit($sformatf("weighted_%s_beta_%0d", cfg.basket ? "basket" : "pair", cfg.beta));
+      cover_hit($sformatf("%s_beta_%0d", kind, cfg.beta));
       if (cfg.basket) cover_hit($sformatf("weighted_basket_beta_c_%0d", cfg.beta_c));
     end
   end
@@ -3151,7 +3162,8 @@ task automatic test_weighted_extremes();
   foreach (u_log.kept[i]) begin
     log_rec_t rec = u_log.kept[i];
     if (rec.outcome != OUT_REJECT || rec.reason != REJ_BAND || !seq_in(rec.seq, "range_one")) continue;
-    cover_hit(entry_weighted(rec.epoch, rec.pair) ? "weighted_band_reject_whole_range" : "plain_band_reject_whole_range");
+    if (entry_weighted(rec.epoch, rec.pair)) cover_hit("weighted_band_reject_whole_range");
+    else cover_hit("plain_band_reject_whole_range");
   end
   $display("INFO band rejects before the second band %0d", band_rejects);
   apb_write(REG_RISK_BAND, 32'(stim.get("phase_two_band")));
@@ -3175,13 +3187,12 @@ task automatic test_weighted_extremes();
   expect_cover("plain_pair_s_near_max");
   expect_cover("plain_basket_s_near_min");
   expect_cover("plain_basket_s_near_max");
-  expect_cover("weighted_deviation_saturated");
-  expect_cover("plain_deviation_saturated");
   foreach (kinds[i]) begin
     expect_cover({kinds[i], "_group_whole_range"});
     expect_cover({kinds[i], "_group_band_edge"});
     expect_cover({kinds[i], "_leg_at_price_top"});
     expect_cover({kinds[i], "_leg_at_price_bottom"});
+    expect_cover({kinds[i], "_deviation_saturated"});
     if (i % 2 == 0) continue;
     expect_cover({kinds[i], "_e_beyond_62_bits"});
     expect_cover({kinds[i], "_entry_on_e_beyond_62_bits"});
