@@ -38,6 +38,7 @@ baskets each need an entry at every k from 2 to 16 unless --any-k is given,
 in which case the missing ones are listed as not covered.
 """
 import argparse
+import math
 import os
 import sys
 
@@ -141,6 +142,11 @@ def round_frac(value):
 # Stimulus
 # ---------------------------------------------------------------------------
 
+def pick(rng, values):
+    """One of values, drawn as rng.choice draws it but without its overhead."""
+    return values[int(rng.integers(0, len(values)))]
+
+
 def ar_noise(rng, samples):
     """AR(1) noise of the cointegrated leg, of random scale."""
     noise_scale = float(rng.uniform(4.0, 60.0))
@@ -183,7 +189,7 @@ def basket_accuracy_run(rng, k):
     samples = max(20000, 8 << k)
     warm_len = min(4 << k, W_MAX)
     beta = int(rng.integers(2048, 12288))
-    beta_c = int(rng.choice([-4096, int(rng.integers(-8192, 8192))]))
+    beta_c = pick(rng, [-4096, int(rng.integers(-8192, 8192))])
     mid_b, mid_c, noise = hedge_legs(rng, samples)
     mid_a = np.round(mid_b * (beta / 4096.0) + mid_c * (beta_c / 4096.0) + noise).astype(np.int64)
     header = (k, beta, 40, 8, 4 * 256, warm_len, 1, 1, beta_c & 0xFFFF, 0)
@@ -216,12 +222,12 @@ def corner_run(rng, basket=False):
         if roll < 0.01:
             updates.append(None)
             continue
-        legs = int(rng.choice([1, 2, 4, 1, 2, 4, 3, 5, 6, 7]))
+        legs = pick(rng, [1, 2, 4, 1, 2, 4, 3, 5, 6, 7])
         leg = (legs & -legs).bit_length() - 1
         if roll < 0.05:
             value = int(rng.integers(-(1 << 32), 1 << 32))
         elif roll < 0.10:
-            value = int(rng.choice([-(1 << 32), (1 << 32) - 1, 0, -1, 1]))
+            value = pick(rng, [-(1 << 32), (1 << 32) - 1, 0, -1, 1])
         else:
             value = max(-(1 << 32), min((1 << 32) - 1, mid[leg] + int(rng.integers(-50, 51))))
         for other in range(3):
@@ -235,13 +241,13 @@ def quantity(rng):
     """Mostly log-uniform book depth, with the extremes now and then."""
     roll = rng.random()
     if roll < 0.02:
-        return int(rng.choice([1, 2, QTY_MAX, QTY_MAX - 1, 1 << 31]))
-    return max(1, int(np.exp(rng.uniform(0.0, 14.0))))
+        return pick(rng, [1, 2, QTY_MAX, QTY_MAX - 1, 1 << 31])
+    return max(1, int(math.exp(rng.uniform(0.0, 14.0))))
 
 
 def bbo(rng, center):
     """A BBO around a mid of center half ticks, spread 1 to 9 ticks."""
-    spread = int(rng.choice([1, 1, 1, 2, 2, 3, 4, 5, 9]))
+    spread = pick(rng, [1, 1, 1, 2, 2, 3, 4, 5, 9])
     bid = (int(center) - spread) // 2
     return bid, bid + spread, quantity(rng), quantity(rng)
 
@@ -254,7 +260,7 @@ def weighted_accuracy_run(rng, k, basket):
     samples = max(20000, 5 << k)
     warm_len = min(4 << k, W_MAX)
     beta = int(rng.integers(2048, 12288))
-    beta_c = int(rng.choice([-4096, int(rng.integers(-8192, 8192))])) if basket else 0
+    beta_c = pick(rng, [-4096, int(rng.integers(-8192, 8192))]) if basket else 0
     mid_b, mid_c, noise = hedge_legs(rng, samples)
     mid_a = mid_b * (beta / 4096.0) + noise
     if basket:
@@ -295,24 +301,28 @@ def weighted_corner_run(rng, basket):
             bid, ask, _, _ = bbo(rng, int(rng.integers(-3000, 3000)))
         bid_qty, ask_qty = quantity(rng), quantity(rng)
         if rng.random() < 0.1:
-            bid_qty, ask_qty = ((1 << int(rng.integers(0, 32))), 1)[::int(rng.choice([1, -1]))]
+            bid_qty, ask_qty = ((1 << int(rng.integers(0, 32))), 1)[::pick(rng, [1, -1])]
         updates.append(("W", legs, bid, ask, bid_qty, ask_qty, tradable))
     return header, updates
 
 
-def gen(out_dir):
+def all_runs():
+    """Every run in file order, each drawn only when it is written."""
     rng = np.random.default_rng(SEED)
-    runs = [accuracy_run(rng, k) for k in range(K_MIN, K_MAX + 1)]
-    runs += [corner_run(rng) for _ in range(40)]
-    runs += [basket_accuracy_run(rng, k) for k in range(K_MIN, K_MAX + 1)]
-    runs += [corner_run(rng, basket=True) for _ in range(30)]
+    yield from (accuracy_run(rng, k) for k in range(K_MIN, K_MAX + 1))
+    yield from (corner_run(rng) for _ in range(40))
+    yield from (basket_accuracy_run(rng, k) for k in range(K_MIN, K_MAX + 1))
+    yield from (corner_run(rng, basket=True) for _ in range(30))
     weighted = np.random.default_rng(SEED + 1)
-    runs += [weighted_accuracy_run(weighted, k, False) for k in range(K_MIN, K_MAX + 1)]
-    runs += [weighted_accuracy_run(weighted, k, True) for k in range(K_MIN, K_MAX + 1)]
-    runs += [weighted_corner_run(weighted, basket) for basket in [False] * 15 + [True] * 15]
+    yield from (weighted_accuracy_run(weighted, k, False) for k in range(K_MIN, K_MAX + 1))
+    yield from (weighted_accuracy_run(weighted, k, True) for k in range(K_MIN, K_MAX + 1))
+    yield from (weighted_corner_run(weighted, basket) for basket in [False] * 15 + [True] * 15)
+
+
+def gen(out_dir):
     os.makedirs(out_dir, exist_ok=True)
     with open(os.path.join(out_dir, "est_in.txt"), "w") as out:
-        for run, (header, updates) in enumerate(runs):
+        for run, (header, updates) in enumerate(all_runs()):
             out.write("R %d %s\n" % (run, " ".join(str(x) for x in header)))
             for update in updates:
                 if update is None:

@@ -17,6 +17,7 @@ four ticks, and within (ask - bid) * 2^-10 tick beyond. A missing, empty or
 unparsable file fails, as does a row with ask <= bid or a quantity out of
 range.
 """
+import functools
 import sys
 from fractions import Fraction
 
@@ -32,6 +33,7 @@ NARROW_BOUND = 2.0 ** -8
 WIDE_BOUND = 2.0 ** -10
 
 
+@functools.lru_cache(maxsize=None)
 def recip(index):
     """Nearest integer to 2^24 / (2 index + 1); the quotient is never a half."""
     return round(Fraction(1 << 24, 2 * index + 1))
