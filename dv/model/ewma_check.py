@@ -3,7 +3,7 @@
 
 usage:
   ewma_check.py gen --dir DIR     write DIR/est_in.txt for the model's replay
-  ewma_check.py check --dir DIR   check DIR/est_out.txt and DIR/est_traj_weighted.txt
+  ewma_check.py check --dir DIR   check DIR/est_out.txt and DIR/est_traj_weighted.bin
   ewma_check.py traj [--any-k] [--min-samples N] FILE...
 
 gen and check belong to the model's self-test. In est_in.txt a run starts
@@ -11,6 +11,12 @@ with "R run k beta theta_in theta_out seed_var warm_len accuracy basket
 beta_c weighted", and its updates follow as "U legs mid tradable" (a plain
 mid in half ticks), "W legs bid ask bq aq tradable" (a BBO of a weighted
 entry) or "C" (the entry's valid and seeded bits cleared).
+
+est_traj_weighted.bin holds every sample of the weighted accuracy runs as
+records of TRAJ_RECORD (run, update index, the model's leg mids, mu and v),
+after one record of known words. check reads it one run at a time and holds
+it to the same targets as traj below, with the quotes and the specified mids
+taken from est_in.txt, so the file carries no quote and no configuration.
 
 traj checks mean and variance trajectories of any estimator, weighted or
 plain, against a float64 EWMA of the spread of the specified mids. Its first
@@ -339,46 +345,85 @@ def gen(out_dir):
 # ---------------------------------------------------------------------------
 
 def read_input(path):
-    runs = []
+    """Runs of the replay's input one at a time, as (header, updates)."""
+    header = None
+    updates = []
     with open(path) as f:
-        for line in f:
+        for number, line in enumerate(f, 1):
             word = line.split()
+            if not word:
+                raise ValueError("%s:%d: empty line" % (path, number))
             if word[0] == "R":
-                runs.append(([int(x) for x in word[2:]], []))
+                if header is not None:
+                    yield header, updates
+                header, updates = [int(x) for x in word[2:]], []
             elif word[0] == "U":
                 legs, mid, tradable = (int(x) for x in word[1:])
-                runs[-1][1].append((legs, mid << MID_FRAC, tradable))
+                updates.append((legs, mid << MID_FRAC, tradable))
             elif word[0] == "W":
                 legs, bid, ask, bid_qty, ask_qty, tradable = (int(x) for x in word[1:])
-                runs[-1][1].append((legs, wmid(bid, ask, bid_qty, ask_qty), tradable))
+                if not (bid < ask and 1 <= bid_qty <= QTY_MAX and 1 <= ask_qty <= QTY_MAX):
+                    raise ValueError("%s:%d: quote bid %d ask %d bq %d aq %d issues no update"
+                                     % (path, number, bid, ask, bid_qty, ask_qty))
+                updates.append((legs, wmid(bid, ask, bid_qty, ask_qty), tradable))
             elif word[0] == "C":
-                runs[-1][1].append(None)
-    return runs
+                updates.append(None)
+            elif word[0] == "E":
+                break
+            else:
+                raise ValueError("%s:%d: unparsed line" % (path, number))
+    if header is not None:
+        yield header, updates
 
 
 def read_output(path):
-    """Model lines: run index sampled seeding sig d d2 mu v w."""
-    dumped = {}
+    """Model lines (run index sampled seeding sig d d2 mu v w), one run at a time."""
+    held = np.empty((0, 10), dtype=np.int64)
     with open(path) as f:
-        for line in f:
-            word = line.split()
-            if not word:
-                continue
-            if len(word) != 10:
-                raise ValueError("unparsed model line: %r" % line)
-            value = tuple(int(x) for x in word)
-            dumped[(value[0], value[1])] = value[2:]
-    return dumped
+        while True:
+            lines = [line for line in f.readlines(1 << 24) if not line.isspace()]
+            if not lines:
+                break
+            for line in lines:
+                if len(line.split()) != 10:
+                    raise ValueError("unparsed model line: %r" % line)
+            block = np.fromstring("".join(lines), dtype=np.int64, sep=" ")
+            if block.size != 10 * len(lines):
+                raise ValueError("%s: model lines that are not integers" % path)
+            held = np.concatenate([held, block.reshape(-1, 10)])
+
+            # Hold back the last run, whose lines may go on in the next block
+            ends = np.flatnonzero(np.diff(held[:, 0])) + 1
+            for rows in np.split(held[:ends[-1]], ends[:-1]) if len(ends) else []:
+                yield run_lines(rows)
+            held = held[ends[-1]:] if len(ends) else held
+    if len(held):
+        yield run_lines(held)
+
+
+def run_lines(rows):
+    """(run, {index: the line's other values}) of one run's model lines."""
+    return int(rows[0, 0]), dict(zip(rows[:, 1].tolist(), map(tuple, rows[:, 2:].tolist())))
 
 
 def check(run_dir):
-    runs = read_input(os.path.join(run_dir, "est_in.txt"))
-    dumped = read_output(os.path.join(run_dir, "est_out.txt"))
+    traj_path = os.path.join(run_dir, "est_traj_weighted.bin")
+    traj = open_traj(traj_path)
+    model = read_output(os.path.join(run_dir, "est_out.txt"))
+    pending = next(model, None)
+    covered = {kind: set() for kind in KIND_NAMES}
     passed = 0
     failed = 0
     compared = 0
-    for run, (header, updates) in enumerate(runs):
-        k, beta, theta_in, theta_out, seed_var, warm_len, accuracy, basket, beta_c, _ = header
+    for run, (header, updates) in enumerate(read_input(os.path.join(run_dir, "est_in.txt"))):
+        if pending is not None and pending[0] < run:
+            raise ValueError("model lines of run %d out of order" % pending[0])
+        dumped = {}
+        if pending is not None and pending[0] == run:
+            dumped = pending[1]
+            pending = next(model, None)
+
+        k, beta, theta_in, theta_out, seed_var, warm_len, accuracy, basket, beta_c, weighted = header
         pair = Entry(k, beta, theta_in, theta_out, seed_var, warm_len, basket, beta_c)
         mismatches = 0
         first_bad = None
@@ -391,7 +436,7 @@ def check(run_dir):
             expect = (sampled, seeding, sig, d, d2, pair.mu, pair.v, pair.w)
             if sampled:
                 trace.append((index, pair.mid[0], pair.mid[1], pair.mid[2]))
-            got = dumped.get((run, index))
+            got = dumped.get(index)
             if got is None:
                 continue
             compared += 1
@@ -405,50 +450,69 @@ def check(run_dir):
                   "update %d: model %s, python %s" % (run, mismatches, *first_bad))
         else:
             passed += 1
-        if accuracy:
-            ok = float_check(run, header, trace, dumped)
+        if not accuracy:
+            continue
+        trace = np.array(trace, dtype=np.int64).reshape(-1, 4)
+        ok = float_check(run, header, trace, dumped)
+        passed += ok
+        failed += not ok
+
+        # Every sample of a weighted accuracy run again, from the trajectory file
+        if weighted:
+            ok, kind, text = traj_run(traj, traj_path, run, header, trace)
+            print(text)
             passed += ok
             failed += not ok
+            if ok:
+                covered[kind].add(k)
+    if pending is not None:
+        raise ValueError("model lines of run %d, past the last run" % pending[0])
+    if traj.read(1):
+        print("FAIL %s: records past the last weighted accuracy run" % traj_path)
+        failed += 1
+    traj.close()
+    failed += k_coverage(covered, False)
     if compared == 0:
         print("FAIL no model output compared")
         failed += 1
     print("ewma_check: %d model lines compared" % compared)
-
-    # The weighted accuracy runs again, through the trajectory format
-    traj_passed, traj_failed = traj_check([os.path.join(run_dir, "est_traj_weighted.txt")], False,
-                                          MIN_SAMPLES)
-    passed += traj_passed
-    failed += traj_failed
     print("%d passed, %d failed" % (passed, failed))
     return failed == 0
+
+
+def float_ewma(spread, k, seed_var):
+    """Float64 EWMA of spreads in ticks, seeded by the first; mean and variance after each sample."""
+    alpha = 2.0 ** -k
+    mean = spread[0]
+    var = seed_var * 2.0 ** -8 / 4.0
+    means = [mean]
+    variances = [var]
+    for value in spread[1:].tolist():
+        dev = value - mean
+        mean += dev * alpha
+        var += (dev * dev - var) * alpha
+        means.append(mean)
+        variances.append(var)
+    return np.array(means), np.array(variances)
+
+
+def spread_ticks(mids, beta, beta_c):
+    """Exact float64 spread of the mids in ticks, without the hardware's rounding."""
+    return (mids[:, 0] - beta / 4096.0 * mids[:, 1] - beta_c / 4096.0 * mids[:, 2]) / 8192.0
 
 
 def float_check(run, header, trace, dumped):
     """Model mean and variance against a float64 EWMA of the same spreads."""
     k, beta, _, _, seed_var, warm_len, _, basket, beta_c, weighted = header
-    alpha = 2.0 ** -k
-    beta_f = sext(beta, 16) / 4096.0
-    beta_c_f = sext(beta_c, 16) / 4096.0 if basket else 0.0
-    mu_f = var_f = 0.0
-    worst_mean = worst_var = 0.0
-    points = 0
-    for sample, (index, mid_a, mid_b, mid_c) in enumerate(trace):
-        s_ticks = (mid_a - beta_f * mid_b - beta_c_f * mid_c) / 8192.0
-        if sample == 0:
-            mu_f = s_ticks
-            var_f = seed_var * 2.0 ** -8 / 4.0
-            continue
-        dev = s_ticks - mu_f
-        mu_f += dev * alpha
-        var_f += (dev * dev - var_f) * alpha
-        got = dumped.get((run, index))
-        if sample <= warm_len or got is None:
-            continue
-        points += 1
-        mu_ticks = got[5] * 2.0 ** -25
-        var_ticks = got[6] * 2.0 ** -26
-        worst_mean = max(worst_mean, abs(mu_ticks - mu_f))
-        worst_var = max(worst_var, abs(var_ticks - var_f) / var_f)
+    beta = sext(beta, 16)
+    beta_c = sext(beta_c, 16) if basket else 0
+    mean_ref, var_ref = float_ewma(spread_ticks(trace[:, 1:], beta, beta_c), k, seed_var)
+    at = [sample for sample, index in enumerate(trace[:, 0].tolist())
+          if sample > warm_len and index in dumped]
+    got = np.array([dumped[index][5:7] for index in trace[at, 0].tolist()],
+                   dtype=np.int64).reshape(-1, 2)
+    points = len(at)
+    worst_mean, worst_var = worst_errors(got[:, 0], got[:, 1], mean_ref[at], var_ref[at])
     ok = points > 0 and worst_mean <= MEAN_TOL_TICKS and worst_var <= VAR_TOL_REL
     print("%s %-7s k=%2d: %6d points after %5d warm-up samples, worst mean error %.3e tick "
           "(limit %.3e), worst variance error %.3e%% (limit 1%%)"
@@ -456,6 +520,15 @@ def float_check(run, header, trace, dumped):
              k, points, warm_len,
              worst_mean, MEAN_TOL_TICKS, worst_var * 100.0))
     return ok
+
+
+def worst_errors(mu, v, mean_ref, var_ref):
+    """Worst mean error in ticks and worst relative variance error of the model's mu and v."""
+    if len(mu) == 0:
+        return 0.0, 0.0
+    mean_error = np.abs(mu * 2.0 ** -25 - mean_ref)
+    var_error = np.abs(v * 2.0 ** -26 - var_ref) / var_ref
+    return float(mean_error.max()), float(var_error.max())
 
 
 # ---------------------------------------------------------------------------
@@ -525,62 +598,67 @@ def traj_entry(label, rows, min_samples):
     seed_var = zext(fixed["seed_var"], 32)
     warm_len = fixed["warm_len"] & 0xFFFF
 
-    spread = np.empty(len(rows))
-    spread_int = []
-    mu = np.empty(len(rows))
-    var = np.empty(len(rows))
+    mids = np.zeros((len(rows), 3), dtype=np.int64)
+    state = np.empty((len(rows), 2), dtype=np.int64)
     for at, (number, row) in enumerate(rows):
         changed = [field for field in TRAJ_FIXED if row[TRAJ[field]] != fixed[field]]
         if changed:
             return False, k, kind, "%s line %d: %s changed" % (name, number, ", ".join(changed))
-        mids = []
-        for leg in "abc"[:legs]:
+        for leg, letter in enumerate("abc"[:legs]):
             try:
-                want = specified_mid(row, leg, weighted)
+                want = specified_mid(row, letter, weighted)
             except ValueError as err:
                 return False, k, kind, "%s line %d: %s" % (name, number, err)
-            if row[TRAJ["mid_" + leg]] != want:
+            if row[TRAJ["mid_" + letter]] != want:
                 return False, k, kind, ("%s line %d: mid_%s %d, the specified mid is %d"
-                                        % (name, number, leg, row[TRAJ["mid_" + leg]], want))
-            mids.append(want)
+                                        % (name, number, letter, row[TRAJ["mid_" + letter]], want))
+            mids[at, leg] = want
         if legs == 2 and any(row[TRAJ[field]] for field in TRAJ_FIELDS[16:20] + ["mid_c"]):
             return False, k, kind, "%s line %d: a pair with leg c columns set" % (name, number)
-        mids += [0] * (3 - len(mids))
-        spread_int.append(mids[0] - round_frac(beta * mids[1]) - round_frac(beta_c * mids[2]))
-        # exact float64 spread of the mids, without the hardware's rounding
-        spread[at] = (mids[0] - beta / 4096.0 * mids[1] - beta_c / 4096.0 * mids[2]) / 8192.0
-        mu[at] = row[TRAJ["mu"]] * 2.0 ** -25
-        var[at] = row[TRAJ["v"]] * 2.0 ** -26
+        state[at] = row[TRAJ["mu"]], row[TRAJ["v"]]
+    ok, text = traj_verdict(name, k, beta, beta_c, seed_var, warm_len, mids, state[:, 0],
+                            state[:, 1], min_samples)
+    return ok, k, kind, text
 
-    # The seed is exact
-    if rows[0][1][TRAJ["mu"]] != spread_int[0] << 12 or \
-            rows[0][1][TRAJ["v"]] != zext(seed_var << 16, 54):
-        return False, k, kind, ("%s: first row is not the exact seed (mu %d, v %d; expected %d, %d)"
-                                % (name, rows[0][1][TRAJ["mu"]], rows[0][1][TRAJ["v"]],
-                                   spread_int[0] << 12, zext(seed_var << 16, 54)))
 
-    alpha = 2.0 ** -k
-    mu_f = spread[0]
-    var_f = seed_var * 2.0 ** -8 / 4.0
-    worst_mean = worst_var = 0.0
-    points = 0
-    for at in range(1, len(rows)):
-        dev = spread[at] - mu_f
-        mu_f += dev * alpha
-        var_f += (dev * dev - var_f) * alpha
-        if at <= warm_len:
-            continue
-        points += 1
-        worst_mean = max(worst_mean, abs(mu[at] - mu_f))
-        worst_var = max(worst_var, abs(var[at] - var_f) / var_f)
-    ok = (len(rows) >= min_samples and points > 0 and worst_mean <= MEAN_TOL_TICKS
+def traj_verdict(name, k, beta, beta_c, seed_var, warm_len, mids, mu, v, min_samples):
+    """Seed and accuracy of one trajectory from its specified mids; returns (ok, text)."""
+    seed_mu = int(mids[0, 0]) - round_frac(beta * int(mids[0, 1])) - round_frac(beta_c * int(mids[0, 2]))
+    seed_mu <<= 12
+    seed_v = zext(seed_var << 16, 54)
+    if mu[0] != seed_mu or v[0] != seed_v:
+        return False, ("FAIL %s: first row is not the exact seed (mu %d, v %d; expected %d, %d)"
+                       % (name, mu[0], v[0], seed_mu, seed_v))
+
+    mean_ref, var_ref = float_ewma(spread_ticks(mids, beta, beta_c), k, seed_var)
+    after = slice(warm_len + 1, None)
+    points = len(mu[after])
+    worst_mean, worst_var = worst_errors(mu[after], v[after], mean_ref[after], var_ref[after])
+    ok = (len(mu) >= min_samples and points > 0 and worst_mean <= MEAN_TOL_TICKS
           and worst_var <= VAR_TOL_REL)
     text = ("%s %s k=%2d: %6d samples, %6d after warm-up, worst mean error %.3e tick (limit %.3e), "
             "worst variance error %.3e%% (limit 1%%)%s"
-            % ("ok  " if ok else "FAIL", name, k, len(rows), points, worst_mean, MEAN_TOL_TICKS,
-               worst_var * 100.0, "" if len(rows) >= min_samples else
+            % ("ok  " if ok else "FAIL", name, k, len(mu), points, worst_mean, MEAN_TOL_TICKS,
+               worst_var * 100.0, "" if len(mu) >= min_samples else
                ", fewer than %d samples" % min_samples))
-    return ok, k, kind, text
+    return ok, text
+
+
+def k_coverage(covered, any_k):
+    """Reports the k coverage of the weighted kinds; returns the failures."""
+    failed = 0
+    for kind in ((2, 1), (3, 1)):
+        missing = sorted(set(range(K_MIN, K_MAX + 1)) - covered[kind])
+        if not missing:
+            print("%s: every k from %d to %d passed" % (KIND_NAMES[kind], K_MIN, K_MAX))
+        elif any_k:
+            print("%s: not covered at k = %s (allowed by --any-k)"
+                  % (KIND_NAMES[kind], " ".join(str(k) for k in missing)))
+        else:
+            print("FAIL %s: no passing entry at k = %s"
+                  % (KIND_NAMES[kind], " ".join(str(k) for k in missing)))
+            failed += 1
+    return failed
 
 
 def traj_check(paths, any_k, min_samples):
@@ -602,18 +680,50 @@ def traj_check(paths, any_k, min_samples):
                 covered[kind].add(k)
             else:
                 failed += 1
-    for kind in ((2, 1), (3, 1)):
-        missing = sorted(set(range(K_MIN, K_MAX + 1)) - covered[kind])
-        if not missing:
-            print("%s: every k from %d to %d passed" % (KIND_NAMES[kind], K_MIN, K_MAX))
-        elif any_k:
-            print("%s: not covered at k = %s (allowed by --any-k)"
-                  % (KIND_NAMES[kind], " ".join(str(k) for k in missing)))
-        else:
-            print("FAIL %s: no passing entry at k = %s"
-                  % (KIND_NAMES[kind], " ".join(str(k) for k in missing)))
-            failed += 1
+    failed += k_coverage(covered, any_k)
     return passed, failed
+
+
+# Trajectory records of the model's replay, after a first record of known words
+TRAJ_RECORD = np.dtype([("run", "<i4"), ("index", "<i4"), ("mid_a", "<i8"), ("mid_b", "<i8"),
+                        ("mid_c", "<i8"), ("mu", "<i8"), ("v", "<i8")])
+TRAJ_MARK = 0x0123456789ABCDEF
+
+
+def open_traj(path):
+    source = open(path, "rb")
+    first = np.fromfile(source, TRAJ_RECORD, 1)
+    if len(first) != 1 or first[0]["run"] != -1 or first[0]["index"] != TRAJ_RECORD.itemsize or \
+            any(first[0][name] != TRAJ_MARK for name in TRAJ_RECORD.names[2:]):
+        source.close()
+        raise ValueError("%s: the first record is not the layout's mark" % path)
+    return source
+
+
+def traj_run(source, path, run, header, trace):
+    """Checks the records of one weighted accuracy run against the Python samples of its input;
+    returns (ok, kind, text)."""
+    k, beta, _, _, seed_var, warm_len, _, basket, beta_c, _ = header
+    kind = (3 if basket else 2, 1)
+    name = "%s entry %d" % (path, run)
+    rows = np.fromfile(source, TRAJ_RECORD, len(trace))
+    if len(rows) != len(trace) or (rows["run"] != run).any():
+        return False, kind, "FAIL %s: %d records for %d samples" % (name, np.sum(rows["run"] == run),
+                                                                    len(trace))
+    wrong = np.flatnonzero(rows["index"] != trace[:, 0])
+    if len(wrong):
+        return False, kind, ("FAIL %s: record %d is of update %d, the sample is update %d"
+                             % (name, wrong[0], rows["index"][wrong[0]], trace[wrong[0], 0]))
+    model_mids = np.stack([rows["mid_a"], rows["mid_b"], rows["mid_c"]], axis=1)
+    wrong = np.argwhere(model_mids != trace[:, 1:])
+    if len(wrong):
+        at, leg = wrong[0]
+        return False, kind, ("FAIL %s: update %d: mid_%s %d, the specified mid is %d"
+                             % (name, trace[at, 0], "abc"[leg], model_mids[at, leg], trace[at, 1 + leg]))
+    ok, text = traj_verdict(name, k, sext(beta, 16), sext(beta_c, 16) if basket else 0,
+                            zext(seed_var, 32), warm_len & 0xFFFF, trace[:, 1:], rows["mu"],
+                            rows["v"], MIN_SAMPLES)
+    return ok, kind, text
 
 
 def main():

@@ -24,7 +24,12 @@ module tb_refmodel;
   // ---------------------------------------------------------------------------
 
   // Dump every update early in a run, then every 16th, plus every signal.
-  // Weighted accuracy runs also give every sample as a trajectory row.
+  // Every sample of a weighted accuracy run also goes to the trajectory file
+  // as one 48-byte record: run and update index (32 bits each), then the
+  // mids of legs a, b and c, mu and v (64 bits each). Its first record holds
+  // known words, so the check rejects any other word layout or byte order.
+  localparam longint TRAJ_MARK = 64'h0123_4567_89AB_CDEF;
+
   task automatic replay_estimator();
     int in_fd;
     int out_fd;
@@ -38,7 +43,6 @@ module tb_refmodel;
     longint mid;
     int tradable;
     longint header[10];
-    longint quote[NUM_LEGS][4];
     int bid;
     int ask;
     longint bid_qty;
@@ -52,20 +56,21 @@ module tb_refmodel;
 
     in_fd = $fopen("est_in.txt", "r");
     out_fd = $fopen("est_out.txt", "w");
-    traj_fd = $fopen("est_traj_weighted.txt", "w");
+    traj_fd = $fopen("est_traj_weighted.bin", "wb");
     if (in_fd == 0 || out_fd == 0 || traj_fd == 0) begin
       failed++;
-      $display("FAIL estimator replay: cannot open est_in.txt, est_out.txt or est_traj_weighted.txt");
+      $display("FAIL estimator replay: cannot open est_in.txt, est_out.txt or est_traj_weighted.bin");
       return;
     end
-    $fdisplay(traj_fd, "entry legs weighted k beta beta_c seed_var warm_len bid_a ask_a bq_a aq_a %s",
-              "bid_b ask_b bq_b aq_b bid_c ask_c bq_c aq_c mid_a mid_b mid_c mu v");
+
+    $fwrite(traj_fd, "%u%u%u%u%u%u%u", -1, 48, TRAJ_MARK, TRAJ_MARK, TRAJ_MARK, TRAJ_MARK,
+            TRAJ_MARK);
+
     run = -1;
     index = 0;
     updates = 0;
     rows = 0;
     state = '{default: 0};
-    quote = '{default: 0};
     while ($fgets(line, in_fd) > 0) begin
       tag = line.substr(0, 0);
       if (tag == "E") break;
@@ -90,7 +95,6 @@ module tb_refmodel;
         cfg.weighted = header[9][0];
         est_cfg = ref_est_cfg(cfg);
         state = '{default: 0};
-        quote = '{default: 0};
         index = 0;
         continue;
       end
@@ -115,8 +119,6 @@ module tb_refmodel;
           break;
         end
         mid = ref_wmid(bid, ask, bid_qty, ask_qty);
-        for (int leg = 0; leg < NUM_LEGS; leg++)
-          if (legs[leg]) quote[leg] = '{bid, ask, bid_qty, ask_qty};
       end else begin
         failed++;
         $display("FAIL estimator replay: unknown line %s", line);
@@ -127,13 +129,8 @@ module tb_refmodel;
         $fdisplay(out_fd, "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", run, index, out.sampled,
                   out.seeding, int'(out.sig), out.d, out.d2, state.mu, state.v, state.w);
       if (out.sampled && header[6] != 0 && cfg.weighted) begin
-        $fwrite(traj_fd, "%0d %0d 1 %0d %0d %0d %0d %0d", run, cfg.basket ? 3 : 2, cfg.k,
-                est_cfg.beta, est_cfg.beta_c, est_cfg.seed_var, est_cfg.warm_len);
-        for (int leg = 0; leg < NUM_LEGS; leg++)
-          $fwrite(traj_fd, " %0d %0d %0d %0d", quote[leg][0], quote[leg][1], quote[leg][2],
-                  quote[leg][3]);
-        $fdisplay(traj_fd, " %0d %0d %0d %0d %0d", state.mid_a, state.mid_b,
-                  cfg.basket ? state.mid_c : 0, state.mu, state.v);
+        $fwrite(traj_fd, "%u%u%u%u%u%u%u", run, index, state.mid_a, state.mid_b, state.mid_c,
+                state.mu, state.v);
         rows++;
       end
       index++;
