@@ -152,22 +152,42 @@ module tb_refmodel;
     return half_ticks <<< MID_FRAC;
   endfunction
 
+  // Hand-case configuration: k 2 and a seed variance of 1 half tick squared
+  function automatic ref_pair_cfg_t hand_cfg(int beta, int unsigned theta_in,
+                                             int unsigned theta_out, bit basket = 1'b0,
+                                             int beta_c = 0, bit weighted = 1'b0);
+    ref_pair_cfg_t cfg = '{default: 0};
+    cfg.basket = basket;
+    cfg.weighted = weighted;
+    cfg.beta = beta;
+    cfg.beta_c = beta_c;
+    cfg.k = 2;
+    cfg.theta_in = theta_in;
+    cfg.theta_out = theta_out;
+    cfg.seed_var = 256;
+    return cfg;
+  endfunction
+
+  // Legs a and b of a basket into a fresh state, then leg c, which seeds it
+  task automatic seed_basket(ref ref_est_state_t state, input ref_est_cfg_t est_cfg,
+                             input longint mid_a, longint mid_b, longint mid_c,
+                             string before_c, string seeding, output ref_est_out_t out);
+    state = '{default: 0};
+    void'(ref_est_update(state, est_cfg, LEG_A, mid_a, 1'b1));
+    out = ref_est_update(state, est_cfg, LEG_B, mid_b, 1'b1);
+    expect_eq(before_c, out.sampled, 0);
+    out = ref_est_update(state, est_cfg, LEG_C, mid_c, 1'b1);
+    expect_eq(seeding, out.seeding, 1);
+  endtask
+
   // beta 1.0, k 2, theta_in 2.0, theta_out 1.0, seed variance 1 half tick squared.
   // Seed at s = 100 half ticks, then leg a moves by 4 half ticks: d = 4, d2 = 16,
   // entry needs 4 * 1, so a short-spread entry fires.
   task automatic hand_estimator();
-    ref_pair_cfg_t cfg;
-    ref_est_cfg_t est_cfg;
+    ref_est_cfg_t est_cfg = ref_est_cfg(hand_cfg(4096, 32, 16));
     ref_est_state_t state;
     ref_est_out_t out;
 
-    cfg = '{default: 0};
-    cfg.beta = 4096;
-    cfg.k = 2;
-    cfg.theta_in = 32;
-    cfg.theta_out = 16;
-    cfg.seed_var = 256;
-    est_cfg = ref_est_cfg(cfg);
     expect_eq("theta_in2", est_cfg.theta_in2, 1024);
     expect_eq("theta_out2", est_cfg.theta_out2, 256);
 
@@ -222,28 +242,15 @@ module tb_refmodel;
   // ticks. Legs a and c on one instrument take one update and one sample,
   // which moves s by twice the step.
   task automatic hand_basket_estimator();
-    ref_pair_cfg_t cfg;
-    ref_est_cfg_t est_cfg;
+    ref_pair_cfg_t cfg = hand_cfg(4096, 32, 16, 1'b1, -4096);
+    ref_est_cfg_t est_cfg = ref_est_cfg(cfg);
     ref_est_state_t state;
     ref_est_out_t out;
 
-    cfg = '{default: 0};
-    cfg.basket = 1'b1;
-    cfg.beta = 4096;
-    cfg.beta_c = -4096;
-    cfg.k = 2;
-    cfg.theta_in = 32;
-    cfg.theta_out = 16;
-    cfg.seed_var = 256;
-    est_cfg = ref_est_cfg(cfg);
     expect_eq("basket beta_c", est_cfg.beta_c, -4096);
 
-    state = '{default: 0};
-    out = ref_est_update(state, est_cfg, LEG_A, half_mid(200), 1'b1);
-    out = ref_est_update(state, est_cfg, LEG_B, half_mid(100), 1'b1);
-    expect_eq("two of three legs, no sample", out.sampled, 0);
-    out = ref_est_update(state, est_cfg, LEG_C, half_mid(50), 1'b1);
-    expect_eq("basket seeding sample", out.seeding, 1);
+    seed_basket(state, est_cfg, half_mid(200), half_mid(100), half_mid(50),
+                "two of three legs, no sample", "basket seeding sample", out);
     expect_eq("basket spread", out.s, 150 * 4096);
     expect_eq("basket seed mu", state.mu, 64'sd614400 <<< 12);
 
@@ -357,17 +364,11 @@ module tb_refmodel;
   // beta * m_b / 4096 = 642043.5, which r rounds up to 642044, and beta -1.5
   // gives -642043.5, rounded up to -642043. beta_c -1.0 takes leg c exactly.
   task automatic hand_weighted_sample();
-    ref_pair_cfg_t cfg;
-    ref_est_cfg_t est_cfg;
+    ref_pair_cfg_t cfg = hand_cfg(6144, 0, 0, 1'b0, 0, 1'b1);
+    ref_est_cfg_t est_cfg = ref_est_cfg(cfg);
     ref_est_state_t state;
     ref_est_out_t out;
 
-    cfg = '{default: 0};
-    cfg.weighted = 1'b1;
-    cfg.beta = 6144;
-    cfg.k = 2;
-    cfg.seed_var = 256;
-    est_cfg = ref_est_cfg(cfg);
     out = weighted_pair_seed(state, est_cfg);
     expect_eq("weighted pair seeds", out.seeding, 1);
     expect_eq("weighted pair spread", out.s, 884464 - 642044);
@@ -384,16 +385,10 @@ module tb_refmodel;
     expect_eq("weighted pair second spread", out.s, 208 * 4096 + 642043);
     expect_eq("weighted pair e", out.e, longint'(208 * 4096 - 884464) <<< 12);
 
-    cfg.beta = 6144;
-    cfg.basket = 1'b1;
-    cfg.beta_c = -4096;
-    est_cfg = ref_est_cfg(cfg);
-    state = '{default: 0};
-    void'(ref_est_update(state, est_cfg, LEG_A, ref_wmid(100, 108, 255, 1), 1'b1));
-    out = ref_est_update(state, est_cfg, LEG_B, ref_wmid(50, 53, 3, 1), 1'b1);
-    expect_eq("weighted basket waits for leg c", out.sampled, 0);
-    out = ref_est_update(state, est_cfg, LEG_C, ref_wmid(-10, -6, 1, 3), 1'b1);
-    expect_eq("weighted basket seeds", out.seeding, 1);
+    est_cfg = ref_est_cfg(hand_cfg(6144, 0, 0, 1'b1, -4096, 1'b1));
+    seed_basket(state, est_cfg, ref_wmid(100, 108, 255, 1), ref_wmid(50, 53, 3, 1),
+                ref_wmid(-10, -6, 1, 3), "weighted basket waits for leg c", "weighted basket seeds",
+                out);
     expect_eq("weighted basket spread", out.s, 884464 - 642044 - 73724);
   endtask
 
@@ -539,6 +534,16 @@ module tb_refmodel;
     apb_cycle += 50;
     apb(model, 32'h200, 0);
     apb(model, 32'h020, 2);
+    apb_cycle += 100;
+    model.advance(apb_cycle);
+  endtask
+
+  // Commit, and take the drain back once the commit has had 50 cycles
+  task automatic commit_drained(ut_ref_model model, logic [31:0] commit);
+    apb(model, 32'h030, commit);
+    model.advance(apb_cycle + 50);
+    apb_cycle += 50;
+    apb(model, 32'h200, 0);
     apb_cycle += 100;
     model.advance(apb_cycle);
   endtask
@@ -1090,12 +1095,7 @@ module tb_refmodel;
     void'(model.apb_read(32'h1B000, apb_cycle, data, error));
     expect_eq("active LEG_C before the commit", data, 0);
     apb(model, 32'h200, 1);
-    apb(model, 32'h030, 2);
-    model.advance(apb_cycle + 50);
-    apb_cycle += 50;
-    apb(model, 32'h200, 0);
-    apb_cycle += 100;
-    model.advance(apb_cycle);
+    commit_drained(model, 2);
     void'(model.apb_read(32'h1B000, apb_cycle, data, error));
     expect_eq("active LEG_C", data, (1 << 16) | 3);
   endtask
@@ -1239,12 +1239,7 @@ module tb_refmodel;
     expect_eq("undrained weighted change refused", data[1:0], 2'b10);
     apb_cycle += 50;
     apb(model, 32'h200, 3);
-    apb(model, 32'h030, 2);
-    model.advance(apb_cycle + 50);
-    apb_cycle += 50;
-    apb(model, 32'h200, 0);
-    apb_cycle += 100;
-    model.advance(apb_cycle);
+    commit_drained(model, 2);
     void'(model.apb_read(32'h14000, apb_cycle, data, error));
     expect_eq("active CTRL", data, 3);
 
@@ -1283,12 +1278,7 @@ module tb_refmodel;
     apb_cycle = 4500;
     apb(model, 32'h200, 1);
     apb(model, 32'h10000, 1);
-    apb(model, 32'h030, 3);
-    model.advance(apb_cycle + 50);
-    apb_cycle += 50;
-    apb(model, 32'h200, 0);
-    apb_cycle += 100;
-    model.advance(apb_cycle);
+    commit_drained(model, 3);
     body.delete();
     add_bbo(body, 100, 255, 1, 101, 109);
     model.feed_frame(make_frame(0, 1002, 1, body, 5000));
