@@ -427,6 +427,7 @@ def check(run_dir):
         pair = Entry(k, beta, theta_in, theta_out, seed_var, warm_len, basket, beta_c)
         mismatches = 0
         first_bad = None
+        compared_before = compared
         trace = []
         for index, update in enumerate(updates):
             if update is None:
@@ -444,10 +445,14 @@ def check(run_dir):
                 mismatches += 1
                 if first_bad is None:
                     first_bad = (index, got, expect)
+        unmatched = len(dumped) - (compared - compared_before)
         if mismatches:
             failed += 1
             print("FAIL run %d: %d dumped updates differ from the Python estimator, first at "
                   "update %d: model %s, python %s" % (run, mismatches, *first_bad))
+        elif unmatched:
+            failed += 1
+            print("FAIL run %d: %d model lines name no update of the run" % (run, unmatched))
         else:
             passed += 1
         if not accuracy:
