@@ -684,7 +684,8 @@ module tb_top;
   // Latency of every group of a good burst whose decisive byte came with a
   // good copy while the port was ready. A message counts as behind a long
   // one when the message before it in its packet had groups of more than
-  // eight beats in all.
+  // eight beats in all. The skid mark comes from the log check, so it is
+  // set only in tests that read the log.
   function automatic void collect_latency();
     bit seen_msg[logic [SEQ_W+MSG_IDX_W-1:0]];
     int unsigned beats_of[logic [SEQ_W+MSG_IDX_W-1:0]];
@@ -723,12 +724,14 @@ module tb_top;
           latency_first_weighted.push_back(weighted);
           latency_first_behind.push_back(beat.rec.msg_idx != 0 && beats_of.exists(previous) &&
                                          beats_of[previous] > 8);
+          latency_first_skid.push_back(u_log.field_held.exists(key));
         end
       end
     end
     foreach (latency_first[i])
-      $display("LATENCY first %0d %s%s%s", latency_first[i], latency_first_basket[i] ? "basket" : "pair",
-               latency_first_behind[i] ? " behind_long" : "", latency_first_weighted[i] ? " weighted" : "");
+      $display("LATENCY first %0d %s%s%s%s", latency_first[i], latency_first_basket[i] ? "basket" : "pair",
+               latency_first_behind[i] ? " behind_long" : "", latency_first_skid[i] ? " skid" : "",
+               latency_first_weighted[i] ? " weighted" : "");
     foreach (latency_extra[i])
       $display("LATENCY extra %0d %s", latency_extra[i], latency_extra_basket[i] ? "basket" : "pair");
     foreach (latency_replay[i]) $display("LATENCY replay %0d", latency_replay[i]);

@@ -167,12 +167,13 @@ test-top: tb-cases
 	    echo "  $$kind: $$n samples, max $$(tail -n 1 $(TB_BUILD)/latency_$$kind.txt), median $$(sed -n "$$(( (n + 1) / 2 ))p" $(TB_BUILD)/latency_$$kind.txt)"; \
 	  else echo "  $$kind: no samples"; fi; \
 	done; \
-	echo "  by entry, and first groups of a message right behind one whose groups took more than eight beats:"; \
+	echo "  by entry, first groups of a message right behind one whose groups took more than eight beats (behind_long),"; \
+	echo "  and first groups whose decisive field the log shows held in the arbiter's skid after a commit (skid):"; \
 	for kind in first extra; do \
-	  for entry in pair basket behind_long weighted_pair weighted_basket; do \
+	  for entry in pair basket behind_long skid weighted_pair weighted_basket; do \
 	    for t in $(TB_TESTS); do cat $(TB_BUILD)/$$t/sim.log; done | \
 	      awk -v k=$$kind -v e=$$entry '$$1 == "LATENCY" && $$2 == k && \
-	        (e ~ /^weighted_/ ? ($$4 == substr(e, 10) && $$NF == "weighted") : ($$4 == e || $$5 == e)) { print $$3 }' | \
+	        (e ~ /^weighted_/ ? ($$4 == substr(e, 10) && $$NF == "weighted") : ($$4 == e || $$5 == e || $$6 == e)) { print $$3 }' | \
 	      sort -n > $(TB_BUILD)/latency_$${kind}_$$entry.txt; \
 	    n=$$(wc -l < $(TB_BUILD)/latency_$${kind}_$$entry.txt); \
 	    if [ $$n -gt 0 ]; then \

@@ -41,6 +41,8 @@ module ut_tb_log
   int unsigned ts_checked;
   int unsigned latency_checked;
   int unsigned skid_lag_seen;
+  // Messages whose decisive field left the arbiter through its skid
+  bit field_held[logic [SEQ_W+MSG_IDX_W-1:0]];
   cycle_t first_cycle_after_reset;
   bit started_first_cycle;
   longint unsigned lost_total;
@@ -63,6 +65,7 @@ module ut_tb_log
     ts_checked = 0;
     latency_checked = 0;
     skid_lag_seen = 0;
+    field_held.delete();
     decide_checked = 0;
     decide_off = 0;
     started_first_cycle = 0;
@@ -322,8 +325,10 @@ module ut_tb_log
       if (replayed_copy(key)) return;
       lag = int'(beat.cycle - at) - int'(rec.d_beat - rec.d_field);
       latency_checked++;
-      if (lag == FIELD_LAG_SKID && commits_after_start != 0) skid_lag_seen++;
-      else if (lag != FIELD_LAG)
+      if (lag == FIELD_LAG_SKID && commits_after_start != 0) begin
+        skid_lag_seen++;
+        field_held[key] = 1;
+      end else if (lag != FIELD_LAG)
         fail($sformatf("decision log: latency %0d measured at the port, FIELD to BEAT %0d in the record (%s)",
                        beat.cycle - at, rec.d_beat - rec.d_field, rec_text(rec)));
 

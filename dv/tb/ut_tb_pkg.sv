@@ -447,12 +447,14 @@ package ut_tb_pkg;
   int unsigned latency_first[$];
   int unsigned latency_extra[$];
   int unsigned latency_replay[$];
-  // Per sample: the group is a basket's, and the message follows one whose
-  // groups needed more than eight beats
+  // Per sample: the group is a basket's, the message follows one whose
+  // groups needed more than eight beats, and the decision log shows its
+  // decisive field held in the arbiter's skid
   bit latency_first_basket[$];
   bit latency_first_behind[$];
   bit latency_extra_basket[$];
   bit latency_first_weighted[$];
+  bit latency_first_skid[$];
 
   function automatic logic [SEQ_W+MSG_IDX_W-1:0] msg_key(seq_t seq, int unsigned msg_idx);
     return {seq, msg_idx_t'(msg_idx)};
@@ -518,6 +520,7 @@ package ut_tb_pkg;
     latency_first_behind.delete();
     latency_extra_basket.delete();
     latency_first_weighted.delete();
+    latency_first_skid.delete();
   endfunction
 
 endpackage

@@ -2317,7 +2317,9 @@ function automatic void report_latency_split(string test);
   int unsigned extra_basket[$];
   int unsigned first_weighted_pair[$];
   int unsigned first_weighted_basket[$];
+  int unsigned first_skid[$];
   foreach (latency_first[i]) begin
+    if (latency_first_skid[i]) first_skid.push_back(latency_first[i]);
     if (latency_first_weighted[i] && latency_first_basket[i]) first_weighted_basket.push_back(latency_first[i]);
     if (latency_first_weighted[i] && !latency_first_basket[i]) first_weighted_pair.push_back(latency_first[i]);
     if (latency_first_behind[i]) first_behind.push_back(latency_first[i]);
@@ -2331,6 +2333,7 @@ function automatic void report_latency_split(string test);
   latency_line(test, "first_pair", first_pair);
   latency_line(test, "first_basket", first_basket);
   latency_line(test, "first_behind_long", first_behind);
+  latency_line(test, "first_skid", first_skid);
   latency_line(test, "extra_pair", extra_pair);
   latency_line(test, "extra_basket", extra_basket);
   if (first_weighted_pair.size() + first_weighted_basket.size() != 0) begin
@@ -2947,53 +2950,123 @@ task automatic test_commit_random_weighted();
   expect_cover("plain_group");
 endtask
 
-// latency_mixed with weighted entries, and a commit timed onto the decisive
-// byte of every other trigger, at offsets around it, so that the commit
-// token's skid lies ahead of the first group
+// Whether the log shows the decisive field of message key held in the skid,
+// and whether its groups carry the epoch of the commit timed on it
+function automatic void skid_of_trigger(logic [SEQ_W+MSG_IDX_W-1:0] key, epoch_t epoch,
+                                        output bit held, output bit ahead, output bit decided);
+  held = u_log.field_held.exists(key);
+  ahead = 0;
+  decided = 0;
+  foreach (bursts[b]) begin
+    if (bursts[b].flush || bursts[b].abort) continue;
+    for (int g = 0; g < bursts[b].groups(); g++) begin
+      ord_rec_t rec = bursts[b].leg_rec(g, 0);
+      if (msg_key(rec.seq, rec.msg_idx) != key) continue;
+      decided = 1;
+      ahead = rec.epoch == epoch;
+    end
+  end
+endfunction
+
+// A commit whose COMMIT write completes offset cycles from the decisive byte
+// of trigger n. The trigger is skipped when that cycle has already passed.
+task automatic commit_on_trigger(string test, int unsigned n, int offset, output bit timed,
+                                 output logic [SEQ_W+MSG_IDX_W-1:0] key, output epoch_t epoch);
+  tb_frame frame = frame_of(0, stim.get($sformatf("trigger_seq_%0d", n)));
+  int unsigned msg_idx = stim.get($sformatf("trigger_msg_%0d", n));
+  tb_pair_cfg cfg = stim.pair[n % 4];
+  int mark = -1;
+  cycle_t decisive;
+  cycle_t target;
+  timed = 0;
+  if (frame == null) begin
+    fail($sformatf("%s: trigger %0d has no frame on line A", test, n));
+    return;
+  end
+  foreach (frame.mark_idx[m]) if (frame.mark_idx[m] == msg_idx) mark = m;
+  if (mark < 0) begin
+    fail($sformatf("%s: trigger %0d is not a BBO of its frame", test, n));
+    return;
+  end
+  key = msg_key(frame.seq, msg_idx);
+  wait_scheduled(frame);
+  decisive = frame.word_cycle[frame.mark_offset[mark] / 4];
+  target = decisive + longint'(offset);
+  cfg.qty_a = 10 + next_epoch % 8;
+  write_pair_field(cfg, PAIR_SIZE, cfg.qty_a);
+  if (now + 3 > target) return;
+  while (now + 3 < target) @(posedge clk);
+  commit(0);
+  epoch = commits[commits.size()-1].epoch;
+  $display("INFO %s trigger %0d: COMMIT write done %0d cycles from the decisive byte", test, n,
+           longint'(u_apb.last_done) - longint'(decisive));
+  finish_commit();
+  timed = 1;
+endtask
+
+// latency_mixed with weighted entries and a commit timed on every other
+// trigger. The frames come with words back to back, so once a token goes in
+// ahead of a message the skid holds every later word of the frame. On the
+// mix rounds the COMMIT write completes 4 to 11 cycles before the decisive
+// byte, while the message ahead of the trigger is on the port, so the token
+// goes in ahead of the trigger. A trigger first in its frame has only
+// header words ahead of it, during which the skid empties, so there only
+// the write 4 cycles before puts the token in the slot of the trigger's
+// first field. On the two rounds of four baskets the write completes with
+// the basket message's decisive byte, so the token follows that message and
+// the skid holds only the pair's.
 task automatic test_latency_weighted();
-  int offsets[] = '{-6, -3, -1, 0, 1, 2};
+  int ahead_offsets[] = '{-4, -11, -10, -5, -8, -7};
   int unsigned triggers;
+  int unsigned mixed;
   int unsigned timed = 0;
+  int unsigned timed_mixed = 0;
+  logic [SEQ_W+MSG_IDX_W-1:0] timed_key[$];
+  epoch_t timed_epoch[$];
   bring_up("latency_weighted");
   triggers = stim.get("triggers");
-  if (triggers == 0) fail("latency_weighted: the case names no trigger");
+  mixed = stim.get("mixed_triggers");
+  if (triggers == 0 || mixed == 0) fail("latency_weighted: the case names no trigger");
   start_traffic();
   for (int unsigned n = 0; n < triggers; n += 2) begin
-    tb_frame frame = frame_of(0, stim.get($sformatf("trigger_seq_%0d", n)));
-    int unsigned msg_idx = stim.get($sformatf("trigger_msg_%0d", n));
-    tb_pair_cfg cfg = stim.pair[n % 4];
-    int mark = -1;
-    cycle_t target;
-    if (frame == null) begin
-      fail($sformatf("latency_weighted: trigger %0d has no frame on line A", n));
-      continue;
-    end
-    foreach (frame.mark_idx[m]) if (frame.mark_idx[m] == msg_idx) mark = m;
-    if (mark < 0) begin
-      fail($sformatf("latency_weighted: trigger %0d is not a BBO of its frame", n));
-      continue;
-    end
-    wait_scheduled(frame);
-    target = frame.word_cycle[frame.mark_offset[mark] / 4] + longint'(offsets[(n / 2) % offsets.size()]);
-    cfg.qty_a = 10 + next_epoch % 8;
-    write_pair_field(cfg, PAIR_SIZE, cfg.qty_a);
-    if (now + 3 > target) continue;
-    while (now + 3 < target) @(posedge clk);
-    commit(0);
-    cover_hit("commit_on_decisive", commits[commits.size()-1].write_cycle + 8 >= target);
-    finish_commit();
+    bit done;
+    logic [SEQ_W+MSG_IDX_W-1:0] key;
+    epoch_t epoch;
+    commit_on_trigger("latency_weighted", n, n < mixed ? ahead_offsets[(n / 2) % ahead_offsets.size()] : 0,
+                      done, key, epoch);
+    if (!done) continue;
     timed++;
+    if (n >= mixed) continue;
+    timed_mixed++;
+    timed_key.push_back(key);
+    timed_epoch.push_back(epoch);
   end
-  $display("INFO commits timed onto a decisive byte: %0d", timed);
+  $display("INFO commits timed on a trigger: %0d, %0d of them on the mix rounds", timed, timed_mixed);
   finish_weighted_case();
   report_latency_split("latency_weighted");
+
+  // the skid ahead of the timed triggers' first groups
+  foreach (timed_key[i]) begin
+    bit held;
+    bit ahead;
+    bit decided;
+    skid_of_trigger(timed_key[i], timed_epoch[i], held, ahead, decided);
+    if (!decided) fail($sformatf("latency_weighted: timed trigger %0d decided nothing", i));
+    if (held && !ahead)
+      fail($sformatf("latency_weighted: timed trigger %0d held in the skid without the new epoch", i));
+    $display("INFO timed trigger %0d of the mix rounds: token ahead %0d, decisive field held %0d", i, ahead,
+             held);
+    cover_hit("commit_ahead_of_trigger", ahead);
+    cover_hit("first_group_skid_held", held);
+  end
   foreach (latency_first[i]) begin
     cover_hit("first_group_weighted_basket", latency_first_weighted[i] && latency_first_basket[i]);
     cover_hit("first_group_weighted_pair", latency_first_weighted[i] && !latency_first_basket[i]);
     if (!latency_first_weighted[i]) fail("latency_weighted: a first group of a plain entry");
   end
   check_latency_target();
-  expect_cover("commit_on_decisive", 6);
+  expect_cover("commit_ahead_of_trigger", (timed_mixed + 2) / 3);
+  expect_cover("first_group_skid_held", (timed_mixed + 2) / 3);
   expect_cover("first_group_weighted_basket", 10);
   expect_cover("first_group_weighted_pair", 10);
 endtask

@@ -1716,6 +1716,7 @@ def case_latency_weighted():
             c.emit([weighted_bbo(c, ids[x], -move)])
             c.t += 300
             warm_weighted(c, [ids[i] for i in quoted if i < 7], 8)
+    c.settings["mixed_triggers"] = len(triggers)
     # four baskets on instrument 9, then a pair on instrument 0 in the next message
     for vlan, opts in [(False, 0), (True, 10)]:
         c.emit([uf.status(ids[1 + j], uf.STATE_OPEN if j == 0 else uf.STATE_HALTED)
