@@ -22,7 +22,7 @@ TB_TESTS ?= main_path tie_fcs skew_loss loss_both multi_trigger fcs_after_start 
 	commit_random_seed21 $(TB_WMID_TESTS)
 # Tests with weighted entries, whose weighted mids NumPy checks after the run
 TB_WMID_TESTS ?= weighted_pair weighted_basket weighted_shared_leg weighted_change weighted_bad_frame \
-	weighted_line_rate commit_random_weighted latency_weighted
+	weighted_line_rate commit_random_weighted latency_weighted latency_skid_long
 TB_WMID_CHECK := dv/model/wmid_check.py
 TB_COV_BUILD := $(TB_BUILD)/cov
 # The coverage build inlines every test into one coroutine, and the C++

@@ -128,6 +128,7 @@ task automatic run_test(string name);
     "weighted_line_rate": test_weighted_line_rate();
     "commit_random_weighted": test_commit_random_weighted();
     "latency_weighted": test_latency_weighted();
+    "latency_skid_long": test_latency_skid_long();
 `endif
     default: fail($sformatf("no test named %s in this build", name));
   endcase
@@ -3069,4 +3070,54 @@ task automatic test_latency_weighted();
   expect_cover("first_group_skid_held", (timed_mixed + 2) / 3);
   expect_cover("first_group_weighted_basket", 10);
   expect_cover("first_group_weighted_pair", 10);
+endtask
+
+// A commit whose token goes in ahead of a message of four baskets, so that
+// the skid holds that message and the next, whose first group is a plain
+// pair's in even rounds and a weighted pair's in odd ones. The write
+// completes 5 to 11 cycles ahead of the basket message's decisive byte.
+task automatic test_latency_skid_long();
+  int offsets[] = '{-11, -9, -7, -5};
+  int unsigned triggers;
+  int unsigned timed = 0;
+  logic [SEQ_W+MSG_IDX_W-1:0] timed_key[$];
+  epoch_t timed_epoch[$];
+  bring_up("latency_skid_long");
+  triggers = stim.get("triggers");
+  if (triggers == 0) fail("latency_skid_long: the case names no trigger");
+  start_traffic();
+  for (int unsigned n = 0; n < triggers; n++) begin
+    bit done;
+    logic [SEQ_W+MSG_IDX_W-1:0] key;
+    epoch_t epoch;
+    commit_on_trigger("latency_skid_long", n, offsets[n % offsets.size()], done, key, epoch);
+    if (!done) continue;
+    timed++;
+    timed_key.push_back(key);
+    timed_epoch.push_back(epoch);
+  end
+  $display("INFO commits timed ahead of a message of four baskets: %0d", timed);
+  finish_weighted_case();
+  report_latency_split("latency_skid_long");
+
+  // the skid ahead of the basket messages, and the pairs' first groups behind them
+  foreach (timed_key[i]) begin
+    bit held;
+    bit ahead;
+    bit decided;
+    skid_of_trigger(timed_key[i], timed_epoch[i], held, ahead, decided);
+    if (!decided) fail($sformatf("latency_skid_long: timed trigger %0d decided nothing", i));
+    if (held && !ahead)
+      fail($sformatf("latency_skid_long: timed trigger %0d held in the skid without the new epoch", i));
+    cover_hit("basket_message_skid_held", held);
+  end
+  foreach (latency_first[i]) begin
+    bit behind_held = latency_first_behind[i] && latency_first_skid[i] && !latency_first_basket[i];
+    cover_hit("plain_pair_behind_long_skid_held", behind_held && !latency_first_weighted[i]);
+    cover_hit("weighted_pair_behind_long_skid_held", behind_held && latency_first_weighted[i]);
+  end
+  check_latency_target();
+  expect_cover("basket_message_skid_held", 6);
+  expect_cover("plain_pair_behind_long_skid_held", 3);
+  expect_cover("weighted_pair_behind_long_skid_held", 3);
 endtask

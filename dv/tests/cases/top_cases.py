@@ -1739,6 +1739,46 @@ def case_latency_weighted():
     return c
 
 
+def case_latency_skid_long():
+    """Four baskets on instrument 9 decide in the message right before one
+    on instrument 0, whose open entry is a plain pair in even rounds and a
+    weighted pair in odd ones. The basket messages are named in the
+    settings, so that the test can time a commit ahead of each."""
+    c = Case("latency_skid_long", 168)
+    ids = make_ids(c, 18)
+    set_mids(c, ids)
+    x, filler_inst, w = 0, 7, 9
+    c.add_pair(0, x, 1, lanes=(0, 0), weighted=0)
+    c.add_pair(1, x, 3, lanes=(2, 0), weighted=1)
+    for lane in range(4):
+        c.add_basket(2 + lane, w, 10 + lane, 14 + lane, beta_c=2048, lanes=(lane, 0, 0),
+                     weighted=lane % 2)
+    quoted = [i for i in range(18) if i != filler_inst and i != 8]
+    c.open_all(ids)
+    warm_weighted(c, [ids[i] for i in quoted], 12)
+    triggers = []
+    for vlan, opts in [(False, 0), (True, 0), (False, 1), (True, 10)]:
+        for open_leg in (1, 3):
+            c.emit([uf.status(ids[leg], uf.STATE_OPEN if leg == open_leg else uf.STATE_HALTED)
+                    for leg in (1, 3)])
+            move = 60 if len(triggers) % 2 == 0 else -60
+            msgs = [c.quotes.noisy(ids[filler_inst]) for _ in range(4)]
+            trigger = weighted_bbo(c, ids[w], move)
+            msgs += [trigger, weighted_bbo(c, ids[x], move)] + filler(c, 3)
+            packet = c.emit(msgs, vlan=vlan, ip_opt_words=opts)
+            triggers.append((packet.seq, packet.msgs.index(trigger)))
+            c.t += 400
+            c.emit([weighted_bbo(c, ids[w], -move), weighted_bbo(c, ids[x], -move)], vlan=vlan,
+                   ip_opt_words=opts)
+            c.t += 400
+            warm_weighted(c, [ids[i] for i in quoted], 8)
+    c.settings["triggers"] = len(triggers)
+    for index, (seq, msg_idx) in enumerate(triggers):
+        c.settings["trigger_seq_%d" % index] = seq
+        c.settings["trigger_msg_%d" % index] = msg_idx
+    return c
+
+
 CASES = {
     "main_path": case_main_path,
     "tie_fcs": case_tie_fcs,
@@ -1800,6 +1840,7 @@ CASES = {
     "weighted_line_rate": case_weighted_line_rate,
     "commit_random_weighted": case_commit_random_weighted,
     "latency_weighted": case_latency_weighted,
+    "latency_skid_long": case_latency_skid_long,
 }
 
 
