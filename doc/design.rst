@@ -237,7 +237,10 @@ in the same cycles in which they used to leave through logic.
 
 A commit can hold the message stream one cycle in the arbiter's skid (see
 *Feed arbiter*, Commit insertion), which adds one cycle to the first step and
-uses the budget's spare cycle, so the worst case becomes 20. The measured
+uses the budget's spare cycle. The worst case is then 20 while the message
+ahead took at most eight beats. Behind a message of more than eight beats
+the skid's cycle comes on top of that message's backlog, and a first group
+can leave in cycle 21, one past the target (see `Throughput`_). The measured
 figures are in the README, from ``make test-top``.
 
 Throughput
@@ -295,7 +298,14 @@ group with the port ready and no other backlog.
      - 20
 
 A single message beyond 8 beats therefore delays the next message's first
-group by at most 4 cycles (lane 0) and never past cycle 20. Messages beyond
+group by at most 4 cycles (lane 0), to cycle 20 at the latest without a
+commit. A commit whose token goes in ahead of such a message holds both
+messages a cycle in the arbiter's skid, and behind four baskets the next
+first group then leaves in cycle 21, one past the target. The top-level
+test ``latency_skid_long`` (``make test-top``) measures 21 in that case and
+fails on it as a listed known issue. With the token between the two
+messages only the second one's field is held, and the first group still
+leaves in cycle 20 (``latency_weighted``). Messages beyond
 8 beats in a row add up: the backlog grows by ``2p + 3b - 8`` a message and
 shrinks by ``8 - 2p - 3b`` a message that fits. Two four-basket messages in
 a row put the third message's first group at cycle 24, and a run of them

@@ -234,17 +234,20 @@ are listed in the test plan.
      - Depth-weighted mids. The latency table sums to 19 cycles, so it
        seemed to leave a spare cycle for the weight.
      - none
-     - Not a fault: the arbiter's commit skid (a commit token placed in
-       front of the decisive message) takes the 20th cycle. The weight is
-       formed in the two cycles before the ask price and adds no cycle.
-     - ``make test-top`` (commit_random_weighted). Its random commits put
-       the skid in front of the decisive message of some first groups of
-       weighted entries, which then take up to 20 cycles, but the test only
-       reports their latency and does not hold it to the target. The timed
-       commits of latency_weighted go out behind the message they are
-       timed on, so none of its first groups takes the skid's cycle. No
-       test holds a first group behind a commit skid to the 20-cycle
-       target.
+     - Not a fault of the weight: the arbiter's commit skid (a commit
+       token placed in front of the decisive message) takes the 20th
+       cycle. The weight is formed in the two cycles before the ask price
+       and adds no cycle. Behind a message of more than eight beats the
+       skid's cycle takes a first group to 21, which the test plan lists as
+       a known issue.
+     - ``make test-top`` (latency_weighted, latency_skid_long,
+       commit_random_weighted). latency_weighted times its commits so that
+       the token goes in ahead of the trigger message, and holds the first
+       groups that the skid delays to the 20-cycle target (16 to 19 cycles
+       on its mix rounds). latency_skid_long puts the skid ahead of a
+       message of four baskets, and the pair's first group behind it takes
+       21 cycles. commit_random_weighted reaches such first groups as well
+       but only reports their latency.
    * - R1
      - A pair is disabled, both legs move, and the pair is enabled again.
        Nothing reseeds, and the first update pairs a new price with the

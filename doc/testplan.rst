@@ -311,7 +311,9 @@ specification*, Decision log, Timestamps against the ports, gives them:
 * for a group on a live copy with the port ready, ``d_beat - d_field`` is
   the latency the testbench measured, and ``ts_base`` is the port cycle of
   the last byte of the message's header word. After a commit under traffic
-  the arbiter's skid may hold both a cycle later, which is counted.
+  the arbiter's skid may hold both a cycle later, which is counted. A
+  message whose ``FIELD`` stamp is the one held a cycle is marked, and its
+  first group counts as held by the skid in the latency figures.
 
 The reader also compares each record's decide stage with the cycle in which
 the model has the FSM put the decision out, and prints the count and every
@@ -354,10 +356,16 @@ test-top`` prints the maximum and the median of each over every test, and
 again for pair groups and basket groups apart. A first group also counts
 as behind a long message when the message before it in the packet sent
 groups of more than eight beats in all, which the port cannot send within
-that message's eight cycles. The target of 20 cycles for the first group is
-checked in ``latency``, ``latency_mixed``, ``multi_trigger`` and the three
-``behind_bad`` tests, for pairs and baskets alike and for first groups
-behind a long message too.
+that message's eight cycles. A first group counts as held by the skid when
+the decision log shows its message's decisive field a cycle late (see
+`Decision log`_), which happens when a commit token went in ahead of the
+message and the words up to the decisive one came back to back. ``make
+test-top`` prints both kinds apart (``behind_long`` and ``skid``). The
+target of 20 cycles for the first group is checked in ``latency``,
+``latency_mixed``, ``latency_weighted``, ``multi_trigger`` and the three
+``behind_bad`` tests, for pairs and baskets alike, for first groups behind
+a long message and for first groups held by the skid. ``latency_skid_long``
+checks it where the two meet and misses it (see `Known issues`_).
 
 The samples come from these frame layouts. ``latency`` has untagged and
 tagged frames with none, one or ten IP option words, and the trigger first,
@@ -1103,17 +1111,83 @@ tests' group checks (``check_group_sizes``).
        pair and basket groups, plain groups
    * - ``latency_weighted``
      - ``latency_mixed`` with every entry weighted, six sets of open entries
-       in one layout and two rounds of four baskets ahead of a pair. Every
-       other trigger gets a commit written 6 cycles before to 2 cycles after
-       its decisive byte, so the commit token's skid lies ahead of the
-       first group. Every first group must meet the 20-cycle target.
-     - commits on a decisive byte, first groups of weighted pairs and
-       baskets
+       in one layout and two rounds of four baskets ahead of a pair, in
+       frames whose words come back to back. Every other trigger of the six
+       sets gets a commit whose write completes 4, 5, 7, 8, 10 or 11 cycles
+       before its decisive byte, while the message ahead of it is on the
+       port, so the token goes in ahead of the trigger and the skid holds
+       the trigger's fields. A trigger first in its frame has only header
+       words ahead of it, during which the skid empties, so there only the
+       write 4 cycles before holds it. The test reads the held messages
+       from the decision log, and a held message whose groups lack the new
+       epoch fails it. In the four-basket rounds the write completes with
+       the basket message's decisive byte, so the token follows it. Every
+       first group must meet the 20-cycle target.
+     - timed commits whose token goes in ahead of the trigger, and first
+       groups held by the skid (each on at least a third of the timed
+       triggers), first groups of weighted pairs and baskets
+   * - ``latency_skid_long``
+     - four baskets, two weighted and two plain, decide in the message
+       right before a pair's, as in the last rounds of ``latency_mixed``,
+       in four layouts, with the pair plain in half of the eight rounds and
+       weighted in the other half. Each round gets a commit whose write completes 5, 7, 9
+       or 11 cycles before the basket message's decisive byte, so the skid
+       holds both messages. Every first group is held to the 20-cycle
+       target, and the test is a known issue.
+     - basket messages held by the skid (six of eight), plain and weighted
+       pairs' first groups behind them, held by the skid (three of four
+       each)
 
 The latency of first groups of weighted entries is reported per kind by
 ``make test-top`` (``first weighted_pair`` and ``first weighted_basket``),
 and each weighted test that reports its own split prints it as
-``LATENCY_SPLIT``.
+``LATENCY_SPLIT``, first groups held by the skid included
+(``first_skid``).
+
+.. list-table:: Latency of the skid tests, from ``make test-top-latency_weighted`` and ``make test-top-latency_skid_long`` (cycles)
+   :header-rows: 1
+
+   * - test and groups
+     - samples
+     - maximum
+     - median
+   * - ``latency_weighted``, first group, pair
+     - 22
+     - 20
+     - 16
+   * - ``latency_weighted``, first group, basket
+     - 22
+     - 19
+     - 16
+   * - ``latency_weighted``, first group held by the skid
+     - 9
+     - 20
+     - 17
+   * - ``latency_weighted``, first group behind a message of more than
+       eight beats
+     - 4
+     - 20
+     - 20
+   * - ``latency_skid_long``, first group behind four baskets, held by the
+       skid
+     - 8
+     - 21
+     - 21
+   * - ``latency_skid_long``, first group behind four baskets, without a
+       commit
+     - 8
+     - 20
+     - 20
+
+In ``latency_weighted`` eight of the nine timed triggers of the six sets
+had their decisive field held, and their first groups left 16 to 19 cycles
+after the decisive byte. The ninth is the first message of its frame with
+the write 5 cycles before, whose token went in ahead of it but whose skid
+emptied in the header. The one held first group at 20 cycles is the pair
+behind four baskets, whose token went in between the two messages, so the
+skid did not delay the baskets. In ``latency_skid_long`` every pair's first
+group behind a held basket message took 21 cycles, plain and weighted
+alike.
 
 Aborts
 ------
@@ -1213,7 +1287,7 @@ group, so that each group now has ten. The fourteen basket tests form
 groups F and G of seven each, and the two queue-boundary tests went into
 G. The chain of coroutine compiles starts with F and G, then A, because F
 and A hold the longest runs (``commit_random_baskets`` and
-``commit_random``). The eight weighted-mid tests form group H, which
+``commit_random``). The nine weighted-mid tests form group H, which
 starts the chain because it holds ``commit_random_weighted``.
 
 ``basket_reports_early`` used to miss its cover point
@@ -1242,7 +1316,23 @@ suspect, which is the unit that the specification's division of work
 points to, or the reference model where the design's result agrees with the
 specification and the model's does not.
 
-No test is listed.
+One test is listed.
+
+``latency_skid_long`` (see `Weighted-mid tests`_) times a commit so that
+its token goes in ahead of a message whose four basket groups take 12
+beats, in a frame whose words come back to back, so the arbiter's skid
+holds that message and the pair's message right behind it. The pair's first
+group leaves 21 cycles after its decisive byte in all eight rounds, plain
+and weighted pairs alike, against the target of 20. Every order, log record,
+counter and weighted mid agrees with the model, which does not predict the
+port's cycles, so the test fails only on the latency line, whose pattern
+the known-issues file gives. The suspect is
+the latency budget of *Design overview* rather than a unit. The skid's
+cycle and the backlog of a message beyond eight beats each fit the budget
+alone (*Design overview*, Latency and Throughput), but together they take
+the first group one cycle past it. ``latency_weighted`` puts the token
+between the basket message and the pair's, where it delays only the pair's
+decisive field, and that first group meets the target.
 
 ``build_queue_edge`` and ``risk_queue_tokens`` were listed when they were
 written. In ``build_queue_edge`` (rounds 3 and 5, packet 29 pair 7 and
