@@ -1309,8 +1309,10 @@ Known issues
 Failing tests stay in the suite. ``dv/tb/known_issues.txt`` lists each one
 with a pattern, and ``make test-top`` passes a failing test as known only
 when it ran to its end and every error line of its log matches that
-pattern. A design assertion fails a test even when the testbench's own
-checks pass. Any other failure fails the target. Each listed test also gets
+pattern. ``make cov-top`` judges its runs by the same list, so a pattern
+must match Verilator's ``%Error`` lines as well as the simulator's. A
+design assertion fails a test even when the testbench's own checks pass.
+Any other failure fails the target. Each listed test also gets
 a row here with its stimulus, the model's and the design's results, and the
 suspect, which is the unit that the specification's division of work
 points to, or the reference model where the design's result agrees with the
@@ -1326,8 +1328,9 @@ group leaves 21 cycles after its decisive byte in all eight rounds, plain
 and weighted pairs alike, against the target of 20. Every order, log record,
 counter and weighted mid agrees with the model, which does not predict the
 port's cycles, so the test fails only on the latency line, whose pattern
-the known-issues file gives. The suspect is
-the latency budget of *Design overview* rather than a unit. The skid's
+the known-issues file gives. ``make tb-cov-run-latency_skid_long`` on the
+group H build failed on the same line at 21 cycles. The suspect is the
+latency budget of *Design overview* rather than a unit. The skid's
 cycle and the backlog of a message beyond eight beats each fit the budget
 alone (*Design overview*, Latency and Throughput), but together they take
 the first group one cycle past it. ``latency_weighted`` puts the token
