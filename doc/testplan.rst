@@ -1385,8 +1385,10 @@ when it ran to its end and every error line of its log matches that
 pattern. ``make cov-top`` judges its runs by the same list, so a pattern
 must match Verilator's ``%Error`` lines as well as the simulator's. A
 design assertion fails a test even when the testbench's own checks pass.
-Any other failure fails the target. Each listed test also gets
-a row here with its stimulus, the model's and the design's results, and the
+Any other failure fails the target. A listed failure counts neither as
+passed nor as failed in the target's closing count, and each target and
+CI's totals print how many listed failures they saw. Each listed test also
+gets a row here with its stimulus, the model's and the design's results, and the
 suspect, which is the unit that the specification's division of work
 points to, or the reference model where the design's result agrees with the
 specification and the model's does not.

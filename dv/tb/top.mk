@@ -125,27 +125,29 @@ tb-run-%: tb-cases
 # A test passes when its run exited with 0 and its log says PASSED. A
 # failing test listed in the known issues does not fail the suite when it
 # ran to its end and every error line matches the listed pattern; an
-# unlisted failure does. The shell variable unknown counts those.
+# unlisted failure does. The shell variable unknown counts those, and the
+# listed failures are counted apart, in $(BUILD)/totals/$(3).known.
 define tb_verdicts
-passed=0; failed=0; unknown=0; \
+passed=0; known=0; unknown=0; \
 for t in $(2); do \
   log=$(1)/$$t/sim.log; rc=$$(cat $(1)/$$t/rc 2>/dev/null || echo 1); \
   if [ "$$rc" = 0 ] && grep -q "^TEST $$t PASSED" $$log; then \
     passed=$$((passed + 1)); echo "PASS  $$t"; \
   else \
-    failed=$$((failed + 1)); \
     pattern=$$(awk -F ' [|] ' -v t=$$t '$$1 == t { print $$2 }' $(TB_KNOWN)); \
     reason=$$(awk -F ' [|] ' -v t=$$t '$$1 == t { print $$3 }' $(TB_KNOWN)); \
     other=$$(grep -E "$(TB_ERROR_LINE)" $$log 2>/dev/null | grep -Ev "$${pattern:-^$$}" | head -n 5); \
     if [ -n "$$pattern" ] && grep -q "^TEST $$t " $$log && [ -z "$$other" ]; then \
-      echo "FAIL  $$t (known: $$reason)"; \
+      known=$$((known + 1)); echo "FAIL  $$t (known: $$reason)"; \
     else \
       unknown=$$((unknown + 1)); echo "FAIL  $$t (not a known issue)"; \
       { [ -n "$$other" ] && echo "$$other" || tail -n 5 $$log 2>/dev/null; } | cut -c1-300 | sed 's/^/      /'; \
     fi; \
   fi; \
 done; \
-mkdir -p $(BUILD)/totals; echo "$$passed passed, $$failed failed" | tee $(BUILD)/totals/$(3).txt
+mkdir -p $(BUILD)/totals; echo "$$known" > $(BUILD)/totals/$(3).known; \
+if [ $$known -gt 0 ]; then echo "known issues failing as listed: $$known"; fi; \
+echo "$$passed passed, $$unknown failed" | tee $(BUILD)/totals/$(3).txt
 endef
 
 # Error lines of either simulator: the simulator's own, and Verilator's
