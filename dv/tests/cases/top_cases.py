@@ -1737,6 +1737,28 @@ def case_commit_random_weighted():
     return c
 
 
+def basket_then_pair(c, ids, w, x, filler_inst, quoted, move, vlan, opts):
+    """Four baskets on instrument w decide in the message right before one on
+    x, and both move back. Returns the basket message's packet and index."""
+    msgs = [c.quotes.noisy(ids[filler_inst]) for _ in range(4)]
+    trigger = weighted_bbo(c, ids[w], move)
+    msgs += [trigger, weighted_bbo(c, ids[x], move)] + filler(c, 3)
+    packet = c.emit(msgs, vlan=vlan, ip_opt_words=opts)
+    c.t += 400
+    c.emit([weighted_bbo(c, ids[w], -move), weighted_bbo(c, ids[x], -move)], vlan=vlan,
+           ip_opt_words=opts)
+    c.t += 400
+    warm_weighted(c, [ids[i] for i in quoted], 8)
+    return packet.seq, packet.msgs.index(trigger)
+
+
+def name_triggers(c, triggers):
+    c.settings["triggers"] = len(triggers)
+    for index, (seq, msg_idx) in enumerate(triggers):
+        c.settings["trigger_seq_%d" % index] = seq
+        c.settings["trigger_msg_%d" % index] = msg_idx
+
+
 def case_latency_weighted():
     """latency_mixed with every entry weighted, in fewer rounds. Each trigger
     message is named in the settings, so that the test can time a commit
@@ -1781,19 +1803,8 @@ def case_latency_weighted():
                 for j in range(4)])
         move = 60 if sample % 2 == 0 else -60
         sample += 1
-        msgs = [c.quotes.noisy(ids[filler_inst]) for _ in range(4)]
-        trigger = weighted_bbo(c, ids[w], move)
-        msgs += [trigger, weighted_bbo(c, ids[x], move)] + filler(c, 3)
-        note_trigger(c.emit(msgs, vlan=vlan, ip_opt_words=opts), trigger)
-        c.t += 400
-        c.emit([weighted_bbo(c, ids[w], -move), weighted_bbo(c, ids[x], -move)], vlan=vlan,
-               ip_opt_words=opts)
-        c.t += 400
-        warm_weighted(c, [ids[i] for i in quoted], 8)
-    c.settings["triggers"] = len(triggers)
-    for index, (seq, msg_idx) in enumerate(triggers):
-        c.settings["trigger_seq_%d" % index] = seq
-        c.settings["trigger_msg_%d" % index] = msg_idx
+        triggers.append(basket_then_pair(c, ids, w, x, filler_inst, quoted, move, vlan, opts))
+    name_triggers(c, triggers)
     return c
 
 
@@ -1939,7 +1950,7 @@ def case_latency_skid_long():
     on instrument 0, whose open entry is a plain pair in even rounds and a
     weighted pair in odd ones. The basket messages are named in the
     settings, so that the test can time a commit ahead of each."""
-    c = Case("latency_skid_long", 168)
+    c = Case("latency_skid_long", 169)
     ids = make_ids(c, 18)
     set_mids(c, ids)
     x, filler_inst, w = 0, 7, 9
@@ -1957,20 +1968,9 @@ def case_latency_skid_long():
             c.emit([uf.status(ids[leg], uf.STATE_OPEN if leg == open_leg else uf.STATE_HALTED)
                     for leg in (1, 3)])
             move = 60 if len(triggers) % 2 == 0 else -60
-            msgs = [c.quotes.noisy(ids[filler_inst]) for _ in range(4)]
-            trigger = weighted_bbo(c, ids[w], move)
-            msgs += [trigger, weighted_bbo(c, ids[x], move)] + filler(c, 3)
-            packet = c.emit(msgs, vlan=vlan, ip_opt_words=opts)
-            triggers.append((packet.seq, packet.msgs.index(trigger)))
-            c.t += 400
-            c.emit([weighted_bbo(c, ids[w], -move), weighted_bbo(c, ids[x], -move)], vlan=vlan,
-                   ip_opt_words=opts)
-            c.t += 400
-            warm_weighted(c, [ids[i] for i in quoted], 8)
-    c.settings["triggers"] = len(triggers)
-    for index, (seq, msg_idx) in enumerate(triggers):
-        c.settings["trigger_seq_%d" % index] = seq
-        c.settings["trigger_msg_%d" % index] = msg_idx
+            triggers.append(basket_then_pair(c, ids, w, x, filler_inst, quoted, move, vlan,
+                                             opts))
+    name_triggers(c, triggers)
     return c
 
 
