@@ -269,6 +269,10 @@ module tb_est;
     if (!ok) fail(what);
   endtask
 
+  function automatic void phase(input string name);
+    $display("phase %s at %0d, stalls %0d, waits %0d", name, cycle, stalls_seen, skid_waits);
+  endfunction
+
   // Estimator arithmetic, written from the specification
   function automatic wide_t mid_of(input mid_vec_t vec);
     wmid_t sum;
@@ -2378,77 +2382,63 @@ module tb_est;
     push_fend(1'b1, 0);
     wait_idle();
 
-    $display("phase reseed at %0d, stalls %0d, waits %0d", cycle, stalls_seen, skid_waits);
+    phase("reseed");
     test_reseed();
-    $display("phase boundaries at %0d, stalls %0d, waits %0d", cycle, stalls_seen, skid_waits);
+    phase("boundaries");
     test_boundaries();
-    $display("phase bad frame at %0d, stalls %0d, waits %0d", cycle, stalls_seen, skid_waits);
+    phase("bad frame");
     test_bad_frame();
-    $display("phase distance at %0d, stalls %0d, waits %0d", cycle, stalls_seen, skid_waits);
+    phase("distance");
     test_distance();
-    $display("phase trajectories at %0d, stalls %0d, waits %0d", cycle, stalls_seen, skid_waits);
+    phase("trajectories");
     test_trajectories(16, -1, 0, 1'b0);
-    $display("phase line rate at %0d, stalls %0d, waits %0d", cycle, stalls_seen, skid_waits);
+    phase("line rate");
     test_line_rate();
-    $display("phase random at %0d, stalls %0d, waits %0d", cycle, stalls_seen, skid_waits);
+    phase("random");
     test_random(6000, 6, 1'b0, 0);
-    $display("phase random extreme at %0d, stalls %0d, waits %0d", cycle, stalls_seen, skid_waits);
+    phase("random extreme");
     test_random(3000, 16, 1'b1, 0);
-    $display("phase reset in traffic at %0d, stalls %0d, waits %0d", cycle, stalls_seen,
-             skid_waits);
+    phase("reset in traffic");
     test_random(3000, 8, 1'b0, 700);
-    $display("phase lanes behind a commit at %0d, stalls %0d, waits %0d", cycle, stalls_seen,
-             skid_waits);
+    phase("lanes behind a commit");
     test_stream_lanes();
-    $display("phase close updates in the skid at %0d, stalls %0d, waits %0d", cycle, stalls_seen,
-             skid_waits);
+    phase("close updates in the skid");
     test_stream_skid();
-    $display("phase basket reseed at %0d, stalls %0d, waits %0d", cycle, stalls_seen, skid_waits);
+    phase("basket reseed");
     test_basket_reseed();
-    $display("phase basket legs on one instrument at %0d, stalls %0d, waits %0d", cycle,
-             stalls_seen, skid_waits);
+    phase("basket legs on one instrument");
     test_basket_same_inst();
-    $display("phase basket extremes at %0d, stalls %0d, waits %0d", cycle, stalls_seen, skid_waits);
+    phase("basket extremes");
     test_basket_extremes();
-    $display("phase basket distance at %0d, stalls %0d, waits %0d", cycle, stalls_seen, skid_waits);
+    phase("basket distance");
     test_basket_distance(1'b0);
-    $display("phase basket trajectories at %0d, stalls %0d, waits %0d", cycle, stalls_seen,
-             skid_waits);
+    phase("basket trajectories");
     test_trajectories(-1, 150, 100, 1'b0);
-    $display("phase mixed line rate at %0d, stalls %0d, waits %0d", cycle, stalls_seen, skid_waits);
+    phase("mixed line rate");
     test_mixed_line_rate(1'b0, 300);
-    $display("phase random baskets at %0d, stalls %0d, waits %0d", cycle, stalls_seen, skid_waits);
+    phase("random baskets");
     test_random_baskets(6000, 1'b0, 0, 1'b0, 0);
-    $display("phase random baskets extreme at %0d, stalls %0d, waits %0d", cycle, stalls_seen,
-             skid_waits);
+    phase("random baskets extreme");
     test_random_baskets(3000, 1'b1, 0, 1'b0, 0);
-    $display("phase random baskets with resets at %0d, stalls %0d, waits %0d", cycle, stalls_seen,
-             skid_waits);
+    phase("random baskets with resets");
     test_random_baskets(3000, 1'b0, 700, 1'b0, 0);
     $display("phase weight examples at %0d", cycle);
     test_weight_examples();
-    $display("phase weighted trajectories at %0d, stalls %0d, waits %0d", cycle, stalls_seen,
-             skid_waits);
+    phase("weighted trajectories");
     test_trajectories(130, 230, 400, 1'b1);
-    $display("phase weighted distance at %0d, stalls %0d, waits %0d", cycle, stalls_seen,
-             skid_waits);
+    phase("weighted distance");
     test_basket_distance(1'b1);
-    $display("phase weighted line rate at %0d, stalls %0d, waits %0d", cycle, stalls_seen,
-             skid_waits);
+    phase("weighted line rate");
     test_mixed_line_rate(1'b1, 600);
-    $display("phase weighted rounding ties at %0d, stalls %0d, waits %0d", cycle, stalls_seen,
-             skid_waits);
+    phase("weighted rounding ties");
     test_weighted_ties();
-    $display("phase weighted extremes at %0d, stalls %0d, waits %0d", cycle, stalls_seen,
-             skid_waits);
+    phase("weighted extremes");
     test_weighted_extremes();
-    $display("phase random weighted at %0d, stalls %0d, waits %0d", cycle, stalls_seen, skid_waits);
+    phase("random weighted");
     test_random_baskets(6000, 1'b0, 0, 1'b1, 800);
-    $display("phase random weighted extreme at %0d, stalls %0d, waits %0d", cycle, stalls_seen,
-             skid_waits);
+    phase("random weighted extreme");
     test_random_baskets(3000, 1'b1, 0, 1'b1, 800);
-    $display("phase random weighted with resets at %0d, stalls %0d, waits %0d", cycle, stalls_seen,
-             skid_waits);
+    phase("random weighted with resets");
     test_random_baskets(3000, 1'b0, 700, 1'b1, 800);
 
     // Coverage of the signal kinds and counters
