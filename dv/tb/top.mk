@@ -30,14 +30,16 @@ TB_COV_BUILD := $(TB_BUILD)/cov
 # compiler's time and memory for that function grow faster than its size (a
 # build of all tests did not finish in 25 minutes). So each group of tests
 # (run_test's TB_SKIP_ blocks) has a build of its own, verilated first and
-# compiled once the verilator process has exited. A
-# group's coroutine compiles only after the previous group's, so that one such
-# compile runs at a time (3.5 to 4.2 GB for eight tests when measured, before each group took two more). A new test goes into
-# a group with few tests, and each list names the tests of its block. The
-# chain starts with the groups that hold the longest runs (commit_random,
-# commit_random_baskets and commit_random_weighted), so that their runs do not
-# end the build.
-TB_COV_GROUPS := H F G A B C D E
+# compiled once the verilator process has exited. The coroutine files compile
+# in two chains, each group's after the one before it in its chain, so that
+# at most two such compiles run at once (each took 3.5 to 5.1 GB when
+# measured). A new test goes into a group with few tests, and each list
+# names the tests of its block. The chains start with the groups that hold
+# the longest runs (commit_random_weighted, commit_random_baskets, then
+# commit_random and its seed-21 copy), so that their runs do not end the
+# build.
+TB_COV_GROUPS := H F A G B C D E
+TB_COV_CHAINS := H-A-B-D F-G-C-E
 TB_COV_TESTS_A ?= main_path tie_fcs skew_loss loss_both multi_trigger fcs_after_start line_rate commit_random \
 	behind_bad_1 behind_bad_8 commit_random_seed21
 TB_COV_TESTS_B ?= drain_commit apb_errors status_irq table_updates commit_bad_frame drain_pending long_frames \
@@ -206,6 +208,9 @@ tb-cov-groups:
 	  { echo "the coverage groups do not list exactly the tests of TB_TESTS"; exit 1; }
 	@test $(words $(TB_COV_ALL)) -eq $(words $(sort $(TB_COV_ALL))) || \
 	  { echo "a test is in more than one coverage group"; exit 1; }
+	@test "$(sort $(subst -, ,$(TB_COV_CHAINS)))" = "$(sort $(TB_COV_GROUPS))" && \
+	  test $(words $(subst -, ,$(TB_COV_CHAINS))) -eq $(words $(TB_COV_GROUPS)) || \
+	  { echo "the coroutine chains do not name every coverage group once"; exit 1; }
 
 tb-cov-clean:
 	@rm -rf $(TB_COV_RUNS)
@@ -234,14 +239,14 @@ $(addprefix tb-cov-objs-,$(TB_COV_GROUPS)): tb-cov-objs-%: tb-cov-pch-%
 	+main=$(TB_COV_MAIN); $(TB_COV_MAKE) $(call pool,$(TB_JOBS)) DEPS= \
 	  $$(cd $(TB_COV_BUILD)/obj_$* && ls *.cpp | sed 's/\.cpp$$/.o/' | grep -vxF $$main) $(TB_COV_LOG)
 
-# The coroutine file. Each group's waits for the previous group's, because
-# two of them at once would double the largest process of the build.
+# The coroutine file. Each group's waits for the one before it in its chain,
+# to keep at most two of these, the largest processes of the build, at once.
 $(addprefix tb-cov-main-,$(TB_COV_GROUPS)): tb-cov-main-%: tb-cov-pch-%
 	+$(TB_COV_MAKE) $(TB_COV_MAIN_CFLAGS) DEPS= $(TB_COV_MAIN) $(TB_COV_LOG)
 
 tb_cov_chain = $(if $(word 2,$(1)),$(eval tb-cov-main-$(word 2,$(1)): tb-cov-main-$(word 1,$(1)))$(call \
   tb_cov_chain,$(wordlist 2,$(words $(1)),$(1))))
-$(call tb_cov_chain,$(TB_COV_GROUPS))
+$(foreach chain,$(TB_COV_CHAINS),$(call tb_cov_chain,$(subst -, ,$(chain))))
 
 $(addprefix tb-cov-build-,$(TB_COV_GROUPS)): tb-cov-build-%: tb-cov-main-% tb-cov-objs-%
 	+$(TB_COV_MAKE) $(call pool,$(TB_JOBS)) default $(TB_COV_LOG)
