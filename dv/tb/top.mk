@@ -59,7 +59,7 @@ TB_COV_ALL = $(foreach group,$(TB_COV_GROUPS),$(TB_COV_TESTS_$(group)))
 # Group of test $(1)
 tb_cov_group = $(firstword $(foreach group,$(TB_COV_GROUPS),$(if $(filter $(1),$(TB_COV_TESTS_$(group))),$(group))))
 TB_COV_FLAGS := --cc --exe --main --timing --assert --coverage-line -Wno-fatal -Wno-lint -Wno-style \
-	--x-initial unique --x-assign unique
+	--x-initial unique --x-assign unique dv/tb/cov.vlt
 # The RTL and the testbench classes compile at -O1, which runs a test two
 # to three times faster (commit_random_baskets 1.8 times) for about 80 s more
 # compile a group. The coroutine file stays at -O0, where its compile takes
