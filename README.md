@@ -1,9 +1,14 @@
 # Urbana-T2T
 
-Release 1.1: release 1.0 with three-leg baskets. Every unit test,
-top-level test, coverage run, planted fault and proof of CI passes, `make
-synth` meets the clock at both efforts, and every unit passes `make pnr` at
-both corners on the final RTL. The figures below are those of this release.
+Release 1.1, with depth-weighted mid prices added since. On the
+weighted-mid RTL every unit test, planted fault and proof of CI passes, and
+every top-level test and coverage run but `latency_skid_long`, a listed
+known issue: a first group right behind a message of more than eight beats
+leaves one cycle late when a commit's skid falls ahead of it. `make synth`
+meets the clock at both efforts, and every changed unit passes `make pnr`
+at both corners on the final RTL. Release 1.2 is not named, because CI
+takes 199 minutes of CPU time on this machine against about 120 (Measured
+results, Known issues).
 
 A cut-through statistical-arbitrage tick-to-trade path for 10GbE market data,
 written in SystemVerilog. It sits between the exchange-facing MAC and the
@@ -54,6 +59,14 @@ streams one record per decision with the timestamps of its stages.
   from being read before its first quote, the estimator still takes one
   update a cycle, and a basket group is three records, sent in leg order.
   A two-leg entry behaves as before.
+- Depth-weighted mid prices: a banked `WEIGHTED` bit per pair-table entry
+  makes every leg of the entry use its last BBO's size-weighted mid
+  (bid + ask) + (ask - bid) * (bq - aq) / (bq + aq), with the weight formed
+  in the book from a generated reciprocal table in the two cycles before
+  the ask price, within 2^-9 of the exact ratio, and carried to the
+  estimator as two carry-save vectors. The change adds no cycle, a plain
+  entry is bit-exact to release 1.1, and risk's band and the order prices
+  stay on the quotes.
 - EWMA mean and variance of the spread for 256 pairs, bit-exact to the
   specified fixed-point formats, with same-pair forwarding at one update a
   cycle and speculative state per frame.
@@ -130,38 +143,50 @@ a machine with two cores runs two at a time and one with eight runs eight.
 Each list starts with its longest tests (`TB_LONG` in dv/tb/top.mk,
 `LONG_UNITS` in scripts/mutants.py). The proofs run one at a time on the one
 job that make gives them (`FORMAL_JOBS`), because each has a time limit in
-wall time. The coverage target builds the testbench seven times, each build
-with a group of seven to ten tests (`TB_COV_TESTS_A` to `_G`), because the
+wall time. The coverage target builds the testbench eight times, each build
+with a group of seven to eleven tests (`TB_COV_TESTS_A` to `_H`), because the
 C++ compiler's time and memory for the coroutine that holds the tests grow
-faster than its size. The seven coroutine files compile one after another,
-at -O0, while the RTL and testbench classes of every build compile at -O1
-beside them in the pool, which halves the random tests' coverage runs.
+faster than its size. The eight coroutine files compile at -O0 in two
+chains of four (`TB_COV_CHAINS`), so at most two at once, while the RTL and
+testbench classes of every build compile at -O1 beside them in the pool,
+which halves the random tests' coverage runs. Only the RTL carries coverage
+counters (dv/tb/cov.vlt).
 Every coverage run gets the same verdict as a top-level test: it fails
 unless it passes or is a listed known issue that ran to its end. The
 captures of the top-level tests are made once a build folder and read by
 the tests, the coverage runs and the planted faults. The planted faults of
 the log and the status unit each run the one top-level test that kills them
 (`test-top-NAME`). With `-k` a failing target does not stop the others, and
-the run ends with each runner's counts and their sum. Any target still runs
-alone, with `JOBS` (every core by default) jobs of its own.
+the run ends with each runner's counts and their sum, and with the number
+of runs of listed failing tests, which count neither as passed nor as
+failed. Any target still runs alone, with `JOBS` (every core by default)
+jobs of its own.
 
-A clean clone of commit eba6458 (the final RTL and tests) passed `.ci/run`
-with `CI=true` and an empty HOME in 23 min 35 s of wall time and 98
-minutes of CPU time (5,485 s user and 395 s system) on this 8-core machine,
-with nothing else running: 18 unit testbenches, 67 top-level tests, 67
-coverage runs, 82 planted faults (73 killed, 9 proved equivalent, none
-waived) and 51 formal runs, 276 passed and 0 failed in all. The memory of
-all the machine's processes, summed once a second, peaked at 5.7 GB, and
-the largest process (a coverage compile) took 5.1 GB. The basket RTL's run
-had taken 38 min 34 s and 207 minutes of CPU time; the coverage build's
--O1 and the single-test faults make most of the difference.
-The same run restricted to two cores (`taskset -c 0,1`, so make got two
-jobs) on a clean clone of commit e8dcdbb, which differs only in the test
-plan's text, passed in 48 min 28 s of wall time and 90 minutes of CPU time,
-with the same 276 passed and 0 failed.
+A clean clone of commit c95ad23 (the final RTL and tests) passed `.ci/run`
+with `CI=true` and an empty HOME in 28 min 31 s of wall time and 199
+minutes of CPU time (11,348 s user and 599 s system) on this 8-core machine,
+with nothing else running: 19 unit testbenches, 78 top-level tests, 78
+coverage runs, 82 planted faults killed (11 more rows proved equivalent,
+none waived) and 51 formal runs, 308 passed and 0 failed in all, and the
+two runs of the listed known issue `latency_skid_long` failing as listed.
+The memory of all the machine's processes, summed once a second, peaked at
+10.4 GB, and the largest process (a coverage compile) took 4.9 GB. Of the
+CPU time, the 78 coverage runs took 38 minutes (the four 10,000-commit
+random tests 30 of them) and the formal runs 19 minutes. Most of the rest
+is the eight coverage builds. The same commit's run before the coroutine
+chains were split and the testbench's counters removed (commit 13bc233)
+took 44 min 20 s and 212 minutes of CPU time.
 
-Each step measured alone before that run, on the same machine under other
-load (so CPU time is the figure to compare):
+This machine appears slower than the one that measured release 1.1 (98
+minutes of CPU time, 23 min 35 s on 8 cores, and 90 minutes of CPU time in
+48 min 28 s on two cores): the coverage run of `commit_random_baskets` took
+4.6 to 5.2 minutes there and 8.4 minutes here, though on RTL that has since
+gained the weighted mid. A two-core run was not made here.
+At 199 minutes of CPU time it would take well over an hour and a half on
+two such cores.
+
+Each step measured alone for release 1.1, on the earlier machine under
+other load (so CPU time is the figure to compare):
 
 | step | CPU time | memory |
 | --- | --- | --- |
@@ -198,43 +223,55 @@ load (so CPU time is the figure to compare):
 ## Measured results
 
 The figures come from the final RTL. The test, coverage, fault, proof and
-latency figures are those of the CI run under Run time (commit eba6458),
-and the synthesis, gate-level and layout figures are in doc/synthesis.rst
-and doc/layout.rst.
+latency figures are those of the CI run under Run time (commit c95ad23),
+the synthesis, gate-level and layout figures are in doc/synthesis.rst and
+doc/layout.rst, and the accuracy figures are those of the unit testbenches'
+own runs on the same RTL. The latency rows split the first groups of
+`make test-top` by the logs' tags. The backlog tests are `basket_backlog`,
+`risk_queue_tokens` and `report_burst`, whose messages of eight basket
+groups build a backlog on purpose.
 
 | figure | target | measured | command |
 | --- | --- | --- | --- |
-| decisive byte to first order beat, first group of a message, pairs | at most 20 cycles | max 20, median 17 (4,754 samples) | `make test-top` |
-| the same, baskets, every test but the back-to-back four-basket traffic | at most 20 cycles | max 19, median 16 (1,838 samples) | `make test-top` |
-| the same, first group right behind a message of more than eight beats | at most 20 cycles | max 20, median 20 (8 samples, `latency_mixed`) | `make test-top` |
-| the same, back-to-back messages of four baskets (`basket_backlog`, and `risk_queue_tokens`, which sends the same traffic) | at most 20 cycles | max 32, median 28 (98 samples): missed, outside the mixes that fit a message's eight cycles (Known issues) | `make test-top` |
-| later groups of the same message (reported separately) | none | pairs max 25, median 19 (2,185 samples); baskets max 38, median 20 (619) | `make test-top` |
+| decisive byte to first order beat, first group of a message, plain pairs, messages that fit eight beats | at most 20 cycles | max 20, median 17 (8,234 samples) | `make test-top` |
+| the same, plain baskets | at most 20 cycles | max 19, median 16 (2,551 samples) | `make test-top` |
+| the same, weighted pairs | at most 20 cycles | max 20, median 18 (652 samples) | `make test-top` |
+| the same, weighted baskets | at most 20 cycles | max 19, median 16 (942 samples) | `make test-top` |
+| the same, first groups that the commit skid held (every kind) | at most 20 cycles | max 20, median 17 (164 samples; `latency_weighted` requires the skid to hold its timed first groups) | `make test-top` |
+| first group right behind a message of more than eight beats | at most 20 cycles | max 20, median 20 (20 samples) without a commit skid; with the skid ahead, max 21 (9 samples, plain and weighted pairs, `latency_skid_long`): missed by one cycle, a listed known issue | `make test-top` |
+| the same, the backlog tests | at most 20 cycles | max 32, median 24 (154 samples): missed, outside the mixes that fit a message's eight cycles (Known issues) | `make test-top` |
+| later groups of the same message (reported separately) | none | pairs max 25, median 19 (3,883 samples); baskets max 25, median 19 (701), outside the backlog tests | `make test-top` |
 | first group right behind a bad frame, minimum gap, 1, 8 and 180 passed groups | at most 20 cycles, no `REJ_RISK_QUEUE` | within 20 in every round, no queue reject | `make test-top` (behind_bad_1, _8, _max) |
 | BBO every 8 cycles, every instrument in four pairs | no drop | no drop, no estimator stall | `make test-top` (line_rate), `make unit-est` |
 | BBO every 8 cycles, every instrument a leg of four baskets | no drop | no drop: every drop, stall and queue counter zero | `make test-top` (basket_line_rate) |
-| mean error against float64 after warm-up, k = 2 to 16 | 2^-8 tick | pairs worst 1.86e-3 half tick, baskets 1.86e-3 (both k = 16) | `make unit-est` |
-| variance error against float64 after warm-up, k = 2 to 16 | 1% | pairs worst 8.3e-6 relative, baskets 1.6e-5 (both k = 2) | `make unit-est` |
-| decisions from mixed epochs, 10,000 random commits at line rate | zero | zero epoch errors, every burst agrees with the model, pairs alone and with baskets mixed in | `make test-top` (commit_random, commit_random_baskets) |
-| decision log records against the model, every top-level test | every record, in order | every record matches field by field and in the model's exact order, in all 67 tests | `make test-top` |
+| BBO every 8 cycles, every instrument a leg of four weighted entries | no drop | no drop: every drop, stall and queue counter zero | `make test-top` (weighted_line_rate) |
+| mean error against float64 after warm-up, k = 2 to 16 | 2^-8 tick | pairs worst 1.855e-3 half tick, baskets 1.857e-3, weighted pairs 1.855e-3, weighted baskets 1.865e-3 (all k = 16) | `make unit-est` |
+| variance error against float64 after warm-up, k = 2 to 16 | 1% | pairs worst 8.3e-6 relative, baskets 1.6e-5, weighted pairs 1.7e-5, weighted baskets 1.3e-5 (all k = 2) | `make unit-est` |
+| weight against the exact ratio (bq - aq) / (bq + aq) | 2^-9 | worst 5.499 units of 2^-12 (50,946 weights, every leading-one position, sums at powers of two, lopsided and random books) | `make unit-weight` |
+| weighted mid against the exact float64 size-weighted mid | 2^-8 tick up to four-tick spreads, (ask - bid) * 2^-10 tick beyond | every mid of the weight testbench and of every weighted top-level test within (ask - bid) * 2^-10 tick; weight testbench worst 0.00244 tick up to four ticks, 0.675 of the bound beyond; the estimator testbench's 814,981 mids worst 0.00249 tick up to four ticks | `make unit-weight`, `make test-top` (wmid check of each weighted test), `make unit-est` |
+| decisions from mixed epochs, 10,000 random commits at line rate | zero | zero epoch errors, every burst agrees with the model: pairs alone, with baskets mixed in, and with weighted entries mixed in | `make test-top` (commit_random, commit_random_baskets, commit_random_weighted) |
+| decision log records against the model, every top-level test | every record, in order | every record matches field by field and in the model's exact order, in all 79 tests | `make test-top` |
 | monitor violations in ordinary traffic, reset configuration | zero | zero in every top-level test, `hold_long`'s long port holds included | `make test-top` |
 | kill request after a monitor violation | a stated number of cycles | 10 cycles after the event's timestamp with its bank idle | `make unit-mon` |
 | held message tags | fewer than 127 | at most 53 by the stated bound, 52 reached | `make unit-tags_props` |
-| RTL line and branch coverage, top-level suite, every coverage run passing | 90% | lines 95.3% (4,239 of 4,447), branches 93.0% (2,103 of 2,262); 67 runs pass | `make cov-top` |
-| planted faults | every row killed or proved equivalent, at most two waived | 82 rows: 73 killed, 9 proved equivalent (proofs run by hand on today's RTL with `formal/mutants/prove.py`, each record current), none waived | `make mutants` |
+| RTL line and branch coverage, top-level suite, every coverage run passing | 90% | lines 95.6% (4,337 of 4,537), branches 93.2% (2,161 of 2,319); 78 runs pass and the listed known issue fails as listed | `make cov-top` |
+| planted faults | every row killed or proved equivalent, at most two waived | 93 rows: 82 killed, 11 proved equivalent (proofs run by hand with `formal/mutants/prove.py`, each record current), none waived | `make mutants` |
 | proofs, covers and planted bugs of the formal target | every run passes | 51 runs pass: proofs (k-induction, unbounded), covers and planted bugs | `make formal` |
-| worst setup slack, slow corner, before layout | 0 ps or more at 2,778 ps | +0.9 ps at high effort (block estimate +1 ps), +9.4 ps at medium, the tool's default (block estimate +89 ps) | `make synth`, `make synth SYNTH_EFFORT=medium` |
-| cells, registers, RAM macros, area after synthesis (high effort) | none | 573,677, 128,675, 293, 189,260 um2 | `make synth` |
+| worst setup slack, slow corner, before layout | 0 ps or more at 2,778 ps | +0.2 ps at high effort (block estimate 0 ps), +65.9 ps at medium, the tool's default | `make synth`, `make synth SYNTH_EFFORT=medium` |
+| cells, registers, RAM macros, area after synthesis (high effort) | none | 584,638, 130,010, 297, 191,834 um2 | `make synth` |
 | synthesized netlist, main top-level test and reset from X | pass | both pass on the high-effort netlist | `make gl-main`, `make gl-reset` |
-| layout at both corners, every unit | routed, no DRC violation, no negative slack, routed netlist equivalent, registered boundary | all 12 units pass on the final RTL; tightest: +6.3 ps hold at BC (decision log), +46.2 ps setup at WC (configuration unit) | `make pnr`, doc/layout.rst |
-| CI run on 8 cores | about 30 minutes, under 16 GB | 23 min 35 s of wall time, 98 min of CPU time, peak 5.7 GB summed over the machine's processes (largest process 5.1 GB) | `.ci/run` |
-| CI run on 2 cores | within two hours, about 120 CPU-minutes | 48 min 28 s of wall time, 90 min of CPU time, 276 passed and 0 failed | `taskset -c 0,1 .ci/run` |
+| layout at both corners, every changed unit | routed, no DRC violation, no negative slack, routed netlist equivalent, registered boundary | the book, the estimator and the configuration unit pass on the final RTL; tightest: +6.9 ps hold at BC (estimator), +10.4 ps setup at WC (configuration unit) | `make pnr`, doc/layout.rst |
+| CI run on 8 cores | about 30 minutes, about 120 CPU-minutes, under 16 GB | 28 min 31 s of wall time; 199 min of CPU time: missed; peak 10.4 GB summed over the machine's processes (largest process 4.9 GB) | `.ci/run` |
+| CI run on 2 cores | within two hours | not run on this machine (Known issues) | `taskset -c 0,1 .ci/run` |
 
-All twelve units were laid out on the final RTL, ten in one `make pnr` run
-and the arbiter and the decision log again after their last change, each
-ending with a `PASS` verdict line.
+The three units that the weighted mid changed (the book, the estimator and
+the configuration unit) were laid out again on the final RTL in one `make
+pnr` run, each ending with a `PASS` verdict line. The other nine units'
+files did not change, and their rows are those of release 1.1
+(doc/layout.rst).
 
-The block is laid out unit by unit because it synthesizes to over 570,000
-cells and 293 macros, far past the 40,000 cells beyond which the
+The block is laid out unit by unit because it synthesizes to over 580,000
+cells and 297 macros, far past the 40,000 cells beyond which the
 requirements allow it. Each module that the top level instantiates is laid
 out from one config and one SDC, whose port delays come from a stated
 budget of the path between two units.
@@ -246,8 +283,10 @@ budget of the path between two units.
    the whole synthesized block's equivalence gave no answer within 2,400 s
    in an earlier attempt (each routed unit is proved on its own).
 2. The layout's margins are thin in places: the decision log meets hold at
-   BC by 6.3 ps, the pair FSM by 8.1 ps and the configuration unit by 9.2 ps
-   with its hold repair margin of 25 ps (10 ps for every other unit). The
+   BC by 6.3 ps, the estimator by 6.9 ps, the pair FSM by 8.1 ps and the
+   configuration unit by 11.1 ps with its hold repair margin of 25 ps (10 ps
+   for every other unit), and the configuration unit meets setup at WC by
+   10.4 ps (46.2 ps before the weighted mid). The
    virtual clock of the port delays takes one latency for both corners,
    which pads input paths with hold buffers and makes outputs from RAM
    tiles tight; a latency per corner was not tried (doc/layout.rst).
@@ -256,13 +295,17 @@ budget of the path between two units.
    overflow is counted and the serials show the gap.
 4. A message whose groups take more than eight beats of the port (three or
    four baskets, or two baskets and a pair) delays the next message's first
-   group. One such message delays it to cycle 20 at most, and back-to-back
-   messages of four baskets build a backlog: in `basket_backlog` and
-   `risk_queue_tokens`, which sends the same traffic, first groups leave up
-   to 32 cycles after their decisive byte, against the
-   20-cycle target, which the architecture holds only while a message's
-   groups fit its eight cycles. The suite-wide first-group figure of
-   `make test-top` includes those samples.
+   group. One such message delays it to cycle 20 at most, unless a commit's
+   token goes in ahead of it: the arbiter's skid then adds its cycle, and
+   the next first group leaves in cycle 21, one past the target. The failing
+   test `latency_skid_long` measures 21 in all eight of its rounds, plain
+   and weighted pairs alike, and is a listed known issue. Back-to-back
+   messages of four baskets build a backlog: in `basket_backlog`,
+   `risk_queue_tokens`, which sends the same traffic, and the busy frames of
+   `report_burst`, first groups leave up to 32 cycles after their decisive
+   byte. The architecture holds the
+   20-cycle target only while a message's groups fit its eight cycles. The
+   suite-wide first-group figure of `make test-top` includes those samples.
 5. The tag bound is argued, not proved: at most 53 message tags can be
    held at once (45 of one frame's burst, 6 in the builder's queue, 2 in
    the log's queues) against 127 for exhaustion, and `make
@@ -297,7 +340,12 @@ budget of the path between two units.
    a release takes signals again, the cycles in which a legged pair, a
    pending timeout and risk's accounting check set the kill switch, a
    commit token's arrival at risk, the position engine's write cycle and
-   the take-back of a bad frame's reservations. The design's cycles were
+   the take-back of a bad frame's reservations, and the cycle in which a
+   session report's position update enters the queue to risk (three cycles
+   after the report, with the reports of those cycles counted against the
+   queue's room; the reference model had it one cycle after the report and
+   disagreed with the design under one random stream, which
+   `commit_random_seed21` now keeps). The design's cycles were
    judged sensible and kept, and unit checks now hold each one to its
    sentence (*Decision, risk and order builder*).
 10. Risk's accounting check sets the kill switch two cycles after the
@@ -308,9 +356,11 @@ budget of the path between two units.
     when the take-back subtracts the frame's quantity. The pair FSM never
     sends such a release, and a unit test shows the case.
 11. The reference model's position engine leaves out software reads and
-    reloads, which the specification lets go ahead of a queued update, and
-    its 4-entry `i_pos` queue frees an entry when the engine starts rather
-    than at the specified cycle. No top-level test reaches the engine's
+    reloads, which the specification lets go ahead of a queued update. Its
+    4-entry `i_pos` queue frees an entry when the engine starts, a cycle
+    that the specification does not state. Models that free it a cycle
+    later or at the engine's write both fail `report_burst`, so the design
+    frees it as the model does. No top-level test reaches the engine's
     write cycle, the take-back's cycle or the legged kill's `s + 8` setting
     with a kill at stake; those are checked in the model's self-test and the
     unit benches only. Frame-end tokens cannot reach risk's queue limit with
@@ -347,13 +397,52 @@ budget of the path between two units.
     control fault of row 93's file that never writes one entry passed, so
     row 93 is proved with its storage mapped to registers. The other rows'
     harnesses keep their RAMs as memories, and failing controls were run
-    for rows 12, 13 and 24 only.
-18. `make synth` meets the clock by 0.9 ps at high effort and 9.4 ps at
-    medium on the final RTL. Synthesis trades the time that a path does not
-    need for area, so its worst figure lies near zero on whichever path it
-    falls, but a small RTL change can move a path across it, as the standby
-    buffer's head age and the log builder's deltas did during this release
-    (doc/synthesis.rst).
-19. CI's CPU time was measured on this machine only. A two-core machine of
-    another kind may run slower than two of these cores, though the
-    two-core run above left more than an hour of the two-hour limit.
+    for rows 12, 13, 24 and 101 only.
+18. `make synth` meets the clock by 0.2 ps at high effort (the block's own
+    estimate by 0 ps) and 65.9 ps at medium on the final RTL. Synthesis
+    trades the time that a path does not need for area, so its worst figure
+    lies near zero on whichever path it falls, but a small RTL change can
+    move a path across it, as the standby buffer's head age and the log
+    builder's deltas did during release 1.1 (doc/synthesis.rst). The book's
+    and the estimator's own `make pnr-synth` estimates have +2.7 to +5.4 ps
+    and +4.7 ps.
+19. CI misses its CPU time: 199 minutes on this machine against about 120
+    (`.ci/run`, Run time), after two attempts (two chains
+    of coroutine compiles, which brought the wall time from 44 to 28.5
+    minutes, and no coverage counters in the testbench, a few per cent of
+    CPU time). A two-core machine of this speed would need well over an
+    hour and a half, near the two-hour limit, and no two-core run was made.
+    Most of the CPU time is the eight coverage builds, which compile the
+    whole RTL once each, and the coverage runs of the four 10,000-commit
+    random tests. Verilator could not keep the tests as separate functions
+    in one build, because they use the testbench's module variables. So
+    release 1.2 is not named.
+20. Weighted mids: the weight's bound of 2^-9 is checked over every book
+    with both quantities below 2^13 (`make lint`, the table's generator)
+    and on sampled books above that (every leading-one position, sums at
+    and below each power of two, lopsided books), not over all 2^64 books;
+    the worst error seen is 5.5 units of 2^-12. The weight bench never drives
+    a book with exactly one quantity zero, which issues no update. Only the
+    book's random test with weighted entries does.
+    `weighted_bad_frame` cannot show a bad copy's mids being kept, because
+    the good copy carries the same BBOs, so it sees a restore error only
+    through later decisions. The estimator's stored 45-bit leg a mid is
+    checked through the mean, variance and decisions, not read directly.
+21. `report_burst` reaches the report-pipe case of item 9 on purpose: 26
+    session reports in a row while busy basket decisions hold risk's write
+    port, so that reports wait for room in the queue to risk, with counts of
+    those waits that must be above zero. Copies of the model with the old
+    rule, or with the update entering one cycle after its report, failed
+    it. `commit_random_seed21` stays, as another random stream that reached
+    the case first.
+22. The reference model's unit bench (`make unit-refmodel`) takes about
+    3.3 minutes of CPU time and 0.63 GB of memory, most of it the bit-exact
+    Python replay of the model's 6.4 million estimator updates and the
+    generation of its samples.
+23. `weighted_extremes` drives prices, quantities, hedge ratios and k to
+    the ends of their ranges, but the top level shows the spread only
+    through decisions, so its cover points of `s`, `e` and the threshold
+    products come from the reference model's replay of the same updates. A
+    model with its threshold products cut to 61 bits changed no decision
+    there, so that width is not shown by any top-level test. No bad frame
+    is sent at the extremes.
