@@ -7,8 +7,8 @@ known issue: a first group right behind a message of more than eight beats
 leaves one cycle late when a commit's skid falls ahead of it. `make synth`
 meets the clock at both efforts, and every changed unit passes `make pnr`
 at both corners on the final RTL. Release 1.2 is not named, because CI
-takes 199 minutes of CPU time on this machine against about 120 (Measured
-results, Known issues).
+takes 166 to 199 minutes of CPU time on this machine against about 120
+(Measured results, Known issues).
 
 A cut-through statistical-arbitrage tick-to-trade path for 10GbE market data,
 written in SystemVerilog. It sits between the exchange-facing MAC and the
@@ -175,15 +175,19 @@ CPU time, the 78 coverage runs took 38 minutes (the four 10,000-commit
 random tests 30 of them) and the formal runs 19 minutes. Most of the rest
 is the eight coverage builds. The same commit's run before the coroutine
 chains were split and the testbench's counters removed (commit 13bc233)
-took 44 min 20 s and 212 minutes of CPU time.
+took 44 min 20 s and 212 minutes of CPU time. A clean clone of commit
+9ef33f5, which differs only in the README and in CI's fallback for
+Debian's own Python, passed again with the same counts in 22 min 37 s and
+166 minutes of CPU time (9,461 s user and 504 s system), so runs on this
+machine differ by a fifth in CPU time.
 
 This machine appears slower than the one that measured release 1.1 (98
 minutes of CPU time, 23 min 35 s on 8 cores, and 90 minutes of CPU time in
 48 min 28 s on two cores): the coverage run of `commit_random_baskets` took
 4.6 to 5.2 minutes there and 8.4 minutes here, though on RTL that has since
-gained the weighted mid. A two-core run was not made here.
-At 199 minutes of CPU time it would take well over an hour and a half on
-two such cores.
+gained the weighted mid. A two-core run was not made here. At 166 to 199
+minutes of CPU time it would take about an hour and a half or more on two
+such cores.
 
 Each step measured alone for release 1.1, on the earlier machine under
 other load (so CPU time is the figure to compare):
@@ -261,7 +265,7 @@ groups build a backlog on purpose.
 | cells, registers, RAM macros, area after synthesis (high effort) | none | 584,638, 130,010, 297, 191,834 um2 | `make synth` |
 | synthesized netlist, main top-level test and reset from X | pass | both pass on the high-effort netlist | `make gl-main`, `make gl-reset` |
 | layout at both corners, every changed unit | routed, no DRC violation, no negative slack, routed netlist equivalent, registered boundary | the book, the estimator and the configuration unit pass on the final RTL; tightest: +6.9 ps hold at BC (estimator), +10.4 ps setup at WC (configuration unit) | `make pnr`, doc/layout.rst |
-| CI run on 8 cores | about 30 minutes, about 120 CPU-minutes, under 16 GB | 28 min 31 s of wall time; 199 min of CPU time: missed; peak 10.4 GB summed over the machine's processes (largest process 4.9 GB) | `.ci/run` |
+| CI run on 8 cores | about 30 minutes, about 120 CPU-minutes, under 16 GB | 28 min 31 s of wall time; 199 min of CPU time (a second run of the final commit: 22 min 37 s, 166 min): missed; peak 10.4 GB summed over the machine's processes (largest process 4.9 GB) | `.ci/run` |
 | CI run on 2 cores | within two hours | not run on this machine (Known issues) | `taskset -c 0,1 .ci/run` |
 
 The three units that the weighted mid changed (the book, the estimator and
@@ -406,12 +410,13 @@ budget of the path between two units.
     builder's deltas did during release 1.1 (doc/synthesis.rst). The book's
     and the estimator's own `make pnr-synth` estimates have +2.7 to +5.4 ps
     and +4.7 ps.
-19. CI misses its CPU time: 199 minutes on this machine against about 120
-    (`.ci/run`, Run time), after two attempts (two chains
-    of coroutine compiles, which brought the wall time from 44 to 28.5
-    minutes, and no coverage counters in the testbench, a few per cent of
-    CPU time). A two-core machine of this speed would need well over an
-    hour and a half, near the two-hour limit, and no two-core run was made.
+19. CI misses its CPU time: 166 to 199 minutes on this machine against
+    about 120 (`.ci/run`, Run time), after two attempts (two chains of
+    coroutine compiles, which brought the wall time from 44 minutes to 23
+    to 28.5, and no coverage counters in the testbench, a few per cent of
+    CPU time). A two-core machine of this speed would need about an hour
+    and a half or more, near the two-hour limit, and no two-core run was
+    made.
     Most of the CPU time is the eight coverage builds, which compile the
     whole RTL once each, and the coverage runs of the four 10,000-commit
     random tests. Verilator could not keep the tests as separate functions
