@@ -3026,12 +3026,13 @@ task automatic test_commit_random_weighted();
 endtask
 
 // Whether the log shows the decisive field of message key held in the skid,
-// and whether its groups carry the epoch of the commit timed on it
-function automatic void skid_of_trigger(logic [SEQ_W+MSG_IDX_W-1:0] key, epoch_t epoch,
-                                        output bit held, output bit ahead, output bit decided);
+// and whether its groups carry the epoch of the commit timed on it. Timed
+// trigger n must have decided, and a held trigger must carry that epoch.
+function automatic void skid_of_trigger(string test, int unsigned n, logic [SEQ_W+MSG_IDX_W-1:0] key,
+                                        epoch_t epoch, output bit held, output bit ahead);
+  bit decided = 0;
   held = u_log.field_held.exists(key);
   ahead = 0;
-  decided = 0;
   foreach (bursts[b]) begin
     if (bursts[b].flush || bursts[b].abort) continue;
     for (int g = 0; g < bursts[b].groups(); g++) begin
@@ -3041,6 +3042,9 @@ function automatic void skid_of_trigger(logic [SEQ_W+MSG_IDX_W-1:0] key, epoch_t
       ahead = rec.epoch == epoch;
     end
   end
+  if (!decided) fail($sformatf("%s: timed trigger %0d decided nothing", test, n));
+  if (held && !ahead)
+    fail($sformatf("%s: timed trigger %0d held in the skid without the new epoch", test, n));
 endfunction
 
 // A commit whose COMMIT write completes offset cycles from the decisive byte
@@ -3124,11 +3128,7 @@ task automatic test_latency_weighted();
   foreach (timed_key[i]) begin
     bit held;
     bit ahead;
-    bit decided;
-    skid_of_trigger(timed_key[i], timed_epoch[i], held, ahead, decided);
-    if (!decided) fail($sformatf("latency_weighted: timed trigger %0d decided nothing", i));
-    if (held && !ahead)
-      fail($sformatf("latency_weighted: timed trigger %0d held in the skid without the new epoch", i));
+    skid_of_trigger("latency_weighted", i, timed_key[i], timed_epoch[i], held, ahead);
     $display("INFO timed trigger %0d of the mix rounds: token ahead %0d, decisive field held %0d", i, ahead,
              held);
     cover_hit("commit_ahead_of_trigger", ahead);
@@ -3384,11 +3384,7 @@ task automatic test_latency_skid_long();
   foreach (timed_key[i]) begin
     bit held;
     bit ahead;
-    bit decided;
-    skid_of_trigger(timed_key[i], timed_epoch[i], held, ahead, decided);
-    if (!decided) fail($sformatf("latency_skid_long: timed trigger %0d decided nothing", i));
-    if (held && !ahead)
-      fail($sformatf("latency_skid_long: timed trigger %0d held in the skid without the new epoch", i));
+    skid_of_trigger("latency_skid_long", i, timed_key[i], timed_epoch[i], held, ahead);
     cover_hit("basket_message_skid_held", held);
   end
   foreach (latency_first[i]) begin
