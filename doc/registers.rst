@@ -132,7 +132,8 @@ Global registers
      - ``GROSS``
      - RO
      - 0
-     - [31:0] gross position held by the risk unit
+     - [31:0] gross position held by the risk unit, 0xFFFF_FFFF when it
+       is 2^32 - 1 or more
    * - 0x030
      - ``COMMIT``
      - RW
@@ -829,7 +830,10 @@ Limit window
 
 Instrument slot s has its shadow position limit at 0x18000 + 4s and its
 active limit, read only, at 0x19000 + 4s. A write replaces the whole entry.
-Reset sets both banks to zero.
+Reset sets both banks to zero. A limit is unsigned and reads back as
+written. Risk takes a limit above 2^31 - 1 (0x7FFF_FFFF) as 2^31 - 1, so no
+trade takes a position past the signed 32-bit range of ``POS_WDATA`` and
+``POS_POSITION``. ``RISK_GROSS_LIMIT`` is unsigned over its 32 bits.
 
 Commits
 -------

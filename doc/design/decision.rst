@@ -537,8 +537,9 @@ arrives in cycle 109 finds six entries, but the one that arrived in cycle
 rejected, and the one that arrives in cycle 112 is taken again.
 
 The checks below run in this order, and the first that fails gives the
-reject reason. Exits are checked for KILL, SIZE and BAND only. ``qty``,
-``price`` and ``mid`` are the leg's.
+reject reason. Entries and exits take the same checks but the rate
+buckets, which exits skip, and ``qty == 0``, which an exit may have.
+``qty``, ``price`` and ``mid`` are the leg's.
 
 .. list-table::
    :header-rows: 1
@@ -555,12 +556,13 @@ reject reason. Exits are checked for KILL, SIZE and BAND only. ``qty``,
      - on any leg, for a buy ``position + open_buy + qty + other > limit``,
        for a sell ``position - open_sell - qty - other < -limit``
    * - ``REJ_GROSS``
-     - ``gross + open_total + qty_a + qty_b + qty_c > gross_limit``
-       (``qty_c`` only in a basket)
+     - for an entry ``gross + open_total + qty_a + qty_b + qty_c >
+       gross_limit`` (``qty_c`` only in a basket), for an exit the same sum
+       over its legs that do not close
    * - ``REJ_RATE_GLOBAL``
-     - the global bucket has no token
+     - an entry, and the global bucket has no token
    * - ``REJ_RATE_PAIR``
-     - the pair's bucket has no token
+     - an entry, and the pair's bucket has no token
 
 The order is by check, not by leg. A reject on leg c ranks exactly as one on
 leg a or b: a basket whose leg c is too large and whose leg a is out of band
@@ -574,7 +576,27 @@ estimator ahead of the signal and handed on by the FSM (*Design overview*,
 Unit boundaries). ``band``, ``max_qty`` and ``gross_limit`` come with the
 decision as well, in ``rcfg.global_cfg``, which the FSM copies from the
 configuration unit's global risk values in the signal's cycle. Risk has no
-configuration input of its own. All arithmetic is exact.
+configuration input of its own. All arithmetic is exact. A position limit
+is unsigned, and risk takes any value above 2^31 - 1 as 2^31 - 1, the
+largest position that the signed 32-bit record holds. The gross limit is
+unsigned and takes its whole 32 bits.
+
+A slot's position is shared by every entry with a leg on it, so an exit can
+open exposure as well as close it. For example, with a limit of 10 on X,
+pair 0 sells 10 X and pair 1 then buys 20 X, so X holds +10. Pair 0's exit
+buys 10 X, which would take X to 20, and risk rejects it with
+``REJ_POSITION``. The pair goes back to LONG or SHORT, as after any risk
+reject of an exit (`Rejects and aborts`_), and exits again at its next exit
+signal or drain visit, which passes once X's position leaves room.
+
+An exit leg *closes* when every fill it and the open orders on its side can
+get moves its slot's position toward zero without crossing it: for a sell
+``position - open_sell - qty - other >= 0``, for a buy ``position +
+open_buy + qty + other <= 0``. Such a leg can only lower the gross
+position, so it adds nothing to an exit's gross check, and an exit whose
+legs all close passes that check even with the gross position at its
+limit. Its quantity still joins ``open_total`` when it passes. An entry's
+legs always count.
 
 ``other`` is the sum of the quantities of the decision's other legs that
 name the same slot and take the same side, and zero when there are none.
@@ -584,8 +606,9 @@ and as a sell of 50 (leg b), so a limit of 150 rejects it for
 ``REJ_POSITION`` and a limit of 200 passes it. This applies to any two of
 the three legs and to all three.
 
-``gross`` is the sum of ``|position|`` over all slots and ``open_total`` the
-sum of ``open_buy + open_sell`` over all slots. Both include every decision
+``gross`` is the sum of ``|position|`` over all slots, held exactly (42
+bits), and ``open_total`` the sum of ``open_buy + open_sell`` over all
+slots. Both include every decision
 that risk passed before this one, because a passed decision reserves its
 open quantity at once, so ten entries that reach risk in one frame cannot
 together pass a gross limit that admits five. Open quantity that a bad frame
@@ -732,7 +755,10 @@ on top of the reservation written in cycle 10.
 
 Open quantity never goes below zero. A position update that would take it
 below zero leaves it (and the frame quantity on that side) at zero and sets
-the kill switch, because it means the accounting has gone wrong. A software
+the kill switch, because it means the accounting has gone wrong. Only such
+an update can carry a position past the signed 32-bit range, because every
+order that passes keeps ``position + open_buy`` and ``position - open_sell``
+within the limit, and the position then stops at the end of the range. A software
 reload is meant for use while the kill switch is set. Position updates,
 software reads and reloads take the cycles that reservations leave free,
 through a 4-entry queue for position updates; ``o_pos_ready`` is low while
