@@ -156,65 +156,80 @@ before a check's bytes, that check and all after it are not made, and the
 frame is dropped as ``DROP_RUNT_HDR`` unless an earlier check failed. Offsets
 below are frame bytes for an untagged frame. A tag moves every offset from
 the EtherType on by 4, and ``H`` is the IP header length, ``IHL * 4``.
+Column ``r`` is the reason's number, which indexes the drop counters of
+*Registers*.
 
 .. list-table::
    :header-rows: 1
 
    * - order
      - reason
+     - r
      - the frame is dropped when
      - last byte read
    * - 1
      - ``DROP_INIT``
+     - 11
      - ``i_init_done`` is low in the cycle of the first word
      - 0
    * - 2
      - ``DROP_DISABLED``
+     - 10
      - ``i_cfg.enable`` is low in the cycle of the first word
      - 0
    * - 3
      - ``DROP_NOT_MCAST``
+     - 1
      - the group bit of the destination MAC (bit 0 of byte 0) is clear
      - 0
    * - 4
      - ``DROP_VLAN``
+     - 2
      - the frame is tagged and the mode is ``VLAN_NONE``, or it is untagged
        and the mode is ``VLAN_REQUIRED``, or it is tagged and its VID differs
        from ``i_cfg.vlan_id`` (modes ``VLAN_REQUIRED`` and ``VLAN_OPTIONAL``)
      - 13, or 15 for the VID
    * - 5
      - ``DROP_ETHERTYPE``
+     - 3
      - the EtherType after at most one tag is not ``0x0800``. A second tag
        fails here.
      - 13
    * - 6
      - ``DROP_IP_VERSION``
+     - 4
      - the version is not 4 or the IHL is under 5
      - 14
    * - 7
      - ``DROP_IP_FRAG``
+     - 6
      - MF is set or the fragment offset is not zero
      - 21
    * - 8
      - ``DROP_IP_PROTO``
+     - 7
      - the protocol is not UDP (17)
      - 23
    * - 9
      - ``DROP_GROUP``
+     - 9
      - the destination address equals no group table entry whose valid bit
        is set
      - 33
    * - 10
      - ``DROP_IP_CSUM``
+     - 5
      - the ones' complement sum of the whole IP header, options included, is
        not ``0xFFFF``
      - 13 + H
    * - 11
      - ``DROP_UDP_PORT``
+     - 8
      - the UDP destination port differs from ``i_cfg.udp_port``
      - 17 + H
    * - 12
      - ``DROP_RUNT_HDR``
+     - 12
      - no check above failed, and the frame's last word comes at or before
        the word that holds the count field
      - last byte of the frame

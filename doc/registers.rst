@@ -573,7 +573,7 @@ commits as well as any event that the top level feeds to them.
      - 23
      - risk rejects: kill
    * - 2
-     - line A filtered frames
+     - line A frames dropped by a header check other than ``DROP_INIT``
      - 24
      - risk rejects: band
    * - 3
@@ -589,7 +589,7 @@ commits as well as any event that the top level feeds to them.
      - 27
      - risk rejects: gross
    * - 6
-     - line B filtered frames
+     - line B frames dropped by a header check other than ``DROP_INIT``
      - 28
      - risk rejects: global rate
    * - 7
@@ -611,7 +611,7 @@ commits as well as any event that the top level feeds to them.
    * - 11
      - packets withdrawn
      - 33
-     - bursts
+     - bursts (the reset flush beat is not counted)
    * - 12
      - packets replayed
      - 34

@@ -193,7 +193,10 @@ Verdicts
 * Live packet: the verdict ends it with ``TOK_FRAME_END``. A good verdict
   advances ``expected``. A bad verdict withdraws the packet (``o_stat[3]``)
   and leaves ``expected`` where it was.
-* Buffered packet being replayed: a good verdict lets the replay finish. A
+* Buffered packet being replayed: a good verdict lets the replay finish.
+  The replay reads the verdict from its descriptor, so its
+  ``TOK_FRAME_END`` leaves no earlier than the cycle after the verdict, and
+  the forwarder stays busy until then. A
   bad verdict stops the replay at once, even between two words, sends
   ``TOK_FRAME_END`` with the error, withdraws the packet and removes its
   descriptor. If no ``TOK_FRAME_START`` has left yet, nothing is sent.
@@ -222,8 +225,8 @@ Gap and window
 ~~~~~~~~~~~~~~
 
 A gap is open in a cycle when the mode is ``NORMAL``, the forwarder is idle
-and starts nothing, and at least one queue head has a good verdict (its
-sequence is then above ``expected``). A captured packet with a pending
+and starts nothing, and at least one queue head has a good verdict and a
+sequence above ``expected``. A captured packet with a pending
 verdict does not open a gap.
 
 The window runs from the good verdict of the packet beyond the gap, not from
@@ -388,7 +391,11 @@ is idle and picks line B's head in v + 1, the replay's start is on ``o_tok``
 in v + 2, and its first word is there in v + 3 if line B presented that word
 in cycle v or earlier. If line B's copy then fails in cycle w while the
 replay still lags the line, its words are on ``o_tok`` from v + 3 to w and
-its withdrawal in w + 1, so it carries w - v - 2 words. A start that finds
+its withdrawal in w + 1, so it carries w - v - 2 words. A replay that has
+caught up with its line and fails in cycle w sends the fields that the line
+presented up to cycle w - 3 (the last on ``o_tok`` in w), drops those of
+w - 2 and w - 1, and has its withdrawal on ``o_tok`` in w + 1, a cycle
+later when the skid is full. A start that finds
 the slot taken by the skid or a commit waits for the next free slot. After
 resynchronisation the start leaves a cycle after the head is picked, behind
 its ``TOK_LOSS`` if there is one, because the lost count is formed from

@@ -174,10 +174,10 @@ entry it closes, so a basket exits as a basket.
      - sell ``held_b``, or buy when the entry's ``beta_neg`` was set
      - sell ``held_c``, or buy when the entry's ``beta_c_neg`` was set
 
-An exit can have legs of quantity zero (a legged pair or basket), and a
-basket configured with ``qty_c`` zero enters with leg c at zero. Such a leg
-is sent like any other, counts as final from the start, and reports for it
-are dropped and counted as unmatched.
+An exit can have legs of quantity zero (a legged pair or basket). Such a
+leg is sent like any other, counts as final from the start, and reports for
+it are dropped and counted as unmatched. An entry with a leg of quantity
+zero is refused with ``REJ_SIZE``.
 
 Session reports
 ~~~~~~~~~~~~~~~
@@ -626,7 +626,8 @@ A basket's entry takes one token from each, as a pair's does. ``r == 0``
 disables the bucket, and ``b == 0`` with ``r != 0`` refuses every entry.
 Exits take no token.
 
-Exactly, a bucket keeps a time ``tat``, the reset cycle after reset. With
+Exactly, a bucket with ``b >= 1`` keeps a time ``tat``, the reset cycle
+after reset. With
 ``t`` the cycle in which risk presents a decision's result, the bucket has a
 token when ``tat - t <= (b - 1) * r``, and an entry that passes sets
 ``tat = max(tat, t) + r``. For example, with ``r = 100`` and ``b = 2``, a
