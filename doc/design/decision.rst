@@ -517,16 +517,20 @@ Checks
 ~~~~~~
 
 Risk takes decisions and tokens in order through an 8-entry input queue. A
-pair's decision occupies risk for two cycles and a basket's for three, so
-risk starts at most one pair every second cycle and one basket every third
-(see `Timing and initialisation`_). A decision that cannot start in its own
-cycle is rejected with ``REJ_RISK_QUEUE`` when six or more other entries,
-tokens included, are still in the queue at the end of that cycle. An entry
-frees in the cycle in which its decision or token starts, so a head that
-starts in the arrival cycle does not count, and the new decision takes its
-entry. We count this way because a queue that is written and read in one
-cycle behaves so, and because a decision occupies risk, not the queue, from
-its start cycle. Tokens are never rejected, and the last two entries are
+passed pair's decision occupies risk for two cycles and a passed basket's
+for three, so behind passed decisions risk starts at most one pair every
+second cycle and one basket every third. A rejected decision holds the next
+one off by no more than a cycle (see `Timing and initialisation`_). A
+decision that cannot start in its own cycle is rejected with
+``REJ_RISK_QUEUE`` when six or more other entries, tokens included, are
+still in the queue at the end of that cycle. An entry frees in the cycle in
+which its decision or token starts, so a head that starts in the arrival
+cycle does not count, and the new decision takes its entry. An early start
+is the exception: its entry frees in the next cycle if the start stands,
+and in the cycle in which the decision starts again if it is dropped. We
+count this way because a queue that is written and read in one cycle
+behaves so, and because a decision occupies risk, not the queue, from the
+start that stands. Tokens are never rejected, and the last two entries are
 kept for them.
 
 For example, with one basket arriving every cycle from cycle 100 at an idle
@@ -656,7 +660,8 @@ every other output of the unit.
      - the decision leaves the queue (or bypasses it), every leg's record
        and the pair's bucket time are read, every leg's slot is compared
        with the other legs' slots and with the writes that S1 will see, the
-       take-back flags are looked up, the decision is registered
+       take-back flags are looked up, the decision is registered. An early
+       start does the same in the S1 cycle of the decision ahead
    * - ``t + 1``
      - S1
      - every check on every leg and the reason, each slot's record as a
@@ -869,23 +874,62 @@ Timing and initialisation
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Risk starts a decision in its arrival cycle when its queue is empty and no
-decision occupies risk, and presents the result two cycles after the start:
-the decision on ``o_dec`` or the reject on ``o_rej``. A pair started in
-cycle ``t`` occupies cycles ``t`` and ``t + 1``, and a basket ``t`` to
-``t + 2``, whether it passes or not, so the next decision starts in cycle
-``t + 2`` behind a pair and ``t + 3`` behind a basket at the earliest. A
-decision that arrives while one occupies risk waits in the queue. For
-example, behind a basket that arrives at an idle unit in cycle 100, a
-decision arriving in cycle 101 starts in 103 and presents its result in
-105, one arriving in cycle 102 does the same, and one arriving in cycle
-103 starts on arrival. A decision still spends two cycles in risk when it
-arrives at an idle unit, pair or basket.
+decision holds it off, and presents the result two cycles after the start:
+the decision on ``o_dec`` or the reject on ``o_rej``. A decision that
+passes holds the next one off while its reservations are written, so
+behind a pair passed from cycle ``t`` the next decision starts in ``t + 2``
+at the earliest, and behind a basket in ``t + 3``. A rejected decision
+reserves nothing, and the next one can start in ``t + 1``. A decision that
+arrives while one holds risk waits in the queue. A decision still spends
+two cycles in risk when it arrives at an idle unit, pair or basket.
+
+A reject is known only at the end of S1, so the decision behind starts
+early, before the outcome is known. In a cycle in which a decision stands
+in S1, the decision at the head of the queue starts early unless the update
+engine starts in that cycle. An early start does everything a start does.
+In the next cycle the result of the decision ahead is in registers. When it
+is a reject, the early start stands and the decision goes on to S1. When it
+is a pass, the early start is dropped. A dropped start forms no result,
+writes nothing, takes no token and lets no queue reject out ahead of time,
+and the decision is at the head again and starts as if it had never started
+early. When every decision passes, every early start is dropped and risk
+runs exactly as it would without them.
+
+Exactly, a decision stands in S1 in cycle ``c`` when it started in
+``c - 1`` and, if that start was early, the decision ahead of it presents a
+reject in ``c``. In cycle ``c`` the decision at the head, which is a
+decision whose early start was dropped when there is one, starts
+
+* normally, when no decision stands in S1 in ``c`` and no passed basket
+  presents its result in ``c``,
+* early, when a decision stands in S1 in ``c`` and the engine does not
+  start in ``c``,
+* not at all otherwise.
+
+The engine never waits for an early start. It starts as given in `Kill
+switch`_, where a decision start means a normal start, and an early start
+gives way to it. An early start that the engine keeps out can still start
+normally in the next cycle once the decision ahead turns out rejected.
+
+For example, four pairs on one instrument that arrive at an idle unit in
+cycles 100 to 103, of which the first three are rejected, start in 100, 101,
+102 and 103, the last three early, and present their results in 102 to 105,
+each two cycles after its arrival. Had the second passed, the third's early
+start in 102 would be dropped in 103, and the third would start again in 103
+and present its result in 105. The fourth would then start early in 104 and
+present its result in 106 if the third is rejected, or start again in 105
+and present it in 107 if the third passes. Behind a basket that arrives at
+an idle unit in cycle 100 and passes, a decision arriving in cycle 101
+starts early there, is dropped in 102, starts again in 103 and presents its
+result in 105, and one arriving in cycle 103 starts on arrival.
 
 Tokens follow in order, one a cycle, and start in any cycle except the
-second cycle of a basket. Queue rejects leave through a 4-entry queue in
-arrival order, one in each cycle with no checked result (no pass and no
-checked reject), the first of them in the first such cycle after its
-decision arrived. Risk so answers at most one decision a cycle.
+cycle in which a basket stands in S1. A token never passes a decision, so
+none starts while a dropped decision waits to start again. Only decisions
+start early. Queue rejects leave through a 4-entry queue in arrival order,
+one in each cycle with no checked result (no pass and no checked reject, a
+dropped start being neither), the first of them in the first such cycle
+after its decision arrived. Risk so answers at most one decision a cycle.
 
 At the top the FSM's ``o_dec`` is risk's ``i_dec``, so a ``DK_COMMIT``
 reaches risk's input queue in the cycle after its ``PK_COMMIT`` reaches the
