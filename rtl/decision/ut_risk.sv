@@ -1,6 +1,7 @@
-// Pre-trade risk and the kill switch. A pair's decision occupies risk for two
-// cycles and a basket's for three, and every leg's position is read from its
-// own RAM copy in the start cycle. S1 runs every check on every leg against
+// Pre-trade risk and the kill switch. A passed pair's decision occupies risk
+// for two cycles and a passed basket's for three, and every leg's position is
+// read from its own RAM copy in the start cycle. The next decision starts
+// early in the S1 cycle and is dropped if the one ahead passes. S1 runs every check on every leg against
 // the limits, bucket values and global values that came with the decision,
 // and the pass or reject leaves from registers in the next cycle. Every
 // position-store write goes through one write port that all readers watch, so
@@ -145,12 +146,19 @@ module ut_risk
   dec_t head;
   slot_t [NUM_LEGS-1:0] head_slot;
   logic start_dec;
+  logic start_early;
+  logic start_check;
   logic start_tok;
   logic dec_busy;
   logic tok_busy;
   logic s1_dec_r;
+  logic s1_early_r;
+  logic s1_dec;
+  logic s1_drop;
+  logic eng_read;
   logic s1_commit_r;
   logic s2_dec_r;
+  logic s2_pass_r;
   dec_t s1_r;
   dec_t s2_r;
   logic qrej_valid;
@@ -167,20 +175,30 @@ module ut_risk
       .i_dec       (i_dec),
       .o_head_valid(head_valid),
       .o_head      (head),
-      .i_start     (start_dec || start_tok),
-      .i_result_due(s1_dec_r),
+      .i_start     (start_check || start_tok),
+      .i_early     (start_early),
+      .i_drop      (s1_drop),
+      .i_result_due(s1_dec),
       .o_rej_valid (qrej_valid),
       .o_rej       (qrej)
   );
 
-  // A pair holds the next decision off for one cycle and a basket for two, so
-  // that the last reservation write of a decision falls in the next one's S1
-  // at the latest. Tokens wait a cycle behind a basket, so that a frame end
-  // leaves risk no earlier than the basket's last write.
-  assign dec_busy  = s1_dec_r || (s2_dec_r && s2_r.basket);
-  assign tok_busy  = s1_dec_r && s1_r.basket;
+  // A passed pair holds the next decision off for one cycle and a passed
+  // basket for two, so that the last reservation write of a decision falls in
+  // the next one's S1 at the latest. Tokens wait a cycle behind a basket, so
+  // that a frame end leaves risk no earlier than the basket's last write.
+  assign dec_busy = s1_dec || (s2_pass_r && s2_r.basket);
+  assign tok_busy = s1_dec && s1_r.basket;
   assign start_dec = head_valid && head.kind == DK_DEC && !dec_busy;
   assign start_tok = head_valid && head.kind != DK_DEC && !tok_busy;
+
+  // Early start in the S1 cycle of the decision ahead. It stands if that one
+  // is rejected, and is dropped in its own S1 if it passes. The engine keeps
+  // its start cycles, so an early start gives way to it rather than move it.
+  assign start_early = head_valid && head.kind == DK_DEC && s1_dec && !eng_read;
+  assign start_check = start_dec || start_early;
+  assign s1_drop = s1_early_r && s2_pass_r;
+  assign s1_dec = s1_dec_r && !s1_drop;
 
   always_comb begin
     for (int leg = 0; leg < NUM_LEGS; leg++) head_slot[leg] = head.leg[leg].slot;
@@ -218,7 +236,7 @@ module ut_risk
       .i_wen  (wr_en && i_rst_n),
       .i_waddr(wr_slot),
       .i_wdata(wr_data),
-      .i_ren  (start_dec && i_rst_n),
+      .i_ren  (start_check && i_rst_n),
       .i_raddr(head_slot[1]),
       .o_rdata(mem_rdata[1])
   );
@@ -231,7 +249,7 @@ module ut_risk
       .i_wen  (wr_en && i_rst_n),
       .i_waddr(wr_slot),
       .i_wdata(wr_data),
-      .i_ren  (start_dec && head.basket && i_rst_n),
+      .i_ren  (start_check && head.basket && i_rst_n),
       .i_raddr(head_slot[2]),
       .o_rdata(mem_rdata[2])
   );
@@ -256,10 +274,12 @@ module ut_risk
     if (!i_rst_n) begin
       s1_valid_r  <= 1'b0;
       s1_dec_r    <= 1'b0;
+      s1_early_r  <= 1'b0;
       s1_commit_r <= 1'b0;
     end else begin
-      s1_valid_r  <= start_dec || start_tok;
-      s1_dec_r    <= start_dec;
+      s1_valid_r  <= start_check || start_tok;
+      s1_dec_r    <= start_check;
+      s1_early_r  <= start_early;
       s1_commit_r <= start_tok && head.kind == DK_COMMIT;
     end
   end
@@ -285,7 +305,6 @@ module ut_risk
   end
 
   logic s2_valid_r;
-  logic s2_pass_r;
   logic dec_valid_r;
   logic rej_valid_r;
   risk_rej_t rej_r;
@@ -408,7 +427,7 @@ module ut_risk
     else if (fail_rate_global1) reason1 = REJ_RATE_GLOBAL;
     else if (fail_rate_pair1) reason1 = REJ_RATE_PAIR;
     else reason1 = REJ_NONE;
-    pass1 = s1_dec_r && reason1 == REJ_NONE;
+    pass1 = s1_dec && reason1 == REJ_NONE;
 
     // A slot is written once, by the first leg that names it, with the
     // reservations of every leg on it, since they all read the same record
@@ -431,7 +450,7 @@ module ut_risk
       .i_init_done  (init_done),
       .i_walk       (walk_r[PAIR_W:0]),
       .i_now        (now_r),
-      .i_start      (start_dec),
+      .i_start      (start_check),
       .i_start_pair (head.pair),
       .i_global     (global_cfg1.bucket),
       .i_pair       (s1_r.rcfg.bucket),
@@ -454,17 +473,17 @@ module ut_risk
       dec_valid_r <= 1'b0;
       rej_valid_r <= 1'b0;
     end else begin
-      s2_valid_r  <= s1_valid_r;
-      s2_dec_r    <= s1_dec_r;
+      s2_valid_r  <= s1_valid_r && !s1_drop;
+      s2_dec_r    <= s1_dec;
       s2_pass_r   <= pass1;
-      dec_valid_r <= s1_valid_r && (!s1_dec_r || pass1);
-      rej_valid_r <= (s1_dec_r && !pass1) || qrej_valid;
+      dec_valid_r <= s1_valid_r && !s1_drop && (!s1_dec || pass1);
+      rej_valid_r <= (s1_dec && !pass1) || qrej_valid;
     end
   end
 
   always_ff @(posedge i_clk) begin
     s2_r <= s1_r;
-    if (s1_dec_r) begin
+    if (s1_dec) begin
       rej_r <= '{
           order_id: s1_r.order_id,
           pair: s1_r.pair,
@@ -482,7 +501,7 @@ module ut_risk
   end
 
   always_ff @(posedge i_clk) begin
-    if (s1_dec_r) begin
+    if (s1_dec) begin
       resv_entry_r <= entry1;
       for (int leg = 0; leg < NUM_LEGS; leg++) resv_slot_r[leg] <= s1_r.leg[leg].slot;
       resv_rec_r <= new1;
@@ -561,7 +580,6 @@ module ut_risk
   // ---------------------------------------------------------------------------
   // Update engine: position updates, software reads and reloads
   // ---------------------------------------------------------------------------
-  logic eng_read;
   slot_t eng_read_slot;
   logic eng_write;
   pos_rec_t eng_data;
@@ -608,7 +626,7 @@ module ut_risk
       .i_resv_data   (resv_data),
       .i_voided      (engine_voided),
       .i_voided_next (engine_voided_next),
-      .i_check       (s1_dec_r),
+      .i_check       (s1_dec),
       .o_pending     (eng_pending),
       .o_data_held   (eng_data_held),
       .o_update      (eng_update),
@@ -619,8 +637,8 @@ module ut_risk
       .o_open        (eng_open)
   );
 
-  assign mem0_ren   = start_dec || eng_read;
-  assign mem0_raddr = start_dec ? head_slot[0] : eng_read_slot;
+  assign mem0_ren   = start_check || eng_read;
+  assign mem0_raddr = start_check ? head_slot[0] : eng_read_slot;
 
   // Write port
   always_comb begin
@@ -715,8 +733,29 @@ module ut_risk
 
   a_basket_spacing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   start_dec && head.basket |=> !start_tok ##1 !start_dec)
+                   start_dec && head.basket |=> !start_tok ##1 !(s2_pass_r && start_check))
   else $error("ut_risk: a decision or token started inside a basket's three cycles");
+
+  a_early_basket_spacing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   start_early && head.basket |=> s1_dec |-> !start_tok)
+  else $error("ut_risk: a token started in the S1 cycle of an early basket");
+
+  a_early_engine :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) start_early |-> !eng_read)
+  else $error("ut_risk: an early start shared the read port with the engine");
+
+  a_drop_restart_pair :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) s1_drop && !s2_r.basket |-> start_dec)
+  else $error("ut_risk: a dropped decision did not start again behind a pair");
+
+  a_drop_restart_basket :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) s1_drop && s2_r.basket |=> start_dec)
+  else $error("ut_risk: a dropped decision did not start again behind a basket");
+
+  a_drop_no_result :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) s1_drop |=> !dec_valid_r && !s2_pass_r)
+  else $error("ut_risk: a dropped start left a result");
 
   a_one_writer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
@@ -734,13 +773,13 @@ module ut_risk
   else $error("ut_risk: decision passed during the walk");
 
   a_s1_no_result :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) s1_dec_r |-> !s2_pass_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) s1_dec |-> !s2_pass_r)
   else $error("ut_risk: a result in a decision's S1");
 
   for (genvar leg = 0; leg < NUM_LEGS; leg++) begin : g_leg_checks
     a_s1_snoop_view :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                     s1_dec_r && init_done |->
+                     s1_dec && init_done |->
                      s1_wr_hit[leg] == (wr_en && wr_slot == s1_r.leg[leg].slot) &&
                      (!s1_wr_hit[leg] || s1_wr_data == wr_data))
     else $error("ut_risk: S1 write view of leg %0d differs from the write port", leg);
@@ -754,7 +793,7 @@ module ut_risk
 
     a_frame_within_open :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                     s1_dec_r && leg_on1[leg] && view_voided[leg] |->
+                     s1_dec && leg_on1[leg] && view_voided[leg] |->
                      rec1[leg].frame_buy <= rec1[leg].view.open_buy &&
                      rec1[leg].frame_sell <= rec1[leg].view.open_sell)
     else $error("ut_risk: a voided frame reserved more than the slot holds open");

@@ -1,5 +1,7 @@
 // Risk's input queue and the queue of its queue rejects. Decisions and tokens
 // wait in order, and the head bypasses the queue when it is empty. A decision
+// that starts early leaves the queue but keeps its entry until the start
+// stands, and comes back as the head when the start is dropped. A decision
 // that finds the queue nearly full is refused, and its reject waits in its
 // own queue for a cycle in which no checked result is due.
 module ut_risk_queue
@@ -21,6 +23,11 @@ module ut_risk_queue
     output dec_t o_head,
     input  logic i_start,
 
+    // Early starts: the start in this cycle is early, and the early start of
+    // the cycle before is dropped in this one
+    input logic i_early,
+    input logic i_drop,
+
     // Queue rejects, presented in cycles with no checked result due
     input  logic      i_result_due,
     output logic      o_rej_valid,
@@ -40,18 +47,46 @@ module ut_risk_queue
   logic [DEC_W-1:0] q_head_bits;
   logic [QCOUNT_W-1:0] q_count;
 
-  assign o_head_valid = !q_empty || i_dec_valid;
-  assign o_head = q_empty ? i_dec : dec_t'(q_head_bits);
-  assign q_pop = !q_empty && i_start;
+  // Early start held outside the queue
+  logic early_r;
+  logic retry_r;
+  dec_t held_r;
+  logic retry;
+  logic start_free;
+  logic [QCOUNT_W:0] entries;
+
+  assign retry = i_drop || retry_r;
+
+  assign o_head_valid = retry || !q_empty || i_dec_valid;
+  assign o_head = retry ? held_r : (q_empty ? i_dec : dec_t'(q_head_bits));
+  assign q_pop = !retry && !q_empty && i_start;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      early_r <= 1'b0;
+      retry_r <= 1'b0;
+    end else begin
+      early_r <= i_start && i_early;
+      retry_r <= retry && !i_start;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_start && i_early) held_r <= o_head;
+  end
 
   // A head that starts in the arrival cycle frees its entry for the arrival,
-  // so the limit counts only the entries that stay. Both compares read the
-  // count register, and only the pop comes late.
-  assign q_at_limit = q_count >= QCOUNT_W'(QUEUE_DEPTH - QUEUE_RESERVE);
-  assign q_over_limit = q_count > QCOUNT_W'(QUEUE_DEPTH - QUEUE_RESERVE);
+  // so the limit counts only the entries that stay. An early start keeps its
+  // entry and frees it in the next cycle unless it is dropped, so the count
+  // holds the dropped decision and not one whose early start stands. Both
+  // compares read registers, and only the start comes late.
+  assign entries = (QCOUNT_W + 1)'(q_count) + (QCOUNT_W + 1)'(retry);
+  assign start_free = i_start && !i_early;
+  assign q_at_limit = entries >= (QCOUNT_W + 1)'(QUEUE_DEPTH - QUEUE_RESERVE);
+  assign q_over_limit = entries > (QCOUNT_W + 1)'(QUEUE_DEPTH - QUEUE_RESERVE);
   assign queue_rej = i_dec_valid && i_dec.kind == DK_DEC && !q_empty &&
-                     (q_over_limit || (q_at_limit && !q_pop));
-  assign q_push = i_dec_valid && !(q_empty && i_start) && !queue_rej;
+                     (q_over_limit || (q_at_limit && !start_free));
+  assign q_push = i_dec_valid && !(!retry && q_empty && i_start) && !queue_rej;
 
   // The queue holds more bits than synthesis builds as a memory, so it is
   // kept in registers
@@ -135,6 +170,18 @@ module ut_risk_queue
   a_start_has_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> o_head_valid)
   else $error("ut_risk_queue: start without a head");
+
+  a_drop_after_early :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_drop |-> early_r)
+  else $error("ut_risk_queue: an early start dropped that was not made");
+
+  a_retry_not_early :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) retry && i_start |-> !i_early)
+  else $error("ut_risk_queue: a dropped decision started early again");
+
+  a_held_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) entries <= (QCOUNT_W + 1)'(QUEUE_DEPTH))
+  else $error("ut_risk_queue: more entries than the queue holds");
 `endif
 
 endmodule

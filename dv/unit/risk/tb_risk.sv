@@ -245,7 +245,6 @@ module tb_risk;
   // Input queue model: starts, queue rejects and result timing
   // ---------------------------------------------------------------------------
   dec_t q_model[$];
-  bit started_prev = 0;
   bit commit_prev = 0;
   int arrival_of[order_id_t];
   bit idle_arrival[order_id_t];
@@ -262,9 +261,6 @@ module tb_risk;
   bit ev_due = 0;
   stage_ev_t ev_expect;
   int risk_events = 0;
-
-  bit basket_prev = 0;
-  bit basket_prev2 = 0;
 
   function automatic dec_info_t info_of(dec_t d);
     return '{trace: d.trace, epoch: d.epoch, action: d.action, basket: d.basket};
@@ -381,30 +377,67 @@ module tb_risk;
 
   // Queue model: a decision is refused when the queue is not empty and six or
   // more entries, tokens included, stay in it past the arrival cycle. A head
-  // that starts in the arrival cycle does not count. A pair occupies risk for
-  // two cycles and a basket for three; a token waits only in a basket's
-  // second cycle.
+  // that starts in the arrival cycle does not count, nor does one whose early
+  // start stands in this cycle. A passed pair holds risk for two cycles and a
+  // passed basket for three. Behind a decision that stands in S1 the head
+  // starts early, unless the engine starts, and the start stands if the one
+  // ahead is rejected. A token waits only while a basket stands in S1.
+  bit   m_s1_dec = 0;
+  bit   m_s1_early = 0;
+  dec_t m_s1;
+  dec_t m_ahead;
+  bit   m_ahead_valid = 0;
+  int   early_starts = 0;
+  int   early_drops = 0;
+  int   rule_early_made = 0;
+  int   rule_early_dropped = 0;
+
   task automatic model_cycle_fixed(bit valid, dec_t d);
-    bit   can_start;
-    bit   start;
     bit   bypass;
+    bit   stands;
+    bit   held_basket;
+    bit   early;
+    bit   normal;
+    bit   start;
     dec_t head;
     bit   qrej;
-    can_start = 0;
+
+    // The decision whose result is out in this cycle decides an early start
+    stands = m_s1_dec;
+    held_basket = 0;
+    if (m_ahead_valid) held_basket = m_ahead.basket && model_check(m_ahead, cycle) == REJ_NONE;
+    if (m_s1_dec && m_s1_early) begin
+      if (m_ahead_valid && model_check(m_ahead, cycle) == REJ_NONE) begin
+        stands = 0;
+        early_drops++;
+        q_model.push_front(m_s1);
+      end else begin
+        expect_result.push_back(m_s1);
+        expect_result_cycle.push_back(cycle + 1);
+      end
+    end
+
     bypass = q_model.size() == 0;
     head = bypass ? d : q_model[0];
-    // A decision starts at most every second cycle
-    start = (bypass ? valid : 1) &&
-        (is_dec(head) ? !(started_prev || basket_prev2) : !basket_prev);
-    qrej = valid && is_dec(d) && !bypass && q_model.size() - int'(start) >= 6;
+    normal = !stands && !held_basket;
+    early = stands && !u_dut.eng_read;
+    if (bypass && !valid) start = 0;
+    else if (is_dec(head)) start = normal || early;
+    else start = !(stands && m_s1.basket);
+    early = early && start && is_dec(head) && !normal;
+    qrej = valid && is_dec(d) && !bypass && q_model.size() - int'(start && !early) >= 6;
     if (valid && is_dec(d)) begin
       arrival_of[d.order_id] = cycle;
-      idle_arrival[d.order_id] = bypass && !(started_prev || basket_prev2);
+      idle_arrival[d.order_id] = bypass && normal;
     end
     if (start) begin
       if (!bypass) void'(q_model.pop_front());
-      expect_result.push_back(head);
-      expect_result_cycle.push_back(cycle + 2);
+      if (!early) begin
+        expect_result.push_back(head);
+        expect_result_cycle.push_back(cycle + 2);
+      end else begin
+        early_starts++;
+      end
     end
     check(risk_commit == commit_prev, "commit pulse in the cycle after the token starts");
     if (valid && !(bypass && start)) begin
@@ -414,9 +447,12 @@ module tb_risk;
       end
       else q_model.push_back(d);
     end
-    basket_prev2 = basket_prev;
-    basket_prev = start && is_dec(head) && head.basket;
-    started_prev = start && is_dec(head);
+    m_ahead_valid = stands;
+    if (stands) m_ahead = m_s1;
+    m_s1_dec = start && is_dec(head);
+    m_s1_early = early;
+    if (start) m_s1 = head;
+    else m_s1.basket = 0;
     commit_prev = start && head.kind == DK_COMMIT;
   endtask
 
@@ -528,6 +564,100 @@ module tb_risk;
       end
     end
   endfunction
+
+  // Result cycles by the start rule, from the arrival cycles and the outcome
+  // of each decision alone, with the engine idle. A decision starts when no
+  // decision stands in S1 and no passed basket presents its result, and
+  // starts early behind one that stands in S1. The early start stands if the
+  // one ahead is rejected, and the decision is back at the head otherwise.
+  function automatic void rule_timing(int offset[$], bit pass[$], bit basket[$],
+                                      output int result[$], output bit refused[$],
+                                      output int early_made, output int early_dropped);
+    int waiting[$];
+    int s1;
+    bit s1_early;
+    int ahead;
+    int k;
+    early_made = 0;
+    early_dropped = 0;
+    result.delete();
+    refused.delete();
+    foreach (offset[i]) begin
+      result.push_back(-1);
+      refused.push_back(0);
+    end
+    s1 = -1;
+    s1_early = 0;
+    ahead = -1;
+    k = 0;
+    for (int c = 0; c <= offset[offset.size()-1] + 4 * offset.size() + 8; c++) begin
+      bit stands;
+      bit held;
+      bit arriving;
+      bit bypass;
+      bit start;
+      bit early;
+      int head;
+
+      stands = s1 >= 0;
+      held = ahead >= 0 && basket[ahead] && pass[ahead];
+      if (s1 >= 0 && s1_early) begin
+        if (ahead >= 0 && pass[ahead]) begin
+          stands = 0;
+          early_dropped++;
+          waiting.push_front(s1);
+        end else begin
+          result[s1] = c + 1;
+        end
+      end
+
+      arriving = k < offset.size() && offset[k] == c;
+      bypass = waiting.size() == 0;
+      head = bypass ? (arriving ? k : -1) : waiting[0];
+      start = head >= 0 && (stands || !held);
+      early = start && stands;
+      if (arriving && !bypass && waiting.size() - int'(start && !early) >= 6) refused[k] = 1;
+      if (start) begin
+        if (!bypass) void'(waiting.pop_front());
+        if (early) early_made++;
+        else result[head] = c + 2;
+      end
+      if (arriving && !(bypass && start) && !refused[k]) waiting.push_back(k);
+      if (arriving) k++;
+
+      ahead = stands ? s1 : -1;
+      s1 = start ? head : -1;
+      s1_early = early;
+    end
+  endfunction
+
+  // Every decision of a stream answered in its rule cycle, and the refused
+  // ones refused
+  task automatic check_rule_timing(dec_t ds[$], int offset[$], bit pass[$], string what);
+    int result[$];
+    bit refused[$];
+    bit basket[$];
+    int made;
+    int dropped;
+    foreach (ds[i]) basket.push_back(ds[i].basket);
+    rule_timing(offset, pass, basket, result, refused, made, dropped);
+    foreach (ds[i]) begin
+      order_id_t id;
+      id = ds[i].order_id;
+      if (refused[i]) begin
+        check(outcome_of.exists(id) && outcome_of[id] == REJ_RISK_QUEUE, $sformatf(
+              "%s: decision %0d refused by the queue", what, i));
+      end else begin
+        check(outcome_of.exists(id) && (outcome_of[id] == REJ_NONE) == pass[i], $sformatf(
+              "%s: decision %0d %s", what, i, pass[i] ? "passes" : "is rejected"));
+        check(latency_of.exists(id) && latency_of[id] == result[i] - offset[i], $sformatf(
+              "%s: decision %0d answered %0d cycles after arrival, rule %0d", what, i,
+              latency_of.exists(id) ? latency_of[id] : -1, result[i] - offset[i]));
+      end
+    end
+    rule_early_made += made;
+    rule_early_dropped += dropped;
+  endtask
 
   task automatic quiet(int n);
     repeat (n) @(negedge clk);
@@ -644,9 +774,9 @@ module tb_risk;
     arrival_of.delete();
     idle_arrival.delete();
     ev_due = 0;
-    started_prev = 0;
-    basket_prev = 0;
-    basket_prev2 = 0;
+    m_s1_dec = 0;
+    m_s1_early = 0;
+    m_ahead_valid = 0;
     commit_prev = 0;
   endfunction
 
@@ -2432,6 +2562,131 @@ module tb_risk;
       do_reset();
       pulse_kill_clr();
       next_slot = 0;
+    end
+
+    // Rejects ahead of a pass: four decisions a cycle apart, leg a of each on
+    // one instrument, the first three rejected for size, for the pair
+    // bucket, then for position, as pairs and as baskets. The pass is
+    // answered two cycles after its arrival, as at an idle unit.
+    begin
+      risk_global_cfg_t saved;
+      saved = gcfg;
+      gcfg = '0;
+      gcfg.band = 100;
+      gcfg.max_qty = 5000;
+      gcfg.gross_limit = 32'hffff_ffff;
+      gcfg_shadow = gcfg;
+      for (int shape = 0; shape < 2; shape++) begin
+        for (int cause = 0; cause < 3; cause++) begin
+          int x;
+          int own[4][2];
+          dec_t ds[$];
+          int offset[$];
+          bit pass[$];
+          reject_e want;
+          string what;
+          ds.delete();
+          offset.delete();
+          pass.delete();
+          for (int k = 0; k < 4; k++) for (int l = 0; l < 2; l++) fresh(own[k][l]);
+          fresh(x);
+          gcfg.max_qty = (cause == 0) ? 20 : 5000;
+          if (cause == 2) set_limit(x, 20);
+          for (int k = 0; k < 4; k++) begin
+            int qty;
+            qty = (k < 3) ? 30 : 10;
+            for (int b = 0; b < 2; b++) begin
+              bucket_bank[b][40+k] = '0;
+              if (cause == 1 && k < 3) bucket_bank[b][40+k] = '{rate: 1, burst: 0};
+            end
+            if (shape) begin
+              ds.push_back(make_basket(40 + k, ACT_ENTER_LONG, x, SIDE_BUY, qty, own[k][0],
+                                       SIDE_SELL, 10, own[k][1], SIDE_BUY, 10));
+            end else begin
+              ds.push_back(make_dec(40 + k, ACT_ENTER_LONG, x, SIDE_BUY, qty, own[k][0], SIDE_SELL,
+                                    10));
+            end
+            offset.push_back(k);
+            pass.push_back(k == 3);
+          end
+          want = (cause == 0) ? REJ_SIZE : (cause == 1) ? REJ_RATE_PAIR : REJ_POSITION;
+          what = $sformatf("%s behind three %s rejects", shape ? "basket" : "pair", want.name());
+          send_at(ds, offset);
+          quiet(12);
+          for (int k = 0; k < 3; k++) begin
+            check(outcome_of.exists(ds[k].order_id) && outcome_of[ds[k].order_id] == want,
+                  $sformatf("%s: decision %0d rejected for %s", what, k, want.name()));
+          end
+          check(latency_of.exists(ds[3].order_id) &&
+                    latency_of[ds[3].order_id] == RESULT_LATENCY, $sformatf(
+                "%s: the pass answered as at an idle unit", what));
+          check_rule_timing(ds, offset, pass, what);
+          for (int k = 0; k < 4; k++) for (int b = 0; b < 2; b++) bucket_bank[b][40+k] = '0;
+          quiet(4);
+        end
+      end
+      gcfg = saved;
+      gcfg_shadow = gcfg;
+    end
+
+    // Passes and rejects mixed, pairs and baskets, one to three cycles apart.
+    // Rejects are for size, the pair bucket or position, each decision on its
+    // own slots, and every answer is held to its cycle by the start rule.
+    begin
+      risk_global_cfg_t saved;
+      saved = gcfg;
+      gcfg = '0;
+      gcfg.band = 100;
+      gcfg.max_qty = 50;
+      gcfg.gross_limit = 32'hffff_ffff;
+      gcfg_shadow = gcfg;
+      for (int b = 0; b < 2; b++) begin
+        bucket_bank[b][60] = '{rate: 1, burst: 0};
+        for (int p = 61; p < 80; p++) bucket_bank[b][p] = '0;
+      end
+      for (int round = 0; round < 24; round++) begin
+        dec_t ds[$];
+        int offset[$];
+        bit pass[$];
+        int at;
+        ds.delete();
+        offset.delete();
+        pass.delete();
+        at = 0;
+        for (int k = 0; k < 12; k++) begin
+          int slot[3];
+          int cause;
+          int pair;
+          int qty_a;
+          dec_t d;
+          for (int l = 0; l < 3; l++) fresh(slot[l]);
+          // Rounds of their own for all passes and all rejects, the rest mixed
+          if (round == 0) cause = 0;
+          else if (round == 1) cause = 1 + k % 3;
+          else cause = ($urandom_range(0, 1) == 0) ? 0 : $urandom_range(1, 3);
+          pair = (cause == 2) ? 60 : 61 + k;
+          qty_a = (cause == 1) ? 60 : 5;
+          if (cause == 3) set_limit(slot[0], 4);
+          if ((round + k) % 3 == 0 || $urandom_range(0, 2) == 0) begin
+            d = make_basket(pair, ACT_ENTER_LONG, slot[0], SIDE_BUY, qty_a, slot[1], SIDE_SELL, 5,
+                            slot[2], SIDE_BUY, 5);
+          end else begin
+            d = make_dec(pair, ACT_ENTER_LONG, slot[0], SIDE_BUY, qty_a, slot[1], SIDE_SELL, 5);
+          end
+          ds.push_back(d);
+          offset.push_back(at);
+          pass.push_back(cause == 0);
+          at += (round < 4) ? 1 : $urandom_range(1, 3);
+        end
+        send_at(ds, offset);
+        quiet(40);
+        check_rule_timing(ds, offset, pass, $sformatf("mixed round %0d", round));
+      end
+      for (int b = 0; b < 2; b++) bucket_bank[b][60] = '0;
+      gcfg = saved;
+      gcfg_shadow = gcfg;
+      $display("risk: early starts by the rule %0d, dropped %0d", rule_early_made,
+               rule_early_dropped);
     end
 
     // Reset in mid-traffic, then a decision in the first cycle after it
