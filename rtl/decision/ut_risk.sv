@@ -64,30 +64,36 @@ module ut_risk
   localparam int unsigned GROSS_W = POS_W + SLOT_W;
   localparam int unsigned OPEN_W = QTY_W + SLOT_W + 2;
   localparam int unsigned BAND_W = PRICE_W + 3;
+  localparam int unsigned ROOM_W = GROSS_W + 3;
+  localparam logic [POS_W-1:0] POS_MAX = {1'b0, {(POS_W - 1) {1'b1}}};
 
   function automatic logic is_entry(action_e act);
     return act == ACT_ENTER_LONG || act == ACT_ENTER_SHORT;
   endfunction
 
-  // Leg exposure against its limit: buys count up, sells count down. The
-  // open quantity of a voided frame is no longer exposure. The other two
-  // quantities are those of the decision's other legs on the same slot and
-  // side, zero where a leg names another slot or side.
-  function automatic logic over_limit(pos_rec_t rec, logic voided, side_e side, qty_t need,
-                                      qty_t other_1, qty_t other_2, inst_limit_t limit);
+  // Leg exposure: buys count up, sells count down. The open quantity of a
+  // voided frame is no longer exposure. The other two quantities are those of
+  // the decision's other legs on the same slot and side, zero where a leg
+  // names another slot or side.
+  function automatic logic signed [CHK_W-1:0] exposure(pos_rec_t rec, logic voided, side_e side,
+                                                       qty_t need, qty_t other_1, qty_t other_2);
     logic signed [CHK_W-1:0] sum;
-    logic signed [CHK_W-1:0] lim;
-    lim = CHK_W'(limit);
     if (side == SIDE_BUY) begin
       sum = CHK_W'(rec.view.position) + CHK_W'(rec.view.open_buy) -
           (voided ? CHK_W'(rec.frame_buy) : '0) + CHK_W'(need) + CHK_W'(other_1) +
           CHK_W'(other_2);
-      return sum > lim;
+      return sum;
     end
     sum = CHK_W'(rec.view.position) - CHK_W'(rec.view.open_sell) +
         (voided ? CHK_W'(rec.frame_sell) : '0) - CHK_W'(need) - CHK_W'(other_1) -
         CHK_W'(other_2);
-    return sum < -lim;
+    return sum;
+  endfunction
+
+  // A limit past the largest position that the record holds is taken as that
+  // position, so that no fill within the limit can wrap it
+  function automatic logic signed [CHK_W-1:0] held_limit(inst_limit_t limit);
+    return limit[POS_W-1] ? CHK_W'(POS_MAX) : CHK_W'(limit);
   endfunction
 
   function automatic logic out_of_band(price_t price, mid_t mid, logic [PRICE_W-1:0] band);
@@ -336,7 +342,12 @@ module ut_risk
   qty_t [NUM_LEGS-1:0] other_2nd1;
   logic entry1;
   logic [OPEN_W-1:0] qty_sum1;
-  logic [GROSS_W+2:0] gross_sum1;
+  logic signed [CHK_W-1:0] limit1[NUM_LEGS];
+  logic signed [CHK_W-1:0] exposure1[NUM_LEGS];
+  leg_mask_t close1;
+  leg_mask_t count1;
+  logic signed [ROOM_W-1:0] gross_room1;
+  logic [QTY_W+1:0] counted_qty1;
   logic fail_kill1;
   logic fail_size1;
   logic fail_band1;
@@ -371,31 +382,44 @@ module ut_risk
     qty_sum1 = OPEN_W'(s1_r.leg[0].qty) + OPEN_W'(s1_r.leg[1].qty) +
         (s1_r.basket ? OPEN_W'(s1_r.leg[2].qty) : '0);
 
-    // Checks on every leg
+    // Checks on every leg. A leg closes when every fill that it and the open
+    // orders on its side can get moves the position toward zero.
     fail_kill1 = kill_r || !init_done;
     fail_size1 = 1'b0;
     fail_band1 = 1'b0;
     fail_pos1 = 1'b0;
     for (int leg = 0; leg < NUM_LEGS; leg++) begin
+      limit1[leg] = held_limit(s1_r.rcfg.limit[leg]);
+      exposure1[leg] = exposure(
+        rec1[leg],
+        view_voided[leg],
+        s1_r.leg[leg].side,
+        s1_r.leg[leg].qty,
+        other_1st1[leg],
+        other_2nd1[leg]
+      );
+      if (s1_r.leg[leg].side == SIDE_BUY) close1[leg] = exposure1[leg] <= 0;
+      else close1[leg] = exposure1[leg] >= 0;
+      count1[leg] = leg_on1[leg] && (entry1 || !close1[leg]);
       if (leg_on1[leg]) begin
         fail_size1 = fail_size1 || s1_r.leg[leg].qty > global_cfg1.max_qty ||
             (entry1 && s1_r.leg[leg].qty == '0);
         fail_band1 = fail_band1 ||
             out_of_band(s1_r.leg[leg].price, s1_r.leg[leg].mid, global_cfg1.band);
-        fail_pos1 = fail_pos1 || (entry1 && over_limit(
-          rec1[leg],
-          view_voided[leg],
-          s1_r.leg[leg].side,
-          s1_r.leg[leg].qty,
-          other_1st1[leg],
-          other_2nd1[leg],
-          s1_r.rcfg.limit[leg]
-        ));
+        if (s1_r.leg[leg].side == SIDE_BUY) fail_pos1 = fail_pos1 || exposure1[leg] > limit1[leg];
+        else fail_pos1 = fail_pos1 || exposure1[leg] < -limit1[leg];
       end
     end
-    gross_sum1 = (GROSS_W + 3)'(gross_r) + (GROSS_W + 3)'(open_total_r) +
-        (GROSS_W + 3)'(check_adjust) + (GROSS_W + 3)'(qty_sum1);
-    fail_gross1 = entry1 && gross_sum1 > (GROSS_W + 3)'(global_cfg1.gross_limit);
+
+    // Gross over the legs that count, all of an entry and those of an exit
+    // that do not close
+    gross_room1 = ROOM_W'(global_cfg1.gross_limit) - ROOM_W'(gross_r) - ROOM_W'(open_total_r) -
+        ROOM_W'(check_adjust);
+    counted_qty1 = '0;
+    for (int leg = 0; leg < NUM_LEGS; leg++) begin
+      if (count1[leg]) counted_qty1 = counted_qty1 + (QTY_W + 2)'(s1_r.leg[leg].qty);
+    end
+    fail_gross1 = $signed(ROOM_W'(counted_qty1)) > gross_room1;
     fail_rate_global1 = entry1 && bucket_fail_global;
     fail_rate_pair1 = entry1 && bucket_fail_pair;
 

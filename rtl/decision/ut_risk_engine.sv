@@ -68,6 +68,25 @@ module ut_risk_engine
     OP_WRITE  = 2'd2
   } op_e;
 
+  localparam pos_t POS_MAX = {1'b0, {(POS_W - 1) {1'b1}}};
+  localparam pos_t POS_MIN = {1'b1, {(POS_W - 1) {1'b0}}};
+
+  // Fill and release together, one bit wider than either so that the
+  // accounting check sees their exact sum
+  function automatic logic [QTY_W:0] update_amount(qty_t fill, qty_t release_qty);
+    return (QTY_W + 1)'(fill) + (QTY_W + 1)'(release_qty);
+  endfunction
+
+  // A fill past the signed range only follows an accounting error or a
+  // reload over open orders, and the position stops at the end of the range
+  function automatic pos_t filled(pos_t position, side_e side, qty_t fill);
+    logic signed [POS_W:0] sum;
+    if (side == SIDE_BUY) sum = (POS_W + 1)'(position) + (POS_W + 1)'(fill);
+    else sum = (POS_W + 1)'(position) - (POS_W + 1)'(fill);
+    if (sum[POS_W] == sum[POS_W-1]) return sum[POS_W-1:0];
+    return (side == SIDE_BUY) ? POS_MAX : POS_MIN;
+  endfunction
+
   // The record after the operation. An update that would take open quantity
   // below zero leaves it, and the frame's share of it, at zero. The update's
   // slot is not read here, it travels in e1_slot_r.
@@ -75,22 +94,23 @@ module ut_risk_engine
   function automatic pos_rec_t engine_next(pos_rec_t rec, op_e op, pos_t value, pos_upd_t upd);
     /* verilator lint_on UNUSEDSIGNAL */
     pos_rec_t next;
-    qty_t amount;
+    logic [QTY_W:0] amount;
     logic short_open;
     next = rec;
-    amount = upd.fill_qty + upd.release_qty;
+    amount = update_amount(upd.fill_qty, upd.release_qty);
     short_open = op == OP_UPDATE &&
-        amount > ((upd.side == SIDE_BUY) ? rec.view.open_buy : rec.view.open_sell);
+        amount > (QTY_W + 1)'((upd.side == SIDE_BUY) ? rec.view.open_buy : rec.view.open_sell);
     if (op == OP_WRITE) begin
       next.view.position = value;
-    end else if (upd.side == SIDE_BUY) begin
-      next.view.position = rec.view.position + POS_W'(upd.fill_qty);
-      next.view.open_buy = short_open ? '0 : rec.view.open_buy - amount;
-      if (short_open) next.frame_buy = '0;
     end else begin
-      next.view.position  = rec.view.position - POS_W'(upd.fill_qty);
-      next.view.open_sell = short_open ? '0 : rec.view.open_sell - amount;
-      if (short_open) next.frame_sell = '0;
+      next.view.position = filled(rec.view.position, upd.side, upd.fill_qty);
+      if (upd.side == SIDE_BUY) begin
+        next.view.open_buy = short_open ? '0 : rec.view.open_buy - QTY_W'(amount);
+        if (short_open) next.frame_buy = '0;
+      end else begin
+        next.view.open_sell = short_open ? '0 : rec.view.open_sell - QTY_W'(amount);
+        if (short_open) next.frame_sell = '0;
+      end
     end
     return next;
   endfunction
@@ -163,13 +183,13 @@ module ut_risk_engine
   pos_rec_t e1_next;
   logic e1_write;
   logic e1_done;
-  qty_t e1_amount;
+  logic [QTY_W:0] e1_amount;
   qty_t e1_open;
 
   always_comb begin
     e1_rec = e1_have_r ? e1_rec_r : i_rdata;
     e1_base = settled(e1_rec, i_voided);
-    e1_amount = e1_upd_r.fill_qty + e1_upd_r.release_qty;
+    e1_amount = update_amount(e1_upd_r.fill_qty, e1_upd_r.release_qty);
     e1_open = (e1_upd_r.side == SIDE_BUY) ? e1_base.view.open_buy : e1_base.view.open_sell;
     e1_next = engine_next(e1_base, e1_op_r, e1_value_r, e1_upd_r);
     e1_write = e1_valid_r && e1_op_r != OP_READ && i_port_free;
@@ -199,10 +219,11 @@ module ut_risk_engine
   assign o_data_held = held_next_r;
 
   assign o_update = e1_op_r == OP_UPDATE;
-  assign o_short = e1_op_r == OP_UPDATE && e1_amount > e1_open;
+  assign o_short = e1_op_r == OP_UPDATE && e1_amount > (QTY_W + 1)'(e1_open);
   assign o_old_pos = e1_base.view.position;
   assign o_new_pos = e1_next.view.position;
-  assign o_amount = e1_amount;
+  // Taken only when the update is not short, and then it fits
+  assign o_amount = QTY_W'(e1_amount);
   assign o_open = e1_open;
 
   always_ff @(posedge i_clk) begin
