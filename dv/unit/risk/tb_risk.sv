@@ -145,6 +145,39 @@ module tb_risk;
     return ((tat > t) ? tat : t) + longint'(b.rate);
   endfunction
 
+  // Ends of a signed 32-bit position, which also caps a position limit
+  localparam longint POS_HIGH = 64'sd2147483647;
+  localparam longint POS_LOW = -64'sd2147483648;
+
+  // The quantity that a decision adds to the gross check: every leg of an
+  // entry, and the legs of an exit that do not close. A sell closes when
+  // position - open_sell - qty - other >= 0, a buy when position + open_buy
+  // + qty + other <= 0, with other the decision's other legs on the slot and
+  // side.
+  function automatic longint gross_need(dec_t d);
+    bit entry;
+    longint need;
+    entry = d.action == ACT_ENTER_LONG || d.action == ACT_ENTER_SHORT;
+    need = 0;
+    for (int l = 0; l < legs_of(d); l++) begin
+      slot_t  s;
+      longint extra;
+      bit     closes;
+      s = d.leg[l].slot;
+      extra = 0;
+      for (int o = 0; o < legs_of(d); o++) begin
+        if (o != l && d.leg[o].slot == s && d.leg[o].side == d.leg[l].side) extra += d.leg[o].qty;
+      end
+      if (d.leg[l].side == SIDE_BUY) begin
+        closes = m_pos[s] + m_open_buy[s] + longint'(d.leg[l].qty) + extra <= 0;
+      end else begin
+        closes = m_pos[s] - m_open_sell[s] - longint'(d.leg[l].qty) - extra >= 0;
+      end
+      if (entry || !closes) need += d.leg[l].qty;
+    end
+    return need;
+  endfunction
+
   function automatic reject_e model_check(dec_t d, longint t);
     bit entry;
     longint lim;
@@ -164,13 +197,13 @@ module tb_risk;
       if (diff < 0) diff = -diff;
       if (diff > 2 * longint'(g.band)) return REJ_BAND;
     end
-    if (!entry) return REJ_NONE;
-    // Every leg counts the other legs on its slot and side
+    // Every leg counts the other legs on its slot and side, exits as entries
     for (int l = 0; l < legs_of(d); l++) begin
       slot_t  s;
       longint extra;
       s = d.leg[l].slot;
       lim = d.rcfg.limit[l];
+      if (lim > POS_HIGH) lim = POS_HIGH;
       extra = 0;
       for (int o = 0; o < legs_of(d); o++) begin
         if (o != l && d.leg[o].slot == s && d.leg[o].side == d.leg[l].side) extra += d.leg[o].qty;
@@ -183,10 +216,8 @@ module tb_risk;
         if (exposure < -lim) return REJ_POSITION;
       end
     end
-    if (gross_sum() + open_sum() + d.leg[0].qty + d.leg[1].qty + (d.basket ? d.leg[2].qty : 0) >
-        g.gross_limit) begin
-      return REJ_GROSS;
-    end
+    if (gross_sum() + open_sum() + gross_need(d) > longint'(g.gross_limit)) return REJ_GROSS;
+    if (!entry) return REJ_NONE;
     if (!has_token(m_tat_global, t, g.bucket)) return REJ_RATE_GLOBAL;
     if (!has_token(m_tat_pair[d.pair], t, pb)) return REJ_RATE_PAIR;
     return REJ_NONE;
@@ -559,6 +590,9 @@ module tb_risk;
       m_open_sell[slot] -= fill + release_qty;
       if (m_open_sell[slot] < 0) m_open_sell[slot] = 0;
     end
+    // The record stops at the ends of its range
+    if (m_pos[slot] > POS_HIGH) m_pos[slot] = POS_HIGH;
+    if (m_pos[slot] < POS_LOW) m_pos[slot] = POS_LOW;
   endtask
 
   // Software handshakes: a done pulse answers a pending request once, also
@@ -619,9 +653,12 @@ module tb_risk;
         ));
   endtask
 
+  // GROSS reads the gross position up to 2^32 - 1
   task automatic check_gross(string what);
+    longint ceiling;
     quiet(4);
-    check(gross == POS_W'(gross_sum()), $sformatf(
+    ceiling = (gross_sum() > 64'hffff_ffff) ? 64'hffff_ffff : gross_sum();
+    check(longint'(gross) == ceiling, $sformatf(
           "%s: gross %0d, model %0d", what, gross, gross_sum()));
   endtask
 
@@ -826,6 +863,38 @@ module tb_risk;
           engine_write_cycle, taken + write_delay));
     check(kill, $sformatf("%s: shortfall sets the kill switch", what));
     pulse_kill_clr();
+  endtask
+
+  // Every leg of a decision that passed, filled in full as the session
+  // engine fills it once its frame has ended good
+  task automatic fill_legs(dec_t d);
+    send(good_end());
+    quiet(4);
+    if (!outcome_of.exists(d.order_id) || outcome_of[d.order_id] != REJ_NONE) return;
+    for (int l = 0; l < legs_of(d); l++) begin
+      if (d.leg[l].qty > 0) update(d.leg[l].slot, d.leg[l].side, d.leg[l].qty, 0);
+    end
+    quiet(6);
+  endtask
+
+  task automatic pulse_kill_set();
+    @(negedge clk);
+    kill_set = 1;
+    @(negedge clk);
+    kill_set = 0;
+  endtask
+
+  // A decision sent alone, whose outcome must be the model's, and the
+  // model's outcome must be the one that the rules give by hand
+  task automatic send_judged(dec_t d, reject_e by_hand, string what);
+    reject_e want;
+    want = model_check(stamp(d), cycle);
+    check(want == by_hand, $sformatf("%s: model gives %s, by hand %s", what, want.name(),
+                                     by_hand.name()));
+    send(d);
+    quiet(6);
+    check(outcome_of.exists(d.order_id) && outcome_of[d.order_id] == want, $sformatf(
+          "%s: want %s", what, want.name()));
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1453,10 +1522,12 @@ module tb_risk;
     end
     for (int i = 0; i < 16; i++) check_slot(500 + i, "random rounds");
 
-    // Position updates in the same cycles as decisions: exits need no
-    // position check, so the end state is known whatever the interleaving
+    // Position updates in the same cycles as decisions: the exits stay far
+    // inside the position and gross limits, so the end state is known
+    // whatever the interleaving
     gcfg.band = 100;
     gcfg.max_qty = 5000;
+    gcfg.gross_limit = 32'hffff_ffff;
     for (int i = 0; i < 8; i++) begin
       ds.push_back(make_dec(i, ACT_EXIT, 640 + i, SIDE_BUY, 1000, 648 + i, SIDE_SELL, 1000));
     end
@@ -1806,7 +1877,7 @@ module tb_risk;
       end
     end
 
-    // Exits are held to size and band only, on leg c too
+    // Exits are held to the position limit and to size on leg c too
     begin
       int slot[3];
       dec_t d;
@@ -1816,7 +1887,7 @@ module tb_risk;
                       SIDE_BUY, 50);
       send(d);
       quiet(6);
-      check(outcome_of[d.order_id] == REJ_NONE, "basket exit passes over leg c's limit");
+      check(outcome_of[d.order_id] == REJ_POSITION, "basket exit refused over leg c's limit");
       d.order_id++;
       d.leg[2].qty = gcfg.max_qty + 1;
       send(d);
@@ -2141,10 +2212,12 @@ module tb_risk;
 
     // Fills and releases among basket exits with legs on shared slots, and
     // bad frame ends among them. The engine takes the write cycles that the
-    // baskets leave free, so its writes land between the reservations.
+    // baskets leave free, so its writes land between the reservations. The
+    // limits are wide, so that every exit passes whatever the interleaving.
     gcfg.band = 100;
     gcfg.max_qty = 5000;
     gcfg.gross_limit = 32'hffff_ffff;
+    for (int i = 600; i < 624; i++) set_limit(i, 1000000);
     for (int i = 0; i < 8; i++) begin
       ds.push_back(make_basket(i, ACT_EXIT, 600 + i, SIDE_BUY, 2000, 608 + i, SIDE_SELL, 2000,
                                616 + i, SIDE_BUY, 2000));
@@ -2432,6 +2505,277 @@ module tb_risk;
       do_reset();
       pulse_kill_clr();
       next_slot = 0;
+    end
+
+    // Exits against the position limit. Pairs 0 and 1 share slot X, whose
+    // limit is 10. Pair 0 sells 10 X and pair 1 buys 20 X, so X holds +10,
+    // and pair 0's exit, a buy of 10 X, would take X to 20. Once pair 1's
+    // exit has sold X down to -10, pair 0's exit passes.
+    begin
+      int x;
+      int y;
+      int z;
+      dec_t d;
+      do_reset();
+      pulse_kill_clr();
+      gcfg.band = 100;
+      gcfg.max_qty = 5000;
+      gcfg.gross_limit = 32'hffff_ffff;
+      gcfg.bucket = '0;
+      fresh(x);
+      fresh(y);
+      fresh(z);
+      set_limit(x, 10);
+      d = make_dec(0, ACT_ENTER_SHORT, x, SIDE_SELL, 10, y, SIDE_BUY, 10);
+      send_judged(d, REJ_NONE, "pair 0 sells 10 X");
+      fill_legs(d);
+      d = make_dec(1, ACT_ENTER_LONG, x, SIDE_BUY, 20, z, SIDE_SELL, 20);
+      send_judged(d, REJ_NONE, "pair 1 buys 20 X");
+      fill_legs(d);
+      d = make_dec(0, ACT_EXIT, x, SIDE_BUY, 10, y, SIDE_SELL, 10);
+      send_judged(d, REJ_POSITION, "pair 0's exit buys X past its limit");
+      fill_legs(d);
+      sw_read(x, v);
+      check(v.position <= 10 && v.position >= -10, $sformatf("X holds %0d against a limit of 10",
+                                                            v.position));
+      d = make_dec(1, ACT_EXIT, x, SIDE_SELL, 20, z, SIDE_BUY, 20);
+      send_judged(d, REJ_NONE, "pair 1's exit sells X to -10");
+      fill_legs(d);
+      d = make_dec(0, ACT_EXIT, x, SIDE_BUY, 10, y, SIDE_SELL, 10);
+      send_judged(d, REJ_NONE, "pair 0's exit again, with room");
+      fill_legs(d);
+      for (int i = 0; i < 3; i++) check_slot(x + i, "after the exits on a shared slot");
+      check_gross("gross after the exits on a shared slot");
+    end
+
+    // Exits against the gross limit. P holds +15, Q -15, R +5 and Z 0. A leg
+    // that closes adds nothing to the check and the others count. Each case
+    // goes once with the gross limit one short of what it needs and once
+    // right at it, and a bad frame end takes its reservation back.
+    begin
+      int p;
+      int q;
+      int r;
+      int z;
+      int need_by_hand[7] = '{0, 10, 10, 23, 1, 20, 21};
+      fresh(p);
+      fresh(q);
+      fresh(r);
+      fresh(z);
+      pulse_kill_set();
+      sw_write(p, 15);
+      sw_write(q, -15);
+      sw_write(r, 5);
+      pulse_kill_clr();
+      foreach (need_by_hand[c]) begin
+        for (int short_by = 1; short_by >= 0; short_by--) begin
+          dec_t d;
+          longint base;
+          longint need;
+          case (c)
+            // Both legs close
+            0: d = make_dec(30, ACT_EXIT, p, SIDE_SELL, 10, q, SIDE_BUY, 10);
+            // A sell from zero opens
+            1: d = make_dec(30, ACT_EXIT, p, SIDE_SELL, 10, z, SIDE_SELL, 10);
+            2: d = make_basket(31, ACT_EXIT, p, SIDE_SELL, 10, q, SIDE_BUY, 10, r, SIDE_BUY, 10);
+            // Legs a and c sell 20 P together, past zero
+            3: d = make_basket(31, ACT_EXIT, p, SIDE_SELL, 10, z, SIDE_BUY, 3, p, SIDE_SELL, 10);
+            // R and Q end exactly at zero
+            4: d = make_basket(31, ACT_EXIT, r, SIDE_SELL, 5, q, SIDE_BUY, 15, z, SIDE_SELL, 1);
+            // An entry counts every leg
+            5: d = make_dec(32, ACT_ENTER_SHORT, p, SIDE_SELL, 10, q, SIDE_BUY, 10);
+            default: d = make_dec(33, ACT_DRAIN_EXIT, q, SIDE_BUY, 20, z, SIDE_BUY, 1);
+          endcase
+          base = gross_sum() + open_sum();
+          need = gross_need(stamp(d));
+          check(need == need_by_hand[c], $sformatf(
+                "gross case %0d: model counts %0d, by hand %0d", c, need, need_by_hand[c]));
+          if (short_by > 0 && need == 0) continue;
+          gcfg.gross_limit = 32'(base + need - short_by);
+          send_judged(d, short_by ? REJ_GROSS : REJ_NONE, $sformatf(
+                      "gross case %0d, limit %0d short", c, short_by));
+          send(bad_end());
+          quiet(6);
+        end
+      end
+      for (int i = 0; i < 4; i++) check_slot(p + i, "after the gross cases");
+      gcfg.gross_limit = 32'hffff_ffff;
+    end
+
+    // Positions at the ends of the signed 32-bit range. A limit above
+    // 2^31 - 1 counts as 2^31 - 1, the gross position is exact and GROSS
+    // reads it up to 2^32 - 1, and a fill past the range stops at its end.
+    begin
+      int x;
+      int y;
+      int z;
+      int w;
+      int u;
+      dec_t d;
+      do_reset();
+      gcfg.band = 100;
+      gcfg.max_qty = 5000;
+      gcfg.gross_limit = 32'hffff_ffff;
+      gcfg.bucket = '0;
+      fresh(x);
+      fresh(y);
+      fresh(z);
+      fresh(w);
+      fresh(u);
+      set_limit(x, 32'hffff_ffff);
+      set_limit(y, 32'hffff_ffff);
+      sw_write(x, 32'h7fff_fffa);
+      pulse_kill_clr();
+      d = make_dec(2, ACT_ENTER_LONG, x, SIDE_BUY, 10, y, SIDE_SELL, 10);
+      send_judged(d, REJ_POSITION, "a buy of 10 from 2^31 - 6 under the largest limit");
+      fill_legs(d);
+      check_slot(x, "X near the top of the range");
+      check_gross("gross with X near the top of the range");
+
+      // Right up to the end of the range under a limit of 2^31
+      set_limit(x, 32'h8000_0000);
+      d = make_dec(2, ACT_ENTER_LONG, x, SIDE_BUY, 6, y, SIDE_SELL, 6);
+      send_judged(d, REJ_POSITION, "a buy of 6 from 2^31 - 6");
+      d = make_dec(2, ACT_ENTER_LONG, x, SIDE_BUY, 5, y, SIDE_SELL, 5);
+      send_judged(d, REJ_NONE, "a buy of 5 from 2^31 - 6");
+      fill_legs(d);
+      check_slot(x, "X at 2^31 - 1");
+      d = make_dec(3, ACT_EXIT, x, SIDE_BUY, 1, z, SIDE_SELL, 1);
+      send_judged(d, REJ_POSITION, "an exit that buys X at 2^31 - 1");
+      fill_legs(d);
+      d = make_dec(3, ACT_EXIT, x, SIDE_SELL, 6, y, SIDE_BUY, 6);
+      send_judged(d, REJ_NONE, "an exit that sells X from 2^31 - 1");
+      fill_legs(d);
+
+      // The other end, under a limit of 2^31 - 1
+      set_limit(y, 32'h7fff_ffff);
+      pulse_kill_set();
+      sw_write(y, 32'h8000_0005);
+      pulse_kill_clr();
+      d = make_dec(4, ACT_ENTER_SHORT, y, SIDE_SELL, 10, z, SIDE_BUY, 10);
+      send_judged(d, REJ_POSITION, "a sell of 10 from -2^31 + 5");
+      d = make_dec(4, ACT_ENTER_SHORT, y, SIDE_SELL, 4, z, SIDE_BUY, 4);
+      send_judged(d, REJ_NONE, "a sell of 4 from -2^31 + 5");
+      fill_legs(d);
+      check_slot(y, "Y at -2^31 + 1");
+
+      // A gross position past 2^32 - 1
+      pulse_kill_set();
+      sw_write(x, 32'h7fff_ffff);
+      sw_write(y, 32'h8000_0000);
+      sw_write(z, 32'h7fff_ffff);
+      pulse_kill_clr();
+      check_gross("gross past 2^32 - 1");
+      check(gross == 32'hffff_ffff, "GROSS reads 2^32 - 1 past it");
+      d = make_dec(5, ACT_ENTER_LONG, w, SIDE_BUY, 1, u, SIDE_SELL, 1);
+      send_judged(d, REJ_GROSS, "an entry with the gross position past the gross limit");
+
+      // Fills past the range after an accounting error, and after a reload
+      // over open orders
+      pulse_kill_set();
+      sw_write(x, 0);
+      sw_write(y, 0);
+      sw_write(z, 0);
+      pulse_kill_clr();
+      d = make_dec(6, ACT_ENTER_LONG, u, SIDE_BUY, 10, z, SIDE_SELL, 10);
+      send_judged(d, REJ_NONE, "an entry left open");
+      send(good_end());
+      pulse_kill_set();
+      sw_write(w, 32'h7fff_fffb);
+      update(w, SIDE_BUY, 10, 0);
+      sw_write(x, 32'h8000_0003);
+      update(x, SIDE_SELL, 10, 0);
+      sw_write(u, 32'h7fff_fffb);
+      update(u, SIDE_BUY, 10, 0);
+      sw_write(z, 32'h8000_0003);
+      update(z, SIDE_SELL, 10, 0);
+      quiet(8);
+      for (int i = 0; i < 5; i++) check_slot(x + i, "fills past the range");
+      check_gross("gross after fills past the range");
+      for (int i = 0; i < 5; i++) sw_write(x + i, 0);
+      pulse_kill_clr();
+    end
+
+    // Random pairs and baskets, entries and exits, on eight slots reloaded
+    // near zero or near the ends of the range, with limits and the gross
+    // limit drawn around them. Every leg that passes is filled in part or in
+    // full.
+    begin
+      int base_slot;
+      int rejects_before[16];
+      int passes_before;
+      rejects_before = reason_count;
+      passes_before = n_pass;
+      fresh(base_slot);
+      for (int i = 1; i < 8; i++) begin
+        int s;
+        fresh(s);
+      end
+      for (int round = 0; round < 40; round++) begin
+        int mode;
+        int n;
+        longint room;
+        // Mode 2 often takes the gross position past the gross limit
+        mode = ($urandom_range(0, 4) == 0) ? 2 : $urandom_range(0, 1);
+        pulse_kill_set();
+        for (int i = 0; i < 8; i++) begin
+          int at;
+          at = (mode == 0 || (mode == 1 && i > 0)) ? 0 : $urandom_range(0, 2);
+          case (at)
+            0: sw_write(base_slot + i, $urandom_range(0, 60) - 30);
+            1: sw_write(base_slot + i, 32'h7fff_ffff - $urandom_range(0, 40));
+            default: sw_write(base_slot + i, 32'h8000_0000 + $urandom_range(0, 40));
+          endcase
+          case ($urandom_range(0, 3))
+            0: set_limit(base_slot + i, 32'hffff_ffff);
+            1: set_limit(base_slot + i, 32'h8000_0000);
+            2: set_limit(base_slot + i, 32'h7fff_ffff);
+            default: set_limit(base_slot + i, $urandom_range(10, 60));
+          endcase
+        end
+        pulse_kill_clr();
+        room = gross_sum() + open_sum() + $urandom_range(0, 80) - 20;
+        if ($urandom_range(0, 2) == 0 || room > 64'hffff_ffff) gcfg.gross_limit = 32'hffff_ffff;
+        else gcfg.gross_limit = (room < 0) ? 0 : 32'(room);
+        n = $urandom_range(1, 10);
+        for (int i = 0; i < n; i++) begin
+          dec_t d;
+          d = make_basket($urandom_range(0, 255), action_e'($urandom_range(0, 3)),
+                          base_slot + $urandom_range(0, 7), side_e'($urandom_range(0, 1)),
+                          $urandom_range(0, 30), base_slot + $urandom_range(0, 7),
+                          side_e'($urandom_range(0, 1)), $urandom_range(0, 30),
+                          base_slot + $urandom_range(0, 7), side_e'($urandom_range(0, 1)),
+                          $urandom_range(0, 30));
+          d.basket = $urandom_range(0, 1);
+          if (!d.basket) d.leg[2] = '0;
+          ds.push_back(d);
+        end
+        ds.push_back(($urandom_range(0, 3) == 0) ? bad_end() : good_end());
+        send_stream(ds);
+        ds.delete();
+        quiet(20);
+        for (int i = 0; i < 8; i++) begin
+          for (int side = 0; side < 2; side++) begin
+            longint open;
+            int fill;
+            open = side ? m_open_sell[base_slot+i] : m_open_buy[base_slot+i];
+            if (open > 0) begin
+              fill = $urandom_range(0, int'(open));
+              update(base_slot + i, side_e'(side), fill, $urandom_range(0, int'(open) - fill));
+            end
+          end
+        end
+        quiet(10);
+        for (int i = 0; i < 8; i++) check_slot(base_slot + i, "random rounds at the ends of the range");
+        check_gross("gross of the random rounds at the ends of the range");
+      end
+      gcfg.gross_limit = 32'hffff_ffff;
+      $display("risk: rounds at the ends of the range: %0d passes, %0d position and %0d gross rejects",
+               n_pass - passes_before, reason_count[REJ_POSITION] - rejects_before[REJ_POSITION],
+               reason_count[REJ_GROSS] - rejects_before[REJ_GROSS]);
+      check(n_pass > passes_before && reason_count[REJ_POSITION] > rejects_before[REJ_POSITION] &&
+                reason_count[REJ_GROSS] > rejects_before[REJ_GROSS],
+            "rounds at the ends of the range pass, and refuse on position and on gross");
     end
 
     // Reset in mid-traffic, then a decision in the first cycle after it
