@@ -596,7 +596,16 @@ open_buy + qty + other <= 0``. Such a leg can only lower the gross
 position, so it adds nothing to an exit's gross check, and an exit whose
 legs all close passes that check even with the gross position at its
 limit. Its quantity still joins ``open_total`` when it passes. An entry's
-legs always count.
+legs always count. Note that the rule adds nothing to ``gross +
+open_total`` itself, so while that sum is above ``gross_limit`` (after a
+commit lowers the limit, or after a software reload) every decision that
+passes the earlier checks is rejected with ``REJ_GROSS``, exits whose legs
+all close included.
+
+S1 forms the close flag of each leg from the same exposure sum as its
+position check, and the gross room ``gross_limit - gross - open_total``
+beside it, so only the sum of the counted quantities and one compare
+follow the flags.
 
 ``other`` is the sum of the quantities of the decision's other legs that
 name the same slot and take the same side, and zero when there are none.
@@ -755,18 +764,21 @@ on top of the reservation written in cycle 10.
 
 Open quantity never goes below zero. A position update that would take it
 below zero leaves it (and the frame quantity on that side) at zero and sets
-the kill switch, because it means the accounting has gone wrong. Only such
-an update can carry a position past the signed 32-bit range, because every
-order that passes keeps ``position + open_buy`` and ``position - open_sell``
-within the limit, and the position then stops at the end of the range. A software
-reload is meant for use while the kill switch is set. Position updates,
-software reads and reloads take the cycles that reservations leave free,
-through a 4-entry queue for position updates; ``o_pos_ready`` is low while
-it is full. While pairs pass at the full rate every write cycle is a
-reservation, and the updates wait. Baskets at the full rate leave a write
-cycle free only where two legs share a slot. ``o_gross`` is ``gross``. A
-software read answers with the record as it stands in the cycle the read
-completes.
+the kill switch, because it means the accounting has gone wrong. Every order
+that passes keeps ``position + open_buy`` and ``position - open_sell``
+within a limit of at most 2^31 - 1, so a fill can carry a position past the
+signed 32-bit range only after such an update, or after a software reload
+that leaves the open orders of a slot reaching past it. The position then
+stops at the end of the range (2^31 - 1 or -2^31), and the sum of
+``fill_qty`` and ``release_qty`` that the accounting check compares is
+exact. A software reload is meant for use while the kill switch is set.
+Position updates, software reads and reloads take the cycles that
+reservations leave free, through a 4-entry queue for position updates;
+``o_pos_ready`` is low while it is full. While pairs pass at the full rate
+every write cycle is a reservation, and the updates wait. Baskets at the
+full rate leave a write cycle free only where two legs share a slot.
+``o_gross`` is ``gross`` up to 2^32 - 1 and 2^32 - 1 above it. A software
+read answers with the record as it stands in the cycle the read completes.
 
 Frames that end bad
 ~~~~~~~~~~~~~~~~~~~
