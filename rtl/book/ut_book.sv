@@ -2,8 +2,8 @@
 // status of every slot, and fans each valid BBO out to its entries. At a BBO's
 // lookup result we read the slot's fan-out word and then the leg table, one
 // valid lane a cycle, so the checked lanes are ready when the ask price
-// arrives. Frame ends, loss and commits act one cycle after their token,
-// after the last leg read and tradable check of the message before them.
+// arrives. A commit acts a cycle after its token, and a frame end or loss
+// reaches the flags two cycles after, once the leg checks ahead are done.
 // Every output that goes to another unit leaves from a register or the
 // fan-out RAM, and the estimator's credits pace the pair stream. The weight
 // of a BBO is computed from its quantities in the two cycles up to its ask
@@ -791,6 +791,18 @@ module ut_book
   a_leg_read_after_cut :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cancel |=> !leg_pick)
   else $error("ut_book: leg read after the frame end that cut its message");
+
+  // The flags take a frame end or loss at the end of the cycle after
+  // ctl_valid_r, so a leg read in that cycle would be checked against them
+  a_leg_checks_before_flags :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (ctl_valid_r && (ctl_kind_r inside {TOK_FRAME_END, TOK_LOSS})) |=> !leg_pick)
+  else $error("ut_book: leg check after a frame end or loss reached the flags");
+
+  a_flags_before_fetch :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      fetch |-> !(tok_end || tok_loss || (ctl_valid_r && (ctl_kind_r inside {TOK_FRAME_END, TOK_LOSS}))))
+  else $error("ut_book: fetch before a frame end or loss reached the flags");
 
   a_own_status_steady :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -3,9 +3,11 @@
 // a frame goes to the copy that current does not select, and the frame's
 // verdict either flips current or drops the write, for every slot at once.
 // A usable bit per slot (open and not stale) is kept beside them, so that
-// every leg of an entry can be judged from one bit. Message effects reach the
-// flags a cycle after the book sees them, because the status result comes
-// late in its cycle and would have to reach the flags of every slot.
+// every leg of an entry can be judged from one bit. Every effect reaches the
+// flags a cycle after it comes in: for a message because the status result
+// comes late in its cycle and would have to reach the flags of every slot, and
+// for a frame end or loss to keep it behind the last leg check of the message
+// ahead.
 module ut_book_state
   import ut_pkg::*;
 (
@@ -43,6 +45,11 @@ module ut_book_state
   slot_t status_slot_r;
   trading_state_e status_state_r;
 
+  // Frame end and loss, a cycle late
+  logic end_valid_r;
+  logic end_good_r;
+  logic loss_r;
+
   logic [NUM_INSTRUMENTS-1:0] stale_r;
   logic [NUM_INSTRUMENTS-1:0] touched_r;
   logic [NUM_INSTRUMENTS-1:0] current_r;
@@ -63,9 +70,13 @@ module ut_book_state
     if (!i_rst_n) begin
       bbo_valid_r <= 1'b0;
       status_valid_r <= 1'b0;
+      end_valid_r <= 1'b0;
+      loss_r <= 1'b0;
     end else begin
       bbo_valid_r <= i_bbo_valid;
       status_valid_r <= i_status_valid;
+      end_valid_r <= i_end_valid;
+      loss_r <= i_loss;
     end
   end
 
@@ -74,6 +85,7 @@ module ut_book_state
     bbo_good_r <= i_bbo_good;
     status_slot_r <= i_status_slot;
     status_state_r <= i_status_state;
+    end_good_r <= i_end_good;
   end
 
   // Message effects first, then the verdict or loss of a later token
@@ -92,8 +104,8 @@ module ut_book_state
       touched_nxt[status_slot_r] = 1'b1;
     end
 
-    if (i_end_valid) begin
-      if (i_end_good) begin
+    if (end_valid_r) begin
+      if (end_good_r) begin
         current_nxt = current_nxt ^ dirty_nxt;
       end else begin
         stale_nxt = stale_nxt | touched_nxt;
@@ -101,7 +113,7 @@ module ut_book_state
       dirty_nxt   = '0;
       touched_nxt = '0;
     end
-    if (i_loss) begin
+    if (loss_r) begin
       stale_nxt = '1;
     end
   end
@@ -172,7 +184,7 @@ module ut_book_state
 
   a_token_effects_apart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_end_valid || i_loss) |-> !(bbo_valid_r || status_valid_r))
+      (end_valid_r || loss_r) |-> !(bbo_valid_r || status_valid_r))
   else $error("ut_book_state: verdict or loss together with a message effect");
 
   for (genvar x = 0; x < NUM_LEGS; x++) begin : g_usable_check

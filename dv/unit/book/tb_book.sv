@@ -845,8 +845,10 @@ module tb_book;
     gap();
   endtask
 
+  // With cut set the message stops at its ask price, and the caller's frame
+  // end follows in the next cycle
   task automatic bbo(frame_id_t frame_id, msg_idx_t msg_idx, inst_id_t id, logic [31:0] bid_qty,
-                     logic [31:0] ask_qty, price_t bid, price_t ask);
+                     logic [31:0] ask_qty, price_t bid, price_t ask, bit cut = 1'b0);
     put_gap(field_tok(frame_id, msg_idx, MSG_BBO, 0, 0, 32'h0020_0101));
     put_gap(field_tok(frame_id, msg_idx, MSG_BBO, 1, 0, id));
     put_gap(field_tok(frame_id, msg_idx, MSG_BBO, 2, 0, bid_qty));
@@ -869,6 +871,7 @@ module tb_book;
       touched_m[s] = 1'b1;
       if (good) model_fanout(s, msg_idx, frame_id, last_put_cycle);
     end
+    if (cut) return;
     gap();
     put_gap(field_tok(frame_id, msg_idx, MSG_BBO, 6, 0, $urandom()));
     put_gap(field_tok(frame_id, msg_idx, MSG_BBO, 7, 1, $urandom()));
@@ -924,14 +927,8 @@ module tb_book;
     fo_model[s][l] = {enable, p};
   endtask
 
-  task automatic book_check(slot_t s, string what);
-    book_view_t want;
-    @(negedge clk);
-    bk_rd_valid = 1'b1;
-    bk_rd_slot  = s;
-    @(posedge clk);
-    while (!bk_rd_done) @(posedge clk);
-    want = '{
+  function automatic book_view_t model_view(slot_t s);
+    return '{
         inst_id: book_q[s].inst_id,
         bid: book_q[s].bid,
         ask: book_q[s].ask,
@@ -941,10 +938,30 @@ module tb_book;
         stale: stale_m[s],
         seq: book_q[s].seq
     };
+  endfunction
+
+  // A read against a given view, returning the cycle of its done pulse. The
+  // cycle is counted from the request, as the monitor's count may or may not
+  // have moved at the clock edge.
+  task automatic book_read(slot_t s, book_view_t want, string what, output longint unsigned done);
+    @(negedge clk);
+    bk_rd_valid = 1'b1;
+    bk_rd_slot  = s;
+    done = cycle + 1;
+    @(posedge clk);
+    while (!bk_rd_done) begin
+      @(posedge clk);
+      done++;
+    end
     check(bk_rd_data == want, $sformatf(
           "%s: book slot %0d\n  got  %p\n  want %p", what, s, bk_rd_data, want));
     @(negedge clk);
     bk_rd_valid = 1'b0;
+  endtask
+
+  task automatic book_check(slot_t s, string what);
+    longint unsigned done;
+    book_read(s, model_view(s), what, done);
   endtask
 
   // Legs: write the shadow, then commit between frames
@@ -2044,6 +2061,107 @@ module tb_book;
     field_gap = 0;
   endtask
 
+  // A bad frame end one cycle behind the ask price of a BBO on X, which four
+  // entries have as a leg. Message 0 of the frame touches a leg of lane 3:
+  // a valid BBO on Y3 (kind 0), a status that opens a halted Y3 (kind 1),
+  // a BBO on Y3 with lane 3 a basket quoted on its leg c (kind 2), or a
+  // status that opens a halted X (kind 3). Every lane must be judged on the
+  // book before the end. A replay that also stops right after the ask and
+  // then a good copy follow. The frame end reaches the flags two cycles
+  // after its token, which two book reads pin down.
+  task automatic test_end_after_ask(int kind);
+    seq_t seq = 64'd2400 + 64'(kind) * 64'd16;
+    slot_t x;
+    slot_t y3;
+    slot_t touched;
+    book_view_t view_before;
+    longint unsigned done;
+    longint unsigned end_cycle;
+    reset_all();
+    wait_init();
+    map_instruments();
+    x  = slot_of(0);
+    y3 = slot_of(4);
+    touched = (kind == 3) ? x : y3;
+    field_gap = 0;
+    for (int k = 0; k < FANOUT; k++) begin
+      set_pair(pair_t'(k), 1'b1, x, slot_of(1 + k), k[0]);
+    end
+    if (kind == 2) set_basket(8'd3, 1'b1, slot_of(5), y3, x, 1'b1);
+    write_fanout();
+    for (int k = 0; k < FANOUT; k++) begin
+      check(fo_model[x][k] == {1'b1, pair_t'(k)}, $sformatf("entry %0d in lane %0d of X", k, k));
+    end
+    commit(16'h0, 16'd70);
+    open_all(seq++);
+
+    // Every leg fresh, then Y3 or X halted in the status cases
+    frame_start(seq++, 16'd1);
+    for (int i = 0; i <= 5; i++) begin
+      bbo(16'd1, msg_idx_t'(i), inst(i), 5, 5, price_t'(10 * i), price_t'(10 * i + 2));
+    end
+    if (kind == 1) status(16'd1, 6, inst(4), TRD_HALTED);
+    if (kind == 3) status(16'd1, 6, inst(0), TRD_HALTED);
+    frame_end(16'd1, VRD_GOOD);
+    idle(4);
+
+    check_latency = 1'b1;
+    for (int copy = 0; copy < 3; copy++) begin
+      frame_id_t fid = frame_id_t'(2 + copy);
+      bit cut = (copy < 2);
+      int first;
+      frame_start(seq, fid);
+      if (kind == 1) status(fid, 0, inst(4), TRD_OPEN);
+      else if (kind == 3) status(fid, 0, inst(0), TRD_OPEN);
+      else bbo(fid, 0, inst(4), 7, 9, price_t'(40 + copy), price_t'(43 + copy));
+      first = expect_q.size();
+      bbo(fid, 1, inst(0), 6, 8, price_t'(20 + copy), price_t'(23 + copy), cut);
+      // Line A's copy: the model must see four tradable lanes, or the case
+      // would prove nothing
+      if (copy == 0) begin
+        check(expect_q.size() == first + FANOUT, "four lanes expected from the cut BBO");
+        for (int i = first; i < expect_q.size(); i++) begin
+          check(expect_q[i].rec.tradable && expect_q[i].rec.trace.lane == lane_t'(i - first),
+                $sformatf("lane %0d of the cut BBO expected tradable", i - first));
+        end
+      end
+      view_before = model_view(touched);
+      frame_end(fid, cut ? VRD_FCS : VRD_GOOD);
+      end_cycle = last_put_cycle;
+      if (copy == 0) begin
+        // Two cycles after the end the flags are still those from before it,
+        // with a commit right behind the end
+        fork
+          book_read(touched, view_before, "read two cycles after the frame end", done);
+          if (kind != 1) commit(fid, 16'd71);
+        join
+        check(done == end_cycle + 2, $sformatf("read done %0d cycles after the frame end",
+                                               done - end_cycle));
+      end else if (copy == 1) begin
+        idle(1);
+        book_read(touched, model_view(touched), "read three cycles after the frame end", done);
+        check(done == end_cycle + 3, $sformatf("read done %0d cycles after the frame end",
+                                               done - end_cycle));
+      end else if (kind == 1) begin
+        loss();
+      end
+      idle(4);
+    end
+    check_latency = 1'b0;
+    seq++;
+
+    // Afterwards X and every Y quoted again
+    frame_start(seq++, 16'd8);
+    for (int i = 0; i <= 5; i++) begin
+      bbo(16'd8, msg_idx_t'(i), inst(5 - i), 5, 5, price_t'(60 + i), price_t'(62 + i));
+    end
+    frame_end(16'd8, VRD_GOOD);
+    idle(4);
+    book_check(x, "X after the copies");
+    book_check(y3, "Y3 after the copies");
+    drain();
+  endtask
+
   initial begin
     cycle = 0;
     tag_held = '0;
@@ -2108,6 +2226,7 @@ module tb_book;
     test_basket_leg_c_flags();
     test_basket_shared_lanes();
     test_weighted_lanes();
+    for (int kind = 0; kind < 4; kind++) test_end_after_ask(kind);
     test_line_rate(1'b1);
     test_random(1'b1);
 
