@@ -2077,6 +2077,7 @@ module tb_book;
     book_view_t view_before;
     longint unsigned done;
     longint unsigned end_cycle;
+    longint unsigned ask_cycle;
     reset_all();
     wait_init();
     map_instruments();
@@ -2116,6 +2117,7 @@ module tb_book;
       else bbo(fid, 0, inst(4), 7, 9, price_t'(40 + copy), price_t'(43 + copy));
       first = expect_q.size();
       bbo(fid, 1, inst(0), 6, 8, price_t'(20 + copy), price_t'(23 + copy), cut);
+      ask_cycle = last_put_cycle;
       // Line A's copy: the model must see four tradable lanes, or the case
       // would prove nothing
       if (copy == 0) begin
@@ -2128,6 +2130,7 @@ module tb_book;
       view_before = model_view(touched);
       frame_end(fid, cut ? VRD_FCS : VRD_GOOD);
       end_cycle = last_put_cycle;
+      if (cut) check(end_cycle == ask_cycle + 1, "frame end one cycle after the ask price");
       if (copy == 0) begin
         // Two cycles after the end the flags are still those from before it,
         // with a commit right behind the end
