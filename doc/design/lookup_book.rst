@@ -300,9 +300,22 @@ Everything a frame does to the book counts only if its verdict is good.
      - the book's epoch becomes the token's data and ``o_leg_commit``
        pulses
 
-These take effect one cycle after the token arrives. The delay keeps them
-after the last leg-table read and tradable check of the message before
-them.
+A commit takes effect one cycle after its token arrives: ``o_leg_commit``
+pulses and the epoch changes in that cycle. The records of frame ends and
+commits also go to the pair stream one cycle after their token. A frame end
+or loss reaches the flags one cycle later still. With the token in cycle
+``t``, leg checks up to cycle ``t + 2`` and software reads done up to then
+see the flags as they were before it, and those from ``t + 3`` on see its
+effect.
+
+The extra cycle is there for a frame that ends right behind a BBO's ask
+price, which happens when a live copy fails or a replay is withdrawn just
+after that word. The lanes of a BBO are checked up to three cycles after its
+ask price, so with the ask in cycle 20 and a bad frame end in 21 the four
+lanes are checked in 20 to 23 on the book before the end, and the end's
+stale flags and restored status show from cycle 24. The next message cannot
+fetch its fan-out word before ``t + 5`` (frame start, header and ID, then
+the lookup), so its checks always see the token's effect.
 
 The quotes of a bad frame stay in the RAM, with the slot stale. As an
 example, X is halted and a corrupted status message in a frame on line A
@@ -351,10 +364,12 @@ beside those of legs a and b, so the check adds no cycle. The updated
 slot's own status is read from the fetched slot a cycle after the fetch
 and registered, which keeps its 1,024-way multiplexer off the path from the
 leg entry. Nothing can change that slot's status in between: an earlier
-status message reaches the flags at least two cycles before the fetch, and
-a frame end, loss or commit acts only after the last leg check of the
-message, as described above. An assertion compares the registered bit with
-the flags at every leg check.
+status message reaches the flags at least two cycles before the fetch, a
+frame end or loss reaches them only after the last leg check of the message
+(see `Frames, loss and commits`_), and a commit does not touch them. An
+assertion compares the registered bit with the flags at every leg check,
+and two more check that no leg read is made after a frame end or loss has
+reached the flags and that no fetch comes before it has.
 
 Software writes one lane at a time (``i_fo_wr_valid``). The book reads the
 word, changes the lane and writes it back in cycles the main path does not
@@ -742,34 +757,41 @@ queue.
      - none (``inout: PASS``)
      - none (``inout: PASS``)
    * - worst setup slack against the unit constraints
-     - +5.4 ps, from the ask price (``i_tok``) to the pair stream's output
-       register
-     - +2.7 ps, from the leg entry (``i_leg_rd_data``) to the update queue
+     - +13.1 ps, from the message context (``active_r``) through the
+       weighted mid into the pair stream's output register
+     - +2.2 ps, from the ask price (``i_tok``) to the update queue
+   * - ask price into the output register or the update queue
+     - +14.6 ps
+     - +2.2 ps
    * - message context through the weighted mid into the output register
-     - +15.7 ps
-     - not among the paths the report lists
+       or the update queue
+     - +13.1 ps
+     - +23.5 ps
    * - weight stage 2 (table, product, rounding, saturation)
-     - +16.2 ps
-     - +15.1 ps
+     - +18.3 ps
+     - not among the paths the report lists
    * - ask quantity into weight stage 1
      - not among the paths the report lists
      - not among the paths the report lists
    * - leg read request, fan-out RAM to ``o_leg_rd_pair``
-     - +80.7 ps
-     - +19.5 ps
+     - +56.8 ps
+     - +40.7 ps
    * - ideal-clock timing of the unbuffered netlist, for reference
-     - -138.7 ps, from ``active_r`` through the bid part of the mid into
-       the output register
-     - -213.8 ps, weight stage 2
+     - -155.0 ps, from ``active_r`` through the mid into the update queue
+     - -204.5 ps, from ``active_r`` through the mid into the output
+       register
    * - cells, registers
-     - 76,637, 14,339
-     - 80,477, 14,339
+     - 76,648, 14,342
+     - 80,487, 14,342
 
 Synthesis trades spare time for area, so the worst slack of a run sits
-close to zero. Before the weight and the mid vectors the same target gave
-+5.7 ps on the ask price's path with 71,175 cells and 13,489 registers, so
-the weighted mid costs about 5,500 cells and 850 registers and does not
-take the worst path. The same target on the RTL before baskets, run by hand,
+close to zero and its place moves between paths of similar length from one
+small change to the next. Before the weight and the mid vectors the same
+target gave +5.7 ps on the ask price's path with 71,175 cells and 13,489
+registers, so the weighted mid costs about 5,500 cells and 850 registers.
+Before frame ends and losses were held a cycle longer on their way to the
+flags, it gave +5.4 ps on the ask price's path with 76,637 cells and 14,339
+registers at high effort. The same target on the RTL before baskets, run by hand,
 gave +2.6 ps on the software read's path with 69,813 cells and 13,332
 registers. With the updated slot's status read straight from the fetched
 slot instead of a register, ``tradable`` became the worst path at +2.1 ps
@@ -779,11 +801,11 @@ The flags take a message's effect one cycle after the book sees it (the
 ask price of a BBO, or the status once both its result and its word are
 in). Taken in the same cycle, the status result, which comes late from the
 lookup, has to reach the flags of all 1,024 slots, and synthesis left that
-path +5.3 ps. Frame ends and loss also act a cycle after their token, so
-the order of effects is kept, and the first leg check that can read a
-changed flag comes several cycles after it is written. A software read
-whose done cycle falls in the one cycle between sees the flags from before
-the message.
+path +5.3 ps. Frame ends and losses are registered once more on their way
+to the flags, for the reason given in `Frames, loss and commits`_, and the
+first leg check of a later message still comes several cycles after they
+are written. A software read whose done cycle falls between an event and
+its effect sees the flags from before the event.
 
 Latency
 -------
@@ -907,13 +929,25 @@ entries from basket to pair or back. The testbench counts basket updates
 by mask and the basket updates that leg c alone holds back, and fails
 unless every basket mask, both pair masks and both leg-c cases were seen.
 
+``test_end_after_ask`` puts four entries on X as leg a, each with leg b on
+its own instrument, and ends a frame bad one cycle after the ask price of a
+BBO on X. The frame's first message touches a leg of lane 3 in four ways: a
+valid BBO on it, a status that opens it while it is halted, a BBO on it with
+lane 3 a basket quoted on its leg c, and a status that opens a halted X
+itself. A replay that stops the same way follows, then the good copy. A
+commit comes right behind the first end in three of the cases, and a loss
+right behind the good copy's end in the status case of lane 3. The model must expect all four lanes of the first copy tradable, and
+the pair stream must match it with the latency of every update checked.
+Book reads of the touched slot check that the end's effect is absent two
+cycles after its token and present three cycles after it.
+
 .. list-table::
    :header-rows: 1
 
    * - result (``make unit-book``)
      - value
    * - checks passed
-     - 202,771 with the default ``SIM_SEED=1``, none failed; before the
+     - 209,466 with the default ``SIM_SEED=1``, none failed; before the
        weighted entries 185,646 with seed 1, 185,958 with 2 and 186,265 with
        3 (the rows below were counted then, with seed 1)
    * - weighted and plain updates, updates from a BBO that fed both kinds,
@@ -946,7 +980,8 @@ Limits
 * ``BOOK`` is raised four cycles after the ask price because the fourth
   lane resolves three cycles after it. That holds because the lookup result
   comes at least two cycles before the ask price, which an assertion checks.
-  A larger ``LOOKUP_LAT`` with the same message layout would break it.
+  The flags' hold of a frame end or loss rests on the same bound, and a
+  larger ``LOOKUP_LAT`` with the same message layout would break both.
 * The book skips only the tags that the builder and the log report as
   held. A trigger that stays live elsewhere for a whole round of tags (1,024
   cycles at line rate) is for the monitor's tag-reuse check to catch, and
