@@ -558,11 +558,14 @@ buckets, which exits skip, and ``qty == 0``, which an exit may have.
      - on any leg ``|2 * price - mid| > 2 * band``
    * - ``REJ_POSITION``
      - on any leg, for a buy ``position + open_buy + qty + other > limit``,
-       for a sell ``position - open_sell - qty - other < -limit``
+       for a sell ``position - open_sell - qty - other < -limit``, or the
+       open quantity on the leg's side plus ``qty + other`` is above
+       2^24 - 1
    * - ``REJ_GROSS``
      - for an entry ``gross + open_total + qty_a + qty_b + qty_c >
        gross_limit`` (``qty_c`` only in a basket), for an exit the same sum
-       over its legs that do not close
+       over its legs that do not close, when there is at least one such leg
+       of quantity above zero
    * - ``REJ_RATE_GLOBAL``
      - an entry, and the global bucket has no token
    * - ``REJ_RATE_PAIR``
@@ -598,13 +601,15 @@ get moves its slot's position toward zero without crossing it: for a sell
 ``position - open_sell - qty - other >= 0``, for a buy ``position +
 open_buy + qty + other <= 0``. Such a leg can only lower the gross
 position, so it adds nothing to an exit's gross check, and an exit whose
-legs all close passes that check even with the gross position at its
-limit. Its quantity still joins ``open_total`` when it passes. An entry's
-legs always count. Note that the rule adds nothing to ``gross +
-open_total`` itself, so while that sum is above ``gross_limit`` (after a
-commit lowers the limit, or after a software reload) every decision that
-passes the earlier checks is rejected with ``REJ_GROSS``, exits whose legs
-all close included.
+legs all close passes that check whatever the gross position, even above
+a limit that a commit has lowered. Its quantity still joins
+``open_total`` when it passes. An entry's legs always count.
+
+A slot's open quantities are held in 24 bits each, like an order's
+quantity. A limit above 2^24 - 1 could otherwise let enough passed orders
+on one slot carry the open quantity past that range, so the position
+check also refuses a leg whose side's open quantity, with ``qty`` and
+``other``, would pass 2^24 - 1.
 
 S1 forms the close flag of each leg from the same exposure sum as its
 position check, and the gross room ``gross_limit - gross - open_total``
