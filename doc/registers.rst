@@ -64,6 +64,12 @@ A transfer is held with ``pready`` low in these cases:
 
 All other registers answer from the first cycle after reset, before the
 initialisation walk ends. No transfer completes while ``i_rst_n`` is low.
+A transfer that the master holds through a reset, with ``psel`` and
+``penable`` high, is taken again in the first cycle after reset as though its
+setup phase fell in that cycle. It then waits and completes as above, and a
+write takes effect when it completes. For example, a write to ``GAP_WINDOW``
+held through a reset whose first cycle after reset is cycle 20 completes in
+cycle 22, and ``GAP_WINDOW`` keeps its reset value until then.
 
 A transfer completes with ``pslverr`` high and has no effect in these cases.
 The read data of such a transfer is zero. A command start checks busy after

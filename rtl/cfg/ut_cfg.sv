@@ -452,8 +452,10 @@ module ut_cfg
     end
   end
 
-  assign o_pready  = pready_r;
-  assign o_pslverr = pslverr_r;
+  // Gate the response with the reset itself, because the response flops
+  // clear only at the end of the first reset cycle
+  assign o_pready  = pready_r && i_rst_n;
+  assign o_pslverr = pslverr_r && i_rst_n;
   assign o_prdata  = prdata_r;
 
   // Kill strobes and counter clear act in the cycle that completes the write
@@ -696,6 +698,9 @@ module ut_cfg
 `ifndef SYNTHESIS
   a_pready_in_access :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pready |-> i_psel && i_penable);
+
+  a_no_response_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_pready && !o_pslverr);
 
   a_pslverr_with_pready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pslverr |-> o_pready);

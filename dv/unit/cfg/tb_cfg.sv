@@ -181,6 +181,11 @@ module tb_cfg;
     end
   end
 
+  // No transfer completes in reset
+  always @(posedge clk) begin
+    if (!rst_n && pready) check(0, "pready while i_rst_n is low");
+  end
+
   // ---------------------------------------------------------------------------
   // APB master
   // ---------------------------------------------------------------------------
@@ -679,11 +684,9 @@ module tb_cfg;
   // ---------------------------------------------------------------------------
   // Tests
   // ---------------------------------------------------------------------------
-  task automatic do_reset(int cycles, int others_delay);
-    rst_n = 0;
+  // The other units' outputs while they are in reset
+  task automatic reset_neighbours();
     others_done = 0;
-    psel = 0;
-    penable = 0;
     kill = 1;
     commit_ack = 0;
     stage_commit = 0;
@@ -693,7 +696,10 @@ module tb_cfg;
     bk_rd_done = 0;
     pos_rd_done = 0;
     pos_wr_done = 0;
-    repeat (cycles) @(negedge clk);
+  endtask
+
+  // Model at its reset values, and the other walks ending a while after ours
+  task automatic reset_model(int others_delay);
     m.reset();
     kill_set_seen = 0;
     kill_clr_seen = 0;
@@ -708,6 +714,15 @@ module tb_cfg;
         others_done = 1;
       end
     join_none
+  endtask
+
+  task automatic do_reset(int cycles, int others_delay);
+    rst_n = 0;
+    psel = 0;
+    penable = 0;
+    reset_neighbours();
+    repeat (cycles) @(negedge clk);
+    reset_model(others_delay);
   endtask
 
   function automatic bit [19:0] pair_addr(int p, int w, bit active = 0);
@@ -1855,6 +1870,101 @@ module tb_cfg;
     read_pair_all(1);
   endtask
 
+  // Reset from the completion cycle of a transfer that the master holds, as
+  // a bridge outside the block's reset does. We drive this reset from the
+  // rising edge, so that it covers the whole completion cycle.
+  localparam int HOLD_CYCLES = 8192;
+
+  task automatic test_reset_in_completion();
+    bit [19:0] addr[3] = '{R_GAP, R_ID, R_LIM_SHD + 4 * 5};
+    bit write[3] = '{1, 0, 1};
+    bit [31:0] wdata[3] = '{32'h1234, 0, 32'h0BAD_CAFE};
+    stage_reads_on = 0;
+    for (int len = 1; len <= 4; len++) begin
+      for (int i = 0; i < 3; i++) begin
+        bit [31:0] rdata, exp_rd;
+        bit err, exp_err, ro, done, in_reset;
+        int waits, done_at;
+        cls_e cls;
+        string what;
+        what = $sformatf("%s 0x%05h held through a reset of %0d cycles", write[i] ? "write" : "read",
+                         addr[i], len);
+        while (!init_done) @(negedge clk);
+        cls = m.classify(write[i], addr[i], ro);
+        waits = m.waits_of(cls);
+
+        // Setup and the access cycles before completion
+        @(negedge clk);
+        psel = 1;
+        penable = 0;
+        pwrite = write[i];
+        paddr = addr[i];
+        pwdata = wdata[i];
+        pstrb = write[i] ? 4'hF : 4'h0;
+        @(negedge clk);
+        penable = 1;
+        for (int w = 0; w < waits; w++) begin
+          if (w > 0) @(negedge clk);
+          check(!pready, {what, ": pready before the completion cycle"});
+        end
+
+        // Reset from the completion cycle on
+        @(posedge clk);
+        rst_n <= 0;
+        @(negedge clk);
+        reset_neighbours();
+        reset_model(20);
+        done = 0;
+        fork
+          begin
+            repeat (len) @(posedge clk);
+            rst_n <= 1;
+          end
+          begin
+            for (int k = 0; k < HOLD_CYCLES && !done; k++) begin
+              if (k > 0) @(negedge clk);
+              if (pready) begin
+                done = 1;
+                done_at = k;
+                in_reset = !rst_n;
+                rdata = prdata;
+                err = pslverr;
+                m.access(write[i], addr[i], wdata[i], 4'hF, exp_rd, exp_err, cls);
+              end
+            end
+            @(negedge clk);
+            psel = 0;
+            penable = 0;
+          end
+        join
+
+        // Completion after the reset only
+        check(done, {what, ": never completed"});
+        check(!in_reset, {what, ": completed while i_rst_n was low"});
+        check(err == exp_err, {what, ": pslverr"});
+        if (!write[i]) begin
+          check(rdata == exp_rd, $sformatf("%s: read 0x%08h, expected 0x%08h", what, rdata, exp_rd));
+        end
+        // Taken again as though set up in the first cycle after reset
+        if (m.waits_init(cls, write[i])) begin
+          check(done_at > len + 1 + waits && init_done, {what, ": completed before the walks ended"});
+        end else begin
+          check(done_at == len + 1 + waits, $sformatf(
+                "%s: completed %0d cycles after the reset began, expected %0d",
+                what,
+                done_at,
+                len + 1 + waits
+                ));
+        end
+
+        // The write in effect afterwards
+        if (i == 0) check(gap_window == 24'(wdata[i]), {what, ": o_gap_window"});
+        rd(addr[i]);
+      end
+    end
+    stage_reads_on = 1;
+  endtask
+
   // Pulses with no commit outstanding for their stage are ignored
   task automatic test_stray_pulses();
     auto_commit = 0;
@@ -2124,6 +2234,7 @@ module tb_cfg;
     test_kill_irq();
     test_commands();
     test_limits_risk();
+    test_reset_in_completion();
     test_reset_mid_commit();
     test_random(600);
     repeat (5) @(negedge clk);
