@@ -153,14 +153,44 @@ timing exceptions, and no clock uncertainty is set. The block's own SDC
 (``syn/ut_t2t.sdc``) is unchanged and still serves ``make synth`` and
 runs of the whole block.
 
-A unit port that is also a port of the block (reset, the order port, the
-session reports, the log port, APB, ``o_kill`` and ``o_irq``) faces the
-MAC, the session engine, the log reader or the host, not another unit. It
-keeps the budget that the block's own SDC gives that port (700 ps for reset,
-the session inputs and every output, 1,000 ps for APB, 40 ps and -20 ps
-minimum), and not the split between two units. This matters for a path
-that the interface specifies as combinational, such as reset to
-``o_log_tvalid`` (*Interface specification*, Log port in reset).
+A unit port that the top level wires straight to a port of the block
+faces the MAC, the session engine, the log reader or the host, not another
+unit. It keeps the budget that the block's own SDC gives that port (400 ps
+for the feeds, 700 ps for reset, the session inputs and every output,
+1,000 ps for APB, 40 ps and -20 ps minimum), and not the split between two
+units. This matters for a path that the interface specifies as
+combinational, such as reset to ``o_log_tvalid`` (*Interface
+specification*, Log port in reset). Every unit also has ``i_rst_n`` from the
+block.
+
+.. list-table:: Unit ports with the block's budget, besides ``i_rst_n``
+   :header-rows: 1
+
+   * - unit
+     - ports
+   * - ``ut_rx_parser``
+     - ``i_valid``, ``i_data``, ``i_keep``, ``i_last``, ``i_err`` (feed A or B)
+   * - ``ut_pair_fsm``
+     - ``i_rpt_valid``, ``i_rpt``, ``o_rpt_ready``
+   * - ``ut_order_builder``
+     - ``o_ord_valid``, ``i_ord_ready``, ``o_ord_data``, ``o_ord_last``,
+       ``o_ord_abort``
+   * - ``ut_audit``
+     - ``o_log_tvalid``, ``i_log_tready``, ``o_log_tdata``, ``o_log_tlast``
+   * - ``ut_cfg``
+     - the APB ports and ``o_irq``
+   * - ``ut_event_map``
+     - ``i_ord_ready``, ``o_kill``
+
+The SDC lists these ports unit by unit, because a name does not tell them
+apart. For example, ``ut_cfg.o_irq`` drives the block's ``o_irq`` while
+``ut_pair_fsm.o_irq`` goes to the status unit, and ``ut_risk.o_kill`` goes
+to three units while the status unit drives the block's ``o_kill``. The
+status unit's ``i_ord_valid`` reads the block's ``o_ord_valid``, which the
+order builder drives, so it gets the budget of an input from another unit.
+The list must follow the top level's wiring. A listed port that the unit
+does not have raises an error in the SDC, which stops the layout flow.
+Synthesis only reports it as a warning in the output of ``make pnr-synth``.
 
 A path that enters a unit and leaves it in the same cycle without a
 register (a ready that depends on the incoming valid, a read address passed

@@ -42,36 +42,83 @@ set_input_delay -min $hold_share -clock core_vclk $data_inputs
 set_output_delay -max $output_max -clock core_vclk $data_outputs
 set_output_delay -min [expr {-$hold_share}] -clock core_vclk $data_outputs
 
-# Ports of the block. A unit port that is also a port of the block faces the
-# MAC, the session engine, the log reader or the host rather than another
-# unit, so it keeps the budget that the block's own constraints give that port
-# (see *Synthesis*, Constraints), and not the split between two units.
-proc block_ports {names} {
-  set ports {}
-  foreach name $names {
-    set ports [concat $ports [get_ports -quiet $name]]
+# Ports of the block. A unit port that the top level wires straight to a port
+# of the block faces the MAC, the session engine, the log reader or the host
+# rather than another unit, so it keeps the budget that the block's own
+# constraints give that port (see *Synthesis*, Constraints), and not the split
+# between two units. The ports are named unit by unit because names alone do
+# not tell them apart: ut_cfg.o_irq is the block's o_irq, ut_pair_fsm.o_irq
+# goes to the status unit. This table must follow the top level's wiring.
+set block_budgets {
+  reset      {input 700 40}
+  feed       {input 400 40}
+  session    {input 700 40}
+  apb_in     {input 1000 40}
+  output     {output 700 -20}
+  apb_output {output 1000 -20}
+}
+
+set block_ports {
+  ut_integrity_mon {reset {i_rst_n}}
+  ut_cfg {
+    reset {i_rst_n}
+    apb_in {i_psel i_penable i_pwrite i_paddr i_pwdata i_pstrb i_pprot}
+    apb_output {o_prdata o_pready o_pslverr}
+    output {o_irq}
   }
-  return $ports
+  ut_book {reset {i_rst_n}}
+  ut_pair_fsm {
+    reset {i_rst_n}
+    session {i_rpt_valid i_rpt}
+    output {o_rpt_ready}
+  }
+  ut_feed_arbiter {reset {i_rst_n}}
+  ut_audit {
+    reset {i_rst_n}
+    session {i_log_tready}
+    output {o_log_tvalid o_log_tdata o_log_tlast}
+  }
+  ut_risk {reset {i_rst_n}}
+  ut_spread_est {reset {i_rst_n}}
+  ut_order_builder {
+    reset {i_rst_n}
+    session {i_ord_ready}
+    output {o_ord_valid o_ord_data o_ord_last o_ord_abort}
+  }
+  ut_inst_lookup {reset {i_rst_n}}
+  ut_rx_parser {
+    reset {i_rst_n}
+    feed {i_valid i_data i_keep i_last i_err}
+  }
+  ut_event_map {
+    reset {i_rst_n}
+    session {i_ord_ready}
+    output {o_kill}
+  }
 }
 
-set block_inputs [block_ports {i_rst_n i_ord_ready i_rpt i_rpt_* i_log_tready}]
-set block_apb_inputs [block_ports {i_psel i_penable i_pwrite i_paddr* i_pwdata* i_pstrb* i_pprot*}]
-set block_outputs [block_ports {o_ord_valid o_ord_data* o_ord_last o_ord_abort o_rpt_ready o_log_* o_kill o_irq}]
-set block_apb_outputs [block_ports {o_prdata* o_pready o_pslverr}]
+# The router gives the design's name, synthesis a design object
+set unit [current_design]
+if {![dict exists $block_ports $unit]} {
+  set unit [get_name $unit]
+}
+if {![dict exists $block_ports $unit]} {
+  error "ut_unit.sdc: no block ports listed for $unit"
+}
 
-if {[llength $block_inputs] > 0} {
-  set_input_delay -max 700 -clock core_vclk $block_inputs
-  set_input_delay -min 40 -clock core_vclk $block_inputs
-}
-if {[llength $block_apb_inputs] > 0} {
-  set_input_delay -max 1000 -clock core_vclk $block_apb_inputs
-  set_input_delay -min 40 -clock core_vclk $block_apb_inputs
-}
-if {[llength $block_outputs] > 0} {
-  set_output_delay -max 700 -clock core_vclk $block_outputs
-  set_output_delay -min -20 -clock core_vclk $block_outputs
-}
-if {[llength $block_apb_outputs] > 0} {
-  set_output_delay -max 1000 -clock core_vclk $block_apb_outputs
-  set_output_delay -min -20 -clock core_vclk $block_apb_outputs
+dict for {budget names} [dict get $block_ports $unit] {
+  lassign [dict get $block_budgets $budget] direction max_delay min_delay
+  foreach name $names {
+    set port [get_ports -quiet $name]
+    if {[llength $port] == 0} {
+      error "ut_unit.sdc: $unit has no port $name"
+    }
+    if {$direction eq "input"} {
+      set_input_delay -max $max_delay -clock core_vclk $port
+      set_input_delay -min $min_delay -clock core_vclk $port
+    } else {
+      set_output_delay -max $max_delay -clock core_vclk $port
+      set_output_delay -min $min_delay -clock core_vclk $port
+    }
+  }
 }
