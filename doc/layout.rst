@@ -537,9 +537,14 @@ holds reset for 16 cycles and then checks every control output
 (``o_ord_valid``, ``o_ord_last``, ``o_ord_abort``, ``o_rpt_ready``,
 ``o_pready``, ``o_pslverr``, ``o_log_tvalid``, ``o_log_tlast``, ``o_kill``,
 ``o_irq``) in each of the next 6,000 cycles, which covers the initialisation
-walks. It also checks that the outputs are unknown before the first clock
-edge, so that a run that did not start from X fails, and that ``o_kill`` is
-set after reset. Both take ``GL_NETLIST`` (``$(BUILD)/synth/ut_t2t_top.v``
+walks. It also checks that ``o_kill`` is set after reset, and that a run
+that did not start from X fails: a quarter of a period after time zero,
+before the first clock edge, the six control outputs that come from flops
+alone (``o_ord_valid``, ``o_ord_last``, ``o_ord_abort``, ``o_log_tlast``,
+``o_kill`` and ``o_irq``) must all be unknown. The other four
+(``o_rpt_ready``, ``o_pready``, ``o_pslverr`` and ``o_log_tvalid``) are
+gated with ``i_rst_n`` and are low from time zero, so that check leaves them
+out. Both take ``GL_NETLIST`` (``$(BUILD)/synth/ut_t2t_top.v``
 by default). The RAM macros run on the models in ``syn/gl``: a read gives
 its word in the next cycle and X in every other cycle, a read of the word
 being written gives X, and a write under an unknown enable or address

@@ -26,6 +26,7 @@ module tb_gl_reset;
   logic kill;
   logic irq;
 
+  logic [5:0] start_controls;
   int unsigned errors;
 
   initial begin
@@ -79,9 +80,30 @@ module tb_gl_reset;
     };
   endfunction
 
+  // Control outputs that come from flops alone. The others (o_rpt_ready,
+  // o_pready, o_pslverr, o_log_tvalid) are gated with i_rst_n and are low
+  // from time zero.
+  function automatic logic [5:0] flop_controls();
+    return {ord_valid, ord_last, ord_abort, log_tlast, kill, irq};
+  endfunction
+
   initial begin
     errors = 0;
     rst_n  = 1'b0;
+
+    // Start from X
+    #(HALF_PERIOD / 2);
+    start_controls = flop_controls();
+    foreach (start_controls[index]) begin
+      if (!$isunknown(start_controls[index])) begin
+        errors++;
+        $error(
+            "before the first clock edge: flop outputs %b (ord_valid ord_last ord_abort log_tlast kill irq), expected all X",
+            start_controls);
+        break;
+      end
+    end
+
     repeat (RESET_CYCLES) @(posedge clk);
     rst_n <= 1'b1;
 
