@@ -4,7 +4,7 @@ import argparse
 import random
 
 SEED = 20261220
-INDEX_BITS = 10
+INDEX_BITS = 11
 KEY_BITS = 32
 WAYS = 2
 
@@ -53,9 +53,10 @@ def main():
         f"[HASH_WAYS][HASH_BITS] = '{{",
     ]
     for way, rows in enumerate(matrices):
-        body = ", ".join(f"32'h{r:08x}" for r in rows)
-        sep = "," if way < WAYS - 1 else ""
-        lines.append(f"      '{{{body}}}{sep}")
+        lines.append("      '{")
+        lines += [f"          32'h{r:08x}," for r in rows[:-1]]
+        lines.append(f"          32'h{rows[-1]:08x}")
+        lines.append("      }," if way < WAYS - 1 else "      }")
     lines += ["  };", "", "endpackage", ""]
     with open(args.out, "w", encoding="ascii") as handle:
         handle.write("\n".join(lines))

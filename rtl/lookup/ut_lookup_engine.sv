@@ -2,7 +2,8 @@
 // reaches the two way RAMs through requests that are granted only in cycles
 // without a lookup. An insert that finds both of its entries taken searches a
 // cuckoo path first and then moves entries from the free end backwards, so
-// every key stays in at least one place at every cycle boundary.
+// every key stays in at least one place at every cycle boundary. A delete
+// that frees a way entry then replays every stashed key as an insert.
 module ut_lookup_engine
   import ut_pkg::*;
   import ut_lookup_pkg::*;
@@ -42,9 +43,8 @@ module ut_lookup_engine
     ST_MOVE_WRITE,
     ST_STASH,
     ST_ERASE,
-    ST_REFILL_SCAN,
-    ST_REFILL_WRITE,
-    ST_REFILL_CLEAR,
+    ST_REPLAY_SCAN,
+    ST_REPLAY_NEXT,
     ST_DONE
   } state_e;
 
@@ -52,6 +52,9 @@ module ut_lookup_engine
   lk_cmd_t cmd_r;
   lk_result_e result_r, result_nxt;
   logic busy_r;
+  logic replay_r;
+  logic placed;
+  logic stash_write;
 
   // Probe results
   lk_entry_t [1:0] probe_r;
@@ -80,11 +83,10 @@ module ut_lookup_engine
   logic hop_way;
   way_index_t hop_index;
 
-  // Erase and refill
+  // Erase and replay
   logic erase_way_r, erase_way_nxt;
   logic [STASH_W-1:0] scan_r, scan_nxt;
-  way_index_t [1:0] scan_index;
-  logic scan_match;
+  logic scan_last;
 
   // Stash
   logic [STASH_ENTRIES-1:0] stash_valid_r;
@@ -97,8 +99,7 @@ module ut_lookup_engine
   // Hashes
   always_comb begin
     for (int w = 0; w < 2; w++) begin
-      key_index[w]  = lookup_hash(w[0], cmd_r.key);
-      scan_index[w] = lookup_hash(w[0], stash_r[scan_r].key);
+      key_index[w] = lookup_hash(w[0], cmd_r.key);
     end
   end
 
@@ -149,7 +150,11 @@ module ut_lookup_engine
   assign chain_restart = (state_r == ST_CHAIN_DATA) && chain_entry.valid &&
                          (32'(path_len_r) == MAX_PATH - 1) && !start_way_r;
 
-  assign scan_match = stash_valid_r[scan_r] && (scan_index[erase_way_r] == key_index[erase_way_r]);
+  assign scan_last = (32'(scan_r) == STASH_ENTRIES - 1);
+
+  // The key reaches a way in this cycle
+  assign placed = i_grant && (state_r == ST_PLACE || (state_r == ST_MOVE_READ && move_r == '0));
+  assign stash_write = (state_r == ST_STASH) && !replay_r && !stash_full;
 
   // Next state
   always_comb begin
@@ -186,14 +191,12 @@ module ut_lookup_engine
 
       ST_PROBE_DATA: begin
         if (cmd_r.op == LKC_INSERT) begin
-          if ((|probe_hit) || stash_hit) begin
+          // A replayed key is in the stash by definition
+          if (!replay_r && ((|probe_hit) || stash_hit)) begin
             result_nxt = LKR_DUPLICATE;
             state_nxt  = ST_DONE;
           end else if (!i_ram_rdata[0].valid || !i_ram_rdata[1].valid) begin
             state_nxt = ST_PLACE;
-          end else if (stash_full) begin
-            result_nxt = LKR_FULL;
-            state_nxt  = ST_DONE;
           end else begin
             start_way_nxt = 1'b0;
             path_len_nxt = PATH_W'(1);
@@ -226,7 +229,7 @@ module ut_lookup_engine
         end
         if (i_grant) begin
           result_nxt = LKR_OK;
-          state_nxt  = ST_DONE;
+          state_nxt  = replay_r ? ST_REPLAY_NEXT : ST_DONE;
         end
       end
 
@@ -266,7 +269,7 @@ module ut_lookup_engine
           o_ram_wdata[start_way_r] = new_entry;
           if (i_grant) begin
             result_nxt = LKR_OK;
-            state_nxt  = ST_DONE;
+            state_nxt  = replay_r ? ST_REPLAY_NEXT : ST_DONE;
           end
         end else begin
           o_ram_en[start_way_r^!move_r[0]]   = 1'b1;
@@ -292,44 +295,47 @@ module ut_lookup_engine
         end
       end
 
+      // Both searches failed: a replayed key stays where it is
       ST_STASH: begin
-        result_nxt = LKR_OK;
-        state_nxt  = ST_DONE;
+        if (replay_r) begin
+          state_nxt = ST_REPLAY_NEXT;
+        end else if (stash_full) begin
+          result_nxt = LKR_FULL;
+          state_nxt  = ST_DONE;
+        end else begin
+          result_nxt = LKR_OK;
+          state_nxt  = ST_DONE;
+        end
       end
 
-      // Delete from a way, then refill the entry from the stash
+      // Delete from a way, then offer the freed room to every stashed key
       ST_ERASE: begin
         o_ram_en[erase_way_r] = 1'b1;
         o_ram_we[erase_way_r] = 1'b1;
         if (i_grant) begin
-          scan_nxt  = '0;
-          state_nxt = ST_REFILL_SCAN;
+          result_nxt = LKR_OK;
+          scan_nxt   = '0;
+          state_nxt  = (|stash_valid_r) ? ST_REPLAY_SCAN : ST_DONE;
         end
       end
 
-      ST_REFILL_SCAN: begin
-        if (scan_match) begin
-          state_nxt = ST_REFILL_WRITE;
-        end else if (32'(scan_r) == STASH_ENTRIES - 1) begin
-          result_nxt = LKR_OK;
-          state_nxt  = ST_DONE;
+      ST_REPLAY_SCAN: begin
+        if (stash_valid_r[scan_r]) begin
+          state_nxt = ST_PROBE;
+        end else if (scan_last) begin
+          state_nxt = ST_DONE;
         end else begin
           scan_nxt = scan_r + 1'b1;
         end
       end
 
-      ST_REFILL_WRITE: begin
-        o_ram_en[erase_way_r] = 1'b1;
-        o_ram_we[erase_way_r] = 1'b1;
-        o_ram_wdata[erase_way_r] = stash_r[scan_r];
-        if (i_grant) begin
-          state_nxt = ST_REFILL_CLEAR;
+      ST_REPLAY_NEXT: begin
+        if (scan_last) begin
+          state_nxt = ST_DONE;
+        end else begin
+          scan_nxt  = scan_r + 1'b1;
+          state_nxt = ST_REPLAY_SCAN;
         end
-      end
-
-      ST_REFILL_CLEAR: begin
-        result_nxt = LKR_OK;
-        state_nxt  = ST_DONE;
       end
 
       ST_DONE: begin
@@ -347,6 +353,7 @@ module ut_lookup_engine
     if (!i_rst_n) begin
       state_r <= ST_IDLE;
       busy_r <= 1'b0;
+      replay_r <= 1'b0;
       result_r <= LKR_OK;
       start_way_r <= 1'b0;
       path_len_r <= '0;
@@ -366,6 +373,11 @@ module ut_lookup_engine
       end else if (state_r == ST_DONE) begin
         busy_r <= 1'b0;
       end
+      if (state_r == ST_REPLAY_SCAN && stash_valid_r[scan_r]) begin
+        replay_r <= 1'b1;
+      end else if (state_r == ST_DONE) begin
+        replay_r <= 1'b0;
+      end
     end
   end
 
@@ -373,6 +385,8 @@ module ut_lookup_engine
   always_ff @(posedge i_clk) begin
     if (state_r == ST_IDLE && i_cmd_valid) begin
       cmd_r <= i_cmd;
+    end else if (state_r == ST_REPLAY_SCAN && stash_valid_r[scan_r]) begin
+      cmd_r <= '{op: LKC_INSERT, key: stash_r[scan_r].key, slot: stash_r[scan_r].slot};
     end
     if (state_r == ST_PROBE_DATA) begin
       probe_r <= i_ram_rdata;
@@ -390,25 +404,26 @@ module ut_lookup_engine
     end
   end
 
-  // Stash, written after its way copy on a refill and before nothing else
+  // Stash. A replayed key leaves it on the edge that writes its way copy: a
+  // lookup before that edge finds it here, one after it finds it in the way.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       stash_valid_r <= '0;
     end else begin
-      if (state_r == ST_STASH) begin
+      if (stash_write) begin
         stash_valid_r[stash_free_index] <= 1'b1;
       end
       if (state_r == ST_PROBE_DATA && cmd_r.op == LKC_DELETE && !(|probe_hit) && stash_hit) begin
         stash_valid_r[stash_match_index] <= 1'b0;
       end
-      if (state_r == ST_REFILL_CLEAR) begin
+      if (placed && replay_r) begin
         stash_valid_r[scan_r] <= 1'b0;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (state_r == ST_STASH) begin
+    if (stash_write) begin
       stash_r[stash_free_index] <= new_entry;
     end
   end
@@ -428,9 +443,15 @@ module ut_lookup_engine
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (state_r != ST_IDLE) |-> busy_r)
   else $error("ut_lookup_engine: active while not busy");
 
-  a_stash_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (state_r == ST_STASH) |-> !stash_full)
-  else $error("ut_lookup_engine: stash full at placement");
+  a_full_only_with_full_stash :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_cmd_done && o_cmd_result == LKR_FULL) |-> stash_full)
+  else $error("ut_lookup_engine: insert refused with stash room");
+
+  a_replay_clears_own_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (placed && replay_r) |->
+      stash_valid_r[scan_r] && (stash_r[scan_r].key == cmd_r.key))
+  else $error("ut_lookup_engine: replay placed a key it did not take from the stash");
 
   a_path_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(path_len_r) < MAX_PATH)

@@ -2,33 +2,35 @@
 package ut_lookup_hash_pkg;
 
   parameter int unsigned HASH_WAYS = 2;
-  parameter int unsigned HASH_BITS = 10;
+  parameter int unsigned HASH_BITS = 11;
 
   // Row j of way w masks the key bits whose parity is index bit j
   parameter logic [31:0] HASH_MATRIX[HASH_WAYS][HASH_BITS] = '{
       '{
+          32'hff2e055e,
+          32'h3c2df864,
+          32'h2dfe7221,
+          32'hf78b9d1d,
+          32'hf932e395,
+          32'hbda356c3,
+          32'h794d6908,
+          32'h8c15160f,
           32'hcac816ea,
           32'h41301459,
-          32'h3aa28a1e,
+          32'h3aa28a1e
+      },
+      '{
           32'h2b5bf36d,
           32'h7c540fdf,
           32'h12bd1df1,
           32'h3f66b062,
           32'h1fc2f20f,
           32'hb92a8dae,
-          32'hf790e520
-      },
-      '{
-          32'h18a96231,
-          32'h1c4567c1,
-          32'h4d7d0711,
-          32'hd761fa02,
-          32'h1db47056,
-          32'h2d4ef8b1,
-          32'hcabde1f1,
-          32'h77e1cc1e,
-          32'h46dbf599,
-          32'h4d153cc0
+          32'hf790e520,
+          32'h8c41f01f,
+          32'he483703f,
+          32'h3bcb15dc,
+          32'h3a3c12ea
       }
   };
 

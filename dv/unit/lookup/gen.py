@@ -12,9 +12,13 @@ HASH_PKG = pathlib.Path(__file__).resolve().parents[3] / "rtl/lookup/ut_lookup_h
 
 def read_matrices():
     text = HASH_PKG.read_text(encoding="ascii")
+    match = re.search(r"HASH_BITS\s*=\s*(\d+)\s*;", text)
+    if not match:
+        raise SystemExit(f"no HASH_BITS in {HASH_PKG}")
+    bits = int(match.group(1))
     rows = [int(value, 16) for value in re.findall(r"32'h([0-9a-fA-F]{8})", text)]
-    if len(rows) != 20:
-        raise SystemExit(f"expected 20 matrix rows in {HASH_PKG}, found {len(rows)}")
+    if len(rows) != 2 * bits:
+        raise SystemExit(f"expected {2 * bits} matrix rows in {HASH_PKG}, found {len(rows)}")
     return rows
 
 

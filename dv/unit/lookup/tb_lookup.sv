@@ -4,9 +4,12 @@
 module tb_lookup;
   import ut_pkg::*;
 
-  localparam longint unsigned WATCHDOG_CYCLES = 3_000_000;
+  localparam longint unsigned WATCHDOG_CYCLES = 12_000_000;
   localparam int unsigned COLLIDE_KEYS = 12;
-  localparam int unsigned WAY_ENTRIES = 1024;
+  localparam int unsigned WAY_ENTRIES = ut_lookup_pkg::WAY_DEPTH;
+  localparam int unsigned GONE_KEYS = 4096;
+  localparam int unsigned CHURN_SETS = 12;
+  localparam int unsigned CHURN_REPLACEMENTS = 6000;
   localparam int unsigned ENTRY_VALID_BIT = INST_ID_W + SLOT_W;
 
   typedef enum int {
@@ -71,6 +74,9 @@ module tb_lookup;
   longint unsigned max_cmd_cycles;
   longint unsigned max_idle_cmd_cycles;
   inst_id_t collide[COLLIDE_KEYS];
+  int churn_full;
+  int replay_direct;
+  int replay_path;
 
   initial begin
     clk = 1'b0;
@@ -99,6 +105,14 @@ module tb_lookup;
   always @(posedge clk) begin
     if (rst_n && ($countones(dut.u_engine.stash_valid_r) > max_stash)) begin
       max_stash = $countones(dut.u_engine.stash_valid_r);
+    end
+  end
+
+  // Stashed keys that went back to a way, for coverage only
+  always @(posedge clk) begin
+    if (rst_n && dut.u_engine.placed && dut.u_engine.replay_r) begin
+      if (dut.u_engine.state_r == dut.u_engine.ST_PLACE) replay_direct++;
+      else replay_path++;
     end
   end
 
@@ -261,6 +275,7 @@ module tb_lookup;
     index = key_list.find_first_index(x) with (x == key);
     if (index.size() > 0) key_list.delete(index[0]);
     gone_list.push_back(key);
+    if (gone_list.size() > GONE_KEYS) void'(gone_list.pop_front());
   endfunction
 
   // Insert with the result the model allows; FULL is only accepted where noted
@@ -405,13 +420,13 @@ module tb_lookup;
     wait_init();
     max_stash = 0;
     mode = MODE_STREAM;
-    for (int i = 0; i < WAY_ENTRIES; i++) begin
-      insert_checked(32'h0004_0000 + i, slot_t'(WAY_ENTRIES - 1 - i), 1'b0, result);
+    for (int i = 0; i < NUM_INSTRUMENTS; i++) begin
+      insert_checked(32'h0004_0000 + i, slot_t'(NUM_INSTRUMENTS - 1 - i), 1'b0, result);
     end
-    check(model.num() == WAY_ENTRIES, "1024 consecutive IDs fit");
+    check(model.num() == NUM_INSTRUMENTS, "1024 consecutive IDs fit");
     check(max_stash == 0, "consecutive IDs need no stash");
     sweep();
-    for (int i = 0; i < WAY_ENTRIES; i += 2) begin
+    for (int i = 0; i < NUM_INSTRUMENTS; i += 2) begin
       delete_checked(32'h0004_0000 + i);
     end
     mode = MODE_IDLE;
@@ -429,7 +444,7 @@ module tb_lookup;
     // Fill with random IDs until the table reports full
     while (first_full == 0 && model.num() < 2 * WAY_ENTRIES + STASH_ENTRIES) begin
       inst_id_t key = $urandom();
-      insert_checked(key, slot_t'(model.num() % WAY_ENTRIES), 1'b1, result);
+      insert_checked(key, slot_t'(model.num() % NUM_INSTRUMENTS), 1'b1, result);
       if (result == LKR_FULL) first_full = model.num();
     end
     $display("random fill: first full after %0d keys, stash peak %0d", first_full, max_stash);
@@ -447,6 +462,53 @@ module tb_lookup;
     end
     mode = MODE_IDLE;
     sweep();
+  endtask
+
+  function automatic inst_id_t fresh_key();
+    inst_id_t key;
+    do key = $urandom(); while (model.exists(key));
+    return key;
+  endfunction
+
+  // Every slot holds a key, and one at a time a random slot's key is deleted
+  // and a new one inserted on that slot. Every insert must succeed.
+  task automatic test_churn();
+    lk_result_e result;
+    inst_id_t slot_key[NUM_INSTRUMENTS];
+    churn_full = 0;
+    for (int set = 0; set < CHURN_SETS; set++) begin
+      int first_full = 0;
+      reset_dut();
+      wait_init();
+      max_stash = 0;
+      mode = MODE_STREAM;
+      for (int s = 0; s < NUM_INSTRUMENTS; s++) begin
+        slot_key[s] = fresh_key();
+        insert_checked(slot_key[s], slot_t'(s), 1'b0, result);
+      end
+      check(model.num() == NUM_INSTRUMENTS, "churn starts with every slot taken");
+      for (int i = 0; i < CHURN_REPLACEMENTS; i++) begin
+        int unsigned s = $urandom_range(0, NUM_INSTRUMENTS - 1);
+        mode = (i % 100 < 10) ? MODE_DENSE : MODE_STREAM;
+        delete_checked(slot_key[s]);
+        slot_key[s] = fresh_key();
+        insert_checked(slot_key[s], slot_t'(s), 1'b0, result);
+        if (result != LKR_OK) begin
+          churn_full++;
+          if (first_full == 0) first_full = i + 1;
+        end
+      end
+      if (first_full > 0) begin
+        $display("churn key set %0d: first refusal at replacement %0d, stash peak %0d", set,
+                 first_full, max_stash);
+      end else begin
+        $display("churn key set %0d: no refusal, stash peak %0d", set, max_stash);
+      end
+      mode = MODE_IDLE;
+      sweep();
+    end
+    $display("churn: %0d refused inserts in %0d replacements over %0d key sets", churn_full,
+             CHURN_SETS * CHURN_REPLACEMENTS, CHURN_SETS);
   endtask
 
   task automatic test_storm();
@@ -497,6 +559,8 @@ module tb_lookup;
     msg_index = '0;
     msg_type = MSG_HEARTBEAT;
     max_stash = 0;
+    replay_direct = 0;
+    replay_path = 0;
     max_cmd_cycles = 0;
     max_idle_cmd_cycles = 0;
     rst_n = 1'b0;
@@ -506,10 +570,13 @@ module tb_lookup;
     test_collisions();
     test_consecutive();
     test_fill();
+    test_churn();
     test_storm();
 
     repeat (10) @(negedge clk);
     check(expect_q.size() == 0, "every lookup answered");
+    $display("stashed keys back in a way: %0d directly, %0d on a path", replay_direct, replay_path);
+    check(replay_direct > 0 && replay_path > 0, "stashed keys go back both ways");
     $display("lookups checked %0d, hits %0d, cycles %0d", lookups_checked, hits_checked, cycle);
     $display("longest command %0d cycles, %0d without lookups", max_cmd_cycles,
              max_idle_cmd_cycles);
