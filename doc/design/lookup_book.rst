@@ -37,14 +37,24 @@ Instrument lookup
 Table
 ~~~~~
 
-The table has two ways of 1,024 entries, each way in its own single-port
-RAM, and an 8-entry stash in flops. An entry holds a valid bit, the key and
-the slot. Way ``w`` places key ``k`` at index ``h_w(k)``, where ``h_w`` is
-an H3 hash: bit ``j`` of the index is the parity of ``k & Q_w[j]``. The two
-10 x 32 matrices ``Q_0`` and ``Q_1`` are constants in ``ut_lookup_hash_pkg``,
-which ``rtl/lookup/gen_hash_matrix.py`` generates from a fixed seed. The
-script checks that each matrix has full rank on the low ten key bits, so
-1,024 consecutive IDs aligned to 1,024 land in distinct entries of each way.
+The table has two ways of 2,048 entries, each way in its own single-port
+RAM (2,048 x 43 bits, eight 256 x 64 macros), and an 8-entry stash in flops.
+An entry holds a valid bit, the key and the slot. Way ``w`` places key ``k``
+at index ``h_w(k)``, where ``h_w`` is an H3 hash: bit ``j`` of the index is
+the parity of ``k & Q_w[j]``. The two 11 x 32 matrices ``Q_0`` and ``Q_1``
+are constants in ``ut_lookup_hash_pkg``, which
+``rtl/lookup/gen_hash_matrix.py`` generates from a fixed seed. The script
+checks that each matrix has full rank on the low eleven key bits, so 2,048
+consecutive IDs aligned to 2,048 land in distinct entries of each way, and
+so do 1,024 aligned to 1,024.
+
+The 1,024 instruments fill a quarter of the 4,096 way entries. With two
+ways of 1,024 entries the table would sit at the load limit of two-choice
+cuckoo hashing, and a long run of deletes and inserts fills the stash until
+an insert is refused. We doubled the ways rather than giving each index a
+bucket of two entries, because the lookup and the engine keep their
+one-entry-per-way compare and writes and only the hash width and the walk
+change.
 
 Lookups
 ~~~~~~~
@@ -99,8 +109,8 @@ Results are checked in this order:
      - never
      - key in neither way nor the stash
    * - ``LKR_FULL``
-     - both of the key's way entries are occupied and all eight stash
-       entries are in use
+     - both of the key's way entries are occupied, both path searches
+       failed and all eight stash entries are in use
      - never
    * - ``LKR_OK``
      - the key was placed
@@ -111,39 +121,52 @@ keys to one slot.
 
 An insert reads the key's two way entries and compares the stash. If the
 way-0 entry is free the key goes there, else if the way-1 entry is free it
-goes to way 1. Otherwise, with a free stash entry, we look for a cuckoo
-path: starting at the key's way-0 entry, we follow each occupant to its
-entry in the other way until a free entry turns up, reading at most
-``MAX_PATH`` (16) entries. If that fails we try again starting from way 1,
-and if both fail the key goes to the lowest free stash entry. A path found
-is executed from its free end backwards: each occupant is written to its
-new entry before the entry it came from is overwritten by the next one,
-and the new key is written last. No key is ever taken out of the table
-before its new place holds it, so nothing is lost.
+goes to way 1. Otherwise we look for a cuckoo path: starting at the key's
+way-0 entry, we follow each occupant to its entry in the other way until a
+free entry turns up, reading at most ``MAX_PATH`` (16) entries. If that
+fails we try again starting from way 1, and if both fail the key goes to
+the lowest free stash entry, or is refused with ``LKR_FULL`` when the stash
+is full. A path found is executed from its free end backwards: each
+occupant is written to its new entry before the entry it came from is
+overwritten by the next one, and the new key is written last. No key is
+ever taken out of the table before its new place holds it, so nothing is
+lost.
 
-A delete clears the key's entry. If the key was in a way, the lowest stash
-entry whose key hashes to the freed entry in that way is moved there
-(written first, then removed from the stash). This keeps the stash for the
-keys that really do not fit.
+A delete clears the key's entry. If the key was in a way, every stashed key
+is then tried again, lowest stash entry first, in the same way as an insert:
+its own two entries, then the two path searches. A stashed key that finds a
+place is written to its way entry and leaves the stash on the same clock
+edge, so a lookup finds it in one place or the other. The freed entry can
+thus take a stashed key whose own entries are both occupied, through a path.
+A key that still does not fit stays in its stash entry. A delete of a
+stashed key only clears its stash entry.
 
-With random IDs the table held at least 1,161 keys before the first
-``LKR_FULL`` in a Python model of this algorithm over 20 seeds, run by hand
-when ``MAX_PATH`` was chosen, so 1,024 instruments fit. In ``make
-unit-lookup`` the random fill reaches 1,147 keys, and 1,024 consecutive IDs
-all go straight into way 0 without the stash.
+With random IDs and 1,024 keys, a Python model of this algorithm (``python3
+dv/unit/lookup/churn_model.py``, run by hand) deleted a random slot's key
+and inserted a new one on that slot 100,000 times in each of 100 key sets.
+It saw no ``LKR_FULL`` in these 10,000,000 replacements, and the stash never
+held more than one key, so 1,024 instruments fit through long runs of
+deletes and inserts. IDs chosen to share both of their way entries still
+overflow the stash from the eleventh on. In ``make unit-lookup`` the same
+churn over 12 key sets of 6,000 replacements sees no refused insert, the
+random fill of an empty table reaches 2,356 keys before the first
+``LKR_FULL``, and 1,024 consecutive IDs all go straight into way 0 without
+the stash.
 
 The command engine uses the way RAMs only in cycles without a lookup
 token, so lookups never wait. A command's completion time is therefore
 free. Without lookups an insert takes at most 110 cycles from the request
-to ``o_cmd_done`` (two failed searches of 15 reads, 15 moves of three
-cycles and the final write), and every lookup token on a cycle the engine
-needs adds one. ``make unit-lookup`` prints the longest command it saw.
+to ``o_cmd_done`` (two searches of 15 reads, 15 moves of three cycles and
+the final write). A delete from a way takes 5 cycles with the stash empty,
+and otherwise up to 110 more for each stashed key it tries again, so at
+most 885. Every lookup token on a cycle the engine needs adds one. ``make
+unit-lookup`` prints the longest command it saw.
 
 Initialisation
 ~~~~~~~~~~~~~~
 
 After reset a walk clears the valid bit of every entry of both ways, one
-index a cycle (1,024 cycles). Until it is done ``o_init_done`` is low,
+index a cycle (2,048 cycles). Until it is done ``o_init_done`` is low,
 every lookup misses and a command waits (``o_cmd_busy`` high). The stash is
 cleared by the reset itself.
 
