@@ -42,6 +42,7 @@ lint-format:
 # Generated constant tables match their generators
 lint-tables:
 	$(PYTHON) rtl/book/gen_recip_table.py --check
+	$(PYTHON) rtl/lookup/gen_hash_matrix.py --check
 
 # Elaboration by synthesis: no latch, loop, undriven or multiply driven net
 elab:

@@ -1,7 +1,9 @@
 #!/usr/bin/env python3
 """Write ut_lookup_hash_pkg.sv, the H3 matrices of the two lookup ways."""
 import argparse
+import os
 import random
+import sys
 
 SEED = 20261220
 INDEX_BITS = 11
@@ -32,7 +34,10 @@ def draw(rng):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--out", default="ut_lookup_hash_pkg.sv")
+    parser.add_argument("--out", default=os.path.join(os.path.dirname(os.path.abspath(__file__)),
+                                                      "ut_lookup_hash_pkg.sv"))
+    parser.add_argument("--check", action="store_true",
+                        help="write nothing, and fail unless the committed package matches")
     args = parser.parse_args()
 
     rng = random.Random(SEED)
@@ -58,8 +63,14 @@ def main():
         lines.append(f"          32'h{rows[-1]:08x}")
         lines.append("      }," if way < WAYS - 1 else "      }")
     lines += ["  };", "", "endpackage", ""]
+    text = "\n".join(lines)
+    if args.check:
+        with open(args.out, encoding="ascii") as handle:
+            if handle.read() != text:
+                sys.exit(f"{args.out} differs from the generator's output")
+        return
     with open(args.out, "w", encoding="ascii") as handle:
-        handle.write("\n".join(lines))
+        handle.write(text)
 
 
 if __name__ == "__main__":
