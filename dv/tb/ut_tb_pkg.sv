@@ -150,6 +150,9 @@ package ut_tb_pkg;
     int unsigned fanout_slot[$];
     int unsigned fanout_lane[$];
     int unsigned fanout_pair[$];
+    // Instrument-table replacements for the test to make, in order
+    int unsigned replace_slot[$];
+    inst_id_t replace_id[$];
     tb_frame frame[NUM_LINES][$];
     // A capture that lists a WEIGHTED bit for any entry
     bit weighted_listed;
@@ -273,6 +276,14 @@ package ut_tb_pkg;
           fanout_slot.push_back(slot);
           fanout_lane.push_back(lane);
           fanout_pair.push_back(pair_id);
+        end
+        "replace": begin
+          int unsigned slot;
+          logic [31:0] id;
+          code = $fscanf(fd, "%d %h", slot, id);
+          if (code != 2) return bad(key);
+          replace_slot.push_back(slot);
+          replace_id.push_back(id);
         end
         "frame": begin
           tb_frame f = new();

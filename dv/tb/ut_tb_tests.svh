@@ -97,6 +97,7 @@ task automatic run_test(string name);
     "release_wait_filler": test_release_wait("release_wait_filler");
     "replay_caught_up": test_probe("replay_caught_up", PROBE_CAUGHT_UP);
     "replay_slot_taken": test_probe("replay_slot_taken", PROBE_SLOT_TAKEN);
+    "lookup_churn": test_lookup_churn();
 `endif
 `ifndef TB_SKIP_F
     "basket_entry_exit": test_basket_entry_exit();
@@ -108,6 +109,8 @@ task automatic run_test(string name);
     "commit_random_baskets": test_commit_random_baskets();
     "cooldown_edge": test_cooldown_edge();
     "report_burst": test_report_burst();
+    "bad_end_ask_pair": test_bad_end_ask("bad_end_ask_pair");
+    "bad_end_ask_basket": test_bad_end_ask("bad_end_ask_basket");
 `endif
 `ifndef TB_SKIP_G
     "basket_commit_pending": test_basket_commit_pending();
@@ -119,6 +122,8 @@ task automatic run_test(string name);
     "basket_backlog": test_basket_backlog();
     "build_queue_edge": test_build_queue_edge();
     "risk_queue_tokens": test_risk_queue_tokens();
+    "bad_end_ask_status": test_bad_end_ask("bad_end_ask_status");
+    "apb_reset_hold": test_apb_reset_hold();
 `endif
 `ifndef TB_SKIP_H
     "weighted_pair": test_weighted_pair();
@@ -3396,4 +3401,148 @@ task automatic test_latency_skid_long();
   expect_cover("basket_message_skid_held", 6);
   expect_cover("plain_pair_behind_long_skid_held", 3);
   expect_cover("weighted_pair_behind_long_skid_held", 3);
+endtask
+
+// Instrument-table churn: every slot holds an instrument, and the capture
+// lists replacements, each a delete and an insert on one slot in a window
+// of its own. Its frames quote only instruments that no replacement touches
+// around them, so every lookup must hit.
+task automatic lookup_command(input bit delete, input inst_id_t id, input int unsigned slot,
+                              output lk_result_e result);
+  logic [APB_DW-1:0] data;
+  apb_write(REG_LK_KEY, id);
+  apb_write(REG_LK_CMD, {6'h0, 10'(slot), 14'h0, 2'(delete)});
+  poll(REG_LK_STATUS, 32'h1, 32'h0, delete ? "instrument delete" : "instrument insert", data);
+  result = lk_result_e'(data[6:4]);
+endtask
+
+task automatic test_lookup_churn();
+  inst_id_t id_of[int unsigned];
+  longint unsigned misses;
+  cycle_t base;
+  cycle_t period;
+  int unsigned done = 0;
+  lk_result_e result;
+  bring_up("lookup_churn");
+  foreach (stim.inst_slot[i]) id_of[stim.inst_slot[i]] = stim.inst_id[i];
+  period = stim.get("churn_period");
+  base = now + 20;
+  start_traffic(20);
+
+  foreach (stim.replace_slot[step]) begin
+    int unsigned slot = stim.replace_slot[step];
+    inst_id_t id = stim.replace_id[step];
+    cycle_t window = base + stim.get("churn_start") + step * period;
+    if (now > window) begin
+      fail($sformatf("replacement %0d starts after its window, which began at cycle %0d", step, window));
+      break;
+    end
+    wait_until(window);
+    lookup_command(1, id_of[slot], slot, result);
+    if (result != LKR_OK) begin
+      fail($sformatf("replacement %0d: delete of %08x from slot %0d gives %s", step, id_of[slot], slot,
+                     result.name()));
+      break;
+    end
+    lookup_command(0, id, slot, result);
+    if (result != LKR_OK) begin
+      fail($sformatf("replacement %0d: insert of %08x on slot %0d gives %s with %0d keys in the table",
+                     step, id, slot, result.name(), id_of.size() - 1));
+      break;
+    end
+    id_of[slot] = id;
+    done++;
+
+    // the capture's frames rely on every replacement staying in its window
+    if (now >= window + period) begin
+      fail($sformatf("replacement %0d ends at cycle %0d, after its window", step, now));
+      break;
+    end
+  end
+  $display("INFO %0d of %0d replacements made", done, stim.replace_slot.size());
+  cover_hit("every_replacement_made", done == stim.replace_slot.size());
+
+  // the capture sends no ID outside the table
+  finish_case(1, 0);
+  read_counter(ST_LOOKUP_MISS, misses);
+  if (misses != 0) fail($sformatf("%0d lookup misses, with every quoted instrument in the table", misses));
+  expect_cover("every_replacement_made");
+endtask
+
+// A frame cut right after the ask price of a BBO on X, whose message before
+// it touched a leg of the entry on lane 3 (or X itself). Every lane must be
+// checked on the book before the frame end, decide and be aborted with the
+// frame, which the first round checks on its own beside the model.
+task automatic test_bad_end_ask(string name);
+  seq_t trigger;
+  bit aborted[int unsigned];
+  bring_up(name);
+  trigger = stim.get("trigger_seq_0");
+  start_traffic();
+  finish_case();
+  foreach (u_log.kept[i]) begin
+    log_rec_t rec = u_log.kept[i];
+    if (rec.seq != trigger || rec.msg_idx != 1 || rec.outcome != OUT_ABORT_FRAME) continue;
+    if (aborted.exists(rec.pair)) fail($sformatf("entry %0d logged twice as aborted with packet %0d", rec.pair, trigger));
+    aborted[rec.pair] = 1;
+  end
+  for (int pair = 0; pair < FANOUT; pair++) begin
+    if (!aborted.exists(pair))
+      fail($sformatf("entry %0d on lane %0d has no record aborted with the cut copy of packet %0d", pair, pair,
+                     trigger));
+    cover_hit("lane_aborted_with_cut_frame", aborted.exists(pair));
+  end
+  cover_bursts();
+  expect_cover("lane_aborted_with_cut_frame", FANOUT);
+  expect_cover("burst_aborted");
+endtask
+
+// An APB transfer whose access phase meets a reset of one to four cycles.
+// The master holds psel and penable through the reset, as a bridge outside
+// the block's reset does, and the transfer must complete only after it.
+task automatic apb_reset_round(int unsigned length, bit write);
+  logic [APB_DW-1:0] data;
+  cycle_t setup_cycle;
+  string what = write ? "GAP_WINDOW write" : "ID read";
+  fork
+    if (write) apb_write(REG_GAP_WINDOW, 32'h1234);
+    else apb_read(REG_ID, data);
+    begin
+      @(posedge clk);
+      while (!(psel && !penable)) @(posedge clk);
+      setup_cycle = now;
+      @(posedge clk);
+      reset_dut(length);
+    end
+  join
+  if (u_apb.last_done <= reset_end_cycle)
+    fail($sformatf("%s set up in cycle %0d completes in cycle %0d, inside the reset of cycles %0d to %0d", what,
+                   setup_cycle, u_apb.last_done, reset_start_cycle, reset_end_cycle));
+  cover_hit($sformatf("%s_after_reset_%0d", write ? "write" : "read", length), u_apb.last_done > reset_end_cycle);
+  if (!write && data != ID_VALUE) fail($sformatf("ID read held across reset gives 0x%08x", data));
+
+  wait_init();
+  if (!kill) fail($sformatf("o_kill low after the reset held over the %s", what));
+  if (write) begin
+    apb_read(REG_GAP_WINDOW, data);
+    if (data != 32'h1234) fail($sformatf("GAP_WINDOW reads 0x%08x after a write of 0x1234 held over a %0d-cycle reset",
+                                         data, length));
+  end
+endtask
+
+task automatic test_apb_reset_hold();
+  bring_up("main_path");
+  for (int length = 1; length <= 4; length++) begin
+    apb_reset_round(length, 1);
+    apb_reset_round(length, 0);
+  end
+  configure();
+  reload_positions();
+  kill_clear();
+  start_traffic();
+  finish_case();
+  for (int length = 1; length <= 4; length++) begin
+    expect_cover($sformatf("write_after_reset_%0d", length));
+    expect_cover($sformatf("read_after_reset_%0d", length));
+  end
 endtask

@@ -1974,6 +1974,92 @@ def case_latency_skid_long():
     return c
 
 
+# Instrument-table churn: every slot holds an instrument, and the test
+# replaces the instrument of one random slot at a time, each replacement in
+# a window of its own. Slots below CHURN_FIXED are never replaced.
+CHURN_FIXED = 16
+CHURN_START = 2000
+CHURN_PERIOD = 400
+CHURN_STEPS = 1500
+CHURN_FRAME_GAP = 500
+# Cycles around a frame's start in which its lookups can fall
+CHURN_BEFORE = 50
+CHURN_AFTER = 200
+
+
+def case_lookup_churn(seed=161):
+    """1,024 instruments on slots 0 to 1,023, then CHURN_STEPS replacements.
+    Each frame quotes instruments that no replacement touches from shortly
+    before the frame to after its last lookup, as the table stands then."""
+    c = Case("lookup_churn", seed)
+    ids = [c.add_inst(slot) for slot in range(uf.NUM_INSTRUMENTS)]
+    used = set(ids)
+    steps = []
+    for _ in range(CHURN_STEPS):
+        slot = c.rng.randrange(CHURN_FIXED, uf.NUM_INSTRUMENTS)
+        inst = c.rng.randrange(1, 1 << 32)
+        while inst in used:
+            inst = c.rng.randrange(1, 1 << 32)
+        used.add(inst)
+        steps.append((slot, inst))
+    c.replacements = steps
+    c.settings["churn_start"] = CHURN_START
+    c.settings["churn_period"] = CHURN_PERIOD
+
+    # table as it stands before each step
+    table = list(ids)
+    before = []
+    for slot, inst in steps:
+        before.append(list(table))
+        table[slot] = inst
+    end = CHURN_START + CHURN_STEPS * CHURN_PERIOD
+    c.t = CHURN_START
+    while c.t + CHURN_AFTER < end:
+        first = max(0, (c.t - CHURN_BEFORE - CHURN_START) // CHURN_PERIOD)
+        last = (c.t + CHURN_AFTER - CHURN_START) // CHURN_PERIOD
+        busy = {steps[step][0] for step in range(first, last + 1)}
+        slots = [slot for slot in range(uf.NUM_INSTRUMENTS) if slot not in busy]
+        picked = [c.rng.randrange(CHURN_FIXED)] + c.rng.sample(slots, 5)
+        at = c.t
+        c.emit([c.quotes.noisy(before[first][slot]) for slot in picked])
+        c.t = at + CHURN_FRAME_GAP
+    c.notes.append("1,024 instruments, %d replacements one every %d cycles" % (CHURN_STEPS, CHURN_PERIOD))
+    return c
+
+
+def case_bad_end_ask(name, seed, form):
+    """Instrument X in four entries on lanes 0 to 3, leg b of entry k on Y_k.
+    Line A's copy of the trigger packet holds a status message and a BBO on
+    X, and ends with the word that completes the BBO's ask price. The status
+    message opens Y_3 (pair), leg c of basket 3 (basket) or X itself, halted
+    before (status). Line B's good copy comes 400 cycles later."""
+    c = Case(name, seed)
+    ids = make_ids(c, 6)
+    set_mids(c, ids)
+    x = ids[0]
+    pairs_on(c, 0, [1, 2, 3], 0)
+    if form == "basket":
+        c.add_basket(3, 0, 4, 5, beta_c=2048)
+        opened = ids[5]
+    else:
+        c.add_pair(3, 0, 4)
+        opened = ids[4]
+    c.open_all(ids, skew=400)
+    c.warm(ids, 12, skew=400)
+    if form == "status":
+        c.emit([uf.status(x, uf.STATE_HALTED)], skew=400)
+        opened = x
+    c.t += 200
+    for round_index, move in enumerate((60, -60)):
+        msgs = [uf.status(opened, uf.STATE_OPEN), c.quotes.bbo(x, move)]
+        packet = c.emit(msgs, a=dict(cut_after_ask=1), skew=400)
+        c.settings["trigger_seq_%d" % round_index] = packet.seq
+        c.t += 800
+        c.warm(ids, 12, skew=400)
+        c.t += 200
+    return c
+
+
 CASES = {
     "main_path": case_main_path,
     "tie_fcs": case_tie_fcs,
@@ -2038,6 +2124,10 @@ CASES = {
     "latency_weighted": case_latency_weighted,
     "weighted_extremes": case_weighted_extremes,
     "latency_skid_long": case_latency_skid_long,
+    "lookup_churn": case_lookup_churn,
+    "bad_end_ask_pair": functools.partial(case_bad_end_ask, "bad_end_ask_pair", 171, "pair"),
+    "bad_end_ask_basket": functools.partial(case_bad_end_ask, "bad_end_ask_basket", 172, "basket"),
+    "bad_end_ask_status": functools.partial(case_bad_end_ask, "bad_end_ask_status", 173, "status"),
 }
 
 

@@ -31,6 +31,7 @@ ETH_MAX_BYTES = 1518
 VLAN_TAG_BYTES = 4
 MAX_PAYLOAD_BYTES = 1472
 PKT_HDR_BYTES = 16
+NUM_INSTRUMENTS = 1024
 ASK_PX_LAST = 23
 
 # Pace codes understood by the feed driver
@@ -133,6 +134,8 @@ class Scenario:
         self.lines = [dict(enable=1, vlan_mode=2, vlan_id=VLAN_ID, udp_port=UDP_PORT),
                       dict(enable=1, vlan_mode=2, vlan_id=VLAN_ID, udp_port=UDP_PORT)]
         self.notes = []
+        # instrument-table replacements, in order: (slot, new ID)
+        self.replacements = []
 
     # configuration
     def add_inst(self, slot, inst_id=None, limit=100000):
@@ -186,8 +189,11 @@ class Scenario:
         self.next_seq += count
 
     def send(self, line, packet, at, vlan=False, ip_opt_words=0, group=GROUPS[0],
-             udp_port=UDP_PORT, corrupt=None, err=0, pace=PACE_FULL, ifg=1):
-        """Queue one copy of packet on line (0 = A, 1 = B) from cycle at."""
+             udp_port=UDP_PORT, corrupt=None, err=0, pace=PACE_FULL, ifg=1, cut_after_ask=None):
+        """Queue one copy of packet on line (0 = A, 1 = B) from cycle at. With
+        cut_after_ask the frame ends one word after the word that holds the
+        last byte of that message's ask price. The parser takes the last word
+        for the FCS, so the ask price is the last field it forwards."""
         eth = Ether(dst=mcast_mac(group), src=SOURCE_MAC)
         options = [IPOption_NOP()] * (4 * ip_opt_words)
         ip = IP(src=SOURCE_IP, dst=group, ttl=16, flags="DF", options=options)
@@ -215,6 +221,12 @@ class Scenario:
             struct.pack_into("<H", field, udp_at + 16, len(packet.msgs) + 1)
             data = bytes(field)
             kind = "count"
+        if cut_after_ask is not None:
+            ask_last = msg_offset + sum(len(m) for m in packet.msgs[:cut_after_ask]) + ASK_PX_LAST
+            data = data[:(ask_last // 4 + 2) * 4]
+            frame = Frame(line, at, data, packet, "cut", err, pace, ifg, msg_offset)
+            self.frames.append(frame)
+            return frame
         if len(data) < 60:
             data = data + bytes(60 - len(data))
         fcs = zlib.crc32(data) & 0xFFFFFFFF
@@ -283,6 +295,8 @@ class Scenario:
                     out.write("weighted %d %d\n" % (pair, cfg["weighted"]))
             for slot, lane, pair in self.fanout:
                 out.write("fanout %d %d %d\n" % (slot, lane, pair))
+            for slot, inst_id in self.replacements:
+                out.write("replace %d %08x\n" % (slot, inst_id))
             for line in (0, 1):
                 for frame in (f for f in self.frames if f.line == line):
                     seq = frame.packet.seq if frame.packet is not None else 0
