@@ -486,6 +486,23 @@ Tests
        a corrupt payload on B
      - an aborted burst of several groups, aborted more than 100 cycles
        after its first beat
+   * - ``bad_end_ask_pair``
+     - instrument X in four pairs on fan-out lanes 0 to 3, leg b of pair k
+       on Y_k. In two rounds line A's copy of a packet holds a status
+       message that opens Y_3 and a BBO on X that crosses every pair, and
+       ends one word after the word that completes the BBO's ask price, so
+       the frame end follows the ask's field by one cycle. Line B's good
+       copy comes 400 cycles later.
+     - in the first round, a record of every entry aborted with line A's
+       copy (checked on its own, beside the model's log)
+   * - ``bad_end_ask_basket``
+     - as ``bad_end_ask_pair`` with entry 3 a basket whose leg c is on an
+       instrument of its own, which the status message opens
+     - as ``bad_end_ask_pair``
+   * - ``bad_end_ask_status``
+     - as ``bad_end_ask_pair`` with X halted before the first round and the
+       status message opening X itself
+     - as ``bad_end_ask_pair``
    * - ``stale_leg``
      - an update on an instrument in three pairs, where one other leg has
        lost a side and one is crossed
@@ -539,6 +556,15 @@ Tests
      - in the first cycle after reset ends a frame starts on each line, an
        APB read starts, a report is presented and ``i_ord_ready`` toggles
      - the accesses in that cycle
+   * - ``apb_reset_hold``
+     - a write of 0x1234 to ``GAP_WINDOW`` and a read of ``ID``, each with
+       ``i_rst_n`` low from the cycle after its first access cycle, for one
+       to four cycles. The master holds ``psel`` and ``penable`` through
+       the reset, as a bridge outside the block's reset does. Each transfer
+       must complete after the reset, and the write must then read back.
+       After each reset ``o_kill`` must be high and the walks must end, and
+       the capture of ``main_path`` follows a new bring-up.
+     - each transfer completing after its reset, for every length
    * - ``drain_commit``
      - a hedge-ratio change of a pair that holds a position (its exit
        threshold is zero, so it never exits on its own) is committed before
@@ -560,6 +586,15 @@ Tests
        two new instruments, their fan-out entries, limits and a pair on them
        are added and committed; later quotes of the deleted instrument miss
      - the delete, both inserts, orders from the new pair
+   * - ``lookup_churn``
+     - 1,024 random instrument IDs on slots 0 to 1,023, then 1,500
+       replacements, one every 400 cycles, each deleting the ID of a random
+       slot from 16 up and inserting a new random ID there. Every command
+       must end with ``LKR_OK``, as the table never holds more than 1,024
+       keys. Frames of six BBOs every 500 cycles quote instruments that no
+       replacement touches from 50 cycles before the frame to 200 after it,
+       so every lookup must hit and the miss counter must stay at zero.
+     - every replacement made
    * - ``latency``
      - one instrument in four pairs. Status messages leave one pair
        tradable at a time, so the deciding pair takes each fan-out lane in

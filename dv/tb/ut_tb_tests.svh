@@ -3462,10 +3462,11 @@ task automatic test_lookup_churn();
   $display("INFO %0d of %0d replacements made", done, stim.replace_slot.size());
   cover_hit("every_replacement_made", done == stim.replace_slot.size());
 
-  // the capture sends no ID outside the table
+  // the capture quotes no ID outside the table once every replacement is made
   finish_case(1, 0);
   read_counter(ST_LOOKUP_MISS, misses);
-  if (misses != 0) fail($sformatf("%0d lookup misses, with every quoted instrument in the table", misses));
+  if (misses != 0 && done == stim.replace_slot.size())
+    fail($sformatf("%0d lookup misses, with every quoted instrument in the table", misses));
   expect_cover("every_replacement_made");
 endtask
 

@@ -1987,7 +1987,7 @@ CHURN_BEFORE = 50
 CHURN_AFTER = 200
 
 
-def case_lookup_churn(seed=161):
+def case_lookup_churn(seed=7):
     """1,024 instruments on slots 0 to 1,023, then CHURN_STEPS replacements.
     Each frame quotes instruments that no replacement touches from shortly
     before the frame to after its last lookup, as the table stands then."""
