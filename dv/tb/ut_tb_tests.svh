@@ -3407,12 +3407,12 @@ endtask
 // lists replacements, each a delete and an insert on one slot in a window
 // of its own. Its frames quote only instruments that no replacement touches
 // around them, so every lookup must hit.
-task automatic lookup_command(input bit delete, input inst_id_t id, input int unsigned slot,
+task automatic lookup_command(input bit remove, input inst_id_t id, input int unsigned slot,
                               output lk_result_e result);
   logic [APB_DW-1:0] data;
   apb_write(REG_LK_KEY, id);
-  apb_write(REG_LK_CMD, {6'h0, 10'(slot), 14'h0, 2'(delete)});
-  poll(REG_LK_STATUS, 32'h1, 32'h0, delete ? "instrument delete" : "instrument insert", data);
+  apb_write(REG_LK_CMD, {6'h0, 10'(slot), 14'h0, 2'(remove)});
+  poll(REG_LK_STATUS, 32'h1, 32'h0, remove ? "instrument delete" : "instrument insert", data);
   result = lk_result_e'(data[6:4]);
 endtask
 
