@@ -1402,6 +1402,57 @@ module tb_refmodel;
       item.limit = '{150, 150, 150};
       expect_eq("leg c band before leg a limit", model.risk_reason(item, 10000), REJ_BAND);
     end
+
+    // Exits on a shared slot: X (slot 3) holds +10 against a limit of 10,
+    // and an exit buying 10 X would take it to 20
+    begin
+      ut_ref_timed item = new();
+      ut_ref_group group = new();
+      model.position_of[3] = 10;
+      group.legs = 2;
+      group.action = ACT_EXIT;
+      group.slot = '{3, 4, 0};
+      group.side = '{SIDE_BUY, SIDE_SELL, SIDE_BUY};
+      group.qty = '{10, 10, 0};
+      group.price = '{101, 99, 0};
+      group.mid = '{200, 200, 0};
+      item.group = group;
+      item.risk = '{band: 10, max_qty: 1000, gross_limit: 100000, rate: 1, burst: 0};
+      item.limit = '{10, 100, 0};
+      expect_eq("exit past its limit", model.risk_reason(item, 10000), REJ_POSITION);
+
+      // The same exit from a short X closes leg a, so only leg b counts
+      // against the gross limit, and with leg b closing too it passes at the
+      // limit
+      model.position_of[3] = -10;
+      item.risk.gross_limit = 10 + 10 - 1;
+      expect_eq("exit opening leg b over gross", model.risk_reason(item, 10000), REJ_GROSS);
+      item.risk.gross_limit = 10 + 10;
+      expect_eq("exit opening leg b at gross", model.risk_reason(item, 10000), REJ_NONE);
+      model.position_of[4] = 10;
+      item.risk.gross_limit = 20;
+      expect_eq("closing exit at the gross limit", model.risk_reason(item, 10000), REJ_NONE);
+      group.action = ACT_ENTER_LONG;
+      item.risk.rate = 0;
+      expect_eq("entry of the same legs", model.risk_reason(item, 10000), REJ_GROSS);
+
+      // A limit above 2^31 - 1 counts as 2^31 - 1, and gross is exact
+      model.position_of[3] = 64'sh7FFF_FFFA;
+      model.position_of[4] = 0;
+      item.limit = '{32'hFFFF_FFFF, 32'hFFFF_FFFF, 0};
+      item.risk.gross_limit = 32'hFFFF_FFFF;
+      expect_eq("buy past 2^31 - 1", model.risk_reason(item, 10000), REJ_POSITION);
+      group.qty = '{5, 10, 0};
+      expect_eq("buy to 2^31 - 1", model.risk_reason(item, 10000), REJ_NONE);
+      model.position_of[4] = 64'sh7FFF_FFFF;
+      model.position_of[5] = 64'sh7FFF_FFFF;
+      expect_eq("gross past 2^32 - 1", model.risk_reason(item, 10000), REJ_GROSS);
+      void'(model.apb_read(32'h024, apb_cycle, data, error));
+      expect_eq("GROSS read past 2^32 - 1", data, 32'hFFFF_FFFF);
+      model.position_of[3] = 0;
+      model.position_of[4] = 0;
+      model.position_of[5] = 0;
+    end
   endtask
 
   initial begin

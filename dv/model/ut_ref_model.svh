@@ -61,6 +61,7 @@ parameter int unsigned TAG_JUDGE_LAG = 3;
 parameter int unsigned TAG_SLACK = 4;
 parameter int unsigned LOG_TAKE_LAT = 6;
 parameter cycle_t RECORD_HELD = '1;
+parameter longint POS_TOP = 64'sh7FFF_FFFF;
 
 // Pair FSM record
 class ut_ref_pair;
@@ -1001,7 +1002,7 @@ class ut_ref_model;
       32'h014: data = pend_timeout;
       32'h018: data = 32'(kill_on_legged);
       32'h020: data = 32'(kill_r);
-      32'h024: data = 32'(gross());
+      32'h024: data = gross() > 64'hFFFF_FFFF ? 32'hFFFF_FFFF : 32'(gross());
       32'h030: data = 32'(commit_reg);
       32'h034: begin
         data = {30'd0, commit_refused, commit_busy};
@@ -2180,6 +2181,11 @@ class ut_ref_model;
     return tat - longint'(cycle) <= longint'(burst_size - 1) * longint'(rate);
   endfunction
 
+  // Risk takes a position limit above the signed 32-bit range as its top
+  function longint position_limit(longint unsigned limit_value);
+    return limit_value > POS_TOP ? POS_TOP : longint'(limit_value);
+  endfunction
+
   function reject_e risk_reason(ut_ref_timed item, cycle_t result);
     ut_ref_group group = item.group;
     ref_risk_cfg_t risk_cfg = item.risk;
@@ -2195,23 +2201,29 @@ class ut_ref_model;
       if (gap < 0) gap = -gap;
       if (gap > 2 * longint'(risk_cfg.band)) return REJ_BAND;
     end
-    if (!entry) return REJ_NONE;
 
-    // A leg counts the quantity of every other leg on its slot and side
+    // A leg counts the quantity of every other leg on its slot and side.
+    // An exit leg that closes adds nothing to the gross check.
     for (int leg = 0; leg < group.legs; leg++) begin
       int unsigned slot = group.slot[leg];
       longint qty = 0;
-      longint limit_value = longint'(item.limit[leg]);
+      longint limit_value = position_limit(item.limit[leg]);
+      longint reach;
       for (int other = 0; other < group.legs; other++)
         if (group.slot[other] == slot && group.side[other] == group.side[leg]) qty += group.qty[other];
-      if (group.side[leg] == SIDE_BUY && position_of[slot] + longint'(open_buy[slot]) + qty > limit_value)
-        return REJ_POSITION;
-      if (group.side[leg] == SIDE_SELL && position_of[slot] - longint'(open_sell[slot]) - qty < -limit_value)
-        return REJ_POSITION;
+      if (group.side[leg] == SIDE_BUY) begin
+        reach = position_of[slot] + longint'(open_buy[slot]) + qty;
+        if (reach > limit_value) return REJ_POSITION;
+        if (entry || reach > 0) group_total += group.qty[leg];
+      end else begin
+        reach = position_of[slot] - longint'(open_sell[slot]) - qty;
+        if (reach < -limit_value) return REJ_POSITION;
+        if (entry || reach < 0) group_total += group.qty[leg];
+      end
     end
     foreach (open_buy[i]) open_total += open_buy[i] + open_sell[i];
-    for (int leg = 0; leg < group.legs; leg++) group_total += group.qty[leg];
     if (gross() + open_total + group_total > risk_cfg.gross_limit) return REJ_GROSS;
+    if (!entry) return REJ_NONE;
     if (!bucket_ok(tat_global, risk_cfg.rate, risk_cfg.burst, result)) return REJ_RATE_GLOBAL;
     if (!bucket_ok(tat_pair[group.pair], item.pair_rate, item.pair_burst, result))
       return REJ_RATE_PAIR;
@@ -2298,6 +2310,11 @@ class ut_ref_model;
       if (open_sell[slot] + taken_back < fill + release_qty) set_kill(cycle + ACCOUNT_KILL_LAT);
       open_sell[slot] = open_sell[slot] < fill + release_qty ? 0 : open_sell[slot] - fill - release_qty;
     end
+
+    // Only a fill beyond the open quantity can leave the signed 32-bit
+    // range, and the position stops at its end
+    if (position_of[slot] > POS_TOP) position_of[slot] = POS_TOP;
+    if (position_of[slot] < -POS_TOP - 1) position_of[slot] = -POS_TOP - 1;
   endfunction
 
   // A bad frame end on risk's o_dec in cycle e takes back every reservation
