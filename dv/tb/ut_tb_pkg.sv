@@ -442,6 +442,9 @@ package ut_tb_pkg;
   // Limits in force as the test committed them
   longint unsigned limit_of[inst_id_t];
   longint unsigned gross_limit;
+  // Gross position that a software reload left above the gross limit,
+  // which trades may only lower
+  longint unsigned gross_reloaded;
 
   // Latency samples: first group of a message, and later groups of the same message
   int unsigned latency_first[$];
@@ -486,8 +489,10 @@ package ut_tb_pkg;
         fail($sformatf("instrument %08x position %0d exceeds its limit %0d", id, position[id],
                        limit_of[id]));
     end
-    if (gross > gross_limit)
+    if (gross > gross_limit && gross > gross_reloaded)
       fail($sformatf("gross position %0d exceeds the gross limit %0d", gross, gross_limit));
+    else if (gross > gross_limit)
+      gross_reloaded = gross;
   endfunction
 
   function automatic void clear_run_state();
@@ -511,6 +516,7 @@ package ut_tb_pkg;
     basket_of.delete();
     weighted_of.delete();
     limit_of.delete();
+    gross_reloaded = 0;
     reports_sent.delete();
     reports_cycle.delete();
     latency_first.delete();

@@ -108,6 +108,8 @@ task automatic run_test(string name);
     "commit_random_baskets": test_commit_random_baskets();
     "cooldown_edge": test_cooldown_edge();
     "report_burst": test_report_burst();
+    "exit_limits": test_exit_limits();
+    "wide_limits": test_wide_limits();
 `endif
 `ifndef TB_SKIP_G
     "basket_commit_pending": test_basket_commit_pending();
@@ -3396,4 +3398,95 @@ task automatic test_latency_skid_long();
   expect_cover("basket_message_skid_held", 6);
   expect_cover("plain_pair_behind_long_skid_held", 3);
   expect_cover("weighted_pair_behind_long_skid_held", 3);
+endtask
+
+// ---------------------------------------------------------------------------
+// Exits and wide limits at risk
+// ---------------------------------------------------------------------------
+
+// Risk rejects recorded in the log, by action
+function automatic int unsigned log_rejects(reject_e reason, bit exits);
+  int unsigned count = 0;
+  foreach (u_log.kept[i])
+    if (u_log.kept[i].reason == reason && u_log.kept[i].outcome == OUT_REJECT &&
+        (u_log.kept[i].action inside {ACT_EXIT, ACT_DRAIN_EXIT}) == exits)
+      count++;
+  return count;
+endfunction
+
+// Two pairs facing opposite ways on one slot, against its limit and then
+// against the gross limit, and an exit that closes at the gross limit
+task automatic test_exit_limits();
+  bring_up("exit_limits");
+  start_traffic();
+  finish_case();
+  cover_hit("exit_position_reject", log_rejects(REJ_POSITION, 1) != 0);
+  cover_hit("exit_gross_reject", log_rejects(REJ_GROSS, 1) != 0);
+  cover_hit("exit_closed_at_gross_limit", model.exits_closed_at_gross != 0);
+  expect_cover("exit_position_reject");
+  expect_cover("exit_gross_reject");
+  expect_cover("exit_closed_at_gross_limit");
+endtask
+
+// A reload while the kill switch is set, as software does it, with the
+// session engine holding the same position
+task automatic reload_slot(int unsigned index, longint value);
+  logic [APB_DW-1:0] data;
+  u_session.position[stim.inst_id[index]] = value;
+  apb_write(REG_POS_WDATA, 32'(value));
+  apb_write(REG_POS_CMD, {1'b1, 21'h0, 10'(stim.inst_slot[index])});
+  poll(REG_POS_STATUS, 32'h1, 32'h0, "position reload", data);
+endtask
+
+// Gross as the session engine holds it, which a reload may put above the
+// gross limit
+function automatic longint unsigned session_gross();
+  longint unsigned total = 0;
+  foreach (u_session.position[id]) total += u_session.position[id] < 0 ? -u_session.position[id] :
+                                                                        u_session.position[id];
+  return total;
+endfunction
+
+localparam longint POS_MAX = 64'sh7FFF_FFFF;
+
+// Limits of 0xFFFF_FFFF with positions reloaded near the ends of the
+// signed 32-bit range. Instruments X, Y, V, W and U are entries 0 to 4.
+task automatic test_wide_limits();
+  cycle_t base;
+  logic [APB_DW-1:0] data;
+  bring_up("wide_limits");
+  kill_set();
+  reload_slot(0, POS_MAX - 5);
+  kill_clear();
+  base = now + 20;
+  start_traffic();
+
+  wait_until(base + stim.get("reload_2_at"));
+  kill_set();
+  reload_slot(0, -POS_MAX - 1);
+  reload_slot(1, 0);
+  kill_clear();
+
+  wait_until(base + stim.get("reload_3_at"));
+  kill_set();
+  reload_slot(0, POS_MAX);
+  reload_slot(1, -POS_MAX - 1);
+  reload_slot(4, 100);
+  gross_reloaded = session_gross();
+  apb_read(REG_GROSS, data);
+  cover_hit("gross_read_saturated", data == 32'hFFFF_FFFF);
+  kill_clear();
+
+  finish_case();
+  apb_read(REG_GROSS, data);
+  cover_hit("gross_read_saturated", data == 32'hFFFF_FFFF);
+  cover_hit("entry_position_reject", log_rejects(REJ_POSITION, 0) != 0);
+  cover_hit("exit_position_reject", log_rejects(REJ_POSITION, 1) != 0);
+  cover_hit("entry_gross_reject", log_rejects(REJ_GROSS, 0) != 0);
+  cover_hit("exit_closed_at_gross_limit", model.exits_closed_at_gross != 0);
+  expect_cover("gross_read_saturated", 2);
+  expect_cover("entry_position_reject");
+  expect_cover("exit_position_reject");
+  expect_cover("entry_gross_reject");
+  expect_cover("exit_closed_at_gross_limit");
 endtask

@@ -1974,6 +1974,75 @@ def case_latency_skid_long():
     return c
 
 
+def case_exit_limits():
+    """Pairs 0 and 1 share leg a on X (limit 10) and face opposite ways, so
+    that pair 0's exit would carry X to 20. Pairs 2 and 3 do the same on X2
+    against the gross limit of 60, with pair 4 entering in between to take
+    gross to the limit, and pair 4's exit then closes at the limit."""
+    c = Case("exit_limits", 171)
+    ids = make_ids(c, 8)
+    c.insts[0] = (0, ids[0], 10)
+    set_mids(c, ids)
+    c.settings["gross_limit"] = 60
+    c.add_pair(0, 0, 1, qty_a=10)
+    c.add_pair(1, 0, 2, qty_a=20)
+    c.add_pair(2, 3, 4, qty_a=10)
+    c.add_pair(3, 3, 5, qty_a=20)
+    c.add_pair(4, 6, 7, qty_a=10)
+    c.open_all(ids)
+    c.warm(ids, 12)
+    y, z = ids[1], ids[2]
+    y2, z2, w = ids[4], ids[5], ids[7]
+    # each move updates one pair only
+    steps = [(y, -60), (z, 60), (y, 60), (z, -60), (y, 0),
+             (y2, -60), (z2, 60), (w, -60), (y2, 60), (w, 60), (z2, -60), (y2, 0)]
+    for inst, move in steps:
+        c.emit([c.quotes.bbo(inst, move)] + filler(c, 1))
+        c.t += 500
+    return c
+
+
+def case_wide_limits():
+    """Limits of 0xFFFF_FFFF on every instrument and as the gross limit. The
+    test reloads positions at the marks: X to 2^31 - 6 before the traffic,
+    X to -2^31 at reload_2_at, and X, Y and U to 2^31 - 1, -2^31 and 100 at
+    reload_3_at. Pair 0 (X and Y) enters long after the first and the second
+    and exits after the second and the third, pair 1 (V and W) enters after
+    the third."""
+    c = Case("wide_limits", 172)
+    ids = make_ids(c, 5, limit=0xFFFF_FFFF)
+    set_mids(c, ids)
+    c.settings["gross_limit"] = 0xFFFF_FFFF
+    c.add_pair(0, 0, 1, qty_a=10)
+    c.add_pair(1, 2, 3, qty_a=10)
+    c.open_all(ids)
+    c.warm(ids[:4], 12)
+    y, w = ids[1], ids[3]
+
+    def step(inst, move):
+        c.emit([c.quotes.bbo(inst, move)] + filler(c, 1))
+        c.t += 500
+
+    # the quotes settle again after each reload, so that the next move
+    # makes an entry once more
+    def mark(name):
+        c.t += 2000
+        c.settings[name] = c.t
+        c.t += 2000
+        c.warm(ids[:4], 12)
+
+    step(y, 60)
+    step(y, -60)
+    mark("reload_2_at")
+    step(y, 60)
+    step(y, -60)
+    mark("reload_3_at")
+    step(w, -60)
+    step(w, 60)
+    step(y, 0)
+    return c
+
+
 CASES = {
     "main_path": case_main_path,
     "tie_fcs": case_tie_fcs,
@@ -2038,6 +2107,8 @@ CASES = {
     "latency_weighted": case_latency_weighted,
     "weighted_extremes": case_weighted_extremes,
     "latency_skid_long": case_latency_skid_long,
+    "exit_limits": case_exit_limits,
+    "wide_limits": case_wide_limits,
 }
 
 
