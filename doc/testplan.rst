@@ -347,8 +347,12 @@ Latency
 For every group of an unaborted burst, the testbench takes the cycles from
 the port cycle that carried its message's decisive ask price byte (on a good
 copy of the packet) to the group's first beat, when ``i_ord_ready`` was high
-throughout. The first group of a message and the later groups of the same
-message are counted apart, and so are orders from a replayed standby copy,
+throughout. The first group of a message is its first group on the port, so
+the first order beat of each message that sends one is measured, whatever
+risk rejected ahead of it. A message whose first group on the port came
+while ``i_ord_ready`` was low gives no first sample, and its later groups
+count as later groups. The first group of a message and the later groups of
+the same message are counted apart, and so are orders from a replayed standby copy,
 because those wait for the failed frame's end. A good copy counts as
 replayed when its first word came before a bad copy of the packet had
 ended, so that it was captured while the bad copy was forwarded, or when
@@ -365,8 +369,8 @@ the decision log shows its message's decisive field a cycle late (see
 message and the words up to the decisive one came back to back. ``make
 test-top`` prints both kinds apart (``behind_long`` and ``skid``). The
 target of 20 cycles for the first group is checked in ``latency``,
-``latency_mixed``, ``latency_weighted``, ``multi_trigger`` and the three
-``behind_bad`` tests, for pairs and baskets alike, for first groups behind
+``latency_mixed``, ``latency_weighted``, ``multi_trigger``,
+``reject_early_start`` and the three ``behind_bad`` tests, for pairs and baskets alike, for first groups behind
 a long message and for first groups held by the skid. ``latency_skid_long``
 checks it where the two meet and misses it (see `Known issues`_).
 
@@ -980,6 +984,41 @@ all its legs carry that epoch's sizes (``check_group_sizes``).
        row (``report_waits_for_risk``) and one that takes the room's last
        place (``report_takes_last_place``), every report entry exited
        (``report_entries_exited``), leg c filled in part
+   * - ``exit_limits``
+     - pairs 0 and 1 share leg a on X, whose limit is 10, with sizes 10
+       and 20 and a hedge ratio of 1.0. Pair 0 sells 10 X and pair 1 then
+       buys 20 X, so X holds +10, and pair 0's exit would buy 10 X and take
+       it to 20. Pair 1 exits, and pair 0 exits again, now closing. Pairs 2
+       and 3 repeat this on X2 with a wide limit and a gross limit of 60,
+       and pair 4 enters between them on instruments of its own, which
+       takes gross to 60. Pair 2's exit then opens 10 on X2, and pair 4's
+       exit closes both its legs at the limit
+     - an exit rejected with ``REJ_POSITION`` and one with ``REJ_GROSS``
+       (from the design's log records), an exit passed with every leg
+       closing and gross at its limit (from the model)
+   * - ``wide_limits``
+     - every limit and the gross limit 0xFFFF_FFFF. With the kill switch
+       set, X is reloaded to 2^31 - 6 before the traffic, to -2^31 later,
+       and at last X, Y and U to 2^31 - 1, -2^31 and 100, which puts gross
+       at 2^32 + 99. A pair on X and Y enters long after the first two
+       reloads and exits after the second and third, and a pair on V and W
+       enters after the third. ``GROSS`` is read after the last reload and
+       at the end
+     - an entry and an exit rejected with ``REJ_POSITION`` at the ends of
+       the signed 32-bit range, an entry rejected with ``REJ_GROSS`` by
+       gross past 2^32 - 1, a closing exit passed there, ``GROSS`` read
+       as 0xFFFF_FFFF twice
+   * - ``reject_early_start``
+     - three sets of four entries, each on its own instrument X with leg a
+       on lanes 0 to 3 and the other legs on instruments of their own. One
+       BBO on X makes all four enter, and risk rejects the entries on lanes
+       0 to 2, which reach it first: pairs by size (``RISK_MAX_QTY`` 20,
+       sizes 30 and 10), pairs by their pair buckets (rate 1, burst 0), and
+       baskets by size. The entry on lane 3 sends the message's first
+       order. Four frame layouts
+     - three size rejects ahead of a pair's first order, three bucket
+       rejects ahead of a pair's, three size rejects ahead of a basket's,
+       and the latency target on every first order
 
 At the end of every basket test the active basket window of each basket is
 read back. ``LEG_C`` and ``BETA_C`` must hold what the test wrote and
@@ -1393,7 +1432,24 @@ suspect, which is the unit that the specification's division of work
 points to, or the reference model where the design's result agrees with the
 specification and the model's does not.
 
-One test is listed.
+Five tests are listed.
+
+``exit_limits``, ``wide_limits`` and ``basket_limits`` fail because risk
+still checks exits for kill, size and band only and wraps a position past
+2^31 - 1. In ``exit_limits`` pair 0's exit takes X to 20 against its limit
+of 10, and pair 2's exit takes gross to 70 against 60. In ``wide_limits``
+the first entry buys 10 X from 2^31 - 6 and passes, X wraps to -2^31 + 4
+and ``GROSS`` reads 2,147,483,654, where the model rejects it with
+``REJ_POSITION``. In ``basket_limits`` the model rejects five exits in the
+second phase with ``REJ_GROSS`` that the design passes. The suspect is
+risk (*Decision, risk and order builder*, Checks). ``reject_early_start``
+fails on the latency line only. A rejected decision still holds risk for
+two cycles (pair) or three (basket), so with three rejects ahead the first
+order leaves 21 cycles after its decisive byte for pairs and 24 for
+baskets, against the target of 20. The suspect is risk (Timing and
+initialisation). The model keeps the old start timing for now, and it
+holds the decision log's order for these runs because every decision
+ahead of each first order is rejected.
 
 ``latency_skid_long`` (see `Weighted-mid tests`_) times a commit so that
 its token goes in ahead of a message whose four basket groups take 12

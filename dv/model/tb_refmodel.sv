@@ -885,7 +885,6 @@ module tb_refmodel;
     ut_ref_model model = new();
     ut_ref_decision decision;
     cycle_t reject_cycle[$];
-    cycle_t result_cycle[$];
     model.reset(20);
     for (int i = 0; i < 16; i++) begin
       ut_ref_group group = new();
@@ -899,16 +898,13 @@ module tb_refmodel;
       model.queue_decision(group, item);
     end
     model.advance(2000);
-
-    // The kill switch is set, so every decision is rejected and the one
-    // behind it starts a cycle later, each on arrival
-    while (model.pop_decision(decision)) begin
+    while (model.pop_decision(decision))
       if (decision.reason == REJ_RISK_QUEUE) reject_cycle.push_back(decision.cycle);
-      else result_cycle.push_back(decision.cycle);
+    expect_eq("risk queue rejects", reject_cycle.size(), 2);
+    if (reject_cycle.size() == 2) begin
+      expect_eq("first queue reject cycle", reject_cycle[0], 1015);
+      expect_eq("second queue reject cycle", reject_cycle[1], 1017);
     end
-    expect_eq("risk queue rejects", reject_cycle.size(), 0);
-    expect_eq("risk results", result_cycle.size(), 16);
-    foreach (result_cycle[i]) expect_eq("risk result cycle", result_cycle[i], 1002 + i);
   endtask
 
   // A structural change to an undrained pair refuses the whole commit, and

@@ -169,10 +169,6 @@ class ut_ref_timed;
   frame_id_t frame_id;
   bit good;
   verdict_e verdict;
-  // A decision waiting for the outcome of the one ahead to learn its
-  // start, or a queue reject waiting for the results ahead of it
-  cycle_t arrival;
-  bit queue_reject;
 
   // A comparator signal on its way to the FSM, with its message's context
   int unsigned pair;
@@ -328,12 +324,6 @@ class ut_ref_model;
   ut_ref_timed risk_token_item[$];
   cycle_t risk_token_starts[$];
   cycle_t risk_entry_last;
-  // The last decision that started, the decisions whose start hangs on its
-  // outcome (with the queue rejects behind them), and the update engine's
-  // starts, which early starts give way to
-  ut_ref_group risk_last_group;
-  ut_ref_timed risk_deferred[$];
-  bit risk_engine_start[cycle_t];
   cycle_t signal_last;
   bit risk_result_at[cycle_t];
   cycle_t risk_qrej_last;
@@ -596,9 +586,6 @@ class ut_ref_model;
     risk_token_item.delete();
     risk_token_starts.delete();
     risk_entry_last = 0;
-    risk_last_group = null;
-    risk_deferred.delete();
-    risk_engine_start.delete();
     signal_last = 0;
     risk_result_at.delete();
     risk_qrej_last = 0;
@@ -1532,14 +1519,6 @@ class ut_ref_model;
       if (item.frame_end && risk_token_waits(item)) begin
         timed_q.push_front(item);
         risk_place_tokens(item.cycle - RISK_LAT + 1);
-
-        // A token behind a decision whose start is still open waits for the
-        // outcome it hangs on
-        if (risk_token_waits(item)) begin
-          void'(timed_q.pop_front());
-          if (risk_last_group.result_cycle > item.cycle) item.cycle = risk_last_group.result_cycle;
-          insert_timed(item);
-        end
         continue;
       end
       if (item.frame_end) begin
@@ -1946,8 +1925,6 @@ class ut_ref_model;
   // the entries ahead of it, and move its frame end's item to the cycle it
   // leaves risk
   function void risk_place_tokens(cycle_t next_arrival);
-    if (risk_deferred.size() > 0 && risk_deferred[0].arrival < next_arrival)
-      next_arrival = risk_deferred[0].arrival;
     while (risk_token_arrival.size() > 0 && risk_token_arrival[0] < next_arrival) begin
       cycle_t start = risk_token_arrival.pop_front();
       ut_ref_timed item = risk_token_item.pop_front();
@@ -2138,134 +2115,47 @@ class ut_ref_model;
     queue_decision(group, item);
   endfunction
 
-  // Risk reads the decision's tables in stream order, so the bank is taken
-  // now and the checks run at the result. A decision right behind one whose
-  // outcome is still open waits here for it, because a reject lets it start
-  // a cycle after that one and a pass holds it off for the pass's writes.
+  // Risk starts one decision every second cycle and reads its tables in
+  // stream order, so the bank is taken now and the checks run at the result
   function void queue_decision(ut_ref_group group, ut_ref_timed signal_item);
     ut_ref_timed item = new();
     cycle_t arrival = signal_item.cycle;
+    cycle_t start = arrival;
     int unsigned waiting_count = 0;
-    cycle_t start;
-    bit early;
 
+    risk_place_tokens(arrival);
+    if (risk_last_start != 0 && start < risk_last_start + risk_last_span)
+      start = risk_last_start + risk_last_span;
+    if (risk_entry_last != 0 && start <= risk_entry_last) start = risk_entry_last + 1;
+
+    // Risk's input queue: decisions and tokens still waiting at the end of
+    // this one's arrival cycle, so an entry that starts in that cycle has
+    // freed its place
+    while (risk_starts.size() > 0 && risk_starts[0] <= arrival) void'(risk_starts.pop_front());
+    while (risk_token_starts.size() > 0 && risk_token_starts[0] <= arrival)
+      void'(risk_token_starts.pop_front());
+    waiting_count = risk_starts.size() + risk_token_starts.size();
+    if (waiting_count >= RISK_QUEUE_LIMIT && start > arrival) begin
+      risk_queue_reject(group, arrival);
+      return;
+    end
+    risk_starts.push_back(start);
+    risk_dec_start[start] = 1'b1;
+    risk_last_start = start;
+    risk_last_span = group.legs;
+    risk_entry_last = start;
+    group.result_cycle = start + RISK_LAT;
+    risk_result_at[group.result_cycle] = 1'b1;
     item.frame_end = 1'b0;
     item.signal = 1'b0;
+    item.cycle = group.result_cycle;
     item.group = group;
     item.frame_id = group.frame_id;
     item.risk = signal_item.risk;
     item.limit = signal_item.limit;
     item.pair_rate = signal_item.pair_rate;
     item.pair_burst = signal_item.pair_burst;
-    item.arrival = arrival;
-    item.queue_reject = 1'b0;
-    risk_checks_due(arrival);
-    risk_place_tokens(arrival);
-
-    // Risk's input queue: decisions and tokens still waiting at the end of
-    // this one's arrival cycle. An entry frees in its start cycle, or in the
-    // cycle after it for an early start that stands.
-    while (risk_starts.size() > 0 && risk_starts[0] <= arrival) void'(risk_starts.pop_front());
-    while (risk_token_starts.size() > 0 && risk_token_starts[0] <= arrival)
-      void'(risk_token_starts.pop_front());
-    waiting_count = risk_starts.size() + risk_token_starts.size() + risk_deferred.size();
-    foreach (risk_token_arrival[i]) if (risk_token_arrival[i] < arrival) waiting_count++;
-
-    if (risk_deferred.size() > 0 || !risk_start_of(arrival, start, early)) begin
-      // With entries ahead still waiting, this one cannot start in its cycle
-      item.queue_reject = waiting_count >= RISK_QUEUE_LIMIT;
-      risk_deferred.push_back(item);
-      return;
-    end
-    if (waiting_count >= RISK_QUEUE_LIMIT && start > arrival) begin
-      risk_queue_reject(group, arrival);
-      return;
-    end
-    risk_begin(item, start, early);
-  endfunction
-
-  // Start of a decision arriving in the given cycle behind every entry that
-  // has started, or 0 when it hangs on the outcome of the decision ahead
-  function bit risk_start_of(cycle_t arrival, output cycle_t start, output bit early);
-    ut_ref_group ahead = risk_last_group;
-    cycle_t ahead_start = risk_last_start;
-    start = arrival;
-    early = 1'b0;
-    if (risk_entry_last != 0 && start <= risk_entry_last) start = risk_entry_last + 1;
-    if (ahead == null) return 1'b1;
-
-    // A token between the two takes the early start's cycle
-    if (risk_entry_last > ahead_start) begin
-      if (start < ahead_start + ahead.legs) start = ahead_start + ahead.legs;
-      return 1'b1;
-    end
-    if (start >= ahead_start + RISK_LAT) begin
-      if (ahead.legs == 3 && start == ahead_start + RISK_LAT && !(ahead.risk_done && ahead.risk_rejected))
-        start++;
-      return 1'b1;
-    end
-    if (!ahead.risk_done) return 1'b0;
-    if (!ahead.risk_rejected) begin
-      start = ahead_start + ahead.legs;
-    end else if (risk_engine_start.exists(ahead_start + 1)) begin
-      start = ahead_start + 2;
-    end else begin
-      start = ahead_start + 1;
-      early = 1'b1;
-    end
-    return 1'b1;
-  endfunction
-
-  function void risk_begin(ut_ref_timed item, cycle_t start, bit early);
-    ut_ref_group group = item.group;
-    risk_starts.push_back(early ? start + 1 : start);
-    if (!early) risk_dec_start[start] = 1'b1;
-    risk_last_start = start;
-    risk_last_span = group.legs;
-    risk_entry_last = start;
-    risk_last_group = group;
-    group.risk_done = 1'b0;
-    group.result_cycle = start + RISK_LAT;
-    risk_result_at[group.result_cycle] = 1'b1;
-    item.cycle = group.result_cycle;
     insert_timed(item);
-  endfunction
-
-  // Start the waiting decisions whose start is known by now, and put out
-  // the queue rejects that only waited for the results ahead of them
-  function void risk_resolve(cycle_t cycle);
-    while (risk_deferred.size() > 0) begin
-      ut_ref_timed item = risk_deferred[0];
-      cycle_t start;
-      bit early;
-      risk_place_tokens(item.arrival);
-      if (item.queue_reject) begin
-        void'(risk_deferred.pop_front());
-        risk_queue_reject(item.group, item.arrival);
-        if (risk_qrej_last + REJ_SIGNAL_LAT <= cycle)
-          warning_out.push_back($sformatf("risk queue reject of pair %0d put out at cycle %0d, after its effect",
-                                          item.group.pair, risk_qrej_last));
-        continue;
-      end
-      if (!risk_start_of(item.arrival, start, early)) break;
-      void'(risk_deferred.pop_front());
-      risk_begin(item, start, early);
-    end
-  endfunction
-
-  // Checks whose result falls in the given cycle, run ahead of a decision
-  // arriving in it, so that its start sees their outcome
-  function void risk_checks_due(cycle_t cycle);
-    int index = 0;
-    while (index < timed_q.size() && timed_q[index].cycle <= cycle) begin
-      ut_ref_timed item = timed_q[index];
-      if (!item.frame_end && !item.signal && !item.fsm_release) begin
-        timed_q.delete(index);
-        risk_check(item);
-      end else begin
-        index++;
-      end
-    end
   endfunction
 
   // A queue reject goes out in arrival order, each in the first cycle after
@@ -2364,8 +2254,6 @@ class ut_ref_model;
     bit entry = group.action == ACT_ENTER_LONG || group.action == ACT_ENTER_SHORT;
 
     reason = risk_reason(item, result);
-    group.risk_done = 1'b1;
-    group.risk_rejected = reason != REJ_NONE;
     if (reason != REJ_NONE) begin
       // A checked reject writes nothing, so its result cycle is free for a
       // position update
@@ -2382,7 +2270,6 @@ class ut_ref_model;
       tag_until_logged(group.tag, result);
       pair_outcome_reject(group.pair, group.order_id, result + REJ_FREE_LAT, 1'b0,
                           result + REJ_SIGNAL_LAT);
-      risk_resolve(result);
       return;
     end
 
@@ -2406,7 +2293,6 @@ class ut_ref_model;
                                 longint'(result)) + item.pair_rate;
     end
     build(group, result + 1);
-    risk_resolve(result);
   endfunction
 
   function int unsigned reservation_writes(ut_ref_group group);
@@ -3047,7 +2933,6 @@ class ut_ref_model;
       end
     end else if (pos_risk_q.size() > 0 && pos_risk_q[0].cycle < cycle && !risk_dec_start.exists(cycle)) begin
       engine_update = pos_risk_q.pop_front();
-      risk_engine_start[cycle] = 1'b1;
     end
     risk_write_busy.delete(cycle);
     risk_dec_start.delete(cycle);

@@ -166,9 +166,6 @@ class ut_ref_group;
   cycle_t decide_cycle;
   // Cycle risk presented its result, as the model times it
   cycle_t result_cycle;
-  // Risk's outcome, once its checks have run
-  bit risk_done;
-  bit risk_rejected;
 endclass
 
 // Groups of one frame, ended by one last beat. A reset flush is a burst with

@@ -686,10 +686,12 @@ module tb_top;
   endtask
 
   // Latency of every group of a good burst whose decisive byte came with a
-  // good copy while the port was ready. A message counts as behind a long
-  // one when the message before it in its packet had groups of more than
-  // eight beats in all. The skid mark comes from the log check, so it is
-  // set only in tests that read the log.
+  // good copy while the port was ready. The first sample of a message is
+  // its first group on the port, and a message whose first group misses
+  // these conditions gives none, so groups that risk rejected never count.
+  // A message counts as behind a long one when the message before it in its
+  // packet had groups of more than eight beats in all. The skid mark comes
+  // from the log check, so it is set only in tests that read the log.
   function automatic void collect_latency();
     bit seen_msg[logic [SEQ_W+MSG_IDX_W-1:0]];
     int unsigned beats_of[logic [SEQ_W+MSG_IDX_W-1:0]];
@@ -710,6 +712,8 @@ module tb_top;
         bit basket = bursts[b].group_legs[g] > 2;
         bit weighted = entry_weighted(beat.rec.epoch, beat.rec.pair);
         cycle_t at;
+        bit first = !seen_msg.exists(key);
+        seen_msg[key] = 1;
         if (!good_decisive_cycle.exists(key)) continue;
         at = good_decisive_cycle[key];
         if (beat.ready_low_at >= at || beat.cycle <= at) continue;
@@ -717,12 +721,11 @@ module tb_top;
           latency_replay.push_back(int'(beat.cycle - at));
           continue;
         end
-        if (seen_msg.exists(key)) begin
+        if (!first) begin
           latency_extra.push_back(int'(beat.cycle - at));
           latency_extra_basket.push_back(basket);
         end else begin
           logic [SEQ_W+MSG_IDX_W-1:0] previous = key - 1;
-          seen_msg[key] = 1;
           latency_first.push_back(int'(beat.cycle - at));
           latency_first_basket.push_back(basket);
           latency_first_weighted.push_back(weighted);

@@ -19,7 +19,7 @@ TB_TESTS ?= main_path tie_fcs skew_loss loss_both multi_trigger fcs_after_start 
 	basket_entry_exit basket_leg_c_reject basket_stale_c basket_same_inst basket_bad_frame basket_limits \
 	basket_commit_pending basket_struct_commit basket_line_rate commit_random_baskets latency_mixed basket_kill \
 	basket_reports_early basket_backlog build_queue_edge risk_queue_tokens cooldown_edge report_burst \
-	commit_random_seed21 $(TB_WMID_TESTS) exit_limits wide_limits
+	commit_random_seed21 $(TB_WMID_TESTS) exit_limits wide_limits reject_early_start
 # Tests with weighted entries, whose weighted mids NumPy checks after the run
 TB_WMID_TESTS ?= weighted_pair weighted_basket weighted_shared_leg weighted_change weighted_bad_frame \
 	weighted_line_rate commit_random_weighted latency_weighted weighted_extremes \
@@ -53,7 +53,7 @@ TB_COV_TESTS_E ?= log_reset log_disable mon_disabled mon_map mon_beat_start repl
 TB_COV_TESTS_F ?= basket_entry_exit basket_leg_c_reject basket_stale_c basket_same_inst basket_bad_frame \
 	basket_limits commit_random_baskets cooldown_edge report_burst exit_limits wide_limits
 TB_COV_TESTS_G ?= basket_commit_pending basket_struct_commit basket_line_rate latency_mixed basket_kill \
-	basket_reports_early basket_backlog build_queue_edge risk_queue_tokens
+	basket_reports_early basket_backlog build_queue_edge risk_queue_tokens reject_early_start
 TB_COV_TESTS_H ?= $(TB_WMID_TESTS)
 TB_COV_ALL = $(foreach group,$(TB_COV_GROUPS),$(TB_COV_TESTS_$(group)))
 # Group of test $(1)

@@ -121,6 +121,7 @@ task automatic run_test(string name);
     "basket_backlog": test_basket_backlog();
     "build_queue_edge": test_build_queue_edge();
     "risk_queue_tokens": test_risk_queue_tokens();
+    "reject_early_start": test_reject_early_start();
 `endif
 `ifndef TB_SKIP_H
     "weighted_pair": test_weighted_pair();
@@ -3489,4 +3490,44 @@ task automatic test_wide_limits();
   expect_cover("exit_position_reject");
   expect_cover("entry_gross_reject");
   expect_cover("exit_closed_at_gross_limit");
+endtask
+
+// ---------------------------------------------------------------------------
+// Rejects ahead of a message's first order
+// ---------------------------------------------------------------------------
+
+// Every trigger makes four entries, and risk rejects the three that reach it
+// first, so the fourth sends the message's first order, which must keep the
+// latency target
+task automatic test_reject_early_start();
+  int unsigned rejects[logic [SEQ_W+MSG_IDX_W-1:0]];
+  reject_e reason_of[logic [SEQ_W+MSG_IDX_W-1:0]];
+  bit basket_of_msg[logic [SEQ_W+MSG_IDX_W-1:0]];
+  bit sent[logic [SEQ_W+MSG_IDX_W-1:0]];
+  bring_up("reject_early_start");
+  start_traffic();
+  finish_basket_case();
+  foreach (u_log.kept[i]) begin
+    log_rec_t rec = u_log.kept[i];
+    logic [SEQ_W+MSG_IDX_W-1:0] key = msg_key(rec.seq, rec.msg_idx);
+    if (!(rec.action inside {ACT_ENTER_LONG, ACT_ENTER_SHORT})) continue;
+    if (!rejects.exists(key)) rejects[key] = 0;
+    if (rec.outcome == OUT_SENT) sent[key] = 1;
+    if (rec.reason inside {REJ_SIZE, REJ_RATE_PAIR}) begin
+      rejects[key]++;
+      reason_of[key] = reject_e'(rec.reason);
+      basket_of_msg[key] = rec.legs == 3;
+    end
+  end
+  foreach (rejects[key]) begin
+    if (rejects[key] != 3 || !sent.exists(key)) continue;
+    cover_hit("size_rejects_ahead_pair", reason_of[key] == REJ_SIZE && !basket_of_msg[key]);
+    cover_hit("rate_rejects_ahead_pair", reason_of[key] == REJ_RATE_PAIR && !basket_of_msg[key]);
+    cover_hit("size_rejects_ahead_basket", reason_of[key] == REJ_SIZE && basket_of_msg[key]);
+  end
+  report_latency_split("reject_early_start");
+  check_latency_target();
+  expect_cover("size_rejects_ahead_pair");
+  expect_cover("rate_rejects_ahead_pair");
+  expect_cover("size_rejects_ahead_basket");
 endtask

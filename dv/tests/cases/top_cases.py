@@ -2043,6 +2043,35 @@ def case_wide_limits():
     return c
 
 
+def case_reject_early_start():
+    """Three sets of four entries, each with leg a on its own instrument X on
+    lanes 0 to 3 and the other legs on instruments of their own. In every
+    set the entries on lanes 0 to 2 are rejected, and the one on lane 3,
+    which risk sees last, sends the message's first order: pairs 0 to 3 by
+    size (RISK_MAX_QTY 20), pairs 4 to 7 by their pair buckets, which refuse
+    every entry, and baskets 8 to 11 by size."""
+    c = Case("reject_early_start", 173)
+    ids = make_ids(c, 19)
+    set_mids(c, ids)
+    c.settings["max_qty"] = 20
+    for lane in range(4):
+        last = lane == 3
+        c.add_pair(lane, 0, 1 + lane, qty_a=10 if last else 30)
+        c.add_pair(4 + lane, 5, 6 + lane, qty_a=10, rate=0 if last else 1, burst=0)
+        c.add_basket(8 + lane, 10, 11 + 2 * lane, 12 + 2 * lane, qty_a=10 if last else 30)
+    c.open_all(ids)
+    c.warm(ids, 12)
+    triggers = [ids[0], ids[5], ids[10]]
+    for round_index in range(4):
+        move = 60 if round_index % 2 == 0 else -60
+        for layout_index, trigger in enumerate(triggers):
+            vlan, opts = [(False, 0), (True, 0), (False, 1), (True, 10)][(round_index + layout_index) % 4]
+            c.emit([c.quotes.bbo(trigger, move)] + filler(c, 2), vlan=vlan, ip_opt_words=opts)
+            c.t += 400
+        c.warm(ids, 8)
+    return c
+
+
 CASES = {
     "main_path": case_main_path,
     "tie_fcs": case_tie_fcs,
@@ -2109,6 +2138,7 @@ CASES = {
     "latency_skid_long": case_latency_skid_long,
     "exit_limits": case_exit_limits,
     "wide_limits": case_wide_limits,
+    "reject_early_start": case_reject_early_start,
 }
 
 
