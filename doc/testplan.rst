@@ -1447,9 +1447,8 @@ fails on the latency line only. A rejected decision still holds risk for
 two cycles (pair) or three (basket), so with three rejects ahead the first
 order leaves 21 cycles after its decisive byte for pairs and 24 for
 baskets, against the target of 20. The suspect is risk (Timing and
-initialisation). The model keeps the old start timing for now, and it
-holds the decision log's order for these runs because every decision
-ahead of each first order is rejected.
+initialisation). The model still starts a decision behind a rejected one
+as risk did before early starts, so it does not yet follow that rule.
 
 ``latency_skid_long`` (see `Weighted-mid tests`_) times a commit so that
 its token goes in ahead of a message whose four basket groups take 12
