@@ -61,6 +61,7 @@ task automatic run_test(string name);
     "log_overflow": test_log_overflow();
     "behind_bad_max": test_behind_bad("behind_bad_max", BEHIND_BAD_MAX);
     "report_edge": test_probe("report_edge", PROBE_LIVE);
+    "wide_limits": test_wide_limits();
 `endif
 `ifndef TB_SKIP_C
     "stale_leg": test_stale_leg();
@@ -73,6 +74,7 @@ task automatic run_test(string name);
     "mon_late": test_mon_window("mon_late", STG_COMPARE, 0, {16'd8, 16'd0}, {16'd7, 16'd0}, VIO_LATE);
     "release_wait_trades_1": test_release_wait("release_wait_trades_1");
     "release_wait_trades_2": test_release_wait("release_wait_trades_2");
+    "exit_limits": test_exit_limits();
 `endif
 `ifndef TB_SKIP_D
     "reset_after": test_reset_after();
@@ -85,6 +87,7 @@ task automatic run_test(string name);
     "mon_early": test_mon_window("mon_early", STG_COMPARE, 0, {16'd255, 16'd8}, {16'd255, 16'd9}, VIO_EARLY);
     "release_wait_trades_3": test_release_wait("release_wait_trades_3");
     "release_wait_trades_4": test_release_wait("release_wait_trades_4");
+    "reject_early_start": test_reject_early_start();
 `endif
 `ifndef TB_SKIP_E
     "log_reset": test_log_reset();
@@ -3546,4 +3549,133 @@ task automatic test_apb_reset_hold();
     expect_cover($sformatf("write_after_reset_%0d", length));
     expect_cover($sformatf("read_after_reset_%0d", length));
   end
+// ---------------------------------------------------------------------------
+// Exits and wide limits at risk
+// ---------------------------------------------------------------------------
+
+// Risk rejects recorded in the log, by action
+function automatic int unsigned log_rejects(reject_e reason, bit exits);
+  int unsigned count = 0;
+  foreach (u_log.kept[i])
+    if (u_log.kept[i].reason == reason && u_log.kept[i].outcome == OUT_REJECT &&
+        (u_log.kept[i].action inside {ACT_EXIT, ACT_DRAIN_EXIT}) == exits)
+      count++;
+  return count;
+endfunction
+
+// Two pairs facing opposite ways on one slot, against its limit and then
+// against the gross limit, and an exit that closes at the gross limit
+task automatic test_exit_limits();
+  bring_up("exit_limits");
+  start_traffic();
+  finish_case();
+  cover_hit("exit_position_reject", log_rejects(REJ_POSITION, 1) != 0);
+  cover_hit("exit_gross_reject", log_rejects(REJ_GROSS, 1) != 0);
+  cover_hit("exit_closed_at_gross_limit", model.exits_closed_at_gross != 0);
+  expect_cover("exit_position_reject");
+  expect_cover("exit_gross_reject");
+  expect_cover("exit_closed_at_gross_limit");
+endtask
+
+// A reload while the kill switch is set, as software does it, with the
+// session engine holding the same position
+task automatic reload_slot(int unsigned index, longint value);
+  logic [APB_DW-1:0] data;
+  u_session.position[stim.inst_id[index]] = value;
+  apb_write(REG_POS_WDATA, 32'(value));
+  apb_write(REG_POS_CMD, {1'b1, 21'h0, 10'(stim.inst_slot[index])});
+  poll(REG_POS_STATUS, 32'h1, 32'h0, "position reload", data);
+endtask
+
+// Gross as the session engine holds it, which a reload may put above the
+// gross limit
+function automatic longint unsigned session_gross();
+  longint unsigned total = 0;
+  foreach (u_session.position[id]) total += u_session.position[id] < 0 ? -u_session.position[id] :
+                                                                        u_session.position[id];
+  return total;
+endfunction
+
+localparam longint POS_MAX = 64'sh7FFF_FFFF;
+
+// Limits of 0xFFFF_FFFF with positions reloaded near the ends of the
+// signed 32-bit range. Instruments X, Y, V, W and U are entries 0 to 4.
+task automatic test_wide_limits();
+  cycle_t base;
+  logic [APB_DW-1:0] data;
+  bring_up("wide_limits");
+  kill_set();
+  reload_slot(0, POS_MAX - 5);
+  kill_clear();
+  base = now + 20;
+  start_traffic();
+
+  wait_until(base + stim.get("reload_2_at"));
+  kill_set();
+  reload_slot(0, -POS_MAX - 1);
+  reload_slot(1, 0);
+  kill_clear();
+
+  wait_until(base + stim.get("reload_3_at"));
+  kill_set();
+  reload_slot(0, POS_MAX);
+  reload_slot(1, -POS_MAX - 1);
+  reload_slot(4, 100);
+  gross_reloaded = session_gross();
+  apb_read(REG_GROSS, data);
+  cover_hit("gross_read_saturated", data == 32'hFFFF_FFFF);
+  kill_clear();
+
+  finish_case();
+  apb_read(REG_GROSS, data);
+  cover_hit("gross_read_saturated", data == 32'hFFFF_FFFF);
+  cover_hit("entry_position_reject", log_rejects(REJ_POSITION, 0) != 0);
+  cover_hit("exit_position_reject", log_rejects(REJ_POSITION, 1) != 0);
+  cover_hit("entry_gross_reject", log_rejects(REJ_GROSS, 0) != 0);
+  cover_hit("exit_closed_at_gross_limit", model.exits_closed_at_gross != 0);
+  expect_cover("gross_read_saturated", 2);
+  expect_cover("entry_position_reject");
+  expect_cover("exit_position_reject");
+  expect_cover("entry_gross_reject");
+  expect_cover("exit_closed_at_gross_limit");
+endtask
+
+// ---------------------------------------------------------------------------
+// Rejects ahead of a message's first order
+// ---------------------------------------------------------------------------
+
+// Every trigger makes four entries, and risk rejects the three that reach it
+// first, so the fourth sends the message's first order, which must keep the
+// latency target
+task automatic test_reject_early_start();
+  int unsigned rejects[logic [SEQ_W+MSG_IDX_W-1:0]];
+  reject_e reason_of[logic [SEQ_W+MSG_IDX_W-1:0]];
+  bit basket_of_msg[logic [SEQ_W+MSG_IDX_W-1:0]];
+  bit sent[logic [SEQ_W+MSG_IDX_W-1:0]];
+  bring_up("reject_early_start");
+  start_traffic();
+  finish_basket_case();
+  foreach (u_log.kept[i]) begin
+    log_rec_t rec = u_log.kept[i];
+    logic [SEQ_W+MSG_IDX_W-1:0] key = msg_key(rec.seq, rec.msg_idx);
+    if (!(rec.action inside {ACT_ENTER_LONG, ACT_ENTER_SHORT})) continue;
+    if (!rejects.exists(key)) rejects[key] = 0;
+    if (rec.outcome == OUT_SENT) sent[key] = 1;
+    if (rec.reason inside {REJ_SIZE, REJ_RATE_PAIR}) begin
+      rejects[key]++;
+      reason_of[key] = reject_e'(rec.reason);
+      basket_of_msg[key] = rec.legs == 3;
+    end
+  end
+  foreach (rejects[key]) begin
+    if (rejects[key] != 3 || !sent.exists(key)) continue;
+    cover_hit("size_rejects_ahead_pair", reason_of[key] == REJ_SIZE && !basket_of_msg[key]);
+    cover_hit("rate_rejects_ahead_pair", reason_of[key] == REJ_RATE_PAIR && !basket_of_msg[key]);
+    cover_hit("size_rejects_ahead_basket", reason_of[key] == REJ_SIZE && basket_of_msg[key]);
+  end
+  report_latency_split("reject_early_start");
+  check_latency_target();
+  expect_cover("size_rejects_ahead_pair");
+  expect_cover("rate_rejects_ahead_pair");
+  expect_cover("size_rejects_ahead_basket");
 endtask

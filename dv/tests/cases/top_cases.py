@@ -2057,6 +2057,101 @@ def case_bad_end_ask(name, seed, form):
         c.t += 800
         c.warm(ids, 12, skew=400)
         c.t += 200
+def case_exit_limits():
+    """Pairs 0 and 1 share leg a on X (limit 10) and face opposite ways, so
+    that pair 0's exit would carry X to 20. Pairs 2 and 3 do the same on X2
+    against the gross limit of 60, with pair 4 entering in between to take
+    gross to the limit, and pair 4's exit then closes at the limit."""
+    c = Case("exit_limits", 171)
+    ids = make_ids(c, 8)
+    c.insts[0] = (0, ids[0], 10)
+    set_mids(c, ids)
+    c.settings["gross_limit"] = 60
+    c.add_pair(0, 0, 1, qty_a=10)
+    c.add_pair(1, 0, 2, qty_a=20)
+    c.add_pair(2, 3, 4, qty_a=10)
+    c.add_pair(3, 3, 5, qty_a=20)
+    c.add_pair(4, 6, 7, qty_a=10)
+    c.open_all(ids)
+    c.warm(ids, 12)
+    y, z = ids[1], ids[2]
+    y2, z2, w = ids[4], ids[5], ids[7]
+    # each move updates one pair only
+    steps = [(y, -60), (z, 60), (y, 60), (z, -60), (y, 0),
+             (y2, -60), (z2, 60), (w, -60), (y2, 60), (w, 60), (z2, -60), (y2, 0)]
+    for inst, move in steps:
+        c.emit([c.quotes.bbo(inst, move)] + filler(c, 1))
+        c.t += 500
+    return c
+
+
+def case_wide_limits():
+    """Limits of 0xFFFF_FFFF on every instrument and as the gross limit. The
+    test reloads positions at the marks: X to 2^31 - 6 before the traffic,
+    X to -2^31 at reload_2_at, and X, Y and U to 2^31 - 1, -2^31 and 100 at
+    reload_3_at. Pair 0 (X and Y) enters long after the first and the second
+    and exits after the second and the third, pair 1 (V and W) enters after
+    the third."""
+    c = Case("wide_limits", 172)
+    ids = make_ids(c, 5, limit=0xFFFF_FFFF)
+    set_mids(c, ids)
+    c.settings["gross_limit"] = 0xFFFF_FFFF
+    c.add_pair(0, 0, 1, qty_a=10)
+    c.add_pair(1, 2, 3, qty_a=10)
+    c.open_all(ids)
+    c.warm(ids[:4], 12)
+    y, w = ids[1], ids[3]
+
+    def step(inst, move):
+        c.emit([c.quotes.bbo(inst, move)] + filler(c, 1))
+        c.t += 500
+
+    # the quotes settle again after each reload, so that the next move
+    # makes an entry once more
+    def mark(name):
+        c.t += 2000
+        c.settings[name] = c.t
+        c.t += 2000
+        c.warm(ids[:4], 12)
+
+    step(y, 60)
+    step(y, -60)
+    mark("reload_2_at")
+    step(y, 60)
+    step(y, -60)
+    mark("reload_3_at")
+    step(w, -60)
+    step(w, 60)
+    step(y, 0)
+    return c
+
+
+def case_reject_early_start():
+    """Three sets of four entries, each with leg a on its own instrument X on
+    lanes 0 to 3 and the other legs on instruments of their own. In every
+    set the entries on lanes 0 to 2 are rejected, and the one on lane 3,
+    which risk sees last, sends the message's first order: pairs 0 to 3 by
+    size (RISK_MAX_QTY 20), pairs 4 to 7 by their pair buckets, which refuse
+    every entry, and baskets 8 to 11 by size."""
+    c = Case("reject_early_start", 173)
+    ids = make_ids(c, 19)
+    set_mids(c, ids)
+    c.settings["max_qty"] = 20
+    for lane in range(4):
+        last = lane == 3
+        c.add_pair(lane, 0, 1 + lane, qty_a=10 if last else 30)
+        c.add_pair(4 + lane, 5, 6 + lane, qty_a=10, rate=0 if last else 1, burst=0)
+        c.add_basket(8 + lane, 10, 11 + 2 * lane, 12 + 2 * lane, qty_a=10 if last else 30)
+    c.open_all(ids)
+    c.warm(ids, 12)
+    triggers = [ids[0], ids[5], ids[10]]
+    for round_index in range(4):
+        move = 60 if round_index % 2 == 0 else -60
+        for layout_index, trigger in enumerate(triggers):
+            vlan, opts = [(False, 0), (True, 0), (False, 1), (True, 10)][(round_index + layout_index) % 4]
+            c.emit([c.quotes.bbo(trigger, move)] + filler(c, 2), vlan=vlan, ip_opt_words=opts)
+            c.t += 400
+        c.warm(ids, 8)
     return c
 
 
@@ -2128,6 +2223,9 @@ CASES = {
     "bad_end_ask_pair": functools.partial(case_bad_end_ask, "bad_end_ask_pair", 171, "pair"),
     "bad_end_ask_basket": functools.partial(case_bad_end_ask, "bad_end_ask_basket", 172, "basket"),
     "bad_end_ask_status": functools.partial(case_bad_end_ask, "bad_end_ask_status", 173, "status"),
+    "exit_limits": case_exit_limits,
+    "wide_limits": case_wide_limits,
+    "reject_early_start": case_reject_early_start,
 }
 
 
