@@ -91,6 +91,18 @@ module ut_risk
     return sum;
   endfunction
 
+  // Open quantity of a leg's side once the leg and the other legs on its slot
+  // and side are added, two bits wider than the record's field
+  function automatic logic [QTY_W+1:0] side_open(pos_rec_t rec, logic voided, side_e side,
+                                                 qty_t need, qty_t other_1, qty_t other_2);
+    qty_t open;
+    qty_t frame;
+    open  = (side == SIDE_BUY) ? rec.view.open_buy : rec.view.open_sell;
+    frame = (side == SIDE_BUY) ? rec.frame_buy : rec.frame_sell;
+    return (QTY_W + 2)'(open) - (voided ? (QTY_W + 2)'(frame) : '0) + (QTY_W + 2)'(need) +
+        (QTY_W + 2)'(other_1) + (QTY_W + 2)'(other_2);
+  endfunction
+
   // A limit past the largest position that the record holds is taken as that
   // position, so that no fill within the limit can wrap it
   function automatic logic signed [CHK_W-1:0] held_limit(inst_limit_t limit);
@@ -363,10 +375,12 @@ module ut_risk
   logic [OPEN_W-1:0] qty_sum1;
   logic signed [CHK_W-1:0] limit1[NUM_LEGS];
   logic signed [CHK_W-1:0] exposure1[NUM_LEGS];
+  logic [QTY_W+1:0] open1[NUM_LEGS];
   leg_mask_t close1;
   leg_mask_t count1;
   logic signed [ROOM_W-1:0] gross_room1;
   logic [QTY_W+1:0] counted_qty1;
+  logic counted_any1;
   logic fail_kill1;
   logic fail_size1;
   logic fail_band1;
@@ -417,6 +431,14 @@ module ut_risk
         other_1st1[leg],
         other_2nd1[leg]
       );
+      open1[leg] = side_open(
+        rec1[leg],
+        view_voided[leg],
+        s1_r.leg[leg].side,
+        s1_r.leg[leg].qty,
+        other_1st1[leg],
+        other_2nd1[leg]
+      );
       if (s1_r.leg[leg].side == SIDE_BUY) close1[leg] = exposure1[leg] <= 0;
       else close1[leg] = exposure1[leg] >= 0;
       count1[leg] = leg_on1[leg] && (entry1 || !close1[leg]);
@@ -427,18 +449,24 @@ module ut_risk
             out_of_band(s1_r.leg[leg].price, s1_r.leg[leg].mid, global_cfg1.band);
         if (s1_r.leg[leg].side == SIDE_BUY) fail_pos1 = fail_pos1 || exposure1[leg] > limit1[leg];
         else fail_pos1 = fail_pos1 || exposure1[leg] < -limit1[leg];
+        fail_pos1 = fail_pos1 || open1[leg][QTY_W+:2] != '0;
       end
     end
 
     // Gross over the legs that count, all of an entry and those of an exit
-    // that do not close
+    // that do not close. The room can be negative after a commit or a reload,
+    // so a decision that counts no lot is let through rather than compared.
     gross_room1 = ROOM_W'(global_cfg1.gross_limit) - ROOM_W'(gross_r) - ROOM_W'(open_total_r) -
         ROOM_W'(check_adjust);
     counted_qty1 = '0;
+    counted_any1 = 1'b0;
     for (int leg = 0; leg < NUM_LEGS; leg++) begin
-      if (count1[leg]) counted_qty1 = counted_qty1 + (QTY_W + 2)'(s1_r.leg[leg].qty);
+      if (count1[leg]) begin
+        counted_qty1 = counted_qty1 + (QTY_W + 2)'(s1_r.leg[leg].qty);
+        counted_any1 = counted_any1 || s1_r.leg[leg].qty != '0;
+      end
     end
-    fail_gross1 = $signed(ROOM_W'(counted_qty1)) > gross_room1;
+    fail_gross1 = counted_any1 && $signed(ROOM_W'(counted_qty1)) > gross_room1;
     fail_rate_global1 = entry1 && bucket_fail_global;
     fail_rate_pair1 = entry1 && bucket_fail_pair;
 
@@ -811,8 +839,10 @@ module ut_risk
     a_no_open_wrap :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
                      pass1 && leg_on1[leg] |->
-                     32'(rec1[leg].view.open_buy) + 32'(add_buy1[leg]) < (32'd1 << QTY_W) &&
-                     32'(rec1[leg].view.open_sell) + 32'(add_sell1[leg]) < (32'd1 << QTY_W))
+                     32'(rec1[leg].view.open_buy) - (view_voided[leg] ? 32'(rec1[leg].frame_buy) : '0) +
+                     32'(add_buy1[leg]) < (32'd1 << QTY_W) &&
+                     32'(rec1[leg].view.open_sell) - (view_voided[leg] ? 32'(rec1[leg].frame_sell) : '0) +
+                     32'(add_sell1[leg]) < (32'd1 << QTY_W))
     else $error("ut_risk: open quantity overflow on leg %0d", leg);
 
     a_frame_within_open :

@@ -149,6 +149,9 @@ module tb_risk;
   localparam longint POS_HIGH = 64'sd2147483647;
   localparam longint POS_LOW = -64'sd2147483648;
 
+  // Largest open quantity of one side of a slot
+  localparam longint OPEN_HIGH = 64'sd16777215;
+
   // The quantity that a decision adds to the gross check: every leg of an
   // entry, and the legs of an exit that do not close. A sell closes when
   // position - open_sell - qty - other >= 0, a buy when position + open_buy
@@ -182,6 +185,7 @@ module tb_risk;
     bit entry;
     longint lim;
     longint exposure;
+    longint need;
     bucket_cfg_t pb;
     risk_global_cfg_t g;
     entry = d.action == ACT_ENTER_LONG || d.action == ACT_ENTER_SHORT;
@@ -211,12 +215,19 @@ module tb_risk;
       if (d.leg[l].side == SIDE_BUY) begin
         exposure = m_pos[s] + m_open_buy[s] + d.leg[l].qty + extra;
         if (exposure > lim) return REJ_POSITION;
+        if (m_open_buy[s] + d.leg[l].qty + extra > OPEN_HIGH) return REJ_POSITION;
       end else begin
         exposure = m_pos[s] - m_open_sell[s] - d.leg[l].qty - extra;
         if (exposure < -lim) return REJ_POSITION;
+        if (m_open_sell[s] + d.leg[l].qty + extra > OPEN_HIGH) return REJ_POSITION;
       end
     end
-    if (gross_sum() + open_sum() + gross_need(d) > longint'(g.gross_limit)) return REJ_GROSS;
+    // An exit that counts no quantity passes the gross check, whatever the
+    // gross position
+    need = gross_need(d);
+    if ((entry || need > 0) && gross_sum() + open_sum() + need > longint'(g.gross_limit)) begin
+      return REJ_GROSS;
+    end
     if (!entry) return REJ_NONE;
     if (!has_token(m_tat_global, t, g.bucket)) return REJ_RATE_GLOBAL;
     if (!has_token(m_tat_pair[d.pair], t, pb)) return REJ_RATE_PAIR;
@@ -2857,6 +2868,88 @@ module tb_risk;
       gcfg.gross_limit = 32'hffff_ffff;
     end
 
+    // Exits above the gross limit. P holds +15, Q -15 and R -5, an entry
+    // leaves 20 open on W and U, and the gross limit is then put 5 below
+    // gross + open_total, by a commit and by a reload of P. Exits whose legs
+    // all close pass, also with a leg of zero quantity on R that does not
+    // close, and every decision that counts a lot is refused for GROSS.
+    begin
+      int p;
+      int q;
+      int r;
+      int z;
+      int w;
+      int u;
+      dec_t c;
+      dec_t d;
+      risk_global_cfg_t old_gcfg;
+      reject_e by_hand[6];
+      by_hand = '{REJ_NONE, REJ_NONE, REJ_NONE, REJ_GROSS, REJ_GROSS, REJ_GROSS};
+      fresh(p);
+      fresh(q);
+      fresh(r);
+      fresh(z);
+      fresh(w);
+      fresh(u);
+      old_gcfg = gcfg;
+      for (int b = 0; b < 2; b++) for (int k = 34; k < 38; k++) bucket_bank[b][k] = '0;
+      pulse_kill_set();
+      sw_write(p, 15);
+      sw_write(q, -15);
+      sw_write(r, -5);
+      pulse_kill_clr();
+      d = make_dec(34, ACT_ENTER_LONG, w, SIDE_BUY, 10, u, SIDE_SELL, 10);
+      send_judged(d, REJ_NONE, "an entry left open under the full gross limit");
+      send(good_end());
+      quiet(4);
+      for (int round = 0; round < 2; round++) begin
+        if (round == 0) begin
+          gcfg_shadow = gcfg;
+          gcfg_shadow.gross_limit = 32'(gross_sum() + open_sum() - 5);
+          c = '0;
+          c.kind = DK_COMMIT;
+          c.epoch = 5;
+          send(c);
+          quiet(4);
+        end else begin
+          gcfg.gross_limit = 32'(gross_sum() + open_sum());
+          pulse_kill_set();
+          sw_write(p, 20);
+          pulse_kill_clr();
+        end
+        check(gross_sum() + open_sum() == longint'(gcfg.gross_limit) + 5, $sformatf(
+              "round %0d: gross and open total 5 above the gross limit", round));
+        foreach (by_hand[k]) begin
+          case (k)
+            // Both legs close
+            0: d = make_dec(35, ACT_EXIT, p, SIDE_SELL, 10, q, SIDE_BUY, 10);
+            // R does not close but adds no lot
+            1: d = make_dec(35, ACT_EXIT, p, SIDE_SELL, 10, r, SIDE_SELL, 0);
+            2: d = make_basket(36, ACT_EXIT, p, SIDE_SELL, 5, q, SIDE_BUY, 5, r, SIDE_BUY, 5);
+            // A sell from zero, and a sell that takes R further short
+            3: d = make_dec(35, ACT_EXIT, p, SIDE_SELL, 10, z, SIDE_SELL, 1);
+            4: d = make_basket(36, ACT_EXIT, p, SIDE_SELL, 5, q, SIDE_BUY, 5, r, SIDE_SELL, 1);
+            default: d = make_dec(37, ACT_ENTER_SHORT, p, SIDE_SELL, 10, q, SIDE_BUY, 10);
+          endcase
+          send_judged(d, by_hand[k], $sformatf("above the gross limit, round %0d, case %0d", round,
+                                               k));
+          send(bad_end());
+          quiet(6);
+        end
+        if (round == 1) begin
+          pulse_kill_set();
+          sw_write(p, 15);
+          pulse_kill_clr();
+        end
+      end
+      gcfg_shadow = old_gcfg;
+      c.epoch = 6;
+      send(c);
+      quiet(4);
+      check(gcfg == old_gcfg, "the full gross limit back in force");
+      for (int i = 0; i < 6; i++) check_slot(p + i, "after the exits above the gross limit");
+    end
+
     // Positions at the ends of the signed 32-bit range. A limit above
     // 2^31 - 1 counts as 2^31 - 1, the gross position is exact and GROSS
     // reads it up to 2^32 - 1, and a fill past the range stops at its end.
@@ -2949,6 +3042,106 @@ module tb_risk;
       check_gross("gross after fills past the range");
       for (int i = 0; i < 5; i++) sw_write(x + i, 0);
       pulse_kill_clr();
+    end
+
+    // Open quantities at the end of their 24 bits. Under a limit of 2^31 - 1
+    // the exposure leaves room, so passed orders fill a side's open quantity
+    // up to 2^24 - 1 and no further: on buys and on sells, one at a time and
+    // back to back, with two legs on one slot and side, and with all three
+    // legs of a basket on one slot. A bad frame end takes a full side back,
+    // so a replay right behind it passes.
+    begin
+      int slot[10];
+      dec_t d;
+      dec_t replay;
+      dec_t over;
+      int rejects;
+      gcfg.band = 100;
+      gcfg.max_qty = qty_t'(OPEN_HIGH);
+      gcfg.gross_limit = 32'hffff_ffff;
+      gcfg.bucket = '0;
+      for (int b = 0; b < 2; b++) for (int k = 40; k < 46; k++) bucket_bank[b][k] = '0;
+      foreach (slot[i]) begin
+        fresh(slot[i]);
+        set_limit(slot[i], 32'h7fff_ffff);
+      end
+      send(good_end());
+      quiet(4);
+
+      // One at a time: X buys and Y sells
+      for (int i = 0; i < 3; i++) begin
+        d = make_dec(40, ACT_ENTER_LONG, slot[0], SIDE_BUY, 5000000, slot[1], SIDE_SELL, 5000000);
+        send_judged(d, REJ_NONE, $sformatf("order %0d of 5000000 on X and Y", i));
+      end
+      d = make_dec(40, ACT_ENTER_LONG, slot[0], SIDE_BUY, 5000000, slot[2], SIDE_SELL, 1);
+      send_judged(d, REJ_POSITION, "a buy that takes X's open quantity to 20000000");
+      d = make_dec(40, ACT_ENTER_LONG, slot[2], SIDE_BUY, 1, slot[1], SIDE_SELL, 5000000);
+      send_judged(d, REJ_POSITION, "a sell that takes Y's open quantity to 20000000");
+      d = make_dec(40, ACT_ENTER_LONG, slot[0], SIDE_BUY, 1777215, slot[1], SIDE_SELL, 1777215);
+      send_judged(d, REJ_NONE, "the rest of X's and Y's 24 bits");
+      d = make_dec(40, ACT_ENTER_LONG, slot[0], SIDE_BUY, 1, slot[2], SIDE_SELL, 1);
+      send_judged(d, REJ_POSITION, "a buy of 1 on X at 2^24 - 1");
+      d = make_dec(40, ACT_ENTER_LONG, slot[2], SIDE_BUY, 1, slot[1], SIDE_SELL, 1);
+      send_judged(d, REJ_POSITION, "a sell of 1 on Y at 2^24 - 1");
+      check_slot(slot[0], "X's buys at 2^24 - 1");
+      check_slot(slot[1], "Y's sells at 2^24 - 1");
+
+      // The largest order, right behind a bad frame end and back to back
+      replay = make_dec(41, ACT_ENTER_LONG, slot[0], SIDE_BUY, OPEN_HIGH, slot[1], SIDE_SELL,
+                     OPEN_HIGH);
+      over = make_dec(41, ACT_ENTER_SHORT, slot[2], SIDE_BUY, 1, slot[1], SIDE_SELL, 1);
+      ds.push_back(bad_end());
+      ds.push_back(replay);
+      ds.push_back(over);
+      send_stream(ds);
+      ds.delete();
+      quiet(8);
+      check(outcome_of.exists(replay.order_id) && outcome_of[replay.order_id] == REJ_NONE,
+            "an order of 2^24 - 1 on X and Y right behind the bad end");
+      check(outcome_of.exists(over.order_id) && outcome_of[over.order_id] == REJ_POSITION,
+            "a sell of 1 on Y back to back behind it");
+      rejects = reason_count[REJ_POSITION];
+      for (int i = 0; i < 4; i++) begin
+        ds.push_back(make_dec(42, ACT_ENTER_LONG, slot[3], SIDE_BUY, 5000000, slot[4], SIDE_SELL,
+                              5000000));
+      end
+      send_stream(ds);
+      ds.delete();
+      quiet(12);
+      check(reason_count[REJ_POSITION] == rejects + 1,
+            "the fourth of four orders of 5000000 back to back refused");
+      check_slot(slot[3], "buys back to back");
+      check_slot(slot[4], "sells back to back");
+
+      // Two legs on one slot and side: each leg alone fits, both do not
+      d = make_dec(43, ACT_ENTER_LONG, slot[5], SIDE_BUY, 8388608, slot[5], SIDE_BUY, 8388608);
+      send_judged(d, REJ_POSITION, "two buys of 2^23 on one slot");
+      d = make_dec(43, ACT_ENTER_LONG, slot[5], SIDE_BUY, 8388608, slot[5], SIDE_BUY, 8388607);
+      send_judged(d, REJ_NONE, "two buys of 2^24 - 1 together on one slot");
+      d = make_dec(43, ACT_ENTER_SHORT, slot[6], SIDE_SELL, 8388608, slot[6], SIDE_SELL, 8388608);
+      send_judged(d, REJ_POSITION, "two sells of 2^23 on one slot");
+      d = make_dec(43, ACT_ENTER_SHORT, slot[6], SIDE_SELL, 8388607, slot[6], SIDE_SELL, 8388608);
+      send_judged(d, REJ_NONE, "two sells of 2^24 - 1 together on one slot");
+
+      // Three legs of a basket on one slot, and legs a and c on one side
+      d = make_basket(44, ACT_ENTER_LONG, slot[7], SIDE_BUY, 5592406, slot[7], SIDE_BUY, 5592406,
+                      slot[7], SIDE_BUY, 5592406);
+      send_judged(d, REJ_POSITION, "three buys of 5592406 on one slot");
+      d = make_basket(44, ACT_ENTER_LONG, slot[7], SIDE_BUY, 5592405, slot[7], SIDE_BUY, 5592405,
+                      slot[7], SIDE_BUY, 5592405);
+      send_judged(d, REJ_NONE, "three buys of 5592405 on one slot");
+      d = make_basket(45, ACT_ENTER_SHORT, slot[8], SIDE_SELL, 8388608, slot[8], SIDE_BUY, 1,
+                      slot[8], SIDE_SELL, 8388608);
+      send_judged(d, REJ_POSITION, "legs a and c sell 2^24 on one slot");
+      d = make_basket(45, ACT_ENTER_SHORT, slot[8], SIDE_SELL, 8388608, slot[8], SIDE_BUY, 1,
+                      slot[8], SIDE_SELL, 8388607);
+      send_judged(d, REJ_NONE, "legs a and c sell 2^24 - 1 on one slot");
+      for (int i = 5; i < 9; i++) check_slot(slot[i], "legs on one slot at 2^24 - 1");
+
+      send(bad_end());
+      quiet(8);
+      foreach (slot[i]) check_slot(slot[i], "open quantities taken back");
+      gcfg.max_qty = 5000;
     end
 
     // Random pairs and baskets, entries and exits, on eight slots reloaded
