@@ -609,11 +609,13 @@ A slot's open quantities are held in 24 bits each, like an order's
 quantity. A limit above 2^24 - 1 could otherwise let enough passed orders
 on one slot carry the open quantity past that range, so the position
 check also refuses a leg whose side's open quantity, with ``qty`` and
-``other``, would pass 2^24 - 1.
+``other``, would pass 2^24 - 1. The open quantity is the one that enters the
+exposure sum, so the take-back of a bad frame counts here as well.
 
 S1 forms the close flag of each leg from the same exposure sum as its
-position check, and the gross room ``gross_limit - gross - open_total``
-beside it, so only the sum of the counted quantities and one compare
+position check, and the open-quantity sum and the gross room
+``gross_limit - gross - open_total`` beside it, so only the sum of the
+counted quantities, one compare and the test for a counted leg above zero
 follow the flags.
 
 ``other`` is the sum of the quantities of the decision's other legs that
