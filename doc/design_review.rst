@@ -13,6 +13,8 @@ boundary (*Design overview*, Unit boundaries) was read the same way before
 its RTL was written and added R17 to R20. The plan for three-leg baskets was
 read the same way before its RTL was written and added rows 10 to 14, and
 the plan for depth-weighted mid prices added rows 15 to 18 in the same way.
+A reading of the released block at its ports against the requirements and
+the specification added R21 to R27.
 Each row gives the failing case, its severity, the fix (or the reason for
 none) and the test or run that covers it. Top-level runs of the same cases
 are listed in the test plan.
@@ -500,3 +502,80 @@ are listed in the test plan.
        at the estimator's last stage.
      - ``make unit-est`` (event and latency checks at issue), ``make
        test-top`` (every test's monitor check)
+   * - R21
+     - Slot X has a position limit of 10. Pair 0 sells 10 X and pair 1 then
+       buys 20 X, so X holds +10. Pair 0's exit buys 10 X, and because
+       exits skipped the position and gross checks, X ends at 20. Two
+       entries that face opposite ways on one slot do the same to the gross
+       position.
+     - high
+     - Exits take the position check and a gross check that counts only
+       their legs that can raise a position, so an exit whose legs all
+       close always passes that check. A rejected exit leaves the pair in
+       position.
+     - ``make unit-risk`` (shared-slot exits, gross cases), ``make
+       test-top`` (exit_limits, basket_limits)
+   * - R22
+     - 1,024 instruments are inserted, then one at a time an instrument is
+       deleted and another inserted. Two ways of 1,024 entries at full load
+       fill the stash with keys that could move, and after a few hundred to
+       a few thousand replacements an insert answers ``LKR_FULL`` with 1,023
+       keys held.
+     - high
+     - Ways of 2,048 entries (25% load), a path search also when the stash
+       is full, and every stashed key tried again after a delete.
+     - ``make unit-lookup`` (churn of 12 key sets), ``make test-top``
+       (lookup_churn), and the table model's churn of 100 key sets
+   * - R23
+     - Four pairs on one instrument signal together and risk rejects the
+       first three for size. Each reject still held risk for two cycles (a
+       basket three), so the fourth pair's group, the message's first
+       order, left at cycle 21 (24 for baskets).
+     - medium
+     - The decision behind one in S1 starts early and stands when that one
+       is rejected, so a reject costs one cycle. The latency figure is
+       taken from the first group of each message that sends one.
+     - ``make unit-risk`` (rejects ahead of a pass, mixed rounds against
+       the rule), ``make test-top`` (reject_early_start)
+   * - R24
+     - A frame cut right after a BBO's ask price ends bad one cycle after
+       the ask. The end's effect on the stale and status flags reached the
+       book while its fourth fan-out lane was still being checked, so that
+       lane saw its leg stale and made no decision, or the updated slot's
+       own status changed under its checks.
+     - medium
+     - A frame end and a loss reach the flags three cycles after their
+       token, after the last lane check of the message ahead.
+     - ``make unit-book`` (end after the ask, four forms), ``make test-top``
+       (bad_end_ask_pair, bad_end_ask_basket, bad_end_ask_status)
+   * - R25
+     - A slot reloaded to 2^31 - 6 with limits of 0xFFFF_FFFF buys 10 and
+       its position wraps to -2^31 + 4. At the ends of the range the checks
+       also wrapped and gave ``REJ_GROSS`` for ``REJ_POSITION``. Under a
+       large limit, open quantities could pass their 24 bits.
+     - medium
+     - A position limit counts at most 2^31 - 1, the checks are exact, a
+       leg that would carry a slot's open quantity past 2^24 - 1 is
+       refused, a position stops at the ends of its range, and ``GROSS``
+       reads at most 2^32 - 1.
+     - ``make unit-risk`` (ends of the range, open quantity at 2^24 - 1),
+       ``make test-top`` (wide_limits)
+   * - R26
+     - An APB write held through a reset that starts in its completion
+       cycle completed while ``i_rst_n`` was low, and the reset then undid
+       it.
+     - medium
+     - ``pready`` and ``pslverr`` are low while ``i_rst_n`` is low, and a
+       held transfer completes after the reset.
+     - ``make unit-cfg`` (reset of one to four cycles in the completion
+       cycle), ``make test-top`` (apb_reset_hold)
+   * - R27
+     - The unit constraints gave the block ports' budget to every port
+       whose name matched a block port, so three unit-to-unit outputs
+       (``ut_cfg.o_log_cfg``, ``ut_risk.o_kill``, ``ut_pair_fsm.o_irq``)
+       had 828 ps more than the receiving unit's input budget leaves, and
+       the parser's feed inputs had the unit split.
+     - low
+     - The constraints name each unit's block ports from the top level's
+       wiring.
+     - ``make pnr`` of every unit whose constraints changed
