@@ -874,36 +874,105 @@ module tb_refmodel;
     expect_eq("rejected pair cools down", model.pair_state(1), PST_COOLDOWN);
   endtask
 
-  // Decisions reach risk one a cycle from cycle 1000 and start every second
-  // cycle. The thirteenth, arriving in 1012, is taken because the one that
-  // starts in 1012 frees its entry, and the fourteenth, arriving in 1013,
-  // finds six still waiting at the end of that cycle and is rejected.
-  // Checked results fall in the even cycles from 1002 to 1026, so its reject
-  // leaves in 1015, the first free cycle after its arrival, and the
-  // fifteenth's (arriving in 1014) in 1017, behind it.
+  // Hand-made decision of the given pair on slots 1 and 2 (and 3 for a
+  // basket) that risk passes, or refuses for its size, arriving at risk in
+  // the given cycle
+  function automatic ut_ref_group risk_decision(ut_ref_model model, int unsigned index,
+                                                int unsigned legs, bit pass, cycle_t arrival);
+    ut_ref_group group = new();
+    ut_ref_timed item = new();
+    group.order_id = order_id_t'(index << 24);
+    group.pair = index;
+    group.legs = legs;
+    group.action = ACT_ENTER_LONG;
+    group.slot = '{1, 2, 3};
+    group.side = '{SIDE_BUY, SIDE_SELL, SIDE_SELL};
+    group.qty = '{pass ? 1 : 2000, 1, legs == 3 ? 1 : 0};
+    group.price = '{101, 99, 99};
+    group.mid = '{200, 200, 200};
+    item.cycle = arrival;
+    item.pair = index;
+    item.risk = '{band: 10, max_qty: 1000, gross_limit: 100000, rate: 0, burst: 0};
+    item.limit = '{1000, 1000, 1000};
+    model.queue_decision(group, item);
+    return group;
+  endfunction
+
+  // Decisions that pass reach risk one a cycle from cycle 10000 and start
+  // every second cycle. The thirteenth, arriving in 10012, is taken because
+  // the one that starts in 10012 frees its entry, and the fourteenth,
+  // arriving in 10013, finds six still waiting at the end of that cycle and
+  // is rejected. The early starts in the odd cycles are all dropped and free
+  // nothing. Checked results fall in the even cycles from 10002 on, so the
+  // reject leaves in 10015, and the sixteenth's (arriving in 10015) in 10017.
   task automatic risk_queue_timing();
     ut_ref_model model = new();
     ut_ref_decision decision;
+    ut_ref_group group[16];
     cycle_t reject_cycle[$];
-    model.reset(20);
-    for (int i = 0; i < 16; i++) begin
-      ut_ref_group group = new();
-      ut_ref_timed item = new();
-      group.order_id = order_id_t'(i << 24);
-      group.pair = i;
-      group.legs = 2;
-      group.action = ACT_ENTER_LONG;
-      item.cycle = 1000 + i;
-      item.pair = i;
-      model.queue_decision(group, item);
-    end
-    model.advance(2000);
+    configure(model);
+    for (int i = 0; i < 16; i++) group[i] = risk_decision(model, i, 2, 1'b1, 10000 + i);
+    model.advance(12000);
     while (model.pop_decision(decision))
       if (decision.reason == REJ_RISK_QUEUE) reject_cycle.push_back(decision.cycle);
     expect_eq("risk queue rejects", reject_cycle.size(), 2);
     if (reject_cycle.size() == 2) begin
-      expect_eq("first queue reject cycle", reject_cycle[0], 1015);
-      expect_eq("second queue reject cycle", reject_cycle[1], 1017);
+      expect_eq("first queue reject cycle", reject_cycle[0], 10015);
+      expect_eq("second queue reject cycle", reject_cycle[1], 10017);
+    end
+    expect_eq("thirteenth result", group[12].result_cycle, 10026);
+    expect_eq("fifteenth result", group[14].result_cycle, 10028);
+  endtask
+
+  // The early-start example of *Decision path*, Timing and initialisation,
+  // with cycle 100 of the text at 10100. Four pairs arrive in 10100 to 10103.
+  // Every case gives the first three outcomes and the result cycles the text
+  // names.
+  task automatic early_starts();
+    bit pass_case[4][3] = '{'{0, 0, 0}, '{0, 1, 0}, '{0, 1, 1}, '{0, 0, 0}};
+    cycle_t result_case[4][4] = '{'{10102, 10103, 10104, 10105}, '{10102, 10103, 10105, 10106},
+                                  '{10102, 10103, 10105, 10107}, '{10102, 10103, 10104, 10105}};
+    for (int scenario = 0; scenario < 3; scenario++) begin
+      ut_ref_model model = new();
+      ut_ref_group group[4];
+      configure(model);
+      for (int i = 0; i < 4; i++)
+        group[i] = risk_decision(model, i, 2, i < 3 ? pass_case[scenario][i] : 1'b0, 10100 + i);
+      model.advance(11000);
+      for (int i = 0; i < 4; i++)
+        expect_eq($sformatf("early start case %0d, result of pair %0d", scenario, i),
+                  group[i].result_cycle, result_case[scenario][i]);
+    end
+
+    // Behind a basket that passes, a pair arriving in 10101 starts early,
+    // is dropped in 10102 and starts again in 10103, and one arriving in
+    // 10103 starts on arrival
+    for (int late = 0; late < 2; late++) begin
+      ut_ref_model model = new();
+      ut_ref_group basket;
+      ut_ref_group behind;
+      configure(model);
+      basket = risk_decision(model, 0, 3, 1'b1, 10100);
+      behind = risk_decision(model, 1, 2, 1'b0, late ? 10103 : 10101);
+      model.advance(11000);
+      expect_eq("basket result", basket.result_cycle, 10102);
+      expect_eq($sformatf("result behind the basket, arrival %0d", late ? 10103 : 10101),
+                behind.result_cycle, 10105);
+    end
+
+    // With every decision rejected they start one a cycle, so none waits
+    // and the queue refuses none
+    begin
+      ut_ref_model model = new();
+      ut_ref_decision decision;
+      ut_ref_group group[16];
+      int unsigned queue_rejects = 0;
+      configure(model);
+      for (int i = 0; i < 16; i++) group[i] = risk_decision(model, i, 2, 1'b0, 10000 + i);
+      model.advance(12000);
+      while (model.pop_decision(decision)) queue_rejects += decision.reason == REJ_RISK_QUEUE;
+      expect_eq("queue rejects behind rejects", queue_rejects, 0);
+      expect_eq("last of sixteen rejects", group[15].result_cycle, 10017);
     end
   endtask
 
@@ -1452,6 +1521,39 @@ module tb_refmodel;
       model.position_of[3] = 0;
       model.position_of[4] = 0;
       model.position_of[5] = 0;
+
+      // An exit that counts no quantity passes above a lowered gross limit,
+      // and one whose opening leg has quantity zero counts none either
+      group.action = ACT_EXIT;
+      group.qty = '{10, 10, 0};
+      item.limit = '{100, 100, 0};
+      item.risk.rate = 0;
+      model.position_of[3] = -10;
+      model.position_of[4] = 10;
+      model.position_of[5] = 500;
+      item.risk.gross_limit = 100;
+      expect_eq("closing exit above the gross limit", model.risk_reason(item, 10000), REJ_NONE);
+      model.position_of[4] = -10;
+      expect_eq("opening exit above the gross limit", model.risk_reason(item, 10000), REJ_GROSS);
+      group.qty[1] = 0;
+      expect_eq("opening leg of quantity zero", model.risk_reason(item, 10000), REJ_NONE);
+      model.position_of[3] = 0;
+      model.position_of[4] = 0;
+      model.position_of[5] = 0;
+
+      // A side's open quantity stays within 24 bits, even below the limit
+      group.action = ACT_ENTER_LONG;
+      group.qty = '{10, 10, 0};
+      item.limit = '{32'h7FFF_FFFF, 32'h7FFF_FFFF, 0};
+      item.risk.gross_limit = 32'hFFFF_FFFF;
+      model.open_buy[3] = 24'hFF_FFFF - 10;
+      expect_eq("open quantity to 2^24 - 1", model.risk_reason(item, 10000), REJ_NONE);
+      model.open_buy[3] = 24'hFF_FFFF - 9;
+      expect_eq("open quantity past 2^24 - 1", model.risk_reason(item, 10000), REJ_POSITION);
+      model.open_buy[3] = 0;
+      model.open_sell[4] = 24'hFF_FFFF - 9;
+      expect_eq("sell side past 2^24 - 1", model.risk_reason(item, 10000), REJ_POSITION);
+      model.open_sell[4] = 0;
     end
   endtask
 
@@ -1466,6 +1568,7 @@ module tb_refmodel;
     kill_mid_burst();
     kill_stalled_port();
     risk_queue_timing();
+    early_starts();
     legged_and_timeout();
     legged_kill_setting();
     accounting_kill_cycle();

@@ -62,6 +62,7 @@ parameter int unsigned TAG_SLACK = 4;
 parameter int unsigned LOG_TAKE_LAT = 6;
 parameter cycle_t RECORD_HELD = '1;
 parameter longint POS_TOP = 64'sh7FFF_FFFF;
+parameter longint OPEN_TOP = 64'sh00FF_FFFF;
 
 // Pair FSM record
 class ut_ref_pair;
@@ -169,6 +170,7 @@ class ut_ref_timed;
   frame_id_t frame_id;
   bit good;
   verdict_e verdict;
+  bit risk_waits;
 
   // A comparator signal on its way to the FSM, with its message's context
   int unsigned pair;
@@ -183,6 +185,14 @@ class ut_ref_timed;
   int unsigned msg_idx;
   ref_quote_t quote[NUM_LEGS];
   ref_pair_cfg_t cfg;
+endclass
+
+// An entry of risk's input queue: a decision with its result item, or a
+// token with its frame end's item (null for a commit)
+class ut_ref_risk_entry;
+  bit token;
+  cycle_t arrival;
+  ut_ref_timed item;
 endclass
 
 // Host inputs waiting for their cycle
@@ -313,20 +323,24 @@ class ut_ref_model;
   longint unsigned open_sell[NUM_INSTRUMENTS];
   longint tat_global;
   longint tat_pair[NUM_PAIRS];
-  cycle_t risk_last_start;
-  int unsigned risk_last_span;
-  cycle_t risk_starts[$];
-  // Tokens on their way into risk's input queue, in stream order, with the
-  // frame end's timed item (null for a commit), and the start cycles of
-  // tokens that have been placed. Every entry starts after the one ahead of
-  // it, and a token never in a basket's second cycle.
+  // Risk's input queue in arrival order and the tokens on their way to it.
+  // Risk runs a cycle at a time with the update engine: the entry at the
+  // head that started early in the last cycle, the decision that stands in
+  // S1 in this cycle and the one that will in the next, whether the head or
+  // the engine started in this cycle, the checked results by cycle, and the
+  // queue rejects waiting to leave.
+  ut_ref_risk_entry risk_q[$];
   cycle_t risk_token_arrival[$];
   ut_ref_timed risk_token_item[$];
-  cycle_t risk_token_starts[$];
-  cycle_t risk_entry_last;
+  cycle_t risk_token_last;
   cycle_t signal_last;
-  bit risk_result_at[cycle_t];
-  cycle_t risk_qrej_last;
+  ut_ref_risk_entry risk_early;
+  ut_ref_risk_entry risk_s1;
+  ut_ref_risk_entry risk_s1_next;
+  bit risk_started;
+  bit engine_started;
+  risk_result_e risk_result_at[cycle_t];
+  ut_ref_group risk_qrej_q[$];
   bit kill_r;
   cycle_t kill_cycle[$];
   bit kill_value[$];
@@ -558,8 +572,6 @@ class ut_ref_model;
     quote_saved.delete();
     gen_saved.delete();
     tat_global = longint'(cycle);
-    risk_last_start = 0;
-    risk_last_span = 2;
     pipe_reports.delete();
     pipe_releases.delete();
     pipe_release = null;
@@ -581,14 +593,18 @@ class ut_ref_model;
     room_wait_max = 0;
     room_wait_last = 0;
     room_filled = 0;
-    risk_starts.delete();
+    risk_q.delete();
     risk_token_arrival.delete();
     risk_token_item.delete();
-    risk_token_starts.delete();
-    risk_entry_last = 0;
+    risk_token_last = 0;
     signal_last = 0;
+    risk_early = null;
+    risk_s1 = null;
+    risk_s1_next = null;
+    risk_started = 1'b0;
+    engine_started = 1'b0;
     risk_result_at.delete();
-    risk_qrej_last = 0;
+    risk_qrej_q.delete();
     kill_r = 1'b1;
     kill_cycle.delete();
     kill_value.delete();
@@ -1511,14 +1527,24 @@ class ut_ref_model;
     if (horizon > now) now = horizon;
   endfunction
 
+  // Risk and the pipe run up to the cycle before each item. A cycle of risk
+  // can place a result two cycles on, which comes ahead of the item.
   function void drain_timed(cycle_t horizon);
-    while (timed_q.size() > 0 && timed_q[0].cycle < horizon) begin
-      ut_ref_timed item = timed_q.pop_front();
-      pipe_run_before(item.cycle);
+    forever begin
+      ut_ref_timed item;
+      cycle_t next = horizon;
+      if (timed_q.size() > 0 && timed_q[0].cycle < horizon) next = timed_q[0].cycle;
+      pipe_run_before(next);
+      if (timed_q.size() > 0 && timed_q[0].cycle < next) continue;
+      if (next == horizon) break;
+      item = timed_q.pop_front();
       fire_timeouts(item.cycle);
-      if (item.frame_end && risk_token_waits(item)) begin
-        timed_q.push_front(item);
-        risk_place_tokens(item.cycle - RISK_LAT + 1);
+
+      // A frame end whose token has not started leaves two cycles after the
+      // earliest start still open
+      if (item.frame_end && item.risk_waits) begin
+        item.cycle = pipe_time + 1 + RISK_LAT;
+        insert_timed(item);
         continue;
       end
       if (item.frame_end) begin
@@ -1903,45 +1929,18 @@ class ut_ref_model;
   // A token reaches risk's queue behind every signal ahead of it in the
   // stream, and a commit takes the same cycles there as a frame end. A frame
   // end leaves risk two cycles after its start, and its timed item waits
-  // there until the entries ahead of it have placed it.
+  // until the token starts.
   function void risk_token(ut_ref_tok tok, ut_ref_timed item);
     cycle_t arrival = tok.cycle + FEND_LAT - RISK_LAT;
     if (signal_last != 0 && arrival <= signal_last) arrival = signal_last + 1;
-    if (risk_token_arrival.size() > 0 && arrival <= risk_token_arrival[$])
-      arrival = risk_token_arrival[$] + 1;
+    if (risk_token_last != 0 && arrival <= risk_token_last) arrival = risk_token_last + 1;
+    risk_token_last = arrival;
     risk_token_arrival.push_back(arrival);
     risk_token_item.push_back(item);
     if (item == null) return;
+    item.risk_waits = 1'b1;
     item.cycle = arrival + RISK_LAT;
     insert_timed(item);
-  endfunction
-
-  function bit risk_token_waits(ut_ref_timed item);
-    foreach (risk_token_item[i]) if (risk_token_item[i] == item) return 1'b1;
-    return 1'b0;
-  endfunction
-
-  // Start every token that arrives before the given cycle, in order behind
-  // the entries ahead of it, and move its frame end's item to the cycle it
-  // leaves risk
-  function void risk_place_tokens(cycle_t next_arrival);
-    while (risk_token_arrival.size() > 0 && risk_token_arrival[0] < next_arrival) begin
-      cycle_t start = risk_token_arrival.pop_front();
-      ut_ref_timed item = risk_token_item.pop_front();
-      if (risk_entry_last != 0 && start <= risk_entry_last) start = risk_entry_last + 1;
-      if (risk_last_start != 0 && risk_last_span == 3 && start == risk_last_start + 1) start++;
-      risk_entry_last = start;
-      risk_token_starts.push_back(start);
-      if (item == null || item.cycle == start + RISK_LAT) continue;
-      foreach (timed_q[i]) begin
-        if (timed_q[i] == item) begin
-          timed_q.delete(i);
-          break;
-        end
-      end
-      item.cycle = start + RISK_LAT;
-      insert_timed(item);
-    end
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -2115,60 +2114,28 @@ class ut_ref_model;
     queue_decision(group, item);
   endfunction
 
-  // Risk starts one decision every second cycle and reads its tables in
-  // stream order, so the bank is taken now and the checks run at the result
+  // The bank is taken at the arrival, and the checks run at the result
   function void queue_decision(ut_ref_group group, ut_ref_timed signal_item);
+    ut_ref_risk_entry entry = new();
     ut_ref_timed item = new();
-    cycle_t arrival = signal_item.cycle;
-    cycle_t start = arrival;
-    int unsigned waiting_count = 0;
-
-    risk_place_tokens(arrival);
-    if (risk_last_start != 0 && start < risk_last_start + risk_last_span)
-      start = risk_last_start + risk_last_span;
-    if (risk_entry_last != 0 && start <= risk_entry_last) start = risk_entry_last + 1;
-
-    // Risk's input queue: decisions and tokens still waiting at the end of
-    // this one's arrival cycle, so an entry that starts in that cycle has
-    // freed its place
-    while (risk_starts.size() > 0 && risk_starts[0] <= arrival) void'(risk_starts.pop_front());
-    while (risk_token_starts.size() > 0 && risk_token_starts[0] <= arrival)
-      void'(risk_token_starts.pop_front());
-    waiting_count = risk_starts.size() + risk_token_starts.size();
-    if (waiting_count >= RISK_QUEUE_LIMIT && start > arrival) begin
-      risk_queue_reject(group, arrival);
-      return;
-    end
-    risk_starts.push_back(start);
-    risk_dec_start[start] = 1'b1;
-    risk_last_start = start;
-    risk_last_span = group.legs;
-    risk_entry_last = start;
-    group.result_cycle = start + RISK_LAT;
-    risk_result_at[group.result_cycle] = 1'b1;
+    int index = risk_q.size();
     item.frame_end = 1'b0;
     item.signal = 1'b0;
-    item.cycle = group.result_cycle;
     item.group = group;
     item.frame_id = group.frame_id;
     item.risk = signal_item.risk;
     item.limit = signal_item.limit;
     item.pair_rate = signal_item.pair_rate;
     item.pair_burst = signal_item.pair_burst;
-    insert_timed(item);
+    entry.token = 1'b0;
+    entry.arrival = signal_item.cycle;
+    entry.item = item;
+    while (index > 0 && risk_q[index-1].arrival > entry.arrival) index--;
+    risk_q.insert(index, entry);
   endfunction
 
-  // A queue reject goes out in arrival order, each in the first cycle after
-  // its arrival that carries no checked result and no earlier queue reject.
-  // Every decision that has started or is queued has its result cycle known
-  // by now, and a later arrival cannot start before these.
-  function void risk_queue_reject(ut_ref_group group, cycle_t arrival);
-    cycle_t out = arrival + 1;
-    cycle_t old;
-    while (risk_result_at.first(old) && old < arrival) risk_result_at.delete(old);
-    if (out <= risk_qrej_last) out = risk_qrej_last + 1;
-    while (risk_result_at.exists(out)) out++;
-    risk_qrej_last = out;
+  // A queue reject leaves risk in the given cycle
+  function void risk_queue_reject(ut_ref_group group, cycle_t out);
     stat[ST_REJ_RISK_QUEUE]++;
     log_decision(group, OUT_REJECT, REJ_RISK_QUEUE, out, 1'b1, 0);
     tag_until_logged(group.tag, out);
@@ -2178,6 +2145,102 @@ class ut_ref_model;
   // ---------------------------------------------------------------------------
   // Risk
   // ---------------------------------------------------------------------------
+
+  // Risk in a cycle, up to the engine's start: tokens that arrive join the
+  // queue, an early start of the cycle before stands if the decision ahead
+  // presents a reject and is dropped otherwise, and the head starts unless
+  // it must wait
+  function void risk_start(cycle_t cycle);
+    cycle_t old;
+    ut_ref_risk_entry head;
+    while (risk_result_at.first(old) && old < cycle) risk_result_at.delete(old);
+    risk_s1 = risk_s1_next;
+    risk_s1_next = null;
+    risk_started = 1'b0;
+    engine_started = 1'b0;
+
+    while (risk_token_arrival.size() > 0 && risk_token_arrival[0] <= cycle) begin
+      ut_ref_risk_entry entry = new();
+      int index = risk_q.size();
+      entry.token = 1'b1;
+      entry.arrival = risk_token_arrival.pop_front();
+      entry.item = risk_token_item.pop_front();
+      while (index > 0 && risk_q[index-1].arrival > entry.arrival) index--;
+      risk_q.insert(index, entry);
+    end
+
+    if (risk_early != null) begin
+      if (risk_result_at.exists(cycle) && risk_result_at[cycle] == RISK_REJECT) begin
+        void'(risk_q.pop_front());
+        risk_s1 = risk_early;
+        risk_result(risk_early, cycle - 1);
+      end
+      risk_early = null;
+    end
+
+    // Tokens start in any cycle but a basket's S1, decisions only when no
+    // decision is in S1 and no passed basket presents its result
+    if (risk_q.size() == 0 || risk_q[0].arrival > cycle) return;
+    head = risk_q[0];
+    if (head.token) begin
+      if (risk_s1 != null && risk_s1.item.group.legs == 3) return;
+      void'(risk_q.pop_front());
+      risk_started = 1'b1;
+      if (head.item == null) return;
+      foreach (timed_q[i]) begin
+        if (timed_q[i] == head.item) begin
+          timed_q.delete(i);
+          break;
+        end
+      end
+      head.item.risk_waits = 1'b0;
+      head.item.cycle = cycle + RISK_LAT;
+      insert_timed(head.item);
+    end else if (risk_s1 == null &&
+                 !(risk_result_at.exists(cycle) && risk_result_at[cycle] == RISK_PASS_BASKET)) begin
+      void'(risk_q.pop_front());
+      risk_started = 1'b1;
+      risk_dec_start[cycle] = 1'b1;
+      risk_s1_next = head;
+      risk_result(head, cycle);
+    end
+  endfunction
+
+  // Risk in a cycle, after the engine's start: the head starts early while
+  // a decision is in S1 and the engine did not start, a decision that
+  // arrived and could not start is refused when six others stay in the
+  // queue, and a queue reject leaves in the next cycle if no checked result
+  // does
+  function void risk_finish(cycle_t cycle);
+    int waiting = 0;
+    if (!risk_started && risk_s1 != null && !engine_started && risk_q.size() > 0 &&
+        !risk_q[0].token && risk_q[0].arrival <= cycle)
+      risk_early = risk_q[0];
+
+    foreach (risk_q[i]) if (risk_q[i].arrival <= cycle) waiting++;
+    for (int i = risk_q.size() - 1; i >= 0; i--) begin
+      if (risk_q[i].arrival != cycle || risk_q[i].token || risk_q[i] == risk_early) continue;
+      if (waiting - 1 >= RISK_QUEUE_LIMIT) begin
+        risk_qrej_q.push_back(risk_q[i].item.group);
+        risk_q.delete(i);
+        waiting--;
+      end
+    end
+
+    if (risk_s1 == null && risk_qrej_q.size() > 0) risk_queue_reject(risk_qrej_q.pop_front(), cycle + 1);
+  endfunction
+
+  function bit risk_idle(cycle_t cycle);
+    if (risk_early != null || risk_s1_next != null || risk_qrej_q.size() > 0) return 1'b0;
+    if (risk_q.size() > 0 && risk_q[0].arrival <= cycle) return 1'b0;
+    return risk_token_arrival.size() == 0 || risk_token_arrival[0] > cycle;
+  endfunction
+
+  function void risk_result(ut_ref_risk_entry entry, cycle_t start);
+    entry.item.group.result_cycle = start + RISK_LAT;
+    entry.item.cycle = start + RISK_LAT;
+    insert_timed(entry.item);
+  endfunction
 
   function bit bucket_ok(longint tat, int unsigned rate, int unsigned burst_size, cycle_t cycle);
     if (rate == 0) return 1'b1;
@@ -2190,15 +2253,27 @@ class ut_ref_model;
     return limit_value > POS_TOP ? POS_TOP : longint'(limit_value);
   endfunction
 
+  // Quantity of a leg with the other legs on its slot and side
+  function longint side_qty(ut_ref_group group, int unsigned leg);
+    longint qty = 0;
+    for (int other = 0; other < group.legs; other++)
+      if (group.slot[other] == group.slot[leg] && group.side[other] == group.side[leg])
+        qty += group.qty[other];
+    return qty;
+  endfunction
+
   // Where a leg would take its slot with every fill it and the open orders
   // on its side can get, the other legs on the slot and side included
   function longint leg_reach(ut_ref_group group, int unsigned leg);
     int unsigned slot = group.slot[leg];
-    longint qty = 0;
-    for (int other = 0; other < group.legs; other++)
-      if (group.slot[other] == slot && group.side[other] == group.side[leg]) qty += group.qty[other];
-    if (group.side[leg] == SIDE_BUY) return position_of[slot] + longint'(open_buy[slot]) + qty;
-    return position_of[slot] - longint'(open_sell[slot]) - qty;
+    if (group.side[leg] == SIDE_BUY) return position_of[slot] + longint'(open_buy[slot]) + side_qty(group, leg);
+    return position_of[slot] - longint'(open_sell[slot]) - side_qty(group, leg);
+  endfunction
+
+  // Open quantity that the leg's side of its slot would hold
+  function longint leg_open(ut_ref_group group, int unsigned leg);
+    int unsigned slot = group.slot[leg];
+    return longint'(group.side[leg] == SIDE_BUY ? open_buy[slot] : open_sell[slot]) + side_qty(group, leg);
   endfunction
 
   // Quantity that a decision adds to the gross check. An exit leg that
@@ -2233,13 +2308,19 @@ class ut_ref_model;
       if (gap > 2 * longint'(risk_cfg.band)) return REJ_BAND;
     end
 
-    // A leg counts the quantity of every other leg on its slot and side
+    // A leg counts the quantity of every other leg on its slot and side, and
+    // the open quantity must stay within its 24 bits
     for (int leg = 0; leg < group.legs; leg++) begin
       longint limit_value = position_limit(item.limit[leg]);
       if (group.side[leg] == SIDE_BUY && leg_reach(group, leg) > limit_value) return REJ_POSITION;
       if (group.side[leg] == SIDE_SELL && leg_reach(group, leg) < -limit_value) return REJ_POSITION;
+      if (leg_open(group, leg) > OPEN_TOP) return REJ_POSITION;
     end
-    if (gross() + open_total_now() + gross_qty(group) > risk_cfg.gross_limit) return REJ_GROSS;
+
+    // An exit that counts no quantity passes whatever the gross position
+    if ((entry || gross_qty(group) > 0) &&
+        gross() + open_total_now() + gross_qty(group) > risk_cfg.gross_limit)
+      return REJ_GROSS;
     if (!entry) return REJ_NONE;
     if (!bucket_ok(tat_global, risk_cfg.rate, risk_cfg.burst, result)) return REJ_RATE_GLOBAL;
     if (!bucket_ok(tat_pair[group.pair], item.pair_rate, item.pair_burst, result))
@@ -2254,6 +2335,7 @@ class ut_ref_model;
     bit entry = group.action == ACT_ENTER_LONG || group.action == ACT_ENTER_SHORT;
 
     reason = risk_reason(item, result);
+    risk_result_at[result] = reason != REJ_NONE ? RISK_REJECT : group.legs == 3 ? RISK_PASS_BASKET : RISK_PASS;
     if (reason != REJ_NONE) begin
       // A checked reject writes nothing, so its result cycle is free for a
       // position update
@@ -2899,18 +2981,30 @@ class ut_ref_model;
     if (cycle > 0) pipe_run(cycle - 1);
   endfunction
 
+  // Risk and the pipe go a cycle at a time, and stop short of a timed item
+  // that a cycle of risk placed, which must go first. Idle stretches are
+  // skipped up to the next arrival at risk.
   function void pipe_run(cycle_t to);
     while (pipe_time < to) begin
+      if (timed_q.size() > 0 && timed_q[0].cycle <= pipe_time + 1) break;
       if (pipe_reports.size() == 0 && pipe_releases.size() == 0 && pipe_release == null &&
-          pos_fsm_q.size() == 0 && pos_risk_q.size() == 0 && engine_update == null) begin
+          pos_fsm_q.size() == 0 && pos_risk_q.size() == 0 && engine_update == null &&
+          risk_idle(pipe_time + 1)) begin
         cycle_t busy;
-        while (risk_write_busy.first(busy) && busy <= to) risk_write_busy.delete(busy);
-        while (risk_dec_start.first(busy) && busy <= to) risk_dec_start.delete(busy);
-        pipe_time = to;
-        break;
+        cycle_t idle_end = to;
+        if (risk_q.size() > 0 && risk_q[0].arrival - 1 < idle_end) idle_end = risk_q[0].arrival - 1;
+        if (risk_token_arrival.size() > 0 && risk_token_arrival[0] - 1 < idle_end)
+          idle_end = risk_token_arrival[0] - 1;
+        while (risk_write_busy.first(busy) && busy <= idle_end) risk_write_busy.delete(busy);
+        while (risk_dec_start.first(busy) && busy <= idle_end) risk_dec_start.delete(busy);
+        risk_s1 = null;
+        pipe_time = idle_end;
+        continue;
       end
       pipe_time++;
+      risk_start(pipe_time);
       pipe_step(pipe_time);
+      risk_finish(pipe_time);
     end
   endfunction
 
@@ -2933,6 +3027,7 @@ class ut_ref_model;
       end
     end else if (pos_risk_q.size() > 0 && pos_risk_q[0].cycle < cycle && !risk_dec_start.exists(cycle)) begin
       engine_update = pos_risk_q.pop_front();
+      engine_started = 1'b1;
     end
     risk_write_busy.delete(cycle);
     risk_dec_start.delete(cycle);

@@ -25,6 +25,13 @@ typedef enum int {
   PST_COOLDOWN
 } pair_state_e;
 
+// Checked results of risk
+typedef enum int {
+  RISK_PASS,
+  RISK_PASS_BASKET,
+  RISK_REJECT
+} risk_result_e;
+
 // Pair configuration as software writes it, with the derived words
 typedef struct {
   bit enable;
