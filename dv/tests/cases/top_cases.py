@@ -2057,6 +2057,9 @@ def case_bad_end_ask(name, seed, form):
         c.t += 800
         c.warm(ids, 12, skew=400)
         c.t += 200
+    return c
+
+
 def case_exit_limits():
     """Pairs 0 and 1 share leg a on X (limit 10) and face opposite ways, so
     that pair 0's exit would carry X to 20. Pairs 2 and 3 do the same on X2
