@@ -260,8 +260,17 @@ risk queue reject leaves in the first cycle after its arrival that carries
 no checked result and no earlier queue reject. The model counts the
 entries still in risk's queue at the end of the arrival cycle, decisions
 and tokens (frame ends and commits) alike, so one that starts in that
-cycle has freed its entry. It starts every entry in order behind the one
-ahead, a token in any cycle but a basket's second. The builder's queue
+cycle has freed its entry. Risk and the engine are modelled a cycle at a
+time. A decision at the head starts when no decision is in S1 and no
+passed basket presents its result, and starts early while one is in S1
+unless the engine starts in that cycle. The early start stands when the
+decision ahead presents a reject in the next cycle, and its entry frees
+then. Otherwise it is dropped and the decision starts again as before. A
+token starts in order in any cycle but one with a basket in S1, and never
+early. ``make unit-refmodel`` checks the early-start example of *Decision,
+risk and order builder* (Timing and initialisation) and its variants at the
+cycles the text gives, the queue rejects behind passing pairs, and sixteen
+rejected pairs that start one a cycle with no queue reject. The builder's queue
 reject counts its entries the same way, and a head that loads its first
 beat, is taken as a frame end or is removed for kill in the arrival cycle
 does not count.
@@ -274,7 +283,7 @@ completion cycle). A pending timeout sets it from two cycles after the scan
 visit that judges it, and risk's accounting check from two cycles after the
 engine's write. The model's engine starts a position update taken on
 ``i_pos`` in cycle ``u`` in the first cycle from ``u + 1`` on in which it
-holds no other update and no decision starts, and writes it in the first
+holds no other update and no decision starts normally, and writes it in the first
 later cycle that carries no reservation write, so an idle engine writes in
 ``u + 2``. Software reads and reloads, which take the engine first in the
 design, are left out of the model's engine. A bad frame's reservations are

@@ -3549,6 +3549,8 @@ task automatic test_apb_reset_hold();
     expect_cover($sformatf("write_after_reset_%0d", length));
     expect_cover($sformatf("read_after_reset_%0d", length));
   end
+endtask
+
 // ---------------------------------------------------------------------------
 // Exits and wide limits at risk
 // ---------------------------------------------------------------------------
