@@ -1476,55 +1476,17 @@ suspect, which is the unit that the specification's division of work
 points to, or the reference model where the design's result agrees with the
 specification and the model's does not.
 
-Six tests are listed.
+One test is listed, ``latency_skid_long``.
 
-``lookup_churn`` fails at its 1,227th replacement (step 1,226, cycle
-517,867 of ``make test-top``): the insert of ``0x4105d9fa`` on slot 150
-ends with ``LKR_FULL`` while the table holds 1,023 keys, where the model
-places every key. The requirements have the block hold 1,024 instruments with entries inserted
-and deleted in operation, and *Instrument lookup and book* (Commands) says
-that 1,024 instruments fit. The frames after the failure quote the
-instrument that was left out, and the lookup-miss counter then reads three
-above the model's. The suspect is the instrument lookup. With the capture's key set
-from seed 14 instead of 7 the same insert failure came at step 45.
-
-``bad_end_ask_pair`` and ``bad_end_ask_basket`` fail in their first round.
-Line A's cut copy makes decisions on lanes 0 to 2, which are aborted with
-the frame as in the model, but none on lane 3, whose check already sees
-Y_3 (or leg c of basket 3) stale from the frame end that follows the ask
-price by one cycle. The model, which judges every lane on the book before
-the frame end (*Instrument lookup and book*, Fan-out and Frames, loss and
-commits), has a fourth aborted group and log record, so the burst, every
-later log record and two counters differ from it. In
-``bad_end_ask_status`` the frame end restores X's halted status during the
-lane checks, and the book's assertion that the updated slot's status holds
-through its leg checks fires. The suspect is the book.
-
-``apb_reset_hold`` fails in all eight rounds. ``o_pready`` is high in the
-first cycle of the reset, two cycles after the setup cycle, so the write
-or read completes while ``i_rst_n`` is low, and the testbench's assertion
-and the APB master report it. The reset then undoes the write, and
-``GAP_WINDOW`` reads 1,024 after the walks where the model and the written
-value give 0x1234. *Interface specification* (APB) and *Register map*
-(APB behaviour) say that no transfer completes while ``i_rst_n`` is low.
-The suspect is the configuration unit.
-Five tests are listed.
-
-``exit_limits``, ``wide_limits`` and ``basket_limits`` fail because risk
-still checks exits for kill, size and band only and wraps a position past
-2^31 - 1. In ``exit_limits`` pair 0's exit takes X to 20 against its limit
-of 10, and pair 2's exit takes gross to 70 against 60. In ``wide_limits``
-the first entry buys 10 X from 2^31 - 6 and passes, X wraps to -2^31 + 4
-and ``GROSS`` reads 2,147,483,654, where the model rejects it with
-``REJ_POSITION``. In ``basket_limits`` the model rejects five exits in the
-second phase with ``REJ_GROSS`` that the design passes. The suspect is
-risk (*Decision, risk and order builder*, Checks). ``reject_early_start``
-fails on the latency line only. A rejected decision still holds risk for
-two cycles (pair) or three (basket), so with three rejects ahead the first
-order leaves 21 cycles after its decisive byte for pairs and 24 for
-baskets, against the target of 20. The suspect is risk (Timing and
-initialisation). The model still starts a decision behind a rejected one
-as risk did before early starts, so it does not yet follow that rule.
+``lookup_churn``, ``bad_end_ask_pair``, ``bad_end_ask_basket``,
+``bad_end_ask_status``, ``apb_reset_hold``, ``exit_limits``,
+``wide_limits``, ``basket_limits`` and ``reject_early_start`` were listed
+when they were written, against the instrument lookup, the book, the
+configuration unit and risk. With those units repaired and the model
+following risk's early starts, the gross check of exits that count no
+quantity and the 24-bit open quantities, all nine pass in ``make test-top``
+on commit a24d72e, where 86 tests passed and ``latency_skid_long`` was the
+one listed failure.
 
 ``latency_skid_long`` (see `Weighted-mid tests`_) times a commit so that
 its token goes in ahead of a message whose four basket groups take 12
