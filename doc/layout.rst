@@ -307,19 +307,24 @@ when a report, a figure or a line it expects is missing or cannot be read:
 Results
 -------
 
-Every unit passes with this config and SDC unchanged. The weighted mid
-changed the book, the estimator and the configuration unit, and their
-three rows come from ``make -k -j3 pnr LAYOUT_JOBS=2 LAYOUT_UNITS="ut_book
-ut_spread_est ut_cfg"`` on commit 89bd86c, the weighted mid's final RTL,
-each passing at the first attempt. The other nine rows are those of
-release 1.1. None of those units' files changed, and the shared package
-only gained the types of the weighted mid, which they do not use. Ten
-units come from one run of ``make -k -j3 pnr LAYOUT_JOBS=2`` on commit
-90021e3, which laid out all twelve. The standby buffer of the
-arbiter and the decision log's record builder changed after that run
-(commit 0f0ffc7), so their two rows come from ``make -k -j2 pnr
-LAYOUT_JOBS=2 LAYOUT_UNITS="ut_feed_arbiter ut_audit"`` on that commit,
-whose RTL is that of every other unit too. No unit needed a second attempt.
+Every unit passes with this config and SDC unchanged. The repairs of the
+risk checks and starts, the instrument table, the book's flags and the APB
+response changed the RTL of risk, the lookup, the book and the
+configuration unit, and the constraints now name each unit's block ports
+(Constraints), which changed the budgets of the configuration unit, the
+pair FSM, risk and the parser. Those six rows come from ``make -k -j2 pnr
+LAYOUT_JOBS=2 LAYOUT_UNITS="ut_cfg ut_pair_fsm ut_book ut_rx_parser"`` on
+commit ca48a4a, ``make pnr LAYOUT_JOBS=2 LAYOUT_UNITS=ut_inst_lookup`` on
+commit 50f99a5 and ``make pnr LAYOUT_JOBS=2 LAYOUT_UNITS=ut_risk`` on
+commit 9154f96, whose RTL of each laid-out unit is the final one, each
+passing at the first attempt. The other six units' files and budgets did
+not change. The estimator's row comes from ``make -k -j3 pnr
+LAYOUT_JOBS=2 LAYOUT_UNITS="ut_book ut_spread_est ut_cfg"`` on commit
+89bd86c, the weighted mid's final RTL, and the rest are those of release
+1.1: ten units from one run of ``make -k -j3 pnr LAYOUT_JOBS=2`` on commit
+90021e3, and the arbiter and the decision log from ``make -k -j2 pnr
+LAYOUT_JOBS=2 LAYOUT_UNITS="ut_feed_arbiter ut_audit"`` on commit 0f0ffc7.
+No unit needed a second attempt.
 These runs shared this 8-core machine with simulation and synthesis jobs,
 so their wall times are not comparable with the earlier runs. Each unit's
 boundary check printed ``inout: PASS``: no unit has an input-to-output path
@@ -343,12 +348,12 @@ The per-run verdict lines are kept in ``$(BUILD)/pnr/results.log``.
      - equivalence
      - verdict
    * - ``ut_rx_parser``
-     - 5,090
+     - 4,459
      - 0
-     - 1,632
-     - 38.8
-     - 140.6 / 11
-     - 651.9 / 14.5
+     - 1,608
+     - 35.8
+     - 752.6 / 10.9
+     - 977.7 / 14.3
      - 0
      - exit 0
      - pass
@@ -363,12 +368,12 @@ The per-run verdict lines are kept in ``$(BUILD)/pnr/results.log``.
      - exit 0
      - pass
    * - ``ut_inst_lookup``
-     - 5,731
-     - 8
-     - 20,960
-     - 30.4
-     - 482.6 / 52.8
-     - 795.9 / 36.2
+     - 6,181
+     - 16
+     - 39,748
+     - 30.3
+     - 463.3 / 43.8
+     - 754.1 / 24.8
      - 0
      - exit 0
      - pass
@@ -393,12 +398,12 @@ The per-run verdict lines are kept in ``$(BUILD)/pnr/results.log``.
      - exit 0
      - pass
    * - ``ut_cfg``
-     - 128,331
+     - 122,187
      - 83
-     - 143,374
-     - 33.6
-     - 10.4 / 54.7
-     - 413.7 / 11.1
+     - 143,211
+     - 33.2
+     - 44.5 / 72.3
+     - 439.3 / 23.2
      - 0
      - exit 0
      - pass
@@ -413,12 +418,12 @@ The per-run verdict lines are kept in ``$(BUILD)/pnr/results.log``.
      - exit 0
      - pass
    * - ``ut_pair_fsm``
-     - 109,078
+     - 108,413
      - 28
      - 62,038
-     - 34.3
-     - 49 / 45.7
-     - 228 / 8.1
+     - 34.2
+     - 44.7 / 32.9
+     - 226 / 10.4
      - 0
      - exit 0
      - pass
@@ -443,22 +448,22 @@ The per-run verdict lines are kept in ``$(BUILD)/pnr/results.log``.
      - exit 0
      - pass
    * - ``ut_risk``
-     - 96,259
+     - 100,102
      - 50
-     - 75,875
-     - 34
-     - 72.7 / 32.3
-     - 507.7 / 20.3
+     - 77,881
+     - 33.8
+     - 134.2 / 55.8
+     - 549.6 / 18.5
      - 0
      - exit 0
      - pass
    * - ``ut_book``
-     - 88,601
+     - 93,252
      - 8
-     - 82,096
-     - 31.4
-     - 82.8 / 47
-     - 574.7 / 20.8
+     - 82,127
+     - 31.9
+     - 87.3 / 45.4
+     - 534.3 / 26.2
      - 0
      - exit 0
      - pass
