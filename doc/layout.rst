@@ -537,7 +537,9 @@ Gate level
 ----------
 
 ``make gl-main`` runs the top-level test ``main_path`` on the synthesized
-netlist, and ``make gl-reset`` starts the netlist from X with idle inputs,
+netlist, with every check at the block's ports and none inside it (the
+testbench's check of the book's pair-update stream is left out, because the
+netlist keeps no such net), and ``make gl-reset`` starts the netlist from X with idle inputs,
 holds reset for 16 cycles and then checks every control output
 (``o_ord_valid``, ``o_ord_last``, ``o_ord_abort``, ``o_rpt_ready``,
 ``o_pready``, ``o_pslverr``, ``o_log_tvalid``, ``o_log_tlast``, ``o_kill``,

@@ -975,8 +975,11 @@ module tb_top;
   end
 
   // Declared after the test's own process, so that the random stream of
-  // the tests stays what it was before this check
+  // the tests stays what it was before this check. A synthesized netlist
+  // keeps no pair-update net, so its runs check the ports alone.
+`ifndef UT_GATE_LEVEL
   always @(posedge clk) if (rst_n && u_dut.pupd_valid) check_pupd(u_dut.pupd);
+`endif
 
   // File of the weighted mids
   initial begin
