@@ -7,7 +7,7 @@ GL_CELLS ?= $(wildcard $(GL_CELL_DIR)/asap7sc7p5t_*_RVT_*.v) $(GL_CELL_DIR)/empt
 GL_SOURCES = rtl/pkg/ut_pkg.sv $(abspath $(GL_NETLIST)) syn/gl/ut_gl_macros.sv $(GL_CELLS)
 
 # Four-state from X, without the cells' timing
-GL_SIM_FLAGS ?= --seed $(SIM_SEED) --timescale 1ns/1ps -nospecify
+GL_SIM_FLAGS ?= --seed $(SIM_SEED) --timescale 1ns/1ps -nospecify -DUT_GATE_LEVEL
 
 .PHONY: gl gl-main gl-reset
 
