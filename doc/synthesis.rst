@@ -877,6 +877,48 @@ high-effort margin is the thinnest yet, because synthesis again traded the
 time it did not need for area up to the clock. ``make gl-main`` and ``make
 gl-reset`` pass on the high-effort netlist.
 
+Design repairs
+~~~~~~~~~~~~~~
+
+The repairs of risk (exits under every limit, exact checks, early starts),
+the instrument table (ways of 2,048 entries), the book's flags and the APB
+response added about 7,000 cells and 8 macros, the lookup's second row of
+way tiles. Before the merge, ``make pnr-synth`` gave risk +2.4 ps at high
+effort, the lookup +179.6 ps and the book +13.1 ps, with no input-to-output
+path to another unit in any of them. The two runs of the repaired RTL
+(commit 9154f96), each with other jobs on the machine:
+
+.. list-table::
+   :header-rows: 1
+
+   * - make call
+     - worst setup slack (ps)
+     - cells
+     - registers
+     - macros
+     - area (um2)
+     - latest path
+   * - ``make synth SYNTH_THREADS=4``
+     - 18.2
+     - 591,389
+     - 130,846
+     - 305
+     - 197,903.6
+     - from the monitor's timestamp to risk's bucket gap
+       (``u_mon.now_r`` to ``u_risk.u_buckets.gap_global_r``)
+   * - ``make synth SYNTH_EFFORT=medium SYNTH_THREADS=3``
+     - 88.2
+     - 602,058
+     - 130,846
+     - 305
+     - 198,302.7
+     - risk's S1 to its result register (``u_risk.s1_dec_r`` to
+       ``u_risk.dec_valid_r``)
+
+So ``make synth`` passes at both efforts on the repaired RTL. ``make
+gl-main`` and ``make gl-reset`` were run on the high-effort netlist
+(*Layout*, Gate level).
+
 The synthesis estimate names only four paths. The complete list of paths
 with less than a tenth of the period (278 ps) to spare comes from the
 placement stage of the layout: ``make pnr-flow LAYOUT_STAGE=place`` followed
