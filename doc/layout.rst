@@ -580,6 +580,11 @@ spoils the whole array.
    * - ``make gl-main``, ``make gl-reset``
      - ``make synth`` (high effort) of 1f3a13a, the final RTL
      - both passed, first-group latencies 15 to 17 cycles
+   * - ``make gl-main``, ``make gl-reset``
+     - ``make synth`` (high effort) of 6586d7d, the repaired RTL, with the
+       start-from-X check in ``make gl-reset``
+     - both passed, no error, first-group latencies 15 to 17 cycles and
+       later groups 18 to 20
 
 Known limits
 ------------

@@ -1,14 +1,19 @@
 # Urbana-T2T
 
-Release 1.1, with depth-weighted mid prices added since. On the
-weighted-mid RTL every unit test, planted fault and proof of CI passes, and
+Release 1.1, with depth-weighted mid prices and seven design repairs added
+since: exits held to the position and gross limits, positions exact to the
+ends of their range, rejected decisions that no longer delay the next
+order, an instrument table that keeps 1,024 instruments through deletes
+and inserts, a bad frame end that waits for the last fan-out check, no APB
+completion in reset, and unit constraints that name the block's ports. On
+the repaired RTL every unit test, planted fault and proof of CI passes, and
 every top-level test and coverage run but `latency_skid_long`, a listed
 known issue: a first group right behind a message of more than eight beats
 leaves one cycle late when a commit's skid falls ahead of it. `make synth`
-meets the clock at both efforts, and every changed unit passes `make pnr`
-at both corners on the final RTL. Release 1.2 is not named, because CI
-takes 166 to 199 minutes of CPU time on this machine against about 120
-(Measured results, Known issues).
+meets the clock at both efforts, and every unit whose RTL or constraints
+changed passes `make pnr` at both corners. Release 1.2 is not named,
+because CI takes more CPU time than the requirements' aim of about 120
+minutes on this machine (Measured results, Known issues).
 
 A cut-through statistical-arbitrage tick-to-trade path for 10GbE market data,
 written in SystemVerilog. It sits between the exchange-facing MAC and the
@@ -48,8 +53,10 @@ streams one record per decision with the timestamps of its stages.
   per-line standby rings of 1,024 words and 128 packets replay a withdrawn
   packet or forward a captured successor, a configurable gap window, and
   resynchronisation after loss.
-- Two-way hashed instrument table with an 8-entry stash, updated by APB
-  commands without disturbing lookups.
+- Two-way hashed instrument table of 2,048 entries a way with an 8-entry
+  stash, updated by APB commands without disturbing lookups, which keeps
+  1,024 random instrument IDs through any run of deletes and inserts that
+  was tried.
 - Book of 1,024 instruments with stale flags, speculative quotes and trading
   status that a bad frame undoes, and fan-out to four pair-table entries.
 - Three-leg baskets: any of the 256 pair-table entries can be a basket,
@@ -71,11 +78,13 @@ streams one record per decision with the timestamps of its stages.
   specified fixed-point formats, with same-pair forwarding at one update a
   cycle and speculative state per frame.
 - Hysteresis entry and exit without square root or divide, a per-entry FSM
-  that waits for every leg's final report, risk checks on every leg (band,
-  size, per-instrument and gross limits with open quantity, two token
-  buckets, kill switch) and a 512-bit order port with per-frame bursts. A
-  decision from a standby copy replayed after a bad first copy is taken as
-  the first good copy's would have been.
+  that waits for every leg's final report, risk checks on every leg of
+  entries and exits (band, size, per-instrument and gross limits with open
+  quantity, exact to the ends of the signed 32-bit range, two token buckets
+  for entries, kill switch) and a 512-bit order port with per-frame bursts.
+  A rejected decision lets the next one start a cycle after it. A decision
+  from a standby copy replayed after a bad first copy is taken as the first
+  good copy's would have been.
 - Epoch-tagged configuration: banked tables that flip as a commit token
   passes the stage that reads them, drain and refused structural commits.
 - Registered unit boundaries: no output of a unit that goes to another unit
@@ -287,10 +296,10 @@ budget of the path between two units.
    the whole synthesized block's equivalence gave no answer within 2,400 s
    in an earlier attempt (each routed unit is proved on its own).
 2. The layout's margins are thin in places: the decision log meets hold at
-   BC by 6.3 ps, the estimator by 6.9 ps, the pair FSM by 8.1 ps and the
-   configuration unit by 11.1 ps with its hold repair margin of 25 ps (10 ps
-   for every other unit), and the configuration unit meets setup at WC by
-   10.4 ps (46.2 ps before the weighted mid). The
+   BC by 6.3 ps, the estimator by 6.9 ps, the pair FSM by 10.4 ps and the
+   parser by 10.9 ps at WC, with a hold repair margin of 10 ps (25 ps for
+   the configuration unit), and the configuration unit and the pair FSM
+   meet setup at WC by 44.5 and 44.7 ps. The
    virtual clock of the port delays takes one latency for both corners,
    which pads input paths with hold buffers and makes outputs from RAM
    tiles tight; a latency per corner was not tried (doc/layout.rst).
@@ -402,14 +411,14 @@ budget of the path between two units.
     row 93 is proved with its storage mapped to registers. The other rows'
     harnesses keep their RAMs as memories, and failing controls were run
     for rows 12, 13, 24 and 101 only.
-18. `make synth` meets the clock by 0.2 ps at high effort (the block's own
-    estimate by 0 ps) and 65.9 ps at medium on the final RTL. Synthesis
-    trades the time that a path does not need for area, so its worst figure
-    lies near zero on whichever path it falls, but a small RTL change can
-    move a path across it, as the standby buffer's head age and the log
-    builder's deltas did during release 1.1 (doc/synthesis.rst). The book's
-    and the estimator's own `make pnr-synth` estimates have +2.7 to +5.4 ps
-    and +4.7 ps.
+18. `make synth` meets the clock by 18.2 ps at high effort and 88.2 ps at
+    medium on the repaired RTL. Synthesis trades the time that a path does
+    not need for area, so its worst figure lies near zero on whichever path
+    it falls, and a small RTL change can move a path across it, as the
+    standby buffer's head age and the log builder's deltas did during
+    release 1.1 (doc/synthesis.rst). Risk's own `make pnr-synth` estimate
+    has +2.4 ps after the repairs, though its layout meets setup at WC by
+    134.2 ps.
 19. CI misses its CPU time: 166 to 199 minutes on this machine against
     about 120 (`.ci/run`, Run time), after two attempts (two chains of
     coroutine compiles, which brought the wall time from 44 minutes to 23
@@ -451,3 +460,45 @@ budget of the path between two units.
     model with its threshold products cut to 61 bits changed no decision
     there, so that width is not shown by any top-level test. No bad frame
     is sent at the extremes.
+24. A rejected decision frees risk for the next one only when the update
+    engine does not start in the rejected decision's S1 cycle, because an
+    early start gives way to the engine so that the engine's cycles stay as
+    they were. With a fill or release starting in that cycle, the next
+    decision starts a cycle later, as before the repair. `reject_early_start`
+    runs with the engine idle at its triggers, and no test combines the two.
+    The risk unit bench's timing model takes the engine's start from the
+    design for the same reason.
+25. The instrument table's churn figure holds for random IDs: 100 key sets
+    of 100,000 replacements each at 1,024 keys gave no `LKR_FULL` in the
+    table's Python model, run by hand, and the stash never held more than
+    one key. IDs chosen to share both of their way entries still overflow
+    from the eleventh such key. A delete that tries every stashed key again
+    can take up to 885 cycles by the document's count, against 464 seen.
+26. A frame end and a loss reach the book's stale and status flags three
+    cycles after their token, so that the fourth fan-out lane of a message
+    cut right after its ask price is checked before them. A software book
+    read answered in the second cycle after the token still shows the flags
+    as they were. The fixed delay relies on a lookup result arriving at
+    least two cycles before the ask price, as the monitor's book window
+    does.
+27. Risk takes a position limit above 2^31 - 1 as 2^31 - 1 and refuses a
+    leg that would carry a slot's open quantity past 2^24 - 1, rather than
+    widening the records, and `GROSS` reads at most 2^32 - 1. The
+    open-quantity refusal is tested in the risk unit bench and the model's
+    self-test, and no top-level test takes a slot's open quantity near
+    2^24.
+28. The unit constraints list each unit's block ports by hand from the top
+    level's wiring, and nothing checks the list against the wiring. A
+    missing port stops the router, but synthesis reports it only as a
+    warning.
+29. `make gl-reset` checks the start from X on the six control outputs that
+    come from flops. The other four are gated with `i_rst_n` and are low
+    from time zero. `make gl-main` checks the netlist at its ports only, and
+    leaves out the testbench's check of the book's pair-update stream.
+30. A register write whose completion cycle falls in a reset has already
+    acted inside the configuration unit in that cycle. The reset undoes it,
+    and the transfer held through the reset completes again after it. This
+    was reasoned for every register and tested for `GAP_WINDOW`, `ID` and a
+    limit-window write.
+31. The arbiter's sentence on a caught-up replay stopped by its bad verdict
+    (*Feed arbiter*, Latency) was read from the RTL, not measured by a test.
