@@ -3507,7 +3507,16 @@ endtask
 task automatic apb_reset_round(int unsigned length, bit write);
   logic [APB_DW-1:0] data;
   cycle_t setup_cycle;
-  string what = write ? "GAP_WINDOW write" : "ID read";
+  string what;
+  string kind;
+  // Names set apart, because Verilator pads a ?: of string literals with zero bytes
+  if (write) begin
+    what = "GAP_WINDOW write";
+    kind = "write";
+  end else begin
+    what = "ID read";
+    kind = "read";
+  end
   fork
     if (write) apb_write(REG_GAP_WINDOW, 32'h1234);
     else apb_read(REG_ID, data);
@@ -3522,7 +3531,7 @@ task automatic apb_reset_round(int unsigned length, bit write);
   if (u_apb.last_done <= reset_end_cycle)
     fail($sformatf("%s set up in cycle %0d completes in cycle %0d, inside the reset of cycles %0d to %0d", what,
                    setup_cycle, u_apb.last_done, reset_start_cycle, reset_end_cycle));
-  cover_hit($sformatf("%s_after_reset_%0d", write ? "write" : "read", length), u_apb.last_done > reset_end_cycle);
+  cover_hit($sformatf("%s_after_reset_%0d", kind, length), u_apb.last_done > reset_end_cycle);
   if (!write && data != ID_VALUE) fail($sformatf("ID read held across reset gives 0x%08x", data));
 
   wait_init();
