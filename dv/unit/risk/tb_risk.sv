@@ -1944,6 +1944,47 @@ module tb_risk;
     check(kill, "FSM request sets the kill switch");
     pulse_kill_clr();
 
+    // Fills of 2^23 lots and more. An exit reserves 2^23 + 3 on a buy of X
+    // and on a sell of Y. X is filled by exactly its open quantity, which is
+    // no shortfall, and Y by one lot more, which sets the kill switch. The
+    // accounting sum needs all 24 bits of the fill for both.
+    begin
+      int x;
+      int y;
+      int big;
+      dec_t d;
+      risk_global_cfg_t old_gcfg;
+      big = (1 << 23) + 3;
+      fresh(x);
+      fresh(y);
+      set_limit(x, 32'h7fff_ffff);
+      set_limit(y, 32'h7fff_ffff);
+      old_gcfg = gcfg;
+      gcfg.max_qty = '1;
+      gcfg.gross_limit = 32'hffff_ffff;
+      d = make_dec(40, ACT_EXIT, x, SIDE_BUY, big, y, SIDE_SELL, big);
+      send_judged(d, REJ_NONE, "an exit of 2^23 + 3 lots a leg");
+      send(good_end());
+      quiet(6);
+      check_slot(x, "2^23 + 3 open on X");
+      check_slot(y, "2^23 + 3 open on Y");
+
+      update(x, SIDE_BUY, big, 0);
+      quiet(6);
+      check(!kill, "a fill of 2^23 + 3 against as much open leaves the kill switch clear");
+      check_slot(x, "X after a fill of its whole open quantity");
+
+      quiet(4);
+      acct_kill_from = cycle + 1 + 2 + 2;
+      update(y, SIDE_SELL, big + 1, 0);
+      quiet(6);
+      check(kill, "a fill of 2^23 + 4 against 2^23 + 3 open sets the kill switch");
+      pulse_kill_clr();
+      check_slot(y, "Y after a fill one past its open quantity");
+      check_gross("gross after the fills of 2^23 lots and more");
+      gcfg = old_gcfg;
+    end
+
     // Input queue: one decision a cycle overflows the queue
     for (int i = 0; i < 24; i++) begin
       ds.push_back(make_dec(i, ACT_EXIT, 700 + i, SIDE_BUY, 1, 800 + i, SIDE_SELL, 1));
