@@ -414,6 +414,68 @@ module tb_lookup;
     sweep();
   endtask
 
+  // Way index of a key, from the hash matrices
+  function automatic int way_index(inst_id_t key, int way);
+    int index = 0;
+    for (int j = 0; j < ut_lookup_hash_pkg::HASH_BITS; j++) begin
+      index |= int'(^(key & ut_lookup_hash_pkg::HASH_MATRIX[way][j])) << j;
+    end
+    return index;
+  endfunction
+
+  // A delete from a way offers the room to every stashed key, not only the
+  // first. Group one (the collision keys) holds the ways at its entries and
+  // stash entry 0, and group two, made from the same key differences over
+  // another base, holds its own two entries and stash entries 1 and 2. A
+  // delete in group two puts stash entry 1 back in a way, so the stash keeps
+  // two keys and six more of group one fit before a refusal.
+  task automatic test_replay_order();
+    inst_id_t base;
+    inst_id_t second[4];
+    reset_dut();
+    wait_init();
+    $readmemh("collide.hex", collide);
+
+    // Group two's base has other entries than group one in both ways
+    base = collide[0];
+    for (int bit_index = 0; bit_index < 32; bit_index++) begin
+      base = collide[0] ^ (32'h1 << bit_index);
+      if (way_index(base, 0) != way_index(collide[0], 0) &&
+          way_index(base, 1) != way_index(collide[0], 1)) break;
+    end
+    for (int i = 0; i < 4; i++) second[i] = base ^ collide[0] ^ collide[i];
+    for (int i = 0; i < 4; i++) begin
+      check(way_index(second[i], 0) == way_index(base, 0) &&
+                way_index(second[i], 1) == way_index(base, 1) &&
+                way_index(collide[i], 0) == way_index(collide[0], 0) &&
+                way_index(collide[i], 1) == way_index(collide[0], 1),
+            $sformatf("replay keys %0d share their group's entries", i));
+    end
+    check(way_index(base, 0) != way_index(collide[0], 0) &&
+              way_index(base, 1) != way_index(collide[0], 1),
+          "replay groups apart in both ways");
+
+    // Ways first, then stash entries 0, 1 and 2
+    expect_insert(collide[0], 10'd300, LKR_OK);
+    expect_insert(collide[1], 10'd301, LKR_OK);
+    expect_insert(collide[2], 10'd302, LKR_OK);
+    expect_insert(second[0], 10'd310, LKR_OK);
+    expect_insert(second[1], 10'd311, LKR_OK);
+    expect_insert(second[2], 10'd312, LKR_OK);
+    expect_insert(second[3], 10'd313, LKR_OK);
+    sweep();
+
+    // Stash entry 0 finds no room, entry 1 takes the freed way-0 entry and
+    // entry 2 then finds both of its entries taken
+    delete_checked(second[0]);
+    sweep();
+
+    // Two keys stay stashed, so six more of group one fit and the seventh is refused
+    for (int i = 3; i < 9; i++) expect_insert(collide[i], slot_t'(320 + i), LKR_OK);
+    expect_insert(collide[9], 10'd329, LKR_FULL);
+    sweep();
+  endtask
+
   task automatic test_consecutive();
     lk_result_e result;
     reset_dut();
@@ -568,6 +630,7 @@ module tb_lookup;
 
     test_after_reset();
     test_collisions();
+    test_replay_order();
     test_consecutive();
     test_fill();
     test_churn();
