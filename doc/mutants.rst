@@ -255,6 +255,10 @@ compared unchanged.
    * - 101, 102
      - none
      - nothing: ``ut_est_merge`` alone, which has no state
+   * - 112, 113
+     - ``book_state_view.sv``
+     - shows the read ports of ``ut_book_state`` only from the first reset
+       on, with the flags mapped to registers at 8 slots
 
 In the book proofs ``ut_book_state``, ``ut_book_fanout``, ``ut_book_issue``
 and ``ut_book_tags`` are black boxes in both designs. They are the same files
@@ -347,6 +351,42 @@ It took about 17 minutes to build and ``abc pdr`` then proved it in 7. The scan'
 that read the armed flags (``scan_timeout``, ``scan_cool_done`` and
 ``u_scan.o_arm``) proved in 2 to 6 minutes each. The row is now proved and
 no longer waived.
+
+Row 108 (``ut_risk_engine.sv`` line 77) cuts the fill to 23 bits in the
+sum that the accounting check compares with the open quantity, so a fill of
+2^23 lots or more looks 2^23 smaller. ``tb_risk.sv`` lets an exit reserve
+2^23 + 3 lots on a buy of one slot and a sell of another. The buy is filled
+by exactly its open quantity, which must leave the kill switch clear and
+the open quantity at zero, and the sell by one lot more, which must set the
+kill switch. With the fault the first fill leaves 2^23 open and the second
+sets nothing, so both checks fail.
+
+Row 111 (``ut_lookup_engine.sv`` line 153) ends the stash replay after a
+delete at stash entry 0, so a stashed key in a later entry never goes back
+to a way. ``tb_lookup.sv`` builds two groups of keys that share both of
+their way entries, using its own copy of the hash over the matrices in
+``ut_lookup_hash_pkg``. The second group is the first group's key
+differences over another base, so it lands on other entries in both ways.
+Group one holds its two way entries and stash entry 0, and group two holds
+its own entries and stash entries 1 and 2. A delete of group two's way-0
+key must put stash entry 1 back in a way, which leaves two keys stashed,
+so six more keys of group one fit and the seventh is refused. With the
+fault three keys stay stashed and the sixth insert is refused.
+
+Rows 112 and 113 (``ut_book_state.sv`` lines 74 and 73) reset the delayed
+loss and frame end flags to one, so the state sees a loss or a frame end in
+the first cycle after reset. Reset leaves every slot stale, no slot touched
+or dirty and no message effect pending, so a loss, a good end and a bad
+end all leave the flags as reset left them. Both rows are proved at the
+state's read ports from the first reset on (``book_state_view.sv``). The
+reset is an input of the proof like any other, so a reset of one cycle is
+included. The proof maps the flags to registers at 8 slots
+(``UT_NUM_INSTRUMENTS``), because the fault does not depend on the slot
+count and at 1,024 slots one attempt was stopped unfinished after 5
+minutes. Two controls, each run by hand with a gold that resets
+``stale_r`` to zero, failed in the view's one partition: row 112's fault
+against that gold, and row 113's fault against a gold that also resets
+``touched_r`` to ones.
 
 Results
 -------
@@ -735,6 +775,15 @@ survived. Both are proved equivalent at ``ut_est_merge``, which holds no
 state, in 5 and 6 s on two jobs. A control that stops the store loop one
 leg early fails the same configuration (eqy exit 2, 11 s).
 
+Rows 105 to 114 were drawn over the lines that repairs of risk, the lookup
+engine, the book's flag state and the configuration unit's APB response
+had rewritten, four over risk (``unit-risk``), three over the lookup engine
+(``unit-lookup``), two over the book's flag state (``unit-book``) and one
+over the configuration unit (``unit-cfg``). The table was committed before
+any of them ran. Rows 105, 108, 111, 112 and 113 survived ``scripts/mutants.py
+run`` for those four units. Rows 108 and 111 are now killed by new tests,
+and rows 112 and 113 are proved equivalent (see `The surviving rows`_).
+
 The weighted mid changed the shared package, which every proof reads, so
 every proof row was run again on its RTL. The book's proofs read the
 weight pipeline and the mid vectors as two more black boxes, and row 81
@@ -826,6 +875,18 @@ the commit is the one recorded in ``formal/mutants/proved.tsv``.
      - 2
      - 6 s
      - proved
+   * - 112
+     - 4a5b971
+     - 1
+     - 1
+     - 3 s
+     - proved
+   * - 113
+     - 4a5b971
+     - 1
+     - 1
+     - 5 s
+     - proved
 
 Commit 2a02564 changed only the shared package and the book's placeholder
 vectors, and none of the files that rows 24, 36, 65, 75 and 93 read changed
@@ -833,6 +894,11 @@ after it, so their records still match. The book's rows were proved once
 the book's weight pipeline had merged (ee3401f to 9316f00, the same book
 RTL), and row 81 once the estimator had. ``scripts/mutants.py proofs``
 found every record current on the final RTL.
+
+The repairs that rows 105 to 114 were drawn over changed files that the
+proofs of rows 12, 13, 65, 71 and 93 read, so ``scripts/mutants.py proofs``
+now lists those five records as out of date, and their proofs must be run
+again on today's RTL.
 
 Before the nets were joined, rows 12 and 13 had each been started once on
 the basket book with one partition a bit, and both runs were stopped
