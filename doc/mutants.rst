@@ -783,6 +783,15 @@ over the configuration unit (``unit-cfg``). The table was committed before
 any of them ran. Rows 105, 108, 111, 112 and 113 survived ``scripts/mutants.py
 run`` for those four units. Rows 108 and 111 are now killed by new tests,
 and rows 112 and 113 are proved equivalent (see `The surviving rows`_).
+Row 105 holds the read enable of risk's second position copy high. That
+copy is read in every start and its word is used only in S1, the cycle
+after the start, so the fault changes no value that reaches an output. An
+eqy proof at 8 slots and 4 pairs, with the RAM copies mapped to registers,
+proved 131 of 134 partitions in 1,915 s and failed three (``pass1``,
+``rej_r`` and ``resv_rec_r``) on a trace in which S1 holds a decision that
+never started, which the design cannot reach. The row is waived with that
+reason, the first waiver of the table. Rows 61 and 78 left the table,
+because the early start in risk rewrote their lines.
 
 The weighted mid changed the shared package, which every proof reads, so
 every proof row was run again on its RTL. The book's proofs read the
@@ -810,16 +819,16 @@ the commit is the one recorded in ``formal/mutants/proved.tsv``.
      - time
      - result
    * - 12
-     - ee3401f and the book's proof configurations
+     - 47d6440
      - 181
      - 1
-     - 119 s
+     - 179 s
      - proved
    * - 13
-     - 89bd86c
+     - 47d6440
      - 376
      - 1
-     - 195 s
+     - 352 s
      - proved
    * - 24
      - 2a02564
@@ -834,16 +843,16 @@ the commit is the one recorded in ``formal/mutants/proved.tsv``.
      - 46 s
      - proved
    * - 65
-     - 2a02564
-     - 92
+     - 9154f96
+     - 104
      - 1
-     - 91 s
+     - 180 s
      - proved
    * - 71
-     - 9316f00
+     - 47d6440
      - 120
      - 1
-     - 64 s
+     - 122 s
      - proved
    * - 75
      - 2a02564
@@ -858,10 +867,10 @@ the commit is the one recorded in ``formal/mutants/proved.tsv``.
      - 335 s
      - proved
    * - 93
-     - 2a02564
-     - 53
+     - 9154f96
+     - 58
      - 1
-     - 291 s
+     - 749 s
      - proved
    * - 101
      - df69f34 and the row's proof configuration
@@ -888,17 +897,12 @@ the commit is the one recorded in ``formal/mutants/proved.tsv``.
      - 5 s
      - proved
 
-Commit 2a02564 changed only the shared package and the book's placeholder
-vectors, and none of the files that rows 24, 36, 65, 75 and 93 read changed
-after it, so their records still match. The book's rows were proved once
-the book's weight pipeline had merged (ee3401f to 9316f00, the same book
-RTL), and row 81 once the estimator had. ``scripts/mutants.py proofs``
-found every record current on the final RTL.
-
-The repairs that rows 105 to 114 were drawn over changed files that the
-proofs of rows 12, 13, 65, 71 and 93 read, so ``scripts/mutants.py proofs``
-now lists those five records as out of date, and their proofs must be run
-again on today's RTL.
+Rows 24, 36, 75, 81, 101 and 102 read no file that has changed since their
+records. The repairs of risk and the book changed files that the proofs of
+rows 12, 13, 65, 71 and 93 read, and those five were run again on the
+repaired RTL (commits 47d6440 and 9154f96 hold the same files as the final
+RTL). ``scripts/mutants.py proofs`` finds every record current on the final
+RTL.
 
 Before the nets were joined, rows 12 and 13 had each been started once on
 the basket book with one partition a bit, and both runs were stopped
