@@ -236,55 +236,60 @@ other load (so CPU time is the figure to compare):
 ## Measured results
 
 The figures come from the final RTL. The test, coverage, fault, proof and
-latency figures are those of the CI run under Run time (commit c95ad23),
+latency figures are those of the CI run under Run time,
 the synthesis, gate-level and layout figures are in doc/synthesis.rst and
 doc/layout.rst, and the accuracy figures are those of the unit testbenches'
-own runs on the same RTL. The latency rows split the first groups of
-`make test-top` by the logs' tags. The backlog tests are `basket_backlog`,
+own runs on the same RTL. The latency rows take the first group of each
+message that reaches the port, so a message whose first decisions risk
+rejects counts from the first group it sends, and split them by the logs'
+tags. The backlog tests are `basket_backlog`,
 `risk_queue_tokens` and `report_burst`, whose messages of eight basket
 groups build a backlog on purpose.
 
 | figure | target | measured | command |
 | --- | --- | --- | --- |
-| decisive byte to first order beat, first group of a message, plain pairs, messages that fit eight beats | at most 20 cycles | max 20, median 17 (8,234 samples) | `make test-top` |
-| the same, plain baskets | at most 20 cycles | max 19, median 16 (2,551 samples) | `make test-top` |
-| the same, weighted pairs | at most 20 cycles | max 20, median 18 (652 samples) | `make test-top` |
-| the same, weighted baskets | at most 20 cycles | max 19, median 16 (942 samples) | `make test-top` |
-| the same, first groups that the commit skid held (every kind) | at most 20 cycles | max 20, median 17 (164 samples; `latency_weighted` requires the skid to hold its timed first groups) | `make test-top` |
-| first group right behind a message of more than eight beats | at most 20 cycles | max 20, median 20 (20 samples) without a commit skid; with the skid ahead, max 21 (9 samples, plain and weighted pairs, `latency_skid_long`): missed by one cycle, a listed known issue | `make test-top` |
+| decisive byte to first order beat, first group of a message, plain pairs, messages that fit eight beats | at most 20 cycles | max 20, median 17 (8,259 samples) | `make test-top` |
+| the same, plain baskets | at most 20 cycles | max 19, median 16 (2,338 samples) | `make test-top` |
+| the same, weighted pairs | at most 20 cycles | max 20, median 18 (635 samples) | `make test-top` |
+| the same, weighted baskets | at most 20 cycles | max 19, median 16 (1,025 samples) | `make test-top` |
+| the same, behind three decisions that risk rejects for size or a bucket, pairs and baskets | at most 20 cycles | max 18, median 18 (6 samples) | `make test-top` (reject_early_start) |
+| the same, first groups that the commit skid held (every kind) | at most 20 cycles | max 20, median 18 (158 samples; `latency_weighted` requires the skid to hold its timed first groups) | `make test-top` |
+| first group right behind a message of more than eight beats | at most 20 cycles | max 20, median 20 (21 samples) without a commit skid; with the skid ahead, max 21 (9 samples, plain and weighted pairs, `latency_skid_long`): missed by one cycle, a listed known issue | `make test-top` |
 | the same, the backlog tests | at most 20 cycles | max 32, median 24 (154 samples): missed, outside the mixes that fit a message's eight cycles (Known issues) | `make test-top` |
-| later groups of the same message (reported separately) | none | pairs max 25, median 19 (3,883 samples); baskets max 25, median 19 (701), outside the backlog tests | `make test-top` |
+| later groups of the same message (reported separately) | none | pairs max 25, median 19 (3,886 samples); baskets max 26, median 19 (684), outside the backlog tests | `make test-top` |
 | first group right behind a bad frame, minimum gap, 1, 8 and 180 passed groups | at most 20 cycles, no `REJ_RISK_QUEUE` | within 20 in every round, no queue reject | `make test-top` (behind_bad_1, _8, _max) |
 | BBO every 8 cycles, every instrument in four pairs | no drop | no drop, no estimator stall | `make test-top` (line_rate), `make unit-est` |
 | BBO every 8 cycles, every instrument a leg of four baskets | no drop | no drop: every drop, stall and queue counter zero | `make test-top` (basket_line_rate) |
 | BBO every 8 cycles, every instrument a leg of four weighted entries | no drop | no drop: every drop, stall and queue counter zero | `make test-top` (weighted_line_rate) |
+| instrument table at 1,024 random IDs, deletes and inserts one at a time | every insert with fewer than 1,024 keys succeeds | no `LKR_FULL` in 100 key sets of 100,000 replacements (the table's Python model, run by hand), in 12 key sets of 6,000 (`make unit-lookup`) and in 1,500 with lookups in flight (`make test-top`, lookup_churn) | `make unit-lookup`, `make test-top` |
+| positions and gross position against their limits, entries and exits, every top-level test | never past a limit | never past, `exit_limits` and `wide_limits` included | `make test-top` |
 | mean error against float64 after warm-up, k = 2 to 16 | 2^-8 tick | pairs worst 1.855e-3 half tick, baskets 1.857e-3, weighted pairs 1.855e-3, weighted baskets 1.865e-3 (all k = 16) | `make unit-est` |
 | variance error against float64 after warm-up, k = 2 to 16 | 1% | pairs worst 8.3e-6 relative, baskets 1.6e-5, weighted pairs 1.7e-5, weighted baskets 1.3e-5 (all k = 2) | `make unit-est` |
 | weight against the exact ratio (bq - aq) / (bq + aq) | 2^-9 | worst 5.499 units of 2^-12 (50,946 weights, every leading-one position, sums at powers of two, lopsided and random books) | `make unit-weight` |
 | weighted mid against the exact float64 size-weighted mid | 2^-8 tick up to four-tick spreads, (ask - bid) * 2^-10 tick beyond | every mid of the weight testbench and of every weighted top-level test within (ask - bid) * 2^-10 tick; weight testbench worst 0.00244 tick up to four ticks, 0.675 of the bound beyond; the estimator testbench's 814,981 mids worst 0.00249 tick up to four ticks | `make unit-weight`, `make test-top` (wmid check of each weighted test), `make unit-est` |
 | decisions from mixed epochs, 10,000 random commits at line rate | zero | zero epoch errors, every burst agrees with the model: pairs alone, with baskets mixed in, and with weighted entries mixed in | `make test-top` (commit_random, commit_random_baskets, commit_random_weighted) |
-| decision log records against the model, every top-level test | every record, in order | every record matches field by field and in the model's exact order, in all 79 tests | `make test-top` |
+| decision log records against the model, every top-level test | every record, in order | every record matches field by field and in the model's exact order, in all 87 tests | `make test-top` |
 | monitor violations in ordinary traffic, reset configuration | zero | zero in every top-level test, `hold_long`'s long port holds included | `make test-top` |
 | kill request after a monitor violation | a stated number of cycles | 10 cycles after the event's timestamp with its bank idle | `make unit-mon` |
 | held message tags | fewer than 127 | at most 53 by the stated bound, 52 reached | `make unit-tags_props` |
 | RTL line and branch coverage, top-level suite, every coverage run passing | 90% | lines 95.6% (4,337 of 4,537), branches 93.2% (2,161 of 2,319); 78 runs pass and the listed known issue fails as listed | `make cov-top` |
 | planted faults | every row killed or proved equivalent, at most two waived | 93 rows: 82 killed, 11 proved equivalent (proofs run by hand with `formal/mutants/prove.py`, each record current), none waived | `make mutants` |
 | proofs, covers and planted bugs of the formal target | every run passes | 51 runs pass: proofs (k-induction, unbounded), covers and planted bugs | `make formal` |
-| worst setup slack, slow corner, before layout | 0 ps or more at 2,778 ps | +0.2 ps at high effort (block estimate 0 ps), +65.9 ps at medium, the tool's default | `make synth`, `make synth SYNTH_EFFORT=medium` |
-| cells, registers, RAM macros, area after synthesis (high effort) | none | 584,638, 130,010, 297, 191,834 um2 | `make synth` |
-| synthesized netlist, main top-level test and reset from X | pass | both pass on the high-effort netlist | `make gl-main`, `make gl-reset` |
-| layout at both corners, every changed unit | routed, no DRC violation, no negative slack, routed netlist equivalent, registered boundary | the book, the estimator and the configuration unit pass on the final RTL; tightest: +6.9 ps hold at BC (estimator), +10.4 ps setup at WC (configuration unit) | `make pnr`, doc/layout.rst |
+| worst setup slack, slow corner, before layout | 0 ps or more at 2,778 ps | +18.2 ps at high effort, +88.2 ps at medium, the tool's default | `make synth`, `make synth SYNTH_EFFORT=medium` |
+| cells, registers, RAM macros, area after synthesis (high effort) | none | 591,389, 130,846, 305, 197,904 um2 | `make synth` |
+| synthesized netlist, main top-level test and reset from X | pass | both pass on the high-effort netlist, and `make gl-reset` also checks that the six control outputs driven by flops are unknown before the first edge | `make gl-main`, `make gl-reset` |
+| layout at both corners, every changed unit | routed, no DRC violation, no negative slack, routed netlist equivalent, registered boundary | risk, the lookup, the book, the configuration unit, the pair FSM and the parser pass on the final RTL and constraints; tightest of these: +10.4 ps hold at BC (pair FSM), +44.5 ps setup at WC (configuration unit) | `make pnr`, doc/layout.rst |
 | CI run on 8 cores | about 30 minutes, about 120 CPU-minutes, under 16 GB | 28 min 31 s of wall time; 199 min of CPU time (a second run of the final commit: 22 min 37 s, 166 min): missed; peak 10.4 GB summed over the machine's processes (largest process 4.9 GB) | `.ci/run` |
 | CI run on 2 cores | within two hours | not run on this machine (Known issues) | `taskset -c 0,1 .ci/run` |
 
-The three units that the weighted mid changed (the book, the estimator and
-the configuration unit) were laid out again on the final RTL in one `make
-pnr` run, each ending with a `PASS` verdict line. The other nine units'
-files did not change, and their rows are those of release 1.1
-(doc/layout.rst).
+The six units whose RTL or constraints the repairs changed (risk, the
+lookup, the book, the configuration unit, the pair FSM and the parser)
+were laid out again on the final RTL, each ending with a `PASS` verdict
+line. The other six units' files and budgets did not change, and their
+rows are those of the weighted mid and of release 1.1 (doc/layout.rst).
 
 The block is laid out unit by unit because it synthesizes to over 580,000
-cells and 297 macros, far past the 40,000 cells beyond which the
+cells and 305 macros, far past the 40,000 cells beyond which the
 requirements allow it. Each module that the top level instantiates is laid
 out from one config and one SDC, whose port delays come from a stated
 budget of the path between two units.
