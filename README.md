@@ -171,32 +171,27 @@ of runs of listed failing tests, which count neither as passed nor as
 failed. Any target still runs alone, with `JOBS` (every core by default)
 jobs of its own.
 
-A clean clone of commit c95ad23 (the final RTL and tests) passed `.ci/run`
-with `CI=true` and an empty HOME in 28 min 31 s of wall time and 199
-minutes of CPU time (11,348 s user and 599 s system) on this 8-core machine,
-with nothing else running: 19 unit testbenches, 78 top-level tests, 78
-coverage runs, 82 planted faults killed (11 more rows proved equivalent,
-none waived) and 51 formal runs, 308 passed and 0 failed in all, and the
-two runs of the listed known issue `latency_skid_long` failing as listed.
-The memory of all the machine's processes, summed once a second, peaked at
-10.4 GB, and the largest process (a coverage compile) took 4.9 GB. Of the
-CPU time, the 78 coverage runs took 38 minutes (the four 10,000-commit
-random tests 30 of them) and the formal runs 19 minutes. Most of the rest
-is the eight coverage builds. The same commit's run before the coroutine
-chains were split and the testbench's counters removed (commit 13bc233)
-took 44 min 20 s and 212 minutes of CPU time. A clean clone of commit
-9ef33f5, which differs only in the README and in CI's fallback for
-Debian's own Python, passed again with the same counts in 22 min 37 s and
-166 minutes of CPU time (9,461 s user and 504 s system), so runs on this
-machine differ by a fifth in CPU time.
+A clean clone of commit 3e2c84d (the final RTL and tests; only this README
+changed after it) passed `.ci/run` with `CI=true` and an empty HOME in
+23 min 46 s of wall time and 164 minutes of CPU time (9,336 s user and
+513 s system) on this 8-core machine, with nothing else running: 19 unit
+testbenches, 86 top-level tests, 86 coverage runs, 87 planted faults killed
+(13 more rows proved equivalent and one waived) and 51 formal runs, 329
+passed and 0 failed in all, and the two runs of the listed known issue
+`latency_skid_long` failing as listed. The memory in use on the machine,
+read every two seconds, peaked at 11.4 GB, and the largest process (a
+coverage compile) took 5.4 GB. The run before the last fixes (commit
+a74e1c2, with the APB reset test's cover names and the planted-fault
+closure still to come) took 29 min 9 s and 169 minutes of CPU time under
+other load. The weighted mid's final runs took 166 to 199 minutes of CPU
+time, so the repairs' eight new top-level tests and their coverage runs
+stayed within the spread between runs on this machine.
 
 This machine appears slower than the one that measured release 1.1 (98
 minutes of CPU time, 23 min 35 s on 8 cores, and 90 minutes of CPU time in
-48 min 28 s on two cores): the coverage run of `commit_random_baskets` took
-4.6 to 5.2 minutes there and 8.4 minutes here, though on RTL that has since
-gained the weighted mid. A two-core run was not made here. At 166 to 199
-minutes of CPU time it would take about an hour and a half or more on two
-such cores.
+48 min 28 s on two cores). A two-core run was not made here. At 164
+minutes of CPU time it would take about an hour and a half on two such
+cores.
 
 Each step measured alone for release 1.1, on the earlier machine under
 other load (so CPU time is the figure to compare):
@@ -272,14 +267,14 @@ groups build a backlog on purpose.
 | monitor violations in ordinary traffic, reset configuration | zero | zero in every top-level test, `hold_long`'s long port holds included | `make test-top` |
 | kill request after a monitor violation | a stated number of cycles | 10 cycles after the event's timestamp with its bank idle | `make unit-mon` |
 | held message tags | fewer than 127 | at most 53 by the stated bound, 52 reached | `make unit-tags_props` |
-| RTL line and branch coverage, top-level suite, every coverage run passing | 90% | lines 95.6% (4,337 of 4,537), branches 93.2% (2,161 of 2,319); 78 runs pass and the listed known issue fails as listed | `make cov-top` |
-| planted faults | every row killed or proved equivalent, at most two waived | 93 rows: 82 killed, 11 proved equivalent (proofs run by hand with `formal/mutants/prove.py`, each record current), none waived | `make mutants` |
+| RTL line and branch coverage, top-level suite, every coverage run passing | 90% | lines 96.3% (4,430 of 4,600), branches 93.8% (2,217 of 2,364); 86 runs pass and the listed known issue fails as listed | `make cov-top` |
+| planted faults | every row killed or proved equivalent, at most two waived | 101 rows: 87 killed, 13 proved equivalent (proofs run by hand with `formal/mutants/prove.py`, each record current), row 105 waived with its reason (doc/mutants.rst) | `make mutants` |
 | proofs, covers and planted bugs of the formal target | every run passes | 51 runs pass: proofs (k-induction, unbounded), covers and planted bugs | `make formal` |
 | worst setup slack, slow corner, before layout | 0 ps or more at 2,778 ps | +18.2 ps at high effort, +88.2 ps at medium, the tool's default | `make synth`, `make synth SYNTH_EFFORT=medium` |
 | cells, registers, RAM macros, area after synthesis (high effort) | none | 591,389, 130,846, 305, 197,904 um2 | `make synth` |
 | synthesized netlist, main top-level test and reset from X | pass | both pass on the high-effort netlist, and `make gl-reset` also checks that the six control outputs driven by flops are unknown before the first edge | `make gl-main`, `make gl-reset` |
 | layout at both corners, every changed unit | routed, no DRC violation, no negative slack, routed netlist equivalent, registered boundary | risk, the lookup, the book, the configuration unit, the pair FSM and the parser pass on the final RTL and constraints; tightest of these: +10.4 ps hold at BC (pair FSM), +44.5 ps setup at WC (configuration unit) | `make pnr`, doc/layout.rst |
-| CI run on 8 cores | about 30 minutes, about 120 CPU-minutes, under 16 GB | 28 min 31 s of wall time; 199 min of CPU time (a second run of the final commit: 22 min 37 s, 166 min): missed; peak 10.4 GB summed over the machine's processes (largest process 4.9 GB) | `.ci/run` |
+| CI run on 8 cores | about 30 minutes, about 120 CPU-minutes, under 16 GB | 23 min 46 s of wall time; 164 min of CPU time: missed; peak 11.4 GB in use on the machine (largest process 5.4 GB) | `.ci/run` |
 | CI run on 2 cores | within two hours | not run on this machine (Known issues) | `taskset -c 0,1 .ci/run` |
 
 The six units whose RTL or constraints the repairs changed (risk, the
@@ -424,8 +419,9 @@ budget of the path between two units.
     release 1.1 (doc/synthesis.rst). Risk's own `make pnr-synth` estimate
     has +2.4 ps after the repairs, though its layout meets setup at WC by
     134.2 ps.
-19. CI misses its CPU time: 166 to 199 minutes on this machine against
-    about 120 (`.ci/run`, Run time), after two attempts (two chains of
+19. CI misses its CPU time: 164 minutes on the final commit (166 to 199
+    for the weighted mid's) on this machine against about 120 (`.ci/run`,
+    Run time), after two attempts (two chains of
     coroutine compiles, which brought the wall time from 44 minutes to 23
     to 28.5, and no coverage counters in the testbench, a few per cent of
     CPU time). A two-core machine of this speed would need about an hour
