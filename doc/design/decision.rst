@@ -423,8 +423,9 @@ except that a report for a pair that still has a report or release in
 process waits up to eight cycles, and reports wait while the position-update
 queue to risk (8 entries) has no room. The queue fills when risk takes
 updates more slowly than the pipe makes them. Risk's engine takes at most
-one update every other cycle, and none while decisions pass at its full
-rate and leave it no free write cycle. A release takes precedence over a waiting
+one update every other cycle, none while decisions pass at its full rate
+and leave it no free write cycle, and none while baskets start one a
+cycle. A release takes precedence over a waiting
 report and is processed in consecutive cycles, one per leg, so in two
 cycles for a pair and three for a basket. It starts only when the
 position-update queue has room for all of its updates. When several
@@ -711,8 +712,9 @@ quantities that the latest frame to reserve on the slot added. The records
 are held three times in 1R1W RAM (``u_pos_ram0`` to ``u_pos_ram2``), one
 copy for each leg, so that a decision reads all its legs in its start cycle.
 Every write goes to all three copies, one slot a cycle, so the copies always
-hold the same records. The update engine reads through the first copy in
-cycles in which no decision starts, and software reads and reloads
+hold the same records. The update engine reads through the third copy,
+which only a basket's start reads, in cycles in which no decision starts
+normally and no basket starts early, and software reads and reloads
 (``i_pos_rd_*`` and ``i_pos_wr_*``) go through the engine, so they see the
 three copies as one store.
 
@@ -736,8 +738,9 @@ comparing slots there. In that cycle the port carries either the last
 reservation of the decision ahead (leg b of a pair, leg c of a basket, when
 its slot is named by no earlier leg) or an engine write, and both slots are
 known a cycle early: the decision ahead holds its slots from its result
-cycle to the end of the next decision's S1, and the engine never starts in a decision's start
-cycle, so its slot stays put. The start cycle compares each leg's slot with
+cycle to the end of the next decision's S1, and the engine starts in a
+decision's start cycle only beside a pair's early start, whose S1 it does
+not write in, so its slot stays put. The start cycle compares each leg's slot with
 both and S1 only picks one hit. A write in the start cycle itself, which
 the RAM read does not return, is compared and registered there too. The
 engine's write data is ready a cycle early as well. In every cycle the
@@ -879,11 +882,14 @@ writes its slot, and registers its result, so a shortfall sets ``o_kill``
 from cycle ``w + 2``. The engine starts a position update taken on
 ``i_pos`` in cycle ``u`` in the first cycle from ``u + 1`` on in which it
 holds no other operation, has no update ahead of it in its queue, has no
-software read or reload waiting and sees no decision start, reads the slot
-in that cycle, and writes it in the first cycle after the start in which no
-reservation is written. So an update taken by an idle engine is written in
-``u + 2`` and sets ``o_kill`` from ``u + 4`` unless a decision starts in
-``u + 1`` or a reservation is written in ``u + 2``. For example, with an
+software read or reload waiting, and sees neither a normal decision start
+nor a basket's early start, reads the slot in that cycle, and writes it in
+the first cycle after the start in which no reservation is written and no
+decision that started early beside it stands in S1. So an update taken by
+an idle engine is written in ``u + 2`` and sets ``o_kill`` from ``u + 4``
+unless a decision starts normally in ``u + 1``, a basket starts early
+there, a pair that starts early there stands in S1 in ``u + 2``, or a
+reservation is written in ``u + 2``. For example, with an
 idle engine taking an update in cycle 100 and a pair on two slots starting
 in cycle 101 and passing, the engine starts in 102, the pair's reservations
 are written in 103 and 104, and the update is written in 105 (a shortfall
@@ -905,15 +911,16 @@ two cycles in risk when it arrives at an idle unit, pair or basket.
 
 A reject is known only at the end of S1, so the decision behind starts
 early, before the outcome is known. In a cycle in which a decision stands
-in S1, the decision at the head of the queue starts early unless the update
-engine starts in that cycle. An early start does everything a start does.
+in S1, the decision at the head of the queue starts early. An early start
+does everything a start does.
 In the next cycle the result of the decision ahead is in registers. When it
 is a reject, the early start stands and the decision goes on to S1. When it
 is a pass, the early start is dropped. A dropped start forms no result,
 writes nothing, takes no token and lets no queue reject out ahead of time,
 and the decision is at the head again and starts as if it had never started
-early. When every decision passes, every early start is dropped and risk
-runs exactly as it would without them.
+early. When every pair passes, every early start is dropped and risk runs
+exactly as it would without them. A basket's dropped early start still
+keeps the update engine from starting in its cycle.
 
 Exactly, a decision stands in S1 in cycle ``c`` when it started in
 ``c - 1`` and, if that start was early, the decision ahead of it presents a
@@ -922,14 +929,25 @@ decision whose early start was dropped when there is one, starts
 
 * normally, when no decision stands in S1 in ``c`` and no passed basket
   presents its result in ``c``,
-* early, when a decision stands in S1 in ``c`` and the engine does not
-  start in ``c``,
+* early, when a decision stands in S1 in ``c``,
 * not at all otherwise.
 
-The engine never waits for an early start. It starts as given in `Kill
-switch`_, where a decision start means a normal start, and an early start
-gives way to it. An early start that the engine keeps out can still start
-normally in the next cycle once the decision ahead turns out rejected.
+An early start never waits for the update engine. The engine gives way to
+every normal start and to a basket's early start, which reads all three
+RAM copies, as given in `Kill switch`_. Beside a pair's early start it
+still starts, reading through the third copy, which a pair leaves free.
+When that early start stands, the engine does not write in the pair's S1,
+because S1 takes the engine's write from a register that is loaded a
+cycle ahead and is not ready in the cycle after the engine's start. The
+write then goes in the first later cycle in which no reservation is
+written. For example, with an update waiting for an idle engine and two
+pairs arriving at an idle unit in cycles 100 and 101, the first of which
+is rejected, the first starts in 100, the second starts early in 101 with
+the engine beside it and stands in S1 in 102, and the engine writes in 103
+if the second is rejected too, or in 105, after the reservations of 103
+and 104, if it passes. Had the second been a basket, the engine would
+have started in 102 at the earliest, the cycle after the basket's early
+start, and written in 103 if the basket is rejected.
 
 For example, four pairs on one instrument that arrive at an idle unit in
 cycles 100 to 103, of which the first three are rejected, start in 100, 101,
