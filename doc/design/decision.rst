@@ -520,8 +520,9 @@ Checks
 Risk takes decisions and tokens in order through an 8-entry input queue. A
 passed pair's decision occupies risk for two cycles and a passed basket's
 for three, so behind passed decisions risk starts at most one pair every
-second cycle and one basket every third. A rejected decision holds the next
-one off by no more than a cycle (see `Timing and initialisation`_). A
+second cycle and one basket every third. A decision waiting behind a
+rejected one starts in the cycle after it (see `Timing and
+initialisation`_). A
 decision that cannot start in its own cycle is rejected with
 ``REJ_RISK_QUEUE`` when six or more other entries, tokens included, are
 still in the queue at the end of that cycle. An entry frees in the cycle in
@@ -892,9 +893,8 @@ there, a pair that starts early there stands in S1 in ``u + 2``, or a
 reservation is written in ``u + 2``. For example, with an
 idle engine taking an update in cycle 100 and a pair on two slots starting
 in cycle 101 and passing, the engine starts in 102, the pair's reservations
-are written in 103 and 104, and the update is written in 105 (a shortfall
-sets ``o_kill`` from 107) unless the next decision's result keeps the port
-busy.
+are written in 103 and 104, and, when no decision follows the pair, the
+update is written in 105 (a shortfall sets ``o_kill`` from 107).
 
 Timing and initialisation
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -918,8 +918,8 @@ is a reject, the early start stands and the decision goes on to S1. When it
 is a pass, the early start is dropped. A dropped start forms no result,
 writes nothing, takes no token and lets no queue reject out ahead of time,
 and the decision is at the head again and starts as if it had never started
-early. When every pair passes, every early start is dropped and risk runs
-exactly as it would without them. A basket's dropped early start still
+early. When every decision is a pair and passes, every early start is
+dropped and risk runs exactly as it would without them. A basket's dropped early start still
 keeps the update engine from starting in its cycle.
 
 Exactly, a decision stands in S1 in cycle ``c`` when it started in
@@ -946,8 +946,9 @@ is rejected, the first starts in 100, the second starts early in 101 with
 the engine beside it and stands in S1 in 102, and the engine writes in 103
 if the second is rejected too, or in 105, after the reservations of 103
 and 104, if it passes. Had the second been a basket, the engine would
-have started in 102 at the earliest, the cycle after the basket's early
-start, and written in 103 if the basket is rejected.
+have started in 102, the cycle after the basket's early start, and with
+no decision behind the basket it would write in 103 if the basket is
+rejected.
 
 For example, four pairs on one instrument that arrive at an idle unit in
 cycles 100 to 103, of which the first three are rejected, start in 100, 101,
@@ -1593,7 +1594,9 @@ Known limits
   copy of the position store adds 16 macros to the 32 of the first two.
 * Baskets at the full rate leave the update engine a write cycle only where
   two legs of a basket share a slot, so fills and releases wait behind a
-  long run of baskets as they do behind pairs.
+  long run of baskets as they do behind pairs. A run of rejected baskets
+  that start one a cycle keeps the engine from starting at all until it
+  ends.
 * A pair whose previous group's release record is still in use stays
   PENDING after its next group's outcome or bad frame end (see `Rejects
   and aborts`_), and signals in that time are ignored. That includes a
