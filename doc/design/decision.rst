@@ -739,9 +739,10 @@ comparing slots there. In that cycle the port carries either the last
 reservation of the decision ahead (leg b of a pair, leg c of a basket, when
 its slot is named by no earlier leg) or an engine write, and both slots are
 known a cycle early: the decision ahead holds its slots from its result
-cycle to the end of the next decision's S1, and the engine starts in a
-decision's start cycle only beside a pair's early start, whose S1 it does
-not write in, so its slot stays put. The start cycle compares each leg's slot with
+cycle to the end of the next decision's S1, and the engine's slot stays
+put through every start cycle but one beside a pair's early start. Then
+the engine writes nothing in that pair's S1, and the pair takes no engine
+hit there. The start cycle compares each leg's slot with
 both and S1 only picks one hit. A write in the start cycle itself, which
 the RAM read does not return, is compared and registered there too. The
 engine's write data is ready a cycle early as well. In every cycle the
