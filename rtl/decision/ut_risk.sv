@@ -174,6 +174,7 @@ module ut_risk
   logic s1_dec;
   logic s1_drop;
   logic eng_read;
+  logic eng_give_way;
   logic s1_commit_r;
   logic s2_dec_r;
   logic s2_pass_r;
@@ -211,9 +212,8 @@ module ut_risk
   assign start_tok = head_valid && head.kind != DK_DEC && !tok_busy;
 
   // Early start in the S1 cycle of the decision ahead. It stands if that one
-  // is rejected, and is dropped in its own S1 if it passes. The engine keeps
-  // its start cycles, so an early start gives way to it rather than move it.
-  assign start_early = head_valid && head.kind == DK_DEC && s1_dec && !eng_read;
+  // is rejected, and is dropped in its own S1 if it passes.
+  assign start_early = head_valid && head.kind == DK_DEC && s1_dec;
   assign start_check = start_dec || start_early;
   assign s1_drop = s1_early_r && s2_pass_r;
   assign s1_dec = s1_dec_r && !s1_drop;
@@ -229,8 +229,9 @@ module ut_risk
   logic wr_resv;
   slot_t wr_slot;
   pos_rec_t wr_data;
-  logic mem0_ren;
-  slot_t mem0_raddr;
+  logic start_basket;
+  logic mem2_ren;
+  slot_t mem2_raddr;
   pos_rec_t [NUM_LEGS-1:0] mem_rdata;
 
   ut_ram_1r1w #(
@@ -241,8 +242,8 @@ module ut_risk
       .i_wen  (wr_en && i_rst_n),
       .i_waddr(wr_slot),
       .i_wdata(wr_data),
-      .i_ren  (mem0_ren && i_rst_n),
-      .i_raddr(mem0_raddr),
+      .i_ren  (start_check && i_rst_n),
+      .i_raddr(head_slot[0]),
       .o_rdata(mem_rdata[0])
   );
 
@@ -267,8 +268,8 @@ module ut_risk
       .i_wen  (wr_en && i_rst_n),
       .i_waddr(wr_slot),
       .i_wdata(wr_data),
-      .i_ren  (start_check && head.basket && i_rst_n),
-      .i_raddr(head_slot[2]),
+      .i_ren  (mem2_ren && i_rst_n),
+      .i_raddr(mem2_raddr),
       .o_rdata(mem_rdata[2])
   );
 
@@ -340,11 +341,13 @@ module ut_risk
   // Write-port hits of every leg in S1, compared in the start cycle so that
   // S1 only picks one. Both writers that S1 can see hold their slot a cycle
   // ahead: the last leg of the decision ahead, whose reservation is held,
-  // and the engine, which never starts in a decision's start cycle.
+  // and the engine. An engine that starts beside a pair's early start still
+  // names its old slot, and it does not write in the pair's S1, so it gets
+  // no hit there.
   always_ff @(posedge i_clk) begin
     for (int leg = 0; leg < NUM_LEGS; leg++) begin
       s1_hit_resv_r[leg] <= resv_last_slot_r == head_slot[leg];
-      s1_hit_eng_r[leg]  <= eng_slot == head_slot[leg];
+      s1_hit_eng_r[leg]  <= !eng_read && eng_slot == head_slot[leg];
     end
   end
 
@@ -646,6 +649,12 @@ module ut_risk
   qty_t eng_amount;
   qty_t eng_open;
 
+  // The engine reads through the third copy, which only a basket's start
+  // reads. It gives way to every normal start and to a basket's early start,
+  // and reads beside a pair's early start.
+  assign start_basket = start_check && head.basket;
+  assign eng_give_way = start_dec || (start_early && head.basket);
+
   ut_risk_engine #(
       .POS_DEPTH(POS_DEPTH)
   ) u_engine (
@@ -663,10 +672,11 @@ module ut_risk
       .i_pos_wr_slot (i_pos_wr_slot),
       .i_pos_wr_data (i_pos_wr_data),
       .o_pos_wr_done (o_pos_wr_done),
-      .i_start_dec   (start_dec),
+      .i_give_way    (eng_give_way),
+      .i_start_early (start_early),
       .o_read        (eng_read),
       .o_read_slot   (eng_read_slot),
-      .i_rdata       (mem_rdata[0]),
+      .i_rdata       (mem_rdata[2]),
       .i_port_free   (!wr_resv),
       .i_wr_en       (wr_en),
       .i_wr_slot     (wr_slot),
@@ -689,8 +699,8 @@ module ut_risk
       .o_open        (eng_open)
   );
 
-  assign mem0_ren   = start_check || eng_read;
-  assign mem0_raddr = start_check ? head_slot[0] : eng_read_slot;
+  assign mem2_ren   = start_basket || eng_read;
+  assign mem2_raddr = start_basket ? head_slot[2] : eng_read_slot;
 
   // Write port
   always_comb begin
@@ -794,8 +804,9 @@ module ut_risk
   else $error("ut_risk: a token started in the S1 cycle of an early basket");
 
   a_early_engine :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) start_early |-> !eng_read)
-  else $error("ut_risk: an early start shared the read port with the engine");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   eng_read && start_check |-> start_early && !head.basket)
+  else $error("ut_risk: the engine read beside a normal start or a basket's early start");
 
   a_drop_restart_pair :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) s1_drop && !s2_r.basket |-> start_dec)

@@ -1,9 +1,9 @@
 // Risk's update engine: position updates from the FSM, software reads and
-// reloads, one at a time. It reads its slot through the first position RAM
-// in a cycle that no decision starts in, keeps the record up to date with
-// every write to the slot, and writes in the first cycle that the write port
-// is free. A voided frame's quantities are folded out of the record as it
-// writes.
+// reloads, one at a time. It reads its slot through the third position RAM
+// copy in a cycle in which no decision starts normally and no basket starts
+// early, keeps the record up to date with every write to the slot, and
+// writes in the first cycle that the write port is free. A voided frame's
+// quantities are folded out of the record as it writes.
 module ut_risk_engine
   import ut_pkg::*;
   import ut_decision_pkg::*;
@@ -29,8 +29,10 @@ module ut_risk_engine
     input  pos_t      i_pos_wr_data,
     output logic      o_pos_wr_done,
 
-    // The shared read port: a decision's start takes it first
-    input  logic     i_start_dec,
+    // The third copy's read port, which a normal start and a basket's early
+    // start take first
+    input  logic     i_give_way,
+    input  logic     i_start_early,
     output logic     o_read,
     output slot_t    o_read_slot,
     input  pos_rec_t i_rdata,
@@ -159,7 +161,7 @@ module ut_risk_engine
   slot_t start_slot;
 
   always_comb begin
-    start = i_init_done && !i_start_dec && !e1_valid_r &&
+    start = i_init_done && !i_give_way && !e1_valid_r &&
         ((i_pos_wr_valid && !wr_busy_r) || (i_pos_rd_valid && !rd_busy_r) || !pq_empty);
     if (i_pos_wr_valid && !wr_busy_r) begin
       start_op   = OP_WRITE;
@@ -177,10 +179,22 @@ module ut_risk_engine
   assign o_read = start;
   assign o_read_slot = start_slot;
 
+  // Beside a pair's early start the engine does not write in the next cycle,
+  // which is the pair's S1, because S1's copy of the engine's record is not
+  // loaded yet. When the early start is dropped instead, that cycle carries a
+  // reservation of the decision ahead, so the hold needs no drop term.
+  logic e1_beside_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) e1_beside_r <= 1'b0;
+    else e1_beside_r <= start && i_start_early;
+  end
+
   // Write
   pos_rec_t e1_rec;
   pos_rec_t e1_base;
   pos_rec_t e1_next;
+  logic e1_port;
   logic e1_write;
   logic e1_done;
   logic [QTY_W:0] e1_amount;
@@ -192,8 +206,9 @@ module ut_risk_engine
     e1_amount = update_amount(e1_upd_r.fill_qty, e1_upd_r.release_qty);
     e1_open = (e1_upd_r.side == SIDE_BUY) ? e1_base.view.open_buy : e1_base.view.open_sell;
     e1_next = engine_next(e1_base, e1_op_r, e1_value_r, e1_upd_r);
-    e1_write = e1_valid_r && e1_op_r != OP_READ && i_port_free;
-    e1_done = e1_valid_r && (e1_op_r == OP_READ || i_port_free);
+    e1_port = i_port_free && !e1_beside_r;
+    e1_write = e1_valid_r && e1_op_r != OP_READ && e1_port;
+    e1_done = e1_valid_r && (e1_op_r == OP_READ || e1_port);
   end
 
   assign o_write = e1_write;
@@ -202,10 +217,10 @@ module ut_risk_engine
 
   // S1 takes the engine's write from a register, loaded with the record that
   // the engine would write in the next cycle. It is exact whenever the engine
-  // does not start in this cycle, as in a decision's start cycle, and it keeps
-  // the flag lookup, the RAM read and the engine's subtracts out of the S1
-  // paths. Only a reservation can overwrite the held record, so the engine's
-  // own write data stays out of the register's input.
+  // does not start in this cycle, and it keeps the flag lookup, the RAM read
+  // and the engine's subtracts out of the S1 paths. Only a reservation can
+  // overwrite the held record, so the engine's own write data stays out of
+  // the register's input.
   pos_rec_t held_rec;
   pos_rec_t held_next_r;
 
@@ -284,18 +299,18 @@ module ut_risk_engine
   assign o_pos_wr_done = wr_done_r;
 
 `ifndef SYNTHESIS
-  pos_rec_t engine_record;
+  logic started_r;
 
-  assign engine_record = engine_next(settled(e1_rec_r, i_voided), e1_op_r, e1_value_r, e1_upd_r);
+  always_ff @(posedge i_clk) started_r <= start;
 
   a_held_next :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_check && o_pending |-> o_data_held == engine_record)
-  else $error("ut_risk_engine: held write for S1 differs from the engine's record");
+                   i_check && o_write |-> o_data_held == o_data)
+  else $error("ut_risk_engine: held write for S1 differs from the engine's write");
 
   a_held_for_check :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_check && e1_valid_r |-> e1_have_r)
-  else $error("ut_risk_engine: record not held while a decision is in S1");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_check && started_r |-> !o_write)
+  else $error("ut_risk_engine: write in the S1 cycle after the engine's start");
 
   a_pos_req_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
