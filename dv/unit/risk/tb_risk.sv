@@ -320,6 +320,7 @@ module tb_risk;
     cycle <= cycle + 1;
     if (rst_n) begin
       model_cycle_fixed(dec_valid, dec);
+      model_engine_cycle();
 
       // Results in order
       if (out_valid) begin
@@ -422,7 +423,7 @@ module tb_risk;
   // that starts in the arrival cycle does not count, nor does one whose early
   // start stands in this cycle. A passed pair holds risk for two cycles and a
   // passed basket for three. Behind a decision that stands in S1 the head
-  // starts early, unless the engine starts, and the start stands if the one
+  // starts early, whatever the engine does, and the start stands if the one
   // ahead is rejected. A token waits only while a basket stands in S1.
   bit   m_s1_dec = 0;
   bit   m_s1_early = 0;
@@ -434,6 +435,13 @@ module tb_risk;
   int   rule_early_made = 0;
   int   rule_early_dropped = 0;
 
+  // What the engine rule sees of this cycle's starts
+  bit   m_now_normal;
+  bit   m_now_early;
+  bit   m_now_basket;
+  bit   m_now_stands;
+  int   m_resv_cycles[$];
+
   task automatic model_cycle_fixed(bit valid, dec_t d);
     bit   bypass;
     bit   stands;
@@ -444,12 +452,18 @@ module tb_risk;
     dec_t head;
     bit   qrej;
 
-    // The decision whose result is out in this cycle decides an early start
+    bit   ahead_pass;
+
+    // The decision whose result is out in this cycle decides an early start,
+    // and a pass writes its slots from this cycle on, one a cycle
     stands = m_s1_dec;
-    held_basket = 0;
-    if (m_ahead_valid) held_basket = m_ahead.basket && model_check(m_ahead, cycle) == REJ_NONE;
+    ahead_pass = m_ahead_valid && model_check(m_ahead, cycle) == REJ_NONE;
+    held_basket = ahead_pass && m_ahead.basket;
+    if (ahead_pass) begin
+      for (int i = 0; i < distinct_slots(m_ahead); i++) m_resv_cycles.push_back(cycle + i);
+    end
     if (m_s1_dec && m_s1_early) begin
-      if (m_ahead_valid && model_check(m_ahead, cycle) == REJ_NONE) begin
+      if (ahead_pass) begin
         stands = 0;
         early_drops++;
         q_model.push_front(m_s1);
@@ -462,11 +476,14 @@ module tb_risk;
     bypass = q_model.size() == 0;
     head = bypass ? d : q_model[0];
     normal = !stands && !held_basket;
-    early = stands && !u_dut.eng_read;
     if (bypass && !valid) start = 0;
-    else if (is_dec(head)) start = normal || early;
+    else if (is_dec(head)) start = normal || stands;
     else start = !(stands && m_s1.basket);
-    early = early && start && is_dec(head) && !normal;
+    early = start && is_dec(head) && stands;
+    m_now_normal = start && is_dec(head) && !early;
+    m_now_early = early;
+    m_now_basket = head.basket;
+    m_now_stands = stands;
     qrej = valid && is_dec(d) && !bypass && q_model.size() - int'(start && !early) >= 6;
     if (valid && is_dec(d)) begin
       arrival_of[d.order_id] = cycle;
@@ -496,6 +513,173 @@ module tb_risk;
     if (start) m_s1 = head;
     else m_s1.basket = 0;
     commit_prev = start && head.kind == DK_COMMIT;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Update engine model, from the rule of Kill switch
+  // ---------------------------------------------------------------------------
+  // One operation at a time, software reloads and reads ahead of position
+  // updates, which start in order from the cycle after they are taken. The
+  // engine starts in a cycle in which it holds no operation and sees no
+  // normal decision start and no basket's early start. A read completes in
+  // the cycle after its start. An update or reload is written in the first
+  // cycle after its start with no reservation write, and not in the S1 of an
+  // early start beside it that stands. The model without early starts gives
+  // way to normal starts only and is never held. It is compared only where
+  // every pair passes, whose normal starts are the same with early starts or
+  // without.
+  typedef enum int {
+    ENG_UPDATE,
+    ENG_READ,
+    ENG_RELOAD
+  } eng_op_e;
+
+  localparam int POS_QUEUE = 4;
+
+  class engine_rule;
+    bit early_aware;
+    int queue[$];
+    bit busy;
+    eng_op_e op;
+    int started;
+    bit beside;
+    bit read_taken;
+    bit reload_taken;
+    bit start_now;
+    eng_op_e start_op;
+    bit write_now;
+    bit read_now;
+    bit reload_now;
+
+    function new(bit aware);
+      early_aware = aware;
+      clear();
+    endfunction
+
+    function void clear();
+      queue.delete();
+      busy = 0;
+      beside = 0;
+      read_taken = 0;
+      reload_taken = 0;
+      start_now = 0;
+      write_now = 0;
+      read_now = 0;
+      reload_now = 0;
+    endfunction
+
+    function bit ready();
+      return queue.size() < POS_QUEUE;
+    endfunction
+
+    function void step(int c, bit walk_done, bit normal, bit early, bit basket, bit stands,
+                       bit resv, bit read_req, bit reload_req, bit taken);
+      bit give_way;
+      start_now = 0;
+      write_now = 0;
+      read_now = 0;
+      reload_now = 0;
+      if (busy) begin
+        if (op == ENG_READ) begin
+          read_now = 1;
+          busy = 0;
+        end else if (!resv && !(early_aware && beside && c == started + 1 && stands)) begin
+          write_now = 1;
+          reload_now = op == ENG_RELOAD;
+          busy = 0;
+        end
+      end else begin
+        give_way = normal || (early_aware && early && basket);
+        if (walk_done && !give_way) begin
+          start_now = 1;
+          if (reload_req && !reload_taken) begin
+            start_op = ENG_RELOAD;
+            reload_taken = 1;
+          end else if (read_req && !read_taken) begin
+            start_op = ENG_READ;
+            read_taken = 1;
+          end else if (queue.size() > 0) begin
+            start_op = ENG_UPDATE;
+            void'(queue.pop_front());
+          end else begin
+            start_now = 0;
+          end
+        end
+        if (start_now) begin
+          busy = 1;
+          op = start_op;
+          started = c;
+          beside = early_aware && early;
+        end
+      end
+      if (!read_req) read_taken = 0;
+      if (!reload_req) reload_taken = 0;
+      if (taken) queue.push_back(c);
+    endfunction
+  endclass
+
+  engine_rule eng_rule = new(1);
+  engine_rule eng_plain = new(0);
+  bit plain_compare = 0;
+  int plain_writes = 0;
+  int plain_reads = 0;
+  int m_walk = 0;
+  bit m_read_due = 0;
+  bit m_reload_due = 0;
+  bit m_plain_read_due = 0;
+  int m_engine_write = -1;
+  int m_engine_start = -1;
+  int beside_starts = 0;
+  int basket_waits = 0;
+
+  // The engine's writes and the software answers by the rule, every cycle.
+  // The walk of 1,024 cycles holds the engine off.
+  task automatic model_engine_cycle();
+    bit walk_done;
+    bit resv;
+    bit taken;
+    walk_done = m_walk >= 1024;
+    if (m_walk == 1023 || m_walk == 1024) check(init_done == walk_done, "walk of 1,024 cycles");
+    m_walk++;
+    while (m_resv_cycles.size() > 0 && m_resv_cycles[0] < cycle) void'(m_resv_cycles.pop_front());
+    resv = m_resv_cycles.size() > 0 && m_resv_cycles[0] == cycle;
+    if (resv || (walk_done && u_dut.wr_resv)) begin
+      check(resv == u_dut.wr_resv, "reservation write in its rule cycle");
+    end
+    if (pos_valid || pos_ready != eng_rule.ready()) begin
+      check(pos_ready == eng_rule.ready(), "position update taken while the queue has room");
+    end
+    taken = pos_valid && eng_rule.ready();
+    if (!eng_rule.busy && eng_rule.queue.size() > 0 && m_now_early && m_now_basket) basket_waits++;
+    if (pos_rd_done || m_read_due) check(pos_rd_done == m_read_due, "read answered by the rule");
+    if (pos_wr_done || m_reload_due) check(pos_wr_done == m_reload_due, "reload answered by the rule");
+    eng_rule.step(cycle, walk_done, m_now_normal, m_now_early, m_now_basket, m_now_stands, resv,
+                  pos_rd_valid, pos_wr_valid, taken);
+    eng_plain.step(cycle, walk_done, m_now_normal, m_now_early, m_now_basket, m_now_stands, resv,
+                   pos_rd_valid, pos_wr_valid, taken);
+    if (eng_rule.write_now || u_dut.eng_write) begin
+      check(eng_rule.write_now == u_dut.eng_write, $sformatf(
+            "engine write %s in cycle %0d against the rule", u_dut.eng_write ? "seen" : "missing",
+            cycle));
+    end
+    if (plain_compare && (eng_plain.write_now || u_dut.eng_write)) begin
+      check(eng_plain.write_now == u_dut.eng_write, $sformatf(
+            "engine write %s in cycle %0d against the rule without early starts",
+            u_dut.eng_write ? "seen" : "missing", cycle));
+      plain_writes++;
+    end
+    if (plain_compare && (m_plain_read_due || pos_rd_done)) begin
+      check(m_plain_read_due == pos_rd_done, $sformatf(
+            "read answer %s in cycle %0d against the rule without early starts",
+            pos_rd_done ? "seen" : "missing", cycle));
+      plain_reads++;
+    end
+    m_plain_read_due = eng_plain.read_now;
+    if (eng_rule.write_now) m_engine_write = cycle;
+    if (eng_rule.start_now) m_engine_start = cycle;
+    if (eng_rule.start_now && m_now_early) beside_starts++;
+    m_read_due = eng_rule.read_now;
+    m_reload_due = eng_rule.reload_now;
   endtask
 
   // ---------------------------------------------------------------------------
@@ -608,7 +792,7 @@ module tb_risk;
   endfunction
 
   // Result cycles by the start rule, from the arrival cycles and the outcome
-  // of each decision alone, with the engine idle. A decision starts when no
+  // of each decision alone, whatever the engine does. A decision starts when no
   // decision stands in S1 and no passed basket presents its result, and
   // starts early behind one that stands in S1. The early start stands if the
   // one ahead is rejected, and the decision is back at the head otherwise.
@@ -826,6 +1010,13 @@ module tb_risk;
     m_s1_early = 0;
     m_ahead_valid = 0;
     commit_prev = 0;
+    m_resv_cycles.delete();
+    eng_rule.clear();
+    eng_plain.clear();
+    m_walk = 0;
+    m_read_due = 0;
+    m_reload_due = 0;
+    m_plain_read_due = 0;
   endfunction
 
   task automatic do_reset();
@@ -999,11 +1190,82 @@ module tb_risk;
       if (dec_delay >= 0) drive_dec(dec_delay, d);
     join
     quiet(8);
+    check(m_engine_write == taken + write_delay, $sformatf(
+          "%s: the engine rule writes in %0d, expected %0d", what, m_engine_write,
+          taken + write_delay));
     check(engine_write_cycle == taken + write_delay, $sformatf(
           "%s: update taken in %0d written in %0d, expected %0d", what, taken,
           engine_write_cycle, taken + write_delay));
     check(kill, $sformatf("%s: shortfall sets the kill switch", what));
     pulse_kill_clr();
+  endtask
+
+  // The same with two decisions, arriving in u + 1 and u + 2, and the cycle
+  // in which the engine must start
+  task automatic engine_write_beside(int slot, dec_t first, dec_t second, int start_delay,
+                                     int write_delay, string what);
+    int taken;
+    quiet(8);
+    taken = cycle + 1;
+    acct_kill_from = taken + write_delay + 2;
+    fork
+      drive_release(0, slot, SIDE_SELL, 5);
+      drive_dec(1, first);
+      drive_dec(2, second);
+    join
+    quiet(10);
+    check(m_engine_start == taken + start_delay, $sformatf(
+          "%s: the engine rule starts in %0d, expected %0d", what, m_engine_start,
+          taken + start_delay));
+    check(m_engine_write == taken + write_delay, $sformatf(
+          "%s: the engine rule writes in %0d, expected %0d", what, m_engine_write,
+          taken + write_delay));
+    check(engine_write_cycle == taken + write_delay, $sformatf(
+          "%s: update taken in %0d written in %0d, expected %0d", what, taken,
+          engine_write_cycle, taken + write_delay));
+    check(latency_of.exists(first.order_id) && latency_of[first.order_id] == RESULT_LATENCY &&
+              latency_of.exists(second.order_id) && latency_of[second.order_id] == RESULT_LATENCY,
+          $sformatf("%s: both decisions answered two cycles after arrival", what));
+    check(kill, $sformatf("%s: shortfall sets the kill switch", what));
+    pulse_kill_clr();
+  endtask
+
+  // Fills of one lot each, taken in consecutive cycles from a number of
+  // cycles after the next cycle, against open quantity that the model holds
+  task automatic drive_fills(int delay, int count, int slot, side_e side);
+    repeat (delay + 1) @(negedge clk);
+    for (int i = 0; i < count; i++) begin
+      check(pos_ready, "fill taken in its cycle");
+      pos_valid = 1;
+      pos.slot = slot;
+      pos.side = side;
+      pos.fill_qty = 1;
+      pos.release_qty = 0;
+      if (side == SIDE_BUY) begin
+        m_pos[slot] += 1;
+        m_open_buy[slot] -= 1;
+      end else begin
+        m_pos[slot] -= 1;
+        m_open_sell[slot] -= 1;
+      end
+      @(negedge clk);
+    end
+    pos_valid = 0;
+  endtask
+
+  // A software reload raised a number of cycles after the next cycle, with
+  // the cycle of its done pulse
+  task automatic reload_at(int delay, int slot, int value, output int done_cycle);
+    repeat (delay + 1) @(negedge clk);
+    pos_wr_valid = 1;
+    pos_wr_slot  = slot;
+    pos_wr_data  = value;
+    @(posedge clk);
+    while (!pos_wr_done) @(posedge clk);
+    done_cycle = cycle;
+    @(negedge clk);
+    pos_wr_valid = 0;
+    m_pos[slot]  = value;
   endtask
 
   // Every leg of a decision that passed, filled in full as the session
@@ -2559,8 +2821,9 @@ module tb_risk;
     for (int b = 0; b < 2; b++) foreach (bucket_bank[b][i]) bucket_bank[b][i] = '0;
     begin
       int empty_slot;
-      int slot[8];
+      int slot[20];
       dec_t d;
+      dec_t first;
       fresh(empty_slot);
       foreach (slot[i]) fresh(slot[i]);
 
@@ -2585,6 +2848,36 @@ module tb_risk;
       d = make_dec(13, ACT_ENTER_LONG, slot[5], SIDE_BUY, gcfg.max_qty + 1, slot[6], SIDE_SELL, 1);
       engine_write_at(empty_slot, 1, d, 3, "rejected pair from u + 1");
       check(outcome_of[d.order_id] == REJ_SIZE, "oversized pair rejected");
+
+      // A rejected pair in u + 1 and a second decision in u + 2, which starts
+      // early. Beside a pair the engine starts in u + 2, and as the pair stands
+      // in S1 in u + 3 the write goes to u + 4, or past the pair's
+      // reservations to u + 6. A basket keeps the engine's start to u + 3, and
+      // its reservations hold the write to u + 7.
+      for (int second = 0; second < 4; second++) begin
+        int qty_a;
+        int start_delay;
+        int write_delay;
+        string what;
+        qty_a = (second % 2 == 0) ? gcfg.max_qty + 1 : 1;
+        first = make_dec(14, ACT_ENTER_LONG, slot[7], SIDE_BUY, gcfg.max_qty + 1, slot[8],
+                         SIDE_SELL, 1);
+        if (second < 2) begin
+          d = make_dec(15, ACT_ENTER_LONG, slot[9 + second], SIDE_BUY, qty_a, slot[11],
+                       SIDE_SELL, 1);
+        end else begin
+          d = make_basket(15, ACT_ENTER_LONG, slot[12 + second], SIDE_BUY, qty_a, slot[16],
+                          SIDE_SELL, 1, slot[17], SIDE_BUY, 1);
+        end
+        start_delay = (second < 2) ? 2 : 3;
+        write_delay = (second == 0 || second == 2) ? 4 : (second == 1) ? 6 : 7;
+        what = $sformatf("%s %s behind a rejected pair", (second % 2 == 0) ? "rejected" : "passing",
+                         (second < 2) ? "pair" : "basket");
+        engine_write_beside(empty_slot, first, d, start_delay, write_delay, what);
+        check(outcome_of[first.order_id] == REJ_SIZE && outcome_of.exists(d.order_id) &&
+                  outcome_of[d.order_id] == ((second % 2 == 0) ? REJ_SIZE : REJ_NONE), $sformatf(
+              "%s: outcomes", what));
+      end
     end
 
     // Bad frame end on o_dec in e: a replay whose S1 is in e is checked
@@ -2752,6 +3045,233 @@ module tb_risk;
       end
       gcfg = saved;
       gcfg_shadow = gcfg;
+    end
+
+    // Rejects ahead of a pass with the engine busy. Four decisions on one
+    // instrument arrive a cycle apart at an idle unit, the first three
+    // rejected for size, while fills of one lot wait for the engine. A single
+    // fill, taken with the first, second or third decision, starts the engine
+    // in that reject's S1, and a fill every cycle from the cycle before the
+    // first keeps it busy throughout. The fills go to a slot of their own or
+    // to the shared instrument. Pairs and baskets alike are answered two
+    // cycles after their arrival.
+    begin
+      risk_global_cfg_t saved;
+      int beside_before;
+      int waits_before;
+      saved = gcfg;
+      gcfg = '0;
+      gcfg.band = 100;
+      gcfg.max_qty = 20;
+      gcfg.gross_limit = 32'hffff_ffff;
+      gcfg_shadow = gcfg;
+      for (int b = 0; b < 2; b++) for (int k = 0; k < 5; k++) bucket_bank[b][40+k] = '0;
+      beside_before = beside_starts;
+      waits_before = basket_waits;
+      for (int shape = 0; shape < 2; shape++) begin
+        for (int feed = 0; feed < 4; feed++) begin
+          for (int shared = 0; shared < 2; shared++) begin
+            int x;
+            int own[4][2];
+            int filled;
+            int other;
+            dec_t ds[$];
+            int offset[$];
+            bit pass[$];
+            string what;
+            ds.delete();
+            offset.delete();
+            pass.delete();
+            for (int k = 0; k < 4; k++) for (int l = 0; l < 2; l++) fresh(own[k][l]);
+            fresh(x);
+            fresh(filled);
+            fresh(other);
+            if (shared) filled = x;
+            send(make_dec(44, ACT_ENTER_LONG, filled, SIDE_BUY, 20, other, SIDE_SELL, 1));
+            quiet(6);
+            for (int k = 0; k < 4; k++) begin
+              int qty;
+              qty = (k < 3) ? 30 : 10;
+              if (shape) begin
+                ds.push_back(make_basket(40 + k, ACT_ENTER_LONG, x, SIDE_BUY, qty, own[k][0],
+                                         SIDE_SELL, 10, own[k][1], SIDE_BUY, 10));
+              end else begin
+                ds.push_back(make_dec(40 + k, ACT_ENTER_LONG, x, SIDE_BUY, qty, own[k][0],
+                                      SIDE_SELL, 10));
+              end
+              offset.push_back(k);
+              pass.push_back(k == 3);
+            end
+            what = $sformatf("%s behind three rejects, fills %s%s", shape ? "basket" : "pair",
+                             (feed < 3) ? $sformatf("from decision %0d", feed) : "every cycle",
+                             shared ? " on the shared instrument" : "");
+            fork
+              begin
+                quiet(1);
+                send_at(ds, offset);
+              end
+              if (feed < 3) drive_fills(1 + feed, 1, filled, SIDE_BUY);
+              else drive_fills(0, shape ? 4 : 5, filled, SIDE_BUY);
+            join
+            quiet(16);
+            for (int k = 0; k < 4; k++) begin
+              check(outcome_of.exists(ds[k].order_id) &&
+                        outcome_of[ds[k].order_id] == (k < 3 ? REJ_SIZE : REJ_NONE) &&
+                        latency_of.exists(ds[k].order_id) &&
+                        latency_of[ds[k].order_id] == RESULT_LATENCY, $sformatf(
+                    "%s: decision %0d answered two cycles after arrival", what, k));
+            end
+            check_rule_timing(ds, offset, pass, what);
+            check_slot(filled, what);
+            check_slot(x, what);
+          end
+        end
+      end
+      check(beside_starts >= beside_before + 8, $sformatf(
+            "the engine started beside %0d early starts of pairs", beside_starts - beside_before));
+      check(basket_waits >= waits_before + 8, $sformatf(
+            "the engine gave way to %0d early starts of baskets", basket_waits - waits_before));
+      check_copies("rejects ahead of a pass with the engine busy");
+
+      // Software reads and reloads among the same rejects. A read raised with
+      // the second decision starts beside its early start, completes in the
+      // second's S1 and is answered a cycle later. A reload raised with the third
+      // waits for the read and starts beside the fourth, whose reservations
+      // hold its write. Behind baskets the read waits for the last early
+      // start, and the reload is raised once the read has started.
+      for (int shape = 0; shape < 2; shape++) begin
+        int x;
+        int own[4][2];
+        int read_slot;
+        int reload_slot;
+        int other;
+        int arrival;
+        int read_done;
+        int reload_done;
+        pos_view_t v;
+        dec_t ds[$];
+        int offset[$];
+        bit pass[$];
+        string what;
+        ds.delete();
+        offset.delete();
+        pass.delete();
+        for (int k = 0; k < 4; k++) for (int l = 0; l < 2; l++) fresh(own[k][l]);
+        fresh(x);
+        fresh(read_slot);
+        fresh(reload_slot);
+        fresh(other);
+        sw_write(read_slot, -37);
+        send(make_dec(45, ACT_ENTER_LONG, read_slot, SIDE_SELL, 12, other, SIDE_BUY, 3));
+        quiet(6);
+        for (int k = 0; k < 4; k++) begin
+          int qty;
+          qty = (k < 3) ? 30 : 10;
+          if (shape) begin
+            ds.push_back(make_basket(40 + k, ACT_ENTER_LONG, x, SIDE_BUY, qty, own[k][0],
+                                     SIDE_SELL, 10, own[k][1], SIDE_BUY, 10));
+          end else begin
+            ds.push_back(make_dec(40 + k, ACT_ENTER_LONG, x, SIDE_BUY, qty, own[k][0], SIDE_SELL,
+                                  10));
+          end
+          offset.push_back(k);
+          pass.push_back(k == 3);
+        end
+        what = $sformatf("software access among %s rejects", shape ? "basket" : "pair");
+        arrival = cycle + 1;
+        fork
+          send_at(ds, offset);
+          read_at(1, read_slot, v, read_done);
+          reload_at(shape ? 5 : 2, reload_slot, 23, reload_done);
+        join
+        quiet(12);
+        for (int k = 0; k < 4; k++) begin
+          check(outcome_of.exists(ds[k].order_id) &&
+                    outcome_of[ds[k].order_id] == (k < 3 ? REJ_SIZE : REJ_NONE) &&
+                    latency_of.exists(ds[k].order_id) &&
+                    latency_of[ds[k].order_id] == RESULT_LATENCY, $sformatf(
+                "%s: decision %0d answered two cycles after arrival", what, k));
+        end
+        check_rule_timing(ds, offset, pass, what);
+        check(read_done == arrival + (shape ? 6 : 3), $sformatf(
+              "%s: read answered in %0d, expected %0d", what, read_done,
+              arrival + (shape ? 6 : 3)));
+        check(reload_done == arrival + (shape ? 9 : 8), $sformatf(
+              "%s: reload answered in %0d, expected %0d", what, reload_done,
+              arrival + (shape ? 9 : 8)));
+        check(v.position == m_pos[read_slot] && v.open_buy == m_open_buy[read_slot] &&
+                  v.open_sell == m_open_sell[read_slot], $sformatf(
+              "%s: read shows %0d/%0d/%0d, model %0d/%0d/%0d", what, v.position, v.open_buy,
+              v.open_sell, m_pos[read_slot], m_open_buy[read_slot], m_open_sell[read_slot]));
+        check_slot(reload_slot, what);
+        check_slot(x, what);
+      end
+      gcfg = saved;
+      gcfg_shadow = gcfg;
+    end
+
+    // Pairs that all pass with fills waiting and a software read among them.
+    // Every early start is dropped, and the engine, which starts beside
+    // them, writes and answers exactly where the rule without early starts
+    // has it. A pair with both legs on one slot leaves a write cycle free
+    // in the S1 of the pair behind it.
+    begin
+      int beside_before;
+      beside_before = beside_starts;
+      plain_writes = 0;
+      plain_reads = 0;
+      for (int round = 0; round < 12; round++) begin
+        int filled;
+        int other;
+        int done_cycle;
+        pos_view_t v;
+        dec_t ds[$];
+        int offset[$];
+        bit pass[$];
+        int at;
+        ds.delete();
+        offset.delete();
+        pass.delete();
+        fresh(filled);
+        fresh(other);
+        send(make_dec(46, ACT_ENTER_LONG, filled, SIDE_BUY, 40, other, SIDE_SELL, 1));
+        quiet(8);
+        check(!eng_rule.busy && eng_rule.queue.size() == 0, "engine idle before the run");
+        eng_plain.clear();
+        plain_compare = 1;
+        at = 0;
+        for (int k = 0; k < 10; k++) begin
+          int slot[2];
+          for (int l = 0; l < 2; l++) fresh(slot[l]);
+          if ($urandom_range(0, 2) == 0) slot[1] = slot[0];
+          ds.push_back(make_dec(47 + k, ACT_ENTER_LONG, slot[0], SIDE_BUY, 1, slot[1], SIDE_SELL,
+                                1));
+          offset.push_back(at);
+          pass.push_back(1);
+          at += ($urandom_range(0, 2) == 0) ? $urandom_range(2, 3) : 1;
+        end
+        fork
+          send_at(ds, offset);
+          for (int i = 0; i < 8; i++) begin
+            quiet($urandom_range(0, 2));
+            update(filled, SIDE_BUY, 1, 0);
+          end
+          read_at($urandom_range(0, 12), other, v, done_cycle);
+        join
+        quiet(20);
+        plain_compare = 0;
+        check_rule_timing(ds, offset, pass, $sformatf("all-pass round %0d", round));
+        check(v.position == m_pos[other] && v.open_buy == m_open_buy[other] &&
+                  v.open_sell == m_open_sell[other], $sformatf(
+              "all-pass round %0d: read shows the model's record", round));
+        check_slot(filled, $sformatf("all-pass round %0d", round));
+      end
+      check(plain_writes >= 12 * 8 && plain_reads == 12, $sformatf(
+            "all-pass rounds: %0d engine writes and %0d reads against the rule without early starts",
+            plain_writes, plain_reads));
+      check(beside_starts > beside_before, $sformatf(
+            "all-pass rounds: the engine started beside %0d dropped early starts",
+            beside_starts - beside_before));
     end
 
     // Passes and rejects mixed, pairs and baskets, one to three cycles apart.
