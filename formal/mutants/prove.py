@@ -18,6 +18,8 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("row", help="row ID in dv/mutants/mutants.tsv")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--work", default=os.path.join(ROOT, "build", "eqy"),
+                        help="folder for the mutated copy and eqy's run")
     args = parser.parse_args()
 
     rows = {row["id"]: row for row in mutants.read_table()}
@@ -29,7 +31,7 @@ def main():
         sys.exit(f"no proof script for row {args.row}")
 
     # Mutated copy of the row's file, next to the original
-    work = os.path.join(ROOT, "build", "eqy", f"m{args.row}")
+    work = os.path.join(os.path.abspath(args.work), f"m{args.row}")
     shutil.rmtree(work, ignore_errors=True)
     gate_file = os.path.join(work, "gate", row["file"])
     os.makedirs(os.path.dirname(gate_file))
