@@ -170,8 +170,9 @@ Equivalence proofs
 
 A proof compares the original module (gold) with a copy that has the row
 applied (gate) using eqy. ``formal/mutants/prove.py`` takes the row from the
-table, writes the mutated copy under ``build/eqy/m<ID>``, fills in the
-row's configuration ``formal/mutants/m<ID>.eqy`` and runs eqy::
+table, writes the mutated copy under ``build/eqy/m<ID>`` (or under the
+folder given by ``--work``), fills in the row's configuration
+``formal/mutants/m<ID>.eqy`` and runs eqy::
 
    python3 formal/mutants/prove.py 24
 
@@ -799,6 +800,59 @@ weight pipeline and the mid vectors as two more black boxes, and row 81
 now proves the multiplier at the estimator's shape of 16 x 45 with the
 rounding constant.
 
+Rows 115 to 118 were drawn over the lines that risk's early-start rule
+added, where the update engine reads through the third position copy,
+gives way to normal starts and to a basket's early start, and holds its
+write in the cycle after a start beside a pair's early start::
+
+   python3 scripts/mutants.py draw --unit risk --test unit-risk --count 4 \
+       --since 70799a2 rtl/decision/ut_risk.sv rtl/decision/ut_risk_engine.sv
+
+Commit 70799a2 holds risk's RTL as it stood before the rule, and the seed
+is the default of 1. All four rows are control lines, because each of the
+thirteen lines that the rule added and the script can change is one. The
+table was committed before any of them ran.
+
+.. list-table::
+   :header-rows: 1
+
+   * - row
+     - line
+     - fault
+   * - 115
+     - ``ut_risk_engine.sv:210``
+     - ``!=`` to ``==`` in ``e1_write``, so the engine writes after a read
+       and never after a reload or update
+   * - 116
+     - ``ut_risk_engine.sv:209``
+     - ``&&`` to ``||`` in ``e1_port``, so the engine writes in every cycle
+       in which it is not held, even with the port taken, and in the held
+       cycle whenever the port is free
+   * - 117
+     - ``ut_risk_engine.sv:211``
+     - ``==`` to ``!=`` in ``e1_done``, so a reload or update finishes
+       without the port and a read waits for it
+   * - 118
+     - ``ut_risk.sv:702``
+     - ``||`` to ``&&`` in ``mem2_ren``, so the third copy is read only
+       when a basket start and the engine's start coincide, which risk's
+       assertion on the engine's start rules out
+
+After the testbench's phases for the rule were merged, ``scripts/mutants.py
+run --unit risk --jobs 4`` killed all four rows in ``unit-risk``'s own
+checks and reported 18 passed and 0 failed over the risk rows, with rows
+65 and 93 proved and row 105 waived. A probe that keeps only the hold's
+half of row 116 (``e1_port = i_port_free``) also fails ``unit-risk``, with
+41 failed checks that include the testbench's prediction of the engine's
+write cycle, so the new phases see the hold itself (run by hand, not kept
+as a row).
+
+No risk row left the table with the rule, because every earlier risk row's
+line still holds its old text and the same run found none gone and none
+that does not build. The rule gave the first copy's read enable the same
+text as row 105's line, and the script follows row 105 to the second
+copy's enable at line 258, as described in Running.
+
 Proofs of today's RTL
 ~~~~~~~~~~~~~~~~~~~~~
 
@@ -843,10 +897,10 @@ the commit is the one recorded in ``formal/mutants/proved.tsv``.
      - 46 s
      - proved
    * - 65
-     - 9154f96
-     - 104
+     - e294515
+     - 105
      - 1
-     - 180 s
+     - 149 s
      - proved
    * - 71
      - 47d6440
@@ -897,12 +951,15 @@ the commit is the one recorded in ``formal/mutants/proved.tsv``.
      - 5 s
      - proved
 
-Rows 24, 36, 75, 81, 101 and 102 read no file that has changed since their
-records. The repairs of risk and the book changed files that the proofs of
-rows 12, 13, 65, 71 and 93 read, and those five were run again on the
-repaired RTL (commits 47d6440 and 9154f96 hold the same files as the final
-RTL). ``scripts/mutants.py proofs`` finds every record current on the final
-RTL.
+Rows 24, 36, 75, 81, 101, 102, 112 and 113 read no file that has changed
+since their records. Rows 12, 13, 71 and 93 were last run on the repaired
+risk and book (commits 47d6440 and 9154f96 hold the same files as the
+final RTL of release 1.1), and nothing they read has changed since. The
+early-start rule changed ``ut_risk.sv`` and ``ut_risk_engine.sv``, which
+row 65's proof reads, so it was run again on the rule's RTL (commit
+e294515) with ``python3 formal/mutants/prove.py 65 --jobs 1``. It proved
+105 partitions, one more than before. ``scripts/mutants.py proofs`` finds
+every record current on the RTL and testbench of the rule.
 
 Before the nets were joined, rows 12 and 13 had each been started once on
 the basket book with one partition a bit, and both runs were stopped
