@@ -262,15 +262,18 @@ entries still in risk's queue at the end of the arrival cycle, decisions
 and tokens (frame ends and commits) alike, so one that starts in that
 cycle has freed its entry. Risk and the engine are modelled a cycle at a
 time. A decision at the head starts when no decision is in S1 and no
-passed basket presents its result, and starts early while one is in S1
-unless the engine starts in that cycle. The early start stands when the
+passed basket presents its result, and starts early whenever one is in S1,
+whatever the engine does. The early start stands when the
 decision ahead presents a reject in the next cycle, and its entry frees
 then. Otherwise it is dropped and the decision starts again as before. A
 token starts in order in any cycle but one with a basket in S1, and never
 early. ``make unit-refmodel`` checks the early-start example of *Decision,
 risk and order builder* (Timing and initialisation) and its variants at the
 cycles the text gives, the queue rejects behind passing pairs, and sixteen
-rejected pairs that start one a cycle with no queue reject. The builder's queue
+rejected pairs that start one a cycle with no queue reject. It runs the
+same four pairs with the engine kept busy by four updates, and four
+rejected baskets behind which the engine waits, and the results stay two
+cycles after each arrival. The builder's queue
 reject counts its entries the same way, and a head that loads its first
 beat, is taken as a frame end or is removed for kill in the arrival cycle
 does not count.
@@ -283,8 +286,10 @@ completion cycle). A pending timeout sets it from two cycles after the scan
 visit that judges it, and risk's accounting check from two cycles after the
 engine's write. The model's engine starts a position update taken on
 ``i_pos`` in cycle ``u`` in the first cycle from ``u + 1`` on in which it
-holds no other update and no decision starts normally, and writes it in the first
-later cycle that carries no reservation write, so an idle engine writes in
+holds no other update, no decision starts normally and no basket starts
+early. It writes the update in the first later cycle that carries no
+reservation write, except that it never writes in the S1 cycle of a pair
+that started early beside it and stood, so an idle engine writes in
 ``u + 2``. Software reads and reloads, which take the engine first in the
 design, are left out of the model's engine. A bad frame's reservations are
 taken back as its frame end leaves risk in cycle ``e``. Checks with S1 in
@@ -292,8 +297,14 @@ taken back as its frame end leaves risk in cycle ``e``. Checks with S1 in
 them, and the take-back never sets the kill switch. Every kill source thus
 has its stated cycle. ``make unit-refmodel`` checks the legged kill with
 ``KILL_ON_LEGGED`` cleared in ``s + 8`` and in ``s + 9``, and the accounting
-kill from ``u + 4``, ``u + 5`` after a decision start in ``u + 1`` and
-``u + 6`` with a reservation write in ``u + 2`` as well, and a release
+kill from ``u + 4``, ``u + 5`` after a normal decision start in ``u + 1`` and
+``u + 6`` with a reservation write in ``u + 2`` as well. With real decisions
+around the update it checks each case of the accounting kill's timing in
+*Kill switch* and the engine example of Timing and initialisation, where a
+pair that starts early in ``u + 1`` beside the engine and stands delays the
+write to ``u + 3`` when it is rejected and to ``u + 5`` when it passes,
+and a basket in its place keeps the engine out until ``u + 2``. It also
+checks a release
 written in the take-back's cycle ``e`` and in ``e + 1``, of which only the
 second finds too little open quantity. Two readings are the model's own where the specification is
 silent: a frame end that passes the queue without a beat under kill takes

@@ -1087,10 +1087,10 @@ module tb_refmodel;
   // An update made by the pipe in s with no open quantity behind it enters
   // the FSM's queue in s + 3 and is taken on i_pos in u = s + 4. The engine
   // reads in u + 1 and writes in u + 2, so o_kill is set from u + 4, a cycle
-  // later for each of a decision start in u + 1 and a reservation write in
-  // u + 2. The last case is the specification's example, a pair that starts
-  // in u + 1 and writes its two slots in u + 3 and u + 4, so the update is
-  // written in u + 5.
+  // later for each of a normal decision start in u + 1 and a reservation
+  // write in u + 2. The last case is the specification's example, a pair
+  // that starts in u + 1 and writes its two slots in u + 3 and u + 4, so the
+  // update is written in u + 5.
   task automatic accounting_kill_cycle();
     for (int unsigned delay = 0; delay < 4; delay++) begin
       ut_ref_model model = new();
@@ -1111,6 +1111,93 @@ module tb_refmodel;
                 model.kill_at(taken + 3 + delay), 0);
       expect_eq($sformatf("accounting kill from u + %0d", 4 + delay),
                 model.kill_at(taken + 4 + delay), 1);
+    end
+  endtask
+
+  // Position updates on slot 9, which no leg of risk_decision() names, all
+  // taken on i_pos in the given cycle (one a cycle from there, in order).
+  // Every update but the last has open quantity behind it, and the last
+  // sets o_kill two cycles after the engine writes it.
+  task automatic engine_updates(ut_ref_model model, cycle_t taken, int unsigned count);
+    model.reserve(9, SIDE_BUY, count - 1);
+    for (int unsigned i = 0; i < count; i++)
+      model.queue_pos(9, SIDE_BUY, 1, 0, taken - POS_PUSH_LAT - 1);
+  endtask
+
+  task automatic expect_kill_from(ut_ref_model model, string what, cycle_t cycle);
+    expect_eq($sformatf("%s, no kill in %0d", what, cycle - 1), model.kill_at(cycle - 1), 0);
+    expect_eq($sformatf("%s, kill from %0d", what, cycle), model.kill_at(cycle), 1);
+  endtask
+
+  // An update taken in u = 10100 by an idle engine, with up to two decisions
+  // arriving around it. Each row gives legs, pass and arrival of both
+  // decisions (no decision for zero legs), their results and the first
+  // cycle of o_kill, all as offsets from u.
+  task automatic engine_beside_early_starts();
+    localparam cycle_t TAKEN = 10100;
+    int unsigned table_row[10][9] = '{
+      '{0, 0, 0, 0, 0, 0, 0, 0, 4},
+      '{2, 0, 1, 0, 0, 0, 3, 0, 5},
+      '{2, 1, 1, 0, 0, 0, 3, 0, 7},
+      '{2, 1, 0, 0, 0, 0, 2, 0, 6},
+      '{2, 0, 0, 2, 0, 1, 2, 3, 5},
+      '{2, 0, 0, 2, 1, 1, 2, 3, 7},
+      '{2, 1, 0, 2, 0, 1, 2, 4, 6},
+      '{2, 0, 0, 3, 0, 1, 2, 3, 5},
+      '{2, 0, 0, 3, 1, 1, 2, 3, 8},
+      '{2, 1, 0, 3, 0, 1, 2, 4, 6}};
+    foreach (table_row[row]) begin
+      ut_ref_model model = new();
+      ut_ref_group group[2];
+      configure(model);
+      engine_updates(model, TAKEN, 1);
+      for (int i = 0; i < 2; i++)
+        if (table_row[row][3 * i] != 0)
+          group[i] = risk_decision(model, i, table_row[row][3 * i], table_row[row][3 * i + 1],
+                                   TAKEN + table_row[row][3 * i + 2]);
+      model.advance(11000);
+      for (int i = 0; i < 2; i++)
+        if (group[i] != null)
+          expect_eq($sformatf("engine row %0d, result of decision %0d", row, i), group[i].result_cycle,
+                    TAKEN + table_row[row][6 + i]);
+      expect_kill_from(model, $sformatf("engine row %0d", row), TAKEN + table_row[row][8]);
+    end
+  endtask
+
+  // The four-pair example of early_starts() with four updates taken in
+  // 10100 to 10103, and the same with four baskets that are all rejected.
+  // The decisions' results are those without the updates, and o_kill comes
+  // from the last update.
+  task automatic early_starts_busy_engine();
+    bit pass_case[3][3] = '{'{0, 0, 0}, '{0, 1, 0}, '{0, 1, 1}};
+    cycle_t result_case[3][4] = '{'{10102, 10103, 10104, 10105}, '{10102, 10103, 10105, 10106},
+                                  '{10102, 10103, 10105, 10107}};
+    cycle_t kill_case[3] = '{10111, 10113, 10115};
+    for (int scenario = 0; scenario < 3; scenario++) begin
+      ut_ref_model model = new();
+      ut_ref_group group[4];
+      configure(model);
+      engine_updates(model, 10100, 4);
+      for (int i = 0; i < 4; i++)
+        group[i] = risk_decision(model, i, 2, i < 3 ? pass_case[scenario][i] : 1'b0, 10100 + i);
+      model.advance(11000);
+      for (int i = 0; i < 4; i++)
+        expect_eq($sformatf("busy engine case %0d, result of pair %0d", scenario, i),
+                  group[i].result_cycle, result_case[scenario][i]);
+      expect_kill_from(model, $sformatf("busy engine case %0d", scenario), kill_case[scenario]);
+    end
+
+    for (int count = 1; count <= 4; count += 3) begin
+      ut_ref_model model = new();
+      ut_ref_group group[4];
+      configure(model);
+      engine_updates(model, 10100, count);
+      for (int i = 0; i < 4; i++) group[i] = risk_decision(model, i, 3, 1'b0, 10100 + i);
+      model.advance(11000);
+      for (int i = 0; i < 4; i++)
+        expect_eq($sformatf("%0d updates behind baskets, result of basket %0d", count, i),
+                  group[i].result_cycle, 10102 + i);
+      expect_kill_from(model, $sformatf("%0d updates behind baskets", count), count == 1 ? 10107 : 10113);
     end
   endtask
 
@@ -1572,6 +1659,8 @@ module tb_refmodel;
     legged_and_timeout();
     legged_kill_setting();
     accounting_kill_cycle();
+    engine_beside_early_starts();
+    early_starts_busy_engine();
     takeback_engine_write();
     refusals();
     commit_on_first_field();

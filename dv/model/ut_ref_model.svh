@@ -325,10 +325,10 @@ class ut_ref_model;
   longint tat_pair[NUM_PAIRS];
   // Risk's input queue in arrival order and the tokens on their way to it.
   // Risk runs a cycle at a time with the update engine: the entry at the
-  // head that started early in the last cycle, the decision that stands in
-  // S1 in this cycle and the one that will in the next, whether the head or
-  // the engine started in this cycle, the checked results by cycle, and the
-  // queue rejects waiting to leave.
+  // head that started early in this cycle until the next one decides it,
+  // the decision that stands in S1 in this cycle and the one that will in
+  // the next, whether the head started in this cycle, the checked results
+  // by cycle, and the queue rejects waiting to leave.
   ut_ref_risk_entry risk_q[$];
   cycle_t risk_token_arrival[$];
   ut_ref_timed risk_token_item[$];
@@ -338,7 +338,6 @@ class ut_ref_model;
   ut_ref_risk_entry risk_s1;
   ut_ref_risk_entry risk_s1_next;
   bit risk_started;
-  bit engine_started;
   risk_result_e risk_result_at[cycle_t];
   ut_ref_group risk_qrej_q[$];
   bit kill_r;
@@ -350,9 +349,10 @@ class ut_ref_model;
   // Report pipe and position updates: reports in take order, releases
   // waiting for the pipe, the release whose leg b comes next, the last cycle
   // the pipe has run, the first cycle each pair's next item may go, the
-  // updates queued in the FSM and in risk, the update risk's engine holds,
-  // risk's write cycles that decisions use, the cycles in which decisions
-  // start, and each slot's take-back with its cycle
+  // updates queued in the FSM and in risk, the update risk's engine holds
+  // with the pair that started early beside it, risk's write cycles that
+  // decisions use, the cycles in which decisions start normally, and each
+  // slot's take-back with its cycle
   ut_ref_pipe_item pipe_reports[$];
   ut_ref_pipe_item pipe_releases[$];
   ut_ref_pipe_item pipe_release;
@@ -364,6 +364,7 @@ class ut_ref_model;
   cycle_t pipe_item_cycle[$];
   bit risk_write_busy[cycle_t];
   ut_ref_pos_upd engine_update;
+  ut_ref_risk_entry engine_beside;
   bit risk_dec_start[cycle_t];
   cycle_t takeback_cycle[int unsigned];
   longint unsigned takeback_buy[int unsigned];
@@ -583,6 +584,7 @@ class ut_ref_model;
     pipe_item_cycle.delete();
     risk_write_busy.delete();
     engine_update = null;
+    engine_beside = null;
     risk_dec_start.delete();
     takeback_cycle.delete();
     takeback_buy.delete();
@@ -602,7 +604,6 @@ class ut_ref_model;
     risk_s1 = null;
     risk_s1_next = null;
     risk_started = 1'b0;
-    engine_started = 1'b0;
     risk_result_at.delete();
     risk_qrej_q.delete();
     kill_r = 1'b1;
@@ -2148,8 +2149,8 @@ class ut_ref_model;
 
   // Risk in a cycle, up to the engine's start: tokens that arrive join the
   // queue, an early start of the cycle before stands if the decision ahead
-  // presents a reject and is dropped otherwise, and the head starts unless
-  // it must wait
+  // presents a reject and is dropped otherwise, and the head starts, early
+  // while a decision stands in S1, unless it must wait
   function void risk_start(cycle_t cycle);
     cycle_t old;
     ut_ref_risk_entry head;
@@ -2157,7 +2158,6 @@ class ut_ref_model;
     risk_s1 = risk_s1_next;
     risk_s1_next = null;
     risk_started = 1'b0;
-    engine_started = 1'b0;
 
     while (risk_token_arrival.size() > 0 && risk_token_arrival[0] <= cycle) begin
       ut_ref_risk_entry entry = new();
@@ -2178,8 +2178,9 @@ class ut_ref_model;
       risk_early = null;
     end
 
-    // Tokens start in any cycle but a basket's S1, decisions only when no
-    // decision is in S1 and no passed basket presents its result
+    // Tokens start in any cycle but a basket's S1, decisions normally when no
+    // decision is in S1 and no passed basket presents its result, and early
+    // whenever one is in S1
     if (risk_q.size() == 0 || risk_q[0].arrival > cycle) return;
     head = risk_q[0];
     if (head.token) begin
@@ -2203,20 +2204,16 @@ class ut_ref_model;
       risk_dec_start[cycle] = 1'b1;
       risk_s1_next = head;
       risk_result(head, cycle);
+    end else if (risk_s1 != null) begin
+      risk_early = head;
     end
   endfunction
 
-  // Risk in a cycle, after the engine's start: the head starts early while
-  // a decision is in S1 and the engine did not start, a decision that
-  // arrived and could not start is refused when six others stay in the
-  // queue, and a queue reject leaves in the next cycle if no checked result
-  // does
+  // Risk in a cycle, after the engine's start: a decision that arrived and
+  // could not start is refused when six others stay in the queue, and a
+  // queue reject leaves in the next cycle if no checked result does
   function void risk_finish(cycle_t cycle);
     int waiting = 0;
-    if (!risk_started && risk_s1 != null && !engine_started && risk_q.size() > 0 &&
-        !risk_q[0].token && risk_q[0].arrival <= cycle)
-      risk_early = risk_q[0];
-
     foreach (risk_q[i]) if (risk_q[i].arrival <= cycle) waiting++;
     for (int i = risk_q.size() - 1; i >= 0; i--) begin
       if (risk_q[i].arrival != cycle || risk_q[i].token || risk_q[i] == risk_early) continue;
@@ -3015,19 +3012,25 @@ class ut_ref_model;
     int unsigned pos_used;
 
     // Risk's update engine. It starts an update taken on i_pos in u from
-    // u + 1 on, in a cycle in which it holds no other update and no decision
-    // starts, and writes it in the first later cycle that carries no
-    // reservation. Software reads and reloads, which also go through the
-    // engine, are not modelled here.
+    // u + 1 on, in a cycle in which it holds no other update, no decision
+    // starts normally and no basket starts early, and writes it in the first
+    // later cycle that carries no reservation. Software reads and reloads,
+    // which also go through the engine, are not modelled here.
     if (engine_update != null) begin
-      if (!risk_write_busy.exists(cycle)) begin
+      // A pair that started early beside the engine and stands in S1 in the
+      // next cycle reads the engine's write from a register that is not
+      // loaded yet, so the engine holds its write that cycle.
+      bit beside_in_s1 = engine_beside != null && risk_s1 == engine_beside;
+      engine_beside = null;
+      if (!risk_write_busy.exists(cycle) && !beside_in_s1) begin
         pos_update(engine_update.slot, engine_update.side, engine_update.fill,
                    engine_update.release_qty, cycle);
         engine_update = null;
       end
-    end else if (pos_risk_q.size() > 0 && pos_risk_q[0].cycle < cycle && !risk_dec_start.exists(cycle)) begin
+    end else if (pos_risk_q.size() > 0 && pos_risk_q[0].cycle < cycle && !risk_dec_start.exists(cycle) &&
+                 !(risk_early != null && risk_early.item.group.legs == 3)) begin
       engine_update = pos_risk_q.pop_front();
-      engine_started = 1'b1;
+      engine_beside = risk_early;
     end
     risk_write_busy.delete(cycle);
     risk_dec_start.delete(cycle);
