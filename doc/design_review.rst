@@ -14,7 +14,8 @@ its RTL was written and added R17 to R20. The plan for three-leg baskets was
 read the same way before its RTL was written and added rows 10 to 14, and
 the plan for depth-weighted mid prices added rows 15 to 18 in the same way.
 A reading of the released block at its ports against the requirements and
-the specification added R21 to R27.
+the specification added R21 to R27, and a reading of risk's early starts
+beside the update engine added R28 to R30.
 Each row gives the failing case, its severity, the fix (or the reason for
 none) and the test or run that covers it. Top-level runs of the same cases
 are listed in the test plan.
@@ -579,3 +580,43 @@ are listed in the test plan.
      - The constraints name each unit's block ports from the top level's
        wiring.
      - ``make pnr`` of every unit whose constraints changed
+   * - R28
+     - Four pairs on one instrument signal together and risk rejects the
+       first three, while fills on six other pairs keep the update engine
+       starting about every other cycle. An early start gave way to an
+       engine start in the rejected decision's S1, so each such cycle held
+       the next decision off once more, and the fourth pair's group, the
+       message's first order, left at cycle 21. Four baskets did the same.
+       Software position reads and reloads start the engine in the same way.
+     - medium
+     - An early start never waits for the engine. The engine reads through
+       the third RAM copy, starts beside a pair's early start and then
+       holds its write for the pair's S1, and gives way to normal starts and
+       to a basket's early start, which reads all three copies.
+     - ``make unit-risk`` (reject chains with the engine busy, the engine's
+       write beside an early start, software access in a reject chain, the
+       all-pass engine against the rule without early starts), ``make
+       unit-refmodel`` (engine_beside_early_starts,
+       early_starts_busy_engine), ``make test-top`` (reject_engine_busy,
+       reject_engine_apb)
+   * - R29
+     - An idle engine takes an update in cycle 100, a pair starts in 101 and
+       passes, a basket arrives in 102 and is rejected, and a pair arrives
+       in 104. The basket's early start keeps the engine out of 102 and its
+       restart out of 103, and the engine writes in 106, where the
+       specification's example promised 105 unless the port was busy.
+     - low
+     - The example now holds when no decision follows the pair, and the
+       claim that risk runs as without early starts names runs of pairs
+       only, because a basket's dropped early start still keeps the engine
+       out.
+     - ``make unit-refmodel`` (engine_beside_early_starts)
+   * - R30
+     - A long run of rejected baskets that start one a cycle keeps the
+       engine from starting until the run ends, so fills and releases wait
+       and the report queue can fill.
+     - low
+     - None in the design, because a run of decisions is bounded by the
+       message rate and the input queue. The limit is stated in *Decision,
+       risk and order builder*, Known limits.
+     - ``make unit-risk`` (four rejected baskets with the engine busy)
