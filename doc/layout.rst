@@ -312,13 +312,18 @@ risk checks and starts, the instrument table, the book's flags and the APB
 response changed the RTL of risk, the lookup, the book and the
 configuration unit, and the constraints now name each unit's block ports
 (Constraints), which changed the budgets of the configuration unit, the
-pair FSM, risk and the parser. Those six rows come from ``make -k -j2 pnr
-LAYOUT_JOBS=2 LAYOUT_UNITS="ut_cfg ut_pair_fsm ut_book ut_rx_parser"`` on
-commit ca48a4a, ``make pnr LAYOUT_JOBS=2 LAYOUT_UNITS=ut_inst_lookup`` on
-commit 50f99a5 and ``make pnr LAYOUT_JOBS=2 LAYOUT_UNITS=ut_risk`` on
-commit 9154f96, whose RTL of each laid-out unit is the final one, each
-passing at the first attempt. The other six units' files and budgets did
-not change. The estimator's row comes from ``make -k -j3 pnr
+pair FSM, risk and the parser. Five of those rows come from ``make -k -j2
+pnr LAYOUT_JOBS=2 LAYOUT_UNITS="ut_cfg ut_pair_fsm ut_book ut_rx_parser"``
+on commit ca48a4a and ``make pnr LAYOUT_JOBS=2 LAYOUT_UNITS=ut_inst_lookup``
+on commit 50f99a5, whose RTL of each laid-out unit is the final one, each
+passing at the first attempt. Risk's row comes from ``make pnr
+UNIT=ut_risk LAYOUT_JOBS=4`` on commit 0729e48, whose risk RTL is that of
+41dc228, passing at the first attempt. In that RTL an early start no longer
+gives way to the update engine, which reads through the third position RAM
+copy and holds one write cycle beside a pair's early start.
+The run took 11 min 46 s of wall time, of which the flow took 7 min 39 s
+and the equivalence check 2 min 59 s. The other six units' files and
+budgets did not change. The estimator's row comes from ``make -k -j3 pnr
 LAYOUT_JOBS=2 LAYOUT_UNITS="ut_book ut_spread_est ut_cfg"`` on commit
 89bd86c, the weighted mid's final RTL, and the rest are those of release
 1.1: ten units from one run of ``make -k -j3 pnr LAYOUT_JOBS=2`` on commit
@@ -448,12 +453,12 @@ The per-run verdict lines are kept in ``$(BUILD)/pnr/results.log``.
      - exit 0
      - pass
    * - ``ut_risk``
-     - 100,102
+     - 96,789
      - 50
-     - 77,881
-     - 33.8
-     - 134.2 / 55.8
-     - 549.6 / 18.5
+     - 77,987
+     - 33.4
+     - 190.9 / 43.5
+     - 586.1 / 17.6
      - 0
      - exit 0
      - pass
@@ -469,10 +474,9 @@ The per-run verdict lines are kept in ``$(BUILD)/pnr/results.log``.
      - pass
 
 The tightest figures are the decision log's hold at BC (+6.3 ps), the
-estimator's (+6.9 ps) and the pair FSM's (+8.1 ps), and the configuration
-unit's setup at WC (+10.4 ps), which was +46.2 ps before the weighted mid.
-The weighted mid added one stored bit and its compares to that unit, and
-the routed path behind the new figure was not read.
+estimator's (+6.9 ps) and the status unit's (+10 ps at both corners), and
+the configuration unit's setup at WC (+44.5 ps). The routed paths behind
+them were not read.
 
 Attempts on the registered boundaries
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -518,9 +522,10 @@ Equivalence
 netlist against it, with the macros compared at their pins and the
 synthesis stages as hints. Only exit 0 passes. In the run of the table
 every unit was proved equal (exit 0), in 0.6 s for the status unit to
-2 min 49 s for the book, where the whole synthesized block had given no
-answer within 2,400 s in an earlier attempt. The flow itself took 32 s to
-7 min 32 s of wall time a unit on two cores.
+2 min 59 s for risk on four threads, where the whole synthesized block had
+given no answer within 2,400 s in an earlier attempt. The flow itself took
+32 s to 7 min 32 s of wall time a unit on two cores, and 7 min 39 s for
+risk on four.
 
 Earlier attempts
 ----------------
@@ -583,6 +588,11 @@ spoils the whole array.
    * - ``make gl-main``, ``make gl-reset``
      - ``make synth`` (high effort) of 6586d7d, the repaired RTL, with the
        start-from-X check in ``make gl-reset``
+     - both passed, no error, first-group latencies 15 to 17 cycles and
+       later groups 18 to 20
+   * - ``make gl-main``, ``make gl-reset``
+     - ``make synth SYNTH_THREADS=2`` (high effort) of 0729e48, with risk's
+       early starts beside the update engine
      - both passed, no error, first-group latencies 15 to 17 cycles and
        later groups 18 to 20
 

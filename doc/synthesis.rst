@@ -932,6 +932,51 @@ one. The worst was the book's issue stage behind the configuration leg
 read, at -113.1 ps, which the synthesis estimate had not shown. Those lists
 went to the units' designers.
 
+Early starts beside the update engine
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Risk's early starts no longer give way to its update engine. The engine
+reads through the third position RAM copy instead, and holds one write
+cycle beside a pair's early start. The block kept its registers and macros
+and grew by about 2,000 cells. ``make pnr-synth UNIT=ut_risk``, run as part
+of ``make pnr UNIT=ut_risk LAYOUT_JOBS=4``, gave risk 67,100 cells and met
+the clock with 0.0 ps to spare, from the timestamp to the bucket gap
+(``now_r`` to ``u_buckets.gap_global_r``), with no input-to-output path.
+The two runs of commit 0729e48, whose risk RTL is that of 41dc228, one
+after the other with two threads each and other jobs on the machine:
+
+.. list-table::
+   :header-rows: 1
+
+   * - make call
+     - worst setup slack (ps)
+     - cells
+     - registers
+     - macros
+     - area (um2)
+     - latest path
+   * - ``make synth SYNTH_THREADS=2``
+     - 5.7
+     - 593,339
+     - 130,846
+     - 305
+     - 197,906.7
+     - risk's S1 checks into the pass flag (``u_risk.s1_dec_r`` to
+       ``u_risk.s2_pass_r``)
+   * - ``make synth SYNTH_EFFORT=medium SYNTH_THREADS=2``
+     - 64.9
+     - 603,743
+     - 130,846
+     - 305
+     - 198,304.8
+     - the estimator's mean (``u_est.shift_lo_r`` to ``u_est.mu_r``)
+
+So ``make synth`` passes at both efforts. The high-effort run took 12 min
+26 s of wall time and the medium one 3 min 43 s. ``make gl-main`` and
+``make gl-reset`` pass on the high-effort netlist, with first-group
+latencies of 15 to 17 cycles and later groups of 18 to 20 (*Layout*, Gate
+level). The layout of risk meets setup at WC with 190.9 ps to spare.
+
 Timing fixes
 ------------
 
@@ -994,7 +1039,7 @@ Known limits
   the estimate and -295.3 ps on the book's issue path after placement. The
   estimate is therefore a first check only, and the layout's figures are
   the ones that count (see *Layout*).
-* The slack of both efforts is small (14.2 and 40.3 ps), and runs of
+* The slack of both efforts is small (5.7 and 64.9 ps), and runs of
   nearly identical text differ by some picoseconds either way, by tens of
   picoseconds on a path far from the change.
 * Because unread macros are kept, synthesis no longer shows a RAM whose
