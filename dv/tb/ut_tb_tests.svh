@@ -101,6 +101,7 @@ task automatic run_test(string name);
     "replay_caught_up": test_probe("replay_caught_up", PROBE_CAUGHT_UP);
     "replay_slot_taken": test_probe("replay_slot_taken", PROBE_SLOT_TAKEN);
     "lookup_churn": test_lookup_churn();
+    "reject_engine_busy": test_reject_engine_busy();
 `endif
 `ifndef TB_SKIP_F
     "basket_entry_exit": test_basket_entry_exit();
@@ -3689,4 +3690,177 @@ task automatic test_reject_early_start();
   expect_cover("size_rejects_ahead_pair");
   expect_cover("rate_rejects_ahead_pair");
   expect_cover("size_rejects_ahead_basket");
+endtask
+
+// ---------------------------------------------------------------------------
+// Rejects ahead of a message's first order, with the update engine busy
+// ---------------------------------------------------------------------------
+
+// Fill pattern around each trigger frame, from the frame's first word
+localparam cycle_t BUSY_LEAD = 150;
+localparam cycle_t BUSY_AFTER = 150;
+localparam int unsigned BUSY_PERIOD = 9;
+localparam int unsigned BUSY_FILLS = 6;
+// A report taken in cycle t is processed in t + 1 at the earliest, its
+// update is on o_pos four cycles later, and the engine writes it two cycles
+// after that, so no fill taken after cycle c - 7 is written by cycle c
+localparam int unsigned FILL_WRITE_LAT = 7;
+
+// Cycle of the first beat of a message's first group, or 0 when it sent none
+function automatic cycle_t first_beat_of(logic [SEQ_W+MSG_IDX_W-1:0] key);
+  foreach (bursts[b]) begin
+    if (bursts[b].flush || bursts[b].abort) continue;
+    for (int g = 0; g < bursts[b].groups(); g++) begin
+      ord_rec_t rec = bursts[b].leg_rec(g, 0);
+      if (msg_key(rec.seq, rec.msg_idx) == key) return bursts[b].beat[bursts[b].group_at[g]].cycle;
+    end
+  end
+  return 0;
+endfunction
+
+// The holders' orders stay open, and the test fills them one lot at a time,
+// six fills every nine cycles over the holders and their legs a and b in
+// turn, so that risk's update engine starts an update about every other
+// cycle while each trigger's three rejects and its first order pass risk.
+// The phase of the pattern against the trigger frame comes from the case.
+task automatic test_reject_engine_busy();
+  int unsigned holders;
+  int unsigned triggers;
+  order_id_t held[$];
+  bit is_held[order_id_t];
+  cycle_t base;
+  cycle_t window_first[$];
+  bit port_held[cycle_t];
+  int unsigned fill_index = 0;
+  int unsigned measured = 0;
+  int unsigned late = 0;
+  int unsigned worst = 0;
+  bring_up("reject_engine_busy");
+  holders = stim.get("holders");
+  triggers = stim.get("triggers");
+  if (holders == 0 || triggers == 0) begin
+    fail("reject_engine_busy: the case names no holder or no trigger");
+    return;
+  end
+  for (int pair = 0; pair < holders; pair++) u_session.pair_policy[pair] = '{u_session.POL_SILENT};
+  base = now + 20;
+  start_traffic(20);
+
+  for (int n = 0; n < triggers; n++) begin
+    tb_frame frame = frame_of(0, stim.get($sformatf("trigger_seq_%0d", n)));
+    cycle_t start;
+    cycle_t first;
+    if (frame == null) begin
+      fail($sformatf("reject_engine_busy: trigger %0d has no frame on line A", n));
+      break;
+    end
+
+    // the line is idle ahead of every trigger, so its frame starts as captured
+    start = base + frame.at + frame.ifg + 1;
+    first = start - BUSY_LEAD + stim.get($sformatf("fill_phase_%0d", n));
+    if (now + 1 >= first) begin
+      fail($sformatf("reject_engine_busy: trigger %0d fills from cycle %0d, which has passed", n, first));
+      break;
+    end
+    wait_until(first - 1);
+    if (held.size() == 0) begin
+      foreach (u_session.legs[id]) if (id[31:24] < holders) held.push_back(id);
+      if (held.size() != holders) begin
+        fail($sformatf("reject_engine_busy: %0d of %0d holders have an open order at the first trigger",
+                       held.size(), holders));
+        break;
+      end
+      foreach (held[i]) is_held[held[i]] = 1;
+    end
+    window_first.push_back(first);
+
+    for (cycle_t at = first; at <= start + BUSY_AFTER; at += BUSY_PERIOD)
+      for (int i = 0; i < BUSY_FILLS && at + i <= start + BUSY_AFTER; i++) begin
+        u_session.push_report(at + i, held[fill_index % holders], (fill_index / holders) % 2, 1, 0, 0);
+        fill_index++;
+      end
+    while (now <= start + BUSY_AFTER) begin
+      @(posedge clk);
+      if (rpt_valid && !rpt_ready) port_held[now] = 1;
+    end
+    if (frame.start_cycle != start)
+      fail($sformatf("reject_engine_busy: trigger %0d starts in cycle %0d, its fills were placed for %0d", n,
+                     frame.start_cycle, start));
+  end
+  finish_basket_case();
+
+  // Each trigger's chain in risk, from the log: the rejects on lanes 0 to 2
+  // and the pass on lane 3. Fills taken since the window opened that the
+  // engine cannot have written by the chain's first start are in flight.
+  foreach (window_first[n]) begin
+    seq_t seq = stim.get($sformatf("trigger_seq_%0d", n));
+    logic [SEQ_W+MSG_IDX_W-1:0] key = msg_key(seq, 0);
+    int unsigned refused = 0;
+    reject_e reason = REJ_NONE;
+    bit passed = 0;
+    bit basket = 0;
+    cycle_t chain_start = 0;
+    cycle_t chain_end = 0;
+    cycle_t beat;
+    int unsigned taken = 0;
+    int unsigned written = 0;
+    int unsigned in_flight = 0;
+    int unsigned held_cycles = 0;
+    int latency = -1;
+    string kind;
+    string cause;
+    foreach (u_log.kept[i]) begin
+      log_rec_t rec = u_log.kept[i];
+      cycle_t result = stage_cycle(rec, rec.d_risk);
+      if (rec.seq != seq || rec.msg_idx != 0) continue;
+      if (rec.lane == 3 && rec.outcome == OUT_SENT) begin
+        passed = 1;
+        basket = rec.legs == 3;
+        chain_end = result;
+      end else if (rec.lane < 3 && rec.outcome == OUT_REJECT && rec.reason inside {REJ_SIZE, REJ_RATE_PAIR}) begin
+        refused++;
+        reason = rec.reason;
+        if (chain_start == 0 || result - RISK_RESULT_LAT < chain_start) chain_start = result - RISK_RESULT_LAT;
+      end
+    end
+    if (basket) kind = "basket";
+    else kind = "pair";
+    if (reason == REJ_SIZE) cause = "size";
+    else cause = "bucket";
+
+    if (refused == 3 && passed) begin
+      foreach (reports_cycle[r])
+        if (is_held.exists(reports_sent[r].order_id) && reports_cycle[r] >= window_first[n] &&
+            reports_cycle[r] <= chain_start)
+          taken++;
+      if (chain_start >= window_first[n] + FILL_WRITE_LAT)
+        written = (chain_start - window_first[n] - FILL_WRITE_LAT) / 2 + 1;
+      in_flight = taken > written ? taken - written : 0;
+      for (cycle_t c = chain_start; c <= chain_end; c++) if (port_held.exists(c)) held_cycles++;
+      cover_hit("reject_chain");
+      cover_hit({kind, "_", cause, "_rejects_ahead"});
+      cover_hit("update_in_flight_at_chain", in_flight != 0);
+    end
+
+    beat = first_beat_of(key);
+    if (beat != 0 && good_decisive_cycle.exists(key)) begin
+      latency = int'(beat - good_decisive_cycle[key]);
+      measured++;
+      if (latency > LATENCY_TARGET) late++;
+      if (latency > worst) worst = latency;
+    end
+    $display("TRIGGER %0d packet %0d %s %s refused %0d phase %0d chain %0d-%0d fills %0d in_flight %0d port_held %0d first %0d",
+             n, seq, kind, cause, refused, stim.get($sformatf("fill_phase_%0d", n)), chain_start, chain_end,
+             taken, in_flight, held_cycles, latency);
+  end
+  $display("INFO reject_engine_busy: %0d of %0d trigger first orders past %0d cycles, the latest at %0d",
+           late, measured, LATENCY_TARGET, worst);
+  report_latency_split("reject_engine_busy");
+  check_latency_target();
+  expect_cover("reject_chain", triggers);
+  expect_cover("update_in_flight_at_chain", triggers);
+  expect_cover("pair_bucket_rejects_ahead", triggers / 4);
+  expect_cover("pair_size_rejects_ahead", triggers / 4);
+  expect_cover("basket_bucket_rejects_ahead", triggers / 4);
+  expect_cover("basket_size_rejects_ahead", triggers / 4);
 endtask

@@ -2158,6 +2158,74 @@ def case_reject_early_start():
     return c
 
 
+BUSY_HOLDERS = 6
+BUSY_HOLD_QTY = 5000
+BUSY_TRIGGERS = 40
+BUSY_PERIOD = 9
+
+
+def case_reject_engine_busy():
+    """Entries 0 to 5 hold orders of 5,000 lots open, which the test fills a
+    lot at a time around every trigger. Each trigger is one BBO on the X of
+    one of four sets, in a frame of its own, and makes four entries on lanes
+    0 to 3 of X, of which risk refuses the first three. The sets take turns:
+    pairs refused by their buckets (rate 1, burst 0), baskets refused by
+    size, pairs refused by size and baskets refused by their buckets."""
+    c = Case("reject_engine_busy", 174)
+    ids = make_ids(c, 2 * BUSY_HOLDERS + 2 * 5 + 2 * 9)
+    set_mids(c, ids)
+    c.settings["max_qty"] = BUSY_HOLD_QTY
+    c.settings["holders"] = BUSY_HOLDERS
+    for pair in range(BUSY_HOLDERS):
+        c.add_pair(pair, 2 * pair, 2 * pair + 1, qty_a=BUSY_HOLD_QTY)
+
+    sets = []
+    slot = 2 * BUSY_HOLDERS
+    pair = BUSY_HOLDERS
+    for basket, by_bucket in ((False, True), (True, False), (False, False), (True, True)):
+        first = slot
+        slot += 1
+        for lane in range(4):
+            refused = lane < 3
+            qty = BUSY_HOLD_QTY + 1000 if refused and not by_bucket else 10
+            rate = 1 if refused and by_bucket else 0
+            if basket:
+                c.add_basket(pair, first, slot, slot + 1, qty_a=qty, rate=rate, burst=0)
+                slot += 2
+            else:
+                c.add_pair(pair, first, slot, qty_a=qty, rate=rate, burst=0)
+                slot += 1
+            pair += 1
+        sets.append(ids[first:slot])
+    assert slot == len(ids)
+
+    c.open_all(ids)
+    c.warm(ids, 12)
+    c.emit([c.quotes.bbo(ids[2 * p], 60) for p in range(BUSY_HOLDERS)])
+    c.t += 400
+
+    # Every phase of the fill pattern comes at least four times. A set's
+    # next trigger needs about 64 samples of its entries in between, or the
+    # variance left by the last move keeps the entries from firing.
+    phases = list(range(BUSY_PERIOD)) * (BUSY_TRIGGERS // BUSY_PERIOD)
+    phases += c.rng.sample(range(BUSY_PERIOD), BUSY_TRIGGERS % BUSY_PERIOD)
+    c.rng.shuffle(phases)
+    layouts = [(False, 0), (True, 0), (False, 1), (True, 10)]
+    for n in range(BUSY_TRIGGERS):
+        round_index = n // len(sets)
+        entries = sets[n % len(sets)]
+        vlan, opts = layouts[(n + round_index) % len(layouts)]
+        move = 60 if round_index % 2 == 0 else -60
+        c.t += 250
+        packet = c.emit([c.quotes.bbo(entries[0], move)], vlan=vlan, ip_opt_words=opts)
+        c.settings["trigger_seq_%d" % n] = packet.seq
+        c.settings["fill_phase_%d" % n] = phases[n]
+        c.t += 450
+        c.warm(entries, 32, per_frame=16)
+    c.settings["triggers"] = BUSY_TRIGGERS
+    return c
+
+
 CASES = {
     "main_path": case_main_path,
     "tie_fcs": case_tie_fcs,
@@ -2229,6 +2297,7 @@ CASES = {
     "exit_limits": case_exit_limits,
     "wide_limits": case_wide_limits,
     "reject_early_start": case_reject_early_start,
+    "reject_engine_busy": case_reject_engine_busy,
 }
 
 
