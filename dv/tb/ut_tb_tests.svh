@@ -3792,6 +3792,8 @@ task automatic test_reject_engine_busy();
   // Each trigger's chain in risk, from the log: the rejects on lanes 0 to 2
   // and the pass on lane 3. Fills taken since the window opened that the
   // engine cannot have written by the chain's first start are in flight.
+  // The port holds a report only while the report queue is full, which
+  // these fills reach only when their updates wait for the engine.
   foreach (window_first[n]) begin
     seq_t seq = stim.get($sformatf("trigger_seq_%0d", n));
     logic [SEQ_W+MSG_IDX_W-1:0] key = msg_key(seq, 0);
@@ -3840,6 +3842,7 @@ task automatic test_reject_engine_busy();
       cover_hit("reject_chain");
       cover_hit({kind, "_", cause, "_rejects_ahead"});
       cover_hit("update_in_flight_at_chain", in_flight != 0);
+      cover_hit("report_port_held_at_chain", held_cycles != 0);
     end
 
     beat = first_beat_of(key);
@@ -3859,6 +3862,7 @@ task automatic test_reject_engine_busy();
   check_latency_target();
   expect_cover("reject_chain", triggers);
   expect_cover("update_in_flight_at_chain", triggers);
+  expect_cover("report_port_held_at_chain", triggers);
   expect_cover("pair_bucket_rejects_ahead", triggers / 4);
   expect_cover("pair_size_rejects_ahead", triggers / 4);
   expect_cover("basket_bucket_rejects_ahead", triggers / 4);
