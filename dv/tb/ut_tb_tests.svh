@@ -3787,6 +3787,11 @@ task automatic test_reject_engine_busy();
       fail($sformatf("reject_engine_busy: trigger %0d starts in cycle %0d, its fills were placed for %0d", n,
                      frame.start_cycle, start));
   end
+
+  // a fill makes a position update only on an order that is still open
+  foreach (held[i])
+    if (!u_session.legs.exists(held[i]))
+      fail($sformatf("reject_engine_busy: order %08x of a holder closed under the fills", held[i]));
   finish_basket_case();
 
   // Each trigger's chain in risk, from the log: the rejects on lanes 0 to 2
