@@ -49,9 +49,9 @@ TB_COV_TESTS_B ?= drain_commit apb_errors status_irq table_updates commit_bad_fr
 TB_COV_TESTS_C ?= stale_leg four_pairs_limit reports kill_mid_burst backpressure commit_decisive reset_traffic \
 	mon_late release_wait_trades_1 release_wait_trades_2 exit_limits
 TB_COV_TESTS_D ?= reset_after latency hold_long reports_early k_beta_change tie_fcs_early abort_causes mon_early \
-	release_wait_trades_3 release_wait_trades_4 reject_early_start
+	release_wait_trades_3 release_wait_trades_4 reject_early_start reject_engine_busy
 TB_COV_TESTS_E ?= log_reset log_disable mon_disabled mon_map mon_beat_start replay_at_limit release_wait \
-	release_wait_filler replay_caught_up replay_slot_taken lookup_churn reject_engine_busy
+	release_wait_filler replay_caught_up replay_slot_taken lookup_churn
 TB_COV_TESTS_F ?= basket_entry_exit basket_leg_c_reject basket_stale_c basket_same_inst basket_bad_frame \
 	basket_limits commit_random_baskets cooldown_edge report_burst bad_end_ask_pair bad_end_ask_basket
 TB_COV_TESTS_G ?= basket_commit_pending basket_struct_commit basket_line_rate latency_mixed basket_kill \

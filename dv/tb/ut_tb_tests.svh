@@ -88,6 +88,7 @@ task automatic run_test(string name);
     "release_wait_trades_3": test_release_wait("release_wait_trades_3");
     "release_wait_trades_4": test_release_wait("release_wait_trades_4");
     "reject_early_start": test_reject_early_start();
+    "reject_engine_busy": test_reject_engine_busy();
 `endif
 `ifndef TB_SKIP_E
     "log_reset": test_log_reset();
@@ -101,7 +102,6 @@ task automatic run_test(string name);
     "replay_caught_up": test_probe("replay_caught_up", PROBE_CAUGHT_UP);
     "replay_slot_taken": test_probe("replay_slot_taken", PROBE_SLOT_TAKEN);
     "lookup_churn": test_lookup_churn();
-    "reject_engine_busy": test_reject_engine_busy();
 `endif
 `ifndef TB_SKIP_F
     "basket_entry_exit": test_basket_entry_exit();
