@@ -20,7 +20,8 @@ TB_TESTS ?= main_path tie_fcs skew_loss loss_both multi_trigger fcs_after_start 
 	basket_commit_pending basket_struct_commit basket_line_rate commit_random_baskets latency_mixed basket_kill \
 	basket_reports_early basket_backlog build_queue_edge risk_queue_tokens cooldown_edge report_burst \
 	commit_random_seed21 lookup_churn bad_end_ask_pair bad_end_ask_basket bad_end_ask_status apb_reset_hold \
-	exit_limits wide_limits reject_early_start $(TB_WMID_TESTS)
+	exit_limits wide_limits reject_early_start $(TB_WMID_TESTS) \
+	reject_engine_apb
 # Tests with weighted entries, whose weighted mids NumPy checks after the run
 TB_WMID_TESTS ?= weighted_pair weighted_basket weighted_shared_leg weighted_change weighted_bad_frame \
 	weighted_line_rate commit_random_weighted latency_weighted weighted_extremes \
@@ -50,7 +51,7 @@ TB_COV_TESTS_C ?= stale_leg four_pairs_limit reports kill_mid_burst backpressure
 TB_COV_TESTS_D ?= reset_after latency hold_long reports_early k_beta_change tie_fcs_early abort_causes mon_early \
 	release_wait_trades_3 release_wait_trades_4 reject_early_start
 TB_COV_TESTS_E ?= log_reset log_disable mon_disabled mon_map mon_beat_start replay_at_limit release_wait \
-	release_wait_filler replay_caught_up replay_slot_taken lookup_churn
+	release_wait_filler replay_caught_up replay_slot_taken lookup_churn reject_engine_apb
 TB_COV_TESTS_F ?= basket_entry_exit basket_leg_c_reject basket_stale_c basket_same_inst basket_bad_frame \
 	basket_limits commit_random_baskets cooldown_edge report_burst bad_end_ask_pair bad_end_ask_basket
 TB_COV_TESTS_G ?= basket_commit_pending basket_struct_commit basket_line_rate latency_mixed basket_kill \

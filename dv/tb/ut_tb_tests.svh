@@ -101,6 +101,7 @@ task automatic run_test(string name);
     "replay_caught_up": test_probe("replay_caught_up", PROBE_CAUGHT_UP);
     "replay_slot_taken": test_probe("replay_slot_taken", PROBE_SLOT_TAKEN);
     "lookup_churn": test_lookup_churn();
+    "reject_engine_apb": test_reject_engine_apb();
 `endif
 `ifndef TB_SKIP_F
     "basket_entry_exit": test_basket_entry_exit();
@@ -3689,4 +3690,235 @@ task automatic test_reject_early_start();
   expect_cover("size_rejects_ahead_pair");
   expect_cover("rate_rejects_ahead_pair");
   expect_cover("size_rejects_ahead_basket");
+endtask
+
+// ---------------------------------------------------------------------------
+// Rejects ahead of a message's first order, with software at risk's engine
+// ---------------------------------------------------------------------------
+
+localparam int unsigned ENGINE_SETS = 3;
+localparam int unsigned ENGINE_LEAD = 60;
+localparam int unsigned ENGINE_TAIL = 40;
+// One command of each trigger has its POS_CMD write complete 9 to 17
+// cycles after the decisive byte, a step later each round. Lane 0 starts
+// in risk about 12 cycles after that byte and lane 3 presents its result
+// about 5 later, so the command is outstanding during the chain and its
+// engine start sweeps over the three early starts.
+localparam int unsigned ENGINE_ALIGN_FIRST = 9;
+localparam int unsigned ENGINE_ALIGN_SPAN = 9;
+localparam int unsigned ENGINE_POLL_LIMIT = 2000;
+localparam int unsigned ENGINE_MIN_CHAINS = 20;
+localparam longint ENGINE_RELOAD = 777;
+
+// Position commands: from the POS_CMD write's completion to the first
+// access cycle of the POS_STATUS read that found BUSY clear
+cycle_t engine_from[$];
+cycle_t engine_to[$];
+bit engine_reload[$];
+longint engine_position[int unsigned];
+int unsigned engine_reads;
+int unsigned engine_reloads;
+cycle_t engine_lag[2];
+cycle_t engine_length;
+
+function automatic inst_id_t inst_of_slot(int unsigned slot);
+  foreach (stim.inst_slot[i]) if (stim.inst_slot[i] == slot) return stim.inst_id[i];
+  fail($sformatf("slot %0d has no instrument in the capture", slot));
+  return '0;
+endfunction
+
+// A position read or reload. The slots are ones that no decision changes,
+// so the answer does not depend on when the engine serves the command.
+task automatic engine_access(int unsigned slot, bit reload, longint value);
+  logic [APB_DW-1:0] data;
+  cycle_t called = now;
+  cycle_t from;
+  int unsigned polls = 0;
+  if (reload) apb_write(REG_POS_WDATA, 32'(value));
+  apb_write(REG_POS_CMD, {reload, 21'h0, 10'(slot)});
+  from = u_apb.last_done;
+  do begin
+    apb_read(REG_POS_STATUS, data);
+    polls++;
+  end while (data[0] && polls < ENGINE_POLL_LIMIT);
+  if (data[0]) fail($sformatf("position %s of slot %0d still busy after %0d polls", reload ? "reload" : "read",
+                              slot, polls));
+  engine_from.push_back(from);
+  engine_to.push_back(u_apb.last_done - 1);
+  engine_reload.push_back(reload);
+  if (from - called > engine_lag[reload]) engine_lag[reload] = from - called;
+
+  if (reload) begin
+    engine_position[slot] = value;
+    u_session.position[inst_of_slot(slot)] = value;
+    engine_reloads++;
+  end else begin
+    longint want = engine_position.exists(slot) ? engine_position[slot] : 0;
+    pos_view_t view = model.position(slot);
+    apb_read(REG_POS_POSITION, data);
+    if (longint'(pos_t'(data)) != want)
+      fail($sformatf("position read of slot %0d gives %0d, %0d expected", slot, pos_t'(data), want));
+    if (longint'(view.position) != want)
+      fail($sformatf("model holds %0d on slot %0d, %0d expected", view.position, slot, want));
+    engine_reads++;
+  end
+  if (now - called > engine_length) engine_length = now - called;
+endtask
+
+// Commands back to back around one trigger. Read rounds read the quiet and
+// spare slots in turn. Reload rounds alternate reloads of a spare slot,
+// which flip its sign and so leave gross as it was, with reads, and their
+// aligned command is a reload.
+task automatic engine_storm(int unsigned index, ref int unsigned turn);
+  seq_t seq = stim.get($sformatf("trigger_seq_%0d", index));
+  tb_frame frame = frame_of(0, seq);
+  int unsigned round_index = index / ENGINE_SETS;
+  bit reloads = round_index % 2 == 1;
+  int unsigned quiet = stim.get("quiet_slots");
+  cycle_t decisive;
+  cycle_t aligned;
+  if (frame == null || frame.mark_offset.size() == 0) begin
+    fail($sformatf("trigger %0d (packet %0d) has no BBO frame on line A", index, seq));
+    return;
+  end
+  wait_scheduled(frame);
+  decisive = frame.word_cycle[frame.mark_offset[0] / 4];
+  aligned = decisive + ENGINE_ALIGN_FIRST + round_index % ENGINE_ALIGN_SPAN;
+  wait_until(decisive - ENGINE_LEAD);
+
+  while (1) begin
+    bit reload = reloads && turn % 2 == 0;
+    int unsigned slot;
+    if (reload) begin
+      int unsigned spare = (turn / 2) % 2;
+      slot = stim.get($sformatf("spare_slot_%0d", spare));
+      engine_access(slot, 1, -engine_position[slot]);
+    end else begin
+      int unsigned pick = turn % (quiet + 2);
+      slot = pick < quiet ? stim.get($sformatf("quiet_slot_%0d", pick)) :
+                            stim.get($sformatf("spare_slot_%0d", pick - quiet));
+      engine_access(slot, 0, 0);
+    end
+    turn++;
+    if (now + engine_length + engine_lag[1] >= aligned) break;
+  end
+
+  // the aligned command
+  wait_until(aligned - engine_lag[reloads]);
+  if (reloads) begin
+    int unsigned slot = stim.get($sformatf("spare_slot_%0d", index % 2));
+    engine_access(slot, 1, -engine_position[slot]);
+  end else begin
+    engine_access(stim.get($sformatf("quiet_slot_%0d", index % quiet)), 0, 0);
+  end
+  if (engine_from[$] != aligned)
+    $display("ENGINE trigger %0d: aligned command completed at %0d, %0d wanted", index, engine_from[$], aligned);
+
+  while (now < decisive + ENGINE_TAIL) begin
+    int unsigned pick = turn % (quiet + 2);
+    engine_access(pick < quiet ? stim.get($sformatf("quiet_slot_%0d", pick)) :
+                                 stim.get($sformatf("spare_slot_%0d", pick - quiet)), 0, 0);
+    turn++;
+  end
+endtask
+
+// Chains of three rejects and a sent group on one message, from the log.
+// A chain runs from lane 0's start to lane 3's result, and its early
+// starts are the starts of lanes 1 to 3.
+function automatic void cover_engine_chains();
+  log_rec_t by_msg[logic [SEQ_W+MSG_IDX_W-1:0]][$];
+  int unsigned latency_pair[$];
+  int unsigned latency_basket[$];
+  foreach (u_log.kept[i]) by_msg[msg_key(u_log.kept[i].seq, u_log.kept[i].msg_idx)].push_back(u_log.kept[i]);
+  foreach (by_msg[key]) begin
+    log_rec_t recs[$] = by_msg[key];
+    int unsigned rejects = 0;
+    int sent = -1;
+    cycle_t first_start = '1;
+    cycle_t last_result = 0;
+    cycle_t early[$];
+    bit over = 0;
+    bit over_reload = 0;
+    bit at_early = 0;
+    bit basket;
+    int unsigned latency;
+    int offset = -1;
+    foreach (recs[i]) begin
+      cycle_t result = stage_cycle(recs[i], recs[i].d_risk);
+      if (recs[i].outcome == OUT_REJECT && recs[i].reason inside {REJ_SIZE, REJ_RATE_PAIR}) rejects++;
+      else if (recs[i].outcome == OUT_SENT) sent = i;
+      if (result - RISK_RESULT_LAT < first_start) first_start = result - RISK_RESULT_LAT;
+      if (result > last_result) last_result = result;
+      if (recs[i].lane != 0) early.push_back(result - RISK_RESULT_LAT);
+    end
+    if (recs.size() != FANOUT || rejects != FANOUT - 1 || sent < 0) continue;
+    basket = recs[sent].legs == NUM_LEGS;
+    latency = recs[sent].d_beat - recs[sent].d_field;
+    foreach (engine_from[c]) begin
+      if (engine_from[c] > last_result || engine_to[c] < first_start) continue;
+      over = 1;
+      if (engine_reload[c]) over_reload = 1;
+      foreach (early[e]) if (engine_from[c] <= early[e] && early[e] <= engine_to[c]) at_early = 1;
+      if (good_decisive_cycle.exists(key) && engine_from[c] >= good_decisive_cycle[key] + ENGINE_ALIGN_FIRST &&
+          engine_from[c] < good_decisive_cycle[key] + ENGINE_ALIGN_FIRST + ENGINE_ALIGN_SPAN)
+        offset = int'(engine_from[c] - good_decisive_cycle[key]);
+    end
+    $display("CHAIN %s packet %0d %s, lane 0 start %0d, lane 3 result %0d, aligned command at +%0d, %s, latency %0d",
+             basket ? "basket" : "pair", recs[sent].seq, recs[0].reason.name(), first_start, last_result, offset,
+             over ? (over_reload ? "reload outstanding" : "read outstanding") : "no command outstanding", latency);
+    if (basket) latency_basket.push_back(latency);
+    else latency_pair.push_back(latency);
+    cover_hit(basket ? "reject_chain_basket" : "reject_chain_pair");
+    cover_hit(basket ? "engine_command_over_chain_basket" : "engine_command_over_chain_pair", over);
+    cover_hit(basket ? "engine_reload_over_chain_basket" : "engine_reload_over_chain_pair", over_reload);
+    cover_hit("engine_command_at_early_start", at_early);
+  end
+  latency_line("reject_engine_apb", "chain_pair", latency_pair);
+  latency_line("reject_engine_apb", "chain_basket", latency_basket);
+endfunction
+
+// reject_early_start's chains while software keeps risk's update engine
+// busy: position reads, and in every other round reloads of slots that no
+// entry trades, back to back around each trigger
+task automatic test_reject_engine_apb();
+  int unsigned turn = 0;
+  int unsigned chains_pair;
+  int unsigned chains_basket;
+  bring_up("reject_engine_apb");
+  engine_from.delete();
+  engine_to.delete();
+  engine_reload.delete();
+  engine_position.delete();
+  engine_reads = 0;
+  engine_reloads = 0;
+  engine_lag = '{0, 0};
+  engine_length = 0;
+
+  // the spare slots hold +777 and -777 from the start, and every later
+  // reload flips a sign, so gross stays put under the traffic
+  kill_set();
+  for (int spare = 0; spare < 2; spare++) begin
+    int unsigned slot = stim.get($sformatf("spare_slot_%0d", spare));
+    engine_access(slot, 1, spare == 0 ? ENGINE_RELOAD : -ENGINE_RELOAD);
+  end
+  kill_clear();
+
+  start_traffic();
+  for (int unsigned index = 0; index < stim.get("triggers"); index++) engine_storm(index, turn);
+  $display("ENGINE %0d position reads and %0d reloads, write lag %0d/%0d, longest command %0d cycles", engine_reads,
+           engine_reloads, engine_lag[0], engine_lag[1], engine_length);
+  finish_basket_case();
+
+  cover_engine_chains();
+  report_latency_split("reject_engine_apb");
+  check_latency_target();
+  chains_pair = cover_hits.exists("reject_chain_pair") ? cover_hits["reject_chain_pair"] : 0;
+  chains_basket = cover_hits.exists("reject_chain_basket") ? cover_hits["reject_chain_basket"] : 0;
+  expect_cover("reject_chain_pair", ENGINE_MIN_CHAINS);
+  expect_cover("reject_chain_basket", ENGINE_MIN_CHAINS);
+  expect_cover("engine_command_over_chain_pair", chains_pair);
+  expect_cover("engine_command_over_chain_basket", chains_basket);
+  expect_cover("engine_reload_over_chain_pair");
+  expect_cover("engine_reload_over_chain_basket");
+  expect_cover("engine_command_at_early_start");
 endtask

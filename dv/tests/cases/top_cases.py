@@ -2158,6 +2158,52 @@ def case_reject_early_start():
     return c
 
 
+ENGINE_ROUNDS = 24
+ENGINE_SETTLE = 64
+
+
+def case_reject_engine_apb():
+    """The entries of reject_early_start, one trigger a set in each round,
+    while the test keeps risk's update engine busy with position reads and
+    reloads around every trigger. Between rounds only the three X
+    instruments are quoted, 64 samples each, which lets every set's
+    variance settle, so that each trigger makes all four entries fire and
+    the entry on lane 3 has exited again. Slots 19 and 20 are in no entry
+    and take the reloads. The quiet slots are the other legs of the entries
+    that risk always rejects, so their positions stay at zero."""
+    c = Case("reject_engine_apb", 174)
+    ids = make_ids(c, 21)
+    set_mids(c, ids)
+    c.settings["max_qty"] = 20
+    for lane in range(4):
+        last = lane == 3
+        c.add_pair(lane, 0, 1 + lane, qty_a=10 if last else 30)
+        c.add_pair(4 + lane, 5, 6 + lane, qty_a=10, rate=0 if last else 1, burst=0)
+        c.add_basket(8 + lane, 10, 11 + 2 * lane, 12 + 2 * lane, qty_a=10 if last else 30)
+    quiet = [1, 2, 3, 6, 7, 8] + [11 + lane for lane in range(6)]
+    for index, slot in enumerate(quiet):
+        c.settings["quiet_slot_%d" % index] = slot
+    c.settings["quiet_slots"] = len(quiet)
+    c.settings["spare_slot_0"] = 19
+    c.settings["spare_slot_1"] = 20
+    c.open_all(ids)
+    c.warm(ids, 12)
+    triggers = [ids[0], ids[5], ids[10]]
+    count = 0
+    for round_index in range(ENGINE_ROUNDS):
+        move = 60 if round_index % 2 == 0 else -60
+        for set_index, trigger in enumerate(triggers):
+            vlan, opts = [(False, 0), (True, 0), (False, 1), (True, 10)][(round_index + set_index) % 4]
+            c.t += 200
+            packet = c.emit([c.quotes.bbo(trigger, move)] + filler(c, 2), vlan=vlan, ip_opt_words=opts)
+            c.settings["trigger_seq_%d" % count] = packet.seq
+            count += 1
+            c.t += 400
+        c.warm(triggers, ENGINE_SETTLE, per_frame=16)
+    c.settings["triggers"] = count
+    return c
+
+
 CASES = {
     "main_path": case_main_path,
     "tie_fcs": case_tie_fcs,
@@ -2229,6 +2275,7 @@ CASES = {
     "exit_limits": case_exit_limits,
     "wide_limits": case_wide_limits,
     "reject_early_start": case_reject_early_start,
+    "reject_engine_apb": case_reject_engine_apb,
 }
 
 
