@@ -3853,6 +3853,16 @@ function automatic void cover_engine_chains();
     end
     if (recs.size() != FANOUT || rejects != FANOUT - 1 || sent < 0) continue;
     basket = recs[sent].legs == NUM_LEGS;
+
+    // The lanes reach an idle risk a cycle apart and each one ahead is
+    // rejected, so every decision starts in its arrival cycle, early or not
+    foreach (recs[i]) begin
+      cycle_t result = stage_cycle(recs[i], recs[i].d_risk);
+      cycle_t arrival = stage_cycle(recs[i], recs[i].d_decide);
+      if (result != arrival + RISK_RESULT_LAT)
+        fail($sformatf("lane %0d of packet %0d reaches risk at %0d and presents its result at %0d, %0d expected",
+                       recs[i].lane, recs[i].seq, arrival, result, arrival + RISK_RESULT_LAT));
+    end
     latency = recs[sent].d_beat - recs[sent].d_field;
     foreach (engine_from[c]) begin
       if (engine_from[c] > last_result || engine_to[c] < first_start) continue;
