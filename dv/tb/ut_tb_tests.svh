@@ -3812,7 +3812,7 @@ task automatic engine_storm(int unsigned index, ref int unsigned turn);
     engine_access(stim.get($sformatf("quiet_slot_%0d", index % quiet)), 0, 0);
   end
   if (engine_from[$] != aligned)
-    $display("ENGINE trigger %0d: aligned command completed at %0d, %0d wanted", index, engine_from[$], aligned);
+    fail($sformatf("trigger %0d: aligned command completed at %0d, %0d wanted", index, engine_from[$], aligned));
 
   while (now < decisive + ENGINE_TAIL) begin
     int unsigned pick = turn % (quiet + 2);
@@ -3924,6 +3924,9 @@ task automatic test_reject_engine_apb();
   check_latency_target();
   chains_pair = cover_hits.exists("reject_chain_pair") ? cover_hits["reject_chain_pair"] : 0;
   chains_basket = cover_hits.exists("reject_chain_basket") ? cover_hits["reject_chain_basket"] : 0;
+  if (chains_pair + chains_basket != stim.get("triggers"))
+    fail($sformatf("%0d triggers made %0d chains of three rejects and a sent group", stim.get("triggers"),
+                   chains_pair + chains_basket));
   expect_cover("reject_chain_pair", ENGINE_MIN_CHAINS);
   expect_cover("reject_chain_basket", ENGINE_MIN_CHAINS);
   expect_cover("engine_command_over_chain_pair", chains_pair);
