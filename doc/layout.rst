@@ -318,8 +318,8 @@ on commit ca48a4a and ``make pnr LAYOUT_JOBS=2 LAYOUT_UNITS=ut_inst_lookup``
 on commit 50f99a5, whose RTL of each laid-out unit is the final one, each
 passing at the first attempt. Risk's row comes from ``make pnr
 UNIT=ut_risk LAYOUT_JOBS=4`` on commit 0729e48, whose risk RTL is that of
-41dc228, passing at the first attempt. In that RTL an early start no longer
-gives way to the update engine, which reads through the third position RAM
+41dc228, passing at the first attempt. In that RTL an early start never
+waits for the update engine, which reads through the third position RAM
 copy and holds one write cycle beside a pair's early start.
 The run took 11 min 46 s of wall time, of which the flow took 7 min 39 s
 and the equivalence check 2 min 59 s. The other six units' files and

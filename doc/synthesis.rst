@@ -935,7 +935,7 @@ went to the units' designers.
 Early starts beside the update engine
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Risk's early starts no longer give way to its update engine. The engine
+Risk's early starts never wait for its update engine. The engine
 reads through the third position RAM copy instead, and holds one write
 cycle beside a pair's early start. The block kept its registers and macros
 and grew by about 2,000 cells. ``make pnr-synth UNIT=ut_risk``, run as part

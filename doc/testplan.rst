@@ -390,7 +390,7 @@ message and the words up to the decisive one came back to back. ``make
 test-top`` prints both kinds apart (``behind_long`` and ``skid``). The
 target of 20 cycles for the first group is checked in ``latency``,
 ``latency_mixed``, ``latency_weighted``, ``multi_trigger``,
-``reject_early_start`` and the three ``behind_bad`` tests, for pairs and baskets alike, for first groups behind
+``reject_early_start``, ``reject_engine_busy``, ``reject_engine_apb`` and the three ``behind_bad`` tests, for pairs and baskets alike, for first groups behind
 a long message and for first groups held by the skid. ``latency_skid_long``
 checks it where the two meet and misses it (see `Known issues`_).
 
@@ -1074,6 +1074,32 @@ all its legs carry that epoch's sizes (``check_group_sizes``).
      - three size rejects ahead of a pair's first order, three bucket
        rejects ahead of a pair's, three size rejects ahead of a basket's,
        and the latency target on every first order
+   * - ``reject_engine_busy``
+     - four entries on X as in ``reject_early_start``, lanes 0 to 2
+       refused by a rate-1, burst-0 pair bucket or by size and lane 3
+       passing, in rounds of pairs and of baskets, 40 triggers, each in a
+       frame of its own. Six other pairs hold 5,000-lot orders open, and
+       the session model sends 1-lot fills on them in turn, six every nine
+       cycles, from 150 cycles before to 150 cycles after each trigger,
+       with the pattern's phase against the trigger drawn by the case's
+       seed
+     - the latency target on every first order, a position update in
+       flight at every chain (worked out from the report cycles and the
+       specification's shortest path from report to write), the report
+       port held at every chain, ten chains of each kind, and no holder's
+       order closing under the fills
+   * - ``reject_engine_apb``
+     - the three sets of ``reject_early_start``, 24 rounds of one trigger
+       each. Position reads go back to back over APB from 60 cycles before
+       each decisive byte to 40 after, alternating in every other round
+       with reloads of two slots that no entry names (between +777 and
+       -777, so the gross position stays). One command per trigger
+       completes its ``POS_CMD`` write 9 to 17 cycles after the decisive
+       byte, a cycle later each round
+     - every decision of a chain presenting its result two cycles after
+       its arrival (from the log's stamps), the latency target, every read
+       equal to the model's position, an APB command outstanding over every
+       chain, and a chain at every trigger
 
 At the end of every basket test the active basket window of each basket is
 read back. ``LEG_C`` and ``BETA_C`` must hold what the test wrote and
@@ -1497,7 +1523,9 @@ configuration unit and risk. With those units repaired and the model
 following risk's early starts, the gross check of exits that count no
 quantity and the 24-bit open quantities, all nine pass in ``make test-top``
 on commit a24d72e, where 86 tests passed and ``latency_skid_long`` was the
-one listed failure.
+one listed failure. ``reject_engine_busy`` was listed when it was written, against risk,
+where every first order of its chains left at 21 cycles. With early starts
+that never wait for the update engine it passes at 18.
 
 ``latency_skid_long`` (see `Weighted-mid tests`_) times a commit so that
 its token goes in ahead of a message whose four basket groups take 12

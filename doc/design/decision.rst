@@ -1408,7 +1408,14 @@ in mid-traffic and use the ports in the first cycle after it.
        pair; a replay whose S1 falls in a bad frame end's cycle ``e``,
        binding on gross and on position; a release written in ``e`` (no
        kill) and in ``e + 1`` (kill from ``e + 3``); software reads answered
-       in ``e + 1`` and ``e + 2``. Every reservation write is counted
+       in ``e + 1`` and ``e + 2``. Reject chains of four pairs and of four
+       baskets with the engine kept busy by updates, and again by software
+       reads and reloads, every result two cycles after its arrival; the
+       engine's write beside a pair's early start that stands (the pair
+       rejected or passing) and behind a basket's early start; runs of
+       passing pairs (also on one slot, and with a software read) whose
+       engine cycles must equal those of the rule without early starts.
+       Every reservation write is counted
        against one per slot of each passed decision in the model, and the
        three position copies are compared slot by slot
    * - ``make unit-builder``
