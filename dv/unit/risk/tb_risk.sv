@@ -1177,6 +1177,19 @@ module tb_risk;
     pos_rd_valid = 0;
   endtask
 
+  // The engine's write of an update taken in u, by the rule and in the
+  // design, and the kill switch that its shortfall sets
+  task automatic check_engine_write(int taken, int write_delay, string what);
+    check(m_engine_write == taken + write_delay, $sformatf(
+          "%s: the engine rule writes in %0d, expected %0d", what, m_engine_write,
+          taken + write_delay));
+    check(engine_write_cycle == taken + write_delay, $sformatf(
+          "%s: update taken in %0d written in %0d, expected %0d", what, taken,
+          engine_write_cycle, taken + write_delay));
+    check(kill, $sformatf("%s: shortfall sets the kill switch", what));
+    pulse_kill_clr();
+  endtask
+
   // An update taken in cycle u that finds no open quantity, with a decision
   // arriving dec_delay cycles after u (none when negative); the engine must
   // write it in u + write_delay and the kill switch must follow two cycles later
@@ -1190,14 +1203,7 @@ module tb_risk;
       if (dec_delay >= 0) drive_dec(dec_delay, d);
     join
     quiet(8);
-    check(m_engine_write == taken + write_delay, $sformatf(
-          "%s: the engine rule writes in %0d, expected %0d", what, m_engine_write,
-          taken + write_delay));
-    check(engine_write_cycle == taken + write_delay, $sformatf(
-          "%s: update taken in %0d written in %0d, expected %0d", what, taken,
-          engine_write_cycle, taken + write_delay));
-    check(kill, $sformatf("%s: shortfall sets the kill switch", what));
-    pulse_kill_clr();
+    check_engine_write(taken, write_delay, what);
   endtask
 
   // The same with two decisions, arriving in u + 1 and u + 2, and the cycle
@@ -1217,17 +1223,10 @@ module tb_risk;
     check(m_engine_start == taken + start_delay, $sformatf(
           "%s: the engine rule starts in %0d, expected %0d", what, m_engine_start,
           taken + start_delay));
-    check(m_engine_write == taken + write_delay, $sformatf(
-          "%s: the engine rule writes in %0d, expected %0d", what, m_engine_write,
-          taken + write_delay));
-    check(engine_write_cycle == taken + write_delay, $sformatf(
-          "%s: update taken in %0d written in %0d, expected %0d", what, taken,
-          engine_write_cycle, taken + write_delay));
     check(latency_of.exists(first.order_id) && latency_of[first.order_id] == RESULT_LATENCY &&
               latency_of.exists(second.order_id) && latency_of[second.order_id] == RESULT_LATENCY,
           $sformatf("%s: both decisions answered two cycles after arrival", what));
-    check(kill, $sformatf("%s: shortfall sets the kill switch", what));
-    pulse_kill_clr();
+    check_engine_write(taken, write_delay, what);
   endtask
 
   // Fills of one lot each, taken in consecutive cycles from a number of
