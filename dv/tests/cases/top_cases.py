@@ -2129,6 +2129,19 @@ def case_wide_limits():
     return c
 
 
+def add_reject_sets(c):
+    """Pairs 0 to 3 with leg a on instrument 0, refused by size on lanes 0 to
+    2 (RISK_MAX_QTY 20), pairs 4 to 7 on instrument 5, refused by their pair
+    buckets, and baskets 8 to 11 on instrument 10, refused by size. The
+    entry on lane 3 of each set passes."""
+    c.settings["max_qty"] = 20
+    for lane in range(4):
+        last = lane == 3
+        c.add_pair(lane, 0, 1 + lane, qty_a=10 if last else 30)
+        c.add_pair(4 + lane, 5, 6 + lane, qty_a=10, rate=0 if last else 1, burst=0)
+        c.add_basket(8 + lane, 10, 11 + 2 * lane, 12 + 2 * lane, qty_a=10 if last else 30)
+
+
 def case_reject_early_start():
     """Three sets of four entries, each with leg a on its own instrument X on
     lanes 0 to 3 and the other legs on instruments of their own. In every
@@ -2139,12 +2152,7 @@ def case_reject_early_start():
     c = Case("reject_early_start", 173)
     ids = make_ids(c, 19)
     set_mids(c, ids)
-    c.settings["max_qty"] = 20
-    for lane in range(4):
-        last = lane == 3
-        c.add_pair(lane, 0, 1 + lane, qty_a=10 if last else 30)
-        c.add_pair(4 + lane, 5, 6 + lane, qty_a=10, rate=0 if last else 1, burst=0)
-        c.add_basket(8 + lane, 10, 11 + 2 * lane, 12 + 2 * lane, qty_a=10 if last else 30)
+    add_reject_sets(c)
     c.open_all(ids)
     c.warm(ids, 12)
     triggers = [ids[0], ids[5], ids[10]]
@@ -2242,12 +2250,7 @@ def case_reject_engine_apb():
     c = Case("reject_engine_apb", 174)
     ids = make_ids(c, 21)
     set_mids(c, ids)
-    c.settings["max_qty"] = 20
-    for lane in range(4):
-        last = lane == 3
-        c.add_pair(lane, 0, 1 + lane, qty_a=10 if last else 30)
-        c.add_pair(4 + lane, 5, 6 + lane, qty_a=10, rate=0 if last else 1, burst=0)
-        c.add_basket(8 + lane, 10, 11 + 2 * lane, 12 + 2 * lane, qty_a=10 if last else 30)
+    add_reject_sets(c)
     quiet = [1, 2, 3, 6, 7, 8] + [11 + lane for lane in range(6)]
     for index, slot in enumerate(quiet):
         c.settings["quiet_slot_%d" % index] = slot
