@@ -3,7 +3,8 @@
 Release 1.1, with depth-weighted mid prices and seven design repairs added
 since: exits held to the position and gross limits, positions exact to the
 ends of their range, rejected decisions that no longer delay the next
-order, an instrument table that keeps 1,024 instruments through deletes
+order, also while fills or software access keep risk's update engine
+busy, an instrument table that keeps 1,024 instruments through deletes
 and inserts, a bad frame end that waits for the last fan-out check, no APB
 completion in reset, and unit constraints that name the block's ports. On
 the repaired RTL every unit test, planted fault and proof of CI passes, and
@@ -171,26 +172,29 @@ of runs of listed failing tests, which count neither as passed nor as
 failed. Any target still runs alone, with `JOBS` (every core by default)
 jobs of its own.
 
-A clean clone of commit 3e2c84d (the final RTL and tests; only this README
-changed after it) passed `.ci/run` with `CI=true` and an empty HOME in
-23 min 46 s of wall time and 164 minutes of CPU time (9,336 s user and
-513 s system) on this 8-core machine, with nothing else running: 19 unit
-testbenches, 86 top-level tests, 86 coverage runs, 87 planted faults killed
-(13 more rows proved equivalent and one waived) and 51 formal runs, 329
-passed and 0 failed in all, and the two runs of the listed known issue
-`latency_skid_long` failing as listed. The memory in use on the machine,
-read every two seconds, peaked at 11.4 GB, and the largest process (a
-coverage compile) took 5.4 GB. The run before the last fixes (commit
-a74e1c2, with the APB reset test's cover names and the planted-fault
-closure still to come) took 29 min 9 s and 169 minutes of CPU time under
-other load. The weighted mid's final runs took 166 to 199 minutes of CPU
-time, so the repairs' eight new top-level tests and their coverage runs
-stayed within the spread between runs on this machine.
+A clean clone of commit 7c9225f (the final RTL; after it only the risk
+unit bench's shared check task, the captures' shared set-up of two tests
+and this README changed) passed `.ci/run` with `CI=true` and an empty HOME
+in 28 min 35 s of wall time and 191 minutes of CPU time (10,913 s user and
+550 s system) on this 8-core machine, with a two-job run of risk's planted
+faults beside it for a few minutes: 19 unit testbenches, 88 top-level
+tests, 88 coverage runs, 91 planted faults killed (13 more rows proved
+equivalent and one waived) and 51 formal runs, 337 passed and 0 failed in
+all, and the two runs of the listed known issue `latency_skid_long`
+failing as listed. The largest process took 5.9 GB. The memory in use on
+the machine was not sampled in this run. After the later changes, `make
+unit-risk` passed with the same 179,191 checks, risk's 18 planted faults
+were all killed again, and the two tests' captures were compared packet
+for packet with those of 7c9225f and found equal. The run before, on
+commit 3e2c84d, took 23 min 46 s and 164 minutes of CPU time with nothing
+else running, and the weighted mid's final runs took 166 to 199 minutes,
+so the two new top-level tests and their coverage runs (about 1.5 CPU
+minutes) are small against the spread between runs on this machine.
 
 This machine appears slower than the one that measured release 1.1 (98
 minutes of CPU time, 23 min 35 s on 8 cores, and 90 minutes of CPU time in
-48 min 28 s on two cores). A two-core run was not made here. At 164
-minutes of CPU time it would take about an hour and a half on two such
+48 min 28 s on two cores). A two-core run was not made here. At 191
+minutes of CPU time it would take over an hour and a half on two such
 cores.
 
 Each step measured alone for release 1.1, on the earlier machine under
@@ -243,11 +247,13 @@ groups build a backlog on purpose.
 
 | figure | target | measured | command |
 | --- | --- | --- | --- |
-| decisive byte to first order beat, first group of a message, plain pairs, messages that fit eight beats | at most 20 cycles | max 20, median 17 (8,259 samples) | `make test-top` |
-| the same, plain baskets | at most 20 cycles | max 19, median 16 (2,338 samples) | `make test-top` |
+| decisive byte to first order beat, first group of a message, plain pairs, messages that fit eight beats | at most 20 cycles | max 20, median 17 (8,401 samples) | `make test-top` |
+| the same, plain baskets | at most 20 cycles | max 19, median 16 (2,426 samples) | `make test-top` |
 | the same, weighted pairs | at most 20 cycles | max 20, median 18 (635 samples) | `make test-top` |
 | the same, weighted baskets | at most 20 cycles | max 19, median 16 (1,025 samples) | `make test-top` |
 | the same, behind three decisions that risk rejects for size or a bucket, pairs and baskets | at most 20 cycles | max 18, median 18 (6 samples) | `make test-top` (reject_early_start) |
+| the same, with fills keeping risk's update engine busy through every chain of three rejects | at most 20 cycles | max 18, median 18 (86 samples, 40 of them behind a chain) | `make test-top` (reject_engine_busy) |
+| the same, with software position reads and reloads at the engine through every chain | at most 20 cycles | max 18, median 18 behind the 72 chains; max 19, median 18 over all 144 first groups of the test | `make test-top` (reject_engine_apb) |
 | the same, first groups that the commit skid held (every kind) | at most 20 cycles | max 20, median 18 (158 samples; `latency_weighted` requires the skid to hold its timed first groups) | `make test-top` |
 | first group right behind a message of more than eight beats | at most 20 cycles | max 20, median 20 (21 samples) without a commit skid; with the skid ahead, max 21 (9 samples, plain and weighted pairs, `latency_skid_long`): missed by one cycle, a listed known issue | `make test-top` |
 | the same, the backlog tests | at most 20 cycles | max 32, median 24 (154 samples): missed, outside the mixes that fit a message's eight cycles (Known issues) | `make test-top` |
@@ -263,24 +269,25 @@ groups build a backlog on purpose.
 | weight against the exact ratio (bq - aq) / (bq + aq) | 2^-9 | worst 5.499 units of 2^-12 (50,946 weights, every leading-one position, sums at powers of two, lopsided and random books) | `make unit-weight` |
 | weighted mid against the exact float64 size-weighted mid | 2^-8 tick up to four-tick spreads, (ask - bid) * 2^-10 tick beyond | every mid of the weight testbench and of every weighted top-level test within (ask - bid) * 2^-10 tick; weight testbench worst 0.00244 tick up to four ticks, 0.675 of the bound beyond; the estimator testbench's 814,981 mids worst 0.00249 tick up to four ticks | `make unit-weight`, `make test-top` (wmid check of each weighted test), `make unit-est` |
 | decisions from mixed epochs, 10,000 random commits at line rate | zero | zero epoch errors, every burst agrees with the model: pairs alone, with baskets mixed in, and with weighted entries mixed in | `make test-top` (commit_random, commit_random_baskets, commit_random_weighted) |
-| decision log records against the model, every top-level test | every record, in order | every record matches field by field and in the model's exact order, in all 87 tests | `make test-top` |
+| decision log records against the model, every top-level test | every record, in order | every record matches field by field and in the model's exact order, in all 89 tests | `make test-top` |
 | monitor violations in ordinary traffic, reset configuration | zero | zero in every top-level test, `hold_long`'s long port holds included | `make test-top` |
 | kill request after a monitor violation | a stated number of cycles | 10 cycles after the event's timestamp with its bank idle | `make unit-mon` |
 | held message tags | fewer than 127 | at most 53 by the stated bound, 52 reached | `make unit-tags_props` |
-| RTL line and branch coverage, top-level suite, every coverage run passing | 90% | lines 96.3% (4,430 of 4,600), branches 93.8% (2,217 of 2,364); 86 runs pass and the listed known issue fails as listed | `make cov-top` |
-| planted faults | every row killed or proved equivalent, at most two waived | 101 rows: 87 killed, 13 proved equivalent (proofs run by hand with `formal/mutants/prove.py`, each record current), row 105 waived with its reason (doc/mutants.rst) | `make mutants` |
+| RTL line and branch coverage, top-level suite, every coverage run passing | 90% | lines 96.3% (4,435 of 4,605), branches 93.8% (2,219 of 2,366); 88 runs pass and the listed known issue fails as listed | `make cov-top` |
+| planted faults | every row killed or proved equivalent, at most two waived | 105 rows: 91 killed, 13 proved equivalent (proofs run by hand with `formal/mutants/prove.py`, each record current), row 105 waived with its reason (doc/mutants.rst) | `make mutants` |
 | proofs, covers and planted bugs of the formal target | every run passes | 51 runs pass: proofs (k-induction, unbounded), covers and planted bugs | `make formal` |
-| worst setup slack, slow corner, before layout | 0 ps or more at 2,778 ps | +18.2 ps at high effort, +88.2 ps at medium, the tool's default | `make synth`, `make synth SYNTH_EFFORT=medium` |
-| cells, registers, RAM macros, area after synthesis (high effort) | none | 591,389, 130,846, 305, 197,904 um2 | `make synth` |
+| worst setup slack, slow corner, before layout | 0 ps or more at 2,778 ps | +5.7 ps at high effort, +64.9 ps at medium, the tool's default | `make synth`, `make synth SYNTH_EFFORT=medium` |
+| cells, registers, RAM macros, area after synthesis (high effort) | none | 593,339, 130,846, 305, 197,907 um2 | `make synth` |
 | synthesized netlist, main top-level test and reset from X | pass | both pass on the high-effort netlist, and `make gl-reset` also checks that the six control outputs driven by flops are unknown before the first edge | `make gl-main`, `make gl-reset` |
-| layout at both corners, every changed unit | routed, no DRC violation, no negative slack, routed netlist equivalent, registered boundary | risk, the lookup, the book, the configuration unit, the pair FSM and the parser pass on the final RTL and constraints; tightest of these: +10.4 ps hold at BC (pair FSM), +44.5 ps setup at WC (configuration unit) | `make pnr`, doc/layout.rst |
-| CI run on 8 cores | about 30 minutes, about 120 CPU-minutes, under 16 GB | 23 min 46 s of wall time; 164 min of CPU time: missed; peak 11.4 GB in use on the machine (largest process 5.4 GB) | `.ci/run` |
+| layout at both corners, every changed unit | routed, no DRC violation, no negative slack, routed netlist equivalent, registered boundary | risk, the lookup, the book, the configuration unit, the pair FSM and the parser pass on the final RTL and constraints (risk at WC +190.9 ps setup, +43.5 ps hold, at BC +586.1 ps setup, +17.6 ps hold); tightest of these: +10.4 ps hold at BC (pair FSM), +44.5 ps setup at WC (configuration unit) | `make pnr`, doc/layout.rst |
+| CI run on 8 cores | about 30 minutes, about 120 CPU-minutes, under 16 GB | 28 min 35 s of wall time; 191 min of CPU time: missed; largest process 5.9 GB (the memory in use on the machine was not sampled in this run) | `.ci/run` |
 | CI run on 2 cores | within two hours | not run on this machine (Known issues) | `taskset -c 0,1 .ci/run` |
 
 The six units whose RTL or constraints the repairs changed (risk, the
 lookup, the book, the configuration unit, the pair FSM and the parser)
 were laid out again on the final RTL, each ending with a `PASS` verdict
-line. The other six units' files and budgets did not change, and their
+line, risk last on commit 0729e48, whose risk RTL is the final one. The
+other six units' files and budgets did not change, and their
 rows are those of the weighted mid and of release 1.1 (doc/layout.rst).
 
 The block is laid out unit by unit because it synthesizes to over 580,000
@@ -411,16 +418,18 @@ budget of the path between two units.
     row 93 is proved with its storage mapped to registers. The other rows'
     harnesses keep their RAMs as memories, and failing controls were run
     for rows 12, 13, 24 and 101 only.
-18. `make synth` meets the clock by 18.2 ps at high effort and 88.2 ps at
-    medium on the repaired RTL. Synthesis trades the time that a path does
+18. `make synth` meets the clock by 5.7 ps at high effort and 64.9 ps at
+    medium on the repaired RTL, the high-effort path inside risk
+    (`s1_dec_r` to `s2_pass_r`). Synthesis trades the time that a path does
     not need for area, so its worst figure lies near zero on whichever path
     it falls, and a small RTL change can move a path across it, as the
     standby buffer's head age and the log builder's deltas did during
     release 1.1 (doc/synthesis.rst). Risk's own `make pnr-synth` estimate
-    has +2.4 ps after the repairs, though its layout meets setup at WC by
-    134.2 ps.
-19. CI misses its CPU time: 164 minutes on the final commit (166 to 199
-    for the weighted mid's) on this machine against about 120 (`.ci/run`,
+    meets the clock with 0.0 ps to spare, though its layout meets setup at
+    WC by 190.9 ps.
+19. CI misses its CPU time: 191 minutes on the final commit (164 on the
+    one before, 166 to 199 for the weighted mid's) on this machine against
+    about 120 (`.ci/run`,
     Run time), after two attempts (two chains of
     coroutine compiles, which brought the wall time from 44 minutes to 23
     to 28.5, and no coverage counters in the testbench, a few per cent of
@@ -461,14 +470,23 @@ budget of the path between two units.
     model with its threshold products cut to 61 bits changed no decision
     there, so that width is not shown by any top-level test. No bad frame
     is sent at the extremes.
-24. A rejected decision frees risk for the next one only when the update
-    engine does not start in the rejected decision's S1 cycle, because an
-    early start gives way to the engine so that the engine's cycles stay as
-    they were. With a fill or release starting in that cycle, the next
-    decision starts a cycle later, as before the repair. `reject_early_start`
-    runs with the engine idle at its triggers, and no test combines the two.
-    The risk unit bench's timing model takes the engine's start from the
-    design for the same reason.
+24. Risk's update engine gives way to a basket's early start, so a run of
+    rejected baskets that start one a cycle keeps fills, releases and
+    software access waiting until it ends. `reject_engine_busy` tests an
+    engine that always has an update waiting at the chain, so the fill
+    pattern's phase changes nothing there and a partly busy engine is not
+    tested. In `reject_engine_apb` software can hold the engine for at most
+    one early start a chain, which would cost one cycle and leave the
+    latency within its target, so only its check that every decision of a
+    chain starts in its arrival cycle would show an early start that waits
+    for the engine. The engine's held write beside a
+    pair's early start is compared between the design and a model cycle by
+    cycle only in the risk unit bench and the model's self-test, because
+    the top-level scoreboard compares bursts and log records, and in the
+    design the masked engine compare of that cycle is caught only by an
+    assertion. The specification does not state the order of a software
+    read and a reload waiting together, or the cycles of their done
+    pulses, and the unit bench assumes both.
 25. The instrument table's churn figure holds for random IDs: 100 key sets
     of 100,000 replacements each at 1,024 keys gave no `LKR_FULL` in the
     table's Python model, run by hand, and the stash never held more than
