@@ -1177,6 +1177,34 @@ module tb_risk;
     pos_rd_valid = 0;
   endtask
 
+  // Four entries on x arriving one a cycle, the first three sized 30 and
+  // the last 10, each with legs of its own besides x
+  function automatic void reject_chain(bit basket, int x, int own[4][2], ref dec_t ds[$],
+                                       ref int offset[$], ref bit pass[$]);
+    for (int k = 0; k < 4; k++) begin
+      int qty;
+      qty = (k < 3) ? 30 : 10;
+      if (basket) begin
+        ds.push_back(make_basket(40 + k, ACT_ENTER_LONG, x, SIDE_BUY, qty, own[k][0], SIDE_SELL, 10,
+                                 own[k][1], SIDE_BUY, 10));
+      end else begin
+        ds.push_back(make_dec(40 + k, ACT_ENTER_LONG, x, SIDE_BUY, qty, own[k][0], SIDE_SELL, 10));
+      end
+      offset.push_back(k);
+      pass.push_back(k == 3);
+    end
+  endfunction
+
+  // Three size rejects and a pass, each answered two cycles after arrival
+  task automatic check_chain_answered(dec_t ds[$], string what);
+    for (int k = 0; k < 4; k++) begin
+      check(outcome_of.exists(ds[k].order_id) &&
+                outcome_of[ds[k].order_id] == (k < 3 ? REJ_SIZE : REJ_NONE) &&
+                latency_of.exists(ds[k].order_id) && latency_of[ds[k].order_id] == RESULT_LATENCY,
+            $sformatf("%s: decision %0d answered two cycles after arrival", what, k));
+    end
+  endtask
+
   // The engine's write of an update taken in u, by the rule and in the
   // design, and the kill switch that its shortfall sets
   task automatic check_engine_write(int taken, int write_delay, string what);
@@ -3010,22 +3038,12 @@ module tb_risk;
           gcfg.max_qty = (cause == 0) ? 20 : 5000;
           if (cause == 2) set_limit(x, 20);
           for (int k = 0; k < 4; k++) begin
-            int qty;
-            qty = (k < 3) ? 30 : 10;
             for (int b = 0; b < 2; b++) begin
               bucket_bank[b][40+k] = '0;
               if (cause == 1 && k < 3) bucket_bank[b][40+k] = '{rate: 1, burst: 0};
             end
-            if (shape) begin
-              ds.push_back(make_basket(40 + k, ACT_ENTER_LONG, x, SIDE_BUY, qty, own[k][0],
-                                       SIDE_SELL, 10, own[k][1], SIDE_BUY, 10));
-            end else begin
-              ds.push_back(make_dec(40 + k, ACT_ENTER_LONG, x, SIDE_BUY, qty, own[k][0], SIDE_SELL,
-                                    10));
-            end
-            offset.push_back(k);
-            pass.push_back(k == 3);
           end
+          reject_chain(shape, x, own, ds, offset, pass);
           want = (cause == 0) ? REJ_SIZE : (cause == 1) ? REJ_RATE_PAIR : REJ_POSITION;
           what = $sformatf("%s behind three %s rejects", shape ? "basket" : "pair", want.name());
           send_at(ds, offset);
@@ -3088,19 +3106,7 @@ module tb_risk;
             if (shared) filled = x;
             send(make_dec(44, ACT_ENTER_LONG, filled, SIDE_BUY, 20, other, SIDE_SELL, 1));
             quiet(6);
-            for (int k = 0; k < 4; k++) begin
-              int qty;
-              qty = (k < 3) ? 30 : 10;
-              if (shape) begin
-                ds.push_back(make_basket(40 + k, ACT_ENTER_LONG, x, SIDE_BUY, qty, own[k][0],
-                                         SIDE_SELL, 10, own[k][1], SIDE_BUY, 10));
-              end else begin
-                ds.push_back(make_dec(40 + k, ACT_ENTER_LONG, x, SIDE_BUY, qty, own[k][0],
-                                      SIDE_SELL, 10));
-              end
-              offset.push_back(k);
-              pass.push_back(k == 3);
-            end
+            reject_chain(shape, x, own, ds, offset, pass);
             what = $sformatf("%s behind three rejects, fills %s%s", shape ? "basket" : "pair",
                              (feed < 3) ? $sformatf("from decision %0d", feed) : "every cycle",
                              shared ? " on the shared instrument" : "");
@@ -3113,13 +3119,7 @@ module tb_risk;
               else drive_fills(0, shape ? 4 : 5, filled, SIDE_BUY);
             join
             quiet(16);
-            for (int k = 0; k < 4; k++) begin
-              check(outcome_of.exists(ds[k].order_id) &&
-                        outcome_of[ds[k].order_id] == (k < 3 ? REJ_SIZE : REJ_NONE) &&
-                        latency_of.exists(ds[k].order_id) &&
-                        latency_of[ds[k].order_id] == RESULT_LATENCY, $sformatf(
-                    "%s: decision %0d answered two cycles after arrival", what, k));
-            end
+            check_chain_answered(ds, what);
             check_rule_timing(ds, offset, pass, what);
             check_slot(filled, what);
             check_slot(x, what);
@@ -3163,19 +3163,7 @@ module tb_risk;
         sw_write(read_slot, -37);
         send(make_dec(45, ACT_ENTER_LONG, read_slot, SIDE_SELL, 12, other, SIDE_BUY, 3));
         quiet(6);
-        for (int k = 0; k < 4; k++) begin
-          int qty;
-          qty = (k < 3) ? 30 : 10;
-          if (shape) begin
-            ds.push_back(make_basket(40 + k, ACT_ENTER_LONG, x, SIDE_BUY, qty, own[k][0],
-                                     SIDE_SELL, 10, own[k][1], SIDE_BUY, 10));
-          end else begin
-            ds.push_back(make_dec(40 + k, ACT_ENTER_LONG, x, SIDE_BUY, qty, own[k][0], SIDE_SELL,
-                                  10));
-          end
-          offset.push_back(k);
-          pass.push_back(k == 3);
-        end
+        reject_chain(shape, x, own, ds, offset, pass);
         what = $sformatf("software access among %s rejects", shape ? "basket" : "pair");
         arrival = cycle + 1;
         fork
@@ -3184,13 +3172,7 @@ module tb_risk;
           reload_at(shape ? 5 : 2, reload_slot, 23, reload_done);
         join
         quiet(12);
-        for (int k = 0; k < 4; k++) begin
-          check(outcome_of.exists(ds[k].order_id) &&
-                    outcome_of[ds[k].order_id] == (k < 3 ? REJ_SIZE : REJ_NONE) &&
-                    latency_of.exists(ds[k].order_id) &&
-                    latency_of[ds[k].order_id] == RESULT_LATENCY, $sformatf(
-                "%s: decision %0d answered two cycles after arrival", what, k));
-        end
+        check_chain_answered(ds, what);
         check_rule_timing(ds, offset, pass, what);
         check(read_done == arrival + (shape ? 6 : 3), $sformatf(
               "%s: read answered in %0d, expected %0d", what, read_done,
