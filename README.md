@@ -173,8 +173,8 @@ failed. Any target still runs alone, with `JOBS` (every core by default)
 jobs of its own.
 
 A clean clone of commit 7c9225f (the final RTL; after it only the risk
-unit bench's shared check task, the captures' shared set-up of two tests
-and this README changed) passed `.ci/run` with `CI=true` and an empty HOME
+unit bench's shared tasks, the captures' shared set-up of two tests and
+this README changed) passed `.ci/run` with `CI=true` and an empty HOME
 in 28 min 35 s of wall time and 191 minutes of CPU time (10,913 s user and
 550 s system) on this 8-core machine, with a two-job run of risk's planted
 faults beside it for a few minutes: 19 unit testbenches, 88 top-level
